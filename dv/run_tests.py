@@ -1,0 +1,426 @@
+#!/usr/bin/env python3
+"""Sunfish-DSSS test runner (Python 3.11, standard library only).
+
+Reads dv/tests.list (format in its header), builds each bench once with
+Verilator into build/sim/<bench>/, runs the tests in parallel and closes with
+'N passed, M failed'. Tests named in dv/known_failing.list ('name | reason')
+still run; their failures do not count in M.
+
+    python3 dv/run_tests.py [-k SUBSTRING ...] [--list] [-j N]
+
+Run from anywhere; everything runs with the repository root as cwd.
+"""
+
+from __future__ import annotations
+
+import argparse
+import concurrent.futures as cf
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+from dataclasses import dataclass
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+DV = ROOT / "dv"
+TESTS_LIST = DV / "tests.list"
+KNOWN_FAILING_LIST = DV / "known_failing.list"
+SIM_DIR = ROOT / "build" / "sim"
+TEST_DIR = ROOT / "build" / "tests"
+
+TEST_TIMEOUT_S = 300  # per step of a test: pre, simulation, post
+BUILD_TIMEOUT_S = 1800
+MAX_PARALLEL_BUILDS = 4
+LOG_TAIL_LINES = 25
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert",
+    "--x-initial", "unique", "--x-assign", "unique",
+    "-Wno-fatal", "-O2",
+    # An elaboration-time $error (e.g. a RAM shape with no implementation) is
+    # a USERERROR warning to Verilator; -Wno-fatal would let the build go on.
+    "-Werror-USERERROR",
+]
+
+# A simulation log containing any of these fails the test.
+FAIL_PATTERNS = [
+    ("TEST FAILED", re.compile(r"TEST FAILED")),
+    ("%Error", re.compile(r"%Error")),
+    ("%Fatal", re.compile(r"%Fatal")),
+    ("assertion failure", re.compile(r"Assertion failed|%Warning.*Assertion")),
+    ("$fatal", re.compile(r"\$fatal")),
+]
+PASS_PATTERN = re.compile(r"TEST PASSED")
+
+NAME_RE = re.compile(r"^[A-Za-z0-9_.+-]+$")
+BENCH_RE = re.compile(r"^tb_\w+$")
+
+_print_lock = threading.Lock()
+_procs: set[subprocess.Popen] = set()
+_procs_lock = threading.Lock()
+
+
+def say(*lines: str) -> None:
+    with _print_lock:
+        for line in lines:
+            print(line)
+        sys.stdout.flush()
+
+
+def rel(path: Path) -> str:
+    try:
+        return str(path.relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
+@dataclass
+class Test:
+    name: str
+    bench: str
+    seed: int
+    plusargs: list[str]
+    pre: str
+    post: str
+    where: str  # file:line
+
+
+@dataclass
+class Result:
+    ok: bool
+    reason: str = ""
+    detail: list[str] | None = None
+    seconds: float = 0.0
+
+
+# --------------------------------------------------------------------------
+# Lists
+
+
+def split_columns(line: str) -> list[str]:
+    """Split on '|' but not on an escaped '\\|'."""
+    cols = re.split(r"(?<!\\)\|", line)
+    return [c.strip().replace("\\|", "|") for c in cols]
+
+
+def parse_tests(path: Path) -> tuple[list[Test], list[str]]:
+    tests: list[Test] = []
+    errors: list[str] = []
+    seen: set[str] = set()
+    if not path.is_file():
+        return tests, [f"{rel(path)}: not found"]
+    for num, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        where = f"{rel(path)}:{num}"
+        cols = split_columns(line)
+        if len(cols) < 3 or len(cols) > 6:
+            errors.append(f"{where}: expected 'name | bench | seed | plusargs | pre | post',"
+                          f" got {len(cols)} column(s)")
+            continue
+        cols += [""] * (6 - len(cols))
+        name, bench, seed_s, plusargs, pre, post = cols
+        if not NAME_RE.match(name):
+            errors.append(f"{where}: bad test name {name!r} (letters, digits, _ . + -)")
+            continue
+        if name in seen:
+            errors.append(f"{where}: duplicate test name {name!r}")
+            continue
+        if not BENCH_RE.match(bench):
+            errors.append(f"{where}: bench {bench!r} is not a module name tb_<x>")
+            continue
+        try:
+            seed = int(seed_s, 0)
+        except ValueError:
+            errors.append(f"{where}: seed {seed_s!r} is not an integer")
+            continue
+        if seed <= 0:
+            # Verilator takes +verilator+seed+0 as 'pick a random seed'.
+            errors.append(f"{where}: seed must be a positive integer (0 is a random seed)")
+            continue
+        try:
+            args = shlex.split(plusargs)
+        except ValueError as exc:
+            errors.append(f"{where}: plusargs: {exc}")
+            continue
+        seen.add(name)
+        tests.append(Test(name, bench, seed, args, pre, post, where))
+    return tests, errors
+
+
+def parse_known_failing(path: Path) -> tuple[dict[str, str], list[str]]:
+    known: dict[str, str] = {}
+    errors: list[str] = []
+    if not path.is_file():
+        return known, errors
+    for num, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        cols = split_columns(line)
+        if len(cols) != 2 or not cols[0] or not cols[1]:
+            errors.append(f"{rel(path)}:{num}: expected 'name | reason'")
+            continue
+        known[cols[0]] = cols[1]
+    return known, errors
+
+
+def find_filelist(bench: str) -> tuple[Path | None, str]:
+    hits = sorted(p for p in DV.rglob(f"{bench}.f") if p.is_file())
+    if not hits:
+        return None, f"no {bench}.f under dv/"
+    if len(hits) > 1:
+        return None, f"several {bench}.f under dv/: " + ", ".join(rel(h) for h in hits)
+    return hits[0], ""
+
+
+# --------------------------------------------------------------------------
+# Processes
+
+
+def child_env() -> dict[str, str]:
+    env = dict(os.environ)
+    # Keep an outer make's jobserver away from Verilator's own make.
+    for var in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
+        env.pop(var, None)
+    return env
+
+
+def run_logged(cmd: list[str] | str, log: Path, timeout: float,
+               shell: bool = False) -> tuple[int | None, float]:
+    """Run cmd from the root, stdout+stderr to log. Returns (exit code, seconds);
+    the exit code is None on a timeout (the whole process group is killed)."""
+    start = time.monotonic()
+    with open(log, "w") as out:
+        out.write(f"$ {cmd if shell else shlex.join(cmd)}\n")
+        out.flush()
+        proc = subprocess.Popen(cmd, shell=shell, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                stdin=subprocess.DEVNULL, env=child_env(),
+                                start_new_session=True)
+        with _procs_lock:
+            _procs.add(proc)
+        try:
+            rc: int | None = proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            kill_group(proc)
+            proc.wait()
+            rc = None
+        finally:
+            with _procs_lock:
+                _procs.discard(proc)
+    return rc, time.monotonic() - start
+
+
+def kill_group(proc: subprocess.Popen) -> None:
+    try:
+        os.killpg(proc.pid, signal.SIGKILL)
+    except (ProcessLookupError, PermissionError):
+        pass
+
+
+def tail(path: Path, n: int = LOG_TAIL_LINES) -> list[str]:
+    try:
+        lines = path.read_text(errors="replace").splitlines()
+    except OSError:
+        return [f"(no {rel(path)})"]
+    return [f"    | {l}" for l in lines[-n:]] + [f"    (log: {rel(path)})"]
+
+
+# --------------------------------------------------------------------------
+# Build and run
+
+
+def build(bench: str, filelist: Path, jobs: int) -> Result:
+    mdir = SIM_DIR / bench
+    mdir.mkdir(parents=True, exist_ok=True)
+    binary = mdir / f"V{bench}"
+    binary.unlink(missing_ok=True)
+    log = mdir / "build.log"
+    if shutil.which("verilator") is None:
+        return Result(False, "verilator not found on PATH")
+    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", bench, "-f", rel(filelist),
+           "-j", str(jobs), "--Mdir", rel(mdir)]
+    rc, secs = run_logged(cmd, log, BUILD_TIMEOUT_S)
+    if rc is None:
+        return Result(False, f"build timed out after {BUILD_TIMEOUT_S} s", tail(log), secs)
+    if rc != 0:
+        return Result(False, f"build failed (verilator exit {rc})", tail(log), secs)
+    if not binary.is_file():
+        return Result(False, f"build produced no {rel(binary)}", tail(log), secs)
+    return Result(True, seconds=secs)
+
+
+def run_test(t: Test) -> Result:
+    start = time.monotonic()
+    wd = TEST_DIR / t.name
+    shutil.rmtree(wd, ignore_errors=True)
+    wd.mkdir(parents=True)
+    wdir = f"{wd}/"
+
+    def subst(cmd: str) -> str:
+        return cmd.replace("{dir}", wdir).replace("{seed}", str(t.seed))
+
+    def done(ok: bool, reason: str = "", detail: list[str] | None = None) -> Result:
+        return Result(ok, reason, detail, time.monotonic() - start)
+
+    if t.pre:
+        log = wd / "pre.log"
+        rc, _ = run_logged(subst(t.pre), log, TEST_TIMEOUT_S, shell=True)
+        if rc is None:
+            return done(False, f"pre timed out after {TEST_TIMEOUT_S} s", tail(log))
+        if rc != 0:
+            return done(False, f"pre exited {rc}", tail(log))
+
+    binary = SIM_DIR / t.bench / f"V{t.bench}"
+    cmd = [str(binary), f"+verilator+seed+{t.seed}", "+verilator+rand+reset+2",
+           f"+seed={t.seed}", f"+dir={wdir}", *t.plusargs]
+    log = wd / "sim.log"
+    rc, _ = run_logged(cmd, log, TEST_TIMEOUT_S)
+    if rc is None:
+        return done(False, f"simulation timed out after {TEST_TIMEOUT_S} s", tail(log))
+    text = log.read_text(errors="replace")
+    found = [label for label, pat in FAIL_PATTERNS if pat.search(text)]
+    if found:
+        return done(False, "log has " + ", ".join(found), tail(log))
+    if rc != 0:
+        return done(False, f"simulation exited {rc}", tail(log))
+    if not PASS_PATTERN.search(text):
+        return done(False, "no TEST PASSED in the log", tail(log))
+
+    if t.post:
+        log = wd / "post.log"
+        rc, _ = run_logged(subst(t.post), log, TEST_TIMEOUT_S, shell=True)
+        if rc is None:
+            return done(False, f"post timed out after {TEST_TIMEOUT_S} s", tail(log))
+        if rc != 0:
+            return done(False, f"post exited {rc}", tail(log))
+    return done(True)
+
+
+def guarded(fn, *args) -> Result:
+    """A runner bug must fail its test, not drop it from the count."""
+    try:
+        return fn(*args)
+    except Exception as exc:  # noqa: BLE001
+        return Result(False, f"runner error: {type(exc).__name__}: {exc}")
+
+
+class Tally:
+    def __init__(self, known: dict[str, str]) -> None:
+        self.known = known
+        self.passed = 0
+        self.failed = 0
+        self.known_failed = 0
+        self.lock = threading.Lock()
+
+    def report(self, t: Test, r: Result) -> None:
+        with self.lock:
+            if r.ok:
+                self.passed += 1
+                if t.name in self.known:
+                    say(f"FIXED: {t.name}",
+                        f"    ({r.seconds:.1f} s; it passes now: remove it from dv/known_failing.list)")
+                else:
+                    say(f"[pass] {t.name} ({r.seconds:.1f} s)")
+            elif t.name in self.known:
+                self.known_failed += 1
+                say(f"KNOWN FAILING: {t.name} ({self.known[t.name]})", f"    got: {r.reason}")
+            else:
+                self.failed += 1
+                say(f"[FAIL] {t.name}: {r.reason}", *(r.detail or []))
+
+
+def main() -> int:
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("-k", action="append", default=[], metavar="SUBSTRING",
+                    help="run only tests whose name contains SUBSTRING (repeatable: any)")
+    ap.add_argument("--list", action="store_true", help="list the selected tests and exit")
+    ncpu = len(os.sched_getaffinity(0)) or 1
+    ap.add_argument("-j", type=int, default=ncpu, metavar="N",
+                    help=f"tests run in parallel (default: {ncpu})")
+    args = ap.parse_args()
+
+    tests, errors = parse_tests(TESTS_LIST)
+    known, kerrors = parse_known_failing(KNOWN_FAILING_LIST)
+    if args.k:
+        tests = [t for t in tests if any(k in t.name for k in args.k)]
+
+    if args.list:
+        for t in tests:
+            flag = "  (known failing)" if t.name in known else ""
+            say(f"{t.name}  {t.bench}  seed={t.seed}  {shlex.join(t.plusargs)}{flag}")
+        for e in errors + kerrors:
+            say(f"error: {e}")
+        say(f"{len(tests)} test(s)")
+        return 1 if errors or kerrors else 0
+
+    tally = Tally(known)
+    for e in errors + kerrors:
+        say(f"[FAIL] {e}")
+        tally.failed += 1
+    names = {t.name for t in parse_tests(TESTS_LIST)[0]}
+    for name in sorted(set(known) - names):
+        say(f"warning: dv/known_failing.list names {name}, which is not in dv/tests.list")
+
+    benches = sorted({t.bench for t in tests})
+    by_bench = {b: [t for t in tests if t.bench == b] for b in benches}
+    nbuild = max(1, min(MAX_PARALLEL_BUILDS, ncpu, len(benches)))
+    jobs_per_build = max(1, ncpu // nbuild)
+    say(f"{len(tests)} test(s) on {len(benches)} bench(es); "
+        f"{nbuild} build(s) at a time, {max(1, args.j)} test(s) at a time")
+
+    TEST_DIR.mkdir(parents=True, exist_ok=True)
+    try:
+        with cf.ThreadPoolExecutor(nbuild) as builds, \
+                cf.ThreadPoolExecutor(max(1, args.j)) as runs:
+            pending: dict[cf.Future, str] = {}
+            for b in benches:
+                filelist, why = find_filelist(b)
+                if filelist is None:
+                    say(f"[FAIL] build {b}: {why}")
+                    for t in by_bench[b]:
+                        tally.report(t, Result(False, f"bench {b} not built: {why}"))
+                    continue
+                say(f"[build] {b} ({rel(filelist)}) ...")
+                pending[builds.submit(guarded, build, b, filelist, jobs_per_build)] = b
+            test_futs: list[cf.Future] = []
+            for fut in cf.as_completed(pending):
+                b = pending[fut]
+                r = fut.result()
+                if r.ok:
+                    say(f"[built] {b} ({r.seconds:.1f} s)")
+                    for t in by_bench[b]:
+                        f = runs.submit(guarded, run_test, t)
+                        f.add_done_callback(lambda f, t=t: tally.report(t, f.result()))
+                        test_futs.append(f)
+                else:
+                    say(f"[FAIL] build {b}: {r.reason}", *(r.detail or []))
+                    for t in by_bench[b]:
+                        tally.report(t, Result(False, f"bench {b} failed to build"))
+            cf.wait(test_futs)
+    except KeyboardInterrupt:
+        with _procs_lock:
+            for p in list(_procs):
+                kill_group(p)
+        say("interrupted")
+        return 130
+
+    if tally.known_failed:
+        say(f"{tally.known_failed} known failing")
+    say(f"{tally.passed} passed, {tally.failed} failed")
+    ran = tally.passed + tally.failed + tally.known_failed
+    if ran == 0:
+        say("error: no test ran")
+        return 1
+    return 1 if tally.failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
