@@ -164,7 +164,7 @@ def parse_known_failing(path: Path) -> tuple[dict[str, str], list[str]]:
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
-        cols = split_columns(line)
+        cols = [c.strip() for c in line.split("|", 1)]
         if len(cols) != 2 or not cols[0] or not cols[1]:
             errors.append(f"{rel(path)}:{num}: expected 'name | reason'")
             continue
@@ -412,14 +412,13 @@ def main() -> int:
         say("interrupted")
         return 130
 
-    if tally.known_failed:
-        say(f"{tally.known_failed} known failing")
-    say(f"{tally.passed} passed, {tally.failed} failed")
     ran = tally.passed + tally.failed + tally.known_failed
     if ran == 0:
         say("error: no test ran")
-        return 1
-    return 1 if tally.failed else 0
+    if tally.known_failed:
+        say(f"{tally.known_failed} known failing")
+    say(f"{tally.passed} passed, {tally.failed} failed")
+    return 1 if tally.failed or ran == 0 else 0
 
 
 if __name__ == "__main__":

@@ -143,25 +143,33 @@ module snf_ram_1r1w #(
 `endif
 
 `ifndef SYNTHESIS
+  // The checks start on the third rising edge: the RAM has no reset, and
+  // before the users' reset reaches their registers (first edge) the
+  // enables and addresses are arbitrary. (A 2-state bit starts at 0.)
+  bit [1:0] edges_q;
+  bit       checks_on;
+  always_ff @(posedge i_clk) if (!checks_on) edges_q <= edges_q + 2'd1;
+  assign checks_on = (edges_q == 2'd2);
+
   // Usage checks.
   a_no_same_addr :
-  assert property (@(posedge i_clk) (i_we && i_re) |-> (i_waddr != i_raddr))
+  assert property (@(posedge i_clk) disable iff (!checks_on) (i_we && i_re) |-> (i_waddr != i_raddr))
   else $error("snf_ram_1r1w: read and write of address %0d in one cycle", i_raddr);
 
   a_waddr_known :
-  assert property (@(posedge i_clk) i_we |-> !$isunknown(i_waddr))
+  assert property (@(posedge i_clk) disable iff (!checks_on) i_we |-> !$isunknown(i_waddr))
   else $error("snf_ram_1r1w: X on i_waddr while i_we");
 
   a_raddr_known :
-  assert property (@(posedge i_clk) i_re |-> !$isunknown(i_raddr))
+  assert property (@(posedge i_clk) disable iff (!checks_on) i_re |-> !$isunknown(i_raddr))
   else $error("snf_ram_1r1w: X on i_raddr while i_re");
 
   a_waddr_range :
-  assert property (@(posedge i_clk) i_we |-> (32'(i_waddr) < DEPTH))
+  assert property (@(posedge i_clk) disable iff (!checks_on) i_we |-> (32'(i_waddr) < DEPTH))
   else $error("snf_ram_1r1w: i_waddr %0d out of range (DEPTH=%0d)", i_waddr, DEPTH);
 
   a_raddr_range :
-  assert property (@(posedge i_clk) i_re |-> (32'(i_raddr) < DEPTH))
+  assert property (@(posedge i_clk) disable iff (!checks_on) i_re |-> (32'(i_raddr) < DEPTH))
   else $error("snf_ram_1r1w: i_raddr %0d out of range (DEPTH=%0d)", i_raddr, DEPTH);
 `endif
 

@@ -92,18 +92,26 @@ module snf_ram_sp #(
 `endif
 
 `ifndef SYNTHESIS
+  // The checks start on the third rising edge: the RAM has no reset, and
+  // before the users' reset reaches their registers (first edge) the
+  // enables and addresses are arbitrary. (A 2-state bit starts at 0.)
+  bit [1:0] edges_q;
+  bit       checks_on;
+  always_ff @(posedge i_clk) if (!checks_on) edges_q <= edges_q + 2'd1;
+  assign checks_on = (edges_q == 2'd2);
+
   // Usage checks. The port does one access per cycle: a write strobe without
   // i_en would be dropped silently, so it is an error.
   a_we_needs_en :
-  assert property (@(posedge i_clk) i_we |-> i_en)
+  assert property (@(posedge i_clk) disable iff (!checks_on) i_we |-> i_en)
   else $error("snf_ram_sp: i_we without i_en (one access per cycle, writes need i_en)");
 
   a_addr_known :
-  assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, i_addr}))
+  assert property (@(posedge i_clk) disable iff (!checks_on) i_en |-> !$isunknown({i_we, i_addr}))
   else $error("snf_ram_sp: X on i_we/i_addr while i_en");
 
   a_addr_range :
-  assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH))
+  assert property (@(posedge i_clk) disable iff (!checks_on) i_en |-> (32'(i_addr) < DEPTH))
   else $error("snf_ram_sp: i_addr %0d out of range (DEPTH=%0d)", i_addr, DEPTH);
 `endif
 
