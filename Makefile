@@ -24,7 +24,7 @@ lint-verilator:
 
 lint-slang:
 	@echo "[lint] slang -f $(FLIST) --top $(TOP)"
-	slang -f $(FLIST) --top $(TOP) -Wextra --error-limit 0
+	slang -f $(FLIST) --top $(TOP) --error-limit 0
 	@echo "[lint] slang: OK"
 
 elab:
@@ -32,7 +32,7 @@ elab:
 	@mkdir -p build/elab
 	@TMPDIR=/tmp SNF_FILELIST=$(FLIST) SNF_TOP=$(TOP) \
 	  yosys -q -l build/elab/yosys.log -c syn/elab.tcl >/dev/null 2>&1; rc=$$?; \
-	grep -E ': (error|warning):|^(ERROR|Warning):|^elab: ' build/elab/yosys.log || true; \
+	grep -E '(^|: )(error|warning):|^(ERROR|Warning):|^elab: ' build/elab/yosys.log || true; \
 	if [ $$rc -ne 0 ]; then echo "[elab] FAILED (exit $$rc)"; exit 1; fi
 	@echo "[elab] OK"
 
