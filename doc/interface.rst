@@ -1,0 +1,1014 @@
+Interface specification
+=======================
+
+Sunfish-DSSS is one receive channel of a burst-mode direct-sequence
+spread-spectrum receiver. You give it complex baseband samples at two samples
+per chip, configure it over APB4, and read soft decisions and burst reports
+from a 64-bit AXI4-Stream. This document specifies everything that can be seen
+at the ports and registers. The unit sections under ``doc/units/`` give the
+internal arithmetic where a number seen at a port depends on it.
+
+Ports
+-----
+
+Every port is synchronous to ``i_clk``. There is one clock and one reset, so
+there is no clock crossing inside the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 8 68
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock, 533 MHz in the ASAP7 reference flow.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``i_sample_valid``
+     - in
+     - 1
+     - A sample is presented in this cycle.
+   * - ``i_sample_i``, ``i_sample_q``
+     - in
+     - 12
+     - In-phase and quadrature sample, two's complement.
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB4 select, enable and direction.
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB4 byte address. Bits 1:0 are ignored.
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data.
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 write strobes, one per byte.
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection. Ignored.
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4 read data.
+   * - ``o_pready``
+     - out
+     - 1
+     - APB4 ready.
+   * - ``o_pslverr``
+     - out
+     - 1
+     - APB4 error response.
+   * - ``o_tdata``
+     - out
+     - 64
+     - Stream data.
+   * - ``o_tkeep``
+     - out
+     - 8
+     - Byte qualifiers of the stream.
+   * - ``o_tlast``
+     - out
+     - 1
+     - Last word of a burst's output.
+   * - ``o_tuser``
+     - out
+     - 1
+     - The word belongs to a burst report.
+   * - ``o_tvalid``
+     - out
+     - 1
+     - Stream word valid.
+   * - ``i_tready``
+     - in
+     - 1
+     - Stream sink ready.
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, level, high while any enabled interrupt status bit is set.
+
+Sample input
+------------
+
+A sample is taken in every cycle in which ``i_sample_valid`` is high. Samples
+may arrive in every cycle, which at two samples per chip is 250 Mcps, or with
+any pattern of gaps for lower chip rates. There is no backpressure, and the
+block never drops or repeats a sample. The block counts samples from 0 after
+reset. This count is the time base of the report's time stamp.
+
+The block expects two samples per chip within 200 ppm. The channel's chip rate
+is set by the rate at which you present samples, not by a register.
+
+Reset
+-----
+
+``i_rst_n`` low for at least one rising edge of ``i_clk`` resets the whole
+block. Reset clears every control state, sets every register to its reset
+value (shadow and active sets alike), empties the output FIFO, clears the
+statistics and the sample count, and puts the channel in ``IDLE``. While
+``i_rst_n`` is low the block accepts no transfer on any port:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Port
+     - Value during reset
+   * - ``o_pready``
+     - 0, so an APB access waits until reset ends
+   * - ``o_pslverr``, ``o_prdata``
+     - 0
+   * - ``o_tvalid``, ``o_tlast``, ``o_tuser``
+     - 0
+   * - ``o_tdata``, ``o_tkeep``
+     - 0
+   * - ``o_irq``
+     - 0
+   * - samples
+     - ignored and not counted
+
+In the first cycle after ``i_rst_n`` rises the block accepts an APB access
+phase and a sample. A sample in that cycle is sample 0. There is only one reset
+domain.
+
+APB4 slave
+----------
+
+The slave has no wait states. Out of reset, ``o_pready`` is high in every
+access phase, so every access takes the two cycles of the APB4 protocol. A
+write takes effect at the end of its access phase, and a read returns the
+value the register held at the start of its access phase.
+
+``o_pslverr`` is raised in the access phase, and the access has no effect, in
+these cases:
+
+- an address that is not in the register map (reads and writes);
+- a write to a read-only register;
+- a write to the stored-code window while ``CTRL.ENABLE`` is 1;
+- a write to a shadow register while an update is pending.
+
+A read of a write-only location returns 0 without an error. ``i_pstrb``
+selects the bytes written to read-write and shadow registers. For command and
+write-one-to-clear registers a byte that is not strobed writes zeros.
+``i_pprot`` is ignored.
+
+Configuration, shadow registers and burst boundaries
+----------------------------------------------------
+
+Registers fall into four kinds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Kind
+     - Behaviour
+   * - RO
+     - Read-only status. A write returns PSLVERR.
+   * - RW
+     - Read-write, acts at once.
+   * - W1C
+     - Read-write, writing 1 to a bit clears it.
+   * - SH
+     - Shadow configuration. Reads return the shadow value. The units work
+       from a separate active copy.
+
+You configure the channel by writing shadow registers and then writing 1 to
+``UPDATE.REQUEST``. The request runs the legality check on the whole shadow
+set in the cycle of the write. A legal set becomes pending
+(``STATUS.UPDATE_PENDING`` is 1). An illegal set is not pending, and the block
+sets ``CFG_ERROR`` to the code of the first rule it broke and raises
+``IRQ_STATUS.CFG_ERROR``.
+
+A pending set is copied whole to the active configuration at the next burst
+boundary, or in the cycle after the request while ``CTRL.ENABLE`` is 0. A
+burst boundary is every entry of the channel to ``SEARCH`` (enable, the end of
+every burst, loss of lock outside a burst) and the start of every new search
+round. A boundary never falls inside a burst, so a burst is always decoded with
+one configuration. While a set is pending, writes to shadow registers return
+PSLVERR and change nothing, so the set that is applied is exactly the set that
+was checked. ``UPDATE.CANCEL`` drops the pending set, and shadow writes are
+accepted again.
+
+Collisions on one register or resource resolve as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Update request in the cycle of a boundary
+     - The set waits for the next boundary.
+   * - Request and cancel written together
+     - Cancel wins and nothing is pending.
+   * - APB write of 1 to a W1C bit in the cycle the hardware sets it
+     - The bit stays set (the new event wins).
+   * - Statistics clear in the cycle a counter increments
+     - The counter reads 1 afterwards, so no event is lost.
+   * - Stored-code write while ``CTRL.ENABLE`` is 1
+     - PSLVERR, memory unchanged.
+   * - ``CTRL.ENABLE`` cleared during a burst
+     - The burst ends with an aborted report (truncation code 3). A pending
+       set is applied in the next cycle.
+   * - Report reservation when the FIFO lacks room
+     - The burst is lost and counted (see Output stream).
+   * - Finger assignment and release in one cycle
+     - Never issued together for one finger. A release and an assignment of
+       different fingers in one cycle both act.
+   * - Symbol-timing step on a symbol boundary
+     - The step applies to the symbol that starts at that boundary. No
+       symbol is lost or repeated.
+
+Register map
+------------
+
+Addresses are byte offsets. Every register is 32 bits wide, and fields not
+listed read as 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - Offset
+     - Name
+     - Kind
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x534E4601
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - Channel enable and immediate controls
+   * - 0x008
+     - ``UPDATE``
+     - RW
+     - Update request, cancel and statistics clear
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - Channel state
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - Interrupt status
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - Interrupt enables
+   * - 0x018
+     - ``NUDGE``
+     - RW
+     - Timing step for one finger (write-only, reads 0)
+   * - 0x01C
+     - ``CFG_ERROR``
+     - RO
+     - Code of the last refused configuration
+   * - 0x020
+     - ``AGC_GAIN``
+     - RO
+     - Current AGC gain
+   * - 0x024
+     - ``POWER``
+     - RO
+     - AGC power estimate
+   * - 0x028
+     - ``FREQ``
+     - RO
+     - Current carrier frequency word
+   * - 0x02C
+     - ``DISC``
+     - RO
+     - Last discriminator output of finger 0
+   * - 0x030
+     - ``BURST_SEQ``
+     - RO
+     - Sequence number of the latest burst
+   * - 0x040 to 0x0BC
+     - configuration
+     - SH
+     - See Configuration registers
+   * - 0x0C0 to 0x0CC
+     - ``UW_PATTERN_0`` to ``_3``
+     - SH
+     - Unique word, 128 bits, word 0 holds bits 31:0
+   * - 0x100 to 0x124
+     - statistics
+     - RO
+     - See Statistics
+   * - 0x180 to 0x1C0
+     - ``RRC_COEF_0`` to ``_16``
+     - SH
+     - Chip filter coefficients
+   * - 0x800 to 0x9FC
+     - ``CODE``
+     - W
+     - Stored code, 128 words (write-only, reads 0)
+
+Control and status registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 64
+
+   * - Register
+     - Bits
+     - Reset
+     - Field
+   * - ``CTRL``
+     - 0
+     - 0
+     - ``ENABLE``. 1 starts the channel (``IDLE`` to ``SEARCH``), 0 stops it.
+   * -
+     - 1
+     - 0
+     - ``AGC_FREEZE``. 1 holds the AGC gain.
+   * - ``UPDATE``
+     - 0
+     - 0
+     - ``REQUEST`` (write 1). Reads as ``UPDATE_PENDING``.
+   * -
+     - 1
+     - 0
+     - ``CANCEL`` (write 1). Reads 0.
+   * -
+     - 2
+     - 0
+     - ``STATS_CLEAR`` (write 1). Reads 0.
+   * - ``STATUS``
+     - 2:0
+     - 0
+     - ``STATE``: 0 ``IDLE``, 1 ``SEARCH``, 2 ``VERIFY``, 3 ``HANDOFF``,
+       4 ``TRACK``, 5 ``REACQ``
+   * -
+     - 3
+     - 0
+     - ``UPDATE_PENDING``
+   * -
+     - 4
+     - 0
+     - ``IN_BURST``
+   * -
+     - 11:8
+     - 0
+     - ``FINGER_ACTIVE``, one bit per finger
+   * -
+     - 15:12
+     - 0
+     - ``FINGER_LOCK``, one bit per finger
+   * - ``NUDGE``
+     - 7:0
+     - 0
+     - ``STEP``, signed, in 1/64 chip. A write moves the timing of finger
+       ``FINGER`` by ``STEP`` at once.
+   * -
+     - 9:8
+     - 0
+     - ``FINGER``
+   * - ``CFG_ERROR``
+     - 7:0
+     - 0
+     - Rule number of the last refused set (table below)
+   * - ``AGC_GAIN``
+     - 15:0
+     - see frontend
+     - Gain in the format of the frontend section
+   * - ``POWER``
+     - 31:0
+     - 0
+     - Power estimate in the format of the frontend section
+   * - ``FREQ``
+     - 31:0
+     - 0
+     - Carrier word, cycles per sample times 2^32
+   * - ``DISC``
+     - 31:0
+     - 0
+     - Signed discriminator output of finger 0, format in the finger section
+   * - ``BURST_SEQ``
+     - 31:0
+     - 0
+     - Sequence number given to the latest burst
+
+Interrupts
+~~~~~~~~~~
+
+``IRQ_STATUS`` and ``IRQ_ENABLE`` share one layout. ``o_irq`` is high while
+``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``BURST_DONE``
+     - a burst report with status complete is written
+   * - 1
+     - ``UW_MISS``
+     - a burst ends with a unique-word miss
+   * - 2
+     - ``TRUNCATED``
+     - a burst ends truncated (any truncation code)
+   * - 3
+     - ``LOST_BURST``
+     - a burst is lost for lack of report room
+   * - 4
+     - ``CFG_ERROR``
+     - an update request fails the legality check
+   * - 5
+     - ``OVERFLOW``
+     - a data word is dropped because the FIFO is full
+   * - 6
+     - ``LOCK_LOSS``
+     - every finger has lost lock
+   * - 7
+     - ``HANDOFF``
+     - a candidate is handed off to finger 0
+
+Configuration registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+All are shadow registers. A field's legal range is checked when you write
+``UPDATE.REQUEST``. Numbers in the rule column are the ``CFG_ERROR`` codes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 8 14 10 10 34
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Rule
+     - Meaning
+   * - 0x040
+     - ``MODE``
+     - 0
+     - ``DQPSK``
+     - 0
+     -
+     - 0 DBPSK, 1 DQPSK
+   * -
+     -
+     - 1
+     - ``STORED_CODE``
+     - 0
+     -
+     - 0 Gold pair, 1 stored code
+   * -
+     -
+     - 2
+     - ``TRIGGERED``
+     - 0
+     -
+     - 0 periodic search, 1 triggered search (long codes)
+   * -
+     -
+     - 3
+     - ``DOT_DISC``
+     - 0
+     -
+     - 0 early-minus-late power, 1 dot-product discriminator
+   * - 0x044
+     - ``SF``
+     - 16:0
+     - ``SF``
+     - 16
+     - 1: 4 to 65,536
+     - chips per symbol
+   * - 0x048
+     - ``CODE_PERIOD``
+     - 23:0
+     - ``PERIOD``
+     - 1023
+     - 2: 1 to 2^24-1, at most 4,096 with a stored code
+     - code period in chips
+   * - 0x04C
+     - ``LFSR_DEGREE``
+     - 4:0
+     - ``DEGREE``
+     - 10
+     - 3: 2 to 24
+     - degree of both LFSRs
+   * - 0x050
+     - ``LFSR_A_POLY``
+     - 23:0
+     - ``POLY``
+     - 0x000009
+     -
+     - feedback taps of LFSR a
+   * - 0x054
+     - ``LFSR_A_FILL``
+     - 23:0
+     - ``FILL``
+     - 0x0003FF
+     -
+     - initial state of LFSR a
+   * - 0x058
+     - ``LFSR_B_POLY``
+     - 23:0
+     - ``POLY``
+     - 0x00034D
+     -
+     - feedback taps of LFSR b
+   * - 0x05C
+     - ``LFSR_B_FILL``
+     - 23:0
+     - ``FILL``
+     - 0x0003FF
+     -
+     - initial state of LFSR b
+   * - 0x060
+     - ``FRONTEND``
+     - 3:0
+     - ``DC_SHIFT``
+     - 10
+     -
+     - DC high-pass time constant 2^DC_SHIFT samples
+   * -
+     -
+     - 11:8
+     - ``AGC_SHIFT``
+     - 4
+     -
+     - AGC loop gain 2^-AGC_SHIFT
+   * -
+     -
+     - 31:16
+     - ``AGC_TARGET``
+     - 0x2000
+     -
+     - target power, format in the frontend section
+   * - 0x064
+     - ``SEARCH_CENTRE``
+     - 31:0
+     - ``FREQ``
+     - 0
+     -
+     - carrier word at the centre of the Doppler search
+   * - 0x068
+     - ``FLL``
+     - 4:0
+     - ``K1``
+     - 4
+     -
+     - proportional gain 2^-K1, 0 turns it off
+   * -
+     -
+     - 12:8
+     - ``K2``
+     - 8
+     -
+     - integral gain 2^-K2, 0 turns it off
+   * -
+     -
+     - 31:16
+     - ``DUMPS``
+     - 64
+     -
+     - prompt dumps the FLL runs for after hand-off
+   * - 0x070
+     - ``AFC``
+     - 3:0
+     - ``AVG_SHIFT``
+     - 5
+     -
+     - averaging weight 2^-AVG_SHIFT per symbol
+   * -
+     -
+     - 12:8
+     - ``GAIN``
+     - 4
+     -
+     - frequency correction gain 2^-GAIN
+   * - 0x074
+     - ``ACQ``
+     - 4:0
+     - ``SEGMENTS``
+     - 16
+     - 4: 1 to 16
+     - matched-filter length M in 64-chip segments
+   * -
+     -
+     - 19:8
+     - ``WINDOW``
+     - 256
+     - 5: 64 to 2,048, a multiple of 8
+     - offsets per dwell N (half-chip offsets)
+   * -
+     -
+     - 27:24
+     - ``IN_SHIFT``
+     - 4
+     - 
+     - requantization shift of the filter input
+   * - 0x078
+     - ``ACQ_SCALE``
+     - 4:0
+     - ``MAG_SHIFT``
+     - 8
+     -
+     - rounding shift of the magnitude squared
+   * -
+     -
+     - 11:8
+     - ``LEVELS``
+     - 1
+     - 6: 1 to 8
+     - levels L of the dwell tree
+   * - 0x07C
+     - ``SLIP``
+     - 31:0
+     - ``RATE``
+     - 0
+     -
+     - code-rate slip, signed offsets per dwell, 8 integer and 24 fraction bits
+   * - 0x080 + 4(l-1)
+     - ``LEVEL_l``, l = 1 to 8
+     - 9:0
+     - ``DWELLS``
+     - 1
+     - 7: 1 to 512 for l up to L
+     - dwells K_l of level l
+   * -
+     -
+     - 31:16
+     - ``THRESH``
+     - 0x0800
+     -
+     - threshold T_l, unsigned, 8 integer and 8 fraction bits
+   * - 0x0A0
+     - ``PATH``
+     - 15:0
+     - ``THRESH``
+     - 0x0400
+     -
+     - path-search threshold, 8.8 like ``THRESH``
+   * -
+     -
+     - 21:16
+     - ``WINDOW``
+     - 32
+     - 12: 1 to 32
+     - path search covers the main path plus or minus WINDOW chips
+   * -
+     -
+     - 29:24
+     - ``REACQ_WINDOW``
+     - 32
+     -
+     - reacquisition window in chips either side
+   * - 0x0A4
+     - ``REACQ``
+     - 15:0
+     - ``TIMEOUT``
+     - 64
+     -
+     - symbols of reacquisition before the burst is truncated
+   * - 0x0A8
+     - ``FINGER``
+     - 5:0
+     - ``EL_OFFSET``
+     - 32
+     - 8: 2 to 32
+     - early and late offset from prompt in 1/64 chip
+   * -
+     -
+     - 12:8
+     - ``DLL_K1``
+     - 4
+     -
+     - DLL proportional gain 2^-DLL_K1, 0 turns it off
+   * -
+     -
+     - 20:16
+     - ``DLL_K2``
+     - 10
+     -
+     - DLL integral gain 2^-DLL_K2, 0 turns it off
+   * -
+     -
+     - 31:24
+     - ``LOCK_MAX``
+     - 16
+     -
+     - ceiling of the lock counter
+   * - 0x0AC
+     - ``DUMP``
+     - 16:0
+     - ``CHIPS``
+     - 64
+     - 11: 4 to 65,536
+     - dump length in chips before symbol timing is known
+   * - 0x0B0
+     - ``LOCK``
+     - 7:0
+     - ``DWELL``
+     - 4
+     - 14: 1 to 255
+     - prompt dumps per lock test
+   * -
+     -
+     - 31:16
+     - ``THRESH``
+     - 0x0100
+     -
+     - lock threshold, format in the finger section
+   * - 0x0B4
+     - ``SYMBOL``
+     - 3:0
+     - ``STL_SHIFT``
+     - 4
+     -
+     - symbol timing loop gain 2^-STL_SHIFT
+   * -
+     -
+     - 13:8
+     - ``STL_LIMIT``
+     - 1
+     -
+     - largest symbol timing step per update, in chips
+   * -
+     -
+     - 19:16
+     - ``SOFT_SHIFT``
+     - 4
+     -
+     - scale of the soft decisions
+   * - 0x0B8
+     - ``UW``
+     - 6:0
+     - ``LENGTH``
+     - 32
+     - 9: 1 to 64
+     - unique-word length in symbols
+   * -
+     -
+     - 14:8
+     - ``MAX_ERR``
+     - 2
+     - 13: at most the UW's bit count
+     - bit errors allowed in the unique word
+   * -
+     -
+     - 31:16
+     - ``TIMEOUT``
+     - 256
+     -
+     - symbols after hand-off before a unique-word miss
+   * - 0x0BC
+     - ``DATA_SYMBOLS``
+     - 19:0
+     - ``COUNT``
+     - 256
+     - 10: 1 to 2^20-1
+     - data symbols per burst
+   * - 0x0C0 + 4w
+     - ``UW_PATTERN_w``
+     - 31:0
+     - ``BITS``
+     - 0
+     -
+     - unique-word bits 32w+31 to 32w
+   * - 0x180 + 4k
+     - ``RRC_COEF_k``, k = 0 to 16
+     - 15:0
+     - ``COEF``
+     - see frontend
+     -
+     - signed coefficient of taps k and 32-k (16 is the centre)
+
+The legality rules are checked in the order of their numbers, and
+``CFG_ERROR`` holds the first that failed.
+
+Statistics
+~~~~~~~~~~
+
+Each counter is 32 bits, read-only, wraps at 2^32 and is cleared by
+``UPDATE.STATS_CLEAR`` and by reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - Offset
+     - Counter
+     - Counts
+   * - 0x100
+     - ``HANDOFFS``
+     - candidates handed off
+   * - 0x104
+     - ``FALSE_ALARMS``
+     - level-1 detections that failed verification
+   * - 0x108
+     - ``UW_MISSES``
+     - bursts ended by a unique-word miss
+   * - 0x10C
+     - ``LOCK_LOSSES``
+     - times every finger lost lock
+   * - 0x110
+     - ``REACQS``
+     - entries to ``REACQ``
+   * - 0x114
+     - ``BURSTS_DONE``
+     - complete bursts
+   * - 0x118
+     - ``BURSTS_TRUNC``
+     - truncated bursts
+   * - 0x11C
+     - ``SYMBOLS``
+     - data symbols written to the FIFO
+   * - 0x120
+     - ``DROPPED_WORDS``
+     - data words dropped on a full FIFO
+   * - 0x124
+     - ``LOST_BURSTS``
+     - bursts lost for lack of report room
+
+Stored code
+~~~~~~~~~~~
+
+The stored code holds up to 4,096 chips. Chip n of the code is bit (n mod 32)
+of the word at 0x800 + 4 floor(n/32). The memory is 64 bits wide, so you write
+the even word of a pair first and the odd word second, and the pair is stored
+when the odd word is written. Writes are accepted only while ``CTRL.ENABLE``
+is 0.
+
+Spreading codes
+---------------
+
+With a Gold pair, the chip sequence is c[n] = a[n] xor b[n]. Each LFSR of
+degree d obeys a[n+d] = xor of a[n+i] over the bits i (0 to d-1) that are set
+in its ``POLY`` field, and its first d chips a[0] to a[d-1] are bits 0 to d-1
+of its ``FILL`` field. With a stored code, c[n] is chip n of the stored code.
+In both modes the sequence restarts every ``CODE_PERIOD`` chips, so the code is
+c[n mod P]. A chip value of 0 is transmitted as +1 and 1 as -1. The reset
+values give the Gold code of period 1,023 from the polynomials
+1 + x^3 + x^10 and 1 + x^2 + x^3 + x^6 + x^8 + x^9 + x^10.
+
+Bursts
+------
+
+A burst is a preamble of unmodulated symbols, a unique word of ``UW.LENGTH``
+symbols and ``DATA_SYMBOLS.COUNT`` data symbols, all at ``SF`` chips per
+symbol. Symbols are differentially encoded. For DBPSK a bit of 1 is a phase
+change of pi. For DQPSK a symbol carries two bits, first and second, and the
+phase change is 0 for 00, +pi/2 for 01, pi for 11 and -pi/2 for 10. The unique
+word's bits are ``UW_PATTERN`` bit i for symbol i in DBPSK, and bits 2i (first)
+and 2i+1 (second) for symbol i in DQPSK. The phase reference of the first
+unique-word symbol is the last preamble symbol.
+
+The channel searches code phase and Doppler, verifies what it finds, and hands
+the strongest candidate to finger 0. The hand-off starts the burst and gives
+it the next sequence number (sequence numbers count bursts from 0 after reset).
+The block then searches for the unique word for up to ``UW.TIMEOUT`` symbols.
+When it is found, the next ``DATA_SYMBOLS.COUNT`` symbols are delivered and the
+report follows. Every burst end (report written, unique-word miss, truncation
+or abort) returns the channel to ``SEARCH`` within the guard time given in the
+channel control section, so the next burst's preamble must begin no earlier
+than that after the end of the previous burst's last data symbol.
+
+Preamble length
+~~~~~~~~~~~~~~~
+
+The preamble must cover the filter fill, the alignment of the first whole
+search run, every search round, every verification level, the hand-off and the
+pull-in of the loops. With M = 64 ``SEGMENTS`` chips, N = ``WINDOW`` offsets,
+dwells K_l, L levels, code period P and F chips of pull-in
+(``FLL.DUMPS`` times ``DUMP.CHIPS``), the preamble needs at least
+
+- periodic mode: M + (N/2)((ceil(2P/N) + 1) K_1 + K_2 + ... + K_L + 1) + F chips;
+- triggered mode: M + (N/2)(K_2 + ... + K_L + 2) + F chips.
+
+A 256-chip preamble works only at a high chip SNR, with M = 128, N = 64,
+K_1 = 1, L = 1, P of at most 32 chips and a pull-in of at most 32 chips.
+
+Output stream
+-------------
+
+Each burst leaves as its data words followed by its report. Data words carry
+the soft decisions, eight per word. Soft value k of a word is in bits 8k+7:8k,
+a 6-bit two's complement value from -31 to +31 sign-extended to 8 bits, and
+the earliest value is in byte 0. A DBPSK symbol gives one value and a DQPSK
+symbol two (first bit, then second bit). A bit is 1 when its value is
+negative and 0 when it is positive. A value of 0 is an erasure, which the
+block gives to symbols that fall in a reacquisition gap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 13 39
+
+   * - Word
+     - ``o_tuser``
+     - ``o_tlast``
+     - ``o_tkeep``
+     - Notes
+   * - data word
+     - 0
+     - 0
+     - 0xFF
+     -
+   * - last data word of a burst
+     - 0
+     - 0
+     - low bytes
+     - bytes that hold values, unused bytes are 0
+   * - report words 0 to 3
+     - 1
+     - 0
+     - 0xFF
+     -
+   * - report word 4
+     - 1
+     - 1
+     - 0xFF
+     -
+
+The sink may hold ``i_tready`` low for any time. ``o_tdata``, ``o_tkeep``,
+``o_tlast`` and ``o_tuser`` are stable while ``o_tvalid`` is high and
+``i_tready`` is low.
+
+Burst report
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 31:0
+     - sequence number
+   * - 0
+     - 39:32
+     - status: 0 complete, 1 unique-word miss, 2 truncated, 3 lost-burst
+       summary
+   * - 0
+     - 47:40
+     - truncation code: 0 none, 1 FIFO overflow, 2 reacquisition timeout,
+       3 aborted by ``CTRL.ENABLE``, 4 lost bursts
+   * - 0
+     - 51:48
+     - fingers that contributed to the combiner during the burst
+   * - 1
+     - 31:0
+     - data symbols delivered into the FIFO
+   * - 1
+     - 63:32
+     - erasures among them
+   * - 2
+     - 63:0
+     - time stamp: the input sample count at the centre of the first chip of
+       data symbol 0 on the main path, within 2 samples
+   * - 3
+     - 31:0
+     - frequency estimate, the carrier word at the end of the unique word
+   * - 3
+     - 55:32
+     - code phase of the main path at data symbol 0
+   * - 3
+     - 61:56
+     - fine timing of the main path at data symbol 0, in 1/64 chip
+   * - 4
+     - 15:0
+     - SNR estimate, signed, format in the burst section
+
+Bits not listed are 0. A unique-word miss has no data words and reports 0
+symbols. A truncated burst delivers fewer symbols than programmed and says why.
+
+Overflow and lost bursts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The FIFO holds 1,024 words. The input never stalls, so data can be lost only
+here. While a burst runs, the FIFO keeps room for that burst's report, which
+is reserved when the burst starts. If a data word finds the FIFO full, that
+word and the rest of the burst's data are dropped and counted, and the report
+carries truncation code 1 with the number of symbols that were delivered.
+
+If a burst starts while the FIFO cannot reserve report room, the burst is lost:
+none of its data or report is written, and it is counted in ``LOST_BURSTS``.
+Before any later reservation, the first report room that becomes free goes to
+one summary report with status 3, truncation code 4, the first lost sequence
+number in word 0 and the number of lost bursts in word 1, so every sequence
+number is accounted for by data, a report or a summary.
