@@ -1,0 +1,6 @@
+rtl/snf_pkg.sv
+rtl/snf_ram_1r1w.sv
+rtl/snf_code_gen.sv
+rtl/snf_code_jump.sv
+rtl/snf_code.sv
+dv/unit/tb_code.sv

@@ -1,0 +1,421 @@
+// Sunfish-DSSS code generator
+
+module snf_code_gen
+  import snf_pkg::*;
+#(
+    parameter int SLEW_W = CODE_PHASE_W + 2,
+    parameter int SUM_W  = SF_W + 3
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Configuration, decoded in snf_code
+    input logic                                     i_stored,
+    input logic [      LFSR_W-1:0]                  i_poly_a,
+    input logic [      LFSR_W-1:0]                  i_poly_b,
+    input logic [      LFSR_W-1:0]                  i_top,
+    input logic [      LFSR_W-1:0]                  i_fill_a,
+    input logic [      LFSR_W-1:0]                  i_fill_b,
+    input logic [      LFSR_W-1:0]                  i_fill_a_step,
+    input logic [      LFSR_W-1:0]                  i_fill_b_step,
+    input logic [CODE_PHASE_W-1:0]                  i_period,
+    input logic [CODE_PHASE_W-1:0]                  i_period_last,
+    input logic [CODE_PHASE_W-1:0]                  i_period_second,
+    input logic                                     i_period_one,
+    input logic [ CODE_ADDR_W-1:0]                  i_last_word,
+    input logic [        SF_W-1:0]                  i_sf,
+    input logic [        SF_W-1:0]                  i_sym_mid,
+    input logic [             3:0][      SUM_W-1:0] i_wrap_offset,
+    input logic [             3:0][SYM_INDEX_W-1:0] i_index_step,
+    input logic                                     i_cfg_ok,
+
+    // Head words of the stored code
+    input logic [CODE_WORD_W-1:0] i_head0,
+    input logic [CODE_WORD_W-1:0] i_head1,
+
+    // Steps and commands
+    input logic                           i_strobe,
+    input logic                           i_double,
+    input logic                           i_hold,
+    input logic                           i_reload,
+    input logic                           i_slew_valid,
+    input logic signed [  CODE_PHASE_W:0] i_slew,
+    input logic                           i_load,
+    input logic        [      LFSR_W-1:0] i_load_lfsr_a,
+    input logic        [      LFSR_W-1:0] i_load_lfsr_b,
+    input logic        [CODE_PHASE_W-1:0] i_load_epoch,
+    input logic        [        SF_W-1:0] i_load_chip_in_sym,
+    input logic        [ SYM_INDEX_W-1:0] i_load_sym_index,
+    input logic        [ CODE_WORD_W-1:0] i_load_cur_word,
+    input logic        [ CODE_WORD_W-1:0] i_load_next_word,
+    input logic                           i_load_next_valid,
+    input logic signed [      SLEW_W-1:0] i_load_slew,
+
+    // Stored code reads and writes
+    input  logic                          i_fill_valid,
+    input  logic        [CODE_ADDR_W-1:0] i_fill_addr,
+    input  logic        [CODE_WORD_W-1:0] i_fill_data,
+    input  code_write_t                   i_write,
+    output logic                          o_req,
+    output logic        [CODE_ADDR_W-1:0] o_req_addr,
+
+    // Outputs
+    output code_chip_t o_chip,
+    output logic [1:0] o_pair,
+
+    // State after this cycle's own step, for a copy
+    output logic        [      LFSR_W-1:0] o_step_lfsr_a,
+    output logic        [      LFSR_W-1:0] o_step_lfsr_b,
+    output logic        [CODE_PHASE_W-1:0] o_step_epoch,
+    output logic        [        SF_W-1:0] o_step_chip_in_sym,
+    output logic        [ SYM_INDEX_W-1:0] o_step_sym_index,
+    output logic        [ CODE_WORD_W-1:0] o_step_cur_word,
+    output logic        [ CODE_WORD_W-1:0] o_step_next_word,
+    output logic                           o_step_next_valid,
+    output logic signed [      SLEW_W-1:0] o_step_slew
+);
+
+  localparam int BIT_W = $clog2(CODE_WORD_W);
+  localparam int WRAPS = 4;
+
+  // State
+  logic        [      LFSR_W-1:0] lfsr_a_r;
+  logic        [      LFSR_W-1:0] lfsr_b_r;
+  logic        [CODE_PHASE_W-1:0] epoch_r;
+  logic        [        SF_W-1:0] chip_in_sym_r;
+  logic        [ SYM_INDEX_W-1:0] sym_index_r;
+  logic        [ CODE_WORD_W-1:0] cur_word_r;
+  logic        [ CODE_WORD_W-1:0] next_word_r;
+  logic                           next_valid_r;
+  logic signed [      SLEW_W-1:0] slew_r;
+
+  logic        [      LFSR_W-1:0] lfsr_a_nxt;
+  logic        [      LFSR_W-1:0] lfsr_b_nxt;
+  logic        [CODE_PHASE_W-1:0] epoch_nxt;
+  logic        [        SF_W-1:0] chip_in_sym_nxt;
+  logic        [ SYM_INDEX_W-1:0] sym_index_nxt;
+  logic        [ CODE_WORD_W-1:0] cur_word_nxt;
+  logic        [ CODE_WORD_W-1:0] next_word_nxt;
+  logic                           next_valid_nxt;
+  logic signed [      SLEW_W-1:0] slew_nxt;
+
+  // Steps of this cycle
+  logic        [             1:0] steps;
+  logic signed [      SLEW_W-1:0] slew_used;
+  logic                           slew_positive;
+  logic                           slew_negative;
+  logic                           slew_last;
+
+  assign slew_negative = slew_r[SLEW_W-1];
+  assign slew_positive = !slew_negative && (slew_r != '0);
+  assign slew_last = (slew_r == SLEW_W'(1));
+
+  always_comb begin
+    steps = {1'b0, i_strobe};
+    slew_used = '0;
+    if (i_double) begin
+      steps = 2'd2;
+    end else if (!i_slew_valid && slew_positive) begin
+      steps = (i_strobe || !slew_last) ? 2'd2 : 2'd1;
+      slew_used = i_strobe ? SLEW_W'(1) : SLEW_W'(steps);
+    end else if (!i_slew_valid && slew_negative) begin
+      steps = 2'd0;
+      slew_used = i_strobe ? -SLEW_W'(1) : '0;
+    end
+  end
+
+  // Code phase
+  logic                    at_last;
+  logic                    at_second;
+  logic [CODE_PHASE_W-1:0] epoch_step;
+
+  assign at_last   = (epoch_r == i_period_last);
+  assign at_second = (epoch_r == i_period_second);
+
+  always_comb begin
+    case (steps)
+      2'd1: epoch_step = at_last ? '0 : epoch_r + CODE_PHASE_W'(1);
+      2'd2: begin
+        if (at_second || (at_last && i_period_one)) epoch_step = '0;
+        else if (at_last) epoch_step = CODE_PHASE_W'(1);
+        else epoch_step = epoch_r + CODE_PHASE_W'(2);
+      end
+      default: epoch_step = epoch_r;
+    endcase
+  end
+
+  // LFSR pair, one and two steps ahead
+  function automatic logic [LFSR_W-1:0] lfsr_advance(
+      input logic [LFSR_W-1:0] state, input logic [LFSR_W-1:0] poly, input logic [LFSR_W-1:0] top,
+      input logic [LFSR_W-1:0] fill, input logic [LFSR_W-1:0] fill_step, input logic [1:0] count,
+      input logic last, input logic second, input logic one);
+    logic feedback1;
+    logic feedback2;
+    logic [LFSR_W-1:0] shifted;
+    logic [LFSR_W-1:0] result;
+
+    shifted   = state >> 1;
+    feedback1 = ^(state & poly);
+    feedback2 = (^(shifted & poly)) ^ (feedback1 & |(poly & top));
+    case (count)
+      2'd1: result = last ? fill : (shifted | (feedback1 ? top : '0));
+      2'd2: begin
+        if (second || (last && one)) result = fill;
+        else if (last) result = fill_step;
+        else result = (state >> 2) | (feedback1 ? (top >> 1) : '0) | (feedback2 ? top : '0);
+      end
+      default: result = state;
+    endcase
+    return result;
+  endfunction
+
+  logic [LFSR_W-1:0] lfsr_a_step;
+  logic [LFSR_W-1:0] lfsr_b_step;
+
+  assign lfsr_a_step = lfsr_advance(
+      lfsr_a_r, i_poly_a, i_top, i_fill_a, i_fill_a_step, steps, at_last, at_second, i_period_one
+  );
+  assign lfsr_b_step = lfsr_advance(
+      lfsr_b_r, i_poly_b, i_top, i_fill_b, i_fill_b_step, steps, at_last, at_second, i_period_one
+  );
+
+  // Chip in symbol and symbol index, with the symbol phase command
+  logic signed [WRAPS-1:0][SUM_W-1:0] wrap_sum;
+  logic [WRAPS-1:0][SYM_INDEX_W-1:0] index_sum;
+  logic [1:0] wrap_select;
+  logic [SF_W-1:0] chip_in_sym_step;
+  logic [SYM_INDEX_W-1:0] sym_index_step;
+
+  always_comb begin
+    for (int k = 0; k < WRAPS; k++) begin
+      wrap_sum[k]  = SUM_W'(chip_in_sym_r) + SUM_W'(steps) + i_wrap_offset[k];
+      index_sum[k] = sym_index_r + i_index_step[k];
+    end
+  end
+
+  always_comb begin
+    if (wrap_sum[1][SUM_W-1]) wrap_select = 2'd0;
+    else if (wrap_sum[2][SUM_W-1]) wrap_select = 2'd1;
+    else if (wrap_sum[3][SUM_W-1]) wrap_select = 2'd2;
+    else wrap_select = 2'd3;
+  end
+
+  assign chip_in_sym_step = wrap_sum[wrap_select][SF_W-1:0];
+  assign sym_index_step   = index_sum[wrap_select];
+
+  // Prefetch buffer
+  logic [CODE_ADDR_W-1:0] cur_addr;
+  logic [CODE_ADDR_W-1:0] next_addr;
+  logic [CODE_ADDR_W-1:0] step_addr;
+  logic [CODE_ADDR_W-1:0] after_addr;
+  logic                   crossing;
+  logic                   via_next;
+  logic [CODE_WORD_W-1:0] cur_word_step;
+  logic [CODE_WORD_W-1:0] next_word_step;
+  logic                   next_valid_step;
+
+  function automatic logic [CODE_ADDR_W-1:0] following(input logic [CODE_ADDR_W-1:0] addr,
+                                                       input logic [CODE_ADDR_W-1:0] last);
+    return (addr == last) ? '0 : addr + CODE_ADDR_W'(1);
+  endfunction
+
+  assign cur_addr   = epoch_r[BIT_W+:CODE_ADDR_W];
+  assign next_addr  = following(cur_addr, i_last_word);
+  assign after_addr = following(next_addr, i_last_word);
+  assign step_addr  = epoch_step[BIT_W+:CODE_ADDR_W];
+  assign crossing   = (step_addr != cur_addr);
+  assign via_next   = crossing && (step_addr == next_addr);
+
+  // Move to the next word on a crossing. Words 0 and 1 come from the head
+  // registers, so a period wrap never waits for the RAM.
+  always_comb begin
+    cur_word_step   = cur_word_r;
+    next_word_step  = next_word_r;
+    next_valid_step = next_valid_r;
+    if (via_next) begin
+      cur_word_step   = next_word_r;
+      next_word_step  = (after_addr == '0) ? i_head0 : i_head1;
+      next_valid_step = (after_addr < CODE_ADDR_W'(2));
+    end else if (crossing) begin
+      cur_word_step   = i_head0;
+      next_word_step  = i_head1;
+      next_valid_step = 1'b1;
+    end
+  end
+
+  // Exports for a copy
+  assign o_step_lfsr_a      = lfsr_a_step;
+  assign o_step_lfsr_b      = lfsr_b_step;
+  assign o_step_epoch       = epoch_step;
+  assign o_step_chip_in_sym = chip_in_sym_step;
+  assign o_step_sym_index   = sym_index_step;
+  assign o_step_cur_word    = cur_word_step;
+  assign o_step_next_word   = next_word_step;
+  assign o_step_next_valid  = next_valid_step;
+  assign o_step_slew        = i_slew_valid ? slew_r + SLEW_W'(i_slew) : slew_r - slew_used;
+
+  // Select the next state. A reload puts word 1 behind word 0 even for a
+  // period of one word, where the next word is never read.
+  logic [CODE_WORD_W-1:0] cur_word_sel;
+  logic [CODE_WORD_W-1:0] next_word_sel;
+  logic                   next_valid_sel;
+  logic [CODE_ADDR_W-1:0] cur_addr_sel;
+  logic [CODE_ADDR_W-1:0] next_addr_sel;
+
+  always_comb begin
+    if (i_reload) begin
+      lfsr_a_nxt      = i_fill_a;
+      lfsr_b_nxt      = i_fill_b;
+      epoch_nxt       = '0;
+      chip_in_sym_nxt = '0;
+      sym_index_nxt   = '0;
+      cur_word_sel    = i_head0;
+      next_word_sel   = i_head1;
+      next_valid_sel  = 1'b1;
+      slew_nxt        = '0;
+    end else if (i_load) begin
+      lfsr_a_nxt      = i_load_lfsr_a;
+      lfsr_b_nxt      = i_load_lfsr_b;
+      epoch_nxt       = i_load_epoch;
+      chip_in_sym_nxt = i_load_chip_in_sym;
+      sym_index_nxt   = i_load_sym_index;
+      cur_word_sel    = i_load_cur_word;
+      next_word_sel   = i_load_next_word;
+      next_valid_sel  = i_load_next_valid;
+      slew_nxt        = i_load_slew;
+    end else if (i_hold) begin
+      lfsr_a_nxt      = lfsr_a_r;
+      lfsr_b_nxt      = lfsr_b_r;
+      epoch_nxt       = epoch_r;
+      chip_in_sym_nxt = chip_in_sym_r;
+      sym_index_nxt   = sym_index_r;
+      cur_word_sel    = cur_word_r;
+      next_word_sel   = next_word_r;
+      next_valid_sel  = next_valid_r;
+      slew_nxt        = slew_r;
+    end else begin
+      lfsr_a_nxt      = lfsr_a_step;
+      lfsr_b_nxt      = lfsr_b_step;
+      epoch_nxt       = epoch_step;
+      chip_in_sym_nxt = chip_in_sym_step;
+      sym_index_nxt   = sym_index_step;
+      cur_word_sel    = cur_word_step;
+      next_word_sel   = next_word_step;
+      next_valid_sel  = next_valid_step;
+      slew_nxt        = o_step_slew;
+    end
+  end
+
+  // Take read data and snoop writes on the new buffer
+  assign cur_addr_sel  = epoch_nxt[BIT_W+:CODE_ADDR_W];
+  assign next_addr_sel = following(cur_addr_sel, i_last_word);
+
+  always_comb begin
+    cur_word_nxt   = cur_word_sel;
+    next_word_nxt  = next_word_sel;
+    next_valid_nxt = next_valid_sel;
+    if (!next_valid_sel && i_fill_valid && (i_fill_addr == next_addr_sel)) begin
+      next_word_nxt  = i_fill_data;
+      next_valid_nxt = 1'b1;
+    end
+    if (i_write.valid && (i_write.addr == next_addr_sel)) begin
+      next_word_nxt  = i_write.data;
+      next_valid_nxt = 1'b1;
+    end
+    if (i_write.valid && (i_write.addr == cur_addr_sel)) cur_word_nxt = i_write.data;
+  end
+
+  // Registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lfsr_a_r      <= '0;
+      lfsr_b_r      <= '0;
+      epoch_r       <= '0;
+      chip_in_sym_r <= '0;
+      sym_index_r   <= '0;
+      next_valid_r  <= 1'b0;
+      slew_r        <= '0;
+    end else begin
+      lfsr_a_r      <= lfsr_a_nxt;
+      lfsr_b_r      <= lfsr_b_nxt;
+      epoch_r       <= epoch_nxt;
+      chip_in_sym_r <= chip_in_sym_nxt;
+      sym_index_r   <= sym_index_nxt;
+      next_valid_r  <= next_valid_nxt;
+      slew_r        <= slew_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cur_word_r  <= cur_word_nxt;
+    next_word_r <= next_word_nxt;
+  end
+
+  // Fetch request for the next word
+  assign o_req = i_stored && !next_valid_r;
+  assign o_req_addr = next_addr;
+
+  // Chip outputs
+  logic [BIT_W-1:0] bit_index;
+  logic             stored_chip;
+  logic             stored_after;
+  logic             lfsr_after;
+
+  assign bit_index   = epoch_r[BIT_W-1:0];
+  assign stored_chip = cur_word_r[bit_index];
+  assign lfsr_after  = at_last ? (i_fill_a[0] ^ i_fill_b[0]) : (lfsr_a_r[1] ^ lfsr_b_r[1]);
+
+  always_comb begin
+    if (at_last) stored_after = i_head0[0];
+    else if (bit_index == BIT_W'(CODE_WORD_W - 1)) stored_after = next_word_r[0];
+    else stored_after = cur_word_r[bit_index+BIT_W'(1)];
+  end
+
+  assign o_chip.chip        = i_stored ? stored_chip : (lfsr_a_r[0] ^ lfsr_b_r[0]);
+  assign o_chip.sym_start   = (chip_in_sym_r == '0);
+  assign o_chip.sym_mid     = (chip_in_sym_r == i_sym_mid);
+  assign o_chip.chip_in_sym = chip_in_sym_r;
+  assign o_chip.sym_index   = sym_index_r;
+  assign o_chip.epoch       = epoch_r;
+  assign o_pair             = {i_stored ? stored_after : lfsr_after, o_chip.chip};
+
+`ifndef SYNTHESIS
+  // Counters in range
+  a_epoch_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg_ok |-> (epoch_r < i_period))
+  else $error("snf_code_gen: epoch %0d not below the period %0d", epoch_r, i_period);
+
+  a_chip_in_sym_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg_ok |-> (chip_in_sym_r < i_sf))
+  else $error("snf_code_gen: chip_in_sym %0d not below SF %0d", chip_in_sym_r, i_sf);
+
+  // Prefetch never dry
+  a_prefetch_dry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_cfg_ok && i_stored && !i_reload && !i_load && !i_hold && via_next) |-> next_valid_r)
+  else $error("snf_code_gen: prefetch buffer ran dry at epoch %0d", epoch_r);
+
+  a_pair_dry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_cfg_ok && i_stored && i_double && !at_last && (bit_index == BIT_W'(CODE_WORD_W - 1)))
+      |-> next_valid_r)
+  else $error("snf_code_gen: second reference chip read from an empty buffer");
+
+  // Only one kind of step at a time
+  a_one_step_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_strobe && i_double))
+  else $error("snf_code_gen: strobe and double step together");
+
+  a_one_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_load && i_slew_valid))
+  else $error("snf_code_gen: load and slew in one cycle");
+
+  // Pending slew fits its counter
+  a_slew_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_slew_valid && !i_reload && !i_hold) |->
+      ((slew_r[SLEW_W-1] != i_slew[CODE_PHASE_W]) || (o_step_slew[SLEW_W-1] == slew_r[SLEW_W-1])))
+  else $error("snf_code_gen: pending slew overflow");
+`endif
+
+endmodule

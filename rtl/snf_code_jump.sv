@@ -1,0 +1,272 @@
+// Sunfish-DSSS code jump engine
+
+module snf_code_jump
+  import snf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Start and abort
+    input logic                    i_start,
+    input logic [CODE_PHASE_W-1:0] i_phase,
+    input logic                    i_abort,
+
+    // Configuration, decoded in snf_code
+    input logic                   i_stored,
+    input logic [            4:0] i_degree,
+    input logic [     LFSR_W-1:0] i_mask,
+    input logic [     LFSR_W-1:0] i_top,
+    input logic [     LFSR_W-1:0] i_poly_a,
+    input logic [     LFSR_W-1:0] i_poly_b,
+    input logic [     LFSR_W-1:0] i_fill_a,
+    input logic [     LFSR_W-1:0] i_fill_b,
+    input logic [CODE_ADDR_W-1:0] i_last_word,
+
+    // Stored code reads and writes
+    input  logic                          i_fill_valid,
+    input  logic        [CODE_ADDR_W-1:0] i_fill_addr,
+    input  logic        [CODE_WORD_W-1:0] i_fill_data,
+    input  code_write_t                   i_write,
+    output logic                          o_req,
+    output logic        [CODE_ADDR_W-1:0] o_req_addr,
+
+    // Result, loaded into the target generator while o_done
+    output logic                    o_busy,
+    output logic                    o_done,
+    output logic [      LFSR_W-1:0] o_lfsr_a,
+    output logic [      LFSR_W-1:0] o_lfsr_b,
+    output logic [CODE_PHASE_W-1:0] o_epoch,
+    output logic [ CODE_WORD_W-1:0] o_cur_word,
+    output logic [ CODE_WORD_W-1:0] o_next_word,
+    output logic                    o_next_valid
+);
+
+  localparam int HORNER_STEPS = 6;
+  localparam int SQUARE_CYCLES = LFSR_W / HORNER_STEPS;
+  localparam int POWER_CYCLES = CODE_PHASE_W * SQUARE_CYCLES;
+  localparam int SEQ_BITS = 2 * LFSR_W - 1;
+  localparam int COUNT_W = 7;
+  localparam int BIT_W = $clog2(CODE_WORD_W);
+  localparam int SHIFT_W = $clog2(LFSR_W);
+  localparam logic [COUNT_W-1:0] UNALIGN_COUNT = COUNT_W'(POWER_CYCLES);
+  localparam logic [COUNT_W-1:0] CONVERT_COUNT = COUNT_W'(POWER_CYCLES + 1);
+  localparam logic [COUNT_W-1:0] DONE_COUNT = COUNT_W'(POWER_CYCLES + 2);
+
+  logic                    busy_r;
+  logic [     COUNT_W-1:0] count_r;
+  logic [CODE_PHASE_W-1:0] phase_r;
+  logic [CODE_PHASE_W-1:0] exponent_r;
+  logic [     SHIFT_W-1:0] align_r;
+  logic [      LFSR_W-1:0] poly_a_r;
+  logic [      LFSR_W-1:0] poly_b_r;
+  logic [      LFSR_W-1:0] power_a_r;
+  logic [      LFSR_W-1:0] power_b_r;
+  logic [      LFSR_W-1:0] acc_a_r;
+  logic [      LFSR_W-1:0] acc_b_r;
+  logic [      LFSR_W-1:0] seq_state_a_r;
+  logic [      LFSR_W-1:0] seq_state_b_r;
+  logic [    SEQ_BITS-1:0] seq_a_r;
+  logic [    SEQ_BITS-1:0] seq_b_r;
+  logic [      LFSR_W-1:0] lfsr_a_r;
+  logic [      LFSR_W-1:0] lfsr_b_r;
+  logic [ CODE_WORD_W-1:0] cur_word_r;
+  logic [ CODE_WORD_W-1:0] next_word_r;
+  logic                    cur_valid_r;
+  logic                    next_valid_r;
+
+  // Multiply by x modulo the left-aligned polynomial
+  function automatic logic [LFSR_W-1:0] times_x(input logic [LFSR_W-1:0] value,
+                                                input logic [LFSR_W-1:0] poly);
+    return {value[LFSR_W-2:0], 1'b0} ^ (value[LFSR_W-1] ? poly : '0);
+  endfunction
+
+  // One part of a Horner square, HORNER_STEPS coefficients of the multiplier
+  function automatic logic [LFSR_W-1:0] square_part(
+      input logic [LFSR_W-1:0] acc, input logic [LFSR_W-1:0] value, input logic [LFSR_W-1:0] poly,
+      input logic [1:0] part, input logic [4:0] degree);
+    logic [LFSR_W-1:0] result;
+    int position;
+
+    result = acc;
+    for (int step = 0; step < HORNER_STEPS; step++) begin
+      position = int'(part) * HORNER_STEPS + step;
+      if (position < int'(degree)) begin
+        result = times_x(result, poly) ^ (value[LFSR_W-1-position] ? value : '0);
+      end
+    end
+    return result;
+  endfunction
+
+  // Fibonacci step for the first chips of the sequence
+  function automatic logic [LFSR_W-1:0] fibonacci(
+      input logic [LFSR_W-1:0] state, input logic [LFSR_W-1:0] poly, input logic [LFSR_W-1:0] top);
+    return (state >> 1) | ((^(state & poly)) ? top : '0);
+  endfunction
+
+  // Register state from the sum of x^n times the first chips
+  function automatic logic [LFSR_W-1:0] to_register(input logic [LFSR_W-1:0] power,
+                                                    input logic [SEQ_BITS-1:0] chips,
+                                                    input logic [LFSR_W-1:0] mask);
+    logic [LFSR_W-1:0] result;
+    for (int k = 0; k < LFSR_W; k++) begin
+      result[k] = mask[k] & (^(power & chips[k+:LFSR_W]));
+    end
+    return result;
+  endfunction
+
+  // Square-and-multiply datapath
+  logic [       1:0] part;
+  logic              part_first;
+  logic              part_last;
+  logic              powering;
+  logic [LFSR_W-1:0] square_a;
+  logic [LFSR_W-1:0] square_b;
+  logic [LFSR_W-1:0] power_a_nxt;
+  logic [LFSR_W-1:0] power_b_nxt;
+  logic [ SHIFT_W:0] align_nxt;
+
+  assign part = count_r[1:0];
+  assign part_first = (part == 2'd0);
+  assign part_last = (part == 2'(SQUARE_CYCLES - 1));
+  assign powering = busy_r && (count_r < UNALIGN_COUNT);
+
+  assign square_a = square_part(part_first ? '0 : acc_a_r, power_a_r, poly_a_r, part, i_degree);
+  assign square_b = square_part(part_first ? '0 : acc_b_r, power_b_r, poly_b_r, part, i_degree);
+
+  always_comb begin
+    power_a_nxt = power_a_r;
+    power_b_nxt = power_b_r;
+    if (powering && part_last) begin
+      power_a_nxt = exponent_r[CODE_PHASE_W-1] ? times_x(square_a, poly_a_r) : square_a;
+      power_b_nxt = exponent_r[CODE_PHASE_W-1] ? times_x(square_b, poly_b_r) : square_b;
+    end else if (busy_r && (count_r == UNALIGN_COUNT)) begin
+      power_a_nxt = power_a_r >> align_r;
+      power_b_nxt = power_b_r >> align_r;
+    end
+  end
+
+  assign align_nxt = (SHIFT_W + 1)'(LFSR_W) - (SHIFT_W + 1)'(i_degree);
+
+  // Stored code words of the target phase
+  logic [CODE_ADDR_W-1:0] cur_addr;
+  logic [CODE_ADDR_W-1:0] next_addr;
+
+  assign cur_addr  = phase_r[BIT_W+:CODE_ADDR_W];
+  assign next_addr = (cur_addr == i_last_word) ? '0 : cur_addr + CODE_ADDR_W'(1);
+
+  // Control and datapath registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r  <= 1'b0;
+      count_r <= '0;
+    end else if (i_abort) begin
+      busy_r  <= 1'b0;
+      count_r <= '0;
+    end else if (i_start) begin
+      busy_r  <= 1'b1;
+      count_r <= '0;
+    end else if (busy_r) begin
+      busy_r  <= (count_r != DONE_COUNT);
+      count_r <= count_r + COUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      phase_r       <= i_phase;
+      exponent_r    <= i_phase;
+      align_r       <= align_nxt[SHIFT_W-1:0];
+      poly_a_r      <= i_poly_a << align_nxt;
+      poly_b_r      <= i_poly_b << align_nxt;
+      power_a_r     <= LFSR_W'(1) << align_nxt;
+      power_b_r     <= LFSR_W'(1) << align_nxt;
+      seq_state_a_r <= i_fill_a;
+      seq_state_b_r <= i_fill_b;
+    end else begin
+      power_a_r <= power_a_nxt;
+      power_b_r <= power_b_nxt;
+      if (powering) begin
+        acc_a_r <= square_a;
+        acc_b_r <= square_b;
+      end
+      if (powering && part_last) exponent_r <= exponent_r << 1;
+
+      // Collect the first 2d - 1 chips of each sequence
+      if (busy_r && (count_r < COUNT_W'(SEQ_BITS))) begin
+        seq_state_a_r <= fibonacci(seq_state_a_r, i_poly_a, i_top);
+        seq_state_b_r <= fibonacci(seq_state_b_r, i_poly_b, i_top);
+        seq_a_r       <= {seq_state_a_r[0], seq_a_r[SEQ_BITS-1:1]};
+        seq_b_r       <= {seq_state_b_r[0], seq_b_r[SEQ_BITS-1:1]};
+      end
+
+      if (busy_r && (count_r == CONVERT_COUNT)) begin
+        lfsr_a_r <= to_register(power_a_r, seq_a_r, i_mask);
+        lfsr_b_r <= to_register(power_b_r, seq_b_r, i_mask);
+      end
+    end
+  end
+
+  // Word buffer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_valid_r  <= 1'b0;
+      next_valid_r <= 1'b0;
+    end else if (i_start) begin
+      cur_valid_r  <= 1'b0;
+      next_valid_r <= 1'b0;
+    end else begin
+      if (i_fill_valid && !cur_valid_r && (i_fill_addr == cur_addr)) cur_valid_r <= 1'b1;
+      if (i_fill_valid && !next_valid_r && (i_fill_addr == next_addr)) next_valid_r <= 1'b1;
+      if (i_write.valid && (i_write.addr == cur_addr)) cur_valid_r <= 1'b1;
+      if (i_write.valid && (i_write.addr == next_addr)) next_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fill_valid && !cur_valid_r && (i_fill_addr == cur_addr)) cur_word_r <= i_fill_data;
+    if (i_fill_valid && !next_valid_r && (i_fill_addr == next_addr)) next_word_r <= i_fill_data;
+    if (i_write.valid && (i_write.addr == cur_addr)) cur_word_r <= i_write.data;
+    if (i_write.valid && (i_write.addr == next_addr)) next_word_r <= i_write.data;
+  end
+
+  assign o_req = busy_r && i_stored && !(cur_valid_r && next_valid_r);
+  assign o_req_addr = cur_valid_r ? next_addr : cur_addr;
+
+  // Outputs
+  assign o_busy = busy_r;
+  assign o_done = busy_r && (count_r == DONE_COUNT);
+  assign o_lfsr_a = lfsr_a_r;
+  assign o_lfsr_b = lfsr_b_r;
+  assign o_epoch = phase_r;
+  assign o_cur_word = cur_word_r;
+  assign o_next_word = next_word_r;
+  assign o_next_valid = next_valid_r;
+
+`ifndef SYNTHESIS
+  localparam int JUMP_BOUND = 128;
+
+  int unsigned elapsed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || !busy_r) elapsed <= 0;
+    else elapsed <= elapsed + 1;
+  end
+
+  // Jump within its bound
+  a_jump_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> (elapsed < JUMP_BOUND))
+  else $error("snf_code_jump: jump still busy after %0d cycles", elapsed);
+
+  // No start while busy
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r)
+  else $error("snf_code_jump: start while busy");
+
+  // Stored words fetched in time
+  a_words_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_done && i_stored) |-> (cur_valid_r && next_valid_r))
+  else $error("snf_code_jump: stored code words not fetched by the end of the jump");
+`endif
+
+endmodule
