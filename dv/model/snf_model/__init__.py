@@ -1,0 +1,1 @@
+# Sunfish-DSSS reference model

@@ -1,0 +1,72 @@
+# Shared steps of the target runs
+
+import concurrent.futures as futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
+                   "-Wno-fatal", "-O2"]
+SUMMARY = re.compile(r"scoreboard: (\d+) reports, (\d+) complete, (\d+) truncated, (\d+) UW misses, "
+                     r"(\d+) lost, (\d+) false alarms, (\d+) bit errors in (\d+) bits")
+MATCHED = re.compile(r"burst seq \d+: burst (\d+) path")
+BURSTS = re.compile(r"\] (\d+) bursts over (\d+) samples")
+
+
+def build(folder):
+    """Build tb_top into folder and return the binary."""
+    folder.mkdir(parents=True, exist_ok=True)
+    binary = folder / "Vtb_top"
+    command = ["verilator", *VERILATOR_FLAGS, "--top-module", "tb_top", "-f", "dv/top/tb_top.f",
+               "-j", str(os.cpu_count() or 1), "--Mdir", str(folder)]
+    print("build:", shlex.join(command), flush=True)
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0 or not binary.is_file():
+        print(result.stdout[-3000:], result.stderr[-3000:])
+        raise SystemExit("build failed: the target cannot be measured")
+    return binary
+
+
+def run_one(binary, folder, seed, plusargs):
+    folder.mkdir(parents=True, exist_ok=True)
+    command = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+seed={seed}",
+               f"+dir={folder}/", *plusargs]
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    (folder / "sim.log").write_text(result.stdout + result.stderr)
+    return parse(result.stdout, result.returncode)
+
+
+def parse(text, returncode):
+    summary = SUMMARY.search(text)
+    bursts = BURSTS.search(text)
+    out = {"ok": summary is not None and bursts is not None, "returncode": returncode,
+           "passed": "TEST PASSED" in text, "matched": {int(m) for m in MATCHED.findall(text)}}
+    if out["ok"]:
+        fields = [int(v) for v in summary.groups()]
+        keys = ("reports", "complete", "truncated", "uw_misses", "lost", "false_alarms", "errors", "bits")
+        out.update(dict(zip(keys, fields)))
+        out["bursts"] = int(bursts.group(1))
+        out["samples"] = int(bursts.group(2))
+    return out
+
+
+def run_many(binary, folder, name, seeds, plusargs, jobs=None):
+    """Run one point over several seeds in parallel; a run without a summary stops the measurement."""
+    jobs = jobs or os.cpu_count() or 1
+    with futures.ThreadPoolExecutor(jobs) as pool:
+        runs = list(pool.map(lambda s: run_one(binary, folder / name / str(s), s, plusargs), seeds))
+    broken = [s for s, r in zip(seeds, runs) if not r["ok"]]
+    if broken:
+        raise SystemExit(f"{name}: runs for seeds {broken} ended without a scoreboard summary "
+                         f"(see {folder / name}/<seed>/sim.log)")
+    return runs
+
+
+def total(runs, key):
+    return sum(r[key] for r in runs)

@@ -1,0 +1,6 @@
++incdir+dv/top
+dv/top/tb_top_pkg.sv
+dv/top/tb_sample_if.sv
+dv/top/tb_apb_if.sv
+dv/top/tb_axis_if.sv
+dv/top/tb_plant.sv

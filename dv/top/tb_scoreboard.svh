@@ -1,0 +1,303 @@
+// Stream scoreboard
+
+class tb_scoreboard;
+  localparam real STAMP_TOLERANCE = 2.0;
+  localparam longint HALF_BIN = 64'd1 << 20;
+
+  tb_settings settings;
+  tb_channel channel;
+  tb_front_end front_end;
+  tb_axis_sink sink;
+  tb_code code;
+
+  // Burst being assembled
+  int values[$];
+  logic [63:0] report[REPORT_WORDS];
+  int report_count = 0;
+  int data_words = 0;
+  bit partial_seen = 0;
+
+  // Totals
+  int next_sequence = 0;
+  int reports = 0;
+  int complete = 0;
+  int truncated = 0;
+  int uw_misses = 0;
+  int lost = 0;
+  int summaries = 0;
+  int false_alarms = 0;
+  longint symbols_delivered = 0;
+  longint bits_scored = 0;
+  longint bit_errors = 0;
+  longint erasures = 0;
+  int last_sequence = -1;
+  int multipath_reports = 0;
+
+  function new(tb_settings settings, tb_channel channel, tb_front_end front_end, tb_axis_sink sink,
+               tb_code code);
+    this.settings = settings;
+    this.channel = channel;
+    this.front_end = front_end;
+    this.sink = sink;
+    this.code = code;
+  endfunction
+
+  task run();
+    stream_word_t word;
+    forever begin
+      sink.words.get(word);
+      take(word);
+    end
+  endtask
+
+  // Start over after a reset of the DUT
+  function void reset();
+    values.delete();
+    report_count = 0;
+    data_words = 0;
+    partial_seen = 0;
+    next_sequence = 0;
+  endfunction
+
+  function bit mid_burst();
+    return values.size() > 0 || report_count > 0 || data_words > 0;
+  endfunction
+
+  function void take(stream_word_t word);
+    if (!word.user) take_data(word);
+    else take_report(word);
+  endfunction
+
+  // Unpack soft values; the last data word of a burst may be partial
+  function void take_data(stream_word_t word);
+    int filled = 0;
+    tb_log::check(report_count == 0, "data word inside a report");
+    tb_log::check(!word.last, "TLAST on a data word");
+    tb_log::check(!partial_seen, "data word after a partial data word");
+    while (filled < KEEP_BITS && word.keep[filled]) filled++;
+    tb_log::check(filled > 0 && word.keep == KEEP_BITS'((1 << filled) - 1), $sformatf(
+                  "TKEEP 0x%02h is not a run of low bytes", word.keep));
+    if (filled < KEEP_BITS) partial_seen = 1;
+    for (int k = 0; k < KEEP_BITS; k++) begin
+      logic [7:0] byte_value = word.data[8*k+:8];
+      if (k < filled) begin
+        int value = int'($signed(byte_value));
+        tb_log::check(value >= -31 && value <= 31, $sformatf("soft value %0d outside -31..31", value
+                      ));
+        values.push_back(value);
+      end else begin
+        tb_log::check(byte_value == 8'h00, $sformatf("unused byte %0d is 0x%02h", k, byte_value));
+      end
+    end
+    data_words++;
+  endfunction
+
+  function void take_report(stream_word_t word);
+    tb_log::check(word.keep == '1, $sformatf("report word TKEEP 0x%02h", word.keep));
+    tb_log::check(word.last == (report_count == REPORT_WORDS - 1), $sformatf(
+                  "TLAST %0d on report word %0d", word.last, report_count));
+    report[report_count++] = word.data;
+    if (report_count == REPORT_WORDS) begin
+      finish_burst();
+      values.delete();
+      report_count = 0;
+      data_words   = 0;
+      partial_seen = 0;
+    end
+  endfunction
+
+  // Find the transmitted burst whose data symbol 0 matches a time stamp
+  function int match(longint stamp, output int path, output real miss);
+    int found = -1;
+    miss = 1.0e30;
+    path = -1;
+    foreach (channel.bursts[b])
+    for (int p = 0; p < settings.paths; p++) begin
+      real truth = channel.data_time(channel.bursts[b], p) - front_end.dut_offset;
+      real distance = tb_channel::magnitude(real'(stamp) - truth);
+      if (distance < miss) begin
+        miss  = distance;
+        found = b;
+        path  = p;
+      end
+    end
+    return found;
+  endfunction
+
+  function void finish_burst();
+    int seq_number = int'(report[0][31:0]);
+    int status = int'(report[0][39:32]);
+    int trunc = int'(report[0][47:40]);
+    int mask = int'(report[0][51:48]);
+    int symbols = int'(report[1][31:0]);
+    int erased = int'(report[1][63:32]);
+    longint stamp = longint'(report[2]);
+    int freq = int'(report[3][31:0]);
+    int phase = int'(report[3][55:32]);
+    int per_symbol = settings.bits_per_symbol();
+    int b, path;
+    real   miss;
+    string name = $sformatf("burst seq %0d", seq_number);
+    reports++;
+
+    // Fields that are 0 in every report
+    tb_log::check(report[0][63:52] == 0 && report[3][63:62] == 0 && report[4][63:16] == 0,
+                  $sformatf("%s has reserved report bits set", name));
+    tb_log::check(status <= REPORT_LOST, $sformatf("%s has status %0d", name, status));
+
+    // Lost-burst summary
+    if (status == REPORT_LOST) begin
+      tb_log::check(trunc == TRUNC_LOST, $sformatf(
+                    "lost-burst summary with truncation code %0d", trunc));
+      tb_log::check(seq_number == next_sequence, $sformatf(
+                    "lost-burst summary starts at %0d, expected %0d", seq_number, next_sequence));
+      tb_log::check(values.size() == 0 && data_words == 0, "lost-burst summary carries data words");
+      tb_log::check(symbols > 0, "lost-burst summary counts no bursts");
+      tb_log::check(
+          report[1][63:32] == 0 && report[2] == 0 && report[3] == 0 && report[4] == 0 && mask == 0,
+          "lost-burst summary has fields other than seq_number and count set");
+      tb_log::note($sformatf("lost-burst summary: %0d bursts from seq %0d", symbols, seq_number));
+      lost += symbols;
+      summaries++;
+      next_sequence = seq_number + symbols;
+      return;
+    end
+
+    // Sequence numbers count hand-offs from 0
+    tb_log::check(seq_number == next_sequence, $sformatf("%s, expected seq %0d", name, next_sequence
+                  ));
+    next_sequence = seq_number + 1;
+    last_sequence = seq_number;
+    tb_log::check(values.size() == symbols * per_symbol, $sformatf(
+                  "%s reports %0d symbols and carries %0d soft values", name, symbols, values.size()
+                  ));
+    tb_log::check(erased <= symbols, $sformatf(
+                  "%s reports %0d erasures of %0d symbols", name, erased, symbols));
+    erasures += erased;
+    symbols_delivered += symbols;
+
+    if (status == REPORT_UW_MISS) begin
+      uw_misses++;
+      tb_log::check(trunc == TRUNC_NONE && symbols == 0 && data_words == 0, $sformatf(
+                    "%s: unique-word miss with truncation %0d and %0d symbols", name, trunc, symbols
+                    ));
+      b = match(stamp, path, miss);
+      if (b >= 0 && miss <= STAMP_TOLERANCE) begin
+        tb_log::check(settings.allow_uw_miss, $sformatf(
+                      "%s: unique-word miss on transmitted burst %0d", name, b));
+        channel.bursts[b].matched++;
+      end else begin
+        false_alarms++;
+        tb_log::note($sformatf("%s: unique-word miss with no transmitted burst (false alarm)", name
+                     ));
+      end
+      return;
+    end
+
+    if (status == REPORT_COMPLETE) begin
+      complete++;
+      tb_log::check(trunc == TRUNC_NONE, $sformatf(
+                    "%s: complete with truncation code %0d", name, trunc));
+      tb_log::check(mask != 0, $sformatf("%s: complete with no contributing finger", name));
+    end else begin
+      truncated++;
+      tb_log::check(trunc >= TRUNC_OVERFLOW && trunc <= TRUNC_ABORT, $sformatf(
+                    "%s: truncated with truncation code %0d", name, trunc));
+    end
+    if ($countones(mask) > 1) multipath_reports++;
+
+    // Match the time stamp against the transmitted bursts
+    b = match(stamp, path, miss);
+    tb_log::check(
+        b >= 0 && miss <= STAMP_TOLERANCE, $sformatf(
+        "%s: time stamp %0d is %.2f samples from the nearest data symbol 0", name, stamp, miss));
+    if (b < 0 || miss > STAMP_TOLERANCE) return;
+    begin
+      tb_burst burst = channel.bursts[b];
+      int errors = 0;
+      int zero = 0;
+      int expect_phase = int'(burst.data_chip() % code.period);
+      real truth_freq = channel.cycles_per_sample * 4294967296.0;
+      longint freq_miss = longint'(freq) - longint'(truth_freq);
+      if (freq_miss < 0) freq_miss = -freq_miss;
+      burst.matched++;
+      burst.seq_number = seq_number;
+      tb_log::check(burst.matched == 1, $sformatf(
+                    "%s: burst %0d reported %0d times", name, b, burst.matched));
+      if (status == REPORT_COMPLETE)
+        tb_log::check(symbols == burst.data_symbols, $sformatf(
+                      "%s: complete with %0d of %0d symbols", name, symbols, burst.data_symbols));
+      else
+        tb_log::check(symbols < burst.data_symbols, $sformatf(
+                      "%s: truncated with %0d of %0d symbols", name, symbols, burst.data_symbols));
+      tb_log::check(phase == expect_phase, $sformatf(
+                    "%s: code phase %0d at data symbol 0, expected %0d", name, phase, expect_phase
+                    ));
+      tb_log::check(freq_miss <= HALF_BIN, $sformatf(
+                    "%s: frequency word %0d, channel %.0f", name, freq, truth_freq));
+
+      // Score the decisions of every delivered symbol
+      for (int s = 0; s < symbols && s < burst.data_symbols; s++) begin
+        bit all_zero = 1;
+        for (int w = 0; w < per_symbol; w++) begin
+          int value = values[s*per_symbol+w];
+          if (value != 0) begin
+            all_zero = 0;
+            if ((value < 0) != burst.data_bit(s, w)) errors++;
+          end
+        end
+        zero += all_zero;
+      end
+      tb_log::check(erased <= zero, $sformatf(
+                    "%s: %0d erasures but %0d all-zero symbols", name, erased, zero));
+      bits_scored += symbols * per_symbol;
+      bit_errors += errors;
+      tb_log::note($sformatf(
+                   "%s: burst %0d path %0d, status %0d, %0d symbols, %0d bit errors, stamp %0d (%.2f off), fingers %b",
+                   name,
+                   b,
+                   path,
+                   status,
+                   symbols,
+                   errors,
+                   stamp,
+                   miss,
+                   mask[3:0]
+                   ));
+    end
+  endfunction
+
+  // Account for every transmitted burst at the end
+  function void final_checks(int first_burst, int last_burst);
+    int unmatched = 0;
+    tb_log::check(
+        !mid_burst(), $sformatf(
+        "stream stopped inside a burst (%0d data words, %0d report words)", data_words, report_count
+        ));
+    for (int b = first_burst; b <= last_burst && b < channel.bursts.size(); b++)
+    if (channel.bursts[b].matched == 0) begin
+      unmatched++;
+      tb_log::note($sformatf("burst %0d has no report of its own", b));
+    end
+    tb_log::check(
+        unmatched <= lost, $sformatf(
+        "%0d transmitted bursts unaccounted for, %0d lost bursts summarized", unmatched, lost));
+    tb_log::check(bit_errors <= settings.max_errors, $sformatf(
+                  "%0d bit errors in %0d bits, at most %0d allowed",
+                  bit_errors,
+                  bits_scored,
+                  settings.max_errors
+                  ));
+    tb_log::note($sformatf(
+                 "scoreboard: %0d reports, %0d complete, %0d truncated, %0d UW misses, %0d lost, %0d false alarms, %0d bit errors in %0d bits",
+                 reports,
+                 complete,
+                 truncated,
+                 uw_misses,
+                 lost,
+                 false_alarms,
+                 bit_errors,
+                 bits_scored
+                 ));
+  endfunction
+endclass

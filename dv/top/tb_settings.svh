@@ -1,0 +1,227 @@
+// Test settings from plusargs
+
+class tb_settings;
+  string test = "burst";
+  string dir = "./";
+  int seed = 1;
+
+  // Burst format
+  bit dqpsk = 1;
+  int sf = 16;
+  int period = 1023;
+  bit stored = 0;
+  int degree = 10;
+  int poly_a = 'h009;
+  int fill_a = 'h3FF;
+  int poly_b = 'h34D;
+  int fill_b = 'h3FF;
+  bit triggered = 0;
+  bit dot_disc = 0;
+  int lead_chips = 0;
+  int preamble_symbols = 0;
+  int preamble_margin_chips = 256;
+  bit exact_preamble = 0;
+  int uw_length = 16;
+  int uw_max_err = 2;
+  int uw_timeout = 256;
+  logic [127:0] uw_pattern = 128'h0;
+  int data_symbols = 64;
+  int later_data = -1;
+  int bursts = 2;
+  int gap_chips = 4096;
+  int first_gap_chips = 512;
+  int gap_sweep_chips = 0;
+
+  // Acquisition and loops
+  int segments = 16;
+  int window = 256;
+  int in_shift = 4;
+  int mag_shift = 8;
+  int levels = 1;
+  int dwells[8] = '{1, 1, 1, 1, 1, 1, 1, 1};
+  int thresh[8] = '{'h0940, 'h0400, 'h0400, 'h0400, 'h0400, 'h0400, 'h0400, 'h0400};
+  int fll_k1 = 4;
+  int fll_k2 = 8;
+  int fll_dumps = 16;
+  int dump_chips = 64;
+  int el_offset = 32;
+  int dll_k1 = 4;
+  int dll_k2 = 10;
+
+  // Channel
+  real snr_db = 6.0;
+  real amplitude = 0.0;
+  real rail_rms = 300.0;
+  real ppm = 0.0;
+  real freq_bins = 0.0;
+  real phase = 0.3;
+  int paths = 1;
+  real delay_chips[4] = '{0.0, 3.0, 7.0, 11.0};
+  real drift_ppm[4] = '{0.0, 0.0, 0.0, 0.0};
+  real gain_re[4] = '{1.0, 0.5, 0.3, 0.2};
+  real gain_im[4] = '{0.0, 0.0, 0.0, 0.0};
+  real rolloff = 0.35;
+  bit noise = 1;
+
+  // Drive, sink and run control
+  real rate = 0.5;
+  int ready_percent = 100;
+  bit write_samples = 1;
+  int max_errors = 0;
+  bit allow_uw_miss = 0;
+  longint max_cycles = 0;
+  int drain_cycles = 40000;
+
+  function void read_plusargs();
+    void'($value$plusargs("test=%s", test));
+    void'($value$plusargs("dir=%s", dir));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("dqpsk=%d", dqpsk));
+    void'($value$plusargs("sf=%d", sf));
+    void'($value$plusargs("period=%d", period));
+    void'($value$plusargs("stored=%d", stored));
+    void'($value$plusargs("degree=%d", degree));
+    void'($value$plusargs("poly_a=%h", poly_a));
+    void'($value$plusargs("fill_a=%h", fill_a));
+    void'($value$plusargs("poly_b=%h", poly_b));
+    void'($value$plusargs("fill_b=%h", fill_b));
+    void'($value$plusargs("triggered=%d", triggered));
+    void'($value$plusargs("dot_disc=%d", dot_disc));
+    void'($value$plusargs("lead_chips=%d", lead_chips));
+    void'($value$plusargs("preamble=%d", preamble_symbols));
+    void'($value$plusargs("preamble_margin=%d", preamble_margin_chips));
+    void'($value$plusargs("exact_preamble=%d", exact_preamble));
+    void'($value$plusargs("uw_length=%d", uw_length));
+    void'($value$plusargs("uw_max_err=%d", uw_max_err));
+    void'($value$plusargs("uw_timeout=%d", uw_timeout));
+    void'($value$plusargs("data=%d", data_symbols));
+    void'($value$plusargs("later_data=%d", later_data));
+    void'($value$plusargs("bursts=%d", bursts));
+    void'($value$plusargs("gap=%d", gap_chips));
+    void'($value$plusargs("first_gap=%d", first_gap_chips));
+    void'($value$plusargs("gap_sweep=%d", gap_sweep_chips));
+    void'($value$plusargs("segments=%d", segments));
+    void'($value$plusargs("window=%d", window));
+    void'($value$plusargs("in_shift=%d", in_shift));
+    void'($value$plusargs("mag_shift=%d", mag_shift));
+    void'($value$plusargs("levels=%d", levels));
+    void'($value$plusargs("k1=%d", dwells[0]));
+    void'($value$plusargs("k2=%d", dwells[1]));
+    void'($value$plusargs("k3=%d", dwells[2]));
+    void'($value$plusargs("t1=%h", thresh[0]));
+    void'($value$plusargs("t2=%h", thresh[1]));
+    void'($value$plusargs("t3=%h", thresh[2]));
+    void'($value$plusargs("fll_k1=%d", fll_k1));
+    void'($value$plusargs("fll_k2=%d", fll_k2));
+    void'($value$plusargs("fll_dumps=%d", fll_dumps));
+    void'($value$plusargs("dump_chips=%d", dump_chips));
+    void'($value$plusargs("el_offset=%d", el_offset));
+    void'($value$plusargs("dll_k1=%d", dll_k1));
+    void'($value$plusargs("dll_k2=%d", dll_k2));
+    void'($value$plusargs("snr=%f", snr_db));
+    void'($value$plusargs("amplitude=%f", amplitude));
+    void'($value$plusargs("rail_rms=%f", rail_rms));
+    void'($value$plusargs("ppm=%f", ppm));
+    void'($value$plusargs("freq=%f", freq_bins));
+    void'($value$plusargs("paths=%d", paths));
+    void'($value$plusargs("delay0=%f", delay_chips[0]));
+    void'($value$plusargs("delay1=%f", delay_chips[1]));
+    void'($value$plusargs("delay2=%f", delay_chips[2]));
+    void'($value$plusargs("delay3=%f", delay_chips[3]));
+    void'($value$plusargs("drift1=%f", drift_ppm[1]));
+    void'($value$plusargs("gain0=%f", gain_re[0]));
+    void'($value$plusargs("gain1=%f", gain_re[1]));
+    void'($value$plusargs("gain2=%f", gain_re[2]));
+    void'($value$plusargs("gain3=%f", gain_re[3]));
+    void'($value$plusargs("rolloff=%f", rolloff));
+    void'($value$plusargs("noise=%d", noise));
+    void'($value$plusargs("rate=%f", rate));
+    void'($value$plusargs("ready=%d", ready_percent));
+    void'($value$plusargs("write_samples=%d", write_samples));
+    void'($value$plusargs("max_errors=%d", max_errors));
+    void'($value$plusargs("allow_uw_miss=%d", allow_uw_miss));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("drain=%d", drain_cycles));
+    if (!$value$plusargs("uw=%h", uw_pattern)) uw_pattern = default_uw();
+    if (later_data < 0) later_data = data_symbols;
+
+    // Split the formula's length into lead chips and whole symbols
+    if (amplitude <= 0.0) amplitude = auto_amplitude();
+
+    if (exact_preamble) begin
+      lead_chips = formula_chips() % sf;
+      preamble_symbols = formula_chips() / sf;
+    end
+    if (dir.len() > 0 && dir.substr(dir.len() - 1, dir.len() - 1) != "/") dir = {dir, "/"};
+  endfunction
+
+  // Draw a fixed pseudo-random unique word
+  function logic [127:0] default_uw();
+    logic [127:0] word = 128'h0;
+    int unsigned state = 32'h1234_5678;
+    for (int i = 0; i < 128; i++) begin
+      state   = state * 1103515245 + 12345;
+      word[i] = state[16];
+    end
+    return word;
+  endfunction
+
+  // Chip amplitude that puts the RMS of each rail at rail_rms
+  function real auto_amplitude();
+    real paths_power = 0.0;
+    real noise_share = noise ? 1.0 / $pow(10.0, snr_db / 10.0) : 0.0;
+    for (int p = 0; p < paths; p++)
+    paths_power += gain_re[p] * gain_re[p] + gain_im[p] * gain_im[p];
+    return $sqrt(2.0 * rail_rms * rail_rms / (paths_power / 2.0 + noise_share));
+  endfunction
+
+  function int bits_per_symbol();
+    return dqpsk ? 2 : 1;
+  endfunction
+
+  function int uw_bits();
+    return uw_length * bits_per_symbol();
+  endfunction
+
+  function int pull_in_chips();
+    return fll_dumps * dump_chips;
+  endfunction
+
+  function int filter_chips();
+    return 64 * segments;
+  endfunction
+
+  // Shortest preamble of the interface specification
+  function int formula_chips();
+    int later = 0;
+    int half = window / 2;
+    for (int l = 1; l < levels; l++) later += dwells[l];
+    if (triggered) return filter_chips() + half * (later + 2) + pull_in_chips();
+    return filter_chips() + half * (((2 * period + window - 1) / window + 1) * dwells[0] + later + 1)
+        + pull_in_chips();
+  endfunction
+
+  function int preamble_chips();
+    if (preamble_symbols > 0) return lead_chips + preamble_symbols * sf;
+    return lead_chips + ((formula_chips() + preamble_margin_chips + sf - 1) / sf) * sf;
+  endfunction
+
+  function real chip_samples();
+    return 2.0 / (1.0 + ppm * 1.0e-6);
+  endfunction
+
+  function void show();
+    string modulation = dqpsk ? "DQPSK" : "DBPSK";
+    string source = stored ? "stored code" : "Gold pair";
+    string search = triggered ? "triggered" : "periodic";
+    $display("settings: test %s seed %0d %s SF %0d period %0d %s %s", test, seed, modulation, sf,
+             period, source, search);
+    $display(
+        "settings: preamble %0d chips (formula %0d), UW %0d symbols, data %0d symbols, %0d bursts, gap %0d chips",
+        preamble_chips(), formula_chips(), uw_length, data_symbols, bursts, gap_chips);
+    $display(
+        "settings: M %0d N %0d K1 %0d L %0d, chip SNR %.2f dB, %.1f ppm, carrier %.3f bins, %0d paths, rate %.3f, ready %0d%%",
+        filter_chips(), window, dwells[0], levels, snr_db, ppm, freq_bins, paths, rate,
+        ready_percent);
+  endfunction
+endclass
