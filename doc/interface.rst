@@ -159,7 +159,9 @@ these cases:
 - a write to the stored-code window while ``CTRL.ENABLE`` is 1;
 - a write to a shadow register while an update is pending.
 
-A read of a write-only location returns 0 without an error. ``i_pstrb``
+Gaps in the map (0x034 to 0x03C, 0x06C, 0x0D0 to 0x0FC and every address
+not listed) are unmapped. A read of a write-only location returns 0 without an
+error. ``i_pstrb``
 selects the bytes written to read-write and shadow registers. For command and
 write-one-to-clear registers a byte that is not strobed writes zeros.
 ``i_pprot`` is ignored.
@@ -197,7 +199,8 @@ boundary, or in the cycle after the request while ``CTRL.ENABLE`` is 0. A
 burst boundary is every entry of the channel to ``SEARCH`` (enable, the end of
 every burst, loss of lock outside a burst) and the start of every new search
 round. A boundary never falls inside a burst, so a burst is always decoded with
-one configuration. While a set is pending, writes to shadow registers return
+one configuration. An enabled channel that receives no samples reaches no
+boundary, so its pending set stays pending. While a set is pending, writes to shadow registers return
 PSLVERR and change nothing, so the set that is applied is exactly the set that
 was checked. ``UPDATE.CANCEL`` drops the pending set, and shadow writes are
 accepted again.
@@ -374,8 +377,9 @@ Control and status registers
    * - ``NUDGE``
      - 7:0
      - 0
-     - ``STEP``, signed, in 1/64 chip. A write moves the timing of finger
-       ``FINGER`` by ``STEP`` at once.
+     - ``STEP``, signed, in 1/64 chip. A write moves the sampling point of
+       finger ``FINGER`` earlier by ``STEP``/64 chip at once (later for a
+       negative ``STEP``).
    * -
      - 9:8
      - 0
@@ -386,12 +390,12 @@ Control and status registers
      - Rule number of the last refused set (table below)
    * - ``AGC_GAIN``
      - 15:0
-     - see frontend
-     - Gain in the format of the frontend section
+     - 0x1000
+     - Gain, unsigned with 12 fraction bits
    * - ``POWER``
      - 31:0
      - 0
-     - Power estimate in the format of the frontend section
+     - Power estimate, unsigned with 8 fraction bits, in LSB^2
    * - ``FREQ``
      - 31:0
      - 0
@@ -555,9 +559,9 @@ All are shadow registers. A field's legal range is checked when you write
      -
      - 31:16
      - ``AGC_TARGET``
-     - 0x2000
+     - 0x0400
      -
-     - target power, format in the frontend section
+     - target mean power per sample, in units of 256 LSB^2
    * - 0x064
      - ``SEARCH_CENTRE``
      - 31:0
@@ -569,14 +573,14 @@ All are shadow registers. A field's legal range is checked when you write
      - ``FLL``
      - 4:0
      - ``K1``
-     - 4
+     - 2
      -
      - proportional gain 2^-K1, 0 turns it off
    * -
      -
      - 12:8
      - ``K2``
-     - 8
+     - 6
      -
      - integral gain 2^-K2, 0 turns it off
    * -
@@ -597,7 +601,7 @@ All are shadow registers. A field's legal range is checked when you write
      -
      - 12:8
      - ``GAIN``
-     - 4
+     - 7
      -
      - frequency correction gain 2^-GAIN
    * - 0x074
@@ -795,7 +799,8 @@ All are shadow registers. A field's legal range is checked when you write
      - ``COEF``
      - see frontend
      -
-     - signed coefficient of taps k and 32-k (16 is the centre)
+     - signed coefficient of taps k and 32-k (16 is the centre), 15 fraction
+       bits. The reset set is the frontend section's root-raised-cosine.
 
 The legality rules are checked in the order of their numbers, and
 ``CFG_ERROR`` holds the first that failed.
@@ -983,7 +988,9 @@ Burst report
        data symbol 0 on the main path, within 2 samples
    * - 3
      - 31:0
-     - frequency estimate, the carrier word at the end of the unique word
+     - frequency estimate, the carrier word at the end of the unique word.
+       The word equals the received carrier offset in cycles per sample
+       times 2^32, because the block de-rotates by the word.
    * - 3
      - 55:32
      - code phase of the main path at data symbol 0
@@ -994,8 +1001,10 @@ Burst report
      - 15:0
      - SNR estimate, signed, format in the burst section
 
-Bits not listed are 0. A unique-word miss has no data words and reports 0
-symbols. A truncated burst delivers fewer symbols than programmed and says why.
+Bits not listed are 0. The centre of the first chip of data symbol 0 lies at
+the time stamp less the fine timing divided by 32, in input samples. A
+unique-word miss has no data words, reports 0 symbols, and has words 2 to 4
+equal to 0. A truncated burst delivers fewer symbols than programmed and says why.
 
 Overflow and lost bursts
 ~~~~~~~~~~~~~~~~~~~~~~~~

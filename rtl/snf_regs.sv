@@ -40,25 +40,25 @@ module snf_regs
   localparam int CODE_PAIR_W = CODE_WORD_W / 2;
   localparam int UW_WORDS = UW_BITS / APB_DATA_W;
 
-  // Reset coefficients: root-raised-cosine, roll-off 0.35, unit energy, 1.14
+  // Reset coefficients: root-raised-cosine, roll-off 0.35, unity DC gain
   localparam logic signed [COEF_W-1:0] RRC_RESET[RRC_COEFS] = '{
-      16'sd36,
-      -16'sd45,
-      16'sd3,
-      16'sd43,
-      -16'sd68,
-      16'sd32,
-      16'sd87,
-      -16'sd135,
-      16'sd24,
-      16'sd111,
-      -16'sd295,
-      16'sd297,
-      16'sd662,
-      -16'sd1566,
-      -16'sd981,
-      16'sd7041,
-      16'sd12693
+      16'sd51,
+      -16'sd64,
+      16'sd4,
+      16'sd61,
+      -16'sd96,
+      16'sd45,
+      16'sd123,
+      -16'sd190,
+      16'sd33,
+      16'sd157,
+      -16'sd417,
+      16'sd419,
+      16'sd935,
+      -16'sd2213,
+      -16'sd1387,
+      16'sd9952,
+      16'sd17942
   };
 
   typedef enum logic [1:0] {
@@ -81,15 +81,15 @@ module snf_regs
     cfg.lfsr_b_fill = LFSR_W'('h0003FF);
     cfg.dc_shift = 4'd10;
     cfg.agc_shift = 4'd4;
-    cfg.agc_target = GAIN_W'('h2000);
+    cfg.agc_target = GAIN_W'('h0400);
     for (int k = 0; k < RRC_COEFS; k++) begin
       cfg.rrc_coef[k*COEF_W+:COEF_W] = RRC_RESET[k];
     end
-    cfg.fll_k1 = 5'd4;
-    cfg.fll_k2 = 5'd8;
+    cfg.fll_k1 = 5'd2;
+    cfg.fll_k2 = 5'd6;
     cfg.fll_dumps = 16'd64;
     cfg.afc_avg_shift = 4'd5;
-    cfg.afc_gain = 5'd4;
+    cfg.afc_gain = 5'd7;
     cfg.acq_segments = 5'd16;
     cfg.acq_window = (OFFSET_W + 1)'(256);
     cfg.acq_in_shift = 4'd4;
