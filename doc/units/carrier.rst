@@ -1,0 +1,290 @@
+Carrier loops (snf_carrier)
+===========================
+
+The carrier unit owns the 32-bit carrier word ``o_freq`` that the frontend NCO
+uses to de-rotate the input. After reset and after every burst the word sits
+at the search centre. At hand-off it is set to the frequency of the detected
+bin. Two loops then refine it: a second-order frequency-locked loop (FLL) on the
+prompt dumps of the main finger during the preamble, and an AFC on the combined
+differential phase of the data symbols from the unique word on. The AFC also
+gives the symbol unit a decision-phase correction, ``o_afc_phase``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``snf_carrier``
+     - Command decode, carrier word register, sum of the loop steps
+   * - ``snf_carrier_fll``
+     - Dump selection and count, normalization, cross product, loop filter
+   * - ``snf_carrier_afc``
+     - Phase folding, exponential average, phase output, word step
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``i_clk``
+     - in
+     - ``logic``
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - ``logic``
+     - Synchronous reset, active low
+   * - ``i_cfg``
+     - in
+     - ``cfg_t``
+     - Active configuration. The unit reads ``search_centre``, ``fll_k1``,
+       ``fll_k2``, ``fll_dumps``, ``dump_chips``, ``afc_avg_shift``,
+       ``afc_gain``, ``dqpsk`` and ``sf``.
+   * - ``i_cmd``
+     - in
+     - ``carrier_cmd_t``
+     - Commands from channel control, one-cycle pulses
+   * - ``i_main_finger``
+     - in
+     - ``logic [1:0]``
+     - Finger whose dumps drive the FLL
+   * - ``i_dump``
+     - in
+     - ``prompt_dump_t [3:0]``
+     - Prompt dumps of the four fingers. ``sym_aligned`` is not used.
+   * - ``i_diff``
+     - in
+     - ``diff_phase_t``
+     - Combined differential phase and magnitude of one data symbol
+   * - ``o_freq``
+     - out
+     - ``logic [31:0]``
+     - Carrier word, 2\ :sup:`32` is the sample rate
+   * - ``o_afc_phase``
+     - out
+     - ``logic signed [11:0]``
+     - Decision-phase correction, 4096 is 2π
+
+Carrier word
+------------
+
+The word is a register that changes at most once per cycle. In each cycle the
+first of these rules that applies sets it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - New word
+     - Centre mode afterwards
+   * - Reset
+     - ``cfg.search_centre``
+     - yes
+   * - ``i_cmd.set_valid``
+     - ``i_cmd.set_freq``
+     - no
+   * - ``i_cmd.restore``
+     - ``cfg.search_centre``
+     - yes
+   * - A loop step (FLL, AFC or both)
+     - Word plus the sum of the steps, modulo 2\ :sup:`32`
+     - no
+   * - Centre mode
+     - ``cfg.search_centre``
+     - yes
+
+In centre mode the word follows ``cfg.search_centre``, so a new search centre
+takes effect when the configuration is applied. A command changes ``o_freq``
+in the next cycle. ``set_valid`` and ``restore`` also clear both loops: the FLL
+stops and forgets its last dump and its rate, the AFC stops and its average and
+``o_afc_phase`` return to 0, and steps still in either pipeline are dropped.
+When ``set_valid`` or ``restore`` arrives in the same cycle as ``fll_start`` or
+``afc_start``, the loop starts afresh.
+
+The two loop steps are added to the word through a 3:2 compressor and a single
+32-bit adder.
+
+FLL
+---
+
+``i_cmd.fll_start`` starts the FLL. It takes the dumps with ``valid`` high on
+``i_dump[i_main_finger]``, counts them and stops after ``cfg.fll_dumps`` of
+them, after which it holds the word. A count of 0 keeps it off.
+``i_cmd.afc_start`` also stops it. The dumps must carry no data, which is the
+case during the preamble. The first dump after the start only serves as the
+reference for the second. Every later dump P\ :sub:`m` gives one step from the
+cross product with the dump before it, so ``fll_dumps`` dumps give
+``fll_dumps`` - 1 steps. ``i_cmd.discard`` marks the next dump (or a dump in
+the same cycle) as the first of the new main finger. That dump gives no step,
+is counted, and serves as the reference for the next one.
+
+Normalization
+~~~~~~~~~~~~~
+
+Each 28-bit dump is brought to a 16-bit mantissa without a divider. With the
+ones' complement magnitudes of both rails::
+
+    u  = (re XOR sign(re)) OR (im XOR sign(im))
+    L  = index of the highest set bit of u among bits 1 to 27, or 0
+    mr = floor(re * 2^14 / 2^L)
+    mi = floor(im * 2^14 / 2^L)
+
+Both mantissas lie in -2\ :sup:`15` to 2\ :sup:`15` - 1 and the larger one has
+a magnitude of at least 2\ :sup:`14` (for L of 1 or more). The error is::
+
+    x = floor(mi[m] * mr[m-1] / 2) - floor(mr[m] * mi[m-1] / 2)
+
+which is Im{P\ :sub:`m` P\ :sub:`m-1`\ :sup:`*`}/2 on the mantissa scale, a
+32-bit value of about A sin Δφ, Δφ being the rotation from one dump to the
+next. A lies between 2\ :sup:`27` and 2\ :sup:`30` depending on the amplitude
+and phase of the two dumps, 2\ :sup:`28.5` on average for dumps of equal size.
+
+Loop filter
+~~~~~~~~~~~
+
+With c = ceil(log2 ``cfg.dump_chips``), taken as the bit length of
+``dump_chips`` - 1, every step is::
+
+    p = floor(x / 2^(K1 + c))                        (0 when K1 = 0)
+    R = clamp(R + floor(x / 2^(K2 + c)), -2^30, 2^30) (R unchanged when K2 = 0)
+    word = word + p + R
+
+where K1 = ``cfg.fll_k1``, K2 = ``cfg.fll_k2`` and R is the rate, set to 0 by
+``fll_start``, ``set_valid`` and ``restore``. A step reaches ``o_freq`` 9 cycles
+after the dump.
+
+At two samples per chip a word error δ rotates a dump of D chips by
+Δφ = 2π δ D / 2\ :sup:`31`. The proportional path then removes a fraction
+a = 1.08 (D / 2\ :sup:`c`) 2\ :sup:`-K1` of the error per dump on average,
+between 0.54 and 1.08 times 2\ :sup:`-K1` for the dump length and between 0.36
+and 2.9 times that for the normalization spread. Dividing by 2\ :sup:`c` makes
+the loop gain independent of the dump length. The integral path adds
+b = 1.08 (D / 2\ :sup:`c`) 2\ :sup:`-K2` per dump to the rate, so the loop
+follows a frequency ramp without error. Its characteristic equation is
+z\ :sup:`2` - (2 - a - b) z + (1 - a) = 0. K2 = K1 + 4 gives a damping between
+about 0.6 (K1 = 4) and over 1 (K1 = 2). The integral path alone (K1 = 0) does
+not settle.
+
+The discriminator is monotonic while Δφ stays within ±π/2, that is for word
+errors below 2\ :sup:`29` / D (two bins for 128-chip dumps), and it aliases
+beyond ±π.
+
+AFC
+---
+
+``i_cmd.afc_start`` starts the AFC with a zero average. For every ``i_diff``
+with ``valid`` high and a magnitude other than 0 the phase φ =
+``i_diff.phase`` (signed 12-bit, 4096 = 2π) is folded to remove the data and
+averaged on a circle::
+
+    F = 4 φ mod 4096 (DQPSK) or 2 φ mod 4096 (DBPSK)
+    d = (F * 2^14 - A) mod 2^26, as a signed value
+    A = (A + floor(d / 2^s)) mod 2^26, as a signed value
+
+with s = ``cfg.afc_avg_shift``. The average A is 26-bit signed with 14
+fractional bits. It is divided back to the decision phase with rounding::
+
+    o_afc_phase = floor((A + 2^15) / 2^16)   (DQPSK, -512 to 512)
+    o_afc_phase = floor((A + 2^14) / 2^15)   (DBPSK, -1024 to 1024)
+
+``o_afc_phase`` follows a symbol 4 cycles after ``i_diff.valid``. Symbols must
+be at least two cycles apart, which an assertion checks. Every symbol also
+steps the word, unless ``cfg.afc_gain`` is 0::
+
+    step = floor(A * 2^3 / 2^(c + g))   (DQPSK)
+    step = floor(A * 2^4 / 2^(c + g))   (DBPSK)
+
+with g = ``cfg.afc_gain`` and c = ceil(log2 ``cfg.sf``), taken as the bit
+length of ``sf`` - 1. The step reaches ``o_freq`` 5 cycles after the symbol.
+
+A symbol lasts 2 SF samples at two samples per chip, so an average phase of
+φ̄ per symbol (4096 = 2π) is a word error of φ̄ 2\ :sup:`19` / SF, and the step
+is that error times 2\ :sup:`-g`. The shift by c stands in for the division by
+SF. It applies SF / 2\ :sup:`c` of the intended step, exactly 1 when SF is a
+power of two and just over 1/2 when SF is one above a power of two. The
+remaining error only lowers the loop gain. The AFC loop integrates, so it
+leaves no static frequency error either way. The average has a pole at
+1 - 2\ :sup:`-s`, and the loop is critically damped for SF a power of two when
+g = s + 2, more damped for larger g.
+
+Reset values for the register map
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+     - Meaning
+   * - ``SEARCH_CENTRE.FREQ``
+     - 0
+     - Search around the nominal carrier
+   * - ``FLL.K1``
+     - 2
+     - About 1/4 of the error removed per dump
+   * - ``FLL.K2``
+     - 6
+     - Rate gain 1/64 per dump, K1 + 4
+   * - ``FLL.DUMPS``
+     - 64
+     - Dumps per pull-in
+   * - ``AFC.AVG_SHIFT``
+     - 5
+     - Average over about 32 symbols
+   * - ``AFC.GAIN``
+     - 7
+     - Critical damping with ``AVG_SHIFT`` 5
+
+Assertions
+----------
+
+Each module ends with assertions that its outputs carry no X after reset. The
+FLL asserts that its dump count stays below ``fll_dumps`` while it runs, that
+it makes no step once it has stopped and its pipeline is empty, and that every
+mantissa fits in 16 bits. The AFC asserts the symbol spacing and the range of
+``o_afc_phase``. The top asserts that the word equals the search centre in
+centre mode. The rate saturation has a cover property, and the testbench counts
+it against its model.
+
+Verification
+------------
+
+The testbench ``dv/unit/tb_carrier.sv`` holds a model of the arithmetic above,
+written from this section. After every command, dump and symbol it waits for
+the pipelines and compares ``o_freq``, ``o_afc_phase`` and the centre mode with
+the model. The FLL and AFC tests close the loop in the testbench: each synthetic
+dump or differential phase is rotated by the error between the true carrier and
+the current ``o_freq``. Dumps are also driven on the other fingers to check the
+selection. The tests are listed in ``dv/unit/carrier.tests`` and each runs in
+under a second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Emphasis
+   * - ``car_set_restore``
+     - Word after reset, centre mode following the configuration, set,
+       restore, clearing of both loops by ``set_valid`` and ``restore``, and
+       ``set_valid`` with ``fll_start`` in the same cycle
+   * - ``car_fll``, ``car_fll_seed12``
+     - 128-chip dumps at a signal-to-noise ratio of 27 dB, a residual of half a
+       bin (2\ :sup:`20`), K1 = 2, K2 = 6, 64 dumps. The word ends within
+       1/16 bin (2\ :sup:`17`) and holds over 40 more dumps.
+   * - ``car_fll_discard``
+     - The same with 100-chip dumps and a change of main finger with
+       ``discard`` and a phase jump after 30 dumps. One cross product fewer.
+   * - ``car_rate_saturation``
+     - K1 = 0, K2 = 1 with fast rotation, so that the rate saturates
+   * - ``car_afc_dqpsk``
+     - SF 100 (not a power of two). With ``afc_gain`` 0 a drift of 150 per
+       symbol is tracked within 4 by ``o_afc_phase`` over random data while the
+       word stays put. With ``afc_gain`` 4 the loop removes the frequency error
+       to within 3 phase units per symbol.
+   * - ``car_afc_dbpsk``
+     - The same for DBPSK at SF 64 with a drift of 300
