@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Sunfish-DSSS test runner (Python 3.11, standard library only).
 
-Reads dv/tests.list (format in its header), builds each bench once with
+Reads dv/tests.list (format in its header) and every dv/**/*.tests file in
+the same format, builds each bench once with
 Verilator into build/sim/<bench>/, runs the tests in parallel and closes with
 'N passed, M failed'. Tests named in dv/known_failing.list ('name | reason')
 still run; their failures do not count in M.
@@ -59,7 +60,10 @@ FAIL_PATTERNS = [
 PASS_PATTERN = re.compile(r"TEST PASSED")
 
 NAME_RE = re.compile(r"^[A-Za-z0-9_.+-]+$")
-BENCH_RE = re.compile(r"^tb_\w+$")
+BENCH_RE = re.compile(r"^(tb_\w+|python)$")
+# A test whose bench is 'python' runs its pre command only (a model self-test);
+# its output must hold TEST PASSED like a simulation log.
+SCRIPT_BENCH = "python"
 
 _print_lock = threading.Lock()
 _procs: set[subprocess.Popen] = set()
@@ -172,6 +176,26 @@ def parse_known_failing(path: Path) -> tuple[dict[str, str], list[str]]:
     return known, errors
 
 
+def test_lists() -> list[Path]:
+    return [TESTS_LIST] + sorted(p for p in DV.rglob("*.tests") if p.is_file())
+
+
+def parse_all() -> tuple[list[Test], list[str]]:
+    tests: list[Test] = []
+    errors: list[str] = []
+    seen: set[str] = set()
+    for path in test_lists():
+        more, errs = parse_tests(path)
+        errors += errs
+        for t in more:
+            if t.name in seen:
+                errors.append(f"{t.where}: duplicate test name {t.name!r}")
+                continue
+            seen.add(t.name)
+            tests.append(t)
+    return tests, errors
+
+
 def find_filelist(bench: str) -> tuple[Path | None, str]:
     hits = sorted(p for p in DV.rglob(f"{bench}.f") if p.is_file())
     if not hits:
@@ -277,6 +301,16 @@ def run_test(t: Test) -> Result:
             return done(False, f"pre timed out after {TEST_TIMEOUT_S} s", tail(log))
         if rc != 0:
             return done(False, f"pre exited {rc}", tail(log))
+    if t.bench == SCRIPT_BENCH:
+        if not t.pre:
+            return done(False, "a python test needs a pre command")
+        text = (wd / "pre.log").read_text(errors="replace")
+        found = [label for label, pat in FAIL_PATTERNS if pat.search(text)]
+        if found:
+            return done(False, "log has " + ", ".join(found), tail(wd / "pre.log"))
+        if not PASS_PATTERN.search(text):
+            return done(False, "no TEST PASSED in the log", tail(wd / "pre.log"))
+        return done(True)
 
     binary = SIM_DIR / t.bench / f"V{t.bench}"
     cmd = [str(binary), f"+verilator+seed+{t.seed}", "+verilator+rand+reset+2",
@@ -347,7 +381,7 @@ def main() -> int:
                     help=f"tests run in parallel (default: {ncpu})")
     args = ap.parse_args()
 
-    tests, errors = parse_tests(TESTS_LIST)
+    tests, errors = parse_all()
     known, kerrors = parse_known_failing(KNOWN_FAILING_LIST)
     if args.k:
         tests = [t for t in tests if any(k in t.name for k in args.k)]
@@ -365,11 +399,12 @@ def main() -> int:
     for e in errors + kerrors:
         say(f"[FAIL] {e}")
         tally.failed += 1
-    names = {t.name for t in parse_tests(TESTS_LIST)[0]}
+    names = {t.name for t in parse_all()[0]}
     for name in sorted(set(known) - names):
-        say(f"warning: dv/known_failing.list names {name}, which is not in dv/tests.list")
+        say(f"warning: dv/known_failing.list names {name}, which is in no test list")
 
-    benches = sorted({t.bench for t in tests})
+    scripts = [t for t in tests if t.bench == SCRIPT_BENCH]
+    benches = sorted({t.bench for t in tests} - {SCRIPT_BENCH})
     by_bench = {b: [t for t in tests if t.bench == b] for b in benches}
     nbuild = max(1, min(MAX_PARALLEL_BUILDS, ncpu, len(benches)))
     jobs_per_build = max(1, ncpu // nbuild)
@@ -391,6 +426,10 @@ def main() -> int:
                 say(f"[build] {b} ({rel(filelist)}) ...")
                 pending[builds.submit(guarded, build, b, filelist, jobs_per_build)] = b
             test_futs: list[cf.Future] = []
+            for t in scripts:
+                f = runs.submit(guarded, run_test, t)
+                f.add_done_callback(lambda f, t=t: tally.report(t, f.result()))
+                test_futs.append(f)
             for fut in cf.as_completed(pending):
                 b = pending[fut]
                 r = fut.result()
