@@ -1,0 +1,497 @@
+Symbol unit (snf_symbol)
+========================
+
+The symbol unit turns the code-wiped prompt chips of the four fingers into
+data symbols. While the burst unit looks for the unique word, it integrates
+the main finger's chips under 16 symbol timing hypotheses and gives a soft
+decision for every hypothesis symbol. Once the unique word is found, it sets
+the symbol phase of every code generator so that data symbol m has symbol
+index m, integrates each finger on its own symbol boundaries, aligns the
+fingers in a deskew buffer, combines their differential products, and
+delivers hard and soft decisions. A mid-symbol transition detector keeps the
+symbol phase on the true boundary for the rest of the burst.
+
+One pipelined CORDIC serves the hypotheses and the data symbols. A
+hypothesis completes at most once per chip, so the CORDIC never refuses one,
+and data symbols use the cycles that the hypotheses leave free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``snf_symbol``
+     - Burst state, guard timer, data symbol sequencer, CORDIC arbiter,
+       symbol phase commands
+   * - ``snf_symbol_hyp``
+     - Running sum of the main finger, 16 hypothesis integrators,
+       differential products, product buffer (``snf_ram_1r1w``, 256 x 64)
+   * - ``snf_symbol_finger``
+     - One per finger: on-time and mid-symbol integrators, differential and
+       timing products
+   * - ``snf_symbol_deskew``
+     - Deskew buffer (four ``snf_ram_1r1w`` columns, 32 x 96), readiness,
+       combiner pipeline, eight result slots
+   * - ``snf_symbol_norm``
+     - Scaling of an integral to 16 bits
+   * - ``snf_cordic``
+     - 12-stage vectoring CORDIC
+   * - ``snf_symbol_decide``
+     - AFC correction, soft and hard decisions, phase error, outputs
+   * - ``snf_symbol_timing``
+     - Symbol timing loop and its one-chip steps
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``i_clk``
+     - in
+     - ``logic``
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - ``logic``
+     - Synchronous reset, active low
+   * - ``i_cfg``
+     - in
+     - ``cfg_t``
+     - Active configuration. The unit reads ``sf``, ``dqpsk``,
+       ``soft_shift``, ``stl_shift`` and ``stl_limit``.
+   * - ``i_wiped``
+     - in
+     - ``wiped_chip_t [3:0]``
+     - Code-wiped prompt chip of each finger with the flags of its generator,
+       at most one per cycle per finger. ``chip_in_sym`` is only read from
+       the main finger.
+   * - ``i_finger_status``
+     - in
+     - ``finger_status_t [3:0]``
+     - ``active`` and ``locked`` of each finger. The other fields are not
+       used.
+   * - ``i_main_finger``
+     - in
+     - ``logic [1:0]``
+     - Finger whose chips feed the hypotheses. It must not change from
+       ``burst_start`` until ``o_locked`` rises.
+   * - ``i_timing_cmd``
+     - in
+     - ``timing_cmd_t``
+     - ``burst_start``, ``uw_found`` (with ``hyp`` and ``data_start``) and
+       ``burst_end`` from the burst unit
+   * - ``i_afc_phase``
+     - in
+     - ``logic signed [11:0]``
+     - Phase subtracted from every decision phase, 4096 = 2π
+   * - ``o_hyp``
+     - out
+     - ``hyp_decision_t``
+     - One decision per completed hypothesis symbol, registered
+   * - ``o_data``
+     - out
+     - ``data_decision_t``
+     - One decision per data symbol, in order from data symbol 0,
+       registered
+   * - ``o_diff``
+     - out
+     - ``diff_phase_t``
+     - Combined differential phase and magnitude of each data symbol that is
+       not an erasure, in the same cycle as ``o_data``
+   * - ``o_sym_phase``
+     - out
+     - ``sym_phase_cmd_t``
+     - Symbol phase command to every generator, registered
+   * - ``o_locked``
+     - out
+     - ``logic``
+     - Symbol timing known. High from the handover to the end of the burst.
+
+The unit supports SF from 4 to 65,536, the range of the ``SF`` register. The
+configuration must not change during a burst.
+
+Scaling of the symbol integrals
+-------------------------------
+
+An integral Y is the complex sum of the 12-bit chips of one symbol. Before
+any product it is scaled to 16 bits with s = ceil(log2 SF) - 4::
+
+    Y16 = clamp(floor(Y / 2^s), -32767, 32767)
+
+For SF below 16, s is negative and the shift is to the left by -s. Because
+abs(Y) is at most 2048 SF, the shifted value reaches 2\ :sup:`15` only in the
+corner case of a full-scale negative sum, which the clamp takes to -32767. A
+full-scale chip stream uses between half and all of the 16-bit range for
+every SF.
+
+The differential product of symbol m and its 16-bit form are::
+
+    D  = Y16[m] * conj(Y16[m-1])
+    Dq = floor(D / 2^16)      (each rail, -32765 to 32765)
+
+D needs 32 bits per rail because the clamp keeps each product below
+2\ :sup:`30`. Each pipeline stage holds at most one 16 x 16 multiply or one
+add of about 32 bits.
+
+Timing hypotheses
+-----------------
+
+``burst_start`` clears the unit and starts the search. The hypotheses count on
+``chip_in_sym`` of the main finger's chips, from the chip on ``i_wiped`` in the
+``burst_start`` cycle on. Hypothesis h has its symbol boundary at the chip with
+``chip_in_sym`` equal to its offset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SF
+     - Hypotheses
+     - Offset of hypothesis h
+   * - 16 and above
+     - 16
+     - floor(h SF / 16)
+   * - 4 to 15
+     - SF
+     - h
+
+The first boundary of hypothesis h starts its symbol 0. Each later boundary
+completes a symbol, and symbol n (n of 1 or more) gives the decision with
+``o_hyp.sym_index`` = n from Dq = Y16[n] conj(Y16[n-1]) >> 16. Symbol 0 gives
+no decision, so the first decision of every hypothesis has index 1. The
+integrals come from a single running sum of the main finger, of which each
+hypothesis keeps the value at its last boundary, so Y of a hypothesis symbol
+is the difference of two sums (modulo 2\ :sup:`29`).
+
+The soft values of ``o_hyp`` follow the data rule below, with the AFC phase,
+and ``o_hyp`` leaves 24 cycles after the boundary chip is on ``i_wiped``.
+Hypothesis requests always win the CORDIC, so this latency is fixed.
+``o_hyp`` is quiet from the second cycle after ``uw_found``.
+
+Unique word and handover
+------------------------
+
+``uw_found`` selects the winning hypothesis w and the hypothesis index
+``data_start`` of data symbol 0. It is taken only during the search. Three
+cycles later ``o_sym_phase`` carries the one command of the alignment::
+
+    delta        = offset of w
+    index_offset = -(b_w + data_start)   (mod 2^20)
+
+with b\ :sub:`w` the ``sym_index`` of the main finger's chip at the first
+boundary of w. The chip that starts data symbol m then has ``chip_in_sym`` 0
+and ``sym_index`` m on every generator. After ``uw_found`` the winner counts
+its own chips from SF to SF, because the command rewrites the flags under it.
+
+A finger symbol counts only if it starts on a ``sym_start`` chip that reaches
+``i_wiped`` at least 30 cycles after the ``o_sym_phase`` pulse. The generators
+change their flags two cycles after the pulse, so a finger must deliver every
+wiped chip at most 28 cycles after its strobe. Symbols that started earlier
+may mix old and new flags and are dropped.
+
+Until the fingers take over, data symbols come from the winner. The product
+buffer keeps the 16 most recent Dq of every hypothesis, keyed by hypothesis
+and symbol index, so the products from ``data_start`` on survive the time the
+burst unit needs to choose. ``uw_found`` must arrive at most 17 T - 20 cycles
+after the cycle in which ``o_hyp`` carries the winner's decision for the last
+unique-word symbol, with T the symbol period in cycles (48 cycles at SF 4 and
+one chip per cycle). A product that is overwritten before it is read leaves as
+an erasure. The sequencer reads the buffer at up to one symbol every two
+cycles, and these symbols carry the main finger alone in ``o_data.fingers``.
+
+The handover happens at data symbol H. When the main finger first writes a
+differential product on the new phase, for data symbol p, H becomes the larger
+of p and the next data symbol to be issued plus one. Data symbols below H come
+from the buffer and H on from the combiner, and ``o_locked`` rises in the
+cycle the sequencer reaches H. If the main finger never delivers a product,
+the buffer keeps supplying symbols and ``o_locked`` stays low.
+
+Finger integrators
+------------------
+
+Each finger integrates its chips from one ``sym_start`` chip to the next. A
+symbol is whole when it started under the guard rule above, the finger was
+active throughout, and the next ``sym_start`` chip has a symbol index one
+higher. The differential product of symbol m needs whole symbols m - 1 and m.
+A finger therefore joins from its second whole symbol on the current phase,
+after the alignment and after an assignment during the burst alike. A symbol
+contributes to the combiner when its product exists and the finger is
+``active`` and ``locked`` in the cycle the product is ready.
+
+The mid-symbol integral Z of symbol m runs from the ``sym_mid`` chip of symbol
+m - 1 up to the chip before the ``sym_mid`` chip of symbol m, so it straddles
+the boundary. For an odd SF both ``sym_mid`` chips count half, which centres
+the window. Z is accumulated in half-chip units and scaled by s + 1 with the
+same clamp as Y16. A finger also forms::
+
+    H = floor((Y16[m-1] - Y16[m]) / 2)     (each rail)
+    e = Re(Z16 conj(H))                      (32-bit signed)
+    E = |H|^2                                (31-bit unsigned)
+
+e and E are valid when Z16 of symbol m and both on-time integrals are whole.
+
+Deskew and combining
+--------------------
+
+Each contributing finger writes Dq, e, E and their validity into its column of
+a 32-entry buffer at entry m mod 32 and sets its contribution bit. A finger is
+tracking from its first whole symbol until it goes inactive, and it has passed
+symbol m once it has completed a whole symbol with index m or above. Symbol m
+is combined when every tracking finger has passed it, or, with no finger
+tracking, when some finger has passed it before. The buffer combines at most
+one symbol per cycle::
+
+    S = sum of Dq over the contributing fingers    (18-bit)
+    C = S                        if both rails fit in 16 bits
+    C = floor(S / 4)             otherwise, on both rails
+
+The shift keeps the phase of a rare full-scale sum. ``o_data.fingers`` is the
+set of contributing fingers, and a symbol with none is an erasure.
+
+A write for a symbol that has already been combined is dropped. A write for a
+symbol 32 or more ahead of the oldest symbol not yet combined is dropped and
+fires an assertion. When no finger is tracking, the buffer is empty, and a
+finger comes back with a symbol 16 or more ahead, the buffer moves to that
+symbol at once, and the sequencer sends the symbols in between as erasures.
+
+A combined symbol leaves ``o_data`` 31 cycles after the ``sym_start`` chip of
+symbol m + 1 of the last tracking finger is on ``i_wiped``, unless earlier
+symbols are still queued. The sequencer issues data symbols at most every
+other cycle, so ``o_diff`` pulses are never in consecutive cycles.
+
+CORDIC
+------
+
+``snf_cordic`` is the vectoring CORDIC of the symbol unit contract, bit-exact
+with the model: pre-rotation into the right half-plane, 12 stages with the
+table 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5 (65536 = 2π),
+``mag`` = min(65535, x >> 1) and ``phase`` = ((z + 8) >> 4) mod 4096. It
+accepts one vector per cycle and returns it 14 cycles later with a tag that
+travels alongside. The hypotheses feed it Dq, the data path C, and an erasure
+passes through it with a zero vector so that symbols stay in order.
+
+Decisions
+---------
+
+With ``phase`` and ``mag`` from the CORDIC and a = ``i_afc_phase``::
+
+    d     = (phase - a) mod 4096
+    phi   = d + 512 (DQPSK) or d (DBPSK), as a signed 12-bit value
+    c_re  = 1024 - |phi|
+    c_im  = 1024 - |wrap(phi - 1024)|
+    soft  = clamp((c mag) >> (10 + soft_shift), -31, 31)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - DBPSK
+     - DQPSK
+   * - ``soft0``
+     - soft of c_re
+     - soft of c_im (first bit)
+   * - ``soft1``
+     - 0
+     - soft of c_re (second bit)
+   * - ``phase_error``
+     - ((d + 1024) mod 2048) - 1024
+     - ((d + 512) mod 1024) - 512
+
+A bit reads 1 for a negative value and 0 for a positive one. ``phase_error``
+is the distance of the AFC-corrected phase to the nearest decision point, and
+a phase exactly halfway between two points gives the negative value (-1024 or
+-512).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Data symbol
+     - Erasure
+   * - ``o_data.soft0``, ``soft1``
+     - as above
+     - 0, 0
+   * - ``o_data.erasure``
+     - 0
+     - 1
+   * - ``o_data.mag``
+     - CORDIC ``mag``
+     - 0
+   * - ``o_data.phase_error``
+     - as above
+     - 0
+   * - ``o_data.fingers``
+     - contributing fingers
+     - 0
+   * - ``o_diff``
+     - ``valid``, ``phase`` (the CORDIC phase before the AFC correction, as a
+       signed value), ``mag``
+     - not valid
+
+Symbol timing tracking
+----------------------
+
+From the handover on, every combined data symbol with a phase change updates
+the symbol timing loop. A symbol has a phase change when its DBPSK ``soft0``
+is negative, or when either DQPSK value is negative. The error is summed over
+the fingers whose e and E are valid::
+
+    L   = floor(log2(sum E)),  f = floor(log2 SF)
+    tau = clamp(sum e * 2^(f + 7 - stl_shift - L), -16383, 16383)
+
+tau is the boundary error in 1/256 chip times the loop gain
+2\ :sup:`-stl_shift`, and it is positive when the true boundary is later than
+the generators' one. With Y = A SF, a transition and a boundary error of t
+chips, e / E is close to 2 t / SF, and the powers of two stand in for the
+division. The gain is therefore exact only when SF and sum E are powers of
+two, and otherwise it lies between half and twice the nominal value. Use
+``stl_shift`` of 1 or more so that the loop stays stable with the larger
+gain.
+
+The loop keeps a 16-bit phase with 8 fractional bits, saturated at ±32767::
+
+    P     = P + tau
+    n     = P / 256 rounded towards zero, clamped to ±stl_limit
+    P     = P - 256 n
+
+n steps follow, one per cycle, each an ``o_sym_phase`` command with
+``delta`` +1 (boundary later) or -1 (boundary earlier) and ``index_offset``
+0. An ``stl_limit`` of 0 stops the loop. Updates from symbols below h + 3,
+with h the highest symbol any finger had passed when the steps were decided,
+are ignored, because those symbols were measured before the steps took
+effect.
+
+A step changes only the symbol in progress on each finger. With ``delta`` +1
+at ``chip_in_sym`` 0 the chip becomes the last chip of the previous symbol,
+and with -1 at chip SF - 1 it becomes the first chip of the next symbol. In
+every case that symbol has SF + 1 or SF - 1 chips, symbol indices stay
+consecutive, and no symbol is lost or repeated. A step across a ``sym_mid``
+chip spoils the mid-symbol integral of that symbol, which then gives no
+update.
+
+Gaps and erasures
+-----------------
+
+When every finger loses lock, the fingers coast and keep delivering chips.
+Their symbols stay whole but do not contribute, so the gap symbols leave as
+erasures at the symbol rate. When the fingers stop instead, nothing passes the
+gap symbols until a finger is active again. It must then resume with
+generator flags that count on from the burst's symbol phase. Its first whole
+symbol passes every symbol before it, and those symbols leave as erasures. A
+finger contributes again from its second whole symbol.
+
+Burst end
+---------
+
+``burst_end`` clears the hypotheses, the buffer, the deskew buffer, the loop
+and ``o_locked``. Results still in the pipelines are dropped, so no output is
+valid after the cycle in which ``burst_end`` is sampled. A ``burst_start``
+clears the same state and starts a new search in the same cycle.
+
+Assertions
+----------
+
+Every module checks its own rules at the end of its source. The main ones are
+listed here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Check
+   * - ``snf_symbol``
+     - Data symbols leave once each in order from 0. No combined symbol is
+       behind the sequencer. The alignment command and a timing step never
+       coincide. ``delta`` is below SF. No output valid is unknown after reset.
+   * - ``snf_symbol_deskew``
+     - The deskew buffer never overflows. The result slots never overflow, and
+       only a ready result is taken.
+   * - ``snf_cordic``
+     - Every vector comes out exactly 14 cycles later, and the count of
+       vectors in flight matches the pipeline occupancy.
+   * - ``snf_symbol_hyp``
+     - At most one hypothesis completes per chip. ``uw_found`` names a
+       hypothesis that has given a decision. A buffer read returns the symbol
+       it was issued for, and a read never meets a write to the same entry.
+   * - ``snf_symbol_finger``
+     - No chip is both a symbol start and a symbol middle. The transition
+       energy does not overflow.
+   * - ``snf_symbol_timing``
+     - At most 64 steps are pending.
+
+Verification
+------------
+
+``tb_cordic`` drives the CORDIC with corner vectors (zero, both axes, every
+octant on both sides of its boundaries, -32768 on either rail) and random
+vectors, in bursts and with gaps. It checks the latency and order of every
+result, and the phase against ``$atan2`` within 2 LSB and the magnitude
+against the CORDIC gain within 0.5 % for vectors of radius 2,048 and above. It
+writes ``cordic.txt``, which ``dv/model/check_cordic.py`` compares with the
+model bit for bit.
+
+``tb_symbol`` models one to four fingers with chosen delays, the generators
+(including the symbol phase command as the code unit applies it), a spread
+DBPSK or DQPSK burst with noise, and the burst unit, which sends
+``uw_found`` for the true hypothesis after the unique word. It checks:
+
+* the true hypothesis's decisions and their 24-cycle latency, and the index
+  sequence of every hypothesis;
+* every data symbol once and in order from 0, its hard decisions, its soft
+  values and phase error against ``o_diff`` by the decision rule, and the
+  31-cycle latency once the fingers have settled;
+* the generator alignment at lock against the true boundary, and its value at
+  the end of the burst;
+* the contributing fingers, including the exact symbol at which a finger
+  assigned during the burst joins;
+* erasures inside a gap and none outside it, and quiet outputs after the burst
+  end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+   * - ``cordic``, ``cordic_seed9``
+     - Corner and random vectors, checked by the model
+   * - ``symbol_sf4_two_fingers``
+     - SF 4 at one chip per cycle, second finger 3 chips ahead
+   * - ``symbol_sf4_late_uw``
+     - As above with ``uw_found`` 47 cycles after the last unique-word decision
+   * - ``symbol_sf16_dqpsk``
+     - DQPSK at SF 16, two fingers, two bursts
+   * - ``symbol_sf100_between``
+     - DQPSK at SF 100, true boundary 2 chips from the nearest hypothesis
+   * - ``symbol_sf1000_between``
+     - DBPSK at SF 1,000, true boundary 28 chips from the nearest hypothesis,
+       pulled in to within 2 chips
+   * - ``symbol_sf37_coprime``
+     - DQPSK at SF 37 with code period 1,023, three fingers, a carrier drift of
+       600/4096 per symbol removed by ``i_afc_phase``, no timing step allowed
+   * - ``symbol_join_mid_burst``
+     - A finger 5 chips ahead assigned at data symbol 30
+   * - ``symbol_join_main1``
+     - Main finger 1, a finger behind it assigned during the burst
+   * - ``symbol_erasure_unlock``
+     - Both fingers unlocked for 10 symbols
+   * - ``symbol_erasure_stop``
+     - Both fingers stopped for 40 symbols
+   * - ``symbol_track_one_chip``
+     - SF 40 with the true boundary 1 chip from the nearest hypothesis, pulled
+       in exactly
+   * - ``symbol_sf7_two_bursts``
+     - Odd SF below 16 at one chip per cycle, two bursts
+   * - ``symbol_sf65536``
+     - Largest SF at one chip per cycle, a short burst
+   * - ``symbol_slow_finger``
+     - Fingers with the largest allowed wiped-chip latency, 28 cycles
+
+Run them with ``python3 dv/run_tests.py -k symbol -k cordic``. Each finishes
+within seconds. Two rules have no test that fails without them: the loop's
+blanking after a step, and the handover case in which the main finger's first
+product is ahead of the next symbol to be issued. The exact halfway ties of
+``phase_error`` occur only by chance in the random bursts.

@@ -1,0 +1,815 @@
+// Symbol unit bench
+
+// Bench code samples and drives on clock edges with blocking assignments and
+// does its bookkeeping in plain int arithmetic.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off UNUSEDSIGNAL */
+
+module tb_symbol;
+  import snf_pkg::*;
+
+  localparam int MAX_SYMBOLS = 4096;
+  localparam int MAX_PERIOD = 4096;
+  localparam real TWO_PI = 6.283185307179586;
+  localparam int HYP_LATENCY = 24;
+  localparam int DATA_LATENCY = 31;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // Device under test
+  cfg_t                             cfg;
+  wiped_chip_t    [NUM_FINGERS-1:0] wiped;
+  finger_status_t [NUM_FINGERS-1:0] status;
+  logic           [   FINGER_W-1:0] main_finger;
+  timing_cmd_t                      timing_cmd;
+  logic signed    [    ANGLE_W-1:0] afc_phase;
+  hyp_decision_t                    hyp;
+  data_decision_t                   data;
+  diff_phase_t                      diff;
+  sym_phase_cmd_t                   sym_phase;
+  logic                             locked;
+
+  snf_symbol u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_wiped        (wiped),
+      .i_finger_status(status),
+      .i_main_finger  (main_finger),
+      .i_timing_cmd   (timing_cmd),
+      .i_afc_phase    (afc_phase),
+      .o_hyp          (hyp),
+      .o_data         (data),
+      .o_diff         (diff),
+      .o_sym_phase    (sym_phase),
+      .o_locked       (locked)
+  );
+
+  // Scenario
+  int unsigned seed;
+  int sf;
+  bit dqpsk;
+  int period_x100;
+  int fingers;
+  int ahead[NUM_FINGERS];
+  int boundary;
+  int preamble;
+  int uw_len;
+  int data_symbols;
+  int amplitude;
+  int noise;
+  int code_period;
+  int join_finger;
+  int join_symbol;
+  int gap_kind;
+  int gap_symbol;
+  int gap_length;
+  bit expect_pull;
+  int tolerance;
+  int drift;
+  int soft_shift;
+  int max_cycles;
+  int wipe_latency;
+  int verbose;
+  int bursts;
+  int uw_extra;
+
+  // Transmitted burst
+  int total_symbols;
+  int first_uw;
+  int first_data;
+  int bit0[MAX_SYMBOLS];
+  int bit1[MAX_SYMBOLS];
+  real symbol_phase[MAX_SYMBOLS];
+  bit code[MAX_PERIOD];
+
+  // Checks
+  int checks = 0;
+  int errors = 0;
+  longint cycle = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 25) $display("tb_symbol: ERROR [cycle %0d] %s", cycle, msg);
+  endfunction
+
+  function automatic void check(bit ok, string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endfunction
+
+  function automatic real gauss();
+    real sum = 0.0;
+    for (int i = 0; i < 12; i++) sum += real'($urandom_range(65535)) / 65536.0;
+    return sum - 6.0;
+  endfunction
+
+  function automatic int floor_div(int a, int b);
+    if (a >= 0) return a / b;
+    return -((-a + b - 1) / b);
+  endfunction
+
+  function automatic int mod(int a, int b);
+    return a - b * floor_div(a, b);
+  endfunction
+
+  // Build the burst
+  task automatic make_burst();
+    real phase = TWO_PI * real'($urandom_range(1023)) / 1024.0;
+    total_symbols = 2 + preamble + uw_len + data_symbols + 24;
+    first_uw = 1 + preamble;
+    first_data = first_uw + uw_len;
+    for (int k = 0; k < total_symbols; k++) begin
+      bit0[k] = $urandom_range(1);
+      bit1[k] = dqpsk ? $urandom_range(1) : 0;
+      if (k > 0) begin
+        if (dqpsk) begin
+          case ({
+            bit0[k][0], bit1[k][0]
+          })
+            2'b00:   phase += 0.0;
+            2'b01:   phase += TWO_PI / 4.0;
+            2'b11:   phase += TWO_PI / 2.0;
+            default: phase -= TWO_PI / 4.0;
+          endcase
+        end else if (bit0[k] == 1) begin
+          phase += TWO_PI / 2.0;
+        end
+      end
+      symbol_phase[k] = phase;
+    end
+    for (int n = 0; n < code_period; n++) code[n] = 1'($urandom_range(1));
+  endtask
+
+  // Generator and finger models
+  bit on[NUM_FINGERS];
+  bit command_due = 1'b0;
+  int command_delta;
+  int command_offset;
+  bit stopped;
+  bit unlocked;
+  int period_phase[NUM_FINGERS];
+  longint next_chip[NUM_FINGERS];
+  int gen_cis[NUM_FINGERS];
+  int gen_sym[NUM_FINGERS];
+  int gen_epoch[NUM_FINGERS];
+
+  typedef struct {
+    longint due_cycle;
+    bit valid;
+    int re;
+    int im;
+    int cis;
+    int sym;
+    longint chip;
+  } wiped_t;
+
+  wiped_t wipe_queue[NUM_FINGERS][$];
+  longint delivered_chip[NUM_FINGERS];
+  longint start_cycle[NUM_FINGERS][int];
+  longint boundary_cycle[int];
+  int boundaries = 0;
+  bit delivered_valid[NUM_FINGERS];
+
+  function automatic void advance(int f, int chips);
+    int t = gen_sym[f] * sf + gen_cis[f] + chips;
+    gen_sym[f]   = floor_div(t, sf);
+    gen_cis[f]   = mod(t, sf);
+    gen_epoch[f] = mod(gen_epoch[f] + chips, code_period);
+    next_chip[f] += longint'(chips);
+  endfunction
+
+  function automatic void take_chip(int f);
+    wiped_t w;
+    longint n = next_chip[f];
+    int k = int'(n / longint'(sf));
+    real value_re = 0.0;
+    real value_im = 0.0;
+    real spread;
+    if (k < total_symbols) begin
+      real angle;
+      angle = symbol_phase[k] + TWO_PI * real'(drift) / 4096.0 * real'(n) / real'(sf);
+      spread = code[int'(n%longint'(code_period))] ? -1.0 : 1.0;
+      value_re = real'(amplitude) * $cos(angle) * spread;
+      value_im = real'(amplitude) * $sin(angle) * spread;
+    end
+    value_re += real'(noise) * gauss();
+    value_im += real'(noise) * gauss();
+    if (code[gen_epoch[f]]) begin
+      value_re = -value_re;
+      value_im = -value_im;
+    end
+    w.due_cycle = cycle + longint'(wipe_latency);
+    w.valid = !stopped;
+    w.re = int'(value_re);
+    w.im = int'(value_im);
+    w.cis = gen_cis[f];
+    w.sym = gen_sym[f];
+    w.chip = n;
+    wipe_queue[f].push_back(w);
+    advance(f, 1);
+  endfunction
+
+  function automatic void apply_sym_phase(int delta, int offset);
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      int c = gen_cis[f] - delta;
+      int w = 0;
+      if (c < 0) w = -1;
+      else if (c >= sf) w = 1;
+      gen_cis[f] = mod(c, sf);
+      gen_sym[f] = gen_sym[f] + offset + w;
+    end
+  endfunction
+
+  // Burst side state
+  int true_hyp;
+  int hyp_offset;
+  int boundary_error;
+  bit first_boundary_seen;
+  int hyp_k0;
+  int last_uw_decision;
+  longint uw_due;
+  bit uw_sent;
+  int hyp_checks = 0;
+  int hyp_last_index[NUM_HYPS];
+  int data_count = 0;
+  int data_at_lock = -1;
+  int erasures = 0;
+  int mask_checks = 0;
+  int latency_checks = 0;
+  longint last_diff_cycle = -10;
+  bit ended = 1'b0;
+  int join_first_whole = -1;
+  bit joined = 1'b0;
+  int gap_start_seen = -1;
+  int gap_end_seen = -1;
+  int alignment_error = 0;
+  bit alignment_known = 1'b0;
+  int alignment_first = 0;
+  int alignment_worst = 0;
+  int steps_seen = 0;
+  bit timing_cmd_started = 1'b0;
+  bit start_request = 1'b0;
+  bit end_request = 1'b0;
+
+  function automatic int hyp_offset_of(int h);
+    if (sf >= NUM_HYPS) return (h * sf) >> 4;
+    return h;
+  endfunction
+
+  task automatic pick_true_hyp();
+    int best = sf;
+    int hyps = (sf >= NUM_HYPS) ? NUM_HYPS : sf;
+    for (int h = 0; h < hyps; h++) begin
+      int d = mod(hyp_offset_of(h) - boundary + sf / 2, sf) - sf / 2;
+      int a = d < 0 ? -d : d;
+      if (a < best) begin
+        best = a;
+        true_hyp = h;
+        boundary_error = d;
+      end
+    end
+    hyp_offset = hyp_offset_of(true_hyp);
+  endtask
+
+  // Expected bits of transmitted symbol k
+  function automatic bit soft_matches(int k, logic signed [SOFT_W-1:0] s0,
+                                      logic signed [SOFT_W-1:0] s1);
+    if (s0 == 0) return 1'b0;
+    if ((s0 < 0) != (bit0[k] == 1)) return 1'b0;
+    if (dqpsk) begin
+      if (s1 == 0) return 1'b0;
+      if ((s1 < 0) != (bit1[k] == 1)) return 1'b0;
+    end else if (s1 != 0) begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Soft values from a phase and magnitude, as the decision rule defines them
+  function automatic int wrap12(int value);
+    int v = mod(value, 4096);
+    return v >= 2048 ? v - 4096 : v;
+  endfunction
+
+  function automatic int soft_of(int c, int magnitude);
+    int value = floor_div(c * magnitude, 1 << (10 + soft_shift));
+    if (value > 31) return 31;
+    if (value < -31) return -31;
+    return value;
+  endfunction
+
+  function automatic bit decision_consistent(int phase, int magnitude, int afc, int s0, int s1,
+                                             int error);
+    int phi = wrap12(phase - afc + (dqpsk ? 512 : 0));
+    int c_re = 1024 - (phi < 0 ? -phi : phi);
+    int q = wrap12(phi - 1024);
+    int c_im = 1024 - (q < 0 ? -q : q);
+    int d = wrap12(phase - afc);
+    int want_error = dqpsk ? mod(d + 512, 1024) - 512 : mod(d + 1024, 2048) - 1024;
+    if (dqpsk)
+      return s0 == soft_of(
+          c_im, magnitude
+      ) && s1 == soft_of(
+          c_re, magnitude
+      ) && error == want_error;
+    return s0 == soft_of(c_re, magnitude) && s1 == 0 && error == want_error;
+  endfunction
+
+  // Erasure windows in data symbols
+  function automatic int erasure_expectation(int m);
+    int low;
+    int high;
+    if (gap_kind == 0 || gap_start_seen < 0) return 0;
+    if (gap_kind == 1) begin
+      low  = gap_symbol;
+      high = gap_symbol + gap_length - 2;
+    end else begin
+      low  = gap_symbol;
+      high = gap_symbol + gap_length;
+    end
+    if (m >= low && m <= high) return 1;
+    if (m == low - 1 || m == high + 1 || m == high + 2) return 2;
+    return 0;
+  endfunction
+
+  // Drive chips on the falling edge
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if (on[f]) begin
+          period_phase[f] += 100;
+          if (period_phase[f] >= period_x100) begin
+            period_phase[f] -= period_x100;
+            take_chip(f);
+          end
+        end
+      end
+
+      // Apply a command of cycle t after the step of cycle t + 1, as the generators do
+      if (command_due) begin
+        apply_sym_phase(command_delta, command_offset);
+      end
+      command_due = sym_phase.valid;
+      command_delta = int'(sym_phase.delta);
+      command_offset = int'(sym_phase.index_offset);
+      if (sym_phase.valid) begin
+        if (locked) begin
+          steps_seen++;
+          if (verbose > 0) begin
+            $display("tb_symbol: timing step %0d, alignment %0d", int'(sym_phase.delta),
+                     alignment_error);
+          end
+        end
+      end
+
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        wiped[f].valid = 1'b0;
+        delivered_valid[f] = 1'b0;
+        if (wipe_queue[f].size() > 0 && wipe_queue[f][0].due_cycle <= cycle) begin
+          wiped_t w;
+          w = wipe_queue[f].pop_front();
+          wiped[f].valid = w.valid;
+          wiped[f].chip.re = SAMPLE_W'(w.re);
+          wiped[f].chip.im = SAMPLE_W'(w.im);
+          wiped[f].chip_in_sym = SF_W'(w.cis);
+          wiped[f].sym_start = w.cis == 0;
+          wiped[f].sym_mid = w.cis == sf / 2;
+          wiped[f].sym_index = SYM_INDEX_W'(w.sym);
+          delivered_chip[f] = w.chip;
+          delivered_valid[f] = w.valid;
+          if (w.valid && w.cis == 0) start_cycle[f][w.sym] = cycle;
+          if (f == int'(main_finger) && w.valid && timing_cmd_started && w.cis == hyp_offset &&
+              !uw_sent) begin
+            if (!first_boundary_seen) begin
+              first_boundary_seen = 1'b1;
+              hyp_k0 = int'((w.chip + longint'(sf / 2)) / longint'(sf));
+              last_uw_decision = first_data - 1 - hyp_k0;
+              $display("tb_symbol: hypothesis %0d (offset %0d) starts at chip %0d, symbol %0d",
+                       true_hyp, hyp_offset, w.chip, hyp_k0);
+            end
+            boundary_cycle[boundaries] = cycle;
+            boundaries++;
+          end
+        end
+        status[f].active = on[f] && !stopped;
+        status[f].locked = on[f] && !stopped && !unlocked;
+      end
+    end
+  end
+
+  // Follow the delivered chips
+  always @(negedge clk) begin
+    if (rst_n) begin
+      int m;
+      m = int'(main_finger);
+      if (locked && delivered_valid[m]) begin
+        int t_gen;
+        int t_true;
+        t_gen  = int'($signed(wiped[m].sym_index)) * sf + int'(wiped[m].chip_in_sym);
+        t_true = int'(delivered_chip[m]) - first_data * sf;
+        if (!alignment_known) begin
+          alignment_first = t_gen - t_true;
+          check(alignment_first == -boundary_error, $sformatf(
+                "alignment at lock %0d chips, expected %0d", alignment_first, -boundary_error));
+          $display("tb_symbol: locked, generator %0d chips from the true symbol phase",
+                   alignment_first);
+        end
+        alignment_known = 1'b1;
+        alignment_error = t_gen - t_true;
+        if (alignment_error > alignment_worst) alignment_worst = alignment_error;
+        if (-alignment_error > alignment_worst) alignment_worst = -alignment_error;
+      end
+      if (joined && join_first_whole < 0 && delivered_valid[join_finger] &&
+          wiped[join_finger].sym_start) begin
+        join_first_whole = int'(wiped[join_finger].sym_index);
+        $display("tb_symbol: finger %0d first whole symbol %0d", join_finger, join_first_whole);
+      end
+    end
+  end
+
+  // Join a finger and open gaps at chosen data symbols on the main generator
+  always @(negedge clk) begin
+    if (rst_n && locked) begin
+      int m;
+      m = int'(main_finger);
+      if (join_finger >= 0 && !joined && gen_sym[m] >= join_symbol) begin
+        joined = 1'b1;
+        on[join_finger] = 1'b1;
+        gen_cis[join_finger] = gen_cis[m];
+        gen_sym[join_finger] = gen_sym[m];
+        gen_epoch[join_finger] = gen_epoch[m];
+        next_chip[join_finger] = next_chip[m];
+        advance(join_finger, ahead[join_finger]);
+        period_phase[join_finger] = period_phase[m];
+        $display("tb_symbol: finger %0d assigned at data symbol %0d, %0d chips ahead", join_finger,
+                 gen_sym[m], ahead[join_finger]);
+      end
+      if (gap_kind != 0 && gap_start_seen < 0 && gen_sym[m] == gap_symbol && gen_cis[m] == 0) begin
+        gap_start_seen = gap_symbol;
+        if (gap_kind == 1) unlocked = 1'b1;
+        else stopped = 1'b1;
+        $display("tb_symbol: gap opens at data symbol %0d", gap_symbol);
+      end
+      if (gap_start_seen >= 0 && gap_end_seen < 0 && gen_sym[m] == gap_symbol + gap_length &&
+          gen_cis[m] == 0) begin
+        gap_end_seen = gap_symbol + gap_length;
+        unlocked = 1'b0;
+        stopped = 1'b0;
+        $display("tb_symbol: gap closes at data symbol %0d", gap_end_seen);
+      end
+    end
+  end
+
+  // Burst side: unique word on the true hypothesis
+  always @(negedge clk) begin
+    if (rst_n) begin
+      timing_cmd.burst_start = start_request;
+      timing_cmd.burst_end = end_request;
+      timing_cmd.uw_found = 1'b0;
+      start_request = 1'b0;
+      end_request = 1'b0;
+      if (hyp.valid) begin
+        int h;
+        int n;
+        h = int'(hyp.hyp);
+        n = int'(hyp.sym_index);
+        check(!uw_sent || cycle <= uw_due + 4, "hypothesis decision after the unique word");
+        if (hyp_last_index[h] >= 0) begin
+          check(n == hyp_last_index[h] + 1, $sformatf(
+                "hypothesis %0d symbol %0d after %0d", h, n, hyp_last_index[h]));
+        end
+        hyp_last_index[h] = n;
+        if (verbose > 1 || (verbose > 0 && h == true_hyp)) begin
+          $display("tb_symbol: hyp %0d symbol %0d soft %0d %0d", h, n, int'(hyp.soft0),
+                   int'(hyp.soft1));
+        end
+        if (h == true_hyp && first_boundary_seen) begin
+          int k;
+          k = hyp_k0 + n;
+          if (boundary_cycle.exists(n + 1)) begin
+            latency_checks++;
+            check(cycle - boundary_cycle[n+1] == longint'(HYP_LATENCY), $sformatf(
+                  "hypothesis symbol %0d out %0d cycles after its boundary chip",
+                  n,
+                  cycle - boundary_cycle[n+1]
+                  ));
+          end
+          if (k >= 2 && k < first_data) begin
+            hyp_checks++;
+            check(soft_matches(k, hyp.soft0, hyp.soft1), $sformatf(
+                  "hypothesis %0d symbol %0d (burst symbol %0d): soft %0d %0d, bits %0d %0d",
+                  h,
+                  n,
+                  k,
+                  int'(hyp.soft0),
+                  int'(hyp.soft1),
+                  bit0[k],
+                  bit1[k]
+                  ));
+          end
+          if (n == last_uw_decision && !uw_sent) begin
+            uw_sent = 1'b1;
+            uw_due  = cycle + longint'(period_x100 * (sf - 1) / 100) + longint'(4 + uw_extra);
+          end
+        end
+      end
+      if (uw_sent && cycle == uw_due) begin
+        timing_cmd.uw_found = 1'b1;
+        timing_cmd.hyp = HYP_W'(true_hyp);
+        timing_cmd.data_start = SYM_INDEX_W'(last_uw_decision + 1);
+        $display("tb_symbol: unique word found, hypothesis %0d, data start %0d", true_hyp,
+                 last_uw_decision + 1);
+      end
+    end
+  end
+
+  // Nothing leaves after a burst end
+  always @(posedge clk) begin
+    if (timing_cmd.burst_end) ended <= 1'b1;
+    else if (timing_cmd.burst_start) ended <= 1'b0;
+  end
+
+  // Data decisions
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (ended) begin
+        check(!data.valid && !diff.valid && !hyp.valid && !sym_phase.valid && !locked,
+              "output after the burst end");
+      end
+      check(diff.valid == (data.valid && !data.erasure), "o_diff does not follow o_data");
+      if (diff.valid) begin
+        check(cycle - last_diff_cycle >= 2, "o_diff in consecutive cycles");
+        last_diff_cycle = cycle;
+      end
+      if (locked && data_at_lock < 0) data_at_lock = data_count;
+      if (data.valid && data_count < data_symbols) begin
+        int m;
+        int k;
+        int expect_erasure;
+        m = data_count;
+        k = first_data + m;
+        expect_erasure = erasure_expectation(m);
+        check(int'(data.sym_index) == m, $sformatf(
+              "data symbol %0d arrived as %0d", m, data.sym_index));
+        if (data.erasure) begin
+          erasures++;
+          check(data.soft0 == 0 && data.soft1 == 0 && data.fingers == '0, $sformatf(
+                "erasure %0d with soft %0d %0d fingers %b",
+                m,
+                int'(data.soft0),
+                int'(data.soft1),
+                data.fingers
+                ));
+          check(expect_erasure != 0, $sformatf("data symbol %0d erased", m));
+        end else begin
+          check(expect_erasure != 1, $sformatf("data symbol %0d not erased inside the gap", m));
+          check(soft_matches(k, data.soft0, data.soft1), $sformatf(
+                "data symbol %0d: soft %0d %0d, bits %0d %0d, fingers %b, phase error %0d",
+                m,
+                int'(data.soft0),
+                int'(data.soft1),
+                bit0[k],
+                bit1[k],
+                data.fingers,
+                int'(data.phase_error)
+                ));
+          check(data.mag != 0, $sformatf("data symbol %0d with zero magnitude", m));
+          check(data.mag == diff.mag && decision_consistent(
+                int'(diff.phase),
+                int'(diff.mag),
+                int'(afc_phase),
+                int'(data.soft0),
+                int'(data.soft1),
+                int'(data.phase_error)
+                ), $sformatf(
+                "data symbol %0d: soft %0d %0d, phase error %0d, mag %0d from phase %0d mag %0d",
+                m,
+                int'(data.soft0),
+                int'(data.soft1),
+                int'(data.phase_error),
+                data.mag,
+                int'(diff.phase),
+                diff.mag
+                ));
+          if (data_at_lock >= 0 && m >= data_at_lock + 16 && expect_erasure == 0) begin
+            logic [NUM_FINGERS-1:0] want;
+            want = '0;
+            for (int f = 0; f < fingers; f++) begin
+              if (f != join_finger) want[f] = 1'b1;
+            end
+            if (join_finger >= 0 && join_first_whole >= 0 && m >= join_first_whole + 1) begin
+              want[join_finger] = 1'b1;
+            end
+            if (gap_kind == 0 || m < gap_symbol - 2 || m > gap_symbol + gap_length + 16) begin
+              longint last_start;
+              mask_checks++;
+              check(data.fingers == want, $sformatf(
+                    "data symbol %0d from fingers %b, expected %b", m, data.fingers, want));
+              last_start = 0;
+              for (int f = 0; f < NUM_FINGERS; f++) begin
+                if (want[f] && start_cycle[f].exists(
+                        m + 1
+                    ) && start_cycle[f][m+1] > last_start) begin
+                  last_start = start_cycle[f][m+1];
+                end
+              end
+              latency_checks++;
+              check(cycle - last_start == longint'(DATA_LATENCY), $sformatf(
+                    "data symbol %0d out %0d cycles after the last finger started symbol %0d",
+                    m,
+                    cycle - last_start,
+                    m + 1
+                    ));
+            end
+          end
+        end
+        data_count++;
+        if (data_count % 50 == 0) $display("tb_symbol: %0d data symbols", data_count);
+      end else if (data.valid) begin
+        data_count++;
+      end
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > longint'(max_cycles)) begin
+      $display("TEST FAILED: watchdog after %0d cycles (%0d data symbols)", cycle, data_count);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // One burst from hand-off to burst end
+  task automatic run_burst(int burst);
+    make_burst();
+    pick_true_hyp();
+    $display("tb_symbol: burst %0d, true hypothesis %0d at offset %0d, %0d chips from the boundary",
+             burst, true_hyp, hyp_offset, boundary_error);
+    for (int h = 0; h < NUM_HYPS; h++) hyp_last_index[h] = -1;
+    first_boundary_seen = 1'b0;
+    boundary_cycle.delete();
+    boundaries = 0;
+    for (int f = 0; f < NUM_FINGERS; f++) start_cycle[f].delete();
+    uw_sent = 1'b0;
+    hyp_checks = 0;
+    data_count = 0;
+    data_at_lock = -1;
+    erasures = 0;
+    mask_checks = 0;
+    join_first_whole = -1;
+    joined = 1'b0;
+    gap_start_seen = -1;
+    gap_end_seen = -1;
+    alignment_known = 1'b0;
+    alignment_error = 0;
+    alignment_worst = 0;
+    steps_seen = 0;
+
+    // Hand-off: the main generator starts at chip 0 of symbol 0 on chip n0
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      on[f] = 1'b0;
+      period_phase[f] = int'($urandom_range(period_x100 - 1));
+      gen_cis[f] = 0;
+      gen_sym[f] = 0;
+      next_chip[f] = longint'(2 * sf + mod(sf - boundary, sf));
+      gen_epoch[f] = int'(next_chip[f] % longint'(code_period));
+    end
+    for (int f = 0; f < fingers; f++) begin
+      if (f != join_finger) advance(f, ahead[f]);
+    end
+
+    start_request = 1'b1;
+    timing_cmd_started = 1'b1;
+    $display("tb_symbol: burst start");
+    repeat (10) @(negedge clk);
+    for (int f = 0; f < fingers; f++) begin
+      if (f != join_finger) on[f] = 1'b1;
+    end
+
+    wait (data_count >= data_symbols);
+    repeat (20) @(negedge clk);
+    end_request = 1'b1;
+    timing_cmd_started = 1'b0;
+    repeat (4) @(negedge clk);
+    check(!locked, "o_locked still high after the burst end");
+    for (int f = 0; f < NUM_FINGERS; f++) on[f] = 1'b0;
+    repeat (wipe_latency + 40) @(negedge clk);
+
+    $display("tb_symbol: %0d hypothesis decisions checked, %0d data symbols, %0d erasures",
+             hyp_checks, data_count, erasures);
+    $display("tb_symbol: locked at data symbol %0d, %0d finger masks and %0d latencies checked",
+             data_at_lock, mask_checks, latency_checks);
+    $display("tb_symbol: %0d timing steps after lock, alignment %0d chips at the end, %0d at worst",
+             steps_seen, alignment_error, alignment_worst);
+    check(hyp_checks > 0, "no hypothesis decision checked");
+    check(uw_sent, "unique word never seen on the true hypothesis");
+    check(alignment_known, "never locked");
+    check(alignment_error <= tolerance && alignment_error >= -tolerance, $sformatf(
+          "symbol phase %0d chips off at the end", alignment_error));
+    if (expect_pull) begin
+      check(steps_seen > 0, "no timing step");
+    end else begin
+      check(alignment_worst <= tolerance, $sformatf(
+            "symbol phase wandered %0d chips", alignment_worst));
+    end
+    if (gap_kind != 0) check(erasures > 0, "no erasure in the gap");
+    if (join_finger >= 0) check(join_first_whole >= 0, "joining finger never started");
+  endtask
+
+  initial begin
+    int number;
+    int stl_shift;
+    int stl_limit;
+    int main_index;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("sf=%d", sf)) sf = 16;
+    if (!$value$plusargs("dqpsk=%d", number)) number = 0;
+    dqpsk = number != 0;
+    if (!$value$plusargs("period_x100=%d", period_x100)) period_x100 = 213;
+    if (!$value$plusargs("fingers=%d", fingers)) fingers = 1;
+    if (!$value$plusargs("ahead0=%d", ahead[0])) ahead[0] = 0;
+    if (!$value$plusargs("ahead1=%d", ahead[1])) ahead[1] = 0;
+    if (!$value$plusargs("ahead2=%d", ahead[2])) ahead[2] = 0;
+    if (!$value$plusargs("ahead3=%d", ahead[3])) ahead[3] = 0;
+    if (!$value$plusargs("boundary=%d", boundary)) boundary = 0;
+    if (!$value$plusargs("preamble=%d", preamble)) preamble = 6;
+    if (!$value$plusargs("uw_len=%d", uw_len)) uw_len = 16;
+    if (!$value$plusargs("data=%d", data_symbols)) data_symbols = 100;
+    if (!$value$plusargs("amplitude=%d", amplitude)) amplitude = 300;
+    if (!$value$plusargs("noise=%d", noise)) noise = 60;
+    if (!$value$plusargs("code_period=%d", code_period)) code_period = 1023;
+    if (!$value$plusargs("join=%d", join_finger)) join_finger = -1;
+    if (!$value$plusargs("join_symbol=%d", join_symbol)) join_symbol = 30;
+    if (!$value$plusargs("gap=%d", gap_kind)) gap_kind = 0;
+    if (!$value$plusargs("gap_symbol=%d", gap_symbol)) gap_symbol = 40;
+    if (!$value$plusargs("gap_length=%d", gap_length)) gap_length = 10;
+    if (!$value$plusargs("pull=%d", number)) number = 0;
+    expect_pull = number != 0;
+    if (!$value$plusargs("tolerance=%d", tolerance)) tolerance = 1;
+    if (!$value$plusargs("drift=%d", drift)) drift = 0;
+    if (!$value$plusargs("soft_shift=%d", soft_shift)) soft_shift = 4;
+    if (!$value$plusargs("stl_shift=%d", stl_shift)) stl_shift = 5;
+    if (!$value$plusargs("stl_limit=%d", stl_limit)) stl_limit = 8;
+    if (!$value$plusargs("main=%d", main_index)) main_index = 0;
+    if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
+    if (!$value$plusargs("wipe_latency=%d", wipe_latency)) wipe_latency = 3;
+    if (!$value$plusargs("bursts=%d", bursts)) bursts = 1;
+    if (!$value$plusargs("uw_extra=%d", uw_extra)) uw_extra = 0;
+    if (2 + preamble + uw_len + data_symbols + 24 > MAX_SYMBOLS || code_period > MAX_PERIOD) begin
+      $display("TEST FAILED: burst longer than %0d symbols or code period above %0d", MAX_SYMBOLS,
+               MAX_PERIOD);
+      $fatal(1, "scenario");
+    end
+    if (main_index >= fingers || ahead[main_index] != 0) begin
+      $display("TEST FAILED: the main finger must be one of the fingers and have no offset");
+      $fatal(1, "scenario");
+    end
+    max_cycles = (2 + preamble + uw_len + data_symbols + 40) * sf * period_x100 / 100 * 2 + 20000;
+    max_cycles = max_cycles * bursts;
+
+    $display("tb_symbol: seed %0d, SF %0d, %s, %0d.%02d cycles per chip, %0d finger(s)", seed, sf,
+             dqpsk ? "DQPSK" : "DBPSK", period_x100 / 100, period_x100 % 100, fingers);
+    $display("tb_symbol: true boundary at chip %0d of the generator symbol, %0d data symbols",
+             boundary, data_symbols);
+
+    cfg = '0;
+    cfg.sf = SF_W'(sf);
+    cfg.dqpsk = 1'(dqpsk);
+    cfg.code_period = CODE_PHASE_W'(code_period);
+    cfg.stl_shift = 4'(stl_shift);
+    cfg.stl_limit = 6'(stl_limit);
+    cfg.soft_shift = 4'(soft_shift);
+    cfg.uw_len = 7'(uw_len);
+    cfg.data_symbols = DATA_SYMBOLS_W'(data_symbols);
+    main_finger = FINGER_W'(main_index);
+    afc_phase = ANGLE_W'(drift);
+    timing_cmd = '0;
+    wiped = '0;
+    status = '0;
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    for (int burst = 0; burst < bursts; burst++) begin
+      run_burst(burst);
+    end
+
+    $display("tb_symbol: %0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
+      $fatal(1, "tb_symbol failed");
+    end
+  end
+
+endmodule
