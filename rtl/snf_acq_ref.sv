@@ -1,0 +1,208 @@
+// Acquisition reference buffer
+
+module snf_acq_ref
+  import snf_pkg::*;
+#(
+    localparam int CHIPS_W   = OFFSET_W + 1,
+    localparam int PAIRS_W   = OFFSET_W,
+    localparam int PENDING_W = 6
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Operations on the shadow copy
+    input  logic                    i_load,
+    input  logic [     CHIPS_W-1:0] i_load_length,
+    input  logic [     CHIPS_W-1:0] i_load_live,
+    input  logic                    i_advance,
+    input  logic [     CHIPS_W-1:0] i_advance_chips,
+    input  logic                    i_swap,
+    input  logic                    i_drop,
+    input  logic [CODE_PHASE_W-1:0] i_period,
+    output logic                    o_ready,
+
+    // Acquisition generator, of which only the epoch is used
+    output logic       o_ref_req,
+    input  ref_chips_t i_ref,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  code_chip_t i_ref_code,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Active copy
+    output logic [   ACQ_CHIPS-1:0] o_weight,
+    output logic [   ACQ_CHIPS-1:0] o_mask,
+    output logic [CODE_PHASE_W-1:0] o_phase,
+
+    // Generator phase after the last chip fetched
+    output logic [CODE_PHASE_W-1:0] o_fetched_epoch
+);
+
+  logic [     PAIRS_W-1:0] request_left_r;
+  logic [     PAIRS_W-1:0] pad_left_r;
+  logic [     CHIPS_W-1:0] live_left_r;
+  logic [   PENDING_W-1:0] pending_r;
+  logic                    drain_r;
+  logic                    capture_r;
+  logic                    advancing_r;
+  logic [  CODE_PHASE_W:0] wrap_step_r;
+  logic [   ACQ_CHIPS-1:0] shadow_weight_r;
+  logic [   ACQ_CHIPS-1:0] shadow_mask_r;
+  logic [CODE_PHASE_W-1:0] shadow_phase_r;
+  logic [   ACQ_CHIPS-1:0] active_weight_r;
+  logic [   ACQ_CHIPS-1:0] active_mask_r;
+  logic [CODE_PHASE_W-1:0] active_phase_r;
+  logic                    request_d_r;
+  logic [CODE_PHASE_W-1:0] fetched_epoch_r;
+
+  logic                    request;
+  logic                    arrive;
+  logic                    pad;
+  logic                    shift;
+  logic [             1:0] shift_chips;
+  logic [             1:0] shift_live;
+  logic [CODE_PHASE_W-1:0] phase_plus;
+  logic [  CODE_PHASE_W:0] phase_wrapped;
+  logic [   PENDING_W-1:0] pending_nxt;
+
+  // Request two chips per cycle until the count is met
+  assign request = (request_left_r != '0);
+  assign o_ref_req = request;
+
+  // Keep arrivals, discard what was in flight at a drop
+  assign arrive = i_ref.valid && !drain_r && !i_drop;
+  assign pad = (request_left_r == '0) && (pending_r == '0) && (pad_left_r != '0) && !i_drop;
+  assign shift = arrive || pad;
+  assign shift_chips = pad ? 2'b00 : i_ref.chips;
+  assign shift_live = {live_left_r > CHIPS_W'(1), live_left_r != '0};
+
+  assign pending_nxt = pending_r + PENDING_W'(request) - PENDING_W'(i_ref.valid);
+
+  // Step the code phase of r[0] by one pair modulo the period
+  assign phase_plus = shadow_phase_r + CODE_PHASE_W'(2);
+  assign phase_wrapped = {1'b0, shadow_phase_r} + wrap_step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      request_left_r <= '0;
+      pad_left_r <= '0;
+      live_left_r <= '0;
+      pending_r <= '0;
+      drain_r <= 1'b0;
+      capture_r <= 1'b0;
+      advancing_r <= 1'b0;
+      wrap_step_r <= '0;
+    end else begin
+      pending_r <= pending_nxt;
+
+      if (i_drop) begin
+        request_left_r <= '0;
+        pad_left_r <= '0;
+        capture_r <= 1'b0;
+        drain_r <= (pending_nxt != '0);
+      end else begin
+        if (drain_r && pending_nxt == '0) drain_r <= 1'b0;
+
+        if (i_load) begin
+          request_left_r <= PAIRS_W'((i_load_live + CHIPS_W'(1)) >> 1);
+          pad_left_r <= PAIRS_W'((i_load_length >> 1) - ((i_load_live + CHIPS_W'(1)) >> 1));
+          live_left_r <= i_load_live;
+          capture_r <= 1'b1;
+          advancing_r <= 1'b0;
+        end else if (i_advance) begin
+          request_left_r <= PAIRS_W'(i_advance_chips >> 1);
+          pad_left_r <= '0;
+          live_left_r <= i_advance_chips;
+          advancing_r <= 1'b1;
+        end else begin
+          if (request) request_left_r <= request_left_r - PAIRS_W'(1);
+          if (pad) pad_left_r <= pad_left_r - PAIRS_W'(1);
+          if (request) capture_r <= 1'b0;
+        end
+
+        if (shift && !i_load && !i_advance) begin
+          live_left_r <= (live_left_r > CHIPS_W'(1)) ? live_left_r - CHIPS_W'(2) : '0;
+        end
+      end
+
+      if (i_load || i_advance) wrap_step_r <= (CODE_PHASE_W + 1)'(2) - {1'b0, i_period};
+    end
+  end
+
+  // Shadow copy, newest chip in slot 0
+  always_ff @(posedge i_clk) begin
+    if (shift) begin
+      shadow_weight_r <= {shadow_weight_r[ACQ_CHIPS-3:0], shift_chips[0], shift_chips[1]};
+      shadow_mask_r   <= {shadow_mask_r[ACQ_CHIPS-3:0], shift_live[0], shift_live[1]};
+    end
+  end
+
+  // Phase of r[0] in the shadow copy
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_phase_r <= '0;
+    end else if (request && capture_r && !i_drop) begin
+      shadow_phase_r <= i_ref_code.epoch;
+    end else if (arrive && advancing_r) begin
+      shadow_phase_r <= phase_wrapped[CODE_PHASE_W] ? phase_plus : phase_wrapped[CODE_PHASE_W-1:0];
+    end
+  end
+
+  // Active copy
+  always_ff @(posedge i_clk) begin
+    if (i_swap) begin
+      active_weight_r <= shadow_weight_r;
+      active_mask_r   <= shadow_mask_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) active_phase_r <= '0;
+    else if (i_swap) active_phase_r <= shadow_phase_r;
+  end
+
+  // Note where the generator stands after a fetch, to detect a move by another user
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      request_d_r <= 1'b0;
+      fetched_epoch_r <= '0;
+    end else begin
+      request_d_r <= request;
+      if (request_d_r && !request) fetched_epoch_r <= i_ref_code.epoch;
+    end
+  end
+
+  assign o_fetched_epoch = fetched_epoch_r;
+  assign o_weight = active_weight_r;
+  assign o_mask = active_mask_r;
+  assign o_phase = active_phase_r;
+  assign o_ready = !request && (pending_r == '0) && (pad_left_r == '0) && !drain_r;
+
+`ifndef SYNTHESIS
+  a_no_overlap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_load || i_advance) |-> o_ready)
+  else $error("snf_acq_ref: load or advance while the shadow copy is busy");
+
+  a_swap_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap |-> o_ready)
+  else $error("snf_acq_ref: swap before the shadow copy is complete");
+
+  a_pending_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r != '1)
+  else $error("snf_acq_ref: reference port latency too long");
+
+  a_no_stray_chips :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ref.valid |-> (pending_r != '0))
+  else $error("snf_acq_ref: reference chips without a request");
+
+  a_live_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_load |-> (i_load_live != '0) && (i_load_live <= i_load_length))
+  else $error("snf_acq_ref: load needs 1..length live chips");
+
+  a_period_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_load || i_advance) |-> (i_period >= CODE_PHASE_W'(2)))
+  else $error("snf_acq_ref: code period below 2");
+`endif
+
+endmodule
