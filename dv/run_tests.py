@@ -205,6 +205,26 @@ def find_filelist(bench: str) -> tuple[Path | None, str]:
     return hits[0], ""
 
 
+def source_bytes(filelist: Path, depth: int = 0) -> int:
+    """Rough size of a bench: the bytes of the files its .f lists, following
+    -f/-F. Used only to start the largest builds first."""
+    total = 0
+    try:
+        lines = filelist.read_text(errors="replace").splitlines()
+    except OSError:
+        return 0
+    tokens = [tok for line in lines for tok in line.split("//", 1)[0].split()]
+    for i, tok in enumerate(tokens):
+        prev = tokens[i - 1] if i else ""
+        if prev in ("-f", "-F"):
+            base = ROOT if prev == "-f" else filelist.parent
+            if depth < 8:
+                total += source_bytes(base / tok, depth + 1)
+        elif not tok.startswith(("-", "+")) and (ROOT / tok).is_file():
+            total += (ROOT / tok).stat().st_size
+    return total
+
+
 # --------------------------------------------------------------------------
 # Processes
 
@@ -281,6 +301,20 @@ def build(bench: str, filelist: Path, jobs: int) -> Result:
     return Result(True, seconds=secs)
 
 
+def judge_log(log: Path, rc: int) -> str:
+    """Why a simulation (or model self-test) log fails, or '' if it passes.
+    The first line, the command written by run_logged, is not judged."""
+    text = log.read_text(errors="replace").split("\n", 1)[-1]
+    found = [label for label, pat in FAIL_PATTERNS if pat.search(text)]
+    if found:
+        return "log has " + ", ".join(found)
+    if rc != 0:
+        return f"simulation exited {rc}"
+    if not PASS_PATTERN.search(text):
+        return "no TEST PASSED in the log"
+    return ""
+
+
 def run_test(t: Test) -> Result:
     start = time.monotonic()
     wd = TEST_DIR / t.name
@@ -302,31 +336,23 @@ def run_test(t: Test) -> Result:
         if rc != 0:
             return done(False, f"pre exited {rc}", tail(log))
     if t.bench == SCRIPT_BENCH:
+        # A model self-test: its pre command is the test, judged like a log.
         if not t.pre:
             return done(False, "a python test needs a pre command")
-        text = (wd / "pre.log").read_text(errors="replace")
-        found = [label for label, pat in FAIL_PATTERNS if pat.search(text)]
-        if found:
-            return done(False, "log has " + ", ".join(found), tail(wd / "pre.log"))
-        if not PASS_PATTERN.search(text):
-            return done(False, "no TEST PASSED in the log", tail(wd / "pre.log"))
-        return done(True)
-
-    binary = SIM_DIR / t.bench / f"V{t.bench}"
-    cmd = [str(binary), f"+verilator+seed+{t.seed}", "+verilator+rand+reset+2",
-           f"+seed={t.seed}", f"+dir={wdir}", *t.plusargs]
-    log = wd / "sim.log"
-    rc, _ = run_logged(cmd, log, TEST_TIMEOUT_S)
-    if rc is None:
-        return done(False, f"simulation timed out after {TEST_TIMEOUT_S} s", tail(log))
-    text = log.read_text(errors="replace")
-    found = [label for label, pat in FAIL_PATTERNS if pat.search(text)]
-    if found:
-        return done(False, "log has " + ", ".join(found), tail(log))
-    if rc != 0:
-        return done(False, f"simulation exited {rc}", tail(log))
-    if not PASS_PATTERN.search(text):
-        return done(False, "no TEST PASSED in the log", tail(log))
+        failure = judge_log(wd / "pre.log", 0)
+        if failure:
+            return done(False, failure, tail(wd / "pre.log"))
+    else:
+        binary = SIM_DIR / t.bench / f"V{t.bench}"
+        cmd = [str(binary), f"+verilator+seed+{t.seed}", "+verilator+rand+reset+2",
+               f"+seed={t.seed}", f"+dir={wdir}", *t.plusargs]
+        log = wd / "sim.log"
+        rc, _ = run_logged(cmd, log, TEST_TIMEOUT_S)
+        if rc is None:
+            return done(False, f"simulation timed out after {TEST_TIMEOUT_S} s", tail(log))
+        failure = judge_log(log, rc)
+        if failure:
+            return done(False, failure, tail(log))
 
     if t.post:
         log = wd / "post.log"
@@ -407,7 +433,7 @@ def main() -> int:
     benches = sorted({t.bench for t in tests} - {SCRIPT_BENCH})
     by_bench = {b: [t for t in tests if t.bench == b] for b in benches}
     nbuild = max(1, min(MAX_PARALLEL_BUILDS, ncpu, len(benches)))
-    jobs_per_build = max(1, ncpu // nbuild)
+    jobs_per_build = ncpu
     say(f"{len(tests)} test(s) on {len(benches)} bench(es); "
         f"{nbuild} build(s) at a time, {max(1, args.j)} test(s) at a time")
 
@@ -416,8 +442,11 @@ def main() -> int:
         with cf.ThreadPoolExecutor(nbuild) as builds, \
                 cf.ThreadPoolExecutor(max(1, args.j)) as runs:
             pending: dict[cf.Future, str] = {}
-            for b in benches:
-                filelist, why = find_filelist(b)
+            found = {b: find_filelist(b) for b in benches}
+            biggest_first = sorted(
+                benches, key=lambda b: -source_bytes(found[b][0]) if found[b][0] else 0)
+            for b in biggest_first:
+                filelist, why = found[b]
                 if filelist is None:
                     say(f"[FAIL] build {b}: {why}")
                     for t in by_bench[b]:

@@ -22,6 +22,7 @@ rtl/snf_cordic.sv
 rtl/snf_dwell.sv
 rtl/snf_dwell_compare.sv
 rtl/snf_dwell_detect.sv
+rtl/snf_dwell_fingers.sv
 rtl/snf_dwell_handoff.sv
 rtl/snf_dwell_slew.sv
 rtl/snf_farrow.sv
