@@ -1,0 +1,435 @@
+Rake finger (snf_finger)
+========================
+
+A finger follows one propagation path. It receives the early, prompt and late
+samples of every chip from its interpolator taps, multiplies them by the code
+chip of its own generator and accumulates them in three complex correlators.
+Each dump feeds a timing discriminator and a second-order loop filter, which
+steers the finger's timing NCO in the interpolator by phase steps and
+frequency updates. A lock detector compares the prompt energy with a threshold
+relative to the AGC target. The finger also passes every code-wiped prompt
+chip to the symbol unit, and every prompt dump to the carrier loops and the
+channel control. A chip can arrive in every cycle, and every recurrence holds
+one carry-propagate add.
+
+The top level instantiates the finger four times with ``INDEX`` 0 to 3. The
+unit is built from four modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``snf_finger``
+     - Command decode, code wipe, dump control, early, prompt and late
+       accumulators, chip status, NCO control
+   * - ``snf_finger_disc``
+     - Block scaling, powers, dot product, reciprocal table, 10 stages
+   * - ``snf_finger_loop``
+     - Proportional and integral paths, frequency word, 3 stages
+   * - ``snf_finger_lock``
+     - Per-chip prompt power, dwell sum, threshold, lock counter
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``i_clk``
+     - in
+     - ``logic``
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - ``logic``
+     - Synchronous reset, active low
+   * - ``i_cfg``
+     - in
+     - ``cfg_t``
+     - Active configuration. The unit reads ``dot_disc``, ``el_offset``
+       (through the taps), ``dll_k1``, ``dll_k2``, ``lock_max``,
+       ``dump_chips``, ``lock_dwell``, ``lock_thresh`` and ``agc_target``.
+   * - ``i_ctrl``
+     - in
+     - ``ctrl_t``
+     - Not read. The nudge acts in the interpolator.
+   * - ``i_taps``
+     - in
+     - ``chip_taps_t``
+     - This finger's chip strobe and taps from ``snf_interp``
+   * - ``i_code``
+     - in
+     - ``code_chip_t``
+     - Code chip and flags of generator ``INDEX``, valid with the strobe
+   * - ``i_cmd``
+     - in
+     - ``finger_cmd_t``
+     - Assign and release from ``snf_dwell``, acted on when ``finger`` equals
+       ``INDEX``
+   * - ``i_symbol_locked``
+     - in
+     - ``logic``
+     - Symbol timing is known, so dumps follow symbol boundaries
+   * - ``o_nco``
+     - out
+     - ``nco_ctrl_t``
+     - Arm, stop, phase step and increment of this finger's NCO
+   * - ``o_wiped``
+     - out
+     - ``wiped_chip_t``
+     - Code-wiped prompt chip with the code flags, to ``snf_symbol``
+   * - ``o_dump``
+     - out
+     - ``prompt_dump_t``
+     - Prompt dump, to ``snf_carrier`` and ``snf_dwell``
+   * - ``o_status``
+     - out
+     - ``finger_status_t``
+     - Assignment, lock, latest chip and discriminator
+
+Assignment
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Command
+     - Effect
+   * - ``assign_valid``
+     - ``o_nco.arm`` is driven in the same cycle with ``start_index``,
+       ``nco_phase`` as ``start_phase`` and ``nco_freq`` as ``freq``. The
+       correlators, the dump count, the discriminator and loop pipelines, the
+       frequency correction and ``status.disc`` are cleared, the lock counter
+       is set to ⌈``lock_max``/2⌉ (so a new finger counts as locked until
+       proven otherwise) and ``status.active`` is 1 from the next cycle. A
+       strobe in the cycle of the command is not taken.
+   * - ``release_valid``
+     - ``o_nco.stop`` is driven in the same cycle. The finger becomes
+       inactive in the next cycle, its lock counter is 0 and its pipelines
+       are cleared.
+
+Assign and release are never given together for one finger. An assign to an
+active finger restarts it.
+
+Correlators
+-----------
+
+While the finger is active, each strobe takes one chip. The code chip c
+(0 means +1, 1 means −1) multiplies the early, prompt and late samples. A
+negated −2048 becomes +2047, so every wiped value fits 12 bits. Three complex
+28-bit accumulators add the wiped values.
+
+A dump ends when a chip arrives, the current dump holds n ≥ 1 chips, and one
+of these holds:
+
+- ``i_symbol_locked`` is 0 and n ≥ ``dump_chips``;
+- ``i_symbol_locked`` is 1 and the arriving chip has ``sym_start``;
+- n = 65,536 (a ceiling that keeps the accumulators from overflowing when a
+  symbol-phase step lengthens a symbol).
+
+The arriving chip is the first chip of the next dump. A dump therefore always
+spans exactly ``dump_chips`` chips before symbol timing is known, whatever
+the spacing of the chips in samples. ``o_dump.sym_aligned`` is the
+``sym_start`` flag of the chip that ended the dump. The first dump after an
+assignment starts with the first chip.
+
+``o_dump`` carries the prompt sum. The early and late sums go only to the
+discriminator.
+
+``o_wiped`` carries every taken chip: ``chip`` is the wiped prompt sample and
+``sym_start``, ``sym_mid``, ``chip_in_sym`` and ``sym_index`` are the
+generator's flags for that chip.
+
+Output timing
+~~~~~~~~~~~~~
+
+Cycle s is the cycle of the strobe, and cycle d the cycle in which
+``o_dump.valid`` is 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Cycle
+   * - ``o_wiped``
+     - s + 1
+   * - ``o_status.chip_valid`` with ``chip_index``, ``code_phase``,
+       ``fine``, ``sym_start``, ``chip_in_sym``, ``sym_index`` of the chip
+     - s + 1
+   * - ``o_dump`` (s of the chip that ends the dump)
+     - s + 2
+   * - ``o_status.disc``
+     - d + 11
+   * - ``o_nco.step``
+     - d + 11
+   * - ``o_nco.freq_valid``
+     - d + 13
+   * - ``o_status.lock_count`` after the last dump of a lock dwell
+     - d + 10
+   * - ``o_nco.arm``, ``o_nco.stop``
+     - cycle of the command
+
+Status fields not listed hold their value between events.
+``status.code_phase`` is the generator epoch of the latest chip and
+``status.fine`` its fine timing in 1/64 chip.
+
+Discriminator
+-------------
+
+The discriminator works on the early, prompt and late dumps E, P and L. It
+is selected by ``cfg.dot_disc``.
+
+1. Block scaling. B is the number of bits that the widest of the six values
+   (real and imaginary parts of E, P and L) needs as a signed number. All six
+   are shifted right arithmetically by max(0, B − 15), so each fits 15 bits.
+   The primed values below are the shifted ones.
+2. Powers. \|X'\|\ :sup:`2` = X'\ :sub:`re`\ :sup:`2` +
+   X'\ :sub:`im`\ :sup:`2`, exact.
+3. Numerator and denominator.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - ``dot_disc``
+        - Numerator
+        - Denominator
+      * - 0, early-minus-late power
+        - \|E'\|\ :sup:`2` − \|L'\|\ :sup:`2`
+        - \|E'\|\ :sup:`2` + \|L'\|\ :sup:`2`
+      * - 1, dot product
+        - (E'\ :sub:`re` − L'\ :sub:`re`) P'\ :sub:`re` +
+          (E'\ :sub:`im` − L'\ :sub:`im`) P'\ :sub:`im`
+        - \|P'\|\ :sup:`2`
+
+   The dot product is Re{(E − L) P*} normalized by the prompt power of the
+   same dump.
+4. Reciprocal. A zero denominator gives a zero output. Otherwise k is the
+   position of its leading one, and j the 8 bits below the leading one
+   (truncated). The table entry R[j] = round(2\ :sup:`24` / (513 + 2j)) is
+   2\ :sup:`15` over the middle of the mantissa interval 1 + j/256 …
+   1 + (j + 1)/256. No divider is used.
+5. Scaled numerator. v = ⌊num * 2\ :sup:`13 − k`\ ⌋, limited to −32768 …
+   32767.
+6. Output. disc = ⌊v R[j] / 2\ :sup:`12`\ ⌋, limited to ±65,536 for the power
+   ratio and ±131,072 for the dot product.
+
+``status.disc`` is signed Q16 in 32 bits: 65,536 stands for 1.0. The power
+ratio lies in −1 … 1 and the dot product is limited to −2 … 2. Against
+65,536 num/den computed exactly from the scaled values, the error is at most
+0.2 % of the value plus 9 LSB (the reciprocal's mantissa error, the
+truncation of v and the final shift). The testbench checks every dump within
+0.25 % plus 16 LSB.
+
+A positive output means the prompt point is late, that is, after the chip
+centre. The early tap then sees more of the chip than the late tap.
+
+S-curve
+~~~~~~~
+
+Let τ be the prompt point minus the true chip centre in chips (positive
+late) and δ = e/64 the early-late offset, e = min(``el_offset``, 32). For an
+ideal rectangular chip with unlimited bandwidth and no noise the
+correlations are R(τ − δ), R(τ) and R(τ + δ), with R(x) = max(0, 1 − \|x\|),
+and the outputs over 65,536 are
+
+- power: (R(τ − δ)\ :sup:`2` − R(τ + δ)\ :sup:`2`) / (R(τ − δ)\ :sup:`2` +
+  R(τ + δ)\ :sup:`2`), which for \|τ\| ≤ δ is 2τ(1 − δ) / ((1 − δ)\ :sup:`2` +
+  τ\ :sup:`2`), slope 2/(1 − δ) at zero;
+- dot product: (R(τ − δ) − R(τ + δ)) / R(τ), limited to ±2, which for
+  \|τ\| ≤ δ is 2τ / (1 − \|τ\|), slope 2 at zero.
+
+Both cross zero at τ = 0 with a positive slope and are odd in τ. At
+``el_offset`` 32 (δ = 1/2, the reset value):
+
+.. list-table::
+   :header-rows: 1
+
+   * - τ (chip)
+     - Power ratio
+     - Dot product
+   * - 0
+     - 0
+     - 0
+   * - 1/16
+     - 0.2462
+     - 0.1333
+   * - 1/8
+     - 0.4706
+     - 0.2857
+   * - 1/4
+     - 0.8000
+     - 0.6667
+   * - 1/2
+     - 1.0000
+     - 2.0000
+
+With band-limited chips at two samples per chip, the cubic interpolator's
+phase error moves the zero crossing by a few thousandths of a chip, depending
+on where the chip centre falls between samples. It is zero when the centre
+falls on a sample or half-way between two.
+
+To measure the S-curve, set ``DLL_K1`` and ``DLL_K2`` to 0, so the loop
+neither steps nor retunes the NCO, move the finger with ``NUDGE`` and read
+``DISC``.
+
+Loop filter
+-----------
+
+Every discriminator output updates the loop, with K1 = ``dll_k1`` and
+K2 = ``dll_k2``. A gain field of 0 turns its path off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Update per dump
+   * - Proportional (K1 ≠ 0)
+     - ``o_nco.step`` with ``phase_step`` = ⌊disc * 2\ :sup:`16` /
+       2\ :sup:`K1`\ ⌋, limited to ±(2\ :sup:`30` − 1), in 2\ :sup:`-32` chip
+   * - Integral (K2 ≠ 0)
+     - c = c + ⌊disc * 2\ :sup:`11` / 2\ :sup:`K2`\ ⌋, limited to
+       ±2\ :sup:`24`, then ``o_nco.freq_valid`` with ``freq`` =
+       ``nco_freq`` + c
+
+The correction c starts at 0 on assignment. A step stays under a quarter
+chip, so a step and a nudge piece together stay under half a chip. A
+positive step advances the NCO and moves the prompt point earlier.
+
+If g is the discriminator slope at zero (2/(1 − δ) for the power ratio, 2 for
+the dot product), a timing error of τ chip gives a step of g 2\ :sup:`-K1` τ
+chip and an increment change of g τ 2\ :sup:`27 − K2` per sample. With the
+reset values (K1 = 4, K2 = 10, 64-chip dumps, δ = 1/2) the power-ratio loop
+removes a quarter of the timing error per dump. The DLL tests below start
+0.3 chip off at ±200 ppm with these values and are within 1/16 chip after
+14,000 samples (about 110 dumps).
+
+Lock detector
+-------------
+
+For each dump of n chips the detector forms the per-chip prompt power
+c = \|P\|\ :sup:`2` / n\ :sup:`2` in squared LSB of the tap samples, without a
+divider:
+
+1. B is the number of bits the wider part of P needs as a signed number.
+   P' = ⌊P * 2\ :sup:`16 − B`\ ⌋ fits 16 bits (the shift can be left or
+   right).
+2. w = P'\ :sub:`re`\ :sup:`2` + P'\ :sub:`im`\ :sup:`2` (32 bits) and
+   w\ :sub:`h` = ⌊w / 2\ :sup:`16`\ ⌋.
+3. k is the position of the leading one of n and j the 7 bits below it
+   (truncated, so j is exact for n < 256). The table entry is
+   Q[j] = round(2\ :sup:`15` / (1 + j/128)\ :sup:`2`).
+4. c = min(2\ :sup:`24` − 1, ⌊w\ :sub:`h` Q[j] / 2\ :sup:`a`\ ⌋) with
+   a = 2k − 2B + 31.
+
+Every ``lock_dwell`` dumps (0 acts as 1), the sum S of the c values is
+tested:
+
+   pass when S ≥ ``lock_thresh`` * ``agc_target`` * ``lock_dwell``
+
+The AGC target T = ``agc_target`` stands for a mean power of 256 T squared
+LSB per complex sample (frontend section) and ``lock_thresh`` is unsigned
+8.8, so a test passes when the mean per-chip prompt power is at least
+``lock_thresh``/256 times the AGC target power. At the right code phase and
+timing, c is about \|A\|\ :sup:`2` + N/n for a chip amplitude A at the chip
+centre and a noise power N per sample. On a wrong code phase or on noise it
+is about N/n.
+
+The lock counter moves once per test. A pass raises it by one, up to
+``lock_max``, and a miss lowers it by one, down to 0. It starts at
+⌈``lock_max``/2⌉ on assignment and is 0 after a release.
+``status.locked`` is 1 while the finger is active and the counter is above 0.
+``status.lock_count`` shows the counter. With ``lock_max`` = 0 a finger is
+never locked.
+
+Reset and assertions
+--------------------
+
+Reset makes the finger inactive with every valid bit, counter and correction
+at 0. Data registers of the discriminator and lock pipelines are not reset.
+
+``snf_finger`` ends with assertions that a strobe arrives only while the
+finger is active, that assign and release never come together, that every
+phase step is under a quarter chip, that no dump grows past 65,536 chips, and
+that the control outputs, ``o_status`` and every valid output carry no X out
+of reset. The discriminator asserts that the power ratio stays within ±1, the
+loop filter that steps and the correction stay within their limits, and the
+lock detector that its scaling never needs a left shift and that the counter
+stays at or below ``lock_max``.
+
+Verification
+------------
+
+The testbench ``dv/unit/tb_interp_finger.sv`` holds ``snf_interp``, four
+fingers and a behavioural code generator per finger that steps on the strobe
+and shows its chip combinationally. It makes its own samples: a random code of
+1,023 chips at two samples per chip with raised-cosine (roll-off 0.5) or
+rectangular chips,
+a chosen timing and chip-rate offset, a fixed carrier phase and Gaussian
+noise, quantized to 12 bits, or random full-scale samples. It checks:
+
+- every strobe against its own timing NCO (index, fine timing and cycle) and
+  every tap against a double-precision cubic Lagrange value (interpolator
+  section);
+- every prompt point against the transmitted chip the generator shows, so a
+  lost or doubled chip fails at once;
+- every wiped chip, chip status and prompt dump exactly, with the dump rule
+  and latencies above, and the length of every dump before symbol lock;
+- every discriminator output against an exact division of the block-scaled
+  values (0.25 % plus 16 LSB);
+- every phase step and frequency word exactly from the discriminator output;
+- every lock test against the exact per-chip power, with a 2 % band around
+  the threshold in which either outcome is accepted.
+
+The tests are in ``dv/unit/interp_finger.tests`` and run with ``make test``.
+The amplitude is 700 (complex magnitude at the chip centre) with noise of
+standard deviation 40 to 60 per rail unless noted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Emphasis and result
+   * - ``finger_count_p200``, ``finger_count_m200``
+     - ±200 ppm, fingers started at nominal increment, DLL on, 150,000
+       samples, symbol-timed dumps (SF 100) in the second half. Every strobe
+       is the next transmitted chip, and the strobe count equals the chips
+       that passed. The timing error after settling stays within 1/16 chip
+       (largest 0.022 chip measured).
+   * - ``finger_skip_mid_dwell``, ``finger_repeat_mid_dwell``
+     - +200 and −200 ppm over 60,000 samples. At least 16 one-sample
+       (skip) or three-sample (repeat) chip intervals must fall inside a
+       dump (48 and 49 measured). Every dump spans exactly ``dump_chips``
+       chips and matches the bench sum.
+   * - ``dll_emlp_p200``, ``dll_emlp_m200``, ``dll_dot_p200``,
+       ``dll_dot_m200``
+     - Both discriminators at ±200 ppm, two fingers starting 0.3 chip late
+       and two 0.3 chip early, reset gains. After 14,000 samples every
+       prompt point is within 1/16 chip of the truth (largest 0.020 chip
+       measured).
+   * - ``scurve_emlp``, ``scurve_dot``
+     - Gains at 0, chip rate exact, nudged from −40/64 to +40/64 chip in
+       4/64 steps, 10 dumps averaged per point, noise 10. Exactly one zero
+       crossing within ±1/4 chip, within 1/64 chip of the truth, with a
+       positive slope (0.005 to 0.007 chip measured, chip centres 0.3 sample
+       after a sample).
+   * - ``scurve_emlp_rect``, ``scurve_dot_rect``
+     - As above with rectangular chips whose centres fall half-way between
+       samples. A rectangular chip sampled at two samples per chip gives the
+       same samples for any centre within half a sample, so only this
+       symmetric phase has a defined true timing. Zero crossing within
+       0.001 chip measured.
+   * - ``interp_arm``
+     - Arm, re-arm, release, and a finger on a wrong code phase whose lock
+       counter falls to 0 while the others reach ``lock_max``
+   * - ``interp_reset``
+     - Reset in mid-dump with steps in flight, quiet outputs during reset,
+       new assignments after it
+   * - ``interp_lagrange``, ``interp_short_dumps``
+     - Random data with the DLL on, so the discriminator, loop filter and
+       lock detector see arbitrary dumps, including 4-chip dumps

@@ -1,0 +1,278 @@
+// Finger lock detector
+
+module snf_finger_lock
+  import snf_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_assign,
+    input  logic                     i_release,
+    input  logic                     i_valid,
+    input  logic signed [DUMP_W-1:0] i_prompt_re,
+    input  logic signed [DUMP_W-1:0] i_prompt_im,
+    input  logic        [  SF_W-1:0] i_chips,
+    input  logic        [       7:0] i_dwell,
+    input  logic        [      15:0] i_thresh,
+    input  logic        [GAIN_W-1:0] i_target,
+    input  logic        [       7:0] i_max,
+    output logic        [       7:0] o_count
+);
+
+  localparam int STAGES = 7;
+  localparam int NORM_W = 16;
+  localparam int SHIFT_W = 5;
+  localparam int POS_W = 5;
+  localparam int INDEX_W2 = 7;
+  localparam int RSQ_W = 16;
+  localparam int SQUARE_W = 2 * NORM_W;
+  localparam int EXP_W = 7;
+  localparam int PROD_W = 32;
+  localparam int CHIP_POWER_W = 24;
+  localparam int SUM_W = 32;
+  localparam int THRESH_W2 = 40;
+  localparam int COUNT_W = 8;
+  localparam int EXP_OFFSET = 29;
+
+  // 1 / (1 + i/128)^2 in units of 2^-15, rounded
+  typedef logic [RSQ_W-1:0] rsq_table_t[2**INDEX_W2];
+
+  function automatic rsq_table_t rsq_table();
+    rsq_table_t table_out;
+    for (int i = 0; i < 2 ** INDEX_W2; i++) begin
+      longint divisor = (longint'(i) + 128) * (longint'(i) + 128);
+      table_out[i] = RSQ_W'(((longint'(1) << 30) + divisor) / (2 * divisor));
+    end
+    return table_out;
+  endfunction
+
+  localparam rsq_table_t RSQ = rsq_table();
+
+  logic clear;
+
+  assign clear = i_assign | i_release;
+
+  logic valid_r[STAGES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < STAGES; s++) begin
+        valid_r[s] <= 1'b0;
+      end
+    end else if (clear) begin
+      for (int s = 0; s < STAGES; s++) begin
+        valid_r[s] <= 1'b0;
+      end
+    end else begin
+      valid_r[0] <= i_valid;
+      for (int s = 1; s < STAGES; s++) begin
+        valid_r[s] <= valid_r[s-1];
+      end
+    end
+  end
+
+  // Capture the dump
+  logic signed [DUMP_W-1:0] re_r;
+  logic signed [DUMP_W-1:0] im_r;
+  logic        [DUMP_W-2:0] changes_r;
+  logic        [  SF_W-1:0] chips_r;
+
+  always_ff @(posedge i_clk) begin
+    re_r <= i_prompt_re;
+    im_r <= i_prompt_im;
+    changes_r <= (i_prompt_re[DUMP_W-2:0] ^ i_prompt_re[DUMP_W-1:1]) |
+        (i_prompt_im[DUMP_W-2:0] ^ i_prompt_im[DUMP_W-1:1]);
+    chips_r <= i_chips;
+  end
+
+  // Find the leading bits of the dump and the chip count
+  logic        [SHIFT_W-1:0] shift;
+  logic        [  POS_W-1:0] chips_lead;
+  logic        [SHIFT_W-1:0] shift_r;
+  logic        [  POS_W-1:0] chips_lead_r;
+  logic signed [ DUMP_W-1:0] re2_r;
+  logic signed [ DUMP_W-1:0] im2_r;
+  logic        [   SF_W-1:0] chips2_r;
+
+  always_comb begin
+    shift = '0;
+    for (int b = 0; b < DUMP_W - 1; b++) begin
+      if (changes_r[b]) shift = SHIFT_W'(b + 1);
+    end
+    chips_lead = '0;
+    for (int b = 0; b < SF_W; b++) begin
+      if (chips_r[b]) chips_lead = POS_W'(b);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    shift_r      <= shift;
+    chips_lead_r <= chips_lead;
+    re2_r        <= re_r;
+    im2_r        <= im_r;
+    chips2_r     <= chips_r;
+  end
+
+  // Normalize the dump to 16 bits and the chip count to its mantissa
+  localparam int WIDE_W = DUMP_W + NORM_W - 1;
+
+  // Only the seven bits under the leading one index the table
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [    SF_W-1:0] chips_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [  NORM_W-1:0] norm_re_r;
+  logic signed [  NORM_W-1:0] norm_im_r;
+  logic        [INDEX_W2-1:0] index_r;
+  logic signed [   EXP_W-1:0] exponent_r;
+
+  assign chips_norm = chips2_r << (POS_W'(SF_W - 1) - chips_lead_r);
+
+  always_ff @(posedge i_clk) begin
+    norm_re_r  <= NORM_W'((WIDE_W'(re2_r) <<< (NORM_W - 1)) >>> shift_r);
+    norm_im_r  <= NORM_W'((WIDE_W'(im2_r) <<< (NORM_W - 1)) >>> shift_r);
+    index_r    <= chips_norm[SF_W-2-:INDEX_W2];
+    exponent_r <= (EXP_W'(chips_lead_r) <<< 1) - (EXP_W'(shift_r) <<< 1) + EXP_W'(EXP_OFFSET);
+  end
+
+  // Square and look up 1/n^2
+  logic        [SQUARE_W-1:0] square_re_r;
+  logic        [SQUARE_W-1:0] square_im_r;
+  logic        [   RSQ_W-1:0] rsq_r;
+  logic signed [   EXP_W-1:0] exponent2_r;
+
+  always_ff @(posedge i_clk) begin
+    square_re_r <= SQUARE_W'(norm_re_r * norm_re_r);
+    square_im_r <= SQUARE_W'(norm_im_r * norm_im_r);
+    rsq_r       <= RSQ[index_r];
+    exponent2_r <= exponent_r;
+  end
+
+  // The low half of the power is dropped before the 16x16 multiply
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [SQUARE_W-1:0] power_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [   RSQ_W-1:0] rsq2_r;
+  logic signed [   EXP_W-1:0] exponent3_r;
+
+  always_ff @(posedge i_clk) begin
+    power_r     <= square_re_r + square_im_r;
+    rsq2_r      <= rsq_r;
+    exponent3_r <= exponent2_r;
+  end
+
+  // Scale by 1/n^2
+  logic        [PROD_W-1:0] product_r;
+  logic signed [ EXP_W-1:0] exponent4_r;
+
+  always_ff @(posedge i_clk) begin
+    product_r   <= PROD_W'(power_r[SQUARE_W-1-:NORM_W]) * PROD_W'(rsq2_r);
+    exponent4_r <= exponent3_r;
+  end
+
+  // Shift to squared sample units
+  logic [      PROD_W-1:0] chip_power_wide;
+  logic [CHIP_POWER_W-1:0] chip_power_r;
+
+  assign chip_power_wide = (exponent4_r < 0) ? product_r : product_r >> exponent4_r;
+
+  always_ff @(posedge i_clk) begin
+    chip_power_r <= (chip_power_wide >= PROD_W'(1 << CHIP_POWER_W)) ?
+        {CHIP_POWER_W{1'b1}} : chip_power_wide[CHIP_POWER_W-1:0];
+  end
+
+  // Form the threshold
+  logic [         31:0] thresh_product_r;
+  logic [THRESH_W2-1:0] thresh_r;
+  logic [          7:0] dwell;
+
+  assign dwell = (i_dwell == '0) ? 8'd1 : i_dwell;
+
+  always_ff @(posedge i_clk) begin
+    thresh_product_r <= 32'(i_thresh) * 32'(i_target);
+    thresh_r         <= THRESH_W2'(thresh_product_r) * THRESH_W2'(dwell);
+  end
+
+  // Sum over the lock dwell
+  logic [SUM_W-1:0] sum_r;
+  logic [      7:0] dumps_r;
+  logic             test_valid_r;
+  logic [SUM_W-1:0] test_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_r        <= '0;
+      dumps_r      <= '0;
+      test_valid_r <= 1'b0;
+      test_sum_r   <= '0;
+    end else if (clear) begin
+      sum_r        <= '0;
+      dumps_r      <= '0;
+      test_valid_r <= 1'b0;
+    end else begin
+      test_valid_r <= 1'b0;
+      if (valid_r[STAGES-1]) begin
+        if (dumps_r + 8'd1 >= dwell) begin
+          test_valid_r <= 1'b1;
+          test_sum_r   <= sum_r + SUM_W'(chip_power_r);
+          sum_r        <= '0;
+          dumps_r      <= '0;
+        end else begin
+          sum_r   <= sum_r + SUM_W'(chip_power_r);
+          dumps_r <= dumps_r + 8'd1;
+        end
+      end
+    end
+  end
+
+  // Compare with the threshold
+  logic pass_valid_r;
+  logic pass_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_valid_r <= 1'b0;
+      pass_r       <= 1'b0;
+    end else if (clear) begin
+      pass_valid_r <= 1'b0;
+    end else begin
+      pass_valid_r <= test_valid_r;
+      pass_r       <= THRESH_W2'(test_sum_r) >= thresh_r;
+    end
+  end
+
+  // Count up on a pass and down on a miss
+  logic [COUNT_W-1:0] count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else if (i_assign) begin
+      count_r <= COUNT_W'((9'(i_max) + 9'd1) >> 1);
+    end else if (i_release) begin
+      count_r <= '0;
+    end else if (pass_valid_r) begin
+      if (pass_r) begin
+        count_r <= (count_r >= i_max) ? i_max : count_r + COUNT_W'(1);
+      end else if (count_r != '0) begin
+        count_r <= count_r - COUNT_W'(1);
+      end
+    end
+  end
+
+  assign o_count = count_r;
+
+`ifndef SYNTHESIS
+  default disable iff (!i_rst_n);
+
+  // Exponent never asks for a left shift
+  a_exponent :
+  assert property (@(posedge i_clk) valid_r[STAGES-2] |-> exponent4_r >= 0);
+
+  // Counter never passes its ceiling on a pass
+  a_count_max :
+  assert property (@(posedge i_clk) (pass_valid_r && pass_r && !clear) |=> count_r <= $past(i_max));
+
+  a_known_count :
+  assert property (@(posedge i_clk) !$isunknown(o_count));
+`endif
+
+endmodule
