@@ -378,8 +378,9 @@ Control and status registers
      - 7:0
      - 0
      - ``STEP``, signed, in 1/64 chip. A write moves the sampling point of
-       finger ``FINGER`` earlier by ``STEP``/64 chip at once (later for a
-       negative ``STEP``).
+       finger ``FINGER`` earlier by ``STEP``/64 chip (later for a negative
+       ``STEP``). The move is applied in steps of at most 15/64 chip on
+       consecutive samples, so it is complete within 9 samples.
    * -
      - 9:8
      - 0
@@ -734,7 +735,7 @@ All are shadow registers. A field's legal range is checked when you write
      -
      - 31:16
      - ``THRESH``
-     - 0x0100
+     - 0x0030
      -
      - lock threshold, format in the finger section
    * - 0x0B4
