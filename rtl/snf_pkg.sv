@@ -5,7 +5,6 @@ package snf_pkg;
   // Widths
   localparam int SAMPLE_W = 12;
   localparam int INDEX_W = 48;
-  localparam int STAMP_W = 64;
   localparam int PHASE_W = 32;
   localparam int FREQ_W = 32;
   localparam int FINE_W = 6;
@@ -52,7 +51,6 @@ package snf_pkg;
   localparam int NUM_LEVELS = 8;
   localparam int LEVEL_W = 4;
   localparam int THRESH_W = 16;
-  localparam int DOPPLER_BIN_WORD = 32'h0020_0000;
 
   // Stored code
   localparam int CODE_WORDS = 64;
