@@ -1,0 +1,159 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and were given only the requirements and the plan. They worked concrete
+cases through the plan and reported the faults they could show. A second
+reading of the plan against the requirements added four more cases (R-1 to
+R-4). The table keeps each case, its severity, how the plan or the design was
+changed, and the test or run that covers it. A test named here is in
+``make test`` unless the status column says otherwise, and the status says
+what the last run of that test showed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 28 16 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - DR-1
+     - A burst ends with its report, but the only way out of ``TRACK`` was
+       loss of lock, so a second burst at the same code phase after a short
+       guard is never handed off and pending registers never reach a
+       boundary.
+     - high
+     - Every burst end (report, unique-word miss, truncation, abort) releases
+       the fingers, restores the search centre and enters ``SEARCH`` within a
+       fixed latency, which the interface gives as the guard time.
+     - ``dwell_burst_end``, ``top_back_to_back``
+     - see below
+   * - DR-2
+     - A 256-chip preamble cannot be acquired by a 1,024-chip filter, and the
+       triggered reference used chips that do not exist.
+     - high
+     - The filter length M is a register in 64-chip segments, and the
+       triggered reference is the preamble's first M chips. A working
+       256-chip setting is stated.
+     - ``acq_m128``, ``top_preamble_256``
+     - see below
+   * - DR-3
+     - At SF 4 the finger integrators dump the last unique-word symbol and
+       the first data symbols on the old phase before the symbol phase is
+       set, so data symbol 0 is wrong or the deskew waits for products that
+       never come.
+     - high
+     - The winning hypothesis supplies the main finger's symbols until the
+       finger's own integrators have two whole symbols on the new phase.
+       Deskew entries carry a valid bit per finger and a finger joins from
+       its second whole symbol.
+     - ``symbol_sf4_two_fingers``, ``symbol_join_main1``,
+       ``top_sf4_rate1_two_paths``
+     - see below
+   * - DR-4
+     - With two equal paths the main finger flips between them, so the FLL
+       pairs dumps of unrelated phase and the path-search window jumps.
+     - high
+     - The main finger is chosen at hand-off and changes only when it is
+       released. A change discards the next FLL cross product, erases the
+       spanning symbol and restarts the path search.
+     - ``car_fll_discard``, ``top_paths_merge_split``
+     - see below
+   * - DR-5
+     - Accumulator banks split by offset parity collide when the window moves
+       by one offset, and a backward move reads cells whose writes are in
+       flight.
+     - high
+     - Eight banks interleaved on the low three offset bits, N a multiple of
+       8, write lag 3, moves of at most one offset per dwell, and an
+       assertion of one access per bank per cycle.
+     - ``acq_slip_ppm``
+     - see below
+   * - DR-6
+     - At N = 64 the shadow reference cannot take 64 to 96 new chips in one
+       dwell at one chip per cycle, so dwells use a partly stale reference.
+     - high
+     - At each swap the shadow copies the new active reference and shifts in
+       N/2 chips (N at a round step) at two chips per cycle.
+     - ``acq_n64_rate1``
+     - see below
+   * - DR-7
+     - The preamble formula left out the filter fill, run alignment, rounds
+       and hand-off, so it was about half the worst case.
+     - medium
+     - Periodic and triggered formulas with every term are given in the
+       interface specification.
+     - ``top_preamble_formula``
+     - see below
+   * - DR-8
+     - The FLL ran until the unique word, so modulated unique-word symbols
+       drove the frequency outside the AFC's range.
+     - medium
+     - The FLL runs for a programmed number of dumps and then holds until
+       the AFC starts at the unique word.
+     - ``car_fll``
+     - see below
+   * - DR-9
+     - A hypothesis one or two chips early also matches the unique word and
+       finishes first, so every burst starts early.
+     - medium
+     - After the first match, every hypothesis that completes within the
+       next SF - 1 chips is compared and the largest soft correlation wins.
+     - ``burst_uw_choice``, ``top_timing_sf16``, ``top_timing_sf1000``
+     - see below
+   * - DR-10
+     - With the sink stalled and the FIFO full, a new burst can reserve no
+       report room, so it leaves neither symbols nor a truncation code.
+     - medium
+     - A burst that cannot reserve room is counted, and the first free room
+       goes to a summary report with the first lost sequence number and the
+       count.
+     - ``out_lost_bursts``, ``top_sink_stall``
+     - see below
+   * - DR-11
+     - The DC and AGC recurrences held two 32-bit adds in one cycle.
+     - low
+     - Carry-save DC loop with one carry-propagate add, and AGC power summed
+       over 16 samples before each average update.
+     - ``make synth DESIGN=snf_frontend``
+     - see below
+   * - R-1
+     - With a code period of 31 chips and SF 31, the path search finds the
+       main path's aliases 31 chips either side and gives them fingers whose
+       symbol index is wrong by one, so the combiner mixes neighbouring
+       symbols.
+     - high
+     - Candidates are compared with the fingers modulo the code period, so an
+       alias of a finger is never assigned.
+     - path search (see status)
+     - see below
+   * - R-2
+     - At SF 65,536 the residual frequency after acquisition (up to half a
+       bin) turns by 32 cycles per symbol, and the FLL cannot reduce it below
+       the 1/8 cycle per symbol that the unique word needs.
+     - high
+     - None yet. A coherent search of residual frequencies within each symbol
+       alongside the timing hypotheses is the intended fix.
+     - ``top_sf65536``
+     - open, listed in the known issues
+   * - R-3
+     - At SF 16 with the true boundary at hypothesis 0, hypothesis 15 matches
+       one chip early and is the last of the 16 to finish its symbol, so it
+       is chosen before hypothesis 0 is compared.
+     - high
+     - The comparison window after the first match is SF - 1 chips and runs
+       across the wrap of the hypothesis index and the symbol count.
+     - ``burst_uw_wrap``
+     - see below
+   * - R-4
+     - Shadow writes made while an update is pending mix two sets at the
+       boundary, and the legality check passes each value alone.
+     - medium
+     - Shadow writes return PSLVERR while an update is pending, a cancel bit
+       drops the pending set, and the pending state is visible in
+       ``STATUS``.
+     - ``regs_pending_write``, ``top_update_in_burst``
+     - see below
