@@ -454,6 +454,30 @@ module tb_carrier;
           "rate saturation seen and modelled");
   endtask
 
+  // Restart a running FLL with fll_start alone, with no set or restore between
+  task automatic test_fll_restart();
+    int starts = 3;
+    int dumps = 12;
+    cfg.fll_k1 = 5'd2;
+    cfg.fll_k2 = 5'd4;
+    cfg.fll_dumps = 16'd40;
+    cfg.dump_chips = SF_W'(64);
+    apply_reset();
+    set_word(64'h0500_0000);
+    for (int start = 0; start < starts; start++) begin
+      $display("fll_restart: start %0d with the word at %h, rate %0d before it", start + 1, freq,
+               model.rate);
+      fll_start();
+      for (int m = 0; m < dumps; m++) begin
+        real angle = 0.35 * real'(m) + 1.1 * real'(start);
+        send_dump(longint'(1.0e6 * $cos(angle)), longint'(1.0e6 * $sin(angle)));
+        settle_and_compare("FLL after a restart");
+      end
+    end
+    $display("fll_restart: %0d cross products over %0d starts", model.products, starts);
+    check(model.products == starts * (dumps - 1), "first dump after each start gives no step");
+  endtask
+
   // Open loop: constant drift per symbol; closed loop: drift from the word error
   task automatic test_afc(bit dqpsk);
     int     sf = dqpsk ? 100 : 64;
@@ -531,6 +555,7 @@ module tb_carrier;
       "fll": test_fll(0, 128);
       "fll_discard": test_fll(1, 100);
       "rate_saturation": test_rate_saturation();
+      "fll_restart": test_fll_restart();
       "afc_dqpsk": test_afc(1);
       "afc_dbpsk": test_afc(0);
       default: fail({"unknown test ", test_name});

@@ -28,6 +28,7 @@ module tb_code;
     bit update_in_jump;
     bit full_rate;
     int write_percent;
+    bit upper_bits;
   } phase_t;
 
   typedef struct {
@@ -111,6 +112,7 @@ module tb_code;
     p.update_in_jump = 1'b0;
     p.full_rate = 1'b0;
     p.write_percent = 0;
+    p.upper_bits = 1'b0;
     return p;
   endfunction
 
@@ -273,6 +275,19 @@ module tb_code;
         plan.push_back(p);
         p = make_phase(1'b1, 0, 65, 4, 10000);
         p.ref_percent = 95;
+        plan.push_back(p);
+      end
+      "gold_upper_bits": begin
+        p = make_phase(1'b0, 5, 31, 7, 15000);
+        p.upper_bits = 1'b1;
+        plan.push_back(p);
+        p = make_phase(1'b0, 10, 1023, 16, 20000);
+        p.upper_bits = 1'b1;
+        p.cmd_percent = 5;
+        p.jump_weight = 6;
+        plan.push_back(p);
+        p = make_phase(1'b0, 2, 3, 1, 5000);
+        p.upper_bits = 1'b1;
         plan.push_back(p);
       end
       "cfg_reload": begin
@@ -584,6 +599,16 @@ module tb_code;
     return value;
   endfunction
 
+  // Random bits at the degree and above, at least one of them set
+  function automatic logic [LFSR_W-1:0] upper_bits(int degree);
+    logic [LFSR_W-1:0] value;
+    do begin
+      value = LFSR_W'($urandom());
+      for (int i = 0; i < degree; i++) value[i] = 1'b0;
+    end while (value == '0);
+    return value;
+  endfunction
+
   function automatic logic [CODE_WORD_W-1:0] random_word();
     return {$urandom(), $urandom()};
   endfunction
@@ -606,10 +631,19 @@ module tb_code;
       if ($urandom_range(1) == 0) cfg_next.lfsr_b_poly[current.degree-1] = 1'b1;
       cfg_next.lfsr_a_fill = random_bits(current.degree);
       cfg_next.lfsr_b_fill = random_bits(current.degree);
+      if (current.upper_bits) begin
+        cfg_next.lfsr_a_poly |= upper_bits(current.degree);
+        cfg_next.lfsr_b_poly |= upper_bits(current.degree);
+        cfg_next.lfsr_a_fill |= upper_bits(current.degree);
+        cfg_next.lfsr_b_fill |= upper_bits(current.degree);
+      end
     end
     $display("tb_code: phase %0d/%0d: %s P %0d SF %0d degree %0d, %0d cycles, gaps %0d%%",
              phase_index + 1, plan.size(), current.stored ? "stored" : "gold", current.period,
              current.sf, current.degree, current.cycles, current.gap_percent);
+    if (current.upper_bits) begin
+      $display("tb_code: polynomial and fill bits set at degree %0d and above", current.degree);
+    end
   endtask
 
   function automatic gen_cmd_t random_command();
