@@ -149,7 +149,9 @@ module snf_regs
     if (cfg.el_offset < 2 || cfg.el_offset > 32) return CFG_ERR_EL_OFFSET;
     if (cfg.uw_len == '0 || cfg.uw_len > 7'(UW_MAX)) return CFG_ERR_UW_LENGTH;
     if (cfg.data_symbols == '0) return CFG_ERR_DATA_SYMBOLS;
-    if (cfg.dump_chips < 4) return CFG_ERR_DUMP_CHIPS;
+    if (cfg.dump_chips < 4 || {1'b0, cfg.dump_chips} > (SF_W + 1)'(65536)) begin
+      return CFG_ERR_DUMP_CHIPS;
+    end
     if (cfg.path_window == '0 || cfg.path_window > 32) return CFG_ERR_PATH_WINDOW;
     if (8'(cfg.uw_max_err) > uw_bits) return CFG_ERR_UW_MAX_ERR;
     if (cfg.lock_dwell == '0) return CFG_ERR_LOCK_DWELL;
@@ -208,7 +210,7 @@ module snf_regs
         end
         for (int k = 0; k < RRC_COEFS; k++) begin
           if (addr == REG_RRC_BASE + APB_ADDR_W'(4 * k)) begin
-            value = 32'(signed'(cfg.rrc_coef[k*COEF_W+:COEF_W]));
+            value = 32'(cfg.rrc_coef[k*COEF_W+:COEF_W]);
           end
         end
       end
@@ -345,7 +347,6 @@ module snf_regs
   endfunction
 
   // State
-  logic                                      ready_r;
   cfg_t                                      shadow_r;
   cfg_t                                      shadow_nxt;
   cfg_t                                      active_r;
@@ -385,7 +386,7 @@ module snf_regs
   logic                                      cancel;
   cfg_error_e                                request_error;
 
-  assign access = ready_r && i_psel && i_penable;
+  assign access = i_rst_n && i_psel && i_penable;
   assign write_access = access && i_pwrite;
   assign read_access = access && !i_pwrite;
   assign addr = {i_paddr[APB_ADDR_W-1:2], 2'b00};
@@ -444,14 +445,12 @@ module snf_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_r      <= 1'b0;
       shadow_r     <= reset_cfg();
       active_r     <= reset_cfg();
       cfg_update_r <= 1'b0;
       pending_r    <= 1'b0;
       cfg_error_r  <= CFG_ERR_NONE;
     end else begin
-      ready_r      <= 1'b1;
       shadow_r     <= shadow_nxt;
       cfg_update_r <= 1'b0;
       pending_r    <= pending_nxt;
@@ -614,7 +613,8 @@ module snf_regs
                     i_burst_event.uw_found};
 
   // Outputs
-  assign o_pready = ready_r;
+  // Ready follows the reset input so the first cycle after reset takes an access
+  assign o_pready = i_rst_n;
   assign o_pslverr = access && error;
   assign o_prdata = (read_access && !error) ? read_value : '0;
   assign o_cfg = active_r;
@@ -632,7 +632,7 @@ module snf_regs
   // Assertions
 
   a_pready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
 
   a_error_only_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> i_psel && i_penable);

@@ -1,0 +1,3 @@
+rtl/snf_pkg.sv
+rtl/snf_regs.sv
+dv/unit/tb_regs.sv
