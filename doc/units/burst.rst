@@ -1,0 +1,404 @@
+Burst framing (snf_burst)
+=========================
+
+Burst framing turns the symbol stream of one burst into data for the output
+unit. A burst starts at the hand-off of channel control. The unit then
+compares the decisions of the 16 symbol timing hypotheses with the unique
+word, picks the hypothesis whose correlation is largest near the first match,
+passes exactly ``data_symbols`` soft symbols to the output unit and closes the
+burst with a report of five 64-bit words. On the way it measures the time
+stamp, code phase and fine timing of data symbol 0, the carrier word at the end
+of the unique word, the erasures, the fingers that contributed and an SNR
+estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``snf_burst``
+     - Burst sequence, unique-word choice, data path, end events, report
+   * - ``snf_burst_uw``
+     - Sliding windows of the last 64 soft decisions of every hypothesis in
+       four ``snf_ram_1r1w`` of 16 x 192 bits, error count and correlation
+       trees
+   * - ``snf_burst_stamp``
+     - Frame tracking of the main finger, chip period measurement, time
+       stamp, fine timing and code phase of data symbol 0
+   * - ``snf_burst_snr``
+     - Signal and noise sums, SNR as a difference of logarithms
+   * - ``snf_burst_log2``
+     - Base-2 logarithm by leading one and a 256-entry fraction table
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``i_cfg``, ``i_ctrl``
+     - in
+     - ``cfg_t``, ``ctrl_t``
+     - Burst fields of the configuration, ``ctrl.enable``
+   * - ``i_index``
+     - in
+     - 48 bits
+     - Not used: the time stamp comes from the main finger's status
+   * - ``i_state``
+     - in
+     - ``channel_state_e``
+     - Channel state, a burst is aborted when the channel leaves HANDOFF,
+       TRACK and REACQ
+   * - ``i_dwell_event``
+     - in
+     - ``dwell_event_t``
+     - ``handoff`` starts a burst, ``reacq_timeout`` truncates it
+   * - ``i_hyp``
+     - in
+     - ``hyp_decision_t``
+     - Hypothesis decisions, at most one per cycle
+   * - ``i_data``
+     - in
+     - ``data_decision_t``
+     - Data decisions in order of ``sym_index``
+   * - ``i_finger_status``, ``i_main_finger``
+     - in
+     - ``finger_status_t`` x 4, 2 bits
+     - Chips of the main finger
+   * - ``i_freq``
+     - in
+     - 32 bits
+     - Carrier word
+   * - ``o_timing_cmd``
+     - out
+     - ``timing_cmd_t``
+     - ``burst_start``, ``uw_found`` with ``hyp`` and ``data_start``,
+       ``burst_end``
+   * - ``o_event``
+     - out
+     - ``burst_event_t``
+     - One-cycle events and the ``in_burst`` level
+   * - ``o_open``
+     - out
+     - ``burst_open_t``
+     - Opening of the burst with its sequence number
+   * - ``o_soft``
+     - out
+     - ``soft_symbol_t``
+     - Data symbols
+   * - ``o_report``
+     - out
+     - ``report_word_t``
+     - Report words
+   * - ``o_seq``
+     - out
+     - 32 bits
+     - Sequence number of the latest burst, 0 before the first one
+   * - ``i_out_status``
+     - in
+     - ``out_status_t``
+     - Overflow flag and delivered count of the output unit
+
+Burst sequence
+--------------
+
+A ``handoff`` pulse of channel control in cycle t starts a burst. In cycle
+t + 1 the unit pulses ``o_open`` with the sequence number,
+``timing_cmd.burst_start`` and ``o_event.start``, and raises ``in_burst``.
+Sequence numbers count burst starts from 0 after reset. ``in_burst`` stays
+high up to the cycle before the end event and is low from the end event on.
+Every burst ends with exactly one of ``uw_miss``, ``complete``, ``truncated``
+and ``aborted``, together with ``timing_cmd.burst_end``, and its five report
+words follow in the five cycles after the end event, ``last`` on the fifth.
+Channel control must not hand off again before the last report word, which
+its search time guarantees.
+
+Unique word
+-----------
+
+Every hypothesis decision is shifted into the window of its hypothesis. The
+hard decision of a soft value is its sign bit: 1 for a negative value, 0
+otherwise. Window position j holds the decision j symbols back, and the
+expected bits for the last ``uw_len`` symbols come from ``uw_pattern``
+(DBPSK: bit i of the pattern for unique-word symbol i; DQPSK: bits 2i and 2i +
+1 for the first and second decision of symbol i). For each decision the unit
+forms
+
+* errors = number of hard decisions that differ from the expected bits, over
+  ``uw_len`` symbols, both decisions per symbol in DQPSK,
+* correlation = sum over the same decisions of the soft value, negated where
+  the expected bit is 1.
+
+A decision matches when errors <= ``uw_max_err`` and its ``sym_index`` is at
+least ``uw_len`` - 1, so the window holds symbols of this burst only. The
+verdict of a decision is ready 10 cycles after the cycle in which the decision
+arrives. Decisions are only taken while the unit waits for the unique word.
+
+After the first match the unit keeps comparing the verdicts of the next
+min(15, SF - 1) hypothesis completions, matching or not, whatever their
+hypothesis index and symbol count, and takes the match with the largest
+correlation. Equal correlations keep the earlier match. In the cycle after the
+last verdict of that window, ``timing_cmd.uw_found`` carries the chosen
+hypothesis and ``data_start`` = its ``sym_index`` + 1, and
+``o_event.uw_found`` pulses. The frequency estimate of the report is
+``i_freq`` in the cycle of the chosen verdict.
+
+The unique-word timeout counts the symbol starts of the main finger
+(``chip_valid`` with ``sym_start``) from the start of the burst. When the count
+reaches ``uw_timeout`` while no match is pending, the burst ends with
+``uw_miss``. The end event comes 15 cycles after the cycle whose finger status
+shows that symbol start. A miss report has status ``STATUS_UW_MISS``, no data
+and zero measurement fields.
+
+Data
+----
+
+After ``uw_found`` the data decisions with ``sym_index`` 0 to ``data_symbols``
+- 1 are passed on in the cycle after they arrive as ``soft_symbol_t`` with
+``pair`` = ``dqpsk``, ``soft1`` = 0 in DBPSK, and ``last`` on the final one.
+Later decisions are ignored. For each data symbol passed the unit adds
+``erasure`` to the erasure count when ``i_out_status.overflow`` is low in that
+cycle, ORs ``fingers`` into the finger mask and adds to the SNR sums.
+
+Once the last data symbol has passed, the unit waits for the time stamp for
+at most 1,024 cycles. The end event then follows after at least 4 cycles,
+which lets the output unit count the last symbol, and after the SNR is ready.
+When the time stamp is ready before the last data symbol, the end event comes
+15 cycles after the cycle in which the last data decision arrives.
+
+End of a burst
+--------------
+
+A burst waiting for its unique word or passing data is truncated by
+``i_dwell_event.reacq_timeout`` and aborted when ``ctrl.enable`` is low or the
+channel leaves HANDOFF, TRACK and REACQ. The end event comes 14 cycles after
+the cycle in which the cause is seen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - End event
+     - Status
+     - Truncation
+   * - Every data symbol passed, no overflow
+     - ``complete``
+     - ``STATUS_COMPLETE``
+     - ``TRUNC_NONE``
+   * - Every data symbol passed, ``i_out_status.overflow`` set at the end
+     - ``truncated``
+     - ``STATUS_TRUNCATED``
+     - ``TRUNC_OVERFLOW``
+   * - No unique word before the timeout
+     - ``uw_miss``
+     - ``STATUS_UW_MISS``
+     - ``TRUNC_NONE``
+   * - ``reacq_timeout``
+     - ``truncated``
+     - ``STATUS_TRUNCATED``
+     - ``TRUNC_REACQ``
+   * - ``ctrl.enable`` low or channel lost
+     - ``aborted``
+     - ``STATUS_TRUNCATED``
+     - ``TRUNC_ABORT``
+
+An abort or a reacquisition timeout takes precedence over an overflow of the
+same burst.
+
+Report
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Content
+   * - W0
+     - 31:0
+     - Sequence number
+   * -
+     - 39:32, 47:40
+     - Status and truncation code
+   * -
+     - 51:48
+     - OR of ``fingers`` over the data symbols passed
+   * - W1
+     - 31:0
+     - ``i_out_status.delivered`` at the end event
+   * -
+     - 63:32
+     - Erasure count
+   * - W2
+     - 47:0
+     - Time stamp, 0 when it could not be formed
+   * - W3
+     - 31:0
+     - Frequency estimate, 0 without a unique word
+   * -
+     - 55:32, 61:56
+     - Code phase and fine timing of data symbol 0, 0 without a time stamp
+   * - W4
+     - 15:0
+     - SNR estimate
+
+All other bits are 0.
+
+Time stamp
+----------
+
+The time of a main-finger chip is T = 64 x ``chip_index`` - ``fine`` in 1/64
+of a frontend sample. The unit follows the chips of the main finger. After
+``uw_found``, the first chip whose (``sym_index``, ``chip_in_sym``) is not the
+successor of the previous chip is taken as the first chip Y of the data frame
+set by the symbol unit. With m = ``sym_index`` and c = ``chip_in_sym`` of Y,
+data symbol 0 started q = m x SF + c chips before Y. When m is negative (bit
+19 set), data symbol 0 has not started, and the unit takes the later chip with
+``sym_index`` = 0 and ``chip_in_sym`` = 0 as Y with q = 0. A frame with m of
+128 or more gives no time stamp.
+
+The chip period comes from the main finger itself: the unit records T at
+every 1,024th chip of the burst, and Δ is the difference of the last two such
+records, limited to 2\ :sup:`18` - 1. Before two records exist Δ = 131,072
+(2 samples per chip). Then
+
+* T\ :sub:`0` = T\ :sub:`Y` - floor(q x Δ / 1024),
+* time stamp = floor((T\ :sub:`0` + 32) / 64) - ``RRC_DELAY``, the input
+  sample index of the centre of data symbol 0's first chip, modulo
+  2\ :sup:`48`,
+* fine timing = (-T\ :sub:`0`) mod 64, in the units of ``finger_status.fine``,
+* code phase = (``code_phase`` of Y - q) mod P.
+
+The time stamp is ready 65 cycles after the cycle in which the status of Y
+arrives.
+
+SNR estimate
+------------
+
+Over the data symbols passed, the unit sums S = sum of ``mag`` and N = sum of
+``mag`` x \|``phase_error``\|, exactly, in 48 bits each. With L(0) = 0 and,
+for x > 0, e the position of the leading one of x and f the 8 bits below it
+(the bits below bit 0 read as zeros)::
+
+    L(x) = 256 * e + F[f]
+    F[f] = round(256 * log2(1 + f / 256))
+    SNR  = L(S) - L(N)
+
+so W4 holds log2(S / N) in 1/256 units as a signed 16-bit value. The table F
+is built at elaboration from integer arithmetic and matches the real-valued
+formula for all 256 entries.
+
+When ``phase_error`` is the deviation of a differential phase (4,096 units per
+turn) from its decision point, the signal amplitude is constant and the noise
+is white and Gaussian, the mean of \|``phase_error``\| is (4096/2π) x
+(2/√π) x σ/A at high SNR. Es/N0 then follows from the estimate as::
+
+    Es/N0 [dB] = 0.02352 * SNR + 54.32
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Use
+   * - ``dqpsk``, ``sf``, ``code_period``
+     - Modulation, choice window, frame tracking and code phase
+   * - ``uw_len``, ``uw_max_err``, ``uw_pattern``
+     - Unique word, 1 to 64 symbols
+   * - ``uw_timeout``
+     - Timeout in main-finger symbols
+   * - ``data_symbols``
+     - Data symbols per burst, at least 1
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Checks
+   * - ``a_state_legal``
+     - Legal state
+   * - ``a_start_when_closed``, ``a_end_once``
+     - No start while a burst is open, and exactly one end event, only while
+       a burst is open
+   * - ``a_handoff_idle``
+     - No hand-off before the last report word of the previous burst
+   * - ``a_report_contiguous``, ``a_report_after_end``
+     - Five report words in consecutive cycles right after the end event
+   * - ``a_data_count``, ``a_last_once``
+     - Never more than ``data_symbols`` data symbols, ``last`` on the final
+       one
+   * - ``a_data_in_order``
+     - Data decisions arrive with ``sym_index`` equal to their count
+   * - ``a_uw_len_legal``
+     - ``uw_len`` of 1 to 64 while decisions arrive
+   * - ``a_logs_together``
+     - Both logarithms of the SNR are ready together
+
+Verification
+------------
+
+``dv/unit/tb_burst.sv`` drives ``snf_burst`` with a model of one burst: the
+main finger takes a chip every two samples (or at a set period in 1/64
+sample), the physical symbols are a random preamble, the unique word and
+random data, and every hypothesis decision is the sign of the physical symbol
+it mostly covers, weighted by its distance from the true boundary. After
+``uw_found`` the model applies the new symbol frame to the finger's chips and
+emits the data decisions. The bench computes the unique-word choice, the soft
+symbols, every report field and the SNR on its own and compares them with the
+unit. The tests (``make test K=burst_``) check every latency in this section
+except the 1,024-cycle bound of the wait for the time stamp, which no test
+reaches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``burst_hypotheses``
+     - The unique word at every hypothesis at SF 16 (DBPSK and DQPSK) and at
+       four hypotheses at SF 64
+   * - ``burst_wrap``
+     - SF 16 with the boundary at hypothesis 0 and hypothesis 15 matching one
+       chip earlier, SF 4 with hypotheses 3 and 0, SF 4 at hypothesis 2
+   * - ``burst_rule``
+     - Equal correlations, a better match as the 15th completion after the
+       first one and another as the 17th, second-bit errors in DQPSK
+   * - ``burst_errors``
+     - Bit errors up to ``uw_max_err`` at 32 and 64 symbols, and one error
+       too many
+   * - ``burst_miss``
+     - Timeout without a unique word at SF 16 and SF 32
+   * - ``burst_data``
+     - 300, 77 and 1 data symbols, a code period of 31, and a frame that puts
+       data symbol 0 after the first new chip
+   * - ``burst_truncate``
+     - Abort and reacquisition timeout during data and during the unique-word
+       search, overflow of the output unit
+   * - ``burst_drift``
+     - SF 256 with a chip period of 129/64 and 127/64 samples, so the time
+       stamp depends on the measured chip period
+
+Every case runs several bursts in a row, so the sequence numbers are checked
+across bursts.
+
+Limitations
+-----------
+
+- The data frame is taken from the first break in the main finger's chip
+  sequence after ``uw_found``. A symbol unit that moved the frame in several
+  steps would give the time stamp of the first step.
+- When the main finger changes during the search for the frame, the chip
+  sequence restarts and the time stamp waits for a break on the new finger.
+- The erasure count includes symbols that the output unit drops when the
+  overflow flag rises in the cycle they are passed.
+- Only behavioural neighbours have driven the unit. It has not run against
+  ``snf_symbol`` and ``snf_out``.

@@ -1,0 +1,1500 @@
+// Channel control testbench
+
+module tb_dwell;
+  import snf_pkg::*;
+
+  localparam int GUARD_CYCLES = 4;
+  localparam int REACQ_EVENT_DELAY = 2;
+  localparam int ARM_MIN = 256;
+  localparam int HANDOFF_LEAD = 512;
+  localparam int HANDOFF_JUMP_DELAY = 52;
+  localparam int JUMP_MAX = 128;
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam longint INDEX_MASK = (64'd1 << INDEX_W) - 1;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+  logic                             rst_n;
+
+  // DUT signals
+  cfg_t                             cfg;
+  ctrl_t                            ctrl;
+  logic           [    INDEX_W-1:0] index;
+  acq_cmd_t                         acq_cmd;
+  logic                             acq_cmd_valid;
+  logic                             acq_cmd_ready;
+  logic                             acq_abort;
+  acq_result_t                      acq_result;
+  gen_cmd_t                         gen_cmd;
+  logic                             gen_cmd_valid;
+  logic                             gen_cmd_ready;
+  code_chip_t     [   NUM_GENS-1:0] code;
+  finger_cmd_t                      finger_cmd;
+  finger_status_t [NUM_FINGERS-1:0] finger_status;
+  carrier_cmd_t                     carrier_cmd;
+  burst_event_t                     burst_event;
+  channel_state_e                   state;
+  logic                             tracking;
+  logic           [   FINGER_W-1:0] main_finger;
+  dwell_event_t                     dwell_event;
+
+  snf_dwell u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_ctrl         (ctrl),
+      .i_index        (index),
+      .o_acq_cmd      (acq_cmd),
+      .o_acq_cmd_valid(acq_cmd_valid),
+      .i_acq_cmd_ready(acq_cmd_ready),
+      .o_acq_abort    (acq_abort),
+      .i_acq_result   (acq_result),
+      .o_gen_cmd      (gen_cmd),
+      .o_gen_cmd_valid(gen_cmd_valid),
+      .i_gen_cmd_ready(gen_cmd_ready),
+      .i_code         (code),
+      .o_finger_cmd   (finger_cmd),
+      .i_finger_status(finger_status),
+      .o_carrier_cmd  (carrier_cmd),
+      .i_burst_event  (burst_event),
+      .o_state        (state),
+      .o_tracking     (tracking),
+      .o_main_finger  (main_finger),
+      .o_event        (dwell_event)
+  );
+
+  // Check bookkeeping
+  longint      cyc = 0;
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+  string       test_case;
+
+  task automatic expect_true(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors <= 30) $display("[%0d] ERROR: %s", cyc, what);
+    end
+  endtask
+
+  // Configuration functions
+  function automatic cfg_t default_cfg();
+    cfg_t c;
+    c = '0;
+    c.sf = SF_W'(16);
+    c.code_period = CODE_PHASE_W'(1023);
+    c.search_centre = 32'h0123_4567;
+    c.acq_segments = 5'd16;
+    c.acq_window = (OFFSET_W + 1)'(256);
+    c.acq_levels = LEVEL_W'(1);
+    for (int l = 0; l < NUM_LEVELS; l++) begin
+      c.level[l].dwells = ACQ_DWELLS_W'(l + 2);
+      c.level[l].thresh = THRESH_W'('h0800);
+    end
+    c.path_thresh = THRESH_W'('h0400);
+    c.path_window = 6'd8;
+    c.reacq_window = 6'd8;
+    c.reacq_timeout = 16'd5;
+    c.uw_len = 7'd16;
+    c.data_symbols = DATA_SYMBOLS_W'(64);
+    return c;
+  endfunction
+
+  function automatic bit passes(input longint energy, input longint window, input longint thresh,
+                                input longint noise);
+    return energy * 16 * window >= ((thresh * noise) >> 8);
+  endfunction
+
+  function automatic longint span_of(input cfg_t c);
+    return 64 * longint'(c.acq_segments);
+  endfunction
+
+  // Sample index
+  int index_rate = 100;
+  longint index_start = 0;
+  always @(negedge clk) begin
+    if (!rst_n) index <= INDEX_W'(index_start);
+    else if ($urandom_range(99) < index_rate) index <= index + 1'b1;
+  end
+
+  // Acquisition engine model
+  typedef struct {
+    acq_result_t result;
+    int          latency;
+    longint      age;
+    bit          on_paths;
+    int          path_delay[NUM_PEAKS];
+    bit          path_valid[NUM_PEAKS];
+  } plan_t;
+
+  plan_t       plan_q                [$];
+  plan_t       path_plan_q           [$];
+  acq_cmd_t    acq_log               [$];
+  acq_cmd_t    path_log              [$];
+  longint      path_log_cycle        [$];
+  longint      acq_log_cycle         [$];
+  acq_result_t result_log            [$];
+  longint      result_cycle          [$];
+  bit          acq_busy = 0;
+  int          acq_timer = 0;
+  plan_t       acq_current;
+  int          acq_aborts = 0;
+  int          acq_ready_pct = 50;
+  int          default_latency = 300;
+
+  function automatic acq_result_t empty_result(input acq_run_e mode);
+    acq_result_t r;
+    r = '0;
+    r.mode = mode;
+    r.noise_sum = NOISE_W'(1_000_000);
+    r.ref_phase = CODE_PHASE_W'($urandom_range(int'(cfg.code_period) - 1));
+    return r;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acq_busy <= 0;
+    end else begin
+      if (acq_abort) begin
+        expect_true(acq_busy, "abort without a run in progress");
+        acq_busy <= 0;
+        acq_aborts++;
+      end else if (acq_busy && acq_timer == 0) begin
+        acq_busy <= 0;
+      end
+      if (acq_cmd_valid && acq_cmd_ready) begin
+        if (acq_cmd.mode == ACQ_RUN_PATH) begin
+          path_log.push_back(acq_cmd);
+          path_log_cycle.push_back(cyc);
+        end else begin
+          acq_log.push_back(acq_cmd);
+          acq_log_cycle.push_back(cyc);
+        end
+        if (acq_cmd.mode == ACQ_RUN_PATH && path_plan_q.size() > 0) begin
+          acq_current = path_plan_q.pop_front();
+        end else if (acq_cmd.mode != ACQ_RUN_PATH && plan_q.size() > 0) begin
+          acq_current = plan_q.pop_front();
+        end else begin
+          acq_current.result = empty_result(acq_cmd.mode);
+          acq_current.latency = default_latency;
+          acq_current.age = 0;
+        end
+        acq_current.result.mode = acq_cmd.mode;
+        acq_timer <= acq_current.latency;
+        acq_busy  <= 1;
+      end else if (acq_busy && acq_timer > 0) begin
+        acq_timer <= acq_timer - 1;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    acq_result.done <= 1'b0;
+    acq_cmd_ready   <= rst_n && !acq_busy && ($urandom_range(99) < acq_ready_pct);
+    if (rst_n && acq_busy && acq_timer == 0 && !acq_abort) begin
+      acq_result_t r;
+      r = acq_current.result;
+      r.done = 1'b1;
+      r.dwell_start = index - INDEX_W'(cfg.acq_window) - INDEX_W'(acq_current.age);
+      if (acq_current.on_paths) place_paths(r, acq_current);
+      acq_result <= r;
+    end
+  end
+
+  // Put each planned path at the offset where its chip lines up with the reference
+  longint main_start = 0;
+  longint main_phase = 0;
+
+  function automatic longint index_diff(input longint a, input longint b);
+    longint d = (a - b) & INDEX_MASK;
+    return d >= (64'd1 << (INDEX_W - 1)) ? d - (64'd1 << INDEX_W) : d;
+  endfunction
+
+  function automatic void place_paths(inout acq_result_t r, input plan_t p);
+    longint centre, x, period;
+    period = longint'(cfg.code_period);
+    centre = (longint'(cfg.acq_window) / 4) * 2;
+    if ((index_diff(longint'(r.dwell_start) + centre, main_start) & 1) != 0) begin
+      r.dwell_start = r.dwell_start - 1'b1;
+    end
+    x = main_phase + index_diff(longint'(r.dwell_start) + centre, main_start) / 2;
+    x = ((x % period) + period) % period;
+    r.ref_phase = CODE_PHASE_W'((x - (span_of(cfg) - 1) % period + period) % period);
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      if (p.path_valid[i]) begin
+        r.peak[i].location.offset = OFFSET_W'(centre + 2 * p.path_delay[i]);
+        r.peak[i].location.bin = '0;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && acq_result.done) begin
+      result_log.push_back(acq_result);
+      result_cycle.push_back(cyc);
+    end
+  end
+
+  // Code generator model
+  gen_cmd_t gen_log            [       $];
+  longint   gen_log_cycle      [       $];
+  int       gen_busy = 0;
+  int       gen_ready_pct = 40;
+  bit       jump_pending = 0;
+  gen_cmd_t jump_cmd;
+  int       gen_phase          [NUM_GENS];
+  int       gen_chip           [NUM_GENS];
+  int       gen_symbol         [NUM_GENS];
+  longint   gen_count          [NUM_GENS];
+  int       slew_busy          [NUM_GENS];
+
+  // A stall holds ready low for a while once a jump is presented
+  int       jump_stall = 0;
+  always @(negedge clk) begin
+    if (jump_stall > 0 && gen_cmd_valid && gen_cmd.op == GEN_JUMP) jump_stall--;
+    gen_cmd_ready <= rst_n && gen_busy == 0 && !(jump_stall > 0 && gen_cmd.op == GEN_JUMP) &&
+        ($urandom_range(
+        99
+    ) < gen_ready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gen_busy     <= 0;
+      jump_pending <= 0;
+      for (int g = 0; g < NUM_GENS; g++) begin
+        gen_phase[g]  = 0;
+        gen_chip[g]   = 0;
+        gen_symbol[g] = 0;
+        gen_count[g]  = 0;
+        slew_busy[g]  = 0;
+      end
+    end else begin
+      for (int g = 0; g < NUM_GENS; g++) if (slew_busy[g] > 0) slew_busy[g]--;
+      if (gen_busy > 0) begin
+        gen_busy <= gen_busy - 1;
+        if (gen_busy == 1 && jump_pending) begin
+          jump_pending <= 0;
+          gen_phase[jump_cmd.gen]  = int'(jump_cmd.phase);
+          gen_chip[jump_cmd.gen]   = 0;
+          gen_symbol[jump_cmd.gen] = 0;
+          gen_count[jump_cmd.gen]  = 0;
+        end
+      end
+      if (gen_cmd_valid && gen_cmd_ready) begin
+        gen_log.push_back(gen_cmd);
+        gen_log_cycle.push_back(cyc);
+        unique case (gen_cmd.op)
+          GEN_JUMP: begin
+            jump_pending <= 1;
+            jump_cmd     <= gen_cmd;
+            gen_busy     <= $urandom_range(JUMP_MAX, 1);
+          end
+          GEN_RESET: begin
+            gen_phase[gen_cmd.gen]  = 0;
+            gen_chip[gen_cmd.gen]   = 0;
+            gen_symbol[gen_cmd.gen] = 0;
+            gen_count[gen_cmd.gen]  = 0;
+          end
+          GEN_COPY: begin
+            gen_phase[gen_cmd.gen]  = gen_phase[gen_cmd.source];
+            gen_chip[gen_cmd.gen]   = gen_chip[gen_cmd.source];
+            gen_symbol[gen_cmd.gen] = gen_symbol[gen_cmd.source];
+            gen_count[gen_cmd.gen]  = gen_count[gen_cmd.source];
+          end
+          GEN_SLEW: begin
+            longint chips;
+            chips = longint'($signed(gen_cmd.slew));
+            expect_true(chips > 0, "non-positive slew of an idle generator");
+            gen_count[gen_cmd.gen] = gen_count[gen_cmd.gen] + chips;
+            gen_phase[gen_cmd.gen] = int'((longint'(gen_phase[gen_cmd.gen]) + chips) % longint'(cfg.code_period));
+            chips = longint'(gen_chip[gen_cmd.gen]) + longint'(gen_symbol[gen_cmd.gen]) * longint'(cfg.sf) + chips;
+            gen_chip[gen_cmd.gen] = int'(chips % longint'(cfg.sf));
+            gen_symbol[gen_cmd.gen] = int'(chips / longint'(cfg.sf));
+            slew_busy[gen_cmd.gen] = int'((longint'($signed(gen_cmd.slew)) + 1) / 2);
+          end
+          default: begin
+            expect_true(0, "unexpected generator command");
+          end
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < NUM_GENS; g++) begin
+      code[g] = '0;
+      code[g].epoch = CODE_PHASE_W'(gen_phase[g]);
+      code[g].chip_in_sym = SF_W'(gen_chip[g]);
+      code[g].sym_index = SYM_INDEX_W'(gen_symbol[g]);
+      code[g].sym_start = (gen_chip[g] == 0);
+    end
+  end
+
+  // Handshake stability
+  gen_cmd_t gen_cmd_q;
+  bit       gen_wait_q = 0;
+  acq_cmd_t acq_cmd_q;
+  bit       acq_wait_q = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (gen_wait_q)
+        expect_true(gen_cmd_valid && gen_cmd == gen_cmd_q,
+                    "generator command changed before ready");
+      if (acq_wait_q)
+        expect_true(acq_cmd_valid && acq_cmd == acq_cmd_q,
+                    "acquisition command changed before ready");
+      gen_wait_q <= gen_cmd_valid && !gen_cmd_ready;
+      gen_cmd_q  <= gen_cmd;
+      acq_wait_q <= acq_cmd_valid && !acq_cmd_ready;
+      acq_cmd_q  <= acq_cmd;
+    end else begin
+      gen_wait_q <= 0;
+      acq_wait_q <= 0;
+    end
+  end
+
+  // Finger model
+  bit     finger_active   [NUM_FINGERS];
+  bit     finger_lock_req [NUM_FINGERS];
+  int     finger_bias     [NUM_FINGERS];
+  int     finger_strength [NUM_FINGERS];
+  longint first_chip_index[NUM_FINGERS];
+  longint first_chip_count[NUM_FINGERS];
+  int     first_chip_phase[NUM_FINGERS];
+  longint finger_next     [NUM_FINGERS];
+  longint finger_first    [NUM_FINGERS];
+
+  typedef struct {
+    longint      cycle;
+    longint      index;
+    finger_cmd_t cmd;
+  } finger_log_t;
+  finger_log_t finger_log[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int f = 0; f < NUM_FINGERS; f++) finger_active[f] = 0;
+    end else if (finger_cmd.assign_valid || finger_cmd.release_valid) begin
+      finger_log_t entry;
+      entry.cycle = cyc;
+      entry.index = longint'(index);
+      entry.cmd   = finger_cmd;
+      finger_log.push_back(entry);
+      expect_true(!(finger_cmd.assign_valid && finger_cmd.release_valid),
+                  "assign and release together");
+      if (finger_cmd.assign_valid) begin
+        finger_active[finger_cmd.finger] = 1;
+        finger_next[finger_cmd.finger]   = longint'(finger_cmd.start_index);
+        finger_first[finger_cmd.finger]  = -1;
+        expect_true(
+            ((longint'(finger_cmd.start_index) - longint'(index)) & INDEX_MASK) >= ARM_MIN &&
+                    ((longint'(finger_cmd.start_index) - longint'(index)) & INDEX_MASK) < (64'd1 << 40),
+            $sformatf(
+            "start index %0d less than %0d samples ahead of %0d",
+            finger_cmd.start_index,
+            ARM_MIN,
+            index
+            ));
+      end else begin
+        finger_active[finger_cmd.finger] = 0;
+      end
+    end
+  end
+
+  logic [INDEX_W-1:0] index_seen;
+  always @(negedge clk) begin
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      finger_status[f] <= '0;
+      finger_status[f].active <= rst_n && finger_active[f];
+      finger_status[f].locked <= rst_n && finger_active[f] && finger_lock_req[f];
+      finger_status[f].lock_count <= 8'(finger_strength[f]);
+    end
+    if (rst_n) begin
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if (finger_active[f] && ((longint'(index) - finger_next[f]) & INDEX_MASK) < (64'd1 << 40) &&
+            index != index_seen) begin
+          expect_true(!(jump_pending && jump_cmd.gen == GEN_W'(f)), $sformatf(
+                      "finger %0d strobes during a jump of its generator", f));
+          expect_true(slew_busy[f] == 0, $sformatf(
+                      "finger %0d strobes during a slew of its generator", f));
+          if (finger_first[f] < 0) begin
+            finger_first[f] = cyc;
+            first_chip_index[f] = finger_next[f];
+            first_chip_count[f] = gen_count[f];
+            first_chip_phase[f] = gen_phase[f];
+          end
+          finger_status[f].chip_valid  <= 1'b1;
+          finger_status[f].chip_index  <= INDEX_W'(finger_next[f] + longint'(finger_bias[f]));
+          finger_status[f].code_phase  <= CODE_PHASE_W'(gen_phase[f]);
+          finger_status[f].sym_start   <= (gen_chip[f] == 0);
+          finger_status[f].chip_in_sym <= SF_W'(gen_chip[f]);
+          finger_status[f].sym_index   <= SYM_INDEX_W'(gen_symbol[f]);
+          gen_phase[f] = (gen_phase[f] + 1) % int'(cfg.code_period);
+          gen_count[f] = gen_count[f] + 1;
+          gen_chip[f]  = gen_chip[f] + 1;
+          if (gen_chip[f] == int'(cfg.sf)) begin
+            gen_chip[f]   = 0;
+            gen_symbol[f] = gen_symbol[f] + 1;
+          end
+          finger_next[f] = (finger_next[f] + 2) & INDEX_MASK;
+        end
+      end
+    end
+    index_seen <= index;
+  end
+
+  // Output monitors
+  typedef struct {
+    longint       cycle;
+    carrier_cmd_t cmd;
+  } carrier_log_t;
+  carrier_log_t   carrier_log                   [              $];
+
+  longint         lost_cycle = -1;
+  bit             any_locked_q = 0;
+  int             boundary_count = 0;
+  int             false_alarm_count = 0;
+  int             handoff_count = 0;
+  int             lock_loss_count = 0;
+  int             reacq_count = 0;
+  int             reacq_timeout_count = 0;
+  longint         last_boundary_cycle = -1;
+  longint         last_handoff_cycle = -1;
+  longint         last_reacq_timeout_cycle = -1;
+  channel_state_e state_q;
+  longint         state_cycle                   [channel_state_e];
+  int             reacq_symbols = 0;
+  longint         reacq_symbol_cycle = -1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (carrier_cmd != '0) begin
+        carrier_log_t entry;
+        entry.cycle = cyc;
+        entry.cmd   = carrier_cmd;
+        carrier_log.push_back(entry);
+      end
+      if (dwell_event.boundary) begin
+        boundary_count++;
+        last_boundary_cycle = cyc;
+      end
+      if (dwell_event.false_alarm) false_alarm_count++;
+      if (dwell_event.handoff) begin
+        handoff_count++;
+        last_handoff_cycle = cyc;
+      end
+      if (dwell_event.lock_loss) begin
+        lock_loss_count++;
+        expect_true(cyc == lost_cycle + 1, $sformatf(
+                    "lock loss event %0d cycles after the loss", cyc - lost_cycle));
+      end
+      if (dwell_event.reacq) begin
+        reacq_count++;
+        expect_true(cyc == lost_cycle + 1, $sformatf(
+                    "reacq event %0d cycles after the loss", cyc - lost_cycle));
+      end
+      // Cycle in which the last locked finger dropped its lock
+      begin
+        bit any;
+        any = 0;
+        foreach (finger_status[f]) any |= finger_status[f].active && finger_status[f].locked;
+        if (any_locked_q && !any) lost_cycle = cyc;
+        any_locked_q = any;
+      end
+      if (dwell_event.reacq_timeout) begin
+        reacq_timeout_count++;
+        last_reacq_timeout_cycle = cyc;
+      end
+      if (state != state_q) state_cycle[state] = cyc;
+      if (state == CH_REACQ && finger_status[main_finger].chip_valid &&
+          finger_status[main_finger].sym_start) begin
+        reacq_symbols++;
+        if (reacq_symbols == int'(cfg.reacq_timeout)) reacq_symbol_cycle = cyc;
+      end
+      if (state != CH_REACQ) reacq_symbols = 0;
+      expect_true(tracking == (state == CH_TRACK || state == CH_REACQ),
+                  "o_tracking disagrees with the state");
+      state_q <= state;
+    end else begin
+      state_q <= CH_IDLE;
+    end
+    cyc <= cyc + 1;
+  end
+
+  // Rising edges of the command valids
+  longint gen_rise_cycle[$];
+  gen_op_e gen_rise_op[$];
+  longint acq_rise_cycle[$];
+  acq_run_e acq_rise_mode[$];
+  logic gen_valid_q, acq_valid_q;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (gen_cmd_valid && !gen_valid_q) begin
+        gen_rise_cycle.push_back(cyc);
+        gen_rise_op.push_back(gen_cmd.op);
+      end
+      if (acq_cmd_valid && !acq_valid_q) begin
+        acq_rise_cycle.push_back(cyc);
+        acq_rise_mode.push_back(acq_cmd.mode);
+      end
+    end
+    gen_valid_q <= rst_n && gen_cmd_valid;
+    acq_valid_q <= rst_n && acq_cmd_valid;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cyc > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cyc);
+      $finish;
+    end
+  end
+
+  // Burst events
+  task automatic pulse_burst(input string kind);
+    @(negedge clk);
+    case (kind)
+      "start":     burst_event.start <= 1'b1;
+      "uw_found":  burst_event.uw_found <= 1'b1;
+      "uw_miss":   burst_event.uw_miss <= 1'b1;
+      "complete":  burst_event.complete <= 1'b1;
+      "truncated": burst_event.truncated <= 1'b1;
+      "aborted":   burst_event.aborted <= 1'b1;
+      default:     $display("bench: unknown burst event %s", kind);
+    endcase
+    if (kind == "start") burst_event.in_burst <= 1'b1;
+    if (kind inside {"uw_miss", "complete", "truncated", "aborted"}) burst_event.in_burst <= 1'b0;
+    @(negedge clk);
+    burst_event.start     <= 1'b0;
+    burst_event.uw_found  <= 1'b0;
+    burst_event.uw_miss   <= 1'b0;
+    burst_event.complete  <= 1'b0;
+    burst_event.truncated <= 1'b0;
+    burst_event.aborted   <= 1'b0;
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_handoff(input int previous, input longint limit);
+    longint start = cyc;
+    while (handoff_count == previous && cyc - start < limit) @(posedge clk);
+    expect_true(handoff_count == previous + 1, "no hand-off within the limit");
+  endtask
+
+  task automatic wait_state(input channel_state_e want, input longint limit);
+    longint start = cyc;
+    while (state != want && cyc - start < limit) @(posedge clk);
+    expect_true(state == want, $sformatf("state %s not reached (now %s)", want.name(), state.name()
+                ));
+  endtask
+
+  // Peak list functions
+  function automatic peak_t make_peak(input bit valid, input int energy, input int offset,
+                                      input int bin);
+    peak_t p;
+    p.valid = valid;
+    p.energy = ACQ_CELL_W'(energy);
+    p.location.offset = OFFSET_W'(offset);
+    p.location.bin = BIN_W'(bin);
+    return p;
+  endfunction
+
+  // Energy just above or below the level threshold for this noise sum
+  function automatic int edge_energy(input longint thresh, input longint noise, input bit pass,
+                                     input int margin);
+    longint need;
+    longint window = longint'(cfg.acq_window);
+    need = (((thresh * noise) >> 8) + 16 * window - 1) / (16 * window);
+    if (pass) need = need + margin;
+    else need = need - 1 - margin;
+    if (need < 0) need = 0;
+    if (need > 65535) need = 65535;
+    return int'(need);
+  endfunction
+
+  function automatic plan_t make_plan(input longint noise, input int latency, input longint age);
+    plan_t p;
+    p.result = '0;
+    p.result.noise_sum = NOISE_W'(noise);
+    p.result.ref_phase = CODE_PHASE_W'($urandom_range(int'(cfg.code_period) - 1));
+    p.latency = latency;
+    p.age = age;
+    return p;
+  endfunction
+
+  // Expected winner of a result at level l: strongest pass, ties to the lower index
+  function automatic int expected_best(input acq_result_t r, input int level,
+                                       input logic [NUM_PEAKS-1:0] mask);
+    int best = -1;
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      if (mask[i] && r.peak[i].valid && passes(
+              r.peak[i].energy, cfg.acq_window, cfg.level[level-1].thresh, r.noise_sum
+          )) begin
+        if (best < 0 || r.peak[i].energy > r.peak[best].energy) best = i;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic logic [NUM_PEAKS-1:0] expected_pass(input acq_result_t r, input int level,
+                                                         input logic [NUM_PEAKS-1:0] mask);
+    logic [NUM_PEAKS-1:0] m = '0;
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      m[i] = mask[i] && r.peak[i].valid &&
+          passes(r.peak[i].energy, cfg.acq_window, cfg.level[level-1].thresh, r.noise_sum);
+    end
+    return m;
+  endfunction
+
+  // Result the last hand-off was computed from
+  function automatic int handoff_result_index();
+    for (int i = result_log.size() - 1; i >= 0; i--) begin
+      if (result_cycle[i] < last_handoff_cycle && result_log[i].mode != ACQ_RUN_PATH) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic longint handoff_result_cycle();
+    int i = handoff_result_index();
+    return i < 0 ? -1 : result_cycle[i];
+  endfunction
+
+  function automatic acq_result_t handoff_result();
+    int i = handoff_result_index();
+    return i < 0 ? '0 : result_log[i];
+  endfunction
+
+  // Check one hand-off against the bench's own arithmetic
+  task automatic check_handoff(input acq_result_t r, input int chosen);
+    longint s_c, p_c, k, s_t, period, phase, want_freq;
+    gen_cmd_t jump;
+    longint jump_cycle;
+    finger_log_t assign_entry;
+    bit found_jump = 0, found_assign = 0, found_set = 0, found_fll = 0;
+    longint set_cycle = -1, fll_cycle = -1;
+    carrier_cmd_t set_cmd;
+    int bin;
+
+    period = longint'(cfg.code_period);
+    s_c = (longint'(r.dwell_start) + longint'(r.peak[chosen].location.offset)) & INDEX_MASK;
+    p_c = (longint'(r.ref_phase) + span_of(cfg) - 1) % period;
+
+    for (int i = gen_log.size() - 1; i >= 0; i--) begin
+      if (gen_log[i].op == GEN_JUMP && gen_log_cycle[i] < last_handoff_cycle &&
+          gen_log_cycle[i] > handoff_result_cycle()) begin
+        jump = gen_log[i];
+        jump_cycle = gen_log_cycle[i];
+        found_jump = 1;
+        break;
+      end
+    end
+    for (int i = finger_log.size() - 1; i >= 0; i--) begin
+      if (finger_log[i].cmd.assign_valid && finger_log[i].cycle > last_handoff_cycle - 10) begin
+        assign_entry = finger_log[i];
+        found_assign = 1;
+        break;
+      end
+    end
+    for (int i = carrier_log.size() - 1; i >= 0; i--) begin
+      if (carrier_log[i].cycle < last_handoff_cycle - 10) break;
+      if (carrier_log[i].cmd.fll_start) begin
+        found_fll = 1;
+        fll_cycle = carrier_log[i].cycle;
+      end
+      if (carrier_log[i].cmd.set_valid) begin
+        found_set = 1;
+        set_cycle = carrier_log[i].cycle;
+        set_cmd   = carrier_log[i].cmd;
+      end
+    end
+
+    expect_true(found_jump, "no generator jump before the hand-off");
+    expect_true(found_assign, "no finger assignment at the hand-off");
+    expect_true(found_set && found_fll, "no carrier set and FLL start at the hand-off");
+    if (!(found_jump && found_assign && found_set && found_fll)) return;
+
+    s_t = longint'(assign_entry.cmd.start_index);
+    k = ((s_t - s_c) & INDEX_MASK) / 2;
+    phase = (p_c + k) % period;
+    bin = int'(r.peak[chosen].location.bin);
+    if (bin >= 8) bin -= 16;
+    want_freq = (longint'(cfg.search_centre) + longint'(bin) * 64'h20_0000) & 64'hFFFF_FFFF;
+
+    expect_true(jump.gen == 0 && jump.op == GEN_JUMP, "jump not on generator 0");
+    expect_true(assign_entry.cmd.finger == 0, "hand-off finger is not 0");
+    expect_true(((s_t - s_c) & INDEX_MASK) < (64'd1 << 40) && (((s_t - s_c) & INDEX_MASK) % 2) == 0,
+                $sformatf("start index %0d is not s_c %0d plus an even count", s_t, s_c));
+    expect_true(longint'(jump.phase) == phase, $sformatf(
+                "jump phase %0d, expected %0d (p_c %0d, k %0d)", jump.phase, phase, p_c, k));
+    expect_true(((s_t - assign_entry.index) & INDEX_MASK) <= HANDOFF_LEAD + 2, $sformatf(
+                "start index %0d too far ahead of %0d", s_t, assign_entry.index));
+    expect_true(assign_entry.cmd.nco_phase == '0 && assign_entry.cmd.nco_freq == 32'h8000_0000,
+                "hand-off NCO phase or frequency");
+    expect_true(jump_cycle < assign_entry.cycle, "finger assigned before its jump was accepted");
+    expect_true(longint'(set_cmd.set_freq) == want_freq, $sformatf(
+                "carrier word %h, expected %h", set_cmd.set_freq, want_freq));
+    expect_true(fll_cycle == set_cycle + 1, "FLL start not one cycle after the carrier word");
+    expect_true(fll_cycle == last_handoff_cycle, "hand-off event not with the FLL start");
+    expect_true(assign_entry.cycle == jump_cycle + 2 && set_cycle == assign_entry.cycle + 1,
+                "assignment and carrier word not 2 and 3 cycles after the jump was accepted");
+    // The first jump follows the result by the detection and hand-off arithmetic
+    begin
+      longint first_rise = -1;
+      foreach (gen_rise_cycle[i]) begin
+        if (first_rise < 0 && gen_rise_op[i] == GEN_JUMP && gen_rise_cycle[i] > handoff_result_cycle() &&
+            gen_rise_cycle[i] < last_handoff_cycle) begin
+          first_rise = gen_rise_cycle[i];
+        end
+      end
+      expect_true(first_rise == handoff_result_cycle() + HANDOFF_JUMP_DELAY, $sformatf(
+                  "first jump %0d cycles after the result", first_rise - handoff_result_cycle()));
+    end
+    expect_true(main_finger == 0, "main finger is not 0 after the hand-off");
+  endtask
+
+  // Drive a burst end and check the guard time
+  longint last_end_cycle;
+
+  task automatic end_burst_checked(input string kind);
+    longint end_cycle;
+    int boundaries = boundary_count;
+    int releases = 0;
+    int restore = 0;
+    pulse_burst(kind);
+    end_cycle = cyc - 1;
+    last_end_cycle = end_cycle;
+    wait_cycles(GUARD_CYCLES + 2);
+    expect_true(state_cycle.exists(CH_SEARCH
+                ) && state_cycle[CH_SEARCH] > end_cycle &&
+                    state_cycle[CH_SEARCH] <= end_cycle + GUARD_CYCLES,
+                $sformatf("%s: SEARCH not within %0d cycles of the end event", kind, GUARD_CYCLES));
+    expect_true(boundary_count == boundaries + 1 && last_boundary_cycle == state_cycle[CH_SEARCH],
+                $sformatf("%s: boundary not pulsed on entry to SEARCH", kind));
+    foreach (finger_log[i]) begin
+      if (finger_log[i].cycle > end_cycle && finger_log[i].cycle <= end_cycle + GUARD_CYCLES &&
+          finger_log[i].cmd.release_valid) begin
+        expect_true(int'(finger_log[i].cmd.finger) == releases, "releases out of order");
+        releases++;
+      end
+    end
+    foreach (carrier_log[i]) begin
+      if (carrier_log[i].cycle > end_cycle && carrier_log[i].cycle <= end_cycle + GUARD_CYCLES &&
+          carrier_log[i].cmd.restore)
+        restore++;
+    end
+    expect_true(releases == NUM_FINGERS, $sformatf(
+                "%s: %0d releases within the guard time", kind, releases));
+    expect_true(restore == 1, $sformatf("%s: carrier restore count %0d", kind, restore));
+  endtask
+
+  // Prepare a result with one strong candidate and random others below the threshold
+  function automatic plan_t single_detection(input int level, output int chosen);
+    plan_t  p;
+    longint noise = longint'($urandom_range(2_000_000, 200_000));
+    longint thresh = longint'(cfg.level[level-1].thresh);
+    p = make_plan(noise, $urandom_range(400, 150), $urandom_range(200, 0));
+    chosen = $urandom_range(NUM_PEAKS - 1);
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      p.result.peak[i] = make_peak(
+          $urandom_range(
+              1
+          ),
+          edge_energy(
+              thresh, noise, 0, $urandom_range(20)
+          ),
+          $urandom_range(
+              int'(cfg.acq_window) - 1
+          ),
+          $urandom_range(
+              15)
+      );
+    end
+    p.result.peak[chosen] = make_peak(
+        1,
+        edge_energy(
+            thresh, noise, 1, $urandom_range(30)
+        ),
+        $urandom_range(
+            int'(cfg.acq_window) - 1
+        ),
+        $urandom_range(
+            15)
+    );
+    return p;
+  endfunction
+
+  // Cases
+  task automatic case_level1();
+    int chosen;
+    plan_t p;
+    cfg.acq_levels = LEVEL_W'(1);
+    for (int run = 0; run < 12; run++) begin
+      int previous = handoff_count;
+      int rounds_before = acq_log.size();
+      // Vary the code and the search geometry
+      cfg.code_period   = CODE_PHASE_W'(run % 3 == 0 ? 31 : (run % 3 == 1 ? 1023 : 262143));
+      cfg.acq_segments  = 5'($urandom_range(16, 1));
+      cfg.search_centre = $urandom();
+      if (run == 0) begin
+        // A round with no detection first
+        p = make_plan(500_000, 200, 0);
+        plan_q.push_back(p);
+      end
+      p = single_detection(1, chosen);
+      plan_q.push_back(p);
+      if (run == 0) begin
+        @(negedge clk);
+        ctrl.enable <= 1'b1;
+      end
+      // Hold the first jump long enough that the hand-off must be computed again
+      if (run == 5) jump_stall = 400;
+      wait_handoff(previous, 20000);
+      check_handoff(handoff_result(), chosen);
+      if (run == 5) begin
+        int jumps = 0;
+        for (int i = 0; i < gen_log.size(); i++) begin
+          if (gen_log[i].op == GEN_JUMP && gen_log_cycle[i] > handoff_result_cycle()) jumps++;
+        end
+        expect_true(jumps == 2, $sformatf("%0d jumps after a late acceptance, expected 2", jumps));
+      end
+      if (run == 0) begin
+        expect_true(acq_log.size() == 2 && !acq_log[0].new_round && acq_log[1].new_round,
+                    "second round of the search not flagged new_round");
+        expect_true(boundary_count == 2, $sformatf(
+                    "boundary count %0d after two rounds", boundary_count));
+      end
+      expect_true(
+          acq_log[acq_log.size()-1].mode == ACQ_RUN_SEARCH &&
+                  acq_log[acq_log.size()-1].dwells == cfg.level[0].dwells,
+          "search run command");
+      wait_cycles(2);
+      expect_true(state == CH_TRACK, "not in TRACK after the hand-off");
+      pulse_burst("start");
+      wait_cycles($urandom_range(50, 5));
+      end_burst_checked("complete");
+      expect_true(acq_log.size() > rounds_before, "no run after the burst");
+    end
+  endtask
+
+  task automatic case_tree3();
+    plan_t p;
+    int true_index, false_index;
+    int previous;
+    int first_runs;
+    logic [NUM_PEAKS-1:0] mask;
+    longint noise;
+
+    cfg.acq_levels = LEVEL_W'(3);
+    cfg.level[0].thresh = THRESH_W'('h0600);
+    cfg.level[1].thresh = THRESH_W'('h0A00);
+    cfg.level[2].thresh = THRESH_W'('h0C00);
+    cfg.level[0].dwells = ACQ_DWELLS_W'(2);
+    cfg.level[1].dwells = ACQ_DWELLS_W'(5);
+    cfg.level[2].dwells = ACQ_DWELLS_W'(9);
+
+    // Round 1: one level-1 pass that dies at level 2
+    noise = 1_000_000;
+    p = make_plan(noise, 250, 0);
+    false_index = 2;
+    for (int i = 0; i < NUM_PEAKS; i++)
+      p.result.peak[i] = make_peak(1, edge_energy(cfg.level[0].thresh, noise, 0, i), 10 * i, i);
+    p.result.peak[false_index] = make_peak(1, edge_energy(cfg.level[0].thresh, noise, 1, 0), 77, 3);
+    plan_q.push_back(p);
+    p = make_plan(noise, 250, 0);
+    p.result.peak[false_index] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 0, 0), 78, 3);
+    plan_q.push_back(p);
+
+    // Round 2: a true candidate through three levels and a false one dying at level 2
+    p = make_plan(noise, 250, 0);
+    true_index = 0;
+    false_index = 1;
+    for (int i = 0; i < NUM_PEAKS; i++) p.result.peak[i] = make_peak(0, 0, 0, 0);
+    p.result.peak[0] = make_peak(1, edge_energy(cfg.level[0].thresh, noise, 1, 40), 120, 14);
+    p.result.peak[1] = make_peak(1, edge_energy(cfg.level[0].thresh, noise, 1, 3), 33, 1);
+    p.result.peak[2] = make_peak(1, edge_energy(cfg.level[0].thresh, noise, 0, 0), 200, 5);
+    plan_q.push_back(p);
+    p = make_plan(noise, 250, 0);
+    p.result.peak[0] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 1, 2), 121, 15);
+    p.result.peak[1] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 0, 0), 34, 1);
+    plan_q.push_back(p);
+    p = make_plan(noise, 250, 0);
+    p.result.peak[0] = make_peak(1, edge_energy(cfg.level[2].thresh, noise, 1, 1), 122, 0);
+    plan_q.push_back(p);
+
+    previous = handoff_count;
+    @(negedge clk);
+    ctrl.enable <= 1'b1;
+    wait_handoff(previous, 40000);
+
+    expect_true(acq_log.size() == 5, $sformatf("%0d runs, expected 5", acq_log.size()));
+    if (acq_log.size() == 5) begin
+      expect_true(
+          acq_log[0].mode == ACQ_RUN_SEARCH && !acq_log[0].new_round && acq_log[0].dwells == 2,
+          "run 0: search K1, first round");
+      expect_true(
+          acq_log[1].mode == ACQ_RUN_VERIFY && acq_log[1].dwells == 5 &&
+                  acq_log[1].verify_mask == 8'b0000_0100 &&
+                  acq_log[1].verify_location[2].offset == 77 && acq_log[1].verify_location[2].bin == 3,
+          "run 1: verify level 2 of candidate 2");
+      expect_true(
+          acq_log[2].mode == ACQ_RUN_SEARCH && acq_log[2].new_round && acq_log[2].dwells == 2,
+          "run 2: search resumes with a new round");
+      expect_true(
+          acq_log[3].mode == ACQ_RUN_VERIFY && acq_log[3].dwells == 5 &&
+                  acq_log[3].verify_mask == 8'b0000_0011 &&
+                  acq_log[3].verify_location[0].offset == 120 && acq_log[3].verify_location[0].bin == 14 &&
+                  acq_log[3].verify_location[1].offset == 33 && acq_log[3].verify_location[1].bin == 1,
+          "run 3: verify level 2 of candidates 0 and 1");
+      expect_true(
+          acq_log[4].mode == ACQ_RUN_VERIFY && acq_log[4].dwells == 9 &&
+                  acq_log[4].verify_mask == 8'b0000_0001 &&
+                  acq_log[4].verify_location[0].offset == 121 && acq_log[4].verify_location[0].bin == 15,
+          "run 4: verify level 3 of candidate 0 at its level-2 location");
+    end
+    expect_true(false_alarm_count == 2, $sformatf("false alarms %0d, expected 2", false_alarm_count
+                ));
+    expect_true(boundary_count == 2, $sformatf(
+                "boundaries %0d, expected 2 (entry and new round)", boundary_count));
+    check_handoff(handoff_result(), true_index);
+    first_runs = acq_log.size();
+    pulse_burst("start");
+    end_burst_checked("uw_miss");
+  endtask
+
+  task automatic case_bursts();
+    string kinds[4] = '{"complete", "uw_miss", "truncated", "aborted"};
+    int chosen;
+    plan_t p;
+    cfg.acq_levels = LEVEL_W'(1);
+    @(negedge clk);
+    ctrl.enable <= 1'b1;
+    for (int b = 0; b < 10; b++) begin
+      int previous = handoff_count;
+      int gens_before;
+      int afc_seen = 0;
+      int runs_before;
+      p = single_detection(1, chosen);
+      plan_q.push_back(p);
+      wait_handoff(previous, 20000);
+      check_handoff(handoff_result(), chosen);
+      pulse_burst("start");
+      wait_cycles($urandom_range(100, 10));
+      if (b % 2 == 0) begin
+        int carrier_before = carrier_log.size();
+        pulse_burst("uw_found");
+        wait_cycles(2);
+        for (int i = carrier_before; i < carrier_log.size(); i++)
+        afc_seen += carrier_log[i].cmd.afc_start;
+        expect_true(afc_seen == 1, "uw_found did not start the AFC once");
+      end
+      gens_before = gen_log.size();
+      runs_before = acq_log.size();
+      end_burst_checked(kinds[b%4]);
+      // The next search resets the acquisition generator before its first run
+      wait_cycles(600);
+      begin
+        longint reset_rise = -1, run_rise = -1, reset_accept = -1;
+        foreach (gen_rise_cycle[i]) begin
+          if (reset_rise < 0 && gen_rise_cycle[i] > last_end_cycle && gen_rise_op[i] == GEN_RESET)
+            reset_rise = gen_rise_cycle[i];
+        end
+        foreach (acq_rise_cycle[i]) begin
+          if (run_rise < 0 && acq_rise_cycle[i] > last_end_cycle && acq_rise_mode[i] == ACQ_RUN_SEARCH)
+            run_rise = acq_rise_cycle[i];
+        end
+        foreach (gen_log[i]) begin
+          if (reset_accept < 0 && gen_log_cycle[i] >= reset_rise && gen_log[i].op == GEN_RESET)
+            reset_accept = gen_log_cycle[i];
+        end
+        expect_true(reset_rise >= last_end_cycle + 7, $sformatf(
+                    "reset presented %0d cycles after the end", reset_rise - last_end_cycle));
+        expect_true(run_rise == reset_accept + 2, $sformatf(
+                    "first run presented %0d cycles after the reset", run_rise - reset_accept));
+        if (reset_rise == last_end_cycle + 7 && reset_accept == reset_rise) begin
+          expect_true(run_rise == last_end_cycle + 9, "first run not 9 cycles after the end event");
+        end
+      end
+      // A command left over from the path search may be accepted first
+      while (gens_before < gen_log.size() && gen_log[gens_before].op == GEN_COPY) gens_before++;
+      expect_true(
+          gen_log.size() > gens_before && gen_log[gens_before].op == GEN_RESET &&
+                  gen_log[gens_before].gen == GEN_W'(GEN_ACQ),
+          "no GEN_RESET of the acquisition generator");
+      expect_true(
+          acq_log.size() > runs_before && !acq_log[runs_before].new_round &&
+                  acq_log_cycle[runs_before] > gen_log_cycle[gens_before],
+          $sformatf(
+          "first run after the burst (%0d runs, was %0d, new_round %0d, at %0d, reset at %0d)",
+          acq_log.size(),
+          runs_before,
+          acq_log[runs_before].new_round,
+          acq_log_cycle[runs_before],
+          gen_log_cycle[gens_before]
+          ));
+    end
+  endtask
+
+  task automatic case_lockloss();
+    int chosen;
+    plan_t p;
+    int previous;
+    cfg.acq_levels = LEVEL_W'(1);
+    cfg.reacq_timeout = 16'd5;
+
+    // Lock loss outside a burst
+    p = single_detection(1, chosen);
+    plan_q.push_back(p);
+    previous = handoff_count;
+    @(negedge clk);
+    ctrl.enable <= 1'b1;
+    wait_handoff(previous, 20000);
+    wait_cycles(700);
+    finger_lock_req[0] = 1;
+    wait_cycles(100);
+    expect_true(state == CH_TRACK && lock_loss_count == 0, "locked finger left TRACK");
+    finger_lock_req[0] = 0;
+    wait_cycles(GUARD_CYCLES + 4);
+    expect_true(lock_loss_count == 1 && reacq_count == 0, "lock loss outside a burst not reported");
+    expect_true(state == CH_SEARCH, "lock loss outside a burst did not return to SEARCH");
+
+    // Lock loss inside a burst, then relock
+    p = single_detection(1, chosen);
+    plan_q.push_back(p);
+    previous = handoff_count;
+    wait_handoff(previous, 20000);
+    pulse_burst("start");
+    wait_cycles(700);
+    finger_lock_req[0] = 1;
+    wait_cycles(50);
+    finger_lock_req[0] = 0;
+    wait_cycles(4);
+    expect_true(state == CH_REACQ && reacq_count == 1, "lock loss in a burst did not enter REACQ");
+    wait_cycles(40);
+    finger_lock_req[0] = 1;
+    wait_cycles(4);
+    expect_true(state == CH_TRACK, "relock did not return to TRACK");
+    expect_true(reacq_timeout_count == 0, "reacq timeout before the timeout");
+
+    // Lock loss inside a burst until the timeout
+    finger_lock_req[0] = 0;
+    wait_cycles(4);
+    expect_true(state == CH_REACQ && reacq_count == 2, "second lock loss did not enter REACQ");
+    wait_cycles(32 * int'(cfg.reacq_timeout) + 100);
+    expect_true(reacq_timeout_count == 1, $sformatf(
+                "reacq timeouts %0d, expected 1", reacq_timeout_count));
+    expect_true(last_reacq_timeout_cycle == reacq_symbol_cycle + REACQ_EVENT_DELAY, $sformatf(
+                "reacq timeout at %0d, symbol %0d at %0d",
+                last_reacq_timeout_cycle,
+                cfg.reacq_timeout,
+                reacq_symbol_cycle
+                ));
+    expect_true(state == CH_REACQ, "REACQ left before the burst ended");
+    end_burst_checked("truncated");
+    expect_true(lock_loss_count == 1, "lock loss counted inside a burst");
+  endtask
+
+  task automatic case_disable();
+    int chosen;
+    plan_t p;
+    int aborts;
+    int runs;
+    int previous;
+    cfg.acq_levels  = LEVEL_W'(1);
+    default_latency = 2000;
+
+    // Disable during a search run
+    @(negedge clk);
+    ctrl.enable <= 1'b1;
+    wait_cycles(300);
+    expect_true(acq_busy, "no run in progress to abort");
+    aborts = acq_aborts;
+    @(negedge clk);
+    ctrl.enable <= 1'b0;
+    wait_cycles(GUARD_CYCLES + 4);
+    expect_true(acq_aborts == aborts + 1, "disable did not abort the run");
+    expect_true(state == CH_IDLE, "disable did not reach IDLE");
+    runs = acq_log.size();
+    wait_cycles(3000);
+    expect_true(acq_log.size() == runs, "run issued while disabled");
+    foreach (finger_active[f]) expect_true(!finger_active[f], "finger left active after disable");
+
+    // Enable again, then disable while tracking
+    default_latency = 300;
+    p = single_detection(1, chosen);
+    plan_q.push_back(p);
+    previous = handoff_count;
+    @(negedge clk);
+    ctrl.enable <= 1'b1;
+    wait_cycles(GUARD_CYCLES);
+    expect_true(state == CH_SEARCH, "enable did not enter SEARCH");
+    wait_handoff(previous, 20000);
+    expect_true(!acq_log[runs].new_round, "first run after enable flagged new_round");
+    pulse_burst("start");
+    wait_cycles(100);
+    @(negedge clk);
+    ctrl.enable <= 1'b0;
+    wait_cycles(GUARD_CYCLES + 4);
+    expect_true(state == CH_IDLE && !tracking, "disable while tracking did not reach IDLE");
+    foreach (finger_active[f]) expect_true(!finger_active[f], "finger left active after disable");
+  endtask
+
+  // Noise sum that keeps the edge energies within 16 bits
+  function automatic longint random_noise(input longint thresh);
+    longint top = 60000 * 16 * longint'(cfg.acq_window) * 256 / thresh;
+    if (top > 64'hFFFF_FFFF) top = 64'hFFFF_FFFF;
+    return 1000 + (longint'($urandom()) * 65536 + longint'($urandom_range(65535))) % (top - 1000);
+  endfunction
+
+  task automatic case_detect();
+    // Random peak lists around the thresholds of a two-level tree
+    cfg.acq_levels = LEVEL_W'(2);
+    @(negedge clk);
+    ctrl.enable <= 1'b1;
+    for (int run = 0; run < 40; run++) begin
+      plan_t search, verify;
+      longint noise;
+      int runs_before = acq_log.size();
+      int handoffs_before = handoff_count;
+      int false_before = false_alarm_count;
+      logic [NUM_PEAKS-1:0] pass1, pass2;
+      int best;
+      cfg.acq_window = (OFFSET_W + 1)'(8 * $urandom_range(256, 8));
+      cfg.level[0].thresh = THRESH_W'($urandom_range(16'hFFFF, 16'h0100));
+      cfg.level[1].thresh = THRESH_W'($urandom_range(16'hFFFF, 16'h0100));
+      noise = random_noise(cfg.level[0].thresh);
+      search = make_plan(noise, 100, 0);
+      for (int i = 0; i < NUM_PEAKS; i++) begin
+        search.result.peak[i] = make_peak(
+            $urandom_range(
+                3
+            ) != 0,
+            edge_energy(
+                cfg.level[0].thresh, noise, $urandom_range(1), $urandom_range(2)
+            ),
+            $urandom_range(
+                int'(cfg.acq_window) - 1
+            ),
+            $urandom_range(
+                15)
+        );
+        if (search.result.peak[i].energy == 0) search.result.peak[i].energy = 1;
+      end
+      // Every fourth round puts peaks exactly on the threshold (T = 1.0, noise = E * 16N)
+      if (run % 4 == 1) begin
+        int energy = $urandom_range(3000, 10);
+        cfg.level[0].thresh = THRESH_W'('h0100);
+        noise = longint'(energy) * 16 * longint'(cfg.acq_window);
+        search.result.noise_sum = NOISE_W'(noise);
+        for (int i = 0; i < NUM_PEAKS; i++) begin
+          search.result.peak[i].valid  = 1'b1;
+          search.result.peak[i].energy = ACQ_CELL_W'(energy + (i % 3) - 1);
+        end
+      end
+      verify = make_plan(random_noise(cfg.level[1].thresh), 100, 0);
+      for (int i = 0; i < NUM_PEAKS; i++) begin
+        verify.result.peak[i] = make_peak(
+            1,
+            edge_energy(
+                cfg.level[1].thresh, verify.result.noise_sum, $urandom_range(1), $urandom_range(2)
+            ),
+            $urandom_range(
+                int'(cfg.acq_window) - 1
+            ),
+            $urandom_range(
+                15)
+        );
+      end
+      pass1 = expected_pass(search.result, 1, '1);
+      plan_q.push_back(search);
+      if (pass1 != '0) plan_q.push_back(verify);
+      // Wait for the outcome of this round
+      while (plan_q.size() > 0) @(posedge clk);
+      wait_cycles(200);
+      if (pass1 == '0) begin
+        expect_true(
+            acq_log[acq_log.size()-1].mode == ACQ_RUN_SEARCH && acq_log[acq_log.size()-1].new_round,
+            $sformatf("run %0d: no pass, next round expected", run));
+        wait_cycles(150);
+        continue;
+      end
+      expect_true(
+          acq_log.size() >= runs_before + 2 && acq_log[runs_before+1].mode == ACQ_RUN_VERIFY &&
+                  acq_log[runs_before+1].verify_mask == pass1,
+          $sformatf(
+          "run %0d: verify mask %b, expected %b", run, acq_log[runs_before+1].verify_mask, pass1));
+      wait_cycles(400);
+      pass2 = expected_pass(verify.result, 2, pass1);
+      best  = expected_best(verify.result, 2, pass1);
+      expect_true(false_alarm_count - false_before == $countones(pass1 & ~pass2), $sformatf(
+                  "run %0d: %0d false alarms, expected %0d",
+                  run,
+                  false_alarm_count - false_before,
+                  $countones(
+                      pass1 & ~pass2
+                  )
+                  ));
+      if (pass2 == '0) begin
+        expect_true(handoff_count == handoffs_before, $sformatf(
+                    "run %0d: hand-off without a pass", run));
+      end else begin
+        wait_handoff(handoffs_before, 2000);
+        check_handoff(handoff_result(), best);
+        pulse_burst("start");
+        end_burst_checked("complete");
+      end
+    end
+  endtask
+
+  // Path list of a path-mode run, strongest first
+  function automatic plan_t path_plan(input int delays[], input int latency);
+    plan_t  p;
+    longint noise = 1_000_000;
+    p = make_plan(noise, latency, 0);
+    p.on_paths = 1;
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      p.path_valid[i]  = 0;
+      p.path_delay[i]  = 0;
+      p.result.peak[i] = make_peak(0, 0, 0, 0);
+    end
+    for (int i = 0; i < delays.size() && i < NUM_PEAKS; i++) begin
+      p.path_valid[i]  = 1;
+      p.path_delay[i]  = delays[i];
+      p.result.peak[i] = make_peak(1, edge_energy(cfg.path_thresh, noise, 1, 200 - 10 * i), 0, 0);
+    end
+    return p;
+  endfunction
+
+  // Wait for an assignment of a finger other than at the hand-off
+  task automatic wait_assign(input int log_from, input longint limit, output int finger,
+                             output int entry);
+    longint start = cyc;
+    finger = -1;
+    entry  = -1;
+    while (finger < 0 && cyc - start < limit) begin
+      @(posedge clk);
+      for (int i = log_from; i < finger_log.size(); i++) begin
+        if (finger_log[i].cmd.assign_valid) begin
+          finger = int'(finger_log[i].cmd.finger);
+          entry  = i;
+          break;
+        end
+      end
+    end
+  endtask
+
+  // The new finger must start on the path, with the main finger's symbol frame
+  task automatic check_path_finger(input int f, input int entry, input int delay);
+    longint start = longint'(finger_log[entry].cmd.start_index);
+    longint want;
+    wait_cycles(int'(((start - longint'(index)) & INDEX_MASK)) + 8);
+    expect_true(finger_first[f] >= 0, $sformatf("finger %0d took no chip", f));
+    want = index_diff(first_chip_index[f], main_start) / 2 - delay;
+    expect_true((index_diff(first_chip_index[f], main_start) & 1) == 0, $sformatf(
+                "finger %0d starts off the chip grid", f));
+    expect_true(first_chip_count[f] == want, $sformatf(
+                "finger %0d starts at chip %0d of the frame, expected %0d (path %0d)",
+                f,
+                first_chip_count[f],
+                want,
+                delay
+                ));
+    expect_true(
+        longint'(first_chip_phase[f]) ==
+                (((main_phase + want) % longint'(cfg.code_period)) + longint'(cfg.code_period)) % longint'(cfg.code_period),
+        $sformatf("finger %0d code phase %0d", f, first_chip_phase[f]));
+  endtask
+
+  int path_period = 1023;
+
+  task automatic case_paths();
+    int chosen, finger, entry, log_from, previous;
+    plan_t p;
+    cfg.acq_levels = LEVEL_W'(1);
+    cfg.path_window = 6'd8;
+    cfg.reacq_window = 6'd8;
+    cfg.code_period = CODE_PHASE_W'(path_period);
+    cfg.reacq_timeout = 16'd1000;
+    p = single_detection(1, chosen);
+    plan_q.push_back(p);
+    previous = handoff_count;
+    @(negedge clk);
+    ctrl.enable <= 1'b1;
+    wait_handoff(previous, 20000);
+    foreach (finger_log[i])
+      if (finger_log[i].cmd.assign_valid) main_start = longint'(finger_log[i].cmd.start_index);
+    foreach (gen_log[i]) if (gen_log[i].op == GEN_JUMP) main_phase = longint'(gen_log[i].phase);
+    pulse_burst("start");
+    finger_lock_req[0] = 1;
+    finger_strength[0] = 100;
+
+    // The main path itself, a path one chip off and one outside the window are refused
+    log_from = finger_log.size();
+    path_plan_q.push_back(path_plan('{0, 5, 1, 40, -7}, 200));
+    wait_assign(log_from, 8000, finger, entry);
+    expect_true(finger == 1, $sformatf("first path went to finger %0d, expected 1", finger));
+    if (finger == 1) check_path_finger(1, entry, 5);
+    finger_lock_req[1] = 1;
+    finger_strength[1] = 60;
+
+    log_from = finger_log.size();
+    path_plan_q.push_back(path_plan('{0, 5, 1, 40, -7}, 200));
+    wait_assign(log_from, 8000, finger, entry);
+    expect_true(finger == 2, $sformatf("second path went to finger %0d, expected 2", finger));
+    if (finger == 2) check_path_finger(2, entry, -7);
+    finger_lock_req[2] = 1;
+    finger_strength[2] = 80;
+
+    log_from = finger_log.size();
+    path_plan_q.push_back(path_plan('{3}, 200));
+    wait_assign(log_from, 8000, finger, entry);
+    expect_true(finger == 3, $sformatf("third path went to finger %0d, expected 3", finger));
+    if (finger == 3) check_path_finger(3, entry, 3);
+    finger_lock_req[3] = 1;
+    finger_strength[3] = 20;
+
+    // No free finger: nothing is assigned
+    log_from = finger_log.size();
+    path_plan_q.push_back(path_plan('{-3}, 200));
+    wait_assign(log_from, 3000, finger, entry);
+    expect_true(finger < 0, "a path was assigned with every finger in use");
+
+    // Finger 3 drifts onto finger 1's path: the weaker one goes
+    log_from = finger_log.size();
+    finger_bias[3] = 4;
+    wait_cycles(3000);
+    for (int i = log_from; i < finger_log.size(); i++) begin
+      expect_true(finger_log[i].cmd.release_valid && finger_log[i].cmd.finger == 3, $sformatf(
+                  "finger command %p after the drift", finger_log[i].cmd));
+    end
+    expect_true(finger_log.size() == log_from + 1,
+                "the weaker of two close fingers was not released once");
+    expect_true(main_finger == 0, "main finger changed without a release");
+
+    // The main finger drifts onto finger 2's path and is the weaker: finger 2 takes over
+    log_from = finger_log.size();
+    begin
+      int discards = 0;
+      int carrier_from = carrier_log.size();
+      finger_bias[0] = -14;
+      finger_strength[0] = 5;
+      wait_cycles(3000);
+      expect_true(
+          finger_log.size() == log_from + 1 && finger_log[log_from].cmd.release_valid &&
+                  finger_log[log_from].cmd.finger == 0,
+          "main finger not released");
+      expect_true(main_finger == 2, $sformatf(
+                  "main finger %0d after its release, expected 2", main_finger));
+      for (int i = carrier_from; i < carrier_log.size(); i++)
+      discards += carrier_log[i].cmd.discard;
+      expect_true(discards == 1, $sformatf("%0d carrier discards at the main change", discards));
+    end
+
+    // Every finger loses lock in the burst: REACQ takes a path within reacq_window of the main one
+    finger_bias[0] = 0;
+    foreach (finger_lock_req[f]) finger_lock_req[f] = 0;
+    wait_cycles(6);
+    expect_true(state == CH_REACQ, "no REACQ after the lock loss");
+    log_from = finger_log.size();
+    path_plan_q.push_back(path_plan('{-6}, 200));
+    wait_assign(log_from, 8000, finger, entry);
+    expect_true(finger == 0, $sformatf("REACQ path went to finger %0d, expected 0", finger));
+    if (finger == 0) check_path_finger(0, entry, -6);
+    expect_true(state == CH_REACQ, "left REACQ before a finger locked");
+    finger_lock_req[0] = 1;
+    finger_strength[0] = 90;
+    wait_cycles(4);
+    expect_true(state == CH_TRACK, "no return to TRACK after the new finger locked");
+
+    // Back in TRACK the old main finger on the same path is the weaker one
+    log_from = finger_log.size();
+    begin
+      int discards = 0;
+      int carrier_from = carrier_log.size();
+      wait_cycles(3000);
+      expect_true(
+          finger_log.size() >= log_from + 1 && finger_log[log_from].cmd.release_valid &&
+                  finger_log[log_from].cmd.finger == 2,
+          "old main finger not released after the reacquisition");
+      expect_true(main_finger == 0, $sformatf("main finger %0d, expected 0", main_finger));
+      for (int i = carrier_from; i < carrier_log.size(); i++)
+      discards += carrier_log[i].cmd.discard;
+      expect_true(discards == 1, $sformatf(
+                  "%0d carrier discards at the second main change", discards));
+    end
+
+    // Fill every finger, then lose lock: REACQ takes back the highest finger that is not the main one
+    finger_strength[2] = 30;
+    log_from = finger_log.size();
+    path_plan_q.push_back(path_plan('{-2}, 200));
+    wait_assign(log_from, 8000, finger, entry);
+    expect_true(finger == 2, $sformatf("refill went to finger %0d, expected 2", finger));
+    finger_lock_req[2] = 1;
+    log_from = finger_log.size();
+    path_plan_q.push_back(path_plan('{1}, 200));
+    wait_assign(log_from, 8000, finger, entry);
+    expect_true(finger == 3, $sformatf("refill went to finger %0d, expected 3", finger));
+    finger_lock_req[3] = 1;
+    finger_strength[3] = 40;
+    wait_cycles(200);
+    foreach (finger_lock_req[f]) finger_lock_req[f] = 0;
+    wait_cycles(6);
+    expect_true(state == CH_REACQ, "no REACQ after the second lock loss");
+    log_from = finger_log.size();
+    path_plan_q.push_back(path_plan('{-1}, 200));
+    wait_assign(log_from, 8000, finger, entry);
+    expect_true(finger == 3, $sformatf(
+                "REACQ with every finger in use took finger %0d, expected 3", finger));
+    expect_true(
+        entry > log_from && finger_log[entry-1].cmd.release_valid && finger_log[entry-1].cmd.finger == 3,
+        "finger 3 not released before it was taken back");
+    if (finger == 3) check_path_finger(3, entry, -1);
+    end_burst_checked("complete");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("case=%s", test_case)) test_case = "level1";
+    if (!$value$plusargs("index_start=%d", index_start)) index_start = 0;
+    if (!$value$plusargs("period=%d", path_period)) path_period = 1023;
+    $display("tb_dwell: case %s", test_case);
+    cfg = default_cfg();
+    ctrl = '0;
+    burst_event = '0;
+    acq_result = '0;
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      finger_lock_req[f] = 0;
+      finger_bias[f] = 0;
+      finger_strength[f] = 0;
+    end
+    rst_n = 1'b0;
+    wait_cycles(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(5);
+    expect_true(state == CH_IDLE && !tracking, "not IDLE after reset");
+
+    case (test_case)
+      "level1":   case_level1();
+      "tree3":    case_tree3();
+      "bursts":   case_bursts();
+      "lockloss": case_lockloss();
+      "disable":  case_disable();
+      "detect":   case_detect();
+      "paths":    case_paths();
+      default: begin
+        $display("TEST FAILED: unknown case %s", test_case);
+        $finish;
+      end
+    endcase
+
+    wait_cycles(10);
+    $display("tb_dwell: %0d checks, %0d errors, %0d cycles", checks, errors, cyc);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule

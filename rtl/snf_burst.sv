@@ -1,0 +1,512 @@
+// Burst framing
+
+module snf_burst
+  import snf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Configuration, controls and channel state
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t                         i_cfg,
+    input ctrl_t                        i_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic           [INDEX_W-1:0] i_index,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input channel_state_e               i_state,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dwell_event_t                 i_dwell_event,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Symbol unit
+    input hyp_decision_t  i_hyp,
+    input data_decision_t i_data,
+
+    // Fingers and carrier
+    input finger_status_t [NUM_FINGERS-1:0] i_finger_status,
+    input logic           [   FINGER_W-1:0] i_main_finger,
+    input logic           [     FREQ_W-1:0] i_freq,
+
+    // Timing commands and events
+    output timing_cmd_t  o_timing_cmd,
+    output burst_event_t o_event,
+
+    // Output unit
+    output burst_open_t o_open,
+    output soft_symbol_t o_soft,
+    output report_word_t o_report,
+    output logic [SEQ_W-1:0] o_seq,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input out_status_t i_out_status
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int CORR_W = 14;
+  localparam int ERR_W = 8;
+  localparam int SNR_W = 16;
+  localparam int SETTLE_MIN = 4;
+  localparam int SETTLE_W = 3;
+  localparam int STAMP_WAIT = 1024;
+  localparam int STAMP_WAIT_W = $clog2(STAMP_WAIT + 1);
+  localparam int REPORT_INDEX_W = $clog2(REPORT_WORDS);
+  localparam int ERASURE_W = 32;
+
+  typedef enum logic [2:0] {
+    BURST_IDLE,
+    BURST_UW,
+    BURST_DATA,
+    BURST_HOLD,
+    BURST_SETTLE,
+    BURST_REPORT
+  } burst_state_e;
+
+  typedef enum logic [1:0] {
+    END_COMPLETE,
+    END_UW_MISS,
+    END_REACQ,
+    END_ABORT
+  } end_kind_e;
+
+  burst_state_e                        state_r;
+  end_kind_e                           end_kind_r;
+  logic           [         SEQ_W-1:0] next_seq_r;
+  logic           [         SEQ_W-1:0] seq_r;
+  logic           [              15:0] symbol_count_r;
+  logic                                choosing_r;
+  logic           [         HYP_W-1:0] remaining_r;
+  logic           [         HYP_W-1:0] best_hyp_r;
+  logic           [   SYM_INDEX_W-1:0] best_symbol_r;
+  logic signed    [        CORR_W-1:0] best_corr_r;
+  logic           [        FREQ_W-1:0] freq_r;
+  logic                                uw_found_r;
+  logic           [DATA_SYMBOLS_W-1:0] data_count_r;
+  logic           [DATA_SYMBOLS_W-1:0] last_index_r;
+  logic           [     ERASURE_W-1:0] erasures_r;
+  logic           [   NUM_FINGERS-1:0] fingers_r;
+  logic           [      SETTLE_W-1:0] settle_r;
+  logic           [  STAMP_WAIT_W-1:0] hold_r;
+  logic           [REPORT_INDEX_W-1:0] report_index_r;
+  report_status_e                      status_r;
+  trunc_code_e                         trunc_r;
+  logic           [DATA_SYMBOLS_W-1:0] delivered_r;
+
+  timing_cmd_t                         timing_r;
+  burst_event_t                        event_r;
+  burst_open_t                         open_r;
+  soft_symbol_t                        soft_r;
+  report_word_t                        report_r;
+  logic                                snr_clear_r;
+  logic                                snr_start_r;
+  logic                                stamp_clear_r;
+  logic                                stamp_arm_r;
+
+  // Correlator
+  logic                                uw_valid;
+  logic           [         HYP_W-1:0] uw_hyp;
+  logic           [   SYM_INDEX_W-1:0] uw_sym_index;
+  logic                                uw_match;
+  logic signed    [        CORR_W-1:0] uw_corr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [         ERR_W-1:0] uw_errors;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hyp_decision_t                       hyp_gated;
+
+  // SNR and time stamp
+  logic                                snr_done;
+  logic signed    [         SNR_W-1:0] snr;
+  logic                                stamp_done;
+  logic           [       INDEX_W-1:0] stamp;
+  logic           [        FINE_W-1:0] stamp_fine;
+  logic           [  CODE_PHASE_W-1:0] stamp_phase;
+
+  // Decisions of this cycle
+  finger_status_t                      main_status;
+  logic                                main_symbol;
+  logic           [         HYP_W-1:0] choice_window;
+  logic                                better;
+  logic                                found;
+  logic           [         HYP_W-1:0] found_hyp;
+  logic           [   SYM_INDEX_W-1:0] found_symbol;
+  logic                                data_take;
+  logic                                data_last;
+  logic                                channel_lost;
+  logic                                cut_abort;
+  logic                                cut_reacq;
+  logic                                burst_open;
+  logic                                start_now;
+  logic           [        AXIS_W-1:0] report_word;
+
+  assign main_status = i_finger_status[i_main_finger];
+  assign main_symbol = main_status.chip_valid && main_status.sym_start;
+  assign burst_open  = (state_r == BURST_UW) || (state_r == BURST_DATA);
+  assign start_now   = (state_r == BURST_IDLE) && i_dwell_event.handoff;
+
+  // Compare the unique word while the burst waits for it
+  always_comb begin
+    hyp_gated = i_hyp;
+    hyp_gated.valid = i_hyp.valid && (state_r == BURST_UW);
+  end
+
+  snf_burst_uw u_uw (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_dqpsk     (i_cfg.dqpsk),
+      .i_uw_len    (i_cfg.uw_len),
+      .i_uw_max_err(i_cfg.uw_max_err),
+      .i_uw_pattern(i_cfg.uw_pattern),
+      .i_hyp       (hyp_gated),
+      .o_valid     (uw_valid),
+      .o_hyp       (uw_hyp),
+      .o_sym_index (uw_sym_index),
+      .o_match     (uw_match),
+      .o_corr      (uw_corr),
+      .o_errors    (uw_errors)
+  );
+
+  // Keep comparing for SF - 1 chips after the first match
+  assign choice_window = (i_cfg.sf < SF_W'(NUM_HYPS)) ? HYP_W'(i_cfg.sf - 1'b1) : HYP_W'(NUM_HYPS - 1);
+  assign better = uw_valid && uw_match && (!choosing_r || (uw_corr > best_corr_r));
+  assign found = (state_r == BURST_UW) && uw_valid &&
+      ((!choosing_r && uw_match && choice_window == '0) || (choosing_r && remaining_r == HYP_W'(1)));
+  assign found_hyp = better ? uw_hyp : best_hyp_r;
+  assign found_symbol = better ? uw_sym_index : best_symbol_r;
+
+  // Pass exactly data_symbols symbols
+  assign data_take = (state_r == BURST_DATA) && i_data.valid && (data_count_r < i_cfg.data_symbols);
+  assign data_last = data_take && (data_count_r == last_index_r);
+
+  always_ff @(posedge i_clk) begin
+    last_index_r <= i_cfg.data_symbols - 1'b1;
+  end
+
+  // Truncation causes while the burst is open
+  assign channel_lost = !(i_state inside {CH_HANDOFF, CH_TRACK, CH_REACQ});
+  assign cut_abort = burst_open && (!i_ctrl.enable || channel_lost);
+  assign cut_reacq = burst_open && !cut_abort && i_dwell_event.reacq_timeout;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r        <= BURST_IDLE;
+      end_kind_r     <= END_COMPLETE;
+      next_seq_r     <= '0;
+      seq_r          <= '0;
+      symbol_count_r <= '0;
+      choosing_r     <= 1'b0;
+      remaining_r    <= '0;
+      best_hyp_r     <= '0;
+      best_symbol_r  <= '0;
+      best_corr_r    <= '0;
+      freq_r         <= '0;
+      uw_found_r     <= 1'b0;
+      data_count_r   <= '0;
+      erasures_r     <= '0;
+      fingers_r      <= '0;
+      settle_r       <= '0;
+      hold_r         <= '0;
+      report_index_r <= '0;
+      status_r       <= STATUS_COMPLETE;
+      trunc_r        <= TRUNC_NONE;
+      delivered_r    <= '0;
+      timing_r       <= '0;
+      event_r        <= '0;
+      open_r         <= '0;
+      soft_r         <= '0;
+      report_r       <= '0;
+      snr_clear_r    <= 1'b0;
+      snr_start_r    <= 1'b0;
+      stamp_clear_r  <= 1'b0;
+      stamp_arm_r    <= 1'b0;
+    end else begin
+      timing_r          <= '0;
+      event_r.start     <= 1'b0;
+      event_r.uw_found  <= 1'b0;
+      event_r.uw_miss   <= 1'b0;
+      event_r.complete  <= 1'b0;
+      event_r.truncated <= 1'b0;
+      event_r.aborted   <= 1'b0;
+      open_r            <= '0;
+      soft_r            <= '0;
+      report_r          <= '0;
+      snr_clear_r       <= 1'b0;
+      snr_start_r       <= 1'b0;
+      stamp_clear_r     <= 1'b0;
+      stamp_arm_r       <= 1'b0;
+
+      if (main_symbol && burst_open && symbol_count_r != '1)
+        symbol_count_r <= symbol_count_r + 1'b1;
+
+      case (state_r)
+        BURST_IDLE: begin
+          if (start_now) begin
+            seq_r                <= next_seq_r;
+            next_seq_r           <= next_seq_r + 1'b1;
+            open_r.valid         <= 1'b1;
+            open_r.seq           <= next_seq_r;
+            timing_r.burst_start <= 1'b1;
+            event_r.start        <= 1'b1;
+            event_r.in_burst     <= 1'b1;
+            symbol_count_r       <= '0;
+            choosing_r           <= 1'b0;
+            uw_found_r           <= 1'b0;
+            data_count_r         <= '0;
+            erasures_r           <= '0;
+            fingers_r            <= '0;
+            freq_r               <= '0;
+            snr_clear_r          <= 1'b1;
+            stamp_clear_r        <= 1'b1;
+            state_r              <= BURST_UW;
+          end
+        end
+
+        BURST_UW: begin
+          if (better) begin
+            best_hyp_r    <= uw_hyp;
+            best_symbol_r <= uw_sym_index;
+            best_corr_r   <= uw_corr;
+            freq_r        <= i_freq;
+          end
+          if (uw_valid && choosing_r) remaining_r <= remaining_r - 1'b1;
+          if (uw_valid && uw_match && !choosing_r) begin
+            choosing_r  <= 1'b1;
+            remaining_r <= choice_window;
+          end
+
+          if (cut_abort || cut_reacq) begin
+            end_kind_r <= cut_abort ? END_ABORT : END_REACQ;
+            settle_r   <= SETTLE_W'(SETTLE_MIN);
+            snr_start_r <= 1'b1;
+            state_r    <= BURST_SETTLE;
+          end else if (found) begin
+            timing_r.uw_found   <= 1'b1;
+            timing_r.hyp        <= found_hyp;
+            timing_r.data_start <= found_symbol + 1'b1;
+            event_r.uw_found    <= 1'b1;
+            uw_found_r          <= 1'b1;
+            stamp_arm_r         <= 1'b1;
+            state_r             <= BURST_DATA;
+          end else if (!choosing_r && !(uw_valid && uw_match) &&
+                       symbol_count_r >= i_cfg.uw_timeout) begin
+            end_kind_r  <= END_UW_MISS;
+            settle_r    <= SETTLE_W'(SETTLE_MIN);
+            snr_start_r <= 1'b1;
+            state_r     <= BURST_SETTLE;
+          end
+        end
+
+        BURST_DATA: begin
+          if (data_take) begin
+            soft_r.valid <= 1'b1;
+            soft_r.pair  <= i_cfg.dqpsk;
+            soft_r.soft0 <= i_data.soft0;
+            soft_r.soft1 <= i_cfg.dqpsk ? i_data.soft1 : '0;
+            soft_r.last  <= data_last;
+            data_count_r <= data_count_r + 1'b1;
+            fingers_r    <= fingers_r | i_data.fingers;
+            if (i_data.erasure && !i_out_status.overflow) erasures_r <= erasures_r + 1'b1;
+          end
+          if (cut_abort || cut_reacq) begin
+            end_kind_r  <= cut_abort ? END_ABORT : END_REACQ;
+            settle_r    <= SETTLE_W'(SETTLE_MIN);
+            snr_start_r <= 1'b1;
+            state_r     <= BURST_SETTLE;
+          end else if (data_last || data_count_r >= i_cfg.data_symbols) begin
+            end_kind_r <= END_COMPLETE;
+            hold_r     <= STAMP_WAIT_W'(STAMP_WAIT);
+            state_r    <= BURST_HOLD;
+          end
+        end
+
+        BURST_HOLD: begin
+          // Give the time stamp a bounded wait for the new symbol frame
+          hold_r <= hold_r - 1'b1;
+          if (stamp_done || hold_r == '0 || !i_ctrl.enable) begin
+            settle_r    <= SETTLE_W'(SETTLE_MIN);
+            snr_start_r <= 1'b1;
+            state_r     <= BURST_SETTLE;
+          end
+        end
+
+        BURST_SETTLE: begin
+          // Let the output unit count the last symbol and the SNR finish
+          if (settle_r != '0) settle_r <= settle_r - 1'b1;
+          if (settle_r == '0 && snr_done && !snr_start_r) begin
+            timing_r.burst_end <= 1'b1;
+            event_r.in_burst   <= 1'b0;
+            delivered_r        <= i_out_status.delivered;
+            trunc_r            <= TRUNC_NONE;
+            case (end_kind_r)
+              END_UW_MISS: begin
+                event_r.uw_miss <= 1'b1;
+                status_r        <= STATUS_UW_MISS;
+              end
+              END_REACQ: begin
+                event_r.truncated <= 1'b1;
+                status_r          <= STATUS_TRUNCATED;
+                trunc_r           <= TRUNC_REACQ;
+              end
+              END_ABORT: begin
+                event_r.aborted <= 1'b1;
+                status_r        <= STATUS_TRUNCATED;
+                trunc_r         <= TRUNC_ABORT;
+              end
+              default: begin
+                if (i_out_status.overflow) begin
+                  event_r.truncated <= 1'b1;
+                  status_r          <= STATUS_TRUNCATED;
+                  trunc_r           <= TRUNC_OVERFLOW;
+                end else begin
+                  event_r.complete <= 1'b1;
+                  status_r         <= STATUS_COMPLETE;
+                end
+              end
+            endcase
+            report_index_r <= '0;
+            state_r        <= BURST_REPORT;
+          end
+        end
+
+        BURST_REPORT: begin
+          report_r.valid <= 1'b1;
+          report_r.data  <= report_word;
+          report_r.last  <= (report_index_r == REPORT_INDEX_W'(REPORT_WORDS - 1));
+          report_index_r <= report_index_r + 1'b1;
+          if (report_index_r == REPORT_INDEX_W'(REPORT_WORDS - 1)) state_r <= BURST_IDLE;
+        end
+
+        default: state_r <= BURST_IDLE;
+      endcase
+    end
+  end
+
+  // Report words
+  always_comb begin
+    report_word = '0;
+    case (report_index_r)
+      REPORT_INDEX_W'(0): begin
+        report_word[31:0]  = seq_r;
+        report_word[39:32] = status_r;
+        report_word[47:40] = trunc_r;
+        report_word[51:48] = fingers_r;
+      end
+      REPORT_INDEX_W'(1): begin
+        report_word[31:0]  = 32'(delivered_r);
+        report_word[63:32] = erasures_r;
+      end
+      REPORT_INDEX_W'(2): begin
+        if (stamp_done) report_word[INDEX_W-1:0] = stamp;
+      end
+      REPORT_INDEX_W'(3): begin
+        if (uw_found_r) report_word[31:0] = freq_r;
+        if (stamp_done) begin
+          report_word[55:32] = stamp_phase;
+          report_word[61:56] = stamp_fine;
+        end
+      end
+      REPORT_INDEX_W'(4): begin
+        report_word[15:0] = snr;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  snf_burst_snr u_snr (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (snr_clear_r),
+      .i_valid      (data_take),
+      .i_mag        (i_data.mag),
+      .i_phase_error(i_data.phase_error),
+      .i_start      (snr_start_r),
+      .o_done       (snr_done),
+      .o_snr        (snr)
+  );
+
+  snf_burst_stamp u_stamp (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (stamp_clear_r),
+      .i_arm   (stamp_arm_r),
+      .i_status(main_status),
+      .i_main  (i_main_finger),
+      .i_sf    (i_cfg.sf),
+      .i_period(i_cfg.code_period),
+      .o_done  (stamp_done),
+      .o_stamp (stamp),
+      .o_fine  (stamp_fine),
+      .o_phase (stamp_phase)
+  );
+
+  assign o_timing_cmd = timing_r;
+  assign o_event      = event_r;
+  assign o_open       = open_r;
+  assign o_soft       = soft_r;
+  assign o_report     = report_r;
+  assign o_seq        = seq_r;
+
+`ifndef SYNTHESIS
+  // Count open bursts against their end events
+  logic       open_burst_r;
+  logic       end_pulse;
+  logic [3:0] end_pulses;
+
+  assign end_pulses = {o_event.uw_miss, o_event.complete, o_event.truncated, o_event.aborted};
+  assign end_pulse  = |end_pulses;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_burst_r <= 1'b0;
+    end else if (o_event.start) begin
+      open_burst_r <= 1'b1;
+    end else if (end_pulse) begin
+      open_burst_r <= 1'b0;
+    end
+  end
+
+  a_state_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {BURST_IDLE, BURST_UW, BURST_DATA, BURST_HOLD, BURST_SETTLE, BURST_REPORT})
+  else $error("snf_burst: illegal state");
+
+  a_start_when_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_event.start |-> !open_burst_r)
+  else $error("snf_burst: burst start while a burst is open");
+
+  a_end_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_pulse |-> open_burst_r && $onehot(
+      end_pulses
+  ))
+  else $error("snf_burst: end event without an open burst or more than one end event");
+
+  a_handoff_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dwell_event.handoff |-> state_r == BURST_IDLE)
+  else $error("snf_burst: hand-off before the last report word of the previous burst");
+
+  a_report_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_report.valid && !o_report.last |=> o_report.valid)
+  else $error("snf_burst: report words not contiguous");
+
+  a_report_after_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_pulse |=> o_report.valid)
+  else $error("snf_burst: report does not follow the end event");
+
+  a_data_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == BURST_DATA |-> data_count_r <= i_cfg.data_symbols)
+  else $error("snf_burst: %0d data symbols passed, limit %0d", data_count_r, i_cfg.data_symbols);
+
+  a_last_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_soft.valid && o_soft.last |-> data_count_r == i_cfg.data_symbols)
+  else $error("snf_burst: last flag on data symbol %0d of %0d", data_count_r, i_cfg.data_symbols);
+
+  a_data_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      data_take |-> i_data.sym_index == data_count_r)
+  else $error("snf_burst: data symbol %0d arrived as number %0d", i_data.sym_index, data_count_r);
+`endif
+
+endmodule

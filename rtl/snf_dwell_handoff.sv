@@ -1,0 +1,212 @@
+// Hand-off arithmetic
+
+module snf_dwell_handoff
+  import snf_pkg::*;
+#(
+    localparam int SLACK_W = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Candidate and its run, held from i_start to o_done
+    input logic                    i_start,
+    input logic [CODE_PHASE_W-1:0] i_ref_phase,
+    input logic [     INDEX_W-1:0] i_dwell_start,
+    input logic [    OFFSET_W-1:0] i_offset,
+    input logic [       BIN_W-1:0] i_bin,
+    input logic [     SLACK_W-1:0] i_lead,
+    input logic [     INDEX_W-1:0] i_index,
+
+    // Configuration
+    input logic [             4:0] i_segments,
+    input logic [CODE_PHASE_W-1:0] i_period,
+    input logic [      FREQ_W-1:0] i_centre,
+
+    // Results, valid from o_done until the next i_start
+    output logic                    o_done,
+    output logic                    o_ok,
+    output logic [CODE_PHASE_W-1:0] o_phase,
+    output logic [     INDEX_W-1:0] o_start_index,
+    output logic [      FREQ_W-1:0] o_freq,
+    output logic [     SLACK_W-1:0] o_slack
+);
+
+  localparam int HALF_W = INDEX_W / 2;
+  localparam int WIDE_W = CODE_PHASE_W + 2;
+  localparam int REDUCE_STEPS = WIDE_W;
+  localparam int SHIFT_W = WIDE_W + REDUCE_STEPS - 1;
+  localparam int K_W = CODE_PHASE_W;
+
+  typedef enum logic [3:0] {
+    STEP_IDLE,
+    STEP_ADD_LOW,
+    STEP_ADD_HIGH,
+    STEP_SUB_LOW,
+    STEP_SUB_HIGH,
+    STEP_CHOOSE,
+    STEP_TARGET_LOW,
+    STEP_TARGET_HIGH,
+    STEP_REDUCE,
+    STEP_DONE
+  } step_e;
+
+  step_e                            step_r;
+  logic  [             INDEX_W-1:0] index_r;
+  logic  [              HALF_W-1:0] centre_low_r;
+  logic                             centre_carry_r;
+  logic  [              HALF_W-1:0] centre_high_r;
+  logic  [              HALF_W-1:0] ahead_low_r;
+  logic                             ahead_carry_r;
+  logic  [              HALF_W-1:0] ahead_high_r;
+  logic  [                HALF_W:0] gap_low_r;
+  logic  [              HALF_W-1:0] gap_high_r;
+  logic  [                 K_W-1:0] k_r;
+  logic  [              WIDE_W-1:0] wide_r;
+  logic  [             SHIFT_W-1:0] period_shift_r;
+  logic  [$clog2(REDUCE_STEPS)-1:0] reduce_count_r;
+  logic  [              HALF_W-1:0] target_low_r;
+  logic                             target_carry_r;
+  logic  [              HALF_W-1:0] target_high_r;
+  logic  [              FREQ_W-1:0] freq_r;
+  logic  [             SLACK_W-1:0] slack_r;
+  logic                             ok_r;
+  logic                             done_r;
+  logic  [                    10:0] span_minus_one;
+  logic  [              FREQ_W-1:0] bin_word;
+  logic                             gap_negative;
+  logic                             gap_zero;
+  logic                             gap_small;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [                HALF_W:0] gap_plus_one;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [                HALF_W:0] slack_far;
+  logic                             reduce_fits;
+  logic  [              WIDE_W-1:0] reduce_sub;
+
+  // Form M - 1 and the Doppler bin word
+  assign span_minus_one = {i_segments, 6'd0} - 11'd1;
+  assign bin_word = {{(FREQ_W - BIN_W - 21) {i_bin[BIN_W-1]}}, i_bin, 21'd0};
+
+  // Classify the gap d = index + lead - s_c
+  assign gap_negative = gap_high_r[HALF_W-1];
+  assign gap_zero = (gap_high_r == '0) && (gap_low_r[HALF_W-1:0] == '0);
+  assign gap_small = (gap_high_r == '0) && (gap_low_r[HALF_W-1:0] != '1);
+  assign gap_plus_one = {1'b0, gap_low_r[HALF_W-1:0]} + (HALF_W + 1)'(1);
+  assign slack_far = {1'b0, ~gap_low_r[HALF_W-1:0]} + (HALF_W + 1)'(i_lead) + (HALF_W + 1)'(1);
+
+  // Reduce modulo P one shifted period per step
+  assign reduce_fits = (period_shift_r[SHIFT_W-1:WIDE_W] == '0) &&
+      (wide_r >= period_shift_r[WIDE_W-1:0]);
+  assign reduce_sub = wide_r - period_shift_r[WIDE_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= STEP_IDLE;
+      done_r <= 1'b0;
+      ok_r   <= 1'b0;
+    end else begin
+      done_r <= 1'b0;
+      case (step_r)
+        STEP_IDLE: begin
+          if (i_start) step_r <= STEP_ADD_LOW;
+        end
+        STEP_ADD_LOW:    step_r <= STEP_ADD_HIGH;
+        STEP_ADD_HIGH:   step_r <= STEP_SUB_LOW;
+        STEP_SUB_LOW:    step_r <= STEP_SUB_HIGH;
+        STEP_SUB_HIGH:   step_r <= STEP_CHOOSE;
+        STEP_CHOOSE: begin
+          ok_r   <= gap_negative || gap_small;
+          step_r <= STEP_TARGET_LOW;
+        end
+        STEP_TARGET_LOW: step_r <= STEP_TARGET_HIGH;
+        STEP_TARGET_HIGH: step_r <= STEP_REDUCE;
+        STEP_REDUCE: begin
+          if (reduce_count_r == '0) step_r <= STEP_DONE;
+        end
+        STEP_DONE: begin
+          done_r <= 1'b1;
+          step_r <= STEP_IDLE;
+        end
+        default: step_r <= STEP_IDLE;
+      endcase
+    end
+  end
+
+  // Datapath, one add per step
+  always_ff @(posedge i_clk) begin
+    case (step_r)
+      STEP_IDLE: begin
+        index_r <= i_index;
+      end
+      STEP_ADD_LOW: begin
+        {centre_carry_r, centre_low_r} <= {1'b0, i_dwell_start[HALF_W-1:0]} +
+            (HALF_W + 1)'(i_offset);
+        {ahead_carry_r, ahead_low_r} <= {1'b0, index_r[HALF_W-1:0]} + (HALF_W + 1)'(i_lead);
+        wide_r <= WIDE_W'(i_ref_phase) + WIDE_W'(span_minus_one);
+        freq_r <= i_centre + bin_word;
+      end
+      STEP_ADD_HIGH: begin
+        centre_high_r <= i_dwell_start[INDEX_W-1:HALF_W] + HALF_W'(centre_carry_r);
+        ahead_high_r  <= index_r[INDEX_W-1:HALF_W] + HALF_W'(ahead_carry_r);
+      end
+      STEP_SUB_LOW: begin
+        gap_low_r <= {1'b0, ahead_low_r} - {1'b0, centre_low_r};
+      end
+      STEP_SUB_HIGH: begin
+        gap_high_r <= ahead_high_r - centre_high_r - HALF_W'(gap_low_r[HALF_W]);
+      end
+      STEP_CHOOSE: begin
+        // k = ceil(d / 2) when d > 0, else 0 and the slack is lead - d
+        if (gap_zero) begin
+          k_r     <= '0;
+          slack_r <= i_lead;
+        end else if (gap_negative) begin
+          k_r <= '0;
+          if (gap_high_r != '1 || slack_far[HALF_W:SLACK_W] != '0) begin
+            slack_r <= '1;
+          end else begin
+            slack_r <= slack_far[SLACK_W-1:0];
+          end
+        end else begin
+          k_r     <= gap_plus_one[K_W:1];
+          slack_r <= i_lead + SLACK_W'(gap_low_r[0]);
+        end
+      end
+      STEP_TARGET_LOW: begin
+        {target_carry_r, target_low_r} <= {1'b0, centre_low_r} + {k_r[HALF_W-2:0], 1'b0};
+        wide_r <= wide_r + WIDE_W'(k_r);
+        period_shift_r <= SHIFT_W'({i_period, (REDUCE_STEPS - 1)'(0)});
+        reduce_count_r <= ($clog2(REDUCE_STEPS))'(REDUCE_STEPS - 1);
+      end
+      STEP_TARGET_HIGH: begin
+        target_high_r <= centre_high_r + HALF_W'(target_carry_r) + HALF_W'(k_r[HALF_W-1]);
+      end
+      STEP_REDUCE: begin
+        if (reduce_fits) wide_r <= reduce_sub;
+        period_shift_r <= period_shift_r >> 1;
+        reduce_count_r <= reduce_count_r - 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign o_done        = done_r;
+  assign o_ok          = ok_r;
+  assign o_phase       = wide_r[CODE_PHASE_W-1:0];
+  assign o_start_index = {target_high_r, target_low_r};
+  assign o_freq        = freq_r;
+  assign o_slack       = slack_r;
+
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> step_r == STEP_IDLE)
+  else $error("snf_dwell_handoff: start while busy");
+
+  a_phase_reduced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done && i_period != '0 |-> wide_r < WIDE_W'(i_period))
+  else $error("snf_dwell_handoff: phase %0d not below the code period %0d", wide_r, i_period);
+`endif
+
+endmodule
