@@ -889,9 +889,13 @@ it the next sequence number (sequence numbers count bursts from 0 after reset).
 The block then searches for the unique word for up to ``UW.TIMEOUT`` symbols.
 When it is found, the next ``DATA_SYMBOLS.COUNT`` symbols are delivered and the
 report follows. Every burst end (report written, unique-word miss, truncation
-or abort) returns the channel to ``SEARCH`` within the guard time given in the
-channel control section, so the next burst's preamble must begin no earlier
-than that after the end of the previous burst's last data symbol.
+or abort) returns the channel to ``SEARCH`` 4 cycles after the burst's end
+event, and the first search run is presented to the acquisition engine within
+16 cycles of the end event. With the pipeline from the sample port to the
+symbol decisions, the search restarts at most 128 cycles after the last sample
+of the burst's last data symbol. This is the minimum guard time between bursts.
+The next burst's preamble must satisfy the preamble length below counted from
+the end of the guard.
 
 Preamble length
 ~~~~~~~~~~~~~~~
@@ -1005,7 +1009,9 @@ Burst report
 Bits not listed are 0. The centre of the first chip of data symbol 0 lies at
 the time stamp less the fine timing divided by 32, in input samples. A
 unique-word miss has no data words, reports 0 symbols, and has words 2 to 4
-equal to 0. A truncated burst delivers fewer symbols than programmed and says why.
+equal to 0. A truncated burst delivers fewer symbols than programmed and says why. A
+burst truncated or aborted before its unique word was found has no data words,
+and its words 2 to 4 are 0 as in a unique-word miss.
 
 Overflow and lost bursts
 ~~~~~~~~~~~~~~~~~~~~~~~~

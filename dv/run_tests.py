@@ -32,8 +32,10 @@ ROOT = Path(__file__).resolve().parent.parent
 DV = ROOT / "dv"
 TESTS_LIST = DV / "tests.list"
 KNOWN_FAILING_LIST = DV / "known_failing.list"
-SIM_DIR = ROOT / "build" / "sim"
-TEST_DIR = ROOT / "build" / "tests"
+# SNF_BUILD moves the build and work folders, so two runs can share a tree
+BUILD_DIR = Path(os.environ.get("SNF_BUILD", ROOT / "build")).resolve()
+SIM_DIR = BUILD_DIR / "sim"
+TEST_DIR = BUILD_DIR / "tests"
 
 TEST_TIMEOUT_S = 300  # per step of a test: pre, simulation, post
 BUILD_TIMEOUT_S = 1800

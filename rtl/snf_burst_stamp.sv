@@ -123,7 +123,7 @@ module snf_burst_stamp
         if (marks_r != 2'd2) marks_r <= marks_r + 1'b1;
       end
     end
-    mark_time_1_r <= {i_status.chip_index[MARK_W-FINE_W-1:0], 6'd0} - MARK_W'(i_status.fine);
+    mark_time_1_r <= {i_status.chip_index[MARK_W-FINE_W-1:0], 6'd0} - MARK_W'({i_status.fine, 1'b0});
     if (!i_rst_n || i_clear || main_changed) begin
       delta_r <= NOMINAL_DELTA;
     end else if (mark_1_r && marks_r != '0) begin
@@ -280,7 +280,7 @@ module snf_burst_stamp
       end
       STATE_TIME_LOW: begin
         {time_borrow_r, time_low_r} <= {1'b0, chip_index_r[HALF_W-FINE_W-1:0], 6'd0} -
-            (HALF_W + 1)'(chip_fine_r);
+            (HALF_W + 1)'({chip_fine_r, 1'b0});
         remainder_r <= chips_r;
       end
       STATE_TIME_HIGH: begin
@@ -317,9 +317,13 @@ module snf_burst_stamp
     endcase
   end
 
-  assign o_done  = done_r;
+  logic [FINE_W-1:0] fine_samples;
+  assign fine_samples = -back_low_r[FINE_W-1:0];
+
+  assign o_done = done_r;
   assign o_stamp = {stamp_high_r, stamp_low_r[HALF_W-1:FINE_W]};
-  assign o_fine  = -back_low_r[FINE_W-1:0];
+  // Times run in 1/64 sample, and the report's fine field is in 1/64 chip
+  assign o_fine = FINE_W'(({1'b0, fine_samples} + 7'd1) >> 1);
   assign o_phase = phase_r[CODE_PHASE_W-1:0];
 
 `ifndef SYNTHESIS

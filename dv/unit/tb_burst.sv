@@ -220,6 +220,16 @@ module tb_burst;
     return time_zero + k * longint'(sc.period);
   endfunction
 
+  // Fine timing of a chip in 1/64 chip, as the finger reports it
+  function automatic longint fine_of(input longint k);
+    return (chip_index_of(k) * 64 - chip_time(k)) / 2;
+  endfunction
+
+  // Chip time as the fine field can express it, in 1/64 sample
+  function automatic longint seen_time(input longint k);
+    return chip_index_of(k) * 64 - 2 * fine_of(k);
+  endfunction
+
   function automatic longint chip_index_of(input longint k);
     longint t = chip_time(k);
     return (t + 63) / 64;
@@ -351,7 +361,7 @@ module tb_burst;
         finger_status[0].locked      <= 1'b1;
         finger_status[0].chip_valid  <= 1'b1;
         finger_status[0].chip_index  <= INDEX_W'(chip_index_of(k));
-        finger_status[0].fine        <= FINE_W'(chip_index_of(k) * 64 - chip_time(k));
+        finger_status[0].fine        <= FINE_W'(fine_of(k));
         finger_status[0].code_phase  <= CODE_PHASE_W'((longint'(phase_zero) + k) % sc.code_period);
         finger_status[0].sym_start   <= (chip == 0);
         finger_status[0].chip_in_sym <= SF_W'(chip);
@@ -862,10 +872,10 @@ module tb_burst;
                   ));
     end
     if (found && want_end != "uw_miss" && sc.cut_kind != CUT_ABORT_UW && sc.cut_kind != CUT_REACQ_UW) begin
-      longint t0 = chip_time(data_chip);
+      longint t0 = seen_time(data_chip);
       longint want_stamp = (((t0 + 32) >> 6) - RRC_DELAY) & INDEX_MASK;
       longint want_phase = (longint'(phase_zero) + data_chip) % sc.code_period;
-      int want_fine = int'(chip_index_of(data_chip) * 64 - t0);
+      int want_fine = int'(fine_of(data_chip));
       expect_true(w[3][31:0] == longint'(freq_at(choice_cycle + UW_LATENCY)), $sformatf(
                   "frequency %h, expected %h", w[3][31:0], freq_at(choice_cycle + UW_LATENCY)));
       expect_true(w[2] == want_stamp, $sformatf("time stamp %0d, expected %0d", w[2], want_stamp));
