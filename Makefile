@@ -4,6 +4,10 @@
 #                      or multiply driven net (syn/elab.tcl)
 #   make test          dv/run_tests.py (K=substring, J=jobs)
 #   make format-check  verible-verilog-format --verify on rtl/ and dv/
+#   make mutants       dv/mutants/run.py on the mutant table (ID=ids, UNIT=units, J=jobs)
+#   make synth         ORFS synthesis and timing report (DESIGN=snf_top or a unit)
+#   make synth-units   make synth for every unit
+#   make pnr           ORFS flow to a routed unit (DESIGN=unit, not in CI)
 #   make clean
 
 SHELL     := /bin/bash
@@ -50,5 +54,59 @@ format-check:
 	fi
 	@echo "[format] OK"
 
+.PHONY: mutants
+mutants:
+	@echo "[mutants] python3 dv/mutants/run.py"
+	python3 dv/mutants/run.py $(if $(ID),--id $(ID)) $(if $(UNIT),--unit $(UNIT)) $(if $(J),-j $(J))
+
 clean:
 	rm -rf build obj_dir
+
+# OpenROAD flow (ASAP7), one DESIGN at a time, results in build/syn/$(DESIGN)/
+DESIGN    ?= snf_top
+SYN_UNITS := snf_frontend snf_interp snf_code snf_acq snf_dwell snf_finger \
+             snf_carrier snf_symbol snf_burst snf_regs snf_out
+SYN_DIR   := build/syn/$(DESIGN)
+SYN_LOGS  := $(SYN_DIR)/logs/asap7/$(DESIGN)/base
+
+# Yosys's abc hangs when TERM is unset or dumb or TMPDIR is a long path.
+ORFS = TMPDIR=/tmp TERM=xterm $(MAKE) --no-print-directory -C $(SYN_DIR) \
+  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  DESIGN=$(DESIGN) WORK_HOME=. NUM_CORES=2
+
+# $(call syn_report,stage,corners): report.tcl, then the checked summary
+define syn_report
+	@echo "[$(1)] $(DESIGN): timing and size report"
+	@rm -f $(SYN_DIR)/$(1)_report.txt
+	@$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=snf_$(1)_report \
+	  SNF_STAGE=$(1) SNF_REPORT=$(CURDIR)/$(SYN_DIR)/$(1)_report.txt \
+	  SNF_PATHS_REPORT=$(CURDIR)/$(SYN_DIR)/$(1)_paths.txt \
+	  > $(SYN_DIR)/$(1)_report.log 2>&1 || \
+	  { tail -n 30 $(SYN_DIR)/$(1)_report.log; \
+	    echo "[$(1)] FAILED: see $(SYN_DIR)/$(1)_report.log"; exit 1; }
+	@python3 syn/summary.py $(SYN_DIR)/$(1)_report.txt --design $(DESIGN) \
+	  --stage $(1) --corners $(2)
+endef
+
+.PHONY: synth synth-units pnr
+
+synth:
+	@echo "[synth] $(DESIGN): ORFS synthesis (logs: $(SYN_LOGS))"
+	@mkdir -p $(SYN_DIR)
+	@$(ORFS) clean_synth >/dev/null
+	@$(ORFS) synth > $(SYN_DIR)/synth.log 2>&1 || \
+	  { tail -n 30 $(SYN_DIR)/synth.log; echo "[synth] FAILED: see $(SYN_DIR)/synth.log"; exit 1; }
+	$(call syn_report,synth,WC)
+
+synth-units:
+	@failed=; for unit in $(SYN_UNITS); do \
+	  $(MAKE) --no-print-directory synth DESIGN=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "[synth] FAILED:$$failed"; exit 1; fi
+	@echo "[synth] every unit synthesized"
+
+pnr: synth
+	@echo "[pnr] $(DESIGN): floorplan to final report (logs: $(SYN_LOGS))"
+	@$(ORFS) finish > $(SYN_DIR)/pnr.log 2>&1 || \
+	  { tail -n 30 $(SYN_DIR)/pnr.log; echo "[pnr] FAILED: see $(SYN_DIR)/pnr.log"; exit 1; }
+	$(call syn_report,pnr,WC BC)

@@ -1,0 +1,426 @@
+Implementation
+==============
+
+Sunfish-DSSS is implemented with the stock OpenROAD flow scripts (ORFS) on
+the ASAP7 platform, at 533 MHz on the single clock ``i_clk``. The flow setup
+is in ``syn/`` and is driven from the root ``Makefile``. You can run it for
+``snf_top`` or for any unit, and the same configuration and constraints serve
+both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``syn/config.mk``
+     - ORFS design configuration, selected by the ``DESIGN`` variable
+   * - ``syn/constraints.sdc``
+     - clock and port constraints
+   * - ``syn/report.tcl``
+     - OpenROAD script that writes the timing, size and routing report
+   * - ``syn/summary.py``
+     - checks the report and prints the summary
+
+The flow needs ``FLOW_HOME`` to point at the ORFS ``flow`` folder, with Yosys
+and OpenROAD installed where ORFS expects them. The Makefile gives it a
+default that you can override from the environment.
+
+Running synthesis
+-----------------
+
+``make synth`` synthesizes ``snf_top``. To synthesize one unit instead, name
+its module:
+
+.. code-block:: text
+
+   make synth DESIGN=snf_code
+   make synth-units
+
+``make synth-units`` runs ``make synth`` for every unit listed in
+``SYN_UNITS`` in the Makefile, carries on past a unit that fails and fails at
+the end if any did.
+
+Every run starts from a clean synthesis, so a change in any source file is
+always picked up. The target runs the ORFS ``synth`` step, then
+``syn/report.tcl`` in OpenROAD on the synthesized database, then
+``syn/summary.py``, which prints setup WNS and TNS at the WC corner, the cell
+count, the area and the five worst endpoints. The target fails when the flow
+fails, when the report is missing a section or a value, or when a line of it
+cannot be parsed. A negative slack does not fail the target. It is printed as
+``VIOLATED`` and is a result for the unit designer.
+
+The post-synthesis timing is measured with an ideal clock and without wire
+parasitics, so it is optimistic. Use it to find paths with too much logic,
+not as a sign-off figure.
+
+Everything a run writes stays under ``build/syn/<design>/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - File
+     - Contents
+   * - ``synth_report.txt``
+     - worst slack and TNS, five worst endpoints, cell count and area
+   * - ``synth_paths.txt``
+     - the five worst setup paths in full
+   * - ``synth.log``, ``synth_report.log``
+     - output of the flow and of the report step
+   * - ``logs/``, ``reports/``, ``results/``, ``objects/``
+     - the ORFS work folders (``results/asap7/<design>/base/1_2_yosys.v``
+       is the netlist)
+
+Sources
+~~~~~~~
+
+``snf_top`` is read from ``rtl/snf.f``. A unit is read from
+``rtl/snf_pkg.sv``, the two RAM wrappers and ``rtl/<unit>.sv``, and slang
+finds the submodules it instantiates in ``rtl/`` by file name (the ``-y``
+option). A unit therefore synthesizes as soon as its own files compile, even
+while other units do not. Before you synthesize a new unit, check that it
+compiles with the same files:
+
+.. code-block:: text
+
+   slang --top snf_code -y rtl rtl/snf_pkg.sv rtl/snf_ram_sp.sv rtl/snf_ram_1r1w.sv rtl/snf_code.sv
+
+Synthesis uses the slang frontend, which defines ``SYNTHESIS``, so the RAM
+wrappers take their macro branches. The design is flattened.
+``SYNTH_MEMORY_MAX_BITS`` keeps its ORFS default of 4,096 bits, so an array
+that is larger than that and is not behind a wrapper stops synthesis.
+
+Two settings keep carry chains fast. ``ADDER_MAP_FILE`` is empty, so adders
+are built from the carry-lookahead map and mapped by ABC. The platform's own
+adder map places ``HAxp5`` and ``FAx1`` cells directly, bypassing the
+``DONT_USE`` list. ``SYNTH_ARGS`` is ``-noabc``, which skips Yosys's generic
+ABC pass and leaves all mapping to the Liberty-aware ABC run. The table shows
+the effect on ``snf_finger_loop``, the DLL filter of a finger, which holds
+32-bit adds. With the platform adder map and the generic pass together, the
+add into ``freq_r`` became a ripple chain of half and full adders. The other
+three combinations are within 100 ps of each other on this module.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 18 20
+
+   * - Measured by
+     - Worst slack (ps)
+     - Adder cells in the netlist
+   * - ``make synth DESIGN=snf_finger_loop``
+     - +779.7
+     - 0
+   * - ``make synth DESIGN=snf_finger_loop SYNTH_ARGS=``
+     - +809.0
+     - 0
+   * - ``make synth DESIGN=snf_finger_loop ADDER_MAP_FILE=$FLOW_HOME/platforms/asap7/yoSys/cells_adders_R.v``
+     - +875.1
+     - 66
+   * - ``make synth DESIGN=snf_finger_loop SYNTH_ARGS= ADDER_MAP_FILE=$FLOW_HOME/platforms/asap7/yoSys/cells_adders_R.v``
+     - +297.6
+     - 143
+
+The adder cells are the ``HAxp5`` and ``FAx1`` instances in the netlist that
+each run wrote. Variables given on the ``make`` command line reach the flow,
+which is how the rows above override the configuration.
+
+Running place and route
+-----------------------
+
+``make pnr DESIGN=<unit>`` runs ``make synth`` and then the rest of the flow
+(floorplan, placement, clock tree, routing, and the final report). It then
+prints setup and hold WNS and TNS at both corners, the number of routed nets
+against the nets that need a route, and the router's DRC violation count. The
+slack comes from OpenSTA on the parasitics that OpenRCX extracted from the
+routed design, with the propagated clock. The DRC count is the detailed
+router's (``reports/.../5_route_drc.rpt``), not a KLayout run on the GDS.
+
+Run it unit by unit. The full top is expected to exceed 40,000 cells, and the
+units synthesized so far already add up to more than 500,000 (see Results), so
+the top is too large for a routine run. ``make pnr`` is not part of CI.
+
+The floorplan is sized from ``CORE_UTILIZATION = 40`` (percent, macros
+included) and the platform's placement density of 0.60. Macros are placed by
+the flow with a 2 um halo.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - File
+     - Contents
+   * - ``pnr_report.txt``
+     - slack per corner and check, cell count, area, routed nets, DRC count
+   * - ``pnr_paths.txt``
+     - the five worst setup paths at WC in full
+   * - ``pnr.log``, ``pnr_report.log``
+     - output of the flow and of the report step
+
+Constraints
+-----------
+
+``syn/constraints.sdc`` holds one clock and the port delays. There are no
+timing exceptions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Constraint
+     - Value
+     - Applies to
+   * - Clock period
+     - 1,876 ps
+     - ``i_clk``
+   * - Input delay, max
+     - 375.2 ps
+     - every input except ``i_clk``, including ``i_rst_n``
+   * - Input delay, min
+     - 0 ps
+     - every input except ``i_clk``, including ``i_rst_n``
+   * - Output delay, max
+     - 375.2 ps
+     - every output
+   * - Output delay, min
+     - 0 ps
+     - every output
+
+The maximum delays give the logic outside the block 20% of the period at each
+end, so a path from an input straight to an output has 60% of the period. The
+minimum delays of 0 assume a neighbour that launches or captures through a
+flop with no logic in between, which makes hold checked at every port. The
+reset is synchronous, so it is timed as data like any other input.
+
+The SDC leaves the clock ideal. The flow switches to the propagated clock
+after clock tree synthesis, so only data paths are timed before placement.
+ASAP7 times are in picoseconds, and so are all the values above.
+
+Corners
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 35 50
+
+   * - Corner
+     - Libraries
+     - Use
+   * - WC
+     - SS, 0.63 V, 100 C
+     - mapping in synthesis, setup in every report, placement and routing
+       optimization
+   * - BC
+     - FF, 0.77 V, 25 C
+     - setup and hold in the ``make pnr`` report
+
+Both corners use the RVT standard cells. The RAM macros have a single
+characterization (0.7 V, 25 C), which is used at both corners, so paths into
+and out of a macro are less accurate than paths between flops. OpenSTA also
+warns (STA-1111) that some timing arcs of the FF ``HAxp5``, ``XOR2`` and
+``XNOR2`` cells do not match their SS versions, so BC figures through those
+cells are less reliable than the WC ones.
+
+RAM macros
+----------
+
+The RAM wrappers ``snf_ram_sp`` and ``snf_ram_1r1w`` instantiate these ASAP7
+macros under ``SYNTHESIS``. The flow reads their LEF and Liberty files from
+``$(FLOW_HOME)/platforms/asap7`` for every design, whether or not it uses
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 25 30
+
+   * - Macro
+     - Size (um)
+     - Used by
+     - Memory
+   * - ``fakeram7_256x256``
+     - 33.25 x 84.0
+     - ``snf_acq``
+     - acquisition accumulator
+   * - ``fakeregfile_128x64``
+     - 8.36 x 33.6
+     - ``snf_out``, ``snf_symbol``
+     - output FIFO in banks of 128 words, symbol unit buffers
+   * - ``fakeregfile_64x64``
+     - 8.36 x 28.0
+     - ``snf_code``
+     - stored code
+
+These macros have no layout in the platform, so the flow is told to accept
+empty GDS cells for them (``GDS_ALLOW_EMPTY = fake.*``).
+
+Results
+-------
+
+Every figure below is post-synthesis setup timing at the WC corner, with the
+ideal clock and no wire parasitics. Positive slack is shown with a sign, and
+WNS is 0 when the worst slack is positive.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 12 10 7 11 10
+
+   * - Measured by
+     - WNS (ps)
+     - TNS (ps)
+     - Worst slack (ps)
+     - Cells
+     - Macros
+     - Cell area (um2)
+     - Macro area (um2)
+   * - ``make synth DESIGN=snf_interp``
+     - 0
+     - 0
+     - +43.3
+     - 122,635
+     - 0
+     - 16,910.9
+     - 0
+   * - ``make synth DESIGN=snf_code``
+     - 0
+     - 0
+     - +272.9
+     - 40,357
+     - 1
+     - 4,769.2
+     - 234.1
+   * - ``make synth DESIGN=snf_dwell``
+     - 0
+     - 0
+     - +118.5
+     - 18,731
+     - 0
+     - 2,510.5
+     - 0
+   * - ``make synth DESIGN=snf_finger``
+     - 0
+     - 0
+     - +163.3
+     - 33,786
+     - 0
+     - 4,238.7
+     - 0
+   * - ``make synth DESIGN=snf_carrier``
+     - 0
+     - 0
+     - +381.4
+     - 8,724
+     - 0
+     - 1,092.9
+     - 0
+   * - ``make synth DESIGN=snf_symbol``
+     - -28.2
+     - -55.0
+     - -28.2
+     - 186,145
+     - 2
+     - 24,954.1
+     - 561.8
+   * - ``make synth DESIGN=snf_burst``
+     - 0
+     - 0
+     - +424.3
+     - 93,527
+     - 0
+     - 13,101.7
+     - 0
+   * - ``make synth DESIGN=snf_regs``
+     - 0
+     - 0
+     - +492.2
+     - 13,760
+     - 0
+     - 2,016.3
+     - 0
+   * - ``make synth DESIGN=snf_out``
+     - 0
+     - 0
+     - +974.9
+     - 19,538
+     - 8
+     - 2,663.1
+     - 2,247.2
+
+Three designs stop at the flow's memory check, which rejects any inferred
+memory over ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits) before mapping.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Measured by
+     - Result
+   * - ``make synth DESIGN=snf_frontend``
+     - fails, the 512 x 15 sine table of ``snf_frontend_sincos`` (two
+       instances) is inferred as a 7,680-bit ROM
+   * - ``make synth DESIGN=snf_acq``
+     - fails, the 2,048 x 8 delay line ``line_r`` in ``snf_acq_filter`` is
+       inferred as a 16,384-bit memory
+   * - ``make synth``
+     - fails on the same three memories, so there are no figures for
+       ``snf_top``
+
+The worst paths start at input ports in every unit, so each one includes the
+375.2 ps input budget. The full paths are in ``synth_paths.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 14 40
+
+   * - Unit
+     - Worst endpoint
+     - Slack (ps)
+     - Logic on the path
+   * - ``snf_symbol``
+     - ``u_hyp.o_first_index[19]``
+     - -28.2
+     - from ``i_cfg.sf``, the hypothesis offset select and compare, then
+       three subtractions in series
+   * - ``snf_interp``
+     - ``g_finger[0].hold_step_r[26]``
+     - +43.3
+     - from ``i_nco``, a 33-bit add and its saturation compares, then the
+       step select
+   * - ``snf_dwell``
+     - ``u_detect.product_r[30]``
+     - +118.5
+     - from a ``i_cfg.level`` threshold, the operand select and a 16 x 16
+       multiply
+   * - ``snf_finger``
+     - ``u_lock.thresh_r[37]``
+     - +163.3
+     - from ``i_cfg.lock_dwell``, a 32-bit by 8-bit multiply
+
+``make pnr`` was run on one small module to check the target end to end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Measured by
+     - Result
+   * - ``make pnr DESIGN=snf_finger_loop``
+     - setup worst slack +662.3 ps at WC and +1,130.1 ps at BC, hold worst
+       slack +11.5 ps at WC and +6.7 ps at BC, 1,843 cells, 1,907 of 1,907
+       nets routed, 0 router DRC violations
+   * - ``make pnr DESIGN=snf_carrier``
+     - stopped after 20 minutes in detailed routing, with 1,483 violations
+       left after the first router iteration
+
+Not run
+-------
+
+These were not run, so this guide gives no figures for them:
+
+* ``make pnr`` to completion on any unit of the block list (the
+  ``snf_carrier`` run was stopped, the others were not started).
+* ``make pnr`` on ``snf_top``, and ``make synth`` on ``snf_top`` past the
+  memory check.
+* ``make synth-units`` as one command. Each unit was run with its own
+  ``make synth``.
+* KLayout DRC and LVS on the final GDS, the TC corner, power analysis, and
+  post-synthesis hold.

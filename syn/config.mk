@@ -1,0 +1,54 @@
+# Sunfish-DSSS flow configuration
+
+SNF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SNF_RTL  := $(SNF_ROOT)/rtl
+
+# Select the design
+export DESIGN          ?= snf_top
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(DESIGN)
+export DESIGN_NICKNAME  = $(DESIGN)
+
+# Collect the sources
+# The top takes the project file list. A unit takes the package, the RAM
+# wrappers and its own file, and slang finds its submodules in rtl/ by name.
+ifeq ($(DESIGN),snf_top)
+export VERILOG_FILES = $(addprefix $(SNF_ROOT)/,\
+  $(shell grep -v -E '^[[:space:]]*(//|#|$$)' $(SNF_RTL)/snf.f))
+else
+export VERILOG_FILES = $(SNF_RTL)/snf_pkg.sv $(SNF_RTL)/snf_ram_sp.sv \
+  $(SNF_RTL)/snf_ram_1r1w.sv $(SNF_RTL)/$(DESIGN).sv
+export SYNTH_SLANG_ARGS = -y $(SNF_RTL)
+endif
+export SDC_FILE = $(SNF_ROOT)/syn/constraints.sdc
+
+# Set up synthesis
+# Keep adders on the carry-lookahead map and skip Yosys's generic abc pass.
+# The platform adder map places HAxp5 and FAx1 cells past DONT_USE, and after
+# the generic pass it builds 32-bit adds as ripple chains.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE    :=
+
+# Allow the flop arrays of the plan
+# The matched-filter delay line (2,048 x 8) and the quarter-wave sine table
+# (512 x 15) are planned as flops and logic, not RAM, so the limit is set just
+# above the delay line. Every RAM still goes through the wrappers' macros.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
+# Define the corners
+# The macros have one characterization (0.7 V, 25 C), used at both corners.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Add the RAM macros
+SNF_MACROS = fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach m,$(SNF_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SNF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Size the floorplan
+export CORE_UTILIZATION ?= 40
+export MACRO_PLACE_HALO  = 2 2
