@@ -19,9 +19,14 @@ DRAW_DIR = run.WORK / "draw"
 
 # Units ready for a draw: RTL files and test list
 UNITS = {
-    "snf_code": ("rtl/snf_code*.sv", "dv/unit/code.tests"),
-    "snf_frontend": ("rtl/snf_frontend*.sv", "dv/unit/frontend.tests"),
-    "snf_carrier": ("rtl/snf_carrier*.sv", "dv/unit/carrier.tests"),
+    "snf_code": (["rtl/snf_code*.sv"], "dv/unit/code.tests"),
+    "snf_frontend": (["rtl/snf_frontend*.sv"], "dv/unit/frontend.tests"),
+    "snf_carrier": (["rtl/snf_carrier*.sv"], "dv/unit/carrier.tests"),
+    "snf_acq": (["rtl/snf_acq*.sv"], "dv/unit/acq.tests"),
+    "snf_interp_finger": (["rtl/snf_interp.sv", "rtl/snf_farrow.sv", "rtl/snf_finger*.sv"],
+                          "dv/unit/interp_finger.tests"),
+    "snf_out": (["rtl/snf_out*.sv"], "dv/unit/out.tests"),
+    "snf_regs": (["rtl/snf_regs.sv"], "dv/unit/regs.tests"),
 }
 
 OPERATORS = ["add_sub", "invert", "eq_ne", "lt_le", "gt_ge", "and_or", "constant", "index",
@@ -460,7 +465,7 @@ def main() -> int:
     ap.add_argument("--dry-run", action="store_true", help="print the rows, append nothing")
     args = ap.parse_args()
 
-    pattern, tests_file = UNITS[args.unit]
+    patterns, tests_file = UNITS[args.unit]
     rows = run.read_rows()
     drawn = any(r["unit"] == args.unit and r["seed"] == str(args.seed) for r in rows)
     if drawn and not args.dry_run:
@@ -468,7 +473,7 @@ def main() -> int:
 
     # Collect the lines of each class
     pool: dict[str, list[dict]] = {"control": [], "datapath": []}
-    files = sorted(ROOT.glob(pattern))
+    files = sorted({path for pattern in patterns for path in ROOT.glob(pattern)})
     for path in files:
         for c in candidates(path):
             pool[c["class"]].append(c)
