@@ -245,7 +245,7 @@ module snf_burst_uw
     end else begin
       valid_r <= tag_r[DELAY].valid;
       match_r <= tag_r[DELAY].valid && (total_errors <= ERR_W'(i_uw_max_err)) &&
-          (tag_r[DELAY].sym_index >= SYM_INDEX_W'(i_uw_len) - SYM_INDEX_W'(1));
+          (tag_r[DELAY].sym_index >= SYM_INDEX_W'(i_uw_len));
     end
     hyp_r        <= tag_r[DELAY].hyp;
     sym_index_r  <= tag_r[DELAY].sym_index;

@@ -56,7 +56,7 @@ module snf_dwell_compare
   logic        [                HALF_W:0] low_r;
   logic        [              HALF_W-1:0] high_r;
   logic signed [           PHASE_X_W-1:0] phase_diff_r;
-  logic signed [                     6:0] fine_diff_r;
+  logic signed [                     7:0] fine_diff_r;
   logic signed [              SPAN_W-1:0] span_r;
   logic                                   far_r;
   logic                                   negative_r;
@@ -115,15 +115,16 @@ module snf_dwell_compare
         // Subtract the sample indices, phases and fine parts
         low_r        <= {1'b0, i_cand_index[HALF_W-1:0]} - {1'b0, i_ref_index[HALF_W-1:0]};
         phase_diff_r <= PHASE_X_W'(i_cand_phase) - PHASE_X_W'(i_ref_phase);
-        fine_diff_r  <= 7'(i_ref_fine) - 7'(i_cand_fine);
+        fine_diff_r  <= {7'(i_ref_fine) - 7'(i_cand_fine), 1'b0};
       end
       STEP_HIGH: begin
         high_r <= i_cand_index[INDEX_W-1:HALF_W] - i_ref_index[INDEX_W-1:HALF_W] - HALF_W'(low_r[HALF_W]);
       end
       STEP_SPAN: begin
-        // Time difference 64 * index + fine, kept as index' and six fine bits
+        // Time difference in 1/64 sample, kept as whole samples and six fraction bits
+        // A fine step is 1/64 chip, so the doubled fine difference can borrow up to two samples.
         far_r  <= !span_fits;
-        span_r <= SPAN_W'(index_diff) + (fine_diff_r < 0 ? '1 : '0);
+        span_r <= SPAN_W'(index_diff) + SPAN_W'(fine_diff_r >>> 6);
       end
       STEP_ABS: begin
         // Whole chips e = time / 128 and the leftover fraction

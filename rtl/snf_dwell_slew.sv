@@ -123,7 +123,7 @@ module snf_dwell_slew
       end
       STEP_TIME: begin
         // Time from the main chip to the target in 1/64 sample
-        wide_r <= WIDE_W'({index_diff[SPAN_W-1:0], 6'd0}) + WIDE_W'(i_main_fine);
+        wide_r <= WIDE_W'({index_diff[SPAN_W-1:0], 6'd0}) + WIDE_W'({i_main_fine, 1'b0});
       end
       STEP_DELAY: begin
         wide_r <= wide_r - WIDE_W'(i_delay);

@@ -134,9 +134,11 @@ forms
   the expected bit is 1.
 
 A decision matches when errors <= ``uw_max_err`` and its ``sym_index`` is at
-least ``uw_len`` - 1, so the window holds symbols of this burst only. The
-verdict of a decision is ready 10 cycles after the cycle in which the decision
-arrives. Decisions are only taken while the unit waits for the unique word.
+least ``uw_len``, so the window holds symbols of this burst only. The first
+decision of a hypothesis carries ``sym_index`` 1, because the symbol unit
+forms it from symbols 0 and 1. The verdict of a decision is ready 10 cycles
+after the cycle in which the decision arrives. Decisions are only taken while
+the unit waits for the unique word.
 
 After the first match the unit keeps comparing the verdicts of the next
 min(15, SF - 1) hypothesis completions, matching or not, whatever their
@@ -251,9 +253,9 @@ All other bits are 0.
 Time stamp
 ----------
 
-The time of a main-finger chip is T = 64 x ``chip_index`` - ``fine`` in 1/64
-of a frontend sample. The unit follows the chips of the main finger. After
-``uw_found``, the first chip whose (``sym_index``, ``chip_in_sym``) is not the
+The time of a main-finger chip is T = 64 x ``chip_index`` - 2 x ``fine`` in
+1/64 of a frontend sample, because ``fine`` counts 1/64 chip. The unit follows
+the chips of the main finger. After ``uw_found``, the first chip whose (``sym_index``, ``chip_in_sym``) is not the
 successor of the previous chip is taken as the first chip Y of the data frame
 set by the symbol unit. With m = ``sym_index`` and c = ``chip_in_sym`` of Y,
 data symbol 0 started q = m x SF + c chips before Y. When m is negative (bit

@@ -260,7 +260,9 @@ While tracking, channel control runs one path search after another:
    of 1,024 samples, which gives the chip of its path at a future start
    index. Its delay D behind every assigned finger is computed from the
    finger's latest chip (``chip_index``, ``fine``, ``code_phase``) modulo the
-   code period, in 1/128 chip and folded into -P/2 to P/2 chips.
+   code period, in 1/128 chip and folded into -P/2 to P/2 chips. The chip
+   lies at 64 x ``chip_index`` - 2 x ``fine`` in 1/64 sample, because
+   ``fine`` counts 1/64 chip. The slew estimate below uses the same time.
 #. In TRACK a candidate is taken when \|D\| <= 128 x ``path_window`` against
    the main finger, \|D\| > 128 against every assigned finger, and a finger
    is free. The lowest free finger is used.
