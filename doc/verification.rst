@@ -111,8 +111,9 @@ the module ``tb_top``. Bulk stimulus uses ``$urandom`` seeded from ``+seed``.
    * - Class
      - Role
    * - ``tb_settings``
-     - All test parameters, read from plusargs, and the preamble formula of
-       the interface specification
+     - All test parameters, read from plusargs, the preamble formula and the
+       guard time of the interface specification, and the detection
+       thresholds for a false-alarm rate per cell
    * - ``tb_code``
      - Gold pair or random stored code, and the ``CODE`` word layout
    * - ``tb_transmitter``
@@ -144,15 +145,30 @@ p ppm makes the chip period 2 / (1 + p 10^-6) samples. A carrier offset is
 given in Doppler bins (chip rate / 1,024). The chip amplitude is chosen so
 that each rail has an RMS of 300 LSB unless ``+amplitude`` is given.
 
+Unless a test sets them, the testbench programs every level threshold for
+10\ :sup:`-8` false alarms per cell (``+pfa``), computed as
+``floating.acq_threshold_register`` does, and a unique word of 32 bits with
+2 errors allowed. With 4,096 cells per search run, the default reset
+threshold would give about one false hand-off per run. The unique-word
+timeout is set to cover the preamble, the unique word and 16 symbols. A gap
+between bursts is never shorter than the guard time of 128 cycles plus the
+largest path delay.
+
 The scoreboard matches a report to the transmitted burst whose first chip of
 data symbol 0, on any path, lies within 2 samples of the time stamp. It then
 checks the symbol count (all symbols for a complete burst, fewer for a
 truncated one), the soft values (one or two per symbol, -31 to +31, unused
 bytes 0), the bit decisions, the erasure count, the code phase at data symbol
-0 and the frequency word (within half a bin of the channel's offset). At the
-end every transmitted burst must have exactly one report or be covered by a
-lost-burst summary, sequence numbers must run without a gap, and the
-statistics counters must agree with the stream.
+0 and the frequency word (within half a bin of the channel's offset). A
+unique-word miss, and a truncation that ends a burst before its time stamp,
+have words 2 to 4 at 0, so they cannot be matched. The scoreboard checks
+those words and counts the report as a hand-off without a burst of its own.
+At the end every transmitted burst must have exactly one report or be covered
+by a lost-burst summary, and it must be complete unless the test provokes
+truncations (``top_sink_stall``). Sequence numbers must run without a gap, and
+the statistics counters must agree with the stream. A burst that is still
+open when the samples stop (a hand-off on the final noise) is not a failure,
+and then ``HANDOFFS`` and ``BURST_SEQ`` count it too.
 
 A cycle watchdog ends a hung test with ``TEST FAILED: watchdog``. Every test
 prints its progress and counts its checks, and a test with no checks fails.
@@ -227,7 +243,7 @@ Test plan
      - as above
    * - Back-to-back bursts at the guard time
      - ``top_back_to_back``
-     - as above; see open questions
+     - as above, with a gap of 64 chips
    * - 256-chip preamble, M = 128, N = 64, K1 = 1, L = 1, period 31
      - ``top_preamble_256``
      - every burst received
@@ -321,15 +337,38 @@ Status
 ------
 
 Run and passing: ``python3 dv/model/test_model.py`` and the three
-``tb_plant`` tests. ``tb_top`` was compiled only against a port-list stand-in,
-because ``snf_top`` does not build yet, and every ``tb_top`` test then fails
-with its own reason, as it should. No ``tb_top`` test and no target script has
-been run on the design, so no figure is reported here. The checkers
-``check_cordic.py`` and ``check_acq.py`` were run on the output of the unit
-benches ``tb_cordic`` (20,193 vectors) and ``tb_acq`` (periodic mode, M of 128
-and 256, N = 64, three and four dwells) and matched bit for bit. Verify
-captures, triggered and path modes and slip have been checked only on
-model-made files.
+``tb_plant`` tests. The 23 ``tb_top`` tests were run on the design with
+``python3 dv/run_tests.py -k top_``, on a tree whose RTL was still being
+changed, so the result holds for that tree only. 10 pass:
+``top_dbpsk_short_code``, ``top_sf_coprime``, ``top_dqpsk_sf16_ppm``,
+``top_timing_sf16``, ``top_doppler_bin_edge``, ``top_back_to_back``,
+``top_apb_errors``, ``top_reset_mid_burst``, ``top_update_in_burst`` and
+``top_ber_short``. The other 13 fail and are listed with their reasons in
+``dv/known_failing.list``:
+
+- data symbol 0 one chip off in the code phase and time stamp
+  (``top_dqpsk_long_trig``, ``top_dbpsk_long_trig``,
+  ``top_paths_merge_split``);
+- time stamps far outside 2 samples at SF 1,000 and SF 65,536
+  (``top_timing_sf1000``, ``top_sf65536``);
+- bursts not received with a 256-chip preamble or a preamble of the formula's
+  length (``top_preamble_256``, ``top_preamble_formula``);
+- bit errors at SF 4 and one sample per cycle, where the model expects none
+  (``top_backpressure``, ``top_sink_stall``, ``top_sf4_rate1_two_paths``),
+  and ``BURSTS_DONE`` counting a lost burst (``top_sink_stall``);
+- a frequency word 0.67 bin off with a period-127 code
+  (``top_dqpsk_short_code``);
+- DLL S-curves 16.8 % and 23.3 % off the model, against a 2 % target, with the
+  cause not yet found (``top_dll_scurve_power``, ``top_dll_scurve_dot``).
+
+Both short-code tests report three or four contributing fingers on a
+one-path channel. No check covers the finger count, so
+``top_dbpsk_short_code`` passes with it. No target script has been run on the
+design, so no figure is reported here. The checkers ``check_cordic.py`` and
+``check_acq.py`` were run on the output of the unit benches ``tb_cordic``
+(20,193 vectors) and ``tb_acq`` (periodic mode, M of 128 and 256, N = 64,
+three and four dwells) and matched bit for bit. Verify captures, triggered
+and path modes and slip have been checked only on model-made files.
 
 Open questions
 --------------
@@ -343,8 +382,6 @@ or built on the stated assumption.
 
    * - Question
      - Test
-   * - Guard time between bursts (channel control section)
-     - ``top_back_to_back`` uses 64 chips until it is known
    * - Peak list: streaming or global suppression, and whether an entry
        pushed out of the list still suppresses its neighbours
      - ``check_acq.py`` peak lines
@@ -363,8 +400,6 @@ or built on the stated assumption.
      - every ``tb_top`` scoring test
    * - Reference of the fine timing field and format of the SNR estimate
      - not checked
-   * - Time stamp of a unique-word miss report
-     - false alarms are matched by it
    * - ``DISC`` format and normalization of both discriminators, and the
        sign of ``NUDGE``
      - ``top_dll_scurve_*`` fit the scale and the sign
@@ -660,3 +695,110 @@ of the configuration, which is odd in some of the random configurations of
 ``fe_reset`` meets such a configuration.
 
 mcy was not used. The other units have not been drawn yet.
+
+Formal proofs
+-------------
+
+The proofs run in SymbiYosys on single units, reading the RTL through Yosys's
+``read_slang`` with ``FORMAL`` defined. Each unit has a property module in
+``dv/formal/`` that is bound to it with ``bind``. Under ``FORMAL`` the module
+holds each property as a clocked ``assert property`` of one expression, with
+history kept in its own registers, because ``read_slang`` takes no implication
+or sequence. Otherwise it holds the same property as concurrent SVA with
+``|->`` and ``|=>``. The unit benches ``tb_out``, ``tb_regs``, ``tb_code`` and
+``tb_acq`` list these modules, so every simulation of those benches checks the
+SVA form. Run the proofs with ``make formal``, which runs
+``dv/formal/run.py``, prints PASS or FAIL for each job and fails on anything
+but a pass (a failed assertion, an error, a timeout or an unknown induction
+result).
+
+Every job starts in reset. A proof by k-induction holds for every cycle. A
+bounded job holds only for the stated number of cycles after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Job
+     - Properties
+     - Method
+   * - ``snf_out_axis``
+     - Every word taken by the stream buffer leaves once, in order and
+       unchanged (a word chosen by the solver is followed through, and words
+       in minus words out equals the occupancy). The word is held while
+       TVALID is high and TREADY low.
+     - k-induction, depth 4. Assumes the read stage never offers a word to a
+       full buffer.
+   * - ``snf_out``
+     - With ``FIFO_DEPTH`` 16: no committed unread word is written, at most
+       ``FIFO_DEPTH`` words are unread, reads take closed words at the read
+       pointer, which steps by at most one, the running burst's report room
+       is never taken by data, and the AXI4-Stream word is held under
+       backpressure.
+     - Bounded, 20 cycles. Assumes the burst framing rules of
+       ``snf_out_write``.
+   * - ``snf_regs``
+     - The shadow set never changes while an update is pending, so a shadow
+       write then has no effect. The active set changes only in the cycle
+       after a pending update meets a dwell boundary or a disabled channel.
+       PREADY is low in reset.
+     - k-induction, depth 4.
+   * - ``snf_code_jump``
+     - A jump is busy for at most 99 cycles (the step counter reaches
+       ``DONE_COUNT``), so command ready returns within that bound.
+     - k-induction, depth 4.
+   * - ``snf_acq_accum``
+     - No accumulator bank is read and written in one cycle.
+     - Bounded, 16 cycles. Assumes offsets start at 0 and step by one, back
+       to 0 after a multiple of 8. Bank contents are left free.
+
+Note that ``snf_out`` uses a package whose only change is ``FIFO_DEPTH`` 16,
+which ``run.py`` writes to ``build/formal/``. At 1,024 words the RAM is made of
+macros under ``SYNTHESIS``, and no fill state can be reached in a bounded
+run. Its induction is not closed, so it is run bounded. The summary word that
+the read stage expands into a report is read twice by design, so the no
+duplication claim for ``snf_out`` is about the read pointer, not the stream
+words. The ``snf_acq_accum`` assumption also allows windows shorter than the
+64-offset minimum, which only adds behaviour.
+
+Coverage
+--------
+
+Run ``make coverage`` to rebuild every bench into ``build/coverage/`` with
+Verilator's ``--coverage-line`` and ``--coverage-user``, run the whole test
+list, merge the data with ``verilator_coverage`` and print the report of
+``dv/coverage/report.py``. The report counts only points in ``rtl/``. A
+point of a source line is hit when any instance of its module hits it in any
+test, so the unit benches and ``tb_top`` add up.
+
+Verilator reports two kinds of point. A line point is a block of statements
+that always run together. A branch point is one arm of an ``if``, ``case`` or
+``?:``. Both are reported per source file and in total, against the target of
+90% each. A figure under the target is printed as such and does not fail the
+target. The target fails only when nothing can be measured (no coverage data,
+a line it cannot parse or a failed merge).
+
+Points inside ```ifndef SYNTHESIS`` regions are excluded, because they are
+assertion and checker code that is not in the netlist. This is the only
+exclusion, and the report prints the number of excluded points per file.
+
+The report also lists the RTL's cover properties with their hit counts, and
+the rows of the test plan. A test plan row is counted as hit when every test
+named in it passed in the same run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure
+     - Target
+     - Measured by
+   * - Line points of ``rtl/``
+     - 90%
+     - ``make coverage``, not yet run to completion
+   * - Branch points of ``rtl/``
+     - 90%
+     - ``make coverage``, not yet run to completion
+   * - Formal jobs passing
+     - 5 of 5
+     - ``make formal``

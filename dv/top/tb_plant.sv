@@ -68,7 +68,7 @@ module tb_plant;
     tb_log::expecting = 1;
     caught_before = tb_log::caught;
     send_burst(scoreboard, channel, code, 1, 1, 5, 0);
-    scoreboard.final_checks(0, 1);
+    scoreboard.final_checks(0, 1, 0);
     tb_log::check(tb_log::caught > caught_before, "a flipped decision went unnoticed");
     caught_before = tb_log::caught;
     send_burst(scoreboard, channel, code, 1, 2, -1, 0);
@@ -80,7 +80,7 @@ module tb_plant;
     send_burst(scoreboard, channel, code, 3, 8, -1, 3);
     tb_log::check(tb_log::caught > caught_before, "a time stamp 3 samples off went unnoticed");
     caught_before = tb_log::caught;
-    scoreboard.final_checks(0, channel.bursts.size());
+    scoreboard.final_checks(0, channel.bursts.size(), 0);
     tb_log::expecting = 0;
     tb_log::note($sformatf("scoreboard self-test: %0d planted faults caught", tb_log::caught));
   endtask

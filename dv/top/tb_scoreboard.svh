@@ -176,21 +176,16 @@ class tb_scoreboard;
     erasures += erased;
     symbols_delivered += symbols;
 
+    // A miss has no data and no measurements, so it cannot be tied to a transmitted burst
     if (status == REPORT_UW_MISS) begin
       uw_misses++;
+      false_alarms++;
       tb_log::check(trunc == TRUNC_NONE && symbols == 0 && data_words == 0, $sformatf(
                     "%s: unique-word miss with truncation %0d and %0d symbols", name, trunc, symbols
                     ));
-      b = match(stamp, path, miss);
-      if (b >= 0 && miss <= STAMP_TOLERANCE) begin
-        tb_log::check(settings.allow_uw_miss, $sformatf(
-                      "%s: unique-word miss on transmitted burst %0d", name, b));
-        channel.bursts[b].matched++;
-      end else begin
-        false_alarms++;
-        tb_log::note($sformatf("%s: unique-word miss with no transmitted burst (false alarm)", name
-                     ));
-      end
+      tb_log::check(report[2] == 0 && report[3] == 0 && report[4] == 0, $sformatf(
+                    "%s: unique-word miss with words 2 to 4 not 0", name));
+      tb_log::note($sformatf("%s: unique-word miss, no burst of its own", name));
       return;
     end
 
@@ -203,6 +198,21 @@ class tb_scoreboard;
       truncated++;
       tb_log::check(trunc >= TRUNC_OVERFLOW && trunc <= TRUNC_ABORT, $sformatf(
                     "%s: truncated with truncation code %0d", name, trunc));
+
+      // Ended before its unique word or its time stamp: nothing to match
+      if (stamp == 0) begin
+        false_alarms++;
+        tb_log::check(report[3][61:32] == 0, $sformatf(
+                      "%s: code phase or fine timing without a time stamp", name));
+        if (freq == 0)
+          tb_log::check(symbols == 0 && data_words == 0 && report[4] == 0, $sformatf(
+                        "%s: truncated before its unique word with %0d symbols or an SNR", name,
+                        symbols));
+        tb_log::note($sformatf(
+                     "%s: truncated (code %0d) with %0d symbols and no time stamp, no burst of its own",
+                     name, trunc, symbols));
+        return;
+      end
     end
     if ($countones(mask) > 1) multipath_reports++;
 
@@ -222,6 +232,7 @@ class tb_scoreboard;
       if (freq_miss < 0) freq_miss = -freq_miss;
       burst.matched++;
       burst.seq_number = seq_number;
+      if (status == REPORT_COMPLETE) burst.complete = 1;
       tb_log::check(burst.matched == 1, $sformatf(
                     "%s: burst %0d reported %0d times", name, b, burst.matched));
       if (status == REPORT_COMPLETE)
@@ -253,11 +264,12 @@ class tb_scoreboard;
       bits_scored += symbols * per_symbol;
       bit_errors += errors;
       tb_log::note($sformatf(
-                   "%s: burst %0d path %0d, status %0d, %0d symbols, %0d bit errors, stamp %0d (%.2f off), fingers %b",
+                   "%s: burst %0d path %0d, status %0d code %0d, %0d symbols, %0d bit errors, stamp %0d (%.2f off), fingers %b",
                    name,
                    b,
                    path,
                    status,
+                   trunc,
                    symbols,
                    errors,
                    stamp,
@@ -267,21 +279,37 @@ class tb_scoreboard;
     end
   endfunction
 
-  // Account for every transmitted burst at the end
-  function void final_checks(int first_burst, int last_burst);
+  // Symbols of a burst whose report has not come yet
+  function int open_symbols();
+    return values.size() / settings.bits_per_symbol();
+  endfunction
+
+  // Account for every transmitted burst at the end; a burst still open in the DUT may stop the stream
+  function void final_checks(int first_burst, int last_burst, bit open);
     int unmatched = 0;
-    tb_log::check(
-        !mid_burst(), $sformatf(
-        "stream stopped inside a burst (%0d data words, %0d report words)", data_words, report_count
-        ));
+    int incomplete = 0;
+    if (open && mid_burst())
+      tb_log::note($sformatf("stream stops inside the open burst (%0d data words)", data_words));
+    else
+      tb_log::check(!mid_burst(), $sformatf(
+                    "stream stopped inside a burst (%0d data words, %0d report words)", data_words,
+                    report_count));
     for (int b = first_burst; b <= last_burst && b < channel.bursts.size(); b++)
     if (channel.bursts[b].matched == 0) begin
       unmatched++;
       tb_log::note($sformatf("burst %0d has no report of its own", b));
+    end else if (!channel.bursts[b].complete) begin
+      incomplete++;
+      tb_log::note($sformatf("burst %0d was not delivered complete", b));
     end
-    tb_log::check(
-        unmatched <= lost, $sformatf(
-        "%0d transmitted bursts unaccounted for, %0d lost bursts summarized", unmatched, lost));
+    if (!settings.allow_uw_miss)
+      tb_log::check(
+          unmatched <= lost, $sformatf(
+          "%0d transmitted bursts unaccounted for, %0d lost bursts summarized", unmatched, lost));
+    if (!settings.allow_truncation)
+      tb_log::check(incomplete == 0, $sformatf(
+                    "%0d transmitted bursts truncated on a channel that should deliver them whole",
+                    incomplete));
     tb_log::check(bit_errors <= settings.max_errors, $sformatf(
                   "%0d bit errors in %0d bits, at most %0d allowed",
                   bit_errors,

@@ -21,9 +21,9 @@ class tb_settings;
   int preamble_symbols = 0;
   int preamble_margin_chips = 256;
   bit exact_preamble = 0;
-  int uw_length = 16;
+  int uw_length = 0;
   int uw_max_err = 2;
-  int uw_timeout = 256;
+  int uw_timeout = 0;
   logic [127:0] uw_pattern = 128'h0;
   int data_symbols = 64;
   int later_data = -1;
@@ -39,7 +39,8 @@ class tb_settings;
   int mag_shift = 8;
   int levels = 1;
   int dwells[8] = '{1, 1, 1, 1, 1, 1, 1, 1};
-  int thresh[8] = '{'h0940, 'h0400, 'h0400, 'h0400, 'h0400, 'h0400, 'h0400, 'h0400};
+  int thresh[8] = '{-1, -1, -1, -1, -1, -1, -1, -1};
+  real pfa = 1.0e-8;
   int fll_k1 = 4;
   int fll_k2 = 8;
   int fll_dumps = 16;
@@ -69,6 +70,7 @@ class tb_settings;
   bit write_samples = 1;
   int max_errors = 0;
   bit allow_uw_miss = 0;
+  bit allow_truncation = 0;
   longint max_cycles = 0;
   int drain_cycles = 40000;
 
@@ -111,6 +113,7 @@ class tb_settings;
     void'($value$plusargs("t1=%h", thresh[0]));
     void'($value$plusargs("t2=%h", thresh[1]));
     void'($value$plusargs("t3=%h", thresh[2]));
+    void'($value$plusargs("pfa=%f", pfa));
     void'($value$plusargs("fll_k1=%d", fll_k1));
     void'($value$plusargs("fll_k2=%d", fll_k2));
     void'($value$plusargs("fll_dumps=%d", fll_dumps));
@@ -140,17 +143,27 @@ class tb_settings;
     void'($value$plusargs("write_samples=%d", write_samples));
     void'($value$plusargs("max_errors=%d", max_errors));
     void'($value$plusargs("allow_uw_miss=%d", allow_uw_miss));
+    void'($value$plusargs("allow_truncation=%d", allow_truncation));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("drain=%d", drain_cycles));
     if (!$value$plusargs("uw=%h", uw_pattern)) uw_pattern = default_uw();
     if (later_data < 0) later_data = data_symbols;
-
-    // Split the formula's length into lead chips and whole symbols
     if (amplitude <= 0.0) amplitude = auto_amplitude();
 
+    // Thresholds for the false-alarm rate per cell
+    for (int l = 0; l < 8; l++) if (thresh[l] < 0) thresh[l] = threshold_register(dwells[l], pfa);
+
+    // Split the formula's length into lead chips and whole symbols
     if (exact_preamble) begin
       lead_chips = formula_chips() % sf;
       preamble_symbols = formula_chips() / sf;
+    end
+
+    // A 32-bit unique word, and a timeout that outlasts the preamble
+    if (uw_length <= 0) uw_length = 32 / bits_per_symbol();
+    if (uw_timeout <= 0) begin
+      uw_timeout = (preamble_chips() + sf - 1) / sf + uw_length + 16;
+      if (uw_timeout < 256) uw_timeout = 256;
     end
     if (dir.len() > 0 && dir.substr(dir.len() - 1, dir.len() - 1) != "/") dir = {dir, "/"};
   endfunction
@@ -164,6 +177,40 @@ class tb_settings;
       word[i] = state[16];
     end
     return word;
+  endfunction
+
+  // Probability that the sum of K unit exponential cells exceeds K t
+  static function real cell_pfa(int dwells, real t);
+    real x = dwells * t;
+    real term = 1.0;
+    real sum = 1.0;
+    for (int i = 1; i < dwells; i++) begin
+      term = term * x / i;
+      sum += term;
+    end
+    return $exp(-x) * sum;
+  endfunction
+
+  // Threshold over the mean cell in 8.8, as floating.acq_threshold_register gives it
+  static function int threshold_register(int dwells, real pfa);
+    real low = 0.0;
+    real high = 255.0;
+    int value;
+    if (dwells < 1) dwells = 1;
+    repeat (60) begin
+      real middle = 0.5 * (low + high);
+      if (cell_pfa(dwells, middle) > pfa) low = middle;
+      else high = middle;
+    end
+    value = int'($floor(256.0 * 0.5 * (low + high) + 0.5));
+    return value > 'hFFFF ? 'hFFFF : value;
+  endfunction
+
+  // Channel chips between the end of the last data symbol and the restart of the search
+  function int guard_chips();
+    real longest = 0.0;
+    for (int p = 0; p < paths; p++) if (delay_chips[p] > longest) longest = delay_chips[p];
+    return int'($ceil(GUARD_CYCLES * rate / chip_samples() + longest)) + 1;
   endfunction
 
   // Chip amplitude that puts the RMS of each rail at rail_rms
@@ -219,9 +266,9 @@ class tb_settings;
     $display(
         "settings: preamble %0d chips (formula %0d), UW %0d symbols, data %0d symbols, %0d bursts, gap %0d chips",
         preamble_chips(), formula_chips(), uw_length, data_symbols, bursts, gap_chips);
-    $display(
-        "settings: M %0d N %0d K1 %0d L %0d, chip SNR %.2f dB, %.1f ppm, carrier %.3f bins, %0d paths, rate %.3f, ready %0d%%",
-        filter_chips(), window, dwells[0], levels, snr_db, ppm, freq_bins, paths, rate,
-        ready_percent);
+    $display("settings: M %0d N %0d K1 %0d L %0d, T1 0x%04h for %.0e per cell, UW %0d errors, timeout %0d symbols",
+             filter_chips(), window, dwells[0], levels, thresh[0], pfa, uw_max_err, uw_timeout);
+    $display("settings: chip SNR %.2f dB, %.1f ppm, carrier %.3f bins, %0d paths, rate %.3f, ready %0d%%",
+             snr_db, ppm, freq_bins, paths, rate, ready_percent);
   endfunction
 endclass

@@ -85,9 +85,17 @@ module tb_top;
 
   // Lay out the bursts; later bursts may use another data length
   function automatic void plan(int count, int later_data);
+    int guard = settings.guard_chips();
     for (int b = 0; b < count; b++) begin
       int gap = (b == 0) ? settings.first_gap_chips : settings.gap_chips;
       if (settings.gap_sweep_chips > 0 && b > 0) gap += (b * settings.gap_sweep_chips / count);
+
+      // The preamble is counted from the end of the guard, so a shorter gap would eat into it
+      if (b > 0 && gap < guard) begin
+        tb_log::note($sformatf("gap before burst %0d raised from %0d to the guard of %0d chips", b,
+                               gap, guard));
+        gap = guard;
+      end
       channel.add(transmitter.make(b, b == 0 ? settings.data_symbols : later_data), gap);
     end
     channel.total_samples += 4096 + 2 * settings.sf;
@@ -133,9 +141,18 @@ module tb_top;
     wait_cycles(200);
   endtask
 
-  // Compare the statistics counters with the stream
-  task automatic check_statistics();
+  // A hand-off on the final noise cannot end once the samples stop
+  task automatic read_open(output bit open);
     logic [31:0] value;
+    registers.read_stat(REG_STATUS, value);
+    open = value[STATUS_IN_BURST];
+    if (open) tb_log::note("a burst is still open after the last sample");
+  endtask
+
+  // Compare the statistics counters with the stream
+  task automatic check_statistics(bit open);
+    logic [31:0] value;
+    longint shown;
     registers.read_stat(REG_STAT_BURSTS_DONE, value);
     tb_log::check(value == scoreboard.complete, $sformatf(
                   "BURSTS_DONE %0d, stream has %0d complete", value, scoreboard.complete));
@@ -148,17 +165,24 @@ module tb_top;
     registers.read_stat(REG_STAT_LOST_BURSTS, value);
     tb_log::check(value == scoreboard.lost, $sformatf(
                   "LOST_BURSTS %0d, stream has %0d", value, scoreboard.lost));
+
+    // The open burst may hold symbols in a data word that is not closed yet
+    shown = scoreboard.symbols_delivered + scoreboard.open_symbols();
     registers.read_stat(REG_STAT_SYMBOLS, value);
-    tb_log::check(value == scoreboard.symbols_delivered, $sformatf(
-                  "SYMBOLS %0d, stream has %0d", value, scoreboard.symbols_delivered));
+    if (open)
+      tb_log::check(value >= shown && value < shown + KEEP_BITS / settings.bits_per_symbol(),
+                    $sformatf("SYMBOLS %0d, stream has %0d with a burst open", value, shown));
+    else
+      tb_log::check(value == scoreboard.symbols_delivered, $sformatf(
+                    "SYMBOLS %0d, stream has %0d", value, scoreboard.symbols_delivered));
     registers.read_stat(REG_STAT_HANDOFFS, value);
-    tb_log::check(
-        value == scoreboard.next_sequence, $sformatf(
-        "HANDOFFS %0d, stream accounts for %0d sequence numbers", value, scoreboard.next_sequence));
-    if (scoreboard.next_sequence > 0) begin
+    tb_log::check(value == scoreboard.next_sequence + open, $sformatf(
+                  "HANDOFFS %0d, stream accounts for %0d sequence numbers and %0d open burst",
+                  value, scoreboard.next_sequence, open));
+    if (scoreboard.next_sequence + open > 0) begin
       registers.read_stat(REG_BURST_SEQ, value);
-      tb_log::check(value == scoreboard.next_sequence - 1, $sformatf(
-                    "BURST_SEQ %0d, last sequence %0d", value, scoreboard.next_sequence - 1));
+      tb_log::check(value == scoreboard.next_sequence + open - 1, $sformatf(
+                    "BURST_SEQ %0d, last sequence %0d", value, scoreboard.next_sequence + open - 1));
     end
     if (scoreboard.complete > 0) begin
       registers.read_stat(REG_IRQ_STATUS, value);
@@ -177,16 +201,20 @@ module tb_top;
 
   // Bursts scored against the truth
   task automatic run_bursts();
+    bit open;
     start_traffic(settings.data_symbols);
     drain(0);
-    scoreboard.final_checks(0, channel.bursts.size() - 1);
-    check_statistics();
+    read_open(open);
+    scoreboard.final_checks(0, channel.bursts.size() - 1, open);
+    check_statistics(open);
   endtask
 
   // Sink held off over several bursts, then released
   task automatic run_stall();
     int hold_bursts = 3;
+    bit open;
     void'($value$plusargs("hold=%d", hold_bursts));
+    settings.allow_truncation = 1;
     sink.stalled = 1;
     start_traffic(settings.data_symbols);
     while (front_end.next_index < channel.bursts[hold_bursts-1].start
@@ -195,16 +223,18 @@ module tb_top;
     tb_log::note($sformatf("sink released after %0d bursts", hold_bursts));
     sink.stalled = 0;
     drain(0);
-    scoreboard.final_checks(0, channel.bursts.size() - 1);
+    read_open(open);
+    scoreboard.final_checks(0, channel.bursts.size() - 1, open);
     tb_log::check(scoreboard.truncated + scoreboard.lost > 0,
                   "stalled sink caused neither a truncation nor a lost burst");
-    check_statistics();
+    check_statistics(open);
   endtask
 
   // Register write and update request inside a burst
   task automatic run_update();
     logic [31:0] value;
     bit slverr;
+    bit open;
     int later = settings.later_data;
     int polls = 0;
     start_traffic(settings.data_symbols);
@@ -240,8 +270,9 @@ module tb_top;
     registers.read_stat(REG_STATUS, value);
     tb_log::check(!value[STATUS_UPDATE_PENDING], "update still pending after the burst boundary");
     drain(0);
-    scoreboard.final_checks(0, channel.bursts.size() - 1);
-    check_statistics();
+    read_open(open);
+    scoreboard.final_checks(0, channel.bursts.size() - 1, open);
+    check_statistics(open);
   endtask
 
   // Check the outputs held in reset
@@ -258,6 +289,7 @@ module tb_top;
   task automatic run_reset();
     real middle;
     logic [31:0] value;
+    bit open;
     start_traffic(settings.data_symbols);
     middle = channel.data_time(channel.bursts[0], 0) + channel.bursts[0].data_symbols * settings.sf;
     while (front_end.next_index < middle) wait_cycles(16);
@@ -302,8 +334,9 @@ module tb_top;
     tb_log::check(front_end.dut_count > 0 && front_end.dut_offset > 0,
                   "sample count did not restart");
     drain(1);
-    scoreboard.final_checks(1, channel.bursts.size() - 1);
-    check_statistics();
+    read_open(open);
+    scoreboard.final_checks(1, channel.bursts.size() - 1, open);
+    check_statistics(open);
   endtask
 
   // Discriminator output against a known timing error, DLL off
@@ -462,6 +495,9 @@ module tb_top;
     apb.write_ok(REG_SF, 32'd3);
     apb.write_ok(REG_LFSR_DEGREE, 32'd1);
     expect_rule(RULE_SF);
+
+    // The W1C write takes effect at the edge that ends its access phase, so look one cycle later
+    wait_cycles(1);
     tb_log::check(irq === 1'b0, "o_irq still high after clearing CFG_ERROR");
     apb.write_ok(REG_SF, 32'd16);
     expect_rule(RULE_DEGREE);

@@ -69,6 +69,9 @@ package tb_top_pkg;
   localparam int REPORT_WORDS = 5;
   localparam int FINGERS = 4;
 
+  // Latest restart of the search after the last sample of a burst's last data symbol
+  localparam int GUARD_CYCLES = 128;
+
   // Field positions
   localparam int CTRL_ENABLE = 0;
   localparam int UPDATE_REQUEST = 0;
