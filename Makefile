@@ -5,6 +5,9 @@
 #   make test          dv/run_tests.py (K=substring, J=jobs)
 #   make format-check  verible-verilog-format --verify on rtl/ and dv/
 #   make mutants       dv/mutants/run.py on the mutant table (ID=ids, UNIT=units, J=jobs)
+#   make coverage      every test with line, branch and cover-property coverage
+#                      into build/coverage/, then dv/coverage/report.py
+#   make formal        SymbiYosys jobs in dv/formal/ (dv/formal/run.py)
 #   make synth         ORFS synthesis and timing report (DESIGN=snf_top or a unit)
 #   make synth-units   make synth for every unit
 #   make pnr           ORFS flow to a routed unit (DESIGN=unit, not in CI)
@@ -58,6 +61,24 @@ format-check:
 mutants:
 	@echo "[mutants] python3 dv/mutants/run.py"
 	python3 dv/mutants/run.py $(if $(ID),--id $(ID)) $(if $(UNIT),--unit $(UNIT)) $(if $(J),-j $(J))
+
+# Coverage comes from the unit benches, which reach every RTL file. The
+# instrumented tb_top takes over 20 minutes to compile, so the top-level and
+# plant tests are left out of this run.
+COV_FLAGS := --coverage-line --coverage-user --output-split 4000 --output-split-cfuncs 400
+
+.PHONY: coverage formal
+coverage:
+	@echo "[coverage] every test with $(COV_FLAGS) into build/coverage/"
+	@rm -rf build/coverage && mkdir -p build/coverage
+	@SNF_BUILD=build/coverage SNF_VERILATOR_EXTRA="$(COV_FLAGS)" \
+	  python3 dv/run_tests.py -x top_ -x plant_ -j $(or $(J),4) | tee build/coverage/run_tests.log; \
+	  echo "[coverage] test run exit status $${PIPESTATUS[0]}"
+	python3 dv/coverage/report.py build/coverage
+
+formal:
+	@echo "[formal] python3 dv/formal/run.py (work folders: build/formal/)"
+	python3 dv/formal/run.py $(if $(J),-j $(J))
 
 clean:
 	rm -rf build obj_dir

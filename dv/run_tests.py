@@ -50,6 +50,9 @@ VERILATOR_FLAGS = [
     # a USERERROR warning to Verilator; -Wno-fatal would let the build go on.
     "-Werror-USERERROR",
 ]
+# SNF_VERILATOR_EXTRA adds flags to every build (make coverage: --coverage-line
+# and friends); each simulation then writes its coverage.dat in its work folder.
+VERILATOR_EXTRA = shlex.split(os.environ.get("SNF_VERILATOR_EXTRA", ""))
 
 # A simulation log containing any of these fails the test.
 FAIL_PATTERNS = [
@@ -291,8 +294,8 @@ def build(bench: str, filelist: Path, jobs: int) -> Result:
     log = mdir / "build.log"
     if shutil.which("verilator") is None:
         return Result(False, "verilator not found on PATH")
-    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", bench, "-f", rel(filelist),
-           "-j", str(jobs), "--Mdir", rel(mdir)]
+    cmd = ["verilator", *VERILATOR_FLAGS, *VERILATOR_EXTRA, "--top-module", bench,
+           "-f", rel(filelist), "-j", str(jobs), "--Mdir", rel(mdir)]
     rc, secs = run_logged(cmd, log, BUILD_TIMEOUT_S)
     if rc is None:
         return Result(False, f"build timed out after {BUILD_TIMEOUT_S} s", tail(log), secs)
@@ -348,6 +351,8 @@ def run_test(t: Test) -> Result:
         binary = SIM_DIR / t.bench / f"V{t.bench}"
         cmd = [str(binary), f"+verilator+seed+{t.seed}", "+verilator+rand+reset+2",
                f"+seed={t.seed}", f"+dir={wdir}", *t.plusargs]
+        if VERILATOR_EXTRA:
+            cmd.append(f"+verilator+coverage+file+{wd}/coverage.dat")
         log = wd / "sim.log"
         rc, _ = run_logged(cmd, log, TEST_TIMEOUT_S)
         if rc is None:
@@ -403,6 +408,8 @@ def main() -> int:
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("-k", action="append", default=[], metavar="SUBSTRING",
                     help="run only tests whose name contains SUBSTRING (repeatable: any)")
+    ap.add_argument("-x", action="append", default=[], metavar="SUBSTRING",
+                    help="leave out tests whose name contains SUBSTRING (repeatable)")
     ap.add_argument("--list", action="store_true", help="list the selected tests and exit")
     ncpu = len(os.sched_getaffinity(0)) or 1
     ap.add_argument("-j", type=int, default=ncpu, metavar="N",
@@ -413,6 +420,8 @@ def main() -> int:
     known, kerrors = parse_known_failing(KNOWN_FAILING_LIST)
     if args.k:
         tests = [t for t in tests if any(k in t.name for k in args.k)]
+    if args.x:
+        tests = [t for t in tests if not any(x in t.name for x in args.x)]
 
     if args.list:
         for t in tests:

@@ -8,3 +8,4 @@ rtl/snf_acq_accum.sv
 rtl/snf_acq_peaks.sv
 rtl/snf_acq.sv
 dv/unit/tb_acq.sv
+dv/formal/snf_acq_accum_props.sv

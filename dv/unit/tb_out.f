@@ -6,3 +6,5 @@ rtl/snf_out_write.sv
 rtl/snf_out_read.sv
 rtl/snf_out.sv
 dv/unit/tb_out.sv
+dv/formal/snf_out_axis_props.sv
+dv/formal/snf_out_props.sv

@@ -1,0 +1,255 @@
+#!/usr/bin/env python3
+"""Sunfish-DSSS code coverage report from a `make coverage` run.
+
+    python3 dv/coverage/report.py BUILD_DIR
+
+Merges BUILD_DIR/tests/*/coverage.dat with verilator_coverage, then prints
+line and branch coverage of rtl/ per unit and in total, the excluded points
+with their reasons, the cover properties and the test plan's cover points.
+Exits 1 when nothing can be measured; a figure under the target is reported,
+not failed.
+"""
+
+from __future__ import annotations
+
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+TARGET = 90.0
+PLAN = ROOT / "doc" / "verification.rst"
+
+# Excluded source regions: (regex opening the region, reason). A region runs
+# from its opening line to the matching `endif.
+EXCLUDED_REGIONS = [
+    (re.compile(r"^\s*`ifndef\s+SYNTHESIS\b"),
+     "assertion and checker code under `ifndef SYNTHESIS, not in the netlist"),
+]
+
+RECORD_RE = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def fail(msg: str) -> int:
+    print(f"[coverage] FAILED: {msg}", flush=True)
+    return 1
+
+
+def parse_dat(path: Path) -> list[tuple[dict[str, str], int]]:
+    points = []
+    for num, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if not line or line.startswith("#"):
+            continue
+        m = RECORD_RE.match(line)
+        if not m:
+            raise ValueError(f"{path}:{num}: unparsed line")
+        fields = {}
+        for item in m.group(1).split("\x01"):
+            if item:
+                key, _, value = item.partition("\x02")
+                fields[key] = value
+        points.append((fields, int(m.group(2))))
+    return points
+
+
+def excluded_lines(path: Path) -> dict[int, str]:
+    """Line number -> reason, for every line inside an excluded region."""
+    lines = path.read_text(errors="replace").splitlines()
+    out: dict[int, str] = {}
+    for pattern, reason in EXCLUDED_REGIONS:
+        depth = 0
+        for num, text in enumerate(lines, 1):
+            if depth == 0 and pattern.match(text):
+                depth = 1
+                out[num] = reason
+                continue
+            if depth:
+                out[num] = reason
+                if re.match(r"^\s*`(ifdef|ifndef)\b", text):
+                    depth += 1
+                elif re.match(r"^\s*`endif\b", text):
+                    depth -= 1
+    return out
+
+
+def pct(hit: int, total: int) -> str:
+    return f"{100.0 * hit / total:5.1f}%" if total else "  n/a "
+
+
+def test_results(log: Path) -> dict[str, bool]:
+    results = {}
+    for line in log.read_text(errors="replace").splitlines():
+        m = re.match(r"^\[(pass|FAIL)\] (\S+?)(:| \()", line)
+        if m:
+            results[m.group(2)] = m.group(1) == "pass"
+        m = re.match(r"^(FIXED|KNOWN FAILING): (\S+)", line)
+        if m:
+            results[m.group(2)] = m.group(1) == "FIXED"
+    return results
+
+
+def plan_rows() -> list[tuple[str, list[str]]]:
+    """(feature, names in the test column) of the test plan table."""
+    text = PLAN.read_text()
+    start = text.find("Test plan\n---------")
+    if start < 0:
+        return []
+    heading = re.compile(r"\n[^\n]+\n[-=~^]{3,}\n")
+    following = heading.search(text, start + 1)
+    section = text[start:following.start()] if following else text[start:]
+    rows = []
+    for chunk in re.split(r"\n   \* - ", section)[1:]:
+        cells = re.split(r"\n     - ", chunk)
+        if len(cells) < 2:
+            continue
+        feature = " ".join(cells[0].split())
+        if feature == "Feature or corner case":
+            continue
+        rows.append((feature, re.findall(r"``([A-Za-z0-9_.+-]+)``", cells[1])))
+    return rows
+
+
+def main() -> int:
+    if len(sys.argv) != 2:
+        print(__doc__)
+        return 2
+    build = Path(sys.argv[1]).resolve()
+    dats = sorted((build / "tests").glob("*/coverage.dat"))
+    if not dats:
+        return fail(f"no coverage.dat under {build / 'tests'}")
+    print(f"[coverage] merging {len(dats)} coverage.dat files", flush=True)
+
+    # Merge the runs
+    merged = build / "merged.dat"
+    proc = subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, dats)],
+                          capture_output=True, text=True)
+    if proc.returncode != 0 or not merged.is_file():
+        return fail(f"verilator_coverage --write exited {proc.returncode}: {proc.stderr.strip()}")
+    try:
+        points = parse_dat(merged)
+    except ValueError as exc:
+        return fail(str(exc))
+
+    # Fold instances: a point of the source is hit when any instance hits it
+    folded: dict[tuple, int] = defaultdict(int)
+    users: dict[str, int] = defaultdict(int)
+    for fields, count in points:
+        path = fields.get("f", "")
+        kind = fields.get("t", "")
+        if kind not in ("line", "branch", "user") or not path:
+            continue
+        if kind == "user":
+            if path.startswith("rtl/"):
+                users[f"{path}:{fields.get('l')} {fields.get('o', '')}".strip()] += count
+            continue
+        if not path.startswith("rtl/"):
+            continue
+        key = (path, kind, int(fields.get("l", "0")), fields.get("n", ""), fields.get("o", ""),
+               fields.get("S", ""))
+        folded[key] += count
+    if not folded:
+        return fail("no line or branch point of rtl/ in the merged data")
+
+    # Apply the exclusions
+    exclusions: dict[str, dict[int, str]] = {}
+    counts: dict[str, dict[str, list[int]]] = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    dropped: dict[tuple[str, str], int] = defaultdict(int)
+    missed: list[str] = []
+    for (path, kind, line, _col, comment, _span), count in sorted(folded.items()):
+        if path not in exclusions:
+            source = ROOT / path
+            if not source.is_file():
+                return fail(f"{path} named in the data but not found")
+            exclusions[path] = excluded_lines(source)
+        reason = exclusions[path].get(line)
+        if reason:
+            dropped[(path, reason)] += 1
+            continue
+        counts[path][kind][1] += 1
+        if count:
+            counts[path][kind][0] += 1
+        else:
+            missed.append(f"{path}:{line} {kind} {comment}")
+
+    # Per unit and total
+    print("\n[coverage] rtl/ line and branch coverage, instances folded per source point")
+    print(f"  {'file':32} {'line':>16} {'branch':>16}")
+    total = {"line": [0, 0], "branch": [0, 0]}
+    for path in sorted(counts):
+        row = counts[path]
+        for kind in total:
+            total[kind][0] += row[kind][0]
+            total[kind][1] += row[kind][1]
+        print(f"  {Path(path).name:32} {pct(*row['line'])} {row['line'][0]:4}/{row['line'][1]:<4}"
+              f" {pct(*row['branch'])} {row['branch'][0]:4}/{row['branch'][1]:<4}")
+    both = [total["line"][0] + total["branch"][0], total["line"][1] + total["branch"][1]]
+    print(f"  {'total':32} {pct(*total['line'])} {total['line'][0]:4}/{total['line'][1]:<4}"
+          f" {pct(*total['branch'])} {total['branch'][0]:4}/{total['branch'][1]:<4}")
+    print(f"  line and branch points together: {pct(*both)} ({both[0]}/{both[1]})")
+
+    # Exclusions
+    print("\n[coverage] excluded points")
+    if not dropped:
+        print("  none")
+    for (path, reason), n in sorted(dropped.items()):
+        print(f"  {path}: {n} point(s): {reason}")
+
+    # Points never hit
+    missed_log = build / "missed.txt"
+    missed_log.write_text("\n".join(missed) + "\n")
+    print(f"\n[coverage] {len(missed)} point(s) never hit, listed in {missed_log.relative_to(ROOT)}")
+
+    # Cover properties
+    print("\n[coverage] cover properties in rtl/")
+    if not users:
+        print("  none recorded (build without --coverage-user?)")
+    for name, count in sorted(users.items()):
+        print(f"  {'HIT ' if count else 'MISS'} {count:8} {name}")
+
+    # Test plan cover points
+    log = build / "run_tests.log"
+    results = test_results(log) if log.is_file() else {}
+    print("\n[coverage] test plan cover points (doc/verification.rst), hit when every listed test passed")
+    benches = defaultdict(list)
+    listing = subprocess.run([sys.executable, str(ROOT / "dv" / "run_tests.py"), "--list"],
+                             capture_output=True, text=True).stdout
+    for line in listing.splitlines():
+        parts = line.split()
+        if len(parts) >= 2 and parts[1].startswith("tb_"):
+            benches[parts[1]].append(parts[0])
+    rows = plan_rows()
+    if not rows:
+        return fail("no test plan table in doc/verification.rst")
+    plan_hit = 0
+    for feature, names in rows:
+        tests = [t for n in names for t in (benches[n] if n in benches else [n])]
+        state = [results.get(t) for t in tests]
+        hit = bool(tests) and all(s is True for s in state)
+        plan_hit += hit
+        bad = [t for t, s in zip(tests, state) if s is not True]
+        if not tests:
+            note = "  (no test named)"
+        elif len(bad) > 3:
+            note = f"  ({len(bad)} of {len(tests)} tests not run or failed)"
+        else:
+            note = "" if hit else "  (" + ", ".join(
+                f"{t}: {'not run' if results.get(t) is None else 'failed'}" for t in bad) + ")"
+        print(f"  {'HIT ' if hit else 'MISS'} {feature[:70]}{note}")
+    print(f"  {plan_hit}/{len(rows)} test plan cover points hit")
+
+    # Target
+    print(f"\n[coverage] target: {TARGET:.0f}% of rtl/ lines and of rtl/ branches")
+    line_pct = 100.0 * total["line"][0] / total["line"][1] if total["line"][1] else 0.0
+    branch_pct = 100.0 * total["branch"][0] / total["branch"][1] if total["branch"][1] else 0.0
+    print(f"[coverage] measured: line {line_pct:.1f}%, branch {branch_pct:.1f}%")
+    if line_pct < TARGET or branch_pct < TARGET:
+        print("[coverage] TARGET NOT MET")
+    else:
+        print("[coverage] target met")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
