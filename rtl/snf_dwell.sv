@@ -54,13 +54,15 @@ module snf_dwell
   localparam int ARM_MIN = 256;
   localparam int SLEW_MARGIN = 64;
   localparam int JUMP_CYCLES = 128;
+  localparam int SHORT_START = 16;
+  localparam int GAP_W = 16;
   localparam int GUARD_W = $clog2(JUMP_CYCLES + 2);
   localparam int REACQ_COUNT_W = 16;
   localparam int PAIRS = NUM_FINGERS * (NUM_FINGERS - 1) / 2;
   localparam int PAIR_W = $clog2(PAIRS + 1);
   localparam logic [PHASE_W-1:0] NOMINAL_FREQ = 32'h8000_0000;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     STEP_IDLE,
     STEP_RELEASE,
     STEP_SETTLE,
@@ -68,6 +70,8 @@ module snf_dwell
     STEP_RUN,
     STEP_WAIT,
     STEP_DETECT,
+    STEP_VERIFY_END,
+    STEP_VERIFY_GAP,
     STEP_HANDOFF_CALC,
     STEP_HANDOFF_ISSUE,
     STEP_HANDOFF_JUMP,
@@ -149,6 +153,11 @@ module snf_dwell
   logic           [       FINE_W-1:0]                   main_fine_r;
   logic           [ CODE_PHASE_W-1:0]                   main_phase_r;
   logic           [       PAIR_W-1:0]                   pair_r;
+
+  // Verify locations moved by the gap between runs
+  logic           [        GAP_W-1:0]                   run_end_r;
+  logic           [        GAP_W-1:0]                   verify_target_r     [NUM_PEAKS];
+  logic           [        GAP_W-1:0]                   verify_shift        [NUM_PEAKS];
 
   // Sub-units
   logic                                                 detect_start_r;
@@ -440,6 +449,8 @@ module snf_dwell
       main_delay_r     <= '0;
       target_r         <= '0;
       pair_r           <= '0;
+      run_end_r        <= '0;
+      verify_target_r  <= '{default: '0};
     end else begin
       finger_cmd_r    <= '0;
       carrier_r       <= '0;
@@ -571,15 +582,22 @@ module snf_dwell
           end
 
           STEP_RUN: begin
-            // Wait for the generator reset to be accepted before the run
-            if (!acq_valid_r && !run_active_r && !abort_pending_r && !abort_r && !gen_valid_r) begin
+            // Wait for the generator reset to be accepted before the run. A verify run also
+            // waits for the engine to be ready, so it is accepted one cycle after the gap is read.
+            if (!acq_valid_r && !run_active_r && !abort_pending_r && !abort_r && !gen_valid_r &&
+                (state_r != CH_VERIFY || i_acq_cmd_ready)) begin
               acq_valid_r <= 1'b1;
               acq_cmd_r   <= '0;
               if (state_r == CH_VERIFY) begin
-                acq_cmd_r.mode            <= ACQ_RUN_VERIFY;
-                acq_cmd_r.dwells          <= i_cfg.level[level_index].dwells;
-                acq_cmd_r.verify_mask     <= candidate_mask_r;
-                acq_cmd_r.verify_location <= candidate_cell_r;
+                // Move the candidates by the gap, drop those before the new window
+                acq_cmd_r.mode   <= ACQ_RUN_VERIFY;
+                acq_cmd_r.dwells <= i_cfg.level[level_index].dwells;
+                for (int i = 0; i < NUM_PEAKS; i++) begin
+                  acq_cmd_r.verify_mask[i] <= candidate_mask_r[i] &&
+                      verify_shift[i][GAP_W-1:OFFSET_W] == '0;
+                  acq_cmd_r.verify_location[i].offset <= verify_shift[i][OFFSET_W-1:0];
+                  acq_cmd_r.verify_location[i].bin <= candidate_cell_r[i].bin;
+                end
               end else begin
                 acq_cmd_r.mode      <= ACQ_RUN_SEARCH;
                 acq_cmd_r.dwells    <= i_cfg.level[0].dwells;
@@ -613,14 +631,27 @@ module snf_dwell
                 handoff_start_r <= 1'b1;
               end else begin
                 state_r          <= CH_VERIFY;
-                step_r           <= STEP_RUN;
+                step_r           <= STEP_VERIFY_END;
                 level_r          <= level_r + 1'b1;
                 candidate_mask_r <= detect_pass;
                 for (int i = 0; i < NUM_PEAKS; i++) begin
                   candidate_cell_r[i] <= result_r.peak[i].location;
                 end
+                run_end_r <= result_r.dwell_start[GAP_W-1:0] + GAP_W'(i_cfg.acq_window);
               end
             end
+          end
+
+          STEP_VERIFY_END: begin
+            run_end_r <= run_end_r - GAP_W'(SHORT_START);
+            step_r    <= STEP_VERIFY_GAP;
+          end
+
+          STEP_VERIFY_GAP: begin
+            for (int i = 0; i < NUM_PEAKS; i++) begin
+              verify_target_r[i] <= run_end_r + GAP_W'(candidate_cell_r[i].offset);
+            end
+            step_r <= STEP_RUN;
           end
 
           STEP_HANDOFF_CALC: begin
@@ -909,6 +940,13 @@ module snf_dwell
     end
   end
 
+  // Offset of every candidate in a verify run that starts now
+  always_comb begin
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      verify_shift[i] = verify_target_r[i] - i_index[GAP_W-1:0];
+    end
+  end
+
   assign o_acq_cmd       = acq_cmd_r;
   assign o_acq_cmd_valid = acq_valid_r;
   assign o_acq_abort     = abort_r;
@@ -935,6 +973,13 @@ module snf_dwell
       o_acq_cmd
   ))
   else $error("snf_dwell: acquisition command dropped or changed before ready");
+
+  // The gap is read one cycle before acceptance, which holds only while ready stays high
+  a_verify_taken_at_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_acq_cmd_valid
+  ) && o_acq_cmd.mode == ACQ_RUN_VERIFY |-> i_acq_cmd_ready)
+  else $error("snf_dwell: verify command not accepted when presented, its gap is stale");
 
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

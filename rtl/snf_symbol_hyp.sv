@@ -70,11 +70,12 @@ module snf_symbol_hyp
     end
   end
 
-  always_comb begin
+  // Register the selected offsets, to keep the SF compare out of the boundary and command paths
+  always_ff @(posedge i_clk) begin
     for (int h = 0; h < NUM_HYPS; h++) begin
-      if (i_sf >= SF_W'(NUM_HYPS)) offset[h] = offset_sum_r[h][OFFSET_SUM_W-1:HYP_W];
-      else offset[h] = SF_W'(h);
-      hyp_on[h] = (i_sf >= SF_W'(NUM_HYPS)) || (SF_W'(h) < i_sf);
+      if (i_sf >= SF_W'(NUM_HYPS)) offset[h] <= offset_sum_r[h][OFFSET_SUM_W-1:HYP_W];
+      else offset[h] <= SF_W'(h);
+      hyp_on[h] <= (i_sf >= SF_W'(NUM_HYPS)) || (SF_W'(h) < i_sf);
     end
   end
 
@@ -84,6 +85,7 @@ module snf_symbol_hyp
   logic                   uw_mode_r;
   logic [      HYP_W-1:0] winner_r;
   logic [SYM_INDEX_W-1:0] data_start_r;
+  logic [SYM_INDEX_W-1:0] first_bias_r;
   logic                   command_due_r;
 
   assign restart = i_clear || i_start;
@@ -380,6 +382,7 @@ module snf_symbol_hyp
     if (i_uw_found && !uw_mode_r) begin
       winner_r <= i_uw_hyp;
       data_start_r <= i_data_start;
+      first_bias_r <= i_data_start + SYM_INDEX_W'(2);
       want_r <= i_data_start;
     end else if (fetch) begin
       want_r <= want_r + 1'b1;
@@ -398,7 +401,7 @@ module snf_symbol_hyp
     if (command_due_r) begin
       o_command_delta <= (SF_W + 1)'(offset[winner_r]);
       o_command_offset <= -(base_r[winner_r] + data_start_r);
-      o_first_index <= winner_next - data_start_r - SYM_INDEX_W'(2);
+      o_first_index <= winner_next - first_bias_r;
     end
   end
 

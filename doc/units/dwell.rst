@@ -151,7 +151,19 @@ rule is bit-exact. The test takes 14 cycles from ``done`` to the verdict.
 
 Level 1 tests every valid peak of the search run. The passing candidates go
 to a verify run of ``level[1].dwells`` dwells with their peak indices set in
-``verify_mask`` and their cells in ``verify_location``. Every verify run tests
+``verify_mask`` and their cells in ``verify_location``. The samples between
+two runs are not accumulated, so every location is moved into the window of
+the verify run before the run is presented. With e = ``dwell_start`` + N of
+the last run and the short start of 16 samples, the gap is
+G = ``i_index`` + 16 - e, and G is subtracted from every offset. A candidate
+whose offset is below G is cleared from ``verify_mask``, fails its verify run
+and counts as a false alarm. Channel control presents a verify run only in a
+cycle where ``i_acq_cmd_ready`` is high and reads ``i_index`` in that cycle.
+The engine keeps ready high while idle, so it takes the command in the next
+cycle, and ``a_verify_taken_at_once`` checks this. G is therefore at most one
+sample short (exactly one at the full sample rate), which the capture window
+of one offset either side absorbs. Presenting a verify run takes 2 cycles
+more than a search run. Every verify run tests
 only the candidates of its mask, with the level of the run, against the peaks
 and ``noise_sum`` it returns, and each surviving candidate takes the cell that
 the verify run reported as its location for the next level. A candidate that
@@ -344,6 +356,8 @@ Assertions
      - The main finger is assigned while tracking
    * - ``a_abort_with_run``
      - An abort leaves no run counted as active
+   * - ``a_verify_taken_at_once``
+     - A verify run is taken in the cycle it is first presented
    * - ``a_start_idle`` (sub-units)
      - No start while a sub-unit is busy
    * - ``a_phase_reduced``
@@ -354,7 +368,9 @@ Verification
 
 ``dv/unit/tb_dwell.sv`` places ``snf_dwell`` among behavioural neighbours: an
 acquisition engine that answers runs with prepared peak lists after 100 to 400
-cycles (or puts peaks on simulated paths in path runs), a generator model with
+cycles (or puts peaks on simulated paths in path runs), holds ``ready`` once
+raised until it takes a command, and reports no capture for a candidate left
+out of a verify mask, a generator model with
 a random ``ready``, jumps that stay busy for up to 128 cycles and copies and
 slews that keep a chip count per generator, fingers that take a chip every
 two samples from their start index with a chosen lock state, lock count and
@@ -379,7 +395,8 @@ or the slack limit of a path slew, which are design values only.
      - The same with the sample index crossing 2\ :sup:`48`
    * - ``dwell_tree3``
      - Three levels: a false alarm dies at level 2, the search resumes with a
-       new round, then a true candidate passes all levels
+       new round, then a true candidate passes all levels. Every verify
+       location must be the previous one less the bench's own G, or one more.
    * - ``dwell_bursts``
      - Ten bursts ending in every kind of end event, with the guard time,
        releases, restore, generator reset and first run timed
@@ -389,7 +406,9 @@ or the slack limit of a path slew, which are design values only.
      - Disable during a run and while tracking
    * - ``dwell_detect``
      - Forty rounds of random peaks at random thresholds and windows around
-       the detection edge, some exactly on it
+       the detection edge, some exactly on it. Candidates with an offset below
+       the gap must be dropped from the verify mask, and the others moved
+       as in ``dwell_tree3``.
    * - ``dwell_paths``, ``dwell_paths_short``
      - Path assignment, refusal of near and far paths, full fingers, pair
        release, main-finger change with discard, REACQ assignment and
@@ -402,6 +421,10 @@ Limitations
   finger added by the path search does not inherit the main finger's timing
   rate, which ``finger_status_t`` does not carry.
 - The weaker finger of a pair is judged by ``lock_count`` alone.
+- The verify gap assumes the short start. A verify run that had to load its
+  reference (long start) would be moved 560 samples too little. The held
+  reference is kept from the search run before it, so this does not occur in
+  the sequences above.
 - The benches use behavioural neighbours only. The path search relies on the
   acquisition engine placing the path window around the copied reference,
   which has not been run against ``snf_acq``.

@@ -128,20 +128,23 @@ module tb_dwell;
     bit          path_valid[NUM_PEAKS];
   } plan_t;
 
-  plan_t       plan_q                [$];
-  plan_t       path_plan_q           [$];
-  acq_cmd_t    acq_log               [$];
-  acq_cmd_t    path_log              [$];
-  longint      path_log_cycle        [$];
-  longint      acq_log_cycle         [$];
-  acq_result_t result_log            [$];
-  longint      result_cycle          [$];
+  plan_t       plan_q             [$];
+  plan_t       path_plan_q        [$];
+  acq_cmd_t    acq_log            [$];
+  acq_cmd_t    path_log           [$];
+  longint      path_log_cycle     [$];
+  longint      acq_log_cycle      [$];
+  acq_result_t result_log         [$];
+  longint      result_cycle       [$];
   bit          acq_busy = 0;
   int          acq_timer = 0;
   plan_t       acq_current;
   int          acq_aborts = 0;
   int          acq_ready_pct = 50;
-  int          default_latency = 300;
+  longint      acq_log_gap        [$];
+  longint      last_run_end = 0;
+  localparam int ACQ_SHORT_START = 16;
+  int default_latency = 300;
 
   function automatic acq_result_t empty_result(input acq_run_e mode);
     acq_result_t r;
@@ -168,8 +171,10 @@ module tb_dwell;
           path_log.push_back(acq_cmd);
           path_log_cycle.push_back(cyc);
         end else begin
+          // Gap G from the end of the last run to the first dwell of this one
           acq_log.push_back(acq_cmd);
           acq_log_cycle.push_back(cyc);
+          acq_log_gap.push_back(index_diff(longint'(index) + ACQ_SHORT_START, last_run_end));
         end
         if (acq_cmd.mode == ACQ_RUN_PATH && path_plan_q.size() > 0) begin
           acq_current = path_plan_q.pop_front();
@@ -181,6 +186,12 @@ module tb_dwell;
           acq_current.age = 0;
         end
         acq_current.result.mode = acq_cmd.mode;
+        // Report no capture for a candidate left out of the verify mask
+        if (acq_cmd.mode == ACQ_RUN_VERIFY) begin
+          for (int i = 0; i < NUM_PEAKS; i++) begin
+            if (!acq_cmd.verify_mask[i]) acq_current.result.peak[i].valid = 1'b0;
+          end
+        end
         acq_timer <= acq_current.latency;
         acq_busy  <= 1;
       end else if (acq_busy && acq_timer > 0) begin
@@ -191,7 +202,8 @@ module tb_dwell;
 
   always @(negedge clk) begin
     acq_result.done <= 1'b0;
-    acq_cmd_ready   <= rst_n && !acq_busy && ($urandom_range(99) < acq_ready_pct);
+    // Hold ready until a command is taken, as the engine does while idle
+    acq_cmd_ready   <= rst_n && !acq_busy && (acq_cmd_ready || $urandom_range(99) < acq_ready_pct);
     if (rst_n && acq_busy && acq_timer == 0 && !acq_abort) begin
       acq_result_t r;
       r = acq_current.result;
@@ -233,6 +245,9 @@ module tb_dwell;
     if (rst_n && acq_result.done) begin
       result_log.push_back(acq_result);
       result_cycle.push_back(cyc);
+      if (acq_result.mode != ACQ_RUN_PATH) begin
+        last_run_end = (longint'(acq_result.dwell_start) + longint'(cfg.acq_window)) & INDEX_MASK;
+      end
     end
   end
 
@@ -880,6 +895,27 @@ module tb_dwell;
     end
   endtask
 
+  // A verify location is the previous one less the gap, or one sample later because channel
+  // control reads the index one cycle before the engine takes the command
+  function automatic bit verify_moved(input int run, input int previous,
+                                      input logic [NUM_PEAKS-1:0] mask, input int i);
+    longint want = longint'(previous) - acq_log_gap[run];
+    longint got = longint'(acq_log[run].verify_location[i].offset);
+    if (!mask[i]) return 1'b1;
+    if (want < -1) return !acq_log[run].verify_mask[i];
+    if (want == -1 && !acq_log[run].verify_mask[i]) return 1'b1;
+    return acq_log[run].verify_mask[i] && (got == want || got == want + 1);
+  endfunction
+
+  function automatic logic [NUM_PEAKS-1:0] verify_kept(input int run, input acq_result_t r,
+                                                       input logic [NUM_PEAKS-1:0] mask);
+    logic [NUM_PEAKS-1:0] kept = '0;
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      kept[i] = mask[i] && longint'(r.peak[i].location.offset) >= acq_log_gap[run];
+    end
+    return kept;
+  endfunction
+
   task automatic case_tree3();
     plan_t p;
     int true_index, false_index;
@@ -914,12 +950,12 @@ module tb_dwell;
     false_index = 1;
     for (int i = 0; i < NUM_PEAKS; i++) p.result.peak[i] = make_peak(0, 0, 0, 0);
     p.result.peak[0] = make_peak(1, edge_energy(cfg.level[0].thresh, noise, 1, 40), 120, 14);
-    p.result.peak[1] = make_peak(1, edge_energy(cfg.level[0].thresh, noise, 1, 3), 33, 1);
+    p.result.peak[1] = make_peak(1, edge_energy(cfg.level[0].thresh, noise, 1, 3), 93, 1);
     p.result.peak[2] = make_peak(1, edge_energy(cfg.level[0].thresh, noise, 0, 0), 200, 5);
     plan_q.push_back(p);
     p = make_plan(noise, 250, 0);
     p.result.peak[0] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 1, 2), 121, 15);
-    p.result.peak[1] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 0, 0), 34, 1);
+    p.result.peak[1] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 0, 0), 94, 1);
     plan_q.push_back(p);
     p = make_plan(noise, 250, 0);
     p.result.peak[0] = make_peak(1, edge_energy(cfg.level[2].thresh, noise, 1, 1), 122, 0);
@@ -937,23 +973,33 @@ module tb_dwell;
           "run 0: search K1, first round");
       expect_true(
           acq_log[1].mode == ACQ_RUN_VERIFY && acq_log[1].dwells == 5 &&
-                  acq_log[1].verify_mask == 8'b0000_0100 &&
-                  acq_log[1].verify_location[2].offset == 77 && acq_log[1].verify_location[2].bin == 3,
-          "run 1: verify level 2 of candidate 2");
+                  acq_log[1].verify_mask == 8'b0000_0100 && verify_moved(
+          1, 77, 8'b0000_0100, 2) && acq_log[1].verify_location[2].bin == 3, $sformatf(
+          "run 1: verify level 2 of candidate 2 (offset %0d, gap %0d)",
+          acq_log[1].verify_location[2].offset,
+          acq_log_gap[1]
+          ));
       expect_true(
           acq_log[2].mode == ACQ_RUN_SEARCH && acq_log[2].new_round && acq_log[2].dwells == 2,
           "run 2: search resumes with a new round");
       expect_true(
           acq_log[3].mode == ACQ_RUN_VERIFY && acq_log[3].dwells == 5 &&
-                  acq_log[3].verify_mask == 8'b0000_0011 &&
-                  acq_log[3].verify_location[0].offset == 120 && acq_log[3].verify_location[0].bin == 14 &&
-                  acq_log[3].verify_location[1].offset == 33 && acq_log[3].verify_location[1].bin == 1,
-          "run 3: verify level 2 of candidates 0 and 1");
+                  acq_log[3].verify_mask == 8'b0000_0011 && verify_moved(
+          3, 120, 8'b0000_0011, 0) && acq_log[3].verify_location[0].bin == 14 && verify_moved(
+          3, 93, 8'b0000_0011, 1) && acq_log[3].verify_location[1].bin == 1, $sformatf(
+          "run 3: verify level 2 of candidates 0 and 1 (offsets %0d %0d, gap %0d)",
+          acq_log[3].verify_location[0].offset,
+          acq_log[3].verify_location[1].offset,
+          acq_log_gap[3]
+          ));
       expect_true(
           acq_log[4].mode == ACQ_RUN_VERIFY && acq_log[4].dwells == 9 &&
-                  acq_log[4].verify_mask == 8'b0000_0001 &&
-                  acq_log[4].verify_location[0].offset == 121 && acq_log[4].verify_location[0].bin == 15,
-          "run 4: verify level 3 of candidate 0 at its level-2 location");
+                  acq_log[4].verify_mask == 8'b0000_0001 && verify_moved(
+          4, 121, 8'b0000_0001, 0) && acq_log[4].verify_location[0].bin == 15, $sformatf(
+          "run 4: verify level 3 of candidate 0 at its level-2 location (offset %0d, gap %0d)",
+          acq_log[4].verify_location[0].offset,
+          acq_log_gap[4]
+          ));
     end
     expect_true(false_alarm_count == 2, $sformatf("false alarms %0d, expected 2", false_alarm_count
                 ));
@@ -1160,8 +1206,12 @@ module tb_dwell;
       int runs_before = acq_log.size();
       int handoffs_before = handoff_count;
       int false_before = false_alarm_count;
-      logic [NUM_PEAKS-1:0] pass1, pass2;
+      logic [NUM_PEAKS-1:0] pass1, pass2, kept, sent;
+      bit moved;
       int best;
+      kept = '0;
+      sent = '0;
+      moved = 1'b0;
       cfg.acq_window = (OFFSET_W + 1)'(8 * $urandom_range(256, 8));
       cfg.level[0].thresh = THRESH_W'($urandom_range(16'hFFFF, 16'h0100));
       cfg.level[1].thresh = THRESH_W'($urandom_range(16'hFFFF, 16'h0100));
@@ -1221,14 +1271,31 @@ module tb_dwell;
         wait_cycles(150);
         continue;
       end
+      // Candidates before the new window are dropped, one sample either way is allowed
+      if (acq_log.size() >= runs_before + 2) begin
+        kept  = verify_kept(runs_before + 1, search.result, pass1);
+        moved = 1'b1;
+        for (int i = 0; i < NUM_PEAKS; i++) begin
+          moved &=
+              verify_moved(runs_before + 1, int'(search.result.peak[i].location.offset), pass1, i);
+        end
+        sent = acq_log[runs_before+1].verify_mask;
+      end
       expect_true(
           acq_log.size() >= runs_before + 2 && acq_log[runs_before+1].mode == ACQ_RUN_VERIFY &&
-                  acq_log[runs_before+1].verify_mask == pass1,
+                  moved && (sent & ~pass1) == '0 && (kept & ~sent) == '0,
           $sformatf(
-          "run %0d: verify mask %b, expected %b", run, acq_log[runs_before+1].verify_mask, pass1));
+          "run %0d: verify mask %b, expected %b of %b (gap %0d)",
+          run,
+          sent,
+          kept,
+          pass1,
+          acq_log_gap[acq_log.size()-1]
+          ));
       wait_cycles(400);
-      pass2 = expected_pass(verify.result, 2, pass1);
-      best  = expected_best(verify.result, 2, pass1);
+      // A dropped candidate fails its verify run and counts as a false alarm
+      pass2 = expected_pass(verify.result, 2, sent);
+      best  = expected_best(verify.result, 2, sent);
       expect_true(false_alarm_count - false_before == $countones(pass1 & ~pass2), $sformatf(
                   "run %0d: %0d false alarms, expected %0d",
                   run,
