@@ -1027,4 +1027,6 @@ none of its data or report is written, and it is counted in ``LOST_BURSTS``.
 Before any later reservation, the first report room that becomes free goes to
 one summary report with status 3, truncation code 4, the first lost sequence
 number in word 0 and the number of lost bursts in word 1, so every sequence
-number is accounted for by data, a report or a summary.
+number is accounted for by data, a report or a summary. A lost burst is counted
+only in ``LOST_BURSTS``. Its end adds nothing to ``BURSTS_DONE``,
+``BURSTS_TRUNC`` or ``UW_MISSES`` and sets none of their interrupt bits.

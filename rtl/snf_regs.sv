@@ -488,12 +488,33 @@ module snf_regs
     end
   end
 
+  // Track a lost burst until its end
+  // A burst that found no report room leaves nothing on the stream, so its
+  // end is counted only in LOST_BURSTS and raises no end interrupt.
+  logic burst_lost_r;
+  logic burst_end;
+  logic counted_end;
+
+  assign burst_end = i_burst_event.complete || i_burst_event.uw_miss ||
+      i_burst_event.truncated || i_burst_event.aborted;
+  assign counted_end = !burst_lost_r && !i_out_event.lost_burst;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      burst_lost_r <= 1'b0;
+    end else if (burst_end) begin
+      burst_lost_r <= 1'b0;
+    end else if (i_out_event.lost_burst) begin
+      burst_lost_r <= 1'b1;
+    end
+  end
+
   // Interrupt events
   always_comb begin
     irq_event                 = '0;
-    irq_event[IRQ_BURST_DONE] = i_burst_event.complete;
-    irq_event[IRQ_UW_MISS]    = i_burst_event.uw_miss;
-    irq_event[IRQ_TRUNCATED]  = i_burst_event.truncated || i_burst_event.aborted;
+    irq_event[IRQ_BURST_DONE] = counted_end && i_burst_event.complete;
+    irq_event[IRQ_UW_MISS]    = counted_end && i_burst_event.uw_miss;
+    irq_event[IRQ_TRUNCATED]  = counted_end && (i_burst_event.truncated || i_burst_event.aborted);
     irq_event[IRQ_LOST_BURST] = i_out_event.lost_burst;
     irq_event[IRQ_CFG_ERROR]  = request && !cancel && request_error != CFG_ERR_NONE;
     irq_event[IRQ_OVERFLOW]   = i_out_event.overflow;
@@ -520,17 +541,17 @@ module snf_regs
 
   // Statistics events
   always_comb begin
-    stat_event                     = '0;
-    stat_event[STAT_HANDOFFS]      = i_dwell_event.handoff;
-    stat_event[STAT_FALSE_ALARMS]  = i_dwell_event.false_alarm;
-    stat_event[STAT_UW_MISSES]     = i_burst_event.uw_miss;
-    stat_event[STAT_LOCK_LOSSES]   = i_dwell_event.lock_loss || i_dwell_event.reacq;
-    stat_event[STAT_REACQS]        = i_dwell_event.reacq;
-    stat_event[STAT_BURSTS_DONE]   = i_burst_event.complete;
-    stat_event[STAT_BURSTS_TRUNC]  = i_burst_event.truncated || i_burst_event.aborted;
-    stat_event[STAT_SYMBOLS]       = i_out_event.symbol;
+    stat_event = '0;
+    stat_event[STAT_HANDOFFS] = i_dwell_event.handoff;
+    stat_event[STAT_FALSE_ALARMS] = i_dwell_event.false_alarm;
+    stat_event[STAT_UW_MISSES] = counted_end && i_burst_event.uw_miss;
+    stat_event[STAT_LOCK_LOSSES] = i_dwell_event.lock_loss || i_dwell_event.reacq;
+    stat_event[STAT_REACQS] = i_dwell_event.reacq;
+    stat_event[STAT_BURSTS_DONE] = counted_end && i_burst_event.complete;
+    stat_event[STAT_BURSTS_TRUNC]  = counted_end && (i_burst_event.truncated || i_burst_event.aborted);
+    stat_event[STAT_SYMBOLS] = i_out_event.symbol;
     stat_event[STAT_DROPPED_WORDS] = i_out_event.dropped_word;
-    stat_event[STAT_LOST_BURSTS]   = i_out_event.lost_burst;
+    stat_event[STAT_LOST_BURSTS] = i_out_event.lost_burst;
   end
 
   // Count events, clear keeps the event of its own cycle

@@ -1002,6 +1002,12 @@ module tb_regs;
       write_reg(REG_IRQ_ENABLE, 32'h0);
     end
 
+    // End the burst lost at bit 3: its end raises nothing
+    write_reg(REG_IRQ_STATUS, 32'hFF);
+    pulse('0, '{complete: 1'b1, default: 1'b0}, '0);
+    idle(1);
+    expect_reg(REG_IRQ_STATUS, 32'h0, "(end of a lost burst)");
+
     // Aborted bursts count as truncated
     pulse('0, '{aborted: 1'b1, default: 1'b0}, '0);
     idle(1);
@@ -1022,15 +1028,22 @@ module tb_regs;
   endtask
 
   // Counter of each statistic for a set of events
+  // A lost burst's end is not counted, so the model tracks it
+  bit model_lost = 1'b0;
+
   function automatic void count_events(dwell_event_t dwell, burst_event_t burst, out_event_t out,
                                        ref int counts[NUM_STATS]);
+    bit counted = !model_lost && !out.lost_burst;
+    bit ended = burst.complete || burst.uw_miss || burst.truncated || burst.aborted;
     counts[STAT_HANDOFFS] += int'(dwell.handoff);
     counts[STAT_FALSE_ALARMS] += int'(dwell.false_alarm);
-    counts[STAT_UW_MISSES] += int'(burst.uw_miss);
+    counts[STAT_UW_MISSES] += int'(counted && burst.uw_miss);
     counts[STAT_LOCK_LOSSES] += int'(dwell.lock_loss);
     counts[STAT_REACQS] += int'(dwell.reacq);
-    counts[STAT_BURSTS_DONE] += int'(burst.complete);
-    counts[STAT_BURSTS_TRUNC] += int'(burst.truncated || burst.aborted);
+    counts[STAT_BURSTS_DONE] += int'(counted && burst.complete);
+    counts[STAT_BURSTS_TRUNC] += int'(counted && (burst.truncated || burst.aborted));
+    if (ended) model_lost = 1'b0;
+    else if (out.lost_burst) model_lost = 1'b1;
     counts[STAT_SYMBOLS] += int'(out.symbol);
     counts[STAT_DROPPED_WORDS] += int'(out.dropped_word);
     counts[STAT_LOST_BURSTS] += int'(out.lost_burst);
@@ -1100,14 +1113,15 @@ module tb_regs;
     expect_stats(counts, "after STATS_CLEAR");
     expect_reg(REG_UPDATE, 32'h0, "(STATS_CLEAR reads 0)");
 
-    // Clear in the cycle of an increment of every counter
+    // Clear in the cycle of an increment of every counter, no burst lost
+    pulse('0, '{complete: 1'b1, default: 1'b0}, '0);
     for (int n = 0; n < 7; n++)
       pulse('{handoff: 1'b1, default: 1'b0}, '0, '{symbol: 1'b1, default: 1'b0});
     access_dwell = '{handoff: 1'b1, false_alarm: 1'b1, lock_loss: 1'b1, default: 1'b0};
     access_burst = '{uw_miss: 1'b1, complete: 1'b1, truncated: 1'b1, default: 1'b0};
-    access_out   = '{symbol: 1'b1, dropped_word: 1'b1, lost_burst: 1'b1, default: 1'b0};
+    access_out   = '{symbol: 1'b1, dropped_word: 1'b1, default: 1'b0};
     write_reg(REG_UPDATE, 32'h4);
-    foreach (counts[s]) counts[s] = (s == STAT_REACQS) ? 0 : 1;
+    foreach (counts[s]) counts[s] = (s == STAT_REACQS || s == STAT_LOST_BURSTS) ? 0 : 1;
     expect_stats(counts, "after a clear in the cycle of an increment");
   endtask
 
