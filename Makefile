@@ -8,6 +8,7 @@
 #   make coverage      every test with line, branch and cover-property coverage
 #                      into build/coverage/, then dv/coverage/report.py
 #   make formal        SymbiYosys jobs in dv/formal/ (dv/formal/run.py)
+#   make target-ber    DQPSK BER target run (also target-acq, target-rake, target-dll)
 #   make synth         ORFS synthesis and timing report (DESIGN=snf_top or a unit)
 #   make synth-units   make synth for every unit
 #   make pnr           ORFS flow to a routed unit (DESIGN=unit, not in CI)
@@ -79,6 +80,17 @@ coverage:
 formal:
 	@echo "[formal] python3 dv/formal/run.py (work folders: build/formal/)"
 	python3 dv/formal/run.py $(if $(J),-j $(J))
+
+# Target runs, outside CI; each prints the measured figure and the target
+.PHONY: target-ber target-acq target-rake target-dll
+target-ber:
+	python3 dv/top/target_ber.py
+target-acq:
+	python3 dv/top/target_acq.py
+target-rake:
+	python3 dv/top/target_rake.py
+target-dll:
+	python3 dv/top/target_dll.py
 
 clean:
 	rm -rf build obj_dir
