@@ -481,6 +481,10 @@ control share of a draw is chosen to keep the table as close to half control
 as it can be. A row names every test of the unit's list whose bench file list
 holds the row's file.
 
+``snf_interp`` and ``snf_finger`` share the bench ``tb_interp_finger``, so
+they are drawn together as the unit ``snf_interp_finger``. No module has that
+name, so an eqy waiver cannot be proved for its rows.
+
 A line is control when it is an ``if``, ``case`` or ``for`` header or a case
 item, when its expression holds a comparison or a logical operator, or when the
 name it assigns ends in a control word such as ``valid``, ``ready``, ``busy``,
@@ -560,10 +564,10 @@ Rules
      - M08 and M09, seed 1
    * - ``snf_acq``
      - 5
-     - not yet
-   * - ``snf_interp`` and ``snf_finger``
+     - M10 to M14, seed 2
+   * - ``snf_interp_finger``
      - 4
-     - not yet
+     - M15 to M18, seed 2
    * - ``snf_symbol``
      - 4
      - not yet
@@ -572,22 +576,25 @@ Rules
      - not yet
    * - ``snf_out``
      - 2
-     - not yet
+     - M19 and M20, seed 2
    * - ``snf_regs``
      - 2
-     - not yet
+     - M21 and M22, seed 2
 
-To make a unit ready for a draw, add its files and test list to ``UNITS`` in
-``draw.py``.
+To make a unit ready for a draw, add its file patterns and test list to
+``UNITS`` in ``draw.py``. ``snf_symbol``, ``snf_dwell`` and ``snf_burst`` are
+not in ``UNITS`` yet, because their RTL is still being changed, and their 8
+rows are left for a later draw.
 
 Results
 ~~~~~~~
 
-These results come from ``make mutants`` with 4 jobs on the nine rows drawn
-so far. Two runs gave the same results. On a busy shared machine the later run
-took 5 minutes 26 seconds, 3 minutes 11 seconds of it in the eqy proof of M02,
-and the earlier run took 3 minutes 50 seconds. All 38 tests passed on the
-clean copy in both runs.
+These results come from one run of ``make mutants`` with 4 jobs on the 22
+rows drawn so far. It took 13 minutes on a busy shared machine, 5 minutes of
+it in the eqy proof of M02. All 98 tests that the rows name passed on the
+clean copy. The rows of the second draw (M10 to M22) were also run once
+before any test was added for them, with ``python3 dv/mutants/run.py --id``
+and 4 jobs, and three of them survived that run (M11, M16 and M20).
 
 .. list-table::
    :header-rows: 1
@@ -663,10 +670,104 @@ clean copy in both runs.
      - ``constant``
      - killed
      - 6 of 7 tests
+   * - M10
+     - ``snf_acq``
+     - ``snf_acq_fft.sv:202``
+     - control
+     - ``index``
+     - killed
+     - 11 of 11 tests
+   * - M11
+     - ``snf_acq``
+     - ``snf_acq_ref.sv:118``
+     - control
+     - ``add_sub``
+     - killed
+     - ``acq_path_sf``, ``acq_path_sf_odd``
+   * - M12
+     - ``snf_acq``
+     - ``snf_acq_fft.sv:190``
+     - datapath
+     - ``add_sub``
+     - killed
+     - 8 of 11 tests
+   * - M13
+     - ``snf_acq``
+     - ``snf_acq_peaks.sv:64``
+     - datapath
+     - ``constant``
+     - killed
+     - 7 of 11 tests
+   * - M14
+     - ``snf_acq``
+     - ``snf_acq_accum.sv:60``
+     - datapath
+     - ``index``
+     - killed
+     - 11 of 11 tests
+   * - M15
+     - ``snf_interp_finger``
+     - ``snf_finger.sv:200``
+     - control
+     - ``invert``
+     - killed
+     - 14 of 16 tests
+   * - M16
+     - ``snf_interp_finger``
+     - ``snf_finger_lock.sv:99``
+     - control
+     - ``constant``
+     - killed
+     - ``finger_lock_power``, ``finger_lock_power_random``
+   * - M17
+     - ``snf_interp_finger``
+     - ``snf_interp.sv:332``
+     - datapath
+     - ``index``
+     - killed
+     - 16 of 16 tests
+   * - M18
+     - ``snf_interp_finger``
+     - ``snf_finger_lock.sv:133``
+     - datapath
+     - ``constant``
+     - killed
+     - 16 of 16 tests
+   * - M19
+     - ``snf_out``
+     - ``snf_out_write.sv:253``
+     - control
+     - ``drop_term``
+     - killed
+     - 14 of 15 tests
+   * - M20
+     - ``snf_out``
+     - ``snf_out_write.sv:171``
+     - datapath
+     - ``reset_value``
+     - survived
+     - none
+   * - M21
+     - ``snf_regs``
+     - ``snf_regs.sv:85``
+     - control
+     - ``lt_le``
+     - killed
+     - 4 of 14 tests
+   * - M22
+     - ``snf_regs``
+     - ``snf_regs.sv:82``
+     - datapath
+     - ``constant``
+     - killed
+     - 4 of 14 tests
 
-In total 8 rows are killed, none survives and 1 is waived. The first run, with
-the tests as they stood when the rows were drawn, killed six rows. Three rows
-survived and were handled as follows.
+In total 20 rows are killed, 1 survives and 1 is waived, so ``make mutants``
+fails on M20. The table holds 11 control and 11 datapath rows.
+
+Of the first draw (M01 to M09), the first run with the tests as they stood
+when the rows were drawn killed six rows. Three rows survived and were
+handled as follows.
 
 - M03 drops the mask from ``fill_b``. ``doc/units/code.rst`` says that
   polynomial and fill bits at the degree and above are ignored, but ``tb_code``
@@ -694,7 +795,42 @@ of the configuration, which is odd in some of the random configurations of
 ``fe_reset`` and ``fe_gaps``. With its seed in ``frontend.tests`` only
 ``fe_reset`` meets such a configuration.
 
-mcy was not used. The other units have not been drawn yet.
+Of the second draw, three rows survived and were handled as follows.
+
+- M11 makes the pad counter of ``snf_acq_ref`` count up, so a path reference
+  shorter than M is never completed. ``doc/units/acq.rst`` says that chips
+  from index ``sf`` on are masked in path mode, but ``acq_path`` uses
+  ``sf`` = M, so no test padded the reference. The new tests
+  ``acq_path_sf`` (``sf`` = 64, M = 256) and ``acq_path_sf_odd``
+  (``sf`` = 99) run path mode with a masked reference. The fault then trips
+  the assertion ``a_reference_in_time``. These two tests have no
+  ``check_acq.py`` step, because the checker does not model the mask. They
+  rely on the testbench's own checks of the dwells, results and signal
+  position.
+- M16 shifts the prompt dump of the lock detector one bit further right
+  before it is squared. The exponent makes up for the shift, so the per-chip power c moves only in its last bits, and
+  the lock tests accept either outcome within 2 % of the threshold.
+  ``doc/units/finger.rst`` gives c exactly, step by step. The new test mode
+  ``+test=lock`` of ``tb_interp_finger`` compares every c inside
+  ``snf_finger_lock`` with those steps, bit for bit, for code data with
+  1,000-chip dumps (``finger_lock_power``) and random data with a random dump
+  length (``finger_lock_power_random``). Both tests fail on the fault, and
+  the first mismatches they print are 1 to 84 LSB.
+- M20 sets the reset value of ``frame_words_r`` in ``snf_out_write`` to all
+  ones. From reading the RTL, the register is cleared at every burst opening,
+  and its value only leaves through ``o_desc_words``, which
+  ``snf_out_desc`` stores only on a push. A push needs ``reserved_r``, which
+  is set only at an opening, so no test can see the fault at the ports of
+  ``snf_out``. eqy does not prove it equivalent.
+  ``python3 dv/mutants/run.py --prove --id M20`` proves 264 of 265
+  partitions and reports the partition of ``frame_words_r`` as not
+  equivalent, because it cuts at the register and compares its next-state
+  logic, reset value included. A proof that the reset value never reaches
+  an output needs a sequential check from reset, which the eqy job of
+  ``run.py`` does not make. M20 has no waiver and stays a survivor.
+
+mcy was not used. ``snf_symbol``, ``snf_dwell`` and ``snf_burst`` have not
+been drawn yet.
 
 Formal proofs
 -------------

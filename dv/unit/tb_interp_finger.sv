@@ -392,6 +392,8 @@ module tb_interp_finger;
   int             lock_count    [FINGERS];
   real            lock_sum      [FINGERS];
   int             lock_dumps    [FINGERS];
+  longint         power_q       [FINGERS] [$];
+  longint         power_checks;
   longint         skips_mid     [FINGERS];
   longint         repeats_mid   [FINGERS];
   longint         settled_checks[FINGERS];
@@ -441,6 +443,30 @@ module tb_interp_finger;
     if (ratio > 2.0) ratio = 2.0;
     if (ratio < -2.0) ratio = -2.0;
     return ratio * 65536.0;
+  endfunction
+
+  // Compute the per-chip prompt power c of the lock detector by its documented steps
+  function automatic longint expected_power(dump_expect_t d);
+    int width = bits_needed(d.p_re);
+    int lead = 0;
+    int exponent;
+    longint norm_re, norm_im, high, fraction, divisor, reciprocal, power;
+    if (bits_needed(d.p_im) > width) width = bits_needed(d.p_im);
+    norm_re = (width <= 16) ? d.p_re <<< (16 - width) : d.p_re >>> (width - 16);
+    norm_im = (width <= 16) ? d.p_im <<< (16 - width) : d.p_im >>> (width - 16);
+    high = (norm_re * norm_re + norm_im * norm_im) >> 16;
+
+    // Look up 1/n^2 from the seven bits under the leading one of n
+    for (int b = 0; b < SF_W; b++) if ((d.chips >> b) & 1) lead = b;
+    fraction = (lead >= 7) ? (d.chips >> (lead - 7)) & 127 : (d.chips << (7 - lead)) & 127;
+    divisor = (fraction + 128) * (fraction + 128);
+    reciprocal = ((longint'(1) << 30) + divisor) / (2 * divisor);
+
+    // Shift to squared sample units and saturate
+    exponent = 2 * lead - 2 * width + 31;
+    if (exponent < 0) return -1;
+    power = (high * reciprocal) >> exponent;
+    return (power > (1 << 24) - 1) ? (1 << 24) - 1 : power;
   endfunction
 
   function automatic longint wide_shift(longint value, int left, int right);
@@ -780,6 +806,7 @@ module tb_interp_finger;
         q.due  = cycle + DISC_LATENCY;
         q.dump = d;
         disc_q[f].push_back(q);
+        if (test_name == "lock") power_q[f].push_back(expected_power(d));
 
         // Run the lock test model
         lock_sum[f] += (real'(d.p_re) * real'(d.p_re) + real'(d.p_im) * real'(d.p_im)) /
@@ -965,6 +992,24 @@ module tb_interp_finger;
     end
   end
 
+  // Check every per-chip power of the lock detector in the lock test
+  for (genvar f = 0; f < FINGERS; f++) begin : g_power
+    always @(posedge clk) begin
+      if (rst_n && test_name == "lock" && g_finger[f].u_finger.u_lock.valid_r[6]) begin
+        automatic longint got = longint'(g_finger[f].u_finger.u_lock.chip_power_r);
+        checks++;
+        power_checks++;
+        if (power_q[f].size() == 0) begin
+          fail($sformatf("finger %0d lock power %0d without a dump", f, got));
+        end else begin
+          automatic longint want = power_q[f].pop_front();
+          if (got != want)
+            fail($sformatf("finger %0d lock power %0d, expected %0d", f, got, want));
+        end
+      end
+    end
+  end
+
   // Watchdog
   always @(posedge clk) begin
     if (cycle > max_cycles) begin
@@ -1138,6 +1183,37 @@ module tb_interp_finger;
     wait_samples(20000);
   endtask
 
+  // Test the lock detector power on random or code data, one assignment per finger
+  task automatic test_lock();
+    int dump_override;
+    power_checks   = 0;
+    cfg.dll_k1     = 5'd5;
+    cfg.dll_k2     = 5'd11;
+    cfg.el_offset  = 6'($urandom_range(30) + 2);
+    cfg.dump_chips = SF_W'($urandom_range(300) + 4);
+    if ($value$plusargs("dump=%d", dump_override)) cfg.dump_chips = SF_W'(dump_override);
+    random_data   = $test$plusargs("random");
+    valid_prob    = 0.8;
+    total_samples = 40000;
+    if (random_data) $display("lock: dump_chips %0d, random data", cfg.dump_chips);
+    else $display("lock: dump_chips %0d, code data", cfg.dump_chips);
+    for (int f = 0; f < FINGERS; f++) begin
+      assign_finger(f, future_chip(40 + 8 * f), 0.0, nominal_freq(0.0));
+    end
+    wait_samples(total_samples);
+
+    // Let the last dumps through the lock pipeline
+    repeat (40) @(posedge clk);
+    for (int f = 0; f < FINGERS; f++) begin
+      checks++;
+      if (power_q[f].size() != 0)
+        fail($sformatf("finger %0d: %0d dumps never reached the lock test", f, power_q[f].size()));
+    end
+    $display("lock: %0d per-chip powers compared", power_checks);
+    checks++;
+    if (power_checks < 4 * FINGERS) fail($sformatf("only %0d lock powers compared", power_checks));
+  endtask
+
   real scurve_tau [FINGERS][$];
   real scurve_disc[FINGERS][$];
 
@@ -1252,6 +1328,7 @@ module tb_interp_finger;
       "arm": test_arm();
       "scurve": test_scurve();
       "reset": test_reset();
+      "lock": test_lock();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     source_on = 1'b0;
