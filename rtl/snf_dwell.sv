@@ -49,9 +49,10 @@ module snf_dwell
   localparam int SLEW_W = CODE_PHASE_W + 1;
   localparam int CFG_SETTLE = 2;
   localparam int SETTLE_W = 2;
-  localparam int HANDOFF_LEAD = 512;
+  // Cover the arithmetic, the 128-cycle jump and the arm at one sample per cycle
+  localparam int HANDOFF_LEAD = 192;
   localparam int PATH_LEAD = 1024;
-  localparam int ARM_MIN = 256;
+  localparam int ARM_MIN = 136;
   localparam int SLEW_MARGIN = 64;
   localparam int JUMP_CYCLES = 128;
   localparam int SHORT_START = 16;
@@ -75,6 +76,7 @@ module snf_dwell
     STEP_HANDOFF_CALC,
     STEP_HANDOFF_ISSUE,
     STEP_HANDOFF_JUMP,
+    STEP_HANDOFF_RETRY,
     STEP_HANDOFF_ASSIGN,
     STEP_HANDOFF_CARRIER,
     STEP_HANDOFF_FLL,
@@ -685,9 +687,16 @@ module snf_dwell
               if (slack_ok) begin
                 step_r <= STEP_HANDOFF_ASSIGN;
               end else begin
-                step_r          <= STEP_HANDOFF_CALC;
-                handoff_start_r <= 1'b1;
+                step_r <= STEP_HANDOFF_RETRY;
               end
+            end
+          end
+
+          STEP_HANDOFF_RETRY: begin
+            // Wait out the late jump, so the next one is not held behind it and late again
+            if (jump_guard_r == '0) begin
+              step_r          <= STEP_HANDOFF_CALC;
+              handoff_start_r <= 1'b1;
             end
           end
 

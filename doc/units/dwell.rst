@@ -184,7 +184,7 @@ x ``acq_segments`` and P = ``code_period``, the chip of code phase p\ :sub:`c`
 ``R.dwell_start`` + o. Channel control reads ``i_index`` when the arithmetic
 starts and takes
 
-* d = index + 512 - s\ :sub:`c` (modulo 2\ :sup:`48`, as a signed value),
+* d = index + 192 - s\ :sub:`c` (modulo 2\ :sup:`48`, as a signed value),
 * k = ceil(d/2) for d > 0, else k = 0,
 * start index s\ :sub:`t` = s\ :sub:`c` + 2k,
 * jump phase (p\ :sub:`c` + k) mod P,
@@ -197,10 +197,14 @@ search resumes with its next round. The arithmetic takes 36 cycles.
 The jump (``GEN_JUMP`` of generator 0) is then presented. Channel control
 counts the samples that pass after the arithmetic read ``i_index`` and keeps
 the remaining slack to s\ :sub:`t` in a register. When the jump is accepted
-with less than 259 samples of slack in that register, the hand-off is computed
-again with the current index and a second jump follows. Finger 0 therefore
-never starts less than 256 samples after its assignment, and its generator
+with less than 139 samples of slack in that register, channel control waits
+129 cycles for that jump to finish, then computes the hand-off again with the
+current index and a second jump follows. Finger 0 therefore
+never starts less than 136 samples after its assignment, and its generator
 has finished the jump (at most 128 cycles) before the first strobe.
+The lead of 192 samples is the shortest that leaves this slack at one sample
+per cycle. A longer lead would start the finger past the end of a short
+preamble (see Preamble length in the interface specification).
 Otherwise the following commands come in consecutive cycles:
 
 #. finger 0 assigned with ``start_index`` = s\ :sub:`t`, ``nco_phase`` = 0,
@@ -282,7 +286,7 @@ While tracking, channel control runs one path search after another:
    generator and a positive ``GEN_SLEW``, so that it shows the path's chip at
    the start index with the main finger's chip-in-symbol and symbol count
    moved by the path delay. The finger is assigned when the slew is accepted
-   with at least max(259, slew/2 + 65) samples of slack, and dropped
+   with at least max(139, slew/2 + 65) samples of slack, and dropped
    otherwise. At most one finger is assigned per path run.
 #. Every pair of assigned fingers is compared. When two are within one chip
    (\|D\| <= 128), the one with the lower ``lock_count`` is released, the

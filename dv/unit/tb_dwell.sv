@@ -5,8 +5,8 @@ module tb_dwell;
 
   localparam int GUARD_CYCLES = 4;
   localparam int REACQ_EVENT_DELAY = 2;
-  localparam int ARM_MIN = 256;
-  localparam int HANDOFF_LEAD = 512;
+  localparam int ARM_MIN = 136;
+  localparam int HANDOFF_LEAD = 192;
   localparam int HANDOFF_JUMP_DELAY = 52;
   localparam int JUMP_MAX = 128;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
