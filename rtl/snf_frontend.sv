@@ -70,6 +70,21 @@ module snf_frontend
     in_freq_r   <= i_freq;
   end
 
+  // Register the configuration fields
+  // The set changes only at a boundary, so one cycle of delay is free and
+  // keeps the register file's wiring out of the multiplier stages.
+  logic [                 3:0] dc_shift_r;
+  logic [                 3:0] agc_shift_r;
+  logic [          GAIN_W-1:0] agc_target_r;
+  logic [RRC_COEFS*COEF_W-1:0] rrc_coef_r;
+
+  always_ff @(posedge i_clk) begin
+    dc_shift_r   <= i_cfg.dc_shift;
+    agc_shift_r  <= i_cfg.agc_shift;
+    agc_target_r <= i_cfg.agc_target;
+    rrc_coef_r   <= i_cfg.rrc_coef;
+  end
+
   // Remove DC
   snf_frontend_dc #(
       .OUT_W(WIDE_W)
@@ -78,7 +93,7 @@ module snf_frontend
       .i_rst_n (i_rst_n),
       .i_valid (in_valid_r),
       .i_sample(in_sample_r),
-      .i_shift (i_cfg.dc_shift),
+      .i_shift (dc_shift_r),
       .o_valid (dc_valid),
       .o_re    (dc_re),
       .o_im    (dc_im)
@@ -94,8 +109,8 @@ module snf_frontend
       .i_re       (dc_re),
       .i_im       (dc_im),
       .i_freeze   (freeze_r[DC_LATENCY]),
-      .i_shift    (i_cfg.agc_shift),
-      .i_target   (i_cfg.agc_target),
+      .i_shift    (agc_shift_r),
+      .i_target   (agc_target_r),
       .o_valid    (agc_valid),
       .o_sample   (agc_sample),
       .o_saturated(agc_saturated),
@@ -140,7 +155,7 @@ module snf_frontend
       .i_valid    (mix_valid),
       .i_re       (mix_re),
       .i_im       (mix_im),
-      .i_coef     (i_cfg.rrc_coef),
+      .i_coef     (rrc_coef_r),
       .o_valid    (rrc_valid),
       .o_sample   (rrc_sample),
       .o_saturated(rrc_saturated)

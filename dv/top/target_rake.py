@@ -31,14 +31,17 @@ def main():
     common_args = ["+test=burst", "+dqpsk=1", f"+sf={SF}", f"+snr={chip_snr:.3f}", "+bursts=4", "+data=1000",
                    "+max_errors=1000000"]
     seeds = list(range(200, 200 + args.runs))
-    single = common.run_many(binary, folder, "rake_one_path", seeds, common_args + ["+paths=1"])
-    double = common.run_many(binary, folder, "rake_two_paths", seeds,
-                             common_args + ["+paths=2", "+delay0=0", "+delay1=3", "+gain1=1.0"])
+    # Compare one finger and the rake on the same two-path channel; a path
+    # threshold of 0xFFFF keeps the path search from adding fingers
+    two_paths = ["+paths=2", "+delay0=0", "+delay1=3", "+gain1=1.0"]
+    single = common.run_many(binary, folder, "rake_one_finger", seeds,
+                             common_args + two_paths + ["+path_thresh=ffff"])
+    double = common.run_many(binary, folder, "rake_fingers", seeds, common_args + two_paths)
     one, e1, b1 = equivalent_ebn0(single)
     two, e2, b2 = equivalent_ebn0(double)
     gain = two - one
-    print(f"target_rake: one path {e1}/{b1} errors (equivalent Eb/N0 {one:.2f} dB), "
-          f"two paths {e2}/{b2} (equivalent {two:.2f} dB)")
+    print(f"target_rake: one finger {e1}/{b1} errors (equivalent Eb/N0 {one:.2f} dB), "
+          f"rake {e2}/{b2} (equivalent {two:.2f} dB)")
     print(f"target_rake: measured rake gain {gain:.2f} dB, target >= {TARGET_GAIN_DB} dB")
     ok = gain >= TARGET_GAIN_DB
     print(f"target_rake: {'PASS' if ok else 'FAIL'}")

@@ -48,6 +48,10 @@ class tb_registers;
                  6'(settings.el_offset)
                  });
     apb.write_ok(REG_DUMP, 32'(settings.dump_chips));
+
+    // Path threshold, when a test sets it (0xFFFF keeps the rake at one finger)
+    if (settings.path_thresh >= 0)
+      apb.write_ok(REG_PATH, {2'b00, 6'd32, 2'b00, 6'd32, 16'(settings.path_thresh)});
     apb.write_ok(
         REG_UW, {
         16'(settings.uw_timeout), 1'b0, 7'(settings.uw_max_err), 1'b0, 7'(settings.uw_length)});

@@ -35,6 +35,7 @@ class tb_settings;
   // Acquisition and loops
   int segments = 16;
   int window = 256;
+  int path_thresh = -1;
   int in_shift = 4;
   int mag_shift = 8;
   int levels = 1;
@@ -89,6 +90,7 @@ class tb_settings;
     void'($value$plusargs("fill_b=%h", fill_b));
     void'($value$plusargs("triggered=%d", triggered));
     void'($value$plusargs("dot_disc=%d", dot_disc));
+    void'($value$plusargs("path_thresh=%h", path_thresh));
     void'($value$plusargs("lead_chips=%d", lead_chips));
     void'($value$plusargs("preamble=%d", preamble_symbols));
     void'($value$plusargs("preamble_margin=%d", preamble_margin_chips));
@@ -195,7 +197,7 @@ class tb_settings;
   static function int threshold_register(int dwells, real pfa);
     real low = 0.0;
     real high = 255.0;
-    int value;
+    int  value;
     if (dwells < 1) dwells = 1;
     repeat (60) begin
       real middle = 0.5 * (low + high);
@@ -266,9 +268,11 @@ class tb_settings;
     $display(
         "settings: preamble %0d chips (formula %0d), UW %0d symbols, data %0d symbols, %0d bursts, gap %0d chips",
         preamble_chips(), formula_chips(), uw_length, data_symbols, bursts, gap_chips);
-    $display("settings: M %0d N %0d K1 %0d L %0d, T1 0x%04h for %.0e per cell, UW %0d errors, timeout %0d symbols",
-             filter_chips(), window, dwells[0], levels, thresh[0], pfa, uw_max_err, uw_timeout);
-    $display("settings: chip SNR %.2f dB, %.1f ppm, carrier %.3f bins, %0d paths, rate %.3f, ready %0d%%",
-             snr_db, ppm, freq_bins, paths, rate, ready_percent);
+    $display(
+        "settings: M %0d N %0d K1 %0d L %0d, T1 0x%04h for %.0e per cell, UW %0d errors, timeout %0d symbols",
+        filter_chips(), window, dwells[0], levels, thresh[0], pfa, uw_max_err, uw_timeout);
+    $display(
+        "settings: chip SNR %.2f dB, %.1f ppm, carrier %.3f bins, %0d paths, rate %.3f, ready %0d%%",
+        snr_db, ppm, freq_bins, paths, rate, ready_percent);
   endfunction
 endclass
