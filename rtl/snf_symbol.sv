@@ -434,6 +434,7 @@ module snf_symbol
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_enable      (state_r == ST_LOCKED && !clear),
+      .i_stl_shift   (i_cfg.stl_shift),
       .i_stl_limit   (i_cfg.stl_limit),
       .i_update_valid(update_valid),
       .i_update_index(update_index),

@@ -9,6 +9,7 @@ module snf_symbol_timing
     input logic i_rst_n,
 
     input logic       i_enable,
+    input logic [3:0] i_stl_shift,
     input logic [5:0] i_stl_limit,
 
     // Timing error of a data symbol with a transition
@@ -39,11 +40,23 @@ module snf_symbol_timing
   assign since_blank = i_update_index - blank_until_r;
   assign accept = i_enable && i_update_valid && (!blank_r || !since_blank[SYM_INDEX_W-1]);
 
+  // Leak the phase between updates. A pure integrator lets the noise walk
+  // the phase to a whole chip on a boundary that is already right, so the
+  // leak makes the loop step only on a mean error above half a chip.
+  logic signed [LOOP_W-1:0] kept_r;
+  logic [4:0] leak_shift;
+
+  assign leak_shift = 5'(i_stl_shift) + 5'd1;
+
+  always_ff @(posedge i_clk) begin
+    kept_r <= phase_r - (phase_r >>> leak_shift);
+  end
+
   // Add the error with saturation
   logic signed [  LOOP_W:0] sum_wide;
   logic signed [LOOP_W-1:0] sum;
 
-  assign sum_wide = (LOOP_W + 1)'(phase_r) + (LOOP_W + 1)'(i_update_tau);
+  assign sum_wide = (LOOP_W + 1)'(kept_r) + (LOOP_W + 1)'(i_update_tau);
 
   always_comb begin
     if (sum_wide > LOOP_MAX) sum = LOOP_W'(LOOP_MAX);
@@ -95,6 +108,10 @@ module snf_symbol_timing
   end
 
 `ifndef SYNTHESIS
+  a_updates_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable) accept |=> !accept)
+  else $error("snf_symbol_timing: updates in consecutive cycles");
+
   a_pending_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= 64 && pending_r >= -64)
   else $error("snf_symbol_timing: %0d steps pending", pending_r);

@@ -352,11 +352,23 @@ two, and otherwise it lies between half and twice the nominal value. Use
 ``stl_shift`` of 1 or more so that the loop stays stable with the larger
 gain.
 
-The loop keeps a 16-bit phase with 8 fractional bits, saturated at ±32767::
+The loop keeps a 16-bit phase with 8 fractional bits, saturated at ±32767.
+The phase leaks by 2\ :sup:`-(stl_shift + 1)` before each update::
 
-    P     = P + tau
+    P     = P - floor(P / 2^(stl_shift + 1)) + tau
     n     = P / 256 rounded towards zero, clamped to ±stl_limit
     P     = P - 256 n
+
+The symbol boundary can only move in whole chips, and the fingers keep the
+chips themselves aligned, so the true boundary error is a whole number of
+chips. With the leak, P settles at 512 t for a constant error of t chips at
+the nominal gain, and the loop steps when the mean error is above half a chip.
+Without it, the noise of tau would walk P to a whole chip on a boundary that
+is already correct, and at SF 4 that happens within one long burst. A
+one-chip error is still pulled in at the lowest gain (just above half the
+nominal value), but more slowly. The leaked phase is registered in the cycle
+after P changes, so updates must be at least two cycles apart, which the
+sequencer's spacing ensures.
 
 n steps follow, one per cycle, each an ``o_sym_phase`` command with
 ``delta`` +1 (boundary later) or -1 (boundary earlier) and ``index_offset``
@@ -421,7 +433,8 @@ listed here.
      - No chip is both a symbol start and a symbol middle. The transition
        energy does not overflow.
    * - ``snf_symbol_timing``
-     - At most 64 steps are pending.
+     - At most 64 steps are pending. No two updates come in consecutive
+       cycles.
 
 Verification
 ------------
@@ -489,6 +502,10 @@ DBPSK or DQPSK burst with noise, and the burst unit, which sends
      - Largest SF at one chip per cycle, a short burst
    * - ``symbol_slow_finger``
      - Fingers with the largest allowed wiped-chip latency, 28 cycles
+   * - ``symbol_sf4_long_steady``
+     - DQPSK at SF 4 and one chip per cycle, 3,000 data symbols with the
+       boundary on a hypothesis, ``stl_shift`` 4 and ``stl_limit`` 1. No
+       timing step is allowed.
 
 Run them with ``python3 dv/run_tests.py -k symbol -k cordic``. Each finishes
 within seconds. Two rules have no test that fails without them: the loop's
