@@ -665,9 +665,10 @@ All are shadow registers. A field's legal range is checked when you write
      - ``PATH``
      - 15:0
      - ``THRESH``
-     - 0x0400
+     - 0x0A00
      -
-     - path-search threshold, 8.8 like ``THRESH``
+     - path-search threshold, 8.8 like ``THRESH``. The reset value 10.0 passes
+       about one noise cell in a hundred path runs.
    * -
      -
      - 21:16

@@ -99,7 +99,7 @@ module snf_regs
       cfg.level[l].dwells = ACQ_DWELLS_W'(1);
       cfg.level[l].thresh = THRESH_W'('h0800);
     end
-    cfg.path_thresh = THRESH_W'('h0400);
+    cfg.path_thresh = THRESH_W'('h0A00);
     cfg.path_window = 6'd32;
     cfg.reacq_window = 6'd32;
     cfg.reacq_timeout = 16'd64;

@@ -461,7 +461,7 @@ module tb_top;
     expect_value(REG_SLIP, 0, "SLIP");
     for (int l = 0; l < 8; l++)
       expect_value(REG_LEVEL_1 + 12'(4 * l), 32'h0800_0001, $sformatf("LEVEL_%0d", l + 1));
-    expect_value(REG_PATH, 32'h2020_0400, "PATH");
+    expect_value(REG_PATH, 32'h2020_0A00, "PATH");
     expect_value(REG_REACQ, 64, "REACQ");
     expect_value(REG_FINGER, 32'h100A_0420, "FINGER");
     expect_value(REG_DUMP, 64, "DUMP");

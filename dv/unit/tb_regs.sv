@@ -184,7 +184,7 @@ module tb_regs;
       add(12'h080 + 12'(4 * (l - 1)), KIND_SH, 32'hFFFF_03FF, 32'h0800_0001, $sformatf(
           "LEVEL_%0d", l));
     end
-    add(12'h0A0, KIND_SH, 32'h3F3F_FFFF, 32'h2020_0400, "PATH");
+    add(12'h0A0, KIND_SH, 32'h3F3F_FFFF, 32'h2020_0A00, "PATH");
     add(12'h0A4, KIND_SH, 32'h0000_FFFF, 32'd64, "REACQ");
     add(12'h0A8, KIND_SH, 32'hFF1F_1F3F, 32'h100A_0420, "FINGER");
     add(12'h0AC, KIND_SH, 32'h0001_FFFF, 32'd64, "DUMP");
