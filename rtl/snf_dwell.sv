@@ -56,6 +56,12 @@ module snf_dwell
   localparam int SLEW_MARGIN = 64;
   localparam int JUMP_CYCLES = 128;
   localparam int SHORT_START = 16;
+  localparam int LONG_START = 576;
+  // Samples from the index reaching the path target to the run being taken
+  localparam int HOLD_LATENCY = 3;
+  localparam int AIM_W = CODE_PHASE_W + 3;
+  localparam int AIM_MARGIN = 256;
+  localparam int HALF_W = INDEX_W / 2;
   localparam int GAP_W = 16;
   localparam int GUARD_W = $clog2(JUMP_CYCLES + 2);
   localparam int REACQ_COUNT_W = 16;
@@ -82,7 +88,14 @@ module snf_dwell
     STEP_HANDOFF_FLL,
     STEP_TRACK,
     STEP_PATH_COPY,
-    STEP_PATH_RUN,
+    STEP_PATH_READ,
+    STEP_PATH_LAG,
+    STEP_PATH_WRAP,
+    STEP_PATH_AIM,
+    STEP_PATH_AHEAD,
+    STEP_PATH_TARGET,
+    STEP_PATH_ARM,
+    STEP_PATH_HOLD,
     STEP_PATH_WAIT,
     STEP_PATH_DETECT,
     STEP_PATH_NEXT,
@@ -155,6 +168,16 @@ module snf_dwell
   logic           [       FINE_W-1:0]                   main_fine_r;
   logic           [ CODE_PHASE_W-1:0]                   main_phase_r;
   logic           [       PAIR_W-1:0]                   pair_r;
+
+  // Start of a path run
+  logic signed    [        AIM_W-1:0]                   aim_r;
+  logic signed    [        AIM_W-1:0]                   aim_base_r;
+  logic           [        AIM_W-1:0]                   aim_ext;
+  logic           [      INDEX_W-1:0]                   path_target_r;
+  logic                                                 path_carry_r;
+  logic           [      INDEX_W-1:0]                   index_r;
+  logic           [      INDEX_W-1:0]                   index_ahead;
+  logic                                                 path_reached_r;
 
   // Verify locations moved by the gap between runs
   logic           [        GAP_W-1:0]                   run_end_r;
@@ -268,6 +291,19 @@ module snf_dwell
     slack_left_r <= {1'b0, handoff_slack} - {1'b0, elapsed_r};
     arm_need_r   <= (SLACK_W + 1)'(ARM_MIN + 3);
     if (slew_done) slew_need_r <= (SLACK_W + 1)'(slew >>> 1) + (SLACK_W + 1)'(SLEW_MARGIN + 1);
+  end
+
+  // Time the path run
+  // The run is held until the main path's last reference chip falls on offset N/2 of its first
+  // dwell. The index register, the compare and the command slot take HOLD_LATENCY samples.
+  assign aim_ext = aim_r;
+  assign index_ahead = index_r - path_target_r;
+
+  always_ff @(posedge i_clk) begin
+    aim_base_r <= AIM_W'({i_cfg.acq_segments, 7'd0}) - AIM_W'(i_cfg.acq_window >> 1) -
+        AIM_W'(2 + LONG_START + HOLD_LATENCY);
+    index_r <= i_index;
+    path_reached_r <= !index_ahead[INDEX_W-1];
   end
 
   // Find the next passing path candidate
@@ -451,6 +487,9 @@ module snf_dwell
       main_delay_r     <= '0;
       target_r         <= '0;
       pair_r           <= '0;
+      aim_r            <= '0;
+      path_target_r    <= '0;
+      path_carry_r     <= 1'b0;
       run_end_r        <= '0;
       verify_target_r  <= '{default: '0};
     end else begin
@@ -740,11 +779,59 @@ module snf_dwell
             gen_cmd_r.op     <= GEN_COPY;
             gen_cmd_r.gen    <= GEN_W'(GEN_ACQ);
             gen_cmd_r.source <= GEN_W'(main_r);
-            step_r           <= STEP_PATH_RUN;
+            step_r           <= STEP_PATH_READ;
           end
 
-          STEP_PATH_RUN: begin
+          STEP_PATH_READ: begin
+            // Read the copied phase, which stays put until the run requests chips
             if (!gen_valid_r) begin
+              copy_phase_r <= i_code[GEN_ACQ].epoch;
+              main_index_r <= snap_index[main_r];
+              main_phase_r <= snap_phase[main_r];
+              step_r       <= STEP_PATH_LAG;
+            end
+          end
+
+          STEP_PATH_LAG: begin
+            aim_r  <= AIM_W'(copy_phase_r) - AIM_W'(main_phase_r);
+            step_r <= STEP_PATH_WRAP;
+          end
+
+          STEP_PATH_WRAP: begin
+            if (aim_r < 0) aim_r <= aim_r + AIM_W'(i_cfg.code_period);
+            step_r <= STEP_PATH_AIM;
+          end
+
+          STEP_PATH_AIM: begin
+            aim_r  <= (aim_r <<< 1) + aim_base_r;
+            step_r <= STEP_PATH_AHEAD;
+          end
+
+          STEP_PATH_AHEAD: begin
+            // Move a target too close or past by whole code periods
+            if (aim_r < signed'(AIM_W'(AIM_MARGIN))) begin
+              aim_r <= aim_r + AIM_W'({i_cfg.code_period, 1'b0});
+            end else begin
+              {path_carry_r, path_target_r[HALF_W-1:0]} <=
+                  (HALF_W + 1)'(main_index_r[HALF_W-1:0]) + (HALF_W + 1)'(aim_ext[HALF_W-1:0]);
+              step_r <= STEP_PATH_TARGET;
+            end
+          end
+
+          STEP_PATH_TARGET: begin
+            path_target_r[INDEX_W-1:HALF_W] <= main_index_r[INDEX_W-1:HALF_W] +
+                {{(INDEX_W - AIM_W) {aim_ext[AIM_W-1]}}, aim_ext[AIM_W-1:HALF_W]} +
+                HALF_W'(path_carry_r);
+            step_r <= STEP_PATH_ARM;
+          end
+
+          STEP_PATH_ARM: begin
+            // Wait one cycle for the compare to see the new target
+            step_r <= STEP_PATH_HOLD;
+          end
+
+          STEP_PATH_HOLD: begin
+            if (path_reached_r) begin
               acq_valid_r      <= 1'b1;
               acq_cmd_r        <= '0;
               acq_cmd_r.mode   <= ACQ_RUN_PATH;

@@ -269,8 +269,9 @@ Path search
 
 While tracking, channel control runs one path search after another:
 
-#. ``GEN_COPY`` of the main finger's generator into ``GEN_ACQ``, then an
-   ``ACQ_RUN_PATH`` run of ``level[0].dwells`` dwells.
+#. ``GEN_COPY`` of the main finger's generator into ``GEN_ACQ``. The run is
+   held until the main path will fall in the middle of its first dwell, and
+   an ``ACQ_RUN_PATH`` run of ``level[0].dwells`` dwells is then presented.
 #. The peak list is tested with the level rule and T = ``path_thresh``.
 #. Each passing peak, in list order, gets the hand-off arithmetic with a lead
    of 1,024 samples, which gives the chip of its path at a future start
@@ -301,6 +302,26 @@ test is skipped in REACQ because lock counts mean nothing while every finger
 has lost lock. A finger assigned by the path search starts from a planned
 chip (its start index and phase) until it reports its first chip, so a path
 that was just assigned is not assigned twice.
+
+The acquisition generator keeps the copied phase p until the run requests
+chips, and a path run always loads its reference with the long start of 576
+samples. With i and c the ``chip_index`` and ``code_phase`` of the main
+finger's latest chip, the main path shows the chip of phase p + M - 1 centred
+on sample::
+
+    s = i + 2 x ((p - c) mod P) + 2 x (M - 1)
+
+Channel control presents the run when ``i_index`` reaches s - N/2 - 579. At
+one sample per cycle the run is taken 3 samples later, so the first dwell
+starts N/2 samples before s and the main path falls on offset N/2. The 3
+samples cover the index register, the compare and the command slot. At a lower
+sample rate the main path lands up to 3 offsets later. When the target is less
+than 256 samples after i, which happens for small M, 2P is added until it is
+not, because the main path repeats every code period. The run is presented
+no earlier than 8 cycles after the copy is accepted, and normally waits
+2(M - 1) - N/2 - 579 samples after the main finger's latest chip (1,339 at
+M = 1,024 and N = 256), plus up to 2P when the copied phase is behind that
+chip.
 
 The slew is the representative of (target phase - copied phase) mod P
 nearest to an estimate taken from the main finger's latest chip, the path
@@ -416,7 +437,9 @@ or the slack limit of a path slew, which are design values only.
    * - ``dwell_paths``, ``dwell_paths_short``
      - Path assignment, refusal of near and far paths, full fingers, pair
        release, main-finger change with discard, REACQ assignment and
-       take-back, at P = 1,023 and P = 31
+       take-back, at P = 1,023 and P = 31. Every path run must be taken so
+       that the copied finger's chip of phase p + M - 1 falls within 4
+       samples of offset N/2 of the first dwell, modulo 2P.
 
 Limitations
 -----------
@@ -429,6 +452,11 @@ Limitations
   reference (long start) would be moved 560 samples too little. The held
   reference is kept from the search run before it, so this does not occur in
   the sequences above.
-- The benches use behavioural neighbours only. The path search relies on the
-  acquisition engine placing the path window around the copied reference,
-  which has not been run against ``snf_acq``.
+- The path run is timed with the long start of ``snf_acq`` (576 samples),
+  which ``snf_dwell`` repeats as a constant. The unit bench models the engine
+  and checks the timing against that constant only.
+- The path run timing ignores ``fine`` of the main finger, so the main path
+  can sit up to one offset from N/2.
+- Path mode correlates only the first ``sf`` chips of the reference. At
+  ``sf`` = 4 the main path and its neighbours stay at the level of the noise
+  peaks even with the window in place, so no path is found.

@@ -170,6 +170,7 @@ module tb_dwell;
         if (acq_cmd.mode == ACQ_RUN_PATH) begin
           path_log.push_back(acq_cmd);
           path_log_cycle.push_back(cyc);
+          check_path_aim();
         end else begin
           // Gap G from the end of the last run to the first dwell of this one
           acq_log.push_back(acq_cmd);
@@ -222,6 +223,40 @@ module tb_dwell;
     longint d = (a - b) & INDEX_MASK;
     return d >= (64'd1 << (INDEX_W - 1)) ? d - (64'd1 << INDEX_W) : d;
   endfunction
+
+  // Check that a path run centres its first dwell on the main path
+  // The engine loads the copied reference with the long start, so the source finger's chip of phase
+  // epoch + M - 1 must fall on offset N/2 of the first dwell, give or take a code period. The finger
+  // takes the chip of its generator's epoch at its next chip index, and its timing is taken at the
+  // copy because a test may move it while the run is held.
+  localparam int ACQ_LONG_START = 576;
+  localparam int PATH_AIM_TOLERANCE = 4;
+  int path_aim_checks = 0;
+  bit path_copy_seen = 0;
+  longint path_arrival = 0;
+
+  function automatic void note_path_copy(input int source);
+    path_copy_seen = 1;
+    path_arrival   = finger_next[source] + longint'(finger_bias[source]) + 2 * (span_of(cfg) - 1);
+  endfunction
+
+  task automatic check_path_aim();
+    longint period, centre, error;
+    period = longint'(cfg.code_period);
+    if (!path_copy_seen) begin
+      expect_true(0, "path run without a copy into the acquisition generator");
+      return;
+    end
+    path_copy_seen = 0;
+    centre = longint'(index) + ACQ_LONG_START + longint'(cfg.acq_window) / 2;
+    error = ((index_diff(centre, path_arrival) % (2 * period)) + 2 * period) % (2 * period);
+    if (error > period) error = error - 2 * period;
+    path_aim_checks++;
+    $display("[%0d] path run %0d: window centre %0d samples from the main path", cyc,
+             path_aim_checks, error);
+    expect_true(error >= -PATH_AIM_TOLERANCE && error <= PATH_AIM_TOLERANCE, $sformatf(
+                "path window centred %0d samples from the main path", error));
+  endtask
 
   function automatic void place_paths(inout acq_result_t r, input plan_t p);
     longint centre, x, period;
@@ -313,6 +348,7 @@ module tb_dwell;
             gen_count[gen_cmd.gen]  = 0;
           end
           GEN_COPY: begin
+            if (gen_cmd.gen == GEN_W'(GEN_ACQ)) note_path_copy(int'(gen_cmd.source));
             gen_phase[gen_cmd.gen]  = gen_phase[gen_cmd.source];
             gen_chip[gen_cmd.gen]   = gen_chip[gen_cmd.source];
             gen_symbol[gen_cmd.gen] = gen_symbol[gen_cmd.source];
