@@ -29,8 +29,8 @@ what the last run of that test showed.
      - Every burst end (report, unique-word miss, truncation, abort) releases
        the fingers, restores the search centre and enters ``SEARCH`` within a
        fixed latency, which the interface gives as the guard time.
-     - ``dwell_burst_end``, ``top_back_to_back``
-     - see below
+     - ``dwell_bursts``, ``top_back_to_back``
+     - passes
    * - DR-2
      - A 256-chip preamble cannot be acquired by a 1,024-chip filter, and the
        triggered reference used chips that do not exist.
@@ -39,7 +39,7 @@ what the last run of that test showed.
        triggered reference is the preamble's first M chips. A working
        256-chip setting is stated.
      - ``acq_m128``, ``top_preamble_256``
-     - see below
+     - unit passes, top test fails (known issue)
    * - DR-3
      - At SF 4 the finger integrators dump the last unique-word symbol and
        the first data symbols on the old phase before the symbol phase is
@@ -50,9 +50,8 @@ what the last run of that test showed.
        finger's own integrators have two whole symbols on the new phase.
        Deskew entries carry a valid bit per finger and a finger joins from
        its second whole symbol.
-     - ``symbol_sf4_two_fingers``, ``symbol_join_main1``,
-       ``top_sf4_rate1_two_paths``
-     - see below
+     - ``symbol_sf4_two_fingers``, ``symbol_sf4_late_uw``, ``symbol_join_mid_burst``, ``top_backpressure``
+     - passes
    * - DR-4
      - With two equal paths the main finger flips between them, so the FLL
        pairs dumps of unrelated phase and the path-search window jumps.
@@ -60,8 +59,8 @@ what the last run of that test showed.
      - The main finger is chosen at hand-off and changes only when it is
        released. A change discards the next FLL cross product, erases the
        spanning symbol and restarts the path search.
-     - ``car_fll_discard``, ``top_paths_merge_split``
-     - see below
+     - ``car_fll_discard``, ``symbol_join_main1``, ``top_paths_merge_split``
+     - units pass, top test fails on the report's code phase (known issue)
    * - DR-5
      - Accumulator banks split by offset parity collide when the window moves
        by one offset, and a backward move reads cells whose writes are in
@@ -70,16 +69,16 @@ what the last run of that test showed.
      - Eight banks interleaved on the low three offset bits, N a multiple of
        8, write lag 3, moves of at most one offset per dwell, and an
        assertion of one access per bank per cycle.
-     - ``acq_slip_ppm``
-     - see below
+     - ``acq_ppm_plus``, ``acq_ppm_minus``, formal job ``snf_acq_accum`` (bounded, depth 16)
+     - passes
    * - DR-6
      - At N = 64 the shadow reference cannot take 64 to 96 new chips in one
        dwell at one chip per cycle, so dwells use a partly stale reference.
      - high
      - At each swap the shadow copies the new active reference and shifts in
        N/2 chips (N at a round step) at two chips per cycle.
-     - ``acq_n64_rate1``
-     - see below
+     - ``acq_n64_full_rate``
+     - passes
    * - DR-7
      - The preamble formula left out the filter fill, run alignment, rounds
        and hand-off, so it was about half the worst case.
@@ -87,23 +86,23 @@ what the last run of that test showed.
      - Periodic and triggered formulas with every term are given in the
        interface specification.
      - ``top_preamble_formula``
-     - see below
+     - fails (known issue)
    * - DR-8
      - The FLL ran until the unique word, so modulated unique-word symbols
        drove the frequency outside the AFC's range.
      - medium
      - The FLL runs for a programmed number of dumps and then holds until
        the AFC starts at the unique word.
-     - ``car_fll``
-     - see below
+     - ``car_fll``, ``car_fll_restart``
+     - passes
    * - DR-9
      - A hypothesis one or two chips early also matches the unique word and
        finishes first, so every burst starts early.
      - medium
      - After the first match, every hypothesis that completes within the
        next SF - 1 chips is compared and the largest soft correlation wins.
-     - ``burst_uw_choice``, ``top_timing_sf16``, ``top_timing_sf1000``
-     - see below
+     - ``burst_wrap``, ``burst_rule``, ``symbol_sf100_between``, ``symbol_sf1000_between``, ``top_timing_sf16``, ``top_timing_sf1000``
+     - units and SF 16 pass, SF 1,000 top test fails on its time stamp (known issue)
    * - DR-10
      - With the sink stalled and the FIFO full, a new burst can reserve no
        report room, so it leaves neither symbols nor a truncation code.
@@ -111,15 +110,15 @@ what the last run of that test showed.
      - A burst that cannot reserve room is counted, and the first free room
        goes to a summary report with the first lost sequence number and the
        count.
-     - ``out_lost_bursts``, ``top_sink_stall``
-     - see below
+     - ``out_lost``, ``out_lost_edge``, ``out_lost_slow``, ``top_sink_stall``
+     - passes
    * - DR-11
      - The DC and AGC recurrences held two 32-bit adds in one cycle.
      - low
      - Carry-save DC loop with one carry-propagate add, and AGC power summed
        over 16 samples before each average update.
      - ``make synth DESIGN=snf_frontend``
-     - see below
+     - met, worst slack +193.8 ps at the slow corner
    * - R-1
      - With a code period of 31 chips and SF 31, the path search finds the
        main path's aliases 31 chips either side and gives them fingers whose
@@ -128,8 +127,8 @@ what the last run of that test showed.
      - high
      - Candidates are compared with the fingers modulo the code period, so an
        alias of a finger is never assigned.
-     - path search (see status)
-     - see below
+     - ``dwell_paths_short``
+     - passes in the unit bench. At the top level the path search does not yet place its window on the main path (known issue)
    * - R-2
      - At SF 65,536 the residual frequency after acquisition (up to half a
        bin) turns by 32 cycles per symbol, and the FLL cannot reduce it below
@@ -146,8 +145,8 @@ what the last run of that test showed.
      - high
      - The comparison window after the first match is SF - 1 chips and runs
        across the wrap of the hypothesis index and the symbol count.
-     - ``burst_uw_wrap``
-     - see below
+     - ``burst_wrap``
+     - passes
    * - R-4
      - Shadow writes made while an update is pending mix two sets at the
        boundary, and the legality check passes each value alone.
@@ -155,5 +154,5 @@ what the last run of that test showed.
      - Shadow writes return PSLVERR while an update is pending, a cancel bit
        drops the pending set, and the pending state is visible in
        ``STATUS``.
-     - ``regs_pending_write``, ``top_update_in_burst``
-     - see below
+     - ``regs_errors``, ``regs_cancel``, ``top_update_in_burst``
+     - passes

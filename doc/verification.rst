@@ -336,39 +336,31 @@ The long runs are scripts under ``dv/top/`` that build ``tb_top`` into
 Status
 ------
 
-Run and passing: ``python3 dv/model/test_model.py`` and the three
-``tb_plant`` tests. The 23 ``tb_top`` tests were run on the design with
-``python3 dv/run_tests.py -k top_``, on a tree whose RTL was still being
-changed, so the result holds for that tree only. 10 pass:
-``top_dbpsk_short_code``, ``top_sf_coprime``, ``top_dqpsk_sf16_ppm``,
-``top_timing_sf16``, ``top_doppler_bin_edge``, ``top_back_to_back``,
-``top_apb_errors``, ``top_reset_mid_burst``, ``top_update_in_burst`` and
-``top_ber_short``. The other 13 fail and are listed with their reasons in
-``dv/known_failing.list``:
+The last full run of ``make test`` on this revision ran 162 tests: 152 passed
+and 10 failed, and the 10 are the tests listed with their reasons in
+``dv/known_failing.list``. Every unit test, the model self-test, the three
+``tb_plant`` tests and 13 of the 23 ``tb_top`` tests pass. The top-level tests
+that pass are ``top_dbpsk_short_code``, ``top_dqpsk_short_code``,
+``top_sf_coprime``, ``top_dqpsk_sf16_ppm``, ``top_timing_sf16``,
+``top_doppler_bin_edge``, ``top_back_to_back``, ``top_apb_errors``,
+``top_reset_mid_burst``, ``top_update_in_burst``, ``top_backpressure``,
+``top_sink_stall`` and ``top_ber_short``. The failing ones are:
 
 - data symbol 0 one chip off in the code phase and time stamp
   (``top_dqpsk_long_trig``, ``top_dbpsk_long_trig``,
   ``top_paths_merge_split``);
 - time stamps far outside 2 samples at SF 1,000 and SF 65,536
   (``top_timing_sf1000``, ``top_sf65536``);
-- bursts not received with a 256-chip preamble or a preamble of the formula's
-  length (``top_preamble_256``, ``top_preamble_formula``);
-- bit errors at SF 4 and one sample per cycle, where the model expects none
-  (``top_backpressure``, ``top_sink_stall``, ``top_sf4_rate1_two_paths``),
-  and ``BURSTS_DONE`` counting a lost burst (``top_sink_stall``);
-- a frequency word 0.67 bin off with a period-127 code
-  (``top_dqpsk_short_code``);
+- bursts missed with a 256-chip preamble or a preamble of the formula's length
+  (``top_preamble_256``, ``top_preamble_formula``);
+- no finger on the second path at SF 4 (``top_sf4_rate1_two_paths``);
 - DLL S-curves 16.8 % and 23.3 % off the model, against a 2 % target, with the
   cause not yet found (``top_dll_scurve_power``, ``top_dll_scurve_dot``).
 
-Both short-code tests report three or four contributing fingers on a
-one-path channel. No check covers the finger count, so
-``top_dbpsk_short_code`` passes with it. No target script has been run on the
-design, so no figure is reported here. The checkers ``check_cordic.py`` and
-``check_acq.py`` were run on the output of the unit benches ``tb_cordic``
-(20,193 vectors) and ``tb_acq`` (periodic mode, M of 128 and 256, N = 64,
-three and four dwells) and matched bit for bit. Verify captures, triggered
-and path modes and slip have been checked only on model-made files.
+``make target-ber`` was run and met its target (BER 1.1e-4 over 200,000 bits
+at the ideal Eb/N0 plus 1.5 dB). ``make target-rake`` was run and measured a
+rake gain of 0.0 dB against 2 dB, because the second path gets no finger.
+``make target-acq`` and ``make target-dll`` have not been run.
 
 Open questions
 --------------

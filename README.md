@@ -63,17 +63,21 @@ it over APB4. The block runs on one clock, 533 MHz in the ASAP7 reference flow.
 
 ## Building and testing
 
-You need Verilator 5, slang, Yosys with `read_slang`, Verible, Python 3.11
-with NumPy and SciPy, and for `make synth` the OpenROAD flow scripts with the
-ASAP7 platform. CI runs `bash .ci/run`, which installs the Python packages and
-runs `make lint`, `make elab` and `make test`.
+You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys and eqy,
+Verible, Python 3.11 with NumPy and SciPy, and for `make synth` the OpenROAD
+flow scripts with the ASAP7 platform. The test command is `make test`. CI runs
+`bash .ci/run`, which installs the Python packages and runs `make lint`,
+`make elab`, `make test`, `make formal`, `make coverage` and `make mutants`.
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys elaboration, fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test on fixed seeds, assertions on, random initial state |
+| `make formal` | SymbiYosys proofs of the FIFO, stream buffer, register rules, jump bound and bank access |
+| `make coverage` | line and branch coverage of `rtl/` from the unit benches |
 | `make mutants` | the mutation table against its tests |
+| `make target-ber`, `target-acq`, `target-rake`, `target-dll` | the performance target runs, outside CI |
 | `make synth [DESIGN=unit]` | synthesis and post-synthesis timing in the ASAP7 flow |
 | `make pnr DESIGN=unit` | place and route of one unit |
 
@@ -83,8 +87,97 @@ fail the run.
 
 ## Measured results
 
-RESULTS_TABLE
+Each figure was measured by the make target named beside it, on the code of
+this repository. A target that has not been run says so.
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| DQPSK BER at SF 16, 100 ppm, at ideal Eb/N0 + 1.5 dB (10.70 dB) | at most 1e-3 over 200,000 bits | 1.1e-4 (22 errors in 200,000 bits), every burst reported | `make target-ber` |
+| Rake gain, two equal paths 3 chips apart | at least 2 dB at BER 1e-3 | 0.0 dB, not met (the second path gets no finger) | `make target-rake` |
+| Acquisition Pd 0.9 at 1e-4 false alarms per cell | within 1.0 dB of the floating-point model | not run | `make target-acq` |
+| DLL S-curve | within 2% of the model, zero within 1/64 chip | zero crossing within 1/64 chip, shape 16.8% (power) and 23.3% (dot product) off, not met | `top_dll_scurve_power`, `top_dll_scurve_dot` in `make test`; `make target-dll` not run |
+| Matched filter, FFT, accumulator and CORDIC | equal to the model's fixed-point mode | bit-exact in every `acq_*` and `cordic*` test | `make test` |
+| Tests | every test passes | 152 of 162 pass, the 10 known failures are listed below | `make test` |
+| Line and branch coverage of `rtl/` | 90% | COVERAGE | `make coverage` |
+| Formal proofs | every job passes | 5 of 5 (3 unbounded, `snf_out` bounded at depth 20, `snf_acq_accum` at depth 16) | `make formal` |
+| Mutants | 30 drawn, every one killed or waived | 22 drawn so far: 20 killed, 2 waived | `make mutants` |
+
+Post-synthesis timing at the ASAP7 slow corner (1,876 ps clock, ideal clock,
+no wire load, input and output delays of 20% of the period on every port), one
+unit at a time with `make synth DESIGN=<unit>`:
+
+| Unit | Worst slack (ps) | Cells |
+|---|---|---|
+| `snf_frontend` | +193.8 | 78,005 |
+| `snf_interp` | +43.3 | 122,635 |
+| `snf_code` | +272.9 | 40,357 |
+| `snf_acq` | +272.0 | 323,094 and 8 RAM macros |
+| `snf_dwell` | +118.5 | 18,731 |
+| `snf_finger` (one of four) | +163.3 | 33,786 |
+| `snf_carrier` | +381.4 | 8,724 |
+| `snf_symbol` | +25.9 | 186,408 and 2 RAM macros |
+| `snf_burst` | +424.3 | 93,527 |
+| `snf_regs` | +492.2 | 13,760 |
+| `snf_out` | +974.9 | 19,538 and 8 RAM macros |
+
+`snf_dwell`, `snf_finger`, `snf_interp`, `snf_carrier`, `snf_burst`,
+`snf_regs`, `snf_code` and `snf_out` were synthesized before the last changes
+to `snf_dwell` and `snf_burst` in this revision. The whole top level
+(`make synth`) and place and route (`make pnr`) of the units have not been run
+to completion. The design is far above the 40,000 cells at which the flow is
+to be run unit by unit, so `make pnr` takes one unit at a time.
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is a failing test, a missed target or a feature not yet built,
+with its reason. The failing tests are also in `dv/known_failing.list`, so
+they run in `make test` without failing it.
+
+- `top_dqpsk_long_trig`, `top_dbpsk_long_trig`, `top_paths_merge_split`: the
+  report's code phase and time stamp of data symbol 0 are one chip off when
+  the unique-word hypothesis lands a chip from the true boundary and the
+  symbol timing loop corrects it later, because `snf_burst` takes the time
+  stamp from the first symbol frame only.
+- `top_timing_sf1000`: time stamp 28 samples late at SF 1,000, and the second
+  burst is not closed before the samples end.
+- `top_sf65536`: time stamp far off at SF 65,536. The FLL cannot pull the
+  residual frequency of half a Doppler bin down to what a 65,536-chip symbol
+  needs (review case R-2), and a coherent frequency search within the symbol
+  is not built.
+- `top_preamble_256`: with a 256-chip preamble the first burst is now
+  received, but a later burst is missed and the time stamps are off.
+- `top_preamble_formula`: a burst whose preamble meets the formula gets no
+  hand-off. Each new search round in `snf_acq` takes the long start of 576
+  samples, so rounds are slower than the formula assumes and do not tile the
+  code period.
+- `top_sf4_rate1_two_paths` and the rake target: in path mode `snf_acq`
+  correlates only the first SF chips of the reference, so at SF 4 the path
+  search sees noise and the second path gets no finger. The rake gain target
+  (2 dB) is not met. At SF 16 (`top_paths_merge_split`) the second path does
+  get a finger.
+- `top_dll_scurve_power`, `top_dll_scurve_dot`: the S-curve shape is 16.8%
+  and 23.3% of its peak away from the model's (target 2%). The zero crossing
+  is within 1/64 chip. The cause is not found.
+- The acquisition target run (`make target-acq`, 1,000 bursts per point) and
+  `make target-dll` have not been run.
+- Mutants: 22 of the 30 rows are drawn. The shares of `snf_symbol`,
+  `snf_dwell` and `snf_burst` (8 rows) are not drawn yet because their RTL
+  changed in this revision. M02 is waived with an eqy proof and M20 with a
+  reason (an equivalent fault eqy cannot show).
+- Formal: `snf_out` and `snf_acq_accum` are bounded proofs (depths 20 and 16).
+  Faults planted in copies of three of the proved units came back as
+  undecided rather than as counterexamples, which the target counts as a
+  failure but which shows the proofs are weak at finding faults.
+- Coverage comes from the unit benches only, because the instrumented
+  top-level bench takes over 20 minutes to compile. The test plan's cover
+  points are not yet collected.
+- Path-mode symbol anchoring in `snf_acq` is not built. A verify run whose
+  reference must be reloaded (the long start) would be placed 560 samples
+  off. New path fingers start at the nominal chip rate.
+- `make synth` of the whole top level and `make pnr` of each unit have not
+  been run to completion. `snf_interp` (+43 ps) and `snf_symbol` (+26 ps) have
+  little margin before placement.
+- The FLL loop gain varies by up to 8 times with the dump amplitude, and an
+  `AGC_SHIFT` of 0 or 1 can make the AGC unstable.
+- No package named in the requirements was unavailable, so none was
+  replaced.
