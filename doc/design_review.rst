@@ -128,7 +128,7 @@ what the last run of that test showed.
      - Candidates are compared with the fingers modulo the code period, so an
        alias of a finger is never assigned.
      - ``dwell_paths_short``
-     - passes in the unit bench. At the top level the path search does not yet place its window on the main path (known issue)
+     - passes in the unit bench. At the top level the second path gets a finger at SF 16, but not at SF 4, where the path reference is too short (known issue)
    * - R-2
      - At SF 65,536 the residual frequency after acquisition (up to half a
        bin) turns by 32 cycles per symbol, and the FLL cannot reduce it below
