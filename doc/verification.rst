@@ -892,12 +892,13 @@ words. The ``snf_acq_accum`` assumption also allows windows shorter than the
 Coverage
 --------
 
-Run ``make coverage`` to rebuild every bench into ``build/coverage/`` with
-Verilator's ``--coverage-line`` and ``--coverage-user``, run the whole test
-list, merge the data with ``verilator_coverage`` and print the report of
+Run ``make coverage`` to rebuild every unit bench into ``build/coverage/``
+with Verilator's ``--coverage-line`` and ``--coverage-user``, run every test
+except the top-level and plant tests (the instrumented ``tb_top`` takes over
+20 minutes to compile), merge the data with ``verilator_coverage`` and print the report of
 ``dv/coverage/report.py``. The report counts only points in ``rtl/``. A
 point of a source line is hit when any instance of its module hits it in any
-test, so the unit benches and ``tb_top`` add up.
+test, so the unit benches add up.
 
 Verilator reports two kinds of point. A line point is a block of statements
 that always run together. A branch point is one arm of an ``if``, ``case`` or
@@ -912,7 +913,9 @@ exclusion, and the report prints the number of excluded points per file.
 
 The report also lists the RTL's cover properties with their hit counts, and
 the rows of the test plan. A test plan row is counted as hit when every test
-named in it passed in the same run.
+named in it passed in the same run. Because the top-level tests are left out
+of the coverage run, every test plan row is reported as not run there, and
+``c_gain_min`` of the AGC is the one cover property never hit.
 
 .. list-table::
    :header-rows: 1
@@ -921,12 +924,12 @@ named in it passed in the same run.
    * - Figure
      - Target
      - Measured by
-   * - Line points of ``rtl/``
+   * - Line points of ``rtl/``: 97.8%
      - 90%
-     - ``make coverage``, not yet run to completion
-   * - Branch points of ``rtl/``
+     - ``make coverage``
+   * - Branch points of ``rtl/``: 95.9%
      - 90%
-     - ``make coverage``, not yet run to completion
+     - ``make coverage``
    * - Formal jobs passing
      - 5 of 5
      - ``make formal``

@@ -98,7 +98,7 @@ this repository. A target that has not been run says so.
 | DLL S-curve | within 2% of the model, zero within 1/64 chip | zero crossing within 1/64 chip, shape 16.8% (power) and 23.3% (dot product) off, not met | `top_dll_scurve_power`, `top_dll_scurve_dot` in `make test`; `make target-dll` not run |
 | Matched filter, FFT, accumulator and CORDIC | equal to the model's fixed-point mode | bit-exact in every `acq_*` and `cordic*` test | `make test` |
 | Tests | every test passes | 152 of 162 pass, the 10 known failures are listed below | `make test` |
-| Line and branch coverage of `rtl/` | 90% | COVERAGE | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | line 97.8%, branch 95.9% (unit benches); cover property `c_gain_min` never hit | `make coverage` |
 | Formal proofs | every job passes | 5 of 5 (3 unbounded, `snf_out` bounded at depth 20, `snf_acq_accum` at depth 16) | `make formal` |
 | Mutants | 30 drawn, every one killed or waived | 22 drawn so far: 20 killed, 2 waived | `make mutants` |
 
@@ -170,7 +170,8 @@ they run in `make test` without failing it.
   failure but which shows the proofs are weak at finding faults.
 - Coverage comes from the unit benches only, because the instrumented
   top-level bench takes over 20 minutes to compile. The test plan's cover
-  points are not yet collected.
+  points come from the top-level tests, so `make coverage` reports them as not
+  run, and the AGC's minimum-gain cover property is never hit.
 - Path-mode symbol anchoring in `snf_acq` is not built. A verify run whose
   reference must be reloaded (the long start) would be placed 560 samples
   off. New path fingers start at the nominal chip rate.
