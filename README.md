@@ -120,9 +120,9 @@ unit at a time with `make synth DESIGN=<unit>`:
 | `snf_regs` | +492.2 | 13,760 |
 | `snf_out` | +974.9 | 19,538 and 8 RAM macros |
 
-`snf_dwell`, `snf_finger`, `snf_interp`, `snf_carrier`, `snf_burst`,
-`snf_regs`, `snf_code` and `snf_out` were synthesized before the last changes
-to `snf_dwell` and `snf_burst` in this revision. The whole top level
+`snf_dwell`, `snf_burst` and `snf_regs` were synthesized before their last
+RTL changes in this revision, so their figures are from the earlier code. The
+other units were synthesized from the RTL as it stands. The whole top level
 (`make synth`) and place and route (`make pnr`) of the units have not been run
 to completion. The design is far above the 40,000 cells at which the flow is
 to be run unit by unit, so `make pnr` takes one unit at a time.
