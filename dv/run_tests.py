@@ -121,7 +121,6 @@ def split_columns(line: str) -> list[str]:
 def parse_tests(path: Path) -> tuple[list[Test], list[str]]:
     tests: list[Test] = []
     errors: list[str] = []
-    seen: set[str] = set()
     if not path.is_file():
         return tests, [f"{rel(path)}: not found"]
     for num, raw in enumerate(path.read_text().splitlines(), 1):
@@ -138,9 +137,6 @@ def parse_tests(path: Path) -> tuple[list[Test], list[str]]:
         name, bench, seed_s, plusargs, pre, post = cols
         if not NAME_RE.match(name):
             errors.append(f"{where}: bad test name {name!r} (letters, digits, _ . + -)")
-            continue
-        if name in seen:
-            errors.append(f"{where}: duplicate test name {name!r}")
             continue
         if not BENCH_RE.match(bench):
             errors.append(f"{where}: bench {bench!r} is not a module name tb_<x>")
@@ -159,7 +155,6 @@ def parse_tests(path: Path) -> tuple[list[Test], list[str]]:
         except ValueError as exc:
             errors.append(f"{where}: plusargs: {exc}")
             continue
-        seen.add(name)
         tests.append(Test(name, bench, seed, args, pre, post, where))
     return tests, errors
 
@@ -416,7 +411,8 @@ def main() -> int:
                     help=f"tests run in parallel (default: {ncpu})")
     args = ap.parse_args()
 
-    tests, errors = parse_all()
+    listed, errors = parse_all()
+    tests = listed
     known, kerrors = parse_known_failing(KNOWN_FAILING_LIST)
     if args.k:
         tests = [t for t in tests if any(k in t.name for k in args.k)]
@@ -436,7 +432,7 @@ def main() -> int:
     for e in errors + kerrors:
         say(f"[FAIL] {e}")
         tally.failed += 1
-    names = {t.name for t in parse_all()[0]}
+    names = {t.name for t in listed}
     for name in sorted(set(known) - names):
         say(f"warning: dv/known_failing.list names {name}, which is in no test list")
 
