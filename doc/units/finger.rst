@@ -269,14 +269,52 @@ Both cross zero at τ = 0 with a positive slope and are odd in τ. At
      - 1.0000
      - 2.0000
 
-With band-limited chips at two samples per chip, the cubic interpolator's
-phase error moves the zero crossing by a few thousandths of a chip, depending
-on where the chip centre falls between samples. It is zero when the centre
-falls on a sample or half-way between two.
+With RRC chips the S-curve is that of the whole receive chain. The
+transmitted pulse passes the 33-tap receive filter, the cubic interpolator
+works on two samples per chip, and each correlator also collects the
+neighbouring chips, weighted by the code's autocorrelation at their distance.
+The early and late points lie between chip centres, so these neighbours do
+not cancel there. The interpolator's phase error moves the zero crossing by
+a few thousandths of a chip, depending on where the chip centre falls
+between samples. It is zero when the centre falls on a sample or half-way
+between two.
+
+When a dump spans whole code periods, each neighbour k chips away is
+weighted by the periodic autocorrelation R[k]/P, and the curve is fixed. The
+reference model computes it with ``floating.s_curve_chain``. For the reset
+Gold code, the recommended receive filter, roll-off 0.35 and the chip centre
+on a sample, the values are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - τ (chip)
+     - Power ratio, δ = 1/2
+     - Dot product, δ = 1/4
+   * - 1/16
+     - 0.2140
+     - 0.0936
+   * - 1/8
+     - 0.4148
+     - 0.1902
+   * - 1/4
+     - 0.7345
+     - 0.3970
+   * - 1/2
+     - 0.9924
+     - 0.8282
+
+Over ±3/4 chip they differ from the ideal raised-cosine curve by up to 9%
+(power) and 23% (dot product) of its peak. A dump shorter than the code period sees only part of
+the code, so its neighbours weigh differently in every dump. With 16-chip
+dumps a single output can be off by a large part of the peak even without
+noise.
 
 To measure the S-curve, set ``DLL_K1`` and ``DLL_K2`` to 0, so the loop
 neither steps nor retunes the NCO, move the finger with ``NUDGE`` and read
-``DISC``.
+``DISC``. Each reading is one dump, so make the dump one code period long
+(the SF and ``DUMP_CHIPS`` equal to the period) and keep the data symbols
+constant, as in the preamble.
 
 Loop filter
 -----------

@@ -244,6 +244,26 @@ def test_s_curve():
           "power S-curve of rectangular chips")
     print("dll: S-curves cross zero at zero error with the right sign")
 
+    # Check the receive chain model against the raised cosine and the sample grid
+    centre = floating.chain_pulse(0.0)
+    for t in (0.25, 0.5, 1.5):
+        check(abs(floating.chain_pulse(t) / centre - floating.raised_cosine(t)) < 1e-3,
+              f"chain pulse at {t} chip against the raised cosine")
+    samples = np.arange(-6, 7) / 2.0
+    check(np.allclose(floating.cubic_interpolate(floating.chain_pulse, samples, 0.0), floating.chain_pulse(samples)),
+          "cubic interpolation passes through the samples")
+    middle = floating.cubic_interpolate(floating.chain_pulse, 0.25, 0.0)
+    check(abs(middle / floating.chain_pulse(0.25) - 1.0) > 0.01, "cubic interpolation error between samples")
+    chips = code.reset_code()
+    for discriminator in ("power", "dot"):
+        for phase in (0.0, 0.5):
+            value = floating.s_curve_chain(0.0, 0.25, discriminator, sample_phase=phase, chips=chips)
+            check(abs(value) < 1e-9, f"chain {discriminator} S-curve zero at phase {phase}: {value}")
+        check(floating.s_curve_chain(0.1, 0.5, discriminator, chips=chips) > 0, f"chain {discriminator} sign")
+        offset = floating.s_curve_chain(0.0, 0.5, discriminator, sample_phase=0.3, chips=chips)
+        check(abs(offset) > 1e-4, f"chain {discriminator} zero moves with the chip phase")
+    print("dll: chain S-curves match the raised cosine at the samples and are odd at phases 0 and 0.5")
+
 
 def write_acq_case(folder, rng, mode, segments, window, dwells, in_shift, mag_shift):
     period = 127

@@ -8,6 +8,10 @@ from pathlib import Path
 
 import target_common as common
 
+# SF equal to the code period and dumps of one period, so every dump sees the
+# code's periodic autocorrelation and no data transition within the preamble
+CHAIN = ["+sf=1023", "+dump_chips=1023", "+rate=1.0", "+preamble=300", "+data=16", "+bursts=1"]
+
 CASES = {
     "power": ["+el_offset=32"],
     "dot": ["+dot_disc=1", "+el_offset=16"],
@@ -24,8 +28,13 @@ def main():
     failed = False
     for disc, extra in CASES.items():
         run = folder / f"dll_{disc}"
-        common.run_one(binary, run, 32, ["+test=scurve", "+dll_k1=0", "+dll_k2=0", "+noise=0", "+sf=16",
-                                         "+rate=1.0", "+preamble=1000", "+data=16", "+bursts=1", *extra])
+        print(f"target_dll: {disc} discriminator, sweeping finger 0", flush=True)
+        simulation = common.run_one(binary, run, 32, ["+test=scurve", "+dll_k1=0", "+dll_k2=0", "+noise=0", *CHAIN,
+                                                      *extra])
+        if not simulation["passed"]:
+            print(f"target_dll: the {disc} sweep did not end with TEST PASSED, see {run.name}/sim.log")
+            failed = True
+            continue
         offset = extra[-1].split("=")[1]
         result = subprocess.run([sys.executable, str(common.ROOT / "dv" / "model" / "check_scurve.py"), str(run),
                                  "--el-offset", offset, "--disc", disc], capture_output=True, text=True)

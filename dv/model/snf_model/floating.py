@@ -240,19 +240,58 @@ def acq_monte_carlo(chip_snr_db, segments, dwells, trials, rng, freq_bins=0.0, b
 
 # Delay-locked loop
 
-def s_curve(error_chips, spacing_chips, discriminator="power", pulse="rrc", rolloff=DEFAULT_ROLLOFF,
-            normalized=True):
-    """Noise-free discriminator output for a prompt point error_chips late.
+# Recommended receive chip filter, coefficients 0 to 16 of the 33 symmetric
+# taps at two samples per chip, signed with 15 fractional bits (reset values)
+RRC_COEFS = (51, -64, 4, 61, -96, 45, 123, -190, 33, 157, -417, 419, 935, -2213, -1387, 9952, 17942)
+RRC_COEF_SCALE = 32768
+SAMPLES_PER_CHIP = 2
 
-    Early and late sit spacing_chips before and after prompt. 'power' is
-    (|E|^2 - |L|^2) / (|E|^2 + |L|^2), 'dot' is Re{(E - L) P*} / |P|^2, and
-    without normalization the numerators alone. A positive output means the
-    prompt point is late.
+
+def receive_taps(coefs=RRC_COEFS):
+    """The 33 taps of the receive chip filter from its 17 programmed coefficients."""
+    half = [float(c) for c in coefs]
+    return np.array(half + half[-2::-1]) / RRC_COEF_SCALE
+
+
+def chain_pulse(t, rolloff=DEFAULT_ROLLOFF, span=8, coefs=RRC_COEFS):
+    """Transmitted RRC chip, cut at +/- span chips, through the receive filter, at t chips."""
+    t = np.asarray(t, dtype=float)
+    taps = receive_taps(coefs)
+    centre = taps.size // 2
+    out = np.zeros_like(t)
+    for i, weight in enumerate(taps):
+        u = t - (i - centre) / SAMPLES_PER_CHIP
+        out += weight * np.where(np.abs(u) <= span, rrc_pulse(u, rolloff), 0.0)
+    return out
+
+
+def cubic_interpolate(pulse, t, sample_phase):
+    """Cubic Lagrange value at t chips from the samples of pulse at two samples per chip.
+
+    The samples lie at (m - sample_phase) / 2 chips for every integer m, so
+    the chip centre falls sample_phase of a sample after a sample. The four
+    samples around the point give the cubic, as in the Farrow interpolator.
     """
-    error = np.asarray(error_chips, dtype=float)
-    early = chip_correlation(error - spacing_chips, pulse, rolloff)
-    late = chip_correlation(error + spacing_chips, pulse, rolloff)
-    prompt = chip_correlation(error, pulse, rolloff)
+    position = SAMPLES_PER_CHIP * np.asarray(t, dtype=float) + sample_phase
+    base = np.floor(position)
+    mu = position - base
+    xm1, x0, x1, x2 = (pulse((base + j - sample_phase) / SAMPLES_PER_CHIP) for j in (-1, 0, 1, 2))
+    c3 = (-xm1 + 3.0 * x0 - 3.0 * x1 + x2) / 6.0
+    c2 = (xm1 + x1) / 2.0 - x0
+    c1 = (x1 - xm1) / 2.0 - c3
+    return ((c3 * mu + c2) * mu + c1) * mu + x0
+
+
+def periodic_correlation(chips, reach):
+    """R[k] / P for k = -reach..reach of a code of P chips (0 for +1, 1 for -1)."""
+    signs = 1.0 - 2.0 * np.asarray(chips, dtype=float)
+    lags = np.arange(-reach, reach + 1)
+    values = np.array([np.dot(signs, np.roll(signs, k)) for k in lags]) / signs.size
+    return lags, values
+
+
+def discriminate(early, prompt, late, discriminator, normalized=True):
+    """Discriminator of the finger section on noise-free E, P and L."""
     if not normalized:
         return early ** 2 - late ** 2 if discriminator == "power" else (early - late) * prompt
     if discriminator == "power":
@@ -262,6 +301,55 @@ def s_curve(error_chips, spacing_chips, discriminator="power", pulse="rrc", roll
         power = prompt ** 2
         return np.where(power > 0, (early - late) * prompt / np.where(power > 0, power, 1.0), 0.0)
     raise ValueError(f"unknown discriminator {discriminator}")
+
+
+def s_curve(error_chips, spacing_chips, discriminator="power", pulse="rrc", rolloff=DEFAULT_ROLLOFF,
+            normalized=True):
+    """Noise-free discriminator output for a prompt point error_chips late.
+
+    Early and late sit spacing_chips before and after prompt. 'power' is
+    (|E|^2 - |L|^2) / (|E|^2 + |L|^2), 'dot' is Re{(E - L) P*} / |P|^2, and
+    without normalization the numerators alone. A positive output means the
+    prompt point is late. The chips are ideal (unlimited interpolation, no
+    neighbouring chips); s_curve_chain models the receiver.
+    """
+    error = np.asarray(error_chips, dtype=float)
+    early = chip_correlation(error - spacing_chips, pulse, rolloff)
+    late = chip_correlation(error + spacing_chips, pulse, rolloff)
+    prompt = chip_correlation(error, pulse, rolloff)
+    return discriminate(early, prompt, late, discriminator, normalized)
+
+
+def s_curve_chain(error_chips, spacing_chips, discriminator="power", rolloff=DEFAULT_ROLLOFF, span=8,
+                  coefs=RRC_COEFS, sample_phase=0.0, chips=None, normalized=True):
+    """Noise-free S-curve of the receive chain for a prompt point error_chips late.
+
+    The chip is the transmitted RRC pulse cut at +/- span chips, filtered by
+    the 33-tap receive filter and sampled at two samples per chip with the
+    chip centre sample_phase of a sample after a sample. Early, prompt and
+    late are cubic Lagrange values of those samples. Each correlator sums
+    the code-wiped taps over whole periods of the code chips, so a
+    neighbouring chip k away adds its pulse weighted by the periodic
+    autocorrelation R[k] / P. Without chips the neighbours are left out.
+    """
+    error = np.asarray(error_chips, dtype=float)
+
+    def pulse(t):
+        return chain_pulse(t, rolloff, span, coefs)
+
+    reach = 2 * span + 2
+    if chips is None:
+        lags, weights = np.zeros(1), np.ones(1)
+    else:
+        lags, weights = periodic_correlation(chips, reach)
+
+    def correlate(point):
+        return sum(w * cubic_interpolate(pulse, point + k, sample_phase) for k, w in zip(lags, weights))
+
+    early = correlate(error - spacing_chips)
+    prompt = correlate(error)
+    late = correlate(error + spacing_chips)
+    return discriminate(early, prompt, late, discriminator, normalized)
 
 
 def s_curve_zero(spacing_chips, discriminator="power", pulse="rrc", rolloff=DEFAULT_ROLLOFF):
