@@ -97,6 +97,13 @@ def main():
     peak = float(np.max(np.abs(scale * model)))
     shape_error = residual / peak if peak > 0 else float("inf")
 
+    # Show the deviation at the DISC format's own scale, not checked
+    format_note = ""
+    if not args.raw:
+        fixed = np.copysign(DISC_ONE, scale) * model
+        fixed_error = float(np.max(np.abs(measured - fixed))) / float(np.max(np.abs(fixed)))
+        format_note = f", {100 * fixed_error:.2f}% at the format's scale of 65,536 (not checked)"
+
     # Show the ideal raised-cosine curve for comparison only
     ideal = floating.s_curve(sign * offsets, spacing, args.disc, "rrc", chain["rolloff"], normalized=not args.raw)
     ideal_scale = float(np.dot(ideal, measured) / np.dot(ideal, ideal))
@@ -116,8 +123,8 @@ def main():
         print(f"check_scurve: offset {offset:+.4f} chip measured {value:+9.0f} model {expected:+9.0f}")
     print(f"check_scurve: {len(rows)} points over {offsets.min():+.3f}..{offsets.max():+.3f} chip, "
           f"{args.disc} discriminator, early-late offset {args.el_offset}/64 chip")
-    print(f"check_scurve: fitted scale {scale * sign:.5g} ({scale * sign / DISC_ONE:+.4f} in units of 1.0 of DISC), "
-          f"largest deviation {100 * shape_error:.2f}% of the peak (target 2%)")
+    print(f"check_scurve: fitted scale {abs(scale):.5g} ({abs(scale) / DISC_ONE:.4f} of the format), "
+          f"largest deviation {100 * shape_error:.2f}% of the peak (target 2%){format_note}")
     print(f"check_scurve: the ideal raised-cosine curve would be {100 * ideal_error:.2f}% off (not checked)")
     print(f"check_scurve: zero crossing at {zero:+.4f} chip (target within {ZERO_TOLERANCE:.4f})")
     ok = shape_error <= SHAPE_TOLERANCE and abs(zero) <= ZERO_TOLERANCE

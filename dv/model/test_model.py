@@ -373,6 +373,25 @@ def test_checkers():
         check(run_checker("check_cordic.py", folder)[0] != 0, "check_cordic misses a wrong phase")
         (folder / "cordic.txt").write_text("")
         check(run_checker("check_cordic.py", folder)[0] != 0, "check_cordic passes an empty file")
+
+        # S-curve checker: the chain model passes, the ideal curve, a shift and short dumps fail
+        truth = ("channel ppm 0.000 carrier 0.0 phase 0.3 snr 6.0 amplitude 600.0 sigma 0.000000 rolloff 0.350 span 8\n"
+                 "path 0 delay 0.000000 gain 1.000000 0.000000 drift 0.000\n"
+                 "code gold 10 9 3ff 34d 3ff 1023\n"
+                 "burst 0 start 1024.000000 dqpsk 1 sf 1023 lead 0 preamble 300 uw 16 data 16 chips 327360\n")
+        offsets = np.arange(-48, 49, 4)
+        chain = 65536 * floating.s_curve_chain(-offsets / 64.0, 0.5, "power", chips=code.reset_code())
+        ideal = 65536 * floating.s_curve(-offsets / 64.0, 0.5, "power")
+        shifted = 65536 * floating.s_curve_chain(-(offsets + 2) / 64.0, 0.5, "power", chips=code.reset_code())
+        cases = [("chain", chain, truth, True), ("ideal", ideal, truth, False),
+                 ("shifted", shifted, truth, False), ("sf16", chain, truth.replace("sf 1023", "sf 16"), False)]
+        for label, curve, text, good in cases:
+            (folder / "chan_truth.txt").write_text(text)
+            (folder / "scurve.txt").write_text("".join(f"scurve {o} {round(v)}\n" for o, v in zip(offsets, curve)))
+            rc, out = run_checker("check_scurve.py", folder)
+            check((rc == 0) == good, f"check_scurve on the {label} curve returned {rc}:\n{out}")
+        (folder / "chan_truth.txt").unlink()
+        check(run_checker("check_scurve.py", folder)[0] != 0, "check_scurve passes without the truth")
     print("checkers: model-made cases pass and planted differences fail")
 
 

@@ -344,7 +344,7 @@ def s_curve_chain(error_chips, spacing_chips, discriminator="power", rolloff=DEF
         lags, weights = periodic_correlation(chips, reach)
 
     def correlate(point):
-        return sum(w * cubic_interpolate(pulse, point + k, sample_phase) for k, w in zip(lags, weights))
+        return np.sum(weights * cubic_interpolate(pulse, point[..., None] + lags, sample_phase), axis=-1)
 
     early = correlate(error - spacing_chips)
     prompt = correlate(error)
