@@ -305,10 +305,10 @@ on a sample, the values are:
      - 0.8282
 
 Over ±3/4 chip they differ from the ideal raised-cosine curve by up to 9%
-(power) and 23% (dot product) of its peak. A dump shorter than the code period sees only part of
-the code, so its neighbours weigh differently in every dump. With 16-chip
-dumps a single output can be off by a large part of the peak even without
-noise.
+(power) and 23% (dot product) of its peak. A dump shorter than the code
+period sees only part of the code, so its neighbours weigh differently in
+every dump. With 16-chip dumps a single output can be off by a large part of
+the peak even without noise.
 
 To measure the S-curve, set ``DLL_K1`` and ``DLL_K2`` to 0, so the loop
 neither steps nor retunes the NCO, move the finger with ``NUDGE`` and read
