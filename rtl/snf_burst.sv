@@ -115,7 +115,9 @@ module snf_burst
   // SNR and time stamp
   logic                                snr_done;
   logic signed    [         SNR_W-1:0] snr;
+  logic                                stamp_valid;
   logic                                stamp_done;
+  logic                                stamp_freeze;
   logic           [       INDEX_W-1:0] stamp;
   logic           [        FINE_W-1:0] stamp_fine;
   logic           [  CODE_PHASE_W-1:0] stamp_phase;
@@ -394,11 +396,11 @@ module snf_burst
         report_word[63:32] = erasures_r;
       end
       REPORT_INDEX_W'(2): begin
-        if (stamp_done) report_word[INDEX_W-1:0] = stamp;
+        if (stamp_valid) report_word[INDEX_W-1:0] = stamp;
       end
       REPORT_INDEX_W'(3): begin
         if (uw_found_r) report_word[31:0] = freq_r;
-        if (stamp_done) begin
+        if (stamp_valid) begin
           report_word[55:32] = stamp_phase;
           report_word[61:56] = stamp_fine;
         end
@@ -423,6 +425,9 @@ module snf_burst
       .o_snr        (snr)
   );
 
+  // Keep the stamp fixed from the end decision to the last report word
+  assign stamp_freeze = (state_r == BURST_SETTLE) || (state_r == BURST_REPORT);
+
   snf_burst_stamp u_stamp (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -432,6 +437,9 @@ module snf_burst
       .i_main  (i_main_finger),
       .i_sf    (i_cfg.sf),
       .i_period(i_cfg.code_period),
+      .i_last  (last_index_r),
+      .i_freeze(stamp_freeze),
+      .o_valid (stamp_valid),
       .o_done  (stamp_done),
       .o_stamp (stamp),
       .o_fine  (stamp_fine),

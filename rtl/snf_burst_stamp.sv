@@ -17,33 +17,42 @@ module snf_burst_stamp
     input logic           [FINGER_W-1:0] i_main,
 
     // Configuration
-    input logic [        SF_W-1:0] i_sf,
-    input logic [CODE_PHASE_W-1:0] i_period,
+    input logic [          SF_W-1:0] i_sf,
+    input logic [  CODE_PHASE_W-1:0] i_period,
+    input logic [DATA_SYMBOLS_W-1:0] i_last,
 
-    // Result, held until the next clear
+    // Keep the result for the report
+    input logic i_freeze,
+
+    // Result of the latest finished calculation, held until the next clear
+    output logic                    o_valid,
     output logic                    o_done,
     output logic [     INDEX_W-1:0] o_stamp,
     output logic [      FINE_W-1:0] o_fine,
     output logic [CODE_PHASE_W-1:0] o_phase
 );
 
-  localparam int MARK_CHIPS_W = 10;
   localparam int TIME_W = INDEX_W + FINE_W;
   localparam int HALF_W = TIME_W / 2;
-  localparam int MARK_W = 26;
-  localparam int DELTA_W = 18;
-  localparam logic [DELTA_W-1:0] NOMINAL_DELTA = DELTA_W'(1 << 17);
-  localparam int SYMBOLS_W = 7;
+  localparam int SPAN_W = 32;
+  localparam int COUNT_W = 24;
+  localparam int EXP_W = 5;
+  localparam int FIRST_EXP = 6;
+  localparam int LAST_EXP = 23;
+  localparam int DELTA_EXP = 16;
+  localparam int DELTA_W = 24;
+  localparam int SCALED_W = SPAN_W + DELTA_EXP - FIRST_EXP;
+  localparam logic [DELTA_W-1:0] NOMINAL_DELTA = DELTA_W'(128 << DELTA_EXP);
+  localparam int SYMBOLS_W = SYM_INDEX_W - 1;
   localparam int Q_W = 24;
   localparam int REDUCE_STEPS = Q_W;
   localparam int SHIFT_W = Q_W + REDUCE_STEPS;
   localparam int STAMP_OFFSET = 64 * RRC_DELAY - 32;
-  localparam int COUNT_W = 5;
+  localparam int STEP_W = 5;
+  localparam int LOG_W = 5;
 
   typedef enum logic [3:0] {
     STATE_IDLE,
-    STATE_WATCH,
-    STATE_FUTURE,
     STATE_CHIPS,
     STATE_LOAD,
     STATE_MULTIPLY,
@@ -55,8 +64,7 @@ module snf_burst_stamp
     STATE_STAMP_HIGH,
     STATE_REDUCE,
     STATE_PHASE,
-    STATE_WRAP,
-    STATE_DONE
+    STATE_WRAP
   } state_e;
 
   state_e                   state_r;
@@ -99,139 +107,201 @@ module snf_burst_stamp
     end
   end
 
-  // Measure 1024 chips of the main finger in 1/64 samples
-  logic [MARK_CHIPS_W-1:0] mark_chips_r;
-  logic [             1:0] marks_r;
-  logic                    mark_1_r;
-  logic [      MARK_W-1:0] mark_time_1_r;
-  logic [      MARK_W-1:0] mark_time_r;
-  logic [      MARK_W-1:0] mark_delta;
-  logic [     DELTA_W-1:0] delta_r;
+  // Measure the chip period from the arm over a baseline doubling from 64 chips
+  logic                counting_r;
+  logic                marks_done_r;
+  logic [ COUNT_W-1:0] chips_seen_r;
+  logic [ COUNT_W-1:0] next_mark_r;
+  logic [   EXP_W-1:0] mark_exp_r;
+  logic [   EXP_W-1:0] span_exp_r;
+  logic [  SPAN_W-1:0] chip_time;
+  logic [  SPAN_W-1:0] first_time_r;
+  logic [  SPAN_W-1:0] mark_time_r;
+  logic                mark_r;
+  logic [  SPAN_W-1:0] span_r;
+  logic                span_ready_r;
+  logic [SCALED_W-1:0] scaled;
+  logic [ DELTA_W-1:0] delta_r;
+  logic                chip_counted;
+  logic                at_mark;
 
-  assign mark_delta = mark_time_1_r - mark_time_r;
+  assign chip_time = {i_status.chip_index[SPAN_W-FINE_W-1:0], 6'd0} - SPAN_W'({i_status.fine, 1'b0});
+  assign chip_counted = (counting_r || i_arm) && i_status.chip_valid && !marks_done_r;
+  assign at_mark = chips_seen_r == next_mark_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) counting_r <= 1'b0;
+    else if (i_arm) counting_r <= 1'b1;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || main_changed) begin
-      mark_chips_r <= '0;
-      marks_r      <= '0;
-      mark_1_r     <= 1'b0;
+      marks_done_r <= 1'b0;
+      chips_seen_r <= '0;
+      next_mark_r  <= COUNT_W'(1 << FIRST_EXP);
+      mark_exp_r   <= EXP_W'(FIRST_EXP);
+      mark_r       <= 1'b0;
+      span_ready_r <= 1'b0;
+      delta_r      <= NOMINAL_DELTA;
     end else begin
-      mark_1_r <= i_status.chip_valid && (mark_chips_r == '0);
-      if (i_status.chip_valid) mark_chips_r <= mark_chips_r + 1'b1;
-      if (mark_1_r) begin
-        mark_time_r <= mark_time_1_r;
-        if (marks_r != 2'd2) marks_r <= marks_r + 1'b1;
+      mark_r       <= chip_counted && at_mark;
+      span_ready_r <= mark_r;
+      if (chip_counted) begin
+        chips_seen_r <= chips_seen_r + 1'b1;
+        if (at_mark) begin
+          next_mark_r  <= next_mark_r << 1;
+          mark_exp_r   <= mark_exp_r + 1'b1;
+          span_exp_r   <= mark_exp_r;
+          marks_done_r <= mark_exp_r == EXP_W'(LAST_EXP);
+        end
+      end
+      if (span_ready_r) begin
+        delta_r <= (scaled[SCALED_W-1:DELTA_W] != '0) ? '1 : scaled[DELTA_W-1:0];
       end
     end
-    mark_time_1_r <= {i_status.chip_index[MARK_W-FINE_W-1:0], 6'd0} - MARK_W'({i_status.fine, 1'b0});
-    if (!i_rst_n || i_clear || main_changed) begin
-      delta_r <= NOMINAL_DELTA;
-    end else if (mark_1_r && marks_r != '0) begin
-      delta_r <= (mark_delta[MARK_W-1:DELTA_W] != '0) ? '1 : mark_delta[DELTA_W-1:0];
+    if (chip_counted && chips_seen_r == '0) first_time_r <= chip_time;
+    if (chip_counted && at_mark) mark_time_r <= chip_time;
+    if (mark_r) span_r <= mark_time_r - first_time_r;
+  end
+
+  // Scale the span of 2^e chips to 2^16 chips
+  assign scaled = {span_r, (DELTA_EXP - FIRST_EXP)'(0)} >> (span_exp_r - EXP_W'(FIRST_EXP));
+
+  // Largest symbol index whose chips stay within the Q_W bits of the calculation
+  logic [    LOG_W-1:0] sf_log2;
+  logic [SYMBOLS_W-1:0] symbol_limit_r;
+
+  always_comb begin
+    sf_log2 = '0;
+    for (int b = 0; b < SF_W; b++) begin
+      if (i_sf[b]) sf_log2 = LOG_W'(b);
     end
   end
 
-  // Chip of the new frame and the arithmetic back to data symbol 0
-  logic [       INDEX_W-1:0] chip_index_r;
-  logic [        FINE_W-1:0] chip_fine_r;
-  logic [  CODE_PHASE_W-1:0] chip_phase_r;
-  logic [     SYMBOLS_W-1:0] symbols_r;
-  logic [           Q_W-1:0] chips_r;
-  logic [           Q_W-1:0] multiplier_r;
-  logic [       DELTA_W-1:0] delta_used_r;
-  logic [       DELTA_W-1:0] product_high_r;
-  logic [           Q_W-1:0] product_low_r;
-  logic [       COUNT_W-1:0] count_r;
-  logic [SF_W+SYMBOLS_W-1:0] sf_shift_r;
-  logic [        HALF_W-1:0] time_low_r;
-  logic                      time_borrow_r;
-  logic [        HALF_W-1:0] time_high_r;
-  logic [        HALF_W-1:0] back_low_r;
-  logic                      back_borrow_r;
-  logic [        HALF_W-1:0] back_high_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [        HALF_W-1:0] stamp_low_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                      stamp_borrow_r;
-  logic [        HALF_W-1:0] stamp_high_r;
-  logic [           Q_W-1:0] remainder_r;
-  logic [       SHIFT_W-1:0] period_shift_r;
-  logic [    CODE_PHASE_W:0] phase_r;
-  logic                      done_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [   Q_W+DELTA_W-1:0] product;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [              31:0] back_chips_time;
-  logic [         DELTA_W:0] product_sum;
-  logic                      new_frame;
-  logic                      symbol_zero;
+  always_ff @(posedge i_clk) begin
+    if (sf_log2 <= LOG_W'(Q_W - 1 - SYMBOLS_W)) symbol_limit_r <= '1;
+    else symbol_limit_r <= SYMBOLS_W'((1 << (Q_W - 1)) >> sf_log2) - 1'b1;
+  end
+
+  // Take the first chip of the new frame after the arm, then every data symbol
+  // start up to the last, so the latest one holds the frame as tracked
+  logic                    armed_r;
+  logic                    seen_r;
+  logic                    new_frame;
+  logic                    in_range;
+  logic                    take;
+  logic                    pending_r;
+  logic [     INDEX_W-1:0] held_index_r;
+  logic [      FINE_W-1:0] held_fine_r;
+  logic [CODE_PHASE_W-1:0] held_phase_r;
+  logic [   SYMBOLS_W-1:0] held_symbols_r;
+  logic [        SF_W-1:0] held_chips_r;
+  logic                    start;
 
   assign new_frame = i_status.chip_valid && !continuous && have_previous_r && !main_changed;
-  assign symbol_zero = i_status.chip_valid && (i_status.sym_index == '0) &&
-      (i_status.chip_in_sym == '0);
+  assign in_range = !i_status.sym_index[SYM_INDEX_W-1] &&
+      (i_status.sym_index[SYMBOLS_W-1:0] <= symbol_limit_r);
+  assign take = armed_r && !i_freeze && i_status.chip_valid && in_range &&
+      ((!seen_r && new_frame) ||
+       (seen_r && i_status.chip_in_sym == '0 && DATA_SYMBOLS_W'(i_status.sym_index) <= i_last));
+  assign start = (state_r == STATE_IDLE) && pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      armed_r   <= 1'b0;
+      seen_r    <= 1'b0;
+      pending_r <= 1'b0;
+    end else begin
+      if (i_arm) armed_r <= 1'b1;
+      if (armed_r && new_frame) seen_r <= 1'b1;
+      if (take) pending_r <= 1'b1;
+      else if (start) pending_r <= 1'b0;
+    end
+    if (take) begin
+      held_index_r   <= i_status.chip_index;
+      held_fine_r    <= i_status.fine;
+      held_phase_r   <= i_status.code_phase;
+      held_symbols_r <= i_status.sym_index[SYMBOLS_W-1:0];
+      held_chips_r   <= i_status.chip_in_sym;
+    end
+  end
+
+  // Arithmetic back to data symbol 0
+  logic [     INDEX_W-1:0] chip_index_r;
+  logic [      FINE_W-1:0] chip_fine_r;
+  logic [CODE_PHASE_W-1:0] chip_phase_r;
+  logic [   SYMBOLS_W-1:0] symbols_r;
+  logic [         Q_W-1:0] chips_r;
+  logic [         Q_W-1:0] sf_shift_r;
+  logic [         Q_W-1:0] multiplier_r;
+  logic [     DELTA_W-1:0] delta_used_r;
+  logic [     DELTA_W-1:0] product_high_r;
+  logic [         Q_W-1:0] product_low_r;
+  logic [      STEP_W-1:0] step_r;
+  logic [      HALF_W-1:0] time_low_r;
+  logic                    time_borrow_r;
+  logic [      HALF_W-1:0] time_high_r;
+  logic [      HALF_W-1:0] back_low_r;
+  logic                    back_borrow_r;
+  logic [      HALF_W-1:0] back_high_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [      HALF_W-1:0] stamp_low_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    stamp_borrow_r;
+  logic [     INDEX_W-1:0] stamp_work_r;
+  logic [      FINE_W-1:0] fine_work_r;
+  logic [         Q_W-1:0] remainder_r;
+  logic [     SHIFT_W-1:0] period_shift_r;
+  logic [  CODE_PHASE_W:0] phase_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ Q_W+DELTA_W-1:0] product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [      SPAN_W-1:0] back_time;
+  logic [       DELTA_W:0] product_sum;
+
   assign product = {product_high_r, product_low_r};
-  assign back_chips_time = product[Q_W+DELTA_W-1:MARK_CHIPS_W];
+  assign back_time = product[Q_W+DELTA_W-1:DELTA_EXP];
   assign product_sum = {1'b0, product_high_r} + (multiplier_r[0] ? {1'b0, delta_used_r} : '0);
+
+  // Results, written when a calculation finishes
+  logic                    valid_r;
+  logic [     INDEX_W-1:0] stamp_r;
+  logic [      FINE_W-1:0] fine_r;
+  logic [CODE_PHASE_W-1:0] phase_out_r;
+  logic [      FINE_W-1:0] fine_samples;
+  logic [CODE_PHASE_W-1:0] phase_wrapped;
+
+  // Times run in 1/64 sample, and the report's fine field is in 1/64 chip
+  assign fine_samples = -back_low_r[FINE_W-1:0];
+  assign phase_wrapped = phase_r[CODE_PHASE_W] ? CODE_PHASE_W'(phase_r + (CODE_PHASE_W + 1)'(i_period)) :
+      phase_r[CODE_PHASE_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       state_r <= STATE_IDLE;
-      done_r  <= 1'b0;
+      valid_r <= 1'b0;
     end else begin
       case (state_r)
         STATE_IDLE: begin
-          if (i_arm) state_r <= STATE_WATCH;
-        end
-
-        STATE_WATCH: begin
-          // The first break in the chip sequence is the new symbol frame
-          if (new_frame) begin
-            chip_index_r <= i_status.chip_index;
-            chip_fine_r  <= i_status.fine;
-            chip_phase_r <= i_status.code_phase;
-            symbols_r    <= i_status.sym_index[SYMBOLS_W-1:0];
-            chips_r      <= Q_W'(i_status.chip_in_sym);
-            sf_shift_r   <= (SF_W + SYMBOLS_W)'(i_sf);
-            count_r      <= '0;
-            if (i_status.sym_index[SYM_INDEX_W-1]) begin
-              state_r <= STATE_FUTURE;
-            end else if (i_status.sym_index >= SYM_INDEX_W'(1 << SYMBOLS_W)) begin
-              state_r <= STATE_IDLE;
-            end else begin
-              state_r <= STATE_CHIPS;
-            end
-          end
-        end
-
-        STATE_FUTURE: begin
-          // Data symbol 0 has not started: take its first chip directly
-          if (symbol_zero) begin
-            chip_index_r <= i_status.chip_index;
-            chip_fine_r  <= i_status.fine;
-            chip_phase_r <= i_status.code_phase;
-            symbols_r    <= '0;
-            chips_r      <= '0;
-            count_r      <= '0;
-            state_r      <= STATE_CHIPS;
+          if (start) begin
+            step_r  <= '0;
+            state_r <= STATE_CHIPS;
           end
         end
 
         STATE_CHIPS: begin
-          // q = m * SF + c by shift and add over the seven symbol bits
-          if (symbols_r[count_r[2:0]]) chips_r <= chips_r + sf_shift_r;
-          sf_shift_r <= sf_shift_r << 1;
-          count_r    <= count_r + 1'b1;
-          if (count_r == COUNT_W'(SYMBOLS_W - 1)) state_r <= STATE_LOAD;
+          step_r <= step_r + 1'b1;
+          if (step_r == STEP_W'(SYMBOLS_W - 1)) state_r <= STATE_LOAD;
         end
 
         STATE_LOAD: begin
-          count_r <= '0;
+          step_r  <= '0;
           state_r <= STATE_MULTIPLY;
         end
 
         STATE_MULTIPLY: begin
-          count_r <= count_r + 1'b1;
-          if (count_r == COUNT_W'(Q_W - 1)) state_r <= STATE_TIME_LOW;
+          step_r <= step_r + 1'b1;
+          if (step_r == STEP_W'(Q_W - 1)) state_r <= STATE_TIME_LOW;
         end
 
         STATE_TIME_LOW:  state_r <= STATE_TIME_HIGH;
@@ -240,22 +310,20 @@ module snf_burst_stamp
         STATE_BACK_HIGH: state_r <= STATE_STAMP_LOW;
         STATE_STAMP_LOW: state_r <= STATE_STAMP_HIGH;
         STATE_STAMP_HIGH: begin
-          count_r <= '0;
+          step_r  <= '0;
           state_r <= STATE_REDUCE;
         end
 
         STATE_REDUCE: begin
-          count_r <= count_r + 1'b1;
-          if (count_r == COUNT_W'(REDUCE_STEPS - 1)) state_r <= STATE_PHASE;
+          step_r <= step_r + 1'b1;
+          if (step_r == STEP_W'(REDUCE_STEPS - 1)) state_r <= STATE_PHASE;
         end
 
         STATE_PHASE: state_r <= STATE_WRAP;
-        STATE_WRAP: begin
-          done_r  <= 1'b1;
-          state_r <= STATE_DONE;
-        end
 
-        STATE_DONE: begin
+        STATE_WRAP: begin
+          if (!i_freeze) valid_r <= 1'b1;
+          state_r <= STATE_IDLE;
         end
 
         default: state_r <= STATE_IDLE;
@@ -266,6 +334,20 @@ module snf_burst_stamp
   // Datapath of the calculation steps
   always_ff @(posedge i_clk) begin
     case (state_r)
+      STATE_IDLE: begin
+        chip_index_r <= held_index_r;
+        chip_fine_r  <= held_fine_r;
+        chip_phase_r <= held_phase_r;
+        symbols_r    <= held_symbols_r;
+        chips_r      <= Q_W'(held_chips_r);
+        sf_shift_r   <= Q_W'(i_sf);
+      end
+      STATE_CHIPS: begin
+        // q = m * SF + c by shift and add over the symbol bits
+        if (symbols_r[0]) chips_r <= chips_r + sf_shift_r;
+        symbols_r  <= symbols_r >> 1;
+        sf_shift_r <= sf_shift_r << 1;
+      end
       STATE_LOAD: begin
         multiplier_r   <= chips_r;
         delta_used_r   <= delta_r;
@@ -287,17 +369,17 @@ module snf_burst_stamp
         time_high_r <= chip_index_r[INDEX_W-1:HALF_W-FINE_W] - HALF_W'(time_borrow_r);
       end
       STATE_BACK_LOW: begin
-        {back_borrow_r, back_low_r} <= {1'b0, time_low_r} -
-            (HALF_W + 1)'(back_chips_time[HALF_W-1:0]);
+        {back_borrow_r, back_low_r} <= {1'b0, time_low_r} - (HALF_W + 1)'(back_time);
       end
       STATE_BACK_HIGH: begin
-        back_high_r <= time_high_r - HALF_W'(back_chips_time[31:HALF_W]) - HALF_W'(back_borrow_r);
+        back_high_r <= time_high_r - HALF_W'(back_time >> HALF_W) - HALF_W'(back_borrow_r);
       end
       STATE_STAMP_LOW: begin
         {stamp_borrow_r, stamp_low_r} <= {1'b0, back_low_r} - (HALF_W + 1)'(STAMP_OFFSET);
+        fine_work_r <= FINE_W'(({1'b0, fine_samples} + 7'd1) >> 1);
       end
       STATE_STAMP_HIGH: begin
-        stamp_high_r   <= back_high_r - HALF_W'(stamp_borrow_r);
+        stamp_work_r   <= {back_high_r - HALF_W'(stamp_borrow_r), stamp_low_r[HALF_W-1:FINE_W]};
         period_shift_r <= SHIFT_W'({i_period, (REDUCE_STEPS - 1)'(0)});
       end
       STATE_REDUCE: begin
@@ -310,29 +392,40 @@ module snf_burst_stamp
         phase_r <= {1'b0, chip_phase_r} - (CODE_PHASE_W + 1)'(remainder_r);
       end
       STATE_WRAP: begin
-        if (phase_r[CODE_PHASE_W]) phase_r <= phase_r + (CODE_PHASE_W + 1)'(i_period);
+        if (!i_freeze) begin
+          stamp_r     <= stamp_work_r;
+          fine_r      <= fine_work_r;
+          phase_out_r <= phase_wrapped;
+        end
       end
       default: begin
       end
     endcase
   end
 
-  logic [FINE_W-1:0] fine_samples;
-  assign fine_samples = -back_low_r[FINE_W-1:0];
-
-  assign o_done = done_r;
-  assign o_stamp = {stamp_high_r, stamp_low_r[HALF_W-1:FINE_W]};
-  // Times run in 1/64 sample, and the report's fine field is in 1/64 chip
-  assign o_fine = FINE_W'(({1'b0, fine_samples} + 7'd1) >> 1);
-  assign o_phase = phase_r[CODE_PHASE_W-1:0];
+  assign o_valid = valid_r;
+  assign o_done  = valid_r && !pending_r && state_r == STATE_IDLE;
+  assign o_stamp = stamp_r;
+  assign o_fine  = fine_r;
+  assign o_phase = phase_out_r;
 
 `ifndef SYNTHESIS
   a_state_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r inside {STATE_IDLE, STATE_WATCH,
-      STATE_FUTURE, STATE_CHIPS, STATE_LOAD, STATE_MULTIPLY, STATE_TIME_LOW, STATE_TIME_HIGH, STATE_BACK_LOW,
-      STATE_BACK_HIGH, STATE_STAMP_LOW, STATE_STAMP_HIGH, STATE_REDUCE, STATE_PHASE, STATE_WRAP,
-      STATE_DONE})
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r inside {STATE_IDLE, STATE_CHIPS,
+      STATE_LOAD, STATE_MULTIPLY, STATE_TIME_LOW, STATE_TIME_HIGH, STATE_BACK_LOW, STATE_BACK_HIGH,
+      STATE_STAMP_LOW, STATE_STAMP_HIGH, STATE_REDUCE, STATE_PHASE, STATE_WRAP})
   else $error("snf_burst_stamp: illegal state");
+
+  a_span_exponent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      span_ready_r |-> span_exp_r >= EXP_W'(FIRST_EXP) && span_exp_r <= EXP_W'(LAST_EXP))
+  else $error("snf_burst_stamp: baseline exponent %0d", span_exp_r);
+
+  a_result_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
+      {o_stamp, o_fine, o_phase}
+  ))
+  else $error("snf_burst_stamp: unknown result");
 `endif
 
 endmodule

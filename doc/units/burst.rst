@@ -166,11 +166,12 @@ Later decisions are ignored. For each data symbol passed the unit adds
 ``erasure`` to the erasure count when ``i_out_status.overflow`` is low in that
 cycle, ORs ``fingers`` into the finger mask and adds to the SNR sums.
 
-Once the last data symbol has passed, the unit waits for the time stamp for
-at most 1,024 cycles. The end event then follows after at least 4 cycles,
-which lets the output unit count the last symbol, and after the SNR is ready.
-When the time stamp is ready before the last data symbol, the end event comes
-15 cycles after the cycle in which the last data decision arrives.
+Once the last data symbol has passed, the unit waits for at most 1,024 cycles
+until the time stamp calculation has taken in the latest chip it was given
+(see Time stamp). The end event then follows after at least 4 cycles, which
+lets the output unit count the last symbol, and after the SNR is ready. When
+the time stamp is ready before the last data symbol, the end event comes 15
+cycles after the cycle in which the last data decision arrives.
 
 End of a burst
 --------------
@@ -254,29 +255,45 @@ Time stamp
 ----------
 
 The time of a main-finger chip is T = 64 x ``chip_index`` - 2 x ``fine`` in
-1/64 of a frontend sample, because ``fine`` counts 1/64 chip. The unit follows
-the chips of the main finger. After ``uw_found``, the first chip whose (``sym_index``, ``chip_in_sym``) is not the
-successor of the previous chip is taken as the first chip Y of the data frame
-set by the symbol unit. With m = ``sym_index`` and c = ``chip_in_sym`` of Y,
-data symbol 0 started q = m x SF + c chips before Y. When m is negative (bit
-19 set), data symbol 0 has not started, and the unit takes the later chip with
-``sym_index`` = 0 and ``chip_in_sym`` = 0 as Y with q = 0. A frame with m of
-128 or more gives no time stamp.
+1/64 of a frontend sample, because ``fine`` counts 1/64 chip. From
+``uw_found`` on, the unit follows the chips of the main finger. The first chip
+whose (``sym_index``, ``chip_in_sym``) is not the successor of the previous
+chip belongs to the data frame that the symbol unit has set. The unit takes
+that chip, and after it every chip with ``chip_in_sym`` = 0 and a
+``sym_index`` from 0 to ``data_symbols`` - 1. The timing steps of the symbol
+unit move the frame by whole chips, so the latest chip taken carries the frame
+as it is tracked at the last data symbol, and the result no longer depends on
+where the unique-word hypothesis put the first frame.
 
-The chip period comes from the main finger itself: the unit records T at
-every 1,024th chip of the burst, and Δ is the difference of the last two such
-records, limited to 2\ :sup:`18` - 1. Before two records exist Δ = 131,072
-(2 samples per chip). Then
+For a chip Y with m = ``sym_index`` and c = ``chip_in_sym``, data symbol 0
+started q = m x SF + c chips before Y. A chip with m negative (bit 19 set) or
+with m of 2\ :sup:`23 - floor(log2 SF)` or more is not taken, which keeps q
+below 2\ :sup:`24`.
 
-* T\ :sub:`0` = T\ :sub:`Y` - floor(q x Δ / 1024),
+The chip period comes from the main finger itself. The unit counts its chips
+from ``uw_found`` on and records T at the first chip counted and at the
+chip 2\ :sup:`e` chips after it, for e = 6 to 23. With the latest record, Δ is the period over
+2\ :sup:`16` chips, (T\ :sub:`e` - T\ :sub:`first`) x 2\ :sup:`16 - e`
+rounded down, limited to 2\ :sup:`24` - 1. Before the first record, Δ =
+2\ :sup:`23` (2 samples per chip). A change of main finger restarts the
+count. The baseline grows with the burst, so the error of Δ stays small
+against the distance q over which it is used. Then
+
+* T\ :sub:`0` = T\ :sub:`Y` - floor(q x Δ / 2\ :sup:`16`),
 * time stamp = floor((T\ :sub:`0` + 32) / 64) - ``RRC_DELAY``, the input
   sample index of the centre of data symbol 0's first chip, modulo
   2\ :sup:`48`,
-* fine timing = (-T\ :sub:`0`) mod 64, in the units of ``finger_status.fine``,
+* fine timing = floor((((-T\ :sub:`0`) mod 64) + 1) / 2), in 1/64 chip like
+  ``finger_status.fine``,
 * code phase = (``code_phase`` of Y - q) mod P.
 
-The time stamp is ready 65 cycles after the cycle in which the status of Y
-arrives.
+A calculation starts in the cycle after the status of Y arrives, or when the
+running one ends, and its result is ready 77 cycles after that status. Only
+the latest chip waiting is kept. The report carries the latest result, which
+is held from the decision to end the burst to its last report word. A
+complete burst therefore reports the frame at the start of its last data
+symbol, and a truncated burst the latest frame that was computed before the
+cut.
 
 SNR estimate
 ------------
@@ -388,18 +405,31 @@ reaches.
    * - ``burst_drift``
      - SF 256 with a chip period of 129/64 and 127/64 samples, so the time
        stamp depends on the measured chip period
+   * - ``burst_track``
+     - A first frame 1 chip early, 1 chip late and 3 chips late, corrected
+       by one-chip steps during the data, 7 chips early at SF 200 with a
+       chip period of 129/64 samples, and an abort after the correction
 
 Every case runs several bursts in a row, so the sequence numbers are checked
-across bursts.
+across bursts. The time stamp and fine timing are compared with the bench's
+true chip times. At 2 samples per chip the stamp must be exact and the fine
+timing within one step. With another chip period the measured period may
+differ from the true one by the chip quantization, so the stamp may be one
+sample off and the fine timing two steps. The code phase must be exact. In a
+case that expects a unique-word miss, random symbols of other hypotheses can
+match the unique word by chance. The bench then applies the rule to that
+match and checks that the true unique word itself did not match.
 
 Limitations
 -----------
 
-- The data frame is taken from the first break in the main finger's chip
-  sequence after ``uw_found``. A symbol unit that moved the frame in several
-  steps would give the time stamp of the first step.
-- When the main finger changes during the search for the frame, the chip
-  sequence restarts and the time stamp waits for a break on the new finger.
+- When the main finger changes between ``uw_found`` and the first chip of
+  the new frame, the chip sequence restarts and the time stamp waits for a
+  break on the new finger, which may not come.
+- A truncated burst reports the latest finished calculation, which can be
+  from before the last timing step.
+- A finger that stops and resumes in the same frame gives a gap in the count
+  of chips, and the period measured across the gap is wrong.
 - The erasure count includes symbols that the output unit drops when the
   overflow flag rises in the cycle they are passed.
 - Only behavioural neighbours have driven the unit. It has not run against

@@ -7,9 +7,8 @@ module tb_burst;
   localparam int MISS_LATENCY = 15;
   localparam int COMPLETE_LATENCY = 15;
   localparam int CUT_LATENCY = 14;
-  localparam int STAMP_LATENCY = 65;
+  localparam int STAMP_LATENCY = 77;
   localparam int SOFT_PEAK = 24;
-  localparam int MARK_CHIPS = 1024;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
   localparam longint INDEX_MASK = (64'd1 << INDEX_W) - 1;
 
@@ -130,6 +129,8 @@ module tb_burst;
     int code_period;
     int uw_timeout;
     bit jitter;
+    int frame_error;
+    int correct_at;
     bit flip_second_only;
     bit synthetic;
     int synthetic_end[NUM_HYPS];
@@ -165,6 +166,8 @@ module tb_burst;
     s.code_period = 1023;
     s.uw_timeout = 200;
     s.jitter = 1;
+    s.frame_error = 0;
+    s.correct_at = 0;
     s.flip_second_only = 0;
     s.synthetic = 0;
     for (int h = 0; h < NUM_HYPS; h++) begin
@@ -182,6 +185,9 @@ module tb_burst;
   int        phase_zero;
   bit        frame_new;
   longint    data_chip;
+  longint    frame_origin;
+  int        step_symbol;
+  bit        frame_first;
   int        bits_first     [$];
   int        bits_second    [$];
   bit        flip_first     [$];
@@ -350,9 +356,18 @@ module tb_burst;
         int sym, chip;
         k = chip_next;
         if (frame_new) begin
-          q = k - data_chip;
+          q = k - frame_origin;
           sym = int'(q >= 0 ? q / sc.sf : -((-q + sc.sf - 1) / sc.sf));
           chip = int'(q - longint'(sym) * sc.sf);
+          // Timing steps of the symbol unit move the frame one chip per symbol
+          // towards the truth, each at the second chip of a symbol
+          if (frame_origin != data_chip && chip == 1 && sym >= sc.correct_at && sym != step_symbol) begin
+            step_symbol = sym;
+            frame_origin += (frame_origin < data_chip) ? 1 : -1;
+            q = k - frame_origin;
+            sym = int'(q >= 0 ? q / sc.sf : -((-q + sc.sf - 1) / sc.sf));
+            chip = int'(q - longint'(sym) * sc.sf);
+          end
         end else begin
           sym  = int'(k / sc.sf);
           chip = int'(k % sc.sf);
@@ -367,8 +382,10 @@ module tb_burst;
         finger_status[0].chip_in_sym <= SF_W'(chip);
         finger_status[0].sym_index   <= SYM_INDEX_W'(sym);
         if (!frame_new && chip == 0) symbol_start_cycle.push_back(cyc);
-        if (frame_new && frame_chip_cycle < 0 && (!sc.future || k == data_chip))
+        // Chips the stamp must take: the first of the new frame, then data symbol starts
+        if (frame_new && sym >= 0 && (frame_first || (chip == 0 && sym < sc.data_symbols)))
           frame_chip_cycle = cyc;
+        frame_first = 0;
         // Hypotheses that complete a symbol with this chip
         if (!uw_found_seen || cyc < uw_found_cycle + 40) begin
           for (int h = 0; h < hyp_count; h++) begin
@@ -415,8 +432,11 @@ module tb_burst;
 
       // Apply the symbol phase some cycles after uw_found
       if (uw_found_seen && cyc == uw_found_cycle + sc.cmd_latency) begin
-        frame_new = 1;
+        frame_new   = 1;
+        frame_first = 1;
         if (sc.future) data_chip = chip_next + 5;
+        frame_origin = data_chip + sc.frame_error;
+        step_symbol  = -1;
       end
     end
   end
@@ -571,11 +591,12 @@ module tb_burst;
     cut_cycle = -1;
     frame_chip_cycle = -1;
     data_cycle.delete();
-    frame_new  = 0;
-    hyp_count  = hyp_count_of(s.sf);
-    chip_next  = 0;
-    phase_zero = $urandom_range(s.code_period - 1);
-    data_chip  = longint'(s.boundary) + longint'(s.preamble + s.uw_len) * s.sf;
+    frame_new   = 0;
+    frame_first = 0;
+    hyp_count   = hyp_count_of(s.sf);
+    chip_next   = 0;
+    phase_zero  = $urandom_range(s.code_period - 1);
+    data_chip   = longint'(s.boundary) + longint'(s.preamble + s.uw_len) * s.sf;
 
     @(negedge clk);
     dwell_event.handoff <= 1'b1;
@@ -666,6 +687,22 @@ module tb_burst;
 
     expected_choice(found, choice_hyp, choice_symbol, choice_cycle, first_hyp);
 
+    // Random symbols can match the unique word by chance, and the rule takes
+    // such a match like any other. The true unique word must still miss.
+    if (want_end == "uw_miss" && found) begin
+      int true_end = sc.preamble + sc.uw_len - 1;
+      foreach (verdicts[v]) begin
+        if (verdicts[v].match && verdicts[v].symbol == true_end && hyp_offset(
+                verdicts[v].hyp
+            ) == sc.boundary % sc.sf)
+          expect_true(!sc.send_uw, "the unique word with too many errors matched");
+      end
+      $display("[%0d] random symbols match the unique word at hypothesis %0d symbol %0d", cyc,
+               choice_hyp, choice_symbol);
+      want_end = "complete";
+      want_hyp = -1;
+    end
+
     // Latencies of the burst start, the choice, the data path and the time stamp
     foreach (event_log[i]) begin
       if (event_log[i].start)
@@ -692,9 +729,15 @@ module tb_burst;
       expect_true(soft_cycle[i] == data_cycle[i] + 1, $sformatf(
                   "soft symbol %0d not one cycle after its decision", i));
     end
-    if (stamp_done_cycle >= 0) begin
-      expect_true(stamp_done_cycle == frame_chip_cycle + STAMP_LATENCY, $sformatf(
-                  "time stamp ready %0d cycles after chip Y", stamp_done_cycle - frame_chip_cycle));
+    // The last chip taken is computed at once, or after the calculation that is running
+    if (stamp_done_cycle >= 0 && want_end == "complete") begin
+      expect_true(
+          stamp_done_cycle >= frame_chip_cycle + STAMP_LATENCY &&
+          stamp_done_cycle <= frame_chip_cycle + 2 * STAMP_LATENCY,
+          $sformatf(
+          "time stamp ready %0d cycles after the last chip taken",
+          stamp_done_cycle - frame_chip_cycle
+          ));
     end
 
     // Sums over the symbols the DUT passed
@@ -876,14 +919,25 @@ module tb_burst;
       longint want_stamp = (((t0 + 32) >> 6) - RRC_DELAY) & INDEX_MASK;
       longint want_phase = (longint'(phase_zero) + data_chip) % sc.code_period;
       int want_fine = int'(fine_of(data_chip));
+      // At exactly 2 samples per chip the measured period is exact, so is the
+      // stamp. Otherwise the projection may move it by 1/64 chip or so, which
+      // can round the stamp to the next sample.
+      longint stamp_slack = (sc.period == 128) ? 0 : 1;
+      int fine_slack = (sc.period == 128) ? 1 : 2;
+      longint stamp_miss = longint'(w[2]) - want_stamp;
+      int fine_miss = int'(w[3][61:56]) - want_fine;
       expect_true(w[3][31:0] == longint'(freq_at(choice_cycle + UW_LATENCY)), $sformatf(
                   "frequency %h, expected %h", w[3][31:0], freq_at(choice_cycle + UW_LATENCY)));
-      expect_true(w[2] == want_stamp, $sformatf("time stamp %0d, expected %0d", w[2], want_stamp));
+      expect_true(stamp_miss <= stamp_slack && -stamp_miss <= stamp_slack, $sformatf(
+                  "time stamp %0d, expected %0d", w[2], want_stamp));
       expect_true(w[3][55:32] == want_phase, $sformatf(
                   "code phase %0d, expected %0d", w[3][55:32], want_phase));
-      // The finger's fine timing has 1/64-chip steps, so one step either way is allowed
-      expect_true(int'(w[3][61:56]) - want_fine <= 1 && want_fine - int'(w[3][61:56]) <= 1,
-                  $sformatf("fine %0d, expected %0d", w[3][61:56], want_fine));
+      // The finger's fine timing has 1/64-chip steps, so one step either way is
+      // allowed, and 32 steps are a whole sample that the stamp carries
+      if (fine_miss > 16) fine_miss -= 32;
+      if (fine_miss < -16) fine_miss += 32;
+      expect_true(fine_miss <= fine_slack && -fine_miss <= fine_slack, $sformatf(
+                  "fine %0d, expected %0d", w[3][61:56], want_fine));
     end else begin
       expect_true(w[2] == 0 && w[3] == 0,
                   "time stamp or frequency in a burst without the unique word");
@@ -1080,6 +1134,52 @@ module tb_burst;
     run_burst(s, 10, "complete");
   endtask
 
+  task automatic case_track();
+    scenario_t s;
+    // Frame one chip early, corrected at data symbol 5
+    s = default_scenario();
+    s.boundary = 6;
+    s.frame_error = -1;
+    s.correct_at = 5;
+    run_burst(s, 6, "complete");
+    // One chip late, corrected at data symbol 9 of 12
+    s.dqpsk = 1;
+    s.boundary = 11;
+    s.data_symbols = 12;
+    s.frame_error = 1;
+    s.correct_at = 9;
+    run_burst(s, 11, "complete");
+    // Three chips late at SF 32, one chip per symbol from data symbol 2
+    s = default_scenario();
+    s.sf = 32;
+    s.boundary = 8;
+    s.data_symbols = 40;
+    s.frame_error = 3;
+    s.correct_at = 2;
+    run_burst(s, 4, "complete");
+    // Seven chips early at SF 200, with a chip period of 129/64 samples
+    s = default_scenario();
+    s.sf = 200;
+    s.preamble = 4;
+    s.uw_len = 12;
+    s.boundary = 50;
+    s.data_symbols = 16;
+    s.period = 129;
+    s.cmd_latency = 30;
+    s.frame_error = -7;
+    s.correct_at = 3;
+    run_burst(s, 4, "complete");
+    // Aborted after the correction: the stamp of the latest data symbol start
+    s = default_scenario();
+    s.boundary = 2;
+    s.data_symbols = 60;
+    s.frame_error = 1;
+    s.correct_at = 4;
+    s.cut_kind = CUT_ABORT_DATA;
+    s.cut_at = 30;
+    run_burst(s, 2, "aborted");
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", test_case)) test_case = "hypotheses";
     $display("tb_burst: case %s", test_case);
@@ -1107,6 +1207,7 @@ module tb_burst;
       "data":       case_data();
       "truncate":   case_truncate();
       "drift":      case_drift();
+      "track":      case_track();
       default: begin
         $display("TEST FAILED: unknown case %s", test_case);
         $finish;
