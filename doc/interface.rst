@@ -1010,9 +1010,10 @@ Burst report
 Bits not listed are 0. The centre of the first chip of data symbol 0 lies at
 the time stamp less the fine timing divided by 32, in input samples. The time
 stamp, code phase and fine timing use the symbol frame as it is tracked at the
-start of the last data symbol, so symbol timing corrections made during the
-burst are included. A truncated burst uses the latest frame measured before
-it ended. A
+start of the last data symbol, or of the last one numbered below
+2\ :sup:`23 - floor(log2 SF)` in a longer burst, so symbol timing corrections
+made during the burst are included. A truncated burst uses the
+latest frame measured before it ended. A
 unique-word miss has no data words, reports 0 symbols, and has words 2 to 4
 equal to 0. A truncated burst delivers fewer symbols than programmed and says why. A
 burst truncated or aborted before its unique word was found has no data words,

@@ -64,7 +64,8 @@ module snf_burst_stamp
     STATE_STAMP_HIGH,
     STATE_REDUCE,
     STATE_PHASE,
-    STATE_WRAP
+    STATE_WRAP,
+    STATE_KEEP
   } state_e;
 
   state_e                   state_r;
@@ -187,16 +188,19 @@ module snf_burst_stamp
   // start up to the last, so the latest one holds the frame as tracked
   logic                    armed_r;
   logic                    seen_r;
+  logic                    final_seen_r;
   logic                    new_frame;
   logic                    in_range;
   logic                    take;
-  logic                    pending_r;
+  logic                    take_final;
+  logic                    held_final_r;
   logic [     INDEX_W-1:0] held_index_r;
   logic [      FINE_W-1:0] held_fine_r;
   logic [CODE_PHASE_W-1:0] held_phase_r;
   logic [   SYMBOLS_W-1:0] held_symbols_r;
   logic [        SF_W-1:0] held_chips_r;
-  logic                    start;
+  logic [   SYMBOLS_W-1:0] last_symbols_r;
+  logic                    last_in_range_r;
 
   assign new_frame = i_status.chip_valid && !continuous && have_previous_r && !main_changed;
   assign in_range = !i_status.sym_index[SYM_INDEX_W-1] &&
@@ -204,20 +208,27 @@ module snf_burst_stamp
   assign take = armed_r && !i_freeze && i_status.chip_valid && in_range &&
       ((!seen_r && new_frame) ||
        (seen_r && i_status.chip_in_sym == '0 && DATA_SYMBOLS_W'(i_status.sym_index) <= i_last));
-  assign start = (state_r == STATE_IDLE) && pending_r;
+  assign take_final = take && i_status.chip_in_sym == '0 &&
+      DATA_SYMBOLS_W'(i_status.sym_index) == i_last;
+
+  always_ff @(posedge i_clk) begin
+    last_symbols_r <= SYMBOLS_W'(i_last);
+    last_in_range_r <= (i_last[DATA_SYMBOLS_W-1:SYMBOLS_W] == '0) &&
+        (SYMBOLS_W'(i_last) <= symbol_limit_r);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      armed_r   <= 1'b0;
-      seen_r    <= 1'b0;
-      pending_r <= 1'b0;
+      armed_r      <= 1'b0;
+      seen_r       <= 1'b0;
+      final_seen_r <= 1'b0;
     end else begin
       if (i_arm) armed_r <= 1'b1;
       if (armed_r && new_frame) seen_r <= 1'b1;
-      if (take) pending_r <= 1'b1;
-      else if (start) pending_r <= 1'b0;
+      if (take_final) final_seen_r <= 1'b1;
     end
     if (take) begin
+      held_final_r   <= take_final;
       held_index_r   <= i_status.chip_index;
       held_fine_r    <= i_status.fine;
       held_phase_r   <= i_status.code_phase;
@@ -238,6 +249,7 @@ module snf_burst_stamp
   logic [     DELTA_W-1:0] product_high_r;
   logic [         Q_W-1:0] product_low_r;
   logic [      STEP_W-1:0] step_r;
+  logic [      SPAN_W-1:0] back_time_r;
   logic [      HALF_W-1:0] time_low_r;
   logic                    time_borrow_r;
   logic [      HALF_W-1:0] time_high_r;
@@ -256,15 +268,49 @@ module snf_burst_stamp
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ Q_W+DELTA_W-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [      SPAN_W-1:0] back_time;
   logic [       DELTA_W:0] product_sum;
 
   assign product = {product_high_r, product_low_r};
-  assign back_time = product[Q_W+DELTA_W-1:DELTA_EXP];
   assign product_sum = {1'b0, product_high_r} + (multiplier_r[0] ? {1'b0, delta_used_r} : '0);
+
+  // Projection of the last data symbol start, prepared ahead of its chip so
+  // that the stamp is ready a few cycles after it and the burst end is not held
+  logic              prepare_r;
+  logic              prepared_r;
+  logic              prepared_stale_r;
+  logic              changed_r;
+  logic [SPAN_W-1:0] prepared_back_r;
+  logic [   Q_W-1:0] prepared_remainder_r;
+  logic              need_prepare;
+
+  assign need_prepare = armed_r && !final_seen_r && last_in_range_r &&
+      (!prepared_r || prepared_stale_r);
+
+  // Job choice: the last data symbol start first, then the preparation, then
+  // any other chip taken
+  logic pending_r;
+  logic job_fast;
+  logic job_prepare;
+  logic job_full;
+
+  assign job_fast = (state_r == STATE_IDLE) && pending_r && held_final_r && prepared_r;
+  assign job_prepare = (state_r == STATE_IDLE) && !job_fast && !(pending_r && held_final_r) &&
+      need_prepare;
+  assign job_full = (state_r == STATE_IDLE) && !job_fast && !job_prepare && pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      pending_r <= 1'b0;
+    end else if (take) begin
+      pending_r <= 1'b1;
+    end else if (job_fast || job_full) begin
+      pending_r <= 1'b0;
+    end
+  end
 
   // Results, written when a calculation finishes
   logic                    valid_r;
+  logic                    done_r;
   logic [     INDEX_W-1:0] stamp_r;
   logic [      FINE_W-1:0] fine_r;
   logic [CODE_PHASE_W-1:0] phase_out_r;
@@ -278,56 +324,90 @@ module snf_burst_stamp
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      state_r <= STATE_IDLE;
-      valid_r <= 1'b0;
+      state_r          <= STATE_IDLE;
+      valid_r          <= 1'b0;
+      done_r           <= 1'b0;
+      prepare_r        <= 1'b0;
+      prepared_r       <= 1'b0;
+      prepared_stale_r <= 1'b0;
+      changed_r        <= 1'b0;
     end else begin
-      case (state_r)
-        STATE_IDLE: begin
-          if (start) begin
-            step_r  <= '0;
-            state_r <= STATE_CHIPS;
+      if (span_ready_r) begin
+        prepared_stale_r <= 1'b1;
+        changed_r        <= 1'b1;
+      end
+      if (take) done_r <= 1'b0;
+
+      // The last data symbol start drops any other job
+      if (take_final) begin
+        state_r <= STATE_IDLE;
+      end else begin
+        case (state_r)
+          STATE_IDLE: begin
+            step_r <= '0;
+            if (job_fast) begin
+              state_r <= STATE_TIME_LOW;
+            end else if (job_prepare || job_full) begin
+              prepare_r <= job_prepare;
+              state_r   <= STATE_CHIPS;
+            end
           end
-        end
 
-        STATE_CHIPS: begin
-          step_r <= step_r + 1'b1;
-          if (step_r == STEP_W'(SYMBOLS_W - 1)) state_r <= STATE_LOAD;
-        end
+          STATE_CHIPS: begin
+            step_r <= step_r + 1'b1;
+            if (step_r == STEP_W'(SYMBOLS_W - 1)) state_r <= STATE_LOAD;
+          end
 
-        STATE_LOAD: begin
-          step_r  <= '0;
-          state_r <= STATE_MULTIPLY;
-        end
+          STATE_LOAD: begin
+            step_r <= '0;
+            if (!span_ready_r) changed_r <= 1'b0;
+            state_r <= STATE_MULTIPLY;
+          end
 
-        STATE_MULTIPLY: begin
-          step_r <= step_r + 1'b1;
-          if (step_r == STEP_W'(Q_W - 1)) state_r <= STATE_TIME_LOW;
-        end
+          STATE_MULTIPLY: begin
+            step_r <= step_r + 1'b1;
+            if (step_r == STEP_W'(Q_W - 1)) begin
+              step_r  <= '0;
+              state_r <= STATE_REDUCE;
+            end
+          end
 
-        STATE_TIME_LOW:  state_r <= STATE_TIME_HIGH;
-        STATE_TIME_HIGH: state_r <= STATE_BACK_LOW;
-        STATE_BACK_LOW:  state_r <= STATE_BACK_HIGH;
-        STATE_BACK_HIGH: state_r <= STATE_STAMP_LOW;
-        STATE_STAMP_LOW: state_r <= STATE_STAMP_HIGH;
-        STATE_STAMP_HIGH: begin
-          step_r  <= '0;
-          state_r <= STATE_REDUCE;
-        end
+          STATE_REDUCE: begin
+            step_r <= step_r + 1'b1;
+            if (step_r == STEP_W'(REDUCE_STEPS - 1)) begin
+              if (prepare_r) begin
+                state_r <= STATE_KEEP;
+              end else begin
+                state_r <= STATE_TIME_LOW;
+              end
+            end
+          end
 
-        STATE_REDUCE: begin
-          step_r <= step_r + 1'b1;
-          if (step_r == STEP_W'(REDUCE_STEPS - 1)) state_r <= STATE_PHASE;
-        end
+          STATE_TIME_LOW:   state_r <= STATE_TIME_HIGH;
+          STATE_TIME_HIGH:  state_r <= STATE_BACK_LOW;
+          STATE_BACK_LOW:   state_r <= STATE_BACK_HIGH;
+          STATE_BACK_HIGH:  state_r <= STATE_STAMP_LOW;
+          STATE_STAMP_LOW:  state_r <= STATE_STAMP_HIGH;
+          STATE_STAMP_HIGH: state_r <= STATE_PHASE;
+          STATE_PHASE:      state_r <= STATE_WRAP;
 
-        STATE_PHASE: state_r <= STATE_WRAP;
+          STATE_WRAP: begin
+            if (!i_freeze) begin
+              valid_r <= 1'b1;
+              done_r  <= !pending_r && !take;
+            end
+            state_r <= STATE_IDLE;
+          end
 
-        STATE_WRAP: begin
-          if (!i_freeze) valid_r <= 1'b1;
-          state_r <= STATE_IDLE;
-        end
+          STATE_KEEP: begin
+            prepared_r <= 1'b1;
+            if (!span_ready_r) prepared_stale_r <= changed_r;
+            state_r <= STATE_IDLE;
+          end
 
-        default: state_r <= STATE_IDLE;
-      endcase
+          default: state_r <= STATE_IDLE;
+        endcase
+      end
     end
   end
 
@@ -338,9 +418,11 @@ module snf_burst_stamp
         chip_index_r <= held_index_r;
         chip_fine_r  <= held_fine_r;
         chip_phase_r <= held_phase_r;
-        symbols_r    <= held_symbols_r;
-        chips_r      <= Q_W'(held_chips_r);
+        symbols_r    <= job_prepare ? last_symbols_r : held_symbols_r;
+        chips_r      <= job_prepare ? '0 : Q_W'(held_chips_r);
         sf_shift_r   <= Q_W'(i_sf);
+        back_time_r  <= prepared_back_r;
+        remainder_r  <= prepared_remainder_r;
       end
       STATE_CHIPS: begin
         // q = m * SF + c by shift and add over the symbol bits
@@ -353,6 +435,8 @@ module snf_burst_stamp
         delta_used_r   <= delta_r;
         product_high_r <= '0;
         product_low_r  <= '0;
+        remainder_r    <= chips_r;
+        period_shift_r <= SHIFT_W'({i_period, (REDUCE_STEPS - 1)'(0)});
       end
       STATE_MULTIPLY: begin
         // q * delta with the product's low bits retiring one per step
@@ -360,33 +444,33 @@ module snf_burst_stamp
         product_low_r  <= {product_sum[0], product_low_r[Q_W-1:1]};
         multiplier_r   <= multiplier_r >> 1;
       end
+      STATE_REDUCE: begin
+        // q mod P by shift and subtract
+        if (period_shift_r[SHIFT_W-1:Q_W] == '0 && remainder_r >= period_shift_r[Q_W-1:0]) begin
+          remainder_r <= remainder_r - period_shift_r[Q_W-1:0];
+        end
+        period_shift_r <= period_shift_r >> 1;
+        if (step_r == '0) back_time_r <= product[Q_W+DELTA_W-1:DELTA_EXP];
+      end
       STATE_TIME_LOW: begin
         {time_borrow_r, time_low_r} <= {1'b0, chip_index_r[HALF_W-FINE_W-1:0], 6'd0} -
             (HALF_W + 1)'({chip_fine_r, 1'b0});
-        remainder_r <= chips_r;
       end
       STATE_TIME_HIGH: begin
         time_high_r <= chip_index_r[INDEX_W-1:HALF_W-FINE_W] - HALF_W'(time_borrow_r);
       end
       STATE_BACK_LOW: begin
-        {back_borrow_r, back_low_r} <= {1'b0, time_low_r} - (HALF_W + 1)'(back_time);
+        {back_borrow_r, back_low_r} <= {1'b0, time_low_r} - (HALF_W + 1)'(back_time_r);
       end
       STATE_BACK_HIGH: begin
-        back_high_r <= time_high_r - HALF_W'(back_time >> HALF_W) - HALF_W'(back_borrow_r);
+        back_high_r <= time_high_r - HALF_W'(back_time_r >> HALF_W) - HALF_W'(back_borrow_r);
       end
       STATE_STAMP_LOW: begin
         {stamp_borrow_r, stamp_low_r} <= {1'b0, back_low_r} - (HALF_W + 1)'(STAMP_OFFSET);
         fine_work_r <= FINE_W'(({1'b0, fine_samples} + 7'd1) >> 1);
       end
       STATE_STAMP_HIGH: begin
-        stamp_work_r   <= {back_high_r - HALF_W'(stamp_borrow_r), stamp_low_r[HALF_W-1:FINE_W]};
-        period_shift_r <= SHIFT_W'({i_period, (REDUCE_STEPS - 1)'(0)});
-      end
-      STATE_REDUCE: begin
-        if (period_shift_r[SHIFT_W-1:Q_W] == '0 && remainder_r >= period_shift_r[Q_W-1:0]) begin
-          remainder_r <= remainder_r - period_shift_r[Q_W-1:0];
-        end
-        period_shift_r <= period_shift_r >> 1;
+        stamp_work_r <= {back_high_r - HALF_W'(stamp_borrow_r), stamp_low_r[HALF_W-1:FINE_W]};
       end
       STATE_PHASE: begin
         phase_r <= {1'b0, chip_phase_r} - (CODE_PHASE_W + 1)'(remainder_r);
@@ -403,8 +487,16 @@ module snf_burst_stamp
     endcase
   end
 
+  // Keep the prepared projection of the last data symbol start
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_KEEP && !take_final) begin
+      prepared_back_r      <= back_time_r;
+      prepared_remainder_r <= remainder_r;
+    end
+  end
+
   assign o_valid = valid_r;
-  assign o_done  = valid_r && !pending_r && state_r == STATE_IDLE;
+  assign o_done  = done_r;
   assign o_stamp = stamp_r;
   assign o_fine  = fine_r;
   assign o_phase = phase_out_r;
@@ -413,7 +505,7 @@ module snf_burst_stamp
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r inside {STATE_IDLE, STATE_CHIPS,
       STATE_LOAD, STATE_MULTIPLY, STATE_TIME_LOW, STATE_TIME_HIGH, STATE_BACK_LOW, STATE_BACK_HIGH,
-      STATE_STAMP_LOW, STATE_STAMP_HIGH, STATE_REDUCE, STATE_PHASE, STATE_WRAP})
+      STATE_STAMP_LOW, STATE_STAMP_HIGH, STATE_REDUCE, STATE_PHASE, STATE_WRAP, STATE_KEEP})
   else $error("snf_burst_stamp: illegal state");
 
   a_span_exponent :

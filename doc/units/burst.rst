@@ -287,13 +287,24 @@ against the distance q over which it is used. Then
   ``finger_status.fine``,
 * code phase = (``code_phase`` of Y - q) mod P.
 
-A calculation starts in the cycle after the status of Y arrives, or when the
-running one ends, and its result is ready 77 cycles after that status. Only
-the latest chip waiting is kept. The report carries the latest result, which
-is held from the decision to end the burst to its last report word. A
-complete burst therefore reports the frame at the start of its last data
-symbol, and a truncated burst the latest frame that was computed before the
-cut.
+Δ is read when a calculation starts its multiplication. A chip taken is
+computed in full, and its result is ready 78 cycles after the cycle in which
+its status arrives when no other calculation runs. Only the latest chip
+waiting is kept.
+
+The start of the last data symbol is prepared ahead, so that the end of a
+burst is not held up. From ``uw_found`` on, whenever the unit has no
+preparation made with the current Δ, it computes q x Δ and q mod P for m =
+``data_symbols`` - 1 and c = 0. When that chip arrives, it drops any other
+calculation, and with a preparation only the last steps remain, so its result
+is ready 10 cycles after its status. The unit runs the last data symbol start
+first, then the preparation, then any other chip taken. A preparation takes
+70 cycles, and there is none when m is out of the range above.
+
+The report carries the latest result, which is held from the decision to end
+the burst to its last report word. A complete burst therefore reports the
+frame at the start of its last data symbol, and a truncated burst the latest
+frame that was computed before the cut.
 
 SNR estimate
 ------------

@@ -377,6 +377,14 @@ with h the highest symbol any finger had passed when the steps were decided,
 are ignored, because those symbols were measured before the steps took
 effect.
 
+The pull-in is therefore slow against the spacing of the hypotheses. At SF 16
+and above the unique word can leave the boundary up to SF/32 chips off, and
+after a step the loop ignores the next three symbols, so it removes at most
+``stl_limit`` chips every three symbols, and fewer when symbols without a
+phase change give no update. Burst framing takes the time stamp from the frame
+at the last data symbol, so a short burst at a large SF reports the boundary
+as far as the loop has moved it by then.
+
 A step changes only the symbol in progress on each finger. With ``delta`` +1
 at ``chip_in_sym`` 0 the chip becomes the last chip of the previous symbol,
 and with -1 at chip SF - 1 it becomes the first chip of the next symbol. In

@@ -7,7 +7,8 @@ module tb_burst;
   localparam int MISS_LATENCY = 15;
   localparam int COMPLETE_LATENCY = 15;
   localparam int CUT_LATENCY = 14;
-  localparam int STAMP_LATENCY = 77;
+  localparam int STAMP_LATENCY = 78;
+  localparam int FAST_LATENCY = 10;
   localparam int SOFT_PEAK = 24;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
   localparam longint INDEX_MASK = (64'd1 << INDEX_W) - 1;
@@ -383,8 +384,10 @@ module tb_burst;
         finger_status[0].sym_index   <= SYM_INDEX_W'(sym);
         if (!frame_new && chip == 0) symbol_start_cycle.push_back(cyc);
         // Chips the stamp must take: the first of the new frame, then data symbol starts
-        if (frame_new && sym >= 0 && (frame_first || (chip == 0 && sym < sc.data_symbols)))
+        if (frame_new && sym >= 0 && (frame_first || (chip == 0 && sym < sc.data_symbols))) begin
           frame_chip_cycle = cyc;
+          final_chip = (chip == 0 && sym == sc.data_symbols - 1);
+        end
         frame_first = 0;
         // Hypotheses that complete a symbol with this chip
         if (!uw_found_seen || cyc < uw_found_cycle + 40) begin
@@ -518,8 +521,9 @@ module tb_burst;
   longint cut_cycle;
   longint handoff_cycle;
   longint frame_chip_cycle;
-  longint data_cycle[$];
-  logic stamp_done_q;
+  bit     final_chip;
+  longint data_cycle       [$];
+  logic   stamp_done_q;
   always @(posedge clk) begin
     if (running && u_dut.stamp_done && !stamp_done_q) stamp_done_cycle = cyc;
     stamp_done_q <= u_dut.stamp_done;
@@ -590,6 +594,7 @@ module tb_burst;
     stamp_done_cycle = -1;
     cut_cycle = -1;
     frame_chip_cycle = -1;
+    final_chip = 0;
     data_cycle.delete();
     frame_new   = 0;
     frame_first = 0;
@@ -729,15 +734,22 @@ module tb_burst;
       expect_true(soft_cycle[i] == data_cycle[i] + 1, $sformatf(
                   "soft symbol %0d not one cycle after its decision", i));
     end
-    // The last chip taken is computed at once, or after the calculation that is running
+    // The last data symbol start is prepared ahead once the unit has had the
+    // time; any other last chip is computed in full, perhaps after a running job
     if (stamp_done_cycle >= 0 && want_end == "complete") begin
-      expect_true(
-          stamp_done_cycle >= frame_chip_cycle + STAMP_LATENCY &&
-          stamp_done_cycle <= frame_chip_cycle + 2 * STAMP_LATENCY,
-          $sformatf(
-          "time stamp ready %0d cycles after the last chip taken",
-          stamp_done_cycle - frame_chip_cycle
-          ));
+      if (final_chip && frame_chip_cycle > uw_found_cycle + 2 * STAMP_LATENCY)
+        expect_true(stamp_done_cycle == frame_chip_cycle + FAST_LATENCY, $sformatf(
+                    "time stamp ready %0d cycles after the last data symbol start",
+                    stamp_done_cycle - frame_chip_cycle
+                    ));
+      else
+        expect_true(
+            stamp_done_cycle >= frame_chip_cycle + FAST_LATENCY &&
+            stamp_done_cycle <= frame_chip_cycle + 2 * STAMP_LATENCY,
+            $sformatf(
+            "time stamp ready %0d cycles after the last chip taken",
+            stamp_done_cycle - frame_chip_cycle
+            ));
     end
 
     // Sums over the symbols the DUT passed
