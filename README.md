@@ -133,17 +133,37 @@ Each line is a failing test, a missed target or a feature not yet built,
 with its reason. The failing tests are also in `dv/known_failing.list`, so
 they run in `make test` without failing it.
 
-- `top_dqpsk_long_trig`, `top_dbpsk_long_trig`, `top_paths_merge_split`: the
-  report's code phase and time stamp of data symbol 0 are one chip off when
-  the unique-word hypothesis lands a chip from the true boundary and the
-  symbol timing loop corrects it later, because `snf_burst` takes the time
-  stamp from the first symbol frame only.
-- `top_timing_sf1000`: time stamp 28 samples late at SF 1,000, and the second
-  burst is not closed before the samples end.
-- `top_sf65536`: time stamp far off at SF 65,536. The FLL cannot pull the
-  residual frequency of half a Doppler bin down to what a 65,536-chip symbol
-  needs (review case R-2), and a coherent frequency search within the symbol
-  is not built.
+- `top_timing_sf1000`: at a chip SNR of -6 dB the fingers do not stay locked.
+  The default `LOCK.THRESH` (0x0030, 19 % of the AGC target power) leaves
+  almost no margin below the prompt power per chip of a 64-chip dump at -6 dB
+  (about 21 % before timing and transition losses). Channel control then moves
+  between TRACK and REACQ and changes the main finger during the unique-word
+  search, and the unique word is missed. The burst then waits for a timeout,
+  but `REACQ.TIMEOUT` (64 symbols, 128,000 samples) and `UW.TIMEOUT` (256
+  symbols) are both longer than the rest of the test, so no burst is reported.
+  At -3 dB both bursts are found, but `lead_chips=31` puts the boundary 31
+  chips from the nearest hypothesis and the symbol timing loop moves about one
+  chip every five symbols (`STL_LIMIT` 1 and three symbols blanked after each
+  step), so after 16 data symbols the frame, and the time stamp taken from it,
+  is still 16 to 19 chips off (32 and 38 samples). By calculation the
+  mid-symbol timing error at -6 dB and SF 1,000 is about 22 chips rms per
+  transition, so a time stamp within 2 samples from 16 data symbols needs
+  another timing estimator.
+- `top_sf65536`: at -15 dB chip SNR the prompt power per chip is about 5 % of
+  the AGC target, so no lock test can pass and the fingers lose lock 4,277
+  samples after the hand-off. The channel stays mostly in REACQ with three
+  main-finger changes, and the unique word (two DBPSK symbols) matches by
+  chance at a hypothesis 37,851 chips after the true boundary, which the time
+  stamp then reports (75,746 samples off). The FLL cannot pull the residual
+  frequency of half a Doppler bin down to what a 65,536-chip symbol needs
+  (review case R-2). Even with the right hypothesis, the hypotheses are 4,096
+  chips apart and three data symbols of one-chip timing steps cannot bring the
+  stamp within 2 samples.
+- The burst report's fine timing is counted from the next whole sample after
+  the centre of data symbol 0's first chip, while the time stamp is rounded to
+  the nearest sample. When the stamp is rounded down, the rule of the
+  interface (the centre lies at the time stamp less the fine timing divided by
+  32) gives a point one sample early.
 - `top_preamble_256`: with a 256-chip preamble the first burst is now
   received, but a later burst is missed and the time stamps are off.
 - `top_preamble_formula`: a burst whose preamble meets the formula gets no
