@@ -262,7 +262,7 @@ chip belongs to the data frame that the symbol unit has set. The unit takes
 that chip, and after it every chip with ``chip_in_sym`` = 0 and a
 ``sym_index`` from 0 to ``data_symbols`` - 1. The timing steps of the symbol
 unit move the frame by whole chips, so the latest chip taken carries the frame
-as it is tracked at the last data symbol, and the result no longer depends on
+as it is tracked at the last data symbol, and the result does not depend on
 where the unique-word hypothesis put the first frame.
 
 For a chip Y with m = ``sym_index`` and c = ``chip_in_sym``, data symbol 0
@@ -271,13 +271,13 @@ with m of 2\ :sup:`23 - floor(log2 SF)` or more is not taken, which keeps q
 below 2\ :sup:`24`.
 
 The chip period comes from the main finger itself. The unit counts its chips
-from ``uw_found`` on and records T at the first chip counted and at the
-chip 2\ :sup:`e` chips after it, for e = 6 to 23. With the latest record, Δ is the period over
-2\ :sup:`16` chips, (T\ :sub:`e` - T\ :sub:`first`) x 2\ :sup:`16 - e`
-rounded down, limited to 2\ :sup:`24` - 1. Before the first record, Δ =
-2\ :sup:`23` (2 samples per chip). A change of main finger restarts the
-count. The baseline grows with the burst, so the error of Δ stays small
-against the distance q over which it is used. Then
+from ``uw_found`` on and records T at the first chip counted and at the chip
+2\ :sup:`e` chips after it, for e = 6 to 23. With the latest record, Δ is the
+period over 2\ :sup:`16` chips, (T\ :sub:`e` - T\ :sub:`first`) x
+2\ :sup:`16-e` rounded down, limited to 2\ :sup:`24` - 1. Before the first
+record, Δ = 2\ :sup:`23` (2 samples per chip). A change of main finger
+restarts the count. The baseline grows with the burst, so the error of Δ stays
+small against the distance q over which it is used. Then
 
 * T\ :sub:`0` = T\ :sub:`Y` - floor(q x Δ / 2\ :sup:`16`),
 * time stamp = floor((T\ :sub:`0` + 32) / 64) - ``RRC_DELAY``, the input
