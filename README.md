@@ -97,7 +97,7 @@ this repository. A target that has not been run says so.
 | Acquisition Pd 0.9 at 1e-4 false alarms per cell | within 1.0 dB of the floating-point model | not run | `make target-acq` |
 | DLL S-curve | within 2% of the model, zero within 1/64 chip | zero crossing within 1/64 chip, shape 16.8% (power) and 23.3% (dot product) off, not met | `top_dll_scurve_power`, `top_dll_scurve_dot` in `make test`; `make target-dll` not run |
 | Matched filter, FFT, accumulator and CORDIC | equal to the model's fixed-point mode | bit-exact in every `acq_*` and `cordic*` test | `make test` |
-| Tests | every test passes | 152 of 162 pass, the 10 known failures are listed below | `make test` |
+| Tests | every test passes | 156 of 163 pass, the 7 known failures are listed below | `make test` |
 | Line and branch coverage of `rtl/` | 90% | line 97.8%, branch 95.9% (unit benches); cover property `c_gain_min` never hit | `make coverage` |
 | Formal proofs | every job passes | 5 of 5 (3 unbounded, `snf_out` bounded at depth 20, `snf_acq_accum` at depth 16) | `make formal` |
 | Mutants | 30 drawn, every one killed or waived | 22 drawn so far: 20 killed, 2 waived | `make mutants` |
