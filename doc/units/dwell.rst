@@ -21,8 +21,10 @@ machine does meanwhile.
    * - Module
      - Contents
    * - ``snf_dwell``
-     - Channel state machine, command slots, lock and burst monitoring, path
-       search sequencing
+     - Channel state machine, command slots, search and verification, hand-off,
+       lock and burst monitoring
+   * - ``snf_dwell_path``
+     - Path search sequencing, path run timing and finger assignment
    * - ``snf_dwell_detect``
      - Detection test of a peak list, one shared multiplier
    * - ``snf_dwell_handoff``

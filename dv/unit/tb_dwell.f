@@ -1,6 +1,7 @@
 rtl/snf_pkg.sv
 rtl/snf_dwell_detect.sv
 rtl/snf_dwell_handoff.sv
+rtl/snf_dwell_path.sv
 rtl/snf_dwell_compare.sv
 rtl/snf_dwell_slew.sv
 rtl/snf_dwell_fingers.sv

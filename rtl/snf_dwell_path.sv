@@ -1,0 +1,624 @@
+// Path search and finger assignment
+
+module snf_dwell_path
+  import snf_pkg::*;
+#(
+    parameter  int SLACK_W = 16,
+    localparam int PEAK_W  = $clog2(NUM_PEAKS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [INDEX_W-1:0] i_index,
+    input logic i_reacq,
+
+    // Sequencing from the channel state machine
+    input  logic i_start,
+    input  logic i_enable,
+    input  logic i_release,
+    input  logic i_handoff_assign,
+    output logic o_busy,
+
+    // Command slots
+    input  logic     i_gen_busy,
+    input  logic     i_gen_accept,
+    output logic     o_gen_load,
+    output gen_cmd_t o_gen_cmd,
+    output logic     o_acq_load,
+    output acq_cmd_t o_acq_cmd,
+    input  logic     i_run_done,
+
+    // Shared detection and hand-off arithmetic
+    output logic                    o_detect_start,
+    input  logic                    i_detect_done,
+    input  logic [   NUM_PEAKS-1:0] i_detect_pass,
+    output logic                    o_handoff_start,
+    output logic [      PEAK_W-1:0] o_chosen,
+    input  logic                    i_handoff_done,
+    input  logic                    i_handoff_ok,
+    input  logic [CODE_PHASE_W-1:0] i_handoff_phase,
+    input  logic [     INDEX_W-1:0] i_handoff_start_index,
+    input  logic                    i_slack_ok,
+    input  logic [       SLACK_W:0] i_slack_left,
+
+    // Code generators and fingers
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  code_chip_t     [   NUM_GENS-1:0] i_code,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  finger_status_t [NUM_FINGERS-1:0] i_finger_status,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  finger_cmd_t                      i_finger_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output finger_cmd_t                      o_finger_cmd,
+    input  logic           [   FINGER_W-1:0] i_main,
+    output logic                             o_main_set,
+    output logic           [   FINGER_W-1:0] o_main,
+    output logic                             o_discard,
+    output logic           [NUM_FINGERS-1:0] o_assigned
+);
+
+  localparam int DELAY_W = 32;
+  localparam int SLEW_W = CODE_PHASE_W + 1;
+  localparam int SLEW_MARGIN = 64;
+  localparam int LONG_START = 576;
+  // Samples from the index reaching the path target to the run being taken
+  localparam int HOLD_LATENCY = 3;
+  localparam int AIM_W = CODE_PHASE_W + 3;
+  localparam int AIM_MARGIN = 256;
+  localparam int HALF_W = INDEX_W / 2;
+  localparam int PAIRS = NUM_FINGERS * (NUM_FINGERS - 1) / 2;
+  localparam int PAIR_W = $clog2(PAIRS + 1);
+  localparam logic [PHASE_W-1:0] NOMINAL_FREQ = 32'h8000_0000;
+
+  typedef enum logic [4:0] {
+    STEP_IDLE,
+    STEP_COPY,
+    STEP_READ,
+    STEP_LAG,
+    STEP_WRAP,
+    STEP_AIM,
+    STEP_AHEAD,
+    STEP_TARGET,
+    STEP_ARM,
+    STEP_HOLD,
+    STEP_WAIT,
+    STEP_DETECT,
+    STEP_NEXT,
+    STEP_CALC,
+    STEP_COMPARE,
+    STEP_COMPARE_WAIT,
+    STEP_DECIDE,
+    STEP_ASSIGN_COPY,
+    STEP_ASSIGN_READ,
+    STEP_ASSIGN_SLEW_CALC,
+    STEP_ASSIGN_SLEW,
+    STEP_ASSIGN_FINGER,
+    STEP_PAIR_NEXT,
+    STEP_PAIR_WAIT
+  } step_e;
+
+  // Sequencer
+  step_e                                            step_r;
+  logic        [ NUM_FINGERS-1:0]                   assigned_r;
+  logic        [    FINGER_W-1:0]                   main_r;
+  logic                                             main_set;
+  logic        [      PEAK_W-1:0]                   chosen_r;
+  gen_cmd_t                                         gen_cmd;
+  logic                                             gen_load;
+  acq_cmd_t                                         acq_cmd;
+  logic                                             acq_load;
+  finger_cmd_t                                      finger_cmd_r;
+  logic                                             discard_r;
+  logic                                             detect_start_r;
+  logic                                             handoff_start_r;
+
+  // Fingers as seen by the path search
+  logic        [ NUM_FINGERS-1:0][     INDEX_W-1:0] snap_index;
+  logic        [ NUM_FINGERS-1:0][      FINE_W-1:0] snap_fine;
+  logic        [ NUM_FINGERS-1:0][CODE_PHASE_W-1:0] snap_phase;
+  logic        [   NUM_PEAKS-1:0]                   path_pass_r;
+  logic        [      PEAK_W-1:0]                   path_next_r;
+  logic        [    FINGER_W-1:0]                   compare_finger_r;
+  logic                                             compare_done_r;
+  logic                                             near_r;
+  logic                                             within_r;
+  logic signed [     DELAY_W-1:0]                   main_delay_r;
+  logic        [    FINGER_W-1:0]                   target_r;
+  logic        [CODE_PHASE_W-1:0]                   copy_phase_r;
+  logic        [     INDEX_W-1:0]                   main_index_r;
+  logic        [      FINE_W-1:0]                   main_fine_r;
+  logic        [CODE_PHASE_W-1:0]                   main_phase_r;
+  logic        [      PAIR_W-1:0]                   pair_r;
+
+  // Start of a path run
+  logic signed [       AIM_W-1:0]                   aim_r;
+  logic signed [       AIM_W-1:0]                   aim_base_r;
+  logic        [       AIM_W-1:0]                   aim_ext;
+  logic        [     INDEX_W-1:0]                   path_target_r;
+  logic                                             path_carry_r;
+  logic        [     INDEX_W-1:0]                   index_r;
+  logic        [     INDEX_W-1:0]                   index_ahead;
+  logic                                             path_reached_r;
+
+  // Sub-units
+  logic                                             compare_start_r;
+  logic        [     INDEX_W-1:0]                   compare_cand_index;
+  logic        [      FINE_W-1:0]                   compare_cand_fine;
+  logic        [CODE_PHASE_W-1:0]                   compare_cand_phase;
+  logic        [    FINGER_W-1:0]                   compare_ref;
+  logic        [             5:0]                   compare_window;
+  logic                                             compare_done;
+  logic signed [     DELAY_W-1:0]                   compare_delay;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                             compare_far;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                             compare_near;
+  logic                                             compare_within;
+  logic                                             slew_start_r;
+  logic                                             slew_done;
+  logic                                             slew_ok;
+  logic signed [      SLEW_W-1:0]                   slew;
+  logic        [       SLACK_W:0]                   slew_need_r;
+  logic                                             slew_slack_ok;
+  logic                                             path_found;
+  logic        [      PEAK_W-1:0]                   path_found_index;
+  logic                                             compare_found;
+  logic        [    FINGER_W-1:0]                   compare_found_index;
+  logic                                             free_found;
+  logic        [    FINGER_W-1:0]                   free_index;
+  logic                                             evict_found;
+  logic        [    FINGER_W-1:0]                   evict_index;
+  logic        [    FINGER_W-1:0]                   pair_low;
+  logic        [    FINGER_W-1:0]                   pair_high;
+  logic        [    FINGER_W-1:0]                   weaker;
+  logic        [    FINGER_W-1:0]                   strongest;
+
+  // Check the slack when a slew is accepted
+  assign slew_slack_ok = i_slack_ok && (i_slack_left >= slew_need_r);
+
+  always_ff @(posedge i_clk) begin
+    if (slew_done) slew_need_r <= (SLACK_W + 1)'(slew >>> 1) + (SLACK_W + 1)'(SLEW_MARGIN + 1);
+  end
+
+  // Time the path run
+  // The run is held until the main path's last reference chip falls on offset N/2 of its first
+  // dwell. The index register, the compare and the command slot take HOLD_LATENCY samples.
+  assign aim_ext = aim_r;
+  assign index_ahead = index_r - path_target_r;
+
+  always_ff @(posedge i_clk) begin
+    aim_base_r <= AIM_W'({i_cfg.acq_segments, 7'd0}) - AIM_W'(i_cfg.acq_window >> 1) -
+        AIM_W'(2 + LONG_START + HOLD_LATENCY);
+    index_r <= i_index;
+    path_reached_r <= !index_ahead[INDEX_W-1];
+  end
+
+  // Find the next passing path candidate
+  always_comb begin
+    path_found = 1'b0;
+    path_found_index = '0;
+    for (int i = NUM_PEAKS - 1; i >= 0; i--) begin
+      if (path_pass_r[i] && PEAK_W'(i) >= path_next_r) begin
+        path_found = 1'b1;
+        path_found_index = PEAK_W'(i);
+      end
+    end
+  end
+
+  snf_dwell_fingers u_fingers (
+      .i_clk          (i_clk),
+      .i_finger_status(i_finger_status),
+      .i_assigned     (assigned_r),
+      .i_main         (main_r),
+      .i_assign_valid (i_finger_cmd.assign_valid),
+      .i_assign_finger(i_finger_cmd.finger),
+      .i_assign_index (i_finger_cmd.start_index),
+      .i_assign_phase (i_handoff_phase),
+      .o_snap_index   (snap_index),
+      .o_snap_fine    (snap_fine),
+      .o_snap_phase   (snap_phase),
+      .i_compare_from (compare_finger_r),
+      .i_compare_done (compare_done_r),
+      .o_compare_found(compare_found),
+      .o_compare_index(compare_found_index),
+      .o_free_found   (free_found),
+      .o_free_index   (free_index),
+      .o_evict_found  (evict_found),
+      .o_evict_index  (evict_index),
+      .i_pair         (pair_r),
+      .o_pair_low     (pair_low),
+      .o_pair_high    (pair_high),
+      .o_weaker       (weaker),
+      .o_strongest    (strongest)
+  );
+
+  // Compare a candidate with a finger, or a finger with another
+  always_comb begin
+    if (step_r == STEP_PAIR_NEXT || step_r == STEP_PAIR_WAIT) begin
+      compare_cand_index = snap_index[pair_high];
+      compare_cand_fine  = snap_fine[pair_high];
+      compare_cand_phase = snap_phase[pair_high];
+      compare_ref        = pair_low;
+    end else begin
+      compare_cand_index = i_handoff_start_index;
+      compare_cand_fine  = '0;
+      compare_cand_phase = i_handoff_phase;
+      compare_ref        = compare_finger_r;
+    end
+    compare_window = i_reacq ? i_cfg.reacq_window : i_cfg.path_window;
+  end
+
+  snf_dwell_compare u_compare (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (compare_start_r),
+      .i_cand_index(compare_cand_index),
+      .i_cand_fine (compare_cand_fine),
+      .i_cand_phase(compare_cand_phase),
+      .i_ref_index (snap_index[compare_ref]),
+      .i_ref_fine  (snap_fine[compare_ref]),
+      .i_ref_phase (snap_phase[compare_ref]),
+      .i_period    (i_cfg.code_period),
+      .i_window    (compare_window),
+      .o_done      (compare_done),
+      .o_delay     (compare_delay),
+      .o_far       (compare_far),
+      .o_near      (compare_near),
+      .o_within    (compare_within)
+  );
+
+  snf_dwell_slew u_slew (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (slew_start_r),
+      .i_target_index(i_handoff_start_index),
+      .i_target_phase(i_handoff_phase),
+      .i_main_index  (main_index_r),
+      .i_main_fine   (main_fine_r),
+      .i_main_phase  (main_phase_r),
+      .i_copy_phase  (copy_phase_r),
+      .i_delay       (main_delay_r),
+      .i_period      (i_cfg.code_period),
+      .o_done        (slew_done),
+      .o_ok          (slew_ok),
+      .o_slew        (slew)
+  );
+
+  assign main_r = i_main;
+
+  // Hand the main role to the strongest finger when the main one is released
+  assign main_set = i_enable && !i_release && (step_r == STEP_PAIR_WAIT) && compare_done &&
+      compare_near && (weaker == main_r);
+
+  // Fill the channel's command slots
+  // The slot is free in every step that loads it, because the step before waits for it.
+  always_comb begin
+    gen_load = 1'b0;
+    gen_cmd  = '0;
+    acq_load = 1'b0;
+    acq_cmd  = '0;
+    if (i_enable && !i_release) begin
+      case (step_r)
+        STEP_COPY: begin
+          // Start the reference at the main finger's code phase
+          gen_load       = 1'b1;
+          gen_cmd.op     = GEN_COPY;
+          gen_cmd.gen    = GEN_W'(GEN_ACQ);
+          gen_cmd.source = GEN_W'(main_r);
+        end
+        STEP_HOLD: begin
+          acq_load       = path_reached_r;
+          acq_cmd.mode   = ACQ_RUN_PATH;
+          acq_cmd.dwells = i_cfg.level[0].dwells;
+        end
+        STEP_ASSIGN_COPY: begin
+          gen_load       = !i_gen_busy;
+          gen_cmd.op     = GEN_COPY;
+          gen_cmd.gen    = GEN_W'(target_r);
+          gen_cmd.source = GEN_W'(main_r);
+        end
+        STEP_ASSIGN_SLEW_CALC: begin
+          gen_load     = slew_done && slew_ok;
+          gen_cmd.op   = GEN_SLEW;
+          gen_cmd.gen  = GEN_W'(target_r);
+          gen_cmd.slew = slew;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r           <= STEP_IDLE;
+      assigned_r       <= '0;
+      chosen_r         <= '0;
+      finger_cmd_r     <= '0;
+      discard_r        <= 1'b0;
+      detect_start_r   <= 1'b0;
+      handoff_start_r  <= 1'b0;
+      compare_start_r  <= 1'b0;
+      slew_start_r     <= 1'b0;
+      path_pass_r      <= '0;
+      path_next_r      <= '0;
+      compare_finger_r <= '0;
+      compare_done_r   <= 1'b0;
+      near_r           <= 1'b0;
+      within_r         <= 1'b0;
+      main_delay_r     <= '0;
+      target_r         <= '0;
+      pair_r           <= '0;
+      aim_r            <= '0;
+      path_target_r    <= '0;
+      path_carry_r     <= 1'b0;
+    end else begin
+      finger_cmd_r    <= '0;
+      discard_r       <= 1'b0;
+      detect_start_r  <= 1'b0;
+      handoff_start_r <= 1'b0;
+      compare_start_r <= 1'b0;
+      slew_start_r    <= 1'b0;
+
+      if (i_handoff_assign) assigned_r <= NUM_FINGERS'(1);
+
+      if (i_release) begin
+        // Drop the search and forget every finger
+        step_r     <= STEP_IDLE;
+        assigned_r <= '0;
+      end else if (i_enable) begin
+        case (step_r)
+          STEP_IDLE: begin
+            if (i_start) step_r <= STEP_COPY;
+          end
+
+          STEP_COPY: begin
+            step_r <= STEP_READ;
+          end
+
+          STEP_READ: begin
+            // Read the copied phase, which stays put until the run requests chips
+            if (!i_gen_busy) begin
+              copy_phase_r <= i_code[GEN_ACQ].epoch;
+              main_index_r <= snap_index[main_r];
+              main_phase_r <= snap_phase[main_r];
+              step_r       <= STEP_LAG;
+            end
+          end
+
+          STEP_LAG: begin
+            aim_r  <= AIM_W'(copy_phase_r) - AIM_W'(main_phase_r);
+            step_r <= STEP_WRAP;
+          end
+
+          STEP_WRAP: begin
+            if (aim_r < 0) aim_r <= aim_r + AIM_W'(i_cfg.code_period);
+            step_r <= STEP_AIM;
+          end
+
+          STEP_AIM: begin
+            aim_r  <= (aim_r <<< 1) + aim_base_r;
+            step_r <= STEP_AHEAD;
+          end
+
+          STEP_AHEAD: begin
+            // Move a target too close or past by whole code periods
+            if (aim_r < signed'(AIM_W'(AIM_MARGIN))) begin
+              aim_r <= aim_r + AIM_W'({i_cfg.code_period, 1'b0});
+            end else begin
+              {path_carry_r, path_target_r[HALF_W-1:0]} <=
+                  (HALF_W + 1)'(main_index_r[HALF_W-1:0]) + (HALF_W + 1)'(aim_ext[HALF_W-1:0]);
+              step_r <= STEP_TARGET;
+            end
+          end
+
+          STEP_TARGET: begin
+            path_target_r[INDEX_W-1:HALF_W] <= main_index_r[INDEX_W-1:HALF_W] +
+                {{(INDEX_W - AIM_W) {aim_ext[AIM_W-1]}}, aim_ext[AIM_W-1:HALF_W]} +
+                HALF_W'(path_carry_r);
+            step_r <= STEP_ARM;
+          end
+
+          STEP_ARM: begin
+            // Wait one cycle for the compare to see the new target
+            step_r <= STEP_HOLD;
+          end
+
+          STEP_HOLD: begin
+            if (acq_load) step_r <= STEP_WAIT;
+          end
+
+          STEP_WAIT: begin
+            if (i_run_done) begin
+              detect_start_r <= 1'b1;
+              step_r         <= STEP_DETECT;
+            end
+          end
+
+          STEP_DETECT: begin
+            if (i_detect_done) begin
+              path_pass_r <= i_detect_pass;
+              path_next_r <= '0;
+              step_r      <= STEP_NEXT;
+            end
+          end
+
+          STEP_NEXT: begin
+            if (path_found) begin
+              chosen_r        <= path_found_index;
+              handoff_start_r <= 1'b1;
+              step_r          <= STEP_CALC;
+            end else begin
+              pair_r <= '0;
+              step_r <= STEP_PAIR_NEXT;
+            end
+          end
+
+          STEP_CALC: begin
+            if (i_handoff_done) begin
+              compare_finger_r <= '0;
+              compare_done_r   <= 1'b0;
+              near_r           <= 1'b0;
+              within_r         <= 1'b0;
+              if (i_handoff_ok) begin
+                step_r <= STEP_COMPARE;
+              end else begin
+                path_next_r <= chosen_r + 1'b1;
+                if (chosen_r == PEAK_W'(NUM_PEAKS - 1)) path_pass_r <= '0;
+                step_r <= STEP_NEXT;
+              end
+            end
+          end
+
+          STEP_COMPARE: begin
+            if (compare_found) begin
+              compare_finger_r <= compare_found_index;
+              compare_start_r  <= 1'b1;
+              step_r           <= STEP_COMPARE_WAIT;
+            end else begin
+              step_r <= STEP_DECIDE;
+            end
+          end
+
+          STEP_COMPARE_WAIT: begin
+            if (compare_done) begin
+              if (compare_finger_r == main_r) begin
+                within_r     <= compare_within;
+                main_delay_r <= compare_delay;
+              end
+              if (compare_near) near_r <= 1'b1;
+              if (compare_finger_r == FINGER_W'(NUM_FINGERS - 1)) begin
+                compare_done_r <= 1'b1;
+              end else begin
+                compare_finger_r <= compare_finger_r + 1'b1;
+              end
+              step_r <= STEP_COMPARE;
+            end
+          end
+
+          STEP_DECIDE: begin
+            // In REACQ a finger may be taken back for the candidate
+            if (within_r && (i_reacq || !near_r) && (free_found || i_reacq) &&
+                (free_found || evict_found)) begin
+              target_r <= free_found ? free_index : evict_index;
+              if (!free_found) begin
+                finger_cmd_r.release_valid <= 1'b1;
+                finger_cmd_r.finger        <= evict_index;
+                assigned_r[evict_index]    <= 1'b0;
+              end
+              step_r <= STEP_ASSIGN_COPY;
+            end else begin
+              path_next_r <= chosen_r + 1'b1;
+              if (chosen_r == PEAK_W'(NUM_PEAKS - 1)) path_pass_r <= '0;
+              step_r <= STEP_NEXT;
+            end
+          end
+
+          STEP_ASSIGN_COPY: begin
+            if (gen_load) step_r <= STEP_ASSIGN_READ;
+          end
+
+          STEP_ASSIGN_READ: begin
+            // The copy shows in the generator's state the cycle after it is accepted
+            if (!i_gen_busy) begin
+              copy_phase_r <= i_code[target_r].epoch;
+              main_index_r <= snap_index[main_r];
+              main_fine_r  <= snap_fine[main_r];
+              main_phase_r <= snap_phase[main_r];
+              slew_start_r <= 1'b1;
+              step_r       <= STEP_ASSIGN_SLEW_CALC;
+            end
+          end
+
+          STEP_ASSIGN_SLEW_CALC: begin
+            if (slew_done) begin
+              if (slew_ok) begin
+                step_r <= STEP_ASSIGN_SLEW;
+              end else begin
+                pair_r <= '0;
+                step_r <= STEP_PAIR_NEXT;
+              end
+            end
+          end
+
+          STEP_ASSIGN_SLEW: begin
+            if (i_gen_accept) begin
+              pair_r <= '0;
+              step_r <= slew_slack_ok ? STEP_ASSIGN_FINGER : STEP_PAIR_NEXT;
+            end
+          end
+
+          STEP_ASSIGN_FINGER: begin
+            finger_cmd_r.assign_valid <= 1'b1;
+            finger_cmd_r.finger       <= target_r;
+            finger_cmd_r.start_index  <= i_handoff_start_index;
+            finger_cmd_r.nco_phase    <= '0;
+            finger_cmd_r.nco_freq     <= NOMINAL_FREQ;
+            assigned_r[target_r]      <= 1'b1;
+            step_r                    <= STEP_PAIR_NEXT;
+          end
+
+          STEP_PAIR_NEXT: begin
+            // Lock counts mean nothing while every finger has lost lock, so REACQ keeps all
+            if (pair_r == PAIR_W'(PAIRS) || i_reacq) begin
+              step_r <= STEP_IDLE;
+            end else if (assigned_r[pair_low] && assigned_r[pair_high]) begin
+              compare_start_r <= 1'b1;
+              step_r          <= STEP_PAIR_WAIT;
+            end else begin
+              pair_r <= pair_r + 1'b1;
+            end
+          end
+
+          STEP_PAIR_WAIT: begin
+            if (compare_done) begin
+              // Release the weaker of two fingers on one path
+              if (compare_near) begin
+                finger_cmd_r.release_valid <= 1'b1;
+                finger_cmd_r.finger        <= weaker;
+                assigned_r[weaker]         <= 1'b0;
+                if (weaker == main_r) discard_r <= 1'b1;
+              end
+              pair_r <= pair_r + 1'b1;
+              step_r <= STEP_PAIR_NEXT;
+            end
+          end
+
+          default: step_r <= STEP_IDLE;
+        endcase
+      end
+    end
+  end
+
+  assign o_busy          = step_r != STEP_IDLE;
+  assign o_gen_load      = gen_load;
+  assign o_gen_cmd       = gen_cmd;
+  assign o_acq_load      = acq_load;
+  assign o_acq_cmd       = acq_cmd;
+  assign o_detect_start  = detect_start_r;
+  assign o_handoff_start = handoff_start_r;
+  assign o_chosen        = chosen_r;
+  assign o_finger_cmd    = finger_cmd_r;
+  assign o_discard       = discard_r;
+  assign o_assigned      = assigned_r;
+  assign o_main_set      = main_set;
+  assign o_main          = strongest;
+
+`ifndef SYNTHESIS
+  a_one_finger_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_finger_cmd.assign_valid && o_finger_cmd.release_valid))
+  else $error("snf_dwell_path: assign and release in one cycle");
+
+  a_gen_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gen_load |-> !i_gen_busy)
+  else $error("snf_dwell_path: generator command loaded into a full slot");
+
+  a_main_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_busy && !i_release |-> assigned_r[main_r])
+  else $error("snf_dwell_path: main finger %0d is not assigned during a path search", main_r);
+`endif
+
+endmodule
