@@ -39,6 +39,11 @@ module snf_acq
   localparam int SLIP_W = 26;
   localparam int SLIP_FRACTION = 24;
   localparam int SEGMENTS_W = 5;
+  localparam int ANCHOR_W = SF_W + 1;
+  localparam int GAP_W = ANCHOR_W + 1;
+  localparam int LEAD_MIN = 8;
+  // Offsets a queued verify leaves before the dwell ends, for its extra N/2 chips of reference
+  localparam int QUEUE_MARGIN = 16;
   localparam logic [SLIP_FRACTION-1:0] SLIP_HALF = 24'h80_0000;
 
   typedef enum logic [2:0] {
@@ -66,6 +71,8 @@ module snf_acq
 
   state_e state_r;
   logic accept;
+  logic start;
+  logic enqueue;
   logic abort;
 
   // Input registers
@@ -104,21 +111,29 @@ module snf_acq
     else pending_r <= pending_r - 2'(eval) + 2'(rewind) + 2'(in_valid_r);
   end
 
-  // Run setup latched at acceptance
+  // Run setup, from idle or from the queue
   ref_kind_e kind;
   ref_kind_e kind_r;
   acq_run_e mode_r;
+  logic stream_r;
   logic [NUM_PEAKS-1:0] verify_mask_r;
   cell_t [NUM_PEAKS-1:0] verify_location_r;
   logic [SEGMENTS_W-1:0] segments_r;
   logic [OFFSET_W:0] window_r;
+  logic [OFFSET_W:0] queue_limit_r;
   logic [4:0] mag_shift_r;
   logic signed [SLIP_W-1:0] slip_r;
   logic [CODE_PHASE_W-1:0] period_r;
+  logic [CHIPS_W-1:0] length_r;
+  logic [CHIPS_W-1:0] live_r;
+  logic [ANCHOR_W-1:0] anchor_min_r;
   logic [ACQ_DWELLS_W-1:0] dwells_last_r;
   logic [OFFSET_W:0] window_last_r;
   logic [INDEX_W-1:0] accept_index_r;
   logic long_start_r;
+  logic hold_first_r;
+  logic timed_r;
+  logic [INDEX_W-1:0] start_index_r;
   logic [INDEX_W-1:0] target_r;
   logic [INDEX_W-1:0] target_next_r;
 
@@ -128,25 +143,43 @@ module snf_acq
   logic [CODE_PHASE_W-1:0] held_period_r;
   logic reuse;
   logic load;
-  logic round_skip;
+  logic hold_first;
   logic [CHIPS_W-1:0] length;
   logic [CHIPS_W-1:0] live;
+  logic [ANCHOR_W-1:0] anchor_min;
 
   logic ref_ready;
   logic ref_load;
   logic ref_advance;
-  logic [CHIPS_W-1:0] advance_chips;
+  logic ref_anchor;
   logic ref_swap;
   logic [ACQ_CHIPS-1:0] ref_weight;
   logic [ACQ_CHIPS-1:0] ref_mask;
   logic [CODE_PHASE_W-1:0] ref_phase;
   logic [CODE_PHASE_W-1:0] fetched_epoch;
+  logic anchor_valid;
+  logic [ANCHOR_W-1:0] anchor_chips;
 
-  assign o_cmd_ready = (state_r == ST_IDLE) && ref_ready;
+  // Queue of one command behind an open run
+  logic queue_valid_r;
+  // Timing fields of a queued command are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  acq_cmd_t queue_cmd_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic queue_now_r;
+  logic result_pending_r;
+  logic open_ready;
+  logic [OFFSET_W:0] offset_r;
+
+  assign open_ready = (state_r == ST_RUN) && (kind_r != REF_PATH) && !queue_valid_r &&
+      ref_ready && !result_pending_r && (offset_r < queue_limit_r);
+  assign o_cmd_ready = ((state_r == ST_IDLE) && ref_ready) || open_ready;
   assign accept = i_cmd_valid && o_cmd_ready;
+  assign start = accept && (state_r == ST_IDLE);
+  assign enqueue = accept && (state_r != ST_IDLE);
   assign abort = i_abort;
 
-  // Choose the reference for the run
+  // Choose the reference for a run from idle
   always_comb begin
     kind = REF_PERIODIC;
     if (i_cmd.mode == ACQ_RUN_PATH) kind = REF_PATH;
@@ -155,121 +188,248 @@ module snf_acq
         (held_segments_r == i_cfg.acq_segments) && (held_period_r == i_cfg.code_period) &&
         (i_ref_code.epoch == fetched_epoch);
     load = !reuse;
-    round_skip = reuse && (kind == REF_PERIODIC) && i_cmd.new_round;
+    hold_first = reuse && (kind == REF_PERIODIC) && i_cmd.new_round;
     length = CHIPS_W'(i_cfg.acq_segments) << $clog2(ACQ_SEGMENT_CHIPS);
     live = length;
     if (kind == REF_PATH && i_cfg.sf < SF_W'(length)) live = CHIPS_W'(i_cfg.sf);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      kind_r <= REF_PERIODIC;
-      mode_r <= ACQ_RUN_SEARCH;
-      dwells_last_r <= '0;
-      window_last_r <= '0;
-      accept_index_r <= '0;
-      long_start_r <= 1'b0;
-      verify_mask_r <= '0;
-      verify_location_r <= '0;
-      segments_r <= SEGMENTS_W'(1);
-      window_r <= '0;
-      mag_shift_r <= '0;
-      slip_r <= '0;
-      period_r <= '0;
-    end else if (accept) begin
-      kind_r <= kind;
-      mode_r <= i_cmd.mode;
-      dwells_last_r <= i_cmd.dwells - ACQ_DWELLS_W'(1);
-      window_last_r <= i_cfg.acq_window - CHIPS_W'(1);
-      accept_index_r <= i_index;
-      long_start_r <= load || round_skip;
-      verify_mask_r <= i_cmd.verify_mask;
-      verify_location_r <= i_cmd.verify_location;
-      segments_r <= i_cfg.acq_segments;
-      window_r <= i_cfg.acq_window;
-      mag_shift_r <= i_cfg.acq_mag_shift;
-      slip_r <= SLIP_W'(i_cfg.acq_slip);
-      period_r <= i_cfg.code_period;
-    end
-  end
-
-  // Index of the first dwell's offset 0, ready one cycle after acceptance
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      target_r <= '0;
-      target_next_r <= '0;
-    end else begin
-      target_r <= accept_index_r + (long_start_r ? START_LONG_INDEX : START_SHORT_INDEX);
-      target_next_r <= accept_index_r +
-          (long_start_r ? START_LONG_INDEX + INDEX_W'(1) : START_SHORT_INDEX + INDEX_W'(1));
-    end
+    anchor_min = ANCHOR_W'(i_cfg.acq_window >> 1);
+    if ((length >> 1) > CHIPS_W'(i_cfg.acq_window >> 1)) anchor_min = ANCHOR_W'(length >> 1);
   end
 
   // Dwell sequencing
-  logic [OFFSET_W:0] offset_r;
   logic [ACQ_DWELLS_W-1:0] dwell_r;
   logic [SLIP_FRACTION-1:0] slip_frac_r;
-  logic skip_r;
+  logic gap_r;
+  logic gap_known_r;
+  logic [GAP_W-1:0] gap_count_r;
+  logic [GAP_W-1:0] gap_target_r;
+  logic signed [1:0] move_r;
+  logic swapped_r;
+  logic gap_open;
   logic step;
   logic step_start;
   logic window_end;
   logic last_dwell;
   logic boundary;
   logic run_end;
+  logic takeover;
+  logic next_round;
+  logic finish;
+  logic go_on;
+  logic hold;
   logic signed [SLIP_W-1:0] slip_sum;
   logic move_later;
   logic move_earlier;
+  logic signed [1:0] move;
+  logic [GAP_W-1:0] path_gap;
+  logic path_rewind;
+  logic more_dwells;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kind_r <= REF_PERIODIC;
+      mode_r <= ACQ_RUN_SEARCH;
+      stream_r <= 1'b0;
+      dwells_last_r <= '0;
+      window_last_r <= '0;
+      accept_index_r <= '0;
+      long_start_r <= 1'b0;
+      hold_first_r <= 1'b0;
+      timed_r <= 1'b0;
+      start_index_r <= '0;
+      verify_mask_r <= '0;
+      verify_location_r <= '0;
+      segments_r <= SEGMENTS_W'(1);
+      window_r <= '0;
+      queue_limit_r <= '0;
+      mag_shift_r <= '0;
+      slip_r <= '0;
+      period_r <= '0;
+      length_r <= '0;
+      live_r <= '0;
+      anchor_min_r <= '0;
+    end else if (start) begin
+      kind_r <= kind;
+      mode_r <= i_cmd.mode;
+      stream_r <= i_cmd.stream;
+      dwells_last_r <= i_cmd.dwells - ACQ_DWELLS_W'(1);
+      window_last_r <= i_cfg.acq_window - CHIPS_W'(1);
+      accept_index_r <= i_index;
+      long_start_r <= load;
+      hold_first_r <= hold_first;
+      timed_r <= i_cmd.timed;
+      start_index_r <= i_cmd.start_index;
+      verify_mask_r <= i_cmd.verify_mask;
+      verify_location_r <= i_cmd.verify_location;
+      segments_r <= i_cfg.acq_segments;
+      window_r <= i_cfg.acq_window;
+      queue_limit_r <= i_cfg.acq_window - (i_cfg.acq_window >> 2) - CHIPS_W'(QUEUE_MARGIN);
+      mag_shift_r <= i_cfg.acq_mag_shift;
+      slip_r <= SLIP_W'(i_cfg.acq_slip);
+      period_r <= i_cfg.code_period;
+      length_r <= length;
+      live_r <= live;
+      anchor_min_r <= anchor_min;
+    end else if (takeover && !abort) begin
+      mode_r <= queue_cmd_r.mode;
+      stream_r <= queue_cmd_r.stream;
+      dwells_last_r <= queue_cmd_r.dwells - ACQ_DWELLS_W'(1);
+      verify_mask_r <= queue_cmd_r.verify_mask;
+      verify_location_r <= queue_cmd_r.verify_location;
+    end
+  end
+
+  // Queue
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || abort) begin
+      queue_valid_r <= 1'b0;
+      queue_cmd_r   <= '0;
+      queue_now_r   <= 1'b0;
+    end else if (enqueue) begin
+      queue_valid_r <= 1'b1;
+      queue_cmd_r   <= i_cmd;
+      queue_now_r   <= (mode_r == ACQ_RUN_SEARCH) && (i_cmd.mode == ACQ_RUN_VERIFY);
+    end else if (takeover) begin
+      queue_valid_r <= 1'b0;
+    end
+  end
+
+  // Index of the first dwell's offset 0, ready one cycle after acceptance
+  logic [INDEX_W-1:0] lead_r;
+  logic [1:0] fetch_age_r;
+  logic retarget;
+  logic retargeted_r;
+  logic late;
+
+  assign retarget = (state_r == ST_FETCH) && ref_ready && (fetch_age_r == 2'd3) && late &&
+      !retargeted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_age_r  <= '0;
+      retargeted_r <= 1'b0;
+    end else if (state_r != ST_FETCH) begin
+      fetch_age_r  <= '0;
+      retargeted_r <= 1'b0;
+    end else begin
+      if (fetch_age_r != 2'd3) fetch_age_r <= fetch_age_r + 2'd1;
+      if (retarget) retargeted_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      target_r <= '0;
+      target_next_r <= '0;
+      lead_r <= '0;
+    end else begin
+      lead_r <= target_r - newest_index_r;
+      if (retarget) begin
+        target_r <= newest_index_r + INDEX_W'(LEAD_MIN);
+        target_next_r <= newest_index_r + INDEX_W'(LEAD_MIN + 1);
+      end else if (state_r != ST_START && !retargeted_r) begin
+        target_r <= timed_r ? start_index_r :
+            accept_index_r + (long_start_r ? START_LONG_INDEX : START_SHORT_INDEX);
+        target_next_r <= timed_r ? start_index_r + INDEX_W'(1) :
+            accept_index_r + (long_start_r ? START_LONG_INDEX + INDEX_W'(1) :
+                                             START_SHORT_INDEX + INDEX_W'(1));
+      end
+    end
+  end
+
+  // A start that the reference missed moves to a few samples ahead
+  assign late = lead_r[INDEX_W-1] || (lead_r < INDEX_W'(LEAD_MIN));
 
   assign step_start = (state_r == ST_START) && eval &&
       (newest_index_r == (lag ? target_next_r : target_r));
-  assign step = step_start || ((state_r == ST_RUN) && eval && !skip_r);
+  assign gap_open = gap_known_r && swapped_r && (gap_count_r >= gap_target_r);
+  assign step = step_start || ((state_r == ST_RUN) && eval && (!gap_r || gap_open));
   assign window_end = (offset_r == window_last_r);
   assign last_dwell = (dwell_r == dwells_last_r);
-  assign boundary = step && window_end && !last_dwell;
-  assign run_end = step && window_end && last_dwell;
+  assign boundary = step && window_end;
+  assign run_end = boundary && last_dwell;
+  assign takeover = boundary && queue_valid_r && (queue_now_r || last_dwell);
+  assign next_round = run_end && !takeover && stream_r;
+  assign finish = run_end && !takeover && !stream_r;
+  assign go_on = boundary && !finish;
+  assign hold = next_round || (takeover && (queue_cmd_r.mode == ACQ_RUN_SEARCH) &&
+                               queue_cmd_r.new_round);
+  assign more_dwells = ((dwell_r + ACQ_DWELLS_W'(1)) != dwells_last_r);
 
   // Integrate the code-rate slip, move the window when a whole offset is crossed. The integral
   // starts at one half, so the window follows the drift rounded to the nearest offset.
   assign slip_sum = $signed({2'b00, slip_frac_r}) + slip_r;
   assign move_later = !slip_sum[SLIP_W-1] && slip_sum[SLIP_FRACTION];
   assign move_earlier = slip_sum[SLIP_W-1];
-  assign rewind = boundary && move_earlier;
+  assign move = move_later ? 2'sd1 : (move_earlier ? -2'sd1 : 2'sd0);
+
+  // Path dwells lie 2A samples apart, A chips from one symbol boundary to the next
+  assign path_gap = GAP_W'({anchor_chips, 1'b0}) - GAP_W'(window_r);
+  assign path_rewind = (kind_r == REF_PATH) && anchor_valid && (path_gap == '0);
+  assign rewind = go_on && move_earlier && ((kind_r != REF_PATH) || path_rewind);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || abort || accept) begin
+    if (!i_rst_n || abort || start) begin
       offset_r <= '0;
       dwell_r <= '0;
-      slip_frac_r <= SLIP_HALF;
-      skip_r <= 1'b0;
+      gap_r <= 1'b0;
+      gap_known_r <= 1'b0;
+      gap_count_r <= '0;
+      gap_target_r <= '0;
+      move_r <= '0;
+      swapped_r <= 1'b1;
     end else if (step) begin
+      gap_r <= 1'b0;
       if (window_end) begin
         offset_r <= '0;
-        dwell_r <= dwell_r + ACQ_DWELLS_W'(1);
-        slip_frac_r <= slip_sum[SLIP_FRACTION-1:0];
-        skip_r <= move_later;
+        dwell_r <= (takeover || next_round) ? '0 : dwell_r + ACQ_DWELLS_W'(1);
+        gap_r <= !finish;
+        gap_count_r <= '0;
+        move_r <= move;
+        if (kind_r != REF_PATH || path_rewind) begin
+          gap_known_r  <= 1'b1;
+          gap_target_r <= GAP_W'(move_later);
+        end else if (anchor_valid) begin
+          gap_known_r  <= 1'b1;
+          gap_target_r <= path_gap + GAP_W'(move);
+        end else begin
+          gap_known_r <= 1'b0;
+        end
+        swapped_r <= (kind_r != REF_PATH) || ref_ready;
       end else begin
         offset_r <= offset_r + CHIPS_W'(1);
       end
-    end else if ((state_r == ST_RUN) && eval) begin
-      skip_r <= 1'b0;
+    end else begin
+      if ((state_r == ST_RUN) && eval && gap_r) gap_count_r <= gap_count_r + GAP_W'(1);
+      if (gap_r && !gap_known_r && anchor_valid) begin
+        gap_known_r  <= 1'b1;
+        gap_target_r <= path_gap + GAP_W'(move_r);
+      end
+      if (gap_r && !swapped_r && ref_ready) swapped_r <= 1'b1;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || abort || start) slip_frac_r <= SLIP_HALF;
+    else if (boundary) slip_frac_r <= slip_sum[SLIP_FRACTION-1:0];
   end
 
   // Run state
   logic peaks_done;
   logic fetch_swap;
 
-  assign fetch_swap = (state_r == ST_FETCH) && ref_ready && !abort;
+  assign fetch_swap = (state_r == ST_FETCH) && ref_ready && (fetch_age_r == 2'd3) &&
+      (!late || retargeted_r) && !abort;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || abort) begin
       state_r <= ST_IDLE;
     end else begin
       case (state_r)
-        ST_IDLE:   if (accept) state_r <= ST_FETCH;
+        ST_IDLE:   if (start) state_r <= ST_FETCH;
         ST_FETCH:  if (fetch_swap) state_r <= ST_START;
-        ST_START:  if (step_start) state_r <= run_end ? ST_FINISH : ST_RUN;
-        ST_RUN:    if (run_end) state_r <= ST_FINISH;
+        ST_START:  if (step_start) state_r <= ST_RUN;
+        ST_RUN:    if (finish) state_r <= ST_FINISH;
         ST_FINISH: if (peaks_done) state_r <= ST_IDLE;
         default:   state_r <= ST_IDLE;
       endcase
@@ -283,7 +443,7 @@ module snf_acq
       held_kind_r <= REF_PERIODIC;
       held_segments_r <= '0;
       held_period_r <= '0;
-    end else if (accept) begin
+    end else if (start) begin
       held_valid_r <= 1'b0;
     end else if ((state_r == ST_FINISH) && peaks_done) begin
       held_valid_r <= (kind_r != REF_PATH);
@@ -293,25 +453,40 @@ module snf_acq
     end
   end
 
-  // Reference operations
-  assign ref_load = accept && load && !abort;
-  assign ref_advance = (accept && round_skip && !abort) ||
-      ((fetch_swap || (boundary && !abort)) && (kind_r == REF_PERIODIC));
-  assign advance_chips = accept ? (i_cfg.acq_window >> 1) : (window_r >> 1);
-  assign ref_swap = fetch_swap || (boundary && !abort && (kind_r == REF_PERIODIC));
+  // Reference operations. The first dwell of a new round keeps the reference of the round before,
+  // so the hypotheses move back by N/2 chips, and a verify behind a search round fetches N/2
+  // extra chips, so it takes over with the hypotheses of the round before.
+  logic path_swap_late;
+
+  assign path_swap_late = (kind_r == REF_PATH) && (state_r == ST_RUN) && gap_r && !swapped_r &&
+      ref_ready && !step && !abort;
+  assign ref_load = start && load && !abort;
+  assign ref_advance = !abort && (kind_r == REF_PERIODIC) &&
+      ((fetch_swap && !hold_first_r) || (go_on && !hold) ||
+       (enqueue && (mode_r == ACQ_RUN_SEARCH) && (i_cmd.mode == ACQ_RUN_VERIFY)));
+  assign ref_anchor = !abort && (kind_r == REF_PATH) &&
+      ((fetch_swap && (dwells_last_r != '0)) || (go_on && ref_ready && more_dwells) ||
+       (path_swap_late && (dwell_r != dwells_last_r)));
+  assign ref_swap = !abort && ((fetch_swap && !hold_first_r) ||
+                               (go_on && (kind_r == REF_PERIODIC) && !hold) ||
+                               (go_on && (kind_r == REF_PATH) && ref_ready) || path_swap_late);
 
   snf_acq_ref u_ref (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_load         (ref_load),
-      .i_load_length  (length),
-      .i_load_live    (live),
+      .i_load_length  (start ? length : length_r),
+      .i_load_live    (start ? live : live_r),
       .i_advance      (ref_advance),
-      .i_advance_chips(advance_chips),
+      .i_advance_chips(window_r >> 1),
+      .i_anchor       (ref_anchor),
+      .i_anchor_min   (anchor_min_r),
       .i_swap         (ref_swap),
       .i_drop         (abort),
-      .i_period       (accept ? i_cfg.code_period : period_r),
+      .i_period       (start ? i_cfg.code_period : period_r),
       .o_ready        (ref_ready),
+      .o_anchor_valid (anchor_valid),
+      .o_anchor_chips (anchor_chips),
       .o_ref_req      (o_ref_req),
       .i_ref          (i_ref),
       .i_ref_code     (i_ref_code),
@@ -335,6 +510,27 @@ module snf_acq
     end else if (dwell_begin) begin
       dwell_start_r <= eval_index;
       dwell_ref_r   <= ref_phase;
+    end
+  end
+
+  // Last dwell of a finished run, until its result leaves
+  acq_run_e result_mode_r;
+  logic [INDEX_W-1:0] result_start_r;
+  logic [CODE_PHASE_W-1:0] result_ref_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || abort) begin
+      result_pending_r <= 1'b0;
+      result_mode_r <= ACQ_RUN_SEARCH;
+      result_start_r <= '0;
+      result_ref_r <= '0;
+    end else if (run_end) begin
+      result_pending_r <= 1'b1;
+      result_mode_r <= mode_r;
+      result_start_r <= dwell_start_r;
+      result_ref_r <= dwell_ref_r;
+    end else if (peaks_done) begin
+      result_pending_r <= 1'b0;
     end
   end
 
@@ -432,7 +628,6 @@ module snf_acq
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_flush          (abort),
-      .i_start          (accept),
       .i_path           (kind_r == REF_PATH),
       .i_verify         (mode_r == ACQ_RUN_VERIFY),
       .i_verify_mask    (verify_mask_r),
@@ -451,35 +646,29 @@ module snf_acq
     if (!i_rst_n) begin
       o_result <= '0;
     end else begin
-      o_result.done <= (state_r == ST_FINISH) && peaks_done && !abort;
-      if ((state_r == ST_FINISH) && peaks_done && !abort) begin
-        o_result.mode <= mode_r;
+      o_result.done <= peaks_done && !abort;
+      if (peaks_done && !abort) begin
+        o_result.mode <= result_mode_r;
         o_result.peak <= peaks;
         o_result.noise_sum <= noise;
-        o_result.ref_phase <= dwell_ref_r;
-        o_result.dwell_start <= dwell_start_r;
+        o_result.ref_phase <= result_ref_r;
+        o_result.dwell_start <= result_start_r;
       end
     end
   end
 
 `ifndef SYNTHESIS
-  // Every accepted command ends in a result or an abort
-  logic run_open_r;
+  a_queue_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_FINISH) |-> !queue_valid_r)
+  else $error("snf_acq: queued command dropped at the end of a run");
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) run_open_r <= 1'b0;
-    else if (abort || o_result.done) run_open_r <= accept && !abort;
-    else if (accept) run_open_r <= 1'b1;
-  end
+  a_one_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_end |-> !result_pending_r)
+  else $error("snf_acq: run ended while the result of the one before was pending");
 
-  a_no_command_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (state_r == ST_IDLE) && run_open_r |-> o_result.done)
-  else $error("snf_acq: command ended without a result");
-
-  a_one_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !run_open_r || o_result.done)
-  else $error("snf_acq: command accepted while a run is open");
+  a_result_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) peaks_done |-> result_pending_r)
+  else $error("snf_acq: result without a finished run");
 
   a_done_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_result.done |-> !$isunknown(o_result))
@@ -491,23 +680,59 @@ module snf_acq
 
   a_reference_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (state_r == ST_FETCH) && eval |-> (eval_index != target_r))
+                   (state_r == ST_FETCH) && !timed_r |-> !retarget)
   else $error("snf_acq: first dwell reached before its reference was loaded");
+
+  a_timed_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == ST_FETCH) && timed_r |-> !retarget)
+  else $warning("snf_acq: start_index %0d passed before the reference was loaded", target_r);
+
+  a_gap_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == ST_RUN) && gap_r && gap_known_r |-> (gap_count_r <= gap_target_r))
+  else $error("snf_acq: path dwell reference not ready at its start");
 
   a_generator_still :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ref_advance && !accept |-> (i_ref_code.epoch == fetched_epoch))
+                   ref_advance && !start |-> (i_ref_code.epoch == fetched_epoch))
   else $error("snf_acq: acquisition generator moved during a run");
+
+  a_queue_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   enqueue |-> ((i_cmd.mode == ACQ_RUN_VERIFY) && (kind_r == REF_PERIODIC)) ||
+                   ((i_cmd.mode == ACQ_RUN_SEARCH) && (mode_r == ACQ_RUN_SEARCH)))
+  else $error("snf_acq: only a periodic verify, or a search behind a search, can be queued");
+
+  a_queue_config :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   enqueue |-> (i_cfg.acq_segments == segments_r) &&
+                   (i_cfg.acq_window == window_r) && (i_cfg.code_period == period_r) &&
+                   (i_cfg.triggered == (kind_r == REF_TRIGGERED)))
+  else $error("snf_acq: queued command with another acquisition configuration");
+
+  a_stream_periodic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept && i_cmd.stream |-> (i_cmd.mode == ACQ_RUN_SEARCH))
+  else $error("snf_acq: only a search can stream");
+
+  a_path_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   start && (i_cmd.mode == ACQ_RUN_PATH) |-> (i_ref_code.chip_in_sym == '0))
+  else
+    $error(
+        "snf_acq: path run started with GEN_ACQ at chip %0d of its symbol", i_ref_code.chip_in_sym
+    );
 
   a_window_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept |-> (i_cfg.acq_window >= 12'd64) && (i_cfg.acq_window <= 12'd2048) &&
+                   start |-> (i_cfg.acq_window >= 12'd64) && (i_cfg.acq_window <= 12'd2048) &&
                    (i_cfg.acq_window[2:0] == 3'd0))
   else $error("snf_acq: acq_window %0d is not a multiple of 8 in 64..2048", i_cfg.acq_window);
 
   a_segments_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept |-> (i_cfg.acq_segments >= 5'd1) && (i_cfg.acq_segments <= 5'd16))
+                   start |-> (i_cfg.acq_segments >= 5'd1) && (i_cfg.acq_segments <= 5'd16))
   else $error("snf_acq: acq_segments %0d outside 1..16", i_cfg.acq_segments);
 
   a_dwells_legal :
@@ -516,7 +741,7 @@ module snf_acq
   else $error("snf_acq: %0d dwells outside 1..512", i_cmd.dwells);
 
   a_slip_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> ($signed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> ($signed(
       i_cfg.acq_slip
   ) < 32'sh0100_0000) && ($signed(
       i_cfg.acq_slip
@@ -525,12 +750,12 @@ module snf_acq
 
   a_period_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept |-> (i_cfg.code_period >= CODE_PHASE_W'(2)))
+                   start |-> (i_cfg.code_period >= CODE_PHASE_W'(2)))
   else $error("snf_acq: code_period %0d below 2", i_cfg.code_period);
 
   a_path_symbol :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept && (i_cmd.mode == ACQ_RUN_PATH) |-> (i_cfg.sf != '0))
+                   start && (i_cmd.mode == ACQ_RUN_PATH) |-> (i_cfg.sf != '0))
   else $error("snf_acq: path mode needs a spreading factor");
 
   a_mode_legal :

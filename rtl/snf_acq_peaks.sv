@@ -7,8 +7,7 @@ module snf_acq_peaks
     input logic i_rst_n,
     input logic i_flush,
 
-    // Run setup, held for the run
-    input logic                  i_start,
+    // Setup of the run in progress, taken with offset 0 of its last dwell
     input logic                  i_path,
     input logic                  i_verify,
     input logic  [NUM_PEAKS-1:0] i_verify_mask,
@@ -42,6 +41,35 @@ module snf_acq_peaks
     return (second.energy > first.energy) ? second : first;
   endfunction
 
+  // Hold the run setup while its last dwell streams past, so the next run can take over behind it
+  logic restart;
+  logic path_r;
+  logic verify_r;
+  logic [NUM_PEAKS-1:0] mask_r;
+  cell_t [NUM_PEAKS-1:0] location_r;
+  logic verify_now;
+  logic [NUM_PEAKS-1:0] mask_now;
+  cell_t [NUM_PEAKS-1:0] location_now;
+
+  assign restart = i_valid && (i_offset == '0);
+  assign verify_now = restart ? i_verify : verify_r;
+  assign mask_now = restart ? i_verify_mask : mask_r;
+  assign location_now = restart ? i_verify_location : location_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      path_r <= 1'b0;
+      verify_r <= 1'b0;
+      mask_r <= '0;
+      location_r <= '0;
+    end else if (restart) begin
+      path_r <= i_path;
+      verify_r <= i_verify;
+      mask_r <= i_verify_mask;
+      location_r <= i_verify_location;
+    end
+  end
+
   // Maximum over bins, first half of the tree
   best_t quarter_best_r[QUARTERS];
   logic [ACQ_CELL_W-1:0] bin0_energy_r;
@@ -73,15 +101,24 @@ module snf_acq_peaks
   best_t candidate_r;
   logic [OFFSET_W-1:0] candidate_offset_r;
   logic candidate_valid_r;
+  logic max_end_r;
+  logic candidate_end_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) candidate_valid_r <= 1'b0;
-    else candidate_valid_r <= max_valid_r;
+    if (!i_rst_n || i_flush) begin
+      candidate_valid_r <= 1'b0;
+      max_end_r <= 1'b0;
+      candidate_end_r <= 1'b0;
+    end else begin
+      candidate_valid_r <= max_valid_r;
+      max_end_r <= i_valid && i_end;
+      candidate_end_r <= max_valid_r && max_end_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (max_valid_r) begin
-      if (i_path) begin
+      if (path_r) begin
         candidate_r <= '{bin0_energy_r, BIN_W'(0)};
       end else begin
         candidate_r <= pick(pick(quarter_best_r[0], quarter_best_r[1]),
@@ -115,22 +152,36 @@ module snf_acq_peaks
   end
 
   // Entries up to the one a neighbour replaces move down, the rest stay
+  peak_t [NUM_PEAKS-1:0] list_nxt;
+
   always_comb begin
     reach[NUM_PEAKS-1] = !(|near) || near[NUM_PEAKS-1];
     for (int i = NUM_PEAKS - 2; i >= 0; i--) reach[i] = reach[i+1] || near[i];
     take = (|near) ? |(near & above) : above[NUM_PEAKS-1];
     for (int i = 1; i < NUM_PEAKS; i++) insert[i] = above[i] && !above[i-1];
+    list_nxt = list_r;
+    if (take) begin
+      if (above[0]) list_nxt[0] = candidate_peak;
+      for (int i = 1; i < NUM_PEAKS; i++) begin
+        if (above[i] && reach[i]) list_nxt[i] = insert[i] ? candidate_peak : list_r[i-1];
+      end
+    end
+  end
+
+  // Keep the finished list and start the next one empty
+  peak_t [NUM_PEAKS-1:0] list_result_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      list_r <= '0;
+    end else if (candidate_valid_r) begin
+      list_r <= candidate_end_r ? '0 : list_nxt;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) begin
-      list_r <= '0;
-    end else if (candidate_valid_r && take) begin
-      if (above[0]) list_r[0] <= candidate_peak;
-      for (int i = 1; i < NUM_PEAKS; i++) begin
-        if (above[i] && reach[i]) list_r[i] <= insert[i] ? candidate_peak : list_r[i-1];
-      end
-    end
+    if (!i_rst_n) list_result_r <= '0;
+    else if (candidate_valid_r && candidate_end_r) list_result_r <= list_nxt;
   end
 
   // Noise sum over every final cell
@@ -160,13 +211,30 @@ module snf_acq_peaks
     else noise_valid_r <= max_valid_r;
   end
 
+  logic [NOISE_W-1:0] noise_nxt;
+  logic [NOISE_W-1:0] noise_result_r;
+
+  assign noise_nxt = noise_r + NOISE_W'(word_sum_r);
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) noise_r <= '0;
-    else if (noise_valid_r) noise_r <= noise_r + NOISE_W'(word_sum_r);
+    if (!i_rst_n || i_flush) noise_r <= '0;
+    else if (noise_valid_r) noise_r <= candidate_end_r ? '0 : noise_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) noise_result_r <= '0;
+    else if (noise_valid_r && candidate_end_r) noise_result_r <= noise_nxt;
   end
 
   // Verify capture, one unit per candidate
   peak_t [NUM_PEAKS-1:0] capture_r;
+  peak_t [NUM_PEAKS-1:0] capture_result_r;
+  logic capture_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) capture_end_r <= 1'b0;
+    else capture_end_r <= candidate_valid_r && candidate_end_r;
+  end
 
   for (genvar c = 0; c < NUM_PEAKS; c++) begin : g_capture
     logic [BIN_W-1:0] bin_low;
@@ -182,17 +250,18 @@ module snf_acq_peaks
     best_t best_r;
     logic [OFFSET_W-1:0] offset_r[3];
     logic [2:0] match_r;
+    peak_t capture_nxt;
 
     // Three bins around the location in ascending bin order, so ties go to the lower number
     always_comb begin
-      bin_low  = i_verify_location[c].bin - BIN_W'(1);
-      bin_mid  = i_verify_location[c].bin;
-      bin_high = i_verify_location[c].bin + BIN_W'(1);
-      if (i_verify_location[c].bin == '0) begin
+      bin_low  = location_now[c].bin - BIN_W'(1);
+      bin_mid  = location_now[c].bin;
+      bin_high = location_now[c].bin + BIN_W'(1);
+      if (location_now[c].bin == '0) begin
         bin_low  = '0;
         bin_mid  = BIN_W'(1);
         bin_high = '1;
-      end else if (i_verify_location[c].bin == '1) begin
+      end else if (location_now[c].bin == '1) begin
         bin_low  = '0;
         bin_mid  = BIN_W'(ACQ_BINS - 2);
         bin_high = '1;
@@ -201,7 +270,7 @@ module snf_acq_peaks
 
     // Offset reach one of the location
     assign offset_plus   = {1'b0, i_offset} + (OFFSET_W + 1)'(1);
-    assign location_plus = {1'b0, i_verify_location[c].offset} + (OFFSET_W + 1)'(1);
+    assign location_plus = {1'b0, location_now[c].offset} + (OFFSET_W + 1)'(1);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_flush) begin
@@ -209,8 +278,8 @@ module snf_acq_peaks
       end else begin
         match_r <= {
           match_r[1:0],
-          i_valid && i_verify && i_verify_mask[c] &&
-                                  (offset_plus >= {1'b0, i_verify_location[c].offset}) &&
+          i_valid && verify_now && mask_now[c] &&
+                                  (offset_plus >= {1'b0, location_now[c].offset}) &&
                                   ({1'b0, i_offset} <= location_plus)
         };
       end
@@ -235,29 +304,45 @@ module snf_acq_peaks
     end
 
     // Keep the largest, the earlier offset wins a tie
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_start) begin
-        capture_r[c] <= '0;
-      end else if (match_r[2] && (!capture_r[c].valid || best_r.energy > capture_r[c].energy)) begin
-        capture_r[c].valid <= 1'b1;
-        capture_r[c].energy <= best_r.energy;
-        capture_r[c].location.offset <= offset_r[2];
-        capture_r[c].location.bin <= best_r.bin;
+    always_comb begin
+      capture_nxt = capture_r[c];
+      if (match_r[2] && (!capture_r[c].valid || best_r.energy > capture_r[c].energy)) begin
+        capture_nxt.valid = 1'b1;
+        capture_nxt.energy = best_r.energy;
+        capture_nxt.location.offset = offset_r[2];
+        capture_nxt.location.bin = best_r.bin;
       end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) capture_r[c] <= '0;
+      else capture_r[c] <= capture_end_r ? '0 : capture_nxt;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) capture_result_r[c] <= '0;
+      else if (capture_end_r) capture_result_r[c] <= capture_nxt;
     end
   end
 
   // Results once the last word has passed every stage
   logic [DONE_STAGES-1:0] end_r;
 
+  logic end_verify_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) end_r <= '0;
     else end_r <= {end_r[DONE_STAGES-2:0], i_valid && i_end};
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) end_verify_r <= 1'b0;
+    else if (i_valid && i_end) end_verify_r <= verify_now;
+  end
+
   assign o_done  = end_r[DONE_STAGES-1];
-  assign o_peak  = i_verify ? capture_r : list_r;
-  assign o_noise = noise_r;
+  assign o_peak  = end_verify_r ? capture_result_r : list_result_r;
+  assign o_noise = noise_result_r;
 
 `ifndef SYNTHESIS
   // Listed entries stay sorted and more than one chip apart

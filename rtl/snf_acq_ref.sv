@@ -5,7 +5,8 @@ module snf_acq_ref
 #(
     localparam int CHIPS_W   = OFFSET_W + 1,
     localparam int PAIRS_W   = OFFSET_W,
-    localparam int PENDING_W = 6
+    localparam int PENDING_W = 6,
+    localparam int ANCHOR_W  = SF_W + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -16,10 +17,16 @@ module snf_acq_ref
     input  logic [     CHIPS_W-1:0] i_load_live,
     input  logic                    i_advance,
     input  logic [     CHIPS_W-1:0] i_advance_chips,
+    input  logic                    i_anchor,
+    input  logic [    ANCHOR_W-1:0] i_anchor_min,
     input  logic                    i_swap,
     input  logic                    i_drop,
     input  logic [CODE_PHASE_W-1:0] i_period,
     output logic                    o_ready,
+
+    // Chips from one symbol boundary to the next, after an anchor
+    output logic                o_anchor_valid,
+    output logic [ANCHOR_W-1:0] o_anchor_chips,
 
     // Acquisition generator, of which only the epoch is used
     output logic       o_ref_req,
@@ -53,6 +60,14 @@ module snf_acq_ref
   logic [CODE_PHASE_W-1:0] active_phase_r;
   logic                    request_d_r;
   logic [CODE_PHASE_W-1:0] fetched_epoch_r;
+  logic                    skip_r;
+  logic [   PENDING_W-1:0] discard_r;
+  logic [    ANCHOR_W-1:0] distance_r;
+  logic [    ANCHOR_W-1:0] anchor_min_r;
+  logic [     CHIPS_W-1:0] anchor_length_r;
+  logic [     CHIPS_W-1:0] anchor_live_r;
+  logic                    anchor_valid_r;
+  logic [    ANCHOR_W-1:0] anchor_chips_r;
 
   logic                    request;
   logic                    arrive;
@@ -63,13 +78,20 @@ module snf_acq_ref
   logic [CODE_PHASE_W-1:0] phase_plus;
   logic [  CODE_PHASE_W:0] phase_wrapped;
   logic [   PENDING_W-1:0] pending_nxt;
+  logic                    found;
+  logic                    discard;
 
-  // Request two chips per cycle until the count is met
-  assign request = (request_left_r != '0);
+  // Request two chips per cycle until the count is met, or while skipping to a symbol boundary
+  assign request = (request_left_r != '0) || skip_r;
   assign o_ref_req = request;
 
-  // Keep arrivals, discard what was in flight at a drop
-  assign arrive = i_ref.valid && !drain_r && !i_drop;
+  // Stop the skip at the first symbol boundary far enough from the last one. The boundary is
+  // seen at a request, so it always starts a pair.
+  assign found = skip_r && !i_drop && (distance_r >= anchor_min_r) && (i_ref_code.chip_in_sym == '0);
+
+  // Keep arrivals, discard skipped pairs and what was in flight at a drop
+  assign discard = i_ref.valid && (discard_r != '0);
+  assign arrive = i_ref.valid && !drain_r && !i_drop && !discard;
   assign pad = (request_left_r == '0) && (pending_r == '0) && (pad_left_r != '0) && !i_drop;
   assign shift = arrive || pad;
   assign shift_chips = pad ? 2'b00 : i_ref.chips;
@@ -90,6 +112,7 @@ module snf_acq_ref
       drain_r <= 1'b0;
       capture_r <= 1'b0;
       advancing_r <= 1'b0;
+      skip_r <= 1'b0;
       wrap_step_r <= '0;
     end else begin
       pending_r <= pending_nxt;
@@ -98,11 +121,20 @@ module snf_acq_ref
         request_left_r <= '0;
         pad_left_r <= '0;
         capture_r <= 1'b0;
+        skip_r <= 1'b0;
         drain_r <= (pending_nxt != '0);
       end else begin
         if (drain_r && pending_nxt == '0) drain_r <= 1'b0;
 
-        if (i_load) begin
+        if (found) begin
+          request_left_r <= PAIRS_W'(((anchor_live_r + CHIPS_W'(1)) >> 1) - CHIPS_W'(1));
+          pad_left_r <= PAIRS_W'((anchor_length_r >> 1) - ((anchor_live_r + CHIPS_W'(1)) >> 1));
+          live_left_r <= anchor_live_r;
+          skip_r <= 1'b0;
+        end else if (i_anchor) begin
+          skip_r <= 1'b1;
+          advancing_r <= 1'b0;
+        end else if (i_load) begin
           request_left_r <= PAIRS_W'((i_load_live + CHIPS_W'(1)) >> 1);
           pad_left_r <= PAIRS_W'((i_load_length >> 1) - ((i_load_live + CHIPS_W'(1)) >> 1));
           live_left_r <= i_load_live;
@@ -119,12 +151,45 @@ module snf_acq_ref
           if (request) capture_r <= 1'b0;
         end
 
-        if (shift && !i_load && !i_advance) begin
+        if (shift && !i_load && !i_advance && !found) begin
           live_left_r <= (live_left_r > CHIPS_W'(1)) ? live_left_r - CHIPS_W'(2) : '0;
         end
       end
 
       if (i_load || i_advance) wrap_step_r <= (CODE_PHASE_W + 1)'(2) - {1'b0, i_period};
+    end
+  end
+
+  // Skipped pairs still in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) discard_r <= '0;
+    else discard_r <= discard_r + PENDING_W'(skip_r && !found && !i_drop) - PENDING_W'(discard);
+  end
+
+  // Distance from the boundary of the last load, and the next anchor
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_drop) begin
+      distance_r <= '0;
+      anchor_min_r <= '0;
+      anchor_length_r <= '0;
+      anchor_live_r <= '0;
+      anchor_valid_r <= 1'b0;
+      anchor_chips_r <= '0;
+    end else begin
+      if ((request && capture_r) || found) distance_r <= ANCHOR_W'(2);
+      else if (request) distance_r <= distance_r + ANCHOR_W'(2);
+
+      if (i_anchor) begin
+        anchor_min_r <= i_anchor_min;
+        anchor_length_r <= i_load_length;
+        anchor_live_r <= i_load_live;
+        anchor_valid_r <= 1'b0;
+      end else if (i_load) begin
+        anchor_valid_r <= 1'b0;
+      end else if (found) begin
+        anchor_valid_r <= 1'b1;
+        anchor_chips_r <= distance_r;
+      end
     end
   end
 
@@ -140,7 +205,7 @@ module snf_acq_ref
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shadow_phase_r <= '0;
-    end else if (request && capture_r && !i_drop) begin
+    end else if (((request && capture_r) || found) && !i_drop) begin
       shadow_phase_r <= i_ref_code.epoch;
     end else if (arrive && advancing_r) begin
       shadow_phase_r <= phase_wrapped[CODE_PHASE_W] ? phase_plus : phase_wrapped[CODE_PHASE_W-1:0];
@@ -175,11 +240,14 @@ module snf_acq_ref
   assign o_weight = active_weight_r;
   assign o_mask = active_mask_r;
   assign o_phase = active_phase_r;
+  assign o_anchor_valid = anchor_valid_r;
+  assign o_anchor_chips = anchor_chips_r;
   assign o_ready = !request && (pending_r == '0) && (pad_left_r == '0) && !drain_r;
 
 `ifndef SYNTHESIS
   a_no_overlap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_load || i_advance) |-> o_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_load || i_advance || i_anchor) |-> o_ready)
   else $error("snf_acq_ref: load or advance while the shadow copy is busy");
 
   a_swap_ready :
@@ -198,6 +266,15 @@ module snf_acq_ref
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_load |-> (i_load_live != '0) && (i_load_live <= i_load_length))
   else $error("snf_acq_ref: load needs 1..length live chips");
+
+  a_anchor_reach :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_r |-> (distance_r != '1))
+  else $error("snf_acq_ref: no symbol boundary found, is sf above 65,536?");
+
+  a_anchor_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_anchor |-> (i_load_live != '0) && (i_load_live <= i_load_length))
+  else $error("snf_acq_ref: anchor needs 1..length live chips");
 
   a_period_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -77,9 +77,9 @@ def parse_stim(path, tally):
             if values:
                 samples.append(values)
         elif kind == "verify":
-            values = ints(words[1:], where, tally, 3)
+            values = ints(words[1:], where, tally, 4)
             if values:
-                verify[values[0]] = (values[1], values[2])
+                verify.setdefault(values[0], {})[values[1]] = (values[2], values[3])
         else:
             tally.error(f"{where}: unknown line '{' '.join(words[:3])}'")
     return cfg, code, samples, verify
@@ -89,7 +89,7 @@ def parse_cfg(cfg, tally):
     if cfg is None:
         tally.error("acq_stim.txt has no cfg line")
         return None
-    need = ("segments", "window", "in_shift", "mag_shift", "mode", "period", "dwells", "slip")
+    need = ("segments", "window", "in_shift", "mag_shift", "mode", "period", "dwells", "slip", "sf")
     missing = [k for k in need if k not in cfg]
     if missing:
         tally.error(f"cfg lacks {', '.join(missing)}")
@@ -106,71 +106,103 @@ def parse_cfg(cfg, tally):
     if not 1 <= out["segments"] <= 16:
         tally.error(f"cfg segments {out['segments']} outside 1..16")
         return None
-    if not 0 <= out["in_shift"] <= 11 or out["window"] < 1 or out["dwells"] < 1:
-        tally.error("cfg in_shift, window or dwells out of range")
+    if not 0 <= out["in_shift"] <= 11 or out["window"] < 1 or out["dwells"] < 1 or out["sf"] < 1:
+        tally.error("cfg in_shift, window, dwells or sf out of range")
         return None
     return out
 
 
+HOWS = {0: "idle", 1: "hold", 2: "advance", 3: "extra"}
+
+
 def parse_rtl(path, tally):
-    rtl = {"dwell": [], "fft": [], "cell": {}, "peak": {}, "noise": None, "capture": {}}
+    rtl = {"run": {}, "dwell": [], "fft": [], "cell": {}, "peak": {}, "noise": {}, "capture": {},
+           "result": []}
     for where, words in read_lines(path, tally):
         kind = words[0]
-        if kind == "dwell" and len(words) == 6 and words[2] == "start" and words[4] == "ref":
-            values = ints([words[1], words[3], words[5]], where, tally)
+        if kind == "run" and len(words) == 8 and words[2::2] == ["mode", "how", "dwells"]:
+            values = ints([words[1], words[5], words[7]], where, tally)
+            if values:
+                if values[1] not in HOWS:
+                    tally.error(f"{where}: unknown takeover {values[1]}")
+                    continue
+                rtl["run"][values[0]] = {"mode": words[3], "how": HOWS[values[1]], "dwells": values[2]}
+        elif kind == "dwell" and len(words) == 7 and words[3] == "start" and words[5] == "ref":
+            values = ints([words[1], words[2], words[4], words[6]], where, tally)
             if values:
                 rtl["dwell"].append(values)
         elif kind == "fft":
             values = ints(words[1:], where, tally, 33)
             if values:
                 rtl["fft"].append(values)
+        elif kind == "result":
+            values = ints([words[1], words[3]], where, tally) if len(words) == 4 else None
+            if values:
+                rtl["result"].append(values)
+            elif len(words) != 4:
+                tally.error(f"{where}: result line needs 'result <k> run <r>'")
         elif kind == "cell":
-            values = ints(words[1:], where, tally, 17)
+            values = ints(words[1:], where, tally, 18)
             if values:
-                if values[0] in rtl["cell"]:
-                    tally.error(f"{where}: second cell line for offset {values[0]}")
-                rtl["cell"][values[0]] = values[1:]
+                cells = rtl["cell"].setdefault(values[0], {})
+                if values[1] in cells:
+                    tally.error(f"{where}: second cell line for run {values[0]} offset {values[1]}")
+                cells[values[1]] = values[2:]
         elif kind in ("peak", "capture"):
-            values = ints(words[1:], where, tally, 5)
+            values = ints(words[1:], where, tally, 6)
             if values:
-                rtl[kind][values[0]] = values[1:]
+                rtl[kind].setdefault(values[0], {})[values[1]] = values[2:]
         elif kind == "noise":
-            values = ints(words[1:], where, tally, 1)
+            values = ints(words[1:], where, tally, 2)
             if values:
-                rtl["noise"] = values[0]
+                rtl["noise"][values[0]] = values[1]
         else:
             tally.error(f"{where}: unknown line '{' '.join(words[:3])}'")
     return rtl
 
 
-def check_dwells(cfg, code_period, dwells, tally):
+def check_dwells(cfg, run, rtl, tally):
+    """Spacing and reference of every dwell, within a run and across a takeover."""
     window = cfg["window"]
-    if len(dwells) != cfg["dwells"]:
-        tally.error(f"{len(dwells)} dwell lines for a run of {cfg['dwells']} dwells")
-    numbers = [d[0] for d in dwells]
-    if numbers != list(range(len(dwells))):
-        tally.error(f"dwell numbers {numbers[:8]} are not 0, 1, 2, ...")
-    for previous, current in zip(dwells, dwells[1:]):
-        step = current[1] - previous[1]
-        if cfg["slip"] == 0:
-            tally.count("dwell start", step == window,
-                        f"dwell {current[0]} starts {step} samples after dwell {previous[0]}, expected {window}")
+    period = cfg["period"]
+    dwells = rtl["dwell"]
+    runs = rtl["run"]
+    step_chips = window // 2
+    spacing = window
+    if cfg["mode"] == "path":
+        step_chips = fixed.path_anchor_step(cfg["sf"], window, run.length)
+        spacing = 2 * step_chips
+    elif cfg["mode"] == "triggered":
+        step_chips = 0
+    counts = {}
+    for number, dwell in enumerate(dwells):
+        r, d, start, ref = dwell
+        if r not in runs:
+            tally.error(f"dwell of run {r}, which has no run line")
+            return
+        tally.count("dwell ref range", 0 <= ref < period, f"run {r} dwell {d} ref {ref} outside 0..P-1")
+        expect_d = counts.get(r, 0)
+        counts[r] = expect_d + 1
+        tally.count("dwell number", d == expect_d, f"run {r} dwell {d}, expected {expect_d}")
+        how = runs[r]["how"]
+        if number == 0 or (d == 0 and how == "idle"):
+            continue
+        _, _, previous_start, previous_ref = dwells[number - 1]
+        if d == 0 and cfg["mode"] == "periodic":
+            expect_ref = fixed.takeover_reference(previous_ref, how, window, period)
         else:
-            tally.count("dwell start", abs(step - window) <= 1,
-                        f"dwell {current[0]} starts {step} samples after dwell {previous[0]}, expected {window} +/- 1")
-    if cfg["mode"] == "triggered":
-        for d in dwells:
-            tally.count("dwell ref", d[2] == 0, f"dwell {d[0]} ref {d[2]}, triggered mode expects 0")
-    elif cfg["mode"] == "periodic" and cfg["slip"] == 0:
-        for previous, current in zip(dwells, dwells[1:]):
-            expect = (previous[2] + window // 2) % code_period
-            tally.count("dwell ref", current[2] == expect,
-                        f"dwell {current[0]} ref {current[2]}, expected {expect}")
-    else:
-        tally.notes.append(f"reference phases taken from acq_rtl.txt without a progression check "
-                           f"(mode {cfg['mode']}, slip {cfg['slip']})")
-    for d in dwells:
-        tally.count("dwell ref range", 0 <= d[2] < code_period, f"dwell {d[0]} ref {d[2]} outside 0..P-1")
+            expect_ref = (previous_ref + step_chips) % period
+        tally.count("dwell ref", ref == expect_ref,
+                    f"run {r} dwell {d} ref {ref} after {previous_ref} ({how}), expected {expect_ref}")
+        step = start - previous_start
+        tolerance = 0 if cfg["slip"] == 0 else 1
+        tally.count("dwell start", abs(step - spacing) <= tolerance,
+                    f"run {r} dwell {d} starts {step} samples after the dwell before, expected {spacing}"
+                    + (" +/- 1" if tolerance else ""))
+    for r, info in runs.items():
+        seen = counts.get(r, 0)
+        if seen > info["dwells"]:
+            tally.error(f"run {r} has {seen} dwells for a command of {info['dwells']}")
 
 
 def check_fft(run, buffer, dwells, fft_lines, tally):
@@ -184,7 +216,7 @@ def check_fft(run, buffer, dwells, fft_lines, tally):
     matched = np.zeros(newest.size, dtype=bool)
     placed = np.zeros(newest.size, dtype=bool)
     first_miss = {}
-    for number, start, ref_phase in dwells:
+    for r, number, start, ref_phase in dwells:
         inside = (newest >= start) & (newest < start + run.window)
         inside &= buffer.covered(newest, run.length)
         if not inside.any():
@@ -197,15 +229,15 @@ def check_fft(run, buffer, dwells, fft_lines, tally):
         placed[rows] = True
         for row, ok, xr, xi in zip(rows, same, x_re, x_im):
             if not ok and row not in first_miss:
-                first_miss[row] = (number, xr, xi)
+                first_miss[row] = (r, number, xr, xi)
     for row in np.flatnonzero(placed):
         detail = ""
         if not matched[row]:
-            number, xr, xi = first_miss[row]
+            r, number, xr, xi = first_miss[row]
             bins = np.flatnonzero((xr != got_re[row]) | (xi != got_im[row]))
             k = bins[0]
-            detail = (f"sample {newest[row]} (dwell {number}) bin {k}: rtl ({got_re[row, k]}, {got_im[row, k]}) "
-                      f"model ({xr[k]}, {xi[k]}), {bins.size} bins differ")
+            detail = (f"sample {newest[row]} (run {r} dwell {number}) bin {k}: rtl ({got_re[row, k]}, "
+                      f"{got_im[row, k]}) model ({xr[k]}, {xi[k]}), {bins.size} bins differ")
         tally.count("fft", matched[row], detail)
     skipped = int((~placed).sum())
     if skipped:
@@ -213,73 +245,96 @@ def check_fft(run, buffer, dwells, fft_lines, tally):
                            f"or its filter window reaches samples not in acq_stim.txt")
 
 
-def check_cells(cfg, run, buffer, dwells, rtl, verify, tally):
+def check_run_cells(cfg, run, buffer, r, dwells, rtl, verify, tally):
     window = cfg["window"]
-    starts = [(start, ref) for _, start, ref in dwells]
+    starts = [(start, ref) for _, _, start, ref in dwells]
     for start, _ in starts:
         newest = start + np.arange(window)
         if not buffer.covered(newest, run.length).all():
-            tally.error(f"dwell at {start} needs samples not in acq_stim.txt")
+            tally.error(f"run {r}: dwell at {start} needs samples not in acq_stim.txt")
             return
     cells = run.run(buffer, starts)
+    got_cells = rtl["cell"].get(r, {})
 
     # Final accumulator
-    offsets = sorted(rtl["cell"])
+    offsets = sorted(got_cells)
     if offsets != list(range(window)):
-        tally.error(f"cell lines cover {len(offsets)} offsets, expected 0..{window - 1}")
+        tally.error(f"run {r}: cell lines cover {len(offsets)} offsets, expected 0..{window - 1}")
     for offset in offsets:
         if not 0 <= offset < window:
             continue
-        got = np.array(rtl["cell"][offset])
+        got = np.array(got_cells[offset])
         same = np.array_equal(got, cells[offset])
         detail = ""
         if not same:
             k = int(np.flatnonzero(got != cells[offset])[0])
-            detail = f"offset {offset} bin {k}: rtl {got[k]} model {cells[offset, k]}"
+            detail = f"run {r} offset {offset} bin {k}: rtl {got[k]} model {cells[offset, k]}"
         tally.count("cell", same, detail)
 
     # Noise sum
-    if rtl["noise"] is None:
-        tally.error("no noise line")
+    if r not in rtl["noise"]:
+        tally.error(f"run {r}: no noise line")
     else:
         expect = fixed.noise_sum(cells)
-        tally.count("noise", rtl["noise"] == expect, f"rtl {rtl['noise']} model {expect}")
+        tally.count("noise", rtl["noise"][r] == expect, f"run {r}: rtl {rtl['noise'][r]} model {expect}")
 
     # Peak list
-    peaks = fixed.peak_list(cells, cfg["mode"] == "path")
-    if sorted(rtl["peak"]) != list(range(fixed.PEAKS)):
-        tally.error(f"peak lines for entries {sorted(rtl['peak'])}, expected 0..{fixed.PEAKS - 1}")
+    path_mode = cfg["mode"] == "path"
+    peaks = fixed.peak_list(cells, path_mode)
+    got_peaks = rtl["peak"].get(r, {})
+    if sorted(got_peaks) != list(range(fixed.PEAKS)):
+        tally.error(f"run {r}: peak lines for entries {sorted(got_peaks)}, expected 0..{fixed.PEAKS - 1}")
     wrong = 0
     for i in range(fixed.PEAKS):
-        if i not in rtl["peak"]:
+        if i not in got_peaks:
             continue
-        valid, level, offset, bin_ = rtl["peak"][i]
+        valid, level, offset, bin_ = got_peaks[i]
         if i < len(peaks):
             expect = peaks[i]
             same = valid == 1 and (level, offset, bin_) == expect
-            detail = f"entry {i}: rtl valid {valid} ({level}, {offset}, {bin_}) model valid 1 {expect}"
+            detail = f"run {r} entry {i}: rtl valid {valid} ({level}, {offset}, {bin_}) model valid 1 {expect}"
         else:
             same = valid == 0
-            detail = f"entry {i}: rtl valid {valid}, model has only {len(peaks)} entries"
+            detail = f"run {r} entry {i}: rtl valid {valid}, model has only {len(peaks)} entries"
         wrong += not same
         tally.count("peak", same, detail)
     if wrong:
-        greedy = fixed.peak_list_greedy(cells, cfg["mode"] == "path")
-        rtl_list = [tuple(rtl["peak"][i][1:]) for i in sorted(rtl["peak"]) if rtl["peak"][i][0] == 1]
+        greedy = fixed.peak_list_greedy(cells, path_mode)
+        rtl_list = [tuple(got_peaks[i][1:]) for i in sorted(got_peaks) if got_peaks[i][0] == 1]
         if rtl_list == greedy:
             tally.notes.append("the RTL peak list equals the global-order suppression, not the streaming one")
 
     # Verify-mode capture
-    for i, (valid, level, offset, bin_) in sorted(rtl["capture"].items()):
-        if i not in verify:
-            tally.error(f"capture {i} has no 'verify {i} <offset> <bin>' line in acq_stim.txt")
+    got_captures = rtl["capture"].get(r, {})
+    wanted = verify.get(r, {})
+    for i, (valid, level, offset, bin_) in sorted(got_captures.items()):
+        if i not in wanted:
+            tally.error(f"run {r}: capture {i} has no 'verify {r} {i} <offset> <bin>' line in acq_stim.txt")
             continue
-        expect, holders = fixed.verify_capture(cells, *verify[i])
+        expect, holders = fixed.verify_capture(cells, *wanted[i])
         same = valid == 1 and level == expect and (offset, bin_) in holders
         tally.count("capture", same,
-                    f"entry {i}: rtl valid {valid} ({level}, {offset}, {bin_}) model {expect} at {holders}")
-    for i in sorted(set(verify) - set(rtl["capture"])):
-        tally.error(f"verify location {i} has no capture line")
+                    f"run {r} entry {i}: rtl valid {valid} ({level}, {offset}, {bin_}) model {expect} at {holders}")
+    for i in sorted(set(wanted) - set(got_captures)):
+        tally.error(f"run {r}: verify location {i} has no capture line")
+
+
+def check_results(cfg, run, buffer, rtl, verify, tally):
+    if not rtl["result"]:
+        tally.error("no result lines")
+        return
+    for k, r in rtl["result"]:
+        info = rtl["run"].get(r)
+        if info is None:
+            tally.error(f"result {k} of run {r}, which has no run line")
+            continue
+        dwells = [d for d in rtl["dwell"] if d[0] == r]
+        if len(dwells) != info["dwells"]:
+            tally.error(f"result {k}: run {r} has {len(dwells)} dwells for a command of {info['dwells']}")
+            continue
+        check_run_cells(cfg, run, buffer, r, dwells, rtl, verify, tally)
+    for r in set(rtl["cell"]) - {r for _, r in rtl["result"]}:
+        tally.error(f"cell lines of run {r} without a result line")
 
 
 def main(argv):
@@ -305,14 +360,16 @@ def main(argv):
             if np.any(np.diff(table[:, 0]) <= 0):
                 tally.error("sample indices are not increasing")
             buffer = fixed.SampleBuffer.from_samples(table[:, 0], table[:, 1], table[:, 2], cfg["in_shift"])
-            run = fixed.AcqRun(code, cfg["segments"], cfg["window"], cfg["mag_shift"], cfg["mode"] == "path")
+            run = fixed.AcqRun(code, cfg["segments"], cfg["window"], cfg["mag_shift"], cfg["mode"] == "path",
+                               cfg["sf"])
             print(f"check_acq: M {run.length} N {cfg['window']} K {cfg['dwells']} mode {cfg['mode']} "
-                  f"P {cfg['period']} in_shift {cfg['in_shift']} mag_shift {cfg['mag_shift']}, "
-                  f"{len(samples)} samples {buffer.first}..{buffer.last}")
-            check_dwells(cfg, cfg["period"], rtl["dwell"], tally)
+                  f"P {cfg['period']} SF {cfg['sf']} in_shift {cfg['in_shift']} mag_shift {cfg['mag_shift']}, "
+                  f"{len(samples)} samples {buffer.first}..{buffer.last}, {len(rtl['run'])} runs, "
+                  f"{len(rtl['result'])} results")
+            check_dwells(cfg, run, rtl, tally)
             if rtl["dwell"] and not tally.errors:
                 check_fft(run, buffer, rtl["dwell"], rtl["fft"], tally)
-                check_cells(cfg, run, buffer, rtl["dwell"], rtl, verify, tally)
+                check_results(cfg, run, buffer, rtl, verify, tally)
 
     for item, number in tally.compared.items():
         print(f"check_acq: compared {number} {item}")

@@ -31,14 +31,51 @@ def requantize(x, shift):
 
 # Matched filter
 
-def reference_weights(code, ref_phase, length, mask=None):
-    """w_j = +1 for chip 0, -1 for chip 1, 0 where masked, j = 0..M-1."""
+def reference_weights(code, ref_phase, length, mask=None, live=None):
+    """w_j = +1 for chip 0, -1 for chip 1, 0 where masked or at j >= live, j = 0..M-1."""
     code = np.asarray(code, dtype=np.int64)
     phases = (ref_phase + np.arange(length, dtype=np.int64)) % code.size
     weights = 1 - 2 * code[phases]
     if mask is not None:
         weights = np.where(np.asarray(mask, dtype=bool), 0, weights)
+    if live is not None:
+        weights = np.where(np.arange(length) < live, weights, 0)
     return weights
+
+
+def path_live_chips(sf, length):
+    """Path mode correlates one symbol: the first min(SF, M) chips of the reference."""
+    return min(sf, length)
+
+
+def path_anchor_step(sf, window, length):
+    """Chips from one path dwell's symbol boundary to the next.
+
+    The smallest multiple of SF that is even (the reference port delivers
+    pairs) and at least max(N/2, M/2), so the next reference can be fetched
+    while the dwell before runs.
+    """
+    least = max(window // 2, length // 2)
+    step = sf
+    while step < least or step % 2:
+        step += sf
+    return step
+
+
+# Runs in a stream: how the first dwell of a run follows the last dwell before it
+TAKEOVER_CHIPS = {"hold": lambda window: 0, "advance": lambda window: window // 2,
+                  "extra": lambda window: window}
+
+
+def takeover_reference(previous_ref, how, window, period):
+    """Reference phase of a run that takes over without a gap.
+
+    hold: the next round of a stream keeps the reference, so its hypotheses
+    move back by N/2 chips; advance: the run continues the hypotheses;
+    extra: a verify behind a search round gets N/2 chips more, so it keeps
+    the hypotheses of the round before.
+    """
+    return (previous_ref + TAKEOVER_CHIPS[how](window)) % period
 
 
 class SampleBuffer:
@@ -272,15 +309,16 @@ def verify_capture(cells, offset, bin_):
 class AcqRun:
     """One acquisition run: K dwells of N offsets over an M-chip reference."""
 
-    def __init__(self, code, segments, window, mag_shift, path_mode=False):
+    def __init__(self, code, segments, window, mag_shift, path_mode=False, sf=None):
         self.code = np.asarray(code, dtype=np.int64)
         self.length = SEGMENT_CHIPS * segments
         self.window = window
         self.mag_shift = mag_shift
         self.path_mode = path_mode
+        self.live = path_live_chips(sf, self.length) if path_mode and sf else self.length
 
     def dwell_fft(self, buffer, newest, ref_phase):
-        weights = reference_weights(self.code, ref_phase, self.length)
+        weights = reference_weights(self.code, ref_phase, self.length, live=self.live)
         p_re, p_im = segment_sums(buffer, newest, weights)
         return fft16(p_re, p_im)
 
