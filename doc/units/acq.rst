@@ -11,7 +11,8 @@ Doppler bins, and the squared magnitude of every bin is added into a map of N
 offsets by 16 bins held in eight single-port RAMs. After K dwells the engine
 reports the eight strongest cells, the sum of all cells and the position of the
 last dwell, from which channel control derives the code phase and sample index
-of every candidate.
+of every candidate. A periodic search runs as a stream of rounds with no gap in
+samples, and the result of one round is read out while the next accumulates.
 
 The filter makes one evaluation per sample and the whole pipeline accepts one
 sample per cycle, with or without gaps in ``i_valid``. The design follows the
@@ -24,11 +25,11 @@ Spectrum Receiver", section 3.
    * - Module
      - Contents
    * - ``snf_acq``
-     - Input register, evaluation slots, run and dwell sequencer, code-rate
-       slip, held reference, result register
+     - Input register, evaluation slots, run and dwell sequencer, command
+       queue, code-rate slip, held reference, result register
    * - ``snf_acq_ref``
      - Shadow and active reference (1,024 chips of weight and mask each),
-       reference port requests, phase of r[0]
+       reference port requests, symbol anchoring, phase of r[0]
    * - ``snf_acq_filter``
      - Requantizer, delay line, 16 pipelined segment adder trees, segment
        order
@@ -38,7 +39,8 @@ Spectrum Receiver", section 3.
      - Eight ``snf_ram_sp`` banks of 256 x 256, read-modify-write with a
        three-step write lag
    * - ``snf_acq_peaks``
-     - Maximum over bins, sorted peak list, noise sum, verify capture
+     - Maximum over bins, sorted peak list, noise sum, verify capture,
+       result registers
 
 Ports
 -----
@@ -87,12 +89,13 @@ Ports
    * - ``o_cmd_ready``
      - out
      - ``logic``
-     - High while the engine is idle and the reference port is quiet
+     - High while the engine is idle and the reference port is quiet, and
+       while a run is open and can queue a command (see Command queue)
    * - ``i_abort``
      - in
      - ``logic``
-     - Stops a run at once and returns to idle. While idle it drops the held
-       reference.
+     - Stops the open run and drops a queued command at once and returns to
+       idle. While idle it drops the held reference.
    * - ``o_ref_req``
      - out
      - ``logic``
@@ -104,8 +107,8 @@ Ports
    * - ``i_ref_code``
      - in
      - ``code_chip_t``
-     - State of ``GEN_ACQ``. Only ``epoch`` is used, as the phase of the next
-       chip a request delivers.
+     - State of ``GEN_ACQ``. ``epoch`` is the phase and ``chip_in_sym`` the
+       chip-in-symbol count of the next chip a request delivers.
    * - ``o_result``
      - out
      - ``acq_result_t``
@@ -137,15 +140,17 @@ step is bit-exact with the fixed-point model in ``dv/model``.
 Runs and dwells
 ---------------
 
-Issue a run with ``i_cmd_valid``. The command is taken in the cycle where
-``i_cmd_valid`` and ``o_cmd_ready`` are both high, together with the
-acquisition fields of ``i_cfg`` (``acq_in_shift`` excepted), which the run keeps
-to its end. The first dwell starts with the sample whose index is ``i_index``
-of the acceptance cycle plus the start latency below. The following dwells run
-back to back, so dwell d+1 starts N samples after dwell d, or one sample earlier
-or later when the code-rate slip moves the window. Once the last dwell of the
-run has passed the pipeline, ``o_result.done`` pulses and ``o_cmd_ready``
-rises in the same cycle.
+A command starts a run of K = ``i_cmd.dwells`` dwells. From idle, the command
+is taken in the cycle where ``i_cmd_valid`` and ``o_cmd_ready`` are both high,
+together with the acquisition fields of ``i_cfg`` (``acq_in_shift``
+excepted), which the run and every run that takes over from it keep. The first
+dwell starts with the sample whose index is ``i_index`` of the acceptance cycle
+plus the start latency below, or with sample ``i_cmd.start_index`` when
+``i_cmd.timed`` is set. The following dwells run back to back, so dwell d+1
+starts N samples after dwell d, or one sample earlier or later when the
+code-rate slip moves the window. Path runs space their dwells differently
+(see Path mode). Once the last dwell of a run has passed the pipeline,
+``o_result.done`` pulses.
 
 .. list-table::
    :header-rows: 1
@@ -158,7 +163,12 @@ rises in the same cycle.
      - The held reference is used as it is
    * - Long
      - 576
-     - The run loads the reference or skips half a window for a new round
+     - The run loads its reference from ``GEN_ACQ``
+
+A timed start must lie at least the start latency after the acceptance index.
+If the reference is not complete by then, the first dwell moves to eight
+samples after the sample where it is, ``o_result.dwell_start`` shows where it
+went, and simulation gives a warning (``a_timed_in_time``).
 
 .. list-table::
    :header-rows: 1
@@ -179,14 +189,77 @@ rises in the same cycle.
 The latencies grow by one cycle while the filter is one evaluation behind
 (see the code-rate slip below).
 
+Streamed rounds
+---------------
+
+Set ``i_cmd.stream`` on a search command to search round after round. Each
+round is a run of K dwells with its own result, and the next round starts
+with the sample after the last one of the round before, so no sample goes
+unsearched. The stream ends when you abort it or when a queued command takes
+over.
+
+In periodic mode the first dwell of every further round keeps the reference of
+the last dwell of the round before. Inside a round the reference advances N/2
+chips per dwell, so offset o of round r+1 tests the code phase of offset o of
+round r minus exactly N/2 chips. Consecutive rounds therefore step through the
+code period N/2 chips at a time, and any ceil(2P/N) consecutive rounds cover
+every code phase. In triggered mode the reference stays fixed and the rounds
+follow each other in time.
+
+Round r+1 accumulates while the result of round r is formed. Its first dwell
+only writes the accumulator, and it reaches every offset after the last dwell
+of round r has read it, so the accumulator needs no second set of banks and
+stays at eight banks of 256 x 256 bits. The result of a round leaves
+``o_result`` 25 cycles after its last sample, while the first dwell of the
+next round runs. The slip integral carries on across rounds.
+
+Command queue
+-------------
+
+While a periodic or triggered run is open, ``o_cmd_ready`` is high when all of
+the following hold, and a command accepted then is queued:
+
+- no command is queued and the reference port is quiet,
+- no result is pending (from the end of a run until its ``done`` pulse),
+- the current dwell has at least N/4 + 16 offsets left.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queued command
+     - Behind
+     - Takes over
+     - Reference of its first dwell
+   * - Verify
+     - Search (periodic)
+     - At the next dwell boundary
+     - N chips beyond that of the dwell before
+   * - Verify
+     - Verify
+     - When the running run ends
+     - N/2 chips beyond that of the dwell before
+   * - Search
+     - Search
+     - When the running round ends
+     - That of the dwell before with ``new_round``, N/2 chips beyond it
+       otherwise
+
+A verify behind a search round keeps the hypotheses of the round before the
+running one, so give it the offsets of the last search result unchanged. The
+running round is cut and gives no result, unless the takeover falls at its own
+end, in which case its result is still delivered. A verify behind a verify
+keeps its offsets, so you can queue the next level of the dwell tree while the
+level before runs. Queue only in the configuration of the open run, and no
+verify in triggered mode (assertions ``a_queue_legal``, ``a_queue_config``).
+
 Reference
 ---------
 
 The reference is held twice. The active copy drives the filter and does not
 change during a dwell. The shadow copy is prepared for the next dwell, and at
-each dwell boundary the active copy takes the shadow. The chips come from
+a dwell boundary the active copy takes the shadow. The chips come from
 ``GEN_ACQ`` two per cycle while ``o_ref_req`` is high, and the engine counts
-the chips that arrive, so any fixed latency of the reference port up to 40
+the chips that arrive, so any fixed latency of the reference port up to 16
 cycles is accepted. ``snf_code`` has a latency of one cycle. The phase of r[0]
 is taken from ``i_ref_code.epoch`` in the first request cycle of a load and
 advances by two, modulo P, for every pair that arrives later.
@@ -199,8 +272,8 @@ advances by two, modulo P, for every pair that arrives later.
      - Reference
    * - Periodic
      - ``triggered`` = 0, run mode search or verify
-     - Advances N/2 chips at every dwell boundary. A new round skips a further
-       N/2 chips before the first dwell.
+     - Advances N/2 chips at every dwell boundary inside a run. Between runs
+       as given under Streamed rounds, Command queue and below.
    * - Triggered
      - ``triggered`` = 1, run mode search or verify
      - Fixed at the M chips loaded from ``GEN_ACQ``. Reset ``GEN_ACQ`` to
@@ -208,20 +281,19 @@ advances by two, modulo P, for every pair that arrives later.
        preamble.
    * - Path
      - Run mode ``ACQ_RUN_PATH``
-     - M chips loaded at the start of every path run from ``GEN_ACQ``, which
-       channel control copies from the main finger's generator. Chips from
-       index ``sf`` on are masked. Fixed for the run, and only bin 0 is used.
+     - One symbol of the main path, loaded for every dwell (see Path mode).
+       Only bin 0 is used.
 
 In periodic mode offset o keeps one code-phase hypothesis for the whole run.
-With a fixed reference (triggered and path modes) the hypothesis of an offset
-moves by N/2 chips from one dwell to the next, so accumulate several dwells in
-these modes only when N/2 is a multiple of P.
+With a fixed reference (triggered mode) the hypothesis of an offset moves by
+N/2 chips from one dwell to the next, so accumulate several dwells in this mode
+only when N/2 is a multiple of P.
 
-At the end of a periodic or triggered run the engine keeps its shadow copy.
-The shadow of a periodic run then holds the reference of the dwell that would
-have followed the last one. The next run uses this held reference with the
-short start when all of the following hold, and loads M chips with the long
-start otherwise:
+At the end of a periodic or triggered run that returns to idle the engine
+keeps both copies. The active copy holds the reference of the last dwell and
+the shadow copy that of the dwell that would have followed it. The next run
+from idle uses them with the short start when all of the following hold, and
+loads M chips with the long start otherwise:
 
 - the previous run ended with a result (no reset, abort or path run since),
 - ``i_abort`` has not been raised while idle since,
@@ -229,17 +301,61 @@ start otherwise:
   ``acq_segments`` and ``code_period``,
 - ``GEN_ACQ`` has not moved since the engine last requested chips.
 
-A periodic run that reuses the held reference and has ``new_round`` set skips
-N/2 chips more and takes the long start, so its first reference is N chips
-after the reference of the previous run's last dwell. ``new_round`` has no
-effect on a run that loads. Between two runs the samples of the gap are not
-accumulated, so offset o of the next run means the hypothesis of offset o + G
-of the previous run, where G = ``dwell_start`` of the new first dwell minus
-(``dwell_start`` of the last dwell + N). Channel control subtracts G from the
-verify locations.
+A periodic run from idle with ``new_round`` set starts on the active copy, so
+its hypotheses are those of the previous run moved back by N/2 chips and by the
+gap, as between two rounds of a stream. Without ``new_round`` it starts on the
+shadow copy and continues the hypotheses. ``new_round`` has no effect on a run
+that loads. Between two runs the samples of the gap are not accumulated, so
+offset o of the next run means the hypothesis of offset o + G of the previous
+run, where G = ``dwell_start`` of the new first dwell minus (``dwell_start`` of
+the last dwell + N).
+
+A verify run that must load its reference keeps the offsets of its candidates
+when it is timed. The load takes r[0] from where ``GEN_ACQ`` stands, R = the
+epoch of ``GEN_ACQ`` at acceptance, and offset o of a result with ``ref_phase``
+Q and ``dwell_start`` S\ :sub:`0` appears at offset
+
+  o + 2 ((R - Q) mod P) - (``start_index`` - S\ :sub:`0`)
+
+so ``start_index`` = S\ :sub:`0` + 2 ((R - Q) mod P) keeps every offset. After
+a run that returns to idle, ``GEN_ACQ`` stands N/2 + M chips past Q, which puts
+the start N + 2M samples after S\ :sub:`0`. Move ``GEN_ACQ`` on with a slew
+when that is closer than the long start.
 
 While a run uses ``GEN_ACQ``, no other command may move it (assertion
 ``a_generator_still``).
+
+Path mode
+---------
+
+A path run searches the delays around the main path with a reference of one
+symbol. Before you issue it, place ``GEN_ACQ`` on a symbol boundary of the
+main path, for example with a ``GEN_COPY`` from the main finger's generator
+and a ``GEN_SLEW`` by (SF - ``chip_in_sym``) mod SF chips plus whole symbols,
+and wait until the slew is done. The engine checks ``chip_in_sym`` = 0 when it
+takes the command (assertion ``a_path_boundary``). The run loads M chips from
+there with r[0] on the boundary. The first L = min(SF, M) chips are live and
+the rest are masked, so every offset correlates against the chips of that one
+symbol.
+
+Use a timed command. With the main path's chip of code phase c centred on
+sample x and b the epoch of ``GEN_ACQ`` on the boundary,
+
+  ``start_index`` = x + 2 (b + M - 1 - c) - N/2
+
+puts the main path at offset N/2 of every dwell, and offset o tests a delay of
+(o - N/2)/2 chips. Every delay of up to 32 chips either side then correlates
+against the one symbol when N is at least 132, and up to N/4 - 1 chips with a
+smaller window.
+
+A path run of K > 1 dwells re-anchors every dwell. While dwell d runs, the
+engine skips chips of ``GEN_ACQ`` up to the first symbol boundary that lies an
+even number of chips, and at least max(N/2, M/2) chips, after the boundary of
+dwell d, and loads the next reference from there. Dwell d+1 starts 2A samples
+after dwell d, A being the chip distance between the two boundaries, plus the
+slip move. For an even SF, A is the smallest multiple of SF of at least
+max(N/2, M/2), for an odd SF the smallest even multiple. Every dwell then tests
+the same delays, and the evaluations between two dwells are not accumulated.
 
 Accumulation
 ------------
@@ -249,7 +365,8 @@ with bin k in bits 16k+15:16k. Each step reads the word of its own offset and
 writes the word it read three steps earlier, which is always in another bank
 because N is a multiple of 8. The sum is saturated at 65,535. The first dwell of
 a run writes the energy without reading, and the last dwell reads without
-writing, so no bank is searched after a run. A read can never need a write that
+writing, so no bank is searched after a run and the next run can follow the
+last dwell at once. A read can never need a write that
 is still pending, because the three pending words belong to the three previous
 offsets and N is at least 64. The engine therefore has no forwarding path and
 ``a_no_pending_read`` checks the claim.
@@ -258,7 +375,10 @@ Results
 -------
 
 During the last dwell each final word passes once through the maximum over the
-bins, the peak list, the noise sum and the capture units.
+bins, the peak list, the noise sum and the capture units. Each unit takes the
+setup of its run with offset 0, and after offset N-1 it copies its result to
+a result register and starts empty, so the last dwell of the next run can
+follow at once.
 
 .. list-table::
    :header-rows: 1
@@ -288,7 +408,8 @@ bins, the peak list, the noise sum and the capture units.
    * - Field of ``o_result``
      - Content
    * - ``done``
-     - One-cycle pulse per finished run, none after an abort
+     - One-cycle pulse per finished run or round, none after an abort or for
+       a round cut by a queued verify
    * - ``mode``
      - Run mode of the command
    * - ``peak[i]``
@@ -326,7 +447,7 @@ moves, which holds at 500 Msps on a 533 MHz clock (assertion
 Configuration rules
 -------------------
 
-These are checked at each acceptance by assertions in ``snf_acq``.
+These are checked by assertions in ``snf_acq`` when a run starts from idle.
 
 .. list-table::
    :header-rows: 1
@@ -339,6 +460,10 @@ These are checked at each acceptance by assertions in ``snf_acq``.
      - Multiple of 8 from 64 to 2,048
    * - ``i_cmd.dwells``
      - 1 to 512
+   * - ``i_cmd.stream``
+     - Search runs only
+   * - ``i_cmd.start_index``
+     - At least the start latency after the acceptance index
    * - ``acq_slip``
      - Magnitude below 2^24
    * - ``code_period``
@@ -347,6 +472,8 @@ These are checked at each acceptance by assertions in ``snf_acq``.
      - 0 to 11
    * - ``sf``
      - At least 1 in path mode
+   * - ``GEN_ACQ``
+     - On a symbol boundary when a path run is taken
 
 Assertions
 ----------
@@ -359,16 +486,22 @@ Each module ends with concurrent assertions, which are not compiled under
 
    * - Assertion
      - Checks
-   * - ``a_no_command_lost``, ``a_one_run``
-     - Every accepted command ends in a result or an abort, and no command is
-       taken while a run is open
+   * - ``a_queue_kept``, ``a_one_result``, ``a_result_expected``
+     - A queued command is never dropped at the end of a run, a run never ends
+       while the result before it is pending, and every result belongs to a
+       finished run
    * - ``a_done_known``
      - No X on ``o_result`` while ``done`` is high
-   * - ``a_lag_limit``, ``a_reference_in_time``
-     - The filter is at most one evaluation behind, and the first reference is
-       in place before the first dwell
+   * - ``a_lag_limit``, ``a_reference_in_time``, ``a_timed_in_time``,
+       ``a_gap_in_time``
+     - The filter is at most one evaluation behind, the first reference is in
+       place before the first dwell (a warning for a timed start), and every
+       path dwell starts on time
    * - ``a_generator_still``
      - ``GEN_ACQ`` stays where the last request left it during a run
+   * - ``a_queue_legal``, ``a_queue_config``, ``a_stream_periodic``,
+       ``a_path_boundary``
+     - Rules of the command queue, streams and path runs
    * - ``a_window_legal``, ``a_segments_legal``, ``a_dwells_legal``,
        ``a_slip_legal``, ``a_period_legal``, ``a_path_symbol``,
        ``a_mode_legal``, ``a_in_shift_legal``
@@ -377,9 +510,11 @@ Each module ends with concurrent assertions, which are not compiled under
      - One access per bank and cycle, and no read of an offset with a pending
        write
    * - ``a_no_overlap``, ``a_swap_ready``, ``a_no_stray_chips``,
-       ``a_pending_range``, ``a_live_load``
+       ``a_pending_range``, ``a_live_load``, ``a_anchor_live``,
+       ``a_anchor_reach``
      - Reference operations only on a complete shadow copy, no chips without a
-       request, reference port latency within range
+       request, reference port latency within range, a symbol boundary found
+       within reach
    * - ``a_twiddle_range``, ``a_energy_known``
      - Twiddle outputs fit stage B, no X on the energies
    * - ``a_list_ordered``, ``a_offsets_rise``
@@ -391,25 +526,33 @@ Verification
 
 The testbench ``dv/unit/tb_acq.sv`` runs ``snf_acq`` alone with a model of the
 reference port that holds the chip sequence, answers ``o_ref_req`` with two
-chips after a programmable latency and shows its next phase on
-``i_ref_code.epoch``. It makes its own stimulus: random code chips at two
-samples per chip with a chip-rate offset, a carrier offset, Gaussian noise and
-12-bit quantization, placed so that the signal falls on a chosen offset. It
-writes ``acq_stim.txt`` and ``acq_rtl.txt`` in the test folder for
-``python3 dv/model/check_acq.py {dir}``, which compares dwell starts, reference
-phases, the FFT of every evaluation, the final cells, the peak list, the noise
-sum and the captures bit for bit. The FFT lines come from the FFT output of
-``snf_acq``, the cells from the final words of the accumulator, and in verify
-runs the peak lines from the peak list inside ``snf_acq_peaks``.
+chips after a programmable latency and shows its next phase and chip-in-symbol
+count on ``i_ref_code``. It makes its own stimulus: random code chips at two
+samples per chip with a chip-rate offset, a carrier offset, optional DBPSK data
+per symbol, an optional second path, Gaussian noise and 12-bit quantization,
+placed so that the signal falls on a chosen offset of a chosen round. It plays
+channel control in three scenarios: runs from idle (``runs``), a streamed
+search with an optional verify queued behind the round that found the signal
+(``stream``), and a search followed by an abort and a timed verify that
+reloads its reference (``reload``).
 
-The testbench checks on its own the start latency, the spacing and reference of
-every dwell against its own slip integral, the carry-over of the reference
-between runs, every ``o_result`` field, the peak list, noise sum and captures
-against the final cells, that the signal is found at its offset and bin, and
-that ``done`` pulses once per run and never after an abort. Only the last run
-of a test is written to the files. The tests are listed in
-``dv/unit/acq.tests`` and run with ``python3 dv/run_tests.py -k acq_``. Each
-takes under three seconds with its checker.
+It writes ``acq_stim.txt`` and ``acq_rtl.txt`` in the test folder for
+``python3 dv/model/check_acq.py {dir}``, which checks the dwell starts and
+reference phases of every run against the takeover and path anchoring rules,
+and compares the FFT of every evaluation, the final cells, the peak list, the
+noise sum and the captures of every result bit for bit with the fixed-point
+model. The FFT lines come from the FFT output of ``snf_acq``, the cells from
+the final words of the accumulator, and the peak lines from the result
+register of ``snf_acq_peaks``.
+
+The testbench checks on its own the start latency, where every run begins, the
+spacing and reference of every dwell against its own slip integral and the
+rules above, every ``o_result`` field, the peak list, noise sum and captures
+against the final cells, that the signal (and a second path) is found at its
+offset and bin, and that ``done`` pulses once per result and never after an
+abort. The tests are listed in ``dv/unit/acq.tests`` and run with
+``python3 dv/run_tests.py -k acq_``. Each takes under five seconds with its
+checker.
 
 .. list-table::
    :header-rows: 1
@@ -432,21 +575,43 @@ takes under three seconds with its checker.
      - A search and then a verify run on its eight peaks
    * - ``acq_gaps``
      - 30 % random gaps in ``i_valid``
-   * - ``acq_path``
-     - Path mode with M = 64 and ``sf`` = 64
    * - ``acq_abort``
      - A run aborted during its second dwell with a three-cycle reference
        latency, then a full run
+   * - ``acq_stream_p127``, ``acq_stream_long``
+     - Streamed rounds back to back, P = 127 (two rounds per period) and
+       P = 4,095, the signal found in round 1 and round 3
+   * - ``acq_stream_verify``, ``acq_stream_verify_k1``
+     - A verify queued while the next round runs, K = 2 (the round is cut) and
+       K = 1 (the takeover falls on the round's end)
+   * - ``acq_stream_n64``
+     - N = 64, M = 128, K = 1, P = 31 at one sample per cycle, with a queued
+       verify
+   * - ``acq_verify_reload``
+     - A verify that reloads its reference after an abort, timed so that
+       every candidate keeps its offset
+   * - ``acq_path``, ``acq_path_sf``, ``acq_path_sf_odd``
+     - Path mode, ``sf`` = M = 64, ``sf`` = 64 below M = 256 and odd
+       ``sf`` = 99
+   * - ``acq_path_sf4``, ``acq_path_sf16``, ``acq_path_sf64``,
+       ``acq_path_sf1000``
+     - Timed path runs on DBPSK data at SF 4 (64 dwells), 16, 64 and 1,000,
+       second path 3, 17, 31 and 17 chips after the main path
+   * - ``acq_path_minus32``, ``acq_path_plus32``
+     - Second path exactly 32 chips before and after the main path
 
 Limitations
 -----------
 
-- The symbol anchoring of path mode is not implemented. Path dwells run back
-  to back like the others and the reference stays fixed for the run.
-- Masking of chips past ``sf`` in path mode is not compared by
-  ``check_acq.py``, whose configuration line has no ``sf``. The path test uses
-  ``sf`` = M.
-- Offsets near the start of a window cannot be verified when the gap G between
-  two runs is larger than their offset.
+- A verify queued behind a search refers to the round before the running one.
+  The engine cannot tell whether the offsets you give belong to that round.
+- Offsets near the start of a window cannot be verified from idle when the
+  gap G between two runs is larger than their offset. Queue the verify instead.
+- A path run of K > 1 dwells spends at least max(N/2, M/2) chips per dwell, so
+  at small SF most of its samples are not evaluated. With SF 4 a dwell
+  correlates only four chips, so many dwells are needed to rise above the
+  correlation of the main path with the rest of the code.
+- The reference port may have a latency of up to 16 cycles. Above that a
+  verify queued late in a dwell can miss its takeover (``a_swap_ready``).
 - Only the elaboration check of Yosys has been run on the unit. No synthesis
   or timing figure exists for it.
