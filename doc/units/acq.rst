@@ -221,7 +221,7 @@ the following hold, and a command accepted then is queued:
 
 - no command is queued and the reference port is quiet,
 - no result is pending (from the end of a run until its ``done`` pulse),
-- the current dwell has at least N/4 + 16 offsets left.
+- the current dwell has at least N/4 + 6 offsets left.
 
 .. list-table::
    :header-rows: 1
@@ -611,7 +611,10 @@ Limitations
   at small SF most of its samples are not evaluated. With SF 4 a dwell
   correlates only four chips, so many dwells are needed to rise above the
   correlation of the main path with the rest of the code.
-- The reference port may have a latency of up to 16 cycles. Above that a
-  verify queued late in a dwell can miss its takeover (``a_swap_ready``).
+- A verify queued behind a search needs a reference port latency of at most
+  three cycles, because its extra N/2 chips must arrive within the last
+  N/4 + 6 offsets of the dwell (``a_swap_ready``). Other uses accept up to 16.
+  At N = 64 and one sample per cycle the queue is open from the round's result
+  to offset 41 only, so channel control has about 16 cycles to decide.
 - Only the elaboration check of Yosys has been run on the unit. No synthesis
   or timing figure exists for it.

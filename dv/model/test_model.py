@@ -245,12 +245,14 @@ def test_s_curve():
     print("dll: S-curves cross zero at zero error with the right sign")
 
 
-def write_acq_case(folder, rng, mode, segments, window, dwells, in_shift, mag_shift):
+def write_acq_case(folder, rng, mode, segments, window, dwells, in_shift, mag_shift, rounds=1, sf=None):
+    """A model-made test folder: rounds back to back as a stream (the next round keeps the reference)."""
     period = 127
     chips = code.gold_code(7, 0x09, 0x7F, 0x0F, 0x55, period)
     length = 64 * segments
+    sf = length if sf is None else sf
     start = 2 * (length - 1) + 40
-    total = start + window * dwells + 10
+    total = start + window * dwells * rounds + 10
     chip_time = np.arange(total) / 2.0
     signs = code.to_signs(chips[np.floor(chip_time).astype(int) % period])
     signal = 300 * signs * np.exp(2j * np.pi * 0.001 * np.arange(total))
@@ -259,37 +261,45 @@ def write_acq_case(folder, rng, mode, segments, window, dwells, in_shift, mag_sh
     indices = np.arange(1000, 1000 + total)
     with open(folder / "acq_stim.txt", "w") as out:
         out.write(f"cfg segments {segments} window {window} in_shift {in_shift} mag_shift {mag_shift} "
-                  f"mode {mode} period {period} dwells {dwells} slip 0\n")
+                  f"mode {mode} period {period} dwells {dwells} slip 0 sf {sf}\n")
         out.write("code " + "".join(str(c) for c in chips) + "\n")
         for n, v in zip(indices, x):
             out.write(f"sample {n} {int(v.real)} {int(v.imag)}\n")
-        out.write("verify 0 20 1\n")
+        out.write("verify 0 0 20 1\n")
 
     buffer = fixed.SampleBuffer.from_samples(indices, x.real.astype(int), x.imag.astype(int), in_shift)
-    run = fixed.AcqRun(chips, segments, window, mag_shift, mode == "path")
-    dwell_list = []
-    for d in range(dwells):
-        ref = 0 if mode == "triggered" else (5 + d * window // 2) % period
-        dwell_list.append((1000 + start + d * window, ref))
-    cells = run.run(buffer, dwell_list)
+    run = fixed.AcqRun(chips, segments, window, mag_shift, mode == "path", sf)
+    ref = 5
     with open(folder / "acq_rtl.txt", "w") as out:
-        for d, (s, ref) in enumerate(dwell_list):
-            out.write(f"dwell {d} start {s} ref {ref}\n")
-            x_re, x_im = run.dwell_fft(buffer, s + np.arange(window), ref)
+        for r in range(rounds):
+            out.write(f"run {r} mode ACQ_RUN_SEARCH how {0 if r == 0 else 1} dwells {dwells}\n")
+            dwell_list = []
+            for d in range(dwells):
+                if mode == "triggered":
+                    ref = 0
+                elif d > 0:
+                    ref = (ref + window // 2) % period
+                dwell_list.append((1000 + start + (r * dwells + d) * window, ref))
+            cells = run.run(buffer, dwell_list)
+            for d, (s, ref_d) in enumerate(dwell_list):
+                out.write(f"dwell {r} {d} start {s} ref {ref_d}\n")
+                x_re, x_im = run.dwell_fft(buffer, s + np.arange(window), ref_d)
+                for o in range(window):
+                    values = " ".join(f"{a} {b}" for a, b in zip(x_re[o], x_im[o]))
+                    out.write(f"fft {s + o} {values}\n")
+            out.write(f"result {r} run {r}\n")
             for o in range(window):
-                values = " ".join(f"{a} {b}" for a, b in zip(x_re[o], x_im[o]))
-                out.write(f"fft {s + o} {values}\n")
-        for o in range(window):
-            out.write(f"cell {o} " + " ".join(str(v) for v in cells[o]) + "\n")
-        peaks = fixed.peak_list(cells, mode == "path")
-        for i in range(8):
-            if i < len(peaks):
-                out.write(f"peak {i} 1 {peaks[i][0]} {peaks[i][1]} {peaks[i][2]}\n")
-            else:
-                out.write(f"peak {i} 0 0 0 0\n")
-        out.write(f"noise {fixed.noise_sum(cells)}\n")
-        level, holders = fixed.verify_capture(cells, 20, 1)
-        out.write(f"capture 0 1 {level} {holders[0][0]} {holders[0][1]}\n")
+                out.write(f"cell {r} {o} " + " ".join(str(v) for v in cells[o]) + "\n")
+            peaks = fixed.peak_list(cells, mode == "path")
+            for i in range(8):
+                if i < len(peaks):
+                    out.write(f"peak {r} {i} 1 {peaks[i][0]} {peaks[i][1]} {peaks[i][2]}\n")
+                else:
+                    out.write(f"peak {r} {i} 0 0 0 0\n")
+            out.write(f"noise {r} {fixed.noise_sum(cells)}\n")
+            if r == 0:
+                level, holders = fixed.verify_capture(cells, 20, 1)
+                out.write(f"capture 0 0 1 {level} {holders[0][0]} {holders[0][1]}\n")
 
 
 def run_checker(script, folder):
@@ -310,30 +320,33 @@ def test_checkers():
     rng = np.random.default_rng(9)
     with tempfile.TemporaryDirectory() as name:
         folder = Path(name)
-        for mode, segments, dwells in (("periodic", 2, 3), ("triggered", 1, 2), ("path", 1, 1)):
-            write_acq_case(folder, rng, mode, segments, 64, dwells, 7, 4)
+        for mode, segments, dwells, rounds, sf in (("periodic", 2, 3, 1, None), ("triggered", 1, 2, 1, None),
+                                                   ("path", 1, 1, 1, None), ("path", 2, 1, 1, 40),
+                                                   ("periodic", 2, 2, 3, None)):
+            write_acq_case(folder, rng, mode, segments, 64, dwells, 7, 4, rounds, sf)
             rc, text = run_checker("check_acq.py", folder)
             check(rc == 0 and "compared" in text, f"check_acq rejects a model-made {mode} case:\n{text}")
 
         # Every planted difference must be caught
-        write_acq_case(folder, rng, "periodic", 2, 64, 3, 7, 4)
+        write_acq_case(folder, rng, "periodic", 2, 64, 3, 7, 4, 2)
         stim = folder / "acq_stim.txt"
         result = folder / "acq_rtl.txt"
         good = result.read_text()
         edits = [
-            ("cell 7 ", lambda l: l.rsplit(" ", 1)[0] + " " + str(int(l.rsplit(" ", 1)[1]) + 1)),
+            ("cell 0 7 ", lambda l: l.rsplit(" ", 1)[0] + " " + str(int(l.rsplit(" ", 1)[1]) + 1)),
             ("fft ", lambda l: l.rsplit(" ", 1)[0] + " " + str(int(l.rsplit(" ", 1)[1]) - 1)),
-            ("noise ", lambda l: "noise 1"),
-            ("peak 0 ", lambda l: "peak 0 0 0 0 0"),
-            ("dwell 1 ", lambda l: l.replace("ref", "ref 1 x")),
-            ("capture ", lambda l: "capture 0 1 0 0 0"),
+            ("noise 1 ", lambda l: "noise 1 1"),
+            ("peak 0 0 ", lambda l: "peak 0 0 0 0 0 0"),
+            ("dwell 0 1 ", lambda l: l.replace("ref", "ref 1 x")),
+            ("dwell 1 0 ", lambda l: l.rsplit(" ", 1)[0] + " " + str(int(l.rsplit(" ", 1)[1]) + 32)),
+            ("capture ", lambda l: "capture 0 0 1 0 0 0"),
         ]
         for prefix, change in edits:
             result.write_text(good)
             edit_line(result, prefix, change)
             rc, text = run_checker("check_acq.py", folder)
             check(rc != 0, f"check_acq misses an edit of '{prefix}'")
-        result.write_text(good.replace("dwell 2 start", "dwell 2 start 1 +"))
+        result.write_text(good.replace("dwell 0 2 start", "dwell 0 2 start 1 +"))
         check(run_checker("check_acq.py", folder)[0] != 0, "check_acq accepts a bad dwell line")
         result.write_text("")
         check(run_checker("check_acq.py", folder)[0] != 0, "check_acq passes an empty result")

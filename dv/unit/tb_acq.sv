@@ -756,6 +756,34 @@ module tb_acq;
     step_index.delete();
   endtask
 
+  // Search rounds as separate commands, each queued while the round before runs
+  task automatic scenario_queue();
+    longint accept_index;
+    automatic acq_cmd_t command = base_command(ACQ_RUN_SEARCH, dwells);
+    automatic int found = -1;
+
+    issue(command, accept_index);
+    for (int k = 0; k < rounds; k++) begin
+      automatic real want;
+      if (k < rounds - 1) begin
+        automatic acq_cmd_t next_command = base_command(ACQ_RUN_SEARCH, dwells);
+        next_command.new_round = 1'b1;
+        enqueue(next_command, HOW_HOLD, 1'b0);
+      end
+      wait_result(k);
+      check_dwells();
+      check_result(k, '0, '0);
+      want = signal_offset(k);
+      if (want >= 0.0) begin
+        check_signal(k, results[k].peak[0], want);
+        if (found < 0) found = k;
+      end
+    end
+    check(found >= 0 || amplitude == 0.0, "no round found the signal");
+    repeat (40) @(posedge clk);
+    check(u_dut.state_r == 3'd0, "engine not idle after the last queued round");
+  endtask
+
   // A search, an abort that drops the held reference, and a verify that reloads it at the
   // start where every candidate keeps its offset
   task automatic scenario_reload();
@@ -890,6 +918,7 @@ module tb_acq;
       "runs":   scenario_runs();
       "stream": scenario_stream();
       "reload": scenario_reload();
+      "queue":  scenario_queue();
       default: begin
         $display("TEST FAILED: unknown scenario %s", scenario);
         $finish;
