@@ -20,12 +20,15 @@ rtl/snf_code_gen.sv
 rtl/snf_code_jump.sv
 rtl/snf_cordic.sv
 rtl/snf_dwell.sv
+rtl/snf_dwell_aim.sv
 rtl/snf_dwell_compare.sv
 rtl/snf_dwell_detect.sv
 rtl/snf_dwell_fingers.sv
 rtl/snf_dwell_handoff.sv
 rtl/snf_dwell_path.sv
+rtl/snf_dwell_runs.sv
 rtl/snf_dwell_slew.sv
+rtl/snf_dwell_verify.sv
 rtl/snf_farrow.sv
 rtl/snf_finger.sv
 rtl/snf_finger_disc.sv

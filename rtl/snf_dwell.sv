@@ -9,6 +9,7 @@ module snf_dwell
     input cfg_t i_cfg,
     input ctrl_t i_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_cfg_pending,
     input logic [INDEX_W-1:0] i_index,
 
     // Acquisition engine
@@ -52,13 +53,12 @@ module snf_dwell
   localparam int PATH_LEAD = 1024;
   localparam int ARM_MIN = 136;
   localparam int JUMP_CYCLES = 128;
-  localparam int SHORT_START = 16;
-  localparam int GAP_W = 16;
   localparam int GUARD_W = $clog2(JUMP_CYCLES + 2);
   localparam int REACQ_COUNT_W = 16;
+  localparam int GAP_W = 16;
   localparam logic [PHASE_W-1:0] NOMINAL_FREQ = 32'h8000_0000;
 
-  typedef enum logic [5:0] {
+  typedef enum logic [4:0] {
     STEP_IDLE,
     STEP_RELEASE,
     STEP_SETTLE,
@@ -66,8 +66,7 @@ module snf_dwell
     STEP_RUN,
     STEP_WAIT,
     STEP_DETECT,
-    STEP_VERIFY_END,
-    STEP_VERIFY_GAP,
+    STEP_VERIFY,
     STEP_HANDOFF_CALC,
     STEP_HANDOFF_ISSUE,
     STEP_HANDOFF_JUMP,
@@ -85,21 +84,36 @@ module snf_dwell
   logic           [     FINGER_W-1:0] release_count_r;
   logic           [     SETTLE_W-1:0] settle_r;
   logic                               first_run_r;
-  logic           [      LEVEL_W-1:0] level_r;
-  logic           [    NUM_PEAKS-1:0] candidate_mask_r;
-  cell_t          [    NUM_PEAKS-1:0] candidate_cell_r;
   logic           [       PEAK_W-1:0] chosen_r;
   logic           [     FINGER_W-1:0] main_r;
   logic                               lock_seen_r;
   logic           [REACQ_COUNT_W-1:0] reacq_count_r;
   logic                               reacq_expired_r;
 
+  // Verification levels
+  logic                               verify_start;
+  logic                               verify_busy;
+  logic           [      LEVEL_W-1:0] verify_level;
+  logic                               verify_done;
+  logic                               verify_pass;
+  logic                               verify_take;
+  logic                               verify_acq_load;
+  acq_cmd_t                           verify_acq_cmd;
+  logic                               verify_abort;
+  logic                               verify_gen_load;
+  gen_cmd_t                           verify_gen_cmd;
+  logic                               verify_detect_start;
+  logic           [    NUM_PEAKS-1:0] verify_mask;
+  logic                               verify_aim_start;
+
   // Command slots
-  acq_cmd_t                           acq_cmd_r;
-  logic                               acq_valid_r;
-  logic                               run_active_r;
-  logic                               abort_r;
-  logic                               abort_pending_r;
+  logic                               acq_load;
+  acq_cmd_t                           acq_cmd;
+  logic                               abort_req_r;
+  logic                               acq_abort;
+  logic                               runs_waiting;
+  logic                               runs_idle;
+  logic                               runs_open;
   gen_cmd_t                           gen_cmd_r;
   logic                               gen_valid_r;
   finger_cmd_t                        finger_cmd_r;
@@ -132,11 +146,23 @@ module snf_dwell
   logic           [     FINGER_W-1:0] path_main;
   logic           [  NUM_FINGERS-1:0] assigned;
   logic           [       PEAK_W-1:0] chosen;
+  logic                               path_aim_start;
+  logic           [ CODE_PHASE_W-1:0] path_aim_copy_phase;
+  logic           [         SF_W-1:0] path_aim_copy_chip;
+  logic           [      INDEX_W-1:0] path_aim_main_index;
+  logic           [ CODE_PHASE_W-1:0] path_aim_main_phase;
 
-  // Verify locations moved by the gap between runs
-  logic           [        GAP_W-1:0] run_end_r;
-  logic           [        GAP_W-1:0] verify_target_r     [NUM_PEAKS];
-  logic           [        GAP_W-1:0] verify_shift        [NUM_PEAKS];
+  // Placement of path runs and of verify runs that load their reference
+  logic                               aim_start;
+  logic           [ CODE_PHASE_W-1:0] aim_copy_phase;
+  logic           [         SF_W-1:0] aim_copy_chip;
+  logic           [      INDEX_W-1:0] aim_main_index;
+  logic           [ CODE_PHASE_W-1:0] aim_main_phase;
+  logic                               aim_done;
+  logic                               aim_ok;
+  logic           [ CODE_PHASE_W-1:0] aim_slew;
+  logic           [      INDEX_W-1:0] aim_start_index;
+  logic                               aim_in_time;
 
   // Sub-units
   logic                               detect_start_r;
@@ -174,8 +200,10 @@ module snf_dwell
   logic                               go_reacq;
   logic                               go_release;
   logic                               gen_accept;
-  logic                               acq_accept;
-  logic                               run_done;
+  logic                               search_done;
+  logic                               verify_result;
+  logic                               path_done;
+  logic                               streamed;
   logic           [              2:0] level_index;
   logic           [      LEVEL_W-1:0] last_level;
   logic                               main_symbol;
@@ -194,11 +222,17 @@ module snf_dwell
   assign tracking = (state_r == CH_TRACK) || (state_r == CH_REACQ);
   assign releasing_to_idle = (step_r == STEP_RELEASE) && (release_target_r == CH_IDLE);
   assign gen_accept = gen_valid_r && i_gen_cmd_ready;
-  assign acq_accept = acq_valid_r && i_acq_cmd_ready;
-  assign run_done = run_active_r && i_acq_result.done;
-  assign level_index = 3'(level_r - LEVEL_W'(1));
+  assign level_index = verify_busy ? 3'(verify_level - LEVEL_W'(1)) : 3'd0;
   assign last_level = (i_cfg.acq_levels == '0) ? LEVEL_W'(1) : i_cfg.acq_levels;
   assign main_symbol = i_finger_status[main_r].chip_valid && i_finger_status[main_r].sym_start;
+
+  // Run search rounds as a stream, except in triggered mode with verification
+  assign streamed = !i_cfg.triggered || (last_level == LEVEL_W'(1));
+
+  // Sort the results by run mode
+  assign search_done = i_acq_result.done && (i_acq_result.mode == ACQ_RUN_SEARCH);
+  assign verify_result = i_acq_result.done && (i_acq_result.mode == ACQ_RUN_VERIFY);
+  assign path_done = i_acq_result.done && (i_acq_result.mode == ACQ_RUN_PATH);
 
   // Pick the exit that wins this cycle
   assign go_idle = !i_ctrl.enable && (state_r != CH_IDLE) && !releasing_to_idle;
@@ -211,13 +245,31 @@ module snf_dwell
 
   // Start the next path search once the slots are free
   assign path_enable = !go_release && !go_reacq;
-  assign path_start = (step_r == STEP_TRACK) && !path_busy && !acq_valid_r && !run_active_r &&
-      !abort_pending_r && !abort_r && !gen_valid_r;
+  assign path_start = (step_r == STEP_TRACK) && !path_busy && runs_idle && !gen_valid_r;
 
-  // Share detection and the hand-off arithmetic with the path search
-  assign detect_start = detect_start_r || path_detect_start;
+  // Hand the candidates of a round to the verification levels
+  assign verify_start = (step_r == STEP_DETECT) && detect_done && (detect_pass != '0) &&
+      (last_level != LEVEL_W'(1)) && !go_release;
+
+  // Share detection, hand-off arithmetic and placement with the path search
+  assign detect_start = detect_start_r || path_detect_start || verify_detect_start;
   assign handoff_start = handoff_start_r || path_handoff_start;
   assign chosen = path_busy ? path_chosen : chosen_r;
+  assign aim_start = verify_aim_start || path_aim_start;
+
+  always_comb begin
+    if (path_busy) begin
+      aim_copy_phase = path_aim_copy_phase;
+      aim_copy_chip  = path_aim_copy_chip;
+      aim_main_index = path_aim_main_index;
+      aim_main_phase = path_aim_main_phase;
+    end else begin
+      aim_copy_phase = i_code[GEN_ACQ].epoch;
+      aim_copy_chip  = '0;
+      aim_main_index = result_r.dwell_start;
+      aim_main_phase = result_r.ref_phase;
+    end
+  end
 
   // Check the slack when a jump or slew is accepted
   // The slack is registered, so one more sample than the limit is kept in hand
@@ -228,11 +280,56 @@ module snf_dwell
     arm_need_r   <= (SLACK_W + 1)'(ARM_MIN + 3);
   end
 
+  // Build the commands for the acquisition slot
+  always_comb begin
+    acq_load = 1'b0;
+    acq_cmd  = '0;
+    if (!go_release && !go_reacq) begin
+      case (step_r)
+        STEP_RUN: begin
+          acq_load = runs_idle && !gen_valid_r;
+          acq_cmd.mode = ACQ_RUN_SEARCH;
+          acq_cmd.dwells = i_cfg.level[0].dwells;
+          acq_cmd.stream = streamed;
+          acq_cmd.new_round = !first_run_r;
+        end
+        STEP_VERIFY: begin
+          acq_load = verify_acq_load;
+          acq_cmd  = verify_acq_cmd;
+        end
+        STEP_TRACK: begin
+          acq_load = path_acq_load;
+          acq_cmd  = path_acq_cmd;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign acq_abort = abort_req_r || verify_abort || go_release;
+
+  snf_dwell_runs u_runs (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_load         (acq_load),
+      .i_cmd          (acq_cmd),
+      .i_abort        (acq_abort),
+      .o_waiting      (runs_waiting),
+      .o_idle         (runs_idle),
+      .o_open         (runs_open),
+      .o_acq_cmd      (o_acq_cmd),
+      .o_acq_cmd_valid(o_acq_cmd_valid),
+      .i_acq_cmd_ready(i_acq_cmd_ready),
+      .o_acq_abort    (o_acq_abort),
+      .i_acq_result   (i_acq_result)
+  );
+
   // Detection inputs
   always_comb begin
     detect_mask   = '1;
     detect_thresh = i_cfg.level[level_index].thresh;
-    if (state_r == CH_VERIFY) detect_mask = candidate_mask_r;
+    if (verify_busy) detect_mask = verify_mask;
     if (path_busy) detect_thresh = i_cfg.path_thresh;
   end
 
@@ -275,13 +372,73 @@ module snf_dwell
       .o_slack      (handoff_slack)
   );
 
+  snf_dwell_aim u_aim (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (aim_start),
+      .i_verify     (!path_busy),
+      .i_copy_phase (aim_copy_phase),
+      .i_copy_chip  (aim_copy_chip),
+      .i_main_index (aim_main_index),
+      .i_main_phase (aim_main_phase),
+      .i_index      (i_index),
+      .i_sf         (i_cfg.sf),
+      .i_period     (i_cfg.code_period),
+      .i_segments   (i_cfg.acq_segments),
+      .i_window     (i_cfg.acq_window),
+      .o_done       (aim_done),
+      .o_ok         (aim_ok),
+      .o_slew       (aim_slew),
+      .o_start_index(aim_start_index),
+      .o_in_time    (aim_in_time)
+  );
+
+  snf_dwell_verify u_verify (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (i_cfg),
+      .i_index          (i_index[GAP_W-1:0]),
+      .i_start          (verify_start),
+      .i_streamed       (streamed),
+      .i_pass           (detect_pass),
+      .i_release        (go_release),
+      .o_busy           (verify_busy),
+      .o_level          (verify_level),
+      .o_done           (verify_done),
+      .o_pass           (verify_pass),
+      .i_result         (result_r),
+      .i_search_done    (search_done),
+      .i_verify_done    (verify_result),
+      .o_take           (verify_take),
+      .i_acq_ready      (i_acq_cmd_ready),
+      .i_runs_waiting   (runs_waiting),
+      .i_runs_idle      (runs_idle),
+      .i_runs_open      (runs_open),
+      .o_acq_load       (verify_acq_load),
+      .o_acq_cmd        (verify_acq_cmd),
+      .o_abort          (verify_abort),
+      .i_gen_busy       (gen_valid_r),
+      .i_gen_accept     (gen_accept),
+      .o_gen_load       (verify_gen_load),
+      .o_gen_cmd        (verify_gen_cmd),
+      .o_detect_start   (verify_detect_start),
+      .o_mask           (verify_mask),
+      .i_detect_done    (detect_done),
+      .i_detect_pass    (detect_pass),
+      .o_aim_start      (verify_aim_start),
+      .i_aim_done       (aim_done),
+      .i_aim_ok         (aim_ok),
+      .i_aim_slew       (aim_slew),
+      .i_aim_start_index(aim_start_index),
+      .i_aim_in_time    (aim_in_time)
+  );
+
   snf_dwell_path #(
       .SLACK_W(SLACK_W)
   ) u_path (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_cfg                (i_cfg),
-      .i_index              (i_index),
       .i_reacq              (state_r == CH_REACQ),
       .i_start              (path_start),
       .i_enable             (path_enable),
@@ -294,7 +451,7 @@ module snf_dwell
       .o_gen_cmd            (path_gen_cmd),
       .o_acq_load           (path_acq_load),
       .o_acq_cmd            (path_acq_cmd),
-      .i_run_done           (run_done),
+      .i_run_done           (path_done),
       .o_detect_start       (path_detect_start),
       .i_detect_done        (detect_done),
       .i_detect_pass        (detect_pass),
@@ -306,6 +463,16 @@ module snf_dwell
       .i_handoff_start_index(handoff_start_index),
       .i_slack_ok           (slack_ok),
       .i_slack_left         (slack_left_r),
+      .o_aim_start          (path_aim_start),
+      .o_aim_copy_phase     (path_aim_copy_phase),
+      .o_aim_copy_chip      (path_aim_copy_chip),
+      .o_aim_main_index     (path_aim_main_index),
+      .o_aim_main_phase     (path_aim_main_phase),
+      .i_aim_done           (aim_done),
+      .i_aim_ok             (aim_ok),
+      .i_aim_slew           (aim_slew),
+      .i_aim_start_index    (aim_start_index),
+      .i_aim_in_time        (aim_in_time),
       .i_code               (i_code),
       .i_finger_status      (i_finger_status),
       .i_finger_cmd         (o_finger_cmd),
@@ -325,19 +492,12 @@ module snf_dwell
       release_count_r  <= '0;
       settle_r         <= '0;
       first_run_r      <= 1'b1;
-      level_r          <= LEVEL_W'(1);
-      candidate_mask_r <= '0;
-      candidate_cell_r <= '0;
       chosen_r         <= '0;
       main_r           <= '0;
       lock_seen_r      <= 1'b0;
       reacq_count_r    <= '0;
       reacq_expired_r  <= 1'b0;
-      acq_cmd_r        <= '0;
-      acq_valid_r      <= 1'b0;
-      run_active_r     <= 1'b0;
-      abort_r          <= 1'b0;
-      abort_pending_r  <= 1'b0;
+      abort_req_r      <= 1'b0;
       gen_cmd_r        <= '0;
       gen_valid_r      <= 1'b0;
       finger_cmd_r     <= '0;
@@ -347,17 +507,15 @@ module snf_dwell
       handoff_start_r  <= 1'b0;
       jump_guard_r     <= '0;
       jump_gen_r       <= '0;
-      run_end_r        <= '0;
-      verify_target_r  <= '{default: '0};
     end else begin
       finger_cmd_r    <= '0;
       carrier_r       <= '0;
       event_r         <= '0;
-      abort_r         <= 1'b0;
+      abort_req_r     <= 1'b0;
       detect_start_r  <= 1'b0;
       handoff_start_r <= 1'b0;
 
-      // Retire accepted commands and finished runs
+      // Retire accepted generator commands
       if (gen_accept) begin
         gen_valid_r <= 1'b0;
         if (gen_cmd_r.op == GEN_JUMP) begin
@@ -367,18 +525,10 @@ module snf_dwell
       end else if (jump_guard_r != '0) begin
         jump_guard_r <= jump_guard_r - 1'b1;
       end
-      if (acq_accept) begin
-        acq_valid_r <= 1'b0;
-        if (abort_pending_r) begin
-          abort_pending_r <= 1'b0;
-          abort_r         <= 1'b1;
-        end else begin
-          run_active_r <= 1'b1;
-        end
-      end
-      if (run_done) begin
-        run_active_r <= 1'b0;
-        result_r     <= i_acq_result;
+
+      // Keep the result the current step waits for
+      if ((step_r == STEP_WAIT && search_done) || verify_take || (path_busy && path_done)) begin
+        result_r <= i_acq_result;
       end
 
       // Count false alarms as verification drops them
@@ -398,7 +548,7 @@ module snf_dwell
       if (state_r == CH_REACQ && any_locked && step_r != STEP_RELEASE) state_r <= CH_TRACK;
 
       if (go_release) begin
-        // Stop the run and release every finger
+        // Stop the runs and release every finger
         step_r                     <= STEP_RELEASE;
         release_target_r           <= go_idle ? CH_IDLE : CH_SEARCH;
         release_count_r            <= FINGER_W'(1);
@@ -406,15 +556,6 @@ module snf_dwell
         finger_cmd_r.finger        <= '0;
         carrier_r.restore          <= 1'b1;
         event_r.lock_loss          <= go_lock_loss;
-        if (run_active_r && !i_acq_result.done && !acq_accept) begin
-          run_active_r <= 1'b0;
-          abort_r      <= 1'b1;
-        end
-        if (acq_accept && !abort_pending_r) begin
-          run_active_r <= 1'b0;
-          abort_r      <= 1'b1;
-        end
-        if (acq_valid_r && !acq_accept) abort_pending_r <= 1'b1;
       end else if (go_reacq) begin
         state_r         <= CH_REACQ;
         reacq_count_r   <= '0;
@@ -428,7 +569,6 @@ module snf_dwell
               step_r           <= STEP_SETTLE;
               settle_r         <= SETTLE_W'(CFG_SETTLE - 1);
               first_run_r      <= 1'b1;
-              level_r          <= LEVEL_W'(1);
               event_r.boundary <= 1'b1;
             end
           end
@@ -447,7 +587,6 @@ module snf_dwell
                 step_r           <= STEP_SETTLE;
                 settle_r         <= SETTLE_W'(CFG_SETTLE - 1);
                 first_run_r      <= 1'b1;
-                level_r          <= LEVEL_W'(1);
                 event_r.boundary <= 1'b1;
               end
             end
@@ -476,34 +615,15 @@ module snf_dwell
           end
 
           STEP_RUN: begin
-            // Wait for the generator reset to be accepted before the run. A verify run also
-            // waits for the engine to be ready, so it is accepted one cycle after the gap is read.
-            if (!acq_valid_r && !run_active_r && !abort_pending_r && !abort_r && !gen_valid_r &&
-                (state_r != CH_VERIFY || i_acq_cmd_ready)) begin
-              acq_valid_r <= 1'b1;
-              acq_cmd_r   <= '0;
-              if (state_r == CH_VERIFY) begin
-                // Move the candidates by the gap, drop those before the new window
-                acq_cmd_r.mode   <= ACQ_RUN_VERIFY;
-                acq_cmd_r.dwells <= i_cfg.level[level_index].dwells;
-                for (int i = 0; i < NUM_PEAKS; i++) begin
-                  acq_cmd_r.verify_mask[i] <= candidate_mask_r[i] &&
-                      verify_shift[i][GAP_W-1:OFFSET_W] == '0;
-                  acq_cmd_r.verify_location[i].offset <= verify_shift[i][OFFSET_W-1:0];
-                  acq_cmd_r.verify_location[i].bin <= candidate_cell_r[i].bin;
-                end
-              end else begin
-                acq_cmd_r.mode      <= ACQ_RUN_SEARCH;
-                acq_cmd_r.dwells    <= i_cfg.level[0].dwells;
-                acq_cmd_r.new_round <= !first_run_r;
-              end
+            // Start the search once the generator reset is taken and every run has stopped
+            if (acq_load) begin
               first_run_r <= 1'b0;
               step_r      <= STEP_WAIT;
             end
           end
 
           STEP_WAIT: begin
-            if (run_done) begin
+            if (search_done) begin
               detect_start_r <= 1'b1;
               step_r         <= STEP_DETECT;
             end
@@ -512,40 +632,49 @@ module snf_dwell
           STEP_DETECT: begin
             if (detect_done) begin
               if (detect_pass == '0) begin
-                // Resume the search with its next round
-                state_r          <= CH_SEARCH;
-                step_r           <= STEP_SETTLE;
-                settle_r         <= SETTLE_W'(CFG_SETTLE - 1);
-                level_r          <= LEVEL_W'(1);
-                event_r.boundary <= 1'b1;
-              end else if (level_r >= last_level) begin
+                // Let the stream run on unless a configuration waits for a boundary
+                if (streamed && !i_cfg_pending) begin
+                  step_r <= STEP_WAIT;
+                end else begin
+                  abort_req_r      <= streamed;
+                  first_run_r      <= streamed;
+                  step_r           <= STEP_SETTLE;
+                  settle_r         <= SETTLE_W'(CFG_SETTLE - 1);
+                  event_r.boundary <= 1'b1;
+                end
+              end else if (last_level == LEVEL_W'(1)) begin
+                abort_req_r     <= streamed;
                 state_r         <= CH_HANDOFF;
                 step_r          <= STEP_HANDOFF_CALC;
                 chosen_r        <= detect_best;
                 handoff_start_r <= 1'b1;
               end else begin
-                state_r          <= CH_VERIFY;
-                step_r           <= STEP_VERIFY_END;
-                level_r          <= level_r + 1'b1;
-                candidate_mask_r <= detect_pass;
-                for (int i = 0; i < NUM_PEAKS; i++) begin
-                  candidate_cell_r[i] <= result_r.peak[i].location;
-                end
-                run_end_r <= result_r.dwell_start[GAP_W-1:0] + GAP_W'(i_cfg.acq_window);
+                state_r <= CH_VERIFY;
+                step_r  <= STEP_VERIFY;
               end
             end
           end
 
-          STEP_VERIFY_END: begin
-            run_end_r <= run_end_r - GAP_W'(SHORT_START);
-            step_r    <= STEP_VERIFY_GAP;
-          end
-
-          STEP_VERIFY_GAP: begin
-            for (int i = 0; i < NUM_PEAKS; i++) begin
-              verify_target_r[i] <= run_end_r + GAP_W'(candidate_cell_r[i].offset);
+          STEP_VERIFY: begin
+            // Hand off the strongest candidate of the last level, or search again
+            if (verify_gen_load) begin
+              gen_valid_r <= 1'b1;
+              gen_cmd_r   <= verify_gen_cmd;
             end
-            step_r <= STEP_RUN;
+            if (verify_done) begin
+              if (verify_pass) begin
+                state_r         <= CH_HANDOFF;
+                step_r          <= STEP_HANDOFF_CALC;
+                chosen_r        <= detect_best;
+                handoff_start_r <= 1'b1;
+              end else begin
+                state_r          <= CH_SEARCH;
+                step_r           <= STEP_SETTLE;
+                settle_r         <= SETTLE_W'(CFG_SETTLE - 1);
+                first_run_r      <= 1'b1;
+                event_r.boundary <= 1'b1;
+              end
+            end
           end
 
           STEP_HANDOFF_CALC: begin
@@ -556,7 +685,7 @@ module snf_dwell
                 state_r          <= CH_SEARCH;
                 step_r           <= STEP_SETTLE;
                 settle_r         <= SETTLE_W'(CFG_SETTLE - 1);
-                level_r          <= LEVEL_W'(1);
+                first_run_r      <= 1'b1;
                 event_r.boundary <= 1'b1;
               end
             end
@@ -617,18 +746,12 @@ module snf_dwell
           end
 
           STEP_TRACK: begin
-            // Take the slots and the main finger as the path search asks
+            // Take the generator slot and the main finger as the path search asks
             if (path_gen_load) begin
               gen_valid_r <= 1'b1;
               gen_cmd_r   <= path_gen_cmd;
             end
-            if (path_acq_load) begin
-              acq_valid_r <= 1'b1;
-              acq_cmd_r   <= path_acq_cmd;
-            end
-            if (path_main_set) begin
-              main_r <= path_main;
-            end
+            if (path_main_set) main_r <= path_main;
           end
 
           default: step_r <= STEP_IDLE;
@@ -655,16 +778,6 @@ module snf_dwell
     end
   end
 
-  // Offset of every candidate in a verify run that starts now
-  always_comb begin
-    for (int i = 0; i < NUM_PEAKS; i++) begin
-      verify_shift[i] = verify_target_r[i] - i_index[GAP_W-1:0];
-    end
-  end
-
-  assign o_acq_cmd       = acq_cmd_r;
-  assign o_acq_cmd_valid = acq_valid_r;
-  assign o_acq_abort     = abort_r;
   assign o_gen_cmd       = gen_cmd_r;
   assign o_gen_cmd_valid = gen_valid_r;
   assign o_finger_cmd    = finger_cmd_r | path_finger_cmd;
@@ -686,20 +799,6 @@ module snf_dwell
       o_gen_cmd
   ))
   else $error("snf_dwell: generator command dropped or changed before ready");
-
-  a_acq_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_acq_cmd_valid && !i_acq_cmd_ready |=> o_acq_cmd_valid && $stable(
-      o_acq_cmd
-  ))
-  else $error("snf_dwell: acquisition command dropped or changed before ready");
-
-  // The gap is read one cycle before acceptance, which holds only while ready stays high
-  a_verify_taken_at_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
-      o_acq_cmd_valid
-  ) && o_acq_cmd.mode == ACQ_RUN_VERIFY |-> i_acq_cmd_ready)
-  else $error("snf_dwell: verify command not accepted when presented, its gap is stale");
 
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -732,10 +831,9 @@ module snf_dwell
       tracking && step_r != STEP_RELEASE |-> assigned[main_r])
   else $error("snf_dwell: main finger %0d is not assigned while tracking", main_r);
 
-  a_abort_with_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_acq_abort |-> !run_active_r && !o_acq_cmd_valid)
-  else $error("snf_dwell: abort while a run is still counted as active");
+  a_one_slot_user :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) path_acq_load |-> step_r == STEP_TRACK)
+  else $error("snf_dwell: path run requested outside tracking");
 `endif
 
 endmodule

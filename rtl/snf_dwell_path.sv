@@ -11,7 +11,6 @@ module snf_dwell_path
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [INDEX_W-1:0] i_index,
     input logic i_reacq,
 
     // Sequencing from the channel state machine
@@ -43,6 +42,18 @@ module snf_dwell_path
     input  logic                    i_slack_ok,
     input  logic [       SLACK_W:0] i_slack_left,
 
+    // Shared placement of the run
+    output logic                    o_aim_start,
+    output logic [CODE_PHASE_W-1:0] o_aim_copy_phase,
+    output logic [        SF_W-1:0] o_aim_copy_chip,
+    output logic [     INDEX_W-1:0] o_aim_main_index,
+    output logic [CODE_PHASE_W-1:0] o_aim_main_phase,
+    input  logic                    i_aim_done,
+    input  logic                    i_aim_ok,
+    input  logic [CODE_PHASE_W-1:0] i_aim_slew,
+    input  logic [     INDEX_W-1:0] i_aim_start_index,
+    input  logic                    i_aim_in_time,
+
     // Code generators and fingers
     /* verilator lint_off UNUSEDSIGNAL */
     input  code_chip_t     [   NUM_GENS-1:0] i_code,
@@ -62,26 +73,19 @@ module snf_dwell_path
   localparam int DELAY_W = 32;
   localparam int SLEW_W = CODE_PHASE_W + 1;
   localparam int SLEW_MARGIN = 64;
-  localparam int LONG_START = 576;
-  // Samples from the index reaching the path target to the run being taken
-  localparam int HOLD_LATENCY = 3;
-  localparam int AIM_W = CODE_PHASE_W + 3;
-  localparam int AIM_MARGIN = 256;
-  localparam int HALF_W = INDEX_W / 2;
+  // Cycles for the placement to compare its start with the index
+  localparam int COMPARE_CYCLES = 3;
   localparam int PAIRS = NUM_FINGERS * (NUM_FINGERS - 1) / 2;
   localparam int PAIR_W = $clog2(PAIRS + 1);
-  localparam logic [PHASE_W-1:0] NOMINAL_FREQ = 32'h8000_0000;
 
   typedef enum logic [4:0] {
     STEP_IDLE,
     STEP_COPY,
     STEP_READ,
-    STEP_LAG,
-    STEP_WRAP,
     STEP_AIM,
-    STEP_AHEAD,
-    STEP_TARGET,
-    STEP_ARM,
+    STEP_SLEW,
+    STEP_SLEW_WAIT,
+    STEP_SLEWING,
     STEP_HOLD,
     STEP_WAIT,
     STEP_DETECT,
@@ -133,14 +137,9 @@ module snf_dwell_path
   logic        [      PAIR_W-1:0]                   pair_r;
 
   // Start of a path run
-  logic signed [       AIM_W-1:0]                   aim_r;
-  logic signed [       AIM_W-1:0]                   aim_base_r;
-  logic        [       AIM_W-1:0]                   aim_ext;
-  logic        [     INDEX_W-1:0]                   path_target_r;
-  logic                                             path_carry_r;
-  logic        [     INDEX_W-1:0]                   index_r;
-  logic        [     INDEX_W-1:0]                   index_ahead;
-  logic                                             path_reached_r;
+  logic        [        SF_W-1:0]                   copy_chip_r;
+  logic                                             aim_start_r;
+  logic        [CODE_PHASE_W-1:0]                   settle_r;
 
   // Sub-units
   logic                                             compare_start_r;
@@ -180,19 +179,6 @@ module snf_dwell_path
 
   always_ff @(posedge i_clk) begin
     if (slew_done) slew_need_r <= (SLACK_W + 1)'(slew >>> 1) + (SLACK_W + 1)'(SLEW_MARGIN + 1);
-  end
-
-  // Time the path run
-  // The run is held until the main path's last reference chip falls on offset N/2 of its first
-  // dwell. The index register, the compare and the command slot take HOLD_LATENCY samples.
-  assign aim_ext = aim_r;
-  assign index_ahead = index_r - path_target_r;
-
-  always_ff @(posedge i_clk) begin
-    aim_base_r <= AIM_W'({i_cfg.acq_segments, 7'd0}) - AIM_W'(i_cfg.acq_window >> 1) -
-        AIM_W'(2 + LONG_START + HOLD_LATENCY);
-    index_r <= i_index;
-    path_reached_r <= !index_ahead[INDEX_W-1];
   end
 
   // Find the next passing path candidate
@@ -303,15 +289,24 @@ module snf_dwell_path
       case (step_r)
         STEP_COPY: begin
           // Start the reference at the main finger's code phase
-          gen_load       = 1'b1;
+          gen_load       = !i_gen_busy;
           gen_cmd.op     = GEN_COPY;
           gen_cmd.gen    = GEN_W'(GEN_ACQ);
           gen_cmd.source = GEN_W'(main_r);
         end
+        STEP_SLEW: begin
+          // Move the copy onto the next symbol boundary and the lead past it
+          gen_load     = !i_gen_busy;
+          gen_cmd.op   = GEN_SLEW;
+          gen_cmd.gen  = GEN_W'(GEN_ACQ);
+          gen_cmd.slew = (CODE_PHASE_W + 1)'(i_aim_slew);
+        end
         STEP_HOLD: begin
-          acq_load       = path_reached_r;
-          acq_cmd.mode   = ACQ_RUN_PATH;
-          acq_cmd.dwells = i_cfg.level[0].dwells;
+          acq_load            = i_aim_in_time;
+          acq_cmd.mode        = ACQ_RUN_PATH;
+          acq_cmd.dwells      = i_cfg.level[0].dwells;
+          acq_cmd.timed       = 1'b1;
+          acq_cmd.start_index = i_aim_start_index;
         end
         STEP_ASSIGN_COPY: begin
           gen_load       = !i_gen_busy;
@@ -350,9 +345,8 @@ module snf_dwell_path
       main_delay_r     <= '0;
       target_r         <= '0;
       pair_r           <= '0;
-      aim_r            <= '0;
-      path_target_r    <= '0;
-      path_carry_r     <= 1'b0;
+      aim_start_r      <= 1'b0;
+      settle_r         <= '0;
     end else begin
       finger_cmd_r    <= '0;
       discard_r       <= 1'b0;
@@ -360,6 +354,7 @@ module snf_dwell_path
       handoff_start_r <= 1'b0;
       compare_start_r <= 1'b0;
       slew_start_r    <= 1'b0;
+      aim_start_r     <= 1'b0;
 
       if (i_handoff_assign) assigned_r <= NUM_FINGERS'(1);
 
@@ -374,59 +369,58 @@ module snf_dwell_path
           end
 
           STEP_COPY: begin
-            step_r <= STEP_READ;
+            if (gen_load) step_r <= STEP_READ;
           end
 
           STEP_READ: begin
-            // Read the copied phase, which stays put until the run requests chips
+            // Read the copy, which stays put until it is slewed or the run requests chips
             if (!i_gen_busy) begin
               copy_phase_r <= i_code[GEN_ACQ].epoch;
+              copy_chip_r  <= i_code[GEN_ACQ].chip_in_sym;
               main_index_r <= snap_index[main_r];
               main_phase_r <= snap_phase[main_r];
-              step_r       <= STEP_LAG;
+              aim_start_r  <= 1'b1;
+              step_r       <= STEP_AIM;
             end
-          end
-
-          STEP_LAG: begin
-            aim_r  <= AIM_W'(copy_phase_r) - AIM_W'(main_phase_r);
-            step_r <= STEP_WRAP;
-          end
-
-          STEP_WRAP: begin
-            if (aim_r < 0) aim_r <= aim_r + AIM_W'(i_cfg.code_period);
-            step_r <= STEP_AIM;
           end
 
           STEP_AIM: begin
-            aim_r  <= (aim_r <<< 1) + aim_base_r;
-            step_r <= STEP_AHEAD;
-          end
-
-          STEP_AHEAD: begin
-            // Move a target too close or past by whole code periods
-            if (aim_r < signed'(AIM_W'(AIM_MARGIN))) begin
-              aim_r <= aim_r + AIM_W'({i_cfg.code_period, 1'b0});
-            end else begin
-              {path_carry_r, path_target_r[HALF_W-1:0]} <=
-                  (HALF_W + 1)'(main_index_r[HALF_W-1:0]) + (HALF_W + 1)'(aim_ext[HALF_W-1:0]);
-              step_r <= STEP_TARGET;
+            if (i_aim_done) begin
+              settle_r <= CODE_PHASE_W'(COMPARE_CYCLES);
+              if (!i_aim_ok) begin
+                pair_r <= '0;
+                step_r <= STEP_PAIR_NEXT;
+              end else if (i_aim_slew == '0) begin
+                step_r <= STEP_SLEWING;
+              end else begin
+                step_r <= STEP_SLEW;
+              end
             end
           end
 
-          STEP_TARGET: begin
-            path_target_r[INDEX_W-1:HALF_W] <= main_index_r[INDEX_W-1:HALF_W] +
-                {{(INDEX_W - AIM_W) {aim_ext[AIM_W-1]}}, aim_ext[AIM_W-1:HALF_W]} +
-                HALF_W'(path_carry_r);
-            step_r <= STEP_ARM;
+          STEP_SLEW: begin
+            if (gen_load) step_r <= STEP_SLEW_WAIT;
           end
 
-          STEP_ARM: begin
-            // Wait one cycle for the compare to see the new target
-            step_r <= STEP_HOLD;
+          STEP_SLEW_WAIT: begin
+            // Wait out the slew at two chips per cycle, since a chip request would overtake it
+            if (i_gen_accept) begin
+              settle_r <= CODE_PHASE_W'((i_aim_slew + 1'b1) >> 1) + CODE_PHASE_W'(COMPARE_CYCLES);
+              step_r   <= STEP_SLEWING;
+            end
+          end
+
+          STEP_SLEWING: begin
+            if (settle_r == '0) begin
+              step_r <= STEP_HOLD;
+            end else begin
+              settle_r <= settle_r - 1'b1;
+            end
           end
 
           STEP_HOLD: begin
-            if (acq_load) step_r <= STEP_WAIT;
+            // Plan the run again when the start is no longer far enough ahead
+            step_r <= acq_load ? STEP_WAIT : STEP_COPY;
           end
 
           STEP_WAIT: begin
@@ -554,7 +548,7 @@ module snf_dwell_path
             finger_cmd_r.finger       <= target_r;
             finger_cmd_r.start_index  <= i_handoff_start_index;
             finger_cmd_r.nco_phase    <= '0;
-            finger_cmd_r.nco_freq     <= NOMINAL_FREQ;
+            finger_cmd_r.nco_freq     <= i_finger_status[main_r].nco_freq;
             assigned_r[target_r]      <= 1'b1;
             step_r                    <= STEP_PAIR_NEXT;
           end
@@ -591,19 +585,24 @@ module snf_dwell_path
     end
   end
 
-  assign o_busy          = step_r != STEP_IDLE;
-  assign o_gen_load      = gen_load;
-  assign o_gen_cmd       = gen_cmd;
-  assign o_acq_load      = acq_load;
-  assign o_acq_cmd       = acq_cmd;
-  assign o_detect_start  = detect_start_r;
-  assign o_handoff_start = handoff_start_r;
-  assign o_chosen        = chosen_r;
-  assign o_finger_cmd    = finger_cmd_r;
-  assign o_discard       = discard_r;
-  assign o_assigned      = assigned_r;
-  assign o_main_set      = main_set;
-  assign o_main          = strongest;
+  assign o_busy           = step_r != STEP_IDLE;
+  assign o_aim_start      = aim_start_r;
+  assign o_aim_copy_phase = copy_phase_r;
+  assign o_aim_copy_chip  = copy_chip_r;
+  assign o_aim_main_index = main_index_r;
+  assign o_aim_main_phase = main_phase_r;
+  assign o_gen_load       = gen_load;
+  assign o_gen_cmd        = gen_cmd;
+  assign o_acq_load       = acq_load;
+  assign o_acq_cmd        = acq_cmd;
+  assign o_detect_start   = detect_start_r;
+  assign o_handoff_start  = handoff_start_r;
+  assign o_chosen         = chosen_r;
+  assign o_finger_cmd     = finger_cmd_r;
+  assign o_discard        = discard_r;
+  assign o_assigned       = assigned_r;
+  assign o_main_set       = main_set;
+  assign o_main           = strongest;
 
 `ifndef SYNTHESIS
   a_one_finger_command :

@@ -320,6 +320,7 @@ module snf_finger
   assign o_status.chip_in_sym = chip_in_sym_r;
   assign o_status.sym_index   = sym_index_r;
   assign o_status.disc        = disc_r;
+  assign o_status.nco_freq    = freq;
 
 `ifndef SYNTHESIS
   default disable iff (!i_rst_n);

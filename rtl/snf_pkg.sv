@@ -378,6 +378,7 @@ package snf_pkg;
     logic [SF_W-1:0]          chip_in_sym;
     logic [SYM_INDEX_W-1:0]   sym_index;
     logic signed [DISC_W-1:0] disc;
+    logic [FREQ_W-1:0]        nco_freq;
   } finger_status_t;
 
   // Finger assignment

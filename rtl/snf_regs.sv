@@ -21,6 +21,7 @@ module snf_regs
     // Configuration and controls
     output cfg_t        o_cfg,
     output logic        o_cfg_update,
+    output logic        o_cfg_pending,
     output ctrl_t       o_ctrl,
     output code_write_t o_code_write,
 
@@ -640,6 +641,7 @@ module snf_regs
   assign o_prdata = (read_access && !error) ? read_value : '0;
   assign o_cfg = active_r;
   assign o_cfg_update = cfg_update_r;
+  assign o_cfg_pending = pending_r;
   assign o_ctrl.enable = enable_r;
   assign o_ctrl.agc_freeze = agc_freeze_r;
   assign o_ctrl.stats_clear = stats_clear;

@@ -2,8 +2,11 @@ rtl/snf_pkg.sv
 rtl/snf_dwell_detect.sv
 rtl/snf_dwell_handoff.sv
 rtl/snf_dwell_path.sv
+rtl/snf_dwell_aim.sv
 rtl/snf_dwell_compare.sv
+rtl/snf_dwell_runs.sv
 rtl/snf_dwell_slew.sv
+rtl/snf_dwell_verify.sv
 rtl/snf_dwell_fingers.sv
 rtl/snf_dwell.sv
 dv/unit/tb_dwell.sv

@@ -20,6 +20,7 @@ module tb_dwell;
   // DUT signals
   cfg_t                             cfg;
   ctrl_t                            ctrl;
+  logic                             cfg_pending = 1'b0;
   logic           [    INDEX_W-1:0] index;
   acq_cmd_t                         acq_cmd;
   logic                             acq_cmd_valid;
@@ -44,6 +45,7 @@ module tb_dwell;
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
       .i_ctrl         (ctrl),
+      .i_cfg_pending  (cfg_pending),
       .i_index        (index),
       .o_acq_cmd      (acq_cmd),
       .o_acq_cmd_valid(acq_cmd_valid),
@@ -136,15 +138,34 @@ module tb_dwell;
   longint      acq_log_cycle      [$];
   acq_result_t result_log         [$];
   longint      result_cycle       [$];
-  bit          acq_busy = 0;
-  int          acq_timer = 0;
-  plan_t       acq_current;
   int          acq_aborts = 0;
   int          acq_ready_pct = 50;
   longint      acq_log_gap        [$];
   longint      last_run_end = 0;
   localparam int ACQ_SHORT_START = 16;
-  int default_latency = 300;
+  localparam int ACQ_LONG_START = 576;
+  int          default_latency = 300;
+  plan_t       verify_plan_q            [$];
+
+  // The engine runs one command and holds at most one more behind it
+  bit          acq_busy = 0;
+  bit          acq_stream = 0;
+  int          acq_timer = 0;
+  acq_cmd_t    acq_running;
+  bit          acq_queued = 0;
+  bit          acq_cut_now = 0;
+  acq_cmd_t    acq_queue;
+  int          acq_open_ready_pct = 5;
+  bit          trace = 0;
+  longint      acq_block_open_until = 0;
+  int          acq_stale = 0;
+  int          acq_timed = 0;
+  int          acq_queued_count = 0;
+  longint      acq_valid_since = -1;
+  longint      last_search_cycle = -1;
+  longint      last_verify_cycle = -1;
+  longint      abort_due = -1;
+  acq_result_t last_search_result;
 
   function automatic acq_result_t empty_result(input acq_run_e mode);
     acq_result_t r;
@@ -155,16 +176,107 @@ module tb_dwell;
     return r;
   endfunction
 
+  function automatic int next_latency(input acq_cmd_t c);
+    if (c.mode == ACQ_RUN_PATH)
+      return path_plan_q.size() > 0 ? path_plan_q[0].latency : default_latency;
+    if (c.mode == ACQ_RUN_VERIFY)
+      return verify_plan_q.size() > 0 ? verify_plan_q[0].latency : default_latency;
+    return plan_q.size() > 0 ? plan_q[0].latency : default_latency;
+  endfunction
+
+  // Latest result whose peaks hold every location of a verify command
+  function automatic int source_result(input acq_cmd_t c);
+    for (int k = result_log.size() - 1; k >= 0; k--) begin
+      bit same = (result_log[k].mode != ACQ_RUN_PATH);
+      for (int i = 0; i < NUM_PEAKS; i++) begin
+        if (c.verify_mask[i] && result_log[k].peak[i].location != c.verify_location[i]) same = 0;
+      end
+      if (same) return k;
+    end
+    return -1;
+  endfunction
+
+  // Check a command by the rule of the place it is taken into
+  task automatic check_taken(input acq_cmd_t c);
+    bit stale;
+    longint since;
+    since = acq_valid_q ? acq_valid_since : cyc;
+    if (acq_busy && acq_running.mode == ACQ_RUN_SEARCH) stale = last_search_cycle >= since - 1;
+    else stale = !c.timed && last_verify_cycle >= since - 1;
+    if (c.mode == ACQ_RUN_VERIFY && stale) begin
+      // A result came first, so the engine reads the locations against the wrong result
+      acq_stale++;
+      abort_due = cyc + 1;
+      return;
+    end
+    if (acq_busy) begin
+      acq_queued_count++;
+      expect_true(c.mode == ACQ_RUN_VERIFY && !c.timed, "only verify runs may wait behind a run");
+      for (int i = 0; i < NUM_PEAKS; i++) begin
+        if (!c.verify_mask[i]) continue;
+        if (acq_running.mode == ACQ_RUN_SEARCH) begin
+          expect_true(c.verify_location[i] == last_search_result.peak[i].location, $sformatf(
+                      "queued verify candidate %0d at %0d, the round had %0d",
+                      i,
+                      c.verify_location[i].offset,
+                      last_search_result.peak[i].location.offset
+                      ));
+        end else begin
+          expect_true(
+              acq_running.verify_mask[i] && c.verify_location[i] == acq_running.verify_location[i],
+              $sformatf("next level candidate %0d not as in the running level", i));
+        end
+      end
+    end else if (c.mode == ACQ_RUN_VERIFY && c.timed) begin
+      // A verify run that loads keeps every candidate on its offset
+      int k = source_result(c);
+      longint period = longint'(cfg.code_period);
+      longint lag, span;
+      acq_timed++;
+      expect_true(k >= 0, "timed verify with locations of no result");
+      if (k >= 0) begin
+        lag = ((longint'(gen_phase[GEN_ACQ]) - longint'(result_log[k].ref_phase)) % period + period) % period;
+        span = index_diff(longint'(c.start_index), longint'(result_log[k].dwell_start));
+        expect_true(
+            ((span - 2 * lag) % (2 * period) + 2 * period) % (2 * period) == 0, $sformatf(
+            "timed verify starts %0d samples after its result, reference %0d chips on", span, lag));
+      end
+      expect_true(index_diff(longint'(c.start_index), longint'(index)) >= ACQ_LONG_START, $sformatf(
+                  "timed verify starts %0d samples after it is taken",
+                  index_diff(
+                      longint'(c.start_index), longint'(index)
+                  )
+                  ));
+      expect_true(slew_busy[GEN_ACQ] == 0, "verify presented before the slew finished");
+    end else if (c.mode == ACQ_RUN_SEARCH) begin
+      expect_true(c.stream == (!cfg.triggered || cfg.acq_levels <= 1), "search run stream flag");
+    end
+  endtask
+
+  task automatic start_run(input acq_cmd_t c);
+    acq_busy    = 1;
+    acq_running = c;
+    acq_stream  = c.stream;
+    acq_timer   = next_latency(c);
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      acq_busy <= 0;
+      acq_busy   = 0;
+      acq_queued = 0;
     end else begin
+      if (abort_due >= 0 && cyc >= abort_due) begin
+        expect_true(acq_abort, "an overtaken verify command was not aborted once taken");
+        abort_due = -1;
+      end
       if (acq_abort) begin
+        if (trace) $display("[%0d] engine: abort", cyc);
         expect_true(acq_busy, "abort without a run in progress");
-        acq_busy <= 0;
+        acq_busy   = 0;
+        acq_queued = 0;
         acq_aborts++;
-      end else if (acq_busy && acq_timer == 0) begin
-        acq_busy <= 0;
+      end else if (acq_busy && acq_timer > 0) begin
+        acq_timer--;
       end
       if (acq_cmd_valid && acq_cmd_ready) begin
         if (acq_cmd.mode == ACQ_RUN_PATH) begin
@@ -176,42 +288,105 @@ module tb_dwell;
           acq_log.push_back(acq_cmd);
           acq_log_cycle.push_back(cyc);
           acq_log_gap.push_back(index_diff(longint'(index) + ACQ_SHORT_START, last_run_end));
+          check_taken(acq_cmd);
+          if (trace)
+            $display(
+                "[%0d] engine: takes %s stream %0d timed %0d mask %b busy %0d",
+                cyc,
+                acq_cmd.mode.name(),
+                acq_cmd.stream,
+                acq_cmd.timed,
+                acq_cmd.verify_mask,
+                acq_busy
+            );
         end
-        if (acq_cmd.mode == ACQ_RUN_PATH && path_plan_q.size() > 0) begin
-          acq_current = path_plan_q.pop_front();
-        end else if (acq_cmd.mode != ACQ_RUN_PATH && plan_q.size() > 0) begin
-          acq_current = plan_q.pop_front();
+        if (!acq_busy) begin
+          start_run(acq_cmd);
         end else begin
-          acq_current.result = empty_result(acq_cmd.mode);
-          acq_current.latency = default_latency;
-          acq_current.age = 0;
+          acq_queued  = 1;
+          acq_queue   = acq_cmd;
+          // A verify behind a round takes over at a dwell boundary, maybe the round's own end
+          acq_cut_now = acq_stream && $urandom_range(1);
         end
-        acq_current.result.mode = acq_cmd.mode;
-        // Report no capture for a candidate left out of the verify mask
-        if (acq_cmd.mode == ACQ_RUN_VERIFY) begin
-          for (int i = 0; i < NUM_PEAKS; i++) begin
-            if (!acq_cmd.verify_mask[i]) acq_current.result.peak[i].valid = 1'b0;
-          end
-        end
-        acq_timer <= acq_current.latency;
-        acq_busy  <= 1;
-      end else if (acq_busy && acq_timer > 0) begin
-        acq_timer <= acq_timer - 1;
+      end
+      if (acq_busy && acq_queued && acq_cut_now) begin
+        acq_queued  = 0;
+        acq_cut_now = 0;
+        start_run(acq_queue);
       end
     end
   end
 
   always @(negedge clk) begin
     acq_result.done <= 1'b0;
-    // Hold ready until a command is taken, as the engine does while idle
-    acq_cmd_ready   <= rst_n && !acq_busy && (acq_cmd_ready || $urandom_range(99) < acq_ready_pct);
+    // Hold ready until a command is taken, as the engine does while idle, and now and then
+    // raise it behind an open run
+    if (!rst_n || acq_abort) begin
+      acq_cmd_ready <= 1'b0;
+    end else if (!acq_busy) begin
+      acq_cmd_ready <= acq_cmd_ready || $urandom_range(99) < acq_ready_pct;
+    end else begin
+      acq_cmd_ready <= !acq_queued && acq_timer > 2 && cyc >= acq_block_open_until &&
+          (acq_cmd_ready || $urandom_range(99) < acq_open_ready_pct);
+    end
     if (rst_n && acq_busy && acq_timer == 0 && !acq_abort) begin
       acq_result_t r;
-      r = acq_current.result;
+      plan_t p;
+      bit path, verify;
+      path   = acq_running.mode == ACQ_RUN_PATH;
+      verify = acq_running.mode == ACQ_RUN_VERIFY;
+      if (path && path_plan_q.size() > 0) begin
+        p = path_plan_q.pop_front();
+      end else if (verify && verify_plan_q.size() > 0) begin
+        p = verify_plan_q.pop_front();
+      end else if (!path && !verify && plan_q.size() > 0 && !acq_queued) begin
+        // A round cut short by a queued verify reports nothing of the plan
+        p = plan_q.pop_front();
+      end else begin
+        p.result = empty_result(acq_running.mode);
+        p.latency = default_latency;
+        p.age = 0;
+        p.on_paths = 0;
+      end
+      r = p.result;
+      r.mode = acq_running.mode;
+      // Report no capture for a candidate left out of the verify mask
+      if (r.mode == ACQ_RUN_VERIFY) begin
+        for (int i = 0; i < NUM_PEAKS; i++) begin
+          if (!acq_running.verify_mask[i]) r.peak[i].valid = 1'b0;
+        end
+      end
       r.done = 1'b1;
-      r.dwell_start = index - INDEX_W'(cfg.acq_window) - INDEX_W'(acq_current.age);
-      if (acq_current.on_paths) place_paths(r, acq_current);
+      r.dwell_start = index - INDEX_W'(cfg.acq_window) - INDEX_W'(p.age);
+      if (p.on_paths) place_paths(r, p);
       acq_result <= r;
+      if (trace)
+        $display(
+            "[%0d] engine: result %s, %0d peaks valid, queued %0d",
+            cyc,
+            r.mode.name(),
+            $countones(
+                {
+                  r.peak[7].valid,
+                  r.peak[6].valid,
+                  r.peak[5].valid,
+                  r.peak[4].valid,
+                  r.peak[3].valid,
+                  r.peak[2].valid,
+                  r.peak[1].valid,
+                  r.peak[0].valid
+                }
+            ),
+            acq_queued
+        );
+      if (acq_queued) begin
+        acq_queued = 0;
+        start_run(acq_queue);
+      end else if (acq_stream) begin
+        acq_timer = default_latency;
+      end else begin
+        acq_busy = 0;
+      end
     end
   end
 
@@ -224,38 +399,47 @@ module tb_dwell;
     return d >= (64'd1 << (INDEX_W - 1)) ? d - (64'd1 << INDEX_W) : d;
   endfunction
 
-  // Check that a path run centres its first dwell on the main path
-  // The engine loads the copied reference with the long start, so the source finger's chip of phase
-  // epoch + M - 1 must fall on offset N/2 of the first dwell, give or take a code period. The finger
-  // takes the chip of its generator's epoch at its next chip index, and its timing is taken at the
-  // copy because a test may move it while the run is held.
-  localparam int ACQ_LONG_START = 576;
-  localparam int PATH_AIM_TOLERANCE = 4;
+  // Check that a path run centres its first dwell on a symbol of the main path
+  // The copy into the acquisition generator shows the source finger's next chip, and every chip
+  // slewed after it moves the reference by two samples. The run must start on a symbol boundary,
+  // after the slew, with the copied finger's chip of phase epoch + M - 1 on offset N/2 exactly.
+  // The finger's timing is taken at the copy because a test may move it while the run waits.
   int path_aim_checks = 0;
   bit path_copy_seen = 0;
   longint path_arrival = 0;
+  longint path_copy_count = 0;
 
   function automatic void note_path_copy(input int source);
-    path_copy_seen = 1;
-    path_arrival   = finger_next[source] + longint'(finger_bias[source]) + 2 * (span_of(cfg) - 1);
+    path_copy_seen  = 1;
+    path_arrival    = finger_next[source] + longint'(finger_bias[source]) + 2 * (span_of(cfg) - 1);
+    path_copy_count = gen_count[source];
   endfunction
 
   task automatic check_path_aim();
-    longint period, centre, error;
-    period = longint'(cfg.code_period);
+    longint centre, error, slewed, lead;
     if (!path_copy_seen) begin
       expect_true(0, "path run without a copy into the acquisition generator");
       return;
     end
     path_copy_seen = 0;
-    centre = longint'(index) + ACQ_LONG_START + longint'(cfg.acq_window) / 2;
-    error = ((index_diff(centre, path_arrival) % (2 * period)) + 2 * period) % (2 * period);
-    if (error > period) error = error - 2 * period;
+    slewed = gen_count[GEN_ACQ] - path_copy_count;
+    centre = longint'(acq_cmd.start_index) + longint'(cfg.acq_window) / 2;
+    error = index_diff(centre, path_arrival + 2 * slewed);
+    lead = index_diff(longint'(acq_cmd.start_index), longint'(index));
     path_aim_checks++;
-    $display("[%0d] path run %0d: window centre %0d samples from the main path", cyc,
-             path_aim_checks, error);
-    expect_true(error >= -PATH_AIM_TOLERANCE && error <= PATH_AIM_TOLERANCE, $sformatf(
-                "path window centred %0d samples from the main path", error));
+    $display(
+        "[%0d] path run %0d: window centre %0d samples from the main path, %0d chips slewed, start %0d samples ahead",
+        cyc, path_aim_checks, error, slewed, lead);
+    expect_true(acq_cmd.timed, "path run without a start index");
+    expect_true(error == 0, $sformatf("path window centred %0d samples from the main path", error));
+    expect_true(gen_chip[GEN_ACQ] == 0, $sformatf(
+                "path reference starts at chip %0d of a symbol", gen_chip[GEN_ACQ]));
+    expect_true(slew_busy[GEN_ACQ] == 0, "path run presented before the slew finished");
+    expect_true(slewed >= 0 && slewed < longint'(cfg.sf) + 2 * ACQ_LONG_START, $sformatf(
+                "%0d chips slewed at SF %0d", slewed, cfg.sf));
+    expect_true(
+        lead >= ACQ_LONG_START && lead < 4 * ACQ_LONG_START + 4 * longint'(cfg.sf) + 4 * span_of(cfg
+        ), $sformatf("path run starts %0d samples after it is taken", lead));
   endtask
 
   function automatic void place_paths(inout acq_result_t r, input plan_t p);
@@ -280,6 +464,9 @@ module tb_dwell;
     if (rst_n && acq_result.done) begin
       result_log.push_back(acq_result);
       result_cycle.push_back(cyc);
+      if (acq_result.mode == ACQ_RUN_SEARCH) last_search_cycle = cyc;
+      if (acq_result.mode == ACQ_RUN_VERIFY) last_verify_cycle = cyc;
+      if (acq_result.mode == ACQ_RUN_SEARCH) last_search_result = acq_result;
       if (acq_result.mode != ACQ_RUN_PATH) begin
         last_run_end = (longint'(acq_result.dwell_start) + longint'(cfg.acq_window)) & INDEX_MASK;
       end
@@ -416,6 +603,7 @@ module tb_dwell;
   int     first_chip_phase[NUM_FINGERS];
   longint finger_next     [NUM_FINGERS];
   longint finger_first    [NUM_FINGERS];
+  int     finger_freq     [NUM_FINGERS];
 
   typedef struct {
     longint      cycle;
@@ -461,6 +649,7 @@ module tb_dwell;
       finger_status[f].active <= rst_n && finger_active[f];
       finger_status[f].locked <= rst_n && finger_active[f] && finger_lock_req[f];
       finger_status[f].lock_count <= 8'(finger_strength[f]);
+      finger_status[f].nco_freq <= FREQ_W'(32'h8000_0000 + finger_freq[f]);
     end
     if (rst_n) begin
       for (int f = 0; f < NUM_FINGERS; f++) begin
@@ -589,10 +778,17 @@ module tb_dwell;
       if (acq_cmd_valid && !acq_valid_q) begin
         acq_rise_cycle.push_back(cyc);
         acq_rise_mode.push_back(acq_cmd.mode);
+        acq_valid_since <= cyc;
       end
     end
     gen_valid_q <= rst_n && gen_cmd_valid;
     acq_valid_q <= rst_n && acq_cmd_valid;
+  end
+
+  // Report every step of the channel with +trace
+  always @(posedge clk) begin
+    if (trace && u_dut.step_r != $past(u_dut.step_r))
+      $display("[%0d] channel: %s, %s", cyc, u_dut.state_r.name(), u_dut.step_r.name());
   end
 
   // Watchdog
@@ -913,15 +1109,17 @@ module tb_dwell;
         expect_true(jumps == 2, $sformatf("%0d jumps after a late acceptance, expected 2", jumps));
       end
       if (run == 0) begin
-        expect_true(acq_log.size() == 2 && !acq_log[0].new_round && acq_log[1].new_round,
-                    "second round of the search not flagged new_round");
-        expect_true(boundary_count == 2, $sformatf(
+        // The second round follows in the same stream, with no command and no boundary
+        expect_true(acq_log.size() == 1 && !acq_log[0].new_round && acq_log[0].stream,
+                    "two rounds did not run as one stream");
+        expect_true(boundary_count == 1, $sformatf(
                     "boundary count %0d after two rounds", boundary_count));
       end
       expect_true(
           acq_log[acq_log.size()-1].mode == ACQ_RUN_SEARCH &&
-                  acq_log[acq_log.size()-1].dwells == cfg.level[0].dwells,
-          "search run command");
+                  acq_log[acq_log.size()-1].dwells == cfg.level[0].dwells &&
+                  acq_log[acq_log.size()-1].stream && acq_aborts > 0,
+          "search stream command, aborted at the hand-off");
       wait_cycles(2);
       expect_true(state == CH_TRACK, "not in TRACK after the hand-off");
       pulse_burst("start");
@@ -943,15 +1141,6 @@ module tb_dwell;
     return acq_log[run].verify_mask[i] && (got == want || got == want + 1);
   endfunction
 
-  function automatic logic [NUM_PEAKS-1:0] verify_kept(input int run, input acq_result_t r,
-                                                       input logic [NUM_PEAKS-1:0] mask);
-    logic [NUM_PEAKS-1:0] kept = '0;
-    for (int i = 0; i < NUM_PEAKS; i++) begin
-      kept[i] = mask[i] && longint'(r.peak[i].location.offset) >= acq_log_gap[run];
-    end
-    return kept;
-  endfunction
-
   task automatic case_tree3();
     plan_t p;
     int true_index, false_index;
@@ -969,6 +1158,7 @@ module tb_dwell;
     cfg.level[2].dwells = ACQ_DWELLS_W'(9);
 
     // Round 1: one level-1 pass that dies at level 2
+    acq_open_ready_pct = 100;
     noise = 1_000_000;
     p = make_plan(noise, 250, 0);
     false_index = 2;
@@ -978,7 +1168,7 @@ module tb_dwell;
     plan_q.push_back(p);
     p = make_plan(noise, 250, 0);
     p.result.peak[false_index] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 0, 0), 78, 3);
-    plan_q.push_back(p);
+    verify_plan_q.push_back(p);
 
     // Round 2: a true candidate through three levels and a false one dying at level 2
     p = make_plan(noise, 250, 0);
@@ -992,55 +1182,53 @@ module tb_dwell;
     p = make_plan(noise, 250, 0);
     p.result.peak[0] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 1, 2), 121, 15);
     p.result.peak[1] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 0, 0), 94, 1);
-    plan_q.push_back(p);
+    verify_plan_q.push_back(p);
     p = make_plan(noise, 250, 0);
     p.result.peak[0] = make_peak(1, edge_energy(cfg.level[2].thresh, noise, 1, 1), 122, 0);
-    plan_q.push_back(p);
+    verify_plan_q.push_back(p);
 
     previous = handoff_count;
     @(negedge clk);
     ctrl.enable <= 1'b1;
     wait_handoff(previous, 40000);
 
-    expect_true(acq_log.size() == 5, $sformatf("%0d runs, expected 5", acq_log.size()));
-    if (acq_log.size() == 5) begin
-      expect_true(
-          acq_log[0].mode == ACQ_RUN_SEARCH && !acq_log[0].new_round && acq_log[0].dwells == 2,
-          "run 0: search K1, first round");
+    // Level 2 waits behind the round and level 3 behind level 2, all at the round's locations
+    expect_true(acq_log.size() == 6, $sformatf("%0d runs, expected 6", acq_log.size()));
+    if (acq_log.size() == 6) begin
+      expect_true(acq_log[0].mode == ACQ_RUN_SEARCH && acq_log[0].stream && acq_log[0].dwells == 2,
+                  "run 0: search stream of K1 dwells");
       expect_true(
           acq_log[1].mode == ACQ_RUN_VERIFY && acq_log[1].dwells == 5 &&
-                  acq_log[1].verify_mask == 8'b0000_0100 && verify_moved(
-          1, 77, 8'b0000_0100, 2) && acq_log[1].verify_location[2].bin == 3, $sformatf(
-          "run 1: verify level 2 of candidate 2 (offset %0d, gap %0d)",
-          acq_log[1].verify_location[2].offset,
-          acq_log_gap[1]
-          ));
+                  acq_log[1].verify_mask == 8'b0000_0100 &&
+                  acq_log[1].verify_location[2].offset == 77 &&
+                  acq_log[1].verify_location[2].bin == 3,
+          "run 1: level 2 of candidate 2 at 77");
       expect_true(
-          acq_log[2].mode == ACQ_RUN_SEARCH && acq_log[2].new_round && acq_log[2].dwells == 2,
-          "run 2: search resumes with a new round");
+          acq_log[2].mode == ACQ_RUN_VERIFY && acq_log[2].dwells == 9 &&
+                  acq_log[2].verify_mask == 8'b0000_0100 &&
+                  acq_log[2].verify_location[2].offset == 77,
+          "run 2: level 3 queued behind level 2");
+      expect_true(acq_log[3].mode == ACQ_RUN_SEARCH && acq_log[3].stream && !acq_log[3].new_round,
+                  "run 3: the search restarts as a new stream");
       expect_true(
-          acq_log[3].mode == ACQ_RUN_VERIFY && acq_log[3].dwells == 5 &&
-                  acq_log[3].verify_mask == 8'b0000_0011 && verify_moved(
-          3, 120, 8'b0000_0011, 0) && acq_log[3].verify_location[0].bin == 14 && verify_moved(
-          3, 93, 8'b0000_0011, 1) && acq_log[3].verify_location[1].bin == 1, $sformatf(
-          "run 3: verify level 2 of candidates 0 and 1 (offsets %0d %0d, gap %0d)",
-          acq_log[3].verify_location[0].offset,
-          acq_log[3].verify_location[1].offset,
-          acq_log_gap[3]
-          ));
+          acq_log[4].mode == ACQ_RUN_VERIFY && acq_log[4].dwells == 5 &&
+                  acq_log[4].verify_mask == 8'b0000_0011 &&
+                  acq_log[4].verify_location[0].offset == 120 &&
+                  acq_log[4].verify_location[0].bin == 14 &&
+                  acq_log[4].verify_location[1].offset == 93 &&
+                  acq_log[4].verify_location[1].bin == 1,
+          "run 4: level 2 of candidates 0 and 1 at 120 and 93");
       expect_true(
-          acq_log[4].mode == ACQ_RUN_VERIFY && acq_log[4].dwells == 9 &&
-                  acq_log[4].verify_mask == 8'b0000_0001 && verify_moved(
-          4, 121, 8'b0000_0001, 0) && acq_log[4].verify_location[0].bin == 15, $sformatf(
-          "run 4: verify level 3 of candidate 0 at its level-2 location (offset %0d, gap %0d)",
-          acq_log[4].verify_location[0].offset,
-          acq_log_gap[4]
-          ));
+          acq_log[5].mode == ACQ_RUN_VERIFY && acq_log[5].dwells == 9 &&
+                  acq_log[5].verify_mask == 8'b0000_0011 &&
+                  acq_log[5].verify_location[0].offset == 120,
+          "run 5: level 3 queued behind level 2 at the same locations");
     end
+    expect_true(acq_queued_count == 4, $sformatf("%0d runs queued, expected 4", acq_queued_count));
     expect_true(false_alarm_count == 2, $sformatf("false alarms %0d, expected 2", false_alarm_count
                 ));
     expect_true(boundary_count == 2, $sformatf(
-                "boundaries %0d, expected 2 (entry and new round)", boundary_count));
+                "boundaries %0d, expected 2 (entry and restart)", boundary_count));
     check_handoff(handoff_result(), true_index);
     first_runs = acq_log.size();
     pulse_burst("start");
@@ -1242,10 +1430,9 @@ module tb_dwell;
       int runs_before = acq_log.size();
       int handoffs_before = handoff_count;
       int false_before = false_alarm_count;
-      logic [NUM_PEAKS-1:0] pass1, pass2, kept, sent;
+      logic [NUM_PEAKS-1:0] pass1, pass2, sent;
       bit moved;
       int best;
-      kept = '0;
       sent = '0;
       moved = 1'b0;
       cfg.acq_window = (OFFSET_W + 1)'(8 * $urandom_range(256, 8));
@@ -1296,38 +1483,31 @@ module tb_dwell;
       end
       pass1 = expected_pass(search.result, 1, '1);
       plan_q.push_back(search);
-      if (pass1 != '0) plan_q.push_back(verify);
+      if (pass1 != '0) verify_plan_q.push_back(verify);
       // Wait for the outcome of this round
-      while (plan_q.size() > 0) @(posedge clk);
+      while (plan_q.size() > 0 || verify_plan_q.size() > 0) @(posedge clk);
       wait_cycles(200);
       if (pass1 == '0) begin
-        expect_true(
-            acq_log[acq_log.size()-1].mode == ACQ_RUN_SEARCH && acq_log[acq_log.size()-1].new_round,
-            $sformatf("run %0d: no pass, next round expected", run));
+        for (int k = runs_before; k < acq_log.size(); k++) begin
+          expect_true(acq_log[k].mode == ACQ_RUN_SEARCH, $sformatf(
+                      "run %0d: no pass, yet a verify run was issued", run));
+        end
         wait_cycles(150);
         continue;
       end
-      // Candidates before the new window are dropped, one sample either way is allowed
-      if (acq_log.size() >= runs_before + 2) begin
-        kept  = verify_kept(runs_before + 1, search.result, pass1);
-        moved = 1'b1;
-        for (int i = 0; i < NUM_PEAKS; i++) begin
-          moved &=
-              verify_moved(runs_before + 1, int'(search.result.peak[i].location.offset), pass1, i);
+      // Every passing candidate is verified at the location of the round
+      for (int k = runs_before; k < acq_log.size(); k++) begin
+        if (acq_log[k].mode == ACQ_RUN_VERIFY) begin
+          sent  = acq_log[k].verify_mask;
+          moved = 1'b1;
+          for (int i = 0; i < NUM_PEAKS; i++) begin
+            if (pass1[i]) moved &= acq_log[k].verify_location[i] == search.result.peak[i].location;
+          end
+          break;
         end
-        sent = acq_log[runs_before+1].verify_mask;
       end
-      expect_true(
-          acq_log.size() >= runs_before + 2 && acq_log[runs_before+1].mode == ACQ_RUN_VERIFY &&
-                  moved && (sent & ~pass1) == '0 && (kept & ~sent) == '0,
-          $sformatf(
-          "run %0d: verify mask %b, expected %b of %b (gap %0d)",
-          run,
-          sent,
-          kept,
-          pass1,
-          acq_log_gap[acq_log.size()-1]
-          ));
+      expect_true(moved && sent == pass1, $sformatf(
+                  "run %0d: verify mask %b, expected %b", run, sent, pass1));
       wait_cycles(400);
       // A dropped candidate fails its verify run and counts as a false alarm
       pass2 = expected_pass(verify.result, 2, sent);
@@ -1350,6 +1530,99 @@ module tb_dwell;
         end_burst_checked("complete");
       end
     end
+  endtask
+
+  // A verify run that a result overtakes is placed again from idle and loads its reference
+  task automatic case_reload();
+    plan_t p;
+    int previous;
+    int results;
+    longint noise = 1_000_000;
+    cfg.acq_levels = LEVEL_W'(3);
+    cfg.code_period = CODE_PHASE_W'(path_period);
+    cfg.acq_segments = 5'(path_segments);
+    cfg.level[0].dwells = ACQ_DWELLS_W'(1);
+    cfg.level[1].dwells = ACQ_DWELLS_W'(2);
+    cfg.level[2].dwells = ACQ_DWELLS_W'(3);
+    p = make_plan(noise, 250, 0);
+    for (int i = 0; i < NUM_PEAKS; i++) p.result.peak[i] = make_peak(0, 0, 0, 0);
+    p.result.peak[3] = make_peak(1, edge_energy(cfg.level[0].thresh, noise, 1, 5), 30, 6);
+    p.result.peak[5] = make_peak(1, edge_energy(cfg.level[0].thresh, noise, 1, 9), 180, 9);
+    plan_q.push_back(p);
+    p = make_plan(noise, 250, 0);
+    p.result.peak[3] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 1, 5), 31, 6);
+    p.result.peak[5] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 1, 2), 181, 9);
+    verify_plan_q.push_back(p);
+    p = make_plan(noise, 250, 0);
+    p.result.peak[5] = make_peak(1, edge_energy(cfg.level[2].thresh, noise, 1, 2), 180, 9);
+    verify_plan_q.push_back(p);
+
+    // Hold ready low behind open runs, so level 2 waits past the next round
+    acq_block_open_until = 64'h7FFF_FFFF_FFFF;
+    previous = handoff_count;
+    @(negedge clk);
+    ctrl.enable <= 1'b1;
+    wait_state(CH_VERIFY, 20000);
+    results = result_log.size();
+    while (result_log.size() == results) @(posedge clk);
+    $display("[%0d] level 2 overtaken by a round, engine ready again", cyc);
+    acq_block_open_until = 0;
+    while (acq_timed == 0 && cyc < 100000) @(posedge clk);
+    // Level 3 then waits past the end of level 2
+    acq_block_open_until = 64'h7FFF_FFFF_FFFF;
+    wait_handoff(previous, 40000);
+    acq_block_open_until = 0;
+    $display("[%0d] %0d commands overtaken, %0d verify runs placed with a start index", cyc,
+             acq_stale, acq_timed);
+    expect_true(acq_stale == 2, $sformatf("%0d overtaken commands, expected 2", acq_stale));
+    expect_true(acq_timed == 2, $sformatf("%0d placed verify runs, expected 2", acq_timed));
+    expect_true(false_alarm_count == 1, $sformatf("false alarms %0d, expected 1", false_alarm_count
+                ));
+    check_handoff(handoff_result(), 5);
+    pulse_burst("start");
+    end_burst_checked("complete");
+  endtask
+
+  // Triggered mode verifies from idle with the held reference and the gap rule
+  task automatic case_triggered();
+    plan_t p;
+    int previous;
+    longint noise = 1_000_000;
+    cfg.triggered = 1'b1;
+    cfg.acq_levels = LEVEL_W'(2);
+    cfg.level[0].dwells = ACQ_DWELLS_W'(1);
+    cfg.level[1].dwells = ACQ_DWELLS_W'(1);
+    plan_q.push_back(make_plan(noise, 250, 0));
+    p = make_plan(noise, 250, 0);
+    for (int i = 0; i < NUM_PEAKS; i++) p.result.peak[i] = make_peak(0, 0, 0, 0);
+    p.result.peak[1] = make_peak(1, edge_energy(cfg.level[0].thresh, noise, 1, 5), 200, 2);
+    p.result.peak[4] = make_peak(1, edge_energy(cfg.level[0].thresh, noise, 1, 5), 20, 7);
+    plan_q.push_back(p);
+    p = make_plan(noise, 250, 0);
+    p.result.peak[1] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 1, 5), 150, 2);
+    verify_plan_q.push_back(p);
+    previous = handoff_count;
+    @(negedge clk);
+    ctrl.enable <= 1'b1;
+    wait_handoff(previous, 40000);
+    expect_true(acq_log.size() == 3, $sformatf("%0d runs, expected 3", acq_log.size()));
+    if (acq_log.size() == 3) begin
+      expect_true(acq_log[0].mode == ACQ_RUN_SEARCH && !acq_log[0].stream && !acq_log[0].new_round,
+                  "run 0: one triggered search");
+      expect_true(acq_log[1].mode == ACQ_RUN_SEARCH && !acq_log[1].stream && acq_log[1].new_round,
+                  "run 1: the next triggered search from idle");
+      expect_true(acq_log[2].mode == ACQ_RUN_VERIFY && !acq_log[2].timed && verify_moved(
+                  2, 200, 8'b0001_0010, 1) && verify_moved(2, 20, 8'b0001_0010, 4), $sformatf(
+                  "run 2: verify at %0d and %0d, mask %b, gap %0d",
+                  acq_log[2].verify_location[1].offset,
+                  acq_log[2].verify_location[4].offset,
+                  acq_log[2].verify_mask,
+                  acq_log_gap[2]
+                  ));
+    end
+    check_handoff(handoff_result(), 1);
+    pulse_burst("start");
+    end_burst_checked("complete");
   endtask
 
   // Path list of a path-mode run, strongest first
@@ -1393,6 +1666,13 @@ module tb_dwell;
   task automatic check_path_finger(input int f, input int entry, input int delay);
     longint start = longint'(finger_log[entry].cmd.start_index);
     longint want;
+    expect_true(finger_log[entry].cmd.nco_freq == FREQ_W'(32'h8000_0000 + finger_freq[main_finger]),
+                $sformatf(
+                "finger %0d starts at NCO word %h, not the main finger's %h",
+                f,
+                finger_log[entry].cmd.nco_freq,
+                32'h8000_0000 + finger_freq[main_finger]
+                ));
     wait_cycles(int'(((start - longint'(index)) & INDEX_MASK)) + 8);
     expect_true(finger_first[f] >= 0, $sformatf("finger %0d took no chip", f));
     want = index_diff(first_chip_index[f], main_start) / 2 - delay;
@@ -1412,15 +1692,23 @@ module tb_dwell;
   endtask
 
   int path_period = 1023;
+  int path_sf = 16;
+  int path_segments = 16;
 
   task automatic case_paths();
     int chosen, finger, entry, log_from, previous;
+    int path_wait, pair_wait;
     plan_t p;
     cfg.acq_levels = LEVEL_W'(1);
     cfg.path_window = 6'd8;
     cfg.reacq_window = 6'd8;
     cfg.code_period = CODE_PHASE_W'(path_period);
+    cfg.sf = SF_W'(path_sf);
+    cfg.acq_segments = 5'(path_segments);
     cfg.reacq_timeout = 16'd1000;
+    // A path run waits for a symbol boundary, up to two symbols ahead
+    path_wait = 8000 + 4 * path_sf;
+    pair_wait = 3000 + 4 * path_sf;
     p = single_detection(1, chosen);
     plan_q.push_back(p);
     previous = handoff_count;
@@ -1437,7 +1725,7 @@ module tb_dwell;
     // The main path itself, a path one chip off and one outside the window are refused
     log_from = finger_log.size();
     path_plan_q.push_back(path_plan('{0, 5, 1, 40, -7}, 200));
-    wait_assign(log_from, 8000, finger, entry);
+    wait_assign(log_from, path_wait, finger, entry);
     expect_true(finger == 1, $sformatf("first path went to finger %0d, expected 1", finger));
     if (finger == 1) check_path_finger(1, entry, 5);
     finger_lock_req[1] = 1;
@@ -1445,7 +1733,7 @@ module tb_dwell;
 
     log_from = finger_log.size();
     path_plan_q.push_back(path_plan('{0, 5, 1, 40, -7}, 200));
-    wait_assign(log_from, 8000, finger, entry);
+    wait_assign(log_from, path_wait, finger, entry);
     expect_true(finger == 2, $sformatf("second path went to finger %0d, expected 2", finger));
     if (finger == 2) check_path_finger(2, entry, -7);
     finger_lock_req[2] = 1;
@@ -1453,7 +1741,7 @@ module tb_dwell;
 
     log_from = finger_log.size();
     path_plan_q.push_back(path_plan('{3}, 200));
-    wait_assign(log_from, 8000, finger, entry);
+    wait_assign(log_from, path_wait, finger, entry);
     expect_true(finger == 3, $sformatf("third path went to finger %0d, expected 3", finger));
     if (finger == 3) check_path_finger(3, entry, 3);
     finger_lock_req[3] = 1;
@@ -1462,13 +1750,13 @@ module tb_dwell;
     // No free finger: nothing is assigned
     log_from = finger_log.size();
     path_plan_q.push_back(path_plan('{-3}, 200));
-    wait_assign(log_from, 3000, finger, entry);
+    wait_assign(log_from, pair_wait, finger, entry);
     expect_true(finger < 0, "a path was assigned with every finger in use");
 
     // Finger 3 drifts onto finger 1's path: the weaker one goes
     log_from = finger_log.size();
     finger_bias[3] = 4;
-    wait_cycles(3000);
+    wait_cycles(pair_wait);
     for (int i = log_from; i < finger_log.size(); i++) begin
       expect_true(finger_log[i].cmd.release_valid && finger_log[i].cmd.finger == 3, $sformatf(
                   "finger command %p after the drift", finger_log[i].cmd));
@@ -1484,7 +1772,7 @@ module tb_dwell;
       int carrier_from = carrier_log.size();
       finger_bias[0] = -14;
       finger_strength[0] = 5;
-      wait_cycles(3000);
+      wait_cycles(pair_wait);
       expect_true(
           finger_log.size() == log_from + 1 && finger_log[log_from].cmd.release_valid &&
                   finger_log[log_from].cmd.finger == 0,
@@ -1503,7 +1791,7 @@ module tb_dwell;
     expect_true(state == CH_REACQ, "no REACQ after the lock loss");
     log_from = finger_log.size();
     path_plan_q.push_back(path_plan('{-6}, 200));
-    wait_assign(log_from, 8000, finger, entry);
+    wait_assign(log_from, path_wait, finger, entry);
     expect_true(finger == 0, $sformatf("REACQ path went to finger %0d, expected 0", finger));
     if (finger == 0) check_path_finger(0, entry, -6);
     expect_true(state == CH_REACQ, "left REACQ before a finger locked");
@@ -1517,7 +1805,7 @@ module tb_dwell;
     begin
       int discards = 0;
       int carrier_from = carrier_log.size();
-      wait_cycles(3000);
+      wait_cycles(pair_wait);
       expect_true(
           finger_log.size() >= log_from + 1 && finger_log[log_from].cmd.release_valid &&
                   finger_log[log_from].cmd.finger == 2,
@@ -1533,12 +1821,12 @@ module tb_dwell;
     finger_strength[2] = 30;
     log_from = finger_log.size();
     path_plan_q.push_back(path_plan('{-2}, 200));
-    wait_assign(log_from, 8000, finger, entry);
+    wait_assign(log_from, path_wait, finger, entry);
     expect_true(finger == 2, $sformatf("refill went to finger %0d, expected 2", finger));
     finger_lock_req[2] = 1;
     log_from = finger_log.size();
     path_plan_q.push_back(path_plan('{1}, 200));
-    wait_assign(log_from, 8000, finger, entry);
+    wait_assign(log_from, path_wait, finger, entry);
     expect_true(finger == 3, $sformatf("refill went to finger %0d, expected 3", finger));
     finger_lock_req[3] = 1;
     finger_strength[3] = 40;
@@ -1548,7 +1836,7 @@ module tb_dwell;
     expect_true(state == CH_REACQ, "no REACQ after the second lock loss");
     log_from = finger_log.size();
     path_plan_q.push_back(path_plan('{-1}, 200));
-    wait_assign(log_from, 8000, finger, entry);
+    wait_assign(log_from, path_wait, finger, entry);
     expect_true(finger == 3, $sformatf(
                 "REACQ with every finger in use took finger %0d, expected 3", finger));
     expect_true(
@@ -1560,8 +1848,11 @@ module tb_dwell;
 
   initial begin
     if (!$value$plusargs("case=%s", test_case)) test_case = "level1";
+    trace = $test$plusargs("trace");
     if (!$value$plusargs("index_start=%d", index_start)) index_start = 0;
     if (!$value$plusargs("period=%d", path_period)) path_period = 1023;
+    if (!$value$plusargs("sf=%d", path_sf)) path_sf = 16;
+    if (!$value$plusargs("segments=%d", path_segments)) path_segments = 16;
     $display("tb_dwell: case %s", test_case);
     cfg = default_cfg();
     ctrl = '0;
@@ -1571,6 +1862,7 @@ module tb_dwell;
       finger_lock_req[f] = 0;
       finger_bias[f] = 0;
       finger_strength[f] = 0;
+      finger_freq[f] = $urandom_range(40000) - 20000;
     end
     rst_n = 1'b0;
     wait_cycles(5);
@@ -1587,6 +1879,8 @@ module tb_dwell;
       "disable":  case_disable();
       "detect":   case_detect();
       "paths":    case_paths();
+      "reload":   case_reload();
+      "triggered": case_triggered();
       default: begin
         $display("TEST FAILED: unknown case %s", test_case);
         $finish;

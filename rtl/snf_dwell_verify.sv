@@ -1,0 +1,383 @@
+// Verification levels and placement of verify runs
+
+module snf_dwell_verify
+  import snf_pkg::*;
+#(
+    localparam int GAP_W = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [GAP_W-1:0] i_index,
+
+    // Sequencing from the channel state machine
+    input  logic                 i_start,
+    input  logic                 i_streamed,
+    input  logic [NUM_PEAKS-1:0] i_pass,
+    input  logic                 i_release,
+    output logic                 o_busy,
+    output logic [  LEVEL_W-1:0] o_level,
+    output logic                 o_done,
+    output logic                 o_pass,
+
+    // Results, the one in use held by the channel
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  acq_result_t i_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        i_search_done,
+    input  logic        i_verify_done,
+    output logic        o_take,
+
+    // Acquisition slot
+    input  logic     i_acq_ready,
+    input  logic     i_runs_waiting,
+    input  logic     i_runs_idle,
+    input  logic     i_runs_open,
+    output logic     o_acq_load,
+    output acq_cmd_t o_acq_cmd,
+    output logic     o_abort,
+
+    // Generator slot
+    input  logic     i_gen_busy,
+    input  logic     i_gen_accept,
+    output logic     o_gen_load,
+    output gen_cmd_t o_gen_cmd,
+
+    // Shared detection
+    output logic                 o_detect_start,
+    output logic [NUM_PEAKS-1:0] o_mask,
+    input  logic                 i_detect_done,
+    input  logic [NUM_PEAKS-1:0] i_detect_pass,
+
+    // Shared placement
+    output logic                    o_aim_start,
+    input  logic                    i_aim_done,
+    input  logic                    i_aim_ok,
+    input  logic [CODE_PHASE_W-1:0] i_aim_slew,
+    input  logic [     INDEX_W-1:0] i_aim_start_index,
+    input  logic                    i_aim_in_time
+);
+
+  localparam int SHORT_START = 16;
+  // Cycles for the placement to compare its start with the index
+  localparam int COMPARE_CYCLES = 3;
+
+  typedef enum logic [3:0] {
+    STEP_IDLE,
+    STEP_QUEUE,
+    STEP_END,
+    STEP_GAP,
+    STEP_RUN,
+    STEP_WAIT,
+    STEP_DETECT,
+    STEP_PLACE,
+    STEP_AIM,
+    STEP_SLEW,
+    STEP_SLEW_WAIT,
+    STEP_SLEWING,
+    STEP_TIMED
+  } step_e;
+
+  step_e                       step_r;
+  logic     [     LEVEL_W-1:0] level_r;
+  logic     [   NUM_PEAKS-1:0] mask_r;
+  cell_t    [   NUM_PEAKS-1:0] cell_r;
+  acq_cmd_t                    cmd_r;
+  logic                        next_sent_r;
+  logic                        next_stale_r;
+  logic                        own_stale_r;
+  logic     [CODE_PHASE_W-1:0] count_r;
+  logic                        finish;
+  logic                        passed;
+  logic                        abort_r;
+  logic                        detect_start_r;
+  logic                        aim_start_r;
+  logic     [       GAP_W-1:0] run_end_r;
+  logic     [       GAP_W-1:0] target_r       [NUM_PEAKS];
+  logic     [       GAP_W-1:0] shift          [NUM_PEAKS];
+  logic     [     LEVEL_W-1:0] last_level;
+  logic     [             2:0] level_index;
+  logic                        acq_load;
+  acq_cmd_t                    acq_cmd;
+  logic                        gen_load;
+  gen_cmd_t                    gen_cmd;
+  logic                        take;
+
+  assign last_level = (i_cfg.acq_levels == '0) ? LEVEL_W'(1) : i_cfg.acq_levels;
+  assign level_index = 3'(level_r - LEVEL_W'(1));
+  assign take = (step_r == STEP_WAIT) && i_verify_done && !own_stale_r;
+
+  // End with the last level passed, every candidate failed, or no room to place a run
+  assign passed = (step_r == STEP_DETECT) && i_detect_done && (i_detect_pass != '0) &&
+      (level_r >= last_level);
+  assign finish = !i_release && (passed || ((step_r == STEP_DETECT) && i_detect_done &&
+      (i_detect_pass == '0)) || ((step_r == STEP_AIM) && i_aim_done && !i_aim_ok));
+
+  // Offset of every candidate in a verify run that starts now
+  always_comb begin
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      shift[i] = target_r[i] - i_index;
+    end
+  end
+
+  // Fill the acquisition and generator slots
+  always_comb begin
+    acq_load = 1'b0;
+    acq_cmd  = '0;
+    gen_load = 1'b0;
+    gen_cmd  = '0;
+    if (!i_release) begin
+      case (step_r)
+        STEP_QUEUE: begin
+          // Queue the level behind the running round with the locations of that round
+          acq_load = !i_runs_waiting;
+          acq_cmd.mode = ACQ_RUN_VERIFY;
+          acq_cmd.dwells = i_cfg.level[level_index].dwells;
+          acq_cmd.verify_mask = mask_r;
+          acq_cmd.verify_location = cell_r;
+        end
+        STEP_RUN: begin
+          // Present a verify run only while the engine is ready, so the gap read now holds
+          acq_load = i_runs_idle && !i_gen_busy && i_acq_ready;
+          acq_cmd.mode = ACQ_RUN_VERIFY;
+          acq_cmd.dwells = i_cfg.level[level_index].dwells;
+          for (int i = 0; i < NUM_PEAKS; i++) begin
+            acq_cmd.verify_mask[i] = mask_r[i] && shift[i][GAP_W-1:OFFSET_W] == '0;
+            acq_cmd.verify_location[i].offset = shift[i][OFFSET_W-1:0];
+            acq_cmd.verify_location[i].bin = cell_r[i].bin;
+          end
+        end
+        STEP_WAIT: begin
+          // Queue the next level behind the running one with the same locations
+          acq_load = !i_cfg.triggered && (level_r < last_level) && !next_sent_r && !own_stale_r &&
+              !i_runs_waiting && i_runs_open && !abort_r;
+          acq_cmd = cmd_r;
+          acq_cmd.dwells = i_cfg.level[level_index+1].dwells;
+          acq_cmd.timed = 1'b0;
+          acq_cmd.start_index = '0;
+        end
+        STEP_SLEW: begin
+          gen_load     = !i_gen_busy;
+          gen_cmd.op   = GEN_SLEW;
+          gen_cmd.gen  = GEN_W'(GEN_ACQ);
+          gen_cmd.slew = (CODE_PHASE_W + 1)'(i_aim_slew);
+        end
+        STEP_TIMED: begin
+          acq_load = i_aim_in_time && !i_runs_waiting;
+          acq_cmd.mode = ACQ_RUN_VERIFY;
+          acq_cmd.dwells = i_cfg.level[level_index].dwells;
+          acq_cmd.timed = 1'b1;
+          acq_cmd.start_index = i_aim_start_index;
+          acq_cmd.verify_mask = mask_r;
+          acq_cmd.verify_location = cell_r;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r         <= STEP_IDLE;
+      level_r        <= LEVEL_W'(1);
+      mask_r         <= '0;
+      cell_r         <= '0;
+      cmd_r          <= '0;
+      next_sent_r    <= 1'b0;
+      next_stale_r   <= 1'b0;
+      own_stale_r    <= 1'b0;
+      count_r        <= '0;
+      abort_r        <= 1'b0;
+      detect_start_r <= 1'b0;
+      aim_start_r    <= 1'b0;
+      run_end_r      <= '0;
+      target_r       <= '{default: '0};
+    end else begin
+      abort_r        <= 1'b0;
+      detect_start_r <= 1'b0;
+      aim_start_r    <= 1'b0;
+
+      // A new command starts with no level queued behind it
+      if (acq_load && step_r != STEP_WAIT) begin
+        cmd_r        <= acq_cmd;
+        next_sent_r  <= 1'b0;
+        next_stale_r <= 1'b0;
+        own_stale_r  <= 1'b0;
+      end
+
+      if (i_release) begin
+        step_r  <= STEP_IDLE;
+        level_r <= LEVEL_W'(1);
+      end else begin
+        case (step_r)
+          STEP_IDLE: begin
+            if (i_start) begin
+              level_r   <= LEVEL_W'(2);
+              mask_r    <= i_pass;
+              run_end_r <= i_result.dwell_start[GAP_W-1:0] + GAP_W'(i_cfg.acq_window);
+              for (int i = 0; i < NUM_PEAKS; i++) cell_r[i] <= i_result.peak[i].location;
+              step_r <= i_streamed ? STEP_QUEUE : STEP_END;
+            end
+          end
+
+          STEP_QUEUE: begin
+            if (acq_load) step_r <= STEP_WAIT;
+          end
+
+          STEP_END: begin
+            run_end_r <= run_end_r - GAP_W'(SHORT_START);
+            step_r    <= STEP_GAP;
+          end
+
+          STEP_GAP: begin
+            for (int i = 0; i < NUM_PEAKS; i++) target_r[i] <= run_end_r + GAP_W'(cell_r[i].offset);
+            step_r <= STEP_RUN;
+          end
+
+          STEP_RUN: begin
+            if (acq_load) step_r <= STEP_WAIT;
+          end
+
+          STEP_WAIT: begin
+            if (acq_load) next_sent_r <= 1'b1;
+            if (own_stale_r) begin
+              // Place the level again once the overtaken command is taken and aborted
+              if (i_runs_idle) step_r <= STEP_PLACE;
+            end else if (i_verify_done) begin
+              detect_start_r <= 1'b1;
+              step_r         <= STEP_DETECT;
+            end
+          end
+
+          STEP_DETECT: begin
+            if (i_detect_done) begin
+              if (i_detect_pass == '0 || level_r >= last_level) begin
+                // Stop a level queued behind this one when every candidate failed
+                abort_r <= (i_detect_pass == '0);
+                step_r  <= STEP_IDLE;
+                level_r <= LEVEL_W'(1);
+              end else begin
+                level_r   <= level_r + 1'b1;
+                mask_r    <= i_detect_pass;
+                run_end_r <= i_result.dwell_start[GAP_W-1:0] + GAP_W'(i_cfg.acq_window);
+                for (int i = 0; i < NUM_PEAKS; i++) cell_r[i] <= i_result.peak[i].location;
+                next_sent_r <= 1'b0;
+                if (i_cfg.triggered) begin
+                  step_r <= STEP_END;
+                end else if (next_sent_r && !next_stale_r) begin
+                  step_r <= STEP_WAIT;
+                end else begin
+                  abort_r <= 1'b1;
+                  step_r  <= STEP_PLACE;
+                end
+              end
+            end
+          end
+
+          STEP_PLACE: begin
+            // Place a verify run that loads its reference so every candidate keeps its offset
+            if (i_runs_idle && !i_gen_busy) begin
+              aim_start_r <= 1'b1;
+              step_r      <= STEP_AIM;
+            end
+          end
+
+          STEP_AIM: begin
+            if (i_aim_done) begin
+              count_r <= CODE_PHASE_W'(COMPARE_CYCLES);
+              if (!i_aim_ok) begin
+                step_r  <= STEP_IDLE;
+                level_r <= LEVEL_W'(1);
+              end else if (i_aim_slew == '0) begin
+                step_r <= STEP_SLEWING;
+              end else begin
+                step_r <= STEP_SLEW;
+              end
+            end
+          end
+
+          STEP_SLEW: begin
+            if (gen_load) step_r <= STEP_SLEW_WAIT;
+          end
+
+          STEP_SLEW_WAIT: begin
+            // Wait out the slew at two chips per cycle, since a chip request would overtake it
+            if (i_gen_accept) begin
+              count_r <= CODE_PHASE_W'((i_aim_slew + 1'b1) >> 1) + CODE_PHASE_W'(COMPARE_CYCLES);
+              step_r  <= STEP_SLEWING;
+            end
+          end
+
+          STEP_SLEWING: begin
+            if (count_r == '0) begin
+              step_r <= STEP_TIMED;
+            end else begin
+              count_r <= count_r - 1'b1;
+            end
+          end
+
+          STEP_TIMED: begin
+            if (acq_load) begin
+              step_r <= STEP_WAIT;
+            end else if (!i_aim_in_time) begin
+              step_r <= STEP_PLACE;
+            end
+          end
+
+          default: step_r <= STEP_IDLE;
+        endcase
+
+        // Drop a command that a result overtook before the engine took it
+        // The engine reads the locations of a level against the last round, and those of the
+        // next level against the running one, so the command is aborted once taken.
+        if (o_busy && (i_runs_waiting || acq_load) && !abort_r) begin
+          if (next_sent_r || (step_r == STEP_WAIT && acq_load)) begin
+            if (i_verify_done) begin
+              next_stale_r <= 1'b1;
+              abort_r      <= 1'b1;
+            end
+          end else if (i_search_done) begin
+            own_stale_r <= 1'b1;
+            abort_r     <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign o_busy         = step_r != STEP_IDLE;
+  assign o_level        = level_r;
+  assign o_done         = finish;
+  assign o_pass         = passed;
+  assign o_take         = take;
+  assign o_acq_load     = acq_load;
+  assign o_acq_cmd      = acq_cmd;
+  assign o_abort        = abort_r;
+  assign o_gen_load     = gen_load;
+  assign o_gen_cmd      = gen_cmd;
+  assign o_detect_start = detect_start_r;
+  assign o_mask         = mask_r;
+  assign o_aim_start    = aim_start_r;
+
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> step_r == STEP_IDLE)
+  else $error("snf_dwell_verify: start while busy");
+
+  // The gap is read one cycle before acceptance, which holds only while ready stays high
+  a_verify_taken_at_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      step_r == STEP_RUN && acq_load && !i_release
+  ) |-> i_acq_ready)
+  else $error("snf_dwell_verify: verify command not accepted when presented, its gap is stale");
+
+  a_next_behind_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      acq_load && step_r == STEP_WAIT |-> level_r < last_level)
+  else $error("snf_dwell_verify: next level queued past the last level");
+`endif
+
+endmodule
