@@ -193,7 +193,7 @@ module snf_acq
     live = length;
     if (kind == REF_PATH && i_cfg.sf < SF_W'(length)) live = CHIPS_W'(i_cfg.sf);
     anchor_min = ANCHOR_W'(i_cfg.acq_window >> 1);
-    if ((length >> 1) > CHIPS_W'(i_cfg.acq_window >> 1)) anchor_min = ANCHOR_W'(length >> 1);
+    if ((length >> 3) > CHIPS_W'(i_cfg.acq_window >> 1)) anchor_min = ANCHOR_W'(length >> 3);
   end
 
   // Dwell sequencing

@@ -345,7 +345,8 @@ module snf_acq_peaks
   assign o_noise = noise_result_r;
 
 `ifndef SYNTHESIS
-  // Listed entries stay sorted and more than one chip apart
+  // Listed entries stay sorted and more than one chip apart. The differences take one more bit,
+  // so offsets 0 and 2,047 of a 2,048-offset window are not neighbours.
   logic list_ordered;
 
   always_comb begin
@@ -356,8 +357,10 @@ module snf_acq_peaks
       end
       for (int j = 0; j < i; j++) begin
         if (list_r[i].valid && list_r[j].valid &&
-            (list_r[i].location.offset - list_r[j].location.offset <= OFFSET_W'(SUPPRESS) ||
-             list_r[j].location.offset - list_r[i].location.offset <= OFFSET_W'(SUPPRESS))) begin
+            (({1'b0, list_r[i].location.offset} - {1'b0, list_r[j].location.offset}) <=
+             (OFFSET_W + 1)'(SUPPRESS) ||
+             ({1'b0, list_r[j].location.offset} - {1'b0, list_r[i].location.offset}) <=
+             (OFFSET_W + 1)'(SUPPRESS))) begin
           list_ordered = 1'b0;
         end
       end

@@ -3,10 +3,12 @@
 module snf_acq_ref
   import snf_pkg::*;
 #(
-    localparam int CHIPS_W   = OFFSET_W + 1,
-    localparam int PAIRS_W   = OFFSET_W,
+    localparam int CHIPS_W = OFFSET_W + 1,
+    localparam int PAIRS_W = OFFSET_W,
     localparam int PENDING_W = 6,
-    localparam int ANCHOR_W  = SF_W + 1
+    localparam int ANCHOR_W = SF_W + 1,
+    // Zero pairs shifted at once while at least this many are left
+    localparam int WIDE_PAIRS = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -72,6 +74,8 @@ module snf_acq_ref
   logic                    request;
   logic                    arrive;
   logic                    pad;
+  logic                    pad_any;
+  logic                    pad_wide;
   logic                    shift;
   logic [             1:0] shift_chips;
   logic [             1:0] shift_live;
@@ -92,7 +96,10 @@ module snf_acq_ref
   // Keep arrivals, discard skipped pairs and what was in flight at a drop
   assign discard = i_ref.valid && (discard_r != '0);
   assign arrive = i_ref.valid && !drain_r && !i_drop && !discard;
-  assign pad = (request_left_r == '0) && (pending_r == '0) && (pad_left_r != '0) && !i_drop;
+  // Pad with zero chips behind the live ones, four pairs a cycle while they last
+  assign pad_any = (request_left_r == '0) && (pending_r == '0) && (pad_left_r != '0) && !i_drop;
+  assign pad_wide = pad_any && (pad_left_r >= PAIRS_W'(WIDE_PAIRS));
+  assign pad = pad_any && !pad_wide;
   assign shift = arrive || pad;
   assign shift_chips = pad ? 2'b00 : i_ref.chips;
   assign shift_live = {live_left_r > CHIPS_W'(1), live_left_r != '0};
@@ -148,6 +155,7 @@ module snf_acq_ref
         end else begin
           if (request) request_left_r <= request_left_r - PAIRS_W'(1);
           if (pad) pad_left_r <= pad_left_r - PAIRS_W'(1);
+          if (pad_wide) pad_left_r <= pad_left_r - PAIRS_W'(WIDE_PAIRS);
           if (request) capture_r <= 1'b0;
         end
 
@@ -195,7 +203,10 @@ module snf_acq_ref
 
   // Shadow copy, newest chip in slot 0
   always_ff @(posedge i_clk) begin
-    if (shift) begin
+    if (pad_wide) begin
+      shadow_weight_r <= {shadow_weight_r[ACQ_CHIPS-2*WIDE_PAIRS-1:0], (2 * WIDE_PAIRS)'(0)};
+      shadow_mask_r   <= {shadow_mask_r[ACQ_CHIPS-2*WIDE_PAIRS-1:0], (2 * WIDE_PAIRS)'(0)};
+    end else if (shift) begin
       shadow_weight_r <= {shadow_weight_r[ACQ_CHIPS-3:0], shift_chips[0], shift_chips[1]};
       shadow_mask_r   <= {shadow_mask_r[ACQ_CHIPS-3:0], shift_live[0], shift_live[1]};
     end

@@ -350,12 +350,15 @@ smaller window.
 
 A path run of K > 1 dwells re-anchors every dwell. While dwell d runs, the
 engine skips chips of ``GEN_ACQ`` up to the first symbol boundary that lies an
-even number of chips, and at least max(N/2, M/2) chips, after the boundary of
-dwell d, and loads the next reference from there. Dwell d+1 starts 2A samples
-after dwell d, A being the chip distance between the two boundaries, plus the
-slip move. For an even SF, A is the smallest multiple of SF of at least
-max(N/2, M/2), for an odd SF the smallest even multiple. Every dwell then tests
-the same delays, and the evaluations between two dwells are not accumulated.
+even number of chips, and at least max(N/2, M/8) chips, after the boundary of
+dwell d, and loads the next reference from there. The masked chips behind the
+live ones are shifted in eight a cycle, so the load takes about L/2 + M/8
+cycles. Dwell d+1 starts 2A samples after dwell d, A being the chip distance
+between the two boundaries, plus the slip move. For an even SF, A is the
+smallest multiple of SF of at least max(N/2, M/8), for an odd SF the smallest
+even multiple. Every dwell then tests the same delays, and the evaluations
+between two dwells are not accumulated. At N = 256 and an SF that divides 128,
+path dwells follow each other with no gap.
 
 Accumulation
 ------------
@@ -607,10 +610,10 @@ Limitations
   The engine cannot tell whether the offsets you give belong to that round.
 - Offsets near the start of a window cannot be verified from idle when the
   gap G between two runs is larger than their offset. Queue the verify instead.
-- A path run of K > 1 dwells spends at least max(N/2, M/2) chips per dwell, so
-  at small SF most of its samples are not evaluated. With SF 4 a dwell
-  correlates only four chips, so many dwells are needed to rise above the
-  correlation of the main path with the rest of the code.
+- A path run correlates one symbol per dwell, so at small SF most of its
+  samples correlate nothing. With SF 4 a dwell sees only four chips, and many
+  dwells (64 in ``acq_path_sf4``) are needed to rise above the correlation of
+  the main path with the rest of the code.
 - A verify queued behind a search needs a reference port latency of at most
   three cycles, because its extra N/2 chips must arrive within the last
   N/4 + 6 offsets of the dwell (``a_swap_ready``). Other uses accept up to 16.

@@ -392,9 +392,9 @@ module tb_acq;
     return 0;
   endfunction
 
-  // Chips from one path reference to the next: an even multiple of sf of at least max(N/2, M/2)
+  // Chips from one path reference to the next: an even multiple of sf of at least max(N/2, M/8)
   function automatic int anchor_step();
-    int least = (window / 2 > length / 2) ? window / 2 : length / 2;
+    int least = (window / 2 > length / 8) ? window / 2 : length / 8;
     int step = sf;
     while (step < least || step % 2 != 0) step += sf;
     return step;

@@ -52,10 +52,10 @@ def path_anchor_step(sf, window, length):
     """Chips from one path dwell's symbol boundary to the next.
 
     The smallest multiple of SF that is even (the reference port delivers
-    pairs) and at least max(N/2, M/2), so the next reference can be fetched
+    pairs) and at least max(N/2, M/8), so the next reference can be fetched
     while the dwell before runs.
     """
-    least = max(window // 2, length // 2)
+    least = max(window // 2, length // 8)
     step = sf
     while step < least or step % 2:
         step += sf
