@@ -74,6 +74,7 @@ module snf_top
   logic                             acq_cmd_ready;
   logic                             acq_abort;
   acq_result_t                      acq_result;
+  logic                             cfg_pending;
   carrier_cmd_t                     carrier_cmd;
   channel_state_e                   channel_state;
   logic                             tracking;
@@ -112,6 +113,7 @@ module snf_top
       .o_pslverr      (o_pslverr),
       .o_cfg          (cfg),
       .o_cfg_update   (cfg_update),
+      .o_cfg_pending  (cfg_pending),
       .o_ctrl         (ctrl),
       .o_code_write   (code_write),
       .i_state        (channel_state),
@@ -221,6 +223,7 @@ module snf_top
       .i_rst_n        (i_rst_n),
       .i_cfg          (cfg),
       .i_ctrl         (ctrl),
+      .i_cfg_pending  (cfg_pending),
       .i_index        (fe_index),
       .o_acq_cmd      (acq_cmd),
       .o_acq_cmd_valid(acq_cmd_valid),
