@@ -63,8 +63,8 @@ the first mismatches.
      - Reads and compares
    * - ``python3 dv/model/check_acq.py {dir}``
      - ``acq_stim.txt`` and ``acq_rtl.txt``: dwell starts and reference
-       phases, FFT outputs of every sample inside a dwell, final cells, noise
-       sum, peak list, verify captures
+       phases of every run, FFT outputs of every sample inside a dwell, and
+       final cells, noise sum, peak list and verify captures of every result
    * - ``python3 dv/model/check_cordic.py {dir}``
      - ``cordic.txt``: magnitude and phase of every vector
    * - ``python3 dv/model/check_plant.py {dir}``
@@ -73,13 +73,14 @@ the first mismatches.
    * - ``python3 dv/model/check_scurve.py {dir}``
      - ``scurve.txt``: measured discriminator against the model S-curve
 
-``check_acq.py`` also accepts ``verify <i> <offset> <bin>`` lines in
+``check_acq.py`` also accepts ``verify <run> <i> <offset> <bin>`` lines in
 ``acq_stim.txt``. A ``capture`` line without its verify location is an error,
 because the expected capture cannot be computed without it. FFT lines for
 samples outside every dwell are counted and reported but not compared. The
-progression of reference phases is checked in periodic mode with no slip
-(N/2 chips per dwell) and in triggered mode (always 0); in path mode or with
-slip the phases are taken from the RTL file.
+reference phase and start of every dwell are checked against the rules of
+``doc/units/acq.rst``: N/2 chips per dwell in periodic mode, always 0 in
+triggered mode, the symbol anchoring in path mode, and the takeover rule
+between two runs that follow each other without a gap.
 
 Self-test
 ~~~~~~~~~
