@@ -43,7 +43,7 @@ module snf_acq
   localparam int GAP_W = ANCHOR_W + 1;
   localparam int LEAD_MIN = 8;
   // Offsets a queued verify leaves before the dwell ends, for its extra N/2 chips of reference
-  localparam int QUEUE_MARGIN = 6;
+  localparam int QUEUE_MARGIN = 4;
   localparam logic [SLIP_FRACTION-1:0] SLIP_HALF = 24'h80_0000;
 
   typedef enum logic [2:0] {

@@ -221,7 +221,7 @@ the following hold, and a command accepted then is queued:
 
 - no command is queued and the reference port is quiet,
 - no result is pending (from the end of a run until its ``done`` pulse),
-- the current dwell has at least N/4 + 6 offsets left.
+- the current dwell has at least N/4 + 4 offsets left.
 
 .. list-table::
    :header-rows: 1
@@ -616,8 +616,8 @@ Limitations
   the main path with the rest of the code.
 - A verify queued behind a search needs a reference port latency of at most
   three cycles, because its extra N/2 chips must arrive within the last
-  N/4 + 6 offsets of the dwell (``a_swap_ready``). Other uses accept up to 16.
+  N/4 + 4 offsets of the dwell (``a_swap_ready``). Other uses accept up to 16.
   At N = 64 and one sample per cycle the queue is open from the round's result
-  to offset 41 only, so channel control has about 16 cycles to decide.
+  to offset 43 only, so channel control has about 18 cycles to decide.
 - Only the elaboration check of Yosys has been run on the unit. No synthesis
   or timing figure exists for it.

@@ -28,6 +28,7 @@ module tb_acq;
   int new_round = 0;
   int verify = 0;
   int verify_dwells = 2;
+  int queue_at_offset = 0;
   int abort_first = 0;
   int ref_latency = 1;
   int gap_pct = 0;
@@ -726,6 +727,11 @@ module tb_acq;
         queued_command.verify_mask = mask;
         queued_command.verify_location = locations;
         write_verify(run_mode.size(), locations, mask);
+        // Present the verify as late in the dwell as the test asks
+        if (queue_at_offset > 0) begin
+          while (int'(u_dut.offset_r) < queue_at_offset) @(posedge clk);
+          $display("[%0d] verify presented at offset %0d", cycle, u_dut.offset_r);
+        end
         enqueue(queued_command, HOW_EXTRA, 1'b1);
         begin
           automatic int v = k + 1;
@@ -850,6 +856,7 @@ module tb_acq;
     void'($value$plusargs("new_round=%d", new_round));
     void'($value$plusargs("verify=%d", verify));
     void'($value$plusargs("verify_dwells=%d", verify_dwells));
+    void'($value$plusargs("queue_at_offset=%d", queue_at_offset));
     void'($value$plusargs("abort_first=%d", abort_first));
     void'($value$plusargs("ref_latency=%d", ref_latency));
     void'($value$plusargs("gap_pct=%d", gap_pct));
