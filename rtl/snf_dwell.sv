@@ -51,11 +51,9 @@ module snf_dwell
   // Cover the arithmetic, the 128-cycle jump and the arm at one sample per cycle
   localparam int HANDOFF_LEAD = 192;
   localparam int PATH_LEAD = 1024;
-  localparam int ARM_MIN = 136;
   localparam int JUMP_CYCLES = 128;
   localparam int GUARD_W = $clog2(JUMP_CYCLES + 2);
   localparam int REACQ_COUNT_W = 16;
-  localparam int GAP_W = 16;
   localparam logic [PHASE_W-1:0] NOMINAL_FREQ = 32'h8000_0000;
 
   typedef enum logic [4:0] {
@@ -104,7 +102,6 @@ module snf_dwell
   gen_cmd_t                           verify_gen_cmd;
   logic                               verify_detect_start;
   logic           [    NUM_PEAKS-1:0] verify_mask;
-  logic                               verify_aim_start;
 
   // Command slots
   logic                               acq_load;
@@ -124,8 +121,6 @@ module snf_dwell
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Hand-off timing
-  logic           [      SLACK_W-1:0] elapsed_r;
-  logic                               index_bit_r;
   logic           [      GUARD_W-1:0] jump_guard_r;
   logic           [        GEN_W-1:0] jump_gen_r;
 
@@ -146,23 +141,6 @@ module snf_dwell
   logic           [     FINGER_W-1:0] path_main;
   logic           [  NUM_FINGERS-1:0] assigned;
   logic           [       PEAK_W-1:0] chosen;
-  logic                               path_aim_start;
-  logic           [ CODE_PHASE_W-1:0] path_aim_copy_phase;
-  logic           [         SF_W-1:0] path_aim_copy_chip;
-  logic           [      INDEX_W-1:0] path_aim_main_index;
-  logic           [ CODE_PHASE_W-1:0] path_aim_main_phase;
-
-  // Placement of path runs and of verify runs that load their reference
-  logic                               aim_start;
-  logic           [ CODE_PHASE_W-1:0] aim_copy_phase;
-  logic           [         SF_W-1:0] aim_copy_chip;
-  logic           [      INDEX_W-1:0] aim_main_index;
-  logic           [ CODE_PHASE_W-1:0] aim_main_phase;
-  logic                               aim_done;
-  logic                               aim_ok;
-  logic           [ CODE_PHASE_W-1:0] aim_slew;
-  logic           [      INDEX_W-1:0] aim_start_index;
-  logic                               aim_in_time;
 
   // Sub-units
   logic                               detect_start_r;
@@ -183,7 +161,6 @@ module snf_dwell
   logic           [ CODE_PHASE_W-1:0] handoff_phase;
   logic           [      INDEX_W-1:0] handoff_start_index;
   logic           [       FREQ_W-1:0] handoff_freq;
-  logic           [      SLACK_W-1:0] handoff_slack;
   logic                               detect_start;
   logic                               handoff_start;
 
@@ -208,8 +185,7 @@ module snf_dwell
   logic           [      LEVEL_W-1:0] last_level;
   logic                               main_symbol;
   logic                               slack_ok;
-  logic           [        SLACK_W:0] slack_left_r;
-  logic           [        SLACK_W:0] arm_need_r;
+  logic           [        SLACK_W:0] slack_left;
 
   for (genvar f = 0; f < NUM_FINGERS; f++) begin : g_locked
     assign finger_locked[f] = i_finger_status[f].active && i_finger_status[f].locked;
@@ -255,30 +231,6 @@ module snf_dwell
   assign detect_start = detect_start_r || path_detect_start || verify_detect_start;
   assign handoff_start = handoff_start_r || path_handoff_start;
   assign chosen = path_busy ? path_chosen : chosen_r;
-  assign aim_start = verify_aim_start || path_aim_start;
-
-  always_comb begin
-    if (path_busy) begin
-      aim_copy_phase = path_aim_copy_phase;
-      aim_copy_chip  = path_aim_copy_chip;
-      aim_main_index = path_aim_main_index;
-      aim_main_phase = path_aim_main_phase;
-    end else begin
-      aim_copy_phase = i_code[GEN_ACQ].epoch;
-      aim_copy_chip  = '0;
-      aim_main_index = result_r.dwell_start;
-      aim_main_phase = result_r.ref_phase;
-    end
-  end
-
-  // Check the slack when a jump or slew is accepted
-  // The slack is registered, so one more sample than the limit is kept in hand
-  assign slack_ok = !slack_left_r[SLACK_W] && (slack_left_r >= arm_need_r);
-
-  always_ff @(posedge i_clk) begin
-    slack_left_r <= {1'b0, handoff_slack} - {1'b0, elapsed_r};
-    arm_need_r   <= (SLACK_W + 1)'(ARM_MIN + 3);
-  end
 
   // Build the commands for the acquisition slot
   always_comb begin
@@ -293,7 +245,7 @@ module snf_dwell
           acq_cmd.stream = streamed;
           acq_cmd.new_round = !first_run_r;
         end
-        STEP_VERIFY: begin
+        STEP_DETECT, STEP_VERIFY: begin
           acq_load = verify_acq_load;
           acq_cmd  = verify_acq_cmd;
         end
@@ -369,68 +321,43 @@ module snf_dwell
       .o_phase      (handoff_phase),
       .o_start_index(handoff_start_index),
       .o_freq       (handoff_freq),
-      .o_slack      (handoff_slack)
-  );
-
-  snf_dwell_aim u_aim (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_start      (aim_start),
-      .i_verify     (!path_busy),
-      .i_copy_phase (aim_copy_phase),
-      .i_copy_chip  (aim_copy_chip),
-      .i_main_index (aim_main_index),
-      .i_main_phase (aim_main_phase),
-      .i_index      (i_index),
-      .i_sf         (i_cfg.sf),
-      .i_period     (i_cfg.code_period),
-      .i_segments   (i_cfg.acq_segments),
-      .i_window     (i_cfg.acq_window),
-      .o_done       (aim_done),
-      .o_ok         (aim_ok),
-      .o_slew       (aim_slew),
-      .o_start_index(aim_start_index),
-      .o_in_time    (aim_in_time)
+      .o_slack_ok   (slack_ok),
+      .o_slack_left (slack_left)
   );
 
   snf_dwell_verify u_verify (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_cfg            (i_cfg),
-      .i_index          (i_index[GAP_W-1:0]),
-      .i_start          (verify_start),
-      .i_streamed       (streamed),
-      .i_pass           (detect_pass),
-      .i_release        (go_release),
-      .o_busy           (verify_busy),
-      .o_level          (verify_level),
-      .o_done           (verify_done),
-      .o_pass           (verify_pass),
-      .i_result         (result_r),
-      .i_search_done    (search_done),
-      .i_verify_done    (verify_result),
-      .o_take           (verify_take),
-      .i_acq_ready      (i_acq_cmd_ready),
-      .i_runs_waiting   (runs_waiting),
-      .i_runs_idle      (runs_idle),
-      .i_runs_open      (runs_open),
-      .o_acq_load       (verify_acq_load),
-      .o_acq_cmd        (verify_acq_cmd),
-      .o_abort          (verify_abort),
-      .i_gen_busy       (gen_valid_r),
-      .i_gen_accept     (gen_accept),
-      .o_gen_load       (verify_gen_load),
-      .o_gen_cmd        (verify_gen_cmd),
-      .o_detect_start   (verify_detect_start),
-      .o_mask           (verify_mask),
-      .i_detect_done    (detect_done),
-      .i_detect_pass    (detect_pass),
-      .o_aim_start      (verify_aim_start),
-      .i_aim_done       (aim_done),
-      .i_aim_ok         (aim_ok),
-      .i_aim_slew       (aim_slew),
-      .i_aim_start_index(aim_start_index),
-      .i_aim_in_time    (aim_in_time)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (i_cfg),
+      .i_index       (i_index),
+      .i_acq_epoch   (i_code[GEN_ACQ].epoch),
+      .i_start       (verify_start),
+      .i_streamed    (streamed),
+      .i_pass        (detect_pass),
+      .i_release     (go_release),
+      .o_busy        (verify_busy),
+      .o_level       (verify_level),
+      .o_done        (verify_done),
+      .o_pass        (verify_pass),
+      .i_result      (result_r),
+      .i_search_done (search_done),
+      .i_verify_done (verify_result),
+      .o_take        (verify_take),
+      .i_acq_ready   (i_acq_cmd_ready),
+      .i_runs_waiting(runs_waiting),
+      .i_runs_idle   (runs_idle),
+      .i_runs_open   (runs_open),
+      .o_acq_load    (verify_acq_load),
+      .o_acq_cmd     (verify_acq_cmd),
+      .o_abort       (verify_abort),
+      .i_gen_busy    (gen_valid_r),
+      .i_gen_accept  (gen_accept),
+      .o_gen_load    (verify_gen_load),
+      .o_gen_cmd     (verify_gen_cmd),
+      .o_detect_start(verify_detect_start),
+      .o_mask        (verify_mask),
+      .i_detect_done (detect_done),
+      .i_detect_pass (detect_pass)
   );
 
   snf_dwell_path #(
@@ -439,6 +366,7 @@ module snf_dwell
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_cfg                (i_cfg),
+      .i_index              (i_index),
       .i_reacq              (state_r == CH_REACQ),
       .i_start              (path_start),
       .i_enable             (path_enable),
@@ -462,17 +390,7 @@ module snf_dwell
       .i_handoff_phase      (handoff_phase),
       .i_handoff_start_index(handoff_start_index),
       .i_slack_ok           (slack_ok),
-      .i_slack_left         (slack_left_r),
-      .o_aim_start          (path_aim_start),
-      .o_aim_copy_phase     (path_aim_copy_phase),
-      .o_aim_copy_chip      (path_aim_copy_chip),
-      .o_aim_main_index     (path_aim_main_index),
-      .o_aim_main_phase     (path_aim_main_phase),
-      .i_aim_done           (aim_done),
-      .i_aim_ok             (aim_ok),
-      .i_aim_slew           (aim_slew),
-      .i_aim_start_index    (aim_start_index),
-      .i_aim_in_time        (aim_in_time),
+      .i_slack_left         (slack_left),
       .i_code               (i_code),
       .i_finger_status      (i_finger_status),
       .i_finger_cmd         (o_finger_cmd),
@@ -763,21 +681,6 @@ module snf_dwell
     end
   end
 
-  // Count samples since the hand-off calculation started
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      elapsed_r   <= '0;
-      index_bit_r <= 1'b0;
-    end else begin
-      index_bit_r <= i_index[0];
-      if (handoff_start) begin
-        elapsed_r <= '0;
-      end else if (i_index[0] != index_bit_r && elapsed_r != '1) begin
-        elapsed_r <= elapsed_r + 1'b1;
-      end
-    end
-  end
-
   assign o_gen_cmd       = gen_cmd_r;
   assign o_gen_cmd_valid = gen_valid_r;
   assign o_finger_cmd    = finger_cmd_r | path_finger_cmd;
@@ -830,6 +733,11 @@ module snf_dwell
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       tracking && step_r != STEP_RELEASE |-> assigned[main_r])
   else $error("snf_dwell: main finger %0d is not assigned while tracking", main_r);
+
+  a_verify_forwarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      verify_acq_load || verify_gen_load |-> step_r inside {STEP_DETECT, STEP_VERIFY})
+  else $error("snf_dwell: verification command in step %0d is not forwarded", step_r);
 
   a_one_slot_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) path_acq_load |-> step_r == STEP_TRACK)

@@ -28,7 +28,10 @@ module snf_dwell_handoff
     output logic [CODE_PHASE_W-1:0] o_phase,
     output logic [     INDEX_W-1:0] o_start_index,
     output logic [      FREQ_W-1:0] o_freq,
-    output logic [     SLACK_W-1:0] o_slack
+
+    // Slack left to the start index, counted in samples since i_start
+    output logic             o_slack_ok,
+    output logic [SLACK_W:0] o_slack_left
 );
 
   localparam int HALF_W = INDEX_W / 2;
@@ -36,6 +39,8 @@ module snf_dwell_handoff
   localparam int REDUCE_STEPS = WIDE_W;
   localparam int SHIFT_W = WIDE_W + REDUCE_STEPS - 1;
   localparam int K_W = CODE_PHASE_W;
+  // Samples a finger needs between its assignment and its first chip
+  localparam int ARM_MIN = 136;
 
   typedef enum logic [3:0] {
     STEP_IDLE,
@@ -58,6 +63,10 @@ module snf_dwell_handoff
   logic  [              HALF_W-1:0] ahead_low_r;
   logic                             ahead_carry_r;
   logic  [              HALF_W-1:0] ahead_high_r;
+  logic  [             SLACK_W-1:0] elapsed_r;
+  logic                             index_bit_r;
+  logic  [               SLACK_W:0] slack_left_r;
+  logic  [               SLACK_W:0] arm_need_r;
   logic  [                HALF_W:0] gap_low_r;
   logic  [              HALF_W-1:0] gap_high_r;
   logic  [                 K_W-1:0] k_r;
@@ -196,7 +205,31 @@ module snf_dwell_handoff
   assign o_phase       = wide_r[CODE_PHASE_W-1:0];
   assign o_start_index = {target_high_r, target_low_r};
   assign o_freq        = freq_r;
-  assign o_slack       = slack_r;
+
+  // Count samples since the arithmetic read the index
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      elapsed_r   <= '0;
+      index_bit_r <= 1'b0;
+    end else begin
+      index_bit_r <= i_index[0];
+      if (i_start) begin
+        elapsed_r <= '0;
+      end else if (i_index[0] != index_bit_r && elapsed_r != '1) begin
+        elapsed_r <= elapsed_r + 1'b1;
+      end
+    end
+  end
+
+  // Check the slack when a jump or slew is accepted
+  // The slack is registered, so one more sample than the limit is kept in hand
+  always_ff @(posedge i_clk) begin
+    slack_left_r <= {1'b0, slack_r} - {1'b0, elapsed_r};
+    arm_need_r   <= (SLACK_W + 1)'(ARM_MIN + 3);
+  end
+
+  assign o_slack_ok   = !slack_left_r[SLACK_W] && (slack_left_r >= arm_need_r);
+  assign o_slack_left = slack_left_r;
 
 `ifndef SYNTHESIS
   a_start_idle :

@@ -11,6 +11,7 @@ module snf_dwell_path
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [INDEX_W-1:0] i_index,
     input logic i_reacq,
 
     // Sequencing from the channel state machine
@@ -41,18 +42,6 @@ module snf_dwell_path
     input  logic [     INDEX_W-1:0] i_handoff_start_index,
     input  logic                    i_slack_ok,
     input  logic [       SLACK_W:0] i_slack_left,
-
-    // Shared placement of the run
-    output logic                    o_aim_start,
-    output logic [CODE_PHASE_W-1:0] o_aim_copy_phase,
-    output logic [        SF_W-1:0] o_aim_copy_chip,
-    output logic [     INDEX_W-1:0] o_aim_main_index,
-    output logic [CODE_PHASE_W-1:0] o_aim_main_phase,
-    input  logic                    i_aim_done,
-    input  logic                    i_aim_ok,
-    input  logic [CODE_PHASE_W-1:0] i_aim_slew,
-    input  logic [     INDEX_W-1:0] i_aim_start_index,
-    input  logic                    i_aim_in_time,
 
     // Code generators and fingers
     /* verilator lint_off UNUSEDSIGNAL */
@@ -139,6 +128,11 @@ module snf_dwell_path
   // Start of a path run
   logic        [        SF_W-1:0]                   copy_chip_r;
   logic                                             aim_start_r;
+  logic                                             aim_done;
+  logic                                             aim_ok;
+  logic        [CODE_PHASE_W-1:0]                   aim_slew;
+  logic        [     INDEX_W-1:0]                   aim_start_index;
+  logic                                             aim_in_time;
   logic        [CODE_PHASE_W-1:0]                   settle_r;
 
   // Sub-units
@@ -180,6 +174,28 @@ module snf_dwell_path
   always_ff @(posedge i_clk) begin
     if (slew_done) slew_need_r <= (SLACK_W + 1)'(slew >>> 1) + (SLACK_W + 1)'(SLEW_MARGIN + 1);
   end
+
+  // Place the run on a symbol of the main path
+  snf_dwell_aim u_aim (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (aim_start_r),
+      .i_verify     (1'b0),
+      .i_copy_phase (copy_phase_r),
+      .i_copy_chip  (copy_chip_r),
+      .i_main_index (main_index_r),
+      .i_main_phase (main_phase_r),
+      .i_index      (i_index),
+      .i_sf         (i_cfg.sf),
+      .i_period     (i_cfg.code_period),
+      .i_segments   (i_cfg.acq_segments),
+      .i_window     (i_cfg.acq_window),
+      .o_done       (aim_done),
+      .o_ok         (aim_ok),
+      .o_slew       (aim_slew),
+      .o_start_index(aim_start_index),
+      .o_in_time    (aim_in_time)
+  );
 
   // Find the next passing path candidate
   always_comb begin
@@ -299,14 +315,14 @@ module snf_dwell_path
           gen_load     = !i_gen_busy;
           gen_cmd.op   = GEN_SLEW;
           gen_cmd.gen  = GEN_W'(GEN_ACQ);
-          gen_cmd.slew = (CODE_PHASE_W + 1)'(i_aim_slew);
+          gen_cmd.slew = (CODE_PHASE_W + 1)'(aim_slew);
         end
         STEP_HOLD: begin
-          acq_load            = i_aim_in_time;
+          acq_load            = aim_in_time;
           acq_cmd.mode        = ACQ_RUN_PATH;
           acq_cmd.dwells      = i_cfg.level[0].dwells;
           acq_cmd.timed       = 1'b1;
-          acq_cmd.start_index = i_aim_start_index;
+          acq_cmd.start_index = aim_start_index;
         end
         STEP_ASSIGN_COPY: begin
           gen_load       = !i_gen_busy;
@@ -385,12 +401,12 @@ module snf_dwell_path
           end
 
           STEP_AIM: begin
-            if (i_aim_done) begin
+            if (aim_done) begin
               settle_r <= CODE_PHASE_W'(COMPARE_CYCLES);
-              if (!i_aim_ok) begin
+              if (!aim_ok) begin
                 pair_r <= '0;
                 step_r <= STEP_PAIR_NEXT;
-              end else if (i_aim_slew == '0) begin
+              end else if (aim_slew == '0) begin
                 step_r <= STEP_SLEWING;
               end else begin
                 step_r <= STEP_SLEW;
@@ -405,7 +421,7 @@ module snf_dwell_path
           STEP_SLEW_WAIT: begin
             // Wait out the slew at two chips per cycle, since a chip request would overtake it
             if (i_gen_accept) begin
-              settle_r <= CODE_PHASE_W'((i_aim_slew + 1'b1) >> 1) + CODE_PHASE_W'(COMPARE_CYCLES);
+              settle_r <= CODE_PHASE_W'((aim_slew + 1'b1) >> 1) + CODE_PHASE_W'(COMPARE_CYCLES);
               step_r   <= STEP_SLEWING;
             end
           end
@@ -585,24 +601,19 @@ module snf_dwell_path
     end
   end
 
-  assign o_busy           = step_r != STEP_IDLE;
-  assign o_aim_start      = aim_start_r;
-  assign o_aim_copy_phase = copy_phase_r;
-  assign o_aim_copy_chip  = copy_chip_r;
-  assign o_aim_main_index = main_index_r;
-  assign o_aim_main_phase = main_phase_r;
-  assign o_gen_load       = gen_load;
-  assign o_gen_cmd        = gen_cmd;
-  assign o_acq_load       = acq_load;
-  assign o_acq_cmd        = acq_cmd;
-  assign o_detect_start   = detect_start_r;
-  assign o_handoff_start  = handoff_start_r;
-  assign o_chosen         = chosen_r;
-  assign o_finger_cmd     = finger_cmd_r;
-  assign o_discard        = discard_r;
-  assign o_assigned       = assigned_r;
-  assign o_main_set       = main_set;
-  assign o_main           = strongest;
+  assign o_busy          = step_r != STEP_IDLE;
+  assign o_gen_load      = gen_load;
+  assign o_gen_cmd       = gen_cmd;
+  assign o_acq_load      = acq_load;
+  assign o_acq_cmd       = acq_cmd;
+  assign o_detect_start  = detect_start_r;
+  assign o_handoff_start = handoff_start_r;
+  assign o_chosen        = chosen_r;
+  assign o_finger_cmd    = finger_cmd_r;
+  assign o_discard       = discard_r;
+  assign o_assigned      = assigned_r;
+  assign o_main_set      = main_set;
+  assign o_main          = strongest;
 
 `ifndef SYNTHESIS
   a_one_finger_command :

@@ -10,7 +10,8 @@ module snf_dwell_verify
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [GAP_W-1:0] i_index,
+    input logic [INDEX_W-1:0] i_index,
+    input logic [CODE_PHASE_W-1:0] i_acq_epoch,
 
     // Sequencing from the channel state machine
     input  logic                 i_start,
@@ -49,15 +50,7 @@ module snf_dwell_verify
     output logic                 o_detect_start,
     output logic [NUM_PEAKS-1:0] o_mask,
     input  logic                 i_detect_done,
-    input  logic [NUM_PEAKS-1:0] i_detect_pass,
-
-    // Shared placement
-    output logic                    o_aim_start,
-    input  logic                    i_aim_done,
-    input  logic                    i_aim_ok,
-    input  logic [CODE_PHASE_W-1:0] i_aim_slew,
-    input  logic [     INDEX_W-1:0] i_aim_start_index,
-    input  logic                    i_aim_in_time
+    input  logic [NUM_PEAKS-1:0] i_detect_pass
 );
 
   localparam int SHORT_START = 16;
@@ -94,9 +87,14 @@ module snf_dwell_verify
   logic                        abort_r;
   logic                        detect_start_r;
   logic                        aim_start_r;
+  logic                        aim_done;
+  logic                        aim_ok;
+  logic     [CODE_PHASE_W-1:0] aim_slew;
+  logic     [     INDEX_W-1:0] aim_start_index;
+  logic                        aim_in_time;
   logic     [       GAP_W-1:0] run_end_r;
-  logic     [       GAP_W-1:0] target_r       [NUM_PEAKS];
-  logic     [       GAP_W-1:0] shift          [NUM_PEAKS];
+  logic     [       GAP_W-1:0] target_r        [NUM_PEAKS];
+  logic     [       GAP_W-1:0] shift           [NUM_PEAKS];
   logic     [     LEVEL_W-1:0] last_level;
   logic     [             2:0] level_index;
   logic                        acq_load;
@@ -113,14 +111,36 @@ module snf_dwell_verify
   assign passed = (step_r == STEP_DETECT) && i_detect_done && (i_detect_pass != '0) &&
       (level_r >= last_level);
   assign finish = !i_release && (passed || ((step_r == STEP_DETECT) && i_detect_done &&
-      (i_detect_pass == '0)) || ((step_r == STEP_AIM) && i_aim_done && !i_aim_ok));
+      (i_detect_pass == '0)) || ((step_r == STEP_AIM) && aim_done && !aim_ok));
 
   // Offset of every candidate in a verify run that starts now
   always_comb begin
     for (int i = 0; i < NUM_PEAKS; i++) begin
-      shift[i] = target_r[i] - i_index;
+      shift[i] = target_r[i] - i_index[GAP_W-1:0];
     end
   end
+
+  // Place a run that loads its reference on the first chip of the candidates' result
+  snf_dwell_aim u_aim (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (aim_start_r),
+      .i_verify     (1'b1),
+      .i_copy_phase (i_acq_epoch),
+      .i_copy_chip  ('0),
+      .i_main_index (i_result.dwell_start),
+      .i_main_phase (i_result.ref_phase),
+      .i_index      (i_index),
+      .i_sf         (i_cfg.sf),
+      .i_period     (i_cfg.code_period),
+      .i_segments   (i_cfg.acq_segments),
+      .i_window     (i_cfg.acq_window),
+      .o_done       (aim_done),
+      .o_ok         (aim_ok),
+      .o_slew       (aim_slew),
+      .o_start_index(aim_start_index),
+      .o_in_time    (aim_in_time)
+  );
 
   // Fill the acquisition and generator slots
   always_comb begin
@@ -130,6 +150,15 @@ module snf_dwell_verify
     gen_cmd  = '0;
     if (!i_release) begin
       case (step_r)
+        STEP_IDLE: begin
+          // Queue level 2 in the cycle of the verdict, since the engine's queue closes early
+          acq_load = i_start && i_streamed && !i_runs_waiting;
+          acq_cmd.mode = ACQ_RUN_VERIFY;
+          acq_cmd.dwells = i_cfg.level[1].dwells;
+          acq_cmd.verify_mask = i_pass;
+          for (int i = 0; i < NUM_PEAKS; i++)
+          acq_cmd.verify_location[i] = i_result.peak[i].location;
+        end
         STEP_QUEUE: begin
           // Queue the level behind the running round with the locations of that round
           acq_load = !i_runs_waiting;
@@ -162,14 +191,14 @@ module snf_dwell_verify
           gen_load     = !i_gen_busy;
           gen_cmd.op   = GEN_SLEW;
           gen_cmd.gen  = GEN_W'(GEN_ACQ);
-          gen_cmd.slew = (CODE_PHASE_W + 1)'(i_aim_slew);
+          gen_cmd.slew = (CODE_PHASE_W + 1)'(aim_slew);
         end
         STEP_TIMED: begin
-          acq_load = i_aim_in_time && !i_runs_waiting;
+          acq_load = aim_in_time && !i_runs_waiting;
           acq_cmd.mode = ACQ_RUN_VERIFY;
           acq_cmd.dwells = i_cfg.level[level_index].dwells;
           acq_cmd.timed = 1'b1;
-          acq_cmd.start_index = i_aim_start_index;
+          acq_cmd.start_index = aim_start_index;
           acq_cmd.verify_mask = mask_r;
           acq_cmd.verify_location = cell_r;
         end
@@ -219,7 +248,11 @@ module snf_dwell_verify
               mask_r    <= i_pass;
               run_end_r <= i_result.dwell_start[GAP_W-1:0] + GAP_W'(i_cfg.acq_window);
               for (int i = 0; i < NUM_PEAKS; i++) cell_r[i] <= i_result.peak[i].location;
-              step_r <= i_streamed ? STEP_QUEUE : STEP_END;
+              if (!i_streamed) begin
+                step_r <= STEP_END;
+              end else begin
+                step_r <= acq_load ? STEP_WAIT : STEP_QUEUE;
+              end
             end
           end
 
@@ -286,12 +319,12 @@ module snf_dwell_verify
           end
 
           STEP_AIM: begin
-            if (i_aim_done) begin
+            if (aim_done) begin
               count_r <= CODE_PHASE_W'(COMPARE_CYCLES);
-              if (!i_aim_ok) begin
+              if (!aim_ok) begin
                 step_r  <= STEP_IDLE;
                 level_r <= LEVEL_W'(1);
-              end else if (i_aim_slew == '0) begin
+              end else if (aim_slew == '0) begin
                 step_r <= STEP_SLEWING;
               end else begin
                 step_r <= STEP_SLEW;
@@ -306,7 +339,7 @@ module snf_dwell_verify
           STEP_SLEW_WAIT: begin
             // Wait out the slew at two chips per cycle, since a chip request would overtake it
             if (i_gen_accept) begin
-              count_r <= CODE_PHASE_W'((i_aim_slew + 1'b1) >> 1) + CODE_PHASE_W'(COMPARE_CYCLES);
+              count_r <= CODE_PHASE_W'((aim_slew + 1'b1) >> 1) + CODE_PHASE_W'(COMPARE_CYCLES);
               step_r  <= STEP_SLEWING;
             end
           end
@@ -322,7 +355,7 @@ module snf_dwell_verify
           STEP_TIMED: begin
             if (acq_load) begin
               step_r <= STEP_WAIT;
-            end else if (!i_aim_in_time) begin
+            end else if (!aim_in_time) begin
               step_r <= STEP_PLACE;
             end
           end
@@ -360,7 +393,6 @@ module snf_dwell_verify
   assign o_gen_cmd      = gen_cmd;
   assign o_detect_start = detect_start_r;
   assign o_mask         = mask_r;
-  assign o_aim_start    = aim_start_r;
 
 `ifndef SYNTHESIS
   a_start_idle :

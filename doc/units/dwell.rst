@@ -2,12 +2,13 @@ Channel control (snf_dwell)
 ===========================
 
 Channel control runs the receive channel from the first search to the end of
-every burst. It issues acquisition runs, tests their peak lists against the
-threshold tree, hands the strongest surviving candidate to finger 0, follows
-lock and burst events while tracking, and searches for more paths around the
-main path to feed the other three fingers. It drives the code generators, the
-fingers and the carrier loops through their command ports and has no data
-path of its own.
+every burst. It keeps the acquisition engine searching with one stream of
+search rounds, tests every round against the threshold tree, verifies the
+survivors with queued verify runs, hands the strongest candidate to finger 0,
+follows lock and burst events while tracking, and searches for more paths
+around the main path to feed the other three fingers. It drives the code
+generators, the fingers and the carrier loops through their command ports and
+has no data path of its own.
 
 All arithmetic is sequential and uses at most one adder of 25 bits or one 16 x
 16 multiplier per step, so no step has a long carry chain at 533 MHz. Commands
@@ -21,14 +22,22 @@ machine does meanwhile.
    * - Module
      - Contents
    * - ``snf_dwell``
-     - Channel state machine, command slots, search and verification, hand-off,
-       lock and burst monitoring
+     - Channel state machine, generator slot, search rounds, hand-off, lock
+       and burst monitoring
+   * - ``snf_dwell_runs``
+     - Acquisition command slot, open runs and aborts
+   * - ``snf_dwell_verify``
+     - Verification levels, queued verify runs and their placement
    * - ``snf_dwell_path``
-     - Path search sequencing, path run timing and finger assignment
+     - Path search sequencing and finger assignment
+   * - ``snf_dwell_aim``
+     - Start sample and generator slew of a run placed on a known chip, one
+       instance in each of the two modules above
    * - ``snf_dwell_detect``
      - Detection test of a peak list, one shared multiplier
    * - ``snf_dwell_handoff``
-     - Start index, jump phase and carrier word of a candidate
+     - Start index, jump phase and carrier word of a candidate, and the slack
+       left to its start index
    * - ``snf_dwell_compare``
      - Delay of a path behind a finger, modulo the code period
    * - ``snf_dwell_slew``
@@ -51,6 +60,10 @@ Ports
      - in
      - ``cfg_t``, ``ctrl_t``
      - Active configuration, ``ctrl.enable``
+   * - ``i_cfg_pending``
+     - in
+     - 1 bit
+     - A configuration set waits for a boundary (``STATUS.UPDATE_PENDING``)
    * - ``i_index``
      - in
      - 48 bits
@@ -62,7 +75,7 @@ Ports
    * - ``o_acq_abort``
      - out
      - 1 bit
-     - One-cycle abort of the run in progress
+     - One-cycle abort of the open run and of a command queued behind it
    * - ``i_acq_result``
      - in
      - ``acq_result_t``
@@ -82,7 +95,7 @@ Ports
    * - ``i_finger_status``
      - in
      - ``finger_status_t`` x 4
-     - Lock, lock count and the chip of every finger
+     - Lock, lock count, timing NCO word and the chip of every finger
    * - ``o_carrier_cmd``
      - out
      - ``carrier_cmd_t``
@@ -119,7 +132,7 @@ Channel states
    * - IDLE
      - ``ctrl.enable`` is low. No run, no finger.
    * - SEARCH
-     - Search runs of K1 dwells, one search round each.
+     - A stream of search rounds of K1 dwells each.
    * - VERIFY
      - Verify runs of K\ :sub:`l` dwells for levels 2 to L.
    * - HANDOFF
@@ -130,52 +143,116 @@ Channel states
      - Every finger lost lock inside a burst. The fingers coast while path
        runs look for the path again.
 
-Search and verification
------------------------
+Search
+------
 
 The channel leaves IDLE in the cycle after ``ctrl.enable`` is seen high and
-enters SEARCH with ``o_event.boundary``. Every entry to SEARCH, and every new
-search round, pulses ``boundary``, and the channel then waits 2 cycles so that
-a configuration applied at the boundary is in place before it is read. On
-every entry to SEARCH the acquisition generator is reset (``GEN_RESET`` of
-``GEN_ACQ``), and the first run is presented only after the reset has been
-accepted. The first run after an entry has ``new_round`` = 0, every later
-search run has ``new_round`` = 1 and starts a new round.
+enters SEARCH with ``o_event.boundary``. It then waits 2 cycles so that a
+configuration applied at the boundary is in place before it is read, resets
+the acquisition generator (``GEN_RESET`` of ``GEN_ACQ``), and presents one
+search run with ``stream`` = 1, ``new_round`` = 0 and ``level[0].dwells``
+dwells once the reset has been accepted and every earlier run has stopped.
+This first run loads its reference and takes the long start.
 
-A run's result is taken in the cycle of ``i_acq_result.done``. A peak i passes
-level l when::
+The engine then runs round after round with no gap and no further command
+(see ``doc/units/acq.rst``, Runs and dwells), each round ending with a result
+of mode SEARCH. Channel control tests every round while the next one
+accumulates. A round with no passing peak leaves the stream running, and no
+boundary is pulsed, because a configuration applied while a run is open would
+move the acquisition generator under the engine. When ``i_cfg_pending`` is
+high at the end of such a round, channel control aborts the stream, pulses
+``o_event.boundary`` so the pending set is applied, and starts a new stream as
+above. A pending set therefore takes effect at the next round.
+
+A peak i passes level l when::
 
     energy_i * 16 * N >= (T_l * noise_sum) >> 8
 
 with N = ``acq_window`` and T\ :sub:`l` = ``level[l-1].thresh`` (unsigned 8.8).
 The product T\ :sub:`l` x ``noise_sum`` is formed exactly over 48 bits, so the
-rule is bit-exact. The test takes 14 cycles from ``done`` to the verdict.
+rule is bit-exact. The test takes 14 cycles from ``done`` to the verdict. With
+L = ``acq_levels`` = 1 the round itself decides: channel control aborts the
+stream and hands off the strongest passing peak, the lower peak index on equal
+energies.
 
-Level 1 tests every valid peak of the search run. The passing candidates go
-to a verify run of ``level[1].dwells`` dwells with their peak indices set in
-``verify_mask`` and their cells in ``verify_location``. The samples between
-two runs are not accumulated, so every location is moved into the window of
-the verify run before the run is presented. With e = ``dwell_start`` + N of
-the last run and the short start of 16 samples, the gap is
-G = ``i_index`` + 16 - e, and G is subtracted from every offset. A candidate
-whose offset is below G is cleared from ``verify_mask``, fails its verify run
-and counts as a false alarm. Channel control presents a verify run only in a
-cycle where ``i_acq_cmd_ready`` is high and reads ``i_index`` in that cycle.
-The engine keeps ready high while idle, so it takes the command in the next
-cycle, and ``a_verify_taken_at_once`` checks this. G is therefore at most one
-sample short (exactly one at the full sample rate), which the capture window
-of one offset either side absorbs. Presenting a verify run takes 2 cycles
-more than a search run. Every verify run tests
-only the candidates of its mask, with the level of the run, against the peaks
-and ``noise_sum`` it returns, and each surviving candidate takes the cell that
-the verify run reported as its location for the next level. A candidate that
-passed level 1 and fails a later level pulses ``o_event.false_alarm`` once.
-When no candidate is left, the search resumes with its next round. With L =
-``acq_levels`` = 1 the search run itself decides.
+In triggered mode with L of 2 or more, the engine cannot queue a verify run,
+so the search runs one round at a time. Each run has ``stream`` = 0, the first
+after an entry to SEARCH has ``new_round`` = 0 and every later one
+``new_round`` = 1, and a round with no pass pulses ``o_event.boundary`` before
+the next run is presented.
 
-The candidate handed off is the strongest one that passes level L in the last
-run, measured by the energy of that run. Equal energies go to the lower peak
-index.
+Verification
+------------
+
+With L of 2 or more, the peaks that pass level 1 become the candidates of
+level 2. Channel control presents the level-2 verify run at once, while the
+stream is still open, with the candidates' peak indices in ``verify_mask`` and
+the cells of the round in ``verify_location``, unchanged. The engine queues it
+and starts it at the next dwell boundary, so the round that follows is cut
+short and its result, if it still comes, is ignored. As soon as a level is
+taken, the next level is queued behind it with the same mask and locations
+and ``level[l].dwells`` dwells, so the levels also run back to back.
+
+Every verify result is tested with the level of its run, against the peaks and
+``noise_sum`` it returns, and only for the candidates still alive. A candidate
+that passed level 1 and fails a later level pulses ``o_event.false_alarm``
+once. When no candidate is left, channel control aborts the queued level,
+pulses ``o_event.boundary`` and starts a new stream. When candidates pass
+level L, the strongest of them in the last result is handed off.
+
+A queued command is only right if the engine takes it before the result it
+was not built for. When a search result arrives before a queued level 2 is
+taken, or the result of level l before level l+1 is taken, channel control
+aborts that command in the cycle after the engine takes it and places the
+level again from idle. The engine then loads its reference, so channel
+control computes where the first dwell must start for every candidate to keep
+its offset. With the candidates' result at ``dwell_start`` s\ :sub:`L` and
+``ref_phase`` p\ :sub:`L`, and R the epoch of ``GEN_ACQ`` (which stands still
+while the engine is idle), the run starts at::
+
+    S = s_L + 2 x (((R - p_L) mod P) + X)
+
+where X is a positive ``GEN_SLEW`` of ``GEN_ACQ`` in steps of 64 chips, zero if
+S is already far enough ahead. S must leave the long start of 576 samples
+after the command is taken, plus 64 samples of margin and the slew time at 2
+chips per cycle. The command has ``timed`` = 1 and ``start_index`` = S, and it
+is presented 3 cycles after the slew has finished, and only while S is still
+at least 584 samples ahead of ``i_index``. Otherwise the placement starts
+again.
+
+In triggered mode the verify run is presented from idle with the held
+reference and the short start, in a cycle where ``i_acq_cmd_ready`` is high,
+so that the engine takes it in the next cycle. With e = ``dwell_start`` + N of
+the last run, the gap is G = ``i_index`` + 16 - e, and G is subtracted from
+every offset. A candidate whose offset is below G is cleared from
+``verify_mask`` and fails its verify run. ``a_verify_taken_at_once`` checks
+that the engine takes the command in the next cycle, so G is at most one
+sample short, which the capture window of one offset either side absorbs.
+
+Preamble length
+---------------
+
+With the stream, the time from a burst to its hand-off is made of whole
+dwells, as the preamble formulas of the interface specification assume. In
+periodic mode the rounds move the hypotheses back by N/2 chips each, so
+ceil(2P/N) rounds cover the code period and the round that holds the burst's
+hypothesis comes at most ceil(2P/N) + 1 rounds after the first M chips of the
+burst are in the filter. Detection of that round runs during the first dwell
+of the next round, and a queued level 2 starts at the end of that dwell (the
+last term 1 of the formula), followed by levels 3 to L with no gap.
+``top_preamble_formula`` sweeps the gap between bursts across a round with the
+preamble at the formula's length.
+
+The hand-off does not fit in the last term at the worst alignment. From the
+end of the deciding round to the first chip of finger 0 the channel needs the
+25 cycles of the engine's result, 14 of detection, 36 of arithmetic, up to
+128 of the generator jump and the lead of 192 samples, about 200 chips at one
+sample per cycle. The last term gives N/2 chips, which covers this only for N
+of about 400 or more. With the default N = 256 finger 0 therefore starts up to
+about 70 chips into the F chips of pull-in, and with N = 64 up to about 170
+chips, so the formulas hold at the worst alignment only when the loops pull
+in within what is left of F. A verify run that has to be placed from idle adds
+at least the long start, and the formulas do not hold for such a burst.
 
 Hand-off
 --------
@@ -271,9 +348,13 @@ Path search
 
 While tracking, channel control runs one path search after another:
 
-#. ``GEN_COPY`` of the main finger's generator into ``GEN_ACQ``. The run is
-   held until the main path will fall in the middle of its first dwell, and
-   an ``ACQ_RUN_PATH`` run of ``level[0].dwells`` dwells is then presented.
+#. ``GEN_COPY`` of the main finger's generator into ``GEN_ACQ``. With c the
+   copy's ``chip_in_sym``, a ``GEN_SLEW`` of ``GEN_ACQ`` by (SF - c) mod SF
+   chips, plus whole symbols (8 at a time below SF = 8) when the run would
+   start too early, puts the copy on a symbol boundary of the main path.
+   Channel control waits ceil(slew/2) + 3 cycles after the slew is taken, so
+   the slew has finished before the engine requests chips, and presents an
+   ``ACQ_RUN_PATH`` run of ``level[0].dwells`` dwells with ``timed`` = 1.
 #. The peak list is tested with the level rule and T = ``path_thresh``.
 #. Each passing peak, in list order, gets the hand-off arithmetic with a lead
    of 1,024 samples, which gives the chip of its path at a future start
@@ -288,9 +369,10 @@ While tracking, channel control runs one path search after another:
 #. The free finger's generator gets a ``GEN_COPY`` of the main finger's
    generator and a positive ``GEN_SLEW``, so that it shows the path's chip at
    the start index with the main finger's chip-in-symbol and symbol count
-   moved by the path delay. The finger is assigned when the slew is accepted
-   with at least max(139, slew/2 + 65) samples of slack, and dropped
-   otherwise. At most one finger is assigned per path run.
+   moved by the path delay. The finger is assigned, with ``nco_phase`` = 0
+   and the main finger's ``nco_freq`` from its status, when the slew is
+   accepted with at least max(139, slew/2 + 65) samples of slack, and
+   dropped otherwise. At most one finger is assigned per path run.
 #. Every pair of assigned fingers is compared. When two are within one chip
    (\|D\| <= 128), the one with the lower ``lock_count`` is released, the
    higher index on equal counts. If that is the main finger, the assigned
@@ -305,25 +387,25 @@ has lost lock. A finger assigned by the path search starts from a planned
 chip (its start index and phase) until it reports its first chip, so a path
 that was just assigned is not assigned twice.
 
-The acquisition generator keeps the copied phase p until the run requests
-chips, and a path run always loads its reference with the long start of 576
-samples. With i and c the ``chip_index`` and ``code_phase`` of the main
-finger's latest chip, the main path shows the chip of phase p + M - 1 centred
-on sample::
+The engine correlates the min(SF, M) chips of the symbol that starts at the
+slewed copy. With i and c the ``chip_index`` and ``code_phase`` of the main
+finger's latest chip, e the copied epoch and X the slew, the boundary chip is
+D = ((e - c) mod P) + X chips after that chip, and the run starts at::
 
-    s = i + 2 x ((p - c) mod P) + 2 x (M - 1)
+    S = i + 2 x (D + M - 1) - N/2
 
-Channel control presents the run when ``i_index`` reaches s - N/2 - 579. At
-one sample per cycle the run is taken 3 samples later, so the first dwell
-starts N/2 samples before s and the main path falls on offset N/2. The 3
-samples cover the index register, the compare and the command slot. At a lower
-sample rate the main path lands up to 3 offsets later. When the target is less
-than 256 samples after i, which happens for small M, 2P is added until it is
-not, because the main path repeats every code period. The run is presented
-no earlier than 8 cycles after the copy is accepted, and normally waits
-2(M - 1) - N/2 - 579 samples after the main finger's latest chip (1,339 at
-M = 1,024 and N = 256), plus up to 2P when the copied phase is behind that
-chip.
+so the main path's chip of phase e + X + M - 1 falls on offset N/2 of every
+dwell and offset o tests a delay of (o - N/2)/2 chips. Every offset within 32
+chips either side of the main path then correlates against that one symbol
+when N is at least 132 (with N = 256, 64 chips either side), for every SF.
+Only whole symbols are added to X, never whole code periods, so the reference
+stays one symbol of the main path when P is not a multiple of SF. Symbols are
+added until S is at least 640 samples plus slew/2 after ``i_index`` when the
+arithmetic runs, and the run is presented only while S is at least 584 samples
+ahead. Otherwise the path search starts again with a new copy. The
+arithmetic takes 12 cycles plus one per added step. The copy must be
+less than 64 chips past the main finger's latest chip (``a_lag_short``), which
+holds because that chip is at most a few cycles old.
 
 The slew is the representative of (target phase - copied phase) mod P
 nearest to an estimate taken from the main finger's latest chip, the path
@@ -334,11 +416,11 @@ search needs P of at least 8 chips. Finger timing is compared over at most
 Disable
 -------
 
-When ``ctrl.enable`` falls in any state other than IDLE, a run in progress is
-aborted with ``o_acq_abort`` (an accepted run only: a command still waiting
-for ``ready`` is delivered and aborted in the cycle after), the release
-sequence runs with ``carrier_cmd.restore``, and the state is IDLE 4 cycles
-later. Enabling again starts a new search as described above.
+When ``ctrl.enable`` falls in any state other than IDLE, the open run is
+aborted with ``o_acq_abort`` (a command still waiting for ``ready`` is
+delivered and aborted in the cycle after), the release sequence runs with
+``carrier_cmd.restore``, and the state is IDLE 4 cycles later. Enabling again
+starts a new search as described above.
 
 Configuration
 -------------
@@ -353,7 +435,11 @@ Configuration
    * - ``level[l].dwells``, ``level[l].thresh``
      - K and T of each level (``level[0]`` also for path runs)
    * - ``acq_window``, ``acq_segments``, ``code_period``
-     - N, M and P of the detection and hand-off arithmetic
+     - N, M and P of the detection, placement and hand-off arithmetic
+   * - ``triggered``
+     - One search run at a time and verification from idle when L > 1
+   * - ``sf``
+     - Symbol boundary of a path run
    * - ``search_centre``
      - Carrier word of bin 0
    * - ``path_thresh``, ``path_window``
@@ -371,6 +457,12 @@ Assertions
      - Checks
    * - ``a_gen_held``, ``a_acq_held``
      - A command is neither dropped nor changed before ``ready``
+   * - ``a_load_free``, ``a_gen_slot_free``
+     - No command is loaded into a full slot
+   * - ``a_abort_alone``
+     - No abort while a command waits for ``ready``
+   * - ``a_queue_depth``
+     - At most two runs open (one running, one queued)
    * - ``a_state_legal``, ``a_step_legal``
      - Legal state, and IDLE exactly when the sequencer is idle
    * - ``a_no_strobe_in_jump``
@@ -379,12 +471,18 @@ Assertions
      - Never an assignment and a release in one cycle
    * - ``a_best_on_handoff``
      - A chosen candidate exists whenever one passed
-   * - ``a_main_assigned``
+   * - ``a_main_assigned``, ``a_main_kept``
      - The main finger is assigned while tracking
-   * - ``a_abort_with_run``
-     - An abort leaves no run counted as active
    * - ``a_verify_taken_at_once``
-     - A verify run is taken in the cycle it is first presented
+     - A triggered verify run is taken in the cycle after it is presented
+   * - ``a_next_behind_own``
+     - No level is queued past level L
+   * - ``a_one_slot_user``, ``a_verify_forwarded``
+     - Path runs are requested only while tracking, and verification commands
+       only in the steps that pass them to the slots
+   * - ``a_gain_positive``, ``a_lag_short``
+     - Every placement step gains time, and the copy is close to the main
+       finger's latest chip
    * - ``a_start_idle`` (sub-units)
      - No start while a sub-unit is busy
    * - ``a_phase_reduced``
@@ -394,18 +492,25 @@ Verification
 ------------
 
 ``dv/unit/tb_dwell.sv`` places ``snf_dwell`` among behavioural neighbours: an
-acquisition engine that answers runs with prepared peak lists after 100 to 400
-cycles (or puts peaks on simulated paths in path runs), holds ``ready`` once
-raised until it takes a command, and reports no capture for a candidate left
-out of a verify mask, a generator model with
-a random ``ready``, jumps that stay busy for up to 128 cycles and copies and
-slews that keep a chip count per generator, fingers that take a chip every
-two samples from their start index with a chosen lock state, lock count and
-timing offset, and a burst event driver. The tests (``make test K=dwell_``)
-check the arithmetic and the cycle timing of the search, hand-off, burst end,
-lock loss and REACQ sequences given above. No test reaches the candidate age
-limit of the hand-off, the 2\ :sup:`29`-sample range of the finger comparison
-or the slack limit of a path slew, which are design values only.
+acquisition engine that runs streams of rounds, queues one command behind an
+open run and hands over at a dwell boundary or at the round's own end, answers
+with prepared peak lists after 100 to 400 cycles (or puts peaks on simulated
+paths in path runs), and reports no capture for a candidate left out of a
+verify mask; a generator model with a random ``ready``, jumps that stay busy
+for up to 128 cycles and copies and slews that keep a chip count, symbol
+counter and slew time per generator; fingers that take a chip every two
+samples from their start index with a chosen lock state, lock count, NCO word
+and timing offset; and a burst event driver. The engine model checks every
+command it takes: a queued verify must carry the locations of the last round
+or of the running level, a command taken after a result it was not built for
+must be aborted in the next cycle, a timed verify must start at
+s\ :sub:`L` + 2((R - p\ :sub:`L`) mod P) modulo 2P and at least 576 samples
+ahead, and a path run must start on a symbol boundary after its slew with the
+main path exactly on offset N/2. The tests (``make test K=dwell_``) check the
+arithmetic and the cycle timing of the search, hand-off, burst end, lock loss
+and REACQ sequences given above. No test reaches the candidate age limit of
+the hand-off, the 2\ :sup:`29`-sample range of the finger comparison or the
+slack limit of a path slew, which are design values only.
 
 .. list-table::
    :header-rows: 1
@@ -416,14 +521,14 @@ or the slack limit of a path slew, which are design values only.
      - Twelve level-1 hand-offs at three code periods and random segments,
        centre and bins, checked against the bench's own s\ :sub:`c`,
        p\ :sub:`c`, k, jump phase and carrier word. One round without a
-       detection first, and one hand-off whose jump is held long enough to
-       be computed again.
+       detection first, which must stay in the same stream, and one hand-off
+       whose jump is held long enough to be computed again.
    * - ``dwell_level1_wrap``
      - The same with the sample index crossing 2\ :sup:`48`
    * - ``dwell_tree3``
-     - Three levels: a false alarm dies at level 2, the search resumes with a
-       new round, then a true candidate passes all levels. Every verify
-       location must be the previous one less the bench's own G, or one more.
+     - Three levels: a false alarm dies at level 2, the search restarts with
+       a new stream, then a true candidate passes all levels. Levels 2 and 3
+       must be queued at the round's locations.
    * - ``dwell_bursts``
      - Ten bursts ending in every kind of end event, with the guard time,
        releases, restore, generator reset and first run timed
@@ -433,32 +538,40 @@ or the slack limit of a path slew, which are design values only.
      - Disable during a run and while tracking
    * - ``dwell_detect``
      - Forty rounds of random peaks at random thresholds and windows around
-       the detection edge, some exactly on it. Candidates with an offset below
-       the gap must be dropped from the verify mask, and the others moved
-       as in ``dwell_tree3``.
+       the detection edge, some exactly on it, with the verify mask and
+       locations of every queued level 2 checked
+   * - ``dwell_reload``, ``dwell_reload_short``
+     - A level 2 overtaken by the next round and a level 3 overtaken by the
+       end of level 2, both aborted and placed again with a start index, at
+       P = 1,023 with M = 1,024 and at P = 127 with M = 128
+   * - ``dwell_triggered``
+     - Triggered mode with two levels: one run at a time, and the verify run
+       moved by the gap
    * - ``dwell_paths``, ``dwell_paths_short``
      - Path assignment, refusal of near and far paths, full fingers, pair
        release, main-finger change with discard, REACQ assignment and
-       take-back, at P = 1,023 and P = 31. Every path run must be taken so
-       that the copied finger's chip of phase p + M - 1 falls within 4
-       samples of offset N/2 of the first dwell, modulo 2P.
+       take-back, at P = 1,023 and P = 31, SF 16
+   * - ``dwell_paths_sf4``, ``dwell_paths_sf4_m64``, ``dwell_paths_sf1000``,
+       ``dwell_paths_sf65536``
+     - The same at SF 4 (M = 1,024, and M = 64 with P = 127, where whole
+       symbols must be added), SF 1,000 with P = 127 and SF 65,536
 
 Limitations
 -----------
 
-- The hand-off assigns ``nco_freq`` = 2\ :sup:`31` to every new finger. A
-  finger added by the path search does not inherit the main finger's timing
-  rate, which ``finger_status_t`` does not carry.
 - The weaker finger of a pair is judged by ``lock_count`` alone.
-- The verify gap assumes the short start. A verify run that had to load its
-  reference (long start) would be moved 560 samples too little. The held
-  reference is kept from the search run before it, so this does not occur in
-  the sequences above.
-- The path run is timed with the long start of ``snf_acq`` (576 samples),
-  which ``snf_dwell`` repeats as a constant. The unit bench models the engine
-  and checks the timing against that constant only.
-- The path run timing ignores ``fine`` of the main finger, so the main path
-  can sit up to one offset from N/2.
-- Path mode correlates only the first ``sf`` chips of the reference. At
-  ``sf`` = 4 the main path and its neighbours stay at the level of the noise
-  peaks even with the window in place, so no path is found.
+- The path run placement uses the nominal two samples per chip from the main
+  finger's latest chip to the run. At SF 65,536 the run starts up to 130,000
+  samples later, so a chip-rate offset of 100 ppm moves the main path about
+  13 offsets from N/2.
+- The path search needs the path's energy in one symbol to stand out from the
+  main path's sidelobes. With a reference of L = min(SF, M) chips the
+  sidelobes of the main path fill every offset at about 1/L of its peak, so
+  the main path reaches only about (L + 1) times the mean cell. At SF 4 that
+  is about 5, below the reset ``path_thresh`` of 10.0, and no path is found.
+  At SF 16 the main path passes, but a path 6 dB weaker stays near 5 times
+  the mean cell and is not found either.
+- A verify run placed from idle takes the long start, which the preamble
+  formulas do not allow for.
+- REACQ may change the main finger while burst framing still searches for the
+  unique word.
