@@ -155,7 +155,7 @@ dwells once the reset has been accepted and every earlier run has stopped.
 This first run loads its reference and takes the long start.
 
 The engine then runs round after round with no gap and no further command
-(see ``doc/units/acq.rst``, Runs and dwells), each round ending with a result
+(see Runs and dwells in the acquisition engine guide), each round ending with a result
 of mode SEARCH. Channel control tests every round while the next one
 accumulates. A round with no passing peak leaves the stream running, and no
 boundary is pulsed, because a configuration applied while a run is open would
@@ -243,16 +243,18 @@ last term 1 of the formula), followed by levels 3 to L with no gap.
 ``top_preamble_formula`` sweeps the gap between bursts across a round with the
 preamble at the formula's length.
 
-The hand-off does not fit in the last term at the worst alignment. From the
-end of the deciding round to the first chip of finger 0 the channel needs the
+The hand-off does not fit in the formulas at the worst alignment. From the
+end of the deciding run to the first chip of finger 0 the channel needs the
 25 cycles of the engine's result, 14 of detection, 36 of arithmetic, up to
 128 of the generator jump and the lead of 192 samples, about 200 chips at one
-sample per cycle. The last term gives N/2 chips, which covers this only for N
-of about 400 or more. With the default N = 256 finger 0 therefore starts up to
-about 70 chips into the F chips of pull-in, and with N = 64 up to about 170
-chips, so the formulas hold at the worst alignment only when the loops pull
-in within what is left of F. A verify run that has to be placed from idle adds
-at least the long start, and the formulas do not hold for such a burst.
+sample per cycle. With L = 1 the last term gives N/2 chips for this, which is
+enough only for N of about 400 or more, so with the default N = 256 finger 0
+starts up to about 70 chips into the F chips of pull-in, and with N = 64 up to
+about 170 chips. With L of 2 or more the last term is taken by the dwell in
+which level 1 is detected, and the whole hand-off comes out of F. The formulas
+therefore hold at the worst alignment only when the loops pull in within what
+is left of F. A verify run that has to be placed from idle adds at least the
+long start, and the formulas do not hold for such a burst.
 
 Hand-off
 --------
@@ -411,7 +413,7 @@ The slew is the representative of (target phase - copied phase) mod P
 nearest to an estimate taken from the main finger's latest chip, the path
 delay and the copy offset. The estimate is good to about 2 chips, so the path
 search needs P of at least 8 chips. Finger timing is compared over at most
-2\ :sup:`29` samples; a larger distance counts as no relation.
+2\ :sup:`29` samples, and a larger distance counts as no relation.
 
 Disable
 -------
@@ -491,19 +493,21 @@ Assertions
 Verification
 ------------
 
-``dv/unit/tb_dwell.sv`` places ``snf_dwell`` among behavioural neighbours: an
-acquisition engine that runs streams of rounds, queues one command behind an
-open run and hands over at a dwell boundary or at the round's own end, answers
-with prepared peak lists after 100 to 400 cycles (or puts peaks on simulated
-paths in path runs), and reports no capture for a candidate left out of a
-verify mask; a generator model with a random ``ready``, jumps that stay busy
-for up to 128 cycles and copies and slews that keep a chip count, symbol
-counter and slew time per generator; fingers that take a chip every two
-samples from their start index with a chosen lock state, lock count, NCO word
-and timing offset; and a burst event driver. The engine model checks every
-command it takes: a queued verify must carry the locations of the last round
-or of the running level, a command taken after a result it was not built for
-must be aborted in the next cycle, a timed verify must start at
+``dv/unit/tb_dwell.sv`` places ``snf_dwell`` among behavioural neighbours.
+The acquisition engine model runs streams of rounds, queues one command
+behind an open run and hands over at a dwell boundary or at the round's own
+end, answers with prepared peak lists after 100 to 400 cycles (or puts peaks
+on simulated paths in path runs), and reports no capture for a candidate left
+out of a verify mask. The generator model has a random ``ready``, jumps that
+stay busy for up to 128 cycles, and copies and slews that keep a chip count,
+symbol counter and slew time per generator. The finger model takes a chip
+every two samples from the start index with a chosen lock state, lock count,
+NCO word and timing offset, and a driver pulses the burst events.
+
+The engine model checks every command it takes. A queued verify must carry
+the locations of the last round or of the running level, a command taken
+after a result it was not built for must be aborted in the next cycle, a
+timed verify must start at
 s\ :sub:`L` + 2((R - p\ :sub:`L`) mod P) modulo 2P and at least 576 samples
 ahead, and a path run must start on a symbol boundary after its slew with the
 main path exactly on offset N/2. The tests (``make test K=dwell_``) check the
