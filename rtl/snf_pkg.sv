@@ -378,6 +378,7 @@ package snf_pkg;
     logic [SF_W-1:0]          chip_in_sym;
     logic [SYM_INDEX_W-1:0]   sym_index;
     logic signed [DISC_W-1:0] disc;
+    logic [FREQ_W-1:0]        nco_freq;
   } finger_status_t;
 
   // Finger assignment
@@ -406,6 +407,9 @@ package snf_pkg;
     acq_run_e                mode;
     logic [ACQ_DWELLS_W-1:0] dwells;
     logic                    new_round;
+    logic                    stream;
+    logic                    timed;
+    logic [INDEX_W-1:0]      start_index;
     logic [NUM_PEAKS-1:0]    verify_mask;
     cell_t [NUM_PEAKS-1:0]   verify_location;
   } acq_cmd_t;
