@@ -5,8 +5,11 @@
 #   make test          dv/run_tests.py (K=substring, J=jobs)
 #   make format-check  verible-verilog-format --verify on rtl/ and dv/
 #   make mutants       dv/mutants/run.py on the mutant table (ID=ids, UNIT=units, J=jobs)
-#   make coverage      every test with line, branch and cover-property coverage
-#                      into build/coverage/, then dv/coverage/report.py
+#   make coverage      unit tests with line, branch and cover-property coverage
+#                      into build/coverage/, the random tb_top seeds with
+#                      covergroups into build/coverage_top/, then
+#                      dv/coverage/report.py
+#   make regress       200 random tb_top seeds (dv/top/regress.py, SEEDS=, J=)
 #   make formal        SymbiYosys jobs in dv/formal/ (dv/formal/run.py)
 #   make target-ber    DQPSK BER target run (also target-acq, target-rake, target-dll)
 #   make synth         ORFS synthesis and timing report (DESIGN=snf_top or a unit)
@@ -63,19 +66,29 @@ mutants:
 	@echo "[mutants] python3 dv/mutants/run.py"
 	python3 dv/mutants/run.py $(if $(ID),--id $(ID)) $(if $(UNIT),--unit $(UNIT)) $(if $(J),-j $(J))
 
-# Coverage comes from the unit benches, which reach every RTL file. The
-# instrumented tb_top takes over 20 minutes to compile, so the top-level and
-# plant tests are left out of this run.
+# Line and branch coverage come from the unit benches, which reach every RTL
+# file. With line coverage tb_top takes over 20 minutes to compile, so it is
+# built with user coverage alone and runs the random seeds for the test plan's
+# covergroups.
 COV_FLAGS := --coverage-line --coverage-user --output-split 4000 --output-split-cfuncs 400
+COV_TOP_FLAGS := --coverage-user
 
-.PHONY: coverage formal
+.PHONY: coverage formal regress
 coverage:
-	@echo "[coverage] every test with $(COV_FLAGS) into build/coverage/"
+	@echo "[coverage] unit tests with $(COV_FLAGS) into build/coverage/"
 	@rm -rf build/coverage && mkdir -p build/coverage
 	@SNF_BUILD=build/coverage SNF_VERILATOR_EXTRA="$(COV_FLAGS)" \
 	  python3 dv/run_tests.py -x top_ -x plant_ -j $(or $(J),4) | tee build/coverage/run_tests.log; \
 	  echo "[coverage] test run exit status $${PIPESTATUS[0]}"
-	python3 dv/coverage/report.py build/coverage
+	@echo "[coverage] random tb_top seeds with $(COV_TOP_FLAGS) into build/coverage_top/"
+	@rm -rf build/coverage_top && mkdir -p build/coverage_top
+	@SNF_BUILD=build/coverage_top SNF_VERILATOR_EXTRA="$(COV_TOP_FLAGS)" \
+	  python3 dv/run_tests.py -k top_random_ -j $(or $(J),4) | tee build/coverage_top/run_tests.log; \
+	  echo "[coverage] tb_top run exit status $${PIPESTATUS[0]}"
+	python3 dv/coverage/report.py build/coverage build/coverage_top
+
+regress:
+	python3 dv/top/regress.py $(if $(SEEDS),--seeds $(SEEDS)) $(if $(J),-j $(J))
 
 formal:
 	@echo "[formal] python3 dv/formal/run.py (work folders: build/formal/)"

@@ -138,6 +138,12 @@ the module ``tb_top``. Bulk stimulus uses ``$urandom`` seeded from ``+seed``.
        number, and checks every report field it can know
    * - ``tb_registers``
      - Programs the shadow set, the stored code and the update request
+   * - ``tb_random``
+     - Draws the configuration, channel, SNR and events of one random seed
+       (``+test=random``) and the bit errors and missed bursts its SNR
+       explains
+   * - ``tb_coverage``
+     - Covergroups of the test plan's cover points, sampled by the random test
 
 The channel evaluates the RRC-shaped chip waveform at each sample time, which
 is fractional resampling with an ideal interpolator. A chip-rate offset of
@@ -196,6 +202,134 @@ Every test writes two files into its work folder.
 
 The DUT counts samples from the first one after reset, so DUT index n is
 channel index n plus the channel index of that sample.
+
+Random test
+~~~~~~~~~~~
+
+``+test=random`` draws one configuration per seed with ``$urandom`` seeded
+from ``+seed``, and prints it in lines beginning with ``random:`` before the
+first sample is sent. Every quantity is drawn within the legal range of the
+interface specification, and the mix leans toward the common cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Quantity
+     - Drawn from
+   * - Modulation
+     - DQPSK in 60% of seeds, DBPSK otherwise
+   * - SF
+     - 4 (10%), a power of two from 8 to 256 (30%), any value from 5 to 300
+       (25%), 257 to 4,096 (17%) and 4,097 to 65,535 (13%) log-uniform, and
+       65,536 (5%)
+   * - Code
+     - A Gold pair of degree 4 to 24 from a table of primitive polynomials
+       with random fills (70%), at the period 2\ :sup:`d` - 1 or a shorter
+       or up to three times longer one, else a random stored code of 8 to
+       4,096 chips. Now and then the bits above the degree are set. Periods
+       are at least 8 chips, which the path search needs.
+   * - Search
+     - Triggered for 70% of periods above 4,096 chips and 10% of the others,
+       periodic otherwise. In triggered mode every level has one dwell unless
+       N/2 is a multiple of P.
+   * - Acquisition
+     - M = 1,024 (70%) or 128 to 1,024 chips, N = 256 (70%) or 64 to 2,048
+       in steps of 8, L = 1 (60%), 2 or 3, or up to 8, K\ :sub:`l` from 1 to
+       4, thresholds for 10\ :sup:`-8` false alarms per cell. 4% of seeds
+       take the short-preamble corner (M = 128, N = 64, K1 = 1, L = 1, period
+       31, pull-in of 2 dumps of 16 chips).
+   * - Loops
+     - FLL pull-in of 4 to 32 dumps of 16 to 256 chips, the dot-product
+       discriminator in 20%, early-late offset 8 to 32
+   * - Preamble
+     - The formula's length (8%), up to 64 chips more (17%), or 128 to 2,048
+       chips more, as lead chips and whole symbols, at least one whole symbol
+   * - Unique word
+     - 1 to 64 symbols (mostly 16 to 32 bits), random pattern, allowed errors
+       as described below, timeout of the preamble, the unique word and 16 to
+       48 symbols
+   * - Data
+     - 1 to 3 symbols (15%), otherwise log-uniform up to what the budget
+       leaves, at most 4,000
+   * - Bursts and gaps
+     - 1 to 4 bursts, a first gap of 256 to 2,048 chips, later gaps of the
+       guard time (25%) or up to 2,048 chips more
+   * - Chip rate
+     - Exactly +200 or -200 ppm (15%), uniform within 200 ppm otherwise
+   * - Carrier
+     - A bin edge (25%), within half a bin of 0 (30%), anywhere from -8 to +7
+       bins otherwise
+   * - Paths
+     - 1 to 4. The main path lies 0 to 2 chips late, the others 1.5 to 30
+       chips behind it with gains of 0.2 to 0.7 at a random phase. In 35% of
+       multipath seeds path 1 starts 1.5 to 3 chips behind the main path and
+       drifts twice that distance over the seed, so it merges with the main
+       path and splits from it again.
+   * - Sample rate
+     - One sample per cycle (30%), 0.5 or 0.25 to 1, and one per cycle from
+       SF 16,384 up
+   * - Sink
+     - Always ready (40%) or ready in 20% to 99% of cycles. 20% of seeds stall
+       the sink for 2,000 to 150,000 cycles from a burst's data symbol 0.
+   * - Events
+     - A shadow write, an RW write and an update request with a new data
+       length at data symbol 0 of a burst (35% of multi-burst seeds). A reset
+       inside or after a burst (40% of seeds at one sample per cycle).
+       ``CTRL.ENABLE`` cleared and set again halfway through a burst's data
+       (10%). A decoy burst whose unique word is inverted (15%).
+
+The SNR is drawn from the operating point of the configuration. The operating
+point is the larger of two chip SNRs. The first is where the floating-point
+model gives an acquisition Pd of 0.9 for the drawn M, dwells and thresholds,
+the drawn carrier offset and a quarter-chip timing error, plus the 1.0 dB that
+the acquisition target allows. The second is where ideal differential
+detection reaches a BER of 10\ :sup:`-3`, plus the 1.5 dB that the BER target
+allows. The effective SNR is the operating point plus a margin of 0 to 2 dB
+(15% of seeds) or 2 to 8 dB. Paths other than the main one count as noise in
+the effective SNR. When they would take more than half of it their gains are
+scaled down, and the channel noise takes the rest.
+
+The test then allows the bit errors and missed bursts that the effective SNR
+explains. Each allowance is the smallest count that a Poisson (bit errors) or
+binomial (bursts) count exceeds with a probability below 10\ :sup:`-5`, with
+the ideal BER at the effective SNR less 1.5 dB and the model's Pd at the
+effective SNR less 1.0 dB. At margins above 2 dB both allowances are usually
+0.
+
+The allowed unique-word errors are at most half of d - 1, where d is the
+smallest distance between the unique word and a window of preamble zeros
+followed by its own first bits, so that a match in the preamble needs more
+errors than a miss. The risk of a miss or of a false match on any of the 16
+hypotheses must stay below 10\ :sup:`-4` per burst. Otherwise the allowed
+errors are lowered, the pattern is drawn again, and if need be the margin is
+raised by 1 dB.
+
+Each draw fits a budget of 300,000 cycles, about 25 s of simulation
+(``+budget`` changes it), or 450,000 cycles at SF 65,536, so a large SF gives
+few symbols. Beyond the scoreboard's rules the random test checks that:
+
+- every burst is delivered complete unless an event may cut it (the abort,
+  the reset, or the stall and the FIFO drain after it), with missed bursts and
+  unique-word misses within the allowance, and no decoy is delivered;
+- ``DROPPED_WORDS`` is not 0 exactly when a report carries truncation code 1;
+- the shadow write is accepted, the RW write acts at once, the request is
+  pending while ``IN_BURST`` is 1, a shadow write is then refused, and the
+  set is applied before the next burst's unique word;
+- a reset holds every output at its reset value, an ``ID`` read and a sample
+  in the first cycle after it complete, ``CTRL`` and ``HANDOFFS`` are cleared
+  and the sample count restarts.
+
+``SEARCH_CENTRE``, ``SLIP``, ``REACQ``, ``LOCK``, ``SYMBOL``, the AGC and the
+chip filter keep their reset values or the bench defaults, and the channel has
+no fading, so truncation code 2 is reached only when a decoy burst or a missed
+path runs into the reacquisition timeout.
+
+``make test`` runs the seeds 1 to 20 as ``top_random_s1`` to
+``top_random_s20``. ``make regress`` runs seeds 1 to 200 with 3 jobs through
+``dv/top/regress.py``, which builds ``tb_top`` into ``build/regress/``
+(``SEEDS`` and ``J`` change the count and the jobs). A failing seed stays in,
+listed in ``dv/known_failing.list`` with its reason until its fault is fixed.
 
 Running the tests
 -----------------
@@ -256,6 +390,11 @@ Test plan
    * - Two paths merging and splitting (path 1 drifts across path 0)
      - ``top_paths_merge_split``
      - decisions over the crossing
+   * - Constrained-random configurations, channels and events
+     - ``top_random_s1`` to ``top_random_s20``
+     - every programmed symbol of every burst leaves exactly once or its
+       report carries a truncation code, decisions and report fields against
+       the truth, statistics, cover points below
    * - A sample skipped or repeated while a finger is mid-dwell
      - ``top_dqpsk_sf16_ppm``, ``plant_dbpsk_stored`` (200 ppm)
      - at 100 ppm the chip timing slides by one sample every 10,000 samples,
@@ -298,8 +437,70 @@ Test plan
      - a flipped bit, a repeated burst, a sequence gap, a stamp 3 samples
        off and missing bursts are all caught
 
-No functional coverage is collected yet. The cover points are the conditions
-in the table, which the listed tests create by construction.
+Cover points
+~~~~~~~~~~~~
+
+The directed tests above create their conditions by construction. The random
+test samples the test plan's cover points into the covergroups of
+``tb_coverage`` (``dv/top/tb_coverage.svh``), and ``make coverage`` reports
+every bin as hit or missed. A bin that is never hit is listed as missed, not
+dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Covergroup
+     - Cover point
+     - Bins and how they are seen
+   * - ``cg_config``
+     - SF class, SF coprime to the period, code kind, LFSR degree,
+       modulation, search mode, levels, path count, Doppler, chip-rate offset,
+       preamble, unique-word length and errors, data length, SNR margin,
+       sample rate, backpressure, discriminator
+     - One sample per seed from the drawn configuration. The Doppler bin
+       ``bin_edge`` is an offset of exactly k + 1/2 bins.
+   * - ``cg_event``
+     - Register write during a burst
+     - Shadow write, RW write and update request while ``STATUS.IN_BURST``
+       reads 1, a shadow write refused while the set is pending, and the set
+       applied before the next burst's unique word
+   * - ``cg_event``
+     - Reset
+     - The initial reset of every seed, a reset while ``IN_BURST`` is 1, a
+       reset between bursts, and an ``ID`` read and a sample in the first cycle
+       after a reset
+   * - ``cg_event``
+     - FIFO full, lost burst, long stall, abort, decoy
+     - ``DROPPED_WORDS`` above 0 at the end, a lost-burst summary, a sink
+       stall of 20,000 cycles or more, ``CTRL.ENABLE`` cleared while
+       ``IN_BURST`` is 1, a decoy burst that was not delivered
+   * - ``cg_event``
+     - Paths merging and splitting
+     - From the channel's truth, for a burst delivered complete: the drifting
+       path comes within one chip of the main path during the unique word or
+       the data (merge), and is more than one chip away again at the end after
+       being within one chip or crossing (split)
+   * - ``cg_event``
+     - A sample skipped or repeated while a finger is mid-dwell
+     - From the channel's truth, for a burst delivered complete: the chip
+       rate offset times the samples of its unique word and data is at least
+       1, so the chip interval was one sample (skip, positive offset) or three
+       samples (repeat, negative offset) at least once while finger 0 tracked
+       it. The ports do not show where the finger's dumps start, so a skip
+       that lands exactly on a dump boundary cannot be told apart from one
+       inside a dump.
+   * - ``cg_report``
+     - Report status and truncation code, fingers that contributed
+     - Every report taken by the scoreboard: complete, unique-word miss,
+       truncated with code 1, 2 or 3, lost-burst summary with code 4, and 1 to
+       4 fingers in the mask
+   * - ``cg_state``, ``cg_transition``
+     - Channel states and transitions
+     - ``STATUS.STATE`` polled over APB every 7 to 8 cycles during the seed.
+       A transition is a change between two polls, so a state shorter than a
+       poll interval can be missed and its transition then shows as its two
+       neighbours.
 
 Performance targets
 -------------------

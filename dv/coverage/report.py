@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
-"""Sunfish-DSSS code coverage report from a `make coverage` run.
+"""Sunfish-DSSS coverage report from a `make coverage` run.
 
-    python3 dv/coverage/report.py BUILD_DIR
+    python3 dv/coverage/report.py BUILD_DIR [TOP_BUILD_DIR]
 
-Merges BUILD_DIR/tests/*/coverage.dat with verilator_coverage, then prints
-line and branch coverage of rtl/ per unit and in total, the excluded points
-with their reasons, the cover properties and the test plan's cover points.
-Exits 1 when nothing can be measured; a figure under the target is reported,
-not failed.
+Merges the tests/*/coverage.dat files of both folders with verilator_coverage,
+then prints line and branch coverage of rtl/ per unit and in total, the
+excluded points with their reasons, the cover properties, the bins of the
+top-level testbench's covergroups and the test plan rows. BUILD_DIR holds the
+unit benches (line, branch and user coverage), TOP_BUILD_DIR the tb_top runs
+(user coverage only). Exits 1 when nothing can be measured; a figure under the
+target is reported, not failed.
 """
 
 from __future__ import annotations
@@ -74,6 +76,16 @@ def excluded_lines(path: Path) -> dict[int, str]:
     return out
 
 
+def covergroup_bin(fields: dict[str, str]) -> tuple[str, str, str]:
+    """(covergroup, coverpoint, bin) of a covergroup point; Verilator names a
+    covergroup declared in a class __vlAnonCG_<name>."""
+    parts = fields.get("h", "").split(".")
+    if len(parts) < 3:
+        raise ValueError(f"covergroup point without a full name: {fields}")
+    group = parts[0].removeprefix("__vlAnonCG_")
+    return group, parts[1], ".".join(parts[2:])
+
+
 def pct(hit: int, total: int) -> str:
     return f"{100.0 * hit / total:5.1f}%" if total else "  n/a "
 
@@ -112,14 +124,20 @@ def plan_rows() -> list[tuple[str, list[str]]]:
 
 
 def main() -> int:
-    if len(sys.argv) != 2:
+    if len(sys.argv) not in (2, 3):
         print(__doc__)
         return 2
     build = Path(sys.argv[1]).resolve()
+    top_build = Path(sys.argv[2]).resolve() if len(sys.argv) == 3 else None
     dats = sorted((build / "tests").glob("*/coverage.dat"))
     if not dats:
         return fail(f"no coverage.dat under {build / 'tests'}")
-    print(f"[coverage] merging {len(dats)} coverage.dat files", flush=True)
+    top_dats = sorted((top_build / "tests").glob("*/coverage.dat")) if top_build else []
+    if top_build and not top_dats:
+        return fail(f"no coverage.dat under {top_build / 'tests'}")
+    dats += top_dats
+    print(f"[coverage] merging {len(dats)} coverage.dat files ({len(top_dats)} from tb_top)",
+          flush=True)
 
     # Merge the runs
     merged = build / "merged.dat"
@@ -135,9 +153,16 @@ def main() -> int:
     # Fold instances: a point of the source is hit when any instance hits it
     folded: dict[tuple, int] = defaultdict(int)
     users: dict[str, int] = defaultdict(int)
+    bins: dict[tuple[str, str, str], int] = defaultdict(int)
     for fields, count in points:
         path = fields.get("f", "")
         kind = fields.get("t", "")
+        if kind == "covergroup":
+            try:
+                bins[covergroup_bin(fields)] += count
+            except ValueError as exc:
+                return fail(str(exc))
+            continue
         if kind not in ("line", "branch", "user") or not path:
             continue
         if kind == "user":
@@ -208,9 +233,25 @@ def main() -> int:
     for name, count in sorted(users.items()):
         print(f"  {'HIT ' if count else 'MISS'} {count:8} {name}")
 
+    # Covergroups of the top-level testbench
+    bins_hit = sum(1 for n in bins.values() if n)
+    print("\n[coverage] covergroup bins of the top-level testbench (dv/top/tb_coverage.svh)")
+    if top_build and not bins:
+        return fail("tb_top coverage data holds no covergroup bin")
+    if not bins:
+        print("  not measured (no tb_top folder given)")
+    for (group, point, name), count in sorted(bins.items()):
+        print(f"  {'HIT ' if count else 'MISS'} {count:8} {group}.{point}.{name}")
+    if bins:
+        print(f"  {bins_hit}/{len(bins)} bins hit ({pct(bins_hit, len(bins)).strip()}), "
+              f"missed bins are listed as MISS above")
+
     # Test plan cover points
-    log = build / "run_tests.log"
-    results = test_results(log) if log.is_file() else {}
+    results = {}
+    for folder in (build, top_build):
+        log = folder / "run_tests.log" if folder else None
+        if log and log.is_file():
+            results.update(test_results(log))
     print("\n[coverage] test plan cover points (doc/verification.rst), hit when every listed test passed")
     benches = defaultdict(list)
     listing = subprocess.run([sys.executable, str(ROOT / "dv" / "run_tests.py"), "--list"],
@@ -239,15 +280,20 @@ def main() -> int:
         print(f"  {'HIT ' if hit else 'MISS'} {feature[:70]}{note}")
     print(f"  {plan_hit}/{len(rows)} test plan cover points hit")
 
-    # Target
-    print(f"\n[coverage] target: {TARGET:.0f}% of rtl/ lines and of rtl/ branches")
+    # Targets
     line_pct = 100.0 * total["line"][0] / total["line"][1] if total["line"][1] else 0.0
     branch_pct = 100.0 * total["branch"][0] / total["branch"][1] if total["branch"][1] else 0.0
-    print(f"[coverage] measured: line {line_pct:.1f}%, branch {branch_pct:.1f}%")
-    if line_pct < TARGET or branch_pct < TARGET:
-        print("[coverage] TARGET NOT MET")
+    print(f"\n[coverage] target: {TARGET:.0f}% of rtl/ lines, of rtl/ branches and of covergroup bins")
+    print(f"[coverage] measured: line {line_pct:.1f}%, branch {branch_pct:.1f}%", end="")
+    met = line_pct >= TARGET and branch_pct >= TARGET
+    if bins:
+        bins_pct = 100.0 * bins_hit / len(bins)
+        print(f", covergroup bins {bins_pct:.1f}%")
+        met = met and bins_pct >= TARGET
     else:
-        print("[coverage] target met")
+        print(", covergroup bins not measured")
+        met = False
+    print("[coverage] target met" if met else "[coverage] TARGET NOT MET")
     return 0
 
 

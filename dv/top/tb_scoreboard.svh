@@ -33,6 +33,9 @@ class tb_scoreboard;
   int last_sequence = -1;
   int multipath_reports = 0;
 
+  // Status, truncation code and finger mask of every report, for coverage
+  int report_log[$];
+
   function new(tb_settings settings, tb_channel channel, tb_front_end front_end, tb_axis_sink sink,
                tb_code code);
     this.settings = settings;
@@ -139,6 +142,7 @@ class tb_scoreboard;
     real   miss;
     string name = $sformatf("burst seq %0d", seq_number);
     reports++;
+    report_log.push_back((status << 16) | (trunc << 8) | mask);
 
     // Fields that are 0 in every report
     tb_log::check(report[0][63:52] == 0 && report[3][63:62] == 0 && report[4][63:16] == 0,

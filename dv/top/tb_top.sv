@@ -535,15 +535,19 @@ module tb_top;
     tb_log::note("pending, cancel and stored-code rules checked");
   endtask
 
+  `include "tb_top_random.svh"
+
   initial begin
     settings = new();
     settings.read_plusargs();
     void'($urandom(settings.seed));
+    if (settings.test == "random") draw_random();
     settings.show();
     build();
 
     // Plan the bursts and write the truth
     if (settings.test == "apb") channel.total_samples = 0;
+    else if (settings.test == "random") plan_random();
     else plan(settings.bursts, settings.later_data);
     channel.write_truth({settings.dir, "chan_truth.txt"}, code);
     front_end.open({settings.dir, "chan_samples.txt"});
@@ -579,6 +583,7 @@ module tb_top;
       "reset": run_reset();
       "apb": run_apb();
       "scurve": run_scurve();
+      "random": run_random();
       default: tb_log::fail($sformatf("unknown test %s", settings.test));
     endcase
 

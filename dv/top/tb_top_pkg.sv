@@ -146,5 +146,7 @@ package tb_top_pkg;
   `include "tb_axis_sink.svh"
   `include "tb_registers.svh"
   `include "tb_scoreboard.svh"
+  `include "tb_random.svh"
+  `include "tb_coverage.svh"
 
 endpackage

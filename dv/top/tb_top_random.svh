@@ -1,0 +1,400 @@
+// Constrained-random traffic, included in tb_top
+
+tb_random draw;
+tb_coverage coverage;
+bit polling = 0;
+bit trace = 0;
+bit may_truncate[tb_random::MAX_BURSTS];
+bit stalled_burst[tb_random::MAX_BURSTS];
+int reports_sampled = 0;
+int overflow_reports = 0;
+int first_scored = 0;
+
+// Draw the seed's configuration before the plant is built
+function automatic void draw_random();
+  void'($value$plusargs("trace=%d", trace));
+  draw = new(settings);
+  coverage = new();
+  draw.draw();
+  draw.show();
+endfunction
+
+// Lay out the drawn bursts; a decoy carries the inverted unique word
+function automatic void plan_random();
+  int guard = draw.random_guard_chips();
+  for (int b = 0; b < draw.bursts; b++) begin
+    int gap = draw.gaps[b];
+    logic [127:0] pattern = settings.uw_pattern;
+    if (b > 0 && gap < guard) gap = guard;
+
+    // Room after a reset for the new configuration, after an abort and after a decoy's timeout
+    if (b > 0 && b - 1 == draw.reset_burst) gap += 8192;
+    if (b > 0 && b - 1 == draw.abort_burst) gap += 2048;
+    if (b > 0 && b - 1 == draw.decoy_burst) gap += settings.uw_timeout * settings.sf;
+    if (b == draw.decoy_burst) settings.uw_pattern = ~pattern;
+    channel.add(transmitter.make(b, draw.data_of(b)), gap);
+    settings.uw_pattern = pattern;
+  end
+  channel.total_samples += 4096 + 2 * settings.sf;
+endfunction
+
+// Sample of the channel at which data symbol 0 of a burst starts on the main path
+function automatic longint data_sample(int burst);
+  return longint'(channel.data_time(channel.bursts[burst], 0));
+endfunction
+
+function automatic longint end_sample(int burst);
+  tb_burst item = channel.bursts[burst];
+  return longint'(item.start + item.total_chips * channel.chip_period + channel.delay[0]);
+endfunction
+
+task automatic wait_sample(longint index);
+  while (front_end.next_index < index && !front_end.done) wait_cycles(4);
+endtask
+
+// Poll STATUS for the channel states and their transitions
+task automatic poll_state();
+  logic [31:0] value;
+  int previous = -1;
+  while (polling) begin
+    registers.read_stat(REG_STATUS, value);
+    if (trace && previous != int'(value[2:0]))
+      tb_log::note(
+          $sformatf(
+          "state %0d at sample %0d, STATUS 0x%04h", value[2:0], front_end.next_index, value[15:0]));
+    coverage.sample_state(previous, int'(value[2:0]));
+    previous = int'(value[2:0]);
+    wait_cycles(4);
+  end
+endtask
+
+// Sample every report that the scoreboard has taken
+function automatic void watch_pending_reports();
+  while (scoreboard.report_log.size() > 0) begin
+    int code = scoreboard.report_log.pop_front();
+    coverage.sample_report(code >> 16, (code >> 8) & 'hFF, code & 'hF);
+    if (trace)
+      tb_log::note(
+          $sformatf(
+          "report status %0d code %0d fingers %b", code >> 16, (code >> 8) & 'hFF, code & 'hF));
+    overflow_reports += (((code >> 8) & 'hFF) == TRUNC_OVERFLOW);
+    reports_sampled++;
+  end
+endfunction
+
+task automatic watch_reports();
+  forever begin
+    wait_cycles(8);
+    watch_pending_reports();
+  end
+endtask
+
+// Shadow, RW and update writes inside a burst; the new length applies from the next burst
+task automatic update_in_burst();
+  logic [31:0] value;
+  bit slverr;
+  int burst = draw.update_burst;
+  wait_sample(data_sample(burst));
+  registers.read_stat(REG_STATUS, value);
+  if (!value[STATUS_IN_BURST])
+    tb_log::note($sformatf("burst %0d is not in progress at its data symbol 0", burst));
+  apb.write(REG_SF, 32'(settings.sf), slverr);
+  tb_log::check(!slverr, "shadow write without a pending update got PSLVERR");
+  apb.write_ok(REG_DATA_SYMBOLS, 32'(draw.data_later));
+  registers.read_stat(REG_DATA_SYMBOLS, value);
+  tb_log::check(value == draw.data_later, $sformatf("shadow DATA_SYMBOLS reads %0d", value));
+  apb.write_ok(REG_IRQ_ENABLE, 32'h0000_007F);
+  registers.read_stat(REG_IRQ_ENABLE, value);
+  tb_log::check(value == 32'h7F, "RW write of IRQ_ENABLE did not act at once");
+  apb.write_ok(REG_IRQ_ENABLE, 32'h0000_00FF);
+  apb.write_ok(REG_UPDATE, 32'h1 << UPDATE_REQUEST);
+  registers.read_stat(REG_STATUS, value);
+  if (value[STATUS_IN_BURST]) begin
+    coverage.sample_event(tb_coverage::EVENT_SHADOW_WRITE_IN_BURST);
+    coverage.sample_event(tb_coverage::EVENT_RW_WRITE_IN_BURST);
+    coverage.sample_event(tb_coverage::EVENT_UPDATE_REQUEST_IN_BURST);
+    tb_log::check(value[STATUS_UPDATE_PENDING], $sformatf(
+                  "update requested inside burst %0d is not pending", burst));
+
+    // A shadow write bounces while the set is pending
+    apb.write(REG_DATA_SYMBOLS, 32'd1, slverr);
+    registers.read_stat(REG_STATUS, value);
+    if (value[STATUS_UPDATE_PENDING]) begin
+      tb_log::check(slverr, "shadow write while pending got no PSLVERR");
+      registers.read_stat(REG_DATA_SYMBOLS, value);
+      tb_log::check(value == draw.data_later, $sformatf(
+                    "refused shadow write changed DATA_SYMBOLS to %0d", value));
+      coverage.sample_event(tb_coverage::EVENT_REFUSED_WHILE_PENDING);
+    end
+  end else tb_log::note($sformatf("burst %0d ended before the update request", burst));
+  tb_log::note($sformatf("update to %0d data symbols requested in burst %0d", draw.data_later, burst
+               ));
+
+  // The set is applied at the end of this burst, before the next unique word
+  wait_sample(data_sample(burst + 1) - longint'(settings.uw_length * settings.sf * 2));
+  registers.read_stat(REG_STATUS, value);
+  tb_log::check(!value[STATUS_UPDATE_PENDING], $sformatf(
+                "update still pending at the unique word of burst %0d", burst + 1));
+  if (!value[STATUS_UPDATE_PENDING]) coverage.sample_event(tb_coverage::EVENT_UPDATE_APPLIED_AFTER);
+endtask
+
+// Clear CTRL.ENABLE halfway through a burst's data, then enable again
+task automatic abort_in_burst();
+  logic [31:0] value;
+  int burst = draw.abort_burst;
+  wait_sample(data_sample(burst) + longint'(draw.data_of(burst) * settings.sf));
+  registers.read_stat(REG_STATUS, value);
+  apb.write_ok(REG_CTRL, 32'h0);
+  wait_cycles(8);
+  apb.write_ok(REG_CTRL, 32'h1 << CTRL_ENABLE);
+  if (value[STATUS_IN_BURST]) coverage.sample_event(tb_coverage::EVENT_ABORT_IN_BURST);
+  tb_log::note($sformatf(
+               "channel disabled and enabled again in burst %0d (in burst %0d)",
+               burst,
+               value[STATUS_IN_BURST]
+               ));
+endtask
+
+// Hold the sink off from a burst's data symbol 0, and mark the bursts it can truncate
+task automatic stall_sink();
+  longint first;
+  longint last;
+  int burst = draw.stall_burst;
+  wait_sample(data_sample(burst));
+  first = front_end.next_index;
+  sink.stalled = 1;
+  tb_log::note($sformatf("sink stalled for %0d cycles from sample %0d", draw.stall_cycles, first));
+  wait_cycles(int'(draw.stall_cycles));
+  sink.stalled = 0;
+  if (draw.stall_cycles >= 20000) coverage.sample_event(tb_coverage::EVENT_LONG_STALL);
+
+  // The FIFO drains at the ready rate after the release
+  last = front_end.next_index + longint'(2.0 * FIFO_WORDS * 100.0 / settings.ready_percent
+                                          * settings.rate) + 4096;
+  for (int b = 0; b < draw.bursts; b++)
+    if (end_sample(b) + 8192 >= first && channel.bursts[b].start <= last) begin
+      may_truncate[b]  = 1;
+      stalled_burst[b] = 1;
+    end
+  tb_log::note($sformatf("sink released at sample %0d", front_end.next_index));
+endtask
+
+// Every count restarts after a reset
+function automatic void reset_bookkeeping();
+  scoreboard.reset();
+  scoreboard.reports = 0;
+  scoreboard.complete = 0;
+  scoreboard.truncated = 0;
+  scoreboard.uw_misses = 0;
+  scoreboard.lost = 0;
+  scoreboard.summaries = 0;
+  scoreboard.symbols_delivered = 0;
+  scoreboard.report_log.delete();
+  overflow_reports = 0;
+  sink.reset();
+endfunction
+
+// Reset in mid-traffic with an APB access and a sample in the first cycle after it
+task automatic reset_in_traffic();
+  logic [31:0] value;
+  int burst = draw.reset_burst;
+  bit in_data = draw.reset_in_data;
+  bit was_in_burst;
+  longint at = in_data ? data_sample(
+      burst
+  ) + longint'(draw.data_of(
+      burst
+  ) * settings.sf) : end_sample(
+      burst
+  ) + 4096;
+  wait_sample(at);
+  registers.read_stat(REG_STATUS, value);
+  was_in_burst = value[STATUS_IN_BURST];
+  tb_log::note($sformatf(
+               "reset at sample %0d, %s burst %0d, IN_BURST %0d",
+               front_end.next_index,
+               in_data ? "inside" : "after",
+               burst,
+               was_in_burst
+               ));
+
+  // Five cycles of reset with an APB setup phase in the last one
+  apb.bus.get();
+  @(posedge clk);
+  rst_n <= 1'b0;
+  for (int held = 0; held < 4; held++) begin
+    @(posedge clk);
+    if (held > 0) check_reset_outputs();
+  end
+  apb_bus.psel <= 1'b1;
+  apb_bus.penable <= 1'b0;
+  apb_bus.pwrite <= 1'b0;
+  apb_bus.paddr <= REG_ID;
+  @(posedge clk);
+  check_reset_outputs();
+  rst_n <= 1'b1;
+  apb_bus.penable <= 1'b1;
+  @(posedge clk);
+  tb_log::check(samples.valid === 1'b1, "no sample in the first cycle after reset");
+  tb_log::check(apb_bus.pready === 1'b1 && apb_bus.pslverr === 1'b0,
+                "access in the first cycle after reset not completed");
+  tb_log::check(apb_bus.prdata === ID_VALUE, $sformatf("ID read 0x%08h after reset", apb_bus.prdata
+                ));
+  coverage.sample_event(tb_coverage::EVENT_RESET_FIRST_CYCLE);
+  coverage.sample_event(
+      was_in_burst ? tb_coverage::EVENT_RESET_IN_BURST : tb_coverage::EVENT_RESET_BETWEEN_BURSTS);
+  apb.idle();
+  apb.bus.put();
+
+  // Resume with the configuration of the next burst; a burst cut by the reset is not scored
+  watch_pending_reports();
+  reset_bookkeeping();
+  if (in_data) may_truncate[burst] = 1;
+  registers.read_stat(REG_CTRL, value);
+  tb_log::check(value == 0, "CTRL not cleared by reset");
+  registers.read_stat(REG_STAT_HANDOFFS, value);
+  tb_log::check(value == 0, "HANDOFFS not cleared by reset");
+  registers.configure_and_enable(code, draw.data_of(burst + 1));
+  tb_log::check(front_end.dut_offset > 0, "sample count did not restart");
+  first_scored = burst + 1;
+endtask
+
+function automatic bit random_accounted();
+  int done = 0;
+  for (int b = first_scored; b < channel.bursts.size(); b++)
+  done += (channel.bursts[b].matched > 0 || b == draw.decoy_burst);
+  return done + scoreboard.lost >= channel.bursts.size() - first_scored && !scoreboard.mid_burst();
+endfunction
+
+// Run the samples out and wait for the last reports
+task automatic drain_random();
+  longint sent;
+  while (!front_end.done) wait_cycles(256);
+  tb_log::note($sformatf("all %0d samples sent, draining", front_end.next_index));
+  sent = cycle;
+  while (!random_accounted() && cycle - sent < settings.drain_cycles) wait_cycles(64);
+  wait_cycles(200);
+endtask
+
+// Paths merging and splitting, and skipped or repeated samples, seen by a delivered burst
+function automatic void sample_channel_events(int burst);
+  tb_burst item = channel.bursts[burst];
+  real first = channel.data_time(item, 0) - settings.uw_length * settings.sf * channel.chip_period;
+  real last = channel.data_time(item, 0) + item.data_symbols * settings.sf * channel.chip_period;
+  real slips = (last - first) * (settings.ppm < 0.0 ? -settings.ppm : settings.ppm) * 1.0e-6;
+  if (slips >= 1.0)
+    coverage.sample_event(
+        settings.ppm > 0.0 ? tb_coverage::EVENT_SKIP_MID_DWELL
+                                             : tb_coverage::EVENT_REPEAT_MID_DWELL);
+  if (draw.merge_path > 0) begin
+    int p = draw.merge_path;
+    real separation_first = (channel.delay_at(
+        p, longint'(first)
+    ) - channel.delay_at(
+        0, longint'(first)
+    )) / channel.chip_period;
+    real separation_last = (channel.delay_at(
+        p, longint'(last)
+    ) - channel.delay_at(
+        0, longint'(last)
+    )) / channel.chip_period;
+    bit crossed = (separation_first > 0.0) != (separation_last > 0.0);
+    if (crossed || tb_channel::magnitude(
+            separation_first
+        ) < 1.0 || tb_channel::magnitude(
+            separation_last
+        ) < 1.0)
+      coverage.sample_event(tb_coverage::EVENT_PATHS_MERGE);
+    if (tb_channel::magnitude(
+            separation_last
+        ) > 1.0 && (crossed || tb_channel::magnitude(
+            separation_first
+        ) < 1.0))
+      coverage.sample_event(tb_coverage::EVENT_PATHS_SPLIT);
+  end
+endfunction
+
+// Every burst is delivered whole unless an event may cut it; misses within the model's Pd
+task automatic random_checks(bit open);
+  logic [31:0] value;
+  int missed = 0;
+  int unseen_in_stall = 0;
+  for (int b = 0; b < draw.bursts; b++) begin
+    tb_burst item = channel.bursts[b];
+    if (b == draw.decoy_burst) begin
+      tb_log::check(item.matched == 0, $sformatf(
+                    "decoy burst %0d with an inverted unique word was delivered", b));
+      coverage.sample_event(tb_coverage::EVENT_DECOY_BURST);
+      continue;
+    end
+    if (item.matched == 0) begin
+      unseen_in_stall += stalled_burst[b];
+      if (!may_truncate[b]) begin
+        missed++;
+        tb_log::note($sformatf("burst %0d missed", b));
+      end
+      continue;
+    end
+    if (!item.complete && !may_truncate[b])
+      tb_log::check(0, $sformatf("burst %0d truncated with no event to cut it", b));
+    if (item.complete) sample_channel_events(b);
+  end
+  tb_log::check(unseen_in_stall <= scoreboard.lost, $sformatf(
+                "%0d bursts around the stall have no report, %0d lost bursts summarized",
+                unseen_in_stall,
+                scoreboard.lost
+                ));
+  tb_log::check(missed <= draw.allowed_misses, $sformatf(
+                "%0d bursts missed, the model's Pd explains %0d", missed, draw.allowed_misses));
+  tb_log::check(
+      scoreboard.uw_misses <= (draw.decoy_burst >= first_scored) + draw.allowed_misses
+                + draw.allowed_false_alarms,
+      $sformatf("%0d unique-word misses", scoreboard.uw_misses));
+
+  // Dropped words go with a report of truncation code 1
+  registers.read_stat(REG_STAT_DROPPED_WORDS, value);
+  if (!open)
+    tb_log::check(
+        (value > 0) == (overflow_reports > 0), $sformatf(
+        "%0d dropped words and %0d reports with truncation code 1", value, overflow_reports));
+  if (value > 0) coverage.sample_event(tb_coverage::EVENT_FIFO_FULL);
+  if (scoreboard.lost > 0) coverage.sample_event(tb_coverage::EVENT_LOST_BURST);
+  tb_log::note($sformatf(
+               "random: %0d missed (%0d allowed), %0d bit errors (%0d allowed), %0d dropped words, %0d reports sampled",
+               missed,
+               draw.allowed_misses,
+               scoreboard.bit_errors,
+               draw.allowed_errors,
+               value,
+               reports_sampled
+               ));
+endtask
+
+// Whole random test
+task automatic run_random();
+  bit open;
+  coverage.sample_config(settings, draw);
+  coverage.sample_event(tb_coverage::EVENT_RESET_INITIAL);
+  if (draw.stall_burst >= 0) settings.drain_cycles += int'(draw.stall_cycles);
+  if (draw.abort_burst >= 0) may_truncate[draw.abort_burst] = 1;
+  polling = 1;
+  fork
+    poll_state();
+    watch_reports();
+  join_none
+  start_traffic(draw.data_of(0));
+  fork
+    if (draw.update_burst >= 0) update_in_burst();
+    if (draw.abort_burst >= 0) abort_in_burst();
+    if (draw.stall_burst >= 0) stall_sink();
+  join_none
+  if (draw.reset_burst >= 0) reset_in_traffic();
+  drain_random();
+  polling = 0;
+  wait_cycles(16);
+  watch_pending_reports();
+  read_open(open);
+  scoreboard.final_checks(first_scored, channel.bursts.size() - 1, open);
+  check_statistics(open);
+  random_checks(open);
+endtask
