@@ -232,13 +232,15 @@ interface specification, and the mix leans toward the common cases.
    * - Search
      - Triggered for 70% of periods above 4,096 chips and 10% of the others,
        periodic otherwise. In triggered mode every level has one dwell unless
-       N/2 is a multiple of P.
+       N/2 is a multiple of P, and three quarters of the triggered draws with
+       L above 1 are set back to L = 1.
    * - Acquisition
      - M = 1,024 (70%) or 128 to 1,024 chips, N = 256 (70%) or 64 to 2,048
-       in steps of 8, L = 1 (60%), 2 or 3, or up to 8, K\ :sub:`l` from 1 to
-       4, thresholds for 10\ :sup:`-8` false alarms per cell. 4% of seeds
-       take the short-preamble corner (M = 128, N = 64, K1 = 1, L = 1, period
-       31, pull-in of 2 dumps of 16 chips).
+       in steps of 8, L = 1 (60%), 2 or 3, or 4 to 8, K\ :sub:`l` from 1 to
+       4, thresholds for 10\ :sup:`-10` false alarms per cell, so that a
+       false hand-off, which holds the channel for a unique-word timeout, is
+       rare in a seed. 4% of seeds take the short-preamble corner (M = 128,
+       N = 64, K1 = 1, L = 1, period 31, pull-in of 2 dumps of 16 chips).
    * - Loops
      - FLL pull-in of 4 to 32 dumps of 16 to 256 chips, the dot-product
        discriminator in 20%, early-late offset 8 to 32
@@ -256,7 +258,7 @@ interface specification, and the mix leans toward the common cases.
      - 1 to 4 bursts, a first gap of 256 to 2,048 chips, later gaps of the
        guard time (25%) or up to 2,048 chips more
    * - Chip rate
-     - Exactly +200 or -200 ppm (15%), uniform within 200 ppm otherwise
+     - Exactly +200 or -200 ppm (25%), uniform within 200 ppm otherwise
    * - Carrier
      - A bin edge (25%), within half a bin of 0 (30%), anywhere from -8 to +7
        bins otherwise
@@ -270,14 +272,17 @@ interface specification, and the mix leans toward the common cases.
      - One sample per cycle (30%), 0.5 or 0.25 to 1, and one per cycle from
        SF 16,384 up
    * - Sink
-     - Always ready (40%) or ready in 20% to 99% of cycles. 20% of seeds stall
-       the sink for 2,000 to 150,000 cycles from a burst's data symbol 0.
+     - Always ready (40%) or ready in 20% to 99% of cycles. 30% of seeds stall
+       the sink for 2,000 to 300,000 cycles from a burst's data symbol 0, at
+       most until the last sample.
    * - Events
      - A shadow write, an RW write and an update request with a new data
        length at data symbol 0 of a burst (35% of multi-burst seeds). A reset
-       inside or after a burst (40% of seeds at one sample per cycle).
-       ``CTRL.ENABLE`` cleared and set again halfway through a burst's data
-       (10%). A decoy burst whose unique word is inverted (15%).
+       inside or after a burst (40% of seeds at one sample per cycle), not
+       together with a stall. ``CTRL.ENABLE`` cleared and set again halfway
+       through a burst's data (20%). A decoy burst whose unique word is
+       inverted, with one data symbol (30% of the seeds whose unique word
+       cannot be matched in the decoy or the noise after it).
 
 The SNR is drawn from the operating point of the configuration. The operating
 point is the larger of two chip SNRs. The first is where the floating-point
@@ -290,8 +295,10 @@ allows. The effective SNR is the operating point plus a margin of 0 to 2 dB
 the effective SNR. When they would take more than half of it their gains are
 scaled down, and the channel noise takes the rest.
 
-The test then allows the bit errors and missed bursts that the effective SNR
-explains. Each allowance is the smallest count that a Poisson (bit errors) or
+Chip SNR is Ec/N0, so Eb/N0 is the chip SNR times SF over the bits per
+symbol. The test then allows the bit errors and missed bursts that the
+effective SNR explains, and the false hand-offs that the thresholds explain
+over the seed's search runs. Each allowance is the smallest count that a Poisson (bit errors) or
 binomial (bursts) count exceeds with a probability below 10\ :sup:`-5`, with
 the ideal BER at the effective SNR less 1.5 dB and the model's Pd at the
 effective SNR less 1.0 dB. At margins above 2 dB both allowances are usually
@@ -312,6 +319,8 @@ few symbols. Beyond the scoreboard's rules the random test checks that:
 - every burst is delivered complete unless an event may cut it (the abort,
   the reset, or the stall and the FIFO drain after it), with missed bursts and
   unique-word misses within the allowance, and no decoy is delivered;
+- a burst around a stall that has no report of its own is covered by a
+  lost-burst summary, or else counts as missed;
 - ``DROPPED_WORDS`` is not 0 exactly when a report carries truncation code 1;
 - the shadow write is accepted, the RW write acts at once, the request is
   pending while ``IN_BURST`` is 1, a shadow write is then refused, and the
@@ -330,6 +339,13 @@ path runs into the reacquisition timeout.
 ``dv/top/regress.py``, which builds ``tb_top`` into ``build/regress/``
 (``SEEDS`` and ``J`` change the count and the jobs). A failing seed stays in,
 listed in ``dv/known_failing.list`` with its reason until its fault is fixed.
+The draw depends on the code of ``tb_random``, so a change there draws new
+configurations for the same seeds, and the list must be checked again.
+
+To narrow a failing seed down, rerun it with ``+trace=1``, which prints every
+change of ``STATUS.STATE`` with its sample and every report's status, and with
+``+whole_symbols=1``, which moves the lead chips of the preamble into one more
+whole symbol and keeps the rest of the draw.
 
 Running the tests
 -----------------
@@ -1097,29 +1113,35 @@ Coverage
 --------
 
 Run ``make coverage`` to rebuild every unit bench into ``build/coverage/``
-with Verilator's ``--coverage-line`` and ``--coverage-user``, run every test
-except the top-level and plant tests (the instrumented ``tb_top`` takes over
-20 minutes to compile), merge the data with ``verilator_coverage`` and print the report of
-``dv/coverage/report.py``. The report counts only points in ``rtl/``. A
-point of a source line is hit when any instance of its module hits it in any
-test, so the unit benches add up.
+with Verilator's ``--coverage-line`` and ``--coverage-user`` and run every
+test except the top-level and plant tests. The target then builds ``tb_top``
+into ``build/coverage_top/`` with ``--coverage-user`` alone, because with line
+coverage it takes over 20 minutes to compile, and runs the random seeds
+``top_random_s1`` to ``top_random_s20`` for the covergroups. It merges the
+data of both runs with ``verilator_coverage`` and prints the report of
+``dv/coverage/report.py``. Line and branch points are counted only in
+``rtl/`` and come from the unit benches. A point of a source line is hit when
+any instance of its module hits it in any test, so the unit benches add up.
 
 Verilator reports two kinds of point. A line point is a block of statements
 that always run together. A branch point is one arm of an ``if``, ``case`` or
 ``?:``. Both are reported per source file and in total, against the target of
-90% each. A figure under the target is printed as such and does not fail the
-target. The target fails only when nothing can be measured (no coverage data,
-a line it cannot parse or a failed merge).
+90% each. The covergroup bins are reported one by one, as hit or missed, and
+their share is held against 90% too. A figure under the target is printed as
+such and does not fail the target. The target fails only when nothing can be
+measured (no coverage data, no covergroup bin in the ``tb_top`` data, a line
+it cannot parse or a failed merge).
 
 Points inside ```ifndef SYNTHESIS`` regions are excluded, because they are
 assertion and checker code that is not in the netlist. This is the only
 exclusion, and the report prints the number of excluded points per file.
 
-The report also lists the RTL's cover properties with their hit counts, and
-the rows of the test plan. A test plan row is counted as hit when every test
-named in it passed in the same run. Because the top-level tests are left out
-of the coverage run, every test plan row is reported as not run there, and
-``c_gain_min`` of the AGC is the one cover property never hit.
+The report also lists the RTL's cover properties with their hit counts, from
+the unit benches and ``tb_top`` together, and the rows of the test plan. A
+test plan row is counted as hit when every test named in it passed in the
+same run. The directed top-level and plant tests are not part of the coverage
+run, so their rows are reported as not run there, and the random row is hit
+only when both seeds it names pass.
 
 .. list-table::
    :header-rows: 1

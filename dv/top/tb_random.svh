@@ -272,8 +272,9 @@ class tb_random;
     return 0.5 * (low + high);
   endfunction
 
+  // Eb/N0 is Ec/N0 times SF over the bits per symbol
   function real chip_to_ebn0(real chip_db);
-    return chip_db + db(real'(settings.sf) * settings.bits_per_symbol());
+    return chip_db + db(real'(settings.sf) / settings.bits_per_symbol());
   endfunction
 
   // Binomial tail P(X >= k) for n trials
@@ -439,7 +440,7 @@ class tb_random;
     settings.segments = chance(70) ? 16 : pick(2, 16);
     settings.window = chance(70) ? 256 : 8 * pick(8, 256);
     settings.triggered = settings.period > 4096 ? chance(70) : chance(10);
-    settings.levels = chance(60) ? 1 : (chance(90) ? pick(2, 3) : pick(4, 8));
+    settings.levels = chance(60) ? 1 : (chance(75) ? pick(2, 3) : pick(4, 8));
 
     // Verification in triggered mode sees the fixed reference only once in a long code
     if (settings.triggered && settings.levels > 1 && chance(75)) settings.levels = 1;
@@ -484,7 +485,7 @@ class tb_random;
   // Chip-rate and carrier offsets, paths and sample rate
   function void draw_channel();
     int roll = pick(0, 99);
-    settings.ppm = chance(15) ? (chance(50) ? 200.0 : -200.0) : uniform(-200.0, 200.0);
+    settings.ppm = chance(25) ? (chance(50) ? 200.0 : -200.0) : uniform(-200.0, 200.0);
     if (roll < 25) settings.freq_bins = real'(pick(-8, 6)) + 0.5;
     else if (roll < 55) settings.freq_bins = uniform(-0.5, 0.5);
     else settings.freq_bins = uniform(-8.0, 7.0);
@@ -522,7 +523,7 @@ class tb_random;
     real noise_share;
     acq_point_db = acquisition_point() + ACQ_LOSS_DB;
     ber_point_db = ebn0_for_ber(1.0e-3, settings.dqpsk) -
-        db(real'(settings.sf) * settings.bits_per_symbol()) + BER_LOSS_DB;
+        db(real'(settings.sf) / settings.bits_per_symbol()) + BER_LOSS_DB;
     point_db = acq_point_db > ber_point_db ? acq_point_db : ber_point_db;
     margin_db = chance(15) ? uniform(0.0, 2.0) : uniform(2.0, 8.0);
     set_snr();
@@ -672,7 +673,7 @@ class tb_random;
       reset_burst   = pick(0, bursts - 2);
       reset_in_data = chance(70);
     end
-    if (bursts >= 2 && chance(10)) begin
+    if (bursts >= 2 && chance(20)) begin
       abort_burst = pick(0, bursts - 2);
       if (abort_burst == update_burst || abort_burst == reset_burst) abort_burst = -1;
     end
@@ -680,7 +681,7 @@ class tb_random;
     // A burst whose unique word is inverted ends without a match
     if (bursts >= 2 && longint'(settings.uw_timeout) * settings.sf < 20000 && decoy_risk() < UW_RISK
         && chance(
-            15
+            30
         )) begin
       decoy_burst = pick(1, bursts - 1);
       if (decoy_burst == update_burst || decoy_burst == reset_burst || decoy_burst == abort_burst
@@ -691,9 +692,9 @@ class tb_random;
     // Random backpressure, now and then a long stall
     roll = pick(0, 99);
     settings.ready_percent = roll < 40 ? 100 : pick(20, 99);
-    if (reset_burst < 0 && chance(20)) begin
+    if (reset_burst < 0 && chance(30)) begin
       stall_burst  = pick(0, bursts - 1);
-      stall_cycles = chance(50) ? pick(2000, 20000) : pick(20000, 150000);
+      stall_cycles = chance(40) ? pick(2000, 20000) : pick(20000, 300000);
     end
 
     // A merging path drifts twice its start distance over the seed

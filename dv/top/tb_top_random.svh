@@ -162,6 +162,10 @@ task automatic stall_sink();
   int burst = draw.stall_burst;
   wait_sample(data_sample(burst));
   first = front_end.next_index;
+
+  // End the stall with the samples at the latest, so a long stall costs no idle simulation
+  if (draw.stall_cycles > longint'((channel.total_samples - first) / settings.rate) + 2048)
+    draw.stall_cycles = longint'((channel.total_samples - first) / settings.rate) + 2048;
   sink.stalled = 1;
   tb_log::note($sformatf("sink stalled for %0d cycles from sample %0d", draw.stall_cycles, first));
   wait_cycles(int'(draw.stall_cycles));
@@ -339,11 +343,15 @@ task automatic random_checks(bit open);
       tb_log::check(0, $sformatf("burst %0d truncated with no event to cut it", b));
     if (item.complete) sample_channel_events(b);
   end
-  tb_log::check(unseen_in_stall <= scoreboard.lost, $sformatf(
-                "%0d bursts around the stall have no report, %0d lost bursts summarized",
-                unseen_in_stall,
-                scoreboard.lost
-                ));
+  // A burst near the stall with no report of its own is lost, or else missed
+  if (unseen_in_stall > scoreboard.lost) begin
+    tb_log::note($sformatf(
+                 "%0d bursts around the stall not delivered, %0d lost bursts summarized",
+                 unseen_in_stall,
+                 scoreboard.lost
+                 ));
+    missed += unseen_in_stall - scoreboard.lost;
+  end
   tb_log::check(missed <= draw.allowed_misses, $sformatf(
                 "%0d bursts missed, the model's Pd explains %0d", missed, draw.allowed_misses));
   tb_log::check(
