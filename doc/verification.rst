@@ -574,6 +574,23 @@ that pass are ``top_dbpsk_short_code``, ``top_dqpsk_short_code``,
 - DLL S-curves 16.8 % and 23.3 % off the model, against a 2 % target, with the
   cause not yet found (``top_dll_scurve_power``, ``top_dll_scurve_dot``).
 
+The random test was added after that run. With
+``python3 dv/run_tests.py -k top_random_`` 4 of its 20 seeds pass
+(``top_random_s2``, ``s7``, ``s8`` and ``s18``), and the 16 others are in
+``dv/known_failing.list``. ``make regress`` passed 27 of 200 seeds. That run
+came before the last two changes to the random test's checks (a burst near a
+stall without a report counts against the missed-burst allowance, and the
+update is expected to be applied only after a delivered burst), after which
+seed 2 passes as well. By their first failure, 102 seeds report the time stamp of data symbol 0 more than 2
+samples off, by an amount that grows with SF (2.2 samples at SF 32, 12 at
+SF 256, 180 at SF 1,179, 22,280 at SF 65,536), 7 report the code phase one
+chip off, 47 lose bursts well above the operating point (among them every
+triggered search with L of 2 or more on a long code), 2 report a frequency
+word more than half a bin off, 7 are at SF 65,536 and 9 have a preamble of
+exactly the formula's length. With a short unique word and short data,
+triggered search also hands off a second time on the burst's own preamble,
+which is still in the matched filter after the burst ends.
+
 ``make target-ber`` was run and met its target (BER 1.1e-4 over 200,000 bits
 at the ideal Eb/N0 plus 1.5 dB). ``make target-rake`` was run and measured a
 rake gain of 0.0 dB against 2 dB, because the second path gets no finger.
@@ -619,6 +636,13 @@ or built on the stated assumption.
    * - Whether an update stays pending on an enabled channel that receives
        no samples
      - ``top_apb_errors``
+   * - How verify runs in triggered mode can see a long code's candidate
+       again, since their fixed reference (the first M chips of the preamble)
+       occurs once per burst, while the preamble formula counts K2 to KL
+     - random seeds with triggered search and L of 2 or more
+   * - Whether the first search runs after a burst end may use samples from
+       before it (the burst's preamble is still in the matched filter)
+     - random seeds with a unique word and data shorter than M
 
 Mutation testing
 ----------------
@@ -1143,6 +1167,19 @@ same run. The directed top-level and plant tests are not part of the coverage
 run, so their rows are reported as not run there, and the random row is hit
 only when both seeds it names pass.
 
+The ten bins that the twenty seeds miss are: L of 4 to 8, exactly -200 ppm,
+an abort inside a burst, a decoy burst, FIFO full, a lost burst, four
+fingers in a report, and the report kinds lost-burst summary, truncated by an
+abort and truncated by overflow. The stall, abort and decoy events are drawn
+in these seeds but land where the DUT has already failed to deliver the
+burst, or the stall ends before the FIFO fills.
+
+On the shared machine with ``J=2`` the unit part of ``make coverage`` took
+11 minutes and the ``tb_top`` part 12 minutes, of which the build of
+``tb_top`` took 8 minutes, so the covergroups add about 12 minutes to the
+target, far more than a few minutes. ``c_gain_min`` of the AGC stays the one
+cover property never hit.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 20 40
@@ -1154,6 +1191,9 @@ only when both seeds it names pass.
      - 90%
      - ``make coverage``
    * - Branch points of ``rtl/``: 95.9%
+     - 90%
+     - ``make coverage``
+   * - Covergroup bins of ``tb_top``: 91 of 101 (90.1%)
      - 90%
      - ``make coverage``
    * - Formal jobs passing

@@ -133,9 +133,14 @@ task automatic update_in_burst();
   // The set is applied at the end of this burst, before the next unique word
   wait_sample(data_sample(burst + 1) - longint'(settings.uw_length * settings.sf * 2));
   registers.read_stat(REG_STATUS, value);
-  tb_log::check(!value[STATUS_UPDATE_PENDING], $sformatf(
-                "update still pending at the unique word of burst %0d", burst + 1));
-  if (!value[STATUS_UPDATE_PENDING]) coverage.sample_event(tb_coverage::EVENT_UPDATE_APPLIED_AFTER);
+  if (channel.bursts[burst].matched > 0) begin
+    tb_log::check(!value[STATUS_UPDATE_PENDING], $sformatf(
+                  "update still pending at the unique word of burst %0d", burst + 1));
+    if (!value[STATUS_UPDATE_PENDING])
+      coverage.sample_event(tb_coverage::EVENT_UPDATE_APPLIED_AFTER);
+  end else begin
+    tb_log::note($sformatf("burst %0d was not delivered, so its end need not have come", burst));
+  end
 endtask
 
 // Clear CTRL.ENABLE halfway through a burst's data, then enable again

@@ -75,7 +75,8 @@ flow scripts with the ASAP7 platform. The test command is `make test`. CI runs
 | `make elab` | Yosys elaboration, fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test on fixed seeds, assertions on, random initial state |
 | `make formal` | SymbiYosys proofs of the FIFO, stream buffer, register rules, jump bound and bank access |
-| `make coverage` | line and branch coverage of `rtl/` from the unit benches |
+| `make coverage` | line and branch coverage of `rtl/` from the unit benches, covergroup bins from the random `tb_top` seeds |
+| `make regress` | 200 random `tb_top` seeds, outside CI |
 | `make mutants` | the mutation table against its tests |
 | `make target-ber`, `target-acq`, `target-rake`, `target-dll` | the performance target runs, outside CI |
 | `make synth [DESIGN=unit]` | synthesis and post-synthesis timing in the ASAP7 flow |
@@ -97,8 +98,10 @@ this repository. A target that has not been run says so.
 | Acquisition Pd 0.9 at 1e-4 false alarms per cell | within 1.0 dB of the floating-point model | not run | `make target-acq` |
 | DLL S-curve | within 2% of the model, zero within 1/64 chip | zero crossing within 1/64 chip, shape 16.8% (power) and 23.3% (dot product) off, not met | `top_dll_scurve_power`, `top_dll_scurve_dot` in `make test`; `make target-dll` not run |
 | Matched filter, FFT, accumulator and CORDIC | equal to the model's fixed-point mode | bit-exact in every `acq_*` and `cordic*` test | `make test` |
-| Tests | every test passes | 152 of 162 pass, the 10 known failures are listed below | `make test` |
+| Tests | every test passes | 152 of 162 pass in the last full run, the 10 known failures are listed below; of the 20 random seeds added since, 4 pass and 16 are known failures (run with `python3 dv/run_tests.py -k top_random_`) | `make test` |
+| Random regression | every seed passes | 27 of 200 seeds pass, run before the last two changes to the random test's checks | `make regress` |
 | Line and branch coverage of `rtl/` | 90% | line 97.8%, branch 95.9% (unit benches); cover property `c_gain_min` never hit | `make coverage` |
+| Test plan covergroup bins | 90% | 91 of 101 (90.1%) from the 20 random seeds, 10 bins missed | `make coverage` |
 | Formal proofs | every job passes | 5 of 5 (3 unbounded, `snf_out` bounded at depth 20, `snf_acq_accum` at depth 16) | `make formal` |
 | Mutants | 30 drawn, every one killed or waived | 22 drawn so far: 20 killed, 2 waived | `make mutants` |
 
@@ -168,10 +171,30 @@ they run in `make test` without failing it.
   Faults planted in copies of three of the proved units came back as
   undecided rather than as counterexamples, which the target counts as a
   failure but which shows the proofs are weak at finding faults.
-- Coverage comes from the unit benches only, because the instrumented
-  top-level bench takes over 20 minutes to compile. The test plan's cover
-  points come from the top-level tests, so `make coverage` reports them as not
-  run, and the AGC's minimum-gain cover property is never hit.
+- Random seeds (`top_random_s1` to `top_random_s20` in `make test`, seeds 1 to
+  200 in `make regress`): 16 of the 20 and 173 of the 200 fail. By their first
+  failure: the time stamp of data symbol 0 is more than 2 samples off, by an
+  amount that grows with SF (2.2 samples at SF 32 to 22,280 at SF 65,536), in
+  102 seeds (`top_random_s4`, `s5`, `s9` to `s13`, `s16`, `s17`, `s19`,
+  `s20`); the code phase of data symbol 0 is one chip off in 7; bursts are
+  lost well above the operating point in 47 (`top_random_s3`, `s15`),
+  among them every triggered search with L of 2 or more on a long code,
+  whose verify runs cannot see the fixed reference again; the frequency word
+  is more than half a bin off in 2; SF 65,536 (`top_random_s1`) and a
+  preamble of exactly the formula's length (`top_random_s6`, `s14`) fail as in
+  the directed tests.
+- After a burst whose unique word and data are shorter than the matched
+  filter, triggered search hands off again on the burst's own preamble, which
+  is still in the filter, and with a short unique word reports a false
+  complete burst (`top_random_s13`). The specification does not say whether a
+  search run may use samples from before a burst end.
+- Line and branch coverage comes from the unit benches only, because with line
+  coverage the top-level bench takes over 20 minutes to compile. `make
+  coverage` builds `tb_top` with user coverage for the covergroups of the
+  random test, which adds about 12 minutes to the target (8 of them the build
+  of `tb_top`), not the few minutes aimed at. The directed top-level tests are
+  not in the coverage run, so their test plan rows are reported as not run,
+  and the AGC's minimum-gain cover property is never hit.
 - Path-mode symbol anchoring in `snf_acq` is not built. A verify run whose
   reference must be reloaded (the long start) would be placed 560 samples
   off. New path fingers start at the nominal chip rate.
