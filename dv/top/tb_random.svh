@@ -223,7 +223,7 @@ class tb_random;
     if (low < 0) low = 0;
     high = int'($ceil(mean + 12.0 * $sqrt(mean + 1.0))) + 10;
 
-    // Poisson weight of the first term and the central tail below it
+    // Start from the Poisson weight of the first term and the central tail below it
     for (int j = 1; j <= low; j++) log_weight += $ln(mean) - $ln(real'(j));
     log_term = -y;
     for (int i = 0; i < dwells + low; i++) begin
@@ -400,7 +400,7 @@ class tb_random;
       settings.sf = 65536;
     end
 
-    // Gold pair of a drawn degree, or a stored code
+    // Draw a Gold pair of some degree, or a stored code
     roll = pick(0, 99);
     settings.stored = roll >= 70;
     if (!settings.stored) begin
@@ -417,7 +417,7 @@ class tb_random;
       settings.fill_a = pick(1, full);
       settings.fill_b = pick(1, full);
 
-      // Bits at the degree and above are ignored by the generators
+      // Set bits above the degree now and then, which the generators ignore
       if (chance(10)) begin
         settings.fill_a |= int'($urandom & 32'h00FF_FFFF) & ~full;
         settings.poly_b |= int'($urandom & 32'h00FF_FFFF) & ~full;
@@ -442,17 +442,17 @@ class tb_random;
     settings.triggered = settings.period > 4096 ? chance(70) : chance(10);
     settings.levels = chance(60) ? 1 : (chance(75) ? pick(2, 3) : pick(4, 8));
 
-    // Verification in triggered mode sees the fixed reference only once in a long code
+    // Set most triggered draws back to L = 1, since their verify runs see a long code once
     if (settings.triggered && settings.levels > 1 && chance(75)) settings.levels = 1;
     for (int l = 0; l < 8; l++) settings.dwells[l] = 1;
     for (int l = 0; l < settings.levels; l++)
     settings.dwells[l] = chance(70) ? 1 : pick(2, l == 0 ? 4 : 3);
 
-    // A fixed reference accumulates one hypothesis only when N/2 is a multiple of P
+    // Keep one dwell per level with a fixed reference unless N/2 is a multiple of P
     if (settings.triggered && (settings.window / 2) % settings.period != 0)
       for (int l = 0; l < 8; l++) settings.dwells[l] = 1;
 
-    // The short-preamble corner of the interface specification
+    // Take the short-preamble corner of the interface specification now and then
     if (chance(4)) begin
       settings.segments = 2;
       settings.window = 64;
@@ -476,7 +476,7 @@ class tb_random;
     settings.dot_disc = chance(20);
     settings.el_offset = chance(80) ? 32 : pick(8, 32);
 
-    // A false hand-off blocks the channel for a unique-word timeout, so keep them rare per seed
+    // Keep false hand-offs rare, because each holds the channel for a unique-word timeout
     settings.pfa = 1.0e-10;
     for (int l = 0; l < 8; l++)
     settings.thresh[l] = tb_settings::threshold_register(settings.dwells[l], settings.pfa);
@@ -492,7 +492,7 @@ class tb_random;
     settings.phase = uniform(0.0, 2.0 * PI);
     settings.rate = chance(30) ? 1.0 : (chance(50) ? 0.5 : uniform(0.25, 1.0));
 
-    // Main path, then weaker paths within the path-search window
+    // Place the main path, then weaker paths within the path-search window
     roll = pick(0, 99);
     settings.paths = roll < 50 ? 1 : (roll < 75 ? 2 : (roll < 90 ? 3 : 4));
     settings.delay_chips[0] = uniform(0.0, 2.0);
@@ -507,7 +507,7 @@ class tb_random;
       settings.gain_im[p] = gain * $sin(angle);
     end
 
-    // Path 1 drifts across the main path: merge, then split
+    // Let path 1 drift across the main path, so that it merges and splits
     merge_path = -1;
     if (settings.paths >= 2 && chance(35)) begin
       merge_path = 1;
@@ -570,13 +570,13 @@ class tb_random;
     settings.lead_chips = total % settings.sf;
     settings.preamble_symbols = total / settings.sf;
 
-    // Whole symbols only, when a case is narrowed down with +whole_symbols=1
+    // Move the lead chips into one more symbol when +whole_symbols=1 narrows a case down
     if (whole_symbols && settings.lead_chips > 0) begin
       settings.lead_chips = 0;
       settings.preamble_symbols++;
     end
 
-    // A reference symbol is needed ahead of the unique word
+    // Keep one whole symbol ahead of the unique word as its phase reference
     if (settings.preamble_symbols == 0) begin
       settings.lead_chips = 0;
       settings.preamble_symbols = 1;
@@ -600,7 +600,7 @@ class tb_random;
     draw_acquisition();
     draw_channel();
 
-    // Long symbols run at the full sample rate and may take a larger budget
+    // Run long symbols at the full sample rate, with a larger budget at SF 65,536
     if (settings.sf >= 16384) settings.rate = 1.0;
     budget_samples = longint'(budget_cycles * settings.rate);
     if (settings.sf == 65536) budget_samples = budget_samples * 3 / 2;
@@ -620,7 +620,7 @@ class tb_random;
     end
     if (uw_risk > UW_RISK) return 0;
 
-    // Bursts and data lengths inside the budget
+    // Fit the bursts and data lengths into the budget
     guard = random_guard_chips();
     settings.first_gap_chips = pick(256, 2048);
     bursts = chance(15) ? 1 : pick(2, MAX_BURSTS);
@@ -668,7 +668,7 @@ class tb_random;
     decoy_burst  = -1;
     stall_burst  = -1;
     if (bursts >= 2 && chance(35)) update_burst = pick(0, bursts - 2);
-    // A reset needs the full sample rate to put a sample in its first cycle
+    // Draw a reset only at the full sample rate, which puts a sample in its first cycle
     if (bursts >= 2 && settings.rate >= 1.0 && chance(40)) begin
       reset_burst   = pick(0, bursts - 2);
       reset_in_data = chance(70);
@@ -678,7 +678,7 @@ class tb_random;
       if (abort_burst == update_burst || abort_burst == reset_burst) abort_burst = -1;
     end
 
-    // A burst whose unique word is inverted ends without a match
+    // Invert the unique word of a decoy burst, which then ends without a match
     if (bursts >= 2 && longint'(settings.uw_timeout) * settings.sf < 20000 && decoy_risk() < UW_RISK
         && chance(
             30
@@ -689,7 +689,7 @@ class tb_random;
         decoy_burst = -1;
     end
 
-    // Random backpressure, now and then a long stall
+    // Draw random backpressure, now and then a long stall
     roll = pick(0, 99);
     settings.ready_percent = roll < 40 ? 100 : pick(20, 99);
     if (reset_burst < 0 && chance(30)) begin
@@ -697,7 +697,7 @@ class tb_random;
       stall_cycles = chance(40) ? pick(2000, 20000) : pick(20000, 300000);
     end
 
-    // A merging path drifts twice its start distance over the seed
+    // Let a merging path drift twice its start distance over the seed
     if (merge_path > 0) begin
       real distance = (settings.delay_chips[1] - settings.delay_chips[0]) * 2.0;
       real span = 0.0;

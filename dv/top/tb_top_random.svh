@@ -27,7 +27,7 @@ function automatic void plan_random();
     logic [127:0] pattern = settings.uw_pattern;
     if (b > 0 && gap < guard) gap = guard;
 
-    // Room after a reset for the new configuration, after an abort and after a decoy's timeout
+    // Leave room after a reset for the new configuration, after an abort and after a decoy's timeout
     if (b > 0 && b - 1 == draw.reset_burst) gap += 8192;
     if (b > 0 && b - 1 == draw.abort_burst) gap += 2048;
     if (b > 0 && b - 1 == draw.decoy_burst) gap += settings.uw_timeout * settings.sf;
@@ -116,7 +116,7 @@ task automatic update_in_burst();
     tb_log::check(value[STATUS_UPDATE_PENDING], $sformatf(
                   "update requested inside burst %0d is not pending", burst));
 
-    // A shadow write bounces while the set is pending
+    // Expect a shadow write to bounce while the set is pending
     apb.write(REG_DATA_SYMBOLS, 32'd1, slverr);
     registers.read_stat(REG_STATUS, value);
     if (value[STATUS_UPDATE_PENDING]) begin
@@ -130,7 +130,7 @@ task automatic update_in_burst();
   tb_log::note($sformatf("update to %0d data symbols requested in burst %0d", draw.data_later, burst
                ));
 
-  // The set is applied at the end of this burst, before the next unique word
+  // Expect the set applied at the end of this burst, before the next unique word
   wait_sample(data_sample(burst + 1) - longint'(settings.uw_length * settings.sf * 2));
   registers.read_stat(REG_STATUS, value);
   if (channel.bursts[burst].matched > 0) begin
@@ -177,7 +177,7 @@ task automatic stall_sink();
   sink.stalled = 0;
   if (draw.stall_cycles >= 20000) coverage.sample_event(tb_coverage::EVENT_LONG_STALL);
 
-  // The FIFO drains at the ready rate after the release
+  // Mark the bursts that the stall and the FIFO drain after it can cut
   last = front_end.next_index + longint'(2.0 * FIFO_WORDS * 100.0 / settings.ready_percent
                                           * settings.rate) + 4096;
   for (int b = 0; b < draw.bursts; b++)
@@ -227,7 +227,7 @@ task automatic reset_in_traffic();
                was_in_burst
                ));
 
-  // Five cycles of reset with an APB setup phase in the last one
+  // Hold reset for five cycles with an APB setup phase in the last one
   apb.bus.get();
   @(posedge clk);
   rst_n <= 1'b0;
@@ -348,7 +348,7 @@ task automatic random_checks(bit open);
       tb_log::check(0, $sformatf("burst %0d truncated with no event to cut it", b));
     if (item.complete) sample_channel_events(b);
   end
-  // A burst near the stall with no report of its own is lost, or else missed
+  // Count a burst near the stall without a report as lost, or else as missed
   if (unseen_in_stall > scoreboard.lost) begin
     tb_log::note($sformatf(
                  "%0d bursts around the stall not delivered, %0d lost bursts summarized",
@@ -364,7 +364,7 @@ task automatic random_checks(bit open);
                 + draw.allowed_false_alarms,
       $sformatf("%0d unique-word misses", scoreboard.uw_misses));
 
-  // Dropped words go with a report of truncation code 1
+  // Check that dropped words go with a report of truncation code 1
   registers.read_stat(REG_STAT_DROPPED_WORDS, value);
   if (!open)
     tb_log::check(
