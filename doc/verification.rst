@@ -139,6 +139,12 @@ the module ``tb_top``. Bulk stimulus uses ``$urandom`` seeded from ``+seed``.
        number, and checks every report field it can know
    * - ``tb_registers``
      - Programs the shadow set, the stored code and the update request
+   * - ``tb_random``
+     - Draws the configuration, channel, SNR and events of one random seed
+       (``+test=random``) and the bit errors and missed bursts its SNR
+       explains
+   * - ``tb_coverage``
+     - Covergroups of the test plan's cover points, sampled by the random test
 
 The channel evaluates the RRC-shaped chip waveform at each sample time, which
 is fractional resampling with an ideal interpolator. A chip-rate offset of
@@ -197,6 +203,150 @@ Every test writes two files into its work folder.
 
 The DUT counts samples from the first one after reset, so DUT index n is
 channel index n plus the channel index of that sample.
+
+Random test
+~~~~~~~~~~~
+
+``+test=random`` draws one configuration per seed with ``$urandom`` seeded
+from ``+seed``, and prints it in lines beginning with ``random:`` before the
+first sample is sent. Every quantity is drawn within the legal range of the
+interface specification, and the mix leans toward the common cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Quantity
+     - Drawn from
+   * - Modulation
+     - DQPSK in 60% of seeds, DBPSK otherwise
+   * - SF
+     - 4 (10%), a power of two from 8 to 256 (30%), any value from 5 to 300
+       (25%), 257 to 4,096 (17%) and 4,097 to 65,535 (13%) log-uniform, and
+       65,536 (5%)
+   * - Code
+     - A Gold pair of degree 4 to 24 from a table of primitive polynomials
+       with random fills (70%), at the period 2\ :sup:`d` - 1 or a shorter
+       or up to three times longer one, else a random stored code of 8 to
+       4,096 chips. Now and then the bits above the degree are set. Periods
+       are at least 8 chips, which the path search needs.
+   * - Search
+     - Triggered for 70% of periods above 4,096 chips and 10% of the others,
+       periodic otherwise. In triggered mode every level has one dwell unless
+       N/2 is a multiple of P, and three quarters of the triggered draws with
+       L above 1 are set back to L = 1.
+   * - Acquisition
+     - M = 1,024 (70%) or 128 to 1,024 chips, N = 256 (70%) or 64 to 2,048
+       in steps of 8, L = 1 (60%), 2 or 3, or 4 to 8, K\ :sub:`l` from 1 to
+       4, thresholds for 10\ :sup:`-10` false alarms per cell, so that a
+       false hand-off, which holds the channel for a unique-word timeout, is
+       rare in a seed. 4% of seeds take the short-preamble corner (M = 128,
+       N = 64, K1 = 1, L = 1, period 31, pull-in of 2 dumps of 16 chips).
+   * - Loops
+     - FLL pull-in of 4 to 32 dumps of 16 to 256 chips, the dot-product
+       discriminator in 20%, early-late offset 8 to 32
+   * - Preamble
+     - The formula's length (8%), up to 64 chips more (17%), or 128 to 2,048
+       chips more, as lead chips and whole symbols, at least one whole symbol
+   * - Unique word
+     - 1 to 64 symbols (mostly 16 to 32 bits), random pattern, allowed errors
+       as described below, timeout of the preamble, the unique word and 16 to
+       48 symbols
+   * - Data
+     - 1 to 3 symbols (15%), otherwise log-uniform up to what the budget
+       leaves, at most 4,000
+   * - Bursts and gaps
+     - 1 to 4 bursts, a first gap of 256 to 2,048 chips, later gaps of the
+       guard time (25%) or up to 2,048 chips more
+   * - Chip rate
+     - Exactly +200 or -200 ppm (25%), uniform within 200 ppm otherwise
+   * - Carrier
+     - A bin edge (25%), within half a bin of 0 (30%), anywhere from -8 to +7
+       bins otherwise
+   * - Paths
+     - 1 to 4. The main path lies 0 to 2 chips late, the others 1.5 to 30
+       chips behind it with gains of 0.2 to 0.7 at a random phase. In 35% of
+       multipath seeds path 1 starts 1.5 to 3 chips behind the main path and
+       drifts twice that distance over the seed, so it merges with the main
+       path and splits from it again.
+   * - Sample rate
+     - One sample per cycle (30%), 0.5 or 0.25 to 1, and one per cycle from
+       SF 16,384 up
+   * - Sink
+     - Always ready (40%) or ready in 20% to 99% of cycles. 30% of seeds stall
+       the sink for 2,000 to 300,000 cycles from a burst's data symbol 0, at
+       most until the last sample.
+   * - Events
+     - A shadow write, an RW write and an update request with a new data
+       length at data symbol 0 of a burst (35% of multi-burst seeds). A reset
+       inside or after a burst (40% of seeds at one sample per cycle), not
+       together with a stall. ``CTRL.ENABLE`` cleared and set again halfway
+       through a burst's data (20%). A decoy burst whose unique word is
+       inverted, with one data symbol (30% of the seeds whose unique word
+       cannot be matched in the decoy or the noise after it).
+
+The SNR is drawn from the operating point of the configuration. The operating
+point is the larger of two chip SNRs. The first is where the floating-point
+model gives an acquisition Pd of 0.9 for the drawn M, dwells and thresholds,
+the drawn carrier offset and a quarter-chip timing error, plus the 1.0 dB that
+the acquisition target allows. The second is where ideal differential
+detection reaches a BER of 10\ :sup:`-3`, plus the 1.5 dB that the BER target
+allows. The effective SNR is the operating point plus a margin of 0 to 2 dB
+(15% of seeds) or 2 to 8 dB. Paths other than the main one count as noise in
+the effective SNR. When they would take more than half of it their gains are
+scaled down, and the channel noise takes the rest.
+
+Chip SNR is Ec/N0, so Eb/N0 is the chip SNR times SF over the bits per
+symbol. The test then allows the bit errors and missed bursts that the
+effective SNR explains, and the false hand-offs that the thresholds explain
+over the seed's search runs. Each allowance is the smallest count that a Poisson (bit errors) or
+binomial (bursts) count exceeds with a probability below 10\ :sup:`-5`, with
+the ideal BER at the effective SNR less 1.5 dB and the model's Pd at the
+effective SNR less 1.0 dB. At margins above 2 dB both allowances are usually
+0.
+
+The allowed unique-word errors are at most half of d - 1, where d is the
+smallest distance between the unique word and a window of preamble zeros
+followed by its own first bits, so that a match in the preamble needs more
+errors than a miss. The risk of a miss or of a false match on any of the 16
+hypotheses must stay below 10\ :sup:`-4` per burst. Otherwise the allowed
+errors are lowered, the pattern is drawn again, and if need be the margin is
+raised by 1 dB.
+
+Each draw fits a budget of 300,000 cycles, about 25 s of simulation
+(``+budget`` changes it), or 450,000 cycles at SF 65,536, so a large SF gives
+few symbols. Beyond the scoreboard's rules the random test checks that:
+
+- every burst is delivered complete unless an event may cut it (the abort,
+  the reset, or the stall and the FIFO drain after it), with missed bursts and
+  unique-word misses within the allowance, and no decoy is delivered;
+- a burst around a stall that has no report of its own is covered by a
+  lost-burst summary, or else counts as missed;
+- ``DROPPED_WORDS`` is not 0 exactly when a report carries truncation code 1;
+- the shadow write is accepted, the RW write acts at once, the request is
+  pending while ``IN_BURST`` is 1, a shadow write is then refused, and the
+  set is applied before the next burst's unique word;
+- a reset holds every output at its reset value, an ``ID`` read and a sample
+  in the first cycle after it complete, ``CTRL`` and ``HANDOFFS`` are cleared
+  and the sample count restarts.
+
+``SEARCH_CENTRE``, ``SLIP``, ``REACQ``, ``LOCK``, ``SYMBOL``, the AGC and the
+chip filter keep their reset values or the bench defaults, and the channel has
+no fading, so truncation code 2 is reached only when a decoy burst or a missed
+path runs into the reacquisition timeout.
+
+``make test`` runs the seeds 1 to 20 as ``top_random_s1`` to
+``top_random_s20``. ``make regress`` runs seeds 1 to 200 with 3 jobs through
+``dv/top/regress.py``, which builds ``tb_top`` into ``build/regress/``
+(``SEEDS`` and ``J`` change the count and the jobs). A failing seed stays in,
+listed in ``dv/known_failing.list`` with its reason until its fault is fixed.
+The draw depends on the code of ``tb_random``, so a change there draws new
+configurations for the same seeds, and the list must be checked again.
+
+To narrow a failing seed down, rerun it with ``+trace=1``, which prints every
+change of ``STATUS.STATE`` with its sample and every report's status, and with
+``+whole_symbols=1``, which moves the lead chips of the preamble into one more
+whole symbol and keeps the rest of the draw.
 
 Running the tests
 -----------------
@@ -257,6 +407,11 @@ Test plan
    * - Two paths merging and splitting (path 1 drifts across path 0)
      - ``top_paths_merge_split``
      - decisions over the crossing
+   * - Constrained-random configurations, channels and events
+     - ``top_random_s1`` to ``top_random_s20``
+     - every programmed symbol of every burst leaves exactly once or its
+       report carries a truncation code, decisions and report fields against
+       the truth, statistics, cover points below
    * - A sample skipped or repeated while a finger is mid-dwell
      - ``top_dqpsk_sf16_ppm``, ``plant_dbpsk_stored`` (200 ppm)
      - at 100 ppm the chip timing slides by one sample every 10,000 samples,
@@ -299,8 +454,70 @@ Test plan
      - a flipped bit, a repeated burst, a sequence gap, a stamp 3 samples
        off and missing bursts are all caught
 
-No functional coverage is collected yet. The cover points are the conditions
-in the table, which the listed tests create by construction.
+Cover points
+~~~~~~~~~~~~
+
+The directed tests above create their conditions by construction. The random
+test samples the test plan's cover points into the covergroups of
+``tb_coverage`` (``dv/top/tb_coverage.svh``), and ``make coverage`` reports
+every bin as hit or missed. A bin that is never hit is listed as missed, not
+dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Covergroup
+     - Cover point
+     - Bins and how they are seen
+   * - ``cg_config``
+     - SF class, SF coprime to the period, code kind, LFSR degree,
+       modulation, search mode, levels, path count, Doppler, chip-rate offset,
+       preamble, unique-word length and errors, data length, SNR margin,
+       sample rate, backpressure, discriminator
+     - One sample per seed from the drawn configuration. The Doppler bin
+       ``bin_edge`` is an offset of exactly k + 1/2 bins.
+   * - ``cg_event``
+     - Register write during a burst
+     - Shadow write, RW write and update request while ``STATUS.IN_BURST``
+       reads 1, a shadow write refused while the set is pending, and the set
+       applied before the next burst's unique word
+   * - ``cg_event``
+     - Reset
+     - The initial reset of every seed, a reset while ``IN_BURST`` is 1, a
+       reset between bursts, and an ``ID`` read and a sample in the first cycle
+       after a reset
+   * - ``cg_event``
+     - FIFO full, lost burst, long stall, abort, decoy
+     - ``DROPPED_WORDS`` above 0 at the end, a lost-burst summary, a sink
+       stall of 20,000 cycles or more, ``CTRL.ENABLE`` cleared while
+       ``IN_BURST`` is 1, a decoy burst that was not delivered
+   * - ``cg_event``
+     - Paths merging and splitting
+     - From the channel's truth, for a burst delivered complete: the drifting
+       path comes within one chip of the main path during the unique word or
+       the data (merge), and is more than one chip away again at the end after
+       being within one chip or crossing (split)
+   * - ``cg_event``
+     - A sample skipped or repeated while a finger is mid-dwell
+     - From the channel's truth, for a burst delivered complete: the chip
+       rate offset times the samples of its unique word and data is at least
+       1, so the chip interval was one sample (skip, positive offset) or three
+       samples (repeat, negative offset) at least once while finger 0 tracked
+       it. The ports do not show where the finger's dumps start, so a skip
+       that lands exactly on a dump boundary cannot be told apart from one
+       inside a dump.
+   * - ``cg_report``
+     - Report status and truncation code, fingers that contributed
+     - Every report taken by the scoreboard: complete, unique-word miss,
+       truncated with code 1, 2 or 3, lost-burst summary with code 4, and 1 to
+       4 fingers in the mask
+   * - ``cg_state``, ``cg_transition``
+     - Channel states and transitions
+     - ``STATUS.STATE`` polled over APB every 7 to 8 cycles during the seed.
+       A transition is a change between two polls, so a state shorter than a
+       poll interval can be missed and its transition then shows as its two
+       neighbours.
 
 Performance targets
 -------------------
@@ -358,6 +575,23 @@ that pass are ``top_dbpsk_short_code``, ``top_dqpsk_short_code``,
 - DLL S-curves 16.8 % and 23.3 % off the model, against a 2 % target, with the
   cause not yet found (``top_dll_scurve_power``, ``top_dll_scurve_dot``).
 
+The random test was added after that run. With
+``python3 dv/run_tests.py -k top_random_`` 4 of its 20 seeds pass
+(``top_random_s2``, ``s7``, ``s8`` and ``s18``), and the 16 others are in
+``dv/known_failing.list``. ``make regress`` passed 27 of 200 seeds. That run
+came before the last two changes to the random test's checks (a burst near a
+stall without a report counts against the missed-burst allowance, and the
+update is expected to be applied only after a delivered burst), after which
+seed 2 passes as well. By their first failure, 102 seeds report the time stamp of data symbol 0 more than 2
+samples off, by an amount that grows with SF (2.2 samples at SF 32, 12 at
+SF 256, 180 at SF 1,179, 22,280 at SF 65,536), 7 report the code phase one
+chip off, 47 lose bursts well above the operating point (among them every
+triggered search with L of 2 or more on a long code), 2 report a frequency
+word more than half a bin off, 7 are at SF 65,536 and 9 have a preamble of
+exactly the formula's length. With a short unique word and short data,
+triggered search also hands off a second time on the burst's own preamble,
+which is still in the matched filter after the burst ends.
+
 ``make target-ber`` was run and met its target (BER 1.1e-4 over 200,000 bits
 at the ideal Eb/N0 plus 1.5 dB). ``make target-rake`` was run and measured a
 rake gain of 0.0 dB against 2 dB, because the second path gets no finger.
@@ -403,6 +637,13 @@ or built on the stated assumption.
    * - Whether an update stays pending on an enabled channel that receives
        no samples
      - ``top_apb_errors``
+   * - How verify runs in triggered mode can see a long code's candidate
+       again, since their fixed reference (the first M chips of the preamble)
+       occurs once per burst, while the preamble formula counts K2 to KL
+     - random seeds with triggered search and L of 2 or more
+   * - Whether the first search runs after a burst end may use samples from
+       before it (the burst's preamble is still in the matched filter)
+     - random seeds with a unique word and data shorter than M
 
 Mutation testing
 ----------------
@@ -897,29 +1138,48 @@ Coverage
 --------
 
 Run ``make coverage`` to rebuild every unit bench into ``build/coverage/``
-with Verilator's ``--coverage-line`` and ``--coverage-user``, run every test
-except the top-level and plant tests (the instrumented ``tb_top`` takes over
-20 minutes to compile), merge the data with ``verilator_coverage`` and print the report of
-``dv/coverage/report.py``. The report counts only points in ``rtl/``. A
-point of a source line is hit when any instance of its module hits it in any
-test, so the unit benches add up.
+with Verilator's ``--coverage-line`` and ``--coverage-user`` and run every
+test except the top-level and plant tests. The target then builds ``tb_top``
+into ``build/coverage_top/`` with ``--coverage-user`` alone, because with line
+coverage it takes over 20 minutes to compile, and runs the random seeds
+``top_random_s1`` to ``top_random_s20`` for the covergroups. It merges the
+data of both runs with ``verilator_coverage`` and prints the report of
+``dv/coverage/report.py``. Line and branch points are counted only in
+``rtl/`` and come from the unit benches. A point of a source line is hit when
+any instance of its module hits it in any test, so the unit benches add up.
 
 Verilator reports two kinds of point. A line point is a block of statements
 that always run together. A branch point is one arm of an ``if``, ``case`` or
 ``?:``. Both are reported per source file and in total, against the target of
-90% each. A figure under the target is printed as such and does not fail the
-target. The target fails only when nothing can be measured (no coverage data,
-a line it cannot parse or a failed merge).
+90% each. The covergroup bins are reported one by one, as hit or missed, and
+their share is held against 90% too. A figure under the target is printed as
+such and does not fail the target. The target fails only when nothing can be
+measured (no coverage data, no covergroup bin in the ``tb_top`` data, a line
+it cannot parse or a failed merge).
 
 Points inside ```ifndef SYNTHESIS`` regions are excluded, because they are
 assertion and checker code that is not in the netlist. This is the only
 exclusion, and the report prints the number of excluded points per file.
 
-The report also lists the RTL's cover properties with their hit counts, and
-the rows of the test plan. A test plan row is counted as hit when every test
-named in it passed in the same run. Because the top-level tests are left out
-of the coverage run, every test plan row is reported as not run there, and
-``c_gain_min`` of the AGC is the one cover property never hit.
+The report also lists the RTL's cover properties with their hit counts, from
+the unit benches and ``tb_top`` together, and the rows of the test plan. A
+test plan row is counted as hit when every test named in it passed in the
+same run. The directed top-level and plant tests are not part of the coverage
+run, so their rows are reported as not run there, and the random row is hit
+only when both seeds it names pass.
+
+The ten bins that the twenty seeds miss are: L of 4 to 8, exactly -200 ppm,
+an abort inside a burst, a decoy burst, FIFO full, a lost burst, four
+fingers in a report, and the report kinds lost-burst summary, truncated by an
+abort and truncated by overflow. The stall, abort and decoy events are drawn
+in these seeds but land where the DUT has already failed to deliver the
+burst, or the stall ends before the FIFO fills.
+
+On the shared machine with ``J=2`` the unit part of ``make coverage`` took
+11 minutes and the ``tb_top`` part 12 minutes, of which the build of
+``tb_top`` took 8 minutes, so the covergroups add about 12 minutes to the
+target, far more than a few minutes. ``c_gain_min`` of the AGC stays the one
+cover property never hit.
 
 .. list-table::
    :header-rows: 1
@@ -932,6 +1192,9 @@ of the coverage run, every test plan row is reported as not run there, and
      - 90%
      - ``make coverage``
    * - Branch points of ``rtl/``: 95.9%
+     - 90%
+     - ``make coverage``
+   * - Covergroup bins of ``tb_top``: 91 of 101 (90.1%)
      - 90%
      - ``make coverage``
    * - Formal jobs passing
