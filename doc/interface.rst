@@ -554,8 +554,9 @@ All are shadow registers. A field's legal range is checked when you write
      - 11:8
      - ``AGC_SHIFT``
      - 4
-     -
-     - AGC loop gain 2^-AGC_SHIFT
+     - 15: 2 to 15
+     - AGC loop gain 2^-AGC_SHIFT. Values 0 and 1 are rejected because the
+       loop can oscillate with them.
    * -
      -
      - 31:16

@@ -39,6 +39,7 @@ module snf_carrier
       .i_dump      (i_dump[i_main_finger]),
       .i_k1        (i_cfg.fll_k1),
       .i_k2        (i_cfg.fll_k2),
+      .i_steps     (i_cfg.fll_steps),
       .i_dump_chips(i_cfg.dump_chips),
       .i_dumps     (i_cfg.fll_dumps),
       .o_step      (fll_step)

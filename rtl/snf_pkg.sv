@@ -143,7 +143,8 @@ package snf_pkg;
     CFG_ERR_DUMP_CHIPS   = 8'd11,
     CFG_ERR_PATH_WINDOW  = 8'd12,
     CFG_ERR_UW_MAX_ERR   = 8'd13,
-    CFG_ERR_LOCK_DWELL   = 8'd14
+    CFG_ERR_LOCK_DWELL   = 8'd14,
+    CFG_ERR_AGC_SHIFT    = 8'd15
   } cfg_error_e;
 
   // Register addresses
@@ -229,6 +230,7 @@ package snf_pkg;
     logic [4:0]        fll_k1;
     logic [4:0]        fll_k2;
     logic [15:0]       fll_dumps;
+    logic [2:0]        fll_steps;
     logic [3:0]        afc_avg_shift;
     logic [4:0]        afc_gain;
 

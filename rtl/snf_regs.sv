@@ -155,6 +155,7 @@ module snf_regs
     if (cfg.path_window == '0 || cfg.path_window > 32) return CFG_ERR_PATH_WINDOW;
     if (8'(cfg.uw_max_err) > uw_bits) return CFG_ERR_UW_MAX_ERR;
     if (cfg.lock_dwell == '0) return CFG_ERR_LOCK_DWELL;
+    if (cfg.agc_shift < 2) return CFG_ERR_AGC_SHIFT;
     return CFG_ERR_NONE;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -184,7 +185,7 @@ module snf_regs
       REG_LFSR_B_FILL: value = 32'(cfg.lfsr_b_fill);
       REG_FRONTEND: value = {cfg.agc_target, 4'd0, cfg.agc_shift, 4'd0, cfg.dc_shift};
       REG_SEARCH_CENTRE: value = cfg.search_centre;
-      REG_FLL: value = {cfg.fll_dumps, 3'd0, cfg.fll_k2, 3'd0, cfg.fll_k1};
+      REG_FLL: value = {cfg.fll_dumps, cfg.fll_steps, cfg.fll_k2, 3'd0, cfg.fll_k1};
       REG_AFC: value = {19'd0, cfg.afc_gain, 4'd0, cfg.afc_avg_shift};
       REG_ACQ: value = {4'd0, cfg.acq_in_shift, 4'd0, cfg.acq_window, 3'd0, cfg.acq_segments};
       REG_ACQ_SCALE: value = {20'd0, cfg.acq_levels, 3'd0, cfg.acq_mag_shift};
@@ -247,6 +248,7 @@ module snf_regs
         result.fll_k1    = value[4:0];
         result.fll_k2    = value[12:8];
         result.fll_dumps = value[31:16];
+        result.fll_steps = value[15:13];
       end
       REG_AFC: begin
         result.afc_avg_shift = value[3:0];

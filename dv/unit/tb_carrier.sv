@@ -8,6 +8,8 @@ module tb_carrier;
   localparam longint WORD_MASK = 64'hFFFF_FFFF;
   localparam longint BIN = longint'(1) << 21;
   localparam longint RATE_LIMIT = longint'(1) << 30;
+  localparam int SUM_W = DUMP_W + 2;
+  localparam int SETTLE_CYCLES = 30;
 
   // Bit-exact model of the documented loop arithmetic
   class carrier_model;
@@ -19,12 +21,18 @@ module tb_carrier;
     bit     fll_running;
     int     fll_count;
     bit     discard;
-    bit     have_current;
+    int     stage;
+    int     part;
+    bit     reference;
+    int     updates;
+    longint sum_re;
+    longint sum_im;
     longint current_re;
     longint current_im;
     longint rate;
     int     products;
     int     rate_saturations;
+    int     steps_taken;
 
     // AFC state
     bit     afc_running;
@@ -40,7 +48,10 @@ module tb_carrier;
       fll_running = 0;
       fll_count = 0;
       discard = 0;
-      have_current = 0;
+      stage = 0;
+      part = 0;
+      reference = 0;
+      updates = 0;
       rate = 0;
       afc_running = 0;
       average = 0;
@@ -63,7 +74,10 @@ module tb_carrier;
       fll_running = cfg.fll_dumps != 0;
       fll_count = 0;
       discard = 0;
-      have_current = 0;
+      stage = 0;
+      part = 0;
+      reference = 0;
+      updates = 0;
       rate = 0;
     endfunction
 
@@ -81,22 +95,67 @@ module tb_carrier;
       end
     endfunction
 
-    // Normalize one dump to a 16-bit mantissa
+    // Normalize one coherent sum to a 16-bit mantissa
     function void normalize(longint re, longint im, output longint re_mant, output longint im_mant);
       longint magnitude = (re < 0 ? -re - 1 : re) | (im < 0 ? -im - 1 : im);
       int     lead = 0;
-      for (int b = 1; b < DUMP_W; b++) if (magnitude[b]) lead = b;
+      for (int b = 1; b < SUM_W; b++) if (magnitude[b]) lead = b;
       re_mant = (re <<< 14) >>> lead;
       im_mant = (im <<< 14) >>> lead;
+    endfunction
+
+    // Vectoring CORDIC of the symbol unit, 65536 = 2 pi inside, 4096 = 2 pi out
+    function int cordic_phase(longint re, longint im);
+      int     table_atan[12] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5};
+      longint x = re;
+      longint y = im;
+      longint z = 0;
+      longint dx;
+      longint dy;
+      if (re < 0) begin
+        x = -re;
+        y = -im;
+        z = 32768;
+      end
+      for (int i = 0; i < 12; i++) begin
+        dx = y >>> i;
+        dy = x >>> i;
+        if (y >= 0) begin
+          x += dx;
+          y -= dy;
+          z += table_atan[i];
+        end else begin
+          x -= dx;
+          y += dy;
+          z -= table_atan[i];
+        end
+        z &= 65535;
+      end
+      return int'(((z + 8) >> 4) % 4096);
+    endfunction
+
+    function longint wrap(longint value, int bits);
+      value &= (longint'(1) << bits) - 1;
+      return value >= (longint'(1) << (bits - 1)) ? value - (longint'(1) << bits) : value;
     endfunction
 
     function void dump(cfg_t cfg, longint re, longint im);
       longint re_mant;
       longint im_mant;
+      longint dot;
       longint cross_product;
+      longint angle;
+      longint error_word;
       longint proportional;
       longint integral;
       bit     skip;
+      bit     first;
+      bit     last;
+      bit     reference_now;
+      bit     pair;
+      bit     step_up;
+      int     part_next;
+      int     base;
       int     chips_log = 0;
       if (!fll_running) return;
       for (int b = 0; b < SF_W; b++) if ((((cfg.dump_chips - 1) >> b) & 1) != 0) chips_log = b + 1;
@@ -104,11 +163,38 @@ module tb_carrier;
       discard = 0;
       fll_count++;
       if (fll_count == cfg.fll_dumps) fll_running = 0;
-      normalize(re, im, re_mant, im_mant);
-      if (have_current && !skip) begin
+
+      // Coherent sum of 4^stage dumps
+      first = skip || part == 0;
+      part_next = first ? 1 : part + 1;
+      last = part_next == (1 << (2 * stage));
+      reference_now = reference && !skip;
+      pair = last && reference_now;
+      step_up = pair && stage < cfg.fll_steps && chips_log + 2 * stage + 2 <= 16 &&
+          cfg.fll_k1 < 16 && updates + 1 == (1 << (cfg.fll_k1 + 1));
+      base = chips_log + 2 * stage;
+      sum_re = wrap(first ? re : sum_re + re, SUM_W);
+      sum_im = wrap(first ? im : sum_im + im, SUM_W);
+      part = last ? 0 : part_next;
+      reference = last ? !step_up : reference_now;
+      if (step_up) begin
+        stage++;
+        updates = 0;
+        steps_taken++;
+      end else if (pair) begin
+        updates++;
+      end
+      if (!last) return;
+
+      // Angle between this sum and the last
+      normalize(sum_re, sum_im, re_mant, im_mant);
+      if (pair) begin
+        dot = ((re_mant * current_re) >>> 1) + ((im_mant * current_im) >>> 1);
         cross_product = ((im_mant * current_re) >>> 1) - ((re_mant * current_im) >>> 1);
-        proportional = cfg.fll_k1 == 0 ? 0 : cross_product >>> (cfg.fll_k1 + chips_log);
-        integral = cfg.fll_k2 == 0 ? 0 : cross_product >>> (cfg.fll_k2 + chips_log);
+        angle = wrap(cordic_phase(wrap(dot >>> 15, 16), wrap(cross_product >>> 15, 16)), 12);
+        error_word = angle <<< 19;
+        proportional = cfg.fll_k1 == 0 ? 0 : error_word >>> (cfg.fll_k1 + base);
+        integral = cfg.fll_k2 == 0 ? 0 : error_word >>> (cfg.fll_k2 + base);
         rate += integral;
         if (rate > RATE_LIMIT) begin
           rate = RATE_LIMIT;
@@ -120,10 +206,10 @@ module tb_carrier;
         end
         step(proportional + rate);
         products++;
+        if (step_up) rate = 0;
       end
-      have_current = 1;
-      current_re   = re_mant;
-      current_im   = im_mant;
+      current_re = re_mant;
+      current_im = im_mant;
     endfunction
 
     function void diff(cfg_t cfg, int diff_phase, int magnitude);
@@ -192,12 +278,12 @@ module tb_carrier;
       $display("TEST FAILED: watchdog after %0d cycles", cycle);
       $finish;
     end
-    if (rst_n && u_dut.u_fll.valid_r[5] && u_dut.u_fll.rate_sat) rate_sat_seen++;
+    if (rst_n && u_dut.u_fll.filter_valid_r && u_dut.u_fll.rate_sat) rate_sat_seen++;
   end
 
   // Compare with the model once the pipelines have settled
   task automatic settle_and_compare(string what);
-    repeat (12) @(negedge clk);
+    repeat (SETTLE_CYCLES) @(negedge clk);
     checks++;
     if (longint'(freq) != model.freq || int'(afc_phase) != model.phase ||
         u_dut.centre_r != model.centre) begin
@@ -286,6 +372,10 @@ module tb_carrier;
     real total = 0.0;
     for (int i = 0; i < 12; i++) total += real'($urandom_range(0, 65535)) / 65536.0;
     return longint'((total - 6.0) * 65536.0);
+  endfunction
+
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
   endfunction
 
   function automatic longint signed_word(longint word);
@@ -429,7 +519,7 @@ module tb_carrier;
           truth - longint'(freq)
       )) * 2.0 * real'(dump_chips) / 4294967296.0;
       send_dump(longint'(amplitude * $cos(angle)), longint'(amplitude * $sin(angle)));
-      repeat (12) @(negedge clk);
+      repeat (SETTLE_CYCLES) @(negedge clk);
       checks++;
       if (longint'(freq) != held) changes++;
     end
@@ -476,6 +566,145 @@ module tb_carrier;
     end
     $display("fll_restart: %0d cross products over %0d starts", model.products, starts);
     check(model.products == starts * (dumps - 1), "first dump after each start gives no step");
+  endtask
+
+  // Closed loop without noise at two signal levels against the loop of the specification
+  task automatic test_fll_level();
+    int     dump_chips = 100;
+    int     dumps = 24;
+    real    levels_db              [2] = '{0.0, -12.0};
+    real    fraction_p;
+    real    fraction_i;
+    real    ideal_error;
+    real    ideal_rate;
+    real    worst;
+    real    first_fraction;
+    longint centre = 64'h0100_0000;
+    longint truth;
+    longint residual;
+    longint start_error;
+    cfg.search_centre = 32'(centre);
+    cfg.fll_k1 = 5'd2;
+    cfg.fll_k2 = 5'd6;
+    cfg.fll_steps = 3'd0;
+    cfg.fll_dumps = 16'(dumps);
+    cfg.dump_chips = SF_W'(dump_chips);
+
+    // Fractions of the error removed per update, D / 2^c times 2^-K
+    fraction_p = real'(dump_chips) / 128.0 / 4.0;
+    fraction_i = real'(dump_chips) / 128.0 / 64.0;
+    foreach (levels_db[level]) begin
+      real amplitude = 512.0 * real'(dump_chips) * $pow(10.0, levels_db[level] / 20.0);
+      real angle = 0.4;
+      apply_reset();
+      set_word(centre);
+      truth = centre + (longint'(1) << 20);
+      start_error = truth - longint'(freq);
+      ideal_error = real'(start_error);
+      ideal_rate = 0.0;
+      worst = 0.0;
+      fll_start();
+      $display("fll_level: dump amplitude %0.0f (%0.0f dB from the AGC target), residual %0d",
+               amplitude, levels_db[level], start_error);
+      for (int m = 0; m < dumps; m++) begin
+        residual = signed_word(truth - longint'(freq));
+
+        // Step the ideal loop with the error that rotates this dump
+        if (m > 0) begin
+          if (magnitude(real'(residual) - ideal_error) > worst)
+            worst = magnitude(real'(residual) - ideal_error);
+          ideal_rate += fraction_i * ideal_error;
+          ideal_error -= fraction_p * ideal_error + ideal_rate;
+        end
+        angle += 2.0 * PI * real'(residual) * 2.0 * real'(dump_chips) / 4294967296.0;
+        send_dump(longint'(amplitude * $cos(angle)), longint'(amplitude * $sin(angle)));
+        settle_and_compare("FLL update");
+        if (m == 1) begin
+          first_fraction = 1.0 - real'(signed_word(truth - longint'(freq))) / real'(start_error);
+        end
+      end
+      $display("fll_level: first update removed %0.4f of the error (specified %0.4f)",
+               first_fraction, fraction_p + fraction_i);
+      $display("fll_level: largest distance from the ideal loop %0.0f (%0.2f%% of the start)",
+               worst, 100.0 * worst / real'(start_error));
+      check(magnitude(first_fraction - (fraction_p + fraction_i)
+            ) < 0.02 * (fraction_p + fraction_i), "first update within 2% of the specified gain");
+      check(worst < 0.02 * real'(start_error), "pull-in within 2% of the ideal loop");
+    end
+  endtask
+
+  // Stepped coherent length from 256 to 4,096 chips at a chip SNR of -15 dB
+  task automatic test_fll_steps();
+    int     dump_chips = 256;
+    int     dumps = 9 + 36 + 170;
+    real    amplitude = 1000.0;
+    real    noise_rms = amplitude * $sqrt(1.0 / (2.0 * $pow(10.0, -15.0 / 10.0)));
+    real    chip_noise = noise_rms * $sqrt(real'(dump_chips));
+    real    angle = 1.0;
+    longint centre = 64'h0100_0000;
+    longint truth;
+    longint residual;
+    int     sign = $urandom_range(0, 1) ? 1 : -1;
+    cfg.search_centre = 32'(centre);
+    cfg.fll_k1 = 5'd2;
+    cfg.fll_k2 = 5'd6;
+    cfg.fll_steps = 3'd2;
+    cfg.fll_dumps = 16'(dumps);
+    cfg.dump_chips = SF_W'(dump_chips);
+    apply_reset();
+    set_word(centre);
+    truth = centre + sign * (longint'(1) << 20);
+    fll_start();
+    $display("fll_steps: residual %0d, %0d dumps of %0d chips at -15 dB chip SNR, 2 steps",
+             truth - longint'(freq), dumps, dump_chips);
+    for (int m = 0; m < dumps; m++) begin
+      residual = signed_word(truth - longint'(freq));
+      angle += 2.0 * PI * real'(residual) * 2.0 * real'(dump_chips) / 4294967296.0;
+      send_dump(longint'(real'(dump_chips) * amplitude * $cos(angle
+                ) + chip_noise * real'(gaussian()) / 65536.0),
+                longint'(real'(dump_chips) * amplitude * $sin(angle
+                ) + chip_noise * real'(gaussian()) / 65536.0));
+      repeat (SETTLE_CYCLES) @(negedge clk);
+      checks++;
+      if (longint'(freq) != model.freq || u_dut.u_fll.stage_r != 3'(model.stage)) begin
+        fail($sformatf(
+             "dump %0d: freq %h stage %0d, expected %h stage %0d",
+             m,
+             freq,
+             u_dut.u_fll.stage_r,
+             model.freq,
+             model.stage
+             ));
+      end
+      if (m == 8 || m == 44 || m == dumps - 1) begin
+        $display("fll_steps: after %0d dumps stage %0d, residual %0d", m + 1, model.stage,
+                 signed_word(truth - longint'(freq)));
+      end
+    end
+    residual = signed_word(truth - longint'(freq));
+    $display("fll_steps: final residual %0d, %0.3f cycles per 65,536-chip symbol (limit 1/8)",
+             residual, real'(residual) * 65536.0 * 2.0 / 4294967296.0);
+    check(model.steps_taken == 2, "two steps of the coherent length");
+    check(residual < 4096 && residual > -4096, "within 1/8 cycle per 65,536-chip symbol");
+  endtask
+
+  // The coherent length stops at 65,536 chips
+  task automatic test_fll_steps_cap();
+    cfg.fll_k1 = 5'd1;
+    cfg.fll_k2 = 5'd0;
+    cfg.fll_steps = 3'd7;
+    cfg.fll_dumps = 16'd40;
+    cfg.dump_chips = SF_W'(8192);
+    apply_reset();
+    set_word(64'h0600_0000);
+    fll_start();
+    for (int m = 0; m < 40; m++) begin
+      send_dump(longint'(1.0e6 * $cos(0.01 * m)), longint'(1.0e6 * $sin(0.01 * m)));
+      settle_and_compare("FLL with a capped length");
+    end
+    $display("fll_steps_cap: stage %0d after 40 dumps of 8,192 chips, %0d updates", model.stage,
+             model.products);
+    check(model.stage == 1 && u_dut.u_fll.stage_r == 3'd1, "length stops at 32,768 chips");
   endtask
 
   // Open loop: constant drift per symbol; closed loop: drift from the word error
@@ -556,6 +785,9 @@ module tb_carrier;
       "fll_discard": test_fll(1, 100);
       "rate_saturation": test_rate_saturation();
       "fll_restart": test_fll_restart();
+      "fll_level": test_fll_level();
+      "fll_steps": test_fll_steps();
+      "fll_steps_cap": test_fll_steps_cap();
       "afc_dqpsk": test_afc(1);
       "afc_dbpsk": test_afc(0);
       default: fail({"unknown test ", test_name});

@@ -6,6 +6,7 @@ module tb_frontend;
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int TABLE_SIZE = 257;
   localparam int LATENCY = 18;
+  localparam real STEPS_DB[2] = '{-12.0, 2.0};
   localparam int RECOMMENDED_COEF[RRC_COEFS] = '{
       51,
       -64,
@@ -491,6 +492,49 @@ module tb_frontend;
     check_agc_level("agc", rms);
   endtask
 
+  // Fastest legal loop: shift 2 with a target just below a power of two
+  task automatic test_agc_fastest();
+    real rms_target;
+    real amplitude;
+    real turns;
+    real low;
+    real high;
+    real ripple;
+    cfg.agc_shift = 4'd2;
+    cfg.agc_target = 16'd4095;
+    rms_target = $sqrt(real'(cfg.agc_target) * 256.0 / 2.0);
+    apply_reset(4);
+    foreach (STEPS_DB[step]) begin
+      amplitude = rms_target * $sqrt(2.0) * $pow(10.0, STEPS_DB[step] / 20.0);
+      turns = 0.0;
+      low = 1.0e9;
+      high = 0.0;
+      power_total = 0.0;
+      gain_total = 0.0;
+      level_reads = 0;
+      $display("agc_fastest: shift 2, target 4095, tone %0.1f dB from the target", STEPS_DB[step]);
+      for (int n = 0; n < 4000; n++) begin
+        turns += 0.0123;
+        drive(1, clip12(int'(amplitude * $cos(2.0 * 3.14159265358979 * turns))), clip12(
+              int'(amplitude * $sin(2.0 * 3.14159265358979 * turns))));
+        if (n >= 4000 - 1024) begin
+          if (real'(agc_gain) < low) low = real'(agc_gain);
+          if (real'(agc_gain) > high) high = real'(agc_gain);
+          if (n % 16 == 0) begin
+            power_total += real'(agc_power) / 256.0;
+            gain_total += real'(agc_gain) / 4096.0;
+            level_reads++;
+          end
+        end
+      end
+      ripple = db(high / low);
+      $display("agc_fastest: gain %0.0f to %0.0f over the last 1,024 samples (%0.3f dB)", low,
+               high, ripple);
+      check(ripple < 0.05, "gain settles without oscillation at shift 2");
+      check_agc_level("agc_fastest", amplitude / $sqrt(2.0));
+    end
+  endtask
+
   task automatic test_freeze();
     real rms_target = $sqrt(real'(cfg.agc_target) * 256.0 / 2.0);
     logic [GAIN_W-1:0] held;
@@ -722,6 +766,7 @@ module tb_frontend;
       "agc_down": test_agc(1);
       "agc_up": test_agc(0);
       "freeze": test_freeze();
+      "agc_fastest": test_agc_fastest();
       "derotate": test_derotate();
       "rrc_impulse": test_rrc_impulse();
       "gaps": test_gaps();

@@ -175,7 +175,7 @@ module tb_regs;
     add(12'h05C, KIND_SH, 32'h00FF_FFFF, 32'h0000_03FF, "LFSR_B_FILL");
     add(12'h060, KIND_SH, 32'hFFFF_0F0F, 32'h0400_040A, "FRONTEND");
     add(12'h064, KIND_SH, 32'hFFFF_FFFF, 32'h0, "SEARCH_CENTRE");
-    add(12'h068, KIND_SH, 32'hFFFF_1F1F, 32'h0040_0602, "FLL");
+    add(12'h068, KIND_SH, 32'hFFFF_FF1F, 32'h0040_0602, "FLL");
     add(12'h070, KIND_SH, 32'h0000_1F0F, 32'h0000_0705, "AFC");
     add(12'h074, KIND_SH, 32'h0F0F_FF1F, 32'h0401_0010, "ACQ");
     add(12'h078, KIND_SH, 32'h0000_0F1F, 32'h0000_0108, "ACQ_SCALE");
@@ -413,6 +413,7 @@ module tb_regs;
     c.fll_k1 = r[12'h068][4:0];
     c.fll_k2 = r[12'h068][12:8];
     c.fll_dumps = r[12'h068][31:16];
+    c.fll_steps = r[12'h068][15:13];
     c.afc_avg_shift = r[12'h070][3:0];
     c.afc_gain = r[12'h070][12:8];
     c.acq_segments = r[12'h074][4:0];
@@ -583,6 +584,8 @@ module tb_regs;
     write_shadow(REG_DUMP, 32'($urandom_range(65536, 4)));
     write_shadow(REG_PATH, (shadow[REG_PATH] & 32'hFFC0_FFFF) | (32'($urandom_range(32, 1)) << 16));
     write_shadow(REG_LOCK, (shadow[REG_LOCK] & 32'hFFFF_0000) | 32'($urandom_range(255, 1)));
+    write_shadow(REG_FRONTEND, (shadow[REG_FRONTEND] & 32'hFFFF_F0FF) | (32'($urandom_range(15, 2
+                 )) << 8));
   endtask
 
   // Tests
@@ -870,7 +873,15 @@ module tb_regs;
       '{1'b1, REG_SF, 32'd16, 3, "degree 1 and lock dwell 0"},
       '{1'b0, REG_LFSR_DEGREE, 32'd10, 0, ""},
       '{1'b1, REG_SF, 32'd16, 14, "lock dwell 0 alone"},
-      '{1'b0, REG_LOCK, 32'h0100_0004, 0, ""}
+      '{1'b0, REG_LOCK, 32'h0100_0004, 0, ""},
+      '{1'b1, REG_FRONTEND, 32'h0400_000A, 15, "AGC shift 0"},
+      '{1'b1, REG_FRONTEND, 32'h0400_010A, 15, "AGC shift 1"},
+      '{1'b1, REG_FRONTEND, 32'h0400_020A, 0, "AGC shift 2"},
+      '{1'b1, REG_FRONTEND, 32'h0400_0F0A, 0, "AGC shift 15"},
+      '{1'b0, REG_LOCK, 32'h0100_0000, 0, ""},
+      '{1'b1, REG_FRONTEND, 32'h0400_010A, 14, "AGC shift 1 and lock dwell 0"},
+      '{1'b0, REG_LOCK, 32'h0100_0004, 0, ""},
+      '{1'b1, REG_FRONTEND, 32'h0400_040A, 0, "AGC shift 4"}
   };
 
   task automatic test_legality();

@@ -72,6 +72,7 @@
 #define SNF_CFG_ERR_PATH_WINDOW    12u
 #define SNF_CFG_ERR_UW_MAX_ERR     13u
 #define SNF_CFG_ERR_LOCK_DWELL     14u
+#define SNF_CFG_ERR_AGC_SHIFT      15u
 
 /* Shadow configuration */
 #define SNF_MODE                   0x040u
@@ -112,6 +113,7 @@
 #define SNF_FLL_VALUE(k1, k2, dumps) \
   (((uint32_t)(k1) & 0x1Fu) | (((uint32_t)(k2) & 0x1Fu) << 8) | \
    (((uint32_t)(dumps) & 0xFFFFu) << 16))
+#define SNF_FLL_STEPS(steps)       (((uint32_t)(steps) & 0x7u) << 13)
 #define SNF_AFC_VALUE(avg_shift, gain) \
   (((uint32_t)(avg_shift) & 0xFu) | (((uint32_t)(gain) & 0x1Fu) << 8))
 #define SNF_ACQ_VALUE(segments, window, in_shift) \
