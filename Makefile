@@ -8,7 +8,8 @@
 #   make coverage      every test with line, branch and cover-property coverage
 #                      into build/coverage/, then dv/coverage/report.py
 #   make formal        SymbiYosys jobs in dv/formal/ (dv/formal/run.py)
-#   make target-ber    DQPSK BER target run (also target-acq, target-rake, target-dll)
+#   make target-ber    DQPSK BER target run (also target-acq, target-rake, target-dll,
+#                      target-long-sf)
 #   make synth         ORFS synthesis and timing report (DESIGN=snf_top or a unit)
 #   make synth-units   make synth for every unit
 #   make pnr           ORFS flow to a routed unit (DESIGN=unit, not in CI)
@@ -82,7 +83,7 @@ formal:
 	python3 dv/formal/run.py $(if $(J),-j $(J))
 
 # Target runs, outside CI; each prints the measured figure and the target
-.PHONY: target-ber target-acq target-rake target-dll
+.PHONY: target-ber target-acq target-rake target-dll target-long-sf
 target-ber:
 	python3 dv/top/target_ber.py
 target-acq:
@@ -91,6 +92,8 @@ target-rake:
 	python3 dv/top/target_rake.py
 target-dll:
 	python3 dv/top/target_dll.py
+target-long-sf:
+	python3 dv/top/target_long_sf.py $(if $(BINARY),--binary $(BINARY))
 
 clean:
 	rm -rf build obj_dir

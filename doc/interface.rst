@@ -587,6 +587,14 @@ All are shadow registers. A field's legal range is checked when you write
      - integral gain 2^-K2, 0 turns it off
    * -
      -
+     - 15:13
+     - ``STEPS``
+     - 0
+     -
+     - times the FLL's coherent length is multiplied by 4 during the pull-in,
+       see the carrier section
+   * -
+     -
      - 31:16
      - ``DUMPS``
      - 64

@@ -234,7 +234,7 @@ Test plan
    * - SF coprime to the code period (17 and 1,023)
      - ``top_sf_coprime``
      - as above
-   * - SF 65,536
+   * - SF 65,536 with the carrier at a bin edge
      - ``top_sf65536``
      - as above
    * - Symbol timing with the true boundary between hypotheses
@@ -653,7 +653,7 @@ and 4 jobs, and three of them survived that run (M11, M16 and M20).
      - 10 of 10 tests
    * - M08
      - ``snf_carrier``
-     - ``snf_carrier_fll.sv:86``
+     - ``snf_carrier_fll.sv:156``
      - control
      - ``drop_term``
      - killed

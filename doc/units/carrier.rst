@@ -17,7 +17,8 @@ gives the symbol unit a decision-phase correction, ``o_afc_phase``.
    * - ``snf_carrier``
      - Command decode, carrier word register, sum of the loop steps
    * - ``snf_carrier_fll``
-     - Dump selection and count, normalization, cross product, loop filter
+     - Dump selection and count, coherent sums and their stage, normalization,
+       product, CORDIC angle, loop filter
    * - ``snf_carrier_afc``
      - Phase folding, exponential average, phase output, word step
 
@@ -43,7 +44,7 @@ Ports
      - in
      - ``cfg_t``
      - Active configuration. The unit reads ``search_centre``, ``fll_k1``,
-       ``fll_k2``, ``fll_dumps``, ``dump_chips``, ``afc_avg_shift``,
+       ``fll_k2``, ``fll_dumps``, ``fll_steps``, ``dump_chips``, ``afc_avg_shift``,
        ``afc_gain``, ``dqpsk`` and ``sf``.
    * - ``i_cmd``
      - in
@@ -116,63 +117,95 @@ FLL
 ``i_dump[i_main_finger]``, counts them and stops after ``cfg.fll_dumps`` of
 them, after which it holds the word. A count of 0 keeps it off.
 ``i_cmd.afc_start`` also stops it. The dumps must carry no data, which is the
-case during the preamble. The first dump after the start only serves as the
-reference for the second. Every later dump P\ :sub:`m` gives one step from the
-cross product with the dump before it, so ``fll_dumps`` dumps give
-``fll_dumps`` - 1 steps. ``i_cmd.discard`` marks the next dump (or a dump in
-the same cycle) as the first of the new main finger. That dump gives no step,
-is counted, and serves as the reference for the next one.
+case during the preamble.
 
-Normalization
-~~~~~~~~~~~~~
+The FLL works on coherent sums of 4\ :sup:`s` consecutive dumps, where s is
+the stage, 0 after every start. At stage 0 every dump is a sum of its own. The
+first sum after a start only serves as the reference for the second, and every
+later sum S\ :sub:`m` gives one update from its angle to the sum before it, so
+with ``fll_steps`` = 0 the ``fll_dumps`` dumps give ``fll_dumps`` - 1 updates.
+``i_cmd.discard`` marks the next dump (or a dump in the same cycle) as the
+first of the new main finger. That dump is counted, drops the partial sum and
+the reference, and starts a new sum, which then serves as the reference. When
+the FLL stops with a sum half done, that sum is dropped.
 
-Each 28-bit dump is brought to a 16-bit mantissa without a divider. With the
-ones' complement magnitudes of both rails::
+Stepped coherent length
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A longer sum measures the frequency more finely but has a narrower range. With
+D-chip dumps at stage s the angle between two sums aliases beyond a word error
+of 2\ :sup:`30` / (D 4\ :sup:`s`), so the length is raised only once the loop
+has brought the error well inside the range of the next stage. The stage goes
+from s to s + 1 when all of these hold at the end of a sum:
+
+- the sum gives an update, and it is the 2\ :sup:`K1+1`-th update at stage s
+  (K1 = ``cfg.fll_k1``, so about eight time constants of the proportional path
+  for every K1; for K1 of 16 or more the stage never changes);
+- s is below ``cfg.fll_steps``;
+- c + 2(s + 1) is at most 16, with c the dump length exponent defined under
+  the loop filter, so a sum never covers more than 65,536 chips.
+
+The sum that makes the step still gives its update, and the next sum (of
+4\ :sup:`s+1` dumps) is a reference only. The rate is cleared after that last
+update at the old length, because the noise it gathered would count four times
+at the new length.
+
+With the carrier up to half a bin (2\ :sup:`20`) off at hand-off, the first
+stage needs a sum of at most 256 chips, which turns by a quarter of the way to
+the alias point. At a chip SNR of -15 dB a 64-chip dump is too noisy for the
+first stage, so set ``DUMP.CHIPS`` to 256 when you use the steps. The setting
+for long spreading factors is given in the interface specification.
+
+Angle
+~~~~~
+
+Each sum is accumulated in 30 bits and brought to a 16-bit mantissa without a
+divider. With the ones' complement magnitudes of both rails::
 
     u  = (re XOR sign(re)) OR (im XOR sign(im))
-    L  = index of the highest set bit of u among bits 1 to 27, or 0
+    L  = index of the highest set bit of u among bits 1 to 29, or 0
     mr = floor(re * 2^14 / 2^L)
     mi = floor(im * 2^14 / 2^L)
 
-Both mantissas lie in -2\ :sup:`15` to 2\ :sup:`15` - 1 and the larger one has
-a magnitude of at least 2\ :sup:`14` (for L of 1 or more). The error is::
+Both mantissas lie in -2\ :sup:`15` to 2\ :sup:`15` - 1. With the mantissas
+of the sum before, the product S\ :sub:`m` S\ :sub:`m-1`\ :sup:`*` is::
 
+    d = floor(mr[m] * mr[m-1] / 2) + floor(mi[m] * mi[m-1] / 2)
     x = floor(mi[m] * mr[m-1] / 2) - floor(mr[m] * mi[m-1] / 2)
 
-which is Im{P\ :sub:`m` P\ :sub:`m-1`\ :sup:`*`}/2 on the mantissa scale, a
-32-bit value of about A sin Δφ, Δφ being the rotation from one dump to the
-next. A lies between 2\ :sup:`27` and 2\ :sup:`30` depending on the amplitude
-and phase of the two dumps, 2\ :sup:`28.5` on average for dumps of equal size.
+and bits 30 to 15 of d and x, as signed 16-bit values, go to a vectoring
+CORDIC identical to the symbol unit's (``snf_cordic``). Its phase output θ,
+a signed 12-bit value with 4096 = 2π, is the angle Δφ between the two sums.
+The angle does not depend on the amplitude of the dumps, so the loop gain is
+the same at every signal level.
 
 Loop filter
 ~~~~~~~~~~~
 
 With c = ceil(log2 ``cfg.dump_chips``), taken as the bit length of
-``dump_chips`` - 1, every step is::
+``dump_chips`` - 1, and e = θ * 2\ :sup:`19` as a 32-bit signed value, every
+update is::
 
-    p = floor(x / 2^(K1 + c))                        (0 when K1 = 0)
-    R = clamp(R + floor(x / 2^(K2 + c)), -2^30, 2^30) (R unchanged when K2 = 0)
+    p = floor(e / 2^(K1 + c + 2s))                        (0 when K1 = 0)
+    R = clamp(R + floor(e / 2^(K2 + c + 2s)), -2^30, 2^30) (R unchanged when K2 = 0)
     word = word + p + R
 
-where K1 = ``cfg.fll_k1``, K2 = ``cfg.fll_k2`` and R is the rate, set to 0 by
-``fll_start``, ``set_valid`` and ``restore``. A step reaches ``o_freq`` 9 cycles
-after the dump.
+where K2 = ``cfg.fll_k2`` and R is the rate, set to 0 by ``fll_start``,
+``set_valid``, ``restore`` and a step of the stage. A step reaches ``o_freq``
+24 cycles after the dump that completes the sum.
 
-At two samples per chip a word error δ rotates a dump of D chips by
-Δφ = 2π δ D / 2\ :sup:`31`. The proportional path then removes a fraction
-a = 1.08 (D / 2\ :sup:`c`) 2\ :sup:`-K1` of the error per dump on average,
-between 0.54 and 1.08 times 2\ :sup:`-K1` for the dump length and between 0.36
-and 2.9 times that for the normalization spread. Dividing by 2\ :sup:`c` makes
-the loop gain independent of the dump length. The integral path adds
-b = 1.08 (D / 2\ :sup:`c`) 2\ :sup:`-K2` per dump to the rate, so the loop
-follows a frequency ramp without error. Its characteristic equation is
-z\ :sup:`2` - (2 - a - b) z + (1 - a) = 0. K2 = K1 + 4 gives a damping between
-about 0.6 (K1 = 4) and over 1 (K1 = 2). The integral path alone (K1 = 0) does
-not settle.
-
-The discriminator is monotonic while Δφ stays within ±π/2, that is for word
-errors below 2\ :sup:`29` / D (two bins for 128-chip dumps), and it aliases
-beyond ±π.
+At two samples per chip a word error δ turns a sum of D 4\ :sup:`s` chips by
+Δφ = 2π δ D 4\ :sup:`s` / 2\ :sup:`31`, which makes e = δ D 4\ :sup:`s`. The
+proportional path therefore removes a fraction a = (D / 2\ :sup:`c`)
+2\ :sup:`-K1` of the error per update, between 1/2 and 1 times
+2\ :sup:`-K1` and exactly 2\ :sup:`-K1` when D is a power of two, at every
+stage and every signal level. The integral path adds b = (D / 2\ :sup:`c`)
+2\ :sup:`-K2` of the error per update to the rate, so the loop follows a
+frequency ramp without error. Its characteristic equation is z\ :sup:`2` -
+(2 - a - b) z + (1 - a) = 0. K2 = K1 + 4 gives a damping between about 0.6
+(K1 = 4) and over 1 (K1 = 2). The integral path alone (K1 = 0) does not
+settle. The angle is linear up to ±π, that is for word errors below
+2\ :sup:`30` / (D 4\ :sup:`s`), and aliases beyond.
 
 AFC
 ---
@@ -226,13 +259,16 @@ Reset values for the register map
      - Search around the nominal carrier
    * - ``FLL.K1``
      - 2
-     - About 1/4 of the error removed per dump
+     - 1/4 of the error removed per update for dumps of a power of two
    * - ``FLL.K2``
      - 6
-     - Rate gain 1/64 per dump, K1 + 4
+     - Rate gain 1/64 per update, K1 + 4
    * - ``FLL.DUMPS``
      - 64
      - Dumps per pull-in
+   * - ``FLL.STEPS``
+     - 0
+     - Every dump is a sum of its own
    * - ``AFC.AVG_SHIFT``
      - 5
      - Average over about 32 symbols
@@ -245,8 +281,10 @@ Assertions
 
 Each module ends with assertions that its outputs carry no X after reset. The
 FLL asserts that its dump count stays below ``fll_dumps`` while it runs, that
-it makes no step once it has stopped and its pipeline is empty, and that every
-mantissa fits in 16 bits. The AFC asserts the symbol spacing and the range of
+it makes no step once it has stopped and its pipeline is empty, that every
+mantissa fits in 16 bits, that the position within a sum stays below the sum
+length, that a sum never exceeds 65,536 chips, and that an angle arrives from
+the CORDIC whenever one is expected. A step of the stage has a cover property. The AFC asserts the symbol spacing and the range of
 ``o_afc_phase``. The top asserts that the word equals the search centre in
 centre mode. The rate saturation has a cover property, and the testbench counts
 it against its model.
@@ -278,7 +316,24 @@ under a second.
        1/16 bin (2\ :sup:`17`) and holds over 40 more dumps.
    * - ``car_fll_discard``
      - The same with 100-chip dumps and a change of main finger with
-       ``discard`` and a phase jump after 30 dumps. One cross product fewer.
+       ``discard`` and a phase jump after 30 dumps. One update fewer.
+   * - ``car_fll_restart``
+     - ``fll_start`` three times on a running FLL with no set or restore
+       between. The first dump after each start gives no update.
+   * - ``car_fll_level``
+     - Noise-free 100-chip dumps at the AGC target (512 per chip) and 12 dB
+       below, a residual of half a bin, K1 = 2, K2 = 6. At both levels the
+       first update removes a + b = 0.2075 of the error within 2%, and over
+       24 dumps the residual stays within 2% of the start from the loop of
+       the characteristic equation above, computed in floating point.
+   * - ``car_fll_steps``, ``car_fll_steps_seed13``
+     - 256-chip dumps at a chip SNR of -15 dB, a residual of half a bin,
+       ``fll_steps`` 2, K1 = 2, K2 = 6, 215 dumps. The stage steps after 9 and
+       45 dumps, and the word ends within 2\ :sup:`12`, 1/8 cycle per
+       65,536-chip symbol.
+   * - ``car_fll_steps_cap``
+     - 8,192-chip dumps with ``fll_steps`` 7. The stage stops at 1 (32,768
+       chips).
    * - ``car_rate_saturation``
      - K1 = 0, K2 = 1 with fast rotation, so that the rate saturates
    * - ``car_afc_dqpsk``

@@ -29,7 +29,11 @@ class tb_registers;
     apb.write_ok(REG_LFSR_B_FILL, 32'(settings.fill_b));
     apb.write_ok(REG_SEARCH_CENTRE, 32'h0);
     apb.write_ok(REG_FLL, {
-                 16'(settings.fll_dumps), 3'b000, 5'(settings.fll_k2), 3'b000, 5'(settings.fll_k1)
+                 16'(settings.fll_dumps),
+                 3'(settings.fll_steps),
+                 5'(settings.fll_k2),
+                 3'b000,
+                 5'(settings.fll_k1)
                  });
     apb.write_ok(
         REG_ACQ, {
