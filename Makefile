@@ -93,7 +93,7 @@ target-rake:
 target-dll:
 	python3 dv/top/target_dll.py
 target-long-sf:
-	python3 dv/top/target_long_sf.py $(if $(BINARY),--binary $(BINARY))
+	python3 dv/top/target_long_sf.py $(ARGS)
 
 clean:
 	rm -rf build obj_dir

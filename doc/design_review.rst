@@ -134,10 +134,14 @@ what the last run of that test showed.
        bin) turns by 32 cycles per symbol, and the FLL cannot reduce it below
        the 1/8 cycle per symbol that the unique word needs.
      - high
-     - None yet. A coherent search of residual frequencies within each symbol
-       alongside the timing hypotheses is the intended fix.
-     - ``top_sf65536``
-     - open, listed in the known issues
+     - The FLL sums 4, 16, ... prompt dumps coherently (``FLL.STEPS``) and
+       takes the angle between sums with a CORDIC. It raises the length only
+       after 2\ :sup:`K1+1` updates, when the error is well inside the range
+       of the next length, and the rate restarts at each step.
+     - ``car_fll_steps``, ``car_fll_steps_seed13``, ``top_sf65536``,
+       ``make target-long-sf``
+     - unit tests pass. ``top_sf65536`` finds the unique word with the
+       carrier at a bin edge but still fails on its time stamp (known issue)
    * - R-3
      - At SF 16 with the true boundary at hypothesis 0, hypothesis 15 matches
        one chip early and is the last of the 16 to finish its symbol, so it

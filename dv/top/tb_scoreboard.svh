@@ -189,6 +189,7 @@ class tb_scoreboard;
       return;
     end
 
+    tb_log::note($sformatf("%s: frequency word %0d", name, freq));
     if (status == REPORT_COMPLETE) begin
       complete++;
       tb_log::check(trunc == TRUNC_NONE, $sformatf(
