@@ -653,7 +653,7 @@ and 4 jobs, and three of them survived that run (M11, M16 and M20).
      - 10 of 10 tests
    * - M08
      - ``snf_carrier``
-     - ``snf_carrier_fll.sv:157``
+     - ``snf_carrier_fll.sv:156``
      - control
      - ``drop_term``
      - killed

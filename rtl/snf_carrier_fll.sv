@@ -129,7 +129,6 @@ module snf_carrier_fll
   logic        [      CORDIC_W-1:0] angle_mag;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [       ANGLE_W-1:0] angle;
-  logic        [       ANGLE_W-1:0] folded;
   update_tag_t                      angle_tag;
   logic                             angle_valid;
   logic        [CORDIC_LATENCY-1:0] live_r;
@@ -323,15 +322,9 @@ module snf_carrier_fll
       .o_tag  (angle_tag)
   );
 
-  // Fold the angle into -pi/2 to pi/2
-  // A turn of about half a cycle between sums comes from a data transition or
-  // a change of path, not from the frequency, so it must give a small step.
-  // Flipping the top bit adds pi to an angle outside the half plane.
-  assign folded = {angle[ANGLE_W-1] ^ (angle[ANGLE_W-1] != angle[ANGLE_W-2]), angle[ANGLE_W-2:0]};
-
   // Turn the angle into a word error over the sum length
-  assign error_word = CROSS_W'(signed'(folded)) <<< ANGLE_SHIFT;
-  assign shift_prop = SHIFT_W'(i_k1) + SHIFT_W'(angle_tag.base);
+  assign error_word  = CROSS_W'(signed'(angle)) <<< ANGLE_SHIFT;
+  assign shift_prop  = SHIFT_W'(i_k1) + SHIFT_W'(angle_tag.base);
   assign shift_integ = SHIFT_W'(i_k2) + SHIFT_W'(angle_tag.base);
 
   always_ff @(posedge i_clk) begin

@@ -133,9 +133,9 @@ Stepped coherent length
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A longer sum measures the frequency more finely but has a narrower range. With
-D-chip dumps at stage s the folded angle between two sums aliases beyond a word
-error of 2\ :sup:`29` / (D 4\ :sup:`s`), so the length is raised only once the
-loop has brought the error well inside the range of the next stage. The stage goes
+D-chip dumps at stage s the angle between two sums aliases beyond a word error
+of 2\ :sup:`30` / (D 4\ :sup:`s`), so the length is raised only once the loop
+has brought the error well inside the range of the next stage. The stage goes
 from s to s + 1 when all of these hold at the end of a sum:
 
 - the sum gives an update, and it is the 2\ :sup:`K1+1`-th update at stage s
@@ -151,8 +151,8 @@ update at the old length, because the noise it gathered would count four times
 at the new length.
 
 With the carrier up to half a bin (2\ :sup:`20`) off at hand-off, the first
-stage needs a sum of at most 256 chips, which turns by half of the way to the
-alias point. At a chip SNR of -15 dB a 64-chip dump is too noisy for the
+stage needs a sum of at most 256 chips, which turns by a quarter of the way to
+the alias point. At a chip SNR of -15 dB a 64-chip dump is too noisy for the
 first stage, so set ``DUMP.CHIPS`` to 256 when you use the steps. The setting
 for long spreading factors is given in the interface specification.
 
@@ -174,13 +174,10 @@ of the sum before, the product S\ :sub:`m` S\ :sub:`m-1`\ :sup:`*` is::
     x = floor(mi[m] * mr[m-1] / 2) - floor(mr[m] * mi[m-1] / 2)
 
 and bits 30 to 15 of d and x, as signed 16-bit values, go to a vectoring
-CORDIC identical to the symbol unit's (``snf_cordic``). Its phase output, a
-signed 12-bit value with 4096 = 2π, is the angle Δφ between the two sums. It is
-folded into the right half plane, θ = phase + 2048 modulo 4096 when the phase
-lies outside -1024 to 1023, because a turn of about π between sums comes from a
-data transition or a change of path and not from the frequency. The angle does
-not depend on the amplitude of the dumps, so the loop gain is the same at every
-signal level.
+CORDIC identical to the symbol unit's (``snf_cordic``). Its phase output θ,
+a signed 12-bit value with 4096 = 2π, is the angle Δφ between the two sums.
+The angle does not depend on the amplitude of the dumps, so the loop gain is
+the same at every signal level.
 
 Loop filter
 ~~~~~~~~~~~
@@ -207,8 +204,8 @@ stage and every signal level. The integral path adds b = (D / 2\ :sup:`c`)
 frequency ramp without error. Its characteristic equation is z\ :sup:`2` -
 (2 - a - b) z + (1 - a) = 0. K2 = K1 + 4 gives a damping between about 0.6
 (K1 = 4) and over 1 (K1 = 2). The integral path alone (K1 = 0) does not
-settle. The angle is linear up to ±π/2, that is for word errors below
-2\ :sup:`29` / (D 4\ :sup:`s`), and aliases beyond.
+settle. The angle is linear up to ±π, that is for word errors below
+2\ :sup:`30` / (D 4\ :sup:`s`), and aliases beyond.
 
 AFC
 ---
@@ -337,10 +334,6 @@ under a second.
    * - ``car_fll_steps_cap``
      - 8,192-chip dumps with ``fll_steps`` 7. The stage stops at 1 (32,768
        chips).
-   * - ``car_fll_fold``
-     - Noise-free 64-chip dumps turning by 0.2 rad, with a half turn added for
-       three dumps. Every update moves the word by the step of 0.2 rad alone,
-       within 3%.
    * - ``car_rate_saturation``
      - K1 = 0, K2 = 1 with fast rotation, so that the rate saturates
    * - ``car_afc_dqpsk``

@@ -192,8 +192,6 @@ module tb_carrier;
         dot = ((re_mant * current_re) >>> 1) + ((im_mant * current_im) >>> 1);
         cross_product = ((im_mant * current_re) >>> 1) - ((re_mant * current_im) >>> 1);
         angle = wrap(cordic_phase(wrap(dot >>> 15, 16), wrap(cross_product >>> 15, 16)), 12);
-        if (angle >= 1024) angle -= 2048;
-        if (angle < -1024) angle += 2048;
         error_word = angle <<< 19;
         proportional = cfg.fll_k1 == 0 ? 0 : error_word >>> (cfg.fll_k1 + base);
         integral = cfg.fll_k2 == 0 ? 0 : error_word >>> (cfg.fll_k2 + base);
@@ -690,37 +688,6 @@ module tb_carrier;
     check(residual < 4096 && residual > -4096, "within 1/8 cycle per 65,536-chip symbol");
   endtask
 
-  // A half turn between dumps, as from a data transition, is folded away
-  task automatic test_fll_fold();
-    real    turn = 0.2;
-    real    expected = turn / (2.0 * PI) * 4096.0 * 524288.0 / 256.0;
-    longint previous_word;
-    real    moved;
-    int     outside = 0;
-    cfg.fll_k1 = 5'd2;
-    cfg.fll_k2 = 5'd0;
-    cfg.fll_steps = 3'd0;
-    cfg.fll_dumps = 16'd12;
-    cfg.dump_chips = SF_W'(64);
-    apply_reset();
-    set_word(64'h0700_0000);
-    fll_start();
-    $display("fll_fold: %0.2f rad per dump, a half turn added from dump 5 on and removed at dump 8",
-             turn);
-    for (int m = 0; m < 12; m++) begin
-      real angle = turn * real'(m) + ((m >= 5 && m < 8) ? PI : 0.0);
-      previous_word = longint'(freq);
-      send_dump(longint'(1.0e6 * $cos(angle)), longint'(1.0e6 * $sin(angle)));
-      settle_and_compare("FLL across a half turn");
-      moved = real'(signed_word(longint'(freq) - previous_word));
-      if (m > 0) begin
-        $display("fll_fold: dump %0d moved the word by %0.0f (expected %0.0f)", m, moved, expected);
-        if (magnitude(moved - expected) > 0.03 * expected) outside++;
-      end
-    end
-    check(outside == 0, "every step within 3% of the step of the turn alone");
-  endtask
-
   // The coherent length stops at 65,536 chips
   task automatic test_fll_steps_cap();
     cfg.fll_k1 = 5'd1;
@@ -821,7 +788,6 @@ module tb_carrier;
       "fll_level": test_fll_level();
       "fll_steps": test_fll_steps();
       "fll_steps_cap": test_fll_steps_cap();
-      "fll_fold": test_fll_fold();
       "afc_dqpsk": test_afc(1);
       "afc_dbpsk": test_afc(0);
       default: fail({"unknown test ", test_name});
