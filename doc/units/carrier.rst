@@ -135,12 +135,13 @@ Stepped coherent length
 A longer sum measures the frequency more finely but has a narrower range. With
 D-chip dumps at stage s the angle between two sums aliases beyond a word error
 of 2\ :sup:`30` / (D 4\ :sup:`s`), so the length is raised only once the loop
-has brought the error well inside the range of the next stage. The stage goes
-from s to s + 1 when all of these hold at the end of a sum:
+has brought the error well inside the range of the next stage. The stage
+goes from s to s + 1 when all of these hold at the end of a sum:
 
 - the sum gives an update, and it is the 2\ :sup:`K1+1`-th update at stage s
-  (K1 = ``cfg.fll_k1``, so about eight time constants of the proportional path
-  for every K1; for K1 of 16 or more the stage never changes);
+  (K1 = ``cfg.fll_k1``, so two time constants of the proportional path,
+  which leave about e\ :sup:`-2` of the error, for every K1; for K1 of 16 or
+  more the stage never changes);
 - s is below ``cfg.fll_steps``;
 - c + 2(s + 1) is at most 16, with c the dump length exponent defined under
   the loop filter, so a sum never covers more than 65,536 chips.
