@@ -117,7 +117,9 @@ FLL
 ``i_dump[i_main_finger]``, counts them and stops after ``cfg.fll_dumps`` of
 them, after which it holds the word. A count of 0 keeps it off.
 ``i_cmd.afc_start`` also stops it. The dumps must carry no data, which is the
-case during the preamble.
+case during the preamble. A dump garbled by data turns the angle by up to π
+whatever its amplitude, so a pull-in that runs into the unique word can move
+the word by a whole step in either direction.
 
 The FLL works on coherent sums of 4\ :sup:`s` consecutive dumps, where s is
 the stage, 0 after every start. At stage 0 every dump is a sum of its own. The
