@@ -922,6 +922,86 @@ dwells K_l, L levels, code period P and F chips of pull-in
 A 256-chip preamble works only at a high chip SNR, with M = 128, N = 64,
 K_1 = 1, L = 1, P of at most 32 chips and a pull-in of at most 32 chips.
 
+Long spreading factors
+~~~~~~~~~~~~~~~~~~~~~~
+
+After the hand-off the carrier can still be half a Doppler bin off, which is
+1/2,048 cycle per chip and 32 cycles in a 65,536-chip symbol. Differential
+detection needs well under 1/4 cycle per symbol, so at long spreading factors
+the FLL must pull in over most of the preamble with coherent sums that grow as
+the error shrinks. For SF above 1,024 with a 65,536-chip preamble, use these
+settings:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+     - Effect
+   * - ``DUMP.CHIPS``
+     - 256
+     - first sums of 256 chips, which a half-bin error turns by 1/8 cycle
+   * - ``FLL.K1``, ``FLL.K2``
+     - 2, 6
+     - the length steps after 8 updates
+   * - ``FLL.STEPS``
+     - 2
+     - sums of 256, 1,024 and 4,096 chips
+   * - ``FLL.DUMPS``
+     - 205
+     - 52,480 chips of pull-in (9 dumps at 256 chips, 36 at 1,024 chips,
+       160 at 4,096 chips)
+
+With the default search (M = 1,024, N = 256, K_1 = 1, L = 1, P = 1,023) the
+preamble formula then asks for 54,784 chips, so the hand-off must come within
+the first 13,056 chips of the preamble for the pull-in to end before the unique
+word. Each change of the main finger (``discard``) drops the sum in progress and
+the reference, which costs up to two 4,096-chip sums.
+
+The table gives the lowest chip SNR (in a chip bandwidth) at which bursts are
+received with these settings, DBPSK, a 65,536-chip preamble, the carrier at a
+bin edge and a chip rate 100 ppm off. A burst counts as received when its
+report matches it and every data bit is right. The carrier column counts a
+burst whose report is complete and whose frequency estimate is within 1/8 cycle
+per symbol of the channel, which isolates the pull-in from the rest of the
+receiver. Each point is 5 bursts, and a point passes when all 5 count
+(``make target-long-sf ARGS="--runs 5 --step 2"``, SNR steps of 2 dB).
+
+.. list-table::
+   :header-rows: 1
+
+   * - SF
+     - Unique word, data symbols
+     - Chip SNR
+     - Received
+     - Carrier within 1/8 cycle per symbol
+   * - 4,096
+     - 16 (2 errors allowed), 8
+     - -15 dB, -13 dB
+     - 0 of 5 at each
+     - 2 and 5 of 5
+   * - 16,384
+     - 4 (no error allowed), 4
+     - -15 dB, -13 dB, -11 dB
+     - 0 of 5 at each
+     - 3, 4 and 5 of 5
+   * - 65,536
+     - 2 (no error allowed), 3
+     - -13 dB, -11 dB
+     - 0 of 5 at each
+     - 1 of 5 at each
+
+No point reaches the received criterion, because the time stamp of every
+report at these spreading factors is off by 66 to 43,000 samples, so no report
+can be matched to its burst and no bit is scored. The lowest chip SNR at which
+bursts are received is therefore not known for any of the three spreading
+factors. The carrier criterion is met at SF 4,096 from -13 dB and at SF 16,384
+from -11 dB. At SF 65,536 the pull-in leaves 0.11 to 0.27 cycle per symbol at
+-13 dB and meets the criterion for 1 of 5 bursts at -13 dB and -11 dB. That is
+more than the unit test of the FLL gives at -15 dB, because the changes of main
+finger during the preamble drop sums: in ``top_sf65536`` only 3 of the 9
+updates at 4,096 chips were made.
+
 Output stream
 -------------
 
