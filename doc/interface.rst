@@ -929,8 +929,8 @@ After the hand-off the carrier can still be half a Doppler bin off, which is
 1/2,048 cycle per chip and 32 cycles in a 65,536-chip symbol. Differential
 detection needs well under 1/4 cycle per symbol, so at long spreading factors
 the FLL must pull in over most of the preamble with coherent sums that grow as
-the error shrinks. For SF above 1,024 with a 65,536-chip preamble, use these
-settings:
+the error shrinks. For SF 4,096 and above with a 65,536-chip preamble, use
+these settings:
 
 .. list-table::
    :header-rows: 1
@@ -958,9 +958,9 @@ the first 13,056 chips of the preamble for the pull-in to end before the unique
 word. Each change of the main finger (``discard``) drops the sum in progress and
 the reference, which costs up to two 4,096-chip sums.
 
-The table gives the lowest chip SNR (in a chip bandwidth) at which bursts are
-received with these settings, DBPSK, a 65,536-chip preamble, the carrier at a
-bin edge and a chip rate 100 ppm off. A burst counts as received when its
+The table gives the points measured with these settings, DBPSK, a 65,536-chip
+preamble, the carrier at a bin edge and a chip rate 100 ppm off, stepping the
+chip SNR (in a chip bandwidth) down from where the carrier criterion holds. A burst counts as received when its
 report matches it and every data bit is right. The carrier column counts a
 burst whose report is complete and whose frequency estimate is within 1/8 cycle
 per symbol of the channel, which isolates the pull-in from the rest of the
