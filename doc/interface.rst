@@ -987,7 +987,7 @@ receiver. Each point is 5 bursts, and a point passes when all 5 count
      - 3, 4 and 5 of 5
    * - 65,536
      - 2 (no error allowed), 3
-     - -13 dB, -11 dB
+     - -13 dB, -11 dB, -9 dB
      - 0 of 5 at each
      - 1 of 5 at each
 
@@ -997,10 +997,12 @@ can be matched to its burst and no bit is scored. The lowest chip SNR at which
 bursts are received is therefore not known for any of the three spreading
 factors. The carrier criterion is met at SF 4,096 from -13 dB and at SF 16,384
 from -11 dB. At SF 65,536 the pull-in leaves 0.11 to 0.27 cycle per symbol at
--13 dB and meets the criterion for 1 of 5 bursts at -13 dB and -11 dB. That is
-more than the unit test of the FLL gives at -15 dB, because the changes of main
-finger during the preamble drop sums: in ``top_sf65536`` only 3 of the 9
-updates at 4,096 chips were made.
+-13 dB and still 0.13 to 0.15 cycle for three of the five bursts at -9 dB, so
+the criterion is met for 1 of 5 bursts at every point. That is more than the
+unit test of the FLL gives at -15 dB. The changes of main finger during the
+preamble drop sums (in ``top_sf65536`` only 3 of the 9 updates at 4,096 chips
+were made), but the residual that stays at -9 dB points to a bias as well,
+whose cause is not found.
 
 Output stream
 -------------
