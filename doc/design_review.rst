@@ -141,7 +141,9 @@ what the last run of that test showed.
      - ``car_fll_steps``, ``car_fll_steps_seed13``, ``top_sf65536``,
        ``make target-long-sf``
      - unit tests pass. ``top_sf65536`` finds the unique word with the
-       carrier at a bin edge but still fails on its time stamp (known issue)
+       carrier at a bin edge but still fails on its time stamp. In
+       ``make target-long-sf`` the carrier at SF 65,536 is within 1/8 cycle
+       per symbol for only 1 of 5 bursts (known issues)
    * - R-3
      - At SF 16 with the true boundary at hypothesis 0, hypothesis 15 matches
        one chip early and is the last of the 16 to finish its symbol, so it
