@@ -11,7 +11,8 @@
 #                      dv/coverage/report.py
 #   make regress       200 random tb_top seeds (dv/top/regress.py, SEEDS=, J=)
 #   make formal        SymbiYosys jobs in dv/formal/ (dv/formal/run.py)
-#   make target-ber    DQPSK BER target run (also target-acq, target-rake, target-dll)
+#   make target-ber    DQPSK BER target run (also target-acq, target-rake, target-dll,
+#                      target-long-sf)
 #   make synth         ORFS synthesis and timing report (DESIGN=snf_top or a unit)
 #   make synth-units   make synth for every unit
 #   make pnr           ORFS flow to a routed unit (DESIGN=unit, not in CI)
@@ -95,7 +96,7 @@ formal:
 	python3 dv/formal/run.py $(if $(J),-j $(J))
 
 # Target runs, outside CI; each prints the measured figure and the target
-.PHONY: target-ber target-acq target-rake target-dll
+.PHONY: target-ber target-acq target-rake target-dll target-long-sf
 target-ber:
 	python3 dv/top/target_ber.py
 target-acq:
@@ -104,6 +105,8 @@ target-rake:
 	python3 dv/top/target_rake.py
 target-dll:
 	python3 dv/top/target_dll.py
+target-long-sf:
+	python3 dv/top/target_long_sf.py $(ARGS)
 
 clean:
 	rm -rf build obj_dir
