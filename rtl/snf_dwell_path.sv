@@ -318,7 +318,9 @@ module snf_dwell_path
           gen_cmd.slew = (CODE_PHASE_W + 1)'(aim_slew);
         end
         STEP_HOLD: begin
-          acq_load            = aim_in_time;
+          // Present the run only while the copy is still on the boundary, because a symbol phase
+          // command moves every generator, GEN_ACQ included
+          acq_load            = aim_in_time && (i_code[GEN_ACQ].chip_in_sym == '0);
           acq_cmd.mode        = ACQ_RUN_PATH;
           acq_cmd.dwells      = i_cfg.level[0].dwells;
           acq_cmd.timed       = 1'b1;
@@ -435,7 +437,7 @@ module snf_dwell_path
           end
 
           STEP_HOLD: begin
-            // Plan the run again when the start is no longer far enough ahead
+            // Plan the run again when the start is no longer far enough ahead or the boundary moved
             step_r <= acq_load ? STEP_WAIT : STEP_COPY;
           end
 

@@ -409,6 +409,15 @@ arithmetic takes 12 cycles plus one per added step. The copy must be
 less than 64 chips past the main finger's latest chip (``a_lag_short``), which
 holds because that chip is at most a few cycles old.
 
+A symbol phase command from the symbol timing loop moves ``GEN_ACQ`` along
+with every other generator, so a command that arrives between the copy and
+the run takes the copy off the boundary. The run is therefore presented only
+while ``GEN_ACQ`` still shows ``chip_in_sym`` 0. Otherwise the path search
+starts again with a new copy, which lands on the boundary the command has
+moved. Note that channel control sees a command two cycles after it is given,
+so a command given in the cycle before the run is presented is missed, and the
+engine then stops on ``a_path_boundary``.
+
 The slew is the representative of (target phase - copied phase) mod P
 nearest to an estimate taken from the main finger's latest chip, the path
 delay and the copy offset. The estimate is good to about 2 chips, so the path
@@ -559,6 +568,16 @@ slack limit of a path slew, which are design values only.
        ``dwell_paths_sf65536``
      - The same at SF 4 (M = 1,024, and M = 64 with P = 127, where whole
        symbols must be added), SF 1,000 with P = 127 and SF 65,536
+   * - ``dwell_paths_sf32_p23``, ``dwell_paths_sf17``
+     - The same at SF 32 with P = 23 (a period shorter than the symbol) and
+       at SF 17 with P = 1,023 (coprime). At P = 23 the path outside the
+       window is placed at 37 chips, because 40 chips folds to -6.
+   * - ``dwell_paths_sf32_p23_sym``, ``dwell_paths_sf17_sym``
+     - The same with symbol phase commands (mostly one chip, some up to
+       SF - 1 chips) given to every generator at random, about one in 200
+       cycles. The bench holds a command back while a run is presented or
+       waits for ``ready``, which is the limit described under Path search.
+       Every path run must still be taken on chip 0 of a symbol.
 
 Limitations
 -----------
@@ -577,5 +596,8 @@ Limitations
   the mean cell and is not found either.
 - A verify run placed from idle takes the long start, which the preamble
   formulas do not allow for.
+- A symbol phase command given in the cycle before a path run is presented
+  is not seen in time (see Path search), and the engine stops on
+  ``a_path_boundary``.
 - REACQ may change the main finger while burst framing still searches for the
   unique word.

@@ -474,20 +474,43 @@ module tb_dwell;
   end
 
   // Code generator model
-  gen_cmd_t gen_log            [       $];
-  longint   gen_log_cycle      [       $];
+  gen_cmd_t gen_log             [       $];
+  longint   gen_log_cycle       [       $];
   int       gen_busy = 0;
   int       gen_ready_pct = 40;
   bit       jump_pending = 0;
   gen_cmd_t jump_cmd;
-  int       gen_phase          [NUM_GENS];
-  int       gen_chip           [NUM_GENS];
-  int       gen_symbol         [NUM_GENS];
-  longint   gen_count          [NUM_GENS];
-  int       slew_busy          [NUM_GENS];
+  int       gen_phase           [NUM_GENS];
+  int       gen_chip            [NUM_GENS];
+  int       gen_symbol          [NUM_GENS];
+  longint   gen_count           [NUM_GENS];
+  int       slew_busy           [NUM_GENS];
+
+  // Give symbol phase commands to every generator at random
+  // Hold a command back while a path run is presented or waits for ready, because channel
+  // control cannot see a command that lands in the cycle before it presents the run.
+  int       sym_phase_rate = 0;
+  int       sym_phase_count = 0;
+  int       sym_phase_hits = 0;
+
+  task automatic apply_sym_phase();
+    int delta, moved, wrap;
+    if (u_dut.path_acq_load || (acq_cmd_valid && acq_cmd.mode == ACQ_RUN_PATH)) return;
+    if ($urandom_range(3) == 0) delta = $urandom_range(2 * int'(cfg.sf) - 2) - int'(cfg.sf) + 1;
+    else delta = $urandom_range(1) ? 1 : -1;
+    if (delta == 0) return;
+    sym_phase_count++;
+    if (path_copy_seen) sym_phase_hits++;
+    for (int g = 0; g < NUM_GENS; g++) begin
+      moved = gen_chip[g] - delta;
+      wrap = moved < 0 ? -1 : (moved >= int'(cfg.sf) ? 1 : 0);
+      gen_chip[g] = moved - wrap * int'(cfg.sf);
+      gen_symbol[g] = gen_symbol[g] + wrap;
+    end
+  endtask
 
   // A stall holds ready low for a while once a jump is presented
-  int       jump_stall = 0;
+  int jump_stall = 0;
   always @(negedge clk) begin
     if (jump_stall > 0 && gen_cmd_valid && gen_cmd.op == GEN_JUMP) jump_stall--;
     gen_cmd_ready <= rst_n && gen_busy == 0 && !(jump_stall > 0 && gen_cmd.op == GEN_JUMP) &&
@@ -557,6 +580,7 @@ module tb_dwell;
           end
         endcase
       end
+      if (sym_phase_rate > 0 && $urandom_range(999) < sym_phase_rate) apply_sym_phase();
     end
   end
 
@@ -1697,7 +1721,7 @@ module tb_dwell;
 
   task automatic case_paths();
     int chosen, finger, entry, log_from, previous;
-    int path_wait, pair_wait;
+    int path_wait, pair_wait, far, folded;
     plan_t p;
     cfg.acq_levels = LEVEL_W'(1);
     cfg.path_window = 6'd8;
@@ -1706,6 +1730,16 @@ module tb_dwell;
     cfg.sf = SF_W'(path_sf);
     cfg.acq_segments = 5'(path_segments);
     cfg.reacq_timeout = 16'd1000;
+    // Pick a path outside the window once its delay is folded into -P/2 .. P/2
+    far = 40;
+    do begin
+      folded = far % path_period;
+      if (2 * folded > path_period) folded -= path_period;
+      if (folded > 8 || folded < -8) break;
+      far--;
+    end while (far > 9);
+    $display("[%0d] path outside the window at %0d chips, %0d after folding", cyc, far, folded);
+
     // A path run waits for a symbol boundary, up to two symbols ahead
     path_wait = 8000 + 4 * path_sf;
     pair_wait = 3000 + 4 * path_sf;
@@ -1724,7 +1758,7 @@ module tb_dwell;
 
     // The main path itself, a path one chip off and one outside the window are refused
     log_from = finger_log.size();
-    path_plan_q.push_back(path_plan('{0, 5, 1, 40, -7}, 200));
+    path_plan_q.push_back(path_plan('{0, 5, 1, far, -7}, 200));
     wait_assign(log_from, path_wait, finger, entry);
     expect_true(finger == 1, $sformatf("first path went to finger %0d, expected 1", finger));
     if (finger == 1) check_path_finger(1, entry, 5);
@@ -1732,7 +1766,7 @@ module tb_dwell;
     finger_strength[1] = 60;
 
     log_from = finger_log.size();
-    path_plan_q.push_back(path_plan('{0, 5, 1, 40, -7}, 200));
+    path_plan_q.push_back(path_plan('{0, 5, 1, far, -7}, 200));
     wait_assign(log_from, path_wait, finger, entry);
     expect_true(finger == 2, $sformatf("second path went to finger %0d, expected 2", finger));
     if (finger == 2) check_path_finger(2, entry, -7);
@@ -1843,6 +1877,11 @@ module tb_dwell;
         entry > log_from && finger_log[entry-1].cmd.release_valid && finger_log[entry-1].cmd.finger == 3,
         "finger 3 not released before it was taken back");
     if (finger == 3) check_path_finger(3, entry, -1);
+    if (sym_phase_rate > 0) begin
+      $display("[%0d] %0d symbol phase commands, %0d between a path copy and its run", cyc,
+               sym_phase_count, sym_phase_hits);
+      expect_true(sym_phase_hits > 0, "no symbol phase command fell between a copy and its run");
+    end
     end_burst_checked("complete");
   endtask
 
@@ -1853,6 +1892,7 @@ module tb_dwell;
     if (!$value$plusargs("period=%d", path_period)) path_period = 1023;
     if (!$value$plusargs("sf=%d", path_sf)) path_sf = 16;
     if (!$value$plusargs("segments=%d", path_segments)) path_segments = 16;
+    if (!$value$plusargs("sym_phase=%d", sym_phase_rate)) sym_phase_rate = 0;
     $display("tb_dwell: case %s", test_case);
     cfg = default_cfg();
     ctrl = '0;
