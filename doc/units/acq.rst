@@ -533,7 +533,10 @@ chips after a programmable latency and shows its next phase and chip-in-symbol
 count on ``i_ref_code``. It makes its own stimulus: random code chips at two
 samples per chip with a chip-rate offset, a carrier offset, optional DBPSK data
 per symbol, an optional second path, Gaussian noise and 12-bit quantization,
-placed so that the signal falls on a chosen offset of a chosen round. It plays
+placed so that the signal falls on a chosen offset of a chosen round. Chips are
+square by default. A centred chip peaks on one sample and ramps linearly to its
+neighbours, so that only one offset sees the whole chip. Samples can arrive in
+every cycle, in every second cycle or with random gaps. It plays
 channel control in three scenarios: runs from idle (``runs``), a streamed
 search with an optional verify queued behind the round that found the signal
 (``stream``), and a search followed by an abort and a timed verify that
@@ -587,6 +590,15 @@ checker.
    * - ``acq_stream_verify``, ``acq_stream_verify_k1``
      - A verify queued while the next round runs, K = 2 (the round is cut) and
        K = 1 (the takeover falls on the round's end)
+   * - ``acq_stream_place``, ``acq_stream_place_half``
+     - Streamed rounds of one dwell with centred chips and no noise, at one
+       sample per cycle and one per two cycles. The strongest cell must lie on
+       exactly the offset where the hypothesis rule puts the chip r[M-1], and
+       dwell_start + o must be the sample on which that chip is centred.
+   * - ``acq_stream_saturated``, ``acq_stream_saturated_half``
+     - The same with ``acq_mag_shift`` = 0, so the chip's own cell and both
+       neighbours saturate. The strongest cell must be the earliest saturated
+       one, one sample before the chip centre (see Limitations).
    * - ``acq_stream_n64``
      - N = 64, M = 128, K = 1, P = 31 at one sample per cycle, with a queued
        verify
@@ -606,6 +618,15 @@ checker.
 Limitations
 -----------
 
+- A cell saturates at 65,535, and a strong path saturates its own offset and
+  the offsets half a chip either side. The peak list then names the earliest
+  of them, one sample before the chip centre, and the position of the path
+  within the saturated cells is lost. With the reset values of ``IN_SHIFT``
+  and ``MAG_SHIFT`` and M = 1,024, the detecting cell is saturated in every
+  burst of ``top_ber_short`` (chip SNR 1.67 dB). Streamed rounds of one dwell
+  keep one reference, so they detect a path at its first whole correlation
+  and not on a partial one, and the saturated case is the normal one there.
+  ``acq_stream_saturated`` shows it.
 - A verify queued behind a search refers to the round before the running one.
   The engine cannot tell whether the offsets you give belong to that round.
 - Offsets near the start of a window cannot be verified from idle when the

@@ -529,6 +529,8 @@ slack limit of a path slew, which are design values only.
        whose jump is held long enough to be computed again.
    * - ``dwell_level1_wrap``
      - The same with the sample index crossing 2\ :sup:`48`
+   * - ``dwell_level1_half``
+     - The level-1 hand-offs with the sample index moving every second cycle
    * - ``dwell_tree3``
      - Three levels: a false alarm dies at level 2, the search restarts with
        a new stream, then a true candidate passes all levels. Levels 2 and 3
@@ -563,6 +565,14 @@ slack limit of a path slew, which are design values only.
 Limitations
 -----------
 
+- The hand-off trusts the offset of the strongest cell. When that cell is
+  saturated, the acquisition engine names the earliest of the saturated cells
+  around the path (see its Limitations), and finger 0 starts one sample, half
+  a chip, before the chip centre. The peak list does not show how many cells
+  are saturated, so channel control cannot correct it. With the DLL on, the
+  loop pulls the error in. With the DLL off, as in ``top_dll_scurve_power``
+  and ``top_dll_scurve_dot``, the S-curve's zero crossing moves by half a
+  chip (-0.4993 chip measured).
 - The weaker finger of a pair is judged by ``lock_count`` alone.
 - The path run placement uses the nominal two samples per chip from the main
   finger's latest chip to the run. At SF 65,536 the run starts up to 130,000

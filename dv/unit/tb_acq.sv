@@ -46,6 +46,9 @@ module tb_acq;
   real doppler = 0.0;
   real amplitude = 200.0;
   real noise_sigma = 200.0;
+  int sample_every = 1;
+  int exact = 0;
+  string pulse = "square";
   string mode = "periodic";
   string dir = ".";
 
@@ -152,10 +155,20 @@ module tb_acq;
     return value ? -1.0 : 1.0;
   endfunction
 
+  // Chip waveform at a phase in chips. A square chip holds its value for the whole chip. A
+  // centred chip peaks at its integer phase and ramps linearly to its neighbours, so a sample
+  // that falls on that phase is the only one to see the whole chip.
+  function automatic real pulse_value(input real phase);
+    longint chip = longint'($floor(phase));
+    real fraction = phase - real'(chip);
+    if (pulse != "centred") return chip_value(chip);
+    return (1.0 - fraction) * chip_value(chip) + fraction * chip_value(chip + 1);
+  endfunction
+
   function automatic sample_t make_sample(input longint unsigned n);
     real phase = chip_origin + real'(n) * (1.0 + ppm * 1.0e-6) / 2.0;
     longint chip = longint'($floor(phase));
-    real sign = chip_value(chip);
+    real sign = pulse_value(phase);
     real echo = (path_gain != 0.0) ? path_gain * chip_value(chip - longint'(path_delay)) : 0.0;
     real angle = 2.0 * PI * doppler * real'(n) / 2048.0;
     real re = amplitude * (sign + echo) * $cos(angle) + noise_sigma * gauss();
@@ -168,10 +181,16 @@ module tb_acq;
     return s;
   endfunction
 
+  // Put the target sample a quarter chip into a square chip, so both of its samples see the
+  // whole chip, and on the peak of a centred chip
+  function automatic real chip_shift();
+    return (pulse == "centred") ? 0.0 : 0.25;
+  endfunction
+
   // Offset where the chip r[M-1] of a dwell lies, for a dwell start and reference phase
   function automatic real expected_offset(input longint start, input int ref_phase);
     real span = 2.0 * real'(period) / (1.0 + ppm * 1.0e-6);
-    real chip = real'(ref_phase + length - 1) + 0.25 - chip_origin;
+    real chip = real'(ref_phase + length - 1) + chip_shift() - chip_origin;
     real offset = 2.0 * chip / (1.0 + ppm * 1.0e-6) - real'(start);
     while (offset < 0.0) offset += span;
     while (offset >= span) offset -= span;
@@ -180,7 +199,7 @@ module tb_acq;
 
   // Sample source
   always @(posedge clk) begin
-    if (rst_n && ($urandom_range(99) >= gap_pct)) begin
+    if (rst_n && (cycle % sample_every == 0) && ($urandom_range(99) >= gap_pct)) begin
       automatic sample_t s = make_sample(sample_count);
       valid  <= 1'b1;
       sample <= s;
@@ -514,6 +533,95 @@ module tb_acq;
     return (want > 1.5 && want < real'(window) - 2.5) ? want : -1.0;
   endfunction
 
+  // Requantized sample without noise, as the filter sees it
+  function automatic int clean_level(input longint n);
+    real phase = chip_origin + real'(n) * (1.0 + ppm * 1.0e-6) / 2.0;
+    int  raw = int'(amplitude * pulse_value(phase));
+    int  level = int'($floor(real'(raw) / real'(1 << in_shift) + 0.5));
+    return (level > 7) ? 7 : (level < -7) ? -7 : level;
+  endfunction
+
+  // Strongest cell of a noise-free, zero-Doppler result by the energy and peak list rules, and
+  // the offset where the chip r[M-1] is centred. Bin 0 is exact, and the other bins are bounded
+  // by the sum of the segment magnitudes, so the strongest cell is known without the FFT.
+  task automatic check_placement(input int k, input real want);
+    longint start = longint'(results[k].dwell_start);
+    int ref_phase = int'(results[k].ref_phase);
+    int half = (mag_shift > 0) ? (1 << (mag_shift - 1)) : 0;
+    longint low[] = new[window];
+    longint high[] = new[window];
+    int pick = -1;
+    int centre = int'(want);
+    peak_t top = results[k].peak[0];
+    longint cell_max = 65535;
+    string note = "";
+
+    check(dwells == 1 && ppm == 0.0 && doppler == 0.0 && noise_sigma == 0.0 && path_gain == 0.0,
+          "exact placement needs one dwell, no noise, no rate or carrier offset and one path");
+
+    // Bound every cell of the window
+    for (int o = 0; o < window; o++) begin
+      longint bin0 = 0;
+      longint spread = 0;
+      for (int s = 0; s < segments; s++) begin
+        longint part = 0;
+        for (int i = s * ACQ_SEGMENT_CHIPS; i < (s + 1) * ACQ_SEGMENT_CHIPS; i++) begin
+          longint n = start + longint'(o) - 2 * longint'(length - 1 - i);
+          part += longint'(chip_value(longint'(ref_phase + i)) * real'(clean_level(n)));
+        end
+        bin0 += part;
+        spread += (part < 0) ? -part : part;
+      end
+      low[o]  = (bin0 * bin0 + half) >>> mag_shift;
+      high[o] = ((spread + 4) * (spread + 4) + half) >>> mag_shift;
+      if (low[o] > cell_max) low[o] = cell_max;
+      if (high[o] > cell_max) high[o] = cell_max;
+    end
+
+    // Earliest saturated cell, or else the strongest one
+    for (int o = 0; o < window && pick < 0; o++) if (low[o] == cell_max) pick = o;
+    if (pick < 0) begin
+      pick = 0;
+      for (int o = 1; o < window; o++) if (low[o] > low[pick]) pick = o;
+    end
+    for (int o = 0; o < window; o++) begin
+      if (o == pick) continue;
+      check((o < pick) ? (high[o] < low[pick]) : (high[o] <= low[pick]), $sformatf(
+            "result %0d: offset %0d may reach %0d against %0d at offset %0d, no exact placement",
+            k,
+            o,
+            high[o],
+            low[pick],
+            pick
+            ));
+    end
+
+    // Strongest cell and hand-off sample against the rules
+    if (low[pick] == cell_max) note = " saturated";
+    check(top.valid && int'(top.location.offset) == pick && top.location.bin == '0, $sformatf(
+          "result %0d: strongest cell at offset %0d bin %0d, the rules give offset %0d bin 0",
+          k,
+          top.location.offset,
+          top.location.bin,
+          pick
+          ));
+    check(real'(centre) == want, $sformatf(
+          "result %0d: chip centre %0.2f is not on a sample", k, want));
+    if (low[pick] < cell_max) begin
+      check(pick == centre, $sformatf(
+            "result %0d: hand-off sample %0d, the chip of phase %0d is centred on %0d",
+            k,
+            start + longint'(pick),
+            (ref_phase + length - 1) % period,
+            start + longint'(centre)
+            ));
+    end
+    $display(
+        "[%0d] result %0d: hand-off sample %0d phase %0d, chip centred on %0d (%0d), cell %0d%s",
+        cycle, k, start + longint'(pick), (ref_phase + length - 1) % period,
+        start + longint'(centre), pick - centre, low[pick], note);
+  endtask
+
   // Signal found where the code timing puts it
   task automatic check_signal(input int k, input peak_t peak, input real want);
     int  bin = int'(peak.location.bin);
@@ -715,6 +823,7 @@ module tb_acq;
       want = signal_offset(k);
       if (want >= 0.0) begin
         check_signal(k, results[k].peak[0], want);
+        if (exact != 0) check_placement(k, want);
         if (found < 0) found = k;
       end
       if (verify != 0 && found == k) begin
@@ -875,6 +984,9 @@ module tb_acq;
     void'($value$plusargs("amplitude=%f", amplitude));
     void'($value$plusargs("noise=%f", noise_sigma));
     void'($value$plusargs("mode=%s", mode));
+    void'($value$plusargs("pulse=%s", pulse));
+    void'($value$plusargs("sample_every=%d", sample_every));
+    void'($value$plusargs("exact=%d", exact));
     void'($value$plusargs("dir=%s", dir));
     length = segments * ACQ_SEGMENT_CHIPS;
     $display("tb_acq: seed %0d, %s, M %0d N %0d K %0d P %0d mode %s, %0.0f ppm, gaps %0d%%", seed,
@@ -897,7 +1009,7 @@ module tb_acq;
     // Place the signal at the target offset of the first dwell, target_round rounds later
     // in a stream, where every round moves the hypotheses back by N offsets
     start_latency = (timed != 0) ? START_LONG + timed_extra : START_LONG;
-    chip_origin = real'(generator_count + longint'(length) - 1) + 0.25 -
+    chip_origin = real'(generator_count + longint'(length) - 1) + chip_shift() -
         real'(cmd_index + start_latency + target_offset + target_round * window) *
         (1.0 + ppm * 1.0e-6) / 2.0;
 

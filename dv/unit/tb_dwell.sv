@@ -114,10 +114,11 @@ module tb_dwell;
 
   // Sample index
   int index_rate = 100;
+  int index_every = 1;
   longint index_start = 0;
   always @(negedge clk) begin
     if (!rst_n) index <= INDEX_W'(index_start);
-    else if ($urandom_range(99) < index_rate) index <= index + 1'b1;
+    else if (cyc % index_every == 0 && $urandom_range(99) < index_rate) index <= index + 1'b1;
   end
 
   // Acquisition engine model
@@ -1850,6 +1851,7 @@ module tb_dwell;
     if (!$value$plusargs("case=%s", test_case)) test_case = "level1";
     trace = $test$plusargs("trace");
     if (!$value$plusargs("index_start=%d", index_start)) index_start = 0;
+    void'($value$plusargs("index_every=%d", index_every));
     if (!$value$plusargs("period=%d", path_period)) path_period = 1023;
     if (!$value$plusargs("sf=%d", path_sf)) path_sf = 16;
     if (!$value$plusargs("segments=%d", path_segments)) path_segments = 16;
