@@ -170,6 +170,20 @@ the statistics counters must agree with the stream. A burst that is still
 open when the samples stop (a hand-off on the final noise) is not a failure,
 and then ``HANDOFFS`` and ``BURST_SEQ`` count it too.
 
+A few settings exist for the acquisition tests. ``+arrival_dwell=D`` places
+the first burst so that its first M chips complete in the middle of dwell D of
+the search, counted from the first dwell after enable. The first dwell is taken
+to start 584 samples after enable (8 samples to the first run and the long start
+of 576), and the dwells to follow each other without a gap, so D = 2r + 1 is the
+last dwell of round r when K1 = 2. ``+min_fingers=F`` makes the scoreboard
+require at least F contributing fingers in every complete report.
+``+test=noise`` sends ``+noise_samples`` samples of noise only, keeps an update
+request pending all the time and counts the search rounds by the updates they
+apply (every new round is a boundary), then reads ``FALSE_ALARMS``. With a
+second level that never passes (``+levels=2 +t2=ffff``), every level-1 crossing
+of the peak list is a false alarm, so the test prints the crossings per cell
+(N x 16 cells per round).
+
 A cycle watchdog ends a hung test with ``TEST FAILED: watchdog``. Every test
 prints its progress and counts its checks, and a test with no checks fails.
 
@@ -283,6 +297,29 @@ Test plan
      - reset values, unmapped and read-only PSLVERR, byte strobes, legality
        rules in order, request with cancel, stored-code and pending rules,
        W1C and ``o_irq``
+   * - Search rounds in periodic mode with a short code (period 127) and a
+       long code (period 262,143), K1 = 2, the first M chips of the burst
+       complete in the last dwell of round 3 or in the first dwell of round 4,
+       preamble of the formula's length
+     - ``top_round_short_last``, ``top_round_short_first``,
+       ``top_round_long_last``, ``top_round_long_first``
+     - the burst received
+   * - Level-2 verification of a candidate found in the last dwell of a round,
+       period 127, K1 = K2 = 2, preamble of the formula's length
+     - ``top_verify_reload``
+     - the burst received
+   * - Path search at SF 4, 16, 64 and 1,000 with a second path of half the
+       amplitude 3, 17 or 31 chips behind the main path
+     - ``top_path_sf<SF>_d<delay>`` (12 tests)
+     - at least two fingers contribute (report word 0), decisions (at SF 4
+       up to 40 errors in 4,000 bits, from the second path's interference)
+   * - Paths at the edges of the path window, 32 chips ahead of and behind the
+       main path, SF 16
+     - ``top_path_minus32``, ``top_path_plus32``
+     - as above, no bit error
+   * - Noise only with a level 2 that never passes
+     - ``top_noise_false_alarms``
+     - no hand-off, search rounds counted
    * - DLL S-curve, both discriminators
      - ``top_dll_scurve_power``, ``top_dll_scurve_dot``
      - shape within 2% and zero within 1/64 chip (``check_scurve.py``)
@@ -322,16 +359,40 @@ The long runs are scripts under ``dv/top/`` that build ``tb_top`` into
      - Pd at least 0.9 at 1e-4 false alarms per cell, 1.0 dB above the
        model's SNR, 1,000 bursts per point, at the bin centre, the bin edge
        and the bin edge with a quarter-chip timing error
-     - triggered search with K1 = 1 and L = 1, so one cell sees each
-       preamble; threshold from ``floating.acq_threshold_register``; a
-       detection is a report matched to the burst
+     - see below
    * - ``target_rake.py``
      - rake gain at least 2 dB with two equal paths 3 chips apart
-     - equivalent Eb/N0 of the measured BER, two paths against one
+     - Eb/N0 per path at BER 1e-3 with one finger (path threshold 0xFFFF)
+       and with the rake, each interpolated in log BER between the two
+       points of a 1.5 dB grid around it, 64,000 bits per point
    * - ``target_dll.py``
      - S-curve within 2% of the model, zero crossing within 1/64 chip
      - DLL off, noise-free channel, ``NUDGE`` sweep read through ``DISC``,
        scale fitted
+
+The acquisition target measures the detector, so each preamble must be seen
+by exactly one cell and no earlier false alarm may keep the channel busy.
+``target_acq.py`` therefore uses a triggered search of the long code with
+M = 1,024, one dwell of N = 2,048 offsets and one level, at the threshold of
+``floating.acq_threshold_register`` for 1e-4 per cell. Bursts of DBPSK at
+SF 256 (so that the unique word is still read at these chip SNRs) follow each
+other at the guard time. The search restarts at the end of a received burst,
+and its first run loads the reference with the long start, so its one dwell
+holds the moment when the first M chips of the next burst are in the filter.
+A burst is counted only when the burst before it was received complete, and
+burst 0 is never counted, because the filter is not yet full of samples in the
+first dwell after enable. The preamble is 12 symbols, which leaves 2,048 chips
+after the first M for the rest of the dwell, the hand-off and the FLL. A
+detection is a report whose time stamp lies within half a symbol of the
+burst's data symbol 0. The scoreboard's match within 2 samples is not used,
+because at SF 256 the time stamp is up to about 14 samples off. The
+requantizer shift is 7, which puts the noise at about 2 LSB rms.
+
+The false-alarm rate per cell is measured on noise only with the same
+threshold and M, using ``+test=noise`` with N = 256 and a second level that
+never passes. The crossings are peak-list entries, so cells of one offset and
+cells within two offsets of a stronger entry count once, and at most eight
+count per round. The script prints the commit it measured.
 
 Status
 ------

@@ -15,8 +15,22 @@ VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "--x-initial", "unique", 
                    "-Wno-fatal", "-O2"]
 SUMMARY = re.compile(r"scoreboard: (\d+) reports, (\d+) complete, (\d+) truncated, (\d+) UW misses, "
                      r"(\d+) lost, (\d+) false alarms, (\d+) bit errors in (\d+) bits")
-MATCHED = re.compile(r"burst seq \d+: burst (\d+) path")
+MATCHED = re.compile(r"burst seq \d+: burst (\d+) path \d+, status (\d+)")
 BURSTS = re.compile(r"\] (\d+) bursts over (\d+) samples")
+NOISE = re.compile(r"noise: (\d+) search rounds, (\d+) cells, (\d+) level-1 crossings")
+
+# Parallel simulations and compile jobs on the shared machine
+DEFAULT_JOBS = 3
+BUILD_JOBS = 4
+
+
+def commit():
+    """Commit of the tree being measured, marked when it has uncommitted changes."""
+    head = subprocess.run(["git", "rev-parse", "--short=12", "HEAD"], cwd=ROOT, capture_output=True,
+                          text=True).stdout.strip() or "unknown"
+    dirty = subprocess.run(["git", "status", "--porcelain", "--untracked-files=no"], cwd=ROOT,
+                           capture_output=True, text=True).stdout.strip()
+    return head + (" with uncommitted changes" if dirty else "")
 
 
 def build(folder):
@@ -24,7 +38,7 @@ def build(folder):
     folder.mkdir(parents=True, exist_ok=True)
     binary = folder / "Vtb_top"
     command = ["verilator", *VERILATOR_FLAGS, "--top-module", "tb_top", "-f", "dv/top/tb_top.f",
-               "-j", str(os.cpu_count() or 1), "--Mdir", str(folder)]
+               "-j", str(BUILD_JOBS), "--Mdir", str(folder)]
     print("build:", shlex.join(command), flush=True)
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0 or not binary.is_file():
@@ -45,12 +59,18 @@ def run_one(binary, folder, seed, plusargs):
 def parse(text, returncode):
     summary = SUMMARY.search(text)
     bursts = BURSTS.search(text)
-    out = {"ok": summary is not None and bursts is not None, "returncode": returncode,
-           "passed": "TEST PASSED" in text, "matched": {int(m) for m in MATCHED.findall(text)}}
-    if out["ok"]:
+    noise = NOISE.search(text)
+    status = {int(b): int(s) for b, s in MATCHED.findall(text)}
+    out = {"ok": (summary is not None or noise is not None) and bursts is not None,
+           "returncode": returncode, "passed": "TEST PASSED" in text, "matched": set(status),
+           "status": status}
+    if summary:
         fields = [int(v) for v in summary.groups()]
         keys = ("reports", "complete", "truncated", "uw_misses", "lost", "false_alarms", "errors", "bits")
         out.update(dict(zip(keys, fields)))
+    if noise:
+        out.update(dict(zip(("rounds", "cells", "crossings"), (int(v) for v in noise.groups()))))
+    if bursts:
         out["bursts"] = int(bursts.group(1))
         out["samples"] = int(bursts.group(2))
     return out
@@ -58,7 +78,7 @@ def parse(text, returncode):
 
 def run_many(binary, folder, name, seeds, plusargs, jobs=None):
     """Run one point over several seeds in parallel; a run without a summary stops the measurement."""
-    jobs = jobs or os.cpu_count() or 1
+    jobs = jobs or DEFAULT_JOBS
     with futures.ThreadPoolExecutor(jobs) as pool:
         runs = list(pool.map(lambda s: run_one(binary, folder / name / str(s), s, plusargs), seeds))
     broken = [s for s, r in zip(seeds, runs) if not r["ok"]]

@@ -1,49 +1,81 @@
 #!/usr/bin/env python3
-# Rake combining gain with two equal paths
+# Rake combining gain with two equal paths at BER 1e-3
 
 import argparse
+import math
 from pathlib import Path
 
 import target_common as common
 from snf_model import floating
 
 TARGET_GAIN_DB = 2.0
+TARGET_BER = 1e-3
 SF = 16
 
+# Eb/N0 of each path in dB; the rake collects both paths, one finger only one
+GRID = {
+    "rake_one_finger": [8.5, 10.0, 11.5],
+    "rake_fingers": [5.5, 7.0, 8.5],
+}
 
-def equivalent_ebn0(results):
-    errors = common.total(results, "errors")
-    bits = common.total(results, "bits")
-    if errors == 0 or bits == 0:
-        raise SystemExit(f"target_rake: {errors} errors in {bits} bits cannot place the BER on the curve")
-    return floating.ebn0_for_ber(errors / bits, True), errors, bits
+
+def snr_for_target(points):
+    """Eb/N0 at BER 1e-3 by interpolating log10(BER) between the two points around it."""
+    points = sorted(points)
+    for (x0, b0), (x1, b1) in zip(points, points[1:]):
+        if b0 >= TARGET_BER >= b1 and b0 > 0 and b1 > 0:
+            slope = (math.log10(b1) - math.log10(b0)) / (x1 - x0)
+            return x0 + (math.log10(TARGET_BER) - math.log10(b0)) / slope
+    return None
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Rake gain of at least 2 dB, two equal paths 3 chips apart")
-    parser.add_argument("--runs", type=int, default=16)
+    parser = argparse.ArgumentParser(description="Rake gain of at least 2 dB at BER 1e-3, two equal paths 3 chips apart")
+    parser.add_argument("--runs", type=int, default=8, help="simulations per Eb/N0 point")
+    parser.add_argument("--jobs", type=int, default=common.DEFAULT_JOBS)
     parser.add_argument("--build", default=str(common.ROOT / "build" / "targets" / "tb_top"))
+    parser.add_argument("--no-build", action="store_true", help="use the binary already in --build")
     args = parser.parse_args()
 
     folder = Path(args.build)
-    binary = common.build(folder)
-    chip_snr = float(floating.chip_snr_from_ebn0(7.0, SF, True))
-    common_args = ["+test=burst", "+dqpsk=1", f"+sf={SF}", f"+snr={chip_snr:.3f}", "+bursts=4", "+data=1000",
-                   "+max_errors=1000000"]
-    seeds = list(range(200, 200 + args.runs))
-    # Compare one finger and the rake on the same two-path channel; a path
-    # threshold of 0xFFFF keeps the path search from adding fingers
+    print(f"target_rake: measuring commit {common.commit()}", flush=True)
+    binary = folder / "Vtb_top" if args.no_build else common.build(folder)
     two_paths = ["+paths=2", "+delay0=0", "+delay1=3", "+gain1=1.0"]
-    single = common.run_many(binary, folder, "rake_one_finger", seeds,
-                             common_args + two_paths + ["+path_thresh=ffff"])
-    double = common.run_many(binary, folder, "rake_fingers", seeds, common_args + two_paths)
-    one, e1, b1 = equivalent_ebn0(single)
-    two, e2, b2 = equivalent_ebn0(double)
-    gain = two - one
-    print(f"target_rake: one finger {e1}/{b1} errors (equivalent Eb/N0 {one:.2f} dB), "
-          f"rake {e2}/{b2} (equivalent {two:.2f} dB)")
-    print(f"target_rake: measured rake gain {gain:.2f} dB, target >= {TARGET_GAIN_DB} dB")
+    common_args = ["+test=burst", "+dqpsk=1", f"+sf={SF}", "+rate=1.0", "+bursts=4", "+data=1000",
+                   "+max_errors=1000000", "+write_samples=0"] + two_paths
+
+    # A path threshold of 0xFFFF keeps the path search from adding fingers
+    extra = {"rake_one_finger": ["+path_thresh=ffff"], "rake_fingers": []}
+    needed = {}
+    seed = 200
+    for name, grid in GRID.items():
+        points = []
+        for ebn0 in grid:
+            chip_snr = float(floating.chip_snr_from_ebn0(ebn0, SF, True))
+            seeds = list(range(seed, seed + args.runs))
+            seed += args.runs
+            runs = common.run_many(binary, folder, f"{name}_{ebn0:.1f}", seeds,
+                                   common_args + extra[name] + [f"+snr={chip_snr:.3f}"], args.jobs)
+            errors = common.total(runs, "errors")
+            bits = common.total(runs, "bits")
+            missing = sum(r["bursts"] - len(r["matched"]) for r in runs)
+            ber = errors / bits if bits else float("nan")
+            points.append((ebn0, ber))
+            print(f"target_rake: {name}: Eb/N0 {ebn0:.1f} dB per path, {errors} errors in {bits} bits, "
+                  f"BER {ber:.2e}, {missing} bursts without a report", flush=True)
+        needed[name] = snr_for_target(points)
+        if needed[name] is None:
+            print(f"target_rake: {name}: BER {TARGET_BER:.0e} not bracketed by the grid", flush=True)
+        else:
+            print(f"target_rake: {name}: BER {TARGET_BER:.0e} at {needed[name]:.2f} dB per path", flush=True)
+
+    one, two = needed["rake_one_finger"], needed["rake_fingers"]
+    if one is None or two is None:
+        print("target_rake: FAIL (the gain cannot be measured)")
+        return 1
+    gain = one - two
     ok = gain >= TARGET_GAIN_DB
+    print(f"target_rake: measured rake gain {gain:.2f} dB at BER {TARGET_BER:.0e}, target >= {TARGET_GAIN_DB} dB")
     print(f"target_rake: {'PASS' if ok else 'FAIL'}")
     return 0 if ok else 1
 

@@ -30,6 +30,7 @@ class tb_channel;
     end
     sigma = settings.noise ? settings.amplitude / $sqrt($pow(10.0, settings.snr_db / 10.0)) : 0.0;
     cycles_per_sample = settings.freq_bins / 2048.0;
+    total_samples = settings.noise_samples;
     make_pulse();
   endfunction
 

@@ -215,6 +215,11 @@ class tb_scoreboard;
       end
     end
     if ($countones(mask) > 1) multipath_reports++;
+    if (status == REPORT_COMPLETE && settings.min_fingers > 0)
+      tb_log::check(
+          $countones(mask) >= settings.min_fingers, $sformatf(
+          "%s: fingers %b contributed, at least %0d expected", name, mask[3:0], settings.min_fingers
+          ));
 
     // Match the time stamp against the transmitted bursts
     b = match(stamp, path, miss);

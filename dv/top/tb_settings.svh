@@ -1,6 +1,11 @@
 // Test settings from plusargs
 
 class tb_settings;
+  // Enable to the first search run, plus the long start of the acquisition engine, in samples
+  localparam int FIRST_RUN_SAMPLES = 8;
+  localparam int LONG_START_SAMPLES = 576;
+  localparam int RRC_DELAY_SAMPLES = 16;
+
   string test = "burst";
   string dir = "./";
   int seed = 1;
@@ -31,6 +36,8 @@ class tb_settings;
   int gap_chips = 4096;
   int first_gap_chips = 512;
   int gap_sweep_chips = 0;
+  int arrival_dwell = -1;
+  longint noise_samples = 0;
 
   // Acquisition and loops
   int segments = 16;
@@ -70,6 +77,7 @@ class tb_settings;
   int ready_percent = 100;
   bit write_samples = 1;
   int max_errors = 0;
+  int min_fingers = 0;
   bit allow_uw_miss = 0;
   bit allow_truncation = 0;
   longint max_cycles = 0;
@@ -104,6 +112,8 @@ class tb_settings;
     void'($value$plusargs("gap=%d", gap_chips));
     void'($value$plusargs("first_gap=%d", first_gap_chips));
     void'($value$plusargs("gap_sweep=%d", gap_sweep_chips));
+    void'($value$plusargs("arrival_dwell=%d", arrival_dwell));
+    void'($value$plusargs("noise_samples=%d", noise_samples));
     void'($value$plusargs("segments=%d", segments));
     void'($value$plusargs("window=%d", window));
     void'($value$plusargs("in_shift=%d", in_shift));
@@ -144,6 +154,7 @@ class tb_settings;
     void'($value$plusargs("ready=%d", ready_percent));
     void'($value$plusargs("write_samples=%d", write_samples));
     void'($value$plusargs("max_errors=%d", max_errors));
+    void'($value$plusargs("min_fingers=%d", min_fingers));
     void'($value$plusargs("allow_uw_miss=%d", allow_uw_miss));
     void'($value$plusargs("allow_truncation=%d", allow_truncation));
     void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -162,6 +173,9 @@ class tb_settings;
     end
 
     // A 32-bit unique word, and a timeout that outlasts the preamble
+    // Place the first burst on a dwell of the search
+    if (arrival_dwell >= 0) first_gap_chips = arrival_gap_chips();
+
     if (uw_length <= 0) uw_length = 32 / bits_per_symbol();
     if (uw_timeout <= 0) begin
       uw_timeout = (preamble_chips() + sf - 1) / sf + uw_length + 16;
@@ -255,6 +269,19 @@ class tb_settings;
     return lead_chips + ((formula_chips() + preamble_margin_chips + sf - 1) / sf) * sf;
   endfunction
 
+  // Gap before the first burst that completes its first M chips in the middle of dwell
+  // arrival_dwell, with the search dwells back to back from the first run after enable
+  function int arrival_gap_chips();
+    real first_dwell = FIRST_RUN_SAMPLES + LONG_START_SAMPLES;
+    real arrival = first_dwell + (real'(arrival_dwell) + 0.5) * window;
+    real start = arrival - (filter_chips() - 1 + delay_chips[0]) * chip_samples() - RRC_DELAY_SAMPLES;
+    if (start < 0.0) begin
+      tb_log::fail($sformatf("dwell %0d ends before a burst can fill the filter", arrival_dwell));
+      return 0;
+    end
+    return int'(start / chip_samples());
+  endfunction
+
   function real chip_samples();
     return 2.0 / (1.0 + ppm * 1.0e-6);
   endfunction
@@ -274,5 +301,11 @@ class tb_settings;
     $display(
         "settings: chip SNR %.2f dB, %.1f ppm, carrier %.3f bins, %0d paths, rate %.3f, ready %0d%%",
         snr_db, ppm, freq_bins, paths, rate, ready_percent);
+    if (arrival_dwell >= 0)
+      $display(
+          "settings: first burst fills the filter in dwell %0d (gap %0d chips)",
+          arrival_dwell,
+          first_gap_chips
+      );
   endfunction
 endclass

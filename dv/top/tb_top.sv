@@ -378,6 +378,42 @@ module tb_top;
     tb_log::note($sformatf("S-curve of %0d points written", 2 * reach / step + 1));
   endtask
 
+  // Noise only: count finished search rounds by the updates they apply, and level-1 crossings
+  task automatic run_noise();
+    logic [31:0] value;
+    longint rounds = 0;
+    longint cells;
+    start_traffic(settings.data_symbols);
+
+    // Start counting after the entry to SEARCH, which is a boundary of its own
+    do begin
+      wait_cycles(4);
+      registers.read_stat(REG_STATUS, value);
+    end while (value[2:0] == STATE_IDLE);
+    while (!front_end.done) begin
+      apb.write_ok(REG_UPDATE, 32'h1 << UPDATE_REQUEST);
+      do begin
+        wait_cycles(16);
+        registers.read_stat(REG_STATUS, value);
+      end while (value[STATUS_UPDATE_PENDING] && !front_end.done);
+      if (!value[STATUS_UPDATE_PENDING]) rounds++;
+    end
+    wait_cycles(2000);
+    cells = rounds * settings.window * 16;
+    registers.read_stat(REG_STAT_FALSE_ALARMS, value);
+    tb_log::note($sformatf(
+                 "noise: %0d search rounds, %0d cells, %0d level-1 crossings, %.3e per cell",
+                 rounds,
+                 cells,
+                 value,
+                 cells > 0 ? real'(value) / real'(cells) : 0.0
+                 ));
+    tb_log::check(rounds > 0, "no search round finished on noise");
+    registers.read_stat(REG_STAT_HANDOFFS, value);
+    tb_log::check(value == 0, $sformatf(
+                  "%0d hand-offs on noise with a level that never passes", value));
+  endtask
+
   // APB error responses and register kinds
   task automatic expect_error(bit write, logic [11:0] address, string why);
     logic [31:0] value;
@@ -579,6 +615,7 @@ module tb_top;
       "reset": run_reset();
       "apb": run_apb();
       "scurve": run_scurve();
+      "noise": run_noise();
       default: tb_log::fail($sformatf("unknown test %s", settings.test));
     endcase
 
