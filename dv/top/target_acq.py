@@ -116,7 +116,7 @@ def measure_point(binary, folder, name, threshold, args):
 
 
 def measure_noise(binary, folder, threshold, args):
-    plusargs = ["+test=noise", "+rate=1.0", "+triggered=1", "+degree=18", "+poly_a=81", "+fill_a=3ffff",
+    plusargs = ["+test=noise", "+rate=1.0", "+bursts=0", "+triggered=1", "+degree=18", "+poly_a=81", "+fill_a=3ffff",
                 "+poly_b=27", "+fill_b=1", "+period=262143", f"+segments={SEGMENTS}",
                 f"+in_shift={IN_SHIFT}", f"+window={NOISE_WINDOW}", "+levels=2", "+k1=1", "+k2=1",
                 f"+t1={threshold:x}", "+t2=ffff", f"+noise_samples={args.noise_samples}",

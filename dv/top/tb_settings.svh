@@ -173,6 +173,9 @@ class tb_settings;
     end
 
     // A 32-bit unique word, and a timeout that outlasts the preamble
+    // Noise only
+    if (test == "noise") bursts = 0;
+
     // Place the first burst on a dwell of the search
     if (arrival_dwell >= 0) first_gap_chips = arrival_gap_chips();
 
