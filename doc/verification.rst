@@ -298,7 +298,7 @@ Test plan
        rules in order, request with cancel, stored-code and pending rules,
        W1C and ``o_irq``
    * - Search rounds in periodic mode with a short code (period 127) and a
-       long code (period 262,143), K1 = 2, the first M chips of the burst
+       long code (period 131,071), K1 = 2, the first M chips of the burst
        complete in the last dwell of round 3 or in the first dwell of round 4,
        preamble of the formula's length
      - ``top_round_short_last``, ``top_round_short_first``,
@@ -306,6 +306,12 @@ Test plan
      - the burst received
    * - Level-2 verification of a candidate found in the last dwell of a round,
        period 127, K1 = K2 = 2, preamble of the formula's length
+     - ``top_verify_stream``
+     - the burst received
+   * - Level-2 verification that loads its reference: N = 64 and M = 128, so
+       the result of a round comes too late in the next dwell for the verify
+       to be queued, K1 = 1, K2 = 2, period 127, preamble of the formula's
+       length
      - ``top_verify_reload``
      - the burst received
    * - Path search at SF 4, 16, 64 and 1,000 with a second path of half the
