@@ -385,13 +385,14 @@ SF 256 (so that the unique word is still read at these chip SNRs) follow each
 other at the guard time. The search restarts at the end of a received burst,
 and its first run loads the reference with the long start, so its one dwell
 holds the moment when the first M chips of the next burst are in the filter.
-A burst is counted only when the burst before it was received complete, and
+A burst is counted only when the burst before it was received, and
 burst 0 is never counted, because the filter is not yet full of samples in the
 first dwell after enable. The preamble is 12 symbols, which leaves 2,048 chips
 after the first M for the rest of the dwell, the hand-off and the FLL. A
 detection is a report whose time stamp lies within half a symbol of the
 burst's data symbol 0. The scoreboard's match within 2 samples is not used,
-because at SF 256 the time stamp is up to about 14 samples off. The
+because at SF 256 and these chip SNRs the time stamp is often tens of samples
+off (up to 108 samples were seen). The
 requantizer shift is 7, which puts the noise at about 2 LSB rms.
 
 The false-alarm rate per cell is measured on noise only with the same

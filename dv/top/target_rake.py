@@ -14,8 +14,8 @@ SF = 16
 
 # Eb/N0 of each path in dB; the rake collects both paths, one finger only one
 GRID = {
-    "rake_one_finger": [8.5, 10.0, 11.5],
-    "rake_fingers": [5.5, 7.0, 8.5],
+    "rake_one_finger": [7.0, 8.5, 10.0, 11.5, 13.0],
+    "rake_fingers": [4.0, 5.5, 7.0, 8.5, 10.0],
 }
 
 
@@ -50,7 +50,9 @@ def main():
     seed = 200
     for name, grid in GRID.items():
         points = []
-        for ebn0 in grid:
+
+        def measure(ebn0):
+            nonlocal seed
             chip_snr = float(floating.chip_snr_from_ebn0(ebn0, SF, True))
             seeds = list(range(seed, seed + args.runs))
             seed += args.runs
@@ -63,6 +65,21 @@ def main():
             points.append((ebn0, ber))
             print(f"target_rake: {name}: Eb/N0 {ebn0:.1f} dB per path, {errors} errors in {bits} bits, "
                   f"BER {ber:.2e}, {missing} bursts without a report", flush=True)
+            return ber
+
+        # Start in the middle of the grid and step outward until BER 1e-3 is bracketed
+        low = len(grid) // 2 - 1
+        high = low + 1
+        ber_low, ber_high = measure(grid[low]), measure(grid[high])
+        while not (ber_low >= TARGET_BER >= ber_high):
+            if ber_high > TARGET_BER and high + 1 < len(grid):
+                high += 1
+                ber_high = measure(grid[high])
+            elif ber_low < TARGET_BER and low > 0:
+                low -= 1
+                ber_low = measure(grid[low])
+            else:
+                break
         needed[name] = snr_for_target(points)
         if needed[name] is None:
             print(f"target_rake: {name}: BER {TARGET_BER:.0e} not bracketed by the grid", flush=True)
