@@ -90,6 +90,7 @@ def measure_point(binary, folder, name, threshold, args):
     print(f"target_acq: {name}: model needs {model_snr:.2f} dB chip SNR for Pd {TARGET_PD}, "
           f"running at {chip_snr:.2f} dB", flush=True)
     trials = hits = runs_done = 0
+    stopped = []
     next_seed = SEED_BASE[name]
     start = time.monotonic()
     while trials < args.bursts:
@@ -98,8 +99,14 @@ def measure_point(binary, folder, name, threshold, args):
         batch = max(args.jobs, min(4 * args.jobs, math.ceil((args.bursts - trials) / max(per_run, 1.0))))
         seeds = list(range(next_seed, next_seed + batch))
         next_seed += batch
-        common.run_many(binary, folder, f"acq_{name}", seeds, plusargs, args.jobs)
-        for seed in seeds:
+        runs = common.run_many(binary, folder, f"acq_{name}", seeds, plusargs, args.jobs, keep_assertions=True,
+                                reuse=args.reuse)
+        for seed, run in zip(seeds, runs):
+            # A run stopped by an RTL assertion is reported and not counted
+            if run["assertion"]:
+                stopped.append(seed)
+                print(f"target_acq: {name}: seed {seed} stopped on: {run['assertion']}", flush=True)
+                continue
             n, d = counted(folder / f"acq_{name}" / str(seed))
             trials += n
             hits += d
@@ -112,7 +119,10 @@ def measure_point(binary, folder, name, threshold, args):
     print(f"target_acq: {name}: measured Pd {pd:.3f} ({hits} of {trials}, 95% {low:.3f} to {high:.3f}) "
           f"at {chip_snr:.2f} dB chip SNR, target Pd >= {TARGET_PD} at the model's SNR + {MARGIN_DB} dB: "
           f"{'PASS' if ok else 'FAIL'}", flush=True)
-    return ok
+    if stopped:
+        print(f"target_acq: {name}: {len(stopped)} of {runs_done} runs stopped on an RTL assertion and are "
+              f"not counted (seeds {stopped})", flush=True)
+    return ok and not stopped
 
 
 def measure_noise(binary, folder, threshold, args):
@@ -124,7 +134,11 @@ def measure_noise(binary, folder, threshold, args):
     seeds = list(range(SEED_BASE["noise"], SEED_BASE["noise"] + args.noise_runs))
     print(f"target_acq: noise: {args.noise_runs} runs of {args.noise_samples} samples, "
           f"window {NOISE_WINDOW}, threshold 0x{threshold:04x}", flush=True)
-    runs = common.run_many(binary, folder, "acq_noise", seeds, plusargs, args.jobs)
+    runs = common.run_many(binary, folder, "acq_noise", seeds, plusargs, args.jobs, keep_assertions=True)
+    for seed, run in zip(seeds, runs):
+        if run["assertion"]:
+            print(f"target_acq: noise: seed {seed} stopped on: {run['assertion']}", flush=True)
+    runs = [r for r in runs if not r["assertion"]]
     rounds = common.total(runs, "rounds")
     cells = common.total(runs, "cells")
     crossings = common.total(runs, "crossings")
@@ -153,6 +167,8 @@ def main():
     parser.add_argument("--noise-samples", type=int, default=400000)
     parser.add_argument("--build", default=str(common.ROOT / "build" / "targets" / "tb_top"))
     parser.add_argument("--no-build", action="store_true", help="use the binary already in --build")
+    parser.add_argument("--reuse", action="store_true",
+                        help="take finished runs of the same command from an interrupted measurement")
     args = parser.parse_args()
 
     folder = Path(args.build)

@@ -18,6 +18,7 @@ SUMMARY = re.compile(r"scoreboard: (\d+) reports, (\d+) complete, (\d+) truncate
 MATCHED = re.compile(r"burst seq \d+: burst (\d+) path \d+, status (\d+)")
 BURSTS = re.compile(r"\] (\d+) bursts over (\d+) samples")
 NOISE = re.compile(r"noise: (\d+) search rounds, (\d+) cells, (\d+) level-1 crossings")
+ASSERTION = re.compile(r"^.*Assertion failed.*$", re.M)
 
 # Parallel simulations and compile jobs on the shared machine
 DEFAULT_JOBS = 3
@@ -47,8 +48,16 @@ def build(folder):
     return binary
 
 
-def run_one(binary, folder, seed, plusargs):
+def run_one(binary, folder, seed, plusargs, reuse=False):
+    # Take a finished run of the same command from an earlier, interrupted measurement
+    log = folder / "sim.log"
+    if reuse and log.is_file() and (folder / "command.txt").is_file():
+        if (folder / "command.txt").read_text() == " ".join(plusargs):
+            old = parse(log.read_text(), 0)
+            if old["ok"] or old["assertion"]:
+                return old
     folder.mkdir(parents=True, exist_ok=True)
+    (folder / "command.txt").write_text(" ".join(plusargs))
     command = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+seed={seed}",
                f"+dir={folder}/", *plusargs]
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
@@ -64,6 +73,8 @@ def parse(text, returncode):
     out = {"ok": (summary is not None or noise is not None) and bursts is not None,
            "returncode": returncode, "passed": "TEST PASSED" in text, "matched": set(status),
            "status": status}
+    assertion = ASSERTION.search(text)
+    out["assertion"] = assertion.group(0).strip() if assertion else ""
     if summary:
         fields = [int(v) for v in summary.groups()]
         keys = ("reports", "complete", "truncated", "uw_misses", "lost", "false_alarms", "errors", "bits")
@@ -76,12 +87,13 @@ def parse(text, returncode):
     return out
 
 
-def run_many(binary, folder, name, seeds, plusargs, jobs=None):
-    """Run one point over several seeds in parallel; a run without a summary stops the measurement."""
+def run_many(binary, folder, name, seeds, plusargs, jobs=None, keep_assertions=False, reuse=False):
+    """Run one point over several seeds in parallel; a run without a summary stops the measurement,
+    unless it ended on an RTL assertion and the caller counts those itself."""
     jobs = jobs or DEFAULT_JOBS
     with futures.ThreadPoolExecutor(jobs) as pool:
-        runs = list(pool.map(lambda s: run_one(binary, folder / name / str(s), s, plusargs), seeds))
-    broken = [s for s, r in zip(seeds, runs) if not r["ok"]]
+        runs = list(pool.map(lambda s: run_one(binary, folder / name / str(s), s, plusargs, reuse), seeds))
+    broken = [s for s, r in zip(seeds, runs) if not r["ok"] and not (keep_assertions and r["assertion"])]
     if broken:
         raise SystemExit(f"{name}: runs for seeds {broken} ended without a scoreboard summary "
                          f"(see {folder / name}/<seed>/sim.log)")
