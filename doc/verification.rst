@@ -308,11 +308,10 @@ Test plan
        period 127, K1 = K2 = 2, preamble of the formula's length
      - ``top_verify_stream``
      - the burst received
-   * - Level-2 verification that loads its reference: N = 64 and M = 128, so
-       the result of a round comes too late in the next dwell for the verify
-       to be queued, K1 = 1, K2 = 2, period 127, preamble of the formula's
-       length
-     - ``top_verify_reload``
+   * - Level-2 verification at the smallest window, N = 64 and M = 128, where
+       the verify has the least time to be queued behind the next round,
+       K1 = 1, K2 = 2, period 127, preamble of the formula's length
+     - ``top_verify_n64``
      - the burst received
    * - Path search at SF 4, 16, 64 and 1,000 with a second path of half the
        amplitude 3, 17 or 31 chips behind the main path
