@@ -35,6 +35,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=common.DEFAULT_JOBS)
     parser.add_argument("--build", default=str(common.ROOT / "build" / "targets" / "tb_top"))
     parser.add_argument("--no-build", action="store_true", help="use the binary already in --build")
+    parser.add_argument("--path-thresh", default="", help="PATH.THRESH in hex for the rake (reset value if empty)")
+    parser.add_argument("--k1", type=int, default=1, help="dwells of level 1, also used by every path run")
     args = parser.parse_args()
 
     folder = Path(args.build)
@@ -42,10 +44,13 @@ def main():
     binary = folder / "Vtb_top" if args.no_build else common.build(folder)
     two_paths = ["+paths=2", "+delay0=0", "+delay1=3", "+gain1=1.0"]
     common_args = ["+test=burst", "+dqpsk=1", f"+sf={SF}", "+rate=1.0", "+bursts=4", "+data=1000",
-                   "+max_errors=1000000", "+write_samples=0"] + two_paths
+                   "+max_errors=1000000", "+write_samples=0", f"+k1={args.k1}"] + two_paths
 
     # A path threshold of 0xFFFF keeps the path search from adding fingers
-    extra = {"rake_one_finger": ["+path_thresh=ffff"], "rake_fingers": []}
+    extra = {"rake_one_finger": ["+path_thresh=ffff"],
+             "rake_fingers": [f"+path_thresh={args.path_thresh}"] if args.path_thresh else []}
+    print(f"target_rake: K1 {args.k1}, rake path threshold {args.path_thresh or 'reset value 0x0a00'}",
+          flush=True)
     needed = {}
     seed = 200
     for name, grid in GRID.items():
@@ -56,7 +61,7 @@ def main():
             chip_snr = float(floating.chip_snr_from_ebn0(ebn0, SF, True))
             seeds = list(range(seed, seed + args.runs))
             seed += args.runs
-            runs = common.run_many(binary, folder, f"{name}_{ebn0:.1f}", seeds,
+            runs = common.run_many(binary, folder, f"{name}_k{args.k1}_{ebn0:.1f}", seeds,
                                    common_args + extra[name] + [f"+snr={chip_snr:.3f}"], args.jobs)
             errors = common.total(runs, "errors")
             bits = common.total(runs, "bits")
