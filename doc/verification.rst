@@ -371,6 +371,8 @@ The long runs are scripts under ``dv/top/`` that build ``tb_top`` into
      - Eb/N0 per path at BER 1e-3 with one finger (path threshold 0xFFFF)
        and with the rake, each interpolated in log BER between the two
        points of a 1.5 dB grid around it, 64,000 bits per point
+       (``--runs 8``); ``--k1`` and ``--path-thresh`` set the level-1 dwells,
+       which path runs use too, and the rake's path threshold
    * - ``target_dll.py``
      - S-curve within 2% of the model, zero crossing within 1/64 chip
      - DLL off, noise-free channel, ``NUDGE`` sweep read through ``DISC``,
@@ -425,10 +427,25 @@ that pass are ``top_dbpsk_short_code``, ``top_dqpsk_short_code``,
 - DLL S-curves 16.8 % and 23.3 % off the model, against a 2 % target, with the
   cause not yet found (``top_dll_scurve_power``, ``top_dll_scurve_dot``).
 
+The acquisition and path-search tests were added later and were last run,
+with ``python3 dv/run_tests.py -k NAME``, on the code with the streamed
+acquisition rounds and symbol-anchored path runs. ``top_round_short_last``,
+``top_round_short_first``, ``top_round_long_last``, ``top_round_long_first``,
+``top_verify_stream``, ``top_verify_n64`` and ``top_noise_false_alarms``
+pass, and ``top_preamble_formula`` and ``top_paths_merge_split`` pass there
+too. The 14 ``top_path_*`` tests fail with the reasons in
+``dv/known_failing.list``: a path run that starts off a symbol boundary
+(assertion ``a_path_boundary``) at SF 16 and SF 1,000, no finger for a path of
+half the amplitude at SF 4 to 64, where a one-symbol reference cannot reach
+the path threshold of 10.0, time stamps off at SF 1,000, and a burst lost to
+reacquisition timeouts with a path 32 chips ahead.
+
 ``make target-ber`` was run and met its target (BER 1.1e-4 over 200,000 bits
-at the ideal Eb/N0 plus 1.5 dB). ``make target-rake`` was run and measured a
-rake gain of 0.0 dB against 2 dB, because the second path gets no finger.
-``make target-acq`` and ``make target-dll`` have not been run.
+at the ideal Eb/N0 plus 1.5 dB). ``make target-rake`` was run before the path
+runs were anchored to symbols and measured a rake gain of 0.0 dB against
+2 dB, because the second path got no finger. On the code with anchored path
+runs it could not be measured, because its runs stop on ``a_path_boundary``.
+``make target-dll`` has not been run.
 
 Open questions
 --------------
