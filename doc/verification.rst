@@ -447,6 +447,34 @@ runs were anchored to symbols and measured a rake gain of 0.0 dB against
 runs it could not be measured, because its runs stop on ``a_path_boundary``.
 ``make target-dll`` has not been run.
 
+``make target-acq`` was run on the design before the streamed rounds (its
+binary was built from that RTL) with 3 jobs. Both points that finished met
+the Pd target at the model's SNR plus 1.0 dB:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Point
+     - Chip SNR (model)
+     - Measured
+   * - Bin edge
+     - -13.43 dB (-14.43 dB)
+     - Pd 0.938, 961 of 1,025 bursts (95% 0.921 to 0.951)
+   * - Bin centre
+     - -17.35 dB (-18.35 dB)
+     - Pd 0.908, 921 of 1,014 bursts (95% 0.889 to 0.925)
+   * - Bin edge, quarter-chip timing error
+     - -12.46 dB (-13.46 dB)
+     - not run in full, see the known issues
+   * - Noise only, threshold 0x0936
+     - none
+     - 9.05e-5 false alarms per cell, 923 crossings in 10,203,136 cells of
+       2,491 rounds (95% 8.48e-5 to 9.65e-5), target 1e-4
+
+Three of the 147 runs of the two finished points stopped on the assertion
+``a_list_ordered`` of ``snf_acq_peaks`` with N = 2,048 and are not counted.
+
 Open questions
 --------------
 
