@@ -475,8 +475,9 @@ the model's SNR plus 1.0 dB:
 Three of the 147 runs of the bin-edge and bin-centre points stopped on the
 assertion ``a_list_ordered`` of ``snf_acq_peaks`` with N = 2,048 and are not
 counted, so the script's verdict for those points is a failure. The run was
-not repeated on the merged code, because the streamed rounds do not change the
-first dwell after a restart that this method uses.
+not repeated on the code with streamed rounds for lack of time. That code
+keeps the long start of the first run after every entry to SEARCH, which is
+the dwell this method uses.
 
 Open questions
 --------------
