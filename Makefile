@@ -8,10 +8,14 @@
 #   make coverage      every test with line, branch and cover-property coverage
 #                      into build/coverage/, then dv/coverage/report.py
 #   make formal        SymbiYosys jobs in dv/formal/ (dv/formal/run.py)
+#   make formal-faults every formal job on its planted faults (dv/formal/faults.py,
+#                      not in CI)
 #   make target-ber    DQPSK BER target run (also target-acq, target-rake, target-dll)
 #   make synth         ORFS synthesis and timing report (DESIGN=snf_top or a unit)
 #   make synth-units   make synth for every unit
 #   make pnr           ORFS flow to a routed unit (DESIGN=unit, not in CI)
+#   make netlist       gate-level test of the snf_top netlist of make synth in
+#                      Icarus (dv/netlist/run.py, not in CI)
 #   make clean
 
 SHELL     := /bin/bash
@@ -68,7 +72,7 @@ mutants:
 # plant tests are left out of this run.
 COV_FLAGS := --coverage-line --coverage-user --output-split 4000 --output-split-cfuncs 400
 
-.PHONY: coverage formal
+.PHONY: coverage formal formal-faults
 coverage:
 	@echo "[coverage] every test with $(COV_FLAGS) into build/coverage/"
 	@rm -rf build/coverage && mkdir -p build/coverage
@@ -80,6 +84,10 @@ coverage:
 formal:
 	@echo "[formal] python3 dv/formal/run.py (work folders: build/formal/)"
 	python3 dv/formal/run.py $(if $(J),-j $(J))
+
+formal-faults:
+	@echo "[faults] python3 dv/formal/faults.py (work folders: build/formal/faults/)"
+	python3 dv/formal/faults.py $(if $(J),-j $(J))
 
 # Target runs, outside CI; each prints the measured figure and the target
 .PHONY: target-ber target-acq target-rake target-dll
@@ -121,7 +129,7 @@ define syn_report
 	  --stage $(1) --corners $(2)
 endef
 
-.PHONY: synth synth-units pnr
+.PHONY: synth synth-units pnr netlist
 
 synth:
 	@echo "[synth] $(DESIGN): ORFS synthesis (logs: $(SYN_LOGS))"
@@ -143,3 +151,7 @@ pnr: synth
 	@$(ORFS) finish > $(SYN_DIR)/pnr.log 2>&1 || \
 	  { tail -n 30 $(SYN_DIR)/pnr.log; echo "[pnr] FAILED: see $(SYN_DIR)/pnr.log"; exit 1; }
 	$(call syn_report,pnr,WC BC)
+
+netlist:
+	@echo "[netlist] python3 dv/netlist/run.py (work folder: build/netlist/)"
+	python3 dv/netlist/run.py $(if $(NETLIST),--netlist $(NETLIST))

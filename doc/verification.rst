@@ -831,24 +831,34 @@ Formal proofs
 -------------
 
 The proofs run in SymbiYosys on single units, reading the RTL through Yosys's
-``read_slang`` with ``FORMAL`` defined. Each unit has a property module in
-``dv/formal/`` that is bound to it with ``bind``. Under ``FORMAL`` the module
-holds each property as a clocked ``assert property`` of one expression, with
-history kept in its own registers, because ``read_slang`` takes no implication
-or sequence. Otherwise it holds the same property as concurrent SVA with
-``|->`` and ``|=>``. The unit benches ``tb_out``, ``tb_regs``, ``tb_code`` and
+``read_slang`` with ``FORMAL`` defined. Each job binds a property module from
+``dv/formal/`` to its unit. Under ``FORMAL`` the module holds each property as
+a clocked ``assert property`` of one expression, with history kept in its own
+registers, because ``read_slang`` takes no implication or sequence. Otherwise
+it holds the same property as concurrent SVA with ``|->`` and ``|=>``, or as a
+reference queue. The unit benches ``tb_out``, ``tb_regs``, ``tb_code`` and
 ``tb_acq`` list these modules, so every simulation of those benches checks the
-SVA form. Run the proofs with ``make formal``, which runs
-``dv/formal/run.py``, prints PASS or FAIL for each job and fails on anything
-but a pass (a failed assertion, an error, a timeout or an unknown induction
-result).
+SVA form in Verilator. Note that ``read_slang`` drops the concurrent assertions
+inside the RTL, so only the property modules are proved.
 
-Every job starts in reset. A proof by k-induction holds for every cycle. A
-bounded job holds only for the stated number of cycles after reset.
+Run the proofs with ``make formal``, which runs ``dv/formal/run.py``, prints
+PASS or FAIL for each job and fails on anything but a pass. A failed assertion,
+an error, a timeout and an undecided proof (induction not closed and no
+counterexample in the base case) all fail it.
+
+Every job starts in reset. Each job decides its properties in one of three
+ways:
+
+- an unbounded proof by PDR (``abc pdr``), which holds for every cycle and
+  returns a counterexample of any length when a property fails;
+- k-induction, which holds for every cycle when it closes, and finds a
+  counterexample only within its depth;
+- a bounded check, which holds only for the stated number of cycles after
+  reset.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 52 30
+   :widths: 16 54 30
 
    * - Job
      - Properties
@@ -858,39 +868,132 @@ bounded job holds only for the stated number of cycles after reset.
        unchanged (a word chosen by the solver is followed through, and words
        in minus words out equals the occupancy). The word is held while
        TVALID is high and TREADY low.
-     - k-induction, depth 4. Assumes the read stage never offers a word to a
-       full buffer.
+     - Unbounded, PDR. Assumes the read stage never offers a word to a full
+       buffer.
    * - ``snf_out``
      - With ``FIFO_DEPTH`` 16: no committed unread word is written, at most
        ``FIFO_DEPTH`` words are unread, reads take closed words at the read
        pointer, which steps by at most one, the running burst's report room
        is never taken by data, and the AXI4-Stream word is held under
-       backpressure.
+       backpressure. While TREADY is high, a closed word never waits 6
+       cycles for the read pointer.
      - Bounded, 20 cycles. Assumes the burst framing rules of
        ``snf_out_write``.
+   * - ``snf_out_data``
+     - With ``FIFO_DEPTH`` 16: every data byte placed by a symbol leaves the
+       stream once, in its place, unchanged and before the last word of its
+       frame, and at most the bytes that the FIFO, the word in flight and the
+       stream buffer hold are inside the unit.
+     - Bounded, 14 cycles. Assumes the framing rules, and marked data (see
+       below).
    * - ``snf_regs``
      - The shadow set never changes while an update is pending, so a shadow
        write then has no effect. The active set changes only in the cycle
        after a pending update meets a dwell boundary or a disabled channel.
        PREADY is low in reset.
-     - k-induction, depth 4.
+     - k-induction, depth 8.
    * - ``snf_code_jump``
      - A jump is busy for at most 99 cycles (the step counter reaches
        ``DONE_COUNT``), so command ready returns within that bound.
-     - k-induction, depth 4.
+     - Unbounded, PDR.
    * - ``snf_acq_accum``
-     - No accumulator bank is read and written in one cycle.
-     - Bounded, 16 cycles. Assumes offsets start at 0 and step by one, back
-       to 0 after a multiple of 8. Bank contents are left free.
+     - In every cycle each accumulator bank sees at most one access, a read
+       or a write, and its port enable and write enable carry exactly that
+       access.
+     - Unbounded, PDR. Assumes offsets start at 0 and step by one, back to 0
+       after a multiple of 8, in any cycles. Bank contents are left free.
 
-Note that ``snf_out`` uses a package whose only change is ``FIFO_DEPTH`` 16,
-which ``run.py`` writes to ``build/formal/``. At 1,024 words the RAM is made of
-macros under ``SYNTHESIS``, and no fill state can be reached in a bounded
-run. Its induction is not closed, so it is run bounded. The summary word that
+The ``snf_out`` jobs read a package whose only change is ``FIFO_DEPTH`` 16,
+which ``run.py`` writes to ``build/formal/``. At 1,024 words the RAM is made
+of macros under ``SYNTHESIS``, and no fill state can be reached in a bounded
+run. Their induction is not closed, so they run bounded. The summary word that
 the read stage expands into a report is read twice by design, so the no
-duplication claim for ``snf_out`` is about the read pointer, not the stream
-words. The ``snf_acq_accum`` assumption also allows windows shorter than the
-64-offset minimum, which only adds behaviour.
+duplication claim of ``snf_out`` is about the read pointer, and that of
+``snf_out_data`` is about data bytes, not report words.
+
+``snf_out_data`` follows one data byte chosen by the solver. Because the unit
+only moves data values and report words and never branches on them, every
+other data value and every report word is assumed to be 0 and the chosen
+value nonzero, so any byte that is lost, repeated, reordered or changed shows
+as a wrong byte at the chosen place, or as a frame whose last word leaves
+while the byte is still inside. A byte takes at least 7 cycles from the burst
+opening to the stream, so 14 cycles cover a burst of a few words with its
+report. Each further cycle about doubles the run time, and 14 cycles keep
+``make formal`` within its time. A word closes 7 cycles after reset at the
+earliest, so the progress bound of ``snf_out`` is checked for gaps that start
+up to cycle 14. The simulation form in ``tb_out`` checks the same properties
+with the full 1,024-word FIFO on every test, with a reference queue of the
+data bytes and their frames.
+
+The ``snf_acq_accum`` assumption allows windows shorter than the 64-offset
+minimum, which only adds behaviour. Steps may come in any cycles, which
+covers the code-rate slip (a skipped sample that is not accumulated, and a
+repeated sample that is evaluated one cycle late). The property reads the
+banks' read and write requests and their ports, not the bank numbering, so it
+holds for any bank scheme that keeps those signals.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+The faults below are deliberate test bugs that check each job can find a
+fault. ``make formal-faults`` (``dv/formal/faults.py``) applies each one to a
+copy of the job's sources under ``build/formal/faults/``, never to ``rtl/``,
+and counts it as found only when the job returns a counterexample. A pass, an
+undecided proof or a timeout is a miss and fails the target. The target is
+not part of CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 16 44 34
+
+   * - Fault
+     - Job
+     - Change
+     - Result of ``make formal-faults``
+   * - F1
+     - ``snf_code_jump``
+     - ``DONE_COUNT`` 7 steps later, so a jump outlasts its bound
+     - found, ``f_jump_bound`` at step 102
+   * - F2
+     - ``snf_out_axis``
+     - a word that arrives while the skid entry moves to the head is dropped
+     - found, ``f_count`` at step 5
+   * - F3
+     - ``snf_regs``
+     - a shadow write is accepted while an update is pending
+     - found, ``f_shadow_frozen`` at step 4
+   * - F4
+     - ``snf_regs``
+     - the active set is loaded without a dwell boundary
+     - found, ``f_active_on_apply`` at step 6
+   * - F5
+     - ``snf_out_data``
+     - the second value of a DQPSK pair is replaced by the first
+     - found, ``f_track_value`` at step 7
+   * - F6
+     - ``snf_out_data``
+     - the last data byte of a burst is left out of TKEEP
+     - found, ``f_track_frame`` at step 12
+   * - F7
+     - ``snf_out_data``
+     - the read side's check for a closed word is off by one
+     - found, ``f_track_value`` at step 4
+   * - F8
+     - ``snf_out``
+     - the FIFO is read at the commit pointer
+     - found, ``f_read_in_order`` at step 5
+   * - F9
+     - ``snf_acq_accum``
+     - a read goes to the bank being written
+     - found, ``f_one_access`` at step 7
+   * - F10
+     - ``snf_out``
+     - reads wait for the burst's descriptor, so closed words stall
+     - found, ``f_progress`` at step 14
+
+Before this change, ``snf_out_axis``, ``snf_regs`` and ``snf_code_jump`` ran
+k-induction at depth 4, and a fault that needs more than 4 cycles to show
+came back undecided. Every fault above is found by the jobs as they stand.
 
 Coverage
 --------
@@ -934,5 +1037,5 @@ of the coverage run, every test plan row is reported as not run there, and
      - 90%
      - ``make coverage``
    * - Formal jobs passing
-     - 5 of 5
+     - 6 of 6
      - ``make formal``

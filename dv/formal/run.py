@@ -4,7 +4,7 @@
     python3 dv/formal/run.py [-j N] [JOB ...]
 
 Each job prints PASS or FAIL. Anything but a pass (a failed assertion, an
-error, a timeout or an unknown induction result) fails the run.
+error, a timeout or an undecided proof) fails the run.
 """
 
 from __future__ import annotations
@@ -27,10 +27,13 @@ JOB_TIMEOUT_S = 540
 # Job, what it shows
 JOBS = [
     ("snf_out_axis", "stream buffer: no word lost, duplicated or reordered; word held under backpressure"),
-    ("snf_out", "FIFO at FIFO_DEPTH 16: no unread word overwritten, reads in order, report room kept, word held"),
+    ("snf_out", "FIFO at FIFO_DEPTH 16: no unread word overwritten, reads in order, report room kept, "
+                "word held, a closed word read within 6 cycles while TREADY is high"),
+    ("snf_out_data", "FIFO at FIFO_DEPTH 16: every data byte from symbol to stream once, in order and "
+                     "unchanged, before its frame ends"),
     ("snf_regs", "shadow set frozen while pending, active set only after an apply, PREADY low in reset"),
     ("snf_code_jump", "jump busy for at most 99 cycles"),
-    ("snf_acq_accum", "at most one access per accumulator bank per cycle"),
+    ("snf_acq_accum", "at most one access per accumulator bank per cycle, any step timing"),
 ]
 
 DONE_RE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
@@ -46,13 +49,25 @@ def say(line: str) -> None:
 def option(sby: Path, name: str) -> str:
     for line in sby.read_text().splitlines():
         parts = line.split()
-        if len(parts) == 2 and parts[0] == name:
-            return parts[1]
+        if len(parts) >= 2 and parts[0] == name:
+            return " ".join(parts[1:])
     return "?"
 
 
+def method(sby: Path) -> str:
+    """How the job decides, as the documents state it."""
+    mode, depth = option(sby, "mode"), option(sby, "depth")
+    if mode == "prove" and option(sby, "abc") == "pdr":
+        return "unbounded proof, PDR"
+    if mode == "prove":
+        return f"k-induction, depth {depth}"
+    if mode == "bmc":
+        return f"bounded, depth {depth}"
+    raise SystemExit(f"formal: {sby.name}: mode '{mode}' is not handled")
+
+
 def write_small_package() -> None:
-    """The snf_out job reads the package with a 16-word FIFO."""
+    """The snf_out jobs read the package with a 16-word FIFO."""
     text = (ROOT / "rtl" / "snf_pkg.sv").read_text()
     small, count = re.subn(r"localparam int FIFO_DEPTH = \d+;",
                            "localparam int FIFO_DEPTH = 16;", text)
@@ -67,8 +82,7 @@ def run_job(name: str) -> tuple[bool, str, list[str]]:
     workdir = BUILD / name
     shutil.rmtree(workdir, ignore_errors=True)
     log = BUILD / f"{name}.log"
-    mode, depth = option(sby, "mode"), option(sby, "depth")
-    how = "k-induction" if mode == "prove" else f"bounded, depth {depth}"
+    how = method(sby)
     start = time.monotonic()
     with open(log, "w") as out:
         try:
@@ -86,7 +100,12 @@ def run_job(name: str) -> tuple[bool, str, list[str]]:
                      for m in FAILED_RE.findall(text)})
     status = done[-1][0] if done else "ERROR"
     ok = status == "PASS" and rc == 0
-    verdict = "PASS" if ok else f"FAIL, sby {status}"
+    if ok:
+        verdict = "PASS"
+    elif status == "UNKNOWN":
+        verdict = "FAIL, undecided (no counterexample in the base case, induction not closed)"
+    else:
+        verdict = f"FAIL, sby {status}"
     return ok, f"{verdict} ({how}, {secs:.0f} s, log {log.relative_to(ROOT)})", failed
 
 

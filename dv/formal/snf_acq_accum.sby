@@ -1,9 +1,8 @@
 [options]
-mode bmc
-depth 16
+mode prove
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -D FORMAL --top snf_acq_accum snf_pkg.sv snf_ram_sp_blackbox.sv snf_acq_accum.sv snf_acq_accum_props.sv

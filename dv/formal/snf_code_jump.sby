@@ -1,9 +1,8 @@
 [options]
 mode prove
-depth 4
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -D FORMAL --top snf_code_jump snf_pkg.sv snf_code_jump.sv snf_code_jump_props.sv

@@ -1,9 +1,8 @@
 [options]
 mode prove
-depth 4
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -D FORMAL --top snf_out_axis snf_pkg.sv snf_out_axis.sv snf_out_axis_props.sv

@@ -35,6 +35,9 @@ module snf_out_props
 
   localparam int WORD_W = AXIS_W + KEEP_W + 2;
 
+  // Cycles a closed word may wait for the read pointer while TREADY is high
+  localparam int PROGRESS_BOUND = 6;
+
   logic [ PTR_W-1:0] unread;
   logic [ PTR_W-1:0] closed;
   logic [ PTR_W-1:0] write_offset;
@@ -56,6 +59,14 @@ module snf_out_props
     hold_r     <= o_tvalid && !i_tready;
     word_out_r <= word_out;
     read_ptr_r <= read_ptr;
+  end
+
+  // Count cycles a closed word waits with TREADY high
+  logic [3:0] stall_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || closed == '0 || !i_tready || read_ptr != read_ptr_r) stall_r <= '0;
+    else if (stall_r != '1) stall_r <= stall_r + 4'd1;
   end
 
 `ifdef FORMAL
@@ -116,6 +127,10 @@ module snf_out_props
   f_hold :
   assert property (@(posedge i_clk) !(i_rst_n && run_r && hold_r &&
       (!o_tvalid || word_out != word_out_r)));
+
+  // Progress: a closed word is read within PROGRESS_BOUND cycles of TREADY
+  f_progress :
+  assert property (@(posedge i_clk) !(i_rst_n && 32'(stall_r) >= PROGRESS_BOUND));
 `else
   a_unread_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unread <= PTR_W'(FIFO_DEPTH))
@@ -153,6 +168,10 @@ module snf_out_props
       word_out
   ))
   else $error("snf_out_props: stream word changed under backpressure");
+
+  a_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(stall_r) < PROGRESS_BOUND)
+  else $error("snf_out_props: closed word waited %0d cycles with TREADY high", stall_r);
 `endif
 
 endmodule

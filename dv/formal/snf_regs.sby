@@ -1,9 +1,9 @@
 [options]
 mode prove
-depth 4
+depth 8
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top snf_regs snf_pkg.sv snf_regs.sv snf_regs_props.sv

@@ -8,3 +8,4 @@ rtl/snf_out.sv
 dv/unit/tb_out.sv
 dv/formal/snf_out_axis_props.sv
 dv/formal/snf_out_props.sv
+dv/formal/snf_out_data_props.sv
