@@ -71,11 +71,14 @@ def slack_line(sections, check, corner):
 def summarize(args):
     sections = read_sections(args.report)
     lines = [f"{args.design} {args.stage} summary ({args.report})"]
+    misses = []
 
     for corner in args.corners:
-        lines.append(slack_line(sections, "setup", corner))
-        if args.stage == "pnr":
-            lines.append(slack_line(sections, "hold", corner))
+        checks = ("setup", "hold") if args.stage == "pnr" else ("setup",)
+        for check in checks:
+            lines.append(slack_line(sections, check, corner))
+            if value(sections, f"{check} {corner}", "worst_slack_ps") < 0:
+                misses.append(f"{check} slack at {corner}")
 
     cells = int(value(sections, "size", "cells"))
     macros = int(value(sections, "size", "macros"))
@@ -89,11 +92,19 @@ def summarize(args):
         routed = int(value(sections, "routing", "routed_nets"))
         drc = int(value(sections, "routing", "drc_violations"))
         lines.append(f"routed nets {routed} of {nets}, router DRC violations {drc}")
+        if routed != nets:
+            misses.append(f"{nets - routed} nets not routed")
+        if drc != 0:
+            misses.append(f"{drc} router DRC violations")
 
     lines.append(f"worst setup endpoints at {args.corners[0]}:")
     for start, end, slack in worst_endpoints(sections, args.corners[0]):
         lines.append(f"  {slack:9.1f} ps  {start} -> {end}")
-    return lines
+
+    # A layout must close on every count
+    if args.stage == "pnr":
+        lines.append("layout " + ("MISSED: " + ", ".join(misses) if misses else "closed"))
+    return lines, args.stage == "pnr" and bool(misses)
 
 
 def main():
@@ -104,12 +115,12 @@ def main():
     parser.add_argument("report")
     args = parser.parse_args()
     try:
-        lines = summarize(args)
+        lines, missed = summarize(args)
     except ReportError as error:
         print(f"[{args.stage}] FAILED: {args.report}: {error}", file=sys.stderr)
         return 1
     print("\n".join(lines))
-    return 0
+    return 1 if missed else 0
 
 
 if __name__ == "__main__":

@@ -1,0 +1,153 @@
+#!/usr/bin/env python3
+"""Sunfish-DSSS gate-level tests of the synthesized snf_top.
+
+    python3 dv/netlist/run.py [--netlist FILE] [--top-test NAME]
+
+Icarus runs tb_netlist on the netlist that make synth wrote, with the ASAP7
+RVT cell models and the project's RAM macro models, from an unknown state.
+With --top-test, Verilator also runs that test of dv/top/top.tests on the
+netlist, with the project's flop models in place of the platform's UDPs. Each
+step passes only when its log holds TEST PASSED and no failure line.
+"""
+
+from __future__ import annotations
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+BUILD = ROOT / "build" / "netlist"
+NETLIST = ROOT / "build" / "syn" / "snf_top" / "results" / "asap7" / "snf_top" / "base" / "1_2_yosys.v"
+BENCH = ROOT / "dv" / "netlist" / "tb_netlist.sv"
+MACROS = ROOT / "dv" / "unit" / "snf_asap7_macro_models.sv"
+FLOPS = ROOT / "dv" / "netlist" / "snf_asap7_flop_models.v"
+TOP_FILELIST = ROOT / "dv" / "top" / "tb_top.f"
+TOP_TESTS = ROOT / "dv" / "top" / "top.tests"
+COMPILE_TIMEOUT_S = 3600
+RUN_TIMEOUT_S = 3600
+
+# The combinational model files also define the flops' UDPs behind these guards.
+# Defining the guards keeps the UDPs out of a Verilator build.
+UDP_GUARDS = ["_udp_def_altos_latch_", "_udp_def_altos_dff_err_", "_udp_def_altos_dff_",
+              "_udp_def_altos_dff_r_err_", "_udp_def_altos_dff_r_", "_udp_def_altos_dff_s_err_",
+              "_udp_def_altos_dff_s_", "_udp_def_altos_dff_sr_err_", "_udp_def_altos_dff_sr_0",
+              "_udp_def_altos_dff_sr_1", "_udp_def_altos_latch_r_", "_udp_def_altos_latch_s_",
+              "_udp_def_altos_latch_sr_0", "_udp_def_altos_latch_sr_1"]
+FAIL_RE = re.compile(r"TEST FAILED|%Error|%Fatal|Assertion failed")
+
+
+def cell_folder() -> Path:
+    flow = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
+    return flow / "platforms" / "asap7" / "verilog" / "stdcell"
+
+
+def cell_models() -> list[Path]:
+    folder = cell_folder()
+    models = sorted(folder.glob("*RVT*.v")) + [folder / "empty.v"]
+    missing = [m for m in models if not m.exists()]
+    if len(models) < 2 or missing:
+        raise SystemExit(f"[netlist] FAIL: ASAP7 cell models not found in {folder}")
+    return models
+
+
+def passed(text: str) -> bool:
+    return "TEST PASSED" in text and not FAIL_RE.search(text)
+
+
+def top_test(name: str) -> list[str]:
+    """Seed and plusargs of one test of dv/top/top.tests."""
+    for line in TOP_TESTS.read_text().splitlines():
+        cols = [c.strip() for c in line.split("|")]
+        if len(cols) >= 4 and cols[0] == name:
+            if cols[1] != "tb_top" or (len(cols) > 4 and any(cols[4:])):
+                raise SystemExit(f"[netlist] FAIL: {name} is not a plain tb_top test")
+            seed = int(cols[2], 0)
+            return [f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+seed={seed}",
+                    *cols[3].split()]
+    raise SystemExit(f"[netlist] FAIL: {name} is not in {TOP_TESTS.relative_to(ROOT)}")
+
+
+def run_top_test(name: str, netlist: Path) -> bool:
+    """Build tb_top on the netlist in Verilator and run one test."""
+    plusargs = top_test(name)
+    bench = [line.strip() for line in TOP_FILELIST.read_text().splitlines()
+             if line.strip() and not line.strip().startswith(("-f", "//", "#"))]
+    combinational = [m for m in sorted(cell_folder().glob("*RVT*.v")) if "_SEQ_" not in m.name]
+    work = BUILD / "tb_top"
+    work.mkdir(parents=True, exist_ok=True)
+    command = ["verilator", "--binary", "--timing", "--assert", "--x-initial", "unique",
+               "--x-assign", "unique", "-Wno-fatal", "-Wno-SPECIFYIGN", "-O1", "-j", "2", "--top-module", "tb_top",
+               "--Mdir", str(work / "obj"), *[f"+define+{g}" for g in UDP_GUARDS],
+               *[str(ROOT / b) if not b.startswith("+") else b.replace("+incdir+", f"+incdir+{ROOT}/")
+                 for b in bench],
+               str(netlist), str(MACROS), str(FLOPS), *map(str, combinational),
+               str(cell_folder() / "empty.v")]
+    step("verilator tb_top", command, BUILD / "verilator.log", COMPILE_TIMEOUT_S)
+    text = step(f"tb_top {name}", [str(work / "obj" / "Vtb_top"), *plusargs],
+                BUILD / f"{name}.log", RUN_TIMEOUT_S, check_rc=False)
+    ok = passed(text)
+    print(f"[netlist] {name} on the netlist in Verilator: {'PASS' if ok else 'FAIL'}")
+    return ok
+
+
+def step(label: str, command: list[str], log: Path, timeout: int, check_rc: bool = True) -> str:
+    print(f"[netlist] {label} (log {log.relative_to(ROOT)})", flush=True)
+    start = time.monotonic()
+    with open(log, "w") as out:
+        try:
+            rc = subprocess.run(command, cwd=BUILD, stdout=out, stderr=subprocess.STDOUT,
+                                timeout=timeout, check=False).returncode
+        except subprocess.TimeoutExpired:
+            raise SystemExit(f"[netlist] FAIL: {label} timed out after {timeout} s") from None
+    text = log.read_text(errors="replace")
+    print(f"[netlist] {label}: exit {rc} after {time.monotonic() - start:.0f} s", flush=True)
+    if rc != 0 and check_rc:
+        print("\n".join(text.splitlines()[-20:]))
+        raise SystemExit(f"[netlist] FAIL: {label} exited with {rc}")
+    return text
+
+
+def main() -> int:
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("--netlist", type=Path, default=NETLIST, help="gate-level netlist of snf_top")
+    ap.add_argument("--top-test", metavar="NAME", help="also run this tb_top test in Verilator")
+    args = ap.parse_args()
+
+    netlist = args.netlist.resolve()
+    if not netlist.exists():
+        print(f"[netlist] FAIL: {netlist} not found, run make synth first")
+        return 1
+    for tool in ("iverilog", "vvp") + (("verilator",) if args.top_test else ()):
+        if shutil.which(tool) is None:
+            print(f"[netlist] FAIL: {tool} not found on PATH")
+            return 1
+    BUILD.mkdir(parents=True, exist_ok=True)
+
+    # Compile the bench, the netlist and the models
+    sources = [BENCH, netlist, MACROS] + cell_models()
+    step("iverilog", ["iverilog", "-g2012", "-s", "tb_netlist", "-o", "tb_netlist.vvp",
+                      *map(str, sources)], BUILD / "iverilog.log", COMPILE_TIMEOUT_S)
+
+    # Run from an unknown state
+    text = step("vvp", ["vvp", "-n", "tb_netlist.vvp"], BUILD / "vvp.log", RUN_TIMEOUT_S)
+    for line in text.splitlines():
+        if line.startswith(("netlist:", "ERROR")):
+            print(f"    {line}")
+    ok = passed(text)
+    print(f"[netlist] tb_netlist on the netlist in Icarus: {'PASS' if ok else 'FAIL'}")
+
+    # One top-level test in Verilator
+    if args.top_test:
+        ok = run_top_test(args.top_test, netlist) and ok
+    print(f"[netlist] {'PASS' if ok else 'FAIL'}: {netlist.name}")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
