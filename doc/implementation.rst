@@ -88,8 +88,10 @@ compiles with the same files:
 
 Synthesis uses the slang frontend, which defines ``SYNTHESIS``, so the RAM
 wrappers take their macro branches. The design is flattened.
-``SYNTH_MEMORY_MAX_BITS`` keeps its ORFS default of 4,096 bits, so an array
-that is larger than that and is not behind a wrapper stops synthesis.
+``SYNTH_MEMORY_MAX_BITS`` is 16,384 bits, just above the 2,048 x 8 delay line
+of the matched filter. That line and the 512 x 15 quarter-wave sine table are
+built from flops and logic by design, and every RAM goes through a wrapper. An
+array larger than the limit that is not behind a wrapper stops synthesis.
 
 Two settings keep carry chains fast. ``ADDER_MAP_FILE`` is empty, so adders
 are built from the carry-lookahead map and mapped by ABC. The platform's own
@@ -135,10 +137,15 @@ against the nets that need a route, and the router's DRC violation count. The
 slack comes from OpenSTA on the parasitics that OpenRCX extracted from the
 routed design, with the propagated clock. The DRC count is the detailed
 router's (``reports/.../5_route_drc.rpt``), not a KLayout run on the GDS.
+``make pnr`` fails when a section of the report is missing, when a net is left
+unrouted, when the router reports a DRC violation, or when setup or hold slack
+is negative at either corner.
 
-Run it unit by unit. The full top is expected to exceed 40,000 cells, and the
-units synthesized so far already add up to more than 500,000 (see Results), so
-the top is too large for a routine run. ``make pnr`` is not part of CI.
+Run it unit by unit, one layout at a time. About 30,000 cells route in an hour
+on two cores, and 60,000 cells take 18 GB, so keep a layout under about 25,000
+cells. A unit above 40,000 cells is laid out at a reduced size through its
+parameters, or split. The whole top (see Results) is far too large for a
+layout, and ``make pnr`` is not part of CI.
 
 The floorplan is sized from ``CORE_UTILIZATION = 40`` (percent, macros
 included) and the platform's placement density of 0.60. Macros are placed by
@@ -156,6 +163,31 @@ the flow with a 2 um halo.
      - the five worst setup paths at WC in full
    * - ``pnr.log``, ``pnr_report.log``
      - output of the flow and of the report step
+
+Testing the netlist
+-------------------
+
+``make netlist`` simulates the netlist that ``make synth`` wrote for
+``snf_top`` (``build/syn/snf_top/results/asap7/snf_top/base/1_2_yosys.v``).
+Give another netlist with ``NETLIST=<file>``. The target is not part of CI,
+because it needs the whole-top synthesis first.
+
+The bench ``dv/netlist/tb_netlist.sv`` runs in Icarus with the platform's RVT
+cell models, ``empty.v`` and the project's RAM macro models
+(``dv/unit/snf_asap7_macro_models.sv``). Icarus is four-state, so every flop
+starts as X. The bench drives every input to a known value, holds ``i_rst_n``
+low for 4 cycles and checks that ``o_pready``, ``o_pslverr``, ``o_tvalid``,
+``o_tlast``, ``o_tuser`` and ``o_irq`` are 0 or 1 in reset and in each of the
+32 idle cycles after it, with ``PREADY`` low in reset. It then reads ``ID``,
+writes and reads back ``IRQ_ENABLE``, reads ``IRQ_STATUS`` and checks the
+``PSLVERR`` answers to an unmapped address and to a write to ``ID``. It
+prints ``TEST PASSED`` only when every check holds.
+
+``python3 dv/netlist/run.py --top-test <test>`` also builds ``tb_top`` on the
+netlist in Verilator and runs one test of ``dv/top/top.tests``. The platform's
+flop models are UDP tables, which Verilator does not read, so this build uses
+the project's flop models in ``dv/netlist/snf_asap7_flop_models.v``, and
+Verilator's random initial values stand in for X.
 
 Constraints
 -----------
@@ -345,24 +377,10 @@ WNS is 0 when the worst slack is positive.
      - 2,663.1
      - 2,247.2
 
-Three designs stop at the flow's memory check, which rejects any inferred
-memory over ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits) before mapping.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Measured by
-     - Result
-   * - ``make synth DESIGN=snf_frontend``
-     - fails, the 512 x 15 sine table of ``snf_frontend_sincos`` (two
-       instances) is inferred as a 7,680-bit ROM
-   * - ``make synth DESIGN=snf_acq``
-     - fails, the 2,048 x 8 delay line ``line_r`` in ``snf_acq_filter`` is
-       inferred as a 16,384-bit memory
-   * - ``make synth``
-     - fails on the same three memories, so there are no figures for
-       ``snf_top``
+``snf_frontend`` and ``snf_acq`` have no row. At a limit of 4,096 bits they
+stopped at the memory check on the sine table and the delay line. At 16,384
+bits both pass it, as the whole-top run below shows, but they were not
+synthesized alone for this table.
 
 The worst paths start at input ports in every unit, so each one includes the
 375.2 ps input budget. The full paths are in ``synth_paths.txt``.

@@ -994,6 +994,10 @@ not part of CI.
 Before this change, ``snf_out_axis``, ``snf_regs`` and ``snf_code_jump`` ran
 k-induction at depth 4, and a fault that needs more than 4 cycles to show
 came back undecided. Every fault above is found by the jobs as they stand.
+F6 and F10 were also applied by hand to copies of the RTL and run through the
+``out_*`` tests of ``tb_out``, to check the simulation forms. The frame check
+of ``snf_out_data_props`` failed 14 of the 15 tests on F6, and
+``a_progress`` failed 8 of the 15 on F10.
 
 Coverage
 --------

@@ -96,8 +96,12 @@ def run_top_test(name: str, netlist: Path) -> bool:
     return ok
 
 
+def shown(path: Path) -> str:
+    return str(path.relative_to(ROOT)) if path.is_relative_to(ROOT) else str(path)
+
+
 def step(label: str, command: list[str], log: Path, timeout: int, check_rc: bool = True) -> str:
-    print(f"[netlist] {label} (log {log.relative_to(ROOT)})", flush=True)
+    print(f"[netlist] {label} (log {shown(log)})", flush=True)
     start = time.monotonic()
     with open(log, "w") as out:
         try:
@@ -145,7 +149,7 @@ def main() -> int:
     # One top-level test in Verilator
     if args.top_test:
         ok = run_top_test(args.top_test, netlist) and ok
-    print(f"[netlist] {'PASS' if ok else 'FAIL'}: {netlist.name}")
+    print(f"[netlist] {'PASS' if ok else 'FAIL'}: {shown(netlist)}")
     return 0 if ok else 1
 
 
