@@ -16,6 +16,7 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -104,10 +105,15 @@ def step(label: str, command: list[str], log: Path, timeout: int, check_rc: bool
     print(f"[netlist] {label} (log {shown(log)})", flush=True)
     start = time.monotonic()
     with open(log, "w") as out:
+        # Run in its own process group, so a timeout also ends the compilers
+        # that a Verilator build starts.
+        proc = subprocess.Popen(command, cwd=BUILD, stdout=out, stderr=subprocess.STDOUT,
+                                start_new_session=True)
         try:
-            rc = subprocess.run(command, cwd=BUILD, stdout=out, stderr=subprocess.STDOUT,
-                                timeout=timeout, check=False).returncode
+            rc = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
             raise SystemExit(f"[netlist] FAIL: {label} timed out after {timeout} s") from None
     text = log.read_text(errors="replace")
     print(f"[netlist] {label}: exit {rc} after {time.monotonic() - start:.0f} s", flush=True)
