@@ -141,10 +141,11 @@ router's (``reports/.../5_route_drc.rpt``), not a KLayout run on the GDS.
 unrouted, when the router reports a DRC violation, or when setup or hold slack
 is negative at either corner.
 
-Run it unit by unit, one layout at a time. About 30,000 cells route in an hour
-on two cores, and 60,000 cells take 18 GB, so keep a layout under about 25,000
-cells. A unit above 40,000 cells is laid out at a reduced size through its
-parameters, or split. The whole top (see Results) is far too large for a
+Run it unit by unit, one layout at a time, and keep a layout under about
+25,000 cells, because memory and run time grow quickly with size. The
+10,000-cell ``snf_carrier`` peaked at 5.2 GB in detailed routing and took over
+two hours on two cores of a shared machine. A unit above 40,000 cells is laid
+out at a reduced size through its parameters, or split. The whole top (see Results) is far too large for a
 layout, and ``make pnr`` is not part of CI.
 
 The floorplan is sized from ``CORE_UTILIZATION = 40`` (percent, macros
@@ -413,11 +414,17 @@ The worst paths start at input ports in every unit, so each one includes the
      - +163.3
      - from ``i_cfg.lock_dwell``, a 32-bit by 8-bit multiply
 
-``make pnr`` was run on one small module to check the target end to end.
+Layout
+~~~~~~
+
+``make pnr`` was first run on one small module to check the target end to
+end. The units of the block list are laid out smallest first, each at its full
+size and on the RTL of the commit named, because each is below the 25,000-cell
+limit for a layout. No unit above 40,000 cells has been laid out.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 34 66
 
    * - Measured by
      - Result
@@ -425,19 +432,38 @@ The worst paths start at input ports in every unit, so each one includes the
      - setup worst slack +662.3 ps at WC and +1,130.1 ps at BC, hold worst
        slack +11.5 ps at WC and +6.7 ps at BC, 1,843 cells, 1,907 of 1,907
        nets routed, 0 router DRC violations
-   * - ``make pnr DESIGN=snf_carrier``
-     - stopped after 20 minutes in detailed routing, with 1,483 violations
-       left after the first router iteration
+   * - ``make pnr DESIGN=snf_carrier`` (full size, commit ``a92abdc``)
+     - setup worst slack +316.1 ps at WC and +968.3 ps at BC, hold worst
+       slack +51.1 ps at WC and +14.7 ps at BC, 9,995 cells, 10,361 of
+       10,361 nets routed, 0 router DRC violations after 6 router iterations
+       (1,483 violations after the first). The run took 2 hours 20 minutes
+       on two cores of a heavily shared machine, 1 hour 15 minutes of it in
+       detailed routing.
+
+Whole top
+~~~~~~~~~
+
+``make synth`` on ``snf_top`` was run from commit ``a92abdc`` with two cores on
+a heavily shared machine. It passed the memory check and Yosys's coarse and
+fine synthesis, and after more than two hours it was still in the ABC mapping
+step, which alone had used about an hour of CPU on a BLIF input of 139 MB,
+when this revision was committed. The whole top therefore
+has no cell count, macro count or slack in this guide, and the paths between
+units (the shared history into the twelve Farrow interpolators, the finger
+dumps into the symbol unit and the configuration fan-out from the registers)
+have not been timed. Yosys held about 5 GB during the run.
 
 Not run
 -------
 
 These were not run, so this guide gives no figures for them:
 
-* ``make pnr`` to completion on any unit of the block list (the
-  ``snf_carrier`` run was stopped, the others were not started).
-* ``make pnr`` on ``snf_top``, and ``make synth`` on ``snf_top`` past the
-  memory check.
+* ``make synth`` of ``snf_top`` to its report, so there is no whole-top worst
+  slack, cell count or macro count, and no timing of the paths between units.
+* ``make netlist``, because it needs the whole-top netlist. The bench and
+  runner were checked only on a stand-in ``snf_top`` with the same ports.
+* ``make pnr`` of ``snf_regs``, ``snf_dwell``, ``snf_out`` and every larger
+  unit.
 * ``make synth-units`` as one command. Each unit was run with its own
   ``make synth``.
 * KLayout DRC and LVS on the final GDS, the TC corner, power analysis, and

@@ -856,6 +856,9 @@ ways:
 - a bounded check, which holds only for the stated number of cycles after
   reset.
 
+``make formal J=2`` took 5 minutes 48 seconds on a heavily shared machine, of
+which 1 minute 34 seconds was CPU time.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 54 30
