@@ -444,22 +444,44 @@ Whole top
 ~~~~~~~~~
 
 ``make synth`` on ``snf_top`` was run from commit ``a92abdc`` with two cores on
-a heavily shared machine. It passed the memory check and Yosys's coarse and
-fine synthesis, and after more than two hours it was still in the ABC mapping
-step, which alone had used about an hour of CPU on a BLIF input of 139 MB,
-when this revision was committed. The whole top therefore
-has no cell count, macro count or slack in this guide, and the paths between
-units (the shared history into the twelve Farrow interpolators, the finger
-dumps into the symbol unit and the configuration fan-out from the registers)
-have not been timed. Yosys held about 5 GB during the run.
+a heavily shared machine. Yosys took 2 hours 50 minutes (4,862 seconds of it
+in ABC) and peaked at 7.5 GB. Its statistics
+(``reports/asap7/snf_top/base/synth_stat.txt``) give the size below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure
+     - Value
+     - Measured by
+   * - Cells, macros included
+     - 986,012
+     - ``make synth``, Yosys statistics
+   * - RAM macros
+     - 19 (8 ``fakeram7_256x256``, 10 ``fakeregfile_128x64``, 1
+       ``fakeregfile_64x64``)
+     - ``make synth``, Yosys statistics
+   * - Cell area
+     - 158,512.6 um2, 27.5% of it in flops
+     - ``make synth``, Yosys statistics
+   * - Worst setup slack at WC
+     - not measured
+     - ``make synth``, report step
+
+The report step, which loads the netlist into OpenROAD and times it, had not
+finished when this revision was committed, so the whole top has no slack in
+this guide, and the paths between units (the shared history into the twelve
+Farrow interpolators, the finger dumps into the symbol unit and the
+configuration fan-out from the registers) have not been timed.
 
 Not run
 -------
 
 These were not run, so this guide gives no figures for them:
 
-* ``make synth`` of ``snf_top`` to its report, so there is no whole-top worst
-  slack, cell count or macro count, and no timing of the paths between units.
+* The report step of ``make synth`` on ``snf_top``, so there is no whole-top
+  worst slack and no timing of the paths between units.
 * ``make netlist``, because it needs the whole-top netlist. The bench and
   runner were checked only on a stand-in ``snf_top`` with the same ports.
 * ``make pnr`` of ``snf_regs``, ``snf_dwell``, ``snf_out`` and every larger
