@@ -466,22 +466,52 @@ in ABC) and peaked at 7.5 GB. Its statistics
      - 158,512.6 um2, 27.5% of it in flops
      - ``make synth``, Yosys statistics
    * - Worst setup slack at WC
-     - not measured
-     - ``make synth``, report step
+     - -86.6 ps (TNS -1,045.1 ps)
+     - ``make synth``, ``synth_report.txt``
 
-The report step, which loads the netlist into OpenROAD and times it, had not
-finished when this revision was committed, so the whole top has no slack in
-this guide, and the paths between units (the shared history into the twelve
+The five worst endpoints fail. Each is reported to the owner of its file, and
+none is fixed in this revision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 12 28
+
+   * - Start point
+     - End point
+     - Slack (ps)
+     - Logic on the path
+   * - a flop with a large fan-out, unnamed in the netlist
+     - ``u_symbol.u_hyp.want_r[19]``
+     - -86.6
+     - a chain of 18 buffers (840 ps) from the synthesis buffering of its
+       fan-out, then an add and compare chain
+   * - ``u_symbol.u_hyp.h3_hyp_r[1]``
+     - ``u_symbol.u_hyp.h4_rr_r[31]``
+     - -56.1
+     - operand select and a 32-bit arithmetic chain, about 40 cells
+   * - ``u_frontend.dc_shift_r[0]``
+     - ``u_frontend.u_dc.g_rail[1].csa_a[26]``
+     - -51.3
+     - variable shift into the carry-save add of the DC filter
+   * - ``i_paddr[8]``
+     - ``o_prdata[6]``
+     - -41.8
+     - APB read decode and multiplexer, with the 375.2 ps budget at both
+       ports
+
+The buffer chain on the worst path comes from synthesis, which buffers a
+large fan-out as a linear chain. Placement rebuilds it as a tree, so that path
+is likely to improve after placement, but the whole top has not been placed.
+Only the five worst endpoints are listed. The TNS shows that more endpoints
+fail, and whether the paths between units (the shared history into the twelve
 Farrow interpolators, the finger dumps into the symbol unit and the
-configuration fan-out from the registers) have not been timed.
+configuration fan-out from the registers) are among them was not checked.
 
 Not run
 -------
 
 These were not run, so this guide gives no figures for them:
 
-* The report step of ``make synth`` on ``snf_top``, so there is no whole-top
-  worst slack and no timing of the paths between units.
 * ``make netlist``, because it needs the whole-top netlist. The bench and
   runner were checked only on a stand-in ``snf_top`` with the same ports.
 * ``make pnr`` of ``snf_regs``, ``snf_dwell``, ``snf_out`` and every larger
