@@ -445,8 +445,7 @@ Whole top
 
 ``make synth`` on ``snf_top`` was run from commit ``a92abdc`` with two cores on
 a heavily shared machine. Yosys took 2 hours 50 minutes (4,862 seconds of it
-in ABC) and peaked at 7.5 GB. Its statistics
-(``reports/asap7/snf_top/base/synth_stat.txt``) give the size below.
+in ABC) and peaked at 7.5 GB.
 
 .. list-table::
    :header-rows: 1
@@ -455,16 +454,16 @@ in ABC) and peaked at 7.5 GB. Its statistics
    * - Figure
      - Value
      - Measured by
-   * - Cells, macros included
-     - 986,012
-     - ``make synth``, Yosys statistics
+   * - Standard cells
+     - 985,993
+     - ``make synth``, ``synth_report.txt``
    * - RAM macros
      - 19 (8 ``fakeram7_256x256``, 10 ``fakeregfile_128x64``, 1
        ``fakeregfile_64x64``)
-     - ``make synth``, Yosys statistics
-   * - Cell area
-     - 158,512.6 um2, 27.5% of it in flops
-     - ``make synth``, Yosys statistics
+     - ``make synth``, ``synth_report.txt`` and Yosys statistics
+   * - Area
+     - 133,516.3 um2 of cells and 25,387.0 um2 of macros
+     - ``make synth``, ``synth_report.txt``
    * - Worst setup slack at WC
      - -86.6 ps (TNS -1,045.1 ps)
      - ``make synth``, ``synth_report.txt``
