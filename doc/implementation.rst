@@ -184,6 +184,11 @@ writes and reads back ``IRQ_ENABLE``, reads ``IRQ_STATUS`` and checks the
 ``PSLVERR`` answers to an unmapped address and to a write to ``ID``. It
 prints ``TEST PASSED`` only when every check holds.
 
+``make netlist`` on the ``snf_top`` netlist of commit ``a92abdc`` passed: 82
+checks and 0 errors in Icarus, with every control output known in reset and
+after it. Icarus took 3 minutes to compile the netlist, with about 10 GB of
+memory, and 2 minutes to run it.
+
 ``python3 dv/netlist/run.py --top-test <test>`` also builds ``tb_top`` on the
 netlist in Verilator and runs one test of ``dv/top/top.tests``. The platform's
 flop models are UDP tables, which Verilator does not read, so this build uses
@@ -511,8 +516,10 @@ Not run
 
 These were not run, so this guide gives no figures for them:
 
-* ``make netlist``, because it needs the whole-top netlist. The bench and
-  runner were checked only on a stand-in ``snf_top`` with the same ports.
+* ``python3 dv/netlist/run.py --top-test <test>``, a ``tb_top`` test on the
+  whole-top netlist in Verilator. A build of ``tb_top`` on the RTL alone
+  through the same runner did not finish compiling within its hour on the
+  shared machine, so the netlist build was not tried.
 * ``make pnr`` of ``snf_regs``, ``snf_dwell``, ``snf_out`` and every larger
   unit.
 * ``make synth-units`` as one command. Each unit was run with its own
