@@ -88,8 +88,10 @@ compiles with the same files:
 
 Synthesis uses the slang frontend, which defines ``SYNTHESIS``, so the RAM
 wrappers take their macro branches. The design is flattened.
-``SYNTH_MEMORY_MAX_BITS`` keeps its ORFS default of 4,096 bits, so an array
-that is larger than that and is not behind a wrapper stops synthesis.
+``SYNTH_MEMORY_MAX_BITS`` is 16,384 bits, just above the 2,048 x 8 delay line
+of the matched filter. That line and the 512 x 15 quarter-wave sine table are
+built from flops and logic by design, and every RAM goes through a wrapper. An
+array larger than the limit that is not behind a wrapper stops synthesis.
 
 Two settings keep carry chains fast. ``ADDER_MAP_FILE`` is empty, so adders
 are built from the carry-lookahead map and mapped by ABC. The platform's own
@@ -135,10 +137,16 @@ against the nets that need a route, and the router's DRC violation count. The
 slack comes from OpenSTA on the parasitics that OpenRCX extracted from the
 routed design, with the propagated clock. The DRC count is the detailed
 router's (``reports/.../5_route_drc.rpt``), not a KLayout run on the GDS.
+``make pnr`` fails when a section of the report is missing, when a net is left
+unrouted, when the router reports a DRC violation, or when setup or hold slack
+is negative at either corner.
 
-Run it unit by unit. The full top is expected to exceed 40,000 cells, and the
-units synthesized so far already add up to more than 500,000 (see Results), so
-the top is too large for a routine run. ``make pnr`` is not part of CI.
+Run it unit by unit, one layout at a time, and keep a layout under about
+25,000 cells, because memory and run time grow quickly with size. The
+10,000-cell ``snf_carrier`` peaked at 5.2 GB in detailed routing and took over
+two hours on two cores of a shared machine. A unit above 40,000 cells is laid
+out at a reduced size through its parameters, or split. The whole top (see Results) is far too large for a
+layout, and ``make pnr`` is not part of CI.
 
 The floorplan is sized from ``CORE_UTILIZATION = 40`` (percent, macros
 included) and the platform's placement density of 0.60. Macros are placed by
@@ -156,6 +164,36 @@ the flow with a 2 um halo.
      - the five worst setup paths at WC in full
    * - ``pnr.log``, ``pnr_report.log``
      - output of the flow and of the report step
+
+Testing the netlist
+-------------------
+
+``make netlist`` simulates the netlist that ``make synth`` wrote for
+``snf_top`` (``build/syn/snf_top/results/asap7/snf_top/base/1_2_yosys.v``).
+Give another netlist with ``NETLIST=<file>``. The target is not part of CI,
+because it needs the whole-top synthesis first.
+
+The bench ``dv/netlist/tb_netlist.sv`` runs in Icarus with the platform's RVT
+cell models, ``empty.v`` and the project's RAM macro models
+(``dv/unit/snf_asap7_macro_models.sv``). Icarus is four-state, so every flop
+starts as X. The bench drives every input to a known value, holds ``i_rst_n``
+low for 4 cycles and checks that ``o_pready``, ``o_pslverr``, ``o_tvalid``,
+``o_tlast``, ``o_tuser`` and ``o_irq`` are 0 or 1 in reset and in each of the
+32 idle cycles after it, with ``PREADY`` low in reset. It then reads ``ID``,
+writes and reads back ``IRQ_ENABLE``, reads ``IRQ_STATUS`` and checks the
+``PSLVERR`` answers to an unmapped address and to a write to ``ID``. It
+prints ``TEST PASSED`` only when every check holds.
+
+``make netlist`` on the ``snf_top`` netlist of commit ``a92abdc`` passed: 82
+checks and 0 errors in Icarus, with every control output known in reset and
+after it. Icarus took 3 minutes to compile the netlist, with about 10 GB of
+memory, and 2 minutes to run it.
+
+``python3 dv/netlist/run.py --top-test <test>`` also builds ``tb_top`` on the
+netlist in Verilator and runs one test of ``dv/top/top.tests``. The platform's
+flop models are UDP tables, which Verilator does not read, so this build uses
+the project's flop models in ``dv/netlist/snf_asap7_flop_models.v``, and
+Verilator's random initial values stand in for X.
 
 Constraints
 -----------
@@ -345,24 +383,10 @@ WNS is 0 when the worst slack is positive.
      - 2,663.1
      - 2,247.2
 
-Three designs stop at the flow's memory check, which rejects any inferred
-memory over ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits) before mapping.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Measured by
-     - Result
-   * - ``make synth DESIGN=snf_frontend``
-     - fails, the 512 x 15 sine table of ``snf_frontend_sincos`` (two
-       instances) is inferred as a 7,680-bit ROM
-   * - ``make synth DESIGN=snf_acq``
-     - fails, the 2,048 x 8 delay line ``line_r`` in ``snf_acq_filter`` is
-       inferred as a 16,384-bit memory
-   * - ``make synth``
-     - fails on the same three memories, so there are no figures for
-       ``snf_top``
+``snf_frontend`` and ``snf_acq`` have no row. At a limit of 4,096 bits they
+stopped at the memory check on the sine table and the delay line. At 16,384
+bits both pass it, as the whole-top run below shows, but they were not
+synthesized alone for this table.
 
 The worst paths start at input ports in every unit, so each one includes the
 375.2 ps input budget. The full paths are in ``synth_paths.txt``.
@@ -395,11 +419,17 @@ The worst paths start at input ports in every unit, so each one includes the
      - +163.3
      - from ``i_cfg.lock_dwell``, a 32-bit by 8-bit multiply
 
-``make pnr`` was run on one small module to check the target end to end.
+Layout
+~~~~~~
+
+``make pnr`` was first run on one small module to check the target end to
+end. The units of the block list are laid out smallest first, each at its full
+size and on the RTL of the commit named, because each is below the 25,000-cell
+limit for a layout. No unit above 40,000 cells has been laid out.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 34 66
 
    * - Measured by
      - Result
@@ -407,19 +437,91 @@ The worst paths start at input ports in every unit, so each one includes the
      - setup worst slack +662.3 ps at WC and +1,130.1 ps at BC, hold worst
        slack +11.5 ps at WC and +6.7 ps at BC, 1,843 cells, 1,907 of 1,907
        nets routed, 0 router DRC violations
-   * - ``make pnr DESIGN=snf_carrier``
-     - stopped after 20 minutes in detailed routing, with 1,483 violations
-       left after the first router iteration
+   * - ``make pnr DESIGN=snf_carrier`` (full size, commit ``a92abdc``)
+     - setup worst slack +316.1 ps at WC and +968.3 ps at BC, hold worst
+       slack +51.1 ps at WC and +14.7 ps at BC, 9,995 cells, 10,361 of
+       10,361 nets routed, 0 router DRC violations after 6 router iterations
+       (1,483 violations after the first). The run took 2 hours 20 minutes
+       on two cores of a heavily shared machine, 1 hour 15 minutes of it in
+       detailed routing.
+
+Whole top
+~~~~~~~~~
+
+``make synth`` on ``snf_top`` was run from commit ``a92abdc`` with two cores on
+a heavily shared machine. Yosys took 2 hours 50 minutes (4,862 seconds of it
+in ABC) and peaked at 7.5 GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure
+     - Value
+     - Measured by
+   * - Standard cells
+     - 985,993
+     - ``make synth``, ``synth_report.txt``
+   * - RAM macros
+     - 19 (8 ``fakeram7_256x256``, 10 ``fakeregfile_128x64``, 1
+       ``fakeregfile_64x64``)
+     - ``make synth``, ``synth_report.txt`` and Yosys statistics
+   * - Area
+     - 133,516.3 um2 of cells and 25,387.0 um2 of macros
+     - ``make synth``, ``synth_report.txt``
+   * - Worst setup slack at WC
+     - -86.6 ps (TNS -1,045.1 ps)
+     - ``make synth``, ``synth_report.txt``
+
+The five worst endpoints fail. Each is reported to the owner of its file, and
+none is fixed in this revision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 12 28
+
+   * - Start point
+     - End point
+     - Slack (ps)
+     - Logic on the path
+   * - a flop with a large fan-out, unnamed in the netlist
+     - ``u_symbol.u_hyp.want_r[19]``
+     - -86.6
+     - a chain of 18 buffers (840 ps) from the synthesis buffering of its
+       fan-out, then an add and compare chain
+   * - ``u_symbol.u_hyp.h3_hyp_r[1]``
+     - ``u_symbol.u_hyp.h4_rr_r[31]``
+     - -56.1
+     - operand select and a 32-bit arithmetic chain, about 40 cells
+   * - ``u_frontend.dc_shift_r[0]``
+     - ``u_frontend.u_dc.g_rail[1].csa_a[26]``
+     - -51.3
+     - variable shift into the carry-save add of the DC filter
+   * - ``i_paddr[8]``
+     - ``o_prdata[6]``
+     - -41.8
+     - APB read decode and multiplexer, with the 375.2 ps budget at both
+       ports
+
+The buffer chain on the worst path comes from synthesis, which buffers a
+large fan-out as a linear chain. Placement rebuilds it as a tree, so that path
+is likely to improve after placement, but the whole top has not been placed.
+Only the five worst endpoints are listed. The TNS shows that more endpoints
+fail, and whether the paths between units (the shared history into the twelve
+Farrow interpolators, the finger dumps into the symbol unit and the
+configuration fan-out from the registers) are among them was not checked.
 
 Not run
 -------
 
 These were not run, so this guide gives no figures for them:
 
-* ``make pnr`` to completion on any unit of the block list (the
-  ``snf_carrier`` run was stopped, the others were not started).
-* ``make pnr`` on ``snf_top``, and ``make synth`` on ``snf_top`` past the
-  memory check.
+* ``python3 dv/netlist/run.py --top-test <test>``, a ``tb_top`` test on the
+  whole-top netlist in Verilator. A build of ``tb_top`` on the RTL alone
+  through the same runner did not finish compiling within its hour on the
+  shared machine, so the netlist build was not tried.
+* ``make pnr`` of ``snf_regs``, ``snf_dwell``, ``snf_out`` and every larger
+  unit.
 * ``make synth-units`` as one command. Each unit was run with its own
   ``make synth``.
 * KLayout DRC and LVS on the final GDS, the TC corner, power analysis, and
