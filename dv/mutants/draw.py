@@ -25,6 +25,9 @@ UNITS = {
     "snf_acq": (["rtl/snf_acq*.sv"], "dv/unit/acq.tests"),
     "snf_interp_finger": (["rtl/snf_interp.sv", "rtl/snf_farrow.sv", "rtl/snf_finger*.sv"],
                           "dv/unit/interp_finger.tests"),
+    "snf_symbol": (["rtl/snf_symbol*.sv"], "dv/unit/symbol.tests"),
+    "snf_burst": (["rtl/snf_burst*.sv"], "dv/unit/burst.tests"),
+    "snf_dwell": (["rtl/snf_dwell*.sv"], "dv/unit/dwell.tests"),
     "snf_out": (["rtl/snf_out*.sv"], "dv/unit/out.tests"),
     "snf_regs": (["rtl/snf_regs.sv"], "dv/unit/regs.tests"),
 }
