@@ -77,6 +77,7 @@ module tb_symbol;
   int verbose;
   int bursts;
   int uw_extra;
+  int hyp_shift;
 
   // Transmitted burst
   int total_symbols;
@@ -256,6 +257,104 @@ module tb_symbol;
   bit start_request = 1'b0;
   bit end_request = 1'b0;
 
+  // Probe the finger events
+  logic [NUM_FINGERS-1:0] event_valid;
+  logic [NUM_FINGERS-1:0] event_d_ok;
+  logic [NUM_FINGERS-1:0] event_t_ok;
+  logic [SYM_INDEX_W-1:0] event_index[NUM_FINGERS];
+
+  for (genvar f = 0; f < NUM_FINGERS; f++) begin : g_probe
+    assign event_valid[f] = u_dut.g_finger[f].u_finger.o_event_valid;
+    assign event_d_ok[f]  = u_dut.g_finger[f].u_finger.o_event_d_ok;
+    assign event_t_ok[f]  = u_dut.g_finger[f].u_finger.o_event_t_ok;
+    assign event_index[f] = u_dut.g_finger[f].u_finger.o_event_index;
+  end
+
+  // Judge the wholeness rules from the delivered flags
+  localparam int RULE_MARGIN = 40;
+  localparam int NOT_WHOLE = 0;
+  localparam int WHOLE = 1;
+  localparam int UNKNOWN = 2;
+  longint align_cycle = -1;
+  longint inactive_cycle[NUM_FINGERS];
+  bit start_seen[NUM_FINGERS];
+  int start_index[NUM_FINGERS];
+  longint start_flag_cycle[NUM_FINGERS];
+  bit mid_seen[NUM_FINGERS];
+  int mid_index[NUM_FINGERS];
+  longint mid_cycle[NUM_FINGERS];
+  int symbol_state[NUM_FINGERS][int];
+  int mid_state[NUM_FINGERS][int];
+  int event_checks = 0;
+  int timing_valid_events = 0;
+  bit short_end[NUM_FINGERS][int];
+  int short_first_spans = 0;
+  bit need_short_first;
+
+  // Leave a span unknown near the alignment or a change of activity
+  function automatic bit span_known(int f, longint from_cycle);
+    if (align_cycle < 0 || from_cycle < align_cycle + RULE_MARGIN) return 1'b0;
+    if (inactive_cycle[f] >= from_cycle - 2 && inactive_cycle[f] <= from_cycle + 2) return 1'b0;
+    return inactive_cycle[f] < cycle - 2;
+  endfunction
+
+  // Judge a symbol at the next start chip, and a mid-symbol span at its second mid chip
+  function automatic void note_flags(int f, int cis, int sym);
+    if (cis == 0) begin
+      if (start_seen[f]) begin
+        if (!span_known(f, start_flag_cycle[f])) begin
+          symbol_state[f][start_index[f]] = UNKNOWN;
+        end else if (sym == start_index[f] + 1 && inactive_cycle[f] < start_flag_cycle[f]) begin
+          symbol_state[f][start_index[f]] = WHOLE;
+        end else begin
+          symbol_state[f][start_index[f]] = NOT_WHOLE;
+        end
+      end
+
+      // Mark a symbol whose start chip follows its mid chip in the next cycle
+      if (mid_seen[f] && mid_index[f] == sym - 1 && mid_cycle[f] == cycle - 1) begin
+        short_end[f][sym-1] = 1'b1;
+      end
+      start_seen[f] = 1'b1;
+      start_index[f] = sym;
+      start_flag_cycle[f] = cycle;
+    end
+    if (cis == sf / 2) begin
+      if (!mid_seen[f] || !span_known(f, mid_cycle[f])) begin
+        mid_state[f][sym] = UNKNOWN;
+      end else if (sym == mid_index[f] + 1 && inactive_cycle[f] < mid_cycle[f]) begin
+        mid_state[f][sym] = WHOLE;
+      end else begin
+        mid_state[f][sym] = NOT_WHOLE;
+      end
+      mid_seen[f]  = 1'b1;
+      mid_index[f] = sym;
+      mid_cycle[f] = cycle;
+    end
+  endfunction
+
+  // Look up a state, a symbol without its flag chip being not whole
+  function automatic int symbol_state_of(int f, int m);
+    return symbol_state[f].exists(m) ? symbol_state[f][m] : NOT_WHOLE;
+  endfunction
+
+  function automatic int mid_state_of(int f, int m);
+    return mid_state[f].exists(m) ? mid_state[f][m] : NOT_WHOLE;
+  endfunction
+
+  // Forget the flags at a burst start
+  function automatic void forget_flags();
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      start_seen[f] = 1'b0;
+      mid_seen[f]   = 1'b0;
+      symbol_state[f].delete();
+      mid_state[f].delete();
+      short_end[f].delete();
+      inactive_cycle[f] = cycle;
+    end
+    align_cycle = -1;
+  endfunction
+
   function automatic int hyp_offset_of(int h);
     if (sf >= NUM_HYPS) return (h * sf) >> 4;
     return h;
@@ -272,6 +371,12 @@ module tb_symbol;
         true_hyp = h;
         boundary_error = d;
       end
+    end
+
+    // Name a neighbouring hypothesis instead, as the burst unit may on close correlations
+    if (hyp_shift != 0) begin
+      true_hyp = mod(true_hyp + hyp_shift, hyps);
+      boundary_error = mod(hyp_offset_of(true_hyp) - boundary + sf / 2, sf) - sf / 2;
     end
     hyp_offset = hyp_offset_of(true_hyp);
   endtask
@@ -360,6 +465,7 @@ module tb_symbol;
       command_delta = int'(sym_phase.delta);
       command_offset = int'(sym_phase.index_offset);
       if (sym_phase.valid) begin
+        if (!locked) align_cycle = cycle;
         if (locked) begin
           steps_seen++;
           if (verbose > 0) begin
@@ -385,6 +491,7 @@ module tb_symbol;
           delivered_chip[f] = w.chip;
           delivered_valid[f] = w.valid;
           if (w.valid && w.cis == 0) start_cycle[f][w.sym] = cycle;
+          if (w.valid) note_flags(f, w.cis, w.sym);
           if (f == int'(main_finger) && w.valid && timing_cmd_started && w.cis == hyp_offset &&
               !uw_sent) begin
             if (!first_boundary_seen) begin
@@ -400,6 +507,7 @@ module tb_symbol;
         end
         status[f].active = on[f] && !stopped;
         status[f].locked = on[f] && !stopped && !unlocked;
+        if (!status[f].active) inactive_cycle[f] = cycle;
       end
     end
   end
@@ -638,6 +746,46 @@ module tb_symbol;
     end
   end
 
+  // Check the products and timing products of every finger event
+  always @(negedge clk) begin
+    if (rst_n && timing_cmd_started && !ended && align_cycle >= 0) begin
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if (event_valid[f]) begin
+          int m;
+          int earlier;
+          int current;
+          int span;
+          bit want_d;
+          bit want_t;
+          m = int'($signed(event_index[f]));
+          earlier = symbol_state_of(f, m - 1);
+          current = symbol_state_of(f, m);
+          span = mid_state_of(f, m);
+          if (earlier != UNKNOWN && current != UNKNOWN && span != UNKNOWN) begin
+            want_d = earlier == WHOLE && current == WHOLE;
+            want_t = want_d && span == WHOLE;
+            event_checks++;
+            if (want_t) timing_valid_events++;
+
+            // Count the first whole span of a finger that ends one cycle before a start chip
+            if (want_t && short_end[f].exists(m) && mid_state_of(f, m - 1) != WHOLE) begin
+              short_first_spans++;
+            end
+            check(event_d_ok[f] == want_d && event_t_ok[f] == want_t, $sformatf(
+                  "finger %0d symbol %0d: product %0d timing %0d, expected %0d %0d",
+                  f,
+                  m,
+                  event_d_ok[f],
+                  event_t_ok[f],
+                  want_d,
+                  want_t
+                  ));
+          end
+        end
+      end
+    end
+  end
+
   // Watchdog
   always @(posedge clk) begin
     if (cycle > longint'(max_cycles)) begin
@@ -685,6 +833,7 @@ module tb_symbol;
       if (f != join_finger) advance(f, ahead[f]);
     end
 
+    forget_flags();
     start_request = 1'b1;
     timing_cmd_started = 1'b1;
     $display("tb_symbol: burst start");
@@ -708,7 +857,15 @@ module tb_symbol;
              data_at_lock, mask_checks, latency_checks);
     $display("tb_symbol: %0d timing steps after lock, alignment %0d chips at the end, %0d at worst",
              steps_seen, alignment_error, alignment_worst);
+    $display("tb_symbol: %0d finger events checked, %0d with valid timing products", event_checks,
+             timing_valid_events);
+    $display("tb_symbol: %0d first mid-symbol spans end one cycle before a start chip",
+             short_first_spans);
     check(hyp_checks > 0, "no hypothesis decision checked");
+    check(event_checks > 0, "no finger event checked");
+    if (need_short_first) begin
+      check(short_first_spans > 0, "no first mid-symbol span ends right before a start chip");
+    end
     check(uw_sent, "unique word never seen on the true hypothesis");
     check(alignment_known, "never locked");
     check(alignment_error <= tolerance && alignment_error >= -tolerance, $sformatf(
@@ -762,6 +919,9 @@ module tb_symbol;
     if (!$value$plusargs("wipe_latency=%d", wipe_latency)) wipe_latency = 3;
     if (!$value$plusargs("bursts=%d", bursts)) bursts = 1;
     if (!$value$plusargs("uw_extra=%d", uw_extra)) uw_extra = 0;
+    if (!$value$plusargs("hyp_shift=%d", hyp_shift)) hyp_shift = 0;
+    if (!$value$plusargs("short_first=%d", number)) number = 0;
+    need_short_first = number != 0;
     if (2 + preamble + uw_len + data_symbols + 24 > MAX_SYMBOLS || code_period > MAX_PERIOD) begin
       $display("TEST FAILED: burst longer than %0d symbols or code period above %0d", MAX_SYMBOLS,
                MAX_PERIOD);
