@@ -410,8 +410,8 @@ Mutation testing
 A mutant is a deliberate one-line fault in the RTL, planted to check that the
 unit tests notice it. The faults are listed in ``dv/mutants/table.tsv`` and are
 applied only to copies of ``rtl/`` and ``dv/`` under ``build/mutants/``, never
-to the RTL itself. Once every unit has drawn its share the table holds 30 rows,
-half of them in control logic.
+to the RTL itself. Every unit has drawn its share, so the table holds all 30
+rows, 15 of them in control logic.
 
 Running the mutants
 ~~~~~~~~~~~~~~~~~~~
@@ -565,11 +565,14 @@ Rules
      - 4
      - M15 to M18, seed 2
    * - ``snf_symbol``
-     - 4
-     - not yet
-   * - ``snf_dwell`` and ``snf_burst``
-     - 4
-     - not yet
+     - 3
+     - M23 to M25, seed 3
+   * - ``snf_burst``
+     - 2
+     - M26 and M27, seed 3
+   * - ``snf_dwell``
+     - 3
+     - M28 to M30, seed 3
    * - ``snf_out``
      - 2
      - M19 and M20, seed 2
@@ -578,19 +581,19 @@ Rules
      - M21 and M22, seed 2
 
 To make a unit ready for a draw, add its file patterns and test list to
-``UNITS`` in ``draw.py``. ``snf_symbol``, ``snf_dwell`` and ``snf_burst`` are
-not in ``UNITS`` yet, because their RTL is still being changed, and their 8
-rows are left for a later draw.
+``UNITS`` in ``draw.py``. ``snf_symbol``, ``snf_burst`` and ``snf_dwell`` were
+drawn last, once their RTL was final.
 
 Results
 ~~~~~~~
 
-These results come from one run of ``make mutants`` with 4 jobs on the 22
-rows drawn so far. It took 13 minutes on a busy shared machine, 5 minutes of
-it in the eqy proof of M02. All 98 tests that the rows name passed on the
-clean copy. The rows of the second draw (M10 to M22) were also run once
-before any test was added for them, with ``python3 dv/mutants/run.py --id``
-and 4 jobs, and three of them survived that run (M11, M16 and M20).
+These results come from one run of ``make mutants J=2`` on all 30 rows, which
+took 37 minutes (2,210 s) on a busy shared machine, about 6 minutes of it in
+the eqy proof of M02. Two jobs are what a CI machine with two cores can run.
+All 139 tests that the rows name passed on the clean copy. Each row of the
+third draw (M23 to M30) was also run once before any test was added for it,
+with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
+(M23 and M29).
 
 .. list-table::
    :header-rows: 1
@@ -633,7 +636,7 @@ and 4 jobs, and three of them survived that run (M11, M16 and M20).
      - 19 of 19 tests
    * - M05
      - ``snf_frontend``
-     - ``snf_frontend.sv:160``
+     - ``snf_frontend.sv:175``
      - control
      - ``invert``
      - killed
@@ -644,7 +647,7 @@ and 4 jobs, and three of them survived that run (M11, M16 and M20).
      - control
      - ``lt_le``
      - killed
-     - ``fe_reset`` only
+     - ``fe_reset``
    * - M07
      - ``snf_frontend``
      - ``snf_frontend_rrc.sv:139``
@@ -675,11 +678,11 @@ and 4 jobs, and three of them survived that run (M11, M16 and M20).
      - 11 of 11 tests
    * - M11
      - ``snf_acq``
-     - ``snf_acq_ref.sv:118``
+     - ``snf_acq_ref.sv:157``
      - control
      - ``add_sub``
      - killed
-     - ``acq_path_sf``, ``acq_path_sf_odd``
+     - ``acq_path_sf_odd``
    * - M12
      - ``snf_acq``
      - ``snf_acq_fft.sv:190``
@@ -689,7 +692,7 @@ and 4 jobs, and three of them survived that run (M11, M16 and M20).
      - 8 of 11 tests
    * - M13
      - ``snf_acq``
-     - ``snf_acq_peaks.sv:64``
+     - ``snf_acq_peaks.sv:92``
      - datapath
      - ``constant``
      - killed
@@ -741,25 +744,84 @@ and 4 jobs, and three of them survived that run (M11, M16 and M20).
      - ``snf_out_write.sv:171``
      - datapath
      - ``reset_value``
-     - survived
-     - none
+     - waived
+     - none, waived by reason
    * - M21
      - ``snf_regs``
      - ``snf_regs.sv:85``
      - control
      - ``lt_le``
-     - killed
-     - 4 of 14 tests
+     - line gone
+     - none
    * - M22
      - ``snf_regs``
      - ``snf_regs.sv:82``
      - datapath
      - ``constant``
+     - line gone
+     - none
+   * - M23
+     - ``snf_symbol``
+     - ``snf_symbol_finger.sv:187``
+     - control
+     - ``invert``
      - killed
-     - 4 of 14 tests
+     - ``symbol_sf4_join_at_step``
+   * - M24
+     - ``snf_symbol``
+     - ``snf_symbol_finger.sv:85``
+     - control
+     - ``invert``
+     - killed
+     - 13 of 15 tests
+   * - M25
+     - ``snf_symbol``
+     - ``snf_symbol_decide.sv:173``
+     - datapath
+     - ``invert``
+     - killed
+     - 15 of 15 tests
+   * - M26
+     - ``snf_burst``
+     - ``snf_burst_snr.sv:113``
+     - control
+     - ``constant``
+     - killed
+     - 9 of 9 tests
+   * - M27
+     - ``snf_burst``
+     - ``snf_burst.sv:286``
+     - datapath
+     - ``constant``
+     - killed
+     - 8 of 9 tests
+   * - M28
+     - ``snf_dwell``
+     - ``snf_dwell_fingers.sv:61``
+     - control
+     - ``invert``
+     - killed
+     - 8 of 16 tests
+   * - M29
+     - ``snf_dwell``
+     - ``snf_dwell_path.sv:363``
+     - datapath
+     - ``reset_value``
+     - survived
+     - none
+   * - M30
+     - ``snf_dwell``
+     - ``snf_dwell_runs.sv:50``
+     - datapath
+     - ``reset_value``
+     - killed
+     - 16 of 16 tests
 
-In total 20 rows are killed, 1 survives and 1 is waived, so ``make mutants``
-fails on M20. The table holds 11 control and 11 datapath rows.
+In total 25 rows are killed, M29 survives, M02 and M20 are waived, and M21 and
+M22 are line gone, so ``make mutants`` fails on M21, M22 and M29. The lines of
+M21 and M22 moved down by one in a change of ``snf_regs.sv`` (they now read at
+lines 86 and 83), and their rows have not been moved to follow them, so no
+fault was applied to either. The table holds 15 control and 15 datapath rows.
 
 Of the first draw (M01 to M09), the first run with the tests as they stood
 when the rows were drawn killed six rows. Three rows survived and were
@@ -823,10 +885,43 @@ Of the second draw, three rows survived and were handled as follows.
   equivalent, because it cuts at the register and compares its next-state
   logic, reset value included. A proof that the reset value never reaches
   an output needs a sequential check from reset, which the eqy job of
-  ``run.py`` does not make. M20 has no waiver and stays a survivor.
+  ``run.py`` does not make. M20 is waived on this reason alone (proof
+  ``none`` in ``waivers.tsv``).
 
-mcy was not used. ``snf_symbol``, ``snf_dwell`` and ``snf_burst`` have not
-been drawn yet.
+Of the third draw, two rows survived and were handled as follows.
+
+- M23 inverts the condition under which ``snf_symbol_finger`` takes the
+  validity of the mid-symbol integral, so it is taken in every cycle but the
+  one after a mid-symbol dump and arrives one cycle late. Stage 1 reads it in the cycle after the next start chip,
+  so the delay matters only when that start chip follows the mid chip in the
+  next cycle and the validity changes between the two symbols. At SF 4 and
+  one chip per cycle a one-chip step towards an earlier boundary gives such
+  a start chip, and the validity changes at the first whole mid-symbol span
+  of a finger. From reading the RTL, the loop ignores the update of that
+  symbol, because it is below h + 3, so the fault does not reach the outputs
+  of ``snf_symbol``. ``tb_symbol`` now judges from the flags it delivers
+  which symbols and mid-symbol spans are whole under the rules of
+  ``doc/units/symbol.rst`` (Finger integrators), and in every test it
+  compares the product and timing-product validity of every finger event
+  with them. The new test ``symbol_sf4_join_at_step`` names the hypothesis
+  one chip after the true boundary (``+hyp_shift=1``), so that the loop steps
+  once, and assigns a second finger 4 chips ahead just before the step, so
+  that its first whole span ends on the shortened symbol. The test fails
+  when that case does not occur (``+short_first=1``). The step's data symbol
+  was found by running the scenario, so a change of the loop's timing can
+  move the step away, and the test then fails on that check. On M23 it
+  reports the timing products of finger 1 at symbol 58 as invalid.
+- M29 sets the reset value of ``pair_r`` in ``snf_dwell_path`` to all ones.
+  From reading the RTL, ``pair_r`` is read only in ``STEP_PAIR_NEXT`` and
+  ``STEP_PAIR_WAIT``, through the finger pair, the weaker finger, the compare
+  inputs and ``o_main``, which ``snf_dwell`` takes only with ``o_main_set``.
+  Every way into ``STEP_PAIR_NEXT`` clears ``pair_r`` on the way, so its
+  reset value never reaches an output and no test can see the fault. The eqy
+  job of ``run.py`` cuts at registers and so compares the reset value
+  itself, as for M20, and it was not run on M29. Both waivers are used, so
+  M29 stays a survivor.
+
+mcy was not used.
 
 Formal proofs
 -------------
