@@ -98,8 +98,11 @@ def read_waivers(path: Path | None = None) -> tuple[dict[str, tuple[str, str]], 
             errors.append(f"{runner.rel(path)}:{num}: expected 'id<TAB>eqy or none<TAB>reason'")
             continue
         waivers[cols[0]] = (cols[1], cols[2])
-    if len(waivers) > MAX_WAIVERS:
-        errors.append(f"{runner.rel(path)}: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
+    # Rows proved equivalent by eqy are not waivers; only rows that rest on a reason count
+    reasons_only = sum(proof == "none" for proof, _ in waivers.values())
+    if reasons_only > MAX_WAIVERS:
+        errors.append(f"{runner.rel(path)}: {reasons_only} waivers without a proof, at most "
+                      f"{MAX_WAIVERS} allowed")
     return waivers, errors
 
 
@@ -468,7 +471,9 @@ def main() -> int:
                     if check.status in ("timeout", "error"):
                         out.status = check.status
                     continue
+                out.status = "equivalent"
                 out.detail += f"; {check.detail}"
+                continue
             out.status = "waived"
             out.detail += f"; waiver: {reason}"
     except KeyboardInterrupt:
@@ -492,10 +497,11 @@ def main() -> int:
     counts: dict[str, int] = {}
     for res in results.values():
         counts[res.status] = counts.get(res.status, 0) + 1
-    order = ["killed", "survived", "waived", "no build", "line gone", "timeout", "error", "no test"]
+    order = ["killed", "equivalent", "survived", "waived", "no build", "line gone", "timeout", "error",
+             "no test"]
     say("", "mutants: " + ", ".join(f"{counts.get(s, 0)} {s}" for s in order),
         f"(results: {runner.rel(RESULTS)})")
-    undecided = sum(counts.get(s, 0) for s in order[3:])
+    undecided = sum(counts.get(s, 0) for s in order[4:])
     bad = counts.get("survived", 0) + undecided + len(errors)
     say("mutants: FAILED" if bad else "mutants: OK")
     return 1 if bad else 0
