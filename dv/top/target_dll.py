@@ -9,8 +9,11 @@ from pathlib import Path
 import target_common as common
 
 # SF equal to the code period and dumps of one period, so every dump sees the
-# code's periodic autocorrelation and no data transition within the preamble
-CHAIN = ["+sf=1023", "+dump_chips=1023", "+rate=1.0", "+preamble=300", "+data=16", "+bursts=1"]
+# code's periodic autocorrelation and no data transition within the preamble.
+# MAG_SHIFT 12 keeps the noise-free acquisition peak below saturation, so the
+# hand-off lands on the chip centre.
+CHAIN = ["+sf=1023", "+dump_chips=1023", "+rate=1.0", "+preamble=300", "+data=16", "+bursts=1",
+         "+mag_shift=12"]
 
 CASES = {
     "power": ["+el_offset=32"],
