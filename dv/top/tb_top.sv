@@ -92,8 +92,9 @@ module tb_top;
 
       // The preamble is counted from the end of the guard, so a shorter gap would eat into it
       if (b > 0 && gap < guard) begin
-        tb_log::note($sformatf("gap before burst %0d raised from %0d to the guard of %0d chips", b,
-                               gap, guard));
+        tb_log::note($sformatf(
+                     "gap before burst %0d raised from %0d to the guard of %0d chips", b, gap, guard
+                     ));
         gap = guard;
       end
       channel.add(transmitter.make(b, b == 0 ? settings.data_symbols : later_data), gap);
@@ -178,11 +179,15 @@ module tb_top;
     registers.read_stat(REG_STAT_HANDOFFS, value);
     tb_log::check(value == scoreboard.next_sequence + open, $sformatf(
                   "HANDOFFS %0d, stream accounts for %0d sequence numbers and %0d open burst",
-                  value, scoreboard.next_sequence, open));
+                  value,
+                  scoreboard.next_sequence,
+                  open
+                  ));
     if (scoreboard.next_sequence + open > 0) begin
       registers.read_stat(REG_BURST_SEQ, value);
       tb_log::check(value == scoreboard.next_sequence + open - 1, $sformatf(
-                    "BURST_SEQ %0d, last sequence %0d", value, scoreboard.next_sequence + open - 1));
+                    "BURST_SEQ %0d, last sequence %0d", value, scoreboard.next_sequence + open - 1
+                    ));
     end
     if (scoreboard.complete > 0) begin
       registers.read_stat(REG_IRQ_STATUS, value);

@@ -1003,8 +1003,7 @@ module tb_interp_finger;
           fail($sformatf("finger %0d lock power %0d without a dump", f, got));
         end else begin
           automatic longint want = power_q[f].pop_front();
-          if (got != want)
-            fail($sformatf("finger %0d lock power %0d, expected %0d", f, got, want));
+          if (got != want) fail($sformatf("finger %0d lock power %0d, expected %0d", f, got, want));
         end
       end
     end
