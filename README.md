@@ -31,17 +31,20 @@ it over APB4. The block runs on one clock, 533 MHz in the ASAP7 reference flow.
   symbol. Five generators with copy, slew and a jump engine.
 - 1,024-chip matched filter at half-chip spacing in 16 segments, a pipelined
   16-point FFT per sample, noncoherent accumulation over up to 512 dwells in
-  SRAM, and an 8-entry peak list. Periodic and triggered search, code-rate
-  slip, verification runs.
+  SRAM, and an 8-entry peak list. Periodic search in rounds that follow each
+  other with no gap, triggered search, code-rate slip, and verification runs
+  queued behind the running round.
 - Dwell tree of up to 8 levels, hand-off, lock and reacquisition, and a path
-  search that assigns the other three fingers.
+  search against one symbol of the main path that assigns the other three
+  fingers at the main finger's chip rate.
 - Cubic Farrow interpolation at 1/64 chip for early, prompt and late of every
   finger, timing NCOs that absorb 200 ppm, two discriminators and a
   second-order DLL.
 - Symbol timing by 16 hypotheses and a mid-symbol transition loop, complex
   despreading, differential maximal-ratio combining, 12-stage CORDIC and soft
   decisions.
-- FLL pull-in and a fourth-power AFC.
+- FLL pull-in with an angle discriminator and a coherent length that steps up
+  as the loop converges, and a fourth-power AFC.
 - Unique word, burst length, time stamp, SNR and frequency estimates in a
   5-word report. A 1,024-word output FIFO that reserves report room, counts
   overflow and accounts for every burst.
@@ -74,13 +77,15 @@ flow scripts with the ASAP7 platform. The test command is `make test`. CI runs
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys elaboration, fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test on fixed seeds, assertions on, random initial state |
-| `make formal` | SymbiYosys proofs of the FIFO, stream buffer, register rules, jump bound and bank access |
+| `make formal` | SymbiYosys proofs of the FIFO, stream buffer, output data path, register rules, jump bound and bank access |
+| `make formal-faults` | every formal job against its planted faults, outside CI |
 | `make coverage` | line and branch coverage of `rtl/` from the unit benches, covergroup bins from the random `tb_top` seeds |
 | `make regress` | 200 random `tb_top` seeds, outside CI |
 | `make mutants` | the mutation table against its tests |
-| `make target-ber`, `target-acq`, `target-rake`, `target-dll` | the performance target runs, outside CI |
+| `make target-ber`, `target-acq`, `target-rake`, `target-dll`, `target-long-sf` | the performance target runs, outside CI |
 | `make synth [DESIGN=unit]` | synthesis and post-synthesis timing in the ASAP7 flow |
 | `make pnr DESIGN=unit` | place and route of one unit |
+| `make netlist` | the synthesized `snf_top` netlist in Icarus, started from X, outside CI |
 
 `make test` closes with a line `N passed, M failed`. Tests listed in
 `dv/known_failing.list` still run, and their failures are shown but do not
@@ -88,26 +93,35 @@ fail the run.
 
 ## Measured results
 
-Each figure was measured by the make target named beside it, on the code of
-this repository. A target that has not been run says so.
+Each figure was measured by the make target named beside it. Where a figure
+comes from an earlier commit than the code of this repository, the commit is
+named, and a target that has not been run says so.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| DQPSK BER at SF 16, 100 ppm, at ideal Eb/N0 + 1.5 dB (10.70 dB) | at most 1e-3 over 200,000 bits | 1.1e-4 (22 errors in 200,000 bits), every burst reported | `make target-ber` |
-| Rake gain, two equal paths 3 chips apart | at least 2 dB at BER 1e-3 | 0.0 dB, not met (the second path gets no finger) | `make target-rake` |
-| Acquisition Pd 0.9 at 1e-4 false alarms per cell | within 1.0 dB of the floating-point model | not run | `make target-acq` |
-| DLL S-curve | within 2% of the model, zero within 1/64 chip | zero crossing within 1/64 chip, shape 16.8% (power) and 23.3% (dot product) off, not met | `top_dll_scurve_power`, `top_dll_scurve_dot` in `make test`; `make target-dll` not run |
+| DQPSK BER at SF 16, 100 ppm, at ideal Eb/N0 + 1.5 dB (10.70 dB) | at most 1e-3 over 200,000 bits | 1.1e-4 (22 errors in 200,000 bits), every burst reported, before the streamed search rounds (not repeated since) | `make target-ber` |
+| Acquisition Pd at 1e-4 false alarms per cell, model SNR + 1.0 dB | Pd at least 0.9 | bin centre 0.908 (921 of 1,014 bursts), bin edge 0.938 (961 of 1,025), bin edge with a quarter-chip timing error 0.959 (1,003 of 1,046); 3 of 147 runs stopped on an assertion and are not counted, so the script reports a failure; RTL of commit `a92abdc`, before the streamed rounds | `make target-acq` |
+| False alarms per cell on noise only, threshold 0x0936 | 1e-4 | 9.05e-5 (923 crossings in 10,203,136 cells), commit `a92abdc` | `make target-acq` |
+| Rake gain, two equal paths 3 chips apart | at least 2 dB at BER 1e-3 | not measured on this code; 0.0 dB before the path search was anchored to symbols, not met | `make target-rake` |
+| DLL S-curve | within 2% of the model, zero within 1/64 chip | DLL_SCURVE_RESULT | `make target-dll` |
+| Long SF, 65,536-chip preamble, bin edge, 100 ppm | lowest chip SNR with bursts received, at SF 4,096, 16,384 and 65,536 | no burst counted as received at any SNR tried, because every time stamp is off; the carrier is within 1/8 cycle per symbol for 5 of 5 bursts from -13 dB at SF 4,096 and from -11 dB at SF 16,384, and for 1 of 5 at SF 65,536 | `make target-long-sf` |
 | Matched filter, FFT, accumulator and CORDIC | equal to the model's fixed-point mode | bit-exact in every `acq_*` and `cordic*` test | `make test` |
-| Tests | every test passes | 152 of 162 pass in the last full run, the 10 known failures are listed below; of the 20 random seeds added since, 4 pass and 16 are known failures (run with `python3 dv/run_tests.py -k top_random_`) | `make test` |
-| Random regression | every seed passes | 27 of 200 seeds pass, run before the last two changes to the random test's checks | `make regress` |
-| Line and branch coverage of `rtl/` | 90% | line 97.8%, branch 95.9% (unit benches); cover property `c_gain_min` never hit | `make coverage` |
-| Test plan covergroup bins | 90% | 91 of 101 (90.1%) from the 20 random seeds, 10 bins missed | `make coverage` |
-| Formal proofs | every job passes | 5 of 5 (3 unbounded, `snf_out` bounded at depth 20, `snf_acq_accum` at depth 16) | `make formal` |
-| Mutants | 30 drawn, every one killed or waived | 22 drawn so far: 20 killed, 2 waived | `make mutants` |
+| Tests | every test passes | TESTS_RESULT | `make test` |
+| Random regression | every seed passes | 27 of 200 seeds, run on an earlier commit before the time-stamp, acquisition and path-boundary fixes (not repeated since) | `make regress` |
+| Line and branch coverage of `rtl/` | 90% | COVERAGE_RESULT | `make coverage` |
+| Test plan covergroup bins | 90% | COVERGROUP_RESULT | `make coverage` |
+| Formal proofs | every job decides | 6 of 6: `snf_out_axis`, `snf_code_jump` and `snf_acq_accum` unbounded (PDR), `snf_regs` by k-induction at depth 8, `snf_out` bounded at 20 cycles, `snf_out_data` bounded at 14 cycles | `make formal` |
+| Planted formal faults | every fault found | 10 of 10 found as counterexamples | `make formal-faults` |
+| Mutants | 30 drawn, every one killed, proved equivalent or waived (at most two) | MUTANT_RESULT | `make mutants` |
+| Whole-top synthesis at the slow corner, 1,876 ps | no negative slack | -86.6 ps worst slack (TNS -1,045.1 ps), 985,993 cells and 19 RAM macros, RTL of commit `a92abdc` | `make synth` |
+| Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `snf_carrier` at full size met all of these (setup +316.1 ps WC, hold +14.7 ps BC); no other unit laid out | `make pnr DESIGN=snf_carrier` |
+| Netlist test | passes, every control output known after reset from X | passes in Icarus (82 checks) on the `a92abdc` netlist | `make netlist` |
 
-Post-synthesis timing at the ASAP7 slow corner (1,876 ps clock, ideal clock,
-no wire load, input and output delays of 20% of the period on every port), one
-unit at a time with `make synth DESIGN=<unit>`:
+Post-synthesis timing of each unit alone at the ASAP7 slow corner (1,876 ps
+clock, ideal clock, no wire load, input and output delays of 20% of the period
+on every port), with `make synth DESIGN=<unit>`, from earlier revisions of the
+RTL. The acquisition, channel control, symbol, burst and carrier units changed
+since, and their figures were not taken again.
 
 | Unit | Worst slack (ps) | Cells |
 |---|---|---|
@@ -123,12 +137,9 @@ unit at a time with `make synth DESIGN=<unit>`:
 | `snf_regs` | +492.2 | 13,760 |
 | `snf_out` | +974.9 | 19,538 and 8 RAM macros |
 
-`snf_dwell`, `snf_burst` and `snf_regs` were synthesized before their last
-RTL changes in this revision, so their figures are from the earlier code. The
-other units were synthesized from the RTL as it stands. The whole top level
-(`make synth`) and place and route (`make pnr`) of the units have not been run
-to completion. The design is far above the 40,000 cells at which the flow is
-to be run unit by unit, so `make pnr` takes one unit at a time.
+The design is far above the 40,000 cells at which the flow is to be run unit
+by unit, so `make pnr` takes one unit at a time at full size. Only
+`snf_carrier` has been laid out. Details are in `doc/implementation.rst`.
 
 ## Known issues
 
@@ -136,92 +147,103 @@ Each line is a failing test, a missed target or a feature not yet built,
 with its reason. The failing tests are also in `dv/known_failing.list`, so
 they run in `make test` without failing it.
 
-- `top_timing_sf1000`: at a chip SNR of -6 dB the fingers do not stay locked.
-  The default `LOCK.THRESH` (0x0030, 19 % of the AGC target power) leaves
-  almost no margin below the prompt power per chip of a 64-chip dump at -6 dB
-  (about 21 % before timing and transition losses). Channel control then moves
-  between TRACK and REACQ and changes the main finger during the unique-word
-  search, and the unique word is missed. The burst then waits for a timeout,
-  but `REACQ.TIMEOUT` (64 symbols, 128,000 samples) and `UW.TIMEOUT` (256
-  symbols) are both longer than the rest of the test, so no burst is reported.
-  At -3 dB both bursts are found, but `lead_chips=31` puts the boundary 31
-  chips from the nearest hypothesis and the symbol timing loop moves about one
-  chip every five symbols (`STL_LIMIT` 1 and three symbols blanked after each
-  step), so after 16 data symbols the frame, and the time stamp taken from it,
-  is still 16 to 19 chips off (32 and 38 samples). By calculation the
-  mid-symbol timing error at -6 dB and SF 1,000 is about 22 chips rms per
-  transition, so a time stamp within 2 samples from 16 data symbols needs
-  another timing estimator.
-- `top_sf65536`: at -15 dB chip SNR the prompt power per chip is about 5 % of
-  the AGC target, so no lock test can pass and the fingers lose lock 4,277
-  samples after the hand-off. The channel stays mostly in REACQ with three
-  main-finger changes, and the unique word (two DBPSK symbols) matches by
-  chance at a hypothesis 37,851 chips after the true boundary, which the time
-  stamp then reports (75,746 samples off). The FLL cannot pull the residual
-  frequency of half a Doppler bin down to what a 65,536-chip symbol needs
-  (review case R-2). Even with the right hypothesis, the hypotheses are 4,096
-  chips apart and three data symbols of one-chip timing steps cannot bring the
-  stamp within 2 samples.
+Time stamps and symbol timing:
+- The report's time stamp of data symbol 0 is more than 2 samples off at
+  larger SF, by an amount that grows with SF, although the decisions are
+  right (`top_random_s1`, `s4`, `s5`, `s8`, `s9`, `s10`, `s11`, `s12`, `s14`,
+  `s16`, `s17`, `s18`, `s20`, `top_path_sf1000_d3`, `top_path_sf1000_d17`,
+  `top_path_sf1000_d31`, `top_sf65536`). The 16 symbol hypotheses are SF/16
+  chips apart and the symbol timing loop moves one chip per update, with three
+  symbols blanked after each step, so a boundary far from the nearest
+  hypothesis is not reached within a short burst. A finer timing estimate
+  after the unique word is not built.
+- `top_ber_short` (SF 16, chip SNR 1.67 dB): burst 1 reports code phase 770
+  for 771 with its stamp 1.94 samples off. It passed before the streamed
+  search rounds were merged. The cause is not found.
+- `top_timing_sf1000`: at a chip SNR of -6 dB the fingers do not stay locked,
+  because the reset `LOCK.THRESH` (19% of the AGC target power) leaves almost
+  no margin below the prompt power per chip at that SNR. Channel control then
+  changes the main finger during the unique-word search and the unique word
+  is missed. At -3 dB the frame is still 16 to 19 chips off after 16 data
+  symbols, for the reason in the first item.
+- `top_sf65536`: with the carrier at a bin edge the stepped FLL pulls in and
+  the unique word is found, but the time stamp is 34,641 samples off, for the
+  reason in the first item. For the same reason `make target-long-sf` counts
+  no burst as received.
+- At SF 65,536 three of five bursts keep a carrier error of 0.13 to 0.15
+  cycle per symbol at -9 dB, which points to a bias of unknown cause. Each
+  change of main finger drops the FLL's coherent sum, and a dump that holds a
+  data transition gives a full-size FLL step.
 - The burst report's fine timing is counted from the next whole sample after
   the centre of data symbol 0's first chip, while the time stamp is rounded to
   the nearest sample. When the stamp is rounded down, the rule of the
-  interface (the centre lies at the time stamp less the fine timing divided by
-  32) gives a point one sample early.
-- `top_preamble_256`: with a 256-chip preamble the first burst is now
-  received, but a later burst is missed and the time stamps are off.
-- `top_preamble_formula`: a burst whose preamble meets the formula gets no
-  hand-off. Each new search round in `snf_acq` takes the long start of 576
-  samples, so rounds are slower than the formula assumes and do not tile the
-  code period.
-- `top_sf4_rate1_two_paths` and the rake target: in path mode `snf_acq`
-  correlates only the first SF chips of the reference, so at SF 4 the path
-  search sees noise and the second path gets no finger. The rake gain target
-  (2 dB) is not met. At SF 16 (`top_paths_merge_split`) the second path does
-  get a finger.
-- `top_dll_scurve_power`, `top_dll_scurve_dot`: the S-curve shape is 16.8%
-  and 23.3% of its peak away from the model's (target 2%). The zero crossing
-  is within 1/64 chip. The cause is not found.
-- The acquisition target run (`make target-acq`, 1,000 bursts per point) and
-  `make target-dll` have not been run.
-- Mutants: 22 of the 30 rows are drawn. The shares of `snf_symbol`,
-  `snf_dwell` and `snf_burst` (8 rows) are not drawn yet because their RTL
-  changed in this revision. M02 is waived with an eqy proof and M20 with a
-  reason (an equivalent fault eqy cannot show).
-- Formal: `snf_out` and `snf_acq_accum` are bounded proofs (depths 20 and 16).
-  Faults planted in copies of three of the proved units came back as
-  undecided rather than as counterexamples, which the target counts as a
-  failure but which shows the proofs are weak at finding faults.
-- Random seeds (`top_random_s1` to `top_random_s20` in `make test`, seeds 1 to
-  200 in `make regress`): 16 of the 20 and 173 of the 200 fail. By their first
-  failure: the time stamp of data symbol 0 is more than 2 samples off, by an
-  amount that grows with SF (2.2 samples at SF 32 to 22,280 at SF 65,536), in
-  102 seeds (`top_random_s4`, `s5`, `s9` to `s13`, `s16`, `s17`, `s19`,
-  `s20`); the code phase of data symbol 0 is one chip off in 7; bursts are
-  lost well above the operating point in 47 (`top_random_s3`, `s15`),
-  among them every triggered search with L of 2 or more on a long code,
-  whose verify runs cannot see the fixed reference again; the frequency word
-  is more than half a bin off in 2; SF 65,536 (`top_random_s1`) and a
-  preamble of exactly the formula's length (`top_random_s6`, `s14`) fail as in
-  the directed tests.
+  interface gives a point one sample early.
+- At SF 4, when the symbol timing loop steps one chip onto a finger's start
+  chip, that finger drops out for three data symbols and the output latency
+  grows from 31 to 38 cycles, against the symbol unit's rule that no symbol
+  is lost in a step (`symbol_sf4_step_on_start`).
+
+Acquisition and path search:
+- Path search correlates one symbol of the main path. At SF 4 that is 4
+  chips, so the main path's correlation with its neighbouring symbols keeps
+  even the main path near 4 to 5 times the mean cell, and at SF 16 and 64 a
+  second path at half the amplitude reaches about 2.7 and 10 times. All are
+  below the reset path threshold of 10.0, so the second path gets no finger
+  (`top_sf4_rate1_two_paths`, `top_path_sf4_*`, `top_path_sf16_*`,
+  `top_path_sf64_*`, `top_path_plus32`). The rake target has not been
+  measured on this code.
+- `top_path_minus32`: with a path 32 chips ahead of the main path the burst
+  is lost to two reacquisition timeouts.
+- A symbol phase command given in the cycle before channel control presents a
+  path run is not seen in time, and the engine stops on its assertion
+  `a_path_boundary`. The unit bench holds its commands back in that window.
+- At the reset `MAG_SHIFT` a noise-free or very strong peak saturates several
+  acquisition cells. The peak list names the earliest of equal cells, so the
+  hand-off lands one sample early and the DLL has to pull it in
+  (`top_dll_scurve_saturated`). The S-curve tests use `MAG_SHIFT` 12.
+- `top_preamble_256`: every burst is acquired and handed off, but burst 0's
+  frequency word, burst 1's time stamp (4 samples) and burst 2's code phase
+  (one chip) are off. At the worst alignment the hand-off needs about 200
+  chips, more than the preamble formula's last term allows (32 chips at
+  N = 64, 128 at N = 256), so the formulas hold only when the pull-in chips
+  have that much to spare.
+- Triggered search with two or more verification levels on a long code never
+  hands off, because the verify runs need the fixed reference, which the long
+  code shows once per burst. The legality rules accept this setting.
 - After a burst whose unique word and data are shorter than the matched
   filter, triggered search hands off again on the burst's own preamble, which
   is still in the filter, and with a short unique word reports a false
-  complete burst (`top_random_s13`). The specification does not say whether a
-  search run may use samples from before a burst end.
-- Line and branch coverage comes from the unit benches only, because with line
-  coverage the top-level bench takes over 20 minutes to compile. `make
-  coverage` builds `tb_top` with user coverage for the covergroups of the
-  random test, which adds about 12 minutes to the target (8 of them the build
-  of `tb_top`), not the few minutes aimed at. The directed top-level tests are
-  not in the coverage run, so their test plan rows are reported as not run,
-  and the AGC's minimum-gain cover property is never hit.
-- Path-mode symbol anchoring in `snf_acq` is not built. A verify run whose
-  reference must be reloaded (the long start) would be placed 560 samples
-  off. New path fingers start at the nominal chip rate.
-- `make synth` of the whole top level and `make pnr` of each unit have not
-  been run to completion. `snf_interp` (+43 ps) and `snf_symbol` (+26 ps) have
-  little margin before placement.
-- The FLL loop gain varies by up to 8 times with the dump amplitude, and an
-  `AGC_SHIFT` of 0 or 1 can make the AGC unstable.
-- No package named in the requirements was unavailable, so none was
-  replaced.
+  complete burst (`top_random_s13`).
+- No top-level test reaches a verification run that reloads its reference.
+  The unit test `acq_verify_reload` covers it.
+- `snf_acq.sv` (767 lines, 135 of them assertions) and `snf_dwell.sv` (747
+  lines, about 150 of them port connections) are above the 600 lines of logic
+  at which a module is to be split.
+
+Random regression:
+- `top_random_s1` to `top_random_s20` run in `make test`. RANDOM_RESULT
+  The failing seeds are in `dv/known_failing.list` with their first failure,
+  mostly the time stamp above. `make regress` passed 27 of 200 seeds on an
+  earlier commit and has not been repeated since.
+
+Implementation and sign-off:
+- Whole-top synthesis (commit `a92abdc`) fails timing by 86.6 ps. The worst
+  paths end in `snf_symbol_hyp` (-86.6 ps behind a fan-out buffer chain, and
+  -56.1 ps), in the DC filter's carry-save add (-51.3 ps) and on the APB read
+  path from `i_paddr` to `o_prdata` (-41.8 ps). None is fixed, and only the
+  five worst endpoints were examined. The RTL has changed since that run.
+- Only `snf_carrier` is laid out. `snf_regs`, `snf_dwell`, `snf_out` and
+  every larger unit are not.
+- The netlist test runs in Icarus on the `a92abdc` netlist. A top-level burst
+  test on the netlist has not been run.
+- Formal: `snf_out` and `snf_out_data` are bounded (20 and 14 cycles), and
+  `snf_regs` is k-induction at depth 8.
+- Coverage: line and branch figures come from the unit benches only, because
+  with line coverage the top-level bench takes over 20 minutes to compile.
+  `make coverage` builds `tb_top` with user coverage for the covergroups of
+  the random seeds, which adds about 12 minutes. The AGC's minimum-gain cover
+  property is never hit.
+- CI takes CI_TIME on this machine, above the half hour aimed at, mostly in
+  `make coverage` and `make mutants`.
+
+No package named in the requirements was unavailable, so none was replaced.
