@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and were given only the requirements and the plan. They worked concrete
 cases through the plan and reported the faults they could show. A second
 reading of the plan against the requirements added four more cases (R-1 to
-R-4). The table keeps each case, its severity, how the plan or the design was
+R-4), and the verification work on the top level found nine more (R-5 to
+R-13). The table keeps each case, its severity, how the plan or the design was
 changed, and the test or run that covers it. A test named here is in
 ``make test`` unless the status column says otherwise, and the status says
 what the last run of that test showed.
@@ -39,7 +40,8 @@ what the last run of that test showed.
        triggered reference is the preamble's first M chips. A working
        256-chip setting is stated.
      - ``acq_m128``, ``top_preamble_256``
-     - unit passes, top test fails (known issue)
+     - unit passes. The top test acquires every burst but fails on the
+       frequency word, time stamp and code phase (known issue)
    * - DR-3
      - At SF 4 the finger integrators dump the last unique-word symbol and
        the first data symbols on the old phase before the symbol phase is
@@ -60,7 +62,7 @@ what the last run of that test showed.
        released. A change discards the next FLL cross product, erases the
        spanning symbol and restarts the path search.
      - ``car_fll_discard``, ``symbol_join_main1``, ``top_paths_merge_split``
-     - units pass, top test fails on the report's code phase (known issue)
+     - passes
    * - DR-5
      - Accumulator banks split by offset parity collide when the window moves
        by one offset, and a backward move reads cells whose writes are in
@@ -86,7 +88,9 @@ what the last run of that test showed.
      - Periodic and triggered formulas with every term are given in the
        interface specification.
      - ``top_preamble_formula``
-     - fails (known issue)
+     - passes since the search rounds are streamed (R-5). At the worst
+       alignment the hand-off still needs more than the formula's last term
+       (known issue)
    * - DR-8
      - The FLL ran until the unique word, so modulated unique-word symbols
        drove the frequency outside the AFC's range.
@@ -128,7 +132,9 @@ what the last run of that test showed.
      - Candidates are compared with the fingers modulo the code period, so an
        alias of a finger is never assigned.
      - ``dwell_paths_short``
-     - passes in the unit bench. At the top level the second path gets a finger at SF 16, but not at SF 4, where the path reference is too short (known issue)
+     - passes in the unit bench. At the top level a second path at half
+       the amplitude gets no finger at SF 4 to 64, where one symbol of
+       reference stays below the path threshold (R-6, known issue)
    * - R-2
      - At SF 65,536 the residual frequency after acquisition (up to half a
        bin) turns by 32 cycles per symbol, and the FLL cannot reduce it below
@@ -162,3 +168,95 @@ what the last run of that test showed.
        ``STATUS``.
      - ``regs_errors``, ``regs_cancel``, ``top_update_in_burst``
      - passes
+   * - R-5
+     - Every search round was a separate run that waited for detection and
+       took the 576-sample long start, so rounds did not tile the code period
+       and a preamble of the formula's length was missed.
+     - high
+     - Periodic search runs as a stream of rounds with one result each, the
+       next round's first dwell keeps the last reference, detection of a
+       round runs while the next accumulates, and a verification run is
+       queued behind the running round or placed by a start index when its
+       reference must be reloaded.
+     - ``acq_stream_p127``, ``acq_stream_long``, ``acq_queue_rounds``,
+       ``acq_verify_reload``, ``dwell_reload``, ``top_preamble_formula``,
+       ``top_round_short_last``, ``top_round_long_first``,
+       ``top_verify_stream``
+     - passes
+   * - R-6
+     - The path search correlated the first SF chips of the reference with no
+       symbol anchoring, so at SF 4 the path cells were noise.
+     - high
+     - The path reference is one symbol of the main path from a symbol
+       boundary, and the run is placed so that every offset within 32 chips
+       of the main path sees that symbol. A new path finger starts from the
+       main finger's NCO frequency.
+     - ``acq_path_sf4`` to ``acq_path_sf1000``, ``dwell_paths_sf4``,
+       ``dwell_paths_sf1000``, ``top_path_sf4_d3`` to
+       ``top_path_sf1000_d31``, ``top_sf4_rate1_two_paths``
+     - units pass. At SF 4 to 64 a one-symbol reference keeps a weaker path
+       below the path threshold of 10.0 (known issue), and the rake target
+       has not been measured on this code
+   * - R-7
+     - A symbol phase command moved ``GEN_ACQ`` after channel control had
+       slewed it onto a symbol boundary, so a path run started one chip off
+       and the engine stopped on ``a_path_boundary``.
+     - high
+     - Channel control checks ``chip_in_sym`` again before it presents the
+       run and starts over with a new copy when it is not 0. A command in
+       the cycle just before the run is still not seen.
+     - ``dwell_paths_sf32_p23_sym``, ``dwell_paths_sf17_sym``,
+       ``top_random_s8``, ``top_ber_short``
+     - units pass, the one-cycle window stays open (known issue)
+   * - R-8
+     - A noise-free or very strong correlation peak saturates several cells,
+       and the peak list names the earliest of equal cells, so the hand-off
+       lands one sample early.
+     - medium
+     - None in the design. The DLL pulls the finger in, and you can raise
+       ``MAG_SHIFT`` for strong signals.
+     - ``acq_stream_saturated``, ``top_dll_scurve_saturated``
+     - the top test fails (known issue)
+   * - R-9
+     - With a boundary far from the nearest of the 16 symbol hypotheses, the
+       time stamp of data symbol 0 stays up to SF/32 chips off, because the
+       timing loop moves one chip per update.
+     - high
+     - The stamp is now projected back from the frame tracked at the last
+       data symbol, which fixes the one-chip cases. A finer timing estimate
+       after the unique word is not built.
+     - ``burst_track``, ``top_dqpsk_long_trig``, ``top_dbpsk_long_trig``,
+       ``top_random_s4``, ``top_random_s5``, ``top_sf65536``
+     - the one-chip tests pass, the large-SF tests fail (known issue)
+   * - R-10
+     - Triggered search with two or more levels on a long code never hands
+       off, because the verify runs need the fixed reference, which the long
+       code shows only once per burst.
+     - high
+     - None yet. A legality rule (L = 1 with triggered search) or verify
+       references advanced by the elapsed chips is needed.
+     - ``make regress`` seed 25
+     - open, listed in the known issues
+   * - R-11
+     - After a burst shorter than the matched filter, triggered search hands
+       off again on the burst's own preamble still in the filter, and with a
+       short unique word reports a false complete burst.
+     - medium
+     - None yet. A search run must not use samples from before a burst end.
+     - ``top_random_s13``
+     - open, listed in the known issues
+   * - R-12
+     - An ``AGC_SHIFT`` of 0 or 1 makes the AGC oscillate or diverge, and
+       the FLL gain varied by up to eight times with the dump amplitude.
+     - medium
+     - The legality check rejects an ``AGC_SHIFT`` below 2, and the FLL
+       takes the angle between dump sums with the CORDIC.
+     - ``fe_agc_fastest``, ``regs_legality``, ``car_fll_level``
+     - passes
+   * - R-13
+     - At SF 4 a one-chip timing step onto a finger's start chip drops that
+       finger for three data symbols.
+     - medium
+     - None yet.
+     - ``symbol_sf4_step_on_start``
+     - fails (known issue)

@@ -473,7 +473,7 @@ in ABC) and peaked at 7.5 GB.
      - -86.6 ps (TNS -1,045.1 ps)
      - ``make synth``, ``synth_report.txt``
 
-The five worst endpoints fail. Each is reported to the owner of its file, and
+The five worst endpoints fail, and
 none is fixed in this revision.
 
 .. list-table::
