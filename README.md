@@ -103,13 +103,13 @@ named, and a target that has not been run says so.
 | Acquisition Pd at 1e-4 false alarms per cell, model SNR + 1.0 dB | Pd at least 0.9 | bin centre 0.908 (921 of 1,014 bursts), bin edge 0.938 (961 of 1,025), bin edge with a quarter-chip timing error 0.959 (1,003 of 1,046); 3 of 147 runs stopped on an assertion and are not counted, so the script reports a failure; RTL of commit `a92abdc`, before the streamed rounds | `make target-acq` |
 | False alarms per cell on noise only, threshold 0x0936 | 1e-4 | 9.05e-5 (923 crossings in 10,203,136 cells), commit `a92abdc` | `make target-acq` |
 | Rake gain, two equal paths 3 chips apart | at least 2 dB at BER 1e-3 | not measured on this code; 0.0 dB before the path search was anchored to symbols, not met | `make target-rake` |
-| DLL S-curve | within 2% of the model, zero within 1/64 chip | DLL_SCURVE_RESULT | `make target-dll` |
+| DLL S-curve | within 2% of the model, zero within 1/64 chip | power discriminator 0.51% of the peak off the model, zero crossing +0.0007 chip; dot product 0.62%, +0.0006 chip; `MAG_SHIFT` 12 so that the noise-free acquisition peak does not saturate | `make target-dll` |
 | Long SF, 65,536-chip preamble, bin edge, 100 ppm | lowest chip SNR with bursts received, at SF 4,096, 16,384 and 65,536 | no burst counted as received at any SNR tried, because every time stamp is off; the carrier is within 1/8 cycle per symbol for 5 of 5 bursts from -13 dB at SF 4,096 and from -11 dB at SF 16,384, and for 1 of 5 at SF 65,536 | `make target-long-sf` |
 | Matched filter, FFT, accumulator and CORDIC | equal to the model's fixed-point mode | bit-exact in every `acq_*` and `cordic*` test | `make test` |
-| Tests | every test passes | TESTS_RESULT | `make test` |
+| Tests | every test passes | 209 of 243 pass and the other 34 are the known failures listed below, in the run of `.ci/run` on this revision; `symbol_sf4_step_on_start`, added after that run, fails as listed | `make test` |
 | Random regression | every seed passes | 27 of 200 seeds, run on an earlier commit before the time-stamp, acquisition and path-boundary fixes (not repeated since) | `make regress` |
-| Line and branch coverage of `rtl/` | 90% | COVERAGE_RESULT | `make coverage` |
-| Test plan covergroup bins | 90% | COVERGROUP_RESULT | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | line 97.4%, branch 95.7% (unit benches) | `make coverage` |
+| Test plan covergroup bins | 90% | 90 of 101 (89.1%) from the 20 random seeds, not met; the directed tests' test plan rows are reported as not run | `make coverage` |
 | Formal proofs | every job decides | 6 of 6: `snf_out_axis`, `snf_code_jump` and `snf_acq_accum` unbounded (PDR), `snf_regs` by k-induction at depth 8, `snf_out` bounded at 20 cycles, `snf_out_data` bounded at 14 cycles | `make formal` |
 | Planted formal faults | every fault found | 10 of 10 found as counterexamples | `make formal-faults` |
 | Mutants | 30 drawn, every one killed, proved equivalent or waived (at most two) | MUTANT_RESULT | `make mutants` |
@@ -221,7 +221,7 @@ Acquisition and path search:
   at which a module is to be split.
 
 Random regression:
-- `top_random_s1` to `top_random_s20` run in `make test`. RANDOM_RESULT
+- `top_random_s1` to `top_random_s20` run in `make test`. Six of them pass (`s2`, `s3`, `s6`, `s7`, `s15`, `s19`) and 14 fail.
   The failing seeds are in `dv/known_failing.list` with their first failure,
   mostly the time stamp above. `make regress` passed 27 of 200 seeds on an
   earlier commit and has not been repeated since.
@@ -238,10 +238,15 @@ Implementation and sign-off:
   test on the netlist has not been run.
 - Formal: `snf_out` and `snf_out_data` are bounded (20 and 14 cycles), and
   `snf_regs` is k-induction at depth 8.
+- The test plan's covergroup bins reach 89.1% (90 of 101) against 90%. The
+  missed bins include L of 4 to 8, -200 ppm exactly, an abort in a burst, FIFO
+  full, a lost burst, four fingers in a report and the summary, abort and
+  overflow report kinds, which the random seeds draw but reach only where a
+  burst has already failed. `make coverage` prints the miss and does not fail.
 - Coverage: line and branch figures come from the unit benches only, because
   with line coverage the top-level bench takes over 20 minutes to compile.
   `make coverage` builds `tb_top` with user coverage for the covergroups of
-  the random seeds, which adds about 12 minutes. The AGC's minimum-gain cover
+  the random seeds. The AGC's minimum-gain cover
   property is never hit.
 - CI takes CI_TIME on this machine, above the half hour aimed at, mostly in
   `make coverage` and `make mutants`.
