@@ -1474,10 +1474,10 @@ same run. The directed top-level and plant tests are not part of the coverage
 run, so their rows are reported as not run there, and the random row is hit
 only when both seeds it names pass.
 
-The ten bins that the twenty seeds miss are: L of 4 to 8, exactly -200 ppm,
-an abort inside a burst, a decoy burst, FIFO full, a lost burst, four
-fingers in a report, and the report kinds lost-burst summary, truncated by an
-abort and truncated by overflow. The stall, abort and decoy events are drawn
+The eleven bins that the twenty seeds missed in the last run are: L of 4 to 8,
+exactly -200 ppm, an abort inside a burst, a decoy burst, FIFO full, a lost
+burst, two paths splitting, a reset between bursts, and the report kinds
+lost-burst summary, truncated by an abort and truncated by overflow. The stall, abort and decoy events are drawn
 in these seeds but land where the DUT has already failed to deliver the
 burst, or the stall ends before the FIFO fills.
 

@@ -239,10 +239,10 @@ Implementation and sign-off:
 - Formal: `snf_out` and `snf_out_data` are bounded (20 and 14 cycles), and
   `snf_regs` is k-induction at depth 8.
 - The test plan's covergroup bins reach 89.1% (90 of 101) against 90%. The
-  missed bins include L of 4 to 8, -200 ppm exactly, an abort in a burst, FIFO
-  full, a lost burst, four fingers in a report and the summary, abort and
-  overflow report kinds, which the random seeds draw but reach only where a
-  burst has already failed. `make coverage` prints the miss and does not fail.
+  missed bins are L of 4 to 8, -200 ppm exactly, an abort in a burst, a decoy
+  burst, FIFO full, a lost burst, two paths splitting, a reset between bursts
+  and the summary, abort and overflow report kinds. The seeds draw most of
+  these events but reach them only where a burst has already failed. `make coverage` prints the miss and does not fail.
 - Coverage: line and branch figures come from the unit benches only, because
   with line coverage the top-level bench takes over 20 minutes to compile.
   `make coverage` builds `tb_top` with user coverage for the covergroups of
