@@ -112,7 +112,7 @@ named, and a target that has not been run says so.
 | Test plan covergroup bins | 90% | 90 of 101 (89.1%) from the 20 random seeds, not met; the directed tests' test plan rows are reported as not run | `make coverage` |
 | Formal proofs | every job decides | 6 of 6: `snf_out_axis`, `snf_code_jump` and `snf_acq_accum` unbounded (PDR), `snf_regs` by k-induction at depth 8, `snf_out` bounded at 20 cycles, `snf_out_data` bounded at 14 cycles | `make formal` |
 | Planted formal faults | every fault found | 10 of 10 found as counterexamples | `make formal-faults` |
-| Mutants | 30 drawn, every one killed, proved equivalent or waived (at most two) | MUTANT_RESULT | `make mutants` |
+| Mutants | 30 drawn, every one killed, proved equivalent or waived (at most two) | 30 drawn: 27 killed, M02 proved equivalent by eqy, M20 and M29 waived with their reasons | `make mutants` |
 | Whole-top synthesis at the slow corner, 1,876 ps | no negative slack | -86.6 ps worst slack (TNS -1,045.1 ps), 985,993 cells and 19 RAM macros, RTL of commit `a92abdc` | `make synth` |
 | Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `snf_carrier` at full size met all of these (setup +316.1 ps WC, hold +14.7 ps BC); no other unit laid out | `make pnr DESIGN=snf_carrier` |
 | Netlist test | passes, every control output known after reset from X | passes in Icarus (82 checks) on the `a92abdc` netlist | `make netlist` |
@@ -248,7 +248,8 @@ Implementation and sign-off:
   `make coverage` builds `tb_top` with user coverage for the covergroups of
   the random seeds. The AGC's minimum-gain cover
   property is never hit.
-- CI takes CI_TIME on this machine, above the half hour aimed at, mostly in
-  `make coverage` and `make mutants`.
+- `.ci/run` took 37 minutes on this 8-core machine (make test 376 s, make
+  coverage 333 s, make mutants 1,266 s), above the half hour aimed at. On a
+  2-core machine it will take longer, mostly in `make mutants`.
 
 No package named in the requirements was unavailable, so none was replaced.
