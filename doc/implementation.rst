@@ -48,7 +48,7 @@ always picked up. The target runs the ORFS ``synth`` step, then
 count, the area and the five worst endpoints. The target fails when the flow
 fails, when the report is missing a section or a value, or when a line of it
 cannot be parsed. A negative slack does not fail the target. It is printed as
-``VIOLATED`` and is a result for the unit designer.
+``VIOLATED``, and the path must then be fixed in the RTL.
 
 The post-synthesis timing is measured with an ideal clock and without wire
 parasitics, so it is optimistic. Use it to find paths with too much logic,
