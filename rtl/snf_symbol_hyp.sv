@@ -58,6 +58,11 @@ module snf_symbol_hyp
   typedef logic signed [CORDIC_W-1:0] norm_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
 
+  // Copy SF locally to take the register field's fan-out off the count paths
+  logic [SF_W-1:0] sf_r;
+
+  always_ff @(posedge i_clk) sf_r <= i_sf;
+
   // Hypothesis offsets, settling one stage per hypothesis after a change of SF
   logic [OFFSET_SUM_W-1:0] offset_sum_r[NUM_HYPS];
   logic [SF_W-1:0] offset[NUM_HYPS];
@@ -66,16 +71,16 @@ module snf_symbol_hyp
   always_ff @(posedge i_clk) begin
     offset_sum_r[0] <= '0;
     for (int h = 1; h < NUM_HYPS; h++) begin
-      offset_sum_r[h] <= offset_sum_r[h-1] + OFFSET_SUM_W'(i_sf);
+      offset_sum_r[h] <= offset_sum_r[h-1] + OFFSET_SUM_W'(sf_r);
     end
   end
 
   // Register the selected offsets, to keep the SF compare out of the boundary and command paths
   always_ff @(posedge i_clk) begin
     for (int h = 0; h < NUM_HYPS; h++) begin
-      if (i_sf >= SF_W'(NUM_HYPS)) offset[h] <= offset_sum_r[h][OFFSET_SUM_W-1:HYP_W];
+      if (sf_r >= SF_W'(NUM_HYPS)) offset[h] <= offset_sum_r[h][OFFSET_SUM_W-1:HYP_W];
       else offset[h] <= SF_W'(h);
-      hyp_on[h] <= (i_sf >= SF_W'(NUM_HYPS)) || (SF_W'(h) < i_sf);
+      hyp_on[h] <= (sf_r >= SF_W'(NUM_HYPS)) || (SF_W'(h) < sf_r);
     end
   end
 
@@ -103,7 +108,7 @@ module snf_symbol_hyp
 
   always_ff @(posedge i_clk) begin
     if (i_chip_valid) begin
-      if (chip_cis + 1'b1 >= i_sf) begin
+      if (chip_cis + 1'b1 >= sf_r) begin
         next_cis_r <= '0;
         next_gs_r  <= chip_gs + 1'b1;
       end else begin
@@ -183,6 +188,10 @@ module snf_symbol_hyp
   norm_t h3_im;
   norm_t h3_re_r;
   norm_t h3_im_r;
+  norm_t h3_prev_re_r;
+  norm_t h3_prev_im_r;
+  norm_t prev_re_r[NUM_HYPS];
+  norm_t prev_im_r[NUM_HYPS];
 
   snf_symbol_norm #(
       .IN_W(ACC_W)
@@ -207,9 +216,15 @@ module snf_symbol_hyp
     h3_index_r <= h2_index_r;
   end
 
+  // Select the previous symbol one stage ahead of the multiplies, to keep the
+  // 16-way select out of the product stage. A hypothesis completes at most
+  // once per symbol, so the entry read here is never the one written below.
+  always_ff @(posedge i_clk) begin
+    h3_prev_re_r <= prev_re_r[h2_hyp_r];
+    h3_prev_im_r <= prev_im_r[h2_hyp_r];
+  end
+
   // Stage 4: products with the previous symbol of the same hypothesis
-  norm_t prev_re_r[NUM_HYPS];
-  norm_t prev_im_r[NUM_HYPS];
   logic [NUM_HYPS-1:0] has_prev_r;
   logic h4_valid_r;
   logic [HYP_W-1:0] h4_hyp_r;
@@ -220,10 +235,10 @@ module snf_symbol_hyp
   product_t h4_ri_r;
 
   always_ff @(posedge i_clk) begin
-    h4_rr_r <= h3_re_r * prev_re_r[h3_hyp_r];
-    h4_ii_r <= h3_im_r * prev_im_r[h3_hyp_r];
-    h4_ir_r <= h3_im_r * prev_re_r[h3_hyp_r];
-    h4_ri_r <= h3_re_r * prev_im_r[h3_hyp_r];
+    h4_rr_r <= h3_re_r * h3_prev_re_r;
+    h4_ii_r <= h3_im_r * h3_prev_im_r;
+    h4_ir_r <= h3_im_r * h3_prev_re_r;
+    h4_ri_r <= h3_re_r * h3_prev_im_r;
     h4_hyp_r <= h3_hyp_r;
     h4_index_r <= h3_index_r;
     if (h3_valid_r) begin
@@ -317,6 +332,26 @@ module snf_symbol_hyp
     if (h5_valid_r) last_index_r[h5_hyp_r] <= h5_index_r;
   end
 
+  // Keep the winner's last index and flag in their own registers, loaded
+  // with the values the selects would give next cycle, so that the buffer
+  // read starts from flops instead of a 16-way select on the winner.
+  logic [HYP_W-1:0] winner_sel;
+  logic [SYM_INDEX_W-1:0] win_last_r;
+  logic win_has_last_r;
+  logic win_write;
+
+  assign winner_sel = (i_uw_found && !uw_mode_r) ? i_uw_hyp : winner_r;
+  assign win_write  = h5_valid_r && h5_hyp_r == winner_sel;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      win_has_last_r <= 1'b0;
+    end else begin
+      win_has_last_r <= has_last_r[winner_sel] || win_write;
+    end
+    win_last_r <= win_write ? h5_index_r : last_index_r[winner_sel];
+  end
+
   // Read the winner products in data symbol order
   logic [SYM_INDEX_W-1:0] want_r;
   logic [SYM_INDEX_W-1:0] read_index_r;
@@ -327,9 +362,10 @@ module snf_symbol_hyp
   logic item_free;
   logic fetch;
   logic read_pending_r;
+  logic [SYM_INDEX_W-1:0] want_next_r;
 
-  assign lag = last_index_r[winner_r] - want_r;
-  assign item_on = uw_mode_r && !i_item_stop && has_last_r[winner_r];
+  assign lag = win_last_r - want_r;
+  assign item_on = uw_mode_r && !i_item_stop && win_has_last_r;
   assign item_avail = item_on && !lag[SYM_INDEX_W-1] && (lag < SYM_INDEX_W'(DEPTH));
   assign item_lost = item_on && !lag[SYM_INDEX_W-1] && (lag >= SYM_INDEX_W'(DEPTH));
   assign item_free = (!o_item_valid || i_item_ready) && !read_pending_r;
@@ -384,8 +420,10 @@ module snf_symbol_hyp
       data_start_r <= i_data_start;
       first_bias_r <= i_data_start + SYM_INDEX_W'(2);
       want_r <= i_data_start;
+      want_next_r <= i_data_start + 1'b1;
     end else if (fetch) begin
-      want_r <= want_r + 1'b1;
+      want_r <= want_next_r;
+      want_next_r <= want_next_r + 1'b1;
     end
   end
 
@@ -414,6 +452,17 @@ module snf_symbol_hyp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_uw_found && searching_r && !uw_mode_r) |-> hyp_on[i_uw_hyp] && has_last_r[i_uw_hyp])
   else $error("snf_symbol_hyp: unique word on hypothesis %0d, which has no decision", i_uw_hyp);
+
+  a_winner_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || restart)
+      uw_mode_r |-> win_has_last_r == has_last_r[winner_r] &&
+      (!win_has_last_r || win_last_r == last_index_r[winner_r]))
+  else $error("snf_symbol_hyp: registered winner index differs from its select");
+
+  a_prev_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (h2_valid_r && h3_valid_r) |-> h2_hyp_r != h3_hyp_r)
+  else $error("snf_symbol_hyp: hypothesis %0d completes in two consecutive cycles", h2_hyp_r);
 
   a_read_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || restart)
