@@ -146,13 +146,17 @@ domain.
 APB4 slave
 ----------
 
-The slave has no wait states. Out of reset, ``o_pready`` is high in every
-access phase, so every access takes the two cycles of the APB4 protocol. A
-write takes effect at the end of its access phase, and a read returns the
-value the register held at the start of its access phase.
+A write has no wait state. ``o_pready`` is high in its access phase, so it
+takes the two cycles of the APB4 protocol and takes effect at the end of its
+access phase. A read has one wait state. ``o_pready`` is low in the first cycle
+of its access phase and high in the second, which carries ``o_prdata`` and
+``o_pslverr`` from flops, so a read takes three cycles. It returns the value the
+register held at the start of its access phase. The read data and the read error
+are registered because the address decode and the read multiplexer do not fit
+between the port budgets of a single cycle.
 
-``o_pslverr`` is raised in the access phase, and the access has no effect, in
-these cases:
+``o_pslverr`` is raised with the ``o_pready`` of the access, and the access has
+no effect, in these cases:
 
 - an address that is not in the register map (reads and writes);
 - a write to a read-only register;

@@ -1331,7 +1331,9 @@ which 1 minute 34 seconds was CPU time.
      - The shadow set never changes while an update is pending, so a shadow
        write then has no effect. The active set changes only in the cycle
        after a pending update meets a dwell boundary or a disabled channel.
-       PREADY is low in reset.
+       PREADY is low in reset. A read is held for exactly one wait state,
+       PSLVERR is raised only with PREADY, and read data is driven only in
+       the cycle after the wait.
      - k-induction, depth 8.
    * - ``snf_code_jump``
      - A jump is busy for at most 99 cycles (the step counter reaches
@@ -1431,6 +1433,14 @@ not part of CI.
      - ``snf_out``
      - reads wait for the burst's descriptor, so closed words stall
      - found, ``f_progress`` at step 14
+   * - F11
+     - ``snf_regs``
+     - a read is answered with no wait state
+     - found, ``f_read_wait`` at step 2
+   * - F12
+     - ``snf_regs``
+     - read data is driven in the wait cycle
+     - found, ``f_data_after_wait`` at step 3
 
 Before this change, ``snf_out_axis``, ``snf_regs`` and ``snf_code_jump`` ran
 k-induction at depth 4, and a fault that needs more than 4 cycles to show

@@ -24,6 +24,7 @@ module snf_frontend
   localparam int WIDE_W = SAMPLE_W + 1;
   localparam int TRIG_W = 16;
   localparam int DC_LATENCY = 2;
+  localparam int DC_SHIFTS = 16;
   localparam int HALF_INDEX_W = INDEX_W / 2;
   localparam logic [HALF_INDEX_W-1:0] HALF_INDEX_LAST = '1;
 
@@ -72,14 +73,15 @@ module snf_frontend
 
   // Register the configuration fields
   // The set changes only at a boundary, so one cycle of delay is free and
-  // keeps the register file's wiring out of the multiplier stages.
-  logic [                 3:0] dc_shift_r;
+  // keeps the register file's wiring out of the multiplier stages. The DC
+  // shift is held one-hot for the AND-OR shifters of the DC loop.
+  logic [       DC_SHIFTS-1:0] dc_select_r;
   logic [                 3:0] agc_shift_r;
   logic [          GAIN_W-1:0] agc_target_r;
   logic [RRC_COEFS*COEF_W-1:0] rrc_coef_r;
 
   always_ff @(posedge i_clk) begin
-    dc_shift_r   <= i_cfg.dc_shift;
+    dc_select_r  <= DC_SHIFTS'(1) << i_cfg.dc_shift;
     agc_shift_r  <= i_cfg.agc_shift;
     agc_target_r <= i_cfg.agc_target;
     rrc_coef_r   <= i_cfg.rrc_coef;
@@ -87,13 +89,14 @@ module snf_frontend
 
   // Remove DC
   snf_frontend_dc #(
-      .OUT_W(WIDE_W)
+      .OUT_W (WIDE_W),
+      .SHIFTS(DC_SHIFTS)
   ) u_dc (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_valid (in_valid_r),
       .i_sample(in_sample_r),
-      .i_shift (dc_shift_r),
+      .i_select(dc_select_r),
       .o_valid (dc_valid),
       .o_re    (dc_re),
       .o_im    (dc_im)

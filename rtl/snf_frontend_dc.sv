@@ -3,16 +3,17 @@
 module snf_frontend_dc
   import snf_pkg::*;
 #(
-    parameter int OUT_W = SAMPLE_W + 1
+    parameter int OUT_W  = SAMPLE_W + 1,
+    parameter int SHIFTS = 16
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_valid,
-    input  sample_t                 i_sample,
-    input  logic        [      3:0] i_shift,
-    output logic                    o_valid,
-    output logic signed [OUT_W-1:0] o_re,
-    output logic signed [OUT_W-1:0] o_im
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_valid,
+    input  sample_t                  i_sample,
+    input  logic        [SHIFTS-1:0] i_select,
+    output logic                     o_valid,
+    output logic signed [ OUT_W-1:0] o_re,
+    output logic signed [ OUT_W-1:0] o_im
 );
 
   localparam int FRAC_W = 16;
@@ -38,16 +39,35 @@ module snf_frontend_dc
     logic        [  MEAN_W-2:0] csa_majority;
     logic        [  MEAN_W-1:0] csa_carry;
     logic signed [  MEAN_W-1:0] sample_wide;
+    logic        [  SHIFTS-1:0] mean_pick    [MEAN_W];
+    logic        [  SHIFTS-1:0] sample_pick  [MEAN_W];
     logic signed [SAMPLE_W-1:0] mean_rounded;
     logic signed [SAMPLE_W-1:0] sample_r;
     logic signed [SAMPLE_W-1:0] mean_round_r;
     logic signed [   OUT_W-1:0] out_r;
 
     // Form the loop operands
+    // Both variable shifts are AND-OR selects on the registered one-hot shift,
+    // because a barrel shifter in front of the carry-save add and the 28-bit
+    // add does not fit in one cycle.
     assign sample_wide = {{FRAC_W{sample_in[rail][SAMPLE_W-1]}}, sample_in[rail]};
     assign csa_a = mean_r;
-    assign csa_b = ~(mean_r >>> i_shift);
-    assign csa_c = sample_wide <<< (FRAC_W - int'(i_shift));
+
+    for (genvar position = 0; position < MEAN_W; position++) begin : g_position
+      for (genvar shift = 0; shift < SHIFTS; shift++) begin : g_shift
+        localparam int MEAN_SOURCE = (position + shift < MEAN_W) ? position + shift : MEAN_W - 1;
+
+        assign mean_pick[position][shift] = i_select[shift] & mean_r[MEAN_SOURCE];
+        if (position + shift >= FRAC_W) begin : g_sample
+          assign sample_pick[position][shift] = i_select[shift] & sample_wide[position+shift-FRAC_W];
+        end else begin : g_zero
+          assign sample_pick[position][shift] = 1'b0;
+        end
+      end
+
+      assign csa_b[position] = ~(|mean_pick[position]);
+      assign csa_c[position] = |sample_pick[position];
+    end
 
     // Compress to sum and carry
     // The carry word's free LSB takes the +1 that completes the negation of
@@ -105,6 +125,8 @@ module snf_frontend_dc
   assign o_im = result[1];
 
 `ifndef SYNTHESIS
+  a_select_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(i_select));
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
   a_data_known :

@@ -631,16 +631,36 @@ module snf_regs
     endcase
   end
 
+  // Register the read response
+  // A read takes one wait state, so the decode and the multiplexer end in a
+  // flop instead of running from the address port to the data port.
+  logic                  read_ready_r;
+  logic                  read_error_r;
+  logic [APB_DATA_W-1:0] read_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_ready_r <= 1'b0;
+      read_error_r <= 1'b0;
+      read_data_r  <= '0;
+    end else begin
+      read_ready_r <= read_access && !read_ready_r;
+      read_error_r <= read_access && !read_ready_r && error;
+      read_data_r  <= (read_access && !read_ready_r && !error) ? read_value : '0;
+    end
+  end
+
   // Inputs with no register
   logic unused;
   assign unused = ^{i_pprot, i_paddr[1:0], i_dwell_event.reacq_timeout, i_burst_event.start,
                     i_burst_event.uw_found};
 
   // Outputs
-  // Ready follows the reset input so the first cycle after reset takes an access
-  assign o_pready = i_rst_n;
-  assign o_pslverr = access && error;
-  assign o_prdata = (read_access && !error) ? read_value : '0;
+  // Writes take no wait state. Ready is low in reset and in the first access
+  // cycle of a read.
+  assign o_pready = i_rst_n && (i_pwrite || read_ready_r);
+  assign o_pslverr = (write_access && error) || (read_error_r && read_access);
+  assign o_prdata = read_data_r;
   assign o_cfg = active_r;
   assign o_cfg_update = cfg_update_r;
   assign o_cfg_pending = pending_r;
@@ -658,6 +678,13 @@ module snf_regs
 
   a_pready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
+
+  a_read_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   read_access && !read_ready_r |-> !o_pready ##1 o_pready);
+
+  a_read_data_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_access && o_pready) |-> o_prdata == '0);
 
   a_error_only_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> i_psel && i_penable);

@@ -7,6 +7,18 @@ controls, the interrupt registers and the statistics counters. The register
 map and its rules are in the interface specification. This section adds what
 the unit does inside.
 
+APB responses
+-------------
+
+A write completes with no wait state. The error check and the write both use
+the address and data of the access phase, so ``o_pslverr`` of a write is
+combinational from the APB inputs. A read waits one cycle. In the first access
+cycle the read value (or the error of an unmapped address) is captured in
+flops, and in the second ``o_pready`` rises with ``o_prdata`` and ``o_pslverr``
+driven from those flops. ``o_prdata`` is 0 outside that cycle. Because no path
+runs from ``i_paddr`` to ``o_prdata``, the read multiplexer has a whole cycle
+after the input budget.
+
 Configuration sets
 ------------------
 

@@ -71,6 +71,14 @@ FAULTS = [
      "assign fetch = room && (!need_ram || available);",
      "assign fetch = room && (!need_ram || available) && i_desc_valid;",
      "reads wait for the burst's descriptor, so closed words stall"),
+    ("F11", "snf_regs", "snf_regs.sv",
+     "  assign o_pready = i_rst_n && (i_pwrite || read_ready_r);",
+     "  assign o_pready = i_rst_n;",
+     "read answered with no wait state"),
+    ("F12", "snf_regs", "snf_regs.sv",
+     "  assign o_prdata = read_data_r;",
+     "  assign o_prdata = read_access ? read_value : read_data_r;",
+     "read data driven in the wait cycle"),
 ]
 
 FAILED_RE = re.compile(r"summary:\s+failed assertion (\S+) at \S+ step (\d+)")

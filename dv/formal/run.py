@@ -31,7 +31,8 @@ JOBS = [
                 "word held, a closed word read within 6 cycles while TREADY is high"),
     ("snf_out_data", "FIFO at FIFO_DEPTH 16: every data byte from symbol to stream once, in order and "
                      "unchanged, before its frame ends"),
-    ("snf_regs", "shadow set frozen while pending, active set only after an apply, PREADY low in reset"),
+    ("snf_regs", "shadow set frozen while pending, active set only after an apply, PREADY low in reset, "
+                 "one wait state on reads, PSLVERR and read data only with PREADY"),
     ("snf_code_jump", "jump busy for at most 99 cycles"),
     ("snf_acq_accum", "at most one access per accumulator bank per cycle, any step timing"),
 ]

@@ -241,7 +241,19 @@ module tb_regs;
     out_event = '0;
   endtask
 
-  // Events driven in the access phase of the next transfer
+  // End the event pulses, leaving the burst level
+  task automatic end_events();
+    dwell_event = '0;
+    burst_event.start = 1'b0;
+    burst_event.uw_found = 1'b0;
+    burst_event.uw_miss = 1'b0;
+    burst_event.complete = 1'b0;
+    burst_event.truncated = 1'b0;
+    burst_event.aborted = 1'b0;
+    out_event = '0;
+  endtask
+
+  // Events driven in the first access cycle of the next transfer
   dwell_event_t access_dwell;
   burst_event_t access_burst;
   out_event_t   access_out;
@@ -290,6 +302,7 @@ module tb_regs;
       #1;
       while (!pready) begin
         @(negedge clk);
+        end_events();
         #1;
       end
       transfer_rdata = prdata;
@@ -298,14 +311,7 @@ module tb_regs;
       psel = 1'b0;
       penable = 1'b0;
       pwrite = 1'b0;
-      dwell_event = '0;
-      burst_event.start = 1'b0;
-      burst_event.uw_found = 1'b0;
-      burst_event.uw_miss = 1'b0;
-      burst_event.complete = 1'b0;
-      burst_event.truncated = 1'b0;
-      burst_event.aborted = 1'b0;
-      out_event = '0;
+      end_events();
       transfers_done++;
     end
   end
