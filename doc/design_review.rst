@@ -213,10 +213,9 @@ what the last run of that test showed.
        and the peak list names the earliest of equal cells, so the hand-off
        lands one sample early.
      - medium
-     - None in the design. The DLL pulls the finger in, and you can raise
-       ``MAG_SHIFT`` for strong signals.
+     - A run of equal cells is named by its centre.
      - ``acq_stream_saturated``, ``top_dll_scurve_saturated``
-     - the top test fails (known issue)
+     - passes
    * - R-9
      - With a boundary far from the nearest of the 16 symbol hypotheses, the
        time stamp of data symbol 0 stays up to SF/32 chips off, because the

@@ -638,8 +638,6 @@ failing test is in ``dv/known_failing.list`` with its reason. By cause:
   ``top_path_sf4_*``, ``top_path_sf16_*``, ``top_path_sf64_*``,
   ``top_path_plus32``), and a burst lost to reacquisition timeouts with a
   path 32 chips ahead (``top_path_minus32``);
-- a hand-off one sample early on saturated acquisition cells
-  (``top_dll_scurve_saturated``);
 - frequency word, stamp and code phase errors with a 256-chip preamble
   (``top_preamble_256``), and a one-chip code phase in ``top_ber_short``,
   which passed before the streamed search rounds;

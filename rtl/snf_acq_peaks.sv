@@ -128,42 +128,71 @@ module snf_acq_peaks
     end
   end
 
-  // Peak list, best first
+  // Peak list, best first, with the run of equal cells that ends each entry
+  typedef struct packed {
+    logic [OFFSET_W-1:0] last;
+    logic                even;
+  } run_t;
+
   peak_t [NUM_PEAKS-1:0] list_r;
+  run_t [NUM_PEAKS-1:0] run_r;
   logic [NUM_PEAKS-1:0] above;
   logic [NUM_PEAKS-1:0] near;
+  logic [NUM_PEAKS-1:0] extend;
   logic [NUM_PEAKS-1:0] reach;
   logic [NUM_PEAKS-1:1] insert;
   logic take;
   peak_t candidate_peak;
+  run_t candidate_run;
 
   assign candidate_peak.valid = 1'b1;
   assign candidate_peak.energy = candidate_r.energy;
   assign candidate_peak.location.offset = candidate_offset_r;
   assign candidate_peak.location.bin = candidate_r.bin;
 
+  assign candidate_run.last = candidate_offset_r;
+  assign candidate_run.even = 1'b0;
+
   // Rank against each entry, equal energy keeps the earlier offset ahead
+  // An equal cell right after an entry's run extends the run, and the entry is named by the
+  // centre of its run. Saturated cells around a strong path then point at its middle.
   always_comb begin
     for (int i = 0; i < NUM_PEAKS; i++) begin
       above[i] = !list_r[i].valid || (candidate_r.energy > list_r[i].energy);
-      near[i] = list_r[i].valid &&
-          ((candidate_offset_r - list_r[i].location.offset) <= OFFSET_W'(SUPPRESS));
+      near[i] = list_r[i].valid && ((candidate_offset_r - run_r[i].last) <= OFFSET_W'(SUPPRESS));
+      extend[i] = list_r[i].valid && (candidate_r.energy == list_r[i].energy) &&
+          (candidate_offset_r == run_r[i].last + OFFSET_W'(1));
     end
   end
 
   // Entries up to the one a neighbour replaces move down, the rest stay
   peak_t [NUM_PEAKS-1:0] list_nxt;
+  run_t  [NUM_PEAKS-1:0] run_nxt;
 
   always_comb begin
     reach[NUM_PEAKS-1] = !(|near) || near[NUM_PEAKS-1];
     for (int i = NUM_PEAKS - 2; i >= 0; i--) reach[i] = reach[i+1] || near[i];
-    take = (|near) ? |(near & above) : above[NUM_PEAKS-1];
+    take = !(|extend) && ((|near) ? |(near & above) : above[NUM_PEAKS-1]);
     for (int i = 1; i < NUM_PEAKS; i++) insert[i] = above[i] && !above[i-1];
     list_nxt = list_r;
+    run_nxt  = run_r;
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      if (extend[i]) begin
+        run_nxt[i].last = candidate_offset_r;
+        run_nxt[i].even = !run_r[i].even;
+        if (run_r[i].even) list_nxt[i].location.offset = list_r[i].location.offset + OFFSET_W'(1);
+      end
+    end
     if (take) begin
-      if (above[0]) list_nxt[0] = candidate_peak;
+      if (above[0]) begin
+        list_nxt[0] = candidate_peak;
+        run_nxt[0]  = candidate_run;
+      end
       for (int i = 1; i < NUM_PEAKS; i++) begin
-        if (above[i] && reach[i]) list_nxt[i] = insert[i] ? candidate_peak : list_r[i-1];
+        if (above[i] && reach[i]) begin
+          list_nxt[i] = insert[i] ? candidate_peak : list_r[i-1];
+          run_nxt[i]  = insert[i] ? candidate_run : run_r[i-1];
+        end
       end
     end
   end
@@ -174,8 +203,10 @@ module snf_acq_peaks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       list_r <= '0;
+      run_r  <= '0;
     end else if (candidate_valid_r) begin
       list_r <= candidate_end_r ? '0 : list_nxt;
+      run_r  <= candidate_end_r ? '0 : run_nxt;
     end
   end
 

@@ -393,10 +393,15 @@ follow at once.
        mode.
    * - Peak list
      - Eight entries sorted by energy, the earlier offset ahead on a tie. The
-       offsets stream past in rising order. A new offset is dropped when a
-       listed entry at most two offsets before it ranks at least as high.
-       Otherwise that entry leaves, and the new offset is inserted by rank
-       when it beats the last entry or the list has room. Offsets do not wrap.
+       offsets stream past in rising order. Each entry covers a run of
+       consecutive offsets of equal energy, and a new offset with the energy
+       of an entry whose run ends on the offset before it joins that run. The
+       entry then names the centre of its run, the lower of the two middle
+       offsets when the run is even. Any other new offset is dropped when a
+       listed entry whose run ends at most two offsets before it ranks at
+       least as high. Otherwise that entry leaves, and the new offset is
+       inserted by rank when it beats the last entry or the list has room.
+       Offsets do not wrap.
    * - Noise sum
      - Sum of all N x 16 final cells, 32 bits
    * - Capture (verify mode)
@@ -597,8 +602,8 @@ checker.
        dwell_start + o must be the sample on which that chip is centred.
    * - ``acq_stream_saturated``, ``acq_stream_saturated_half``
      - The same with ``acq_mag_shift`` = 0, so the chip's own cell and both
-       neighbours saturate. The strongest cell must be the earliest saturated
-       one, one sample before the chip centre (see Limitations).
+       neighbours saturate. The first entry must name the centre of the
+       saturated run, which is the sample on which the chip is centred.
    * - ``acq_stream_n64``
      - N = 64, M = 128, K = 1, P = 31 at one sample per cycle, with a queued
        verify
@@ -619,14 +624,13 @@ Limitations
 -----------
 
 - A cell saturates at 65,535, and a strong path saturates its own offset and
-  the offsets half a chip either side. The peak list then names the earliest
-  of them, one sample before the chip centre, and the position of the path
-  within the saturated cells is lost. With the reset values of ``IN_SHIFT``
-  and ``MAG_SHIFT`` and M = 1,024, the detecting cell is saturated in every
-  burst of ``top_ber_short`` (chip SNR 1.67 dB). Streamed rounds of one dwell
-  keep one reference, so they detect a path at its first whole correlation
-  and not on a partial one, and the saturated case is the normal one there.
-  ``acq_stream_saturated`` shows it.
+  the offsets half a chip either side. The peak list names the centre of the
+  saturated run, which is the chip centre when the run is symmetric about it.
+  A run that saturates unevenly (a path between two samples, or a second
+  path close by) can be named one sample away from the chip centre. With the
+  reset values of ``IN_SHIFT`` and ``MAG_SHIFT`` and M = 1,024, the detecting
+  cell is saturated in every burst of ``top_ber_short`` (chip SNR 1.67 dB).
+  ``acq_stream_saturated`` shows the centred case.
 - A verify queued behind a search refers to the round before the running one.
   The engine cannot tell whether the offsets you give belong to that round.
 - Offsets near the start of a window cannot be verified from idle when the

@@ -585,13 +585,11 @@ Limitations
 -----------
 
 - The hand-off trusts the offset of the strongest cell. When that cell is
-  saturated, the acquisition engine names the earliest of the saturated cells
-  around the path (see its Limitations), and finger 0 starts one sample, half
-  a chip, before the chip centre. The peak list does not show how many cells
-  are saturated, so channel control cannot correct it. With the DLL on, the
-  loop pulls the error in. With the DLL off, as in ``top_dll_scurve_power``
-  and ``top_dll_scurve_dot``, the S-curve's zero crossing moves by half a
-  chip (-0.4993 chip measured).
+  saturated, the acquisition engine names the centre of the saturated cells
+  around the path (see its Limitations). A run that saturates unevenly about
+  the chip centre puts finger 0 up to one sample off, and the DLL pulls the
+  error in. ``top_dll_scurve_saturated`` runs the S-curve with the DLL off at
+  the reset ``MAG_SHIFT`` and finds the zero crossing at +0.0007 chip.
 - The weaker finger of a pair is judged by ``lock_count`` alone.
 - The path run placement uses the nominal two samples per chip from the main
   finger's latest chip to the run. At SF 65,536 the run starts up to 130,000

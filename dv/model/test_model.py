@@ -140,6 +140,12 @@ def test_peaks():
     peaks = fixed.peak_list(peak_cells([0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 7, 0, 0, 0, 0, 0, 0, 0, 0, 0, 7]))
     check([p[1] for p in peaks[:2]] == [12, 22], f"equal peaks far apart {peaks}")
 
+    # A run of equal cells is named by its centre, the lower middle of an even run
+    peaks = fixed.peak_list(peak_cells([0, 3, 9, 9, 9, 4, 0, 0, 0, 8, 8, 8, 8, 1]))
+    check([p[1] for p in peaks[:2]] == [3, 10], f"equal runs {peaks}")
+    peaks = fixed.peak_list(peak_cells([0, 0, 0, 0, 9, 9, 7, 0, 0, 0, 9]))
+    check([p[1] for p in peaks[:2]] == [4, 10], f"even run and a later equal peak {peaks}")
+
     # Streaming chain 10, 11, 12 two offsets apart keeps only the last
     peaks = fixed.peak_list(peak_cells([10, 0, 11, 0, 12]))
     check([p[1] for p in peaks if p[0] > 0] == [4], f"chain {peaks}")
@@ -169,7 +175,7 @@ def test_peaks():
     level, holders = fixed.verify_capture(cells, 2, 0)
     check(level == 50 and holders == [(2, 15)], f"capture {level} {holders}")
     check(fixed.noise_sum(cells) == 90, "noise sum")
-    print("peaks: suppression, ties, bins, path mode, size and capture pass")
+    print("peaks: suppression, ties, equal runs, bins, path mode, size and capture pass")
 
 
 def test_cordic():

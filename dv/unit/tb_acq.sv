@@ -344,11 +344,14 @@ module tb_acq;
   // Streaming peak list from the final cells
   task automatic expected_peaks(input int group, input bit path_run,
                                 output peak_t [NUM_PEAKS-1:0] list);
+    int run_first[NUM_PEAKS] = '{default: 0};
+    int run_last [NUM_PEAKS] = '{default: 0};
     list = '0;
     for (int o = 0; o < window; o++) begin
       int best = cell_at(group, o, 0);
       int bin = 0;
       int near = -1;
+      int extend = -1;
       int place = NUM_PEAKS;
       if (!path_run) begin
         for (int k = 1; k < ACQ_BINS; k++) begin
@@ -359,18 +362,36 @@ module tb_acq;
         end
       end
       for (int i = 0; i < NUM_PEAKS; i++) begin
-        if (list[i].valid && o - int'(list[i].location.offset) <= 2) near = i;
+        if (list[i].valid && best == int'(list[i].energy) && run_last[i] == o - 1) extend = i;
+        if (list[i].valid && o - run_last[i] <= 2) near = i;
+      end
+
+      // Extend a run of equal cells and name the entry by the run's centre
+      if (extend >= 0) begin
+        run_last[extend] = o;
+        list[extend].location.offset = OFFSET_W'(run_first[extend] + (o - run_first[extend]) / 2);
+        continue;
       end
       if (near >= 0 && best <= int'(list[near].energy)) continue;
       if (near >= 0) begin
-        for (int i = near; i < NUM_PEAKS - 1; i++) list[i] = list[i+1];
+        for (int i = near; i < NUM_PEAKS - 1; i++) begin
+          list[i] = list[i+1];
+          run_first[i] = run_first[i+1];
+          run_last[i] = run_last[i+1];
+        end
         list[NUM_PEAKS-1] = '0;
       end
       for (int i = NUM_PEAKS - 1; i >= 0; i--) begin
         if (!list[i].valid || best > int'(list[i].energy)) place = i;
       end
       if (place == NUM_PEAKS) continue;
-      for (int i = NUM_PEAKS - 1; i > place; i--) list[i] = list[i-1];
+      for (int i = NUM_PEAKS - 1; i > place; i--) begin
+        list[i] = list[i-1];
+        run_first[i] = run_first[i-1];
+        run_last[i] = run_last[i-1];
+      end
+      run_first[place] = o;
+      run_last[place] = o;
       list[place].valid = 1'b1;
       list[place].energy = ACQ_CELL_W'(best);
       list[place].location.offset = OFFSET_W'(o);
@@ -551,6 +572,8 @@ module tb_acq;
     longint low[] = new[window];
     longint high[] = new[window];
     int pick = -1;
+    int first = -1;
+    int last = -1;
     int centre = int'(want);
     peak_t top = results[k].peak[0];
     longint cell_max = 65535;
@@ -578,14 +601,20 @@ module tb_acq;
       if (high[o] > cell_max) high[o] = cell_max;
     end
 
-    // Earliest saturated cell, or else the strongest one
-    for (int o = 0; o < window && pick < 0; o++) if (low[o] == cell_max) pick = o;
-    if (pick < 0) begin
+    // Centre of the first run of saturated cells, or else the strongest cell
+    for (int o = 0; o < window && first < 0; o++) if (low[o] == cell_max) first = o;
+    if (first >= 0) begin
+      last = first;
+      while (last + 1 < window && low[last+1] == cell_max) last++;
+      pick = first + (last - first) / 2;
+    end else begin
       pick = 0;
       for (int o = 1; o < window; o++) if (low[o] > low[pick]) pick = o;
+      first = pick;
+      last  = pick;
     end
     for (int o = 0; o < window; o++) begin
-      if (o == pick) continue;
+      if (o >= first && o <= last) continue;
       check((o < pick) ? (high[o] < low[pick]) : (high[o] <= low[pick]), $sformatf(
             "result %0d: offset %0d may reach %0d against %0d at offset %0d, no exact placement",
             k,
@@ -607,15 +636,13 @@ module tb_acq;
           ));
     check(real'(centre) == want, $sformatf(
           "result %0d: chip centre %0.2f is not on a sample", k, want));
-    if (low[pick] < cell_max) begin
-      check(pick == centre, $sformatf(
-            "result %0d: hand-off sample %0d, the chip of phase %0d is centred on %0d",
-            k,
-            start + longint'(pick),
-            (ref_phase + length - 1) % period,
-            start + longint'(centre)
-            ));
-    end
+    check(pick == centre, $sformatf(
+          "result %0d: hand-off sample %0d, the chip of phase %0d is centred on %0d",
+          k,
+          start + longint'(pick),
+          (ref_phase + length - 1) % period,
+          start + longint'(centre)
+          ));
     $display(
         "[%0d] result %0d: hand-off sample %0d phase %0d, chip centred on %0d (%0d), cell %0d%s",
         cycle, k, start + longint'(pick), (ref_phase + length - 1) % period,

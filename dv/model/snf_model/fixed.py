@@ -246,23 +246,32 @@ def ranks_above(first, second):
 def peak_list(cells, path_mode=False, size=PEAKS, suppress=2):
     """Build the peak list offset by offset as the last dwell streams past.
 
-    A new offset is dropped when a listed entry within `suppress` offsets
-    outranks it. Otherwise the listed entries within reach that it outranks
-    leave, it is inserted by rank, and the list keeps its top `size` entries.
+    A new offset with the energy of an entry whose run of equal offsets ends
+    just before it joins that run, and the entry moves to the centre of the run
+    (the lower middle offset of an even run). Otherwise it is dropped when a
+    listed entry whose run ends within `suppress` offsets outranks it, and else
+    the listed entries within reach that it outranks leave, it is inserted by
+    rank, and the list keeps its top `size` entries.
     Returns a list of (energy, offset, bin), best first.
     """
     energies, bins = best_bins(cells, path_mode)
-    entries = []
+    entries = []  # [energy, offset, bin, first, last]
     for offset in range(energies.size):
-        new = (int(energies[offset]), offset, int(bins[offset]))
-        near = [e for e in entries if abs(e[1] - offset) <= suppress]
+        energy = int(energies[offset])
+        run = [e for e in entries if e[0] == energy and e[4] == offset - 1]
+        if run:
+            run[0][4] = offset
+            run[0][1] = run[0][3] + (offset - run[0][3]) // 2
+            continue
+        new = [energy, offset, int(bins[offset]), offset, offset]
+        near = [e for e in entries if offset - e[4] <= suppress]
         if any(ranks_above(e, new) for e in near):
             continue
         entries = [e for e in entries if e not in near]
         entries.append(new)
         entries.sort(key=lambda e: (-e[0], e[1]))
         del entries[size:]
-    return entries
+    return [(e[0], e[1], e[2]) for e in entries]
 
 
 def peak_list_greedy(cells, path_mode=False, size=PEAKS, suppress=2):

@@ -197,10 +197,6 @@ Acquisition and path search:
 - A symbol phase command given in the cycle before channel control presents a
   path run is not seen in time, and the engine stops on its assertion
   `a_path_boundary`. The unit bench holds its commands back in that window.
-- At the reset `MAG_SHIFT` a noise-free or very strong peak saturates several
-  acquisition cells. The peak list names the earliest of equal cells, so the
-  hand-off lands one sample early and the DLL has to pull it in
-  (`top_dll_scurve_saturated`). The S-curve tests use `MAG_SHIFT` 12.
 - `top_preamble_256`: every burst is acquired and handed off, but burst 0's
   frequency word, burst 1's time stamp (4 samples) and burst 2's code phase
   (one chip) are off. At the worst alignment the hand-off needs about 200
