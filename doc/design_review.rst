@@ -232,10 +232,10 @@ what the last run of that test showed.
        off, because the verify runs need the fixed reference, which the long
        code shows only once per burst.
      - high
-     - None yet. A legality rule (L = 1 with triggered search) or verify
-       references advanced by the elapsed chips is needed.
-     - ``make regress`` seed 25
-     - open, listed in the known issues
+     - The legality check rejects a triggered search with L of 2 or more
+       (rule 16).
+     - ``regs_legality``
+     - passes
    * - R-11
      - After a burst shorter than the matched filter, triggered search hands
        off again on the burst's own preamble still in the filter, and with a

@@ -484,8 +484,12 @@ All are shadow registers. A field's legal range is checked when you write
      - 2
      - ``TRIGGERED``
      - 0
-     -
-     - 0 periodic search, 1 triggered search (long codes)
+     - 16: 0, or 1 with ``LEVELS`` = 1
+     - 0 periodic search, 1 triggered search (long codes). A triggered
+       search hands off from level 1. Its verify runs would keep the fixed
+       reference (the first M chips of the preamble) and so test a code phase
+       N/2 chips past the candidate's, which matches only when N/2 is a
+       multiple of P.
    * -
      -
      - 3
@@ -917,7 +921,7 @@ dwells K_l, L levels, code period P and F chips of pull-in
 (``FLL.DUMPS`` times ``DUMP.CHIPS``), the preamble needs at least
 
 - periodic mode: M + (N/2)((ceil(2P/N) + 1) K_1 + K_2 + ... + K_L + 1) + F chips;
-- triggered mode: M + (N/2)(K_2 + ... + K_L + 2) + F chips.
+- triggered mode (L = 1): M + N + F chips.
 
 A 256-chip preamble works only at a high chip SNR, with M = 128, N = 64,
 K_1 = 1, L = 1, P of at most 32 chips and a pull-in of at most 32 chips.

@@ -246,9 +246,8 @@ interface specification, and the mix leans toward the common cases.
        are at least 8 chips, which the path search needs.
    * - Search
      - Triggered for 70% of periods above 4,096 chips and 10% of the others,
-       periodic otherwise. In triggered mode every level has one dwell unless
-       N/2 is a multiple of P, and three quarters of the triggered draws with
-       L above 1 are set back to L = 1.
+       periodic otherwise. In triggered mode L is 1, as the legality rules
+       require, and the level has one dwell unless N/2 is a multiple of P.
    * - Acquisition
      - M = 1,024 (70%) or 128 to 1,024 chips, N = 256 (70%) or 64 to 2,048
        in steps of 8, L = 1 (60%), 2 or 3, or 4 to 8, K\ :sub:`l` from 1 to
@@ -731,10 +730,6 @@ or built on the stated assumption.
    * - Whether an update stays pending on an enabled channel that receives
        no samples
      - ``top_apb_errors``
-   * - How verify runs in triggered mode can see a long code's candidate
-       again, since their fixed reference (the first M chips of the preamble)
-       occurs once per burst, while the preamble formula counts K2 to KL
-     - random seeds with triggered search and L of 2 or more
    * - Whether the first search runs after a burst end may use samples from
        before it (the burst's preamble is still in the matched filter)
      - random seeds with a unique word and data shorter than M

@@ -176,7 +176,10 @@ stream and hands off the strongest passing peak, the lower peak index on equal
 energies.
 
 In triggered mode with L of 2 or more, the engine cannot queue a verify run,
-so the search runs one round at a time. Each run has ``stream`` = 0, the first
+so the search runs one round at a time. The legality rules reject this
+setting (rule 16), because the fixed reference lets a verify run find the
+candidate again only when N/2 is a multiple of P, so only the unit bench
+reaches it. Each run has ``stream`` = 0, the first
 after an entry to SEARCH has ``new_round`` = 0 and every later one
 ``new_round`` = 1, and a round with no pass pulses ``o_event.boundary`` before
 the next run is presented.

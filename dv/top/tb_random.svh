@@ -442,8 +442,13 @@ class tb_random;
     settings.triggered = settings.period > 4096 ? chance(70) : chance(10);
     settings.levels = chance(60) ? 1 : (chance(75) ? pick(2, 3) : pick(4, 8));
 
-    // Set most triggered draws back to L = 1, since their verify runs see a long code once
-    if (settings.triggered && settings.levels > 1 && chance(75)) settings.levels = 1;
+    // Set triggered draws back to L = 1, which the legality rules require
+    // The draw that once kept a quarter of them is still taken, so every other seed keeps its
+    // settings.
+    if (settings.triggered && settings.levels > 1) begin
+      void'(chance(75));
+      settings.levels = 1;
+    end
     for (int l = 0; l < 8; l++) settings.dwells[l] = 1;
     for (int l = 0; l < settings.levels; l++)
     settings.dwells[l] = chance(70) ? 1 : pick(2, l == 0 ? 4 : 3);

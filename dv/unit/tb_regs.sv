@@ -560,18 +560,23 @@ module tb_regs;
 
   // A legal set that differs from the reset set in every register
   task automatic write_random_legal();
-    int uw_length;
+    int          uw_length;
+    int          levels;
+    logic [31:0] mode;
     foreach (regs[i]) begin
       if (regs[i].kind != KIND_SH) continue;
       write_shadow(regs[i].addr, $urandom & regs[i].mask);
     end
-    write_shadow(REG_MODE, 32'($urandom_range(15)) & 32'hD);
+    mode = 32'($urandom_range(15)) & 32'hD;
+    write_shadow(REG_MODE, mode);
     write_shadow(REG_SF, 32'($urandom_range(65536, 4)));
     write_shadow(REG_CODE_PERIOD, 32'($urandom_range(24'hFF_FFFF, 1)));
     write_shadow(REG_LFSR_DEGREE, 32'($urandom_range(24, 2)));
     write_shadow(REG_ACQ, 32'h0000_0000 | (32'($urandom_range(16, 1))) | (32'(8 * $urandom_range(
                  256, 8)) << 8) | (32'($urandom_range(15)) << 24));
-    write_shadow(REG_ACQ_SCALE, 32'($urandom_range(31)) | (32'($urandom_range(8, 1)) << 8));
+    levels = $urandom_range(8, 1);
+    if (mode[2]) levels = 1;
+    write_shadow(REG_ACQ_SCALE, 32'($urandom_range(31)) | (32'(levels) << 8));
     for (int l = 0; l < NUM_LEVELS; l++) begin
       write_shadow(REG_LEVEL_BASE + 12'(4 * l), 32'($urandom_range(512, 1)) | (32'($urandom_range(
                    16'hFFFF)) << 16));
@@ -839,12 +844,15 @@ module tb_regs;
       '{1'b1, REG_ACQ_SCALE, 32'h0000_0908, 6, "levels 9"},
       '{1'b1, REG_ACQ_SCALE, 32'h0000_0808, 0, "levels 8"},
       '{1'b0, REG_ACQ_SCALE, 32'h0000_0208, 0, ""},
+      '{1'b1, REG_MODE, 32'h4, 16, "triggered search with L 2"},
+      '{1'b1, REG_MODE, 32'h0, 0, "periodic search with L 2"},
       '{1'b1, REG_LEVEL_BASE + 12'h4, 32'h0800_0000, 7, "level 2 dwells 0, L 2"},
       '{1'b1, REG_LEVEL_BASE + 12'h4, 32'h0800_0201, 7, "level 2 dwells 513, L 2"},
       '{1'b1, REG_LEVEL_BASE + 12'h4, 32'h0800_0200, 0, "level 2 dwells 512, L 2"},
       '{1'b1, REG_LEVEL_BASE + 12'h8, 32'h0800_0000, 0, "level 3 dwells 0, L 2"},
       '{1'b1, REG_LEVEL_BASE, 32'h0800_0000, 7, "level 1 dwells 0"},
       '{1'b0, REG_ACQ_SCALE, 32'h0000_0108, 0, ""},
+      '{1'b1, REG_MODE, 32'h4, 0, "triggered search with L 1"},
       '{1'b1, REG_FINGER, 32'h100A_0401, 8, "EL offset 1"},
       '{1'b1, REG_FINGER, 32'h100A_0421, 8, "EL offset 33"},
       '{1'b1, REG_FINGER, 32'h100A_0402, 0, "EL offset 2"},

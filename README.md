@@ -203,9 +203,6 @@ Acquisition and path search:
   chips, more than the preamble formula's last term allows (32 chips at
   N = 64, 128 at N = 256), so the formulas hold only when the pull-in chips
   have that much to spare.
-- Triggered search with two or more verification levels on a long code never
-  hands off, because the verify runs need the fixed reference, which the long
-  code shows once per burst. The legality rules accept this setting.
 - After a burst whose unique word and data are shorter than the matched
   filter, triggered search hands off again on the burst's own preamble, which
   is still in the filter, and with a short unique word reports a false
