@@ -241,8 +241,10 @@ what the last run of that test showed.
        off again on the burst's own preamble still in the filter, and with a
        short unique word reports a false complete burst.
      - medium
-     - None yet. A search run must not use samples from before a burst end.
-     - ``top_random_s13``
+     - The interface now rules that the first search after a burst end
+       starts 2M samples after the end event. Channel control does not
+       follow the rule yet.
+     - ``top_trig_short_burst``, ``top_random_s13``
      - open, listed in the known issues
    * - R-12
      - An ``AGC_SHIFT`` of 0 or 1 makes the AGC oscillate or diverge, and

@@ -911,6 +911,13 @@ of the burst's last data symbol. This is the minimum guard time between bursts.
 The next burst's preamble must satisfy the preamble length below counted from
 the end of the guard.
 
+The search that follows a burst end uses no sample from before the end event,
+because the matched filter can still hold the burst's own preamble when its
+unique word and data are shorter than M chips. Its first dwell starts 2M
+samples after the end event, or 640 samples after it when 2M is smaller. The
+preamble length already counts the M chips of filter fill, so the next burst
+loses nothing by it.
+
 Preamble length
 ~~~~~~~~~~~~~~~
 

@@ -468,6 +468,11 @@ Test plan
        K1 = 1, K2 = 2, period 127, preamble of the formula's length
      - ``top_verify_n64``
      - the burst received
+   * - Triggered search, SF 8, period 171, a unique word and data of five
+       symbols (40 chips, far shorter than M), four bursts
+     - ``top_trig_short_burst``
+     - one report per burst, so the search after a burst end finds nothing in
+       the samples from before it
    * - Path search at SF 4, 16, 64 and 1,000 with a second path of half the
        amplitude 3, 17 or 31 chips behind the main path
      - ``top_path_sf<SF>_d<delay>`` (12 tests)
@@ -641,7 +646,7 @@ failing test is in ``dv/known_failing.list`` with its reason. By cause:
   (``top_preamble_256``), and a one-chip code phase in ``top_ber_short``,
   which passed before the streamed search rounds;
 - a second hand-off on a preamble left in the matched filter
-  (``top_random_s13``);
+  (``top_random_s13``, ``top_trig_short_burst``);
 - a finger dropped for three symbols after a timing step at SF 4
   (``symbol_sf4_step_on_start``).
 
@@ -730,9 +735,6 @@ or built on the stated assumption.
    * - Whether an update stays pending on an enabled channel that receives
        no samples
      - ``top_apb_errors``
-   * - Whether the first search runs after a burst end may use samples from
-       before it (the burst's preamble is still in the matched filter)
-     - random seeds with a unique word and data shorter than M
 
 Mutation testing
 ----------------

@@ -206,7 +206,9 @@ Acquisition and path search:
 - After a burst whose unique word and data are shorter than the matched
   filter, triggered search hands off again on the burst's own preamble, which
   is still in the filter, and with a short unique word reports a false
-  complete burst (`top_random_s13`).
+  complete burst (`top_trig_short_burst`, `top_random_s13`). The interface
+  requires the first search after a burst end to start 2M samples after it,
+  which channel control does not do yet.
 - No top-level test reaches a verification run that reloads its reference.
   The unit test `acq_verify_reload` covers it.
 - `snf_acq.sv` (767 lines, 135 of them assertions) and `snf_dwell.sv` (747
