@@ -642,9 +642,10 @@ failing test is in ``dv/known_failing.list`` with its reason. By cause:
   ``top_path_sf4_*``, ``top_path_sf16_*``, ``top_path_sf64_*``,
   ``top_path_plus32``), and a burst lost to reacquisition timeouts with a
   path 32 chips ahead (``top_path_minus32``);
-- frequency word, stamp and code phase errors with a 256-chip preamble
-  (``top_preamble_256``), and a one-chip code phase in ``top_ber_short``,
-  which passed before the streamed search rounds;
+- the first burst's frequency word with a 256-chip preamble, from a hand-off
+  in the wrong Doppler bin on a partly filled filter (``top_preamble_256``),
+  and a one-chip code phase at data symbol 0 after a right hand-off in
+  ``top_ber_short``;
 - a second hand-off on a preamble left in the matched filter
   (``top_random_s13``, ``top_trig_short_burst``);
 - a finger dropped for three symbols after a timing step at SF 4

@@ -158,8 +158,12 @@ Time stamps and symbol timing:
   hypothesis is not reached within a short burst. A finer timing estimate
   after the unique word is not built.
 - `top_ber_short` (SF 16, chip SNR 1.67 dB): burst 1 reports code phase 770
-  for 771 with its stamp 1.94 samples off. It passed before the streamed
-  search rounds were merged. The cause is not found.
+  for 771 with its stamp 1.94 samples off. Every hand-off of the test lies
+  within 0.35 chip of the true chip timing and the burst's 500 symbols are
+  decoded without error, so the chip is lost in the framing of data symbol 0
+  (symbol timing or burst framing), not in the search. It passed before the
+  streamed search rounds, which changed where in the symbol the hand-off
+  lands.
 - `top_timing_sf1000`: at a chip SNR of -6 dB the fingers do not stay locked,
   because the reset `LOCK.THRESH` (19% of the AGC target power) leaves almost
   no margin below the prompt power per chip at that SNR. Channel control then
@@ -197,18 +201,23 @@ Acquisition and path search:
 - A symbol phase command given in the cycle before channel control presents a
   path run is not seen in time, and the engine stops on its assertion
   `a_path_boundary`. The unit bench holds its commands back in that window.
-- `top_preamble_256`: every burst is acquired and handed off, but burst 0's
-  frequency word, burst 1's time stamp (4 samples) and burst 2's code phase
-  (one chip) are off. At the worst alignment the hand-off needs about 200
-  chips, more than the preamble formula's last term allows (32 chips at
-  N = 64, 128 at N = 256), so the formulas hold only when the pull-in chips
-  have that much to spare.
+- `top_preamble_256`: every burst is acquired and handed off, and bursts 1
+  and 2 are right, but burst 0's frequency word is 4.7 bins off. Its
+  hand-off takes Doppler bin 5 for a carrier of 0, on a cell whose 128 chips
+  begin 55 samples before the burst, and 32 chips of pull-in cannot remove
+  that. The hand-off takes about 125 chips from the end of the detecting
+  dwell to finger 0's first chip, far more than the preamble formula's last
+  term of N/2 = 32 chips at N = 64, so the formulas hold at N = 64 only when
+  the detection comes early on a partly filled filter.
 - After a burst whose unique word and data are shorter than the matched
   filter, triggered search hands off again on the burst's own preamble, which
   is still in the filter, and with a short unique word reports a false
-  complete burst (`top_trig_short_burst`, `top_random_s13`). The interface
-  requires the first search after a burst end to start 2M samples after it,
-  which channel control does not do yet.
+  complete burst (`top_trig_short_burst`, `top_random_s13`). Periodic search
+  can do the same on the data left in the filter: in `top_ber_short` the
+  truncated report seq 3 comes from a hand-off on burst 2's own code timing,
+  1,304 samples after its end, 4 bins off in Doppler. The interface requires
+  the first search after a burst end to start 2M samples after it, which
+  channel control does not do yet.
 - No top-level test reaches a verification run that reloads its reference.
   The unit test `acq_verify_reload` covers it.
 - `snf_acq.sv` (767 lines, 135 of them assertions) and `snf_dwell.sv` (747
