@@ -41,7 +41,7 @@ what the last run of that test showed.
        256-chip setting is stated.
      - ``acq_m128``, ``top_preamble_256``
      - unit passes. The top test acquires every burst but fails on the
-       frequency word, time stamp and code phase (known issue)
+       first burst's frequency word (known issue)
    * - DR-3
      - At SF 4 the finger integrators dump the last unique-word symbol and
        the first data symbols on the old phase before the symbol phase is
