@@ -41,7 +41,7 @@ what the last run of that test showed.
        256-chip setting is stated.
      - ``acq_m128``, ``top_preamble_256``
      - unit passes. The top test acquires every burst but fails on the
-       frequency word, time stamp and code phase (known issue)
+       first burst's frequency word (known issue)
    * - DR-3
      - At SF 4 the finger integrators dump the last unique-word symbol and
        the first data symbols on the old phase before the symbol phase is
@@ -213,10 +213,9 @@ what the last run of that test showed.
        and the peak list names the earliest of equal cells, so the hand-off
        lands one sample early.
      - medium
-     - None in the design. The DLL pulls the finger in, and you can raise
-       ``MAG_SHIFT`` for strong signals.
+     - A run of equal cells is named by its centre.
      - ``acq_stream_saturated``, ``top_dll_scurve_saturated``
-     - the top test fails (known issue)
+     - passes
    * - R-9
      - With a boundary far from the nearest of the 16 symbol hypotheses, the
        time stamp of data symbol 0 stays up to SF/32 chips off, because the
@@ -233,17 +232,19 @@ what the last run of that test showed.
        off, because the verify runs need the fixed reference, which the long
        code shows only once per burst.
      - high
-     - None yet. A legality rule (L = 1 with triggered search) or verify
-       references advanced by the elapsed chips is needed.
-     - ``make regress`` seed 25
-     - open, listed in the known issues
+     - The legality check rejects a triggered search with L of 2 or more
+       (rule 16).
+     - ``regs_legality``
+     - passes
    * - R-11
      - After a burst shorter than the matched filter, triggered search hands
        off again on the burst's own preamble still in the filter, and with a
        short unique word reports a false complete burst.
      - medium
-     - None yet. A search run must not use samples from before a burst end.
-     - ``top_random_s13``
+     - The interface now rules that the first search after a burst end
+       starts 2M samples after the end event. Channel control does not
+       follow the rule yet.
+     - ``top_trig_short_burst``, ``top_random_s13``
      - open, listed in the known issues
    * - R-12
      - An ``AGC_SHIFT`` of 0 or 1 makes the AGC oscillate or diverge, and

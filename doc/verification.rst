@@ -246,9 +246,8 @@ interface specification, and the mix leans toward the common cases.
        are at least 8 chips, which the path search needs.
    * - Search
      - Triggered for 70% of periods above 4,096 chips and 10% of the others,
-       periodic otherwise. In triggered mode every level has one dwell unless
-       N/2 is a multiple of P, and three quarters of the triggered draws with
-       L above 1 are set back to L = 1.
+       periodic otherwise. In triggered mode L is 1, as the legality rules
+       require, and the level has one dwell unless N/2 is a multiple of P.
    * - Acquisition
      - M = 1,024 (70%) or 128 to 1,024 chips, N = 256 (70%) or 64 to 2,048
        in steps of 8, L = 1 (60%), 2 or 3, or 4 to 8, K\ :sub:`l` from 1 to
@@ -469,6 +468,11 @@ Test plan
        K1 = 1, K2 = 2, period 127, preamble of the formula's length
      - ``top_verify_n64``
      - the burst received
+   * - Triggered search, SF 8, period 171, a unique word and data of five
+       symbols (40 chips, far shorter than M), four bursts
+     - ``top_trig_short_burst``
+     - one report per burst, so the search after a burst end finds nothing in
+       the samples from before it
    * - Path search at SF 4, 16, 64 and 1,000 with a second path of half the
        amplitude 3, 17 or 31 chips behind the main path
      - ``top_path_sf<SF>_d<delay>`` (12 tests)
@@ -638,13 +642,12 @@ failing test is in ``dv/known_failing.list`` with its reason. By cause:
   ``top_path_sf4_*``, ``top_path_sf16_*``, ``top_path_sf64_*``,
   ``top_path_plus32``), and a burst lost to reacquisition timeouts with a
   path 32 chips ahead (``top_path_minus32``);
-- a hand-off one sample early on saturated acquisition cells
-  (``top_dll_scurve_saturated``);
-- frequency word, stamp and code phase errors with a 256-chip preamble
-  (``top_preamble_256``), and a one-chip code phase in ``top_ber_short``,
-  which passed before the streamed search rounds;
+- the first burst's frequency word with a 256-chip preamble, from a hand-off
+  in the wrong Doppler bin on a partly filled filter (``top_preamble_256``),
+  and a one-chip code phase at data symbol 0 after a right hand-off in
+  ``top_ber_short``;
 - a second hand-off on a preamble left in the matched filter
-  (``top_random_s13``);
+  (``top_random_s13``, ``top_trig_short_burst``);
 - a finger dropped for three symbols after a timing step at SF 4
   (``symbol_sf4_step_on_start``).
 
@@ -733,13 +736,6 @@ or built on the stated assumption.
    * - Whether an update stays pending on an enabled channel that receives
        no samples
      - ``top_apb_errors``
-   * - How verify runs in triggered mode can see a long code's candidate
-       again, since their fixed reference (the first M chips of the preamble)
-       occurs once per burst, while the preamble formula counts K2 to KL
-     - random seeds with triggered search and L of 2 or more
-   * - Whether the first search runs after a burst end may use samples from
-       before it (the burst's preamble is still in the matched filter)
-     - random seeds with a unique word and data shorter than M
 
 Mutation testing
 ----------------

@@ -176,7 +176,10 @@ stream and hands off the strongest passing peak, the lower peak index on equal
 energies.
 
 In triggered mode with L of 2 or more, the engine cannot queue a verify run,
-so the search runs one round at a time. Each run has ``stream`` = 0, the first
+so the search runs one round at a time. The legality rules reject this
+setting (rule 16), because the fixed reference lets a verify run find the
+candidate again only when N/2 is a multiple of P, so only the unit bench
+reaches it. Each run has ``stream`` = 0, the first
 after an entry to SEARCH has ``new_round`` = 0 and every later one
 ``new_round`` = 1, and a round with no pass pulses ``o_event.boundary`` before
 the next run is presented.
@@ -585,13 +588,11 @@ Limitations
 -----------
 
 - The hand-off trusts the offset of the strongest cell. When that cell is
-  saturated, the acquisition engine names the earliest of the saturated cells
-  around the path (see its Limitations), and finger 0 starts one sample, half
-  a chip, before the chip centre. The peak list does not show how many cells
-  are saturated, so channel control cannot correct it. With the DLL on, the
-  loop pulls the error in. With the DLL off, as in ``top_dll_scurve_power``
-  and ``top_dll_scurve_dot``, the S-curve's zero crossing moves by half a
-  chip (-0.4993 chip measured).
+  saturated, the acquisition engine names the centre of the saturated cells
+  around the path (see its Limitations). A run that saturates unevenly about
+  the chip centre puts finger 0 up to one sample off, and the DLL pulls the
+  error in. ``top_dll_scurve_saturated`` runs the S-curve with the DLL off at
+  the reset ``MAG_SHIFT`` and finds the zero crossing at +0.0007 chip.
 - The weaker finger of a pair is judged by ``lock_count`` alone.
 - The path run placement uses the nominal two samples per chip from the main
   finger's latest chip to the run. At SF 65,536 the run starts up to 130,000
