@@ -241,11 +241,12 @@ what the last run of that test showed.
        off again on the burst's own preamble still in the filter, and with a
        short unique word reports a false complete burst.
      - medium
-     - The interface now rules that the first search after a burst end
-       starts 2M samples after the end event. Channel control does not
-       follow the rule yet.
-     - ``top_trig_short_burst``, ``top_random_s13``
-     - open, listed in the known issues
+     - The interface rules that the first search after a burst end starts
+       max(2M, 640) samples after the end event, and channel control gives
+       that search run this start index.
+     - ``top_trig_short_burst``, ``top_random_s13``, ``dwell_bursts``,
+       ``dwell_bursts_m128``
+     - passes
    * - R-12
      - An ``AGC_SHIFT`` of 0 or 1 makes the AGC oscillate or diverge, and
        the FLL gain varied by up to eight times with the dump amplitude.

@@ -646,8 +646,6 @@ failing test is in ``dv/known_failing.list`` with its reason. By cause:
   in the wrong Doppler bin on a partly filled filter (``top_preamble_256``),
   and a one-chip code phase at data symbol 0 after a right hand-off in
   ``top_ber_short``;
-- a second hand-off on a preamble left in the matched filter
-  (``top_random_s13``, ``top_trig_short_burst``);
 - a finger dropped for three symbols after a timing step at SF 4
   (``symbol_sf4_step_on_start``).
 

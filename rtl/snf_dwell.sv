@@ -55,6 +55,11 @@ module snf_dwell
   localparam int GUARD_W = $clog2(JUMP_CYCLES + 2);
   localparam int REACQ_COUNT_W = 16;
   localparam logic [PHASE_W-1:0] NOMINAL_FREQ = 32'h8000_0000;
+  localparam int HALF_W = INDEX_W / 2;
+  localparam int SEGMENT_W = 5;
+  localparam int SEGMENT_SAMPLES_W = 7;
+  localparam int FENCE_MIN_SAMPLES = 640;
+  localparam logic [SEGMENT_W-1:0] FENCE_SEGMENTS_MIN = SEGMENT_W'(FENCE_MIN_SAMPLES >> SEGMENT_SAMPLES_W);
 
   typedef enum logic [4:0] {
     STEP_IDLE,
@@ -74,6 +79,13 @@ module snf_dwell
     STEP_HANDOFF_FLL,
     STEP_TRACK
   } step_e;
+
+  typedef enum logic [1:0] {
+    FENCE_OFF,
+    FENCE_HELD,
+    FENCE_LOW,
+    FENCE_READY
+  } fence_e;
 
   // Control state
   channel_state_e                     state_r;
@@ -164,6 +176,16 @@ module snf_dwell
   logic                               detect_start;
   logic                               handoff_start;
 
+  // Search fence after a burst end
+  fence_e                             fence_r;
+  logic           [      INDEX_W-1:0] fence_end_r;
+  logic           [       HALF_W-1:0] fence_low_r;
+  logic                               fence_carry_r;
+  logic           [       HALF_W-1:0] fence_high_r;
+  logic           [    SEGMENT_W-1:0] fence_segments;
+  logic           [      INDEX_W-1:0] fence_index;
+  logic                               fence_busy;
+
   // Status summaries
   logic           [  NUM_FINGERS-1:0] finger_locked;
   logic                               any_locked;
@@ -244,6 +266,11 @@ module snf_dwell
           acq_cmd.dwells = i_cfg.level[0].dwells;
           acq_cmd.stream = streamed;
           acq_cmd.new_round = !first_run_r;
+          if (fence_busy) acq_load = 1'b0;
+          if (fence_r == FENCE_READY) begin
+            acq_cmd.timed       = 1'b1;
+            acq_cmd.start_index = fence_index;
+          end
         end
         STEP_DETECT, STEP_VERIFY: begin
           acq_load = verify_acq_load;
@@ -260,6 +287,46 @@ module snf_dwell
   end
 
   assign acq_abort = abort_req_r || verify_abort || go_release;
+
+  // Fence off max(2M, 640) samples after a burst end
+  assign fence_segments = (i_cfg.acq_segments < FENCE_SEGMENTS_MIN) ?
+      FENCE_SEGMENTS_MIN : i_cfg.acq_segments;
+  assign fence_busy = (fence_r == FENCE_HELD) || (fence_r == FENCE_LOW);
+  assign fence_index = {fence_high_r, fence_low_r};
+
+  // Add the fence in two halves once the configuration has settled
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_r       <= FENCE_OFF;
+      fence_end_r   <= '0;
+      fence_low_r   <= '0;
+      fence_carry_r <= 1'b0;
+      fence_high_r  <= '0;
+    end else if (go_idle) begin
+      fence_r <= FENCE_OFF;
+    end else if (go_end) begin
+      fence_r     <= FENCE_HELD;
+      fence_end_r <= i_index;
+    end else begin
+      case (fence_r)
+        FENCE_HELD: begin
+          if (step_r == STEP_GEN_RESET) begin
+            {fence_carry_r, fence_low_r} <= {1'b0, fence_end_r[HALF_W-1:0]} +
+                (HALF_W + 1)'({fence_segments, SEGMENT_SAMPLES_W'(0)});
+            fence_r <= FENCE_LOW;
+          end
+        end
+        FENCE_LOW: begin
+          fence_high_r <= fence_end_r[INDEX_W-1:HALF_W] + HALF_W'(fence_carry_r);
+          fence_r      <= FENCE_READY;
+        end
+        FENCE_READY: begin
+          if (step_r == STEP_RUN && acq_load) fence_r <= FENCE_OFF;
+        end
+        default: fence_r <= FENCE_OFF;
+      endcase
+    end
+  end
 
   snf_dwell_runs u_runs (
       .i_clk          (i_clk),
@@ -738,6 +805,29 @@ module snf_dwell
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       verify_acq_load || verify_gen_load |-> step_r inside {STEP_DETECT, STEP_VERIFY})
   else $error("snf_dwell: verification command in step %0d is not forwarded", step_r);
+
+  a_fence_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_r == STEP_RUN && acq_load |-> !fence_busy)
+  else $error("snf_dwell: search command before the fence was added");
+
+  a_fence_after_settle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fence_r == FENCE_LOW |-> step_r inside {STEP_GEN_RESET, STEP_RUN})
+  else $error("snf_dwell: fence added outside the search start");
+
+  a_search_outside_fence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_r == STEP_RUN && acq_load && fence_r != FENCE_OFF |->
+      acq_cmd.timed && (INDEX_W'(acq_cmd.start_index - fence_end_r) >=
+      INDEX_W'({fence_segments, SEGMENT_SAMPLES_W'(0)})) &&
+      (INDEX_W'(acq_cmd.start_index - fence_end_r) >= INDEX_W'(FENCE_MIN_SAMPLES)))
+  else
+    $error(
+        "snf_dwell: search starts at %0d inside the fence from %0d",
+        acq_cmd.start_index,
+        fence_end_r
+    );
 
   a_one_slot_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) path_acq_load |-> step_r == STEP_TRACK)

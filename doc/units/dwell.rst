@@ -332,6 +332,17 @@ the next search, and 9 cycles to its first run when the generator is ready. A
 generator command left in its slot by the path search is still delivered
 first and delays the reset.
 
+The first search run after a burst end must not use the samples of the burst,
+because the matched filter still holds the burst's preamble when its unique
+word and data are shorter than M chips, and the search would hand off on it
+again. Channel control keeps the sample index e of the end cycle and presents
+this run with ``timed`` = 1 and ``start_index`` = e + max(2M, 640) samples,
+with M = 64 ``acq_segments`` chips read after the boundary, so a configuration
+applied at the end is used. The sum is formed in two 24-bit halves while the
+acquisition generator is reset, so the run is presented in the cycles given
+above. The run that follows a disable, a lock loss or a round without a pass
+is untimed.
+
 Lock loss and reacquisition
 ---------------------------
 
@@ -547,9 +558,12 @@ slack limit of a path slew, which are design values only.
      - Three levels: a false alarm dies at level 2, the search restarts with
        a new stream, then a true candidate passes all levels. Levels 2 and 3
        must be queued at the round's locations.
-   * - ``dwell_bursts``
+   * - ``dwell_bursts``, ``dwell_bursts_m128``
      - Ten bursts ending in every kind of end event, with the guard time,
-       releases, restore, generator reset and first run timed
+       releases, restore, generator reset and first run timed. The first
+       search after every end must be timed to start exactly max(2M, 640)
+       samples after the index of the end event, at M = 1,024 and at M = 128
+       (where 640 applies), and every other search must be untimed.
    * - ``dwell_lockloss``
      - Lock loss outside a burst, REACQ with relock, REACQ with timeout
    * - ``dwell_disable``

@@ -197,6 +197,55 @@ module tb_dwell;
     return -1;
   endfunction
 
+  // Burst end the next search must keep clear of
+  bit     fence_due = 0;
+  longint fence_end_index;
+  int     fence_ends = 0;
+  int     fence_checked = 0;
+
+  function automatic longint fence_samples(input cfg_t c);
+    return 2 * span_of(c) > 640 ? 2 * span_of(c) : 640;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || !ctrl.enable) begin
+      fence_due = 0;
+    end else if (tracking && (burst_event.complete || burst_event.uw_miss ||
+                              burst_event.truncated || burst_event.aborted)) begin
+      fence_due = 1;
+      fence_end_index = longint'(index);
+      fence_ends++;
+    end
+  end
+
+  // Start the first search after a burst end max(2M, 640) samples after the end event
+  task automatic check_fence(input acq_cmd_t c);
+    if (!fence_due) begin
+      expect_true(!c.timed, "timed search run without a burst end before it");
+      return;
+    end
+    fence_due = 0;
+    fence_checked++;
+    expect_true(c.timed, "first search after a burst end is not timed");
+    expect_true(index_diff(longint'(c.start_index), fence_end_index) == fence_samples(cfg),
+                $sformatf(
+                "first search after a burst end starts %0d samples after it, expected %0d",
+                index_diff(
+                    longint'(c.start_index), fence_end_index
+                ),
+                fence_samples(
+                    cfg
+                )
+                ));
+    if (trace)
+      $display(
+          "[%0d] engine: fenced search from %0d starts at %0d",
+          cyc,
+          fence_end_index,
+          longint'(c.start_index)
+      );
+  endtask
+
   // Check a command by the rule of the place it is taken into
   task automatic check_taken(input acq_cmd_t c);
     bit stale;
@@ -251,6 +300,7 @@ module tb_dwell;
       expect_true(slew_busy[GEN_ACQ] == 0, "verify presented before the slew finished");
     end else if (c.mode == ACQ_RUN_SEARCH) begin
       expect_true(c.stream == (!cfg.triggered || cfg.acq_levels <= 1), "search run stream flag");
+      check_fence(c);
     end
   endtask
 
@@ -1264,7 +1314,8 @@ module tb_dwell;
     string kinds[4] = '{"complete", "uw_miss", "truncated", "aborted"};
     int chosen;
     plan_t p;
-    cfg.acq_levels = LEVEL_W'(1);
+    cfg.acq_levels   = LEVEL_W'(1);
+    cfg.acq_segments = 5'(path_segments);
     @(negedge clk);
     ctrl.enable <= 1'b1;
     for (int b = 0; b < 10; b++) begin
@@ -1314,7 +1365,8 @@ module tb_dwell;
         end
       end
       // A command left over from the path search may be accepted first
-      while (gens_before < gen_log.size() && gen_log[gens_before].op == GEN_COPY) gens_before++;
+      while (gens_before < gen_log.size() && gen_log[gens_before].op inside {GEN_COPY, GEN_SLEW})
+      gens_before++;
       expect_true(
           gen_log.size() > gens_before && gen_log[gens_before].op == GEN_RESET &&
                   gen_log[gens_before].gen == GEN_W'(GEN_ACQ),
@@ -1331,6 +1383,9 @@ module tb_dwell;
           gen_log_cycle[gens_before]
           ));
     end
+    expect_true(fence_ends == 10 && fence_checked == 10, $sformatf(
+                "%0d burst ends, %0d searches checked against the fence", fence_ends, fence_checked
+                ));
   endtask
 
   task automatic case_lockloss();

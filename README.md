@@ -209,23 +209,14 @@ Acquisition and path search:
   dwell to finger 0's first chip, far more than the preamble formula's last
   term of N/2 = 32 chips at N = 64, so the formulas hold at N = 64 only when
   the detection comes early on a partly filled filter.
-- After a burst whose unique word and data are shorter than the matched
-  filter, triggered search hands off again on the burst's own preamble, which
-  is still in the filter, and with a short unique word reports a false
-  complete burst (`top_trig_short_burst`, `top_random_s13`). Periodic search
-  can do the same on the data left in the filter: in `top_ber_short` the
-  truncated report seq 3 comes from a hand-off on burst 2's own code timing,
-  1,304 samples after its end, 4 bins off in Doppler. The interface requires
-  the first search after a burst end to start 2M samples after it, which
-  channel control does not do yet.
 - No top-level test reaches a verification run that reloads its reference.
   The unit test `acq_verify_reload` covers it.
-- `snf_acq.sv` (767 lines, 135 of them assertions) and `snf_dwell.sv` (747
+- `snf_acq.sv` (767 lines, 135 of them assertions) and `snf_dwell.sv` (837
   lines, about 150 of them port connections) are above the 600 lines of logic
   at which a module is to be split.
 
 Random regression:
-- `top_random_s1` to `top_random_s20` run in `make test`. Six of them pass (`s2`, `s3`, `s6`, `s7`, `s15`, `s19`) and 14 fail.
+- `top_random_s1` to `top_random_s20` run in `make test`. Seven of them pass (`s2`, `s3`, `s6`, `s7`, `s13`, `s15`, `s19`) and 13 fail.
   The failing seeds are in `dv/known_failing.list` with their first failure,
   mostly the time stamp above. `make regress` passed 27 of 200 seeds on an
   earlier commit and has not been repeated since.
