@@ -203,12 +203,21 @@ Acquisition and path search:
   `a_path_boundary`. The unit bench holds its commands back in that window.
 - `top_preamble_256`: every burst is acquired and handed off, and bursts 1
   and 2 are right, but burst 0's frequency word is 4.7 bins off. Its
-  hand-off takes Doppler bin 5 for a carrier of 0, on a cell whose 128 chips
-  begin 55 samples before the burst, and 32 chips of pull-in cannot remove
-  that. The hand-off takes about 125 chips from the end of the detecting
-  dwell to finger 0's first chip, far more than the preamble formula's last
-  term of N/2 = 32 chips at N = 64, so the formulas hold at N = 64 only when
-  the detection comes early on a partly filled filter.
+  hand-off takes Doppler bin 5 for a carrier of 0, and 32 chips of pull-in
+  cannot remove that. The detecting cell (offset 18) holds the burst in its
+  newer 64-chip segment only. A probe of the segment sums in a scratch build
+  (not committed) reads 448 + 408j for the newer segment and 10 - 58j, the
+  noise level, for the older one, which one code period (62 samples) later
+  holds 223 + 126j in phase with the newer. With one of the two segments
+  empty, every bin carries the same signal energy, so the bin is set by the
+  noise in the empty segment (1,723 in bin 5 against 1,174 in the weakest
+  bin). The 16 energies match a floating-point DFT of the two probed sums,
+  so the FFT and the peak list do what is specified, and the fix belongs to
+  the search rule (for example a second level, or no hand-off of a bin from
+  a cell with an empty segment). The
+  hand-off also takes about 125 chips from the end of the detecting dwell to
+  finger 0's first chip, far more than the preamble formula's last term of
+  N/2 = 32 chips at N = 64.
 - No top-level test reaches a verification run that reloads its reference.
   The unit test `acq_verify_reload` covers it.
 - `snf_acq.sv` (767 lines, 135 of them assertions) and `snf_dwell.sv` (837
