@@ -676,8 +676,10 @@ All are shadow registers. A field's legal range is checked when you write
      - ``THRESH``
      - 0x0A00
      -
-     - path-search threshold, 8.8 like ``THRESH``. The reset value 10.0 passes
-       about one noise cell in a hundred path runs.
+     - path-search threshold of a run of one symbol, 8.8 like ``THRESH``. A
+       reference shorter than 1,024 chips sums more symbols against a scaled
+       threshold (Symbols of a path run, in the channel control guide). The
+       reset value 10.0 passes a noise cell with probability 4.5e-5.
    * -
      -
      - 21:16

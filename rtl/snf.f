@@ -28,6 +28,7 @@ rtl/snf_dwell_handoff.sv
 rtl/snf_dwell_path.sv
 rtl/snf_dwell_runs.sv
 rtl/snf_dwell_slew.sv
+rtl/snf_dwell_span.sv
 rtl/snf_dwell_verify.sv
 rtl/snf_farrow.sv
 rtl/snf_finger.sv

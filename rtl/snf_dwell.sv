@@ -128,6 +128,7 @@ module snf_dwell
   logic                               path_start;
   logic                               path_enable;
   logic                               path_busy;
+  logic           [     THRESH_W-1:0] path_thresh;
   logic                               path_gen_load;
   gen_cmd_t                           path_gen_cmd;
   logic                               path_acq_load;
@@ -282,7 +283,7 @@ module snf_dwell
     detect_mask   = '1;
     detect_thresh = i_cfg.level[level_index].thresh;
     if (verify_busy) detect_mask = verify_mask;
-    if (path_busy) detect_thresh = i_cfg.path_thresh;
+    if (path_busy) detect_thresh = path_thresh;
   end
 
   snf_dwell_detect u_detect (
@@ -380,6 +381,7 @@ module snf_dwell
       .o_acq_load           (path_acq_load),
       .o_acq_cmd            (path_acq_cmd),
       .i_run_done           (path_done),
+      .o_thresh             (path_thresh),
       .o_detect_start       (path_detect_start),
       .i_detect_done        (detect_done),
       .i_detect_pass        (detect_pass),

@@ -30,6 +30,9 @@ module snf_dwell_path
     output acq_cmd_t o_acq_cmd,
     input  logic     i_run_done,
 
+    // Threshold of the path run's detection
+    output logic [THRESH_W-1:0] o_thresh,
+
     // Shared detection and hand-off arithmetic
     output logic                    o_detect_start,
     input  logic                    i_detect_done,
@@ -134,6 +137,7 @@ module snf_dwell_path
   logic        [     INDEX_W-1:0]                   aim_start_index;
   logic                                             aim_in_time;
   logic        [CODE_PHASE_W-1:0]                   settle_r;
+  logic        [ACQ_DWELLS_W-1:0]                   span_dwells;
 
   // Sub-units
   logic                                             compare_start_r;
@@ -195,6 +199,18 @@ module snf_dwell_path
       .o_slew       (aim_slew),
       .o_start_index(aim_start_index),
       .o_in_time    (aim_in_time)
+  );
+
+  // Accumulate enough symbols for a short reference
+  snf_dwell_span u_span (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_sf      (i_cfg.sf),
+      .i_segments(i_cfg.acq_segments),
+      .i_window  (i_cfg.acq_window),
+      .i_thresh  (i_cfg.path_thresh),
+      .o_dwells  (span_dwells),
+      .o_thresh  (o_thresh)
   );
 
   // Find the next passing path candidate
@@ -322,7 +338,7 @@ module snf_dwell_path
           // command moves every generator, GEN_ACQ included
           acq_load            = aim_in_time && (i_code[GEN_ACQ].chip_in_sym == '0);
           acq_cmd.mode        = ACQ_RUN_PATH;
-          acq_cmd.dwells      = i_cfg.level[0].dwells;
+          acq_cmd.dwells      = span_dwells;
           acq_cmd.timed       = 1'b1;
           acq_cmd.start_index = aim_start_index;
         end

@@ -358,7 +358,10 @@ between the two boundaries, plus the slip move. For an even SF, A is the
 smallest multiple of SF of at least max(N/2, M/8), for an odd SF the smallest
 even multiple. Every dwell then tests the same delays, and the evaluations
 between two dwells are not accumulated. At N = 256 and an SF that divides 128,
-path dwells follow each other with no gap.
+path dwells follow each other with no gap. The cells of the K dwells add up
+noncoherently, one symbol each, which is how channel control finds a path
+with a reference of a few chips (Symbols of a path run, in the channel
+control guide).
 
 Accumulation
 ------------

@@ -356,8 +356,10 @@ While tracking, channel control runs one path search after another:
    start too early, puts the copy on a symbol boundary of the main path.
    Channel control waits ceil(slew/2) + 3 cycles after the slew is taken, so
    the slew has finished before the engine requests chips, and presents an
-   ``ACQ_RUN_PATH`` run of ``level[0].dwells`` dwells with ``timed`` = 1.
-#. The peak list is tested with the level rule and T = ``path_thresh``.
+   ``ACQ_RUN_PATH`` run of K\ :sub:`p` dwells with ``timed`` = 1 (see Symbols
+   of a path run).
+#. The peak list is tested with the level rule and the threshold
+   T\ :sub:`p` of K\ :sub:`p` symbols.
 #. Each passing peak, in list order, gets the hand-off arithmetic with a lead
    of 1,024 samples, which gives the chip of its path at a future start
    index. Its delay D behind every assigned finger is computed from the
@@ -409,6 +411,131 @@ arithmetic takes 12 cycles plus one per added step. The copy must be
 less than 64 chips past the main finger's latest chip (``a_lag_short``), which
 holds because that chip is at most a few cycles old.
 
+Symbols of a path run
+---------------------
+
+One symbol is too short a reference below about 1,024 chips. A path of
+amplitude g beside a main path of amplitude 1, with noise of power
+σ\ :sup:`2` per chip relative to the main path, raises its cell above the
+mean cell by a factor of about 1 + ρ, with ρ = L g\ :sup:`2` / (1 +
+g\ :sup:`2` + σ\ :sup:`2`) and L = min(SF, M). The sidelobes of the main path
+grow with its peak, so that ratio does not improve with more dwells. Only the
+spread of the noise cells around their mean shrinks. A path run therefore
+accumulates the cell energies of K\ :sub:`p` symbols noncoherently, one
+symbol per dwell against the reference of that dwell's own symbol (see Path
+mode in the acquisition engine guide), and compares them with a threshold
+that is lower the more symbols are summed.
+
+K\ :sub:`p` is the smallest power of two with K\ :sub:`p` x L >= 1,024, at
+most 32, and at most 16 for N above 256, 8 above 512 and 4 above 1,024, so
+that the dwells of a run take about 8,192 samples at most. T\ :sub:`p` is
+``path_thresh`` x c\ :sub:`K`, rounded up to the next 1/256, with
+c\ :sub:`K` from the table below. Both follow ``sf``, ``acq_segments`` and
+``acq_window`` three cycles after they change. With N = 256 and M = 1,024,
+path dwells at SF 128 or below are 256 samples long, so a run at SF 4 to 32
+takes at least 8,192 samples and a run at SF 64 at least 4,096. The caps keep
+a run at small SF short enough to end inside a burst of a few hundred
+symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - L (chips)
+     - K\ :sub:`p`
+     - c\ :sub:`K` (x 2\ :sup:`-16`)
+     - T\ :sub:`p` at the reset ``path_thresh``
+   * - 1,024
+     - 1
+     - 65,536
+     - 10.000
+   * - 512 to 1,023
+     - 2
+     - 65,536
+     - 10.000
+   * - 256 to 511
+     - 4
+     - 41,324
+     - 6.309
+   * - 128 to 255
+     - 8
+     - 27,635
+     - 4.219
+   * - 64 to 127
+     - 16
+     - 19,712
+     - 3.008
+   * - 4 to 63
+     - 32
+     - 14,993
+     - 2.289
+
+The table is worked out for the worst case, a cell made mostly of the main
+path's own chips. With one carrier phase and ±1 chips, that sum is real, so
+its energy in one symbol is a chi-square of one degree of freedom with mean μ
+rather than the exponential of complex noise. The sum of K\ :sub:`p` symbols,
+with new chips and noise in every dwell, is then Gamma distributed with shape
+K\ :sub:`p`/2 and mean K\ :sub:`p` μ, which is what the mean cell
+(``noise_sum`` / 16N) estimates. A cell passes by noise alone with
+probability::
+
+    Pfa = P(Gamma(K/2, 1) >= K/2 x T)
+
+c\ :sub:`K` is the T that gives Pfa = e\ :sup:`-10` = 4.5 x 10\ :sup:`-5`
+for K symbols, divided by 10 and rounded up. That is the false-alarm rate of
+one symbol of complex noise at the reset value 10.0, and for K = 2 the two
+coincide. With ±32 chips (129 offsets of bin 0) a path run takes a noise cell
+about once in 170 runs. Where complex noise dominates, the rate is lower. A
+``path_thresh`` other than the reset value scales every T\ :sub:`p` in
+proportion, which keeps the order of the false-alarm rates but not their
+exact values.
+
+At the operating points of the top-level path tests (second path at half
+amplitude) and of ``make target-rake`` (two equal paths), the same model with
+a noncentral chi-square of K\ :sub:`p` degrees of freedom for the path's cell
+gives these detection probabilities for one path run. The model leaves out
+the losses of sampling phase, input quantization and cell rounding, so the
+last column repeats the figure with half the ρ as a margin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Chip SNR
+     - ρ
+     - K\ :sub:`p`
+     - Pd of one run
+     - Pd with ρ/2
+   * - SF 4, g = 0.5
+     - 12 dB
+     - 0.76
+     - 32
+     - 0.10
+     - 0.01
+   * - SF 16, g = 0.5
+     - 6 dB
+     - 2.7
+     - 32
+     - 0.99
+     - 0.52
+   * - SF 64, g = 0.5
+     - 0 dB
+     - 7.1
+     - 16
+     - 1.00
+     - 0.95
+   * - SF 1,000, g = 0.5
+     - -6 dB
+     - 48
+     - 2
+     - 1.00
+     - 0.99
+   * - SF 16, g = 1 (rake target, Eb/N0 7 dB a path)
+     - -2 dB
+     - 4.4
+     - 32
+     - 1.00
+     - 0.96
+
 A symbol phase command from the symbol timing loop moves ``GEN_ACQ`` along
 with every other generator, so a command that arrives between the copy and
 the run takes the copy off the boundary. The run is therefore presented only
@@ -444,17 +571,17 @@ Configuration
    * - ``acq_levels``
      - L, 1 to 8
    * - ``level[l].dwells``, ``level[l].thresh``
-     - K and T of each level (``level[0]`` also for path runs)
+     - K and T of each level
    * - ``acq_window``, ``acq_segments``, ``code_period``
      - N, M and P of the detection, placement and hand-off arithmetic
    * - ``triggered``
      - One search run at a time and verification from idle when L > 1
    * - ``sf``
-     - Symbol boundary of a path run
+     - Symbol boundary and number of symbols of a path run, with M and N
    * - ``search_centre``
      - Carrier word of bin 0
    * - ``path_thresh``, ``path_window``
-     - Path search threshold and window in chips
+     - Path search threshold of one symbol and window in chips
    * - ``reacq_window``, ``reacq_timeout``
      - Window in chips and timeout in main-finger symbols for REACQ
 
@@ -563,13 +690,19 @@ slack limit of a path slew, which are design values only.
      - Triggered mode with two levels: one run at a time, and the verify run
        moved by the gap
    * - ``dwell_paths``, ``dwell_paths_short``
-     - Path assignment, refusal of near and far paths, full fingers, pair
-       release, main-finger change with discard, REACQ assignment and
-       take-back, at P = 1,023 and P = 31, SF 16
+     - Path assignment, refusal of a path just below T\ :sub:`p` and of near
+       and far paths, full fingers, pair release, main-finger change with
+       discard, REACQ assignment and take-back, at P = 1,023 and P = 31, SF
+       16. Every path run must have the K\ :sub:`p` of its SF and M, and its
+       paths sit just above T\ :sub:`p`.
    * - ``dwell_paths_sf4``, ``dwell_paths_sf4_m64``, ``dwell_paths_sf1000``,
        ``dwell_paths_sf65536``
      - The same at SF 4 (M = 1,024, and M = 64 with P = 127, where whole
        symbols must be added), SF 1,000 with P = 127 and SF 65,536
+   * - ``dwell_paths_sf64``, ``dwell_paths_sf200``,
+       ``dwell_paths_sf256_m512``, ``dwell_paths_sf16_n1928``
+     - The same with 16, 8 and 4 symbols a path run, the last with 4 because
+       N = 1,928
    * - ``dwell_paths_sf32_p23``, ``dwell_paths_sf17``
      - The same at SF 32 with P = 23 (a period shorter than the symbol) and
        at SF 17 with P = 1,023 (coprime). At P = 23 the path outside the
@@ -597,13 +730,16 @@ Limitations
   finger's latest chip to the run. At SF 65,536 the run starts up to 130,000
   samples later, so a chip-rate offset of 100 ppm moves the main path about
   13 offsets from N/2.
-- The path search needs the path's energy in one symbol to stand out from the
-  main path's sidelobes. With a reference of L = min(SF, M) chips the
-  sidelobes of the main path fill every offset at about 1/L of its peak, so
-  the main path reaches only about (L + 1) times the mean cell. At SF 4 that
-  is about 5, below the reset ``path_thresh`` of 10.0, and no path is found.
-  At SF 16 the main path passes, but a path 6 dB weaker stays near 5 times
-  the mean cell and is not found either.
+- At SF 4 a path at half the main path's amplitude is found by a run of 32
+  symbols with a probability of about 0.1 at 12 dB chip SNR (see Symbols of
+  a path run). A one-symbol reference of 4 chips needs several hundred
+  symbols, which do not fit in a burst of 2,000 symbols at one symbol a
+  dwell. At SF 16 a path at half amplitude and 6 dB is found by about one
+  run in two. Every path run at SF 32 or below takes at least 8,192 samples,
+  so a burst that ends sooner after the hand-off gets no second finger.
+- With one symbol (L = 1,024) the reset ``path_thresh`` of 10.0 assumes
+  complex noise. Where the main path's own chips dominate the cells, the
+  false-alarm rate of such a run is up to 1.6 x 10\ :sup:`-3` per cell.
 - A verify run placed from idle takes the long start, which the preamble
   formulas do not allow for.
 - A symbol phase command given in the cycle before a path run is presented

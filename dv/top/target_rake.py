@@ -36,7 +36,7 @@ def main():
     parser.add_argument("--build", default=str(common.ROOT / "build" / "targets" / "tb_top"))
     parser.add_argument("--no-build", action="store_true", help="use the binary already in --build")
     parser.add_argument("--path-thresh", default="", help="PATH.THRESH in hex for the rake (reset value if empty)")
-    parser.add_argument("--k1", type=int, default=1, help="dwells of level 1, also used by every path run")
+    parser.add_argument("--k1", type=int, default=1, help="dwells of level 1 (path runs take their symbols from SF)")
     args = parser.parse_args()
 
     folder = Path(args.build)

@@ -6,6 +6,7 @@ rtl/snf_dwell_aim.sv
 rtl/snf_dwell_compare.sv
 rtl/snf_dwell_runs.sv
 rtl/snf_dwell_slew.sv
+rtl/snf_dwell_span.sv
 rtl/snf_dwell_verify.sv
 rtl/snf_dwell_fingers.sv
 rtl/snf_dwell.sv

@@ -432,6 +432,15 @@ module tb_dwell;
         "[%0d] path run %0d: window centre %0d samples from the main path, %0d chips slewed, start %0d samples ahead",
         cyc, path_aim_checks, error, slewed, lead);
     expect_true(acq_cmd.timed, "path run without a start index");
+    expect_true(int'(acq_cmd.dwells) == path_symbols(), $sformatf(
+                "path run of %0d symbols at SF %0d, M %0d, expected %0d",
+                acq_cmd.dwells,
+                cfg.sf,
+                span_of(
+                    cfg
+                ),
+                path_symbols()
+                ));
     expect_true(error == 0, $sformatf("path window centred %0d samples from the main path", error));
     expect_true(gen_chip[GEN_ACQ] == 0, $sformatf(
                 "path reference starts at chip %0d of a symbol", gen_chip[GEN_ACQ]));
@@ -1651,6 +1660,50 @@ module tb_dwell;
   endtask
 
   // Path list of a path-mode run, strongest first
+  // Symbols of a path run: the fewest powers of two that give at least 1,024 reference chips,
+  // at most 32 and at most 8,192 samples of dwells
+  function automatic int path_symbols();
+    longint length = longint'(cfg.sf) < longint'(span_of(
+        cfg
+    )) ? longint'(cfg.sf) : longint'(span_of(
+        cfg
+    ));
+    int symbols = 1;
+    while (symbols < 32 && length * symbols < 1024 && 2 * symbols * longint'(cfg.acq_window) <= 8192)
+    symbols *= 2;
+    return symbols;
+  endfunction
+
+  // Path threshold for that many symbols, from the table of the channel control guide
+  function automatic longint path_thresh_of(input int symbols);
+    longint scale;
+    case (symbols)
+      1, 2: return longint'(cfg.path_thresh);
+      4: scale = 41324;
+      8: scale = 27635;
+      16: scale = 19712;
+      default: scale = 14993;
+    endcase
+    return (longint'(cfg.path_thresh) * scale + 65535) >> 16;
+  endfunction
+
+  // A path run with one peak just below its threshold
+  function automatic plan_t path_plan_below(input int delay, input int latency);
+    plan_t  p;
+    longint noise = 1_000_000;
+    p = make_plan(noise, latency, 0);
+    p.on_paths = 1;
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      p.path_valid[i]  = 0;
+      p.path_delay[i]  = 0;
+      p.result.peak[i] = make_peak(0, 0, 0, 0);
+    end
+    p.path_valid[0] = 1;
+    p.path_delay[0] = delay;
+    p.result.peak[0] = make_peak(1, edge_energy(path_thresh_of(path_symbols()), noise, 0, 0), 0, 0);
+    return p;
+  endfunction
+
   function automatic plan_t path_plan(input int delays[], input int latency);
     plan_t  p;
     longint noise = 1_000_000;
@@ -1662,9 +1715,10 @@ module tb_dwell;
       p.result.peak[i] = make_peak(0, 0, 0, 0);
     end
     for (int i = 0; i < delays.size() && i < NUM_PEAKS; i++) begin
-      p.path_valid[i]  = 1;
-      p.path_delay[i]  = delays[i];
-      p.result.peak[i] = make_peak(1, edge_energy(cfg.path_thresh, noise, 1, 200 - 10 * i), 0, 0);
+      p.path_valid[i] = 1;
+      p.path_delay[i] = delays[i];
+      p.result.peak[i] =
+          make_peak(1, edge_energy(path_thresh_of(path_symbols()), noise, 1, 3 - i / 3), 0, 0);
     end
     return p;
   endfunction
@@ -1719,6 +1773,7 @@ module tb_dwell;
   int path_period = 1023;
   int path_sf = 16;
   int path_segments = 16;
+  int path_acq_window = 256;
 
   task automatic case_paths();
     int chosen, finger, entry, log_from, previous;
@@ -1730,6 +1785,7 @@ module tb_dwell;
     cfg.code_period = CODE_PHASE_W'(path_period);
     cfg.sf = SF_W'(path_sf);
     cfg.acq_segments = 5'(path_segments);
+    cfg.acq_window = (OFFSET_W + 1)'(path_acq_window);
     cfg.reacq_timeout = 16'd1000;
     // Pick a path outside the window once its delay is folded into -P/2 .. P/2
     far = 40;
@@ -1756,6 +1812,14 @@ module tb_dwell;
     pulse_burst("start");
     finger_lock_req[0] = 1;
     finger_strength[0] = 100;
+
+    // A path just below the threshold of the run's symbols is refused
+    log_from = finger_log.size();
+    path_plan_q.push_back(path_plan_below(5, 200));
+    wait_assign(log_from, path_wait, finger, entry);
+    expect_true(finger < 0, $sformatf("path below the threshold went to finger %0d", finger));
+    $display("[%0d] path runs of %0d symbols, threshold %0h for %0h", cyc, path_symbols(),
+             path_thresh_of(path_symbols()), cfg.path_thresh);
 
     // The main path itself, a path one chip off and one outside the window are refused
     log_from = finger_log.size();
@@ -1894,6 +1958,7 @@ module tb_dwell;
     if (!$value$plusargs("period=%d", path_period)) path_period = 1023;
     if (!$value$plusargs("sf=%d", path_sf)) path_sf = 16;
     if (!$value$plusargs("segments=%d", path_segments)) path_segments = 16;
+    if (!$value$plusargs("window=%d", path_acq_window)) path_acq_window = 256;
     if (!$value$plusargs("sym_phase=%d", sym_phase_rate)) sym_phase_rate = 0;
     $display("tb_dwell: case %s", test_case);
     cfg = default_cfg();

@@ -184,16 +184,22 @@ Time stamps and symbol timing:
   is lost in a step (`symbol_sf4_step_on_start`).
 
 Acquisition and path search:
-- Path search correlates one symbol of the main path. At SF 4 that is 4
-  chips, so the main path's correlation with its neighbouring symbols keeps
-  even the main path near 4 to 5 times the mean cell, and at SF 16 and 64 a
-  second path at half the amplitude reaches about 2.7 and 10 times. All are
-  below the reset path threshold of 10.0, so the second path gets no finger
-  (`top_sf4_rate1_two_paths`, `top_path_sf4_*`, `top_path_sf16_*`,
-  `top_path_sf64_*`, `top_path_plus32`). The rake target has not been
-  measured on this code.
-- `top_path_minus32`: with a path 32 chips ahead of the main path the burst
-  is lost to two reacquisition timeouts.
+- Path search sums 2 to 32 symbols of a one-symbol reference
+  noncoherently, with a threshold that falls as more symbols are summed
+  (Symbols of a path run, in the channel control guide). At SF 4 a run of 32
+  symbols finds a second path at half amplitude with a probability of about
+  0.1, so it gets no finger (`top_sf4_rate1_two_paths`, `top_path_sf4_d3`,
+  `top_path_sf4_d17`, `top_path_sf4_d31`). At SF 16 one run finds such a path
+  about once in two, and `top_path_sf16_d31` and `top_path_plus32` still end
+  with one finger. `top_path_sf64_d17` and `top_path_sf64_d31` now assign the
+  second finger but report data symbol 0 one chip off.
+- `top_path_minus32`: acquisition hands off on the weaker path, 32 chips
+  ahead of the main path, and the burst is lost to reacquisition timeouts and
+  a unique-word miss.
+- At SF 1,000 the path runs of `top_path_sf1000_d3`, `_d17` and `_d31` give
+  all four fingers out within about 17,000 samples of the hand-off, although
+  the channel has two paths. Where the extra fingers sit was not traced, nor
+  whether path runs of one symbol did the same.
 - A symbol phase command given in the cycle before channel control presents a
   path run is not seen in time, and the engine stops on its assertion
   `a_path_boundary`. The unit bench holds its commands back in that window.
@@ -216,9 +222,6 @@ Acquisition and path search:
   complete burst (`top_random_s13`).
 - No top-level test reaches a verification run that reloads its reference.
   The unit test `acq_verify_reload` covers it.
-- `snf_acq.sv` (767 lines, 135 of them assertions) and `snf_dwell.sv` (747
-  lines, about 150 of them port connections) are above the 600 lines of logic
-  at which a module is to be split.
 
 Random regression:
 - `top_random_s1` to `top_random_s20` run in `make test`. Six of them pass (`s2`, `s3`, `s6`, `s7`, `s15`, `s19`) and 14 fail.
