@@ -70,6 +70,7 @@ module snf_dwell_aim
   logic signed [      ROOM_W-1:0] room_r;
   logic signed [      ROOM_W-1:0] age_r;
   logic                           age_ok_r;
+  logic                           lag_ok_r;
   logic        [        HALF_W:0] age_low_r;
   logic        [      HALF_W-1:0] age_high_r;
   logic        [      HALF_W-1:0] start_low_r;
@@ -113,8 +114,8 @@ module snf_dwell_aim
         STEP_ROOM: step_r <= STEP_AGE;
         STEP_AGE: step_r <= STEP_LEAD;
         STEP_LEAD: begin
-          ok_r   <= age_ok_r;
-          step_r <= age_ok_r ? STEP_MORE : STEP_DONE;
+          ok_r   <= age_ok_r && lag_ok_r;
+          step_r <= (age_ok_r && lag_ok_r) ? STEP_MORE : STEP_DONE;
         end
         STEP_MORE: begin
           if (room_r >= 0) step_r <= STEP_REACH;
@@ -162,6 +163,8 @@ module snf_dwell_aim
         age_ok_r <= (age_high_r == '0 && !age_low_r[HALF_W-1]) ||
             (age_high_r == '1 && age_low_r[HALF_W-1]);
         age_r <= ROOM_W'(signed'(age_low_r[HALF_W-1:0]));
+        // Refuse a main finger whose chip is only planned, because its first chip lies ahead
+        lag_ok_r <= i_verify || i_period <= CODE_PHASE_W'(64) || lag_r < 64;
       end
       STEP_SPAN: begin
         dist_r <= dist_r + ROOM_W'(span_minus_one);
@@ -226,8 +229,8 @@ module snf_dwell_aim
 
   a_lag_short :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      step_r == STEP_DIST && !i_verify && i_period > CODE_PHASE_W'(64) |-> lag_r < 64)
-  else $error("snf_dwell_aim: copied generator %0d chips past the main finger", lag_r);
+      o_done && o_ok && !i_verify && i_period > CODE_PHASE_W'(64) |-> lag_r < 64)
+  else $error("snf_dwell_aim: run placed with the copy %0d chips past the main finger", lag_r);
 `endif
 
 endmodule

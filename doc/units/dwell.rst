@@ -408,8 +408,12 @@ added until S is at least 640 samples plus slew/2 after ``i_index`` when the
 arithmetic runs, and the run is presented only while S is at least 584 samples
 ahead. Otherwise the path search starts again with a new copy. The
 arithmetic takes 12 cycles plus one per added step. The copy must be
-less than 64 chips past the main finger's latest chip (``a_lag_short``), which
-holds because that chip is at most a few cycles old.
+less than 64 chips past the main finger's latest chip, which holds when that
+chip is at most a few cycles old. When the main finger has only a planned
+chip, because it was assigned by the path search and has not started yet, the
+lag is longer. The run is then not placed, and the path search goes on to the
+pair test and starts again. ``a_lag_short`` checks that no run is placed with
+a longer lag.
 
 Symbols of a path run
 ---------------------
@@ -619,8 +623,11 @@ Assertions
      - Path runs are requested only while tracking, and verification commands
        only in the steps that pass them to the slots
    * - ``a_gain_positive``, ``a_lag_short``
-     - Every placement step gains time, and the copy is close to the main
-       finger's latest chip
+     - Every placement step gains time, and a path run is placed only with the
+       copy close to the main finger's latest chip
+   * - ``a_span_symbols``, ``a_span_thresh``
+     - A path run has a power of two of symbols, at most 32, and its
+       threshold never exceeds ``path_thresh``
    * - ``a_start_idle`` (sub-units)
      - No start while a sub-unit is busy
    * - ``a_phase_reduced``
