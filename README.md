@@ -102,7 +102,7 @@ named, and a target that has not been run says so.
 | DQPSK BER at SF 16, 100 ppm, at ideal Eb/N0 + 1.5 dB (10.70 dB) | at most 1e-3 over 200,000 bits | 1.1e-4 (22 errors in 200,000 bits), every burst reported, before the streamed search rounds (not repeated since) | `make target-ber` |
 | Acquisition Pd at 1e-4 false alarms per cell, model SNR + 1.0 dB | Pd at least 0.9 | bin centre 0.908 (921 of 1,014 bursts), bin edge 0.938 (961 of 1,025), bin edge with a quarter-chip timing error 0.959 (1,003 of 1,046); 3 of 147 runs stopped on an assertion and are not counted, so the script reports a failure; RTL of commit `a92abdc`, before the streamed rounds | `make target-acq` |
 | False alarms per cell on noise only, threshold 0x0936 | 1e-4 | 9.05e-5 (923 crossings in 10,203,136 cells), commit `a92abdc` | `make target-acq` |
-| Rake gain, two equal paths 3 chips apart | at least 2 dB at BER 1e-3 | not measured on this code; 0.0 dB before the path search was anchored to symbols, not met | `make target-rake` |
+| Rake gain, two equal paths 3 chips apart | at least 2 dB at BER 1e-3 | not met: one finger reaches BER 1e-3 at 11.21 dB per path, the rake only 1.34e-3 at 10.0 dB, the top of its grid, so the script gives no figure and the gain is below 1.2 dB; commit `44d87f2` | `make target-rake` |
 | DLL S-curve | within 2% of the model, zero within 1/64 chip | power discriminator 0.51% of the peak off the model, zero crossing +0.0007 chip; dot product 0.62%, +0.0006 chip; `MAG_SHIFT` 12 so that the noise-free acquisition peak does not saturate | `make target-dll` |
 | Long SF, 65,536-chip preamble, bin edge, 100 ppm | lowest chip SNR with bursts received, at SF 4,096, 16,384 and 65,536 | no burst counted as received at any SNR tried, because every time stamp is off; the carrier is within 1/8 cycle per symbol for 5 of 5 bursts from -13 dB at SF 4,096 and from -11 dB at SF 16,384, and for 1 of 5 at SF 65,536 | `make target-long-sf` |
 | Matched filter, FFT, accumulator and CORDIC | equal to the model's fixed-point mode | bit-exact in every `acq_*` and `cordic*` test | `make test` |
@@ -193,6 +193,11 @@ Acquisition and path search:
   about once in two, and `top_path_sf16_d31` and `top_path_plus32` still end
   with one finger. `top_path_sf64_d17` and `top_path_sf64_d31` now assign the
   second finger but report data symbol 0 one chip off.
+- `make target-rake` misses its 2 dB. With the rake, 27 of the 32 bursts at
+  10.0 dB per path combine two fingers, yet the BER there (1.34e-3) is only
+  a little below one finger's (1.92e-3). Whether the second finger comes too
+  late in each burst (a path run at SF 16 takes 32 symbols) or the combining
+  loses its energy was not found.
 - `top_path_minus32`: acquisition hands off on the weaker path, 32 chips
   ahead of the main path, and the burst is lost to reacquisition timeouts and
   a unique-word miss.
