@@ -102,7 +102,7 @@ named, and a target that has not been run says so.
 | DQPSK BER at SF 16, 100 ppm, at ideal Eb/N0 + 1.5 dB (10.70 dB) | at most 1e-3 over 200,000 bits | 1.1e-4 (22 errors in 200,000 bits), every burst reported, before the streamed search rounds (not repeated since) | `make target-ber` |
 | Acquisition Pd at 1e-4 false alarms per cell, model SNR + 1.0 dB | Pd at least 0.9 | bin centre 0.908 (921 of 1,014 bursts), bin edge 0.938 (961 of 1,025), bin edge with a quarter-chip timing error 0.959 (1,003 of 1,046); 3 of 147 runs stopped on an assertion and are not counted, so the script reports a failure; RTL of commit `a92abdc`, before the streamed rounds | `make target-acq` |
 | False alarms per cell on noise only, threshold 0x0936 | 1e-4 | 9.05e-5 (923 crossings in 10,203,136 cells), commit `a92abdc` | `make target-acq` |
-| Rake gain, two equal paths 3 chips apart | at least 2 dB at BER 1e-3 | not measured on this code; 0.0 dB before the path search was anchored to symbols, not met | `make target-rake` |
+| Rake gain, two equal paths 3 chips apart | at least 2 dB at BER 1e-3 | not met: one finger reaches BER 1e-3 at 11.21 dB per path, the rake only 1.34e-3 at 10.0 dB, the top of its grid, so the script gives no figure and the gain is below 1.2 dB; commit `44d87f2` | `make target-rake` |
 | DLL S-curve | within 2% of the model, zero within 1/64 chip | power discriminator 0.51% of the peak off the model, zero crossing +0.0007 chip; dot product 0.62%, +0.0006 chip; `MAG_SHIFT` 12 so that the noise-free acquisition peak does not saturate | `make target-dll` |
 | Long SF, 65,536-chip preamble, bin edge, 100 ppm | lowest chip SNR with bursts received, at SF 4,096, 16,384 and 65,536 | no burst counted as received at any SNR tried, because every time stamp is off; the carrier is within 1/8 cycle per symbol for 5 of 5 bursts from -13 dB at SF 4,096 and from -11 dB at SF 16,384, and for 1 of 5 at SF 65,536 | `make target-long-sf` |
 | Matched filter, FFT, accumulator and CORDIC | equal to the model's fixed-point mode | bit-exact in every `acq_*` and `cordic*` test | `make test` |
@@ -188,16 +188,27 @@ Time stamps and symbol timing:
   is lost in a step (`symbol_sf4_step_on_start`).
 
 Acquisition and path search:
-- Path search correlates one symbol of the main path. At SF 4 that is 4
-  chips, so the main path's correlation with its neighbouring symbols keeps
-  even the main path near 4 to 5 times the mean cell, and at SF 16 and 64 a
-  second path at half the amplitude reaches about 2.7 and 10 times. All are
-  below the reset path threshold of 10.0, so the second path gets no finger
-  (`top_sf4_rate1_two_paths`, `top_path_sf4_*`, `top_path_sf16_*`,
-  `top_path_sf64_*`, `top_path_plus32`). The rake target has not been
-  measured on this code.
-- `top_path_minus32`: with a path 32 chips ahead of the main path the burst
-  is lost to two reacquisition timeouts.
+- Path search sums 2 to 32 symbols of a one-symbol reference
+  noncoherently, with a threshold that falls as more symbols are summed
+  (Symbols of a path run, in the channel control guide). At SF 4 a run of 32
+  symbols finds a second path at half amplitude with a probability of about
+  0.1, so it gets no finger (`top_sf4_rate1_two_paths`, `top_path_sf4_d3`,
+  `top_path_sf4_d17`, `top_path_sf4_d31`). At SF 16 one run finds such a path
+  about once in two, and `top_path_sf16_d31` and `top_path_plus32` still end
+  with one finger. `top_path_sf64_d17` and `top_path_sf64_d31` now assign the
+  second finger but report data symbol 0 one chip off.
+- `make target-rake` misses its 2 dB. With the rake, 27 of the 32 bursts at
+  10.0 dB per path combine two fingers, yet the BER there (1.34e-3) is only
+  a little below one finger's (1.92e-3). Whether the second finger comes too
+  late in each burst (a path run at SF 16 takes 32 symbols) or the combining
+  loses its energy was not found.
+- `top_path_minus32`: acquisition hands off on the weaker path, 32 chips
+  ahead of the main path, and the burst is lost to reacquisition timeouts and
+  a unique-word miss.
+- At SF 1,000 the path runs of `top_path_sf1000_d3`, `_d17` and `_d31` give
+  all four fingers out within about 17,000 samples of the hand-off, although
+  the channel has two paths. Where the extra fingers sit was not traced, nor
+  whether path runs of one symbol did the same.
 - A symbol phase command given in the cycle before channel control presents a
   path run is not seen in time, and the engine stops on its assertion
   `a_path_boundary`. The unit bench holds its commands back in that window.
@@ -220,9 +231,6 @@ Acquisition and path search:
   N/2 = 32 chips at N = 64.
 - No top-level test reaches a verification run that reloads its reference.
   The unit test `acq_verify_reload` covers it.
-- `snf_acq.sv` (767 lines, 135 of them assertions) and `snf_dwell.sv` (837
-  lines, about 150 of them port connections) are above the 600 lines of logic
-  at which a module is to be split.
 
 Random regression:
 - `top_random_s1` to `top_random_s20` run in `make test`. Seven of them pass (`s2`, `s3`, `s6`, `s7`, `s13`, `s15`, `s19`) and 13 fail.
