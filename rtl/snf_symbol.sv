@@ -125,6 +125,7 @@ module snf_symbol
   logic signed [CORDIC_W-1:0] item_re;
   logic signed [CORDIC_W-1:0] item_im;
   logic item_take;
+  logic [1:0] hyp_turn;
 
   snf_symbol_hyp #(
       .ACC_W(ACC_W)
@@ -132,6 +133,7 @@ module snf_symbol
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_sf            (i_cfg.sf),
+      .i_dqpsk         (i_cfg.dqpsk),
       .i_shift         (shift_r),
       .i_clear         (burst_end),
       .i_start         (burst_start),
@@ -142,6 +144,10 @@ module snf_symbol
       .i_uw_found      (i_timing_cmd.uw_found && state_r == ST_SEARCH && !clear),
       .i_uw_hyp        (i_timing_cmd.hyp),
       .i_data_start    (i_timing_cmd.data_start),
+      .i_turn_valid    (o_hyp.valid),
+      .i_turn_hyp      (o_hyp.hyp),
+      .i_turn_tag      (o_hyp.sym_index[1:0]),
+      .i_turn          (hyp_turn),
       .o_request_valid (hyp_request_valid),
       .o_request_hyp   (hyp_request_hyp),
       .o_request_index (hyp_request_index),
@@ -417,6 +423,7 @@ module snf_symbol
       .i_tau_ok      (out_tag.tau_ok),
       .i_tau         (out_tag.tau),
       .o_hyp         (o_hyp),
+      .o_hyp_turn    (hyp_turn),
       .o_data        (o_data),
       .o_diff        (o_diff),
       .o_update_valid(update_valid),

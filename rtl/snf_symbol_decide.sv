@@ -28,9 +28,10 @@ module snf_symbol_decide
     input logic                          i_tau_ok,
     input logic signed [      TAU_W-1:0] i_tau,
 
-    output hyp_decision_t  o_hyp,
-    output data_decision_t o_data,
-    output diff_phase_t    o_diff,
+    output hyp_decision_t        o_hyp,
+    output logic           [1:0] o_hyp_turn,
+    output data_decision_t       o_data,
+    output diff_phase_t          o_diff,
 
     // Timing error of a data symbol with a phase change
     output logic                          o_update_valid,
@@ -67,6 +68,20 @@ module snf_symbol_decide
   logic signed [ANGLE_W-1:0] phi_d;
 
   assign phi_d = ANGLE_W'(i_phase) - i_afc_phase;
+
+  // Nearest phase change in quarter turns, or half turns for DBPSK
+  logic [1:0] q1_turn_r;
+  logic [1:0] q2_turn_r;
+  logic [1:0] q3_turn_r;
+  logic [ANGLE_W-1:0] phi_round;
+
+  assign phi_round = ANGLE_W'(phi_d) + (i_dqpsk ? ANGLE_W'(EIGHTH) : ANGLE_W'(QUARTER));
+
+  always_ff @(posedge i_clk) begin
+    q1_turn_r <= i_dqpsk ? phi_round[ANGLE_W-1-:2] : {phi_round[ANGLE_W-1], 1'b0};
+    q2_turn_r <= q1_turn_r;
+    q3_turn_r <= q2_turn_r;
+  end
 
   always_ff @(posedge i_clk) begin
     q1_phi_r <= phi_d + (i_dqpsk ? EIGHTH : '0);
@@ -164,6 +179,7 @@ module snf_symbol_decide
     o_hyp.sym_index <= carry_r[2].index;
     o_hyp.soft0 <= soft0;
     o_hyp.soft1 <= soft1;
+    o_hyp_turn <= q3_turn_r;
 
     o_data.sym_index <= carry_r[2].index;
     o_data.erasure <= carry_r[2].erasure;

@@ -9,6 +9,7 @@ module snf_symbol_hyp
     input logic i_rst_n,
 
     input logic        [SF_W-1:0] i_sf,
+    input logic                   i_dqpsk,
     input logic signed [     5:0] i_shift,
     input logic                   i_clear,
     input logic                   i_start,
@@ -23,6 +24,12 @@ module snf_symbol_hyp
     input logic                   i_uw_found,
     input logic [      HYP_W-1:0] i_uw_hyp,
     input logic [SYM_INDEX_W-1:0] i_data_start,
+
+    // Nearest phase change of each hypothesis decision
+    input logic             i_turn_valid,
+    input logic [HYP_W-1:0] i_turn_hyp,
+    input logic [      1:0] i_turn_tag,
+    input logic [      1:0] i_turn,
 
     // Differential products for the hypothesis decisions
     output logic                          o_request_valid,
@@ -53,6 +60,10 @@ module snf_symbol_hyp
   localparam int RAM_W = 64;
   localparam int PRODUCT_W = 2 * CORDIC_W;
   localparam int OFFSET_SUM_W = SF_W + HYP_W;
+  localparam int Q_W = SF_W - 2;
+  localparam int DELTA_W = SF_W + 2;
+  localparam int WALK_MAX = 7;
+  localparam int WALK_W = 3;
 
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [CORDIC_W-1:0] norm_t;
@@ -60,8 +71,14 @@ module snf_symbol_hyp
 
   // Copy SF locally to take the register field's fan-out off the count paths
   logic [SF_W-1:0] sf_r;
+  logic dqpsk_r;
+  logic fine_on_r;
 
-  always_ff @(posedge i_clk) sf_r <= i_sf;
+  always_ff @(posedge i_clk) begin
+    sf_r <= i_sf;
+    dqpsk_r <= i_dqpsk;
+    fine_on_r <= sf_r >= SF_W'(NUM_HYPS);
+  end
 
   // Hypothesis offsets, settling one stage per hypothesis after a change of SF
   logic [OFFSET_SUM_W-1:0] offset_sum_r[NUM_HYPS];
@@ -84,6 +101,14 @@ module snf_symbol_hyp
     end
   end
 
+  // Chips from the previous offset to each offset
+  logic [SF_W-1:0] before_r[NUM_HYPS];
+
+  always_ff @(posedge i_clk) begin
+    before_r[0] <= sf_r - offset[NUM_HYPS-1];
+    for (int h = 1; h < NUM_HYPS; h++) before_r[h] <= offset[h] - offset[h-1];
+  end
+
   // Search and winner state
   logic                   restart;
   logic                   searching_r;
@@ -91,6 +116,7 @@ module snf_symbol_hyp
   logic [      HYP_W-1:0] winner_r;
   logic [SYM_INDEX_W-1:0] data_start_r;
   logic [SYM_INDEX_W-1:0] first_bias_r;
+  logic                   select;
   logic                   command_due_r;
 
   assign restart = i_clear || i_start;
@@ -122,6 +148,7 @@ module snf_symbol_hyp
   acc_t sum_re_r;
   acc_t sum_im_r;
   logic h1_valid_r;
+  logic h1_window_r;
   logic [NUM_HYPS-1:0] h1_hit_r;
   acc_t h1_sum_re_r;
   acc_t h1_sum_im_r;
@@ -161,11 +188,41 @@ module snf_symbol_hyp
   acc_t h2_re_r;
   acc_t h2_im_r;
 
+  // Parity of the hypothesis on this chip
+  logic hit_odd;
+
+  always_comb begin
+    hit_odd = 1'b0;
+    for (int h = 1; h < NUM_HYPS; h += 2) hit_odd |= hit[h];
+  end
+
   always_comb begin
     h1_hyp = '0;
     for (int h = 0; h < NUM_HYPS; h++) begin
       if (h1_hit_r[h]) h1_hyp = HYP_W'(h);
     end
+  end
+
+  // The window of the next hypothesis starts on this boundary. Its
+  // direction is that hypothesis's symbol so far.
+  logic [HYP_W-1:0] h1_next;
+  logic w2_valid_r;
+  logic w2_ok_r;
+  logic [HYP_W-1:0] w2_hyp_r;
+  acc_t w2_re_r;
+  acc_t w2_im_r;
+  logic signed [Q_W-1:0] w2_start_r;
+  logic [1:0] w2_tag_r;
+
+  assign h1_next = h1_hyp + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    w2_ok_r <= started_r[h1_next] && fine_on_r;
+    w2_hyp_r <= h1_next;
+    w2_re_r <= h1_sum_re_r - sum_last_re_r[h1_next];
+    w2_im_r <= h1_sum_im_r - sum_last_im_r[h1_next];
+    w2_start_r <= -Q_W'(before_r[h1_next]);
+    w2_tag_r <= 2'(h1_gs_r + SYM_INDEX_W'(h1_next == '0) - base_r[h1_next]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -208,6 +265,41 @@ module snf_symbol_hyp
       .i_shift(i_shift),
       .o_value(h3_im)
   );
+
+  logic w3_valid_r;
+  logic w3_ok_r;
+  logic [HYP_W-1:0] w3_hyp_r;
+  norm_t w3_re;
+  norm_t w3_im;
+  norm_t w3_re_r;
+  norm_t w3_im_r;
+  logic signed [Q_W-1:0] w3_start_r;
+  logic [1:0] w3_tag_r;
+
+  snf_symbol_norm #(
+      .IN_W(ACC_W)
+  ) u_norm_window_re (
+      .i_value(w2_re_r),
+      .i_shift(i_shift),
+      .o_value(w3_re)
+  );
+
+  snf_symbol_norm #(
+      .IN_W(ACC_W)
+  ) u_norm_window_im (
+      .i_value(w2_im_r),
+      .i_shift(i_shift),
+      .o_value(w3_im)
+  );
+
+  always_ff @(posedge i_clk) begin
+    w3_ok_r <= w2_ok_r;
+    w3_hyp_r <= w2_hyp_r;
+    w3_re_r <= w3_re;
+    w3_im_r <= w3_im;
+    w3_start_r <= w2_start_r;
+    w3_tag_r <= w2_tag_r;
+  end
 
   always_ff @(posedge i_clk) begin
     h3_re_r <= h3_re;
@@ -269,19 +361,25 @@ module snf_symbol_hyp
   // Pipeline control
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
-      h1_valid_r <= 1'b0;
-      h2_valid_r <= 1'b0;
-      h3_valid_r <= 1'b0;
-      h4_valid_r <= 1'b0;
-      h5_valid_r <= 1'b0;
-      started_r  <= '0;
-      has_prev_r <= '0;
+      h1_valid_r  <= 1'b0;
+      h1_window_r <= 1'b0;
+      h2_valid_r  <= 1'b0;
+      w2_valid_r  <= 1'b0;
+      w3_valid_r  <= 1'b0;
+      h3_valid_r  <= 1'b0;
+      h4_valid_r  <= 1'b0;
+      h5_valid_r  <= 1'b0;
+      started_r   <= '0;
+      has_prev_r  <= '0;
     end else begin
-      h1_valid_r <= |hit;
-      h2_valid_r <= h1_valid_r && started_r[h1_hyp];
-      h3_valid_r <= h2_valid_r;
-      h4_valid_r <= h3_valid_r && has_prev_r[h3_hyp_r];
-      h5_valid_r <= h4_valid_r;
+      h1_valid_r  <= |hit;
+      h1_window_r <= |hit && !uw_mode_r;
+      h2_valid_r  <= h1_valid_r && started_r[h1_hyp];
+      w2_valid_r  <= h1_window_r;
+      w3_valid_r  <= w2_valid_r;
+      h3_valid_r  <= h2_valid_r;
+      h4_valid_r  <= h3_valid_r && has_prev_r[h3_hyp_r];
+      h5_valid_r  <= h4_valid_r;
       if (h1_valid_r) started_r[h1_hyp] <= 1'b1;
       if (h3_valid_r) has_prev_r[h3_hyp_r] <= 1'b1;
     end
@@ -405,15 +503,10 @@ module snf_symbol_hyp
     if (!i_rst_n || restart) begin
       searching_r <= i_rst_n && i_start;
       uw_mode_r <= 1'b0;
-      command_due_r <= 1'b0;
       o_command_valid <= 1'b0;
     end else begin
       o_command_valid <= command_due_r;
-      command_due_r   <= 1'b0;
-      if (i_uw_found && searching_r && !uw_mode_r) begin
-        uw_mode_r <= 1'b1;
-        command_due_r <= 1'b1;
-      end
+      if (select) uw_mode_r <= 1'b1;
     end
     if (i_uw_found && !uw_mode_r) begin
       winner_r <= i_uw_hyp;
@@ -427,19 +520,161 @@ module snf_symbol_hyp
     end
   end
 
-  // Command: data symbol m starts at chip 0 of generator symbol m
-  logic [SYM_INDEX_W-1:0] winner_next;
+  // Fine boundary of the winner
+  logic estimate_valid;
+  logic signed [Q_W-1:0] estimate;
+  logic walk_go_r;
+  logic [HYP_W-1:0] walk_hyp_r;
+
+  assign select = i_uw_found && searching_r && !uw_mode_r;
+
+  snf_symbol_fine #(
+      .Q_W(Q_W)
+  ) u_fine (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_restart       (restart),
+      .i_enable        (fine_on_r),
+      .i_dqpsk         (dqpsk_r),
+      .i_shift         (i_shift),
+      .i_chip_valid    (i_chip_valid),
+      .i_chip          (i_chip),
+      .i_hit           (|hit && !uw_mode_r),
+      .i_hit_odd       (hit_odd),
+      .i_window_valid  (w3_valid_r),
+      .i_window_ok     (w3_ok_r),
+      .i_window_hyp    (w3_hyp_r),
+      .i_window_re     (w3_re_r),
+      .i_window_im     (w3_im_r),
+      .i_window_start  (w3_start_r),
+      .i_window_tag    (w3_tag_r),
+      .i_turn_valid    (i_turn_valid),
+      .i_turn_hyp      (i_turn_hyp),
+      .i_turn_tag      (i_turn_tag),
+      .i_turn          (i_turn),
+      .i_select        (select || walk_go_r),
+      .i_select_hyp    (select ? i_uw_hyp : walk_hyp_r),
+      .o_estimate_valid(estimate_valid),
+      .o_estimate      (estimate)
+  );
+
+  // Command: data symbol m starts at chip 0 of generator symbol m, placed
+  // on the fine boundary. A boundary past the end of the winner's count
+  // moves to the next generator symbol, one index lower.
+  logic [SYM_INDEX_W-1:0] base_win_r;
+  logic [SYM_INDEX_W-1:0] index_bias_r;
+  logic [SYM_INDEX_W-1:0] offset_sum_win_r;
+  logic raw_valid_r;
+  logic signed [DELTA_W-1:0] raw_r;
+  logic signed [DELTA_W-1:0] delta_r;
+  logic signed [DELTA_W-1:0] delta_sf_r;
+  logic wrap_r;
+  logic before_delta;
+  logic after_period;
+  logic [SYM_INDEX_W-1:0] bias_pick;
+  logic signed [DELTA_W-1:0] sf_signed;
+
+  // Compare the boundary with SF as signed numbers, as it can be negative
+  assign sf_signed = $signed(DELTA_W'(sf_r));
+
+  // Walk on to the next hypothesis while the estimate sits on the edge of
+  // its window, always in the same direction and at most 7 times, because
+  // the burst unit can take a hypothesis segments away from the boundary.
+  logic walking_r;
+  logic [WALK_W-1:0] walk_steps_r;
+  logic walk_moved_r;
+  logic walk_later_r;
+  logic signed [DELTA_W-1:0] walk_base_r;
+  logic signed [DELTA_W-1:0] walk_before_r;
+  logic signed [DELTA_W-1:0] walk_after_r;
+  logic check_r;
+  logic check_after_r;
+  logic check_before_r;
+  logic signed [Q_W-1:0] check_estimate_r;
+  logic walk_later;
+  logic walk_earlier;
+
+  assign walk_later = check_after_r && (!walk_moved_r || walk_later_r) &&
+      walk_steps_r != WALK_W'(WALK_MAX);
+  assign walk_earlier = check_before_r && (!walk_moved_r || !walk_later_r) &&
+      walk_steps_r != WALK_W'(WALK_MAX);
+
+  always_ff @(posedge i_clk) begin
+    walk_before_r <= $signed(DELTA_W'(before_r[walk_hyp_r]));
+    walk_after_r <= $signed(DELTA_W'(before_r[walk_hyp_r+1'b1]));
+    check_after_r <= DELTA_W'(estimate) >= walk_after_r;
+    check_before_r <= DELTA_W'(estimate) <= -walk_before_r;
+    check_estimate_r <= estimate;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      walking_r   <= 1'b0;
+      walk_go_r   <= 1'b0;
+      check_r     <= 1'b0;
+      raw_valid_r <= 1'b0;
+    end else begin
+      walk_go_r   <= 1'b0;
+      raw_valid_r <= 1'b0;
+      check_r     <= estimate_valid && walking_r;
+      if (select) walking_r <= 1'b1;
+      if (check_r) begin
+        if (walk_later || walk_earlier) walk_go_r <= 1'b1;
+        else begin
+          walking_r   <= 1'b0;
+          raw_valid_r <= 1'b1;
+        end
+      end
+    end
+    if (select) begin
+      walk_hyp_r   <= i_uw_hyp;
+      walk_steps_r <= '0;
+      walk_moved_r <= 1'b0;
+      walk_base_r  <= $signed(DELTA_W'(offset[i_uw_hyp]));
+    end else if (check_r && walk_later) begin
+      walk_hyp_r   <= walk_hyp_r + 1'b1;
+      walk_steps_r <= walk_steps_r + 1'b1;
+      walk_moved_r <= 1'b1;
+      walk_later_r <= 1'b1;
+      walk_base_r  <= walk_base_r + walk_after_r;
+    end else if (check_r && walk_earlier) begin
+      walk_hyp_r   <= walk_hyp_r - 1'b1;
+      walk_steps_r <= walk_steps_r + 1'b1;
+      walk_moved_r <= 1'b1;
+      walk_later_r <= 1'b0;
+      walk_base_r  <= walk_base_r - walk_before_r;
+    end
+    if (check_r) raw_r <= walk_base_r + DELTA_W'(check_estimate_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    base_win_r <= base_r[winner_r];
+    index_bias_r <= base_win_r + first_bias_r;
+    offset_sum_win_r <= base_win_r + data_start_r;
+    delta_sf_r <= raw_r + sf_signed;
+    wrap_r <= raw_r >= sf_signed;
+    delta_r <= (raw_r >= sf_signed) ? raw_r - sf_signed : raw_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) command_due_r <= 1'b0;
+    else command_due_r <= raw_valid_r;
+  end
+
+  assign before_delta = $signed({2'b00, next_cis_r}) < delta_r;
+  assign after_period = $signed({2'b00, next_cis_r}) >= delta_sf_r;
 
   always_comb begin
-    winner_next = next_gs_r - base_r[winner_r];
-    if (next_cis_r < offset[winner_r]) winner_next = winner_next - 1'b1;
+    bias_pick = index_bias_r;
+    if (before_delta) bias_pick = index_bias_r + 1'b1;
+    else if (after_period) bias_pick = index_bias_r - 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
     if (command_due_r) begin
-      o_command_delta <= (SF_W + 1)'(offset[winner_r]);
-      o_command_offset <= -(base_r[winner_r] + data_start_r);
-      o_first_index <= winner_next - first_bias_r;
+      o_command_delta <= (SF_W + 1)'(delta_r);
+      o_command_offset <= ~offset_sum_win_r + (wrap_r ? '0 : SYM_INDEX_W'(1));
+      o_first_index <= next_gs_r - bias_pick;
     end
   end
 

@@ -8,8 +8,9 @@ decision for every hypothesis symbol. Once the unique word is found, it sets
 the symbol phase of every code generator so that data symbol m has symbol
 index m, integrates each finger on its own symbol boundaries, aligns the
 fingers in a deskew buffer, combines their differential products, and
-delivers hard and soft decisions. A mid-symbol transition detector keeps the
-symbol phase on the true boundary for the rest of the burst.
+delivers hard and soft decisions. A fine timing search places the symbol
+phase on the true boundary, within a chip, at the alignment, and a mid-symbol
+transition detector keeps it there for the rest of the burst.
 
 One pipelined CORDIC serves the hypotheses and the data symbols. A
 hypothesis completes at most once per chip, so the CORDIC never refuses one,
@@ -25,7 +26,11 @@ and data symbols use the cycles that the hypotheses leave free.
        symbol phase commands
    * - ``snf_symbol_hyp``
      - Running sum of the main finger, 16 hypothesis integrators,
-       differential products, product buffer (``snf_ram_1r1w``, 256 x 64)
+       differential products, product buffer (``snf_ram_1r1w``, 256 x 64),
+       alignment command
+   * - ``snf_symbol_fine``
+     - Fine timing: two boundary search engines, the last windows and
+       measurements of every hypothesis, the winner's estimate
    * - ``snf_symbol_finger``
      - One per finger: on-time and mid-symbol integrators, differential and
        timing products
@@ -176,15 +181,19 @@ Unique word and handover
 ------------------------
 
 ``uw_found`` selects the winning hypothesis w and the hypothesis index
-``data_start`` of data symbol 0. It is taken only during the search. Three
-cycles later ``o_sym_phase`` carries the one command of the alignment::
+``data_start`` of data symbol 0. It is taken only during the search. Nine
+cycles later, plus 6 cycles for every step of the fine timing's walk (next
+section), ``o_sym_phase`` carries the one command of the alignment::
 
-    delta        = offset of w
-    index_offset = -(b_w + data_start)   (mod 2^20)
+    r            = offset of w + (walk) + f
+    delta        = r - SF if r >= SF, else r
+    index_offset = -(b_w + data_start) - (1 if r >= SF, else 0)   (mod 2^20)
 
-with b\ :sub:`w` the ``sym_index`` of the main finger's chip at the first
-boundary of w. The chip that starts data symbol m then has ``chip_in_sym`` 0
-and ``sym_index`` m on every generator. After ``uw_found`` the winner counts
+with f the fine estimate and (walk) the chips from offset w to the offset
+of the hypothesis where the walk stopped (next section), and b\ :sub:`w` the
+``sym_index`` of the main finger's chip at the first boundary of w. ``delta``
+can be negative. The chip that starts data symbol m then has ``chip_in_sym``
+0 and ``sym_index`` m on every generator. After ``uw_found`` the winner counts
 its own chips from SF to SF, because the command rewrites the flags under it.
 
 A finger symbol counts only if it starts on a ``sym_start`` chip that reaches
@@ -210,8 +219,82 @@ from the buffer and H on from the combiner, and ``o_locked`` rises in the
 cycle the sequencer reaches H. If the main finger never delivers a product,
 the buffer keeps supplying symbols and ``o_locked`` stays low.
 
+Fine timing
+-----------
+
+The hypotheses are SF/16 chips apart, so the winner can be up to SF/32 chips
+from the true boundary. During the search ``snf_symbol_fine`` therefore
+estimates, for every hypothesis h and every phase change, where in the two
+segments around offset h the change lies. The estimate is the maximum
+likelihood position of a step between two known symbol values, found in one
+pass over the chips.
+
+The window of h runs from the chip at offset h - 1 to the chip before offset
+h + 1 (offset 15 of the previous symbol for h = 0), so one window of each
+parity covers every chip, and two engines (even and odd h) process every
+main-finger chip. At the window start the direction u is taken from the
+symbol of h so far, from its last boundary to the chip before the window,
+scaled as Y16. It is reduced to 8 bits per rail by an arithmetic shift right
+of max(0, k - 6), with k the highest set bit of the ones' complement
+magnitudes of both rails ORed together. For every chip r of the window, with
+a = Re(r conj(u)) and b = Im(r conj(u)), three terms are summed::
+
+    180 degrees:   2a
+    +90 degrees:   a - b
+    -90 degrees:   a + b
+
+each shifted right (arithmetic) by max(0, ceil(log2 SF) - 14), which keeps a
+sum inside 32 bits. The sum after n chips is the log-likelihood of a boundary
+n chips into the window, up to a constant. For every change the engine keeps
+the first position of the largest sum, counting the window start itself with
+a sum of 0, and reports it relative to offset h (from minus the chips before
+offset h up to the chips after it).
+
+The decision of hypothesis symbol n then tells which change, if any, took
+place at the boundary in the middle of that window. With d the decision phase
+after the AFC correction, the change is the nearest quarter turn of d for
+DQPSK and the nearest half turn for DBPSK. No change gives no measurement
+(the unmodulated preamble gives none). Otherwise the window's position for
+that change is a measurement of h. The unit keeps the last eight measurements
+of every hypothesis and the windows of the last two symbols, so it keeps
+working at SF 16 with one chip per cycle.
+
+At ``uw_found`` the estimate f of the winner is taken from the
+measurements made before that cycle, with every mean rounded to the nearest
+chip and halves rounded up:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurements
+     - f
+   * - 8
+     - mean of the middle two of the newest four and the middle two of the
+       four before them
+   * - 4 to 7
+     - mean of the middle two of the newest four
+   * - 2 or 3
+     - mean of the newest two
+   * - 1
+     - the measurement
+   * - none, or SF below 16
+     - 0
+
+The middle two of each four drop a wild measurement of a noisy window.
+
+The burst unit takes the first hypothesis that matches the unique word, which
+at a low error rate can be several segments from the boundary. An estimate on
+the edge of the window (at or beyond the chips after offset h, or at or below
+minus the chips before it) therefore moves the search to the next hypothesis
+in that direction, whose estimate is then taken in the same way 6 cycles
+later. The walk keeps one direction and stops after 7 steps, and the boundary
+is the last hypothesis's offset plus its estimate, counted from the winner's
+offset (so r above can exceed SF or be negative). Each step delays the
+command by 6 cycles. Below SF 16 every chip has its own hypothesis and the
+fine timing is off.
+
 Finger integrators
-------------------
+-------------------
 
 Each finger integrates its chips from one ``sym_start`` chip to the next. A
 symbol is whole when it started under the guard rule above, the finger was
@@ -377,13 +460,12 @@ with h the highest symbol any finger had passed when the steps were decided,
 are ignored, because those symbols were measured before the steps took
 effect.
 
-The pull-in is therefore slow against the spacing of the hypotheses. At SF 16
-and above the unique word can leave the boundary up to SF/32 chips off, and
-after a step the loop ignores the next three symbols, so it removes at most
-``stl_limit`` chips every three symbols, and fewer when symbols without a
-phase change give no update. Burst framing takes the time stamp from the frame
-at the last data symbol, so a short burst at a large SF reports the boundary
-as far as the loop has moved it by then.
+The loop removes at most ``stl_limit`` chips every three symbols, and fewer
+when symbols without a phase change give no update. It is meant for the
+residual error of the fine timing and for drift, not for a pull-in over a
+segment. Burst framing takes the time stamp from the frame at the last data
+symbol, so the time stamp carries the fine timing's error as far as the loop
+has not removed it by then.
 
 A step changes only the symbol in progress on each finger. With ``delta`` +1
 at ``chip_in_sym`` 0 the chip becomes the last chip of the previous symbol,
@@ -437,6 +519,12 @@ listed here.
      - At most one hypothesis completes per chip. ``uw_found`` names a
        hypothesis that has given a decision. A buffer read returns the symbol
        it was issued for, and a read never meets a write to the same entry.
+       The registered copy of the winner's last index matches the buffer
+       state, and one hypothesis never completes in consecutive cycles.
+   * - ``snf_symbol_fine``
+     - An engine never starts a window before its direction is loaded. The
+       engines never report in the same cycle. A decision never finds its
+       window overwritten by a later one.
    * - ``snf_symbol_finger``
      - No chip is both a symbol start and a symbol middle. The transition
        energy does not overflow.
@@ -465,8 +553,10 @@ DBPSK or DQPSK burst with noise, and the burst unit, which sends
 * every data symbol once and in order from 0, its hard decisions, its soft
   values and phase error against ``o_diff`` by the decision rule, and the
   31-cycle latency once the fingers have settled;
-* the generator alignment at lock against the true boundary, and its value at
-  the end of the burst;
+* the generator alignment at lock against the true boundary (from SF 16, within
+  ``fine_tolerance`` chips of it when the true boundary lies in the winner's
+  window, and closer than the winner otherwise), and its value at the end of
+  the burst;
 * the contributing fingers, including the exact symbol at which a finger
   assigned during the burst joins;
 * erasures inside a gap and none outside it, and quiet outputs after the burst
@@ -486,10 +576,11 @@ DBPSK or DQPSK burst with noise, and the burst unit, which sends
    * - ``symbol_sf16_dqpsk``
      - DQPSK at SF 16, two fingers, two bursts
    * - ``symbol_sf100_between``
-     - DQPSK at SF 100, true boundary 2 chips from the nearest hypothesis
+     - DQPSK at SF 100, true boundary 2 chips from the nearest hypothesis,
+       found at the alignment
    * - ``symbol_sf1000_between``
      - DBPSK at SF 1,000, true boundary 28 chips from the nearest hypothesis,
-       pulled in to within 2 chips
+       found at the alignment, fine timing checked by the model
    * - ``symbol_sf37_coprime``
      - DQPSK at SF 37 with code period 1,023, three fingers, a carrier drift of
        600/4096 per symbol removed by ``i_afc_phase``, no timing step allowed
@@ -502,21 +593,40 @@ DBPSK or DQPSK burst with noise, and the burst unit, which sends
    * - ``symbol_erasure_stop``
      - Both fingers stopped for 40 symbols
    * - ``symbol_track_one_chip``
-     - SF 40 with the true boundary 1 chip from the nearest hypothesis, pulled
-       in exactly
+     - SF 40 with the burst unit naming a hypothesis two away from the
+       nearest, so the true boundary lies outside the winner's window. The
+       fine timing walks one hypothesis on and finds the boundary, and the
+       loop must not move it for 300 data symbols
    * - ``symbol_sf7_two_bursts``
      - Odd SF below 16 at one chip per cycle, two bursts
    * - ``symbol_sf65536``
      - Largest SF at one chip per cycle, a short burst
    * - ``symbol_slow_finger``
      - Fingers with the largest allowed wiped-chip latency, 28 cycles
+   * - ``symbol_fine_sf256_noisy``
+     - DQPSK at SF 256 with noise of 500 against a chip amplitude of 300,
+       true boundary 5 chips from the winner, fine timing checked by the model
+       and within 4 chips at the alignment
+   * - ``symbol_fine_sf4096``
+     - DBPSK at SF 4,096 at one chip per cycle, boundary 24 chips before the
+       winner, fine timing checked by the model
+   * - ``symbol_fine_sf65536``
+     - DBPSK at SF 65,536, a 4-symbol unique word and 6 data symbols,
+       boundary 1,328 chips after the winner, fine timing checked by the model
    * - ``symbol_sf4_long_steady``
      - DQPSK at SF 4 and one chip per cycle, 3,000 data symbols with the
        boundary on a hypothesis, ``stl_shift`` 4 and ``stl_limit`` 1. No
        timing step is allowed.
 
+The fine timing tests set ``+fine_dump=1``, so that the bench writes the main
+finger's chips, the hypothesis decisions, the measurements and the command to
+``fine.txt``. ``dv/model/check_fine.py`` replays the chips through the model
+(``dv/model/snf_model/fine.py``) and checks every decision's change, every
+measurement in order, the estimate and ``delta``. It fails on a missing or
+unparsed line, and when the winner has no measurement.
+
 Run them with ``python3 dv/run_tests.py -k symbol -k cordic``. Each finishes
-within seconds. Two rules have no test that fails without them: the loop's
+within seconds, ``symbol_fine_sf65536`` within about 20 seconds. Two rules have no test that fails without them: the loop's
 blanking after a step, and the handover case in which the main finger's first
 product is ahead of the next symbol to be issued. The exact halfway ties of
 ``phase_error`` occur only by chance in the random bursts.

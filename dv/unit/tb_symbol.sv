@@ -78,6 +78,10 @@ module tb_symbol;
   int bursts;
   int uw_extra;
   int hyp_shift;
+  int fine_tolerance;
+  bit fine_dump;
+  string dir;
+  int fine_file;
 
   // Transmitted burst
   int total_symbols;
@@ -360,6 +364,39 @@ module tb_symbol;
     return h;
   endfunction
 
+  // From SF 16 on, the fine timing must place a boundary that lies inside the
+  // winner's window to within fine_tolerance, and otherwise move it closer.
+  function automatic void check_first_alignment();
+    int ahead_chips;
+    int behind_chips;
+    int where;
+    int far;
+    if (sf < NUM_HYPS) begin
+      check(alignment_first == -boundary_error, $sformatf(
+            "alignment at lock %0d chips, expected %0d", alignment_first, -boundary_error));
+      return;
+    end
+    ahead_chips = true_hyp == 0 ? sf - hyp_offset_of(NUM_HYPS - 1) :
+        hyp_offset - hyp_offset_of(true_hyp - 1);
+    behind_chips = true_hyp == NUM_HYPS - 1 ? sf - hyp_offset :
+        hyp_offset_of(true_hyp + 1) - hyp_offset;
+    where = -boundary_error;
+    if (where >= -ahead_chips && where <= behind_chips) begin
+      check(alignment_first <= fine_tolerance && alignment_first >= -fine_tolerance, $sformatf(
+            "alignment at lock %0d chips, boundary %0d chips from the winner's offset",
+            alignment_first,
+            where
+            ));
+    end else begin
+      far = boundary_error < 0 ? -boundary_error : boundary_error;
+      check(alignment_first < far && alignment_first > -far, $sformatf(
+            "alignment at lock %0d chips, no closer than the winner's %0d",
+            alignment_first,
+            -boundary_error
+            ));
+    end
+  endfunction
+
   task automatic pick_true_hyp();
     int best = sf;
     int hyps = (sf >= NUM_HYPS) ? NUM_HYPS : sf;
@@ -524,8 +561,7 @@ module tb_symbol;
         t_true = int'(delivered_chip[m]) - first_data * sf;
         if (!alignment_known) begin
           alignment_first = t_gen - t_true;
-          check(alignment_first == -boundary_error, $sformatf(
-                "alignment at lock %0d chips, expected %0d", alignment_first, -boundary_error));
+          check_first_alignment();
           $display("tb_symbol: locked, generator %0d chips from the true symbol phase",
                    alignment_first);
         end
@@ -538,6 +574,37 @@ module tb_symbol;
           wiped[join_finger].sym_start) begin
         join_first_whole = int'(wiped[join_finger].sym_index);
         $display("tb_symbol: finger %0d first whole symbol %0d", join_finger, join_first_whole);
+      end
+    end
+  end
+
+  // Record what the fine timing sees and decides, for dv/model/check_fine.py
+  always @(negedge clk) begin
+    if (rst_n && fine_dump && timing_cmd_started) begin
+      if (u_dut.u_hyp.i_chip_valid && u_dut.u_hyp.searching_r && !u_dut.u_hyp.uw_mode_r) begin
+        $fdisplay(fine_file, "chip %0d %0d %0d %0d %0d", cycle, int'(u_dut.u_hyp.i_chip_in_sym),
+                  int'(u_dut.u_hyp.i_sym_index), int'(u_dut.u_hyp.i_chip.re),
+                  int'(u_dut.u_hyp.i_chip.im));
+      end
+      if (hyp.valid) begin
+        $fdisplay(fine_file, "turn %0d %0d %0d %0d %0d", cycle, int'(hyp.hyp), int'(hyp.sym_index),
+                  int'(u_dut.hyp_turn), int'(afc_phase));
+      end
+      if (u_dut.u_hyp.u_fine.measure) begin
+        $fdisplay(fine_file, "measure %0d %0d %0d", cycle, int'(u_dut.u_hyp.u_fine.turn_hyp_r),
+                  int'(u_dut.u_hyp.u_fine.history_in));
+      end
+      // The select pulse itself races the bench's own drive, so use its register
+      if (u_dut.u_hyp.u_fine.select_r) begin
+        $fdisplay(fine_file, "select %0d %0d", cycle - 1, int'(u_dut.u_hyp.winner_r));
+      end
+      if (u_dut.u_hyp.estimate_valid) begin
+        $fdisplay(fine_file, "estimate %0d %0d %0d", cycle, int'(u_dut.u_hyp.walk_hyp_r),
+                  int'(u_dut.u_hyp.estimate));
+      end
+      if (u_dut.u_hyp.o_command_valid) begin
+        $fdisplay(fine_file, "command %0d %0d %0d", cycle, int'(u_dut.u_hyp.o_command_delta),
+                  int'(u_dut.u_hyp.o_command_offset));
       end
     end
   end
@@ -920,6 +987,15 @@ module tb_symbol;
     if (!$value$plusargs("bursts=%d", bursts)) bursts = 1;
     if (!$value$plusargs("uw_extra=%d", uw_extra)) uw_extra = 0;
     if (!$value$plusargs("hyp_shift=%d", hyp_shift)) hyp_shift = 0;
+    if (!$value$plusargs("fine_tolerance=%d", fine_tolerance)) fine_tolerance = 0;
+    if (!$value$plusargs("fine_dump=%d", number)) number = 0;
+    fine_dump = number != 0;
+    if (!$value$plusargs("dir=%s", dir)) dir = "./";
+    if (fine_dump) begin
+      fine_file = $fopen({dir, "fine.txt"}, "w");
+      if (fine_file == 0) $fatal(1, "tb_symbol: cannot write %sfine.txt", dir);
+      $fdisplay(fine_file, "config %0d %0d", sf, int'(dqpsk));
+    end
     if (!$value$plusargs("short_first=%d", number)) number = 0;
     need_short_first = number != 0;
     if (2 + preamble + uw_len + data_symbols + 24 > MAX_SYMBOLS || code_period > MAX_PERIOD) begin
@@ -962,6 +1038,7 @@ module tb_symbol;
       run_burst(burst);
     end
 
+    if (fine_dump) $fclose(fine_file);
     $display("tb_symbol: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");

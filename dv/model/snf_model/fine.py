@@ -1,0 +1,258 @@
+# Fine symbol timing model, bit-exact with snf_symbol_hyp and snf_symbol_fine
+
+from dataclasses import dataclass, field
+
+from . import fixed
+
+NUM_HYPS = 16
+ACC_W = 29
+HISTORY = 8
+WALK_MAX = 7
+DIR_W = 8
+METRIC_MAX = (1 << 31) - 1
+
+
+def ceil_log2(value):
+    return (value - 1).bit_length()
+
+
+def symbol_shift(sf):
+    return ceil_log2(sf) - 4
+
+
+def term_shift(sf):
+    return max(0, symbol_shift(sf) - 10)
+
+
+def offsets(sf):
+    if sf >= NUM_HYPS:
+        return [h * sf // NUM_HYPS for h in range(NUM_HYPS)]
+    return list(range(sf))
+
+
+def chips_before(sf):
+    """Chips from the previous hypothesis offset to each offset (SF 16 and above)."""
+    off = offsets(sf)
+    return [sf - off[-1] if h == 0 else off[h] - off[h - 1] for h in range(NUM_HYPS)]
+
+
+def norm16(value, shift):
+    """Scaling of an integral to 16 bits, as snf_symbol_norm."""
+    value = int(value)
+    shifted = value << -shift if shift < 0 else value >> shift
+    return max(-32767, min(32767, shifted))
+
+
+def direction(re16, im16):
+    """8-bit direction of a 16-bit vector: shift from the leading one of the
+    ones' complement magnitudes."""
+    magnitude = ((re16 ^ (re16 >> 15)) | (im16 ^ (im16 >> 15))) & 0x7FFF
+    lead = magnitude.bit_length() - 1 if magnitude else 0
+    shift = lead - (DIR_W - 2) if lead > DIR_W - 2 else 0
+    return re16 >> shift, im16 >> shift
+
+
+def window_terms(chip_re, chip_im, dir_re, dir_im, shift):
+    """Per-chip terms of the 180, +90 and -90 degree changes."""
+    a = chip_re * dir_re + chip_im * dir_im
+    b = chip_im * dir_re - chip_re * dir_im
+    return [(2 * a) >> shift, (a - b) >> shift, (a + b) >> shift]
+
+
+def best_boundaries(chips, dir_re, dir_im, start, shift):
+    """Boundary of the largest log-likelihood for each change, relative to
+    the centre offset. The window start (no chip before the boundary)
+    counts with metric 0, and the first of equal maxima wins."""
+    metric = [0, 0, 0]
+    best = [0, 0, 0]
+    where = [start, start, start]
+    for index, (re, im) in enumerate(chips):
+        terms = window_terms(re, im, dir_re, dir_im, shift)
+        for k in range(3):
+            metric[k] += terms[k]
+            if abs(metric[k]) > METRIC_MAX:
+                raise OverflowError("window metric beyond 32 bits")
+            if metric[k] > best[k]:
+                best[k] = metric[k]
+                where[k] = start + index + 1
+    return where
+
+
+def turn_of(dq_re, dq_im, afc_phase, dqpsk):
+    """Nearest phase change of a differential product: quarter turns for
+    DQPSK (0 to 3), 0 or 2 for DBPSK."""
+    _, phase = fixed.cordic(dq_re, dq_im)
+    phi = (int(phase[0]) - afc_phase) % 4096
+    if dqpsk:
+        return ((phi + 512) % 4096) >> 10
+    return (((phi + 1024) % 4096) >> 11) << 1
+
+
+def turn_alternative(turn):
+    return {2: 0, 1: 1, 3: 2}[turn]
+
+
+def is_change(turn, dqpsk):
+    return turn != 0 if dqpsk else turn == 2
+
+
+def middle_sum(group):
+    ordered = sorted(group)
+    return ordered[1] + ordered[2]
+
+
+def estimate(history):
+    """Winner's estimate from its measurements, newest first: the mean of the
+    middle two of the newest four and of the four before them, else of the
+    newest four, else the mean of the newest two, else the newest. Means
+    round to the nearest, halves up."""
+    if len(history) >= 8:
+        return (middle_sum(history[:4]) + middle_sum(history[4:8]) + 2) >> 2
+    if len(history) >= 4:
+        return (middle_sum(history[:4]) + 1) >> 1
+    if len(history) >= 2:
+        return (history[0] + history[1] + 1) >> 1
+    if len(history) == 1:
+        return history[0]
+    return 0
+
+
+@dataclass
+class Window:
+    hyp: int
+    ok: bool
+    tag: int
+    dir_re: int
+    dir_im: int
+    start: int
+    chips: list = field(default_factory=list)
+
+
+class FineTiming:
+    """Runs the hypotheses and the two window engines over the main finger's
+    chips from the burst start."""
+
+    def __init__(self, sf, dqpsk):
+        if sf < NUM_HYPS:
+            raise ValueError("fine timing runs from SF 16")
+        self.sf = sf
+        self.dqpsk = dqpsk
+        self.shift = symbol_shift(sf)
+        self.tshift = term_shift(sf)
+        self.offsets = offsets(sf)
+        self.before = chips_before(sf)
+        self.total_re = 0
+        self.total_im = 0
+        self.last = [None] * NUM_HYPS
+        self.base = [None] * NUM_HYPS
+        self.prev = [None] * NUM_HYPS
+        self.engines = [None, None]
+        self.pending = {}
+        self.products = {}
+        self.history = [[] for _ in range(NUM_HYPS)]
+        self.measures = []
+
+    def chip(self, cis, gs, re, im):
+        hyp = self.offsets.index(cis) if cis in self.offsets else None
+        if hyp is not None:
+            self._boundary(hyp, gs)
+        for window in self.engines:
+            if window is not None:
+                window.chips.append((re, im))
+        self.total_re += re
+        self.total_im += im
+
+    def _wrap(self, value):
+        return fixed.wrap_signed(value, ACC_W)
+
+    def _boundary(self, hyp, gs):
+        # Close the window of the same engine and start the next one
+        centre = (hyp + 1) % NUM_HYPS
+        engine = centre & 1
+        if self.engines[engine] is not None:
+            self._finish(self.engines[engine])
+        ok = self.base[centre] is not None
+        if ok:
+            p_re = norm16(self._wrap(self.total_re - self.last[centre][0]), self.shift)
+            p_im = norm16(self._wrap(self.total_im - self.last[centre][1]), self.shift)
+            dir_re, dir_im = direction(p_re, p_im)
+            tag = (gs + (1 if centre == 0 else 0) - self.base[centre]) & 0xFFFFF
+        else:
+            dir_re, dir_im, tag = 0, 0, 0
+        self.engines[engine] = Window(centre, ok, tag, dir_re, dir_im, -self.before[centre])
+
+        # Symbol of this hypothesis and its decision
+        if self.base[hyp] is None:
+            self.base[hyp] = gs
+        else:
+            index = (gs - self.base[hyp] - 1) & 0xFFFFF
+            y_re = norm16(self._wrap(self.total_re - self.last[hyp][0]), self.shift)
+            y_im = norm16(self._wrap(self.total_im - self.last[hyp][1]), self.shift)
+            if self.prev[hyp] is not None:
+                p_re, p_im = self.prev[hyp]
+                dq_re = (y_re * p_re + y_im * p_im) >> 16
+                dq_im = (y_im * p_re - y_re * p_im) >> 16
+                self.products[(hyp, index)] = (dq_re, dq_im)
+            self.prev[hyp] = (y_re, y_im)
+        self.last[hyp] = (self.total_re, self.total_im)
+
+    def _finish(self, window):
+        where = best_boundaries(window.chips, window.dir_re, window.dir_im, window.start,
+                                self.tshift)
+        # Keyed by the full index: the hardware's two slots per hypothesis
+        # hold the same entries as long as its tag check never fails.
+        self.pending[(window.hyp, window.tag)] = (window.ok, where)
+
+    def decide(self, hyp, index, afc_phase):
+        """Decision of product (hyp, index). Returns (turn, measurement or None)."""
+        if (hyp, index) not in self.products:
+            raise KeyError(f"no product for hypothesis {hyp} symbol {index}")
+        dq_re, dq_im = self.products[(hyp, index)]
+        turn = turn_of(dq_re, dq_im, afc_phase, self.dqpsk)
+        if not is_change(turn, self.dqpsk):
+            return turn, None
+        entry = self.pending.get((hyp, index))
+        if entry is None:
+            return turn, None
+        ok, where = entry
+        if not ok:
+            return turn, None
+        value = where[turn_alternative(turn)]
+        self.history[hyp].insert(0, value)
+        del self.history[hyp][HISTORY:]
+        self.measures.append((hyp, value))
+        return turn, value
+
+    def walk(self, winner, estimate_of):
+        """Walk from the winner while the estimate sits on the edge of the
+        window, in one direction and at most WALK_MAX times. estimate_of(h)
+        gives the estimate of hypothesis h. Returns the steps [(h, estimate)]
+        and the boundary relative to chip 0 of the winner's count."""
+        hyp = winner
+        base = self.offsets[winner]
+        direction = 0
+        steps = []
+        while True:
+            value = estimate_of(hyp)
+            steps.append((hyp, value))
+            after = self.before[(hyp + 1) % NUM_HYPS]
+            before = self.before[hyp]
+            room = len(steps) - 1 < WALK_MAX
+            if value >= after and direction >= 0 and room:
+                base += after
+                hyp = (hyp + 1) % NUM_HYPS
+                direction = 1
+            elif value <= -before and direction <= 0 and room:
+                base -= before
+                hyp = (hyp - 1) % NUM_HYPS
+                direction = -1
+            else:
+                return steps, base + value
+
+    def command_delta(self, raw):
+        """Symbol phase command for a boundary raw chips after chip 0 of the
+        winner's count, with the index correction (0 or -1) of a boundary
+        past its end."""
+        if raw >= self.sf:
+            return raw - self.sf, -1
+        return raw, 0

@@ -1,0 +1,459 @@
+// Sunfish-DSSS fine symbol timing
+
+module snf_symbol_fine
+  import snf_pkg::*;
+#(
+    parameter int Q_W = SF_W - 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic              i_restart,
+    input logic              i_enable,
+    input logic              i_dqpsk,
+    input logic signed [5:0] i_shift,
+
+    // Main finger chips and the parity of the hypothesis with a boundary on the chip
+    input logic    i_chip_valid,
+    input sample_t i_chip,
+    input logic    i_hit,
+    input logic    i_hit_odd,
+
+    // Direction of the symbol before the window that starts on the hit chip
+    input logic                       i_window_valid,
+    input logic                       i_window_ok,
+    input logic        [   HYP_W-1:0] i_window_hyp,
+    input logic        [         1:0] i_window_tag,
+    input logic signed [CORDIC_W-1:0] i_window_re,
+    input logic signed [CORDIC_W-1:0] i_window_im,
+    input logic signed [     Q_W-1:0] i_window_start,
+
+    // Nearest phase change of each hypothesis decision, after the AFC
+    input logic             i_turn_valid,
+    input logic [HYP_W-1:0] i_turn_hyp,
+    input logic [      1:0] i_turn_tag,
+    input logic [      1:0] i_turn,
+
+    // Boundary of the unique-word winner, relative to its offset
+    input  logic                    i_select,
+    input  logic        [HYP_W-1:0] i_select_hyp,
+    output logic                    o_estimate_valid,
+    output logic signed [  Q_W-1:0] o_estimate
+);
+
+  localparam int DELAY = 6;
+  localparam int DIR_W = 8;
+  localparam int DOT_W = SAMPLE_W + DIR_W + 1;
+  localparam int TERM_W = DOT_W + 1;
+  localparam int METRIC_W = 32;
+  localparam int ALTS = 3;
+  localparam int ENGINES = 2;
+  localparam int HISTORY = 8;
+  localparam int GROUP = 4;
+  localparam int COUNT_W = 4;
+  localparam int SUM_W = Q_W + 3;
+  localparam int STAGES = 5;
+
+  typedef logic signed [Q_W-1:0] q_t;
+  typedef logic signed [DIR_W-1:0] dir_t;
+  typedef logic signed [METRIC_W-1:0] metric_t;
+
+  // Shift the terms so that a window of SF/8 chips stays inside 32 bits
+  logic [2:0] term_shift_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_shift > 6'sd10) term_shift_r <= 3'(i_shift - 6'sd10);
+    else term_shift_r <= '0;
+  end
+
+  // Reduce the direction to 8 bits per rail
+  logic                window_valid_r;
+  logic                window_ok_r;
+  logic [   HYP_W-1:0] window_hyp_r;
+  logic [         1:0] window_tag_r;
+  dir_t                window_re_r;
+  dir_t                window_im_r;
+  q_t                  window_start_r;
+  logic [CORDIC_W-2:0] magnitude;
+  logic [         3:0] lead;
+  logic [         3:0] dir_shift;
+
+  always_comb begin
+    magnitude = (CORDIC_W - 1)'(i_window_re ^ {CORDIC_W{i_window_re[CORDIC_W-1]}}) |
+        (CORDIC_W - 1)'(i_window_im ^ {CORDIC_W{i_window_im[CORDIC_W-1]}});
+    lead = '0;
+    for (int b = 0; b < CORDIC_W - 1; b++) begin
+      if (magnitude[b]) lead = 4'(b);
+    end
+    dir_shift = (lead > 4'(DIR_W - 2)) ? lead - 4'(DIR_W - 2) : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) window_valid_r <= 1'b0;
+    else window_valid_r <= i_window_valid;
+    window_ok_r <= i_window_ok;
+    window_hyp_r <= i_window_hyp;
+    window_tag_r <= i_window_tag;
+    window_re_r <= DIR_W'(i_window_re >>> dir_shift);
+    window_im_r <= DIR_W'(i_window_im >>> dir_shift);
+    window_start_r <= i_window_start;
+  end
+
+  // Delay the chips until their window's direction is known
+  logic    [DELAY-1:0] line_valid_r;
+  logic    [DELAY-1:0] line_start_r;
+  logic    [DELAY-1:0] line_engine_r;
+  sample_t             line_chip_r   [DELAY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      line_valid_r <= '0;
+      line_start_r <= '0;
+    end else begin
+      line_valid_r <= {line_valid_r[DELAY-2:0], i_chip_valid};
+      line_start_r <= {line_start_r[DELAY-2:0], i_chip_valid && i_hit && i_enable};
+    end
+    line_engine_r  <= {line_engine_r[DELAY-2:0], !i_hit_odd};
+    line_chip_r[0] <= i_chip;
+    for (int k = 1; k < DELAY; k++) line_chip_r[k] <= line_chip_r[k-1];
+  end
+
+  // Window results of both engines, one per cycle at most
+  logic [ENGINES-1:0] result_valid;
+  logic [ENGINES-1:0] result_ok;
+  logic [HYP_W-1:0] result_hyp[ENGINES];
+  logic [1:0] result_tag[ENGINES];
+  q_t result_q[ENGINES][ALTS];
+
+  // Every chip lies in one window of each parity, so one engine runs the
+  // windows centred on even hypotheses and the other those on odd ones.
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    logic load;
+    logic start;
+    logic next_fresh_r;
+    dir_t next_re_r;
+    dir_t next_im_r;
+    q_t next_q_r;
+    logic next_ok_r;
+    logic [HYP_W-1:0] next_hyp_r;
+    logic [1:0] next_tag_r;
+    dir_t dir_re_r;
+    dir_t dir_im_r;
+
+    assign load  = window_valid_r && window_hyp_r[0] == 1'(e);
+    assign start = line_start_r[DELAY-2] && line_engine_r[DELAY-2] == 1'(e);
+
+    // Hold the next window until its first chip leaves the delay line
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_restart) next_fresh_r <= 1'b0;
+      else if (load) next_fresh_r <= 1'b1;
+      else if (start) next_fresh_r <= 1'b0;
+      if (load) begin
+        next_re_r  <= window_re_r;
+        next_im_r  <= window_im_r;
+        next_q_r   <= window_start_r;
+        next_ok_r  <= window_ok_r;
+        next_hyp_r <= window_hyp_r;
+        next_tag_r <= window_tag_r;
+      end
+      if (start) begin
+        dir_re_r <= next_re_r;
+        dir_im_r <= next_im_r;
+      end
+    end
+
+    // Carry the new window's start, flag, hypothesis and tag with its first chip
+    logic head_start_r;
+    q_t head_q_r;
+    logic head_ok_r;
+    logic [HYP_W-1:0] head_hyp_r;
+    logic [1:0] head_tag_r;
+    logic [STAGES:1] st_valid_r;
+    logic [STAGES:1] st_start_r;
+    logic [STAGES:1] st_ok_r;
+    q_t st_q_r[STAGES:1];
+    logic [HYP_W-1:0] st_hyp_r[STAGES:1];
+    logic [1:0] st_tag_r[STAGES:1];
+
+    always_ff @(posedge i_clk) begin
+      if (start) begin
+        head_q_r   <= next_q_r;
+        head_ok_r  <= next_ok_r;
+        head_hyp_r <= next_hyp_r;
+        head_tag_r <= next_tag_r;
+      end
+      head_start_r <= start;
+      st_start_r <= {st_start_r[STAGES-1:1], head_start_r};
+      st_ok_r <= {st_ok_r[STAGES-1:1], head_ok_r};
+      st_q_r[1] <= head_q_r;
+      st_hyp_r[1] <= head_hyp_r;
+      st_tag_r[1] <= head_tag_r;
+      for (int k = 2; k <= STAGES; k++) begin
+        st_q_r[k]   <= st_q_r[k-1];
+        st_hyp_r[k] <= st_hyp_r[k-1];
+        st_tag_r[k] <= st_tag_r[k-1];
+      end
+      if (!i_rst_n || i_restart) st_valid_r <= '0;
+      else st_valid_r <= {st_valid_r[STAGES-1:1], line_valid_r[DELAY-1]};
+    end
+
+    // Stage 1: chip times the conjugate direction
+    logic signed [SAMPLE_W+DIR_W-1:0] s1_rr_r;
+    logic signed [SAMPLE_W+DIR_W-1:0] s1_ii_r;
+    logic signed [SAMPLE_W+DIR_W-1:0] s1_ir_r;
+    logic signed [SAMPLE_W+DIR_W-1:0] s1_ri_r;
+
+    always_ff @(posedge i_clk) begin
+      s1_rr_r <= line_chip_r[DELAY-1].re * dir_re_r;
+      s1_ii_r <= line_chip_r[DELAY-1].im * dir_im_r;
+      s1_ir_r <= line_chip_r[DELAY-1].im * dir_re_r;
+      s1_ri_r <= line_chip_r[DELAY-1].re * dir_im_r;
+    end
+
+    // Stage 2: real and imaginary parts
+    logic signed [DOT_W-1:0] s2_a_r;
+    logic signed [DOT_W-1:0] s2_b_r;
+
+    always_ff @(posedge i_clk) begin
+      s2_a_r <= DOT_W'(s1_rr_r) + DOT_W'(s1_ii_r);
+      s2_b_r <= DOT_W'(s1_ir_r) - DOT_W'(s1_ri_r);
+    end
+
+    // Stage 3: one term per phase change, 180, +90 and -90 degrees
+    logic signed [TERM_W-1:0] s3_term_r[ALTS];
+
+    always_ff @(posedge i_clk) begin
+      s3_term_r[0] <= TERM_W'(s2_a_r) <<< 1;
+      s3_term_r[1] <= TERM_W'(s2_a_r) - TERM_W'(s2_b_r);
+      s3_term_r[2] <= TERM_W'(s2_a_r) + TERM_W'(s2_b_r);
+    end
+
+    // Stage 4: scale
+    logic signed [TERM_W-1:0] s4_term_r[ALTS];
+
+    always_ff @(posedge i_clk) begin
+      for (int k = 0; k < ALTS; k++) s4_term_r[k] <= s3_term_r[k] >>> term_shift_r;
+    end
+
+    // Stage 5: log-likelihood of a boundary after each chip of the window
+    metric_t s5_metric_r[ALTS];
+    q_t s5_q_r;
+
+    always_ff @(posedge i_clk) begin
+      if (st_valid_r[4]) begin
+        for (int k = 0; k < ALTS; k++) begin
+          if (st_start_r[4]) s5_metric_r[k] <= METRIC_W'(s4_term_r[k]);
+          else s5_metric_r[k] <= s5_metric_r[k] + METRIC_W'(s4_term_r[k]);
+        end
+        s5_q_r <= (st_start_r[4] ? st_q_r[4] : s5_q_r) + 1'b1;
+      end
+    end
+
+    // Stage 6: best boundary of each phase change, the window start included
+    metric_t best_r[ALTS];
+    q_t best_q_r[ALTS];
+    logic window_on_r;
+    logic current_ok_r;
+    logic [HYP_W-1:0] current_hyp_r;
+    logic [1:0] current_tag_r;
+
+    always_ff @(posedge i_clk) begin
+      if (st_valid_r[5]) begin
+        for (int k = 0; k < ALTS; k++) begin
+          if (st_start_r[5]) begin
+            if (s5_metric_r[k] > 0) begin
+              best_r[k]   <= s5_metric_r[k];
+              best_q_r[k] <= s5_q_r;
+            end else begin
+              best_r[k]   <= '0;
+              best_q_r[k] <= st_q_r[5];
+            end
+          end else if (s5_metric_r[k] > best_r[k]) begin
+            best_r[k]   <= s5_metric_r[k];
+            best_q_r[k] <= s5_q_r;
+          end
+        end
+      end
+      if (!i_rst_n || i_restart) window_on_r <= 1'b0;
+      else if (st_valid_r[5] && st_start_r[5]) window_on_r <= 1'b1;
+      if (st_valid_r[5] && st_start_r[5]) begin
+        current_ok_r  <= st_ok_r[5];
+        current_hyp_r <= st_hyp_r[5];
+        current_tag_r <= st_tag_r[5];
+      end
+    end
+
+    // Report the finished window when the next one starts
+    assign result_valid[e] = st_valid_r[5] && st_start_r[5] && window_on_r;
+    assign result_ok[e] = current_ok_r;
+    assign result_hyp[e] = current_hyp_r;
+    assign result_tag[e] = current_tag_r;
+    for (genvar k = 0; k < ALTS; k++) begin : g_result
+      assign result_q[e][k] = best_q_r[k];
+    end
+
+`ifndef SYNTHESIS
+    a_next_fresh :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart) start |-> next_fresh_r)
+    else $error("snf_symbol_fine: engine %0d starts a window without its direction", e);
+`endif
+  end
+
+  // Keep the last two windows of every hypothesis until their decisions
+  // come, one slot per symbol index parity
+  q_t pending_r[NUM_HYPS][2][ALTS];
+  logic [1:0] pending_ok_r[NUM_HYPS];
+  logic [1:0] pending_tag_r[NUM_HYPS];
+  logic result_e;
+  logic [HYP_W-1:0] write_hyp;
+  logic [1:0] write_tag;
+
+  assign result_e  = result_valid[1];
+  assign write_hyp = result_hyp[result_e];
+  assign write_tag = result_tag[result_e];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      for (int h = 0; h < NUM_HYPS; h++) pending_ok_r[h] <= '0;
+    end else if (|result_valid) begin
+      pending_ok_r[write_hyp][write_tag[0]] <= result_ok[result_e];
+    end
+    if (|result_valid) begin
+      pending_tag_r[write_hyp][write_tag[0]] <= write_tag[1];
+      for (int k = 0; k < ALTS; k++) pending_r[write_hyp][write_tag[0]][k] <= result_q[result_e][k];
+    end
+  end
+
+  // Take the measurement of a decided phase change, turn 0 being none
+  logic turn_valid_r;
+  logic [HYP_W-1:0] turn_hyp_r;
+  logic [1:0] turn_tag_r;
+  logic [1:0] turn_r;
+  logic turn_change;
+  logic [1:0] turn_alt;
+  logic turn_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) turn_valid_r <= 1'b0;
+    else turn_valid_r <= i_turn_valid && i_enable;
+    turn_hyp_r <= i_turn_hyp;
+    turn_tag_r <= i_turn_tag;
+    turn_r <= i_turn;
+  end
+
+  assign turn_change = i_dqpsk ? turn_r != 2'd0 : turn_r == 2'd2;
+  assign turn_alt = (turn_r == 2'd2) ? 2'd0 : (turn_r == 2'd1) ? 2'd1 : 2'd2;
+  assign turn_ready = pending_ok_r[turn_hyp_r][turn_tag_r[0]];
+
+  // Last four measurements of every hypothesis
+  q_t history_r[NUM_HYPS][HISTORY];
+  logic [COUNT_W-1:0] count_r[NUM_HYPS];
+  logic measure;
+  q_t history_in;
+
+  assign history_in = pending_r[turn_hyp_r][turn_tag_r[0]][turn_alt];
+
+  assign measure = turn_valid_r && turn_change && turn_ready &&
+      pending_tag_r[turn_hyp_r][turn_tag_r[0]] == turn_tag_r[1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      for (int h = 0; h < NUM_HYPS; h++) count_r[h] <= '0;
+    end else if (measure && count_r[turn_hyp_r] != COUNT_W'(HISTORY)) begin
+      count_r[turn_hyp_r] <= count_r[turn_hyp_r] + 1'b1;
+    end
+    if (measure) begin
+      history_r[turn_hyp_r][0] <= history_in;
+      for (int k = 1; k < HISTORY; k++) history_r[turn_hyp_r][k] <= history_r[turn_hyp_r][k-1];
+    end
+  end
+
+  // Take the winner's estimate: the mean of the middle two of the newest
+  // four and of the four before them, or of the newest four alone, or the
+  // mean of the newest two, or the newest. Means round to the nearest chip,
+  // halves up, because a floor would pull every estimate half a chip early.
+  logic select_r;
+  logic order_r;
+  logic middle_r;
+  q_t pick_r[HISTORY];
+  logic [COUNT_W-1:0] pick_count_r;
+  q_t low_r[HISTORY/2];
+  q_t high_r[HISTORY/2];
+  logic signed [SUM_W-1:0] pair_r;
+  q_t newest_r;
+  logic [COUNT_W-1:0] order_count_r;
+  q_t middle_low_r[HISTORY/GROUP];
+  q_t middle_high_r[HISTORY/GROUP];
+  logic signed [SUM_W-1:0] middle_pair_r;
+  q_t middle_newest_r;
+  logic [COUNT_W-1:0] middle_count_r;
+  logic signed [SUM_W-1:0] middle_newer;
+  logic signed [SUM_W-1:0] middle_older;
+
+  assign middle_newer = SUM_W'(middle_low_r[0]) + SUM_W'(middle_high_r[0]);
+  assign middle_older = SUM_W'(middle_low_r[1]) + SUM_W'(middle_high_r[1]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      select_r <= 1'b0;
+      order_r <= 1'b0;
+      middle_r <= 1'b0;
+      o_estimate_valid <= 1'b0;
+    end else begin
+      select_r <= i_select;
+      order_r <= select_r;
+      middle_r <= order_r;
+      o_estimate_valid <= middle_r;
+    end
+
+    // Pick the winner's history
+    if (i_select) begin
+      for (int k = 0; k < HISTORY; k++) pick_r[k] <= history_r[i_select_hyp][k];
+      pick_count_r <= i_enable ? count_r[i_select_hyp] : '0;
+    end
+
+    // Order every pair
+    for (int k = 0; k < HISTORY / 2; k++) begin
+      low_r[k]  <= (pick_r[2*k] < pick_r[2*k+1]) ? pick_r[2*k] : pick_r[2*k+1];
+      high_r[k] <= (pick_r[2*k] < pick_r[2*k+1]) ? pick_r[2*k+1] : pick_r[2*k];
+    end
+    pair_r <= SUM_W'(pick_r[0]) + SUM_W'(pick_r[1]);
+    newest_r <= pick_r[0];
+    order_count_r <= pick_count_r;
+
+    // Keep the middle two of each group, the larger low and the smaller high
+    for (int g = 0; g < HISTORY / GROUP; g++) begin
+      middle_low_r[g]  <= (low_r[2*g] > low_r[2*g+1]) ? low_r[2*g] : low_r[2*g+1];
+      middle_high_r[g] <= (high_r[2*g] < high_r[2*g+1]) ? high_r[2*g] : high_r[2*g+1];
+    end
+    middle_pair_r   <= pair_r;
+    middle_newest_r <= newest_r;
+    middle_count_r  <= order_count_r;
+
+    if (middle_count_r >= COUNT_W'(HISTORY)) begin
+      o_estimate <= Q_W'((middle_newer + middle_older + SUM_W'(2)) >>> 2);
+    end else if (middle_count_r >= COUNT_W'(GROUP)) begin
+      o_estimate <= Q_W'((middle_newer + SUM_W'(1)) >>> 1);
+    end else if (middle_count_r >= COUNT_W'(2)) begin
+      o_estimate <= Q_W'((middle_pair_r + SUM_W'(1)) >>> 1);
+    end else if (middle_count_r == COUNT_W'(1)) begin
+      o_estimate <= middle_newest_r;
+    end else begin
+      o_estimate <= '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_one_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&result_valid))
+  else $error("snf_symbol_fine: both engines report in one cycle");
+
+  a_pending_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
+      (turn_valid_r && turn_change && turn_ready) |->
+      pending_tag_r[turn_hyp_r][turn_tag_r[0]] == turn_tag_r[1])
+  else
+    $error("snf_symbol_fine: window of hypothesis %0d overwritten before its decision", turn_hyp_r);
+`endif
+
+endmodule
