@@ -135,6 +135,7 @@ module snf_symbol
       .i_sf            (i_cfg.sf),
       .i_dqpsk         (i_cfg.dqpsk),
       .i_shift         (shift_r),
+      .i_afc_phase     (i_afc_phase),
       .i_clear         (burst_end),
       .i_start         (burst_start),
       .i_chip_valid    (main_valid_r),

@@ -13,6 +13,9 @@ module snf_symbol_fine
     input logic              i_dqpsk,
     input logic signed [5:0] i_shift,
 
+    // Carrier turn per symbol left in the chips, 4096 = 2 pi
+    input logic signed [ANGLE_W-1:0] i_afc_phase,
+
     // Main finger chips and the parity of the hypothesis with a boundary on the chip
     input logic    i_chip_valid,
     input sample_t i_chip,
@@ -41,7 +44,7 @@ module snf_symbol_fine
     output logic signed [  Q_W-1:0] o_estimate
 );
 
-  localparam int DELAY = 6;
+  localparam int DELAY = 7;
   localparam int DIR_W = 8;
   localparam int DOT_W = SAMPLE_W + DIR_W + 1;
   localparam int TERM_W = DOT_W + 1;
@@ -53,6 +56,9 @@ module snf_symbol_fine
   localparam int COUNT_W = 4;
   localparam int SUM_W = Q_W + 3;
   localparam int STAGES = 5;
+  localparam int TURN_W = 6;
+  localparam int TABLE_W = 8;
+  localparam int ROT_W = DIR_W + TABLE_W + 1;
 
   typedef logic signed [Q_W-1:0] q_t;
   typedef logic signed [DIR_W-1:0] dir_t;
@@ -99,6 +105,70 @@ module snf_symbol_fine
     window_start_r <= i_window_start;
   end
 
+  // Turn the direction on by 17/32 of the AFC phase, the carrier turn from
+  // the middle of the partial symbol to the boundary, so that a carrier
+  // offset does not pull the boundary early or late
+  logic [ANGLE_W-1:0] turn_angle_r;
+  logic [TURN_W-1:0] turn_step_r;
+  logic signed [TABLE_W-1:0] turn_cos_r;
+  logic signed [TABLE_W-1:0] turn_sin_r;
+
+  function automatic logic signed [TABLE_W-1:0] sine_of(logic [TURN_W-1:0] step);
+    logic [3:0] index;
+    logic [TABLE_W-2:0] value;
+    index = step[TURN_W-2] ? 4'd15 - step[3:0] + 4'd1 : step[3:0];
+    // Quarter-wave table of 127 sin(k pi / 32)
+    case (step[TURN_W-2] && step[3:0] == '0 ? 5'd16 : {1'b0, index})
+      5'd0: value = 7'd0;
+      5'd1: value = 7'd12;
+      5'd2: value = 7'd25;
+      5'd3: value = 7'd37;
+      5'd4: value = 7'd49;
+      5'd5: value = 7'd60;
+      5'd6: value = 7'd71;
+      5'd7: value = 7'd81;
+      5'd8: value = 7'd90;
+      5'd9: value = 7'd98;
+      5'd10: value = 7'd106;
+      5'd11: value = 7'd112;
+      5'd12: value = 7'd117;
+      5'd13: value = 7'd122;
+      5'd14: value = 7'd125;
+      5'd15: value = 7'd126;
+      default: value = 7'd127;
+    endcase
+    return step[TURN_W-1] ? -$signed({1'b0, value}) : $signed({1'b0, value});
+  endfunction
+
+
+  always_ff @(posedge i_clk) begin
+    turn_angle_r <= ANGLE_W'((i_afc_phase >>> 1) + (i_afc_phase >>> 5));
+    turn_step_r <= TURN_W'((turn_angle_r + ANGLE_W'(1 << (ANGLE_W - TURN_W - 1))) >> (ANGLE_W - TURN_W));
+    turn_sin_r <= sine_of(turn_step_r);
+    turn_cos_r <= sine_of(turn_step_r + TURN_W'(1 << (TURN_W - 2)));
+  end
+
+  logic rotate_valid_r;
+  logic rotate_ok_r;
+  logic [HYP_W-1:0] rotate_hyp_r;
+  logic [1:0] rotate_tag_r;
+  dir_t rotate_re_r;
+  dir_t rotate_im_r;
+  q_t rotate_start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) rotate_valid_r <= 1'b0;
+    else rotate_valid_r <= window_valid_r;
+    rotate_ok_r <= window_ok_r;
+    rotate_hyp_r <= window_hyp_r;
+    rotate_tag_r <= window_tag_r;
+    rotate_start_r <= window_start_r;
+    rotate_re_r <= DIR_W'((ROT_W'(window_re_r) * ROT_W'(turn_cos_r) -
+        ROT_W'(window_im_r) * ROT_W'(turn_sin_r)) >>> TABLE_W);
+    rotate_im_r <= DIR_W'((ROT_W'(window_re_r) * ROT_W'(turn_sin_r) +
+        ROT_W'(window_im_r) * ROT_W'(turn_cos_r)) >>> TABLE_W);
+  end
+
   // Delay the chips until their window's direction is known
   logic    [DELAY-1:0] line_valid_r;
   logic    [DELAY-1:0] line_start_r;
@@ -140,7 +210,7 @@ module snf_symbol_fine
     dir_t dir_re_r;
     dir_t dir_im_r;
 
-    assign load  = window_valid_r && window_hyp_r[0] == 1'(e);
+    assign load  = rotate_valid_r && rotate_hyp_r[0] == 1'(e);
     assign start = line_start_r[DELAY-2] && line_engine_r[DELAY-2] == 1'(e);
 
     // Hold the next window until its first chip leaves the delay line
@@ -149,12 +219,12 @@ module snf_symbol_fine
       else if (load) next_fresh_r <= 1'b1;
       else if (start) next_fresh_r <= 1'b0;
       if (load) begin
-        next_re_r  <= window_re_r;
-        next_im_r  <= window_im_r;
-        next_q_r   <= window_start_r;
-        next_ok_r  <= window_ok_r;
-        next_hyp_r <= window_hyp_r;
-        next_tag_r <= window_tag_r;
+        next_re_r  <= rotate_re_r;
+        next_im_r  <= rotate_im_r;
+        next_q_r   <= rotate_start_r;
+        next_ok_r  <= rotate_ok_r;
+        next_hyp_r <= rotate_hyp_r;
+        next_tag_r <= rotate_tag_r;
       end
       if (start) begin
         dir_re_r <= next_re_r;

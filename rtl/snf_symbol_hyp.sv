@@ -8,11 +8,12 @@ module snf_symbol_hyp
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic        [SF_W-1:0] i_sf,
-    input logic                   i_dqpsk,
-    input logic signed [     5:0] i_shift,
-    input logic                   i_clear,
-    input logic                   i_start,
+    input logic        [   SF_W-1:0] i_sf,
+    input logic                      i_dqpsk,
+    input logic signed [        5:0] i_shift,
+    input logic signed [ANGLE_W-1:0] i_afc_phase,
+    input logic                      i_clear,
+    input logic                      i_start,
 
     // Main finger chips
     input logic                      i_chip_valid,
@@ -537,6 +538,7 @@ module snf_symbol_hyp
       .i_enable        (fine_on_r),
       .i_dqpsk         (dqpsk_r),
       .i_shift         (i_shift),
+      .i_afc_phase     (i_afc_phase),
       .i_chip_valid    (i_chip_valid),
       .i_chip          (i_chip),
       .i_hit           (|hit && !uw_mode_r),

@@ -236,8 +236,18 @@ main-finger chip. At the window start the direction u is taken from the
 symbol of h so far, from its last boundary to the chip before the window,
 scaled as Y16. It is reduced to 8 bits per rail by an arithmetic shift right
 of max(0, k - 6), with k the highest set bit of the ones' complement
-magnitudes of both rails ORed together. For every chip r of the window, with
-a = Re(r conj(u)) and b = Im(r conj(u)), three terms are summed::
+magnitudes of both rails ORed together. Because a carrier offset turns the
+chips by the AFC phase a every symbol, u is then turned on by 17/32 of a, the
+turn from the middle of the partial symbol to the boundary::
+
+    angle = ((a >> 1) + (a >> 5)) mod 4096
+    k     = ((angle + 32) mod 4096) >> 6
+    u'    = (u (C + jS)) >> 8        (each rail, arithmetic shift)
+
+with S = 127 sin(k pi / 32) and C = 127 cos(k pi / 32), taken from a
+quarter-wave table of 17 values (0, 12, 25, 37, 49, 60, 71, 81, 90, 98, 106,
+112, 117, 122, 125, 126, 127). For every chip r of the window, with
+a = Re(r conj(u')) and b = Im(r conj(u')), three terms are summed::
 
     180 degrees:   2a
     +90 degrees:   a - b
@@ -613,6 +623,11 @@ DBPSK or DQPSK burst with noise, and the burst unit, which sends
    * - ``symbol_fine_sf65536``
      - DBPSK at SF 65,536, a 4-symbol unique word and 6 data symbols,
        boundary 1,328 chips after the winner, fine timing checked by the model
+   * - ``symbol_fine_sf1000_drift``
+     - DQPSK at SF 1,000 with a carrier turn of 900/4096 per symbol removed by
+       ``i_afc_phase``, fine timing checked by the model. The timing loop is
+       off (``stl_limit`` 0), because with it on the boundary walks 18 chips
+       away in 30 data symbols at this turn and noise
    * - ``symbol_sf4_long_steady``
      - DQPSK at SF 4 and one chip per cycle, 3,000 data symbols with the
        boundary on a hypothesis, ``stl_shift`` 4 and ``stl_limit`` 1. No

@@ -9,7 +9,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from snf_model import fine  # noqa: E402
 
 SHOW = 10
-FIELDS = {"config": 2, "chip": 5, "turn": 5, "measure": 3, "select": 2, "estimate": 3,
+FIELDS = {"config": 3, "chip": 5, "turn": 5, "measure": 3, "select": 2, "estimate": 3,
           "command": 3}
 # A select picks the history 4 cycles before its estimate leaves
 ESTIMATE_LATENCY = 4
@@ -48,9 +48,9 @@ def main(argv):
             print(f"check_fine: ERROR {e}")
         print("check_fine: FAIL")
         return 1
-    sf, dqpsk = configs[0]
-    print(f"check_fine: SF {sf}, {'DQPSK' if dqpsk else 'DBPSK'}")
-    model = fine.FineTiming(sf, bool(dqpsk))
+    sf, dqpsk, afc = configs[0]
+    print(f"check_fine: SF {sf}, {'DQPSK' if dqpsk else 'DBPSK'}, AFC phase {afc}")
+    model = fine.FineTiming(sf, bool(dqpsk), afc)
 
     # Replay chips and decisions in cycle order; a decision comes at least
     # 20 cycles after its boundary chip, so every product is known by then.

@@ -994,7 +994,7 @@ module tb_symbol;
     if (fine_dump) begin
       fine_file = $fopen({dir, "fine.txt"}, "w");
       if (fine_file == 0) $fatal(1, "tb_symbol: cannot write %sfine.txt", dir);
-      $fdisplay(fine_file, "config %0d %0d", sf, int'(dqpsk));
+      $fdisplay(fine_file, "config %0d %0d %0d", sf, int'(dqpsk), drift);
     end
     if (!$value$plusargs("short_first=%d", number)) number = 0;
     need_short_first = number != 0;

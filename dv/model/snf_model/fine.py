@@ -52,6 +52,26 @@ def direction(re16, im16):
     return re16 >> shift, im16 >> shift
 
 
+SINE = [0, 12, 25, 37, 49, 60, 71, 81, 90, 98, 106, 112, 117, 122, 125, 126, 127]
+
+
+def sine_of(step):
+    """127 sin(step pi / 32) from the quarter-wave table, step 0 to 63."""
+    quarter = (step >> 4) & 3
+    k = step & 15
+    value = SINE[16 - k] if quarter & 1 else SINE[k]
+    return -value if quarter & 2 else value
+
+
+def turn_direction(dir_re, dir_im, afc_phase):
+    """Turn the direction on by 17/32 of the AFC phase, in 64ths of a turn."""
+    angle = ((afc_phase >> 1) + (afc_phase >> 5)) % 4096
+    step = ((angle + 32) % 4096) >> 6
+    s = sine_of(step)
+    c = sine_of((step + 16) % 64)
+    return (dir_re * c - dir_im * s) >> 8, (dir_re * s + dir_im * c) >> 8
+
+
 def window_terms(chip_re, chip_im, dir_re, dir_im, shift):
     """Per-chip terms of the 180, +90 and -90 degree changes."""
     a = chip_re * dir_re + chip_im * dir_im
@@ -132,11 +152,12 @@ class FineTiming:
     """Runs the hypotheses and the two window engines over the main finger's
     chips from the burst start."""
 
-    def __init__(self, sf, dqpsk):
+    def __init__(self, sf, dqpsk, afc_phase=0):
         if sf < NUM_HYPS:
             raise ValueError("fine timing runs from SF 16")
         self.sf = sf
         self.dqpsk = dqpsk
+        self.afc_phase = afc_phase
         self.shift = symbol_shift(sf)
         self.tshift = term_shift(sf)
         self.offsets = offsets(sf)
@@ -175,7 +196,7 @@ class FineTiming:
         if ok:
             p_re = norm16(self._wrap(self.total_re - self.last[centre][0]), self.shift)
             p_im = norm16(self._wrap(self.total_im - self.last[centre][1]), self.shift)
-            dir_re, dir_im = direction(p_re, p_im)
+            dir_re, dir_im = turn_direction(*direction(p_re, p_im), self.afc_phase)
             tag = (gs + (1 if centre == 0 else 0) - self.base[centre]) & 0xFFFFF
         else:
             dir_re, dir_im, tag = 0, 0, 0
