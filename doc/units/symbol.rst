@@ -605,8 +605,8 @@ DBPSK or DQPSK burst with noise, and the burst unit, which sends
    * - ``symbol_track_one_chip``
      - SF 40 with the burst unit naming a hypothesis two away from the
        nearest, so the true boundary lies outside the winner's window. The
-       fine timing walks one hypothesis on and finds the boundary, and the
-       loop must not move it for 300 data symbols
+       fine timing walks one hypothesis on and finds the boundary (checked
+       by the model), and the loop must not move it for 300 data symbols
    * - ``symbol_sf7_two_bursts``
      - Odd SF below 16 at one chip per cycle, two bursts
    * - ``symbol_sf65536``

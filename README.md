@@ -40,7 +40,8 @@ it over APB4. The block runs on one clock, 533 MHz in the ASAP7 reference flow.
 - Cubic Farrow interpolation at 1/64 chip for early, prompt and late of every
   finger, timing NCOs that absorb 200 ppm, two discriminators and a
   second-order DLL.
-- Symbol timing by 16 hypotheses and a mid-symbol transition loop, complex
+- Symbol timing by 16 hypotheses, a fine boundary search and a mid-symbol
+  transition loop, complex
   despreading, differential maximal-ratio combining, 12-stage CORDIC and soft
   decisions.
 - FLL pull-in with an angle discriminator and a coherent length that steps up
@@ -148,28 +149,36 @@ with its reason. The failing tests are also in `dv/known_failing.list`, so
 they run in `make test` without failing it.
 
 Time stamps and symbol timing:
-- The report's time stamp of data symbol 0 is more than 2 samples off at
-  larger SF, by an amount that grows with SF, although the decisions are
-  right (`top_random_s1`, `s4`, `s5`, `s8`, `s9`, `s10`, `s11`, `s12`, `s14`,
-  `s16`, `s17`, `s18`, `s20`, `top_path_sf1000_d3`, `top_path_sf1000_d17`,
-  `top_path_sf1000_d31`, `top_sf65536`). The 16 symbol hypotheses are SF/16
-  chips apart and the symbol timing loop moves one chip per update, with three
-  symbols blanked after each step, so a boundary far from the nearest
-  hypothesis is not reached within a short burst. A finer timing estimate
-  after the unique word is not built.
+- The symbol unit now places the alignment with a fine timing search
+  (`doc/units/symbol.rst`, Fine timing), and the unit tests find the true
+  boundary at SF 100 to 65,536. At the top level the report's time stamp of
+  data symbol 0 is still more than 2 samples off, or the code phase one chip
+  off, in `top_random_s4`, `s5`, `s8`, `s9`, `s10`, `s11`, `s12`, `s14`,
+  `s16`, `s18`, `s20`, `top_path_sf1000_d3`, `top_path_sf1000_d17`,
+  `top_path_sf1000_d31` and `top_timing_sf1000` (burst 0). At SF 1,000 and
+  -6 dB chip SNR the measurements of single transitions spread by several
+  chips, so the estimate is about one chip off (2.00 to 3.00 samples). Seeds
+  with strong echoes on short codes (`s5`, `s11`) are further off, `s11`
+  more than before (10.76 samples for 2.2). Most of the other errors shrank
+  (for example `top_path_sf1000_d3` from 72 to 3.00 samples, `s18` from 60 to
+  3.28) but not below the 2-sample limit.
+- `top_sf65536` (12,569 samples off) and `top_random_s1` (13,165) at
+  SF 65,536 are still far off with the fine timing. They are not analysed
+  further. `make target-long-sf` has not been rerun with the fine timing.
+- `top_random_s17` (SF 4,761) now fails first on a burst without a report
+  of its own, not on its time stamp.
 - `top_ber_short` (SF 16, chip SNR 1.67 dB): burst 1 reports code phase 770
-  for 771 with its stamp 1.94 samples off. It passed before the streamed
-  search rounds were merged. The cause is not found.
-- `top_timing_sf1000`: at a chip SNR of -6 dB the fingers do not stay locked,
-  because the reset `LOCK.THRESH` (19% of the AGC target power) leaves almost
-  no margin below the prompt power per chip at that SNR. Channel control then
-  changes the main finger during the unique-word search and the unique word
-  is missed. At -3 dB the frame is still 16 to 19 chips off after 16 data
-  symbols, for the reason in the first item.
-- `top_sf65536`: with the carrier at a bin edge the stepped FLL pulls in and
-  the unique word is found, but the time stamp is 34,641 samples off, for the
-  reason in the first item. For the same reason `make target-long-sf` counts
-  no burst as received.
+  for 771 with its stamp 1.94 samples off, unchanged by the fine timing. It
+  passed before the streamed search rounds were merged. The cause is not
+  found.
+- `top_timing_sf1000`: at a chip SNR of -6 dB burst 1 is missed, because the
+  fingers do not stay locked with the reset `LOCK.THRESH` (19% of the AGC
+  target power) and channel control changes the main finger during the
+  unique-word search.
+- With a carrier turn of 900/4096 per symbol at SF 1,000 and noise equal to
+  the chip amplitude, the symbol timing loop walks the boundary 18 chips
+  away within 30 data symbols after the fine timing had found it exactly.
+  `symbol_fine_sf1000_drift` runs with the loop off for that reason.
 - At SF 65,536 three of five bursts keep a carrier error of 0.13 to 0.15
   cycle per symbol at -9 dB, which points to a bias of unknown cause. Each
   change of main finger drops the FLL's coherent sum, and a dump that holds a
@@ -230,8 +239,10 @@ Implementation and sign-off:
 - Whole-top synthesis (commit `a92abdc`) fails timing by 86.6 ps. The worst
   paths end in `snf_symbol_hyp` (-86.6 ps behind a fan-out buffer chain, and
   -56.1 ps), in the DC filter's carry-save add (-51.3 ps) and on the APB read
-  path from `i_paddr` to `o_prdata` (-41.8 ps). None is fixed, and only the
-  five worst endpoints were examined. The RTL has changed since that run.
+  path from `i_paddr` to `o_prdata` (-41.8 ps). Only the five worst endpoints
+  were examined. The two `snf_symbol_hyp` paths are cut since, and
+  `make synth DESIGN=snf_symbol` on that change alone meets the slow corner
+  with +134.4 ps. The whole top has not been synthesized again.
 - Only `snf_carrier` is laid out. `snf_regs`, `snf_dwell`, `snf_out` and
   every larger unit are not.
 - The netlist test runs in Icarus on the `a92abdc` netlist. A top-level burst
