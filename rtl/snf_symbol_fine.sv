@@ -188,7 +188,7 @@ module snf_symbol_fine
     for (int k = 1; k < DELAY; k++) line_chip_r[k] <= line_chip_r[k-1];
   end
 
-  // Window results of both engines, one per cycle at most
+  // Collect the window results of both engines, one per cycle at most
   logic [ENGINES-1:0] result_valid;
   logic [ENGINES-1:0] result_ok;
   logic [HYP_W-1:0] result_hyp[ENGINES];
@@ -415,7 +415,7 @@ module snf_symbol_fine
   assign turn_alt = (turn_r == 2'd2) ? 2'd0 : (turn_r == 2'd1) ? 2'd1 : 2'd2;
   assign turn_ready = pending_ok_r[turn_hyp_r][turn_tag_r[0]];
 
-  // Last four measurements of every hypothesis
+  // Keep the last eight measurements of every hypothesis
   q_t history_r[NUM_HYPS][HISTORY];
   logic [COUNT_W-1:0] count_r[NUM_HYPS];
   logic measure;
