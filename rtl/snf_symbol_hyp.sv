@@ -579,9 +579,11 @@ module snf_symbol_hyp
   // Compare the boundary with SF as signed numbers, as it can be negative
   assign sf_signed = $signed(DELTA_W'(sf_r));
 
-  // Walk on to the next hypothesis while the estimate sits on the edge of
-  // its window, always in the same direction and at most 7 times, because
-  // the burst unit can take a hypothesis segments away from the boundary.
+  // Walk on to the next hypothesis while the estimate lies within 1/8 of a
+  // segment of the edge of its window, always in the same direction and at
+  // most 7 times, because the burst unit can take a hypothesis segments away
+  // from the boundary. The margin is there because the mean of measurements
+  // of a boundary beyond the edge lands just inside it.
   logic walking_r;
   logic [WALK_W-1:0] walk_steps_r;
   logic walk_moved_r;
@@ -589,6 +591,8 @@ module snf_symbol_hyp
   logic signed [DELTA_W-1:0] walk_base_r;
   logic signed [DELTA_W-1:0] walk_before_r;
   logic signed [DELTA_W-1:0] walk_after_r;
+  logic signed [DELTA_W-1:0] walk_after_edge_r;
+  logic signed [DELTA_W-1:0] walk_before_edge_r;
   logic check_r;
   logic check_after_r;
   logic check_before_r;
@@ -604,8 +608,10 @@ module snf_symbol_hyp
   always_ff @(posedge i_clk) begin
     walk_before_r <= $signed(DELTA_W'(before_r[walk_hyp_r]));
     walk_after_r <= $signed(DELTA_W'(before_r[walk_hyp_r+1'b1]));
-    check_after_r <= DELTA_W'(estimate) >= walk_after_r;
-    check_before_r <= DELTA_W'(estimate) <= -walk_before_r;
+    walk_after_edge_r <= walk_after_r - (walk_after_r >>> 3);
+    walk_before_edge_r <= (walk_before_r >>> 3) - walk_before_r;
+    check_after_r <= DELTA_W'(estimate) >= walk_after_edge_r;
+    check_before_r <= DELTA_W'(estimate) <= walk_before_edge_r;
     check_estimate_r <= estimate;
   end
 

@@ -293,14 +293,16 @@ chip and halves rounded up:
 The middle two of each four drop a wild measurement of a noisy window.
 
 The burst unit takes the first hypothesis that matches the unique word, which
-at a low error rate can be several segments from the boundary. An estimate on
-the edge of the window (at or beyond the chips after offset h, or at or below
-minus the chips before it) therefore moves the search to the next hypothesis
-in that direction, whose estimate is then taken in the same way 6 cycles
-later. The walk keeps one direction and stops after 7 steps, and the boundary
-is the last hypothesis's offset plus its estimate, counted from the winner's
-offset (so r above can exceed SF or be negative). Each step delays the
-command by 6 cycles. Below SF 16 every chip has its own hypothesis and the
+at a low error rate can be several segments from the boundary. An estimate
+within 1/8 of a segment of the edge of the window (at or above A - floor(A/8),
+or at or below floor(B/8) - B, with A and B the chips after and before offset
+h) therefore moves the search to the next hypothesis in that direction, whose
+estimate is then taken in the same way 6 cycles later. The margin is needed
+because the mean of the measurements of a boundary beyond the edge lands just
+inside it. The walk keeps one direction and stops after 7 steps, and the
+boundary is the last hypothesis's offset plus its estimate, counted from the
+winner's offset (so r above can exceed SF or be negative). Each step delays
+the command by 6 cycles. Below SF 16 every chip has its own hypothesis and the
 fine timing is off.
 
 Finger integrators

@@ -245,8 +245,8 @@ class FineTiming:
         return turn, value
 
     def walk(self, winner, estimate_of):
-        """Walk from the winner while the estimate sits on the edge of the
-        window, in one direction and at most WALK_MAX times. estimate_of(h)
+        """Walk from the winner while the estimate lies within 1/8 of a segment
+        of the window edge, in one direction and at most WALK_MAX times. estimate_of(h)
         gives the estimate of hypothesis h. Returns the steps [(h, estimate)]
         and the boundary relative to chip 0 of the winner's count."""
         hyp = winner
@@ -259,11 +259,11 @@ class FineTiming:
             after = self.before[(hyp + 1) % NUM_HYPS]
             before = self.before[hyp]
             room = len(steps) - 1 < WALK_MAX
-            if value >= after and direction >= 0 and room:
+            if value >= after - (after >> 3) and direction >= 0 and room:
                 base += after
                 hyp = (hyp + 1) % NUM_HYPS
                 direction = 1
-            elif value <= -before and direction <= 0 and room:
+            elif value <= (before >> 3) - before and direction <= 0 and room:
                 base -= before
                 hyp = (hyp - 1) % NUM_HYPS
                 direction = -1

@@ -159,9 +159,10 @@ Time stamps and symbol timing:
   -6 dB chip SNR the measurements of single transitions spread by several
   chips, so the estimate is about one chip off (2.00 to 3.00 samples). Seeds
   with strong echoes on short codes (`s5`, `s11`) are further off, `s11`
-  more than before (10.76 samples for 2.2). Most of the other errors shrank
-  (for example `top_path_sf1000_d3` from 72 to 3.00 samples, `s18` from 60 to
-  3.28) but not below the 2-sample limit.
+  more than before (10.76 samples for 2.2) and `s5` burst 1 by 13,566
+  samples. Most of the other errors shrank (for example `top_path_sf1000_d3`
+  from 72 to 3.00 samples, `s16` from 168 to 8.46, `s18` from 60 to 3.28) but
+  not below the 2-sample limit.
 - `top_sf65536` (12,569 samples off) and `top_random_s1` (13,165) at
   SF 65,536 are still far off with the fine timing. They are not analysed
   further. `make target-long-sf` has not been rerun with the fine timing.
