@@ -190,10 +190,24 @@ after it. Icarus took 3 minutes to compile the netlist, with about 10 GB of
 memory, and 2 minutes to run it.
 
 ``python3 dv/netlist/run.py --top-test <test>`` also builds ``tb_top`` on the
-netlist in Verilator and runs one test of ``dv/top/top.tests``. The platform's
-flop models are UDP tables, which Verilator does not read, so this build uses
-the project's flop models in ``dv/netlist/snf_asap7_flop_models.v``, and
-Verilator's random initial values stand in for X.
+netlist in Verilator and runs one test of ``dv/top/top.tests``. Add
+``--top-only`` to leave out the Icarus step. Verilator cannot build the whole
+top with one module instance per cell within the memory of a shared machine
+(it passed 7.8 GB while still reading the netlist), so
+``dv/netlist/flatten_cells.py`` first writes the netlist again with each cell
+instance replaced by its logic. A combinational cell becomes one continuous
+assignment built from the gate primitives of the platform's RVT model, and each
+flop (``DFFHQx4`` and ``DFFHQNx1`` to ``DFFHQNx3``) becomes a clocked assignment
+of D or its inverse. Nets, ports and the RAM macro instances are unchanged, and
+the macros use the project's models. Verilator's random initial values stand
+in for X. A cell type that the script does not know stays an instance and
+stops the build.
+
+``flatten_cells.py --check <top>`` proves the flat form equivalent to the
+netlist with the cell models in Yosys (``equiv_make``, ``equiv_simple``,
+``equiv_induct``). On the ``snf_regs`` netlist of ``make synth`` it proved all
+2,667 equivalence points (2,659 flops and the outputs) in 4 minutes. The proof
+was not run on the whole top.
 
 Constraints
 -----------

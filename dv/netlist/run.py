@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
 """Sunfish-DSSS gate-level tests of the synthesized snf_top.
 
-    python3 dv/netlist/run.py [--netlist FILE] [--top-test NAME]
+    python3 dv/netlist/run.py [--netlist FILE] [--top-test NAME [--top-only]]
 
 Icarus runs tb_netlist on the netlist that make synth wrote, with the ASAP7
 RVT cell models and the project's RAM macro models, from an unknown state.
 With --top-test, Verilator also runs that test of dv/top/top.tests on the
-netlist, with the project's flop models in place of the platform's UDPs. Each
-step passes only when its log holds TEST PASSED and no failure line.
+netlist, after dv/netlist/flatten_cells.py has replaced each cell instance by
+the logic of its model.
+--top-only leaves out the Icarus step, and the run then says so. Each step
+passes only when its log holds TEST PASSED and no failure line.
 """
 
 from __future__ import annotations
@@ -27,19 +29,12 @@ BUILD = ROOT / "build" / "netlist"
 NETLIST = ROOT / "build" / "syn" / "snf_top" / "results" / "asap7" / "snf_top" / "base" / "1_2_yosys.v"
 BENCH = ROOT / "dv" / "netlist" / "tb_netlist.sv"
 MACROS = ROOT / "dv" / "unit" / "snf_asap7_macro_models.sv"
-FLOPS = ROOT / "dv" / "netlist" / "snf_asap7_flop_models.v"
+FLATTEN = ROOT / "dv" / "netlist" / "flatten_cells.py"
 TOP_FILELIST = ROOT / "dv" / "top" / "tb_top.f"
 TOP_TESTS = ROOT / "dv" / "top" / "top.tests"
 COMPILE_TIMEOUT_S = 3600
 RUN_TIMEOUT_S = 3600
 
-# The combinational model files also define the flops' UDPs behind these guards.
-# Defining the guards keeps the UDPs out of a Verilator build.
-UDP_GUARDS = ["_udp_def_altos_latch_", "_udp_def_altos_dff_err_", "_udp_def_altos_dff_",
-              "_udp_def_altos_dff_r_err_", "_udp_def_altos_dff_r_", "_udp_def_altos_dff_s_err_",
-              "_udp_def_altos_dff_s_", "_udp_def_altos_dff_sr_err_", "_udp_def_altos_dff_sr_0",
-              "_udp_def_altos_dff_sr_1", "_udp_def_altos_latch_r_", "_udp_def_altos_latch_s_",
-              "_udp_def_altos_latch_sr_0", "_udp_def_altos_latch_sr_1"]
 FAIL_RE = re.compile(r"TEST FAILED|%Error|%Fatal|Assertion failed")
 
 
@@ -82,13 +77,19 @@ def run_top_test(name: str, netlist: Path) -> bool:
     combinational = [m for m in sorted(cell_folder().glob("*RVT*.v")) if "_SEQ_" not in m.name]
     work = BUILD / "tb_top"
     work.mkdir(parents=True, exist_ok=True)
+
+    # Replace the cell instances by their logic
+    flat = work / "netlist_flat.v"
+    step("flatten cells", [sys.executable, str(FLATTEN), str(netlist), str(flat), "--models",
+                           *map(str, combinational)], BUILD / "flatten.log", COMPILE_TIMEOUT_S)
+
+    # Build the bench on the flat netlist
     command = ["verilator", "--binary", "--timing", "--assert", "--x-initial", "unique",
-               "--x-assign", "unique", "-Wno-fatal", "-Wno-SPECIFYIGN", "-O1", "-j", "2", "--top-module", "tb_top",
-               "--Mdir", str(work / "obj"), *[f"+define+{g}" for g in UDP_GUARDS],
+               "--x-assign", "unique", "-Wno-fatal", "-O1", "-j", "2", "--top-module", "tb_top",
+               "--Mdir", str(work / "obj"),
                *[str(ROOT / b) if not b.startswith("+") else b.replace("+incdir+", f"+incdir+{ROOT}/")
                  for b in bench],
-               str(netlist), str(MACROS), str(FLOPS), *map(str, combinational),
-               str(cell_folder() / "empty.v")]
+               str(flat), str(MACROS)]
     step("verilator tb_top", command, BUILD / "verilator.log", COMPILE_TIMEOUT_S)
     text = step(f"tb_top {name}", [str(work / "obj" / "Vtb_top"), *plusargs],
                 BUILD / f"{name}.log", RUN_TIMEOUT_S, check_rc=False)
@@ -127,35 +128,45 @@ def main() -> int:
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--netlist", type=Path, default=NETLIST, help="gate-level netlist of snf_top")
     ap.add_argument("--top-test", metavar="NAME", help="also run this tb_top test in Verilator")
+    ap.add_argument("--top-only", action="store_true",
+                    help="run only the --top-test step, not the Icarus bench")
     args = ap.parse_args()
+    if args.top_only and not args.top_test:
+        ap.error("--top-only needs --top-test")
 
     netlist = args.netlist.resolve()
     if not netlist.exists():
         print(f"[netlist] FAIL: {netlist} not found, run make synth first")
         return 1
-    for tool in ("iverilog", "vvp") + (("verilator",) if args.top_test else ()):
+    tools = () if args.top_only else ("iverilog", "vvp")
+    for tool in tools + (("verilator",) if args.top_test else ()):
         if shutil.which(tool) is None:
             print(f"[netlist] FAIL: {tool} not found on PATH")
             return 1
     BUILD.mkdir(parents=True, exist_ok=True)
 
-    # Compile the bench, the netlist and the models
-    sources = [BENCH, netlist, MACROS] + cell_models()
-    step("iverilog", ["iverilog", "-g2012", "-s", "tb_netlist", "-o", "tb_netlist.vvp",
-                      *map(str, sources)], BUILD / "iverilog.log", COMPILE_TIMEOUT_S)
+    ok = True
+    if args.top_only:
+        print("[netlist] tb_netlist in Icarus: not run (--top-only)")
+    else:
+        # Compile the bench, the netlist and the models
+        sources = [BENCH, netlist, MACROS] + cell_models()
+        step("iverilog", ["iverilog", "-g2012", "-s", "tb_netlist", "-o", "tb_netlist.vvp",
+                          *map(str, sources)], BUILD / "iverilog.log", COMPILE_TIMEOUT_S)
 
-    # Run from an unknown state
-    text = step("vvp", ["vvp", "-n", "tb_netlist.vvp"], BUILD / "vvp.log", RUN_TIMEOUT_S)
-    for line in text.splitlines():
-        if line.startswith(("netlist:", "ERROR")):
-            print(f"    {line}")
-    ok = passed(text)
-    print(f"[netlist] tb_netlist on the netlist in Icarus: {'PASS' if ok else 'FAIL'}")
+        # Run from an unknown state
+        text = step("vvp", ["vvp", "-n", "tb_netlist.vvp"], BUILD / "vvp.log", RUN_TIMEOUT_S)
+        for line in text.splitlines():
+            if line.startswith(("netlist:", "ERROR")):
+                print(f"    {line}")
+        ok = passed(text)
+        print(f"[netlist] tb_netlist on the netlist in Icarus: {'PASS' if ok else 'FAIL'}")
 
     # One top-level test in Verilator
     if args.top_test:
         ok = run_top_test(args.top_test, netlist) and ok
-    print(f"[netlist] {'PASS' if ok else 'FAIL'}: {shown(netlist)}")
+    scope = " (top test only, Icarus not run)" if args.top_only else ""
+    print(f"[netlist] {'PASS' if ok else 'FAIL'}{scope}: {shown(netlist)}")
     return 0 if ok else 1
 
 
