@@ -380,13 +380,21 @@ WNS is 0 when the worst slack is positive.
      - 0
      - 13,101.7
      - 0
+   * - ``make synth DESIGN=snf_frontend``
+     - 0
+     - 0
+     - +187.9
+     - 76,670
+     - 0
+     - 10,059.3
+     - 0
    * - ``make synth DESIGN=snf_regs``
      - 0
      - 0
-     - +492.2
-     - 13,760
+     - +511.9
+     - 13,628
      - 0
-     - 2,016.3
+     - 2,010.2
      - 0
    * - ``make synth DESIGN=snf_out``
      - 0
@@ -397,13 +405,18 @@ WNS is 0 when the worst slack is positive.
      - 2,663.1
      - 2,247.2
 
-``snf_frontend`` and ``snf_acq`` have no row. At a limit of 4,096 bits they
-stopped at the memory check on the sine table and the delay line. At 16,384
-bits both pass it, as the whole-top run below shows, but they were not
-synthesized alone for this table.
+The ``snf_frontend`` and ``snf_regs`` rows were measured after the DC shift
+became a one-hot select and the APB read data became registered, the other
+rows before. ``snf_acq`` has no row. At a limit of 4,096 bits it stopped at
+the memory check on the delay line. At 16,384 bits it passes, as the whole-top
+run below shows, but it was not synthesized alone for this table. In
+``snf_frontend`` the five worst endpoints are in the RRC adder tree (+187.9 ps
+to +227.2 ps), so the DC loop has at least +227.2 ps. In ``snf_regs`` the read
+data flops are not among the five worst endpoints (+511.9 ps to +840.2 ps).
 
-The worst paths start at input ports in every unit, so each one includes the
-375.2 ps input budget. The full paths are in ``synth_paths.txt``.
+The worst paths start at input ports in every unit but ``snf_frontend``, so
+each of them includes the 375.2 ps input budget. The full paths are in
+``synth_paths.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -487,8 +500,9 @@ in ABC) and peaked at 7.5 GB.
      - -86.6 ps (TNS -1,045.1 ps)
      - ``make synth``, ``synth_report.txt``
 
-The five worst endpoints fail, and
-none is fixed in this revision.
+The five worst endpoints fail. The DC filter path and the APB read path were
+changed after this run (see the ``snf_frontend`` and ``snf_regs`` rows above),
+and the whole top has not been synthesized again since.
 
 .. list-table::
    :header-rows: 1
