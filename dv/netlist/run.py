@@ -84,13 +84,17 @@ def run_top_test(name: str, netlist: Path) -> bool:
                            *map(str, combinational)], BUILD / "flatten.log", COMPILE_TIMEOUT_S)
 
     # Build the bench on the flat netlist
-    command = ["verilator", "--binary", "--timing", "--assert", "--x-initial", "unique",
-               "--x-assign", "unique", "-Wno-fatal", "-O1", "-j", "2", "--top-module", "tb_top",
+    # Verilator writes the C++ and exits before the compile, because it would
+    # otherwise hold its 6.5 GB through the compiler runs.
+    command = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--x-initial",
+               "unique", "--x-assign", "unique", "-Wno-fatal", "-O1", "--top-module", "tb_top",
                "--Mdir", str(work / "obj"),
                *[str(ROOT / b) if not b.startswith("+") else b.replace("+incdir+", f"+incdir+{ROOT}/")
                  for b in bench],
                str(flat), str(MACROS)]
     step("verilator tb_top", command, BUILD / "verilator.log", COMPILE_TIMEOUT_S)
+    step("compile tb_top", ["make", "-C", str(work / "obj"), "-f", "Vtb_top.mk", "-j", "2"],
+         BUILD / "compile.log", COMPILE_TIMEOUT_S)
     text = step(f"tb_top {name}", [str(work / "obj" / "Vtb_top"), *plusargs],
                 BUILD / f"{name}.log", RUN_TIMEOUT_S, check_rc=False)
     ok = passed(text)
