@@ -193,7 +193,7 @@ memory, and 2 minutes to run it.
 netlist in Verilator and runs one test of ``dv/top/top.tests``. Add
 ``--top-only`` to leave out the Icarus step. Verilator cannot build the whole
 top with one module instance per cell within the memory of a shared machine
-(it passed 7.8 GB while still reading the netlist), so
+(it passed 7.8 GB within 3 minutes and was stopped), so
 ``dv/netlist/flatten_cells.py`` first writes the netlist again with each cell
 instance replaced by its logic. A combinational cell becomes one continuous
 assignment built from the gate primitives of the platform's RVT model, and each
@@ -207,7 +207,41 @@ stops the build.
 netlist with the cell models in Yosys (``equiv_make``, ``equiv_simple``,
 ``equiv_induct``). On the ``snf_regs`` netlist of ``make synth`` it proved all
 2,667 equivalence points (2,659 flops and the outputs) in 4 minutes. The proof
-was not run on the whole top.
+was not run on the whole top, and the script has only been run on netlists
+with a single module.
+
+The top test was started on the ``a92abdc`` netlist with
+``top_dqpsk_sf16_ppm`` (168,063 cycles, 7 seconds on the RTL). The steps took
+the following time and memory on two cores of the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Step
+     - Time
+     - Peak memory
+   * - ``flatten_cells.py`` (866,525 cells, 119,468 flops)
+     - 35 s
+     - under 0.1 GB
+   * - Verilator (C++ written, 541 files)
+     - 15 minutes
+     - 6.5 GB
+   * - C++ compile, two jobs
+     - about 2 minutes for each of the 271 files of the evaluation code at
+       ``-Os`` (58 s at ``-O0``), so several hours in all
+     - under 1 GB for each job
+
+The compile had not finished when this guide was written, so there is no
+result for the test on the netlist yet. Its log is
+``build/netlist/top_dqpsk_sf16_ppm.log``. The netlist of the current RTL (with
+the DC and APB read changes) has not been tested at all, because its
+synthesis had not finished. To test it, run::
+
+    make netlist NETLIST=<netlist>
+    python3 dv/netlist/run.py --netlist <netlist> --top-test top_dqpsk_sf16_ppm --top-only
+
+one after the other, because the Icarus compile alone needs about 10 GB.
 
 Constraints
 -----------
@@ -544,10 +578,10 @@ Not run
 
 These were not run, so this guide gives no figures for them:
 
-* ``python3 dv/netlist/run.py --top-test <test>``, a ``tb_top`` test on the
-  whole-top netlist in Verilator. A build of ``tb_top`` on the RTL alone
-  through the same runner did not finish compiling within its hour on the
-  shared machine, so the netlist build was not tried.
+* ``python3 dv/netlist/run.py --top-test <test>`` to a result. The build on
+  the ``a92abdc`` netlist was still compiling (see Testing the netlist).
+* ``make netlist`` on a netlist that holds the registered APB read data and
+  the one-hot DC shift.
 * ``make pnr`` of ``snf_regs``, ``snf_dwell``, ``snf_out`` and every larger
   unit.
 * ``make synth-units`` as one command. Each unit was run with its own
