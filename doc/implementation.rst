@@ -233,10 +233,36 @@ the following time and memory on two cores of the shared machine.
      - under 1 GB for each job
 
 The compile had not finished when this guide was written, so there is no
-result for the test on the netlist yet. Its log is
-``build/netlist/top_dqpsk_sf16_ppm.log``. The netlist of the current RTL (with
-the DC and APB read changes) has not been tested at all, because its
-synthesis had not finished. To test it, run::
+result for the test on the whole-top netlist yet. The runner allows 8 hours
+for each build step and 4 hours for the run.
+
+To check the flow on a small netlist, ``--unit <unit>`` puts the netlist of
+one unit in place of its RTL and builds ``tb_top`` with the RTL of every other
+unit. The ``snf_regs`` netlist of ``make synth``, which holds the registered
+APB read data, was run this way:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Command
+     - Result
+     - Build and run
+   * - ``python3 dv/netlist/run.py --netlist <snf_regs netlist>
+       --top-test top_dqpsk_sf16_ppm --top-only --unit snf_regs``
+     - PASS, 1,307 checks, 0 failed
+     - 26 s Verilator, 5.5 minutes compile, 8 s run, 0.74 GB peak
+   * - the same build, ``top_apb_errors``
+     - PASS, 201 checks, 0 failed
+     - under 1 s run
+
+This shows that the flat form of a real netlist builds and runs in
+``tb_top``, and that the gate-level ``snf_regs``, with its read wait state,
+works with the APB host of ``tb_top``. It is not a test of the whole-top
+netlist.
+
+The netlist of the current RTL (with the DC and APB read changes) has not been
+tested at all, because its synthesis had not finished. To test it, run::
 
     make netlist NETLIST=<netlist>
     python3 dv/netlist/run.py --netlist <netlist> --top-test top_dqpsk_sf16_ppm --top-only

@@ -1,15 +1,18 @@
 #!/usr/bin/env python3
 """Sunfish-DSSS gate-level tests of the synthesized snf_top.
 
-    python3 dv/netlist/run.py [--netlist FILE] [--top-test NAME [--top-only]]
+    python3 dv/netlist/run.py [--netlist FILE] [--top-test NAME [--top-only] [--unit UNIT]]
 
 Icarus runs tb_netlist on the netlist that make synth wrote, with the ASAP7
 RVT cell models and the project's RAM macro models, from an unknown state.
 With --top-test, Verilator also runs that test of dv/top/top.tests on the
 netlist, after dv/netlist/flatten_cells.py has replaced each cell instance by
 the logic of its model.
---top-only leaves out the Icarus step, and the run then says so. Each step
-passes only when its log holds TEST PASSED and no failure line.
+
+--top-only leaves out the Icarus step, and the run then says so. With --unit,
+the netlist is that of one unit and takes the place of its RTL in a tb_top
+build of the RTL, which checks the flow on a small netlist. Each step passes
+only when its log holds TEST PASSED and no failure line.
 """
 
 from __future__ import annotations
@@ -32,8 +35,12 @@ MACROS = ROOT / "dv" / "unit" / "snf_asap7_macro_models.sv"
 FLATTEN = ROOT / "dv" / "netlist" / "flatten_cells.py"
 TOP_FILELIST = ROOT / "dv" / "top" / "tb_top.f"
 TOP_TESTS = ROOT / "dv" / "top" / "top.tests"
+RTL_FILELIST = ROOT / "rtl" / "snf.f"
 COMPILE_TIMEOUT_S = 3600
 RUN_TIMEOUT_S = 3600
+# The C++ of the whole-top netlist takes hours to compile on two cores
+TOP_BUILD_TIMEOUT_S = 8 * 3600
+TOP_RUN_TIMEOUT_S = 4 * 3600
 
 FAIL_RE = re.compile(r"TEST FAILED|%Error|%Fatal|Assertion failed")
 
@@ -69,19 +76,26 @@ def top_test(name: str) -> list[str]:
     raise SystemExit(f"[netlist] FAIL: {name} is not in {TOP_TESTS.relative_to(ROOT)}")
 
 
-def run_top_test(name: str, netlist: Path) -> bool:
+def run_top_test(name: str, netlist: Path, unit: str | None) -> bool:
     """Build tb_top on the netlist in Verilator and run one test."""
     plusargs = top_test(name)
     bench = [line.strip() for line in TOP_FILELIST.read_text().splitlines()
              if line.strip() and not line.strip().startswith(("-f", "//", "#"))]
+    if unit:
+        # Keep the RTL of every other unit
+        rtl = [line.strip() for line in RTL_FILELIST.read_text().splitlines()
+               if line.strip() and not line.strip().startswith(("//", "#"))]
+        if f"rtl/{unit}.sv" not in rtl:
+            raise SystemExit(f"[netlist] FAIL: rtl/{unit}.sv is not in rtl/snf.f")
+        bench = [f for f in rtl if f != f"rtl/{unit}.sv"] + bench
     combinational = [m for m in sorted(cell_folder().glob("*RVT*.v")) if "_SEQ_" not in m.name]
-    work = BUILD / "tb_top"
+    work = BUILD / (f"tb_top_{unit}" if unit else "tb_top")
     work.mkdir(parents=True, exist_ok=True)
 
     # Replace the cell instances by their logic
     flat = work / "netlist_flat.v"
     step("flatten cells", [sys.executable, str(FLATTEN), str(netlist), str(flat), "--models",
-                           *map(str, combinational)], BUILD / "flatten.log", COMPILE_TIMEOUT_S)
+                           *map(str, combinational)], work / "flatten.log", TOP_BUILD_TIMEOUT_S)
 
     # Build the bench on the flat netlist
     # Verilator writes the C++ and exits before the compile, because it would
@@ -92,13 +106,14 @@ def run_top_test(name: str, netlist: Path) -> bool:
                *[str(ROOT / b) if not b.startswith("+") else b.replace("+incdir+", f"+incdir+{ROOT}/")
                  for b in bench],
                str(flat), str(MACROS)]
-    step("verilator tb_top", command, BUILD / "verilator.log", COMPILE_TIMEOUT_S)
+    step("verilator tb_top", command, work / "verilator.log", TOP_BUILD_TIMEOUT_S)
     step("compile tb_top", ["make", "-C", str(work / "obj"), "-f", "Vtb_top.mk", "-j", "2"],
-         BUILD / "compile.log", COMPILE_TIMEOUT_S)
+         work / "compile.log", TOP_BUILD_TIMEOUT_S)
     text = step(f"tb_top {name}", [str(work / "obj" / "Vtb_top"), *plusargs],
-                BUILD / f"{name}.log", RUN_TIMEOUT_S, check_rc=False)
+                work / f"{name}.log", TOP_RUN_TIMEOUT_S, check_rc=False)
     ok = passed(text)
-    print(f"[netlist] {name} on the netlist in Verilator: {'PASS' if ok else 'FAIL'}")
+    where = f"{unit} netlist in the RTL" if unit else "netlist"
+    print(f"[netlist] {name} on the {where} in Verilator: {'PASS' if ok else 'FAIL'}")
     return ok
 
 
@@ -134,9 +149,12 @@ def main() -> int:
     ap.add_argument("--top-test", metavar="NAME", help="also run this tb_top test in Verilator")
     ap.add_argument("--top-only", action="store_true",
                     help="run only the --top-test step, not the Icarus bench")
+    ap.add_argument("--unit", help="the netlist is of this unit alone (needs --top-only)")
     args = ap.parse_args()
     if args.top_only and not args.top_test:
         ap.error("--top-only needs --top-test")
+    if args.unit and not args.top_only:
+        ap.error("--unit needs --top-only, because tb_netlist tests snf_top")
 
     netlist = args.netlist.resolve()
     if not netlist.exists():
@@ -168,7 +186,7 @@ def main() -> int:
 
     # One top-level test in Verilator
     if args.top_test:
-        ok = run_top_test(args.top_test, netlist) and ok
+        ok = run_top_test(args.top_test, netlist, args.unit) and ok
     scope = " (top test only, Icarus not run)" if args.top_only else ""
     print(f"[netlist] {'PASS' if ok else 'FAIL'}{scope}: {shown(netlist)}")
     return 0 if ok else 1
