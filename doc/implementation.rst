@@ -190,10 +190,84 @@ after it. Icarus took 3 minutes to compile the netlist, with about 10 GB of
 memory, and 2 minutes to run it.
 
 ``python3 dv/netlist/run.py --top-test <test>`` also builds ``tb_top`` on the
-netlist in Verilator and runs one test of ``dv/top/top.tests``. The platform's
-flop models are UDP tables, which Verilator does not read, so this build uses
-the project's flop models in ``dv/netlist/snf_asap7_flop_models.v``, and
-Verilator's random initial values stand in for X.
+netlist in Verilator and runs one test of ``dv/top/top.tests``. Add
+``--top-only`` to leave out the Icarus step. Verilator cannot build the whole
+top with one module instance per cell within the memory of a shared machine
+(it passed 7.8 GB within 3 minutes and was stopped), so
+``dv/netlist/flatten_cells.py`` first writes the netlist again with each cell
+instance replaced by its logic. A combinational cell becomes one continuous
+assignment built from the gate primitives of the platform's RVT model, and each
+flop (``DFFHQx4`` and ``DFFHQNx1`` to ``DFFHQNx3``) becomes a clocked assignment
+of D or its inverse. Nets, ports and the RAM macro instances are unchanged, and
+the macros use the project's models. Verilator's random initial values stand
+in for X. A cell type that the script does not know stays an instance and
+stops the build.
+
+``flatten_cells.py --check <top>`` proves the flat form equivalent to the
+netlist with the cell models in Yosys (``equiv_make``, ``equiv_simple``,
+``equiv_induct``). On the ``snf_regs`` netlist of ``make synth`` it proved all
+2,667 equivalence points (2,659 flops and the outputs) in 4 minutes. The proof
+was not run on the whole top, and the script has only been run on netlists
+with a single module.
+
+The top test was started on the ``a92abdc`` netlist with
+``top_dqpsk_sf16_ppm`` (168,063 cycles, 7 seconds on the RTL). The steps took
+the following time and memory on two cores of the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Step
+     - Time
+     - Peak memory
+   * - ``flatten_cells.py`` (866,525 cells, 119,468 flops)
+     - 35 s
+     - under 0.1 GB
+   * - Verilator (C++ written, 541 files)
+     - 15 minutes
+     - 6.5 GB
+   * - C++ compile, two jobs
+     - about 2 minutes for each of the 271 files of the evaluation code at
+       ``-Os`` (58 s at ``-O0``), so several hours in all
+     - under 1 GB for each job
+
+The compile had not finished when this guide was written, so there is no
+result for the test on the whole-top netlist yet. The runner allows 8 hours
+for each build step and 4 hours for the run.
+
+To check the flow on a small netlist, ``--unit <unit>`` puts the netlist of
+one unit in place of its RTL and builds ``tb_top`` with the RTL of every other
+unit. The ``snf_regs`` netlist of ``make synth``, which holds the registered
+APB read data, was run this way:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Command
+     - Result
+     - Build and run
+   * - ``python3 dv/netlist/run.py --netlist <snf_regs netlist>
+       --top-test top_dqpsk_sf16_ppm --top-only --unit snf_regs``
+     - PASS, 1,307 checks, 0 failed
+     - 26 s Verilator, 5.5 minutes compile, 8 s run, 0.74 GB peak
+   * - the same build, ``top_apb_errors``
+     - PASS, 201 checks, 0 failed
+     - under 1 s run
+
+This shows that the flat form of a real netlist builds and runs in
+``tb_top``, and that the gate-level ``snf_regs``, with its read wait state,
+works with the APB host of ``tb_top``. It is not a test of the whole-top
+netlist.
+
+The netlist of the current RTL (with the DC and APB read changes) has not been
+tested at all, because its synthesis had not finished. To test it, run::
+
+    make netlist NETLIST=<netlist>
+    python3 dv/netlist/run.py --netlist <netlist> --top-test top_dqpsk_sf16_ppm --top-only
+
+one after the other, because the Icarus compile alone needs about 10 GB.
 
 Constraints
 -----------
@@ -366,13 +440,21 @@ WNS is 0 when the worst slack is positive.
      - 0
      - 13,101.7
      - 0
+   * - ``make synth DESIGN=snf_frontend``
+     - 0
+     - 0
+     - +187.9
+     - 76,670
+     - 0
+     - 10,059.3
+     - 0
    * - ``make synth DESIGN=snf_regs``
      - 0
      - 0
-     - +492.2
-     - 13,760
+     - +511.9
+     - 13,628
      - 0
-     - 2,016.3
+     - 2,010.2
      - 0
    * - ``make synth DESIGN=snf_out``
      - 0
@@ -383,13 +465,18 @@ WNS is 0 when the worst slack is positive.
      - 2,663.1
      - 2,247.2
 
-``snf_frontend`` and ``snf_acq`` have no row. At a limit of 4,096 bits they
-stopped at the memory check on the sine table and the delay line. At 16,384
-bits both pass it, as the whole-top run below shows, but they were not
-synthesized alone for this table.
+The ``snf_frontend`` and ``snf_regs`` rows were measured after the DC shift
+became a one-hot select and the APB read data became registered, the other
+rows before. ``snf_acq`` has no row. At a limit of 4,096 bits it stopped at
+the memory check on the delay line. At 16,384 bits it passes, as the whole-top
+run below shows, but it was not synthesized alone for this table. In
+``snf_frontend`` the five worst endpoints are in the RRC adder tree (+187.9 ps
+to +227.2 ps), so the DC loop has at least +227.2 ps. In ``snf_regs`` the read
+data flops are not among the five worst endpoints (+511.9 ps to +840.2 ps).
 
-The worst paths start at input ports in every unit, so each one includes the
-375.2 ps input budget. The full paths are in ``synth_paths.txt``.
+The worst paths start at input ports in every unit but ``snf_frontend``, so
+each of them includes the 375.2 ps input budget. The full paths are in
+``synth_paths.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -473,8 +560,9 @@ in ABC) and peaked at 7.5 GB.
      - -86.6 ps (TNS -1,045.1 ps)
      - ``make synth``, ``synth_report.txt``
 
-The five worst endpoints fail, and
-none is fixed in this revision.
+The five worst endpoints fail. The DC filter path and the APB read path were
+changed after this run (see the ``snf_frontend`` and ``snf_regs`` rows above),
+and the whole top has not been synthesized again since.
 
 .. list-table::
    :header-rows: 1
@@ -516,10 +604,10 @@ Not run
 
 These were not run, so this guide gives no figures for them:
 
-* ``python3 dv/netlist/run.py --top-test <test>``, a ``tb_top`` test on the
-  whole-top netlist in Verilator. A build of ``tb_top`` on the RTL alone
-  through the same runner did not finish compiling within its hour on the
-  shared machine, so the netlist build was not tried.
+* ``python3 dv/netlist/run.py --top-test <test>`` to a result. The build on
+  the ``a92abdc`` netlist was still compiling (see Testing the netlist).
+* ``make netlist`` on a netlist that holds the registered APB read data and
+  the one-hot DC shift.
 * ``make pnr`` of ``snf_regs``, ``snf_dwell``, ``snf_out`` and every larger
   unit.
 * ``make synth-units`` as one command. Each unit was run with its own
