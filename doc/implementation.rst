@@ -138,8 +138,9 @@ slack comes from OpenSTA on the parasitics that OpenRCX extracted from the
 routed design, with the propagated clock. The DRC count is the detailed
 router's (``reports/.../5_route_drc.rpt``), not a KLayout run on the GDS.
 ``make pnr`` fails when a section of the report is missing, when a net is left
-unrouted, when the router reports a DRC violation, or when setup or hold slack
-is negative at either corner.
+unrouted, when the router reports a DRC violation, when setup or hold slack
+is negative at either corner, or when a check times no path at a corner
+(OpenSTA then reports an unbounded slack).
 
 Run it unit by unit, one layout at a time, and keep a layout under about
 25,000 cells, because memory and run time grow quickly with size. The

@@ -9,6 +9,9 @@ SUMMARY_ROW = re.compile(
     r"^(\S+)(?: \([^)]*\))?\s+(\S+)(?: \([^)]*\))?\s+(-?\d+(?:\.\d+)?)(?:\s+\(VIOLATED\))?\s*$")
 
 
+NO_PATH_PS = 1e9
+
+
 class ReportError(Exception):
     pass
 
@@ -61,6 +64,11 @@ def worst_endpoints(sections, corner):
 
 def slack_line(sections, check, corner):
     worst = value(sections, f"{check} {corner}", "worst_slack_ps")
+
+    # Treat an unbounded slack as a failure, because OpenSTA reports one when
+    # no path of that check is timed.
+    if not abs(worst) < NO_PATH_PS:
+        raise ReportError(f"'{check} {corner}' times no path (worst slack {worst:g} ps)")
     tns = value(sections, f"{check} {corner}", "tns_ps")
     wns = min(worst, 0.0)
     verdict = "met" if worst >= 0 else "VIOLATED"
