@@ -142,12 +142,11 @@ unrouted, when the router reports a DRC violation, when setup or hold slack
 is negative at either corner, or when a check times no path at a corner
 (OpenSTA then reports an unbounded slack).
 
-Run it unit by unit, one layout at a time, and keep a layout under about
-25,000 cells, because memory and run time grow quickly with size. The
+Run it unit by unit. Memory and run time grow quickly with size. The
 10,000-cell ``snf_carrier`` peaked at 5.2 GB in detailed routing and took over
-two hours on two cores of a shared machine. A unit above 40,000 cells is laid
-out at a reduced size through its parameters, or split. The whole top (see Results) is far too large for a
-layout, and ``make pnr`` is not part of CI.
+two hours on two cores of a shared machine. A unit above 40,000 cells is split,
+and its submodules are laid out one at a time (see Layout). The whole top is
+far too large for a layout, and ``make pnr`` is not part of CI.
 
 The floorplan is sized from ``CORE_UTILIZATION = 40`` (percent, macros
 included) and the platform's placement density of 0.60. Macros are placed by
@@ -423,28 +422,127 @@ The worst paths start at input ports in every unit, so each one includes the
 Layout
 ~~~~~~
 
-``make pnr`` was first run on one small module to check the target end to
-end. The units of the block list are laid out smallest first, each at its full
-size and on the RTL of the commit named, because each is below the 25,000-cell
-limit for a layout. No unit above 40,000 cells has been laid out.
+A unit of up to 40,000 cells is laid out whole. The units have no size
+parameters, because their widths and counts are constants of ``snf_pkg``, so a
+unit above 40,000 cells cannot be laid out at a reduced size without an RTL
+change. Such a unit is split instead, and its submodules are laid out one at a
+time through ``make pnr DESIGN=<submodule>`` (for example ``snf_farrow``, one
+of the twelve interpolators in ``snf_interp``). ``make pnr DESIGN=snf_finger_loop``
+was run first, to check the target end to end.
+
+Each row is one ``make pnr`` run on the RTL of the commit named. Slack is the
+worst slack in ps, positive when met, and the run time is wall-clock time on
+two cores of a heavily shared machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 66
+   :widths: 22 10 11 11 9 11 6 10 10
 
    * - Measured by
-     - Result
+     - Size
+     - Setup WC / BC
+     - Hold WC / BC
+     - Cells
+     - Routed nets
+     - DRC
+     - Run time
+     - RTL
    * - ``make pnr DESIGN=snf_finger_loop``
-     - setup worst slack +662.3 ps at WC and +1,130.1 ps at BC, hold worst
-       slack +11.5 ps at WC and +6.7 ps at BC, 1,843 cells, 1,907 of 1,907
-       nets routed, 0 router DRC violations
-   * - ``make pnr DESIGN=snf_carrier`` (full size, commit ``a92abdc``)
-     - setup worst slack +316.1 ps at WC and +968.3 ps at BC, hold worst
-       slack +51.1 ps at WC and +14.7 ps at BC, 9,995 cells, 10,361 of
-       10,361 nets routed, 0 router DRC violations after 6 router iterations
-       (1,483 violations after the first). The run took 2 hours 20 minutes
-       on two cores of a heavily shared machine, 1 hour 15 minutes of it in
-       detailed routing.
+     - submodule of ``snf_finger``
+     - +662.3 / +1,130.1
+     - +11.5 / +6.7
+     - 1,843
+     - 1,907 of 1,907
+     - 0
+     - not recorded
+     - not recorded
+   * - ``make pnr DESIGN=snf_carrier``
+     - full
+     - +316.1 / +968.3
+     - +51.1 / +14.7
+     - 9,995
+     - 10,361 of 10,361
+     - 0
+     - 2 h 20 min
+     - ``a92abdc``
+   * - ``make pnr DESIGN=snf_regs``
+     - full
+     - REGS_SETUP
+     - REGS_HOLD
+     - REGS_CELLS
+     - REGS_NETS
+     - REGS_DRC
+     - REGS_TIME
+     - ``a829c9f``
+   * - ``make pnr DESIGN=snf_dwell``
+     - full
+     - no setup violation found at clock tree synthesis
+     - -114.7 after hold repair, -237.0 before it (both at clock tree
+       synthesis, stopped there)
+     - 29,267 after synthesis
+     - not routed
+     - not routed
+     - 59 min to the stop
+     - ``a829c9f``
+
+The ``snf_dwell`` run stopped in clock tree synthesis, so it has no report.
+After the clock tree was built, 2,284 endpoints failed hold (worst -237.0 ps,
+total -240.6 ns). The hold repair then reached the resizer's limit on inserted
+buffers (20% of the instances, 6,117 buffers) with -114.7 ps left, and the
+flow stopped with error RSZ-0060. The worst endpoints are flops loaded from
+input ports through few or no gates (``result_r`` from ``i_acq_result``, and
+``u_runs.cmd_r`` and ``u_handoff.freq_r`` from ``i_cfg``). At such a flop, the 0 ps minimum input delay is measured from the ideal clock, while
+the flop is clocked through four levels of clock buffers, so most of the hold
+miss is the clock insertion delay. The stock flow has no variable that raises
+the buffer limit. This is the first attempt at ``snf_dwell``. A second one
+was not started, because it could not finish in the time left.
+
+The detailed router of the ``snf_carrier`` run needed 6 iterations to reach 0
+violations from 1,483 after the first, and took 1 hour 15 minutes of the run.
+It peaked at 5.2 GB.
+
+These units were not laid out, because the time for this revision ran out.
+Each needs several hours on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 62
+
+   * - Unit
+     - Cells after synthesis
+     - How it is to be laid out
+   * - ``snf_out``
+     - 19,538 and 8 RAM macros
+     - whole
+   * - ``snf_finger``
+     - 33,786
+     - whole (one of four, identical but for ``INDEX``)
+   * - ``snf_code``
+     - 40,357
+     - split: ``snf_code_gen`` (one of five) and ``snf_code_jump``
+   * - ``snf_frontend``
+     - 78,005
+     - split: ``snf_frontend_dc``, ``snf_frontend_agc``, ``snf_frontend_nco``,
+       ``snf_frontend_mixer`` and ``snf_frontend_rrc``
+   * - ``snf_burst``
+     - 93,527
+     - split: ``snf_burst_uw``, ``snf_burst_snr`` and ``snf_burst_stamp``
+   * - ``snf_interp``
+     - 122,635
+     - split: ``snf_farrow`` (one of twelve). The history and tap select
+       logic is not a module of its own.
+   * - ``snf_symbol``
+     - 186,408 and 2 RAM macros
+     - split into its submodules
+   * - ``snf_acq``
+     - 323,094 and 8 RAM macros
+     - split into its submodules
+
+The cell counts are from ``make synth DESIGN=<unit>`` on earlier revisions of
+the RTL (see the README). A split leaves the logic of the unit's own file and
+the paths between its submodules without a layout. Note that ``snf_dwell`` has
+grown to DWELL_SYN_CELLS cells after synthesis in its ``make pnr`` run, from
+18,731 in the earlier table.
 
 Whole top
 ~~~~~~~~~
@@ -521,8 +619,8 @@ These were not run, so this guide gives no figures for them:
   whole-top netlist in Verilator. A build of ``tb_top`` on the RTL alone
   through the same runner did not finish compiling within its hour on the
   shared machine, so the netlist build was not tried.
-* ``make pnr`` of ``snf_regs``, ``snf_dwell``, ``snf_out`` and every larger
-  unit.
+* ``make pnr`` of ``snf_out``, ``snf_finger`` and every unit above 40,000
+  cells or any of their submodules (see Layout).
 * ``make synth-units`` as one command. Each unit was run with its own
   ``make synth``.
 * KLayout DRC and LVS on the final GDS, the TC corner, power analysis, and

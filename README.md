@@ -114,7 +114,7 @@ named, and a target that has not been run says so.
 | Planted formal faults | every fault found | 10 of 10 found as counterexamples | `make formal-faults` |
 | Mutants | 30 drawn, every one killed, proved equivalent or waived (at most two) | 30 drawn: 27 killed, M02 proved equivalent by eqy, M20 and M29 waived with their reasons | `make mutants` |
 | Whole-top synthesis at the slow corner, 1,876 ps | no negative slack | -86.6 ps worst slack (TNS -1,045.1 ps), 985,993 cells and 19 RAM macros, RTL of commit `a92abdc` | `make synth` |
-| Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `snf_carrier` at full size met all of these (setup +316.1 ps WC, hold +14.7 ps BC); no other unit laid out | `make pnr DESIGN=snf_carrier` |
+| Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `snf_carrier` at full size met all of these (setup +316.1 ps WC, hold +14.7 ps BC); `snf_dwell` at full size stopped in clock tree synthesis with hold at -114.7 ps, not met; `snf_regs` and `snf_farrow` (one of the twelve interpolators of `snf_interp`) not finished; no other unit laid out | `make pnr DESIGN=<unit>` |
 | Netlist test | passes, every control output known after reset from X | passes in Icarus (82 checks) on the `a92abdc` netlist | `make netlist` |
 
 Post-synthesis timing of each unit alone at the ASAP7 slow corner (1,876 ps
@@ -137,9 +137,15 @@ since, and their figures were not taken again.
 | `snf_regs` | +492.2 | 13,760 |
 | `snf_out` | +974.9 | 19,538 and 8 RAM macros |
 
-The design is far above the 40,000 cells at which the flow is to be run unit
-by unit, so `make pnr` takes one unit at a time at full size. Only
-`snf_carrier` has been laid out. Details are in `doc/implementation.rst`.
+A unit of up to 40,000 cells is laid out whole with `make pnr DESIGN=<unit>`.
+The units have no size parameters, because their sizes are constants of
+`snf_pkg`, so a unit above 40,000 cells cannot be laid out at a reduced size
+without an RTL change. It is split instead, and its submodules are laid out
+one at a time. `snf_interp` (122,635 cells) is split into its twelve Farrow
+interpolators (`snf_farrow`), of which one is laid out. `snf_code`,
+`snf_frontend`, `snf_burst`, `snf_symbol` and `snf_acq` are also above the
+limit, and none of their submodules has been laid out, for lack of time.
+Details are in `doc/implementation.rst`.
 
 ## Known issues
 
@@ -232,8 +238,11 @@ Implementation and sign-off:
   -56.1 ps), in the DC filter's carry-save add (-51.3 ps) and on the APB read
   path from `i_paddr` to `o_prdata` (-41.8 ps). None is fixed, and only the
   five worst endpoints were examined. The RTL has changed since that run.
-- Only `snf_carrier` is laid out. `snf_regs`, `snf_dwell`, `snf_out` and
-  every larger unit are not.
+- Layout: only `snf_carrier` closed. `snf_dwell` missed hold by 114.7 ps
+  at clock tree synthesis, where the hold repair reached its buffer limit on
+  flops loaded from input ports, and was not routed. `snf_regs` and
+  `snf_farrow` are not finished. `snf_out`, `snf_finger` and the submodules
+  of every unit above 40,000 cells are not laid out, for lack of time.
 - The netlist test runs in Icarus on the `a92abdc` netlist. A top-level burst
   test on the netlist has not been run.
 - Formal: `snf_out` and `snf_out_data` are bounded (20 and 14 cycles), and
