@@ -467,12 +467,12 @@ two cores of a heavily shared machine.
      - ``a92abdc``
    * - ``make pnr DESIGN=snf_regs``
      - full
-     - REGS_SETUP
-     - REGS_HOLD
-     - REGS_CELLS
-     - REGS_NETS
-     - REGS_DRC
-     - REGS_TIME
+     - not finished
+     - not finished
+     - 13,986 after synthesis
+     - not finished
+     - not finished
+     - not finished
      - ``a829c9f``
    * - ``make pnr DESIGN=snf_dwell``
      - full
@@ -541,7 +541,7 @@ Each needs several hours on the shared machine.
 The cell counts are from ``make synth DESIGN=<unit>`` on earlier revisions of
 the RTL (see the README). A split leaves the logic of the unit's own file and
 the paths between its submodules without a layout. Note that ``snf_dwell`` has
-grown to DWELL_SYN_CELLS cells after synthesis in its ``make pnr`` run, from
+grown to 29,267 cells after synthesis in its ``make pnr`` run, from
 18,731 in the earlier table.
 
 Whole top
