@@ -477,8 +477,8 @@ two cores of a heavily shared machine.
    * - ``make pnr DESIGN=snf_dwell``
      - full
      - no setup violation found at clock tree synthesis
-     - -114.7 after hold repair, -237.0 before it (both at clock tree
-       synthesis, stopped there)
+     - -114.7 after hold repair, -237.0 before it (worst of both corners,
+       at clock tree synthesis, where the run stopped)
      - 29,267 after synthesis
      - not routed
      - not routed
@@ -491,9 +491,11 @@ total -240.6 ns). The hold repair then reached the resizer's limit on inserted
 buffers (20% of the instances, 6,117 buffers) with -114.7 ps left, and the
 flow stopped with error RSZ-0060. The worst endpoints are flops loaded from
 input ports through few or no gates (``result_r`` from ``i_acq_result``, and
-``u_runs.cmd_r`` and ``u_handoff.freq_r`` from ``i_cfg``). At such a flop, the 0 ps minimum input delay is measured from the ideal clock, while
-the flop is clocked through four levels of clock buffers, so most of the hold
-miss is the clock insertion delay. The stock flow has no variable that raises
+``u_runs.cmd_r`` and ``u_handoff.freq_r`` from ``i_cfg``). At such a flop,
+the 0 ps minimum input delay is measured from the ideal clock, while the flop
+is clocked through four levels of clock buffers, so its hold check carries the
+whole clock insertion delay. The insertion delay itself was not reported,
+because the run stopped first. The stock flow has no variable that raises
 the buffer limit. This is the first attempt at ``snf_dwell``. A second one
 was not started, because it could not finish in the time left.
 
