@@ -477,8 +477,8 @@ two cores of a heavily shared machine.
    * - ``make pnr DESIGN=snf_dwell``
      - full
      - no setup violation found at clock tree synthesis
-     - -114.7 after hold repair, -237.0 before it (worst of both corners,
-       at clock tree synthesis, where the run stopped)
+     - -114.7 after hold repair, -237.0 before it (as the hold repair
+       printed them at clock tree synthesis, where the run stopped)
      - 29,267 after synthesis
      - not routed
      - not routed
