@@ -474,6 +474,15 @@ two cores of a heavily shared machine.
      - not finished
      - not finished
      - ``a829c9f``
+   * - ``make pnr DESIGN=snf_farrow``
+     - one of the twelve interpolators of ``snf_interp``
+     - not finished
+     - not finished
+     - 7,887 after synthesis
+     - not finished
+     - not finished
+     - not finished
+     - ``a829c9f``
    * - ``make pnr DESIGN=snf_dwell``
      - full
      - no setup violation found at clock tree synthesis
@@ -484,6 +493,11 @@ two cores of a heavily shared machine.
      - not routed
      - 59 min to the stop
      - ``a829c9f``
+
+The ``snf_regs`` and ``snf_farrow`` runs had not finished when this revision
+was committed. ``snf_regs`` was in the first pass of the detailed router, and
+``snf_farrow`` in global routing, with every hold violation repaired at clock
+tree synthesis (101 endpoints, 967 buffers).
 
 The ``snf_dwell`` run stopped in clock tree synthesis, so it has no report.
 After the clock tree was built, 2,284 endpoints failed hold (worst -237.0 ps,
