@@ -142,7 +142,8 @@ The units have no size parameters, because their sizes are constants of
 `snf_pkg`, so a unit above 40,000 cells cannot be laid out at a reduced size
 without an RTL change. It is split instead, and its submodules are laid out
 one at a time. `snf_interp` (122,635 cells) is split into its twelve Farrow
-interpolators (`snf_farrow`), of which one is laid out. `snf_code`,
+interpolators (`snf_farrow`). The layout of one `snf_farrow` had not
+finished at this revision. `snf_code`,
 `snf_frontend`, `snf_burst`, `snf_symbol` and `snf_acq` are also above the
 limit, and none of their submodules has been laid out, for lack of time.
 Details are in `doc/implementation.rst`.
