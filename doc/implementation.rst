@@ -472,7 +472,7 @@ two cores of a heavily shared machine.
      - 13,986 after synthesis
      - not finished
      - not finished
-     - over 2 h, running
+     - over 2 h 10 min, running
      - ``a829c9f``
    * - ``make pnr DESIGN=snf_farrow``
      - one of the twelve interpolators of ``snf_interp``
@@ -481,7 +481,7 @@ two cores of a heavily shared machine.
      - 7,887 after synthesis
      - not finished
      - not finished
-     - over 55 min, running
+     - over 1 h, running
      - ``a829c9f``
    * - ``make pnr DESIGN=snf_dwell``
      - full
@@ -495,9 +495,10 @@ two cores of a heavily shared machine.
      - ``a829c9f``
 
 The ``snf_regs`` and ``snf_farrow`` runs had not finished when this revision
-was committed. Both were in the first pass of the detailed router, 2 hours
-(``snf_regs``) and 55 minutes (``snf_farrow``) after they started, with 2,858
-and 391 router violations so far. The repairs after global routing of
+was committed. Both were in the second iteration of the detailed router,
+2 hours 10 minutes (``snf_regs``) and 1 hour (``snf_farrow``) after they
+started. The first iteration left 5,212 router violations in ``snf_regs`` and
+1,443 in ``snf_farrow``. The repairs after global routing of
 both runs found no setup or hold violation, but those figures come from
 estimated parasitics and are not layout results. ``snf_farrow`` needed 967
 hold buffers at clock tree synthesis for 101 failing endpoints.
