@@ -163,8 +163,12 @@ Time stamps and symbol timing:
   boundary at SF 100 to 65,536. At the top level the report's time stamp of
   data symbol 0 is still more than 2 samples off, or the code phase one chip
   off, in `top_random_s4`, `s5`, `s8`, `s9`, `s10`, `s11`, `s12`, `s14`,
-  `s16`, `s18`, `s20`, `top_path_sf1000_d3`, `top_path_sf1000_d17`,
-  `top_path_sf1000_d31` and `top_timing_sf1000` (burst 0). At SF 1,000 and
+  `s16`, `s18`, `s20`, `top_path_sf1000_d3`, `top_path_sf1000_d31` and
+  `top_timing_sf1000` (burst 0). `top_path_sf1000_d17` passes, at the edge
+  (2.00 samples on one build before the merge). `top_random_s3` (SF 256),
+  which passed before, fails since the hold-back after a burst end, the
+  multi-symbol path runs and the fine timing search were merged, with its
+  stamp 4.38 samples off. Its cause is not analysed. At SF 1,000 and
   -6 dB chip SNR the measurements of single transitions spread by several
   chips, so the estimate is about one chip off (2.00 to 3.00 samples). Seeds
   with strong echoes on short codes (`s5`, `s11`) are further off, `s11`
@@ -213,10 +217,13 @@ Acquisition and path search:
   symbols finds a second path at half amplitude with a probability of about
   0.1, so it gets no finger (`top_sf4_rate1_two_paths`, `top_path_sf4_d3`,
   `top_path_sf4_d17`, `top_path_sf4_d31`). At SF 16 one run finds such a path
-  about once in two, and `top_path_sf16_d31` and `top_path_plus32` still end
-  with one finger. `top_path_sf64_d17` and `top_path_sf64_d31` now assign the
+  about once in two, and `top_path_sf16_d17`, `top_path_sf16_d31` and
+  `top_path_plus32` still end with one finger (`top_path_sf16_d17` passed on
+  its own branch and misses with the hand-off timing of the merged design). `top_path_sf64_d17` and `top_path_sf64_d31` now assign the
   second finger but report data symbol 0 one chip off.
-- `make target-rake` misses its 2 dB. With the rake, 27 of the 32 bursts at
+- `make target-rake` misses its 2 dB after two attempts, and gives no figure
+  because the rake does not reach BER 1e-3 within its grid (best estimate
+  below 1.2 dB, about 0.6 dB by extrapolation of its last two points). With the rake, 27 of the 32 bursts at
   10.0 dB per path combine two fingers, yet the BER there (1.34e-3) is only
   a little below one finger's (1.92e-3). Whether the second finger comes too
   late in each burst (a path run at SF 16 takes 32 symbols) or the combining
@@ -252,7 +259,8 @@ Acquisition and path search:
   The unit test `acq_verify_reload` covers it.
 
 Random regression:
-- `top_random_s1` to `top_random_s20` run in `make test`. Seven of them pass (`s2`, `s3`, `s6`, `s7`, `s13`, `s15`, `s19`) and 13 fail.
+- `top_random_s1` to `top_random_s20` run in `make test`. Six of them pass
+  (`s2`, `s6`, `s7`, `s13`, `s15`, `s19`) and 14 fail.
   The failing seeds are in `dv/known_failing.list` with their first failure,
   mostly the time stamp above. `make regress` passed 27 of 200 seeds on an
   earlier commit and has not been repeated since.
