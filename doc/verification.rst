@@ -627,21 +627,24 @@ count per round. The script prints the commit it measured.
 Status
 ------
 
-The last full run of ``make test`` on this revision ran 243 tests, as part of ``.ci/run``: 209 passed
-and 34 failed, and the 34 are all known failures. Six of the 20 random seeds
-pass (``top_random_s2``, ``s3``, ``s6``, ``s7``, ``s15`` and ``s19``).
-``symbol_sf4_step_on_start`` was added after that run and fails as listed. Every
-failing test is in ``dv/known_failing.list`` with its reason. By cause:
+The last full run of ``make test`` on this revision ran 254 tests: 223
+passed and 31 failed, and the 31 are all known failures. Six of the 20 random
+seeds pass (``top_random_s2``, ``s6``, ``s7``, ``s13``, ``s15`` and ``s19``).
+Every failing test is in ``dv/known_failing.list`` with its reason. By cause:
 
-- the time stamp of data symbol 0 more than 2 samples off at larger SF,
-  because the 16 symbol hypotheses are SF/16 chips apart and the timing loop
-  moves one chip per update (most of the failing ``top_random_*`` seeds,
-  ``top_path_sf1000_*``, ``top_timing_sf1000``, ``top_sf65536``);
-- a second path at half the amplitude below the path threshold with a
-  one-symbol path reference at SF 4 to 64 (``top_sf4_rate1_two_paths``,
-  ``top_path_sf4_*``, ``top_path_sf16_*``, ``top_path_sf64_*``,
-  ``top_path_plus32``), and a burst lost to reacquisition timeouts with a
-  path 32 chips ahead (``top_path_minus32``);
+- the time stamp of data symbol 0 more than 2 samples off, or its code phase
+  one chip off, at larger SF. The fine timing search after the unique word
+  brought most errors down (for example 72 to 3.00 samples at SF 1,000) but
+  not below the 2-sample limit, and at SF 65,536 they stay thousands of
+  samples (most failing ``top_random_*`` seeds, ``top_path_sf1000_d3``,
+  ``top_path_sf1000_d31``, ``top_timing_sf1000``, ``top_sf65536``);
+- a second path at half the amplitude that a path run of up to 32 symbols
+  does not find at SF 4 and 16 (``top_sf4_rate1_two_paths``,
+  ``top_path_sf4_*``, ``top_path_sf16_d17``, ``top_path_sf16_d31``,
+  ``top_path_plus32``), data symbol 0 one chip off at SF 64 once the second
+  path has its finger (``top_path_sf64_d17``, ``top_path_sf64_d31``), and a
+  hand-off on the weaker path 32 chips ahead of the main one
+  (``top_path_minus32``);
 - the first burst's frequency word with a 256-chip preamble, from a hand-off
   in the wrong Doppler bin on a partly filled filter (``top_preamble_256``),
   and a one-chip code phase at data symbol 0 after a right hand-off in
@@ -654,17 +657,20 @@ time-stamp, acquisition and path-boundary fixes, and has not been repeated.
 
 ``make target-ber`` met its target (BER 1.1e-4 over 200,000 bits at the ideal
 Eb/N0 plus 1.5 dB) before the streamed search rounds and was not repeated.
-``make target-rake`` measured 0.0 dB against 2 dB before the path runs were
-anchored to symbols, and has not been measured on this code. ``make target-dll`` passes on
+``make target-rake`` missed its 2 dB in both attempts on the multi-symbol
+path runs (commits ``00b8c72`` and ``44d87f2``). One finger reaches BER 1e-3
+at 11.21 dB per path, and the rake reaches only 1.34e-3 at 10.0 dB, the top
+of its grid, so the script gives no figure. The gain is below 1.2 dB, and
+about 0.6 dB by extrapolation of the rake's last two points. ``make target-dll`` passes on
 this revision: the power discriminator is 0.51 % of the peak off the model
 with its zero crossing at +0.0007 chip, and the dot product 0.62 % and
 +0.0006 chip, both at ``MAG_SHIFT`` 12.
 ``make target-long-sf`` counted no burst as received at SF 4,096, 16,384 or
 65,536, because every time stamp is off.
 
-``make target-acq`` was run on the design before the streamed rounds (its
-binary was built from that RTL) with 3 jobs. Every point met the Pd target at
-the model's SNR plus 1.0 dB:
+``make target-acq`` was run in full on commit ``a829c9f`` with 3 jobs, and no
+run stopped. Every point met the Pd target at the model's SNR plus 1.0 dB,
+and the false-alarm rate on noise only met its target at the same threshold:
 
 .. list-table::
    :header-rows: 1
@@ -673,26 +679,23 @@ the model's SNR plus 1.0 dB:
    * - Point
      - Chip SNR (model)
      - Measured
-   * - Bin edge
-     - -13.43 dB (-14.43 dB)
-     - Pd 0.938, 961 of 1,025 bursts (95% 0.921 to 0.951)
    * - Bin centre
      - -17.35 dB (-18.35 dB)
-     - Pd 0.908, 921 of 1,014 bursts (95% 0.889 to 0.925)
+     - Pd 0.905, 924 of 1,021 bursts (95% 0.885 to 0.921)
+   * - Bin edge
+     - -13.43 dB (-14.43 dB)
+     - Pd 0.937, 948 of 1,012 bursts (95% 0.920 to 0.950)
    * - Bin edge, quarter-chip timing error
      - -12.46 dB (-13.46 dB)
-     - Pd 0.959, 1,003 of 1,046 bursts (95% 0.945 to 0.969)
+     - Pd 0.961, 1,021 of 1,062 bursts (95% 0.948 to 0.971)
    * - Noise only, threshold 0x0936
      - none
-     - 9.05e-5 false alarms per cell, 923 crossings in 10,203,136 cells of
-       2,491 rounds (95% 8.48e-5 to 9.65e-5), target 1e-4
+     - 8.96e-5 false alarms per cell, 915 crossings in 10,207,232 cells of
+       2,492 rounds (95% 8.40e-5 to 9.56e-5), target 1e-4
 
-Three of the 147 runs of the bin-edge and bin-centre points stopped on the
-assertion ``a_list_ordered`` of ``snf_acq_peaks`` with N = 2,048 and are not
-counted, so the script's verdict for those points is a failure. The run was
-not repeated on the code with streamed rounds for lack of time. That code
-keeps the long start of the first run after every entry to SEARCH, which is
-the dwell this method uses.
+The acquisition changes merged after that commit (a run of equal saturated
+cells named by its centre, the hold-back of the first search after a burst
+end, and multi-symbol path runs) were not measured by this target.
 
 Open questions
 --------------

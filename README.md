@@ -101,8 +101,8 @@ named, and a target that has not been run says so.
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | DQPSK BER at SF 16, 100 ppm, at ideal Eb/N0 + 1.5 dB (10.70 dB) | at most 1e-3 over 200,000 bits | 1.1e-4 (22 errors in 200,000 bits), every burst reported, before the streamed search rounds (not repeated since) | `make target-ber` |
-| Acquisition Pd at 1e-4 false alarms per cell, model SNR + 1.0 dB | Pd at least 0.9 | bin centre 0.908 (921 of 1,014 bursts), bin edge 0.938 (961 of 1,025), bin edge with a quarter-chip timing error 0.959 (1,003 of 1,046); 3 of 147 runs stopped on an assertion and are not counted, so the script reports a failure; RTL of commit `a92abdc`, before the streamed rounds | `make target-acq` |
-| False alarms per cell on noise only, threshold 0x0936 | 1e-4 | 9.05e-5 (923 crossings in 10,203,136 cells), commit `a92abdc` | `make target-acq` |
+| Acquisition Pd at 1e-4 false alarms per cell, model SNR + 1.0 dB | Pd at least 0.9 | met at every point, in full with no run stopped: bin centre 0.905 (924 of 1,021 bursts, 95% 0.885 to 0.921) at -17.35 dB chip SNR, bin edge 0.937 (948 of 1,012) at -13.43 dB, bin edge with a quarter-chip timing error 0.961 (1,021 of 1,062) at -12.46 dB; RTL of commit `a829c9f`, before the centred peak of equal cells, the hold-back after a burst end and the multi-symbol path runs | `make target-acq` |
+| False alarms per cell on noise only, threshold 0x0936 | 1e-4 | 8.96e-5 (915 crossings in 10,207,232 cells, 95% 8.40e-5 to 9.56e-5), commit `a829c9f` | `make target-acq` |
 | Rake gain, two equal paths 3 chips apart | at least 2 dB at BER 1e-3 | not met: one finger reaches BER 1e-3 at 11.21 dB per path, the rake only 1.34e-3 at 10.0 dB, the top of its grid, so the script gives no figure and the gain is below 1.2 dB; commit `44d87f2` | `make target-rake` |
 | DLL S-curve | within 2% of the model, zero within 1/64 chip | power discriminator 0.51% of the peak off the model, zero crossing +0.0007 chip; dot product 0.62%, +0.0006 chip; `MAG_SHIFT` 12 so that the noise-free acquisition peak does not saturate | `make target-dll` |
 | Long SF, 65,536-chip preamble, bin edge, 100 ppm | lowest chip SNR with bursts received, at SF 4,096, 16,384 and 65,536 | no burst counted as received at any SNR tried, because every time stamp is off; the carrier is within 1/8 cycle per symbol for 5 of 5 bursts from -13 dB at SF 4,096 and from -11 dB at SF 16,384, and for 1 of 5 at SF 65,536 | `make target-long-sf` |
