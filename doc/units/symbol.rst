@@ -574,6 +574,10 @@ DBPSK or DQPSK burst with noise, and the burst unit, which sends
 * erasures inside a gap and none outside it, and quiet outputs after the burst
   end.
 
+A test that runs at a noise level where some decisions are wrong sets
+``decision_errors``, the number of wrong hypothesis and data decisions it
+accepts. Every other check stays exact.
+
 .. list-table::
    :header-rows: 1
 
@@ -598,6 +602,10 @@ DBPSK or DQPSK burst with noise, and the burst unit, which sends
        600/4096 per symbol removed by ``i_afc_phase``, no timing step allowed
    * - ``symbol_join_mid_burst``
      - A finger 5 chips ahead assigned at data symbol 30
+   * - ``symbol_sf16_noisy_steady``
+     - DQPSK at SF 16, two bursts of 1,000 symbols with the boundary found
+       exactly, noise that leaves up to 40 decisions wrong, the reset
+       ``stl_shift`` of 4 and ``stl_limit`` of 1. The boundary must not move.
    * - ``symbol_join_main1``
      - Main finger 1, a finger behind it assigned during the burst
    * - ``symbol_erasure_unlock``

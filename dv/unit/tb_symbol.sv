@@ -107,6 +107,22 @@ module tb_symbol;
     if (!ok) fail(msg);
   endfunction
 
+  // Count decision errors up to the allowance, for tests that run at a noise
+  // level where a few wrong decisions are expected
+  int decision_allowance;
+  int decision_errors = 0;
+
+  function automatic void check_decision(bit ok, string msg);
+    if (!ok && decision_errors < decision_allowance) begin
+      checks++;
+      decision_errors++;
+      $display("tb_symbol: [cycle %0d] decision error %0d of %0d allowed: %s", cycle,
+               decision_errors, decision_allowance, msg);
+    end else begin
+      check(ok, msg);
+    end
+  endfunction
+
   function automatic real gauss();
     real sum = 0.0;
     for (int i = 0; i < 12; i++) sum += real'($urandom_range(65535)) / 65536.0;
@@ -678,16 +694,16 @@ module tb_symbol;
           end
           if (k >= 2 && k < first_data) begin
             hyp_checks++;
-            check(soft_matches(k, hyp.soft0, hyp.soft1), $sformatf(
-                  "hypothesis %0d symbol %0d (burst symbol %0d): soft %0d %0d, bits %0d %0d",
-                  h,
-                  n,
-                  k,
-                  int'(hyp.soft0),
-                  int'(hyp.soft1),
-                  bit0[k],
-                  bit1[k]
-                  ));
+            check_decision(soft_matches(k, hyp.soft0, hyp.soft1), $sformatf(
+                           "hypothesis %0d symbol %0d (burst symbol %0d): soft %0d %0d, bits %0d %0d",
+                           h,
+                           n,
+                           k,
+                           int'(hyp.soft0),
+                           int'(hyp.soft1),
+                           bit0[k],
+                           bit1[k]
+                           ));
           end
           if (n == last_uw_decision && !uw_sent) begin
             uw_sent = 1'b1;
@@ -745,16 +761,16 @@ module tb_symbol;
           check(expect_erasure != 0, $sformatf("data symbol %0d erased", m));
         end else begin
           check(expect_erasure != 1, $sformatf("data symbol %0d not erased inside the gap", m));
-          check(soft_matches(k, data.soft0, data.soft1), $sformatf(
-                "data symbol %0d: soft %0d %0d, bits %0d %0d, fingers %b, phase error %0d",
-                m,
-                int'(data.soft0),
-                int'(data.soft1),
-                bit0[k],
-                bit1[k],
-                data.fingers,
-                int'(data.phase_error)
-                ));
+          check_decision(soft_matches(k, data.soft0, data.soft1), $sformatf(
+                         "data symbol %0d: soft %0d %0d, bits %0d %0d, fingers %b, phase error %0d",
+                         m,
+                         int'(data.soft0),
+                         int'(data.soft1),
+                         bit0[k],
+                         bit1[k],
+                         data.fingers,
+                         int'(data.phase_error)
+                         ));
           check(data.mag != 0, $sformatf("data symbol %0d with zero magnitude", m));
           check(data.mag == diff.mag && decision_consistent(
                 int'(diff.phase),
@@ -968,6 +984,7 @@ module tb_symbol;
     if (!$value$plusargs("data=%d", data_symbols)) data_symbols = 100;
     if (!$value$plusargs("amplitude=%d", amplitude)) amplitude = 300;
     if (!$value$plusargs("noise=%d", noise)) noise = 60;
+    if (!$value$plusargs("decision_errors=%d", decision_allowance)) decision_allowance = 0;
     if (!$value$plusargs("code_period=%d", code_period)) code_period = 1023;
     if (!$value$plusargs("join=%d", join_finger)) join_finger = -1;
     if (!$value$plusargs("join_symbol=%d", join_symbol)) join_symbol = 30;
@@ -1039,6 +1056,8 @@ module tb_symbol;
     end
 
     if (fine_dump) $fclose(fine_file);
+    $display("tb_symbol: %0d decision errors allowed, %0d seen", decision_allowance,
+             decision_errors);
     $display("tb_symbol: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");

@@ -162,13 +162,15 @@ Time stamps and symbol timing:
   (`doc/units/symbol.rst`, Fine timing), and the unit tests find the true
   boundary at SF 100 to 65,536. At the top level the report's time stamp of
   data symbol 0 is still more than 2 samples off, or the code phase one chip
-  off, in `top_random_s4`, `s5`, `s8`, `s9`, `s10`, `s11`, `s12`, `s14`,
+  off, in `top_random_s4`, `s5`, `s8`, `s10`, `s11`, `s12`, `s14`,
   `s16`, `s18`, `s20`, `top_path_sf1000_d3`, `top_path_sf1000_d31` and
   `top_timing_sf1000` (burst 0). `top_path_sf1000_d17` passes, at the edge
   (2.00 samples on one build before the merge). `top_random_s3` (SF 256),
   which passed before, fails since the hold-back after a burst end, the
   multi-symbol path runs and the fine timing search were merged, with its
-  stamp 4.38 samples off. Its cause is not analysed. At SF 1,000 and
+  stamp 4.38 samples off. Its alignment is on the right chip, and the
+  symbol timing loop then walks on noise over three chips either way (see
+  below). At SF 1,000 and
   -6 dB chip SNR the measurements of single transitions spread by several
   chips, so the estimate is about one chip off (2.00 to 3.00 samples). Seeds
   with strong echoes on short codes (`s5`, `s11`) are further off, `s11`
@@ -181,18 +183,28 @@ Time stamps and symbol timing:
   further. `make target-long-sf` has not been rerun with the fine timing.
 - `top_random_s17` (SF 4,761) now fails first on a burst without a report
   of its own, not on its time stamp.
-- `top_ber_short` (SF 16, chip SNR 1.67 dB): burst 1 reports code phase 770
-  for 771 with its stamp 1.94 samples off. Every hand-off of the test lies
-  within 0.35 chip of the true chip timing and the burst's 500 symbols are
-  decoded without error, so the chip is lost in the framing of data symbol 0
-  (symbol timing or burst framing), not in the search. The fine timing does
-  not change it, because at SF 16 it has the hypotheses' one-chip spacing.
-  It passed before the streamed search rounds, which changed where in the
-  symbol the hand-off lands.
-- `top_timing_sf1000`: at a chip SNR of -6 dB burst 1 is missed, because the
-  fingers do not stay locked with the reset `LOCK.THRESH` (19% of the AGC
-  target power) and channel control changes the main finger during the
-  unique-word search.
+- The symbol timing loop steps on noise. At the reset `stl_shift` of 4 its
+  phase noise is close to the half-chip step threshold at low symbol SNR, so
+  it walks a boundary that the alignment found exactly, and the time stamp
+  and code phase follow the frame at the last data symbol. In
+  `top_ber_short` (SF 16, chip SNR 1.67 dB) burst 1 is aligned on the right
+  chip, the loop takes nine one-chip steps, and the last one, at data symbol
+  485, leaves code phase 770 for 771 and the stamp 1.94 samples off. The
+  same walk ends one chip off in `top_random_s9` (SF 32, burst 1),
+  `top_path_sf64_d17` and `top_path_sf64_d31`, and two chips off in
+  `top_random_s3` (SF 256, chip SNR -2.59 dB), where the loop steps dozens of
+  times. `symbol_sf16_noisy_steady`
+  shows it at unit level, with 18 and 24 steps in two bursts of 1,000
+  symbols. The stamp and code phase bookkeeping follows every step
+  correctly. A fix needs a quieter loop and has not been made. A larger
+  `stl_shift` alone is not enough, because it slows the pull-in of a real
+  error: with a reset value of 6 in a trial build, `top_ber_short`,
+  `top_random_s9` and `top_path_sf64_d17` passed and `top_path_sf1000_d17`
+  failed with its stamp 4.00 samples off.
+- `top_timing_sf1000`: burst 1 is now delivered with its stamp 0.00 samples
+  off. Burst 0 is aligned one chip early at -6 dB chip SNR (code phase 777
+  for 778, stamp 2.00 samples off), and the symbol timing loop gets no update
+  in its 16 data symbols that could correct it.
 - With a carrier turn of 900/4096 per symbol at SF 1,000 and noise equal to
   the chip amplitude, the symbol timing loop walks the boundary 18 chips
   away within 30 data symbols after the fine timing had found it exactly.
@@ -220,7 +232,8 @@ Acquisition and path search:
   about once in two, and `top_path_sf16_d17`, `top_path_sf16_d31` and
   `top_path_plus32` still end with one finger (`top_path_sf16_d17` passed on
   its own branch and misses with the hand-off timing of the merged design). `top_path_sf64_d17` and `top_path_sf64_d31` now assign the
-  second finger but report data symbol 0 one chip off.
+  second finger but report data symbol 0 one chip off, because the symbol
+  timing loop steps on noise (see Time stamps and symbol timing).
 - `make target-rake` misses its 2 dB after two attempts, and gives no figure
   because the rake does not reach BER 1e-3 within its grid (best estimate
   below 1.2 dB, about 0.6 dB by extrapolation of its last two points). With the rake, 27 of the 32 bursts at
