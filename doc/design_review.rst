@@ -194,9 +194,9 @@ what the last run of that test showed.
      - ``acq_path_sf4`` to ``acq_path_sf1000``, ``dwell_paths_sf4``,
        ``dwell_paths_sf1000``, ``top_path_sf4_d3`` to
        ``top_path_sf1000_d31``, ``top_sf4_rate1_two_paths``
-     - units pass. At SF 4 to 64 a one-symbol reference keeps a weaker path
-       below the path threshold of 10.0 (known issue), and the rake target
-       has not been measured on this code
+     - units pass. Path runs now sum up to 32 symbols, and at SF 4 and 16 a
+       half-amplitude path is still often missed (known issue). The rake
+       target missed 2 dB in two attempts (below 1.2 dB)
    * - R-7
      - A symbol phase command moved ``GEN_ACQ`` after channel control had
        slewed it onto a symbol boundary, so a path run started one chip off

@@ -627,8 +627,10 @@ count per round. The script prints the commit it measured.
 Status
 ------
 
-The last full run of ``make test`` on this revision ran 254 tests: 223
-passed and 31 failed, and the 31 are all known failures. Six of the 20 random
+The last full run of ``make test``, in ``.ci/run`` on the revision before
+``symbol_sf16_noisy_steady`` was added, ran 254 tests: 223 passed and 31
+failed, and the 31 are all known failures. ``symbol_sf16_noisy_steady`` was
+added after that run and fails as listed. Six of the 20 random
 seeds pass (``top_random_s2``, ``s6``, ``s7``, ``s13``, ``s15`` and ``s19``).
 Every failing test is in ``dv/known_failing.list`` with its reason. By cause:
 
@@ -641,14 +643,15 @@ Every failing test is in ``dv/known_failing.list`` with its reason. By cause:
 - a second path at half the amplitude that a path run of up to 32 symbols
   does not find at SF 4 and 16 (``top_sf4_rate1_two_paths``,
   ``top_path_sf4_*``, ``top_path_sf16_d17``, ``top_path_sf16_d31``,
-  ``top_path_plus32``), data symbol 0 one chip off at SF 64 once the second
-  path has its finger (``top_path_sf64_d17``, ``top_path_sf64_d31``), and a
-  hand-off on the weaker path 32 chips ahead of the main one
-  (``top_path_minus32``);
+  ``top_path_plus32``), and a hand-off on the weaker path 32 chips ahead of
+  the main one (``top_path_minus32``);
+- the symbol timing loop stepping on noise at the reset ``STL_SHIFT`` of 4,
+  which walks a rightly aligned frame one or two chips away before the last
+  data symbol (``symbol_sf16_noisy_steady``, ``top_ber_short``,
+  ``top_random_s3``, ``top_random_s9``, ``top_path_sf64_d17``,
+  ``top_path_sf64_d31``);
 - the first burst's frequency word with a 256-chip preamble, from a hand-off
-  in the wrong Doppler bin on a partly filled filter (``top_preamble_256``),
-  and a one-chip code phase at data symbol 0 after a right hand-off in
-  ``top_ber_short``;
+  in the wrong Doppler bin on a partly filled filter (``top_preamble_256``);
 - a finger dropped for three symbols after a timing step at SF 4
   (``symbol_sf4_step_on_start``).
 
@@ -1481,18 +1484,16 @@ same run. The directed top-level and plant tests are not part of the coverage
 run, so their rows are reported as not run there, and the random row is hit
 only when both seeds it names pass.
 
-The eleven bins that the twenty seeds missed in the last run are: L of 4 to 8,
+The ten bins that the twenty seeds missed in the last run are: L of 4 to 8,
 exactly -200 ppm, an abort inside a burst, a decoy burst, FIFO full, a lost
-burst, two paths splitting, a reset between bursts, and the report kinds
-lost-burst summary, truncated by an abort and truncated by overflow. The stall, abort and decoy events are drawn
-in these seeds but land where the DUT has already failed to deliver the
-burst, or the stall ends before the FIFO fills.
+burst, a reset between bursts, and the report kinds lost-burst summary,
+truncated by an abort and truncated by overflow. The stall, abort and decoy
+events are drawn in these seeds but land where the DUT has already failed to
+deliver the burst, or the stall ends before the FIFO fills.
 
-In the run of ``.ci/run`` on this revision (8 cores, default jobs) the whole
-of ``make coverage`` took 333 seconds. On a shared machine with ``J=2`` the
-unit part took 11 minutes and the ``tb_top`` part 12 minutes, 8 of them the
-build of ``tb_top``. ``c_gain_min`` of the AGC stays the one cover property
-never hit.
+In the run of ``.ci/run`` on commit ``c330fc8`` (8 cores, default jobs, with
+other runs sharing the machine) the whole of ``make coverage`` took 534
+seconds. ``c_gain_min`` of the AGC stays the one cover property never hit.
 
 .. list-table::
    :header-rows: 1
@@ -1501,13 +1502,13 @@ never hit.
    * - Figure
      - Target
      - Measured by
-   * - Line points of ``rtl/``: 97.4%
+   * - Line points of ``rtl/``: 97.5%
      - 90%
      - ``make coverage``
-   * - Branch points of ``rtl/``: 95.7%
+   * - Branch points of ``rtl/``: 95.9%
      - 90%
      - ``make coverage``
-   * - Covergroup bins of ``tb_top``: 90 of 101 (89.1%), not met
+   * - Covergroup bins of ``tb_top``: 91 of 101 (90.1%)
      - 90%
      - ``make coverage``
    * - Formal jobs passing

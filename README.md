@@ -100,20 +100,20 @@ named, and a target that has not been run says so.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| DQPSK BER at SF 16, 100 ppm, at ideal Eb/N0 + 1.5 dB (10.70 dB) | at most 1e-3 over 200,000 bits | 1.1e-4 (22 errors in 200,000 bits), every burst reported, before the streamed search rounds (not repeated since) | `make target-ber` |
+| DQPSK BER at SF 16, 100 ppm, at ideal Eb/N0 + 1.5 dB (10.70 dB) | at most 1e-3 over 200,000 bits | not met as run: 1.1e-4 (20 errors in 186,000 bits, 95% 6.9e-5 to 1.7e-4), but 7 of 100 bursts were not matched (data symbol 0 one chip off, the timing loop walk in the known issues), so fewer than 200,000 bits were scored; commit `22a729d` | `make target-ber` |
 | Acquisition Pd at 1e-4 false alarms per cell, model SNR + 1.0 dB | Pd at least 0.9 | met at every point, in full with no run stopped: bin centre 0.905 (924 of 1,021 bursts, 95% 0.885 to 0.921) at -17.35 dB chip SNR, bin edge 0.937 (948 of 1,012) at -13.43 dB, bin edge with a quarter-chip timing error 0.961 (1,021 of 1,062) at -12.46 dB; RTL of commit `a829c9f`, before the centred peak of equal cells, the hold-back after a burst end and the multi-symbol path runs | `make target-acq` |
 | False alarms per cell on noise only, threshold 0x0936 | 1e-4 | 8.96e-5 (915 crossings in 10,207,232 cells, 95% 8.40e-5 to 9.56e-5), commit `a829c9f` | `make target-acq` |
 | Rake gain, two equal paths 3 chips apart | at least 2 dB at BER 1e-3 | not met: one finger reaches BER 1e-3 at 11.21 dB per path, the rake only 1.34e-3 at 10.0 dB, the top of its grid, so the script gives no figure and the gain is below 1.2 dB; commit `44d87f2` | `make target-rake` |
 | DLL S-curve | within 2% of the model, zero within 1/64 chip | power discriminator 0.51% of the peak off the model, zero crossing +0.0007 chip; dot product 0.62%, +0.0006 chip; `MAG_SHIFT` 12 so that the noise-free acquisition peak does not saturate | `make target-dll` |
 | Long SF, 65,536-chip preamble, bin edge, 100 ppm | lowest chip SNR with bursts received, at SF 4,096, 16,384 and 65,536 | no burst counted as received at any SNR tried, because every time stamp is off; the carrier is within 1/8 cycle per symbol for 5 of 5 bursts from -13 dB at SF 4,096 and from -11 dB at SF 16,384, and for 1 of 5 at SF 65,536 | `make target-long-sf` |
 | Matched filter, FFT, accumulator and CORDIC | equal to the model's fixed-point mode | bit-exact in every `acq_*` and `cordic*` test | `make test` |
-| Tests | every test passes | 209 of 243 pass and the other 34 are the known failures listed below, in the run of `.ci/run` on this revision; `symbol_sf4_step_on_start`, added after that run, fails as listed | `make test` |
+| Tests | every test passes | 223 of 254 pass and the other 31 are the known failures listed below, in the run of `.ci/run` on commit `c330fc8`; `symbol_sf16_noisy_steady`, added after that run, fails as listed | `make test` |
 | Random regression | every seed passes | 27 of 200 seeds, run on an earlier commit before the time-stamp, acquisition and path-boundary fixes (not repeated since) | `make regress` |
-| Line and branch coverage of `rtl/` | 90% | line 97.4%, branch 95.7% (unit benches) | `make coverage` |
-| Test plan covergroup bins | 90% | 90 of 101 (89.1%) from the 20 random seeds, not met; the directed tests' test plan rows are reported as not run | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | line 97.5%, branch 95.9% (unit benches), in the same run | `make coverage` |
+| Test plan covergroup bins | 90% | 91 of 101 (90.1%) from the 20 random seeds, in the same run; the directed tests' test plan rows are reported as not run | `make coverage` |
 | Formal proofs | every job decides | 6 of 6: `snf_out_axis`, `snf_code_jump` and `snf_acq_accum` unbounded (PDR), `snf_regs` by k-induction at depth 8, `snf_out` bounded at 20 cycles, `snf_out_data` bounded at 14 cycles | `make formal` |
 | Planted formal faults | every fault found | 10 of 10 found as counterexamples | `make formal-faults` |
-| Mutants | 30 drawn, every one killed, proved equivalent or waived (at most two) | 30 drawn: 27 killed, M02 proved equivalent by eqy, M20 and M29 waived with their reasons | `make mutants` |
+| Mutants | 30 drawn, every one killed, proved equivalent or waived (at most two) | 30 drawn: 27 killed, M02 proved equivalent by eqy, M20 and M29 waived with their reasons, in the same run | `make mutants` |
 | Whole-top synthesis at the slow corner, 1,876 ps | no negative slack | -86.6 ps worst slack (TNS -1,045.1 ps), 985,993 cells and 19 RAM macros, RTL of commit `a92abdc` | `make synth` |
 | Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `snf_carrier` at full size met all of these (setup +316.1 ps WC, hold +14.7 ps BC); `snf_dwell` at full size stopped in clock tree synthesis with hold at -114.7 ps, not met; `snf_regs` and `snf_farrow` (one of the twelve interpolators of `snf_interp`) not finished; no other unit laid out | `make pnr DESIGN=<unit>` |
 | Netlist test | passes, every control output known after reset from X | passes in Icarus (82 checks) on the `a92abdc` netlist | `make netlist` |
@@ -298,18 +298,19 @@ Implementation and sign-off:
   test on the netlist has not been run.
 - Formal: `snf_out` and `snf_out_data` are bounded (20 and 14 cycles), and
   `snf_regs` is k-induction at depth 8.
-- The test plan's covergroup bins reach 89.1% (90 of 101) against 90%. The
-  missed bins are L of 4 to 8, -200 ppm exactly, an abort in a burst, a decoy
-  burst, FIFO full, a lost burst, two paths splitting, a reset between bursts
-  and the summary, abort and overflow report kinds. The seeds draw most of
-  these events but reach them only where a burst has already failed. `make coverage` prints the miss and does not fail.
+- The test plan's covergroup bins reach 90.1% (91 of 101). The missed bins
+  are L of 4 to 8, -200 ppm exactly, an abort in a burst, a decoy burst, FIFO
+  full, a lost burst, a reset between bursts and the summary, abort and
+  overflow report kinds. The seeds draw most of these events but reach them
+  only where a burst has already failed.
 - Coverage: line and branch figures come from the unit benches only, because
   with line coverage the top-level bench takes over 20 minutes to compile.
   `make coverage` builds `tb_top` with user coverage for the covergroups of
   the random seeds. The AGC's minimum-gain cover
   property is never hit.
-- `.ci/run` took 37 minutes on this 8-core machine (make test 376 s, make
-  coverage 333 s, make mutants 1,266 s), above the half hour aimed at. On a
+- `.ci/run` took 39 minutes on this 8-core machine while a whole-top
+  synthesis, two layouts and a target run shared it (make test 455 s, make
+  coverage 534 s, make mutants 1,172 s), above the half hour aimed at. On a
   2-core machine it will take longer, mostly in `make mutants`.
 
 No package named in the requirements was unavailable, so none was replaced.
