@@ -655,8 +655,12 @@ Every failing test is in ``dv/known_failing.list`` with its reason. By cause:
 - a finger dropped for three symbols after a timing step at SF 4
   (``symbol_sf4_step_on_start``).
 
-``make regress`` passed 27 of 200 seeds on an earlier commit, before the
-time-stamp, acquisition and path-boundary fixes, and has not been repeated.
+``make regress`` passed 65 of 200 seeds on commit ``69cfd7e`` in 15.7
+minutes with 4 jobs. Of the 135 failing seeds, counted once under their first
+failure, 70 have a time stamp more than 2 samples off, 24 the code phase of
+data symbol 0 one chip off, 22 a missed burst and 3 a frequency word more
+than half a bin off. Seeds 107 and 163 stop on the assertion ``a_pending_tag``
+of ``snf_symbol_fine``.
 
 ``make target-ber`` met its target (BER 1.1e-4 over 200,000 bits at the ideal
 Eb/N0 plus 1.5 dB) before the streamed search rounds and was not repeated.
