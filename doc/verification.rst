@@ -629,8 +629,9 @@ Status
 
 The last full run of ``make test``, in ``.ci/run`` on the revision before
 ``symbol_sf16_noisy_steady`` was added, ran 254 tests: 223 passed and 31
-failed, and the 31 are all known failures. ``symbol_sf16_noisy_steady`` was
-added after that run and fails as listed. Six of the 20 random
+failed, and the 31 are all known failures. ``symbol_sf16_noisy_steady``,
+``top_random_s107`` and ``top_random_s163`` were added after that run and
+fail as listed. Six of the 20 random
 seeds pass (``top_random_s2``, ``s6``, ``s7``, ``s13``, ``s15`` and ``s19``).
 Every failing test is in ``dv/known_failing.list`` with its reason. By cause:
 

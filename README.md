@@ -107,8 +107,8 @@ named, and a target that has not been run says so.
 | DLL S-curve | within 2% of the model, zero within 1/64 chip | power discriminator 0.51% of the peak off the model, zero crossing +0.0007 chip; dot product 0.62%, +0.0006 chip; `MAG_SHIFT` 12 so that the noise-free acquisition peak does not saturate | `make target-dll` |
 | Long SF, 65,536-chip preamble, bin edge, 100 ppm | lowest chip SNR with bursts received, at SF 4,096, 16,384 and 65,536 | no burst counted as received at any SNR tried, because every time stamp is off; the carrier is within 1/8 cycle per symbol for 5 of 5 bursts from -13 dB at SF 4,096 and from -11 dB at SF 16,384, and for 1 of 5 at SF 65,536 | `make target-long-sf` |
 | Matched filter, FFT, accumulator and CORDIC | equal to the model's fixed-point mode | bit-exact in every `acq_*` and `cordic*` test | `make test` |
-| Tests | every test passes | 223 of 254 pass and the other 31 are the known failures listed below, in the run of `.ci/run` on commit `c330fc8`; `symbol_sf16_noisy_steady`, added after that run, fails as listed | `make test` |
-| Random regression | every seed passes | 65 of 200 seeds pass on commit `69cfd7e` (27 on an earlier commit); of the 135 failing seeds, by first failure: 70 time stamp more than 2 samples off, 24 code phase of data symbol 0 one chip off, 22 bursts missed, 3 frequency word, 2 stopped on an assertion of the fine timing search; the first 20 seeds run in `make test` | `make regress` |
+| Tests | every test passes | 223 of 254 pass and the other 31 are the known failures listed below, in the run of `.ci/run` on commit `c330fc8`; `symbol_sf16_noisy_steady`, `top_random_s107` and `top_random_s163`, added after that run, fail as listed | `make test` |
+| Random regression | every seed passes | 65 of 200 seeds pass on commit `69cfd7e` (27 on an earlier commit); of the 135 failing seeds, by first failure: 70 time stamp more than 2 samples off, 24 code phase of data symbol 0 one chip off, 22 bursts missed, 3 frequency word, 2 stopped on an assertion of the fine timing search; seeds 1 to 20, 107 and 163 run in `make test` | `make regress` |
 | Line and branch coverage of `rtl/` | 90% | line 97.5%, branch 95.9% (unit benches), in the same run | `make coverage` |
 | Test plan covergroup bins | 90% | 91 of 101 (90.1%) from the 20 random seeds, in the same run; the directed tests' test plan rows are reported as not run | `make coverage` |
 | Formal proofs | every job decides | 6 of 6: `snf_out_axis`, `snf_code_jump` and `snf_acq_accum` unbounded (PDR), `snf_regs` by k-induction at depth 8, `snf_out` bounded at 20 cycles, `snf_out_data` bounded at 14 cycles | `make formal` |
@@ -272,7 +272,8 @@ Acquisition and path search:
   The unit test `acq_verify_reload` covers it.
 
 Random regression:
-- `top_random_s1` to `top_random_s20` run in `make test`. Six of them pass
+- `top_random_s1` to `top_random_s20` run in `make test`, with `top_random_s107`
+  and `top_random_s163` (below). Six of the first twenty pass
   (`s2`, `s6`, `s7`, `s13`, `s15`, `s19`) and 14 fail.
   The failing seeds are in `dv/known_failing.list` with their first failure,
   mostly the time stamp above. `make regress` passed 65 of 200 seeds on
