@@ -52,11 +52,3 @@ export GDS_ALLOW_EMPTY = fake.*
 # Size the floorplan
 export CORE_UTILIZATION ?= 40
 export MACRO_PLACE_HALO  = 2 2
-
-# Synthesize the top by hierarchy
-# Modules above the platform's keep size are mapped on their own, which bounds
-# Yosys's memory and run time on the whole top. Paths between modules are
-# still timed across the hierarchy.
-ifeq ($(DESIGN),snf_top)
-export SYNTH_HIERARCHICAL = 1
-endif
