@@ -294,7 +294,9 @@ Implementation and sign-off:
   APB reads), and unit synthesis meets the slow corner on each
   (`snf_symbol` +134.4 ps before the fine timing search, `snf_frontend`
   +187.9 ps, `snf_regs` +511.9 ps). The whole top has not been synthesized
-  again with them.
+  again with them. A run with synthesis by hierarchy was started on them and
+  had mapped about half of its modules after three hours, so it gave no
+  figure, and the flow stays flat.
 - Layout: only `snf_carrier` closed. `snf_dwell` missed hold by 114.7 ps
   at clock tree synthesis, where the hold repair reached its buffer limit on
   flops loaded from input ports, and was not routed. `snf_regs` and
