@@ -1742,10 +1742,9 @@ module tb_dwell;
     return (longint'(cfg.path_thresh) * scale + 65535) >> 16;
   endfunction
 
-  // A path run with one peak just below its threshold
-  function automatic plan_t path_plan_below(input int delay, input int latency);
-    plan_t  p;
-    longint noise = 1_000_000;
+  // A path run plan with no path in it
+  function automatic plan_t empty_path_plan(input longint noise, input int latency);
+    plan_t p;
     p = make_plan(noise, latency, 0);
     p.on_paths = 1;
     for (int i = 0; i < NUM_PEAKS; i++) begin
@@ -1753,6 +1752,14 @@ module tb_dwell;
       p.path_delay[i]  = 0;
       p.result.peak[i] = make_peak(0, 0, 0, 0);
     end
+    return p;
+  endfunction
+
+  // A path run with one peak just below its threshold
+  function automatic plan_t path_plan_below(input int delay, input int latency);
+    plan_t  p;
+    longint noise = 1_000_000;
+    p = empty_path_plan(noise, latency);
     p.path_valid[0] = 1;
     p.path_delay[0] = delay;
     p.result.peak[0] = make_peak(1, edge_energy(path_thresh_of(path_symbols()), noise, 0, 0), 0, 0);
@@ -1762,13 +1769,7 @@ module tb_dwell;
   function automatic plan_t path_plan(input int delays[], input int latency);
     plan_t  p;
     longint noise = 1_000_000;
-    p = make_plan(noise, latency, 0);
-    p.on_paths = 1;
-    for (int i = 0; i < NUM_PEAKS; i++) begin
-      p.path_valid[i]  = 0;
-      p.path_delay[i]  = 0;
-      p.result.peak[i] = make_peak(0, 0, 0, 0);
-    end
+    p = empty_path_plan(noise, latency);
     for (int i = 0; i < delays.size() && i < NUM_PEAKS; i++) begin
       p.path_valid[i] = 1;
       p.path_delay[i] = delays[i];
