@@ -29,6 +29,8 @@ module snf_acq_peaks
   localparam int QUARTERS = ACQ_BINS / 4;
   localparam int QUARTER_SUM_W = ACQ_CELL_W + 2;
   localparam int WORD_SUM_W = ACQ_CELL_W + 4;
+  localparam int LIMIT_W = WORD_SUM_W + 2;
+  localparam int FLAT_SCALE = 5;
   localparam int SUPPRESS = 2;
 
   typedef struct packed {
@@ -128,6 +130,26 @@ module snf_acq_peaks
     end
   end
 
+  // Sum of the 16 bins of every offset
+  logic [QUARTER_SUM_W-1:0] quarter_sum_r[QUARTERS];
+  logic [WORD_SUM_W-1:0] word_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      for (int q = 0; q < QUARTERS; q++) begin
+        quarter_sum_r[q] <= QUARTER_SUM_W'(i_energy[4*q]) + QUARTER_SUM_W'(i_energy[4*q+1]) +
+            QUARTER_SUM_W'(i_energy[4*q+2]) + QUARTER_SUM_W'(i_energy[4*q+3]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (max_valid_r) begin
+      word_sum_r <= WORD_SUM_W'(quarter_sum_r[0]) + WORD_SUM_W'(quarter_sum_r[1]) +
+          WORD_SUM_W'(quarter_sum_r[2]) + WORD_SUM_W'(quarter_sum_r[3]);
+    end
+  end
+
   // Peak list, best first, with the run of equal cells that ends each entry
   typedef struct packed {
     logic [OFFSET_W-1:0] last;
@@ -149,6 +171,14 @@ module snf_acq_peaks
   assign candidate_peak.energy = candidate_r.energy;
   assign candidate_peak.location.offset = candidate_offset_r;
   assign candidate_peak.location.bin = candidate_r.bin;
+  assign candidate_peak.flat = 1'b0;
+
+  // Flat limit of the candidate, 1.5 times the mean bin of its offset scaled by 32
+  logic [LIMIT_W-1:0] candidate_limit;
+  logic [LIMIT_W-1:0] limit_r[NUM_PEAKS];
+  logic [LIMIT_W-1:0] limit_nxt[NUM_PEAKS];
+
+  assign candidate_limit = LIMIT_W'(word_sum_r) + (LIMIT_W'(word_sum_r) << 1);
 
   assign candidate_run.last = candidate_offset_r;
   assign candidate_run.even = 1'b0;
@@ -174,8 +204,9 @@ module snf_acq_peaks
     for (int i = NUM_PEAKS - 2; i >= 0; i--) reach[i] = reach[i+1] || near[i];
     take = !(|extend) && ((|near) ? |(near & above) : above[NUM_PEAKS-1]);
     for (int i = 1; i < NUM_PEAKS; i++) insert[i] = above[i] && !above[i-1];
-    list_nxt = list_r;
-    run_nxt  = run_r;
+    list_nxt  = list_r;
+    run_nxt   = run_r;
+    limit_nxt = limit_r;
     for (int i = 0; i < NUM_PEAKS; i++) begin
       if (extend[i]) begin
         run_nxt[i].last = candidate_offset_r;
@@ -185,13 +216,15 @@ module snf_acq_peaks
     end
     if (take) begin
       if (above[0]) begin
-        list_nxt[0] = candidate_peak;
-        run_nxt[0]  = candidate_run;
+        list_nxt[0]  = candidate_peak;
+        run_nxt[0]   = candidate_run;
+        limit_nxt[0] = candidate_limit;
       end
       for (int i = 1; i < NUM_PEAKS; i++) begin
         if (above[i] && reach[i]) begin
-          list_nxt[i] = insert[i] ? candidate_peak : list_r[i-1];
-          run_nxt[i]  = insert[i] ? candidate_run : run_r[i-1];
+          list_nxt[i]  = insert[i] ? candidate_peak : list_r[i-1];
+          run_nxt[i]   = insert[i] ? candidate_run : run_r[i-1];
+          limit_nxt[i] = insert[i] ? candidate_limit : limit_r[i-1];
         end
       end
     end
@@ -199,43 +232,53 @@ module snf_acq_peaks
 
   // Keep the finished list and start the next one empty
   peak_t [NUM_PEAKS-1:0] list_result_r;
+  logic  [  LIMIT_W-1:0] limit_result_r[NUM_PEAKS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      list_r <= '0;
-      run_r  <= '0;
+      list_r  <= '0;
+      run_r   <= '0;
+      limit_r <= '{default: '0};
     end else if (candidate_valid_r) begin
-      list_r <= candidate_end_r ? '0 : list_nxt;
-      run_r  <= candidate_end_r ? '0 : run_nxt;
+      list_r  <= candidate_end_r ? '0 : list_nxt;
+      run_r   <= candidate_end_r ? '0 : run_nxt;
+      limit_r <= candidate_end_r ? '{default: '0} : limit_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) list_result_r <= '0;
-    else if (candidate_valid_r && candidate_end_r) list_result_r <= list_nxt;
+    if (!i_rst_n) begin
+      list_result_r  <= '0;
+      limit_result_r <= '{default: '0};
+    end else if (candidate_valid_r && candidate_end_r) begin
+      list_result_r  <= list_nxt;
+      limit_result_r <= limit_nxt;
+    end
   end
 
-  // Noise sum over every final cell
-  logic [QUARTER_SUM_W-1:0] quarter_sum_r[QUARTERS];
-  logic [WORD_SUM_W-1:0] word_sum_r;
-  logic noise_valid_r;
-  logic [NOISE_W-1:0] noise_r;
+  // Mark entries below their flat limit, in the spare cycle before done
+  logic  [NUM_PEAKS-1:0] flat_r;
+  peak_t [NUM_PEAKS-1:0] list_out;
 
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      for (int q = 0; q < QUARTERS; q++) begin
-        quarter_sum_r[q] <= QUARTER_SUM_W'(i_energy[4*q]) + QUARTER_SUM_W'(i_energy[4*q+1]) +
-            QUARTER_SUM_W'(i_energy[4*q+2]) + QUARTER_SUM_W'(i_energy[4*q+3]);
+    if (!i_rst_n) begin
+      flat_r <= '0;
+    end else begin
+      for (int i = 0; i < NUM_PEAKS; i++) begin
+        flat_r[i] <= list_result_r[i].valid &&
+            ((LIMIT_W'(list_result_r[i].energy) << FLAT_SCALE) < limit_result_r[i]);
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (max_valid_r) begin
-      word_sum_r <= WORD_SUM_W'(quarter_sum_r[0]) + WORD_SUM_W'(quarter_sum_r[1]) +
-          WORD_SUM_W'(quarter_sum_r[2]) + WORD_SUM_W'(quarter_sum_r[3]);
-    end
+  always_comb begin
+    list_out = list_result_r;
+    for (int i = 0; i < NUM_PEAKS; i++) list_out[i].flat = flat_r[i];
   end
+
+  // Noise sum over every final cell
+  logic noise_valid_r;
+  logic [NOISE_W-1:0] noise_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) noise_valid_r <= 1'b0;
@@ -372,7 +415,7 @@ module snf_acq_peaks
   end
 
   assign o_done  = end_r[DONE_STAGES-1];
-  assign o_peak  = end_verify_r ? capture_result_r : list_result_r;
+  assign o_peak  = end_verify_r ? capture_result_r : list_out;
   assign o_noise = noise_result_r;
 
 `ifndef SYNTHESIS

@@ -159,6 +159,7 @@ module snf_dwell
   logic                               detect_start_r;
   logic           [    NUM_PEAKS-1:0] detect_mask;
   logic           [     THRESH_W-1:0] detect_thresh;
+  logic                               detect_flat_check;
   logic                               detect_eval_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [       PEAK_W-1:0] detect_eval_index;
@@ -353,6 +354,9 @@ module snf_dwell
     if (path_busy) detect_thresh = path_thresh;
   end
 
+  // Refuse flat cells at level 1 only, where a burst can still be filling the filter
+  assign detect_flat_check = !verify_busy && !path_busy && (i_cfg.acq_segments > 5'd1);
+
   snf_dwell_detect u_detect (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -362,6 +366,7 @@ module snf_dwell
       .i_noise_sum (result_r.noise_sum),
       .i_thresh    (detect_thresh),
       .i_window    (i_cfg.acq_window),
+      .i_flat_check(detect_flat_check),
       .o_eval_valid(detect_eval_valid),
       .o_eval_index(detect_eval_index),
       .o_eval_pass (detect_eval_pass),

@@ -15,6 +15,7 @@ module snf_dwell_detect
     input logic  [  NOISE_W-1:0] i_noise_sum,
     input logic  [ THRESH_W-1:0] i_thresh,
     input logic  [   OFFSET_W:0] i_window,
+    input logic                  i_flat_check,
 
     // One verdict per masked peak
     output logic              o_eval_valid,
@@ -82,7 +83,7 @@ module snf_dwell_detect
   assign compare_index = PEAK_W'(step_r - STEP_W'(FIRST_COMPARE_STEP));
   assign compare_valid = compare_step && i_mask[compare_index];
   assign compare_pass = compare_valid && i_peak[compare_index].valid && !thresh_overflow &&
-      (energy_product_r >= thresh_word);
+      (energy_product_r >= thresh_word) && !(i_flat_check && i_peak[compare_index].flat);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -421,6 +421,7 @@ package snf_pkg;
     logic                  valid;
     logic [ACQ_CELL_W-1:0] energy;
     cell_t                 location;
+    logic                  flat;
   } peak_t;
 
   typedef struct packed {

@@ -405,6 +405,11 @@ follow at once.
        least as high. Otherwise that entry leaves, and the new offset is
        inserted by rank when it beats the last entry or the list has room.
        Offsets do not wrap.
+   * - Flat flag of an entry
+     - Set when 32 times the entry's energy is below 3 times the sum of the
+       16 bins of the offset that started its run, that is, when the entry is
+       less than 1.5 times the mean bin of its offset. Computed in every mode
+       and low in every capture.
    * - Noise sum
      - Sum of all N x 16 final cells, 32 bits
    * - Capture (verify mode)
@@ -424,9 +429,9 @@ follow at once.
    * - ``mode``
      - Run mode of the command
    * - ``peak[i]``
-     - Search and path runs: peak list entry i. Verify runs: capture of
-       candidate i, with ``valid`` low for a candidate not in the mask or with
-       no offset in the window.
+     - Search and path runs: peak list entry i with its flat flag. Verify
+       runs: capture of candidate i, with ``valid`` low for a candidate not in
+       the mask or with no offset in the window.
    * - ``noise_sum``
      - Noise sum
    * - ``ref_phase``
@@ -561,8 +566,8 @@ register of ``snf_acq_peaks``.
 
 The testbench checks on its own the start latency, where every run begins, the
 spacing and reference of every dwell against its own slip integral and the
-rules above, every ``o_result`` field, the peak list, noise sum and captures
-against the final cells, that the signal (and a second path) is found at its
+rules above, every ``o_result`` field, the peak list with its flat flags,
+noise sum and captures against the final cells, that the signal (and a second path) is found at its
 offset and bin, and that ``done`` pulses once per result and never after an
 abort. The tests are listed in ``dv/unit/acq.tests`` and run with
 ``python3 dv/run_tests.py -k acq_``. Each takes under five seconds with its

@@ -175,6 +175,22 @@ L = ``acq_levels`` = 1 the round itself decides: channel control aborts the
 stream and hands off the strongest passing peak, the lower peak index on equal
 energies.
 
+At level 1 with M of 128 or more, a peak whose ``flat`` flag is set does not
+pass, whatever its energy. The engine sets the flag when the peak is less than
+1.5 times the mean of the 16 bins of its offset (see Results in the
+acquisition engine guide). A burst that has so far reached only the newest
+64-chip segment of the filter puts the same energy into every bin, so the
+strongest bin of its cell is picked by the noise and can lie several bins
+from the carrier, further than the FLL can pull in. Once the oldest segment
+holds about a quarter of its chips from the burst, the carrier bin of an
+M = 128 cell rises above 1.5 times the mean, and with every segment filled it
+reaches up to M/64 times the mean. A round whose only passing peaks are flat
+counts as a round with no pass, so the stream runs on and the path is tested
+again in a later round. With M = 64 the flag is ignored, because one segment
+has no Doppler resolution and every cell is flat. The verify levels do not
+test the flag, because their runs start after the round that found the
+candidate.
+
 In triggered mode with L of 2 or more, the engine cannot queue a verify run,
 so the search runs one round at a time. The legality rules reject this
 setting (rule 16), because the fixed reference lets a verify run find the
@@ -244,7 +260,12 @@ burst are in the filter. Detection of that round runs during the first dwell
 of the next round, and a queued level 2 starts at the end of that dwell (the
 last term 1 of the formula), followed by levels 3 to L with no gap.
 ``top_preamble_formula`` sweeps the gap between bursts across a round with the
-preamble at the formula's length.
+preamble at the formula's length. The flat rule of Search refuses only cells
+tested before the oldest segment holds the burst, and the formulas count the
+rounds from the end of the filter fill (their term M), so the rule does not
+lengthen them. It does take away the early hand-offs that a partly filled
+filter gave at a high chip SNR, which used to hide the hand-off time described
+below.
 
 The hand-off does not fit in the formulas at the worst alignment. From the
 end of the deciding run to the first chip of finger 0 the channel needs the
@@ -713,6 +734,12 @@ slack limit of a path slew, which are design values only.
    * - ``dwell_triggered``
      - Triggered mode with two levels: one run at a time, and the verify run
        moved by the gap
+   * - ``dwell_flat``
+     - At M = 128, a round whose only pass is flat must leave the stream
+       running, and in the next round a sharp peak must be handed off ahead
+       of a stronger flat one. At M = 64 a flat pass is handed off. With two
+       levels a flat pass must stay out of the level-2 verify mask, and a flat
+       flag in the level-2 result must be ignored.
    * - ``dwell_paths``, ``dwell_paths_short``
      - Path assignment, refusal of a path just below T\ :sub:`p` and of near
        and far paths, full fingers, pair release, main-finger change with
@@ -748,6 +775,12 @@ Limitations
   error in. ``top_dll_scurve_saturated`` runs the S-curve with the DLL off at
   the reset ``MAG_SHIFT`` and finds the zero crossing at +0.0007 chip.
 - The weaker finger of a pair is judged by ``lock_count`` alone.
+- The flat rule catches a cell whose signal sits in one segment when that
+  signal is well above the noise. Near the detection threshold the noise can
+  lift a flat cell above 1.5 times its mean and a random bin is handed off,
+  and noise can also refuse a filled M = 128 cell, which then waits for a
+  later round. With M of 256 or more, a cell with two or three filled segments
+  is not flat, and its bin comes from the wider main lobe of the shorter sum.
 - The path run placement uses the nominal two samples per chip from the main
   finger's latest chip to the run. At SF 65,536 the run starts up to 130,000
   samples later, so a chip-rate offset of 100 ppm moves the main path about

@@ -330,7 +330,7 @@ module tb_acq;
     end
     if (rst_n && result.done) begin
       results.push_back(result);
-      lists.push_back(u_dut.u_peaks.list_result_r);
+      lists.push_back(u_dut.u_peaks.list_out);
       results_seen++;
     end
     if (rst_n) check(!(done_r && result.done), "done longer than one cycle");
@@ -353,6 +353,8 @@ module tb_acq;
       int near = -1;
       int extend = -1;
       int place = NUM_PEAKS;
+      longint bin_sum = 0;
+      for (int k = 0; k < ACQ_BINS; k++) bin_sum += longint'(cell_at(group, o, k));
       if (!path_run) begin
         for (int k = 1; k < ACQ_BINS; k++) begin
           if (cell_at(group, o, k) > best) begin
@@ -396,6 +398,8 @@ module tb_acq;
       list[place].energy = ACQ_CELL_W'(best);
       list[place].location.offset = OFFSET_W'(o);
       list[place].location.bin = BIN_W'(bin);
+      // Flat when below 1.5 times the mean bin of its offset
+      list[place].flat = 32 * longint'(best) < 3 * bin_sum;
     end
   endtask
 

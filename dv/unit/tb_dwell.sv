@@ -931,7 +931,13 @@ module tb_dwell;
     p.energy = ACQ_CELL_W'(energy);
     p.location.offset = OFFSET_W'(offset);
     p.location.bin = BIN_W'(bin);
+    p.flat = 1'b0;
     return p;
+  endfunction
+
+  // A flat cell fails level 1 when M is 128 or more
+  function automatic bit flat_refused(input peak_t peak, input int level);
+    return level == 1 && cfg.acq_segments > 5'd1 && peak.flat;
   endfunction
 
   // Energy just above or below the level threshold for this noise sum
@@ -962,7 +968,9 @@ module tb_dwell;
                                        input logic [NUM_PEAKS-1:0] mask);
     int best = -1;
     for (int i = 0; i < NUM_PEAKS; i++) begin
-      if (mask[i] && r.peak[i].valid && passes(
+      if (mask[i] && r.peak[i].valid && !flat_refused(
+              r.peak[i], level
+          ) && passes(
               r.peak[i].energy, cfg.acq_window, cfg.level[level-1].thresh, r.noise_sum
           )) begin
         if (best < 0 || r.peak[i].energy > r.peak[best].energy) best = i;
@@ -975,7 +983,7 @@ module tb_dwell;
                                                          input logic [NUM_PEAKS-1:0] mask);
     logic [NUM_PEAKS-1:0] m = '0;
     for (int i = 0; i < NUM_PEAKS; i++) begin
-      m[i] = mask[i] && r.peak[i].valid &&
+      m[i] = mask[i] && r.peak[i].valid && !flat_refused(r.peak[i], level) &&
           passes(r.peak[i].energy, cfg.acq_window, cfg.level[level-1].thresh, r.noise_sum);
     end
     return m;
@@ -1317,6 +1325,96 @@ module tb_dwell;
     first_runs = acq_log.size();
     pulse_burst("start");
     end_burst_checked("uw_miss");
+  endtask
+
+  task automatic case_flat();
+    int chosen, flat_index, runs_before, previous;
+    longint noise;
+    plan_t  p;
+    cfg.acq_levels   = LEVEL_W'(1);
+    cfg.code_period  = CODE_PHASE_W'(31);
+    cfg.acq_segments = 5'd2;
+
+    // Round 0 passes on a flat cell alone, round 1 on a flat cell and a weaker sharp one
+    $display("[%0d] flat: M = 128, a flat pass, then a flat and a sharp pass", cyc);
+    p = single_detection(1, chosen);
+    p.result.peak[chosen].flat = 1'b1;
+    plan_q.push_back(p);
+    p = single_detection(1, chosen);
+    flat_index = (chosen + 1 + $urandom_range(NUM_PEAKS - 2)) % NUM_PEAKS;
+    p.result.peak[flat_index] = make_peak(
+        1,
+        int'(p.result.peak[chosen].energy) + 1 + $urandom_range(
+            200
+        ),
+        $urandom_range(
+            int'(cfg.acq_window) - 1
+        ),
+        $urandom_range(
+            15)
+    );
+    p.result.peak[flat_index].flat = 1'b1;
+    plan_q.push_back(p);
+    @(negedge clk);
+    ctrl.enable <= 1'b1;
+    wait_handoff(0, 20000);
+    expect_true(handoff_result_index() == 1, $sformatf(
+                "hand-off from result %0d, expected the second round", handoff_result_index()));
+    expect_true(acq_log.size() == 1 && acq_log[0].stream && boundary_count == 1,
+                "a flat pass left the stream");
+    check_handoff(handoff_result(), chosen);
+    pulse_burst("start");
+    wait_cycles($urandom_range(50, 5));
+    end_burst_checked("complete");
+
+    // With M = 64 every cell is flat, so a flat pass is handed off
+    $display("[%0d] flat: M = 64, a flat pass", cyc);
+    cfg.acq_segments = 5'd1;
+    previous = handoff_count;
+    p = single_detection(1, chosen);
+    p.result.peak[chosen].flat = 1'b1;
+    plan_q.push_back(p);
+    wait_handoff(previous, 20000);
+    check_handoff(handoff_result(), chosen);
+    pulse_burst("start");
+    wait_cycles($urandom_range(50, 5));
+    end_burst_checked("complete");
+
+    // Two levels: the flat cell is no candidate, and level 2 ignores the flag
+    $display("[%0d] flat: two levels, a flat and a sharp pass at level 1", cyc);
+    cfg.acq_segments = 5'd2;
+    cfg.acq_levels = LEVEL_W'(2);
+    cfg.level[1].dwells = ACQ_DWELLS_W'(3);
+    acq_open_ready_pct = 100;
+    noise = 1_000_000;
+    runs_before = acq_log.size();
+    previous = handoff_count;
+    p = make_plan(noise, 250, 0);
+    for (int i = 0; i < NUM_PEAKS; i++) p.result.peak[i] = make_peak(0, 0, 0, 0);
+    p.result.peak[0] = make_peak(1, edge_energy(cfg.level[0].thresh, noise, 1, 60), 40, 2);
+    p.result.peak[0].flat = 1'b1;
+    p.result.peak[1] = make_peak(1, edge_energy(cfg.level[0].thresh, noise, 1, 5), 90, 13);
+    plan_q.push_back(p);
+    p = make_plan(noise, 250, 0);
+    for (int i = 0; i < NUM_PEAKS; i++) p.result.peak[i] = make_peak(0, 0, 0, 0);
+    p.result.peak[1] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 1, 2), 91, 13);
+    p.result.peak[1].flat = 1'b1;
+    verify_plan_q.push_back(p);
+    wait_handoff(previous, 40000);
+    expect_true(acq_log.size() == runs_before + 2, $sformatf(
+                "%0d runs, expected 2", acq_log.size() - runs_before));
+    if (acq_log.size() == runs_before + 2) begin
+      expect_true(
+          acq_log[runs_before+1].mode == ACQ_RUN_VERIFY &&
+                  acq_log[runs_before+1].verify_mask == 8'b0000_0010 &&
+                  acq_log[runs_before+1].verify_location[1].offset == 90,
+          "level 2 not of the sharp candidate alone");
+    end
+    expect_true(false_alarm_count == 0, $sformatf("false alarms %0d, expected 0", false_alarm_count
+                ));
+    check_handoff(handoff_result(), 1);
+    pulse_burst("start");
+    end_burst_checked("complete");
   endtask
 
   task automatic case_bursts();
@@ -2035,15 +2133,16 @@ module tb_dwell;
     expect_true(state == CH_IDLE && !tracking, "not IDLE after reset");
 
     case (test_case)
-      "level1":   case_level1();
-      "tree3":    case_tree3();
-      "bursts":   case_bursts();
-      "lockloss": case_lockloss();
-      "disable":  case_disable();
-      "detect":   case_detect();
-      "paths":    case_paths();
-      "reload":   case_reload();
+      "level1":    case_level1();
+      "tree3":     case_tree3();
+      "bursts":    case_bursts();
+      "lockloss":  case_lockloss();
+      "disable":   case_disable();
+      "detect":    case_detect();
+      "paths":     case_paths();
+      "reload":    case_reload();
       "triggered": case_triggered();
+      "flat":      case_flat();
       default: begin
         $display("TEST FAILED: unknown case %s", test_case);
         $finish;
