@@ -939,6 +939,13 @@ dwells K_l, L levels, code period P and F chips of pull-in
 A 256-chip preamble works only at a high chip SNR, with M = 128, N = 64,
 K_1 = 1, L = 1, P of at most 32 chips and a pull-in of at most 32 chips.
 
+The last term of the periodic formula leaves N/2 chips for the hand-off, which
+itself takes up to about 200 chips at one sample per cycle (see Preamble
+length in the channel control guide). With N below about 400 the formulas
+therefore do not hold at the worst alignment of a burst against the search
+rounds. Finger 0 then starts inside the F chips of pull-in, and with the
+256-chip preamble above it can start after the unique word has begun.
+
 Long spreading factors
 ~~~~~~~~~~~~~~~~~~~~~~
 

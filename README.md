@@ -252,22 +252,23 @@ Acquisition and path search:
   path run is not seen in time, and the engine stops on its assertion
   `a_path_boundary`. The unit bench holds its commands back in that window.
 - `top_preamble_256`: every burst is acquired and handed off, and bursts 1
-  and 2 are right, but burst 0's frequency word is 4.7 bins off. Its
-  hand-off takes Doppler bin 5 for a carrier of 0, and 32 chips of pull-in
-  cannot remove that. The detecting cell (offset 18) holds the burst in its
-  newer 64-chip segment only. A probe of the segment sums in a scratch build
-  (not committed) reads 448 + 408j for the newer segment and 10 - 58j, the
-  noise level, for the older one, which one code period (62 samples) later
-  holds 223 + 126j in phase with the newer. With one of the two segments
-  empty, every bin carries the same signal energy, so the bin is set by the
-  noise in the empty segment (1,723 in bin 5 against 1,174 in the weakest
-  bin). The 16 energies match a floating-point DFT of the two probed sums,
-  so the FFT and the peak list do what is specified, and the fix belongs to
-  the search rule (for example a second level, or no hand-off of a bin from
-  a cell with an empty segment). The
-  hand-off also takes about 125 chips from the end of the detecting dwell to
-  finger 0's first chip, far more than the preamble formula's last term of
-  N/2 = 32 chips at N = 64.
+  and 2 are right, but burst 0's frequency word is 0.88 bins off. The cell
+  that used to hand off bin 5 for a carrier of 0 (the burst in its newer
+  64-chip segment only, 1,723 in bin 5) is now refused as flat at level 1
+  (`doc/units/dwell.rst`, Search), and the next round hands off bin 1 from a
+  cell whose older segment holds about 40 of its 64 chips. At M = 128 the
+  bins next to the carrier bin are only about 4% weaker in a filled cell, so
+  a bin either side is often taken, and 32 chips of pull-in do not remove a
+  whole bin. A finer carrier estimate at hand-off (between bins) or a longer
+  pull-in is needed; neither is built.
+- The preamble formulas leave N/2 chips for the hand-off, which takes about
+  125 chips from the end of the detecting dwell to finger 0's first chip in
+  `top_preamble_256` (rate 0.5) and up to about 200 chips at one sample per
+  cycle. With N below about 400 the formulas therefore do not hold at the
+  worst alignment of a burst against the search rounds (stated in
+  `doc/interface.rst`). For the 256-chip preamble, finger 0 can then start
+  after the unique word has begun. `top_preamble_256` does not sweep the
+  alignment.
 - No top-level test reaches a verification run that reloads its reference.
   The unit test `acq_verify_reload` covers it.
 
