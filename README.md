@@ -181,8 +181,20 @@ Time stamps and symbol timing:
 - `top_sf65536` (12,569 samples off) and `top_random_s1` (13,165) at
   SF 65,536 are still far off with the fine timing. They are not analysed
   further. `make target-long-sf` has not been rerun with the fine timing.
-- `top_random_s17` (SF 4,761) now fails first on a burst without a report
-  of its own, not on its time stamp.
+- `top_random_s17` (SF 4,761, chip SNR -11.83 dB) loses burst 1. No finger
+  ever passes a lock test there. By the lock rule of the finger guide, a
+  finger on the path sees a per-chip prompt power of about 0.08 of the AGC
+  target power with 64-chip dumps, below the reset `LOCK.THRESH` of 0x0030
+  (0.19), so every finger drops lock exactly 8 tests (4,096 samples; 4,125
+  measured) after it is assigned, and the channel cycles between TRACK and
+  REACQ with coasting fingers. Burst 0's unique word is never found. After
+  the reset inside burst 0 the same cycle carries on into burst 1, where
+  burst framing takes a unique-word match (0xff, no errors allowed) whose
+  soft values are all 1, in four hypotheses of equal correlation, 1,034
+  chips before burst 1's boundary. Burst 1's report is therefore 2,068.73
+  samples off and is not counted as its own. The lock threshold has to
+  follow the operating point, which neither the register default nor the
+  random test's configuration does; the fix is not made.
 - The symbol timing loop steps on noise. At the reset `stl_shift` of 4 its
   phase noise is close to the half-chip step threshold at low symbol SNR, so
   it walks a boundary that the alignment found exactly, and the time stamp
