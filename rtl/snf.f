@@ -20,6 +20,7 @@ rtl/snf_code_gen.sv
 rtl/snf_code_jump.sv
 rtl/snf_cordic.sv
 rtl/snf_dwell.sv
+rtl/snf_dwell_add.sv
 rtl/snf_dwell_aim.sv
 rtl/snf_dwell_compare.sv
 rtl/snf_dwell_detect.sv

@@ -55,7 +55,6 @@ module snf_dwell
   localparam int GUARD_W = $clog2(JUMP_CYCLES + 2);
   localparam int REACQ_COUNT_W = 16;
   localparam logic [PHASE_W-1:0] NOMINAL_FREQ = 32'h8000_0000;
-  localparam int HALF_W = INDEX_W / 2;
   localparam int SEGMENT_W = 5;
   localparam int SEGMENT_SAMPLES_W = 7;
   localparam int FENCE_MIN_SAMPLES = 640;
@@ -181,9 +180,6 @@ module snf_dwell
   // Search fence after a burst end
   fence_e                             fence_r;
   logic           [      INDEX_W-1:0] fence_end_r;
-  logic           [       HALF_W-1:0] fence_low_r;
-  logic                               fence_carry_r;
-  logic           [       HALF_W-1:0] fence_high_r;
   logic           [    SEGMENT_W-1:0] fence_segments;
   logic           [      INDEX_W-1:0] fence_index;
   logic                               fence_busy;
@@ -294,16 +290,22 @@ module snf_dwell
   assign fence_segments = (i_cfg.acq_segments < FENCE_SEGMENTS_MIN) ?
       FENCE_SEGMENTS_MIN : i_cfg.acq_segments;
   assign fence_busy = (fence_r == FENCE_HELD) || (fence_r == FENCE_LOW);
-  assign fence_index = {fence_high_r, fence_low_r};
 
   // Add the fence in two halves once the configuration has settled
+  snf_dwell_add u_fence_add (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_low  ((fence_r == FENCE_HELD) && (step_r == STEP_GEN_RESET)),
+      .i_high (fence_r == FENCE_LOW),
+      .i_a    (fence_end_r),
+      .i_b    (INDEX_W'({fence_segments, SEGMENT_SAMPLES_W'(0)})),
+      .o_sum  (fence_index)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fence_r       <= FENCE_OFF;
-      fence_end_r   <= '0;
-      fence_low_r   <= '0;
-      fence_carry_r <= 1'b0;
-      fence_high_r  <= '0;
+      fence_r     <= FENCE_OFF;
+      fence_end_r <= '0;
     end else if (go_idle) begin
       fence_r <= FENCE_OFF;
     end else if (go_end) begin
@@ -312,15 +314,10 @@ module snf_dwell
     end else begin
       case (fence_r)
         FENCE_HELD: begin
-          if (step_r == STEP_GEN_RESET) begin
-            {fence_carry_r, fence_low_r} <= {1'b0, fence_end_r[HALF_W-1:0]} +
-                (HALF_W + 1)'({fence_segments, SEGMENT_SAMPLES_W'(0)});
-            fence_r <= FENCE_LOW;
-          end
+          if (step_r == STEP_GEN_RESET) fence_r <= FENCE_LOW;
         end
         FENCE_LOW: begin
-          fence_high_r <= fence_end_r[INDEX_W-1:HALF_W] + HALF_W'(fence_carry_r);
-          fence_r      <= FENCE_READY;
+          fence_r <= FENCE_READY;
         end
         FENCE_READY: begin
           if (step_r == STEP_RUN && acq_load) fence_r <= FENCE_OFF;

@@ -57,12 +57,8 @@ module snf_dwell_handoff
 
   step_e                            step_r;
   logic  [             INDEX_W-1:0] index_r;
-  logic  [              HALF_W-1:0] centre_low_r;
-  logic                             centre_carry_r;
-  logic  [              HALF_W-1:0] centre_high_r;
-  logic  [              HALF_W-1:0] ahead_low_r;
-  logic                             ahead_carry_r;
-  logic  [              HALF_W-1:0] ahead_high_r;
+  logic  [             INDEX_W-1:0] centre;
+  logic  [             INDEX_W-1:0] ahead;
   logic  [             SLACK_W-1:0] elapsed_r;
   logic                             index_bit_r;
   logic  [               SLACK_W:0] slack_left_r;
@@ -73,9 +69,7 @@ module snf_dwell_handoff
   logic  [              WIDE_W-1:0] wide_r;
   logic  [             SHIFT_W-1:0] period_shift_r;
   logic  [$clog2(REDUCE_STEPS)-1:0] reduce_count_r;
-  logic  [              HALF_W-1:0] target_low_r;
-  logic                             target_carry_r;
-  logic  [              HALF_W-1:0] target_high_r;
+  logic  [             INDEX_W-1:0] target;
   logic  [              FREQ_W-1:0] freq_r;
   logic  [             SLACK_W-1:0] slack_r;
   logic                             ok_r;
@@ -102,6 +96,37 @@ module snf_dwell_handoff
   assign gap_small = (gap_high_r == '0) && (gap_low_r[HALF_W-1:0] != '1);
   assign gap_plus_one = {1'b0, gap_low_r[HALF_W-1:0]} + (HALF_W + 1)'(1);
   assign slack_far = {1'b0, ~gap_low_r[HALF_W-1:0]} + (HALF_W + 1)'(i_lead) + (HALF_W + 1)'(1);
+
+  // Chip centre s_c, index plus lead, and start index s_c + 2k, each in two halves
+  snf_dwell_add u_centre_add (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_low  (step_r == STEP_ADD_LOW),
+      .i_high (step_r == STEP_ADD_HIGH),
+      .i_a    (i_dwell_start),
+      .i_b    (INDEX_W'(i_offset)),
+      .o_sum  (centre)
+  );
+
+  snf_dwell_add u_ahead_add (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_low  (step_r == STEP_ADD_LOW),
+      .i_high (step_r == STEP_ADD_HIGH),
+      .i_a    (index_r),
+      .i_b    (INDEX_W'(i_lead)),
+      .o_sum  (ahead)
+  );
+
+  snf_dwell_add u_target_add (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_low  (step_r == STEP_TARGET_LOW),
+      .i_high (step_r == STEP_TARGET_HIGH),
+      .i_a    (centre),
+      .i_b    (INDEX_W'({k_r, 1'b0})),
+      .o_sum  (target)
+  );
 
   // Reduce modulo P one shifted period per step
   assign reduce_fits = (period_shift_r[SHIFT_W-1:WIDE_W] == '0) &&
@@ -148,21 +173,15 @@ module snf_dwell_handoff
         index_r <= i_index;
       end
       STEP_ADD_LOW: begin
-        {centre_carry_r, centre_low_r} <= {1'b0, i_dwell_start[HALF_W-1:0]} +
-            (HALF_W + 1)'(i_offset);
-        {ahead_carry_r, ahead_low_r} <= {1'b0, index_r[HALF_W-1:0]} + (HALF_W + 1)'(i_lead);
         wide_r <= WIDE_W'(i_ref_phase) + WIDE_W'(span_minus_one);
         freq_r <= i_centre + bin_word;
       end
-      STEP_ADD_HIGH: begin
-        centre_high_r <= i_dwell_start[INDEX_W-1:HALF_W] + HALF_W'(centre_carry_r);
-        ahead_high_r  <= index_r[INDEX_W-1:HALF_W] + HALF_W'(ahead_carry_r);
-      end
       STEP_SUB_LOW: begin
-        gap_low_r <= {1'b0, ahead_low_r} - {1'b0, centre_low_r};
+        gap_low_r <= {1'b0, ahead[HALF_W-1:0]} - {1'b0, centre[HALF_W-1:0]};
       end
       STEP_SUB_HIGH: begin
-        gap_high_r <= ahead_high_r - centre_high_r - HALF_W'(gap_low_r[HALF_W]);
+        gap_high_r <= ahead[INDEX_W-1:HALF_W] - centre[INDEX_W-1:HALF_W] -
+            HALF_W'(gap_low_r[HALF_W]);
       end
       STEP_CHOOSE: begin
         // k = ceil(d / 2) when d > 0, else 0 and the slack is lead - d
@@ -182,13 +201,9 @@ module snf_dwell_handoff
         end
       end
       STEP_TARGET_LOW: begin
-        {target_carry_r, target_low_r} <= {1'b0, centre_low_r} + {k_r[HALF_W-2:0], 1'b0};
         wide_r <= wide_r + WIDE_W'(k_r);
         period_shift_r <= SHIFT_W'({i_period, (REDUCE_STEPS - 1)'(0)});
         reduce_count_r <= ($clog2(REDUCE_STEPS))'(REDUCE_STEPS - 1);
-      end
-      STEP_TARGET_HIGH: begin
-        target_high_r <= centre_high_r + HALF_W'(target_carry_r) + HALF_W'(k_r[HALF_W-1]);
       end
       STEP_REDUCE: begin
         if (reduce_fits) wide_r <= reduce_sub;
@@ -203,7 +218,7 @@ module snf_dwell_handoff
   assign o_done        = done_r;
   assign o_ok          = ok_r;
   assign o_phase       = wide_r[CODE_PHASE_W-1:0];
-  assign o_start_index = {target_high_r, target_low_r};
+  assign o_start_index = target;
   assign o_freq        = freq_r;
 
   // Count samples since the arithmetic read the index

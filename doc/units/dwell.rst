@@ -38,6 +38,9 @@ machine does meanwhile.
    * - ``snf_dwell_handoff``
      - Start index, jump phase and carrier word of a candidate, and the slack
        left to its start index
+   * - ``snf_dwell_add``
+     - Sample index add in two 24-bit halves, for the search fence and the
+       hand-off arithmetic
    * - ``snf_dwell_compare``
      - Delay of a path behind a finger, modulo the code period
    * - ``snf_dwell_slew``
@@ -667,6 +670,8 @@ Assertions
      - No start while a sub-unit is busy
    * - ``a_phase_reduced``
      - The jump phase is below the code period
+   * - ``a_low_first`` (``snf_dwell_add``)
+     - The high half of an index add follows its low half in the next cycle
 
 Verification
 ------------

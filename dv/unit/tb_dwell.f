@@ -1,4 +1,5 @@
 rtl/snf_pkg.sv
+rtl/snf_dwell_add.sv
 rtl/snf_dwell_detect.sv
 rtl/snf_dwell_handoff.sv
 rtl/snf_dwell_path.sv
