@@ -496,6 +496,10 @@ module tb_acq;
     return last;
   endfunction
 
+  function automatic logic [NUM_PEAKS-1:0] flat_bits(input acq_result_t r);
+    for (int i = 0; i < NUM_PEAKS; i++) flat_bits[i] = r.peak[i].valid && r.peak[i].flat;
+  endfunction
+
   // Check one result against the final cells of its group and its run
   task automatic check_result(input int k, input cell_t [NUM_PEAKS-1:0] locations,
                               input logic [NUM_PEAKS-1:0] mask);
@@ -547,8 +551,9 @@ module tb_acq;
       end
     end
     $fdisplay(fd_rtl, "noise %0d %0d", r, got.noise_sum);
-    $display("[%0d] result %0d: run %0d %s, last dwell at %0d ref %0d, noise %0d", cycle, k, r,
-             got.mode.name(), got.dwell_start, got.ref_phase, got.noise_sum);
+    $display("[%0d] result %0d: run %0d %s, last dwell at %0d ref %0d, noise %0d, %0d flat", cycle,
+             k, r, got.mode.name(), got.dwell_start, got.ref_phase, got.noise_sum,
+             $countones(flat_bits(got)));
   endtask
 
   // Where the signal should be in a result, or -1 when its hypothesis is outside the window
