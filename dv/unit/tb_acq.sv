@@ -330,7 +330,7 @@ module tb_acq;
     end
     if (rst_n && result.done) begin
       results.push_back(result);
-      lists.push_back(u_dut.u_peaks.list_result_r);
+      lists.push_back(u_dut.u_peaks.list_out);
       results_seen++;
     end
     if (rst_n) check(!(done_r && result.done), "done longer than one cycle");
@@ -353,6 +353,8 @@ module tb_acq;
       int near = -1;
       int extend = -1;
       int place = NUM_PEAKS;
+      longint bin_sum = 0;
+      for (int k = 0; k < ACQ_BINS; k++) bin_sum += longint'(cell_at(group, o, k));
       if (!path_run) begin
         for (int k = 1; k < ACQ_BINS; k++) begin
           if (cell_at(group, o, k) > best) begin
@@ -396,6 +398,8 @@ module tb_acq;
       list[place].energy = ACQ_CELL_W'(best);
       list[place].location.offset = OFFSET_W'(o);
       list[place].location.bin = BIN_W'(bin);
+      // Flat when below 1.5 times the mean bin of its offset
+      list[place].flat = 32 * longint'(best) < 3 * bin_sum;
     end
   endtask
 
@@ -492,6 +496,10 @@ module tb_acq;
     return last;
   endfunction
 
+  function automatic logic [NUM_PEAKS-1:0] flat_bits(input acq_result_t r);
+    for (int i = 0; i < NUM_PEAKS; i++) flat_bits[i] = r.peak[i].valid && r.peak[i].flat;
+  endfunction
+
   // Check one result against the final cells of its group and its run
   task automatic check_result(input int k, input cell_t [NUM_PEAKS-1:0] locations,
                               input logic [NUM_PEAKS-1:0] mask);
@@ -543,8 +551,9 @@ module tb_acq;
       end
     end
     $fdisplay(fd_rtl, "noise %0d %0d", r, got.noise_sum);
-    $display("[%0d] result %0d: run %0d %s, last dwell at %0d ref %0d, noise %0d", cycle, k, r,
-             got.mode.name(), got.dwell_start, got.ref_phase, got.noise_sum);
+    $display("[%0d] result %0d: run %0d %s, last dwell at %0d ref %0d, noise %0d, %0d flat", cycle,
+             k, r, got.mode.name(), got.dwell_start, got.ref_phase, got.noise_sum,
+             $countones(flat_bits(got)));
   endtask
 
   // Where the signal should be in a result, or -1 when its hypothesis is outside the window
