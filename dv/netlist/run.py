@@ -107,7 +107,10 @@ def run_top_test(name: str, netlist: Path, unit: str | None) -> bool:
                  for b in bench],
                str(flat), str(MACROS)]
     step("verilator tb_top", command, work / "verilator.log", TOP_BUILD_TIMEOUT_S)
-    step("compile tb_top", ["make", "-C", str(work / "obj"), "-f", "Vtb_top.mk", "-j", "2"],
+    # Compile without optimization, because at the default -Os the C++ of the
+    # whole-top netlist takes hours. A short test still runs in minutes.
+    step("compile tb_top", ["make", "-C", str(work / "obj"), "-f", "Vtb_top.mk", "-j", "2",
+                            "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"],
          work / "compile.log", TOP_BUILD_TIMEOUT_S)
     text = step(f"tb_top {name}", [str(work / "obj" / "Vtb_top"), *plusargs],
                 work / f"{name}.log", TOP_RUN_TIMEOUT_S, check_rc=False)
