@@ -6,8 +6,8 @@
 #   make format-check  verible-verilog-format --verify on rtl/ and dv/
 #   make mutants       dv/mutants/run.py on the mutant table (ID=ids, UNIT=units, J=jobs)
 #   make coverage      unit tests with line, branch and cover-property coverage
-#                      into build/coverage/, the random tb_top seeds with
-#                      covergroups into build/coverage_top/, then
+#                      into build/coverage/, the random and event tb_top tests
+#                      with covergroups into build/coverage_top/, then
 #                      dv/coverage/report.py
 #   make regress       200 random tb_top seeds (dv/top/regress.py, SEEDS=, J=)
 #   make formal        SymbiYosys jobs in dv/formal/ (dv/formal/run.py)
@@ -73,10 +73,11 @@ mutants:
 
 # Line and branch coverage come from the unit benches, which reach every RTL
 # file. With line coverage tb_top takes over 20 minutes to compile, so it is
-# built with user coverage alone and runs the random seeds for the test plan's
-# covergroups.
+# built with user coverage alone and runs the random seeds and the directed
+# event tests for the test plan's covergroups.
 COV_FLAGS := --coverage-line --coverage-user --output-split 4000 --output-split-cfuncs 400
 COV_TOP_FLAGS := --coverage-user
+COV_TOP_TESTS := -k top_random_ -k top_event_
 
 .PHONY: coverage formal formal-faults regress
 coverage:
@@ -85,10 +86,10 @@ coverage:
 	@SNF_BUILD=build/coverage SNF_VERILATOR_EXTRA="$(COV_FLAGS)" \
 	  python3 dv/run_tests.py -x top_ -x plant_ -j $(or $(J),4) | tee build/coverage/run_tests.log; \
 	  echo "[coverage] test run exit status $${PIPESTATUS[0]}"
-	@echo "[coverage] random tb_top seeds with $(COV_TOP_FLAGS) into build/coverage_top/"
+	@echo "[coverage] random and event tb_top tests with $(COV_TOP_FLAGS) into build/coverage_top/"
 	@rm -rf build/coverage_top && mkdir -p build/coverage_top
 	@SNF_BUILD=build/coverage_top SNF_VERILATOR_EXTRA="$(COV_TOP_FLAGS)" \
-	  python3 dv/run_tests.py -k top_random_ -j $(or $(J),4) | tee build/coverage_top/run_tests.log; \
+	  python3 dv/run_tests.py $(COV_TOP_TESTS) -j $(or $(J),4) | tee build/coverage_top/run_tests.log; \
 	  echo "[coverage] tb_top run exit status $${PIPESTATUS[0]}"
 	python3 dv/coverage/report.py build/coverage build/coverage_top
 

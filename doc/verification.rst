@@ -145,6 +145,7 @@ the module ``tb_top``. Bulk stimulus uses ``$urandom`` seeded from ``+seed``.
        explains
    * - ``tb_coverage``
      - Covergroups of the test plan's cover points, sampled by the random test
+       and the event tests
 
 The channel evaluates the RRC-shaped chip waveform at each sample time, which
 is fractional resampling with an ideal interpolator. A chip-rate offset of
@@ -190,6 +191,15 @@ apply (every new round is a boundary), then reads ``FALSE_ALARMS``. With a
 second level that never passes (``+levels=2 +t2=ffff``), every level-1 crossing
 of the peak list is a false alarm, so the test prints the crossings per cell
 (N x 16 cells per round).
+
+``+test=event`` runs one directed event, named by ``+event``, on a
+configuration given by plusargs: ``levels``, ``ppm``, ``abort``, ``decoy``,
+``overflow``, ``lost``, ``reset_between`` or ``reload``. These are the events
+that the random seeds draw but reach only where a burst has already failed.
+Each test samples its configuration, events, reports and polled states into
+the covergroups, and checks what the interface specification requires after
+the event (see the test plan). ``+k4`` to ``+k8`` and ``+t4`` to ``+t8`` set
+the dwells and thresholds of levels 4 to 8.
 
 A cycle watchdog ends a hung test with ``TEST FAILED: watchdog``. Every test
 prints its progress and counts its checks, and a test with no checks fails.
@@ -495,6 +505,48 @@ Test plan
      - ``plant_dqpsk_sf16``, ``plant_dbpsk_stored``
      - ideal receiver BER within a 4-sigma interval of theory, allowing
        0.1 dB for the plant's pulse table and quantizer
+   * - Dwell tree of four levels of one dwell each
+     - ``top_event_levels4``
+     - ``VERIFY`` seen while polling, every burst received
+   * - Chip rate exactly -200 ppm, SF 16
+     - ``top_event_ppm_minus200``
+     - every burst received, at least one of them long enough for a
+       repeated sample
+   * - ``CTRL.ENABLE`` cleared halfway through a burst's data, with an update
+       request pending
+     - ``top_event_abort``
+     - report status 2 with truncation code 3 and fewer symbols than
+       programmed, the pending set applied at once, ``IDLE``, the
+       ``TRUNCATED`` interrupt, the next burst whole at the new data length
+   * - Decoy burst with an inverted unique word and one data symbol, then a
+       real burst
+     - ``top_event_decoy``
+     - decoy not delivered, at most one report of its own (unique-word miss
+       or truncation code 2, no data, words 2 to 4 at 0) with its interrupt,
+       the real burst whole
+   * - Sink stalled over a burst of more than 1,024 data words (FIFO full)
+     - ``top_event_overflow``
+     - report status 2 with code 1, at least 1,019 data words before the
+       overflow, the symbol count of the delivered words, ``DROPPED_WORDS``
+       equal to the rest of the burst's words, the ``OVERFLOW`` and
+       ``TRUNCATED`` interrupts, the next burst whole
+   * - Sink stalled over two bursts, so the second finds no report room
+     - ``top_event_lost``
+     - the first burst as above, one summary (status 3, code 4, the lost
+       sequence number, count 1) before the third burst's report,
+       ``LOST_BURSTS`` 1 and none of the lost burst's words in
+       ``DROPPED_WORDS``, the ``LOST_BURST`` interrupt, the third burst whole
+   * - Reset between bursts at one sample per cycle
+     - ``top_event_reset_between``
+     - outputs in reset, ``ID`` and a sample in the first cycle after it,
+       registers and statistics at their reset values, no stream word, the
+       next burst received as sequence 0
+   * - Verification levels placed from idle with a reloaded reference:
+       N = 64, M = 128, L = 3 with one dwell a level, period 127, one sample
+       per cycle, 1,024 chips of preamble margin
+     - ``top_event_verify_reload``
+     - a stay in ``VERIFY`` of at least the long start of 576 samples, no
+       false alarm, the burst received
    * - Scoreboard accepts a correct stream and catches planted faults
      - ``plant_scoreboard_self``
      - a flipped bit, a repeated burst, a sequence gap, a stamp 3 samples
@@ -504,9 +556,11 @@ Cover points
 ~~~~~~~~~~~~
 
 The directed tests above create their conditions by construction. The random
-test samples the test plan's cover points into the covergroups of
-``tb_coverage`` (``dv/top/tb_coverage.svh``), and ``make coverage`` reports
-every bin as hit or missed. A bin that is never hit is listed as missed, not
+test and the ``top_event_*`` tests sample the test plan's cover points into
+the covergroups of ``tb_coverage`` (``dv/top/tb_coverage.svh``), and
+``make coverage`` reports every bin as hit or missed. An event test sorts its
+configuration into the classes of the random draw, with its SNR margin taken
+over the same operating point. A bin that is never hit is listed as missed, not
 dropped.
 
 .. list-table::
@@ -1462,8 +1516,9 @@ Run ``make coverage`` to rebuild every unit bench into ``build/coverage/``
 with Verilator's ``--coverage-line`` and ``--coverage-user`` and run every
 test except the top-level and plant tests. The target then builds ``tb_top``
 into ``build/coverage_top/`` with ``--coverage-user`` alone, because with line
-coverage it takes over 20 minutes to compile, and runs the random seeds
-``top_random_s1`` to ``top_random_s20`` for the covergroups. It merges the
+coverage it takes over 20 minutes to compile, and runs the random seeds and
+the ``top_event_*`` tests for the covergroups (``COV_TOP_TESTS`` in the
+``Makefile``). It merges the
 data of both runs with ``verilator_coverage`` and prints the report of
 ``dv/coverage/report.py``. Line and branch points are counted only in
 ``rtl/`` and come from the unit benches. A point of a source line is hit when
@@ -1485,9 +1540,9 @@ exclusion, and the report prints the number of excluded points per file.
 The report also lists the RTL's cover properties with their hit counts, from
 the unit benches and ``tb_top`` together, and the rows of the test plan. A
 test plan row is counted as hit when every test named in it passed in the
-same run. The directed top-level and plant tests are not part of the coverage
-run, so their rows are reported as not run there, and the random row is hit
-only when both seeds it names pass.
+same run. The other directed top-level tests and the plant tests are not part of the
+coverage run, so their rows are reported as not run there, and the random row
+is hit only when both seeds it names pass.
 
 The ten bins that the twenty seeds missed in the last run are: L of 4 to 8,
 exactly -200 ppm, an abort inside a burst, a decoy burst, FIFO full, a lost

@@ -36,6 +36,10 @@ class tb_scoreboard;
   // Status, truncation code and finger mask of every report, for coverage
   int report_log[$];
 
+  // Every report in order (word w in bits 64w+63:64w) with the data words before it
+  logic [REPORT_WORDS*STREAM_BITS-1:0] history[$];
+  int history_words[$];
+
   function new(tb_settings settings, tb_channel channel, tb_front_end front_end, tb_axis_sink sink,
                tb_code code);
     this.settings = settings;
@@ -143,6 +147,8 @@ class tb_scoreboard;
     string name = $sformatf("burst seq %0d", seq_number);
     reports++;
     report_log.push_back((status << 16) | (trunc << 8) | mask);
+    history.push_back({report[4], report[3], report[2], report[1], report[0]});
+    history_words.push_back(data_words);
 
     // Fields that are 0 in every report
     tb_log::check(report[0][63:52] == 0 && report[3][63:62] == 0 && report[4][63:16] == 0,

@@ -579,6 +579,7 @@ module tb_top;
   endtask
 
   `include "tb_top_random.svh"
+  `include "tb_top_events.svh"
 
   initial begin
     settings = new();
@@ -591,6 +592,7 @@ module tb_top;
     // Plan the bursts and write the truth
     if (settings.test == "apb") channel.total_samples = 0;
     else if (settings.test == "random") plan_random();
+    else if (settings.test == "event") plan_event();
     else plan(settings.bursts, settings.later_data);
     channel.write_truth({settings.dir, "chan_truth.txt"}, code);
     front_end.open({settings.dir, "chan_samples.txt"});
@@ -628,6 +630,7 @@ module tb_top;
       "scurve": run_scurve();
       "random": run_random();
       "noise": run_noise();
+      "event": run_event();
       default: tb_log::fail($sformatf("unknown test %s", settings.test));
     endcase
 

@@ -84,6 +84,7 @@ package tb_top_pkg;
   localparam int IRQ_TRUNCATED = 2;
   localparam int IRQ_LOST_BURST = 3;
   localparam int IRQ_CFG_ERROR = 4;
+  localparam int IRQ_OVERFLOW = 5;
   localparam int IRQ_HANDOFF = 7;
 
   // Channel states

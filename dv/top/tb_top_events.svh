@@ -1,0 +1,502 @@
+// Directed event tests, included in tb_top
+
+string event_name = "";
+bit event_polling = 0;
+int verify_visits = 0;
+longint verify_entry = 0;
+longint longest_verify = 0;
+
+// Lay out the bursts of an event test; the decoy test leads with an inverted unique word
+function automatic void plan_event();
+  logic [127:0] pattern = settings.uw_pattern;
+  void'($value$plusargs("event=%s", event_name));
+  if (event_name != "decoy") begin
+    plan(settings.bursts, settings.later_data);
+    return;
+  end
+  settings.uw_pattern = ~pattern;
+  channel.add(transmitter.make(0, 1), settings.first_gap_chips);
+  settings.uw_pattern = pattern;
+
+  // Leave the decoy's unique-word timeout before the real burst
+  channel.add(transmitter.make(1, settings.data_symbols),
+              settings.gap_chips + settings.uw_timeout * settings.sf);
+  channel.total_samples += 4096 + 2 * settings.sf;
+endfunction
+
+// Sort a directed configuration into the classes of the random draw
+function automatic void sample_directed_config();
+  tb_random probe = new(settings);
+  real acq_point = probe.acquisition_point() + tb_random::ACQ_LOSS_DB;
+  real ber_point = tb_random::ebn0_for_ber(
+      1.0e-3, settings.dqpsk
+  ) - tb_random::db(
+      real'(settings.sf) / settings.bits_per_symbol()
+  ) + tb_random::BER_LOSS_DB;
+  probe.data_first = settings.data_symbols;
+  probe.data_later = settings.later_data;
+  probe.preamble_kind = settings.exact_preamble ? "formula" : "formula plus margin";
+  probe.margin_db = settings.snr_db - (acq_point > ber_point ? acq_point : ber_point);
+  coverage.sample_config(settings, probe);
+endfunction
+
+// Poll STATUS for the state cover points and the longest stay in VERIFY
+task automatic poll_channel();
+  logic [31:0] value;
+  int previous = -1;
+  while (event_polling) begin
+    int state;
+    registers.read_stat(REG_STATUS, value);
+    state = int'(value[2:0]);
+    coverage.sample_state(previous, state);
+    if (state == int'(STATE_VERIFY) && previous != int'(STATE_VERIFY)) begin
+      verify_visits++;
+      verify_entry = front_end.next_index;
+    end
+    if (state != int'(STATE_VERIFY) && previous == int'(STATE_VERIFY)
+        && front_end.next_index - verify_entry > longest_verify)
+      longest_verify = front_end.next_index - verify_entry;
+    previous = state;
+    wait_cycles(4);
+  end
+endtask
+
+task automatic start_polling();
+  event_polling = 1;
+  fork
+    poll_channel();
+    watch_reports();
+  join_none
+endtask
+
+task automatic stop_polling();
+  event_polling = 0;
+  wait_cycles(16);
+  watch_pending_reports();
+endtask
+
+// Report fields
+function automatic logic [63:0] report_word(int index, int word);
+  return scoreboard.history[index][STREAM_BITS*word+:STREAM_BITS];
+endfunction
+
+function automatic int report_status(int index);
+  logic [STREAM_BITS-1:0] word = report_word(index, 0);
+  return int'(word[39:32]);
+endfunction
+
+function automatic int report_code(int index);
+  logic [STREAM_BITS-1:0] word = report_word(index, 0);
+  return int'(word[47:40]);
+endfunction
+
+function automatic int report_sequence(int index);
+  logic [STREAM_BITS-1:0] word = report_word(index, 0);
+  return int'(word[31:0]);
+endfunction
+
+function automatic int report_symbols(int index);
+  logic [STREAM_BITS-1:0] word = report_word(index, 1);
+  return int'(word[31:0]);
+endfunction
+
+// History index of the report with this sequence number, -1 when there is none
+function automatic int find_report(int sequence_number, int first);
+  for (int i = first; i < scoreboard.history.size(); i++)
+  if (report_status(i) != REPORT_LOST && report_sequence(i) == sequence_number) return i;
+  return -1;
+endfunction
+
+function automatic int burst_report(int burst, int first = 0);
+  if (channel.bursts[burst].matched == 0) return -1;
+  return find_report(channel.bursts[burst].seq_number, first);
+endfunction
+
+task automatic expect_irq(int bit_index, string name);
+  logic [31:0] value;
+  registers.read_stat(REG_IRQ_STATUS, value);
+  tb_log::check(value[bit_index], $sformatf("IRQ_STATUS.%s not set", name));
+endtask
+
+task automatic finish_bursts(int first_burst);
+  bit open;
+  drain(first_burst);
+  stop_polling();
+  read_open(open);
+  scoreboard.final_checks(first_burst, channel.bursts.size() - 1, open);
+  check_statistics(open);
+endtask
+
+task automatic expect_complete(int burst);
+  tb_log::check(channel.bursts[burst].matched == 1 && channel.bursts[burst].complete, $sformatf(
+                "burst %0d not delivered complete after the event", burst));
+endtask
+
+// Dwell tree of four or more levels: every burst passes through VERIFY and is received
+task automatic event_levels();
+  tb_log::check(settings.levels >= 4, $sformatf("%0d levels, the test needs 4 to 8", settings.levels
+                ));
+  start_traffic(settings.data_symbols);
+  finish_bursts(0);
+  tb_log::check(verify_visits > 0, "VERIFY never seen with a dwell tree of 4 or more levels");
+  for (int b = 0; b < channel.bursts.size(); b++) expect_complete(b);
+  tb_log::note($sformatf(
+               "levels: %0d visits to VERIFY, longest %0d samples", verify_visits, longest_verify));
+endtask
+
+// Chip rate at -200 ppm: every burst received with at least one repeated sample inside it
+task automatic event_ppm();
+  int slid = 0;
+  start_traffic(settings.data_symbols);
+  finish_bursts(0);
+  for (int b = 0; b < channel.bursts.size(); b++) begin
+    tb_burst item = channel.bursts[b];
+    real first = channel.data_time(
+        item, 0
+    ) - settings.uw_length * settings.sf * channel.chip_period;
+    real last = channel.data_time(item, 0) + item.data_symbols * settings.sf * channel.chip_period;
+    real slips = (last - first) * (settings.ppm < 0.0 ? -settings.ppm : settings.ppm) * 1.0e-6;
+    expect_complete(b);
+    if (item.complete && slips >= 1.0) begin
+      slid++;
+      coverage.sample_event(
+          settings.ppm > 0.0 ? tb_coverage::EVENT_SKIP_MID_DWELL
+                                               : tb_coverage::EVENT_REPEAT_MID_DWELL);
+    end
+  end
+  tb_log::check(slid > 0, "no delivered burst was long enough to slide by a whole sample");
+endtask
+
+// CTRL.ENABLE cleared halfway through burst 0's data with an update pending
+task automatic event_abort();
+  logic [31:0] value;
+  bit in_burst;
+  int index;
+  longint halfway = longint'(channel.data_time(
+      channel.bursts[0], 0
+  ) + settings.data_symbols * settings.sf);
+  settings.allow_truncation = 1;
+  start_traffic(settings.data_symbols);
+  wait_sample(halfway);
+  registers.read_stat(REG_STATUS, value);
+  in_burst = value[STATUS_IN_BURST];
+  tb_log::check(in_burst, "burst 0 not in progress halfway through its data");
+
+  // Request the next burst's length, then abort
+  apb.write_ok(REG_DATA_SYMBOLS, 32'(settings.later_data));
+  apb.write_ok(REG_UPDATE, 32'h1 << UPDATE_REQUEST);
+  registers.read_stat(REG_STATUS, value);
+  tb_log::check(value[STATUS_UPDATE_PENDING], "update requested inside the burst is not pending");
+  apb.write_ok(REG_CTRL, 32'h0);
+  registers.read_stat(REG_STATUS, value);
+  tb_log::check(!value[STATUS_UPDATE_PENDING], "pending set not applied after the abort");
+  wait_cycles(8);
+  registers.read_stat(REG_STATUS, value);
+  tb_log::check(value[2:0] == STATE_IDLE && !value[STATUS_IN_BURST], $sformatf(
+                "STATUS 0x%04h after the abort, expected IDLE outside a burst", value[15:0]));
+  if (in_burst) coverage.sample_event(tb_coverage::EVENT_ABORT_IN_BURST);
+
+  // Enable again once the filter no longer holds the rest of burst 0, which would be a new hand-off
+  wait_sample(end_sample(0) + 4 * settings.filter_chips());
+  apb.write_ok(REG_CTRL, 32'h1 << CTRL_ENABLE);
+  tb_log::note($sformatf(
+               "channel disabled at sample %0d, enabled again at %0d", halfway, front_end.next_index
+               ));
+  finish_bursts(0);
+
+  // Expect the aborted report, then the next burst whole at the new length
+  index = burst_report(0);
+  tb_log::check(index >= 0, "burst 0 has no report after the abort");
+  if (index >= 0) begin
+    tb_log::check(report_status(index) == REPORT_TRUNCATED && report_code(index) == TRUNC_ABORT,
+                  $sformatf(
+                  "burst 0 report status %0d code %0d, expected 2 and 3",
+                  report_status(
+                      index
+                  ),
+                  report_code(
+                      index
+                  )
+                  ));
+    tb_log::check(
+        report_symbols(index) > 0 && report_symbols(index) < settings.data_symbols, $sformatf(
+        "aborted burst reports %0d of %0d symbols", report_symbols(index), settings.data_symbols));
+  end
+  expect_irq(IRQ_TRUNCATED, "TRUNCATED");
+  for (int b = 1; b < channel.bursts.size(); b++) expect_complete(b);
+endtask
+
+// Smallest distance between the unique word and a window of the decoy's own bits
+function automatic int decoy_distance();
+  int bits = settings.uw_bits();
+  int step = settings.bits_per_symbol();
+  bit stream[$];
+  int smallest = bits;
+  for (int i = 0; i < bits; i++) stream.push_back(1'b0);
+  foreach (channel.bursts[0].uw_bits[i]) stream.push_back(channel.bursts[0].uw_bits[i]);
+  foreach (channel.bursts[0].data_bits[i]) stream.push_back(channel.bursts[0].data_bits[i]);
+  for (int start = 0; start + bits <= stream.size(); start += step) begin
+    int distance = 0;
+    for (int i = 0; i < bits; i++) distance += (stream[start+i] != settings.uw_pattern[i]);
+    if (distance < smallest) smallest = distance;
+  end
+  return smallest;
+endfunction
+
+// A decoy with an inverted unique word: at most a miss or a timeout with no data, then a real burst
+task automatic event_decoy();
+  int distance = decoy_distance();
+  int unmatched = 0;
+  int real_index;
+  tb_log::check(distance > settings.uw_max_err, $sformatf(
+                "decoy holds the unique word within %0d errors", distance));
+  start_traffic(settings.data_symbols);
+  finish_bursts(1);
+  tb_log::check(channel.bursts[0].matched == 0,
+                "decoy burst with an inverted unique word delivered");
+  if (channel.bursts[0].matched == 0) coverage.sample_event(tb_coverage::EVENT_DECOY_BURST);
+  expect_complete(1);
+  real_index = burst_report(1);
+  foreach (scoreboard.history[i]) begin
+    if (i == real_index) continue;
+    unmatched++;
+    tb_log::check((report_status(i) == REPORT_UW_MISS && report_code(i
+                  ) == TRUNC_NONE) || (report_status(i) == REPORT_TRUNCATED && report_code(i
+                  ) == TRUNC_REACQ), $sformatf(
+                  "decoy report status %0d code %0d, expected a unique-word miss or code 2",
+                  report_status(
+                      i
+                  ),
+                  report_code(
+                      i
+                  )
+                  ));
+    tb_log::check(report_symbols(i) == 0 && scoreboard.history_words[i] == 0, $sformatf(
+                  "decoy report with %0d symbols", report_symbols(i)));
+    tb_log::check(report_word(i, 2) == 0 && report_word(i, 3) == 0 && report_word(i, 4) == 0,
+                  "decoy report before a unique word has words 2 to 4 set");
+    expect_irq(report_status(i) == REPORT_UW_MISS ? IRQ_UW_MISS : IRQ_TRUNCATED, report_status(i
+               ) == REPORT_UW_MISS ? "UW_MISS" : "TRUNCATED");
+  end
+  tb_log::check(unmatched <= 1, $sformatf("%0d reports besides the real burst's", unmatched));
+  tb_log::note($sformatf("decoy: distance %0d, %0d reports of its own", distance, unmatched));
+endtask
+
+// Data words a burst of this length fills
+function automatic int burst_words(int symbols);
+  return (symbols * settings.bits_per_symbol() + KEEP_BITS - 1) / KEEP_BITS;
+endfunction
+
+// Sink stalled until a sample, then released
+task automatic stall_until(longint index);
+  longint from = cycle;
+  sink.stalled = 1;
+  wait_sample(index);
+  sink.stalled = 0;
+  tb_log::note($sformatf(
+               "sink released at sample %0d after %0d cycles", front_end.next_index, cycle - from));
+  if (cycle - from >= 20000) coverage.sample_event(tb_coverage::EVENT_LONG_STALL);
+endtask
+
+// Check burst 0's overflow report against DROPPED_WORDS
+task automatic expect_overflow();
+  logic [31:0] dropped;
+  int index = burst_report(0);
+  int words;
+  registers.read_stat(REG_STAT_DROPPED_WORDS, dropped);
+  if (dropped > 0) coverage.sample_event(tb_coverage::EVENT_FIFO_FULL);
+  tb_log::check(index >= 0, "burst 0 has no report after the overflow");
+  if (index < 0) return;
+  words = scoreboard.history_words[index];
+  tb_log::check(report_status(index) == REPORT_TRUNCATED && report_code(index) == TRUNC_OVERFLOW,
+                $sformatf(
+                "burst 0 report status %0d code %0d, expected 2 and 1",
+                report_status(
+                    index
+                ),
+                report_code(
+                    index
+                )
+                ));
+  tb_log::check(words >= FIFO_WORDS - REPORT_WORDS, $sformatf(
+                "%0d data words before the overflow, the FIFO holds %0d besides the report",
+                words,
+                FIFO_WORDS - REPORT_WORDS
+                ));
+  tb_log::check(
+      report_symbols(index) * settings.bits_per_symbol() == words * KEEP_BITS, $sformatf(
+      "overflow report counts %0d symbols in %0d whole data words", report_symbols(index), words));
+  tb_log::check(dropped == burst_words(settings.data_symbols) - words, $sformatf(
+                "DROPPED_WORDS %0d, the burst has %0d words and %0d were delivered",
+                dropped,
+                burst_words(
+                    settings.data_symbols
+                ),
+                words
+                ));
+  expect_irq(IRQ_OVERFLOW, "OVERFLOW");
+  expect_irq(IRQ_TRUNCATED, "TRUNCATED");
+  tb_log::note($sformatf("overflow: %0d words delivered, %0d dropped", words, dropped));
+endtask
+
+// Sink stalled over burst 0, which overflows the FIFO; burst 1 follows whole
+task automatic event_overflow();
+  tb_log::check(burst_words(settings.data_symbols) > FIFO_WORDS,
+                "burst too short to fill the FIFO");
+  settings.allow_truncation = 1;
+  sink.stalled = 1;
+  start_traffic(settings.data_symbols);
+  stall_until(end_sample(0) + 1024);
+  finish_bursts(0);
+  expect_overflow();
+  for (int b = 1; b < channel.bursts.size(); b++) expect_complete(b);
+endtask
+
+// Sink stalled over bursts 0 and 1: burst 1 finds no report room and is summarized
+task automatic event_lost();
+  logic [31:0] value;
+  int summary = -1;
+  int last_index;
+  tb_log::check(channel.bursts.size() == 3, "the lost-burst test needs three bursts");
+  settings.allow_truncation = 1;
+  sink.stalled = 1;
+  start_traffic(settings.data_symbols);
+  stall_until(end_sample(1) + 1024);
+  finish_bursts(0);
+  expect_overflow();
+  foreach (scoreboard.history[i]) if (report_status(i) == REPORT_LOST) summary = i;
+  tb_log::check(summary >= 0, "no lost-burst summary");
+  tb_log::check(channel.bursts[1].matched == 0, "burst 1 was delivered from a full FIFO");
+  if (summary >= 0 && channel.bursts[0].matched > 0) begin
+    tb_log::check(report_code(summary) == TRUNC_LOST, $sformatf(
+                  "summary with code %0d", report_code(summary)));
+    tb_log::check(report_sequence(summary) == channel.bursts[0].seq_number + 1, $sformatf(
+                  "summary starts at seq %0d, burst 0 was %0d",
+                  report_sequence(
+                      summary
+                  ),
+                  channel.bursts[0].seq_number
+                  ));
+    tb_log::check(report_symbols(summary) == 1, $sformatf(
+                  "summary counts %0d lost bursts", report_symbols(summary)));
+    last_index = burst_report(2);
+    tb_log::check(last_index > summary, "burst 2 reported before the summary");
+    coverage.sample_event(tb_coverage::EVENT_LOST_BURST);
+  end
+  registers.read_stat(REG_STAT_LOST_BURSTS, value);
+  tb_log::check(value == 1, $sformatf("LOST_BURSTS %0d, expected 1", value));
+  expect_irq(IRQ_LOST_BURST, "LOST_BURST");
+
+  // A lost burst's end sets no other interrupt
+  registers.read_stat(REG_IRQ_STATUS, value);
+  tb_log::check(!value[IRQ_UW_MISS], "IRQ_STATUS.UW_MISS set by the lost burst");
+  expect_complete(2);
+endtask
+
+// Reset after burst 0 has left and before burst 1, then burst 1 from a fresh configuration
+task automatic event_reset_between();
+  logic [31:0] value;
+  bit was_in_burst;
+  start_traffic(settings.data_symbols);
+  while (channel.bursts[0].matched == 0 && !front_end.done) wait_cycles(64);
+  expect_complete(0);
+  wait_sample(end_sample(0) + 512);
+  registers.read_stat(REG_STATUS, value);
+  was_in_burst = value[STATUS_IN_BURST];
+  tb_log::check(!was_in_burst && value[2:0] == STATE_SEARCH, $sformatf(
+                "STATUS 0x%04h between the bursts, expected SEARCH outside a burst", value[15:0]));
+  tb_log::note($sformatf("reset at sample %0d between bursts", front_end.next_index));
+
+  // Hold reset for five cycles with an APB setup phase in the last one
+  apb.bus.get();
+  @(posedge clk);
+  rst_n <= 1'b0;
+  for (int held = 0; held < 4; held++) begin
+    @(posedge clk);
+    if (held > 0) check_reset_outputs();
+  end
+  apb_bus.psel <= 1'b1;
+  apb_bus.penable <= 1'b0;
+  apb_bus.pwrite <= 1'b0;
+  apb_bus.paddr <= REG_ID;
+  @(posedge clk);
+  check_reset_outputs();
+  rst_n <= 1'b1;
+  apb_bus.penable <= 1'b1;
+  @(posedge clk);
+  tb_log::check(samples.valid === 1'b1, "no sample in the first cycle after reset");
+  for (int waited = 0; waited < 1 && apb_bus.pready !== 1'b1; waited++) @(posedge clk);
+  tb_log::check(apb_bus.pready === 1'b1 && apb_bus.pslverr === 1'b0,
+                "access in the first cycle after reset not completed");
+  tb_log::check(apb_bus.prdata === ID_VALUE, $sformatf("ID read 0x%08h after reset", apb_bus.prdata
+                ));
+  coverage.sample_event(tb_coverage::EVENT_RESET_FIRST_CYCLE);
+  if (!was_in_burst) coverage.sample_event(tb_coverage::EVENT_RESET_BETWEEN_BURSTS);
+  apb.idle();
+  apb.bus.put();
+
+  // Expect every register at its reset value and an empty stream
+  watch_pending_reports();
+  reset_bookkeeping();
+  tb_log::check(irq === 1'b0 && stream.tvalid === 1'b0, "o_irq or o_tvalid high after reset");
+  expect_value(REG_CTRL, 0, "CTRL");
+  expect_value(REG_IRQ_STATUS, 0, "IRQ_STATUS");
+  expect_value(REG_IRQ_ENABLE, 0, "IRQ_ENABLE");
+  expect_value(REG_BURST_SEQ, 0, "BURST_SEQ");
+  expect_value(REG_FREQ, 0, "FREQ");
+  expect_value(REG_SF, 16, "SF");
+  expect_value(REG_ACQ, 32'h0401_0010, "ACQ");
+  expect_value(REG_UW, 32'h0100_0220, "UW");
+  expect_value(REG_DATA_SYMBOLS, 256, "DATA_SYMBOLS");
+  expect_value(REG_UW_PATTERN_0, 0, "UW_PATTERN_0");
+  for (int s = 0; s < 10; s++)
+    expect_value(REG_STAT_HANDOFFS + 12'(4 * s), 0, $sformatf("statistics counter %0d", s));
+  registers.read_stat(REG_STATUS, value);
+  tb_log::check(value[15:0] == 0, $sformatf("STATUS 0x%04h after reset", value[15:0]));
+  tb_log::check(stream.tvalid === 1'b0, "o_tvalid high after reset with no burst");
+
+  // Start again and expect burst 1 as sequence 0
+  registers.configure_and_enable(code, settings.data_symbols);
+  tb_log::check(front_end.dut_offset > 0, "sample count did not restart");
+  finish_bursts(1);
+  expect_complete(1);
+  tb_log::check(channel.bursts[1].seq_number == 0, $sformatf(
+                "burst 1 has seq %0d after the reset, expected 0", channel.bursts[1].seq_number));
+endtask
+
+// Level 2 placed from idle: no true candidate fails and the burst is received
+task automatic event_reload();
+  logic [31:0] value;
+  longint reload_samples = tb_settings::LONG_START_SAMPLES;
+  start_traffic(settings.data_symbols);
+  finish_bursts(0);
+  for (int b = 0; b < channel.bursts.size(); b++) expect_complete(b);
+  registers.read_stat(REG_STAT_FALSE_ALARMS, value);
+  tb_log::check(value == 0, $sformatf("%0d candidates failed verification", value));
+  tb_log::note($sformatf(
+               "reload: %0d visits to VERIFY, longest %0d samples", verify_visits, longest_verify));
+  tb_log::check(longest_verify >= reload_samples, $sformatf(
+                "longest stay in VERIFY %0d samples, a level placed from idle takes the long start of %0d",
+                longest_verify,
+                reload_samples
+                ));
+endtask
+
+task automatic run_event();
+  void'($value$plusargs("event=%s", event_name));
+  coverage = new();
+  sample_directed_config();
+  coverage.sample_event(tb_coverage::EVENT_RESET_INITIAL);
+  start_polling();
+  case (event_name)
+    "levels": event_levels();
+    "ppm": event_ppm();
+    "abort": event_abort();
+    "decoy": event_decoy();
+    "overflow": event_overflow();
+    "lost": event_lost();
+    "reset_between": event_reset_between();
+    "reload": event_reload();
+    default: tb_log::fail($sformatf("unknown event %s", event_name));
+  endcase
+endtask

@@ -268,8 +268,19 @@ Acquisition and path search:
   hand-off also takes about 125 chips from the end of the detecting dwell to
   finger 0's first chip, far more than the preamble formula's last term of
   N/2 = 32 chips at N = 64.
-- No top-level test reaches a verification run that reloads its reference.
-  The unit test `acq_verify_reload` covers it.
+- `top_event_verify_reload` fails, because it reaches no verification run
+  that reloads its reference. At N = 64, M = 128, three levels of one dwell
+  and one sample per cycle, the tightest queue timing the legality rules
+  allow, levels 2 and 3 are both queued in time, and the channel stays in
+  VERIFY for 192 samples (three dwells) instead of at least the long start
+  of 576. By the command queue rules of the acquisition engine guide, a level
+  misses the queue only when its decision comes later than N/4 + 4 offsets
+  before the end of the dwell, which is offset 44 at N = 64, and the decision
+  comes about 39 cycles (25 for the result and 14 for the test) after the
+  round ends. No legal top-level configuration is known that forces the
+  reload, so only the unit tests `acq_verify_reload` and `dwell_reload`,
+  whose benches hold the engine's ready low, cover it. The burst is received
+  and no candidate fails verification.
 
 Random regression:
 - `top_random_s1` to `top_random_s20` run in `make test`, with `top_random_s107`
