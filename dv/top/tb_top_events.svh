@@ -6,7 +6,7 @@ int verify_visits = 0;
 longint verify_entry = 0;
 longint longest_verify = 0;
 
-// Lay out the bursts of an event test; the decoy test leads with an inverted unique word
+// Lay out the bursts, with an inverted unique word first in the decoy test
 function automatic void plan_event();
   logic [127:0] pattern = settings.uw_pattern;
   void'($value$plusargs("event=%s", event_name));
@@ -100,7 +100,7 @@ function automatic int report_symbols(int index);
   return int'(word[31:0]);
 endfunction
 
-// History index of the report with this sequence number, -1 when there is none
+// Find the report of a sequence number, -1 when there is none
 function automatic int find_report(int sequence_number, int first);
   for (int i = first; i < scoreboard.history.size(); i++)
   if (report_status(i) != REPORT_LOST && report_sequence(i) == sequence_number) return i;
@@ -132,7 +132,7 @@ task automatic expect_complete(int burst);
                 "burst %0d not delivered complete after the event", burst));
 endtask
 
-// Dwell tree of four or more levels: every burst passes through VERIFY and is received
+// Dwell tree of four or more levels
 task automatic event_levels();
   tb_log::check(settings.levels >= 4, $sformatf("%0d levels, the test needs 4 to 8", settings.levels
                 ));
@@ -144,7 +144,7 @@ task automatic event_levels();
                "levels: %0d visits to VERIFY, longest %0d samples", verify_visits, longest_verify));
 endtask
 
-// Chip rate at -200 ppm: every burst received with at least one repeated sample inside it
+// Chip rate of exactly -200 ppm
 task automatic event_ppm();
   int slid = 0;
   start_traffic(settings.data_symbols);
@@ -196,7 +196,8 @@ task automatic event_abort();
                 "STATUS 0x%04h after the abort, expected IDLE outside a burst", value[15:0]));
   if (in_burst) coverage.sample_event(tb_coverage::EVENT_ABORT_IN_BURST);
 
-  // Enable again once the filter no longer holds the rest of burst 0, which would be a new hand-off
+  // Enable again only once the filter no longer holds the rest of burst 0, which the search would
+  // otherwise hand off as a burst of its own
   wait_sample(end_sample(0) + 4 * settings.filter_chips());
   apb.write_ok(REG_CTRL, 32'h1 << CTRL_ENABLE);
   tb_log::note($sformatf(
@@ -243,7 +244,7 @@ function automatic int decoy_distance();
   return smallest;
 endfunction
 
-// A decoy with an inverted unique word: at most a miss or a timeout with no data, then a real burst
+// Decoy with an inverted unique word, then a real burst
 task automatic event_decoy();
   int distance = decoy_distance();
   int unmatched = 0;
@@ -339,7 +340,7 @@ task automatic expect_overflow();
   tb_log::note($sformatf("overflow: %0d words delivered, %0d dropped", words, dropped));
 endtask
 
-// Sink stalled over burst 0, which overflows the FIFO; burst 1 follows whole
+// Sink stalled over burst 0 until the FIFO overflows
 task automatic event_overflow();
   tb_log::check(burst_words(settings.data_symbols) > FIFO_WORDS,
                 "burst too short to fill the FIFO");
@@ -352,7 +353,7 @@ task automatic event_overflow();
   for (int b = 1; b < channel.bursts.size(); b++) expect_complete(b);
 endtask
 
-// Sink stalled over bursts 0 and 1: burst 1 finds no report room and is summarized
+// Sink stalled over bursts 0 and 1, so burst 1 finds no report room
 task automatic event_lost();
   logic [31:0] value;
   int summary = -1;
@@ -393,7 +394,7 @@ task automatic event_lost();
   expect_complete(2);
 endtask
 
-// Reset after burst 0 has left and before burst 1, then burst 1 from a fresh configuration
+// Reset between bursts 0 and 1
 task automatic event_reset_between();
   logic [31:0] value;
   bit was_in_burst;
@@ -464,7 +465,7 @@ task automatic event_reset_between();
                 "burst 1 has seq %0d after the reset, expected 0", channel.bursts[1].seq_number));
 endtask
 
-// Level 2 placed from idle: no true candidate fails and the burst is received
+// Verification levels at the tightest queue timing
 task automatic event_reload();
   logic [31:0] value;
   longint reload_samples = tb_settings::LONG_START_SAMPLES;
