@@ -687,7 +687,11 @@ failed, and the 31 are all known failures. ``symbol_sf16_noisy_steady``,
 ``top_random_s107`` and ``top_random_s163`` were added after that run and
 fail as listed. Six of the 20 random
 seeds pass (``top_random_s2``, ``s6``, ``s7``, ``s13``, ``s15`` and ``s19``).
-Every failing test is in ``dv/known_failing.list`` with its reason. By cause:
+The eight ``top_event_*`` tests were added later and run with
+``python3 dv/run_tests.py -k top_event_``. Seven pass, each in 7 to 21
+seconds, and ``top_event_verify_reload`` fails because no level is placed
+from idle (below). Every failing test is in ``dv/known_failing.list`` with its
+reason. By cause:
 
 - the time stamp of data symbol 0 more than 2 samples off, or its code phase
   one chip off, at larger SF. The fine timing search after the unique word
@@ -708,7 +712,10 @@ Every failing test is in ``dv/known_failing.list`` with its reason. By cause:
 - the first burst's frequency word with a 256-chip preamble, from a hand-off
   in the wrong Doppler bin on a partly filled filter (``top_preamble_256``);
 - a finger dropped for three symbols after a timing step at SF 4
-  (``symbol_sf4_step_on_start``).
+  (``symbol_sf4_step_on_start``);
+- no verification level placed from idle at the tightest queue timing
+  (``top_event_verify_reload``). Levels 2 and 3 are queued in time, and the
+  channel stays in ``VERIFY`` for 192 samples, not the long start of 576.
 
 ``make regress`` passed 65 of 200 seeds on commit ``69cfd7e`` in 15.7
 minutes with 4 jobs. Of the 135 failing seeds, counted once under their first
