@@ -1551,12 +1551,18 @@ same run. The other directed top-level tests and the plant tests are not part of
 coverage run, so their rows are reported as not run there, and the random row
 is hit only when both seeds it names pass.
 
-The ten bins that the twenty seeds missed in the last run are: L of 4 to 8,
-exactly -200 ppm, an abort inside a burst, a decoy burst, FIFO full, a lost
-burst, a reset between bursts, and the report kinds lost-burst summary,
-truncated by an abort and truncated by overflow. The stall, abort and decoy
-events are drawn in these seeds but land where the DUT has already failed to
-deliver the burst, or the stall ends before the FIFO fills.
+The random seeds alone miss ten bins: L of 4 to 8, exactly -200 ppm, an
+abort inside a burst, a decoy burst, FIFO full, a lost burst, a reset between
+bursts, and the report kinds lost-burst summary, truncated by an abort and
+truncated by overflow. The stall, abort and decoy events are drawn in these
+seeds but land where the DUT has already failed to deliver the burst, or the
+stall ends before the FIFO fills. The ``top_event_*`` tests create each of
+them directly, and with them every bin is hit.
+
+``make coverage J=2`` on commit ``f1923e1`` took about 29 minutes on the
+shared machine. It hit all 101 bins, and the line and branch figures were
+unchanged. ``top_random_s5``, ``s107`` and ``s163`` stop on an assertion and
+write no coverage data, so 27 ``tb_top`` runs were merged.
 
 In the run of ``.ci/run`` on commit ``c330fc8`` (8 cores, default jobs, with
 other runs sharing the machine) the whole of ``make coverage`` took 534
@@ -1575,7 +1581,7 @@ seconds. ``c_gain_min`` of the AGC stays the one cover property never hit.
    * - Branch points of ``rtl/``: 95.9%
      - 90%
      - ``make coverage``
-   * - Covergroup bins of ``tb_top``: 91 of 101 (90.1%)
+   * - Covergroup bins of ``tb_top``: 101 of 101 (100%)
      - 90%
      - ``make coverage``
    * - Formal jobs passing

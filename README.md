@@ -110,7 +110,7 @@ named, and a target that has not been run says so.
 | Tests | every test passes | 223 of 254 pass and the other 31 are the known failures listed below, in the run of `.ci/run` on commit `c330fc8`; `symbol_sf16_noisy_steady`, `top_random_s107` and `top_random_s163`, added after that run, fail as listed | `make test` |
 | Random regression | every seed passes | 65 of 200 seeds pass on commit `69cfd7e` (27 on an earlier commit); of the 135 failing seeds, by first failure: 70 time stamp more than 2 samples off, 24 code phase of data symbol 0 one chip off, 22 bursts missed, 3 frequency word, 2 stopped on an assertion of the fine timing search; seeds 1 to 20, 107 and 163 run in `make test` | `make regress` |
 | Line and branch coverage of `rtl/` | 90% | line 97.5%, branch 95.9% (unit benches), in the same run | `make coverage` |
-| Test plan covergroup bins | 90% | 91 of 101 (90.1%) from the 20 random seeds, in the same run; the directed tests' test plan rows are reported as not run | `make coverage` |
+| Test plan covergroup bins | 90% | 101 of 101 (100%) from the random seeds and the `top_event_*` tests, on commit `f1923e1`; the other directed tests' test plan rows are reported as not run | `make coverage` |
 | Formal proofs | every job decides | 6 of 6: `snf_out_axis`, `snf_code_jump` and `snf_acq_accum` unbounded (PDR), `snf_regs` by k-induction at depth 8, `snf_out` bounded at 20 cycles, `snf_out_data` bounded at 14 cycles | `make formal` |
 | Planted formal faults | every fault found | 10 of 10 found as counterexamples | `make formal-faults` |
 | Mutants | 30 drawn, every one killed, proved equivalent or waived (at most two) | 30 drawn: 27 killed, M02 proved equivalent by eqy, M20 and M29 waived with their reasons, in the same run | `make mutants` |
@@ -317,15 +317,16 @@ Implementation and sign-off:
   test on the netlist has not been run.
 - Formal: `snf_out` and `snf_out_data` are bounded (20 and 14 cycles), and
   `snf_regs` is k-induction at depth 8.
-- The test plan's covergroup bins reach 90.1% (91 of 101). The missed bins
-  are L of 4 to 8, -200 ppm exactly, an abort in a burst, a decoy burst, FIFO
-  full, a lost burst, a reset between bursts and the summary, abort and
-  overflow report kinds. The seeds draw most of these events but reach them
-  only where a burst has already failed.
+- The random seeds alone miss ten of the 101 covergroup bins (L of 4 to 8,
+  -200 ppm exactly, an abort in a burst, a decoy burst, FIFO full, a lost
+  burst, a reset between bursts and the summary, abort and overflow report
+  kinds), because they draw these events but reach them only where a burst
+  has already failed. The `top_event_*` tests reach them directly, so all
+  101 bins are hit in `make coverage`.
 - Coverage: line and branch figures come from the unit benches only, because
   with line coverage the top-level bench takes over 20 minutes to compile.
   `make coverage` builds `tb_top` with user coverage for the covergroups of
-  the random seeds. The AGC's minimum-gain cover
+  the random seeds and the event tests. The AGC's minimum-gain cover
   property is never hit.
 - `.ci/run` took 39 minutes on this 8-core machine while a whole-top
   synthesis, two layouts and a target run shared it (make test 455 s, make
