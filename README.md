@@ -107,7 +107,7 @@ named, and a target that has not been run says so.
 | DLL S-curve | within 2% of the model, zero within 1/64 chip | power discriminator 0.51% of the peak off the model, zero crossing +0.0007 chip; dot product 0.62%, +0.0006 chip; `MAG_SHIFT` 12 so that the noise-free acquisition peak does not saturate | `make target-dll` |
 | Long SF, 65,536-chip preamble, bin edge, 100 ppm | lowest chip SNR with bursts received, at SF 4,096, 16,384 and 65,536 | no burst counted as received at any SNR tried, because every time stamp is off; the carrier is within 1/8 cycle per symbol for 5 of 5 bursts from -13 dB at SF 4,096 and from -11 dB at SF 16,384, and for 1 of 5 at SF 65,536 | `make target-long-sf` |
 | Matched filter, FFT, accumulator and CORDIC | equal to the model's fixed-point mode | bit-exact in every `acq_*` and `cordic*` test | `make test` |
-| Tests | every test passes | 223 of 254 pass and the other 31 are the known failures listed below, in the run of `.ci/run` on commit `c330fc8`; `symbol_sf16_noisy_steady`, `top_random_s107` and `top_random_s163`, added after that run, fail as listed | `make test` |
+| Tests | every test passes | 223 of 254 pass and the other 31 are the known failures listed below, in the run of `.ci/run` on commit `c330fc8`; `symbol_sf16_noisy_steady`, `top_random_s107` and `top_random_s163`, added after that run, fail as listed; of the eight `top_event_*` tests added later, seven pass and `top_event_verify_reload` fails as listed | `make test` |
 | Random regression | every seed passes | 65 of 200 seeds pass on commit `69cfd7e` (27 on an earlier commit); of the 135 failing seeds, by first failure: 70 time stamp more than 2 samples off, 24 code phase of data symbol 0 one chip off, 22 bursts missed, 3 frequency word, 2 stopped on an assertion of the fine timing search; seeds 1 to 20, 107 and 163 run in `make test` | `make regress` |
 | Line and branch coverage of `rtl/` | 90% | line 97.5%, branch 95.9% (unit benches), in the same run | `make coverage` |
 | Test plan covergroup bins | 90% | 101 of 101 (100%) from the random seeds and the `top_event_*` tests, on commit `f1923e1`; the other directed tests' test plan rows are reported as not run | `make coverage` |
