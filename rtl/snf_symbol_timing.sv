@@ -23,86 +23,171 @@ module snf_symbol_timing
     output logic o_step_later
 );
 
+  localparam int SUM_W = 32;
   localparam int FRACTION_W = 8;
-  localparam int LOOP_W = 16;
+  localparam int SPREAD_W = 32;
+  localparam int SQUARE_SHIFT = 4;
+  localparam int COUNT_W = 6;
+  localparam int WINDOW_LOG = 5;
+  localparam int WARM_UP = 8;
   localparam int STEPS_W = 8;
   localparam int BLANK_SYMBOLS = 3;
-  localparam logic signed [LOOP_W:0] LOOP_MAX = (LOOP_W + 1)'((1 << (LOOP_W - 1)) - 1);
+  localparam logic [SUM_W-1:0] SUM_CAP = SUM_W'(1) << 30;
+  localparam logic [SUM_W-1:0] FLOOR = SUM_W'(128) << FRACTION_W;
 
-  logic signed [LOOP_W-1:0] phase_r;
+  logic signed [SUM_W-1:0] later_r;
+  logic signed [SUM_W-1:0] earlier_r;
+  logic signed [SUM_W-1:0] later_kept_r;
+  logic signed [SUM_W-1:0] earlier_kept_r;
   logic signed [STEPS_W-1:0] pending_r;
   logic [SYM_INDEX_W-1:0] blank_until_r;
   logic blank_r;
   logic accept;
+  logic decide_r;
   logic [SYM_INDEX_W-1:0] since_blank;
 
-  // Skip symbols measured before the last steps took effect
+  // Skip symbols measured before the last step took effect
   assign since_blank = i_update_index - blank_until_r;
   assign accept = i_enable && i_update_valid && (!blank_r || !since_blank[SYM_INDEX_W-1]);
 
-  // Leak the phase between updates. A pure integrator lets the noise walk
-  // the phase to a whole chip on a boundary that is already right, so the
-  // leak makes the loop step only on a mean error above half a chip.
-  logic signed [LOOP_W-1:0] kept_r;
-  logic [4:0] leak_shift;
+  // Widen the error to the sums' 1/256 units
+  logic signed [SUM_W-1:0] tau_wide;
 
-  assign leak_shift = 5'(i_stl_shift) + 5'd1;
+  assign tau_wide = SUM_W'(i_update_tau) <<< FRACTION_W;
+
+  // Take the difference of consecutive errors, in which a constant error cancels
+  logic signed [TAU_W-1:0] last_tau_r;
+  logic last_valid_r;
+  logic signed [TAU_W-1:0] difference_r;
+  logic difference_valid_r;
+  logic [2*TAU_W-1:0] square_r;
+  logic square_valid_r;
 
   always_ff @(posedge i_clk) begin
-    kept_r <= phase_r - (phase_r >>> leak_shift);
+    difference_r <= i_update_tau - last_tau_r;
+    square_r <= (2 * TAU_W)'($signed(difference_r) * $signed(difference_r));
   end
 
-  // Add the error with saturation
-  logic signed [  LOOP_W:0] sum_wide;
-  logic signed [LOOP_W-1:0] sum;
+  // Sum the squared differences, with a leak from the 33rd on
+  logic [SPREAD_W-1:0] noise_r;
+  logic [SPREAD_W-1:0] noise_kept_r;
+  logic [ COUNT_W-1:0] count_r;
+  logic                window_full;
 
-  assign sum_wide = (LOOP_W + 1)'(kept_r) + (LOOP_W + 1)'(i_update_tau);
+  assign window_full = count_r >= COUNT_W'(1 << WINDOW_LOG);
+
+  always_ff @(posedge i_clk) begin
+    noise_kept_r <= window_full ? noise_r - (noise_r >> WINDOW_LOG) : noise_r;
+  end
+
+  // Scale the noise threshold by the gain and the count of differences
+  logic [2:0] count_log;
+  logic [4:0] threshold_shift;
+  logic       warm;
 
   always_comb begin
-    if (sum_wide > LOOP_MAX) sum = LOOP_W'(LOOP_MAX);
-    else if (sum_wide < -LOOP_MAX) sum = -LOOP_W'(LOOP_MAX);
-    else sum = sum_wide[LOOP_W-1:0];
+    if (window_full) count_log = 3'd5;
+    else if (count_r >= 6'd16) count_log = 3'd4;
+    else count_log = 3'd3;
   end
 
-  // Take whole chips towards zero, up to the limit
-  logic signed [STEPS_W-1:0] floor_chips;
-  logic signed [STEPS_W-1:0] whole;
-  logic signed [STEPS_W-1:0] limit;
-  logic signed [STEPS_W-1:0] steps;
-  logic signed [STEPS_W-1:0] remainder_chips;
+  assign threshold_shift = 5'(i_stl_shift) + 5'd7 - 5'(count_log);
+  assign warm = count_r >= COUNT_W'(WARM_UP);
 
-  assign floor_chips = sum[LOOP_W-1:FRACTION_W];
-  assign whole = (sum < 0 && sum[FRACTION_W-1:0] != '0) ? floor_chips + 1'b1 : floor_chips;
-  assign limit = STEPS_W'(i_stl_limit);
-  assign steps = (whole > limit) ? limit : (whole < -limit) ? -limit : whole;
-  assign remainder_chips = floor_chips - steps;
+  // Decide on the sums of the last update
+  logic later_hit;
+  logic earlier_hit;
+  logic allowed;
+  logic step_up;
+  logic step_down;
+  logic [SUM_W-1:0] later_scaled;
+  logic [SUM_W-1:0] earlier_scaled;
 
-  // Step towards zero, one chip per cycle
-  logic step_now;
+  assign later_scaled = SUM_W'(later_r >>> threshold_shift);
+  assign earlier_scaled = SUM_W'(earlier_r >>> threshold_shift);
+  assign later_hit = !later_r[SUM_W-1] && SUM_W'(later_r) >= FLOOR && later_scaled >= noise_r;
+  assign earlier_hit = !earlier_r[SUM_W-1] && SUM_W'(earlier_r) >= FLOOR &&
+      earlier_scaled >= noise_r;
+  assign allowed = decide_r && warm && i_stl_limit != '0;
+  assign step_up = allowed && later_hit;
+  assign step_down = allowed && !later_hit && earlier_hit;
+
+  // Keep each sum at zero or above, then take off half a chip
+  logic [SUM_W-1:0] half_chip;
+  logic signed [SUM_W-1:0] later_kept;
+  logic signed [SUM_W-1:0] earlier_kept;
+
+  assign half_chip = SUM_W'(1) << (5'd15 - 5'(i_stl_shift));
+
+  function automatic logic signed [SUM_W-1:0] kept(logic signed [SUM_W-1:0] sum,
+                                                   logic [SUM_W-1:0] half);
+    logic [SUM_W-1:0] held;
+    if (sum[SUM_W-1]) held = '0;
+    else if (SUM_W'(sum) > SUM_CAP) held = SUM_CAP;
+    else held = SUM_W'(sum);
+    return $signed(held - half);
+  endfunction
+
+  assign later_kept   = kept(later_r, half_chip);
+  assign earlier_kept = kept(earlier_r, half_chip);
+
+  // Send a new step at once and queued ones first, one chip per cycle
+  logic signed [STEPS_W-1:0] decided;
   logic signed [STEPS_W-1:0] step_value;
 
-  assign step_now   = pending_r != '0;
-  assign step_value = step_now ? ((pending_r > 0) ? STEPS_W'(1) : -STEPS_W'(1)) : '0;
+  assign decided = step_up ? STEPS_W'(1) : step_down ? -STEPS_W'(1) : '0;
+
+  always_comb begin
+    if (pending_r > 0) step_value = STEPS_W'(1);
+    else if (pending_r < 0) step_value = -STEPS_W'(1);
+    else step_value = decided;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
-      phase_r <= '0;
+      later_r <= '0;
+      earlier_r <= '0;
+      later_kept_r <= -$signed(half_chip);
+      earlier_kept_r <= -$signed(half_chip);
+      last_valid_r <= 1'b0;
+      difference_valid_r <= 1'b0;
+      square_valid_r <= 1'b0;
+      noise_r <= '0;
+      count_r <= '0;
+      decide_r <= 1'b0;
       pending_r <= '0;
       blank_r <= 1'b0;
       o_step_valid <= 1'b0;
       o_step_later <= 1'b0;
     end else begin
-      o_step_valid <= step_now;
-      o_step_later <= pending_r > 0;
+      o_step_valid <= step_value != '0;
+      o_step_later <= step_value > 0;
+      decide_r <= accept;
+      difference_valid_r <= accept && last_valid_r;
+      square_valid_r <= difference_valid_r;
+      pending_r <= pending_r - step_value + decided;
+
       if (accept) begin
-        phase_r   <= {remainder_chips, sum[FRACTION_W-1:0]};
-        pending_r <= pending_r - step_value + steps;
-        if (steps != '0) begin
-          blank_r <= 1'b1;
-          blank_until_r <= i_high_index + SYM_INDEX_W'(BLANK_SYMBOLS);
-        end
-      end else begin
-        pending_r <= pending_r - step_value;
+        later_r <= later_kept_r + tau_wide;
+        earlier_r <= earlier_kept_r - tau_wide;
+        last_tau_r <= i_update_tau;
+        last_valid_r <= 1'b1;
+      end
+
+      if (decide_r) begin
+        later_kept_r   <= (step_up || step_down) ? -$signed(half_chip) : later_kept;
+        earlier_kept_r <= (step_up || step_down) ? -$signed(half_chip) : earlier_kept;
+      end
+
+      if (step_up || step_down) begin
+        last_valid_r <= 1'b0;
+        blank_r <= 1'b1;
+        blank_until_r <= i_high_index + SYM_INDEX_W'(BLANK_SYMBOLS);
+      end
+
+      if (square_valid_r) begin
+        noise_r <= noise_kept_r + SPREAD_W'(square_r >> SQUARE_SHIFT);
+        if (!window_full) count_r <= count_r + 1'b1;
       end
     end
   end

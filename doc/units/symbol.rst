@@ -438,46 +438,107 @@ the fingers whose e and E are valid::
     L   = floor(log2(sum E)),  f = floor(log2 SF)
     tau = clamp(sum e * 2^(f + 7 - stl_shift - L), -16383, 16383)
 
-tau is the boundary error in 1/256 chip times the loop gain
-2\ :sup:`-stl_shift`, and it is positive when the true boundary is later than
-the generators' one. With Y = A SF, a transition and a boundary error of t
-chips, e / E is close to 2 t / SF, and the powers of two stand in for the
-division. The gain is therefore exact only when SF and sum E are powers of
-two, and otherwise it lies between half and twice the nominal value. Use
-``stl_shift`` of 1 or more so that the loop stays stable with the larger
-gain.
-
-The loop keeps a 16-bit phase with 8 fractional bits, saturated at ±32767.
-The phase leaks by 2\ :sup:`-(stl_shift + 1)` before each update::
-
-    P     = P - floor(P / 2^(stl_shift + 1)) + tau
-    n     = P / 256 rounded towards zero, clamped to ±stl_limit
-    P     = P - 256 n
+tau is the boundary error in 1/256 chip times 2\ :sup:`-stl_shift`, and it
+is positive when the true boundary is later than the generators' one. With
+Y = A SF, a transition and a boundary error of t chips, e / E is close to
+2 t / SF, and the powers of two stand in for the division. The gain G of tau
+is therefore exact only when SF and sum E are powers of two, and otherwise it
+lies between half and twice the nominal value (0.51 to 1.02 at SF 1,000).
 
 The symbol boundary can only move in whole chips, and the fingers keep the
 chips themselves aligned, so the true boundary error is a whole number of
-chips. With the leak, P settles at 512 t for a constant error of t chips at
-the nominal gain, and the loop steps when the mean error is above half a chip.
-Without it, the noise of tau would walk P to a whole chip on a boundary that
-is already correct, and at SF 4 that happens within one long burst. A
-one-chip error is still pulled in at the lowest gain (just above half the
-nominal value), but more slowly. The leaked phase is registered in the cycle
-after P changes, so updates must be at least two cycles apart, which the
-sequencer's spacing ensures.
+chips. The loop therefore tests an error of one chip either way against no
+error, with two one-sided cumulative sums in units of 1/256 of tau::
 
-n steps follow, one per cycle, each an ``o_sym_phase`` command with
-``delta`` +1 (boundary later) or -1 (boundary earlier) and ``index_offset``
-0. An ``stl_limit`` of 0 stops the loop. Updates from symbols below h + 3,
-with h the highest symbol any finger had passed when the steps were decided,
-are ignored, because those symbols were measured before the steps took
-effect.
+    U = min(max(U, 0), 2^30) + 256 tau - D
+    W = min(max(W, 0), 2^30) - 256 tau - D        with D = 2^(15 - stl_shift)
 
-The loop removes at most ``stl_limit`` chips every three symbols, and fewer
-when symbols without a phase change give no update. It is meant for the
-residual error of the fine timing and for drift, not for a pull-in over a
-segment. Burst framing takes the time stamp from the frame at the last data
-symbol, so the time stamp carries the fine timing's error as far as the loop
-has not removed it by then.
+D is half a chip at the nominal gain. On a correct boundary both sums lose D
+per update on average and stay near zero, and with an error of one chip U
+grows by (2G - 1) D per update. The threshold follows the noise of tau, which
+the loop measures from the difference d of each update's tau and the previous
+one, because a constant error cancels in it::
+
+    N = N + floor(d^2 / 16)                      for the first 32 differences
+    N = N - floor(N / 32) + floor(d^2 / 16)      from the 33rd on
+
+The loop steps one chip later when U meets both tests below, and one chip
+earlier when W meets them and U does not::
+
+    U >= 2^15    and    floor(U / 2^(stl_shift + 7 - m)) >= N
+
+with m = 3 while N holds 8 to 15 differences, 4 for 16 to 31 and 5 from 32
+on. N is taken as it stands after the previous update, and no step is taken
+before it holds 8 differences. A step sets both sums to zero, and the update
+after a step forms no difference. An ``stl_limit`` of 0 stops the loop, and
+any other value allows one step per decision.
+
+With a variance s\ :sup:`2` of tau, 16 N / 2\ :sup:`m` estimates
+2 s\ :sup:`2` (up to twice that before the 32nd difference), so the second
+test asks for a sum of 16 s\ :sup:`2` / (2 D), which a sum on a correct
+boundary reaches with a probability of about e\ :sup:`-16` by Wald's bound.
+The first test sets the pace when the noise is small. Without noise, a
+one-chip error is removed after 2\ :sup:`stl_shift` / (2G - 1) updates,
+rounded up, once N holds 8 differences. The sums replace a leaky phase with a
+half-chip threshold, which at SF 16 and 0 dB chip SNR stepped 23 times in
+1,000 symbols on a correct boundary on average, because one update there
+spreads by about 2 chips. The rule trades that for a pull-in that slows down as the noise
+grows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Spread of one update
+     - Runs with a step on a correct boundary, leaky phase
+     - The same, sums
+     - Updates to remove one chip (median)
+   * - SF 16, 0.09 dB (``symbol_sf16_noisy_steady``), 750 updates
+     - 2.2 chips
+     - 100 %
+     - 0.2 %
+     - 154
+   * - SF 16, 1.67 dB, 375 updates
+     - 1.8 chips
+     - 99.5 %
+     - 0.1 %
+     -
+   * - SF 64, 0 dB, 96 updates
+     - 4.5 chips
+     - 99.4 %
+     - 0 %
+     -
+   * - SF 256, -2.59 dB, 200 updates
+     - 11.7 chips
+     - 100 %
+     - 0 %
+     -
+   * - SF 1,000, -6 dB, 12 updates
+     - 34 chips
+     - 100 %
+     - 0 %
+     -
+
+The figures come from ``python3 dv/model/stl_noise.py`` (the ``stl_noise``
+test), which forms e and E from noisy chips by the rules above and runs both
+rules on 2,000 bursts with the reset ``stl_shift`` of 4. At SF 1,000 and
+-6 dB no rule can tell a one-chip error from noise in a burst of 16 data
+symbols, so the loop takes no step there and the time stamp keeps the fine
+timing's error.
+
+A step is decided in the cycle after its update and leaves in the next cycle,
+as an ``o_sym_phase`` command with ``delta`` +1 (boundary later) or -1
+(boundary earlier) and ``index_offset`` 0. Updates must be at least two cycles
+apart, which the sequencer's spacing ensures. Updates from symbols below
+h + 3, with h the highest symbol any finger had passed when the step was
+decided, are ignored, because those symbols were measured before the step
+took effect.
+
+The loop is meant for the residual error of the fine timing and for a
+boundary that slips by a chip, not for a pull-in over a segment. Burst
+framing takes the time stamp from the frame at the last data symbol, so the
+time stamp carries the fine timing's error as far as the loop has not removed
+it by then.
 
 A step changes only the symbol in progress on each finger. With ``delta`` +1
 at ``chip_in_sym`` 0 the chip becomes the last chip of the previous symbol,
@@ -572,7 +633,10 @@ DBPSK or DQPSK burst with noise, and the burst unit, which sends
 * the contributing fingers, including the exact symbol at which a finger
   assigned during the burst joins;
 * erasures inside a gap and none outside it, and quiet outputs after the burst
-  end.
+  end;
+* after a slip of the symbol counters against the code (``slip_symbol``,
+  ``slip_every``), the alignment on the true boundary from ``settle`` data
+  symbols later on.
 
 A test that runs at a noise level where some decisions are wrong sets
 ``decision_errors``, the number of wrong hypothesis and data decisions it
@@ -642,6 +706,19 @@ accepts. Every other check stays exact.
      - DQPSK at SF 4 and one chip per cycle, 3,000 data symbols with the
        boundary on a hypothesis, ``stl_shift`` 4 and ``stl_limit`` 1. No
        timing step is allowed.
+   * - ``symbol_sf1000_one_chip``
+     - DQPSK at SF 1,000, ``stl_shift`` 1, noise 2 against a chip amplitude
+       of 300. At data symbol 20 the bench moves the symbol counters of the
+       generators one chip on against the code and the data, and the
+       boundary must be back within 30 data symbols. The gain is about 0.6
+       here, so the rule above gives about 10 updates.
+   * - ``symbol_sf16_drift``
+     - DQPSK at SF 16, 3,000 data symbols, noise 100, ``stl_shift`` 4 and
+       ``stl_limit`` 1. The symbol counters slip one chip every 5,000 chips,
+       the rate at which a 200 ppm offset would move a boundary that no
+       finger followed. The loop must follow every slip, never be more than
+       one chip off, and be back on the boundary 200 data symbols after each
+       slip.
 
 The fine timing tests set ``+fine_dump=1``, so that the bench writes the main
 finger's chips, the hypothesis decisions, the measurements and the command to

@@ -80,6 +80,9 @@ module tb_symbol;
   int hyp_shift;
   int fine_tolerance;
   bit fine_dump;
+  int slip_every;
+  int slip_symbol;
+  int settle;
   string dir;
   int fine_file;
 
@@ -273,6 +276,11 @@ module tb_symbol;
   int alignment_first = 0;
   int alignment_worst = 0;
   int steps_seen = 0;
+  int slips = 0;
+  int last_slip_symbol = -1;
+  longint next_slip_chip = 0;
+  int settle_checks = 0;
+  bit slip_safe;
   bit timing_cmd_started = 1'b0;
   bit start_request = 1'b0;
   bit end_request = 1'b0;
@@ -583,6 +591,19 @@ module tb_symbol;
         end
         alignment_known = 1'b1;
         alignment_error = t_gen - t_true;
+
+        // Back on the true boundary from settle symbols after a slip
+        if (settle >= 0 && slips > 0 && wiped[m].sym_start &&
+            int'(wiped[m].sym_index) >= last_slip_symbol + settle) begin
+          settle_checks++;
+          check(alignment_error == 0, $sformatf(
+                "data symbol %0d: alignment %0d chips, %0d symbols after the slip at %0d",
+                int'(wiped[m].sym_index),
+                alignment_error,
+                int'(wiped[m].sym_index) - last_slip_symbol,
+                last_slip_symbol
+                ));
+        end
         if (alignment_error > alignment_worst) alignment_worst = alignment_error;
         if (-alignment_error > alignment_worst) alignment_worst = -alignment_error;
       end
@@ -641,6 +662,26 @@ module tb_symbol;
         period_phase[join_finger] = period_phase[m];
         $display("tb_symbol: finger %0d assigned at data symbol %0d, %0d chips ahead", join_finger,
                  gen_sym[m], ahead[join_finger]);
+      end
+
+      // Move the symbol counters one chip on against the code and the data, where
+      // no finger skips a start or middle chip
+      slip_safe = 1'b1;
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if (gen_cis[f] == 0 || gen_cis[f] == sf / 2) slip_safe = 1'b0;
+      end
+      if (slip_safe && ((slip_symbol >= 0 && slips == 0 && gen_sym[m] >= slip_symbol) ||
+                        (slip_every > 0 && next_chip[m] >= next_slip_chip))) begin
+        for (int f = 0; f < NUM_FINGERS; f++) begin
+          int t;
+          t = gen_sym[f] * sf + gen_cis[f] + 1;
+          gen_sym[f] = floor_div(t, sf);
+          gen_cis[f] = mod(t, sf);
+        end
+        slips++;
+        last_slip_symbol = gen_sym[m];
+        next_slip_chip   = next_chip[m] + longint'(slip_every);
+        $display("tb_symbol: chip slip %0d at data symbol %0d", slips, gen_sym[m]);
       end
       if (gap_kind != 0 && gap_start_seen < 0 && gen_sym[m] == gap_symbol && gen_cis[m] == 0) begin
         gap_start_seen = gap_symbol;
@@ -902,6 +943,10 @@ module tb_symbol;
     alignment_error = 0;
     alignment_worst = 0;
     steps_seen = 0;
+    slips = 0;
+    last_slip_symbol = -1;
+    settle_checks = 0;
+    next_slip_chip = longint'(first_data * sf + slip_every);
 
     // Hand-off: the main generator starts at chip 0 of symbol 0 on chip n0
     for (int f = 0; f < NUM_FINGERS; f++) begin
@@ -940,6 +985,12 @@ module tb_symbol;
              data_at_lock, mask_checks, latency_checks);
     $display("tb_symbol: %0d timing steps after lock, alignment %0d chips at the end, %0d at worst",
              steps_seen, alignment_error, alignment_worst);
+    if (slip_symbol >= 0 || slip_every > 0) begin
+      $display("tb_symbol: %0d chip slips, %0d alignments checked after them", slips,
+               settle_checks);
+      check(slips > 0, "no chip slip");
+      if (settle >= 0) check(settle_checks > 0, "no alignment checked after a slip");
+    end
     $display("tb_symbol: %0d finger events checked, %0d with valid timing products", event_checks,
              timing_valid_events);
     $display("tb_symbol: %0d first mid-symbol spans end one cycle before a start chip",
@@ -1007,6 +1058,9 @@ module tb_symbol;
     if (!$value$plusargs("fine_tolerance=%d", fine_tolerance)) fine_tolerance = 0;
     if (!$value$plusargs("fine_dump=%d", number)) number = 0;
     fine_dump = number != 0;
+    if (!$value$plusargs("slip_every=%d", slip_every)) slip_every = 0;
+    if (!$value$plusargs("slip_symbol=%d", slip_symbol)) slip_symbol = -1;
+    if (!$value$plusargs("settle=%d", settle)) settle = -1;
     if (!$value$plusargs("dir=%s", dir)) dir = "./";
     if (fine_dump) begin
       fine_file = $fopen({dir, "fine.txt"}, "w");

@@ -107,7 +107,7 @@ named, and a target that has not been run says so.
 | DLL S-curve | within 2% of the model, zero within 1/64 chip | power discriminator 0.51% of the peak off the model, zero crossing +0.0007 chip; dot product 0.62%, +0.0006 chip; `MAG_SHIFT` 12 so that the noise-free acquisition peak does not saturate | `make target-dll` |
 | Long SF, 65,536-chip preamble, bin edge, 100 ppm | lowest chip SNR with bursts received, at SF 4,096, 16,384 and 65,536 | no burst counted as received at any SNR tried, because every time stamp is off; the carrier is within 1/8 cycle per symbol for 5 of 5 bursts from -13 dB at SF 4,096 and from -11 dB at SF 16,384, and for 1 of 5 at SF 65,536 | `make target-long-sf` |
 | Matched filter, FFT, accumulator and CORDIC | equal to the model's fixed-point mode | bit-exact in every `acq_*` and `cordic*` test | `make test` |
-| Tests | every test passes | 223 of 254 pass and the other 31 are the known failures listed below, in the run of `.ci/run` on commit `c330fc8`; `symbol_sf16_noisy_steady`, `top_random_s107` and `top_random_s163`, added after that run, fail as listed | `make test` |
+| Tests | every test passes | 223 of 254 pass and the other 31 are the known failures listed below, in the run of `.ci/run` on commit `c330fc8`; `top_random_s107` and `top_random_s163`, added after that run, fail as listed | `make test` |
 | Random regression | every seed passes | 65 of 200 seeds pass on commit `69cfd7e` (27 on an earlier commit); of the 135 failing seeds, by first failure: 70 time stamp more than 2 samples off, 24 code phase of data symbol 0 one chip off, 22 bursts missed, 3 frequency word, 2 stopped on an assertion of the fine timing search; seeds 1 to 20, 107 and 163 run in `make test` | `make regress` |
 | Line and branch coverage of `rtl/` | 90% | line 97.5%, branch 95.9% (unit benches), in the same run | `make coverage` |
 | Test plan covergroup bins | 90% | 91 of 101 (90.1%) from the 20 random seeds, in the same run; the directed tests' test plan rows are reported as not run | `make coverage` |
@@ -163,14 +163,10 @@ Time stamps and symbol timing:
   boundary at SF 100 to 65,536. At the top level the report's time stamp of
   data symbol 0 is still more than 2 samples off, or the code phase one chip
   off, in `top_random_s4`, `s5`, `s8`, `s10`, `s11`, `s12`, `s14`,
-  `s16`, `s18`, `s20`, `top_path_sf1000_d3`, `top_path_sf1000_d31` and
-  `top_timing_sf1000` (burst 0). `top_path_sf1000_d17` passes, at the edge
-  (2.00 samples on one build before the merge). `top_random_s3` (SF 256),
-  which passed before, fails since the hold-back after a burst end, the
-  multi-symbol path runs and the fine timing search were merged, with its
-  stamp 4.38 samples off. Its alignment is on the right chip, and the
-  symbol timing loop then walks on noise over three chips either way (see
-  below). At SF 1,000 and
+  `s16`, `s18`, `s20`, `top_path_sf1000_d3`, `top_path_sf1000_d17`,
+  `top_path_sf1000_d31` and `top_timing_sf1000` (burst 0).
+  `top_path_sf1000_d17` is two chips off at the alignment and passed only
+  while the old timing loop stepped on noise (see below). At SF 1,000 and
   -6 dB chip SNR the measurements of single transitions spread by several
   chips, so the estimate is about one chip off (2.00 to 3.00 samples). Seeds
   with strong echoes on short codes (`s5`, `s11`) are further off, `s11`
@@ -183,32 +179,33 @@ Time stamps and symbol timing:
   further. `make target-long-sf` has not been rerun with the fine timing.
 - `top_random_s17` (SF 4,761) now fails first on a burst without a report
   of its own, not on its time stamp.
-- The symbol timing loop steps on noise. At the reset `stl_shift` of 4 its
-  phase noise is close to the half-chip step threshold at low symbol SNR, so
-  it walks a boundary that the alignment found exactly, and the time stamp
-  and code phase follow the frame at the last data symbol. In
-  `top_ber_short` (SF 16, chip SNR 1.67 dB) burst 1 is aligned on the right
-  chip, the loop takes nine one-chip steps, and the last one, at data symbol
-  485, leaves code phase 770 for 771 and the stamp 1.94 samples off. The
-  same walk ends one chip off in `top_random_s9` (SF 32, burst 1),
-  `top_path_sf64_d17` and `top_path_sf64_d31`, and two chips off in
-  `top_random_s3` (SF 256, chip SNR -2.59 dB), where the loop steps dozens of
-  times. `symbol_sf16_noisy_steady`
-  shows it at unit level, with 18 and 24 steps in two bursts of 1,000
-  symbols. The stamp and code phase bookkeeping follows every step
-  correctly. A fix needs a quieter loop and has not been made. A larger
-  `stl_shift` alone is not enough, because it slows the pull-in of a real
-  error: with a reset value of 6 in a trial build, `top_ber_short`,
-  `top_random_s9` and `top_path_sf64_d17` passed and `top_path_sf1000_d17`
-  failed with its stamp 4.00 samples off.
+- The symbol timing loop decides with two cumulative sums against a
+  threshold that follows the measured noise of its updates (symbol unit
+  guide, Symbol timing tracking), so it no longer steps on noise on a
+  correct boundary: `symbol_sf16_noisy_steady`, `top_ber_short`,
+  `top_random_s3`, `top_random_s9`, `top_path_sf64_d17` and
+  `top_path_sf64_d31` pass. The price is a pull-in that slows down as the
+  noise grows. At SF 1,000 and -6 dB chip SNR one update spreads by about 34
+  chips, and a burst of 16 data symbols gives no decision at all, so the
+  time stamp keeps the fine timing's error (`top_path_sf1000_d17`, two chips
+  off). The loop needs 8 differences of updates before its first step.
+- The gain of the loop's error input is 2^floor(log2 SF) / SF times the
+  mantissa of the energy, 0.51 to 1.02 at SF 1,000. Because the loop's
+  sums take off half a chip at the nominal gain per update, a one-chip error
+  grows them by only (2G - 1) half-chips per update, so the pull-in at SF
+  just below a power of two is several times slower than at a power of two
+  (`symbol_sf1000_one_chip` takes 7 to 25 data symbols). The loop takes one
+  chip per decision, so `STL_LIMIT` values above 1 act as 1.
 - `top_timing_sf1000`: burst 1 is now delivered with its stamp 0.00 samples
   off. Burst 0 is aligned one chip early at -6 dB chip SNR (code phase 777
   for 778, stamp 2.00 samples off), and the symbol timing loop gets no update
   in its 16 data symbols that could correct it.
-- With a carrier turn of 900/4096 per symbol at SF 1,000 and noise equal to
-  the chip amplitude, the symbol timing loop walks the boundary 18 chips
-  away within 30 data symbols after the fine timing had found it exactly.
-  `symbol_fine_sf1000_drift` runs with the loop off for that reason.
+- `symbol_fine_sf1000_drift` (a carrier turn of 900/4096 per symbol at SF
+  1,000 and noise equal to the chip amplitude) still runs with the timing
+  loop off, because the old loop walked its boundary 18 chips away. With
+  the current loop on, its burst takes no step and passes (run by hand with
+  the test's plusargs and `+stl_limit=1`), but the test has not been
+  changed.
 - At SF 65,536 three of five bursts keep a carrier error of 0.13 to 0.15
   cycle per symbol at -9 dB, which points to a bias of unknown cause. Each
   change of main finger drops the FLL's coherent sum, and a dump that holds a
@@ -231,9 +228,8 @@ Acquisition and path search:
   `top_path_sf4_d17`, `top_path_sf4_d31`). At SF 16 one run finds such a path
   about once in two, and `top_path_sf16_d17`, `top_path_sf16_d31` and
   `top_path_plus32` still end with one finger (`top_path_sf16_d17` passed on
-  its own branch and misses with the hand-off timing of the merged design). `top_path_sf64_d17` and `top_path_sf64_d31` now assign the
-  second finger but report data symbol 0 one chip off, because the symbol
-  timing loop steps on noise (see Time stamps and symbol timing).
+  its own branch and misses with the hand-off timing of the merged design). `top_path_sf64_d17` and `top_path_sf64_d31` assign the
+  second finger and pass.
 - `make target-rake` misses its 2 dB after two attempts, and gives no figure
   because the rake does not reach BER 1e-3 within its grid (best estimate
   below 1.2 dB, about 0.6 dB by extrapolation of its last two points). With the rake, 27 of the 32 bursts at
