@@ -475,15 +475,16 @@ any other value allows one step per decision.
 
 With a variance s\ :sup:`2` of tau, 16 N / 2\ :sup:`m` estimates
 2 s\ :sup:`2` (up to twice that before the 32nd difference), so the second
-test asks for a sum of 16 s\ :sup:`2` / (2 D), which a sum on a correct
-boundary reaches with a probability of about e\ :sup:`-16` by Wald's bound.
-The first test sets the pace when the noise is small. Without noise, a
-one-chip error is removed after 2\ :sup:`stl_shift` / (2G - 1) updates,
-rounded up, once N holds 8 differences. The sums replace a leaky phase with a
-half-chip threshold, which at SF 16 and 0 dB chip SNR stepped 23 times in
-1,000 symbols on a correct boundary on average, because one update there
-spreads by about 2 chips. The rule trades that for a pull-in that slows down as the noise
-grows.
+test asks for U of at least 2\ :sup:`stl_shift + 4` s\ :sup:`2`. That is
+16 (256 s)\ :sup:`2` / (2 D), the level that a sum on a correct boundary, a
+random walk with drift -D and spread 256 s, reaches with a probability of
+about e\ :sup:`-16` by Wald's bound. The first test sets the pace when the
+noise is small. Without noise, a one-chip error is removed after
+2\ :sup:`stl_shift` / (2G - 1) updates, rounded up, once N holds 8
+differences. The sums replace a leaky phase with a half-chip threshold, which
+near 0 dB chip SNR at SF 16 stepped 23 times in 1,000 symbols on a correct
+boundary on average, because one update there spreads by about 2 chips. The
+rule trades that for a pull-in that slows down as the noise grows.
 
 .. list-table::
    :header-rows: 1
@@ -526,8 +527,8 @@ rules on 2,000 bursts with the reset ``stl_shift`` of 4. At SF 1,000 and
 symbols, so the loop takes no step there and the time stamp keeps the fine
 timing's error.
 
-A step is decided in the cycle after its update and leaves in the next cycle,
-as an ``o_sym_phase`` command with ``delta`` +1 (boundary later) or -1
+A step is decided in the cycle after its update and reaches ``o_sym_phase``
+two cycles later, as a command with ``delta`` +1 (boundary later) or -1
 (boundary earlier) and ``index_offset`` 0. Updates must be at least two cycles
 apart, which the sequencer's spacing ensures. Updates from symbols below
 h + 3, with h the highest symbol any finger had passed when the step was
