@@ -181,21 +181,24 @@ Time stamps and symbol timing:
   of its own, not on its time stamp.
 - The symbol timing loop decides with two cumulative sums against a
   threshold that follows the measured noise of its updates (symbol unit
-  guide, Symbol timing tracking), so it no longer steps on noise on a
-  correct boundary: `symbol_sf16_noisy_steady`, `top_ber_short`,
-  `top_random_s3`, `top_random_s9`, `top_path_sf64_d17` and
-  `top_path_sf64_d31` pass. The price is a pull-in that slows down as the
-  noise grows. At SF 1,000 and -6 dB chip SNR one update spreads by about 34
-  chips, and a burst of 16 data symbols gives no decision at all, so the
-  time stamp keeps the fine timing's error (`top_path_sf1000_d17`, two chips
-  off). The loop needs 8 differences of updates before its first step.
+  guide, Symbol timing tracking), so it seldom steps on noise on a correct
+  boundary (in 0.2 % of runs of 1,000 symbols at the noise of
+  `symbol_sf16_noisy_steady`, by `dv/model/stl_noise.py`).
+  `symbol_sf16_noisy_steady`, `top_ber_short`, `top_random_s3`,
+  `top_random_s9`, `top_path_sf64_d17` and `top_path_sf64_d31` pass now.
+  The price is a pull-in that slows down as the noise grows. At SF 1,000
+  and -6 dB chip SNR one update spreads by about 34 chips, and a burst of
+  16 data symbols gives no decision at all, so the time stamp keeps the
+  fine timing's error (`top_path_sf1000_d17`, two chips off). The loop
+  needs 8 differences of updates before its first step.
 - The gain of the loop's error input is 2^floor(log2 SF) / SF times the
-  mantissa of the energy, 0.51 to 1.02 at SF 1,000. Because the loop's
-  sums take off half a chip at the nominal gain per update, a one-chip error
-  grows them by only (2G - 1) half-chips per update, so the pull-in at SF
-  just below a power of two is several times slower than at a power of two
-  (`symbol_sf1000_one_chip` takes 7 to 25 data symbols). The loop takes one
-  chip per decision, so `STL_LIMIT` values above 1 act as 1.
+  mantissa of the energy, 0.51 to 1.02 at SF 1,000. Because the loop's sums
+  take off half a chip at the nominal gain per update, a one-chip error
+  grows them by only (2G - 1) half-chips per update, so the pull-in at an
+  SF just below a power of two is several times slower than at a power of
+  two (`symbol_sf1000_one_chip` takes 7 to 25 data symbols over six seeds).
+  The loop takes one chip per decision, so `STL_LIMIT` values above 1 act
+  as 1.
 - `top_timing_sf1000`: burst 1 is now delivered with its stamp 0.00 samples
   off. Burst 0 is aligned one chip early at -6 dB chip SNR (code phase 777
   for 778, stamp 2.00 samples off), and the symbol timing loop gets no update
