@@ -162,11 +162,12 @@ Time stamps and symbol timing:
   (`doc/units/symbol.rst`, Fine timing), and the unit tests find the true
   boundary at SF 100 to 65,536. At the top level the report's time stamp of
   data symbol 0 is still more than 2 samples off, or the code phase one chip
-  off, in `top_random_s4`, `s5`, `s8`, `s10`, `s11`, `s12`, `s14`,
-  `s16`, `s18`, `s20`, `top_path_sf1000_d3`, `top_path_sf1000_d17`,
-  `top_path_sf1000_d31` and `top_timing_sf1000` (burst 0).
-  `top_path_sf1000_d17` is two chips off at the alignment and passed only
-  while the old timing loop stepped on noise (see below). At SF 1,000 and
+  off, in `top_random_s4`, `s5`, `s8`, `s11`, `s12`, `s14`, `s16`,
+  `s18`, `s20`, `top_path_sf1000_d3`, `top_path_sf1000_d17` and
+  `top_timing_sf1000` (burst 0). `top_path_sf1000_d17` is two chips off at
+  the alignment and passed only while the old timing loop stepped on noise
+  (see below), while `top_random_s10` and `top_path_sf1000_d31` pass since
+  the loop stopped doing so. At SF 1,000 and
   -6 dB chip SNR the measurements of single transitions spread by several
   chips, so the estimate is about one chip off (2.00 to 3.00 samples). Seeds
   with strong echoes on short codes (`s5`, `s11`) are further off, `s11`
@@ -229,10 +230,11 @@ Acquisition and path search:
   symbols finds a second path at half amplitude with a probability of about
   0.1, so it gets no finger (`top_sf4_rate1_two_paths`, `top_path_sf4_d3`,
   `top_path_sf4_d17`, `top_path_sf4_d31`). At SF 16 one run finds such a path
-  about once in two, and `top_path_sf16_d17`, `top_path_sf16_d31` and
-  `top_path_plus32` still end with one finger (`top_path_sf16_d17` passed on
-  its own branch and misses with the hand-off timing of the merged design). `top_path_sf64_d17` and `top_path_sf64_d31` assign the
-  second finger and pass.
+  about once in two, and `top_path_sf16_d31` and `top_path_plus32` still
+  end with one finger. `top_path_sf16_d17` ends with two fingers and passes
+  since the timing loop no longer steps on noise (the cause of the change
+  has not been analysed). `top_path_sf64_d17` and `top_path_sf64_d31`
+  assign the second finger and pass.
 - `make target-rake` misses its 2 dB after two attempts, and gives no figure
   because the rake does not reach BER 1e-3 within its grid (best estimate
   below 1.2 dB, about 0.6 dB by extrapolation of its last two points). With the rake, 27 of the 32 bursts at
