@@ -100,7 +100,7 @@ named, and a target that has not been run says so.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| DQPSK BER at SF 16, 100 ppm, at ideal Eb/N0 + 1.5 dB (10.70 dB) | at most 1e-3 over 200,000 bits | not met as run: 1.1e-4 (20 errors in 186,000 bits, 95% 6.9e-5 to 1.7e-4), but 7 of 100 bursts were not matched (data symbol 0 one chip off, the timing loop walk in the known issues), so fewer than 200,000 bits were scored; commit `22a729d` | `make target-ber` |
+| DQPSK BER at SF 16, 100 ppm, at ideal Eb/N0 + 1.5 dB (10.70 dB) | at most 1e-3 over 200,000 bits | met: 8.0e-5 (16 errors in 200,000 bits, 95% 4.9e-5 to 1.3e-4), with all 100 bursts matched and reported; commit `8c53afc` | `make target-ber` |
 | Acquisition Pd at 1e-4 false alarms per cell, model SNR + 1.0 dB | Pd at least 0.9 | met at every point, in full with no run stopped: bin centre 0.905 (924 of 1,021 bursts, 95% 0.885 to 0.921) at -17.35 dB chip SNR, bin edge 0.937 (948 of 1,012) at -13.43 dB, bin edge with a quarter-chip timing error 0.961 (1,021 of 1,062) at -12.46 dB; RTL of commit `a829c9f`, before the centred peak of equal cells, the hold-back after a burst end and the multi-symbol path runs | `make target-acq` |
 | False alarms per cell on noise only, threshold 0x0936 | 1e-4 | 8.96e-5 (915 crossings in 10,207,232 cells, 95% 8.40e-5 to 9.56e-5), commit `a829c9f` | `make target-acq` |
 | Rake gain, two equal paths 3 chips apart | at least 2 dB at BER 1e-3 | not met: one finger reaches BER 1e-3 at 11.21 dB per path, the rake only 1.34e-3 at 10.0 dB, the top of its grid, so the script gives no figure and the gain is below 1.2 dB; commit `44d87f2` | `make target-rake` |
