@@ -771,7 +771,8 @@ All are shadow registers. A field's legal range is checked when you write
      - ``STL_LIMIT``
      - 1
      -
-     - largest symbol timing step per update, in chips
+     - symbol timing loop on when not 0; it steps one chip per decision, so
+       every value above 1 acts as 1
    * -
      -
      - 19:16

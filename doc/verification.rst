@@ -704,11 +704,9 @@ reason. By cause:
   ``top_path_sf4_*``, ``top_path_sf16_d17``, ``top_path_sf16_d31``,
   ``top_path_plus32``), and a hand-off on the weaker path 32 chips ahead of
   the main one (``top_path_minus32``);
-- the symbol timing loop stepping on noise at the reset ``STL_SHIFT`` of 4,
-  which walks a rightly aligned frame one or two chips away before the last
-  data symbol (``symbol_sf16_noisy_steady``, ``top_ber_short``,
-  ``top_random_s3``, ``top_random_s9``, ``top_path_sf64_d17``,
-  ``top_path_sf64_d31``);
+- no symbol timing decision within a 16-symbol burst at SF 1,000 and -6 dB
+  chip SNR, where one loop update spreads by about 34 chips, so a two-chip
+  alignment error stays (``top_path_sf1000_d17``);
 - the first burst's frequency word with a 256-chip preamble, from a hand-off
   in the wrong Doppler bin on a partly filled filter (``top_preamble_256``);
 - a finger dropped for three symbols after a timing step at SF 4
@@ -724,8 +722,9 @@ data symbol 0 one chip off, 22 a missed burst and 3 a frequency word more
 than half a bin off. Seeds 107 and 163 stop on the assertion ``a_pending_tag``
 of ``snf_symbol_fine``.
 
-``make target-ber`` met its target (BER 1.1e-4 over 200,000 bits at the ideal
-Eb/N0 plus 1.5 dB) before the streamed search rounds and was not repeated.
+``make target-ber`` met its target on commit ``8c53afc``, with the
+cumulative-sum timing loop: BER 8.0e-5 (16 errors in 200,000 bits, 95% 4.9e-5
+to 1.3e-4) at the ideal Eb/N0 plus 1.5 dB, with all 100 bursts matched.
 ``make target-rake`` missed its 2 dB in both attempts on the multi-symbol
 path runs (commits ``00b8c72`` and ``44d87f2``). One finger reaches BER 1e-3
 at 11.21 dB per path, and the rake reaches only 1.34e-3 at 10.0 dB, the top
