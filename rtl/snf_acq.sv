@@ -42,6 +42,13 @@ module snf_acq
   localparam int ANCHOR_W = SF_W + 1;
   localparam int GAP_W = ANCHOR_W + 1;
   localparam int LEAD_MIN = 8;
+  localparam int SLOT_W = 4;
+  localparam int SF_LOG_W = 3;
+  localparam int MEAN_STAGES = 4;
+  // Extra requantization shift of path runs. At the AGC target the input reaches the clamp of
+  // the requantizer, which takes power from a weaker path that adds to the main one.
+  localparam int PATH_SHIFT = 2;
+  localparam logic [3:0] IN_SHIFT_MAX = 4'd11;
   // Offsets a queued verify leaves before the dwell ends, for its extra N/2 chips of reference
   localparam int QUEUE_MARGIN = 4;
   localparam logic [SLIP_FRACTION-1:0] SLIP_HALF = 24'h80_0000;
@@ -57,7 +64,8 @@ module snf_acq
   typedef enum logic [1:0] {
     REF_PERIODIC  = 2'd0,
     REF_TRIGGERED = 2'd1,
-    REF_PATH      = 2'd2
+    REF_PATH      = 2'd2,
+    REF_SLOTS     = 2'd3
   } ref_kind_e;
 
   typedef struct packed {
@@ -147,6 +155,11 @@ module snf_acq
   logic [CHIPS_W-1:0] length;
   logic [CHIPS_W-1:0] live;
   logic [ANCHOR_W-1:0] anchor_min;
+  logic slots;
+  logic [SF_LOG_W-1:0] sf_log;
+  logic [SF_LOG_W-1:0] sf_log_r;
+  logic [SLOT_W-1:0] slot_r;
+  logic path_kind;
 
   logic ref_ready;
   logic ref_load;
@@ -171,7 +184,8 @@ module snf_acq
   logic open_ready;
   logic [OFFSET_W:0] offset_r;
 
-  assign open_ready = (state_r == ST_RUN) && (kind_r != REF_PATH) && !queue_valid_r &&
+  assign path_kind = (kind_r == REF_PATH) || (kind_r == REF_SLOTS);
+  assign open_ready = (state_r == ST_RUN) && !path_kind && !queue_valid_r &&
       ref_ready && !result_pending_r && (offset_r < queue_limit_r);
   assign o_cmd_ready = ((state_r == ST_IDLE) && ref_ready) || open_ready;
   assign accept = i_cmd_valid && o_cmd_ready;
@@ -179,12 +193,22 @@ module snf_acq
   assign enqueue = accept && (state_r != ST_IDLE);
   assign abort = i_abort;
 
+  // Find a spreading factor of 4 to 64 chips that divides N/2, which gives every segment whole
+  // symbols and keeps the symbol boundaries in place when the reference advances N/2 chips
+  always_comb begin
+    sf_log = '0;
+    for (int e = 2; e <= 6; e++) begin
+      if (i_cfg.sf == SF_W'(1 << e)) sf_log = SF_LOG_W'(e);
+    end
+    slots = (sf_log != '0) && ((i_cfg.acq_window[6:1] & (i_cfg.sf[5:0] - 6'd1)) == '0);
+  end
+
   // Choose the reference for a run from idle
   always_comb begin
     kind = REF_PERIODIC;
-    if (i_cmd.mode == ACQ_RUN_PATH) kind = REF_PATH;
+    if (i_cmd.mode == ACQ_RUN_PATH) kind = slots ? REF_SLOTS : REF_PATH;
     else if (i_cfg.triggered) kind = REF_TRIGGERED;
-    reuse = held_valid_r && (held_kind_r == kind) && (kind != REF_PATH) &&
+    reuse = held_valid_r && (held_kind_r == kind) && (kind != REF_PATH) && (kind != REF_SLOTS) &&
         (held_segments_r == i_cfg.acq_segments) && (held_period_r == i_cfg.code_period) &&
         (i_ref_code.epoch == fetched_epoch);
     load = !reuse;
@@ -248,6 +272,7 @@ module snf_acq
       length_r <= '0;
       live_r <= '0;
       anchor_min_r <= '0;
+      sf_log_r <= '0;
     end else if (start) begin
       kind_r <= kind;
       mode_r <= i_cmd.mode;
@@ -270,6 +295,7 @@ module snf_acq
       length_r <= length;
       live_r <= live;
       anchor_min_r <= anchor_min;
+      sf_log_r <= sf_log;
     end else if (takeover && !abort) begin
       mode_r <= queue_cmd_r.mode;
       stream_r <= queue_cmd_r.stream;
@@ -446,7 +472,7 @@ module snf_acq
     end else if (start) begin
       held_valid_r <= 1'b0;
     end else if ((state_r == ST_FINISH) && peaks_done) begin
-      held_valid_r <= (kind_r != REF_PATH);
+      held_valid_r <= !path_kind;
       held_kind_r <= kind_r;
       held_segments_r <= segments_r;
       held_period_r <= period_r;
@@ -461,7 +487,7 @@ module snf_acq
   assign path_swap_late = (kind_r == REF_PATH) && (state_r == ST_RUN) && gap_r && !swapped_r &&
       ref_ready && !step && !abort;
   assign ref_load = start && load && !abort;
-  assign ref_advance = !abort && (kind_r == REF_PERIODIC) &&
+  assign ref_advance = !abort && ((kind_r == REF_PERIODIC) || (kind_r == REF_SLOTS)) &&
       ((fetch_swap && !hold_first_r) || (go_on && !hold) ||
        (enqueue && (mode_r == ACQ_RUN_SEARCH) && (i_cmd.mode == ACQ_RUN_VERIFY)));
   assign ref_anchor = !abort && (kind_r == REF_PATH) &&
@@ -469,6 +495,7 @@ module snf_acq
        (path_swap_late && (dwell_r != dwells_last_r)));
   assign ref_swap = !abort && ((fetch_swap && !hold_first_r) ||
                                (go_on && (kind_r == REF_PERIODIC) && !hold) ||
+                               (go_on && (kind_r == REF_SLOTS)) ||
                                (go_on && (kind_r == REF_PATH) && ref_ready) || path_swap_late);
 
   snf_acq_ref u_ref (
@@ -485,6 +512,9 @@ module snf_acq
       .i_drop         (abort),
       .i_period       (start ? i_cfg.code_period : period_r),
       .o_ready        (ref_ready),
+      .i_slots        (kind_r == REF_SLOTS),
+      .i_slot         (slot_r),
+      .i_sf_log       (sf_log_r),
       .o_anchor_valid (anchor_valid),
       .o_anchor_chips (anchor_chips),
       .o_ref_req      (o_ref_req),
@@ -495,6 +525,15 @@ module snf_acq
       .o_phase        (ref_phase),
       .o_fetched_epoch(fetched_epoch)
   );
+
+  // Step the symbol slot at every swap, so the dwells that see the same chips use other symbols
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      slot_r <= '0;
+    end else if (ref_swap) begin
+      slot_r <= (slot_r + SLOT_W'(1)) & SLOT_W'(6'd63 >> sf_log_r);
+    end
+  end
 
   // Start and reference of every dwell
   logic dwell_begin;
@@ -534,6 +573,21 @@ module snf_acq
     end
   end
 
+  // Requantize the samples of path runs more coarsely, from the acceptance of a path run to that
+  // of another run
+  logic path_scale_r;
+  logic [4:0] path_in_shift;
+  logic [3:0] in_shift;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) path_scale_r <= 1'b0;
+    else if (start) path_scale_r <= (kind == REF_PATH) || (kind == REF_SLOTS);
+  end
+
+  assign path_in_shift = 5'(i_cfg.acq_in_shift) + 5'(PATH_SHIFT);
+  assign in_shift = !path_scale_r ? i_cfg.acq_in_shift :
+      (path_in_shift > 5'(IN_SHIFT_MAX)) ? IN_SHIFT_MAX : path_in_shift[3:0];
+
   // Matched filter
   tag_t step_tag;
   logic filter_valid;
@@ -554,7 +608,7 @@ module snf_acq
       .i_flush     (abort),
       .i_shift     (in_valid_r),
       .i_sample    (in_sample_r),
-      .i_in_shift  (i_cfg.acq_in_shift),
+      .i_in_shift  (in_shift),
       .i_eval      (step),
       .i_lag       (lag),
       .i_tag       (step_tag),
@@ -620,6 +674,63 @@ module snf_acq
       .o_energy(final_energy)
   );
 
+  // Average the bins of a run with one symbol per segment. The sum of the 16 bin energies is 16
+  // times the sum of the segment energies, so the mean adds the symbols noncoherently.
+  logic [MEAN_STAGES-1:0] mean_valid_r;
+  logic [MEAN_STAGES-1:0] mean_end_r;
+  logic [OFFSET_W-1:0] mean_offset_r[MEAN_STAGES];
+  logic [ACQ_CELL_W:0] pair_sum_r[ACQ_BINS/2];
+  logic [ACQ_CELL_W+1:0] quad_sum_r[ACQ_BINS/4];
+  logic [ACQ_CELL_W+2:0] half_sum_r[2];
+  // The mean drops the four low bits of the sum
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ACQ_CELL_W+3:0] bin_sum_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic list_valid;
+  logic list_end;
+  logic [OFFSET_W-1:0] list_offset;
+  logic [ACQ_CELL_W-1:0] list_energy[ACQ_BINS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || abort) begin
+      mean_valid_r <= '0;
+      mean_end_r   <= '0;
+    end else begin
+      mean_valid_r <= {mean_valid_r[MEAN_STAGES-2:0], final_valid && (kind_r == REF_SLOTS)};
+      mean_end_r   <= {mean_end_r[MEAN_STAGES-2:0], final_end};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mean_offset_r[0] <= final_offset;
+    for (int i = 1; i < MEAN_STAGES; i++) mean_offset_r[i] <= mean_offset_r[i-1];
+    for (int i = 0; i < ACQ_BINS / 2; i++) begin
+      pair_sum_r[i] <= (ACQ_CELL_W + 1)'(final_energy[2*i]) + (ACQ_CELL_W + 1)'(final_energy[2*i+1]);
+    end
+    for (int i = 0; i < ACQ_BINS / 4; i++) begin
+      quad_sum_r[i] <= (ACQ_CELL_W + 2)'(pair_sum_r[2*i]) + (ACQ_CELL_W + 2)'(pair_sum_r[2*i+1]);
+    end
+    for (int i = 0; i < 2; i++) begin
+      half_sum_r[i] <= (ACQ_CELL_W + 3)'(quad_sum_r[2*i]) + (ACQ_CELL_W + 3)'(quad_sum_r[2*i+1]);
+    end
+    bin_sum_r <= (ACQ_CELL_W + 4)'(half_sum_r[0]) + (ACQ_CELL_W + 4)'(half_sum_r[1]);
+  end
+
+  // Give the peak search the mean in every bin, so the noise sum stays 16 times the cell sum
+  always_comb begin
+    if (kind_r == REF_SLOTS) begin
+      list_valid  = mean_valid_r[MEAN_STAGES-1];
+      list_end    = mean_end_r[MEAN_STAGES-1];
+      list_offset = mean_offset_r[MEAN_STAGES-1];
+      for (int k = 0; k < ACQ_BINS; k++) list_energy[k] = bin_sum_r[ACQ_CELL_W+3:4];
+    end else begin
+      list_valid  = final_valid;
+      list_end    = final_end;
+      list_offset = final_offset;
+      list_energy = final_energy;
+    end
+  end
+
   // Peak list, noise and capture
   peak_t [NUM_PEAKS-1:0] peaks;
   logic  [  NOISE_W-1:0] noise;
@@ -628,14 +739,14 @@ module snf_acq
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_flush          (abort),
-      .i_path           (kind_r == REF_PATH),
+      .i_path           (path_kind),
       .i_verify         (mode_r == ACQ_RUN_VERIFY),
       .i_verify_mask    (verify_mask_r),
       .i_verify_location(verify_location_r),
-      .i_valid          (final_valid),
-      .i_end            (final_end),
-      .i_offset         (final_offset),
-      .i_energy         (final_energy),
+      .i_valid          (list_valid),
+      .i_end            (list_end),
+      .i_offset         (list_offset),
+      .i_energy         (list_energy),
       .o_done           (peaks_done),
       .o_peak           (peaks),
       .o_noise          (noise)

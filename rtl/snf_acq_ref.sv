@@ -8,7 +8,9 @@ module snf_acq_ref
     localparam int PENDING_W = 6,
     localparam int ANCHOR_W = SF_W + 1,
     // Zero pairs shifted at once while at least this many are left
-    localparam int WIDE_PAIRS = 4
+    localparam int WIDE_PAIRS = 4,
+    localparam int SLOT_W = 4,
+    localparam int SF_LOG_W = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -25,6 +27,11 @@ module snf_acq_ref
     input  logic                    i_drop,
     input  logic [CODE_PHASE_W-1:0] i_period,
     output logic                    o_ready,
+
+    // One symbol in every segment, slot i_slot of the 64/SF in a segment
+    input logic                i_slots,
+    input logic [  SLOT_W-1:0] i_slot,
+    input logic [SF_LOG_W-1:0] i_sf_log,
 
     // Chips from one symbol boundary to the next, after an anchor
     output logic                o_anchor_valid,
@@ -223,11 +230,21 @@ module snf_acq_ref
     end
   end
 
+  // Mask of one symbol slot per segment. Chip slot t holds r[M-1-t], and M is a multiple of 64,
+  // so the chip's place in its segment is the complement of t[5:0].
+  logic [ACQ_CHIPS-1:0] slot_mask;
+
+  always_comb begin
+    for (int t = 0; t < ACQ_CHIPS; t++) begin
+      slot_mask[t] = ((~6'(t)) >> i_sf_log) == 6'(i_slot);
+    end
+  end
+
   // Active copy
   always_ff @(posedge i_clk) begin
     if (i_swap) begin
       active_weight_r <= shadow_weight_r;
-      active_mask_r   <= shadow_mask_r;
+      active_mask_r   <= i_slots ? slot_mask : shadow_mask_r;
     end
   end
 
@@ -286,6 +303,12 @@ module snf_acq_ref
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_anchor |-> (i_load_live != '0) && (i_load_live <= i_load_length))
   else $error("snf_acq_ref: anchor needs 1..length live chips");
+
+  a_slot_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_swap && i_slots |-> (i_sf_log >= SF_LOG_W'(2)) && (i_sf_log <= SF_LOG_W'(6)) &&
+                   ((SLOT_W + 3)'(i_slot) < ((SLOT_W + 3)'(64) >> i_sf_log)))
+  else $error("snf_acq_ref: symbol slot %0d outside the segment", i_slot);
 
   a_period_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -65,6 +65,10 @@ module snf_dwell_path
   localparam int DELAY_W = 32;
   localparam int SLEW_W = CODE_PHASE_W + 1;
   localparam int SLEW_MARGIN = 64;
+  // Closest delay of a new path to a finger, 1.75 chips in 1/128 chip. The pulse gives every
+  // path a side lobe 1.5 chips either side (about -16 dB with a roll-off of 0.35), which a long
+  // path run would otherwise take for a path.
+  localparam logic signed [DELAY_W-1:0] SIDE_LOBE = DELAY_W'(224);
   // Cycles for the placement to compare its start with the index
   localparam int COMPARE_CYCLES = 3;
   localparam int PAIRS = NUM_FINGERS * (NUM_FINGERS - 1) / 2;
@@ -148,10 +152,9 @@ module snf_dwell_path
   logic        [             5:0]                   compare_window;
   logic                                             compare_done;
   logic signed [     DELAY_W-1:0]                   compare_delay;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                             compare_far;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                             compare_near;
+  logic                                             compare_side;
   logic                                             compare_within;
   logic                                             slew_start_r;
   logic                                             slew_done;
@@ -286,6 +289,9 @@ module snf_dwell_path
       .o_near      (compare_near),
       .o_within    (compare_within)
   );
+
+  // Refuse a candidate on the side lobe of a finger's path
+  assign compare_side = !compare_far && (compare_delay < SIDE_LOBE) && (compare_delay > -SIDE_LOBE);
 
   snf_dwell_slew u_slew (
       .i_clk         (i_clk),
@@ -515,7 +521,7 @@ module snf_dwell_path
                 within_r     <= compare_within;
                 main_delay_r <= compare_delay;
               end
-              if (compare_near) near_r <= 1'b1;
+              if (compare_side) near_r <= 1'b1;
               if (compare_finger_r == FINGER_W'(NUM_FINGERS - 1)) begin
                 compare_done_r <= 1'b1;
               end else begin

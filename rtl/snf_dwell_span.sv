@@ -15,24 +15,45 @@ module snf_dwell_span
 
   localparam int SPAN_STEPS = 6;
   localparam int STEP_W = $clog2(SPAN_STEPS);
+  localparam int SCALES = 10;
+  localparam int SCALE_INDEX_W = 4;
   localparam int SCALE_W = 16;
   localparam int REF_W = SF_W + 1;
+  localparam int CHIPS_W = OFFSET_W + 1;
+  localparam int SLOTS_W = 5;
+  localparam int SF_LOG_W = 3;
+  // Chips a run correlates, with one symbol a dwell and with one in every segment
+  localparam int RUN_CHIPS = 1024;
+  localparam int SLOT_RUN_CHIPS = 2048;
 
-  // Threshold of 2^k symbols over that of one symbol, 0.16, rounded up, from 4 symbols on
-  localparam logic [SCALE_W-1:0] SCALE[SPAN_STEPS] = '{
+  // Threshold of 2^k distinct symbols over that of one symbol, 0.16, rounded up, from 4 symbols on
+  localparam logic [SCALE_W-1:0] SCALE[SCALES] = '{
       16'd0,
       16'd0,
       16'd41324,
       16'd27635,
       16'd19712,
-      16'd14993
+      16'd14993,
+      16'd12093,
+      16'd10259,
+      16'd9069,
+      16'd8281
   };
 
   logic [REF_W-1:0] chips;
   logic [REF_W-1:0] length;
+  logic [SF_LOG_W-1:0] sf_log;
+  logic slots;
+  logic [CHIPS_W-1:0] half_window;
+  logic [SLOTS_W-1:0] per_dwell;
+  logic [REF_W-1:0] dwell_chips;
+  logic [REF_W+SPAN_STEPS-1:0] run_chips;
   logic [STEP_W-1:0] step;
   logic [STEP_W-1:0] step_max;
+  logic [SCALE_INDEX_W-1:0] symbols_log;
+  logic [SCALE_INDEX_W-1:0] scale_index;
   logic [STEP_W-1:0] step_r;
+  logic [SCALE_INDEX_W-1:0] scale_index_r;
   logic [THRESH_W-1:0] base_r;
   logic [THRESH_W+SCALE_W-1:0] product_r;
   logic [THRESH_W-1:0] thresh_r;
@@ -41,8 +62,26 @@ module snf_dwell_span
   assign chips  = REF_W'({i_segments, 6'd0});
   assign length = (REF_W'(i_sf) < chips) ? REF_W'(i_sf) : chips;
 
-  // Double the symbols for every halving of L below 1,024 chips
-  // Long windows take fewer symbols, so that a run stays within about 8,192 samples.
+  // Put one symbol in every segment when SF is 4 to 64, a power of two dividing N/2, as the
+  // acquisition engine does. A dwell then adds min(M/64, N/(2 SF)) symbols that no other dwell
+  // of the run has seen.
+  always_comb begin
+    sf_log = '0;
+    for (int e = 2; e <= 6; e++) begin
+      if (i_sf == SF_W'(1 << e)) sf_log = SF_LOG_W'(e);
+    end
+    half_window = CHIPS_W'(i_window >> 1);
+    slots = (sf_log != '0) && ((half_window[5:0] & (i_sf[5:0] - 6'd1)) == '0);
+    per_dwell = SLOTS_W'(1);
+    if (slots) begin
+      per_dwell = ((half_window >> sf_log) < CHIPS_W'(i_segments)) ?
+          SLOTS_W'(half_window >> sf_log) : i_segments;
+    end
+    dwell_chips = slots ? REF_W'(per_dwell) << sf_log : length;
+  end
+
+  // Double the dwells until the run correlates enough chips. Long windows take fewer dwells, so
+  // that a run stays within about 8,192 samples.
   always_comb begin
     step_max = STEP_W'(SPAN_STEPS - 1);
     for (int k = 1; k < SPAN_STEPS - 2; k++) begin
@@ -50,22 +89,40 @@ module snf_dwell_span
     end
     step = '0;
     for (int k = 1; k < SPAN_STEPS; k++) begin
-      if (length < (REF_W'(1024) >> (k - 1)) && STEP_W'(k) <= step_max) step = STEP_W'(k);
+      run_chips = (REF_W + SPAN_STEPS)'(dwell_chips) << (k - 1);
+      if (run_chips < (REF_W + SPAN_STEPS)'(slots ? SLOT_RUN_CHIPS : RUN_CHIPS) &&
+          STEP_W'(k) <= step_max) begin
+        step = STEP_W'(k);
+      end
     end
+  end
+
+  // Take the threshold of the distinct symbols, 2^step times the symbols of a dwell, rounded down
+  // to a power of two
+  always_comb begin
+    symbols_log = '0;
+    for (int k = 1; k < SLOTS_W; k++) begin
+      if (per_dwell >= SLOTS_W'(1 << k)) symbols_log = SCALE_INDEX_W'(k);
+    end
+    scale_index = SCALE_INDEX_W'(step) + symbols_log;
+    if (scale_index > SCALE_INDEX_W'(SCALES - 1)) scale_index = SCALE_INDEX_W'(SCALES - 1);
   end
 
   // Scale the one-symbol threshold, then round up
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      step_r    <= '0;
-      base_r    <= '0;
-      product_r <= '0;
-      thresh_r  <= '0;
+      step_r        <= '0;
+      scale_index_r <= '0;
+      base_r        <= '0;
+      product_r     <= '0;
+      thresh_r      <= '0;
     end else begin
-      step_r    <= step;
-      base_r    <= i_thresh;
-      product_r <= (step_r < STEP_W'(2)) ? {base_r, SCALE_W'(0)} : base_r * SCALE[step_r];
-      thresh_r  <= product_r[THRESH_W+SCALE_W-1:SCALE_W] + THRESH_W'(product_r[SCALE_W-1:0] != '0);
+      step_r <= step;
+      scale_index_r <= scale_index;
+      base_r <= i_thresh;
+      product_r     <= (scale_index_r < SCALE_INDEX_W'(2)) ? {base_r, SCALE_W'(0)} :
+          base_r * SCALE[scale_index_r];
+      thresh_r <= product_r[THRESH_W+SCALE_W-1:SCALE_W] + THRESH_W'(product_r[SCALE_W-1:0] != '0);
     end
   end
 

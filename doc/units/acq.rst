@@ -118,9 +118,11 @@ Samples and offsets
 -------------------
 
 Each rail is requantized as q = clamp(round(x / 2^s), -7, +7) with
-s = ``acq_in_shift``. The requantizer works on the live configuration as the
-samples arrive, so a change of ``acq_in_shift`` needs 2M samples before every
-tap of the filter sees the new scale.
+s = ``acq_in_shift``. From the acceptance of a path run to the acceptance of
+the next run that is not one, s is ``acq_in_shift`` + 2, at most 11 (see Path
+mode). The requantizer works on the live configuration as the samples
+arrive, so a change of ``acq_in_shift`` needs 2M samples before every tap of
+the filter sees the new scale.
 
 For a sample n the filter combines chip r[j] of the reference with q[n - 2(M-1-j)],
 so the newest chip r[M-1] meets the sample n itself and r[0] the oldest tap.
@@ -184,7 +186,7 @@ went, and simulation gives a warning (``a_timed_in_time``).
    * - Final cell of the sample (last dwell only)
      - 20
    * - ``o_result.done`` after the last sample of the last dwell
-     - 25
+     - 25, or 29 for a path run with one symbol in every segment
 
 The latencies grow by one cycle while the filter is one evaluation behind
 (see the code-rate slip below).
@@ -328,15 +330,13 @@ While a run uses ``GEN_ACQ``, no other command may move it (assertion
 Path mode
 ---------
 
-A path run searches the delays around the main path with a reference of one
-symbol. Before you issue it, place ``GEN_ACQ`` on a symbol boundary of the
-main path, for example with a ``GEN_COPY`` from the main finger's generator
-and a ``GEN_SLEW`` by (SF - ``chip_in_sym``) mod SF chips plus whole symbols,
-and wait until the slew is done. The engine checks ``chip_in_sym`` = 0 when it
-takes the command (assertion ``a_path_boundary``). The run loads M chips from
-there with r[0] on the boundary. The first L = min(SF, M) chips are live and
-the rest are masked, so every offset correlates against the chips of that one
-symbol.
+A path run searches the delays around the main path with a reference made of
+whole symbols of the main path. Before you issue it, place ``GEN_ACQ`` on a
+symbol boundary of the main path, for example with a ``GEN_COPY`` from the main
+finger's generator and a ``GEN_SLEW`` by (SF - ``chip_in_sym``) mod SF chips
+plus whole symbols, and wait until the slew is done. The engine checks
+``chip_in_sym`` = 0 when it takes the command (assertion ``a_path_boundary``).
+The run loads M chips from there with r[0] on the boundary.
 
 Use a timed command. With the main path's chip of code phase c centred on
 sample x and b the epoch of ``GEN_ACQ`` on the boundary,
@@ -345,9 +345,56 @@ sample x and b the epoch of ``GEN_ACQ`` on the boundary,
 
 puts the main path at offset N/2 of every dwell, and offset o tests a delay of
 (o - N/2)/2 chips. Every delay of up to 32 chips either side then correlates
-against the one symbol when N is at least 132, and up to N/4 - 1 chips with a
-smaller window.
+against the symbols of the reference when N is at least 132, and up to N/4 - 1
+chips with a smaller window. Only bin 0 is used. The engine chooses one of two
+references from ``sf`` and N when it takes the run.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Reference
+     - When
+     - Live chips of a dwell
+     - Next dwell
+   * - One symbol in every segment
+     - SF is 4, 8, 16, 32 or 64 and divides N/2
+     - Symbol t mod (64/SF) of every 64-chip segment, t being the dwell
+       number in the run
+     - N samples later, reference N/2 chips on
+   * - One symbol a dwell
+     - Any other SF
+     - The first L = min(SF, M) chips
+     - 2A samples later, on the next symbol boundary A chips on
+
+With one symbol in every segment, every segment sum P\ :sub:`s` is the
+correlation of one symbol, and every symbol is a separate term of the
+noncoherent sum. The engine replaces the 16 bin energies of every final cell
+by their mean, floor(sum / 16), before the peak list and the noise sum. By
+Parseval's relation the sum of the bins is 16 times the sum of
+\|P\ :sub:`s`\|\ :sup:`2`, so the mean adds the M/64 symbols of a dwell
+noncoherently, and the K dwells add up as usual. The reference advances N/2
+chips from one dwell to the next like a periodic search, so the dwells follow
+each other with no gap and a symbol boundary stays on every multiple of SF.
+Changing the slot t from dwell to dwell keeps a dwell from correlating the
+symbols that an earlier dwell saw in another segment. With N = 256 and
+M = 1,024 a dwell adds min(16, 128/SF) symbols that no other dwell of the run
+has seen: 16 at SF 4 and 8, 8 at SF 16, 4 at SF 32 and 2 at SF 64. The cell
+words in the accumulator are still the per-bin sums, and the mean takes four
+more cycles between the last final cell and ``done``.
+
+Path runs requantize their input two bits more coarsely (see Samples and
+offsets). At the AGC target and a high chip SNR the samples of the main path
+reach the clamp of ±7, and a clamp takes power from a weaker path that adds
+to the main one. In two runs each of ``top_path_sf4_d17`` and
+``top_path_sf4_d31`` (12 dB chip SNR, second path at half amplitude) the
+second path's cell stood 1.17 to 1.48 times the mean cell with
+``acq_in_shift`` as it is, and 1.48 to 1.67 times with the two extra bits,
+against a model value of 1 + g\ :sup:`2` (L - 1) / (1 + g\ :sup:`2` + σ\ :sup:`2`) =
+1.57 at L = 4. The first dwells of a run that starts less than 2M samples
+after its acceptance still hold some samples at the finer scale, and so does
+the first search after a path run that is not timed.
+
+With one symbol a dwell, the first L chips are live and the rest are masked.
 A path run of K > 1 dwells re-anchors every dwell. While dwell d runs, the
 engine skips chips of ``GEN_ACQ`` up to the first symbol boundary that lies an
 even number of chips, and at least max(N/2, M/8) chips, after the boundary of
@@ -357,11 +404,11 @@ cycles. Dwell d+1 starts 2A samples after dwell d, A being the chip distance
 between the two boundaries, plus the slip move. For an even SF, A is the
 smallest multiple of SF of at least max(N/2, M/8), for an odd SF the smallest
 even multiple. Every dwell then tests the same delays, and the evaluations
-between two dwells are not accumulated. At N = 256 and an SF that divides 128,
-path dwells follow each other with no gap. The cells of the K dwells add up
-noncoherently, one symbol each, which is how channel control finds a path
-with a reference of a few chips (Symbols of a path run, in the channel
-control guide).
+between two dwells are not accumulated. The cells of the K dwells add up
+noncoherently, one symbol each.
+
+Channel control chooses K and the threshold from the number of symbols a run
+adds (Symbols of a path run, in the channel control guide).
 
 Accumulation
 ------------
@@ -522,10 +569,10 @@ Each module ends with concurrent assertions, which are not compiled under
        write
    * - ``a_no_overlap``, ``a_swap_ready``, ``a_no_stray_chips``,
        ``a_pending_range``, ``a_live_load``, ``a_anchor_live``,
-       ``a_anchor_reach``
+       ``a_anchor_reach``, ``a_slot_legal``
      - Reference operations only on a complete shadow copy, no chips without a
        request, reference port latency within range, a symbol boundary found
-       within reach
+       within reach, a symbol slot inside its segment
    * - ``a_twiddle_range``, ``a_energy_known``
      - Twiddle outputs fit stage B, no X on the energies
    * - ``a_list_ordered``, ``a_offsets_rise``
@@ -557,7 +604,11 @@ and compares the FFT of every evaluation, the final cells, the peak list, the
 noise sum and the captures of every result bit for bit with the fixed-point
 model. The FFT lines come from the FFT output of ``snf_acq``, the cells from
 the final words of the accumulator, and the peak lines from the result
-register of ``snf_acq_peaks``.
+register of ``snf_acq_peaks``. The bench also writes the requantization shift
+the filter applies whenever it changes, with the index of the first sample
+it applies to, and the checker requantizes every sample with its own shift.
+In a path run with one symbol in every segment, the checker takes the peak
+list and the noise sum from the mean of the bins.
 
 The testbench checks on its own the start latency, where every run begins, the
 spacing and reference of every dwell against its own slip integral and the
@@ -614,12 +665,13 @@ checker.
      - A verify that reloads its reference after an abort, timed so that
        every candidate keeps its offset
    * - ``acq_path``, ``acq_path_sf``, ``acq_path_sf_odd``
-     - Path mode, ``sf`` = M = 64, ``sf`` = 64 below M = 256 and odd
-       ``sf`` = 99
+     - Path mode, ``sf`` = M = 64 and ``sf`` = 64 below M = 256 with one
+       symbol in every segment, and odd ``sf`` = 99 with one symbol a dwell
    * - ``acq_path_sf4``, ``acq_path_sf16``, ``acq_path_sf64``,
        ``acq_path_sf1000``
-     - Timed path runs on DBPSK data at SF 4 (64 dwells), 16, 64 and 1,000,
-       second path 3, 17, 31 and 17 chips after the main path
+     - Timed path runs on DBPSK data at SF 4 (64 dwells), 16 and 64 with one
+       symbol in every segment and at SF 1,000, second path 3, 17, 31 and 17
+       chips after the main path
    * - ``acq_path_minus32``, ``acq_path_plus32``
      - Second path exactly 32 chips before and after the main path
 
@@ -638,10 +690,17 @@ Limitations
   The engine cannot tell whether the offsets you give belong to that round.
 - Offsets near the start of a window cannot be verified from idle when the
   gap G between two runs is larger than their offset. Queue the verify instead.
-- A path run correlates one symbol per dwell, so at small SF most of its
-  samples correlate nothing. With SF 4 a dwell sees only four chips, and many
-  dwells (64 in ``acq_path_sf4``) are needed to rise above the correlation of
-  the main path with the rest of the code.
+- A path run at an SF other than 4, 8, 16, 32 or 64, or one that does not
+  divide N/2, correlates one symbol a dwell, so at small SF most of its
+  samples correlate nothing. At SF 5, for example, a dwell sees only five
+  chips.
+- With one symbol in every segment, the mean over the bins is rounded down
+  once per run, after the bin energies have been rounded to 2\ :sup:`m` in
+  every dwell as in every mode. In ``top_path_sf4_d17`` a noise cell of a
+  32-dwell run held about 320, which is 10 a dwell.
+- The two extra bits of a path run are a fixed choice for the reset AGC
+  target. A lower target leaves path runs with fewer levels, and no register
+  changes the extra shift.
 - A verify queued behind a search needs a reference port latency of at most
   three cycles, because its extra N/2 chips must arrive within the last
   N/4 + 4 offsets of the dwell (``a_swap_ready``). Other uses accept up to 16.

@@ -382,8 +382,10 @@ While tracking, channel control runs one path search after another:
    lies at 64 x ``chip_index`` - 2 x ``fine`` in 1/64 sample, because
    ``fine`` counts 1/64 chip. The slew estimate below uses the same time.
 #. In TRACK a candidate is taken when \|D\| <= 128 x ``path_window`` against
-   the main finger, \|D\| > 128 against every assigned finger, and a finger
-   is free. The lowest free finger is used.
+   the main finger, \|D\| >= 224 (1.75 chips) against every assigned finger,
+   so that a finger's own side lobe at 1.5 chips is not taken for a path (see
+   Symbols of a path run), and a finger is free. The lowest free finger is
+   used.
 #. The free finger's generator gets a ``GEN_COPY`` of the main finger's
    generator and a positive ``GEN_SLEW``, so that it shows the path's chip at
    the start index with the main finger's chip-in-symbol and symbol count
@@ -397,8 +399,8 @@ While tracking, channel control runs one path search after another:
    finger with the highest ``lock_count`` (the lower index on equal counts)
    becomes the main finger and ``carrier_cmd.discard`` is pulsed.
 
-In REACQ the window is ``reacq_window``, the one-chip test against the other
-fingers is skipped, and when no finger is free the highest assigned finger
+In REACQ the window is ``reacq_window``, the test against the other fingers
+is skipped, and when no finger is free the highest assigned finger
 other than the main one is released and taken for the candidate. The pair
 test is skipped in REACQ because lock counts mean nothing while every finger
 has lost lock. A finger assigned by the path search starts from a planned
@@ -435,84 +437,149 @@ Symbols of a path run
 One symbol is too short a reference below about 1,024 chips. A path of
 amplitude g beside a main path of amplitude 1, with noise of power
 σ\ :sup:`2` per chip relative to the main path, raises its cell above the
-mean cell by a factor of about 1 + ρ, with ρ = L g\ :sup:`2` / (1 +
-g\ :sup:`2` + σ\ :sup:`2`) and L = min(SF, M). The sidelobes of the main path
-grow with its peak, so that ratio does not improve with more dwells. Only the
-spread of the noise cells around their mean shrinks. A path run therefore
-accumulates the cell energies of K\ :sub:`p` symbols noncoherently, one
-symbol per dwell against the reference of that dwell's own symbol (see Path
-mode in the acquisition engine guide), and compares them with a threshold
-that is lower the more symbols are summed.
+mean cell by a factor of about 1 + ρ per symbol, with ρ = (L - 1)
+g\ :sup:`2` / (1 + g\ :sup:`2` + σ\ :sup:`2`) and L the chips of the symbol.
+The mean cell holds the path's own chips too, hence L - 1, which matters at
+SF 4. The sidelobes
+of the main path grow with its peak, so that ratio does not improve with
+more symbols. Only the spread of the noise cells around their mean shrinks.
+A path run therefore adds the cell energies of n distinct symbols
+noncoherently and compares them with a threshold that is lower the more
+symbols are summed.
 
-K\ :sub:`p` is the smallest power of two with K\ :sub:`p` x L >= 1,024, at
-most 32, and at most 16 for N above 256, 8 above 512 and 4 above 1,024, so
-that the dwells of a run take about 8,192 samples at most. T\ :sub:`p` is
-``path_thresh`` x c\ :sub:`K`, rounded up to the next 1/256, with
-c\ :sub:`K` from the table below. Both follow ``sf``, ``acq_segments`` and
-``acq_window`` three cycles after they change. With N = 256 and M = 1,024,
-path dwells at SF 128 or below are 256 samples long, so a run at SF 4 to 32
-takes at least 8,192 samples and a run at SF 64 at least 4,096. The caps keep
-a run at small SF short enough to end inside a burst of a few hundred
-symbols.
+The acquisition engine (see Path mode in the acquisition engine guide) puts
+one symbol in every 64-chip segment when SF is 4, 8, 16, 32 or 64 and divides
+N/2, and then a dwell adds s = min(M/64, N/(2 SF)) symbols that no other
+dwell of the run has seen. For any other SF a dwell adds one symbol of
+L = min(SF, M) chips, and s = 1. A dwell then correlates c = s x SF chips,
+or L chips with one symbol a dwell. K\ :sub:`p` is the smallest power of two
+with K\ :sub:`p` x c >= 2,048 chips with a symbol in every segment, and
+>= 1,024 chips with one symbol a dwell, at most 32, and at most 16 for N
+above 256, 8 above 512 and 4 above 1,024, so that the dwells of a run take
+about 8,192 samples at most. The run adds n = K\ :sub:`p` x s symbols.
+T\ :sub:`p` is ``path_thresh`` x c\ :sub:`n`, rounded up to the next 1/256,
+with c\ :sub:`n` from the table below for the largest power of two at or
+below n. Both follow ``sf``, ``acq_segments`` and ``acq_window`` three cycles
+after they change.
 
 .. list-table::
    :header-rows: 1
 
-   * - L (chips)
-     - K\ :sub:`p`
-     - c\ :sub:`K` (x 2\ :sup:`-16`)
+   * - n (symbols)
+     - c\ :sub:`n` (x 2\ :sup:`-16`)
      - T\ :sub:`p` at the reset ``path_thresh``
-   * - 1,024
-     - 1
+   * - 1, 2
      - 65,536
      - 10.000
-   * - 512 to 1,023
-     - 2
-     - 65,536
-     - 10.000
-   * - 256 to 511
-     - 4
+   * - 4
      - 41,324
      - 6.309
-   * - 128 to 255
-     - 8
+   * - 8
      - 27,635
      - 4.219
-   * - 64 to 127
-     - 16
+   * - 16
      - 19,712
      - 3.008
-   * - 4 to 63
-     - 32
+   * - 32
      - 14,993
      - 2.289
+   * - 64
+     - 12,093
+     - 1.848
+   * - 128
+     - 10,259
+     - 1.566
+   * - 256
+     - 9,069
+     - 1.387
+   * - 512
+     - 8,281
+     - 1.266
+
+With N = 256 and M = 1,024 this gives the runs below. A dwell with one
+symbol in every segment takes 256 samples, and a dwell with one symbol takes
+2A samples (see Path mode in the acquisition engine guide), at least 256.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SF
+     - s
+     - K\ :sub:`p`
+     - n
+   * - 4
+     - 16
+     - 32
+     - 512
+   * - 8, 16, 32, 64
+     - 16, 8, 4, 2
+     - 16
+     - 256, 128, 64, 32
+   * - Any other SF below 64
+     - 1
+     - 32
+     - 32
+   * - Any other SF from 64 to 127
+     - 1
+     - 16
+     - 16
+   * - 128 to 255
+     - 1
+     - 8
+     - 8
+   * - 256 to 511
+     - 1
+     - 4
+     - 4
+   * - 512 to 1,023
+     - 1
+     - 2
+     - 2
+   * - 1,024 and above
+     - 1
+     - 1
+     - 1
+
+A run at SF 4 takes 8,192 samples, which is 1,024 symbols of the burst,
+against 2,000 data symbols in the SF 4 path tests and 512 in
+``top_sf4_rate1_two_paths``. A run at SF 8 to 64 takes 4,096 samples, which is
+128 symbols at SF 16, against 500 data symbols in the SF 16 path tests.
 
 The table is worked out for the worst case, a cell made mostly of the main
 path's own chips. With one carrier phase and ±1 chips, that sum is real, so
 its energy in one symbol is a chi-square of one degree of freedom with mean μ
-rather than the exponential of complex noise. The sum of K\ :sub:`p` symbols,
-with new chips and noise in every dwell, is then Gamma distributed with shape
-K\ :sub:`p`/2 and mean K\ :sub:`p` μ, which is what the mean cell
-(``noise_sum`` / 16N) estimates. A cell passes by noise alone with
-probability::
+rather than the exponential of complex noise. The sum of n symbols, with new
+chips and noise in every symbol, is then Gamma distributed with shape n/2
+and mean n μ, which is what the mean cell (``noise_sum`` / 16N) estimates. A
+cell passes by noise alone with probability::
 
-    Pfa = P(Gamma(K/2, 1) >= K/2 x T)
+    Pfa = P(Gamma(n/2, 1) >= n/2 x T)
 
-c\ :sub:`K` is the T that gives Pfa = e\ :sup:`-10` = 4.5 x 10\ :sup:`-5`
-for K symbols, divided by 10 and rounded up. That is the false-alarm rate of
-one symbol of complex noise at the reset value 10.0, and for K = 2 the two
+c\ :sub:`n` is the T that gives Pfa = e\ :sup:`-10` = 4.5 x 10\ :sup:`-5` for
+n symbols, divided by 10 and rounded up. That is the false-alarm rate of one
+symbol of complex noise at the reset value 10.0, and for n = 2 the two
 coincide. With ±32 chips (129 offsets of bin 0) a path run takes a noise cell
 about once in 170 runs. Where complex noise dominates, the rate is lower. A
 ``path_thresh`` other than the reset value scales every T\ :sub:`p` in
 proportion, which keeps the order of the false-alarm rates but not their
-exact values.
+exact values. At SF 16 and 64 some symbols are seen by two or more dwells,
+and their terms are counted once in n. Counting them again would add the
+same value twice and leave the spread unchanged.
+
+The pulse gives the main path a side lobe 1.5 chips either side, at -15.8 dB
+(0.162 in amplitude) for a raised cosine of roll-off 0.35. Its cell has the
+ρ of a path of that amplitude, and a run of many symbols would pass it, so a
+candidate within 1.75 chips of an assigned finger is refused (Path search).
+The side lobes 2.5 chips away are at -24.9 dB.
 
 At the operating points of the top-level path tests (second path at half
 amplitude) and of ``make target-rake`` (two equal paths), the same model with
-a noncentral chi-square of K\ :sub:`p` degrees of freedom for the path's cell
-gives these detection probabilities for one path run. The model leaves out
-the losses of sampling phase, input quantization and cell rounding, so the
-last column repeats the figure with half the ρ as a margin.
+a noncentral chi-square of n degrees of freedom for the path's cell gives
+these detection probabilities for one path run. The model leaves out the
+losses of sampling phase, input quantization and cell rounding, so the
+column with ρ/2 repeats the figure as a margin. The last column is the
+probability that the main path's side lobe at 1.5 chips passes, per side and
+run, which the 1.75-chip rule takes out.
 
 .. list-table::
    :header-rows: 1
@@ -520,39 +587,58 @@ last column repeats the figure with half the ρ as a margin.
    * - Case
      - Chip SNR
      - ρ
-     - K\ :sub:`p`
+     - n
      - Pd of one run
      - Pd with ρ/2
+     - Side lobe passes
    * - SF 4, g = 0.5
      - 12 dB
-     - 0.76
-     - 32
-     - 0.10
-     - 0.01
+     - 0.57
+     - 512
+     - 1.00
+     - 0.60
+     - 0.002
+   * - SF 4, g = 0.5 (``top_sf4_rate1_two_paths``)
+     - 10 dB
+     - 0.56
+     - 512
+     - 1.00
+     - 0.57
+     - 0.002
    * - SF 16, g = 0.5
      - 6 dB
-     - 2.7
-     - 32
-     - 0.99
-     - 0.52
+     - 2.5
+     - 128
+     - 1.00
+     - 1.00
+     - 0.03
    * - SF 64, g = 0.5
      - 0 dB
-     - 7.1
-     - 16
+     - 7.0
+     - 32
      - 1.00
-     - 0.95
+     - 1.00
+     - 0.09
    * - SF 1,000, g = 0.5
      - -6 dB
      - 48
      - 2
      - 1.00
      - 0.99
+     - 0.12
    * - SF 16, g = 1 (rake target, Eb/N0 7 dB a path)
      - -2 dB
-     - 4.4
-     - 32
+     - 4.2
+     - 128
      - 1.00
-     - 0.96
+     - 1.00
+     - 0.001
+
+At SF 4 the measured cell of the second path in ``top_path_sf4_d17`` and
+``top_path_sf4_d31`` stood 1.48 to 1.67 times the mean cell in four runs,
+against 1 + ρ = 1.57, and the runs detected it every time. The figures were
+read from the path results with a monitor in a scratch build, which is not
+part of the project.
 
 A symbol phase command from the symbol timing loop moves ``GEN_ACQ`` along
 with every other generator, so a command that arrives between the copy and
@@ -640,7 +726,7 @@ Assertions
      - Every placement step gains time, and a path run is placed only with the
        copy close to the main finger's latest chip
    * - ``a_span_symbols``, ``a_span_thresh``
-     - A path run has a power of two of symbols, at most 32, and its
+     - A path run has a power of two of dwells, at most 32, and its
        threshold never exceeds ``path_thresh``
    * - ``a_start_idle`` (sub-units)
      - No start while a sub-unit is busy
@@ -714,11 +800,13 @@ slack limit of a path slew, which are design values only.
      - Triggered mode with two levels: one run at a time, and the verify run
        moved by the gap
    * - ``dwell_paths``, ``dwell_paths_short``
-     - Path assignment, refusal of a path just below T\ :sub:`p` and of near
-       and far paths, full fingers, pair release, main-finger change with
-       discard, REACQ assignment and take-back, at P = 1,023 and P = 31, SF
-       16. Every path run must have the K\ :sub:`p` of its SF and M, and its
-       paths sit just above T\ :sub:`p`.
+     - Path assignment, refusal of a path just below T\ :sub:`p`, of paths
+       1.5 chips either side of the main path and of near and far paths,
+       full fingers, pair release, main-finger change with discard, REACQ
+       assignment and take-back,
+       at P = 1,023 and P = 31, SF 16. Every path run must have the
+       K\ :sub:`p` of its SF, M and N, and its paths sit just above
+       T\ :sub:`p`.
    * - ``dwell_paths_sf4``, ``dwell_paths_sf4_m64``, ``dwell_paths_sf1000``,
        ``dwell_paths_sf65536``
      - The same at SF 4 (M = 1,024, and M = 64 with P = 127, where whole
@@ -752,13 +840,15 @@ Limitations
   finger's latest chip to the run. At SF 65,536 the run starts up to 130,000
   samples later, so a chip-rate offset of 100 ppm moves the main path about
   13 offsets from N/2.
-- At SF 4 a path at half the main path's amplitude is found by a run of 32
-  symbols with a probability of about 0.1 at 12 dB chip SNR (see Symbols of
-  a path run). A one-symbol reference of 4 chips needs several hundred
-  symbols, which do not fit in a burst of 2,000 symbols at one symbol a
-  dwell. At SF 16 a path at half amplitude and 6 dB is found by about one
-  run in two. Every path run at SF 32 or below takes at least 8,192 samples,
-  so a burst that ends sooner after the hand-off gets no second finger.
+- At SF 4 a path run takes 8,192 samples and starts about 2,000 samples
+  after the hand-off, so a burst that ends sooner gets no second finger
+  (``top_sf4_rate1_two_paths``). Runs of one symbol a dwell at an SF other
+  than 4, 8, 16, 32 or 64 below 128 take at least 8,192 samples and find a
+  weak path rarely. At SF 5, 12 dB and half amplitude a run of 32 symbols
+  finds it with a probability of 0.10.
+- The refusal of candidates within 1.75 chips of a finger also refuses a
+  real path that close. In one run of ``top_path_sf4_d3`` the cell between
+  the two paths, 1.5 chips from each, passed T\ :sub:`p`.
 - With one symbol (L = 1,024) the reset ``path_thresh`` of 10.0 assumes
   complex noise. Where the main path's own chips dominate the cells, the
   false-alarm rate of such a run is up to 1.6 x 10\ :sup:`-3` per cell.

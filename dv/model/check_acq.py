@@ -117,7 +117,7 @@ HOWS = {0: "idle", 1: "hold", 2: "advance", 3: "extra"}
 
 def parse_rtl(path, tally):
     rtl = {"run": {}, "dwell": [], "fft": [], "cell": {}, "peak": {}, "noise": {}, "capture": {},
-           "result": []}
+           "result": [], "shift": []}
     for where, words in read_lines(path, tally):
         kind = words[0]
         if kind == "run" and len(words) == 8 and words[2::2] == ["mode", "how", "dwells"]:
@@ -131,6 +131,11 @@ def parse_rtl(path, tally):
             values = ints([words[1], words[2], words[4], words[6]], where, tally)
             if values:
                 rtl["dwell"].append(values)
+        elif kind == "shift":
+            # Requantization shift of the filter input from this sample index on
+            values = ints(words[1:], where, tally, 2)
+            if values:
+                rtl["shift"].append(values)
         elif kind == "fft":
             values = ints(words[1:], where, tally, 33)
             if values:
@@ -221,7 +226,7 @@ def check_fft(run, buffer, dwells, fft_lines, tally):
         inside &= buffer.covered(newest, run.length)
         if not inside.any():
             continue
-        x_re, x_im = run.dwell_fft(buffer, newest[inside], ref_phase)
+        x_re, x_im = run.dwell_fft(buffer, newest[inside], ref_phase, number)
         same = (x_re == got_re[inside]).all(axis=1) & (x_im == got_im[inside]).all(axis=1)
         rows = np.flatnonzero(inside)
         # A sample shared by two dwells after a slip may match either reference.
@@ -275,12 +280,12 @@ def check_run_cells(cfg, run, buffer, r, dwells, rtl, verify, tally):
     if r not in rtl["noise"]:
         tally.error(f"run {r}: no noise line")
     else:
-        expect = fixed.noise_sum(cells)
+        expect = fixed.noise_sum(run.list_cells(cells))
         tally.count("noise", rtl["noise"][r] == expect, f"run {r}: rtl {rtl['noise'][r]} model {expect}")
 
     # Peak list
     path_mode = cfg["mode"] == "path"
-    peaks = fixed.peak_list(cells, path_mode)
+    peaks = fixed.peak_list(run.list_cells(cells), path_mode)
     got_peaks = rtl["peak"].get(r, {})
     if sorted(got_peaks) != list(range(fixed.PEAKS)):
         tally.error(f"run {r}: peak lines for entries {sorted(got_peaks)}, expected 0..{fixed.PEAKS - 1}")
@@ -299,7 +304,7 @@ def check_run_cells(cfg, run, buffer, r, dwells, rtl, verify, tally):
         wrong += not same
         tally.count("peak", same, detail)
     if wrong:
-        greedy = fixed.peak_list_greedy(cells, path_mode)
+        greedy = fixed.peak_list_greedy(run.list_cells(cells), path_mode)
         rtl_list = [tuple(got_peaks[i][1:]) for i in sorted(got_peaks) if got_peaks[i][0] == 1]
         if rtl_list == greedy:
             tally.notes.append("the RTL peak list equals the global-order suppression, not the streaming one")
@@ -359,7 +364,10 @@ def main(argv):
             table = np.array(samples, dtype=np.int64)
             if np.any(np.diff(table[:, 0]) <= 0):
                 tally.error("sample indices are not increasing")
-            buffer = fixed.SampleBuffer.from_samples(table[:, 0], table[:, 1], table[:, 2], cfg["in_shift"])
+            shifts = np.full(table.shape[0], cfg["in_shift"], dtype=np.int64)
+            for index, value in sorted(rtl["shift"]):
+                shifts[table[:, 0] >= index] = value
+            buffer = fixed.SampleBuffer.from_samples(table[:, 0], table[:, 1], table[:, 2], shifts)
             run = fixed.AcqRun(code, cfg["segments"], cfg["window"], cfg["mag_shift"], cfg["mode"] == "path",
                                cfg["sf"])
             print(f"check_acq: M {run.length} N {cfg['window']} K {cfg['dwells']} mode {cfg['mode']} "

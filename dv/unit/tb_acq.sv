@@ -246,6 +246,8 @@ module tb_acq;
   int dwell_number[$];
   longint step_index[$];
   longint fft_lines = 0;
+  // Requantization shift last written for the checker
+  int filter_shift = -1;
 
   // Final cells, one group of N words per result
   int group_cells[$];
@@ -308,6 +310,10 @@ module tb_acq;
       if (run_seen[r] == run_dwells[r]) complete_runs.push_back(r);
     end
     if (rst_n && u_dut.step) step_index.push_back(longint'(u_dut.eval_index));
+    if (rst_n && u_dut.in_valid_r && int'(u_dut.u_filter.i_in_shift) != filter_shift) begin
+      filter_shift = int'(u_dut.u_filter.i_in_shift);
+      $fdisplay(fd_rtl, "shift %0d %0d", u_dut.in_index_r, filter_shift);
+    end
     if (rst_n && u_dut.fft_valid) begin
       automatic longint n = step_index.pop_front();
       string line;
@@ -341,14 +347,30 @@ module tb_acq;
     return group_cells[(group*window+offset)*ACQ_BINS+bin];
   endfunction
 
+  // A path run with one symbol in every segment: SF of 4 to 64, a power of two dividing N/2
+  function automatic bit slot_path();
+    return mode == "path" && (sf == 4 || sf == 8 || sf == 16 || sf == 32 || sf == 64) &&
+        ((window / 2) % sf == 0);
+  endfunction
+
+  // Cell as the peak list sees it, the mean of the 16 bins in such a run
+  function automatic int list_cell(input int group, input int offset, input int bin,
+                                   input bit slots);
+    int sum = 0;
+    if (!slots) return cell_at(group, offset, bin);
+    for (int k = 0; k < ACQ_BINS; k++) sum += cell_at(group, offset, k);
+    return sum / 16;
+  endfunction
+
   // Streaming peak list from the final cells
   task automatic expected_peaks(input int group, input bit path_run,
                                 output peak_t [NUM_PEAKS-1:0] list);
     int run_first[NUM_PEAKS] = '{default: 0};
-    int run_last [NUM_PEAKS] = '{default: 0};
+    int run_last[NUM_PEAKS] = '{default: 0};
+    bit slots = path_run && slot_path();
     list = '0;
     for (int o = 0; o < window; o++) begin
-      int best = cell_at(group, o, 0);
+      int best = list_cell(group, o, 0, slots);
       int bin = 0;
       int near = -1;
       int extend = -1;
@@ -437,6 +459,7 @@ module tb_acq;
   function automatic int anchor_step();
     int least = (window / 2 > length / 8) ? window / 2 : length / 8;
     int step = sf;
+    if (slot_path()) return window / 2;
     while (step < least || step % 2 != 0) step += sf;
     return step;
   endfunction
@@ -511,7 +534,8 @@ module tb_acq;
     check(int'(got.ref_phase) == dwell_ref[last], $sformatf(
           "result %0d ref_phase %0d, last dwell ref %0d", k, got.ref_phase, dwell_ref[last]));
     for (int o = 0; o < window; o++)
-      for (int b = 0; b < ACQ_BINS; b++) noise += longint'(cell_at(k, o, b));
+      for (int b = 0; b < ACQ_BINS; b++)
+        noise += longint'(list_cell(k, o, b, path_run && slot_path()));
     check(longint'(got.noise_sum) == (noise & 64'hFFFF_FFFF), $sformatf(
           "result %0d noise %0d, cells sum to %0d", k, got.noise_sum, noise));
     expected_peaks(k, path_run, list);

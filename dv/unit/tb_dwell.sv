@@ -127,7 +127,7 @@ module tb_dwell;
     int          latency;
     longint      age;
     bit          on_paths;
-    int          path_delay[NUM_PEAKS];
+    int          path_delay[NUM_PEAKS];  // half chips
     bit          path_valid[NUM_PEAKS];
   } plan_t;
 
@@ -514,7 +514,7 @@ module tb_dwell;
     r.ref_phase = CODE_PHASE_W'((x - (span_of(cfg) - 1) % period + period) % period);
     for (int i = 0; i < NUM_PEAKS; i++) begin
       if (p.path_valid[i]) begin
-        r.peak[i].location.offset = OFFSET_W'(centre + 2 * p.path_delay[i]);
+        r.peak[i].location.offset = OFFSET_W'(centre + p.path_delay[i]);
         r.peak[i].location.bin = '0;
       end
     end
@@ -1715,31 +1715,55 @@ module tb_dwell;
   endtask
 
   // Path list of a path-mode run, strongest first
-  // Symbols of a path run: the fewest powers of two that give at least 1,024 reference chips,
-  // at most 32 and at most 8,192 samples of dwells
+  // Symbols of one path dwell: one in every segment, at most the N/(2 SF) that are new in each
+  // dwell, when SF is 4 to 64 and divides N/2, and one otherwise
+  function automatic int dwell_symbols();
+    int half = int'(cfg.acq_window) / 2;
+    int sf = int'(cfg.sf);
+    if ((sf == 4 || sf == 8 || sf == 16 || sf == 32 || sf == 64) && half % sf == 0)
+      return (half / sf < int'(cfg.acq_segments)) ? half / sf : int'(cfg.acq_segments);
+    return 1;
+  endfunction
+
+  // Dwells of a path run: the fewest powers of two that correlate at least 1,024 chips (2,048
+  // with a symbol in every segment), at most 32 and at most 8,192 samples of dwells
   function automatic int path_symbols();
     longint length = longint'(cfg.sf) < longint'(span_of(
         cfg
     )) ? longint'(cfg.sf) : longint'(span_of(
         cfg
     ));
+    longint want = 1024;
     int symbols = 1;
-    while (symbols < 32 && length * symbols < 1024 && 2 * symbols * longint'(cfg.acq_window) <= 8192)
+    if ((cfg.sf == 4 || cfg.sf == 8 || cfg.sf == 16 || cfg.sf == 32 || cfg.sf == 64) &&
+        (int'(cfg.acq_window) / 2) % int'(cfg.sf) == 0) begin
+      length = longint'(cfg.sf) * longint'(dwell_symbols());
+      want   = 2048;
+    end
+    while (symbols < 32 && length * symbols < want && 2 * symbols * longint'(cfg.acq_window) <= 8192)
     symbols *= 2;
     return symbols;
   endfunction
 
-  // Path threshold for that many symbols, from the table of the channel control guide
+  // Path threshold for that many distinct symbols, from the table of the channel control guide,
+  // taking the power of two at or below
   function automatic longint path_thresh_of(input int symbols);
     longint scale;
-    case (symbols)
-      1, 2: return longint'(cfg.path_thresh);
-      4: scale = 41324;
-      8: scale = 27635;
-      16: scale = 19712;
-      default: scale = 14993;
-    endcase
+    if (symbols >= 512) scale = 8281;
+    else if (symbols >= 256) scale = 9069;
+    else if (symbols >= 128) scale = 10259;
+    else if (symbols >= 64) scale = 12093;
+    else if (symbols >= 32) scale = 14993;
+    else if (symbols >= 16) scale = 19712;
+    else if (symbols >= 8) scale = 27635;
+    else if (symbols >= 4) scale = 41324;
+    else return longint'(cfg.path_thresh);
     return (longint'(cfg.path_thresh) * scale + 65535) >> 16;
+  endfunction
+
+  // Distinct symbols of a path run
+  function automatic int run_symbols();
+    return path_symbols() * dwell_symbols();
   endfunction
 
   // A path run plan with no path in it
@@ -1761,8 +1785,8 @@ module tb_dwell;
     longint noise = 1_000_000;
     p = empty_path_plan(noise, latency);
     p.path_valid[0] = 1;
-    p.path_delay[0] = delay;
-    p.result.peak[0] = make_peak(1, edge_energy(path_thresh_of(path_symbols()), noise, 0, 0), 0, 0);
+    p.path_delay[0] = 2 * delay;
+    p.result.peak[0] = make_peak(1, edge_energy(path_thresh_of(run_symbols()), noise, 0, 0), 0, 0);
     return p;
   endfunction
 
@@ -1772,10 +1796,18 @@ module tb_dwell;
     p = empty_path_plan(noise, latency);
     for (int i = 0; i < delays.size() && i < NUM_PEAKS; i++) begin
       p.path_valid[i] = 1;
-      p.path_delay[i] = delays[i];
+      p.path_delay[i] = 2 * delays[i];
       p.result.peak[i] =
-          make_peak(1, edge_energy(path_thresh_of(path_symbols()), noise, 1, 3 - i / 3), 0, 0);
+          make_peak(1, edge_energy(path_thresh_of(run_symbols()), noise, 1, 3 - i / 3), 0, 0);
     end
+    return p;
+  endfunction
+
+  // A path run with paths at delays in half chips
+  function automatic plan_t path_plan_half(input int half_delays[], input int latency);
+    plan_t p;
+    p = path_plan(half_delays, latency);
+    foreach (half_delays[i]) if (i < NUM_PEAKS) p.path_delay[i] = half_delays[i];
     return p;
   endfunction
 
@@ -1874,8 +1906,14 @@ module tb_dwell;
     path_plan_q.push_back(path_plan_below(5, 200));
     wait_assign(log_from, path_wait, finger, entry);
     expect_true(finger < 0, $sformatf("path below the threshold went to finger %0d", finger));
-    $display("[%0d] path runs of %0d symbols, threshold %0h for %0h", cyc, path_symbols(),
-             path_thresh_of(path_symbols()), cfg.path_thresh);
+    $display("[%0d] path runs of %0d dwells, %0d symbols, threshold %0h for %0h", cyc,
+             path_symbols(), run_symbols(), path_thresh_of(run_symbols()), cfg.path_thresh);
+
+    // Paths 1.5 chips either side of the main path, where its side lobes lie, are refused
+    log_from = finger_log.size();
+    path_plan_q.push_back(path_plan_half('{3, -3}, 200));
+    wait_assign(log_from, path_wait, finger, entry);
+    expect_true(finger < 0, $sformatf("side lobe of the main path went to finger %0d", finger));
 
     // The main path itself, a path one chip off and one outside the window are refused
     log_from = finger_log.size();
@@ -1944,6 +1982,7 @@ module tb_dwell;
     foreach (finger_lock_req[f]) finger_lock_req[f] = 0;
     wait_cycles(6);
     expect_true(state == CH_REACQ, "no REACQ after the lock loss");
+
     log_from = finger_log.size();
     path_plan_q.push_back(path_plan('{-6}, 200));
     wait_assign(log_from, path_wait, finger, entry);

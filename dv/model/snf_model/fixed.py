@@ -22,17 +22,24 @@ def wrap_signed(value, bits):
 # Requantization
 
 def requantize(x, shift):
-    """q = clamp(round(x / 2^s), -7, +7), rounding half up by (x + 2^(s-1)) >>> s."""
+    """q = clamp(round(x / 2^s), -7, +7), rounding half up by (x + 2^(s-1)) >>> s.
+
+    shift is one value or one per sample.
+    """
     x = np.asarray(x, dtype=np.int64)
-    if shift > 0:
-        x = (x + (1 << (shift - 1))) >> shift
+    shift = np.asarray(shift, dtype=np.int64)
+    x = (x + ((np.int64(1) << shift) >> 1)) >> shift
     return np.clip(x, -7, 7)
 
 
 # Matched filter
 
-def reference_weights(code, ref_phase, length, mask=None, live=None):
-    """w_j = +1 for chip 0, -1 for chip 1, 0 where masked or at j >= live, j = 0..M-1."""
+def reference_weights(code, ref_phase, length, mask=None, live=None, slot=None, sf=None):
+    """w_j = +1 for chip 0, -1 for chip 1, 0 where masked or at j >= live, j = 0..M-1.
+
+    With a slot, chip j is live only when (j mod 64) // sf equals it: one
+    symbol in every 64-chip segment.
+    """
     code = np.asarray(code, dtype=np.int64)
     phases = (ref_phase + np.arange(length, dtype=np.int64)) % code.size
     weights = 1 - 2 * code[phases]
@@ -40,6 +47,8 @@ def reference_weights(code, ref_phase, length, mask=None, live=None):
         weights = np.where(np.asarray(mask, dtype=bool), 0, weights)
     if live is not None:
         weights = np.where(np.arange(length) < live, weights, 0)
+    if slot is not None:
+        weights = np.where((np.arange(length) % SEGMENT_CHIPS) // sf == slot, weights, 0)
     return weights
 
 
@@ -48,13 +57,32 @@ def path_live_chips(sf, length):
     return min(sf, length)
 
 
+def path_slots(sf, window):
+    """A path run puts one symbol in every segment when SF is 4 to 64 chips,
+    a power of two, and divides N/2. Returns the number of symbol slots in a
+    segment (64/SF), or 0 for a path run of one symbol."""
+    if sf in (4, 8, 16, 32, 64) and (window // 2) % sf == 0:
+        return SEGMENT_CHIPS // sf
+    return 0
+
+
+def path_mean_cells(cells):
+    """Mean of the 16 bins, floor(sum / 16), in every bin."""
+    cells = np.asarray(cells, dtype=np.int64)
+    mean = cells.sum(axis=1) >> 4
+    return np.repeat(mean[:, None], cells.shape[1], axis=1)
+
+
 def path_anchor_step(sf, window, length):
     """Chips from one path dwell's symbol boundary to the next.
 
     The smallest multiple of SF that is even (the reference port delivers
     pairs) and at least max(N/2, M/8), so the next reference can be fetched
-    while the dwell before runs.
+    while the dwell before runs. With one symbol in every segment the
+    reference advances N/2 chips, as in a periodic search.
     """
+    if path_slots(sf, window):
+        return window // 2
     least = max(window // 2, length // 8)
     step = sf
     while step < least or step % 2:
@@ -325,9 +353,16 @@ class AcqRun:
         self.mag_shift = mag_shift
         self.path_mode = path_mode
         self.live = path_live_chips(sf, self.length) if path_mode and sf else self.length
+        self.sf = sf
+        self.slots = path_slots(sf, window) if path_mode and sf else 0
+        if self.slots:
+            self.live = self.length
 
-    def dwell_fft(self, buffer, newest, ref_phase):
-        weights = reference_weights(self.code, ref_phase, self.length, live=self.live)
+    def dwell_fft(self, buffer, newest, ref_phase, number=0):
+        """FFT of dwell `number` of its run, which picks the symbol slot."""
+        slot = number % self.slots if self.slots else None
+        weights = reference_weights(self.code, ref_phase, self.length, live=self.live, slot=slot,
+                                    sf=self.sf)
         p_re, p_im = segment_sums(buffer, newest, weights)
         return fft16(p_re, p_im)
 
@@ -336,9 +371,13 @@ class AcqRun:
         cells = None
         for number, (start, ref_phase) in enumerate(dwells):
             newest = start + np.arange(self.window, dtype=np.int64)
-            x_re, x_im = self.dwell_fft(buffer, newest, ref_phase)
+            x_re, x_im = self.dwell_fft(buffer, newest, ref_phase, number)
             cells = accumulate(cells, energy(x_re, x_im, self.mag_shift), number == 0)
         return cells
+
+    def list_cells(self, cells):
+        """Cells as the peak list and noise sum see them."""
+        return path_mean_cells(cells) if self.slots else cells
 
 
 # CORDIC

@@ -35,8 +35,9 @@ it over APB4. The block runs on one clock, 533 MHz in the ASAP7 reference flow.
   other with no gap, triggered search, code-rate slip, and verification runs
   queued behind the running round.
 - Dwell tree of up to 8 levels, hand-off, lock and reacquisition, and a path
-  search against one symbol of the main path that assigns the other three
-  fingers at the main finger's chip rate.
+  search that correlates whole symbols of the main path (one in every 64-chip
+  segment at SF 4 to 64) and assigns the other three fingers at the main
+  finger's chip rate.
 - Cubic Farrow interpolation at 1/64 chip for early, prompt and late of every
   finger, timing NCOs that absorb 200 ppm, two discriminators and a
   second-order DLL.
@@ -223,24 +224,26 @@ Time stamps and symbol timing:
   is lost in a step (`symbol_sf4_step_on_start`).
 
 Acquisition and path search:
-- Path search sums 2 to 32 symbols of a one-symbol reference
-  noncoherently, with a threshold that falls as more symbols are summed
-  (Symbols of a path run, in the channel control guide). At SF 4 a run of 32
-  symbols finds a second path at half amplitude with a probability of about
-  0.1, so it gets no finger (`top_sf4_rate1_two_paths`, `top_path_sf4_d3`,
-  `top_path_sf4_d17`, `top_path_sf4_d31`). At SF 16 one run finds such a path
-  about once in two, and `top_path_sf16_d17`, `top_path_sf16_d31` and
-  `top_path_plus32` still end with one finger (`top_path_sf16_d17` passed on
-  its own branch and misses with the hand-off timing of the merged design). `top_path_sf64_d17` and `top_path_sf64_d31` now assign the
+- At SF 4 a path run adds 512 symbols and finds a second path at half
+  amplitude, but it takes 8,192 samples from about 2,000 samples after the
+  hand-off, and in `top_sf4_rate1_two_paths` (512 data symbols) the burst
+  ends before the run does, so the path gets no finger and its interference
+  leaves 5 bit errors. `top_path_sf64_d17` and `top_path_sf64_d31` assign the
   second finger but report data symbol 0 one chip off, because the symbol
   timing loop steps on noise (see Time stamps and symbol timing).
+- In `top_path_sf4_d3`, `_d17` and `_d31` the second finger is assigned about
+  10,000 samples after the hand-off, and the bit errors rise from 5, 13 and
+  16 with one finger to 30, 38 and 37 with two, close to the 40 the tests
+  allow. The combining of a finger at half amplitude and SF 4 was not
+  examined.
 - `make target-rake` misses its 2 dB after two attempts, and gives no figure
   because the rake does not reach BER 1e-3 within its grid (best estimate
   below 1.2 dB, about 0.6 dB by extrapolation of its last two points). With the rake, 27 of the 32 bursts at
   10.0 dB per path combine two fingers, yet the BER there (1.34e-3) is only
   a little below one finger's (1.92e-3). Whether the second finger comes too
-  late in each burst (a path run at SF 16 takes 32 symbols) or the combining
-  loses its energy was not found.
+  late in each burst or the combining loses its energy was not found. A path
+  run at SF 16 then took 32 dwells of one symbol, and now takes 16 dwells of
+  eight symbols each. The target was not run again.
 - `top_path_minus32`: acquisition hands off on the weaker path, 32 chips
   ahead of the main path, and the burst is lost to reacquisition timeouts and
   a unique-word miss.
