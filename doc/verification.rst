@@ -641,11 +641,9 @@ Every failing test is in ``dv/known_failing.list`` with its reason. By cause:
   not below the 2-sample limit, and at SF 65,536 they stay thousands of
   samples (most failing ``top_random_*`` seeds, ``top_path_sf1000_d3``,
   ``top_path_sf1000_d31``, ``top_timing_sf1000``, ``top_sf65536``);
-- a second path at half the amplitude that a path run of up to 32 symbols
-  does not find at SF 4 and 16 (``top_sf4_rate1_two_paths``,
-  ``top_path_sf4_*``, ``top_path_sf16_d17``, ``top_path_sf16_d31``,
-  ``top_path_plus32``), and a hand-off on the weaker path 32 chips ahead of
-  the main one (``top_path_minus32``);
+- a burst that ends before a path run at SF 4 does, so its second path
+  gets no finger (``top_sf4_rate1_two_paths``), and a hand-off on the weaker
+  path 32 chips ahead of the main one (``top_path_minus32``);
 - the symbol timing loop stepping on noise at the reset ``STL_SHIFT`` of 4,
   which walks a rightly aligned frame one or two chips away before the last
   data symbol (``symbol_sf16_noisy_steady``, ``top_ber_short``,

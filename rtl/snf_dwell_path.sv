@@ -69,6 +69,7 @@ module snf_dwell_path
   // path a side lobe 1.5 chips either side (about -16 dB with a roll-off of 0.35), which a long
   // path run would otherwise take for a path.
   localparam logic signed [DELAY_W-1:0] SIDE_LOBE = DELAY_W'(224);
+  localparam logic signed [DELAY_W-1:0] HALF_CHIP = DELAY_W'(64);
   // Cycles for the placement to compare its start with the index
   localparam int COMPARE_CYCLES = 3;
   localparam int PAIRS = NUM_FINGERS * (NUM_FINGERS - 1) / 2;
@@ -123,6 +124,7 @@ module snf_dwell_path
   logic        [    FINGER_W-1:0]                   compare_finger_r;
   logic                                             compare_done_r;
   logic                                             near_r;
+  logic                                             main_near_r;
   logic                                             within_r;
   logic signed [     DELAY_W-1:0]                   main_delay_r;
   logic        [    FINGER_W-1:0]                   target_r;
@@ -155,6 +157,7 @@ module snf_dwell_path
   logic                                             compare_far;
   logic                                             compare_near;
   logic                                             compare_side;
+  logic                                             compare_on;
   logic                                             compare_within;
   logic                                             slew_start_r;
   logic                                             slew_done;
@@ -293,6 +296,9 @@ module snf_dwell_path
   // Refuse a candidate on the side lobe of a finger's path
   assign compare_side = !compare_far && (compare_delay < SIDE_LOBE) && (compare_delay > -SIDE_LOBE);
 
+  // Refuse a candidate on the main finger's own path in REACQ
+  assign compare_on = !compare_far && (compare_delay < HALF_CHIP) && (compare_delay > -HALF_CHIP);
+
   snf_dwell_slew u_slew (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -381,6 +387,7 @@ module snf_dwell_path
       compare_finger_r <= '0;
       compare_done_r   <= 1'b0;
       near_r           <= 1'b0;
+      main_near_r      <= 1'b0;
       within_r         <= 1'b0;
       main_delay_r     <= '0;
       target_r         <= '0;
@@ -494,6 +501,7 @@ module snf_dwell_path
               compare_finger_r <= '0;
               compare_done_r   <= 1'b0;
               near_r           <= 1'b0;
+              main_near_r      <= 1'b0;
               within_r         <= 1'b0;
               if (i_handoff_ok) begin
                 step_r <= STEP_COMPARE;
@@ -520,6 +528,7 @@ module snf_dwell_path
               if (compare_finger_r == main_r) begin
                 within_r     <= compare_within;
                 main_delay_r <= compare_delay;
+                main_near_r  <= compare_on;
               end
               if (compare_side) near_r <= 1'b1;
               if (compare_finger_r == FINGER_W'(NUM_FINGERS - 1)) begin
@@ -532,8 +541,10 @@ module snf_dwell_path
           end
 
           STEP_DECIDE: begin
-            // In REACQ a finger may be taken back for the candidate
-            if (within_r && (i_reacq || !near_r) && (free_found || i_reacq) &&
+            // In REACQ a finger may be taken back for the candidate. Only a candidate within half a
+            // chip of the main finger is refused, because every finger has lost lock and may have
+            // drifted.
+            if (within_r && !(i_reacq ? main_near_r : near_r) && (free_found || i_reacq) &&
                 (free_found || evict_found)) begin
               target_r <= free_found ? free_index : evict_index;
               if (!free_found) begin

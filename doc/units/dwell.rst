@@ -399,16 +399,17 @@ While tracking, channel control runs one path search after another:
    finger with the highest ``lock_count`` (the lower index on equal counts)
    becomes the main finger and ``carrier_cmd.discard`` is pulsed.
 
-In REACQ the window is ``reacq_window``, the test against the other fingers
-is skipped, and when no finger is free the highest assigned finger
+In REACQ the window is ``reacq_window``, a candidate is refused only when it
+lies within half a chip of the main finger (\|D\| < 64), because every
+finger has lost lock and any of them may have drifted off its path, and when no finger is free the highest assigned finger
 other than the main one is released and taken for the candidate. The pair
 test is skipped in REACQ because lock counts mean nothing while every finger
 has lost lock. A finger assigned by the path search starts from a planned
 chip (its start index and phase) until it reports its first chip, so a path
 that was just assigned is not assigned twice.
 
-The engine correlates the min(SF, M) chips of the symbol that starts at the
-slewed copy. With i and c the ``chip_index`` and ``code_phase`` of the main
+The engine's reference starts with the symbol that begins at the slewed copy
+(see Symbols of a path run for the symbols it correlates). With i and c the ``chip_index`` and ``code_phase`` of the main
 finger's latest chip, e the copied epoch and X the slew, the boundary chip is
 D = ((e - c) mod P) + X chips after that chip, and the run starts at::
 
@@ -416,10 +417,11 @@ D = ((e - c) mod P) + X chips after that chip, and the run starts at::
 
 so the main path's chip of phase e + X + M - 1 falls on offset N/2 of every
 dwell and offset o tests a delay of (o - N/2)/2 chips. Every offset within 32
-chips either side of the main path then correlates against that one symbol
-when N is at least 132 (with N = 256, 64 chips either side), for every SF.
-Only whole symbols are added to X, never whole code periods, so the reference
-stays one symbol of the main path when P is not a multiple of SF. Symbols are
+chips either side of the main path then correlates against whole symbols of
+the main path when N is at least 132 (with N = 256, 64 chips either side),
+for every SF. Only whole symbols are added to X, never whole code periods,
+so the reference stays aligned to the symbols of the main path when P is not
+a multiple of SF. Symbols are
 added until S is at least 640 samples plus slew/2 after ``i_index`` when the
 arithmetic runs, and the run is presented only while S is at least 584 samples
 ahead. Otherwise the path search starts again with a new copy. The
@@ -803,7 +805,7 @@ slack limit of a path slew, which are design values only.
      - Path assignment, refusal of a path just below T\ :sub:`p`, of paths
        1.5 chips either side of the main path and of near and far paths,
        full fingers, pair release, main-finger change with discard, REACQ
-       assignment and take-back,
+       refusal of the main finger's own path, REACQ assignment and take-back,
        at P = 1,023 and P = 31, SF 16. Every path run must have the
        K\ :sub:`p` of its SF, M and N, and its paths sit just above
        T\ :sub:`p`.

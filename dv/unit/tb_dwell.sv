@@ -1983,6 +1983,13 @@ module tb_dwell;
     wait_cycles(6);
     expect_true(state == CH_REACQ, "no REACQ after the lock loss");
 
+    // REACQ refuses a path on the main finger's own chip
+    log_from = finger_log.size();
+    path_plan_q.push_back(path_plan('{-7}, 200));
+    wait_assign(log_from, path_wait, finger, entry);
+    expect_true(finger < 0, $sformatf("REACQ gave the main finger's own path to finger %0d", finger
+                ));
+
     log_from = finger_log.size();
     path_plan_q.push_back(path_plan('{-6}, 200));
     wait_assign(log_from, path_wait, finger, entry);

@@ -245,12 +245,19 @@ Acquisition and path search:
   run at SF 16 then took 32 dwells of one symbol, and now takes 16 dwells of
   eight symbols each. The target was not run again.
 - `top_path_minus32`: acquisition hands off on the weaker path, 32 chips
-  ahead of the main path, and the burst is lost to reacquisition timeouts and
-  a unique-word miss.
-- At SF 1,000 the path runs of `top_path_sf1000_d3`, `_d17` and `_d31` give
-  all four fingers out within about 17,000 samples of the hand-off, although
-  the channel has two paths. Where the extra fingers sit was not traced, nor
-  whether path runs of one symbol did the same.
+  ahead of the main path. The first path run finds the main path at a delay
+  of exactly 32 chips, on the edge of the window, and gives it finger 1
+  about 6,200 samples after the hand-off, yet the burst is still lost with a
+  unique-word miss. The cause of the miss was not traced.
+- At SF 1,000 the path runs of `top_path_sf1000_d3`, `_d17` and `_d31` gave
+  all four fingers out although the channel has two paths. The channel was
+  in REACQ, where the path search skipped the test against the other
+  fingers, and each run gave the main path itself (within 0.1 chip of
+  finger 0) to one more finger, so the second path got none. REACQ now
+  refuses a candidate within half a chip of the main finger. Since then
+  `top_path_sf1000_d3` reports its stamp 2.00 samples off (3.00 before) and
+  `top_path_sf1000_d31` 6.00 samples off (2.00 before), and both stay known
+  failures for their time stamps.
 - A symbol phase command given in the cycle before channel control presents a
   path run is not seen in time, and the engine stops on its assertion
   `a_path_boundary`. The unit bench holds its commands back in that window.
