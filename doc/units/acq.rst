@@ -390,7 +390,8 @@ to the main one. In two runs each of ``top_path_sf4_d17`` and
 second path's cell stood 1.17 to 1.48 times the mean cell with
 ``acq_in_shift`` as it is, and 1.48 to 1.67 times with the two extra bits,
 against a model value of 1 + g\ :sup:`2` (L - 1) / (1 + g\ :sup:`2` + σ\ :sup:`2`) =
-1.57 at L = 4. The first dwells of a run that starts less than 2M samples
+1.57 at L = 4. These figures were read from the path results with a monitor
+in a scratch build, which is not part of the project. The first dwells of a run that starts less than 2M samples
 after its acceptance still hold some samples at the finer scale, and so does
 the first search after a path run that is not timed.
 
@@ -696,8 +697,9 @@ Limitations
   chips.
 - With one symbol in every segment, the mean over the bins is rounded down
   once per run, after the bin energies have been rounded to 2\ :sup:`m` in
-  every dwell as in every mode. In ``top_path_sf4_d17`` a noise cell of a
-  32-dwell run held about 320, which is 10 a dwell.
+  every dwell as in every mode. In ``top_path_sf4_d17`` and
+  ``top_path_sf4_d31`` the mean cell of a 32-dwell run was 310 to 350, about
+  10 a dwell.
 - The two extra bits of a path run are a fixed choice for the reset AGC
   target. A lower target leaves path runs with fewer levels, and no register
   changes the extra shift.

@@ -250,11 +250,15 @@ Acquisition and path search:
   about 6,200 samples after the hand-off, yet the burst is still lost with a
   unique-word miss. The cause of the miss was not traced.
 - At SF 1,000 the path runs of `top_path_sf1000_d3`, `_d17` and `_d31` gave
-  all four fingers out although the channel has two paths. The channel was
-  in REACQ, where the path search skipped the test against the other
-  fingers, and each run gave the main path itself (within 0.1 chip of
+  all four fingers out although the channel has two paths. A monitor of the
+  path search in a scratch build (not committed) showed the runs of `_d3`
+  assigning candidates that failed the one-chip test, which only REACQ
+  skipped, and each run gave the main path itself (within 0.1 chip of
   finger 0) to one more finger, so the second path got none. REACQ now
-  refuses a candidate within half a chip of the main finger. Since then
+  refuses a candidate within half a chip of the main finger, which the
+  dwell bench checks. How many fingers the SF 1,000 runs give out since then
+  was not traced again (the reports of `_d3` and `_d17` show fingers 0 and 3
+  contributing). Since then
   `top_path_sf1000_d3` reports its stamp 2.00 samples off (3.00 before) and
   `top_path_sf1000_d31` 6.00 samples off (2.00 before), and both stay known
   failures for their time stamps.
