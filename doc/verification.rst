@@ -641,9 +641,11 @@ Every failing test is in ``dv/known_failing.list`` with its reason. By cause:
   not below the 2-sample limit, and at SF 65,536 they stay thousands of
   samples (most failing ``top_random_*`` seeds, ``top_path_sf1000_d3``,
   ``top_path_sf1000_d31``, ``top_timing_sf1000``, ``top_sf65536``);
-- a burst that ends before a path run at SF 4 does, so its second path
-  gets no finger (``top_sf4_rate1_two_paths``), and a hand-off on the weaker
-  path 32 chips ahead of the main one (``top_path_minus32``);
+- a path run at SF 4 that finds a second path at half amplitude about every
+  second time (``top_path_sf4_d3``, ``top_path_sf4_d31``), a burst that ends
+  before a path run at SF 4 does, so its second path gets no finger
+  (``top_sf4_rate1_two_paths``), and a hand-off on the weaker path 32 chips
+  ahead of the main one (``top_path_minus32``);
 - the symbol timing loop stepping on noise at the reset ``STL_SHIFT`` of 4,
   which walks a rightly aligned frame one or two chips away before the last
   data symbol (``symbol_sf16_noisy_steady``, ``top_ber_short``,
@@ -663,11 +665,11 @@ of ``snf_symbol_fine``.
 
 ``make target-ber`` met its target (BER 1.1e-4 over 200,000 bits at the ideal
 Eb/N0 plus 1.5 dB) before the streamed search rounds and was not repeated.
-``make target-rake`` missed its 2 dB in both attempts on the multi-symbol
-path runs (commits ``00b8c72`` and ``44d87f2``). One finger reaches BER 1e-3
-at 11.21 dB per path, and the rake reaches only 1.34e-3 at 10.0 dB, the top
-of its grid, so the script gives no figure. The gain is below 1.2 dB, and
-about 0.6 dB by extrapolation of the rake's last two points. ``make target-dll`` passes on
+``make target-rake`` missed its 2 dB in two attempts on the path runs of one
+symbol a dwell (commits ``00b8c72`` and ``44d87f2``), and met it on the path
+runs with a symbol in every segment (RTL of commit ``0144e5d``, 8 runs per
+point, 2 jobs): one finger reaches BER 1e-3 at 11.24 dB per path and the rake
+at 7.84 dB, a gain of 3.40 dB. ``make target-dll`` passes on
 this revision: the power discriminator is 0.51 % of the peak off the model
 with its zero crossing at +0.0007 chip, and the dot product 0.62 % and
 +0.0006 chip, both at ``MAG_SHIFT`` 12.

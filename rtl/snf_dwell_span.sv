@@ -52,6 +52,7 @@ module snf_dwell_span
   logic [STEP_W-1:0] step_max;
   logic [SCALE_INDEX_W-1:0] symbols_log;
   logic [SCALE_INDEX_W-1:0] scale_index;
+  logic [SCALE_INDEX_W-1:0] discount;
   logic [STEP_W-1:0] step_r;
   logic [SCALE_INDEX_W-1:0] scale_index_r;
   logic [THRESH_W-1:0] base_r;
@@ -98,13 +99,18 @@ module snf_dwell_span
   end
 
   // Take the threshold of the distinct symbols, 2^step times the symbols of a dwell, rounded down
-  // to a power of two
+  // to a power of two. Symbols of 4 and 8 chips count a quarter and a half, because the noise
+  // cells of runs at SF 4 spread about as much as those of 150 independent symbols of the 512.
   always_comb begin
     symbols_log = '0;
     for (int k = 1; k < SLOTS_W; k++) begin
       if (per_dwell >= SLOTS_W'(1 << k)) symbols_log = SCALE_INDEX_W'(k);
     end
     scale_index = SCALE_INDEX_W'(step) + symbols_log;
+    discount = '0;
+    if (per_dwell > SLOTS_W'(1) && sf_log == SF_LOG_W'(2)) discount = SCALE_INDEX_W'(2);
+    if (per_dwell > SLOTS_W'(1) && sf_log == SF_LOG_W'(3)) discount = SCALE_INDEX_W'(1);
+    scale_index = (scale_index > discount) ? scale_index - discount : '0;
     if (scale_index > SCALE_INDEX_W'(SCALES - 1)) scale_index = SCALE_INDEX_W'(SCALES - 1);
   end
 

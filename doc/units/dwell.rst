@@ -458,7 +458,13 @@ or L chips with one symbol a dwell. K\ :sub:`p` is the smallest power of two
 with K\ :sub:`p` x c >= 2,048 chips with a symbol in every segment, and
 >= 1,024 chips with one symbol a dwell, at most 32, and at most 16 for N
 above 256, 8 above 512 and 4 above 1,024, so that the dwells of a run take
-about 8,192 samples at most. The run adds n = K\ :sub:`p` x s symbols.
+about 8,192 samples at most. The run adds K\ :sub:`p` x s symbols, and the
+threshold counts n of them: all, except with a symbol in every segment and s
+above 1 at SF 4, where n is a quarter, and at SF 8, where it is half. In the
+path runs of ``top_backpressure`` (SF 4, one path, 10 dB), read with a
+monitor in a scratch build, the strongest noise cells stood 1.29 to 1.35 times the mean cell, which is the spread of about 150
+independent symbols rather than 512, and the same offsets came up in run
+after run. With all 512 counted, those runs gave the noise cells fingers.
 T\ :sub:`p` is ``path_thresh`` x c\ :sub:`n`, rounded up to the next 1/256,
 with c\ :sub:`n` from the table below for the largest power of two at or
 below n. Both follow ``sf``, ``acq_segments`` and ``acq_window`` three cycles
@@ -508,36 +514,45 @@ symbol in every segment takes 256 samples, and a dwell with one symbol takes
    * - SF
      - s
      - K\ :sub:`p`
+     - Symbols
      - n
    * - 4
      - 16
      - 32
      - 512
+     - 128
    * - 8, 16, 32, 64
      - 16, 8, 4, 2
      - 16
      - 256, 128, 64, 32
+     - 128, 128, 64, 32
    * - Any other SF below 64
      - 1
+     - 32
      - 32
      - 32
    * - Any other SF from 64 to 127
      - 1
      - 16
      - 16
+     - 16
    * - 128 to 255
      - 1
+     - 8
      - 8
      - 8
    * - 256 to 511
      - 1
      - 4
      - 4
+     - 4
    * - 512 to 1,023
      - 1
      - 2
      - 2
+     - 2
    * - 1,024 and above
+     - 1
      - 1
      - 1
      - 1
@@ -577,7 +592,8 @@ The side lobes 2.5 chips away are at -24.9 dB.
 At the operating points of the top-level path tests (second path at half
 amplitude) and of ``make target-rake`` (two equal paths), the same model with
 a noncentral chi-square of n degrees of freedom for the path's cell gives
-these detection probabilities for one path run. The model leaves out the
+these detection probabilities for one path run, with all the symbols of the
+run in the noncentral chi-square and the threshold of n in brackets. The model leaves out the
 losses of sampling phase, input quantization and cell rounding, so the
 column with ρ/2 repeats the figure as a margin. The last column is the
 probability that the main path's side lobe at 1.5 chips passes, per side and
@@ -596,17 +612,17 @@ run, which the 1.75-chip rule takes out.
    * - SF 4, g = 0.5
      - 12 dB
      - 0.57
-     - 512
-     - 1.00
-     - 0.60
-     - 0.002
+     - 512 (128)
+     - 0.51
+     - 0.00
+     - 0.000
    * - SF 4, g = 0.5 (``top_sf4_rate1_two_paths``)
      - 10 dB
      - 0.56
-     - 512
-     - 1.00
-     - 0.57
-     - 0.002
+     - 512 (128)
+     - 0.47
+     - 0.00
+     - 0.000
    * - SF 16, g = 0.5
      - 6 dB
      - 2.5
@@ -636,9 +652,10 @@ run, which the 1.75-chip rule takes out.
      - 1.00
      - 0.001
 
-At SF 4 the measured cell of the second path in ``top_path_sf4_d17`` and
-``top_path_sf4_d31`` stood 1.48 to 1.67 times the mean cell in four runs,
-against 1 + ρ = 1.57, and the runs detected it every time. The figures were
+At SF 4 the measured cell of the second path in ``top_path_sf4_d3``,
+``_d17`` and ``_d31`` stood 1.48 to 1.67 times the mean cell in six runs,
+against 1 + ρ = 1.57 and T\ :sub:`p` = 1.566, so about half the runs find
+it. The figures were
 read from the path results with a monitor in a scratch build, which is not
 part of the project.
 
@@ -844,7 +861,8 @@ Limitations
   13 offsets from N/2.
 - At SF 4 a path run takes 8,192 samples and starts about 2,000 samples
   after the hand-off, so a burst that ends sooner gets no second finger
-  (``top_sf4_rate1_two_paths``). Runs of one symbol a dwell at an SF other
+  (``top_sf4_rate1_two_paths``). A run finds a path at half amplitude and
+  12 dB about every second time (see Symbols of a path run). Runs of one symbol a dwell at an SF other
   than 4, 8, 16, 32 or 64 below 128 take at least 8,192 samples and find a
   weak path rarely. At SF 5, 12 dB and half amplitude a run of 32 symbols
   finds it with a probability of 0.10.

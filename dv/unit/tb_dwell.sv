@@ -1761,9 +1761,13 @@ module tb_dwell;
     return (longint'(cfg.path_thresh) * scale + 65535) >> 16;
   endfunction
 
-  // Distinct symbols of a path run
+  // Distinct symbols of a path run as the threshold counts them, a quarter at SF 4 and a half at
+  // SF 8 with a symbol in every segment
   function automatic int run_symbols();
-    return path_symbols() * dwell_symbols();
+    int symbols = path_symbols() * dwell_symbols();
+    if (dwell_symbols() > 1 && cfg.sf == 4) return symbols / 4;
+    if (dwell_symbols() > 1 && cfg.sf == 8) return symbols / 2;
+    return symbols;
   endfunction
 
   // A path run plan with no path in it

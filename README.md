@@ -104,7 +104,7 @@ named, and a target that has not been run says so.
 | DQPSK BER at SF 16, 100 ppm, at ideal Eb/N0 + 1.5 dB (10.70 dB) | at most 1e-3 over 200,000 bits | not met as run: 1.1e-4 (20 errors in 186,000 bits, 95% 6.9e-5 to 1.7e-4), but 7 of 100 bursts were not matched (data symbol 0 one chip off, the timing loop walk in the known issues), so fewer than 200,000 bits were scored; commit `22a729d` | `make target-ber` |
 | Acquisition Pd at 1e-4 false alarms per cell, model SNR + 1.0 dB | Pd at least 0.9 | met at every point, in full with no run stopped: bin centre 0.905 (924 of 1,021 bursts, 95% 0.885 to 0.921) at -17.35 dB chip SNR, bin edge 0.937 (948 of 1,012) at -13.43 dB, bin edge with a quarter-chip timing error 0.961 (1,021 of 1,062) at -12.46 dB; RTL of commit `a829c9f`, before the centred peak of equal cells, the hold-back after a burst end and the multi-symbol path runs | `make target-acq` |
 | False alarms per cell on noise only, threshold 0x0936 | 1e-4 | 8.96e-5 (915 crossings in 10,207,232 cells, 95% 8.40e-5 to 9.56e-5), commit `a829c9f` | `make target-acq` |
-| Rake gain, two equal paths 3 chips apart | at least 2 dB at BER 1e-3 | not met: one finger reaches BER 1e-3 at 11.21 dB per path, the rake only 1.34e-3 at 10.0 dB, the top of its grid, so the script gives no figure and the gain is below 1.2 dB; commit `44d87f2` | `make target-rake` |
+| Rake gain, two equal paths 3 chips apart | at least 2 dB at BER 1e-3 | met: 3.40 dB; one finger reaches BER 1e-3 at 11.24 dB per path, the rake at 7.84 dB (6.09e-4 at 8.5 dB, 0 bursts without a report); RTL of commit `0144e5d`, whose SF 16 path runs the later SF 4 and 8 threshold change leaves as they are | `make target-rake` |
 | DLL S-curve | within 2% of the model, zero within 1/64 chip | power discriminator 0.51% of the peak off the model, zero crossing +0.0007 chip; dot product 0.62%, +0.0006 chip; `MAG_SHIFT` 12 so that the noise-free acquisition peak does not saturate | `make target-dll` |
 | Long SF, 65,536-chip preamble, bin edge, 100 ppm | lowest chip SNR with bursts received, at SF 4,096, 16,384 and 65,536 | no burst counted as received at any SNR tried, because every time stamp is off; the carrier is within 1/8 cycle per symbol for 5 of 5 bursts from -13 dB at SF 4,096 and from -11 dB at SF 16,384, and for 1 of 5 at SF 65,536 | `make target-long-sf` |
 | Matched filter, FFT, accumulator and CORDIC | equal to the model's fixed-point mode | bit-exact in every `acq_*` and `cordic*` test | `make test` |
@@ -224,26 +224,22 @@ Time stamps and symbol timing:
   is lost in a step (`symbol_sf4_step_on_start`).
 
 Acquisition and path search:
-- At SF 4 a path run adds 512 symbols and finds a second path at half
-  amplitude, but it takes 8,192 samples from about 2,000 samples after the
-  hand-off, and in `top_sf4_rate1_two_paths` (512 data symbols) the burst
-  ends before the run does, so the path gets no finger and its interference
-  leaves 5 bit errors. `top_path_sf64_d17` and `top_path_sf64_d31` assign the
-  second finger but report data symbol 0 one chip off, because the symbol
-  timing loop steps on noise (see Time stamps and symbol timing).
-- In `top_path_sf4_d3`, `_d17` and `_d31` the second finger is assigned about
-  10,000 samples after the hand-off, and the bit errors rise from 5, 13 and
-  16 with one finger to 30, 38 and 37 with two, close to the 40 the tests
-  allow. The combining of a finger at half amplitude and SF 4 was not
+- At SF 4 a path run adds 512 symbols, but its threshold counts only 128 of
+  them (1.566 times the mean cell), because in single-path runs the noise
+  cells reach 1.35 times the mean, and a second path at half amplitude and
+  12 dB stands about 1.57 times the mean. A run therefore finds it about
+  every second time. `top_path_sf4_d17` passes, while `top_path_sf4_d3` and
+  `top_path_sf4_d31` miss the path in their first run and the second run
+  ends after the data. A run also starts about 2,000 samples after the
+  hand-off and takes 8,192 samples, so in `top_sf4_rate1_two_paths` (512
+  data symbols) the burst ends first and its 5 bit errors stay.
+- In `top_path_sf4_d17` the second finger, assigned about 10,000 samples
+  after the hand-off, raises the bit errors from 13 with one finger to 38
+  (40 allowed). The combining of a finger at half amplitude and SF 4 was not
   examined.
-- `make target-rake` misses its 2 dB after two attempts, and gives no figure
-  because the rake does not reach BER 1e-3 within its grid (best estimate
-  below 1.2 dB, about 0.6 dB by extrapolation of its last two points). With the rake, 27 of the 32 bursts at
-  10.0 dB per path combine two fingers, yet the BER there (1.34e-3) is only
-  a little below one finger's (1.92e-3). Whether the second finger comes too
-  late in each burst or the combining loses its energy was not found. A path
-  run at SF 16 then took 32 dwells of one symbol, and now takes 16 dwells of
-  eight symbols each. The target was not run again.
+- `top_path_sf64_d17` and `top_path_sf64_d31` assign the second finger but
+  report data symbol 0 one chip off, because the symbol timing loop steps on
+  noise (see Time stamps and symbol timing).
 - `top_path_minus32`: acquisition hands off on the weaker path, 32 chips
   ahead of the main path. The first path run finds the main path at a delay
   of exactly 32 chips, on the edge of the window, and gives it finger 1
