@@ -442,11 +442,10 @@ amplitude g beside a main path of amplitude 1, with noise of power
 mean cell by a factor of about 1 + ρ per symbol, with ρ = (L - 1)
 g\ :sup:`2` / (1 + g\ :sup:`2` + σ\ :sup:`2`) and L the chips of the symbol.
 The mean cell holds the path's own chips too, hence L - 1, which matters at
-SF 4. The sidelobes
-of the main path grow with its peak, so that ratio does not improve with
-more symbols. Only the spread of the noise cells around their mean shrinks.
-A path run therefore adds the cell energies of n distinct symbols
-noncoherently and compares them with a threshold that is lower the more
+SF 4. The sidelobes of the main path grow with its peak, so that ratio does
+not improve with more symbols. Only the spread of the noise cells around
+their mean shrinks. A path run therefore adds the cell energies of many
+distinct symbols noncoherently and compares them with a threshold that is lower the more
 symbols are summed.
 
 The acquisition engine (see Path mode in the acquisition engine guide) puts
@@ -462,9 +461,9 @@ about 8,192 samples at most. The run adds K\ :sub:`p` x s symbols, and the
 threshold counts n of them: all, except with a symbol in every segment and s
 above 1 at SF 4, where n is a quarter, and at SF 8, where it is half. In the
 path runs of ``top_backpressure`` (SF 4, one path, 10 dB), read with a
-monitor in a scratch build, the strongest noise cells stood 1.29 to 1.35 times the mean cell, which is the spread of about 150
-independent symbols rather than 512, and the same offsets came up in run
-after run. With all 512 counted, those runs gave the noise cells fingers.
+monitor in a scratch build, the strongest noise cells stood 1.29 to 1.35
+times the mean cell, which is the spread of about 150 independent symbols
+rather than 512, and the same offsets came up in run after run. With all 512 counted, those runs gave the noise cells fingers.
 T\ :sub:`p` is ``path_thresh`` x c\ :sub:`n`, rounded up to the next 1/256,
 with c\ :sub:`n` from the table below for the largest power of two at or
 below n. Both follow ``sf``, ``acq_segments`` and ``acq_window`` three cycles
