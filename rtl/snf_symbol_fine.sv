@@ -19,6 +19,7 @@ module snf_symbol_fine
     // Main finger chips and the parity of the hypothesis with a boundary on the chip
     input logic    i_chip_valid,
     input sample_t i_chip,
+    input logic    i_chip_jump,
     input logic    i_hit,
     input logic    i_hit_odd,
 
@@ -171,6 +172,7 @@ module snf_symbol_fine
 
   // Delay the chips until their window's direction is known
   logic    [DELAY-1:0] line_valid_r;
+  logic    [DELAY-1:0] line_jump_r;
   logic    [DELAY-1:0] line_start_r;
   logic    [DELAY-1:0] line_engine_r;
   sample_t             line_chip_r   [DELAY];
@@ -178,14 +180,24 @@ module snf_symbol_fine
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
       line_valid_r <= '0;
+      line_jump_r  <= '0;
       line_start_r <= '0;
     end else begin
       line_valid_r <= {line_valid_r[DELAY-2:0], i_chip_valid};
+      line_jump_r  <= {line_jump_r[DELAY-2:0], i_chip_valid && i_chip_jump};
       line_start_r <= {line_start_r[DELAY-2:0], i_chip_valid && i_hit && i_enable};
     end
     line_engine_r  <= {line_engine_r[DELAY-2:0], !i_hit_odd};
     line_chip_r[0] <= i_chip;
     for (int k = 1; k < DELAY; k++) line_chip_r[k] <= line_chip_r[k-1];
+  end
+
+  // Carry the jump flag along the engine stages
+  logic [STAGES:1] jump_stage_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) jump_stage_r <= '0;
+    else jump_stage_r <= {jump_stage_r[STAGES-1:1], line_jump_r[DELAY-1]};
   end
 
   // Collect the window results of both engines, one per cycle at most
@@ -323,6 +335,7 @@ module snf_symbol_fine
     metric_t best_r[ALTS];
     q_t best_q_r[ALTS];
     logic window_on_r;
+    logic broken_r;
     logic current_ok_r;
     logic [HYP_W-1:0] current_hyp_r;
     logic [1:0] current_tag_r;
@@ -346,6 +359,10 @@ module snf_symbol_fine
       end
       if (!i_rst_n || i_restart) window_on_r <= 1'b0;
       else if (st_valid_r[5] && st_start_r[5]) window_on_r <= 1'b1;
+
+      // Break a window that holds a jump chip
+      if (st_valid_r[5] && st_start_r[5]) broken_r <= jump_stage_r[5];
+      else if (jump_stage_r[5]) broken_r <= 1'b1;
       if (st_valid_r[5] && st_start_r[5]) begin
         current_ok_r  <= st_ok_r[5];
         current_hyp_r <= st_hyp_r[5];
@@ -355,7 +372,7 @@ module snf_symbol_fine
 
     // Report the finished window when the next one starts
     assign result_valid[e] = st_valid_r[5] && st_start_r[5] && window_on_r;
-    assign result_ok[e] = current_ok_r;
+    assign result_ok[e] = current_ok_r && !broken_r;
     assign result_hyp[e] = current_hyp_r;
     assign result_tag[e] = current_tag_r;
     for (genvar k = 0; k < ALTS; k++) begin : g_result
@@ -377,13 +394,19 @@ module snf_symbol_fine
   logic result_e;
   logic [HYP_W-1:0] write_hyp;
   logic [1:0] write_tag;
+  logic drop_pending;
 
-  assign result_e  = result_valid[1];
+  assign result_e = result_valid[1];
   assign write_hyp = result_hyp[result_e];
   assign write_tag = result_tag[result_e];
 
+  // Drop every window still waiting for its decision when a jump chip
+  // arrives, because those decisions come from symbols that span the gap.
+  // The window reported in the same cycle goes too.
+  assign drop_pending = jump_stage_r[5];
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_restart) begin
+    if (!i_rst_n || i_restart || drop_pending) begin
       for (int h = 0; h < NUM_HYPS; h++) pending_ok_r[h] <= '0;
     end else if (|result_valid) begin
       pending_ok_r[write_hyp][write_tag[0]] <= result_ok[result_e];

@@ -145,11 +145,20 @@ module snf_symbol_hyp
     end
   end
 
+  // Flag a main-finger chip whose flags do not follow the previous chip. The
+  // finger stopped while its generator ran on, so the chips in between are
+  // missing and the fine timing must drop the windows that span the gap.
+  logic chip_jump;
+
+  assign chip_jump = i_chip_valid && searching_r && !uw_mode_r &&
+      (i_chip_in_sym != next_cis_r || i_sym_index != next_gs_r);
+
   // Stage 1: running sum and boundary match
   acc_t sum_re_r;
   acc_t sum_im_r;
   logic h1_valid_r;
   logic h1_window_r;
+  logic h1_jump_r;
   logic [NUM_HYPS-1:0] h1_hit_r;
   acc_t h1_sum_re_r;
   acc_t h1_sum_im_r;
@@ -175,6 +184,7 @@ module snf_symbol_hyp
     h1_sum_im_r <= sum_im_r;
     h1_gs_r <= chip_gs;
     h1_hit_r <= hit;
+    h1_jump_r <= chip_jump;
   end
 
   // Stage 2: symbol integral from the stored sum of the previous boundary
@@ -217,8 +227,17 @@ module snf_symbol_hyp
 
   assign h1_next = h1_hyp + 1'b1;
 
+  // Mark every hypothesis whose symbol so far spans a jump, until its next boundary
+  logic [NUM_HYPS-1:0] jumped_r;
+
   always_ff @(posedge i_clk) begin
-    w2_ok_r <= started_r[h1_next] && fine_on_r;
+    if (!i_rst_n || restart) jumped_r <= '0;
+    else if (h1_jump_r) jumped_r <= ~h1_hit_r;
+    else jumped_r <= jumped_r & ~h1_hit_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    w2_ok_r <= started_r[h1_next] && fine_on_r && !jumped_r[h1_next] && !h1_jump_r;
     w2_hyp_r <= h1_next;
     w2_re_r <= h1_sum_re_r - sum_last_re_r[h1_next];
     w2_im_r <= h1_sum_im_r - sum_last_im_r[h1_next];
@@ -541,6 +560,7 @@ module snf_symbol_hyp
       .i_afc_phase     (i_afc_phase),
       .i_chip_valid    (i_chip_valid),
       .i_chip          (i_chip),
+      .i_chip_jump     (chip_jump),
       .i_hit           (|hit && !uw_mode_r),
       .i_hit_odd       (hit_odd),
       .i_window_valid  (w3_valid_r),

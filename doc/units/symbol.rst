@@ -269,6 +269,16 @@ that change is a measurement of h. The unit keeps the last eight measurements
 of every hypothesis and the windows of the last two symbols, so it keeps
 working at SF 16 with one chip per cycle.
 
+The main finger can stop during the search while its generator runs on. Its
+next chip then has flags that do not follow the previous chip (a jump), and
+the boundaries in the gap are skipped. A window that holds a jump chip, or
+whose direction comes from a partial symbol that spans one, gives no
+measurement. When the jump chip reaches the window engines, 12 cycles after it
+is on the hypothesis input, every window still waiting for its decision is
+dropped, because that decision comes from a symbol that spans the gap. A
+decision therefore never meets an older window of its hypothesis in place of
+its own.
+
 At ``uw_found`` the estimate f of the winner is taken from the
 measurements made before that cycle, with every mean rounded to the nearest
 chip and halves rounded up:
@@ -633,6 +643,13 @@ accepts. Every other check stays exact.
    * - ``symbol_fine_sf65536``
      - DBPSK at SF 65,536, a 4-symbol unique word and 6 data symbols,
        boundary 1,328 chips after the winner, fine timing checked by the model
+   * - ``symbol_fine_search_gap``
+     - DQPSK at SF 256, the main finger stopped for 45 chips in the unique
+       word while its generator runs on, so three hypothesis boundaries are
+       skipped. Fine timing checked by the model
+   * - ``symbol_fine_search_gap_short``
+     - As above with a gap of 5 chips, so that a decision arrives 10 cycles
+       after the jump chip and still finds its window
    * - ``symbol_fine_sf1000_drift``
      - DQPSK at SF 1,000 with a carrier turn of 900/4096 per symbol removed by
        ``i_afc_phase``, fine timing checked by the model. The timing loop is

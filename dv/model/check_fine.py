@@ -62,13 +62,13 @@ def main(argv):
     command = None
     for kind, values in rows:
         if kind == "chip":
-            _, cis, gs, re, im = values
+            cycle, cis, gs, re, im = values
             if select is None:
-                model.chip(cis, gs, re, im)
+                model.chip(cis, gs, re, im, cycle)
         elif kind == "turn":
             cycle, hyp, index, turn, afc = values
             try:
-                want, value = model.decide(hyp, index, afc)
+                want, value = model.decide(hyp, index, afc, cycle)
             except KeyError as error:
                 errors.append(f"cycle {cycle}: {error}")
                 continue

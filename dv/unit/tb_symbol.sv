@@ -173,6 +173,8 @@ module tb_symbol;
   int command_offset;
   bit stopped;
   bit unlocked;
+  longint search_gap_chip;
+  int search_gap_length;
   int period_phase[NUM_FINGERS];
   longint next_chip[NUM_FINGERS];
   int gen_cis[NUM_FINGERS];
@@ -225,7 +227,8 @@ module tb_symbol;
       value_im = -value_im;
     end
     w.due_cycle = cycle + longint'(wipe_latency);
-    w.valid = !stopped;
+    w.valid = !stopped && !(f == int'(main_finger) && n >= search_gap_chip &&
+        n < search_gap_chip + longint'(search_gap_length));
     w.re = int'(value_re);
     w.im = int'(value_im);
     w.cis = gen_cis[f];
@@ -673,8 +676,9 @@ module tb_symbol;
         n = int'(hyp.sym_index);
         check(!uw_sent || cycle <= uw_due + 4, "hypothesis decision after the unique word");
         if (hyp_last_index[h] >= 0) begin
-          check(n == hyp_last_index[h] + 1, $sformatf(
-                "hypothesis %0d symbol %0d after %0d", h, n, hyp_last_index[h]));
+          // A gap in the main finger's chips skips the boundaries inside it
+          check(n == hyp_last_index[h] + 1 || (search_gap_length > 0 && n > hyp_last_index[h]),
+                $sformatf("hypothesis %0d symbol %0d after %0d", h, n, hyp_last_index[h]));
         end
         hyp_last_index[h] = n;
         if (verbose > 1 || (verbose > 0 && h == true_hyp)) begin
@@ -991,6 +995,8 @@ module tb_symbol;
     if (!$value$plusargs("gap=%d", gap_kind)) gap_kind = 0;
     if (!$value$plusargs("gap_symbol=%d", gap_symbol)) gap_symbol = 40;
     if (!$value$plusargs("gap_length=%d", gap_length)) gap_length = 10;
+    if (!$value$plusargs("search_gap_chip=%d", search_gap_chip)) search_gap_chip = 0;
+    if (!$value$plusargs("search_gap_length=%d", search_gap_length)) search_gap_length = 0;
     if (!$value$plusargs("pull=%d", number)) number = 0;
     expect_pull = number != 0;
     if (!$value$plusargs("tolerance=%d", tolerance)) tolerance = 1;

@@ -10,6 +10,9 @@ HISTORY = 8
 WALK_MAX = 7
 DIR_W = 8
 METRIC_MAX = (1 << 31) - 1
+# Cycles from a jump chip on the hypothesis input to the drop of the waiting
+# windows, less the one cycle from a decision on o_hyp to its measurement
+JUMP_LATENCY = 12
 
 
 def ceil_log2(value):
@@ -145,6 +148,7 @@ class Window:
     dir_re: int
     dir_im: int
     start: int
+    broken: bool = False
     chips: list = field(default_factory=list)
 
 
@@ -169,31 +173,47 @@ class FineTiming:
         self.prev = [None] * NUM_HYPS
         self.engines = [None, None]
         self.pending = {}
+        self.pending_before_jump = {}
+        self.jump_cycle = None
+        self.expect = None
+        self.jumped = [False] * NUM_HYPS
         self.products = {}
         self.history = [[] for _ in range(NUM_HYPS)]
         self.measures = []
 
-    def chip(self, cis, gs, re, im):
+    def chip(self, cis, gs, re, im, cycle=0):
+        # A chip whose flags do not follow the previous one ends a gap
+        jump = self.expect is not None and (cis, gs) != self.expect
+        self.expect = (0, (gs + 1) & 0xFFFFF) if cis + 1 >= self.sf else (cis + 1, gs)
         hyp = self.offsets.index(cis) if cis in self.offsets else None
+        if jump:
+            # Decisions up to JUMP_LATENCY cycles later still see the old windows
+            self.pending_before_jump = dict(self.pending)
+            self.jump_cycle = cycle
         if hyp is not None:
-            self._boundary(hyp, gs)
+            self._boundary(hyp, gs, jump)
+        if jump:
+            self.pending = {}
+            self.jumped = [h != hyp for h in range(NUM_HYPS)]
         for window in self.engines:
             if window is not None:
                 window.chips.append((re, im))
+                window.broken |= jump
         self.total_re += re
         self.total_im += im
 
     def _wrap(self, value):
         return fixed.wrap_signed(value, ACC_W)
 
-    def _boundary(self, hyp, gs):
+    def _boundary(self, hyp, gs, jump=False):
         # Close the window of the same engine and start the next one
         centre = (hyp + 1) % NUM_HYPS
         engine = centre & 1
         if self.engines[engine] is not None:
             self._finish(self.engines[engine])
-        ok = self.base[centre] is not None
-        if ok:
+        ok = self.base[centre] is not None and not self.jumped[centre] and not jump
+        self.jumped[hyp] = False
+        if self.base[centre] is not None:
             p_re = norm16(self._wrap(self.total_re - self.last[centre][0]), self.shift)
             p_im = norm16(self._wrap(self.total_im - self.last[centre][1]), self.shift)
             dir_re, dir_im = turn_direction(*direction(p_re, p_im), self.afc_phase)
@@ -222,17 +242,22 @@ class FineTiming:
                                 self.tshift)
         # Keyed by the full index: the hardware's two slots per hypothesis
         # hold the same entries as long as its tag check never fails.
-        self.pending[(window.hyp, window.tag)] = (window.ok, where)
+        self.pending[(window.hyp, window.tag)] = (window.ok and not window.broken, where)
 
-    def decide(self, hyp, index, afc_phase):
-        """Decision of product (hyp, index). Returns (turn, measurement or None)."""
+    def decide(self, hyp, index, afc_phase, cycle=None):
+        """Decision of product (hyp, index), on o_hyp in the given cycle.
+        Returns (turn, measurement or None)."""
         if (hyp, index) not in self.products:
             raise KeyError(f"no product for hypothesis {hyp} symbol {index}")
         dq_re, dq_im = self.products[(hyp, index)]
         turn = turn_of(dq_re, dq_im, afc_phase, self.dqpsk)
         if not is_change(turn, self.dqpsk):
             return turn, None
-        entry = self.pending.get((hyp, index))
+        pending = self.pending
+        if cycle is not None and self.jump_cycle is not None and \
+                cycle < self.jump_cycle + JUMP_LATENCY:
+            pending = self.pending_before_jump
+        entry = pending.get((hyp, index))
         if entry is None:
             return turn, None
         ok, where = entry
