@@ -1,0 +1,91 @@
+#!/usr/bin/env python3
+# Fine timing statistics: estimate rules against the chip SNR
+
+import argparse
+import sys
+
+import numpy as np
+
+# Turn of the new symbol against the old one, per term of the fine timing
+TURNS = {0: -1.0, 1: 1j, 2: -1j}
+
+
+def window_curve(rng, sf, snr_db, alt, where):
+    """Log-likelihood of a boundary after each chip of one window of SF/8
+    chips, with the true boundary `where` chips into it and the direction
+    taken from the rest of the old symbol."""
+    length = 2 * (sf // 16)
+    sigma = np.sqrt(10 ** (-snr_db / 10) / 2)
+    partial = sf - length
+    direction = partial + sigma * np.sqrt(partial) * (rng.normal() + 1j * rng.normal())
+    direction /= abs(direction)
+    chips = np.where(np.arange(length) < where, 1.0 + 0j, TURNS[alt])
+    chips = chips + sigma * (rng.normal(size=length) + 1j * rng.normal(size=length))
+    product = chips * np.conj(direction)
+    a, b = product.real, product.imag
+    terms = {0: 2 * a, 1: a - b, 2: a + b}[alt]
+    return np.concatenate([[0.0], np.cumsum(terms)])
+
+
+def rule_in_design(history):
+    """Middle two of the newest four and of the four before them (newest first)."""
+    def middle(group):
+        ordered = sorted(group)
+        return ordered[1] + ordered[2]
+    if len(history) >= 8:
+        return (middle(history[:4]) + middle(history[4:8]) + 2) >> 2
+    if len(history) >= 4:
+        return (middle(history[:4]) + 1) >> 1
+    if len(history) >= 2:
+        return (history[0] + history[1] + 1) >> 1
+    return history[0]
+
+
+def median(history):
+    ordered = sorted(history)
+    count = len(ordered)
+    return (ordered[(count - 1) // 2] + ordered[count // 2] + 1) >> 1
+
+
+def main(argv):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--sf", type=int, default=1000)
+    parser.add_argument("--snr", type=float, nargs="+", default=[-6.0, -3.0])
+    parser.add_argument("--counts", type=int, nargs="+", default=[4, 7, 8, 16])
+    parser.add_argument("--trials", type=int, default=2000)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args(argv)
+    rng = np.random.default_rng(args.seed)
+    where = args.sf // 16
+
+    print("fine_stats: DQPSK, changes of 180, +90 and -90 degrees equally likely")
+    print("fine_stats: share of estimates on the true chip (within one chip)")
+    print(f"fine_stats: {'SF':>6} {'SNR':>6} {'count':>5} {'design':>12} {'median':>12} "
+          f"{'joint':>12}")
+    for snr in args.snr:
+        for count in args.counts:
+            hits = {"design": [0, 0], "median": [0, 0], "joint": [0, 0]}
+            for _ in range(args.trials):
+                history = []
+                total = None
+                for _ in range(count):
+                    curve = window_curve(rng, args.sf, snr, int(rng.integers(3)), where)
+                    history.insert(0, int(np.argmax(curve)) - where)
+                    total = curve if total is None else total + curve
+                errors = {"design": rule_in_design(history[:8]),
+                          "median": median(history),
+                          "joint": int(np.argmax(total)) - where}
+                for name, error in errors.items():
+                    hits[name][0] += error == 0
+                    hits[name][1] += abs(error) <= 1
+            cells = [f"{hits[n][0] / args.trials:5.2f} ({hits[n][1] / args.trials:4.2f})"
+                     for n in ("design", "median", "joint")]
+            print(f"fine_stats: {args.sf:>6} {snr:>6.1f} {count:>5} " + " ".join(
+                f"{c:>12}" for c in cells))
+            sys.stdout.flush()
+    print("fine_stats: done")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))

@@ -170,17 +170,38 @@ Time stamps and symbol timing:
   multi-symbol path runs and the fine timing search were merged, with its
   stamp 4.38 samples off. Its alignment is on the right chip, and the
   symbol timing loop then walks on noise over three chips either way (see
-  below). At SF 1,000 and
-  -6 dB chip SNR the measurements of single transitions spread by several
-  chips, so the estimate is about one chip off (2.00 to 3.00 samples). Seeds
+  below). Seeds
   with strong echoes on short codes (`s5`, `s11`) are further off, `s11`
   more than before (10.76 samples for 2.2) and `s5` burst 1 by 13,566
   samples. Most of the other errors shrank (for example `top_path_sf1000_d3`
-  from 72 to 3.00 samples, `s16` from 168 to 8.46, `s18` from 60 to 3.28) but
+  from 72 to 4.00 samples, `s16` from 168 to 8.46, `s18` from 60 to 3.28) but
   not below the 2-sample limit.
-- `top_sf65536` (12,569 samples off) and `top_random_s1` (13,165) at
-  SF 65,536 are still far off with the fine timing. They are not analysed
-  further. `make target-long-sf` has not been rerun with the fine timing.
+- At SF 1,000 and -6 dB chip SNR an 8-symbol unique word gives the winner
+  about seven measurements before `uw_found`, and the estimate must land on
+  the true chip. In `top_timing_sf1000` (burst 0), `top_path_sf1000_d3` and
+  `top_path_sf1000_d31` the measurements spread over 2 to 35 chips and the
+  estimate is 1 or 2 chips off (the measurements are in
+  `dv/known_failing.list`). `python3 dv/model/fine_stats.py` runs the window
+  statistic on simulated chips. With seven measurements at -6 dB the rule of
+  the design puts 45% of estimates on the true chip, a median of all the
+  measurements 66% and the maximum of the summed window likelihoods 86%
+  (96% at -3 dB). No rule that combines single-window positions reaches the
+  tolerance at this SNR, and changing the rule alone would trade these seeds
+  for others: with a median `top_path_sf1000_d3` would pass and
+  `top_path_sf1000_d17` (now exact) would fail. The summed likelihood needs
+  the curve of every window kept until its decision, a RAM of a few hundred
+  kbit at SF 1,000, and has not been built. More transitions (a longer
+  unique word, or data symbols through the timing loop) are the other way.
+- `top_sf65536` (SF 65,536, -15 dB chip SNR, 2-symbol unique word) now
+  reports its time stamp 89.00 samples off (12,569 on an earlier build). The
+  burst unit takes hypothesis 0, and the walk moves three steps to
+  hypothesis 13, whose two measurements and those of hypothesis 12 agree
+  within 4 chips on one boundary. The winner therefore reaches the boundary,
+  and the remaining 44.5 chips are not explained. The time stamp arithmetic
+  over the 131,072 chips back to data symbol 0 was not examined.
+  `top_random_s1` (SF 65,536, 1-symbol unique word) gets no report for its
+  burst, on this branch and on its starting point, and is not analysed.
+  `make target-long-sf` has not been rerun with the fine timing.
 - `top_random_s17` (SF 4,761) now fails first on a burst without a report
   of its own, not on its time stamp.
 - The symbol timing loop steps on noise. At the reset `stl_shift` of 4 its
@@ -279,10 +300,14 @@ Random regression:
   mostly the time stamp above. `make regress` passed 65 of 200 seeds on
   commit `69cfd7e` (figures in the results table).
 - Seeds 107 (SF 7,218, period 13) and 163 (SF 256, period 127, N 1,120) of
-  `make regress` stop on the assertion `a_pending_tag` of
-  `snf_symbol_fine` (a hypothesis window overwritten before its decision).
-  The fine timing search therefore loses a measurement in some
-  configurations. The cause is not analysed.
+  `make regress` stopped on the assertion `a_pending_tag` of
+  `snf_symbol_fine`. The main finger stops during the search while its
+  generator runs on, so hypothesis boundaries inside the gap were skipped
+  and a decision found an older window in its slot. The windows around such
+  a gap are now dropped (`symbol_fine_search_gap`), and both seeds run to
+  the end. They fail on their time stamps (seed 107 by 11,414.65 and
+  7,944.92 samples with 4 bursts missed, seed 163 by 6.30 and 6.62
+  samples), which are not analysed.
 
 Implementation and sign-off:
 - Whole-top synthesis (commit `a92abdc`) fails timing by 86.6 ps. The worst
