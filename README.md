@@ -173,9 +173,9 @@ Time stamps and symbol timing:
   below). Seeds
   with strong echoes on short codes (`s5`, `s11`) are further off, `s11`
   more than before (10.76 samples for 2.2) and `s5` burst 1 by 13,566
-  samples. Most of the other errors shrank (for example `top_path_sf1000_d3`
-  from 72 to 4.00 samples, `s16` from 168 to 8.46, `s18` from 60 to 3.28) but
-  not below the 2-sample limit.
+  samples. Some errors shrank with the fine timing (for example
+  `top_path_sf1000_d3` from 72 to 4.00 samples) but not below the 2-sample
+  limit. The first failure of every seed is in `dv/known_failing.list`.
 - At SF 1,000 and -6 dB chip SNR an 8-symbol unique word gives the winner
   about seven measurements before `uw_found`, and the estimate must land on
   the true chip. In `top_timing_sf1000` (burst 0), `top_path_sf1000_d3` and
@@ -188,7 +188,14 @@ Time stamps and symbol timing:
   (96% at -3 dB). No rule that combines single-window positions reaches the
   tolerance at this SNR, and changing the rule alone would trade these seeds
   for others: with a median `top_path_sf1000_d3` would pass and
-  `top_path_sf1000_d17` (now exact) would fail. The summed likelihood needs
+  `top_path_sf1000_d17` (now exact) would fail. In `top_random_s10` and
+  `s20` the winner's measurements lean one chip early (four of eight at -1
+  and two at 0, and three of three at -1, where the report points to 0),
+  which may
+  be a bias of the window statistic at the top level that the unit benches,
+  with whole-chip delays, cannot show. It was not traced further. In
+  `top_random_s4` (28-symbol unique word) only the newest eight of 24
+  measurements are kept. The summed likelihood needs
   the curve of every window kept until its decision, a RAM of a few hundred
   kbit at SF 1,000, and has not been built. More transitions (a longer
   unique word, or data symbols through the timing loop) are the other way.
