@@ -195,10 +195,19 @@ Time stamps and symbol timing:
   be a bias of the window statistic at the top level that the unit benches,
   with whole-chip delays, cannot show. It was not traced further. In
   `top_random_s4` (28-symbol unique word) only the newest eight of 24
-  measurements are kept. The summed likelihood needs
-  the curve of every window kept until its decision, a RAM of a few hundred
-  kbit at SF 1,000, and has not been built. More transitions (a longer
-  unique word, or data symbols through the timing loop) are the other way.
+  measurements are kept. The main finger's chips of `top_timing_sf1000`,
+  `top_path_sf1000_d3`, `_d17`, `_d31` and `top_random_s10` were replayed
+  through the model with a temporary trace (not committed), which
+  reproduces every measurement of the design. The maximum of the summed
+  window likelihoods lands on the reported boundary in both bursts of
+  `top_timing_sf1000` and in `_d3`, one chip late in `_d17` (which passes
+  with the design's rule) and `_d31`, and one chip early in `s10` (over 22
+  windows). The summed likelihood would therefore not clear these tests
+  either, and part of the error may come from a bias at the top level or
+  from after the alignment. It would also need the curve of every window
+  kept until its decision, a RAM of a few hundred kbit at SF 1,000, and has
+  not been built. More transitions (a longer unique word, or data symbols
+  through the timing loop) are the other way.
 - `top_sf65536` (SF 65,536, -15 dB chip SNR, 2-symbol unique word) now
   reports its time stamp 89.00 samples off (12,569 on an earlier build). The
   burst unit takes hypothesis 0, and the walk moves three steps to
