@@ -177,37 +177,28 @@ Time stamps and symbol timing:
   `top_path_sf1000_d3` from 72 to 4.00 samples) but not below the 2-sample
   limit. The first failure of every seed is in `dv/known_failing.list`.
 - At SF 1,000 and -6 dB chip SNR an 8-symbol unique word gives the winner
-  about seven measurements before `uw_found`, and the estimate must land on
-  the true chip. In `top_timing_sf1000` (burst 0), `top_path_sf1000_d3` and
-  `top_path_sf1000_d31` the measurements spread over 2 to 35 chips and the
-  estimate is 1 or 2 chips off (the measurements are in
-  `dv/known_failing.list`). `python3 dv/model/fine_stats.py` runs the window
+  about seven measurements before `uw_found`, and the alignment must land on
+  the true chip. A temporary trace (not committed) of the main finger's chip
+  times right after the alignment shows where the alignment itself lands:
+  one chip early in `top_timing_sf1000` burst 0 and two chips early in
+  `top_path_sf1000_d3` and `_d17`, and exact in `top_timing_sf1000` burst 1,
+  `_d31` and `top_random_s10`. The symbol timing loop then pulls `_d17` onto
+  the right chip, and moves `_d31` one chip late. In `s10` the error also
+  comes after the alignment. `python3 dv/model/fine_stats.py` runs the window
   statistic on simulated chips. With seven measurements at -6 dB the rule of
   the design puts 45% of estimates on the true chip, a median of all the
   measurements 66% and the maximum of the summed window likelihoods 86%
-  (96% at -3 dB). No rule that combines single-window positions reaches the
-  tolerance at this SNR, and changing the rule alone would trade these seeds
-  for others: with a median `top_path_sf1000_d3` would pass and
-  `top_path_sf1000_d17` (now exact) would fail. In `top_random_s10` and
-  `s20` the winner's measurements lean one chip early (four of eight at -1
-  and two at 0, and three of three at -1, where the report points to 0),
-  which may
-  be a bias of the window statistic at the top level that the unit benches,
-  with whole-chip delays, cannot show. It was not traced further. In
+  (96% at -3 dB), so no rule that combines single-window positions reaches
+  the tolerance at this SNR. A replay of the traced chips through the model,
+  which reproduces every measurement of the design, puts the maximum of the
+  summed window likelihoods on the traced boundary in five of these six
+  alignments (one chip early in `_d17`), where the design's rule hits three.
+  The summed likelihood needs the curve of every window kept until its
+  decision, a RAM of a few hundred kbit at SF 1,000 and far more at larger
+  SF, and has not been built. More transitions (a longer unique word, or
+  data symbols through the timing loop) are the other way. In
   `top_random_s4` (28-symbol unique word) only the newest eight of 24
-  measurements are kept. The main finger's chips of `top_timing_sf1000`,
-  `top_path_sf1000_d3`, `_d17`, `_d31` and `top_random_s10` were replayed
-  through the model with a temporary trace (not committed), which
-  reproduces every measurement of the design. The maximum of the summed
-  window likelihoods lands on the reported boundary in both bursts of
-  `top_timing_sf1000` and in `_d3`, one chip late in `_d17` (which passes
-  with the design's rule) and `_d31`, and one chip early in `s10` (over 22
-  windows). The summed likelihood would therefore not clear these tests
-  either, and part of the error may come from a bias at the top level or
-  from after the alignment. It would also need the curve of every window
-  kept until its decision, a RAM of a few hundred kbit at SF 1,000, and has
-  not been built. More transitions (a longer unique word, or data symbols
-  through the timing loop) are the other way.
+  measurements are kept.
 - `top_sf65536` (SF 65,536, -15 dB chip SNR, 2-symbol unique word) now
   reports its time stamp 89.00 samples off (12,569 on an earlier build). The
   burst unit takes hypothesis 0, and the walk moves three steps to
