@@ -203,9 +203,11 @@ Time stamps and symbol timing:
   reports its time stamp 89.00 samples off (12,569 on an earlier build). The
   burst unit takes hypothesis 0, and the walk moves three steps to
   hypothesis 13, whose two measurements and those of hypothesis 12 agree
-  within 4 chips on one boundary. The winner therefore reaches the boundary,
-  and the remaining 44.5 chips are not explained. The time stamp arithmetic
-  over the 131,072 chips back to data symbol 0 was not examined.
+  within 4 chips on one boundary. A temporary trace of the main finger's
+  chip times right after the alignment puts data symbol 0 there 90 samples
+  (45 chips) late, so the error is already in the measurements of both
+  transitions and not in the time stamp arithmetic. The cause of this bias
+  was not found.
   `top_random_s1` (SF 65,536, 1-symbol unique word) gets no report for its
   burst, on this branch and on its starting point, and is not analysed.
   `make target-long-sf` has not been rerun with the fine timing.
