@@ -650,6 +650,10 @@ accepts. Every other check stays exact.
    * - ``symbol_fine_search_gap_short``
      - As above with a gap of 5 chips, so that a decision arrives 10 cycles
        after the jump chip and still finds its window
+   * - ``symbol_fine_sf65536_noisy``
+     - DBPSK at SF 65,536 and -13.5 dB chip SNR with a carrier turn of
+       600/4096 per symbol removed by ``i_afc_phase``, a 6-symbol unique word,
+       fine timing checked by the model and within 1 chip at the alignment
    * - ``symbol_fine_sf1000_drift``
      - DQPSK at SF 1,000 with a carrier turn of 900/4096 per symbol removed by
        ``i_afc_phase``, fine timing checked by the model. The timing loop is

@@ -199,6 +199,9 @@ Time stamps and symbol timing:
   data symbols through the timing loop) are the other way. In
   `top_random_s4` (28-symbol unique word) only the newest eight of 24
   measurements are kept.
+- `symbol_fine_sf65536_noisy` (DBPSK, SF 65,536, -13.5 dB chip SNR, 6-symbol
+  unique word) aligns 5 chips off. The winner's four measurements spread by
+  tens of chips at this SNR, and the model agrees with each of them.
 - `top_sf65536` (SF 65,536, -15 dB chip SNR, 2-symbol unique word) now
   reports its time stamp 89.00 samples off (12,569 on an earlier build). The
   burst unit takes hypothesis 0, and the walk moves three steps to
