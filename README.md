@@ -329,8 +329,9 @@ Implementation and sign-off:
   were examined. All four paths were changed since (registered winner index
   and operand select in `snf_symbol_hyp`, one-hot DC shift, one wait state on
   APB reads), and unit synthesis meets the slow corner on each
-  (`snf_symbol` +134.4 ps before the fine timing search, `snf_frontend`
-  +187.9 ps, `snf_regs` +511.9 ps). The whole top has not been synthesized
+  (`snf_symbol` +134.4 ps before the fine timing search and +129.0 ps with
+  it and its gap handling, RTL of commit `78bc62a`, `snf_frontend`
+  +187.9 ps, `snf_regs` +511.9 ps, `make synth DESIGN=<unit>`). The whole top has not been synthesized
   again with them. A run with synthesis by hierarchy was started on them and
   had mapped about half of its modules after three hours, so it gave no
   figure, and the flow stays flat.
