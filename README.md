@@ -164,21 +164,50 @@ Time stamps and symbol timing:
   boundary at SF 100 to 65,536. At the top level the report's time stamp of
   data symbol 0 is still more than 2 samples off, or the code phase one chip
   off, in `top_random_s4`, `s5`, `s8`, `s11`, `s12`, `s14`, `s16`,
-  `s18`, `s20`, `top_path_sf1000_d3`, `top_path_sf1000_d17` and
-  `top_timing_sf1000` (burst 0). `top_path_sf1000_d17` is two chips off at
-  the alignment and passed only while the old timing loop stepped on noise
-  (see below), while `top_random_s10` and `top_path_sf1000_d31` pass since
-  the loop stopped doing so. At SF 1,000 and
-  -6 dB chip SNR the measurements of single transitions spread by several
-  chips, so the estimate is about one chip off (2.00 to 3.00 samples). Seeds
+  `s18`, `s20`, `top_path_sf1000_d3`, `top_path_sf1000_d17`,
+  `top_path_sf1000_d31` and `top_timing_sf1000` (burst 0). Seeds
   with strong echoes on short codes (`s5`, `s11`) are further off, `s11`
   more than before (10.76 samples for 2.2) and `s5` burst 1 by 13,566
-  samples. Most of the other errors shrank (for example `top_path_sf1000_d3`
-  from 72 to 3.00 samples, `s16` from 168 to 8.46, `s18` from 60 to 3.28) but
-  not below the 2-sample limit.
-- `top_sf65536` (12,569 samples off) and `top_random_s1` (13,165) at
-  SF 65,536 are still far off with the fine timing. They are not analysed
-  further. `make target-long-sf` has not been rerun with the fine timing.
+  samples. Some errors shrank with the fine timing (for example
+  `top_path_sf1000_d3` from 72 to 4.00 samples) but not below the 2-sample
+  limit. The first failure of every seed is in `dv/known_failing.list`.
+- At SF 1,000 and -6 dB chip SNR an 8-symbol unique word gives the winner
+  about seven measurements before `uw_found`, and the alignment must land on
+  the true chip. A temporary trace (not committed) of the main finger's chip
+  times right after the alignment shows where the alignment itself lands:
+  one chip early in `top_timing_sf1000` burst 0 and two chips early in
+  `top_path_sf1000_d3` and `_d17`, and exact in `top_timing_sf1000` burst 1,
+  `_d31` and `top_random_s10`. The symbol timing loop of that build, which
+  stepped on noise, then pulled `_d17` onto the right chip and moved `_d31`
+  one chip late. `python3 dv/model/fine_stats.py` runs the window
+  statistic on simulated chips. With seven measurements at -6 dB the rule of
+  the design puts 45% of estimates on the true chip, a median of all the
+  measurements 66% and the maximum of the summed window likelihoods 86%
+  (96% at -3 dB), so no rule that combines single-window positions reaches
+  the tolerance at this SNR. A replay of the traced chips through the model,
+  which reproduces every measurement of the design, puts the maximum of the
+  summed window likelihoods on the traced boundary in five of these six
+  alignments (one chip early in `_d17`), where the design's rule hits three.
+  The summed likelihood needs the curve of every window kept until its
+  decision, a RAM of a few hundred kbit at SF 1,000 and far more at larger
+  SF, and has not been built. More transitions (a longer unique word, or
+  data symbols through the timing loop) are the other way. In
+  `top_random_s4` (28-symbol unique word) only the newest eight of 24
+  measurements are kept.
+- `symbol_fine_sf65536_noisy` (DBPSK, SF 65,536, -13.5 dB chip SNR, 6-symbol
+  unique word) aligns 5 chips off. The winner's four measurements spread by
+  tens of chips at this SNR, and the model agrees with each of them.
+- `top_sf65536` (SF 65,536, -15 dB chip SNR, 2-symbol unique word) now
+  reports its time stamp 89.00 samples off (12,569 on an earlier build). The
+  burst unit takes hypothesis 0, and the walk moves three steps to
+  hypothesis 13, whose two measurements and those of hypothesis 12 agree
+  within 4 chips on one boundary. A temporary trace of the main finger's
+  chip times right after the alignment puts data symbol 0 there 90 samples
+  (45 chips) late, so the error is already in the measurements of both
+  transitions and not in the time stamp arithmetic. The cause of this bias
+  was not found.
+  `top_random_s1` (SF 65,536, 1-symbol unique word) gets no report for its
+  burst, on this branch and on its starting point, and is not analysed.
 - `top_random_s17` (SF 4,761, chip SNR -11.83 dB) loses burst 1. No finger
   ever passes a lock test there. By the lock rule of the finger guide, a
   finger on the path sees a per-chip prompt power of about 0.08 of the AGC
@@ -311,10 +340,14 @@ Random regression:
   mostly the time stamp above. `make regress` passed 65 of 200 seeds on
   commit `69cfd7e` (figures in the results table).
 - Seeds 107 (SF 7,218, period 13) and 163 (SF 256, period 127, N 1,120) of
-  `make regress` stop on the assertion `a_pending_tag` of
-  `snf_symbol_fine` (a hypothesis window overwritten before its decision).
-  The fine timing search therefore loses a measurement in some
-  configurations. The cause is not analysed.
+  `make regress` stopped on the assertion `a_pending_tag` of
+  `snf_symbol_fine`. The main finger stops during the search while its
+  generator runs on, so hypothesis boundaries inside the gap were skipped
+  and a decision found an older window in its slot. The windows around such
+  a gap are now dropped (`symbol_fine_search_gap`), and both seeds run to
+  the end. They fail on their time stamps (seed 107 by 11,414.65 and
+  7,944.92 samples with 4 bursts missed, seed 163 by 6.30 and 6.62
+  samples), which are not analysed.
 
 Implementation and sign-off:
 - Whole-top synthesis (commit `a92abdc`) fails timing by 86.6 ps. The worst
@@ -324,8 +357,9 @@ Implementation and sign-off:
   were examined. All four paths were changed since (registered winner index
   and operand select in `snf_symbol_hyp`, one-hot DC shift, one wait state on
   APB reads), and unit synthesis meets the slow corner on each
-  (`snf_symbol` +134.4 ps before the fine timing search, `snf_frontend`
-  +187.9 ps, `snf_regs` +511.9 ps). The whole top has not been synthesized
+  (`snf_symbol` +134.4 ps before the fine timing search and +129.0 ps with
+  it and its gap handling, RTL of commit `78bc62a`, `snf_frontend`
+  +187.9 ps, `snf_regs` +511.9 ps, `make synth DESIGN=<unit>`). The whole top has not been synthesized
   again with them. A run with synthesis by hierarchy was started on them and
   had mapped about half of its modules after three hours, so it gave no
   figure, and the flow stays flat.
