@@ -210,9 +210,11 @@ netlist with the cell models in Yosys (``equiv_make``, ``equiv_simple``,
 was not run on the whole top, and the script has only been run on netlists
 with a single module.
 
-The top test was started on the ``a92abdc`` netlist with
-``top_dqpsk_sf16_ppm`` (168,063 cycles, 7 seconds on the RTL). The steps took
-the following time and memory on two cores of the shared machine.
+The top tests ran on the ``a92abdc`` netlist with the bench of this
+revision. ``top_apb_errors`` passed with 201 checks, and
+``top_dqpsk_sf16_ppm`` (two DQPSK bursts at SF 16, 100 ppm and 6 dB chip SNR,
+168,055 cycles) passed with 1,307 checks and no bit error in 800 bits. The
+steps took the following time and memory on two cores of the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -222,18 +224,23 @@ the following time and memory on two cores of the shared machine.
      - Time
      - Peak memory
    * - ``flatten_cells.py`` (866,525 cells, 119,468 flops)
-     - 35 s
+     - 18 s
      - under 0.1 GB
    * - Verilator (C++ written, 541 files)
      - 15 minutes
      - 6.5 GB
-   * - C++ compile, two jobs
-     - about 2 minutes for each of the 271 files of the evaluation code at
-       ``-Os`` (58 s at ``-O0``), so several hours in all
+   * - C++ compile at ``-O0``, two jobs
+     - about 38 minutes (545 objects)
      - under 1 GB for each job
+   * - ``top_apb_errors``
+     - 10 s
+     - under 0.1 GB
+   * - ``top_dqpsk_sf16_ppm``
+     - 36 minutes (18 minutes of CPU time)
+     - under 0.1 GB
 
-The compile was stopped after an hour, far from done, to give the cores back
-to other runs, so there is no result for the test on the whole-top netlist.
+The runner compiles at ``-O0``, because at the default ``-Os`` each of the
+271 files of the evaluation code took about 2 minutes, several hours in all.
 The runner allows 8 hours for each build step and 4 hours for the run.
 
 To check the flow on a small netlist, ``--unit <unit>`` puts the netlist of
