@@ -1002,32 +1002,29 @@ receiver. Each point is 5 bursts, and a point passes when all 5 count
      - Carrier within 1/8 cycle per symbol
    * - 4,096
      - 16 (2 errors allowed), 8
-     - -15 dB, -13 dB
-     - 0 of 5 at each
-     - 2 and 5 of 5
+     - -15 dB, -17 dB
+     - 1 of 5 at each
+     - 5 and 2 of 5
    * - 16,384
      - 4 (no error allowed), 4
-     - -15 dB, -13 dB, -11 dB
+     - -15 dB, -13 dB
      - 0 of 5 at each
-     - 3, 4 and 5 of 5
+     - 4 and 5 of 5
    * - 65,536
      - 2 (no error allowed), 3
-     - -13 dB, -11 dB, -9 dB
+     - -15 dB, -13 dB
      - 0 of 5 at each
-     - 1 of 5 at each
+     - 1 and 5 of 5
 
-No point reaches the received criterion, because the time stamp of every
-report at these spreading factors is off by 66 to 43,000 samples, so no report
-can be matched to its burst and no bit is scored. The lowest chip SNR at which
-bursts are received is therefore not known for any of the three spreading
-factors. The carrier criterion is met at SF 4,096 from -13 dB and at SF 16,384
-from -11 dB. At SF 65,536 the pull-in leaves 0.11 to 0.27 cycle per symbol at
--13 dB and still 0.13 to 0.15 cycle for three of the five bursts at -9 dB, so
-the criterion is met for 1 of 5 bursts at every point. That is more than the
-unit test of the FLL gives at -15 dB. The changes of main finger during the
-preamble drop sums (in ``top_sf65536`` only 3 of the 9 updates at 4,096 chips
-were made), but the residual that stays at -9 dB points to a bias as well,
-whose cause is not found.
+These points were measured on commit ``92c5e7f``, with the fine timing search.
+No spreading factor reaches the received criterion. Every failing burst has
+its time stamp 3.6 to 24.6 samples off or the code phase of data symbol 0 one
+chip off, while no data bit is wrong in the bursts that are matched, so the
+lowest chip SNR at which bursts are received is not known for any of the three
+spreading factors. The carrier criterion is met at SF 4,096 from -15 dB and at
+SF 16,384 and 65,536 from -13 dB (residuals of 0.006 to 0.097 cycle per symbol
+at SF 65,536). An earlier build without the fine timing missed by 66 to 43,000
+samples and met the carrier criterion at SF 65,536 for only 1 of 5 bursts.
 
 Output stream
 -------------

@@ -733,8 +733,10 @@ at 7.84 dB, a gain of 3.40 dB. ``make target-dll`` passes on
 this revision: the power discriminator is 0.51 % of the peak off the model
 with its zero crossing at +0.0007 chip, and the dot product 0.62 % and
 +0.0006 chip, both at ``MAG_SHIFT`` 12.
-``make target-long-sf`` counted no burst as received at SF 4,096, 16,384 or
-65,536, because every time stamp is off.
+``make target-long-sf`` missed in both attempts. On commit ``92c5e7f`` it
+received 1 of 5 bursts at SF 4,096 and none at SF 16,384 or 65,536, because the
+time stamps are 3.6 to 24.6 samples off; the figures are in the interface
+guide.
 
 ``make target-acq`` was run in full on commit ``a829c9f`` with 3 jobs, and no
 run stopped. Every point met the Pd target at the model's SNR plus 1.0 dB,

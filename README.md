@@ -106,7 +106,7 @@ named, and a target that has not been run says so.
 | False alarms per cell on noise only, threshold 0x0936 | 1e-4 | 8.96e-5 (915 crossings in 10,207,232 cells, 95% 8.40e-5 to 9.56e-5), commit `a829c9f` | `make target-acq` |
 | Rake gain, two equal paths 3 chips apart | at least 2 dB at BER 1e-3 | met: 3.40 dB; one finger reaches BER 1e-3 at 11.24 dB per path, the rake at 7.84 dB (6.09e-4 at 8.5 dB, 0 bursts without a report); RTL of commit `0144e5d`, whose SF 16 path runs the later SF 4 and 8 threshold change leaves as they are | `make target-rake` |
 | DLL S-curve | within 2% of the model, zero within 1/64 chip | power discriminator 0.51% of the peak off the model, zero crossing +0.0007 chip; dot product 0.62%, +0.0006 chip; `MAG_SHIFT` 12 so that the noise-free acquisition peak does not saturate | `make target-dll` |
-| Long SF, 65,536-chip preamble, bin edge, 100 ppm | lowest chip SNR with bursts received, at SF 4,096, 16,384 and 65,536 | no burst counted as received at any SNR tried, because every time stamp is off; the carrier is within 1/8 cycle per symbol for 5 of 5 bursts from -13 dB at SF 4,096 and from -11 dB at SF 16,384, and for 1 of 5 at SF 65,536 | `make target-long-sf` |
+| Long SF, 65,536-chip preamble, bin edge, 100 ppm | lowest chip SNR with bursts received, at SF 4,096, 16,384 and 65,536 | not met in two attempts. Second attempt, RTL of commit `92c5e7f` with the fine timing (5 bursts a point, 2 dB steps): 1 of 5 bursts received at SF 4,096 at -15 and -17 dB, none at SF 16,384 or 65,536 at -15 and -13 dB, every failure a time stamp 3.6 to 24.6 samples off or the code phase one chip off; the carrier is within 1/8 cycle per symbol for 5 of 5 bursts at -15 dB at SF 4,096, -13 dB at SF 16,384 and -13 dB at SF 65,536 (1 of 5 at -15 dB). The first attempt received none, with the carrier pulled in from -13, -11 dB and 1 of 5 at SF 65,536 | `make target-long-sf` |
 | Matched filter, FFT, accumulator and CORDIC | equal to the model's fixed-point mode | bit-exact in every `acq_*` and `cordic*` test | `make test` |
 | Tests | every test passes | 223 of 254 pass and the other 31 are the known failures listed below, in the run of `.ci/run` on commit `c330fc8`; `top_random_s107` and `top_random_s163`, added after that run, fail as listed; of the eight `top_event_*` tests added later, seven pass and `top_event_verify_reload` fails as listed | `make test` |
 | Random regression | every seed passes | 65 of 200 seeds pass on commit `69cfd7e` (27 on an earlier commit); of the 135 failing seeds, by first failure: 70 time stamp more than 2 samples off, 24 code phase of data symbol 0 one chip off, 22 bursts missed, 3 frequency word, 2 stopped on an assertion of the fine timing search; seeds 1 to 20, 107 and 163 run in `make test` | `make regress` |
@@ -117,7 +117,7 @@ named, and a target that has not been run says so.
 | Mutants | 30 drawn, every one killed, proved equivalent or waived (at most two) | 30 drawn: 27 killed, M02 proved equivalent by eqy, M20 and M29 waived with their reasons, in the same run | `make mutants` |
 | Whole-top synthesis at the slow corner, 1,876 ps | no negative slack | -86.6 ps worst slack (TNS -1,045.1 ps), 985,993 cells and 19 RAM macros, RTL of commit `a92abdc` | `make synth` |
 | Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `snf_carrier` at full size met all of these (setup +316.1 ps WC, hold +14.7 ps BC); `snf_dwell` at full size stopped in clock tree synthesis with hold at -114.7 ps, not met; `snf_regs` and `snf_farrow` (one of the twelve interpolators of `snf_interp`) not finished; no other unit laid out | `make pnr DESIGN=<unit>` |
-| Netlist test | passes, every control output known after reset from X | passes in Icarus (82 checks) on the `a92abdc` netlist | `make netlist` |
+| Netlist test | passes one top-level test, every control output known after reset from X | the `a92abdc` netlist passes in Icarus from X (82 checks) and passes `top_apb_errors` (201 checks) and `top_dqpsk_sf16_ppm` (two bursts, 1,307 checks, no bit error) in Verilator with the bench of this revision | `make netlist`, `python3 dv/netlist/run.py --top-test` |
 
 Post-synthesis timing of each unit alone at the ASAP7 slow corner (1,876 ps
 clock, ideal clock, no wire load, input and output delays of 20% of the period
@@ -368,8 +368,8 @@ Implementation and sign-off:
   flops loaded from input ports, and was not routed. `snf_regs` and
   `snf_farrow` are not finished. `snf_out`, `snf_finger` and the submodules
   of every unit above 40,000 cells are not laid out, for lack of time.
-- The netlist test runs in Icarus on the `a92abdc` netlist. A top-level burst
-  test on the netlist has not been run.
+- The netlist tests ran on the `a92abdc` netlist, whose RTL is older than
+  this revision.
 - Formal: `snf_out` and `snf_out_data` are bounded (20 and 14 cycles), and
   `snf_regs` is k-induction at depth 8.
 - The random seeds alone miss ten of the 101 covergroup bins (L of 4 to 8,
