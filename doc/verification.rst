@@ -343,9 +343,28 @@ few symbols. Beyond the scoreboard's rules the random test checks that:
   in the first cycle after it complete, ``CTRL`` and ``HANDOFFS`` are cleared
   and the sample count restarts.
 
-``SEARCH_CENTRE``, ``SLIP``, ``REACQ``, ``LOCK``, ``SYMBOL``, the AGC and the
-chip filter keep their reset values or the bench defaults, and the channel has
-no fading, so truncation code 2 is reached only when a decoy burst or a missed
+The lock threshold follows the operating point, as you must set it for a low
+chip SNR. The AGC holds the total power ahead of the chip filter at its
+target, and the filter passes half of the noise, so the main path's per-chip
+prompt power is a share 1/(1 + I + 2ν) of the AGC target power. Here I is the
+power of the other paths and ν that of the noise, both relative to the main
+path. Where half of that share lies below the reset ``LOCK.THRESH`` of
+0x0030, the test writes ``LOCK.THRESH`` with half the share (rounded, at least
+1 LSB of the 8.8 value) and ``LOCK.DWELL`` with its reset value of 4.
+Otherwise ``LOCK`` keeps its reset value, so that fingers on weaker paths stay
+locked at a high SNR, and the seed's stimulus does not change.
+
+A finger on a wrong code phase sees a mean share of (1 + I + ν)/(n(1 + I +
+2ν)) with dumps of n chips. The ``random:`` lines print it for the shorter of
+``DUMP.CHIPS`` and SF beside the threshold. With 64-chip dumps at a chip SNR
+near -12 dB it comes within a factor of two of the threshold, so a wrong code
+phase passes some of its tests. At SF 4 it is about 1/4 at a high SNR,
+above the reset threshold, so a wrong code phase passes most of its tests
+once the dumps follow the symbols.
+
+``SEARCH_CENTRE``, ``SLIP``, ``REACQ``, ``SYMBOL``, the AGC and the chip
+filter keep their reset values or the bench defaults, and the channel has no
+fading, so truncation code 2 is reached only when a decoy burst or a missed
 path runs into the reacquisition timeout.
 
 ``make test`` runs the seeds 1 to 20 as ``top_random_s1`` to

@@ -53,6 +53,10 @@ class tb_registers;
                  });
     apb.write_ok(REG_DUMP, 32'(settings.dump_chips));
 
+    // Lock threshold, when a test sets it
+    if (settings.lock_thresh >= 0)
+      apb.write_ok(REG_LOCK, {16'(settings.lock_thresh), 8'h0, 8'(settings.lock_dwell)});
+
     // Path threshold, when a test sets it (0xFFFF keeps the rake at one finger)
     if (settings.path_thresh >= 0)
       apb.write_ok(REG_PATH, {2'b00, 6'd32, 2'b00, 6'd32, 16'(settings.path_thresh)});

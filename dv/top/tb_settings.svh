@@ -57,6 +57,8 @@ class tb_settings;
   int el_offset = 32;
   int dll_k1 = 4;
   int dll_k2 = 10;
+  int lock_dwell = 4;
+  int lock_thresh = -1;
 
   // Channel
   real snr_db = 6.0;
@@ -135,6 +137,8 @@ class tb_settings;
     void'($value$plusargs("el_offset=%d", el_offset));
     void'($value$plusargs("dll_k1=%d", dll_k1));
     void'($value$plusargs("dll_k2=%d", dll_k2));
+    void'($value$plusargs("lock_dwell=%d", lock_dwell));
+    void'($value$plusargs("lock_thresh=%h", lock_thresh));
     void'($value$plusargs("snr=%f", snr_db));
     void'($value$plusargs("amplitude=%f", amplitude));
     void'($value$plusargs("rail_rms=%f", rail_rms));

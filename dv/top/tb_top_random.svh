@@ -17,6 +17,38 @@ function automatic void draw_random();
   coverage = new();
   draw.draw();
   draw.show();
+  program_lock();
+endfunction
+
+localparam int LOCK_THRESH_RESET = 'h0030;
+
+// Lock threshold for the drawn operating point, half the main path's share of the AGC target
+function automatic void program_lock();
+  real others = 0.0;
+  real noise_share = settings.noise ? 1.0 / $pow(10.0, settings.snr_db / 10.0) : 0.0;
+  real total;
+  real on_path;
+  real off_path;
+  int  shortest = settings.dump_chips < settings.sf ? settings.dump_chips : settings.sf;
+  int  half;
+  int  shown;
+
+  // Total power before the chip filter, in units of the main path's chip power
+  for (int p = 1; p < settings.paths; p++)
+  others += settings.gain_re[p] ** 2 + settings.gain_im[p] ** 2;
+  total = 1.0 + others + 2.0 * noise_share;
+  on_path = 1.0 / total;
+  off_path = (1.0 + others + noise_share) / (shortest * total);
+
+  // Write LOCK only where half the on-path share lies below the reset threshold
+  half = int'($floor(256.0 * on_path / 2.0 + 0.5));
+  if (half < 1) half = 1;
+  if (settings.lock_thresh < 0 && half < LOCK_THRESH_RESET) settings.lock_thresh = half;
+  shown = settings.lock_thresh < 0 ? LOCK_THRESH_RESET : settings.lock_thresh;
+  $display(
+      "random: LOCK.THRESH 0x%04h (%.4f, %s), on-path share %.4f, off-path %.4f at %0d-chip dumps, DWELL %0d",
+      shown, shown / 256.0, settings.lock_thresh < 0 ? "reset" : "written", on_path, off_path,
+      shortest, settings.lock_dwell);
 endfunction
 
 // Lay out the drawn bursts; a decoy carries the inverted unique word

@@ -162,39 +162,32 @@ Time stamps and symbol timing:
   (`doc/units/symbol.rst`, Fine timing), and the unit tests find the true
   boundary at SF 100 to 65,536. At the top level the report's time stamp of
   data symbol 0 is still more than 2 samples off, or the code phase one chip
-  off, in `top_random_s4`, `s5`, `s8`, `s10`, `s11`, `s12`, `s14`,
-  `s16`, `s18`, `s20`, `top_path_sf1000_d3`, `top_path_sf1000_d31` and
-  `top_timing_sf1000` (burst 0). `top_path_sf1000_d17` passes, at the edge
-  (2.00 samples on one build before the merge). `top_random_s3` (SF 256),
-  which passed before, fails since the hold-back after a burst end, the
-  multi-symbol path runs and the fine timing search were merged, with its
-  stamp 4.38 samples off. Its alignment is on the right chip, and the
-  symbol timing loop then walks on noise over three chips either way (see
-  below). At SF 1,000 and
-  -6 dB chip SNR the measurements of single transitions spread by several
-  chips, so the estimate is about one chip off (2.00 to 3.00 samples). Seeds
-  with strong echoes on short codes (`s5`, `s11`) are further off, `s11`
-  more than before (10.76 samples for 2.2) and `s5` burst 1 by 13,566
-  samples. Most of the other errors shrank (for example `top_path_sf1000_d3`
-  from 72 to 3.00 samples, `s16` from 168 to 8.46, `s18` from 60 to 3.28) but
-  not below the 2-sample limit.
-- `top_sf65536` (12,569 samples off) and `top_random_s1` (13,165) at
-  SF 65,536 are still far off with the fine timing. They are not analysed
+  off, in `top_random_s1`, `s3`, `s4`, `s5`, `s8`, `s10`, `s11`, `s12`,
+  `s14`, `s16`, `s18`, `s20`, `s107`, `s163`, `top_path_sf1000_d3`,
+  `top_path_sf1000_d31` and `top_timing_sf1000` (burst 0).
+  `top_path_sf1000_d17` passes, at the edge (2.00 samples on one build
+  before the merge). At SF 1,000 and -6 dB chip SNR the measurements of
+  single transitions spread by several chips, so the estimate is about one
+  chip off (2.00 to 3.00 samples). Most of the random seeds above now program
+  `LOCK.THRESH` for their chip SNR (see Random regression), which changes
+  their noise and their first failures. Those are listed in
+  `dv/known_failing.list` and have not been analysed again. `s11` (strong
+  echoes on a short stored code) is still 10.24 samples off, and `s1`,
+  `s14`, `s107` and `s163` are thousands of samples off or miss bursts.
+- `top_sf65536` (12,569 samples off) and `top_random_s1` (78,514, burst not
+  matched) at SF 65,536 are still far off with the fine timing. They are not analysed
   further. `make target-long-sf` has not been rerun with the fine timing.
-- `top_random_s17` (SF 4,761, chip SNR -11.83 dB) loses burst 1. No finger
-  ever passes a lock test there. By the lock rule of the finger guide, a
-  finger on the path sees a per-chip prompt power of about 0.08 of the AGC
-  target power with 64-chip dumps, below the reset `LOCK.THRESH` of 0x0030
-  (0.19), so every finger drops lock exactly 8 tests (4,096 samples; 4,125
-  measured) after it is assigned, and the channel cycles between TRACK and
-  REACQ with coasting fingers. Burst 0's unique word is never found. After
-  the reset inside burst 0 the same cycle carries on into burst 1, where
-  burst framing takes a unique-word match (0xff, no errors allowed) whose
-  soft values are all 1, in four hypotheses of equal correlation, 1,034
-  chips before burst 1's boundary. Burst 1's report is therefore 2,068.73
-  samples off and is not counted as its own. The lock threshold has to
-  follow the operating point, which neither the register default nor the
-  random test's configuration does; the fix is not made.
+- `top_random_s17` (SF 4,761, chip SNR -11.83 dB) loses burst 1. With the
+  reset `LOCK.THRESH` of 0x0030 no finger passed a lock test there, because
+  the main path's per-chip prompt power is only 0.032 of the AGC target
+  power, and the channel cycled between TRACK and REACQ. The random test now
+  writes 0x0004 for that point, and the channel stays in TRACK from the
+  hand-off to the reset inside burst 0. After the reset the channel hands off
+  on the rest of burst 0, which has no unique word left, and searches for one
+  for the 47-symbol timeout (about 224,000 chips). Burst 1 starts only 8,783
+  chips after burst 0 ends, so it is on air while the channel waits, and it
+  gets no report. The bench leaves room for a unique-word timeout after a
+  decoy burst but not after a reset inside a burst's data.
 - The symbol timing loop steps on noise. At the reset `stl_shift` of 4 its
   phase noise is close to the half-chip step threshold at low symbol SNR, so
   it walks a boundary that the alignment found exactly, and the time stamp
@@ -288,14 +281,33 @@ Random regression:
 - `top_random_s1` to `top_random_s20` run in `make test`, with `top_random_s107`
   and `top_random_s163` (below). Six of the first twenty pass
   (`s2`, `s6`, `s7`, `s13`, `s15`, `s19`) and 14 fail.
+- The random test writes `LOCK.THRESH` for the drawn chip SNR wherever half
+  of the main path's share of the AGC target power is below the reset value
+  (`doc/verification.rst`, Random test). It does so in 15 of the 22 seeds of
+  `make test`, and the first failures of those that fail changed with the new
+  noise; the
+  other seeds draw exactly the stimulus they drew before.
+- `top_random_s13` and `top_random_s19` pass only with their present noise.
+  In a trial that also wrote `LOCK` with its reset value, which only moved
+  the noise draw by a few cycles, `s13` (SF 8, two data symbols per burst)
+  reported frequency words 0.61 and 0.73 bins off in bursts 2 and 3, and
+  `s19` (SF 53) reported burst 1's time stamp 2.26 samples off and missed
+  it.
+- At SF 4 a finger on a wrong code phase sees a mean per-chip prompt power of
+  about 1/4 of the AGC target power once its dumps follow the symbols, above
+  the reset `LOCK.THRESH` (0.19), so it passes most of its lock tests. With
+  64-chip dumps near -12 dB chip SNR the off-path power is within a factor
+  of two of the threshold that the random test writes.
   The failing seeds are in `dv/known_failing.list` with their first failure,
   mostly the time stamp above. `make regress` passed 65 of 200 seeds on
   commit `69cfd7e` (figures in the results table).
 - Seeds 107 (SF 7,218, period 13) and 163 (SF 256, period 127, N 1,120) of
-  `make regress` stop on the assertion `a_pending_tag` of
-  `snf_symbol_fine` (a hypothesis window overwritten before its decision).
-  The fine timing search therefore loses a measurement in some
-  configurations. The cause is not analysed.
+  `make regress` stopped on the assertion `a_pending_tag` of
+  `snf_symbol_fine` (a hypothesis window overwritten before its decision)
+  with the reset lock threshold. The fine timing search therefore loses a
+  measurement in some configurations. The cause is not analysed. With the
+  lock threshold written, both seeds now fail on time stamps instead, so no
+  seed of `make test` reaches the assertion any more.
 
 Implementation and sign-off:
 - Whole-top synthesis (commit `a92abdc`) fails timing by 86.6 ps. The worst
