@@ -652,7 +652,9 @@ failed, and the 31 are all known failures. ``symbol_sf16_noisy_steady``,
 ``top_random_s107`` and ``top_random_s163`` were added after that run and
 fail as listed. Six of the 20 random
 seeds pass (``top_random_s2``, ``s6``, ``s7``, ``s13``, ``s15`` and ``s19``).
-Every failing test is in ``dv/known_failing.list`` with its reason. By cause:
+The random test now writes ``LOCK.THRESH`` for the drawn chip SNR, which
+gives 15 of the 22 random seeds of ``make test`` new noise, and their new
+first failures are listed without a further analysis. Every failing test is in ``dv/known_failing.list`` with its reason. By cause:
 
 - the time stamp of data symbol 0 more than 2 samples off, or its code phase
   one chip off, at larger SF. The fine timing search after the unique word
@@ -668,7 +670,7 @@ Every failing test is in ``dv/known_failing.list`` with its reason. By cause:
 - the symbol timing loop stepping on noise at the reset ``STL_SHIFT`` of 4,
   which walks a rightly aligned frame one or two chips away before the last
   data symbol (``symbol_sf16_noisy_steady``, ``top_ber_short``,
-  ``top_random_s3``, ``top_random_s9``, ``top_path_sf64_d17``,
+  ``top_random_s9``, ``top_path_sf64_d17``,
   ``top_path_sf64_d31``);
 - the first burst's frequency word with a 256-chip preamble, from a hand-off
   in the wrong Doppler bin on a partly filled filter (``top_preamble_256``);

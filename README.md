@@ -187,7 +187,10 @@ Time stamps and symbol timing:
   for the 47-symbol timeout (about 224,000 chips). Burst 1 starts only 8,783
   chips after burst 0 ends, so it is on air while the channel waits, and it
   gets no report. The bench leaves room for a unique-word timeout after a
-  decoy burst but not after a reset inside a burst's data.
+  decoy burst but not after a reset inside a burst's data. The fix is not
+  made: a gap of a whole timeout would exceed the sample budget many times
+  at SF 65,536, and excusing the bursts in that window would leave this seed
+  with no burst scored.
 - The symbol timing loop steps on noise. At the reset `stl_shift` of 4 its
   phase noise is close to the half-chip step threshold at low symbol SNR, so
   it walks a boundary that the alignment found exactly, and the time stamp
@@ -196,9 +199,9 @@ Time stamps and symbol timing:
   chip, the loop takes nine one-chip steps, and the last one, at data symbol
   485, leaves code phase 770 for 771 and the stamp 1.94 samples off. The
   same walk ends one chip off in `top_random_s9` (SF 32, burst 1),
-  `top_path_sf64_d17` and `top_path_sf64_d31`, and two chips off in
-  `top_random_s3` (SF 256, chip SNR -2.59 dB), where the loop steps dozens of
-  times. `symbol_sf16_noisy_steady`
+  `top_path_sf64_d17` and `top_path_sf64_d31`. It ended two chips off in
+  `top_random_s3` (SF 256, chip SNR -2.59 dB) with the reset lock threshold,
+  after dozens of steps. `symbol_sf16_noisy_steady`
   shows it at unit level, with 18 and 24 steps in two bursts of 1,000
   symbols. The stamp and code phase bookkeeping follows every step
   correctly. A fix needs a quieter loop and has not been made. A larger
@@ -285,8 +288,7 @@ Random regression:
   of the main path's share of the AGC target power is below the reset value
   (`doc/verification.rst`, Random test). It does so in 15 of the 22 seeds of
   `make test`, and the first failures of those that fail changed with the new
-  noise; the
-  other seeds draw exactly the stimulus they drew before.
+  noise. The other seeds draw exactly the stimulus they drew before.
 - `top_random_s13` and `top_random_s19` pass only with their present noise.
   In a trial that also wrote `LOCK` with its reset value, which only moved
   the noise draw by a few cycles, `s13` (SF 8, two data symbols per burst)
