@@ -170,7 +170,9 @@ Time stamps and symbol timing:
   more than before (10.76 samples for 2.2) and `s5` burst 1 by 13,566
   samples. Some errors shrank with the fine timing (for example
   `top_path_sf1000_d3` from 72 to 4.00 samples) but not below the 2-sample
-  limit. The first failure of every seed is in `dv/known_failing.list`.
+  limit. Most random seeds now program `LOCK.THRESH` for their chip SNR (see
+  Random regression), which changes their noise and first failures. The
+  first failure of every seed is in `dv/known_failing.list`.
 - At SF 1,000 and -6 dB chip SNR an 8-symbol unique word gives the winner
   about seven measurements before `uw_found`, and the alignment must land on
   the true chip. A temporary trace (not committed) of the main finger's chip
@@ -208,20 +210,20 @@ Time stamps and symbol timing:
   was not found.
   `top_random_s1` (SF 65,536, 1-symbol unique word) gets no report for its
   burst, on this branch and on its starting point, and is not analysed.
-- `top_random_s17` (SF 4,761, chip SNR -11.83 dB) loses burst 1. No finger
-  ever passes a lock test there. By the lock rule of the finger guide, a
-  finger on the path sees a per-chip prompt power of about 0.08 of the AGC
-  target power with 64-chip dumps, below the reset `LOCK.THRESH` of 0x0030
-  (0.19), so every finger drops lock exactly 8 tests (4,096 samples; 4,125
-  measured) after it is assigned, and the channel cycles between TRACK and
-  REACQ with coasting fingers. Burst 0's unique word is never found. After
-  the reset inside burst 0 the same cycle carries on into burst 1, where
-  burst framing takes a unique-word match (0xff, no errors allowed) whose
-  soft values are all 1, in four hypotheses of equal correlation, 1,034
-  chips before burst 1's boundary. Burst 1's report is therefore 2,068.73
-  samples off and is not counted as its own. The lock threshold has to
-  follow the operating point, which neither the register default nor the
-  random test's configuration does; the fix is not made.
+- `top_random_s17` (SF 4,761, chip SNR -11.83 dB) loses burst 1. With the
+  reset `LOCK.THRESH` of 0x0030 no finger passed a lock test there, because
+  the main path's per-chip prompt power is only 0.032 of the AGC target
+  power, and the channel cycled between TRACK and REACQ. The random test now
+  writes 0x0004 for that point, and the channel stays in TRACK from the
+  hand-off to the reset inside burst 0. After the reset the channel hands off
+  on the rest of burst 0, which has no unique word left, and searches for one
+  for the 47-symbol timeout (about 224,000 chips). Burst 1 starts only 8,783
+  chips after burst 0 ends, so it is on air while the channel waits, and it
+  gets no report. The bench leaves room for a unique-word timeout after a
+  decoy burst but not after a reset inside a burst's data. The fix is not
+  made: a gap of a whole timeout would exceed the sample budget many times
+  at SF 65,536, and excusing the bursts in that window would leave this seed
+  with no burst scored.
 - The symbol timing loop decides with two cumulative sums against a
   threshold that follows the measured noise of its updates (symbol unit
   guide, Symbol timing tracking), so it seldom steps on noise on a correct
@@ -336,6 +338,22 @@ Random regression:
 - `top_random_s1` to `top_random_s20` run in `make test`, with `top_random_s107`
   and `top_random_s163` (below). Six of the first twenty pass
   (`s2`, `s6`, `s7`, `s13`, `s15`, `s19`) and 14 fail.
+- The random test writes `LOCK.THRESH` for the drawn chip SNR wherever half
+  of the main path's share of the AGC target power is below the reset value
+  (`doc/verification.rst`, Random test). It does so in 15 of the 22 seeds of
+  `make test`, and the first failures of those that fail changed with the new
+  noise. The other seeds draw exactly the stimulus they drew before.
+- `top_random_s13` and `top_random_s19` pass only with their present noise.
+  In a trial that also wrote `LOCK` with its reset value, which only moved
+  the noise draw by a few cycles, `s13` (SF 8, two data symbols per burst)
+  reported frequency words 0.61 and 0.73 bins off in bursts 2 and 3, and
+  `s19` (SF 53) reported burst 1's time stamp 2.26 samples off and missed
+  it.
+- At SF 4 a finger on a wrong code phase sees a mean per-chip prompt power of
+  about 1/4 of the AGC target power once its dumps follow the symbols, above
+  the reset `LOCK.THRESH` (0.19), so it passes most of its lock tests. With
+  64-chip dumps near -12 dB chip SNR the off-path power is within a factor
+  of two of the threshold that the random test writes.
   The failing seeds are in `dv/known_failing.list` with their first failure,
   mostly the time stamp above. `make regress` passed 65 of 200 seeds on
   commit `69cfd7e` (figures in the results table).
