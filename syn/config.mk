@@ -50,5 +50,12 @@ export ADDITIONAL_LIBS = $(foreach m,$(SNF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Size the floorplan
-export CORE_UTILIZATION ?= 40
+# The pins go on the die edge (M4 and M5, two tracks apart), so a unit with
+# thousands of ports gets a lower utilization and a longer edge. At 40% the
+# 2,157 ports of snf_regs and the 3,021 of snf_dwell took 72% of the pin slots,
+# and detailed routing of snf_regs left twice the violations per net of the
+# small-ported snf_farrow. The lower figures lengthen the edge by 41% and 26%.
+SNF_UTILIZATION_snf_regs  = 20
+SNF_UTILIZATION_snf_dwell = 25
+export CORE_UTILIZATION ?= $(or $(SNF_UTILIZATION_$(DESIGN)),40)
 export MACRO_PLACE_HALO  = 2 2
