@@ -83,6 +83,19 @@ put cell_area_um2 [format %.1f $cell_area]
 put macro_area_um2 [format %.1f $macro_area]
 
 if {$stage eq "pnr"} {
+  # Measure the die
+  # Utilization is the cell and macro area above over the core area, so fill,
+  # decap and tap cells are left out of it too.
+  puts "report: measuring the die"
+  set die [$block getDieArea]
+  set core [$block getCoreArea]
+  set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+  put "== floorplan"
+  put die_width_um [format %.3f [expr {double([$die dx]) / $dbu}]]
+  put die_height_um [format %.3f [expr {double([$die dy]) / $dbu}]]
+  put core_area_um2 [format %.1f $core_area]
+  put utilization_pct [format %.1f [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
+
   # Count routed nets
   # A net needs a route when it connects two or more pins.
   puts "report: counting routed nets"

@@ -96,6 +96,10 @@ def summarize(args):
                  f"area {cell_area:.1f} um2 cells + {macro_area:.1f} um2 macros")
 
     if args.stage == "pnr":
+        width = value(sections, "floorplan", "die_width_um")
+        height = value(sections, "floorplan", "die_height_um")
+        utilization = value(sections, "floorplan", "utilization_pct")
+        lines.append(f"die {width:.1f} x {height:.1f} um, utilization {utilization:.1f}%")
         nets = int(value(sections, "routing", "nets"))
         routed = int(value(sections, "routing", "routed_nets"))
         drc = int(value(sections, "routing", "drc_violations"))
