@@ -132,8 +132,10 @@ Running place and route
 
 ``make pnr DESIGN=<unit>`` runs ``make synth`` and then the rest of the flow
 (floorplan, placement, clock tree, routing, and the final report). It then
-prints setup and hold WNS and TNS at both corners, the number of routed nets
-against the nets that need a route, and the router's DRC violation count. The
+prints setup and hold WNS and TNS at both corners, the die size and
+utilization, the number of routed nets against the nets that need a route,
+and the router's DRC violation count. Utilization is the area of the cells
+and macros over the core area, without fill, decap and tap cells. The
 slack comes from OpenSTA on the parasitics that OpenRCX extracted from the
 routed design, with the propagated clock. The DRC count is the detailed
 router's (``reports/.../5_route_drc.rpt``), not a KLayout run on the GDS.
@@ -148,9 +150,34 @@ two hours on two cores of a shared machine. A unit above 40,000 cells is split,
 and its submodules are laid out one at a time (see Layout). The whole top is
 far too large for a layout, and ``make pnr`` is not part of CI.
 
-The floorplan is sized from ``CORE_UTILIZATION = 40`` (percent, macros
-included) and the platform's placement density of 0.60. Macros are placed by
-the flow with a 2 um halo.
+The floorplan is sized from ``CORE_UTILIZATION`` (percent, macros included)
+and the platform's placement density of 0.60. Macros are placed by the flow
+with a 2 um halo. Utilization is 40 except for the units with thousands of
+ports, because their pins go on the die edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 15 50
+
+   * - Unit
+     - Ports
+     - Utilization
+     - Reason
+   * - ``snf_regs``
+     - 2,157
+     - 20
+     - at 40 the ports took 72% of the 2,984 pin slots
+   * - ``snf_dwell``
+     - 3,021
+     - 25
+     - at 40 the ports took 72% of the 4,176 pin slots
+   * - every other unit
+     -
+     - 40
+     -
+
+The pins are placed on M4 and M5, two tracks apart. Halving the utilization
+lengthens the die edge, and so the number of pin slots, by 41%.
 
 .. list-table::
    :header-rows: 1
@@ -159,7 +186,8 @@ the flow with a 2 um halo.
    * - File
      - Contents
    * - ``pnr_report.txt``
-     - slack per corner and check, cell count, area, routed nets, DRC count
+     - slack per corner and check, cell count, area, die size,
+       utilization, routed nets, DRC count
    * - ``pnr_paths.txt``
      - the five worst setup paths at WC in full
    * - ``pnr.log``, ``pnr_report.log``
@@ -289,24 +317,38 @@ timing exceptions.
      - 375.2 ps
      - every input except ``i_clk``, including ``i_rst_n``
    * - Input delay, min
-     - 0 ps
+     - 30 ps
      - every input except ``i_clk``, including ``i_rst_n``
    * - Output delay, max
      - 375.2 ps
      - every output
    * - Output delay, min
-     - 0 ps
+     - -10 ps
      - every output
+
+Every port delay is counted from the clock at the clock pin of one flop of
+the block (the first that OpenSTA lists), not from the clock port. The logic
+on the other side of a port is clocked from the same tree, so its flops see
+the same insertion delay as the flops inside the block. Before clock tree
+synthesis the clock is ideal and the reference is the clock edge itself.
+After it, the flow propagates the clock and the reference carries the
+insertion delay at each corner, so a hold check at a port compares two flops
+of the same tree as a check inside the block does.
 
 The maximum delays give the logic outside the block 20% of the period at each
 end, so a path from an input straight to an output has 60% of the period. The
-minimum delays of 0 assume a neighbour that launches or captures through a
-flop with no logic in between, which makes hold checked at every port. The
-reset is synchronous, so it is timed as data like any other input.
+minimum input delay is the fastest clock-to-Q of a flop in the FF library
+(32 ps for ``DFFHQNx1``, taken as 30 ps), which stands for a neighbour flop
+with no logic after it. The minimum output delay of -10 ps asks every output
+to hold for a neighbour flop's hold time at BC (9.8 ps on the ``DFFHQx4``
+flops of ``snf_farrow``). The reset is synchronous, so it is timed as data
+like any other input.
 
-The SDC leaves the clock ideal. The flow switches to the propagated clock
-after clock tree synthesis, so only data paths are timed before placement.
-ASAP7 times are in picoseconds, and so are all the values above.
+The first layouts used minimum delays of 0 counted from the ideal clock. At a
+flop loaded from an input, the hold check then carried the whole insertion
+delay of the tree (about 100 ps at BC in ``snf_farrow``), and ``snf_dwell`` ran out of hold
+buffers in clock tree synthesis (see Layout). ASAP7 times are in
+picoseconds, and so are all the values above.
 
 Corners
 -------
