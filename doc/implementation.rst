@@ -559,92 +559,139 @@ time through ``make pnr DESIGN=<submodule>`` (for example ``snf_farrow``, one
 of the twelve interpolators in ``snf_interp``). ``make pnr DESIGN=snf_finger_loop``
 was run first, to check the target end to end.
 
-Each row is one ``make pnr`` run on the RTL of the commit named. Slack is the
-worst slack in ps, positive when met, and the run time is wall-clock time on
-two cores of a heavily shared machine.
+Each row is one ``make pnr`` run on the RTL of the commit named. A unit gets
+two attempts, and a unit that misses after both is listed with its best
+figure. Slack is the worst slack in ps, positive when met. Utilization is the
+figure of the report, or the floorplan's where the run stopped before it. The
+run time is wall-clock time on two cores of a heavily shared machine. The
+runs up to the first attempts at ``snf_regs``, ``snf_farrow`` and
+``snf_dwell`` used the earlier port constraints, with minimum delays of 0
+counted from the ideal clock (see Constraints). ``snf_finger_loop`` and
+``snf_carrier`` have not been laid out again with the current ones.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 11 11 9 11 6 10 10
+   :widths: 17 6 13 9 12 12 8 7 9 7
 
    * - Measured by
-     - Size
+     - Attempt
+     - Die (um), utilization
+     - Cells
      - Setup WC / BC
      - Hold WC / BC
-     - Cells
-     - Routed nets
+     - Unrouted nets
      - DRC
-     - Run time
+     - Verdict
      - RTL
    * - ``make pnr DESIGN=snf_finger_loop``
-     - submodule of ``snf_finger``
+     - 1
+     - not recorded
+     - 1,843
      - +662.3 / +1,130.1
      - +11.5 / +6.7
-     - 1,843
-     - 1,907 of 1,907
+     - 0 of 1,907
      - 0
-     - not recorded
+     - closed
      - not recorded
    * - ``make pnr DESIGN=snf_carrier``
-     - full
+     - 1
+     - not recorded
+     - 9,995
      - +316.1 / +968.3
      - +51.1 / +14.7
-     - 9,995
-     - 10,361 of 10,361
+     - 0 of 10,361
      - 0
-     - 2 h 20 min
+     - closed
      - ``a92abdc``
-   * - ``make pnr DESIGN=snf_regs``
-     - full
-     - not finished
-     - not finished
-     - 13,986 after synthesis
-     - not finished
-     - not finished
-     - over 2 h 10 min, running
+   * - ``make pnr DESIGN=snf_farrow``
+     - 1
+     - 55.2 x 55.2, 40%
+     - 7,887 after synthesis
+     - not routed
+     - not routed
+     - not routed
+     - 1,443 after the first iteration
+     - stopped in detailed routing
      - ``a829c9f``
    * - ``make pnr DESIGN=snf_farrow``
-     - one of the twelve interpolators of ``snf_interp``
+     - 2
+     - 55.2 x 55.2, 41.0%
+     - 7,775
+     - +535.1 / +1,254.9
+     - +14.6 / +20.5
+     - 0 of 7,822
+     - 0
+     - closed
+     - ``92c5e7f``
+   * - ``make pnr DESIGN=snf_regs``
+     - 1
+     - 73.1 x 73.1, 40%
+     - 13,986 after synthesis
+     - not routed
+     - not routed
+     - not routed
+     - 5,212 after the first iteration
+     - stopped in detailed routing
+     - ``a829c9f``
+   * - ``make pnr DESIGN=snf_regs``
+     - 2
+     - 102.3 x 102.3, 20% (floorplan)
+     - 13,661 after synthesis
      - not finished
      - not finished
-     - 7,887 after synthesis
      - not finished
      - not finished
-     - over 1 h, running
+     - running at this revision
+     - ``92c5e7f``
+   * - ``make pnr DESIGN=snf_dwell``
+     - 1
+     - 101.7 x 101.7, 40%
+     - 29,267 after synthesis
+     - no violation at clock tree synthesis
+     - -114.7 (both corners, after hold repair)
+     - not routed
+     - not routed
+     - stopped in clock tree synthesis
      - ``a829c9f``
    * - ``make pnr DESIGN=snf_dwell``
-     - full
-     - no setup violation found at clock tree synthesis
-     - -114.7 after hold repair, -237.0 before it (as the hold repair
-       printed them at clock tree synthesis, where the run stopped)
-     - 29,267 after synthesis
-     - not routed
-     - not routed
-     - 59 min to the stop
-     - ``a829c9f``
+     - 2
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - ``92c5e7f``
 
-The ``snf_regs`` and ``snf_farrow`` runs had not finished when this revision
-was committed. Both were in the second iteration of the detailed router,
-2 hours 10 minutes (``snf_regs``) and 1 hour (``snf_farrow``) after they
-started. The first iteration left 5,212 router violations in ``snf_regs`` and
-1,443 in ``snf_farrow``. The repairs after global routing of
-both runs found no setup or hold violation, but those figures come from
-estimated parasitics and are not layout results. ``snf_farrow`` needed 967
-hold buffers at clock tree synthesis for 101 failing endpoints.
+The ``snf_farrow`` run closed in 1 hour 14 minutes. Clock tree synthesis
+found no hold violation, where the first attempt had needed 967 hold buffers
+for 101 endpoints, and the unit ended with 7,775 cells against 8,742 after
+clock tree synthesis in the first attempt. The detailed router left 1,442
+violations after its first iteration, as many as in the first attempt
+(1,443), then 83, 21 and 0 after the next three. It took 43 minutes and
+peaked at 2.9 GB. The first attempt was therefore stopped while it was still
+converging. ``snf_farrow`` has 128 ports in 2,236 pin slots, so it kept the
+utilization of 40.
 
-The ``snf_dwell`` run stopped in clock tree synthesis, so it has no report.
-After the clock tree was built, 2,284 endpoints failed hold (worst -237.0 ps,
-total -240.6 ns). The hold repair then reached the resizer's limit on inserted
-buffers (20% of the instances, 6,117 buffers) with -114.7 ps left, and the
-flow stopped with error RSZ-0060. The worst endpoints are flops loaded from
-input ports through few or no gates (``result_r`` from ``i_acq_result``, and
-``u_runs.cmd_r`` and ``u_handoff.freq_r`` from ``i_cfg``). At such a flop,
-the 0 ps minimum input delay is measured from the ideal clock, while the flop
-is clocked through four levels of clock buffers, so its hold check carries the
-whole clock insertion delay. The insertion delay itself was not reported,
-because the run stopped first. The stock flow has no variable that raises
-the buffer limit. This is the first attempt at ``snf_dwell``. A second one
-was not started, because it could not finish in the time left.
+The second attempt at ``snf_regs`` was started after ``snf_farrow`` closed
+and had not finished when this revision was committed. Its output is in
+``build/syn/snf_regs/pnr.log`` and the logs of each step in
+``build/syn/snf_regs/logs/asap7/snf_regs/base/``. It is the first run at a
+utilization of 20. The second attempt at ``snf_dwell`` has not been started,
+because only one layout runs at a time.
+
+In the first attempt at ``snf_dwell``, 2,284 endpoints failed hold after the
+clock tree was built (worst -237.0 ps, total -240.6 ns). The hold repair then
+reached the resizer's limit on inserted buffers (20% of the instances, 6,117
+buffers) with -114.7 ps left, and the flow stopped with error RSZ-0060. The
+stock flow has no variable that raises this limit. The worst endpoints were
+flops loaded from input ports through few or no gates (``result_r`` from
+``i_acq_result``, and ``u_runs.cmd_r`` and ``u_handoff.freq_r`` from
+``i_cfg``), whose hold checks carried the whole insertion delay under the
+earlier constraints. The first attempts at ``snf_regs`` and ``snf_farrow``
+were stopped in the second iteration of the detailed router, after 2 hours
+10 minutes and 1 hour.
 
 The detailed router of the ``snf_carrier`` run needed 6 iterations to reach 0
 violations from 1,483 after the first, and took 1 hour 15 minutes of the run.
@@ -771,7 +818,9 @@ These were not run, so this guide gives no figures for them:
 * ``make netlist`` on a netlist that holds the registered APB read data and
   the one-hot DC shift.
 * ``make pnr`` of ``snf_out``, ``snf_finger`` and every unit above 40,000
-  cells or any of their submodules (see Layout).
+  cells or any of their submodules but ``snf_farrow`` (see Layout).
+* The second ``make pnr`` attempt at ``snf_dwell``, and ``make pnr`` of
+  ``snf_finger_loop`` and ``snf_carrier`` with the current port constraints.
 * ``make synth-units`` as one command. Each unit was run with its own
   ``make synth``.
 * KLayout DRC and LVS on the final GDS, the TC corner, power analysis, and

@@ -115,7 +115,7 @@ named, and a target that has not been run says so.
 | Planted formal faults | every fault found | 10 of 10 found as counterexamples | `make formal-faults` |
 | Mutants | 30 drawn, every one killed, proved equivalent or waived (at most two) | 30 drawn: 27 killed, M02 proved equivalent by eqy, M20 and M29 waived with their reasons, in the same run | `make mutants` |
 | Whole-top synthesis at the slow corner, 1,876 ps | no negative slack | -86.6 ps worst slack (TNS -1,045.1 ps), 985,993 cells and 19 RAM macros, RTL of commit `a92abdc` | `make synth` |
-| Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `snf_carrier` at full size met all of these (setup +316.1 ps WC, hold +14.7 ps BC); `snf_dwell` at full size stopped in clock tree synthesis with hold at -114.7 ps, not met; `snf_regs` and `snf_farrow` (one of the twelve interpolators of `snf_interp`) not finished; no other unit laid out | `make pnr DESIGN=<unit>` |
+| Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `snf_farrow` (one of the twelve interpolators of `snf_interp`) met all of these at its second attempt, RTL of commit `92c5e7f` (setup +535.1 ps WC, hold +20.5 ps BC, 0 of 7,822 nets unrouted, 0 DRC); `snf_carrier` at full size met all of these with the earlier port constraints (setup +316.1 ps WC, hold +14.7 ps BC); `snf_regs` second attempt not finished at this revision; `snf_dwell` stopped in clock tree synthesis at its first attempt with hold at -114.7 ps, not met, second attempt not run; no other unit laid out | `make pnr DESIGN=<unit>` |
 | Netlist test | passes, every control output known after reset from X | passes in Icarus (82 checks) on the `a92abdc` netlist | `make netlist` |
 
 Post-synthesis timing of each unit alone at the ASAP7 slow corner (1,876 ps
@@ -145,10 +145,10 @@ The units have no size parameters, because their sizes are constants of
 `snf_pkg`, so a unit above 40,000 cells cannot be laid out at a reduced size
 without an RTL change. It is split instead, and its submodules are laid out
 one at a time. `snf_interp` (122,635 cells) is split into its twelve Farrow
-interpolators (`snf_farrow`). The layout of one `snf_farrow` had not
-finished at this revision. `snf_code`,
-`snf_frontend`, `snf_burst`, `snf_symbol` and `snf_acq` are also above the
-limit, and none of their submodules has been laid out, for lack of time.
+interpolators (`snf_farrow`), and one `snf_farrow` has been laid out.
+`snf_code`, `snf_frontend`, `snf_burst`, `snf_symbol` and `snf_acq` are also
+above the limit, and none of their submodules has been laid out, for lack of
+time.
 Details are in `doc/implementation.rst`.
 
 ## Known issues
@@ -297,11 +297,14 @@ Implementation and sign-off:
   again with them. A run with synthesis by hierarchy was started on them and
   had mapped about half of its modules after three hours, so it gave no
   figure, and the flow stays flat.
-- Layout: only `snf_carrier` closed. `snf_dwell` missed hold by 114.7 ps
-  at clock tree synthesis, where the hold repair reached its buffer limit on
-  flops loaded from input ports, and was not routed. `snf_regs` and
-  `snf_farrow` are not finished. `snf_out`, `snf_finger` and the submodules
-  of every unit above 40,000 cells are not laid out, for lack of time.
+- Layout: `snf_farrow` and `snf_carrier` closed, `snf_carrier` with the
+  earlier port constraints. The second attempt at `snf_regs`, at 20%
+  utilization for its 2,157 ports, had not finished at this revision.
+  `snf_dwell` missed hold by 114.7 ps at clock tree synthesis in its first
+  attempt, where the minimum input delays were counted from the ideal clock,
+  and its second attempt has not been run. `snf_out`, `snf_finger` and the
+  submodules of every unit above 40,000 cells other than `snf_farrow` are not
+  laid out, for lack of time.
 - The netlist test runs in Icarus on the `a92abdc` netlist. A top-level burst
   test on the netlist has not been run.
 - Formal: `snf_out` and `snf_out_data` are bounded (20 and 14 cycles), and
