@@ -680,7 +680,11 @@ and had not finished when this revision was committed. Its output is in
 ``build/syn/snf_regs/logs/asap7/snf_regs/base/``. It is the first run at a
 utilization of 20, where the 2,157 ports take 51% of the 4,200 pin slots.
 Clock tree synthesis found no hold violation, where the first attempt had
-inserted 549 hold buffers for 1,132 endpoints. The second attempt at ``snf_dwell`` has not been started,
+inserted 549 hold buffers for 1,132 endpoints. Global routing left no
+overflow. At the commit, the detailed router was half way through its first
+iteration with 864 violations and 5.4 GB, against 940 at the same point of
+the first attempt, so the wider die has not yet shown a clear effect. The
+second attempt at ``snf_dwell`` has not been started,
 because only one layout runs at a time.
 
 In the first attempt at ``snf_dwell``, 2,284 endpoints failed hold after the
