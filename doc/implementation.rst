@@ -681,9 +681,9 @@ and had not finished when this revision was committed. Its output is in
 utilization of 20, where the 2,157 ports take 51% of the 4,200 pin slots.
 Clock tree synthesis found no hold violation, where the first attempt had
 inserted 549 hold buffers for 1,132 endpoints. Global routing left no
-overflow. At the commit, the detailed router was half way through its first
-iteration with 864 violations and 5.4 GB, against 940 at the same point of
-the first attempt, so the wider die has not yet shown a clear effect. The
+overflow. At the commit, the detailed router was 70% through its first
+iteration with 1,808 violations and 5.6 GB, against 1,928 at the same point
+of the first attempt, so the wider die has not yet shown a clear effect. The
 second attempt at ``snf_dwell`` has not been started,
 because only one layout runs at a time.
 
