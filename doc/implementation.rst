@@ -132,8 +132,10 @@ Running place and route
 
 ``make pnr DESIGN=<unit>`` runs ``make synth`` and then the rest of the flow
 (floorplan, placement, clock tree, routing, and the final report). It then
-prints setup and hold WNS and TNS at both corners, the number of routed nets
-against the nets that need a route, and the router's DRC violation count. The
+prints setup and hold WNS and TNS at both corners, the die size and
+utilization, the number of routed nets against the nets that need a route,
+and the router's DRC violation count. Utilization is the area of the cells
+and macros over the core area, without fill, decap and tap cells. The
 slack comes from OpenSTA on the parasitics that OpenRCX extracted from the
 routed design, with the propagated clock. The DRC count is the detailed
 router's (``reports/.../5_route_drc.rpt``), not a KLayout run on the GDS.
@@ -148,9 +150,34 @@ two hours on two cores of a shared machine. A unit above 40,000 cells is split,
 and its submodules are laid out one at a time (see Layout). The whole top is
 far too large for a layout, and ``make pnr`` is not part of CI.
 
-The floorplan is sized from ``CORE_UTILIZATION = 40`` (percent, macros
-included) and the platform's placement density of 0.60. Macros are placed by
-the flow with a 2 um halo.
+The floorplan is sized from ``CORE_UTILIZATION`` (percent, macros included)
+and the platform's placement density of 0.60. Macros are placed by the flow
+with a 2 um halo. Utilization is 40 except for the units with thousands of
+ports, because their pins go on the die edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 15 50
+
+   * - Unit
+     - Ports
+     - Utilization
+     - Reason
+   * - ``snf_regs``
+     - 2,157
+     - 20
+     - at 40 the ports took 72% of the 2,984 pin slots
+   * - ``snf_dwell``
+     - 3,021
+     - 25
+     - at 40 the ports took 72% of the 4,176 pin slots
+   * - every other unit
+     -
+     - 40
+     -
+
+The pins are placed on M4 and M5, two tracks apart. Halving the utilization
+lengthens the die edge, and so the number of pin slots, by 41%.
 
 .. list-table::
    :header-rows: 1
@@ -159,7 +186,8 @@ the flow with a 2 um halo.
    * - File
      - Contents
    * - ``pnr_report.txt``
-     - slack per corner and check, cell count, area, routed nets, DRC count
+     - slack per corner and check, cell count, area, die size,
+       utilization, routed nets, DRC count
    * - ``pnr_paths.txt``
      - the five worst setup paths at WC in full
    * - ``pnr.log``, ``pnr_report.log``
@@ -296,24 +324,38 @@ timing exceptions.
      - 375.2 ps
      - every input except ``i_clk``, including ``i_rst_n``
    * - Input delay, min
-     - 0 ps
+     - 30 ps
      - every input except ``i_clk``, including ``i_rst_n``
    * - Output delay, max
      - 375.2 ps
      - every output
    * - Output delay, min
-     - 0 ps
+     - -10 ps
      - every output
+
+Every port delay is counted from the clock at the clock pin of one flop of
+the block (the first that OpenSTA lists), not from the clock port. The logic
+on the other side of a port is clocked from the same tree, so its flops see
+the same insertion delay as the flops inside the block. Before clock tree
+synthesis the clock is ideal and the reference is the clock edge itself.
+After it, the flow propagates the clock and the reference carries the
+insertion delay at each corner, so a hold check at a port compares two flops
+of the same tree as a check inside the block does.
 
 The maximum delays give the logic outside the block 20% of the period at each
 end, so a path from an input straight to an output has 60% of the period. The
-minimum delays of 0 assume a neighbour that launches or captures through a
-flop with no logic in between, which makes hold checked at every port. The
-reset is synchronous, so it is timed as data like any other input.
+minimum input delay is the fastest clock-to-Q of a flop in the FF library
+(32 ps for ``DFFHQNx1``, taken as 30 ps), which stands for a neighbour flop
+with no logic after it. The minimum output delay of -10 ps asks every output
+to hold for a neighbour flop's hold time at BC (9.8 ps on the ``DFFHQx4``
+flops of ``snf_farrow``). The reset is synchronous, so it is timed as data
+like any other input.
 
-The SDC leaves the clock ideal. The flow switches to the propagated clock
-after clock tree synthesis, so only data paths are timed before placement.
-ASAP7 times are in picoseconds, and so are all the values above.
+The first layouts used minimum delays of 0 counted from the ideal clock. At a
+flop loaded from an input, the hold check then carried the whole insertion
+delay of the tree (about 100 ps at BC in ``snf_farrow``), and ``snf_dwell`` ran out of hold
+buffers in clock tree synthesis (see Layout). ASAP7 times are in
+picoseconds, and so are all the values above.
 
 Corners
 -------
@@ -524,92 +566,145 @@ time through ``make pnr DESIGN=<submodule>`` (for example ``snf_farrow``, one
 of the twelve interpolators in ``snf_interp``). ``make pnr DESIGN=snf_finger_loop``
 was run first, to check the target end to end.
 
-Each row is one ``make pnr`` run on the RTL of the commit named. Slack is the
-worst slack in ps, positive when met, and the run time is wall-clock time on
-two cores of a heavily shared machine.
+Each row is one ``make pnr`` run on the RTL of the commit named. A unit gets
+two attempts, and a unit that misses after both is listed with its best
+figure. Slack is the worst slack in ps, positive when met. Utilization is the
+figure of the report, or the floorplan's where the run stopped before it. The
+run time is wall-clock time on two cores of a heavily shared machine. The
+runs up to the first attempts at ``snf_regs``, ``snf_farrow`` and
+``snf_dwell`` used the earlier port constraints, with minimum delays of 0
+counted from the ideal clock (see Constraints). ``snf_finger_loop`` and
+``snf_carrier`` have not been laid out again with the current ones.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 11 11 9 11 6 10 10
+   :widths: 17 6 13 9 12 12 8 7 9 7
 
    * - Measured by
-     - Size
+     - Attempt
+     - Die (um), utilization
+     - Cells
      - Setup WC / BC
      - Hold WC / BC
-     - Cells
-     - Routed nets
+     - Unrouted nets
      - DRC
-     - Run time
+     - Verdict
      - RTL
    * - ``make pnr DESIGN=snf_finger_loop``
-     - submodule of ``snf_finger``
+     - 1
+     - not recorded
+     - 1,843
      - +662.3 / +1,130.1
      - +11.5 / +6.7
-     - 1,843
-     - 1,907 of 1,907
+     - 0 of 1,907
      - 0
-     - not recorded
+     - closed
      - not recorded
    * - ``make pnr DESIGN=snf_carrier``
-     - full
+     - 1
+     - not recorded
+     - 9,995
      - +316.1 / +968.3
      - +51.1 / +14.7
-     - 9,995
-     - 10,361 of 10,361
+     - 0 of 10,361
      - 0
-     - 2 h 20 min
+     - closed
      - ``a92abdc``
-   * - ``make pnr DESIGN=snf_regs``
-     - full
-     - not finished
-     - not finished
-     - 13,986 after synthesis
-     - not finished
-     - not finished
-     - over 2 h 10 min, running
+   * - ``make pnr DESIGN=snf_farrow``
+     - 1
+     - 55.2 x 55.2, 40%
+     - 7,887 after synthesis
+     - not routed
+     - not routed
+     - not routed
+     - 1,443 after the first iteration
+     - stopped in detailed routing
      - ``a829c9f``
    * - ``make pnr DESIGN=snf_farrow``
-     - one of the twelve interpolators of ``snf_interp``
+     - 2
+     - 55.2 x 55.2, 41.0%
+     - 7,775
+     - +535.1 / +1,254.9
+     - +14.6 / +20.5
+     - 0 of 7,822
+     - 0
+     - closed
+     - ``92c5e7f``
+   * - ``make pnr DESIGN=snf_regs``
+     - 1
+     - 73.1 x 73.1, 40%
+     - 13,986 after synthesis
+     - not routed
+     - not routed
+     - not routed
+     - 5,212 after the first iteration
+     - stopped in detailed routing
+     - ``a829c9f``
+   * - ``make pnr DESIGN=snf_regs``
+     - 2
+     - 102.3 x 102.3, 20% (floorplan)
+     - 13,661 after synthesis
      - not finished
      - not finished
-     - 7,887 after synthesis
      - not finished
      - not finished
-     - over 1 h, running
+     - running at this revision
+     - ``92c5e7f``
+   * - ``make pnr DESIGN=snf_dwell``
+     - 1
+     - 101.7 x 101.7, 40%
+     - 29,267 after synthesis
+     - no violation at clock tree synthesis
+     - -114.7 (both corners, after hold repair)
+     - not routed
+     - not routed
+     - stopped in clock tree synthesis
      - ``a829c9f``
    * - ``make pnr DESIGN=snf_dwell``
-     - full
-     - no setup violation found at clock tree synthesis
-     - -114.7 after hold repair, -237.0 before it (as the hold repair
-       printed them at clock tree synthesis, where the run stopped)
-     - 29,267 after synthesis
-     - not routed
-     - not routed
-     - 59 min to the stop
-     - ``a829c9f``
+     - 2
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - ``92c5e7f``
 
-The ``snf_regs`` and ``snf_farrow`` runs had not finished when this revision
-was committed. Both were in the second iteration of the detailed router,
-2 hours 10 minutes (``snf_regs``) and 1 hour (``snf_farrow``) after they
-started. The first iteration left 5,212 router violations in ``snf_regs`` and
-1,443 in ``snf_farrow``. The repairs after global routing of
-both runs found no setup or hold violation, but those figures come from
-estimated parasitics and are not layout results. ``snf_farrow`` needed 967
-hold buffers at clock tree synthesis for 101 failing endpoints.
+The ``snf_farrow`` run closed in 1 hour 14 minutes. Clock tree synthesis
+found no hold violation, where the first attempt had needed 967 hold buffers
+for 101 endpoints, and the unit ended with 7,775 cells against 8,742 after
+clock tree synthesis in the first attempt. The detailed router left 1,442
+violations after its first iteration, as many as in the first attempt
+(1,443), then 83, 21 and 0 after the next three. It took 43 minutes and
+peaked at 2.9 GB. The first attempt was therefore stopped while it was still
+converging. ``snf_farrow`` has 128 ports in 2,236 pin slots, so it kept the
+utilization of 40.
 
-The ``snf_dwell`` run stopped in clock tree synthesis, so it has no report.
-After the clock tree was built, 2,284 endpoints failed hold (worst -237.0 ps,
-total -240.6 ns). The hold repair then reached the resizer's limit on inserted
-buffers (20% of the instances, 6,117 buffers) with -114.7 ps left, and the
-flow stopped with error RSZ-0060. The worst endpoints are flops loaded from
-input ports through few or no gates (``result_r`` from ``i_acq_result``, and
-``u_runs.cmd_r`` and ``u_handoff.freq_r`` from ``i_cfg``). At such a flop,
-the 0 ps minimum input delay is measured from the ideal clock, while the flop
-is clocked through four levels of clock buffers, so its hold check carries the
-whole clock insertion delay. The insertion delay itself was not reported,
-because the run stopped first. The stock flow has no variable that raises
-the buffer limit. This is the first attempt at ``snf_dwell``. A second one
-was not started, because it could not finish in the time left.
+The second attempt at ``snf_regs`` was started after ``snf_farrow`` closed
+and had not finished when this revision was committed. Its output is in
+``build/syn/snf_regs/pnr.log`` and the logs of each step in
+``build/syn/snf_regs/logs/asap7/snf_regs/base/``. It is the first run at a
+utilization of 20, where the 2,157 ports take 51% of the 4,200 pin slots.
+Clock tree synthesis found no hold violation, where the first attempt had
+inserted 549 hold buffers for 1,132 endpoints. Global routing left no
+overflow. At the commit, the detailed router was 70% through its first
+iteration with 1,808 violations and 5.6 GB, against 1,928 at the same point
+of the first attempt, so the wider die has not yet shown a clear effect. The
+second attempt at ``snf_dwell`` has not been started,
+because only one layout runs at a time.
+
+In the first attempt at ``snf_dwell``, 2,284 endpoints failed hold after the
+clock tree was built (worst -237.0 ps, total -240.6 ns). The hold repair then
+reached the resizer's limit on inserted buffers (20% of the instances, 6,117
+buffers) with -114.7 ps left, and the flow stopped with error RSZ-0060. The
+stock flow has no variable that raises this limit. The worst endpoints were
+flops loaded from input ports through few or no gates (``result_r`` from
+``i_acq_result``, and ``u_runs.cmd_r`` and ``u_handoff.freq_r`` from
+``i_cfg``), whose hold checks carried the whole insertion delay under the
+earlier constraints. The first attempts at ``snf_regs`` and ``snf_farrow``
+were stopped in the second iteration of the detailed router, after 2 hours
+10 minutes and 1 hour.
 
 The detailed router of the ``snf_carrier`` run needed 6 iterations to reach 0
 violations from 1,483 after the first, and took 1 hour 15 minutes of the run.
@@ -736,7 +831,9 @@ These were not run, so this guide gives no figures for them:
 * ``make netlist`` on a netlist that holds the registered APB read data and
   the one-hot DC shift.
 * ``make pnr`` of ``snf_out``, ``snf_finger`` and every unit above 40,000
-  cells or any of their submodules (see Layout).
+  cells or any of their submodules but ``snf_farrow`` (see Layout).
+* The second ``make pnr`` attempt at ``snf_dwell``, and ``make pnr`` of
+  ``snf_finger_loop`` and ``snf_carrier`` with the current port constraints.
 * ``make synth-units`` as one command. Each unit was run with its own
   ``make synth``.
 * KLayout DRC and LVS on the final GDS, the TC corner, power analysis, and
