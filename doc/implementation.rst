@@ -644,11 +644,11 @@ counted from the ideal clock (see Constraints). ``snf_finger_loop`` and
      - 2
      - 102.3 x 102.3, 20% (floorplan)
      - 13,661 after synthesis
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - running at this revision
+     - not routed
+     - not routed
+     - not routed
+     - 1,808 at 70% of the first iteration
+     - stopped in detailed routing
      - ``92c5e7f``
    * - ``make pnr DESIGN=snf_dwell``
      - 1
@@ -682,17 +682,16 @@ converging. ``snf_farrow`` has 128 ports in 2,236 pin slots, so it kept the
 utilization of 40.
 
 The second attempt at ``snf_regs`` was started after ``snf_farrow`` closed
-and had not finished when this revision was committed. Its output is in
-``build/syn/snf_regs/pnr.log`` and the logs of each step in
-``build/syn/snf_regs/logs/asap7/snf_regs/base/``. It is the first run at a
+and was stopped in its first detailed-routing iteration to free the machine,
+so ``snf_regs`` has no layout after two attempts. It was the first run at a
 utilization of 20, where the 2,157 ports take 51% of the 4,200 pin slots.
 Clock tree synthesis found no hold violation, where the first attempt had
 inserted 549 hold buffers for 1,132 endpoints. Global routing left no
-overflow. At the commit, the detailed router was 70% through its first
+overflow. When it was stopped, the detailed router was 70% through its first
 iteration with 1,808 violations and 5.6 GB, against 1,928 at the same point
-of the first attempt, so the wider die has not yet shown a clear effect. The
-second attempt at ``snf_dwell`` has not been started,
-because only one layout runs at a time.
+of the first attempt, so the wider die had not shown a clear effect. The
+second attempt at ``snf_dwell`` was not started, because only one layout
+runs at a time.
 
 In the first attempt at ``snf_dwell``, 2,284 endpoints failed hold after the
 clock tree was built (worst -237.0 ps, total -240.6 ns). The hold repair then

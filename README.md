@@ -116,7 +116,7 @@ named, and a target that has not been run says so.
 | Planted formal faults | every fault found | 10 of 10 found as counterexamples | `make formal-faults` |
 | Mutants | 30 drawn, every one killed, proved equivalent or waived (at most two) | 30 drawn: 27 killed, M02 proved equivalent by eqy, M20 and M29 waived with their reasons, in the same run | `make mutants` |
 | Whole-top synthesis at the slow corner, 1,876 ps | no negative slack | -86.6 ps worst slack (TNS -1,045.1 ps), 985,993 cells and 19 RAM macros, RTL of commit `a92abdc` | `make synth` |
-| Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `snf_farrow` (one of the twelve interpolators of `snf_interp`) met all of these at its second attempt, RTL of commit `92c5e7f` (setup +535.1 ps WC, hold +20.5 ps BC, 0 of 7,822 nets unrouted, 0 DRC); `snf_carrier` at full size met all of these with the earlier port constraints (setup +316.1 ps WC, hold +14.7 ps BC); `snf_regs` second attempt not finished at this revision; `snf_dwell` stopped in clock tree synthesis at its first attempt with hold at -114.7 ps, not met, second attempt not run; no other unit laid out | `make pnr DESIGN=<unit>` |
+| Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `snf_farrow` (one of the twelve interpolators of `snf_interp`) met all of these at its second attempt, RTL of commit `92c5e7f` (setup +535.1 ps WC, hold +20.5 ps BC, 0 of 7,822 nets unrouted, 0 DRC); `snf_carrier` at full size met all of these with the earlier port constraints (setup +316.1 ps WC, hold +14.7 ps BC); `snf_regs` stopped in detailed routing in both attempts (second attempt 1,808 violations at 70% of the first iteration, RTL of commit `92c5e7f`), not met; `snf_dwell` stopped in clock tree synthesis at its first attempt with hold at -114.7 ps, not met, second attempt not run; no other unit laid out | `make pnr DESIGN=<unit>` |
 | Netlist test | passes one top-level test, every control output known after reset from X | the `a92abdc` netlist passes in Icarus from X (82 checks) and passes `top_apb_errors` (201 checks) and `top_dqpsk_sf16_ppm` (two bursts, 1,307 checks, no bit error) in Verilator with the bench of this revision | `make netlist`, `python3 dv/netlist/run.py --top-test` |
 
 Post-synthesis timing of each unit alone at the ASAP7 slow corner (1,876 ps
@@ -382,8 +382,9 @@ Implementation and sign-off:
   had mapped about half of its modules after three hours, so it gave no
   figure, and the flow stays flat.
 - Layout: `snf_farrow` and `snf_carrier` closed, `snf_carrier` with the
-  earlier port constraints. The second attempt at `snf_regs`, at 20%
-  utilization for its 2,157 ports, had not finished at this revision.
+  earlier port constraints. Both attempts at `snf_regs` were stopped in
+  detailed routing, the second at 20% utilization for its 2,157 ports with
+  1,808 violations 70% through the first iteration.
   `snf_dwell` missed hold by 114.7 ps at clock tree synthesis in its first
   attempt, where the minimum input delays were counted from the ideal clock,
   and its second attempt has not been run. `snf_out`, `snf_finger` and the
