@@ -163,16 +163,13 @@ Time stamps and symbol timing:
   (`doc/units/symbol.rst`, Fine timing), and the unit tests find the true
   boundary at SF 100 to 65,536. At the top level the report's time stamp of
   data symbol 0 is still more than 2 samples off, or the code phase one chip
-  off, in `top_random_s4`, `s5`, `s8`, `s11`, `s12`, `s14`, `s16`,
-  `s18`, `s20`, `top_path_sf1000_d3`, `top_path_sf1000_d17`,
-  `top_path_sf1000_d31` and `top_timing_sf1000` (burst 0). Seeds
-  with strong echoes on short codes (`s5`, `s11`) are further off, `s11`
-  more than before (10.76 samples for 2.2) and `s5` burst 1 by 13,566
-  samples. Some errors shrank with the fine timing (for example
-  `top_path_sf1000_d3` from 72 to 4.00 samples) but not below the 2-sample
-  limit. Most random seeds now program `LOCK.THRESH` for their chip SNR (see
-  Random regression), which changes their noise and first failures. The
-  first failure of every seed is in `dv/known_failing.list`.
+  off, in `top_random_s4`, `s5`, `s8`, `s12`, `s14`, `s16`, `s18`, `s20`,
+  `s107`, `s163`, `top_path_sf1000_d3`, `top_path_sf1000_d17` and
+  `top_timing_sf1000` (burst 0). Some errors shrank with the fine timing
+  (for example `top_path_sf1000_d3` from 72 to 4.00 samples) but not below
+  the 2-sample limit. Most random seeds program `LOCK.THRESH` for their chip
+  SNR (see Random regression), which changed their noise and first
+  failures. The first failure of every seed is in `dv/known_failing.list`.
 - At SF 1,000 and -6 dB chip SNR an 8-symbol unique word gives the winner
   about seven measurements before `uw_found`, and the alignment must land on
   the true chip. A temporary trace (not committed) of the main finger's chip
@@ -208,8 +205,10 @@ Time stamps and symbol timing:
   (45 chips) late, so the error is already in the measurements of both
   transitions and not in the time stamp arithmetic. The cause of this bias
   was not found.
-  `top_random_s1` (SF 65,536, 1-symbol unique word) gets no report for its
-  burst, on this branch and on its starting point, and is not analysed.
+  `top_random_s1` (SF 65,536, 1-symbol unique word) reports its burst
+  78,514 samples off and is not analysed. In `make target-long-sf` on commit
+  `92c5e7f` the time stamps at SF 4,096 to 65,536 are 3.6 to 24.6 samples
+  off, so no burst but one at SF 4,096 counts as received.
 - `top_random_s17` (SF 4,761, chip SNR -11.83 dB) loses burst 1. With the
   reset `LOCK.THRESH` of 0x0030 no finger passed a lock test there, because
   the main path's per-chip prompt power is only 0.032 of the AGC target
@@ -254,10 +253,11 @@ Time stamps and symbol timing:
   the current loop on, its burst takes no step and passes (run by hand with
   the test's plusargs and `+stl_limit=1`), but the test has not been
   changed.
-- At SF 65,536 three of five bursts keep a carrier error of 0.13 to 0.15
-  cycle per symbol at -9 dB, which points to a bias of unknown cause. Each
-  change of main finger drops the FLL's coherent sum, and a dump that holds a
-  data transition gives a full-size FLL step.
+- At SF 65,536 and -15 dB chip SNR the FLL leaves 4 of 5 bursts more than
+  1/8 cycle per symbol off (up to 2.1 cycles) in `make target-long-sf`,
+  while at -13 dB all 5 are within 0.1 cycle. Each change of main finger
+  drops the FLL's coherent sum, and a dump that holds a data transition
+  gives a full-size FLL step.
 - The burst report's fine timing is counted from the next whole sample after
   the centre of data symbol 0's first chip, while the time stamp is rounded to
   the nearest sample. When the stamp is rounded down, the rule of the
@@ -295,10 +295,8 @@ Acquisition and path search:
   refuses a candidate within half a chip of the main finger, which the
   dwell bench checks. How many fingers the SF 1,000 runs give out since then
   was not traced again (the reports of `_d3` and `_d17` show fingers 0 and 3
-  contributing). Since then
-  `top_path_sf1000_d3` reports its stamp 2.00 samples off (3.00 before) and
-  `top_path_sf1000_d31` 6.00 samples off (2.00 before), and both stay known
-  failures for their time stamps.
+  contributing). `top_path_sf1000_d31` now passes, and `top_path_sf1000_d3`
+  stays a known failure for its time stamp.
 - A symbol phase command given in the cycle before channel control presents a
   path run is not seen in time, and the engine stops on its assertion
   `a_path_boundary`. The unit bench holds its commands back in that window.
