@@ -735,12 +735,13 @@ which gives 15 of the 22 random seeds of ``make test`` new noise. By cause:
   (``top_event_verify_reload``). Levels 2 and 3 are queued in time, and the
   channel stays in ``VERIFY`` for 192 samples, not the long start of 576.
 
-``make regress`` passed 65 of 200 seeds on commit ``69cfd7e`` in 15.7
-minutes with 4 jobs. Of the 135 failing seeds, counted once under their first
-failure, 70 have a time stamp more than 2 samples off, 24 the code phase of
-data symbol 0 one chip off, 22 a missed burst and 3 a frequency word more
-than half a bin off. Seeds 107 and 163 stop on the assertion ``a_pending_tag``
-of ``snf_symbol_fine``.
+``make regress`` passed 82 of 200 seeds on commit ``9d0c8ff`` in 18.9
+minutes with 4 jobs (65 on commit ``69cfd7e``). Of the 118 failing seeds,
+counted once under their first failure, 74 have a time stamp more than 2
+samples off, 26 a missed burst, 12 the code phase of data symbol 0 one chip
+off, 3 a frequency word more than half a bin off, 2 five bit errors where none
+are allowed (seeds 81 and 109) and 1 a unique-word miss (seed 148). No seed
+stops on an assertion.
 
 ``make target-ber`` met its target on commit ``8c53afc``, with the
 cumulative-sum timing loop: BER 8.0e-5 (16 errors in 200,000 bits, 95% 4.9e-5

@@ -109,7 +109,7 @@ named, and a target that has not been run says so.
 | Long SF, 65,536-chip preamble, bin edge, 100 ppm | lowest chip SNR with bursts received, at SF 4,096, 16,384 and 65,536 | not met in two attempts. Second attempt, RTL of commit `92c5e7f` with the fine timing (5 bursts a point, 2 dB steps): 1 of 5 bursts received at SF 4,096 at -15 and -17 dB, none at SF 16,384 or 65,536 at -15 and -13 dB, every failure a time stamp 3.6 to 24.6 samples off or the code phase one chip off; the carrier is within 1/8 cycle per symbol for 5 of 5 bursts at -15 dB at SF 4,096, -13 dB at SF 16,384 and -13 dB at SF 65,536 (1 of 5 at -15 dB). The first attempt received none, with the carrier pulled in from -13, -11 dB and 1 of 5 at SF 65,536 | `make target-long-sf` |
 | Matched filter, FFT, accumulator and CORDIC | equal to the model's fixed-point mode | bit-exact in every `acq_*` and `cordic*` test | `make test` |
 | Tests | every test passes | 223 of 254 pass and the other 31 are the known failures listed below, in the run of `.ci/run` on commit `c330fc8`; `top_random_s107` and `top_random_s163`, added after that run, fail as listed; of the eight `top_event_*` tests added later, seven pass and `top_event_verify_reload` fails as listed | `make test` |
-| Random regression | every seed passes | 65 of 200 seeds pass on commit `69cfd7e` (27 on an earlier commit); of the 135 failing seeds, by first failure: 70 time stamp more than 2 samples off, 24 code phase of data symbol 0 one chip off, 22 bursts missed, 3 frequency word, 2 stopped on an assertion of the fine timing search; seeds 1 to 20, 107 and 163 run in `make test` | `make regress` |
+| Random regression | every seed passes | 82 of 200 seeds pass on commit `9d0c8ff` (65 on `69cfd7e`); of the 118 failing seeds, by first failure: 74 time stamp more than 2 samples off, 26 bursts missed, 12 code phase of data symbol 0 one chip off, 3 frequency word, 2 bit errors (5 where none are allowed, seeds 81 and 109), 1 unique-word miss; no seed stops on an assertion; seeds 1 to 20, 107 and 163 run in `make test` | `make regress` |
 | Line and branch coverage of `rtl/` | 90% | line 97.5%, branch 95.9% (unit benches), in the same run | `make coverage` |
 | Test plan covergroup bins | 90% | 101 of 101 (100%) from the random seeds and the `top_event_*` tests, on commit `f1923e1`; the other directed tests' test plan rows are reported as not run | `make coverage` |
 | Formal proofs | every job decides | 6 of 6: `snf_out_axis`, `snf_code_jump` and `snf_acq_accum` unbounded (PDR), `snf_regs` by k-induction at depth 8, `snf_out` bounded at 20 cycles, `snf_out_data` bounded at 14 cycles | `make formal` |
@@ -334,8 +334,8 @@ Acquisition and path search:
 
 Random regression:
 - `top_random_s1` to `top_random_s20` run in `make test`, with `top_random_s107`
-  and `top_random_s163` (below). Six of the first twenty pass
-  (`s2`, `s6`, `s7`, `s13`, `s15`, `s19`) and 14 fail.
+  and `top_random_s163`. Ten of the first twenty pass (`s2`, `s3`, `s6`,
+  `s7`, `s9`, `s10`, `s11`, `s13`, `s15`, `s19`) and ten fail.
 - The random test writes `LOCK.THRESH` for the drawn chip SNR wherever half
   of the main path's share of the AGC target power is below the reset value
   (`doc/verification.rst`, Random test). It does so in 15 of the 22 seeds of
@@ -352,9 +352,10 @@ Random regression:
   the reset `LOCK.THRESH` (0.19), so it passes most of its lock tests. With
   64-chip dumps near -12 dB chip SNR the off-path power is within a factor
   of two of the threshold that the random test writes.
-  The failing seeds are in `dv/known_failing.list` with their first failure,
-  mostly the time stamp above. `make regress` passed 65 of 200 seeds on
-  commit `69cfd7e` (figures in the results table).
+- `make regress` passed 82 of 200 seeds on commit `9d0c8ff` (figures in the
+  results table). Seeds 81 and 109 end with 5 bit errors where the model
+  allows none, and seed 148 with a unique-word miss; none of the failing
+  seeds outside `make test` was analysed.
 - Seeds 107 (SF 7,218, period 13) and 163 (SF 256, period 127, N 1,120) of
   `make regress` stopped on the assertion `a_pending_tag` of
   `snf_symbol_fine`. The main finger stops during the search while its
