@@ -108,11 +108,11 @@ named, and a target that has not been run says so.
 | DLL S-curve | within 2% of the model, zero within 1/64 chip | power discriminator 0.51% of the peak off the model, zero crossing +0.0007 chip; dot product 0.62%, +0.0006 chip; `MAG_SHIFT` 12 so that the noise-free acquisition peak does not saturate | `make target-dll` |
 | Long SF, 65,536-chip preamble, bin edge, 100 ppm | lowest chip SNR with bursts received, at SF 4,096, 16,384 and 65,536 | not met in two attempts. Second attempt, RTL of commit `92c5e7f` with the fine timing (5 bursts a point, 2 dB steps): 1 of 5 bursts received at SF 4,096 at -15 and -17 dB, none at SF 16,384 or 65,536 at -15 and -13 dB, every failure a time stamp 3.6 to 24.6 samples off or the code phase one chip off; the carrier is within 1/8 cycle per symbol for 5 of 5 bursts at -15 dB at SF 4,096, -13 dB at SF 16,384 and -13 dB at SF 65,536 (1 of 5 at -15 dB). The first attempt received none, with the carrier pulled in from -13, -11 dB and 1 of 5 at SF 65,536 | `make target-long-sf` |
 | Matched filter, FFT, accumulator and CORDIC | equal to the model's fixed-point mode | bit-exact in every `acq_*` and `cordic*` test | `make test` |
-| Tests | every test passes | 223 of 254 pass and the other 31 are the known failures listed below, in the run of `.ci/run` on commit `c330fc8`; `top_random_s107` and `top_random_s163`, added after that run, fail as listed; of the eight `top_event_*` tests added later, seven pass and `top_event_verify_reload` fails as listed | `make test` |
+| Tests | every test passes | 248 of 272 pass and the other 24 are the known failures listed below, in the run of `.ci/run` on commit `ddb7f87` | `make test` |
 | Random regression | every seed passes | 82 of 200 seeds pass on commit `9d0c8ff` (65 on `69cfd7e`); of the 118 failing seeds, by first failure: 74 time stamp more than 2 samples off, 26 bursts missed, 12 code phase of data symbol 0 one chip off, 3 frequency word, 2 bit errors (5 where none are allowed, seeds 81 and 109), 1 unique-word miss; no seed stops on an assertion; seeds 1 to 20, 107 and 163 run in `make test` | `make regress` |
-| Line and branch coverage of `rtl/` | 90% | line 97.5%, branch 95.9% (unit benches), in the same run | `make coverage` |
-| Test plan covergroup bins | 90% | 101 of 101 (100%) from the random seeds and the `top_event_*` tests, on commit `f1923e1`; the other directed tests' test plan rows are reported as not run | `make coverage` |
-| Formal proofs | every job decides | 6 of 6: `snf_out_axis`, `snf_code_jump` and `snf_acq_accum` unbounded (PDR), `snf_regs` by k-induction at depth 8, `snf_out` bounded at 20 cycles, `snf_out_data` bounded at 14 cycles | `make formal` |
+| Line and branch coverage of `rtl/` | 90% | line 97.6%, branch 95.8% (unit benches), in the same run | `make coverage` |
+| Test plan covergroup bins | 90% | 101 of 101 (100%) from the random seeds and the `top_event_*` tests, in the same run; the other directed tests' test plan rows are reported as not run | `make coverage` |
+| Formal proofs | every job decides | 6 of 6: `snf_out_axis`, `snf_code_jump` and `snf_acq_accum` unbounded (PDR), `snf_regs` by k-induction at depth 8, `snf_out` bounded at 20 cycles, `snf_out_data` bounded at 14 cycles, in the same run | `make formal` |
 | Planted formal faults | every fault found | 10 of 10 found as counterexamples | `make formal-faults` |
 | Mutants | 30 drawn, every one killed, proved equivalent or waived (at most two) | 30 drawn: 27 killed, M02 proved equivalent by eqy, M20 and M29 waived with their reasons, in the same run | `make mutants` |
 | Whole-top synthesis at the slow corner, 1,876 ps | no negative slack | -86.6 ps worst slack (TNS -1,045.1 ps), 985,993 cells and 19 RAM macros, RTL of commit `a92abdc` | `make synth` |
@@ -404,9 +404,10 @@ Implementation and sign-off:
   `make coverage` builds `tb_top` with user coverage for the covergroups of
   the random seeds and the event tests. The AGC's minimum-gain cover
   property is never hit.
-- `.ci/run` took 39 minutes on this 8-core machine while a whole-top
-  synthesis, two layouts and a target run shared it (make test 455 s, make
-  coverage 534 s, make mutants 1,172 s), above the half hour aimed at. On a
-  2-core machine it will take longer, mostly in `make mutants`.
+- `.ci/run` took 44 minutes on a clean clone of commit `ddb7f87` on this
+  8-core machine, which a whole-top synthesis, a layout and a random
+  regression shared (make test 611 s, make coverage 509 s, make mutants
+  1,417 s), above the half hour aimed at. On a 2-core machine it will take
+  longer, mostly in `make mutants`.
 
 No package named in the requirements was unavailable, so none was replaced.
