@@ -700,16 +700,12 @@ count per round. The script prints the commit it measured.
 Status
 ------
 
-The last full run of ``make test``, in ``.ci/run`` on the revision before
-``symbol_sf16_noisy_steady`` was added, ran 254 tests: 223 passed and 31
-failed, and the 31 are all known failures. ``symbol_sf16_noisy_steady``,
-``top_random_s107`` and ``top_random_s163`` were added after that run and
-fail as listed. Six of the 20 random
-seeds pass (``top_random_s2``, ``s6``, ``s7``, ``s13``, ``s15`` and ``s19``).
-The eight ``top_event_*`` tests were added later and run with
-``python3 dv/run_tests.py -k top_event_``. Seven pass, each in 7 to 21
-seconds, and ``top_event_verify_reload`` fails because no level is placed
-from idle (below). Every failing test is in ``dv/known_failing.list`` with its
+The last full run of ``make test``, in ``.ci/run`` on commit ``ddb7f87``, ran
+272 tests: 248 passed and the other 24 are all known failures. Ten of the 20
+random seeds pass (``top_random_s2``, ``s3``, ``s6``, ``s7``, ``s9``,
+``s10``, ``s11``, ``s13``, ``s15`` and ``s19``), and seven of the eight
+``top_event_*`` tests, each in 7 to 21 seconds. ``top_event_verify_reload``
+fails because no level is placed from idle (below). Every failing test is in ``dv/known_failing.list`` with its
 reason. The random test now writes ``LOCK.THRESH`` for the drawn chip SNR,
 which gives 15 of the 22 random seeds of ``make test`` new noise. By cause:
 
@@ -1581,14 +1577,9 @@ seeds but land where the DUT has already failed to deliver the burst, or the
 stall ends before the FIFO fills. The ``top_event_*`` tests create each of
 them directly, and with them every bin is hit.
 
-``make coverage J=2`` on commit ``f1923e1`` took about 29 minutes on the
-shared machine. It hit all 101 bins, and the line and branch figures were
-unchanged. ``top_random_s5``, ``s107`` and ``s163`` stop on an assertion and
-write no coverage data, so 27 ``tb_top`` runs were merged.
-
-In the run of ``.ci/run`` on commit ``c330fc8`` (8 cores, default jobs, with
-other runs sharing the machine) the whole of ``make coverage`` took 534
-seconds. ``c_gain_min`` of the AGC stays the one cover property never hit.
+In the run of ``.ci/run`` on commit ``ddb7f87`` (8 cores, default jobs, with
+other runs sharing the machine) the whole of ``make coverage`` took 509
+seconds and hit all 101 bins. ``c_gain_min`` of the AGC stays the one cover property never hit.
 
 .. list-table::
    :header-rows: 1
@@ -1597,10 +1588,10 @@ seconds. ``c_gain_min`` of the AGC stays the one cover property never hit.
    * - Figure
      - Target
      - Measured by
-   * - Line points of ``rtl/``: 97.5%
+   * - Line points of ``rtl/``: 97.6%
      - 90%
      - ``make coverage``
-   * - Branch points of ``rtl/``: 95.9%
+   * - Branch points of ``rtl/``: 95.8%
      - 90%
      - ``make coverage``
    * - Covergroup bins of ``tb_top``: 101 of 101 (100%)
