@@ -122,10 +122,10 @@ named, and a target that has not been run says so.
 Post-synthesis timing of each unit alone at the ASAP7 slow corner (1,876 ps
 clock, ideal clock, no wire load, input and output delays of 20% of the period
 on every port), with `make synth DESIGN=<unit>`, from earlier revisions of the
-RTL. The acquisition, channel control, burst and carrier units changed since,
-and their figures were not taken again. The `snf_symbol` figure is from the RTL
-with the fine timing search, before its walk got the 1/8-segment edge margin
-(two small subtractions in their own stages).
+RTL. The `snf_symbol` figure is from commit `78bc62a` (fine timing search with
+its gap rule, before the cumulative-sum timing loop) and the `snf_dwell` figure
+from commit `ddb7f87`. The acquisition, burst and carrier units changed since
+their figures were taken, and were not synthesized again.
 
 | Unit | Worst slack (ps) | Cells |
 |---|---|---|
@@ -133,10 +133,10 @@ with the fine timing search, before its walk got the 1/8-segment edge margin
 | `snf_interp` | +43.3 | 122,635 |
 | `snf_code` | +272.9 | 40,357 |
 | `snf_acq` | +272.0 | 323,094 and 8 RAM macros |
-| `snf_dwell` | +118.5 | 18,731 |
+| `snf_dwell` | +18.5 | 31,687 |
 | `snf_finger` (one of four) | +163.3 | 33,786 |
 | `snf_carrier` | +381.4 | 8,724 |
-| `snf_symbol` | +162.4 | 228,931 and 2 RAM macros |
+| `snf_symbol` | +129.0 | not recorded, 2 RAM macros |
 | `snf_burst` | +424.3 | 93,527 |
 | `snf_regs` | +492.2 | 13,760 |
 | `snf_out` | +974.9 | 19,538 and 8 RAM macros |
