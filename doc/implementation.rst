@@ -755,34 +755,57 @@ grown to 29,267 cells after synthesis in its ``make pnr`` run, from
 Whole top
 ~~~~~~~~~
 
-``make synth`` on ``snf_top`` was run from commit ``a92abdc`` with two cores on
-a heavily shared machine. Yosys took 2 hours 50 minutes (4,862 seconds of it
-in ABC) and peaked at 7.5 GB.
+``make synth`` on ``snf_top`` was run three times: flat on commit
+``a92abdc``, by hierarchy on the next fixes (stopped after three hours without
+a figure), and flat on commit ``92c5e7f``. The last run holds the registered
+winner index and operand select of ``snf_symbol_hyp``, the one-hot DC shift and
+the registered APB read. Yosys took 3 hours 6 minutes (4,920 seconds of it in
+ABC) and peaked at 7.6 GB on a machine shared with six builds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 34 22 22 22
 
    * - Figure
-     - Value
+     - Commit ``a92abdc``
+     - Commit ``92c5e7f``
      - Measured by
    * - Standard cells
      - 985,993
-     - ``make synth``, ``synth_report.txt``
+     - 1,073,016
+     - ``synth_report.txt``
    * - RAM macros
-     - 19 (8 ``fakeram7_256x256``, 10 ``fakeregfile_128x64``, 1
-       ``fakeregfile_64x64``)
-     - ``make synth``, ``synth_report.txt`` and Yosys statistics
-   * - Area
-     - 133,516.3 um2 of cells and 25,387.0 um2 of macros
-     - ``make synth``, ``synth_report.txt``
+     - 19
+     - 19
+     - ``synth_report.txt``
+   * - Area of cells and macros (um2)
+     - 133,516.3 and 25,387.0
+     - 144,171.5 and 25,387.0
+     - ``synth_report.txt``
    * - Worst setup slack at WC
      - -86.6 ps (TNS -1,045.1 ps)
-     - ``make synth``, ``synth_report.txt``
+     - -136.4 ps (TNS -3,521.1 ps)
+     - ``synth_report.txt``
 
-The five worst endpoints fail. The DC filter path and the APB read path were
-changed after this run (see the ``snf_frontend`` and ``snf_regs`` rows above),
-and the whole top has not been synthesized again since.
+The 19 macros are 8 ``fakeram7_256x256``, 10 ``fakeregfile_128x64`` and 1
+``fakeregfile_64x64``. The timing target is missed in both flat runs, and the
+best figure is -86.6 ps.
+
+In the run on ``92c5e7f`` none of the four paths that failed on ``a92abdc``
+is among the five worst. Each of those five starts at the sample-valid flop
+that Yosys merged from its copies in ``snf_acq`` and ``snf_interp``
+(``u_acq.in_valid_r`` in the netlist) and ends in the timing NCO of a finger
+in ``snf_interp``: ``ev_fine_r`` and ``ev_take_r`` (-136.4 and -129.5 ps,
+finger 3) and ``phase_r[31]`` (-117.2 ps finger 1, -107.4 ps finger 3). The
+path runs through about 40 cells, the phase accumulation gated by the valid and
+the event fraction taken from the new phase in the same cycle, so it holds
+more than one 32-bit add. ``snf_interp`` alone had +43.3 ps. The fix is a
+register stage between the phase add and the event fraction, which has not
+been made. Only the five worst endpoints were listed, and the TNS shows that
+more fail.
+
+In the run on ``a92abdc`` the five worst endpoints were these, and each has
+been changed in the RTL since.
 
 .. list-table::
    :header-rows: 1
@@ -811,22 +834,11 @@ and the whole top has not been synthesized again since.
      - APB read decode and multiplexer, with the 375.2 ps budget at both
        ports
 
-The buffer chain on the worst path comes from synthesis, which buffers a
-large fan-out as a linear chain. Placement rebuilds it as a tree, so that path
-is likely to improve after placement, but the whole top has not been placed.
-Only the five worst endpoints are listed. The TNS shows that more endpoints
-fail, and whether the paths between units (the shared history into the twelve
-Farrow interpolators, the finger dumps into the symbol unit and the
-configuration fan-out from the registers) are among them was not checked.
-
 Not run
 -------
 
 These were not run, so this guide gives no figures for them:
 
-* ``python3 dv/netlist/run.py --top-test <test>`` to a result. The build on
-  the ``a92abdc`` netlist was stopped while its C++ was still compiling (see
-  Testing the netlist).
 * ``make netlist`` on a netlist that holds the registered APB read data and
   the one-hot DC shift.
 * ``make pnr`` of ``snf_out``, ``snf_finger`` and every unit above 40,000

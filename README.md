@@ -115,7 +115,7 @@ named, and a target that has not been run says so.
 | Formal proofs | every job decides | 6 of 6: `snf_out_axis`, `snf_code_jump` and `snf_acq_accum` unbounded (PDR), `snf_regs` by k-induction at depth 8, `snf_out` bounded at 20 cycles, `snf_out_data` bounded at 14 cycles, in the same run | `make formal` |
 | Planted formal faults | every fault found | 10 of 10 found as counterexamples | `make formal-faults` |
 | Mutants | 30 drawn, every one killed, proved equivalent or waived (at most two) | 30 drawn: 27 killed, M02 proved equivalent by eqy, M20 and M29 waived with their reasons, in the same run | `make mutants` |
-| Whole-top synthesis at the slow corner, 1,876 ps | no negative slack | -86.6 ps worst slack (TNS -1,045.1 ps), 985,993 cells and 19 RAM macros, RTL of commit `a92abdc` | `make synth` |
+| Whole-top synthesis at the slow corner, 1,876 ps | no negative slack | not met after three attempts: best -86.6 ps worst slack (TNS -1,045.1 ps), 985,993 cells and 19 RAM macros, RTL of commit `a92abdc`; -136.4 ps (TNS -3,521.1 ps), 1,073,016 cells and 19 RAM macros on the RTL of commit `92c5e7f`, worst paths in the timing NCOs of `snf_interp`; a run by hierarchy gave no figure | `make synth` |
 | Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `snf_farrow` (one of the twelve interpolators of `snf_interp`) met all of these at its second attempt, RTL of commit `92c5e7f` (setup +535.1 ps WC, hold +20.5 ps BC, 0 of 7,822 nets unrouted, 0 DRC); `snf_carrier` at full size met all of these with the earlier port constraints (setup +316.1 ps WC, hold +14.7 ps BC); `snf_regs` stopped in detailed routing in both attempts (second attempt 1,808 violations at 70% of the first iteration, RTL of commit `92c5e7f`), not met; `snf_dwell` stopped in clock tree synthesis at its first attempt with hold at -114.7 ps, not met, second attempt not run; no other unit laid out | `make pnr DESIGN=<unit>` |
 | Netlist test | passes one top-level test, every control output known after reset from X | the `a92abdc` netlist passes in Icarus from X (82 checks) and passes `top_apb_errors` (201 checks) and `top_dqpsk_sf16_ppm` (two bursts, 1,307 checks, no bit error) in Verilator with the bench of this revision | `make netlist`, `python3 dv/netlist/run.py --top-test` |
 
@@ -367,19 +367,14 @@ Random regression:
   samples), which are not analysed.
 
 Implementation and sign-off:
-- Whole-top synthesis (commit `a92abdc`) fails timing by 86.6 ps. The worst
-  paths end in `snf_symbol_hyp` (-86.6 ps behind a fan-out buffer chain, and
-  -56.1 ps), in the DC filter's carry-save add (-51.3 ps) and on the APB read
-  path from `i_paddr` to `o_prdata` (-41.8 ps). Only the five worst endpoints
-  were examined. All four paths were changed since (registered winner index
-  and operand select in `snf_symbol_hyp`, one-hot DC shift, one wait state on
-  APB reads), and unit synthesis meets the slow corner on each
-  (`snf_symbol` +134.4 ps before the fine timing search and +129.0 ps with
-  it and its gap handling, RTL of commit `78bc62a`, `snf_frontend`
-  +187.9 ps, `snf_regs` +511.9 ps, `make synth DESIGN=<unit>`). The whole top has not been synthesized
-  again with them. A run with synthesis by hierarchy was started on them and
-  had mapped about half of its modules after three hours, so it gave no
-  figure, and the flow stays flat.
+- Whole-top synthesis misses timing. On the RTL of commit `92c5e7f`, which
+  holds the fixes of the four paths that failed on commit `a92abdc`
+  (-86.6 ps, the best figure), the worst slack is -136.4 ps. The five worst
+  paths start at the sample-valid flop that synthesis merged from its copies
+  in `snf_acq` and `snf_interp`, and end in the timing NCOs of fingers 1 and 3
+  in `snf_interp` (phase accumulation and event fraction in one cycle, more
+  than one 32-bit add). A register stage there has not been added. Only the
+  five worst endpoints were examined (`doc/implementation.rst`, Whole top).
 - Layout: `snf_farrow` and `snf_carrier` closed, `snf_carrier` with the
   earlier port constraints. Both attempts at `snf_regs` were stopped in
   detailed routing, the second at 20% utilization for its 2,157 ports with
