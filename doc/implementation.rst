@@ -212,9 +212,10 @@ writes and reads back ``IRQ_ENABLE``, reads ``IRQ_STATUS`` and checks the
 ``PSLVERR`` answers to an unmapped address and to a write to ``ID``. It
 prints ``TEST PASSED`` only when every check holds.
 
-``make netlist`` on the ``snf_top`` netlist of commit ``a92abdc`` passed: 82
-checks and 0 errors in Icarus, with every control output known in reset and
-after it. Icarus took 3 minutes to compile the netlist, with about 10 GB of
+``make netlist`` passed on the ``snf_top`` netlists of commits ``a92abdc``
+and ``92c5e7f``: 82 checks and 0 errors in Icarus each time, with every
+control output known in reset and after it. On ``92c5e7f`` Icarus took 154 s
+to compile and 159 s to run. Icarus took 3 minutes to compile the netlist, with about 10 GB of
 memory, and 2 minutes to run it.
 
 ``python3 dv/netlist/run.py --top-test <test>`` also builds ``tb_top`` on the
@@ -839,8 +840,7 @@ Not run
 
 These were not run, so this guide gives no figures for them:
 
-* ``make netlist`` on a netlist that holds the registered APB read data and
-  the one-hot DC shift.
+* The Verilator top tests on the ``92c5e7f`` netlist.
 * ``make pnr`` of ``snf_out``, ``snf_finger`` and every unit above 40,000
   cells or any of their submodules but ``snf_farrow`` (see Layout).
 * The second ``make pnr`` attempt at ``snf_dwell``, and ``make pnr`` of
