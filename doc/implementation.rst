@@ -214,9 +214,9 @@ prints ``TEST PASSED`` only when every check holds.
 
 ``make netlist`` passed on the ``snf_top`` netlists of commits ``a92abdc``
 and ``92c5e7f``: 82 checks and 0 errors in Icarus each time, with every
-control output known in reset and after it. On ``92c5e7f`` Icarus took 154 s
-to compile and 159 s to run. Icarus took 3 minutes to compile the netlist, with about 10 GB of
-memory, and 2 minutes to run it.
+control output known in reset and after it. Icarus takes about 3 minutes and
+10 GB of memory to compile the netlist (154 s on ``92c5e7f``) and about 3
+minutes to run it (159 s).
 
 ``python3 dv/netlist/run.py --top-test <test>`` also builds ``tb_top`` on the
 netlist in Verilator and runs one test of ``dv/top/top.tests``. Add
