@@ -663,14 +663,14 @@ counted from the ideal clock (see Constraints). ``snf_finger_loop`` and
      - ``a829c9f``
    * - ``make pnr DESIGN=snf_dwell``
      - 2
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - ``92c5e7f``
+     - 25% (floorplan)
+     - 32,083 after placement
+     - -114.7 after global routing
+     - no violation at clock tree synthesis
+     - not routed
+     - not routed
+     - in detailed routing at this revision
+     - ``ddb7f87``
 
 The ``snf_farrow`` run closed in 1 hour 14 minutes. Clock tree synthesis
 found no hold violation, where the first attempt had needed 967 hold buffers
@@ -691,8 +691,16 @@ inserted 549 hold buffers for 1,132 endpoints. Global routing left no
 overflow. When it was stopped, the detailed router was 70% through its first
 iteration with 1,808 violations and 5.6 GB, against 1,928 at the same point
 of the first attempt, so the wider die had not shown a clear effect. The
-second attempt at ``snf_dwell`` was not started, because only one layout
-runs at a time.
+second attempt at ``snf_dwell`` was started afterwards, on the RTL of commit
+``ddb7f87``, and was still in detailed routing when this revision was made.
+With the port delays counted from a flop's clock pin, clock tree synthesis
+found no hold violation (the first attempt ended at -114.7 ps of hold). Setup
+fails instead: after global routing, with no overflow, 8 endpoints fail by up
+to -114.7 ps, all on ``u_detect.product_r``, the product of the detection
+threshold with the noise sum, whose threshold comes straight from the
+``i_cfg`` input port and its 375.2 ps budget. ``make synth DESIGN=snf_dwell``
+gave +18.5 ps on the same path. A register on the threshold field inside
+``snf_dwell`` would remove it and has not been added.
 
 In the first attempt at ``snf_dwell``, 2,284 endpoints failed hold after the
 clock tree was built (worst -237.0 ps, total -240.6 ns). The hold repair then
@@ -843,8 +851,9 @@ These were not run, so this guide gives no figures for them:
 * The Verilator top tests on the ``92c5e7f`` netlist.
 * ``make pnr`` of ``snf_out``, ``snf_finger`` and every unit above 40,000
   cells or any of their submodules but ``snf_farrow`` (see Layout).
-* The second ``make pnr`` attempt at ``snf_dwell``, and ``make pnr`` of
-  ``snf_finger_loop`` and ``snf_carrier`` with the current port constraints.
+* The end of the second ``make pnr`` attempt at ``snf_dwell``, and
+  ``make pnr`` of ``snf_finger_loop`` and ``snf_carrier`` with the current
+  port constraints.
 * ``make synth-units`` as one command. Each unit was run with its own
   ``make synth``.
 * KLayout DRC and LVS on the final GDS, the TC corner, power analysis, and

@@ -116,7 +116,7 @@ named, and a target that has not been run says so.
 | Planted formal faults | every fault found | 10 of 10 found as counterexamples | `make formal-faults` |
 | Mutants | 30 drawn, every one killed, proved equivalent or waived (at most two) | 30 drawn: 27 killed, M02 proved equivalent by eqy, M20 and M29 waived with their reasons, in the same run | `make mutants` |
 | Whole-top synthesis at the slow corner, 1,876 ps | no negative slack | not met after three attempts: best -86.6 ps worst slack (TNS -1,045.1 ps), 985,993 cells and 19 RAM macros, RTL of commit `a92abdc`; -136.4 ps (TNS -3,521.1 ps), 1,073,016 cells and 19 RAM macros on the RTL of commit `92c5e7f`, worst paths in the timing NCOs of `snf_interp`; a run by hierarchy gave no figure | `make synth` |
-| Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `snf_farrow` (one of the twelve interpolators of `snf_interp`) met all of these at its second attempt, RTL of commit `92c5e7f` (setup +535.1 ps WC, hold +20.5 ps BC, 0 of 7,822 nets unrouted, 0 DRC); `snf_carrier` at full size met all of these with the earlier port constraints (setup +316.1 ps WC, hold +14.7 ps BC); `snf_regs` stopped in detailed routing in both attempts (second attempt 1,808 violations at 70% of the first iteration, RTL of commit `92c5e7f`), not met; `snf_dwell` stopped in clock tree synthesis at its first attempt with hold at -114.7 ps, not met, second attempt not run; no other unit laid out | `make pnr DESIGN=<unit>` |
+| Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `snf_farrow` (one of the twelve interpolators of `snf_interp`) met all of these at its second attempt, RTL of commit `92c5e7f` (setup +535.1 ps WC, hold +20.5 ps BC, 0 of 7,822 nets unrouted, 0 DRC); `snf_carrier` at full size met all of these with the earlier port constraints (setup +316.1 ps WC, hold +14.7 ps BC); `snf_regs` stopped in detailed routing in both attempts (second attempt 1,808 violations at 70% of the first iteration, RTL of commit `92c5e7f`), not met; `snf_dwell` stopped in clock tree synthesis at its first attempt with hold at -114.7 ps, and its second attempt (RTL of commit `ddb7f87`) had no hold violation but setup at -114.7 ps after global routing on the detection product fed from the `i_cfg` port, and was in detailed routing at this revision; not met; no other unit laid out | `make pnr DESIGN=<unit>` |
 | Netlist test | passes one top-level test, every control output known after reset from X | the `92c5e7f` netlist passes in Icarus from X (82 checks); the `a92abdc` netlist passed the same bench and passes `top_apb_errors` (201 checks) and `top_dqpsk_sf16_ppm` (two bursts, 1,307 checks, no bit error) in Verilator with the bench of this revision; the Verilator top tests were not run on the `92c5e7f` netlist | `make netlist`, `python3 dv/netlist/run.py --top-test` |
 
 Post-synthesis timing of each unit alone at the ASAP7 slow corner (1,876 ps
@@ -380,8 +380,11 @@ Implementation and sign-off:
   detailed routing, the second at 20% utilization for its 2,157 ports with
   1,808 violations 70% through the first iteration.
   `snf_dwell` missed hold by 114.7 ps at clock tree synthesis in its first
-  attempt, where the minimum input delays were counted from the ideal clock,
-  and its second attempt has not been run. `snf_out`, `snf_finger` and the
+  attempt, where the minimum input delays were counted from the ideal clock.
+  Its second attempt has no hold violation, but misses setup by 114.7 ps
+  after global routing on the detection threshold product, which takes the
+  threshold straight from the `i_cfg` port; a register on that field has not
+  been added, and the run was still routing at this revision. `snf_out`, `snf_finger` and the
   submodules of every unit above 40,000 cells other than `snf_farrow` are not
   laid out, for lack of time.
 - The netlist's top-level tests ran on the `a92abdc` netlist, whose RTL is
