@@ -73,9 +73,8 @@ module snf_dwell_aim
   logic                           lag_ok_r;
   logic        [        HALF_W:0] age_low_r;
   logic        [      HALF_W-1:0] age_high_r;
-  logic        [      HALF_W-1:0] start_low_r;
-  logic                           start_carry_r;
-  logic        [      HALF_W-1:0] start_high_r;
+  logic        [      HALF_W-1:0] start_low;
+  logic        [      HALF_W-1:0] start_high;
   logic signed [      ROOM_W-1:0] lead_r;
   logic        [        HALF_W:0] ahead_low_r;
   logic        [      HALF_W-1:0] ahead_high_r;
@@ -89,7 +88,7 @@ module snf_dwell_aim
   // A verify run keeps every offset, a path run puts the main path on offset N/2
   assign half_window = i_verify ? '0 : i_window >> 1;
   assign span_minus_one = i_verify ? '0 : {i_segments, 6'd0} - 11'd1;
-  assign start_index = {start_high_r, start_low_r};
+  assign {start_high, start_low} = start_index;
 
   // Lead of the first dwell past the main path's sample, in samples
   always_ff @(posedge i_clk) begin
@@ -188,24 +187,26 @@ module snf_dwell_aim
       STEP_REACH: begin
         room_r <= (dist_r <<< 1) - ROOM_W'(half_window);
       end
-      STEP_LOW: begin
-        {start_carry_r, start_low_r} <= {1'b0, i_main_index[HALF_W-1:0]} +
-            {1'b0, room_r[HALF_W-1:0]};
-      end
-      STEP_HIGH: begin
-        start_high_r <= i_main_index[INDEX_W-1:HALF_W] +
-            {{(INDEX_W - ROOM_W) {room_r[ROOM_W-1]}}, room_r[ROOM_W-1:HALF_W]} +
-            HALF_W'(start_carry_r);
-      end
       default: begin
       end
     endcase
   end
 
+  // Start index, the main finger's index plus the room, in two halves
+  snf_dwell_add u_start_add (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_low  (step_r == STEP_LOW),
+      .i_high (step_r == STEP_HIGH),
+      .i_a    (i_main_index),
+      .i_b    ({{(INDEX_W - ROOM_W) {room_r[ROOM_W-1]}}, room_r}),
+      .o_sum  (start_index)
+  );
+
   // Compare the start with the live index, three samples late
   always_ff @(posedge i_clk) begin
-    ahead_low_r <= {1'b0, start_low_r} - {1'b0, i_index[HALF_W-1:0]};
-    ahead_high_r <= start_high_r - i_index[INDEX_W-1:HALF_W];
+    ahead_low_r <= {1'b0, start_low} - {1'b0, i_index[HALF_W-1:0]};
+    ahead_high_r <= start_high - i_index[INDEX_W-1:HALF_W];
     ahead_top_r <= ahead_high_r - HALF_W'(ahead_low_r[HALF_W]);
     ahead_keep_r <= ahead_low_r[HALF_W-1:0];
     in_time_r    <= (ahead_top_r == '0) &&
