@@ -3,8 +3,13 @@
 
 import argparse
 import sys
+from pathlib import Path
 
 import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from snf_model.fine import estimate  # noqa: E402
 
 # Turn of the new symbol against the old one, per term of the fine timing
 TURNS = {0: -1.0, 1: 1j, 2: -1j}
@@ -25,20 +30,6 @@ def window_curve(rng, sf, snr_db, alt, where):
     a, b = product.real, product.imag
     terms = {0: 2 * a, 1: a - b, 2: a + b}[alt]
     return np.concatenate([[0.0], np.cumsum(terms)])
-
-
-def rule_in_design(history):
-    """Middle two of the newest four and of the four before them (newest first)."""
-    def middle(group):
-        ordered = sorted(group)
-        return ordered[1] + ordered[2]
-    if len(history) >= 8:
-        return (middle(history[:4]) + middle(history[4:8]) + 2) >> 2
-    if len(history) >= 4:
-        return (middle(history[:4]) + 1) >> 1
-    if len(history) >= 2:
-        return (history[0] + history[1] + 1) >> 1
-    return history[0]
 
 
 def median(history):
@@ -72,7 +63,7 @@ def main(argv):
                     curve = window_curve(rng, args.sf, snr, int(rng.integers(3)), where)
                     history.insert(0, int(np.argmax(curve)) - where)
                     total = curve if total is None else total + curve
-                errors = {"design": rule_in_design(history[:8]),
+                errors = {"design": estimate(history[:8]),
                           "median": median(history),
                           "joint": int(np.argmax(total)) - where}
                 for name, error in errors.items():
