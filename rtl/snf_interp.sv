@@ -147,7 +147,9 @@ module snf_interp
     assign consume   = advance && slot_valid_r;
 
     // Advance the phase
-    assign step_ext  = consume ? SUM_W'(slot_step_r) : '0;
+    // The sum does not wait for the sample strobe, which fans out to every
+    // finger. The strobe only enables the update, so the add starts at flops.
+    assign step_ext  = slot_valid_r ? SUM_W'(slot_step_r) : '0;
     assign sum       = {2'b00, phase_r} + {2'b00, freq_r} + step_ext;
     assign take      = start_hit || (advance && sum[PHASE_W]);
     assign fine      = start_hit ? start_phase_r[PHASE_W-1-:FINE_W] : sum[PHASE_W-1-:FINE_W];
