@@ -697,67 +697,57 @@ never passes. The crossings are peak-list entries, so cells of one offset and
 cells within two offsets of a stronger entry count once, and at most eight
 count per round. The script prints the commit it measured.
 
-Status
-------
+Measured results
+----------------
 
 The last full run of ``make test``, in ``.ci/run`` on commit ``ddb7f87``, ran
-272 tests: 248 passed and the other 24 are all known failures. Ten of the 20
-random seeds pass (``top_random_s2``, ``s3``, ``s6``, ``s7``, ``s9``,
-``s10``, ``s11``, ``s13``, ``s15`` and ``s19``), and seven of the eight
-``top_event_*`` tests, each in 7 to 21 seconds. ``top_event_verify_reload``
-fails because no level is placed from idle (below). Every failing test is in ``dv/known_failing.list`` with its
-reason. The random test now writes ``LOCK.THRESH`` for the drawn chip SNR,
-which gives 15 of the 22 random seeds of ``make test`` new noise. By cause:
+272 tests. 248 passed, and the other 24 are the known failures below. The
+same run gave the coverage, formal and mutation figures of their sections. On
+a clean clone, on an 8-core machine that a whole-top synthesis, a layout and a
+random regression shared, ``.ci/run`` took 44 minutes (``make test`` 611 s,
+``make coverage`` 509 s, ``make mutants`` 1,417 s), above the half hour aimed
+at. On a 2-core machine it takes longer, mostly in ``make mutants``.
 
-- the time stamp of data symbol 0 more than 2 samples off, or its code phase
-  one chip off, at larger SF. The fine timing search after the unique word
-  brought most errors down (for example 72 to 3.00 samples at SF 1,000) but
-  not below the 2-sample limit, and at SF 65,536 they stay thousands of
-  samples (most failing ``top_random_*`` seeds, ``top_path_sf1000_d3``,
-  ``top_path_sf1000_d31``, ``top_timing_sf1000``, ``top_sf65536``);
-- a path run at SF 4 that finds a second path at half amplitude about every
-  second time (``top_path_sf4_d3``, ``top_path_sf4_d31``), a burst that ends
-  before a path run at SF 4 does, so its second path gets no finger
-  (``top_sf4_rate1_two_paths``), and a hand-off on the weaker path 32 chips
-  ahead of the main one (``top_path_minus32``);
-- no symbol timing decision within a 16-symbol burst at SF 1,000 and -6 dB
-  chip SNR, where one loop update spreads by about 34 chips, so a two-chip
-  alignment error stays (``top_path_sf1000_d17``);
-- the first burst's frequency word with a 256-chip preamble, from a hand-off
-  in the wrong Doppler bin on a partly filled filter (``top_preamble_256``);
-- a finger dropped for three symbols after a timing step at SF 4
-  (``symbol_sf4_step_on_start``);
-- no verification level placed from idle at the tightest queue timing
-  (``top_event_verify_reload``). Levels 2 and 3 are queued in time, and the
-  channel stays in ``VERIFY`` for 192 samples, not the long start of 576.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
 
-``make regress`` passed 82 of 200 seeds on commit ``9d0c8ff`` in 18.9
-minutes with 4 jobs (65 on commit ``69cfd7e``). Of the 118 failing seeds,
-counted once under their first failure, 74 have a time stamp more than 2
-samples off, 26 a missed burst, 12 the code phase of data symbol 0 one chip
-off, 3 a frequency word more than half a bin off, 2 five bit errors where none
-are allowed (seeds 81 and 109) and 1 a unique-word miss (seed 148). No seed
-stops on an assertion.
+   * - Target run
+     - Commit
+     - Measured
+   * - ``make target-ber``
+     - ``8c53afc``
+     - BER 8.0e-5, 16 errors in 200,000 bits (95% 4.9e-5 to 1.3e-4), at an
+       Eb/N0 of 10.70 dB, the ideal plus 1.5 dB. All 100 bursts were matched
+       and reported.
+   * - ``make target-rake``
+     - ``0144e5d``
+     - One finger reaches BER 1e-3 at 11.24 dB per path and the rake at
+       7.84 dB, a gain of 3.40 dB. The rake gives 6.09e-4 at 8.5 dB, with no
+       burst left without a report. 8 runs per point, 2 jobs.
+   * - ``make target-dll``
+     - ``19bfc40``
+     - Power discriminator 0.51% of the peak off the model, zero crossing at
+       +0.0007 chip. Dot product 0.62%, zero crossing at +0.0006 chip. Both
+       with ``MAG_SHIFT`` 12, so that the noise-free acquisition peak does not
+       saturate.
+   * - ``make target-long-sf``
+     - ``92c5e7f``
+     - Not met. The points are in the interface specification (Long
+       spreading factors).
+   * - ``make target-acq``
+     - ``a829c9f``
+     - Met at every point (table below).
 
-``make target-ber`` met its target on commit ``8c53afc``, with the
-cumulative-sum timing loop: BER 8.0e-5 (16 errors in 200,000 bits, 95% 4.9e-5
-to 1.3e-4) at the ideal Eb/N0 plus 1.5 dB, with all 100 bursts matched.
-``make target-rake`` missed its 2 dB in two attempts on the path runs of one
-symbol a dwell (commits ``00b8c72`` and ``44d87f2``), and met it on the path
-runs with a symbol in every segment (RTL of commit ``0144e5d``, 8 runs per
-point, 2 jobs): one finger reaches BER 1e-3 at 11.24 dB per path and the rake
-at 7.84 dB, a gain of 3.40 dB. ``make target-dll`` passes on
-this revision: the power discriminator is 0.51 % of the peak off the model
-with its zero crossing at +0.0007 chip, and the dot product 0.62 % and
-+0.0006 chip, both at ``MAG_SHIFT`` 12.
-``make target-long-sf`` missed in both attempts. On commit ``92c5e7f`` it
-received 1 of 5 bursts at SF 4,096 and none at SF 16,384 or 65,536, because the
-time stamps are 3.6 to 24.6 samples off; the figures are in the interface
-guide.
+Later changes to the path threshold at SF 4 and 8 leave the SF 16 path runs
+of ``make target-rake`` as they were on commit ``0144e5d``.
 
 ``make target-acq`` was run in full on commit ``a829c9f`` with 3 jobs, and no
 run stopped. Every point met the Pd target at the model's SNR plus 1.0 dB,
-and the false-alarm rate on noise only met its target at the same threshold:
+and the false-alarm rate on noise only met its target at the same threshold.
+The acquisition changes merged after that commit (a run of equal saturated
+cells named by its centre, the hold-back of the first search after a burst
+end, and multi-symbol path runs) were not measured by this target.
 
 .. list-table::
    :header-rows: 1
@@ -780,50 +770,341 @@ and the false-alarm rate on noise only met its target at the same threshold:
      - 8.96e-5 false alarms per cell, 915 crossings in 10,207,232 cells of
        2,492 rounds (95% 8.40e-5 to 9.56e-5), target 1e-4
 
-The acquisition changes merged after that commit (a run of equal saturated
-cells named by its centre, the hold-back of the first search after a burst
-end, and multi-symbol path runs) were not measured by this target.
-
-Open questions
---------------
-
-These are not settled by the specification, and the tests named are blocked
-or built on the stated assumption.
+``make regress`` passed 82 of 200 seeds on commit ``9d0c8ff`` in 18.9 minutes
+with 4 jobs, and no seed stopped on an assertion. The failing seeds are
+counted once, under their first failure. Those outside ``make test`` were not
+analysed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 70 30
 
-   * - Question
-     - Test
-   * - Peak list: streaming or global suppression, and whether an entry
-       pushed out of the list still suppresses its neighbours
-     - ``check_acq.py`` peak lines
-   * - Tie rule of the verify capture, and whether offsets wrap there and in
-       the suppression
-     - ``check_acq.py`` capture lines
-   * - Verify locations are not in the ``acq_stim.txt`` format
-     - ``check_acq.py`` capture lines
-   * - Meaning of ``slip`` in ``acq_stim.txt`` and its effect on the
-       reference phase
-     - ``check_acq.py`` with slip
-   * - Reference phase progression in path mode
-     - ``check_acq.py`` path mode
-   * - Sign convention of the frequency estimate (assumed: the channel's
-       offset)
-     - every ``tb_top`` scoring test
-   * - Reference of the fine timing field and format of the SNR estimate
-     - not checked
-   * - ``DISC`` format and normalization of both discriminators, and the
-       sign of ``NUDGE``
-     - ``top_dll_scurve_*`` fit the scale and the sign
-   * - Placement of the 16 symbol-timing hypotheses relative to the hand-off
-     - ``top_timing_*`` cannot force the worst boundary
-   * - Whether the gap at 0x06C inside the configuration range is unmapped
-     - not accessed
-   * - Whether an update stays pending on an enabled channel that receives
-       no samples
-     - ``top_apb_errors``
+   * - First failure
+     - Seeds
+   * - Time stamp more than 2 samples off
+     - 74
+   * - Missed burst
+     - 26
+   * - Code phase of data symbol 0 one chip off
+     - 12
+   * - Frequency word more than half a bin off
+     - 3
+   * - Five bit errors where none are allowed (seeds 81 and 109)
+     - 2
+   * - Unique-word miss (seed 148)
+     - 1
+
+Known issues
+------------
+
+Every test named here fails and is listed in ``dv/known_failing.list`` with a
+one-line reason, so it runs in ``make test`` without failing it. A pass is
+reported as FIXED, and the test's subsection then goes. The other items are
+limits of the design that a test or script shows but that do not fail a test.
+
+Time stamps and symbol timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The report's time stamp must lie within 2 samples of the centre of the first
+chip of data symbol 0 (interface specification, Burst report). After the
+unique word the symbol unit places the boundary with the fine timing search
+(symbol unit guide, Fine timing), and the unit tests find the true boundary
+from SF 100 to 65,536. At a low chip SNR with a short unique word the search
+can still land one or more chips off, and the symbol timing loop corrects an
+error only after enough data symbols. The tests below show both.
+
+Fine timing at low chip SNR
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``python3 dv/model/fine_stats.py`` gives the share of estimates on the true
+chip for three rules at SF 1,000 (DQPSK). With seven measurements at -6 dB
+chip SNR, which an 8-symbol unique word gives, the design's rule puts 45% of
+its estimates on the true chip, a median of all the measurements 66%, and the
+maximum of the summed window likelihoods 86% (96% at -3 dB). No rule that
+combines single-window positions therefore reaches the 2-sample limit
+reliably at this SNR. The summed likelihood needs the curve of every window
+kept until its decision, a RAM of a few hundred kbit at SF 1,000 and far more
+at larger SF, and is not built. A longer unique word helps, and so do data
+symbols through the timing loop. Only the newest eight measurements are kept
+(8 of 24 with the 28-symbol unique word of ``top_random_s4``).
+
+``top_timing_sf1000``
+^^^^^^^^^^^^^^^^^^^^^
+
+Two DQPSK bursts at SF 1,000 and -6 dB chip SNR, with an 8-symbol unique word
+and 16 data symbols. Burst 1 is delivered with its time stamp 0.00 samples
+off. Burst 0 is aligned one chip early, so its report gives code phase 777
+for 778 and a time stamp 2.00 samples off, and the timing loop takes no step
+in its 16 data symbols to correct it.
+
+``top_path_sf1000_d3`` and ``top_path_sf1000_d17``
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+One DQPSK burst at SF 1,000 and -6 dB chip SNR over two paths, the second at
+half amplitude 3 or 17 chips behind, with an 8-symbol unique word and 16 data
+symbols. The alignment is two chips off in both, so the time stamp is 4.00
+samples off. At this SNR one loop update spreads by about 34 chips
+(``dv/model/stl_noise.py``), and the burst's 7 updates are fewer than the 9
+that the loop needs before its first decision. ``top_path_sf1000_d31``, with
+the second path 31 chips behind, passes.
+
+The reports of ``top_path_sf1000_d3`` and ``top_path_sf1000_d17`` show
+fingers 0 and 3 contributing. How many fingers the path runs at SF 1,000 give
+out has not been measured. REACQ refuses a candidate within half a chip of
+the main finger (channel control guide, Path search).
+
+``top_sf65536``
+^^^^^^^^^^^^^^^
+
+One DBPSK burst at SF 65,536 and -15 dB chip SNR, with a 2-symbol unique word
+(no error allowed), 3 data symbols and the FLL settings of the long-SF table
+of the interface specification. The report's time stamp is 89.00 samples off.
+The cause is not known. ``top_random_s1`` (SF 65,536, 1-symbol unique word)
+reports its burst 78,514 samples off, and ``make target-long-sf`` shows time
+stamps 3.6 to 24.6 samples off from SF 4,096 to 65,536.
+
+``symbol_fine_sf65536_noisy``
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+DBPSK at SF 65,536 and -13.5 dB chip SNR (amplitude 100, noise 333 per rail),
+with a carrier turn of 600/4096 per symbol and a 6-symbol unique word. The
+winner's four measurements are 1,334, 1,327, 1,346 and 1,332 for a boundary
+at 1,328, and the estimate of 1,333 is 5 chips off. ``check_fine.py`` finds
+that the model agrees with every measurement, so the error comes from the
+spread of the measurements at this SNR.
+
+Symbol timing loop
+^^^^^^^^^^^^^^^^^^
+
+The loop decides with two cumulative sums against a threshold that follows
+the measured noise of its updates (symbol unit guide, Symbol timing
+tracking). On a correct boundary it seldom steps on noise.
+``dv/model/stl_noise.py`` gives a step in 0.20% of 2,000 runs of 750 updates
+at the noise of ``symbol_sf16_noisy_steady``. The price is a pull-in that
+slows down as the noise grows, which ``top_path_sf1000_d17`` shows.
+
+The gain of the loop's error input lies between half and twice the nominal
+value where SF is not a power of two (0.51 to 1.02 at SF 1,000). Because a
+one-chip error grows the sums by only (2G - 1) half-chips per update, the
+pull-in at an SF just below a power of two is several times slower than at a
+power of two. ``symbol_sf1000_one_chip`` takes 7 to 25 data symbols over six
+seeds. The loop takes one chip per decision, so ``STL_LIMIT`` values above 1
+act as 1.
+
+``symbol_fine_sf1000_drift`` (a carrier turn of 900/4096 per symbol at SF
+1,000, noise equal to the chip amplitude) runs with the timing loop off
+(``+stl_limit=0``), so it does not check the loop under drift. Run with
+``+stl_limit=1``, its burst takes no step and passes.
+
+``symbol_sf4_step_on_start``
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+At SF 4, when the symbol timing loop steps one chip onto finger 0's start
+chip, that finger drops out for three data symbols (fingers 0010 for 0011)
+and the output latency grows from 31 to 38 cycles. The symbol unit's rule is
+that no symbol is lost in a step.
+
+Fine timing field
+^^^^^^^^^^^^^^^^^
+
+The report's fine timing is counted from the next whole sample after the
+centre of data symbol 0's first chip, while the time stamp is rounded to the
+nearest sample. When the stamp is rounded down, the rule of the interface
+specification (the centre lies at the time stamp less the fine timing
+divided by 32) gives a point one sample early.
+
+Acquisition and path search
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_path_sf4_d3`` and ``top_path_sf4_d31``
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+One DQPSK burst of 2,000 data symbols at SF 4 and 12 dB over two paths, the
+second at half amplitude 3 or 31 chips behind, with at least two fingers
+required. Only finger 0 is active (fingers 0001). A path run at SF 4 adds 512
+symbols in 32 dwells, but its threshold counts only 128 of them (1.566 times
+the mean cell), because in single-path runs the noise cells reach 1.35 times
+the mean. A second path at half amplitude and 12 dB stands about 1.57 times
+the mean, so a run finds it about every second time. In these tests the first
+run sees the path's cell at 1.53 and 1.48 times the mean, and the second run
+ends after the data. ``top_path_sf4_d17`` passes.
+
+In ``top_path_sf4_d17`` the second finger, assigned about 10,000 samples after
+the hand-off, raises the bit errors from 13 with one finger to 38 (40
+allowed). The combining of a finger at half amplitude at SF 4 has not been
+examined.
+
+``top_sf4_rate1_two_paths``
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Two DQPSK bursts of 512 data symbols at SF 4, one sample per cycle and
+10 dB, with a second path at half amplitude 3 chips ahead of the main path.
+A path run starts about 2,000 samples after the hand-off and takes 8,192
+samples, so each burst ends first and its run is aborted. The second path
+gets no finger, and its interference leaves 5 bit errors where none are
+allowed.
+
+``top_path_minus32``
+^^^^^^^^^^^^^^^^^^^^
+
+One DQPSK burst at SF 16 and 6 dB with a weaker path at half amplitude 32
+chips ahead of the main path. Acquisition hands off on the weaker path. The
+first path run finds the main path at a delay of exactly 32 chips, on the
+edge of its window, and gives it finger 1 about 6,200 samples after the
+hand-off. The burst is still lost with a unique-word miss, and the cause of
+the miss is not known.
+
+Path run commands
+^^^^^^^^^^^^^^^^^
+
+A symbol phase command given in the cycle before channel control presents a
+path run is not seen in time, and the acquisition engine stops on its
+assertion ``a_path_boundary``. The unit bench holds its commands back in that
+window.
+
+``top_preamble_256``
+^^^^^^^^^^^^^^^^^^^^
+
+Three DQPSK bursts at SF 16 and 12 dB with a 256-chip preamble, M = 128 in two
+segments, N = 64 and one level. Every burst is acquired and handed off, and
+bursts 1 and 2 are right, but burst 0's frequency word is 0.88 bins off. The
+first cell that holds burst 0 has it in its newer 64-chip segment only, and
+is refused as flat at level 1 (channel control guide, Search). The next
+round hands off bin 1 for a carrier of 0, from a cell whose older segment
+holds about 40 of its 64 chips. At M = 128 the bins next to the carrier bin
+are only about 4% weaker in a filled cell, so a bin either side is often
+taken, and 32 chips of pull-in do not remove a whole bin. A finer carrier
+estimate at hand-off (between bins) or a longer pull-in is needed, and
+neither is built.
+
+Short preambles
+^^^^^^^^^^^^^^^
+
+The preamble formulas leave N/2 chips for the hand-off. The hand-off takes
+about 125 chips from the end of the detecting dwell to finger 0's first chip
+in ``top_preamble_256`` and up to about 200 chips at one sample per cycle.
+With N below about 400 the formulas therefore do not hold at the worst
+alignment of a burst against the search rounds, as the interface
+specification states, and with a 256-chip preamble finger 0 can start after
+the unique word has begun. ``top_preamble_256`` does not sweep the alignment.
+
+``top_event_verify_reload``
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The test aims at a verification level placed from idle, which reloads the
+reference. At N = 64, M = 128, three levels of one dwell and one sample per
+cycle, the tightest queue timing that the legality rules allow, levels 2 and
+3 are both queued in time, and the channel stays in ``VERIFY`` for 192
+samples (three dwells) instead of at least the long start of 576. By the
+command queue rules of the acquisition engine guide, a level misses the queue
+only when its decision comes after offset 3N/4 - 4 (44 at N = 64), and the
+decision comes about 39 cycles into the dwell (25 for the result and 14 for
+the test). No legal top-level configuration is known that forces the reload,
+so only ``acq_verify_reload`` and ``dwell_reload``, whose benches hold the
+engine's ready low, cover it. The burst is received, and no candidate fails
+verification.
+
+Carrier
+~~~~~~~
+
+In ``make target-long-sf`` on commit ``92c5e7f``, at SF 65,536 and -15 dB
+chip SNR, the FLL leaves 4 of 5 bursts more than 1/8 cycle per symbol off
+(up to 2.1 cycles), while at -13 dB all 5 are within 0.1 cycle. Each change
+of main finger drops the FLL's coherent sum, and a dump that holds a data
+transition gives a full-size FLL step.
+
+Random seeds
+~~~~~~~~~~~~
+
+``make test`` runs ``top_random_s1`` to ``top_random_s20`` with
+``top_random_s107`` and ``top_random_s163``. On commit ``ddb7f87`` ten of the
+first twenty passed (``s2``, ``s3``, ``s6``, ``s7``, ``s9``, ``s10``,
+``s11``, ``s13``, ``s15`` and ``s19``). The test writes ``LOCK.THRESH`` for
+the drawn chip SNR in 15 of these 22 seeds (see Random test). The failing
+seeds are listed with their configuration and first failure. Only
+``top_random_s17`` has been analysed further.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Configuration
+     - First failure
+   * - ``top_random_s1``
+     - SF 65,536, ``LOCK.THRESH`` 0x0007
+     - Burst 0 time stamp 78,514 samples off, burst not matched
+   * - ``top_random_s4``
+     - SF 704, ``LOCK.THRESH`` 0x000e
+     - Burst 1 code phase 324 for 323, stamp 1.53 samples off (burst 0
+       right)
+   * - ``top_random_s5``
+     - SF 1,179, four paths, period-41 code, ``LOCK.THRESH`` 0x000b
+     - Burst 0 time stamp 2.02 samples off
+   * - ``top_random_s8``
+     - SF 32, stored code of period 23, four paths, ``LOCK.THRESH`` 0x002f
+     - Code phase 1 for 2, stamp 1.97 samples off, fingers 0011
+   * - ``top_random_s12``
+     - SF 128, period 31, echo at 20.24 chips, ``LOCK.THRESH`` 0x0018
+     - Burst 0 code phase 5 for 4 (stamp 1.37 samples off), bursts 1 and 2
+       stamps 2.97 and 2.28 samples off
+   * - ``top_random_s14``
+     - SF 68, 200 ppm, preamble of the formula's length, ``LOCK.THRESH``
+       0x0013
+     - Burst 2 time stamp 11,597.64 samples off, unique-word misses and
+       missed bursts
+   * - ``top_random_s16``
+     - SF 532, reset inside burst 0, ``LOCK.THRESH`` 0x0006
+     - Time stamp 85.22 samples off
+   * - ``top_random_s17``
+     - SF 4,761 at -11.83 dB chip SNR, ``LOCK.THRESH`` 0x0004, reset inside
+       burst 0
+     - Burst 1 missed (below)
+   * - ``top_random_s18``
+     - SF 280, triggered search, -3.4 dB chip SNR, ``LOCK.THRESH`` 0x0018
+     - Burst 0 time stamp 2.28 samples off
+   * - ``top_random_s20``
+     - SF 90, ``LOCK`` at its reset value
+     - Burst 0 time stamp 2.13 samples off
+   * - ``top_random_s107``
+     - SF 7,218, period 13, four bursts 58 chips apart, ``LOCK.THRESH``
+       0x000d
+     - One report, 25,080 samples from burst 0's data symbol 0, and four
+       bursts missed with one allowed
+   * - ``top_random_s163``
+     - SF 256, period 127, triggered search, N = 1,120, ``LOCK.THRESH``
+       0x000a
+     - Burst 1 code phase 75 for 76
+
+In ``top_random_s17`` the main path's per-chip prompt power is only 0.032 of
+the AGC target power, so at the reset ``LOCK.THRESH`` no finger would pass a
+lock test. With the 0x0004 that the test writes, the channel stays in
+``TRACK`` from the hand-off to the reset inside burst 0. After the reset it
+hands off on the rest of burst 0, which has no unique word left, and searches
+for one for the 47-symbol timeout (about 224,000 chips). Burst 1 starts only
+8,783 chips after burst 0 ends, so it is on air while the channel waits, and
+it gets no report. The bench leaves room for a unique-word timeout after a
+decoy burst but not after a reset inside a burst's data. A gap of a whole
+timeout would exceed the sample budget many times at SF 65,536, and excusing
+the bursts in that window would leave this seed with no burst scored, so the
+bench is left as it is.
+
+``top_random_s13`` and ``top_random_s19`` pass only with their present
+noise. A run that also writes ``LOCK`` with its reset value, which moves the
+noise draw by a few cycles, gives frequency words 0.61 and 0.73 bins off in
+bursts 2 and 3 of ``s13`` (SF 8, two data symbols per burst), and a time
+stamp 2.26 samples off and a missed burst 1 in ``s19`` (SF 53).
+
+Sign-off
+~~~~~~~~
+
+The line and branch figures come from the unit benches only, and the AGC's
+cover property ``c_gain_min`` is never hit (see Coverage). The proofs of
+``snf_out`` and ``snf_out_data`` are bounded and that of ``snf_regs`` is
+k-induction (see Formal proofs). The whole-top synthesis misses timing, most
+units are not laid out, and the top tests have not run on the netlist of the
+latest synthesis. The implementation guide gives these figures (Whole top,
+Layout and Testing the netlist).
 
 Mutation testing
 ----------------

@@ -131,7 +131,7 @@ Time stamps and symbol timing:
 - `top_timing_sf1000`: burst 0 is aligned a chip early, and the timing loop takes no step in 16 symbols.
 - `top_path_sf1000_d3`: aligned two chips early at -6 dB chip SNR, and the loop takes no step.
 - `top_path_sf1000_d17`: aligned two chips off, and 7 loop updates are too few for a step.
-- `top_sf65536`: time stamp 89 samples off, because the fine timing measures 45 chips late (cause unknown).
+- `top_sf65536`: time stamp 89 samples off at SF 65,536 and -15 dB chip SNR, for a cause not yet known.
 - `symbol_fine_sf65536_noisy`: aligned 5 chips off, because four measurements spread by tens of chips.
 - `symbol_sf4_step_on_start`: a timing step onto a finger's start chip at SF 4 drops the finger for three symbols.
 
