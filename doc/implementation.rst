@@ -297,8 +297,8 @@ This shows that the flat form of a real netlist builds and runs in
 works with the APB host of ``tb_top``. It is not a test of the whole-top
 netlist.
 
-The netlist of the current RTL (with the DC and APB read changes) has not been
-tested at all, because its synthesis had not finished. To test it, run::
+The ``92c5e7f`` netlist, which holds the DC and APB read changes, has passed
+only the Icarus bench. The top tests were not run on it. To run them, use::
 
     make netlist NETLIST=<netlist>
     python3 dv/netlist/run.py --netlist <netlist> --top-test top_dqpsk_sf16_ppm --top-only
@@ -420,13 +420,18 @@ Results
 
 Every figure below is post-synthesis setup timing at the WC corner, with the
 ideal clock and no wire parasitics. Positive slack is shown with a sign, and
-WNS is 0 when the worst slack is positive.
+WNS is 0 when the worst slack is positive. Each row is one
+``make synth DESIGN=<unit>`` run on the RTL of the commit named. The runs
+behind the rows of commits ``0f14102`` and ``01d3f9a`` did not record their
+own commit, so those rows name the commit that first recorded the figure, and
+the RTL is that of the commit or an earlier one. A unit with two rows was
+synthesized again after a change, and the later row is the current figure.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 10 10 12 10 7 11 10
+   :widths: 24 7 8 10 10 7 10 10 14
 
-   * - Measured by
+   * - Unit
      - WNS (ps)
      - TNS (ps)
      - Worst slack (ps)
@@ -434,63 +439,17 @@ WNS is 0 when the worst slack is positive.
      - Macros
      - Cell area (um2)
      - Macro area (um2)
-   * - ``make synth DESIGN=snf_interp``
+     - RTL
+   * - ``snf_frontend``
      - 0
      - 0
-     - +43.3
-     - 122,635
+     - +193.8
+     - 78,005
      - 0
-     - 16,910.9
+     - not recorded
      - 0
-   * - ``make synth DESIGN=snf_code``
-     - 0
-     - 0
-     - +272.9
-     - 40,357
-     - 1
-     - 4,769.2
-     - 234.1
-   * - ``make synth DESIGN=snf_dwell``
-     - 0
-     - 0
-     - +118.5
-     - 18,731
-     - 0
-     - 2,510.5
-     - 0
-   * - ``make synth DESIGN=snf_finger``
-     - 0
-     - 0
-     - +163.3
-     - 33,786
-     - 0
-     - 4,238.7
-     - 0
-   * - ``make synth DESIGN=snf_carrier``
-     - 0
-     - 0
-     - +381.4
-     - 8,724
-     - 0
-     - 1,092.9
-     - 0
-   * - ``make synth DESIGN=snf_symbol``
-     - -28.2
-     - -55.0
-     - -28.2
-     - 186,145
-     - 2
-     - 24,954.1
-     - 561.8
-   * - ``make synth DESIGN=snf_burst``
-     - 0
-     - 0
-     - +424.3
-     - 93,527
-     - 0
-     - 13,101.7
-     - 0
-   * - ``make synth DESIGN=snf_frontend``
+     - ``01d3f9a``
+   * - ``snf_frontend``
      - 0
      - 0
      - +187.9
@@ -498,7 +457,107 @@ WNS is 0 when the worst slack is positive.
      - 0
      - 10,059.3
      - 0
-   * - ``make synth DESIGN=snf_regs``
+     - ``b9ed055``
+   * - ``snf_interp``
+     - 0
+     - 0
+     - +43.3
+     - 122,635
+     - 0
+     - 16,910.9
+     - 0
+     - ``0f14102``
+   * - ``snf_code``
+     - 0
+     - 0
+     - +272.9
+     - 40,357
+     - 1
+     - 4,769.2
+     - 234.1
+     - ``0f14102``
+   * - ``snf_acq``
+     - 0
+     - 0
+     - +272.0
+     - 323,094
+     - 8
+     - not recorded
+     - not recorded
+     - ``01d3f9a``
+   * - ``snf_dwell``
+     - 0
+     - 0
+     - +118.5
+     - 18,731
+     - 0
+     - 2,510.5
+     - 0
+     - ``0f14102``
+   * - ``snf_dwell``
+     - 0
+     - 0
+     - +18.5
+     - 31,687
+     - 0
+     - not recorded
+     - 0
+     - ``ddb7f87``
+   * - ``snf_finger``
+     - 0
+     - 0
+     - +163.3
+     - 33,786
+     - 0
+     - 4,238.7
+     - 0
+     - ``0f14102``
+   * - ``snf_carrier``
+     - 0
+     - 0
+     - +381.4
+     - 8,724
+     - 0
+     - 1,092.9
+     - 0
+     - ``0f14102``
+   * - ``snf_symbol``
+     - -28.2
+     - -55.0
+     - -28.2
+     - 186,145
+     - 2
+     - 24,954.1
+     - 561.8
+     - ``0f14102``
+   * - ``snf_symbol``
+     - 0
+     - 0
+     - +129.0
+     - not recorded
+     - 2
+     - not recorded
+     - not recorded
+     - ``78bc62a``
+   * - ``snf_burst``
+     - 0
+     - 0
+     - +424.3
+     - 93,527
+     - 0
+     - 13,101.7
+     - 0
+     - ``0f14102``
+   * - ``snf_regs``
+     - 0
+     - 0
+     - +492.2
+     - 13,760
+     - 0
+     - 2,016.3
+     - 0
+     - ``0f14102``
+   * - ``snf_regs``
      - 0
      - 0
      - +511.9
@@ -506,7 +565,8 @@ WNS is 0 when the worst slack is positive.
      - 0
      - 2,010.2
      - 0
-   * - ``make synth DESIGN=snf_out``
+     - ``b9ed055``
+   * - ``snf_out``
      - 0
      - 0
      - +974.9
@@ -514,18 +574,21 @@ WNS is 0 when the worst slack is positive.
      - 8
      - 2,663.1
      - 2,247.2
+     - ``0f14102``
 
-The ``snf_frontend`` and ``snf_regs`` rows were measured after the DC shift
-became a one-hot select and the APB read data became registered, the other
-rows before. ``snf_acq`` has no row. At a limit of 4,096 bits it stopped at
-the memory check on the delay line. At 16,384 bits it passes, as the whole-top
-run below shows, but it was not synthesized alone for this table. In
-``snf_frontend`` the five worst endpoints are in the RRC adder tree (+187.9 ps
-to +227.2 ps), so the DC loop has at least +227.2 ps. In ``snf_regs`` the read
-data flops are not among the five worst endpoints (+511.9 ps to +840.2 ps).
+Commit ``b9ed055`` made the DC shift a one-hot select and registered the APB
+read data. In ``snf_frontend`` the five worst endpoints are then in the RRC
+adder tree (+187.9 ps to +227.2 ps), so the DC loop has at least +227.2 ps.
+In ``snf_regs`` the read data flops are not among the five worst endpoints
+(+511.9 ps to +840.2 ps). The ``snf_symbol`` run of commit ``78bc62a`` holds
+the fine timing search, and its worst endpoints are on the winner's buffer
+read path in ``snf_symbol_hyp``. The ``snf_dwell`` run of commit ``ddb7f87``
+has its worst slack on ``u_detect.product_r``, the path that misses setup in
+its layout (see Layout). The acquisition, burst and carrier units have
+changed since their rows were measured and were not synthesized again.
 
-The worst paths start at input ports in every unit but ``snf_frontend``, so
-each of them includes the 375.2 ps input budget. The full paths are in
+The worst paths of the ``0f14102`` runs start at input ports in every unit,
+so each of them includes the 375.2 ps input budget. The full paths are in
 ``synth_paths.txt``.
 
 .. list-table::
@@ -738,7 +801,7 @@ Each needs several hours on the shared machine.
      - 40,357
      - split: ``snf_code_gen`` (one of five) and ``snf_code_jump``
    * - ``snf_frontend``
-     - 78,005
+     - 76,670
      - split: ``snf_frontend_dc``, ``snf_frontend_agc``, ``snf_frontend_nco``,
        ``snf_frontend_mixer`` and ``snf_frontend_rrc``
    * - ``snf_burst``
@@ -749,17 +812,16 @@ Each needs several hours on the shared machine.
      - split: ``snf_farrow`` (one of twelve). The history and tap select
        logic is not a module of its own.
    * - ``snf_symbol``
-     - 186,408 and 2 RAM macros
+     - 186,145 and 2 RAM macros
      - split into its submodules
    * - ``snf_acq``
      - 323,094 and 8 RAM macros
      - split into its submodules
 
-The cell counts are from ``make synth DESIGN=<unit>`` on earlier revisions of
-the RTL (see the README). A split leaves the logic of the unit's own file and
-the paths between its submodules without a layout. Note that ``snf_dwell`` has
-grown to 29,267 cells after synthesis in its ``make pnr`` run, from
-18,731 in the earlier table.
+The cell counts are the latest of the Results table. A split leaves the logic
+of the unit's own file and the paths between its submodules without a layout.
+``snf_dwell`` has grown from 18,731 cells on commit ``0f14102`` to 31,687 on
+commit ``ddb7f87``, and is still laid out whole.
 
 Whole top
 ~~~~~~~~~

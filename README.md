@@ -77,8 +77,10 @@ runs the checks of the first line below.
 ## Measured results
 
 Each figure was measured by the make target beside it on the RTL of the
-commit named. A target that is not met says so. The conditions are in the verification guide (Measured results)
-and the implementation guide (Results, Layout and Whole top).
+commit named, or for the unit rows of `0f14102` and `01d3f9a` on that commit
+or an earlier one. A target that is not met says so. The conditions are in the
+verification guide (Measured results) and the implementation guide (Results,
+Layout and Whole top).
 
 | Figure | Target | Measured | Commit | Make target |
 |---|---|---|---|---|
