@@ -36,7 +36,15 @@ module snf_acq_peaks
   typedef struct packed {
     logic [ACQ_CELL_W-1:0] energy;
     logic [BIN_W-1:0]      bin;
+    logic [ACQ_CELL_W-1:0] below;
+    logic [ACQ_CELL_W-1:0] above;
   } best_t;
+
+  // Bin k with its neighbours k - 1 and k + 1 modulo 16
+  function automatic best_t bin_of(input logic [ACQ_CELL_W-1:0] energy[ACQ_BINS],
+                                   input logic [BIN_W-1:0] bin);
+    return '{energy[bin], bin, energy[bin-BIN_W'(1)], energy[bin+BIN_W'(1)]};
+  endfunction
 
   // Larger of two, ties to the first
   function automatic best_t pick(input best_t first, input best_t second);
@@ -88,10 +96,10 @@ module snf_acq_peaks
       for (int q = 0; q < QUARTERS; q++) begin
         quarter_best_r[q] <= pick(
             pick(
-                '{i_energy[4*q], BIN_W'(4 * q)}, '{i_energy[4*q+1], BIN_W'(4 * q + 1)}
+                bin_of(i_energy, BIN_W'(4 * q)), bin_of(i_energy, BIN_W'(4 * q + 1))
             ),
             pick(
-                '{i_energy[4*q+2], BIN_W'(4 * q + 2)}, '{i_energy[4*q+3], BIN_W'(4 * q + 3)})
+                bin_of(i_energy, BIN_W'(4 * q + 2)), bin_of(i_energy, BIN_W'(4 * q + 3)))
         );
       end
       bin0_energy_r <= i_energy[0];
@@ -121,7 +129,7 @@ module snf_acq_peaks
   always_ff @(posedge i_clk) begin
     if (max_valid_r) begin
       if (path_r) begin
-        candidate_r <= '{bin0_energy_r, BIN_W'(0)};
+        candidate_r <= '{bin0_energy_r, BIN_W'(0), ACQ_CELL_W'(0), ACQ_CELL_W'(0)};
       end else begin
         candidate_r <= pick(pick(quarter_best_r[0], quarter_best_r[1]),
                             pick(quarter_best_r[2], quarter_best_r[3]));
@@ -172,6 +180,8 @@ module snf_acq_peaks
   assign candidate_peak.location.offset = candidate_offset_r;
   assign candidate_peak.location.bin = candidate_r.bin;
   assign candidate_peak.flat = 1'b0;
+  assign candidate_peak.energy_below = candidate_r.below;
+  assign candidate_peak.energy_above = candidate_r.above;
 
   // Flat limit of the candidate, 1.5 times the mean bin of its offset scaled by 32
   logic [LIMIT_W-1:0] candidate_limit;
@@ -361,9 +371,9 @@ module snf_acq_peaks
 
     always_ff @(posedge i_clk) begin
       if (i_valid) begin
-        low_r <= '{i_energy[bin_low], bin_low};
-        mid_r <= '{i_energy[bin_mid], bin_mid};
-        high_r <= '{i_energy[bin_high], bin_high};
+        low_r <= bin_of(i_energy, bin_low);
+        mid_r <= bin_of(i_energy, bin_mid);
+        high_r <= bin_of(i_energy, bin_high);
         offset_r[0] <= i_offset;
       end
       if (match_r[0]) begin
@@ -385,6 +395,8 @@ module snf_acq_peaks
         capture_nxt.energy = best_r.energy;
         capture_nxt.location.offset = offset_r[2];
         capture_nxt.location.bin = best_r.bin;
+        capture_nxt.energy_below = best_r.below;
+        capture_nxt.energy_above = best_r.above;
       end
     end
 

@@ -374,25 +374,28 @@ module snf_dwell
   );
 
   snf_dwell_handoff u_handoff (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_start      (handoff_start),
-      .i_ref_phase  (result_r.ref_phase),
-      .i_dwell_start(result_r.dwell_start),
-      .i_offset     (result_r.peak[chosen].location.offset),
-      .i_bin        (result_r.peak[chosen].location.bin),
-      .i_lead       (path_busy ? SLACK_W'(PATH_LEAD) : SLACK_W'(HANDOFF_LEAD)),
-      .i_index      (i_index),
-      .i_segments   (i_cfg.acq_segments),
-      .i_period     (i_cfg.code_period),
-      .i_centre     (i_cfg.search_centre),
-      .o_done       (handoff_done),
-      .o_ok         (handoff_ok),
-      .o_phase      (handoff_phase),
-      .o_start_index(handoff_start_index),
-      .o_freq       (handoff_freq),
-      .o_slack_ok   (slack_ok),
-      .o_slack_left (slack_left)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (handoff_start),
+      .i_ref_phase   (result_r.ref_phase),
+      .i_dwell_start (result_r.dwell_start),
+      .i_offset      (result_r.peak[chosen].location.offset),
+      .i_bin         (result_r.peak[chosen].location.bin),
+      .i_energy_below(result_r.peak[chosen].energy_below),
+      .i_energy      (result_r.peak[chosen].energy),
+      .i_energy_above(result_r.peak[chosen].energy_above),
+      .i_lead        (path_busy ? SLACK_W'(PATH_LEAD) : SLACK_W'(HANDOFF_LEAD)),
+      .i_index       (i_index),
+      .i_segments    (i_cfg.acq_segments),
+      .i_period      (i_cfg.code_period),
+      .i_centre      (i_cfg.search_centre),
+      .o_done        (handoff_done),
+      .o_ok          (handoff_ok),
+      .o_phase       (handoff_phase),
+      .o_start_index (handoff_start_index),
+      .o_freq        (handoff_freq),
+      .o_slack_ok    (slack_ok),
+      .o_slack_left  (slack_left)
   );
 
   snf_dwell_verify u_verify (

@@ -14,6 +14,9 @@ module snf_dwell_handoff
     input logic [     INDEX_W-1:0] i_dwell_start,
     input logic [    OFFSET_W-1:0] i_offset,
     input logic [       BIN_W-1:0] i_bin,
+    input logic [  ACQ_CELL_W-1:0] i_energy_below,
+    input logic [  ACQ_CELL_W-1:0] i_energy,
+    input logic [  ACQ_CELL_W-1:0] i_energy_above,
     input logic [     SLACK_W-1:0] i_lead,
     input logic [     INDEX_W-1:0] i_index,
 
@@ -41,6 +44,8 @@ module snf_dwell_handoff
   localparam int K_W = CODE_PHASE_W;
   // Samples a finger needs between its assignment and its first chip
   localparam int ARM_MIN = 136;
+  localparam int FRACTION_BITS = 7;
+  localparam int FRACTION_SHIFT = 21 - FRACTION_BITS;
 
   typedef enum logic [3:0] {
     STEP_IDLE,
@@ -85,10 +90,32 @@ module snf_dwell_handoff
   logic  [                HALF_W:0] slack_far;
   logic                             reduce_fits;
   logic  [              WIDE_W-1:0] reduce_sub;
+  logic                             fraction_done;
+  logic  [         FRACTION_BITS:0] fraction;
+  logic                             fraction_pending_r;
+  logic  [              FREQ_W-1:0] fraction_word;
 
   // Form M - 1 and the Doppler bin word
   assign span_minus_one = {i_segments, 6'd0} - 11'd1;
   assign bin_word = {{(FREQ_W - BIN_W - 21) {i_bin[BIN_W-1]}}, i_bin, 21'd0};
+
+  // Place the carrier between the winning bin and its neighbours
+  snf_dwell_fraction u_fraction (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (i_start),
+      .i_below   (i_energy_below),
+      .i_peak    (i_energy),
+      .i_above   (i_energy_above),
+      .o_done    (fraction_done),
+      .o_fraction(fraction)
+  );
+
+  assign fraction_word = {
+    {(FREQ_W - FRACTION_BITS - 1 - FRACTION_SHIFT) {fraction[FRACTION_BITS]}},
+    fraction,
+    FRACTION_SHIFT'(0)
+  };
 
   // Classify the gap d = index + lead - s_c
   assign gap_negative = gap_high_r[HALF_W-1];
@@ -213,6 +240,15 @@ module snf_dwell_handoff
       default: begin
       end
     endcase
+
+    // Add the fraction to the bin word once it is known
+    if (fraction_done) freq_r <= freq_r + fraction_word;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fraction_pending_r <= 1'b0;
+    else if (i_start) fraction_pending_r <= 1'b1;
+    else if (fraction_done) fraction_pending_r <= 1'b0;
   end
 
   assign o_done        = done_r;
@@ -250,6 +286,10 @@ module snf_dwell_handoff
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> step_r == STEP_IDLE)
   else $error("snf_dwell_handoff: start while busy");
+
+  a_fraction_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |-> !fraction_pending_r)
+  else $error("snf_dwell_handoff: carrier word read before its fraction was added");
 
   a_phase_reduced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -422,6 +422,8 @@ package snf_pkg;
     logic [ACQ_CELL_W-1:0] energy;
     cell_t                 location;
     logic                  flat;
+    logic [ACQ_CELL_W-1:0] energy_below;
+    logic [ACQ_CELL_W-1:0] energy_above;
   } peak_t;
 
   typedef struct packed {

@@ -458,6 +458,12 @@ follow at once.
        16 bins of the offset that started its run, that is, when the entry is
        less than 1.5 times the mean bin of its offset. Computed in every mode
        and low in every capture.
+   * - Neighbours of an entry
+     - ``energy_below`` and ``energy_above``, the energies of bins b - 1 and
+       b + 1 modulo 16 at the offset that started the entry's run (for a
+       capture, at the captured offset), with b the entry's bin. Both are 0
+       in path mode. Channel control uses them for the carrier word of the
+       hand-off.
    * - Noise sum
      - Sum of all N x 16 final cells, 32 bits
    * - Capture (verify mode)

@@ -296,8 +296,34 @@ starts and takes
 * k = ceil(d/2) for d > 0, else k = 0,
 * start index s\ :sub:`t` = s\ :sub:`c` + 2k,
 * jump phase (p\ :sub:`c` + k) mod P,
-* carrier word ``search_centre`` + b x 2\ :sup:`21` with b read as a signed
-  4-bit bin (8 to 15 mean -8 to -1).
+* carrier word ``search_centre`` + b x 2\ :sup:`21` + f x 2\ :sup:`14` with
+  b read as a signed 4-bit bin (8 to 15 mean -8 to -1) and f the fraction
+  below in 1/128 bin.
+
+The fraction places the carrier between the winning bin and its neighbours.
+Every peak of a result carries the energies e\ :sub:`-` and e\ :sub:`+` of
+bins b - 1 and b + 1 (modulo 16) of its own offset (``energy_below`` and
+``energy_above`` of ``peak_t``, see Results in the acquisition engine guide).
+Channel control takes the magnitudes m = floor(sqrt(256 e)) of the three bins,
+12 bits each, and fits a parabola through them::
+
+    f = floor(128 |m+ - m-| / (2 (2 m0 - m+ - m-)))   with the sign of m+ - m-
+
+f is 0 when m+ = m- or when the denominator is not positive, and +-64 (half a
+bin) when the quotient reaches 1/2, which happens only when a neighbour is as
+strong as the winning bin. The roots take 12 steps of one bit, the quotient 7
+steps of a restoring divide, and both run beside the arithmetic above, so the
+fraction adds no time to the hand-off. ``dv/model/snf_model/fraction.py``
+holds the bit-exact model.
+
+A rectangular sum of S = ``acq_segments`` segments gives a main lobe 16/S bins
+wide, so the parabola is close to the lobe when S is small and flattens it as S
+grows. Without noise and for a carrier anywhere in its bin, the error of the
+word is at most 0.08 bin for M up to 768 and at most 0.25 bin at M = 1,024
+(``python3 dv/model/check_fraction.py --error``, test ``fraction_error``).
+A cell that is only partly filled behaves like a shorter sum, so its error is
+smaller. In a path run the engine leaves both neighbour energies at 0, so f =
+0.
 
 A candidate with d of 2\ :sup:`24` - 1 samples or more is dropped and the
 search resumes with its next round. The arithmetic takes 36 cycles.

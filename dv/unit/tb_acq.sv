@@ -420,6 +420,15 @@ module tb_acq;
       list[place].energy = ACQ_CELL_W'(best);
       list[place].location.offset = OFFSET_W'(o);
       list[place].location.bin = BIN_W'(bin);
+      // Neighbour bins of the best one, none in a path run
+      list[place].energy_below = '0;
+      list[place].energy_above = '0;
+      if (!path_run) begin
+        list[place].energy_below =
+            ACQ_CELL_W'(cell_at(group, o, wrap(longint'(bin) - 1, ACQ_BINS)));
+        list[place].energy_above =
+            ACQ_CELL_W'(cell_at(group, o, wrap(longint'(bin) + 1, ACQ_BINS)));
+      end
       // Flat when below 1.5 times the mean bin of its offset
       list[place].flat = 32 * longint'(best) < 3 * bin_sum;
     end
@@ -442,6 +451,10 @@ module tb_acq;
           best.energy = ACQ_CELL_W'(cell_at(group, o, near_bins[b]));
           best.location.offset = OFFSET_W'(o);
           best.location.bin = BIN_W'(near_bins[b]);
+          best.energy_below =
+              ACQ_CELL_W'(cell_at(group, o, wrap(longint'(near_bins[b]) - 1, ACQ_BINS)));
+          best.energy_above =
+              ACQ_CELL_W'(cell_at(group, o, wrap(longint'(near_bins[b]) + 1, ACQ_BINS)));
         end
       end
     end

@@ -932,7 +932,30 @@ module tb_dwell;
     p.location.offset = OFFSET_W'(offset);
     p.location.bin = BIN_W'(bin);
     p.flat = 1'b0;
+    p.energy_below = ACQ_CELL_W'($urandom_range(energy, 0));
+    p.energy_above = ACQ_CELL_W'($urandom_range(energy, 0));
     return p;
+  endfunction
+
+  // Carrier fraction in 1/128 bin, the spec's parabola through the bin magnitudes
+  function automatic longint magnitude(input longint energy);
+    longint m = longint'($sqrt(real'(energy * 256)));
+    while (m * m > energy * 256) m--;
+    while ((m + 1) * (m + 1) <= energy * 256) m++;
+    return m;
+  endfunction
+
+  function automatic longint carrier_fraction(input peak_t p);
+    longint below = magnitude(longint'(p.energy_below));
+    longint centre = magnitude(longint'(p.energy));
+    longint above = magnitude(longint'(p.energy_above));
+    longint num = above - below;
+    longint den = 2 * (2 * centre - above - below);
+    longint size = (num < 0) ? -num : num;
+    longint q;
+    if (den <= 0 || num == 0) return 0;
+    q = (2 * size >= den) ? 64 : (size * 128) / den;
+    return (num < 0) ? -q : q;
   endfunction
 
   // A flat cell fails level 1 when M is 128 or more
@@ -1061,7 +1084,8 @@ module tb_dwell;
     phase = (p_c + k) % period;
     bin = int'(r.peak[chosen].location.bin);
     if (bin >= 8) bin -= 16;
-    want_freq = (longint'(cfg.search_centre) + longint'(bin) * 64'h20_0000) & 64'hFFFF_FFFF;
+    want_freq = (longint'(cfg.search_centre) + longint'(bin) * 64'h20_0000 +
+                 carrier_fraction(r.peak[chosen]) * 64'h4000) & 64'hFFFF_FFFF;
 
     expect_true(jump.gen == 0 && jump.op == GEN_JUMP, "jump not on generator 0");
     expect_true(assign_entry.cmd.finger == 0, "hand-off finger is not 0");

@@ -1,0 +1,3 @@
+rtl/snf_pkg.sv
+rtl/snf_dwell_fraction.sv
+dv/unit/tb_dwell_fraction.sv
