@@ -488,12 +488,10 @@ All are shadow registers. A field's legal range is checked when you write
      - 2
      - ``TRIGGERED``
      - 0
-     - 16: 0, or 1 with ``LEVELS`` = 1
-     - 0 periodic search, 1 triggered search (long codes). A triggered
-       search hands off from level 1. Its verify runs would keep the fixed
-       reference (the first M chips of the preamble) and so test a code phase
-       N/2 chips past the candidate's, which matches only when N/2 is a
-       multiple of P.
+     -
+     - 0 periodic search, 1 triggered search (long codes). With ``LEVELS``
+       of 2 or more, every verify run loads the candidates' code phase from
+       the acquisition generator, so give each verify level one dwell.
    * -
      -
      - 3

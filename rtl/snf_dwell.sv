@@ -200,7 +200,6 @@ module snf_dwell
   logic                               search_done;
   logic                               verify_result;
   logic                               path_done;
-  logic                               streamed;
   logic           [              2:0] level_index;
   logic           [      LEVEL_W-1:0] last_level;
   logic                               main_symbol;
@@ -221,9 +220,6 @@ module snf_dwell
   assign level_index = verify_busy ? 3'(verify_level - LEVEL_W'(1)) : 3'd0;
   assign last_level = (i_cfg.acq_levels == '0) ? LEVEL_W'(1) : i_cfg.acq_levels;
   assign main_symbol = i_finger_status[main_r].chip_valid && i_finger_status[main_r].sym_start;
-
-  // Run search rounds as a stream, except in triggered mode with verification
-  assign streamed = !i_cfg.triggered || (last_level == LEVEL_W'(1));
 
   // Sort the results by run mode
   assign search_done = i_acq_result.done && (i_acq_result.mode == ACQ_RUN_SEARCH);
@@ -262,7 +258,7 @@ module snf_dwell
           acq_load = runs_idle && !gen_valid_r;
           acq_cmd.mode = ACQ_RUN_SEARCH;
           acq_cmd.dwells = i_cfg.level[0].dwells;
-          acq_cmd.stream = streamed;
+          acq_cmd.stream = 1'b1;
           acq_cmd.new_round = !first_run_r;
           if (fence_busy) acq_load = 1'b0;
           if (fence_r == FENCE_READY) begin
@@ -405,7 +401,6 @@ module snf_dwell
       .i_index       (i_index),
       .i_acq_epoch   (i_code[GEN_ACQ].epoch),
       .i_start       (verify_start),
-      .i_streamed    (streamed),
       .i_pass        (detect_pass),
       .i_release     (go_release),
       .o_busy        (verify_busy),
@@ -416,7 +411,6 @@ module snf_dwell
       .i_search_done (search_done),
       .i_verify_done (verify_result),
       .o_take        (verify_take),
-      .i_acq_ready   (i_acq_cmd_ready),
       .i_runs_waiting(runs_waiting),
       .i_runs_idle   (runs_idle),
       .i_runs_open   (runs_open),
@@ -625,17 +619,17 @@ module snf_dwell
             if (detect_done) begin
               if (detect_pass == '0) begin
                 // Let the stream run on unless a configuration waits for a boundary
-                if (streamed && !i_cfg_pending) begin
+                if (!i_cfg_pending) begin
                   step_r <= STEP_WAIT;
                 end else begin
-                  abort_req_r      <= streamed;
-                  first_run_r      <= streamed;
+                  abort_req_r      <= 1'b1;
+                  first_run_r      <= 1'b1;
                   step_r           <= STEP_SETTLE;
                   settle_r         <= SETTLE_W'(CFG_SETTLE - 1);
                   event_r.boundary <= 1'b1;
                 end
               end else if (last_level == LEVEL_W'(1)) begin
-                abort_req_r     <= streamed;
+                abort_req_r     <= 1'b1;
                 state_r         <= CH_HANDOFF;
                 step_r          <= STEP_HANDOFF_CALC;
                 chosen_r        <= detect_best;

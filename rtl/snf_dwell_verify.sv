@@ -2,9 +2,7 @@
 
 module snf_dwell_verify
   import snf_pkg::*;
-#(
-    localparam int GAP_W = 16
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -15,7 +13,6 @@ module snf_dwell_verify
 
     // Sequencing from the channel state machine
     input  logic                 i_start,
-    input  logic                 i_streamed,
     input  logic [NUM_PEAKS-1:0] i_pass,
     input  logic                 i_release,
     output logic                 o_busy,
@@ -32,7 +29,6 @@ module snf_dwell_verify
     output logic        o_take,
 
     // Acquisition slot
-    input  logic     i_acq_ready,
     input  logic     i_runs_waiting,
     input  logic     i_runs_idle,
     input  logic     i_runs_open,
@@ -53,16 +49,13 @@ module snf_dwell_verify
     input  logic [NUM_PEAKS-1:0] i_detect_pass
 );
 
-  localparam int SHORT_START = 16;
   // Cycles for the placement to compare its start with the index
   localparam int COMPARE_CYCLES = 3;
+  localparam int MOVE_CHIPS = 1;
 
   typedef enum logic [3:0] {
     STEP_IDLE,
     STEP_QUEUE,
-    STEP_END,
-    STEP_GAP,
-    STEP_RUN,
     STEP_WAIT,
     STEP_DETECT,
     STEP_PLACE,
@@ -92,9 +85,6 @@ module snf_dwell_verify
   logic     [CODE_PHASE_W-1:0] aim_slew;
   logic     [     INDEX_W-1:0] aim_start_index;
   logic                        aim_in_time;
-  logic     [       GAP_W-1:0] run_end_r;
-  logic     [       GAP_W-1:0] target_r        [NUM_PEAKS];
-  logic     [       GAP_W-1:0] shift           [NUM_PEAKS];
   logic     [     LEVEL_W-1:0] last_level;
   logic     [             2:0] level_index;
   logic                        acq_load;
@@ -102,23 +92,19 @@ module snf_dwell_verify
   logic                        gen_load;
   gen_cmd_t                    gen_cmd;
   logic                        take;
+  logic                        move_r;
+  logic     [CODE_PHASE_W-1:0] slew;
 
   assign last_level = (i_cfg.acq_levels == '0) ? LEVEL_W'(1) : i_cfg.acq_levels;
   assign level_index = 3'(level_r - LEVEL_W'(1));
   assign take = (step_r == STEP_WAIT) && i_verify_done && !own_stale_r;
+  assign slew = move_r ? CODE_PHASE_W'(MOVE_CHIPS) : aim_slew;
 
   // End with the last level passed, every candidate failed, or no room to place a run
   assign passed = (step_r == STEP_DETECT) && i_detect_done && (i_detect_pass != '0) &&
       (level_r >= last_level);
   assign finish = !i_release && (passed || ((step_r == STEP_DETECT) && i_detect_done &&
       (i_detect_pass == '0)) || ((step_r == STEP_AIM) && aim_done && !aim_ok));
-
-  // Offset of every candidate in a verify run that starts now
-  always_comb begin
-    for (int i = 0; i < NUM_PEAKS; i++) begin
-      shift[i] = target_r[i] - i_index[GAP_W-1:0];
-    end
-  end
 
   // Place a run that loads its reference on the first chip of the candidates' result
   snf_dwell_aim u_aim (
@@ -152,7 +138,7 @@ module snf_dwell_verify
       case (step_r)
         STEP_IDLE: begin
           // Queue level 2 in the cycle of the verdict, since the engine's queue closes early
-          acq_load = i_start && i_streamed && !i_runs_waiting;
+          acq_load = i_start && !i_cfg.triggered && !i_runs_waiting;
           acq_cmd.mode = ACQ_RUN_VERIFY;
           acq_cmd.dwells = i_cfg.level[1].dwells;
           acq_cmd.verify_mask = i_pass;
@@ -167,17 +153,6 @@ module snf_dwell_verify
           acq_cmd.verify_mask = mask_r;
           acq_cmd.verify_location = cell_r;
         end
-        STEP_RUN: begin
-          // Present a verify run only while the engine is ready, so the gap read now holds
-          acq_load = i_runs_idle && !i_gen_busy && i_acq_ready;
-          acq_cmd.mode = ACQ_RUN_VERIFY;
-          acq_cmd.dwells = i_cfg.level[level_index].dwells;
-          for (int i = 0; i < NUM_PEAKS; i++) begin
-            acq_cmd.verify_mask[i] = mask_r[i] && shift[i][GAP_W-1:OFFSET_W] == '0;
-            acq_cmd.verify_location[i].offset = shift[i][OFFSET_W-1:0];
-            acq_cmd.verify_location[i].bin = cell_r[i].bin;
-          end
-        end
         STEP_WAIT: begin
           // Queue the next level behind the running one with the same locations
           acq_load = !i_cfg.triggered && (level_r < last_level) && !next_sent_r && !own_stale_r &&
@@ -191,7 +166,7 @@ module snf_dwell_verify
           gen_load     = !i_gen_busy;
           gen_cmd.op   = GEN_SLEW;
           gen_cmd.gen  = GEN_W'(GEN_ACQ);
-          gen_cmd.slew = (CODE_PHASE_W + 1)'(aim_slew);
+          gen_cmd.slew = (CODE_PHASE_W + 1)'(slew);
         end
         STEP_TIMED: begin
           acq_load = aim_in_time && !i_runs_waiting;
@@ -222,8 +197,7 @@ module snf_dwell_verify
       abort_r        <= 1'b0;
       detect_start_r <= 1'b0;
       aim_start_r    <= 1'b0;
-      run_end_r      <= '0;
-      target_r       <= '{default: '0};
+      move_r         <= 1'b0;
     end else begin
       abort_r        <= 1'b0;
       detect_start_r <= 1'b0;
@@ -240,16 +214,20 @@ module snf_dwell_verify
       if (i_release) begin
         step_r  <= STEP_IDLE;
         level_r <= LEVEL_W'(1);
+        move_r  <= 1'b0;
       end else begin
         case (step_r)
           STEP_IDLE: begin
             if (i_start) begin
-              level_r   <= LEVEL_W'(2);
-              mask_r    <= i_pass;
-              run_end_r <= i_result.dwell_start[GAP_W-1:0] + GAP_W'(i_cfg.acq_window);
+              level_r <= LEVEL_W'(2);
+              mask_r  <= i_pass;
               for (int i = 0; i < NUM_PEAKS; i++) cell_r[i] <= i_result.peak[i].location;
-              if (!i_streamed) begin
-                step_r <= STEP_END;
+              // A fixed reference never meets the candidate again, so stop the stream and place
+              // a run that loads the candidate's code phase
+              if (i_cfg.triggered) begin
+                abort_r <= 1'b1;
+                move_r  <= 1'b1;
+                step_r  <= STEP_PLACE;
               end else begin
                 step_r <= acq_load ? STEP_WAIT : STEP_QUEUE;
               end
@@ -257,20 +235,6 @@ module snf_dwell_verify
           end
 
           STEP_QUEUE: begin
-            if (acq_load) step_r <= STEP_WAIT;
-          end
-
-          STEP_END: begin
-            run_end_r <= run_end_r - GAP_W'(SHORT_START);
-            step_r    <= STEP_GAP;
-          end
-
-          STEP_GAP: begin
-            for (int i = 0; i < NUM_PEAKS; i++) target_r[i] <= run_end_r + GAP_W'(cell_r[i].offset);
-            step_r <= STEP_RUN;
-          end
-
-          STEP_RUN: begin
             if (acq_load) step_r <= STEP_WAIT;
           end
 
@@ -293,17 +257,15 @@ module snf_dwell_verify
                 step_r  <= STEP_IDLE;
                 level_r <= LEVEL_W'(1);
               end else begin
-                level_r   <= level_r + 1'b1;
-                mask_r    <= i_detect_pass;
-                run_end_r <= i_result.dwell_start[GAP_W-1:0] + GAP_W'(i_cfg.acq_window);
+                level_r <= level_r + 1'b1;
+                mask_r  <= i_detect_pass;
                 for (int i = 0; i < NUM_PEAKS; i++) cell_r[i] <= i_result.peak[i].location;
                 next_sent_r <= 1'b0;
-                if (i_cfg.triggered) begin
-                  step_r <= STEP_END;
-                end else if (next_sent_r && !next_stale_r) begin
+                if (next_sent_r && !next_stale_r) begin
                   step_r <= STEP_WAIT;
                 end else begin
                   abort_r <= 1'b1;
+                  move_r  <= i_cfg.triggered;
                   step_r  <= STEP_PLACE;
                 end
               end
@@ -312,9 +274,15 @@ module snf_dwell_verify
 
           STEP_PLACE: begin
             // Place a verify run that loads its reference so every candidate keeps its offset
+            // In triggered mode the generator is moved by one chip first, because the engine
+            // keeps a held reference when the generator has not moved since its last load.
             if (i_runs_idle && !i_gen_busy) begin
-              aim_start_r <= 1'b1;
-              step_r      <= STEP_AIM;
+              if (move_r) begin
+                step_r <= STEP_SLEW;
+              end else begin
+                aim_start_r <= 1'b1;
+                step_r      <= STEP_AIM;
+              end
             end
           end
 
@@ -339,14 +307,15 @@ module snf_dwell_verify
           STEP_SLEW_WAIT: begin
             // Wait out the slew at two chips per cycle, since a chip request would overtake it
             if (i_gen_accept) begin
-              count_r <= CODE_PHASE_W'((aim_slew + 1'b1) >> 1) + CODE_PHASE_W'(COMPARE_CYCLES);
+              count_r <= CODE_PHASE_W'((slew + 1'b1) >> 1) + CODE_PHASE_W'(COMPARE_CYCLES);
               step_r  <= STEP_SLEWING;
             end
           end
 
           STEP_SLEWING: begin
             if (count_r == '0) begin
-              step_r <= STEP_TIMED;
+              move_r <= 1'b0;
+              step_r <= move_r ? STEP_PLACE : STEP_TIMED;
             end else begin
               count_r <= count_r - 1'b1;
             end
@@ -399,12 +368,10 @@ module snf_dwell_verify
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> step_r == STEP_IDLE)
   else $error("snf_dwell_verify: start while busy");
 
-  // The gap is read one cycle before acceptance, which holds only while ready stays high
-  a_verify_taken_at_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      step_r == STEP_RUN && acq_load && !i_release
-  ) |-> i_acq_ready)
-  else $error("snf_dwell_verify: verify command not accepted when presented, its gap is stale");
+  a_no_triggered_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      acq_load && i_cfg.triggered |-> step_r == STEP_TIMED)
+  else $error("snf_dwell_verify: verify queued behind a triggered run");
 
   a_next_behind_own :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -157,7 +157,6 @@ module snf_regs
     if (8'(cfg.uw_max_err) > uw_bits) return CFG_ERR_UW_MAX_ERR;
     if (cfg.lock_dwell == '0) return CFG_ERR_LOCK_DWELL;
     if (cfg.agc_shift < 2) return CFG_ERR_AGC_SHIFT;
-    if (cfg.triggered && cfg.acq_levels != LEVEL_W'(1)) return CFG_ERR_TRIGGERED;
     return CFG_ERR_NONE;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

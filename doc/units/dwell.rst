@@ -194,14 +194,9 @@ has no Doppler resolution and every cell is flat. The verify levels do not
 test the flag, because their runs start after the round that found the
 candidate.
 
-In triggered mode with L of 2 or more, the engine cannot queue a verify run,
-so the search runs one round at a time. The legality rules reject this
-setting (rule 16), because the fixed reference lets a verify run find the
-candidate again only when N/2 is a multiple of P, so only the unit bench
-reaches it. Each run has ``stream`` = 0, the first
-after an entry to SEARCH has ``new_round`` = 0 and every later one
-``new_round`` = 1, and a round with no pass pulses ``o_event.boundary`` before
-the next run is presented.
+Triggered mode searches with the same stream. Its rounds keep the fixed
+reference, the first M chips of the preamble, so each round tests the next N
+samples for the start of a burst.
 
 Verification
 ------------
@@ -242,14 +237,18 @@ is presented 3 cycles after the slew has finished, and only while S is still
 at least 584 samples ahead of ``i_index``. Otherwise the placement starts
 again.
 
-In triggered mode the verify run is presented from idle with the held
-reference and the short start, in a cycle where ``i_acq_cmd_ready`` is high,
-so that the engine takes it in the next cycle. With e = ``dwell_start`` + N of
-the last run, the gap is G = ``i_index`` + 16 - e, and G is subtracted from
-every offset. A candidate whose offset is below G is cleared from
-``verify_mask`` and fails its verify run. ``a_verify_taken_at_once`` checks
-that the engine takes the command in the next cycle, so G is at most one
-sample short, which the capture window of one offset either side absorbs.
+In triggered mode the engine queues no verify run, and a fixed reference
+would not meet the candidate again, because a long code shows the first M
+chips of the preamble once per burst. Every level is therefore placed from
+idle as above. Level 2 aborts the stream. Before each placement channel
+control slews ``GEN_ACQ`` by one chip, so that the engine finds the generator
+moved and loads the reference at the candidates' code phase instead of
+reusing the one it holds. Within a run the reference stays fixed, so the
+hypothesis of an offset moves by N/2 chips from one dwell to the next and a
+verify level finds its candidates only with one dwell (K\ :sub:`l` = 1 for l
+of 2 or more). A level-2 hand-off in triggered mode comes about 576 samples
+of long start plus one dwell later than in periodic mode, and the triggered
+formula of the interface specification counts L = 1 only.
 
 Preamble length
 ---------------
@@ -747,7 +746,7 @@ Configuration
    * - ``acq_window``, ``acq_segments``, ``code_period``
      - N, M and P of the detection, placement and hand-off arithmetic
    * - ``triggered``
-     - One search run at a time and verification from idle when L > 1
+     - Fixed reference, and every verify level placed from idle
    * - ``sf``
      - Symbol boundary and number of symbols of a path run, with M and N
    * - ``search_centre``
@@ -783,8 +782,8 @@ Assertions
      - A chosen candidate exists whenever one passed
    * - ``a_main_assigned``, ``a_main_kept``
      - The main finger is assigned while tracking
-   * - ``a_verify_taken_at_once``
-     - A triggered verify run is taken in the cycle after it is presented
+   * - ``a_no_triggered_queue``
+     - In triggered mode a verify run is presented only when placed
    * - ``a_next_behind_own``
      - No level is queued past level L
    * - ``a_one_slot_user``, ``a_verify_forwarded``
@@ -867,8 +866,9 @@ slack limit of a path slew, which are design values only.
        end of level 2, both aborted and placed again with a start index, at
        P = 1,023 with M = 1,024 and at P = 127 with M = 128
    * - ``dwell_triggered``
-     - Triggered mode with two levels: one run at a time, and the verify run
-       moved by the gap
+     - Triggered mode with three levels: the stream is aborted, and levels 2
+       and 3 are placed from idle on the candidates' offsets, each after a
+       one-chip move of ``GEN_ACQ``
    * - ``dwell_flat``
      - At M = 128, a round whose only pass is flat must leave the stream
        running, and in the next round a sharp peak must be handed off ahead

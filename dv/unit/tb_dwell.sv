@@ -299,7 +299,7 @@ module tb_dwell;
                   ));
       expect_true(slew_busy[GEN_ACQ] == 0, "verify presented before the slew finished");
     end else if (c.mode == ACQ_RUN_SEARCH) begin
-      expect_true(c.stream == (!cfg.triggered || cfg.acq_levels <= 1), "search run stream flag");
+      expect_true(c.stream, "search run stream flag");
       check_fence(c);
     end
   endtask
@@ -1247,16 +1247,6 @@ module tb_dwell;
 
   // A verify location is the previous one less the gap, or one sample later because channel
   // control reads the index one cycle before the engine takes the command
-  function automatic bit verify_moved(input int run, input int previous,
-                                      input logic [NUM_PEAKS-1:0] mask, input int i);
-    longint want = longint'(previous) - acq_log_gap[run];
-    longint got = longint'(acq_log[run].verify_location[i].offset);
-    if (!mask[i]) return 1'b1;
-    if (want < -1) return !acq_log[run].verify_mask[i];
-    if (want == -1 && !acq_log[run].verify_mask[i]) return 1'b1;
-    return acq_log[run].verify_mask[i] && (got == want || got == want + 1);
-  endfunction
-
   task automatic case_tree3();
     plan_t p;
     int true_index, false_index;
@@ -1794,15 +1784,18 @@ module tb_dwell;
     end_burst_checked("complete");
   endtask
 
-  // Triggered mode verifies from idle with the held reference and the gap rule
+  // Triggered mode stops the stream and places every level on the candidates' code phase
   task automatic case_triggered();
     plan_t p;
     int previous;
+    int moves = 0;
+    longint first_verify = -1;
     longint noise = 1_000_000;
     cfg.triggered = 1'b1;
-    cfg.acq_levels = LEVEL_W'(2);
+    cfg.acq_levels = LEVEL_W'(3);
     cfg.level[0].dwells = ACQ_DWELLS_W'(1);
     cfg.level[1].dwells = ACQ_DWELLS_W'(1);
+    cfg.level[2].dwells = ACQ_DWELLS_W'(1);
     plan_q.push_back(make_plan(noise, 250, 0));
     p = make_plan(noise, 250, 0);
     for (int i = 0; i < NUM_PEAKS; i++) p.result.peak[i] = make_peak(0, 0, 0, 0);
@@ -1810,28 +1803,58 @@ module tb_dwell;
     p.result.peak[4] = make_peak(1, edge_energy(cfg.level[0].thresh, noise, 1, 5), 20, 7);
     plan_q.push_back(p);
     p = make_plan(noise, 250, 0);
-    p.result.peak[1] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 1, 5), 150, 2);
+    for (int i = 0; i < NUM_PEAKS; i++) p.result.peak[i] = make_peak(0, 0, 0, 0);
+    p.result.peak[1] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 1, 5), 201, 2);
+    p.result.peak[4] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 1, 5), 21, 7);
+    verify_plan_q.push_back(p);
+    p = make_plan(noise, 250, 0);
+    for (int i = 0; i < NUM_PEAKS; i++) p.result.peak[i] = make_peak(0, 0, 0, 0);
+    p.result.peak[4] = make_peak(1, edge_energy(cfg.level[2].thresh, noise, 1, 5), 22, 7);
     verify_plan_q.push_back(p);
     previous = handoff_count;
     @(negedge clk);
     ctrl.enable <= 1'b1;
-    wait_handoff(previous, 40000);
+    wait_handoff(previous, 80000);
     expect_true(acq_log.size() == 3, $sformatf("%0d runs, expected 3", acq_log.size()));
+    expect_true(acq_aborts >= 1, "the triggered stream was not aborted for verification");
     if (acq_log.size() == 3) begin
-      expect_true(acq_log[0].mode == ACQ_RUN_SEARCH && !acq_log[0].stream && !acq_log[0].new_round,
-                  "run 0: one triggered search");
-      expect_true(acq_log[1].mode == ACQ_RUN_SEARCH && !acq_log[1].stream && acq_log[1].new_round,
-                  "run 1: the next triggered search from idle");
-      expect_true(acq_log[2].mode == ACQ_RUN_VERIFY && !acq_log[2].timed && verify_moved(
-                  2, 200, 8'b0001_0010, 1) && verify_moved(2, 20, 8'b0001_0010, 4), $sformatf(
-                  "run 2: verify at %0d and %0d, mask %b, gap %0d",
-                  acq_log[2].verify_location[1].offset,
-                  acq_log[2].verify_location[4].offset,
-                  acq_log[2].verify_mask,
-                  acq_log_gap[2]
-                  ));
+      first_verify = acq_log_cycle[1];
+      expect_true(acq_log[0].mode == ACQ_RUN_SEARCH && acq_log[0].stream && !acq_log[0].new_round,
+                  "run 0: one triggered stream");
+      expect_true(
+          acq_log[1].mode == ACQ_RUN_VERIFY && acq_log[1].timed &&
+                  acq_log[1].verify_mask == 8'b0001_0010 &&
+                  acq_log[1].verify_location[1].offset == 200 &&
+                  acq_log[1].verify_location[4].offset == 20,
+          $sformatf(
+          "run 1: level 2 at %0d and %0d, mask %b, timed %0d",
+          acq_log[1].verify_location[1].offset,
+          acq_log[1].verify_location[4].offset,
+          acq_log[1].verify_mask,
+          acq_log[1].timed
+          ));
+      expect_true(
+          acq_log[2].mode == ACQ_RUN_VERIFY && acq_log[2].timed &&
+                  acq_log[2].verify_mask == 8'b0001_0010 &&
+                  acq_log[2].verify_location[1].offset == 201 &&
+                  acq_log[2].verify_location[4].offset == 21,
+          $sformatf(
+          "run 2: level 3 at %0d and %0d, mask %b, timed %0d",
+          acq_log[2].verify_location[1].offset,
+          acq_log[2].verify_location[4].offset,
+          acq_log[2].verify_mask,
+          acq_log[2].timed
+          ));
     end
-    check_handoff(handoff_result(), 1);
+    // Count the one-chip moves of the acquisition generator ahead of each placement
+    foreach (gen_log[i]) begin
+      if (gen_log[i].op == GEN_SLEW && gen_log[i].gen == GEN_W'(GEN_ACQ) &&
+          gen_log[i].slew == (CODE_PHASE_W + 1)'(1) && first_verify >= 0 &&
+          gen_log_cycle[i] < acq_log_cycle[2])
+        moves++;
+    end
+    expect_true(moves == 2, $sformatf("%0d one-chip moves before the two placements", moves));
+    check_handoff(handoff_result(), 4);
     pulse_burst("start");
     end_burst_checked("complete");
   endtask

@@ -850,7 +850,7 @@ module tb_regs;
       '{1'b1, REG_ACQ_SCALE, 32'h0000_0908, 6, "levels 9"},
       '{1'b1, REG_ACQ_SCALE, 32'h0000_0808, 0, "levels 8"},
       '{1'b0, REG_ACQ_SCALE, 32'h0000_0208, 0, ""},
-      '{1'b1, REG_MODE, 32'h4, 16, "triggered search with L 2"},
+      '{1'b1, REG_MODE, 32'h4, 0, "triggered search with L 2"},
       '{1'b1, REG_MODE, 32'h0, 0, "periodic search with L 2"},
       '{1'b1, REG_LEVEL_BASE + 12'h4, 32'h0800_0000, 7, "level 2 dwells 0, L 2"},
       '{1'b1, REG_LEVEL_BASE + 12'h4, 32'h0800_0201, 7, "level 2 dwells 513, L 2"},
