@@ -48,10 +48,14 @@ module snf_dwell
   localparam int SLACK_W = 16;
   localparam int CFG_SETTLE = 2;
   localparam int SETTLE_W = 2;
-  // Cover the arithmetic, the 128-cycle jump and the arm at one sample per cycle
-  localparam int HANDOFF_LEAD = 192;
+  // Cover the arithmetic, the 128-cycle jump and the arm, in cycles
+  localparam int HANDOFF_CYCLES = 192;
+  localparam int ARM_CYCLES = 136;
   localparam int PATH_LEAD = 1024;
+  localparam int PATH_ARM = 136;
   localparam int JUMP_CYCLES = 128;
+  localparam int RATE_WINDOW = 64;
+  localparam int RATE_SHIFT = $clog2(RATE_WINDOW);
   localparam int GUARD_W = $clog2(JUMP_CYCLES + 2);
   localparam int REACQ_COUNT_W = 16;
   localparam logic [PHASE_W-1:0] NOMINAL_FREQ = 32'h8000_0000;
@@ -184,6 +188,17 @@ module snf_dwell
   logic           [      INDEX_W-1:0] fence_index;
   logic                               fence_busy;
 
+  // Sample rate
+  logic           [   RATE_SHIFT-1:0] window_r;
+  logic           [     RATE_SHIFT:0] count_r;
+  logic           [     RATE_SHIFT:0] rate_r;
+  logic           [     RATE_SHIFT:0] rate_prev_r;
+  logic                               index_bit_r;
+  logic                               sample_seen;
+  logic           [     RATE_SHIFT:0] pace;
+  logic           [      SLACK_W-1:0] lead_r;
+  logic           [      SLACK_W-1:0] arm_r;
+
   // Status summaries
   logic           [  NUM_FINGERS-1:0] finger_locked;
   logic                               any_locked;
@@ -281,6 +296,37 @@ module snf_dwell
   end
 
   assign acq_abort = abort_req_r || verify_abort || go_release;
+
+  // Count the samples of every 64-cycle window
+  // The lead and the arming need of the hand-off are cycle budgets, so they scale with the faster
+  // of the last two windows plus one sample. This assumes a steady sample strobe.
+  assign sample_seen = i_index[0] != index_bit_r;
+  assign pace = (rate_r > rate_prev_r) ? rate_r : rate_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_r    <= '0;
+      count_r     <= '0;
+      rate_r      <= (RATE_SHIFT + 1)'(RATE_WINDOW);
+      rate_prev_r <= (RATE_SHIFT + 1)'(RATE_WINDOW);
+      index_bit_r <= 1'b0;
+    end else begin
+      index_bit_r <= i_index[0];
+      window_r    <= window_r + 1'b1;
+      if (window_r == '1) begin
+        rate_prev_r <= rate_r;
+        rate_r      <= (count_r == (RATE_SHIFT + 1)'(RATE_WINDOW)) ? count_r : count_r + 1'b1;
+        count_r     <= (RATE_SHIFT + 1)'(sample_seen);
+      end else begin
+        count_r <= count_r + (RATE_SHIFT + 1)'(sample_seen);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lead_r <= SLACK_W'((HANDOFF_CYCLES * pace) >> RATE_SHIFT);
+    arm_r  <= SLACK_W'((ARM_CYCLES * pace + RATE_WINDOW - 1) >> RATE_SHIFT);
+  end
 
   // Fence off max(2M, 640) samples after a burst end
   assign fence_segments = (i_cfg.acq_segments < FENCE_SEGMENTS_MIN) ?
@@ -380,7 +426,8 @@ module snf_dwell
       .i_energy_below(result_r.peak[chosen].energy_below),
       .i_energy      (result_r.peak[chosen].energy),
       .i_energy_above(result_r.peak[chosen].energy_above),
-      .i_lead        (path_busy ? SLACK_W'(PATH_LEAD) : SLACK_W'(HANDOFF_LEAD)),
+      .i_lead        (path_busy ? SLACK_W'(PATH_LEAD) : lead_r),
+      .i_arm         (path_busy ? SLACK_W'(PATH_ARM) : arm_r),
       .i_index       (i_index),
       .i_segments    (i_cfg.acq_segments),
       .i_period      (i_cfg.code_period),

@@ -18,6 +18,7 @@ module snf_dwell_handoff
     input logic [  ACQ_CELL_W-1:0] i_energy,
     input logic [  ACQ_CELL_W-1:0] i_energy_above,
     input logic [     SLACK_W-1:0] i_lead,
+    input logic [     SLACK_W-1:0] i_arm,
     input logic [     INDEX_W-1:0] i_index,
 
     // Configuration
@@ -42,8 +43,6 @@ module snf_dwell_handoff
   localparam int REDUCE_STEPS = WIDE_W;
   localparam int SHIFT_W = WIDE_W + REDUCE_STEPS - 1;
   localparam int K_W = CODE_PHASE_W;
-  // Samples a finger needs between its assignment and its first chip
-  localparam int ARM_MIN = 136;
   localparam int FRACTION_BITS = 7;
   localparam int FRACTION_SHIFT = 21 - FRACTION_BITS;
 
@@ -68,6 +67,8 @@ module snf_dwell_handoff
   logic                             index_bit_r;
   logic  [               SLACK_W:0] slack_left_r;
   logic  [               SLACK_W:0] arm_need_r;
+  logic  [             SLACK_W-1:0] lead_r;
+  logic  [             SLACK_W-1:0] arm_r;
   logic  [                HALF_W:0] gap_low_r;
   logic  [              HALF_W-1:0] gap_high_r;
   logic  [                 K_W-1:0] k_r;
@@ -122,7 +123,7 @@ module snf_dwell_handoff
   assign gap_zero = (gap_high_r == '0) && (gap_low_r[HALF_W-1:0] == '0);
   assign gap_small = (gap_high_r == '0) && (gap_low_r[HALF_W-1:0] != '1);
   assign gap_plus_one = {1'b0, gap_low_r[HALF_W-1:0]} + (HALF_W + 1)'(1);
-  assign slack_far = {1'b0, ~gap_low_r[HALF_W-1:0]} + (HALF_W + 1)'(i_lead) + (HALF_W + 1)'(1);
+  assign slack_far = {1'b0, ~gap_low_r[HALF_W-1:0]} + (HALF_W + 1)'(lead_r) + (HALF_W + 1)'(1);
 
   // Chip centre s_c, index plus lead, and start index s_c + 2k, each in two halves
   snf_dwell_add u_centre_add (
@@ -141,7 +142,7 @@ module snf_dwell_handoff
       .i_low  (step_r == STEP_ADD_LOW),
       .i_high (step_r == STEP_ADD_HIGH),
       .i_a    (index_r),
-      .i_b    (INDEX_W'(i_lead)),
+      .i_b    (INDEX_W'(lead_r)),
       .o_sum  (ahead)
   );
 
@@ -198,6 +199,8 @@ module snf_dwell_handoff
     case (step_r)
       STEP_IDLE: begin
         index_r <= i_index;
+        lead_r  <= i_lead;
+        arm_r   <= i_arm;
       end
       STEP_ADD_LOW: begin
         wide_r <= WIDE_W'(i_ref_phase) + WIDE_W'(span_minus_one);
@@ -214,7 +217,7 @@ module snf_dwell_handoff
         // k = ceil(d / 2) when d > 0, else 0 and the slack is lead - d
         if (gap_zero) begin
           k_r     <= '0;
-          slack_r <= i_lead;
+          slack_r <= lead_r;
         end else if (gap_negative) begin
           k_r <= '0;
           if (gap_high_r != '1 || slack_far[HALF_W:SLACK_W] != '0) begin
@@ -224,7 +227,7 @@ module snf_dwell_handoff
           end
         end else begin
           k_r     <= gap_plus_one[K_W:1];
-          slack_r <= i_lead + SLACK_W'(gap_low_r[0]);
+          slack_r <= lead_r + SLACK_W'(gap_low_r[0]);
         end
       end
       STEP_TARGET_LOW: begin
@@ -276,7 +279,7 @@ module snf_dwell_handoff
   // The slack is registered, so one more sample than the limit is kept in hand
   always_ff @(posedge i_clk) begin
     slack_left_r <= {1'b0, slack_r} - {1'b0, elapsed_r};
-    arm_need_r   <= (SLACK_W + 1)'(ARM_MIN + 3);
+    arm_need_r   <= (SLACK_W + 1)'(arm_r) + (SLACK_W + 1)'(3);
   end
 
   assign o_slack_ok   = !slack_left_r[SLACK_W] && (slack_left_r >= arm_need_r);

@@ -291,7 +291,8 @@ x ``acq_segments`` and P = ``code_period``, the chip of code phase p\ :sub:`c`
 ``R.dwell_start`` + o. Channel control reads ``i_index`` when the arithmetic
 starts and takes
 
-* d = index + 192 - s\ :sub:`c` (modulo 2\ :sup:`48`, as a signed value),
+* d = index + A - s\ :sub:`c` (modulo 2\ :sup:`48`, as a signed value), with
+  the lead A below,
 * k = ceil(d/2) for d > 0, else k = 0,
 * start index s\ :sub:`t` = s\ :sub:`c` + 2k,
 * jump phase (p\ :sub:`c` + k) mod P,
@@ -327,17 +328,25 @@ smaller. In a path run the engine leaves both neighbour energies at 0, so f =
 A candidate with d of 2\ :sup:`24` - 1 samples or more is dropped and the
 search resumes with its next round. The arithmetic takes 36 cycles.
 
+The lead A and the arming need B are budgets of 192 and 136 cycles, turned
+into samples at the measured sample rate. Channel control counts the samples
+of every window of 64 cycles, takes r as the larger count of the last two
+windows plus one (at most 64), and sets A = floor(192 r/64) and B =
+ceil(136 r/64). At one sample per cycle A = 192 and B = 136 samples, and at
+one sample every other cycle A = 99 and B = 71. The rule assumes a steady
+sample strobe, which the sample port provides. A path run uses A = 1,024 and
+B = 136 whatever the rate.
+
 The jump (``GEN_JUMP`` of generator 0) is then presented. Channel control
 counts the samples that pass after the arithmetic read ``i_index`` and keeps
 the remaining slack to s\ :sub:`t` in a register. When the jump is accepted
-with less than 139 samples of slack in that register, channel control waits
+with less than B + 3 samples of slack in that register, channel control waits
 129 cycles for that jump to finish, then computes the hand-off again with the
-current index and a second jump follows. Finger 0 therefore
-never starts less than 136 samples after its assignment, and its generator
-has finished the jump (at most 128 cycles) before the first strobe.
-The lead of 192 samples is the shortest that leaves this slack at one sample
-per cycle. A longer lead would start the finger past the end of a short
-preamble (see Preamble length in the interface specification).
+current index and a second jump follows. Finger 0 therefore never starts less
+than B samples after its assignment, and its generator has finished the jump
+(at most 128 cycles) before the first strobe. A is the shortest lead that
+leaves this slack, and a longer one would start the finger past the end of a
+short preamble (see Preamble length in the interface specification).
 Otherwise the following commands come in consecutive cycles:
 
 #. finger 0 assigned with ``start_index`` = s\ :sub:`t`, ``nco_phase`` = 0,
@@ -842,7 +851,9 @@ slack limit of a path slew, which are design values only.
    * - ``dwell_level1_wrap``
      - The same with the sample index crossing 2\ :sup:`48`
    * - ``dwell_level1_half``
-     - The level-1 hand-offs with the sample index moving every second cycle
+     - The level-1 hand-offs with the sample index moving every second cycle,
+       where the start index must lie at most A + 2 = 101 samples ahead at the
+       assignment and at least 68
    * - ``dwell_tree3``
      - Three levels: a false alarm dies at level 2, the search restarts with
        a new stream, then a true candidate passes all levels. Levels 2 and 3

@@ -5,8 +5,8 @@ module tb_dwell;
 
   localparam int GUARD_CYCLES = 4;
   localparam int REACQ_EVENT_DELAY = 2;
-  localparam int ARM_MIN = 136;
-  localparam int HANDOFF_LEAD = 192;
+  localparam int ARM_CYCLES = 136;
+  localparam int HANDOFF_CYCLES = 192;
   localparam int HANDOFF_JUMP_DELAY = 52;
   localparam int JUMP_MAX = 128;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
@@ -120,6 +120,16 @@ module tb_dwell;
     if (!rst_n) index <= INDEX_W'(index_start);
     else if (cyc % index_every == 0 && $urandom_range(99) < index_rate) index <= index + 1'b1;
   end
+
+  // Hand-off lead and arming need in samples, cycle budgets at the steady index rate
+  function automatic longint arm_min();
+    return (ARM_CYCLES + index_every - 1) / index_every;
+  endfunction
+
+  function automatic longint handoff_lead();
+    longint pace = (index_every > 1) ? 64 / index_every + 1 : 64;
+    return (HANDOFF_CYCLES * pace) / 64;
+  endfunction
 
   // Acquisition engine model
   typedef struct {
@@ -712,12 +722,12 @@ module tb_dwell;
         finger_next[finger_cmd.finger]   = longint'(finger_cmd.start_index);
         finger_first[finger_cmd.finger]  = -1;
         expect_true(
-            ((longint'(finger_cmd.start_index) - longint'(index)) & INDEX_MASK) >= ARM_MIN &&
+            ((longint'(finger_cmd.start_index) - longint'(index)) & INDEX_MASK) >= arm_min() &&
                     ((longint'(finger_cmd.start_index) - longint'(index)) & INDEX_MASK) < (64'd1 << 40),
             $sformatf(
             "start index %0d less than %0d samples ahead of %0d",
             finger_cmd.start_index,
-            ARM_MIN,
+            arm_min(),
             index
             ));
       end else begin
@@ -1093,7 +1103,7 @@ module tb_dwell;
                 $sformatf("start index %0d is not s_c %0d plus an even count", s_t, s_c));
     expect_true(longint'(jump.phase) == phase, $sformatf(
                 "jump phase %0d, expected %0d (p_c %0d, k %0d)", jump.phase, phase, p_c, k));
-    expect_true(((s_t - assign_entry.index) & INDEX_MASK) <= HANDOFF_LEAD + 2, $sformatf(
+    expect_true(((s_t - assign_entry.index) & INDEX_MASK) <= handoff_lead() + 2, $sformatf(
                 "start index %0d too far ahead of %0d", s_t, assign_entry.index));
     expect_true(assign_entry.cmd.nco_phase == '0 && assign_entry.cmd.nco_freq == 32'h8000_0000,
                 "hand-off NCO phase or frequency");
