@@ -48,21 +48,12 @@ module snf_dwell
   localparam int SLACK_W = 16;
   localparam int CFG_SETTLE = 2;
   localparam int SETTLE_W = 2;
-  // Cover the arithmetic, the 128-cycle jump and the arm, in cycles
-  localparam int HANDOFF_CYCLES = 192;
-  localparam int ARM_CYCLES = 136;
   localparam int PATH_LEAD = 1024;
   localparam int PATH_ARM = 136;
   localparam int JUMP_CYCLES = 128;
-  localparam int RATE_WINDOW = 64;
-  localparam int RATE_SHIFT = $clog2(RATE_WINDOW);
   localparam int GUARD_W = $clog2(JUMP_CYCLES + 2);
   localparam int REACQ_COUNT_W = 16;
   localparam logic [PHASE_W-1:0] NOMINAL_FREQ = 32'h8000_0000;
-  localparam int SEGMENT_W = 5;
-  localparam int SEGMENT_SAMPLES_W = 7;
-  localparam int FENCE_MIN_SAMPLES = 640;
-  localparam logic [SEGMENT_W-1:0] FENCE_SEGMENTS_MIN = SEGMENT_W'(FENCE_MIN_SAMPLES >> SEGMENT_SAMPLES_W);
 
   typedef enum logic [4:0] {
     STEP_IDLE,
@@ -82,13 +73,6 @@ module snf_dwell
     STEP_HANDOFF_FLL,
     STEP_TRACK
   } step_e;
-
-  typedef enum logic [1:0] {
-    FENCE_OFF,
-    FENCE_HELD,
-    FENCE_LOW,
-    FENCE_READY
-  } fence_e;
 
   // Control state
   channel_state_e                     state_r;
@@ -182,22 +166,9 @@ module snf_dwell
   logic                               handoff_start;
 
   // Search fence after a burst end
-  fence_e                             fence_r;
-  logic           [      INDEX_W-1:0] fence_end_r;
-  logic           [    SEGMENT_W-1:0] fence_segments;
-  logic           [      INDEX_W-1:0] fence_index;
   logic                               fence_busy;
-
-  // Sample rate
-  logic           [   RATE_SHIFT-1:0] window_r;
-  logic           [     RATE_SHIFT:0] count_r;
-  logic           [     RATE_SHIFT:0] rate_r;
-  logic           [     RATE_SHIFT:0] rate_prev_r;
-  logic                               index_bit_r;
-  logic                               sample_seen;
-  logic           [     RATE_SHIFT:0] pace;
-  logic           [      SLACK_W-1:0] lead_r;
-  logic           [      SLACK_W-1:0] arm_r;
+  logic                               fence_ready;
+  logic           [      INDEX_W-1:0] fence_index;
 
   // Status summaries
   logic           [  NUM_FINGERS-1:0] finger_locked;
@@ -276,7 +247,7 @@ module snf_dwell
           acq_cmd.stream = 1'b1;
           acq_cmd.new_round = !first_run_r;
           if (fence_busy) acq_load = 1'b0;
-          if (fence_r == FENCE_READY) begin
+          if (fence_ready) begin
             acq_cmd.timed       = 1'b1;
             acq_cmd.start_index = fence_index;
           end
@@ -297,77 +268,21 @@ module snf_dwell
 
   assign acq_abort = abort_req_r || verify_abort || go_release;
 
-  // Count the samples of every 64-cycle window
-  // The lead and the arming need of the hand-off are cycle budgets, so they scale with the faster
-  // of the last two windows plus one sample. This assumes a steady sample strobe.
-  assign sample_seen = i_index[0] != index_bit_r;
-  assign pace = (rate_r > rate_prev_r) ? rate_r : rate_prev_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      window_r    <= '0;
-      count_r     <= '0;
-      rate_r      <= (RATE_SHIFT + 1)'(RATE_WINDOW);
-      rate_prev_r <= (RATE_SHIFT + 1)'(RATE_WINDOW);
-      index_bit_r <= 1'b0;
-    end else begin
-      index_bit_r <= i_index[0];
-      window_r    <= window_r + 1'b1;
-      if (window_r == '1) begin
-        rate_prev_r <= rate_r;
-        rate_r      <= (count_r == (RATE_SHIFT + 1)'(RATE_WINDOW)) ? count_r : count_r + 1'b1;
-        count_r     <= (RATE_SHIFT + 1)'(sample_seen);
-      end else begin
-        count_r <= count_r + (RATE_SHIFT + 1)'(sample_seen);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    lead_r <= SLACK_W'((HANDOFF_CYCLES * pace) >> RATE_SHIFT);
-    arm_r  <= SLACK_W'((ARM_CYCLES * pace + RATE_WINDOW - 1) >> RATE_SHIFT);
-  end
-
-  // Fence off max(2M, 640) samples after a burst end
-  assign fence_segments = (i_cfg.acq_segments < FENCE_SEGMENTS_MIN) ?
-      FENCE_SEGMENTS_MIN : i_cfg.acq_segments;
-  assign fence_busy = (fence_r == FENCE_HELD) || (fence_r == FENCE_LOW);
-
-  // Add the fence in two halves once the configuration has settled
-  snf_dwell_add u_fence_add (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_low  ((fence_r == FENCE_HELD) && (step_r == STEP_GEN_RESET)),
-      .i_high (fence_r == FENCE_LOW),
-      .i_a    (fence_end_r),
-      .i_b    (INDEX_W'({fence_segments, SEGMENT_SAMPLES_W'(0)})),
-      .o_sum  (fence_index)
+  snf_dwell_fence u_fence (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_index      (i_index),
+      .i_segments   (i_cfg.acq_segments),
+      .i_clear      (go_idle),
+      .i_end        (go_end),
+      .i_settled    (step_r == STEP_GEN_RESET),
+      .i_taken      ((step_r == STEP_RUN) && acq_load),
+      .i_timed      (acq_cmd.timed),
+      .i_start_index(acq_cmd.start_index),
+      .o_busy       (fence_busy),
+      .o_ready      (fence_ready),
+      .o_start_index(fence_index)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fence_r     <= FENCE_OFF;
-      fence_end_r <= '0;
-    end else if (go_idle) begin
-      fence_r <= FENCE_OFF;
-    end else if (go_end) begin
-      fence_r     <= FENCE_HELD;
-      fence_end_r <= i_index;
-    end else begin
-      case (fence_r)
-        FENCE_HELD: begin
-          if (step_r == STEP_GEN_RESET) fence_r <= FENCE_LOW;
-        end
-        FENCE_LOW: begin
-          fence_r <= FENCE_READY;
-        end
-        FENCE_READY: begin
-          if (step_r == STEP_RUN && acq_load) fence_r <= FENCE_OFF;
-        end
-        default: fence_r <= FENCE_OFF;
-      endcase
-    end
-  end
 
   snf_dwell_runs u_runs (
       .i_clk          (i_clk),
@@ -426,8 +341,9 @@ module snf_dwell
       .i_energy_below(result_r.peak[chosen].energy_below),
       .i_energy      (result_r.peak[chosen].energy),
       .i_energy_above(result_r.peak[chosen].energy_above),
-      .i_lead        (path_busy ? SLACK_W'(PATH_LEAD) : lead_r),
-      .i_arm         (path_busy ? SLACK_W'(PATH_ARM) : arm_r),
+      .i_paced       (!path_busy),
+      .i_lead        (SLACK_W'(PATH_LEAD)),
+      .i_arm         (SLACK_W'(PATH_ARM)),
       .i_index       (i_index),
       .i_segments    (i_cfg.acq_segments),
       .i_period      (i_cfg.code_period),
@@ -858,24 +774,6 @@ module snf_dwell
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       step_r == STEP_RUN && acq_load |-> !fence_busy)
   else $error("snf_dwell: search command before the fence was added");
-
-  a_fence_after_settle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fence_r == FENCE_LOW |-> step_r inside {STEP_GEN_RESET, STEP_RUN})
-  else $error("snf_dwell: fence added outside the search start");
-
-  a_search_outside_fence :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      step_r == STEP_RUN && acq_load && fence_r != FENCE_OFF |->
-      acq_cmd.timed && (INDEX_W'(acq_cmd.start_index - fence_end_r) >=
-      INDEX_W'({fence_segments, SEGMENT_SAMPLES_W'(0)})) &&
-      (INDEX_W'(acq_cmd.start_index - fence_end_r) >= INDEX_W'(FENCE_MIN_SAMPLES)))
-  else
-    $error(
-        "snf_dwell: search starts at %0d inside the fence from %0d",
-        acq_cmd.start_index,
-        fence_end_r
-    );
 
   a_one_slot_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) path_acq_load |-> step_r == STEP_TRACK)

@@ -17,6 +17,7 @@ module snf_dwell_handoff
     input logic [  ACQ_CELL_W-1:0] i_energy_below,
     input logic [  ACQ_CELL_W-1:0] i_energy,
     input logic [  ACQ_CELL_W-1:0] i_energy_above,
+    input logic                    i_paced,
     input logic [     SLACK_W-1:0] i_lead,
     input logic [     SLACK_W-1:0] i_arm,
     input logic [     INDEX_W-1:0] i_index,
@@ -43,6 +44,11 @@ module snf_dwell_handoff
   localparam int REDUCE_STEPS = WIDE_W;
   localparam int SHIFT_W = WIDE_W + REDUCE_STEPS - 1;
   localparam int K_W = CODE_PHASE_W;
+  // Cover the arithmetic, the 128-cycle jump and the arm, in cycles
+  localparam int HANDOFF_CYCLES = 192;
+  localparam int ARM_CYCLES = 136;
+  localparam int RATE_WINDOW = 64;
+  localparam int RATE_SHIFT = $clog2(RATE_WINDOW);
   localparam int FRACTION_BITS = 7;
   localparam int FRACTION_SHIFT = 21 - FRACTION_BITS;
 
@@ -69,6 +75,14 @@ module snf_dwell_handoff
   logic  [               SLACK_W:0] arm_need_r;
   logic  [             SLACK_W-1:0] lead_r;
   logic  [             SLACK_W-1:0] arm_r;
+  logic  [          RATE_SHIFT-1:0] window_r;
+  logic  [            RATE_SHIFT:0] count_r;
+  logic  [            RATE_SHIFT:0] rate_r;
+  logic  [            RATE_SHIFT:0] rate_prev_r;
+  logic  [            RATE_SHIFT:0] pace;
+  logic  [             SLACK_W-1:0] paced_lead_r;
+  logic  [             SLACK_W-1:0] paced_arm_r;
+  logic                             sample_seen;
   logic  [                HALF_W:0] gap_low_r;
   logic  [              HALF_W-1:0] gap_high_r;
   logic  [                 K_W-1:0] k_r;
@@ -199,8 +213,8 @@ module snf_dwell_handoff
     case (step_r)
       STEP_IDLE: begin
         index_r <= i_index;
-        lead_r  <= i_lead;
-        arm_r   <= i_arm;
+        lead_r  <= i_paced ? paced_lead_r : i_lead;
+        arm_r   <= i_paced ? paced_arm_r : i_arm;
       end
       STEP_ADD_LOW: begin
         wide_r <= WIDE_W'(i_ref_phase) + WIDE_W'(span_minus_one);
@@ -261,6 +275,8 @@ module snf_dwell_handoff
   assign o_freq        = freq_r;
 
   // Count samples since the arithmetic read the index
+  assign sample_seen   = i_index[0] != index_bit_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       elapsed_r   <= '0;
@@ -269,10 +285,38 @@ module snf_dwell_handoff
       index_bit_r <= i_index[0];
       if (i_start) begin
         elapsed_r <= '0;
-      end else if (i_index[0] != index_bit_r && elapsed_r != '1) begin
+      end else if (sample_seen && elapsed_r != '1) begin
         elapsed_r <= elapsed_r + 1'b1;
       end
     end
+  end
+
+  // Count the samples of every 64-cycle window
+  // The lead and the arming need are cycle budgets, so they scale with the faster of the last
+  // two windows plus one sample. This assumes a steady sample strobe.
+  assign pace = (rate_r > rate_prev_r) ? rate_r : rate_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_r    <= '0;
+      count_r     <= '0;
+      rate_r      <= (RATE_SHIFT + 1)'(RATE_WINDOW);
+      rate_prev_r <= (RATE_SHIFT + 1)'(RATE_WINDOW);
+    end else begin
+      window_r <= window_r + 1'b1;
+      if (window_r == '1) begin
+        rate_prev_r <= rate_r;
+        rate_r      <= (count_r == (RATE_SHIFT + 1)'(RATE_WINDOW)) ? count_r : count_r + 1'b1;
+        count_r     <= (RATE_SHIFT + 1)'(sample_seen);
+      end else begin
+        count_r <= count_r + (RATE_SHIFT + 1)'(sample_seen);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    paced_lead_r <= SLACK_W'((HANDOFF_CYCLES * pace) >> RATE_SHIFT);
+    paced_arm_r  <= SLACK_W'((ARM_CYCLES * pace + RATE_WINDOW - 1) >> RATE_SHIFT);
   end
 
   // Check the slack when a jump or slew is accepted
