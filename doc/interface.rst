@@ -935,15 +935,22 @@ dwells K_l, L levels, code period P and F chips of pull-in
 - periodic mode: M + (N/2)((ceil(2P/N) + 1) K_1 + K_2 + ... + K_L + 1) + F chips;
 - triggered mode (L = 1): M + N + F chips.
 
+In triggered mode with L of 2 or more, every verify level is placed from idle
+and takes the engine's long start, so each level adds at least 320 + N/2
+chips to the triggered formula (see Verification in the channel control
+guide).
+
 A 256-chip preamble works only at a high chip SNR, with M = 128, N = 64,
 K_1 = 1, L = 1, P of at most 32 chips and a pull-in of at most 32 chips.
 
 The last term of the periodic formula leaves N/2 chips for the hand-off, which
-itself takes up to about 200 chips at one sample per cycle (see Preamble
-length in the channel control guide). With N below about 400 the formulas
-therefore do not hold at the worst alignment of a burst against the search
-rounds. Finger 0 then starts inside the F chips of pull-in, and with the
-256-chip preamble above it can start after the unique word has begun.
+itself takes 116 chips at one sample per cycle and about 60 chips at one
+sample every other cycle (see Preamble length in the channel control guide).
+The formulas therefore hold at the worst alignment of a burst against the
+search rounds only for N of at least 232 at one sample per cycle and at least
+120 at one every other cycle. Below that, finger 0 starts inside the F chips
+of pull-in, and with the 256-chip preamble above it can start after the
+unique word has begun.
 
 Long spreading factors
 ~~~~~~~~~~~~~~~~~~~~~~

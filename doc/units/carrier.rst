@@ -153,8 +153,10 @@ The sum that makes the step still gives its update, and the next sum (of
 update at the old length, because the noise it gathered would count four times
 at the new length.
 
-With the carrier up to half a bin (2\ :sup:`20`) off at hand-off, the first
-stage needs a sum of at most 256 chips, which turns by a quarter of the way to
+Channel control sets the word between bins from the winning bin and its two
+neighbours (see Hand-off in the channel control guide), which leaves at most a
+quarter bin without noise. Noise in the three bins can still leave half a bin
+(2\ :sup:`20`). With that residual the first stage needs a sum of at most 256 chips, which turns by a quarter of the way to
 the alias point. At a chip SNR of -15 dB a 64-chip dump is too noisy for the
 first stage, so set ``DUMP.CHIPS`` to 256 when you use the steps. The setting
 for long spreading factors is given in the interface specification.

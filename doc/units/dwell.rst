@@ -24,6 +24,8 @@ machine does meanwhile.
    * - ``snf_dwell``
      - Channel state machine, generator slot, search rounds, hand-off, lock
        and burst monitoring
+   * - ``snf_dwell_fence``
+     - Start of the first search after a burst end
    * - ``snf_dwell_runs``
      - Acquisition command slot, open runs and aborts
    * - ``snf_dwell_verify``
@@ -36,8 +38,10 @@ machine does meanwhile.
    * - ``snf_dwell_detect``
      - Detection test of a peak list, one shared multiplier
    * - ``snf_dwell_handoff``
-     - Start index, jump phase and carrier word of a candidate, and the slack
-       left to its start index
+     - Start index, jump phase and carrier word of a candidate, the slack
+       left to its start index, and the sample rate behind the lead
+   * - ``snf_dwell_fraction``
+     - Carrier fraction between the winning bin and its neighbours
    * - ``snf_dwell_add``
      - Sample index add in two 24-bit halves, for the search fence and the
        hand-off arithmetic
@@ -270,17 +274,22 @@ filter gave at a high chip SNR, which used to hide the hand-off time described
 below.
 
 The hand-off does not fit in the formulas at the worst alignment. From the
-end of the deciding run to the first chip of finger 0 the channel needs the
-25 cycles of the engine's result, 14 of detection, 36 of arithmetic, up to
-128 of the generator jump and the lead of 192 samples, about 200 chips at one
-sample per cycle. With L = 1 the last term gives N/2 chips for this, which is
-enough only for N of about 400 or more, so with the default N = 256 finger 0
-starts up to about 70 chips into the F chips of pull-in, and with N = 64 up to
-about 170 chips. With L of 2 or more the last term is taken by the dwell in
-which level 1 is detected, and the whole hand-off comes out of F. The formulas
-therefore hold at the worst alignment only when the loops pull in within what
-is left of F. A verify run that has to be placed from idle adds at least the
-long start, and the formulas do not hold for such a burst.
+end of the deciding dwell to the first chip of finger 0 the channel needs the
+25 cycles of the engine's result, 14 of detection and 1 to start the
+arithmetic, and then the lead A of Hand-off, which covers the 36 cycles of
+arithmetic, up to 128 of the generator jump and the arm. At one sample per
+cycle this is 40 + 192 = 232 samples (116 chips), and at one sample every other
+cycle 20 + 99 = 119 samples (about 60 chips), where the lead used to be 192
+samples (106 chips). With L = 1 the last term gives N/2 chips for this, so the
+formulas hold at the worst alignment for N of at least 232 at one sample per
+cycle and at least 120 at one every other cycle. Below that, finger 0 starts
+inside the F chips of pull-in by the difference, which at N = 64 is 84 chips
+at one sample per cycle and 28 chips at one every other cycle. With L of 2 or
+more the last term is taken by the dwell in which level 1 is detected, and the
+whole hand-off comes out of F. A verify run that has to be placed from idle
+adds at least the long start, and the formulas do not hold for such a burst.
+``top_preamble_256`` and ``top_preamble_256_rate1`` sweep the alignment of a
+256-chip preamble over a round at both rates.
 
 Hand-off
 --------
@@ -808,6 +817,9 @@ Assertions
      - No start while a sub-unit is busy
    * - ``a_phase_reduced``
      - The jump phase is below the code period
+   * - ``a_fraction_first``, ``a_within_half_bin``
+     - The carrier fraction is added before the hand-off arithmetic ends, and
+       it is at most half a bin
    * - ``a_low_first`` (``snf_dwell_add``)
      - The high half of an index add follows its low half in the next cycle
 
@@ -880,6 +892,11 @@ slack limit of a path slew, which are design values only.
      - Triggered mode with three levels: the stream is aborted, and levels 2
        and 3 are placed from idle on the candidates' offsets, each after a
        one-chip move of ``GEN_ACQ``
+   * - ``dwell_fraction``
+     - ``snf_dwell_fraction`` alone on 20,000 random and corner cells, checked
+       bit-exact against the model by ``dv/model/check_fraction.py``. The
+       hand-off tests above also give every peak random neighbours and check
+       the carrier word with the bench's own parabola.
    * - ``dwell_flat``
      - At M = 128, a round whose only pass is flat must leave the stream
        running, and in the next round a sharp peak must be handed off ahead
@@ -948,6 +965,10 @@ Limitations
   false-alarm rate of such a run is up to 1.6 x 10\ :sup:`-3` per cell.
 - A verify run placed from idle takes the long start, which the preamble
   formulas do not allow for.
+- In triggered mode the search stops while a candidate is verified, so a burst
+  whose first M chips reach the filter during a verification is missed. Each
+  level-1 false alarm costs at least the long start and one dwell, so set
+  T\ :sub:`1` for a false-alarm rate per dwell well below one.
 - A symbol phase command given in the cycle before a path run is presented
   is not seen in time (see Path search), and the engine stops on
   ``a_path_boundary``.
