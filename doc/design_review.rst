@@ -123,6 +123,38 @@ what the last run of that test showed.
        over 16 samples before each average update.
      - ``make synth DESIGN=snf_frontend``
      - met, worst slack +193.8 ps at the slow corner
+   * - DR-15
+     - Triggered search was refused with two or more levels, yet a long code
+       (a degree-20 Gold pair repeats only every 10\ :sup:`6` chips or so)
+       can be acquired in triggered mode alone. With one level at
+       10\ :sup:`-4` false alarms per cell and N = 256, a false hand-off
+       follows about one dwell in three, and the channel is deaf while it
+       tracks noise.
+     - high
+     - A triggered search stops its stream at a level-1 pass and places every
+       verify level from idle on the candidates' code phase, so it hands off
+       through the tree. No legality rule refuses triggered search with L of
+       2 or more.
+     - ``dwell_triggered``, ``top_dbpsk_long_trig_tree``,
+       ``top_event_verify_reload``
+     - passes
+   * - DR-17
+     - The hand-off takes about 125 to 200 chips from the end of the
+       detecting dwell to the first chip of finger 0, while the preamble
+       formulas leave it N/2 chips, so at the worst alignment of a burst
+       against the rounds the pull-in and the phase reference of the first
+       unique-word symbol are cut short.
+     - high
+     - The lead and the arming need of the hand-off are cycle budgets scaled
+       by the measured sample rate, so at one sample every other cycle the
+       hand-off takes about 60 chips instead of 106. At one sample per cycle
+       it still takes 116 chips, and the interface specification states
+       that the formulas hold at the worst alignment only for N of at least
+       232 there (120 at one sample every other cycle).
+     - ``dwell_level1_half``, ``top_preamble_256``,
+       ``top_preamble_256_rate1`` (both swept over the alignment)
+     - passes at one sample every other cycle, fails at one sample per cycle
+       (known issue)
    * - R-1
      - With a code period of 31 chips and SF 31, the path search finds the
        main path's aliases 31 chips either side and gives them fingers whose
