@@ -52,7 +52,6 @@ module snf_dwell
   localparam int PATH_ARM = 136;
   localparam int JUMP_CYCLES = 128;
   localparam int GUARD_W = $clog2(JUMP_CYCLES + 2);
-  localparam int REACQ_COUNT_W = 16;
   localparam logic [PHASE_W-1:0] NOMINAL_FREQ = 32'h8000_0000;
 
   typedef enum logic [4:0] {
@@ -75,151 +74,151 @@ module snf_dwell
   } step_e;
 
   // Control state
-  channel_state_e                     state_r;
-  step_e                              step_r;
-  channel_state_e                     release_target_r;
-  logic           [     FINGER_W-1:0] release_count_r;
-  logic           [     SETTLE_W-1:0] settle_r;
-  logic                               first_run_r;
-  logic           [       PEAK_W-1:0] chosen_r;
-  logic           [     FINGER_W-1:0] main_r;
-  logic                               lock_seen_r;
-  logic           [REACQ_COUNT_W-1:0] reacq_count_r;
-  logic                               reacq_expired_r;
+  channel_state_e                    state_r;
+  step_e                             step_r;
+  channel_state_e                    release_target_r;
+  logic           [    FINGER_W-1:0] release_count_r;
+  logic           [    SETTLE_W-1:0] settle_r;
+  logic                              first_run_r;
+  logic           [      PEAK_W-1:0] chosen_r;
+  logic           [    FINGER_W-1:0] main_r;
+  logic                              lock_seen_r;
 
   // Verification levels
-  logic                               verify_start;
-  logic                               verify_busy;
-  logic           [      LEVEL_W-1:0] verify_level;
-  logic                               verify_done;
-  logic                               verify_pass;
-  logic                               verify_take;
-  logic                               verify_acq_load;
-  acq_cmd_t                           verify_acq_cmd;
-  logic                               verify_abort;
-  logic                               verify_gen_load;
-  gen_cmd_t                           verify_gen_cmd;
-  logic                               verify_detect_start;
-  logic           [    NUM_PEAKS-1:0] verify_mask;
+  logic                              verify_start;
+  logic                              verify_busy;
+  logic           [     LEVEL_W-1:0] verify_level;
+  logic                              verify_done;
+  logic                              verify_pass;
+  logic                              verify_take;
+  logic                              verify_acq_load;
+  acq_cmd_t                          verify_acq_cmd;
+  logic                              verify_abort;
+  logic                              verify_gen_load;
+  gen_cmd_t                          verify_gen_cmd;
+  logic                              verify_detect_start;
+  logic           [   NUM_PEAKS-1:0] verify_mask;
 
   // Command slots
-  logic                               acq_load;
-  acq_cmd_t                           acq_cmd;
-  logic                               abort_req_r;
-  logic                               acq_abort;
-  logic                               runs_waiting;
-  logic                               runs_idle;
-  logic                               runs_open;
-  gen_cmd_t                           gen_cmd_r;
-  logic                               gen_valid_r;
-  finger_cmd_t                        finger_cmd_r;
-  carrier_cmd_t                       carrier_r;
-  dwell_event_t                       event_r;
+  logic                              acq_load;
+  acq_cmd_t                          acq_cmd;
+  logic                              abort_req_r;
+  logic                              acq_abort;
+  logic                              runs_waiting;
+  logic                              runs_idle;
+  logic                              runs_open;
+  gen_cmd_t                          gen_cmd_r;
+  logic                              gen_valid_r;
+  finger_cmd_t                       finger_cmd_r;
+  carrier_cmd_t                      carrier_r;
+  dwell_event_t                      event_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  acq_result_t                        result_r;
+  acq_result_t                       result_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Hand-off timing
-  logic           [      GUARD_W-1:0] jump_guard_r;
-  logic           [        GEN_W-1:0] jump_gen_r;
+  logic           [     GUARD_W-1:0] jump_guard_r;
+  logic           [       GEN_W-1:0] jump_gen_r;
 
   // Path search
-  logic                               path_start;
-  logic                               path_enable;
-  logic                               path_busy;
-  logic           [     THRESH_W-1:0] path_thresh;
-  logic                               path_gen_load;
-  gen_cmd_t                           path_gen_cmd;
-  logic                               path_acq_load;
-  acq_cmd_t                           path_acq_cmd;
-  logic                               path_detect_start;
-  logic                               path_handoff_start;
-  logic           [       PEAK_W-1:0] path_chosen;
-  finger_cmd_t                        path_finger_cmd;
-  logic                               path_discard;
-  logic                               path_main_set;
-  logic           [     FINGER_W-1:0] path_main;
-  logic           [  NUM_FINGERS-1:0] assigned;
-  logic           [       PEAK_W-1:0] chosen;
+  logic                              path_start;
+  logic                              path_enable;
+  logic                              path_busy;
+  logic           [    THRESH_W-1:0] path_thresh;
+  logic                              path_gen_load;
+  gen_cmd_t                          path_gen_cmd;
+  logic                              path_acq_load;
+  acq_cmd_t                          path_acq_cmd;
+  logic                              path_detect_start;
+  logic                              path_handoff_start;
+  logic           [      PEAK_W-1:0] path_chosen;
+  finger_cmd_t                       path_finger_cmd;
+  logic                              path_discard;
+  logic                              path_main_set;
+  logic           [    FINGER_W-1:0] path_main;
+  logic           [ NUM_FINGERS-1:0] assigned;
+  logic           [      PEAK_W-1:0] chosen;
 
   // Sub-units
-  logic                               detect_start_r;
-  logic           [    NUM_PEAKS-1:0] detect_mask;
-  logic           [     THRESH_W-1:0] detect_thresh;
-  logic                               detect_flat_check;
-  logic                               detect_eval_valid;
+  logic                              detect_start_r;
+  logic           [   NUM_PEAKS-1:0] detect_mask;
+  logic           [    THRESH_W-1:0] detect_thresh;
+  logic                              detect_flat_check;
+  logic                              detect_eval_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [       PEAK_W-1:0] detect_eval_index;
+  logic           [      PEAK_W-1:0] detect_eval_index;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               detect_eval_pass;
-  logic                               detect_done;
-  logic           [    NUM_PEAKS-1:0] detect_pass;
-  logic                               detect_best_valid;
-  logic           [       PEAK_W-1:0] detect_best;
-  logic                               handoff_start_r;
-  logic                               handoff_done;
-  logic                               handoff_ok;
-  logic           [ CODE_PHASE_W-1:0] handoff_phase;
-  logic           [      INDEX_W-1:0] handoff_start_index;
-  logic           [       FREQ_W-1:0] handoff_freq;
-  logic                               detect_start;
-  logic                               handoff_start;
+  logic                              detect_eval_pass;
+  logic                              detect_done;
+  logic           [   NUM_PEAKS-1:0] detect_pass;
+  logic                              detect_best_valid;
+  logic           [      PEAK_W-1:0] detect_best;
+  logic                              handoff_start_r;
+  logic                              handoff_done;
+  logic                              handoff_ok;
+  logic           [CODE_PHASE_W-1:0] handoff_phase;
+  logic           [     INDEX_W-1:0] handoff_start_index;
+  logic           [      FREQ_W-1:0] handoff_freq;
+  logic                              detect_start;
+  logic                              handoff_start;
 
   // Search fence after a burst end
-  logic                               fence_busy;
-  logic                               fence_ready;
-  logic           [      INDEX_W-1:0] fence_index;
+  logic                              fence_busy;
+  logic                              fence_ready;
+  logic           [     INDEX_W-1:0] fence_index;
 
   // Status summaries
-  logic           [  NUM_FINGERS-1:0] finger_locked;
-  logic                               any_locked;
-  logic                               all_lost;
-  logic                               burst_end;
-  logic                               tracking;
-  logic                               releasing_to_idle;
-  logic                               go_idle;
-  logic                               go_end;
-  logic                               go_lock_loss;
-  logic                               go_reacq;
-  logic                               go_release;
-  logic                               gen_accept;
-  logic                               search_done;
-  logic                               verify_result;
-  logic                               path_done;
-  logic           [              2:0] level_index;
-  logic           [      LEVEL_W-1:0] last_level;
-  logic                               main_symbol;
-  logic                               slack_ok;
-  logic           [        SLACK_W:0] slack_left;
+  logic                              any_locked;
+  logic                              reacq_timeout;
+  logic                              tracking;
+  logic                              releasing_to_idle;
+  logic                              go_idle;
+  logic                              go_end;
+  logic                              go_lock_loss;
+  logic                              go_reacq;
+  logic                              go_release;
+  logic                              gen_accept;
+  logic                              search_done;
+  logic                              verify_result;
+  logic                              path_done;
+  logic           [             2:0] level_index;
+  logic           [     LEVEL_W-1:0] last_level;
+  logic                              slack_ok;
+  logic           [       SLACK_W:0] slack_left;
 
-  for (genvar f = 0; f < NUM_FINGERS; f++) begin : g_locked
-    assign finger_locked[f] = i_finger_status[f].active && i_finger_status[f].locked;
-  end
-
-  assign any_locked = |finger_locked;
-  assign all_lost = lock_seen_r && !any_locked;
-  assign burst_end = i_burst_event.complete || i_burst_event.uw_miss ||
-      i_burst_event.truncated || i_burst_event.aborted;
   assign tracking = (state_r == CH_TRACK) || (state_r == CH_REACQ);
   assign releasing_to_idle = (step_r == STEP_RELEASE) && (release_target_r == CH_IDLE);
   assign gen_accept = gen_valid_r && i_gen_cmd_ready;
   assign level_index = verify_busy ? 3'(verify_level - LEVEL_W'(1)) : 3'd0;
   assign last_level = (i_cfg.acq_levels == '0) ? LEVEL_W'(1) : i_cfg.acq_levels;
-  assign main_symbol = i_finger_status[main_r].chip_valid && i_finger_status[main_r].sym_start;
 
   // Sort the results by run mode
   assign search_done = i_acq_result.done && (i_acq_result.mode == ACQ_RUN_SEARCH);
   assign verify_result = i_acq_result.done && (i_acq_result.mode == ACQ_RUN_VERIFY);
   assign path_done = i_acq_result.done && (i_acq_result.mode == ACQ_RUN_PATH);
 
-  // Pick the exit that wins this cycle
-  assign go_idle = !i_ctrl.enable && (state_r != CH_IDLE) && !releasing_to_idle;
-  assign go_end = !go_idle && tracking && burst_end && (step_r != STEP_RELEASE);
-  assign go_lock_loss = !go_idle && !go_end && (state_r == CH_TRACK) && (step_r != STEP_RELEASE) &&
-      (step_r >= STEP_TRACK) && all_lost && !i_burst_event.in_burst;
-  assign go_reacq = !go_idle && !go_end && (state_r == CH_TRACK) && (step_r != STEP_RELEASE) &&
-      (step_r >= STEP_TRACK) && all_lost && i_burst_event.in_burst;
-  assign go_release = go_idle || go_end || go_lock_loss;
+  // Watch lock and burst events for the exit of this cycle
+  snf_dwell_watch u_watch (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_enable           (i_ctrl.enable),
+      .i_state            (state_r),
+      .i_releasing        (step_r == STEP_RELEASE),
+      .i_releasing_to_idle(releasing_to_idle),
+      .i_in_track_steps   (step_r >= STEP_TRACK),
+      .i_lock_seen        (lock_seen_r),
+      .i_main             (main_r),
+      .i_reacq_timeout    (i_cfg.reacq_timeout),
+      .i_finger_status    (i_finger_status),
+      .i_burst_event      (i_burst_event),
+      .o_any_locked       (any_locked),
+      .o_go_idle          (go_idle),
+      .o_go_end           (go_end),
+      .o_go_lock_loss     (go_lock_loss),
+      .o_go_reacq         (go_reacq),
+      .o_go_release       (go_release),
+      .o_reacq_timeout    (reacq_timeout)
+  );
 
   // Start the next path search once the slots are free
   assign path_enable = !go_release && !go_reacq;
@@ -444,8 +443,6 @@ module snf_dwell
       chosen_r         <= '0;
       main_r           <= '0;
       lock_seen_r      <= 1'b0;
-      reacq_count_r    <= '0;
-      reacq_expired_r  <= 1'b0;
       abort_req_r      <= 1'b0;
       gen_cmd_r        <= '0;
       gen_valid_r      <= 1'b0;
@@ -485,15 +482,9 @@ module snf_dwell
         event_r.false_alarm <= 1'b1;
       end
 
-      // Track lock and the main finger's symbols
+      // Track lock and the REACQ timeout
       if (tracking && any_locked) lock_seen_r <= 1'b1;
-      if (state_r == CH_REACQ && main_symbol && !reacq_expired_r) begin
-        reacq_count_r <= reacq_count_r + 1'b1;
-      end
-      if (state_r == CH_REACQ && !reacq_expired_r && reacq_count_r >= i_cfg.reacq_timeout) begin
-        reacq_expired_r       <= 1'b1;
-        event_r.reacq_timeout <= 1'b1;
-      end
+      if (reacq_timeout) event_r.reacq_timeout <= 1'b1;
       if (state_r == CH_REACQ && any_locked && step_r != STEP_RELEASE) state_r <= CH_TRACK;
 
       if (go_release) begin
@@ -506,10 +497,8 @@ module snf_dwell
         carrier_r.restore          <= 1'b1;
         event_r.lock_loss          <= go_lock_loss;
       end else if (go_reacq) begin
-        state_r         <= CH_REACQ;
-        reacq_count_r   <= '0;
-        reacq_expired_r <= 1'b0;
-        event_r.reacq   <= 1'b1;
+        state_r       <= CH_REACQ;
+        event_r.reacq <= 1'b1;
       end else begin
         case (step_r)
           STEP_IDLE: begin
