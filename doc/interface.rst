@@ -941,7 +941,10 @@ chips to the triggered formula (see Verification in the channel control
 guide).
 
 A 256-chip preamble works only at a high chip SNR, with M = 128, N = 64,
-K_1 = 1, L = 1, P of at most 32 chips and a pull-in of at most 32 chips.
+K_1 = 1, L = 1, P of at most 32 chips, a pull-in of at most 32 chips and one
+sample every other cycle (``top_preamble_256``, SF 16, every alignment of the
+burst against the rounds). At one sample per cycle it is not received at
+every alignment (``top_preamble_256_rate1``).
 
 The last term of the periodic formula leaves N/2 chips for the hand-off, which
 itself takes 116 chips at one sample per cycle and about 60 chips at one
