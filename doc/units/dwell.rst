@@ -24,6 +24,9 @@ machine does meanwhile.
    * - ``snf_dwell``
      - Channel state machine, generator slot, search rounds, hand-off, lock
        and burst monitoring
+   * - ``snf_dwell_watch``
+     - Exits of the cycle (disable, burst end, lock loss, REACQ) and the
+       REACQ timeout
    * - ``snf_dwell_fence``
      - Start of the first search after a burst end
    * - ``snf_dwell_runs``
