@@ -48,17 +48,11 @@ module snf_dwell
   localparam int SLACK_W = 16;
   localparam int CFG_SETTLE = 2;
   localparam int SETTLE_W = 2;
-  // Cover the arithmetic, the 128-cycle jump and the arm at one sample per cycle
-  localparam int HANDOFF_LEAD = 192;
   localparam int PATH_LEAD = 1024;
+  localparam int PATH_ARM = 136;
   localparam int JUMP_CYCLES = 128;
   localparam int GUARD_W = $clog2(JUMP_CYCLES + 2);
-  localparam int REACQ_COUNT_W = 16;
   localparam logic [PHASE_W-1:0] NOMINAL_FREQ = 32'h8000_0000;
-  localparam int SEGMENT_W = 5;
-  localparam int SEGMENT_SAMPLES_W = 7;
-  localparam int FENCE_MIN_SAMPLES = 640;
-  localparam logic [SEGMENT_W-1:0] FENCE_SEGMENTS_MIN = SEGMENT_W'(FENCE_MIN_SAMPLES >> SEGMENT_SAMPLES_W);
 
   typedef enum logic [4:0] {
     STEP_IDLE,
@@ -79,165 +73,152 @@ module snf_dwell
     STEP_TRACK
   } step_e;
 
-  typedef enum logic [1:0] {
-    FENCE_OFF,
-    FENCE_HELD,
-    FENCE_LOW,
-    FENCE_READY
-  } fence_e;
-
   // Control state
-  channel_state_e                     state_r;
-  step_e                              step_r;
-  channel_state_e                     release_target_r;
-  logic           [     FINGER_W-1:0] release_count_r;
-  logic           [     SETTLE_W-1:0] settle_r;
-  logic                               first_run_r;
-  logic           [       PEAK_W-1:0] chosen_r;
-  logic           [     FINGER_W-1:0] main_r;
-  logic                               lock_seen_r;
-  logic           [REACQ_COUNT_W-1:0] reacq_count_r;
-  logic                               reacq_expired_r;
+  channel_state_e                    state_r;
+  step_e                             step_r;
+  channel_state_e                    release_target_r;
+  logic           [    FINGER_W-1:0] release_count_r;
+  logic           [    SETTLE_W-1:0] settle_r;
+  logic                              first_run_r;
+  logic           [      PEAK_W-1:0] chosen_r;
+  logic           [    FINGER_W-1:0] main_r;
+  logic                              lock_seen_r;
 
   // Verification levels
-  logic                               verify_start;
-  logic                               verify_busy;
-  logic           [      LEVEL_W-1:0] verify_level;
-  logic                               verify_done;
-  logic                               verify_pass;
-  logic                               verify_take;
-  logic                               verify_acq_load;
-  acq_cmd_t                           verify_acq_cmd;
-  logic                               verify_abort;
-  logic                               verify_gen_load;
-  gen_cmd_t                           verify_gen_cmd;
-  logic                               verify_detect_start;
-  logic           [    NUM_PEAKS-1:0] verify_mask;
+  logic                              verify_start;
+  logic                              verify_busy;
+  logic           [     LEVEL_W-1:0] verify_level;
+  logic                              verify_done;
+  logic                              verify_pass;
+  logic                              verify_take;
+  logic                              verify_acq_load;
+  acq_cmd_t                          verify_acq_cmd;
+  logic                              verify_abort;
+  logic                              verify_gen_load;
+  gen_cmd_t                          verify_gen_cmd;
+  logic                              verify_detect_start;
+  logic           [   NUM_PEAKS-1:0] verify_mask;
 
   // Command slots
-  logic                               acq_load;
-  acq_cmd_t                           acq_cmd;
-  logic                               abort_req_r;
-  logic                               acq_abort;
-  logic                               runs_waiting;
-  logic                               runs_idle;
-  logic                               runs_open;
-  gen_cmd_t                           gen_cmd_r;
-  logic                               gen_valid_r;
-  finger_cmd_t                        finger_cmd_r;
-  carrier_cmd_t                       carrier_r;
-  dwell_event_t                       event_r;
+  logic                              acq_load;
+  acq_cmd_t                          acq_cmd;
+  logic                              abort_req_r;
+  logic                              acq_abort;
+  logic                              runs_waiting;
+  logic                              runs_idle;
+  logic                              runs_open;
+  gen_cmd_t                          gen_cmd_r;
+  logic                              gen_valid_r;
+  finger_cmd_t                       finger_cmd_r;
+  carrier_cmd_t                      carrier_r;
+  dwell_event_t                      event_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  acq_result_t                        result_r;
+  acq_result_t                       result_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Hand-off timing
-  logic           [      GUARD_W-1:0] jump_guard_r;
-  logic           [        GEN_W-1:0] jump_gen_r;
+  logic           [     GUARD_W-1:0] jump_guard_r;
+  logic           [       GEN_W-1:0] jump_gen_r;
 
   // Path search
-  logic                               path_start;
-  logic                               path_enable;
-  logic                               path_busy;
-  logic           [     THRESH_W-1:0] path_thresh;
-  logic                               path_gen_load;
-  gen_cmd_t                           path_gen_cmd;
-  logic                               path_acq_load;
-  acq_cmd_t                           path_acq_cmd;
-  logic                               path_detect_start;
-  logic                               path_handoff_start;
-  logic           [       PEAK_W-1:0] path_chosen;
-  finger_cmd_t                        path_finger_cmd;
-  logic                               path_discard;
-  logic                               path_main_set;
-  logic           [     FINGER_W-1:0] path_main;
-  logic           [  NUM_FINGERS-1:0] assigned;
-  logic           [       PEAK_W-1:0] chosen;
+  logic                              path_start;
+  logic                              path_enable;
+  logic                              path_busy;
+  logic           [    THRESH_W-1:0] path_thresh;
+  logic                              path_gen_load;
+  gen_cmd_t                          path_gen_cmd;
+  logic                              path_acq_load;
+  acq_cmd_t                          path_acq_cmd;
+  logic                              path_detect_start;
+  logic                              path_handoff_start;
+  logic           [      PEAK_W-1:0] path_chosen;
+  finger_cmd_t                       path_finger_cmd;
+  logic                              path_discard;
+  logic                              path_main_set;
+  logic           [    FINGER_W-1:0] path_main;
+  logic           [ NUM_FINGERS-1:0] assigned;
+  logic           [      PEAK_W-1:0] chosen;
 
   // Sub-units
-  logic                               detect_start_r;
-  logic           [    NUM_PEAKS-1:0] detect_mask;
-  logic           [     THRESH_W-1:0] detect_thresh;
-  logic                               detect_flat_check;
-  logic                               detect_eval_valid;
+  logic                              detect_start_r;
+  logic           [   NUM_PEAKS-1:0] detect_mask;
+  logic           [    THRESH_W-1:0] detect_thresh;
+  logic                              detect_flat_check;
+  logic                              detect_eval_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [       PEAK_W-1:0] detect_eval_index;
+  logic           [      PEAK_W-1:0] detect_eval_index;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               detect_eval_pass;
-  logic                               detect_done;
-  logic           [    NUM_PEAKS-1:0] detect_pass;
-  logic                               detect_best_valid;
-  logic           [       PEAK_W-1:0] detect_best;
-  logic                               handoff_start_r;
-  logic                               handoff_done;
-  logic                               handoff_ok;
-  logic           [ CODE_PHASE_W-1:0] handoff_phase;
-  logic           [      INDEX_W-1:0] handoff_start_index;
-  logic           [       FREQ_W-1:0] handoff_freq;
-  logic                               detect_start;
-  logic                               handoff_start;
+  logic                              detect_eval_pass;
+  logic                              detect_done;
+  logic           [   NUM_PEAKS-1:0] detect_pass;
+  logic                              detect_best_valid;
+  logic           [      PEAK_W-1:0] detect_best;
+  logic                              handoff_start_r;
+  logic                              handoff_done;
+  logic                              handoff_ok;
+  logic           [CODE_PHASE_W-1:0] handoff_phase;
+  logic           [     INDEX_W-1:0] handoff_start_index;
+  logic           [      FREQ_W-1:0] handoff_freq;
+  logic                              detect_start;
+  logic                              handoff_start;
 
   // Search fence after a burst end
-  fence_e                             fence_r;
-  logic           [      INDEX_W-1:0] fence_end_r;
-  logic           [    SEGMENT_W-1:0] fence_segments;
-  logic           [      INDEX_W-1:0] fence_index;
-  logic                               fence_busy;
+  logic                              fence_busy;
+  logic                              fence_ready;
+  logic           [     INDEX_W-1:0] fence_index;
 
   // Status summaries
-  logic           [  NUM_FINGERS-1:0] finger_locked;
-  logic                               any_locked;
-  logic                               all_lost;
-  logic                               burst_end;
-  logic                               tracking;
-  logic                               releasing_to_idle;
-  logic                               go_idle;
-  logic                               go_end;
-  logic                               go_lock_loss;
-  logic                               go_reacq;
-  logic                               go_release;
-  logic                               gen_accept;
-  logic                               search_done;
-  logic                               verify_result;
-  logic                               path_done;
-  logic                               streamed;
-  logic           [              2:0] level_index;
-  logic           [      LEVEL_W-1:0] last_level;
-  logic                               main_symbol;
-  logic                               slack_ok;
-  logic           [        SLACK_W:0] slack_left;
+  logic                              any_locked;
+  logic                              reacq_timeout;
+  logic                              tracking;
+  logic                              releasing_to_idle;
+  logic                              go_idle;
+  logic                              go_end;
+  logic                              go_lock_loss;
+  logic                              go_reacq;
+  logic                              go_release;
+  logic                              gen_accept;
+  logic                              search_done;
+  logic                              verify_result;
+  logic                              path_done;
+  logic           [             2:0] level_index;
+  logic           [     LEVEL_W-1:0] last_level;
+  logic                              slack_ok;
+  logic           [       SLACK_W:0] slack_left;
 
-  for (genvar f = 0; f < NUM_FINGERS; f++) begin : g_locked
-    assign finger_locked[f] = i_finger_status[f].active && i_finger_status[f].locked;
-  end
-
-  assign any_locked = |finger_locked;
-  assign all_lost = lock_seen_r && !any_locked;
-  assign burst_end = i_burst_event.complete || i_burst_event.uw_miss ||
-      i_burst_event.truncated || i_burst_event.aborted;
   assign tracking = (state_r == CH_TRACK) || (state_r == CH_REACQ);
   assign releasing_to_idle = (step_r == STEP_RELEASE) && (release_target_r == CH_IDLE);
   assign gen_accept = gen_valid_r && i_gen_cmd_ready;
   assign level_index = verify_busy ? 3'(verify_level - LEVEL_W'(1)) : 3'd0;
   assign last_level = (i_cfg.acq_levels == '0) ? LEVEL_W'(1) : i_cfg.acq_levels;
-  assign main_symbol = i_finger_status[main_r].chip_valid && i_finger_status[main_r].sym_start;
-
-  // Run search rounds as a stream, except in triggered mode with verification
-  assign streamed = !i_cfg.triggered || (last_level == LEVEL_W'(1));
 
   // Sort the results by run mode
   assign search_done = i_acq_result.done && (i_acq_result.mode == ACQ_RUN_SEARCH);
   assign verify_result = i_acq_result.done && (i_acq_result.mode == ACQ_RUN_VERIFY);
   assign path_done = i_acq_result.done && (i_acq_result.mode == ACQ_RUN_PATH);
 
-  // Pick the exit that wins this cycle
-  assign go_idle = !i_ctrl.enable && (state_r != CH_IDLE) && !releasing_to_idle;
-  assign go_end = !go_idle && tracking && burst_end && (step_r != STEP_RELEASE);
-  assign go_lock_loss = !go_idle && !go_end && (state_r == CH_TRACK) && (step_r != STEP_RELEASE) &&
-      (step_r >= STEP_TRACK) && all_lost && !i_burst_event.in_burst;
-  assign go_reacq = !go_idle && !go_end && (state_r == CH_TRACK) && (step_r != STEP_RELEASE) &&
-      (step_r >= STEP_TRACK) && all_lost && i_burst_event.in_burst;
-  assign go_release = go_idle || go_end || go_lock_loss;
+  // Watch lock and burst events for the exit of this cycle
+  snf_dwell_watch u_watch (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_enable           (i_ctrl.enable),
+      .i_state            (state_r),
+      .i_releasing        (step_r == STEP_RELEASE),
+      .i_releasing_to_idle(releasing_to_idle),
+      .i_in_track_steps   (step_r >= STEP_TRACK),
+      .i_lock_seen        (lock_seen_r),
+      .i_main             (main_r),
+      .i_reacq_timeout    (i_cfg.reacq_timeout),
+      .i_finger_status    (i_finger_status),
+      .i_burst_event      (i_burst_event),
+      .o_any_locked       (any_locked),
+      .o_go_idle          (go_idle),
+      .o_go_end           (go_end),
+      .o_go_lock_loss     (go_lock_loss),
+      .o_go_reacq         (go_reacq),
+      .o_go_release       (go_release),
+      .o_reacq_timeout    (reacq_timeout)
+  );
 
   // Start the next path search once the slots are free
   assign path_enable = !go_release && !go_reacq;
@@ -262,10 +243,10 @@ module snf_dwell
           acq_load = runs_idle && !gen_valid_r;
           acq_cmd.mode = ACQ_RUN_SEARCH;
           acq_cmd.dwells = i_cfg.level[0].dwells;
-          acq_cmd.stream = streamed;
+          acq_cmd.stream = 1'b1;
           acq_cmd.new_round = !first_run_r;
           if (fence_busy) acq_load = 1'b0;
-          if (fence_r == FENCE_READY) begin
+          if (fence_ready) begin
             acq_cmd.timed       = 1'b1;
             acq_cmd.start_index = fence_index;
           end
@@ -286,46 +267,21 @@ module snf_dwell
 
   assign acq_abort = abort_req_r || verify_abort || go_release;
 
-  // Fence off max(2M, 640) samples after a burst end
-  assign fence_segments = (i_cfg.acq_segments < FENCE_SEGMENTS_MIN) ?
-      FENCE_SEGMENTS_MIN : i_cfg.acq_segments;
-  assign fence_busy = (fence_r == FENCE_HELD) || (fence_r == FENCE_LOW);
-
-  // Add the fence in two halves once the configuration has settled
-  snf_dwell_add u_fence_add (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_low  ((fence_r == FENCE_HELD) && (step_r == STEP_GEN_RESET)),
-      .i_high (fence_r == FENCE_LOW),
-      .i_a    (fence_end_r),
-      .i_b    (INDEX_W'({fence_segments, SEGMENT_SAMPLES_W'(0)})),
-      .o_sum  (fence_index)
+  snf_dwell_fence u_fence (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_index      (i_index),
+      .i_segments   (i_cfg.acq_segments),
+      .i_clear      (go_idle),
+      .i_end        (go_end),
+      .i_settled    (step_r == STEP_GEN_RESET),
+      .i_taken      ((step_r == STEP_RUN) && acq_load),
+      .i_timed      (acq_cmd.timed),
+      .i_start_index(acq_cmd.start_index),
+      .o_busy       (fence_busy),
+      .o_ready      (fence_ready),
+      .o_start_index(fence_index)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fence_r     <= FENCE_OFF;
-      fence_end_r <= '0;
-    end else if (go_idle) begin
-      fence_r <= FENCE_OFF;
-    end else if (go_end) begin
-      fence_r     <= FENCE_HELD;
-      fence_end_r <= i_index;
-    end else begin
-      case (fence_r)
-        FENCE_HELD: begin
-          if (step_r == STEP_GEN_RESET) fence_r <= FENCE_LOW;
-        end
-        FENCE_LOW: begin
-          fence_r <= FENCE_READY;
-        end
-        FENCE_READY: begin
-          if (step_r == STEP_RUN && acq_load) fence_r <= FENCE_OFF;
-        end
-        default: fence_r <= FENCE_OFF;
-      endcase
-    end
-  end
 
   snf_dwell_runs u_runs (
       .i_clk          (i_clk),
@@ -374,25 +330,30 @@ module snf_dwell
   );
 
   snf_dwell_handoff u_handoff (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_start      (handoff_start),
-      .i_ref_phase  (result_r.ref_phase),
-      .i_dwell_start(result_r.dwell_start),
-      .i_offset     (result_r.peak[chosen].location.offset),
-      .i_bin        (result_r.peak[chosen].location.bin),
-      .i_lead       (path_busy ? SLACK_W'(PATH_LEAD) : SLACK_W'(HANDOFF_LEAD)),
-      .i_index      (i_index),
-      .i_segments   (i_cfg.acq_segments),
-      .i_period     (i_cfg.code_period),
-      .i_centre     (i_cfg.search_centre),
-      .o_done       (handoff_done),
-      .o_ok         (handoff_ok),
-      .o_phase      (handoff_phase),
-      .o_start_index(handoff_start_index),
-      .o_freq       (handoff_freq),
-      .o_slack_ok   (slack_ok),
-      .o_slack_left (slack_left)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (handoff_start),
+      .i_ref_phase   (result_r.ref_phase),
+      .i_dwell_start (result_r.dwell_start),
+      .i_offset      (result_r.peak[chosen].location.offset),
+      .i_bin         (result_r.peak[chosen].location.bin),
+      .i_energy_below(result_r.peak[chosen].energy_below),
+      .i_energy      (result_r.peak[chosen].energy),
+      .i_energy_above(result_r.peak[chosen].energy_above),
+      .i_paced       (!path_busy),
+      .i_lead        (SLACK_W'(PATH_LEAD)),
+      .i_arm         (SLACK_W'(PATH_ARM)),
+      .i_index       (i_index),
+      .i_segments    (i_cfg.acq_segments),
+      .i_period      (i_cfg.code_period),
+      .i_centre      (i_cfg.search_centre),
+      .o_done        (handoff_done),
+      .o_ok          (handoff_ok),
+      .o_phase       (handoff_phase),
+      .o_start_index (handoff_start_index),
+      .o_freq        (handoff_freq),
+      .o_slack_ok    (slack_ok),
+      .o_slack_left  (slack_left)
   );
 
   snf_dwell_verify u_verify (
@@ -402,7 +363,6 @@ module snf_dwell
       .i_index       (i_index),
       .i_acq_epoch   (i_code[GEN_ACQ].epoch),
       .i_start       (verify_start),
-      .i_streamed    (streamed),
       .i_pass        (detect_pass),
       .i_release     (go_release),
       .o_busy        (verify_busy),
@@ -413,7 +373,6 @@ module snf_dwell
       .i_search_done (search_done),
       .i_verify_done (verify_result),
       .o_take        (verify_take),
-      .i_acq_ready   (i_acq_cmd_ready),
       .i_runs_waiting(runs_waiting),
       .i_runs_idle   (runs_idle),
       .i_runs_open   (runs_open),
@@ -484,8 +443,6 @@ module snf_dwell
       chosen_r         <= '0;
       main_r           <= '0;
       lock_seen_r      <= 1'b0;
-      reacq_count_r    <= '0;
-      reacq_expired_r  <= 1'b0;
       abort_req_r      <= 1'b0;
       gen_cmd_r        <= '0;
       gen_valid_r      <= 1'b0;
@@ -525,15 +482,9 @@ module snf_dwell
         event_r.false_alarm <= 1'b1;
       end
 
-      // Track lock and the main finger's symbols
+      // Track lock and the REACQ timeout
       if (tracking && any_locked) lock_seen_r <= 1'b1;
-      if (state_r == CH_REACQ && main_symbol && !reacq_expired_r) begin
-        reacq_count_r <= reacq_count_r + 1'b1;
-      end
-      if (state_r == CH_REACQ && !reacq_expired_r && reacq_count_r >= i_cfg.reacq_timeout) begin
-        reacq_expired_r       <= 1'b1;
-        event_r.reacq_timeout <= 1'b1;
-      end
+      if (reacq_timeout) event_r.reacq_timeout <= 1'b1;
       if (state_r == CH_REACQ && any_locked && step_r != STEP_RELEASE) state_r <= CH_TRACK;
 
       if (go_release) begin
@@ -546,10 +497,8 @@ module snf_dwell
         carrier_r.restore          <= 1'b1;
         event_r.lock_loss          <= go_lock_loss;
       end else if (go_reacq) begin
-        state_r         <= CH_REACQ;
-        reacq_count_r   <= '0;
-        reacq_expired_r <= 1'b0;
-        event_r.reacq   <= 1'b1;
+        state_r       <= CH_REACQ;
+        event_r.reacq <= 1'b1;
       end else begin
         case (step_r)
           STEP_IDLE: begin
@@ -622,17 +571,17 @@ module snf_dwell
             if (detect_done) begin
               if (detect_pass == '0) begin
                 // Let the stream run on unless a configuration waits for a boundary
-                if (streamed && !i_cfg_pending) begin
+                if (!i_cfg_pending) begin
                   step_r <= STEP_WAIT;
                 end else begin
-                  abort_req_r      <= streamed;
-                  first_run_r      <= streamed;
+                  abort_req_r      <= 1'b1;
+                  first_run_r      <= 1'b1;
                   step_r           <= STEP_SETTLE;
                   settle_r         <= SETTLE_W'(CFG_SETTLE - 1);
                   event_r.boundary <= 1'b1;
                 end
               end else if (last_level == LEVEL_W'(1)) begin
-                abort_req_r     <= streamed;
+                abort_req_r     <= 1'b1;
                 state_r         <= CH_HANDOFF;
                 step_r          <= STEP_HANDOFF_CALC;
                 chosen_r        <= detect_best;
@@ -814,24 +763,6 @@ module snf_dwell
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       step_r == STEP_RUN && acq_load |-> !fence_busy)
   else $error("snf_dwell: search command before the fence was added");
-
-  a_fence_after_settle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fence_r == FENCE_LOW |-> step_r inside {STEP_GEN_RESET, STEP_RUN})
-  else $error("snf_dwell: fence added outside the search start");
-
-  a_search_outside_fence :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      step_r == STEP_RUN && acq_load && fence_r != FENCE_OFF |->
-      acq_cmd.timed && (INDEX_W'(acq_cmd.start_index - fence_end_r) >=
-      INDEX_W'({fence_segments, SEGMENT_SAMPLES_W'(0)})) &&
-      (INDEX_W'(acq_cmd.start_index - fence_end_r) >= INDEX_W'(FENCE_MIN_SAMPLES)))
-  else
-    $error(
-        "snf_dwell: search starts at %0d inside the fence from %0d",
-        acq_cmd.start_index,
-        fence_end_r
-    );
 
   a_one_slot_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) path_acq_load |-> step_r == STEP_TRACK)

@@ -14,7 +14,12 @@ module snf_dwell_handoff
     input logic [     INDEX_W-1:0] i_dwell_start,
     input logic [    OFFSET_W-1:0] i_offset,
     input logic [       BIN_W-1:0] i_bin,
+    input logic [  ACQ_CELL_W-1:0] i_energy_below,
+    input logic [  ACQ_CELL_W-1:0] i_energy,
+    input logic [  ACQ_CELL_W-1:0] i_energy_above,
+    input logic                    i_paced,
     input logic [     SLACK_W-1:0] i_lead,
+    input logic [     SLACK_W-1:0] i_arm,
     input logic [     INDEX_W-1:0] i_index,
 
     // Configuration
@@ -39,8 +44,13 @@ module snf_dwell_handoff
   localparam int REDUCE_STEPS = WIDE_W;
   localparam int SHIFT_W = WIDE_W + REDUCE_STEPS - 1;
   localparam int K_W = CODE_PHASE_W;
-  // Samples a finger needs between its assignment and its first chip
-  localparam int ARM_MIN = 136;
+  // Cover the arithmetic, the 128-cycle jump and the arm, in cycles
+  localparam int HANDOFF_CYCLES = 192;
+  localparam int ARM_CYCLES = 136;
+  localparam int RATE_WINDOW = 64;
+  localparam int RATE_SHIFT = $clog2(RATE_WINDOW);
+  localparam int FRACTION_BITS = 7;
+  localparam int FRACTION_SHIFT = 21 - FRACTION_BITS;
 
   typedef enum logic [3:0] {
     STEP_IDLE,
@@ -63,6 +73,16 @@ module snf_dwell_handoff
   logic                             index_bit_r;
   logic  [               SLACK_W:0] slack_left_r;
   logic  [               SLACK_W:0] arm_need_r;
+  logic  [             SLACK_W-1:0] lead_r;
+  logic  [             SLACK_W-1:0] arm_r;
+  logic  [          RATE_SHIFT-1:0] window_r;
+  logic  [            RATE_SHIFT:0] count_r;
+  logic  [            RATE_SHIFT:0] rate_r;
+  logic  [            RATE_SHIFT:0] rate_prev_r;
+  logic  [            RATE_SHIFT:0] pace;
+  logic  [             SLACK_W-1:0] paced_lead_r;
+  logic  [             SLACK_W-1:0] paced_arm_r;
+  logic                             sample_seen;
   logic  [                HALF_W:0] gap_low_r;
   logic  [              HALF_W-1:0] gap_high_r;
   logic  [                 K_W-1:0] k_r;
@@ -85,17 +105,39 @@ module snf_dwell_handoff
   logic  [                HALF_W:0] slack_far;
   logic                             reduce_fits;
   logic  [              WIDE_W-1:0] reduce_sub;
+  logic                             fraction_done;
+  logic  [         FRACTION_BITS:0] fraction;
+  logic                             fraction_pending_r;
+  logic  [              FREQ_W-1:0] fraction_word;
 
   // Form M - 1 and the Doppler bin word
   assign span_minus_one = {i_segments, 6'd0} - 11'd1;
   assign bin_word = {{(FREQ_W - BIN_W - 21) {i_bin[BIN_W-1]}}, i_bin, 21'd0};
+
+  // Place the carrier between the winning bin and its neighbours
+  snf_dwell_fraction u_fraction (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (i_start),
+      .i_below   (i_energy_below),
+      .i_peak    (i_energy),
+      .i_above   (i_energy_above),
+      .o_done    (fraction_done),
+      .o_fraction(fraction)
+  );
+
+  assign fraction_word = {
+    {(FREQ_W - FRACTION_BITS - 1 - FRACTION_SHIFT) {fraction[FRACTION_BITS]}},
+    fraction,
+    FRACTION_SHIFT'(0)
+  };
 
   // Classify the gap d = index + lead - s_c
   assign gap_negative = gap_high_r[HALF_W-1];
   assign gap_zero = (gap_high_r == '0) && (gap_low_r[HALF_W-1:0] == '0);
   assign gap_small = (gap_high_r == '0) && (gap_low_r[HALF_W-1:0] != '1);
   assign gap_plus_one = {1'b0, gap_low_r[HALF_W-1:0]} + (HALF_W + 1)'(1);
-  assign slack_far = {1'b0, ~gap_low_r[HALF_W-1:0]} + (HALF_W + 1)'(i_lead) + (HALF_W + 1)'(1);
+  assign slack_far = {1'b0, ~gap_low_r[HALF_W-1:0]} + (HALF_W + 1)'(lead_r) + (HALF_W + 1)'(1);
 
   // Chip centre s_c, index plus lead, and start index s_c + 2k, each in two halves
   snf_dwell_add u_centre_add (
@@ -114,7 +156,7 @@ module snf_dwell_handoff
       .i_low  (step_r == STEP_ADD_LOW),
       .i_high (step_r == STEP_ADD_HIGH),
       .i_a    (index_r),
-      .i_b    (INDEX_W'(i_lead)),
+      .i_b    (INDEX_W'(lead_r)),
       .o_sum  (ahead)
   );
 
@@ -171,6 +213,8 @@ module snf_dwell_handoff
     case (step_r)
       STEP_IDLE: begin
         index_r <= i_index;
+        lead_r  <= i_paced ? paced_lead_r : i_lead;
+        arm_r   <= i_paced ? paced_arm_r : i_arm;
       end
       STEP_ADD_LOW: begin
         wide_r <= WIDE_W'(i_ref_phase) + WIDE_W'(span_minus_one);
@@ -187,7 +231,7 @@ module snf_dwell_handoff
         // k = ceil(d / 2) when d > 0, else 0 and the slack is lead - d
         if (gap_zero) begin
           k_r     <= '0;
-          slack_r <= i_lead;
+          slack_r <= lead_r;
         end else if (gap_negative) begin
           k_r <= '0;
           if (gap_high_r != '1 || slack_far[HALF_W:SLACK_W] != '0) begin
@@ -197,7 +241,7 @@ module snf_dwell_handoff
           end
         end else begin
           k_r     <= gap_plus_one[K_W:1];
-          slack_r <= i_lead + SLACK_W'(gap_low_r[0]);
+          slack_r <= lead_r + SLACK_W'(gap_low_r[0]);
         end
       end
       STEP_TARGET_LOW: begin
@@ -213,6 +257,15 @@ module snf_dwell_handoff
       default: begin
       end
     endcase
+
+    // Add the fraction to the bin word once it is known
+    if (fraction_done) freq_r <= freq_r + fraction_word;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fraction_pending_r <= 1'b0;
+    else if (i_start) fraction_pending_r <= 1'b1;
+    else if (fraction_done) fraction_pending_r <= 1'b0;
   end
 
   assign o_done        = done_r;
@@ -222,6 +275,8 @@ module snf_dwell_handoff
   assign o_freq        = freq_r;
 
   // Count samples since the arithmetic read the index
+  assign sample_seen   = i_index[0] != index_bit_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       elapsed_r   <= '0;
@@ -230,17 +285,45 @@ module snf_dwell_handoff
       index_bit_r <= i_index[0];
       if (i_start) begin
         elapsed_r <= '0;
-      end else if (i_index[0] != index_bit_r && elapsed_r != '1) begin
+      end else if (sample_seen && elapsed_r != '1) begin
         elapsed_r <= elapsed_r + 1'b1;
       end
     end
+  end
+
+  // Count the samples of every 64-cycle window
+  // The lead and the arming need are cycle budgets, so they scale with the faster of the last
+  // two windows plus one sample. This assumes a steady sample strobe.
+  assign pace = (rate_r > rate_prev_r) ? rate_r : rate_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_r    <= '0;
+      count_r     <= '0;
+      rate_r      <= (RATE_SHIFT + 1)'(RATE_WINDOW);
+      rate_prev_r <= (RATE_SHIFT + 1)'(RATE_WINDOW);
+    end else begin
+      window_r <= window_r + 1'b1;
+      if (window_r == '1) begin
+        rate_prev_r <= rate_r;
+        rate_r      <= (count_r == (RATE_SHIFT + 1)'(RATE_WINDOW)) ? count_r : count_r + 1'b1;
+        count_r     <= (RATE_SHIFT + 1)'(sample_seen);
+      end else begin
+        count_r <= count_r + (RATE_SHIFT + 1)'(sample_seen);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    paced_lead_r <= SLACK_W'((HANDOFF_CYCLES * pace) >> RATE_SHIFT);
+    paced_arm_r  <= SLACK_W'((ARM_CYCLES * pace + RATE_WINDOW - 1) >> RATE_SHIFT);
   end
 
   // Check the slack when a jump or slew is accepted
   // The slack is registered, so one more sample than the limit is kept in hand
   always_ff @(posedge i_clk) begin
     slack_left_r <= {1'b0, slack_r} - {1'b0, elapsed_r};
-    arm_need_r   <= (SLACK_W + 1)'(ARM_MIN + 3);
+    arm_need_r   <= (SLACK_W + 1)'(arm_r) + (SLACK_W + 1)'(3);
   end
 
   assign o_slack_ok   = !slack_left_r[SLACK_W] && (slack_left_r >= arm_need_r);
@@ -250,6 +333,10 @@ module snf_dwell_handoff
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> step_r == STEP_IDLE)
   else $error("snf_dwell_handoff: start while busy");
+
+  a_fraction_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |-> !fraction_pending_r)
+  else $error("snf_dwell_handoff: carrier word read before its fraction was added");
 
   a_phase_reduced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

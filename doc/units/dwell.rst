@@ -24,6 +24,11 @@ machine does meanwhile.
    * - ``snf_dwell``
      - Channel state machine, generator slot, search rounds, hand-off, lock
        and burst monitoring
+   * - ``snf_dwell_watch``
+     - Exits of the cycle (disable, burst end, lock loss, REACQ) and the
+       REACQ timeout
+   * - ``snf_dwell_fence``
+     - Start of the first search after a burst end
    * - ``snf_dwell_runs``
      - Acquisition command slot, open runs and aborts
    * - ``snf_dwell_verify``
@@ -36,8 +41,10 @@ machine does meanwhile.
    * - ``snf_dwell_detect``
      - Detection test of a peak list, one shared multiplier
    * - ``snf_dwell_handoff``
-     - Start index, jump phase and carrier word of a candidate, and the slack
-       left to its start index
+     - Start index, jump phase and carrier word of a candidate, the slack
+       left to its start index, and the sample rate behind the lead
+   * - ``snf_dwell_fraction``
+     - Carrier fraction between the winning bin and its neighbours
    * - ``snf_dwell_add``
      - Sample index add in two 24-bit halves, for the search fence and the
        hand-off arithmetic
@@ -194,14 +201,9 @@ has no Doppler resolution and every cell is flat. The verify levels do not
 test the flag, because their runs start after the round that found the
 candidate.
 
-In triggered mode with L of 2 or more, the engine cannot queue a verify run,
-so the search runs one round at a time. The legality rules reject this
-setting (rule 16), because the fixed reference lets a verify run find the
-candidate again only when N/2 is a multiple of P, so only the unit bench
-reaches it. Each run has ``stream`` = 0, the first
-after an entry to SEARCH has ``new_round`` = 0 and every later one
-``new_round`` = 1, and a round with no pass pulses ``o_event.boundary`` before
-the next run is presented.
+Triggered mode searches with the same stream. Its rounds keep the fixed
+reference, the first M chips of the preamble, so each round tests the next N
+samples for the start of a burst.
 
 Verification
 ------------
@@ -242,14 +244,18 @@ is presented 3 cycles after the slew has finished, and only while S is still
 at least 584 samples ahead of ``i_index``. Otherwise the placement starts
 again.
 
-In triggered mode the verify run is presented from idle with the held
-reference and the short start, in a cycle where ``i_acq_cmd_ready`` is high,
-so that the engine takes it in the next cycle. With e = ``dwell_start`` + N of
-the last run, the gap is G = ``i_index`` + 16 - e, and G is subtracted from
-every offset. A candidate whose offset is below G is cleared from
-``verify_mask`` and fails its verify run. ``a_verify_taken_at_once`` checks
-that the engine takes the command in the next cycle, so G is at most one
-sample short, which the capture window of one offset either side absorbs.
+In triggered mode the engine queues no verify run, and a fixed reference
+would not meet the candidate again, because a long code shows the first M
+chips of the preamble once per burst. Every level is therefore placed from
+idle as above. Level 2 aborts the stream. Before each placement channel
+control slews ``GEN_ACQ`` by one chip, so that the engine finds the generator
+moved and loads the reference at the candidates' code phase instead of
+reusing the one it holds. Within a run the reference stays fixed, so the
+hypothesis of an offset moves by N/2 chips from one dwell to the next and a
+verify level finds its candidates only with one dwell (K\ :sub:`l` = 1 for l
+of 2 or more). A level-2 hand-off in triggered mode comes about 576 samples
+of long start plus one dwell later than in periodic mode, and the triggered
+formula of the interface specification counts L = 1 only.
 
 Preamble length
 ---------------
@@ -271,17 +277,22 @@ filter gave at a high chip SNR, which used to hide the hand-off time described
 below.
 
 The hand-off does not fit in the formulas at the worst alignment. From the
-end of the deciding run to the first chip of finger 0 the channel needs the
-25 cycles of the engine's result, 14 of detection, 36 of arithmetic, up to
-128 of the generator jump and the lead of 192 samples, about 200 chips at one
-sample per cycle. With L = 1 the last term gives N/2 chips for this, which is
-enough only for N of about 400 or more, so with the default N = 256 finger 0
-starts up to about 70 chips into the F chips of pull-in, and with N = 64 up to
-about 170 chips. With L of 2 or more the last term is taken by the dwell in
-which level 1 is detected, and the whole hand-off comes out of F. The formulas
-therefore hold at the worst alignment only when the loops pull in within what
-is left of F. A verify run that has to be placed from idle adds at least the
-long start, and the formulas do not hold for such a burst.
+end of the deciding dwell to the first chip of finger 0 the channel needs the
+25 cycles of the engine's result, 14 of detection and 1 to start the
+arithmetic, and then the lead A of Hand-off, which covers the 36 cycles of
+arithmetic, up to 128 of the generator jump and the arm. At one sample per
+cycle this is 40 + 192 = 232 samples (116 chips), and at one sample every other
+cycle 20 + 99 = 119 samples (about 60 chips), where the lead used to be 192
+samples (106 chips). With L = 1 the last term gives N/2 chips for this, so the
+formulas hold at the worst alignment for N of at least 232 at one sample per
+cycle and at least 120 at one every other cycle. Below that, finger 0 starts
+inside the F chips of pull-in by the difference, which at N = 64 is 84 chips
+at one sample per cycle and 28 chips at one every other cycle. With L of 2 or
+more the last term is taken by the dwell in which level 1 is detected, and the
+whole hand-off comes out of F. A verify run that has to be placed from idle
+adds at least the long start, and the formulas do not hold for such a burst.
+``top_preamble_256`` and ``top_preamble_256_rate1`` sweep the alignment of a
+256-chip preamble over a round at both rates.
 
 Hand-off
 --------
@@ -292,27 +303,62 @@ x ``acq_segments`` and P = ``code_period``, the chip of code phase p\ :sub:`c`
 ``R.dwell_start`` + o. Channel control reads ``i_index`` when the arithmetic
 starts and takes
 
-* d = index + 192 - s\ :sub:`c` (modulo 2\ :sup:`48`, as a signed value),
+* d = index + A - s\ :sub:`c` (modulo 2\ :sup:`48`, as a signed value), with
+  the lead A below,
 * k = ceil(d/2) for d > 0, else k = 0,
 * start index s\ :sub:`t` = s\ :sub:`c` + 2k,
 * jump phase (p\ :sub:`c` + k) mod P,
-* carrier word ``search_centre`` + b x 2\ :sup:`21` with b read as a signed
-  4-bit bin (8 to 15 mean -8 to -1).
+* carrier word ``search_centre`` + b x 2\ :sup:`21` + f x 2\ :sup:`14` with
+  b read as a signed 4-bit bin (8 to 15 mean -8 to -1) and f the fraction
+  below in 1/128 bin.
+
+The fraction places the carrier between the winning bin and its neighbours.
+Every peak of a result carries the energies e\ :sub:`-` and e\ :sub:`+` of
+bins b - 1 and b + 1 (modulo 16) of its own offset (``energy_below`` and
+``energy_above`` of ``peak_t``, see Results in the acquisition engine guide).
+Channel control takes the magnitudes m = floor(sqrt(256 e)) of the three bins,
+12 bits each, and fits a parabola through them::
+
+    f = floor(128 |m+ - m-| / (2 (2 m0 - m+ - m-)))   with the sign of m+ - m-
+
+f is 0 when m+ = m- or when the denominator is not positive, and +-64 (half a
+bin) when the quotient reaches 1/2, which happens only when a neighbour is as
+strong as the winning bin. The roots take 12 steps of one bit, the quotient 7
+steps of a restoring divide, and both run beside the arithmetic above, so the
+fraction adds no time to the hand-off. ``dv/model/snf_model/fraction.py``
+holds the bit-exact model.
+
+A rectangular sum of S = ``acq_segments`` segments gives a main lobe 16/S bins
+wide, so the parabola is close to the lobe when S is small and flattens it as S
+grows. Without noise and for a carrier anywhere in its bin, the error of the
+word is at most 0.08 bin for M up to 768 and at most 0.25 bin at M = 1,024
+(``python3 dv/model/check_fraction.py --error``, test ``fraction_error``).
+A cell that is only partly filled behaves like a shorter sum, so its error is
+smaller. In a path run the engine leaves both neighbour energies at 0, so f =
+0.
 
 A candidate with d of 2\ :sup:`24` - 1 samples or more is dropped and the
 search resumes with its next round. The arithmetic takes 36 cycles.
 
+The lead A and the arming need B are budgets of 192 and 136 cycles, turned
+into samples at the measured sample rate. Channel control counts the samples
+of every window of 64 cycles, takes r as the larger count of the last two
+windows plus one (at most 64), and sets A = floor(192 r/64) and B =
+ceil(136 r/64). At one sample per cycle A = 192 and B = 136 samples, and at
+one sample every other cycle A = 99 and B = 71. The rule assumes a steady
+sample strobe, which the sample port provides. A path run uses A = 1,024 and
+B = 136 whatever the rate.
+
 The jump (``GEN_JUMP`` of generator 0) is then presented. Channel control
 counts the samples that pass after the arithmetic read ``i_index`` and keeps
 the remaining slack to s\ :sub:`t` in a register. When the jump is accepted
-with less than 139 samples of slack in that register, channel control waits
+with less than B + 3 samples of slack in that register, channel control waits
 129 cycles for that jump to finish, then computes the hand-off again with the
-current index and a second jump follows. Finger 0 therefore
-never starts less than 136 samples after its assignment, and its generator
-has finished the jump (at most 128 cycles) before the first strobe.
-The lead of 192 samples is the shortest that leaves this slack at one sample
-per cycle. A longer lead would start the finger past the end of a short
-preamble (see Preamble length in the interface specification).
+current index and a second jump follows. Finger 0 therefore never starts less
+than B samples after its assignment, and its generator has finished the jump
+(at most 128 cycles) before the first strobe. A is the shortest lead that
+leaves this slack, and a longer one would start the finger past the end of a
+short preamble (see Preamble length in the interface specification).
 Otherwise the following commands come in consecutive cycles:
 
 #. finger 0 assigned with ``start_index`` = s\ :sub:`t`, ``nco_phase`` = 0,
@@ -721,7 +767,7 @@ Configuration
    * - ``acq_window``, ``acq_segments``, ``code_period``
      - N, M and P of the detection, placement and hand-off arithmetic
    * - ``triggered``
-     - One search run at a time and verification from idle when L > 1
+     - Fixed reference, and every verify level placed from idle
    * - ``sf``
      - Symbol boundary and number of symbols of a path run, with M and N
    * - ``search_centre``
@@ -757,8 +803,8 @@ Assertions
      - A chosen candidate exists whenever one passed
    * - ``a_main_assigned``, ``a_main_kept``
      - The main finger is assigned while tracking
-   * - ``a_verify_taken_at_once``
-     - A triggered verify run is taken in the cycle after it is presented
+   * - ``a_no_triggered_queue``
+     - In triggered mode a verify run is presented only when placed
    * - ``a_next_behind_own``
      - No level is queued past level L
    * - ``a_one_slot_user``, ``a_verify_forwarded``
@@ -774,6 +820,9 @@ Assertions
      - No start while a sub-unit is busy
    * - ``a_phase_reduced``
      - The jump phase is below the code period
+   * - ``a_fraction_first``, ``a_within_half_bin``
+     - The carrier fraction is added before the hand-off arithmetic ends, and
+       it is at most half a bin
    * - ``a_low_first`` (``snf_dwell_add``)
      - The high half of an index add follows its low half in the next cycle
 
@@ -817,7 +866,9 @@ slack limit of a path slew, which are design values only.
    * - ``dwell_level1_wrap``
      - The same with the sample index crossing 2\ :sup:`48`
    * - ``dwell_level1_half``
-     - The level-1 hand-offs with the sample index moving every second cycle
+     - The level-1 hand-offs with the sample index moving every second cycle,
+       where the start index must lie at most A + 2 = 101 samples ahead at the
+       assignment and at least 68
    * - ``dwell_tree3``
      - Three levels: a false alarm dies at level 2, the search restarts with
        a new stream, then a true candidate passes all levels. Levels 2 and 3
@@ -841,8 +892,14 @@ slack limit of a path slew, which are design values only.
        end of level 2, both aborted and placed again with a start index, at
        P = 1,023 with M = 1,024 and at P = 127 with M = 128
    * - ``dwell_triggered``
-     - Triggered mode with two levels: one run at a time, and the verify run
-       moved by the gap
+     - Triggered mode with three levels: the stream is aborted, and levels 2
+       and 3 are placed from idle on the candidates' offsets, each after a
+       one-chip move of ``GEN_ACQ``
+   * - ``dwell_fraction``
+     - ``snf_dwell_fraction`` alone on 20,000 random and corner cells, checked
+       bit-exact against the model by ``dv/model/check_fraction.py``. The
+       hand-off tests above also give every peak random neighbours and check
+       the carrier word with the bench's own parabola.
    * - ``dwell_flat``
      - At M = 128, a round whose only pass is flat must leave the stream
        running, and in the next round a sharp peak must be handed off ahead
@@ -911,6 +968,10 @@ Limitations
   false-alarm rate of such a run is up to 1.6 x 10\ :sup:`-3` per cell.
 - A verify run placed from idle takes the long start, which the preamble
   formulas do not allow for.
+- In triggered mode the search stops while a candidate is verified, so a burst
+  whose first M chips reach the filter during a verification is missed. Each
+  level-1 false alarm costs at least the long start and one dwell, so set
+  T\ :sub:`1` for a false-alarm rate per dwell well below one.
 - A symbol phase command given in the cycle before a path run is presented
   is not seen in time (see Path search), and the engine stops on
   ``a_path_boundary``.

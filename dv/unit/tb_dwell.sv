@@ -5,8 +5,8 @@ module tb_dwell;
 
   localparam int GUARD_CYCLES = 4;
   localparam int REACQ_EVENT_DELAY = 2;
-  localparam int ARM_MIN = 136;
-  localparam int HANDOFF_LEAD = 192;
+  localparam int ARM_CYCLES = 136;
+  localparam int HANDOFF_CYCLES = 192;
   localparam int HANDOFF_JUMP_DELAY = 52;
   localparam int JUMP_MAX = 128;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
@@ -120,6 +120,16 @@ module tb_dwell;
     if (!rst_n) index <= INDEX_W'(index_start);
     else if (cyc % index_every == 0 && $urandom_range(99) < index_rate) index <= index + 1'b1;
   end
+
+  // Hand-off lead and arming need in samples, cycle budgets at the steady index rate
+  function automatic longint arm_min();
+    return (ARM_CYCLES + index_every - 1) / index_every;
+  endfunction
+
+  function automatic longint handoff_lead();
+    longint pace = (index_every > 1) ? 64 / index_every + 1 : 64;
+    return (HANDOFF_CYCLES * pace) / 64;
+  endfunction
 
   // Acquisition engine model
   typedef struct {
@@ -299,7 +309,7 @@ module tb_dwell;
                   ));
       expect_true(slew_busy[GEN_ACQ] == 0, "verify presented before the slew finished");
     end else if (c.mode == ACQ_RUN_SEARCH) begin
-      expect_true(c.stream == (!cfg.triggered || cfg.acq_levels <= 1), "search run stream flag");
+      expect_true(c.stream, "search run stream flag");
       check_fence(c);
     end
   endtask
@@ -712,12 +722,12 @@ module tb_dwell;
         finger_next[finger_cmd.finger]   = longint'(finger_cmd.start_index);
         finger_first[finger_cmd.finger]  = -1;
         expect_true(
-            ((longint'(finger_cmd.start_index) - longint'(index)) & INDEX_MASK) >= ARM_MIN &&
+            ((longint'(finger_cmd.start_index) - longint'(index)) & INDEX_MASK) >= arm_min() &&
                     ((longint'(finger_cmd.start_index) - longint'(index)) & INDEX_MASK) < (64'd1 << 40),
             $sformatf(
             "start index %0d less than %0d samples ahead of %0d",
             finger_cmd.start_index,
-            ARM_MIN,
+            arm_min(),
             index
             ));
       end else begin
@@ -932,7 +942,30 @@ module tb_dwell;
     p.location.offset = OFFSET_W'(offset);
     p.location.bin = BIN_W'(bin);
     p.flat = 1'b0;
+    p.energy_below = ACQ_CELL_W'($urandom_range(energy, 0));
+    p.energy_above = ACQ_CELL_W'($urandom_range(energy, 0));
     return p;
+  endfunction
+
+  // Carrier fraction in 1/128 bin, the spec's parabola through the bin magnitudes
+  function automatic longint magnitude(input longint energy);
+    longint m = longint'($sqrt(real'(energy * 256)));
+    while (m * m > energy * 256) m--;
+    while ((m + 1) * (m + 1) <= energy * 256) m++;
+    return m;
+  endfunction
+
+  function automatic longint carrier_fraction(input peak_t p);
+    longint below = magnitude(longint'(p.energy_below));
+    longint centre = magnitude(longint'(p.energy));
+    longint above = magnitude(longint'(p.energy_above));
+    longint num = above - below;
+    longint den = 2 * (2 * centre - above - below);
+    longint size = (num < 0) ? -num : num;
+    longint q;
+    if (den <= 0 || num == 0) return 0;
+    q = (2 * size >= den) ? 64 : (size * 128) / den;
+    return (num < 0) ? -q : q;
   endfunction
 
   // A flat cell fails level 1 when M is 128 or more
@@ -1061,7 +1094,8 @@ module tb_dwell;
     phase = (p_c + k) % period;
     bin = int'(r.peak[chosen].location.bin);
     if (bin >= 8) bin -= 16;
-    want_freq = (longint'(cfg.search_centre) + longint'(bin) * 64'h20_0000) & 64'hFFFF_FFFF;
+    want_freq = (longint'(cfg.search_centre) + longint'(bin) * 64'h20_0000 +
+                 carrier_fraction(r.peak[chosen]) * 64'h4000) & 64'hFFFF_FFFF;
 
     expect_true(jump.gen == 0 && jump.op == GEN_JUMP, "jump not on generator 0");
     expect_true(assign_entry.cmd.finger == 0, "hand-off finger is not 0");
@@ -1069,7 +1103,7 @@ module tb_dwell;
                 $sformatf("start index %0d is not s_c %0d plus an even count", s_t, s_c));
     expect_true(longint'(jump.phase) == phase, $sformatf(
                 "jump phase %0d, expected %0d (p_c %0d, k %0d)", jump.phase, phase, p_c, k));
-    expect_true(((s_t - assign_entry.index) & INDEX_MASK) <= HANDOFF_LEAD + 2, $sformatf(
+    expect_true(((s_t - assign_entry.index) & INDEX_MASK) <= handoff_lead() + 2, $sformatf(
                 "start index %0d too far ahead of %0d", s_t, assign_entry.index));
     expect_true(assign_entry.cmd.nco_phase == '0 && assign_entry.cmd.nco_freq == 32'h8000_0000,
                 "hand-off NCO phase or frequency");
@@ -1223,16 +1257,6 @@ module tb_dwell;
 
   // A verify location is the previous one less the gap, or one sample later because channel
   // control reads the index one cycle before the engine takes the command
-  function automatic bit verify_moved(input int run, input int previous,
-                                      input logic [NUM_PEAKS-1:0] mask, input int i);
-    longint want = longint'(previous) - acq_log_gap[run];
-    longint got = longint'(acq_log[run].verify_location[i].offset);
-    if (!mask[i]) return 1'b1;
-    if (want < -1) return !acq_log[run].verify_mask[i];
-    if (want == -1 && !acq_log[run].verify_mask[i]) return 1'b1;
-    return acq_log[run].verify_mask[i] && (got == want || got == want + 1);
-  endfunction
-
   task automatic case_tree3();
     plan_t p;
     int true_index, false_index;
@@ -1770,15 +1794,18 @@ module tb_dwell;
     end_burst_checked("complete");
   endtask
 
-  // Triggered mode verifies from idle with the held reference and the gap rule
+  // Triggered mode stops the stream and places every level on the candidates' code phase
   task automatic case_triggered();
     plan_t p;
     int previous;
+    int moves = 0;
+    longint first_verify = -1;
     longint noise = 1_000_000;
     cfg.triggered = 1'b1;
-    cfg.acq_levels = LEVEL_W'(2);
+    cfg.acq_levels = LEVEL_W'(3);
     cfg.level[0].dwells = ACQ_DWELLS_W'(1);
     cfg.level[1].dwells = ACQ_DWELLS_W'(1);
+    cfg.level[2].dwells = ACQ_DWELLS_W'(1);
     plan_q.push_back(make_plan(noise, 250, 0));
     p = make_plan(noise, 250, 0);
     for (int i = 0; i < NUM_PEAKS; i++) p.result.peak[i] = make_peak(0, 0, 0, 0);
@@ -1786,28 +1813,58 @@ module tb_dwell;
     p.result.peak[4] = make_peak(1, edge_energy(cfg.level[0].thresh, noise, 1, 5), 20, 7);
     plan_q.push_back(p);
     p = make_plan(noise, 250, 0);
-    p.result.peak[1] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 1, 5), 150, 2);
+    for (int i = 0; i < NUM_PEAKS; i++) p.result.peak[i] = make_peak(0, 0, 0, 0);
+    p.result.peak[1] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 1, 5), 201, 2);
+    p.result.peak[4] = make_peak(1, edge_energy(cfg.level[1].thresh, noise, 1, 5), 21, 7);
+    verify_plan_q.push_back(p);
+    p = make_plan(noise, 250, 0);
+    for (int i = 0; i < NUM_PEAKS; i++) p.result.peak[i] = make_peak(0, 0, 0, 0);
+    p.result.peak[4] = make_peak(1, edge_energy(cfg.level[2].thresh, noise, 1, 5), 22, 7);
     verify_plan_q.push_back(p);
     previous = handoff_count;
     @(negedge clk);
     ctrl.enable <= 1'b1;
-    wait_handoff(previous, 40000);
+    wait_handoff(previous, 80000);
     expect_true(acq_log.size() == 3, $sformatf("%0d runs, expected 3", acq_log.size()));
+    expect_true(acq_aborts >= 1, "the triggered stream was not aborted for verification");
     if (acq_log.size() == 3) begin
-      expect_true(acq_log[0].mode == ACQ_RUN_SEARCH && !acq_log[0].stream && !acq_log[0].new_round,
-                  "run 0: one triggered search");
-      expect_true(acq_log[1].mode == ACQ_RUN_SEARCH && !acq_log[1].stream && acq_log[1].new_round,
-                  "run 1: the next triggered search from idle");
-      expect_true(acq_log[2].mode == ACQ_RUN_VERIFY && !acq_log[2].timed && verify_moved(
-                  2, 200, 8'b0001_0010, 1) && verify_moved(2, 20, 8'b0001_0010, 4), $sformatf(
-                  "run 2: verify at %0d and %0d, mask %b, gap %0d",
-                  acq_log[2].verify_location[1].offset,
-                  acq_log[2].verify_location[4].offset,
-                  acq_log[2].verify_mask,
-                  acq_log_gap[2]
-                  ));
+      first_verify = acq_log_cycle[1];
+      expect_true(acq_log[0].mode == ACQ_RUN_SEARCH && acq_log[0].stream && !acq_log[0].new_round,
+                  "run 0: one triggered stream");
+      expect_true(
+          acq_log[1].mode == ACQ_RUN_VERIFY && acq_log[1].timed &&
+                  acq_log[1].verify_mask == 8'b0001_0010 &&
+                  acq_log[1].verify_location[1].offset == 200 &&
+                  acq_log[1].verify_location[4].offset == 20,
+          $sformatf(
+          "run 1: level 2 at %0d and %0d, mask %b, timed %0d",
+          acq_log[1].verify_location[1].offset,
+          acq_log[1].verify_location[4].offset,
+          acq_log[1].verify_mask,
+          acq_log[1].timed
+          ));
+      expect_true(
+          acq_log[2].mode == ACQ_RUN_VERIFY && acq_log[2].timed &&
+                  acq_log[2].verify_mask == 8'b0001_0010 &&
+                  acq_log[2].verify_location[1].offset == 201 &&
+                  acq_log[2].verify_location[4].offset == 21,
+          $sformatf(
+          "run 2: level 3 at %0d and %0d, mask %b, timed %0d",
+          acq_log[2].verify_location[1].offset,
+          acq_log[2].verify_location[4].offset,
+          acq_log[2].verify_mask,
+          acq_log[2].timed
+          ));
     end
-    check_handoff(handoff_result(), 1);
+    // Count the one-chip moves of the acquisition generator ahead of each placement
+    foreach (gen_log[i]) begin
+      if (gen_log[i].op == GEN_SLEW && gen_log[i].gen == GEN_W'(GEN_ACQ) &&
+          gen_log[i].slew == (CODE_PHASE_W + 1)'(1) && first_verify >= 0 &&
+          gen_log_cycle[i] < acq_log_cycle[2])
+        moves++;
+    end
+    expect_true(moves == 2, $sformatf("%0d one-chip moves before the two placements", moves));
+    check_handoff(handoff_result(), 4);
     pulse_burst("start");
     end_burst_checked("complete");
   endtask
