@@ -74,15 +74,25 @@ module snf_symbol_finger
   acc_t acc_re_r;
   acc_t acc_im_r;
   logic [SYM_INDEX_W-1:0] acc_index_r;
+  logic acc_running_r;
   logic acc_whole_r;
   logic dump_valid_r;
   acc_t dump_re_r;
   acc_t dump_im_r;
   logic [SYM_INDEX_W-1:0] dump_index_r;
 
+  // Start a symbol at its flagged chip, or at a chip one symbol on from the
+  // running one, because a step that moves a generator off its start chip
+  // leaves that symbol without a flagged chip
+  logic next_symbol;
+  logic start;
+
+  assign next_symbol = acc_running_r && chip_r.sym_index == acc_index_r + 1'b1;
+  assign start = chip_r.sym_start || next_symbol;
+
   always_ff @(posedge i_clk) begin
     if (chip_r.valid) begin
-      if (chip_r.sym_start) begin
+      if (start) begin
         acc_re_r <= chip_re;
         acc_im_r <= chip_im;
         acc_index_r <= chip_r.sym_index;
@@ -98,12 +108,16 @@ module snf_symbol_finger
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !run) begin
-      acc_whole_r  <= 1'b0;
-      dump_valid_r <= 1'b0;
+      acc_running_r <= 1'b0;
+      acc_whole_r   <= 1'b0;
+      dump_valid_r  <= 1'b0;
     end else begin
-      dump_valid_r <= chip_r.valid && chip_r.sym_start && acc_whole_r &&
+      dump_valid_r <= chip_r.valid && start && acc_whole_r &&
           (chip_r.sym_index == acc_index_r + 1'b1);
-      if (chip_r.valid && chip_r.sym_start) acc_whole_r <= i_phase_ok;
+      if (chip_r.valid && start) begin
+        acc_running_r <= 1'b1;
+        acc_whole_r   <= i_phase_ok;
+      end
     end
   end
 

@@ -318,10 +318,13 @@ fine timing is off.
 Finger integrators
 -------------------
 
-Each finger integrates its chips from one ``sym_start`` chip to the next. A
-symbol is whole when it started under the guard rule above, the finger was
-active throughout, and the next ``sym_start`` chip has a symbol index one
-higher. The differential product of symbol m needs whole symbols m - 1 and m.
+Each finger integrates its chips from one symbol start to the next. A symbol
+starts at a ``sym_start`` chip, and also at a chip whose symbol index is one
+above that of the running symbol, because a timing step can move a generator
+past its start chip (see Symbol timing tracking). The second rule applies only
+once the finger has started a symbol since it last became active. A symbol is
+whole when it started under the guard rule above, the finger was active
+throughout, and the next start has a symbol index one higher. The differential product of symbol m needs whole symbols m - 1 and m.
 A finger therefore joins from its second whole symbol on the current phase,
 after the alignment and after an assignment during the burst alike. A symbol
 contributes to the combiner when its product exists and the finger is
@@ -363,9 +366,9 @@ fires an assertion. When no finger is tracking, the buffer is empty, and a
 finger comes back with a symbol 16 or more ahead, the buffer moves to that
 symbol at once, and the sequencer sends the symbols in between as erasures.
 
-A combined symbol leaves ``o_data`` 31 cycles after the ``sym_start`` chip of
-symbol m + 1 of the last tracking finger is on ``i_wiped``, unless earlier
-symbols are still queued. The sequencer issues data symbols at most every
+A combined symbol leaves ``o_data`` 31 cycles after the start chip of symbol
+m + 1 of the last tracking finger is on ``i_wiped``, unless earlier symbols are
+still queued. This bound holds across timing steps. The sequencer issues data symbols at most every
 other cycle, so ``o_diff`` pulses are never in consecutive cycles.
 
 CORDIC
@@ -551,13 +554,16 @@ framing takes the time stamp from the frame at the last data symbol, so the
 time stamp carries the fine timing's error as far as the loop has not removed
 it by then.
 
-A step changes only the symbol in progress on each finger. With ``delta`` +1
-at ``chip_in_sym`` 0 the chip becomes the last chip of the previous symbol,
-and with -1 at chip SF - 1 it becomes the first chip of the next symbol. In
-every case that symbol has SF + 1 or SF - 1 chips, symbol indices stay
-consecutive, and no symbol is lost or repeated. A step across a ``sym_mid``
-chip spoils the mid-symbol integral of that symbol, which then gives no
-update.
+A step changes only the symbol in progress on each finger, which gains or
+loses one chip. Symbol indices stay consecutive, no symbol is lost or
+repeated, and every finger keeps contributing. With ``delta`` +1 at
+``chip_in_sym`` 0 the next chip becomes the last chip of the previous symbol,
+and at ``chip_in_sym`` 1 the start chip is delivered twice and the symbol
+restarts at the second copy, so it keeps SF chips. With ``delta`` -1 at ``chip_in_sym`` SF - 1 the
+next chip becomes the start chip of the next symbol, and at ``chip_in_sym`` 0
+the start chip is skipped, so the symbol starts at its chip 1 by the index
+rule of the finger integrators. A step across a ``sym_mid`` chip spoils the
+mid-symbol integral of that symbol, which then gives no update.
 
 Gaps and erasures
 -----------------
@@ -724,6 +730,13 @@ accepts. Every other check stays exact.
        ``i_afc_phase``, fine timing checked by the model. The timing loop is
        off (``stl_limit`` 0), because with it on the boundary walks 18 chips
        away in 30 data symbols at this turn and noise
+   * - ``symbol_sf4_step_on_start``
+     - SF 4, two fingers one chip apart, the winner one chip late. The loop's
+       -1 step skips the start chip of the leading finger, which must keep
+       contributing, with the 31-cycle latency, through the step
+   * - ``symbol_sf4_step_four_phases``
+     - SF 4, four fingers on the four chip phases, the winner one chip early.
+       The loop's +1 step meets one finger on each chip of the symbol
    * - ``symbol_sf4_long_steady``
      - DQPSK at SF 4 and one chip per cycle, 3,000 data symbols with the
        boundary on a hypothesis, ``stl_shift`` 4 and ``stl_limit`` 1. No

@@ -309,6 +309,7 @@ module tb_symbol;
   longint align_cycle = -1;
   longint inactive_cycle[NUM_FINGERS];
   bit start_seen[NUM_FINGERS];
+  bit running[NUM_FINGERS];
   int start_index[NUM_FINGERS];
   longint start_flag_cycle[NUM_FINGERS];
   bit mid_seen[NUM_FINGERS];
@@ -329,9 +330,15 @@ module tb_symbol;
     return inactive_cycle[f] < cycle - 2;
   endfunction
 
-  // Judge a symbol at the next start chip, and a mid-symbol span at its second mid chip
+  // Judge a symbol at the next start, and a mid-symbol span at its second mid chip. A
+  // symbol starts at its flagged chip, or at a chip one symbol on from the running
+  // symbol when a step skipped the flagged one.
   function automatic void note_flags(int f, int cis, int sym);
-    if (cis == 0) begin
+    bit start;
+    start = cis == 0 || (running[f] && sym == start_index[f] + 1);
+    if (start) begin
+      start_cycle[f][sym] = cycle;
+      running[f] = 1'b1;
       if (start_seen[f]) begin
         if (!span_known(f, start_flag_cycle[f])) begin
           symbol_state[f][start_index[f]] = UNKNOWN;
@@ -377,6 +384,7 @@ module tb_symbol;
   function automatic void forget_flags();
     for (int f = 0; f < NUM_FINGERS; f++) begin
       start_seen[f] = 1'b0;
+      running[f]    = 1'b0;
       mid_seen[f]   = 1'b0;
       symbol_state[f].delete();
       mid_state[f].delete();
@@ -554,7 +562,6 @@ module tb_symbol;
           wiped[f].sym_index = SYM_INDEX_W'(w.sym);
           delivered_chip[f] = w.chip;
           delivered_valid[f] = w.valid;
-          if (w.valid && w.cis == 0) start_cycle[f][w.sym] = cycle;
           if (w.valid) note_flags(f, w.cis, w.sym);
           if (f == int'(main_finger) && w.valid && timing_cmd_started && w.cis == hyp_offset &&
               !uw_sent) begin
@@ -571,7 +578,10 @@ module tb_symbol;
         end
         status[f].active = on[f] && !stopped;
         status[f].locked = on[f] && !stopped && !unlocked;
-        if (!status[f].active) inactive_cycle[f] = cycle;
+        if (!status[f].active) begin
+          inactive_cycle[f] = cycle;
+          running[f] = 1'b0;
+        end
       end
     end
   end
