@@ -25,6 +25,7 @@ module snf_symbol
 
   localparam int ACC_W = SAMPLE_W + SF_W;
   localparam int TAU_W = 16;
+  localparam int RECIP_W = 16;
   localparam int GUARD_CYCLES = 32;
   localparam int GUARD_W = $clog2(GUARD_CYCLES + 1);
 
@@ -47,6 +48,7 @@ module snf_symbol
     logic [NUM_FINGERS-1:0]  fingers;
     logic                    tau_ok;
     logic signed [TAU_W-1:0] tau;
+    logic [RECIP_W-1:0]      tau_recip;
   } tag_t;
 
   function automatic logic ahead(index_t a, index_t b);
@@ -237,12 +239,14 @@ module snf_symbol
   logic signed [CORDIC_W-1:0] head_im;
   logic head_tau_ok;
   logic signed [TAU_W-1:0] head_tau;
+  logic [RECIP_W-1:0] head_recip;
   logic head_pop;
 
   assign emit = state_r == ST_LOCKED;
 
   snf_symbol_deskew #(
-      .TAU_W(TAU_W)
+      .TAU_W  (TAU_W),
+      .RECIP_W(RECIP_W)
   ) u_deskew (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -276,6 +280,7 @@ module snf_symbol
       .o_head_im      (head_im),
       .o_head_tau_ok  (head_tau_ok),
       .o_head_tau     (head_tau),
+      .o_head_recip   (head_recip),
       .i_pop          (head_pop)
   );
 
@@ -358,7 +363,8 @@ module snf_symbol
         erasure: 1'b1,
         fingers: '0,
         tau_ok: 1'b0,
-        tau: '0
+        tau: '0,
+        tau_recip: '0
     };
     if (hyp_request_valid) begin
       cordic_re = hyp_request_re;
@@ -373,6 +379,7 @@ module snf_symbol
       cordic_tag.fingers = head_fingers;
       cordic_tag.tau_ok = head_tau_ok;
       cordic_tag.tau = head_tau;
+      cordic_tag.tau_recip = head_recip;
     end else if (from_hyp && !item_lost) begin
       cordic_re = item_re;
       cordic_im = item_im;
@@ -402,7 +409,8 @@ module snf_symbol
   logic signed [TAU_W-1:0] update_tau;
 
   snf_symbol_decide #(
-      .TAU_W(TAU_W)
+      .TAU_W  (TAU_W),
+      .RECIP_W(RECIP_W)
   ) u_decide (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -412,6 +420,8 @@ module snf_symbol
       .i_hyp_enable  (state_r == ST_SEARCH),
       .i_epoch       (epoch_r),
       .i_clear       (clear),
+      .i_sf          (i_cfg.sf),
+      .i_sf_log2     (sf_log2_r),
       .i_result_epoch(out_tag.epoch),
       .i_valid       (out_valid),
       .i_mag         (out_mag),
@@ -423,6 +433,7 @@ module snf_symbol
       .i_fingers     (out_tag.fingers),
       .i_tau_ok      (out_tag.tau_ok),
       .i_tau         (out_tag.tau),
+      .i_tau_recip   (out_tag.tau_recip),
       .o_hyp         (o_hyp),
       .o_hyp_turn    (hyp_turn),
       .o_data        (o_data),

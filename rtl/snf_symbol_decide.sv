@@ -3,7 +3,8 @@
 module snf_symbol_decide
   import snf_pkg::*;
 #(
-    parameter int TAU_W = 16
+    parameter int TAU_W   = 16,
+    parameter int RECIP_W = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -14,6 +15,8 @@ module snf_symbol_decide
     input logic                      i_hyp_enable,
     input logic                      i_epoch,
     input logic                      i_clear,
+    input logic        [   SF_W-1:0] i_sf,
+    input logic        [        4:0] i_sf_log2,
 
     // CORDIC result and its tag
     input logic                          i_valid,
@@ -27,6 +30,7 @@ module snf_symbol_decide
     input logic        [NUM_FINGERS-1:0] i_fingers,
     input logic                          i_tau_ok,
     input logic signed [      TAU_W-1:0] i_tau,
+    input logic        [    RECIP_W-1:0] i_tau_recip,
 
     output hyp_decision_t        o_hyp,
     output logic           [1:0] o_hyp_turn,
@@ -45,6 +49,10 @@ module snf_symbol_decide
   localparam logic signed [ANGLE_W-1:0] QUARTER = ANGLE_W'(1024);
   localparam logic signed [ANGLE_W-1:0] EIGHTH = ANGLE_W'(512);
   localparam logic signed [PRODUCT_W-1:0] SOFT_MAX = PRODUCT_W'(31);
+  localparam int RECIP_FRACTION = 15;
+  localparam int MANTISSA_FRACTION = 14;
+  localparam int TAU_PRODUCT_W = 2 * TAU_W;
+  localparam logic signed [TAU_PRODUCT_W-1:0] TAU_MAX = TAU_PRODUCT_W'((1 << (TAU_W - 2)) - 1);
 
   typedef struct packed {
     logic                   epoch;
@@ -54,13 +62,45 @@ module snf_symbol_decide
     logic                   erasure;
     logic [NUM_FINGERS-1:0] fingers;
     logic                   tau_ok;
-    logic [TAU_W-1:0]       tau;
     logic [CORDIC_W-1:0]    mag;
     logic [ANGLE_W-1:0]     phase;
   } carry_t;
 
   logic [2:0] valid_r;
   carry_t carry_r[3];
+
+  // Take the mantissa of SF, in units of 2^-14
+  logic [RECIP_W-1:0] sf_mantissa_r;
+  logic [SF_W+MANTISSA_FRACTION-1:0] sf_wide;
+
+  assign sf_wide = (SF_W + MANTISSA_FRACTION)'(i_sf);
+
+  always_ff @(posedge i_clk) begin
+    if (i_sf_log2 <= 5'(MANTISSA_FRACTION)) begin
+      sf_mantissa_r <= RECIP_W'(sf_wide << (5'(MANTISSA_FRACTION) - i_sf_log2));
+    end else begin
+      sf_mantissa_r <= RECIP_W'(sf_wide >> (i_sf_log2 - 5'(MANTISSA_FRACTION)));
+    end
+  end
+
+  // Normalize the timing error alongside the decision: divide by the
+  // mantissa of the energy, multiply by that of SF, then clamp
+  logic signed [TAU_PRODUCT_W-1:0] tau_recip_r;
+  logic signed [TAU_PRODUCT_W-1:0] tau_sf_r;
+  logic signed [TAU_W-1:0] tau_r;
+  logic signed [TAU_W-1:0] tau_divided;
+  logic signed [TAU_PRODUCT_W-1:0] tau_scaled;
+
+  assign tau_divided = TAU_W'(tau_recip_r >>> RECIP_FRACTION);
+  assign tau_scaled  = tau_sf_r >>> MANTISSA_FRACTION;
+
+  always_ff @(posedge i_clk) begin
+    tau_recip_r <= i_tau * $signed(i_tau_recip);
+    tau_sf_r <= tau_divided * $signed(sf_mantissa_r);
+    if (tau_scaled > TAU_MAX) tau_r <= TAU_W'(TAU_MAX);
+    else if (tau_scaled < -TAU_MAX) tau_r <= TAU_W'(-TAU_MAX);
+    else tau_r <= TAU_W'(tau_scaled);
+  end
 
   // Stage 1: remove the AFC phase
   logic signed [ANGLE_W-1:0] q1_phi_r;
@@ -95,7 +135,6 @@ module snf_symbol_decide
         erasure: i_erasure,
         fingers: i_fingers,
         tau_ok: i_tau_ok,
-        tau: i_tau,
         mag: i_mag,
         phase: i_phase
     };
@@ -193,7 +232,7 @@ module snf_symbol_decide
     o_diff.mag <= carry_r[2].mag;
 
     o_update_index <= carry_r[2].index;
-    o_update_tau <= carry_r[2].tau;
+    o_update_tau <= tau_r;
   end
 
   always_ff @(posedge i_clk) begin

@@ -3,7 +3,8 @@
 module snf_symbol_deskew
   import snf_pkg::*;
 #(
-    parameter int TAU_W = 16
+    parameter int TAU_W   = 16,
+    parameter int RECIP_W = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -46,6 +47,7 @@ module snf_symbol_deskew
     output logic signed [   CORDIC_W-1:0] o_head_im,
     output logic                          o_head_tau_ok,
     output logic signed [      TAU_W-1:0] o_head_tau,
+    output logic        [    RECIP_W-1:0] o_head_recip,
     input  logic                          i_pop
 );
 
@@ -63,7 +65,45 @@ module snf_symbol_deskew
   localparam int FRACTION_W = 8;
   localparam int SHIFT_W = 7;
   localparam int WIDE_W = ERROR_SUM_W + 24;
-  localparam logic signed [TAU_W-1:0] TAU_MAX = TAU_W'((1 << (TAU_W - 2)) - 1);
+  localparam logic signed [TAU_W-1:0] TAU_MAX = TAU_W'((1 << (TAU_W - 1)) - 1);
+  localparam int MANTISSA_W = 5;
+
+  // Reciprocal of the mantissa 1 + (2k + 1) / 64 at the middle of bin k, in
+  // units of 2^-15, round(2^21 / (65 + 2k))
+  localparam logic [RECIP_W-1:0] RECIPROCAL[1 << MANTISSA_W] = '{
+      16'd32264,
+      16'd31301,
+      16'd30394,
+      16'd29537,
+      16'd28728,
+      16'd27962,
+      16'd27236,
+      16'd26546,
+      16'd25891,
+      16'd25267,
+      16'd24672,
+      16'd24105,
+      16'd23564,
+      16'd23046,
+      16'd22550,
+      16'd22075,
+      16'd21620,
+      16'd21183,
+      16'd20764,
+      16'd20361,
+      16'd19973,
+      16'd19600,
+      16'd19240,
+      16'd18893,
+      16'd18559,
+      16'd18236,
+      16'd17924,
+      16'd17623,
+      16'd17332,
+      16'd17050,
+      16'd16777,
+      16'd16513
+  };
 
   typedef logic [SYM_INDEX_W-1:0] index_t;
 
@@ -235,6 +275,7 @@ module snf_symbol_deskew
   logic signed [CORDIC_W-1:0] slot_im_r[SLOTS];
   logic slot_tau_ok_r[SLOTS];
   logic signed [TAU_W-1:0] slot_tau_r[SLOTS];
+  logic [RECIP_W-1:0] slot_recip_r[SLOTS];
 
   assign slot_space = slot_count_r < (SLOTS_W + 1)'(SLOTS);
 
@@ -315,6 +356,8 @@ module snf_symbol_deskew
   logic signed [CORDIC_W-1:0] c4_im_r;
   logic signed [ERROR_SUM_W-1:0] c4_error_r;
   logic signed [SHIFT_W-1:0] c4_shift_r;
+  logic [ENERGY_SUM_W-1:0] c4_energy_r;
+  logic [5:0] c4_energy_log2_r;
   logic c4_tau_ok_r;
   logic fits;
   logic [5:0] energy_log2;
@@ -340,23 +383,32 @@ module snf_symbol_deskew
     c4_error_r <= c3_error_r;
     c4_shift_r <= SHIFT_W'(energy_log2) + SHIFT_W'(i_stl_shift) + SHIFT_W'(1) -
         SHIFT_W'(i_sf_log2) - SHIFT_W'(FRACTION_W);
+    c4_energy_r <= c3_energy_r;
+    c4_energy_log2_r <= energy_log2;
     c4_tau_ok_r <= c3_energy_r != '0;
     c4_slot_r <= c3_slot_r;
     c4_mask_r <= c3_mask_r;
   end
 
-  // Combine stage 4: scale the timing error
+  // Combine stage 4: scale the timing error and look up the reciprocal of the
+  // energy's mantissa
   logic c5_valid_r;
   logic [SLOTS_W-1:0] c5_slot_r;
   logic [NUM_FINGERS-1:0] c5_mask_r;
   logic signed [CORDIC_W-1:0] c5_re_r;
   logic signed [CORDIC_W-1:0] c5_im_r;
   logic signed [WIDE_W-1:0] c5_wide_r;
+  logic [RECIP_W-1:0] c5_recip_r;
   logic c5_tau_ok_r;
+  logic [MANTISSA_W-1:0] mantissa;
+
+  assign mantissa = MANTISSA_W'((c4_energy_r << (6'(ENERGY_SUM_W - 1) - c4_energy_log2_r)) >>
+                                (ENERGY_SUM_W - 1 - MANTISSA_W));
 
   always_ff @(posedge i_clk) begin
     if (c4_shift_r < 0) c5_wide_r <= WIDE_W'(c4_error_r) <<< (-c4_shift_r);
     else c5_wide_r <= WIDE_W'(c4_error_r) >>> c4_shift_r;
+    c5_recip_r <= RECIPROCAL[mantissa];
     c5_re_r <= c4_re_r;
     c5_im_r <= c4_im_r;
     c5_tau_ok_r <= c4_tau_ok_r;
@@ -383,6 +435,7 @@ module snf_symbol_deskew
       slot_im_r[c5_slot_r] <= c5_im_r;
       slot_tau_ok_r[c5_slot_r] <= c5_tau_ok_r;
       slot_tau_r[c5_slot_r] <= tau;
+      slot_recip_r[c5_slot_r] <= c5_recip_r;
     end
   end
 
@@ -420,6 +473,7 @@ module snf_symbol_deskew
   assign o_head_im = slot_im_r[slot_head_r];
   assign o_head_tau_ok = slot_tau_ok_r[slot_head_r];
   assign o_head_tau = slot_tau_r[slot_head_r];
+  assign o_head_recip = slot_recip_r[slot_head_r];
 
 `ifndef SYNTHESIS
   a_no_overflow :

@@ -42,7 +42,8 @@ and data symbols use the cycles that the hypotheses leave free.
    * - ``snf_cordic``
      - 12-stage vectoring CORDIC
    * - ``snf_symbol_decide``
-     - AFC correction, soft and hard decisions, phase error, outputs
+     - AFC correction, soft and hard decisions, phase error, gain of the
+       timing error, outputs
    * - ``snf_symbol_timing``
      - Symbol timing loop and its one-chip steps
 
@@ -449,14 +450,23 @@ is negative, or when either DQPSK value is negative. The error is summed over
 the fingers whose e and E are valid::
 
     L   = floor(log2(sum E)),  f = floor(log2 SF)
-    tau = clamp(sum e * 2^(f + 7 - stl_shift - L), -16383, 16383)
+    w   = clamp(floor(sum e * 2^(f + 7 - stl_shift - L)), -32767, 32767)
+    k   = the five bits of sum E below its leading one (zeros below bit 0)
+    R   = round(2^21 / (65 + 2 k))
+    a   = floor(SF * 2^(14 - f))
+    tau = clamp(floor(floor(w R / 2^15) a / 2^14), -16383, 16383)
 
 tau is the boundary error in 1/256 chip times 2\ :sup:`-stl_shift`, and it
 is positive when the true boundary is later than the generators' one. With
 Y = A SF, a transition and a boundary error of t chips, e / E is close to
-2 t / SF, and the powers of two stand in for the division. The gain G of tau
-is therefore exact only when SF and sum E are powers of two, and otherwise it
-lies between half and twice the nominal value (0.51 to 1.02 at SF 1,000).
+2 t / SF. The powers of two take the division to within a factor of two, R
+(in units of 2\ :sup:`-15`) divides by the mantissa of sum E taken at the
+middle of its bin of 1/32, and a (in units of 2\ :sup:`-14`) multiplies by the
+mantissa of SF. The gain G of tau is therefore 1 to within half a bin, between
+0.984 and 1.016 at every SF and every level of sum E. The clamp of w loses
+nothing, because the two factors together lie between 1/2 and 2. The deskew
+buffer forms w and R, and ``snf_symbol_decide`` forms tau from them in three
+pipeline stages that run alongside the decision.
 
 The symbol boundary can only move in whole chips, and the fingers keep the
 chips themselves aligned, so the true boundary error is a whole number of
@@ -486,18 +496,19 @@ before it holds 8 differences. A step sets both sums to zero, and the update
 after a step forms no difference. An ``stl_limit`` of 0 stops the loop, and
 any other value allows one step per decision.
 
-With a variance s\ :sup:`2` of tau, 16 N / 2\ :sup:`m` estimates
-2 s\ :sup:`2` (up to twice that before the 32nd difference), so the second
-test asks for U of at least 2\ :sup:`stl_shift + 4` s\ :sup:`2`. That is
-16 (256 s)\ :sup:`2` / (2 D), the level that a sum on a correct boundary, a
-random walk with drift -D and spread 256 s, reaches with a probability of
-about e\ :sup:`-16` by Wald's bound. The first test sets the pace when the
-noise is small. Without noise, a one-chip error is removed after
-2\ :sup:`stl_shift` / (2G - 1) updates, rounded up, once N holds 8
-differences. The sums replace a leaky phase with a half-chip threshold, which
-near 0 dB chip SNR at SF 16 stepped 23 times in 1,000 symbols on a correct
-boundary on average, because one update there spreads by about 2 chips. The
-rule trades that for a pull-in that slows down as the noise grows.
+With a variance s\ :sup:`2` of tau, 16 N / 2\ :sup:`m` estimates 2 s\ :sup:`2`
+(up to twice that before the 32nd difference), so the second test asks for U
+of at least 2\ :sup:`stl_shift + 4` s\ :sup:`2`. That is 16 (256 s)\ :sup:`2`
+/ (2 D), the level that a sum on a correct boundary, a random walk with drift
+-D and spread 256 s, reaches with a probability of about e\ :sup:`-16` by
+Wald's bound. The first test sets the pace when the noise is small. Without
+noise, a one-chip error is removed after 2\ :sup:`stl_shift` / (2G - 1)
+updates, rounded up, once N holds 8 differences. With G of 0.984 or more, that
+is at most 2\ :sup:`stl_shift` + 1 updates for an ``stl_shift`` of 1 to 4. The
+sums replace a leaky phase with a half-chip threshold, which near 0 dB chip
+SNR at SF 16 stepped 23 times in 1,000 symbols on a correct boundary on
+average, because one update there spreads by about 2 chips. The rule trades
+that for a pull-in that slows down as the noise grows.
 
 .. list-table::
    :header-rows: 1
@@ -510,16 +521,16 @@ rule trades that for a pull-in that slows down as the noise grows.
    * - SF 16, 0.09 dB (``symbol_sf16_noisy_steady``), 750 updates
      - 2.2 chips
      - 100 %
-     - 0.2 %
-     - 154
+     - 0.3 %
+     - 134
    * - SF 16, 1.67 dB, 375 updates
      - 1.8 chips
-     - 99.5 %
+     - 78 %
      - 0.1 %
      -
    * - SF 64, 0 dB, 96 updates
      - 4.5 chips
-     - 99.4 %
+     - 99.5 %
      - 0 %
      -
    * - SF 256, -2.59 dB, 200 updates
@@ -535,18 +546,19 @@ rule trades that for a pull-in that slows down as the noise grows.
 
 The figures come from ``python3 dv/model/stl_noise.py`` (the ``stl_noise``
 test), which forms e and E from noisy chips by the rules above and runs both
-rules on 2,000 bursts with the reset ``stl_shift`` of 4. At SF 1,000 and
--6 dB no rule can tell a one-chip error from noise in a burst of 16 data
-symbols, so the loop takes no step there and the time stamp keeps the fine
-timing's error.
+rules on 2,000 bursts with the reset ``stl_shift`` of 4 at the gain of 1.01
+that the normalization gives for a chip amplitude of 300. It also checks G
+over every SF from 4 to 4,099 and 256 levels of sum E, and finds 0.985 to
+1.012. At SF 1,000 and -6 dB no rule can tell a one-chip error from noise in a
+burst of 16 data symbols, so the loop takes no step there and the time stamp
+keeps the fine timing's error.
 
 A step is decided in the cycle after its update and reaches ``o_sym_phase``
 two cycles later, as a command with ``delta`` +1 (boundary later) or -1
 (boundary earlier) and ``index_offset`` 0. Updates must be at least two cycles
-apart, which the sequencer's spacing ensures. Updates from symbols below
-h + 3, with h the highest symbol any finger had passed when the step was
-decided, are ignored, because those symbols were measured before the step
-took effect.
+apart, which the sequencer's spacing ensures. Updates from symbols below h +
+3, with h the highest symbol any finger had passed when the step was decided,
+are ignored, because those symbols were measured before the step took effect.
 
 The loop is meant for the residual error of the fine timing and for a
 boundary that slips by a chip, not for a pull-in over a segment. Burst
@@ -745,8 +757,15 @@ accepts. Every other check stays exact.
      - DQPSK at SF 1,000, ``stl_shift`` 1, noise 2 against a chip amplitude
        of 300. At data symbol 20 the bench moves the symbol counters of the
        generators one chip on against the code and the data, and the
-       boundary must be back within 30 data symbols. The gain is about 0.6
-       here, so the rule above gives about 10 updates.
+       boundary must be back within 30 data symbols. The rule above gives
+       3 updates at most.
+   * - ``symbol_sf1000_pull_in``
+     - As above with ``stl_shift`` 2, at an SF just below a power of two.
+       The bench counts the data symbols with a phase change after the slip
+       from the second one on, and the boundary must be back from the second
+       symbol after the fifth of them, the bound of 2\ :sup:`stl_shift` + 1
+       updates above. Without the normalization the gain here is 0.67 and
+       the rule gives 12 updates.
    * - ``symbol_sf16_drift``
      - DQPSK at SF 16, 3,000 data symbols, noise 100, ``stl_shift`` 4 and
        ``stl_limit`` 1. The symbol counters slip one chip every 5,000 chips,

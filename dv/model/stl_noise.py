@@ -40,6 +40,29 @@ def tau_spread(rng, sf, amplitude, noise, dqpsk=True, pairs=4000):
     return float(values.std()), float(values.mean())
 
 
+def reciprocal_table():
+    """Reciprocals of the energy's mantissa at the middle of each of 32 bins, 2^-15."""
+    return [round(2 ** 21 / (65 + 2 * k)) for k in range(32)]
+
+
+def energy_of(sf, amplitude):
+    """|H|^2 of a half-turn transition from noiseless chips, as the fingers scale it."""
+    shift = math.ceil(math.log2(sf)) - 4
+    return (amplitude * sf / 2.0 ** shift) ** 2
+
+
+def gain_of(sf, energy, normalized=True):
+    """Gain of tau against the boundary error, for one SF and one sum of E."""
+    power = math.floor(math.log2(sf))
+    level = math.floor(math.log2(energy))
+    raw = 2 ** power / sf * energy / 2 ** level
+    if not normalized:
+        return raw
+    index = int(energy / 2 ** level * 32) - 32
+    sf_mantissa = (sf << 14 >> power) if power <= 14 else sf >> (power - 14)
+    return raw * reciprocal_table()[index] / 2 ** 15 * sf_mantissa / 2 ** 14
+
+
 def old_rule(rng, spread, gain, updates, trials, shift=4, error=0):
     """Leaky phase, a step when the phase passes half a chip."""
     phase = np.zeros(trials)
@@ -105,17 +128,29 @@ def main() -> int:
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
 
-    # Gain of E's mantissa for a chip amplitude of 300 at SF 16: 1.37
-    cases = [
-        ("symbol_sf16_noisy_steady", 16, 300.0, 210.0, 1.37, 750),
-        ("SF 16, chip SNR 1.67 dB", 16, 300.0, 300.0 / math.sqrt(2 * 10 ** 0.167), 1.37, 375),
-        ("SF 64, chip SNR 0 dB", 64, 300.0, 300.0 / math.sqrt(2.0), 1.0, 96),
-        ("SF 256, chip SNR -2.59 dB", 256, 300.0, 300.0 / math.sqrt(2 * 10 ** -0.259), 1.0, 200),
-        ("SF 1,000, chip SNR -6 dB", 1000, 300.0, 300.0 / math.sqrt(2 * 10 ** -0.6), 0.67, 12),
-    ]
+    # Check the gain over SF and the energy's mantissa against its stated bounds
     failures = 0
+    worst = [2.0, 0.0]
+    for sf in list(range(4, 4100)) + [65535, 65536]:
+        for step in range(256):
+            gain = gain_of(sf, 2 ** 20 * (1 + step / 256))
+            worst = [min(worst[0], gain), max(worst[1], gain)]
+    print(f"stl_noise: normalized gain from {worst[0]:.4f} to {worst[1]:.4f} "
+          f"(SF 4 to 4,099 and 65,535 to 65,536)")
+    if worst[0] < 0.984 or worst[1] > 1.016:
+        failures += 1
+        print("stl_noise:   ERROR: gain outside 0.984 to 1.016")
+
+    cases = [
+        ("symbol_sf16_noisy_steady", 16, 300.0, 210.0, 750),
+        ("SF 16, chip SNR 1.67 dB", 16, 300.0, 300.0 / math.sqrt(2 * 10 ** 0.167), 375),
+        ("SF 64, chip SNR 0 dB", 64, 300.0, 300.0 / math.sqrt(2.0), 96),
+        ("SF 256, chip SNR -2.59 dB", 256, 300.0, 300.0 / math.sqrt(2 * 10 ** -0.259), 200),
+        ("SF 1,000, chip SNR -6 dB", 1000, 300.0, 300.0 / math.sqrt(2 * 10 ** -0.6), 12),
+    ]
     print("stl_noise: spread of one update on a correct boundary, in chips")
-    for name, sf, amplitude, noise, gain, updates in cases:
+    for name, sf, amplitude, noise, updates in cases:
+        gain = round(gain_of(sf, energy_of(sf, amplitude)), 3)
         spread, mean = tau_spread(rng, sf, amplitude, noise)
         # Noise of Z alone, averaged over the DQPSK turns of 90 and 180 degrees
         z_only = math.sqrt(5.0 / 12.0 * sf) * noise / amplitude
@@ -135,18 +170,20 @@ def main() -> int:
     # Pull-in of a one-chip error
     print("stl_noise: updates until a one-chip error is removed (median, 90th percentile)")
     pulls = [
-        ("SF 16, noise 60", 16, 300.0, 60.0, 1.37, 4),
-        ("symbol_sf16_noisy_steady", 16, 300.0, 210.0, 1.37, 4),
-        ("SF 1,000, noise 5, stl_shift 2", 1000, 300.0, 5.0, 0.67, 2),
-        ("SF 1,000, noise 20, stl_shift 2", 1000, 300.0, 20.0, 0.67, 2),
+        ("SF 16, noise 60", 16, 300.0, 60.0, True, 4),
+        ("symbol_sf16_noisy_steady", 16, 300.0, 210.0, True, 4),
+        ("SF 1,000, noise 5, stl_shift 2", 1000, 300.0, 5.0, True, 2),
+        ("SF 1,000, noise 5, stl_shift 2, gain not normalized", 1000, 300.0, 5.0, False, 2),
+        ("SF 1,000, noise 20, stl_shift 2", 1000, 300.0, 20.0, True, 2),
     ]
-    for name, sf, amplitude, noise, gain, shift in pulls:
+    for name, sf, amplitude, noise, normalized, shift in pulls:
+        gain = gain_of(sf, energy_of(sf, amplitude), normalized)
         spread, _ = tau_spread(rng, sf, amplitude, noise, pairs=1000)
         trials = 400
         _, _, done = new_rule(rng, spread, gain, 400, trials, shift=shift, error=1)
         removed = done[done >= 0]
         if removed.size:
-            print(f"stl_noise: {name}: spread {spread:.2f} chips, removed in "
+            print(f"stl_noise: {name}: gain {gain:.3f}, spread {spread:.2f} chips, removed in "
                   f"{removed.size} of {trials} runs within 400 updates, after "
                   f"{np.median(removed):.0f} and {np.percentile(removed, 90):.0f} updates")
         else:

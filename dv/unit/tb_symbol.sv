@@ -83,6 +83,7 @@ module tb_symbol;
   int slip_every;
   int slip_symbol;
   int settle;
+  int settle_updates;
   string dir;
   int fine_file;
 
@@ -497,6 +498,21 @@ module tb_symbol;
     return s0 == soft_of(c_re, magnitude) && s1 == 0 && error == want_error;
   endfunction
 
+  // Count the symbols that settle_updates updates take after a slip in data
+  // symbol s. The one after s can still straddle the slip, so the count starts
+  // one later, and the step lands during the symbol after the last update.
+  function automatic int settle_after_updates(int s);
+    int seen = 0;
+    int d = s + 1;
+    while (seen < settle_updates && first_data + d + 1 < total_symbols) begin
+      int k;
+      d++;
+      k = first_data + d;
+      if (dqpsk ? (bit0[k] != 0 || bit1[k] != 0) : bit0[k] != 0) seen++;
+    end
+    return d + 2 - s;
+  endfunction
+
   // Erasure windows in data symbols
   function automatic int erasure_expectation(int m);
     int low;
@@ -695,6 +711,11 @@ module tb_symbol;
         last_slip_symbol = gen_sym[m];
         next_slip_chip   = next_chip[m] + longint'(slip_every);
         $display("tb_symbol: chip slip %0d at data symbol %0d", slips, gen_sym[m]);
+        if (settle_updates > 0) begin
+          settle = settle_after_updates(last_slip_symbol);
+          $display("tb_symbol: %0d updates after the slip end at data symbol %0d", settle_updates,
+                   last_slip_symbol + settle - 2);
+        end
       end
       if (gap_kind != 0 && gap_start_seen < 0 && gen_sym[m] == gap_symbol && gen_cis[m] == 0) begin
         gap_start_seen = gap_symbol;
@@ -1077,6 +1098,7 @@ module tb_symbol;
     if (!$value$plusargs("slip_every=%d", slip_every)) slip_every = 0;
     if (!$value$plusargs("slip_symbol=%d", slip_symbol)) slip_symbol = -1;
     if (!$value$plusargs("settle=%d", settle)) settle = -1;
+    if (!$value$plusargs("settle_updates=%d", settle_updates)) settle_updates = 0;
     if (!$value$plusargs("dir=%s", dir)) dir = "./";
     if (fine_dump) begin
       fine_file = $fopen({dir, "fine.txt"}, "w");
