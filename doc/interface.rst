@@ -771,8 +771,8 @@ All are shadow registers. A field's legal range is checked when you write
      - ``STL_LIMIT``
      - 1
      -
-     - symbol timing loop on when not 0; it steps one chip per decision, so
-       every value above 1 acts as 1
+     - symbol timing loop off (0) or on (1), one chip per step. Values 2 to
+       63 are reserved and must not be written
    * -
      -
      - 19:16

@@ -493,8 +493,13 @@ earlier when W meets them and U does not::
 with m = 3 while N holds 8 to 15 differences, 4 for 16 to 31 and 5 from 32
 on. N is taken as it stands after the previous update, and no step is taken
 before it holds 8 differences. A step sets both sums to zero, and the update
-after a step forms no difference. An ``stl_limit`` of 0 stops the loop, and
-any other value allows one step per decision.
+after a step forms no difference. An ``stl_limit`` of 0 stops the loop, and 1
+allows one step of one chip per decision. The other values are reserved. A
+larger step would need an estimate of the size of the error, which the sums do
+not form, and a single update spreads by 2 to 34 chips at the working points
+below, so such an estimate would take as many updates as the one-chip steps
+it replaces. An error of more than a chip is removed by the fine timing at
+the alignment.
 
 With a variance s\ :sup:`2` of tau, 16 N / 2\ :sup:`m` estimates 2 s\ :sup:`2`
 (up to twice that before the 32nd difference), so the second test asks for U

@@ -1085,7 +1085,7 @@ module tb_symbol;
     if (!$value$plusargs("drift=%d", drift)) drift = 0;
     if (!$value$plusargs("soft_shift=%d", soft_shift)) soft_shift = 4;
     if (!$value$plusargs("stl_shift=%d", stl_shift)) stl_shift = 5;
-    if (!$value$plusargs("stl_limit=%d", stl_limit)) stl_limit = 8;
+    if (!$value$plusargs("stl_limit=%d", stl_limit)) stl_limit = 1;
     if (!$value$plusargs("main=%d", main_index)) main_index = 0;
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
     if (!$value$plusargs("wipe_latency=%d", wipe_latency)) wipe_latency = 3;
