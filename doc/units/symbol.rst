@@ -744,9 +744,9 @@ accepts. Every other check stays exact.
        fine timing checked by the model and within 1 chip at the alignment
    * - ``symbol_fine_sf1000_drift``
      - DQPSK at SF 1,000 with a carrier turn of 900/4096 per symbol removed by
-       ``i_afc_phase``, fine timing checked by the model. The timing loop is
-       off (``stl_limit`` 0), because with it on the boundary walks 18 chips
-       away in 30 data symbols at this turn and noise
+       ``i_afc_phase``, fine timing checked by the model, noise 300 and the
+       timing loop on (``stl_shift`` 5, ``stl_limit`` 1). The boundary must
+       stay within a chip for the 30 data symbols
    * - ``symbol_sf4_step_on_start``
      - SF 4, two fingers one chip apart, the winner one chip late. The loop's
        -1 step skips the start chip of the leading finger, which must keep
