@@ -558,6 +558,16 @@ over every SF from 4 to 4,099 and 256 levels of sum E, and finds 0.985 to
 burst of 16 data symbols, so the loop takes no step there and the time stamp
 keeps the fine timing's error.
 
+N therefore starts from zero and not from a prior. The script also starts N
+as if it held 8 differences of updates that spread by 8, 17 or 34 chips, or
+32 differences at 34 chips, so that the loop may decide from the first update
+of such a burst. In every case the loop steps on a correct boundary in none of
+the 2,000 runs and removes a one-chip error in none of them, because the
+first test alone needs 16 updates at the reset ``stl_shift`` and the
+measured differences soon outweigh any prior. No rule does much better: the
+best threshold on the mean of the 12 updates (10 chips spread) that steps on
+a correct boundary in 1 % of the bursts removes a one-chip error in 1.3 %.
+
 A step is decided in the cycle after its update and reaches ``o_sym_phase``
 two cycles later, as a command with ``delta`` +1 (boundary later) or -1
 (boundary earlier) and ``index_offset`` 0. Updates must be at least two cycles

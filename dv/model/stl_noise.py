@@ -79,13 +79,22 @@ def old_rule(rng, spread, gain, updates, trials, shift=4, error=0):
     return steps, offset
 
 
-def new_rule(rng, spread, gain, updates, trials, shift=4, error=0):
-    """Two one-sided sums against a threshold from the mean square difference."""
+def new_rule(rng, spread, gain, updates, trials, shift=4, error=0, prior=None):
+    """Two one-sided sums against a threshold from the mean square difference.
+
+    prior, if given, is (differences, spread in chips): N starts as if it held
+    that many differences of updates with that spread.
+    """
     half = 2.0 ** (15 - shift)
     later = np.full(trials, -half)
     earlier = np.full(trials, -half)
     noise = np.zeros(trials)
     count = np.zeros(trials, dtype=int)
+    if prior is not None:
+        differences, prior_spread = prior
+        tau_spread = 256 * gain * prior_spread / 2 ** shift
+        noise[:] = np.floor(differences * 2 * tau_spread ** 2 / 16)
+        count[:] = differences
     last = np.zeros(trials)
     have_last = np.zeros(trials, dtype=bool)
     offset = np.full(trials, float(error))
@@ -188,6 +197,26 @@ def main() -> int:
                   f"{np.median(removed):.0f} and {np.percentile(removed, 90):.0f} updates")
         else:
             print(f"stl_noise: {name}: spread {spread:.2f} chips, not removed within 400 updates")
+
+    # A prior for N at SF 1,000 and -6 dB, a burst of 16 data symbols
+    print("stl_noise: SF 1,000, -6 dB, 12 updates, with N started from a prior")
+    sf, amplitude, noise = 1000, 300.0, 300.0 / math.sqrt(2 * 10 ** -0.6)
+    gain = gain_of(sf, energy_of(sf, amplitude))
+    spread, _ = tau_spread(rng, sf, amplitude, noise)
+    for differences, prior_spread in ((8, 34.0), (8, 17.0), (8, 8.0), (32, 34.0)):
+        prior = (differences, prior_spread)
+        false_steps, _, _ = new_rule(rng, spread, gain, 12, args.trials, prior=prior)
+        _, _, done = new_rule(rng, spread, gain, 12, args.trials, error=1, prior=prior)
+        print(f"stl_noise:   prior of {differences} differences at {prior_spread:.0f} chips: "
+              f"steps on a correct boundary in {np.mean(false_steps > 0):.1%} of the runs, "
+              f"removes one chip in {np.mean(done >= 0):.1%}")
+    # The best any rule can do on the mean of 12 updates with a 1 % false-step rate
+    deviation = spread / math.sqrt(12)
+    level = 2.326 * deviation
+    best = 0.5 * math.erfc((level - 1.0) / deviation / math.sqrt(2))
+    print(f"stl_noise:   a threshold on the mean of 12 updates ({deviation:.1f} chips spread) "
+          f"that steps on a correct boundary in 1 % of the runs removes one chip in "
+          f"{best:.1%}")
 
     if failures:
         print(f"TEST FAILED: {failures} case(s)")
