@@ -676,6 +676,8 @@ DBPSK or DQPSK burst with noise, and the burst unit, which sends
   the burst;
 * the contributing fingers, including the exact symbol at which a finger
   assigned during the burst joins;
+* the tau of every loop update, bit for bit, against the rule of Symbol
+  timing tracking applied to the e and E of the fingers that contributed;
 * erasures inside a gap and none outside it, and quiet outputs after the burst
   end;
 * after a slip of the symbol counters against the code (``slip_symbol``,

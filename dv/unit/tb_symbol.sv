@@ -294,12 +294,16 @@ module tb_symbol;
   logic [NUM_FINGERS-1:0] event_d_ok;
   logic [NUM_FINGERS-1:0] event_t_ok;
   logic [SYM_INDEX_W-1:0] event_index[NUM_FINGERS];
+  logic [2*CORDIC_W-1:0] event_error_probe[NUM_FINGERS];
+  logic [2*CORDIC_W-2:0] event_energy_probe[NUM_FINGERS];
 
   for (genvar f = 0; f < NUM_FINGERS; f++) begin : g_probe
     assign event_valid[f] = u_dut.g_finger[f].u_finger.o_event_valid;
-    assign event_d_ok[f]  = u_dut.g_finger[f].u_finger.o_event_d_ok;
-    assign event_t_ok[f]  = u_dut.g_finger[f].u_finger.o_event_t_ok;
+    assign event_d_ok[f] = u_dut.g_finger[f].u_finger.o_event_d_ok;
+    assign event_t_ok[f] = u_dut.g_finger[f].u_finger.o_event_t_ok;
     assign event_index[f] = u_dut.g_finger[f].u_finger.o_event_index;
+    assign event_error_probe[f] = u_dut.g_finger[f].u_finger.o_event_error;
+    assign event_energy_probe[f] = u_dut.g_finger[f].u_finger.o_event_energy;
   end
 
   // Judge the wholeness rules from the delivered flags
@@ -905,6 +909,85 @@ module tb_symbol;
     end
   end
 
+  // Keep every finger's timing products, and check each loop update against
+  // the normalized error that the symbol unit guide defines
+  longint event_error[NUM_FINGERS][int];
+  longint event_energy[NUM_FINGERS][int];
+  int tau_checks = 0;
+
+  function automatic int floor_log2(longint value);
+    int result = -1;
+    while (value > 0) begin
+      value = value >> 1;
+      result++;
+    end
+    return result;
+  endfunction
+
+  function automatic longint clamp_long(longint value, longint limit);
+    if (value > limit) return limit;
+    if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  function automatic int expected_tau(longint error, longint energy);
+    int f = floor_log2(longint'(sf));
+    int level = floor_log2(energy);
+    int shift = f + 7 - int'(cfg.stl_shift) - level;
+    int bin;
+    longint w;
+    longint reciprocal;
+    longint mantissa;
+    if (shift >= 0) w = error <<< shift;
+    else w = error >>> (-shift);
+    w = clamp_long(w, 32767);
+    if (level >= 5) bin = int'((energy >> (level - 5)) & 31);
+    else bin = int'((energy << (5 - level)) & 31);
+    reciprocal = (longint'(2) ** 22 / longint'(65 + 2 * bin) + 1) / 2;
+    if (f <= 14) mantissa = longint'(sf) << (14 - f);
+    else mantissa = longint'(sf) >> (f - 14);
+    return int'(clamp_long(((w * reciprocal) >>> 15) * mantissa >>> 14, 16383));
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if (event_valid[f] && event_t_ok[f]) begin
+          event_error[f][int'(event_index[f])]  = longint'($signed(event_error_probe[f]));
+          event_energy[f][int'(event_index[f])] = longint'(event_energy_probe[f]);
+        end
+      end
+      if (u_dut.update_valid) begin
+        int m;
+        longint error_sum;
+        longint energy_sum;
+        m = int'(u_dut.update_index);
+        error_sum = 0;
+        energy_sum = 0;
+        check(data.valid && int'(data.sym_index) == m, $sformatf(
+              "timing update for symbol %0d without its decision", m));
+        for (int f = 0; f < NUM_FINGERS; f++) begin
+          if (data.fingers[f] && event_energy[f].exists(m)) begin
+            error_sum += event_error[f][m];
+            energy_sum += event_energy[f][m];
+          end
+        end
+        tau_checks++;
+        check(energy_sum > 0 && int'(u_dut.update_tau) == expected_tau(error_sum, energy_sum),
+              $sformatf(
+              "timing update for symbol %0d: tau %0d, expected %0d from e %0d, E %0d",
+              m,
+              int'(u_dut.update_tau),
+              energy_sum > 0 ? expected_tau(
+                  error_sum, energy_sum
+              ) : 0,
+              error_sum,
+              energy_sum
+              ));
+      end
+    end
+  end
+
   // Check the products and timing products of every finger event
   always @(negedge clk) begin
     if (rst_n && timing_cmd_started && !ended && align_cycle >= 0) begin
@@ -963,7 +1046,11 @@ module tb_symbol;
     first_boundary_seen = 1'b0;
     boundary_cycle.delete();
     boundaries = 0;
-    for (int f = 0; f < NUM_FINGERS; f++) start_cycle[f].delete();
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      start_cycle[f].delete();
+      event_error[f].delete();
+      event_energy[f].delete();
+    end
     uw_sent = 1'b0;
     hyp_checks = 0;
     data_count = 0;
@@ -1030,8 +1117,10 @@ module tb_symbol;
              timing_valid_events);
     $display("tb_symbol: %0d first mid-symbol spans end one cycle before a start chip",
              short_first_spans);
+    $display("tb_symbol: %0d timing updates checked", tau_checks);
     check(hyp_checks > 0, "no hypothesis decision checked");
     check(event_checks > 0, "no finger event checked");
+    if (data_symbols >= 20) check(tau_checks > 0, "no timing update checked");
     if (need_short_first) begin
       check(short_first_spans > 0, "no first mid-symbol span ends right before a start chip");
     end
