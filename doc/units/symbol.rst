@@ -325,9 +325,10 @@ above that of the running symbol, because a timing step can move a generator
 past its start chip (see Symbol timing tracking). The second rule applies only
 once the finger has started a symbol since it last became active. A symbol is
 whole when it started under the guard rule above, the finger was active
-throughout, and the next start has a symbol index one higher. The differential product of symbol m needs whole symbols m - 1 and m.
-A finger therefore joins from its second whole symbol on the current phase,
-after the alignment and after an assignment during the burst alike. A symbol
+throughout, and the next start has a symbol index one higher. The differential
+product of symbol m needs whole symbols m - 1 and m. A finger therefore joins
+from its second whole symbol on the current phase, after the alignment and
+after an assignment during the burst alike. A symbol
 contributes to the combiner when its product exists and the finger is
 ``active`` and ``locked`` in the cycle the product is ready.
 
@@ -367,10 +368,11 @@ fires an assertion. When no finger is tracking, the buffer is empty, and a
 finger comes back with a symbol 16 or more ahead, the buffer moves to that
 symbol at once, and the sequencer sends the symbols in between as erasures.
 
-A combined symbol leaves ``o_data`` 31 cycles after the start chip of symbol
-m + 1 of the last tracking finger is on ``i_wiped``, unless earlier symbols are
-still queued. This bound holds across timing steps. The sequencer issues data symbols at most every
-other cycle, so ``o_diff`` pulses are never in consecutive cycles.
+A combined symbol leaves ``o_data`` 31 cycles after the start chip of
+symbol m + 1 of the last tracking finger is on ``i_wiped``, unless earlier
+symbols are still queued. This bound holds across timing steps. The
+sequencer issues data symbols at most every other cycle, so ``o_diff`` pulses
+are never in consecutive cycles.
 
 CORDIC
 ------
@@ -571,9 +573,10 @@ a correct boundary in 1 % of the bursts removes a one-chip error in 1.3 %.
 A step is decided in the cycle after its update and reaches ``o_sym_phase``
 two cycles later, as a command with ``delta`` +1 (boundary later) or -1
 (boundary earlier) and ``index_offset`` 0. Updates must be at least two cycles
-apart, which the sequencer's spacing ensures. Updates from symbols below h +
-3, with h the highest symbol any finger had passed when the step was decided,
-are ignored, because those symbols were measured before the step took effect.
+apart, which the sequencer's spacing ensures. Updates from symbols below
+h + 3, with h the highest symbol any finger had passed when the step was
+decided, are ignored, because those symbols were measured before the step
+took effect.
 
 The loop is meant for the residual error of the fine timing and for a
 boundary that slips by a chip, not for a pull-in over a segment. Burst
@@ -586,11 +589,12 @@ loses one chip. Symbol indices stay consecutive, no symbol is lost or
 repeated, and every finger keeps contributing. With ``delta`` +1 at
 ``chip_in_sym`` 0 the next chip becomes the last chip of the previous symbol,
 and at ``chip_in_sym`` 1 the start chip is delivered twice and the symbol
-restarts at the second copy, so it keeps SF chips. With ``delta`` -1 at ``chip_in_sym`` SF - 1 the
-next chip becomes the start chip of the next symbol, and at ``chip_in_sym`` 0
-the start chip is skipped, so the symbol starts at its chip 1 by the index
-rule of the finger integrators. A step across a ``sym_mid`` chip spoils the
-mid-symbol integral of that symbol, which then gives no update.
+restarts at the second copy, so it keeps SF chips. With ``delta`` -1 at
+``chip_in_sym`` SF - 1 the next chip becomes the start chip of the next
+symbol, and at ``chip_in_sym`` 0 the start chip is skipped, so the symbol
+starts at its chip 1 by the index rule of the finger integrators. A step
+across a ``sym_mid`` chip spoils the mid-symbol integral of that symbol, which
+then gives no update.
 
 Gaps and erasures
 -----------------
