@@ -42,7 +42,8 @@ and data symbols use the cycles that the hypotheses leave free.
    * - ``snf_cordic``
      - 12-stage vectoring CORDIC
    * - ``snf_symbol_decide``
-     - AFC correction, soft and hard decisions, phase error, outputs
+     - AFC correction, soft and hard decisions, phase error, gain of the
+       timing error, outputs
    * - ``snf_symbol_timing``
      - Symbol timing loop and its one-chip steps
 
@@ -318,12 +319,16 @@ fine timing is off.
 Finger integrators
 -------------------
 
-Each finger integrates its chips from one ``sym_start`` chip to the next. A
-symbol is whole when it started under the guard rule above, the finger was
-active throughout, and the next ``sym_start`` chip has a symbol index one
-higher. The differential product of symbol m needs whole symbols m - 1 and m.
-A finger therefore joins from its second whole symbol on the current phase,
-after the alignment and after an assignment during the burst alike. A symbol
+Each finger integrates its chips from one symbol start to the next. A symbol
+starts at a ``sym_start`` chip, and also at a chip whose symbol index is one
+above that of the running symbol, because a timing step can move a generator
+past its start chip (see Symbol timing tracking). The second rule applies only
+once the finger has started a symbol since it last became active. A symbol is
+whole when it started under the guard rule above, the finger was active
+throughout, and the next start has a symbol index one higher. The differential
+product of symbol m needs whole symbols m - 1 and m. A finger therefore joins
+from its second whole symbol on the current phase, after the alignment and
+after an assignment during the burst alike. A symbol
 contributes to the combiner when its product exists and the finger is
 ``active`` and ``locked`` in the cycle the product is ready.
 
@@ -363,10 +368,11 @@ fires an assertion. When no finger is tracking, the buffer is empty, and a
 finger comes back with a symbol 16 or more ahead, the buffer moves to that
 symbol at once, and the sequencer sends the symbols in between as erasures.
 
-A combined symbol leaves ``o_data`` 31 cycles after the ``sym_start`` chip of
+A combined symbol leaves ``o_data`` 31 cycles after the start chip of
 symbol m + 1 of the last tracking finger is on ``i_wiped``, unless earlier
-symbols are still queued. The sequencer issues data symbols at most every
-other cycle, so ``o_diff`` pulses are never in consecutive cycles.
+symbols are still queued. This bound holds across timing steps. The
+sequencer issues data symbols at most every other cycle, so ``o_diff`` pulses
+are never in consecutive cycles.
 
 CORDIC
 ------
@@ -446,14 +452,23 @@ is negative, or when either DQPSK value is negative. The error is summed over
 the fingers whose e and E are valid::
 
     L   = floor(log2(sum E)),  f = floor(log2 SF)
-    tau = clamp(sum e * 2^(f + 7 - stl_shift - L), -16383, 16383)
+    w   = clamp(floor(sum e * 2^(f + 7 - stl_shift - L)), -32767, 32767)
+    k   = the five bits of sum E below its leading one (zeros below bit 0)
+    R   = round(2^21 / (65 + 2 k))
+    a   = floor(SF * 2^(14 - f))
+    tau = clamp(floor(floor(w R / 2^15) a / 2^14), -16383, 16383)
 
 tau is the boundary error in 1/256 chip times 2\ :sup:`-stl_shift`, and it
 is positive when the true boundary is later than the generators' one. With
 Y = A SF, a transition and a boundary error of t chips, e / E is close to
-2 t / SF, and the powers of two stand in for the division. The gain G of tau
-is therefore exact only when SF and sum E are powers of two, and otherwise it
-lies between half and twice the nominal value (0.51 to 1.02 at SF 1,000).
+2 t / SF. The powers of two take the division to within a factor of two, R
+(in units of 2\ :sup:`-15`) divides by the mantissa of sum E taken at the
+middle of its bin of 1/32, and a (in units of 2\ :sup:`-14`) multiplies by the
+mantissa of SF. The gain G of tau is therefore 1 to within half a bin, between
+0.984 and 1.016 at every SF and every level of sum E. The clamp of w loses
+nothing, because the two factors together lie between 1/2 and 2. The deskew
+buffer forms w and R, and ``snf_symbol_decide`` forms tau from them in three
+pipeline stages that run alongside the decision.
 
 The symbol boundary can only move in whole chips, and the fingers keep the
 chips themselves aligned, so the true boundary error is a whole number of
@@ -480,21 +495,27 @@ earlier when W meets them and U does not::
 with m = 3 while N holds 8 to 15 differences, 4 for 16 to 31 and 5 from 32
 on. N is taken as it stands after the previous update, and no step is taken
 before it holds 8 differences. A step sets both sums to zero, and the update
-after a step forms no difference. An ``stl_limit`` of 0 stops the loop, and
-any other value allows one step per decision.
+after a step forms no difference. An ``stl_limit`` of 0 stops the loop, and 1
+allows one step of one chip per decision. The other values are reserved. A
+larger step would need an estimate of the size of the error, which the sums do
+not form, and a single update spreads by 2 to 34 chips at the working points
+below, so such an estimate would take as many updates as the one-chip steps
+it replaces. An error of more than a chip is removed by the fine timing at
+the alignment.
 
-With a variance s\ :sup:`2` of tau, 16 N / 2\ :sup:`m` estimates
-2 s\ :sup:`2` (up to twice that before the 32nd difference), so the second
-test asks for U of at least 2\ :sup:`stl_shift + 4` s\ :sup:`2`. That is
-16 (256 s)\ :sup:`2` / (2 D), the level that a sum on a correct boundary, a
-random walk with drift -D and spread 256 s, reaches with a probability of
-about e\ :sup:`-16` by Wald's bound. The first test sets the pace when the
-noise is small. Without noise, a one-chip error is removed after
-2\ :sup:`stl_shift` / (2G - 1) updates, rounded up, once N holds 8
-differences. The sums replace a leaky phase with a half-chip threshold, which
-near 0 dB chip SNR at SF 16 stepped 23 times in 1,000 symbols on a correct
-boundary on average, because one update there spreads by about 2 chips. The
-rule trades that for a pull-in that slows down as the noise grows.
+With a variance s\ :sup:`2` of tau, 16 N / 2\ :sup:`m` estimates 2 s\ :sup:`2`
+(up to twice that before the 32nd difference), so the second test asks for U
+of at least 2\ :sup:`stl_shift + 4` s\ :sup:`2`. That is 16 (256 s)\ :sup:`2`
+/ (2 D), the level that a sum on a correct boundary, a random walk with drift
+-D and spread 256 s, reaches with a probability of about e\ :sup:`-16` by
+Wald's bound. The first test sets the pace when the noise is small. Without
+noise, a one-chip error is removed after 2\ :sup:`stl_shift` / (2G - 1)
+updates, rounded up, once N holds 8 differences. With G of 0.984 or more, that
+is at most 2\ :sup:`stl_shift` + 1 updates for an ``stl_shift`` of 1 to 4. The
+sums replace a leaky phase with a half-chip threshold, which near 0 dB chip
+SNR at SF 16 stepped 23 times in 1,000 symbols on a correct boundary on
+average, because one update there spreads by about 2 chips. The rule trades
+that for a pull-in that slows down as the noise grows.
 
 .. list-table::
    :header-rows: 1
@@ -507,16 +528,16 @@ rule trades that for a pull-in that slows down as the noise grows.
    * - SF 16, 0.09 dB (``symbol_sf16_noisy_steady``), 750 updates
      - 2.2 chips
      - 100 %
-     - 0.2 %
-     - 154
+     - 0.3 %
+     - 134
    * - SF 16, 1.67 dB, 375 updates
      - 1.8 chips
-     - 99.5 %
+     - 78 %
      - 0.1 %
      -
    * - SF 64, 0 dB, 96 updates
      - 4.5 chips
-     - 99.4 %
+     - 99.5 %
      - 0 %
      -
    * - SF 256, -2.59 dB, 200 updates
@@ -532,10 +553,22 @@ rule trades that for a pull-in that slows down as the noise grows.
 
 The figures come from ``python3 dv/model/stl_noise.py`` (the ``stl_noise``
 test), which forms e and E from noisy chips by the rules above and runs both
-rules on 2,000 bursts with the reset ``stl_shift`` of 4. At SF 1,000 and
--6 dB no rule can tell a one-chip error from noise in a burst of 16 data
-symbols, so the loop takes no step there and the time stamp keeps the fine
-timing's error.
+rules on 2,000 bursts with the reset ``stl_shift`` of 4 at the gain of 1.01
+that the normalization gives for a chip amplitude of 300. It also checks G
+over every SF from 4 to 4,099 and 256 levels of sum E, and finds 0.985 to
+1.012. At SF 1,000 and -6 dB no rule can tell a one-chip error from noise in a
+burst of 16 data symbols, so the loop takes no step there and the time stamp
+keeps the fine timing's error.
+
+N therefore starts from zero and not from a prior. The script also starts N
+as if it held 8 differences of updates that spread by 8, 17 or 34 chips, or
+32 differences at 34 chips, so that the loop may decide from the first update
+of such a burst. In every case the loop steps on a correct boundary in none of
+the 2,000 runs and removes a one-chip error in none of them, because the
+first test alone needs 16 updates at the reset ``stl_shift`` and the
+measured differences soon outweigh any prior. No rule does much better: the
+best threshold on the mean of the 12 updates (10 chips spread) that steps on
+a correct boundary in 1 % of the bursts removes a one-chip error in 1.3 %.
 
 A step is decided in the cycle after its update and reaches ``o_sym_phase``
 two cycles later, as a command with ``delta`` +1 (boundary later) or -1
@@ -551,13 +584,17 @@ framing takes the time stamp from the frame at the last data symbol, so the
 time stamp carries the fine timing's error as far as the loop has not removed
 it by then.
 
-A step changes only the symbol in progress on each finger. With ``delta`` +1
-at ``chip_in_sym`` 0 the chip becomes the last chip of the previous symbol,
-and with -1 at chip SF - 1 it becomes the first chip of the next symbol. In
-every case that symbol has SF + 1 or SF - 1 chips, symbol indices stay
-consecutive, and no symbol is lost or repeated. A step across a ``sym_mid``
-chip spoils the mid-symbol integral of that symbol, which then gives no
-update.
+A step changes only the symbol in progress on each finger, which gains or
+loses one chip. Symbol indices stay consecutive, no symbol is lost or
+repeated, and every finger keeps contributing. With ``delta`` +1 at
+``chip_in_sym`` 0 the next chip becomes the last chip of the previous symbol,
+and at ``chip_in_sym`` 1 the start chip is delivered twice and the symbol
+restarts at the second copy, so it keeps SF chips. With ``delta`` -1 at
+``chip_in_sym`` SF - 1 the next chip becomes the start chip of the next
+symbol, and at ``chip_in_sym`` 0 the start chip is skipped, so the symbol
+starts at its chip 1 by the index rule of the finger integrators. A step
+across a ``sym_mid`` chip spoils the mid-symbol integral of that symbol, which
+then gives no update.
 
 Gaps and erasures
 -----------------
@@ -643,6 +680,8 @@ DBPSK or DQPSK burst with noise, and the burst unit, which sends
   the burst;
 * the contributing fingers, including the exact symbol at which a finger
   assigned during the burst joins;
+* the tau of every loop update, bit for bit, against the rule of Symbol
+  timing tracking applied to the e and E of the fingers that contributed;
 * erasures inside a gap and none outside it, and quiet outputs after the burst
   end;
 * after a slip of the symbol counters against the code (``slip_symbol``,
@@ -721,9 +760,16 @@ accepts. Every other check stays exact.
        fine timing checked by the model and within 1 chip at the alignment
    * - ``symbol_fine_sf1000_drift``
      - DQPSK at SF 1,000 with a carrier turn of 900/4096 per symbol removed by
-       ``i_afc_phase``, fine timing checked by the model. The timing loop is
-       off (``stl_limit`` 0), because with it on the boundary walks 18 chips
-       away in 30 data symbols at this turn and noise
+       ``i_afc_phase``, fine timing checked by the model, noise 300 and the
+       timing loop on (``stl_shift`` 5, ``stl_limit`` 1). The boundary must
+       stay within a chip for the 30 data symbols
+   * - ``symbol_sf4_step_on_start``
+     - SF 4, two fingers one chip apart, the winner one chip late. The loop's
+       -1 step skips the start chip of the leading finger, which must keep
+       contributing, with the 31-cycle latency, through the step
+   * - ``symbol_sf4_step_four_phases``
+     - SF 4, four fingers on the four chip phases, the winner one chip early.
+       The loop's +1 step meets one finger on each chip of the symbol
    * - ``symbol_sf4_long_steady``
      - DQPSK at SF 4 and one chip per cycle, 3,000 data symbols with the
        boundary on a hypothesis, ``stl_shift`` 4 and ``stl_limit`` 1. No
@@ -732,8 +778,15 @@ accepts. Every other check stays exact.
      - DQPSK at SF 1,000, ``stl_shift`` 1, noise 2 against a chip amplitude
        of 300. At data symbol 20 the bench moves the symbol counters of the
        generators one chip on against the code and the data, and the
-       boundary must be back within 30 data symbols. The gain is about 0.6
-       here, so the rule above gives about 10 updates.
+       boundary must be back within 30 data symbols. The rule above gives
+       3 updates at most.
+   * - ``symbol_sf1000_pull_in``
+     - As above with ``stl_shift`` 2, at an SF just below a power of two.
+       The bench counts the data symbols with a phase change after the slip
+       from the second one on, and the boundary must be back from the second
+       symbol after the fifth of them, the bound of 2\ :sup:`stl_shift` + 1
+       updates above. Without the normalization the gain here is 0.67 and
+       the rule gives 12 updates.
    * - ``symbol_sf16_drift``
      - DQPSK at SF 16, 3,000 data symbols, noise 100, ``stl_shift`` 4 and
        ``stl_limit`` 1. The symbol counters slip one chip every 5,000 chips,

@@ -83,6 +83,7 @@ module tb_symbol;
   int slip_every;
   int slip_symbol;
   int settle;
+  int settle_updates;
   string dir;
   int fine_file;
 
@@ -293,12 +294,16 @@ module tb_symbol;
   logic [NUM_FINGERS-1:0] event_d_ok;
   logic [NUM_FINGERS-1:0] event_t_ok;
   logic [SYM_INDEX_W-1:0] event_index[NUM_FINGERS];
+  logic [2*CORDIC_W-1:0] event_error_probe[NUM_FINGERS];
+  logic [2*CORDIC_W-2:0] event_energy_probe[NUM_FINGERS];
 
   for (genvar f = 0; f < NUM_FINGERS; f++) begin : g_probe
     assign event_valid[f] = u_dut.g_finger[f].u_finger.o_event_valid;
-    assign event_d_ok[f]  = u_dut.g_finger[f].u_finger.o_event_d_ok;
-    assign event_t_ok[f]  = u_dut.g_finger[f].u_finger.o_event_t_ok;
+    assign event_d_ok[f] = u_dut.g_finger[f].u_finger.o_event_d_ok;
+    assign event_t_ok[f] = u_dut.g_finger[f].u_finger.o_event_t_ok;
     assign event_index[f] = u_dut.g_finger[f].u_finger.o_event_index;
+    assign event_error_probe[f] = u_dut.g_finger[f].u_finger.o_event_error;
+    assign event_energy_probe[f] = u_dut.g_finger[f].u_finger.o_event_energy;
   end
 
   // Judge the wholeness rules from the delivered flags
@@ -309,6 +314,7 @@ module tb_symbol;
   longint align_cycle = -1;
   longint inactive_cycle[NUM_FINGERS];
   bit start_seen[NUM_FINGERS];
+  bit running[NUM_FINGERS];
   int start_index[NUM_FINGERS];
   longint start_flag_cycle[NUM_FINGERS];
   bit mid_seen[NUM_FINGERS];
@@ -329,9 +335,15 @@ module tb_symbol;
     return inactive_cycle[f] < cycle - 2;
   endfunction
 
-  // Judge a symbol at the next start chip, and a mid-symbol span at its second mid chip
+  // Judge a symbol at the next start, and a mid-symbol span at its second mid chip. A
+  // symbol starts at its flagged chip, or at a chip one symbol on from the running
+  // symbol when a step skipped the flagged one.
   function automatic void note_flags(int f, int cis, int sym);
-    if (cis == 0) begin
+    bit start;
+    start = cis == 0 || (running[f] && sym == start_index[f] + 1);
+    if (start) begin
+      start_cycle[f][sym] = cycle;
+      running[f] = 1'b1;
       if (start_seen[f]) begin
         if (!span_known(f, start_flag_cycle[f])) begin
           symbol_state[f][start_index[f]] = UNKNOWN;
@@ -377,6 +389,7 @@ module tb_symbol;
   function automatic void forget_flags();
     for (int f = 0; f < NUM_FINGERS; f++) begin
       start_seen[f] = 1'b0;
+      running[f]    = 1'b0;
       mid_seen[f]   = 1'b0;
       symbol_state[f].delete();
       mid_state[f].delete();
@@ -489,6 +502,21 @@ module tb_symbol;
     return s0 == soft_of(c_re, magnitude) && s1 == 0 && error == want_error;
   endfunction
 
+  // Count the symbols that settle_updates updates take after a slip in data
+  // symbol s. The one after s can still straddle the slip, so the count starts
+  // one later, and the step lands during the symbol after the last update.
+  function automatic int settle_after_updates(int s);
+    int seen = 0;
+    int d = s + 1;
+    while (seen < settle_updates && first_data + d + 1 < total_symbols) begin
+      int k;
+      d++;
+      k = first_data + d;
+      if (dqpsk ? (bit0[k] != 0 || bit1[k] != 0) : bit0[k] != 0) seen++;
+    end
+    return d + 2 - s;
+  endfunction
+
   // Erasure windows in data symbols
   function automatic int erasure_expectation(int m);
     int low;
@@ -554,7 +582,6 @@ module tb_symbol;
           wiped[f].sym_index = SYM_INDEX_W'(w.sym);
           delivered_chip[f] = w.chip;
           delivered_valid[f] = w.valid;
-          if (w.valid && w.cis == 0) start_cycle[f][w.sym] = cycle;
           if (w.valid) note_flags(f, w.cis, w.sym);
           if (f == int'(main_finger) && w.valid && timing_cmd_started && w.cis == hyp_offset &&
               !uw_sent) begin
@@ -571,7 +598,10 @@ module tb_symbol;
         end
         status[f].active = on[f] && !stopped;
         status[f].locked = on[f] && !stopped && !unlocked;
-        if (!status[f].active) inactive_cycle[f] = cycle;
+        if (!status[f].active) begin
+          inactive_cycle[f] = cycle;
+          running[f] = 1'b0;
+        end
       end
     end
   end
@@ -685,6 +715,11 @@ module tb_symbol;
         last_slip_symbol = gen_sym[m];
         next_slip_chip   = next_chip[m] + longint'(slip_every);
         $display("tb_symbol: chip slip %0d at data symbol %0d", slips, gen_sym[m]);
+        if (settle_updates > 0) begin
+          settle = settle_after_updates(last_slip_symbol);
+          $display("tb_symbol: %0d updates after the slip end at data symbol %0d", settle_updates,
+                   last_slip_symbol + settle - 2);
+        end
       end
       if (gap_kind != 0 && gap_start_seen < 0 && gen_sym[m] == gap_symbol && gen_cis[m] == 0) begin
         gap_start_seen = gap_symbol;
@@ -874,6 +909,85 @@ module tb_symbol;
     end
   end
 
+  // Keep every finger's timing products, and check each loop update against
+  // the normalized error that the symbol unit guide defines
+  longint event_error[NUM_FINGERS][int];
+  longint event_energy[NUM_FINGERS][int];
+  int tau_checks = 0;
+
+  function automatic int floor_log2(longint value);
+    int result = -1;
+    while (value > 0) begin
+      value = value >> 1;
+      result++;
+    end
+    return result;
+  endfunction
+
+  function automatic longint clamp_long(longint value, longint limit);
+    if (value > limit) return limit;
+    if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  function automatic int expected_tau(longint error, longint energy);
+    int f = floor_log2(longint'(sf));
+    int level = floor_log2(energy);
+    int shift = f + 7 - int'(cfg.stl_shift) - level;
+    int bin;
+    longint w;
+    longint reciprocal;
+    longint mantissa;
+    if (shift >= 0) w = error <<< shift;
+    else w = error >>> (-shift);
+    w = clamp_long(w, 32767);
+    if (level >= 5) bin = int'((energy >> (level - 5)) & 31);
+    else bin = int'((energy << (5 - level)) & 31);
+    reciprocal = (longint'(2) ** 22 / longint'(65 + 2 * bin) + 1) / 2;
+    if (f <= 14) mantissa = longint'(sf) << (14 - f);
+    else mantissa = longint'(sf) >> (f - 14);
+    return int'(clamp_long(((w * reciprocal) >>> 15) * mantissa >>> 14, 16383));
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if (event_valid[f] && event_t_ok[f]) begin
+          event_error[f][int'(event_index[f])]  = longint'($signed(event_error_probe[f]));
+          event_energy[f][int'(event_index[f])] = longint'(event_energy_probe[f]);
+        end
+      end
+      if (u_dut.update_valid) begin
+        int m;
+        longint error_sum;
+        longint energy_sum;
+        m = int'(u_dut.update_index);
+        error_sum = 0;
+        energy_sum = 0;
+        check(data.valid && int'(data.sym_index) == m, $sformatf(
+              "timing update for symbol %0d without its decision", m));
+        for (int f = 0; f < NUM_FINGERS; f++) begin
+          if (data.fingers[f] && event_energy[f].exists(m)) begin
+            error_sum += event_error[f][m];
+            energy_sum += event_energy[f][m];
+          end
+        end
+        tau_checks++;
+        check(energy_sum > 0 && int'(u_dut.update_tau) == expected_tau(error_sum, energy_sum),
+              $sformatf(
+              "timing update for symbol %0d: tau %0d, expected %0d from e %0d, E %0d",
+              m,
+              int'(u_dut.update_tau),
+              energy_sum > 0 ? expected_tau(
+                  error_sum, energy_sum
+              ) : 0,
+              error_sum,
+              energy_sum
+              ));
+      end
+    end
+  end
+
   // Check the products and timing products of every finger event
   always @(negedge clk) begin
     if (rst_n && timing_cmd_started && !ended && align_cycle >= 0) begin
@@ -932,7 +1046,11 @@ module tb_symbol;
     first_boundary_seen = 1'b0;
     boundary_cycle.delete();
     boundaries = 0;
-    for (int f = 0; f < NUM_FINGERS; f++) start_cycle[f].delete();
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      start_cycle[f].delete();
+      event_error[f].delete();
+      event_energy[f].delete();
+    end
     uw_sent = 1'b0;
     hyp_checks = 0;
     data_count = 0;
@@ -999,8 +1117,10 @@ module tb_symbol;
              timing_valid_events);
     $display("tb_symbol: %0d first mid-symbol spans end one cycle before a start chip",
              short_first_spans);
+    $display("tb_symbol: %0d timing updates checked", tau_checks);
     check(hyp_checks > 0, "no hypothesis decision checked");
     check(event_checks > 0, "no finger event checked");
+    if (data_symbols >= 20) check(tau_checks > 0, "no timing update checked");
     if (need_short_first) begin
       check(short_first_spans > 0, "no first mid-symbol span ends right before a start chip");
     end
@@ -1054,7 +1174,7 @@ module tb_symbol;
     if (!$value$plusargs("drift=%d", drift)) drift = 0;
     if (!$value$plusargs("soft_shift=%d", soft_shift)) soft_shift = 4;
     if (!$value$plusargs("stl_shift=%d", stl_shift)) stl_shift = 5;
-    if (!$value$plusargs("stl_limit=%d", stl_limit)) stl_limit = 8;
+    if (!$value$plusargs("stl_limit=%d", stl_limit)) stl_limit = 1;
     if (!$value$plusargs("main=%d", main_index)) main_index = 0;
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
     if (!$value$plusargs("wipe_latency=%d", wipe_latency)) wipe_latency = 3;
@@ -1067,6 +1187,7 @@ module tb_symbol;
     if (!$value$plusargs("slip_every=%d", slip_every)) slip_every = 0;
     if (!$value$plusargs("slip_symbol=%d", slip_symbol)) slip_symbol = -1;
     if (!$value$plusargs("settle=%d", settle)) settle = -1;
+    if (!$value$plusargs("settle_updates=%d", settle_updates)) settle_updates = 0;
     if (!$value$plusargs("dir=%s", dir)) dir = "./";
     if (fine_dump) begin
       fine_file = $fopen({dir, "fine.txt"}, "w");
