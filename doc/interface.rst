@@ -1104,7 +1104,7 @@ Burst report
    * - 2
      - 63:0
      - time stamp: the input sample count at the centre of the first chip of
-       data symbol 0 on the main path, within 2 samples
+       data symbol 0 on the main path, to the accuracy given below
    * - 3
      - 31:0
      - frequency estimate, the carrier word at the end of the unique word.
@@ -1131,6 +1131,111 @@ unique-word miss has no data words, reports 0 symbols, and has words 2 to 4
 equal to 0. A truncated burst delivers fewer symbols than programmed and says why. A
 burst truncated or aborted before its unique word was found has no data words,
 and its words 2 to 4 are 0 as in a unique-word miss.
+
+Time stamp accuracy
+~~~~~~~~~~~~~~~~~~~
+
+The symbol boundary is known only from the phase changes between symbols. The
+block estimates it as the offset that maximizes the likelihood summed over the
+phase changes between data symbols and over the fingers in lock. Summing the
+curves of K changes of known value is one change at K times the chip SNR, so
+the accuracy depends on the product Kρ alone:
+
+- K counts the changes from data symbol 0 to 1 onward, each weighted by
+  \|Δs\|\ :sup:`2`/4 (1 for a half turn, 1/2 for a quarter turn, 0 for no
+  change). A burst of one data symbol has K = 0.
+- ρ is the sum, over the fingers in lock, of each finger's chip SINR
+  (Ec/N0 after the chip matched filter), in which the other paths of the
+  channel count as interference.
+
+A boundary one chip off is chosen with a probability of about
+2 Q(sqrt(2Kρ)). The code phase of data symbol 0 is off by the same number of
+chips as the boundary, and the time stamp by two samples per chip plus at
+most 2 samples of chip timing. The table gives the ideal estimator's chip
+error within which 99.9% of bursts land, and the bound that every burst must
+meet. Where the 99.9% figure is 0, the code phase is exact and the time stamp
+is within 2 samples.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kρ
+     - Bursts on the true chip (ideal)
+     - 99.9% of bursts within (chips)
+     - Every burst within (chips)
+     - Every time stamp within (samples)
+   * - 0.5
+     - 64.1%
+     - 8
+     - 50
+     - 102
+   * - 1
+     - 83.0%
+     - 4
+     - 24
+     - 50
+   * - 2
+     - 95.3%
+     - 2
+     - 11
+     - 24
+   * - 3
+     - 98.6%
+     - 1
+     - 7
+     - 16
+   * - 4
+     - 99.49%
+     - 1
+     - 5
+     - 12
+   * - 5
+     - 99.85%
+     - 1
+     - 4
+     - 10
+   * - 6
+     - 99.95%
+     - 0
+     - 3
+     - 8
+   * - 8
+     - 99.994%
+     - 0
+     - 2
+     - 6
+   * - 15
+     - 100%
+     - 0
+     - 1
+     - 4
+   * - 25
+     - 100%
+     - 0
+     - 0
+     - 2
+
+The 99.9% column is a statistical target, measured by ``make target-stamp``
+over 1,000 bursts per point. It comes from 200,000 bursts per point of the
+floating-point estimator in ``dv/model/stamp_accuracy.py``, which also prints
+the rows not shown here. The bound applies to each burst. It is the smallest
+e for which the union over offsets beyond e chips of the Chernoff form of the
+pairwise error, exp(-\|d\| Kρ), falls below 10\ :sup:`-6`::
+
+    x = K ρ_b 10^(-0.2)
+    e = max(0, ceil(ln(2 / (10^-6 (1 - exp(-x)))) / x - 1))
+
+with a margin of 2 dB for the implementation loss (the fixed-point sums and
+the fingers' amplitude estimates), and ρ\ :sub:`b` computed as ρ but with each
+other path at twice its power and each finger's SINR γ times
+SF γ / (1 + SF γ). Interference in phase with a finger puts all its power in
+the dimension the estimator weighs, and a finger's direction comes from one
+symbol's integral. The bound holds for noise and for interference that is
+independent from one phase change to the next. A code whose period divides
+the spreading factor repeats the same interference at every change, and no
+bound is given for it. Where e would reach SF/2 chips, or K is 0, the stamp
+and code phase name a boundary that no phase change has confirmed, and only
+their agreement (the same chip) is specified.
 
 Overflow and lost bursts
 ~~~~~~~~~~~~~~~~~~~~~~~~
