@@ -162,13 +162,27 @@ timeout is set to cover the preamble, the unique word and 16 symbols. A gap
 between bursts is never shorter than the guard time of 128 cycles plus the
 largest path delay.
 
-The scoreboard matches a report to the transmitted burst whose first chip of
-data symbol 0, on any path, lies within 2 samples of the time stamp. It then
-checks the symbol count (all symbols for a complete burst, fewer for a
-truncated one), the soft values (one or two per symbol, -31 to +31, unused
-bytes 0), the bit decisions, the erasure count, the code phase at data symbol
-0 and the frequency word (within half a bin of the channel's offset). A
-unique-word miss, and a truncation that ends a burst before its time stamp,
+The scoreboard matches a report to a transmitted burst by order and arrival.
+The candidates are the bursts after the last matched one whose data symbol 0
+has reached the DUT when the report completes, and the report takes the
+candidate whose data symbol 0 (on any path) lies nearest its time stamp. No
+tolerance on the stamp decides the match, so a stamp error is one failure and
+the rest of the report is still scored. The scoreboard then checks the symbol
+count (all symbols for a complete burst, fewer for a truncated one), the soft
+values (one or two per symbol, -31 to +31, unused bytes 0), the bit decisions,
+the erasure count and the frequency word (within half a bin of the channel's
+offset).
+
+The code phase and the time stamp of data symbol 0 are checked against the
+burst's own bound from Time stamp accuracy in the interface specification. K
+comes from the transmitted data symbols, and ρ from the channel's taps, the
+chip SNR and the number of fingers in the report's mask, taken on the weakest
+paths because the bench does not know which paths the fingers hold. The two
+must also name the same chip, within 2 samples modulo the code period, which
+is the only boundary check where no bound is given (K of 0, or a bound of
+SF/2 chips or more). Each matched burst prints K, ρ, Kρ, the bound, and the
+code phase and stamp errors. ``+data_fill=0`` sets every data bit to 0,
+which gives bursts without a phase change in their data. A unique-word miss, and a truncation that ends a burst before its time stamp,
 have words 2 to 4 at 0, so they cannot be matched. The scoreboard checks
 those words and counts the report as a hand-off without a burst of its own.
 At the end every transmitted burst must have exactly one report or be covered

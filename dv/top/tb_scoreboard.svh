@@ -1,8 +1,11 @@
 // Stream scoreboard
 
 class tb_scoreboard;
-  localparam real STAMP_TOLERANCE = 2.0;
   localparam longint HALF_BIN = 64'd1 << 20;
+
+  // Per-burst boundary bound: tail probability and implementation-loss margin
+  localparam real BOUND_TAIL = 1.0e-6;
+  localparam real BOUND_MARGIN_DB = 2.0;
 
   tb_settings settings;
   tb_channel channel;
@@ -10,8 +13,9 @@ class tb_scoreboard;
   tb_axis_sink sink;
   tb_code code;
 
-  // Burst being assembled
+  // Burst being assembled, and the channel sample at which its report completed
   int values[$];
+  longint arrival = 0;
   logic [63:0] report[REPORT_WORDS];
   int report_count = 0;
   int data_words = 0;
@@ -105,6 +109,7 @@ class tb_scoreboard;
                   "TLAST %0d on report word %0d", word.last, report_count));
     report[report_count++] = word.data;
     if (report_count == REPORT_WORDS) begin
+      arrival = front_end.next_index;
       finish_burst();
       values.delete();
       report_count = 0;
@@ -113,22 +118,130 @@ class tb_scoreboard;
     end
   endfunction
 
-  // Find the transmitted burst whose data symbol 0 matches a time stamp
+  // Weighted phase changes between data symbols, |s1 - s0|^2 / 4 each
+  static function real transitions(tb_burst burst);
+    real sum = 0.0;
+    int  first = burst.preamble_symbols + burst.uw_length;
+    for (int i = 1; i < burst.data_symbols; i++) begin
+      int turn = (int'(burst.quarter[first+i]) - int'(burst.quarter[first+i-1]) + 4) % 4;
+      sum += (turn == 2) ? 1.0 : (turn == 0) ? 0.0 : 0.5;
+    end
+    return sum;
+  endfunction
+
+  // Chip SINR of a finger on path p, every other path counted at scale times its power
+  function real finger_sinr(int p, real scale);
+    real snr = $pow(10.0, settings.snr_db / 10.0);
+    real other = 0.0;
+    for (int q = 0; q < settings.paths; q++)
+    if (q != p) other += settings.gain_re[q] ** 2 + settings.gain_im[q] ** 2;
+    return snr * (settings.gain_re[p] ** 2 + settings.gain_im[p] ** 2) / (1.0 + scale * snr * other);
+  endfunction
+
+  // Sum over the weakest paths, one per finger; for the bound, interference at twice its power
+  // and each finger's SINR reduced by the loss of a one-symbol direction
+  function real sinr_sum(int fingers, bit for_bound, int sf);
+    real sinr[$];
+    real sum = 0.0;
+    for (int p = 0; p < settings.paths; p++) sinr.push_back(finger_sinr(p, for_bound ? 2.0 : 1.0));
+    sinr.sort();
+    if (fingers < 1) fingers = 1;
+    for (int f = 0; f < fingers && f < sinr.size(); f++)
+    sum += for_bound ? sinr[f] * sf * sinr[f] / (1.0 + sf * sinr[f]) : sinr[f];
+    return sum;
+  endfunction
+
+  // Chips within which the boundary lies but for BOUND_TAIL, or -1 where no bound is given
+  function int chip_bound(real k, real rho_bound, int sf);
+    real x = k * rho_bound * $pow(10.0, -BOUND_MARGIN_DB / 10.0);
+    real chips;
+    if (x <= 0.0) return -1;
+    if (settings.paths > 1 && sf % code.period == 0) return -1;
+    chips = $ln(2.0 / (BOUND_TAIL * (1.0 - $exp(-x)))) / x - 1.0;
+    if (chips < 0.0) return 0;
+    if (chips >= sf / 2) return -1;
+    return int'($ceil(chips - 1.0e-9));
+  endfunction
+
+  // Transmitted bursts whose data symbol 0 has arrived and that follow the last matched one;
+  // among them the report takes the one whose data symbol 0 lies nearest its time stamp
   function int match(longint stamp, output int path, output real miss);
     int found = -1;
+    int after = -1;
     miss = 1.0e30;
     path = -1;
-    foreach (channel.bursts[b])
-    for (int p = 0; p < settings.paths; p++) begin
-      real truth = channel.data_time(channel.bursts[b], p) - front_end.dut_offset;
-      real distance = tb_channel::magnitude(real'(stamp) - truth);
-      if (distance < miss) begin
-        miss  = distance;
-        found = b;
-        path  = p;
+    foreach (channel.bursts[b]) if (channel.bursts[b].matched > 0) after = b;
+    for (int b = after + 1; b < channel.bursts.size(); b++) begin
+      real earliest = 1.0e30;
+      for (int p = 0; p < settings.paths; p++) begin
+        real truth = channel.data_time(channel.bursts[b], p);
+        if (truth < earliest) earliest = truth;
+      end
+      if (earliest > real'(arrival)) break;
+      for (int p = 0; p < settings.paths; p++) begin
+        real truth = channel.data_time(channel.bursts[b], p) - front_end.dut_offset;
+        real distance = tb_channel::magnitude(real'(stamp) - truth);
+        if (distance < miss) begin
+          miss  = distance;
+          found = b;
+          path  = p;
+        end
       end
     end
     return found;
+  endfunction
+
+  // Boundary checks of a matched report against the bound of its burst
+  function void check_boundary(string name, tb_burst burst, int path, longint stamp, int phase,
+                               int mask);
+    int  fingers = $countones(mask);
+    real k = transitions(burst);
+    real rho = sinr_sum(fingers, 0, burst.sf);
+    real rho_bound = sinr_sum(fingers, 1, burst.sf);
+    int  chips = chip_bound(k, rho_bound, burst.sf);
+    int  period = code.period;
+    int  expect_phase = int'(burst.data_chip() % period);
+    int  phase_error = ((phase - expect_phase) % period + period) % period;
+    real stamp_error = real'(stamp) - (channel.data_time(burst, path) - front_end.dut_offset);
+    real disagreement;
+    if (phase_error > period / 2) phase_error -= period;
+
+    // Stamp and code phase must name the same chip, modulo the code period
+    disagreement = stamp_error - phase_error * channel.chip_period;
+    disagreement -= $floor(
+        disagreement / (period * channel.chip_period) + 0.5
+    ) * period * channel.chip_period;
+    tb_log::check(tb_channel::magnitude(disagreement) <= 2.0, $sformatf(
+                  "%s: time stamp %.2f samples and code phase %0d chips off name different chips",
+                  name,
+                  stamp_error,
+                  phase_error
+                  ));
+
+    // Both within the burst's bound, where one is given
+    if (chips >= 0) begin
+      tb_log::check(phase_error <= chips && -phase_error <= chips, $sformatf(
+                    "%s: code phase %0d at data symbol 0, expected %0d within %0d chips",
+                    name,
+                    phase,
+                    expect_phase,
+                    chips
+                    ));
+      tb_log::check(
+          tb_channel::magnitude(stamp_error) <= 2.0 * chips + 2.0, $sformatf(
+          "%s: time stamp %.2f samples off, bound %0d samples", name, stamp_error, 2 * chips + 2));
+    end
+    tb_log::note($sformatf(
+                 "%s: boundary K %.1f rho %.3f K rho %.2f, bound %0d chips, code phase %0d chips off, stamp %.2f samples off, %0d fingers",
+                 name,
+                 k,
+                 rho,
+                 k * rho,
+                 chips,
+                 phase_error,
+                 stamp_error,
+                 fingers
+                 ));
   endfunction
 
   function void finish_burst();
@@ -216,12 +329,15 @@ class tb_scoreboard;
         tb_log::check(report[3][61:32] == 0, $sformatf(
                       "%s: code phase or fine timing without a time stamp", name));
         if (freq == 0)
-          tb_log::check(symbols == 0 && data_words == 0 && report[4] == 0, $sformatf(
-                        "%s: truncated before its unique word with %0d symbols or an SNR", name,
-                        symbols));
+          tb_log::check(
+              symbols == 0 && data_words == 0 && report[4] == 0, $sformatf(
+              "%s: truncated before its unique word with %0d symbols or an SNR", name, symbols));
         tb_log::note($sformatf(
                      "%s: truncated (code %0d) with %0d symbols and no time stamp, no burst of its own",
-                     name, trunc, symbols));
+                     name,
+                     trunc,
+                     symbols
+                     ));
         return;
       end
     end
@@ -232,17 +348,16 @@ class tb_scoreboard;
           "%s: fingers %b contributed, at least %0d expected", name, mask[3:0], settings.min_fingers
           ));
 
-    // Match the time stamp against the transmitted bursts
+    // Match by order and arrival, then check the boundary against the burst's bound
     b = match(stamp, path, miss);
     tb_log::check(
-        b >= 0 && miss <= STAMP_TOLERANCE, $sformatf(
-        "%s: time stamp %0d is %.2f samples from the nearest data symbol 0", name, stamp, miss));
-    if (b < 0 || miss > STAMP_TOLERANCE) return;
+        b >= 0, $sformatf(
+        "%s: no transmitted burst after the last matched one has reached data symbol 0", name));
+    if (b < 0) return;
     begin
       tb_burst burst = channel.bursts[b];
       int errors = 0;
       int zero = 0;
-      int expect_phase = int'(burst.data_chip() % code.period);
       real truth_freq = channel.cycles_per_sample * 4294967296.0;
       longint freq_miss = longint'(freq) - longint'(truth_freq);
       if (freq_miss < 0) freq_miss = -freq_miss;
@@ -257,9 +372,7 @@ class tb_scoreboard;
       else
         tb_log::check(symbols < burst.data_symbols, $sformatf(
                       "%s: truncated with %0d of %0d symbols", name, symbols, burst.data_symbols));
-      tb_log::check(phase == expect_phase, $sformatf(
-                    "%s: code phase %0d at data symbol 0, expected %0d", name, phase, expect_phase
-                    ));
+      check_boundary(name, burst, path, stamp, phase, mask);
       tb_log::check(freq_miss <= HALF_BIN, $sformatf(
                     "%s: frequency word %0d, channel %.0f", name, freq, truth_freq));
 
@@ -308,8 +421,10 @@ class tb_scoreboard;
       tb_log::note($sformatf("stream stops inside the open burst (%0d data words)", data_words));
     else
       tb_log::check(!mid_burst(), $sformatf(
-                    "stream stopped inside a burst (%0d data words, %0d report words)", data_words,
-                    report_count));
+                    "stream stopped inside a burst (%0d data words, %0d report words)",
+                    data_words,
+                    report_count
+                    ));
     for (int b = first_burst; b <= last_burst && b < channel.bursts.size(); b++)
     if (channel.bursts[b].matched == 0) begin
       unmatched++;
@@ -323,9 +438,10 @@ class tb_scoreboard;
           unmatched <= lost, $sformatf(
           "%0d transmitted bursts unaccounted for, %0d lost bursts summarized", unmatched, lost));
     if (!settings.allow_truncation)
-      tb_log::check(incomplete == 0, $sformatf(
-                    "%0d transmitted bursts truncated on a channel that should deliver them whole",
-                    incomplete));
+      tb_log::check(
+          incomplete == 0, $sformatf(
+          "%0d transmitted bursts truncated on a channel that should deliver them whole", incomplete
+          ));
     tb_log::check(bit_errors <= settings.max_errors, $sformatf(
                   "%0d bit errors in %0d bits, at most %0d allowed",
                   bit_errors,
