@@ -38,7 +38,8 @@ class tb_transmitter;
     burst.uw_bits = new[settings.uw_bits()];
     burst.data_bits = new[data_symbols * per_symbol];
     foreach (burst.uw_bits[i]) burst.uw_bits[i] = settings.uw_pattern[i];
-    foreach (burst.data_bits[i]) burst.data_bits[i] = $urandom & 1;
+    foreach (burst.data_bits[i])
+    burst.data_bits[i] = (settings.data_fill >= 0) ? settings.data_fill[0] : $urandom & 1;
     burst.quarter = new[burst.symbols()];
     burst.total_chips = burst.lead_chips + longint'(burst.symbols()) * burst.sf;
 
