@@ -203,14 +203,18 @@ class tb_scoreboard;
     int  expect_phase = int'(burst.data_chip() % period);
     int  phase_error = ((phase - expect_phase) % period + period) % period;
     real stamp_error = real'(stamp) - (channel.data_time(burst, path) - front_end.dut_offset);
-    real disagreement;
+    real disagreement = 1.0e30;
     if (phase_error > period / 2) phase_error -= period;
 
-    // Stamp and code phase must name the same chip, modulo the code period
-    disagreement = stamp_error - phase_error * channel.chip_period;
-    disagreement -= $floor(
-        disagreement / (period * channel.chip_period) + 0.5
-    ) * period * channel.chip_period;
+    // Stamp and code phase must name the same chip on one of the paths, modulo the code period
+    for (int p = 0; p < settings.paths; p++) begin
+      real period_samples = period * channel.chip_period;
+      real error = real'(stamp) - (channel.data_time(
+          burst, p
+      ) - front_end.dut_offset) - phase_error * channel.chip_period;
+      error -= $floor(error / period_samples + 0.5) * period_samples;
+      if (tb_channel::magnitude(error) < tb_channel::magnitude(disagreement)) disagreement = error;
+    end
     tb_log::check(tb_channel::magnitude(disagreement) <= 2.0, $sformatf(
                   "%s: time stamp %.2f samples and code phase %0d chips off name different chips",
                   name,
