@@ -14,7 +14,7 @@
 #   make formal-faults every formal job on its planted faults (dv/formal/faults.py,
 #                      not in CI)
 #   make target-ber    DQPSK BER target run (also target-acq, target-rake, target-dll,
-#                      target-long-sf)
+#                      target-long-sf, target-stamp)
 #   make synth         ORFS synthesis and timing report (DESIGN=snf_top or a unit)
 #   make synth-units   make synth for every unit
 #   make pnr           ORFS flow to a routed unit (DESIGN=unit, not in CI)
@@ -105,7 +105,7 @@ formal-faults:
 	python3 dv/formal/faults.py $(if $(J),-j $(J))
 
 # Target runs, outside CI; each prints the measured figure and the target
-.PHONY: target-ber target-acq target-rake target-dll target-long-sf
+.PHONY: target-ber target-acq target-rake target-dll target-long-sf target-stamp
 target-ber:
 	python3 dv/top/target_ber.py
 target-acq:
@@ -116,6 +116,8 @@ target-dll:
 	python3 dv/top/target_dll.py
 target-long-sf:
 	python3 dv/top/target_long_sf.py $(ARGS)
+target-stamp:
+	python3 dv/top/target_stamp.py $(ARGS)
 
 clean:
 	rm -rf build obj_dir

@@ -16,6 +16,8 @@ VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "--x-initial", "unique", 
 SUMMARY = re.compile(r"scoreboard: (\d+) reports, (\d+) complete, (\d+) truncated, (\d+) UW misses, "
                      r"(\d+) lost, (\d+) false alarms, (\d+) bit errors in (\d+) bits")
 MATCHED = re.compile(r"burst seq \d+: burst (\d+) path \d+, status (\d+)")
+BOUNDARY = re.compile(r"burst seq \d+: boundary K (\S+) rho (\S+) K rho (\S+), bound (-?\d+) chips, "
+                      r"code phase (-?\d+) chips off, stamp (\S+) samples off, (\d) fingers")
 BURSTS = re.compile(r"\] (\d+) bursts over (\d+) samples")
 NOISE = re.compile(r"noise: (\d+) search rounds, (\d+) cells, (\d+) level-1 crossings")
 ASSERTION = re.compile(r"^.*Assertion failed.*$", re.M)
@@ -70,9 +72,11 @@ def parse(text, returncode):
     bursts = BURSTS.search(text)
     noise = NOISE.search(text)
     status = {int(b): int(s) for b, s in MATCHED.findall(text)}
+    boundaries = [{"k": float(k), "rho": float(r), "k_rho": float(x), "bound": int(b), "phase": int(p),
+                   "stamp": float(t), "fingers": int(f)} for k, r, x, b, p, t, f in BOUNDARY.findall(text)]
     out = {"ok": (summary is not None or noise is not None) and bursts is not None,
            "returncode": returncode, "passed": "TEST PASSED" in text, "matched": set(status),
-           "status": status}
+           "status": status, "boundaries": boundaries}
     assertion = ASSERTION.search(text)
     out["assertion"] = assertion.group(0).strip() if assertion else ""
     if summary:
@@ -98,6 +102,12 @@ def run_many(binary, folder, name, seeds, plusargs, jobs=None, keep_assertions=F
         raise SystemExit(f"{name}: runs for seeds {broken} ended without a scoreboard summary "
                          f"(see {folder / name}/<seed>/sim.log)")
     return runs
+
+
+def within_bound(boundary):
+    """A report's code phase and time stamp inside its burst's bound, or no bound given."""
+    chips = boundary["bound"]
+    return chips < 0 or (abs(boundary["phase"]) <= chips and abs(boundary["stamp"]) <= 2 * chips + 2)
 
 
 def total(runs, key):

@@ -31,8 +31,10 @@ def plusargs(sf, snr):
 
 
 def received(run):
-    """One burst per run: its own complete report and every data bit right."""
-    return 0 in run["matched"] and run["complete"] >= 1 and run["errors"] == 0
+    """One burst per run: its own complete report, matched by order and arrival, every data bit
+    right, and the code phase and time stamp within the burst's bound."""
+    return (0 in run["matched"] and run["complete"] >= 1 and run["errors"] == 0
+            and len(run["boundaries"]) == 1 and common.within_bound(run["boundaries"][0]))
 
 
 def carrier_error(folder, sf):
@@ -48,10 +50,10 @@ def carrier_error(folder, sf):
 def measure(binary, folder, sf, start, step, runs, jobs):
     """Step the chip SNR down from start while the carrier is pulled in, and score both criteria.
 
-    A burst is received when the scoreboard matches its report and finds every bit right. The
-    carrier criterion asks only for one complete report whose carrier word is within 1/8 cycle
-    per symbol of the channel, so that the pull-in is measured even where the report cannot be
-    matched to its burst.
+    A burst is received when the scoreboard matches its report, finds every bit right and finds
+    the boundary within the burst's bound. The carrier criterion asks only for one complete
+    report whose carrier word is within 1/8 cycle per symbol of the channel, so that the pull-in
+    is measured even where the boundary is not found.
     """
     seeds = list(range(201, 201 + runs))
     received_ok = {}

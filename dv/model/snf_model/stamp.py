@@ -110,7 +110,8 @@ def chip_errors(snr_db, gains, delays, fingers, data_quarters, rng, window=WINDO
     Each finger despreads its own path with a random code, so the other paths reach it as
     spread interference. Each finger's curves over the transitions are weighted by its
     amplitude over its noise and interference power and summed, and the estimate is the offset
-    of the largest sum within the window. Delays are whole chips.
+    of the largest sum within the window. Delays are whole chips, and the coarse alignment is
+    taken to be on the true chip.
     """
     gains = np.asarray(gains, dtype=complex)
     power = np.abs(gains) ** 2
@@ -140,7 +141,11 @@ def chip_errors(snr_db, gains, delays, fingers, data_quarters, rng, window=WINDO
             for column, offset in enumerate(offsets):
                 model = np.where(chips < offset, before, after)
                 total[:, column] += np.real(weight * np.conj(model) * received).sum(axis=1)
-    return offsets[total.argmax(axis=1)]
+
+    # Keep the alignment where no offset does better, as with no phase change at all
+    best = total.argmax(axis=1)
+    stay = total[np.arange(bursts), best] <= total[:, window]
+    return np.where(stay, 0, offsets[best])
 
 
 def percentile_chips(errors, fraction=0.999):
