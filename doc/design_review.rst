@@ -6,7 +6,8 @@ in it and were given only the requirements and the plan. They worked concrete
 cases through the plan and reported the faults they could show. A second
 reading of the plan against the requirements added four more cases (R-1 to
 R-4), and the verification work on the top level found nine more (R-5 to
-R-13). The table keeps each case, its severity, how the plan or the design was
+R-13). A later reading of the time stamp accuracy rule gave DR-12 to DR-14.
+The table keeps each case, its severity, how the plan or the design was
 changed, and the test or run that covers it. A test named here is in
 ``make test`` unless the status column says otherwise, and the status says
 what the last run of that test showed.
@@ -106,7 +107,8 @@ what the last run of that test showed.
      - After the first match, every hypothesis that completes within the
        next SF - 1 chips is compared and the largest soft correlation wins.
      - ``burst_wrap``, ``burst_rule``, ``symbol_sf100_between``, ``symbol_sf1000_between``, ``top_timing_sf16``, ``top_timing_sf1000``
-     - units and SF 16 pass, SF 1,000 top test fails on its time stamp (known issue)
+     - passes. The SF 1,000 top test is one chip off at Kρ = 2.0, inside
+       its bound of 11 chips (DR-12)
    * - DR-10
      - With the sink stalled and the FIFO full, a new burst can reserve no
        report room, so it leaves neither symbols nor a truncation code.
@@ -123,6 +125,54 @@ what the last run of that test showed.
        over 16 samples before each average update.
      - ``make synth DESIGN=snf_frontend``
      - met, worst slack +193.8 ps at the slow corner
+   * - DR-12
+     - A per-burst bound set at the ideal estimator's 99.9th percentile
+       fails a correct design on noise. At SF 256, -3 dB and K = 11 the
+       ideal estimator is one chip off in 0.09% of bursts, and a receiver
+       with 0.5 to 0.9 dB of implementation loss in 0.17 to 0.27%, so random
+       seeds fail.
+     - high
+     - Each burst is checked against the truth only at a 10\ :sup:`-6`
+       tail with a 2 dB margin for the loss, and the 99.9% figure is a
+       statistical target over 1,000 bursts. A replay of each burst's chips
+       through the model's estimator is not built.
+     - ``make target-stamp``, the per-burst bound in every top-level test
+     - the bound runs in every ``tb_top`` test. ``make target-stamp`` was
+       run with 2 bursts per point only: one SF 65,536 burst lies outside
+       its bound (time stamp 42,708 samples off), so the target is not met
+       (known issue). The replay check is not built
+   * - DR-13
+     - The stated accuracy counted unique-word phase changes that an
+       estimator started after the alignment never sees. At SF 1,000 and
+       -6 dB with 8 unique-word and 16 data symbols it sums about 7.5
+       changes, not 12 (94.7% of bursts on the true chip, not 98.6%), and
+       with one data symbol none.
+     - high
+     - The stated accuracy is that of the estimator built, and K counts only
+       the changes it sums, those between data symbols.
+     - ``make target-stamp`` (SF 1,000), ``top_stamp_one_symbol``,
+       ``top_stamp_no_transition``
+     - both tests pass. At the SF 1,000 point of ``make target-stamp``
+       (2 bursts only) the model puts 94.1% on the true chip and the RTL 0
+       of 2 (known issue)
+   * - DR-14
+     - With two equal paths 3 chips apart at 10 dB total chip SNR and K = 2,
+       a ρ from the total SNR gives Kρ = 20, but the main finger's SINR is
+       about -0.8 dB (Kρ = 1.7) and 7% of bursts land a chip off. With the
+       paths in phase the chip-level model gives 25%, because the other path
+       is a few bounded chips rather than Gaussian noise.
+     - high
+     - The curves are summed over the fingers in lock, and ρ is the sum of
+       the fingers' chip SINRs from the channel's taps, the other paths
+       counting as interference. The per-burst bound takes each other path
+       at twice its power and a Chernoff form that holds for bounded
+       interference.
+     - ``make target-stamp`` (SF 16, two paths), ``top_path_sf4_d3`` to
+       ``top_path_sf1000_d31``
+     - ``top_path_sf1000_d3`` to ``_d31`` pass within their bounds (the
+       other path tests were not run with this scoreboard). The SF 16 point
+       of ``make target-stamp`` put 2 of 2 bursts on the true chip, and the
+       full run is outstanding
    * - R-1
      - With a code period of 31 chips and SF 31, the path search finds the
        main path's aliases 31 chips either side and gives them fingers whose
@@ -147,7 +197,8 @@ what the last run of that test showed.
      - ``car_fll_steps``, ``car_fll_steps_seed13``, ``top_sf65536``,
        ``make target-long-sf``
      - unit tests pass. ``top_sf65536`` finds the unique word with the
-       carrier at a bin edge but still fails on its time stamp. In
+       carrier at a bin edge and passes, its time stamp 89 samples off at
+       Kρ = 0.03, inside the bound of 924 chips (DR-12). In
        ``make target-long-sf`` the carrier at SF 65,536 is within 1/8 cycle
        per symbol for only 1 of 5 bursts (known issues)
    * - R-3
@@ -226,7 +277,8 @@ what the last run of that test showed.
        after the unique word is not built.
      - ``burst_track``, ``top_dqpsk_long_trig``, ``top_dbpsk_long_trig``,
        ``top_random_s4``, ``top_random_s5``, ``top_sf65536``
-     - the one-chip tests pass, the large-SF tests fail (known issue)
+     - passes. The large-SF tests are judged by the bound of DR-12, where
+       Kρ is below 0.4 and the errors of up to 45 chips are inside it
    * - R-10
      - Triggered search with two or more levels on a long code never hands
        off, because the verify runs need the fixed reference, which the long
