@@ -1215,10 +1215,10 @@ is within 2 samples.
      - 0
      - 2
 
-The 99.9% column is a statistical target, measured by ``make target-stamp``
-over 1,000 bursts per point. It comes from 200,000 bursts per point of the
-floating-point estimator in ``dv/model/stamp_accuracy.py``, which also prints
-the rows not shown here. The bound applies to each burst. It is the smallest
+The 99.9% column is a statistical target, from 200,000 bursts per point of
+the floating-point estimator in ``dv/model/stamp_accuracy.py``, which also
+prints the rows not shown here. ``make target-stamp`` compares the RTL with
+that estimator at four operating points over 1,000 bursts each. The bound applies to each burst. It is the smallest
 e for which the union over offsets beyond e chips of the Chernoff form of the
 pairwise error, exp(-\|d\| Kρ), falls below 10\ :sup:`-6`::
 
