@@ -1115,7 +1115,8 @@ Burst report
      - code phase of the main path at data symbol 0
    * - 3
      - 61:56
-     - fine timing of the main path at data symbol 0, in 1/64 chip
+     - fine timing of the main path at data symbol 0, signed, in 1/64 chip
+       (-15 to 16)
    * - 4
      - 15:0
      - SNR estimate, signed, format in the burst section

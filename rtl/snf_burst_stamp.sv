@@ -314,11 +314,13 @@ module snf_burst_stamp
   logic [     INDEX_W-1:0] stamp_r;
   logic [      FINE_W-1:0] fine_r;
   logic [CODE_PHASE_W-1:0] phase_out_r;
-  logic [      FINE_W-1:0] fine_samples;
+  logic [      FINE_W-1:0] round_part;
   logic [CODE_PHASE_W-1:0] phase_wrapped;
 
-  // Times run in 1/64 sample, and the report's fine field is in 1/64 chip
-  assign fine_samples = -back_low_r[FINE_W-1:0];
+  // Measure the fine timing from the rounded stamp, so that a stamp rounded
+  // down gives a negative value. Times run in 1/64 sample, and the field is
+  // in 1/64 chip.
+  assign round_part = {~back_low_r[FINE_W-1], back_low_r[FINE_W-2:0]};
   assign phase_wrapped = phase_r[CODE_PHASE_W] ? CODE_PHASE_W'(phase_r + (CODE_PHASE_W + 1)'(i_period)) :
       phase_r[CODE_PHASE_W-1:0];
 
@@ -467,7 +469,7 @@ module snf_burst_stamp
       end
       STATE_STAMP_LOW: begin
         {stamp_borrow_r, stamp_low_r} <= {1'b0, back_low_r} - (HALF_W + 1)'(STAMP_OFFSET);
-        fine_work_r <= FINE_W'(({1'b0, fine_samples} + 7'd1) >> 1);
+        fine_work_r <= FINE_W'($signed((FINE_W + 1)'(33) - (FINE_W + 1)'(round_part)) >>> 1);
       end
       STATE_STAMP_HIGH: begin
         stamp_work_r <= {back_high_r - HALF_W'(stamp_borrow_r), stamp_low_r[HALF_W-1:FINE_W]};

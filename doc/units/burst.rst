@@ -280,11 +280,12 @@ restarts the count. The baseline grows with the burst, so the error of Δ stays
 small against the distance q over which it is used. Then
 
 * T\ :sub:`0` = T\ :sub:`Y` - floor(q x Δ / 2\ :sup:`16`),
-* time stamp = floor((T\ :sub:`0` + 32) / 64) - ``RRC_DELAY``, the input
-  sample index of the centre of data symbol 0's first chip, modulo
-  2\ :sup:`48`,
-* fine timing = floor((((-T\ :sub:`0`) mod 64) + 1) / 2), in 1/64 chip like
-  ``finger_status.fine``,
+* s = floor((T\ :sub:`0` + 32) / 64), the nearest sample,
+* time stamp = s - ``RRC_DELAY``, the input sample index of the centre of
+  data symbol 0's first chip, modulo 2\ :sup:`48`,
+* fine timing = floor((64 s - T\ :sub:`0` + 1) / 2), a signed value from -15
+  to 16 in 1/64 chip, so that the chip centre lies at the time stamp less the
+  fine timing divided by 32 whichever way the stamp was rounded,
 * code phase = (``code_phase`` of Y - q) mod P.
 
 Δ is read when a calculation starts its multiplication. A chip taken is
