@@ -452,16 +452,47 @@ module snf_symbol
       .o_step_later  (step_later)
   );
 
+  // Boundary bank
+  logic bank_valid;
+  logic signed [SF_W:0] bank_delta;
+
+  snf_symbol_bank #(
+      .ACC_W(ACC_W)
+  ) u_bank (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (clear),
+      .i_sf           (i_cfg.sf),
+      .i_dqpsk        (i_cfg.dqpsk),
+      .i_shift        (shift_r),
+      .i_data_symbols (i_cfg.data_symbols),
+      .i_afc_phase    (i_afc_phase),
+      .i_uw_found     (i_timing_cmd.uw_found && state_r == ST_SEARCH && !clear),
+      .i_chip_valid   (main_valid_r),
+      .i_chip         (main_chip_r),
+      .i_chip_in_sym  (main_chip_in_sym_r),
+      .i_sym_index    (main_sym_index_r),
+      .i_decide_valid (o_diff.valid),
+      .i_decide_index (o_data.sym_index),
+      .i_decide_phase (o_diff.phase),
+      .i_step_valid   (step_valid),
+      .o_command_valid(bank_valid),
+      .o_command_delta(bank_delta)
+  );
+
   // Symbol phase commands
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_sym_phase.valid <= 1'b0;
     end else begin
-      o_sym_phase.valid <= command_valid || step_valid;
+      o_sym_phase.valid <= command_valid || step_valid || bank_valid;
     end
     if (command_valid) begin
       o_sym_phase.delta <= command_delta;
       o_sym_phase.index_offset <= command_offset;
+    end else if (bank_valid) begin
+      o_sym_phase.delta <= bank_delta;
+      o_sym_phase.index_offset <= '0;
     end else begin
       o_sym_phase.delta <= step_later ? (SF_W + 1)'(1) : -(SF_W + 1)'(1);
       o_sym_phase.index_offset <= '0;
@@ -493,6 +524,10 @@ module snf_symbol
   a_command_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(command_valid && step_valid))
   else $error("snf_symbol: acquisition command and timing step together");
+
+  a_bank_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bank_valid && (command_valid || step_valid)))
+  else $error("snf_symbol: frame move with another symbol phase command");
 
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

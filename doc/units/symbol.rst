@@ -31,6 +31,9 @@ and data symbols use the cycles that the hypotheses leave free.
    * - ``snf_symbol_fine``
      - Fine timing: two boundary search engines, the last windows and
        measurements of every hypothesis, the winner's estimate
+   * - ``snf_symbol_bank``
+     - Boundary bank: windows around the data boundaries, per-candidate sums,
+       the frame command
    * - ``snf_symbol_finger``
      - One per finger: on-time and mid-symbol integrators, differential and
        timing products
@@ -314,6 +317,102 @@ boundary is the last hypothesis's offset plus its estimate, counted from the
 winner's offset (so r above can exceed SF or be negative). Each step delays
 the command by 6 cycles. Below SF 16 every chip has its own hypothesis and the
 fine timing is off.
+
+Boundary bank
+~~~~~~~~~~~~~
+
+The alignment places the boundary within W = 24 chips of the true one, and
+``snf_symbol_bank`` then refines it over the data symbols. It sums, for every
+candidate boundary within W chips either side, the log-likelihood of every
+data transition it sees, and at the frame point it moves the symbol phase to
+the candidate with the largest sum. The time stamp, code phase and fine timing
+of the report follow the frame at the last data symbol, so they carry the
+bank's boundary. The bank runs from SF 256 on and only on the main finger's
+chips. The unique-word transitions are not summed, because keeping a curve for
+every hypothesis until ``uw_found`` costs 16 banks, and the other fingers are
+not summed either. Below SF 256 the bank is off.
+
+The bank follows the main finger's chips from ``uw_found`` on. The first chip
+whose (``sym_index``, ``chip_in_sym``) is not the successor of the previous
+chip starts the new frame, as in the time stamp of the burst unit, and arms
+the bank. After that a chip whose flags repeat those of the previous chip is a
+timing step one chip later, a chip that skips one position is a step one chip
+earlier, and any other break is a jump. The steps seen so far, counted later
+positive from the arm, give s\ :sub:`chip`.
+
+For the boundary of data symbol m the bank keeps the 2W chips from
+``chip_in_sym`` SF - W of symbol m - 1 to ``chip_in_sym`` W - 1 of symbol m,
+at positions n = 0 to 2W - 1, together with s\ :sub:`chip` at the first of
+them. It keeps four such windows, one per value of m mod 4. A window that sees
+a step or a jump before its last chip is dropped. The direction u is the
+integral Y of symbol m - 1 on the main finger, from its ``chip_in_sym`` 0 chip
+up to the chip before the ``chip_in_sym`` 0 chip of symbol m, scaled to Y16,
+reduced to 8 bits per rail as in the window engines, and turned on by half the
+AFC phase a (taken at the ``chip_in_sym`` 0 chip of symbol m), the turn from
+the middle of the symbol to its end::
+
+    angle = (a >> 1) mod 4096
+
+with the same table and rounding as above. A symbol that holds a jump chip
+gives no direction, and a step inside it leaves the direction valid.
+
+The data decision of symbol m tells the change at its boundary, taken from the
+``o_diff`` phase less the AFC phase by the rule of the hypothesis decisions. An
+erasure or no change gives nothing. For a change, with the window complete and
+its direction known, the bank forms the per-chip term t\ :sub:`n` of the window
+engines (2a, a - b or a + b for 180, +90 and -90 degrees) without the shift, and
+the curve of candidate j = -W to W is the prefix sum::
+
+    C(j) = t(0) + t(1) + ... + t(j + W - 1),     C(-W) = 0
+
+which is the log-likelihood of a boundary j chips after the frame's, up to a
+constant. A term needs at most 21 bits and a curve 27 bits.
+
+The bank holds B(i) for i = -W to W, in the frame of the arm, and the curve of
+a window captured after s\ :sub:`window` steps is added at i = j +
+s\ :sub:`window`. One transition is added per pass, in the order of the
+decisions. A pass takes 2W + 1 cycles, plus one for every step earlier than
+the arm frame (at most 2W + 1 of them)::
+
+    B(i) = B'(i) + C(i - s_window)      where i - s_window lies in -W to W
+    B(i) = B'(i)                        otherwise, and i is marked as missed
+
+with B'(i) = B(i), or floor(B(i) / 2) on every entry when an entry ended the
+previous pass at 2\ :sup:`30` or above or below -2\ :sup:`30`. The halving keeps every
+entry inside 32 bits in a long burst, and it weights the older transitions
+less, which suits a boundary that drifts. A missed entry has not seen every
+transition and never wins. After each pass the best candidate is the entry
+with the largest B that is not missed, the lowest i on a tie.
+
+The frame point is the main finger's chip with ``sym_index`` F and
+``chip_in_sym`` SF/4 (or the first after it in that symbol), with F = L - 1
+and L the last data symbol the time stamp uses, the lower of
+``data_symbols`` - 1 and 2\ :sup:`23 - floor(log2 SF)` - 1. The bank takes no
+decision after that chip. Once the passes of the decisions before it are done
+and no timing step has been commanded for 64 cycles, so that every step has
+reached the chips, it sends one symbol phase command with ``index_offset`` 0
+and::
+
+    delta = best i - s_chip
+
+No command is sent when no candidate can win (no transition summed, or every
+entry missed) or when ``delta`` is 0. The bank then stops until the
+next ``burst_start``. The frame point lies 3 SF/4 chips before the start of
+symbol L, which leaves room for the finger latency, the pass and a move of up
+to W chips either way from SF 256 on. The data decisions of symbols 1 to
+L - 2 can come before the frame point (symbol 0's boundary passes before the
+new frame exists), so a burst sums the changes among those L - 2 boundaries,
+K = (L - 2)/2 on average in DBPSK and 3 (L - 2)/4 in DQPSK.
+
+The curve of one transition is the same log-likelihood as that of a window
+engine, so the bank's sum is the joint estimate over K transitions, limited
+to W chips around the alignment. W covers the error of the alignment at -6 dB
+chip SNR: the rule of the middle two of four measurements puts the boundary
+more than 16 chips off in about 1 burst in 10\ :sup:`5` there, falling by about
+3 times every 2 chips, so 24 chips are left in about 10\ :sup:`-6` of bursts
+(``python3 dv/model/fine_stats.py --tail``). At -13.5 dB the alignment is
+beyond W chips in about 7 % of bursts, and the bank then finds the best
+candidate inside its range only.
 
 Finger integrators
 -------------------
@@ -609,6 +708,9 @@ listed here.
      - An engine never starts a window before its direction is loaded. The
        engines never report in the same cycle. A decision never finds its
        window overwritten by a later one.
+   * - ``snf_symbol_bank``
+     - The pass queue never overflows, a window is never reopened during its
+       pass, and the frame move is below SF.
    * - ``snf_symbol_finger``
      - No chip is both a symbol start and a symbol middle. The transition
        energy does not overflow.
@@ -742,12 +844,34 @@ accepts. Every other check stays exact.
        one chip off, and be back on the boundary 200 data symbols after each
        slip.
 
+   * - ``symbol_bank_sf16_off``
+     - DQPSK at SF 16, where the bank is off and must send nothing
+   * - ``symbol_bank_sf256_noisy``
+     - As ``symbol_fine_sf256_noisy``, with the boundary exact at the end of
+       the burst
+   * - ``symbol_bank_sf1000_low_snr``
+     - DBPSK at SF 1,000 and -6 dB chip SNR (noise 423 against a chip
+       amplitude of 300), an 8-symbol unique word and 16 data symbols
+   * - ``symbol_bank_sf1000_drift``
+     - As ``symbol_fine_sf1000_drift``, with the boundary exact at the end of
+       the burst
+   * - ``symbol_bank_sf1000_step``
+     - As ``symbol_sf1000_one_chip``, so that the loop steps while the bank
+       sums, with the boundary exact at the end of the burst
+   * - ``symbol_bank_sf65536``
+     - DBPSK at SF 65,536 with noise 300, 6 data symbols
+
 The fine timing tests set ``+fine_dump=1``, so that the bench writes the main
 finger's chips, the hypothesis decisions, the measurements and the command to
 ``fine.txt``. ``dv/model/check_fine.py`` replays the chips through the model
 (``dv/model/snf_model/fine.py``) and checks every decision's change, every
 measurement in order, the estimate and ``delta``. It fails on a missing or
-unparsed line, and when the winner has no measurement.
+unparsed line, and when the winner has no measurement. The bank tests also
+set ``+bank_dump=1``, so that the bench writes the bank's chips, decisions,
+timing steps, best candidate and move to ``bank.txt``, and
+``check_fine.py {dir} --bank`` replays them through the model's
+``BoundaryBank``. It checks the best candidate and the move of every burst
+exactly, and fails when a bank from SF 256 on has summed no transition.
 
 Run them with ``python3 dv/run_tests.py -k symbol -k cordic``. Each finishes
 within seconds, ``symbol_fine_sf65536`` within about 20 seconds. Two rules have no test that fails without them: the loop's

@@ -13,6 +13,106 @@ FIELDS = {"config": 3, "chip": 5, "turn": 5, "measure": 3, "select": 2, "estimat
           "command": 3}
 # A select picks the history 4 cycles before its estimate leaves
 ESTIMATE_LATENCY = 4
+BANK_FIELDS = {"config": 3, "burst": 1, "before": 2, "chip": 6, "uw": 1, "decide": 4, "step": 2,
+               "frame": 2, "command": 2}
+
+
+def parse_bank(path):
+    rows = []
+    errors = []
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        words = raw.split()
+        if not words:
+            continue
+        try:
+            if words[0] not in BANK_FIELDS or len(words) != BANK_FIELDS[words[0]] + 1:
+                raise ValueError
+            rows.append((words[0], [int(w) for w in words[1:]]))
+        except ValueError:
+            errors.append(f"bank.txt:{number}: cannot parse '{raw.strip()}'")
+    return rows, errors
+
+
+def check_bank(folder, require_sum=True):
+    """Replay bank.txt through the model: every burst's best candidate at the
+    frame point and its command. With require_sum, a bank from SF 256 must
+    have summed a transition. Returns the list of errors."""
+    path = folder / "bank.txt"
+    if not path.is_file():
+        return [f"{path.name} not found"]
+    rows, errors = parse_bank(path)
+    configs = [values for kind, values in rows if kind == "config"]
+    if len(configs) != 1:
+        return errors + [f"{len(configs)} config lines in bank.txt, expected 1"]
+    sf, dqpsk, data_symbols = configs[0]
+    bursts = []
+    model = None
+    for kind, values in rows:
+        if kind == "config":
+            continue
+        if kind == "burst":
+            model = fine.BoundaryBank(sf, bool(dqpsk), data_symbols)
+            bursts.append({"model": model, "frame": None, "command": None, "model_frame": None,
+                           "model_command": None, "frame_seen": False})
+            continue
+        if model is None:
+            errors.append(f"{kind} line before the first burst line")
+            continue
+        burst = bursts[-1]
+        if kind == "before":
+            model.previous = (values[0], values[1])
+        elif kind == "uw":
+            model.uw_found()
+        elif kind == "chip":
+            _, cis, index, re, im, afc = values
+            if model.chip(cis, index, re, im, afc):
+                burst["frame_seen"] = True
+        elif kind == "decide":
+            _, index, phase, afc = values
+            model.decide(index, phase, afc)
+        elif kind == "step":
+            burst["steps"] = burst.get("steps", 0) + 1
+        elif kind == "frame":
+            burst["frame"] = values[1]
+            burst["model_frame"] = None if model.best is None else model.best - model.width
+            burst["model_command"] = model.command()
+        elif kind == "command":
+            burst["command"] = values[1]
+    summed = 0
+    for number, burst in enumerate(bursts):
+        model = burst["model"]
+        summed += model.transitions
+        passes = ", ".join(f"{tag}:{alt}:{best - model.width if best is not None else None}"
+                           for tag, alt, best in model.passes)
+        print(f"check_fine: bank burst {number}: {'on' if model.enabled else 'off'}, "
+              f"{model.transitions} transition(s) summed (symbol:change:best {passes}), "
+              f"{burst.get('steps', 0)} timing step(s), {model.steps_seen} seen in the flags")
+        if not model.enabled:
+            if burst["frame"] is not None or burst["command"] is not None:
+                errors.append(f"burst {number}: the bank is off, yet it sent a frame")
+            continue
+        if burst["frame"] is None:
+            if model.transitions and burst["frame_seen"]:
+                errors.append(f"burst {number}: no frame line, the model summed "
+                              f"{model.transitions} transition(s)")
+            continue
+        print(f"check_fine: bank burst {number}: best {burst['frame']}, model "
+              f"{burst['model_frame']}; command {burst['command']}, model "
+              f"{burst['model_command']}")
+        if burst["frame"] != burst["model_frame"]:
+            errors.append(f"burst {number}: best candidate {burst['frame']}, model "
+                          f"{burst['model_frame']}")
+        if burst["command"] != burst["model_command"]:
+            errors.append(f"burst {number}: frame move {burst['command']}, model "
+                          f"{burst['model_command']}")
+    if not bursts:
+        errors.append("no burst in bank.txt")
+    elif sf >= fine.BANK_MIN_SF and summed == 0:
+        if require_sum:
+            errors.append("the bank summed no transition, so the test shows nothing")
+        else:
+            print("check_fine: NOTE the bank summed no transition, only its silence is checked")
+    return errors
 
 
 def parse(path):
@@ -23,7 +123,9 @@ def parse(path):
         if not words:
             continue
         try:
-            if words[0] not in FIELDS or len(words) != FIELDS[words[0]] + 1:
+            # A chip line may carry the AFC phase at that chip
+            extra = 1 if words[0] == "chip" and len(words) == FIELDS["chip"] + 2 else 0
+            if words[0] not in FIELDS or len(words) != FIELDS[words[0]] + 1 + extra:
                 raise ValueError
             rows.append((words[0], [int(w) for w in words[1:]]))
         except ValueError:
@@ -32,8 +134,8 @@ def parse(path):
 
 
 def main(argv):
-    if len(argv) != 2:
-        print("usage: check_fine.py <test folder>")
+    if len(argv) not in (2, 3) or (len(argv) == 3 and argv[2] != "--bank"):
+        print("usage: check_fine.py <test folder> [--bank]")
         return 2
     path = Path(argv[1]) / "fine.txt"
     if not path.is_file():
@@ -62,7 +164,9 @@ def main(argv):
     command = None
     for kind, values in rows:
         if kind == "chip":
-            cycle, cis, gs, re, im = values
+            cycle, cis, gs, re, im = values[:5]
+            if len(values) == 6:
+                model.afc_phase = values[5]
             if select is None:
                 model.chip(cis, gs, re, im, cycle)
         elif kind == "turn":
@@ -133,6 +237,8 @@ def main(argv):
             errors.append("the winner has no measurement, so the test shows nothing")
 
     print(f"check_fine: {turns} decisions, {len(measures_rtl)} measurements compared")
+    if len(argv) == 3:
+        errors += check_bank(Path(argv[1]))
     for e in errors[:SHOW]:
         print(f"check_fine: ERROR {e}")
     if len(errors) > SHOW:

@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from snf_model.fine import estimate  # noqa: E402
+from snf_model.fine import BANK_W, estimate  # noqa: E402
 
 # Turn of the new symbol against the old one, per term of the fine timing
 TURNS = {0: -1.0, 1: 1j, 2: -1j}
@@ -32,6 +32,22 @@ def window_curve(rng, sf, snr_db, alt, where):
     return np.concatenate([[0.0], np.cumsum(terms)])
 
 
+def bank_curve(rng, sf, snr_db, alt, where, width):
+    """Log-likelihood of each candidate of the boundary bank for one data
+    transition, the true boundary `where` chips into the 2W kept chips and the
+    direction taken from the whole old symbol."""
+    length = 2 * width
+    sigma = np.sqrt(10 ** (-snr_db / 10) / 2)
+    direction = sf + sigma * np.sqrt(sf) * (rng.normal() + 1j * rng.normal())
+    direction /= abs(direction)
+    chips = np.where(np.arange(length) < where, 1.0 + 0j, TURNS[alt])
+    chips = chips + sigma * (rng.normal(size=length) + 1j * rng.normal(size=length))
+    product = chips * np.conj(direction)
+    a, b = product.real, product.imag
+    terms = {0: 2 * a, 1: a - b, 2: a + b}[alt]
+    return np.concatenate([[0.0], np.cumsum(terms)])
+
+
 def median(history):
     ordered = sorted(history)
     count = len(ordered)
@@ -45,17 +61,27 @@ def main(argv):
     parser.add_argument("--counts", type=int, nargs="+", default=[4, 7, 8, 16])
     parser.add_argument("--trials", type=int, default=2000)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--data", type=int, default=16,
+                        help="data symbols of the burst, for the boundary bank")
+    parser.add_argument("--tail", action="store_true",
+                        help="print the tail of the design's alignment error instead")
     args = parser.parse_args(argv)
     rng = np.random.default_rng(args.seed)
     where = args.sf // 16
+    if args.tail:
+        return tail(rng, args, where)
+    # The bank sums the changes at data boundaries 1 to L - 2
+    boundaries = max(0, args.data - 3)
 
     print("fine_stats: DQPSK, changes of 180, +90 and -90 degrees equally likely")
     print("fine_stats: share of estimates on the true chip (within one chip)")
+    print(f"fine_stats: bank after the design's alignment, {args.data} data symbols, "
+          f"W = {BANK_W}")
     print(f"fine_stats: {'SF':>6} {'SNR':>6} {'count':>5} {'design':>12} {'median':>12} "
-          f"{'joint':>12}")
+          f"{'joint':>12} {'bank':>12}")
     for snr in args.snr:
         for count in args.counts:
-            hits = {"design": [0, 0], "median": [0, 0], "joint": [0, 0]}
+            hits = {"design": [0, 0], "median": [0, 0], "joint": [0, 0], "bank": [0, 0]}
             for _ in range(args.trials):
                 history = []
                 total = None
@@ -63,16 +89,48 @@ def main(argv):
                     curve = window_curve(rng, args.sf, snr, int(rng.integers(3)), where)
                     history.insert(0, int(np.argmax(curve)) - where)
                     total = curve if total is None else total + curve
-                errors = {"design": estimate(history[:8]),
+                aligned = estimate(history[:8])
+                bank = np.zeros(2 * BANK_W + 1)
+                summed = 0
+                for _ in range(boundaries):
+                    if rng.integers(4) == 0:
+                        continue
+                    summed += 1
+                    bank += bank_curve(rng, args.sf, snr, int(rng.integers(3)),
+                                       min(max(BANK_W - aligned, 0), 2 * BANK_W), BANK_W)
+                bank_error = aligned + int(np.argmax(bank)) - BANK_W if summed else aligned
+                errors = {"design": aligned,
                           "median": median(history),
-                          "joint": int(np.argmax(total)) - where}
+                          "joint": int(np.argmax(total)) - where,
+                          "bank": bank_error}
                 for name, error in errors.items():
                     hits[name][0] += error == 0
                     hits[name][1] += abs(error) <= 1
             cells = [f"{hits[n][0] / args.trials:5.2f} ({hits[n][1] / args.trials:4.2f})"
-                     for n in ("design", "median", "joint")]
+                     for n in ("design", "median", "joint", "bank")]
             print(f"fine_stats: {args.sf:>6} {snr:>6.1f} {count:>5} " + " ".join(
                 f"{c:>12}" for c in cells))
+            sys.stdout.flush()
+    print("fine_stats: done")
+    return 0
+
+
+def tail(rng, args, where):
+    """Share of bursts whose alignment (the design's rule on `count`
+    measurements) is more than k chips off."""
+    print(f"fine_stats: SF {args.sf}, share of alignments more than k chips off")
+    for snr in args.snr:
+        for count in args.counts:
+            errors = []
+            for _ in range(args.trials):
+                history = []
+                for _ in range(count):
+                    curve = window_curve(rng, args.sf, snr, int(rng.integers(3)), where)
+                    history.insert(0, int(np.argmax(curve)) - where)
+                errors.append(abs(estimate(history[:8])))
+            errors = np.array(errors)
+            cells = " ".join(f"{k}:{np.mean(errors > k):.1e}" for k in (4, 8, 12, 16, 20, 24))
+            print(f"fine_stats: {snr:6.1f} dB, {count} measurements: {cells}")
             sys.stdout.flush()
     print("fine_stats: done")
     return 0

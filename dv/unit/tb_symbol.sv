@@ -86,6 +86,11 @@ module tb_symbol;
   string dir;
   int fine_file;
 
+  // Boundary bank dump, and the exact boundary at the end of the burst
+  bit bank_dump;
+  int bank_file;
+  bit bank_exact;
+
   // Transmitted burst
   int total_symbols;
   int first_uw;
@@ -649,6 +654,50 @@ module tb_symbol;
     end
   end
 
+  // Record what the boundary bank sees and sends, for dv/model/check_fine.py
+  int bank_last_cis = -1;
+  int bank_last_index = 0;
+  bit bank_started = 1'b0;
+  bit bank_waiting = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && bank_dump) begin
+      if (u_dut.burst_start) $fdisplay(bank_file, "burst %0d", cycle);
+      if (u_dut.u_bank.i_decide_valid) begin
+        $fdisplay(bank_file, "decide %0d %0d %0d %0d", cycle, int'(u_dut.u_bank.i_decide_index),
+                  int'(u_dut.u_bank.i_decide_phase), int'(u_dut.u_bank.i_afc_phase));
+      end
+      if (u_dut.burst_start) bank_started = 1'b0;
+      // The bank waits from the cycle after uw_found, so dump its register
+      if (u_dut.u_bank.waiting_r && !bank_waiting) $fdisplay(bank_file, "uw %0d", cycle);
+      bank_waiting = u_dut.u_bank.waiting_r;
+      if (u_dut.u_bank.i_chip_valid) begin
+        if (u_dut.u_bank.waiting_r || u_dut.u_bank.armed_r) begin
+          if (!bank_started && bank_last_cis >= 0) begin
+            $fdisplay(bank_file, "before %0d %0d", bank_last_cis, bank_last_index);
+          end
+          bank_started = 1'b1;
+          $fdisplay(bank_file, "chip %0d %0d %0d %0d %0d %0d", cycle,
+                    int'(u_dut.u_bank.i_chip_in_sym), int'(u_dut.u_bank.i_sym_index),
+                    int'(u_dut.u_bank.i_chip.re), int'(u_dut.u_bank.i_chip.im),
+                    int'(u_dut.u_bank.i_afc_phase));
+        end
+        bank_last_cis   = int'(u_dut.u_bank.i_chip_in_sym);
+        bank_last_index = int'(u_dut.u_bank.i_sym_index);
+      end
+      if (u_dut.u_bank.i_step_valid) begin
+        $fdisplay(bank_file, "step %0d %0d", cycle, int'(u_dut.step_later));
+      end
+      if (u_dut.u_bank.frame_ready && !u_dut.u_bank.sent_r && !u_dut.u_bank.i_step_valid) begin
+        $fdisplay(bank_file, "frame %0d %0d", cycle,
+                  int'(u_dut.u_bank.result_at_r) - u_dut.u_bank.W);
+      end
+      if (u_dut.u_bank.o_command_valid) begin
+        $fdisplay(bank_file, "command %0d %0d", cycle, int'(u_dut.u_bank.o_command_delta));
+      end
+    end
+  end
+
   // Join a finger and open gaps at chosen data symbols on the main generator
   always @(negedge clk) begin
     if (rst_n && locked) begin
@@ -1008,6 +1057,10 @@ module tb_symbol;
     check(alignment_known, "never locked");
     check(alignment_error <= tolerance && alignment_error >= -tolerance, $sformatf(
           "symbol phase %0d chips off at the end", alignment_error));
+    if (bank_exact) begin
+      check(alignment_error == 0, $sformatf(
+            "boundary bank: symbol phase %0d chips off at the end", alignment_error));
+    end
     if (expect_pull) begin
       check(steps_seen > 0, "no timing step");
     end else begin
@@ -1073,6 +1126,15 @@ module tb_symbol;
       if (fine_file == 0) $fatal(1, "tb_symbol: cannot write %sfine.txt", dir);
       $fdisplay(fine_file, "config %0d %0d %0d", sf, int'(dqpsk), drift);
     end
+    if (!$value$plusargs("bank_dump=%d", number)) number = 0;
+    bank_dump = number != 0;
+    if (!$value$plusargs("bank_exact=%d", number)) number = 0;
+    bank_exact = number != 0;
+    if (bank_dump) begin
+      bank_file = $fopen({dir, "bank.txt"}, "w");
+      if (bank_file == 0) $fatal(1, "tb_symbol: cannot write %sbank.txt", dir);
+      $fdisplay(bank_file, "config %0d %0d %0d", sf, int'(dqpsk), data_symbols);
+    end
     if (!$value$plusargs("short_first=%d", number)) number = 0;
     need_short_first = number != 0;
     if (2 + preamble + uw_len + data_symbols + 24 > MAX_SYMBOLS || code_period > MAX_PERIOD) begin
@@ -1116,6 +1178,7 @@ module tb_symbol;
     end
 
     if (fine_dump) $fclose(fine_file);
+    if (bank_dump) $fclose(bank_file);
     $display("tb_symbol: %0d decision errors allowed, %0d seen", decision_allowance,
              decision_errors);
     $display("tb_symbol: %0d checks, %0d errors", checks, errors);

@@ -302,3 +302,187 @@ class FineTiming:
         if raw >= self.sf:
             return raw - self.sf, -1
         return raw, 0
+
+
+BANK_W = 24
+BANK_SLOTS = 4
+BANK_MIN_SF = 256
+BANK_HALVE = 1 << 30
+SYM_INDEX_MASK = (1 << 20) - 1
+STAMP_INDEX_BITS = 23
+
+
+def bank_turn(dir_re, dir_im, afc_phase):
+    """Turn the direction on by half the AFC phase, the carrier turn from the
+    middle of a whole symbol to its end."""
+    angle = (afc_phase >> 1) % 4096
+    step = ((angle + 32) % 4096) >> 6
+    s = sine_of(step)
+    c = sine_of((step + 16) % 64)
+    return (dir_re * c - dir_im * s) >> 8, (dir_re * s + dir_im * c) >> 8
+
+
+def bank_last_symbol(sf, data_symbols):
+    """Last data symbol whose start the time stamp uses."""
+    limit = (1 << (STAMP_INDEX_BITS - (sf.bit_length() - 1))) - 1
+    return min(data_symbols - 1, limit)
+
+
+@dataclass
+class BankWindow:
+    tag: int
+    steps: int
+    chips: list
+    count: int = 0
+    broken: bool = False
+    direction: tuple = None
+
+
+class BoundaryBank:
+    """Per-candidate sums of the data transitions around the aligned
+    boundary, fed with the main finger's chips after uw_found and the data
+    decisions."""
+
+    def __init__(self, sf, dqpsk, data_symbols, width=BANK_W):
+        self.sf = sf
+        self.dqpsk = dqpsk
+        self.width = width
+        self.shift = symbol_shift(sf)
+        self.enabled = sf >= BANK_MIN_SF and bank_last_symbol(sf, data_symbols) >= 2
+        self.frame_symbol = bank_last_symbol(sf, data_symbols) - 1
+        self.frame_chip = sf >> 2
+        self.waiting = False
+        self.armed = False
+        self.done = False
+        self.previous = None
+        self.steps_seen = 0
+        self.integral = [0, 0]
+        self.whole = False
+        self.windows = [None] * BANK_SLOTS
+        self.sums = [0] * (2 * width + 1)
+        self.missed = [False] * (2 * width + 1)
+        self.halve = False
+        self.transitions = 0
+        self.best = None
+        self.passes = []
+
+    def _successor(self, cis, index):
+        return (0, (index + 1) & SYM_INDEX_MASK) if cis + 1 >= self.sf else (cis + 1, index)
+
+    def uw_found(self):
+        if self.enabled and not self.armed:
+            self.waiting = True
+
+    def chip(self, cis, index, re, im, afc_phase):
+        """One main-finger chip. Returns True on the frame point chip."""
+        previous = self.previous
+        self.previous = (cis, index)
+        if not self.armed:
+            if self.waiting and previous is not None and (cis, index) != self._successor(*previous):
+                self.armed = True
+                self.whole = False
+            else:
+                return False
+        else:
+            # Steps still count after the frame point, until the move is sent
+            successor = self._successor(*previous)
+            if (cis, index) != successor:
+                if (cis, index) == previous:
+                    self.steps_seen += 1
+                elif (cis, index) == self._successor(*successor):
+                    self.steps_seen -= 1
+                else:
+                    self.whole = False
+                for window in self.windows:
+                    if window is not None and 0 < window.count < 2 * self.width:
+                        window.broken = True
+            if self.done:
+                return False
+
+        # Close the symbol before this boundary and start the next one
+        if cis == 0:
+            slot = self.windows[index % BANK_SLOTS]
+            if self.whole and slot is not None and slot.tag == index:
+                y_re = norm16(fixed.wrap_signed(self.integral[0], ACC_W), self.shift)
+                y_im = norm16(fixed.wrap_signed(self.integral[1], ACC_W), self.shift)
+                slot.direction = bank_turn(*direction(y_re, y_im), afc_phase)
+            self.integral = [0, 0]
+            self.whole = True
+        self.integral[0] += re
+        self.integral[1] += im
+
+        # Keep the chips around each boundary
+        w = self.width
+        if cis >= self.sf - w:
+            tag = (index + 1) & SYM_INDEX_MASK
+            if cis == self.sf - w:
+                self.windows[tag % BANK_SLOTS] = BankWindow(tag, self.steps_seen, [None] * (2 * w))
+            window = self.windows[tag % BANK_SLOTS]
+            position = cis - (self.sf - w)
+        elif cis < w:
+            tag = index
+            window = self.windows[tag % BANK_SLOTS]
+            position = w + cis
+        else:
+            window = None
+        if window is not None and window.tag == tag and not window.broken:
+            window.chips[position] = (re, im)
+            window.count += 1
+
+        if index == self.frame_symbol and cis >= self.frame_chip:
+            self.done = True
+            return True
+        return False
+
+    def decide(self, index, phase, afc_phase):
+        """Data decision of symbol index with its o_diff phase (None for an
+        erasure). Returns True when a pass was made."""
+        if not self.armed or self.done or phase is None:
+            return False
+        phi = (phase - afc_phase) % 4096
+        if self.dqpsk:
+            turn = ((phi + 512) % 4096) >> 10
+        else:
+            turn = (((phi + 1024) % 4096) >> 11) << 1
+        if not is_change(turn, self.dqpsk):
+            return False
+        window = self.windows[index % BANK_SLOTS]
+        if window is None or window.tag != index or window.broken:
+            return False
+        if window.count != 2 * self.width or window.direction is None:
+            return False
+        self._pass(window, turn_alternative(turn))
+        return True
+
+    def _pass(self, window, alt):
+        w = self.width
+        dir_re, dir_im = window.direction
+        curve = [0]
+        for re, im in window.chips:
+            curve.append(curve[-1] + window_terms(re, im, dir_re, dir_im, 0)[alt])
+        reach = False
+        for k in range(2 * w + 1):
+            value = self.sums[k] >> 1 if self.halve else self.sums[k]
+            j = k - window.steps
+            if 0 <= j <= 2 * w:
+                value += curve[j]
+            else:
+                self.missed[k] = True
+            if not -(1 << 31) <= value < (1 << 31):
+                raise OverflowError("bank entry beyond 32 bits")
+            self.sums[k] = value
+            reach |= not -BANK_HALVE <= value < BANK_HALVE
+        self.halve = reach
+        self.transitions += 1
+        self.best = None
+        for k in range(2 * w + 1):
+            if not self.missed[k] and (self.best is None or self.sums[k] > self.sums[self.best]):
+                self.best = k
+        self.passes.append((window.tag, alt, self.best))
+
+    def command(self):
+        """Boundary move at the frame point, later positive, or None."""
+        if self.transitions == 0 or self.best is None:
+            return None
+        delta = self.best - self.width - self.steps_seen
+        return delta if delta != 0 else None

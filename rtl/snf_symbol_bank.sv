@@ -1,0 +1,741 @@
+// Sunfish-DSSS symbol boundary bank
+
+module snf_symbol_bank
+  import snf_pkg::*;
+#(
+    parameter int ACC_W = SAMPLE_W + SF_W,
+    parameter int W = 24
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                             i_clear,
+    input logic        [          SF_W-1:0] i_sf,
+    input logic                             i_dqpsk,
+    input logic signed [               5:0] i_shift,
+    input logic        [DATA_SYMBOLS_W-1:0] i_data_symbols,
+
+    // Carrier turn per symbol left in the chips, 4096 = 2 pi
+    input logic signed [ANGLE_W-1:0] i_afc_phase,
+
+    input logic i_uw_found,
+
+    // Main finger chips
+    input logic                      i_chip_valid,
+    input sample_t                   i_chip,
+    input logic    [       SF_W-1:0] i_chip_in_sym,
+    input logic    [SYM_INDEX_W-1:0] i_sym_index,
+
+    // Combined data decisions that are not erasures
+    input logic                          i_decide_valid,
+    input logic        [SYM_INDEX_W-1:0] i_decide_index,
+    input logic signed [    ANGLE_W-1:0] i_decide_phase,
+
+    // Timing step of the loop
+    input logic i_step_valid,
+
+    // Frame move at the frame point
+    output logic                 o_command_valid,
+    output logic signed [SF_W:0] o_command_delta
+);
+
+  localparam int SLOTS = 4;
+  localparam int SLOT_W = 2;
+  localparam int CHIPS = 2 * W;
+  localparam int ENTRIES = 2 * W + 1;
+  localparam int POS_W = $clog2(CHIPS + 1);
+  localparam int PAIR_W = 5;
+  localparam int ADDR_W = SLOT_W + PAIR_W;
+  localparam int DEPTH = 1 << ADDR_W;
+  localparam int RAM_W = 64;
+  localparam int STEPS_W = 16;
+  localparam int CURVE_W = POS_W + 1;
+  localparam int DIR_W = 8;
+  localparam int TURN_W = 6;
+  localparam int TABLE_W = 8;
+  localparam int ROT_W = DIR_W + TABLE_W + 1;
+  localparam int DOT_W = SAMPLE_W + DIR_W + 1;
+  localparam int TERM_W = DOT_W + 1;
+  localparam int SUM_W = 32;
+  localparam int KEY_W = $clog2(ENTRIES);
+  localparam int STAMP_INDEX_BITS = 23;
+  localparam int QUEUE_W = 2;
+
+  typedef logic signed [STEPS_W-1:0] steps_t;
+  typedef logic signed [DIR_W-1:0] dir_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [SYM_INDEX_W-1:0] index_t;
+
+  // Configuration
+  logic [SF_W-1:0] last_chip_r;
+  logic [SF_W-1:0] second_last_r;
+  logic [SF_W-1:0] window_chip_r;
+  logic [SF_W-1:0] frame_chip_r;
+  index_t frame_symbol_r;
+  logic enabled_r;
+  logic [4:0] sf_log2;
+  logic [DATA_SYMBOLS_W-1:0] stamp_limit;
+  logic [DATA_SYMBOLS_W-1:0] last_symbol;
+
+  always_comb begin
+    sf_log2 = '0;
+    for (int b = 0; b < SF_W; b++) begin
+      if (i_sf[b]) sf_log2 = 5'(b);
+    end
+    stamp_limit = DATA_SYMBOLS_W'((1 << (STAMP_INDEX_BITS - 32'(sf_log2))) - 1);
+    last_symbol = (i_data_symbols - 1'b1 < stamp_limit) ? i_data_symbols - 1'b1 : stamp_limit;
+  end
+
+  always_ff @(posedge i_clk) begin
+    last_chip_r <= i_sf - 1'b1;
+    second_last_r <= i_sf - SF_W'(2);
+    window_chip_r <= i_sf - SF_W'(W);
+    frame_chip_r <= i_sf >> 2;
+    frame_symbol_r <= SYM_INDEX_W'(last_symbol - 1'b1);
+    enabled_r <= i_sf >= SF_W'(256) && i_data_symbols >= DATA_SYMBOLS_W'(3);
+  end
+
+  // Follow the chip flags, preparing the next two positions
+  logic have_previous_r;
+  logic [SF_W-1:0] previous_chip_r;
+  index_t previous_index_r;
+  logic [SF_W-1:0] next_chip_r;
+  index_t next_index_r;
+  logic [SF_W-1:0] after_chip_r;
+  index_t after_index_r;
+  logic is_next;
+  logic is_repeat;
+  logic is_after;
+
+  assign is_next   = i_chip_in_sym == next_chip_r && i_sym_index == next_index_r;
+  assign is_repeat = i_chip_in_sym == previous_chip_r && i_sym_index == previous_index_r;
+  assign is_after  = i_chip_in_sym == after_chip_r && i_sym_index == after_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) have_previous_r <= 1'b0;
+    else if (i_chip_valid) have_previous_r <= 1'b1;
+    if (i_chip_valid) begin
+      previous_chip_r  <= i_chip_in_sym;
+      previous_index_r <= i_sym_index;
+      if (i_chip_in_sym == last_chip_r) begin
+        next_chip_r   <= '0;
+        next_index_r  <= i_sym_index + 1'b1;
+        after_chip_r  <= SF_W'(1);
+        after_index_r <= i_sym_index + 1'b1;
+      end else if (i_chip_in_sym == second_last_r) begin
+        next_chip_r   <= i_chip_in_sym + 1'b1;
+        next_index_r  <= i_sym_index;
+        after_chip_r  <= '0;
+        after_index_r <= i_sym_index + 1'b1;
+      end else begin
+        next_chip_r   <= i_chip_in_sym + 1'b1;
+        next_index_r  <= i_sym_index;
+        after_chip_r  <= i_chip_in_sym + SF_W'(2);
+        after_index_r <= i_sym_index;
+      end
+    end
+  end
+
+  // Arm on the first break after uw_found, the first chip of the new frame
+  logic   waiting_r;
+  logic   armed_r;
+  logic   done_r;
+  logic   arm_now;
+  logic   take;
+  logic   jump;
+  logic   moved;
+  steps_t seen_r;
+  steps_t seen_nxt;
+
+  // Count the steps until the move is sent, take chips only up to the frame point
+  logic   sent_r;
+  logic   track;
+
+  assign arm_now = waiting_r && !armed_r && i_chip_valid && have_previous_r && !is_next;
+  assign track = i_chip_valid && armed_r && !sent_r;
+  assign take = i_chip_valid && ((armed_r && !done_r) || arm_now);
+  assign moved = arm_now || !is_next;
+  assign jump = arm_now || (!is_next && !is_repeat && !is_after);
+
+  always_comb begin
+    seen_nxt = seen_r;
+    if (armed_r && is_repeat) seen_nxt = seen_r + 1'b1;
+    else if (armed_r && is_after) seen_nxt = seen_r - 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      waiting_r <= 1'b0;
+      armed_r <= 1'b0;
+      seen_r <= '0;
+    end else begin
+      if (i_uw_found && enabled_r) waiting_r <= 1'b1;
+      if (arm_now) armed_r <= 1'b1;
+      if (track) seen_r <= seen_nxt;
+    end
+  end
+
+  // Integrate each symbol of the main finger for its direction
+  logic signed [ACC_W-1:0] sum_re_r;
+  logic signed [ACC_W-1:0] sum_im_r;
+  logic whole_r;
+  logic boundary;
+
+  assign boundary = take && i_chip_in_sym == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      whole_r <= 1'b0;
+    end else if (take) begin
+      if (boundary) whole_r <= 1'b1;
+      else if (jump) whole_r <= 1'b0;
+    end
+    if (take) begin
+      sum_re_r <= (boundary ? '0 : sum_re_r) + ACC_W'(i_chip.re);
+      sum_im_r <= (boundary ? '0 : sum_im_r) + ACC_W'(i_chip.im);
+    end
+  end
+
+  // Windows around the boundaries, one slot per symbol index mod 4
+  index_t slot_tag_r[SLOTS];
+  logic [POS_W-1:0] slot_count_r[SLOTS];
+  logic [SLOTS-1:0] slot_broken_r;
+  logic [SLOTS-1:0] slot_dir_ok_r;
+  steps_t slot_steps_r[SLOTS];
+  dir_t slot_dir_re_r[SLOTS];
+  dir_t slot_dir_im_r[SLOTS];
+  logic in_tail;
+  logic in_head;
+  logic opening;
+  index_t chip_tag;
+  logic [SLOT_W-1:0] chip_slot;
+  logic [POS_W-1:0] chip_pos;
+  logic chip_write;
+  logic [SLOTS-1:0] filling;
+
+  assign in_tail = i_chip_in_sym >= window_chip_r;
+  assign in_head = i_chip_in_sym < SF_W'(W);
+  assign opening = take && i_chip_in_sym == window_chip_r;
+  assign chip_tag = in_tail ? i_sym_index + 1'b1 : i_sym_index;
+  assign chip_slot = chip_tag[SLOT_W-1:0];
+  assign chip_pos = in_tail ? POS_W'(i_chip_in_sym - window_chip_r) : POS_W'(SF_W'(W) + i_chip_in_sym);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_filling
+    assign filling[s] = slot_count_r[s] != '0 && slot_count_r[s] != POS_W'(CHIPS);
+  end
+
+  assign chip_write = take && (in_tail || in_head) && (opening || (slot_tag_r[chip_slot] == chip_tag &&
+      !slot_broken_r[chip_slot] && !(moved && filling[chip_slot])));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_count_r[s] <= '0;
+        slot_tag_r[s]   <= '1;
+      end
+      slot_broken_r <= '1;
+    end else if (take) begin
+      // Drop a window that sees a step or a jump before its last chip
+      for (int s = 0; s < SLOTS; s++) begin
+        if (moved && filling[s]) slot_broken_r[s] <= 1'b1;
+      end
+      if (opening) begin
+        slot_tag_r[chip_slot] <= chip_tag;
+        slot_count_r[chip_slot] <= POS_W'(1);
+        slot_broken_r[chip_slot] <= 1'b0;
+        slot_steps_r[chip_slot] <= seen_nxt;
+      end else if (chip_write) begin
+        slot_count_r[chip_slot] <= slot_count_r[chip_slot] + 1'b1;
+      end
+    end
+  end
+
+  // Store the chips in pairs, the even chip held until its partner comes
+  sample_t even_chip_r;
+  logic ram_we;
+  logic [ADDR_W-1:0] ram_waddr;
+  logic [RAM_W-1:0] ram_wdata;
+  logic ram_re;
+  logic [ADDR_W-1:0] ram_raddr;
+  // The top 16 bits of a word are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RAM_W-1:0] ram_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    if (chip_write && !chip_pos[0]) even_chip_r <= i_chip;
+  end
+
+  assign ram_we = chip_write && chip_pos[0];
+  assign ram_waddr = {chip_slot, PAIR_W'(chip_pos >> 1)};
+  assign ram_wdata = RAM_W'({i_chip, even_chip_r});
+
+  snf_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(RAM_W)
+  ) u_chips (
+      .i_clk  (i_clk),
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata(ram_wdata),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(ram_rdata)
+  );
+
+  // Direction of the symbol that ends at a boundary: scale, reduce to 8
+  // bits and turn by half the AFC phase
+  logic dir_valid_r;
+  logic [SLOT_W-1:0] dir_slot_r;
+  logic signed [ACC_W-1:0] dir_sum_re_r;
+  logic signed [ACC_W-1:0] dir_sum_im_r;
+  logic signed [ANGLE_W-1:0] dir_afc_r;
+  logic signed [CORDIC_W-1:0] norm_re;
+  logic signed [CORDIC_W-1:0] norm_im;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) dir_valid_r <= 1'b0;
+    else
+      dir_valid_r <= boundary && whole_r && !jump && slot_tag_r[i_sym_index[SLOT_W-1:0]] == i_sym_index;
+    dir_slot_r <= i_sym_index[SLOT_W-1:0];
+    dir_sum_re_r <= sum_re_r;
+    dir_sum_im_r <= sum_im_r;
+    dir_afc_r <= i_afc_phase;
+  end
+
+  snf_symbol_norm #(
+      .IN_W(ACC_W)
+  ) u_norm_re (
+      .i_value(dir_sum_re_r),
+      .i_shift(i_shift),
+      .o_value(norm_re)
+  );
+
+  snf_symbol_norm #(
+      .IN_W(ACC_W)
+  ) u_norm_im (
+      .i_value(dir_sum_im_r),
+      .i_shift(i_shift),
+      .o_value(norm_im)
+  );
+
+  logic reduce_valid_r;
+  logic [SLOT_W-1:0] reduce_slot_r;
+  logic signed [CORDIC_W-1:0] reduce_re_r;
+  logic signed [CORDIC_W-1:0] reduce_im_r;
+  logic [TURN_W-1:0] reduce_step_r;
+  logic [CORDIC_W-2:0] magnitude;
+  logic [3:0] lead;
+  logic [3:0] dir_shift;
+  logic [ANGLE_W-1:0] half_angle;
+
+  assign half_angle = ANGLE_W'(dir_afc_r >>> 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) reduce_valid_r <= 1'b0;
+    else reduce_valid_r <= dir_valid_r;
+    reduce_slot_r <= dir_slot_r;
+    reduce_re_r <= norm_re;
+    reduce_im_r <= norm_im;
+    reduce_step_r <= TURN_W'((half_angle + ANGLE_W'(1 << (ANGLE_W - TURN_W - 1))) >>
+                             (ANGLE_W - TURN_W));
+  end
+
+  always_comb begin
+    magnitude = (CORDIC_W - 1)'(reduce_re_r ^ {CORDIC_W{reduce_re_r[CORDIC_W-1]}}) |
+        (CORDIC_W - 1)'(reduce_im_r ^ {CORDIC_W{reduce_im_r[CORDIC_W-1]}});
+    lead = '0;
+    for (int b = 0; b < CORDIC_W - 1; b++) begin
+      if (magnitude[b]) lead = 4'(b);
+    end
+    dir_shift = (lead > 4'(DIR_W - 2)) ? lead - 4'(DIR_W - 2) : '0;
+  end
+
+  function automatic logic signed [TABLE_W-1:0] sine_of(logic [TURN_W-1:0] step);
+    logic [3:0] index;
+    logic [TABLE_W-2:0] value;
+    index = step[TURN_W-2] ? 4'd15 - step[3:0] + 4'd1 : step[3:0];
+    // Quarter-wave table of 127 sin(k pi / 32)
+    case (step[TURN_W-2] && step[3:0] == '0 ? 5'd16 : {1'b0, index})
+      5'd0: value = 7'd0;
+      5'd1: value = 7'd12;
+      5'd2: value = 7'd25;
+      5'd3: value = 7'd37;
+      5'd4: value = 7'd49;
+      5'd5: value = 7'd60;
+      5'd6: value = 7'd71;
+      5'd7: value = 7'd81;
+      5'd8: value = 7'd90;
+      5'd9: value = 7'd98;
+      5'd10: value = 7'd106;
+      5'd11: value = 7'd112;
+      5'd12: value = 7'd117;
+      5'd13: value = 7'd122;
+      5'd14: value = 7'd125;
+      5'd15: value = 7'd126;
+      default: value = 7'd127;
+    endcase
+    return step[TURN_W-1] ? -$signed({1'b0, value}) : $signed({1'b0, value});
+  endfunction
+
+  logic turn_valid_r;
+  logic [SLOT_W-1:0] turn_slot_r;
+  dir_t turn_re_r;
+  dir_t turn_im_r;
+  logic signed [TABLE_W-1:0] turn_cos_r;
+  logic signed [TABLE_W-1:0] turn_sin_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) turn_valid_r <= 1'b0;
+    else turn_valid_r <= reduce_valid_r;
+    turn_slot_r <= reduce_slot_r;
+    turn_re_r   <= DIR_W'(reduce_re_r >>> dir_shift);
+    turn_im_r   <= DIR_W'(reduce_im_r >>> dir_shift);
+    turn_sin_r  <= sine_of(reduce_step_r);
+    turn_cos_r  <= sine_of(reduce_step_r + TURN_W'(1 << (TURN_W - 2)));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      slot_dir_ok_r <= '0;
+    end else begin
+      if (opening) slot_dir_ok_r[chip_slot] <= 1'b0;
+      if (turn_valid_r) slot_dir_ok_r[turn_slot_r] <= 1'b1;
+    end
+    if (turn_valid_r) begin
+      slot_dir_re_r[turn_slot_r] <= DIR_W'((ROT_W'(turn_re_r) * ROT_W'(turn_cos_r) -
+                                            ROT_W'(turn_im_r) * ROT_W'(turn_sin_r)) >>> TABLE_W);
+      slot_dir_im_r[turn_slot_r] <= DIR_W'((ROT_W'(turn_re_r) * ROT_W'(turn_sin_r) +
+                                            ROT_W'(turn_im_r) * ROT_W'(turn_cos_r)) >>> TABLE_W);
+    end
+  end
+
+  // Take the change of each data decision, turn 0 being none
+  logic decide_valid_r;
+  index_t decide_index_r;
+  logic [ANGLE_W-1:0] decide_phi_r;
+  logic [1:0] decide_turn;
+  logic decide_change;
+  logic [SLOT_W-1:0] decide_slot;
+  logic decide_ready;
+  logic push;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) decide_valid_r <= 1'b0;
+    else decide_valid_r <= i_decide_valid && armed_r && !done_r;
+    decide_index_r <= i_decide_index;
+    decide_phi_r   <= ANGLE_W'(i_decide_phase - i_afc_phase);
+  end
+
+  always_comb begin
+    if (i_dqpsk) decide_turn = 2'((decide_phi_r + ANGLE_W'(512)) >> 10);
+    else decide_turn = {1'((decide_phi_r + ANGLE_W'(1024)) >> 11), 1'b0};
+  end
+
+  assign decide_change = i_dqpsk ? decide_turn != 2'd0 : decide_turn == 2'd2;
+  assign decide_slot = decide_index_r[SLOT_W-1:0];
+  assign decide_ready = slot_tag_r[decide_slot] == decide_index_r && !slot_broken_r[decide_slot] &&
+      slot_count_r[decide_slot] == POS_W'(CHIPS) && slot_dir_ok_r[decide_slot];
+  assign push = decide_valid_r && decide_change && decide_ready;
+
+  // Queue the passes in decision order
+  logic [SLOT_W-1:0] queue_slot_r[1<<QUEUE_W];
+  logic [1:0] queue_alt_r[1<<QUEUE_W];
+  logic [QUEUE_W:0] queue_count_r;
+  logic [QUEUE_W-1:0] queue_head_r;
+  logic [QUEUE_W-1:0] queue_tail_r;
+  logic pop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      queue_count_r <= '0;
+      queue_head_r  <= '0;
+      queue_tail_r  <= '0;
+    end else begin
+      queue_count_r <= queue_count_r + (QUEUE_W + 1)'(push) - (QUEUE_W + 1)'(pop);
+      if (push) queue_tail_r <= queue_tail_r + 1'b1;
+      if (pop) queue_head_r <= queue_head_r + 1'b1;
+    end
+    if (push) begin
+      queue_slot_r[queue_tail_r] <= decide_slot;
+      queue_alt_r[queue_tail_r]  <= (decide_turn == 2'd2) ? 2'd0 : (decide_turn == 2'd1) ? 2'd1 : 2'd2;
+    end
+  end
+
+  // Pass stage 0: walk the curve index c, with the entry k = c + s of the
+  // window's steps s. Chips before entry 0 are summed first when s is
+  // negative, and a window more than 2W steps away only marks every entry.
+  typedef logic signed [CURVE_W:0] curve_t;
+
+  logic pass_on_r;
+  logic pass_first_r;
+  curve_t pass_c_r;
+  curve_t pass_end_r;
+  curve_t pass_steps_r;
+  logic [SLOT_W-1:0] pass_slot_r;
+  logic [1:0] pass_alt_r;
+  dir_t pass_re_r;
+  dir_t pass_im_r;
+  logic [SLOT_W-1:0] head_slot;
+  steps_t head_steps;
+  curve_t limited_steps;
+  logic pass_entry;
+  logic pass_chip;
+  logic pass_curve;
+  logic pass_last;
+
+  assign head_slot = queue_slot_r[queue_head_r];
+  assign head_steps = slot_steps_r[head_slot];
+  assign limited_steps = (head_steps > steps_t'(CHIPS + 1)) ? curve_t'(CHIPS + 1) :
+      (head_steps < -steps_t'(CHIPS + 1)) ? -curve_t'(CHIPS + 1) : curve_t'(head_steps);
+  assign pop = !pass_on_r && queue_count_r != '0;
+  assign pass_entry = pass_c_r + pass_steps_r >= 0;
+  assign pass_chip = pass_c_r >= 0 && pass_c_r < curve_t'(CHIPS);
+  assign pass_curve = pass_c_r >= 0 && pass_c_r <= curve_t'(CHIPS);
+  assign pass_last = pass_c_r == pass_end_r;
+  assign ram_re = pass_on_r && pass_chip;
+  assign ram_raddr = {pass_slot_r, PAIR_W'(pass_c_r >>> 1)};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      pass_on_r <= 1'b0;
+    end else if (pop) begin
+      pass_on_r <= 1'b1;
+    end else if (pass_on_r && pass_last) begin
+      pass_on_r <= 1'b0;
+    end
+    pass_first_r <= pop;
+    if (pop) begin
+      pass_c_r <= (limited_steps < 0) ? '0 : -limited_steps;
+      pass_end_r <= curve_t'(CHIPS) - limited_steps;
+      pass_steps_r <= limited_steps;
+      pass_slot_r <= head_slot;
+      pass_alt_r <= queue_alt_r[queue_head_r];
+      pass_re_r <= slot_dir_re_r[head_slot];
+      pass_im_r <= slot_dir_im_r[head_slot];
+    end else if (pass_on_r) begin
+      pass_c_r <= pass_c_r + 1'b1;
+    end
+  end
+
+  // Stages 1 to 4 carry the flags of each step
+  localparam int STAGES = 4;
+  logic [STAGES:1] st_valid_r;
+  logic [STAGES:1] st_first_r;
+  logic [STAGES:1] st_last_r;
+  logic [STAGES:1] st_entry_r;
+  logic [STAGES:1] st_curve_r;
+  logic [STAGES:1] st_chip_r;
+  logic st_odd_r;
+  logic [1:0] st_alt_r[STAGES:1];
+  logic [KEY_W-1:0] st_key_r[STAGES:1];
+  dir_t st_re_r;
+  dir_t st_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) st_valid_r <= '0;
+    else st_valid_r <= {st_valid_r[STAGES-1:1], pass_on_r};
+    st_first_r <= {st_first_r[STAGES-1:1], pass_first_r};
+    st_last_r <= {st_last_r[STAGES-1:1], pass_last};
+    st_entry_r <= {st_entry_r[STAGES-1:1], pass_entry};
+    st_curve_r <= {st_curve_r[STAGES-1:1], pass_curve};
+    st_chip_r <= {st_chip_r[STAGES-1:1], pass_chip};
+    st_odd_r <= pass_c_r[0];
+    st_alt_r[1] <= pass_alt_r;
+    st_key_r[1] <= KEY_W'(pass_c_r + pass_steps_r);
+    for (int k = 2; k <= STAGES; k++) begin
+      st_alt_r[k] <= st_alt_r[k-1];
+      st_key_r[k] <= st_key_r[k-1];
+    end
+    st_re_r <= pass_re_r;
+    st_im_r <= pass_im_r;
+  end
+
+  // Stage 1 to 2: pick the chip of the pair and multiply by the conjugate
+  // direction
+  sample_t pair_chip;
+  logic signed [SAMPLE_W+DIR_W-1:0] s2_rr_r;
+  logic signed [SAMPLE_W+DIR_W-1:0] s2_ii_r;
+  logic signed [SAMPLE_W+DIR_W-1:0] s2_ir_r;
+  logic signed [SAMPLE_W+DIR_W-1:0] s2_ri_r;
+
+  assign pair_chip = st_odd_r ? ram_rdata[2*$bits(
+      sample_t
+  )-1:$bits(
+      sample_t
+  )] : ram_rdata[$bits(
+      sample_t
+  )-1:0];
+
+  always_ff @(posedge i_clk) begin
+    s2_rr_r <= pair_chip.re * st_re_r;
+    s2_ii_r <= pair_chip.im * st_im_r;
+    s2_ir_r <= pair_chip.im * st_re_r;
+    s2_ri_r <= pair_chip.re * st_im_r;
+  end
+
+  // Stage 3: real and imaginary parts
+  logic signed [DOT_W-1:0] s3_a_r;
+  logic signed [DOT_W-1:0] s3_b_r;
+
+  always_ff @(posedge i_clk) begin
+    s3_a_r <= DOT_W'(s2_rr_r) + DOT_W'(s2_ii_r);
+    s3_b_r <= DOT_W'(s2_ir_r) - DOT_W'(s2_ri_r);
+  end
+
+  // Stage 4: term of the decided change, 180, +90 or -90 degrees
+  logic signed [TERM_W-1:0] s4_term_r;
+
+  always_ff @(posedge i_clk) begin
+    case (st_alt_r[3])
+      2'd0: s4_term_r <= TERM_W'(s3_a_r) <<< 1;
+      2'd1: s4_term_r <= TERM_W'(s3_a_r) - TERM_W'(s3_b_r);
+      default: s4_term_r <= TERM_W'(s3_a_r) + TERM_W'(s3_b_r);
+    endcase
+  end
+
+  // Curve value before the chip of this step, then the chip's term
+  sum_t curve_r;
+  sum_t curve_value;
+
+  assign curve_value = st_first_r[4] ? '0 : curve_r;
+
+  always_ff @(posedge i_clk) begin
+    if (st_valid_r[4]) curve_r <= curve_value + (st_chip_r[4] ? SUM_W'(s4_term_r) : '0);
+  end
+
+  // Add the curve into the head entry of the bank, which turns by one entry
+  // per entry step so that a pass meets every entry in order
+  sum_t bank_r[ENTRIES];
+  logic [ENTRIES-1:0] missed_r;
+  logic halve_r;
+  logic reach_r;
+  logic bank_step;
+  sum_t head_old;
+  sum_t head_new;
+  logic head_missed;
+  logic head_reach;
+
+  assign bank_step = st_valid_r[4] && st_entry_r[4];
+  assign head_old = halve_r ? bank_r[0] >>> 1 : bank_r[0];
+  assign head_new = head_old + (st_curve_r[4] ? curve_value : '0);
+  assign head_missed = !st_curve_r[4] || missed_r[0];
+  assign head_reach = head_new[SUM_W-1] != head_new[SUM_W-2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      for (int k = 0; k < ENTRIES; k++) bank_r[k] <= '0;
+      missed_r <= '0;
+      halve_r  <= 1'b0;
+      reach_r  <= 1'b0;
+    end else if (bank_step) begin
+      for (int k = 0; k < ENTRIES - 1; k++) bank_r[k] <= bank_r[k+1];
+      bank_r[ENTRIES-1] <= head_new;
+      missed_r <= {head_missed, missed_r[ENTRIES-1:1]};
+      if (st_last_r[4]) begin
+        halve_r <= reach_r || head_reach;
+        reach_r <= 1'b0;
+      end else begin
+        reach_r <= reach_r || head_reach;
+      end
+    end
+  end
+
+  // Stage 5: best entry that saw every transition, the lowest on a tie
+  logic best_on_r;
+  logic best_last_r;
+  logic [KEY_W-1:0] best_key_r;
+  sum_t best_new_r;
+  logic best_missed_r;
+  sum_t best_r;
+  logic best_any_r;
+  logic [KEY_W-1:0] best_at_r;
+  logic best_first;
+  logic best_take;
+  logic result_any_r;
+  logic [KEY_W-1:0] result_at_r;
+
+  assign best_first = best_key_r == '0;
+  assign best_take  = !best_missed_r && (best_first || !best_any_r || best_new_r > best_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      best_on_r <= 1'b0;
+      result_any_r <= 1'b0;
+    end else begin
+      best_on_r <= bank_step;
+      if (best_on_r && best_last_r) begin
+        result_any_r <= best_take || (best_any_r && !best_first);
+        result_at_r  <= best_take ? best_key_r : best_at_r;
+      end
+    end
+    best_last_r <= st_last_r[4];
+    best_key_r <= st_key_r[4];
+    best_new_r <= head_new;
+    best_missed_r <= head_missed;
+    if (best_on_r) begin
+      best_any_r <= best_take || (best_any_r && !best_first);
+      if (best_take) begin
+        best_r <= best_new_r;
+        best_at_r <= best_key_r;
+      end
+    end
+  end
+
+  // Send the frame move once the passes of the decisions before the frame
+  // point are done. Wait until the latest timing step has reached the chips,
+  // because the move is counted from the steps seen in the chip flags.
+  localparam int QUIET = 64;
+  localparam int QUIET_W = $clog2(QUIET + 1);
+
+  logic [QUIET_W-1:0] quiet_r;
+  logic busy;
+  logic frame_ready;
+  steps_t move;
+
+  assign busy = queue_count_r != '0 || pass_on_r || (|st_valid_r) || best_on_r;
+  assign move = steps_t'(result_at_r) - steps_t'(W) - seen_r;
+  assign frame_ready = done_r && !busy && result_any_r && quiet_r == QUIET_W'(QUIET) &&
+      !i_step_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      done_r <= 1'b0;
+      quiet_r <= '0;
+      sent_r <= 1'b0;
+      o_command_valid <= 1'b0;
+    end else begin
+      if (take && i_sym_index == frame_symbol_r && i_chip_in_sym >= frame_chip_r) done_r <= 1'b1;
+      if (i_step_valid) quiet_r <= '0;
+      else if (quiet_r != QUIET_W'(QUIET)) quiet_r <= quiet_r + 1'b1;
+      o_command_valid <= 1'b0;
+      if (frame_ready && !sent_r) begin
+        sent_r <= 1'b1;
+        o_command_valid <= move != '0;
+      end
+    end
+    o_command_delta <= (SF_W + 1)'(move);
+  end
+
+`ifndef SYNTHESIS
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      push |-> queue_count_r != (QUEUE_W + 1)'(1 << QUEUE_W) || pop)
+  else $error("snf_symbol_bank: pass queue full");
+
+  a_slot_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      (opening && pass_on_r) |-> chip_slot != pass_slot_r)
+  else $error("snf_symbol_bank: window of slot %0d reopened during its pass", chip_slot);
+
+  a_move_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      o_command_valid |-> (o_command_delta < $signed(
+      {1'b0, i_sf}
+  )) && (o_command_delta > -$signed(
+      {1'b0, i_sf}
+  )))
+  else $error("snf_symbol_bank: frame move %0d not below SF", o_command_delta);
+`endif
+
+endmodule
