@@ -407,12 +407,21 @@ K = (L - 2)/2 on average in DBPSK and 3 (L - 2)/4 in DQPSK.
 The curve of one transition is the same log-likelihood as that of a window
 engine, so the bank's sum is the joint estimate over K transitions, limited
 to W chips around the alignment. W covers the error of the alignment at -6 dB
-chip SNR: the rule of the middle two of four measurements puts the boundary
-more than 16 chips off in about 1 burst in 10\ :sup:`5` there, falling by about
-3 times every 2 chips, so 24 chips are left in about 10\ :sup:`-6` of bursts
-(``python3 dv/model/fine_stats.py --tail``). At -13.5 dB the alignment is
-beyond W chips in about 7 % of bursts, and the bank then finds the best
-candidate inside its range only.
+chip SNR: with four measurements the alignment is more than 16 chips off in
+1.0 x 10\ :sup:`-5` of bursts and more than 20 chips off in 2.5 x
+10\ :sup:`-6`, and none of 400,000 bursts is more than 24 chips off. The tail
+falls by two to three times every 2 chips, which puts 24 chips below
+10\ :sup:`-6` (``python3 dv/model/fine_stats.py --tail --snr -6 --counts 4 --trials
+400000``). At -13.5 dB and SF 4,096 with three measurements the alignment is
+more than 24 chips off in about 12 % of bursts (``fine_stats.py --tail --sf
+4096 --snr -13.5 --counts 3 --trials 4000``), and the bank then finds the best
+candidate inside its range only. Each chip of W costs two 32-bit entries, two
+kept chips per window and two cycles per pass.
+
+At SF 1,000 and -6 dB, with 6 or 7 unique-word measurements and 16 data
+symbols in DQPSK, the bank puts 92 % of bursts on the true chip, where the
+alignment alone puts 44 % (``python3 dv/model/fine_stats.py --snr -6 --counts
+6 7``).
 
 Finger integrators
 -------------------
