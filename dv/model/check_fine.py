@@ -42,13 +42,15 @@ def check_bank(folder, require_sum=True):
         return [f"{path.name} not found"]
     rows, errors = parse_bank(path)
     configs = [values for kind, values in rows if kind == "config"]
-    if len(configs) != 1:
-        return errors + [f"{len(configs)} config lines in bank.txt, expected 1"]
+    if not configs:
+        return errors + ["no config line in bank.txt"]
     sf, dqpsk, data_symbols = configs[0]
     bursts = []
     model = None
+    # The configuration holds from its line on, so a burst takes the latest
     for kind, values in rows:
         if kind == "config":
+            sf, dqpsk, data_symbols = values
             continue
         if kind == "burst":
             model = fine.BoundaryBank(sf, bool(dqpsk), data_symbols)

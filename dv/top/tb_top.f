@@ -5,3 +5,5 @@ dv/top/tb_sample_if.sv
 dv/top/tb_apb_if.sv
 dv/top/tb_axis_if.sv
 dv/top/tb_top.sv
+dv/top/tb_bank_probe.sv
+dv/top/tb_fine_probe.sv

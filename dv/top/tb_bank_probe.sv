@@ -1,0 +1,114 @@
+// Boundary bank dump for replay
+
+module tb_bank_probe
+  import snf_pkg::*;
+(
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input logic                             i_clear,
+    input logic        [          SF_W-1:0] i_sf,
+    input logic                             i_dqpsk,
+    input logic        [DATA_SYMBOLS_W-1:0] i_data_symbols,
+    input logic signed [       ANGLE_W-1:0] i_afc_phase,
+    input logic                             i_chip_valid,
+    input sample_t                          i_chip,
+    input logic        [          SF_W-1:0] i_chip_in_sym,
+    input logic        [   SYM_INDEX_W-1:0] i_sym_index,
+    input logic                             i_decide_valid,
+    input logic        [   SYM_INDEX_W-1:0] i_decide_index,
+    input logic signed [       ANGLE_W-1:0] i_decide_phase,
+    input logic                             i_step_valid,
+    input logic                             i_waiting,
+    input logic                             i_armed,
+    input logic                             i_frame,
+    input logic        [               5:0] i_best,
+    input logic                             i_command_valid,
+    input logic signed [            SF_W:0] i_command_delta
+);
+
+  localparam int W = 24;
+
+  // Open bank.txt in the test folder when +bank_dump=1 is given
+  int file = 0;
+  longint cycle = 0;
+  int last_cis = -1;
+  int last_index = 0;
+  bit started = 1'b0;
+  bit waiting = 1'b0;
+
+  initial begin
+    int number;
+    string dir;
+    if (!$value$plusargs("bank_dump=%d", number)) number = 0;
+    if (!$value$plusargs("dir=%s", dir)) dir = "./";
+    if (dir.len() > 0 && dir.substr(dir.len() - 1, dir.len() - 1) != "/") dir = {dir, "/"};
+    if (number != 0) begin
+      file = $fopen({dir, "bank.txt"}, "w");
+      if (file == 0) $fatal(1, "tb_bank_probe: cannot write %sbank.txt", dir);
+      $display("tb_bank_probe: writing %sbank.txt", dir);
+    end
+  end
+
+  final begin
+    if (file != 0) $fclose(file);
+  end
+
+  // Write the inputs and decisions of the bank in the order the model takes
+  // them, sampled on the falling edge
+  always @(negedge i_clk) begin
+    cycle++;
+    if (file != 0 && i_rst_n) begin
+      // Give the configuration with every burst, as it stands at its start
+      if (i_clear) begin
+        $fdisplay(file, "config %0d %0d %0d", int'(i_sf), int'(i_dqpsk), int'(i_data_symbols));
+        $fdisplay(file, "burst %0d", cycle);
+        started = 1'b0;
+      end
+      // The bank waits from the cycle after uw_found, so dump its register
+      if (i_waiting && !waiting) $fdisplay(file, "uw %0d", cycle);
+      waiting = i_waiting;
+      if (i_decide_valid) begin
+        $fdisplay(file, "decide %0d %0d %0d %0d", cycle, int'(i_decide_index),
+                  int'(i_decide_phase), int'(i_afc_phase));
+      end
+      if (i_chip_valid) begin
+        if (i_waiting || i_armed) begin
+          if (!started && last_cis >= 0) $fdisplay(file, "before %0d %0d", last_cis, last_index);
+          started = 1'b1;
+          $fdisplay(file, "chip %0d %0d %0d %0d %0d %0d", cycle, int'(i_chip_in_sym),
+                    int'(i_sym_index), int'(i_chip.re), int'(i_chip.im), int'(i_afc_phase));
+        end
+        last_cis   = int'(i_chip_in_sym);
+        last_index = int'(i_sym_index);
+      end
+      if (i_step_valid) $fdisplay(file, "step %0d 0", cycle);
+      if (i_frame) $fdisplay(file, "frame %0d %0d", cycle, int'(i_best) - W);
+      if (i_command_valid) $fdisplay(file, "command %0d %0d", cycle, int'(i_command_delta));
+    end
+  end
+
+endmodule
+
+bind snf_symbol_bank tb_bank_probe u_bank_probe (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_clear        (i_clear),
+    .i_sf           (i_sf),
+    .i_dqpsk        (i_dqpsk),
+    .i_data_symbols (i_data_symbols),
+    .i_afc_phase    (i_afc_phase),
+    .i_chip_valid   (i_chip_valid),
+    .i_chip         (i_chip),
+    .i_chip_in_sym  (i_chip_in_sym),
+    .i_sym_index    (i_sym_index),
+    .i_decide_valid (i_decide_valid),
+    .i_decide_index (i_decide_index),
+    .i_decide_phase (i_decide_phase),
+    .i_step_valid   (i_step_valid),
+    .i_waiting      (waiting_r),
+    .i_armed        (armed_r),
+    .i_frame        (frame_ready && !sent_r),
+    .i_best         (result_at_r),
+    .i_command_valid(o_command_valid),
+    .i_command_delta(o_command_delta)
+);
