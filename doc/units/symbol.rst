@@ -398,8 +398,11 @@ and::
 No command is sent when no candidate can win (no transition summed, or every
 entry missed) or when ``delta`` is 0. The bank then stops until the
 next ``burst_start``. The frame point lies 3 SF/4 chips before the start of
-symbol L, which leaves room for the finger latency, the pass and a move of up
-to W chips either way from SF 256 on. The data decisions of symbols 1 to
+symbol L. At 250 Mcps a chip takes 2.1 cycles, so from SF 256 on that is at
+least 400 cycles, which covers the finger latency, a pass still running, the
+64-cycle wait and a move of up to W chips either way. A move that comes after
+the start of symbol L still moves the later symbols, but the time stamp keeps
+the frame before it. The data decisions of symbols 1 to
 L - 2 can come before the frame point (symbol 0's boundary passes before the
 new frame exists), so a burst sums the changes among those L - 2 boundaries,
 K = (L - 2)/2 on average in DBPSK and 3 (L - 2)/4 in DQPSK.
