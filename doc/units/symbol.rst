@@ -343,7 +343,8 @@ positive from the arm, give s\ :sub:`chip`.
 For the boundary of data symbol m the bank keeps the 2W chips from
 ``chip_in_sym`` SF - W of symbol m - 1 to ``chip_in_sym`` W - 1 of symbol m,
 at positions n = 0 to 2W - 1, together with s\ :sub:`chip` at the first of
-them. It keeps four such windows, one per value of m mod 4. A window that sees
+them. It keeps four such windows, one per value of m mod 4, two chips to a
+word of a 128 x 64 ``snf_ram_1r1w``. A window that sees
 a step or a jump before its last chip is dropped. The direction u is the
 integral Y of symbol m - 1 on the main finger, from its ``chip_in_sym`` 0 chip
 up to the chip before the ``chip_in_sym`` 0 chip of symbol m, scaled to Y16,
@@ -366,9 +367,10 @@ the curve of candidate j = -W to W is the prefix sum::
     C(j) = t(0) + t(1) + ... + t(j + W - 1),     C(-W) = 0
 
 which is the log-likelihood of a boundary j chips after the frame's, up to a
-constant. A term needs at most 21 bits and a curve 27 bits.
+constant. A term needs 22 bits and a curve 28 bits.
 
-The bank holds B(i) for i = -W to W, in the frame of the arm, and the curve of
+The bank holds B(i) for i = -W to W in 32-bit registers, in the frame of the
+arm, and the curve of
 a window captured after s\ :sub:`window` steps is added at i = j +
 s\ :sub:`window`. One transition is added per pass, in the order of the
 decisions. A pass takes 2W + 1 cycles, plus one for every step earlier than
