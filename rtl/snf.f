@@ -51,6 +51,7 @@ rtl/snf_out_read.sv
 rtl/snf_out_write.sv
 rtl/snf_regs.sv
 rtl/snf_symbol.sv
+rtl/snf_symbol_bank_dir.sv
 rtl/snf_symbol_bank.sv
 rtl/snf_symbol_decide.sv
 rtl/snf_symbol_deskew.sv

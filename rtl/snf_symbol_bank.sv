@@ -51,9 +51,6 @@ module snf_symbol_bank
   localparam int STEPS_W = 16;
   localparam int CURVE_W = POS_W + 1;
   localparam int DIR_W = 8;
-  localparam int TURN_W = 6;
-  localparam int TABLE_W = 8;
-  localparam int ROT_W = DIR_W + TABLE_W + 1;
   localparam int DOT_W = SAMPLE_W + DIR_W + 1;
   localparam int TERM_W = DOT_W + 1;
   localparam int SUM_W = 32;
@@ -283,130 +280,42 @@ module snf_symbol_bank
       .o_rdata(ram_rdata)
   );
 
-  // Direction of the symbol that ends at a boundary: scale, reduce to 8
-  // bits and turn by half the AFC phase
-  logic dir_valid_r;
-  logic [SLOT_W-1:0] dir_slot_r;
-  logic signed [ACC_W-1:0] dir_sum_re_r;
-  logic signed [ACC_W-1:0] dir_sum_im_r;
-  logic signed [ANGLE_W-1:0] dir_afc_r;
-  logic signed [CORDIC_W-1:0] norm_re;
-  logic signed [CORDIC_W-1:0] norm_im;
+  // Direction of the symbol that ends at a boundary
+  logic dir_valid;
+  logic [SLOT_W-1:0] dir_slot;
+  dir_t dir_re;
+  dir_t dir_im;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) dir_valid_r <= 1'b0;
-    else
-      dir_valid_r <= boundary && whole_r && !jump && slot_tag_r[i_sym_index[SLOT_W-1:0]] == i_sym_index;
-    dir_slot_r <= i_sym_index[SLOT_W-1:0];
-    dir_sum_re_r <= sum_re_r;
-    dir_sum_im_r <= sum_im_r;
-    dir_afc_r <= i_afc_phase;
-  end
-
-  snf_symbol_norm #(
-      .IN_W(ACC_W)
-  ) u_norm_re (
-      .i_value(dir_sum_re_r),
+  snf_symbol_bank_dir #(
+      .ACC_W (ACC_W),
+      .SLOT_W(SLOT_W),
+      .DIR_W (DIR_W)
+  ) u_dir (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_clear),
       .i_shift(i_shift),
-      .o_value(norm_re)
+      .i_afc_phase(i_afc_phase),
+      .i_valid(boundary && whole_r && !jump && slot_tag_r[i_sym_index[SLOT_W-1:0]] == i_sym_index),
+      .i_slot(i_sym_index[SLOT_W-1:0]),
+      .i_sum_re(sum_re_r),
+      .i_sum_im(sum_im_r),
+      .o_valid(dir_valid),
+      .o_slot(dir_slot),
+      .o_re(dir_re),
+      .o_im(dir_im)
   );
-
-  snf_symbol_norm #(
-      .IN_W(ACC_W)
-  ) u_norm_im (
-      .i_value(dir_sum_im_r),
-      .i_shift(i_shift),
-      .o_value(norm_im)
-  );
-
-  logic reduce_valid_r;
-  logic [SLOT_W-1:0] reduce_slot_r;
-  logic signed [CORDIC_W-1:0] reduce_re_r;
-  logic signed [CORDIC_W-1:0] reduce_im_r;
-  logic [TURN_W-1:0] reduce_step_r;
-  logic [CORDIC_W-2:0] magnitude;
-  logic [3:0] lead;
-  logic [3:0] dir_shift;
-  logic [ANGLE_W-1:0] half_angle;
-
-  assign half_angle = ANGLE_W'(dir_afc_r >>> 1);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) reduce_valid_r <= 1'b0;
-    else reduce_valid_r <= dir_valid_r;
-    reduce_slot_r <= dir_slot_r;
-    reduce_re_r <= norm_re;
-    reduce_im_r <= norm_im;
-    reduce_step_r <= TURN_W'((half_angle + ANGLE_W'(1 << (ANGLE_W - TURN_W - 1))) >>
-                             (ANGLE_W - TURN_W));
-  end
-
-  always_comb begin
-    magnitude = (CORDIC_W - 1)'(reduce_re_r ^ {CORDIC_W{reduce_re_r[CORDIC_W-1]}}) |
-        (CORDIC_W - 1)'(reduce_im_r ^ {CORDIC_W{reduce_im_r[CORDIC_W-1]}});
-    lead = '0;
-    for (int b = 0; b < CORDIC_W - 1; b++) begin
-      if (magnitude[b]) lead = 4'(b);
-    end
-    dir_shift = (lead > 4'(DIR_W - 2)) ? lead - 4'(DIR_W - 2) : '0;
-  end
-
-  function automatic logic signed [TABLE_W-1:0] sine_of(logic [TURN_W-1:0] step);
-    logic [3:0] index;
-    logic [TABLE_W-2:0] value;
-    index = step[TURN_W-2] ? 4'd15 - step[3:0] + 4'd1 : step[3:0];
-    // Quarter-wave table of 127 sin(k pi / 32)
-    case (step[TURN_W-2] && step[3:0] == '0 ? 5'd16 : {1'b0, index})
-      5'd0: value = 7'd0;
-      5'd1: value = 7'd12;
-      5'd2: value = 7'd25;
-      5'd3: value = 7'd37;
-      5'd4: value = 7'd49;
-      5'd5: value = 7'd60;
-      5'd6: value = 7'd71;
-      5'd7: value = 7'd81;
-      5'd8: value = 7'd90;
-      5'd9: value = 7'd98;
-      5'd10: value = 7'd106;
-      5'd11: value = 7'd112;
-      5'd12: value = 7'd117;
-      5'd13: value = 7'd122;
-      5'd14: value = 7'd125;
-      5'd15: value = 7'd126;
-      default: value = 7'd127;
-    endcase
-    return step[TURN_W-1] ? -$signed({1'b0, value}) : $signed({1'b0, value});
-  endfunction
-
-  logic turn_valid_r;
-  logic [SLOT_W-1:0] turn_slot_r;
-  dir_t turn_re_r;
-  dir_t turn_im_r;
-  logic signed [TABLE_W-1:0] turn_cos_r;
-  logic signed [TABLE_W-1:0] turn_sin_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) turn_valid_r <= 1'b0;
-    else turn_valid_r <= reduce_valid_r;
-    turn_slot_r <= reduce_slot_r;
-    turn_re_r   <= DIR_W'(reduce_re_r >>> dir_shift);
-    turn_im_r   <= DIR_W'(reduce_im_r >>> dir_shift);
-    turn_sin_r  <= sine_of(reduce_step_r);
-    turn_cos_r  <= sine_of(reduce_step_r + TURN_W'(1 << (TURN_W - 2)));
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       slot_dir_ok_r <= '0;
     end else begin
       if (opening) slot_dir_ok_r[chip_slot] <= 1'b0;
-      if (turn_valid_r) slot_dir_ok_r[turn_slot_r] <= 1'b1;
+      if (dir_valid) slot_dir_ok_r[dir_slot] <= 1'b1;
     end
-    if (turn_valid_r) begin
-      slot_dir_re_r[turn_slot_r] <= DIR_W'((ROT_W'(turn_re_r) * ROT_W'(turn_cos_r) -
-                                            ROT_W'(turn_im_r) * ROT_W'(turn_sin_r)) >>> TABLE_W);
-      slot_dir_im_r[turn_slot_r] <= DIR_W'((ROT_W'(turn_re_r) * ROT_W'(turn_sin_r) +
-                                            ROT_W'(turn_im_r) * ROT_W'(turn_cos_r)) >>> TABLE_W);
+    if (dir_valid) begin
+      slot_dir_re_r[dir_slot] <= dir_re;
+      slot_dir_im_r[dir_slot] <= dir_im;
     end
   end
 

@@ -34,6 +34,8 @@ and data symbols use the cycles that the hypotheses leave free.
    * - ``snf_symbol_bank``
      - Boundary bank: windows around the data boundaries, per-candidate sums,
        the frame command
+   * - ``snf_symbol_bank_dir``
+     - Direction of each data symbol for the bank
    * - ``snf_symbol_finger``
      - One per finger: on-time and mid-symbol integrators, differential and
        timing products

@@ -1,0 +1,157 @@
+// Sunfish-DSSS boundary bank direction
+
+module snf_symbol_bank_dir
+  import snf_pkg::*;
+#(
+    parameter int ACC_W  = SAMPLE_W + SF_W,
+    parameter int SLOT_W = 2,
+    parameter int DIR_W  = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+
+    input logic signed [5:0] i_shift,
+    input logic signed [ANGLE_W-1:0] i_afc_phase,
+
+    // Integral of the symbol that ends at a boundary, and its window slot
+    input logic                     i_valid,
+    input logic        [SLOT_W-1:0] i_slot,
+    input logic signed [ ACC_W-1:0] i_sum_re,
+    input logic signed [ ACC_W-1:0] i_sum_im,
+
+    // Direction turned to the boundary, 3 cycles later
+    output logic                     o_valid,
+    output logic        [SLOT_W-1:0] o_slot,
+    output logic signed [ DIR_W-1:0] o_re,
+    output logic signed [ DIR_W-1:0] o_im
+);
+
+  localparam int TURN_W = 6;
+  localparam int TABLE_W = 8;
+  localparam int ROT_W = DIR_W + TABLE_W + 1;
+
+  // Scale to 16 bits, reduce to 8 bits and turn by half the AFC phase
+  logic dir_valid_r;
+  logic [SLOT_W-1:0] dir_slot_r;
+  logic signed [ACC_W-1:0] dir_sum_re_r;
+  logic signed [ACC_W-1:0] dir_sum_im_r;
+  logic signed [ANGLE_W-1:0] dir_afc_r;
+  logic signed [CORDIC_W-1:0] norm_re;
+  logic signed [CORDIC_W-1:0] norm_im;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) dir_valid_r <= 1'b0;
+    else dir_valid_r <= i_valid;
+    dir_slot_r <= i_slot;
+    dir_sum_re_r <= i_sum_re;
+    dir_sum_im_r <= i_sum_im;
+    dir_afc_r <= i_afc_phase;
+  end
+
+  snf_symbol_norm #(
+      .IN_W(ACC_W)
+  ) u_norm_re (
+      .i_value(dir_sum_re_r),
+      .i_shift(i_shift),
+      .o_value(norm_re)
+  );
+
+  snf_symbol_norm #(
+      .IN_W(ACC_W)
+  ) u_norm_im (
+      .i_value(dir_sum_im_r),
+      .i_shift(i_shift),
+      .o_value(norm_im)
+  );
+
+  logic reduce_valid_r;
+  logic [SLOT_W-1:0] reduce_slot_r;
+  logic signed [CORDIC_W-1:0] reduce_re_r;
+  logic signed [CORDIC_W-1:0] reduce_im_r;
+  logic [TURN_W-1:0] reduce_step_r;
+  logic [CORDIC_W-2:0] magnitude;
+  logic [3:0] lead;
+  logic [3:0] dir_shift;
+  logic [ANGLE_W-1:0] half_angle;
+
+  assign half_angle = ANGLE_W'(dir_afc_r >>> 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) reduce_valid_r <= 1'b0;
+    else reduce_valid_r <= dir_valid_r;
+    reduce_slot_r <= dir_slot_r;
+    reduce_re_r <= norm_re;
+    reduce_im_r <= norm_im;
+    reduce_step_r <= TURN_W'((half_angle + ANGLE_W'(1 << (ANGLE_W - TURN_W - 1))) >>
+                             (ANGLE_W - TURN_W));
+  end
+
+  always_comb begin
+    magnitude = (CORDIC_W - 1)'(reduce_re_r ^ {CORDIC_W{reduce_re_r[CORDIC_W-1]}}) |
+        (CORDIC_W - 1)'(reduce_im_r ^ {CORDIC_W{reduce_im_r[CORDIC_W-1]}});
+    lead = '0;
+    for (int b = 0; b < CORDIC_W - 1; b++) begin
+      if (magnitude[b]) lead = 4'(b);
+    end
+    dir_shift = (lead > 4'(DIR_W - 2)) ? lead - 4'(DIR_W - 2) : '0;
+  end
+
+  function automatic logic signed [TABLE_W-1:0] sine_of(logic [TURN_W-1:0] step);
+    logic [3:0] index;
+    logic [TABLE_W-2:0] value;
+    index = step[TURN_W-2] ? 4'd15 - step[3:0] + 4'd1 : step[3:0];
+    // Quarter-wave table of 127 sin(k pi / 32)
+    case (step[TURN_W-2] && step[3:0] == '0 ? 5'd16 : {1'b0, index})
+      5'd0: value = 7'd0;
+      5'd1: value = 7'd12;
+      5'd2: value = 7'd25;
+      5'd3: value = 7'd37;
+      5'd4: value = 7'd49;
+      5'd5: value = 7'd60;
+      5'd6: value = 7'd71;
+      5'd7: value = 7'd81;
+      5'd8: value = 7'd90;
+      5'd9: value = 7'd98;
+      5'd10: value = 7'd106;
+      5'd11: value = 7'd112;
+      5'd12: value = 7'd117;
+      5'd13: value = 7'd122;
+      5'd14: value = 7'd125;
+      5'd15: value = 7'd126;
+      default: value = 7'd127;
+    endcase
+    return step[TURN_W-1] ? -$signed({1'b0, value}) : $signed({1'b0, value});
+  endfunction
+
+  logic turn_valid_r;
+  logic [SLOT_W-1:0] turn_slot_r;
+  logic signed [DIR_W-1:0] turn_re_r;
+  logic signed [DIR_W-1:0] turn_im_r;
+  logic signed [TABLE_W-1:0] turn_cos_r;
+  logic signed [TABLE_W-1:0] turn_sin_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) turn_valid_r <= 1'b0;
+    else turn_valid_r <= reduce_valid_r;
+    turn_slot_r <= reduce_slot_r;
+    turn_re_r   <= DIR_W'(reduce_re_r >>> dir_shift);
+    turn_im_r   <= DIR_W'(reduce_im_r >>> dir_shift);
+    turn_sin_r  <= sine_of(reduce_step_r);
+    turn_cos_r  <= sine_of(reduce_step_r + TURN_W'(1 << (TURN_W - 2)));
+  end
+
+  assign o_valid = turn_valid_r;
+  assign o_slot = turn_slot_r;
+  assign o_re = DIR_W'((ROT_W'(turn_re_r) * ROT_W'(turn_cos_r) -
+                        ROT_W'(turn_im_r) * ROT_W'(turn_sin_r)) >>> TABLE_W);
+  assign o_im = DIR_W'((ROT_W'(turn_re_r) * ROT_W'(turn_sin_r) +
+                        ROT_W'(turn_im_r) * ROT_W'(turn_cos_r)) >>> TABLE_W);
+
+`ifndef SYNTHESIS
+  a_valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid))
+  else $error("snf_symbol_bank_dir: unknown direction valid");
+`endif
+
+endmodule
