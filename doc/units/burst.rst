@@ -261,9 +261,10 @@ whose (``sym_index``, ``chip_in_sym``) is not the successor of the previous
 chip belongs to the data frame that the symbol unit has set. The unit takes
 that chip, and after it every chip with ``chip_in_sym`` = 0 and a
 ``sym_index`` from 0 to ``data_symbols`` - 1. The timing steps of the symbol
-unit move the frame by whole chips, so the latest chip taken carries the frame
-as it is tracked at the last data symbol, and the result does not depend on
-where the unique-word hypothesis put the first frame.
+unit and the move of its boundary bank, which comes before the start of the
+last data symbol, shift the frame by whole chips, so the latest chip taken
+carries the frame as it is tracked at the last data symbol, and the result
+does not depend on where the unique-word hypothesis put the first frame.
 
 For a chip Y with m = ``sym_index`` and c = ``chip_in_sym``, data symbol 0
 started q = m x SF + c chips before Y. A chip with m negative (bit 19 set) or
