@@ -22,13 +22,12 @@ module snf_dwell_span
   localparam int CHIPS_W = OFFSET_W + 1;
   localparam int SLOTS_W = 5;
   localparam int SF_LOG_W = 3;
-  // Chips a run correlates, with one symbol a dwell and with one in every segment
+  // Chips a run correlates
   localparam int RUN_CHIPS = 1024;
-  localparam int SLOT_RUN_CHIPS = 2048;
 
-  // Threshold of 2^k distinct symbols over that of one symbol, 0.16, rounded up, from 4 symbols on
+  // Threshold of 2^k symbols of complex noise over that of one symbol, at the same false-alarm
+  // rate, 0.16, rounded up
   localparam logic [SCALE_W-1:0] SCALE[SCALES] = '{
-      16'd0,
       16'd0,
       16'd41324,
       16'd27635,
@@ -37,7 +36,8 @@ module snf_dwell_span
       16'd12093,
       16'd10259,
       16'd9069,
-      16'd8281
+      16'd8281,
+      16'd7749
   };
 
   logic [REF_W-1:0] chips;
@@ -52,7 +52,6 @@ module snf_dwell_span
   logic [STEP_W-1:0] step_max;
   logic [SCALE_INDEX_W-1:0] symbols_log;
   logic [SCALE_INDEX_W-1:0] scale_index;
-  logic [SCALE_INDEX_W-1:0] discount;
   logic [STEP_W-1:0] step_r;
   logic [SCALE_INDEX_W-1:0] scale_index_r;
   logic [THRESH_W-1:0] base_r;
@@ -91,26 +90,19 @@ module snf_dwell_span
     step = '0;
     for (int k = 1; k < SPAN_STEPS; k++) begin
       run_chips = (REF_W + SPAN_STEPS)'(dwell_chips) << (k - 1);
-      if (run_chips < (REF_W + SPAN_STEPS)'(slots ? SLOT_RUN_CHIPS : RUN_CHIPS) &&
-          STEP_W'(k) <= step_max) begin
+      if (run_chips < (REF_W + SPAN_STEPS)'(RUN_CHIPS) && STEP_W'(k) <= step_max) begin
         step = STEP_W'(k);
       end
     end
   end
 
-  // Take the threshold of the distinct symbols, 2^step times the symbols of a dwell, rounded down
-  // to a power of two. Symbols of 4 and 8 chips count a quarter and a half, because the noise
-  // cells of runs at SF 4 spread about as much as those of 150 independent symbols of the 512.
+  // Take the threshold of the distinct symbols, 2^step times the symbols of a dwell
   always_comb begin
     symbols_log = '0;
     for (int k = 1; k < SLOTS_W; k++) begin
       if (per_dwell >= SLOTS_W'(1 << k)) symbols_log = SCALE_INDEX_W'(k);
     end
     scale_index = SCALE_INDEX_W'(step) + symbols_log;
-    discount = '0;
-    if (per_dwell > SLOTS_W'(1) && sf_log == SF_LOG_W'(2)) discount = SCALE_INDEX_W'(2);
-    if (per_dwell > SLOTS_W'(1) && sf_log == SF_LOG_W'(3)) discount = SCALE_INDEX_W'(1);
-    scale_index = (scale_index > discount) ? scale_index - discount : '0;
     if (scale_index > SCALE_INDEX_W'(SCALES - 1)) scale_index = SCALE_INDEX_W'(SCALES - 1);
   end
 
@@ -126,8 +118,7 @@ module snf_dwell_span
       step_r <= step;
       scale_index_r <= scale_index;
       base_r <= i_thresh;
-      product_r     <= (scale_index_r < SCALE_INDEX_W'(2)) ? {base_r, SCALE_W'(0)} :
-          base_r * SCALE[scale_index_r];
+      product_r <= (scale_index_r == '0) ? {base_r, SCALE_W'(0)} : base_r * SCALE[scale_index_r];
       thresh_r <= product_r[THRESH_W+SCALE_W-1:SCALE_W] + THRESH_W'(product_r[SCALE_W-1:0] != '0);
     end
   end

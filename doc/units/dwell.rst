@@ -478,16 +478,10 @@ N/2, and then a dwell adds s = min(M/64, N/(2 SF)) symbols that no other
 dwell of the run has seen. For any other SF a dwell adds one symbol of
 L = min(SF, M) chips, and s = 1. A dwell then correlates c = s x SF chips,
 or L chips with one symbol a dwell. K\ :sub:`p` is the smallest power of two
-with K\ :sub:`p` x c >= 2,048 chips with a symbol in every segment, and
->= 1,024 chips with one symbol a dwell, at most 32, and at most 16 for N
-above 256, 8 above 512 and 4 above 1,024, so that the dwells of a run take
-about 8,192 samples at most. The run adds K\ :sub:`p` x s symbols, and the
-threshold counts n of them: all, except with a symbol in every segment and s
-above 1 at SF 4, where n is a quarter, and at SF 8, where it is half. In the
-path runs of ``top_backpressure`` (SF 4, one path, 10 dB), read with a
-monitor in a scratch build, the strongest noise cells stood 1.29 to 1.35
-times the mean cell, which is the spread of about 150 independent symbols
-rather than 512, and the same offsets came up in run after run. With all 512 counted, those runs gave the noise cells fingers.
+with K\ :sub:`p` x c >= 1,024 chips, at most 32, and at most 16 for N above
+256, 8 above 512 and 4 above 1,024, so that the dwells of a run take about
+8,192 samples at most. The threshold counts the n = K\ :sub:`p` x s distinct
+symbols of the run.
 T\ :sub:`p` is ``path_thresh`` x c\ :sub:`n`, rounded up to the next 1/256,
 with c\ :sub:`n` from the table below for the largest power of two at or
 below n. Both follow ``sf``, ``acq_segments`` and ``acq_window`` three cycles
@@ -499,33 +493,36 @@ after they change.
    * - n (symbols)
      - c\ :sub:`n` (x 2\ :sup:`-16`)
      - T\ :sub:`p` at the reset ``path_thresh``
-   * - 1, 2
+   * - 1
      - 65,536
      - 10.000
-   * - 4
+   * - 2
      - 41,324
      - 6.309
-   * - 8
+   * - 4
      - 27,635
      - 4.219
-   * - 16
+   * - 8
      - 19,712
      - 3.008
-   * - 32
+   * - 16
      - 14,993
      - 2.289
-   * - 64
+   * - 32
      - 12,093
      - 1.848
-   * - 128
+   * - 64
      - 10,259
      - 1.566
-   * - 256
+   * - 128
      - 9,069
      - 1.387
-   * - 512
+   * - 256
      - 8,281
      - 1.266
+   * - 512
+     - 7,749
+     - 1.184
 
 With N = 256 and M = 1,024 this gives the runs below. A dwell with one
 symbol in every segment takes 256 samples, and a dwell with one symbol takes
@@ -537,74 +534,158 @@ symbol in every segment takes 256 samples, and a dwell with one symbol takes
    * - SF
      - s
      - K\ :sub:`p`
-     - Symbols
      - n
    * - 4
      - 16
-     - 32
-     - 512
-     - 128
+     - 16
+     - 256
    * - 8, 16, 32, 64
      - 16, 8, 4, 2
-     - 16
-     - 256, 128, 64, 32
-     - 128, 128, 64, 32
+     - 8
+     - 128, 64, 32, 16
    * - Any other SF below 64
      - 1
-     - 32
      - 32
      - 32
    * - Any other SF from 64 to 127
      - 1
      - 16
      - 16
-     - 16
    * - 128 to 255
      - 1
-     - 8
      - 8
      - 8
    * - 256 to 511
      - 1
      - 4
      - 4
-     - 4
    * - 512 to 1,023
      - 1
-     - 2
      - 2
      - 2
    * - 1,024 and above
      - 1
      - 1
      - 1
-     - 1
 
-A run at SF 4 takes 8,192 samples, which is 1,024 symbols of the burst,
-against 2,000 data symbols in the SF 4 path tests and 512 in
-``top_sf4_rate1_two_paths``. A run at SF 8 to 64 takes 4,096 samples, which is
-128 symbols at SF 16, against 500 data symbols in the SF 16 path tests.
+A run at SF 4 takes 4,096 samples, which is 512 symbols of the burst, and a
+run at SF 8 to 64 takes 2,048 samples, which is 128 symbols at SF 16.
 
-The table is worked out for the worst case, a cell made mostly of the main
-path's own chips. With one carrier phase and ±1 chips, that sum is real, so
-its energy in one symbol is a chi-square of one degree of freedom with mean μ
-rather than the exponential of complex noise. The sum of n symbols, with new
-chips and noise in every symbol, is then Gamma distributed with shape n/2
-and mean n μ, which is what the mean cell (``noise_sum`` / 16N) estimates. A
-cell passes by noise alone with probability::
+The table holds the tail of complex noise. On noise alone the bin-0 cell of
+a path run is the sum of the energies of n symbols, each exponential with
+mean μ, so the cell over the mean cell (``noise_sum`` / 16N) follows a Gamma
+distribution with shape n and mean 1. A cell passes with probability::
 
-    Pfa = P(Gamma(n/2, 1) >= n/2 x T)
+    Pfa = P(Gamma(n, 1) >= n x T)
 
-c\ :sub:`n` is the T that gives Pfa = e\ :sup:`-10` = 4.5 x 10\ :sup:`-5` for
-n symbols, divided by 10 and rounded up. That is the false-alarm rate of one
-symbol of complex noise at the reset value 10.0, and for n = 2 the two
-coincide. With ±32 chips (129 offsets of bin 0) a path run takes a noise cell
-about once in 170 runs. Where complex noise dominates, the rate is lower. A
-``path_thresh`` other than the reset value scales every T\ :sub:`p` in
-proportion, which keeps the order of the false-alarm rates but not their
-exact values. At SF 16 and 64 some symbols are seen by two or more dwells,
-and their terms are counted once in n. Counting them again would add the
-same value twice and leave the spread unchanged.
+c\ :sub:`n` is the T that gives Pfa = e\ :sup:`-10` = 4.5 x 10\ :sup:`-5`,
+divided by 10 and rounded up. That is the false-alarm rate of one symbol at
+the reset value 10.0. With ±32 chips (129 offsets of bin 0) a path run takes a
+noise cell about once in 170 runs. A ``path_thresh`` other than the reset
+value scales every T\ :sub:`p` in proportion, which keeps the order of the
+false-alarm rates but not their exact values.
+
+The cells as the engine forms them differ from that model in two ways. The
+requantization of the input and the rounding of the cells narrow the spread
+a little. At SF 16 to 64 a symbol is seen by up to M/(64 s) dwells, and each
+further dwell adds the same noise again, which widens the spread. The script
+``dv/model/path_stats.py`` feeds complex Gaussian noise at the AGC target to
+the fixed-point model of the engine, runs path runs of every setting below,
+and fits a Gamma shape k to the mean and variance of the bin-0 cells over
+the mean cell, over 50 runs of N = 256 and M = 1,024 a setting. The empirical
+rate at the fitted 10\ :sup:`-3` point checks the fit. With a symbol in every
+segment k is above n, so the table's rate is an upper bound. With one symbol
+a dwell k is close to n. At SF 10 the rounding of the small cells of a short
+reference brings it a little below, and a noise cell passes T\ :sub:`p` with
+probability 5.8 x 10\ :sup:`-5`. At SF 1,000 the fit gives 5.1 x
+10\ :sup:`-5`, because the measured mean of bin 0 stood 1 % above that of all
+bins, which is within the error of 50 runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SF
+     - K\ :sub:`p`
+     - n
+     - Symbols summed
+     - k (fitted)
+     - T at e\ :sup:`-10` for k
+     - T\ :sub:`p`
+     - Rate at the fitted 10\ :sup:`-3` point
+   * - 4
+     - 16
+     - 256
+     - 256
+     - 310
+     - 1.238
+     - 1.266
+     - 7.8 x 10\ :sup:`-4`
+   * - 8
+     - 8
+     - 128
+     - 128
+     - 142
+     - 1.362
+     - 1.387
+     - 1.4 x 10\ :sup:`-3`
+   * - 16
+     - 8
+     - 64
+     - 128
+     - 89.6
+     - 1.468
+     - 1.566
+     - 0.9 x 10\ :sup:`-3`
+   * - 32
+     - 8
+     - 32
+     - 128
+     - 48.5
+     - 1.663
+     - 1.848
+     - 1.1 x 10\ :sup:`-3`
+   * - 64
+     - 8
+     - 16
+     - 128
+     - 24.2
+     - 1.999
+     - 2.289
+     - 1.2 x 10\ :sup:`-3`
+   * - 10
+     - 32
+     - 32
+     - 32
+     - 30.8
+     - 1.865
+     - 1.848
+     - 0.9 x 10\ :sup:`-3`
+   * - 100
+     - 16
+     - 16
+     - 16
+     - 16.5
+     - 2.269
+     - 2.289
+     - 1.1 x 10\ :sup:`-3`
+   * - 1,000
+     - 2
+     - 2
+     - 2
+     - 2.0
+     - 6.383
+     - 6.309
+     - 0.9 x 10\ :sup:`-3`
+
+Where the main path's own chips dominate the cells, as at SF 4 and 12 dB,
+a cell is the cross-correlation of few chips of the main path, and these
+terms repeat with the code period and the data, so their spread is wider than
+that of complex noise. In the path runs of ``top_backpressure`` (SF 4, one
+path, 10 dB) with 32 dwells, read with a monitor in a scratch build, the
+strongest such cells stood 1.29 to 1.35 times the mean cell, above T\ :sub:`p`
+of 256 and 512 symbols. The model runs below, with rectangular chips, showed
+no cell further than 1.5 chips from both paths above T\ :sub:`p` at SF 4. A
+cell of that kind that passes gets a finger.
 
 The pulse gives the main path a side lobe 1.5 chips either side, at -15.8 dB
 (0.162 in amplitude) for a raised cosine of roll-off 0.35. Its cell has the
@@ -613,74 +694,74 @@ candidate within 1.75 chips of an assigned finger is refused (Path search).
 The side lobes 2.5 chips away are at -24.9 dB.
 
 At the operating points of the top-level path tests (second path at half
-amplitude) and of ``make target-rake`` (two equal paths), the same model with
-a noncentral chi-square of n degrees of freedom for the path's cell gives
-these detection probabilities for one path run, with all the symbols of the
-run in the noncentral chi-square and the threshold of n in brackets. The model leaves out the
-losses of sampling phase, input quantization and cell rounding, so the
-column with ρ/2 repeats the figure as a margin. The last column is the
-probability that the main path's side lobe at 1.5 chips passes, per side and
-run, which the 1.75-chip rule takes out.
+amplitude) and of ``make target-rake`` (two equal paths), ``path_stats.py``
+with ``--delay`` runs the model on the main path, a second path of amplitude g
+and noise, with rectangular chips, random QPSK data and a code of period
+1,023 as in those tests. The table gives the second path's cell over the mean
+cell, as the mean and the lowest of 40 runs, and the share of the runs in
+which it passed T\ :sub:`p`. The model leaves out the pulse and the sampling
+phase. At SF 4 the cell stands below 1 + ρ = 1.57, because the input clamp
+takes power from the weaker path. In the SF 16 case one run in 40 also passed
+a cell more than 1.5 chips from both paths, which is about the rate the
+threshold allows for 250 cells.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Chip SNR
-     - ρ
-     - n
+     - K\ :sub:`p`
+     - T\ :sub:`p`
+     - Path cell over the mean (lowest)
      - Pd of one run
-     - Pd with ρ/2
-     - Side lobe passes
-   * - SF 4, g = 0.5
+   * - SF 4, g = 0.5, 3 chips
      - 12 dB
-     - 0.57
-     - 512 (128)
-     - 0.51
-     - 0.00
-     - 0.000
-   * - SF 4, g = 0.5 (``top_sf4_rate1_two_paths``)
+     - 16
+     - 1.266
+     - 1.437 (1.314)
+     - 1.00
+   * - SF 4, g = 0.5, 17 chips
+     - 12 dB
+     - 16
+     - 1.266
+     - 1.457 (1.365)
+     - 1.00
+   * - SF 4, g = 0.5, 31 chips
+     - 12 dB
+     - 16
+     - 1.266
+     - 1.421 (1.318)
+     - 1.00
+   * - SF 4, g = 0.5, 3 chips (``top_sf4_rate1_two_paths``)
      - 10 dB
-     - 0.56
-     - 512 (128)
-     - 0.47
-     - 0.00
-     - 0.000
-   * - SF 16, g = 0.5
+     - 16
+     - 1.266
+     - 1.430 (1.300)
+     - 1.00
+   * - SF 16, g = 0.5, 17 chips
      - 6 dB
-     - 2.5
-     - 128
+     - 8
+     - 1.566
+     - 2.936 (2.587)
      - 1.00
-     - 1.00
-     - 0.03
-   * - SF 64, g = 0.5
+   * - SF 64, g = 0.5, 17 chips
      - 0 dB
-     - 7.0
-     - 32
+     - 8
+     - 2.289
+     - 6.177 (3.965)
      - 1.00
-     - 1.00
-     - 0.09
-   * - SF 1,000, g = 0.5
+   * - SF 1,000, g = 0.5, 17 chips
      - -6 dB
-     - 48
      - 2
+     - 6.309
+     - 41.36 (29.65)
      - 1.00
-     - 0.99
-     - 0.12
-   * - SF 16, g = 1 (rake target, Eb/N0 7 dB a path)
+   * - SF 16, g = 1, 3 chips (rake target)
      - -2 dB
-     - 4.2
-     - 128
+     - 8
+     - 1.566
+     - 4.792 (4.269)
      - 1.00
-     - 1.00
-     - 0.001
-
-At SF 4 the measured cell of the second path in ``top_path_sf4_d3``,
-``_d17`` and ``_d31`` stood 1.48 to 1.67 times the mean cell in six runs,
-against 1 + ρ = 1.57 and T\ :sub:`p` = 1.566, so about half the runs find
-it. The figures were
-read from the path results with a monitor in a scratch build, which is not
-part of the project.
 
 A symbol phase command from the symbol timing loop moves ``GEN_ACQ`` along
 with every other generator, so a command that arrives between the copy and
@@ -896,19 +977,20 @@ Limitations
   finger's latest chip to the run. At SF 65,536 the run starts up to 130,000
   samples later, so a chip-rate offset of 100 ppm moves the main path about
   13 offsets from N/2.
-- At SF 4 a path run takes 8,192 samples and starts about 2,000 samples
-  after the hand-off, so a burst that ends sooner gets no second finger
-  (``top_sf4_rate1_two_paths``). A run finds a path at half amplitude and
-  12 dB about every second time (see Symbols of a path run). Runs of one symbol a dwell at an SF other
-  than 4, 8, 16, 32 or 64 below 128 take at least 8,192 samples and find a
-  weak path rarely. At SF 5, 12 dB and half amplitude a run of 32 symbols
-  finds it with a probability of 0.10.
+- A path run starts about 2,000 samples after the hand-off, because the first
+  dwell correlates M chips of the main path from a symbol boundary after the
+  main finger's first chip. At SF 4 the first result then comes about 6,100
+  samples after the hand-off, so a burst whose data ends sooner gets no second
+  finger (``top_sf4_rate1_two_paths``). Runs of one symbol a dwell at an SF
+  other than 4, 8, 16, 32 or 64 below 128 take at least 8,192 samples and find
+  a weak path rarely.
+- The threshold rests on complex noise. Where the main path's own chips
+  dominate the cells, the false-alarm rate is higher. With one symbol
+  (L = 1,024) it is up to 1.6 x 10\ :sup:`-3` per cell, and at SF 4 and 10 dB
+  or more a cell away from every path can pass and get a finger.
 - The refusal of candidates within 1.75 chips of a finger also refuses a
   real path that close. In one run of ``top_path_sf4_d3`` the cell between
   the two paths, 1.5 chips from each, passed T\ :sub:`p`.
-- With one symbol (L = 1,024) the reset ``path_thresh`` of 10.0 assumes
-  complex noise. Where the main path's own chips dominate the cells, the
-  false-alarm rate of such a run is up to 1.6 x 10\ :sup:`-3` per cell.
 - A verify run placed from idle takes the long start, which the preamble
   formulas do not allow for.
 - A symbol phase command given in the cycle before a path run is presented
