@@ -25,9 +25,10 @@ module snf_dwell_span
   // Chips a run correlates
   localparam int RUN_CHIPS = 1024;
 
-  // Threshold of 2^k symbols of complex noise over that of one symbol, at the same false-alarm
-  // rate, 0.16, rounded up
+  // Threshold of 2^k symbols over that of one symbol, 0.16, rounded up. A cell made of the main
+  // path's own chips is a real sum, so 2^k symbols spread as much as 2^(k-1) of complex noise.
   localparam logic [SCALE_W-1:0] SCALE[SCALES] = '{
+      16'd0,
       16'd0,
       16'd41324,
       16'd27635,
@@ -36,8 +37,7 @@ module snf_dwell_span
       16'd12093,
       16'd10259,
       16'd9069,
-      16'd8281,
-      16'd7749
+      16'd8281
   };
 
   logic [REF_W-1:0] chips;
@@ -118,7 +118,8 @@ module snf_dwell_span
       step_r <= step;
       scale_index_r <= scale_index;
       base_r <= i_thresh;
-      product_r <= (scale_index_r == '0) ? {base_r, SCALE_W'(0)} : base_r * SCALE[scale_index_r];
+      product_r     <= (scale_index_r < SCALE_INDEX_W'(2)) ? {base_r, SCALE_W'(0)} :
+          base_r * SCALE[scale_index_r];
       thresh_r <= product_r[THRESH_W+SCALE_W-1:SCALE_W] + THRESH_W'(product_r[SCALE_W-1:0] != '0);
     end
   end

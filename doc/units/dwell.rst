@@ -493,36 +493,33 @@ after they change.
    * - n (symbols)
      - c\ :sub:`n` (x 2\ :sup:`-16`)
      - T\ :sub:`p` at the reset ``path_thresh``
-   * - 1
+   * - 1, 2
      - 65,536
      - 10.000
-   * - 2
+   * - 4
      - 41,324
      - 6.309
-   * - 4
+   * - 8
      - 27,635
      - 4.219
-   * - 8
+   * - 16
      - 19,712
      - 3.008
-   * - 16
+   * - 32
      - 14,993
      - 2.289
-   * - 32
+   * - 64
      - 12,093
      - 1.848
-   * - 64
+   * - 128
      - 10,259
      - 1.566
-   * - 128
+   * - 256
      - 9,069
      - 1.387
-   * - 256
+   * - 512
      - 8,281
      - 1.266
-   * - 512
-     - 7,749
-     - 1.184
 
 With N = 256 and M = 1,024 this gives the runs below. A dwell with one
 symbol in every segment takes 256 samples, and a dwell with one symbol takes
@@ -571,35 +568,35 @@ symbol in every segment takes 256 samples, and a dwell with one symbol takes
 A run at SF 4 takes 4,096 samples, which is 512 symbols of the burst, and a
 run at SF 8 to 64 takes 2,048 samples, which is 128 symbols at SF 16.
 
-The table holds the tail of complex noise. On noise alone the bin-0 cell of
-a path run is the sum of the energies of n symbols, each exponential with
-mean μ, so the cell over the mean cell (``noise_sum`` / 16N) follows a Gamma
-distribution with shape n and mean 1. A cell passes with probability::
+The table is worked out for a cell made mostly of the main path's own chips.
+With one carrier phase and ±1 chips that sum is real, so its energy in one
+symbol is a chi-square of one degree of freedom with mean μ rather than the
+exponential of complex noise. The sum of n symbols, with new chips and noise
+in every symbol, then follows a Gamma distribution with shape n/2 and mean
+n μ, which is what the mean cell (``noise_sum`` / 16N) estimates. A cell
+passes with probability::
 
-    Pfa = P(Gamma(n, 1) >= n x T)
+    Pfa = P(Gamma(n/2, 1) >= n/2 x T)
 
 c\ :sub:`n` is the T that gives Pfa = e\ :sup:`-10` = 4.5 x 10\ :sup:`-5`,
-divided by 10 and rounded up. That is the false-alarm rate of one symbol at
-the reset value 10.0. With ±32 chips (129 offsets of bin 0) a path run takes a
-noise cell about once in 170 runs. A ``path_thresh`` other than the reset
-value scales every T\ :sub:`p` in proportion, which keeps the order of the
-false-alarm rates but not their exact values.
+divided by 10 and rounded up. That is the false-alarm rate of one symbol of
+complex noise at the reset value 10.0, and for n = 2 the two coincide. With
+±32 chips (129 offsets of bin 0) a path run takes a noise cell about once in
+170 runs. A ``path_thresh`` other than the reset value scales every
+T\ :sub:`p` in proportion, which keeps the order of the false-alarm rates but
+not their exact values.
 
-The cells as the engine forms them differ from that model in two ways. The
-requantization of the input and the rounding of the cells narrow the spread
-a little. At SF 16 to 64 a symbol is seen by up to M/(64 s) dwells, and each
-further dwell adds the same noise again, which widens the spread. The script
-``dv/model/path_stats.py`` feeds complex Gaussian noise at the AGC target to
-the fixed-point model of the engine, runs path runs of every setting below,
-and fits a Gamma shape k to the mean and variance of the bin-0 cells over
-the mean cell, over 50 runs of N = 256 and M = 1,024 a setting. The empirical
-rate at the fitted 10\ :sup:`-3` point checks the fit. With a symbol in every
-segment k is above n, so the table's rate is an upper bound. With one symbol
-a dwell k is close to n. At SF 10 the rounding of the small cells of a short
-reference brings it a little below, and a noise cell passes T\ :sub:`p` with
-probability 5.8 x 10\ :sup:`-5`. At SF 1,000 the fit gives 5.1 x
-10\ :sup:`-5`, because the measured mean of bin 0 stood 1 % above that of all
-bins, which is within the error of 50 runs.
+The script ``dv/model/path_stats.py`` measures the cells as the engine forms
+them, with the fixed-point model. Fed complex Gaussian noise at the AGC target,
+requantized as a path run does, the bin-0 cells over the mean cell follow a
+Gamma distribution whose shape k, fitted to their mean and variance over 50
+runs of N = 256 and M = 1,024, is given below. The requantization and the
+rounding of the cells narrow the spread a little, and at SF 16 to 64 the
+symbols that several dwells see widen it. k stays at or above n except for
+one symbol a dwell at SF 10, where it is 30.8 for n = 32. The
+empirical rate at the fitted 10\ :sup:`-3` point checks the fit. On noise
+alone the shape is therefore about twice that of the table, and a noise cell
+passes T\ :sub:`p` with a probability far below e\ :sup:`-10`.
 
 .. list-table::
    :header-rows: 1
@@ -608,7 +605,7 @@ bins, which is within the error of 50 runs.
      - K\ :sub:`p`
      - n
      - Symbols summed
-     - k (fitted)
+     - k on noise
      - T at e\ :sup:`-10` for k
      - T\ :sub:`p`
      - Rate at the fitted 10\ :sup:`-3` point
@@ -618,7 +615,7 @@ bins, which is within the error of 50 runs.
      - 256
      - 310
      - 1.238
-     - 1.266
+     - 1.387
      - 7.8 x 10\ :sup:`-4`
    * - 8
      - 8
@@ -626,7 +623,7 @@ bins, which is within the error of 50 runs.
      - 128
      - 142
      - 1.362
-     - 1.387
+     - 1.566
      - 1.4 x 10\ :sup:`-3`
    * - 16
      - 8
@@ -634,7 +631,7 @@ bins, which is within the error of 50 runs.
      - 128
      - 89.6
      - 1.468
-     - 1.566
+     - 1.848
      - 0.9 x 10\ :sup:`-3`
    * - 32
      - 8
@@ -642,7 +639,7 @@ bins, which is within the error of 50 runs.
      - 128
      - 48.5
      - 1.663
-     - 1.848
+     - 2.289
      - 1.1 x 10\ :sup:`-3`
    * - 64
      - 8
@@ -650,7 +647,7 @@ bins, which is within the error of 50 runs.
      - 128
      - 24.2
      - 1.999
-     - 2.289
+     - 3.008
      - 1.2 x 10\ :sup:`-3`
    * - 10
      - 32
@@ -658,7 +655,7 @@ bins, which is within the error of 50 runs.
      - 32
      - 30.8
      - 1.865
-     - 1.848
+     - 2.289
      - 0.9 x 10\ :sup:`-3`
    * - 100
      - 16
@@ -666,7 +663,7 @@ bins, which is within the error of 50 runs.
      - 16
      - 16.5
      - 2.269
-     - 2.289
+     - 3.008
      - 1.1 x 10\ :sup:`-3`
    * - 1,000
      - 2
@@ -674,18 +671,21 @@ bins, which is within the error of 50 runs.
      - 2
      - 2.0
      - 6.383
-     - 6.309
+     - 10.000
      - 0.9 x 10\ :sup:`-3`
 
-Where the main path's own chips dominate the cells, as at SF 4 and 12 dB,
-a cell is the cross-correlation of few chips of the main path, and these
-terms repeat with the code period and the data, so their spread is wider than
-that of complex noise. In the path runs of ``top_backpressure`` (SF 4, one
-path, 10 dB) with 32 dwells, read with a monitor in a scratch build, the
-strongest such cells stood 1.29 to 1.35 times the mean cell, above T\ :sub:`p`
-of 256 and 512 symbols. The model runs below, with rectangular chips, showed
-no cell further than 1.5 chips from both paths above T\ :sub:`p` at SF 4. A
-cell of that kind that passes gets a finger.
+The real sum is the case that binds. With a main path at 12 dB or more and
+the raised-cosine pulse of the transmitter and the receive filter, the cells of
+whole-chip delays stand above the mean cell, because the half-chip cells hold
+less of the main path's energy and pull the mean down. With one path at 20 dB
+the whole-chip cells averaged 1.22 times the mean cell at SF 4, 1.20 at SF 8
+and 1.16 at SF 16, and at 6 dB 1.11 at SF 4 and 1.07 at SF 16
+(``path_stats.py --one-path --pulse rc``, four runs each). In the path runs of ``top_path_sf4_d3``,
+``_d17``, ``_d31`` and ``top_sf4_rate1_two_paths`` with 16 dwells, read with a
+monitor in a scratch build, cells more than 1.5 chips from both paths reached
+1.24 to 1.36 times the mean cell. The complex-noise table would put
+T\ :sub:`p` at 1.266 for 256 symbols, and those cells got fingers that
+locked.
 
 The pulse gives the main path a side lobe 1.5 chips either side, at -15.8 dB
 (0.162 in amplitude) for a raised cosine of roll-off 0.35. Its cell has the
@@ -694,16 +694,13 @@ candidate within 1.75 chips of an assigned finger is refused (Path search).
 The side lobes 2.5 chips away are at -24.9 dB.
 
 At the operating points of the top-level path tests (second path at half
-amplitude) and of ``make target-rake`` (two equal paths), ``path_stats.py``
-with ``--delay`` runs the model on the main path, a second path of amplitude g
-and noise, with rectangular chips, random QPSK data and a code of period
+amplitude) and of ``make target-rake`` (two equal paths), ``path_stats.py
+--pulse rc`` runs the model on the main path, a second path of amplitude g
+and noise, with the raised-cosine pulse, random QPSK data and a code of period
 1,023 as in those tests. The table gives the second path's cell over the mean
-cell, as the mean and the lowest of 40 runs, and the share of the runs in
-which it passed T\ :sub:`p`. The model leaves out the pulse and the sampling
-phase. At SF 4 the cell stands below 1 + ρ = 1.57, because the input clamp
-takes power from the weaker path. In the SF 16 case one run in 40 also passed
-a cell more than 1.5 chips from both paths, which is about the rate the
-threshold allows for 250 cells.
+cell, as the mean and the lowest of 20 runs, the share of the runs in which it
+passed T\ :sub:`p`, and the highest cell more than 1.5 chips from both paths.
+No such cell passed.
 
 .. list-table::
    :header-rows: 1
@@ -714,54 +711,63 @@ threshold allows for 250 cells.
      - T\ :sub:`p`
      - Path cell over the mean (lowest)
      - Pd of one run
+     - Highest other cell
    * - SF 4, g = 0.5, 3 chips
      - 12 dB
      - 16
-     - 1.266
-     - 1.437 (1.314)
+     - 1.387
+     - 1.603 (1.491)
      - 1.00
+     - 1.327
    * - SF 4, g = 0.5, 17 chips
      - 12 dB
      - 16
-     - 1.266
-     - 1.457 (1.365)
+     - 1.387
+     - 1.637 (1.528)
      - 1.00
+     - 1.339
    * - SF 4, g = 0.5, 31 chips
      - 12 dB
      - 16
-     - 1.266
-     - 1.421 (1.318)
+     - 1.387
+     - 1.595 (1.482)
      - 1.00
+     - 1.357
    * - SF 4, g = 0.5, 3 chips (``top_sf4_rate1_two_paths``)
      - 10 dB
      - 16
-     - 1.266
-     - 1.430 (1.300)
+     - 1.387
+     - 1.589 (1.479)
      - 1.00
+     - 1.322
    * - SF 16, g = 0.5, 17 chips
      - 6 dB
      - 8
-     - 1.566
-     - 2.936 (2.587)
+     - 1.848
+     - 3.247 (2.858)
      - 1.00
+     - 1.523
    * - SF 64, g = 0.5, 17 chips
      - 0 dB
      - 8
-     - 2.289
-     - 6.177 (3.965)
+     - 3.008
+     - 6.417 (5.262)
      - 1.00
+     - 1.903
    * - SF 1,000, g = 0.5, 17 chips
      - -6 dB
      - 2
-     - 6.309
-     - 41.36 (29.65)
+     - 10.000
+     - 43.01 (30.28)
      - 1.00
+     - 6.047
    * - SF 16, g = 1, 3 chips (rake target)
      - -2 dB
      - 8
-     - 1.566
-     - 4.792 (4.269)
+     - 1.848
+     - 5.037 (4.476)
      - 1.00
+     - 1.449
 
 A symbol phase command from the symbol timing loop moves ``GEN_ACQ`` along
 with every other generator, so a command that arrives between the copy and
@@ -984,13 +990,15 @@ Limitations
   finger (``top_sf4_rate1_two_paths``). Runs of one symbol a dwell at an SF
   other than 4, 8, 16, 32 or 64 below 128 take at least 8,192 samples and find
   a weak path rarely.
-- The threshold rests on complex noise. Where the main path's own chips
-  dominate the cells, the false-alarm rate is higher. With one symbol
-  (L = 1,024) it is up to 1.6 x 10\ :sup:`-3` per cell, and at SF 4 and 10 dB
-  or more a cell away from every path can pass and get a finger.
-- The refusal of candidates within 1.75 chips of a finger also refuses a
-  real path that close. In one run of ``top_path_sf4_d3`` the cell between
-  the two paths, 1.5 chips from each, passed T\ :sub:`p`.
+- With one symbol (L = 1,024) the reset ``path_thresh`` of 10.0 assumes
+  complex noise. Where the main path's own chips dominate the cells, the
+  false-alarm rate of such a run is up to 1.6 x 10\ :sup:`-3` per cell.
+- The mean cell understates the whole-chip cells where the main path
+  dominates (see Symbols of a path run). With one path at 20 dB a whole-chip
+  cell reached 1.47 times the mean cell at SF 4 in four model runs, above
+  T\ :sub:`p` = 1.387, so a path run at such a level can give a finger to a
+  cell away from every path. A mean taken over the cells of one sampling
+  phase would remove the bias.
 - A verify run placed from idle takes the long start, which the preamble
   formulas do not allow for.
 - A symbol phase command given in the cycle before a path run is presented

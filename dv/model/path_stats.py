@@ -20,6 +20,8 @@ MAG_SHIFT = 8
 PERIOD = 1023
 CHECK_RATE = 1e-3
 RUN_CHIPS = 1024
+ROLLOFF = 0.35
+PULSE_CHIPS = 8
 
 
 def run_dwells(sf, window, length):
@@ -54,28 +56,48 @@ def distinct_symbols(sf, window, length, dwells):
     return len(set(seen)), len(seen)
 
 
-def signal(rng, code, sf, size, first_phase, paths, snr_db):
+def raised_cosine(t, rolloff=ROLLOFF):
+    t = np.asarray(t, dtype=float)
+    edge = np.isclose(np.abs(2 * rolloff * t), 1.0)
+    safe = np.where(edge, 0.0, t)
+    out = np.sinc(safe) * np.cos(math.pi * rolloff * safe) / (1 - (2 * rolloff * safe) ** 2)
+    return np.where(edge, math.pi / 4 * np.sinc(1 / (2 * rolloff)), out)
+
+
+def signal(rng, code, sf, size, first_phase, paths, snr_db, pulse):
     """Samples of the main path (delay 0) and further (delay in chips, gain) paths in noise,
-    at the AGC target. Chips are rectangular, two samples each, with random QPSK data on
-    every symbol. Sample 2i holds chip i of the main path, whose code phase is first_phase + i."""
+    at the AGC target, with random QPSK data on every symbol. Sample 2i holds chip i of the
+    main path, whose code phase is first_phase + i. Chips are rectangular, two samples each,
+    or shaped by a raised cosine (the transmit and receive root raised cosines together)."""
     noise = 10.0 ** (-snr_db / 10.0)
     chips = size // 2 + 64
     phases = first_phase + np.arange(-64, chips - 64)
     data = np.exp(0.5j * math.pi * rng.integers(0, 4, phases.size // sf + 2))
+    taps = raised_cosine(np.arange(-2 * PULSE_CHIPS, 2 * PULSE_CHIPS + 1) / 2.0)
     total = np.zeros(size, dtype=complex)
     power = noise
     for delay, gain in paths:
-        index = np.arange(size) // 2 - delay + 64
-        chip = 1 - 2 * code[phases[index] % code.size].astype(float)
-        symbol = data[np.floor_divide(phases[index], sf) - np.floor_divide(phases[0], sf)]
-        total += gain * chip * symbol * np.exp(1j * rng.uniform(0, 2 * math.pi)) ** (delay != 0)
+        if pulse == "rc":
+            index = np.arange(chips) - delay
+            chip = 1 - 2 * code[phases[index] % code.size].astype(float)
+            symbol = data[np.floor_divide(phases[index], sf) - np.floor_divide(phases[0], sf)]
+            train = np.zeros(2 * chips, dtype=complex)
+            train[0::2] = chip * symbol
+            shaped = np.convolve(train, taps)[2 * PULSE_CHIPS:]
+            path = shaped[128:128 + size]
+        else:
+            index = np.arange(size) // 2 - delay + 64
+            chip = 1 - 2 * code[phases[index] % code.size].astype(float)
+            symbol = data[np.floor_divide(phases[index], sf) - np.floor_divide(phases[0], sf)]
+            path = chip * symbol
+        total += gain * path * np.exp(1j * rng.uniform(0, 2 * math.pi)) ** (delay != 0)
         power += gain * gain
     total += math.sqrt(noise / 2) * (rng.normal(size=size) + 1j * rng.normal(size=size))
     total *= math.sqrt(AGC_POWER / power)
     return total.real.round().astype(np.int64), total.imag.round().astype(np.int64)
 
 
-def one_run(rng, code, sf, window, segments, dwells, paths=None, snr_db=None):
+def one_run(rng, code, sf, window, segments, dwells, paths=None, snr_db=None, pulse="rect"):
     run = fixed.AcqRun(code, segments, window, MAG_SHIFT, path_mode=True, sf=sf)
     step = fixed.path_anchor_step(sf, window, run.length)
     first = 2 * run.length
@@ -87,7 +109,7 @@ def one_run(rng, code, sf, window, segments, dwells, paths=None, snr_db=None):
     if paths:
         # Put the main path's chip of phase ref + M - 1 on offset N/2 of the first dwell
         main_phase = ref + run.length - 1 - (first + window // 2) // 2
-        re, im = signal(rng, code, sf, size, main_phase, paths, snr_db)
+        re, im = signal(rng, code, sf, size, main_phase, paths, snr_db, pulse)
     else:
         sigma = math.sqrt(AGC_POWER / 2)
         re = rng.normal(0.0, sigma, size).round().astype(np.int64)
@@ -117,16 +139,18 @@ def measure(sf, window, segments, runs, seed, dwells=None):
 
 
 def table_thresh(sf, window, length, dwells, base=10.0):
-    """Threshold of a path run as channel control takes it: base x c_n for the power of two
-    at or below the run's symbol count, from the complex Gamma tail at e^PFA_LOG."""
+    """Threshold of a path run as channel control takes it: base x c_n for the power of two n
+    at or below the run's symbol count, from the tail at e^PFA_LOG of a real sum of n symbols
+    (Gamma of shape n/2), which covers complex noise too."""
     slots = fixed.path_slots(sf, window)
     per_dwell = min(length // fixed.SEGMENT_CHIPS, window // 2 // sf) if slots else 1
     n = 1 << int(math.log2(dwells * per_dwell))
-    scale = math.ceil(stats.gamma.isf(math.exp(PFA_LOG), n, scale=1.0 / n) / 10.0 * 65536)
+    shape = max(n / 2, 1)
+    scale = math.ceil(stats.gamma.isf(math.exp(PFA_LOG), shape, scale=1.0 / shape) / 10.0 * 65536)
     return math.ceil(base * 256 * min(scale, 65536) / 65536) / 256, n
 
 
-def detect(sf, window, segments, runs, seed, dwells, delay, gain, snr_db):
+def detect(sf, window, segments, runs, seed, dwells, delay, gain, snr_db, pulse):
     """Share of runs whose path cell passes, and of runs where a cell 2 chips or more from both
     paths passes, at the table threshold."""
     rng = np.random.default_rng(seed)
@@ -140,15 +164,38 @@ def detect(sf, window, segments, runs, seed, dwells, delay, gain, snr_db):
         far[max(0, where - 3):where + 4] = False
     found = 0
     false = 0
+    stray = 0.0
     cells = []
     for _ in range(runs):
-        ratios = one_run(rng, code, sf, window, segments, dwells, [(0, 1.0), (delay, gain)], snr_db)
+        ratios = one_run(rng, code, sf, window, segments, dwells, [(0, 1.0), (delay, gain)], snr_db,
+                         pulse)
+        stray = max(stray, ratios[far].max())
         cells.append(ratios[centre + 2 * delay])
         found += ratios[centre + 2 * delay] >= thresh
         false += (ratios[far] >= thresh).any()
     cells = np.array(cells)
     return {"sf": sf, "dwells": dwells, "n": n, "thresh": thresh, "pd": found / runs,
-            "false": false / runs, "cell": cells.mean(), "low": cells.min(), "high": cells.max()}
+            "false": false / runs, "cell": cells.mean(), "low": cells.min(), "high": cells.max(),
+            "stray": stray}
+
+
+def whole_chip(sf, window, segments, runs, seed, dwells, snr_db, pulse):
+    """Whole-chip and half-chip cells over the mean cell, 1.5 chips or more from one path."""
+    rng = np.random.default_rng(seed)
+    code = rng.integers(0, 2, PERIOD)
+    dwells = dwells or run_dwells(sf, window, segments * fixed.SEGMENT_CHIPS)
+    offsets = np.arange(window)
+    far = np.abs(offsets - window // 2) > 6
+    whole = []
+    half = []
+    for _ in range(runs):
+        ratios = one_run(rng, code, sf, window, segments, dwells, [(0, 1.0)], snr_db, pulse)
+        whole.append(ratios[far & (offsets % 2 == 0)])
+        half.append(ratios[far & (offsets % 2 == 1)])
+    whole = np.concatenate(whole)
+    half = np.concatenate(half)
+    return {"sf": sf, "dwells": dwells, "whole": whole.mean(), "whole_high": whole.max(),
+            "half": half.mean(), "half_high": half.max()}
 
 
 def main():
@@ -162,17 +209,32 @@ def main():
     parser.add_argument("--delay", type=int, default=0, help="second path's delay in chips")
     parser.add_argument("--gain", type=float, default=0.5)
     parser.add_argument("--snr", type=float, default=12.0, help="chip SNR of the main path in dB")
+    parser.add_argument("--pulse", choices=("rect", "rc"), default="rect")
+    parser.add_argument("--one-path", action="store_true",
+                        help="measure whole-chip and half-chip cells beside a single path")
     args = parser.parse_args()
+
+    if args.one_path:
+        print(f"path runs with one path, chip SNR {args.snr} dB, {args.pulse} pulse: N {args.window}, "
+              f"M {args.segments * 64}, {args.runs} runs")
+        print(f"{'SF':>6} {'K':>3} {'whole':>6} {'high':>6} {'half':>6} {'high':>6}")
+        for sf in args.sf:
+            r = whole_chip(sf, args.window, args.segments, args.runs, args.seed + sf, args.dwells,
+                           args.snr, args.pulse)
+            print(f"{r['sf']:>6} {r['dwells']:>3} {r['whole']:>6.3f} {r['whole_high']:>6.3f} "
+                  f"{r['half']:>6.3f} {r['half_high']:>6.3f}", flush=True)
+        return
 
     if args.delay:
         print(f"path runs with a second path {args.delay} chips behind at gain {args.gain}, "
               f"chip SNR {args.snr} dB: N {args.window}, M {args.segments * 64}, {args.runs} runs")
-        print(f"{'SF':>6} {'K':>3} {'n':>4} {'T':>6} {'Pd':>6} {'false':>6} {'cell':>6} {'low':>6} {'high':>6}")
+        print(f"{'SF':>6} {'K':>3} {'n':>4} {'T':>6} {'Pd':>6} {'false':>6} {'cell':>6} {'low':>6} {'high':>6} {'stray':>6}")
         for sf in args.sf:
             r = detect(sf, args.window, args.segments, args.runs, args.seed + sf, args.dwells,
-                       args.delay, args.gain, args.snr)
+                       args.delay, args.gain, args.snr, args.pulse)
             print(f"{r['sf']:>6} {r['dwells']:>3} {r['n']:>4} {r['thresh']:>6.3f} {r['pd']:>6.2f} "
-                  f"{r['false']:>6.2f} {r['cell']:>6.3f} {r['low']:>6.3f} {r['high']:>6.3f}", flush=True)
+                  f"{r['false']:>6.2f} {r['cell']:>6.3f} {r['low']:>6.3f} {r['high']:>6.3f} "
+                  f"{r['stray']:>6.3f}", flush=True)
         return
 
     print(f"path cells on noise: N {args.window}, M {args.segments * 64}, {args.runs} runs a setting")

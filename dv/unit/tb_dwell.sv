@@ -1846,15 +1846,14 @@ module tb_dwell;
   // taking the power of two at or below
   function automatic longint path_thresh_of(input int symbols);
     longint scale;
-    if (symbols >= 512) scale = 7749;
-    else if (symbols >= 256) scale = 8281;
-    else if (symbols >= 128) scale = 9069;
-    else if (symbols >= 64) scale = 10259;
-    else if (symbols >= 32) scale = 12093;
-    else if (symbols >= 16) scale = 14993;
-    else if (symbols >= 8) scale = 19712;
-    else if (symbols >= 4) scale = 27635;
-    else if (symbols >= 2) scale = 41324;
+    if (symbols >= 512) scale = 8281;
+    else if (symbols >= 256) scale = 9069;
+    else if (symbols >= 128) scale = 10259;
+    else if (symbols >= 64) scale = 12093;
+    else if (symbols >= 32) scale = 14993;
+    else if (symbols >= 16) scale = 19712;
+    else if (symbols >= 8) scale = 27635;
+    else if (symbols >= 4) scale = 41324;
     else return longint'(cfg.path_thresh);
     return (longint'(cfg.path_thresh) * scale + 65535) >> 16;
   endfunction
