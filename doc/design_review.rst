@@ -262,3 +262,21 @@ what the last run of that test showed.
      - None yet.
      - ``symbol_sf4_step_on_start``
      - fails (known issue)
+   * - DR-16
+     - A path run over the preamble at the 256-chip settings (M = 128,
+       N = 64, SF 4) that starts at the hand-off with a ±32-chip dwell ends
+       32 chips into the unique word, and a second dwell lies wholly inside
+       it. From SF 64 on, no hypothesis sees a whole preamble symbol after
+       chip 224, so the first symbol of the unique word has no phase
+       reference.
+     - medium
+     - A path run may correlate the whole preamble reference only inside
+       the pull-in term of the preamble formula, or in a term of its own,
+       and is anchored on symbols otherwise. The formula keeps one preamble
+       symbol as the phase reference of the unique word.
+     - ``top_preamble_256`` swept over the alignment,
+       ``top_sf4_rate1_two_paths``
+     - open. Every path run is anchored on symbols, so none correlates the
+       preamble as a search run does. The formula term and the alignment
+       sweep of ``top_preamble_256`` are not in place, and
+       ``top_sf4_rate1_two_paths`` fails (known issue).
