@@ -769,6 +769,48 @@ No such cell passed.
      - 1.00
      - 1.449
 
+The path-search time is counted from the hand-off to the command that assigns
+a finger from the first path run. The first run starts about 2,070 samples
+after the hand-off, because the main finger reports its first chip 192
+samples after the hand-off and the first dwell ends 2(M - 1) - N/2 samples
+after the symbol boundary that follows that chip. The detection and the
+assignment then take about 200 samples. These times were read from the
+top-level tests with a monitor in a scratch build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Chip SNR
+     - K\ :sub:`p`
+     - First result (samples)
+     - Finger assigned (samples)
+     - Finger assigned (symbols)
+   * - ``top_path_sf4_d17`` (SF 4)
+     - 12 dB
+     - 16
+     - 6,197
+     - 6,395
+     - 799
+   * - ``top_path_sf16_d17`` (SF 16)
+     - 6 dB
+     - 8
+     - 4,149
+     - 4,347
+     - 136
+   * - ``top_path_sf64_d17`` (SF 64)
+     - 0 dB
+     - 8
+     - 4,149
+     - 4,347
+     - 34
+   * - ``top_path_sf1000_d17`` (SF 1,000)
+     - -6 dB
+     - 2
+     - 4,353
+     - 4,551
+     - 2.3
+
 A symbol phase command from the symbol timing loop moves ``GEN_ACQ`` along
 with every other generator, so a command that arrives between the copy and
 the run takes the copy off the boundary. The run is therefore presented only
@@ -985,9 +1027,9 @@ Limitations
   13 offsets from N/2.
 - A path run starts about 2,000 samples after the hand-off, because the first
   dwell correlates M chips of the main path from a symbol boundary after the
-  main finger's first chip. At SF 4 the first result then comes about 6,100
-  samples after the hand-off, so a burst whose data ends sooner gets no second
-  finger (``top_sf4_rate1_two_paths``). Runs of one symbol a dwell at an SF
+  main finger's first chip. At SF 4 a finger is then assigned about 6,400
+  samples after the hand-off, in ``top_sf4_rate1_two_paths`` at data symbol
+  276 of 512. Runs of one symbol a dwell at an SF
   other than 4, 8, 16, 32 or 64 below 128 take at least 8,192 samples and find
   a weak path rarely.
 - With one symbol (L = 1,024) the reset ``path_thresh`` of 10.0 assumes
