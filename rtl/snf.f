@@ -7,6 +7,7 @@ rtl/snf_acq_fft.sv
 rtl/snf_acq_filter.sv
 rtl/snf_acq_peaks.sv
 rtl/snf_acq_ref.sv
+rtl/snf_acq_seq.sv
 rtl/snf_burst.sv
 rtl/snf_burst_log2.sv
 rtl/snf_burst_snr.sv

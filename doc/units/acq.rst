@@ -25,8 +25,11 @@ Spectrum Receiver", section 3.
    * - Module
      - Contents
    * - ``snf_acq``
-     - Input register, evaluation slots, run and dwell sequencer, command
-       queue, code-rate slip, held reference, result register
+     - Input register, evaluation slots, bin mean of path runs, result
+       register
+   * - ``snf_acq_seq``
+     - Run and dwell sequencer, command queue, start index, code-rate slip,
+       held reference, reference operations, requantization shift
    * - ``snf_acq_ref``
      - Shadow and active reference (1,024 chips of weight and mask each),
        reference port requests, symbol anchoring, phase of r[0]

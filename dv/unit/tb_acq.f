@@ -6,6 +6,7 @@ rtl/snf_acq_filter.sv
 rtl/snf_acq_fft.sv
 rtl/snf_acq_accum.sv
 rtl/snf_acq_peaks.sv
+rtl/snf_acq_seq.sv
 rtl/snf_acq.sv
 dv/unit/tb_acq.sv
 dv/formal/snf_acq_accum_props.sv

@@ -263,15 +263,15 @@ module tb_acq;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.dwell_begin) begin
+    if (rst_n && u_dut.u_seq.dwell_begin) begin
       automatic int r = current_run();
       automatic bit new_run;
       // A run begins after a start from idle, after the last dwell of the run before, or at the
       // first dwell boundary after a verify was queued behind a search
       new_run = idle_start || (r >= 0 && run_seen[r] == run_dwells[r]) || (queued && queued_now);
-      check(new_run == (u_dut.dwell_r == '0), $sformatf(
+      check(new_run == (u_dut.u_seq.dwell_r == '0), $sformatf(
             "dwell counter %0d where the bench expects %s",
-            u_dut.dwell_r,
+            u_dut.u_seq.dwell_r,
             new_run ? "a new run" : "the next dwell"
             ));
       if (new_run) begin
@@ -734,7 +734,7 @@ module tb_acq;
     cmd <= command;
     cmd_valid <= 1'b1;
     do @(posedge clk); while (!cmd_ready);
-    check(u_dut.state_r != 3'd0, "queued command taken while idle");
+    check(u_dut.u_seq.state_r != 3'd0, "queued command taken while idle");
     queued = 1'b1;
     queued_now = at_next_dwell;
     queued_how = how;
@@ -898,8 +898,8 @@ module tb_acq;
         write_verify(run_mode.size(), locations, mask);
         // Present the verify as late in the dwell as the test asks
         if (queue_at_offset > 0) begin
-          while (int'(u_dut.offset_r) < queue_at_offset) @(posedge clk);
-          $display("[%0d] verify presented at offset %0d", cycle, u_dut.offset_r);
+          while (int'(u_dut.u_seq.offset_r) < queue_at_offset) @(posedge clk);
+          $display("[%0d] verify presented at offset %0d", cycle, u_dut.u_seq.offset_r);
         end
         enqueue(queued_command, HOW_EXTRA, 1'b1);
         begin
@@ -915,7 +915,8 @@ module tb_acq;
           check_dwells();
           check_result(v, locations, mask);
           check_signal(v, results[v].peak[0], real'(results[k].peak[0].location.offset));
-          check(u_dut.state_r == 3'd0 || u_dut.state_r == 3'd4, "engine still runs after verify");
+          check(u_dut.u_seq.state_r == 3'd0 || u_dut.u_seq.state_r == 3'd4,
+                "engine still runs after verify");
         end
         return;
       end
@@ -956,7 +957,7 @@ module tb_acq;
     end
     check(found >= 0 || amplitude == 0.0, "no round found the signal");
     repeat (40) @(posedge clk);
-    check(u_dut.state_r == 3'd0, "engine not idle after the last queued round");
+    check(u_dut.u_seq.state_r == 3'd0, "engine not idle after the last queued round");
   endtask
 
   // A search, an abort that drops the held reference, and a verify that reloads it at the
