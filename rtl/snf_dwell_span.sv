@@ -22,8 +22,9 @@ module snf_dwell_span
   localparam int CHIPS_W = OFFSET_W + 1;
   localparam int SLOTS_W = 5;
   localparam int SF_LOG_W = 3;
-  // Chips a run correlates
+  // Chips a run correlates, with one symbol a dwell and with one in every segment
   localparam int RUN_CHIPS = 1024;
+  localparam int SLOT_RUN_CHIPS = 2048;
 
   // Threshold of 2^k symbols over that of one symbol, 0.16, rounded up. A cell made of the main
   // path's own chips is a real sum, so 2^k symbols spread as much as 2^(k-1) of complex noise.
@@ -40,6 +41,22 @@ module snf_dwell_span
       16'd8281
   };
 
+  // The same times 9/8, rounded up, for runs with a symbol in every segment. Beside a strong main
+  // path the mean cell sits below the cells of whole-chip delays, because the half-chip cells
+  // hold less of the main path's energy.
+  localparam logic [SCALE_W-1:0] SLOT_SCALE[SCALES] = '{
+      16'd0,
+      16'd0,
+      16'd46490,
+      16'd31090,
+      16'd22176,
+      16'd16868,
+      16'd13605,
+      16'd11542,
+      16'd10203,
+      16'd9317
+  };
+
   logic [REF_W-1:0] chips;
   logic [REF_W-1:0] length;
   logic [SF_LOG_W-1:0] sf_log;
@@ -54,6 +71,8 @@ module snf_dwell_span
   logic [SCALE_INDEX_W-1:0] scale_index;
   logic [STEP_W-1:0] step_r;
   logic [SCALE_INDEX_W-1:0] scale_index_r;
+  logic slots_r;
+  logic [SCALE_W-1:0] scale;
   logic [THRESH_W-1:0] base_r;
   logic [THRESH_W+SCALE_W-1:0] product_r;
   logic [THRESH_W-1:0] thresh_r;
@@ -90,7 +109,8 @@ module snf_dwell_span
     step = '0;
     for (int k = 1; k < SPAN_STEPS; k++) begin
       run_chips = (REF_W + SPAN_STEPS)'(dwell_chips) << (k - 1);
-      if (run_chips < (REF_W + SPAN_STEPS)'(RUN_CHIPS) && STEP_W'(k) <= step_max) begin
+      if (run_chips < (REF_W + SPAN_STEPS)'(slots ? SLOT_RUN_CHIPS : RUN_CHIPS) &&
+          STEP_W'(k) <= step_max) begin
         step = STEP_W'(k);
       end
     end
@@ -107,19 +127,22 @@ module snf_dwell_span
   end
 
   // Scale the one-symbol threshold, then round up
+  assign scale = slots_r ? SLOT_SCALE[scale_index_r] : SCALE[scale_index_r];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_r        <= '0;
       scale_index_r <= '0;
+      slots_r       <= 1'b0;
       base_r        <= '0;
       product_r     <= '0;
       thresh_r      <= '0;
     end else begin
       step_r <= step;
       scale_index_r <= scale_index;
+      slots_r <= slots;
       base_r <= i_thresh;
-      product_r     <= (scale_index_r < SCALE_INDEX_W'(2)) ? {base_r, SCALE_W'(0)} :
-          base_r * SCALE[scale_index_r];
+      product_r <= (scale_index_r < SCALE_INDEX_W'(2)) ? {base_r, SCALE_W'(0)} : base_r * scale;
       thresh_r <= product_r[THRESH_W+SCALE_W-1:SCALE_W] + THRESH_W'(product_r[SCALE_W-1:0] != '0);
     end
   end

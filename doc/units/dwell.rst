@@ -478,14 +478,15 @@ N/2, and then a dwell adds s = min(M/64, N/(2 SF)) symbols that no other
 dwell of the run has seen. For any other SF a dwell adds one symbol of
 L = min(SF, M) chips, and s = 1. A dwell then correlates c = s x SF chips,
 or L chips with one symbol a dwell. K\ :sub:`p` is the smallest power of two
-with K\ :sub:`p` x c >= 1,024 chips, at most 32, and at most 16 for N above
-256, 8 above 512 and 4 above 1,024, so that the dwells of a run take about
-8,192 samples at most. The threshold counts the n = K\ :sub:`p` x s distinct
-symbols of the run.
-T\ :sub:`p` is ``path_thresh`` x c\ :sub:`n`, rounded up to the next 1/256,
-with c\ :sub:`n` from the table below for the largest power of two at or
-below n. Both follow ``sf``, ``acq_segments`` and ``acq_window`` three cycles
-after they change.
+with K\ :sub:`p` x c >= 2,048 chips with a symbol in every segment, and
+>= 1,024 chips with one symbol a dwell, at most 32, and at most 16 for N
+above 256, 8 above 512 and 4 above 1,024, so that the dwells of a run take
+about 8,192 samples at most. The threshold counts the n = K\ :sub:`p` x s
+distinct symbols of the run. T\ :sub:`p` is ``path_thresh`` x c\ :sub:`n`,
+rounded up to the next 1/256, with c\ :sub:`n` from the table below for the
+largest power of two at or below n, and from its last column with a symbol in
+every segment. Both follow ``sf``, ``acq_segments`` and ``acq_window`` three
+cycles after they change.
 
 .. list-table::
    :header-rows: 1
@@ -493,33 +494,53 @@ after they change.
    * - n (symbols)
      - c\ :sub:`n` (x 2\ :sup:`-16`)
      - T\ :sub:`p` at the reset ``path_thresh``
+     - c\ :sub:`n` with a symbol in every segment
+     - T\ :sub:`p` with a symbol in every segment
    * - 1, 2
      - 65,536
      - 10.000
+     - -
+     - -
    * - 4
      - 41,324
      - 6.309
+     - 46,490
+     - 7.098
    * - 8
      - 27,635
      - 4.219
+     - 31,090
+     - 4.746
    * - 16
      - 19,712
      - 3.008
+     - 22,176
+     - 3.387
    * - 32
      - 14,993
      - 2.289
+     - 16,868
+     - 2.574
    * - 64
      - 12,093
      - 1.848
+     - 13,605
+     - 2.078
    * - 128
      - 10,259
      - 1.566
+     - 11,542
+     - 1.762
    * - 256
      - 9,069
      - 1.387
+     - 10,203
+     - 1.559
    * - 512
      - 8,281
      - 1.266
+     - 9,317
+     - 1.422
 
 With N = 256 and M = 1,024 this gives the runs below. A dwell with one
 symbol in every segment takes 256 samples, and a dwell with one symbol takes
@@ -534,12 +555,12 @@ symbol in every segment takes 256 samples, and a dwell with one symbol takes
      - n
    * - 4
      - 16
-     - 16
-     - 256
+     - 32
+     - 512
    * - 8, 16, 32, 64
      - 16, 8, 4, 2
-     - 8
-     - 128, 64, 32, 16
+     - 16
+     - 256, 128, 64, 32
    * - Any other SF below 64
      - 1
      - 32
@@ -565,8 +586,8 @@ symbol in every segment takes 256 samples, and a dwell with one symbol takes
      - 1
      - 1
 
-A run at SF 4 takes 4,096 samples, which is 512 symbols of the burst, and a
-run at SF 8 to 64 takes 2,048 samples, which is 128 symbols at SF 16.
+A run at SF 4 takes 8,192 samples, which is 1,024 symbols of the burst, and a
+run at SF 8 to 64 takes 4,096 samples, which is 256 symbols at SF 16.
 
 The table is worked out for a cell made mostly of the main path's own chips.
 With one carrier phase and ±1 chips that sum is real, so its energy in one
@@ -590,7 +611,7 @@ The script ``dv/model/path_stats.py`` measures the cells as the engine forms
 them, with the fixed-point model. Fed complex Gaussian noise at the AGC target,
 requantized as a path run does, the bin-0 cells over the mean cell follow a
 Gamma distribution whose shape k, fitted to their mean and variance over 50
-runs of N = 256 and M = 1,024, is given below. The requantization and the
+runs of N = 256 and M = 1,024 (100 at SF 4 and 8), is given below. The requantization and the
 rounding of the cells narrow the spread a little, and at SF 16 to 64 the
 symbols that several dwells see widen it. k stays at or above n except for
 one symbol a dwell at SF 10, where it is 30.8 for n = 32. The
@@ -610,45 +631,45 @@ passes T\ :sub:`p` with a probability far below e\ :sup:`-10`.
      - T\ :sub:`p`
      - Rate at the fitted 10\ :sup:`-3` point
    * - 4
-     - 16
-     - 256
-     - 256
-     - 310
-     - 1.238
-     - 1.387
-     - 7.8 x 10\ :sup:`-4`
-   * - 8
-     - 8
-     - 128
-     - 128
-     - 142
-     - 1.362
-     - 1.566
-     - 1.4 x 10\ :sup:`-3`
-   * - 16
-     - 8
-     - 64
-     - 128
-     - 89.6
-     - 1.468
-     - 1.848
-     - 0.9 x 10\ :sup:`-3`
-   * - 32
-     - 8
      - 32
-     - 128
-     - 48.5
-     - 1.663
-     - 2.289
+     - 512
+     - 512
+     - 617
+     - 1.165
+     - 1.422
+     - 1.3 x 10\ :sup:`-3`
+   * - 8
+     - 16
+     - 256
+     - 256
+     - 282
+     - 1.250
+     - 1.559
      - 1.1 x 10\ :sup:`-3`
-   * - 64
-     - 8
+   * - 16
      - 16
      - 128
-     - 24.2
-     - 1.999
-     - 3.008
-     - 1.2 x 10\ :sup:`-3`
+     - 256
+     - 154
+     - 1.347
+     - 1.762
+     - 0.7 x 10\ :sup:`-3`
+   * - 32
+     - 16
+     - 64
+     - 256
+     - 78.5
+     - 1.504
+     - 2.078
+     - 0.9 x 10\ :sup:`-3`
+   * - 64
+     - 16
+     - 32
+     - 256
+     - 38.6
+     - 1.756
+     - 2.574
+     - 1.0 x 10\ :sup:`-3`
    * - 10
      - 32
      - 32
@@ -674,18 +695,23 @@ passes T\ :sub:`p` with a probability far below e\ :sup:`-10`.
      - 10.000
      - 0.9 x 10\ :sup:`-3`
 
-The real sum is the case that binds. With a main path at 12 dB or more and
+The real sum is the case that binds. Beside a strong main path and with
 the raised-cosine pulse of the transmitter and the receive filter, the cells of
 whole-chip delays stand above the mean cell, because the half-chip cells hold
 less of the main path's energy and pull the mean down. With one path at 20 dB
 the whole-chip cells averaged 1.22 times the mean cell at SF 4, 1.20 at SF 8
 and 1.16 at SF 16, and at 6 dB 1.11 at SF 4 and 1.07 at SF 16
-(``path_stats.py --one-path --pulse rc``, four runs each). In the path runs of ``top_path_sf4_d3``,
-``_d17``, ``_d31`` and ``top_sf4_rate1_two_paths`` with 16 dwells, read with a
-monitor in a scratch build, cells more than 1.5 chips from both paths reached
-1.24 to 1.36 times the mean cell. The complex-noise table would put
-T\ :sub:`p` at 1.266 for 256 symbols, and those cells got fingers that
-locked.
+(``path_stats.py --one-path --pulse rc``, four runs each). The last column of the c\ :sub:`n` table
+allows for this bias with a factor of 9/8. Runs with a symbol in every
+segment correlate 2,048 chips, so that at SF 4 the narrower spread of 512
+symbols leaves room for the factor. With 16 dwells and no factor (T\ :sub:`p`
+= 1.387), read with a monitor in a scratch build, cells more than 1.5 chips
+from every path reached 1.44 times the mean cell in ``top_backpressure`` (SF
+4, one path, 10 dB) and got a second finger, while the second path of
+``top_path_sf4_d3``, ``_d17`` and ``_d31`` stood 1.43 to 1.65 times the mean
+cell. With 32 dwells the path's cells in those tests stood 1.48 to 1.67 times
+the mean cell and the strongest other cells of ``top_backpressure`` 1.29 to
+1.35 (from an earlier monitor), against T\ :sub:`p` = 1.422.
 
 The pulse gives the main path a side lobe 1.5 chips either side, at -15.8 dB
 (0.162 in amplitude) for a raised cosine of roll-off 0.35. Its cell has the
@@ -698,7 +724,7 @@ amplitude) and of ``make target-rake`` (two equal paths), ``path_stats.py
 --pulse rc`` runs the model on the main path, a second path of amplitude g
 and noise, with the raised-cosine pulse, random QPSK data and a code of period
 1,023 as in those tests. The table gives the second path's cell over the mean
-cell, as the mean and the lowest of 20 runs, the share of the runs in which it
+cell, as the mean and the lowest of 12 runs, the share of the runs in which it
 passed T\ :sub:`p`, and the highest cell more than 1.5 chips from both paths.
 No such cell passed.
 
@@ -714,68 +740,71 @@ No such cell passed.
      - Highest other cell
    * - SF 4, g = 0.5, 3 chips
      - 12 dB
-     - 16
-     - 1.387
-     - 1.603 (1.491)
+     - 32
+     - 1.422
+     - 1.617 (1.491)
      - 1.00
-     - 1.327
+     - 1.272
    * - SF 4, g = 0.5, 17 chips
      - 12 dB
-     - 16
-     - 1.387
-     - 1.637 (1.528)
+     - 32
+     - 1.422
+     - 1.620 (1.555)
      - 1.00
-     - 1.339
+     - 1.269
    * - SF 4, g = 0.5, 31 chips
      - 12 dB
-     - 16
-     - 1.387
-     - 1.595 (1.482)
+     - 32
+     - 1.422
+     - 1.634 (1.549)
      - 1.00
-     - 1.357
+     - 1.269
    * - SF 4, g = 0.5, 3 chips (``top_sf4_rate1_two_paths``)
      - 10 dB
-     - 16
-     - 1.387
-     - 1.589 (1.479)
+     - 32
+     - 1.422
+     - 1.606 (1.479)
      - 1.00
-     - 1.322
+     - 1.267
    * - SF 16, g = 0.5, 17 chips
      - 6 dB
-     - 8
-     - 1.848
-     - 3.247 (2.858)
+     - 16
+     - 1.762
+     - 3.316 (3.172)
      - 1.00
-     - 1.523
+     - 1.473
    * - SF 64, g = 0.5, 17 chips
      - 0 dB
-     - 8
-     - 3.008
-     - 6.417 (5.262)
+     - 16
+     - 2.574
+     - 6.746 (5.290)
      - 1.00
-     - 1.903
+     - 1.496
    * - SF 1,000, g = 0.5, 17 chips
      - -6 dB
      - 2
      - 10.000
-     - 43.01 (30.28)
+     - 42.65 (30.28)
      - 1.00
      - 6.047
    * - SF 16, g = 1, 3 chips (rake target)
      - -2 dB
-     - 8
-     - 1.848
-     - 5.037 (4.476)
+     - 16
+     - 1.762
+     - 5.083 (4.383)
      - 1.00
-     - 1.449
+     - 1.457
 
 The path-search time is counted from the hand-off to the command that assigns
 a finger from the first path run. The first run starts about 2,070 samples
 after the hand-off, because the main finger reports its first chip 192
 samples after the hand-off and the first dwell ends 2(M - 1) - N/2 samples
-after the symbol boundary that follows that chip. The detection and the
-assignment then take about 200 samples. These times were read from the
-top-level tests with a monitor in a scratch build.
+after the symbol boundary that follows that chip. Its result comes K\ :sub:`p`
+dwells and 28 samples later, and the detection and the assignment take about
+200 samples more. In the top-level tests below, read with a monitor in a
+scratch build, the first run started 2,073 samples after the hand-off. The
+SF 1,000 times were read there too, and the others follow from that start
+and the dwells of the table, because the monitor ran with 16 and 8 dwells.
 
 .. list-table::
    :header-rows: 1
@@ -788,22 +817,22 @@ top-level tests with a monitor in a scratch build.
      - Finger assigned (symbols)
    * - ``top_path_sf4_d17`` (SF 4)
      - 12 dB
+     - 32
+     - 10,293
+     - 10,491
+     - 1,311
+   * - ``top_path_sf16_d17`` (SF 16)
+     - 6 dB
      - 16
      - 6,197
      - 6,395
-     - 799
-   * - ``top_path_sf16_d17`` (SF 16)
-     - 6 dB
-     - 8
-     - 4,149
-     - 4,347
-     - 136
+     - 200
    * - ``top_path_sf64_d17`` (SF 64)
      - 0 dB
-     - 8
-     - 4,149
-     - 4,347
-     - 34
+     - 16
+     - 6,197
+     - 6,395
+     - 50
    * - ``top_path_sf1000_d17`` (SF 1,000)
      - -6 dB
      - 2
@@ -1025,22 +1054,22 @@ Limitations
   finger's latest chip to the run. At SF 65,536 the run starts up to 130,000
   samples later, so a chip-rate offset of 100 ppm moves the main path about
   13 offsets from N/2.
-- A path run starts about 2,000 samples after the hand-off, because the first
+- A path run starts about 2,070 samples after the hand-off, because the first
   dwell correlates M chips of the main path from a symbol boundary after the
-  main finger's first chip. At SF 4 a finger is then assigned about 6,400
-  samples after the hand-off, in ``top_sf4_rate1_two_paths`` at data symbol
-  276 of 512. Runs of one symbol a dwell at an SF
+  main finger's first chip. At SF 4 a finger is then assigned about 10,500
+  samples after the hand-off, which in ``top_sf4_rate1_two_paths`` lies after
+  the end of the data. Runs of one symbol a dwell at an SF
   other than 4, 8, 16, 32 or 64 below 128 take at least 8,192 samples and find
   a weak path rarely.
 - With one symbol (L = 1,024) the reset ``path_thresh`` of 10.0 assumes
   complex noise. Where the main path's own chips dominate the cells, the
   false-alarm rate of such a run is up to 1.6 x 10\ :sup:`-3` per cell.
 - The mean cell understates the whole-chip cells where the main path
-  dominates (see Symbols of a path run). With one path at 20 dB a whole-chip
-  cell reached 1.47 times the mean cell at SF 4 in four model runs, above
-  T\ :sub:`p` = 1.387, so a path run at such a level can give a finger to a
-  cell away from every path. A mean taken over the cells of one sampling
-  phase would remove the bias.
+  dominates, and the factor of 9/8 covers the bias measured up to about
+  12 dB. With one path at 20 dB the bias reached 1.22 at SF 4 in four model
+  runs, so a path run at such a level can give a finger to a cell away from
+  every path. A mean taken over the cells of one sampling phase would remove
+  the bias, and the factor with it.
 - A verify run placed from idle takes the long start, which the preamble
   formulas do not allow for.
 - A symbol phase command given in the cycle before a path run is presented

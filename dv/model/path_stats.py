@@ -20,6 +20,9 @@ MAG_SHIFT = 8
 PERIOD = 1023
 CHECK_RATE = 1e-3
 RUN_CHIPS = 1024
+SLOT_RUN_CHIPS = 2048
+# Whole-chip bias of the mean cell that runs with a symbol in every segment allow for
+SLOT_BIAS = 9 / 8
 ROLLOFF = 0.35
 PULSE_CHIPS = 8
 
@@ -30,14 +33,16 @@ def run_dwells(sf, window, length):
     if slots:
         per_dwell = min(length // fixed.SEGMENT_CHIPS, window // 2 // sf)
         chips = per_dwell * sf
+        need = SLOT_RUN_CHIPS
     else:
         chips = min(sf, length)
+        need = RUN_CHIPS
     most = 32
     for limit, cap in ((256, 16), (512, 8), (1024, 4)):
         if window > limit:
             most = cap
     dwells = 1
-    while dwells * chips < RUN_CHIPS and dwells < most:
+    while dwells * chips < need and dwells < most:
         dwells *= 2
     return dwells
 
@@ -141,13 +146,17 @@ def measure(sf, window, segments, runs, seed, dwells=None):
 def table_thresh(sf, window, length, dwells, base=10.0):
     """Threshold of a path run as channel control takes it: base x c_n for the power of two n
     at or below the run's symbol count, from the tail at e^PFA_LOG of a real sum of n symbols
-    (Gamma of shape n/2), which covers complex noise too."""
+    (Gamma of shape n/2), times SLOT_BIAS with a symbol in every segment."""
     slots = fixed.path_slots(sf, window)
     per_dwell = min(length // fixed.SEGMENT_CHIPS, window // 2 // sf) if slots else 1
     n = 1 << int(math.log2(dwells * per_dwell))
-    shape = max(n / 2, 1)
+    if n <= 2:
+        return base, n
+    shape = n / 2
     scale = math.ceil(stats.gamma.isf(math.exp(PFA_LOG), shape, scale=1.0 / shape) / 10.0 * 65536)
-    return math.ceil(base * 256 * min(scale, 65536) / 65536) / 256, n
+    if slots:
+        scale = math.ceil(scale * SLOT_BIAS)
+    return math.ceil(base * 256 * scale / 65536) / 256, n
 
 
 def detect(sf, window, segments, runs, seed, dwells, delay, gain, snr_db, pulse):

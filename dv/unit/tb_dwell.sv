@@ -1823,8 +1823,8 @@ module tb_dwell;
     return 1;
   endfunction
 
-  // Dwells of a path run: the fewest powers of two that correlate at least 1,024 chips, at most
-  // 32 and at most 8,192 samples of dwells
+  // Dwells of a path run: the fewest powers of two that correlate at least 1,024 chips (2,048
+  // with a symbol in every segment), at most 32 and at most 8,192 samples of dwells
   function automatic int path_symbols();
     longint length = longint'(cfg.sf) < longint'(span_of(
         cfg
@@ -1836,24 +1836,27 @@ module tb_dwell;
     if ((cfg.sf == 4 || cfg.sf == 8 || cfg.sf == 16 || cfg.sf == 32 || cfg.sf == 64) &&
         (int'(cfg.acq_window) / 2) % int'(cfg.sf) == 0) begin
       length = longint'(cfg.sf) * longint'(dwell_symbols());
+      want   = 2048;
     end
     while (symbols < 32 && length * symbols < want && 2 * symbols * longint'(cfg.acq_window) <= 8192)
     symbols *= 2;
     return symbols;
   endfunction
 
-  // Path threshold for that many distinct symbols, from the table of the channel control guide,
+  // Path threshold for that many distinct symbols, from the tables of the channel control guide,
   // taking the power of two at or below
   function automatic longint path_thresh_of(input int symbols);
     longint scale;
-    if (symbols >= 512) scale = 8281;
-    else if (symbols >= 256) scale = 9069;
-    else if (symbols >= 128) scale = 10259;
-    else if (symbols >= 64) scale = 12093;
-    else if (symbols >= 32) scale = 14993;
-    else if (symbols >= 16) scale = 19712;
-    else if (symbols >= 8) scale = 27635;
-    else if (symbols >= 4) scale = 41324;
+    bit slots = (cfg.sf == 4 || cfg.sf == 8 || cfg.sf == 16 || cfg.sf == 32 || cfg.sf == 64) &&
+        (int'(cfg.acq_window) / 2) % int'(cfg.sf) == 0;
+    if (symbols >= 512) scale = slots ? 9317 : 8281;
+    else if (symbols >= 256) scale = slots ? 10203 : 9069;
+    else if (symbols >= 128) scale = slots ? 11542 : 10259;
+    else if (symbols >= 64) scale = slots ? 13605 : 12093;
+    else if (symbols >= 32) scale = slots ? 16868 : 14993;
+    else if (symbols >= 16) scale = slots ? 22176 : 19712;
+    else if (symbols >= 8) scale = slots ? 31090 : 27635;
+    else if (symbols >= 4) scale = slots ? 46490 : 41324;
     else return longint'(cfg.path_thresh);
     return (longint'(cfg.path_thresh) * scale + 65535) >> 16;
   endfunction
