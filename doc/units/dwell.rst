@@ -1060,7 +1060,8 @@ Limitations
   samples after the hand-off, which in ``top_sf4_rate1_two_paths`` lies after
   the end of the data. Runs of one symbol a dwell at an SF
   other than 4, 8, 16, 32 or 64 below 128 take at least 8,192 samples and find
-  a weak path rarely.
+  a weak path rarely. At SF 5, 12 dB and half amplitude a run of 32 symbols
+  finds it with a probability of 0.10.
 - With one symbol (L = 1,024) the reset ``path_thresh`` of 10.0 assumes
   complex noise. Where the main path's own chips dominate the cells, the
   false-alarm rate of such a run is up to 1.6 x 10\ :sup:`-3` per cell.
