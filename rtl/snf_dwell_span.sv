@@ -26,7 +26,8 @@ module snf_dwell_span
   localparam int RUN_CHIPS = 1024;
   localparam int SLOT_RUN_CHIPS = 2048;
 
-  // Threshold of 2^k distinct symbols over that of one symbol, 0.16, rounded up, from 4 symbols on
+  // Threshold of 2^k symbols over that of one symbol, 0.16, rounded up. A cell made of the main
+  // path's own chips is a real sum, so 2^k symbols spread as much as 2^(k-1) of complex noise.
   localparam logic [SCALE_W-1:0] SCALE[SCALES] = '{
       16'd0,
       16'd0,
@@ -38,6 +39,22 @@ module snf_dwell_span
       16'd10259,
       16'd9069,
       16'd8281
+  };
+
+  // The same times 9/8, rounded up, for runs with a symbol in every segment. Beside a strong main
+  // path the mean cell sits below the cells of whole-chip delays, because the half-chip cells
+  // hold less of the main path's energy.
+  localparam logic [SCALE_W-1:0] SLOT_SCALE[SCALES] = '{
+      16'd0,
+      16'd0,
+      16'd46490,
+      16'd31090,
+      16'd22176,
+      16'd16868,
+      16'd13605,
+      16'd11542,
+      16'd10203,
+      16'd9317
   };
 
   logic [REF_W-1:0] chips;
@@ -52,9 +69,10 @@ module snf_dwell_span
   logic [STEP_W-1:0] step_max;
   logic [SCALE_INDEX_W-1:0] symbols_log;
   logic [SCALE_INDEX_W-1:0] scale_index;
-  logic [SCALE_INDEX_W-1:0] discount;
   logic [STEP_W-1:0] step_r;
   logic [SCALE_INDEX_W-1:0] scale_index_r;
+  logic slots_r;
+  logic [SCALE_W-1:0] scale;
   logic [THRESH_W-1:0] base_r;
   logic [THRESH_W+SCALE_W-1:0] product_r;
   logic [THRESH_W-1:0] thresh_r;
@@ -98,36 +116,33 @@ module snf_dwell_span
     end
   end
 
-  // Take the threshold of the distinct symbols, 2^step times the symbols of a dwell, rounded down
-  // to a power of two. Symbols of 4 and 8 chips count a quarter and a half, because the noise
-  // cells of runs at SF 4 spread about as much as those of 150 independent symbols of the 512.
+  // Take the threshold of the distinct symbols, 2^step times the symbols of a dwell
   always_comb begin
     symbols_log = '0;
     for (int k = 1; k < SLOTS_W; k++) begin
       if (per_dwell >= SLOTS_W'(1 << k)) symbols_log = SCALE_INDEX_W'(k);
     end
     scale_index = SCALE_INDEX_W'(step) + symbols_log;
-    discount = '0;
-    if (per_dwell > SLOTS_W'(1) && sf_log == SF_LOG_W'(2)) discount = SCALE_INDEX_W'(2);
-    if (per_dwell > SLOTS_W'(1) && sf_log == SF_LOG_W'(3)) discount = SCALE_INDEX_W'(1);
-    scale_index = (scale_index > discount) ? scale_index - discount : '0;
     if (scale_index > SCALE_INDEX_W'(SCALES - 1)) scale_index = SCALE_INDEX_W'(SCALES - 1);
   end
 
   // Scale the one-symbol threshold, then round up
+  assign scale = slots_r ? SLOT_SCALE[scale_index_r] : SCALE[scale_index_r];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_r        <= '0;
       scale_index_r <= '0;
+      slots_r       <= 1'b0;
       base_r        <= '0;
       product_r     <= '0;
       thresh_r      <= '0;
     end else begin
       step_r <= step;
       scale_index_r <= scale_index;
+      slots_r <= slots;
       base_r <= i_thresh;
-      product_r     <= (scale_index_r < SCALE_INDEX_W'(2)) ? {base_r, SCALE_W'(0)} :
-          base_r * SCALE[scale_index_r];
+      product_r <= (scale_index_r < SCALE_INDEX_W'(2)) ? {base_r, SCALE_W'(0)} : base_r * scale;
       thresh_r <= product_r[THRESH_W+SCALE_W-1:SCALE_W] + THRESH_W'(product_r[SCALE_W-1:0] != '0);
     end
   end

@@ -527,17 +527,12 @@ or L chips with one symbol a dwell. K\ :sub:`p` is the smallest power of two
 with K\ :sub:`p` x c >= 2,048 chips with a symbol in every segment, and
 >= 1,024 chips with one symbol a dwell, at most 32, and at most 16 for N
 above 256, 8 above 512 and 4 above 1,024, so that the dwells of a run take
-about 8,192 samples at most. The run adds K\ :sub:`p` x s symbols, and the
-threshold counts n of them: all, except with a symbol in every segment and s
-above 1 at SF 4, where n is a quarter, and at SF 8, where it is half. In the
-path runs of ``top_backpressure`` (SF 4, one path, 10 dB), read with a
-monitor in a scratch build, the strongest noise cells stood 1.29 to 1.35
-times the mean cell, which is the spread of about 150 independent symbols
-rather than 512, and the same offsets came up in run after run. With all 512 counted, those runs gave the noise cells fingers.
-T\ :sub:`p` is ``path_thresh`` x c\ :sub:`n`, rounded up to the next 1/256,
-with c\ :sub:`n` from the table below for the largest power of two at or
-below n. Both follow ``sf``, ``acq_segments`` and ``acq_window`` three cycles
-after they change.
+about 8,192 samples at most. The threshold counts the n = K\ :sub:`p` x s
+distinct symbols of the run. T\ :sub:`p` is ``path_thresh`` x c\ :sub:`n`,
+rounded up to the next 1/256, with c\ :sub:`n` from the table below for the
+largest power of two at or below n, and from its last column with a symbol in
+every segment. Both follow ``sf``, ``acq_segments`` and ``acq_window`` three
+cycles after they change.
 
 .. list-table::
    :header-rows: 1
@@ -545,33 +540,53 @@ after they change.
    * - n (symbols)
      - c\ :sub:`n` (x 2\ :sup:`-16`)
      - T\ :sub:`p` at the reset ``path_thresh``
+     - c\ :sub:`n` with a symbol in every segment
+     - T\ :sub:`p` with a symbol in every segment
    * - 1, 2
      - 65,536
      - 10.000
+     - -
+     - -
    * - 4
      - 41,324
      - 6.309
+     - 46,490
+     - 7.098
    * - 8
      - 27,635
      - 4.219
+     - 31,090
+     - 4.746
    * - 16
      - 19,712
      - 3.008
+     - 22,176
+     - 3.387
    * - 32
      - 14,993
      - 2.289
+     - 16,868
+     - 2.574
    * - 64
      - 12,093
      - 1.848
+     - 13,605
+     - 2.078
    * - 128
      - 10,259
      - 1.566
+     - 11,542
+     - 1.762
    * - 256
      - 9,069
      - 1.387
+     - 10,203
+     - 1.559
    * - 512
      - 8,281
      - 1.266
+     - 9,317
+     - 1.422
 
 With N = 256 and M = 1,024 this gives the runs below. A dwell with one
 symbol in every segment takes 256 samples, and a dwell with one symbol takes
@@ -583,74 +598,166 @@ symbol in every segment takes 256 samples, and a dwell with one symbol takes
    * - SF
      - s
      - K\ :sub:`p`
-     - Symbols
      - n
    * - 4
      - 16
      - 32
      - 512
-     - 128
    * - 8, 16, 32, 64
      - 16, 8, 4, 2
      - 16
      - 256, 128, 64, 32
-     - 128, 128, 64, 32
    * - Any other SF below 64
      - 1
-     - 32
      - 32
      - 32
    * - Any other SF from 64 to 127
      - 1
      - 16
      - 16
-     - 16
    * - 128 to 255
      - 1
-     - 8
      - 8
      - 8
    * - 256 to 511
      - 1
      - 4
      - 4
-     - 4
    * - 512 to 1,023
      - 1
-     - 2
      - 2
      - 2
    * - 1,024 and above
      - 1
      - 1
      - 1
-     - 1
 
-A run at SF 4 takes 8,192 samples, which is 1,024 symbols of the burst,
-against 2,000 data symbols in the SF 4 path tests and 512 in
-``top_sf4_rate1_two_paths``. A run at SF 8 to 64 takes 4,096 samples, which is
-128 symbols at SF 16, against 500 data symbols in the SF 16 path tests.
+A run at SF 4 takes 8,192 samples, which is 1,024 symbols of the burst, and a
+run at SF 8 to 64 takes 4,096 samples, which is 256 symbols at SF 16.
 
-The table is worked out for the worst case, a cell made mostly of the main
-path's own chips. With one carrier phase and ±1 chips, that sum is real, so
-its energy in one symbol is a chi-square of one degree of freedom with mean μ
-rather than the exponential of complex noise. The sum of n symbols, with new
-chips and noise in every symbol, is then Gamma distributed with shape n/2
-and mean n μ, which is what the mean cell (``noise_sum`` / 16N) estimates. A
-cell passes by noise alone with probability::
+The table is worked out for a cell made mostly of the main path's own chips.
+With one carrier phase and ±1 chips that sum is real, so its energy in one
+symbol is a chi-square of one degree of freedom with mean μ rather than the
+exponential of complex noise. The sum of n symbols, with new chips and noise
+in every symbol, then follows a Gamma distribution with shape n/2 and mean
+n μ, which is what the mean cell (``noise_sum`` / 16N) estimates. A cell
+passes with probability::
 
     Pfa = P(Gamma(n/2, 1) >= n/2 x T)
 
-c\ :sub:`n` is the T that gives Pfa = e\ :sup:`-10` = 4.5 x 10\ :sup:`-5` for
-n symbols, divided by 10 and rounded up. That is the false-alarm rate of one
-symbol of complex noise at the reset value 10.0, and for n = 2 the two
-coincide. With ±32 chips (129 offsets of bin 0) a path run takes a noise cell
-about once in 170 runs. Where complex noise dominates, the rate is lower. A
-``path_thresh`` other than the reset value scales every T\ :sub:`p` in
-proportion, which keeps the order of the false-alarm rates but not their
-exact values. At SF 16 and 64 some symbols are seen by two or more dwells,
-and their terms are counted once in n. Counting them again would add the
-same value twice and leave the spread unchanged.
+c\ :sub:`n` is the T that gives Pfa = e\ :sup:`-10` = 4.5 x 10\ :sup:`-5`,
+divided by 10 and rounded up. That is the false-alarm rate of one symbol of
+complex noise at the reset value 10.0, and for n = 2 the two coincide. With
+±32 chips (129 offsets of bin 0) a path run takes a noise cell about once in
+170 runs. A ``path_thresh`` other than the reset value scales every
+T\ :sub:`p` in proportion, which keeps the order of the false-alarm rates but
+not their exact values.
+
+The script ``dv/model/path_stats.py`` measures the cells as the engine forms
+them, with the fixed-point model. Fed complex Gaussian noise at the AGC target,
+requantized as a path run does, the bin-0 cells over the mean cell follow a
+Gamma distribution whose shape k, fitted to their mean and variance over 50
+runs of N = 256 and M = 1,024 (100 at SF 4 and 8), is given below. The requantization and the
+rounding of the cells narrow the spread a little, and at SF 16 to 64 the
+symbols that several dwells see widen it. k stays at or above n except for
+one symbol a dwell at SF 10, where it is 30.8 for n = 32. The
+empirical rate at the fitted 10\ :sup:`-3` point checks the fit. On noise
+alone the shape is therefore about twice that of the table, and a noise cell
+passes T\ :sub:`p` with a probability far below e\ :sup:`-10`.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SF
+     - K\ :sub:`p`
+     - n
+     - Symbols summed
+     - k on noise
+     - T at e\ :sup:`-10` for k
+     - T\ :sub:`p`
+     - Rate at the fitted 10\ :sup:`-3` point
+   * - 4
+     - 32
+     - 512
+     - 512
+     - 617
+     - 1.165
+     - 1.422
+     - 1.3 x 10\ :sup:`-3`
+   * - 8
+     - 16
+     - 256
+     - 256
+     - 282
+     - 1.250
+     - 1.559
+     - 1.1 x 10\ :sup:`-3`
+   * - 16
+     - 16
+     - 128
+     - 256
+     - 154
+     - 1.347
+     - 1.762
+     - 0.7 x 10\ :sup:`-3`
+   * - 32
+     - 16
+     - 64
+     - 256
+     - 78.5
+     - 1.504
+     - 2.078
+     - 0.9 x 10\ :sup:`-3`
+   * - 64
+     - 16
+     - 32
+     - 256
+     - 38.6
+     - 1.756
+     - 2.574
+     - 1.0 x 10\ :sup:`-3`
+   * - 10
+     - 32
+     - 32
+     - 32
+     - 30.8
+     - 1.865
+     - 2.289
+     - 0.9 x 10\ :sup:`-3`
+   * - 100
+     - 16
+     - 16
+     - 16
+     - 16.5
+     - 2.269
+     - 3.008
+     - 1.1 x 10\ :sup:`-3`
+   * - 1,000
+     - 2
+     - 2
+     - 2
+     - 2.0
+     - 6.383
+     - 10.000
+     - 0.9 x 10\ :sup:`-3`
+
+The real sum is the case that binds. Beside a strong main path and with
+the raised-cosine pulse of the transmitter and the receive filter, the cells of
+whole-chip delays stand above the mean cell, because the half-chip cells hold
+less of the main path's energy and pull the mean down. With one path at 20 dB
+the whole-chip cells averaged 1.22 times the mean cell at SF 4, 1.20 at SF 8
+and 1.16 at SF 16, and at 6 dB 1.11 at SF 4 and 1.07 at SF 16
+(``path_stats.py --one-path --pulse rc``, four runs each). The last column of the c\ :sub:`n` table
+allows for this bias with a factor of 9/8. Runs with a symbol in every
+segment correlate 2,048 chips, so that at SF 4 the narrower spread of 512
+symbols leaves room for the factor. With 16 dwells and no factor (T\ :sub:`p`
+= 1.387), read with a monitor in a scratch build, cells more than 1.5 chips
+from every path reached 1.44 times the mean cell in ``top_backpressure`` (SF
+4, one path, 10 dB) and got a second finger, while the second path of
+``top_path_sf4_d3``, ``_d17`` and ``_d31`` stood 1.43 to 1.65 times the mean
+cell. With 32 dwells the path's cells in those tests stood 1.48 to 1.67 times
+the mean cell and the strongest other cells of ``top_backpressure`` 1.29 to
+1.35 (from an earlier monitor), against T\ :sub:`p` = 1.422.
 
 The pulse gives the main path a side lobe 1.5 chips either side, at -15.8 dB
 (0.162 in amplitude) for a raised cosine of roll-off 0.35. Its cell has the
@@ -659,74 +766,125 @@ candidate within 1.75 chips of an assigned finger is refused (Path search).
 The side lobes 2.5 chips away are at -24.9 dB.
 
 At the operating points of the top-level path tests (second path at half
-amplitude) and of ``make target-rake`` (two equal paths), the same model with
-a noncentral chi-square of n degrees of freedom for the path's cell gives
-these detection probabilities for one path run, with all the symbols of the
-run in the noncentral chi-square and the threshold of n in brackets. The model leaves out the
-losses of sampling phase, input quantization and cell rounding, so the
-column with ρ/2 repeats the figure as a margin. The last column is the
-probability that the main path's side lobe at 1.5 chips passes, per side and
-run, which the 1.75-chip rule takes out.
+amplitude) and of ``make target-rake`` (two equal paths), ``path_stats.py
+--pulse rc`` runs the model on the main path, a second path of amplitude g
+and noise, with the raised-cosine pulse, random QPSK data and a code of period
+1,023 as in those tests. The table gives the second path's cell over the mean
+cell, as the mean and the lowest of 12 runs, the share of the runs in which it
+passed T\ :sub:`p`, and the highest cell more than 1.5 chips from both paths.
+No such cell passed.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Chip SNR
-     - ρ
-     - n
+     - K\ :sub:`p`
+     - T\ :sub:`p`
+     - Path cell over the mean (lowest)
      - Pd of one run
-     - Pd with ρ/2
-     - Side lobe passes
-   * - SF 4, g = 0.5
+     - Highest other cell
+   * - SF 4, g = 0.5, 3 chips
      - 12 dB
-     - 0.57
-     - 512 (128)
-     - 0.51
-     - 0.00
-     - 0.000
-   * - SF 4, g = 0.5 (``top_sf4_rate1_two_paths``)
-     - 10 dB
-     - 0.56
-     - 512 (128)
-     - 0.47
-     - 0.00
-     - 0.000
-   * - SF 16, g = 0.5
-     - 6 dB
-     - 2.5
-     - 128
-     - 1.00
-     - 1.00
-     - 0.03
-   * - SF 64, g = 0.5
-     - 0 dB
-     - 7.0
      - 32
+     - 1.422
+     - 1.617 (1.491)
      - 1.00
+     - 1.272
+   * - SF 4, g = 0.5, 17 chips
+     - 12 dB
+     - 32
+     - 1.422
+     - 1.620 (1.555)
      - 1.00
-     - 0.09
-   * - SF 1,000, g = 0.5
+     - 1.269
+   * - SF 4, g = 0.5, 31 chips
+     - 12 dB
+     - 32
+     - 1.422
+     - 1.634 (1.549)
+     - 1.00
+     - 1.269
+   * - SF 4, g = 0.5, 3 chips (``top_sf4_rate1_two_paths``)
+     - 10 dB
+     - 32
+     - 1.422
+     - 1.606 (1.479)
+     - 1.00
+     - 1.267
+   * - SF 16, g = 0.5, 17 chips
+     - 6 dB
+     - 16
+     - 1.762
+     - 3.316 (3.172)
+     - 1.00
+     - 1.473
+   * - SF 64, g = 0.5, 17 chips
+     - 0 dB
+     - 16
+     - 2.574
+     - 6.746 (5.290)
+     - 1.00
+     - 1.496
+   * - SF 1,000, g = 0.5, 17 chips
      - -6 dB
-     - 48
      - 2
+     - 10.000
+     - 42.65 (30.28)
      - 1.00
-     - 0.99
-     - 0.12
-   * - SF 16, g = 1 (rake target, Eb/N0 7 dB a path)
+     - 6.047
+   * - SF 16, g = 1, 3 chips (rake target)
      - -2 dB
-     - 4.2
-     - 128
+     - 16
+     - 1.762
+     - 5.083 (4.383)
      - 1.00
-     - 1.00
-     - 0.001
+     - 1.457
 
-At SF 4 the measured cell of the second path in ``top_path_sf4_d3``,
-``_d17`` and ``_d31`` stood 1.48 to 1.67 times the mean cell in six runs,
-against 1 + ρ = 1.57 and T\ :sub:`p` = 1.566, so about half the runs find
-it. The figures were
-read from the path results with a monitor in a scratch build, which is not
-part of the project.
+The path-search time is counted from the hand-off to the command that assigns
+a finger from the first path run. The first run starts about 2,070 samples
+after the hand-off, because the main finger reports its first chip 192
+samples after the hand-off and the first dwell ends 2(M - 1) - N/2 samples
+after the symbol boundary that follows that chip. Its result comes K\ :sub:`p`
+dwells and 28 samples later, and the detection and the assignment take about
+200 samples more. In the top-level tests below, read with a monitor in a
+scratch build, the first run started 2,073 samples after the hand-off. The
+SF 1,000 times were read there too, and the others follow from that start
+and the dwells of the table, because the monitor ran with 16 and 8 dwells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Chip SNR
+     - K\ :sub:`p`
+     - First result (samples)
+     - Finger assigned (samples)
+     - Finger assigned (symbols)
+   * - ``top_path_sf4_d17`` (SF 4)
+     - 12 dB
+     - 32
+     - 10,293
+     - 10,491
+     - 1,311
+   * - ``top_path_sf16_d17`` (SF 16)
+     - 6 dB
+     - 16
+     - 6,197
+     - 6,395
+     - 200
+   * - ``top_path_sf64_d17`` (SF 64)
+     - 0 dB
+     - 16
+     - 6,197
+     - 6,395
+     - 50
+   * - ``top_path_sf1000_d17`` (SF 1,000)
+     - -6 dB
+     - 2
+     - 4,353
+     - 4,551
+     - 2.3
 
 A symbol phase command from the symbol timing loop moves ``GEN_ACQ`` along
 with every other generator, so a command that arrives between the copy and
@@ -953,19 +1111,23 @@ Limitations
   finger's latest chip to the run. At SF 65,536 the run starts up to 130,000
   samples later, so a chip-rate offset of 100 ppm moves the main path about
   13 offsets from N/2.
-- At SF 4 a path run takes 8,192 samples and starts about 2,000 samples
-  after the hand-off, so a burst that ends sooner gets no second finger
-  (``top_sf4_rate1_two_paths``). A run finds a path at half amplitude and
-  12 dB about every second time (see Symbols of a path run). Runs of one symbol a dwell at an SF other
-  than 4, 8, 16, 32 or 64 below 128 take at least 8,192 samples and find a
-  weak path rarely. At SF 5, 12 dB and half amplitude a run of 32 symbols
+- A path run starts about 2,070 samples after the hand-off, because the first
+  dwell correlates M chips of the main path from a symbol boundary after the
+  main finger's first chip. At SF 4 a finger is then assigned about 10,500
+  samples after the hand-off, which in ``top_sf4_rate1_two_paths`` lies after
+  the end of the data. Runs of one symbol a dwell at an SF
+  other than 4, 8, 16, 32 or 64 below 128 take at least 8,192 samples and find
+  a weak path rarely. At SF 5, 12 dB and half amplitude a run of 32 symbols
   finds it with a probability of 0.10.
-- The refusal of candidates within 1.75 chips of a finger also refuses a
-  real path that close. In one run of ``top_path_sf4_d3`` the cell between
-  the two paths, 1.5 chips from each, passed T\ :sub:`p`.
 - With one symbol (L = 1,024) the reset ``path_thresh`` of 10.0 assumes
   complex noise. Where the main path's own chips dominate the cells, the
   false-alarm rate of such a run is up to 1.6 x 10\ :sup:`-3` per cell.
+- The mean cell understates the whole-chip cells where the main path
+  dominates, and the factor of 9/8 covers the bias measured up to about
+  12 dB. With one path at 20 dB the bias reached 1.22 at SF 4 in four model
+  runs, so a path run at such a level can give a finger to a cell away from
+  every path. A mean taken over the cells of one sampling phase would remove
+  the bias, and the factor with it.
 - A verify run placed from idle takes the long start, which the preamble
   formulas do not allow for.
 - In triggered mode the search stops while a candidate is verified, so a burst

@@ -1900,29 +1900,27 @@ module tb_dwell;
     return symbols;
   endfunction
 
-  // Path threshold for that many distinct symbols, from the table of the channel control guide,
+  // Path threshold for that many distinct symbols, from the tables of the channel control guide,
   // taking the power of two at or below
   function automatic longint path_thresh_of(input int symbols);
     longint scale;
-    if (symbols >= 512) scale = 8281;
-    else if (symbols >= 256) scale = 9069;
-    else if (symbols >= 128) scale = 10259;
-    else if (symbols >= 64) scale = 12093;
-    else if (symbols >= 32) scale = 14993;
-    else if (symbols >= 16) scale = 19712;
-    else if (symbols >= 8) scale = 27635;
-    else if (symbols >= 4) scale = 41324;
+    bit slots = (cfg.sf == 4 || cfg.sf == 8 || cfg.sf == 16 || cfg.sf == 32 || cfg.sf == 64) &&
+        (int'(cfg.acq_window) / 2) % int'(cfg.sf) == 0;
+    if (symbols >= 512) scale = slots ? 9317 : 8281;
+    else if (symbols >= 256) scale = slots ? 10203 : 9069;
+    else if (symbols >= 128) scale = slots ? 11542 : 10259;
+    else if (symbols >= 64) scale = slots ? 13605 : 12093;
+    else if (symbols >= 32) scale = slots ? 16868 : 14993;
+    else if (symbols >= 16) scale = slots ? 22176 : 19712;
+    else if (symbols >= 8) scale = slots ? 31090 : 27635;
+    else if (symbols >= 4) scale = slots ? 46490 : 41324;
     else return longint'(cfg.path_thresh);
     return (longint'(cfg.path_thresh) * scale + 65535) >> 16;
   endfunction
 
-  // Distinct symbols of a path run as the threshold counts them, a quarter at SF 4 and a half at
-  // SF 8 with a symbol in every segment
+  // Distinct symbols of a path run
   function automatic int run_symbols();
-    int symbols = path_symbols() * dwell_symbols();
-    if (dwell_symbols() > 1 && cfg.sf == 4) return symbols / 4;
-    if (dwell_symbols() > 1 && cfg.sf == 8) return symbols / 2;
-    return symbols;
+    return path_symbols() * dwell_symbols();
   endfunction
 
   // A path run plan with no path in it
