@@ -143,6 +143,20 @@ In the first cycle after ``i_rst_n`` rises the block accepts an APB access
 phase and a sample. A sample in that cycle is sample 0. There is only one reset
 domain.
 
+A reset does not stop the burst on the air. When it falls inside a burst, the
+rest of that burst still arrives after you enable the channel again, and its
+data symbols carry the same spreading code, so the search can hand off on them.
+Each such hand-off opens a burst that holds the channel for up to
+``UW.TIMEOUT`` symbols and normally ends with a unique-word miss, and a long
+rest can take one hand-off after another. When the unique word happens to match
+in the rest or in the noise after it, the block delivers a burst that was never
+sent. A burst that follows is received as specified only if it starts no
+earlier than the minimum preamble length (see Preamble length) plus
+``UW.TIMEOUT`` symbols and the guard time between bursts after the last chip of
+the cut burst. An earlier burst can be missed. The same holds when
+``CTRL.ENABLE`` is cleared and set again inside a burst. A reset between bursts
+costs only the time you take to configure and enable the channel again.
+
 APB4 slave
 ----------
 

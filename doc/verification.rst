@@ -304,7 +304,16 @@ interface specification, and the mix leans toward the common cases.
        length at data symbol 0 of a burst (35% of multi-burst seeds). A reset
        inside or after a burst (40% of seeds at one sample per cycle), not
        together with a stall. ``CTRL.ENABLE`` cleared and set again halfway
-       through a burst's data (20%). A decoy burst whose unique word is
+       through a burst's data (20%). The burst after a reset starts 8,192
+       chips later to leave time to configure the channel, and the burst after
+       an abort 2,048 chips later. After a reset inside a burst and after an
+       abort it also starts later by the minimum preamble length and
+       ``UW.TIMEOUT`` symbols, the cost that the interface specification gives
+       for cutting a burst. A reset or an abort inside a burst is drawn only
+       where the risk that the hand-offs on the rest of the burst match the
+       unique word, at one per two ``UW.TIMEOUT`` symbols of its data plus
+       one, stays below 10\ :sup:`-4`. Otherwise the reset falls after the
+       burst and the abort is left out. A decoy burst whose unique word is
        inverted, with one data symbol (30% of the seeds whose unique word
        cannot be matched in the decoy or the noise after it).
 
@@ -343,6 +352,14 @@ few symbols. Beyond the scoreboard's rules the random test checks that:
 - every burst is delivered complete unless an event may cut it (the abort,
   the reset, or the stall and the FIFO drain after it), with missed bursts and
   unique-word misses within the allowance, and no decoy is delivered;
+- the unique-word misses are at most the missed bursts and false hand-offs
+  allowed, plus one for a decoy and, for a burst cut by a reset or an abort,
+  one more for every two ``UW.TIMEOUT`` symbols of its data, plus one, for
+  the hand-offs on the rest of it;
+- no burst is still open at the end, unlike in the directed tests. When one
+  is open after the last sample, the test sends noise, 8,192 samples at a
+  time, until it closes or for at most ``UW.TIMEOUT`` + 64 symbols plus the
+  longer data length;
 - a burst around a stall that has no report of its own is covered by a
   lost-burst summary, or else counts as missed;
 - ``DROPPED_WORDS`` is not 0 exactly when a report carries truncation code 1;
@@ -352,6 +369,9 @@ few symbols. Beyond the scoreboard's rules the random test checks that:
 - a reset holds every output at its reset value, an ``ID`` read and a sample
   in the first cycle after it complete, ``CTRL`` and ``HANDOFFS`` are cleared
   and the sample count restarts.
+
+The test prints how many bursts and unique-word misses it excused under each
+of these rules, in lines beginning with ``random:``.
 
 The lock threshold follows the operating point, as you must set it for a low
 chip SNR. The AGC holds the total power ahead of the chip filter at its
@@ -386,9 +406,14 @@ The draw depends on the code of ``tb_random``, so a change there draws new
 configurations for the same seeds, and the list must be checked again.
 
 To narrow a failing seed down, rerun it with ``+trace=1``, which prints every
-change of ``STATUS.STATE`` with its sample and every report's status, and with
-``+whole_symbols=1``, which moves the lead chips of the preamble into one more
-whole symbol and keeps the rest of the draw.
+change of ``STATUS.STATE`` with its sample and every report's status.
+``+trace=2`` adds the carrier word ``FREQ`` and its distance from the channel's
+offset in bins, and ``+trace=3`` adds every finger assignment, release and
+change of lock. Rerun it also with ``+whole_symbols=1``, which moves the lead
+chips of the preamble into one more whole symbol and keeps the rest of the
+draw. ``+noise_seed=N`` keeps the configuration, the burst plan and the data
+bits, and draws the noise and the sink's ready pattern from N, so you can tell
+a fault of the configuration from one of a single noise draw.
 
 Running the tests
 -----------------

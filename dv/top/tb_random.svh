@@ -683,6 +683,11 @@ class tb_random;
       if (abort_burst == update_burst || abort_burst == reset_burst) abort_burst = -1;
     end
 
+    // Cut a burst only where the hand-offs on its rest cannot match the unique word
+    if (reset_burst >= 0 && reset_in_data && cut_match_risk(reset_burst) >= UW_RISK)
+      reset_in_data = 0;
+    if (abort_burst >= 0 && cut_match_risk(abort_burst) >= UW_RISK) abort_burst = -1;
+
     // Invert the unique word of a decoy burst, which then ends without a match
     if (bursts >= 2 && longint'(settings.uw_timeout) * settings.sf < 20000 && decoy_risk() < UW_RISK
         && chance(
@@ -711,15 +716,20 @@ class tb_random;
     end
   endfunction
 
+  // Matches of the unique word in random symbols over one timeout, on any of the 16 hypotheses
+  function real noise_match_risk();
+    int  n = settings.uw_bits();
+    real close = 0.0;
+    for (int i = 0; i <= settings.uw_max_err; i++)
+    close += $exp(log_factorial(n) - log_factorial(i) - log_factorial(n - i));
+    return 16.0 * settings.uw_timeout * close / $pow(2.0, n);
+  endfunction
+
   // Matches of the true word inside a decoy's inverted word or the noise after it
   function real decoy_risk();
     int  n = settings.uw_bits();
     int  e = settings.uw_max_err;
-    real close = 0.0;
-    real risk;
-    for (int i = 0; i <= e; i++)
-    close += $exp(log_factorial(n) - log_factorial(i) - log_factorial(n - i));
-    risk = 16.0 * settings.uw_timeout * close / $pow(2.0, n);
+    real risk = noise_match_risk();
     for (int k = 0; k <= n; k += settings.bits_per_symbol()) begin
       int d = 0;
       for (int t = 0; t < n; t++)
@@ -728,6 +738,22 @@ class tb_random;
       risk += 16.0 * binomial_tail(d, d - e, bit_error_rate);
     end
     return risk;
+  endfunction
+
+  // Chips after a burst cut by a reset or abort before the next burst may start, because a
+  // hand-off on the rest of the cut burst, which carries the same code, holds the channel for up
+  // to a unique-word timeout
+  function int cut_cost_chips();
+    return settings.formula_chips() + settings.uw_timeout * settings.sf;
+  endfunction
+
+  // Hand-offs the rest of a burst cut halfway through its data can take, one per timeout
+  function int cut_handoffs(int burst);
+    return 1 + data_of(burst) / (2 * settings.uw_timeout);
+  endfunction
+
+  function real cut_match_risk(int burst);
+    return cut_handoffs(burst) * noise_match_risk();
   endfunction
 
   function int data_of(int burst);

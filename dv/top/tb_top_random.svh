@@ -3,12 +3,13 @@
 tb_random draw;
 tb_coverage coverage;
 bit polling = 0;
-bit trace = 0;
+int trace = 0;
 bit may_truncate[tb_random::MAX_BURSTS];
 bit stalled_burst[tb_random::MAX_BURSTS];
 int reports_sampled = 0;
 int overflow_reports = 0;
 int first_scored = 0;
+int noise_seed = 0;
 
 // Draw the seed's configuration before the plant is built
 function automatic void draw_random();
@@ -21,6 +22,7 @@ function automatic void draw_random();
 endfunction
 
 localparam int LOCK_THRESH_RESET = 'h0030;
+localparam int REACQ_TIMEOUT_RESET = 64;
 
 // Lock threshold for the drawn operating point, half the main path's share of the AGC target
 function automatic void program_lock();
@@ -61,13 +63,20 @@ function automatic void plan_random();
 
     // Leave room after a reset for the new configuration, after an abort and after a decoy's timeout
     if (b > 0 && b - 1 == draw.reset_burst) gap += 8192;
-    if (b > 0 && b - 1 == draw.abort_burst) gap += 2048;
+    if (b > 0 && b - 1 == draw.reset_burst && draw.reset_in_data) gap += draw.cut_cost_chips();
+    if (b > 0 && b - 1 == draw.abort_burst) gap += 2048 + draw.cut_cost_chips();
     if (b > 0 && b - 1 == draw.decoy_burst) gap += settings.uw_timeout * settings.sf;
     if (b == draw.decoy_burst) settings.uw_pattern = ~pattern;
     channel.add(transmitter.make(b, draw.data_of(b)), gap);
     settings.uw_pattern = pattern;
   end
   channel.total_samples += 4096 + 2 * settings.sf;
+
+  // Draw the noise and the sink's pattern afresh for the same plan and data
+  if ($value$plusargs("noise_seed=%d", noise_seed)) begin
+    void'($urandom(noise_seed));
+    $display("random: noise and sink drawn from seed %0d", noise_seed);
+  end
 endfunction
 
 // Sample of the channel at which data symbol 0 of a burst starts on the main path
@@ -88,12 +97,30 @@ endtask
 task automatic poll_state();
   logic [31:0] value;
   int previous = -1;
+  int polls = 0;
   while (polling) begin
     registers.read_stat(REG_STATUS, value);
     if (trace && previous != int'(value[2:0]))
       tb_log::note(
           $sformatf(
           "state %0d at sample %0d, STATUS 0x%04h", value[2:0], front_end.next_index, value[15:0]));
+
+    // Follow the carrier word in bins off the channel at +trace=2
+    if (trace > 1 && (previous != int'(value[2:0]) || polls % 64 == 0)) begin
+      logic [31:0] word;
+      registers.read_stat(REG_FREQ, word);
+      tb_log::note($sformatf(
+                   "FREQ %0d, %.3f bins off the channel, state %0d",
+                   $signed(
+                       word
+                   ),
+                   ($signed(
+                       word
+                   ) - channel.cycles_per_sample * 4294967296.0) / 2097152.0,
+                   value[2:0]
+                   ));
+    end
+    polls++;
     coverage.sample_state(previous, int'(value[2:0]));
     previous = int'(value[2:0]);
     wait_cycles(4);
@@ -312,7 +339,25 @@ endfunction
 // Run the samples out and wait for the last reports
 task automatic drain_random();
   longint sent;
+  logic [31:0] value;
+  longint longest = 2 * longint'(settings.sf) * longint'(
+      settings.uw_timeout + (draw.data_first > draw.data_later ? draw.data_first : draw.data_later)
+      + REACQ_TIMEOUT_RESET);
+  longint added = 0;
   while (!front_end.done) wait_cycles(256);
+
+  // Send noise until a burst still open has had time to close by its own timeouts
+  registers.read_stat(REG_STATUS, value);
+  while (value[STATUS_IN_BURST] && added < longest) begin
+    channel.total_samples += 8192;
+    watchdog_limit += longint'(8192 / settings.rate) + 1;
+    added += 8192;
+    front_end.done = 0;
+    while (!front_end.done) wait_cycles(256);
+    registers.read_stat(REG_STATUS, value);
+  end
+  if (added > 0)
+    tb_log::note($sformatf("random: %0d samples of noise added for a burst open", added));
   tb_log::note($sformatf("all %0d samples sent, draining", front_end.next_index));
   sent = cycle;
   while (!random_accounted() && cycle - sent < settings.drain_cycles) wait_cycles(64);
@@ -362,6 +407,15 @@ task automatic random_checks(bit open);
   logic [31:0] value;
   int missed = 0;
   int unseen_in_stall = 0;
+  int unseen_cut = 0;
+  int remainder = 0;
+  int decoy = (draw.decoy_burst >= first_scored) ? 1 : 0;
+  int uw_allowed;
+
+  // Allow a unique-word miss for every hand-off the rest of a cut burst can take after the reset
+  if (draw.reset_burst >= 0 && draw.reset_in_data) remainder += draw.cut_handoffs(draw.reset_burst);
+  if (draw.abort_burst >= first_scored) remainder += draw.cut_handoffs(draw.abort_burst);
+  uw_allowed = decoy + remainder + draw.allowed_misses + draw.allowed_false_alarms;
   for (int b = 0; b < draw.bursts; b++) begin
     tb_burst item = channel.bursts[b];
     if (b == draw.decoy_burst) begin
@@ -372,6 +426,7 @@ task automatic random_checks(bit open);
     end
     if (item.matched == 0) begin
       unseen_in_stall += stalled_burst[b];
+      unseen_cut += may_truncate[b] && !stalled_burst[b];
       if (!may_truncate[b]) begin
         missed++;
         tb_log::note($sformatf("burst %0d missed", b));
@@ -393,10 +448,24 @@ task automatic random_checks(bit open);
   end
   tb_log::check(missed <= draw.allowed_misses, $sformatf(
                 "%0d bursts missed, the model's Pd explains %0d", missed, draw.allowed_misses));
-  tb_log::check(
-      scoreboard.uw_misses <= (draw.decoy_burst >= first_scored) + draw.allowed_misses
-                + draw.allowed_false_alarms,
-      $sformatf("%0d unique-word misses", scoreboard.uw_misses));
+  tb_log::check(scoreboard.uw_misses <= uw_allowed, $sformatf(
+                "%0d unique-word misses, %0d allowed", scoreboard.uw_misses, uw_allowed));
+
+  // Print every excuse the test took
+  tb_log::note($sformatf(
+               "random: excused %0d bursts cut by a reset or abort, %0d around the stall with %0d lost summarized",
+               unseen_cut,
+               unseen_in_stall,
+               scoreboard.lost
+               ));
+  tb_log::note($sformatf(
+               "random: %0d unique-word misses, allowed %0d for the decoy, %0d for the rest of a cut burst, %0d missed bursts and %0d false hand-offs",
+               scoreboard.uw_misses,
+               decoy,
+               remainder,
+               draw.allowed_misses,
+               draw.allowed_false_alarms
+               ));
 
   // Check that dropped words go with a report of truncation code 1
   registers.read_stat(REG_STAT_DROPPED_WORDS, value);
@@ -441,7 +510,32 @@ task automatic run_random();
   wait_cycles(16);
   watch_pending_reports();
   read_open(open);
+  tb_log::check(!open, "a burst is still open after its timeouts");
   scoreboard.final_checks(first_scored, channel.bursts.size() - 1, open);
   check_statistics(open);
   random_checks(open);
 endtask
+
+// Print finger assignments, releases and lock changes at +trace=3
+logic [snf_pkg::NUM_FINGERS-1:0] traced_lock = '0;
+always @(posedge clk) begin
+  if (trace > 2 && rst_n) begin
+    if (dut.finger_cmd.assign_valid || dut.finger_cmd.release_valid)
+      $display(
+          "[%0t] finger %0d %s at sample %0d, start index %0d",
+          $time,
+          dut.finger_cmd.finger,
+          dut.finger_cmd.assign_valid ? "assigned" : "released",
+          front_end.next_index,
+          dut.finger_cmd.start_index
+      );
+    for (int f = 0; f < snf_pkg::NUM_FINGERS; f++)
+    if (dut.finger_status[f].locked != traced_lock[f]) begin
+      $display("[%0t] finger %0d %s at sample %0d, code phase %0d, fine %0d (finger 0 at %0d, %0d)",
+               $time, f, dut.finger_status[f].locked ? "locked" : "unlocked", front_end.next_index,
+               dut.finger_status[f].code_phase, dut.finger_status[f].fine,
+               dut.finger_status[0].code_phase, dut.finger_status[0].fine);
+      traced_lock[f] = dut.finger_status[f].locked;
+    end
+  end
+end
