@@ -398,7 +398,9 @@ fading, so truncation code 2 is reached only when a decoy burst or a missed
 path runs into the reacquisition timeout.
 
 ``make test`` runs the seeds 1 to 20 as ``top_random_s1`` to
-``top_random_s20``. ``make regress`` runs seeds 1 to 200 with 3 jobs through
+``top_random_s20``, and a few more seeds that each stand for a traced cause of
+a failure (``top_random_s45``, ``s53``, ``s80``, ``s81``, ``s107``, ``s148`` and
+``s163``). ``make regress`` runs seeds 1 to 200 with 3 jobs through
 ``dv/top/regress.py``, which builds ``tb_top`` into ``build/regress/``
 (``SEEDS`` and ``J`` change the count and the jobs). A failing seed stays in,
 listed in ``dv/known_failing.list`` with its reason until its fault is fixed.
