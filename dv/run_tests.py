@@ -7,7 +7,7 @@ Verilator into build/sim/<bench>/, runs the tests in parallel and closes with
 'N passed, M failed'. Tests named in dv/known_failing.list ('name | reason')
 still run; their failures do not count in M.
 
-    python3 dv/run_tests.py [-k SUBSTRING ...] [--list] [-j N]
+    python3 dv/run_tests.py [-k SUBSTRING ...] [--list] [-j N] [--save-times]
 
 Run from anywhere; everything runs with the repository root as cwd.
 """
@@ -16,6 +16,9 @@ from __future__ import annotations
 
 import argparse
 import concurrent.futures as cf
+import hashlib
+import heapq
+import json
 import os
 import re
 import shlex
@@ -32,10 +35,15 @@ ROOT = Path(__file__).resolve().parent.parent
 DV = ROOT / "dv"
 TESTS_LIST = DV / "tests.list"
 KNOWN_FAILING_LIST = DV / "known_failing.list"
+TIMES_LIST = DV / "test_times.tsv"
 # SNF_BUILD moves the build and work folders, so two runs can share a tree
 BUILD_DIR = Path(os.environ.get("SNF_BUILD", ROOT / "build")).resolve()
 SIM_DIR = BUILD_DIR / "sim"
 TEST_DIR = BUILD_DIR / "tests"
+
+# One compiler cache for every build of the tree (tests, coverage, mutants),
+# so a C++ file that Verilator writes again unchanged is not compiled again
+CCACHE_DIR = ROOT / "build" / "ccache"
 
 TEST_TIMEOUT_S = 300  # per step of a test: pre, simulation, post
 BUILD_TIMEOUT_S = 1800
@@ -50,9 +58,19 @@ VERILATOR_FLAGS = [
     # a USERERROR warning to Verilator; -Wno-fatal would let the build go on.
     "-Werror-USERERROR",
 ]
-# SNF_VERILATOR_EXTRA adds flags to every build (make coverage: --coverage-line
-# and friends); each simulation then writes its coverage.dat in its work folder.
+# SNF_VERILATOR_EXTRA adds flags to every build; each simulation then writes
+# its coverage.dat in its work folder.
 VERILATOR_EXTRA = shlex.split(os.environ.get("SNF_VERILATOR_EXTRA", ""))
+
+# Coverage builds (--coverage). Line coverage takes tb_top over 20 minutes to
+# compile, so tb_top gets user coverage alone, for its covergroups. tb_plant
+# holds no RTL and is built as usual.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user",
+                  "--output-split", "4000", "--output-split-cfuncs", "400"]
+COVERAGE_TOP_FLAGS = ["--coverage-user"]
+PLAIN_BENCHES = {"tb_plant"}
+COVERAGE = False
+STAMP_NAME = "coverage_run.json"
 
 # A simulation log containing any of these fails the test.
 FAIL_PATTERNS = [
@@ -237,8 +255,33 @@ def child_env() -> dict[str, str]:
     return env
 
 
+def build_env() -> dict[str, str]:
+    """child_env with ccache behind Verilator's OBJCACHE, unless SNF_CCACHE=0."""
+    env = child_env()
+    if os.environ.get("SNF_CCACHE", "1") == "0" or shutil.which("ccache") is None:
+        return env
+    env["OBJCACHE"] = "ccache"
+    env.setdefault("CCACHE_DIR", str(CCACHE_DIR))
+    env.setdefault("CCACHE_MAXSIZE", "8G")
+    # Key on paths relative to the root, so copies of the tree share the cache.
+    env["CCACHE_BASEDIR"] = str(ROOT)
+    # Verilator compiles through a precompiled header (-include ...__pch.h.fast)
+    # and writes every header just before the compile, so ccache must accept
+    # both; it still hashes the contents of every file.
+    env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+    return env
+
+
+def cache_note() -> str:
+    if os.environ.get("SNF_CCACHE", "1") == "0":
+        return "compiler cache off (SNF_CCACHE=0)"
+    if shutil.which("ccache") is None:
+        return "compiler cache off: ccache not found on PATH"
+    return f"compiler cache {rel(Path(build_env()['CCACHE_DIR']))}"
+
+
 def run_logged(cmd: list[str] | str, log: Path, timeout: float,
-               shell: bool = False) -> tuple[int | None, float]:
+               shell: bool = False, env: dict[str, str] | None = None) -> tuple[int | None, float]:
     """Run cmd from the root, stdout+stderr to log. Returns (exit code, seconds);
     the exit code is None on a timeout (the whole process group is killed)."""
     start = time.monotonic()
@@ -246,7 +289,7 @@ def run_logged(cmd: list[str] | str, log: Path, timeout: float,
         out.write(f"$ {cmd if shell else shlex.join(cmd)}\n")
         out.flush()
         proc = subprocess.Popen(cmd, shell=shell, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                stdin=subprocess.DEVNULL, env=child_env(),
+                                stdin=subprocess.DEVNULL, env=env or child_env(),
                                 start_new_session=True)
         with _procs_lock:
             _procs.add(proc)
@@ -278,6 +321,114 @@ def tail(path: Path, n: int = LOG_TAIL_LINES) -> list[str]:
 
 
 # --------------------------------------------------------------------------
+# Coverage runs, test times and scheduling
+
+
+def coverage_flags(bench: str) -> list[str]:
+    if not COVERAGE or bench in PLAIN_BENCHES or bench == SCRIPT_BENCH:
+        return []
+    return COVERAGE_TOP_FLAGS if bench == "tb_top" else COVERAGE_FLAGS
+
+
+def source_digest() -> str:
+    """SHA-256 of every file under rtl/ and dv/ and of the build flags."""
+    digest = hashlib.sha256()
+    digest.update(shlex.join(VERILATOR_FLAGS + VERILATOR_EXTRA + COVERAGE_FLAGS
+                             + COVERAGE_TOP_FLAGS).encode())
+    for top in ("rtl", "dv"):
+        for path in sorted((ROOT / top).rglob("*")):
+            if path.is_file() and "__pycache__" not in path.parts and path != TIMES_LIST:
+                digest.update(rel(path).encode() + b"\0" + path.read_bytes() + b"\0")
+    return digest.hexdigest()
+
+
+def write_stamp(path: Path, digest: str, whole: bool, verdicts: dict[str, bool]) -> None:
+    """Record a coverage run, so make coverage can use its data while the
+    sources are unchanged."""
+    path.write_text(json.dumps({"digest": digest, "whole": whole, "verdicts": verdicts},
+                               indent=1, sort_keys=True) + "\n")
+
+
+def read_stamp(path: Path) -> tuple[dict | None, str]:
+    """The stamp of a whole coverage run of the present sources, or why not."""
+    try:
+        stamp = json.loads(path.read_text())
+    except (OSError, ValueError):
+        return None, f"no coverage run recorded in {rel(path)}"
+    if not stamp.get("whole"):
+        return None, "the recorded coverage run left tests out"
+    if stamp.get("digest") != source_digest():
+        return None, "rtl/, dv/ or the flags changed since the recorded coverage run"
+    return stamp, ""
+
+
+def read_times(path: Path) -> dict[str, float]:
+    times: dict[str, float] = {}
+    if not path.is_file():
+        return times
+    for raw in path.read_text().splitlines():
+        cols = raw.split("\t")
+        if raw.startswith("#") or len(cols) != 2:
+            continue
+        try:
+            times[cols[0]] = float(cols[1])
+        except ValueError:
+            continue
+    return times
+
+
+def write_times(path: Path, times: dict[str, float], generated: bool = False) -> None:
+    head = ("# Test times in seconds, written by dv/run_tests.py --save-times.\n"
+            "# They only set the order of the runs, longest first.\n") if generated else ""
+    path.write_text(head + "".join(f"{name}\t{times[name]:.1f}\n" for name in sorted(times)))
+
+
+def estimates(tests: list[Test], times: dict[str, float]) -> dict[str, float]:
+    """Expected seconds per test. A test without a record is taken to be as
+    long as the longest of its bench, so it starts early."""
+    longest: dict[str, float] = {}
+    for t in tests:
+        if t.name in times:
+            longest[t.bench] = max(longest.get(t.bench, 0.0), times[t.name])
+    return {t.name: times.get(t.name, longest.get(t.bench, 60.0)) for t in tests}
+
+
+class ReadyQueue:
+    """Tests whose bench is built, handed out longest first."""
+
+    def __init__(self, builds: int) -> None:
+        self.heap: list[tuple[float, int, Test]] = []
+        self.builds = builds
+        self.count = 0
+        self.closed = False
+        self.cond = threading.Condition()
+
+    def push(self, t: Test, seconds: float) -> None:
+        with self.cond:
+            self.count += 1
+            heapq.heappush(self.heap, (-seconds, self.count, t))
+            self.cond.notify()
+
+    def build_done(self) -> None:
+        with self.cond:
+            self.builds -= 1
+            self.cond.notify_all()
+
+    def close(self) -> None:
+        with self.cond:
+            self.closed = True
+            self.cond.notify_all()
+
+    def pop(self) -> Test | None:
+        with self.cond:
+            while not self.heap and self.builds > 0 and not self.closed:
+                self.cond.wait()
+            if self.closed or not self.heap:
+                return None
+            return heapq.heappop(self.heap)[2]
+
+
+# --------------------------------------------------------------------------
 # Build and run
 
 
@@ -289,9 +440,10 @@ def build(bench: str, filelist: Path, jobs: int) -> Result:
     log = mdir / "build.log"
     if shutil.which("verilator") is None:
         return Result(False, "verilator not found on PATH")
-    cmd = ["verilator", *VERILATOR_FLAGS, *VERILATOR_EXTRA, "--top-module", bench,
+    cmd = ["verilator", *VERILATOR_FLAGS, *VERILATOR_EXTRA, *coverage_flags(bench),
+           "--top-module", bench,
            "-f", rel(filelist), "-j", str(jobs), "--Mdir", rel(mdir)]
-    rc, secs = run_logged(cmd, log, BUILD_TIMEOUT_S)
+    rc, secs = run_logged(cmd, log, BUILD_TIMEOUT_S, env=build_env())
     if rc is None:
         return Result(False, f"build timed out after {BUILD_TIMEOUT_S} s", tail(log), secs)
     if rc != 0:
@@ -346,7 +498,7 @@ def run_test(t: Test) -> Result:
         binary = SIM_DIR / t.bench / f"V{t.bench}"
         cmd = [str(binary), f"+verilator+seed+{t.seed}", "+verilator+rand+reset+2",
                f"+seed={t.seed}", f"+dir={wdir}", *t.plusargs]
-        if VERILATOR_EXTRA:
+        if VERILATOR_EXTRA or coverage_flags(t.bench):
             cmd.append(f"+verilator+coverage+file+{wd}/coverage.dat")
         log = wd / "sim.log"
         rc, _ = run_logged(cmd, log, TEST_TIMEOUT_S)
@@ -409,6 +561,10 @@ def main() -> int:
     ncpu = len(os.sched_getaffinity(0)) or 1
     ap.add_argument("-j", type=int, default=ncpu, metavar="N",
                     help=f"tests run in parallel (default: {ncpu})")
+    ap.add_argument("--coverage", action="store_true",
+                    help="build the benches with coverage and keep each test's coverage.dat")
+    ap.add_argument("--save-times", action="store_true",
+                    help=f"write the measured test times into {rel(TIMES_LIST)}")
     args = ap.parse_args()
 
     listed, errors = parse_all()
@@ -436,56 +592,92 @@ def main() -> int:
     for name in sorted(set(known) - names):
         say(f"warning: dv/known_failing.list names {name}, which is in no test list")
 
+    global COVERAGE
+    COVERAGE = args.coverage
+    digest = source_digest() if COVERAGE else ""
+    stamp = TEST_DIR / STAMP_NAME
+    stamp.unlink(missing_ok=True)
+
+    estimate = estimates(tests, read_times(TIMES_LIST))
     scripts = [t for t in tests if t.bench == SCRIPT_BENCH]
     benches = sorted({t.bench for t in tests} - {SCRIPT_BENCH})
     by_bench = {b: [t for t in tests if t.bench == b] for b in benches}
     nbuild = max(1, min(MAX_PARALLEL_BUILDS, ncpu, len(benches)))
-    jobs_per_build = ncpu
+    jobs = max(1, args.j)
     say(f"{len(tests)} test(s) on {len(benches)} bench(es); "
-        f"{nbuild} build(s) at a time, {max(1, args.j)} test(s) at a time")
+        f"{nbuild} build(s) at a time, {jobs} test(s) at a time, longest first; {cache_note()}")
+    if COVERAGE:
+        say("coverage: unit benches with " + " ".join(COVERAGE_FLAGS) + ", tb_top with "
+            + " ".join(COVERAGE_TOP_FLAGS))
+
+    # Start the builds whose tests take longest first
+    def bench_weight(b: str) -> float:
+        times = [estimate[t.name] for t in by_bench[b]]
+        return max(max(times), sum(times) / jobs)
 
     TEST_DIR.mkdir(parents=True, exist_ok=True)
+    ready = ReadyQueue(len(benches))
+    for t in scripts:
+        ready.push(t, estimate[t.name])
+    seconds: dict[str, float] = {}
+    verdicts: dict[str, bool] = {}
+
+    def worker() -> None:
+        while (t := ready.pop()) is not None:
+            r = guarded(run_test, t)
+            seconds[t.name] = r.seconds
+            verdicts[t.name] = r.ok
+            tally.report(t, r)
+
+    def one_build(b: str) -> None:
+        try:
+            filelist, why = found[b]
+            r = guarded(build, b, filelist, ncpu) if filelist else Result(False, why)
+            if r.ok:
+                say(f"[built] {b} ({r.seconds:.1f} s)")
+                for t in by_bench[b]:
+                    ready.push(t, estimate[t.name])
+                return
+            if filelist is None:
+                say(f"[FAIL] build {b}: {why}")
+            else:
+                say(f"[FAIL] build {b}: {r.reason}", *(r.detail or []))
+            for t in by_bench[b]:
+                verdicts[t.name] = False
+                tally.report(t, Result(False, f"bench {b} failed to build"))
+        finally:
+            ready.build_done()
+
+    found = {b: find_filelist(b) for b in benches}
+    workers = [threading.Thread(target=worker, daemon=True) for _ in range(jobs)]
     try:
-        with cf.ThreadPoolExecutor(nbuild) as builds, \
-                cf.ThreadPoolExecutor(max(1, args.j)) as runs:
-            pending: dict[cf.Future, str] = {}
-            found = {b: find_filelist(b) for b in benches}
-            biggest_first = sorted(
-                benches, key=lambda b: -source_bytes(found[b][0]) if found[b][0] else 0)
-            for b in biggest_first:
-                filelist, why = found[b]
-                if filelist is None:
-                    say(f"[FAIL] build {b}: {why}")
-                    for t in by_bench[b]:
-                        tally.report(t, Result(False, f"bench {b} not built: {why}"))
-                    continue
-                say(f"[build] {b} ({rel(filelist)}) ...")
-                pending[builds.submit(guarded, build, b, filelist, jobs_per_build)] = b
-            test_futs: list[cf.Future] = []
-            for t in scripts:
-                f = runs.submit(guarded, run_test, t)
-                f.add_done_callback(lambda f, t=t: tally.report(t, f.result()))
-                test_futs.append(f)
-            for fut in cf.as_completed(pending):
-                b = pending[fut]
-                r = fut.result()
-                if r.ok:
-                    say(f"[built] {b} ({r.seconds:.1f} s)")
-                    for t in by_bench[b]:
-                        f = runs.submit(guarded, run_test, t)
-                        f.add_done_callback(lambda f, t=t: tally.report(t, f.result()))
-                        test_futs.append(f)
-                else:
-                    say(f"[FAIL] build {b}: {r.reason}", *(r.detail or []))
-                    for t in by_bench[b]:
-                        tally.report(t, Result(False, f"bench {b} failed to build"))
-            cf.wait(test_futs)
+        for w in workers:
+            w.start()
+        with cf.ThreadPoolExecutor(nbuild) as builds:
+            for b in sorted(benches, key=lambda b: (-bench_weight(b),
+                                                    -source_bytes(found[b][0]) if found[b][0] else 0)):
+                say(f"[build] {b} ({rel(found[b][0]) if found[b][0] else 'no file list'}) ...")
+                builds.submit(one_build, b)
+        for w in workers:
+            while w.is_alive():
+                w.join(0.5)
     except KeyboardInterrupt:
+        ready.close()
         with _procs_lock:
             for p in list(_procs):
                 kill_group(p)
         say("interrupted")
         return 130
+
+    write_times(TEST_DIR / "times.tsv", seconds)
+    if args.save_times:
+        saved = read_times(TIMES_LIST)
+        saved.update({name: secs for name, secs in seconds.items()})
+        write_times(TIMES_LIST, saved, generated=True)
+        say(f"times of {len(seconds)} test(s) saved in {rel(TIMES_LIST)}")
+    if COVERAGE:
+        whole = not (args.k or args.x) and len(verdicts) == len(tests)
+        write_stamp(stamp, digest, whole, verdicts)
 
     ran = tally.passed + tally.failed + tally.known_failed
     if ran == 0:
