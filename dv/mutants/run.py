@@ -23,10 +23,11 @@ import run_tests as runner  # noqa: E402
 HERE = ROOT / "dv" / "mutants"
 TABLE = HERE / "table.tsv"
 WAIVERS = HERE / "waivers.tsv"
+KILLERS = HERE / "killers.tsv"
 WORK = ROOT / "build" / "mutants"
 RESULTS = WORK / "results.tsv"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "seed", "tests", "old", "new"]
-MAX_JOBS = 4
+MAX_JOBS = len(os.sched_getaffinity(0)) or 1
 MAX_WAIVERS = 2
 KILLS = ("check", "assertion", "watchdog")
 PROOFS = ("eqy", "none")
@@ -111,13 +112,13 @@ def read_waivers(path: Path | None = None) -> tuple[dict[str, tuple[str, str]], 
 
 
 def run_logged(cmd: list[str] | str, cwd: Path, log: Path, timeout: float,
-               shell: bool = False) -> int | None:
+               shell: bool = False, env: dict[str, str] | None = None) -> int | None:
     """Exit code, or None after a wall-clock timeout."""
     with open(log, "w") as out:
         out.write(f"$ {cmd if shell else shlex.join(cmd)}\n")
         out.flush()
         proc = subprocess.Popen(cmd, shell=shell, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                stdin=subprocess.DEVNULL, env=runner.child_env(),
+                                stdin=subprocess.DEVNULL, env=env or runner.child_env(),
                                 start_new_session=True)
         with _lock:
             _procs.add(proc)
@@ -179,7 +180,7 @@ def build(dest: Path, bench: str) -> str:
     mdir.mkdir(parents=True, exist_ok=True)
     cmd = ["verilator", *runner.VERILATOR_FLAGS, "--top-module", bench,
            "-f", runner.rel(filelist), "-j", "1", "--Mdir", f"sim/{bench}"]
-    rc = run_logged(cmd, dest, mdir / "build.log", runner.BUILD_TIMEOUT_S)
+    rc = run_logged(cmd, dest, mdir / "build.log", runner.BUILD_TIMEOUT_S, env=runner.build_env())
     if rc is None:
         return "timeout"
     if rc != 0 or not (mdir / f"V{bench}").is_file():
@@ -242,39 +243,64 @@ def run_test(dest: Path, test: runner.Test, timeout: float) -> tuple[str, float]
 # Clean copy
 
 
-@dataclass
 class Baseline:
-    seconds: dict[str, float] = field(default_factory=dict)
-    failed: dict[str, str] = field(default_factory=dict)
+    """Each test's outcome on an unchanged copy of rtl/ and dv/, run once on
+    first use. Its bench is built once, and that build fills the compiler
+    cache for the mutants of the bench."""
+
+    def __init__(self, keep: bool = False) -> None:
+        self.dest = WORK / "base"
+        self.keep = keep
+        copy_sources(self.dest)
+        self.seconds: dict[str, float] = {}
+        self.failed: dict[str, str] = {}
+        self.builds: dict[str, str] = {}
+        self.locks: dict[str, threading.Lock] = {}
+        self.lock = threading.Lock()
+
+    def _lock(self, key: str) -> threading.Lock:
+        with self.lock:
+            return self.locks.setdefault(key, threading.Lock())
+
+    def build(self, bench: str) -> str:
+        """'' once the clean bench is built, else why not."""
+        with self._lock("build " + bench):
+            if bench not in self.builds:
+                start = time.monotonic()
+                self.builds[bench] = build(self.dest, bench)
+                note = f" ({self.builds[bench]})" if self.builds[bench] else ""
+                say(f"[base] built {bench} in {time.monotonic() - start:.1f} s{note}")
+            return self.builds[bench]
+
+    def outcome(self, test: runner.Test) -> tuple[str, float]:
+        """The test's outcome and seconds on the clean copy."""
+        with self._lock("test " + test.name):
+            if test.name not in self.seconds:
+                why = self.build(test.bench)
+                kind, secs = (why, 0.0) if why else run_test(self.dest, test,
+                                                              runner.TEST_TIMEOUT_S)
+                self.seconds[test.name] = secs
+                if kind != "pass":
+                    self.failed[test.name] = kind
+                    say(f"[base] FAIL {test.name}: {kind}")
+                else:
+                    say(f"[base] pass {test.name} ({secs:.1f} s)")
+            return self.failed.get(test.name, "pass"), self.seconds[test.name]
+
+    def clean_up(self) -> None:
+        if not self.keep:
+            shutil.rmtree(self.dest / "sim", ignore_errors=True)
 
 
 def run_baseline(tests: list[runner.Test], jobs: int, keep: bool = False) -> Baseline:
-    """Run the tests once on an unchanged copy of rtl/ and dv/."""
-    base = Baseline()
-    dest = WORK / "base"
-    copy_sources(dest)
+    """Run every test once on an unchanged copy of rtl/ and dv/."""
+    base = Baseline(keep)
     benches = sorted({t.bench for t in tests})
-    say(f"[base] {len(tests)} test(s) on {len(benches)} bench(es) in {runner.rel(dest)}")
-
-    def one_bench(bench: str) -> None:
-        why = build(dest, bench)
-        for t in (t for t in tests if t.bench == bench):
-            if why:
-                kind, secs = why, 0.0
-            else:
-                kind, secs = run_test(dest, t, runner.TEST_TIMEOUT_S)
-            base.seconds[t.name] = secs
-            if kind != "pass":
-                base.failed[t.name] = kind
-                say(f"[base] FAIL {t.name}: {kind}")
-            else:
-                say(f"[base] pass {t.name} ({secs:.1f} s)")
-        if not keep:
-            shutil.rmtree(dest / "sim" / bench, ignore_errors=True)
-
-    with cf.ThreadPoolExecutor(max(1, min(jobs, len(benches)))) as pool:
-        for fut in [pool.submit(one_bench, b) for b in benches]:
+    say(f"[base] {len(tests)} test(s) on {len(benches)} bench(es) in {runner.rel(base.dest)}")
+    with cf.ThreadPoolExecutor(max(1, min(jobs, len(tests)))) as pool:
+        for fut in [pool.submit(base.outcome, t) for t in tests]:
             fut.result()
+    base.clean_up()
     return base
 
 
@@ -287,36 +313,82 @@ class Outcome:
     status: str
     detail: str = ""
     outcomes: dict[str, str] = field(default_factory=dict)
+    killer: str = ""
+
+
+def read_killers(path: Path | None = None) -> dict[str, str]:
+    """Row id: the test that killed it in the last recorded run."""
+    path = path or KILLERS
+    killers: dict[str, str] = {}
+    if not path.is_file():
+        return killers
+    for raw in path.read_text().splitlines():
+        cols = raw.split("\t")
+        if raw.startswith("#") or len(cols) != 2 or cols[0] == "id":
+            continue
+        killers[cols[0]] = cols[1]
+    return killers
+
+
+def write_killers(killers: dict[str, str], path: Path | None = None) -> None:
+    path = path or KILLERS
+    head = ("# Sunfish-DSSS mutant killers, written by dv/mutants/run.py --record-killers\n"
+            "#\n"
+            "# The test that killed each row in the last recorded run. run.py runs it\n"
+            "# first and stops at the first test that kills the mutant.\n"
+            "id\ttest\n")
+    rows = sorted(killers, key=lambda i: (len(i), i))
+    path.write_text(head + "".join(f"{i}\t{killers[i]}\n" for i in rows))
+
+
+def test_order(tests: list[runner.Test], killer: str, times: dict[str, float]) -> list[runner.Test]:
+    """The recorded killer first, then the others, shortest first."""
+    first = [t for t in tests if t.name == killer]
+    rest = sorted((t for t in tests if t.name != killer), key=lambda t: times.get(t.name, 0.0))
+    return first + rest
 
 
 def run_mutant(row: dict, tests: list[runner.Test], base: Baseline, keep: bool) -> Outcome:
+    """Run the row's tests in the given order and stop at the first kill."""
     dest = WORK / row["id"]
     copy_sources(dest)
     why = apply_fault(row, dest)
     if why:
         return Outcome("line gone", why)
 
-    usable = [t for t in tests if t.name not in base.failed]
-    if not usable:
-        return Outcome("no test", "every named test fails on the clean copy")
     result = Outcome("")
-    for bench in sorted({t.bench for t in usable}):
-        why = build(dest, bench)
-        if why:
-            log = runner.rel(dest / "sim" / bench / "build.log")
-            return Outcome(why, f"{bench} ({log})")
-        for t in (t for t in usable if t.bench == bench):
-            limit = max(MIN_TIMEOUT_S, SLOW_FACTOR * base.seconds.get(t.name, 0.0))
-            result.outcomes[t.name], _ = run_test(dest, t, limit)
-        if not keep:
-            shutil.rmtree(dest / "sim" / bench, ignore_errors=True)
+    built: set[str] = set()
+    usable = 0
+    for t in tests:
+        # Build the clean bench first, so the mutant's build finds its unchanged files cached
+        why = base.build(t.bench)
+        if not why and t.bench not in built:
+            why = build(dest, t.bench)
+            if why:
+                log = runner.rel(dest / "sim" / t.bench / "build.log")
+                return Outcome(why, f"{t.bench} ({log})", result.outcomes)
+            built.add(t.bench)
+        clean, secs = base.outcome(t)
+        if clean != "pass":
+            continue
+        usable += 1
+        limit = max(MIN_TIMEOUT_S, SLOW_FACTOR * secs)
+        kind, _ = run_test(dest, t, limit)
+        result.outcomes[t.name] = kind
+        if kind in KILLS:
+            result.status = "killed"
+            result.killer = t.name
+            result.detail = f"by {t.name} ({kind}), test {usable} of {len(tests)}"
+            break
+    if not keep:
+        shutil.rmtree(dest / "sim", ignore_errors=True)
+    if result.status:
+        return result
 
     kinds = result.outcomes
-    killers = [name for name in kinds if kinds[name] in KILLS]
-    if killers:
-        result.status = "killed"
-        result.detail = (f"by {killers[0]} ({kinds[killers[0]]}), "
-                         f"{len(killers)} of {len(kinds)} test(s) fail")
+    if not usable:
+        result.status = "no test"
+        result.detail = "every named test fails on the clean copy"
     elif "timeout" in kinds.values():
         result.status = "timeout"
         result.detail = ", ".join(n for n in kinds if kinds[n] == "timeout")
@@ -327,6 +399,36 @@ def run_mutant(row: dict, tests: list[runner.Test], base: Baseline, keep: bool) 
         result.status = "survived"
         result.detail = f"{len(kinds)} test(s) pass"
     return result
+
+
+def mutant_order(rows: list[dict], row_tests: dict[str, list[runner.Test]],
+                 times: dict[str, float]) -> list[dict]:
+    """Rows taken one bench at a time, the largest benches first, so the clean
+    build of each bench starts early and its other rows follow once it is
+    cached. Within a bench the longest first test goes first."""
+    def bench(r: dict) -> str:
+        tests = row_tests[r["id"]]
+        return tests[0].bench if tests else ""
+
+    sizes: dict[str, int] = {}
+    for r in rows:
+        b = bench(r)
+        if b and b not in sizes:
+            filelist, _ = runner.find_filelist(b)
+            sizes[b] = runner.source_bytes(filelist) if filelist else 0
+    queues: dict[str, list[dict]] = {}
+    for r in rows:
+        queues.setdefault(bench(r), []).append(r)
+    for b in queues:
+        queues[b].sort(key=lambda r: -times.get(row_tests[r["id"]][0].name, 0.0)
+                       if row_tests[r["id"]] else 0.0)
+    order: list[dict] = []
+    benches = sorted(queues, key=lambda b: -sizes.get(b, 0))
+    while any(queues.values()):
+        for b in benches:
+            if queues[b]:
+                order.append(queues[b].pop(0))
+    return order
 
 
 def prove(row: dict, tests: list[runner.Test], jobs: int, keep: bool = False) -> Outcome:
@@ -391,10 +493,12 @@ def main() -> int:
                     help="keep each mutant's Verilator build and eqy work folder")
     ap.add_argument("--prove", action="store_true",
                     help="only run the eqy proof of each selected row")
+    ap.add_argument("--record-killers", action="store_true",
+                    help=f"write each killed row's killing test into {runner.rel(KILLERS)}")
     ap.add_argument("-j", type=int, default=MAX_JOBS, metavar="N",
-                    help=f"jobs at once, at most {MAX_JOBS}")
+                    help=f"jobs at once (default: {MAX_JOBS}, the cores this process may use)")
     args = ap.parse_args()
-    jobs = max(1, min(args.j, MAX_JOBS))
+    jobs = max(1, args.j)
 
     rows = read_rows()
     waivers, errors = read_waivers()
@@ -439,14 +543,42 @@ def main() -> int:
             say(f"{r['id']:<4} {out.status}: {out.detail}")
         return 0 if proved == len(rows) else 1
 
-    needed = {t.name: t for ts in row_tests.values() for t in ts}
+    # Order the tests and the rows
+    killers = read_killers()
+    times = runner.read_times(runner.TIMES_LIST)
+    for r in rows:
+        row_tests[r["id"]] = test_order(row_tests[r["id"]], killers.get(r["id"], ""), times)
+    order = mutant_order(rows, row_tests, times)
+
+    def one_row(r: dict) -> Outcome:
+        out = run_mutant(r, row_tests[r["id"]], base, args.keep)
+        if out.status != "survived" or r["id"] not in waivers:
+            return out
+
+        # Waive a survivor only while its proof holds
+        proof, reason = waivers[r["id"]]
+        if proof == "none":
+            out.status = "waived"
+            out.detail += f"; waiver: {reason}"
+            return out
+        check = prove(r, row_tests[r["id"]], jobs, args.keep)
+        say(f"{r['id']:<4} proof     {check.status}: {check.detail}")
+        if check.status != "proved":
+            out.detail += f"; waiver not honoured, eqy: {check.status}"
+            if check.status in ("timeout", "error"):
+                out.status = check.status
+            return out
+        out.status = "equivalent"
+        out.detail += f"; {check.detail}"
+        return out
+
     try:
-        base = run_baseline(list(needed.values()), jobs, args.keep)
-        say(f"[mutants] {len(rows)} row(s), {jobs} job(s) at once")
+        base = Baseline(args.keep)
+        say(f"[mutants] {len(rows)} row(s), {jobs} job(s) at once, each row's recorded killer "
+            f"first, stopping at the first kill; {runner.cache_note()}")
         results: dict[str, Outcome] = {}
         with cf.ThreadPoolExecutor(jobs) as pool:
-            futures = {pool.submit(run_mutant, r, row_tests[r["id"]], base, args.keep): r
-                       for r in rows}
+            futures = {pool.submit(one_row, r): r for r in order}
             for fut in cf.as_completed(futures):
                 r = futures[fut]
                 try:
@@ -456,26 +588,7 @@ def main() -> int:
                 results[r["id"]] = out
                 say(f"{r['id']:<4} {out.status:<9} {r['file']}:{r['line']} {r['operator']}: "
                     f"{out.detail}")
-
-        # Waive a survivor only while its proof holds
-        for r in rows:
-            out = results[r["id"]]
-            if out.status != "survived" or r["id"] not in waivers:
-                continue
-            proof, reason = waivers[r["id"]]
-            if proof == "eqy":
-                check = prove(r, row_tests[r["id"]], jobs, args.keep)
-                say(f"{r['id']:<4} proof     {check.status}: {check.detail}")
-                if check.status != "proved":
-                    out.detail += f"; waiver not honoured, eqy: {check.status}"
-                    if check.status in ("timeout", "error"):
-                        out.status = check.status
-                    continue
-                out.status = "equivalent"
-                out.detail += f"; {check.detail}"
-                continue
-            out.status = "waived"
-            out.detail += f"; waiver: {reason}"
+        base.clean_up()
     except KeyboardInterrupt:
         with _lock:
             for p in list(_procs):
@@ -494,14 +607,23 @@ def main() -> int:
     for r in rows:
         if r["id"] in waivers and results[r["id"]].status == "killed":
             say(f"note: {r['id']} is killed, so its waiver is no longer needed")
+    moved = [r["id"] for r in rows if results[r["id"]].killer
+             and results[r["id"]].killer != killers.get(r["id"])]
+    if args.record_killers:
+        killers.update({r["id"]: results[r["id"]].killer for r in rows if results[r["id"]].killer})
+        write_killers(killers)
+        say(f"killers of {len(rows)} row(s) written to {runner.rel(KILLERS)}")
+    elif moved:
+        say(f"note: {' '.join(moved)} killed by another test than the recorded one; "
+            f"run with --record-killers to update {runner.rel(KILLERS)}")
     counts: dict[str, int] = {}
     for res in results.values():
         counts[res.status] = counts.get(res.status, 0) + 1
-    order = ["killed", "equivalent", "survived", "waived", "no build", "line gone", "timeout", "error",
+    statuses = ["killed", "equivalent", "survived", "waived", "no build", "line gone", "timeout", "error",
              "no test"]
-    say("", "mutants: " + ", ".join(f"{counts.get(s, 0)} {s}" for s in order),
+    say("", "mutants: " + ", ".join(f"{counts.get(s, 0)} {s}" for s in statuses),
         f"(results: {runner.rel(RESULTS)})")
-    undecided = sum(counts.get(s, 0) for s in order[4:])
+    undecided = sum(counts.get(s, 0) for s in statuses[4:])
     bad = counts.get("survived", 0) + undecided + len(errors)
     say("mutants: FAILED" if bad else "mutants: OK")
     return 1 if bad else 0
