@@ -2,13 +2,12 @@
 #   make lint          Verilator -Wall and slang on rtl/snf.f (top snf_top)
 #   make elab          Yosys read_slang elaboration: no latch, loop, undriven
 #                      or multiply driven net (syn/elab.tcl)
-#   make test          dv/run_tests.py (K=substring, J=jobs)
+#   make test          dv/run_tests.py (K=substring, J=jobs, COVERAGE=1 builds
+#                      with coverage for make coverage)
 #   make format-check  verible-verilog-format --verify on rtl/ and dv/
 #   make mutants       dv/mutants/run.py on the mutant table (ID=ids, UNIT=units, J=jobs)
-#   make coverage      unit tests with line, branch and cover-property coverage
-#                      into build/coverage/, the random and event tb_top tests
-#                      with covergroups into build/coverage_top/, then
-#                      dv/coverage/report.py
+#   make coverage      dv/coverage/report.py on the make test COVERAGE=1 run in
+#                      build/, after running it when the sources have changed
 #   make regress       200 random tb_top seeds (dv/top/regress.py, SEEDS=, J=)
 #   make formal        SymbiYosys jobs in dv/formal/ (dv/formal/run.py)
 #   make formal-faults every formal job on its planted faults (dv/formal/faults.py,
@@ -54,7 +53,7 @@ elab:
 
 test:
 	@echo "[test] python3 dv/run_tests.py"
-	python3 dv/run_tests.py $(if $(K),-k $(K)) $(if $(J),-j $(J))
+	python3 dv/run_tests.py $(if $(K),-k $(K)) $(if $(J),-j $(J)) $(if $(filter 1,$(COVERAGE)),--coverage)
 
 format-check:
 	@echo "[format] verible-verilog-format --verify on $(words $(FMT_FILES)) files"
@@ -71,27 +70,19 @@ mutants:
 	@echo "[mutants] python3 dv/mutants/run.py"
 	python3 dv/mutants/run.py $(if $(ID),--id $(ID)) $(if $(UNIT),--unit $(UNIT)) $(if $(J),-j $(J))
 
-# Line and branch coverage come from the unit benches, which reach every RTL
-# file. With line coverage tb_top takes over 20 minutes to compile, so it is
-# built with user coverage alone and runs the random seeds and the directed
-# event tests for the test plan's covergroups.
-COV_FLAGS := --coverage-line --coverage-user --output-split 4000 --output-split-cfuncs 400
-COV_TOP_FLAGS := --coverage-user
-COV_TOP_TESTS := -k top_random_ -k top_event_
+# Line and branch coverage come from the unit benches and the covergroups
+# from the random and event tb_top tests, all of one make test COVERAGE=1 run.
+# The run is reused while rtl/ and dv/ are unchanged; a failing test fails
+# make test, not the report.
+COV_TOP_TESTS := --top top_random_ --top top_event_
 
 .PHONY: coverage formal formal-faults regress
 coverage:
-	@echo "[coverage] unit tests with $(COV_FLAGS) into build/coverage/"
-	@rm -rf build/coverage && mkdir -p build/coverage
-	@SNF_BUILD=build/coverage SNF_VERILATOR_EXTRA="$(COV_FLAGS)" \
-	  python3 dv/run_tests.py -x top_ -x plant_ -j $(or $(J),4) | tee build/coverage/run_tests.log; \
-	  echo "[coverage] test run exit status $${PIPESTATUS[0]}"
-	@echo "[coverage] random and event tb_top tests with $(COV_TOP_FLAGS) into build/coverage_top/"
-	@rm -rf build/coverage_top && mkdir -p build/coverage_top
-	@SNF_BUILD=build/coverage_top SNF_VERILATOR_EXTRA="$(COV_TOP_FLAGS)" \
-	  python3 dv/run_tests.py $(COV_TOP_TESTS) -j $(or $(J),4) | tee build/coverage_top/run_tests.log; \
-	  echo "[coverage] tb_top run exit status $${PIPESTATUS[0]}"
-	python3 dv/coverage/report.py build/coverage build/coverage_top
+	@python3 dv/coverage/report.py --check build || \
+	  { echo "[coverage] running make test COVERAGE=1 first"; \
+	    $(MAKE) --no-print-directory test COVERAGE=1 $(if $(J),J=$(J)); \
+	    echo "[coverage] test run exit status $$?"; }
+	python3 dv/coverage/report.py $(COV_TOP_TESTS) build
 
 regress:
 	python3 dv/top/regress.py $(if $(SEEDS),--seeds $(SEEDS)) $(if $(J),-j $(J))

@@ -324,10 +324,15 @@ def tail(path: Path, n: int = LOG_TAIL_LINES) -> list[str]:
 # Coverage runs, test times and scheduling
 
 
-def coverage_flags(bench: str) -> list[str]:
-    if not COVERAGE or bench in PLAIN_BENCHES or bench == SCRIPT_BENCH:
+def coverage_flags_for(bench: str) -> list[str]:
+    """The flags a coverage run builds bench with."""
+    if bench in PLAIN_BENCHES or bench == SCRIPT_BENCH:
         return []
     return COVERAGE_TOP_FLAGS if bench == "tb_top" else COVERAGE_FLAGS
+
+
+def coverage_flags(bench: str) -> list[str]:
+    return coverage_flags_for(bench) if COVERAGE else []
 
 
 def source_digest() -> str:

@@ -1,19 +1,24 @@
 #!/usr/bin/env python3
-"""Sunfish-DSSS coverage report from a `make coverage` run.
+"""Sunfish-DSSS coverage report from a coverage run of dv/run_tests.py.
 
-    python3 dv/coverage/report.py BUILD_DIR [TOP_BUILD_DIR]
+    python3 dv/coverage/report.py [--top PREFIX ...] BUILD_DIR
+    python3 dv/coverage/report.py --check BUILD_DIR
 
-Merges the tests/*/coverage.dat files of both folders with verilator_coverage,
-then prints line and branch coverage of rtl/ per unit and in total, the
-excluded points with their reasons, the cover properties, the bins of the
-top-level testbench's covergroups and the test plan rows. BUILD_DIR holds the
-unit benches (line, branch and user coverage), TOP_BUILD_DIR the tb_top runs
-(user coverage only). Exits 1 when nothing can be measured; a figure under the
-target is reported, not failed.
+Merges the tests/*/coverage.dat files of BUILD_DIR with verilator_coverage:
+every unit bench test (line, branch and user coverage) and the tb_top tests
+whose names start with a --top prefix (user coverage only). It then prints
+line and branch coverage of rtl/ per unit and in total, the excluded points
+with their reasons, the cover properties, the bins of the top-level
+testbench's covergroups and the test plan rows. The run must be a whole
+`run_tests.py --coverage` run of the present sources. Exits 1 when nothing can
+be measured; a figure under the target is reported, not failed. --check only
+exits 0 when BUILD_DIR holds such a run.
 """
 
 from __future__ import annotations
 
+import argparse
+import os
 import re
 import subprocess
 import sys
@@ -90,18 +95,6 @@ def pct(hit: int, total: int) -> str:
     return f"{100.0 * hit / total:5.1f}%" if total else "  n/a "
 
 
-def test_results(log: Path) -> dict[str, bool]:
-    results = {}
-    for line in log.read_text(errors="replace").splitlines():
-        m = re.match(r"^\[(pass|FAIL)\] (\S+?)(:| \()", line)
-        if m:
-            results[m.group(2)] = m.group(1) == "pass"
-        m = re.match(r"^(FIXED|KNOWN FAILING): (\S+)", line)
-        if m:
-            results[m.group(2)] = m.group(1) == "FIXED"
-    return results
-
-
 def plan_rows() -> list[tuple[str, list[str]]]:
     """(feature, names in the test column) of the test plan table."""
     text = PLAN.read_text()
@@ -123,26 +116,77 @@ def plan_rows() -> list[tuple[str, list[str]]]:
     return rows
 
 
+def load_runner(build: Path):
+    """dv/run_tests.py, reading and writing under build."""
+    os.environ["SNF_BUILD"] = str(build)
+    sys.path.insert(0, str(ROOT / "dv"))
+    import run_tests
+    return run_tests
+
+
 def main() -> int:
-    if len(sys.argv) not in (2, 3):
-        print(__doc__)
-        return 2
-    build = Path(sys.argv[1]).resolve()
-    top_build = Path(sys.argv[2]).resolve() if len(sys.argv) == 3 else None
-    dats = sorted((build / "tests").glob("*/coverage.dat"))
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("--check", action="store_true",
+                    help="exit 0 only when BUILD_DIR holds a whole coverage run of these sources")
+    ap.add_argument("--top", action="append", default=[], metavar="PREFIX",
+                    help="take the covergroups of the tb_top tests named PREFIX... (repeatable)")
+    ap.add_argument("build", metavar="BUILD_DIR")
+    args = ap.parse_args()
+    build = Path(args.build).resolve()
+    runner = load_runner(build)
+
+    # Check that the data comes from a whole run of the present sources
+    stamp, why = runner.read_stamp(runner.TEST_DIR / runner.STAMP_NAME)
+    if args.check:
+        print(f"[coverage] {why}" if why else
+              f"[coverage] {runner.rel(runner.TEST_DIR)} holds a whole coverage run of these sources")
+        return 0 if stamp else 1
+    if stamp is None:
+        return fail(why)
+    results: dict[str, bool] = stamp["verdicts"]
+
+    # Take every unit bench test and the chosen tb_top tests
+    listed, errors = runner.parse_all()
+    if errors:
+        return fail("test lists: " + "; ".join(errors))
+    benches = defaultdict(list)
+    dats, top_dats = [], []
+    for t in listed:
+        benches[t.bench].append(t.name)
+        dat = runner.TEST_DIR / t.name / "coverage.dat"
+        if t.bench == "tb_top":
+            if any(t.name.startswith(prefix) for prefix in args.top):
+                top_dats.append(dat)
+        elif runner.coverage_flags_for(t.bench):
+            dats.append(dat)
+    # A failed test may stop before its data is written; a passed one may not
+    missing = [d for d in dats + top_dats if not d.is_file()]
+    lost = [d for d in missing if results.get(d.parent.name)]
+    if lost:
+        return fail(f"{len(lost)} passed test(s) left no coverage.dat, first {runner.rel(lost[0])}")
+    if missing:
+        print(f"[coverage] {len(missing)} failed test(s) left no coverage.dat: "
+              + ", ".join(d.parent.name for d in missing))
+    dats = [d for d in dats if d.is_file()]
+    top_dats = [d for d in top_dats if d.is_file()]
     if not dats:
-        return fail(f"no coverage.dat under {build / 'tests'}")
-    top_dats = sorted((top_build / "tests").glob("*/coverage.dat")) if top_build else []
-    if top_build and not top_dats:
-        return fail(f"no coverage.dat under {top_build / 'tests'}")
+        return fail(f"no unit bench coverage.dat under {runner.rel(runner.TEST_DIR)}")
+    if args.top and not top_dats:
+        return fail(f"no tb_top test starts with {' or '.join(args.top)}")
+    top_build = bool(top_dats)
     dats += top_dats
     print(f"[coverage] merging {len(dats)} coverage.dat files ({len(top_dats)} from tb_top)",
           flush=True)
 
     # Merge the runs
-    merged = build / "merged.dat"
-    proc = subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, dats)],
-                          capture_output=True, text=True)
+    out_dir = build / "coverage"
+    out_dir.mkdir(parents=True, exist_ok=True)
+    merged = out_dir / "merged.dat"
+    try:
+        proc = subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, dats)],
+                              capture_output=True, text=True)
+    except OSError as exc:
+        return fail(f"verilator_coverage: {exc}")
     if proc.returncode != 0 or not merged.is_file():
         return fail(f"verilator_coverage --write exited {proc.returncode}: {proc.stderr.strip()}")
     try:
@@ -222,9 +266,9 @@ def main() -> int:
         print(f"  {path}: {n} point(s): {reason}")
 
     # Points never hit
-    missed_log = build / "missed.txt"
+    missed_log = out_dir / "missed.txt"
     missed_log.write_text("\n".join(missed) + "\n")
-    print(f"\n[coverage] {len(missed)} point(s) never hit, listed in {missed_log.relative_to(ROOT)}")
+    print(f"\n[coverage] {len(missed)} point(s) never hit, listed in {runner.rel(missed_log)}")
 
     # Cover properties
     print("\n[coverage] cover properties in rtl/")
@@ -239,7 +283,7 @@ def main() -> int:
     if top_build and not bins:
         return fail("tb_top coverage data holds no covergroup bin")
     if not bins:
-        print("  not measured (no tb_top folder given)")
+        print("  not measured (no --top tests given)")
     for (group, point, name), count in sorted(bins.items()):
         print(f"  {'HIT ' if count else 'MISS'} {count:8} {group}.{point}.{name}")
     if bins:
@@ -247,19 +291,7 @@ def main() -> int:
               f"missed bins are listed as MISS above")
 
     # Test plan cover points
-    results = {}
-    for folder in (build, top_build):
-        log = folder / "run_tests.log" if folder else None
-        if log and log.is_file():
-            results.update(test_results(log))
     print("\n[coverage] test plan cover points (doc/verification.rst), hit when every listed test passed")
-    benches = defaultdict(list)
-    listing = subprocess.run([sys.executable, str(ROOT / "dv" / "run_tests.py"), "--list"],
-                             capture_output=True, text=True).stdout
-    for line in listing.splitlines():
-        parts = line.split()
-        if len(parts) >= 2 and parts[1].startswith("tb_"):
-            benches[parts[1]].append(parts[0])
     rows = plan_rows()
     if not rows:
         return fail("no test plan table in doc/verification.rst")
