@@ -393,13 +393,35 @@ whole symbol and keeps the rest of the draw.
 Running the tests
 -----------------
 
-Tests are listed in ``dv/model/model.tests`` and ``dv/top/top.tests`` in the
-format of ``dv/tests.list``. The benches are ``tb_top`` (file list
-``dv/top/tb_top.f``, which starts with ``-f rtl/snf.f``) and ``tb_plant``
-(``dv/top/tb_plant.f``), which holds only the plant classes and needs no DUT.
-The model self-test is registered with the bench ``python``, for which the
-runner is to run the ``pre`` command alone and pass on exit 0. Until the
-runner knows that bench, run the self-test by hand.
+Run every test with ``make test``. The tests are listed in ``dv/tests.list``
+and in every ``dv/**/*.tests`` file, in the format given at the head of
+``dv/tests.list``. ``K`` selects the tests whose names contain a string and
+``J`` sets how many tests run at once, by default one per core (for example
+``make test K=acq_ J=2``). ``dv/run_tests.py`` builds each bench once into
+``build/sim/<bench>/`` and starts its tests as soon as it is built, each in
+its own folder ``build/tests/<name>/``. A test on the bench ``python`` is a
+model self-test, for which only the ``pre`` command runs and its output must
+contain ``TEST PASSED``. The run ends with ``N passed, M failed``. A test
+listed in ``dv/known_failing.list`` still runs, is not counted in ``M`` and is
+reported as FIXED when it passes.
+
+The builds whose tests take longest start first, and ready tests are started
+longest first, so that the run does not end on one long test. The times come
+from ``dv/test_times.tsv``, and a test missing there is taken to be as long as
+the longest test of its bench. The file sets only the order. After adding long
+tests, rewrite it with ``python3 dv/run_tests.py --save-times`` and commit it.
+
+The C++ compiler runs behind ccache (Verilator's ``OBJCACHE``), with its cache
+in ``build/ccache/``. A C++ file that Verilator writes again unchanged is then
+taken from the cache, so an unchanged bench is rebuilt in a few seconds and
+the Verilator runtime files are compiled once for all benches. Set
+``SNF_CCACHE=0`` to build without it. When ccache is not installed, the first
+line of the run says so and everything is compiled.
+
+``make test COVERAGE=1`` builds the unit benches with line and user coverage
+and ``tb_top`` with user coverage, and keeps every test's ``coverage.dat`` for
+``make coverage``. Assertions stay on in these builds. CI runs the tests this
+way, so the report needs no second run (see Coverage).
 
 Test plan
 ---------
@@ -838,15 +860,34 @@ Running the mutants
 ~~~~~~~~~~~~~~~~~~~
 
 Run every row with ``make mutants``. ``ID`` and ``UNIT`` select rows and ``J``
-sets the number of jobs, at most 4 (for example ``make mutants UNIT=snf_code``).
-``python3 dv/mutants/run.py --list`` shows the rows.
+sets the number of rows run at once, by default one per core (for example
+``make mutants UNIT=snf_code J=2``). ``python3 dv/mutants/run.py --list``
+shows the rows.
 
-``run.py`` first builds an unchanged copy in ``build/mutants/base/`` and runs
-every test that the selected rows name. A test that fails there does not judge
-any mutant. For each row it then copies ``rtl/`` and ``dv/`` into
+For each row, ``run.py`` copies ``rtl/`` and ``dv/`` into
 ``build/mutants/<id>/``, puts the new text on the row's line, builds the bench
-with the Verilator flags of ``dv/run_tests.py`` and runs the row's tests. It
-prints one line per row and a summary, writes ``build/mutants/results.tsv`` and
+with the Verilator flags of ``dv/run_tests.py`` and ``--output-split 500``, and
+runs the row's tests one at a time. It stops at the first test that kills
+the mutant. The test that killed the row last time runs first, and the others
+follow shortest first.
+``dv/mutants/killers.tsv`` holds these tests. It is written by
+``python3 dv/mutants/run.py --record-killers`` and only sets the order, so a
+mutant that another test kills is still killed. The run then prints a note to
+record the killers again. A row that survives has run every one of its tests.
+
+Each test is also run once, on first use, on an unchanged copy in
+``build/mutants/base/``. A test that fails there judges no mutant, and its time
+there sets the mutant's time limit. The clean bench is built before the
+mutant's, so the C++ files that the fault leaves unchanged come from the
+compiler cache. The small split keeps the testbench's initial process, which
+Verilator cannot split and which is the largest file of ``tb_acq``,
+``tb_burst`` and ``tb_dwell``, in a file that a fault in the RTL does not
+change. Rows are started one bench at a time, the largest bench first, so the
+clean builds of all benches start early. A survivor waived with proof
+``eqy`` is proved right after its tests, while the other rows run.
+
+``run.py`` prints one line per row and a summary, writes
+``build/mutants/results.tsv`` with the outcome of every test that ran and
 fails unless every row is killed, proved equivalent or waived.
 
 .. list-table::
@@ -1537,17 +1578,23 @@ of ``snf_out_data_props`` failed 14 of the 15 tests on F6, and
 Coverage
 --------
 
-Run ``make coverage`` to rebuild every unit bench into ``build/coverage/``
-with Verilator's ``--coverage-line`` and ``--coverage-user`` and run every
-test except the top-level and plant tests. The target then builds ``tb_top``
-into ``build/coverage_top/`` with ``--coverage-user`` alone, because with line
-coverage it takes over 20 minutes to compile, and runs the random seeds and
-the ``top_event_*`` tests for the covergroups (``COV_TOP_TESTS`` in the
-``Makefile``). It merges the
-data of both runs with ``verilator_coverage`` and prints the report of
-``dv/coverage/report.py``. Line and branch points are counted only in
-``rtl/`` and come from the unit benches. A point of a source line is hit when
-any instance of its module hits it in any test, so the unit benches add up.
+Coverage is measured on the run of ``make test COVERAGE=1`` (see Running the
+tests), in which every unit bench is built with Verilator's
+``--coverage-line`` and ``--coverage-user`` and ``tb_top`` with
+``--coverage-user`` alone, because with line coverage it takes over 20
+minutes to compile. ``make coverage`` merges the data with
+``verilator_coverage`` and prints the report of ``dv/coverage/report.py``.
+Line and branch points are counted only in ``rtl/`` and come from the unit
+bench tests. The covergroup bins come from the random seeds and the
+``top_event_*`` tests (``COV_TOP_TESTS`` in the ``Makefile``). A point of a
+source line is hit when any instance of its module hits it in any test, so
+the unit benches add up.
+
+The run records a digest of every file under ``rtl/`` and ``dv/`` and of the
+build flags in ``build/tests/coverage_run.json``. ``make coverage`` uses the
+run only while that digest matches and no test was left out, and otherwise
+runs ``make test COVERAGE=1`` itself first. A test that fails does not fail
+the report, but a test that passed without leaving its ``coverage.dat`` does.
 
 Verilator reports two kinds of point. A line point is a block of statements
 that always run together. A branch point is one arm of an ``if``, ``case`` or
@@ -1565,9 +1612,9 @@ exclusion, and the report prints the number of excluded points per file.
 The report also lists the RTL's cover properties with their hit counts, from
 the unit benches and ``tb_top`` together, and the rows of the test plan. A
 test plan row is counted as hit when every test named in it passed in the
-same run. The other directed top-level tests and the plant tests are not part of the
-coverage run, so their rows are reported as not run there, and the random row
-is hit only when both seeds it names pass.
+same run, which holds every test, so the rows of the directed top-level and
+plant tests are counted too. The random row is hit only when both seeds it
+names pass.
 
 The random seeds alone miss ten bins: L of 4 to 8, exactly -200 ppm, an
 abort inside a burst, a decoy burst, FIFO full, a lost burst, a reset between

@@ -34,6 +34,11 @@ PROOFS = ("eqy", "none")
 PROOF_TIMEOUT_S = 1800
 MACROS = ["fakeram7_256x256", "fakeregfile_128x64", "fakeregfile_64x64"]
 
+# Split the C++ into small files, so that a fault changes few of them and the
+# rest come from the compiler cache. The testbench's initial process is one
+# coroutine that Verilator cannot split, and this keeps it in a file of its own.
+SPLIT_FLAGS = ["--output-split", "500"]
+
 # A mutant's test gets this many times its clean run time before it is
 # stopped as a timeout. A timeout never counts as a kill, so a tight limit
 # only costs undecided rows.
@@ -42,6 +47,7 @@ MIN_TIMEOUT_S = 60
 
 _procs: set[subprocess.Popen] = set()
 _lock = threading.Lock()
+_stop = threading.Event()
 
 
 def say(*lines: str) -> None:
@@ -114,6 +120,8 @@ def read_waivers(path: Path | None = None) -> tuple[dict[str, tuple[str, str]], 
 def run_logged(cmd: list[str] | str, cwd: Path, log: Path, timeout: float,
                shell: bool = False, env: dict[str, str] | None = None) -> int | None:
     """Exit code, or None after a wall-clock timeout."""
+    if _stop.is_set():
+        return None
     with open(log, "w") as out:
         out.write(f"$ {cmd if shell else shlex.join(cmd)}\n")
         out.flush()
@@ -178,7 +186,7 @@ def build(dest: Path, bench: str) -> str:
         return "no build"
     mdir = dest / "sim" / bench
     mdir.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator", *runner.VERILATOR_FLAGS, "--top-module", bench,
+    cmd = ["verilator", *runner.VERILATOR_FLAGS, *SPLIT_FLAGS, "--top-module", bench,
            "-f", runner.rel(filelist), "-j", "1", "--Mdir", f"sim/{bench}"]
     rc = run_logged(cmd, dest, mdir / "build.log", runner.BUILD_TIMEOUT_S, env=runner.build_env())
     if rc is None:
@@ -572,24 +580,30 @@ def main() -> int:
         out.detail += f"; {check.detail}"
         return out
 
+    pool: cf.ThreadPoolExecutor | None = None
     try:
         base = Baseline(args.keep)
         say(f"[mutants] {len(rows)} row(s), {jobs} job(s) at once, each row's recorded killer "
             f"first, stopping at the first kill; {runner.cache_note()}")
         results: dict[str, Outcome] = {}
-        with cf.ThreadPoolExecutor(jobs) as pool:
-            futures = {pool.submit(one_row, r): r for r in order}
-            for fut in cf.as_completed(futures):
-                r = futures[fut]
-                try:
-                    out = fut.result()
-                except Exception as exc:  # noqa: BLE001
-                    out = Outcome("error", f"runner error: {type(exc).__name__}: {exc}")
-                results[r["id"]] = out
-                say(f"{r['id']:<4} {out.status:<9} {r['file']}:{r['line']} {r['operator']}: "
-                    f"{out.detail}")
+        pool = cf.ThreadPoolExecutor(jobs)
+        futures = {pool.submit(one_row, r): r for r in order}
+        for fut in cf.as_completed(futures):
+            r = futures[fut]
+            try:
+                out = fut.result()
+            except Exception as exc:  # noqa: BLE001
+                out = Outcome("error", f"runner error: {type(exc).__name__}: {exc}")
+            results[r["id"]] = out
+            say(f"{r['id']:<4} {out.status:<9} {r['file']}:{r['line']} {r['operator']}: "
+                f"{out.detail}")
+        pool.shutdown()
         base.clean_up()
     except KeyboardInterrupt:
+        # Start nothing more, then stop what runs
+        _stop.set()
+        if pool:
+            pool.shutdown(wait=False, cancel_futures=True)
         with _lock:
             for p in list(_procs):
                 runner.kill_group(p)
