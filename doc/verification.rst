@@ -913,7 +913,8 @@ fails unless every row is killed, proved equivalent or waived.
      - The line no longer reads as the row's old text, so no fault is applied.
        When an edit above a drawn line only moves it, the row's line number
        is changed to follow the same text (M05 moved from line 160 to 175 of
-       ``snf_frontend.sv``), and the row stays.
+       ``snf_frontend.sv`` and M17 from line 332 to 334 of
+       ``snf_interp.sv``), and the row stays.
    * - timeout
      - A test ran 20 times longer than on the clean copy (at least 60 s), or
        a build or a proof ran over its limit
