@@ -883,8 +883,10 @@ compiler cache. The small split keeps the testbench's initial process, which
 Verilator cannot split and which is the largest file of ``tb_acq``,
 ``tb_burst`` and ``tb_dwell``, in a file that a fault in the RTL does not
 change. Rows are started one bench at a time, the largest bench first, so the
-clean builds of all benches start early. A survivor waived with proof
-``eqy`` is proved right after its tests, while the other rows run.
+clean builds of all benches start early. The rows in
+``dv/mutants/waivers.tsv`` go first, because a survivor runs every one of its
+tests, and their eqy proofs start at once, next to the tests. A proof counts
+only for a row that survives.
 
 ``run.py`` prints one line per row and a summary, writes
 ``build/mutants/results.tsv`` with the outcome of every test that ran and

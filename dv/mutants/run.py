@@ -557,6 +557,9 @@ def main() -> int:
     for r in rows:
         row_tests[r["id"]] = test_order(row_tests[r["id"]], killers.get(r["id"], ""), times)
     order = mutant_order(rows, row_tests, times)
+    order.sort(key=lambda r: r["id"] not in waivers)
+
+    proofs: dict[str, cf.Future] = {}
 
     def one_row(r: dict) -> Outcome:
         out = run_mutant(r, row_tests[r["id"]], base, args.keep)
@@ -569,7 +572,7 @@ def main() -> int:
             out.status = "waived"
             out.detail += f"; waiver: {reason}"
             return out
-        check = prove(r, row_tests[r["id"]], jobs, args.keep)
+        check = proofs[r["id"]].result()
         say(f"{r['id']:<4} proof     {check.status}: {check.detail}")
         if check.status != "proved":
             out.detail += f"; waiver not honoured, eqy: {check.status}"
@@ -587,6 +590,12 @@ def main() -> int:
             f"first, stopping at the first kill; {runner.cache_note()}")
         results: dict[str, Outcome] = {}
         pool = cf.ThreadPoolExecutor(jobs)
+
+        # Start the eqy proofs first, because a waived row waits for its proof
+        # after running every one of its tests, and they are the longest rows
+        for r in order:
+            if waivers.get(r["id"], ("",))[0] == "eqy":
+                proofs[r["id"]] = pool.submit(prove, r, row_tests[r["id"]], jobs, args.keep)
         futures = {pool.submit(one_row, r): r for r in order}
         for fut in cf.as_completed(futures):
             r = futures[fut]
