@@ -405,11 +405,13 @@ contain ``TEST PASSED``. The run ends with ``N passed, M failed``. A test
 listed in ``dv/known_failing.list`` still runs, is not counted in ``M`` and is
 reported as FIXED when it passes.
 
-The builds whose tests take longest start first, and ready tests are started
-longest first, so that the run does not end on one long test. The times come
-from ``dv/test_times.tsv``, and a test missing there is taken to be as long as
-the longest test of its bench. The file sets only the order. After adding long
-tests, rewrite it with ``python3 dv/run_tests.py --save-times`` and commit it.
+The benches whose build and tests take longest are built first, and ready
+tests are started longest first, so that the run does not end on one long
+build or test. The times come from ``dv/test_times.tsv`` (a bench's build as
+``build:<bench>``). A test missing there is taken to be as long as the longest
+test of its bench, and a bench as slow to build as the slowest. The file sets
+only the order. After adding long tests or benches, rewrite it with
+``python3 dv/run_tests.py --coverage --save-times`` and commit it.
 
 The C++ compiler runs behind ccache (Verilator's ``OBJCACHE``), with its cache
 in ``build/ccache/``. A C++ file that Verilator writes again unchanged is then

@@ -36,6 +36,7 @@ DV = ROOT / "dv"
 TESTS_LIST = DV / "tests.list"
 KNOWN_FAILING_LIST = DV / "known_failing.list"
 TIMES_LIST = DV / "test_times.tsv"
+BUILD_KEY = "build:"  # a bench's build time in TIMES_LIST, e.g. build:tb_top
 # SNF_BUILD moves the build and work folders, so two runs can share a tree
 BUILD_DIR = Path(os.environ.get("SNF_BUILD", ROOT / "build")).resolve()
 SIM_DIR = BUILD_DIR / "sim"
@@ -383,8 +384,9 @@ def read_times(path: Path) -> dict[str, float]:
 
 
 def write_times(path: Path, times: dict[str, float], generated: bool = False) -> None:
-    head = ("# Test times in seconds, written by dv/run_tests.py --save-times.\n"
-            "# They only set the order of the runs, longest first.\n") if generated else ""
+    head = ("# Test and bench build times in seconds, written by\n"
+            "# dv/run_tests.py --save-times. They only set the order of the runs,\n"
+            "# longest first.\n") if generated else ""
     path.write_text(head + "".join(f"{name}\t{times[name]:.1f}\n" for name in sorted(times)))
 
 
@@ -615,10 +617,14 @@ def main() -> int:
         say("coverage: unit benches with " + " ".join(COVERAGE_FLAGS) + ", tb_top with "
             + " ".join(COVERAGE_TOP_FLAGS))
 
-    # Start the builds whose tests take longest first
+    # Start first the benches whose build and tests take longest
+    saved = read_times(TIMES_LIST)
+    builds_known = [saved[BUILD_KEY + b] for b in benches if BUILD_KEY + b in saved]
+
     def bench_weight(b: str) -> float:
         times = [estimate[t.name] for t in by_bench[b]]
-        return max(max(times), sum(times) / jobs)
+        build_time = saved.get(BUILD_KEY + b, max(builds_known, default=0.0))
+        return build_time + max(max(times), sum(times) / jobs)
 
     TEST_DIR.mkdir(parents=True, exist_ok=True)
     ready = ReadyQueue(len(benches))
@@ -640,6 +646,7 @@ def main() -> int:
             r = guarded(build, b, filelist, ncpu) if filelist else Result(False, why)
             if r.ok:
                 say(f"[built] {b} ({r.seconds:.1f} s)")
+                seconds[BUILD_KEY + b] = r.seconds
                 for t in by_bench[b]:
                     ready.push(t, estimate[t.name])
                 return
@@ -676,10 +683,9 @@ def main() -> int:
 
     write_times(TEST_DIR / "times.tsv", seconds)
     if args.save_times:
-        saved = read_times(TIMES_LIST)
-        saved.update({name: secs for name, secs in seconds.items()})
+        saved.update(seconds)
         write_times(TIMES_LIST, saved, generated=True)
-        say(f"times of {len(seconds)} test(s) saved in {rel(TIMES_LIST)}")
+        say(f"times of {len(seconds)} test(s) and build(s) saved in {rel(TIMES_LIST)}")
     if COVERAGE:
         whole = not (args.k or args.x) and len(verdicts) == len(tests)
         write_stamp(stamp, digest, whole, verdicts)
