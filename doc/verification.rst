@@ -1629,9 +1629,14 @@ seeds but land where the DUT has already failed to deliver the burst, or the
 stall ends before the FIFO fills. The ``top_event_*`` tests create each of
 them directly, and with them every bin is hit.
 
-In the run of ``.ci/run`` on commit ``ddb7f87`` (8 cores, default jobs, with
-other runs sharing the machine) the whole of ``make coverage`` took 509
-seconds and hit all 101 bins. ``c_gain_min`` of the AGC stays the one cover property never hit.
+``make test COVERAGE=1 J=4`` on 8 cores shared with other runs took 1,032
+seconds (3,200 CPU seconds), and ``make coverage`` after it took 4 seconds.
+The instrumented simulations used 9% more CPU time than plain ones on
+``tb_top`` and 19% more on the unit benches. The verdicts were those of a
+plain ``make test`` (248 passed, 24 known failing), and the simulation logs
+matched line for line apart from Verilator's closing timing lines, except
+that of ``top_sf65536``, which had hit the 300 s limit in the plain run on
+the loaded machine. The run hit all 101 bins. ``c_gain_min`` of the AGC stays the one cover property never hit.
 
 .. list-table::
    :header-rows: 1
