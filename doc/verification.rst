@@ -1595,8 +1595,9 @@ bench tests. The covergroup bins come from the random seeds and the
 source line is hit when any instance of its module hits it in any test, so
 the unit benches add up.
 
-The run records a digest of every file under ``rtl/`` and ``dv/`` and of the
-build flags in ``build/tests/coverage_run.json``. ``make coverage`` uses the
+The run records a digest of every file under ``rtl/`` and ``dv/`` (except
+``dv/test_times.tsv``) and of the build flags in
+``build/tests/coverage_run.json``. ``make coverage`` uses the
 run only while that digest matches and no test was left out, and otherwise
 runs ``make test COVERAGE=1`` itself first. A test that fails does not fail
 the report, but a test that passed without leaving its ``coverage.dat`` does.
