@@ -46,7 +46,10 @@ TEST_DIR = BUILD_DIR / "tests"
 # so a C++ file that Verilator writes again unchanged is not compiled again
 CCACHE_DIR = ROOT / "build" / "ccache"
 
-TEST_TIMEOUT_S = 300  # per step of a test: pre, simulation, post
+# Per step of a test (pre, simulation, post). The benches stop a hung run on
+# their own cycle watchdogs, so this only catches a stuck process, and it leaves
+# room for the longest tests on a loaded two-core machine.
+TEST_TIMEOUT_S = 1200
 BUILD_TIMEOUT_S = 1800
 MAX_PARALLEL_BUILDS = 4
 LOG_TAIL_LINES = 25

@@ -66,7 +66,10 @@ def main() -> int:
         print(f"[regress] built in {built.seconds:.0f} s", flush=True)
 
     seeds = range(args.first, args.first + args.seeds)
-    tests = [run_tests.Test(f"top_random_s{s}", "tb_top", s, ["+test=random"], "", "", "regress")
+    # Replay every burst's boundary bank through the model, as the seeds of make test do
+    replay = "python3 dv/model/check_stamp_replay.py {dir}"
+    tests = [run_tests.Test(f"top_random_s{s}", "tb_top", s, ["+test=random", "+bank_dump=1"], "",
+                            replay, "regress")
              for s in seeds]
     run_tests.TEST_DIR.mkdir(parents=True, exist_ok=True)
     passed, failed, known_failed = [], [], []
