@@ -6,7 +6,7 @@ in it and were given only the requirements and the plan. They worked concrete
 cases through the plan and reported the faults they could show. A second
 reading of the plan against the requirements added four more cases (R-1 to
 R-4), and the verification work on the top level found nine more (R-5 to
-R-13). A later reading of the time stamp accuracy rule gave DR-12 to DR-14.
+R-13). A later reading of the time stamp accuracy rule and of the acquisition changes gave DR-12 to DR-17.
 The table keeps each case, its severity, how the plan or the design was
 changed, and the test or run that covers it. A test named here is in
 ``make test`` unless the status column says otherwise, and the status says
@@ -134,13 +134,15 @@ what the last run of that test showed.
      - high
      - Each burst is checked against the truth only at a 10\ :sup:`-6`
        tail with a 2 dB margin for the loss, and the 99.9% figure is a
-       statistical target over 1,000 bursts. A replay of each burst's chips
-       through the model's estimator is not built.
-     - ``make target-stamp``, the per-burst bound in every top-level test
-     - the bound runs in every ``tb_top`` test. ``make target-stamp`` was
-       run with 2 bursts per point only: one SF 65,536 burst lies outside
-       its bound (time stamp 42,708 samples off), so the target is not met
-       (known issue). The replay check is not built
+       statistical target over 1,000 bursts. Every top-level test also
+       replays the chips and decisions of the boundary bank through the
+       model's bank and requires the same boundary.
+     - ``make target-stamp``, the per-burst bound and the bank replay in
+       every top-level test
+     - the bound and the replay run in every ``tb_top`` test with bursts.
+       ``make target-stamp`` was run with 2 bursts per point only: one
+       SF 65,536 burst lies outside its bound (time stamp 42,708 samples
+       off), so the target is not met (known issue)
    * - DR-13
      - The stated accuracy counted unique-word phase changes that an
        estimator started after the alignment never sees. At SF 1,000 and
@@ -188,6 +190,24 @@ what the last run of that test showed.
      - ``dwell_triggered``, ``top_dbpsk_long_trig_tree``,
        ``top_event_verify_reload``
      - passes
+   * - DR-16
+     - A path run over the preamble at the 256-chip settings (M = 128,
+       N = 64, SF 4) that starts at the hand-off with a ±32-chip dwell ends
+       32 chips into the unique word, and a second dwell lies wholly inside
+       it. From SF 64 on, no hypothesis sees a whole preamble symbol after
+       chip 224, so the first symbol of the unique word has no phase
+       reference.
+     - medium
+     - A path run may correlate the whole preamble reference only inside
+       the pull-in term of the preamble formula, or in a term of its own,
+       and is anchored on symbols otherwise. The formula keeps one preamble
+       symbol as the phase reference of the unique word.
+     - ``top_preamble_256`` swept over the alignment,
+       ``top_sf4_rate1_two_paths``
+     - open. Every path run is anchored on symbols, so none correlates the
+       preamble as a search run does. The formula term and the alignment
+       sweep of ``top_preamble_256`` are not in place, and
+       ``top_sf4_rate1_two_paths`` fails (known issue).
    * - DR-17
      - The hand-off takes about 125 to 200 chips from the end of the
        detecting dwell to the first chip of finger 0, while the preamble
@@ -316,9 +336,9 @@ what the last run of that test showed.
        off, because the verify runs need the fixed reference, which the long
        code shows only once per burst.
      - high
-     - The legality check rejects a triggered search with L of 2 or more
-       (rule 16).
-     - ``regs_legality``
+     - Replaced by the fix of DR-15: a triggered search places each verify
+       level from idle, and legality rule 16 is withdrawn.
+     - ``dwell_triggered``, ``top_dbpsk_long_trig_tree``
      - passes
    * - R-11
      - After a burst shorter than the matched filter, triggered search hands
@@ -343,24 +363,8 @@ what the last run of that test showed.
      - At SF 4 a one-chip timing step onto a finger's start chip drops that
        finger for three data symbols.
      - medium
-     - None yet.
-     - ``symbol_sf4_step_on_start``
-     - fails (known issue)
-   * - DR-16
-     - A path run over the preamble at the 256-chip settings (M = 128,
-       N = 64, SF 4) that starts at the hand-off with a ±32-chip dwell ends
-       32 chips into the unique word, and a second dwell lies wholly inside
-       it. From SF 64 on, no hypothesis sees a whole preamble symbol after
-       chip 224, so the first symbol of the unique word has no phase
-       reference.
-     - medium
-     - A path run may correlate the whole preamble reference only inside
-       the pull-in term of the preamble formula, or in a term of its own,
-       and is anchored on symbols otherwise. The formula keeps one preamble
-       symbol as the phase reference of the unique word.
-     - ``top_preamble_256`` swept over the alignment,
-       ``top_sf4_rate1_two_paths``
-     - open. Every path run is anchored on symbols, so none correlates the
-       preamble as a search run does. The formula term and the alignment
-       sweep of ``top_preamble_256`` are not in place, and
-       ``top_sf4_rate1_two_paths`` fails (known issue).
+     - A finger also starts a symbol at the first chip whose symbol index is
+       one above the running symbol's, so a step that skips the start chip
+       loses no symbol.
+     - ``symbol_sf4_step_on_start``, ``symbol_sf4_step_four_phases``
+     - passes
