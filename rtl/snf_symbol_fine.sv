@@ -463,8 +463,9 @@ module snf_symbol_fine
 
   // Take the winner's estimate: the mean of the middle two of the newest
   // four and of the four before them, or of the newest four alone, or the
-  // mean of the newest two, or the newest. Means round to the nearest chip,
-  // halves up, because a floor would pull every estimate half a chip early.
+  // median of three, or the mean of two, or the one. Means round to the
+  // nearest chip, halves up, because a floor would pull every estimate half
+  // a chip early.
   logic select_r;
   logic order_r;
   logic middle_r;
@@ -474,11 +475,13 @@ module snf_symbol_fine
   q_t high_r[HISTORY/2];
   logic signed [SUM_W-1:0] pair_r;
   q_t newest_r;
+  q_t third_r;
   logic [COUNT_W-1:0] order_count_r;
   q_t middle_low_r[HISTORY/GROUP];
   q_t middle_high_r[HISTORY/GROUP];
   logic signed [SUM_W-1:0] middle_pair_r;
   q_t middle_newest_r;
+  q_t median_r;
   logic [COUNT_W-1:0] middle_count_r;
   logic signed [SUM_W-1:0] middle_newer;
   logic signed [SUM_W-1:0] middle_older;
@@ -512,6 +515,7 @@ module snf_symbol_fine
     end
     pair_r <= SUM_W'(pick_r[0]) + SUM_W'(pick_r[1]);
     newest_r <= pick_r[0];
+    third_r <= pick_r[2];
     order_count_r <= pick_count_r;
 
     // Keep the middle two of each group, the larger low and the smaller high
@@ -523,11 +527,18 @@ module snf_symbol_fine
     middle_newest_r <= newest_r;
     middle_count_r  <= order_count_r;
 
+    // Clamp the third into the ordered newest pair for the median of three
+    if (third_r < low_r[0]) median_r <= low_r[0];
+    else if (third_r > high_r[0]) median_r <= high_r[0];
+    else median_r <= third_r;
+
     if (middle_count_r >= COUNT_W'(HISTORY)) begin
       o_estimate <= Q_W'((middle_newer + middle_older + SUM_W'(2)) >>> 2);
     end else if (middle_count_r >= COUNT_W'(GROUP)) begin
       o_estimate <= Q_W'((middle_newer + SUM_W'(1)) >>> 1);
-    end else if (middle_count_r >= COUNT_W'(2)) begin
+    end else if (middle_count_r == COUNT_W'(3)) begin
+      o_estimate <= median_r;
+    end else if (middle_count_r == COUNT_W'(2)) begin
       o_estimate <= Q_W'((middle_pair_r + SUM_W'(1)) >>> 1);
     end else if (middle_count_r == COUNT_W'(1)) begin
       o_estimate <= middle_newest_r;

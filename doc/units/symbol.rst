@@ -299,14 +299,17 @@ chip and halves rounded up:
        four before them
    * - 4 to 7
      - mean of the middle two of the newest four
-   * - 2 or 3
-     - mean of the newest two
+   * - 3
+     - the median
+   * - 2
+     - mean of the two
    * - 1
      - the measurement
    * - none, or SF below 16
      - 0
 
-The middle two of each four drop a wild measurement of a noisy window.
+The middle two of each four, and the median of three, drop a wild
+measurement of a noisy window.
 
 The burst unit takes the first hypothesis that matches the unique word, which
 at a low error rate can be several segments from the boundary. An estimate
@@ -421,7 +424,7 @@ chip SNR: with four measurements the alignment is more than 16 chips off in
 falls by two to three times every 2 chips, which puts 24 chips below
 10\ :sup:`-6` (``python3 dv/model/fine_stats.py --tail --snr -6 --counts 4 --trials
 400000``). At -13.5 dB and SF 4,096 with three measurements the alignment is
-more than 24 chips off in about 12 % of bursts (``fine_stats.py --tail --sf
+more than 24 chips off in about 4 % of bursts (``fine_stats.py --tail --sf
 4096 --snr -13.5 --counts 3 --trials 4000``), and the bank then finds the best
 candidate inside its range only. Each chip of W costs two 32-bit entries, two
 kept chips per window and two cycles per pass.

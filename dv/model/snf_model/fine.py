@@ -127,13 +127,15 @@ def middle_sum(group):
 def estimate(history):
     """Winner's estimate from its measurements, newest first: the mean of the
     middle two of the newest four and of the four before them, else of the
-    newest four, else the mean of the newest two, else the newest. Means
-    round to the nearest, halves up."""
+    newest four, else the median of three, else the mean of the two, else
+    the newest. Means round to the nearest, halves up."""
     if len(history) >= 8:
         return (middle_sum(history[:4]) + middle_sum(history[4:8]) + 2) >> 2
     if len(history) >= 4:
         return (middle_sum(history[:4]) + 1) >> 1
-    if len(history) >= 2:
+    if len(history) == 3:
+        return sorted(history)[1]
+    if len(history) == 2:
         return (history[0] + history[1] + 1) >> 1
     if len(history) == 1:
         return history[0]
