@@ -192,6 +192,7 @@ module snf_symbol
   logic [NUM_FINGERS-1:0] event_t_ok;
   logic [NUM_FINGERS-1:0][2*CORDIC_W-1:0] event_error;
   logic [NUM_FINGERS-1:0][2*CORDIC_W-2:0] event_energy;
+  logic [NUM_FINGERS-1:0][CORDIC_W-1:0] event_power;
 
   for (genvar f = 0; f < NUM_FINGERS; f++) begin : g_finger
     assign active[f] = i_finger_status[f].active;
@@ -220,7 +221,8 @@ module snf_symbol
         .o_event_im     (event_im[f]),
         .o_event_t_ok   (event_t_ok[f]),
         .o_event_error  (event_error[f]),
-        .o_event_energy (event_energy[f])
+        .o_event_energy (event_energy[f]),
+        .o_event_power  (event_power[f])
     );
   end
 
@@ -264,6 +266,7 @@ module snf_symbol
       .i_event_t_ok   (event_t_ok),
       .i_event_error  (event_error),
       .i_event_energy (event_energy),
+      .i_event_power  (event_power),
       .i_active       (active),
       .i_main_finger  (i_main_finger),
       .i_next_index   (next_index_r),

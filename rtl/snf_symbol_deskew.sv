@@ -27,6 +27,7 @@ module snf_symbol_deskew
     input logic [NUM_FINGERS-1:0]                  i_event_t_ok,
     input logic [NUM_FINGERS-1:0][ 2*CORDIC_W-1:0] i_event_error,
     input logic [NUM_FINGERS-1:0][ 2*CORDIC_W-2:0] i_event_energy,
+    input logic [NUM_FINGERS-1:0][   CORDIC_W-1:0] i_event_power,
     input logic [NUM_FINGERS-1:0]                  i_active,
     input logic [   FINGER_W-1:0]                  i_main_finger,
 
@@ -67,6 +68,7 @@ module snf_symbol_deskew
   localparam int WIDE_W = ERROR_SUM_W + 24;
   localparam logic signed [TAU_W-1:0] TAU_MAX = TAU_W'((1 << (TAU_W - 1)) - 1);
   localparam int MANTISSA_W = 5;
+  localparam int WEIGHT_W = 4;
 
   // Reciprocal of the mantissa 1 + (2k + 1) / 64 at the middle of bin k, in
   // units of 2^-15, round(2^21 / (65 + 2k))
@@ -179,6 +181,30 @@ module snf_symbol_deskew
     end
   end
 
+  // Combining weights
+  logic [NUM_FINGERS-1:0][WEIGHT_W-1:0] weight_shift;
+  logic signed [NUM_FINGERS-1:0][CORDIC_W-1:0] weighted_re;
+  logic signed [NUM_FINGERS-1:0][CORDIC_W-1:0] weighted_im;
+
+  snf_symbol_weight #(
+      .SHIFT_W(WEIGHT_W)
+  ) u_weight (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_clear),
+      .i_event_valid(i_event_valid),
+      .i_event_power(i_event_power),
+      .i_active     (i_active),
+      .o_shift      (weight_shift)
+  );
+
+  always_comb begin
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      weighted_re[f] = $signed(i_event_re[f]) >>> weight_shift[f];
+      weighted_im[f] = $signed(i_event_im[f]) >>> weight_shift[f];
+    end
+  end
+
   // Column RAMs, one per finger
   logic [NUM_FINGERS-1:0] ram_we;
 
@@ -195,7 +221,7 @@ module snf_symbol_deskew
         .i_we(ram_we[f]),
         .i_waddr(i_event_index[f][ENTRIES_W-1:0]),
         .i_wdata({
-          i_event_t_ok[f], i_event_energy[f], i_event_error[f], i_event_im[f], i_event_re[f]
+          i_event_t_ok[f], i_event_energy[f], i_event_error[f], weighted_im[f], weighted_re[f]
         }),
         .i_re(consume_emit),
         .i_raddr(cm_entry),

@@ -30,7 +30,8 @@ module snf_symbol_finger
     output logic signed [   CORDIC_W-1:0] o_event_im,
     output logic                          o_event_t_ok,
     output logic signed [ 2*CORDIC_W-1:0] o_event_error,
-    output logic        [ 2*CORDIC_W-2:0] o_event_energy
+    output logic        [ 2*CORDIC_W-2:0] o_event_energy,
+    output logic        [   CORDIC_W-1:0] o_event_power
 );
 
   localparam int MID_W = ACC_W + 1;
@@ -250,6 +251,8 @@ module snf_symbol_finger
   product_t s2_ii_r;
   product_t s2_ir_r;
   product_t s2_ri_r;
+  product_t s2_power_re_r;
+  product_t s2_power_im_r;
   norm_t s2_diff_re_r;
   norm_t s2_diff_im_r;
   norm_t s2_z_re_r;
@@ -267,6 +270,8 @@ module snf_symbol_finger
     s2_ii_r <= s1_im_r * prev_im_r;
     s2_ir_r <= s1_im_r * prev_re_r;
     s2_ri_r <= s1_re_r * prev_im_r;
+    s2_power_re_r <= s1_re_r * s1_re_r;
+    s2_power_im_r <= s1_im_r * s1_im_r;
     s2_diff_re_r <= CORDIC_W'(diff_re >>> 1);
     s2_diff_im_r <= CORDIC_W'(diff_im >>> 1);
     s2_z_re_r <= s1_z_re_r;
@@ -281,8 +286,12 @@ module snf_symbol_finger
     end
   end
 
-  // Stage 3: differential product, 2^-16, and the timing products
+  // Stage 3: differential product, 2^-16, the timing products and the power
   logic s3_valid_r;
+  logic [CORDIC_W-1:0] s3_power_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PRODUCT_W-1:0] s2_power;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SYM_INDEX_W-1:0] s3_index_r;
   logic s3_d_ok_r;
   logic s3_t_ok_r;
@@ -295,10 +304,12 @@ module snf_symbol_finger
   product_t s2_dre;
   product_t s2_dim;
 
-  assign s2_dre = s2_rr_r + s2_ii_r;
-  assign s2_dim = s2_ir_r - s2_ri_r;
+  assign s2_dre   = s2_rr_r + s2_ii_r;
+  assign s2_dim   = s2_ir_r - s2_ri_r;
+  assign s2_power = s2_power_re_r + s2_power_im_r;
 
   always_ff @(posedge i_clk) begin
+    s3_power_r <= s2_power[PRODUCT_W-1-:CORDIC_W];
     s3_re_r <= CORDIC_W'(s2_dre >>> CORDIC_W);
     s3_im_r <= CORDIC_W'(s2_dim >>> CORDIC_W);
     s3_zr_r <= s2_z_re_r * s2_diff_re_r;
@@ -323,6 +334,7 @@ module snf_symbol_finger
     o_event_im <= s3_im_r;
     o_event_error <= s3_error;
     o_event_energy <= (PRODUCT_W - 1)'(s3_energy);
+    o_event_power <= s3_power_r;
     o_event_d_ok <= s3_d_ok_r;
     o_event_t_ok <= s3_t_ok_r;
     o_event_contrib <= s3_d_ok_r && i_locked && i_active;

@@ -470,12 +470,54 @@ is combined when every tracking finger has passed it, or, with no finger
 tracking, when some finger has passed it before. The buffer combines at most
 one symbol per cycle::
 
-    S = sum of Dq over the contributing fingers    (18-bit)
+    S = sum of floor(Dq / 2^k) over the contributing fingers    (18-bit)
     C = S                        if both rails fit in 16 bits
     C = floor(S / 4)             otherwise, on both rails
 
-The shift keeps the phase of a rare full-scale sum. ``o_data.fingers`` is the
+k is the finger's combining weight below, in octaves, taken when the finger
+writes the entry. The shift of S keeps the phase of a rare full-scale sum. ``o_data.fingers`` is the
 set of contributing fingers, and a symbol with none is an erasure.
+
+Maximal-ratio combining of differential products weights each finger's
+product by A\ :sup:`2` / V, where A is the finger's symbol amplitude and V the
+variance of its product. Every symbol of a finger also gives its power
+P = floor(\|Y16\|\ :sup:`2` / 2\ :sup:`16`). For a constant envelope and
+Gaussian interference plus noise of power s\ :sup:`2` per symbol, the mean of
+P is A\ :sup:`2` + s\ :sup:`2` and its variance is 2 A\ :sup:`2`
+s\ :sup:`2` + s\ :sup:`4`, which is also V. The square of the mean less the
+variance is therefore A\ :sup:`4`, and the weight is measured as::
+
+    n    = symbols taken since the finger became active, at most 64
+    M    = M + floor((256 P - M) / 2^r(n))           (M in units of 2^-8)
+    V    = V + floor((d^2 - V) / 2^r(n - 1))          from the second symbol on
+    d    = |floor((256 P - M) / 256)|, M before the update
+    r(n) = min(6, floor(log2 n))
+    Q    = floor(l(max(1, floor(M / 256)^2 - V)) / 2) - l(max(1, V))
+
+with l(x) = 8 floor(log2 x) plus the three bits below the leading one of x, so
+Q is the log2 of A\ :sup:`2` / V in eighths. The shift r(n) makes the first 64
+symbols a plain average and the later ones an average over about 64 symbols.
+A finger is ready once it has taken 64 symbols, and a ready finger's weight is::
+
+    k = min(15, floor((Qbest - Q) / 8))
+
+where Qbest is the largest Q of the ready fingers. A finger that is not ready
+has k = 0, so the weights are equal until the estimates exist, and the best
+finger always keeps its full scale. A symbol that arrives within two cycles of
+the last one a finger took is not taken, which only a frame move can cause.
+The statistics of a
+finger start again when it becomes inactive and at a burst start or end.
+
+Whole octaves keep the rule free of multipliers in the combiner, and they
+round every weight down by less than a factor of 2 toward the best finger.
+With two equal paths the weights stay equal unless one estimate is twice the
+other. The estimate includes the interference of the other paths, which at SF
+4 dominates a weak finger. ``python3 dv/model/symbol_weight.py --study 20000``
+models SF 4 with a path 17 chips behind at half amplitude and 12 dB chip SNR.
+It gives a symbol error rate of 0.0057 with the main finger alone, 0.027 with
+equal weights and 0.0053 with the rule over 20,000 symbols. The same script replays the
+``weight.txt`` dump of ``tb_symbol`` (``+weight_dump=1``) and checks every
+ratio and shift bit-exactly.
 
 A write for a symbol that has already been combined is dropped. A write for a
 symbol 32 or more ahead of the oldest symbol not yet combined is dropped and
@@ -721,6 +763,14 @@ gap symbols until a finger is active again. It must then resume with
 generator flags that count on from the burst's symbol phase. Its first whole
 symbol passes every symbol before it, and those symbols leave as erasures. A
 finger contributes again from its second whole symbol.
+
+Note that the lock flag decides alone. When ``LOCK.THRESH`` lies above the
+finger's share of the prompt power, which the reset value 0x0030 does at a chip
+SNR of -6 dB, every lock test misses and the fingers drop out of lock during
+the preamble. Every data symbol after the handover then leaves as an erasure,
+although the fingers track and the hypotheses decide the first symbols
+correctly. You should set ``LOCK.THRESH`` to about half the on-path share (see
+the finger unit) for such a channel.
 
 Burst end
 ---------

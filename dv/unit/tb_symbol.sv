@@ -62,6 +62,7 @@ module tb_symbol;
   int data_symbols;
   int amplitude;
   int noise;
+  int noise1;
   int code_period;
   int join_finger;
   int join_symbol;
@@ -90,6 +91,8 @@ module tb_symbol;
   // Boundary bank dump, and the exact boundary at the end of the burst
   bit bank_dump;
   int bank_file;
+  bit weight_dump;
+  int weight_file;
   bit bank_exact;
 
   // Transmitted burst
@@ -229,8 +232,8 @@ module tb_symbol;
       value_re = real'(amplitude) * $cos(angle) * spread;
       value_im = real'(amplitude) * $sin(angle) * spread;
     end
-    value_re += real'(noise) * gauss();
-    value_im += real'(noise) * gauss();
+    value_re += real'(f == 1 ? noise1 : noise) * gauss();
+    value_im += real'(f == 1 ? noise1 : noise) * gauss();
     if (code[gen_epoch[f]]) begin
       value_re = -value_re;
       value_im = -value_im;
@@ -301,6 +304,8 @@ module tb_symbol;
   logic [SYM_INDEX_W-1:0] event_index[NUM_FINGERS];
   logic [2*CORDIC_W-1:0] event_error_probe[NUM_FINGERS];
   logic [2*CORDIC_W-2:0] event_energy_probe[NUM_FINGERS];
+  logic [NUM_FINGERS-1:0] weight_take;
+  logic [NUM_FINGERS-1:0] weight_settle;
 
   for (genvar f = 0; f < NUM_FINGERS; f++) begin : g_probe
     assign event_valid[f] = u_dut.g_finger[f].u_finger.o_event_valid;
@@ -309,6 +314,8 @@ module tb_symbol;
     assign event_index[f] = u_dut.g_finger[f].u_finger.o_event_index;
     assign event_error_probe[f] = u_dut.g_finger[f].u_finger.o_event_error;
     assign event_energy_probe[f] = u_dut.g_finger[f].u_finger.o_event_energy;
+    assign weight_take[f] = u_dut.u_deskew.u_weight.g_finger[f].take;
+    assign weight_settle[f] = u_dut.u_deskew.u_weight.g_finger[f].valid_r[5];
   end
 
   // Judge the wholeness rules from the delivered flags
@@ -685,6 +692,44 @@ module tb_symbol;
   end
 
   // Record what the boundary bank sees and sends, for dv/model/check_fine.py
+  // Combining weight dump: resets, then the shifts, then each power as the
+  // ratio it feeds is written
+  int weight_powers[NUM_FINGERS][$];
+  bit [NUM_FINGERS-1:0] weight_writing = '0;
+  bit [NUM_FINGERS-1:0] weight_reset = '0;
+  logic [NUM_FINGERS-1:0][3:0] weight_shift = '0;
+
+  always @(negedge clk) begin
+    if (rst_n && weight_dump) begin
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if (u_dut.u_deskew.u_weight.reset[f]) begin
+          if (!weight_reset[f]) $fdisplay(weight_file, "reset %0d %0d", cycle, f);
+          weight_writing[f] = 1'b0;
+          weight_powers[f].delete();
+        end
+        weight_reset[f] = u_dut.u_deskew.u_weight.reset[f];
+      end
+      if (u_dut.u_deskew.u_weight.o_shift != weight_shift) begin
+        weight_shift = u_dut.u_deskew.u_weight.o_shift;
+        $fdisplay(weight_file, "shift %0d %0d %0d %0d %0d", cycle, int'(weight_shift[0]),
+                  int'(weight_shift[1]), int'(weight_shift[2]), int'(weight_shift[3]));
+      end
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if (weight_reset[f]) continue;
+        if (weight_writing[f]) begin
+          $fdisplay(weight_file, "take %0d %0d %0d", cycle, f, weight_powers[f].pop_front());
+          $fdisplay(weight_file, "ratio %0d %0d %0d %0d", cycle, f,
+                    int'(u_dut.u_deskew.u_weight.ratio_r[f]),
+                    int'(u_dut.u_deskew.u_weight.ready_r[f]));
+        end
+        weight_writing[f] = weight_settle[f];
+        if (weight_take[f]) begin
+          weight_powers[f].push_back(int'(u_dut.u_deskew.u_weight.i_event_power[f]));
+        end
+      end
+    end
+  end
+
   int bank_last_cis = -1;
   int bank_last_index = 0;
   bit bank_started = 1'b0;
@@ -1212,6 +1257,7 @@ module tb_symbol;
     if (!$value$plusargs("data=%d", data_symbols)) data_symbols = 100;
     if (!$value$plusargs("amplitude=%d", amplitude)) amplitude = 300;
     if (!$value$plusargs("noise=%d", noise)) noise = 60;
+    if (!$value$plusargs("noise1=%d", noise1)) noise1 = noise;
     if (!$value$plusargs("decision_errors=%d", decision_allowance)) decision_allowance = 0;
     if (!$value$plusargs("code_period=%d", code_period)) code_period = 1023;
     if (!$value$plusargs("join=%d", join_finger)) join_finger = -1;
@@ -1249,6 +1295,12 @@ module tb_symbol;
     end
     if (!$value$plusargs("bank_dump=%d", number)) number = 0;
     bank_dump = number != 0;
+    if (!$value$plusargs("weight_dump=%d", number)) number = 0;
+    weight_dump = number != 0;
+    if (weight_dump) begin
+      weight_file = $fopen({dir, "weight.txt"}, "w");
+      if (weight_file == 0) $fatal(1, "tb_symbol: cannot write %sweight.txt", dir);
+    end
     if (!$value$plusargs("bank_exact=%d", number)) number = 0;
     bank_exact = number != 0;
     if (bank_dump) begin
@@ -1300,6 +1352,7 @@ module tb_symbol;
 
     if (fine_dump) $fclose(fine_file);
     if (bank_dump) $fclose(bank_file);
+    if (weight_dump) $fclose(weight_file);
     $display("tb_symbol: %0d decision errors allowed, %0d seen", decision_allowance,
              decision_errors);
     $display("tb_symbol: %0d checks, %0d errors", checks, errors);
