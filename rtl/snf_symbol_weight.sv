@@ -18,6 +18,7 @@ module snf_symbol_weight
 );
 
   localparam int WINDOW_LOG2 = 6;
+  localparam int READY_LOG2 = 4;
   localparam int COUNT_W = WINDOW_LOG2 + 1;
   localparam int FRACTION_W = 8;
   localparam int MEAN_W = CORDIC_W + FRACTION_W;
@@ -67,7 +68,7 @@ module snf_symbol_weight
     logic [COUNT_W-1:0] count_at_r;
     logic [COUNT_W-1:0] count_before_r;
     square_t variance_at_r;
-    logic full_r;
+    logic settled_r;
     logic signed [MEAN_W:0] mean_step_r;
     power_t deviation_r;
     square_t deviation_square_r;
@@ -119,7 +120,7 @@ module snf_symbol_weight
       if (valid_r[4]) begin
         amplitude4_r <= (mean_square_r > variance_r) ? mean_square_r - variance_r : square_t'(1);
         variance_at_r <= variance_r == '0 ? square_t'(1) : variance_r;
-        full_r <= count_before_r >= COUNT_W'((1 << WINDOW_LOG2) - 1);
+        settled_r <= count_before_r >= COUNT_W'((1 << READY_LOG2) - 1);
       end
     end
 
@@ -128,7 +129,7 @@ module snf_symbol_weight
       if (reset[f]) begin
         ready_r[f] <= 1'b0;
       end else if (valid_r[5]) begin
-        ready_r[f] <= full_r;
+        ready_r[f] <= settled_r;
       end
     end
 

@@ -497,7 +497,7 @@ variance is therefore A\ :sup:`4`, and the weight is measured as::
 with l(x) = 8 floor(log2 x) plus the three bits below the leading one of x, so
 Q is the log2 of A\ :sup:`2` / V in eighths. The shift r(n) makes the first 64
 symbols a plain average and the later ones an average over about 64 symbols.
-A finger is ready once it has taken 64 symbols, and a ready finger's weight is::
+A finger is ready once it has taken 16 symbols, and a ready finger's weight is::
 
     k = min(15, floor((Qbest - Q) / 8))
 

@@ -8,6 +8,7 @@ from pathlib import Path
 import numpy as np
 
 WINDOW_LOG2 = 6
+READY_LOG2 = 4
 FRACTION_W = 8
 SHIFT_MAX = 15
 MASK32 = (1 << 32) - 1
@@ -51,7 +52,7 @@ class Finger:
         amplitude4 = amplitude4 if amplitude4 > 0 else 1
         variance = self.variance if self.variance else 1
         self.ratio = (log2_eighths(amplitude4) >> 1) - log2_eighths(variance)
-        self.ready = self.count == (1 << WINDOW_LOG2)
+        self.ready = self.count >= (1 << READY_LOG2)
 
 
 def shifts(fingers):
