@@ -72,6 +72,8 @@ module snf_dwell_path
   localparam logic signed [DELAY_W-1:0] HALF_CHIP = DELAY_W'(64);
   // Cycles for the placement to compare its start with the index
   localparam int COMPARE_CYCLES = 3;
+  // Cycles of the longest generator jump, plus one
+  localparam int JUMP_CYCLES = 129;
   localparam int PAIRS = NUM_FINGERS * (NUM_FINGERS - 1) / 2;
   localparam int PAIR_W = $clog2(PAIRS + 1);
 
@@ -81,6 +83,7 @@ module snf_dwell_path
     STEP_READ,
     STEP_AIM,
     STEP_SLEW,
+    STEP_JUMP,
     STEP_SLEW_WAIT,
     STEP_SLEWING,
     STEP_HOLD,
@@ -140,6 +143,15 @@ module snf_dwell_path
   logic                                             aim_done;
   logic                                             aim_ok;
   logic        [CODE_PHASE_W-1:0]                   aim_slew;
+  logic                                             aim_jump;
+  logic        [CODE_PHASE_W-1:0]                   aim_jump_phase;
+  logic                                             copy_kept;
+  logic        [    FINGER_W-1:0]                   watch_finger_r;
+  logic                                             watch_valid_r;
+  logic        [CODE_PHASE_W-1:0]                   watch_phase_r;
+  logic        [        SF_W-1:0]                   watch_chip_r;
+  logic                                             watch_moved_r;
+  logic                                             watch_step;
   logic        [     INDEX_W-1:0]                   aim_start_index;
   logic                                             aim_in_time;
   logic        [CODE_PHASE_W-1:0]                   settle_r;
@@ -203,6 +215,8 @@ module snf_dwell_path
       .o_done       (aim_done),
       .o_ok         (aim_ok),
       .o_slew       (aim_slew),
+      .o_jump       (aim_jump),
+      .o_jump_phase (aim_jump_phase),
       .o_start_index(aim_start_index),
       .o_in_time    (aim_in_time)
   );
@@ -318,6 +332,34 @@ module snf_dwell_path
 
   assign main_r = i_main;
 
+  // A symbol phase command moved the copy before the jump, which would hide it
+  assign copy_kept = i_code[GEN_ACQ].chip_in_sym == copy_chip_r;
+
+  // Watch the main finger's chips for a symbol phase command while the acquisition generator
+  // jumps, because the jump holds that generator and the command does not reach it
+  assign watch_step = watch_valid_r && (watch_finger_r == main_r) &&
+      (i_finger_status[main_r].code_phase ==
+       ((watch_phase_r == i_cfg.code_period - 1'b1) ? '0 : watch_phase_r + 1'b1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      watch_valid_r <= 1'b0;
+      watch_moved_r <= 1'b0;
+    end else begin
+      if (i_finger_status[main_r].chip_valid) begin
+        watch_finger_r <= main_r;
+        watch_valid_r  <= 1'b1;
+        watch_phase_r  <= i_finger_status[main_r].code_phase;
+        watch_chip_r   <= i_finger_status[main_r].chip_in_sym;
+        if (watch_step && i_finger_status[main_r].chip_in_sym !=
+            ((watch_chip_r == i_cfg.sf - 1'b1) ? '0 : watch_chip_r + 1'b1)) begin
+          watch_moved_r <= 1'b1;
+        end
+      end
+      if (step_r == STEP_JUMP) watch_moved_r <= 1'b0;
+    end
+  end
+
   // Hand the main role to the strongest finger when the main one is released
   assign main_set = i_enable && !i_release && (step_r == STEP_PAIR_WAIT) && compare_done &&
       compare_near && (weaker == main_r);
@@ -345,13 +387,21 @@ module snf_dwell_path
           gen_cmd.gen  = GEN_W'(GEN_ACQ);
           gen_cmd.slew = (CODE_PHASE_W + 1)'(aim_slew);
         end
+        STEP_JUMP: begin
+          // Move the reference back to an earlier symbol boundary of the main path
+          gen_load      = !i_gen_busy && copy_kept;
+          gen_cmd.op    = GEN_JUMP;
+          gen_cmd.gen   = GEN_W'(GEN_ACQ);
+          gen_cmd.phase = aim_jump_phase;
+        end
         STEP_HOLD: begin
           // Present the run only while the copy is still on the boundary, because a symbol phase
           // command moves every generator, GEN_ACQ included
-          acq_load            = aim_in_time && (i_code[GEN_ACQ].chip_in_sym == '0);
-          acq_cmd.mode        = ACQ_RUN_PATH;
-          acq_cmd.dwells      = span_dwells;
-          acq_cmd.timed       = 1'b1;
+          acq_load            = aim_in_time && (i_code[GEN_ACQ].chip_in_sym == '0) &&
+              !(aim_jump && watch_moved_r);
+          acq_cmd.mode = ACQ_RUN_PATH;
+          acq_cmd.dwells = span_dwells;
+          acq_cmd.timed = 1'b1;
           acq_cmd.start_index = aim_start_index;
         end
         STEP_ASSIGN_COPY: begin
@@ -437,6 +487,8 @@ module snf_dwell_path
               if (!aim_ok) begin
                 pair_r <= '0;
                 step_r <= STEP_PAIR_NEXT;
+              end else if (aim_jump) begin
+                step_r <= STEP_JUMP;
               end else if (aim_slew == '0) begin
                 step_r <= STEP_SLEWING;
               end else begin
@@ -449,11 +501,24 @@ module snf_dwell_path
             if (gen_load) step_r <= STEP_SLEW_WAIT;
           end
 
+          STEP_JUMP: begin
+            if (gen_load) begin
+              step_r <= STEP_SLEW_WAIT;
+            end else if (!i_gen_busy) begin
+              step_r <= STEP_COPY;
+            end
+          end
+
           STEP_SLEW_WAIT: begin
-            // Wait out the slew at two chips per cycle, since a chip request would overtake it
+            // Wait out the slew at two chips per cycle or the jump, since a chip request would
+            // overtake either
             if (i_gen_accept) begin
-              settle_r <= CODE_PHASE_W'((aim_slew + 1'b1) >> 1) + CODE_PHASE_W'(COMPARE_CYCLES);
-              step_r   <= STEP_SLEWING;
+              if (aim_jump) begin
+                settle_r <= CODE_PHASE_W'(JUMP_CYCLES + COMPARE_CYCLES);
+              end else begin
+                settle_r <= CODE_PHASE_W'((aim_slew + 1'b1) >> 1) + CODE_PHASE_W'(COMPARE_CYCLES);
+              end
+              step_r <= STEP_SLEWING;
             end
           end
 

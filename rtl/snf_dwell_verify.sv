@@ -85,6 +85,11 @@ module snf_dwell_verify
   logic     [CODE_PHASE_W-1:0] aim_slew;
   logic     [     INDEX_W-1:0] aim_start_index;
   logic                        aim_in_time;
+  // A verify run never jumps, because it keeps the offsets of its candidates
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        aim_jump;
+  logic     [CODE_PHASE_W-1:0] aim_jump_phase;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic     [     LEVEL_W-1:0] last_level;
   logic     [             2:0] level_index;
   logic                        acq_load;
@@ -124,6 +129,8 @@ module snf_dwell_verify
       .o_done       (aim_done),
       .o_ok         (aim_ok),
       .o_slew       (aim_slew),
+      .o_jump       (aim_jump),
+      .o_jump_phase (aim_jump_phase),
       .o_start_index(aim_start_index),
       .o_in_time    (aim_in_time)
   );

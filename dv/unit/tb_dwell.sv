@@ -469,28 +469,82 @@ module tb_dwell;
   bit path_copy_seen = 0;
   longint path_arrival = 0;
   longint path_copy_count = 0;
+  longint path_copy_phase = 0;
+  longint path_copy_chip = 0;
+  longint path_sym_moved = 0;
+  bit path_jumped = 0;
+  longint path_jump_phase = 0;
+  int path_jumps = 0;
+
+  // Start of the first path run after a hand-off, checked against +first_start when given
+  longint handoff_index = 0;
+  bit first_path_due = 0;
+  int first_start_bound = 0;
+  longint first_start_worst = 0;
 
   function automatic void note_path_copy(input int source);
     path_copy_seen  = 1;
     path_arrival    = finger_next[source] + longint'(finger_bias[source]) + 2 * (span_of(cfg) - 1);
     path_copy_count = gen_count[source];
+    path_copy_phase = longint'(gen_phase[source]);
+    path_copy_chip  = longint'(gen_chip[source]) + longint'(gen_symbol[source]) * longint'(cfg.sf);
+    path_sym_moved  = 0;
+    path_jumped     = 0;
+  endfunction
+
+  function automatic longint modulo(input longint a, input longint m);
+    return ((a % m) + m) % m;
   endfunction
 
   task automatic check_path_aim();
-    longint centre, error, slewed, lead;
+    longint centre, error, slewed, lead, twice, first;
     if (!path_copy_seen) begin
       expect_true(0, "path run without a copy into the acquisition generator");
       return;
     end
     path_copy_seen = 0;
-    slewed = gen_count[GEN_ACQ] - path_copy_count;
     centre = longint'(acq_cmd.start_index) + longint'(cfg.acq_window) / 2;
-    error = index_diff(centre, path_arrival + 2 * slewed);
     lead = index_diff(longint'(acq_cmd.start_index), longint'(index));
+    if (path_jumped) begin
+      // A jump shows no chip count, so take the chips moved from the start and check the phase
+      // and the symbol boundary that they imply
+      twice  = index_diff(centre, path_arrival);
+      slewed = twice / 2;
+      error  = twice - 2 * slewed;
+      path_jumps++;
+      expect_true(!jump_pending, "path run presented before the jump finished");
+      expect_true(slewed < 0, $sformatf("jump for a path run %0d chips ahead", slewed));
+      expect_true(
+          modulo(path_copy_phase + slewed, longint'(cfg.code_period)) == path_jump_phase, $sformatf(
+          "jump to phase %0d for %0d chips from phase %0d", path_jump_phase, slewed, path_copy_phase
+          ));
+      expect_true(modulo(path_copy_chip + slewed + path_sym_moved, longint'(cfg.sf)) == 0,
+                  $sformatf(
+                  "jump lands on chip %0d of a symbol of the main path",
+                  modulo(
+                      path_copy_chip + slewed + path_sym_moved, longint'(cfg.sf)
+                  )
+                  ));
+    end else begin
+      slewed = gen_count[GEN_ACQ] - path_copy_count;
+      error  = index_diff(centre, path_arrival + 2 * slewed);
+    end
     path_aim_checks++;
     $display(
-        "[%0d] path run %0d: window centre %0d samples from the main path, %0d chips slewed, start %0d samples ahead",
-        cyc, path_aim_checks, error, slewed, lead);
+        "[%0d] path run %0d: window centre %0d samples from the main path, %0d chips %0s, start %0d samples ahead",
+        cyc, path_aim_checks, error, slewed, path_jumped ? "jumped" : "slewed", lead);
+    if (first_path_due) begin
+      first_path_due = 0;
+      first = index_diff(longint'(acq_cmd.start_index), handoff_index);
+      if (first > first_start_worst) first_start_worst = first;
+      $display("[%0d] first path run after the hand-off starts %0d samples after it", cyc, first);
+      if (first_start_bound > 0)
+        expect_true(first <= longint'(first_start_bound), $sformatf(
+                    "first path run starts %0d samples after the hand-off, limit %0d",
+                    first,
+                    first_start_bound
+                    ));
+    end
     expect_true(acq_cmd.timed, "path run without a start index");
     expect_true(int'(acq_cmd.dwells) == path_symbols(), $sformatf(
                 "path run of %0d symbols at SF %0d, M %0d, expected %0d",
@@ -505,8 +559,8 @@ module tb_dwell;
     expect_true(gen_chip[GEN_ACQ] == 0, $sformatf(
                 "path reference starts at chip %0d of a symbol", gen_chip[GEN_ACQ]));
     expect_true(slew_busy[GEN_ACQ] == 0, "path run presented before the slew finished");
-    expect_true(slewed >= 0 && slewed < longint'(cfg.sf) + 2 * ACQ_LONG_START, $sformatf(
-                "%0d chips slewed at SF %0d", slewed, cfg.sf));
+    expect_true(slewed > -2 * span_of(cfg) && slewed < longint'(cfg.sf) + 2 * ACQ_LONG_START,
+                $sformatf("%0d chips slewed at SF %0d", slewed, cfg.sf));
     expect_true(
         lead >= ACQ_LONG_START && lead < 4 * ACQ_LONG_START + 4 * longint'(cfg.sf) + 4 * span_of(cfg
         ), $sformatf("path run starts %0d samples after it is taken", lead));
@@ -570,7 +624,10 @@ module tb_dwell;
     else delta = $urandom_range(1) ? 1 : -1;
     if (delta == 0) return;
     sym_phase_count++;
-    if (path_copy_seen) sym_phase_hits++;
+    if (path_copy_seen) begin
+      sym_phase_hits++;
+      path_sym_moved = path_sym_moved - longint'(delta);
+    end
     for (int g = 0; g < NUM_GENS; g++) begin
       moved = gen_chip[g] - delta;
       wrap = moved < 0 ? -1 : (moved >= int'(cfg.sf) ? 1 : 0);
@@ -617,6 +674,12 @@ module tb_dwell;
         gen_log_cycle.push_back(cyc);
         unique case (gen_cmd.op)
           GEN_JUMP: begin
+            if (gen_cmd.gen == GEN_W'(GEN_ACQ)) begin
+              expect_true(path_copy_seen,
+                          "jump of the acquisition generator outside a path search");
+              path_jumped = 1;
+              path_jump_phase = longint'(gen_cmd.phase);
+            end
             jump_pending <= 1;
             jump_cmd     <= gen_cmd;
             gen_busy     <= $urandom_range(JUMP_MAX, 1);
@@ -818,6 +881,8 @@ module tb_dwell;
       if (dwell_event.handoff) begin
         handoff_count++;
         last_handoff_cycle = cyc;
+        handoff_index = longint'(index);
+        first_path_due = 1;
       end
       if (dwell_event.lock_loss) begin
         lock_loss_count++;
@@ -2201,6 +2266,10 @@ module tb_dwell;
         entry > log_from && finger_log[entry-1].cmd.release_valid && finger_log[entry-1].cmd.finger == 3,
         "finger 3 not released before it was taken back");
     if (finger == 3) check_path_finger(3, entry, -1);
+    $display(
+        "[%0d] %0d of %0d path runs placed with a jump, first run at most %0d samples after a hand-off",
+        cyc, path_jumps, path_aim_checks, first_start_worst);
+    if (first_start_bound > 0) expect_true(path_jumps > 0, "no path run placed with a jump");
     if (sym_phase_rate > 0) begin
       $display("[%0d] %0d symbol phase commands, %0d between a path copy and its run", cyc,
                sym_phase_count, sym_phase_hits);
@@ -2219,6 +2288,7 @@ module tb_dwell;
     if (!$value$plusargs("segments=%d", path_segments)) path_segments = 16;
     if (!$value$plusargs("window=%d", path_acq_window)) path_acq_window = 256;
     if (!$value$plusargs("sym_phase=%d", sym_phase_rate)) sym_phase_rate = 0;
+    void'($value$plusargs("first_start=%d", first_start_bound));
     $display("tb_dwell: case %s", test_case);
     cfg = default_cfg();
     ctrl = '0;
