@@ -337,7 +337,9 @@ A path run searches the delays around the main path with a reference made of
 whole symbols of the main path. Before you issue it, place ``GEN_ACQ`` on a
 symbol boundary of the main path, for example with a ``GEN_COPY`` from the main
 finger's generator and a ``GEN_SLEW`` by (SF - ``chip_in_sym``) mod SF chips
-plus whole symbols, and wait until the slew is done. The engine checks
+plus whole symbols, and wait until the slew is done. A boundary behind the
+copy is reached with a ``GEN_JUMP`` of ``GEN_ACQ`` to its code phase, because
+a jump leaves ``chip_in_sym`` at 0. The engine checks
 ``chip_in_sym`` = 0 when it takes the command (assertion ``a_path_boundary``).
 The run loads M chips from there with r[0] on the boundary.
 
@@ -347,7 +349,10 @@ sample x and b the epoch of ``GEN_ACQ`` on the boundary,
   ``start_index`` = x + 2 (b + M - 1 - c) - N/2
 
 puts the main path at offset N/2 of every dwell, and offset o tests a delay of
-(o - N/2)/2 chips. Every delay of up to 32 chips either side then correlates
+(o - N/2)/2 chips. Here b - c is the signed distance from the main path's chip
+to the boundary, and it is negative when the boundary lies behind that chip.
+The first dwells then correlate samples that were already in the filter when
+the run was taken, which lets the run start with the long start. Every delay of up to 32 chips either side then correlates
 against the symbols of the reference when N is at least 132, and up to N/4 - 1
 chips with a smaller window. Only bin 0 is used. The engine chooses one of two
 references from ``sf`` and N when it takes the run.

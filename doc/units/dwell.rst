@@ -435,13 +435,15 @@ Path search
 While tracking, channel control runs one path search after another:
 
 #. ``GEN_COPY`` of the main finger's generator into ``GEN_ACQ``. With c the
-   copy's ``chip_in_sym``, a ``GEN_SLEW`` of ``GEN_ACQ`` by (SF - c) mod SF
-   chips, plus whole symbols (8 at a time below SF = 8) when the run would
-   start too early, puts the copy on a symbol boundary of the main path.
-   Channel control waits ceil(slew/2) + 3 cycles after the slew is taken, so
-   the slew has finished before the engine requests chips, and presents an
-   ``ACQ_RUN_PATH`` run of K\ :sub:`p` dwells with ``timed`` = 1 (see Symbols
-   of a path run).
+   copy's ``chip_in_sym``, the symbol boundary (SF - c) mod SF chips past the
+   copy, moved back or on by whole symbol units, is chosen as the start of
+   the reference (see the run start below). A boundary behind the copy is
+   reached with a ``GEN_JUMP`` of ``GEN_ACQ`` to its code phase, which leaves
+   ``chip_in_sym`` at 0, and one ahead with a ``GEN_SLEW``. Channel control
+   waits 132 cycles after the jump is taken, or ceil(slew/2) + 3 cycles after
+   the slew, so that the generator has settled before the engine requests
+   chips, and presents an ``ACQ_RUN_PATH`` run of K\ :sub:`p` dwells with
+   ``timed`` = 1 (see Symbols of a path run).
 #. The peak list is tested with the level rule and the threshold
    T\ :sub:`p` of K\ :sub:`p` symbols.
 #. Each passing peak, in list order, gets the hand-off arithmetic with a lead
@@ -478,10 +480,12 @@ has lost lock. A finger assigned by the path search starts from a planned
 chip (its start index and phase) until it reports its first chip, so a path
 that was just assigned is not assigned twice.
 
-The engine's reference starts with the symbol that begins at the slewed copy
-(see Symbols of a path run for the symbols it correlates). With i and c the ``chip_index`` and ``code_phase`` of the main
-finger's latest chip, e the copied epoch and X the slew, the boundary chip is
-D = ((e - c) mod P) + X chips after that chip, and the run starts at::
+The engine's reference starts with the symbol that begins at the chosen
+boundary (see Symbols of a path run for the symbols it correlates). With i and
+c the ``chip_index`` and ``code_phase`` of the main finger's latest chip, e
+the copied epoch and X the signed move from the copy to the boundary, the
+boundary chip is D = ((e - c) mod P) + X chips after that chip, and the run
+starts at::
 
     S = i + 2 x (D + M - 1) - N/2
 
@@ -489,13 +493,29 @@ so the main path's chip of phase e + X + M - 1 falls on offset N/2 of every
 dwell and offset o tests a delay of (o - N/2)/2 chips. Every offset within 32
 chips either side of the main path then correlates against whole symbols of
 the main path when N is at least 132 (with N = 256, 64 chips either side),
-for every SF. Only whole symbols are added to X, never whole code periods,
-so the reference stays aligned to the symbols of the main path when P is not
-a multiple of SF. Symbols are
-added until S is at least 640 samples plus slew/2 after ``i_index`` when the
-arithmetic runs, and the run is presented only while S is at least 584 samples
-ahead. Otherwise the path search starts again with a new copy. The
-arithmetic takes 12 cycles plus one per added step. The copy must be
+for every SF. X starts at (SF - c) mod SF and moves in units of one symbol
+(8 symbols below SF = 8), never in whole code periods, so the reference stays
+aligned to the symbols of the main path when P is not a multiple of SF.
+
+A negative D puts the first dwells on samples that are already in the matched
+filter, so the run can start as soon as the engine has loaded its reference.
+When S is already at least 640 samples plus slew/2 after ``i_index`` at the
+arithmetic, units are taken off X while S stays at least 832 samples ahead,
+which leaves 192 samples for the jump and the steps around it, and each step
+counts 2 samples of its own time. When at least one unit comes off, ``GEN_ACQ``
+jumps to (e + X) mod P. Otherwise, or when S starts too early, units are added
+until S is at least 640 samples plus slew/2 ahead and the copy is slewed by X.
+The run is presented only while S is at least 584 samples ahead, else the
+path search starts again with a new copy. The arithmetic takes 12 cycles plus
+one per added unit, or at least 30 cycles plus two per unit taken off, because
+(e + (SF - c) mod SF) mod P and the unit modulo P are formed one bit per
+cycle. With N = 256 and M = 1,024 the first run after a hand-off then starts
+832 samples plus 2 for every unit taken off, or up to 2 x unit + 1 samples
+later, after the arithmetic reads ``i_index`` at every SF up to 64, against
+about 2,070 samples before. At SF 1,000 a unit
+is a whole symbol, so the run moves back only when that still leaves the 832
+samples, and it starts between about 830 and 2,830 samples after the
+hand-off. The copy must be
 less than 64 chips past the main finger's latest chip, which holds when that
 chip is at most a few cycles old. When the main finger has only a planned
 chip, because it was assigned by the path search and has not started yet, the
@@ -842,15 +862,16 @@ No such cell passed.
      - 1.457
 
 The path-search time is counted from the hand-off to the command that assigns
-a finger from the first path run. The first run starts about 2,070 samples
-after the hand-off, because the main finger reports its first chip 192
-samples after the hand-off and the first dwell ends 2(M - 1) - N/2 samples
-after the symbol boundary that follows that chip. Its result comes K\ :sub:`p`
-dwells and 28 samples later, and the detection and the assignment take about
-200 samples more. In the top-level tests below, read with a monitor in a
-scratch build, the first run started 2,073 samples after the hand-off. The
-SF 1,000 times were read there too, and the others follow from that start
-and the dwells of the table, because the monitor ran with 16 and 8 dwells.
+a finger from the first path run. The first run starts about 920 samples after
+the hand-off at one sample per cycle (917 to 941 samples in
+``dwell_paths_start_sf4`` and ``dwell_paths_start_sf16``, which fail above
+1,000). Its result comes K\ :sub:`p` dwells and 28 samples later, and the
+detection and the assignment take about 200 samples more. The table gives the
+times that follow from that start and the dwells, computed, not read at the top
+level. The earlier figures (first run 2,073 samples after the hand-off, read
+with a monitor in a scratch build) are given for comparison. At SF 1,000 the
+start depends on where the copy falls in its symbol (see the run start above),
+and the figures give the range.
 
 .. list-table::
    :header-rows: 1
@@ -861,30 +882,35 @@ and the dwells of the table, because the monitor ran with 16 and 8 dwells.
      - First result (samples)
      - Finger assigned (samples)
      - Finger assigned (symbols)
+     - Finger assigned before (samples)
    * - ``top_path_sf4_d17`` (SF 4)
      - 12 dB
      - 32
-     - 10,293
+     - 9,137
+     - 9,335
+     - 1,167
      - 10,491
-     - 1,311
    * - ``top_path_sf16_d17`` (SF 16)
      - 6 dB
      - 16
-     - 6,197
+     - 5,041
+     - 5,239
+     - 164
      - 6,395
-     - 200
    * - ``top_path_sf64_d17`` (SF 64)
      - 0 dB
      - 16
-     - 6,197
+     - 5,041
+     - 5,239
+     - 41
      - 6,395
-     - 50
    * - ``top_path_sf1000_d17`` (SF 1,000)
      - -6 dB
      - 2
-     - 4,353
+     - 3,110 to 5,110
+     - 3,310 to 5,310
+     - 1.7 to 2.7
      - 4,551
-     - 2.3
 
 A symbol phase command from the symbol timing loop moves ``GEN_ACQ`` along
 with every other generator, so a command that arrives between the copy and
@@ -893,7 +919,13 @@ while ``GEN_ACQ`` still shows ``chip_in_sym`` 0. Otherwise the path search
 starts again with a new copy, which lands on the boundary the command has
 moved. Note that channel control sees a command two cycles after it is given,
 so a command given in the cycle before the run is presented is missed, and the
-engine then stops on ``a_path_boundary``.
+engine then stops on ``a_path_boundary``. A jump holds ``GEN_ACQ``, so a
+command given during the jump does not reach it, and the jump itself sets
+``chip_in_sym`` to 0. Channel control therefore presents the jump only while
+``GEN_ACQ`` still shows the copied ``chip_in_sym``, and it watches the chips of
+the main finger from the jump on. A chip whose ``code_phase`` follows the one
+before but whose ``chip_in_sym`` does not marks a command, and the run is then
+not presented and the path search starts again.
 
 The slew is the representative of (target phase - copied phase) mod P
 nearest to an estimate taken from the main finger's latest chip, the path
@@ -971,6 +1003,8 @@ Assertions
    * - ``a_gain_positive``, ``a_lag_short``
      - Every placement step gains time, and a path run is placed only with the
        copy close to the main finger's latest chip
+   * - ``a_jump_reduced``
+     - The jump of a path run goes to a phase below the code period
    * - ``a_span_symbols``, ``a_span_thresh``
      - A path run has a power of two of dwells, at most 32, and its
        threshold never exceeds ``path_thresh``
@@ -1004,7 +1038,10 @@ after a result it was not built for must be aborted in the next cycle, a
 timed verify must start at
 s\ :sub:`L` + 2((R - p\ :sub:`L`) mod P) modulo 2P and at least 576 samples
 ahead, and a path run must start on a symbol boundary after its slew with the
-main path exactly on offset N/2. The tests (``make test K=dwell_``) check the
+main path exactly on offset N/2. A run placed with a jump must have the
+jump's phase equal to the copied epoch plus the move implied by its start
+index, modulo P, and that move must land on chip 0 of a symbol of the main
+path, counting every symbol phase command given since the copy. The tests (``make test K=dwell_``) check the
 arithmetic and the cycle timing of the search, hand-off, burst end, lock loss
 and REACQ sequences given above. No test reaches the candidate age limit of
 the hand-off, the 2\ :sup:`29`-sample range of the finger comparison or the
@@ -1084,6 +1121,10 @@ slack limit of a path slew, which are design values only.
      - The same at SF 32 with P = 23 (a period shorter than the symbol) and
        at SF 17 with P = 1,023 (coprime). At P = 23 the path outside the
        window is placed at 37 chips, because 40 chips folds to -6.
+   * - ``dwell_paths_start_sf4``, ``dwell_paths_start_sf16``
+     - The path cases at SF 4 and SF 16, where the first path run after every
+       hand-off must start at most 1,000 samples after it and at least one
+       run must be placed with a jump
    * - ``dwell_paths_sf32_p23_sym``, ``dwell_paths_sf17_sym``
      - The same with symbol phase commands (mostly one chip, some up to
        SF - 1 chips) given to every generator at random, about one in 200
@@ -1111,11 +1152,18 @@ Limitations
   finger's latest chip to the run. At SF 65,536 the run starts up to 130,000
   samples later, so a chip-rate offset of 100 ppm moves the main path about
   13 offsets from N/2.
-- A path run starts about 2,070 samples after the hand-off, because the first
-  dwell correlates M chips of the main path from a symbol boundary after the
-  main finger's first chip. At SF 4 a finger is then assigned about 10,500
-  samples after the hand-off, which in ``top_sf4_rate1_two_paths`` lies after
-  the end of the data. Runs of one symbol a dwell at an SF
+- The first path run starts about 920 samples after the hand-off, which is
+  the long start of the engine, its margin and the jump. At SF 4 a finger is
+  then assigned about 9,300 samples after the hand-off, which in
+  ``top_sf4_rate1_two_paths`` still lies after the end of the data, because
+  the 32 dwells of the run take 8,192 samples.
+- The first dwells of a run that starts on an earlier boundary correlate
+  samples that reached the filter before the engine took the run, at the
+  finer scale of a search (see Path mode in the acquisition engine guide).
+  With S about 690 samples after the acceptance, the first four or five
+  dwells hold some of them, and these samples weigh up to 16 times more in
+  the noncoherent sum. At a high chip SNR they are also clamped more often.
+- Runs of one symbol a dwell at an SF
   other than 4, 8, 16, 32 or 64 below 128 take at least 8,192 samples and find
   a weak path rarely. At SF 5, 12 dB and half amplitude a run of 32 symbols
   finds it with a probability of 0.10.
