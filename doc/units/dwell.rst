@@ -862,16 +862,22 @@ No such cell passed.
      - 1.457
 
 The path-search time is counted from the hand-off to the command that assigns
-a finger from the first path run. The first run starts about 920 samples after
-the hand-off at one sample per cycle (917 to 941 samples in
-``dwell_paths_start_sf4`` and ``dwell_paths_start_sf16``, which fail above
-1,000). Its result comes K\ :sub:`p` dwells and 28 samples later, and the
-detection and the assignment take about 200 samples more. The table gives the
-times that follow from that start and the dwells, computed, not read at the top
-level. The earlier figures (first run 2,073 samples after the hand-off, read
-with a monitor in a scratch build) are given for comparison. At SF 1,000 the
-start depends on where the copy falls in its symbol (see the run start above),
-and the figures give the range.
+a finger from the first path run. The first run starts about 1,000 samples
+after the hand-off at one sample per cycle, because the copy waits for the
+jump of finger 0's generator to end. In the top-level tests, read with a
+monitor in a scratch build, it started 982 samples after the hand-off at SF 4
+(``top_path_sf4_d17``), 1,014 at SF 16 (``top_path_sf16_d17``) and 1,046 at
+SF 64 (``top_path_sf64_d17``), about 680 samples after the engine took it. The unit bench, whose generator jumps take a
+random time, gives 917 to 941 samples (``dwell_paths_start_sf4`` and
+``dwell_paths_start_sf16``, which fail above 1,000). The result comes
+K\ :sub:`p` dwells and 28 samples after the start, and the detection and the
+assignment take about 200 samples more. The first results below were read with
+the monitor, and so were the assignments at SF 4 and SF 16. At SF 64 the first
+run found no path in that test, so the assignment is the result plus 200, and
+the SF 1,000 times follow from the start and the dwells. At SF 1,000 the start depends on where the copy falls in its
+symbol (see the run start above), and the figures give the range. The last
+column gives the times before the change, with the first run 2,073 samples
+after the hand-off.
 
 .. list-table::
    :header-rows: 1
@@ -886,29 +892,29 @@ and the figures give the range.
    * - ``top_path_sf4_d17`` (SF 4)
      - 12 dB
      - 32
-     - 9,137
-     - 9,335
-     - 1,167
+     - 9,202
+     - 9,400
+     - 1,175
      - 10,491
    * - ``top_path_sf16_d17`` (SF 16)
      - 6 dB
      - 16
-     - 5,041
-     - 5,239
-     - 164
+     - 5,138
+     - 5,336
+     - 167
      - 6,395
    * - ``top_path_sf64_d17`` (SF 64)
      - 0 dB
      - 16
-     - 5,041
-     - 5,239
-     - 41
+     - 5,170
+     - 5,370
+     - 42
      - 6,395
    * - ``top_path_sf1000_d17`` (SF 1,000)
      - -6 dB
      - 2
-     - 3,110 to 5,110
-     - 3,310 to 5,310
+     - 3,200 to 5,200
+     - 3,400 to 5,400
      - 1.7 to 2.7
      - 4,551
 
@@ -1152,15 +1158,16 @@ Limitations
   finger's latest chip to the run. At SF 65,536 the run starts up to 130,000
   samples later, so a chip-rate offset of 100 ppm moves the main path about
   13 offsets from N/2.
-- The first path run starts about 920 samples after the hand-off, which is
-  the long start of the engine, its margin and the jump. At SF 4 a finger is
-  then assigned about 9,300 samples after the hand-off, which in
+- The first path run starts about 1,000 samples after the hand-off, which is
+  the end of finger 0's jump, the long start of the engine, its margin and the
+  jump of ``GEN_ACQ``. At SF 4 a finger is then assigned about 9,400 samples
+  after the hand-off, which in
   ``top_sf4_rate1_two_paths`` still lies after the end of the data, because
   the 32 dwells of the run take 8,192 samples.
 - The first dwells of a run that starts on an earlier boundary correlate
   samples that reached the filter before the engine took the run, at the
   finer scale of a search (see Path mode in the acquisition engine guide).
-  With S about 690 samples after the acceptance, the first four or five
+  With S about 680 samples after the acceptance, the first four or five
   dwells hold some of them, and these samples weigh up to 16 times more in
   the noncoherent sum. At a high chip SNR they are also clamped more often.
 - Runs of one symbol a dwell at an SF
