@@ -47,6 +47,7 @@ module snf_dwell_aim
   localparam int JUMP_LEAD = 192;
   localparam int REM_W = CODE_PHASE_W + 1;
   localparam int REM_STEPS = REM_W;
+  localparam int COUNT_W = $clog2(REM_STEPS + 1);
   // Chips added per step when a verify run is placed
   localparam int VERIFY_UNIT = 64;
 
@@ -69,50 +70,50 @@ module snf_dwell_aim
     STEP_DONE
   } step_e;
 
-  step_e                                 step_r;
-  logic                                  done_r;
-  logic                                  ok_r;
-  logic signed [         CODE_PHASE_W:0] lag_r;
-  logic        [       CODE_PHASE_W-1:0] slew_r;
-  logic        [       CODE_PHASE_W-1:0] unit_r;
-  logic signed [             ROOM_W-1:0] gain_r;
-  logic signed [             ROOM_W-1:0] dist_r;
-  logic signed [             ROOM_W-1:0] room_r;
-  logic signed [             ROOM_W-1:0] age_r;
-  logic                                  age_ok_r;
-  logic                                  lag_ok_r;
-  logic        [               HALF_W:0] age_low_r;
-  logic        [             HALF_W-1:0] age_high_r;
-  logic        [             HALF_W-1:0] start_low;
-  logic        [             HALF_W-1:0] start_high;
-  logic signed [             ROOM_W-1:0] lead_r;
-  logic        [               HALF_W:0] ahead_low_r;
-  logic        [             HALF_W-1:0] ahead_high_r;
-  logic        [             HALF_W-1:0] ahead_top_r;
-  logic        [             HALF_W-1:0] ahead_keep_r;
-  logic                                  in_time_r;
-  logic        [            INDEX_W-1:0] start_index;
-  logic        [             OFFSET_W:0] half_window;
-  logic        [                   10:0] span_minus_one;
+  step_e                          step_r;
+  logic                           done_r;
+  logic                           ok_r;
+  logic signed [  CODE_PHASE_W:0] lag_r;
+  logic        [CODE_PHASE_W-1:0] slew_r;
+  logic        [CODE_PHASE_W-1:0] unit_r;
+  logic signed [      ROOM_W-1:0] gain_r;
+  logic signed [      ROOM_W-1:0] dist_r;
+  logic signed [      ROOM_W-1:0] room_r;
+  logic signed [      ROOM_W-1:0] age_r;
+  logic                           age_ok_r;
+  logic                           lag_ok_r;
+  logic        [        HALF_W:0] age_low_r;
+  logic        [      HALF_W-1:0] age_high_r;
+  logic        [      HALF_W-1:0] start_low;
+  logic        [      HALF_W-1:0] start_high;
+  logic signed [      ROOM_W-1:0] lead_r;
+  logic        [        HALF_W:0] ahead_low_r;
+  logic        [      HALF_W-1:0] ahead_high_r;
+  logic        [      HALF_W-1:0] ahead_top_r;
+  logic        [      HALF_W-1:0] ahead_keep_r;
+  logic                           in_time_r;
+  logic        [     INDEX_W-1:0] start_index;
+  logic        [      OFFSET_W:0] half_window;
+  logic        [            10:0] span_minus_one;
 
   // Jump of the acquisition generator to an earlier symbol boundary
-  logic                                  added_r;
-  logic                                  jump_r;
-  logic signed [             ROOM_W-1:0] refund_r;
-  logic signed [             ROOM_W-1:0] back_cost_r;
-  logic signed [             ROOM_W-1:0] back_room;
-  logic        [              REM_W-1:0] base_value_r;
-  logic        [              REM_W-1:0] unit_value_r;
-  logic        [       CODE_PHASE_W-1:0] base_rem_r;
-  logic        [       CODE_PHASE_W-1:0] unit_rem_r;
-  logic        [              REM_W-1:0] base_shift;
-  logic        [              REM_W-1:0] unit_shift;
-  logic        [                REM_W:0] base_less;
-  logic        [                REM_W:0] unit_less;
-  logic        [$clog2(REM_STEPS+1)-1:0] rem_count_r;
-  logic                                  rem_busy_r;
-  logic signed [         CODE_PHASE_W:0] jump_phase_r;
-  logic        [       CODE_PHASE_W-1:0] period_r;
+  logic                           added_r;
+  logic                           jump_r;
+  logic signed [      ROOM_W-1:0] refund_r;
+  logic signed [      ROOM_W-1:0] back_cost_r;
+  logic signed [      ROOM_W-1:0] back_room;
+  logic        [       REM_W-1:0] base_value_r;
+  logic        [       REM_W-1:0] unit_value_r;
+  logic        [CODE_PHASE_W-1:0] base_rem_r;
+  logic        [CODE_PHASE_W-1:0] unit_rem_r;
+  logic        [       REM_W-1:0] base_shift;
+  logic        [       REM_W-1:0] unit_shift;
+  logic        [         REM_W:0] base_less;
+  logic        [         REM_W:0] unit_less;
+  logic        [     COUNT_W-1:0] rem_count_r;
+  logic                           rem_busy_r;
+  logic signed [  CODE_PHASE_W:0] jump_phase_r;
+  logic        [CODE_PHASE_W-1:0] period_r;
 
   // A verify run keeps every offset, a path run puts the main path on offset N/2
   assign half_window = i_verify ? '0 : i_window >> 1;
@@ -271,7 +272,7 @@ module snf_dwell_aim
       rem_count_r <= '0;
     end else if (rem_busy_r) begin
       rem_count_r <= rem_count_r + 1'b1;
-      if (rem_count_r == ($bits(rem_count_r))'(REM_STEPS - 1)) rem_busy_r <= 1'b0;
+      if (rem_count_r == COUNT_W'(REM_STEPS - 1)) rem_busy_r <= 1'b0;
     end
   end
 
