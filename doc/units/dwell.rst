@@ -512,10 +512,9 @@ one per added unit, or at least 30 cycles plus two per unit taken off, because
 cycle. With N = 256 and M = 1,024 the first run after a hand-off then starts
 832 samples plus 2 for every unit taken off, or up to 2 x unit + 1 samples
 later, after the arithmetic reads ``i_index`` at every SF up to 64, against
-about 2,070 samples before. At SF 1,000 a unit
-is a whole symbol, so the run moves back only when that still leaves the 832
-samples, and it starts between about 830 and 2,830 samples after the
-hand-off. The copy must be
+about 2,070 samples before. At SF 1,000 a unit is a whole symbol, so the run
+moves back only when that still leaves the 832 samples, and it starts between
+about 1,000 and 3,000 samples after the hand-off. The copy must be
 less than 64 chips past the main finger's latest chip, which holds when that
 chip is at most a few cycles old. When the main finger has only a planned
 chip, because it was assigned by the path search and has not started yet, the
@@ -913,8 +912,8 @@ after the hand-off.
    * - ``top_path_sf1000_d17`` (SF 1,000)
      - -6 dB
      - 2
-     - 3,200 to 5,200
-     - 3,400 to 5,400
+     - 3,280 to 5,280
+     - 3,480 to 5,480
      - 1.7 to 2.7
      - 4,551
 
