@@ -381,11 +381,17 @@ def candidates(path: Path) -> list[dict]:
     codes = [raw.split("//")[0].rstrip() for raw in lines]
     found = []
     skip_depth = 0
+    enum_open = False
     reset_depth = 0
     statement_end = 0
     statement_class = ""
     for number, code in enumerate(codes, 1):
         stripped = code.strip()
+
+        # Skip the members of an enum, which read as unfinished assignments
+        if enum_open or re.search(r"\benum\b", stripped):
+            enum_open = "}" not in stripped
+            continue
 
         # Skip assertions and comments
         if re.match(r"`ifn?def\s+SYNTHESIS", stripped) or skip_depth:
