@@ -60,6 +60,10 @@ module tb_plant;
     tb_axis_sink sink = new(stream, 100);
     tb_scoreboard scoreboard = new(settings, channel, front_end, sink, code);
     int caught_before;
+
+    // Present every report after the data symbol 0 of the last burst, as the receiver would
+    front_end.next_index = longint'(channel.data_time(channel.bursts[channel.bursts.size()-1], 0)) +
+        1;
     send_burst(scoreboard, channel, code, 0, 0, -1, 0);
     tb_log::check(scoreboard.complete == 1 && scoreboard.bit_errors == 0,
                   "a correct burst was not accepted");
