@@ -463,6 +463,12 @@ def unit_tests(tests_file: str) -> list[runner.Test]:
     tests, errors = runner.parse_tests(ROOT / tests_file)
     if errors:
         raise SystemExit("\n".join(errors))
+
+    # Leave out the known failures, which can neither pass the baseline nor kill a row
+    known, errors = runner.parse_known_failing(runner.KNOWN_FAILING_LIST)
+    if errors:
+        raise SystemExit("\n".join(errors))
+    tests = [t for t in tests if t.name not in known]
     return [t for t in tests if t.bench != runner.SCRIPT_BENCH]
 
 
