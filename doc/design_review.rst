@@ -205,8 +205,9 @@ what the last run of that test showed.
      - ``top_preamble_256`` swept over the alignment,
        ``top_sf4_rate1_two_paths``
      - open. Every path run is anchored on symbols, so none correlates the
-       preamble as a search run does. The formula term and the alignment
-       sweep of ``top_preamble_256`` are not in place, and
+       preamble as a search run does, and the first one starts 982 to 1,046
+       samples after the hand-off. ``top_preamble_256`` is swept over the
+       alignment and passes at one sample every other cycle, and
        ``top_sf4_rate1_two_paths`` fails (known issue).
    * - DR-17
      - The hand-off takes about 125 to 200 chips from the end of the
@@ -234,9 +235,8 @@ what the last run of that test showed.
      - Candidates are compared with the fingers modulo the code period, so an
        alias of a finger is never assigned.
      - ``dwell_paths_short``
-     - passes in the unit bench. At the top level a second path at half
-       the amplitude gets no finger at SF 4 to 64, where one symbol of
-       reference stays below the path threshold (R-6, known issue)
+     - passes in the unit bench. At the top level the half-amplitude second
+       path of the ``top_path_sf4`` to ``top_path_sf64`` tests gets a finger
    * - R-2
      - At SF 65,536 the residual frequency after acquisition (up to half a
        bin) turns by 32 cycles per symbol, and the FLL cannot reduce it below
@@ -297,9 +297,11 @@ what the last run of that test showed.
      - ``acq_path_sf4`` to ``acq_path_sf1000``, ``dwell_paths_sf4``,
        ``dwell_paths_sf1000``, ``top_path_sf4_d3`` to
        ``top_path_sf1000_d31``, ``top_sf4_rate1_two_paths``
-     - units pass. Path runs now sum up to 32 symbols, and at SF 4 and 16 a
-       half-amplitude path is still often missed (known issue). The rake
-       target missed 2 dB in two attempts (below 1.2 dB)
+     - units pass. Path runs now put a symbol in every segment and take
+       their threshold from the statistics of path cells, and the
+       half-amplitude path of ``top_path_sf4_d3`` to ``top_path_sf64_d31`` is
+       found in the first run. ``make target-rake`` met 2 dB (3.40 dB on
+       ``0144e5d``). ``top_sf4_rate1_two_paths`` fails (known issue)
    * - R-7
      - A symbol phase command moved ``GEN_ACQ`` after channel control had
        slewed it onto a symbol boundary, so a path run started one chip off

@@ -767,13 +767,8 @@ count per round. The script prints the commit it measured.
 Measured results
 ----------------
 
-The last full run of ``make test``, in ``.ci/run`` on commit ``ddb7f87``, ran
-272 tests. 248 passed, and the other 24 are the known failures below. The
-same run gave the coverage, formal and mutation figures of their sections. On
-a clean clone, on an 8-core machine that a whole-top synthesis, a layout and a
-random regression shared, ``.ci/run`` took 44 minutes (``make test`` 611 s,
-``make coverage`` 509 s, ``make mutants`` 1,417 s), above the half hour aimed
-at. On a 2-core machine it takes longer, mostly in ``make mutants``.
+The results table of the README gives every figure with its commit and make
+target. The paragraphs below give the conditions that do not fit there.
 
 .. list-table::
    :header-rows: 1
@@ -792,6 +787,15 @@ at. On a 2-core machine it takes longer, mostly in ``make mutants``.
      - One finger reaches BER 1e-3 at 11.24 dB per path and the rake at
        7.84 dB, a gain of 3.40 dB. The rake gives 6.09e-4 at 8.5 dB, with no
        burst left without a report. 8 runs per point, 2 jobs.
+   * - ``make target-rake --runs 4``
+     - ``d3ac034``
+     - Gain 2.88 dB with the path threshold taken from path-cell statistics,
+       half the runs of the full target.
+   * - ``make target-rake --runs 2``
+     - ``5b3bc79``
+     - Gain 3.29 dB with the combining weight per finger, the same as the
+       3.29 dB of the same short run before the weight, a quarter of the runs
+       of the full target.
    * - ``make target-dll``
      - ``19bfc40``
      - Power discriminator 0.51% of the peak off the model, zero crossing at
@@ -800,21 +804,25 @@ at. On a 2-core machine it takes longer, mostly in ``make mutants``.
        saturate.
    * - ``make target-long-sf``
      - ``92c5e7f``
-     - Not met. The points are in the interface specification (Long
+     - Not met, and not run again with the boundary bank or the new
+       received rule. The points are in the interface specification (Long
        spreading factors).
    * - ``make target-acq``
      - ``a829c9f``
-     - Met at every point (table below).
-
-Later changes to the path threshold at SF 4 and 8 leave the SF 16 path runs
-of ``make target-rake`` as they were on commit ``0144e5d``.
+     - Met at every point (table below). Not run again on the path threshold,
+       the carrier fraction or the triggered tree.
+   * - ``make target-stamp --bursts 100``
+     - ``cb4ce6a``
+     - SF 16 with two equal paths 3 chips apart at -2.84 dB per path: 96 of
+       100 bursts matched, 81.2% on the true chip against the model's 66.3%,
+       99.0% within one chip, none outside the per-burst bound. SF 1,000 at
+       -6 dB with the reset ``LOCK.THRESH``: 33.0% on the true chip against
+       the model's 94.1%, 2 bursts outside the bound. A tenth of the bursts
+       the target asks for, and the SF 4,096 and 65,536 points were not run
+       (about 38 hours with 2 jobs).
 
 ``make target-acq`` was run in full on commit ``a829c9f`` with 3 jobs, and no
-run stopped. Every point met the Pd target at the model's SNR plus 1.0 dB,
-and the false-alarm rate on noise only met its target at the same threshold.
-The acquisition changes merged after that commit (a run of equal saturated
-cells named by its centre, the hold-back of the first search after a burst
-end, and multi-symbol path runs) were not measured by this target.
+run stopped.
 
 .. list-table::
    :header-rows: 1
@@ -837,28 +845,35 @@ end, and multi-symbol path runs) were not measured by this target.
      - 8.96e-5 false alarms per cell, 915 crossings in 10,207,232 cells of
        2,492 rounds (95% 8.40e-5 to 9.56e-5), target 1e-4
 
-``make regress`` passed 82 of 200 seeds on commit ``9d0c8ff`` in 18.9 minutes
-with 4 jobs, and no seed stopped on an assertion. The failing seeds are
-counted once, under their first failure. Those outside ``make test`` were not
-analysed.
+``make regress`` passed 140 of 200 seeds on commit ``dbb658e`` with 3 jobs,
+judged by the per-burst bound and the match by order and arrival, and 7 more
+are known failures of ``make test``. On the same rules' predecessor, commit
+``ab971f0``, 82 passed. Two seeds hit the wall-clock limit of 300 s per step
+that the runner had then on a heavily loaded machine; the limit is now
+1,200 s. The boundary replay was not yet part of that run. The failing seeds
+are counted once, under their first failure.
 
 .. list-table::
    :header-rows: 1
    :widths: 70 30
 
-   * - First failure
+   * - First failure on commit ``dbb658e``
      - Seeds
-   * - Time stamp more than 2 samples off
-     - 74
+   * - Time stamp and code phase name different chips
+     - 25
    * - Missed burst
-     - 26
-   * - Code phase of data symbol 0 one chip off
-     - 12
+     - 17
+   * - Code phase of data symbol 0 outside its bound
+     - 8
+   * - Bit errors beyond the model's allowance
+     - 4
    * - Frequency word more than half a bin off
-     - 3
-   * - Five bit errors where none are allowed (seeds 81 and 109)
      - 2
-   * - Unique-word miss (seed 148)
+   * - Wall-clock limit of the runner
+     - 2
+   * - Time stamp outside its bound
+     - 1
+   * - A report with no transmitted burst after the last matched one
      - 1
 
 Known issues
@@ -866,301 +881,147 @@ Known issues
 
 Every test named here fails and is listed in ``dv/known_failing.list`` with a
 one-line reason, so it runs in ``make test`` without failing it. A pass is
-reported as FIXED, and the test's subsection then goes. The other items are
-limits of the design that a test or script shows but that do not fail a test.
+reported as FIXED, and the line then goes. The other items are limits of the
+design that a test, a target run or a reading of the RTL shows but that do
+not fail a test.
 
-Time stamps and symbol timing
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Time stamp and boundary
+~~~~~~~~~~~~~~~~~~~~~~~
 
-The report's time stamp must lie within 2 samples of the centre of the first
-chip of data symbol 0 (interface specification, Burst report). After the
-unique word the symbol unit places the boundary with the fine timing search
-(symbol unit guide, Fine timing), and the unit tests find the true boundary
-from SF 100 to 65,536. At a low chip SNR with a short unique word the search
-can still land one or more chips off, and the symbol timing loop corrects an
-error only after enough data symbols. The tests below show both.
+The boundary behind the time stamp is placed by the fine timing search and
+then by the boundary bank (symbol unit guide, Fine timing and Boundary bank).
+The bank runs from SF 256 on, on the main finger only, and sums the data
+transitions, not those of the unique word. Below SF 256 the boundary rests on
+the unique-word measurements of the fine search alone, while the accuracy
+rule of the interface specification (Time stamp accuracy) counts the data
+transitions. A burst with a large Kρ below SF 256 can therefore land a chip
+off where the rule's bound is 0 chips (``top_random_s21`` and
+``top_random_s66`` in ``make regress`` on commit ``dbb658e``).
 
-Fine timing at low chip SNR
-^^^^^^^^^^^^^^^^^^^^^^^^^^^
+``make target-stamp`` is not met. At SF 1,000 and -6 dB the reset
+``LOCK.THRESH`` (0x0030) lies above the finger's share of the prompt power
+(about 0.11 of the AGC target), so no finger is in lock, every data symbol
+leaves as an erasure and the bank sums nothing. Only 33% of the bursts land
+on the true chip against the model's 94%. The script now writes 0x000e for
+that point, as the random test does for its chip SNR, and has not been run
+again with it. ``top_timing_sf1000`` writes the same value.
 
-``python3 dv/model/fine_stats.py`` gives the share of estimates on the true
-chip for three rules at SF 1,000 (DQPSK). With seven measurements at -6 dB
-chip SNR, which an 8-symbol unique word gives, the design's rule puts 45% of
-its estimates on the true chip, a median of all the measurements 66%, and the
-maximum of the summed window likelihoods 86% (96% at -3 dB). No rule that
-combines single-window positions therefore reaches the 2-sample limit
-reliably at this SNR. The summed likelihood needs the curve of every window
-kept until its decision, a RAM of a few hundred kbit at SF 1,000 and far more
-at larger SF, and is not built. A longer unique word helps, and so do data
-symbols through the timing loop. Only the newest eight measurements are kept
-(8 of 24 with the 28-symbol unique word of ``top_random_s4``).
+``top_random_s1`` (SF 65,536, one preamble, one unique-word and one data
+symbol, -9.3 dB chip SNR): the unique word matches at hypothesis 3, about 3.6
+segments after the true boundary, and the fine search walks seven steps later
+on one measurement per hypothesis, so the frame lands 40,602 chips late. The
+stamp unit takes its only chip, the first of the new frame, before the first
+chip period is measured, uses the nominal 2 samples per chip and never
+recomputes it, which leaves the stamp and the code phase naming different
+chips. It has not been fixed. The 25 regression seeds whose stamp and code
+phase name different chips were not traced one by one.
 
-``top_timing_sf1000``
-^^^^^^^^^^^^^^^^^^^^^
+``top_random_s8`` (SF 32, stored code of period 23, four paths): the
+alignment is exact from data symbol 2 to 181, then the symbol timing loop
+steps the correct boundary one chip early and never back.
 
-Two DQPSK bursts at SF 1,000 and -6 dB chip SNR, with an 8-symbol unique word
-and 16 data symbols. Burst 1 is delivered with its time stamp 0.00 samples
-off. Burst 0 is aligned one chip early, so its report gives code phase 777
-for 778 and a time stamp 2.00 samples off, and the timing loop takes no step
-in its 16 data symbols to correct it.
+``symbol_fine_sf65536_noisy`` (DBPSK, SF 65,536, -13.5 dB chip SNR, 6-symbol
+unique word): the four measurements of the winner spread by tens of chips,
+the alignment is 5 chips off, and the bank sums the one data transition it
+sees and ends 4 chips off. The model agrees with every step.
 
-``top_path_sf1000_d3`` and ``top_path_sf1000_d17``
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+At SF 4, a timing step of one chip earlier while a generator sits on chip 0
+skips that symbol's start flag. The symbol unit's fingers start a symbol on
+the next index as well, but the burst unit counts data symbols on the start
+flag and a finger's symbol-locked dump ends on it, so both can miss one
+symbol in that case. This was found by reading the RTL and no test covers it.
 
-One DQPSK burst at SF 1,000 and -6 dB chip SNR over two paths, the second at
-half amplitude 3 or 17 chips behind, with an 8-symbol unique word and 16 data
-symbols. The alignment is two chips off in both, so the time stamp is 4.00
-samples off. At this SNR one loop update spreads by about 34 chips
-(``dv/model/stl_noise.py``), and the burst's 7 updates are fewer than the 9
-that the loop needs before its first decision. ``top_path_sf1000_d31``, with
-the second path 31 chips behind, passes.
-
-The reports of ``top_path_sf1000_d3`` and ``top_path_sf1000_d17`` show
-fingers 0 and 3 contributing. How many fingers the path runs at SF 1,000 give
-out has not been measured. REACQ refuses a candidate within half a chip of
-the main finger (channel control guide, Path search).
-
-``top_sf65536``
-^^^^^^^^^^^^^^^
-
-One DBPSK burst at SF 65,536 and -15 dB chip SNR, with a 2-symbol unique word
-(no error allowed), 3 data symbols and the FLL settings of the long-SF table
-of the interface specification. The report's time stamp is 89.00 samples off.
-The cause is not known. ``top_random_s1`` (SF 65,536, 1-symbol unique word)
-reports its burst 78,514 samples off, and ``make target-long-sf`` shows time
-stamps 3.6 to 24.6 samples off from SF 4,096 to 65,536.
-
-``symbol_fine_sf65536_noisy``
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-DBPSK at SF 65,536 and -13.5 dB chip SNR (amplitude 100, noise 333 per rail),
-with a carrier turn of 600/4096 per symbol and a 6-symbol unique word. The
-winner's four measurements are 1,334, 1,327, 1,346 and 1,332 for a boundary
-at 1,328, and the estimate of 1,333 is 5 chips off. ``check_fine.py`` finds
-that the model agrees with every measurement, so the error comes from the
-spread of the measurements at this SNR.
-
-Symbol timing loop
-^^^^^^^^^^^^^^^^^^
-
-The loop decides with two cumulative sums against a threshold that follows
-the measured noise of its updates (symbol unit guide, Symbol timing
-tracking). On a correct boundary it seldom steps on noise.
-``dv/model/stl_noise.py`` gives a step in 0.20% of 2,000 runs of 750 updates
-at the noise of ``symbol_sf16_noisy_steady``. The price is a pull-in that
-slows down as the noise grows, which ``top_path_sf1000_d17`` shows.
-
-The gain of the loop's error input lies between half and twice the nominal
-value where SF is not a power of two (0.51 to 1.02 at SF 1,000). Because a
-one-chip error grows the sums by only (2G - 1) half-chips per update, the
-pull-in at an SF just below a power of two is several times slower than at a
-power of two. ``symbol_sf1000_one_chip`` takes 7 to 25 data symbols over six
-seeds. The loop takes one chip per decision, so ``STL_LIMIT`` values above 1
-act as 1.
-
-``symbol_fine_sf1000_drift`` (a carrier turn of 900/4096 per symbol at SF
-1,000, noise equal to the chip amplitude) runs with the timing loop off
-(``+stl_limit=0``), so it does not check the loop under drift. Run with
-``+stl_limit=1``, its burst takes no step and passes.
-
-``symbol_sf4_step_on_start``
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-At SF 4, when the symbol timing loop steps one chip onto finger 0's start
-chip, that finger drops out for three data symbols (fingers 0010 for 0011)
-and the output latency grows from 31 to 38 cycles. The symbol unit's rule is
-that no symbol is lost in a step.
-
-Fine timing field
-^^^^^^^^^^^^^^^^^
-
-The report's fine timing is counted from the next whole sample after the
-centre of data symbol 0's first chip, while the time stamp is rounded to the
-nearest sample. When the stamp is rounded down, the rule of the interface
-specification (the centre lies at the time stamp less the fine timing
-divided by 32) gives a point one sample early.
+The symbol timing loop needs 8 differences of its updates before its first
+decision. At SF 1,000 and -6 dB chip SNR a burst of 16 data symbols gets no
+step, and no prior for the noise sum helped (symbol unit guide, Symbol timing
+tracking).
 
 Acquisition and path search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``top_path_sf4_d3`` and ``top_path_sf4_d31``
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+The first path run starts 982 to 1,046 samples after the hand-off at SF 4 to
+64 (channel control guide, Path search), against the N/2 chips asked for. The
+copy waits about 130 cycles for finger 0's jump, the acquisition generator's
+jump takes 132 cycles and the engine's long start 576 samples. No path run
+correlates the preamble as a search run does.
 
-One DQPSK burst of 2,000 data symbols at SF 4 and 12 dB over two paths, the
-second at half amplitude 3 or 31 chips behind, with at least two fingers
-required. Only finger 0 is active (fingers 0001). A path run at SF 4 adds 512
-symbols in 32 dwells, but its threshold counts only 128 of them (1.566 times
-the mean cell), because in single-path runs the noise cells reach 1.35 times
-the mean. A second path at half amplitude and 12 dB stands about 1.57 times
-the mean, so a run finds it about every second time. In these tests the first
-run sees the path's cell at 1.53 and 1.48 times the mean, and the second run
-ends after the data. ``top_path_sf4_d17`` passes.
+``top_sf4_rate1_two_paths`` (SF 4, one sample per cycle, second path at half
+amplitude, 512 data symbols): the 32-dwell path run's result comes at sample
+12,418, just before the last data symbol, so the second path never gets a
+finger and its interference leaves 5 bit errors where none are allowed.
 
-In ``top_path_sf4_d17`` the second finger, assigned about 10,000 samples after
-the hand-off, raises the bit errors from 13 with one finger to 38 (40
-allowed). The combining of a finger at half amplitude at SF 4 has not been
-examined.
+The combining weight of each finger (symbol unit guide, Deskew and
+combining) reaches a finger only after its first 16 symbols, so a burst
+shorter than that combines its fingers with equal weights. In
+``top_path_sf4_d17`` the half-amplitude second finger now costs about 2 bit
+errors over the 15 of one finger alone, where it cost 24 with equal weights.
 
-``top_sf4_rate1_two_paths``
-^^^^^^^^^^^^^^^^^^^^^^^^^^^
+``top_path_minus32`` (SF 16, the weaker path 32 chips ahead of the main
+path): acquisition hands off on the weaker path, a 16-dwell path run gives
+the main path finger 1, and the finger starts 1,024 samples after the run's
+result, after the unique word. Finger 0 alone reads the unique word with 3
+errors against 2 allowed, and the burst ends by the timeout.
 
-Two DQPSK bursts of 512 data symbols at SF 4, one sample per cycle and
-10 dB, with a second path at half amplitude 3 chips ahead of the main path.
-A path run starts about 2,000 samples after the hand-off and takes 8,192
-samples, so each burst ends first and its run is aborted. The second path
-gets no finger, and its interference leaves 5 bit errors where none are
-allowed.
+Seed 109 of ``make regress`` (SF 8, period 20) and, before the combining
+weight, ``top_random_s81`` (SF 4): the path search gives a finger a code phase
+with no path, 4 to 15 chips from the main path, and its product adds bit
+errors where none are allowed. ``top_random_s81`` passes with the weight,
+which makes such a finger's product small, and seed 109 was not run again.
 
-``top_path_minus32``
-^^^^^^^^^^^^^^^^^^^^
+``top_random_s17`` (SF 4,761 at -11.83 dB chip SNR, thresholds drawn for
+1e-10 false alarms per cell): the search hands off on noise before each
+burst, and at the ``LOCK.THRESH`` of 0x0004 that the test writes the channel
+then alternates between ``TRACK`` and ``REACQ`` on noise, so both bursts are
+missed.
 
-One DQPSK burst at SF 16 and 6 dB with a weaker path at half amplitude 32
-chips ahead of the main path. Acquisition hands off on the weaker path. The
-first path run finds the main path at a delay of exactly 32 chips, on the
-edge of its window, and gives it finger 1 about 6,200 samples after the
-hand-off. The burst is still lost with a unique-word miss, and the cause of
-the miss is not known.
+``top_random_s14`` (SF 68, a preamble of exactly the formula's length at
+N = 256, where the interface specification says the formula does not hold at
+the worst alignment): two verifications fail for burst 1 (not traced), and the
+third candidate is handed off 150 samples before the unique word.
 
-Path run commands
-^^^^^^^^^^^^^^^^^
+``top_preamble_256_rate1`` (256-chip preamble, N = 64, one sample per cycle,
+alignment swept over a round): every burst's bits and stamp are right, but the
+frequency word of 5 of 8 bursts ends 0.52 to 2.48 bins off. The hand-off
+takes 116 chips at one sample per cycle against the N/2 = 32 the formula
+leaves, so the pull-in runs into the unique word. At one sample every other
+cycle the hand-off takes about 60 chips and ``top_preamble_256`` passes at
+every alignment.
+
+Next to a strong main path the mean cell of a path run is biased, because
+half-chip cells hold less of the main path than whole-chip cells (1.07 to
+1.22 times the mean with the raised-cosine pulse). The threshold takes 9/8 for
+it, so at 20 dB chip SNR a stray finger is still possible at SF 4.
 
 A symbol phase command given in the cycle before channel control presents a
-path run is not seen in time, and the acquisition engine stops on its
-assertion ``a_path_boundary``. The unit bench holds its commands back in that
-window.
-
-``top_preamble_256``
-^^^^^^^^^^^^^^^^^^^^
-
-Three DQPSK bursts at SF 16 and 12 dB with a 256-chip preamble, M = 128 in two
-segments, N = 64 and one level. Every burst is acquired and handed off, and
-bursts 1 and 2 are right, but burst 0's frequency word is 0.88 bins off. The
-first cell that holds burst 0 has it in its newer 64-chip segment only, and
-is refused as flat at level 1 (channel control guide, Search). The next
-round hands off bin 1 for a carrier of 0, from a cell whose older segment
-holds about 40 of its 64 chips. At M = 128 the bins next to the carrier bin
-are only about 4% weaker in a filled cell, so a bin either side is often
-taken, and 32 chips of pull-in do not remove a whole bin. A finer carrier
-estimate at hand-off (between bins) or a longer pull-in is needed, and
-neither is built.
-
-Short preambles
-^^^^^^^^^^^^^^^
-
-The preamble formulas leave N/2 chips for the hand-off. The hand-off takes
-about 125 chips from the end of the detecting dwell to finger 0's first chip
-in ``top_preamble_256`` and up to about 200 chips at one sample per cycle.
-With N below about 400 the formulas therefore do not hold at the worst
-alignment of a burst against the search rounds, as the interface
-specification states, and with a 256-chip preamble finger 0 can start after
-the unique word has begun. ``top_preamble_256`` does not sweep the alignment.
-
-``top_event_verify_reload``
-^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-The test aims at a verification level placed from idle, which reloads the
-reference. At N = 64, M = 128, three levels of one dwell and one sample per
-cycle, the tightest queue timing that the legality rules allow, levels 2 and
-3 are both queued in time, and the channel stays in ``VERIFY`` for 192
-samples (three dwells) instead of at least the long start of 576. By the
-command queue rules of the acquisition engine guide, a level misses the queue
-only when its decision comes after offset 3N/4 - 4 (44 at N = 64), and the
-decision comes about 39 cycles into the dwell (25 for the result and 14 for
-the test). No legal top-level configuration is known that forces the reload,
-so only ``acq_verify_reload`` and ``dwell_reload``, whose benches hold the
-engine's ready low, cover it. The burst is received, and no candidate fails
-verification.
+path run, or a code jump for one, is not seen in time.
 
 Carrier
 ~~~~~~~
 
+The interface specification gives FLL settings only from SF 4,096 on, and the
+random test draws its pull-in without regard to SF. In ``top_random_s107``
+(SF 7,218, carrier on a bin edge, 13 dumps of 242 chips) the hand-off places
+the carrier 0.30 bins off and the FLL ends 0.09 bins off, still 0.6 cycle per
+symbol, so the 2-symbol unique word is found only by chance in the data. Many
+of the missed bursts of ``make regress`` show the same pattern. A pull-in rule
+for SF 512 to 4,095 is not stated.
+
 In ``make target-long-sf`` on commit ``92c5e7f``, at SF 65,536 and -15 dB
-chip SNR, the FLL leaves 4 of 5 bursts more than 1/8 cycle per symbol off
-(up to 2.1 cycles), while at -13 dB all 5 are within 0.1 cycle. Each change
-of main finger drops the FLL's coherent sum, and a dump that holds a data
-transition gives a full-size FLL step.
+chip SNR, the FLL leaves 4 of 5 bursts more than 1/8 cycle per symbol off,
+while at -13 dB all 5 are within 0.1 cycle. Each change of main finger drops
+the FLL's coherent sum, and a dump that holds a data transition gives a
+full-size FLL step.
 
-Random seeds
-~~~~~~~~~~~~
+``top_random_s13`` with another noise draw reports a frequency word 0.73
+bins off in one burst, with no bit errors.
 
-``make test`` runs ``top_random_s1`` to ``top_random_s20`` with
-``top_random_s107`` and ``top_random_s163``. On commit ``ddb7f87`` ten of the
-first twenty passed (``s2``, ``s3``, ``s6``, ``s7``, ``s9``, ``s10``,
-``s11``, ``s13``, ``s15`` and ``s19``). The test writes ``LOCK.THRESH`` for
-the drawn chip SNR in 15 of these 22 seeds (see Random test). The failing
-seeds are listed with their configuration and first failure. Only
-``top_random_s17`` has been analysed further.
+Configuration
+~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 40 38
-
-   * - Test
-     - Configuration
-     - First failure
-   * - ``top_random_s1``
-     - SF 65,536, ``LOCK.THRESH`` 0x0007
-     - Burst 0 time stamp 78,514 samples off, burst not matched
-   * - ``top_random_s4``
-     - SF 704, ``LOCK.THRESH`` 0x000e
-     - Burst 1 code phase 324 for 323, stamp 1.53 samples off (burst 0
-       right)
-   * - ``top_random_s5``
-     - SF 1,179, four paths, period-41 code, ``LOCK.THRESH`` 0x000b
-     - Burst 0 time stamp 2.02 samples off
-   * - ``top_random_s8``
-     - SF 32, stored code of period 23, four paths, ``LOCK.THRESH`` 0x002f
-     - Code phase 1 for 2, stamp 1.97 samples off, fingers 0011
-   * - ``top_random_s12``
-     - SF 128, period 31, echo at 20.24 chips, ``LOCK.THRESH`` 0x0018
-     - Burst 0 code phase 5 for 4 (stamp 1.37 samples off), bursts 1 and 2
-       stamps 2.97 and 2.28 samples off
-   * - ``top_random_s14``
-     - SF 68, 200 ppm, preamble of the formula's length, ``LOCK.THRESH``
-       0x0013
-     - Burst 2 time stamp 11,597.64 samples off, unique-word misses and
-       missed bursts
-   * - ``top_random_s16``
-     - SF 532, reset inside burst 0, ``LOCK.THRESH`` 0x0006
-     - Time stamp 85.22 samples off
-   * - ``top_random_s17``
-     - SF 4,761 at -11.83 dB chip SNR, ``LOCK.THRESH`` 0x0004, reset inside
-       burst 0
-     - Burst 1 missed (below)
-   * - ``top_random_s18``
-     - SF 280, triggered search, -3.4 dB chip SNR, ``LOCK.THRESH`` 0x0018
-     - Burst 0 time stamp 2.28 samples off
-   * - ``top_random_s20``
-     - SF 90, ``LOCK`` at its reset value
-     - Burst 0 time stamp 2.13 samples off
-   * - ``top_random_s107``
-     - SF 7,218, period 13, four bursts 58 chips apart, ``LOCK.THRESH``
-       0x000d
-     - One report, 25,080 samples from burst 0's data symbol 0, and four
-       bursts missed with one allowed
-   * - ``top_random_s163``
-     - SF 256, period 127, triggered search, N = 1,120, ``LOCK.THRESH``
-       0x000a
-     - Burst 1 code phase 75 for 76
-
-In ``top_random_s17`` the main path's per-chip prompt power is only 0.032 of
-the AGC target power, so at the reset ``LOCK.THRESH`` no finger would pass a
-lock test. With the 0x0004 that the test writes, the channel stays in
-``TRACK`` from the hand-off to the reset inside burst 0. After the reset it
-hands off on the rest of burst 0, which has no unique word left, and searches
-for one for the 47-symbol timeout (about 224,000 chips). Burst 1 starts only
-8,783 chips after burst 0 ends, so it is on air while the channel waits, and
-it gets no report. The bench leaves room for a unique-word timeout after a
-decoy burst but not after a reset inside a burst's data. A gap of a whole
-timeout would exceed the sample budget many times at SF 65,536, and excusing
-the bursts in that window would leave this seed with no burst scored, so the
-bench is left as it is.
-
-``top_random_s13`` and ``top_random_s19`` pass only with their present
-noise. A run that also writes ``LOCK`` with its reset value, which moves the
-noise draw by a few cycles, gives frequency words 0.61 and 0.73 bins off in
-bursts 2 and 3 of ``s13`` (SF 8, two data symbols per burst), and a time
-stamp 2.26 samples off and a missed burst 1 in ``s19`` (SF 53).
+The reset ``LOCK.THRESH`` of 0x0030 unlocks every finger below about -3.4 dB
+chip SNR, so a user who leaves it at its reset value loses every combined
+symbol at such an SNR. The random test and the low-SNR directed tests write
+half the main path's share of the prompt power instead.
 
 Sign-off
 ~~~~~~~~
