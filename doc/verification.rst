@@ -953,8 +953,8 @@ finger and its interference leaves 5 bit errors where none are allowed.
 The combining weight of each finger (symbol unit guide, Deskew and
 combining) reaches a finger only after its first 16 symbols, so a burst
 shorter than that combines its fingers with equal weights. In
-``top_path_sf4_d17`` the half-amplitude second finger now costs about 2 bit
-errors over the 15 of one finger alone, where it cost 24 with equal weights.
+``top_path_sf4_d17`` the burst now ends with 15 bit errors from two fingers,
+the figure of one finger alone, where equal weights gave 41.
 
 ``top_path_minus32`` (SF 16, the weaker path 32 chips ahead of the main
 path): acquisition hands off on the weaker path, a 16-dwell path run gives
