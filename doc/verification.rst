@@ -820,6 +820,12 @@ target. The paragraphs below give the conditions that do not fit there.
        the model's 94.1%, 2 bursts outside the bound. A tenth of the bursts
        the target asks for, and the SF 4,096 and 65,536 points were not run
        (about 38 hours with 2 jobs).
+   * - ``make target-stamp --bursts 100 --points sf1000``
+     - ``2743527``
+     - SF 1,000 at -6 dB with ``LOCK.THRESH`` 0x000e: 100 of 100 bursts
+       matched, 86.0% on the true chip against the model's 94.1%, 98.0%
+       within one chip, 100% within the 99.9% figure of 2 chips, none outside
+       the per-burst bound. Not within the 3 points the target asks for.
 
 ``make target-acq`` was run in full on commit ``a829c9f`` with 3 jobs, and no
 run stopped.
@@ -903,8 +909,10 @@ off where the rule's bound is 0 chips (``top_random_s21`` and
 (about 0.11 of the AGC target), so no finger is in lock, every data symbol
 leaves as an erasure and the bank sums nothing. Only 33% of the bursts land
 on the true chip against the model's 94%. The script now writes 0x000e for
-that point, as the random test does for its chip SNR, and has not been run
-again with it. ``top_timing_sf1000`` writes the same value.
+that point, as the random test does for its chip SNR, and ``top_timing_sf1000``
+writes the same value. With it 86% land on the true chip, still 8 points below
+the model, and no burst lies outside its bound. The gap to the model was not
+traced.
 
 ``top_random_s1`` (SF 65,536, one preamble, one unique-word and one data
 symbol, -9.3 dB chip SNR): the unique word matches at hypothesis 3, about 3.6

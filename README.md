@@ -128,46 +128,35 @@ Layout and Whole top).
 The verification guide (Known issues) and the implementation guide give the
 measurements behind each line.
 
-Time stamps and symbol timing:
+Time stamp and boundary:
 
-- `top_timing_sf1000`: burst 0 is aligned a chip early, and the timing loop takes no step in 16 symbols.
-- `top_path_sf1000_d3`: aligned two chips early at -6 dB chip SNR, and the loop takes no step.
-- `top_path_sf1000_d17`: aligned two chips off, and 7 loop updates are too few for a step.
-- `top_sf65536`: time stamp 89 samples off at SF 65,536 and -15 dB chip SNR, for a cause not yet known.
-- `symbol_fine_sf65536_noisy`: aligned 5 chips off, because four measurements spread by tens of chips.
-- `symbol_sf4_step_on_start`: a timing step onto a finger's start chip at SF 4 drops the finger for three symbols.
+- `top_random_s1`: at SF 65,536 the unique word matches 3.6 segments late, and the stamp keeps the nominal chip period, so stamp and code phase name different chips.
+- `top_random_s8`: the symbol timing loop steps a correct boundary one chip early late in a long four-path burst.
+- `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off.
+- Boundary bank: it runs from SF 256 on, on the main finger, and sums only data transitions, so below SF 256 a large-Kρ burst can still land a chip off.
+- `make target-stamp`: not met and run with 100 of the 1,000 bursts at two of the four points, because a full run takes about 40 hours.
+- SF 4 start flag: a timing step that skips a start chip can cost the burst unit's symbol count and a finger's dump one symbol (found by reading, no test).
 
 Acquisition and path search:
 
-- `top_path_sf4_d3`: no finger for the second path, because the SF 4 path threshold passes it about every second run.
-- `top_path_sf4_d31`: as `top_path_sf4_d3`.
-- `top_sf4_rate1_two_paths`: the burst ends before the SF 4 path run does, so 5 bit errors remain.
-- `top_path_minus32`: after a hand-off on the weaker path the burst gets a unique-word miss (cause unknown).
-- `top_preamble_256`: burst 0 is handed off in the wrong Doppler bin, and its frequency word is 0.88 bins off.
-- `top_event_verify_reload`: no legal top-level configuration forces a verification reload.
+- `top_sf4_rate1_two_paths`: the SF 4 path run's result comes after the burst's data, so 5 bit errors remain.
+- `top_path_minus32`: the main path's finger starts after the unique word, which finger 0 on the weaker path misses.
+- `top_preamble_256_rate1`: the hand-off takes 116 chips at one sample per cycle, so the frequency word ends up to 2.5 bins off.
+- `top_random_s14`: a preamble of exactly the formula's length at N = 256, where the formula does not hold, is handed off before its unique word.
+- `top_random_s17`: the search hands off on noise before each burst and holds the channel while both pass.
+- First path run: it starts 982 to 1,046 samples after the hand-off, not within N/2 chips, because of the code jumps and the engine's long start.
 
-Random seeds, first failure (cause not analysed unless given):
+Carrier and configuration:
 
-- `top_random_s1`: SF 65,536, time stamp 78,514 samples off.
-- `top_random_s4`: SF 704, code phase one chip off.
-- `top_random_s5`: SF 1,179, time stamp 2.02 samples off.
-- `top_random_s8`: SF 32, code phase one chip off.
-- `top_random_s12`: SF 128, code phase one chip off.
-- `top_random_s14`: SF 68, time stamp 11,597 samples off and bursts missed.
-- `top_random_s16`: SF 532, time stamp 85 samples off after a reset in a burst.
-- `top_random_s17`: after a reset in burst 0 the unique-word timeout outlasts burst 1, which is missed.
-- `top_random_s18`: SF 280, time stamp 2.28 samples off.
-- `top_random_s20`: SF 90, time stamp 2.13 samples off.
-- `top_random_s107`: SF 7,218, one report 25,080 samples off and four bursts missed.
-- `top_random_s163`: SF 256, code phase one chip off.
+- `top_random_s107`: no FLL setting is stated below SF 4,096, and at SF 7,218 the carrier stays 0.09 bins off, so the unique word is missed.
+- `LOCK.THRESH`: its reset value unlocks every finger below about -3.4 dB chip SNR, so every symbol is erased unless software writes a lower one.
 
 Targets and sign-off:
 
-- `make target-long-sf`: time stamps 3.6 to 24.6 samples off, so almost no burst counts as received.
-- `make regress`: 118 of 200 seeds fail, most on the time stamp.
-- Whole-top synthesis: the timing NCOs of `snf_interp` hold more than one 32-bit add in a stage.
-- Layout: `snf_regs` did not finish routing, `snf_dwell` misses setup on a threshold taken straight from `i_cfg`, and most units are not laid out.
+- `make regress`: 53 of 200 seeds fail, 25 of them with stamp and code phase naming different chips, not traced one by one.
+- `make target-long-sf`, `target-acq`, `target-rake`: not run in full on this RTL, because each takes hours.
+- Whole-top synthesis: the best slack is -86.6 ps after four attempts, so 533 MHz is not met.
+- Layout: `snf_regs`, `snf_dwell` and `snf_out` did not close, and most units are not laid out.
 - Netlist: the top tests ran only on the older `a92abdc` netlist.
 - Formal: `snf_out` and `snf_out_data` are bounded proofs, and `snf_regs` is k-induction.
 - Coverage: line and branch figures come from the unit benches only, and the AGC's minimum-gain cover is never hit.
-- CI: `.ci/run` takes 44 minutes, above the half hour aimed at.
