@@ -826,11 +826,12 @@ commit ``ddb7f87``, and is still laid out whole.
 Whole top
 ~~~~~~~~~
 
-``make synth`` on ``snf_top`` was run three times: flat on commit
+``make synth`` on ``snf_top`` was run four times: flat on commit
 ``a92abdc``, by hierarchy on the next fixes (stopped after three hours without
 a figure), and flat on commit ``92c5e7f``. The last run holds the registered
 winner index and operand select of ``snf_symbol_hyp``, the one-hot DC shift and
-the registered APB read. Yosys took 3 hours 6 minutes (4,920 seconds of it in
+the registered APB read. The fourth, flat on commit ``ab971f0``, is described
+below. Yosys took 3 hours 6 minutes (4,920 seconds of it in
 ABC) and peaked at 7.6 GB on a machine shared with six builds.
 
 .. list-table::
@@ -870,10 +871,17 @@ in ``snf_interp``: ``ev_fine_r`` and ``ev_take_r`` (-136.4 and -129.5 ps,
 finger 3) and ``phase_r[31]`` (-117.2 ps finger 1, -107.4 ps finger 3). The
 path runs through about 40 cells, the phase accumulation gated by the valid and
 the event fraction taken from the new phase in the same cycle, so it holds
-more than one 32-bit add. ``snf_interp`` alone had +43.3 ps. The fix is a
-register stage between the phase add and the event fraction, which has not
-been made. Only the five worst endpoints were listed, and the TNS shows that
-more fail.
+more than one 32-bit add. ``snf_interp`` alone had +43.3 ps. Only the five
+worst endpoints were listed, and the TNS shows that more fail.
+
+On commit ``ab971f0`` the phase sum of every timing NCO no longer waits for
+the sample strobe. It is formed from the phase, the frequency and the queued
+step alone, and the strobe only enables the update, so the strobe's fan-out
+is off the add and the event fraction follows the sum through one mux. The
+behaviour is unchanged, and the interpolator and S-curve tests pass on it. A
+fourth flat run on that commit was started with this revision and had reached
+the ABC mapping after three hours when this revision was made, so it has no
+figure yet.
 
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
 been changed in the RTL since.

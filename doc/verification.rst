@@ -1363,8 +1363,8 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - ``snf_acq_peaks.sv:92``
      - datapath
      - ``constant``
-     - killed
-     - 7 of 11 tests
+     - left the table
+     - its line is gone
    * - M14
      - ``snf_acq``
      - ``snf_acq_accum.sv:60``
@@ -1440,8 +1440,8 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - ``snf_symbol_finger.sv:85``
      - control
      - ``invert``
-     - killed
-     - 13 of 15 tests
+     - left the table
+     - its line is gone
    * - M25
      - ``snf_symbol``
      - ``snf_symbol_decide.sv:173``
@@ -1484,6 +1484,20 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - ``reset_value``
      - killed
      - 16 of 16 tests
+   * - M31
+     - ``snf_acq``
+     - ``snf_acq_seq.sv:196``
+     - control
+     - ``eq_ne``
+     - killed
+     - ``acq_n64_full_rate``
+   * - M32
+     - ``snf_symbol``
+     - ``snf_symbol_finger.sv:265``
+     - datapath
+     - ``add_sub``
+     - killed
+     - ``symbol_sf1000_pull_in``
 
 In that run 25 rows were killed, M29 survived, M02 was proved equivalent, M20
 was waived, and M21 and M22 were line gone, because their lines had moved down
@@ -1591,6 +1605,16 @@ Of the third draw, two rows survived and were handled as follows.
   reason (proof ``none``), the second waiver on a reason alone after M20.
 
 mcy was not used.
+
+M13 and M24 left the table because their lines are gone: the peak list now
+carries the neighbouring bins of each peak, and a finger also starts a symbol
+at the next symbol index. M31 and M32 were drawn in their place with seed 4
+(``dv/mutants/draw.py --unit snf_acq`` and ``--unit snf_symbol``) and run
+with ``python3 dv/mutants/run.py --id M31 M32``, which killed both with the
+first test it ran. The draw now leaves out enum members, which it took for
+assignments that never end, and known failures, which cannot pass its
+baseline. The line and fault of every row still in the table are also
+candidates of the corrected script.
 
 Formal proofs
 -------------
