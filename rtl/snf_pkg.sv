@@ -540,4 +540,36 @@ package snf_pkg;
     logic boundary;
   } dwell_event_t;
 
+  // Direction turn of the fine timing and the boundary bank
+  localparam int DIRECTION_TURN_W = 6;
+  localparam int DIRECTION_TABLE_W = 8;
+
+  function automatic logic signed [DIRECTION_TABLE_W-1:0] direction_sine(
+      logic [DIRECTION_TURN_W-1:0] step);
+    logic [3:0] index;
+    logic [DIRECTION_TABLE_W-2:0] value;
+    index = step[DIRECTION_TURN_W-2] ? 4'd15 - step[3:0] + 4'd1 : step[3:0];
+    // Quarter-wave table of 127 sin(k pi / 32)
+    case (step[DIRECTION_TURN_W-2] && step[3:0] == '0 ? 5'd16 : {1'b0, index})
+      5'd0: value = 7'd0;
+      5'd1: value = 7'd12;
+      5'd2: value = 7'd25;
+      5'd3: value = 7'd37;
+      5'd4: value = 7'd49;
+      5'd5: value = 7'd60;
+      5'd6: value = 7'd71;
+      5'd7: value = 7'd81;
+      5'd8: value = 7'd90;
+      5'd9: value = 7'd98;
+      5'd10: value = 7'd106;
+      5'd11: value = 7'd112;
+      5'd12: value = 7'd117;
+      5'd13: value = 7'd122;
+      5'd14: value = 7'd125;
+      5'd15: value = 7'd126;
+      default: value = 7'd127;
+    endcase
+    return step[DIRECTION_TURN_W-1] ? -$signed({1'b0, value}) : $signed({1'b0, value});
+  endfunction
+
 endpackage

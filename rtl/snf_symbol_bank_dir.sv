@@ -27,8 +27,8 @@ module snf_symbol_bank_dir
     output logic signed [ DIR_W-1:0] o_im
 );
 
-  localparam int TURN_W = 6;
-  localparam int TABLE_W = 8;
+  localparam int TURN_W = DIRECTION_TURN_W;
+  localparam int TABLE_W = DIRECTION_TABLE_W;
   localparam int ROT_W = DIR_W + TABLE_W + 1;
 
   // Scale to 16 bits, reduce to 8 bits and turn by half the AFC phase
@@ -97,33 +97,6 @@ module snf_symbol_bank_dir
     dir_shift = (lead > 4'(DIR_W - 2)) ? lead - 4'(DIR_W - 2) : '0;
   end
 
-  function automatic logic signed [TABLE_W-1:0] sine_of(logic [TURN_W-1:0] step);
-    logic [3:0] index;
-    logic [TABLE_W-2:0] value;
-    index = step[TURN_W-2] ? 4'd15 - step[3:0] + 4'd1 : step[3:0];
-    // Quarter-wave table of 127 sin(k pi / 32)
-    case (step[TURN_W-2] && step[3:0] == '0 ? 5'd16 : {1'b0, index})
-      5'd0: value = 7'd0;
-      5'd1: value = 7'd12;
-      5'd2: value = 7'd25;
-      5'd3: value = 7'd37;
-      5'd4: value = 7'd49;
-      5'd5: value = 7'd60;
-      5'd6: value = 7'd71;
-      5'd7: value = 7'd81;
-      5'd8: value = 7'd90;
-      5'd9: value = 7'd98;
-      5'd10: value = 7'd106;
-      5'd11: value = 7'd112;
-      5'd12: value = 7'd117;
-      5'd13: value = 7'd122;
-      5'd14: value = 7'd125;
-      5'd15: value = 7'd126;
-      default: value = 7'd127;
-    endcase
-    return step[TURN_W-1] ? -$signed({1'b0, value}) : $signed({1'b0, value});
-  endfunction
-
   logic turn_valid_r;
   logic [SLOT_W-1:0] turn_slot_r;
   logic signed [DIR_W-1:0] turn_re_r;
@@ -137,8 +110,8 @@ module snf_symbol_bank_dir
     turn_slot_r <= reduce_slot_r;
     turn_re_r   <= DIR_W'(reduce_re_r >>> dir_shift);
     turn_im_r   <= DIR_W'(reduce_im_r >>> dir_shift);
-    turn_sin_r  <= sine_of(reduce_step_r);
-    turn_cos_r  <= sine_of(reduce_step_r + TURN_W'(1 << (TURN_W - 2)));
+    turn_sin_r  <= direction_sine(reduce_step_r);
+    turn_cos_r  <= direction_sine(reduce_step_r + TURN_W'(1 << (TURN_W - 2)));
   end
 
   assign o_valid = turn_valid_r;
