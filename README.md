@@ -105,8 +105,9 @@ Layout and Whole top).
 | Covergroup bins | 90% | 101 of 101 | `2779946` | `coverage` |
 | Formal jobs | all decide | 6 of 6 | `2779946` | `formal` |
 | Planted formal faults | all found | 10 of 10 | `0ca92f6` | `formal-faults` |
-| Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `ddb7f87` | `mutants` |
-| CI run time | half an hour | 44 minutes | `ddb7f87` | `.ci/run` |
+| Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `2779946` | `mutants` |
+| CI run time, 8 cores | half an hour | 18.6 minutes (1,117 s), on a machine shared with a synthesis, a layout and a target run | `2779946` | `.ci/run` |
+| CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 62.5 minutes (3,753 s) on a loaded machine, two steps failing on faults fixed since | `07866a9` | `.ci/run` |
 | Whole-top slack, slow corner | ≥ 0 ps | -86.6 ps, 985,993 cells, not met | `a92abdc` | `synth` |
 | Whole-top slack, slow corner | ≥ 0 ps | -136.4 ps, 1,073,016 cells, not met | `92c5e7f` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +187.9 ps, 76,670 cells | `b9ed055` | `synth` |
