@@ -770,6 +770,17 @@ Measured results
 The results table of the README gives every figure with its commit and make
 target. The paragraphs below give the conditions that do not fit there.
 
+``.ci/run`` on a clean clone of commit ``2779946`` passed every step in
+1,117 s on 8 cores that a whole-top synthesis, a layout and a target run
+shared (``make test COVERAGE=1`` 591 s, ``make mutants`` 426 s, the rest under
+a minute each). ``make test`` ran 299 tests: 290 passed and 9 are the known
+failures below. Pinned to two cores with ``taskset -c 0,1`` on a clone of
+commit ``07866a9``, with the rest of the machine busy, the same script took
+3,753 s (``make test COVERAGE=1`` 2,018 s, ``make mutants`` 1,460 s). That run
+failed ``plant_scoreboard_self``, whose reports came before the bursts'
+arrival, and four mutant rows whose lines had moved or gone, and both are
+fixed on the later commit, so its four rows did not run.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 12 70
