@@ -734,6 +734,22 @@ counted from the ideal clock (see Constraints). ``snf_finger_loop`` and
      - not routed
      - in detailed routing at this revision
      - ``ddb7f87``
+   * - ``make pnr DESIGN=snf_out``
+     - 1
+     - 41% (design area 5,039 um2)
+     - not recorded
+     - +490.4 at WC after global routing
+     - no violation at clock tree synthesis and global routing
+     - not routed
+     - not routed
+     - in detailed routing at this revision
+     - ``ab971f0``
+
+The first attempt at ``snf_out`` was started with this revision, whole, with
+its 8 RAM macros. After global routing it had no setup or hold violation (WC
+setup slack +490.4 ps, TNS 0). Its detailed router left 1,996 violations 70%
+through the first iteration and 5,680 at 10% of the second, at 6.8 GB, and it
+was still running when this revision was made, so it has no final figure.
 
 The ``snf_farrow`` run closed in 1 hour 14 minutes. Clock tree synthesis
 found no hold violation, where the first attempt had needed 967 hold buffers
@@ -791,9 +807,6 @@ Each needs several hours on the shared machine.
    * - Unit
      - Cells after synthesis
      - How it is to be laid out
-   * - ``snf_out``
-     - 19,538 and 8 RAM macros
-     - whole
    * - ``snf_finger``
      - 33,786
      - whole (one of four, identical but for ``INDEX``)

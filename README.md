@@ -160,8 +160,8 @@ Targets and sign-off:
 
 - `make regress`: 53 of 200 seeds fail, 25 of them with stamp and code phase naming different chips, not traced one by one.
 - `make target-long-sf`, `target-acq`, `target-rake`: not run in full on this RTL, because each takes hours.
-- Whole-top synthesis: the best slack is -86.6 ps after four attempts, so 533 MHz is not met.
-- Layout: `snf_regs`, `snf_dwell` and `snf_out` did not close, and most units are not laid out.
+- Whole-top synthesis: the best slack is -86.6 ps after three attempts, and the fourth, with the NCO sum off the sample strobe, had not finished at this revision.
+- Layout: `snf_regs` and `snf_dwell` missed after two attempts each, the first `snf_out` attempt was still routing with thousands of violations, and most units are not laid out.
 - Netlist: the top tests ran only on the older `a92abdc` netlist.
 - Formal: `snf_out` and `snf_out_data` are bounded proofs, and `snf_regs` is k-induction.
 - Coverage: line and branch figures come from the unit benches only, and the AGC's minimum-gain cover is never hit.
