@@ -798,11 +798,11 @@ fixed on the later commit, so its four rows did not run.
      - One finger reaches BER 1e-3 at 11.24 dB per path and the rake at
        7.84 dB, a gain of 3.40 dB. The rake gives 6.09e-4 at 8.5 dB, with no
        burst left without a report. 8 runs per point, 2 jobs.
-   * - ``make target-rake --runs 4``
+   * - ``dv/top/target_rake.py --runs 4``
      - ``d3ac034``
      - Gain 2.88 dB with the path threshold taken from path-cell statistics,
        half the runs of the full target.
-   * - ``make target-rake --runs 2``
+   * - ``dv/top/target_rake.py --runs 2``
      - ``5b3bc79``
      - Gain 3.29 dB with the combining weight per finger, the same as the
        3.29 dB of the same short run before the weight, a quarter of the runs
@@ -822,7 +822,7 @@ fixed on the later commit, so its four rows did not run.
      - ``a829c9f``
      - Met at every point (table below). Not run again on the path threshold,
        the carrier fraction or the triggered tree.
-   * - ``make target-stamp --bursts 100``
+   * - ``dv/top/target_stamp.py --bursts 100``
      - ``cb4ce6a``
      - SF 16 with two equal paths 3 chips apart at -2.84 dB per path: 96 of
        100 bursts matched, 81.2% on the true chip against the model's 66.3%,
@@ -831,7 +831,7 @@ fixed on the later commit, so its four rows did not run.
        the model's 94.1%, 2 bursts outside the bound. A tenth of the bursts
        the target asks for, and the SF 4,096 and 65,536 points were not run
        (about 38 hours with 2 jobs).
-   * - ``make target-stamp --bursts 100 --points sf1000``
+   * - ``dv/top/target_stamp.py --bursts 100 --points sf1000``
      - ``2743527``
      - SF 1,000 at -6 dB with ``LOCK.THRESH`` 0x000e: 100 of 100 bursts
        matched, 86.0% on the true chip against the model's 94.1%, 98.0%

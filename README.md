@@ -91,13 +91,13 @@ Layout and Whole top).
 | Pd, bin edge and quarter-chip error, -12.46 dB | 0.9 | 0.961 (1,021 of 1,062) | `a829c9f` | `target-acq` |
 | False alarms per cell, threshold 0x0936 | 1e-4 | 8.96e-5 | `a829c9f` | `target-acq` |
 | Rake gain, two equal paths 3 chips apart | 2 dB | 3.40 dB | `0144e5d` | `target-rake` |
-| Rake gain, a quarter of the runs, with the combining weight | 2 dB | 3.29 dB | `5b3bc79` | `target-rake --runs 2` |
+| Rake gain, a quarter of the runs, with the combining weight | 2 dB | 3.29 dB | `5b3bc79` | `dv/top/target_rake.py --runs 2` |
 | DLL S-curve, power discriminator | 2%, zero within 1/64 chip | 0.51%, +0.0007 chip | `19bfc40` | `target-dll` |
 | DLL S-curve, dot product | 2%, zero within 1/64 chip | 0.62%, +0.0006 chip | `19bfc40` | `target-dll` |
 | Long SF, bursts received at SF 4,096 | lowest chip SNR | 1 of 5 at -15 and -17 dB, not met | `92c5e7f` | `target-long-sf` |
 | Long SF, bursts received at SF 16,384 and 65,536 | lowest chip SNR | 0 of 5 at -15 and -13 dB, not met | `92c5e7f` | `target-long-sf` |
-| Boundary on the true chip, SF 1,000, -6 dB, 100 bursts | within 3 points of the model's 94.1% | 86.0%, none outside its bound, not met | `2743527` | `target-stamp` |
-| Boundary on the true chip, SF 16, two equal paths, 100 bursts | within 3 points of the model's 66.3% | 81.2%, none outside its bound | `cb4ce6a` | `target-stamp` |
+| Boundary on the true chip, SF 1,000, -6 dB, 100 bursts | within 3 points of the model's 94.1% | 86.0%, none outside its bound, not met | `2743527` | `dv/top/target_stamp.py --bursts 100` |
+| Boundary on the true chip, SF 16, two equal paths, 100 bursts | within 3 points of the model's 66.3% | 81.2%, none outside its bound | `cb4ce6a` | `dv/top/target_stamp.py --bursts 100` |
 | Acquisition and CORDIC arithmetic | equal to the model | bit-exact | `2779946` | `test` |
 | Tests | all pass | 290 of 299, the other 9 known failures | `2779946` | `test` |
 | Random seeds | all pass | 140 of 200 and 7 known failures, not met | `dbb658e` | `regress` |
