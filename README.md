@@ -71,7 +71,7 @@ packages and runs the checks of the first line below, `make test` as
 |---|---|
 | `make lint`, `elab`, `test`, `formal`, `coverage`, `mutants` | the CI checks |
 | `make regress` | 200 random `tb_top` seeds |
-| `make target-ber`, `target-acq`, `target-rake`, `target-dll`, `target-long-sf` | the performance targets |
+| `make target-ber`, `target-acq`, `target-rake`, `target-dll`, `target-long-sf`, `target-stamp` | the performance targets |
 | `make synth [DESIGN=unit]`, `make pnr DESIGN=unit` | synthesis, and layout of one unit, in the ASAP7 flow |
 | `make netlist` | the synthesized `snf_top` netlist in Icarus from X |
 
