@@ -572,4 +572,19 @@ package snf_pkg;
     return step[DIRECTION_TURN_W-1] ? -$signed({1'b0, value}) : $signed({1'b0, value});
   endfunction
 
+
+  // Right shift that reduces a direction to width bits per rail
+  function automatic logic [3:0] direction_shift(logic signed [CORDIC_W-1:0] re,
+                                                 logic signed [CORDIC_W-1:0] im, int width);
+    logic [CORDIC_W-2:0] magnitude;
+    logic [3:0] lead;
+    magnitude = (CORDIC_W - 1)'(re ^ {CORDIC_W{re[CORDIC_W-1]}}) |
+        (CORDIC_W - 1)'(im ^ {CORDIC_W{im[CORDIC_W-1]}});
+    lead = '0;
+    for (int b = 0; b < CORDIC_W - 1; b++) begin
+      if (magnitude[b]) lead = 4'(b);
+    end
+    return (lead > 4'(width - 2)) ? lead - 4'(width - 2) : '0;
+  endfunction
+
 endpackage

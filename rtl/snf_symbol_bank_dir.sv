@@ -70,8 +70,6 @@ module snf_symbol_bank_dir
   logic signed [CORDIC_W-1:0] reduce_re_r;
   logic signed [CORDIC_W-1:0] reduce_im_r;
   logic [TURN_W-1:0] reduce_step_r;
-  logic [CORDIC_W-2:0] magnitude;
-  logic [3:0] lead;
   logic [3:0] dir_shift;
   logic [ANGLE_W-1:0] half_angle;
 
@@ -87,15 +85,7 @@ module snf_symbol_bank_dir
                              (ANGLE_W - TURN_W));
   end
 
-  always_comb begin
-    magnitude = (CORDIC_W - 1)'(reduce_re_r ^ {CORDIC_W{reduce_re_r[CORDIC_W-1]}}) |
-        (CORDIC_W - 1)'(reduce_im_r ^ {CORDIC_W{reduce_im_r[CORDIC_W-1]}});
-    lead = '0;
-    for (int b = 0; b < CORDIC_W - 1; b++) begin
-      if (magnitude[b]) lead = 4'(b);
-    end
-    dir_shift = (lead > 4'(DIR_W - 2)) ? lead - 4'(DIR_W - 2) : '0;
-  end
+  assign dir_shift = direction_shift(reduce_re_r, reduce_im_r, DIR_W);
 
   logic turn_valid_r;
   logic [SLOT_W-1:0] turn_slot_r;

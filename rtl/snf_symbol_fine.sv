@@ -74,26 +74,16 @@ module snf_symbol_fine
   end
 
   // Reduce the direction to 8 bits per rail
-  logic                window_valid_r;
-  logic                window_ok_r;
-  logic [   HYP_W-1:0] window_hyp_r;
-  logic [         1:0] window_tag_r;
-  dir_t                window_re_r;
-  dir_t                window_im_r;
-  q_t                  window_start_r;
-  logic [CORDIC_W-2:0] magnitude;
-  logic [         3:0] lead;
-  logic [         3:0] dir_shift;
+  logic             window_valid_r;
+  logic             window_ok_r;
+  logic [HYP_W-1:0] window_hyp_r;
+  logic [      1:0] window_tag_r;
+  dir_t             window_re_r;
+  dir_t             window_im_r;
+  q_t               window_start_r;
+  logic [      3:0] dir_shift;
 
-  always_comb begin
-    magnitude = (CORDIC_W - 1)'(i_window_re ^ {CORDIC_W{i_window_re[CORDIC_W-1]}}) |
-        (CORDIC_W - 1)'(i_window_im ^ {CORDIC_W{i_window_im[CORDIC_W-1]}});
-    lead = '0;
-    for (int b = 0; b < CORDIC_W - 1; b++) begin
-      if (magnitude[b]) lead = 4'(b);
-    end
-    dir_shift = (lead > 4'(DIR_W - 2)) ? lead - 4'(DIR_W - 2) : '0;
-  end
+  assign dir_shift = direction_shift(i_window_re, i_window_im, DIR_W);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) window_valid_r <= 1'b0;
@@ -113,7 +103,6 @@ module snf_symbol_fine
   logic [TURN_W-1:0] turn_step_r;
   logic signed [TABLE_W-1:0] turn_cos_r;
   logic signed [TABLE_W-1:0] turn_sin_r;
-
 
   always_ff @(posedge i_clk) begin
     turn_angle_r <= ANGLE_W'((i_afc_phase >>> 1) + (i_afc_phase >>> 5));
