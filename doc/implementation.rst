@@ -778,8 +778,10 @@ fails instead: after global routing, with no overflow, 8 endpoints fail by up
 to -114.7 ps, all on ``u_detect.product_r``, the product of the detection
 threshold with the noise sum, whose threshold comes straight from the
 ``i_cfg`` input port and its 375.2 ps budget. ``make synth DESIGN=snf_dwell``
-gave +18.5 ps on the same path. A register on the threshold field inside
-``snf_dwell`` would remove it and has not been added.
+gave +18.5 ps on the same path. The detection unit now takes the threshold and
+N into its own flops (``u_detect.thresh_r`` and ``u_detect.window_r``), so the
+multiplier starts from local flops. Neither synthesis nor layout has been run
+again on that change.
 
 In the first attempt at ``snf_dwell``, 2,284 endpoints failed hold after the
 clock tree was built (worst -237.0 ps, total -240.6 ns). The hold repair then

@@ -37,6 +37,8 @@ module snf_dwell_detect
 
   logic                  busy_r;
   logic [    STEP_W-1:0] step_r;
+  logic [  THRESH_W-1:0] thresh_r;
+  logic [    OFFSET_W:0] window_r;
   logic [          15:0] mult_a;
   logic [          15:0] mult_b;
   logic [ PRODUCT_W-1:0] product_r;
@@ -61,16 +63,24 @@ module snf_dwell_detect
   logic [    PEAK_W-1:0] eval_index_r;
   logic                  eval_pass_r;
 
+  // Register the configuration operands
+  // Take the threshold and the window into local flops, because they arrive from the
+  // configuration registers across the block and the multiplier leaves no room for that wire.
+  always_ff @(posedge i_clk) begin
+    thresh_r <= i_thresh;
+    window_r <= i_window;
+  end
+
   // Select multiplier operands
   assign multiply_index = PEAK_W'(step_r - STEP_W'(FIRST_PEAK_STEP));
   always_comb begin
-    mult_a = i_thresh;
+    mult_a = thresh_r;
     mult_b = i_noise_sum[15:0];
     if (step_r == STEP_W'(1)) begin
       mult_b = i_noise_sum[31:16];
     end else if (step_r >= STEP_W'(FIRST_PEAK_STEP)) begin
       mult_a = i_peak[multiply_index].energy;
-      mult_b = {i_window, 4'd0};
+      mult_b = {window_r, 4'd0};
     end
   end
 
@@ -153,6 +163,17 @@ module snf_dwell_detect
   a_best_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done && o_best_valid |-> o_pass[o_best])
   else $error("snf_dwell_detect: best candidate did not pass");
+
+  a_thresh_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r && step_r < STEP_W'(FIRST_PEAK_STEP) |-> $stable(
+      i_thresh
+  ))
+  else $error("snf_dwell_detect: threshold changed while it was multiplied");
+
+  a_window_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> $stable(i_window))
+  else $error("snf_dwell_detect: window changed during a test");
 `endif
 
 endmodule

@@ -180,7 +180,9 @@ A peak i passes level l when::
 
 with N = ``acq_window`` and T\ :sub:`l` = ``level[l-1].thresh`` (unsigned 8.8).
 The product T\ :sub:`l` x ``noise_sum`` is formed exactly over 48 bits, so the
-rule is bit-exact. The test takes 14 cycles from ``done`` to the verdict. With
+rule is bit-exact. The test takes 14 cycles from ``done`` to the verdict.
+T\ :sub:`l` and N are taken into flops of ``snf_dwell_detect`` in the cycle
+the test starts, and assertions check that neither changes while it is used. With
 L = ``acq_levels`` = 1 the round itself decides: channel control aborts the
 stream and hands off the strongest passing peak, the lower peak index on equal
 energies.
@@ -1015,6 +1017,8 @@ Assertions
        threshold never exceeds ``path_thresh``
    * - ``a_start_idle`` (sub-units)
      - No start while a sub-unit is busy
+   * - ``a_thresh_held``, ``a_window_held`` (``snf_dwell_detect``)
+     - The threshold and N stay stable while a detection test uses them
    * - ``a_phase_reduced``
      - The jump phase is below the code period
    * - ``a_fraction_first``, ``a_within_half_bin``
