@@ -34,7 +34,8 @@ SciPy. It has two modes.
      - Theory: differential detection BER of DBPSK and Gray DQPSK against
        Eb/N0 and chip SNR, acquisition Pd and Pfa for K noncoherent dwells of
        an M-chip filter with the 16-bin FFT and the threshold for a given
-       false-alarm rate per cell, and the early-late S-curve of both
+       false-alarm rate per cell, the same threshold for the dwells of a
+       round, which share samples, and the early-late S-curve of both
        discriminators for rectangular and RRC chips
 
 The fixed-point mode is vectorized, so a run of a few thousand samples checks
@@ -93,6 +94,10 @@ references and prints ``TEST PASSED``:
   1,024 and above, and its magnitude against the CORDIC gain;
 - both BER formulas against a Monte-Carlo run of the floating model;
 - the Pd formula against a Monte-Carlo run of the FFT detector;
+- the false-alarm rate at the threshold of overlapping dwells against a
+  Monte-Carlo run of back-to-back dwells (K = 3, M = 256, N = 64, 10\ :sup:`-2`
+  per cell), which the gamma rule of independent dwells misses by a factor
+  of 30;
 - peak-list, tie, path-mode and capture rules on small hand cases;
 - the reset Gold code (m-sequences and three-valued cross-correlation);
 - both checkers on model-made files, and their failure on planted
@@ -275,9 +280,10 @@ interface specification, and the mix leans toward the common cases.
    * - Acquisition
      - M = 1,024 (70%) or 128 to 1,024 chips, N = 256 (70%) or 64 to 2,048
        in steps of 8, L = 1 (60%), 2 or 3, or 4 to 8, K\ :sub:`l` from 1 to
-       4, thresholds for 10\ :sup:`-10` false alarms per cell, so that a
-       false hand-off, which holds the channel for a unique-word timeout, is
-       rare in a seed. 4% of seeds take the short-preamble corner (M = 128,
+       4, thresholds for 10\ :sup:`-10` false alarms per cell with the
+       overlap of the dwells of a round counted (Search in the channel control
+       guide), so that a false hand-off, which holds the channel for a
+       unique-word timeout, is rare in a seed. 4% of seeds take the short-preamble corner (M = 128,
        N = 64, K1 = 1, L = 1, period 31, pull-in of 2 dumps of 16 chips).
    * - Loops
      - FLL pull-in of 4 to 32 dumps of 16 to 256 chips, the dot-product
@@ -333,9 +339,18 @@ interface specification, and the mix leans toward the common cases.
 
 The SNR is drawn from the operating point of the configuration. The operating
 point is the larger of two chip SNRs. The first is where the floating-point
-model gives an acquisition Pd of 0.9 for the drawn M, dwells and thresholds,
-the drawn carrier offset and a quarter-chip timing error, plus the 1.0 dB that
-the acquisition target allows. The second is where ideal differential
+model gives an acquisition Pd of 0.9 for the drawn M and dwells, the drawn
+carrier offset and a quarter-chip timing error, plus the 1.0 dB that the
+acquisition target allows. This model takes the dwells as independent, at the
+thresholds that the gamma rule gives for them. The thresholds that the test
+writes are higher, because they count the overlap of the dwells, but the
+operating point was left on the earlier rule so that every seed keeps its draw.
+The burst Pd behind the allowances below takes the written thresholds, and
+where the dwells of a level overlap it bounds the cell from below by the sum of
+the K dwells aligned in phase, squared and divided by K. After every seed of
+``make test`` and ``make regress``, ``dv/model/check_thresh.py`` compares each
+written threshold, printed in a ``random:`` line, with
+``acq_round_threshold_register`` of the model. The second is where ideal differential
 detection reaches a BER of 10\ :sup:`-3`, plus the 1.5 dB that the BER target
 allows. The effective SNR is the operating point plus a margin of 0 to 2 dB
 (15% of seeds) or 2 to 8 dB. Paths other than the main one count as noise in
@@ -348,7 +363,9 @@ effective SNR explains, and the false hand-offs that the thresholds explain
 over the seed's search runs. Each allowance is the smallest count that a Poisson (bit errors) or
 binomial (bursts) count exceeds with a probability below 10\ :sup:`-5`, with
 the ideal BER at the effective SNR less 1.5 dB and the model's Pd at the
-effective SNR less 1.0 dB. At margins above 2 dB both allowances are usually
+effective SNR less 1.0 dB. The false hand-offs are counted from the false-alarm
+rate of the least likely level, because the levels run on overlapping samples
+as well. At margins above 2 dB both allowances are usually
 0.
 
 The allowed unique-word errors are at most half of d - 1, where d is the
@@ -987,16 +1004,40 @@ with no path, 4 to 15 chips from the main path, and its product adds bit
 errors where none are allowed. ``top_random_s81`` passes with the weight,
 which makes such a finger's product small, and seed 109 was not run again.
 
-``top_random_s17`` (SF 4,761 at -11.83 dB chip SNR, thresholds drawn for
-1e-10 false alarms per cell): the search hands off on noise before each
-burst, and at the ``LOCK.THRESH`` of 0x0004 that the test writes the channel
-then alternates between ``TRACK`` and ``REACQ`` on noise, so both bursts are
-missed.
+The random test used to draw its thresholds for K independent dwells. The
+dwells of a round share M - N/2 chips of samples, so a noise cell of
+``top_random_s17`` (M = 768, N = 136, K1 = 3) behaves nearly like one dwell.
+Its threshold of 0x09B7 let noise pass at 2.9 x 10\ :sup:`-5` per cell, and
+the 0x07ED of ``top_random_s14`` (K1 = 4, M = 1,024, N = 256) let it pass at
+1.0 x 10\ :sup:`-4`. The test now writes the threshold of the overlapping
+dwells (0x154D for ``top_random_s17``). With the new thresholds the two
+level-1 false alarms of burst 1 in ``top_random_s14`` (cells 9.69 and 8.98
+times the mean against 0x07ED) are gone.
 
-``top_random_s14`` (SF 68, a preamble of exactly the formula's length at
-N = 256, where the interface specification says the formula does not hold at
-the worst alignment): two verifications fail for burst 1 (not traced), and the
-third candidate is handed off 150 samples before the unique word.
+``top_random_s17`` (SF 4,761 at -11.83 dB chip SNR, a one-symbol preamble,
+pull-in of 16 dumps of 64 chips): both hand-offs come on the bursts, but
+neither unique word is found, and a chance match of the 8-bit unique word
+0xff is reported 73,034 samples off. The report's frequency word lies about
+0.13 bins from the drawn carrier, about 0.6 cycle per symbol at this SF. The
+interface specification gives FLL settings at SF 4,096 and above only for a
+65,536-chip preamble. This was not traced further. After each burst the
+channel alternates between ``TRACK`` and ``REACQ`` on noise until the burst
+ends. That follows from stated rules: at the ``LOCK.THRESH`` of 0x0004 that
+the test writes, a finger on noise passes some lock tests (see Random test),
+and REACQ returns to ``TRACK`` whenever a finger is locked.
+
+``top_random_s14`` (SF 68, L = 3, a preamble of exactly the formula's
+length): every burst is received with no bit error, but burst 1 lands a chip
+off at Kρ 34.1, where the bound is 0 chips. This is the limit of the
+boundary bank below SF 256 (see Time stamp and boundary).
+
+In the first search round after power-up the matched filter's delay line
+still holds content from before any sample was taken, which put bin 0 of
+every cell of ``top_random_s17`` up to 8.84 times the mean in that round,
+against 5 to 8 in later rounds. After a reset in a burst it can hold samples of
+that burst. The channel does not fence the first search after reset as it
+fences the search after a burst end. This was found in a trace and is not
+fixed.
 
 ``top_preamble_256_rate1`` (256-chip preamble, N = 64, one sample per cycle,
 alignment swept over a round): every burst's bits and stamp are right, but the

@@ -187,6 +187,35 @@ L = ``acq_levels`` = 1 the round itself decides: channel control aborts the
 stream and hands off the strongest passing peak, the lower peak index on equal
 energies.
 
+The dwells of a round run back to back, N samples apart and with the
+reference N/2 chips on, so two dwells d apart correlate the same sample with
+the same chip over M - dN/2 of their M chips. Their noise has the correlation
+coefficient max(0, 1 - dN/(2M)), and while M is above N/2 chips a noise cell of
+K dwells is a sum of K exponential terms weighted by the eigenvalues of that
+correlation matrix, not a gamma variable of K terms. Set T\ :sub:`l` for the
+false-alarm rate of that sum. ``acq_round_threshold`` in
+``dv/model/snf_model/floating.py`` computes it. With M = 1,024 and N = 256 the
+extra dwells of a round add little:
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - T for 10\ :sup:`-10` per cell, dwells of a round
+     - T for 10\ :sup:`-10` per cell, independent dwells
+   * - 1
+     - 23.03 (0x1707)
+     - 23.03 (0x1707)
+   * - 2
+     - 21.65 (0x15A7)
+     - 13.17 (0x0D2B)
+   * - 3
+     - 20.59 (0x1498)
+     - 9.72 (0x09B7)
+   * - 4
+     - 19.62 (0x139E)
+     - 7.92 (0x07ED)
+
 At level 1 with M of 128 or more, a peak whose ``flat`` flag is set does not
 pass, whatever its energy. The engine sets the flag when the peak is less than
 1.5 times the mean of the 16 bins of its offset (see Results in the
@@ -220,7 +249,12 @@ taken, the next level is queued behind it with the same mask and locations
 and ``level[l].dwells`` dwells, so the levels also run back to back.
 
 Every verify result is tested with the level of its run, against the peaks and
-``noise_sum`` it returns, and only for the candidates still alive. A candidate
+``noise_sum`` it returns, and only for the candidates still alive. A queued
+level starts at the next dwell boundary, so with M above N/2 chips its first
+dwells correlate samples that the round before it has already seen. Its
+verdict on a noise candidate is then far from independent of level 1, and the
+false-alarm rate of the tree is bounded by its least likely level, not by the
+product of the levels. A candidate
 that passed level 1 and fails a later level pulses ``o_event.false_alarm``
 once. When no candidate is left, channel control aborts the queued level,
 pulses ``o_event.boundary`` and starts a new stream. When candidates pass
@@ -1188,6 +1222,13 @@ Limitations
   the bias, and the factor with it.
 - A verify run placed from idle takes the long start, which the preamble
   formulas do not allow for.
+- With M above N/2 chips the dwells of a round, and a level queued behind
+  it, correlate mostly the same samples (see Search). More dwells then add
+  little, and the thresholds must count the overlap.
+- The first search after reset is not fenced like the search after a burst
+  end. Its first dwells correlate whatever the filter's delay line held
+  before the reset: unwritten content after power-up, or samples of a burst
+  that the reset cut.
 - In triggered mode the search stops while a candidate is verified, so a burst
   whose first M chips reach the filter during a verification is missed. Each
   level-1 false alarm costs at least the long start and one dwell, so set

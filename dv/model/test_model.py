@@ -239,6 +239,32 @@ def test_acquisition():
     print(f"acquisition: Pd at {snr:.2f} dB chip SNR, Monte-Carlo {measured:.3f} against 0.5")
 
 
+def test_round_threshold():
+    # Check the threshold of overlapping dwells against cells of back-to-back dwells
+    rng = np.random.default_rng(5)
+    segments, dwells, window, pfa = 4, 3, 64, 1e-2
+    threshold = floating.acq_round_threshold(dwells, pfa, segments, window)
+    check(abs(floating.acq_round_pfa(dwells, threshold, segments, window) - pfa) < 1e-9, "round threshold")
+    trials = 40000
+    cells = np.concatenate([floating.acq_round_monte_carlo(segments, dwells, window, trials // 4, rng)
+                            for _ in range(4)])
+    check(abs(np.mean(cells) - 1.0) < 0.03, f"round noise cell mean {np.mean(cells):.3f}")
+    hits = int(np.sum(cells >= threshold))
+    low, high = floating.ber_interval(hits, trials)
+    check(low <= pfa <= high, f"round Pfa Monte-Carlo {hits / trials:.4f} against {pfa}")
+
+    # Show that the gamma rule of independent dwells misses the measured rate
+    independent = float(floating.acq_pfa(dwells, threshold))
+    check(not low <= independent <= high,
+          f"gamma rule {independent:.2e} inside the measured interval {low:.4f} to {high:.4f}")
+
+    # Dwells that share no sample keep the gamma rule
+    check(abs(floating.acq_round_threshold(2, 1e-10, 16, 2048) - floating.acq_threshold(2, 1e-10)) < 1e-9,
+          "round threshold without overlap")
+    print(f"round threshold: K {dwells} M {64 * segments} N {window}, T {threshold:.3f} for {pfa}, "
+          f"Monte-Carlo {hits / trials:.4f} ({low:.4f} to {high:.4f}), gamma rule {independent:.2e}")
+
+
 def test_s_curve():
     for discriminator in ("power", "dot"):
         for pulse in ("rect", "rrc"):
@@ -416,7 +442,8 @@ def test_checkers():
 
 def main():
     for test in (test_codes, test_requantize, test_segment_sums, test_fft, test_energy, test_peaks,
-                 test_cordic, test_soft, test_ber, test_acquisition, test_s_curve, test_checkers):
+                 test_cordic, test_soft, test_ber, test_acquisition, test_round_threshold, test_s_curve,
+                 test_checkers):
         test()
     check(checks > 0, "no checks")
     print(f"{checks} checks")

@@ -66,8 +66,9 @@ def main() -> int:
         print(f"[regress] built in {built.seconds:.0f} s", flush=True)
 
     seeds = range(args.first, args.first + args.seeds)
-    # Replay every burst's boundary bank through the model, as the seeds of make test do
-    replay = "python3 dv/model/check_stamp_replay.py {dir}"
+    # Replay every burst's boundary bank and check the thresholds against the model, as the seeds
+    # of make test do
+    replay = "python3 dv/model/check_stamp_replay.py {dir} && python3 dv/model/check_thresh.py {dir}"
     tests = [run_tests.Test(f"top_random_s{s}", "tb_top", s, ["+test=random", "+bank_dump=1"], "",
                             replay, "regress")
              for s in seeds]

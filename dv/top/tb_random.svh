@@ -7,6 +7,7 @@ class tb_random;
   localparam real ACQ_LOSS_DB = 1.0;
   localparam real BER_LOSS_DB = 1.5;
   localparam real WORST_TIMING_CHIPS = 0.25;
+  localparam int MAX_DWELLS = 8;
 
   tb_settings settings;
   bit whole_symbols = 0;
@@ -14,6 +15,9 @@ class tb_random;
   // Cycle budget of one seed, about 25 s of simulation
   longint budget_cycles = 300000;
   longint budget_samples;
+
+  // Level thresholds of the gamma rule for independent dwells, behind the operating point only
+  int gamma_thresh[8];
 
   // Operating point and drawn SNR
   real acq_point_db;
@@ -242,31 +246,123 @@ class tb_random;
     return sum > 1.0 ? 1.0 : sum;
   endfunction
 
+  // Noise correlation of two dwells of a round, the share of the M chips that both see
+  // Dwell d+1 starts N samples after dwell d with its reference N/2 chips on, so wherever
+  // their spans overlap the same sample meets the same chip.
+  function real dwell_overlap(int distance);
+    real share = 1.0 - real'(distance) * real'(settings.window / 2) / (64.0 * settings.segments);
+    return share > 0.0 ? share : 0.0;
+  endfunction
+
+  // Eigenvalues of the dwells' correlation matrix, by cyclic Jacobi rotations
+  function void dwell_weights(int dwells, output real weight[MAX_DWELLS]);
+    real a[MAX_DWELLS][MAX_DWELLS];
+    for (int i = 0; i < dwells; i++)
+    for (int j = 0; j < dwells; j++) a[i][j] = dwell_overlap(i > j ? i - j : j - i);
+    repeat (60) begin
+      for (int p = 0; p < dwells - 1; p++)
+      for (int q = p + 1; q < dwells; q++) begin
+        real theta, t, c, z;
+        if (a[p][q] * a[p][q] < 1.0e-30) continue;
+        theta = (a[q][q] - a[p][p]) / (2.0 * a[p][q]);
+        t = 1.0 / ((theta < 0.0 ? -theta : theta) + $sqrt(theta * theta + 1.0));
+        if (theta < 0.0) t = -t;
+        c = 1.0 / $sqrt(t * t + 1.0);
+        z = t * c;
+        for (int k = 0; k < dwells; k++) begin
+          real kp = a[k][p];
+          real kq = a[k][q];
+          a[k][p] = c * kp - z * kq;
+          a[k][q] = z * kp + c * kq;
+        end
+        for (int k = 0; k < dwells; k++) begin
+          real pk = a[p][k];
+          real qk = a[q][k];
+          a[p][k] = c * pk - z * qk;
+          a[q][k] = z * pk + c * qk;
+        end
+      end
+    end
+    for (int i = 0; i < MAX_DWELLS; i++) weight[i] = i < dwells ? a[i][i] : 0.0;
+  endfunction
+
+  // Probability that a noise cell of K dwells sharing samples reaches t times its mean
+  // The cell is a sum of independent exponentials weighted by the eigenvalues, whose tail is
+  // taken by partial fractions. Dwells that share no sample keep the gamma rule.
+  function real overlap_pfa(int dwells, real t);
+    real weight[MAX_DWELLS];
+    real total = 0.0;
+    real sum = 0.0;
+    if (dwells < 2 || dwell_overlap(1) == 0.0) return tb_settings::cell_pfa(dwells, t);
+    dwell_weights(dwells, weight);
+    for (int i = 0; i < dwells; i++) sum += weight[i];
+    for (int i = 0; i < dwells; i++) begin
+      real term = $exp(-t * sum / weight[i]);
+      for (int j = 0; j < dwells; j++) begin
+        real gap = weight[i] - weight[j];
+        if (j == i) continue;
+        if (gap * gap < 1.0e-12)
+          tb_log::fail($sformatf("dwell weights %f and %f too close", weight[i], weight[j]));
+        term *= weight[i] / gap;
+      end
+      total += term;
+    end
+    return total < 0.0 ? 0.0 : (total > 1.0 ? 1.0 : total);
+  endfunction
+
+  // Threshold over the mean cell in 8.8 for pfa per cell, with the dwells' overlap
+  function int overlap_threshold(int dwells, real pfa);
+    real low = 0.0;
+    real high = 255.0;
+    int  value;
+    repeat (60) begin
+      real middle = 0.5 * (low + high);
+      if (overlap_pfa(dwells, middle) > pfa) low = middle;
+      else high = middle;
+    end
+    value = int'($floor(256.0 * 0.5 * (low + high) + 0.5));
+    return value > 'hFFFF ? 'hFFFF : value;
+  endfunction
+
   // Probability that the true cell passes every level
-  function real acquisition_pd(real chip_snr_db);
+  // With written = 0 the dwells count as independent at the gamma thresholds, which places the
+  // operating point as it was placed before the overlap was modelled, so that every seed keeps
+  // its draw. With written = 1 each level takes its written threshold, and where its dwells
+  // overlap the cell is bounded from below by their phase-aligned sum over K (Cauchy-Schwarz).
+  function real acquisition_pd(real chip_snr_db, bit written = 1);
     real amplitude;
     real noncentrality;
     real pd = 1.0;
     int  bin = int'($floor(settings.freq_bins + 0.5));
+    real turn = 2.0 * PI * (settings.freq_bins - bin) * (settings.window / 2) / 1024.0;
     amplitude = chip_correlation(WORST_TIMING_CHIPS, settings.rolloff) *
         coherent_gain(settings.freq_bins, bin, settings.segments);
     noncentrality = 2.0 * from_db(chip_snr_db) * 64.0 * settings.segments * amplitude * amplitude;
     for (int l = 0; l < settings.levels; l++) begin
-      real t = real'(settings.thresh[l]) / 256.0;
-      pd *= ncx2_sf(
-          2.0 * settings.dwells[l] * t, settings.dwells[l], settings.dwells[l] * noncentrality
-      );
+      int  dwells = settings.dwells[l];
+      real t = real'(written ? settings.thresh[l] : gamma_thresh[l]) / 256.0;
+      if (written && dwells > 1 && dwell_overlap(1) > 0.0) begin
+        real spread = 0.0;
+        for (int d = 0; d < dwells; d++)
+        for (int e = 0; e < dwells; e++)
+        spread += dwell_overlap(d > e ? d - e : e - d) * $cos((d - e) * turn);
+        pd *= ncx2_sf(
+            2.0 * dwells * dwells * t / spread, 1, dwells * dwells * noncentrality / spread
+        );
+      end else begin
+        pd *= ncx2_sf(2.0 * dwells * t, dwells, dwells * noncentrality);
+      end
     end
     return pd;
   endfunction
 
-  // Chip SNR at which the model reaches Pd 0.9
+  // Chip SNR at which the model for independent dwells reaches Pd 0.9
   function real acquisition_point();
     real low = -40.0;
     real high = 30.0;
     repeat (30) begin
       real middle = 0.5 * (low + high);
-      if (acquisition_pd(middle) < 0.9) low = middle;
+      if (acquisition_pd(middle, 0) < 0.9) low = middle;
       else high = middle;
     end
     return 0.5 * (low + high);
@@ -482,9 +578,12 @@ class tb_random;
     settings.el_offset = chance(80) ? 32 : pick(8, 32);
 
     // Keep false hand-offs rare, because each holds the channel for a unique-word timeout
+    // Back-to-back dwells share M - N/2 chips of samples, so the threshold counts their overlap.
     settings.pfa = 1.0e-10;
-    for (int l = 0; l < 8; l++)
-    settings.thresh[l] = tb_settings::threshold_register(settings.dwells[l], settings.pfa);
+    for (int l = 0; l < 8; l++) begin
+      gamma_thresh[l] = tb_settings::threshold_register(settings.dwells[l], settings.pfa);
+      settings.thresh[l] = overlap_threshold(settings.dwells[l], settings.pfa);
+    end
   endfunction
 
   // Chip-rate and carrier offsets, paths and sample rate
@@ -784,12 +883,16 @@ class tb_random;
   endfunction
 
   // Noise cells that pass every level over the seed's search runs
+  // The levels run back to back on overlapping samples as well, so the least likely level bounds
+  // the rate instead of the product of all levels.
   function real false_alarm_mean();
     real runs = real'(budget_samples) / (settings.window * settings.dwells[0]);
     real cells = 16.0 * settings.window;
     real pass = 1.0;
-    for (int l = 0; l < settings.levels; l++)
-    pass *= tb_settings::cell_pfa(settings.dwells[l], real'(settings.thresh[l]) / 256.0);
+    for (int l = 0; l < settings.levels; l++) begin
+      real level = overlap_pfa(settings.dwells[l], real'(settings.thresh[l]) / 256.0);
+      if (level < pass) pass = level;
+    end
     return runs * cells * pass;
   endfunction
 
@@ -819,6 +922,16 @@ class tb_random;
         "random: preamble %0d chips (%s, formula %0d), UW %0d symbols 0x%0h, %0d errors allowed, distance %0d, timeout %0d",
         settings.preamble_chips(), preamble_kind, settings.formula_chips(), settings.uw_length,
         settings.uw_pattern, settings.uw_max_err, uw_distance, settings.uw_timeout);
+    begin
+      string levels = "";
+      for (int l = 0; l < settings.levels; l++)
+      levels = {
+        levels,
+        $sformatf(", level %0d K %0d T 0x%04h", l + 1, settings.dwells[l], settings.thresh[l])
+      };
+      $display("random: thresholds for %.0e per cell with the dwells' overlap%s", settings.pfa,
+               levels);
+    end
     $display("random: %0d bursts, data %0d then %0d symbols, gaps %0d %0d %0d %0d chips", bursts,
              data_first, data_later, gaps[0], gaps[1], gaps[2], gaps[3]);
     $display("random: %.1f ppm, carrier %.3f bins, %0d paths, rate %.3f, ready %0d%%", settings.ppm,

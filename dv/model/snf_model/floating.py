@@ -191,6 +191,83 @@ def acq_pfa(dwells, threshold):
     return special.gammaincc(dwells, threshold * dwells)
 
 
+# Dwells of a round that share samples
+
+def dwell_correlation(dwells, segments, window):
+    """Noise correlation of the dwells of a round, the share of the M chips two dwells both see.
+
+    Dwell d+1 starts N samples after dwell d with its reference N/2 chips on, so the same
+    sample meets the same chip in both wherever their M-chip spans overlap."""
+    length = SEGMENT_CHIPS * segments
+    step = window / 2.0
+    index = np.arange(dwells)
+    return np.clip(1.0 - np.abs(index[:, None] - index[None, :]) * step / length, 0.0, 1.0)
+
+
+def dwell_weights(dwells, segments, window):
+    """Eigenvalues of dwell_correlation, the weights of the independent exponential terms."""
+    return np.linalg.eigvalsh(dwell_correlation(dwells, segments, window))
+
+
+def sum_exponential_sf(weights, x):
+    """P(sum of w_i E_i >= x) for unit exponentials E_i, by partial fractions.
+
+    Equal weights (dwells that share no sample) give a gamma variable. Dwells that overlap
+    give distinct weights, and a pair closer than 1e-6 of their size is refused."""
+    weights = np.sort(np.asarray(weights, dtype=float))
+    if weights[-1] - weights[0] < 1e-6 * weights[-1]:
+        return special.gammaincc(weights.size, x / weights[-1])
+    if np.min(np.diff(weights)) < 1e-6 * weights[-1]:
+        raise ValueError(f"weights {weights} too close for partial fractions")
+    total = 0.0
+    for i, w in enumerate(weights):
+        others = np.delete(weights, i)
+        total += np.prod(w / (w - others)) * np.exp(-x / w)
+    return float(min(max(total, 0.0), 1.0))
+
+
+def acq_round_pfa(dwells, threshold, segments, window):
+    """False-alarm probability of a cell whose dwells share samples, threshold over the mean cell."""
+    weights = dwell_weights(dwells, segments, window)
+    return sum_exponential_sf(weights, threshold * np.sum(weights))
+
+
+def acq_round_threshold(dwells, pfa, segments, window):
+    """Threshold over the mean cell for pfa per cell when the dwells share samples."""
+    low, high = 0.0, 255.0
+    for _ in range(60):
+        mid = 0.5 * (low + high)
+        if acq_round_pfa(dwells, mid, segments, window) > pfa:
+            low = mid
+        else:
+            high = mid
+    return 0.5 * (low + high)
+
+
+def acq_round_threshold_register(dwells, pfa, segments, window):
+    """The same threshold in the unsigned 8.8 format of LEVEL_l.THRESH, at most 0xFFFF."""
+    return min(0xFFFF, int(np.floor(256.0 * acq_round_threshold(dwells, pfa, segments, window) + 0.5)))
+
+
+def acq_round_monte_carlo(segments, dwells, window, trials, rng, bin_=0):
+    """Noise cells of a round of back-to-back dwells, each dwell N/2 chips on, sigma^2 = 1."""
+    length = SEGMENT_CHIPS * segments
+    step = window // 2
+    span = length + (dwells - 1) * step
+    noise = np.sqrt(0.5) * (rng.standard_normal((trials, span)) + 1j * rng.standard_normal((trials, span)))
+    code = rng.choice((-1.0, 1.0), size=(trials, span))
+    products = noise * code
+    segment_index = np.arange(length) // SEGMENT_CHIPS
+    statistic = np.zeros(trials)
+    for d in range(dwells):
+        part = products[:, d * step:d * step + length]
+        sums = np.zeros((trials, BINS), dtype=complex)
+        np.add.at(sums.T, segment_index, part.T)
+        spectrum = np.fft.fft(sums, axis=1)
+        statistic += np.abs(spectrum[:, bin_]) ** 2
+    return statistic / (dwells * length)
+
+
 def acq_noncentrality(chip_snr_db, segments, freq_bins=0.0, bin_=0, timing_chips=0.0,
                       pulse="rrc", rolloff=DEFAULT_ROLLOFF):
     """Per-dwell noncentrality 2|S|^2 / (M sigma^2) of the cell at (offset, bin_)."""

@@ -147,8 +147,9 @@ Acquisition and path search:
 - `top_sf4_rate1_two_paths`: the SF 4 path run's result comes after the burst's data, so 5 bit errors remain.
 - `top_path_minus32`: the main path's finger starts after the unique word, which finger 0 on the weaker path misses.
 - `top_preamble_256_rate1`: the hand-off takes 116 chips at one sample per cycle, so the frequency word ends up to 2.5 bins off.
-- `top_random_s14`: a preamble of exactly the formula's length at N = 256, where the formula does not hold, is handed off before its unique word.
-- `top_random_s17`: the search hands off on noise before each burst and holds the channel while both pass.
+- `top_random_s14`: every burst is received, but burst 1 lands a chip off at SF 68 where its bound is 0 chips (boundary bank below SF 256).
+- `top_random_s17`: both hand-offs come on the bursts, but at SF 4,761 with a 16 x 64-chip pull-in neither unique word is found, and a chance match is reported 73,034 samples off.
+- First search after reset: the matched filter's delay line still holds content from before the reset, which lifted bin 0 of the first round of `top_random_s17` to 8.84 times the mean cell (found in a trace, not fixed).
 - First path run: it starts 982 to 1,046 samples after the hand-off, not within N/2 chips, because of the code jumps and the engine's long start.
 
 Carrier and configuration:
