@@ -190,7 +190,8 @@ energies.
 The dwells of a round run back to back, N samples apart and with the
 reference N/2 chips on, so two dwells d apart correlate the same sample with
 the same chip over M - dN/2 of their M chips. Their noise has the correlation
-coefficient max(0, 1 - dN/(2M)), and while M is above N/2 chips a noise cell of
+coefficient max(0, 1 - dN/(2M)) in bin 0, and slightly less in the other bins
+when N/2 is not a multiple of 64. While M is above N/2 chips a noise cell of
 K dwells is a sum of K exponential terms weighted by the eigenvalues of that
 correlation matrix, not a gamma variable of K terms. Set T\ :sub:`l` for the
 false-alarm rate of that sum. ``acq_round_threshold`` in
