@@ -689,7 +689,9 @@ All are shadow registers. A field's legal range is checked when you write
      - ``THRESH``
      - 0x0800
      -
-     - threshold T_l, unsigned, 8 integer and 8 fraction bits
+     - threshold T_l over the mean cell, unsigned, 8 integer and 8 fraction
+       bits. With M above N/2 chips the dwells of a round share samples, and
+       T_l must count it (Search in the channel control guide).
    * - 0x0A0
      - ``PATH``
      - 15:0
