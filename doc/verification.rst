@@ -283,7 +283,8 @@ interface specification, and the mix leans toward the common cases.
        4, thresholds for 10\ :sup:`-10` false alarms per cell with the
        overlap of the dwells of a round counted (Search in the channel control
        guide), so that a false hand-off, which holds the channel for a
-       unique-word timeout, is rare in a seed. 4% of seeds take the short-preamble corner (M = 128,
+       unique-word timeout, is rare in a seed. 4% of seeds take the
+       short-preamble corner (M = 128,
        N = 64, K1 = 1, L = 1, period 31, pull-in of 2 dumps of 16 chips).
    * - Loops
      - FLL pull-in of 4 to 32 dumps of 16 to 256 chips, the dot-product
@@ -341,7 +342,14 @@ The SNR is drawn from the operating point of the configuration. The operating
 point is the larger of two chip SNRs. The first is where the floating-point
 model gives an acquisition Pd of 0.9 for the drawn M and dwells, the drawn
 carrier offset and a quarter-chip timing error, plus the 1.0 dB that the
-acquisition target allows. This model takes the dwells as independent, at the
+acquisition target allows. The second is where ideal differential
+detection reaches a BER of 10\ :sup:`-3`, plus the 1.5 dB that the BER target
+allows. The effective SNR is the operating point plus a margin of 0 to 2 dB
+(15% of seeds) or 2 to 8 dB. Paths other than the main one count as noise in
+the effective SNR. When they would take more than half of it their gains are
+scaled down, and the channel noise takes the rest.
+
+The Pd model of the operating point takes the dwells as independent, at the
 thresholds that the gamma rule gives for them. The thresholds that the test
 writes are higher, because they count the overlap of the dwells, but the
 operating point was left on the earlier rule so that every seed keeps its draw.
@@ -350,12 +358,7 @@ where the dwells of a level overlap it bounds the cell from below by the sum of
 the K dwells aligned in phase, squared and divided by K. After every seed of
 ``make test`` and ``make regress``, ``dv/model/check_thresh.py`` compares each
 written threshold, printed in a ``random:`` line, with
-``acq_round_threshold_register`` of the model. The second is where ideal differential
-detection reaches a BER of 10\ :sup:`-3`, plus the 1.5 dB that the BER target
-allows. The effective SNR is the operating point plus a margin of 0 to 2 dB
-(15% of seeds) or 2 to 8 dB. Paths other than the main one count as noise in
-the effective SNR. When they would take more than half of it their gains are
-scaled down, and the channel noise takes the rest.
+``acq_round_threshold_register`` of the model.
 
 Chip SNR is Ec/N0, so Eb/N0 is the chip SNR times SF over the bits per
 symbol. The test then allows the bit errors and missed bursts that the
@@ -366,7 +369,8 @@ the ideal BER at the effective SNR less 1.5 dB and the model's Pd at the
 effective SNR less 1.0 dB. The false hand-offs are counted from the false-alarm
 rate of the least likely level, because the levels run on overlapping samples
 as well. At margins above 2 dB both allowances are usually
-0.
+0, but the Pd bound of overlapping dwells can raise the missed bursts
+allowed (2 of 2 in ``top_random_s17`` at a margin of 4.03 dB).
 
 The allowed unique-word errors are at most half of d - 1, where d is the
 smallest distance between the unique word and a window of preamble zeros
@@ -1032,9 +1036,9 @@ off at Kρ 34.1, where the bound is 0 chips. This is the limit of the
 boundary bank below SF 256 (see Time stamp and boundary).
 
 In the first search round after power-up the matched filter's delay line
-still holds content from before any sample was taken, which put bin 0 of
-every cell of ``top_random_s17`` up to 8.84 times the mean in that round,
-against 5 to 8 in later rounds. After a reset in a burst it can hold samples of
+still holds content from before any sample was taken. In ``top_random_s17``
+the strongest cells of that round, all in bin 0, reached 8.84 times the mean
+cell, against 5 to 8 times in the rounds that followed. After a reset in a burst it can hold samples of
 that burst. The channel does not fence the first search after reset as it
 fences the search after a burst end. This was found in a trace and is not
 fixed.
