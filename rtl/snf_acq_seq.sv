@@ -189,7 +189,7 @@ module snf_acq_seq
   // Choose the reference for a run from idle
   always_comb begin
     kind = REF_PERIODIC;
-    if (i_cmd.mode == ACQ_RUN_PATH) kind = slots ? REF_SLOTS : REF_PATH;
+    if (i_cmd.mode == ACQ_RUN_PATH) kind = (slots && !i_cmd.whole) ? REF_SLOTS : REF_PATH;
     else if (i_cfg.triggered) kind = REF_TRIGGERED;
     reuse = held_valid_r && (held_kind_r == kind) && (kind != REF_PATH) && (kind != REF_SLOTS) &&
         (held_segments_r == i_cfg.acq_segments) && (held_period_r == i_cfg.code_period) &&
@@ -198,7 +198,7 @@ module snf_acq_seq
     hold_first = reuse && (kind == REF_PERIODIC) && i_cmd.new_round;
     length = CHIPS_W'(i_cfg.acq_segments) << $clog2(ACQ_SEGMENT_CHIPS);
     live = length;
-    if (kind == REF_PATH && i_cfg.sf < SF_W'(length)) live = CHIPS_W'(i_cfg.sf);
+    if (kind == REF_PATH && !i_cmd.whole && i_cfg.sf < SF_W'(length)) live = CHIPS_W'(i_cfg.sf);
     anchor_min = ANCHOR_W'(i_cfg.acq_window >> 1);
     if ((length >> 3) > CHIPS_W'(i_cfg.acq_window >> 1)) anchor_min = ANCHOR_W'(length >> 3);
   end
@@ -623,7 +623,8 @@ module snf_acq_seq
 
   a_path_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   start && (i_cmd.mode == ACQ_RUN_PATH) |-> (i_ref_code.chip_in_sym == '0))
+                   start && (i_cmd.mode == ACQ_RUN_PATH) && !i_cmd.whole |->
+                   (i_ref_code.chip_in_sym == '0))
   else
     $error(
         "snf_acq_seq: path run started with GEN_ACQ at chip %0d of its symbol",
@@ -663,6 +664,11 @@ module snf_acq_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    start && (i_cmd.mode == ACQ_RUN_PATH) |-> (i_cfg.sf != '0))
   else $error("snf_acq_seq: path mode needs a spreading factor");
+
+  a_whole_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept && i_cmd.whole |-> (i_cmd.mode == ACQ_RUN_PATH) && (i_cmd.dwells == 10'd1))
+  else $error("snf_acq_seq: a whole reference is only for a path run of one dwell");
 
   a_mode_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

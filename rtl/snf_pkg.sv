@@ -412,6 +412,7 @@ package snf_pkg;
     logic                    new_round;
     logic                    stream;
     logic                    timed;
+    logic                    whole;
     logic [INDEX_W-1:0]      start_index;
     logic [NUM_PEAKS-1:0]    verify_mask;
     cell_t [NUM_PEAKS-1:0]   verify_location;

@@ -341,7 +341,11 @@ plus whole symbols, and wait until the slew is done. A boundary behind the
 copy is reached with a ``GEN_JUMP`` of ``GEN_ACQ`` to its code phase, because
 a jump leaves ``chip_in_sym`` at 0. The engine checks
 ``chip_in_sym`` = 0 when it takes the command (assertion ``a_path_boundary``).
-The run loads M chips from there with r[0] on the boundary.
+The run loads M chips from there with r[0] on the boundary. A run with
+``i_cmd.whole`` set is a preamble run (see Preamble run in the channel control
+guide). It must have one dwell, needs no symbol boundary and uses the
+reference of one symbol a dwell with all M chips live, whatever ``sf``, so its
+bin 0 is the coherent sum of the whole reference.
 
 Use a timed command. With the main path's chip of code phase c centred on
 sample x and b the epoch of ``GEN_ACQ`` on the boundary,
@@ -540,6 +544,8 @@ These are checked by assertions in ``snf_acq`` when a run starts from idle.
      - 1 to 512
    * - ``i_cmd.stream``
      - Search runs only
+   * - ``i_cmd.whole``
+     - Path runs of one dwell only
    * - ``i_cmd.start_index``
      - At least the start latency after the acceptance index
    * - ``acq_slip``
@@ -551,7 +557,7 @@ These are checked by assertions in ``snf_acq`` when a run starts from idle.
    * - ``sf``
      - At least 1 in path mode
    * - ``GEN_ACQ``
-     - On a symbol boundary when a path run is taken
+     - On a symbol boundary when a path run without ``whole`` is taken
 
 Assertions
 ----------
@@ -578,7 +584,7 @@ Each module ends with concurrent assertions, which are not compiled under
    * - ``a_generator_still``
      - ``GEN_ACQ`` stays where the last request left it during a run
    * - ``a_queue_legal``, ``a_queue_config``, ``a_stream_periodic``,
-       ``a_path_boundary``
+       ``a_path_boundary``, ``a_whole_single``
      - Rules of the command queue, streams and path runs
    * - ``a_window_legal``, ``a_segments_legal``, ``a_dwells_legal``,
        ``a_slip_legal``, ``a_period_legal``, ``a_path_symbol``,
@@ -692,6 +698,11 @@ checker.
      - Timed path runs on DBPSK data at SF 4 (64 dwells), 16 and 64 with one
        symbol in every segment and at SF 1,000, second path 3, 17, 31 and 17
        chips after the main path
+   * - ``acq_path_whole``
+     - A timed preamble run (``whole`` = 1) of one dwell at SF 4 on
+       unmodulated symbols, M = 256, second path at half amplitude 17 chips
+       after the main path, checked bit-exactly against the model with all M
+       chips live
    * - ``acq_path_minus32``, ``acq_path_plus32``
      - Second path exactly 32 chips before and after the main path
 

@@ -100,6 +100,14 @@ def parse_cfg(cfg, tally):
         tally.error(f"cfg: {exc}")
         return None
     out["mode"] = cfg["mode"]
+    try:
+        out["whole"] = int(cfg.get("whole", "0"), 0)
+    except ValueError as exc:
+        tally.error(f"cfg: {exc}")
+        return None
+    if out["whole"] and (out["mode"] != "path" or out["dwells"] != 1):
+        tally.error("cfg whole needs a path run of one dwell")
+        return None
     if out["mode"] not in MODES:
         tally.error(f"cfg mode {out['mode']} is not one of {', '.join(MODES)}")
         return None
@@ -369,8 +377,9 @@ def main(argv):
                 shifts[table[:, 0] >= index] = value
             buffer = fixed.SampleBuffer.from_samples(table[:, 0], table[:, 1], table[:, 2], shifts)
             run = fixed.AcqRun(code, cfg["segments"], cfg["window"], cfg["mag_shift"], cfg["mode"] == "path",
-                               cfg["sf"])
-            print(f"check_acq: M {run.length} N {cfg['window']} K {cfg['dwells']} mode {cfg['mode']} "
+                               cfg["sf"], whole=bool(cfg["whole"]))
+            print(f"check_acq: M {run.length} N {cfg['window']} K {cfg['dwells']} mode {cfg['mode']}"
+                  f"{' whole' if cfg['whole'] else ''} "
                   f"P {cfg['period']} SF {cfg['sf']} in_shift {cfg['in_shift']} mag_shift {cfg['mag_shift']}, "
                   f"{len(samples)} samples {buffer.first}..{buffer.last}, {len(rtl['run'])} runs, "
                   f"{len(rtl['result'])} results")

@@ -39,6 +39,7 @@ module tb_acq;
   int path_delay = 0;
   int timed = 0;
   int timed_extra = 100;
+  int whole = 0;
   int generator_start = 0;
   int cycle_limit = 200000;
   real path_gain = 0.0;
@@ -349,7 +350,7 @@ module tb_acq;
 
   // A path run with one symbol in every segment: SF of 4 to 64, a power of two dividing N/2
   function automatic bit slot_path();
-    return mode == "path" && (sf == 4 || sf == 8 || sf == 16 || sf == 32 || sf == 64) &&
+    return mode == "path" && whole == 0 && (sf == 4 || sf == 8 || sf == 16 || sf == 32 || sf == 64) &&
         ((window / 2) % sf == 0);
   endfunction
 
@@ -803,6 +804,7 @@ module tb_acq;
       automatic int run_id = run_mode.size();
 
       command.new_round = round;
+      command.whole = (mode == "path") && (whole != 0);
       if (verify_run) begin
         // Keep each candidate on its hypothesis across the gap between the runs
         automatic
@@ -1051,6 +1053,7 @@ module tb_acq;
     void'($value$plusargs("path_gain=%f", path_gain));
     void'($value$plusargs("timed=%d", timed));
     void'($value$plusargs("timed_extra=%d", timed_extra));
+    void'($value$plusargs("whole=%d", whole));
     void'($value$plusargs("generator_start=%d", generator_start));
     void'($value$plusargs("cycles=%d", cycle_limit));
     void'($value$plusargs("ppm=%f", ppm));
@@ -1098,8 +1101,8 @@ module tb_acq;
       foreach (code[i]) line = {line, code[i] ? "1" : "0"};
       $fwrite(fd_stim, "cfg segments %0d window %0d in_shift %0d mag_shift %0d", segments, window,
               in_shift, mag_shift);
-      $fwrite(fd_stim, " mode %s period %0d dwells %0d slip %0d sf %0d\n", mode, period, dwells,
-              cfg.acq_slip, sf);
+      $fwrite(fd_stim, " mode %s period %0d dwells %0d slip %0d sf %0d whole %0d\n", mode, period,
+              dwells, cfg.acq_slip, sf, whole);
       $fdisplay(fd_stim, "%s", line);
     end
 

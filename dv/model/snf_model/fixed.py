@@ -346,15 +346,16 @@ def verify_capture(cells, offset, bin_):
 class AcqRun:
     """One acquisition run: K dwells of N offsets over an M-chip reference."""
 
-    def __init__(self, code, segments, window, mag_shift, path_mode=False, sf=None):
+    def __init__(self, code, segments, window, mag_shift, path_mode=False, sf=None, whole=False):
         self.code = np.asarray(code, dtype=np.int64)
         self.length = SEGMENT_CHIPS * segments
         self.window = window
         self.mag_shift = mag_shift
         self.path_mode = path_mode
-        self.live = path_live_chips(sf, self.length) if path_mode and sf else self.length
+        self.live = path_live_chips(sf, self.length) if path_mode and sf and not whole else self.length
         self.sf = sf
-        self.slots = path_slots(sf, window) if path_mode and sf else 0
+        # A preamble run (whole) correlates the whole reference in one dwell at any SF
+        self.slots = path_slots(sf, window) if path_mode and sf and not whole else 0
         if self.slots:
             self.live = self.length
 
