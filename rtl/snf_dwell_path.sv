@@ -74,6 +74,14 @@ module snf_dwell_path
   localparam int COMPARE_CYCLES = 3;
   // Cycles of the longest generator jump, plus one
   localparam int JUMP_CYCLES = 129;
+  // Samples a preamble run is planned ahead, for the long start, the slew and the steps around it
+  localparam int PREAMBLE_LEAD = 656;
+  // Longest extra move of a preamble run, in chips
+  localparam int PREAMBLE_MOVE_MAX = 1023;
+  // Shortest lead of a preamble run when it is presented, in samples
+  localparam int PREAMBLE_HOLD = 584;
+  localparam int GAP_W = SLACK_W + 4;
+  localparam int REF_W = 12;
   localparam int PAIRS = NUM_FINGERS * (NUM_FINGERS - 1) / 2;
   localparam int PAIR_W = $clog2(PAIRS + 1);
 
@@ -100,7 +108,14 @@ module snf_dwell_path
     STEP_ASSIGN_SLEW,
     STEP_ASSIGN_FINGER,
     STEP_PAIR_NEXT,
-    STEP_PAIR_WAIT
+    STEP_PAIR_WAIT,
+    STEP_PRE_COPY,
+    STEP_PRE_READ,
+    STEP_PRE_PLAN,
+    STEP_PRE_SLEW,
+    STEP_PRE_ACCEPT,
+    STEP_PRE_SETTLE,
+    STEP_PRE_HOLD
   } step_e;
 
   // Sequencer
@@ -156,6 +171,23 @@ module snf_dwell_path
   logic                                             aim_in_time;
   logic        [CODE_PHASE_W-1:0]                   settle_r;
   logic        [ACQ_DWELLS_W-1:0]                   span_dwells;
+  logic        [    THRESH_W-1:0]                   span_thresh;
+
+  // Preamble run
+  logic                                             pre_due_r;
+  logic                                             pre_run_r;
+  logic        [     INDEX_W-1:0]                   pre_first_r;
+  logic        [CODE_PHASE_W-1:0]                   pre_phase_r;
+  logic signed [       GAP_W-1:0]                   pre_gap_r;
+  logic signed [       GAP_W-1:0]                   pre_short_r;
+  logic        [CODE_PHASE_W-1:0]                   pre_move_r;
+  logic signed [       GAP_W-1:0]                   pre_offset_r;
+  logic signed [       GAP_W-1:0]                   pre_lead;
+  logic                                             pre_add_low_r;
+  logic                                             pre_add_high_r;
+  logic        [     INDEX_W-1:0]                   pre_start_index;
+  logic        [       REF_W-1:0]                   ref_samples;
+  logic                                             pre_fits;
 
   // Sub-units
   logic                                             compare_start_r;
@@ -230,8 +262,32 @@ module snf_dwell_path
       .i_window  (i_cfg.acq_window),
       .i_thresh  (i_cfg.path_thresh),
       .o_dwells  (span_dwells),
-      .o_thresh  (o_thresh)
+      .o_thresh  (span_thresh)
   );
+
+  // Test a preamble run against the threshold of one symbol
+  assign o_thresh = pre_run_r ? i_cfg.path_thresh : span_thresh;
+
+  // Start index of a preamble run, the sample of finger 0's first chip plus the planned offset
+  snf_dwell_add u_pre_add (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_low  (pre_add_low_r),
+      .i_high (pre_add_high_r),
+      .i_a    (pre_first_r),
+      .i_b    (INDEX_W'(pre_offset_r)),
+      .o_sum  (pre_start_index)
+  );
+
+  // Samples of the reference, 2M - 2, and the lead of the preamble run still left
+  assign ref_samples = (REF_W'(i_cfg.acq_segments) << ($clog2(ACQ_SEGMENT_CHIPS) + 1)) - REF_W'(2);
+  assign pre_lead = GAP_W'($signed(i_slack_left)) + pre_offset_r;
+
+  // Make a preamble run only when the reference holds at most one code period and a chip. A
+  // shorter period repeats in the reference, and its side lobes then add up like a path.
+  assign pre_fits = i_cfg.code_period >= ((CODE_PHASE_W'(i_cfg.acq_segments) << $clog2(
+      ACQ_SEGMENT_CHIPS
+  )) - CODE_PHASE_W'(1));
 
   // Find the next passing path candidate
   always_comb begin
@@ -373,6 +429,27 @@ module snf_dwell_path
     acq_cmd  = '0;
     if (i_enable && !i_release) begin
       case (step_r)
+        STEP_PRE_COPY: begin
+          // Copy finger 0's generator, which waits on its first chip
+          gen_load       = !i_gen_busy;
+          gen_cmd.op     = GEN_COPY;
+          gen_cmd.gen    = GEN_W'(GEN_ACQ);
+          gen_cmd.source = GEN_W'(main_r);
+        end
+        STEP_PRE_SLEW: begin
+          gen_load     = !i_gen_busy;
+          gen_cmd.op   = GEN_SLEW;
+          gen_cmd.gen  = GEN_W'(GEN_ACQ);
+          gen_cmd.slew = (CODE_PHASE_W + 1)'(pre_move_r);
+        end
+        STEP_PRE_HOLD: begin
+          acq_load            = pre_lead >= GAP_W'(PREAMBLE_HOLD);
+          acq_cmd.mode        = ACQ_RUN_PATH;
+          acq_cmd.dwells      = ACQ_DWELLS_W'(1);
+          acq_cmd.timed       = 1'b1;
+          acq_cmd.whole       = 1'b1;
+          acq_cmd.start_index = pre_start_index;
+        end
         STEP_COPY: begin
           // Start the reference at the main finger's code phase
           gen_load       = !i_gen_busy;
@@ -444,6 +521,10 @@ module snf_dwell_path
       pair_r           <= '0;
       aim_start_r      <= 1'b0;
       settle_r         <= '0;
+      pre_due_r        <= 1'b0;
+      pre_run_r        <= 1'b0;
+      pre_add_low_r    <= 1'b0;
+      pre_add_high_r   <= 1'b0;
     end else begin
       finger_cmd_r    <= '0;
       discard_r       <= 1'b0;
@@ -452,17 +533,91 @@ module snf_dwell_path
       compare_start_r <= 1'b0;
       slew_start_r    <= 1'b0;
       aim_start_r     <= 1'b0;
+      pre_add_low_r   <= 1'b0;
+      pre_add_high_r  <= pre_add_low_r;
 
-      if (i_handoff_assign) assigned_r <= NUM_FINGERS'(1);
+      // Keep finger 0's first chip for the preamble run
+      if (i_handoff_assign) begin
+        assigned_r  <= NUM_FINGERS'(1);
+        pre_due_r   <= 1'b1;
+        pre_first_r <= i_handoff_start_index;
+        pre_phase_r <= i_handoff_phase;
+      end
 
       if (i_release) begin
         // Drop the search and forget every finger
         step_r     <= STEP_IDLE;
         assigned_r <= '0;
+        pre_due_r  <= 1'b0;
+        pre_run_r  <= 1'b0;
       end else if (i_enable) begin
         case (step_r)
           STEP_IDLE: begin
-            if (i_start) step_r <= STEP_COPY;
+            pre_run_r <= 1'b0;
+            if (i_start) begin
+              pre_due_r <= 1'b0;
+              step_r    <= (pre_due_r && pre_fits) ? STEP_PRE_COPY : STEP_COPY;
+            end
+          end
+
+          STEP_PRE_COPY: begin
+            if (gen_load) step_r <= STEP_PRE_READ;
+          end
+
+          STEP_PRE_READ: begin
+            // Plan the reference N/4 chips past finger 0's first chip, which puts that chip on
+            // offset N/2 and the first sample of every offset at or after it
+            if (!i_gen_busy) begin
+              pre_gap_r <= GAP_W'($signed(i_slack_left));
+              pre_short_r <= GAP_W'(PREAMBLE_LEAD) + GAP_W'(i_cfg.acq_window >> 3) -
+                  GAP_W'(ref_samples);
+              step_r <= STEP_PRE_PLAN;
+            end
+          end
+
+          STEP_PRE_PLAN: begin
+            // Move the reference on by the samples missing from the lead. Fall back to the
+            // symbol-anchored search when that is over 1,023 chips or finger 0 has moved.
+            if (pre_short_r - pre_gap_r > GAP_W'(PREAMBLE_MOVE_MAX) ||
+                i_code[GEN_ACQ].epoch != pre_phase_r) begin
+              step_r <= STEP_COPY;
+            end else begin
+              if (pre_short_r > pre_gap_r) begin
+                pre_move_r <= CODE_PHASE_W'(i_cfg.acq_window >> 2) +
+                    CODE_PHASE_W'(pre_short_r - pre_gap_r);
+                pre_offset_r <= GAP_W'(ref_samples) + ((pre_short_r - pre_gap_r) <<< 1);
+              end else begin
+                pre_move_r   <= CODE_PHASE_W'(i_cfg.acq_window >> 2);
+                pre_offset_r <= GAP_W'(ref_samples);
+              end
+              pre_add_low_r <= 1'b1;
+              step_r        <= STEP_PRE_SLEW;
+            end
+          end
+
+          STEP_PRE_SLEW: begin
+            if (gen_load) step_r <= STEP_PRE_ACCEPT;
+          end
+
+          STEP_PRE_ACCEPT: begin
+            // Wait out the slew at two chips per cycle
+            if (i_gen_accept) begin
+              settle_r <= CODE_PHASE_W'((pre_move_r + 1'b1) >> 1) + CODE_PHASE_W'(COMPARE_CYCLES);
+              step_r   <= STEP_PRE_SETTLE;
+            end
+          end
+
+          STEP_PRE_SETTLE: begin
+            if (settle_r == '0) begin
+              step_r <= STEP_PRE_HOLD;
+            end else begin
+              settle_r <= settle_r - 1'b1;
+            end
+          end
+
+          STEP_PRE_HOLD: begin
+            pre_run_r <= acq_load;
+            step_r    <= acq_load ? STEP_WAIT : STEP_COPY;
           end
 
           STEP_COPY: begin

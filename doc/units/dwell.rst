@@ -432,7 +432,10 @@ finger reports lock, the state returns to TRACK.
 Path search
 -----------
 
-While tracking, channel control runs one path search after another:
+While tracking, channel control runs one path search after another. After a
+hand-off the first path search is a preamble run (see Preamble run), which
+reads the preamble with the whole reference. Every other path search is
+anchored on symbols of the main path:
 
 #. ``GEN_COPY`` of the main finger's generator into ``GEN_ACQ``. With c the
    copy's ``chip_in_sym``, the symbol boundary (SF - c) mod SF chips past the
@@ -521,6 +524,54 @@ chip, because it was assigned by the path search and has not started yet, the
 lag is longer. The run is then not placed, and the path search goes on to the
 pair test and starts again. ``a_lag_short`` checks that no run is placed with
 a longer lag.
+
+Preamble run
+------------
+
+The first path search after every hand-off is a preamble run when the code
+period P is at least M - 1 chips. The preamble carries no data, so one dwell can correlate the whole M-chip reference
+coherently, as a search run does, and a path of half the main path's
+amplitude stands far above the threshold of one symbol. A symbol-anchored run
+needs 16 or 32 dwells at SF 4 to 64 for the same decision.
+
+Finger 0 is assigned with start index s\ :sub:`t` and jump phase
+p\ :sub:`t` (Hand-off) and has not taken a chip when the path search starts.
+Channel control copies its generator into ``GEN_ACQ``, which then shows
+p\ :sub:`t`, slews the copy on by k = N/4 + e chips and presents an
+``ACQ_RUN_PATH`` run of one dwell with ``whole`` = 1 (see Path mode in the
+acquisition engine guide) and start index::
+
+    S = s_t + 2 (M - 1) + 2 e
+
+Finger 0's chip then falls on offset N/2 and offset o tests a delay of
+(o - N/2)/2 chips, as in every path run. With e = 0 the first sample of
+offset 0 is s\ :sub:`t`, so the run reads only samples taken with the
+hand-off's carrier word. e is the smallest move that presents the run at
+least 656 + N/8 samples ahead of ``i_index``, which covers the long start, the
+slew and the steps around it. It is 0 for M of 512 or more and grows as M
+shrinks (434 chips at M = 64 in ``dwell_paths_sf4_m64``). The remaining slack of the hand-off
+(``i_slack_left``) gives s\ :sub:`t` - ``i_index``, so every step of the plan
+is narrower than 21 bits, and the 48-bit start index is formed in two halves.
+The run is presented only while S is at least 584 samples ahead. When e would
+exceed 1,023 chips, or the copy no longer shows p\ :sub:`t` because finger 0
+has started, the preamble run is dropped and the symbol-anchored search
+begins.
+
+With P below M - 1 the reference repeats the code, and the main path's side
+lobes then add up coherently over the repeats like a path. In
+``top_random_s81`` (SF 4, P = 58, one path) such a run gave a finger with no
+path and 2 bit errors, so channel control begins with the symbol-anchored
+search instead, whose data scrambles the side lobes.
+
+The peaks of a preamble run are tested against ``path_thresh`` itself, the
+threshold of one symbol (c\ :sub:`n` = 65,536 in Symbols of a path run), and
+every passing peak is then handled as those of any other path run. For a path
+W chips behind the main path the run reads M + k + W chips from finger 0's
+first chip on, 1,120 chips with the default search and ``path_window`` = 32. The preamble length for this is given in the interface
+specification (Preamble length). A shorter preamble puts the end of the run
+on the unique word and the data, whose chips are modulated, so a path then
+seldom passes and the run only delays the symbol-anchored search by about
+2M + N samples.
 
 Symbols of a path run
 ---------------------
@@ -860,23 +911,16 @@ No such cell passed.
      - 1.00
      - 1.457
 
-The path-search time is counted from the hand-off to the command that assigns
-a finger from the first path run. The first run starts about 1,000 samples
-after the hand-off at one sample per cycle, because the copy waits for the
-jump of finger 0's generator to end. In the top-level tests, read with a
-monitor in a scratch build, it started 982 samples after the hand-off at SF 4
-(``top_path_sf4_d17``), 1,014 at SF 16 (``top_path_sf16_d17``) and 1,046 at
-SF 64 (``top_path_sf64_d17``), about 680 samples after the engine took it. The unit bench, whose generator jumps take a
-random time, gives 917 to 941 samples (``dwell_paths_start_sf4`` and
-``dwell_paths_start_sf16``, which fail above 1,000). The result comes
-K\ :sub:`p` dwells and 28 samples after the start, and the detection and the
-assignment take about 200 samples more. The first results below were read with
-the monitor, and so were the assignments at SF 4 and SF 16. At SF 64 the first
-run found no path in that test, so the assignment is the result plus 200, and
-the SF 1,000 times follow from the start and the dwells. At SF 1,000 the start depends on where the copy falls in its
-symbol (see the run start above), and the figures give the range. The last
-column gives the times before the change, with the first run 2,073 samples
-after the hand-off.
+The path-search time is counted from the assignment of finger 0 at the
+hand-off to the first chip of a finger on the second path. At one sample per
+cycle with M = 1,024 and N = 256 the preamble run is taken 140 samples after
+the assignment, its result comes at 2,480 samples, the finger on the path is
+assigned at 2,678 and takes its first chip at 3,584, whatever the SF. The
+first symbol-anchored run follows the preamble run and starts 3,588 to 3,620
+samples after the assignment at SF 4 to 64 and 4,052 at SF 1,000, and its
+result comes K\ :sub:`p` dwells and about 28 samples later. These times were read with ``+trace=3`` in the tests below, in
+which the preamble run found the path. The interface specification (Path
+search) gives them with the probability of finding the path in one run.
 
 .. list-table::
    :header-rows: 1
@@ -884,38 +928,49 @@ after the hand-off.
    * - Test
      - Chip SNR
      - K\ :sub:`p`
-     - First result (samples)
-     - Finger assigned (samples)
-     - Finger assigned (symbols)
-     - Finger assigned before (samples)
+     - Preamble result (samples)
+     - Finger's first chip (samples)
+     - First symbol-anchored result (samples)
+     - Before the preamble run, finger assigned (samples)
    * - ``top_path_sf4_d17`` (SF 4)
      - 12 dB
      - 32
-     - 9,202
+     - 2,480
+     - 3,584
+     - 11,836
      - 9,400
-     - 1,175
-     - 10,491
    * - ``top_path_sf16_d17`` (SF 16)
      - 6 dB
      - 16
-     - 5,138
+     - 2,480
+     - 3,584
+     - 7,764
      - 5,336
-     - 167
-     - 6,395
    * - ``top_path_sf64_d17`` (SF 64)
      - 0 dB
      - 16
-     - 5,170
+     - 2,480
+     - 3,584
+     - 7,732
      - 5,370
-     - 42
-     - 6,395
    * - ``top_path_sf1000_d17`` (SF 1,000)
      - -6 dB
      - 2
-     - 3,280 to 5,280
+     - 2,480
+     - 3,584
+     - 6,352
      - 3,480 to 5,480
-     - 1.7 to 2.7
-     - 4,551
+
+The last column gives the assignment from the first symbol-anchored run
+before the preamble run was added, when that run started 982 to 1,046 samples
+after the hand-off at SF 4 to 64. With a preamble too short for the preamble
+run, the symbol-anchored search now starts about 2,600 samples later than it
+did then. A finger assigned after the unique word still adds to the data, but
+the unique word is read from the main finger alone (see the symbol unit
+guide), so only a path found in the preamble helps it. K\ :sub:`p` does not
+follow the burst length, because fewer dwells would need a higher threshold,
+which the path cell at SF 4 (about 1.6 times the mean cell) does not reliably
+reach.
 
 A symbol phase command from the symbol timing loop moves ``GEN_ACQ`` along
 with every other generator, so a command that arrives between the copy and
@@ -1046,7 +1101,12 @@ ahead, and a path run must start on a symbol boundary after its slew with the
 main path exactly on offset N/2. A run placed with a jump must have the
 jump's phase equal to the copied epoch plus the move implied by its start
 index, modulo P, and that move must land on chip 0 of a symbol of the main
-path, counting every symbol phase command given since the copy. The tests (``make test K=dwell_``) check the
+path, counting every symbol phase command given since the copy. A preamble
+run must be the first path run after a hand-off, have one dwell, be slewed N/4
+to N/4 + 1,023 chips past finger 0's copied chip with no jump, put that chip
+exactly on offset N/2 and start at least 576 samples ahead. The bench moves the
+planned peaks of a preamble run onto ``path_thresh``, keeping each on its side
+of the threshold. The tests (``make test K=dwell_``) check the
 arithmetic and the cycle timing of the search, hand-off, burst end, lock loss
 and REACQ sequences given above. No test reaches the candidate age limit of
 the hand-off, the 2\ :sup:`29`-sample range of the finger comparison or the
@@ -1113,7 +1173,8 @@ slack limit of a path slew, which are design values only.
        refusal of the main finger's own path, REACQ assignment and take-back,
        at P = 1,023 and P = 31, SF 16. Every path run must have the
        K\ :sub:`p` of its SF, M and N, and its paths sit just above
-       T\ :sub:`p`.
+       T\ :sub:`p`. Every path case with P of at least M - 1 must see a
+       preamble run, and every other case none.
    * - ``dwell_paths_sf4``, ``dwell_paths_sf4_m64``, ``dwell_paths_sf1000``,
        ``dwell_paths_sf65536``
      - The same at SF 4 (M = 1,024, and M = 64 with P = 127, where whole
@@ -1127,9 +1188,10 @@ slack limit of a path slew, which are design values only.
        at SF 17 with P = 1,023 (coprime). At P = 23 the path outside the
        window is placed at 37 chips, because 40 chips folds to -6.
    * - ``dwell_paths_start_sf4``, ``dwell_paths_start_sf16``
-     - The path cases at SF 4 and SF 16, where the first path run after every
-       hand-off must start at most 1,000 samples after it and at least one
-       run must be placed with a jump
+     - The path cases at SF 4 and SF 16, where the preamble run after every
+       hand-off must read from at most 1,000 samples after it (its start
+       index less 2(M - 1)) and at least one symbol-anchored run must be
+       placed with a jump
    * - ``dwell_paths_sf32_p23_sym``, ``dwell_paths_sf17_sym``
      - The same with symbol phase commands (mostly one chip, some up to
        SF - 1 chips) given to every generator at random, about one in 200

@@ -516,10 +516,30 @@ task automatic run_random();
   random_checks(open);
 endtask
 
-// Print finger assignments, releases and lock changes at +trace=3
+// Print finger assignments, releases and lock changes at +trace=3, and path runs
+initial void'($value$plusargs("trace=%d", trace));
+
 logic [snf_pkg::NUM_FINGERS-1:0] traced_lock = '0;
 always @(posedge clk) begin
   if (trace > 2 && rst_n) begin
+    if (dut.acq_cmd_valid && dut.acq_cmd_ready && dut.acq_cmd.mode == snf_pkg::ACQ_RUN_PATH)
+      $display(
+          "[%0t] path run%0s of %0d dwells taken at sample %0d, start index %0d",
+          $time,
+          dut.acq_cmd.whole ? " (preamble)" : "",
+          dut.acq_cmd.dwells,
+          front_end.next_index,
+          dut.acq_cmd.start_index
+      );
+    if (dut.acq_result.done && dut.acq_result.mode == snf_pkg::ACQ_RUN_PATH)
+      $display(
+          "[%0t] path result at sample %0d, best peak %0d at offset %0d, noise sum %0d",
+          $time,
+          front_end.next_index,
+          dut.acq_result.peak[0].energy,
+          dut.acq_result.peak[0].location.offset,
+          dut.acq_result.noise_sum
+      );
     if (dut.finger_cmd.assign_valid || dut.finger_cmd.release_valid)
       $display(
           "[%0t] finger %0d %s at sample %0d, start index %0d",

@@ -398,6 +398,7 @@ module tb_dwell;
       verify = acq_running.mode == ACQ_RUN_VERIFY;
       if (path && path_plan_q.size() > 0) begin
         p = path_plan_q.pop_front();
+        if (acq_running.whole) rescale_whole(p);
       end else if (verify && verify_plan_q.size() > 0) begin
         p = verify_plan_q.pop_front();
       end else if (!path && !verify && plan_q.size() > 0 && !acq_queued) begin
@@ -531,8 +532,28 @@ module tb_dwell;
     end
     path_aim_checks++;
     $display(
-        "[%0d] path run %0d: window centre %0d samples from the main path, %0d chips %0s, start %0d samples ahead",
-        cyc, path_aim_checks, error, slewed, path_jumped ? "jumped" : "slewed", lead);
+        "[%0d] path run %0d%0s: window centre %0d samples from the main path, %0d chips %0s, start %0d samples ahead",
+        cyc, path_aim_checks, acq_cmd.whole ? " (preamble)" : "", error, slewed,
+        path_jumped ? "jumped" : "slewed", lead);
+    if (acq_cmd.whole) begin
+      check_preamble_run(slewed);
+      if (first_path_due) begin
+        first_path_due = 0;
+        first = index_diff(longint'(acq_cmd.start_index) - 2 * (span_of(cfg) - 1), handoff_index);
+        if (first > first_start_worst) first_start_worst = first;
+        $display("[%0d] preamble run after the hand-off reads from %0d samples after it", cyc,
+                 first);
+        if (first_start_bound > 0)
+          expect_true(first <= longint'(first_start_bound), $sformatf(
+                      "preamble run reads from %0d samples after the hand-off, limit %0d",
+                      first,
+                      first_start_bound
+                      ));
+      end
+      expect_true(error == 0, $sformatf(
+                  "preamble window centred %0d samples from the main path", error));
+      return;
+    end
     if (first_path_due) begin
       first_path_due = 0;
       first = index_diff(longint'(acq_cmd.start_index), handoff_index);
@@ -565,6 +586,40 @@ module tb_dwell;
         lead >= ACQ_LONG_START && lead < 4 * ACQ_LONG_START + 4 * longint'(cfg.sf) + 4 * span_of(cfg
         ), $sformatf("path run starts %0d samples after it is taken", lead));
   endtask
+
+  // Check the preamble run that follows a hand-off
+  // It reads one dwell of the whole reference from finger 0's first chip on, so its offset N/2
+  // lies N/4 chips or more past that chip and every offset sees only samples after the hand-off.
+  int preamble_runs = 0;
+  task automatic check_preamble_run(input longint slewed);
+    preamble_runs++;
+    expect_true(first_path_due, "preamble run other than the first path run after a hand-off");
+    expect_true(longint'(cfg.code_period) >= longint'(span_of(cfg)) - 1, $sformatf(
+                "preamble run at P = %0d with M = %0d", cfg.code_period, span_of(cfg)));
+    expect_true(!path_jumped, "preamble run placed with a jump");
+    expect_true(acq_cmd.timed, "preamble run without a start index");
+    expect_true(int'(acq_cmd.dwells) == 1, $sformatf("preamble run of %0d dwells", acq_cmd.dwells));
+    expect_true(
+        slewed >= longint'(cfg.acq_window) / 4 && slewed < longint'(cfg.acq_window) / 4 + 1024,
+        $sformatf("preamble reference %0d chips past finger 0's first chip", slewed));
+    expect_true(slew_busy[GEN_ACQ] == 0, "preamble run presented before the slew finished");
+    expect_true(index_diff(longint'(acq_cmd.start_index), longint'(index)) >= ACQ_LONG_START,
+                "preamble run starts inside the long start");
+  endtask
+
+  // Move the planned peaks of a path run onto the threshold of one symbol for a preamble run
+  function automatic void rescale_whole(inout plan_t p);
+    longint noise = longint'(p.result.noise_sum);
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      if (p.path_valid[i] && p.result.peak[i].valid) begin
+        bit pass = int'(p.result.peak[i].energy) >= edge_energy(
+            path_thresh_of(run_symbols()), noise, 1, 0
+        );
+        p.result.peak[i].energy =
+            ACQ_CELL_W'(edge_energy(longint'(cfg.path_thresh), noise, pass, 0));
+      end
+    end
+  endfunction
 
   function automatic void place_paths(inout acq_result_t r, input plan_t p);
     longint centre, x, period;
@@ -2267,8 +2322,11 @@ module tb_dwell;
         "finger 3 not released before it was taken back");
     if (finger == 3) check_path_finger(3, entry, -1);
     $display(
-        "[%0d] %0d of %0d path runs placed with a jump, first run at most %0d samples after a hand-off",
-        cyc, path_jumps, path_aim_checks, first_start_worst);
+        "[%0d] %0d of %0d path runs placed with a jump, %0d preamble runs, first run at most %0d samples after a hand-off",
+        cyc, path_jumps, path_aim_checks, preamble_runs, first_start_worst);
+    if (longint'(cfg.code_period) >= longint'(span_of(cfg)) - 1)
+      expect_true(preamble_runs > 0, "no preamble run after a hand-off");
+    else expect_true(preamble_runs == 0, "preamble run with the code repeating in the reference");
     if (first_start_bound > 0) expect_true(path_jumps > 0, "no path run placed with a jump");
     if (sym_phase_rate > 0) begin
       $display("[%0d] %0d symbol phase commands, %0d between a path copy and its run", cyc,
