@@ -203,12 +203,17 @@ what the last run of that test showed.
        and is anchored on symbols otherwise. The formula keeps one preamble
        symbol as the phase reference of the unique word.
      - ``top_preamble_256`` swept over the alignment,
-       ``top_sf4_rate1_two_paths``
-     - open. Every path run is anchored on symbols, so none correlates the
-       preamble as a search run does, and the first one starts 982 to 1,046
-       samples after the hand-off. ``top_preamble_256`` is swept over the
-       alignment and passes at one sample every other cycle, and
-       ``top_sf4_rate1_two_paths`` fails (known issue).
+       ``top_sf4_rate1_two_paths``, ``top_path_sf4_d17`` to
+       ``top_path_sf1000_d17``, ``acq_path_whole``
+     - partly resolved. The preamble length gains a term of its own for the
+       preamble run, one dwell of the whole reference that reads from finger
+       0's first chip on, and every later path run is anchored on symbols.
+       The channel cannot see the preamble length, so the preamble run is made
+       after every hand-off, and with a shorter preamble its end reads the
+       unique word. The path tests get their finger 3,584 samples after the
+       hand-off. ``top_preamble_256`` was not run again, and
+       ``top_sf4_rate1_two_paths`` still fails on bit errors of the
+       combining (known issue).
    * - DR-17
      - The hand-off takes about 125 to 200 chips from the end of the
        detecting dwell to the first chip of finger 0, while the preamble

@@ -969,6 +969,125 @@ search rounds only for N of at least 232 at one sample per cycle and at least
 of pull-in, and with the 256-chip preamble above it can start after the
 unique word has begun.
 
+For the path search to find a second path in the preamble, with a code
+period of at least M - 1 chips, F in both formulas is replaced by
+max(F, M + N/4 + e + W) chips, with W = ``PATH.WINDOW``. This is the span that
+the preamble run after the hand-off reads from finger 0's first chip on for a
+path W chips behind the main path (see Preamble run in the channel control
+guide), 1,120 chips with the default search and W = 32. e is 0 for M of 512
+or more and grows as M shrinks (434 chips at M = 64 in
+``dwell_paths_sf4_m64``), because the run's long start must fit after the
+hand-off. The term holds at the worst alignment under the same condition on N
+as the formulas. A shorter preamble is still received, and the second path is
+then left to the symbol-anchored runs.
+
+Path search
+~~~~~~~~~~~
+
+After every hand-off with a code period of at least M - 1 chips, the channel
+first makes a preamble run, one dwell of the whole M-chip reference on the
+preamble, tested against ``PATH.THRESH``. Then it makes symbol-anchored runs
+of K\ :sub:`p` dwells for as long as the burst lasts (Symbols of a path run,
+in the channel control guide). The per-cell false-alarm rate on noise is
+e\ :sup:`-10` = 4.5 x 10\ :sup:`-5` at the reset ``PATH.THRESH`` for both
+kinds of run. The table gives the time from the assignment of finger 0 at the
+hand-off to the result of the run and to the first chip of a finger on the
+second path, at one sample per cycle with M = 1,024 and N = 256, and the
+probability that one run finds a second path of half the main path's amplitude
+17 chips behind it, at the chip SNR given. The probabilities come from
+``python3 dv/model/path_stats.py --pulse rc --delay 17`` (200 runs for the
+preamble run, with ``--preamble``, 12 runs for the symbol-anchored run) and
+the times from the top-level tests named, read from their ``+trace=3`` output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SF
+     - Chip SNR
+     - Run
+     - Dwells
+     - Result (samples)
+     - First chip of the finger (samples)
+     - Found in one run
+     - Lowest path cell over the mean
+   * - 4
+     - 12 dB
+     - preamble
+     - 1
+     - 2,480
+     - 3,584
+     - 200 of 200
+     - 59.0 against 10.0
+   * - 4
+     - 12 dB
+     - symbol-anchored, first
+     - 32
+     - 11,836
+     - about 12,940
+     - 12 of 12
+     - 1.555 against 1.422
+   * - 16
+     - 6 dB
+     - preamble
+     - 1
+     - 2,480
+     - 3,584
+     - 200 of 200
+     - 55.1 against 10.0
+   * - 16
+     - 6 dB
+     - symbol-anchored, first
+     - 16
+     - 7,764
+     - about 8,870
+     - 12 of 12
+     - 3.172 against 1.762
+   * - 64
+     - 0 dB
+     - preamble
+     - 1
+     - 2,480
+     - 3,584
+     - 200 of 200
+     - 49.1 against 10.0
+   * - 64
+     - 0 dB
+     - symbol-anchored, first
+     - 16
+     - 7,732
+     - about 8,840
+     - 12 of 12
+     - 5.290 against 2.574
+   * - 1,000
+     - -6 dB
+     - preamble
+     - 1
+     - 2,480
+     - 3,584
+     - 200 of 200
+     - 23.7 against 10.0
+   * - 1,000
+     - -6 dB
+     - symbol-anchored, first
+     - 2
+     - 6,352
+     - about 7,460
+     - 12 of 12
+     - 30.28 against 10.0
+
+The times were read from ``top_path_sf4_d17``, ``top_path_sf16_d17``,
+``top_path_sf64_d17`` and ``top_path_sf1000_d17``, counted from the sample at
+which finger 0 is assigned. A symbol-anchored run gives its finger about 200
+samples after the result, and the finger's first chip follows 1,104 samples
+after the result, as for the preamble run. In those tests the preamble run
+found the path and the symbol-anchored runs found nothing new. The model
+assumes the carrier word of the hand-off is exact. Beside the path, the
+preamble run's cells hold the main path's code side lobes, which are the same
+in every run because the preamble is not modulated. More than 1.5 chips from
+both paths a cell passed in 6 of 200 runs at SF 1,000 and -6 dB and in none
+at the other points, against about 1 in 90 for noise alone over the 256
+offsets.
+
 Long spreading factors
 ~~~~~~~~~~~~~~~~~~~~~~
 

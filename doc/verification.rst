@@ -958,16 +958,26 @@ tracking).
 Acquisition and path search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The first path run starts 982 to 1,046 samples after the hand-off at SF 4 to
-64 (channel control guide, Path search), against the N/2 chips asked for. The
-copy waits about 130 cycles for finger 0's jump, the acquisition generator's
-jump takes 132 cycles and the engine's long start 576 samples. No path run
-correlates the preamble as a search run does.
+After every hand-off a preamble run correlates the whole reference on the
+preamble and gives the second path a finger whose first chip comes 3,584
+samples after finger 0's assignment (channel control guide, Preamble run).
+The run is made only with a code period of at least M - 1 chips, because a
+shorter code repeats in the reference, and its side lobes gave
+``top_random_s81`` (P = 58) a finger with no path. The run's cells still hold
+the main path's side lobes, the same in every run, and in the model a cell
+more than 1.5 chips from both paths passed in 6 of 200 runs at SF 1,000 and
+-6 dB chip SNR (interface specification, Path search). With a preamble shorter than the path term of the preamble length (interface
+specification), the symbol-anchored runs find the path instead, and they now
+start about 2,600 samples later than before.
 
 ``top_sf4_rate1_two_paths`` (SF 4, one sample per cycle, second path at half
-amplitude, 512 data symbols): the 32-dwell path run's result comes at sample
-12,418, just before the last data symbol, so the second path never gets a
-finger and its interference leaves 5 bit errors where none are allowed.
+amplitude 3 chips away, 512 data symbols): the second path now has a finger
+188 symbols before the data in both bursts, but 4 and 4 bit errors remain
+where none are allowed (1 and 4 with finger 0 alone before). At SF 4 the
+second path falls over the neighbouring symbols, and the combining does not
+remove it. A scratch run of the study in ``dv/model/symbol_weight.py`` with
+the delay set to 3 chips and 10 dB chip SNR gave 8.3 symbol errors per 1,024
+symbols with the weight rule and 5.3 with the main finger alone.
 
 The combining weight of each finger (symbol unit guide, Deskew and
 combining) reaches a finger only after its first 16 symbols, so a burst
@@ -976,10 +986,11 @@ shorter than that combines its fingers with equal weights. In
 the figure of one finger alone, where equal weights gave 41.
 
 ``top_path_minus32`` (SF 16, the weaker path 32 chips ahead of the main
-path): acquisition hands off on the weaker path, a 16-dwell path run gives
-the main path finger 1, and the finger starts 1,024 samples after the run's
-result, after the unique word. Finger 0 alone reads the unique word with 3
-errors against 2 allowed, and the burst ends by the timeout.
+path): acquisition hands off on the weaker path, and the preamble run now
+gives the main path finger 1, which starts 1,522 samples before the unique
+word. The unique-word hypotheses integrate the main finger alone, though,
+and finger 0 loses lock inside the unique word, which is missed, so the burst
+ends by the timeout.
 
 Seed 109 of ``make regress`` (SF 8, period 20) and, before the combining
 weight, ``top_random_s81`` (SF 4): the path search gives a finger a code phase

@@ -69,15 +69,18 @@ def raised_cosine(t, rolloff=ROLLOFF):
     return np.where(edge, math.pi / 4 * np.sinc(1 / (2 * rolloff)), out)
 
 
-def signal(rng, code, sf, size, first_phase, paths, snr_db, pulse):
+def signal(rng, code, sf, size, first_phase, paths, snr_db, pulse, preamble=False):
     """Samples of the main path (delay 0) and further (delay in chips, gain) paths in noise,
-    at the AGC target, with random QPSK data on every symbol. Sample 2i holds chip i of the
-    main path, whose code phase is first_phase + i. Chips are rectangular, two samples each,
-    or shaped by a raised cosine (the transmit and receive root raised cosines together)."""
+    at the AGC target, with random QPSK data on every symbol, or unmodulated symbols for a
+    preamble. Sample 2i holds chip i of the main path, whose code phase is first_phase + i.
+    Chips are rectangular, two samples each, or shaped by a raised cosine (the transmit and
+    receive root raised cosines together)."""
     noise = 10.0 ** (-snr_db / 10.0)
     chips = size // 2 + 64
     phases = first_phase + np.arange(-64, chips - 64)
     data = np.exp(0.5j * math.pi * rng.integers(0, 4, phases.size // sf + 2))
+    if preamble:
+        data = np.ones_like(data)
     taps = raised_cosine(np.arange(-2 * PULSE_CHIPS, 2 * PULSE_CHIPS + 1) / 2.0)
     total = np.zeros(size, dtype=complex)
     power = noise
@@ -102,8 +105,9 @@ def signal(rng, code, sf, size, first_phase, paths, snr_db, pulse):
     return total.real.round().astype(np.int64), total.imag.round().astype(np.int64)
 
 
-def one_run(rng, code, sf, window, segments, dwells, paths=None, snr_db=None, pulse="rect"):
-    run = fixed.AcqRun(code, segments, window, MAG_SHIFT, path_mode=True, sf=sf)
+def one_run(rng, code, sf, window, segments, dwells, paths=None, snr_db=None, pulse="rect",
+            whole=False):
+    run = fixed.AcqRun(code, segments, window, MAG_SHIFT, path_mode=True, sf=sf, whole=whole)
     step = fixed.path_anchor_step(sf, window, run.length)
     first = 2 * run.length
     # Start the reference on a symbol boundary of the unwrapped code phase
@@ -114,7 +118,7 @@ def one_run(rng, code, sf, window, segments, dwells, paths=None, snr_db=None, pu
     if paths:
         # Put the main path's chip of phase ref + M - 1 on offset N/2 of the first dwell
         main_phase = ref + run.length - 1 - (first + window // 2) // 2
-        re, im = signal(rng, code, sf, size, main_phase, paths, snr_db, pulse)
+        re, im = signal(rng, code, sf, size, main_phase, paths, snr_db, pulse, preamble=whole)
     else:
         sigma = math.sqrt(AGC_POWER / 2)
         re = rng.normal(0.0, sigma, size).round().astype(np.int64)
@@ -125,13 +129,14 @@ def one_run(rng, code, sf, window, segments, dwells, paths=None, snr_db=None, pu
     return cells[:, 0] / mean
 
 
-def measure(sf, window, segments, runs, seed, dwells=None):
+def measure(sf, window, segments, runs, seed, dwells=None, whole=False):
     rng = np.random.default_rng(seed)
     code = rng.integers(0, 2, PERIOD)
     length = segments * fixed.SEGMENT_CHIPS
-    dwells = dwells or run_dwells(sf, window, length)
-    distinct, summed = distinct_symbols(sf, window, length, dwells)
-    ratios = np.concatenate([one_run(rng, code, sf, window, segments, dwells) for _ in range(runs)])
+    dwells = 1 if whole else dwells or run_dwells(sf, window, length)
+    distinct, summed = (1, 1) if whole else distinct_symbols(sf, window, length, dwells)
+    ratios = np.concatenate([one_run(rng, code, sf, window, segments, dwells, whole=whole)
+                             for _ in range(runs)])
     mean = ratios.mean()
     shape = mean * mean / ratios.var()
     thresh = stats.gamma.isf(math.exp(PFA_LOG), shape, scale=mean / shape)
@@ -159,14 +164,19 @@ def table_thresh(sf, window, length, dwells, base=10.0):
     return math.ceil(base * 256 * scale / 65536) / 256, n
 
 
-def detect(sf, window, segments, runs, seed, dwells, delay, gain, snr_db, pulse):
+def detect(sf, window, segments, runs, seed, dwells, delay, gain, snr_db, pulse, whole=False):
     """Share of runs whose path cell passes, and of runs where a cell 2 chips or more from both
-    paths passes, at the table threshold."""
+    paths passes, at the table threshold. A preamble run (whole) is one dwell of the whole
+    reference on unmodulated symbols, tested against the threshold of one symbol."""
     rng = np.random.default_rng(seed)
     code = rng.integers(0, 2, PERIOD)
     length = segments * fixed.SEGMENT_CHIPS
-    dwells = dwells or run_dwells(sf, window, length)
-    thresh, n = table_thresh(sf, window, length, dwells)
+    if whole:
+        dwells = 1
+        thresh, n = 10.0, 1
+    else:
+        dwells = dwells or run_dwells(sf, window, length)
+        thresh, n = table_thresh(sf, window, length, dwells)
     centre = window // 2
     far = np.ones(window, dtype=bool)
     for where in (centre, centre + 2 * delay):
@@ -177,7 +187,7 @@ def detect(sf, window, segments, runs, seed, dwells, delay, gain, snr_db, pulse)
     cells = []
     for _ in range(runs):
         ratios = one_run(rng, code, sf, window, segments, dwells, [(0, 1.0), (delay, gain)], snr_db,
-                         pulse)
+                         pulse, whole)
         stray = max(stray, ratios[far].max())
         cells.append(ratios[centre + 2 * delay])
         found += ratios[centre + 2 * delay] >= thresh
@@ -219,6 +229,8 @@ def main():
     parser.add_argument("--gain", type=float, default=0.5)
     parser.add_argument("--snr", type=float, default=12.0, help="chip SNR of the main path in dB")
     parser.add_argument("--pulse", choices=("rect", "rc"), default="rect")
+    parser.add_argument("--preamble", action="store_true",
+                        help="a preamble run: one dwell of the whole reference on the preamble")
     parser.add_argument("--one-path", action="store_true",
                         help="measure whole-chip and half-chip cells beside a single path")
     args = parser.parse_args()
@@ -234,23 +246,25 @@ def main():
                   f"{r['half']:>6.3f} {r['half_high']:>6.3f}", flush=True)
         return
 
+    kind = "preamble runs" if args.preamble else "path runs"
     if args.delay:
-        print(f"path runs with a second path {args.delay} chips behind at gain {args.gain}, "
+        print(f"{kind} with a second path {args.delay} chips behind at gain {args.gain}, "
               f"chip SNR {args.snr} dB: N {args.window}, M {args.segments * 64}, {args.runs} runs")
         print(f"{'SF':>6} {'K':>3} {'n':>4} {'T':>6} {'Pd':>6} {'false':>6} {'cell':>6} {'low':>6} {'high':>6} {'stray':>6}")
         for sf in args.sf:
             r = detect(sf, args.window, args.segments, args.runs, args.seed + sf, args.dwells,
-                       args.delay, args.gain, args.snr, args.pulse)
+                       args.delay, args.gain, args.snr, args.pulse, args.preamble)
             print(f"{r['sf']:>6} {r['dwells']:>3} {r['n']:>4} {r['thresh']:>6.3f} {r['pd']:>6.2f} "
                   f"{r['false']:>6.2f} {r['cell']:>6.3f} {r['low']:>6.3f} {r['high']:>6.3f} "
                   f"{r['stray']:>6.3f}", flush=True)
         return
 
-    print(f"path cells on noise: N {args.window}, M {args.segments * 64}, {args.runs} runs a setting")
+    print(f"{kind}, cells on noise: N {args.window}, M {args.segments * 64}, {args.runs} runs a setting")
     print(f"{'SF':>6} {'K':>3} {'distinct':>8} {'summed':>6} {'mean':>6} {'k':>7} "
           f"{'T(e^-10)':>8} {'T(1e-3)':>8} {'seen':>8}")
     for sf in args.sf:
-        r = measure(sf, args.window, args.segments, args.runs, args.seed + sf, args.dwells)
+        r = measure(sf, args.window, args.segments, args.runs, args.seed + sf, args.dwells,
+                    args.preamble)
         print(f"{r['sf']:>6} {r['dwells']:>3} {r['distinct']:>8} {r['summed']:>6} {r['mean']:>6.3f} "
               f"{r['shape']:>7.1f} {r['thresh']:>8.3f} {r['check']:>8.3f} {r['seen']:>8.1e}", flush=True)
 

@@ -144,8 +144,8 @@ Time stamp and boundary:
 
 Acquisition and path search:
 
-- `top_sf4_rate1_two_paths`: the SF 4 path run's result comes after the burst's data, so 5 bit errors remain.
-- `top_path_minus32`: the main path's finger starts after the unique word, which finger 0 on the weaker path misses.
+- `top_sf4_rate1_two_paths`: the preamble run gives the second path a finger before the data, but at SF 4 the combining leaves 8 bit errors where none are allowed.
+- `top_path_minus32`: the main path's finger now starts before the unique word, but the unique word is read from finger 0 alone, on the weaker path, and missed.
 - `top_preamble_256_rate1`: the hand-off takes 116 chips at one sample per cycle, so the frequency word ends up to 2.5 bins off.
 - `top_random_s14`: a preamble of exactly the formula's length at N = 256, where the formula does not hold, is handed off before its unique word.
 - `top_random_s17`: the search hands off on noise before each burst and holds the channel while both pass.
