@@ -1189,9 +1189,10 @@ slack limit of a path slew, which are design values only.
        window is placed at 37 chips, because 40 chips folds to -6.
    * - ``dwell_paths_start_sf4``, ``dwell_paths_start_sf16``
      - The path cases at SF 4 and SF 16, where the preamble run after every
-       hand-off must read from at most 1,000 samples after it (its start
-       index less 2(M - 1)) and at least one symbol-anchored run must be
-       placed with a jump
+       hand-off must read from at most N/2 chips (256 samples) after it (its
+       start index less 2(M - 1)), and at least one symbol-anchored run must
+       be placed with a jump. The first symbol-anchored run used to start 917
+       to 941 samples after the hand-off in these tests.
    * - ``dwell_paths_sf32_p23_sym``, ``dwell_paths_sf17_sym``
      - The same with symbol phase commands (mostly one chip, some up to
        SF - 1 chips) given to every generator at random, about one in 200
