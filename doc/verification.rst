@@ -574,6 +574,13 @@ Test plan
      - ``top_path_sf<SF>_d<delay>`` (12 tests)
      - at least two fingers contribute (report word 0), decisions (at SF 4
        up to 40 errors in 4,000 bits, from the second path's interference)
+   * - Path search at SF 4 with a second path of half the amplitude 17 chips
+       behind, a burst of 200 data symbols that ends before a symbol-anchored
+       run can give the path a finger
+     - ``top_path_sf4_short``
+     - at least two fingers contribute, so the preamble run found the path,
+       and up to 4 errors in 400 bits, the rate allowed above. Without the
+       preamble run only finger 0 contributes.
    * - Paths at the edges of the path window, 32 chips ahead of and behind the
        main path, SF 16
      - ``top_path_minus32``, ``top_path_plus32``
