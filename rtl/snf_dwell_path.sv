@@ -111,6 +111,8 @@ module snf_dwell_path
     STEP_PAIR_WAIT,
     STEP_PRE_COPY,
     STEP_PRE_READ,
+    STEP_PRE_SHORT,
+    STEP_PRE_DEFICIT,
     STEP_PRE_PLAN,
     STEP_PRE_SLEW,
     STEP_PRE_ACCEPT,
@@ -180,14 +182,15 @@ module snf_dwell_path
   logic        [CODE_PHASE_W-1:0]                   pre_phase_r;
   logic signed [       GAP_W-1:0]                   pre_gap_r;
   logic signed [       GAP_W-1:0]                   pre_short_r;
+  logic signed [       GAP_W-1:0]                   pre_deficit_r;
   logic        [CODE_PHASE_W-1:0]                   pre_move_r;
   logic signed [       GAP_W-1:0]                   pre_offset_r;
-  logic signed [       GAP_W-1:0]                   pre_lead;
+  logic signed [       GAP_W-1:0]                   pre_lead_r;
   logic                                             pre_add_low_r;
   logic                                             pre_add_high_r;
   logic        [     INDEX_W-1:0]                   pre_start_index;
-  logic        [       REF_W-1:0]                   ref_samples;
-  logic                                             pre_fits;
+  logic        [       REF_W-1:0]                   ref_samples_r;
+  logic                                             pre_fits_r;
 
   // Sub-units
   logic                                             compare_start_r;
@@ -279,15 +282,16 @@ module snf_dwell_path
       .o_sum  (pre_start_index)
   );
 
-  // Samples of the reference, 2M - 2, and the lead of the preamble run still left
-  assign ref_samples = (REF_W'(i_cfg.acq_segments) << ($clog2(ACQ_SEGMENT_CHIPS) + 1)) - REF_W'(2);
-  assign pre_lead = GAP_W'($signed(i_slack_left)) + pre_offset_r;
-
-  // Make a preamble run only when the reference holds at most one code period and a chip. A
-  // shorter period repeats in the reference, and its side lobes then add up like a path.
-  assign pre_fits = i_cfg.code_period >= ((CODE_PHASE_W'(i_cfg.acq_segments) << $clog2(
-      ACQ_SEGMENT_CHIPS
-  )) - CODE_PHASE_W'(1));
+  // Register the plan terms of the preamble run
+  // A preamble run is made only when the reference holds at most one code period and a chip,
+  // because a shorter period repeats in the reference and its side lobes add up like a path.
+  always_ff @(posedge i_clk) begin
+    ref_samples_r <= (REF_W'(i_cfg.acq_segments) << ($clog2(ACQ_SEGMENT_CHIPS) + 1)) - REF_W'(2);
+    pre_lead_r <= GAP_W'($signed(i_slack_left)) + pre_offset_r;
+    pre_fits_r <= i_cfg.code_period >= ((CODE_PHASE_W'(i_cfg.acq_segments) << $clog2(
+        ACQ_SEGMENT_CHIPS
+    )) - CODE_PHASE_W'(1));
+  end
 
   // Find the next passing path candidate
   always_comb begin
@@ -443,7 +447,7 @@ module snf_dwell_path
           gen_cmd.slew = (CODE_PHASE_W + 1)'(pre_move_r);
         end
         STEP_PRE_HOLD: begin
-          acq_load            = pre_lead >= GAP_W'(PREAMBLE_HOLD);
+          acq_load            = pre_lead_r >= GAP_W'(PREAMBLE_HOLD);
           acq_cmd.mode        = ACQ_RUN_PATH;
           acq_cmd.dwells      = ACQ_DWELLS_W'(1);
           acq_cmd.timed       = 1'b1;
@@ -556,7 +560,7 @@ module snf_dwell_path
             pre_run_r <= 1'b0;
             if (i_start) begin
               pre_due_r <= 1'b0;
-              step_r    <= (pre_due_r && pre_fits) ? STEP_PRE_COPY : STEP_COPY;
+              step_r    <= (pre_due_r && pre_fits_r) ? STEP_PRE_COPY : STEP_COPY;
             end
           end
 
@@ -569,26 +573,34 @@ module snf_dwell_path
             // offset N/2 and the first sample of every offset at or after it
             if (!i_gen_busy) begin
               pre_gap_r <= GAP_W'($signed(i_slack_left));
-              pre_short_r <= GAP_W'(PREAMBLE_LEAD) + GAP_W'(i_cfg.acq_window >> 3) -
-                  GAP_W'(ref_samples);
-              step_r <= STEP_PRE_PLAN;
+              pre_short_r <= GAP_W'(PREAMBLE_LEAD) + GAP_W'(i_cfg.acq_window >> 3);
+              step_r <= STEP_PRE_SHORT;
             end
+          end
+
+          STEP_PRE_SHORT: begin
+            pre_short_r <= pre_short_r - GAP_W'(ref_samples_r);
+            step_r      <= STEP_PRE_DEFICIT;
+          end
+
+          STEP_PRE_DEFICIT: begin
+            pre_deficit_r <= pre_short_r - pre_gap_r;
+            step_r        <= STEP_PRE_PLAN;
           end
 
           STEP_PRE_PLAN: begin
             // Move the reference on by the samples missing from the lead. Fall back to the
             // symbol-anchored search when that is over 1,023 chips or finger 0 has moved.
-            if (pre_short_r - pre_gap_r > GAP_W'(PREAMBLE_MOVE_MAX) ||
+            if (pre_deficit_r > GAP_W'(PREAMBLE_MOVE_MAX) ||
                 i_code[GEN_ACQ].epoch != pre_phase_r) begin
               step_r <= STEP_COPY;
             end else begin
-              if (pre_short_r > pre_gap_r) begin
-                pre_move_r <= CODE_PHASE_W'(i_cfg.acq_window >> 2) +
-                    CODE_PHASE_W'(pre_short_r - pre_gap_r);
-                pre_offset_r <= GAP_W'(ref_samples) + ((pre_short_r - pre_gap_r) <<< 1);
+              if (pre_deficit_r > 0) begin
+                pre_move_r   <= CODE_PHASE_W'(i_cfg.acq_window >> 2) + CODE_PHASE_W'(pre_deficit_r);
+                pre_offset_r <= GAP_W'(ref_samples_r) + (pre_deficit_r <<< 1);
               end else begin
                 pre_move_r   <= CODE_PHASE_W'(i_cfg.acq_window >> 2);
-                pre_offset_r <= GAP_W'(ref_samples);
+                pre_offset_r <= GAP_W'(ref_samples_r);
               end
               pre_add_low_r <= 1'b1;
               step_r        <= STEP_PRE_SLEW;

@@ -913,7 +913,7 @@ No such cell passed.
 
 The path-search time is counted from the assignment of finger 0 at the
 hand-off to the first chip of a finger on the second path. At one sample per
-cycle with M = 1,024 and N = 256 the preamble run is taken 140 samples after
+cycle with M = 1,024 and N = 256 the preamble run is taken 142 samples after
 the assignment, its result comes at 2,480 samples, the finger on the path is
 assigned at 2,678 and takes its first chip at 3,584, whatever the SF. The
 first symbol-anchored run follows the preamble run and starts 3,588 to 3,620
