@@ -969,43 +969,88 @@ search rounds only for N of at least 232 at one sample per cycle and at least
 of pull-in, and with the 256-chip preamble above it can start after the
 unique word has begun.
 
-Long spreading factors
-~~~~~~~~~~~~~~~~~~~~~~
+FLL pull-in
+~~~~~~~~~~~
 
-After the hand-off the carrier can still be half a Doppler bin off, which is
-1/2,048 cycle per chip and 32 cycles in a 65,536-chip symbol. Differential
-detection needs well under 1/4 cycle per symbol, so at long spreading factors
-the FLL must pull in over most of the preamble with coherent sums that grow as
-the error shrinks. For SF 4,096 and above with a 65,536-chip preamble, use
-these settings:
+The hand-off can leave the carrier word half a Doppler bin off (2\ :sup:`20`,
+1/2,048 cycle per chip), and until the unique word is found only the FLL
+removes this error, because the AFC starts at the unique word. An error of δ
+bins turns every symbol by δ SF / 1,024 cycles, so the pull-in must grow with
+the spreading factor. The unique word is found reliably when the residual turn
+at the end of the pull-in is at most a quarter of the distance to the nearest
+decision boundary:
+
+- 1/16 cycle per symbol for DBPSK;
+- 1/32 cycle per symbol for DQPSK.
+
+The residual is counted as the error that the loop leaves from a hand-off error
+of half a bin, plus three standard deviations of its noise at the chip SNR of
+the burst. Both come from the loop of the carrier unit guide (Loop filter),
+with a phase noise variance of 1/(2Tρ) for a sum of T chips at a chip SNR ρ.
+``dv/model/fll_pullin.py`` computes them for any setting and prints the table
+below for a chip SNR of your choice (``--snr``). The noise falls as T to the
+power 1.5, so it is the length of the last stage, set by ``FLL.STEPS``, that
+serves a given spreading factor.
+
+With ``DUMP.CHIPS`` 256, ``FLL.K1`` 2 and ``FLL.K2`` 0, every stage takes one
+reference sum and 8 updates, so ``FLL.DUMPS`` is 3 (4\ :sup:`STEPS+1` - 1).
+At a chip SNR of -15 dB these settings meet the limit up to the spreading
+factors below. A higher chip SNR lets each row serve larger spreading factors.
 
 .. list-table::
    :header-rows: 1
 
-   * - Field
-     - Value
-     - Effect
-   * - ``DUMP.CHIPS``
-     - 256
-     - first sums of 256 chips, which a half-bin error turns by 1/8 cycle
-   * - ``FLL.K1``, ``FLL.K2``
-     - 2, 6
-     - the length steps after 8 updates
    * - ``FLL.STEPS``
-     - 2
-     - sums of 256, 1,024 and 4,096 chips
-   * - ``FLL.DUMPS``
-     - 205
-     - 52,480 chips of pull-in (9 dumps at 256 chips, 36 at 1,024 chips,
-       160 at 4,096 chips)
+     - ``FLL.DUMPS``
+     - Pull-in
+     - Largest SF, DBPSK
+     - Largest SF, DQPSK
+   * - 0
+     - 9
+     - 2,304 chips
+     - 406
+     - 203
+   * - 1
+     - 45
+     - 11,520 chips
+     - 3,281
+     - 1,640
+   * - 2
+     - 189
+     - 48,384 chips
+     - 27,026
+     - 13,513
+   * - 3
+     - 765
+     - 195,840 chips
+     - 65,536
+     - 65,536
 
-With the default search (M = 1,024, N = 256, K_1 = 1, L = 1, P = 1,023) the
-preamble formula then asks for 54,784 chips, so the hand-off must come within
-the first 13,056 chips of the preamble for the pull-in to end before the unique
-word. Each change of the main finger (``discard``) drops the sum in progress and
-the reference, which costs up to two 4,096-chip sums.
+Use K2 = 0 for the pull-in. The integral path only serves a frequency ramp,
+and its rate keeps turning the word after the error is gone, which at K2 = 6
+doubles the residual at SF 65,536. Up to SF 128 for DBPSK and SF 64 for DQPSK
+half a bin already meets the limit, and any pull-in whose noise stays within it
+can be used. The preamble formula above counts the pull-in, so a preamble of at
+least the formula's length ends the pull-in before the unique word when the
+hand-off comes in time.
 
-The table gives the points measured with these settings, DBPSK, a 65,536-chip
+Long spreading factors
+~~~~~~~~~~~~~~~~~~~~~~
+
+At SF 65,536 the rule asks for ``FLL.STEPS`` 3 and a preamble of over 196,000
+chips. The 65,536-chip preamble of ``make target-long-sf`` holds a pull-in of
+``FLL.STEPS`` 2 at most, which at -15 dB leaves 0.15 cycle per symbol by the
+count above, so the rule is not met there. The target was measured with
+``DUMP.CHIPS`` 256, ``FLL.K1`` 2, ``FLL.K2`` 6, ``FLL.STEPS`` 2 and
+``FLL.DUMPS`` 205 (52,480 chips of pull-in), which leave 0.30 cycle per symbol
+by the same count. With the default search (M = 1,024, N = 256, K_1 = 1,
+L = 1, P = 1,023) the preamble formula then asks for 54,784 chips, so the
+hand-off must come within the first 13,056 chips of the preamble for the
+pull-in to end before the unique word. Each change of the main finger
+(``discard``) drops the sum in progress and the reference, which costs up to
+two 4,096-chip sums.
+
+The table gives the points measured with the target's settings, DBPSK, a 65,536-chip
 preamble, the carrier at a bin edge and a chip rate 100 ppm off, stepping the
 chip SNR (in a chip bandwidth) down from where the carrier criterion holds. A burst counts as received when its
 report matches it and every data bit is right. The carrier column counts a

@@ -98,6 +98,14 @@ references and prints ``TEST PASSED``:
 - both checkers on model-made files, and their failure on planted
   differences.
 
+``python3 dv/model/fll_pullin.py --check`` (``fll_pullin``) checks the FLL
+pull-in rule of the interface specification. It runs the loop arithmetic of
+the carrier unit guide on synthetic noisy dumps, 100 times for each of the
+first three rows of the rule's table at the largest spreading factor the row
+serves, and passes when the noise comes within 0.8 to 1.25 times the rule's
+standard deviation and at most 2 runs of 100 end over the limit. It also
+checks that the pull-in first drawn for ``top_random_s107`` breaks the rule.
+
 Top-level testbench
 -------------------
 
@@ -280,8 +288,14 @@ interface specification, and the mix leans toward the common cases.
        rare in a seed. 4% of seeds take the short-preamble corner (M = 128,
        N = 64, K1 = 1, L = 1, period 31, pull-in of 2 dumps of 16 chips).
    * - Loops
-     - FLL pull-in of 4 to 32 dumps of 16 to 256 chips, the dot-product
-       discriminator in 20%, early-late offset 8 to 32
+     - FLL pull-in of 4 to 32 dumps of 16 to 256 chips at K1 = 4 and
+       K2 = 8, the dot-product discriminator in 20%, early-late offset 8 to
+       32. Where the pull-in leaves more than the limit of the interface
+       specification (FLL pull-in) at the effective SNR, it is replaced once
+       the whole configuration is drawn by 256-chip dumps, K1 = 2, K2 = 0 and
+       the fewest steps (at most 3) that meet the limit. The preamble and
+       ``UW.TIMEOUT`` grow to match, so such a seed can run past its budget.
+       The ``$urandom`` calls and every other drawn field stay as they were.
    * - Preamble
      - The formula's length (8%), up to 64 chips more (17%), or 128 to 2,048
        chips more, as lead chips and whole symbols, at least one whole symbol

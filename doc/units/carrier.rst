@@ -156,10 +156,11 @@ at the new length.
 Channel control sets the word between bins from the winning bin and its two
 neighbours (see Hand-off in the channel control guide), which leaves at most a
 quarter bin without noise. Noise in the three bins can still leave half a bin
-(2\ :sup:`20`). With that residual the first stage needs a sum of at most 256 chips, which turns by a quarter of the way to
-the alias point. At a chip SNR of -15 dB a 64-chip dump is too noisy for the
-first stage, so set ``DUMP.CHIPS`` to 256 when you use the steps. The setting
-for long spreading factors is given in the interface specification.
+(2\ :sup:`20`). With that residual the first stage needs a sum of at most 256
+chips, which turns by a quarter of the way to the alias point. At a chip SNR of
+-15 dB a 64-chip dump is too noisy for the first stage, so set ``DUMP.CHIPS``
+to 256 when you use the steps. The settings for each spreading factor are given
+in the interface specification (FLL pull-in).
 
 Angle
 ~~~~~
@@ -206,11 +207,23 @@ proportional path therefore removes a fraction a = (D / 2\ :sup:`c`)
 2\ :sup:`-K1` and exactly 2\ :sup:`-K1` when D is a power of two, at every
 stage and every signal level. The integral path adds b = (D / 2\ :sup:`c`)
 2\ :sup:`-K2` of the error per update to the rate, so the loop follows a
-frequency ramp without error. Its characteristic equation is z\ :sup:`2` -
-(2 - a - b) z + (1 - a) = 0. K2 = K1 + 4 gives a damping between about 0.6
-(K1 = 4) and over 1 (K1 = 2). The integral path alone (K1 = 0) does not
+frequency ramp without error. The integral path alone (K1 = 0) does not
 settle. The angle is linear up to ±π, that is for word errors below
 2\ :sup:`30` / (D 4\ :sup:`s`), and aliases beyond.
+
+The carrier phase of a sum is that of its middle, so the angle between two sums
+measures the mean of the errors during both. With e\ :sub:`m` the error during
+sum m, the loop is::
+
+    R[m+1] = R[m] + b (e[m] + e[m-1]) / 2
+    e[m+1] = e[m] - a (e[m] + e[m-1]) / 2 - R[m+1]
+
+and its characteristic equation is 2z\ :sup:`3` + (a + b - 4) z\ :sup:`2` +
+(2 + b) z - a = 0. With K2 = 0 the rate stays 0 and the error follows
+z\ :sup:`2` - (1 - a/2) z + a/2 = 0, whose roots are 0.70 and 0.18 for a = 1/4, so 8 updates leave 6% of the
+error. The integral path adds a slow root, which at K2 = K1 + 4 holds the
+error for tens of updates. The unit testbench's dumps carry the phase at their
+end, for which the loop is z\ :sup:`2` - (2 - a - b) z + (1 - a) = 0.
 
 AFC
 ---

@@ -7,6 +7,8 @@ class tb_random;
   localparam real ACQ_LOSS_DB = 1.0;
   localparam real BER_LOSS_DB = 1.5;
   localparam real WORST_TIMING_CHIPS = 0.25;
+  localparam real HANDOFF_BINS = 0.5;
+  localparam int PULL_IN_STEPS_MAX = 3;
 
   tb_settings settings;
   bit whole_symbols = 0;
@@ -47,6 +49,7 @@ class tb_random;
   string sf_kind;
   string code_kind;
   string preamble_kind;
+  string drawn_preamble_kind;
 
   // Primitive polynomial pairs in the POLY convention of the register map, degree 4 to 24
   static
@@ -558,9 +561,7 @@ class tb_random;
 
   // Preamble from the formula's length upward
   function void draw_preamble();
-    int formula = settings.formula_chips();
     int roll = pick(0, 99);
-    int total;
     if (roll < 8) begin
       preamble_kind = "formula";
       extra_preamble_chips = 0;
@@ -571,7 +572,14 @@ class tb_random;
       preamble_kind = "formula plus margin";
       extra_preamble_chips = pick(128, 2048);
     end
-    total = formula + extra_preamble_chips;
+    drawn_preamble_kind = preamble_kind;
+    split_preamble();
+  endfunction
+
+  // Lay the formula's length and the drawn extra out as lead chips and whole symbols
+  function void split_preamble();
+    int total = settings.formula_chips() + extra_preamble_chips;
+    preamble_kind = drawn_preamble_kind;
     settings.lead_chips = total % settings.sf;
     settings.preamble_symbols = total / settings.sf;
 
@@ -707,13 +715,17 @@ class tb_random;
       stall_cycles = chance(40) ? pick(2000, 20000) : pick(20000, 300000);
     end
 
-    // Let a merging path drift twice its start distance over the seed
-    if (merge_path > 0) begin
-      real distance = (settings.delay_chips[1] - settings.delay_chips[0]) * 2.0;
-      real span = 0.0;
-      for (int b = 0; b < bursts; b++) span += gaps[b] + burst_chips(data_of(b));
-      settings.drift_ppm[1] = -2.0 * distance / (2.0 * span) * 1.0e6;
-    end
+    set_merge_drift();
+  endfunction
+
+  // Let a merging path drift twice its start distance over the seed
+  function void set_merge_drift();
+    real distance;
+    real span = 0.0;
+    if (merge_path <= 0) return;
+    distance = (settings.delay_chips[1] - settings.delay_chips[0]) * 2.0;
+    for (int b = 0; b < bursts; b++) span += gaps[b] + burst_chips(data_of(b));
+    settings.drift_ppm[1] = -2.0 * distance / (2.0 * span) * 1.0e6;
   endfunction
 
   // Matches of the unique word in random symbols over one timeout, on any of the 16 hypotheses
@@ -761,6 +773,124 @@ class tb_random;
     return (update_burst >= 0 && burst > update_burst) ? data_later : data_first;
   endfunction
 
+  // Residual carrier turn per symbol that the unique word tolerates
+  function real pull_in_limit_cycles();
+    return settings.dqpsk ? 1.0 / 32.0 : 1.0 / 16.0;
+  endfunction
+
+  // Worst residual per symbol after the pull-in: the mean error from a hand-off error of half a
+  // bin plus three standard deviations of the noise, on the loop of the carrier unit guide
+  function real pull_in_residual_cycles(int dump_chips, int k1, int k2, int steps, int dumps,
+                                        real chip_snr_db);
+    int  c = $clog2(dump_chips);
+    real gain = real'(dump_chips) / real'(longint'(1) << c);
+    real a = k1 == 0 ? 0.0 : gain / real'(longint'(1) << k1);
+    real b = k2 == 0 ? 0.0 : gain / real'(longint'(1) << k2);
+    real g = a + b;
+    real loop[4][4];
+    real weight[4];
+    real mean[4];
+    real next_mean[4];
+    real cov[4][4];
+    real next_cov[4][4];
+    real noise_var;
+    real sum_chips;
+    int  stage = 0;
+    int  part = 0;
+    int  updates = 0;
+    bit  reference = 0;
+
+    // State: error, error of the reference sum, rate, phase noise of the reference sum
+    mean = '{HANDOFF_BINS, HANDOFF_BINS, 0.0, 0.0};
+    foreach (cov[i, j]) cov[i][j] = 0.0;
+    for (int d = 0; d < dumps; d++) begin
+      part++;
+      if (part < (1 << (2 * stage))) continue;
+      part = 0;
+      sum_chips = real'(longint'(dump_chips) << (2 * stage));
+      noise_var = 1.0 / (2.0 * sum_chips * from_db(chip_snr_db)) *
+          (1024.0 / (2.0 * PI * sum_chips)) ** 2;
+
+      // Take the angle of the mean error over both sums, or keep the sum as the reference
+      if (reference) begin
+        loop = '{
+            '{1.0 - g / 2.0, -g / 2.0, -1.0, g},
+            '{1.0, 0.0, 0.0, 0.0},
+            '{b / 2.0, b / 2.0, 1.0, -b},
+            '{0.0, 0.0, 0.0, 0.0}
+        };
+        weight = '{-g, 0.0, b, 1.0};
+      end else begin
+        loop = '{
+            '{1.0, 0.0, 0.0, 0.0},
+            '{1.0, 0.0, 0.0, 0.0},
+            '{0.0, 0.0, 1.0, 0.0},
+            '{0.0, 0.0, 0.0, 0.0}
+        };
+        weight = '{0.0, 0.0, 0.0, 1.0};
+      end
+
+      // Carry the mean and the covariance through the sum
+      foreach (mean[i]) begin
+        next_mean[i] = 0.0;
+        foreach (mean[k]) next_mean[i] += loop[i][k] * mean[k];
+      end
+      foreach (cov[i, j]) begin
+        next_cov[i][j] = noise_var * weight[i] * weight[j];
+        foreach (mean[k]) foreach (mean[l]) next_cov[i][j] += loop[i][k] * cov[k][l] * loop[j][l];
+      end
+      mean = next_mean;
+      cov  = next_cov;
+
+      // Step the stage and clear the rate after its last update at the old length
+      if (reference) begin
+        updates++;
+        if (stage < steps && updates == (1 << (k1 + 1)) && c + 2 * (stage + 1) <= 16) begin
+          stage++;
+          updates = 0;
+          reference = 0;
+          mean[2] = 0.0;
+          for (int i = 0; i < 4; i++) begin
+            cov[i][2] = 0.0;
+            cov[2][i] = 0.0;
+          end
+          continue;
+        end
+      end
+      reference = 1;
+    end
+    return ((mean[0] < 0.0 ? -mean[0] : mean[0]) + 3.0 * $sqrt(cov[0][0])) * real'(settings.sf) /
+        1024.0;
+  endfunction
+
+  // Replace a drawn pull-in that leaves too much for the unique word with the rule's settings
+  // This runs after every draw, so the $urandom sequence and every drawn field stay as they were.
+  // The preamble, the timeout and the drift of a merging path follow the new pull-in.
+  function void derive_pull_in();
+    int symbols = settings.preamble_symbols;
+    real limit = pull_in_limit_cycles();
+    if (pull_in_residual_cycles(
+            settings.dump_chips,
+            settings.fll_k1,
+            settings.fll_k2,
+            settings.fll_steps,
+            settings.fll_dumps,
+            effective_db
+        ) <= limit)
+      return;
+    settings.dump_chips = 256;
+    settings.fll_k1 = 2;
+    settings.fll_k2 = 0;
+    for (int s = 0; s <= PULL_IN_STEPS_MAX; s++) begin
+      settings.fll_steps = s;
+      settings.fll_dumps = 3 * ((4 << (2 * s)) - 1);
+      if (pull_in_residual_cycles(256, 2, 0, s, settings.fll_dumps, effective_db) <= limit) break;
+    end
+    split_preamble();
+    settings.uw_timeout += settings.preamble_symbols - symbols;
+    set_merge_drift();
+  endfunction
+
   // Draw until a configuration fits, then set what follows from it
   function void draw();
     int tries = 0;
@@ -777,6 +907,7 @@ class tb_random;
     settings.gap_chips = gaps[1];
     settings.uw_timeout = settings.preamble_symbols + settings.uw_length + 16 + pick(0, 32);
     draw_events();
+    derive_pull_in();
     settings.amplitude = settings.auto_amplitude();
     settings.allow_uw_miss = 1;
     settings.allow_truncation = 1;
@@ -815,6 +946,12 @@ class tb_random;
         64 * settings.segments, settings.window, settings.levels, settings.dwells[0],
         settings.dwells[1], settings.dwells[2], settings.fll_dumps, settings.dump_chips,
         settings.dot_disc ? "dot-product" : "power", settings.el_offset);
+    $display(
+        "random: FLL K1 %0d K2 %0d STEPS %0d, residual %.4f cycle per symbol at most, limit %.4f",
+        settings.fll_k1, settings.fll_k2, settings.fll_steps,
+        pull_in_residual_cycles(settings.dump_chips, settings.fll_k1, settings.fll_k2,
+                                settings.fll_steps, settings.fll_dumps, effective_db),
+        pull_in_limit_cycles());
     $display(
         "random: preamble %0d chips (%s, formula %0d), UW %0d symbols 0x%0h, %0d errors allowed, distance %0d, timeout %0d",
         settings.preamble_chips(), preamble_kind, settings.formula_chips(), settings.uw_length,
