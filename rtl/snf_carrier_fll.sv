@@ -40,9 +40,11 @@ module snf_carrier_fll
   localparam int ANGLE_SHIFT = 31 - ANGLE_W;
   localparam logic signed [CROSS_W-1:0] RATE_LIMIT = CROSS_W'(1) <<< 30;
   localparam int CORDIC_LATENCY = 14;
+  localparam logic signed [ANGLE_W-1:0] TRANSITION_ANGLE = ANGLE_W'(768);
 
   typedef struct packed {
     logic              restart;
+    logic              settled;
     logic [BASE_W-1:0] base;
   } update_tag_t;
 
@@ -69,6 +71,7 @@ module snf_carrier_fll
   logic        [       UPDATES_W:0] updates_per_length;
   logic                             room;
   logic                             step_up;
+  logic                             settled;
   logic        [          SF_W-1:0] chips_less_one;
   logic        [         LOG_W-1:0] chips_log;
   logic        [         LOG_W-1:0] chips_log_r;
@@ -135,6 +138,7 @@ module snf_carrier_fll
 
   // Loop filter
   logic signed [       CROSS_W-1:0] error_word;
+  logic                             symbol_flip;
   logic        [       SHIFT_W-1:0] shift_prop;
   logic        [       SHIFT_W-1:0] shift_integ;
   logic signed [       CROSS_W-1:0] prop_r;
@@ -208,6 +212,7 @@ module snf_carrier_fll
   assign room = (6'(chips_log_r) + 6'({stage_r, 1'b0}) + 6'd2) <= 6'(COHERENT_LOG_MAX);
   assign step_up = pair && (stage_r < i_steps) && room &&
       ({1'b0, updates_r} + (UPDATES_W + 1)'(1) == updates_per_length);
+  assign settled = (i_k1 != '0) && ((stage_r != '0) || ({1'b0, updates_r} >= updates_per_length));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
@@ -238,6 +243,7 @@ module snf_carrier_fll
     last0_r        <= last;
     pair0_r        <= pair;
     tag0_r.restart <= step_up;
+    tag0_r.settled <= settled;
     tag0_r.base    <= BASE_W'(chips_log_r) + BASE_W'({stage_r, 1'b0});
   end
 
@@ -322,16 +328,22 @@ module snf_carrier_fll
       .o_tag  (angle_tag)
   );
 
+  // Drop an angle of 3/8 turn or more once the loop has settled
+  // Only a data transition in a dump turns a settled loop's sum that far, and it would
+  // otherwise give a step of up to a whole alias range.
+  assign symbol_flip = angle_tag.settled &&
+      ((signed'(angle) >= TRANSITION_ANGLE) || (signed'(angle) <= -TRANSITION_ANGLE));
+
   // Turn the angle into a word error over the sum length
-  assign error_word  = CROSS_W'(signed'(angle)) <<< ANGLE_SHIFT;
-  assign shift_prop  = SHIFT_W'(i_k1) + SHIFT_W'(angle_tag.base);
+  assign error_word = CROSS_W'(signed'(angle)) <<< ANGLE_SHIFT;
+  assign shift_prop = SHIFT_W'(i_k1) + SHIFT_W'(angle_tag.base);
   assign shift_integ = SHIFT_W'(i_k2) + SHIFT_W'(angle_tag.base);
 
   always_ff @(posedge i_clk) begin
     prop_r  <= error_word >>> shift_prop;
     integ_r <= error_word >>> shift_integ;
-    if (i_k1 == '0) prop_r <= '0;
-    if (i_k2 == '0) integ_r <= '0;
+    if (i_k1 == '0 || symbol_flip) prop_r <= '0;
+    if (i_k2 == '0 || symbol_flip) integ_r <= '0;
     restart_r      <= angle_tag.restart;
     prop_late_r    <= prop_r;
     restart_late_r <= restart_r;
@@ -420,6 +432,8 @@ module snf_carrier_fll
   cover property (@(posedge i_clk) disable iff (!i_rst_n) filter_valid_r && rate_sat);
   c_step_up :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) accept && step_up);
+  c_symbol_flip :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) angle_valid && symbol_flip);
 `endif
 
 endmodule

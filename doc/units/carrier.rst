@@ -116,10 +116,17 @@ FLL
 ``i_cmd.fll_start`` starts the FLL. It takes the dumps with ``valid`` high on
 ``i_dump[i_main_finger]``, counts them and stops after ``cfg.fll_dumps`` of
 them, after which it holds the word. A count of 0 keeps it off.
-``i_cmd.afc_start`` also stops it. The dumps must carry no data, which is the
-case during the preamble. A dump garbled by data turns the angle by up to π
-whatever its amplitude, so a pull-in that runs into the unique word can move
-the word by a whole step in either direction.
+``i_cmd.afc_start`` also stops it. The dumps should carry no data, which is
+the case during the preamble. A data transition in a dump turns the angle by
+π/2, π or 3π/2 whatever its amplitude, so once the loop has settled an angle
+of 3/8 turn (768) or more in either direction gives no update. The loop counts
+as settled at every stage above 0, and at stage 0 once it has made
+2\ :sup:`K1+1` updates, which leave about e\ :sup:`-2` of the hand-off error.
+With K1 = 0 it never counts as settled.
+Such an update still counts toward the step of the stage. A transition that
+falls early or late in a dump can turn the angle by less than 3/8 turn, and
+then it moves the word by part of a step. The pull-in should therefore end
+before the unique word.
 
 The FLL works on coherent sums of 4\ :sup:`s` consecutive dumps, where s is
 the stage, 0 after every start. At stage 0 every dump is a sum of its own. The
@@ -302,7 +309,8 @@ FLL asserts that its dump count stays below ``fll_dumps`` while it runs, that
 it makes no step once it has stopped and its pipeline is empty, that every
 mantissa fits in 16 bits, that the position within a sum stays below the sum
 length, that a sum never exceeds 65,536 chips, and that an angle arrives from
-the CORDIC whenever one is expected. A step of the stage has a cover property. The AFC asserts the symbol spacing and the range of
+the CORDIC whenever one is expected. A step of the stage and a dropped angle
+have cover properties. The AFC asserts the symbol spacing and the range of
 ``o_afc_phase``. The top asserts that the word equals the search centre in
 centre mode. The rate saturation has a cover property, and the testbench counts
 it against its model.
@@ -352,6 +360,11 @@ under a second.
    * - ``car_fll_steps_cap``
      - 8,192-chip dumps with ``fll_steps`` 7. The stage stops at 1 (32,768
        chips).
+   * - ``car_fll_transition_dbpsk``, ``car_fll_transition_dqpsk``
+     - Noise-free 256-chip dumps, a residual of a quarter bin, K1 = 2, K2 = 0,
+       60 dumps. From dump 20 on every fifth dump is turned by π (DBPSK) or a
+       random multiple of π/2 (DQPSK). Every transition gives no update and the
+       word stays within 1/128 bin (2\ :sup:`14`).
    * - ``car_rate_saturation``
      - K1 = 0, K2 = 1 with fast rotation, so that the rate saturates
    * - ``car_afc_dqpsk``

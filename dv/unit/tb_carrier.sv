@@ -10,6 +10,7 @@ module tb_carrier;
   localparam longint RATE_LIMIT = longint'(1) << 30;
   localparam int SUM_W = DUMP_W + 2;
   localparam int SETTLE_CYCLES = 30;
+  localparam int TRANSITION_ANGLE = 768;
 
   // Bit-exact model of the documented loop arithmetic
   class carrier_model;
@@ -33,6 +34,7 @@ module tb_carrier;
     int     products;
     int     rate_saturations;
     int     steps_taken;
+    int     transitions;
 
     // AFC state
     bit     afc_running;
@@ -154,6 +156,7 @@ module tb_carrier;
       bit     reference_now;
       bit     pair;
       bit     step_up;
+      bit     settled;
       int     part_next;
       int     base;
       int     chips_log = 0;
@@ -173,6 +176,8 @@ module tb_carrier;
       step_up = pair && stage < cfg.fll_steps && chips_log + 2 * stage + 2 <= 16 &&
           cfg.fll_k1 < 16 && updates + 1 == (1 << (cfg.fll_k1 + 1));
       base = chips_log + 2 * stage;
+      settled = cfg.fll_k1 != 0 &&
+          (stage != 0 || (cfg.fll_k1 < 16 && updates >= (1 << (cfg.fll_k1 + 1))));
       sum_re = wrap(first ? re : sum_re + re, SUM_W);
       sum_im = wrap(first ? im : sum_im + im, SUM_W);
       part = last ? 0 : part_next;
@@ -195,6 +200,11 @@ module tb_carrier;
         error_word = angle <<< 19;
         proportional = cfg.fll_k1 == 0 ? 0 : error_word >>> (cfg.fll_k1 + base);
         integral = cfg.fll_k2 == 0 ? 0 : error_word >>> (cfg.fll_k2 + base);
+        if (settled && (angle >= TRANSITION_ANGLE || angle <= -TRANSITION_ANGLE)) begin
+          proportional = 0;
+          integral = 0;
+          transitions++;
+        end
         rate += integral;
         if (rate > RATE_LIMIT) begin
           rate = RATE_LIMIT;
@@ -707,6 +717,50 @@ module tb_carrier;
     check(model.stage == 1 && u_dut.u_fll.stage_r == 3'd1, "length stops at 32,768 chips");
   endtask
 
+  // Data transitions in the dumps of a settled loop
+  task automatic test_fll_transition(bit dqpsk);
+    int     dump_chips = 256;
+    int     dumps = 60;
+    real    amplitude = 2.0e5;
+    real    angle = 0.5;
+    longint centre = 64'h0100_0000;
+    longint truth;
+    longint residual;
+    longint worst = 0;
+    int     flips = 0;
+    cfg.search_centre = 32'(centre);
+    cfg.fll_k1 = 5'd2;
+    cfg.fll_k2 = 5'd0;
+    cfg.fll_steps = 3'd0;
+    cfg.fll_dumps = 16'(dumps);
+    cfg.dump_chips = SF_W'(dump_chips);
+    apply_reset();
+    set_word(centre);
+    truth = centre - (longint'(1) << 19);
+    fll_start();
+    $display("fll_transition: residual %0d, %0d dumps of %0d chips, %s transitions after dump 20",
+             truth - longint'(freq), dumps, dump_chips, dqpsk ? "DQPSK" : "DBPSK");
+    for (int m = 0; m < dumps; m++) begin
+      residual = signed_word(truth - longint'(freq));
+      angle += 2.0 * PI * real'(residual) * 2.0 * real'(dump_chips) / 4294967296.0;
+
+      // Turn every fifth dump from dump 20 on by a data symbol
+      if (m >= 20 && m % 5 == 0) begin
+        angle += dqpsk ? PI / 2.0 * real'($urandom_range(1, 3)) : PI;
+        flips++;
+      end
+      send_dump(longint'(amplitude * $cos(angle)), longint'(amplitude * $sin(angle)));
+      settle_and_compare("FLL update");
+      residual = signed_word(truth - longint'(freq));
+      if (m >= 20 && magnitude(real'(residual)) > real'(worst))
+        worst = longint'(magnitude(real'(residual)));
+    end
+    $display("fll_transition: %0d transitions, %0d dropped, largest residual after dump 20 %0d",
+             flips, model.transitions, worst);
+    check(model.transitions >= flips, "every transition dropped");
+    check(worst < (longint'(1) << 14), "word within 1/128 bin through the transitions");
+  endtask
+
   // Open loop: constant drift per symbol; closed loop: drift from the word error
   task automatic test_afc(bit dqpsk);
     int     sf = dqpsk ? 100 : 64;
@@ -788,6 +842,8 @@ module tb_carrier;
       "fll_level": test_fll_level();
       "fll_steps": test_fll_steps();
       "fll_steps_cap": test_fll_steps_cap();
+      "fll_transition_dbpsk": test_fll_transition(0);
+      "fll_transition_dqpsk": test_fll_transition(1);
       "afc_dqpsk": test_afc(1);
       "afc_dbpsk": test_afc(0);
       default: fail({"unknown test ", test_name});
