@@ -427,9 +427,10 @@ path runs into the reacquisition timeout.
 
 ``make test`` runs the seeds 1 to 20 as ``top_random_s1`` to
 ``top_random_s20``, and a few more seeds that each stand for a traced cause of
-a failure (``top_random_s45``, ``s53``, ``s80``, ``s81``, ``s107``, ``s148`` and
-``s163``). ``make regress`` runs seeds 1 to 200 with 3 jobs through
-``dv/top/regress.py``, which builds ``tb_top`` into ``build/regress/``
+a failure (``top_random_s45``, ``s53``, ``s57``, ``s65``, ``s80``, ``s81``,
+``s107``, ``s144``, ``s148`` and ``s163``). ``make regress`` runs seeds 1 to
+200 with 3 jobs through ``dv/top/regress.py``, which builds ``tb_top`` into
+``build/regress/``
 (``SEEDS`` and ``J`` change the count and the jobs). A failing seed stays in,
 listed in ``dv/known_failing.list`` with its reason until its fault is fixed.
 The draw depends on the code of ``tb_random``, so a change there draws new
@@ -939,15 +940,22 @@ writes the same value. With it 86% land on the true chip, still 8 points below
 the model, and no burst lies outside its bound. The gap to the model was not
 traced.
 
-``top_random_s1`` (SF 65,536, one preamble, one unique-word and one data
-symbol, -9.3 dB chip SNR): the unique word matches at hypothesis 3, about 3.6
-segments after the true boundary, and the fine search walks seven steps later
-on one measurement per hypothesis, so the frame lands 40,602 chips late. The
-stamp unit takes its only chip, the first of the new frame, before the first
-chip period is measured, uses the nominal 2 samples per chip and never
-recomputes it, which leaves the stamp and the code phase naming different
-chips. It has not been fixed. The 25 regression seeds whose stamp and code
-phase name different chips were not traced one by one.
+``top_random_s1`` (SF 65,536, three preamble symbols, one unique-word and one
+data symbol, -9.3 dB chip SNR): with the pull-in that the random test now
+derives, the frame lands on the right symbol, but the stamp (7.49 samples off)
+and the code phase (5 chips off) name different chips. The stamp unit takes its
+only chip, the first of the new frame, before the first chip period is
+measured, uses the nominal 2 samples per chip and never recomputes it. It has
+not been fixed. A second report then follows, after a hand-off on the rest of
+the burst and a chance match of the 2-bit unique word. The 25 regression seeds
+whose stamp and code phase name different chips were not traced one by one.
+
+``top_random_s5`` (DQPSK, SF 1,179, four paths, two of them 25 and 27 chips
+behind the main path at 0.45 of its amplitude): the pull-in that the random
+test now derives lengthens the preamble from 4,100 to 14,596 chips, and bursts
+0 and 1 now end on 3 and 4 fingers where they ended on finger 0 alone. They
+land 888 and 689 samples early, outside their bounds, with 2 bit errors in
+burst 1. Why the boundary moves with the added fingers was not traced.
 
 ``top_random_s8`` (SF 32, stored code of period 23, four paths): the
 alignment is exact from data symbol 2 to 181, then the symbol timing loop
@@ -1002,10 +1010,10 @@ errors where none are allowed. ``top_random_s81`` passes with the weight,
 which makes such a finger's product small, and seed 109 was not run again.
 
 ``top_random_s17`` (SF 4,761 at -11.83 dB chip SNR, thresholds drawn for
-1e-10 false alarms per cell): the search hands off on noise before each
-burst, and at the ``LOCK.THRESH`` of 0x0004 that the test writes the channel
-then alternates between ``TRACK`` and ``REACQ`` on noise, so both bursts are
-missed.
+1e-10 false alarms per cell): with the pull-in that the random test now
+derives, burst 0 is received. After the reset that follows it the search hands
+off on noise before burst 1, the 8-bit unique word 0xff is matched by chance,
+and burst 1 is then reported 133,121 samples late with 2 bit errors.
 
 ``top_random_s14`` (SF 68, a preamble of exactly the formula's length at
 N = 256, where the interface specification says the formula does not hold at
@@ -1031,19 +1039,28 @@ path run, or a code jump for one, is not seen in time.
 Carrier
 ~~~~~~~
 
-The interface specification gives FLL settings only from SF 4,096 on, and the
-random test draws its pull-in without regard to SF. In ``top_random_s107``
-(SF 7,218, carrier on a bin edge, 13 dumps of 242 chips) the hand-off places
-the carrier 0.30 bins off and the FLL ends 0.09 bins off, still 0.6 cycle per
-symbol, so the 2-symbol unique word is found only by chance in the data. Many
-of the missed bursts of ``make regress`` show the same pattern. A pull-in rule
-for SF 512 to 4,095 is not stated.
+The random test now replaces a drawn pull-in that breaks the rule of the
+interface specification (FLL pull-in). In ``top_random_s107`` (DQPSK, SF
+7,218, carrier on a bin edge) the four bursts then end within 0.0003 bin of the
+carrier and are received, but a fifth report follows. The report of burst 3
+comes 2,955 samples (1,478 chips) before the end of its last data symbol, the
+search that follows hands off on the rest of that symbol, and the 2-symbol
+unique word (4 bits, no error allowed) is then matched by chance in the noise
+within the 32-symbol timeout. The random test's unique-word risk does not count
+a match after a hand-off on a burst's own last symbol.
 
 In ``make target-long-sf`` on commit ``92c5e7f``, at SF 65,536 and -15 dB
 chip SNR, the FLL leaves 4 of 5 bursts more than 1/8 cycle per symbol off,
-while at -13 dB all 5 are within 0.1 cycle. Each change of main finger drops
-the FLL's coherent sum, and a dump that holds a data transition gives a
-full-size FLL step.
+while at -13 dB all 5 are within 0.1 cycle. The loop of the carrier unit
+guide explains part of this. With the target's K2 = 6 the rate rings, and from
+a hand-off half a bin off the 205 dumps end with a mean error of 0.059 cycle
+per symbol and a standard deviation of 0.081 cycle at -15 dB (0.065 at
+-13 dB), so about one burst in five lies beyond 1/8 cycle at -15 dB. With
+K2 = 0 the same pull-in leaves a mean of 0.005 and a standard deviation of
+0.045 (``dv/model/fll_pullin.py``). A dump that holds a data transition no
+longer steps a settled loop (carrier unit guide, FLL), but each change of main
+finger still drops the FLL's coherent sum and its reference. The target has
+not been run again.
 
 ``top_random_s13`` with another noise draw reports a frequency word 0.73
 bins off in one burst, with no bit errors.
