@@ -512,6 +512,10 @@ Test plan
    * - SF 65,536 with the carrier at a bin edge
      - ``top_sf65536``
      - as above
+   * - SF 65,536, a one-symbol preamble and an FLL pull-in that runs on
+       into a unique word of two phase turns (K2 = 6)
+     - ``top_sf65536_pullin_uw``
+     - as above
    * - Symbol timing with the true boundary between hypotheses
      - ``top_timing_sf16`` (half-chip delay), ``top_timing_sf1000`` (31 lead
        chips and a half-chip delay)
