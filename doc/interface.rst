@@ -1046,12 +1046,14 @@ count above, so the rule is not met there. The target was measured with
 by the same count. With the default search (M = 1,024, N = 256, K_1 = 1,
 L = 1, P = 1,023) the preamble formula then asks for 54,784 chips, so the
 hand-off must come within the first 13,056 chips of the preamble for the
-pull-in to end before the unique word. Each change of the main finger
+pull-in to end before the unique word. After a later hand-off the last sums
+see the unique word, and once the loop has settled an angle of 3/8 turn or more
+gives no update (carrier unit guide, FLL). Each change of the main finger
 (``discard``) drops the sum in progress and the reference, which costs up to
 two 4,096-chip sums.
 
-The table gives the points measured with the target's settings, DBPSK, a 65,536-chip
-preamble, the carrier at a bin edge and a chip rate 100 ppm off, stepping the
+The table gives the points measured with the target's settings, DBPSK, a
+65,536-chip preamble, the carrier at a bin edge and a chip rate 100 ppm off, stepping the
 chip SNR (in a chip bandwidth) down from where the carrier criterion holds. A burst counts as received when its
 report matches it and every data bit is right. The carrier column counts a
 burst whose report is complete and whose frequency estimate is within 1/8 cycle
