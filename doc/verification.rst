@@ -103,6 +103,14 @@ references and prints ``TEST PASSED``:
 - both checkers on model-made files, and their failure on planted
   differences.
 
+``python3 dv/model/fll_pullin.py --check`` (``fll_pullin``) checks the FLL
+pull-in rule of the interface specification. It runs the loop arithmetic of
+the carrier unit guide on synthetic noisy dumps, 100 times for each of the
+first three rows of the rule's table at the largest spreading factor the row
+serves, and passes when the noise comes within 0.8 to 1.25 times the rule's
+standard deviation and at most 2 runs of 100 end over the limit. It also
+checks that the pull-in first drawn for ``top_random_s107`` breaks the rule.
+
 Top-level testbench
 -------------------
 
@@ -287,8 +295,14 @@ interface specification, and the mix leans toward the common cases.
        short-preamble corner (M = 128,
        N = 64, K1 = 1, L = 1, period 31, pull-in of 2 dumps of 16 chips).
    * - Loops
-     - FLL pull-in of 4 to 32 dumps of 16 to 256 chips, the dot-product
-       discriminator in 20%, early-late offset 8 to 32
+     - FLL pull-in of 4 to 32 dumps of 16 to 256 chips at K1 = 4 and
+       K2 = 8, the dot-product discriminator in 20%, early-late offset 8 to
+       32. Where the pull-in leaves more than the limit of the interface
+       specification (FLL pull-in) at the effective SNR, it is replaced once
+       the whole configuration is drawn by 256-chip dumps, K1 = 2, K2 = 0 and
+       the fewest steps (at most 3) that meet the limit. The preamble and
+       ``UW.TIMEOUT`` grow to match, so such a seed can run past its budget.
+       The ``$urandom`` calls and every other drawn field stay as they were.
    * - Preamble
      - The formula's length (8%), up to 64 chips more (17%), or 128 to 2,048
        chips more, as lead chips and whole symbols, at least one whole symbol
@@ -434,9 +448,10 @@ path runs into the reacquisition timeout.
 
 ``make test`` runs the seeds 1 to 20 as ``top_random_s1`` to
 ``top_random_s20``, and a few more seeds that each stand for a traced cause of
-a failure (``top_random_s45``, ``s53``, ``s80``, ``s81``, ``s107``, ``s148`` and
-``s163``). ``make regress`` runs seeds 1 to 200 with 3 jobs through
-``dv/top/regress.py``, which builds ``tb_top`` into ``build/regress/``
+a failure (``top_random_s45``, ``s53``, ``s57``, ``s65``, ``s80``, ``s81``,
+``s107``, ``s144``, ``s148`` and ``s163``). ``make regress`` runs seeds 1 to
+200 with 3 jobs through ``dv/top/regress.py``, which builds ``tb_top`` into
+``build/regress/``
 (``SEEDS`` and ``J`` change the count and the jobs). A failing seed stays in,
 listed in ``dv/known_failing.list`` with its reason until its fault is fixed.
 The draw depends on the code of ``tb_random``, so a change there draws new
@@ -517,6 +532,10 @@ Test plan
      - as above
    * - SF 65,536 with the carrier at a bin edge
      - ``top_sf65536``
+     - as above
+   * - SF 65,536, a one-symbol preamble and an FLL pull-in that runs on
+       into a unique word of two phase turns (K2 = 6)
+     - ``top_sf65536_pullin_uw``
      - as above
    * - Symbol timing with the true boundary between hypotheses
      - ``top_timing_sf16`` (half-chip delay), ``top_timing_sf1000`` (31 lead
@@ -953,15 +972,22 @@ writes the same value. With it 86% land on the true chip, still 8 points below
 the model, and no burst lies outside its bound. The gap to the model was not
 traced.
 
-``top_random_s1`` (SF 65,536, one preamble, one unique-word and one data
-symbol, -9.3 dB chip SNR): the unique word matches at hypothesis 3, about 3.6
-segments after the true boundary, and the fine search walks seven steps later
-on one measurement per hypothesis, so the frame lands 40,602 chips late. The
-stamp unit takes its only chip, the first of the new frame, before the first
-chip period is measured, uses the nominal 2 samples per chip and never
-recomputes it, which leaves the stamp and the code phase naming different
-chips. It has not been fixed. The 25 regression seeds whose stamp and code
-phase name different chips were not traced one by one.
+``top_random_s1`` (SF 65,536, three preamble symbols, one unique-word and one
+data symbol, -9.3 dB chip SNR): with the pull-in that the random test now
+derives, the frame lands on the right symbol, but the stamp (7.49 samples off)
+and the code phase (5 chips off) name different chips. The stamp unit takes its
+only chip, the first of the new frame, before the first chip period is
+measured, uses the nominal 2 samples per chip and never recomputes it. It has
+not been fixed. A second report then follows, after a hand-off on the rest of
+the burst and a chance match of the 2-bit unique word. The 25 regression seeds
+whose stamp and code phase name different chips were not traced one by one.
+
+``top_random_s5`` (DQPSK, SF 1,179, four paths, two of them 25 and 27 chips
+behind the main path at 0.45 of its amplitude): the pull-in that the random
+test now derives lengthens the preamble from 4,100 to 14,596 chips, and bursts
+0 and 1 now end on 3 and 4 fingers where they ended on finger 0 alone. They
+land 888 and 689 samples early, outside their bounds, with 2 bit errors in
+burst 1. Why the boundary moves with the added fingers was not traced.
 
 ``top_random_s8`` (SF 32, stored code of period 23, four paths): the
 alignment is exact from data symbol 2 to 181, then the symbol timing loop
@@ -1036,6 +1062,12 @@ dwells (0x154D for ``top_random_s17``). With the new thresholds the two
 level-1 false alarms of burst 1 in ``top_random_s14`` (cells 9.69 and 8.98
 times the mean against 0x07ED) are gone.
 
+``top_random_s17`` (SF 4,761 at -11.83 dB chip SNR, thresholds drawn for
+1e-10 false alarms per cell): with the pull-in that the random test now
+derives, burst 0 is received. After the reset that follows it the search hands
+off on noise before burst 1, the 8-bit unique word 0xff is matched by chance,
+and burst 1 is then reported 133,121 samples late with 2 bit errors.
+
 ``top_random_s17`` (SF 4,761 at -11.83 dB chip SNR, a one-symbol preamble,
 pull-in of 16 dumps of 64 chips): both hand-offs come on the bursts, but
 neither unique word is found, and a chance match of the 8-bit unique word
@@ -1080,19 +1112,28 @@ path run, or a code jump for one, is not seen in time.
 Carrier
 ~~~~~~~
 
-The interface specification gives FLL settings only from SF 4,096 on, and the
-random test draws its pull-in without regard to SF. In ``top_random_s107``
-(SF 7,218, carrier on a bin edge, 13 dumps of 242 chips) the hand-off places
-the carrier 0.30 bins off and the FLL ends 0.09 bins off, still 0.6 cycle per
-symbol, so the 2-symbol unique word is found only by chance in the data. Many
-of the missed bursts of ``make regress`` show the same pattern. A pull-in rule
-for SF 512 to 4,095 is not stated.
+The random test now replaces a drawn pull-in that breaks the rule of the
+interface specification (FLL pull-in). In ``top_random_s107`` (DQPSK, SF
+7,218, carrier on a bin edge) the four bursts then end within 0.0003 bin of the
+carrier and are received, but a fifth report follows. The report of burst 3
+comes 2,955 samples (1,478 chips) before the end of its last data symbol, the
+search that follows hands off on the rest of that symbol, and the 2-symbol
+unique word (4 bits, no error allowed) is then matched by chance in the noise
+within the 32-symbol timeout. The random test's unique-word risk does not count
+a match after a hand-off on a burst's own last symbol.
 
 In ``make target-long-sf`` on commit ``92c5e7f``, at SF 65,536 and -15 dB
 chip SNR, the FLL leaves 4 of 5 bursts more than 1/8 cycle per symbol off,
-while at -13 dB all 5 are within 0.1 cycle. Each change of main finger drops
-the FLL's coherent sum, and a dump that holds a data transition gives a
-full-size FLL step.
+while at -13 dB all 5 are within 0.1 cycle. The loop of the carrier unit
+guide explains part of this. With the target's K2 = 6 the rate rings, and from
+a hand-off half a bin off the 205 dumps end with a mean error of 0.059 cycle
+per symbol and a standard deviation of 0.081 cycle at -15 dB (0.065 at
+-13 dB), so about one burst in five lies beyond 1/8 cycle at -15 dB. With
+K2 = 0 the same pull-in leaves a mean of 0.005 and a standard deviation of
+0.045 (``dv/model/fll_pullin.py``). A dump that holds a data transition no
+longer steps a settled loop (carrier unit guide, FLL), but each change of main
+finger still drops the FLL's coherent sum and its reference. The target has
+not been run again.
 
 ``top_random_s13`` with another noise draw reports a frequency word 0.73
 bins off in one burst, with no bit errors.
