@@ -447,15 +447,32 @@ module snf_symbol
   );
 
   // Timing loop
-  logic step_valid;
-  logic step_later;
+  logic   step_valid;
+  logic   step_later;
+  logic   bank_valid;
+  logic   loop_hold_r;
+  index_t loop_hold_until_r;
+
+  // Restart the loop after the frame move, because its sums still hold the
+  // error that the move has taken out. Updates measured on the old frame are
+  // kept out for 3 symbols, as after a step of the loop itself.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      loop_hold_r <= 1'b0;
+    end else if (bank_valid) begin
+      loop_hold_r <= 1'b1;
+      loop_hold_until_r <= high_index + SYM_INDEX_W'(3);
+    end else if (update_valid && !ahead(loop_hold_until_r, update_index)) begin
+      loop_hold_r <= 1'b0;
+    end
+  end
 
   snf_symbol_timing #(
       .TAU_W(TAU_W)
   ) u_timing (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_enable      (state_r == ST_LOCKED && !clear),
+      .i_enable      (state_r == ST_LOCKED && !clear && !loop_hold_r),
       .i_stl_shift   (i_cfg.stl_shift),
       .i_stl_limit   (i_cfg.stl_limit),
       .i_update_valid(update_valid),
@@ -467,7 +484,6 @@ module snf_symbol
   );
 
   // Boundary bank
-  logic bank_valid;
   logic signed [SF_W:0] bank_delta;
 
   snf_symbol_bank #(

@@ -39,13 +39,15 @@ module snf_symbol_bank
     output logic signed [SF_W:0] o_command_delta
 );
 
-  localparam int SLOTS = 4;
-  localparam int SLOT_W = 2;
+  localparam int SLOTS = 16;
+  localparam int SLOT_W = 4;
   localparam int CHIPS = 2 * W;
   localparam int ENTRIES = 2 * W + 1;
   localparam int POS_W = $clog2(CHIPS + 1);
+  localparam int WIDTH_W = $clog2(W + 1);
   localparam int PAIR_W = 5;
-  localparam int ADDR_W = SLOT_W + PAIR_W;
+  localparam int ADDR_W = 7;
+  localparam int LEAD_SF_LOG2 = 8;
   localparam int DEPTH = 1 << ADDR_W;
   localparam int RAM_W = 64;
   localparam int STEPS_W = 16;
@@ -56,7 +58,7 @@ module snf_symbol_bank
   localparam int SUM_W = 32;
   localparam int KEY_W = $clog2(ENTRIES);
   localparam int STAMP_INDEX_BITS = 23;
-  localparam int QUEUE_W = 2;
+  localparam int QUEUE_W = 3;
 
   typedef logic signed [STEPS_W-1:0] steps_t;
   typedef logic signed [DIR_W-1:0] dir_t;
@@ -70,9 +72,16 @@ module snf_symbol_bank
   logic [SF_W-1:0] frame_chip_r;
   index_t frame_symbol_r;
   logic enabled_r;
+  logic [WIDTH_W-1:0] width_r;
+  logic [POS_W-1:0] chips_r;
+  logic [1:0] layout_r;
+  logic [SLOT_W-1:0] slot_mask_r;
+  logic [ENTRIES-1:0] last_entry_r;
   logic [4:0] sf_log2;
   logic [DATA_SYMBOLS_W-1:0] stamp_limit;
   logic [DATA_SYMBOLS_W-1:0] last_symbol;
+  logic [DATA_SYMBOLS_W-1:0] lead;
+  logic [WIDTH_W-1:0] width;
 
   always_comb begin
     sf_log2 = '0;
@@ -81,16 +90,36 @@ module snf_symbol_bank
     end
     stamp_limit = DATA_SYMBOLS_W'((1 << (STAMP_INDEX_BITS - 32'(sf_log2))) - 1);
     last_symbol = (i_data_symbols - 1'b1 < stamp_limit) ? i_data_symbols - 1'b1 : stamp_limit;
+    lead = (sf_log2 < 5'(LEAD_SF_LOG2)) ?
+        DATA_SYMBOLS_W'((1 << (LEAD_SF_LOG2 - 32'(sf_log2))) - 1) : '0;
+    width = (i_sf >> 1 < SF_W'(W)) ? WIDTH_W'(i_sf >> 1) : WIDTH_W'(W);
   end
 
+  // Below SF 48 the candidates span half a symbol, and the windows then shrink
+  // so that more of them fit in the RAM
   always_ff @(posedge i_clk) begin
     last_chip_r <= i_sf - 1'b1;
     second_last_r <= i_sf - SF_W'(2);
-    window_chip_r <= i_sf - SF_W'(W);
+    window_chip_r <= i_sf - SF_W'(width);
     frame_chip_r <= i_sf >> 2;
-    frame_symbol_r <= SYM_INDEX_W'(last_symbol - 1'b1);
-    enabled_r <= i_sf >= SF_W'(256) && i_data_symbols >= DATA_SYMBOLS_W'(3);
+    frame_symbol_r <= SYM_INDEX_W'(last_symbol - lead - 1'b1);
+    enabled_r <= i_data_symbols != '0 && last_symbol >= lead + DATA_SYMBOLS_W'(2);
+    width_r <= width;
+    chips_r <= POS_W'(width) << 1;
+    layout_r <= (width <= WIDTH_W'(8)) ? 2'd0 : (width <= WIDTH_W'(16)) ? 2'd1 : 2'd2;
+    slot_mask_r <= (width <= WIDTH_W'(8)) ? 4'hf : (width <= WIDTH_W'(16)) ? 4'h7 : 4'h3;
+    for (int k = 0; k < ENTRIES; k++) last_entry_r[k] <= k == 2 * int'(width);
   end
+
+  // Place a pair of chips of a slot in the RAM
+  function automatic logic [ADDR_W-1:0] pair_address(logic [1:0] layout, logic [SLOT_W-1:0] slot,
+                                                     logic [PAIR_W-1:0] pair);
+    case (layout)
+      2'd0: return {slot[3:0], pair[2:0]};
+      2'd1: return {slot[2:0], pair[3:0]};
+      default: return {slot[1:0], pair[4:0]};
+    endcase
+  endfunction
 
   // Follow the chip flags, preparing the next two positions
   logic have_previous_r;
@@ -177,8 +206,13 @@ module snf_symbol_bank
   logic signed [ACC_W-1:0] sum_im_r;
   logic whole_r;
   logic boundary;
+  logic skipped_start;
 
-  assign boundary = take && i_chip_in_sym == '0;
+  // A step one chip earlier on the last chip of a symbol skips the next start
+  // chip, so that symbol also starts on its chip 1. Its direction would
+  // otherwise span two symbols.
+  assign skipped_start = armed_r && is_after && i_chip_in_sym == SF_W'(1);
+  assign boundary = take && (i_chip_in_sym == '0 || skipped_start);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -211,14 +245,15 @@ module snf_symbol_bank
   logic [SLOTS-1:0] filling;
 
   assign in_tail = i_chip_in_sym >= window_chip_r;
-  assign in_head = i_chip_in_sym < SF_W'(W);
+  assign in_head = i_chip_in_sym < SF_W'(width_r);
   assign opening = take && i_chip_in_sym == window_chip_r;
   assign chip_tag = in_tail ? i_sym_index + 1'b1 : i_sym_index;
-  assign chip_slot = chip_tag[SLOT_W-1:0];
-  assign chip_pos = in_tail ? POS_W'(i_chip_in_sym - window_chip_r) : POS_W'(SF_W'(W) + i_chip_in_sym);
+  assign chip_slot = chip_tag[SLOT_W-1:0] & slot_mask_r;
+  assign chip_pos = in_tail ? POS_W'(i_chip_in_sym - window_chip_r) :
+      POS_W'(SF_W'(width_r) + i_chip_in_sym);
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_filling
-    assign filling[s] = slot_count_r[s] != '0 && slot_count_r[s] != POS_W'(CHIPS);
+    assign filling[s] = slot_count_r[s] != '0 && slot_count_r[s] != chips_r;
   end
 
   assign chip_write = take && (in_tail || in_head) && (opening || (slot_tag_r[chip_slot] == chip_tag &&
@@ -264,7 +299,7 @@ module snf_symbol_bank
   end
 
   assign ram_we = chip_write && chip_pos[0];
-  assign ram_waddr = {chip_slot, PAIR_W'(chip_pos >> 1)};
+  assign ram_waddr = pair_address(layout_r, chip_slot, PAIR_W'(chip_pos >> 1));
   assign ram_wdata = RAM_W'({i_chip, even_chip_r});
 
   snf_ram_1r1w #(
@@ -283,8 +318,11 @@ module snf_symbol_bank
   // Direction of the symbol that ends at a boundary
   logic dir_valid;
   logic [SLOT_W-1:0] dir_slot;
+  logic [SLOT_W-1:0] symbol_slot;
   dir_t dir_re;
   dir_t dir_im;
+
+  assign symbol_slot = i_sym_index[SLOT_W-1:0] & slot_mask_r;
 
   snf_symbol_bank_dir #(
       .ACC_W (ACC_W),
@@ -296,8 +334,8 @@ module snf_symbol_bank
       .i_clear(i_clear),
       .i_shift(i_shift),
       .i_afc_phase(i_afc_phase),
-      .i_valid(boundary && whole_r && !jump && slot_tag_r[i_sym_index[SLOT_W-1:0]] == i_sym_index),
-      .i_slot(i_sym_index[SLOT_W-1:0]),
+      .i_valid(boundary && whole_r && !jump && slot_tag_r[symbol_slot] == i_sym_index),
+      .i_slot(symbol_slot),
       .i_sum_re(sum_re_r),
       .i_sum_im(sum_im_r),
       .o_valid(dir_valid),
@@ -321,19 +359,27 @@ module snf_symbol_bank
 
   // Take the change of each data decision, turn 0 being none
   logic decide_valid_r;
+  logic decide_ready_r;
   index_t decide_index_r;
   logic [ANGLE_W-1:0] decide_phi_r;
   logic [1:0] decide_turn;
   logic decide_change;
+  logic [SLOT_W-1:0] input_slot;
   logic [SLOT_W-1:0] decide_slot;
   logic decide_ready;
+  logic queue_full;
   logic push;
+
+  // Check the window in the cycle of the decision, before this cycle's chip
+  assign input_slot = i_decide_index[SLOT_W-1:0] & slot_mask_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) decide_valid_r <= 1'b0;
     else decide_valid_r <= i_decide_valid && armed_r && !done_r;
+    decide_ready_r <= slot_tag_r[input_slot] == i_decide_index && !slot_broken_r[input_slot] &&
+        slot_count_r[input_slot] == chips_r && slot_dir_ok_r[input_slot];
     decide_index_r <= i_decide_index;
-    decide_phi_r   <= ANGLE_W'(i_decide_phase - i_afc_phase);
+    decide_phi_r <= ANGLE_W'(i_decide_phase - i_afc_phase);
   end
 
   always_comb begin
@@ -342,18 +388,22 @@ module snf_symbol_bank
   end
 
   assign decide_change = i_dqpsk ? decide_turn != 2'd0 : decide_turn == 2'd2;
-  assign decide_slot = decide_index_r[SLOT_W-1:0];
-  assign decide_ready = slot_tag_r[decide_slot] == decide_index_r && !slot_broken_r[decide_slot] &&
-      slot_count_r[decide_slot] == POS_W'(CHIPS) && slot_dir_ok_r[decide_slot];
-  assign push = decide_valid_r && decide_change && decide_ready;
+  assign decide_slot   = decide_index_r[SLOT_W-1:0] & slot_mask_r;
+  assign decide_ready  = decide_valid_r && decide_change && decide_ready_r;
 
   // Queue the passes in decision order
   logic [SLOT_W-1:0] queue_slot_r[1<<QUEUE_W];
+  index_t queue_index_r[1<<QUEUE_W];
   logic [1:0] queue_alt_r[1<<QUEUE_W];
   logic [QUEUE_W:0] queue_count_r;
   logic [QUEUE_W-1:0] queue_head_r;
   logic [QUEUE_W-1:0] queue_tail_r;
   logic pop;
+  logic overrun_r;
+  logic overrun;
+
+  assign queue_full = queue_count_r == (QUEUE_W + 1)'(1 << QUEUE_W) && !pop;
+  assign push = decide_ready && !queue_full;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -367,13 +417,16 @@ module snf_symbol_bank
     end
     if (push) begin
       queue_slot_r[queue_tail_r] <= decide_slot;
+      queue_index_r[queue_tail_r] <= decide_index_r;
       queue_alt_r[queue_tail_r]  <= (decide_turn == 2'd2) ? 2'd0 : (decide_turn == 2'd1) ? 2'd1 : 2'd2;
     end
   end
 
   // Pass stage 0: walk the curve index c, with the entry k = c + s of the
-  // window's steps s. Chips before entry 0 are summed first when s is
-  // negative, and a window more than 2W steps away only marks every entry.
+  // window's steps s. With s negative the curve starts at entry 0 rather than
+  // at chip 0, which takes the same value off every entry it reaches and keeps
+  // a pass at 2W + 1 cycles. A window more than 2W steps away only marks every
+  // entry.
   typedef logic signed [CURVE_W:0] curve_t;
 
   logic pass_on_r;
@@ -387,36 +440,36 @@ module snf_symbol_bank
   dir_t pass_im_r;
   logic [SLOT_W-1:0] head_slot;
   steps_t head_steps;
+  steps_t steps_limit;
   curve_t limited_steps;
-  logic pass_entry;
   logic pass_chip;
   logic pass_curve;
   logic pass_last;
 
   assign head_slot = queue_slot_r[queue_head_r];
   assign head_steps = slot_steps_r[head_slot];
-  assign limited_steps = (head_steps > steps_t'(CHIPS + 1)) ? curve_t'(CHIPS + 1) :
-      (head_steps < -steps_t'(CHIPS + 1)) ? -curve_t'(CHIPS + 1) : curve_t'(head_steps);
+  assign steps_limit = steps_t'(chips_r) + 1'b1;
+  assign limited_steps = (head_steps > steps_limit) ? curve_t'(steps_limit) :
+      (head_steps < -steps_limit) ? -curve_t'(steps_limit) : curve_t'(head_steps);
   assign pop = !pass_on_r && queue_count_r != '0;
-  assign pass_entry = pass_c_r + pass_steps_r >= 0;
-  assign pass_chip = pass_c_r >= 0 && pass_c_r < curve_t'(CHIPS);
-  assign pass_curve = pass_c_r >= 0 && pass_c_r <= curve_t'(CHIPS);
+  assign pass_chip = pass_c_r >= 0 && pass_c_r < curve_t'(chips_r);
+  assign pass_curve = pass_c_r >= 0 && pass_c_r <= curve_t'(chips_r);
   assign pass_last = pass_c_r == pass_end_r;
-  assign ram_re = pass_on_r && pass_chip;
-  assign ram_raddr = {pass_slot_r, PAIR_W'(pass_c_r >>> 1)};
+  assign ram_re = pass_on_r && pass_chip && !overrun_r;
+  assign ram_raddr = pair_address(layout_r, pass_slot_r, PAIR_W'(pass_c_r >>> 1));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || i_clear || overrun_r) begin
       pass_on_r <= 1'b0;
-    end else if (pop) begin
+    end else if (pop && !overrun) begin
       pass_on_r <= 1'b1;
     end else if (pass_on_r && pass_last) begin
       pass_on_r <= 1'b0;
     end
     pass_first_r <= pop;
     if (pop) begin
-      pass_c_r <= (limited_steps < 0) ? '0 : -limited_steps;
-      pass_end_r <= curve_t'(CHIPS) - limited_steps;
+      pass_c_r <= -limited_steps;
+      pass_end_r <= curve_t'(chips_r) - limited_steps;
       pass_steps_r <= limited_steps;
       pass_slot_r <= head_slot;
       pass_alt_r <= queue_alt_r[queue_head_r];
@@ -432,7 +485,6 @@ module snf_symbol_bank
   logic [STAGES:1] st_valid_r;
   logic [STAGES:1] st_first_r;
   logic [STAGES:1] st_last_r;
-  logic [STAGES:1] st_entry_r;
   logic [STAGES:1] st_curve_r;
   logic [STAGES:1] st_chip_r;
   logic st_odd_r;
@@ -446,7 +498,6 @@ module snf_symbol_bank
     else st_valid_r <= {st_valid_r[STAGES-1:1], pass_on_r};
     st_first_r <= {st_first_r[STAGES-1:1], pass_first_r};
     st_last_r <= {st_last_r[STAGES-1:1], pass_last};
-    st_entry_r <= {st_entry_r[STAGES-1:1], pass_entry};
     st_curve_r <= {st_curve_r[STAGES-1:1], pass_curve};
     st_chip_r <= {st_chip_r[STAGES-1:1], pass_chip};
     st_odd_r <= pass_c_r[0];
@@ -514,7 +565,8 @@ module snf_symbol_bank
   end
 
   // Add the curve into the head entry of the bank, which turns by one entry
-  // per entry step so that a pass meets every entry in order
+  // per step over the 2W + 1 entries in use, so that a pass meets every entry
+  // in order
   sum_t bank_r[ENTRIES];
   logic [ENTRIES-1:0] missed_r;
   logic halve_r;
@@ -525,7 +577,7 @@ module snf_symbol_bank
   logic head_missed;
   logic head_reach;
 
-  assign bank_step = st_valid_r[4] && st_entry_r[4];
+  assign bank_step = st_valid_r[4];
   assign head_old = halve_r ? bank_r[0] >>> 1 : bank_r[0];
   assign head_new = head_old + (st_curve_r[4] ? curve_value : '0);
   assign head_missed = !st_curve_r[4] || missed_r[0];
@@ -538,9 +590,12 @@ module snf_symbol_bank
       halve_r  <= 1'b0;
       reach_r  <= 1'b0;
     end else if (bank_step) begin
-      for (int k = 0; k < ENTRIES - 1; k++) bank_r[k] <= bank_r[k+1];
-      bank_r[ENTRIES-1] <= head_new;
-      missed_r <= {head_missed, missed_r[ENTRIES-1:1]};
+      for (int k = 0; k < ENTRIES - 1; k++) begin
+        bank_r[k]   <= last_entry_r[k] ? head_new : bank_r[k+1];
+        missed_r[k] <= last_entry_r[k] ? head_missed : missed_r[k+1];
+      end
+      bank_r[ENTRIES-1]   <= head_new;
+      missed_r[ENTRIES-1] <= head_missed;
       if (st_last_r[4]) begin
         halve_r <= reach_r || head_reach;
         reach_r <= 1'b0;
@@ -602,10 +657,22 @@ module snf_symbol_bank
   logic frame_ready;
   steps_t move;
 
+  // Give up the burst when the passes fall behind the chips, which takes
+  // chips faster than one every two cycles at SF 4. A full queue, a window
+  // reopened before its pass, or one reopened during its pass, ends the sums.
+  assign overrun = (decide_ready && queue_full) ||
+      (pop && slot_tag_r[head_slot] != queue_index_r[queue_head_r]) ||
+      (opening && ((pop && chip_slot == head_slot) || (pass_on_r && chip_slot == pass_slot_r)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) overrun_r <= 1'b0;
+    else if (overrun) overrun_r <= 1'b1;
+  end
+
   assign busy = queue_count_r != '0 || pass_on_r || (|st_valid_r) || best_on_r;
-  assign move = steps_t'(result_at_r) - steps_t'(W) - seen_r;
-  assign frame_ready = done_r && !busy && result_any_r && quiet_r == QUIET_W'(QUIET) &&
-      !i_step_valid;
+  assign move = steps_t'(result_at_r) - steps_t'(width_r) - seen_r;
+  assign frame_ready = done_r && !busy && result_any_r && !overrun_r &&
+      quiet_r == QUIET_W'(QUIET) && !i_step_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -632,10 +699,10 @@ module snf_symbol_bank
       push |-> queue_count_r != (QUEUE_W + 1)'(1 << QUEUE_W) || pop)
   else $error("snf_symbol_bank: pass queue full");
 
-  a_slot_kept :
+  a_no_move_after_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (opening && pass_on_r) |-> chip_slot != pass_slot_r)
-  else $error("snf_symbol_bank: window of slot %0d reopened during its pass", chip_slot);
+      overrun_r |-> !o_command_valid)
+  else $error("snf_symbol_bank: frame move after the passes fell behind");
 
   a_move_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

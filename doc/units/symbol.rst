@@ -327,16 +327,20 @@ fine timing is off.
 Boundary bank
 ~~~~~~~~~~~~~
 
-The alignment places the boundary within W = 24 chips of the true one, and
+The alignment places the boundary within 24 chips of the true one, and
 ``snf_symbol_bank`` then refines it over the data symbols. It sums, for every
 candidate boundary within W chips either side, the log-likelihood of every
 data transition it sees, and at the frame point it moves the symbol phase to
 the candidate with the largest sum. The time stamp, code phase and fine timing
 of the report follow the frame at the last data symbol, so they carry the
-bank's boundary. The bank runs from SF 256 on and only on the main finger's
-chips. The unique-word transitions are not summed, because keeping a curve for
-every hypothesis until ``uw_found`` costs 16 banks, and the other fingers are
-not summed either. Below SF 256 the bank is off.
+bank's boundary. The bank runs at every SF, on the main finger's chips only.
+The range is half a symbol at most::
+
+    W = min(24, floor(SF / 2))
+
+The unique-word transitions are not summed, because keeping a curve for every
+hypothesis until ``uw_found`` costs 16 banks, and the other fingers are not
+summed either.
 
 The bank follows the main finger's chips from ``uw_found`` on. The first chip
 whose (``sym_index``, ``chip_in_sym``) is not the successor of the previous
@@ -344,16 +348,42 @@ chip starts the new frame, as in the time stamp of the burst unit, and arms
 the bank. After that a chip whose flags repeat those of the previous chip is a
 timing step one chip later, a chip that skips one position is a step one chip
 earlier, and any other break is a jump. The steps seen so far, counted later
-positive from the arm, give s\ :sub:`chip`.
+positive from the arm, give s\ :sub:`chip`. A step one chip earlier on the
+last chip of a symbol skips the next ``chip_in_sym`` 0 chip, so a symbol also
+starts on a ``chip_in_sym`` 1 chip that follows such a step.
 
 For the boundary of data symbol m the bank keeps the 2W chips from
 ``chip_in_sym`` SF - W of symbol m - 1 to ``chip_in_sym`` W - 1 of symbol m,
 at positions n = 0 to 2W - 1, together with s\ :sub:`chip` at the first of
-them. It keeps four such windows, one per value of m mod 4, two chips to a
-word of a 128 x 64 ``snf_ram_1r1w``. A window that sees
-a step or a jump before its last chip is dropped. The direction u is the
-integral Y of symbol m - 1 on the main finger, from its ``chip_in_sym`` 0 chip
-up to the chip before the ``chip_in_sym`` 0 chip of symbol m, scaled to Y16,
+them. The windows are kept two chips to a word of a 128 x 64
+``snf_ram_1r1w``, one per value of m modulo the window count:
+
+.. list-table::
+   :header-rows: 1
+
+   * - W
+     - SF
+     - Windows
+     - Words a window
+   * - 17 to 24
+     - 34 and above
+     - 4
+     - 32
+   * - 9 to 16
+     - 18 to 33
+     - 8
+     - 16
+   * - 2 to 8
+     - 4 to 17
+     - 16
+     - 8
+
+The decision of symbol m must come before the window of boundary m + N
+opens, with N the window count. That is (N - 1) SF - W chips after the end of
+symbol m, at least 58 chips (at SF 4). A window that sees a step or a jump before its last
+chip is dropped. The direction u is the integral Y of symbol m - 1 on the
+main finger, from its first chip up to the chip before the first chip of
+symbol m, scaled to Y16,
 reduced to 8 bits per rail as in the window engines, and turned on by half the
 AFC phase a (taken at the ``chip_in_sym`` 0 chip of symbol m), the turn from
 the middle of the symbol to its end::
@@ -375,15 +405,20 @@ the curve of candidate j = -W to W is the prefix sum::
 which is the log-likelihood of a boundary j chips after the frame's, up to a
 constant. A term needs 22 bits and a curve 28 bits.
 
-The bank holds B(i) for i = -W to W in 32-bit registers, in the frame of the
-arm, and the curve of
-a window captured after s\ :sub:`window` steps is added at i = j +
-s\ :sub:`window`. One transition is added per pass, in the order of the
-decisions. A pass takes 2W + 1 cycles, plus one for every step earlier than
-the arm frame (at most 2W + 1 of them)::
+The bank holds B(i) for i = -W to W in 32-bit registers (49 of them, of
+which 2W + 1 are in use), in the frame of the arm, and the curve of a window
+captured after s\ :sub:`window` steps is added at i = j + s\ :sub:`window`.
+One transition is added per pass, in the order of the decisions, and a pass
+takes 2W + 1 cycles. A window captured after steps earlier than the arm frame
+(s\ :sub:`window` negative) starts its curve at i = -W, so its sums start at
+j\ :sub:`0` = -W - s\ :sub:`window` rather than at -W::
 
-    B(i) = B'(i) + C(i - s_window)      where i - s_window lies in -W to W
-    B(i) = B'(i)                        otherwise, and i is marked as missed
+    B(i) = B'(i) + C(i - s_window) - C(j0)    where i - s_window lies in -W to W
+    B(i) = B'(i)                              otherwise, and i is marked as missed
+
+with j\ :sub:`0` = max(-W, -W - s\ :sub:`window`). The same value leaves every
+entry the pass reaches, and the others are missed, so the winner is that of
+the plain sum except for the rounding of a halving.
 
 with B'(i) = B(i), or floor(B(i) / 2) on every entry when an entry ended the
 previous pass at 2\ :sup:`30` or above or below -2\ :sup:`30`. The halving keeps every
@@ -393,10 +428,14 @@ transition and never wins. After each pass the best candidate is the entry
 with the largest B that is not missed, the lowest i on a tie.
 
 The frame point is the main finger's chip with ``sym_index`` F and
-``chip_in_sym`` SF/4 (or the first after it in that symbol), with F = L - 1
-and L the last data symbol the time stamp uses, the lower of
-``data_symbols`` - 1 and 2\ :sup:`23 - floor(log2 SF)` - 1. The bank takes no
-decision after that chip. Once the passes of the decisions before it are done
+``chip_in_sym`` floor(SF/4) (or the first after it in that symbol), with L
+the last data symbol the time stamp uses, the lower of ``data_symbols`` - 1
+and 2\ :sup:`23 - floor(log2 SF)` - 1, and::
+
+    F = L - 1 - n,     n = 2^(8 - floor(log2 SF)) - 1 below SF 256, 0 from SF 256 on
+
+The bank is on when F is 1 or more. The bank takes no decision after the frame
+point chip. Once the passes of the decisions before it are done
 and no timing step has been commanded for 64 cycles, so that every step has
 reached the chips, it sends one symbol phase command with ``index_offset`` 0
 and::
@@ -405,15 +444,32 @@ and::
 
 No command is sent when no candidate can win (no transition summed, or every
 entry missed) or when ``delta`` is 0. The bank then stops until the
-next ``burst_start``. The frame point lies 3 SF/4 chips before the start of
-symbol L. At 250 Mcps a chip takes 2.1 cycles, so from SF 256 on that is at
-least 400 cycles, which covers the finger latency, a pass still running, the
-64-cycle wait and a move of up to W chips either way. A move that comes after
-the start of symbol L still moves the later symbols, but the time stamp keeps
-the frame before it. The data decisions of symbols 1 to
-L - 2 can come before the frame point (symbol 0's boundary passes before the
-new frame exists), so a burst sums the changes among those L - 2 boundaries,
-K = (L - 2)/2 on average in DBPSK and 3 (L - 2)/4 in DQPSK.
+next ``burst_start``. The frame point lies n SF + SF - floor(SF/4) chips
+before the start of symbol L, which is at least 192 chips at every SF. At
+250 Mcps a chip takes 2.1 cycles, so that is at least 400 cycles, which covers
+the finger latency, a pass still running, the 64-cycle wait and a move of up
+to W chips either way. A move that comes after the start of symbol L still
+moves the later symbols, but the time stamp keeps the frame before it. The
+data decisions of symbols 1 to F - 1 can come before the frame point (symbol
+0's boundary passes before the new frame exists), so a burst sums the changes
+among those F - 1 boundaries, K = (F - 1)/2 on average in DBPSK and
+3 (F - 1)/4 in DQPSK. Below SF 256 the decisions of the last symbols before
+the frame point come after it, because of the combiner's latency.
+
+At SF 4 a symbol takes at least 8 cycles, and a pass with the cycle between
+passes takes 2W + 2 = 6, so the bank keeps up with a change at every
+boundary. From SF 5 on a pass takes at most SF + 2 cycles against 2 SF for a
+symbol. A queue of 8 decisions absorbs decisions that come closer together.
+The unit bench also drives one chip per cycle, faster than the block ever
+delivers, and there the passes can fall behind. The bank then gives up the
+burst and sends no move when a decision finds the queue full, when a window is
+reopened before its pass starts, or when it is reopened during its pass.
+
+The move restarts the symbol timing loop, because the loop's sums still hold
+the error that the move has taken out. The loop is held in reset from the move
+until a timing update arrives for a symbol at or above the highest started
+symbol index at the move plus 3, as after a step of its own, and then warms up
+again.
 
 The curve of one transition is the same log-likelihood as that of a window
 engine, so the bank's sum is the joint estimate over K transitions, limited
@@ -966,8 +1022,23 @@ accepts. Every other check stays exact.
        one chip off, and be back on the boundary 200 data symbols after each
        slip.
 
-   * - ``symbol_bank_sf16_off``
-     - DQPSK at SF 16, where the bank is off and must send nothing
+   * - ``symbol_bank_sf16``
+     - DQPSK at SF 16 with two fingers, 8 candidates either side, and the
+       boundary exact at the end of the burst
+   * - ``symbol_bank_sf4_shift``
+     - DBPSK at SF 4 with the unique word matched one chip late and the
+       timing loop off (``stl_limit`` 0). The bank must put the boundary on
+       the true chip.
+   * - ``symbol_bank_sf8_shift``
+     - As above at SF 8 in DQPSK with two fingers and the match one chip
+       early
+   * - ``symbol_bank_sf4_pull``
+     - As ``symbol_sf4_step_four_phases``, so that the loop steps one chip
+       later while the bank sums
+   * - ``symbol_bank_sf37_shift``
+     - DQPSK at SF 37 with three fingers, noise 200 and the match on the next
+       hypothesis, 18 candidates either side, with the boundary exact at the
+       end of the burst
    * - ``symbol_bank_sf256_noisy``
      - As ``symbol_fine_sf256_noisy``, with the boundary exact at the end of
        the burst
@@ -993,7 +1064,7 @@ set ``+bank_dump=1``, so that the bench writes the bank's chips, decisions,
 timing steps, best candidate and move to ``bank.txt``, and
 ``check_fine.py {dir} --bank`` replays them through the model's
 ``BoundaryBank``. It checks the best candidate and the move of every burst
-exactly, and fails when a bank from SF 256 on has summed no transition.
+exactly, and fails when a bank that is on has summed no transition.
 
 Run them with ``python3 dv/run_tests.py -k symbol -k cordic``. Each finishes
 within seconds, ``symbol_fine_sf65536`` within about 20 seconds. Two rules have no test that fails without them: the loop's

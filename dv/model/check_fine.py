@@ -35,7 +35,7 @@ def parse_bank(path):
 
 def check_bank(folder, require_sum=True):
     """Replay bank.txt through the model: every burst's best candidate at the
-    frame point and its command. With require_sum, a bank from SF 256 must
+    frame point and its command. With require_sum, a bank that is on must
     have summed a transition. Returns the list of errors."""
     path = folder / "bank.txt"
     if not path.is_file():
@@ -66,12 +66,12 @@ def check_bank(folder, require_sum=True):
         elif kind == "uw":
             model.uw_found()
         elif kind == "chip":
-            _, cis, index, re, im, afc = values
-            if model.chip(cis, index, re, im, afc):
+            cycle, cis, index, re, im, afc = values
+            if model.chip(cis, index, re, im, afc, cycle):
                 burst["frame_seen"] = True
         elif kind == "decide":
-            _, index, phase, afc = values
-            model.decide(index, phase, afc)
+            cycle, index, phase, afc = values
+            model.decide(index, phase, afc, cycle)
         elif kind == "step":
             burst["steps"] = burst.get("steps", 0) + 1
         elif kind == "frame":
@@ -88,16 +88,19 @@ def check_bank(folder, require_sum=True):
                            for tag, alt, best in model.passes)
         print(f"check_fine: bank burst {number}: {'on' if model.enabled else 'off'}, "
               f"{model.transitions} transition(s) summed (symbol:change:best {passes}), "
-              f"{burst.get('steps', 0)} timing step(s), {model.steps_seen} seen in the flags")
+              f"{burst.get('steps', 0)} timing step(s), {model.steps_seen} seen in the flags"
+              f"{', passes behind the chips' if model.overrun else ''}")
         if not model.enabled:
             if burst["frame"] is not None or burst["command"] is not None:
                 errors.append(f"burst {number}: the bank is off, yet it sent a frame")
             continue
         if burst["frame"] is None:
-            if model.transitions and burst["frame_seen"]:
+            if model.transitions and burst["frame_seen"] and not model.overrun:
                 errors.append(f"burst {number}: no frame line, the model summed "
                               f"{model.transitions} transition(s)")
             continue
+        if model.overrun:
+            errors.append(f"burst {number}: a frame line, the model's passes fell behind the chips")
         print(f"check_fine: bank burst {number}: best {burst['frame']}, model "
               f"{burst['model_frame']}; command {burst['command']}, model "
               f"{burst['model_command']}")
@@ -109,7 +112,7 @@ def check_bank(folder, require_sum=True):
                           f"{burst['model_command']}")
     if not bursts:
         errors.append("no burst in bank.txt")
-    elif sf >= fine.BANK_MIN_SF and summed == 0:
+    elif any(b["model"].enabled for b in bursts) and summed == 0:
         if require_sum:
             errors.append("the bank summed no transition, so the test shows nothing")
         else:
@@ -154,6 +157,18 @@ def main(argv):
         return 1
     sf, dqpsk, afc = configs[0]
     print(f"check_fine: SF {sf}, {'DQPSK' if dqpsk else 'DBPSK'}, AFC phase {afc}")
+    # Below SF 16 every chip has its own hypothesis and the fine timing is off
+    if sf < fine.NUM_HYPS:
+        if len(argv) != 3:
+            print(f"check_fine: ERROR the fine timing is off at SF {sf}, nothing to check")
+            print("check_fine: FAIL")
+            return 1
+        print(f"check_fine: fine timing off at SF {sf}, replaying the bank alone")
+        errors += check_bank(Path(argv[1]))
+        for e in errors[:SHOW]:
+            print(f"check_fine: ERROR {e}")
+        print("check_fine: FAIL" if errors else "check_fine: PASS")
+        return 1 if errors else 0
     model = fine.FineTiming(sf, bool(dqpsk), afc)
 
     # Replay chips and decisions in cycle order; a decision comes at least

@@ -12,7 +12,7 @@ import numpy as np
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
-from snf_model import code, fixed, floating  # noqa: E402
+from snf_model import code, fine, fixed, floating  # noqa: E402
 
 checks = 0
 
@@ -414,9 +414,55 @@ def test_checkers():
     print("checkers: model-made cases pass and planted differences fail")
 
 
+def test_bank():
+    # Check the bank's range, window count and frame lead across the SF range
+    for sf, width, slots, lead in ((4, 2, 16, 63), (16, 8, 16, 15), (37, 18, 4, 7), (200, 24, 4, 1),
+                                   (256, 24, 4, 0), (1000, 24, 4, 0)):
+        bank = fine.BoundaryBank(sf, True, 400)
+        check((bank.width, bank.slots) == (width, slots),
+              f"SF {sf}: bank width and slots {bank.width}, {bank.slots}")
+        check(bank.frame_symbol == 398 - lead, f"SF {sf}: frame symbol {bank.frame_symbol}")
+    check(not fine.BoundaryBank(4, True, 65).enabled, "SF 4 bank on with its frame before symbol 1")
+    check(fine.BoundaryBank(4, True, 66).enabled, "SF 4 bank off with its frame at symbol 1")
+
+    # Feed SF 8 symbols +1, +j, -1 and skip the start chip of the -1 symbol with a
+    # step one chip earlier. The next direction must come from the -1 symbol alone.
+    sf = 8
+    bank = fine.BoundaryBank(sf, True, 40)
+    bank.uw_found()
+    bank.previous = (5, 100)
+    values = {0: (100, 0), 1: (100, 0), 2: (0, 100), 3: (-100, 0), 4: (-100, 0)}
+    for index in range(5):
+        for cis in range(sf):
+            if index == 3 and cis == 0:
+                continue
+            bank.chip(cis, index, *values[index], 0)
+    window = bank.windows[4 % bank.slots]
+    check(window is not None and window.tag == 4 and window.direction is not None,
+          "no direction for the boundary after a skipped start")
+    check(window.direction[0] < 0 and window.direction[1] == 0,
+          f"direction {window.direction} after a skipped start spans two symbols")
+    check(bank.steps_seen == -1, f"{bank.steps_seen} steps seen, expected -1")
+
+    # A window captured after an earlier step adds its curve from entry 0, so
+    # every entry it reaches gets the same offset and the winner stays the same
+    bank = fine.BoundaryBank(1000, True, 40)
+    rng = np.random.default_rng(5)
+    chips = [(int(x), int(y)) for x, y in rng.integers(-300, 300, size=(48, 2))]
+    plain = fine.BankWindow(tag=5, steps=0, chips=chips, count=48, direction=(100, 20))
+    early = fine.BankWindow(tag=6, steps=-3, chips=chips, count=48, direction=(100, 20))
+    bank._pass(plain, 1)
+    first = list(bank.sums)
+    bank._pass(early, 1)
+    offsets = {bank.sums[k] - first[k] - first[k + 3] for k in range(46)}
+    check(offsets == {-first[3]}, f"curve of an earlier window offset by {sorted(offsets)[:3]}")
+    check(bank.missed[46:] == [True] * 3, "entries beyond an earlier window's curve not missed")
+
+
 def main():
     for test in (test_codes, test_requantize, test_segment_sums, test_fft, test_energy, test_peaks,
-                 test_cordic, test_soft, test_ber, test_acquisition, test_s_curve, test_checkers):
+                 test_cordic, test_soft, test_ber, test_acquisition, test_s_curve, test_bank,
+                 test_checkers):
         test()
     check(checks > 0, "no checks")
     print(f"{checks} checks")

@@ -22,11 +22,10 @@ module tb_bank_probe
     input logic                             i_armed,
     input logic                             i_frame,
     input logic        [               5:0] i_best,
+    input logic        [               4:0] i_width,
     input logic                             i_command_valid,
     input logic signed [            SF_W:0] i_command_delta
 );
-
-  localparam int W = 24;
 
   // Open bank.txt in the test folder when +bank_dump=1 is given
   int file = 0;
@@ -82,7 +81,7 @@ module tb_bank_probe
         last_index = int'(i_sym_index);
       end
       if (i_step_valid) $fdisplay(file, "step %0d 0", cycle);
-      if (i_frame) $fdisplay(file, "frame %0d %0d", cycle, int'(i_best) - W);
+      if (i_frame) $fdisplay(file, "frame %0d %0d", cycle, int'(i_best) - int'(i_width));
       if (i_command_valid) $fdisplay(file, "command %0d %0d", cycle, int'(i_command_delta));
     end
   end
@@ -109,6 +108,7 @@ bind snf_symbol_bank tb_bank_probe u_bank_probe (
     .i_armed        (armed_r),
     .i_frame        (frame_ready && !sent_r),
     .i_best         (result_at_r),
+    .i_width        (width_r),
     .i_command_valid(o_command_valid),
     .i_command_delta(o_command_delta)
 );

@@ -765,7 +765,7 @@ module tb_symbol;
       end
       if (u_dut.u_bank.frame_ready && !u_dut.u_bank.sent_r && !u_dut.u_bank.i_step_valid) begin
         $fdisplay(bank_file, "frame %0d %0d", cycle,
-                  int'(u_dut.u_bank.result_at_r) - u_dut.u_bank.W);
+                  int'(u_dut.u_bank.result_at_r) - int'(u_dut.u_bank.width_r));
       end
       if (u_dut.u_bank.o_command_valid) begin
         $fdisplay(bank_file, "command %0d %0d", cycle, int'(u_dut.u_bank.o_command_delta));

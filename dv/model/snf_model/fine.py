@@ -307,9 +307,10 @@ class FineTiming:
 
 
 BANK_W = 24
-BANK_SLOTS = 4
-BANK_MIN_SF = 256
 BANK_HALVE = 1 << 30
+BANK_QUEUE = 8
+# Chips of symbol lead below which the frame point moves to an earlier symbol
+BANK_LEAD_SF = 256
 SYM_INDEX_MASK = (1 << 20) - 1
 STAMP_INDEX_BITS = 23
 
@@ -330,6 +331,26 @@ def bank_last_symbol(sf, data_symbols):
     return min(data_symbols - 1, limit)
 
 
+def bank_width(sf, width=BANK_W):
+    """Candidates either side of the alignment, at most half a symbol."""
+    return min(width, sf >> 1)
+
+
+def bank_slots(width):
+    """Windows kept, one per symbol index modulo the count."""
+    if width <= 8:
+        return 16
+    if width <= 16:
+        return 8
+    return 4
+
+
+def bank_lead(sf):
+    """Whole symbols between the frame point's symbol and the last one."""
+    log2 = sf.bit_length() - 1
+    return max(0, (BANK_LEAD_SF >> log2) - 1) if log2 < 8 else 0
+
+
 @dataclass
 class BankWindow:
     tag: int
@@ -348,10 +369,11 @@ class BoundaryBank:
     def __init__(self, sf, dqpsk, data_symbols, width=BANK_W):
         self.sf = sf
         self.dqpsk = dqpsk
-        self.width = width
+        self.width = bank_width(sf, width)
+        self.slots = bank_slots(self.width)
         self.shift = symbol_shift(sf)
-        self.enabled = sf >= BANK_MIN_SF and bank_last_symbol(sf, data_symbols) >= 2
-        self.frame_symbol = bank_last_symbol(sf, data_symbols) - 1
+        self.frame_symbol = bank_last_symbol(sf, data_symbols) - 1 - bank_lead(sf)
+        self.enabled = self.frame_symbol >= 1
         self.frame_chip = sf >> 2
         self.waiting = False
         self.armed = False
@@ -360,13 +382,18 @@ class BoundaryBank:
         self.steps_seen = 0
         self.integral = [0, 0]
         self.whole = False
-        self.windows = [None] * BANK_SLOTS
+        self.windows = [None] * self.slots
         self.sums = [0] * (2 * width + 1)
         self.missed = [False] * (2 * width + 1)
         self.halve = False
         self.transitions = 0
         self.best = None
         self.passes = []
+        # Pass timing, from the cycles of the dump: push and pop cycles of the
+        # queued passes, and the last cycle at which each pass reads its window
+        self.overrun = False
+        self.queued = []
+        self.reading = []
 
     def _successor(self, cis, index):
         return (0, (index + 1) & SYM_INDEX_MASK) if cis + 1 >= self.sf else (cis + 1, index)
@@ -375,10 +402,11 @@ class BoundaryBank:
         if self.enabled and not self.armed:
             self.waiting = True
 
-    def chip(self, cis, index, re, im, afc_phase):
+    def chip(self, cis, index, re, im, afc_phase, cycle=None):
         """One main-finger chip. Returns True on the frame point chip."""
         previous = self.previous
         self.previous = (cis, index)
+        skipped = False
         if not self.armed:
             if self.waiting and previous is not None and (cis, index) != self._successor(*previous):
                 self.armed = True
@@ -393,6 +421,7 @@ class BoundaryBank:
                     self.steps_seen += 1
                 elif (cis, index) == self._successor(*successor):
                     self.steps_seen -= 1
+                    skipped = cis == 1
                 else:
                     self.whole = False
                 for window in self.windows:
@@ -401,9 +430,10 @@ class BoundaryBank:
             if self.done:
                 return False
 
-        # Close the symbol before this boundary and start the next one
-        if cis == 0:
-            slot = self.windows[index % BANK_SLOTS]
+        # Close the symbol before this boundary and start the next one, also
+        # where a step one chip earlier skipped the start chip
+        if cis == 0 or skipped:
+            slot = self.windows[index % self.slots]
             if self.whole and slot is not None and slot.tag == index:
                 y_re = norm16(fixed.wrap_signed(self.integral[0], ACC_W), self.shift)
                 y_im = norm16(fixed.wrap_signed(self.integral[1], ACC_W), self.shift)
@@ -418,12 +448,15 @@ class BoundaryBank:
         if cis >= self.sf - w:
             tag = (index + 1) & SYM_INDEX_MASK
             if cis == self.sf - w:
-                self.windows[tag % BANK_SLOTS] = BankWindow(tag, self.steps_seen, [None] * (2 * w))
-            window = self.windows[tag % BANK_SLOTS]
+                slot = tag % self.slots
+                if cycle is not None and any(s == slot and cycle <= end for s, end in self.reading):
+                    self.overrun = True
+                self.windows[slot] = BankWindow(tag, self.steps_seen, [None] * (2 * w))
+            window = self.windows[tag % self.slots]
             position = cis - (self.sf - w)
         elif cis < w:
             tag = index
-            window = self.windows[tag % BANK_SLOTS]
+            window = self.windows[tag % self.slots]
             position = w + cis
         else:
             window = None
@@ -436,9 +469,9 @@ class BoundaryBank:
             return True
         return False
 
-    def decide(self, index, phase, afc_phase):
+    def decide(self, index, phase, afc_phase, cycle=None):
         """Data decision of symbol index with its o_diff phase (None for an
-        erasure). Returns True when a pass was made."""
+        erasure), in the cycle it is given. Returns True when a pass was made."""
         if not self.armed or self.done or phase is None:
             return False
         phi = (phase - afc_phase) % 4096
@@ -448,12 +481,30 @@ class BoundaryBank:
             turn = (((phi + 1024) % 4096) >> 11) << 1
         if not is_change(turn, self.dqpsk):
             return False
-        window = self.windows[index % BANK_SLOTS]
+        window = self.windows[index % self.slots]
         if window is None or window.tag != index or window.broken:
             return False
         if window.count != 2 * self.width or window.direction is None:
             return False
+        if cycle is not None and not self._queue(cycle, index % self.slots):
+            return False
         self._pass(window, turn_alternative(turn))
+        return True
+
+    def _queue(self, cycle, slot):
+        """Place the pass of a decision in the queue, as the RTL does one cycle
+        after it. Returns False when the queue is full."""
+        push = cycle + 1
+        count = sum(1 for pushed, popped in self.queued if pushed < push <= popped)
+        popping = any(popped == push for _, popped in self.queued)
+        if count == BANK_QUEUE and not popping:
+            self.overrun = True
+            return False
+        pop = push + 1
+        if self.queued:
+            pop = max(pop, self.queued[-1][1] + 2 * self.width + 2)
+        self.queued.append((push, pop))
+        self.reading.append((slot, pop + 1 + 2 * self.width))
         return True
 
     def _pass(self, window, alt):
@@ -462,12 +513,15 @@ class BoundaryBank:
         curve = [0]
         for re, im in window.chips:
             curve.append(curve[-1] + window_terms(re, im, dir_re, dir_im, 0)[alt])
+        # A window captured after earlier steps starts its curve at entry 0, so the
+        # pass takes 2W + 1 cycles. The same value leaves every entry it reaches.
+        base = curve[min(max(0, -window.steps), 2 * w)]
         reach = False
         for k in range(2 * w + 1):
             value = self.sums[k] >> 1 if self.halve else self.sums[k]
             j = k - window.steps
             if 0 <= j <= 2 * w:
-                value += curve[j]
+                value += curve[j] - base
             else:
                 self.missed[k] = True
             if not -(1 << 31) <= value < (1 << 31):
@@ -484,7 +538,7 @@ class BoundaryBank:
 
     def command(self):
         """Boundary move at the frame point, later positive, or None."""
-        if self.transitions == 0 or self.best is None:
+        if self.transitions == 0 or self.best is None or self.overrun:
             return None
         delta = self.best - self.width - self.steps_seen
         return delta if delta != 0 else None
