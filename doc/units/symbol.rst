@@ -1035,6 +1035,10 @@ accepts. Every other check stays exact.
    * - ``symbol_bank_sf4_pull``
      - As ``symbol_sf4_step_four_phases``, so that the loop steps one chip
        later while the bank sums
+   * - ``symbol_bank_sf4_skipped_start``
+     - As ``symbol_sf4_step_on_start`` with 200 data symbols, so that the
+       loop's step one chip earlier skips a start chip while the bank sums.
+       The replay compares the direction of every window.
    * - ``symbol_bank_sf37_shift``
      - DQPSK at SF 37 with three fingers, noise 200 and the match on the next
        hypothesis, 18 candidates either side, with the boundary exact at the
@@ -1061,10 +1065,12 @@ finger's chips, the hypothesis decisions, the measurements and the command to
 measurement in order, the estimate and ``delta``. It fails on a missing or
 unparsed line, and when the winner has no measurement. The bank tests also
 set ``+bank_dump=1``, so that the bench writes the bank's chips, decisions,
-timing steps, best candidate and move to ``bank.txt``, and
+window directions, timing steps, best candidate and move to ``bank.txt``, and
 ``check_fine.py {dir} --bank`` replays them through the model's
-``BoundaryBank``. It checks the best candidate and the move of every burst
-exactly, and fails when a bank that is on has summed no transition.
+``BoundaryBank``. It checks every direction, the best candidate and the move
+of every burst exactly, and fails when a bank that is on has summed no
+transition. Below SF 16 it replays the bank alone, because the fine timing is
+off there.
 
 Run them with ``python3 dv/run_tests.py -k symbol -k cordic``. Each finishes
 within seconds, ``symbol_fine_sf65536`` within about 20 seconds. Two rules have no test that fails without them: the loop's

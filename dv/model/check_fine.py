@@ -14,7 +14,7 @@ FIELDS = {"config": 3, "chip": 5, "turn": 5, "measure": 3, "select": 2, "estimat
 # A select picks the history 4 cycles before its estimate leaves
 ESTIMATE_LATENCY = 4
 BANK_FIELDS = {"config": 3, "burst": 1, "before": 2, "chip": 6, "uw": 1, "decide": 4, "step": 2,
-               "frame": 2, "command": 2}
+               "frame": 2, "command": 2, "dir": 4}
 
 
 def parse_bank(path):
@@ -72,6 +72,15 @@ def check_bank(folder, require_sum=True):
         elif kind == "decide":
             cycle, index, phase, afc = values
             model.decide(index, phase, afc, cycle)
+        elif kind == "dir":
+            # The direction of a window leaves the bank 4 cycles after its first chip
+            _, slot, re, im = values
+            window = model.windows[slot] if slot < model.slots else None
+            want = None if window is None else window.direction
+            burst["directions"] = burst.get("directions", 0) + 1
+            if want != (re, im):
+                errors.append(f"burst {len(bursts) - 1}: direction ({re}, {im}) of slot {slot}, "
+                              f"model {want}")
         elif kind == "step":
             burst["steps"] = burst.get("steps", 0) + 1
         elif kind == "frame":
@@ -88,7 +97,8 @@ def check_bank(folder, require_sum=True):
                            for tag, alt, best in model.passes)
         print(f"check_fine: bank burst {number}: {'on' if model.enabled else 'off'}, "
               f"{model.transitions} transition(s) summed (symbol:change:best {passes}), "
-              f"{burst.get('steps', 0)} timing step(s), {model.steps_seen} seen in the flags"
+              f"{burst.get('steps', 0)} timing step(s), {model.steps_seen} seen in the flags, "
+              f"{burst.get('directions', 0)} direction(s) compared"
               f"{', passes behind the chips' if model.overrun else ''}")
         if not model.enabled:
             if burst["frame"] is not None or burst["command"] is not None:

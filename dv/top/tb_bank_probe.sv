@@ -23,6 +23,10 @@ module tb_bank_probe
     input logic                             i_frame,
     input logic        [               5:0] i_best,
     input logic        [               4:0] i_width,
+    input logic                             i_dir_valid,
+    input logic        [               3:0] i_dir_slot,
+    input logic signed [               7:0] i_dir_re,
+    input logic signed [               7:0] i_dir_im,
     input logic                             i_command_valid,
     input logic signed [            SF_W:0] i_command_delta
 );
@@ -80,6 +84,10 @@ module tb_bank_probe
         last_cis   = int'(i_chip_in_sym);
         last_index = int'(i_sym_index);
       end
+      if (i_dir_valid) begin
+        $fdisplay(file, "dir %0d %0d %0d %0d", cycle, int'(i_dir_slot), int'(i_dir_re),
+                  int'(i_dir_im));
+      end
       if (i_step_valid) $fdisplay(file, "step %0d 0", cycle);
       if (i_frame) $fdisplay(file, "frame %0d %0d", cycle, int'(i_best) - int'(i_width));
       if (i_command_valid) $fdisplay(file, "command %0d %0d", cycle, int'(i_command_delta));
@@ -109,6 +117,10 @@ bind snf_symbol_bank tb_bank_probe u_bank_probe (
     .i_frame        (frame_ready && !sent_r),
     .i_best         (result_at_r),
     .i_width        (width_r),
+    .i_dir_valid    (dir_valid),
+    .i_dir_slot     (dir_slot),
+    .i_dir_re       (dir_re),
+    .i_dir_im       (dir_im),
     .i_command_valid(o_command_valid),
     .i_command_delta(o_command_delta)
 );

@@ -760,6 +760,10 @@ module tb_symbol;
         bank_last_cis   = int'(u_dut.u_bank.i_chip_in_sym);
         bank_last_index = int'(u_dut.u_bank.i_sym_index);
       end
+      if (u_dut.u_bank.dir_valid) begin
+        $fdisplay(bank_file, "dir %0d %0d %0d %0d", cycle, int'(u_dut.u_bank.dir_slot),
+                  int'(u_dut.u_bank.dir_re), int'(u_dut.u_bank.dir_im));
+      end
       if (u_dut.u_bank.i_step_valid) begin
         $fdisplay(bank_file, "step %0d %0d", cycle, int'(u_dut.step_later));
       end
