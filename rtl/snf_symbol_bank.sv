@@ -70,6 +70,7 @@ module snf_symbol_bank
   logic [SF_W-1:0] second_last_r;
   logic [SF_W-1:0] window_chip_r;
   logic [SF_W-1:0] frame_chip_r;
+  logic [SF_W-1:0] arm_limit_r;
   index_t frame_symbol_r;
   logic enabled_r;
   logic [WIDTH_W-1:0] width_r;
@@ -102,6 +103,7 @@ module snf_symbol_bank
     second_last_r <= i_sf - SF_W'(2);
     window_chip_r <= i_sf - SF_W'(width);
     frame_chip_r <= i_sf >> 2;
+    arm_limit_r <= i_sf - (i_sf >> 2);
     frame_symbol_r <= SYM_INDEX_W'(last_symbol - lead - 1'b1);
     enabled_r <= i_data_symbols != '0 && last_symbol >= lead + DATA_SYMBOLS_W'(2);
     width_r <= width;
@@ -214,16 +216,20 @@ module snf_symbol_bank
   assign skipped_start = armed_r && is_after && i_chip_in_sym == SF_W'(1);
   assign boundary = take && (i_chip_in_sym == '0 || skipped_start);
 
+  // The symbol in which the bank arms gives a direction from the arm chip on
+  // when at least a quarter of it remains. The alignment lands late in data
+  // symbol 0, and this keeps the boundary of data symbol 1.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       whole_r <= 1'b0;
     end else if (take) begin
       if (boundary) whole_r <= 1'b1;
+      else if (arm_now) whole_r <= i_chip_in_sym <= arm_limit_r;
       else if (jump) whole_r <= 1'b0;
     end
     if (take) begin
-      sum_re_r <= (boundary ? '0 : sum_re_r) + ACC_W'(i_chip.re);
-      sum_im_r <= (boundary ? '0 : sum_im_r) + ACC_W'(i_chip.im);
+      sum_re_r <= ((boundary || arm_now) ? '0 : sum_re_r) + ACC_W'(i_chip.re);
+      sum_im_r <= ((boundary || arm_now) ? '0 : sum_im_r) + ACC_W'(i_chip.im);
     end
   end
 

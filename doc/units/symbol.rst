@@ -391,7 +391,10 @@ the middle of the symbol to its end::
     angle = (a >> 1) mod 4096
 
 with the same table and rounding as above. A symbol that holds a jump chip
-gives no direction, and a step inside it leaves the direction valid.
+gives no direction, and a step inside it leaves the direction valid. The
+symbol in which the bank arms is the exception. It gives a direction from the
+arm chip on when that chip lies at ``chip_in_sym`` SF - floor(SF/4) or below,
+so that at least a quarter of the symbol is integrated.
 
 The data decision of symbol m tells the change at its boundary, taken from the
 ``o_diff`` phase less the AFC phase by the rule of the hypothesis decisions. An
@@ -449,12 +452,17 @@ before the start of symbol L, which is at least 192 chips at every SF. At
 250 Mcps a chip takes 2.1 cycles, so that is at least 400 cycles, which covers
 the finger latency, a pass still running, the 64-cycle wait and a move of up
 to W chips either way. A move that comes after the start of symbol L still
-moves the later symbols, but the time stamp keeps the frame before it. The
-data decisions of symbols 1 to F - 1 can come before the frame point (symbol
-0's boundary passes before the new frame exists), so a burst sums the changes
-among those F - 1 boundaries, K = (F - 1)/2 on average in DBPSK and
-3 (F - 1)/4 in DQPSK. Below SF 256 the decisions of the last symbols before
-the frame point come after it, because of the combiner's latency.
+moves the later symbols, but the time stamp keeps the frame before it.
+
+The bank arms late in data symbol 0, because the burst unit compares the
+matches for SF - 1 chips before ``uw_found`` (at ``chip_in_sym`` 492 to 710
+in 30 bursts of the SF 1,000 point of ``dv/top/target_stamp.py``). Symbol 0
+then gives a direction only when the arm comes before its last quarter, and
+the data decisions of symbols F and later come after the frame point. A burst
+therefore sums the changes among boundaries 2 to F - 1, and boundary 1 as
+well when the arm is early enough, which is K = (F - 2)/2 on average in DBPSK
+and 3 (F - 2)/4 in DQPSK. Below SF 256 the decisions of the last symbols
+before the frame point also come after it, because of the combiner's latency.
 
 At SF 4 a symbol takes at least 8 cycles, and a pass with the cycle between
 passes takes 2W + 2 = 6, so the bank keeps up with a change at every

@@ -100,6 +100,9 @@ def check_bank(folder, require_sum=True):
               f"{burst.get('steps', 0)} timing step(s), {model.steps_seen} seen in the flags, "
               f"{burst.get('directions', 0)} direction(s) compared"
               f"{', passes behind the chips' if model.overrun else ''}")
+        if burst.get("directions", 0) != model.directions:
+            errors.append(f"burst {number}: {burst.get('directions', 0)} window directions, "
+                          f"model {model.directions}")
         if not model.enabled:
             if burst["frame"] is not None or burst["command"] is not None:
                 errors.append(f"burst {number}: the bank is off, yet it sent a frame")

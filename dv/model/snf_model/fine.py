@@ -383,8 +383,8 @@ class BoundaryBank:
         self.integral = [0, 0]
         self.whole = False
         self.windows = [None] * self.slots
-        self.sums = [0] * (2 * width + 1)
-        self.missed = [False] * (2 * width + 1)
+        self.sums = [0] * (2 * self.width + 1)
+        self.missed = [False] * (2 * self.width + 1)
         self.halve = False
         self.transitions = 0
         self.best = None
@@ -392,6 +392,7 @@ class BoundaryBank:
         # Pass timing, from the cycles of the dump: push and pop cycles of the
         # queued passes, and the last cycle at which each pass reads its window
         self.overrun = False
+        self.directions = 0
         self.queued = []
         self.reading = []
 
@@ -407,10 +408,11 @@ class BoundaryBank:
         previous = self.previous
         self.previous = (cis, index)
         skipped = False
+        arming = False
         if not self.armed:
             if self.waiting and previous is not None and (cis, index) != self._successor(*previous):
                 self.armed = True
-                self.whole = False
+                arming = True
             else:
                 return False
         else:
@@ -438,8 +440,13 @@ class BoundaryBank:
                 y_re = norm16(fixed.wrap_signed(self.integral[0], ACC_W), self.shift)
                 y_im = norm16(fixed.wrap_signed(self.integral[1], ACC_W), self.shift)
                 slot.direction = bank_turn(*direction(y_re, y_im), afc_phase)
+                self.directions += 1
             self.integral = [0, 0]
             self.whole = True
+        elif arming:
+            # The symbol of the arm gives a direction when a quarter of it remains
+            self.integral = [0, 0]
+            self.whole = cis <= self.sf - (self.sf >> 2)
         self.integral[0] += re
         self.integral[1] += im
 
