@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Boundary bank replay: bank.txt of a tb_top test against the model
 
+import re
 import sys
 from pathlib import Path
 
@@ -11,13 +12,33 @@ from check_fine import check_bank  # noqa: E402
 SHOW = 10
 
 
+def check_moved_exact(folder):
+    """Every matched report on the true chip, and at least one frame move of the bank."""
+    errors = []
+    log = folder / "sim.log"
+    if not log.is_file():
+        return [f"{log.name} not found"]
+    phases = [int(v) for v in re.findall(r"boundary K .* code phase (-?\d+) chips off", log.read_text())]
+    moves = re.findall(r"^command \d+ (-?\d+)$", (folder / "bank.txt").read_text(), re.M)
+    print(f"check_stamp_replay: {len(phases)} report(s), code phase off by {phases}, "
+          f"bank moves {moves}")
+    if not phases:
+        errors.append("no matched report in sim.log")
+    errors += [f"report {n}: code phase {v} chips off" for n, v in enumerate(phases) if v != 0]
+    if not any(int(m) != 0 for m in moves):
+        errors.append("the bank moved no boundary, so the test shows nothing")
+    return errors
+
+
 def main(argv):
-    if len(argv) != 2:
-        print("usage: check_stamp_replay.py <test folder>")
+    if len(argv) not in (2, 3) or (len(argv) == 3 and argv[2] != "--moved-exact"):
+        print("usage: check_stamp_replay.py <test folder> [--moved-exact]")
         return 2
     folder = Path(argv[1])
     print(f"check_stamp_replay: replaying {folder / 'bank.txt'}")
     errors = check_bank(folder, require_sum=False)
+    if len(argv) == 3 and not errors:
+        errors = check_moved_exact(folder)
     for e in errors[:SHOW]:
         print(f"check_stamp_replay: ERROR {e}")
     if len(errors) > SHOW:

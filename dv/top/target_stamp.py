@@ -11,7 +11,7 @@ import numpy as np
 
 import target_common as common
 import target_long_sf
-from snf_model import floating, stamp
+from snf_model import fine, floating, stamp
 
 REQUIRED_POINTS = 3.0
 MODEL_BURSTS = 20000
@@ -49,11 +49,19 @@ POINTS = [
 ]
 
 
-def model_errors(sf, dqpsk, snr, gains, delays, data, fingers, rng):
-    """Boundary errors of the floating-point estimator for random data on the point's channel."""
+def model_errors(sf, dqpsk, snr, gains, delays, data, fingers, rng, visible=False):
+    """Boundary errors of the floating-point estimator for random data on the point's channel.
+
+    With visible, only the boundaries the bank can sum take part: 2 to F - 1, with F the frame
+    point's symbol. Boundary 1 passes before the new frame exists, and the decisions of F and
+    later come after the frame point.
+    """
     size = (MODEL_BURSTS, data)
     steps = rng.integers(0, 4, size=size) if dqpsk else 2 * rng.integers(0, 2, size=size)
     quarters = np.cumsum(steps, axis=1) % 4
+    if visible:
+        frame = fine.BoundaryBank(sf, dqpsk, data).frame_symbol
+        quarters = quarters[:, 1:max(1, frame)]
     return stamp.chip_errors(snr, gains, delays, list(range(fingers)), quarters, rng)
 
 
@@ -85,12 +93,16 @@ def measure(binary, folder, point, bursts, jobs, rng):
         errors.append(drawn[:max(1, int(round(share * drawn.size)))])
     errors = np.concatenate(errors)
     figure = stamp.percentile_chips(errors)
+    visible = model_errors(sf, dqpsk, snr, gains, delays, data,
+                           min(found[0]["fingers"], len(gains)) if found else 1, rng, visible=True)
 
     rtl = [100 * sum(test(b["phase"]) for b in found) / count
            for test in (lambda e: e == 0, lambda e: abs(e) <= 1, lambda e: abs(e) <= figure)]
     model = [100 * np.mean(errors == 0), 100 * np.mean(np.abs(errors) <= 1),
              100 * np.mean(np.abs(errors) <= figure)]
     mean_k_rho = np.mean([b["k_rho"] for b in found]) if found else float("nan")
+    print(f"target_stamp: {name}: model on the boundaries the bank can sum (2 to F - 1) "
+          f"{100 * np.mean(visible == 0):.1f}% on the true chip, for information", flush=True)
     print(f"target_stamp: {name}: {sent} bursts sent, {len(found)} matched, mean K rho {mean_k_rho:.2f}, "
           f"{seconds:.0f} s ({seconds / max(1, sent):.1f} s a burst with {jobs} jobs)", flush=True)
     print(f"target_stamp: {name}: on the true chip RTL {rtl[0]:.1f}% model {model[0]:.1f}%, "
