@@ -52,16 +52,15 @@ POINTS = [
 def model_errors(sf, dqpsk, snr, gains, delays, data, fingers, rng, visible=False):
     """Boundary errors of the floating-point estimator for random data on the point's channel.
 
-    With visible, only the boundaries the bank can sum take part: 2 to F - 1, with F the frame
-    point's symbol. Boundary 1 passes before the new frame exists, and the decisions of F and
-    later come after the frame point.
+    With visible, only the boundaries the bank can sum take part: 1 to F - 1, with F the frame
+    point's symbol. The decisions of F and later come after the frame point.
     """
     size = (MODEL_BURSTS, data)
     steps = rng.integers(0, 4, size=size) if dqpsk else 2 * rng.integers(0, 2, size=size)
     quarters = np.cumsum(steps, axis=1) % 4
     if visible:
         frame = fine.BoundaryBank(sf, dqpsk, data).frame_symbol
-        quarters = quarters[:, 1:max(1, frame)]
+        quarters = quarters[:, :max(1, frame)]
     return stamp.chip_errors(snr, gains, delays, list(range(fingers)), quarters, rng)
 
 
@@ -101,7 +100,7 @@ def measure(binary, folder, point, bursts, jobs, rng):
     model = [100 * np.mean(errors == 0), 100 * np.mean(np.abs(errors) <= 1),
              100 * np.mean(np.abs(errors) <= figure)]
     mean_k_rho = np.mean([b["k_rho"] for b in found]) if found else float("nan")
-    print(f"target_stamp: {name}: model on the boundaries the bank can sum (2 to F - 1) "
+    print(f"target_stamp: {name}: model on the boundaries the bank can sum (1 to F - 1) "
           f"{100 * np.mean(visible == 0):.1f}% on the true chip, for information", flush=True)
     print(f"target_stamp: {name}: {sent} bursts sent, {len(found)} matched, mean K rho {mean_k_rho:.2f}, "
           f"{seconds:.0f} s ({seconds / max(1, sent):.1f} s a burst with {jobs} jobs)", flush=True)
