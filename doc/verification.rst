@@ -907,23 +907,43 @@ Time stamp and boundary
 
 The boundary behind the time stamp is placed by the fine timing search and
 then by the boundary bank (symbol unit guide, Fine timing and Boundary bank).
-The bank runs from SF 256 on, on the main finger only, and sums the data
-transitions, not those of the unique word. Below SF 256 the boundary rests on
-the unique-word measurements of the fine search alone, while the accuracy
-rule of the interface specification (Time stamp accuracy) counts the data
-transitions. A burst with a large Kρ below SF 256 can therefore land a chip
-off where the rule's bound is 0 chips (``top_random_s21`` and
-``top_random_s66`` in ``make regress`` on commit ``dbb658e``).
+The bank runs at every SF from 4 to 65,536, on the main finger only, and sums
+the data transitions, not those of the unique word. Below SF 256 its frame
+point lies 2\ :sup:`8 - floor(log2 SF)` - 1 symbols earlier than from SF 256
+on, so a burst of fewer data symbols than that plus 3 gets no bank move, and
+its boundary rests on the fine search alone. ``top_random_s21`` (SF 104) and
+``top_random_s66`` (SF 128) landed a chip off on commit ``dbb658e`` where
+their bound is 0 chips. Both now end on the true chip after a bank move of one
+chip and are in ``make test``.
+
+The accuracy rule of the interface specification counts the changes from data
+symbol 0 to 1 onward, while the bank sums those among boundaries 1 to F - 1,
+with F the symbol of its frame point (symbol unit guide, Boundary bank). From
+SF 256 on that leaves out the last two changes of a burst, and below SF 256
+2\ :sup:`8 - floor(log2 SF)` + 1 of them.
 
 ``make target-stamp`` is not met. At SF 1,000 and -6 dB the reset
-``LOCK.THRESH`` (0x0030) lies above the finger's share of the prompt power
-(about 0.11 of the AGC target), so no finger is in lock, every data symbol
-leaves as an erasure and the bank sums nothing. Only 33% of the bursts land
-on the true chip against the model's 94%. The script now writes 0x000e for
-that point, as the random test does for its chip SNR, and ``top_timing_sf1000``
-writes the same value. With it 86% land on the true chip, still 8 points below
-the model, and no burst lies outside its bound. The gap to the model was not
-traced.
+``LOCK.THRESH`` (0x0030) lies above the finger's share of the prompt power,
+so the script writes 0x000e for that point, as ``top_timing_sf1000`` does.
+With it 86% of 100 bursts landed on the true chip on commit ``2743527``,
+against the model's 94.1%. The gap was traced on 60 bursts of that point
+(``dv/top/target_stamp.py`` plusargs with ``+bank_dump=1``, seeds 1001 to
+1006, 10 bursts each, on the RTL of commit ``109c182``, whose bank takes no
+timing step or overrun path at this point and so sums as before). The chips reach
+the bank at -6.0 dB chip SNR, no data symbol is erased and no timing step is
+taken. A floating-point estimator on the same chips and transitions picks the
+bank's candidate in 58 of the 60 bursts, and the 8-bit direction costs one
+burst. The loss lies in the transitions the bank sees. The model sums all 15
+changes between the 16 data symbols, but the bank can sum boundaries 1 to 13
+at most. Boundaries 14 and 15 are decided after the start of symbol 15, where
+the report takes its frame. Boundary 1 was never summed, because the
+alignment lands at ``chip_in_sym`` 492 to 710 of data symbol 0, which then
+gave no direction. The bank now takes that direction. On the same 60 bursts
+52 landed on the true chip before the change and 54 after it. The model
+restricted to boundaries 1 to 13 puts 91.9% on the true chip, which the
+script prints for information, so a design that keeps the report's frame
+rule cannot reach 3 points of the 94.1% that the target compares with. The
+full 100-burst run was not repeated.
 
 ``top_random_s1`` (SF 65,536, one preamble, one unique-word and one data
 symbol, -9.3 dB chip SNR): the unique word matches at hypothesis 3, about 3.6
