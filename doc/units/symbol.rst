@@ -459,10 +459,11 @@ matches for SF - 1 chips before ``uw_found`` (at ``chip_in_sym`` 492 to 710
 in 30 bursts of the SF 1,000 point of ``dv/top/target_stamp.py``). Symbol 0
 then gives a direction only when the arm comes before its last quarter, and
 the data decisions of symbols F and later come after the frame point. A burst
-therefore sums the changes among boundaries 2 to F - 1, and boundary 1 as
-well when the arm is early enough, which is K = (F - 2)/2 on average in DBPSK
-and 3 (F - 2)/4 in DQPSK. Below SF 256 the decisions of the last symbols
-before the frame point also come after it, because of the combiner's latency.
+therefore sums the changes among boundaries 1 to F - 1, or 2 to F - 1 when the
+arm comes in the last quarter of symbol 0. That is K = (F - 1)/2 on average
+in DBPSK and 3 (F - 1)/4 in DQPSK. Below SF 256 the decisions of the last
+symbols before the frame point also come after it, because of the combiner's
+latency.
 
 At SF 4 a symbol takes at least 8 cycles, and a pass with the cycle between
 passes takes 2W + 2 = 6, so the bank keeps up with a change at every
