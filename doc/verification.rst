@@ -945,6 +945,17 @@ script prints for information, so a design that keeps the report's frame
 rule cannot reach 3 points of the 94.1% that the target compares with. The
 full 100-burst run was not repeated.
 
+Two SF 4 unit tests at one chip per cycle fail since the bank runs at SF 4.
+In ``symbol_bank_sf4_move_four_phases`` (four fingers on the four chip phases,
+the winner one chip early) the bank's move of +1 chip at data symbol 55 is
+followed by a data symbol that leaves 30 cycles after the last finger's start,
+where the bench expects 31. The loop's own +1 step passes the same check in
+``symbol_sf4_step_four_phases``, which now runs 200 data symbols so that the
+loop steps before the frame point. The cause was not traced. In
+``symbol_sf4_join_at_step`` the bank's move takes out the one-chip error
+before the loop steps, so the finger that joins at data symbol 61 meets no
+step and the mid-symbol span the test looks for never occurs.
+
 ``top_random_s1`` (SF 65,536, one preamble, one unique-word and one data
 symbol, -9.3 dB chip SNR): the unique word matches at hypothesis 3, about 3.6
 segments after the true boundary, and the fine search walks seven steps later

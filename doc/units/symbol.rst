@@ -1048,6 +1048,10 @@ accepts. Every other check stays exact.
      - As ``symbol_sf4_step_on_start`` with 200 data symbols, so that the
        loop's step one chip earlier skips a start chip while the bank sums.
        The replay compares the direction of every window.
+   * - ``symbol_bank_sf4_move_four_phases``
+     - As ``symbol_sf4_step_four_phases`` with its original 120 data symbols,
+       so that the bank's move of +1 chip comes before the loop's step. Known
+       failing (verification guide, Known issues)
    * - ``symbol_bank_sf37_shift``
      - DQPSK at SF 37 with three fingers, noise 200 and the match on the next
        hypothesis, 18 candidates either side, with the boundary exact at the
