@@ -966,9 +966,11 @@ recomputes it, which leaves the stamp and the code phase naming different
 chips. It has not been fixed. The 25 regression seeds whose stamp and code
 phase name different chips were not traced one by one.
 
-``top_random_s8`` (SF 32, stored code of period 23, four paths): the
-alignment is exact from data symbol 2 to 181, then the symbol timing loop
-steps the correct boundary one chip early and never back.
+``top_random_s8`` (SF 32, stored code of period 23, four paths) passes since
+the bank runs below SF 256. The symbol timing loop still steps the correct
+boundary one chip early at data symbol 182, and the bank, which sums 2,966
+transitions in the frame of its arm, moves it back by one chip at the frame
+point, so the report is on the true chip.
 
 ``symbol_fine_sf65536_noisy`` (DBPSK, SF 65,536, -13.5 dB chip SNR, 6-symbol
 unique word): the four measurements of the winner spread by tens of chips,
