@@ -760,12 +760,16 @@ module tb_symbol;
         bank_last_cis   = int'(u_dut.u_bank.i_chip_in_sym);
         bank_last_index = int'(u_dut.u_bank.i_sym_index);
       end
+      if (u_dut.u_bank.dir_valid) begin
+        $fdisplay(bank_file, "dir %0d %0d %0d %0d", cycle, int'(u_dut.u_bank.dir_slot),
+                  int'(u_dut.u_bank.dir_re), int'(u_dut.u_bank.dir_im));
+      end
       if (u_dut.u_bank.i_step_valid) begin
         $fdisplay(bank_file, "step %0d %0d", cycle, int'(u_dut.step_later));
       end
       if (u_dut.u_bank.frame_ready && !u_dut.u_bank.sent_r && !u_dut.u_bank.i_step_valid) begin
         $fdisplay(bank_file, "frame %0d %0d", cycle,
-                  int'(u_dut.u_bank.result_at_r) - u_dut.u_bank.W);
+                  int'(u_dut.u_bank.result_at_r) - int'(u_dut.u_bank.width_r));
       end
       if (u_dut.u_bank.o_command_valid) begin
         $fdisplay(bank_file, "command %0d %0d", cycle, int'(u_dut.u_bank.o_command_delta));
