@@ -298,13 +298,23 @@ module snf_burst_stamp
       need_prepare;
   assign job_full = (state_r == STATE_IDLE) && !job_fast && !job_prepare && pending_r;
 
+  // Compute a chip other than the last data symbol start again with every new
+  // period record. Such a chip can be the only one taken, for example the
+  // first of a frame set late in the last data symbol, and it may have been
+  // computed before the first record at 2 samples per chip.
+  logic taken_r;
+  logic again;
+
+  assign again = span_ready_r && taken_r && !held_final_r && !i_freeze;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
+      taken_r   <= 1'b0;
       pending_r <= 1'b0;
-    end else if (take) begin
-      pending_r <= 1'b1;
-    end else if (job_fast || job_full) begin
-      pending_r <= 1'b0;
+    end else begin
+      if (take) taken_r <= 1'b1;
+      if (take || again) pending_r <= 1'b1;
+      else if (job_fast || job_full) pending_r <= 1'b0;
     end
   end
 
@@ -338,7 +348,7 @@ module snf_burst_stamp
         prepared_stale_r <= 1'b1;
         changed_r        <= 1'b1;
       end
-      if (take) done_r <= 1'b0;
+      if (take || again) done_r <= 1'b0;
 
       // The last data symbol start drops any other job
       if (take_final) begin
@@ -396,7 +406,7 @@ module snf_burst_stamp
           STATE_WRAP: begin
             if (!i_freeze) begin
               valid_r <= 1'b1;
-              done_r  <= !pending_r && !take;
+              done_r  <= !pending_r && !take && !again;
             end
             state_r <= STATE_IDLE;
           end

@@ -292,7 +292,12 @@ small against the distance q over which it is used. Then
 Δ is read when a calculation starts its multiplication. A chip taken is
 computed in full, and its result is ready 78 cycles after the cycle in which
 its status arrives when no other calculation runs. Only the latest chip
-waiting is kept.
+waiting is kept. Each new record of the chip period makes the unit compute the
+latest chip taken again, unless that chip is the start of the last data symbol
+on chip 0. This matters when the symbol unit sets the frame late, inside the
+last data symbol. The first chip of the new frame is then the only chip taken,
+it can arrive before the first record, and q can be tens of thousands of
+chips.
 
 The start of the last data symbol is prepared ahead, so that the end of a
 burst is not held up. From ``uw_found`` on, whenever the unit has no
@@ -418,6 +423,12 @@ reaches.
    * - ``burst_drift``
      - SF 256 with a chip period of 129/64 and 127/64 samples, so the time
        stamp depends on the measured chip period
+   * - ``burst_late_frame``
+     - SF 1,000 with a chip period of 129/64 and 127/64 samples, and a frame
+       that takes effect 600 or 900 chips into the only data symbol, before
+       the first period record, so that the stamp rests on the first chip of
+       the new frame alone. A third burst has two data symbols. Without the
+       new computation at each record the stamp is 9 and 14 samples off.
    * - ``burst_track``
      - A first frame 1 chip early, 1 chip late and 3 chips late, corrected
        by one-chip steps during the data, 7 chips early at SF 200 with a
@@ -428,9 +439,11 @@ across bursts. The time stamp and fine timing are compared with the bench's
 true chip times. At 2 samples per chip the stamp must be exact and the fine
 timing within one step. With another chip period the measured period may
 differ from the true one by the chip quantization, so the stamp may be one
-sample off and the fine timing two steps. The code phase must be exact. In a
-case that expects a unique-word miss, random symbols of other hypotheses can
-match the unique word by chance. The bench then applies the rule to that
+sample off and the fine timing two steps. The code phase must be exact. A
+result that follows a period record must be ready within three calculations
+of it (one running, the preparation and its own). In a case that expects a
+unique-word miss, random symbols of other hypotheses can match the unique word
+by chance. The bench then applies the rule to that
 match and checks that the true unique word itself did not match.
 
 Limitations

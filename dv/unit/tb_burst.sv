@@ -127,6 +127,7 @@ module tb_burst;
     int cut_kind;
     int cut_at;
     bit future;
+    int late_chips;
     int code_period;
     int uw_timeout;
     bit jitter;
@@ -164,6 +165,7 @@ module tb_burst;
     s.cut_kind = CUT_NONE;
     s.cut_at = 0;
     s.future = 0;
+    s.late_chips = 0;
     s.code_period = 1023;
     s.uw_timeout = 200;
     s.jitter = 1;
@@ -438,6 +440,7 @@ module tb_burst;
         frame_new   = 1;
         frame_first = 1;
         if (sc.future) data_chip = chip_next + 5;
+        if (sc.late_chips > 0) data_chip = chip_next - sc.late_chips;
         frame_origin = data_chip + sc.frame_error;
         step_symbol  = -1;
       end
@@ -516,16 +519,23 @@ module tb_burst;
     end
   end
 
-  // Cycle the DUT's stamp became ready, read through the hierarchy for the latency check only
+  // Cycle the DUT's stamp became ready and the latest period record before it,
+  // read through the hierarchy for the latency check only
   longint stamp_done_cycle;
+  longint record_cycle;
+  longint record_before_done;
   longint cut_cycle;
   longint handoff_cycle;
   longint frame_chip_cycle;
   bit     final_chip;
-  longint data_cycle       [$];
+  longint data_cycle         [$];
   logic   stamp_done_q;
   always @(posedge clk) begin
-    if (running && u_dut.stamp_done && !stamp_done_q) stamp_done_cycle = cyc;
+    if (running && u_dut.u_stamp.span_ready_r) record_cycle = cyc;
+    if (running && u_dut.stamp_done && !stamp_done_q) begin
+      stamp_done_cycle   = cyc;
+      record_before_done = record_cycle;
+    end
     stamp_done_q <= u_dut.stamp_done;
   end
 
@@ -592,6 +602,8 @@ module tb_burst;
     uw_found_seen = 0;
     uw_found_cycle = -1;
     stamp_done_cycle = -1;
+    record_cycle = -1;
+    record_before_done = -1;
     cut_cycle = -1;
     frame_chip_cycle = -1;
     final_chip = 0;
@@ -735,8 +747,16 @@ module tb_burst;
                   "soft symbol %0d not one cycle after its decision", i));
     end
     // The last data symbol start is prepared ahead once the unit has had the
-    // time; any other last chip is computed in full, perhaps after a running job
+    // time; any other last chip is computed in full, perhaps after a running
+    // job, and again after each later period record
     if (stamp_done_cycle >= 0 && want_end == "complete") begin
+      longint ready_from = frame_chip_cycle;
+      longint ready_limit = 2 * STAMP_LATENCY;
+      // A record also makes the unit prepare the last data symbol start first
+      if (!final_chip && record_before_done > ready_from) begin
+        ready_from  = record_before_done;
+        ready_limit = 3 * STAMP_LATENCY;
+      end
       if (final_chip && frame_chip_cycle > uw_found_cycle + 2 * STAMP_LATENCY)
         expect_true(stamp_done_cycle == frame_chip_cycle + FAST_LATENCY, $sformatf(
                     "time stamp ready %0d cycles after the last data symbol start",
@@ -744,11 +764,11 @@ module tb_burst;
                     ));
       else
         expect_true(
-            stamp_done_cycle >= frame_chip_cycle + FAST_LATENCY &&
-            stamp_done_cycle <= frame_chip_cycle + 2 * STAMP_LATENCY,
+            stamp_done_cycle >= ready_from + FAST_LATENCY &&
+            stamp_done_cycle <= ready_from + ready_limit,
             $sformatf(
-            "time stamp ready %0d cycles after the last chip taken",
-            stamp_done_cycle - frame_chip_cycle
+            "time stamp ready %0d cycles after the last chip taken or period record",
+            stamp_done_cycle - ready_from
             ));
     end
 
@@ -1146,6 +1166,30 @@ module tb_burst;
     run_burst(s, 10, "complete");
   endtask
 
+  task automatic case_late();
+    scenario_t s;
+    // The frame takes effect 600 chips into the only data symbol, before the
+    // first period record, so that chip alone carries the stamp
+    s = default_scenario();
+    s.sf = 1000;
+    s.preamble = 4;
+    s.uw_len = 12;
+    s.period = 129;
+    s.boundary = 125;
+    s.data_symbols = 1;
+    s.cmd_latency = 30;
+    s.late_chips = 600;
+    run_burst(s, 2, "complete");
+    s.period = 127;
+    s.late_chips = 900;
+    run_burst(s, 2, "complete");
+    // Two data symbols, so the last data symbol start follows the late chip
+    s.period = 129;
+    s.data_symbols = 2;
+    s.late_chips = 400;
+    run_burst(s, 2, "complete");
+  endtask
+
   task automatic case_track();
     scenario_t s;
     // Frame one chip early, corrected at data symbol 5
@@ -1220,6 +1264,7 @@ module tb_burst;
       "truncate":   case_truncate();
       "drift":      case_drift();
       "track":      case_track();
+      "late":       case_late();
       default: begin
         $display("TEST FAILED: unknown case %s", test_case);
         $finish;
