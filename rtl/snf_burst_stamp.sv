@@ -207,9 +207,8 @@ module snf_burst_stamp
       (i_status.sym_index[SYMBOLS_W-1:0] <= symbol_limit_r);
   assign take = armed_r && !i_freeze && i_status.chip_valid && in_range &&
       ((!seen_r && new_frame) ||
-       (seen_r && i_status.chip_in_sym == '0 && DATA_SYMBOLS_W'(i_status.sym_index) <= i_last));
-  assign take_final = take && i_status.chip_in_sym == '0 &&
-      DATA_SYMBOLS_W'(i_status.sym_index) == i_last;
+       (seen_r && i_status.sym_start && DATA_SYMBOLS_W'(i_status.sym_index) <= i_last));
+  assign take_final = take && i_status.sym_start && DATA_SYMBOLS_W'(i_status.sym_index) == i_last;
 
   always_ff @(posedge i_clk) begin
     last_symbols_r <= SYMBOLS_W'(i_last);
@@ -227,8 +226,9 @@ module snf_burst_stamp
       if (armed_r && new_frame) seen_r <= 1'b1;
       if (take_final) final_seen_r <= 1'b1;
     end
+    // Only a start on chip 0 matches the prepared projection
     if (take) begin
-      held_final_r   <= take_final;
+      held_final_r   <= take_final && i_status.chip_in_sym == '0;
       held_index_r   <= i_status.chip_index;
       held_fine_r    <= i_status.fine;
       held_phase_r   <= i_status.code_phase;

@@ -65,6 +65,21 @@ module snf_finger
     end
   end
 
+  // Flag the first chip of every symbol. A timing step one chip earlier while
+  // the generator waits on its start chip skips that chip, so a chip that
+  // begins the next symbol index is flagged as well.
+  logic                   have_index_r;
+  logic [SYM_INDEX_W-1:0] next_index_r;
+  logic                   sym_start;
+
+  assign sym_start = i_code.sym_start || (have_index_r && i_code.sym_index == next_index_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) have_index_r <= 1'b0;
+    else if (take) have_index_r <= 1'b1;
+    if (take) next_index_r <= i_code.sym_index + 1'b1;
+  end
+
   // Describe the latest chip
   logic                    chip_valid_r;
   logic [     INDEX_W-1:0] chip_index_r;
@@ -89,7 +104,7 @@ module snf_finger
         chip_index_r  <= i_taps.index;
         code_phase_r  <= i_code.epoch;
         fine_r        <= i_taps.fine;
-        sym_start_r   <= i_code.sym_start;
+        sym_start_r   <= sym_start;
         chip_in_sym_r <= i_code.chip_in_sym;
         sym_index_r   <= i_code.sym_index;
       end
@@ -121,7 +136,7 @@ module snf_finger
   logic               boundary;
   logic               close;
 
-  assign boundary = i_symbol_locked ? i_code.sym_start : (chips_r >= i_cfg.dump_chips);
+  assign boundary = i_symbol_locked ? sym_start : (chips_r >= i_cfg.dump_chips);
   assign close = (chips_r != '0) && (boundary || (chips_r == MAX_DUMP_CHIPS));
 
   always_ff @(posedge i_clk) begin
@@ -159,11 +174,11 @@ module snf_finger
       close_r       <= take && close;
       wiped_r.valid <= take;
       if (take) begin
-        aligned_r           <= i_code.sym_start;
+        aligned_r           <= sym_start;
         closed_chips_r      <= chips_r;
         wiped_r.chip.re     <= wipe_re[TAP_PROMPT];
         wiped_r.chip.im     <= wipe_im[TAP_PROMPT];
-        wiped_r.sym_start   <= i_code.sym_start;
+        wiped_r.sym_start   <= sym_start;
         wiped_r.sym_mid     <= i_code.sym_mid;
         wiped_r.chip_in_sym <= i_code.chip_in_sym;
         wiped_r.sym_index   <= i_code.sym_index;

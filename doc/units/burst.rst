@@ -259,8 +259,10 @@ The time of a main-finger chip is T = 64 x ``chip_index`` - 2 x ``fine`` in
 ``uw_found`` on, the unit follows the chips of the main finger. The first chip
 whose (``sym_index``, ``chip_in_sym``) is not the successor of the previous
 chip belongs to the data frame that the symbol unit has set. The unit takes
-that chip, and after it every chip with ``chip_in_sym`` = 0 and a
-``sym_index`` from 0 to ``data_symbols`` - 1. The timing steps of the symbol
+that chip, and after it every chip with the finger's ``sym_start`` flag and a
+``sym_index`` from 0 to ``data_symbols`` - 1. The flag also marks a symbol
+whose chip 0 a timing step skipped (finger guide, Correlators), and
+``chip_in_sym`` is then 1. The timing steps of the symbol
 unit and the move of its boundary bank, which comes before the start of the
 last data symbol, shift the frame by whole chips, so the latest chip taken
 carries the frame as it is tracked at the last data symbol, and the result
@@ -304,7 +306,8 @@ burst is not held up. From ``uw_found`` on, whenever the unit has no
 preparation made with the current Δ, it computes q x Δ and q mod P for m =
 ``data_symbols`` - 1 and c = 0. When that chip arrives, it drops any other
 calculation, and with a preparation only the last steps remain, so its result
-is ready 10 cycles after its status. The unit runs the last data symbol start
+is ready 10 cycles after its status. A start of the last data symbol on chip 1
+also drops the other calculations but is computed in full. The unit runs the last data symbol start
 first, then the preparation, then any other chip taken. A preparation takes
 70 cycles, and there is none when m is out of the range above.
 
@@ -432,7 +435,10 @@ reaches.
    * - ``burst_track``
      - A first frame 1 chip early, 1 chip late and 3 chips late, corrected
        by one-chip steps during the data, 7 chips early at SF 200 with a
-       chip period of 129/64 samples, and an abort after the correction
+       chip period of 129/64 samples, one chip late corrected by a step that
+       skips the start chip of data symbol 11 of 12, or of data symbol 9,
+       and an abort after the correction. The bench's finger
+       flags the first chip of each symbol index as the finger does.
 
 Every case runs several bursts in a row, so the sequence numbers are checked
 across bursts. The time stamp and fine timing are compared with the bench's

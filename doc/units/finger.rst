@@ -129,22 +129,32 @@ A dump ends when a chip arrives, the current dump holds n ≥ 1 chips, and one
 of these holds:
 
 - ``i_symbol_locked`` is 0 and n ≥ ``dump_chips``;
-- ``i_symbol_locked`` is 1 and the arriving chip has ``sym_start``;
+- ``i_symbol_locked`` is 1 and the arriving chip starts a symbol (see below);
 - n = 65,536 (a ceiling that keeps the accumulators from overflowing when a
   symbol-phase step lengthens a symbol).
 
 The arriving chip is the first chip of the next dump. A dump therefore always
 spans exactly ``dump_chips`` chips before symbol timing is known, whatever
 the spacing of the chips in samples. ``o_dump.sym_aligned`` is the
-``sym_start`` flag of the chip that ended the dump. The first dump after an
+start flag of the chip that ended the dump. The first dump after an
 assignment starts with the first chip.
+
+A chip starts a symbol when the generator flags it with ``sym_start``, or when
+its ``sym_index`` is one above that of the previous chip the finger took since
+its last assignment or release. The second rule covers a symbol timing step of
+one chip earlier while the generator waits on chip 0 of a symbol. The step
+skips that chip, and the symbol then begins at its chip 1. The finger's start
+flag (in ``o_wiped``, ``o_status`` and the dump boundary) therefore marks every
+symbol, so the symbol unit, the burst unit and the symbol-locked dumps see
+each symbol begin. A step one chip later on chip 1 delivers chip 0 twice, and
+both copies carry the flag.
 
 ``o_dump`` carries the prompt sum. The early and late sums go only to the
 discriminator.
 
-``o_wiped`` carries every taken chip: ``chip`` is the wiped prompt sample and
-``sym_start``, ``sym_mid``, ``chip_in_sym`` and ``sym_index`` are the
-generator's flags for that chip.
+``o_wiped`` carries every taken chip: ``chip`` is the wiped prompt sample,
+``sym_start`` is the finger's start flag, and ``sym_mid``, ``chip_in_sym`` and
+``sym_index`` are the generator's fields for that chip.
 
 Output timing
 ~~~~~~~~~~~~~
@@ -468,6 +478,13 @@ standard deviation 40 to 60 per rail unless noted.
    * - ``interp_reset``
      - Reset in mid-dump with steps in flight, quiet outputs during reset,
        new assignments after it
+   * - ``finger_sf4_step_on_start``
+     - SF 4 with symbol-locked dumps. The bench's generators take 48 symbol
+       timing steps, 16 of them one chip earlier while waiting on chip 0, the
+       others on chips 1 and 3 either way. Every symbol that follows the
+       previous one must begin with a start flag, and every dump and status
+       must match the bench. Without the index rule the test fails at the
+       first step on chip 0.
    * - ``interp_lagrange``, ``interp_short_dumps``
      - Random data with the DLL on, so the discriminator, loop filter and
        lock detector see arbitrary dumps, including 4-chip dumps

@@ -133,6 +133,7 @@ module tb_burst;
     bit jitter;
     int frame_error;
     int correct_at;
+    int step_chip;
     bit flip_second_only;
     bit synthetic;
     int synthetic_end[NUM_HYPS];
@@ -171,6 +172,7 @@ module tb_burst;
     s.jitter = 1;
     s.frame_error = 0;
     s.correct_at = 0;
+    s.step_chip = 1;
     s.flip_second_only = 0;
     s.synthetic = 0;
     for (int h = 0; h < NUM_HYPS; h++) begin
@@ -190,6 +192,7 @@ module tb_burst;
   longint    data_chip;
   longint    frame_origin;
   int        step_symbol;
+  int        previous_sym;
   bit        frame_first;
   int        bits_first     [$];
   int        bits_second    [$];
@@ -363,8 +366,10 @@ module tb_burst;
           sym = int'(q >= 0 ? q / sc.sf : -((-q + sc.sf - 1) / sc.sf));
           chip = int'(q - longint'(sym) * sc.sf);
           // Timing steps of the symbol unit move the frame one chip per symbol
-          // towards the truth, each at the second chip of a symbol
-          if (frame_origin != data_chip && chip == 1 && sym >= sc.correct_at && sym != step_symbol) begin
+          // towards the truth, each at the second chip of a symbol or, one chip
+          // earlier, at the start chip, which then is skipped
+          if (frame_origin != data_chip && chip == sc.step_chip && sym >= sc.correct_at &&
+              sym != step_symbol) begin
             step_symbol = sym;
             frame_origin += (frame_origin < data_chip) ? 1 : -1;
             q = k - frame_origin;
@@ -381,16 +386,19 @@ module tb_burst;
         finger_status[0].chip_index  <= INDEX_W'(chip_index_of(k));
         finger_status[0].fine        <= FINE_W'(fine_of(k));
         finger_status[0].code_phase  <= CODE_PHASE_W'((longint'(phase_zero) + k) % sc.code_period);
-        finger_status[0].sym_start   <= (chip == 0);
+        // The finger flags chip 0 and the first chip of the next symbol index
+        finger_status[0].sym_start   <= (chip == 0) || (sym == previous_sym + 1);
         finger_status[0].chip_in_sym <= SF_W'(chip);
         finger_status[0].sym_index   <= SYM_INDEX_W'(sym);
         if (!frame_new && chip == 0) symbol_start_cycle.push_back(cyc);
         // Chips the stamp must take: the first of the new frame, then data symbol starts
-        if (frame_new && sym >= 0 && (frame_first || (chip == 0 && sym < sc.data_symbols))) begin
+        if (frame_new && sym >= 0 && (frame_first ||
+                                      ((chip == 0 || sym == previous_sym + 1) && sym < sc.data_symbols))) begin
           frame_chip_cycle = cyc;
           final_chip = (chip == 0 && sym == sc.data_symbols - 1);
         end
-        frame_first = 0;
+        frame_first  = 0;
+        previous_sym = sym;
         // Hypotheses that complete a symbol with this chip
         if (!uw_found_seen || cyc < uw_found_cycle + 40) begin
           for (int h = 0; h < hyp_count; h++) begin
@@ -608,12 +616,14 @@ module tb_burst;
     frame_chip_cycle = -1;
     final_chip = 0;
     data_cycle.delete();
-    frame_new   = 0;
+    frame_new = 0;
     frame_first = 0;
-    hyp_count   = hyp_count_of(s.sf);
-    chip_next   = 0;
-    phase_zero  = $urandom_range(s.code_period - 1);
-    data_chip   = longint'(s.boundary) + longint'(s.preamble + s.uw_len) * s.sf;
+    hyp_count = hyp_count_of(s.sf);
+    chip_next = 0;
+    phase_zero = $urandom_range(s.code_period - 1);
+    data_chip = longint'(s.boundary) + longint'(s.preamble + s.uw_len) * s.sf;
+
+    previous_sym = -2;
 
     @(negedge clk);
     dwell_event.handoff <= 1'b1;
@@ -1225,6 +1235,19 @@ module tb_burst;
     s.frame_error = -7;
     s.correct_at = 3;
     run_burst(s, 4, "complete");
+    // One chip late, corrected on the start chip of the last data symbol,
+    // which then starts at its chip 1
+    s = default_scenario();
+    s.boundary = 3;
+    s.data_symbols = 12;
+    s.frame_error = 1;
+    s.correct_at = 11;
+    s.step_chip = 0;
+    run_burst(s, 3, "complete");
+    // The same two symbols before the end
+    s.boundary   = 9;
+    s.correct_at = 9;
+    run_burst(s, 9, "complete");
     // Aborted after the correction: the stamp of the latest data symbol start
     s = default_scenario();
     s.boundary = 2;

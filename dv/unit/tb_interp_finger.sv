@@ -220,19 +220,21 @@ module tb_interp_finger;
         x1 * (-(mu + 1.0) * mu * (mu - 2.0) / 2.0) + x2 * ((mu + 1.0) * mu * (mu - 1.0) / 6.0);
   endfunction
 
-  // Behavioural code generators
+  // Behavioural code generators. A symbol timing step moves only the symbol
+  // frame (sym_shift), as in the generators of the design.
   longint gen_k        [FINGERS];
   bit     gen_set      [FINGERS];
   longint gen_set_value[FINGERS];
+  longint sym_shift    [FINGERS];
 
   always_comb begin
     for (int f = 0; f < FINGERS; f++) begin
       longint sym_chip;
-      sym_chip            = pos_mod(gen_k[f], sym_len);
+      sym_chip            = pos_mod(gen_k[f] + sym_shift[f], sym_len);
       code[f].chip        = chip_bit(gen_k[f]) != 0;
       code[f].epoch       = CODE_PHASE_W'(pos_mod(gen_k[f], CODE_PERIOD));
       code[f].chip_in_sym = SF_W'(sym_chip);
-      code[f].sym_index   = SYM_INDEX_W'(floor_div(gen_k[f], sym_len));
+      code[f].sym_index   = SYM_INDEX_W'(floor_div(gen_k[f] + sym_shift[f], sym_len));
       code[f].sym_start   = (sym_chip == 0);
       code[f].sym_mid     = (sym_chip == longint'(sym_len / 2));
     end
@@ -398,6 +400,15 @@ module tb_interp_finger;
   longint         repeats_mid   [FINGERS];
   longint         settled_checks[FINGERS];
   real            worst_tau     [FINGERS];
+
+  // Symbol start flags: the index after the last chip taken, and the symbols
+  // that the status shows
+  bit             start_have    [FINGERS];
+  longint         start_next    [FINGERS];
+  bit             shown_have    [FINGERS];
+  longint         shown_index   [FINGERS];
+  longint         shown_symbols [FINGERS];
+  longint         shown_starts  [FINGERS];
 
   // Measurement windows of the S-curve
   bit             measure_on;
@@ -709,37 +720,44 @@ module tb_interp_finger;
 
     if (arm_seen) first_after_arm[f] = 1'b1;
 
-    // Take the chip into the finger model
+    // Take the chip into the finger model. A chip starts a symbol on chip 0
+    // and when it is the first taken of the next symbol index.
     take = taps[f].strobe && active[f] && !command;
+    if (command) start_have[f] = 1'b0;
     if (take) begin
       wiped_expect_t w;
       status_expect_t s;
       longint sign = code[f].chip ? -1 : 1;
       bit close;
-      w.due               = cycle + WIPED_LATENCY;
-      w.value.valid       = 1'b1;
-      w.value.chip.re     = SAMPLE_W'(sat12(sign * longint'(taps[f].prompt.re)));
-      w.value.chip.im     = SAMPLE_W'(sat12(sign * longint'(taps[f].prompt.im)));
-      w.value.sym_start   = code[f].sym_start;
-      w.value.sym_mid     = code[f].sym_mid;
+      bit start;
+      start = code[f].sym_start || (start_have[f] && longint'(code[f].sym_index) == start_next[f]);
+      start_have[f] = 1'b1;
+      start_next[f] = pos_mod(longint'(code[f].sym_index) + 1, 64'd1 << SYM_INDEX_W);
+
+      w.due = cycle + WIPED_LATENCY;
+      w.value.valid = 1'b1;
+      w.value.chip.re = SAMPLE_W'(sat12(sign * longint'(taps[f].prompt.re)));
+      w.value.chip.im = SAMPLE_W'(sat12(sign * longint'(taps[f].prompt.im)));
+      w.value.sym_start = start;
+      w.value.sym_mid = code[f].sym_mid;
       w.value.chip_in_sym = code[f].chip_in_sym;
-      w.value.sym_index   = code[f].sym_index;
+      w.value.sym_index = code[f].sym_index;
       wiped_q[f].push_back(w);
 
       s.due         = cycle + 1;
       s.chip_index  = longint'(taps[f].index);
       s.code_phase  = longint'(code[f].epoch);
       s.fine        = int'(taps[f].fine);
-      s.sym_start   = code[f].sym_start;
+      s.sym_start   = start;
       s.chip_in_sym = longint'(code[f].chip_in_sym);
       s.sym_index   = longint'(code[f].sym_index);
       status_q[f].push_back(s);
 
-      close = acc[f].chips != 0 && ((symbol_locked ? code[f].sym_start :
+      close = acc[f].chips != 0 && ((symbol_locked ? start :
               (acc[f].chips >= int'(cfg.dump_chips))) || acc[f].chips == MAX_DUMP_CHIPS);
       if (close) begin
         acc[f].due     = cycle + DUMP_LATENCY;
-        acc[f].aligned = code[f].sym_start;
+        acc[f].aligned = start;
         acc[f].index   = dumps_seen[f] + dump_q[f].size();
         if (!symbol_locked && acc[f].chips != int'(cfg.dump_chips))
           fail($sformatf("finger %0d dump of %0d chips", f, acc[f].chips));
@@ -780,6 +798,29 @@ module tb_interp_finger;
         fail($sformatf("finger %0d chip status mismatch", f));
     end else if (status[f].chip_valid) begin
       fail($sformatf("finger %0d unexpected chip_valid", f));
+    end
+
+    // Every symbol that follows the one before must begin with a start flag.
+    // The status runs a cycle behind, so the chips of two cycles around a
+    // command start afresh.
+    if (command || command_last[f] || !status[f].active) shown_have[f] = 1'b0;
+    if (status[f].chip_valid && status[f].active) begin
+      if (shown_have[f] && longint'(status[f].sym_index) == pos_mod(
+              shown_index[f] + 1, 64'd1 << SYM_INDEX_W
+          )) begin
+        shown_symbols[f]++;
+        if (status[f].sym_start) shown_starts[f]++;
+        checks++;
+        if (!status[f].sym_start)
+          fail($sformatf(
+               "finger %0d symbol %0d begins at chip %0d without a start flag",
+               f,
+               status[f].sym_index,
+               status[f].chip_in_sym
+               ));
+      end
+      shown_have[f]  = 1'b1;
+      shown_index[f] = longint'(status[f].sym_index);
     end
 
     // Check the prompt dump
@@ -1105,6 +1146,61 @@ module tb_interp_finger;
     wait_samples(total_samples);
   endtask
 
+  // Symbol timing steps at SF 4 on chosen chips of the symbol
+  longint symbol_steps[3];
+
+  task automatic symbol_step(int f, int chip, int dir);
+    int k;
+    k = 0;
+    @(negedge clk);
+    while (int'(code[f].chip_in_sym) != chip && k < 100) begin
+      @(negedge clk);
+      k++;
+    end
+    if (k == 100) begin
+      fail($sformatf("finger %0d never waits on chip %0d", f, chip));
+      return;
+    end
+    sym_shift[f] += dir;
+  endtask
+
+  task automatic test_symstep();
+    cfg.sf        = SF_W'(4);
+    sym_len       = 4;
+    total_samples = 40000;
+    $display("symstep: SF 4, steps one chip earlier and later on every chip of the symbol");
+    for (int f = 0; f < FINGERS; f++) begin
+      assign_finger(f, future_chip(60 + 20 * f), 0.0, nominal_freq(0.0));
+    end
+    wait_samples(4000);
+    @(negedge clk);
+    symbol_locked = 1'b1;
+    $display("[%0d] symbol timing known", cycle);
+    // One chip earlier while the generator waits on chip 0 skips the start chip
+    for (int i = 0; i < 48; i++) begin
+      int f = i % FINGERS;
+      int chip = (i % 3 == 0) ? 0 : (i % 3 == 1) ? 3 : 1;
+      int dir = (chip == 0 || i % 2 == 0) ? 1 : -1;
+      symbol_step(f, chip, dir);
+      if (chip == 0 && dir == 1) symbol_steps[0]++;
+      else if (dir == 1) symbol_steps[1]++;
+      else symbol_steps[2]++;
+      wait_samples(longint'($urandom_range(40, 10)));
+    end
+    wait_samples(total_samples);
+    $display("symstep: %0d steps earlier on chip 0, %0d earlier elsewhere, %0d later",
+             symbol_steps[0], symbol_steps[1], symbol_steps[2]);
+    checks++;
+    if (symbol_steps[0] < 16) fail($sformatf("only %0d steps on chip 0", symbol_steps[0]));
+    for (int f = 0; f < FINGERS; f++) begin
+      $display("finger %0d: %0d symbols entered, %0d with a start flag", f, shown_symbols[f],
+               shown_starts[f]);
+      checks++;
+      if (shown_symbols[f] < 1000)
+        fail($sformatf("finger %0d entered only %0d symbols", f, shown_symbols[f]));
+    end
+  endtask
+
   task automatic test_dll();
     total_samples    = 30000;
     noise_sigma      = 60.0;
@@ -1299,6 +1395,11 @@ module tb_interp_finger;
       gen_k[f]           = 0;
       gen_set[f]         = 1'b0;
       gen_set_value[f]   = 0;
+      sym_shift[f]       = 0;
+      start_have[f]      = 1'b0;
+      shown_have[f]      = 1'b0;
+      shown_symbols[f]   = 0;
+      shown_starts[f]    = 0;
       acc[f]             = '{default: 0};
       dumps_seen[f]      = 0;
       lock_count[f]      = 0;
@@ -1328,6 +1429,7 @@ module tb_interp_finger;
       "scurve": test_scurve();
       "reset": test_reset();
       "lock": test_lock();
+      "symstep": test_symstep();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     source_on = 1'b0;
