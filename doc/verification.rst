@@ -929,26 +929,46 @@ traced.
 symbol, -9.3 dB chip SNR): the unique word matches at hypothesis 3, about 3.6
 segments after the true boundary, and the fine search walks seven steps later
 on one measurement per hypothesis, so the frame lands 40,602 chips late. The
-stamp unit takes its only chip, the first of the new frame, before the first
-chip period is measured, uses the nominal 2 samples per chip and never
-recomputes it, which leaves the stamp and the code phase naming different
-chips. It has not been fixed. The 25 regression seeds whose stamp and code
-phase name different chips were not traced one by one.
+only chip the stamp unit takes is then the first of the new frame (chip 35,654
+of data symbol 0). The unit now computes that chip again at every chip period
+record (burst unit guide, Time stamp), where it used to keep the nominal 2
+samples per chip. The seed still fails, because the main finger runs ahead of
+its path. Its chip period measures 127.93/64 samples from 64 to 4,096 chips,
+about 550 ppm short of the channel's, and its code phase at the chip taken is
+2.2 chips off the channel's. With that period the stamp and the code phase
+name chips 31 samples apart, against 8.6 samples with the nominal period. The
+late unique word and the one bit error remain as well.
 
 ``top_random_s8`` (SF 32, stored code of period 23, four paths): the
 alignment is exact from data symbol 2 to 181, then the symbol timing loop
-steps the correct boundary one chip early and never back.
+steps the correct boundary one chip early and never back. The loop's input is
+biased from the first data symbol on, not late in the burst. On the true
+boundary the main finger's error e/E x SF/2 averages -0.67 chip over data
+symbols 4 to 181, in windows of 30 symbols between -0.12 and -0.95 chip. The
+other three paths carry the same phase change 2.9, 20.3 and 25.6 chips after
+the main path, inside or next to the finger's mid-symbol window, and with a
+code of period 23 their despread residue averages to the code's periodic
+correlation at those lags rather than to zero. A noise-free calculation of e
+and E on this channel and code (``python3 dv/model/stl_multipath.py``) gives
+-0.68 chip on the true boundary, 0 for the main path alone, and +0.19 chip
+with the boundary one chip early, against +0.15 measured after the step. A
+bias beyond half a chip makes the sum W grow, so the loop steps once its noise
+test passes and then stays, because +0.19 chip lies inside half a chip. Fingers 1
+to 3 sit on code phases with no path and add errors of up to 7 chips in the
+few dozen symbols in which they are locked after their assignment, which
+brings the step forward. No change was made, because the bias comes from the
+discriminator and not from the loop.
 
 ``symbol_fine_sf65536_noisy`` (DBPSK, SF 65,536, -13.5 dB chip SNR, 6-symbol
 unique word): the four measurements of the winner spread by tens of chips,
 the alignment is 5 chips off, and the bank sums the one data transition it
 sees and ends 4 chips off. The model agrees with every step.
 
-At SF 4, a timing step of one chip earlier while a generator sits on chip 0
-skips that symbol's start flag. The symbol unit's fingers start a symbol on
-the next index as well, but the burst unit counts data symbols on the start
-flag and a finger's symbol-locked dump ends on it, so both can miss one
-symbol in that case. This was found by reading the RTL and no test covers it.
+The boundary bank still finds a symbol start by ``chip_in_sym`` = 0. After a
+timing step of one chip earlier that skips chip 0 of a symbol, it adds that
+symbol to the one before. The finger's start flag now marks such a symbol
+(finger guide, Correlators), and the stamp unit and the burst unit use it, but
+the bank does not receive it. No test covers the bank in this case.
 
 The symbol timing loop needs 8 differences of its updates before its first
 decision. At SF 1,000 and -6 dB chip SNR a burst of 16 data symbols gets no

@@ -135,12 +135,12 @@ measurements behind each line.
 
 Time stamp and boundary:
 
-- `top_random_s1`: at SF 65,536 the unique word matches 3.6 segments late, and the stamp keeps the nominal chip period, so stamp and code phase name different chips.
-- `top_random_s8`: the symbol timing loop steps a correct boundary one chip early late in a long four-path burst.
+- `top_random_s1`: at SF 65,536 the unique word matches 3.6 segments late, and the main finger runs about 550 ppm ahead of its path, so the stamp, computed with the finger's measured chip period, and the code phase name chips 31 samples apart.
+- `top_random_s8`: with a code of period 23 and three more paths, the main finger's timing error is biased by -0.68 chip on the true boundary, so the symbol timing loop steps it one chip early.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off.
 - Boundary bank: it runs from SF 256 on, on the main finger, and sums only data transitions, so below SF 256 a large-Kρ burst can still land a chip off.
 - `make target-stamp`: not met and run with 100 of the 1,000 bursts at two of the four points, because a full run takes about 40 hours.
-- SF 4 start flag: a timing step that skips a start chip can cost the burst unit's symbol count and a finger's dump one symbol (found by reading, no test).
+- Boundary bank: it finds symbol starts by `chip_in_sym` = 0, so a timing step that skips a start chip joins two symbols in its sums.
 
 Acquisition and path search:
 
