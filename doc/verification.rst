@@ -413,8 +413,8 @@ path runs into the reacquisition timeout.
 
 ``make test`` runs the seeds 1 to 20 as ``top_random_s1`` to
 ``top_random_s20``, and a few more seeds that each stand for a traced cause of
-a failure (``top_random_s45``, ``s53``, ``s80``, ``s81``, ``s107``, ``s148`` and
-``s163``). ``make regress`` runs seeds 1 to 200 with 3 jobs through
+a failure (``top_random_s45``, ``s53``, ``s80``, ``s81``, ``s107``, ``s110``,
+``s148`` and ``s163``). ``make regress`` runs seeds 1 to 200 with 3 jobs through
 ``dv/top/regress.py``, which builds ``tb_top`` into ``build/regress/``
 (``SEEDS`` and ``J`` change the count and the jobs). A failing seed stays in,
 listed in ``dv/known_failing.list`` with its reason until its fault is fixed.
@@ -938,6 +938,16 @@ about 550 ppm short of the channel's, and its code phase at the chip taken is
 2.2 chips off the channel's. With that period the stamp and the code phase
 name chips 31 samples apart, against 8.6 samples with the nominal period. The
 late unique word and the one bit error remain as well.
+
+Of the seeds of ``make regress`` on commit ``455c098`` whose first failure
+was a time stamp or code phase, 25 were run again with the stamp change and
+the start flag. Seeds 56, 87, 103, 110 and 128 now pass. In seeds 47, 54, 86
+and 195 the stamp and code phase of the first burst now agree and another
+failure remains. Seeds 23, 25, 43, 51, 61, 64, 74, 77, 85, 93, 125, 136, 164,
+191, 194 and 198 still fail on their stamp or code phase, most of them at SF
+4,097 or more with one data symbol and a frame set late. They were not traced,
+apart from seed 23 (burst unit guide, Limitations). With the stamp change alone the
+same results were found for seeds 47, 54, 56, 86, 87, 103, 110, 128 and 195.
 
 ``top_random_s8`` (SF 32, stored code of period 23, four paths): the
 alignment is exact from data symbol 2 to 181, then the symbol timing loop

@@ -462,6 +462,11 @@ Limitations
   from before the last timing step.
 - A finger that stops and resumes in the same frame gives a gap in the count
   of chips, and the period measured across the gap is wrong.
+- A chip taken far from data symbol 0 is computed with the latest record,
+  however short its baseline. At low chip SNR a record of 64 or 128 chips can
+  be further off than the nominal period. In ``top_random_s23`` (SF 3,830,
+  -9.3 dB, frames set about 3,400 chips into the only data symbol) burst 2
+  moves from 0.7 to 4.7 samples between its stamp and its code phase.
 - The erasure count includes symbols that the output unit drops when the
   overflow flag rises in the cycle they are passed.
 - Only behavioural neighbours have driven the unit. It has not run against
