@@ -1415,7 +1415,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 11 of 11 tests
    * - M15
      - ``snf_interp_finger``
-     - ``snf_finger.sv:200``
+     - ``snf_finger.sv:215``
      - control
      - ``invert``
      - killed
@@ -1545,7 +1545,8 @@ was waived, and M21 and M22 were line gone, because their lines had moved down
 by one in a change of ``snf_regs.sv``. Their rows now follow their lines (86
 and 83), and M29's row follows its line to 365 after a change above it. M29
 is waived on its reason below. In the run of ``.ci/run`` on this revision 27 rows were killed, M02 was proved equivalent and M20 and M29 were waived, so ``make mutants`` passed in 1,266 seconds on 8 cores. The table holds 15 control and
-15 datapath rows.
+15 datapath rows. M15's row now follows its line to 215, below the finger's
+start flag, and has not been run again since that change.
 
 Of the first draw (M01 to M09), the first run with the tests as they stood
 when the rows were drawn killed six rows. Three rows survived and were
