@@ -449,9 +449,9 @@ path runs into the reacquisition timeout.
 ``make test`` runs the seeds 1 to 20 as ``top_random_s1`` to
 ``top_random_s20``, and a few more seeds that each stand for a traced cause of
 a failure (``top_random_s45``, ``s53``, ``s57``, ``s65``, ``s80``, ``s81``,
-``s107``, ``s144``, ``s148`` and ``s163``). ``make regress`` runs seeds 1 to
-200 with 3 jobs through ``dv/top/regress.py``, which builds ``tb_top`` into
-``build/regress/``
+``s107``, ``s110``, ``s144``, ``s148`` and ``s163``). ``make regress`` runs
+seeds 1 to 200 with 3 jobs through ``dv/top/regress.py``, which builds
+``tb_top`` into ``build/regress/``
 (``SEEDS`` and ``J`` change the count and the jobs). A failing seed stays in,
 listed in ``dv/known_failing.list`` with its reason until its fault is fixed.
 The draw depends on the code of ``tb_random``, so a change there draws new
@@ -1003,15 +1003,29 @@ loop steps before the frame point. The cause was not traced. In
 before the loop steps, so the finger that joins at data symbol 61 meets no
 step and the mid-symbol span the test looks for never occurs.
 
-``top_random_s1`` (SF 65,536, three preamble symbols, one unique-word and one
-data symbol, -9.3 dB chip SNR): with the pull-in that the random test now
-derives, the frame lands on the right symbol, but the stamp (7.49 samples off)
-and the code phase (5 chips off) name different chips. The stamp unit takes its
-only chip, the first of the new frame, before the first chip period is
-measured, uses the nominal 2 samples per chip and never recomputes it. It has
-not been fixed. A second report then follows, after a hand-off on the rest of
-the burst and a chance match of the 2-bit unique word. The 25 regression seeds
-whose stamp and code phase name different chips were not traced one by one.
+``top_random_s1`` (SF 65,536, one preamble, one unique-word and one data
+symbol, -9.3 dB chip SNR): the unique word matches at hypothesis 3, about 3.6
+segments after the true boundary, and the fine search walks seven steps later
+on one measurement per hypothesis, so the frame lands 40,602 chips late. The
+only chip the stamp unit takes is then the first of the new frame (chip 35,654
+of data symbol 0). The unit now computes that chip again at every chip period
+record (burst unit guide, Time stamp), where it used to keep the nominal 2
+samples per chip. The seed still fails, because the main finger runs ahead of
+its path. Its chip period measures 127.93/64 samples from 64 to 4,096 chips,
+about 550 ppm short of the channel's, and its code phase at the chip taken is
+2.2 chips off the channel's. With that period the stamp and the code phase
+name chips 31 samples apart, against 8.6 samples with the nominal period. The
+late unique word and the one bit error remain as well.
+
+Of the seeds of ``make regress`` on commit ``455c098`` whose first failure
+was a time stamp or code phase, 25 were run again with the stamp change and
+the start flag. Seeds 56, 87, 103, 110 and 128 now pass. In seeds 47, 54, 86
+and 195 the stamp and code phase of the first burst now agree and another
+failure remains. Seeds 23, 25, 43, 51, 61, 64, 74, 77, 85, 93, 125, 136, 164,
+191, 194 and 198 still fail on their stamp or code phase, most of them at SF
+4,097 or more with one data symbol and a frame set late. They were not traced,
+apart from seed 23 (burst unit guide, Limitations). With the stamp change alone the
+same results were found for seeds 47, 54, 56, 86, 87, 103, 110, 128 and 195.
 
 ``top_random_s5`` (DQPSK, SF 1,179, four paths, two of them 25 and 27 chips
 behind the main path at 0.45 of its amplitude): the pull-in that the random
@@ -1026,16 +1040,36 @@ boundary one chip early at data symbol 182, and the bank, which sums 2,966
 transitions in the frame of its arm, moves it back by one chip at the frame
 point, so the report is on the true chip.
 
+The bias behind the loop's step in ``top_random_s8`` was traced. The
+alignment is exact from data symbol 2 to 181, then the symbol timing loop
+steps the correct boundary one chip early and never back. The loop's input is
+biased from the first data symbol on, not late in the burst. On the true
+boundary the main finger's error e/E x SF/2 averages -0.67 chip over data
+symbols 4 to 181, in windows of 30 symbols between -0.12 and -0.95 chip. The
+other three paths carry the same phase change 2.9, 20.3 and 25.6 chips after
+the main path, inside or next to the finger's mid-symbol window, and with a
+code of period 23 their despread residue averages to the code's periodic
+correlation at those lags rather than to zero. A noise-free calculation of e
+and E on this channel and code (``python3 dv/model/stl_multipath.py``) gives
+-0.68 chip on the true boundary, 0 for the main path alone, and +0.19 chip
+with the boundary one chip early, against +0.15 measured after the step. A
+bias beyond half a chip makes the sum W grow, so the loop steps once its noise
+test passes and then stays, because +0.19 chip lies inside half a chip. Fingers 1
+to 3 sit on code phases with no path and add errors of up to 7 chips in the
+few dozen symbols in which they are locked after their assignment, which
+brings the step forward. No change was made, because the bias comes from the
+discriminator and not from the loop.
+
 ``symbol_fine_sf65536_noisy`` (DBPSK, SF 65,536, -13.5 dB chip SNR, 6-symbol
 unique word): the four measurements of the winner spread by tens of chips,
 the alignment is 5 chips off, and the bank sums the one data transition it
 sees and ends 4 chips off. The model agrees with every step.
 
-At SF 4, a timing step of one chip earlier while a generator sits on chip 0
-skips that symbol's start flag. The symbol unit's fingers start a symbol on
-the next index as well, but the burst unit counts data symbols on the start
-flag and a finger's symbol-locked dump ends on it, so both can miss one
-symbol in that case. This was found by reading the RTL and no test covers it.
+The boundary bank still finds a symbol start by ``chip_in_sym`` = 0. After a
+timing step of one chip earlier that skips chip 0 of a symbol, it adds that
+symbol to the one before. The finger's start flag now marks such a symbol
+(finger guide, Correlators), and the stamp unit and the burst unit use it, but
+the bank does not receive it. No test covers the bank in this case.
 
 The symbol timing loop needs 8 differences of its updates before its first
 decision. At SF 1,000 and -6 dB chip SNR a burst of 16 data symbols gets no
@@ -1522,7 +1556,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 11 of 11 tests
    * - M15
      - ``snf_interp_finger``
-     - ``snf_finger.sv:200``
+     - ``snf_finger.sv:215``
      - control
      - ``invert``
      - killed
@@ -1652,7 +1686,8 @@ was waived, and M21 and M22 were line gone, because their lines had moved down
 by one in a change of ``snf_regs.sv``. Their rows now follow their lines (86
 and 83), and M29's row follows its line to 365 after a change above it. M29
 is waived on its reason below. In the run of ``.ci/run`` on this revision 27 rows were killed, M02 was proved equivalent and M20 and M29 were waived, so ``make mutants`` passed in 1,266 seconds on 8 cores. The table holds 15 control and
-15 datapath rows.
+15 datapath rows. M15's row now follows its line to 215, below the finger's
+start flag, and has not been run again since that change.
 
 Of the first draw (M01 to M09), the first run with the tests as they stood
 when the rows were drawn killed six rows. Three rows survived and were

@@ -259,8 +259,10 @@ The time of a main-finger chip is T = 64 x ``chip_index`` - 2 x ``fine`` in
 ``uw_found`` on, the unit follows the chips of the main finger. The first chip
 whose (``sym_index``, ``chip_in_sym``) is not the successor of the previous
 chip belongs to the data frame that the symbol unit has set. The unit takes
-that chip, and after it every chip with ``chip_in_sym`` = 0 and a
-``sym_index`` from 0 to ``data_symbols`` - 1. The timing steps of the symbol
+that chip, and after it every chip with the finger's ``sym_start`` flag and a
+``sym_index`` from 0 to ``data_symbols`` - 1. The flag also marks a symbol
+whose chip 0 a timing step skipped (finger guide, Correlators), and
+``chip_in_sym`` is then 1. The timing steps of the symbol
 unit and the move of its boundary bank, which comes before the start of the
 last data symbol, shift the frame by whole chips, so the latest chip taken
 carries the frame as it is tracked at the last data symbol, and the result
@@ -292,14 +294,20 @@ small against the distance q over which it is used. Then
 Δ is read when a calculation starts its multiplication. A chip taken is
 computed in full, and its result is ready 78 cycles after the cycle in which
 its status arrives when no other calculation runs. Only the latest chip
-waiting is kept.
+waiting is kept. Each new record of the chip period makes the unit compute the
+latest chip taken again, unless that chip is the start of the last data symbol
+on chip 0. This matters when the symbol unit sets the frame late, inside the
+last data symbol. The first chip of the new frame is then the only chip taken,
+it can arrive before the first record, and q can be tens of thousands of
+chips.
 
 The start of the last data symbol is prepared ahead, so that the end of a
 burst is not held up. From ``uw_found`` on, whenever the unit has no
 preparation made with the current Δ, it computes q x Δ and q mod P for m =
 ``data_symbols`` - 1 and c = 0. When that chip arrives, it drops any other
 calculation, and with a preparation only the last steps remain, so its result
-is ready 10 cycles after its status. The unit runs the last data symbol start
+is ready 10 cycles after its status. A start of the last data symbol on chip 1
+also drops the other calculations but is computed in full. The unit runs the last data symbol start
 first, then the preparation, then any other chip taken. A preparation takes
 70 cycles, and there is none when m is out of the range above.
 
@@ -418,19 +426,30 @@ reaches.
    * - ``burst_drift``
      - SF 256 with a chip period of 129/64 and 127/64 samples, so the time
        stamp depends on the measured chip period
+   * - ``burst_late_frame``
+     - SF 1,000 with a chip period of 129/64 and 127/64 samples, and a frame
+       that takes effect 600 or 900 chips into the only data symbol, before
+       the first period record, so that the stamp rests on the first chip of
+       the new frame alone. A third burst has two data symbols. Without the
+       new computation at each record the stamp is 9 and 14 samples off.
    * - ``burst_track``
      - A first frame 1 chip early, 1 chip late and 3 chips late, corrected
        by one-chip steps during the data, 7 chips early at SF 200 with a
-       chip period of 129/64 samples, and an abort after the correction
+       chip period of 129/64 samples, one chip late corrected by a step that
+       skips the start chip of data symbol 11 of 12, or of data symbol 9,
+       and an abort after the correction. The bench's finger
+       flags the first chip of each symbol index as the finger does.
 
 Every case runs several bursts in a row, so the sequence numbers are checked
 across bursts. The time stamp and fine timing are compared with the bench's
 true chip times. At 2 samples per chip the stamp must be exact and the fine
 timing within one step. With another chip period the measured period may
 differ from the true one by the chip quantization, so the stamp may be one
-sample off and the fine timing two steps. The code phase must be exact. In a
-case that expects a unique-word miss, random symbols of other hypotheses can
-match the unique word by chance. The bench then applies the rule to that
+sample off and the fine timing two steps. The code phase must be exact. A
+result that follows a period record must be ready within three calculations
+of it (one running, the preparation and its own). In a case that expects a
+unique-word miss, random symbols of other hypotheses can match the unique word
+by chance. The bench then applies the rule to that
 match and checks that the true unique word itself did not match.
 
 Limitations
@@ -443,6 +462,11 @@ Limitations
   from before the last timing step.
 - A finger that stops and resumes in the same frame gives a gap in the count
   of chips, and the period measured across the gap is wrong.
+- A chip taken far from data symbol 0 is computed with the latest record,
+  however short its baseline. At low chip SNR a record of 64 or 128 chips can
+  be further off than the nominal period. In ``top_random_s23`` (SF 3,830,
+  -9.3 dB, frames set about 3,400 chips into the only data symbol) burst 2
+  moves from 0.7 to 4.7 samples between its stamp and its code phase.
 - The erasure count includes symbols that the output unit drops when the
   overflow flag rises in the cycle they are passed.
 - Only behavioural neighbours have driven the unit. It has not run against

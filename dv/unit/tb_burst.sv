@@ -127,11 +127,13 @@ module tb_burst;
     int cut_kind;
     int cut_at;
     bit future;
+    int late_chips;
     int code_period;
     int uw_timeout;
     bit jitter;
     int frame_error;
     int correct_at;
+    int step_chip;
     bit flip_second_only;
     bit synthetic;
     int synthetic_end[NUM_HYPS];
@@ -164,11 +166,13 @@ module tb_burst;
     s.cut_kind = CUT_NONE;
     s.cut_at = 0;
     s.future = 0;
+    s.late_chips = 0;
     s.code_period = 1023;
     s.uw_timeout = 200;
     s.jitter = 1;
     s.frame_error = 0;
     s.correct_at = 0;
+    s.step_chip = 1;
     s.flip_second_only = 0;
     s.synthetic = 0;
     for (int h = 0; h < NUM_HYPS; h++) begin
@@ -188,6 +192,7 @@ module tb_burst;
   longint    data_chip;
   longint    frame_origin;
   int        step_symbol;
+  int        previous_sym;
   bit        frame_first;
   int        bits_first     [$];
   int        bits_second    [$];
@@ -361,8 +366,10 @@ module tb_burst;
           sym = int'(q >= 0 ? q / sc.sf : -((-q + sc.sf - 1) / sc.sf));
           chip = int'(q - longint'(sym) * sc.sf);
           // Timing steps of the symbol unit move the frame one chip per symbol
-          // towards the truth, each at the second chip of a symbol
-          if (frame_origin != data_chip && chip == 1 && sym >= sc.correct_at && sym != step_symbol) begin
+          // towards the truth, each at the second chip of a symbol or, one chip
+          // earlier, at the start chip, which then is skipped
+          if (frame_origin != data_chip && chip == sc.step_chip && sym >= sc.correct_at &&
+              sym != step_symbol) begin
             step_symbol = sym;
             frame_origin += (frame_origin < data_chip) ? 1 : -1;
             q = k - frame_origin;
@@ -379,16 +386,19 @@ module tb_burst;
         finger_status[0].chip_index  <= INDEX_W'(chip_index_of(k));
         finger_status[0].fine        <= FINE_W'(fine_of(k));
         finger_status[0].code_phase  <= CODE_PHASE_W'((longint'(phase_zero) + k) % sc.code_period);
-        finger_status[0].sym_start   <= (chip == 0);
+        // The finger flags chip 0 and the first chip of the next symbol index
+        finger_status[0].sym_start   <= (chip == 0) || (sym == previous_sym + 1);
         finger_status[0].chip_in_sym <= SF_W'(chip);
         finger_status[0].sym_index   <= SYM_INDEX_W'(sym);
         if (!frame_new && chip == 0) symbol_start_cycle.push_back(cyc);
         // Chips the stamp must take: the first of the new frame, then data symbol starts
-        if (frame_new && sym >= 0 && (frame_first || (chip == 0 && sym < sc.data_symbols))) begin
+        if (frame_new && sym >= 0 && (frame_first ||
+                                      ((chip == 0 || sym == previous_sym + 1) && sym < sc.data_symbols))) begin
           frame_chip_cycle = cyc;
           final_chip = (chip == 0 && sym == sc.data_symbols - 1);
         end
-        frame_first = 0;
+        frame_first  = 0;
+        previous_sym = sym;
         // Hypotheses that complete a symbol with this chip
         if (!uw_found_seen || cyc < uw_found_cycle + 40) begin
           for (int h = 0; h < hyp_count; h++) begin
@@ -438,6 +448,7 @@ module tb_burst;
         frame_new   = 1;
         frame_first = 1;
         if (sc.future) data_chip = chip_next + 5;
+        if (sc.late_chips > 0) data_chip = chip_next - sc.late_chips;
         frame_origin = data_chip + sc.frame_error;
         step_symbol  = -1;
       end
@@ -516,16 +527,23 @@ module tb_burst;
     end
   end
 
-  // Cycle the DUT's stamp became ready, read through the hierarchy for the latency check only
+  // Cycle the DUT's stamp became ready and the latest period record before it,
+  // read through the hierarchy for the latency check only
   longint stamp_done_cycle;
+  longint record_cycle;
+  longint record_before_done;
   longint cut_cycle;
   longint handoff_cycle;
   longint frame_chip_cycle;
   bit     final_chip;
-  longint data_cycle       [$];
+  longint data_cycle         [$];
   logic   stamp_done_q;
   always @(posedge clk) begin
-    if (running && u_dut.stamp_done && !stamp_done_q) stamp_done_cycle = cyc;
+    if (running && u_dut.u_stamp.span_ready_r) record_cycle = cyc;
+    if (running && u_dut.stamp_done && !stamp_done_q) begin
+      stamp_done_cycle   = cyc;
+      record_before_done = record_cycle;
+    end
     stamp_done_q <= u_dut.stamp_done;
   end
 
@@ -592,16 +610,20 @@ module tb_burst;
     uw_found_seen = 0;
     uw_found_cycle = -1;
     stamp_done_cycle = -1;
+    record_cycle = -1;
+    record_before_done = -1;
     cut_cycle = -1;
     frame_chip_cycle = -1;
     final_chip = 0;
     data_cycle.delete();
-    frame_new   = 0;
+    frame_new = 0;
     frame_first = 0;
-    hyp_count   = hyp_count_of(s.sf);
-    chip_next   = 0;
-    phase_zero  = $urandom_range(s.code_period - 1);
-    data_chip   = longint'(s.boundary) + longint'(s.preamble + s.uw_len) * s.sf;
+    hyp_count = hyp_count_of(s.sf);
+    chip_next = 0;
+    phase_zero = $urandom_range(s.code_period - 1);
+    data_chip = longint'(s.boundary) + longint'(s.preamble + s.uw_len) * s.sf;
+
+    previous_sym = -2;
 
     @(negedge clk);
     dwell_event.handoff <= 1'b1;
@@ -735,8 +757,16 @@ module tb_burst;
                   "soft symbol %0d not one cycle after its decision", i));
     end
     // The last data symbol start is prepared ahead once the unit has had the
-    // time; any other last chip is computed in full, perhaps after a running job
+    // time; any other last chip is computed in full, perhaps after a running
+    // job, and again after each later period record
     if (stamp_done_cycle >= 0 && want_end == "complete") begin
+      longint ready_from = frame_chip_cycle;
+      longint ready_limit = 2 * STAMP_LATENCY;
+      // A record also makes the unit prepare the last data symbol start first
+      if (!final_chip && record_before_done > ready_from) begin
+        ready_from  = record_before_done;
+        ready_limit = 3 * STAMP_LATENCY;
+      end
       if (final_chip && frame_chip_cycle > uw_found_cycle + 2 * STAMP_LATENCY)
         expect_true(stamp_done_cycle == frame_chip_cycle + FAST_LATENCY, $sformatf(
                     "time stamp ready %0d cycles after the last data symbol start",
@@ -744,11 +774,11 @@ module tb_burst;
                     ));
       else
         expect_true(
-            stamp_done_cycle >= frame_chip_cycle + FAST_LATENCY &&
-            stamp_done_cycle <= frame_chip_cycle + 2 * STAMP_LATENCY,
+            stamp_done_cycle >= ready_from + FAST_LATENCY &&
+            stamp_done_cycle <= ready_from + ready_limit,
             $sformatf(
-            "time stamp ready %0d cycles after the last chip taken",
-            stamp_done_cycle - frame_chip_cycle
+            "time stamp ready %0d cycles after the last chip taken or period record",
+            stamp_done_cycle - ready_from
             ));
     end
 
@@ -1146,6 +1176,30 @@ module tb_burst;
     run_burst(s, 10, "complete");
   endtask
 
+  task automatic case_late();
+    scenario_t s;
+    // The frame takes effect 600 chips into the only data symbol, before the
+    // first period record, so that chip alone carries the stamp
+    s = default_scenario();
+    s.sf = 1000;
+    s.preamble = 4;
+    s.uw_len = 12;
+    s.period = 129;
+    s.boundary = 125;
+    s.data_symbols = 1;
+    s.cmd_latency = 30;
+    s.late_chips = 600;
+    run_burst(s, 2, "complete");
+    s.period = 127;
+    s.late_chips = 900;
+    run_burst(s, 2, "complete");
+    // Two data symbols, so the last data symbol start follows the late chip
+    s.period = 129;
+    s.data_symbols = 2;
+    s.late_chips = 400;
+    run_burst(s, 2, "complete");
+  endtask
+
   task automatic case_track();
     scenario_t s;
     // Frame one chip early, corrected at data symbol 5
@@ -1181,6 +1235,19 @@ module tb_burst;
     s.frame_error = -7;
     s.correct_at = 3;
     run_burst(s, 4, "complete");
+    // One chip late, corrected on the start chip of the last data symbol,
+    // which then starts at its chip 1
+    s = default_scenario();
+    s.boundary = 3;
+    s.data_symbols = 12;
+    s.frame_error = 1;
+    s.correct_at = 11;
+    s.step_chip = 0;
+    run_burst(s, 3, "complete");
+    // The same two symbols before the end
+    s.boundary   = 9;
+    s.correct_at = 9;
+    run_burst(s, 9, "complete");
     // Aborted after the correction: the stamp of the latest data symbol start
     s = default_scenario();
     s.boundary = 2;
@@ -1220,6 +1287,7 @@ module tb_burst;
       "truncate":   case_truncate();
       "drift":      case_drift();
       "track":      case_track();
+      "late":       case_late();
       default: begin
         $display("TEST FAILED: unknown case %s", test_case);
         $finish;
