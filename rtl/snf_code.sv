@@ -242,6 +242,7 @@ module snf_code
       .i_abort     (i_cfg_update),
       .i_stored    (i_cfg.stored_code),
       .i_degree    (i_cfg.lfsr_degree),
+      .i_period    (i_cfg.code_period),
       .i_mask      (mask),
       .i_top       (top),
       .i_poly_a    (poly_a),

@@ -12,15 +12,16 @@ module snf_code_jump
     input logic                    i_abort,
 
     // Configuration, decoded in snf_code
-    input logic                   i_stored,
-    input logic [            4:0] i_degree,
-    input logic [     LFSR_W-1:0] i_mask,
-    input logic [     LFSR_W-1:0] i_top,
-    input logic [     LFSR_W-1:0] i_poly_a,
-    input logic [     LFSR_W-1:0] i_poly_b,
-    input logic [     LFSR_W-1:0] i_fill_a,
-    input logic [     LFSR_W-1:0] i_fill_b,
-    input logic [CODE_ADDR_W-1:0] i_last_word,
+    input logic                    i_stored,
+    input logic [             4:0] i_degree,
+    input logic [CODE_PHASE_W-1:0] i_period,
+    input logic [      LFSR_W-1:0] i_mask,
+    input logic [      LFSR_W-1:0] i_top,
+    input logic [      LFSR_W-1:0] i_poly_a,
+    input logic [      LFSR_W-1:0] i_poly_b,
+    input logic [      LFSR_W-1:0] i_fill_a,
+    input logic [      LFSR_W-1:0] i_fill_b,
+    input logic [ CODE_ADDR_W-1:0] i_last_word,
 
     // Stored code reads and writes
     input  logic                          i_fill_valid,
@@ -41,38 +42,45 @@ module snf_code_jump
     output logic                    o_next_valid
 );
 
-  localparam int HORNER_STEPS = 6;
-  localparam int SQUARE_CYCLES = LFSR_W / HORNER_STEPS;
-  localparam int POWER_CYCLES = CODE_PHASE_W * SQUARE_CYCLES;
+  localparam int HORNER_STEPS = JUMP_HORNER_STEPS;
   localparam int SEQ_BITS = 2 * LFSR_W - 1;
-  localparam int COUNT_W = 7;
+  localparam int COUNT_W = JUMP_COUNT_W;
   localparam int BIT_W = $clog2(CODE_WORD_W);
   localparam int SHIFT_W = $clog2(LFSR_W);
-  localparam logic [COUNT_W-1:0] UNALIGN_COUNT = COUNT_W'(POWER_CYCLES);
-  localparam logic [COUNT_W-1:0] CONVERT_COUNT = COUNT_W'(POWER_CYCLES + 1);
-  localparam logic [COUNT_W-1:0] DONE_COUNT = COUNT_W'(POWER_CYCLES + 2);
+  localparam int PHASE_SHIFT_W = $clog2(CODE_PHASE_W + 1);
 
-  logic                    busy_r;
-  logic [     COUNT_W-1:0] count_r;
-  logic [CODE_PHASE_W-1:0] phase_r;
-  logic [CODE_PHASE_W-1:0] exponent_r;
-  logic [     SHIFT_W-1:0] align_r;
-  logic [      LFSR_W-1:0] poly_a_r;
-  logic [      LFSR_W-1:0] poly_b_r;
-  logic [      LFSR_W-1:0] power_a_r;
-  logic [      LFSR_W-1:0] power_b_r;
-  logic [      LFSR_W-1:0] acc_a_r;
-  logic [      LFSR_W-1:0] acc_b_r;
-  logic [      LFSR_W-1:0] seq_state_a_r;
-  logic [      LFSR_W-1:0] seq_state_b_r;
-  logic [    SEQ_BITS-1:0] seq_a_r;
-  logic [    SEQ_BITS-1:0] seq_b_r;
-  logic [      LFSR_W-1:0] lfsr_a_r;
-  logic [      LFSR_W-1:0] lfsr_b_r;
-  logic [ CODE_WORD_W-1:0] cur_word_r;
-  logic [ CODE_WORD_W-1:0] next_word_r;
-  logic                    cur_valid_r;
-  logic                    next_valid_r;
+  logic                     busy_r;
+  logic [      COUNT_W-1:0] count_r;
+  logic [      COUNT_W-1:0] work_cfg_r;
+  logic [      COUNT_W-1:0] power_cfg_r;
+  logic [              1:0] last_part_cfg_r;
+  logic [PHASE_SHIFT_W-1:0] exponent_shift_cfg_r;
+  logic [      COUNT_W-1:0] unalign_count_r;
+  logic [      COUNT_W-1:0] convert_count_r;
+  logic [      COUNT_W-1:0] done_count_r;
+  logic [      COUNT_W-1:0] power_count_r;
+  logic [      COUNT_W-1:0] seq_count_r;
+  logic [              1:0] part_r;
+  logic [              1:0] last_part_r;
+  logic [ CODE_PHASE_W-1:0] phase_r;
+  logic [ CODE_PHASE_W-1:0] exponent_r;
+  logic [      SHIFT_W-1:0] align_r;
+  logic [       LFSR_W-1:0] poly_a_r;
+  logic [       LFSR_W-1:0] poly_b_r;
+  logic [       LFSR_W-1:0] power_a_r;
+  logic [       LFSR_W-1:0] power_b_r;
+  logic [       LFSR_W-1:0] acc_a_r;
+  logic [       LFSR_W-1:0] acc_b_r;
+  logic [       LFSR_W-1:0] seq_state_a_r;
+  logic [       LFSR_W-1:0] seq_state_b_r;
+  logic [     SEQ_BITS-1:0] seq_a_r;
+  logic [     SEQ_BITS-1:0] seq_b_r;
+  logic [       LFSR_W-1:0] lfsr_a_r;
+  logic [       LFSR_W-1:0] lfsr_b_r;
+  logic [  CODE_WORD_W-1:0] cur_word_r;
+  logic [  CODE_WORD_W-1:0] next_word_r;
+  logic                     cur_valid_r;
+  logic                     next_valid_r;
 
   // Multiply by x modulo the left-aligned polynomial
   function automatic logic [LFSR_W-1:0] times_x(input logic [LFSR_W-1:0] value,
@@ -125,10 +133,10 @@ module snf_code_jump
   logic [LFSR_W-1:0] power_b_nxt;
   logic [ SHIFT_W:0] align_nxt;
 
-  assign part = count_r[1:0];
-  assign part_first = (part == 2'd0);
-  assign part_last = (part == 2'(SQUARE_CYCLES - 1));
-  assign powering = busy_r && (count_r < UNALIGN_COUNT);
+  assign part = part_r;
+  assign part_first = (part_r == 2'd0);
+  assign part_last = (part_r == last_part_r);
+  assign powering = busy_r && (count_r < power_count_r);
 
   assign square_a = square_part(part_first ? '0 : acc_a_r, power_a_r, poly_a_r, part, i_degree);
   assign square_b = square_part(part_first ? '0 : acc_b_r, power_b_r, poly_b_r, part, i_degree);
@@ -139,13 +147,40 @@ module snf_code_jump
     if (powering && part_last) begin
       power_a_nxt = exponent_r[CODE_PHASE_W-1] ? times_x(square_a, poly_a_r) : square_a;
       power_b_nxt = exponent_r[CODE_PHASE_W-1] ? times_x(square_b, poly_b_r) : square_b;
-    end else if (busy_r && (count_r == UNALIGN_COUNT)) begin
+    end else if (busy_r && (count_r == unalign_count_r)) begin
       power_a_nxt = power_a_r >> align_r;
       power_b_nxt = power_b_r >> align_r;
     end
   end
 
   assign align_nxt = (SHIFT_W + 1)'(LFSR_W) - (SHIFT_W + 1)'(i_degree);
+
+  // Jump length of the active configuration
+  logic [CODE_PHASE_W-1:0] last_phase;
+  logic [             4:0] phase_bits;
+  logic [             1:0] last_part;
+
+  always_comb begin
+    last_phase = i_period - CODE_PHASE_W'(1);
+    phase_bits = 5'd1;
+    for (int b = 1; b < CODE_PHASE_W; b++) begin
+      if (last_phase[b]) phase_bits = 5'(b + 1);
+    end
+    last_part = 2'd0;
+    if (i_degree > 5'(HORNER_STEPS)) last_part = 2'd1;
+    if (i_degree > 5'(2 * HORNER_STEPS)) last_part = 2'd2;
+    if (i_degree > 5'(3 * HORNER_STEPS)) last_part = 2'd3;
+  end
+
+  // Register the lengths every cycle
+  // The configuration changes only in an update cycle, when no jump can start, so the copies are
+  // current at every start.
+  always_ff @(posedge i_clk) begin
+    work_cfg_r <= jump_work(i_stored, i_degree, i_period);
+    power_cfg_r <= i_stored ? '0 : COUNT_W'(phase_bits) * COUNT_W'({1'b0, last_part} + 3'd1);
+    last_part_cfg_r <= last_part;
+    exponent_shift_cfg_r <= PHASE_SHIFT_W'(CODE_PHASE_W) - PHASE_SHIFT_W'(phase_bits);
+  end
 
   // Stored code words of the target phase
   logic [CODE_ADDR_W-1:0] cur_addr;
@@ -166,22 +201,29 @@ module snf_code_jump
       busy_r  <= 1'b1;
       count_r <= '0;
     end else if (busy_r) begin
-      busy_r  <= (count_r != DONE_COUNT);
+      busy_r  <= (count_r != done_count_r);
       count_r <= count_r + COUNT_W'(1);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      phase_r       <= i_phase;
-      exponent_r    <= i_phase;
-      align_r       <= align_nxt[SHIFT_W-1:0];
-      poly_a_r      <= i_poly_a << align_nxt;
-      poly_b_r      <= i_poly_b << align_nxt;
-      power_a_r     <= LFSR_W'(1) << align_nxt;
-      power_b_r     <= LFSR_W'(1) << align_nxt;
-      seq_state_a_r <= i_fill_a;
-      seq_state_b_r <= i_fill_b;
+      phase_r         <= i_phase;
+      exponent_r      <= i_phase << exponent_shift_cfg_r;
+      unalign_count_r <= work_cfg_r;
+      convert_count_r <= work_cfg_r + COUNT_W'(1);
+      done_count_r    <= work_cfg_r + COUNT_W'(2);
+      power_count_r   <= power_cfg_r;
+      seq_count_r     <= COUNT_W'({i_degree, 1'b0}) - COUNT_W'(1);
+      part_r          <= 2'd0;
+      last_part_r     <= last_part_cfg_r;
+      align_r         <= align_nxt[SHIFT_W-1:0];
+      poly_a_r        <= i_poly_a << align_nxt;
+      poly_b_r        <= i_poly_b << align_nxt;
+      power_a_r       <= LFSR_W'(1) << align_nxt;
+      power_b_r       <= LFSR_W'(1) << align_nxt;
+      seq_state_a_r   <= i_fill_a;
+      seq_state_b_r   <= i_fill_b;
     end else begin
       power_a_r <= power_a_nxt;
       power_b_r <= power_b_nxt;
@@ -189,17 +231,18 @@ module snf_code_jump
         acc_a_r <= square_a;
         acc_b_r <= square_b;
       end
+      if (powering) part_r <= part_last ? 2'd0 : part_r + 2'd1;
       if (powering && part_last) exponent_r <= exponent_r << 1;
 
-      // Collect the first 2d - 1 chips of each sequence
-      if (busy_r && (count_r < COUNT_W'(SEQ_BITS))) begin
-        seq_state_a_r <= fibonacci(seq_state_a_r, i_poly_a, i_top);
-        seq_state_b_r <= fibonacci(seq_state_b_r, i_poly_b, i_top);
-        seq_a_r       <= {seq_state_a_r[0], seq_a_r[SEQ_BITS-1:1]};
-        seq_b_r       <= {seq_state_b_r[0], seq_b_r[SEQ_BITS-1:1]};
+      // Collect the first 2d - 1 chips of each sequence, chip i into bit i
+      if (busy_r && (count_r < seq_count_r)) begin
+        seq_state_a_r         <= fibonacci(seq_state_a_r, i_poly_a, i_top);
+        seq_state_b_r         <= fibonacci(seq_state_b_r, i_poly_b, i_top);
+        seq_a_r[count_r[5:0]] <= seq_state_a_r[0];
+        seq_b_r[count_r[5:0]] <= seq_state_b_r[0];
       end
 
-      if (busy_r && (count_r == CONVERT_COUNT)) begin
+      if (busy_r && (count_r == convert_count_r)) begin
         lfsr_a_r <= to_register(power_a_r, seq_a_r, i_mask);
         lfsr_b_r <= to_register(power_b_r, seq_b_r, i_mask);
       end
@@ -234,7 +277,7 @@ module snf_code_jump
 
   // Outputs
   assign o_busy = busy_r;
-  assign o_done = busy_r && (count_r == DONE_COUNT);
+  assign o_done = busy_r && (count_r == done_count_r);
   assign o_lfsr_a = lfsr_a_r;
   assign o_lfsr_b = lfsr_b_r;
   assign o_epoch = phase_r;
@@ -243,8 +286,6 @@ module snf_code_jump
   assign o_next_valid = next_valid_r;
 
 `ifndef SYNTHESIS
-  localparam int JUMP_BOUND = 128;
-
   int unsigned elapsed;
 
   always_ff @(posedge i_clk) begin

@@ -337,6 +337,43 @@ package snf_pkg;
     logic [CODE_PHASE_W-1:0]      phase;
   } gen_cmd_t;
 
+  // Generator jump length
+  localparam int JUMP_COUNT_W = 7;
+  localparam int JUMP_BOUND = 128;
+  localparam int JUMP_STORED_WORK = 16;
+  localparam int JUMP_HORNER_STEPS = 6;
+
+  // Work cycles of a jump, before the two cycles of conversion and the load. A Gold jump squares
+  // once per bit of P - 1 in ceil(d/6) cycles and collects the first 2d - 1 chips meanwhile.
+  function automatic logic [JUMP_COUNT_W-1:0] jump_work(logic stored, logic [4:0] degree,
+                                                        logic [CODE_PHASE_W-1:0] period);
+    logic [CODE_PHASE_W-1:0] last_phase;
+    logic [4:0] bits;
+    logic [2:0] parts;
+    logic [JUMP_COUNT_W-1:0] power;
+    logic [JUMP_COUNT_W-1:0] chips;
+
+    last_phase = period - CODE_PHASE_W'(1);
+    bits = 5'd1;
+    for (int b = 1; b < CODE_PHASE_W; b++) begin
+      if (last_phase[b]) bits = 5'(b + 1);
+    end
+    parts = 3'd1;
+    if (degree > 5'(JUMP_HORNER_STEPS)) parts = 3'd2;
+    if (degree > 5'(2 * JUMP_HORNER_STEPS)) parts = 3'd3;
+    if (degree > 5'(3 * JUMP_HORNER_STEPS)) parts = 3'd4;
+    power = JUMP_COUNT_W'(bits) * JUMP_COUNT_W'(parts);
+    chips = JUMP_COUNT_W'({degree, 1'b0}) - JUMP_COUNT_W'(1);
+    if (stored) return JUMP_COUNT_W'(JUMP_STORED_WORK);
+    return (power > chips) ? power : chips;
+  endfunction
+
+  // Cycles from the acceptance of a jump to the new state of its generator
+  function automatic logic [JUMP_COUNT_W-1:0] jump_cycles(logic stored, logic [4:0] degree,
+                                                          logic [CODE_PHASE_W-1:0] period);
+    return jump_work(stored, degree, period) + JUMP_COUNT_W'(4);
+  endfunction
+
   // Symbol phase command to every generator
   typedef struct packed {
     logic                          valid;

@@ -196,7 +196,7 @@ cycle t, except for the jump.
    * - ``GEN_JUMP``
      - ``gen`` moves to epoch ``phase`` with ``chip_in_sym`` 0,
        ``sym_index`` 0 and no pending slew. ``phase`` must be below P.
-     - t + 100
+     - t + J (see Jump)
    * - ``GEN_RESET``
      - ``gen`` returns to epoch 0 with both counters 0 and no pending slew.
      - t + 1
@@ -211,13 +211,22 @@ Jump
 ----
 
 A jump accepted in cycle t keeps ``o_cmd_ready`` low from cycle t + 1 to
-t + 99. The target generator shows its old state, frozen, up to cycle t + 99
-and the new state from cycle t + 100, when ``o_cmd_ready`` returns high. The
-latency is the same in both modes and for every degree and phase, so the jump
-bound of 128 cycles holds with 28 cycles to spare. The target must not be
-strobed (or, for ``GEN_ACQ``, requested) from cycle t to t + 99. A symbol
-phase command valid from cycle t - 1 to t + 98 does not reach the target. An
-``i_cfg_update`` cancels a jump in progress.
+t + J - 1. The target generator shows its old state, frozen, up to cycle
+t + J - 1 and the new state from cycle t + J, when ``o_cmd_ready`` returns
+high. The latency J depends on the active configuration only, never on the
+phase:
+
+* Gold mode: J = max(b x ceil(d/6), 2d - 1) + 4, with b the number of bits of
+  P - 1 (at least 1) and d = ``lfsr_degree``,
+* stored mode: J = 20.
+
+The longest jump (d = 24 and P above 2\ :sup:`23`) takes 100 cycles, so the
+jump bound of 128 cycles holds. With d = 5 and P = 31 a jump takes 13 cycles,
+and with d = 10 and P = 1,023 it takes 24. Channel control computes J from the
+same configuration with ``snf_pkg::jump_cycles``. The target must not be
+strobed (or, for ``GEN_ACQ``, requested) from cycle t to t + J - 1. A symbol
+phase command valid from cycle t - 1 to t + J - 2 does not reach the target.
+An ``i_cfg_update`` cancels a jump in progress.
 
 The engine relies on a property of linear recurrences. For a characteristic
 polynomial f(x) = x\ :sup:`d` + sum of q\ :sub:`i` x\ :sup:`i`, let r(x) be
@@ -232,24 +241,26 @@ in parallel.
 
    * - Cycles after acceptance
      - Work
-   * - 1 to 96
-     - For each of the 24 bits of ``phase``, most significant first, r is
-       squared modulo f(x) and, for a 1 bit, multiplied by x. Each square is a
-       Horner product over d coefficients, six per cycle in four cycles.
-       Polynomials are kept left-aligned (multiplied by x\ :sup:`24-d`) so that
-       the reduction always tests bit 23.
-   * - 1 to 47
-     - A copy of the register steps from the fill and collects the first 47
-       chips a[0 .. 46] of each sequence.
-   * - 97
+   * - 1 to b ceil(d/6)
+     - For each of the b bits of ``phase`` that P - 1 can hold, most
+       significant first, r is squared modulo f(x) and, for a 1 bit,
+       multiplied by x. Each square is a Horner product over d coefficients,
+       six per cycle in ceil(d/6) cycles. Polynomials are kept left-aligned
+       (multiplied by x\ :sup:`24-d`) so that the reduction always tests
+       bit 23.
+   * - 1 to 2d - 1
+     - A copy of the register steps from the fill and collects the first
+       2d - 1 chips a[0 .. 2d - 2] of each sequence.
+   * - J - 3
      - r is shifted back to its natural alignment.
-   * - 98
-     - Each register bit is formed as a parity of 24 products.
-   * - 99
+   * - J - 2
+     - Each register bit is formed as a parity of up to 24 products.
+   * - J - 1
      - The target generator is loaded.
 
 In stored mode the engine fetches the word of ``phase`` and the word after it
-through the read arbiter during the same 99 cycles.
+through the read arbiter during the first 16 cycles, which is more than the
+two grants of at most seven cycles each need.
 
 Symbol phase command
 --------------------
@@ -387,7 +398,8 @@ are listed in ``dv/unit/code.tests`` and each runs in under three seconds.
    * - ``code_gold_sf``
      - SF 1, 4, 16, 1,000 and 65,536
    * - ``code_jump_d5``, ``_d10``, ``_d18``, ``_d24``
-     - Jumps to random phases, with the latency checked at exactly 100 cycles
+     - Jumps to random phases, with the latency of every jump checked
+       against J, both where the squares and where the first chips set it
    * - ``code_stored_4096``, ``code_stored_short``
      - Stored code with P of 1, 63, 64, 65, 128, 129, 3,000, 4,095 and 4,096
    * - ``code_stored_full_rate``

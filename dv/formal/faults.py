@@ -32,8 +32,8 @@ import run  # noqa: E402  pylint: disable=wrong-import-position
 # Fault, job, file, text, replacement, effect
 FAULTS = [
     ("F1", "snf_code_jump", "snf_code_jump.sv",
-     "DONE_COUNT = COUNT_W'(POWER_CYCLES + 2);",
-     "DONE_COUNT = COUNT_W'(POWER_CYCLES + 9);",
+     "done_count_r    <= work_cfg_r + COUNT_W'(2);",
+     "done_count_r    <= work_cfg_r + COUNT_W'(9);",
      "jump ends 7 cycles late, past the 99-cycle bound"),
     ("F2", "snf_out_axis", "snf_out_axis.sv",
      "        skid_nxt = i_valid ? incoming : '0;\n",

@@ -3,12 +3,11 @@
 module tb_code;
   import snf_pkg::*;
 
-  localparam int JUMP_CYCLES = 100;
+  localparam int STORED_JUMP_CYCLES = 20;
   localparam int JUMP_BOUND = 128;
   localparam int SEQ_MAX = 1 << CODE_PHASE_W;
   localparam int MAX_REPORTS = 20;
   localparam int CMD_TIMEOUT = 400;
-  localparam int JUMP_SEEN_AGE = 40;
 
   typedef struct {
     bit stored;
@@ -362,6 +361,19 @@ module tb_code;
     return seq_a[phase];
   endfunction
 
+  // Jump latency: a square of ceil(d/6) cycles for every bit of P - 1, or the first 2d - 1 chips
+  // when that takes longer, then four cycles to convert and load
+  function automatic int jump_latency();
+    int bits;
+    int work;
+    if (m_stored) return STORED_JUMP_CYCLES;
+    bits = 1;
+    while (bits < CODE_PHASE_W && ((m_period - 1) >> bits) != 0) bits++;
+    work = bits * ((m_degree + 5) / 6);
+    if (2 * m_degree - 1 > work) work = 2 * m_degree - 1;
+    return work + 4;
+  endfunction
+
   // Generator models
   gen_model_t       model            [NUM_GENS];
   bit               sym_pending;
@@ -371,6 +383,7 @@ module tb_code;
   int               jump_age;
   int               jump_target;
   int               jump_phase;
+  int               jump_cycles;
   bit               ref_expect;
   bit         [1:0] ref_expect_chips;
 
@@ -552,7 +565,7 @@ module tb_code;
 
     // Jump engine
     if (jump_active) begin
-      if (jump_age == JUMP_CYCLES - 2) begin
+      if (jump_age == jump_cycles - 2) begin
         next[jump_target] = zero_state();
         next[jump_target].phase = jump_phase;
         jump_active = 1'b0;
@@ -570,6 +583,7 @@ module tb_code;
       jump_age = 0;
       jump_target = int'(cmd.gen);
       jump_phase = int'(cmd.phase);
+      jump_cycles = jump_latency();
       jump_accept_cycle = cycle;
       jump_count++;
     end
@@ -780,7 +794,7 @@ module tb_code;
       end
       S_DRAIN: begin
         if (!(cmd_valid && !accepted)) begin
-          if (current.update_in_jump && !(jump_active && jump_age > JUMP_SEEN_AGE)) begin
+          if (current.update_in_jump && !(jump_active && jump_age > jump_cycles / 2)) begin
             stage_count++;
           end else begin
             phase_index++;
