@@ -216,14 +216,16 @@ what the last run of that test showed.
        against the rounds the pull-in and the phase reference of the first
        unique-word symbol are cut short.
      - high
-     - The lead and the arming need of the hand-off are cycle budgets scaled
-       by the measured sample rate, so at one sample every other cycle the
-       hand-off takes about 60 chips instead of 106. At one sample per cycle
-       it still takes 116 chips, and the interface specification states
-       that the formulas hold at the worst alignment only for N of at least
-       232 there (120 at one sample every other cycle).
+     - The hand-off arithmetic starts on peak 0 beside detection, peak 0 is
+       handed off on its own verdict 7 cycles after the result, the code jump
+       takes 13 cycles for a degree-5 code instead of 100, and finger 0 is
+       armed before its jump ends. Finger 0 starts once the carrier word is
+       in the frontend, about 44 chips after the deciding dwell at one sample
+       per cycle (116 before) and about 26 at one sample every other cycle
+       (60 before), so the formulas hold for N of at least 88 and 53.
      - ``dwell_level1_half``, ``top_preamble_256``,
-       ``top_preamble_256_rate1`` (both swept over the alignment)
+       ``top_preamble_256_rate1`` (both swept over the alignment and checked
+       with ``+handoff_check=1``)
      - passes at one sample every other cycle, fails at one sample per cycle
        (known issue)
    * - R-1

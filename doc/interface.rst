@@ -957,17 +957,18 @@ guide).
 A 256-chip preamble works only at a high chip SNR, with M = 128, N = 64,
 K_1 = 1, L = 1, P of at most 32 chips, a pull-in of at most 32 chips and one
 sample every other cycle (``top_preamble_256``, SF 16, every alignment of the
-burst against the rounds). At one sample per cycle it is not received at
-every alignment (``top_preamble_256_rate1``).
+burst against the rounds). At one sample per cycle the hand-off is longer than
+the formula allows at N = 64 (``top_preamble_256_rate1``).
 
-The last term of the periodic formula leaves N/2 chips for the hand-off, which
-itself takes 116 chips at one sample per cycle and about 60 chips at one
-sample every other cycle (see Preamble length in the channel control guide).
-The formulas therefore hold at the worst alignment of a burst against the
-search rounds only for N of at least 232 at one sample per cycle and at least
-120 at one every other cycle. Below that, finger 0 starts inside the F chips
-of pull-in, and with the 256-chip preamble above it can start after the
-unique word has begun.
+The last term of the periodic formula leaves N/2 chips for the hand-off, from
+the last sample of the deciding dwell to the first chip of finger 0. With a
+code jump of up to 49 cycles (see Jump in the code generator guide, 13 cycles
+for the degree-5 code above) the hand-off takes about 44 chips at one sample
+per cycle and about 26 chips at one sample every other cycle (see Preamble
+length in the channel control guide). The formulas therefore hold at the
+worst alignment of a burst against the search rounds only for N of at least
+88 at one sample per cycle and at least 53 at one every other cycle. Below
+that, finger 0 starts inside the F chips of pull-in.
 
 Long spreading factors
 ~~~~~~~~~~~~~~~~~~~~~~

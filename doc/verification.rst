@@ -959,10 +959,13 @@ Acquisition and path search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The first path run starts 982 to 1,046 samples after the hand-off at SF 4 to
-64 (channel control guide, Path search), against the N/2 chips asked for. The
-copy waits about 130 cycles for finger 0's jump, the acquisition generator's
-jump takes 132 cycles and the engine's long start 576 samples. No path run
-correlates the preamble as a search run does.
+64 (channel control guide, Path search), against the N/2 chips asked for.
+These times were measured with jumps of 100 cycles. A jump now takes J cycles
+(24 for the degree-10 code of those tests, see Jump in the code generator
+guide), so the copy waits less for finger 0's jump, but the path search still
+waits a fixed 129 cycles after the acquisition generator's jump, and the
+engine's long start takes 576 samples. The start times were not measured again.
+No path run correlates the preamble as a search run does.
 
 ``top_sf4_rate1_two_paths`` (SF 4, one sample per cycle, second path at half
 amplitude, 512 data symbols): the 32-dwell path run's result comes at sample
@@ -999,12 +1002,26 @@ the worst alignment): two verifications fail for burst 1 (not traced), and the
 third candidate is handed off 150 samples before the unique word.
 
 ``top_preamble_256_rate1`` (256-chip preamble, N = 64, one sample per cycle,
-alignment swept over a round): every burst's bits and stamp are right, but the
-frequency word of 5 of 8 bursts ends 0.52 to 2.48 bins off. The hand-off
-takes 116 chips at one sample per cycle against the N/2 = 32 the formula
-leaves, so the pull-in runs into the unique word. At one sample every other
-cycle the hand-off takes about 60 chips and ``top_preamble_256`` passes at
-every alignment.
+alignment swept over a round): finger 0 starts 87 or 88 samples (about 44
+chips) after the deciding dwell, traced with ``+handoff_trace=1``, against the
+N/2 = 32 chips the formula leaves, so the hand-off check of the test
+(``+handoff_check=1``) fails at the first hand-off. It was 116 chips before
+the early arithmetic and the shorter code jump. The rest is the engine's
+result, the carrier fraction and the frontend, which the carrier word must
+pass before the first chip (channel control guide, Preamble length). Run
+without the check, every burst's bits and stamp are right and 7 of 8
+frequency words are within half a bin. Burst 4 is handed off 1.5 bins off
+(bin 1 and a fraction clamped at half a bin from the 2-segment cell), and its
+word ends 1.41 bins off after 32 chips of pull-in. At one sample every other
+cycle the hand-off takes about 26 chips and ``top_preamble_256`` passes the
+check and the sweep.
+
+``dwell_paths_start_sf4``: the path search stops in its finger-pair check,
+because the compare result of the pair comes in the cycle of ``go_reacq``,
+when ``snf_dwell_path`` holds its state machine and misses the one-cycle
+``compare_done`` (traced with a monitor in a scratch build). The shorter jumps
+of the generator model moved the check onto that cycle. ``snf_dwell_path``
+must keep the result while it is held.
 
 Next to a strong main path the mean cell of a path run is biased, because
 half-chip cells hold less of the main path than whole-chip cells (1.07 to
@@ -1287,7 +1304,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - Caught by
    * - M01
      - ``snf_code``
-     - ``snf_code_jump.sv:169``
+     - ``snf_code_jump.sv:204``
      - control
      - ``eq_ne``
      - killed
@@ -1699,7 +1716,8 @@ which 1 minute 34 seconds was CPU time.
      - k-induction, depth 8.
    * - ``snf_code_jump``
      - A jump is busy for at most 99 cycles (the step counter reaches
-       ``DONE_COUNT``), so command ready returns within that bound.
+       ``done_count_r``, at most 98 for any configuration), so command ready
+       returns within that bound.
      - Unbounded, PDR.
    * - ``snf_acq_accum``
      - In every cycle each accumulator bank sees at most one access, a read
@@ -1757,7 +1775,7 @@ not part of CI.
      - Result of ``make formal-faults``
    * - F1
      - ``snf_code_jump``
-     - ``DONE_COUNT`` 7 steps later, so a jump outlasts its bound
+     - ``done_count_r`` 7 steps later, so a jump outlasts its bound
      - found, ``f_jump_bound`` at step 102
    * - F2
      - ``snf_out_axis``

@@ -50,8 +50,7 @@ module snf_dwell
   localparam int SETTLE_W = 2;
   localparam int PATH_LEAD = 1024;
   localparam int PATH_ARM = 136;
-  localparam int JUMP_CYCLES = 128;
-  localparam int GUARD_W = $clog2(JUMP_CYCLES + 2);
+  localparam int GUARD_W = $clog2(JUMP_BOUND + 2);
   localparam logic [PHASE_W-1:0] NOMINAL_FREQ = 32'h8000_0000;
 
   typedef enum logic [4:0] {
@@ -81,6 +80,7 @@ module snf_dwell
   logic           [    SETTLE_W-1:0] settle_r;
   logic                              first_run_r;
   logic           [      PEAK_W-1:0] chosen_r;
+  logic                              early_r;
   logic           [    FINGER_W-1:0] main_r;
   logic                              lock_seen_r;
 
@@ -118,6 +118,8 @@ module snf_dwell
 
   // Hand-off timing
   logic           [     GUARD_W-1:0] jump_guard_r;
+  logic           [     GUARD_W-1:0] jump_guard_cycles_r;
+  logic           [JUMP_COUNT_W-1:0] jump_length;
   logic           [       GEN_W-1:0] jump_gen_r;
 
   // Path search
@@ -154,11 +156,17 @@ module snf_dwell
   logic                              detect_best_valid;
   logic           [      PEAK_W-1:0] detect_best;
   logic                              handoff_start_r;
+  logic                              handoff_busy;
+  logic                              handoff_idle;
+  logic                              handoff_ready;
+  logic                              handoff_placed;
   logic                              handoff_done;
   logic                              handoff_ok;
   logic           [CODE_PHASE_W-1:0] handoff_phase;
   logic           [     INDEX_W-1:0] handoff_start_index;
   logic           [      FREQ_W-1:0] handoff_freq;
+  logic                              handoff_freq_final;
+  logic                              early_pass;
   logic                              detect_start;
   logic                              handoff_start;
 
@@ -232,6 +240,12 @@ module snf_dwell
   assign detect_start = detect_start_r || path_detect_start || verify_detect_start;
   assign handoff_start = handoff_start_r || path_handoff_start;
   assign chosen = path_busy ? path_chosen : chosen_r;
+  assign handoff_idle = !handoff_busy && !handoff_start;
+  assign handoff_placed = handoff_ready && !handoff_start;
+
+  // Peak 0 passing at level 1 decides the round before detection ends
+  assign early_pass = early_r && (last_level == LEVEL_W'(1)) && detect_eval_valid &&
+      (detect_eval_index == chosen_r) && detect_eval_pass;
 
   // Build the commands for the acquisition slot
   always_comb begin
@@ -347,11 +361,16 @@ module snf_dwell
       .i_segments    (i_cfg.acq_segments),
       .i_period      (i_cfg.code_period),
       .i_centre      (i_cfg.search_centre),
+      .i_stored      (i_cfg.stored_code),
+      .i_degree      (i_cfg.lfsr_degree),
+      .o_busy        (handoff_busy),
+      .o_ready       (handoff_ready),
       .o_done        (handoff_done),
       .o_ok          (handoff_ok),
       .o_phase       (handoff_phase),
       .o_start_index (handoff_start_index),
       .o_freq        (handoff_freq),
+      .o_freq_final  (handoff_freq_final),
       .o_slack_ok    (slack_ok),
       .o_slack_left  (slack_left)
   );
@@ -432,6 +451,13 @@ module snf_dwell
       .o_assigned           (assigned)
   );
 
+  // Guard a generator for the length of its jump
+  assign jump_length = jump_cycles(i_cfg.stored_code, i_cfg.lfsr_degree, i_cfg.code_period);
+
+  always_ff @(posedge i_clk) begin
+    jump_guard_cycles_r <= GUARD_W'(jump_length) + GUARD_W'(1);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r          <= CH_IDLE;
@@ -441,6 +467,7 @@ module snf_dwell
       settle_r         <= '0;
       first_run_r      <= 1'b1;
       chosen_r         <= '0;
+      early_r          <= 1'b0;
       main_r           <= '0;
       lock_seen_r      <= 1'b0;
       abort_req_r      <= 1'b0;
@@ -465,7 +492,7 @@ module snf_dwell
       if (gen_accept) begin
         gen_valid_r <= 1'b0;
         if (gen_cmd_r.op == GEN_JUMP) begin
-          jump_guard_r <= GUARD_W'(JUMP_CYCLES + 1);
+          jump_guard_r <= jump_guard_cycles_r;
           jump_gen_r   <= gen_cmd_r.gen;
         end
       end else if (jump_guard_r != '0) begin
@@ -561,14 +588,27 @@ module snf_dwell
           end
 
           STEP_WAIT: begin
+            // Start the hand-off arithmetic on the strongest peak while detection runs
+            // The peak list is sorted, so peak 0 is the one handed off whenever it passes.
             if (search_done) begin
               detect_start_r <= 1'b1;
               step_r         <= STEP_DETECT;
+              early_r        <= 1'b0;
+              if (last_level == LEVEL_W'(1) && handoff_idle && !path_busy) begin
+                chosen_r        <= '0;
+                early_r         <= 1'b1;
+                handoff_start_r <= 1'b1;
+              end
             end
           end
 
           STEP_DETECT: begin
-            if (detect_done) begin
+            if (early_pass) begin
+              // Hand off peak 0 on its own verdict
+              abort_req_r <= 1'b1;
+              state_r     <= CH_HANDOFF;
+              step_r      <= STEP_HANDOFF_CALC;
+            end else if (detect_done) begin
               if (detect_pass == '0) begin
                 // Let the stream run on unless a configuration waits for a boundary
                 if (!i_cfg_pending) begin
@@ -581,11 +621,11 @@ module snf_dwell
                   event_r.boundary <= 1'b1;
                 end
               end else if (last_level == LEVEL_W'(1)) begin
-                abort_req_r     <= 1'b1;
-                state_r         <= CH_HANDOFF;
-                step_r          <= STEP_HANDOFF_CALC;
-                chosen_r        <= detect_best;
-                handoff_start_r <= 1'b1;
+                // Start over on the peak that detection chose, peak 0 having failed
+                abort_req_r <= 1'b1;
+                state_r     <= CH_HANDOFF;
+                step_r      <= STEP_HANDOFF_RETRY;
+                early_r     <= 1'b0;
               end else begin
                 state_r <= CH_VERIFY;
                 step_r  <= STEP_VERIFY;
@@ -616,7 +656,7 @@ module snf_dwell
           end
 
           STEP_HANDOFF_CALC: begin
-            if (handoff_done) begin
+            if (handoff_placed) begin
               if (handoff_ok) begin
                 step_r <= STEP_HANDOFF_ISSUE;
               end else begin
@@ -652,10 +692,12 @@ module snf_dwell
           end
 
           STEP_HANDOFF_RETRY: begin
-            // Wait out the late jump, so the next one is not held behind it and late again
-            if (jump_guard_r == '0) begin
+            // Wait out a late jump and an early arithmetic on another peak
+            // A jump left running would hold the next one and make it late again.
+            if (jump_guard_r == '0 && handoff_idle) begin
               step_r          <= STEP_HANDOFF_CALC;
               handoff_start_r <= 1'b1;
+              if (!early_r) chosen_r <= detect_best;
             end
           end
 
@@ -669,9 +711,12 @@ module snf_dwell
           end
 
           STEP_HANDOFF_CARRIER: begin
-            carrier_r.set_valid <= 1'b1;
-            carrier_r.set_freq  <= handoff_freq;
-            step_r              <= STEP_HANDOFF_FLL;
+            // Wait for the fraction between the bins
+            if (handoff_freq_final) begin
+              carrier_r.set_valid <= 1'b1;
+              carrier_r.set_freq  <= handoff_freq;
+              step_r              <= STEP_HANDOFF_FLL;
+            end
           end
 
           STEP_HANDOFF_FLL: begin

@@ -26,13 +26,18 @@ module snf_dwell_handoff
     input logic [             4:0] i_segments,
     input logic [CODE_PHASE_W-1:0] i_period,
     input logic [      FREQ_W-1:0] i_centre,
+    input logic                    i_stored,
+    input logic [             4:0] i_degree,
 
-    // Results, valid from o_done until the next i_start
+    // Results, valid from o_done until the next i_start, o_ready while none is running
+    output logic                    o_busy,
+    output logic                    o_ready,
     output logic                    o_done,
     output logic                    o_ok,
     output logic [CODE_PHASE_W-1:0] o_phase,
     output logic [     INDEX_W-1:0] o_start_index,
     output logic [      FREQ_W-1:0] o_freq,
+    output logic                    o_freq_final,
 
     // Slack left to the start index, counted in samples since i_start
     output logic             o_slack_ok,
@@ -44,9 +49,20 @@ module snf_dwell_handoff
   localparam int REDUCE_STEPS = WIDE_W;
   localparam int SHIFT_W = WIDE_W + REDUCE_STEPS - 1;
   localparam int K_W = CODE_PHASE_W;
-  // Cover the arithmetic, the 128-cycle jump and the arm, in cycles
-  localparam int HANDOFF_CYCLES = 192;
-  localparam int ARM_CYCLES = 136;
+  localparam int ALIGN_W = $clog2(WIDE_W);
+  localparam int CYCLES_W = 8;
+  // The interpolator strobes a chip at least 16 cycles after its sample, so the finger can be
+  // started before its generator has finished the jump. Six cycles of that are kept in hand.
+  localparam int STROBE_CREDIT = 12;
+  localparam int ARM_MIN_CYCLES = 4;
+  // Lead beyond the arm, in cycles: the wait for the detection verdict (13), the generator slot
+  // and the accept (3), the registered slack check (3) and room for five reduction steps
+  localparam int LEAD_SPAN = 24;
+  // The whole carrier word goes out 25 cycles after the start, once the fraction is in, and reaches
+  // the frontend output 20 cycles later, where an output sample is centred 16 samples back. The
+  // finger starts no earlier, so the FLL's first dump sees one carrier word.
+  localparam int CARRIER_CYCLES = 45;
+  localparam int CARRIER_SAMPLES = 16;
   localparam int RATE_WINDOW = 64;
   localparam int RATE_SHIFT = $clog2(RATE_WINDOW);
   localparam int FRACTION_BITS = 7;
@@ -89,6 +105,12 @@ module snf_dwell_handoff
   logic  [              WIDE_W-1:0] wide_r;
   logic  [             SHIFT_W-1:0] period_shift_r;
   logic  [$clog2(REDUCE_STEPS)-1:0] reduce_count_r;
+  logic  [             ALIGN_W-1:0] period_lead_r;
+  logic  [             ALIGN_W-1:0] wide_lead;
+  logic  [             ALIGN_W-1:0] reduce_start;
+  logic  [        JUMP_COUNT_W-1:0] jump_cycles_r;
+  logic  [            CYCLES_W-1:0] arm_cycles_r;
+  logic  [            CYCLES_W-1:0] lead_cycles_r;
   logic  [             INDEX_W-1:0] target;
   logic  [              FREQ_W-1:0] freq_r;
   logic  [             SLACK_W-1:0] slack_r;
@@ -108,6 +130,8 @@ module snf_dwell_handoff
   logic                             fraction_done;
   logic  [         FRACTION_BITS:0] fraction;
   logic                             fraction_pending_r;
+  logic  [             SLACK_W-1:0] carrier_lead_r;
+  logic  [             SLACK_W-1:0] paced_jump_lead_r;
   logic  [              FREQ_W-1:0] fraction_word;
 
   // Form M - 1 and the Doppler bin word
@@ -169,6 +193,22 @@ module snf_dwell_handoff
       .i_b    (INDEX_W'({k_r, 1'b0})),
       .o_sum  (target)
   );
+
+  // Start the reduction at the shift that puts the period's top bit on the sum's
+  always_comb begin
+    wide_lead = '0;
+    for (int b = 1; b < WIDE_W; b++) begin
+      if (wide_r[b]) wide_lead = ALIGN_W'(b);
+    end
+    reduce_start = (wide_lead > period_lead_r) ? wide_lead - period_lead_r : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    period_lead_r <= '0;
+    for (int b = 1; b < CODE_PHASE_W; b++) begin
+      if (i_period[b]) period_lead_r <= ALIGN_W'(b);
+    end
+  end
 
   // Reduce modulo P one shifted period per step
   assign reduce_fits = (period_shift_r[SHIFT_W-1:WIDE_W] == '0) &&
@@ -246,8 +286,10 @@ module snf_dwell_handoff
       end
       STEP_TARGET_LOW: begin
         wide_r <= wide_r + WIDE_W'(k_r);
-        period_shift_r <= SHIFT_W'({i_period, (REDUCE_STEPS - 1)'(0)});
-        reduce_count_r <= ($clog2(REDUCE_STEPS))'(REDUCE_STEPS - 1);
+      end
+      STEP_TARGET_HIGH: begin
+        period_shift_r <= SHIFT_W'(i_period) << reduce_start;
+        reduce_count_r <= ($clog2(REDUCE_STEPS))'(reduce_start);
       end
       STEP_REDUCE: begin
         if (reduce_fits) wide_r <= reduce_sub;
@@ -268,11 +310,14 @@ module snf_dwell_handoff
     else if (fraction_done) fraction_pending_r <= 1'b0;
   end
 
+  assign o_busy        = (step_r != STEP_IDLE) || fraction_pending_r;
+  assign o_ready       = step_r == STEP_IDLE;
   assign o_done        = done_r;
   assign o_ok          = ok_r;
   assign o_phase       = wide_r[CODE_PHASE_W-1:0];
   assign o_start_index = target;
   assign o_freq        = freq_r;
+  assign o_freq_final  = !fraction_pending_r;
 
   // Count samples since the arithmetic read the index
   assign sample_seen   = i_index[0] != index_bit_r;
@@ -314,9 +359,23 @@ module snf_dwell_handoff
     end
   end
 
+  // Size the arm and the lead on the jump of the active configuration
   always_ff @(posedge i_clk) begin
-    paced_lead_r <= SLACK_W'((HANDOFF_CYCLES * pace) >> RATE_SHIFT);
-    paced_arm_r  <= SLACK_W'((ARM_CYCLES * pace + RATE_WINDOW - 1) >> RATE_SHIFT);
+    jump_cycles_r <= jump_cycles(i_stored, i_degree, i_period);
+    if (jump_cycles_r > JUMP_COUNT_W'(STROBE_CREDIT + ARM_MIN_CYCLES)) begin
+      arm_cycles_r <= CYCLES_W'(jump_cycles_r) - CYCLES_W'(STROBE_CREDIT);
+    end else begin
+      arm_cycles_r <= CYCLES_W'(ARM_MIN_CYCLES);
+    end
+    lead_cycles_r <= arm_cycles_r + CYCLES_W'(LEAD_SPAN);
+  end
+
+  always_ff @(posedge i_clk) begin
+    paced_jump_lead_r <= (SLACK_W'(lead_cycles_r) * SLACK_W'(pace)) >> RATE_SHIFT;
+    carrier_lead_r <= ((SLACK_W'(CARRIER_CYCLES) * SLACK_W'(pace)) >> RATE_SHIFT) +
+        SLACK_W'(CARRIER_SAMPLES);
+    paced_lead_r <= (paced_jump_lead_r > carrier_lead_r) ? paced_jump_lead_r : carrier_lead_r;
+    paced_arm_r  <= (SLACK_W'(arm_cycles_r) * SLACK_W'(pace) + SLACK_W'(RATE_WINDOW - 1)) >> RATE_SHIFT;
   end
 
   // Check the slack when a jump or slew is accepted
@@ -333,10 +392,6 @@ module snf_dwell_handoff
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> step_r == STEP_IDLE)
   else $error("snf_dwell_handoff: start while busy");
-
-  a_fraction_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |-> !fraction_pending_r)
-  else $error("snf_dwell_handoff: carrier word read before its fraction was added");
 
   a_phase_reduced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

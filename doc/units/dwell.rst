@@ -276,26 +276,40 @@ lengthen them. It does take away the early hand-offs that a partly filled
 filter gave at a high chip SNR, which used to hide the hand-off time described
 below.
 
-The hand-off does not fit in the formulas at the worst alignment. From the
-end of the deciding dwell to the first chip of finger 0 the channel needs the
-25 cycles of the engine's result, 14 of detection and 1 to start the
-arithmetic, and then the lead A of Hand-off, which covers the 36 cycles of
-arithmetic, up to 128 of the generator jump and the arm. At one sample per
-cycle this is 40 + 192 = 232 samples (116 chips), and at one sample every other
-cycle 20 + 99 = 119 samples (about 60 chips), where the lead used to be 192
-samples (106 chips). With L = 1 the last term gives N/2 chips for this, so the
-formulas hold at the worst alignment for N of at least 232 at one sample per
-cycle and at least 120 at one every other cycle. Below that, finger 0 starts
-inside the F chips of pull-in by the difference, which at N = 64 is 84 chips
-at one sample per cycle and 28 chips at one every other cycle. With L of 2 or
+The hand-off is the time from the end of the deciding dwell to the first chip
+of finger 0, which the last term of the periodic formula sets to N/2 chips. It
+is made of the 25 cycles of the engine's result, one cycle to start the
+arithmetic and the lead A of Hand-off. With a jump of up to 49 cycles (J, see
+Jump in the code generator guide) A is set by the carrier word, so finger 0
+starts 87 or 88 samples (about 44 chips) after the last sample of that dwell
+at one sample per cycle and 52 or 53 samples (about 26 chips) at one sample
+every other cycle. The formulas therefore hold at the worst alignment for N of
+at least 88 at one sample per cycle and at least 53 at one sample every other
+cycle, and at N = 64 finger 0 starts inside the F chips of pull-in by 12
+chips at one sample per cycle. Most of the hand-off lies outside channel control: the
+result (25 samples at one sample per cycle), the carrier fraction (23 cycles),
+and the frontend (18 cycles and a centre 16 samples back). With L of 2 or
 more the last term is taken by the dwell in which level 1 is detected, and the
 whole hand-off comes out of F. A verify run that has to be placed from idle
 adds at least the long start, and the formulas do not hold for such a burst.
 ``top_preamble_256`` and ``top_preamble_256_rate1`` sweep the alignment of a
-256-chip preamble over a round at both rates.
+256-chip preamble over a round at both rates, and both check that finger 0
+starts within N samples of the deciding dwell (``tb_handoff_probe``,
+``+handoff_check=1``).
 
 Hand-off
 --------
+
+In a level-1 round the hand-off arithmetic starts on peak 0 in the cycle
+after the result, beside detection. The peak list is sorted, so peak 0 is the
+candidate whenever it passes. Detection gives its verdict on peak 0
+(``o_eval_pass``) 7 cycles after the result, and when peak 0 passes, channel
+control aborts the stream and enters HANDOFF at once. When peak 0 fails and
+another peak passes, the arithmetic is started again on the strongest passing
+peak once the unit is idle. The early start needs the unit idle, which it is
+24 cycles after its previous start (the fraction below included), so rounds
+that follow each other more closely take the second way. After verification
+(L of 2 or more) the arithmetic also starts after the verdict.
 
 For the chosen candidate at offset o and bin b of the last run R, with M = 64
 x ``acq_segments`` and P = ``code_period``, the chip of code phase p\ :sub:`c`
@@ -323,10 +337,11 @@ Channel control takes the magnitudes m = floor(sqrt(256 e)) of the three bins,
 
 f is 0 when m+ = m- or when the denominator is not positive, and +-64 (half a
 bin) when the quotient reaches 1/2, which happens only when a neighbour is as
-strong as the winning bin. The roots take 12 steps of one bit, the quotient 7
-steps of a restoring divide, and both run beside the arithmetic above, so the
-fraction adds no time to the hand-off. ``dv/model/snf_model/fraction.py``
-holds the bit-exact model.
+strong as the winning bin. The roots take 12 steps of one bit and the quotient
+7 steps of a restoring divide, so the fraction is added 23 cycles after the
+arithmetic starts, after the jump has been presented. Only the second carrier
+command waits for it. ``dv/model/snf_model/fraction.py`` holds the bit-exact
+model.
 
 A rectangular sum of S = ``acq_segments`` segments gives a main lobe 16/S bins
 wide, so the parabola is close to the lobe when S is small and flattens it as S
@@ -338,38 +353,65 @@ smaller. In a path run the engine leaves both neighbour energies at 0, so f =
 0.
 
 A candidate with d of 2\ :sup:`24` - 1 samples or more is dropped and the
-search resumes with its next round. The arithmetic takes 36 cycles.
+search resumes with its next round. The arithmetic takes 9 + s cycles. The
+reduction modulo P starts at the shift that puts the top bit of P under the
+top bit of p\ :sub:`c` + k, so it takes s steps, one more than the difference
+of the two top bits (at least 1).
 
-The lead A and the arming need B are budgets of 192 and 136 cycles, turned
-into samples at the measured sample rate. Channel control counts the samples
-of every window of 64 cycles, takes r as the larger count of the last two
-windows plus one (at most 64), and sets A = floor(192 r/64) and B =
-ceil(136 r/64). At one sample per cycle A = 192 and B = 136 samples, and at
-one sample every other cycle A = 99 and B = 71. The rule assumes a steady
-sample strobe, which the sample port provides. A path run uses A = 1,024 and
-B = 136 whatever the rate.
+The lead A and the arming need B are cycle budgets turned into samples at the
+measured sample rate. Channel control counts the samples of every window of 64
+cycles and takes r as the larger count of the last two windows plus one (at
+most 64). The rule assumes a steady sample strobe, which the sample port
+provides.
+
+* B = ceil(B\ :sub:`c` r/64) with B\ :sub:`c` = max(J - 12, 4) cycles and J
+  the jump length of the active configuration (see Jump in the code
+  generator guide). The interpolator strobes a chip at least 16 cycles after
+  its sample, so finger 0 can start before its generator has finished the
+  jump, and 6 of those cycles are kept in hand.
+* A = max(floor((B\ :sub:`c` + 24) r/64), floor(45 r/64) + 16). The first
+  term covers the detection, the generator slot and the arm. The second term
+  covers the carrier word, which goes out 25 cycles after the arithmetic
+  starts, once the fraction is in, and reaches the frontend output 20 cycles
+  later, where an output sample is centred 16 samples back. Finger 0 starts no
+  earlier, so the first dump of the FLL sees one carrier word.
+
+With d = 5 and P = 31 (J = 13) A = 61 and B = 4 samples at one sample per
+cycle, and A = 39 and B = 3 at one sample every other cycle. A path run uses A
+= 1,024 and B = 136 whatever the rate.
 
 The jump (``GEN_JUMP`` of generator 0) is then presented. Channel control
 counts the samples that pass after the arithmetic read ``i_index`` and keeps
 the remaining slack to s\ :sub:`t` in a register. When the jump is accepted
 with less than B + 3 samples of slack in that register, channel control waits
-129 cycles for that jump to finish, then computes the hand-off again with the
-current index and a second jump follows. Finger 0 therefore never starts less
-than B samples after its assignment, and its generator has finished the jump
-(at most 128 cycles) before the first strobe. A is the shortest lead that
-leaves this slack, and a longer one would start the finger past the end of a
-short preamble (see Preamble length in the interface specification).
-Otherwise the following commands come in consecutive cycles:
+J + 1 cycles for that jump to finish, then computes the hand-off again with
+the current index and a second jump follows. Finger 0 therefore never starts
+less than B samples after its assignment, and its generator has finished the
+jump before the first strobe. Otherwise the following commands come in order:
 
 #. finger 0 assigned with ``start_index`` = s\ :sub:`t`, ``nco_phase`` = 0,
    ``nco_freq`` = 2\ :sup:`31`, 2 cycles after the jump is accepted,
-#. ``carrier_cmd.set_valid`` with the carrier word,
-#. ``carrier_cmd.fll_start`` together with ``o_event.handoff``. In the same
-   cycle the state becomes TRACK, with ``o_tracking`` = 1 and
-   ``o_main_finger`` = 0.
+#. ``carrier_cmd.set_valid`` with the whole carrier word, in the next cycle
+   once the fraction has been added,
+#. ``carrier_cmd.fll_start`` together with ``o_event.handoff`` in the cycle
+   after. In the same cycle the state becomes TRACK, with ``o_tracking`` = 1
+   and ``o_main_finger`` = 0.
 
-With a generator that takes the jump at once, the jump is presented 52 cycles
-after ``done`` and the hand-off event follows 4 cycles later.
+When peak 0 is handed off early and the generator takes the jump at once, the
+jump is presented 12 + s cycles after ``done``, and the carrier word and the
+hand-off event follow 26 and 27 cycles after it.
+
+The hand-off can be followed cycle by cycle in ``tb_top`` with
+``+handoff_trace=1``. For ``top_preamble_256_rate1`` (one sample per cycle,
+d = 5, P = 31, N = 64) the trace gives, in samples counted from the last
+sample of the deciding dwell: result 25, arithmetic start 26, end of detection
+and of the arithmetic 39, jump accepted 41, finger 0 assigned 43, carrier word
+51, FLL start and hand-off event 52, end of the jump 54, and finger 0's first
+chip on the sample 87 or 88 samples after the dwell (its strobe 16 cycles
+later). Before the early arithmetic and the shorter jump the same points were
+at 25, 39 (end of detection), 40 (arithmetic start), 77 (jump), 79
+(assignment), 81 (event) and 177 (end of the jump), and the first chip came
+232 or 233 samples after the dwell.
 
 Tracking and burst ends
 -----------------------
@@ -991,7 +1033,7 @@ Assertions
    * - ``a_state_legal``, ``a_step_legal``
      - Legal state, and IDLE exactly when the sequencer is idle
    * - ``a_no_strobe_in_jump``
-     - No chip of a finger within 129 cycles of its generator's jump
+     - No chip of a finger within J + 1 cycles of its generator's jump
    * - ``a_one_finger_command``
      - Never an assignment and a release in one cycle
    * - ``a_best_on_handoff``
@@ -1017,9 +1059,8 @@ Assertions
      - No start while a sub-unit is busy
    * - ``a_phase_reduced``
      - The jump phase is below the code period
-   * - ``a_fraction_first``, ``a_within_half_bin``
-     - The carrier fraction is added before the hand-off arithmetic ends, and
-       it is at most half a bin
+   * - ``a_within_half_bin``
+     - The carrier fraction is at most half a bin
    * - ``a_low_first`` (``snf_dwell_add``)
      - The high half of an index add follows its low half in the next cycle
 
@@ -1067,8 +1108,8 @@ slack limit of a path slew, which are design values only.
      - The same with the sample index crossing 2\ :sup:`48`
    * - ``dwell_level1_half``
      - The level-1 hand-offs with the sample index moving every second cycle,
-       where the start index must lie at most A + 2 = 101 samples ahead at the
-       assignment and at least 68
+       where the start index must lie at most A + 2 = 26 samples ahead at the
+       assignment and at least B = 3
    * - ``dwell_tree3``
      - Three levels: a false alarm dies at level 2, the search restarts with
        a new stream, then a true candidate passes all levels. Levels 2 and 3

@@ -117,6 +117,12 @@ Assignment
 Assign and release are never given together for one finger. An assign to an
 active finger restarts it.
 
+The finger reads its code generator only on strobes, and the first strobe
+after an assignment comes at least 16 cycles after the cycle of the start
+sample (see Latency in the interpolator guide). Channel control therefore
+assigns finger 0 while its generator may still be jumping, and the jump must
+end before that strobe (see Hand-off in the channel control guide).
+
 Correlators
 -----------
 

@@ -7,3 +7,4 @@ dv/top/tb_axis_if.sv
 dv/top/tb_top.sv
 dv/top/tb_bank_probe.sv
 dv/top/tb_fine_probe.sv
+dv/top/tb_handoff_probe.sv

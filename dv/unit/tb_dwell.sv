@@ -5,10 +5,19 @@ module tb_dwell;
 
   localparam int GUARD_CYCLES = 4;
   localparam int REACQ_EVENT_DELAY = 2;
-  localparam int ARM_CYCLES = 136;
-  localparam int HANDOFF_CYCLES = 192;
-  localparam int HANDOFF_JUMP_DELAY = 52;
-  localparam int JUMP_MAX = 128;
+  localparam int STORED_JUMP_CYCLES = 20;
+  localparam int STROBE_LATENCY = 16;
+  localparam int ARM_CREDIT = 12;
+  localparam int ARM_MIN = 4;
+  localparam int LEAD_SPAN = 24;
+  localparam int EARLY_JUMP_DELAY = 12;
+  localparam int VERIFY_JUMP_DELAY = 26;
+  localparam int LATE_JUMP_DELAY = 27;
+  localparam int RETRY_WAIT = 12;
+  localparam int EARLY_BUSY = 25;
+  localparam int EARLY_BUSY_SHORT = 18;
+  localparam int CARRIER_CYCLES = 45;
+  localparam int CARRIER_SAMPLES = 16;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam longint INDEX_MASK = (64'd1 << INDEX_W) - 1;
 
@@ -121,14 +130,33 @@ module tb_dwell;
     else if (cyc % index_every == 0 && $urandom_range(99) < index_rate) index <= index + 1'b1;
   end
 
+  // Generator jump latency of the configuration, as the code generator guide gives it
+  function automatic int jump_latency();
+    int bits;
+    int work;
+    if (cfg.stored_code) return STORED_JUMP_CYCLES;
+    bits = 1;
+    while (bits < CODE_PHASE_W && ((int'(cfg.code_period) - 1) >> bits) != 0) bits++;
+    work = bits * ((int'(cfg.lfsr_degree) + 5) / 6);
+    if (2 * int'(cfg.lfsr_degree) - 1 > work) work = 2 * int'(cfg.lfsr_degree) - 1;
+    return work + 4;
+  endfunction
+
   // Hand-off lead and arming need in samples, cycle budgets at the steady index rate
+  function automatic longint arm_cycles();
+    return (jump_latency() > ARM_CREDIT + ARM_MIN) ? jump_latency() - ARM_CREDIT : ARM_MIN;
+  endfunction
+
   function automatic longint arm_min();
-    return (ARM_CYCLES + index_every - 1) / index_every;
+    longint pace = (index_every > 1) ? 64 / index_every + 1 : 64;
+    return (arm_cycles() * pace + 63) / 64;
   endfunction
 
   function automatic longint handoff_lead();
     longint pace = (index_every > 1) ? 64 / index_every + 1 : 64;
-    return (HANDOFF_CYCLES * pace) / 64;
+    longint jump_lead = ((arm_cycles() + LEAD_SPAN) * pace) / 64;
+    longint carrier_lead = (CARRIER_CYCLES * pace) / 64 + CARRIER_SAMPLES;
+    return (jump_lead > carrier_lead) ? jump_lead : carrier_lead;
   endfunction
 
   // Acquisition engine model
@@ -604,6 +632,7 @@ module tb_dwell;
   int       gen_ready_pct = 40;
   bit       jump_pending = 0;
   gen_cmd_t jump_cmd;
+  longint   jump_end_cycle = 0;
   int       gen_phase           [NUM_GENS];
   int       gen_chip            [NUM_GENS];
   int       gen_symbol          [NUM_GENS];
@@ -647,6 +676,7 @@ module tb_dwell;
   end
 
   always @(posedge clk) begin
+    int busy;
     if (!rst_n) begin
       gen_busy     <= 0;
       jump_pending <= 0;
@@ -682,7 +712,9 @@ module tb_dwell;
             end
             jump_pending <= 1;
             jump_cmd     <= gen_cmd;
-            gen_busy     <= $urandom_range(JUMP_MAX, 1);
+            busy = $urandom_range(jump_latency(), 1);
+            gen_busy <= busy;
+            jump_end_cycle = cyc + longint'(busy);
           end
           GEN_RESET: begin
             gen_phase[gen_cmd.gen]  = 0;
@@ -812,8 +844,11 @@ module tb_dwell;
       for (int f = 0; f < NUM_FINGERS; f++) begin
         if (finger_active[f] && ((longint'(index) - finger_next[f]) & INDEX_MASK) < (64'd1 << 40) &&
             index != index_seen) begin
-          expect_true(!(jump_pending && jump_cmd.gen == GEN_W'(f)), $sformatf(
-                      "finger %0d strobes during a jump of its generator", f));
+          // The interpolator strobes the chip of a sample 16 cycles later at the earliest
+          expect_true(
+              !(jump_pending && jump_cmd.gen == GEN_W'(f) &&
+                        cyc + STROBE_LATENCY <= jump_end_cycle),
+              $sformatf("finger %0d strobes during a jump of its generator", f));
           expect_true(slew_busy[f] == 0, $sformatf(
                       "finger %0d strobes during a slew of its generator", f));
           if (finger_first[f] < 0) begin
@@ -1033,6 +1068,16 @@ module tb_dwell;
     return (num < 0) ? -q : q;
   endfunction
 
+  // A fraction that is zero or half a bin skips the divide
+  function automatic bit fraction_short(input peak_t p);
+    longint below = magnitude(longint'(p.energy_below));
+    longint centre = magnitude(longint'(p.energy));
+    longint above = magnitude(longint'(p.energy_above));
+    longint num = above - below;
+    longint den = 2 * (2 * centre - above - below);
+    return den <= 0 || num == 0 || 2 * (num < 0 ? -num : num) >= den;
+  endfunction
+
   // A flat cell fails level 1 when M is 128 or more
   function automatic bit flat_refused(input peak_t peak, input int level);
     return level == 1 && cfg.acq_segments > 5'd1 && peak.flat;
@@ -1105,6 +1150,59 @@ module tb_dwell;
     return i < 0 ? '0 : result_log[i];
   endfunction
 
+  // Reduction steps of the jump phase: one per bit of the unreduced phase above the period's top bit
+  function automatic int reduce_steps(input acq_result_t r, input longint k);
+    longint wide = longint'(r.ref_phase) + span_of(cfg) - 1 + k;
+    int wide_top = 0;
+    int period_top = 0;
+    for (int b = 1; b < 40; b++) begin
+      if ((wide >> b) & 1) wide_top = b;
+      if ((longint'(cfg.code_period) >> b) & 1) period_top = b;
+    end
+    return (wide_top > period_top ? wide_top - period_top : 0) + 1;
+  endfunction
+
+  // Early arithmetic on peak 0 of a level-1 round, which starts only when the one of the round
+  // before has ended with its fraction. The cycle from which the hand-off unit is idle again.
+  function automatic longint early_busy_until();
+    longint busy_until = -1;
+    for (int i = 0; i < result_log.size() && result_cycle[i] <= handoff_result_cycle(); i++) begin
+      if (result_log[i].mode == ACQ_RUN_SEARCH && result_cycle[i] >= busy_until) begin
+        busy_until = result_cycle[i] +
+            (fraction_short(result_log[i].peak[0]) ? EARLY_BUSY_SHORT : EARLY_BUSY);
+      end
+    end
+    return busy_until;
+  endfunction
+
+  function automatic bit early_started();
+    longint busy_until = -1;
+    bit started = 0;
+    for (int i = 0; i < result_log.size() && result_cycle[i] <= handoff_result_cycle(); i++) begin
+      if (result_log[i].mode == ACQ_RUN_SEARCH) begin
+        started = result_cycle[i] >= busy_until;
+        if (started) begin
+          busy_until = result_cycle[i] +
+              (fraction_short(result_log[i].peak[0]) ? EARLY_BUSY_SHORT : EARLY_BUSY);
+        end
+      end
+    end
+    return started;
+  endfunction
+
+  // Jump of a level-1 hand-off on peak 0, whose arithmetic starts with detection
+  function automatic int early_jump_delay(input acq_result_t r, input longint k);
+    return EARLY_JUMP_DELAY + reduce_steps(r, k);
+  endfunction
+
+  // Jump of any other hand-off, whose arithmetic starts after the verdict once the unit is idle
+  function automatic int late_jump_delay(input acq_result_t r, input longint k);
+    longint idle = early_busy_until() - handoff_result_cycle();
+    if (int'(cfg.acq_levels) > 1) return VERIFY_JUMP_DELAY + reduce_steps(r, k);
+    if (idle < LATE_JUMP_DELAY - RETRY_WAIT) idle = LATE_JUMP_DELAY - RETRY_WAIT;
+    return int'(idle) + RETRY_WAIT + reduce_steps(r, k);
+  endfunction
+
   // Check one hand-off against the bench's own arithmetic
   task automatic check_handoff(input acq_result_t r, input int chosen);
     longint s_c, p_c, k, s_t, period, phase, want_freq;
@@ -1130,14 +1228,15 @@ module tb_dwell;
       end
     end
     for (int i = finger_log.size() - 1; i >= 0; i--) begin
-      if (finger_log[i].cmd.assign_valid && finger_log[i].cycle > last_handoff_cycle - 10) begin
+      if (finger_log[i].cmd.assign_valid && found_jump && finger_log[i].cycle > jump_cycle &&
+          finger_log[i].cycle <= last_handoff_cycle) begin
         assign_entry = finger_log[i];
         found_assign = 1;
         break;
       end
     end
     for (int i = carrier_log.size() - 1; i >= 0; i--) begin
-      if (carrier_log[i].cycle < last_handoff_cycle - 10) break;
+      if (!found_assign || carrier_log[i].cycle <= assign_entry.cycle) break;
       if (carrier_log[i].cmd.fll_start) begin
         found_fll = 1;
         fll_cycle = carrier_log[i].cycle;
@@ -1177,8 +1276,8 @@ module tb_dwell;
                 "carrier word %h, expected %h", set_cmd.set_freq, want_freq));
     expect_true(fll_cycle == set_cycle + 1, "FLL start not one cycle after the carrier word");
     expect_true(fll_cycle == last_handoff_cycle, "hand-off event not with the FLL start");
-    expect_true(assign_entry.cycle == jump_cycle + 2 && set_cycle == assign_entry.cycle + 1,
-                "assignment and carrier word not 2 and 3 cycles after the jump was accepted");
+    expect_true(assign_entry.cycle == jump_cycle + 2 && set_cycle > assign_entry.cycle,
+                "assignment not 2 cycles after the jump was accepted, or carrier word before it");
     // The first jump follows the result by the detection and hand-off arithmetic
     begin
       longint first_rise = -1;
@@ -1188,8 +1287,23 @@ module tb_dwell;
           first_rise = gen_rise_cycle[i];
         end
       end
-      expect_true(first_rise == handoff_result_cycle() + HANDOFF_JUMP_DELAY, $sformatf(
-                  "first jump %0d cycles after the result", first_rise - handoff_result_cycle()));
+      if (int'(cfg.acq_levels) <= 1 && chosen == 0 && early_started()) begin
+        expect_true(first_rise == handoff_result_cycle() + early_jump_delay(r, k), $sformatf(
+                    "first jump %0d cycles after the result, expected %0d",
+                    first_rise - handoff_result_cycle(),
+                    early_jump_delay(
+                        r, k
+                    )
+                    ));
+      end else begin
+        expect_true(first_rise == handoff_result_cycle() + late_jump_delay(r, k), $sformatf(
+                    "first jump %0d cycles after the result, expected %0d",
+                    first_rise - handoff_result_cycle(),
+                    late_jump_delay(
+                        r, k
+                    )
+                    ));
+      end
     end
     expect_true(main_finger == 0, "main finger is not 0 after the hand-off");
   endtask

@@ -146,7 +146,8 @@ Acquisition and path search:
 
 - `top_sf4_rate1_two_paths`: the SF 4 path run's result comes after the burst's data, so 5 bit errors remain.
 - `top_path_minus32`: the main path's finger starts after the unique word, which finger 0 on the weaker path misses.
-- `top_preamble_256_rate1`: the hand-off takes 116 chips at one sample per cycle, so the frequency word ends up to 2.5 bins off.
+- `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle (116 before), over the N/2 = 32 chips of the formula at N = 64, and one burst is handed off 1.5 bins off.
+- `dwell_paths_start_sf4`: the path search misses a finger-pair compare result that comes in the cycle of `go_reacq` and stops.
 - `top_random_s14`: a preamble of exactly the formula's length at N = 256, where the formula does not hold, is handed off before its unique word.
 - `top_random_s17`: the search hands off on noise before each burst and holds the channel while both pass.
 - First path run: it starts 982 to 1,046 samples after the hand-off, not within N/2 chips, because of the code jumps and the engine's long start.
