@@ -506,7 +506,8 @@ Test plan
      - as above, with a gap of 64 chips
    * - 256-chip preamble, M = 128, N = 64, K1 = 1, L = 1, period 31
      - ``top_preamble_256``
-     - every burst received
+     - every burst received, finger 0 started within N samples of the
+       deciding dwell (``tb_handoff_probe``)
    * - Preamble at the formula's length, alignment swept over four bursts
      - ``top_preamble_formula``
      - every burst received

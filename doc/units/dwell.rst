@@ -1108,7 +1108,7 @@ slack limit of a path slew, which are design values only.
      - The same with the sample index crossing 2\ :sup:`48`
    * - ``dwell_level1_half``
      - The level-1 hand-offs with the sample index moving every second cycle,
-       where the start index must lie at most A + 2 = 26 samples ahead at the
+       where the start index must lie at most A + 2 = 41 samples ahead at the
        assignment and at least B = 3
    * - ``dwell_tree3``
      - Three levels: a false alarm dies at level 2, the search restarts with
