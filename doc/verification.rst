@@ -546,7 +546,8 @@ Test plan
      - as above, with a gap of 64 chips
    * - 256-chip preamble, M = 128, N = 64, K1 = 1, L = 1, period 31
      - ``top_preamble_256``
-     - every burst received
+     - every burst received, finger 0 started within N samples of the
+       deciding dwell (``tb_handoff_probe``)
    * - Preamble at the formula's length, alignment swept over four bursts
      - ``top_preamble_formula``
      - every burst received
@@ -1161,12 +1162,26 @@ fences the search after a burst end. This was found in a trace and is not
 fixed.
 
 ``top_preamble_256_rate1`` (256-chip preamble, N = 64, one sample per cycle,
-alignment swept over a round): every burst's bits and stamp are right, but the
-frequency word of 5 of 8 bursts ends 0.52 to 2.48 bins off. The hand-off
-takes 116 chips at one sample per cycle against the N/2 = 32 the formula
-leaves, so the pull-in runs into the unique word. At one sample every other
-cycle the hand-off takes about 60 chips and ``top_preamble_256`` passes at
-every alignment.
+alignment swept over a round): finger 0 starts 87 or 88 samples (about 44
+chips) after the deciding dwell, traced with ``+handoff_trace=1``, against the
+N/2 = 32 chips the formula leaves, so the hand-off check of the test
+(``+handoff_check=1``) fails at the first hand-off. It was 116 chips before
+the early arithmetic and the shorter code jump. The rest is the engine's
+result, the carrier fraction and the frontend, which the carrier word must
+pass before the first chip (channel control guide, Preamble length). Run
+without the check, every burst's bits and stamp are right and 7 of 8
+frequency words are within half a bin. Burst 4 is handed off 1.5 bins off
+(bin 1 and a fraction clamped at half a bin from the 2-segment cell), and its
+word ends 1.41 bins off after 32 chips of pull-in. At one sample every other
+cycle the hand-off takes about 26 chips and ``top_preamble_256`` passes the
+check and the sweep.
+
+``dwell_paths_start_sf4``: the path search stops in its finger-pair check,
+because the compare result of the pair comes in the cycle of ``go_reacq``,
+when ``snf_dwell_path`` holds its state machine and misses the one-cycle
+``compare_done`` (traced with a monitor in a scratch build). The shorter jumps
+of the generator model moved the check onto that cycle. ``snf_dwell_path``
+must keep the result while it is held.
 
 Next to a strong main path the mean cell of a path run is biased, because
 half-chip cells hold less of the main path than whole-chip cells (1.07 to
@@ -1458,7 +1473,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - Caught by
    * - M01
      - ``snf_code``
-     - ``snf_code_jump.sv:169``
+     - ``snf_code_jump.sv:204``
      - control
      - ``eq_ne``
      - killed
@@ -1871,7 +1886,8 @@ which 1 minute 34 seconds was CPU time.
      - k-induction, depth 8.
    * - ``snf_code_jump``
      - A jump is busy for at most 99 cycles (the step counter reaches
-       ``DONE_COUNT``), so command ready returns within that bound.
+       ``done_count_r``, at most 98 for any configuration), so command ready
+       returns within that bound.
      - Unbounded, PDR.
    * - ``snf_acq_accum``
      - In every cycle each accumulator bank sees at most one access, a read
@@ -1929,7 +1945,7 @@ not part of CI.
      - Result of ``make formal-faults``
    * - F1
      - ``snf_code_jump``
-     - ``DONE_COUNT`` 7 steps later, so a jump outlasts its bound
+     - ``done_count_r`` 7 steps later, so a jump outlasts its bound
      - found, ``f_jump_bound`` at step 102
    * - F2
      - ``snf_out_axis``

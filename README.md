@@ -146,10 +146,11 @@ Acquisition and path search:
 
 - `top_sf4_rate1_two_paths`: the preamble run gives the second path a finger before the data, but at SF 4 the combining leaves 8 bit errors where none are allowed.
 - `top_path_minus32`: the main path's finger now starts before the unique word, but the unique word is read from finger 0 alone, on the weaker path, and missed.
-- `top_preamble_256_rate1`: the hand-off takes 116 chips at one sample per cycle, so the frequency word ends up to 2.5 bins off.
+- `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle (116 before), over the N/2 = 32 chips of the formula at N = 64, and one burst is handed off 1.5 bins off.
 - `top_random_s14`: every burst is received, but burst 1 lands a chip off at SF 68 where its bound is 0 chips (boundary bank below SF 256).
 - `top_random_s17`: both hand-offs come on the bursts, but at SF 4,761 with a 16 x 64-chip pull-in neither unique word is found, and a chance match is reported 73,034 samples off.
 - First search after reset: the matched filter's delay line still holds content from before the reset, which lifted bin 0 of the first round of `top_random_s17` to 8.84 times the mean cell (found in a trace, not fixed).
+- `dwell_paths_start_sf4`: the path search misses a finger-pair compare result that comes in the cycle of `go_reacq` and stops.
 - First path run: it starts 982 to 1,046 samples after the hand-off, not within N/2 chips, because of the code jumps and the engine's long start.
 
 Carrier and configuration:
