@@ -425,9 +425,13 @@ To narrow a failing seed down, rerun it with ``+trace=1``, which prints every
 change of ``STATUS.STATE`` with its sample and every report's status.
 ``+trace=2`` adds the carrier word ``FREQ`` and its distance from the channel's
 offset in bins, and ``+trace=3`` adds every finger assignment, release and
-change of lock. With ``+trace=2`` a seed can see another noise draw, because
-its register reads change the order in which the testbench processes draw their
-random numbers. Rerun it also with ``+whole_symbols=1``, which moves the lead
+change of lock. With ``+trace=2`` or ``+trace=3`` a seed can see another
+noise draw, because their register reads change the order in which the
+testbench processes draw their random numbers. ``+trace=1`` reads nothing
+more and keeps the draw. ``+fine_dump=1`` writes the fine timing search of the
+first burst to ``fine.txt`` for ``dv/model/check_fine.py``, and
+``+fine_burst=N`` takes burst N instead, counted from 1 in the order of the
+hand-offs. Rerun it also with ``+whole_symbols=1``, which moves the lead
 chips of the preamble into one more whole symbol and keeps the rest of the
 draw. ``+noise_seed=N`` keeps the configuration, the burst plan and the data
 bits, and draws the noise and the sink's ready pattern from N, so you can tell

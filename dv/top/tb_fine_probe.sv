@@ -28,16 +28,19 @@ module tb_fine_probe
     input logic signed   [SYM_INDEX_W-1:0] i_command_offset
 );
 
-  // Open fine.txt in the test folder when +fine_dump=1 is given. Only the
-  // first burst is written, because the checker replays one search.
+  // Open fine.txt in the test folder when +fine_dump=1 is given. Only one
+  // burst is written, because the checker replays one search. It is the
+  // first unless +fine_burst=N names another, counted from 1.
   int file = 0;
   longint cycle = 0;
   int bursts = 0;
+  int chosen = 1;
 
   initial begin
     int number;
     string dir;
     if (!$value$plusargs("fine_dump=%d", number)) number = 0;
+    if (!$value$plusargs("fine_burst=%d", chosen)) chosen = 1;
     if (!$value$plusargs("dir=%s", dir)) dir = "./";
     if (dir.len() > 0 && dir.substr(dir.len() - 1, dir.len() - 1) != "/") dir = {dir, "/"};
     if (number != 0) begin
@@ -56,11 +59,11 @@ module tb_fine_probe
     if (file != 0 && i_rst_n) begin
       if (i_burst_start) begin
         bursts++;
-        if (bursts == 1) begin
+        if (bursts == chosen) begin
           $fdisplay(file, "config %0d %0d %0d", int'(i_sf), int'(i_dqpsk), int'(i_afc_phase));
         end
       end
-      if (bursts == 1) begin
+      if (bursts == chosen) begin
         if (i_chip_valid) begin
           $fdisplay(file, "chip %0d %0d %0d %0d %0d %0d", cycle, int'(i_chip_in_sym),
                     int'(i_sym_index), int'(i_chip.re), int'(i_chip.im), int'(i_afc_phase));
