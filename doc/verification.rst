@@ -413,8 +413,8 @@ path runs into the reacquisition timeout.
 
 ``make test`` runs the seeds 1 to 20 as ``top_random_s1`` to
 ``top_random_s20``, and a few more seeds that each stand for a traced cause of
-a failure (``top_random_s45``, ``s53``, ``s80``, ``s81``, ``s107``, ``s148`` and
-``s163``). ``make regress`` runs seeds 1 to 200 with 3 jobs through
+a failure (``top_random_s45``, ``s53``, ``s80``, ``s81``, ``s88``, ``s107``,
+``s125``, ``s144``, ``s148`` and ``s163``). ``make regress`` runs seeds 1 to 200 with 3 jobs through
 ``dv/top/regress.py``, which builds ``tb_top`` into ``build/regress/``
 (``SEEDS`` and ``J`` change the count and the jobs). A failing seed stays in,
 listed in ``dv/known_failing.list`` with its reason until its fault is fixed.
@@ -948,6 +948,14 @@ unique word): the four measurements of the winner spread by tens of chips,
 the alignment is 5 chips off, and the bank sums the one data transition it
 sees and ends 4 chips off. The model agrees with every step.
 
+``top_random_s125`` (DQPSK, SF 300, a unique word of 3 symbols): the word
+matches first on a hypothesis about 128 chips ahead of the boundary, nearly
+half a symbol away. Its two measurements point to opposite edges of its
+window, their mean lies inside it, and no walk starts, so the report is 108
+chips early where the bound is 29. The model agrees with every measurement and
+the command. The estimates of the other hypotheses change sign from positive
+to negative at the true boundary in both failing bursts of the seed.
+
 At SF 4, a timing step of one chip earlier while a generator sits on chip 0
 skips that symbol's start flag. The symbol unit's fingers start a symbol on
 the next index as well, but the burst unit counts data symbols on the start
@@ -1009,6 +1017,25 @@ takes 116 chips at one sample per cycle against the N/2 = 32 the formula
 leaves, so the pull-in runs into the unique word. At one sample every other
 cycle the hand-off takes about 60 chips and ``top_preamble_256`` passes at
 every alignment.
+
+The level test compares a peak with T\ :sub:`l` times the mean cell of the
+window, and that mean contains the burst itself: every copy of the path when
+the code period is shorter than N/2 chips, the code's periodic sidelobes,
+the other paths, and a main lobe of 16/S bins. At a high chip SNR the ratio
+of the peak to the mean then no longer grows with the SNR.
+``dv/model/acq_self_noise.py`` computes it without noise on the peak. It
+gives 16.5 to 21 for ``top_random_s88`` (Gold code of period 31, M = 128,
+N = 64, two paths) and 11 to 19 for seeds 55, 124 and 141 of ``make regress``
+(stored codes of period 10 to 15 at N = 256), all below the
+T\ :sub:`1` of 23.0 that the random test draws. In ``top_random_s88`` burst
+2 passes no round in its 759-chip preamble and is handed off inside its unique
+word. The RTL's cells were not dumped for these seeds.
+
+``top_random_s144`` (SF 1,968, triggered search, a preamble of 657 lead chips
+and one whole symbol): the hand-off comes 433 chips after the only whole
+preamble symbol begins, so no hypothesis has the reference for the first
+unique-word symbol and the word cannot match. The preamble formula has no
+term for a whole symbol after the hand-off.
 
 Next to a strong main path the mean cell of a path run is biased, because
 half-chip cells hold less of the main path than whole-chip cells (1.07 to
