@@ -1027,9 +1027,11 @@ of the peak to the mean then no longer grows with the SNR.
 gives 16.5 to 21 for ``top_random_s88`` (Gold code of period 31, M = 128,
 N = 64, two paths) and 11 to 19 for seeds 55, 124 and 141 of ``make regress``
 (stored codes of period 10 to 15 at N = 256), all below the
-T\ :sub:`1` of 23.0 that the random test draws. In ``top_random_s88`` burst
-2 passes no round in its 759-chip preamble and is handed off inside its unique
-word. The RTL's cells were not dumped for these seeds.
+T\ :sub:`1` of 23.0 that the random test draws. In ``top_random_s88`` the
+engine's results, read by a monitor in a scratch build, put the best peak of
+the 16 rounds in burst 2's preamble at 15.9 to 21.1 times the mean, so the
+burst is handed off in its unique word. The cells of seeds 55, 124 and 141
+were not read from the RTL.
 
 ``top_random_s144`` (SF 1,968, triggered search, a preamble of 657 lead chips
 and one whole symbol): the hand-off comes 433 chips after the only whole
