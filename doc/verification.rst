@@ -1029,7 +1029,7 @@ N = 64, two paths) and 11 to 19 for seeds 55, 124 and 141 of ``make regress``
 (stored codes of period 10 to 15 at N = 256), all below the
 T\ :sub:`1` of 23.0 that the random test draws. In ``top_random_s88`` the
 engine's results, read by a monitor in a scratch build, put the best peak of
-the 16 rounds in burst 2's preamble at 15.9 to 21.1 times the mean, so the
+the 15 rounds in burst 2's preamble at 15.9 to 21.1 times the mean, so the
 burst is handed off in its unique word. The cells of seeds 55, 124 and 141
 were not read from the RTL.
 
