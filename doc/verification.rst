@@ -1030,8 +1030,9 @@ N = 64, two paths) and 11 to 19 for seeds 55, 124 and 141 of ``make regress``
 T\ :sub:`1` of 23.0 that the random test draws. In ``top_random_s88`` the
 engine's results, read by a monitor in a scratch build, put the best peak of
 the 15 rounds in burst 2's preamble at 15.9 to 21.1 times the mean, so the
-burst is handed off in its unique word. The cells of seeds 55, 124 and 141
-were not read from the RTL.
+burst is handed off in its unique word. The same monitor reads 19.5 to 23.0
+times the mean in the filled rounds of seed 124, and 16.8 to 18.4 in the
+verify captures of seed 141. Seed 55 was not read from the RTL.
 
 ``top_random_s144`` (SF 1,968, triggered search, a preamble of 657 lead chips
 and one whole symbol): the hand-off comes 433 chips after the only whole
