@@ -449,9 +449,9 @@ path runs into the reacquisition timeout.
 ``make test`` runs the seeds 1 to 20 as ``top_random_s1`` to
 ``top_random_s20``, and a few more seeds that each stand for a traced cause of
 a failure (``top_random_s45``, ``s53``, ``s57``, ``s65``, ``s80``, ``s81``,
-``s107``, ``s110``, ``s144``, ``s148`` and ``s163``). ``make regress`` runs
-seeds 1 to 200 with 3 jobs through ``dv/top/regress.py``, which builds
-``tb_top`` into ``build/regress/``
+``s88``, ``s107``, ``s110``, ``s125``, ``s144``, ``s148`` and ``s163``).
+``make regress`` runs seeds 1 to 200 with 3 jobs through
+``dv/top/regress.py``, which builds ``tb_top`` into ``build/regress/``
 (``SEEDS`` and ``J`` change the count and the jobs). A failing seed stays in,
 listed in ``dv/known_failing.list`` with its reason until its fault is fixed.
 The draw depends on the code of ``tb_random``, so a change there draws new
@@ -461,9 +461,13 @@ To narrow a failing seed down, rerun it with ``+trace=1``, which prints every
 change of ``STATUS.STATE`` with its sample and every report's status.
 ``+trace=2`` adds the carrier word ``FREQ`` and its distance from the channel's
 offset in bins, and ``+trace=3`` adds every finger assignment, release and
-change of lock. With ``+trace=2`` a seed can see another noise draw, because
-its register reads change the order in which the testbench processes draw their
-random numbers. Rerun it also with ``+whole_symbols=1``, which moves the lead
+change of lock. With ``+trace=2`` or ``+trace=3`` a seed can see another
+noise draw, because their register reads change the order in which the
+testbench processes draw their random numbers. ``+trace=1`` reads nothing
+more and keeps the draw. ``+fine_dump=1`` writes the fine timing search of the
+first burst to ``fine.txt`` for ``dv/model/check_fine.py``, and
+``+fine_burst=N`` takes burst N instead, counted from 1 in the order of the
+hand-offs. Rerun it also with ``+whole_symbols=1``, which moves the lead
 chips of the preamble into one more whole symbol and keeps the rest of the
 draw. ``+noise_seed=N`` keeps the configuration, the burst plan and the data
 bits, and draws the noise and the sink's ready pattern from N, so you can tell
@@ -1072,6 +1076,14 @@ symbol to the one before. The finger's start flag now marks such a symbol
 (finger guide, Correlators), and the stamp unit and the burst unit use it, but
 the bank does not receive it. No test covers the bank in this case.
 
+``top_random_s125`` (DQPSK, SF 300, a unique word of 3 symbols): the word
+matches first on a hypothesis about 128 chips ahead of the boundary, nearly
+half a symbol away. Its two measurements point to opposite edges of its
+window, their mean lies inside it, and no walk starts, so the report is 108
+chips early where the bound is 29. The model agrees with every measurement and
+the command. The estimates of the other hypotheses change sign from positive
+to negative at the true boundary in both failing bursts of the seed.
+
 The symbol timing loop needs 8 differences of its updates before its first
 decision. At SF 1,000 and -6 dB chip SNR a burst of 16 data symbols gets no
 step, and no prior for the noise sum helped (symbol unit guide, Symbol timing
@@ -1182,6 +1194,28 @@ when ``snf_dwell_path`` holds its state machine and misses the one-cycle
 ``compare_done`` (traced with a monitor in a scratch build). The shorter jumps
 of the generator model moved the check onto that cycle. ``snf_dwell_path``
 must keep the result while it is held.
+
+The level test compares a peak with T\ :sub:`l` times the mean cell of the
+window, and that mean contains the burst itself: every copy of the path when
+the code period is shorter than N/2 chips, the code's periodic sidelobes,
+the other paths, and a main lobe of 16/S bins. At a high chip SNR the ratio
+of the peak to the mean then no longer grows with the SNR.
+``dv/model/acq_self_noise.py`` computes it without noise on the peak. It
+gives 16.5 to 21 for ``top_random_s88`` (Gold code of period 31, M = 128,
+N = 64, two paths) and 11 to 19 for seeds 55, 124 and 141 of ``make regress``
+(stored codes of period 10 to 15 at N = 256), all below the
+T\ :sub:`1` of 23.0 that the random test draws. In ``top_random_s88`` the
+engine's results, read by a monitor in a scratch build, put the best peak of
+the 15 rounds in burst 2's preamble at 15.9 to 21.1 times the mean, so the
+burst is handed off in its unique word. The same monitor reads 19.5 to 23.0
+times the mean in the filled rounds of seed 124, and 16.8 to 18.4 in the
+verify captures of seed 141. Seed 55 was not read from the RTL.
+
+``top_random_s144`` (SF 1,968, triggered search, a preamble of 657 lead chips
+and one whole symbol): the hand-off comes 433 chips after the only whole
+preamble symbol begins, so no hypothesis has the reference for the first
+unique-word symbol and the word cannot match. The preamble formula has no
+term for a whole symbol after the hand-off.
 
 Next to a strong main path the mean cell of a path run is biased, because
 half-chip cells hold less of the main path than whole-chip cells (1.07 to
