@@ -98,6 +98,17 @@ references and prints ``TEST PASSED``:
 - both checkers on model-made files, and their failure on planted
   differences.
 
+The model tests of ``make test`` are listed in ``dv/model/model.tests``. One of
+them, ``stamp_accuracy``, runs ``dv/model/stamp_accuracy.py`` with its default
+200,000 bursts per point and seed 1, which takes about 30 s. It fails when a
+row of its table differs from the table in Time stamp accuracy of the interface
+specification. The bound columns must be equal, the share on the true chip must
+lie within 4 sigma of both Monte Carlo runs plus the rounding of the printed
+figure, and the 99.9% column must be equal. With ``--bursts`` below 200,000 the
+99.9% column is printed but not compared. The script also compares its random
+walk with 2 Q(sqrt(2Kρ)), the chip-level estimator with the walk, and two equal
+paths with the bound.
+
 Top-level testbench
 -------------------
 
