@@ -1007,12 +1007,15 @@ the reference, which costs up to two 4,096-chip sums.
 
 The table gives the points measured with these settings, DBPSK, a 65,536-chip
 preamble, the carrier at a bin edge and a chip rate 100 ppm off, stepping the
-chip SNR (in a chip bandwidth) down from where the carrier criterion holds. A burst counts as received when its
-report matches it and every data bit is right. The carrier column counts a
-burst whose report is complete and whose frequency estimate is within 1/8 cycle
-per symbol of the channel, which isolates the pull-in from the rest of the
-receiver. Each point is 5 bursts, and a point passes when all 5 count
-(``make target-long-sf ARGS="--runs 5 --step 2"``, SNR steps of 2 dB).
+chip SNR (in a chip bandwidth) down from where the carrier criterion holds.
+A burst counts as received when its complete report is matched to it, every
+data bit is right, and its time stamp and code phase meet Time stamp accuracy.
+They must name the same chip and lie within the burst's own bound, where that
+section gives one. The carrier column counts a burst whose report is complete
+and whose frequency estimate is within 1/8 cycle per symbol of the channel,
+which isolates the pull-in from the rest of the receiver. Each point is 5
+bursts, and a point passes when all 5 count (``make target-long-sf
+ARGS="--runs 5 --step 2"``, SNR steps of 2 dB).
 
 .. list-table::
    :header-rows: 1
@@ -1038,12 +1041,14 @@ receiver. Each point is 5 bursts, and a point passes when all 5 count
      - 0 of 5 at each
      - 1 and 5 of 5
 
-These points were measured on commit ``92c5e7f``, with the fine timing search.
-No spreading factor reaches the received criterion. Every failing burst has
-its time stamp 3.6 to 24.6 samples off or the code phase of data symbol 0 one
-chip off, while no data bit is wrong in the bursts that are matched, so the
-lowest chip SNR at which bursts are received is not known for any of the three
-spreading factors. The carrier criterion is met at SF 4,096 from -15 dB and at
+These points were measured on commit ``92c5e7f``, with the fine timing search,
+and the received column by an earlier rule. Under that rule a report was
+matched to a burst only when its time stamp lay within 2 samples of data
+symbol 0, and its code phase had to be exact. The points have not been
+measured by the rule above. Every burst that failed has its time stamp 3.6 to
+24.6 samples off or the code phase of data symbol 0 one chip off, while no data
+bit is wrong in the bursts that were matched, so the lowest chip SNR at which
+bursts are received is not known for any of the three spreading factors. The carrier criterion is met at SF 4,096 from -15 dB and at
 SF 16,384 and 65,536 from -13 dB (residuals of 0.006 to 0.097 cycle per symbol
 at SF 65,536). An earlier build without the fine timing missed by 66 to 43,000
 samples and met the carrier criterion at SF 65,536 for only 1 of 5 bursts.

@@ -17,7 +17,8 @@ SUMMARY = re.compile(r"scoreboard: (\d+) reports, (\d+) complete, (\d+) truncate
                      r"(\d+) lost, (\d+) false alarms, (\d+) bit errors in (\d+) bits")
 MATCHED = re.compile(r"burst seq \d+: burst (\d+) path \d+, status (\d+)")
 BOUNDARY = re.compile(r"burst seq \d+: boundary K (\S+) rho (\S+) K rho (\S+), bound (-?\d+) chips, "
-                      r"code phase (-?\d+) chips off, stamp (\S+) samples off, (\d) fingers")
+                      r"code phase (-?\d+) chips off, stamp (\S+) samples off, (\d) fingers"
+                      r"(?:, named chips (\S+) samples apart)?")
 BURSTS = re.compile(r"\] (\d+) bursts over (\d+) samples")
 NOISE = re.compile(r"noise: (\d+) search rounds, (\d+) cells, (\d+) level-1 crossings")
 ASSERTION = re.compile(r"^.*Assertion failed.*$", re.M)
@@ -73,7 +74,8 @@ def parse(text, returncode):
     noise = NOISE.search(text)
     status = {int(b): int(s) for b, s in MATCHED.findall(text)}
     boundaries = [{"k": float(k), "rho": float(r), "k_rho": float(x), "bound": int(b), "phase": int(p),
-                   "stamp": float(t), "fingers": int(f)} for k, r, x, b, p, t, f in BOUNDARY.findall(text)]
+                   "stamp": float(t), "fingers": int(f), "apart": float(a) if a else None}
+                  for k, r, x, b, p, t, f, a in BOUNDARY.findall(text)]
     out = {"ok": (summary is not None or noise is not None) and bursts is not None,
            "returncode": returncode, "passed": "TEST PASSED" in text, "matched": set(status),
            "status": status, "boundaries": boundaries}
@@ -108,6 +110,12 @@ def within_bound(boundary):
     """A report's code phase and time stamp inside its burst's bound, or no bound given."""
     chips = boundary["bound"]
     return chips < 0 or (abs(boundary["phase"]) <= chips and abs(boundary["stamp"]) <= 2 * chips + 2)
+
+
+def same_chip(boundary):
+    """A report's time stamp and code phase naming one chip, within 2 samples modulo the period;
+    False for a log from before the scoreboard printed the distance."""
+    return boundary["apart"] is not None and abs(boundary["apart"]) <= 2.0
 
 
 def total(runs, key):

@@ -32,9 +32,13 @@ def plusargs(sf, snr):
 
 def received(run):
     """One burst per run: its own complete report, matched by order and arrival, every data bit
-    right, and the code phase and time stamp within the burst's bound."""
-    return (0 in run["matched"] and run["complete"] >= 1 and run["errors"] == 0
-            and len(run["boundaries"]) == 1 and common.within_bound(run["boundaries"][0]))
+    right, the time stamp and code phase naming the same chip, and both within the burst's bound
+    where one is given."""
+    if not (0 in run["matched"] and run["complete"] >= 1 and run["errors"] == 0
+            and len(run["boundaries"]) == 1):
+        return False
+    boundary = run["boundaries"][0]
+    return common.same_chip(boundary) and common.within_bound(boundary)
 
 
 def carrier_error(folder, sf):
@@ -50,10 +54,10 @@ def carrier_error(folder, sf):
 def measure(binary, folder, sf, start, step, runs, jobs):
     """Step the chip SNR down from start while the carrier is pulled in, and score both criteria.
 
-    A burst is received when the scoreboard matches its report, finds every bit right and finds
-    the boundary within the burst's bound. The carrier criterion asks only for one complete
-    report whose carrier word is within 1/8 cycle per symbol of the channel, so that the pull-in
-    is measured even where the boundary is not found.
+    A burst is received when the scoreboard matches its report, finds every bit right, and finds
+    the time stamp and code phase on the same chip and within the burst's bound. The carrier
+    criterion asks only for one complete report whose carrier word is within 1/8 cycle per symbol
+    of the channel, so that the pull-in is measured even where the boundary is not found.
     """
     seeds = list(range(201, 201 + runs))
     received_ok = {}

@@ -236,7 +236,7 @@ class tb_scoreboard;
           "%s: time stamp %.2f samples off, bound %0d samples", name, stamp_error, 2 * chips + 2));
     end
     tb_log::note($sformatf(
-                 "%s: boundary K %.1f rho %.3f K rho %.2f, bound %0d chips, code phase %0d chips off, stamp %.2f samples off, %0d fingers",
+                 "%s: boundary K %.1f rho %.3f K rho %.2f, bound %0d chips, code phase %0d chips off, stamp %.2f samples off, %0d fingers, named chips %.2f samples apart",
                  name,
                  k,
                  rho,
@@ -244,7 +244,8 @@ class tb_scoreboard;
                  chips,
                  phase_error,
                  stamp_error,
-                 fingers
+                 fingers,
+                 disagreement
                  ));
   endfunction
 

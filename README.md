@@ -94,8 +94,8 @@ Layout and Whole top).
 | Rake gain, a quarter of the runs, with the combining weight | 2 dB | 3.29 dB | `5b3bc79` | `dv/top/target_rake.py --runs 2` |
 | DLL S-curve, power discriminator | 2%, zero within 1/64 chip | 0.51%, +0.0007 chip | `19bfc40` | `target-dll` |
 | DLL S-curve, dot product | 2%, zero within 1/64 chip | 0.62%, +0.0006 chip | `19bfc40` | `target-dll` |
-| Long SF, bursts received at SF 4,096 | lowest chip SNR | 1 of 5 at -15 and -17 dB, not met | `92c5e7f` | `target-long-sf` |
-| Long SF, bursts received at SF 16,384 and 65,536 | lowest chip SNR | 0 of 5 at -15 and -13 dB, not met | `92c5e7f` | `target-long-sf` |
+| Long SF, bursts received at SF 4,096 | lowest chip SNR | 1 of 5 at -15 and -17 dB by the earlier received rule, not met | `92c5e7f` | `target-long-sf` |
+| Long SF, bursts received at SF 16,384 and 65,536 | lowest chip SNR | 0 of 5 at -15 and -13 dB by the earlier received rule, not met | `92c5e7f` | `target-long-sf` |
 | Boundary on the true chip, SF 1,000, -6 dB, 100 bursts | within 3 points of the model's 94.1% | 86.0%, none outside its bound, not met | `2743527` | `dv/top/target_stamp.py --bursts 100` |
 | Boundary on the true chip, SF 16, two equal paths, 100 bursts | within 3 points of the model's 66.3% | 81.2%, none outside its bound | `cb4ce6a` | `dv/top/target_stamp.py --bursts 100` |
 | Acquisition and CORDIC arithmetic | equal to the model | bit-exact | `2779946` | `test` |
