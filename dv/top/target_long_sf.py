@@ -34,8 +34,7 @@ def received(run):
     """One burst per run: its own complete report, matched by order and arrival, every data bit
     right, the time stamp and code phase naming the same chip, and both within the burst's bound
     where one is given."""
-    if not (0 in run["matched"] and run["complete"] >= 1 and run["errors"] == 0
-            and len(run["boundaries"]) == 1):
+    if not (run["status"].get(0) == 0 and run["errors"] == 0 and len(run["boundaries"]) == 1):
         return False
     boundary = run["boundaries"][0]
     return common.same_chip(boundary) and common.within_bound(boundary)
