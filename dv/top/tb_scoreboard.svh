@@ -159,7 +159,9 @@ class tb_scoreboard;
     if (settings.paths > 1 && sf % code.period == 0) return -1;
     chips = $ln(2.0 / (BOUND_TAIL * (1.0 - $exp(-x)))) / x - 1.0;
     if (chips < 0.0) return 0;
-    if (chips >= sf / 2) return -1;
+
+    // Compare the rounded-up bound, not the raw one, with half a symbol
+    if ($ceil(chips - 1.0e-9) >= sf / 2.0) return -1;
     return int'($ceil(chips - 1.0e-9));
   endfunction
 
