@@ -382,7 +382,8 @@ few symbols. Beyond the scoreboard's rules the random test checks that:
   one more for every two ``UW.TIMEOUT`` symbols of its data, plus one, for
   the hand-offs on the rest of it;
 - no burst is still open at the end, unlike in the directed tests. When one
-  is open after the last sample, the test sends noise, 8,192 samples at a
+  is open after the last sample, or the channel is in ``VERIFY`` or
+  ``HANDOFF`` and may still open one, the test sends noise, 8,192 samples at a
   time, until it closes or for at most ``UW.TIMEOUT`` + 64 symbols plus the
   longer data length;
 - a burst around a stall that has no report of its own is covered by a

@@ -347,8 +347,10 @@ task automatic drain_random();
   while (!front_end.done) wait_cycles(256);
 
   // Send noise until a burst still open has had time to close by its own timeouts
+  // Keep sending through VERIFY and HANDOFF too, because IN_BURST rises only after the hand-off.
   registers.read_stat(REG_STATUS, value);
-  while (value[STATUS_IN_BURST] && added < longest) begin
+  while ((value[STATUS_IN_BURST] || value[2:0] == STATE_VERIFY || value[2:0] == STATE_HANDOFF)
+         && added < longest) begin
     channel.total_samples += 8192;
     watchdog_limit += longint'(8192 / settings.rate) + 1;
     added += 8192;
