@@ -1048,10 +1048,11 @@ symbol 0, and its code phase had to be exact. The points have not been
 measured by the rule above. Every burst that failed has its time stamp 3.6 to
 24.6 samples off or the code phase of data symbol 0 one chip off, while no data
 bit is wrong in the bursts that were matched, so the lowest chip SNR at which
-bursts are received is not known for any of the three spreading factors. The carrier criterion is met at SF 4,096 from -15 dB and at
-SF 16,384 and 65,536 from -13 dB (residuals of 0.006 to 0.097 cycle per symbol
-at SF 65,536). An earlier build without the fine timing missed by 66 to 43,000
-samples and met the carrier criterion at SF 65,536 for only 1 of 5 bursts.
+bursts are received is not known for any of the three spreading factors. The
+carrier criterion is met at SF 4,096 from -15 dB and at SF 16,384 and 65,536
+from -13 dB (residuals of 0.006 to 0.097 cycle per symbol at SF 65,536). An
+earlier build without the fine timing missed by 66 to 43,000 samples and met
+the carrier criterion at SF 65,536 for only 1 of 5 bursts.
 
 Output stream
 -------------

@@ -191,8 +191,8 @@ chip SNR and the number of fingers in the report's mask, taken on the weakest
 paths because the bench does not know which paths the fingers hold. The two
 must also name the same chip, within 2 samples modulo the code period, which
 is the only boundary check where no bound is given (K of 0, or a bound of
-SF/2 chips or more). Each matched burst prints K, ρ, Kρ, the bound, and the
-code phase and stamp errors. ``+data_fill=0`` sets every data bit to 0,
+SF/2 chips or more). Each matched burst prints K, ρ, Kρ, the bound, the code
+phase and stamp errors, and how many samples apart the chips they name lie. ``+data_fill=0`` sets every data bit to 0,
 which gives bursts without a phase change in their data. A unique-word miss, and a truncation that ends a burst before its time stamp,
 have words 2 to 4 at 0, so they cannot be matched. The scoreboard checks
 those words and counts the report as a hand-off without a burst of its own.
