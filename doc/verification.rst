@@ -387,7 +387,9 @@ few symbols. Beyond the scoreboard's rules the random test checks that:
   time, until it closes or for at most ``UW.TIMEOUT`` + 64 symbols plus the
   longer data length;
 - a burst around a stall that has no report of its own is covered by a
-  lost-burst summary, or else counts as missed;
+  lost-burst summary, or else counts as missed. A burst cut by the reset or
+  the abort is excused as cut, even when it also lies around the stall, and
+  needs no summary;
 - ``DROPPED_WORDS`` is not 0 exactly when a report carries truncation code 1;
 - the shadow write is accepted, the RW write acts at once, the request is
   pending while ``IN_BURST`` is 1, a shadow write is then refused, and the

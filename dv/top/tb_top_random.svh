@@ -6,6 +6,7 @@ bit polling = 0;
 int trace = 0;
 bit may_truncate[tb_random::MAX_BURSTS];
 bit stalled_burst[tb_random::MAX_BURSTS];
+bit cut_burst[tb_random::MAX_BURSTS];
 int reports_sampled = 0;
 int overflow_reports = 0;
 int first_scored = 0;
@@ -319,7 +320,10 @@ task automatic reset_in_traffic();
   // Resume with the configuration of the next burst; a burst cut by the reset is not scored
   watch_pending_reports();
   reset_bookkeeping();
-  if (in_data) may_truncate[burst] = 1;
+  if (in_data) begin
+    may_truncate[burst] = 1;
+    cut_burst[burst] = 1;
+  end
   registers.read_stat(REG_CTRL, value);
   tb_log::check(value == 0, "CTRL not cleared by reset");
   registers.read_stat(REG_STAT_HANDOFFS, value);
@@ -426,9 +430,10 @@ task automatic random_checks(bit open);
       coverage.sample_event(tb_coverage::EVENT_DECOY_BURST);
       continue;
     end
+    // Excuse a burst cut by the reset or abort under that rule alone, even inside the stall
     if (item.matched == 0) begin
-      unseen_in_stall += stalled_burst[b];
-      unseen_cut += may_truncate[b] && !stalled_burst[b];
+      unseen_cut += cut_burst[b];
+      unseen_in_stall += stalled_burst[b] && !cut_burst[b];
       if (!may_truncate[b]) begin
         missed++;
         tb_log::note($sformatf("burst %0d missed", b));
@@ -494,7 +499,10 @@ task automatic run_random();
   coverage.sample_config(settings, draw);
   coverage.sample_event(tb_coverage::EVENT_RESET_INITIAL);
   if (draw.stall_burst >= 0) settings.drain_cycles += int'(draw.stall_cycles);
-  if (draw.abort_burst >= 0) may_truncate[draw.abort_burst] = 1;
+  if (draw.abort_burst >= 0) begin
+    may_truncate[draw.abort_burst] = 1;
+    cut_burst[draw.abort_burst] = 1;
+  end
   polling = 1;
   fork
     poll_state();
