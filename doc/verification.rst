@@ -178,7 +178,20 @@ The candidates are the bursts after the last matched one whose data symbol 0
 has reached the DUT when the report completes, and the report takes the
 candidate whose data symbol 0 (on any path) lies nearest its time stamp. No
 tolerance on the stamp decides the match, so a stamp error is one failure and
-the rest of the report is still scored. The scoreboard then checks the symbol
+the rest of the report is still scored.
+
+A true match of the unique word puts data symbol 0 within half a symbol of
+where it was sent, because the frame takes the hypothesis nearest the true
+boundary. A report whose time stamp lies further than that (SF/2 chips plus
+2 samples) from data symbol 0 of its burst on every path names another symbol
+as data symbol 0. Its unique word was matched by chance, in the preamble, in
+the data or in the noise after the burst, so the scoreboard counts it as a
+chance match and not as the burst's report. Its bits, bound and frequency
+word are not scored, and the burst stays without a report. The frame is
+tracked at the start of the report's last data symbol. When that symbol lies
+inside the burst, the stamp and code phase must still name the same chip.
+After the burst the finger follows noise and not the channel's chip clock, so
+no check of the stamp applies. The scoreboard then checks the symbol
 count (all symbols for a complete burst, fewer for a truncated one), the soft
 values (one or two per symbol, -31 to +31, unused bytes 0), the bit decisions,
 the erasure count and the frequency word (within half a bin of the channel's
@@ -377,10 +390,16 @@ few symbols. Beyond the scoreboard's rules the random test checks that:
 - every burst is delivered complete unless an event may cut it (the abort,
   the reset, or the stall and the FIFO drain after it), with missed bursts and
   unique-word misses within the allowance, and no decoy is delivered;
-- the unique-word misses are at most the missed bursts and false hand-offs
-  allowed, plus one for a decoy and, for a burst cut by a reset or an abort,
-  one more for every two ``UW.TIMEOUT`` symbols of its data, plus one, for
-  the hand-offs on the rest of it;
+- the unique-word misses and chance matches together are at most the missed
+  bursts and false hand-offs allowed, plus one for a decoy and, for a burst
+  cut by a reset or an abort, one more for every two ``UW.TIMEOUT`` symbols of
+  its data, plus one, for the hand-offs on the rest of it. A hand-off that
+  does not find the true unique word ends in one or the other;
+- the chance matches alone stay within the count that a binomial draw over
+  those hand-offs exceeds with a probability below 10\ :sup:`-5`. The risk per
+  hand-off is a match in random symbols within one ``UW.TIMEOUT`` on any of
+  the 16 hypotheses, plus the risk of a false match in the preamble that the
+  unique word is drawn for. The burst of a chance match counts as missed;
 - no burst is still open at the end, unlike in the directed tests. When one
   is open after the last sample, or the channel is in ``VERIFY`` or
   ``HANDOFF`` and may still open one, the test sends noise, 8,192 samples at a
@@ -398,8 +417,9 @@ few symbols. Beyond the scoreboard's rules the random test checks that:
   in the first cycle after it complete, ``CTRL`` and ``HANDOFFS`` are cleared
   and the sample count restarts.
 
-The test prints how many bursts and unique-word misses it excused under each
-of these rules, in lines beginning with ``random:``.
+The test prints how many bursts, unique-word misses and chance matches it
+excused or counted under each of these rules, in lines beginning with
+``random:``.
 
 The lock threshold follows the operating point, as you must set it for a low
 chip SNR. The AGC holds the total power ahead of the chip filter at its

@@ -30,6 +30,7 @@ class tb_scoreboard;
   int lost = 0;
   int summaries = 0;
   int false_alarms = 0;
+  int chance_matches = 0;
   longint symbols_delivered = 0;
   longint bits_scored = 0;
   longint bit_errors = 0;
@@ -193,6 +194,83 @@ class tb_scoreboard;
     return found;
   endfunction
 
+  // Code phase off data symbol 0 of the burst, in chips from -P/2 to P/2
+  function int phase_off(tb_burst burst, int phase);
+    int period = code.period;
+    int error = ((phase - int'(burst.data_chip() % period)) % period + period) % period;
+    if (error > period / 2) error -= period;
+    return error;
+  endfunction
+
+  // Samples between the chips that the stamp and the code phase name, nearest path, modulo P
+  function real chip_disagreement(tb_burst burst, longint stamp, int phase_error);
+    real period_samples = code.period * channel.chip_period;
+    real disagreement = 1.0e30;
+    for (int p = 0; p < settings.paths; p++) begin
+      real error = real'(stamp) - (channel.data_time(
+          burst, p
+      ) - front_end.dut_offset) - phase_error * channel.chip_period;
+      error -= $floor(error / period_samples + 0.5) * period_samples;
+      if (tb_channel::magnitude(error) < tb_channel::magnitude(disagreement)) disagreement = error;
+    end
+    return disagreement;
+  endfunction
+
+  // Stamp and code phase must name the same chip on one of the paths, modulo the code period
+  function void check_same_chip(string name, real stamp_error, int phase_error, real disagreement);
+    tb_log::check(tb_channel::magnitude(disagreement) <= 2.0, $sformatf(
+                  "%s: time stamp %.2f samples and code phase %0d chips off name different chips",
+                  name,
+                  stamp_error,
+                  phase_error
+                  ));
+  endfunction
+
+  // Channel sample, in the DUT's count, at which the burst's last data symbol ends on its last path
+  function real burst_end(tb_burst burst);
+    real last = -1.0e30;
+    for (int p = 0; p < settings.paths; p++) begin
+      real ending = channel.data_time(burst, p) - front_end.dut_offset
+          + real'(burst.data_symbols) * burst.sf * channel.chip_period;
+      if (ending > last) last = ending;
+    end
+    return last;
+  endfunction
+
+  // A stamp half a symbol or more from data symbol 0 on every path names another symbol, so the
+  // unique word was matched where it was not sent. The report is a chance match and not the
+  // burst's own. Its frame was tracked at the start of its last data symbol, and only a frame
+  // inside the burst is held to the same-chip rule, because after the burst the finger follows
+  // noise and not the channel's chip clock.
+  function bit chance_match(string name, int b, longint stamp, int phase, int symbols, real miss);
+    tb_burst burst = channel.bursts[b];
+    real symbol_samples = burst.sf * channel.chip_period;
+    int counted = symbols;
+    int numbered = 1 << (23 - ($clog2(burst.sf + 1) - 1));
+    real frame;
+    bit frame_in_burst;
+    if (miss <= symbol_samples / 2.0 + 2.0) return 0;
+
+    // Frame point at the last data symbol, or the last one numbered below 2^(23 - floor(log2 SF))
+    if (counted > numbered) counted = numbered;
+    frame = real'(stamp) + (counted > 0 ? counted - 1 : 0) * symbol_samples;
+    frame_in_burst = frame + symbol_samples <= burst_end(burst) + 2.0;
+    chance_matches++;
+    tb_log::note($sformatf(
+                 "%s: chance match of the unique word, data symbol 0 %.2f symbols from burst %0d's, frame %s the burst",
+                 name,
+                 miss / symbol_samples,
+                 b,
+                 frame_in_burst ? "inside" : "after"
+                 ));
+    if (frame_in_burst) begin
+      int phase_error = phase_off(burst, phase);
+      real stamp_error = real'(stamp) - (channel.data_time(burst, 0) - front_end.dut_offset);
+      check_same_chip(name, stamp_error, phase_error, chip_disagreement(burst, stamp, phase_error));
+    end
+    return 1;
+  endfunction
+
   // Boundary checks of a matched report against the bound of its burst
   function void check_boundary(string name, tb_burst burst, int path, longint stamp, int phase,
                                int mask);
@@ -201,28 +279,11 @@ class tb_scoreboard;
     real rho = sinr_sum(fingers, 0, burst.sf);
     real rho_bound = sinr_sum(fingers, 1, burst.sf);
     int  chips = chip_bound(k, rho_bound, burst.sf);
-    int  period = code.period;
-    int  expect_phase = int'(burst.data_chip() % period);
-    int  phase_error = ((phase - expect_phase) % period + period) % period;
+    int  expect_phase = int'(burst.data_chip() % code.period);
+    int  phase_error = phase_off(burst, phase);
     real stamp_error = real'(stamp) - (channel.data_time(burst, path) - front_end.dut_offset);
-    real disagreement = 1.0e30;
-    if (phase_error > period / 2) phase_error -= period;
-
-    // Stamp and code phase must name the same chip on one of the paths, modulo the code period
-    for (int p = 0; p < settings.paths; p++) begin
-      real period_samples = period * channel.chip_period;
-      real error = real'(stamp) - (channel.data_time(
-          burst, p
-      ) - front_end.dut_offset) - phase_error * channel.chip_period;
-      error -= $floor(error / period_samples + 0.5) * period_samples;
-      if (tb_channel::magnitude(error) < tb_channel::magnitude(disagreement)) disagreement = error;
-    end
-    tb_log::check(tb_channel::magnitude(disagreement) <= 2.0, $sformatf(
-                  "%s: time stamp %.2f samples and code phase %0d chips off name different chips",
-                  name,
-                  stamp_error,
-                  phase_error
-                  ));
+    real disagreement = chip_disagreement(burst, stamp, phase_error);
+    check_same_chip(name, stamp_error, phase_error, disagreement);
 
     // Both within the burst's bound, where one is given
     if (chips >= 0) begin
@@ -361,6 +422,7 @@ class tb_scoreboard;
         b >= 0, $sformatf(
         "%s: no transmitted burst after the last matched one has reached data symbol 0", name));
     if (b < 0) return;
+    if (chance_match(name, b, stamp, phase, symbols, miss)) return;
     begin
       tb_burst burst = channel.bursts[b];
       int errors = 0;
@@ -456,7 +518,7 @@ class tb_scoreboard;
                   settings.max_errors
                   ));
     tb_log::note($sformatf(
-                 "scoreboard: %0d reports, %0d complete, %0d truncated, %0d UW misses, %0d lost, %0d false alarms, %0d bit errors in %0d bits",
+                 "scoreboard: %0d reports, %0d complete, %0d truncated, %0d UW misses, %0d lost, %0d false alarms, %0d bit errors in %0d bits, %0d chance matches",
                  reports,
                  complete,
                  truncated,
@@ -464,7 +526,8 @@ class tb_scoreboard;
                  lost,
                  false_alarms,
                  bit_errors,
-                 bits_scored
+                 bits_scored,
+                 chance_matches
                  ));
   endfunction
 endclass

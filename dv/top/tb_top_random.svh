@@ -255,6 +255,7 @@ function automatic void reset_bookkeeping();
   scoreboard.complete = 0;
   scoreboard.truncated = 0;
   scoreboard.uw_misses = 0;
+  scoreboard.chance_matches = 0;
   scoreboard.lost = 0;
   scoreboard.summaries = 0;
   scoreboard.symbols_delivered = 0;
@@ -417,11 +418,19 @@ task automatic random_checks(bit open);
   int remainder = 0;
   int decoy = (draw.decoy_burst >= first_scored) ? 1 : 0;
   int uw_allowed;
+  int chance_allowed;
+  real chance_risk;
 
   // Allow a unique-word miss for every hand-off the rest of a cut burst can take after the reset
   if (draw.reset_burst >= 0 && draw.reset_in_data) remainder += draw.cut_handoffs(draw.reset_burst);
   if (draw.abort_burst >= first_scored) remainder += draw.cut_handoffs(draw.abort_burst);
   uw_allowed = decoy + remainder + draw.allowed_misses + draw.allowed_false_alarms;
+
+  // A hand-off that misses the true word ends in a miss or in a chance match, which the noise
+  // match risk over one timeout and the preamble risk of the unique word bound
+  chance_risk = draw.noise_match_risk() + draw.uw_risk;
+  if (chance_risk > 1.0) chance_risk = 1.0;
+  chance_allowed = tb_random::binomial_allowance(uw_allowed, chance_risk, tb_random::MISS_TAIL);
   for (int b = 0; b < draw.bursts; b++) begin
     tb_burst item = channel.bursts[b];
     if (b == draw.decoy_burst) begin
@@ -455,8 +464,18 @@ task automatic random_checks(bit open);
   end
   tb_log::check(missed <= draw.allowed_misses, $sformatf(
                 "%0d bursts missed, the model's Pd explains %0d", missed, draw.allowed_misses));
-  tb_log::check(scoreboard.uw_misses <= uw_allowed, $sformatf(
-                "%0d unique-word misses, %0d allowed", scoreboard.uw_misses, uw_allowed));
+  tb_log::check(scoreboard.uw_misses + scoreboard.chance_matches <= uw_allowed, $sformatf(
+                "%0d unique-word misses and %0d chance matches, %0d allowed",
+                scoreboard.uw_misses,
+                scoreboard.chance_matches,
+                uw_allowed
+                ));
+  tb_log::check(scoreboard.chance_matches <= chance_allowed, $sformatf(
+                "%0d chance matches of the unique word, the unique-word risk %.1e explains %0d",
+                scoreboard.chance_matches,
+                chance_risk,
+                chance_allowed
+                ));
 
   // Print every excuse the test took
   tb_log::note($sformatf(
@@ -482,6 +501,12 @@ task automatic random_checks(bit open);
         "%0d dropped words and %0d reports with truncation code 1", value, overflow_reports));
   if (value > 0) coverage.sample_event(tb_coverage::EVENT_FIFO_FULL);
   if (scoreboard.lost > 0) coverage.sample_event(tb_coverage::EVENT_LOST_BURST);
+  tb_log::note($sformatf(
+               "random: %0d chance matches of the unique word (%0d allowed at a risk of %.1e per hand-off), scored as missed bursts",
+               scoreboard.chance_matches,
+               chance_allowed,
+               chance_risk
+               ));
   tb_log::note($sformatf(
                "random: %0d missed (%0d allowed), %0d bit errors (%0d allowed), %0d dropped words, %0d reports sampled",
                missed,
