@@ -180,22 +180,26 @@ candidate whose data symbol 0 (on any path) lies nearest its time stamp. No
 tolerance on the stamp decides the match, so a stamp error is one failure and
 the rest of the report is still scored.
 
+The scoreboard then checks the symbol count (all symbols for a complete burst,
+fewer for a truncated one), the soft values (one or two per symbol, -31 to
++31, unused bytes 0), the bit decisions and the erasure count. It prints the frequency word and its distance from the
+channel's offset in bins but does not check it. Burst report in the interface
+specification gives no accuracy for the word, and the carrier guide bounds the
+word only at the hand-off and without noise (a quarter bin), while a pull-in
+that runs into the unique word can move it by a whole step.
+
 A true match of the unique word puts data symbol 0 within half a symbol of
 where it was sent, because the frame takes the hypothesis nearest the true
 boundary. A report whose time stamp lies further than that (SF/2 chips plus
 2 samples) from data symbol 0 of its burst on every path names another symbol
 as data symbol 0. Its unique word was matched by chance, in the preamble, in
 the data or in the noise after the burst, so the scoreboard counts it as a
-chance match and not as the burst's report. Its bits, bound and frequency
-word are not scored, and the burst stays without a report. The frame is
+chance match and not as the burst's report. Its bits and bound are not
+scored, and the burst stays without a report. The frame is
 tracked at the start of the report's last data symbol. When that symbol lies
 inside the burst, the stamp and code phase must still name the same chip.
 After the burst the finger follows noise and not the channel's chip clock, so
-no check of the stamp applies. The scoreboard then checks the symbol
-count (all symbols for a complete burst, fewer for a truncated one), the soft
-values (one or two per symbol, -31 to +31, unused bytes 0), the bit decisions,
-the erasure count and the frequency word (within half a bin of the channel's
-offset).
+no check of the stamp applies.
 
 The code phase and the time stamp of data symbol 0 are checked against the
 burst's own bound from Time stamp accuracy in the interface specification. K
@@ -405,6 +409,15 @@ few symbols. Beyond the scoreboard's rules the random test checks that:
   ``HANDOFF`` and may still open one, the test sends noise, 8,192 samples at a
   time, until it closes or for at most ``UW.TIMEOUT`` + 64 symbols plus the
   longer data length;
+- a seed of the short-preamble corner (M = 128, N = 64) is excused its missed
+  bursts and bit errors, and may take one hand-off without the unique word on
+  each of its bursts plus one for every ``UW.TIMEOUT`` symbols of unique word
+  and data, unless it runs at one sample every other cycle, at SF 16 or below
+  and at 12 dB chip SNR or more. Preamble length in the interface
+  specification says that the formula does not hold at N = 64 at the worst
+  alignment, and promises these settings only with a 256-chip preamble at a
+  high chip SNR and one sample every other cycle, which ``top_preamble_256``
+  shows at SF 16 and 12 dB. Every other check of the scoreboard still applies;
 - a burst around a stall that has no report of its own is covered by a
   lost-burst summary, or else counts as missed. A burst cut by the reset or
   the abort is excused as cut, even when it also lies around the stall, and
@@ -546,7 +559,7 @@ Test plan
      - every burst received
    * - Doppler exactly between two bins
      - ``top_doppler_bin_edge``
-     - every burst received, frequency word
+     - every burst received, frequency word printed
    * - Two paths merging and splitting (path 1 drifts across path 0)
      - ``top_paths_merge_split``
      - decisions over the crossing

@@ -40,6 +40,7 @@ class tb_random;
   int stall_burst = -1;
   longint stall_cycles = 0;
   int merge_path = -1;
+  bit short_corner = 0;
   int uw_distance;
   int allowed_errors;
   int allowed_misses;
@@ -458,7 +459,8 @@ class tb_random;
       for (int l = 0; l < 8; l++) settings.dwells[l] = 1;
 
     // Take the short-preamble corner of the interface specification now and then
-    if (chance(4)) begin
+    short_corner = chance(4);
+    if (short_corner) begin
       settings.segments = 2;
       settings.window = 64;
       settings.levels = 1;
@@ -738,6 +740,17 @@ class tb_random;
       risk += 16.0 * binomial_tail(d, d - e, bit_error_rate);
     end
     return risk;
+  endfunction
+
+  // Preamble length promises the N = 64 corner only at one sample every other cycle, up to SF 16
+  // and at a high chip SNR, which top_preamble_256 gives as 12 dB
+  function bit short_corner_unpromised();
+    return short_corner && !(settings.rate == 0.5 && settings.sf <= 16 && effective_db >= 12.0);
+  endfunction
+
+  // Hand-offs a burst whose unique word is not found can take, one per timeout after the first
+  function int uncaught_handoffs(int burst);
+    return 1 + (settings.uw_length + data_of(burst)) / settings.uw_timeout;
   endfunction
 
   // Chips after a burst cut by a reset or abort before the next burst may start, because a
