@@ -247,6 +247,7 @@ class tb_scoreboard;
     int numbered = 1 << (23 - ($clog2(burst.sf + 1) - 1));
     real frame;
     bit frame_in_burst;
+    string place;
     if (miss <= symbol_samples / 2.0 + 2.0) return 0;
 
     // Frame point at the last data symbol, or the last one numbered below 2^(23 - floor(log2 SF))
@@ -254,12 +255,13 @@ class tb_scoreboard;
     frame = real'(stamp) + (counted > 0 ? counted - 1 : 0) * symbol_samples;
     frame_in_burst = frame + symbol_samples <= burst_end(burst) + 2.0;
     chance_matches++;
+    place = frame_in_burst ? "inside" : "after";
     tb_log::note($sformatf(
                  "%s: chance match of the unique word, data symbol 0 %.2f symbols from burst %0d's, frame %s the burst",
                  name,
                  miss / symbol_samples,
                  b,
-                 frame_in_burst ? "inside" : "after"
+                 place
                  ));
     if (frame_in_burst) begin
       int phase_error = phase_off(burst, phase);
