@@ -1050,8 +1050,10 @@ alignment swept over a round): every burst's bits and stamp are right, but the
 frequency word of 5 of 8 bursts ends 0.52 to 2.48 bins off. The hand-off
 takes 116 chips at one sample per cycle against the N/2 = 32 the formula
 leaves, so the pull-in runs into the unique word. At one sample every other
-cycle the hand-off takes about 60 chips and ``top_preamble_256`` passes at
-every alignment.
+cycle the hand-off takes about 60 chips. The test passes since the scoreboard
+stopped checking the frequency word, which no rule of the interface
+specification bounds, and Preamble length still promises the 256-chip
+preamble only at one sample every other cycle.
 
 Next to a strong main path the mean cell of a path run is biased, because
 half-chip cells hold less of the main path than whole-chip cells (1.07 to
