@@ -188,18 +188,20 @@ specification gives no accuracy for the word, and the carrier guide bounds the
 word only at the hand-off and without noise (a quarter bin), while a pull-in
 that runs into the unique word can move it by a whole step.
 
-A true match of the unique word puts data symbol 0 within half a symbol of
-where it was sent, because the frame takes the hypothesis nearest the true
-boundary. A report whose time stamp lies further than that (SF/2 chips plus
-2 samples) from data symbol 0 of its burst on every path names another symbol
-as data symbol 0. Its unique word was matched by chance, in the preamble, in
-the data or in the noise after the burst, so the scoreboard counts it as a
-chance match and not as the burst's report. Its bits and bound are not
-scored, and the burst stays without a report. The frame is
-tracked at the start of the report's last data symbol. When that symbol lies
-inside the burst, the stamp and code phase must still name the same chip.
-After the burst the finger follows noise and not the channel's chip clock, so
-no check of the stamp applies.
+A match of the unique word where it was sent puts data symbol 0 within half a
+symbol of its true place, because the frame takes the hypothesis nearest the
+true boundary. A report whose time stamp lies further than that (SF/2 chips
+plus 2 samples) from data symbol 0 of its burst on every path names another
+symbol as data symbol 0. Its unique word was most likely matched by chance, in
+the preamble, in the data or in the noise after the burst, so the scoreboard
+counts it as a chance match and not as the burst's report. Its bits and bound
+are not scored, and the burst stays without a report. A frame that the fine
+timing moves more than half a symbol after a true match is counted the same
+way (``top_random_s1``, K = 0). The frame is tracked at the start of the
+report's last data symbol. When that point lies inside the burst, the stamp
+and code phase must still name the same chip. After the burst the finger
+follows noise and not the channel's chip clock, so no check of the stamp
+applies.
 
 The code phase and the time stamp of data symbol 0 are checked against the
 burst's own bound from Time stamp accuracy in the interface specification. K

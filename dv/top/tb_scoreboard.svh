@@ -237,9 +237,9 @@ class tb_scoreboard;
 
   // A stamp half a symbol or more from data symbol 0 on every path names another symbol, so the
   // unique word was matched where it was not sent. The report is a chance match and not the
-  // burst's own. Its frame was tracked at the start of its last data symbol, and only a frame
-  // inside the burst is held to the same-chip rule, because after the burst the finger follows
-  // noise and not the channel's chip clock.
+  // burst's own. Its frame is tracked at the start of its last data symbol, and only a frame
+  // that starts inside the burst is held to the same-chip rule, because after the burst the
+  // finger follows noise and not the channel's chip clock.
   function bit chance_match(string name, int b, longint stamp, int phase, int symbols, real miss);
     tb_burst burst = channel.bursts[b];
     real symbol_samples = burst.sf * channel.chip_period;
@@ -253,7 +253,7 @@ class tb_scoreboard;
     // Frame point at the last data symbol, or the last one numbered below 2^(23 - floor(log2 SF))
     if (counted > numbered) counted = numbered;
     frame = real'(stamp) + (counted > 0 ? counted - 1 : 0) * symbol_samples;
-    frame_in_burst = frame + symbol_samples <= burst_end(burst) + 2.0;
+    frame_in_burst = frame <= burst_end(burst);
     chance_matches++;
     place = frame_in_burst ? "inside" : "after";
     tb_log::note($sformatf(
