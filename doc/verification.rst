@@ -182,11 +182,12 @@ the rest of the report is still scored.
 
 The scoreboard then checks the symbol count (all symbols for a complete burst,
 fewer for a truncated one), the soft values (one or two per symbol, -31 to
-+31, unused bytes 0), the bit decisions and the erasure count. It prints the frequency word and its distance from the
-channel's offset in bins but does not check it. Burst report in the interface
-specification gives no accuracy for the word, and the carrier guide bounds the
-word only at the hand-off and without noise (a quarter bin), while a pull-in
-that runs into the unique word can move it by a whole step.
++31, unused bytes 0), the bit decisions and the erasure count. It prints the
+frequency word and its distance from the channel's offset in bins but does not
+check it. Burst report in the interface specification gives no accuracy for
+the word, and the carrier guide bounds the word only at the hand-off and
+without noise (a quarter bin), while a pull-in that runs into the unique word
+can move it by a whole step.
 
 A match of the unique word where it was sent puts data symbol 0 within half a
 symbol of its true place, because the frame takes the hypothesis nearest the
