@@ -1058,6 +1058,21 @@ stopped checking the frequency word, which no rule of the interface
 specification bounds, and Preamble length still promises the 256-chip
 preamble only at one sample every other cycle.
 
+Seeds 51, 61, 64, 110, 126, 136, 164 and 191 of ``make regress`` (SF 14,181
+to 65,536, a preamble of one symbol, a unique word of 1 to 4 symbols and one
+data symbol) report their burst with data symbol 0 one to five symbols late,
+as a chance match, so the burst counts as missed where the model's Pd allows
+none. Why the unique word is not matched where it was sent has not been
+traced. Seed 23 (SF 3,830, a 2-symbol unique word, four bursts) has all four
+reports one to two symbols late and passes only because the Pd of 0.91
+allows all four misses.
+
+Seed 124 (SF 4, abort and stall in burst 0): after ``CTRL.ENABLE`` is set
+again at sample 6,572 the channel stays in ``SEARCH`` through the whole of
+burst 1 (samples 19,826 to 24,470 by the burst plan), which starts later
+than the cost of cutting a burst, and verifies first on burst 2 at sample
+25,597 (``+trace=1``). Burst 1 is missed where the Pd allows none.
+
 Next to a strong main path the mean cell of a path run is biased, because
 half-chip cells hold less of the main path than whole-chip cells (1.07 to
 1.22 times the mean with the raised-cosine pulse). The threshold takes 9/8 for
