@@ -1069,7 +1069,7 @@ allows all four misses.
 
 Seed 124 (SF 4, abort and stall in burst 0): after ``CTRL.ENABLE`` is set
 again at sample 6,572 the channel stays in ``SEARCH`` through the whole of
-burst 1 (samples 19,826 to 24,470 by the burst plan), which starts later
+burst 1 (about samples 19,800 to 24,500 by the burst plan), which starts later
 than the cost of cutting a burst, and verifies first on burst 2 at sample
 25,597 (``+trace=1``). Burst 1 is missed where the Pd allows none.
 
