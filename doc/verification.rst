@@ -111,6 +111,17 @@ serves, and passes when the noise comes within 0.8 to 1.25 times the rule's
 standard deviation and at most 2 runs of 100 end over the limit. It also
 checks that the pull-in first drawn for ``top_random_s107`` breaks the rule.
 
+The model tests of ``make test`` are listed in ``dv/model/model.tests``. One of
+them, ``stamp_accuracy``, runs ``dv/model/stamp_accuracy.py`` with its default
+200,000 bursts per point and seed 1, which takes about 30 s. It fails when a
+row of its table differs from the table in Time stamp accuracy of the interface
+specification. The bound columns must be equal, the share on the true chip must
+lie within 4 sigma of both Monte Carlo runs plus the rounding of the printed
+figure, and the 99.9% column must be equal. With ``--bursts`` below 200,000 the
+99.9% column is printed but not compared. The script also compares its random
+walk with 2 Q(sqrt(2Kρ)), the chip-level estimator with the walk, and two equal
+paths with the bound.
+
 Top-level testbench
 -------------------
 
@@ -180,11 +191,31 @@ The candidates are the bursts after the last matched one whose data symbol 0
 has reached the DUT when the report completes, and the report takes the
 candidate whose data symbol 0 (on any path) lies nearest its time stamp. No
 tolerance on the stamp decides the match, so a stamp error is one failure and
-the rest of the report is still scored. The scoreboard then checks the symbol
-count (all symbols for a complete burst, fewer for a truncated one), the soft
-values (one or two per symbol, -31 to +31, unused bytes 0), the bit decisions,
-the erasure count and the frequency word (within half a bin of the channel's
-offset).
+the rest of the report is still scored.
+
+The scoreboard then checks the symbol count (all symbols for a complete burst,
+fewer for a truncated one), the soft values (one or two per symbol, -31 to
++31, unused bytes 0), the bit decisions and the erasure count. It prints the
+frequency word and its distance from the channel's offset in bins but does not
+check it. Burst report in the interface specification gives no accuracy for
+the word, and the carrier guide bounds the word only at the hand-off and
+without noise (a quarter bin), while a pull-in that runs into the unique word
+can move it by a whole step.
+
+A match of the unique word where it was sent puts data symbol 0 within half a
+symbol of its true place, because the frame takes the hypothesis nearest the
+true boundary. A report whose time stamp lies further than that (SF/2 chips
+plus 2 samples) from data symbol 0 of its burst on every path names another
+symbol as data symbol 0. Its unique word was most likely matched by chance, in
+the preamble, in the data or in the noise after the burst, so the scoreboard
+counts it as a chance match and not as the burst's report. Its bits and bound
+are not scored, and the burst stays without a report. A frame that the fine
+timing moves more than half a symbol after a true match is counted the same
+way (``top_random_s1``, K = 0). The frame is tracked at the start of the
+report's last data symbol. When that point lies inside the burst, the stamp
+and code phase must still name the same chip. After the burst the finger
+follows noise and not the channel's chip clock, so no check of the stamp
+applies.
 
 The code phase and the time stamp of data symbol 0 are checked against the
 burst's own bound from Time stamp accuracy in the interface specification. K
@@ -193,8 +224,8 @@ chip SNR and the number of fingers in the report's mask, taken on the weakest
 paths because the bench does not know which paths the fingers hold. The two
 must also name the same chip, within 2 samples modulo the code period, which
 is the only boundary check where no bound is given (K of 0, or a bound of
-SF/2 chips or more). Each matched burst prints K, ρ, Kρ, the bound, and the
-code phase and stamp errors. ``+data_fill=0`` sets every data bit to 0,
+SF/2 chips or more). Each matched burst prints K, ρ, Kρ, the bound, the code
+phase and stamp errors, and how many samples apart the chips they name lie. ``+data_fill=0`` sets every data bit to 0,
 which gives bursts without a phase change in their data. A unique-word miss, and a truncation that ends a burst before its time stamp,
 have words 2 to 4 at 0, so they cannot be matched. The scoreboard checks
 those words and counts the report as a hand-off without a burst of its own.
@@ -401,16 +432,34 @@ few symbols. Beyond the scoreboard's rules the random test checks that:
 - every burst is delivered complete unless an event may cut it (the abort,
   the reset, or the stall and the FIFO drain after it), with missed bursts and
   unique-word misses within the allowance, and no decoy is delivered;
-- the unique-word misses are at most the missed bursts and false hand-offs
-  allowed, plus one for a decoy and, for a burst cut by a reset or an abort,
-  one more for every two ``UW.TIMEOUT`` symbols of its data, plus one, for
-  the hand-offs on the rest of it;
+- the unique-word misses and chance matches together are at most the missed
+  bursts and false hand-offs allowed, plus one for a decoy and, for a burst
+  cut by a reset or an abort, one more for every two ``UW.TIMEOUT`` symbols of
+  its data, plus one, for the hand-offs on the rest of it. A hand-off that
+  does not find the true unique word ends in one or the other;
+- the chance matches alone stay within the count that a binomial draw over
+  those hand-offs exceeds with a probability below 10\ :sup:`-5`. The risk per
+  hand-off is a match in random symbols within one ``UW.TIMEOUT`` on any of
+  the 16 hypotheses, plus the risk of a false match in the preamble that the
+  unique word is drawn for. The burst of a chance match counts as missed;
 - no burst is still open at the end, unlike in the directed tests. When one
-  is open after the last sample, the test sends noise, 8,192 samples at a
+  is open after the last sample, or the channel is in ``VERIFY`` or
+  ``HANDOFF`` and may still open one, the test sends noise, 8,192 samples at a
   time, until it closes or for at most ``UW.TIMEOUT`` + 64 symbols plus the
   longer data length;
+- a seed of the short-preamble corner (M = 128, N = 64) is excused its missed
+  bursts and bit errors, and may take one hand-off without the unique word on
+  each of its bursts plus one for every ``UW.TIMEOUT`` symbols of unique word
+  and data, unless it runs at one sample every other cycle, at SF 16 or below
+  and at 12 dB chip SNR or more. Preamble length in the interface
+  specification says that the formula does not hold at N = 64 at the worst
+  alignment, and promises these settings only with a 256-chip preamble at a
+  high chip SNR and one sample every other cycle, which ``top_preamble_256``
+  shows at SF 16 and 12 dB. Every other check of the scoreboard still applies;
 - a burst around a stall that has no report of its own is covered by a
-  lost-burst summary, or else counts as missed;
+  lost-burst summary, or else counts as missed. A burst cut by the reset or
+  the abort is excused as cut, even when it also lies around the stall, and
+  needs no summary;
 - ``DROPPED_WORDS`` is not 0 exactly when a report carries truncation code 1;
 - the shadow write is accepted, the RW write acts at once, the request is
   pending while ``IN_BURST`` is 1, a shadow write is then refused, and the
@@ -419,8 +468,9 @@ few symbols. Beyond the scoreboard's rules the random test checks that:
   in the first cycle after it complete, ``CTRL`` and ``HANDOFFS`` are cleared
   and the sample count restarts.
 
-The test prints how many bursts and unique-word misses it excused under each
-of these rules, in lines beginning with ``random:``.
+The test prints how many bursts, unique-word misses and chance matches it
+excused or counted under each of these rules, in lines beginning with
+``random:``.
 
 The lock threshold follows the operating point, as you must set it for a low
 chip SNR. The AGC holds the total power ahead of the chip filter at its
@@ -557,7 +607,7 @@ Test plan
      - every burst received
    * - Doppler exactly between two bins
      - ``top_doppler_bin_edge``
-     - every burst received, frequency word
+     - every burst received, frequency word printed
    * - Two paths merging and splitting (path 1 drifts across path 0)
      - ``top_paths_merge_split``
      - decisions over the crossing
@@ -1216,6 +1266,21 @@ and one whole symbol): the hand-off comes 433 chips after the only whole
 preamble symbol begins, so no hypothesis has the reference for the first
 unique-word symbol and the word cannot match. The preamble formula has no
 term for a whole symbol after the hand-off.
+
+Seeds 51, 61, 64, 110, 126, 136, 164 and 191 of ``make regress`` (SF 14,181
+to 65,536, a preamble of one symbol, a unique word of 1 to 4 symbols and one
+data symbol) report their burst with data symbol 0 one to five symbols late,
+as a chance match, so the burst counts as missed where the model's Pd allows
+none. Why the unique word is not matched where it was sent has not been
+traced. Seed 23 (SF 3,830, a 2-symbol unique word, four bursts) has all four
+reports one to two symbols late and passes only because the Pd of 0.91
+allows all four misses.
+
+Seed 124 (SF 4, abort and stall in burst 0): after ``CTRL.ENABLE`` is set
+again at sample 6,572 the channel stays in ``SEARCH`` through the whole of
+burst 1 (about samples 19,800 to 24,500 by the burst plan), which starts later
+than the cost of cutting a burst, and verifies first on burst 2 at sample
+25,597 (``+trace=1``). Burst 1 is missed where the Pd allows none.
 
 Next to a strong main path the mean cell of a path run is biased, because
 half-chip cells hold less of the main path than whole-chip cells (1.07 to

@@ -6,10 +6,12 @@ bit polling = 0;
 int trace = 0;
 bit may_truncate[tb_random::MAX_BURSTS];
 bit stalled_burst[tb_random::MAX_BURSTS];
+bit cut_burst[tb_random::MAX_BURSTS];
 int reports_sampled = 0;
 int overflow_reports = 0;
 int first_scored = 0;
 int noise_seed = 0;
+int corner_errors = 0;
 
 // Draw the seed's configuration before the plant is built
 function automatic void draw_random();
@@ -254,6 +256,7 @@ function automatic void reset_bookkeeping();
   scoreboard.complete = 0;
   scoreboard.truncated = 0;
   scoreboard.uw_misses = 0;
+  scoreboard.chance_matches = 0;
   scoreboard.lost = 0;
   scoreboard.summaries = 0;
   scoreboard.symbols_delivered = 0;
@@ -319,7 +322,10 @@ task automatic reset_in_traffic();
   // Resume with the configuration of the next burst; a burst cut by the reset is not scored
   watch_pending_reports();
   reset_bookkeeping();
-  if (in_data) may_truncate[burst] = 1;
+  if (in_data) begin
+    may_truncate[burst] = 1;
+    cut_burst[burst] = 1;
+  end
   registers.read_stat(REG_CTRL, value);
   tb_log::check(value == 0, "CTRL not cleared by reset");
   registers.read_stat(REG_STAT_HANDOFFS, value);
@@ -347,8 +353,10 @@ task automatic drain_random();
   while (!front_end.done) wait_cycles(256);
 
   // Send noise until a burst still open has had time to close by its own timeouts
+  // Keep sending through VERIFY and HANDOFF too, because IN_BURST rises only after the hand-off.
   registers.read_stat(REG_STATUS, value);
-  while (value[STATUS_IN_BURST] && added < longest) begin
+  while ((value[STATUS_IN_BURST] || value[2:0] == STATE_VERIFY || value[2:0] == STATE_HANDOFF)
+         && added < longest) begin
     channel.total_samples += 8192;
     watchdog_limit += longint'(8192 / settings.rate) + 1;
     added += 8192;
@@ -411,11 +419,27 @@ task automatic random_checks(bit open);
   int remainder = 0;
   int decoy = (draw.decoy_burst >= first_scored) ? 1 : 0;
   int uw_allowed;
+  int chance_allowed;
+  int corner_handoffs = 0;
+  int corner_missed = 0;
+  real chance_risk;
 
   // Allow a unique-word miss for every hand-off the rest of a cut burst can take after the reset
   if (draw.reset_burst >= 0 && draw.reset_in_data) remainder += draw.cut_handoffs(draw.reset_burst);
   if (draw.abort_burst >= first_scored) remainder += draw.cut_handoffs(draw.abort_burst);
   uw_allowed = decoy + remainder + draw.allowed_misses + draw.allowed_false_alarms;
+
+  // Allow every hand-off on a burst of the short-preamble corner outside its promise
+  if (draw.short_corner_unpromised())
+    for (int b = first_scored; b < draw.bursts; b++)
+    if (b != draw.decoy_burst) corner_handoffs += draw.uncaught_handoffs(b);
+  uw_allowed += corner_handoffs;
+
+  // A hand-off that misses the true word ends in a miss or in a chance match, which the noise
+  // match risk over one timeout and the preamble risk of the unique word bound
+  chance_risk = draw.noise_match_risk() + draw.uw_risk;
+  if (chance_risk > 1.0) chance_risk = 1.0;
+  chance_allowed = tb_random::binomial_allowance(uw_allowed, chance_risk, tb_random::MISS_TAIL);
   for (int b = 0; b < draw.bursts; b++) begin
     tb_burst item = channel.bursts[b];
     if (b == draw.decoy_burst) begin
@@ -424,9 +448,10 @@ task automatic random_checks(bit open);
       coverage.sample_event(tb_coverage::EVENT_DECOY_BURST);
       continue;
     end
+    // Excuse a burst cut by the reset or abort under that rule alone, even inside the stall
     if (item.matched == 0) begin
-      unseen_in_stall += stalled_burst[b];
-      unseen_cut += may_truncate[b] && !stalled_burst[b];
+      unseen_cut += cut_burst[b];
+      unseen_in_stall += stalled_burst[b] && !cut_burst[b];
       if (!may_truncate[b]) begin
         missed++;
         tb_log::note($sformatf("burst %0d missed", b));
@@ -446,10 +471,26 @@ task automatic random_checks(bit open);
                  ));
     missed += unseen_in_stall - scoreboard.lost;
   end
+
+  // Excuse every missed burst of the short-preamble corner outside its promise
+  if (draw.short_corner_unpromised()) begin
+    corner_missed = missed;
+    missed = 0;
+  end
   tb_log::check(missed <= draw.allowed_misses, $sformatf(
                 "%0d bursts missed, the model's Pd explains %0d", missed, draw.allowed_misses));
-  tb_log::check(scoreboard.uw_misses <= uw_allowed, $sformatf(
-                "%0d unique-word misses, %0d allowed", scoreboard.uw_misses, uw_allowed));
+  tb_log::check(scoreboard.uw_misses + scoreboard.chance_matches <= uw_allowed, $sformatf(
+                "%0d unique-word misses and %0d chance matches, %0d allowed",
+                scoreboard.uw_misses,
+                scoreboard.chance_matches,
+                uw_allowed
+                ));
+  tb_log::check(scoreboard.chance_matches <= chance_allowed, $sformatf(
+                "%0d chance matches of the unique word, the unique-word risk %.1e explains %0d",
+                scoreboard.chance_matches,
+                chance_risk,
+                chance_allowed
+                ));
 
   // Print every excuse the test took
   tb_log::note($sformatf(
@@ -467,6 +508,17 @@ task automatic random_checks(bit open);
                draw.allowed_false_alarms
                ));
 
+  if (draw.short_corner_unpromised())
+    tb_log::note($sformatf(
+                 "random: short-preamble corner outside its promise (SF %0d, rate %.3f, %.2f dB): excused %0d missed bursts, %0d bit errors, %0d hand-offs without the unique word allowed",
+                 settings.sf,
+                 settings.rate,
+                 draw.effective_db,
+                 corner_missed,
+                 corner_errors,
+                 corner_handoffs
+                 ));
+
   // Check that dropped words go with a report of truncation code 1
   registers.read_stat(REG_STAT_DROPPED_WORDS, value);
   if (!open)
@@ -475,6 +527,12 @@ task automatic random_checks(bit open);
         "%0d dropped words and %0d reports with truncation code 1", value, overflow_reports));
   if (value > 0) coverage.sample_event(tb_coverage::EVENT_FIFO_FULL);
   if (scoreboard.lost > 0) coverage.sample_event(tb_coverage::EVENT_LOST_BURST);
+  tb_log::note($sformatf(
+               "random: %0d chance matches of the unique word (%0d allowed at a risk of %.1e per hand-off), scored as missed bursts",
+               scoreboard.chance_matches,
+               chance_allowed,
+               chance_risk
+               ));
   tb_log::note($sformatf(
                "random: %0d missed (%0d allowed), %0d bit errors (%0d allowed), %0d dropped words, %0d reports sampled",
                missed,
@@ -492,7 +550,10 @@ task automatic run_random();
   coverage.sample_config(settings, draw);
   coverage.sample_event(tb_coverage::EVENT_RESET_INITIAL);
   if (draw.stall_burst >= 0) settings.drain_cycles += int'(draw.stall_cycles);
-  if (draw.abort_burst >= 0) may_truncate[draw.abort_burst] = 1;
+  if (draw.abort_burst >= 0) begin
+    may_truncate[draw.abort_burst] = 1;
+    cut_burst[draw.abort_burst] = 1;
+  end
   polling = 1;
   fork
     poll_state();
@@ -511,6 +572,12 @@ task automatic run_random();
   watch_pending_reports();
   read_open(open);
   tb_log::check(!open, "a burst is still open after its timeouts");
+
+  // Excuse the bit errors of the short-preamble corner outside its promise
+  if (draw.short_corner_unpromised() && scoreboard.bit_errors > settings.max_errors) begin
+    corner_errors = int'(scoreboard.bit_errors) - settings.max_errors;
+    settings.max_errors = int'(scoreboard.bit_errors);
+  end
   scoreboard.final_checks(first_scored, channel.bursts.size() - 1, open);
   check_statistics(open);
   random_checks(open);
