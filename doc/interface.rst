@@ -1306,7 +1306,9 @@ Burst report
      - 31:0
      - frequency estimate, the carrier word at the end of the unique word.
        The word equals the received carrier offset in cycles per sample
-       times 2^32, because the block de-rotates by the word.
+       times 2^32, because the block de-rotates by the word. When the
+       preamble meets the formula of Preamble length, the word lies within
+       half a Doppler bin (2^20) of the received offset.
    * - 3
      - 55:32
      - code phase of the main path at data symbol 0

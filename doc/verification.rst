@@ -195,12 +195,12 @@ the rest of the report is still scored.
 
 The scoreboard then checks the symbol count (all symbols for a complete burst,
 fewer for a truncated one), the soft values (one or two per symbol, -31 to
-+31, unused bytes 0), the bit decisions and the erasure count. It prints the
-frequency word and its distance from the channel's offset in bins but does not
-check it. Burst report in the interface specification gives no accuracy for
-the word, and the carrier guide bounds the word only at the hand-off and
-without noise (a quarter bin), while a pull-in that runs into the unique word
-can move it by a whole step.
++31, unused bytes 0), the bit decisions and the erasure count. It checks the
+frequency word against the channel's offset within half a Doppler bin, the
+accuracy that Burst report in the interface specification gives for a
+preamble that meets the formula. A random seed of the short-preamble corner
+outside its promise (see Random test) has its frequency words printed and
+counted as excused instead.
 
 A match of the unique word where it was sent puts data symbol 0 within half a
 symbol of its true place, because the frame takes the hypothesis nearest the
@@ -607,7 +607,7 @@ Test plan
      - every burst received
    * - Doppler exactly between two bins
      - ``top_doppler_bin_edge``
-     - every burst received, frequency word printed
+     - every burst received, frequency word within half a bin
    * - Two paths merging and splitting (path 1 drifts across path 0)
      - ``top_paths_merge_split``
      - decisions over the crossing

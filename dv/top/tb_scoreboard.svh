@@ -1,6 +1,7 @@
 // Stream scoreboard
 
 class tb_scoreboard;
+  localparam real HALF_BIN = 1048576.0;
   // Per-burst boundary bound: tail probability and implementation-loss margin
   localparam real BOUND_TAIL = 1.0e-6;
   localparam real BOUND_MARGIN_DB = 2.0;
@@ -29,6 +30,8 @@ class tb_scoreboard;
   int summaries = 0;
   int false_alarms = 0;
   int chance_matches = 0;
+  bit freq_excused = 0;
+  int freq_unchecked = 0;
   longint symbols_delivered = 0;
   longint bits_scored = 0;
   longint bit_errors = 0;
@@ -441,13 +444,25 @@ class tb_scoreboard;
                       "%s: truncated with %0d of %0d symbols", name, symbols, burst.data_symbols));
       check_boundary(name, burst, path, stamp, phase, mask);
 
-      // Print the frequency word's distance from the channel only, because no accuracy is specified
-      tb_log::note($sformatf(
-                   "%s: frequency word %.3f bins off the channel (%.0f), not checked",
-                   name,
-                   (real'(freq) - truth_freq) / 2097152.0,
-                   truth_freq
-                   ));
+      // Check the frequency word within half a bin, unless the configuration lies outside the promise
+      if (freq_excused) begin
+        freq_unchecked++;
+        tb_log::note($sformatf(
+                     "%s: frequency word %.3f bins off the channel (%.0f), excused",
+                     name,
+                     (real'(freq) - truth_freq) / 2097152.0,
+                     truth_freq
+                     ));
+      end else begin
+        tb_log::check((real'(freq) - truth_freq) <= HALF_BIN && (truth_freq - real'(freq)) <= HALF_BIN,
+                      $sformatf(
+                      "%s: frequency word %0d, %.3f bins off the channel (%.0f)",
+                      name,
+                      freq,
+                      (real'(freq) - truth_freq) / 2097152.0,
+                      truth_freq
+                      ));
+      end
 
       // Score the decisions of every delivered symbol
       for (int s = 0; s < symbols && s < burst.data_symbols; s++) begin

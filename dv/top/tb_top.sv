@@ -591,7 +591,10 @@ module tb_top;
 
     // Plan the bursts and write the truth
     if (settings.test == "apb") channel.total_samples = 0;
-    else if (settings.test == "random") plan_random();
+    else if (settings.test == "random") begin
+      scoreboard.freq_excused = draw.short_corner_unpromised();
+      plan_random();
+    end
     else if (settings.test == "event") plan_event();
     else plan(settings.bursts, settings.later_data);
     channel.write_truth({settings.dir, "chan_truth.txt"}, code);

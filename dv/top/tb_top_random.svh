@@ -510,12 +510,13 @@ task automatic random_checks(bit open);
 
   if (draw.short_corner_unpromised())
     tb_log::note($sformatf(
-                 "random: short-preamble corner outside its promise (SF %0d, rate %.3f, %.2f dB): excused %0d missed bursts, %0d bit errors, %0d hand-offs without the unique word allowed",
+                 "random: short-preamble corner outside its promise (SF %0d, rate %.3f, %.2f dB): excused %0d missed bursts, %0d bit errors, %0d frequency words, %0d hand-offs without the unique word allowed",
                  settings.sf,
                  settings.rate,
                  draw.effective_db,
                  corner_missed,
                  corner_errors,
+                 scoreboard.freq_unchecked,
                  corner_handoffs
                  ));
 
