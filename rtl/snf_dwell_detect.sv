@@ -63,12 +63,15 @@ module snf_dwell_detect
   logic [    PEAK_W-1:0] eval_index_r;
   logic                  eval_pass_r;
 
-  // Register the configuration operands
-  // Take the threshold and the window into local flops, because they arrive from the
+  // Hold the configuration operands of a test
+  // Take the threshold and the window into local flops at the start, because they arrive from the
   // configuration registers across the block and the multiplier leaves no room for that wire.
+  // The threshold input follows the channel's mode, which can change while a test runs.
   always_ff @(posedge i_clk) begin
-    thresh_r <= i_thresh;
-    window_r <= i_window;
+    if (i_start) begin
+      thresh_r <= i_thresh;
+      window_r <= i_window;
+    end
   end
 
   // Select multiplier operands
@@ -163,17 +166,6 @@ module snf_dwell_detect
   a_best_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done && o_best_valid |-> o_pass[o_best])
   else $error("snf_dwell_detect: best candidate did not pass");
-
-  a_thresh_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      busy_r && step_r < STEP_W'(FIRST_PEAK_STEP) |-> $stable(
-      i_thresh
-  ))
-  else $error("snf_dwell_detect: threshold changed while it was multiplied");
-
-  a_window_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> $stable(i_window))
-  else $error("snf_dwell_detect: window changed during a test");
 `endif
 
 endmodule

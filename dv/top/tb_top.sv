@@ -594,8 +594,7 @@ module tb_top;
     else if (settings.test == "random") begin
       scoreboard.freq_excused = draw.short_corner_unpromised();
       plan_random();
-    end
-    else if (settings.test == "event") plan_event();
+    end else if (settings.test == "event") plan_event();
     else plan(settings.bursts, settings.later_data);
     channel.write_truth({settings.dir, "chan_truth.txt"}, code);
     front_end.open({settings.dir, "chan_samples.txt"});

@@ -1878,8 +1878,12 @@ module tb_dwell;
       logic [NUM_PEAKS-1:0] pass1, pass2, sent;
       bit moved;
       int best;
-      sent = '0;
+      sent  = '0;
       moved = 1'b0;
+
+      // Change the window and thresholds only while no detection runs, as the shadow set does
+      @(negedge clk);
+      while (u_dut.u_detect.busy_r) @(negedge clk);
       cfg.acq_window = (OFFSET_W + 1)'(8 * $urandom_range(256, 8));
       cfg.level[0].thresh = THRESH_W'($urandom_range(16'hFFFF, 16'h0100));
       cfg.level[1].thresh = THRESH_W'($urandom_range(16'hFFFF, 16'h0100));
