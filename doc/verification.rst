@@ -1076,14 +1076,6 @@ symbol to the one before. The finger's start flag now marks such a symbol
 (finger guide, Correlators), and the stamp unit and the burst unit use it, but
 the bank does not receive it. No test covers the bank in this case.
 
-``top_random_s125`` (DQPSK, SF 300, a unique word of 3 symbols): the word
-matches first on a hypothesis about 128 chips ahead of the boundary, nearly
-half a symbol away. Its two measurements point to opposite edges of its
-window, their mean lies inside it, and no walk starts, so the report is 108
-chips early where the bound is 29. The model agrees with every measurement and
-the command. The estimates of the other hypotheses change sign from positive
-to negative at the true boundary in both failing bursts of the seed.
-
 The symbol timing loop needs 8 differences of its updates before its first
 decision. At SF 1,000 and -6 dB chip SNR a burst of 16 data symbols gets no
 step, and no prior for the noise sum helped (symbol unit guide, Symbol timing

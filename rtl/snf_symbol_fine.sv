@@ -38,11 +38,13 @@ module snf_symbol_fine
     input logic [      1:0] i_turn_tag,
     input logic [      1:0] i_turn,
 
-    // Boundary of the unique-word winner, relative to its offset
+    // Estimates of the hypotheses, relative to their offsets
+    input  logic                    i_hold,
     input  logic                    i_select,
     input  logic        [HYP_W-1:0] i_select_hyp,
     output logic                    o_estimate_valid,
-    output logic signed [  Q_W-1:0] o_estimate
+    output logic signed [  Q_W-1:0] o_estimate,
+    output logic                    o_estimate_measured
 );
 
   localparam int DELAY = 7;
@@ -404,6 +406,7 @@ module snf_symbol_fine
   q_t history_r[NUM_HYPS][HISTORY];
   logic [COUNT_W-1:0] count_r[NUM_HYPS];
   logic measure;
+  logic keep;
   q_t history_in;
 
   assign history_in = pending_r[turn_hyp_r][turn_tag_r[0]][turn_alt];
@@ -411,13 +414,17 @@ module snf_symbol_fine
   assign measure = turn_valid_r && turn_change && turn_ready &&
       pending_tag_r[turn_hyp_r][turn_tag_r[0]] == turn_tag_r[1];
 
+  // Hold the histories from uw_found on, so that every estimate of the step
+  // search sees the same measurements
+  assign keep = measure && !i_hold;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
       for (int h = 0; h < NUM_HYPS; h++) count_r[h] <= '0;
-    end else if (measure && count_r[turn_hyp_r] != COUNT_W'(HISTORY)) begin
+    end else if (keep && count_r[turn_hyp_r] != COUNT_W'(HISTORY)) begin
       count_r[turn_hyp_r] <= count_r[turn_hyp_r] + 1'b1;
     end
-    if (measure) begin
+    if (keep) begin
       history_r[turn_hyp_r][0] <= history_in;
       for (int k = 1; k < HISTORY; k++) history_r[turn_hyp_r][k] <= history_r[turn_hyp_r][k-1];
     end
@@ -494,6 +501,7 @@ module snf_symbol_fine
     else if (third_r > high_r[0]) median_r <= high_r[0];
     else median_r <= third_r;
 
+    o_estimate_measured <= middle_count_r != '0;
     if (middle_count_r >= COUNT_W'(HISTORY)) begin
       o_estimate <= Q_W'((middle_newer + middle_older + SUM_W'(2)) >>> 2);
     end else if (middle_count_r >= COUNT_W'(GROUP)) begin

@@ -63,8 +63,6 @@ module snf_symbol_hyp
   localparam int OFFSET_SUM_W = SF_W + HYP_W;
   localparam int Q_W = SF_W - 2;
   localparam int DELTA_W = SF_W + 2;
-  localparam int WALK_MAX = 7;
-  localparam int WALK_W = 3;
 
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [CORDIC_W-1:0] norm_t;
@@ -543,41 +541,45 @@ module snf_symbol_hyp
   // Fine boundary of the winner
   logic estimate_valid;
   logic signed [Q_W-1:0] estimate;
-  logic walk_go_r;
-  logic [HYP_W-1:0] walk_hyp_r;
+  logic estimate_measured;
+  logic scan_r;
+  logic [HYP_W-1:0] scan_hyp_r;
+  logic [HYP_W-1:0] estimate_hyp_r;
 
   assign select = i_uw_found && searching_r && !uw_mode_r;
 
   snf_symbol_fine #(
       .Q_W(Q_W)
   ) u_fine (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_restart       (restart),
-      .i_enable        (fine_on_r),
-      .i_dqpsk         (dqpsk_r),
-      .i_shift         (i_shift),
-      .i_afc_phase     (i_afc_phase),
-      .i_chip_valid    (i_chip_valid),
-      .i_chip          (i_chip),
-      .i_chip_jump     (chip_jump),
-      .i_hit           (|hit && !uw_mode_r),
-      .i_hit_odd       (hit_odd),
-      .i_window_valid  (w3_valid_r),
-      .i_window_ok     (w3_ok_r),
-      .i_window_hyp    (w3_hyp_r),
-      .i_window_re     (w3_re_r),
-      .i_window_im     (w3_im_r),
-      .i_window_start  (w3_start_r),
-      .i_window_tag    (w3_tag_r),
-      .i_turn_valid    (i_turn_valid),
-      .i_turn_hyp      (i_turn_hyp),
-      .i_turn_tag      (i_turn_tag),
-      .i_turn          (i_turn),
-      .i_select        (select || walk_go_r),
-      .i_select_hyp    (select ? i_uw_hyp : walk_hyp_r),
-      .o_estimate_valid(estimate_valid),
-      .o_estimate      (estimate)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_restart          (restart),
+      .i_enable           (fine_on_r),
+      .i_dqpsk            (dqpsk_r),
+      .i_shift            (i_shift),
+      .i_afc_phase        (i_afc_phase),
+      .i_chip_valid       (i_chip_valid),
+      .i_chip             (i_chip),
+      .i_chip_jump        (chip_jump),
+      .i_hit              (|hit && !uw_mode_r),
+      .i_hit_odd          (hit_odd),
+      .i_window_valid     (w3_valid_r),
+      .i_window_ok        (w3_ok_r),
+      .i_window_hyp       (w3_hyp_r),
+      .i_window_re        (w3_re_r),
+      .i_window_im        (w3_im_r),
+      .i_window_start     (w3_start_r),
+      .i_window_tag       (w3_tag_r),
+      .i_turn_valid       (i_turn_valid),
+      .i_turn_hyp         (i_turn_hyp),
+      .i_turn_tag         (i_turn_tag),
+      .i_turn             (i_turn),
+      .i_hold             (select || uw_mode_r),
+      .i_select           (scan_r),
+      .i_select_hyp       (scan_hyp_r),
+      .o_estimate_valid   (estimate_valid),
+      .o_estimate         (estimate),
+      .o_estimate_measured(estimate_measured)
   );
 
   // Command: data symbol m starts at chip 0 of generator symbol m, placed
@@ -599,80 +601,166 @@ module snf_symbol_hyp
   // Compare the boundary with SF as signed numbers, as it can be negative
   assign sf_signed = $signed(DELTA_W'(sf_r));
 
-  // Walk on to the next hypothesis while the estimate lies within 1/8 of a
-  // segment of the edge of its window, always in the same direction and at
-  // most 7 times, because the burst unit can take a hypothesis segments away
-  // from the boundary. The margin is there because the mean of measurements
-  // of a boundary beyond the edge lands just inside it.
-  logic walking_r;
-  logic [WALK_W-1:0] walk_steps_r;
-  logic walk_moved_r;
-  logic walk_later_r;
-  logic signed [DELTA_W-1:0] walk_base_r;
-  logic signed [DELTA_W-1:0] walk_before_r;
-  logic signed [DELTA_W-1:0] walk_after_r;
-  logic signed [DELTA_W-1:0] walk_after_edge_r;
-  logic signed [DELTA_W-1:0] walk_before_edge_r;
-  logic check_r;
-  logic check_after_r;
-  logic check_before_r;
-  logic signed [Q_W-1:0] check_estimate_r;
-  logic walk_later;
-  logic walk_earlier;
+  // Step search over the estimates of all hypotheses. The burst unit can take
+  // a hypothesis up to half a symbol from the boundary, where its own
+  // measurements point both ways, but the estimates of the others turn from
+  // later to earlier at the boundary.
+  logic signed [Q_W-1:0] est_r[NUM_HYPS];
+  logic [NUM_HYPS-1:0] measured_r;
+  logic collected_r;
 
-  assign walk_later = check_after_r && (!walk_moved_r || walk_later_r) &&
-      walk_steps_r != WALK_W'(WALK_MAX);
-  assign walk_earlier = check_before_r && (!walk_moved_r || !walk_later_r) &&
-      walk_steps_r != WALK_W'(WALK_MAX);
-
+  // Ask for every estimate in turn
   always_ff @(posedge i_clk) begin
-    walk_before_r <= $signed(DELTA_W'(before_r[walk_hyp_r]));
-    walk_after_r <= $signed(DELTA_W'(before_r[walk_hyp_r+1'b1]));
-    walk_after_edge_r <= walk_after_r - (walk_after_r >>> 3);
-    walk_before_edge_r <= (walk_before_r >>> 3) - walk_before_r;
-    check_after_r <= DELTA_W'(estimate) >= walk_after_edge_r;
-    check_before_r <= DELTA_W'(estimate) <= walk_before_edge_r;
-    check_estimate_r <= estimate;
+    if (!i_rst_n || restart) begin
+      scan_r <= 1'b0;
+      collected_r <= 1'b0;
+    end else begin
+      collected_r <= estimate_valid && estimate_hyp_r == HYP_W'(NUM_HYPS - 1);
+      if (select) scan_r <= 1'b1;
+      else if (scan_hyp_r == HYP_W'(NUM_HYPS - 1)) scan_r <= 1'b0;
+    end
+    if (select) scan_hyp_r <= '0;
+    else if (scan_r) scan_hyp_r <= scan_hyp_r + 1'b1;
+    if (select) estimate_hyp_r <= '0;
+    else if (estimate_valid) estimate_hyp_r <= estimate_hyp_r + 1'b1;
+    if (estimate_valid) begin
+      est_r[estimate_hyp_r] <= estimate;
+      measured_r[estimate_hyp_r] <= estimate_measured;
+    end
+  end
+
+  // Score every step from h to h + 1 by the four estimates either side
+  localparam int SCORE_W = Q_W + 4;
+  localparam int LEVELS = HYP_W;
+
+  logic pair_valid_r;
+  logic side_valid_r;
+  logic score_valid_r;
+  logic signed [Q_W:0] pair_r[NUM_HYPS];
+  logic signed [Q_W+1:0] side_r[NUM_HYPS];
+  logic signed [SCORE_W-1:0] score_r[NUM_HYPS];
+  logic [HYP_W-1:0] distance_r[NUM_HYPS];
+  logic [HYP_W-1:0] ahead[NUM_HYPS];
+
+  always_comb begin
+    for (int h = 0; h < NUM_HYPS; h++) ahead[h] = HYP_W'(h) - winner_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
-      walking_r   <= 1'b0;
-      walk_go_r   <= 1'b0;
-      check_r     <= 1'b0;
-      raw_valid_r <= 1'b0;
+      pair_valid_r  <= 1'b0;
+      side_valid_r  <= 1'b0;
+      score_valid_r <= 1'b0;
     end else begin
-      walk_go_r   <= 1'b0;
-      raw_valid_r <= 1'b0;
-      check_r     <= estimate_valid && walking_r;
-      if (select) walking_r <= 1'b1;
-      if (check_r) begin
-        if (walk_later || walk_earlier) walk_go_r <= 1'b1;
-        else begin
-          walking_r   <= 1'b0;
-          raw_valid_r <= 1'b1;
+      pair_valid_r  <= collected_r;
+      side_valid_r  <= pair_valid_r;
+      score_valid_r <= side_valid_r;
+    end
+    for (int h = 0; h < NUM_HYPS; h++) begin
+      pair_r[h] <= (Q_W + 1)'(est_r[h]) + (Q_W + 1)'(est_r[HYP_W'(h-1)]);
+      side_r[h] <= (Q_W + 2)'(pair_r[h]) + (Q_W + 2)'(pair_r[HYP_W'(h-2)]);
+      score_r[h] <= SCORE_W'(side_r[h]) - SCORE_W'(side_r[HYP_W'(h+4)]);
+      distance_r[h] <= (ahead[h] > HYP_W'(NUM_HYPS / 2)) ? -ahead[h] : ahead[h];
+    end
+  end
+
+  // Take the largest score, and on equal scores the step nearer the winner,
+  // then the lower hypothesis
+  logic [LEVELS-1:0] tree_valid_r;
+  logic signed [SCORE_W-1:0] tree_score_r[LEVELS][NUM_HYPS/2];
+  logic [HYP_W-1:0] tree_distance_r[LEVELS][NUM_HYPS/2];
+  logic [HYP_W-1:0] tree_hyp_r[LEVELS][NUM_HYPS/2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) tree_valid_r <= '0;
+    else tree_valid_r <= {tree_valid_r[LEVELS-2:0], score_valid_r};
+
+    for (int k = 0; k < NUM_HYPS / 2; k++) begin
+      if (score_r[2*k] > score_r[2*k+1] ||
+          (score_r[2*k] == score_r[2*k+1] && distance_r[2*k] <= distance_r[2*k+1])) begin
+        tree_score_r[0][k] <= score_r[2*k];
+        tree_distance_r[0][k] <= distance_r[2*k];
+        tree_hyp_r[0][k] <= HYP_W'(2 * k);
+      end else begin
+        tree_score_r[0][k] <= score_r[2*k+1];
+        tree_distance_r[0][k] <= distance_r[2*k+1];
+        tree_hyp_r[0][k] <= HYP_W'(2 * k + 1);
+      end
+    end
+
+    for (int l = 1; l < LEVELS; l++) begin
+      for (int k = 0; k < (NUM_HYPS >> (l + 1)); k++) begin
+        if (tree_score_r[l-1][2*k] > tree_score_r[l-1][2*k+1] ||
+            (tree_score_r[l-1][2*k] == tree_score_r[l-1][2*k+1] &&
+             tree_distance_r[l-1][2*k] <= tree_distance_r[l-1][2*k+1])) begin
+          tree_score_r[l][k] <= tree_score_r[l-1][2*k];
+          tree_distance_r[l][k] <= tree_distance_r[l-1][2*k];
+          tree_hyp_r[l][k] <= tree_hyp_r[l-1][2*k];
+        end else begin
+          tree_score_r[l][k] <= tree_score_r[l-1][2*k+1];
+          tree_distance_r[l][k] <= tree_distance_r[l-1][2*k+1];
+          tree_hyp_r[l][k] <= tree_hyp_r[l-1][2*k+1];
         end
       end
     end
-    if (select) begin
-      walk_hyp_r   <= i_uw_hyp;
-      walk_steps_r <= '0;
-      walk_moved_r <= 1'b0;
-      walk_base_r  <= $signed(DELTA_W'(offset[i_uw_hyp]));
-    end else if (check_r && walk_later) begin
-      walk_hyp_r   <= walk_hyp_r + 1'b1;
-      walk_steps_r <= walk_steps_r + 1'b1;
-      walk_moved_r <= 1'b1;
-      walk_later_r <= 1'b1;
-      walk_base_r  <= walk_base_r + walk_after_r;
-    end else if (check_r && walk_earlier) begin
-      walk_hyp_r   <= walk_hyp_r - 1'b1;
-      walk_steps_r <= walk_steps_r + 1'b1;
-      walk_moved_r <= 1'b1;
-      walk_later_r <= 1'b0;
-      walk_base_r  <= walk_base_r - walk_before_r;
+  end
+
+  // Take the side of the step with a measurement, or else the smaller estimate
+  logic step_valid_r;
+  logic taken_valid_r;
+  logic base_valid_r;
+  logic [HYP_W-1:0] step_hyp_r;
+  logic [Q_W-1:0] step_size_r;
+  logic [Q_W-1:0] after_size_r;
+  logic step_measured_r;
+  logic after_measured_r;
+  logic [HYP_W-1:0] taken_r;
+  logic [HYP_W-1:0] taken_ahead;
+  logic signed [DELTA_W-1:0] taken_base_r;
+  logic signed [Q_W-1:0] taken_estimate_r;
+  logic [HYP_W-1:0] best_hyp;
+  logic [HYP_W-1:0] next_hyp;
+
+  assign best_hyp = tree_hyp_r[LEVELS-1][0];
+  assign next_hyp = best_hyp + 1'b1;
+  assign taken_ahead = taken_r - winner_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      step_valid_r  <= 1'b0;
+      taken_valid_r <= 1'b0;
+      base_valid_r  <= 1'b0;
+      raw_valid_r   <= 1'b0;
+    end else begin
+      step_valid_r  <= tree_valid_r[LEVELS-1];
+      taken_valid_r <= step_valid_r;
+      base_valid_r  <= taken_valid_r;
+      raw_valid_r   <= base_valid_r;
     end
-    if (check_r) raw_r <= walk_base_r + DELTA_W'(check_estimate_r);
+
+    step_hyp_r <= best_hyp;
+    step_size_r <= est_r[best_hyp][Q_W-1] ? -est_r[best_hyp] : est_r[best_hyp];
+    after_size_r <= est_r[next_hyp][Q_W-1] ? -est_r[next_hyp] : est_r[next_hyp];
+    step_measured_r <= measured_r[best_hyp];
+    after_measured_r <= measured_r[next_hyp];
+
+    if (step_measured_r != after_measured_r) begin
+      taken_r <= step_measured_r ? step_hyp_r : step_hyp_r + 1'b1;
+    end else begin
+      taken_r <= (after_size_r < step_size_r) ? step_hyp_r + 1'b1 : step_hyp_r;
+    end
+
+    // Count from the winner the short way round, up to half the hypotheses later
+    if (taken_ahead != '0 && taken_ahead <= HYP_W'(NUM_HYPS / 2) && taken_r < winner_r) begin
+      taken_base_r <= $signed(DELTA_W'(offset[taken_r])) + sf_signed;
+    end else if (taken_ahead > HYP_W'(NUM_HYPS / 2) && taken_r > winner_r) begin
+      taken_base_r <= $signed(DELTA_W'(offset[taken_r])) - sf_signed;
+    end else begin
+      taken_base_r <= $signed(DELTA_W'(offset[taken_r]));
+    end
+    taken_estimate_r <= est_r[taken_r];
+
+    raw_r <= taken_base_r + DELTA_W'(taken_estimate_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -740,6 +828,10 @@ module snf_symbol_hyp
   a_ram_no_collision :
   assert property (@(posedge i_clk) (ram_we && ram_re) |-> ram_waddr != ram_raddr)
   else $error("snf_symbol_hyp: buffer read and write collide");
+
+  a_estimate_in_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || restart) estimate_valid |-> uw_mode_r)
+  else $error("snf_symbol_hyp: estimate outside the step search");
 
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

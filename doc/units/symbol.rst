@@ -187,17 +187,17 @@ Unique word and handover
 ------------------------
 
 ``uw_found`` selects the winning hypothesis w and the hypothesis index
-``data_start`` of data symbol 0. It is taken only during the search. Nine
-cycles later, plus 6 cycles for every step of the fine timing's walk (next
-section), ``o_sym_phase`` carries the one command of the alignment::
+``data_start`` of data symbol 0. It is taken only during the search. 35
+cycles later, after the step search of the fine timing (next section),
+``o_sym_phase`` carries the one command of the alignment::
 
-    r            = offset of w + (walk) + f
+    r            = offset of t + c + f
     delta        = r - SF if r >= SF, else r
     index_offset = -(b_w + data_start) - (1 if r >= SF, else 0)   (mod 2^20)
 
-with f the fine estimate and (walk) the chips from offset w to the offset
-of the hypothesis where the walk stopped (next section), and b\ :sub:`w` the
-``sym_index`` of the main finger's chip at the first boundary of w. ``delta``
+with t the hypothesis the step search takes and f its estimate, c the wrap
+of t relative to w (next section), and b\ :sub:`w` the ``sym_index`` of the
+main finger's chip at the first boundary of w. ``delta``
 can be negative. The chip that starts data symbol m then has ``chip_in_sym``
 0 and ``sym_index`` m on every generator. After ``uw_found`` the winner counts
 its own chips from SF to SF, because the command rewrites the flags under it.
@@ -285,9 +285,10 @@ dropped, because that decision comes from a symbol that spans the gap. A
 decision therefore never meets an older window of its hypothesis in place of
 its own.
 
-At ``uw_found`` the estimate f of the winner is taken from the
-measurements made before that cycle, with every mean rounded to the nearest
-chip and halves rounded up:
+The estimate of a hypothesis is taken from the measurements made before
+``uw_found``. The histories are held from that cycle on, so every estimate of
+the step search below sees the same measurements. Every mean is rounded to the
+nearest chip, and halves are rounded up:
 
 .. list-table::
    :header-rows: 1
@@ -312,16 +313,34 @@ The middle two of each four, and the median of three, drop a wild
 measurement of a noisy window.
 
 The burst unit takes the first hypothesis that matches the unique word, which
-at a low error rate can be several segments from the boundary. An estimate
-within 1/8 of a segment of the edge of the window (at or above A - floor(A/8),
-or at or below floor(B/8) - B, with A and B the chips after and before offset
-h) therefore moves the search to the next hypothesis in that direction, whose
-estimate is then taken in the same way 6 cycles later. The margin is needed
-because the mean of the measurements of a boundary beyond the edge lands just
-inside it. The walk keeps one direction and stops after 7 steps, and the
-boundary is the last hypothesis's offset plus its estimate, counted from the
-winner's offset (so r above can exceed SF or be negative). Each step delays
-the command by 6 cycles. Below SF 16 every chip has its own hypothesis and the
+at a low error rate can be up to half a symbol from the boundary. The
+measurements of such a winner can point to both edges of its window, and
+their mean then lies inside it. The boundary is therefore found from the
+estimates of all 16 hypotheses. Far from the boundary a window holds no change,
+and its estimate lies at the later edge for a hypothesis before the boundary
+and at the earlier edge for one after it. The estimates thus turn from positive
+to negative at the boundary. At ``uw_found`` the unit asks for the estimate of
+every hypothesis, one a cycle from hypothesis 0, and then scores the step from
+h to h + 1 (indices modulo 16) by::
+
+    score(h) = e(h) + e(h-1) + e(h-2) + e(h-3) - e(h+1) - e(h+2) - e(h+3) - e(h+4)
+
+with e the estimates as signed chips. A hypothesis without a measurement
+counts with e = 0. The largest score is taken, and equal scores go to the step
+whose h lies nearest the winner (in hypotheses, either way round), then to the
+lower h. Of h and h + 1, the hypothesis t that has a measurement is taken when
+only one of them has. Otherwise t is the one with the smaller magnitude of e,
+and h on equal magnitudes. With no measurement at all every score is 0, so t
+is the winner and f is 0.
+
+The boundary is counted from the winner the short way round, up to 8
+hypotheses later. The wrap c is SF when t lies 1 to 8 hypotheses after w
+and t < w, -SF when t lies 1 to 7 hypotheses before w and t > w, and 0
+otherwise. The sums take one stage each, the largest score a four-level tree,
+and the choice of t and the sum r four more stages, so the command comes 26
+cycles later than a command on the winner's own estimate would. This is less
+than the 51 cycles of the seven-step walk that the unit used before.
+Below SF 16 every chip has its own hypothesis and the
 fine timing is off.
 
 Boundary bank
@@ -912,8 +931,8 @@ DBPSK or DQPSK burst with noise, and the burst unit, which sends
   31-cycle latency once the fingers have settled;
 * the generator alignment at lock against the true boundary (from SF 16, within
   ``fine_tolerance`` chips of it when the true boundary lies in the winner's
-  window, and closer than the winner otherwise), and its value at the end of
-  the burst;
+  window or ``fine_anywhere`` is set, and closer than the winner otherwise),
+  and its value at the end of the burst;
 * the contributing fingers, including the exact symbol at which a finger
   assigned during the burst joins;
 * the tau of every loop update, bit for bit, against the rule of Symbol
@@ -965,8 +984,8 @@ accepts. Every other check stays exact.
    * - ``symbol_track_one_chip``
      - SF 40 with the burst unit naming a hypothesis two away from the
        nearest, so the true boundary lies outside the winner's window. The
-       fine timing walks one hypothesis on and finds the boundary (checked
-       by the model), and the loop must not move it for 300 data symbols
+       step search finds the boundary one hypothesis on (checked by the
+       model), and the loop must not move it for 300 data symbols
    * - ``symbol_sf7_two_bursts``
      - Odd SF below 16 at one chip per cycle, two bursts
    * - ``symbol_sf65536``
@@ -994,6 +1013,14 @@ accepts. Every other check stays exact.
      - DBPSK at SF 65,536 and -13.5 dB chip SNR with a carrier turn of
        600/4096 per symbol removed by ``i_afc_phase``, a 6-symbol unique word,
        fine timing checked by the model and within 1 chip at the alignment
+   * - ``symbol_fine_half_early``
+     - DQPSK at SF 300 with a 3-symbol unique word, noise 300 and the winner
+       at hypothesis 1 (offset 18), 128 chips before the boundary at chip 146,
+       with two measurements a hypothesis. The step search must place the
+       boundary within 2 chips (checked by the model)
+   * - ``symbol_fine_half_late``
+     - As ``symbol_fine_half_early``, with the winner at hypothesis 15 (offset
+       281), 135 chips after the boundary
    * - ``symbol_fine_sf1000_drift``
      - DQPSK at SF 1,000 with a carrier turn of 900/4096 per symbol removed by
        ``i_afc_phase``, fine timing checked by the model, noise 300 and the

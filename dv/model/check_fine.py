@@ -11,8 +11,6 @@ from snf_model import fine  # noqa: E402
 SHOW = 10
 FIELDS = {"config": 3, "chip": 5, "turn": 5, "measure": 3, "select": 2, "estimate": 3,
           "command": 3}
-# A select picks the history 4 cycles before its estimate leaves
-ESTIMATE_LATENCY = 4
 BANK_FIELDS = {"config": 3, "burst": 1, "before": 2, "chip": 6, "uw": 1, "decide": 4, "step": 2,
                "frame": 2, "command": 2, "dir": 4}
 
@@ -234,36 +232,33 @@ def main(argv):
         errors.append(f"{len(measures_model)} measurements in the model, "
                       f"{len(measures_rtl)} in the design")
 
-    # The estimates of the walk from the winner and the command
+    # The estimates of every hypothesis, the step search and the command
     if select is None or not estimates or command is None:
         errors.append("no select, estimate or command line")
     else:
-        _, winner = select
-        seen = iter(estimates)
-
-        def estimate_of(hyp):
-            cycle, rtl_hyp, value = next(seen, (None, None, None))
+        select_cycle, winner = select
+        values = [0] * fine.NUM_HYPS
+        measured = [False] * fine.NUM_HYPS
+        if len(estimates) != fine.NUM_HYPS:
+            errors.append(f"{len(estimates)} estimates, expected {fine.NUM_HYPS}")
+        for hyp, (cycle, rtl_hyp, value) in enumerate(estimates[:fine.NUM_HYPS]):
             newest = [v for c, h, v in reversed(measures_rtl)
-                      if h == hyp and cycle is not None and c < cycle - ESTIMATE_LATENCY]
+                      if h == hyp and c < select_cycle]
             want = fine.estimate(newest[:fine.HISTORY])
             print(f"check_fine: hypothesis {hyp}, {len(newest)} measurement(s), newest "
                   f"{newest[:fine.HISTORY]}, estimate {want}")
-            if cycle is None:
-                errors.append(f"no estimate line for hypothesis {hyp}")
-            elif rtl_hyp != hyp or value != want:
+            if rtl_hyp != hyp or value != want:
                 errors.append(f"cycle {cycle}: estimate {value} of hypothesis {rtl_hyp}, "
                               f"model {want} of {hyp}")
-            return want
-
-        steps, raw = model.walk(winner, estimate_of)
+            values[hyp] = want
+            measured[hyp] = bool(newest)
+        taken, raw = model.search(winner, values, measured)
         delta, _ = model.command_delta(raw)
-        print(f"check_fine: winner {winner}, walk {steps}, command delta {delta}")
-        if len(estimates) != len(steps):
-            errors.append(f"{len(estimates)} estimates, the model's walk has {len(steps)}")
+        print(f"check_fine: winner {winner}, hypothesis {taken} taken, boundary {raw}, "
+              f"command delta {delta}")
         if command[1] != delta:
             errors.append(f"command delta {command[1]}, model {delta}")
-        if not any(h == winner and c < estimates[0][0] - ESTIMATE_LATENCY
-                   for c, h, _ in measures_rtl):
+        if not any(h == winner and c < select_cycle for c, h, _ in measures_rtl):
             errors.append("the winner has no measurement, so the test shows nothing")
 
     print(f"check_fine: {turns} decisions, {len(measures_rtl)} measurements compared")

@@ -21,7 +21,7 @@ module tb_fine_probe
     input logic                            i_select,
     input logic          [      HYP_W-1:0] i_winner,
     input logic                            i_estimate_valid,
-    input logic          [      HYP_W-1:0] i_walk_hyp,
+    input logic          [      HYP_W-1:0] i_estimate_hyp,
     input logic signed   [       SF_W-3:0] i_estimate,
     input logic                            i_command_valid,
     input logic signed   [         SF_W:0] i_command_delta,
@@ -77,7 +77,7 @@ module tb_fine_probe
         end
         if (i_select) $fdisplay(file, "select %0d %0d", cycle - 1, int'(i_winner));
         if (i_estimate_valid) begin
-          $fdisplay(file, "estimate %0d %0d %0d", cycle, int'(i_walk_hyp), int'(i_estimate));
+          $fdisplay(file, "estimate %0d %0d %0d", cycle, int'(i_estimate_hyp), int'(i_estimate));
         end
         if (i_command_valid) begin
           $fdisplay(file, "command %0d %0d %0d", cycle, int'(i_command_delta),
@@ -105,10 +105,10 @@ bind snf_symbol tb_fine_probe u_fine_probe (
     .i_measure       (u_hyp.u_fine.measure),
     .i_measure_hyp   (u_hyp.u_fine.turn_hyp_r),
     .i_measure_value (u_hyp.u_fine.history_in),
-    .i_select        (u_hyp.u_fine.select_r),
+    .i_select        (u_hyp.scan_r && u_hyp.scan_hyp_r == '0),
     .i_winner        (u_hyp.winner_r),
     .i_estimate_valid(u_hyp.estimate_valid),
-    .i_walk_hyp      (u_hyp.walk_hyp_r),
+    .i_estimate_hyp  (u_hyp.estimate_hyp_r),
     .i_estimate      (u_hyp.estimate),
     .i_command_valid (u_hyp.o_command_valid),
     .i_command_delta (u_hyp.o_command_delta),

@@ -80,6 +80,7 @@ module tb_symbol;
   int uw_extra;
   int hyp_shift;
   int fine_tolerance;
+  int fine_anywhere;
   bit fine_dump;
   int slip_every;
   int slip_symbol;
@@ -433,7 +434,7 @@ module tb_symbol;
     behind_chips = true_hyp == NUM_HYPS - 1 ? sf - hyp_offset :
         hyp_offset_of(true_hyp + 1) - hyp_offset;
     where = -boundary_error;
-    if (where >= -ahead_chips && where <= behind_chips) begin
+    if (fine_anywhere != 0 || (where >= -ahead_chips && where <= behind_chips)) begin
       check(alignment_first <= fine_tolerance && alignment_first >= -fine_tolerance, $sformatf(
             "alignment at lock %0d chips, boundary %0d chips from the winner's offset",
             alignment_first,
@@ -676,12 +677,12 @@ module tb_symbol;
         $fdisplay(fine_file, "measure %0d %0d %0d", cycle, int'(u_dut.u_hyp.u_fine.turn_hyp_r),
                   int'(u_dut.u_hyp.u_fine.history_in));
       end
-      // The select pulse itself races the bench's own drive, so use its register
-      if (u_dut.u_hyp.u_fine.select_r) begin
+      // The select pulse itself races the bench's own drive, so use the first scan cycle
+      if (u_dut.u_hyp.scan_r && u_dut.u_hyp.scan_hyp_r == '0) begin
         $fdisplay(fine_file, "select %0d %0d", cycle - 1, int'(u_dut.u_hyp.winner_r));
       end
       if (u_dut.u_hyp.estimate_valid) begin
-        $fdisplay(fine_file, "estimate %0d %0d %0d", cycle, int'(u_dut.u_hyp.walk_hyp_r),
+        $fdisplay(fine_file, "estimate %0d %0d %0d", cycle, int'(u_dut.u_hyp.estimate_hyp_r),
                   int'(u_dut.u_hyp.estimate));
       end
       if (u_dut.u_hyp.o_command_valid) begin
@@ -1285,6 +1286,7 @@ module tb_symbol;
     if (!$value$plusargs("uw_extra=%d", uw_extra)) uw_extra = 0;
     if (!$value$plusargs("hyp_shift=%d", hyp_shift)) hyp_shift = 0;
     if (!$value$plusargs("fine_tolerance=%d", fine_tolerance)) fine_tolerance = 0;
+    if (!$value$plusargs("fine_anywhere=%d", fine_anywhere)) fine_anywhere = 0;
     if (!$value$plusargs("fine_dump=%d", number)) number = 0;
     fine_dump = number != 0;
     if (!$value$plusargs("slip_every=%d", slip_every)) slip_every = 0;

@@ -7,7 +7,6 @@ from . import fixed
 NUM_HYPS = 16
 ACC_W = 29
 HISTORY = 8
-WALK_MAX = 7
 DIR_W = 8
 METRIC_MAX = (1 << 31) - 1
 # Cycles from a jump chip on the hypothesis input to the drop of the waiting
@@ -271,31 +270,36 @@ class FineTiming:
         self.measures.append((hyp, value))
         return turn, value
 
-    def walk(self, winner, estimate_of):
-        """Walk from the winner while the estimate lies within 1/8 of a segment
-        of the window edge, in one direction and at most WALK_MAX times. estimate_of(h)
-        gives the estimate of hypothesis h. Returns the steps [(h, estimate)]
-        and the boundary relative to chip 0 of the winner's count."""
-        hyp = winner
-        base = self.offsets[winner]
-        direction = 0
-        steps = []
-        while True:
-            value = estimate_of(hyp)
-            steps.append((hyp, value))
-            after = self.before[(hyp + 1) % NUM_HYPS]
-            before = self.before[hyp]
-            room = len(steps) - 1 < WALK_MAX
-            if value >= after - (after >> 3) and direction >= 0 and room:
-                base += after
-                hyp = (hyp + 1) % NUM_HYPS
-                direction = 1
-            elif value <= (before >> 3) - before and direction <= 0 and room:
-                base -= before
-                hyp = (hyp - 1) % NUM_HYPS
-                direction = -1
-            else:
-                return steps, base + value
+    def search(self, winner, estimates, measured):
+        """Boundary from the estimates of all hypotheses: the step from later
+        to earlier with the largest score, on the side with the smaller
+        estimate. Returns the hypothesis taken and the boundary relative to
+        chip 0 of the winner's count."""
+        n = NUM_HYPS
+        est = list(estimates)
+        pair = [est[h] + est[(h - 1) % n] for h in range(n)]
+        side = [pair[h] + pair[(h - 2) % n] for h in range(n)]
+        score = [side[h] - side[(h + 4) % n] for h in range(n)]
+
+        # Equal scores go to the step nearest the winner, then to the lower index
+        def distance(h):
+            return min((h - winner) % n, (winner - h) % n)
+
+        step = min(range(n), key=lambda h: (-score[h], distance(h), h))
+        after = (step + 1) % n
+        if measured[step] != measured[after]:
+            taken = step if measured[step] else after
+        else:
+            taken = after if abs(est[after]) < abs(est[step]) else step
+
+        # Count the chips from the winner the short way round, up to 8 later
+        ahead = (taken - winner) % n
+        wrap = 0
+        if 0 < ahead <= n // 2 and taken < winner:
+            wrap = self.sf
+        elif ahead > n // 2 and taken > winner:
+            wrap = -self.sf
+        return taken, self.offsets[taken] + wrap + est[taken]
 
     def command_delta(self, raw):
         """Symbol phase command for a boundary raw chips after chip 0 of the
