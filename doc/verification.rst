@@ -1032,6 +1032,11 @@ failure remains. Seeds 23, 25, 43, 51, 61, 64, 74, 77, 85, 93, 125, 136, 164,
 apart from seed 23 (burst unit guide, Limitations). With the stamp change alone the
 same results were found for seeds 47, 54, 56, 86, 87, 103, 110, 128 and 195.
 
+``top_random_s5`` passes at the revision of the step search (symbol unit
+guide, Fine timing). Whether that change or an earlier one made it pass was
+not checked, and the paragraph below describes the failure as it was
+traced.
+
 ``top_random_s5`` (DQPSK, SF 1,179, four paths, two of them 25 and 27 chips
 behind the main path at 0.45 of its amplitude): the pull-in that the random
 test now derives lengthens the preamble from 4,100 to 14,596 chips, and bursts
@@ -1151,6 +1156,11 @@ channel alternates between ``TRACK`` and ``REACQ`` on noise until the burst
 ends. That follows from stated rules: at the ``LOCK.THRESH`` of 0x0004 that
 the test writes, a finger on noise passes some lock tests (see Random test),
 and REACQ returns to ``TRACK`` whenever a finger is locked.
+
+``top_random_s14`` passes at the revision of the step search (symbol unit
+guide, Fine timing). Whether that change or an earlier one made it pass was
+not checked, and the paragraph below describes the failure as it was
+traced.
 
 ``top_random_s14`` (SF 68, L = 3, a preamble of exactly the formula's
 length): every burst is received with no bit error, but burst 1 lands a chip

@@ -136,7 +136,6 @@ measurements behind each line.
 Time stamp and boundary:
 
 - `top_random_s1`: at SF 65,536 the unique word matches 3.6 segments late, and the main finger runs about 550 ppm ahead of its path, so the stamp, computed with the finger's measured chip period, and the code phase name chips 31 samples apart.
-- `top_random_s8`: with a code of period 23 and three more paths, the main finger's timing error is biased by -0.68 chip on the true boundary, so the symbol timing loop steps it one chip early.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off.
 - Boundary bank: it runs from SF 256 on, on the main finger, and sums only data transitions, so below SF 256 a large-Kρ burst can still land a chip off.
 - `make target-stamp`: not met and run with 100 of the 1,000 bursts at two of the four points, because a full run takes about 40 hours.
@@ -147,7 +146,6 @@ Acquisition and path search:
 - `top_sf4_rate1_two_paths`: the preamble run gives the second path a finger before the data, but at SF 4 the combining leaves 8 bit errors where none are allowed.
 - `top_path_minus32`: the main path's finger now starts before the unique word, but the unique word is read from finger 0 alone, on the weaker path, and missed.
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle (116 before), over the N/2 = 32 chips of the formula at N = 64, and one burst is handed off 1.5 bins off.
-- `top_random_s14`: every burst is received, but burst 1 lands a chip off at SF 68 where its bound is 0 chips (boundary bank below SF 256).
 - `top_random_s17`: both hand-offs come on the bursts, but at SF 4,761 with a 16 x 64-chip pull-in neither unique word is found, and a chance match is reported 73,034 samples off.
 - First search after reset: the matched filter's delay line still holds content from before the reset, which lifted bin 0 of the first round of `top_random_s17` to 8.84 times the mean cell (found in a trace, not fixed).
 - `dwell_paths_start_sf4`: the path search misses a finger-pair compare result that comes in the cycle of `go_reacq` and stops.
