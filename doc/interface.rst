@@ -1333,9 +1333,17 @@ phase changes between data symbols and over the fingers in lock. Summing the
 curves of K changes of known value is one change at K times the chip SNR, so
 the accuracy depends on the product Kρ alone:
 
-- K counts the changes from data symbol 0 to 1 onward, each weighted by
+- K counts the changes that the boundary bank sums, each weighted by
   \|Δs\|\ :sup:`2`/4 (1 for a half turn, 1/2 for a quarter turn, 0 for no
-  change). A burst of one data symbol has K = 0.
+  change). These are the changes at boundaries 1 to F - 1, where boundary m
+  lies between data symbols m - 1 and m and F is the data symbol of the
+  frame point (Boundary bank in the symbol unit guide). With L the last data
+  symbol the time stamp uses, F is L - 1 from SF 256 on and
+  L - 2\ :sup:`8 - floor(log2 SF)` below. Boundary m is left out when its
+  decision comes after the frame point, which is when
+  (F - 1 - m) SF + floor(SF/4) chips, less the delay of the latest path
+  behind the main path, last 31 cycles or less. K is 0 when F is below 2,
+  because the bank then makes no move.
 - ρ is the sum, over the fingers in lock, of each finger's chip SINR
   (Ec/N0 after the chip matched filter), in which the other paths of the
   channel count as interference.
@@ -1428,6 +1436,11 @@ the spreading factor repeats the same interference at every change, and no
 bound is given for it. Where e would reach SF/2 chips, or K is 0, the stamp
 and code phase name a boundary that no phase change has confirmed, and only
 their agreement (the same chip) is specified.
+
+Note that K includes boundary 1 as if the bank arms before the last quarter
+of data symbol 0, as it does at SF 1,000 (symbol unit guide). A bank that
+arms later sums one change fewer than K, and the bound is then tighter than
+the estimator supports.
 
 Overflow and lost bursts
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -188,7 +188,9 @@ offset).
 
 The code phase and the time stamp of data symbol 0 are checked against the
 burst's own bound from Time stamp accuracy in the interface specification. K
-comes from the transmitted data symbols, and ρ from the channel's taps, the
+comes from the transmitted data symbols at the boundaries that the bank sums,
+with the sample rate and the path delays deciding which late boundaries it
+leaves out, and ρ from the channel's taps, the
 chip SNR and the number of fingers in the report's mask, taken on the weakest
 paths because the bench does not know which paths the fingers hold. The two
 must also name the same chip, within 2 samples modulo the code period, which

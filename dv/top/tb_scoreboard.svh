@@ -6,6 +6,7 @@ class tb_scoreboard;
   // Per-burst boundary bound: tail probability and implementation-loss margin
   localparam real BOUND_TAIL = 1.0e-6;
   localparam real BOUND_MARGIN_DB = 2.0;
+  localparam int COMBINER_CYCLES = 31;
 
   tb_settings settings;
   tb_channel channel;
@@ -118,12 +119,28 @@ class tb_scoreboard;
     end
   endfunction
 
-  // Weighted phase changes between data symbols, |s1 - s0|^2 / 4 each
-  static function real transitions(tb_burst burst);
-    real sum = 0.0;
+  // Weighted phase changes that the boundary bank sums, |s1 - s0|^2 / 4 each
+  // Boundary m lies between data symbols m - 1 and m. The bank sums boundaries 1 to F - 1 and
+  // leaves out those whose decision, 31 cycles after symbol m + 1 starts on the latest finger,
+  // comes after the frame point chip.
+  function real transitions(tb_burst burst);
+    int  log2 = $clog2(burst.sf + 1) - 1;
+    int  last = burst.data_symbols - 1;
+    int  lead = (log2 < 8) ? (1 << (8 - log2)) - 1 : 0;
+    int  frame;
     int  first = burst.preamble_symbols + burst.uw_length;
-    for (int i = 1; i < burst.data_symbols; i++) begin
-      int turn = (int'(burst.quarter[first+i]) - int'(burst.quarter[first+i-1]) + 4) % 4;
+    real cycles_per_chip = settings.chip_samples() / settings.rate;
+    real spread = 0.0;
+    real sum = 0.0;
+    if (log2 < 23 && last > (1 << (23 - log2)) - 1) last = (1 << (23 - log2)) - 1;
+    frame = last - 1 - lead;
+    for (int p = 1; p < settings.paths; p++)
+    if (tb_channel::magnitude(settings.delay_chips[p] - settings.delay_chips[0]) > spread)
+      spread = tb_channel::magnitude(settings.delay_chips[p] - settings.delay_chips[0]);
+    for (int m = 1; m < frame; m++) begin
+      real ahead = real'((frame - 1 - m) * burst.sf + burst.sf / 4) - spread;
+      int  turn = (int'(burst.quarter[first+m]) - int'(burst.quarter[first+m-1]) + 4) % 4;
+      if (ahead * cycles_per_chip <= real'(COMBINER_CYCLES)) continue;
       sum += (turn == 2) ? 1.0 : (turn == 0) ? 0.0 : 0.5;
     end
     return sum;

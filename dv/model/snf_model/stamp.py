@@ -3,6 +3,8 @@
 import numpy as np
 from scipy import stats
 
+from . import fine
+
 # Per-burst check: tail probability and the margin for the implementation loss
 TAIL = 1e-6
 MARGIN_DB = 2.0
@@ -10,22 +12,32 @@ MARGIN_DB = 2.0
 # Offsets either side of the true boundary that the Monte Carlo estimator weighs
 WINDOW = 8
 
+# Cycles from the start of symbol m + 1 to the decision of symbol m
+COMBINER_CYCLES = 31
+
 
 def transition_weight(before, after):
     """Weight |s1 - s0|^2 / 4 of a phase change, from quarter turns (a quarter turn is half)."""
     return np.sin(np.pi * (np.asarray(after) - np.asarray(before)) / 4.0) ** 2
 
 
-def burst_transitions(data_quarters):
-    """K of a burst: the weighted phase changes between its data symbols.
+def burst_transitions(data_quarters, sf, cycles_per_chip=1.0, spread_chips=0.0):
+    """K of a burst: the weighted phase changes that the boundary bank sums.
 
-    The boundary estimator starts after the alignment at the end of the unique word, so it sees
-    the changes from data symbol 0 to 1 onward, and a burst of one data symbol gives none.
+    Boundary m lies between data symbols m - 1 and m. The bank sums boundaries 1 to F - 1,
+    with F the frame point's symbol, and none when F is below 2. A decision comes 31 cycles
+    after symbol m + 1 starts on the latest finger, so below SF 64 the last boundaries before
+    the frame point come too late and are left out.
     """
     quarters = np.asarray(data_quarters)
-    if quarters.size < 2:
-        return 0.0
-    return float(np.sum(transition_weight(quarters[:-1], quarters[1:])))
+    frame = fine.bank_last_symbol(sf, quarters.size) - 1 - fine.bank_lead(sf)
+    total = 0.0
+    for m in range(1, frame):
+        ahead = (frame - 1 - m) * sf + sf // 4 - spread_chips
+        if ahead * cycles_per_chip <= COMBINER_CYCLES:
+            continue
+        total += float(transition_weight(quarters[m - 1], quarters[m]))
+    return total
 
 
 def finger_sinr(snr_db, gains, path, interference_scale=1.0):
