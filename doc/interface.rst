@@ -984,6 +984,15 @@ hand-off. The term holds at the worst alignment under the same condition on N
 as the formulas. A shorter preamble is still received, and the second path is
 then left to the symbol-anchored runs.
 
+The first unique-word symbol takes the preamble symbol before it as its phase
+reference, and that symbol must be whole on finger 0, so it must start at or
+after finger 0's first chip. At the worst alignment of the hand-off against
+the symbol boundaries this takes 2 SF - 1 chips from the first chip, so F in
+both formulas is replaced by max(F, 2 SF - 1), or by
+max(F, M + N/4 + e + W, 2 SF - 1) with the path term. With a shorter
+preamble a burst whose hand-off lands late in the last whole preamble symbol
+cannot match its unique word (``top_random_s144``).
+
 Path search
 ~~~~~~~~~~~
 

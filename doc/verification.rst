@@ -307,7 +307,14 @@ interface specification, and the mix leans toward the common cases.
        The ``$urandom`` calls and every other drawn field stay as they were.
    * - Preamble
      - The formula's length (8%), up to 64 chips more (17%), or 128 to 2,048
-       chips more, as lead chips and whole symbols, at least one whole symbol
+       chips more, as lead chips and whole symbols, at least one whole symbol.
+       The draw uses the formula with the pull-in as F. Once the whole
+       configuration is drawn, F becomes the longest of the pull-in, the
+       preamble run with two or more paths and 2 SF - 1 chips (Preamble
+       length in the interface specification), and the preamble and
+       ``UW.TIMEOUT`` grow to match, with the same ``$urandom`` calls. e is
+       taken as 0 from M = 512 and as 434 chips below. ``+draw_only=1`` stops
+       after the settings lines, which give the preamble before and after.
    * - Unique word
      - 1 to 64 symbols (mostly 16 to 32 bits), random pattern, allowed errors
        as described below, timeout of the preamble, the unique word and 16 to

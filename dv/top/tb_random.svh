@@ -54,6 +54,7 @@ class tb_random;
   string code_kind;
   string preamble_kind;
   string drawn_preamble_kind;
+  int drawn_preamble_chips;
 
   // Primitive polynomial pairs in the POLY convention of the register map, degree 4 to 24
   static
@@ -990,6 +991,20 @@ class tb_random;
     set_merge_drift();
   endfunction
 
+  // Lengthen the preamble for the preamble run and the unique word's reference symbol
+  // The draw keeps the formula without these terms, so the $urandom sequence and every drawn
+  // field stay as they were, as in derive_pull_in.
+  function void derive_after_handoff();
+    int symbols = settings.preamble_symbols;
+    int lead = settings.lead_chips;
+    drawn_preamble_chips = settings.preamble_chips();
+    settings.after_handoff_terms = 1;
+    split_preamble();
+    if (settings.preamble_symbols == symbols && settings.lead_chips == lead) return;
+    settings.uw_timeout += settings.preamble_symbols - symbols;
+    set_merge_drift();
+  endfunction
+
   // Draw until a configuration fits, then set what follows from it
   function void draw();
     int tries = 0;
@@ -1007,6 +1022,7 @@ class tb_random;
     settings.uw_timeout = settings.preamble_symbols + settings.uw_length + 16 + pick(0, 32);
     draw_events();
     derive_pull_in();
+    derive_after_handoff();
     settings.amplitude = settings.auto_amplitude();
     settings.allow_uw_miss = 1;
     settings.allow_truncation = 1;
@@ -1059,6 +1075,9 @@ class tb_random;
         "random: preamble %0d chips (%s, formula %0d), UW %0d symbols 0x%0h, %0d errors allowed, distance %0d, timeout %0d",
         settings.preamble_chips(), preamble_kind, settings.formula_chips(), settings.uw_length,
         settings.uw_pattern, settings.uw_max_err, uw_distance, settings.uw_timeout);
+    $display("random: %0d chips after the hand-off (pull-in %0d, preamble run %0d, reference %0d), preamble %0d chips before",
+             settings.after_handoff_chips(), settings.pull_in_chips(), settings.path_run_chips(),
+             2 * settings.sf - 1, drawn_preamble_chips);
     begin
       string levels = "";
       for (int l = 0; l < settings.levels; l++)

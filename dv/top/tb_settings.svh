@@ -25,6 +25,7 @@ class tb_settings;
   int lead_chips = 0;
   int preamble_symbols = 0;
   int preamble_margin_chips = 256;
+  bit after_handoff_terms = 0;
   bit exact_preamble = 0;
   int uw_length = 0;
   int uw_max_err = 2;
@@ -275,14 +276,31 @@ class tb_settings;
     return 64 * segments;
   endfunction
 
+  // Span of the preamble run from finger 0's first chip, PATH.WINDOW at 32
+  // e is given only as 0 from M = 512 and 434 chips at M = 64, so 434 stands for every smaller M.
+  function int path_run_chips();
+    int run_move = (filter_chips() >= 512) ? 0 : 434;
+    if (paths < 2 || period < filter_chips() - 1) return 0;
+    return filter_chips() + window / 4 + run_move + 32;
+  endfunction
+
+  // Chips after finger 0's first chip, with one whole symbol ahead of the unique word at any alignment
+  function int after_handoff_chips();
+    int chips = pull_in_chips();
+    if (!after_handoff_terms) return chips;
+    if (path_run_chips() > chips) chips = path_run_chips();
+    if (2 * sf - 1 > chips) chips = 2 * sf - 1;
+    return chips;
+  endfunction
+
   // Shortest preamble of the interface specification
   function int formula_chips();
     int later = 0;
     int half = window / 2;
     for (int l = 1; l < levels; l++) later += dwells[l];
-    if (triggered) return filter_chips() + half * (later + 2) + pull_in_chips();
+    if (triggered) return filter_chips() + half * (later + 2) + after_handoff_chips();
     return filter_chips() + half * (((2 * period + window - 1) / window + 1) * dwells[0] + later + 1)
-        + pull_in_chips();
+        + after_handoff_chips();
   endfunction
 
   function int preamble_chips();

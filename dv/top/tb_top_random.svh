@@ -19,6 +19,12 @@ function automatic void draw_random();
   draw.draw();
   draw.show();
   program_lock();
+
+  // Stop after the settings lines with +draw_only=1
+  if ($test$plusargs("draw_only")) begin
+    $display("random: draw only, no traffic");
+    $finish;
+  end
 endfunction
 
 localparam int LOCK_THRESH_RESET = 'h0030;
