@@ -991,7 +991,7 @@ the symbol boundaries this takes 2 SF - 1 chips from the first chip, so F in
 both formulas is replaced by max(F, 2 SF - 1), or by
 max(F, M + N/4 + e + W, 2 SF - 1) with the path term. With a shorter
 preamble a burst whose hand-off lands late in the last whole preamble symbol
-cannot match its unique word (``top_random_s144``).
+cannot match its unique word.
 
 Path search
 ~~~~~~~~~~~
