@@ -1220,11 +1220,12 @@ burst is handed off in its unique word. The same monitor reads 19.5 to 23.0
 times the mean in the filled rounds of seed 124, and 16.8 to 18.4 in the
 verify captures of seed 141. Seed 55 was not read from the RTL.
 
-``top_random_s144`` (SF 1,968, triggered search, a preamble of 657 lead chips
-and one whole symbol): the hand-off comes 433 chips after the only whole
-preamble symbol begins, so no hypothesis has the reference for the first
-unique-word symbol and the word cannot match. The preamble formula has no
-term for a whole symbol after the hand-off.
+``top_random_s144`` (SF 1,968, triggered search) once drew a preamble of 657
+lead chips and one whole symbol. The hand-off came 433 chips after the only
+whole preamble symbol began, so no hypothesis had the reference for the first
+unique-word symbol and the word could not match. The formula now has the
+2 SF - 1 term for it (Preamble length in the interface specification). With
+the pull-in derived after the draw the seed draws 13,121 chips and passes.
 
 Next to a strong main path the mean cell of a path run is biased, because
 half-chip cells hold less of the main path than whole-chip cells (1.07 to
