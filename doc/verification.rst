@@ -219,7 +219,9 @@ applies.
 
 The code phase and the time stamp of data symbol 0 are checked against the
 burst's own bound from Time stamp accuracy in the interface specification. K
-comes from the transmitted data symbols, and ρ from the channel's taps, the
+comes from the transmitted data symbols at the boundaries that the bank sums,
+with the sample rate and the path delays deciding which late boundaries it
+leaves out, and ρ from the channel's taps, the
 chip SNR and the number of fingers in the report's mask, taken on the weakest
 paths because the bench does not know which paths the fingers hold. The two
 must also name the same chip, within 2 samples modulo the code period, which
@@ -336,7 +338,14 @@ interface specification, and the mix leans toward the common cases.
        The ``$urandom`` calls and every other drawn field stay as they were.
    * - Preamble
      - The formula's length (8%), up to 64 chips more (17%), or 128 to 2,048
-       chips more, as lead chips and whole symbols, at least one whole symbol
+       chips more, as lead chips and whole symbols, at least one whole symbol.
+       The draw uses the formula with the pull-in as F. Once the whole
+       configuration is drawn, F becomes the longest of the pull-in, the
+       preamble run with two or more paths and 2 SF - 1 chips (Preamble
+       length in the interface specification), and the preamble and
+       ``UW.TIMEOUT`` grow to match, with the same ``$urandom`` calls. e is
+       taken as 0 from M = 512 and as 434 chips below. ``+draw_only=1`` stops
+       after the settings lines, which give the preamble before and after.
    * - Unique word
      - 1 to 64 symbols (mostly 16 to 32 bits), random pattern, allowed errors
        as described below, timeout of the preamble, the unique word and 16 to
@@ -1263,11 +1272,12 @@ burst is handed off in its unique word. The same monitor reads 19.5 to 23.0
 times the mean in the filled rounds of seed 124, and 16.8 to 18.4 in the
 verify captures of seed 141. Seed 55 was not read from the RTL.
 
-``top_random_s144`` (SF 1,968, triggered search, a preamble of 657 lead chips
-and one whole symbol): the hand-off comes 433 chips after the only whole
-preamble symbol begins, so no hypothesis has the reference for the first
-unique-word symbol and the word cannot match. The preamble formula has no
-term for a whole symbol after the hand-off.
+``top_random_s144`` (SF 1,968, triggered search) once drew a preamble of 657
+lead chips and one whole symbol. The hand-off came 433 chips after the only
+whole preamble symbol began, so no hypothesis had the reference for the first
+unique-word symbol and the word could not match. The formula now has the
+2 SF - 1 term for it (Preamble length in the interface specification). With
+the pull-in derived after the draw the seed draws 13,121 chips and passes.
 
 Seeds 51, 61, 64, 110, 126, 136, 164 and 191 of ``make regress`` (SF 14,181
 to 65,536, a preamble of one symbol, a unique word of 1 to 4 symbols and one
