@@ -959,7 +959,9 @@ guide).
 A 256-chip preamble works only at a high chip SNR, with M = 128, N = 64,
 K_1 = 1, L = 1, P of at most 32 chips, a pull-in of at most 32 chips and one
 sample every other cycle (``top_preamble_256``, SF 16, every alignment of the
-burst against the rounds). At one sample per cycle the hand-off is longer than
+burst against the rounds). The code and the paths must also give the burst a
+peak above T\ :sub:`1` over its own mean cell (see Search threshold and the
+burst's own energy), which a short code or a second path can prevent. At one sample per cycle the hand-off is longer than
 the formula allows at N = 64 (``top_preamble_256_rate1``).
 
 The last term of the periodic formula leaves N/2 chips for the hand-off, from
@@ -983,6 +985,81 @@ or more and grows as M shrinks (434 chips at M = 64 in
 hand-off. The term holds at the worst alignment under the same condition on N
 as the formulas. A shorter preamble is still received, and the second path is
 then left to the symbol-anchored runs.
+
+Search threshold and the burst's own energy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The level test compares a peak with T\ :sub:`l` times the mean of all 16N
+cells of the window (Search in the channel control guide), and every
+threshold in this document is drawn for a window that holds noise alone.
+The burst adds its own energy to that mean. It contains every copy of a path
+that the window holds, the periodic sidelobes of the code, the other paths
+and the main lobe of the pulse and of the M/64-segment sum. Let R\ :sub:`s`
+be the ratio of the strongest cell to the mean cell for the burst alone,
+without noise. At a chip SNR ρ, with the noise on the peak neglected, the
+test then sees a peak of about::
+
+    r = 1 / (1 / (M ρ) + 1 / R_s)
+
+times the mean cell, which never exceeds R\ :sub:`s` however high the chip
+SNR.
+
+The thresholds therefore assume that the burst is a small part of the noise
+sum. The block acquires a burst in its preamble only where R\ :sub:`s` is
+above T\ :sub:`1`, and the burst then needs a chip SNR higher by the factor
+1 / (1 - T\ :sub:`1` / R\ :sub:`s`) than a burst of negligible energy.
+Every setting of M, N and the code must give R\ :sub:`s` above
+T\ :sub:`1` for the strongest multipath profile that the link must acquire.
+``python3 dv/model/acq_self_noise.py`` computes R\ :sub:`s` for a code, a
+window and a set of paths. Note the following:
+
+- The window should be no longer than one code period (N of at most 2P), so
+  that it holds one copy of each path. With N above 2P it holds up to
+  ceil(N/(2P)) copies of a path, and every further copy lowers
+  R\ :sub:`s`.
+- Every further path adds its own lobes and sidelobes to the mean.
+- Fewer segments widen the main lobe in frequency, and a short code has
+  strong periodic sidelobes, so both lower R\ :sub:`s`.
+
+The table gives R\ :sub:`s` from ``acq_self_noise.py`` (lowest of four
+sample phases, carrier at bin 0) with M = 128, N = 64 and the Gold pair of
+``top_preamble_256`` (polynomials 0x05 and 0x1D, both fills 0x1F). The second
+path, where there is one, lies 28.4 chips behind the main path at a quarter
+of its power, and its phase alone moves R\ :sub:`s` by a factor of two.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code period P (chips)
+     - Second path
+     - R\ :sub:`s`
+   * - 16
+     - none
+     - 19.0
+   * - 24
+     - none
+     - 20.9
+   * - 28
+     - none
+     - 28.8
+   * - 31
+     - none
+     - 28.0
+   * - 32
+     - none
+     - 33.7
+   * - 31
+     - gain 0.5
+     - 19.0
+   * - 31
+     - gain 0.5j
+     - 21.8
+   * - 31
+     - gain -0.5
+     - 37.1
+
+On noise alone the burst's energy is absent, so the false-alarm rate per
+cell is the one that T\ :sub:`l` is drawn for.
 
 Path search
 ~~~~~~~~~~~

@@ -1199,17 +1199,24 @@ The level test compares a peak with T\ :sub:`l` times the mean cell of the
 window, and that mean contains the burst itself: every copy of the path when
 the code period is shorter than N/2 chips, the code's periodic sidelobes,
 the other paths, and a main lobe of 16/S bins. At a high chip SNR the ratio
-of the peak to the mean then no longer grows with the SNR.
+of the peak to the mean then no longer grows with the SNR (Search threshold
+and the burst's own energy, in the interface specification).
 ``dv/model/acq_self_noise.py`` computes it without noise on the peak. It
-gives 16.5 to 21 for ``top_random_s88`` (Gold code of period 31, M = 128,
-N = 64, two paths) and 11 to 19 for seeds 55, 124 and 141 of ``make regress``
-(stored codes of period 10 to 15 at N = 256), all below the
-T\ :sub:`1` of 23.0 that the random test draws. In ``top_random_s88`` the
-engine's results, read by a monitor in a scratch build, put the best peak of
-the 15 rounds in burst 2's preamble at 15.9 to 21.1 times the mean, so the
-burst is handed off in its unique word. The same monitor reads 19.5 to 23.0
-times the mean in the filled rounds of seed 124, and 16.8 to 18.4 in the
-verify captures of seed 141. Seed 55 was not read from the RTL.
+gives 11 to 19 for seeds 55, 124 and 141 of ``make regress`` (stored codes
+of period 10 to 15 at N = 256), below the T\ :sub:`1` of 23.0 that the random
+test draws. The engine's results, read by a monitor in a scratch build, put
+the best peak at 19.5 to 23.0 times the mean in the filled rounds of seed 124,
+and at 16.8 to 18.4 in the verify captures of seed 141. Seed 55 was not read
+from the RTL.
+
+``top_random_s88`` (Gold code of period 31, M = 128, N = 64, two paths) was
+traced with the draws that the random test made before it derived the FLL
+pull-in. Its 759-chip preamble then gave 16.5 to 21 from
+``acq_self_noise.py`` and 15.9 to 21.1 times the mean in the 15 rounds read
+by the monitor, so burst 2 was handed off in its unique word. With the
+derived pull-in the same seed draws a 3,031-chip preamble, the dwell that
+hands off burst 2 ends about 840 chips into it, and the test passes. The
+limit is unchanged, but no seed test now stands for it.
 
 ``top_random_s144`` (SF 1,968, triggered search, a preamble of 657 lead chips
 and one whole symbol): the hand-off comes 433 chips after the only whole
