@@ -1005,11 +1005,12 @@ times the mean cell, which never exceeds R\ :sub:`s` however high the chip
 SNR.
 
 The thresholds therefore assume that the burst is a small part of the noise
-sum. The block acquires a burst in its preamble only where R\ :sub:`s` is
-above T\ :sub:`1`, and the burst then needs a chip SNR higher by the factor
+sum. A round passes reliably only where R\ :sub:`s` is above
+T\ :sub:`1`, and the burst then needs a chip SNR higher by the factor
 1 / (1 - T\ :sub:`1` / R\ :sub:`s`) than a burst of negligible energy.
 Every setting of M, N and the code must give R\ :sub:`s` above
-T\ :sub:`1` for the strongest multipath profile that the link must acquire.
+T\ :sub:`1` in the rounds of the preamble for the strongest multipath
+profile that the link must acquire.
 ``python3 dv/model/acq_self_noise.py`` computes R\ :sub:`s` for a code, a
 window and a set of paths. Note the following:
 
@@ -1021,42 +1022,61 @@ window and a set of paths. Note the following:
 - Fewer segments widen the main lobe in frequency, and a short code has
   strong periodic sidelobes, so both lower R\ :sub:`s`.
 
-The table gives R\ :sub:`s` from ``acq_self_noise.py`` (lowest of four
-sample phases, carrier at bin 0) with M = 128, N = 64 and the Gold pair of
-``top_preamble_256`` (polynomials 0x05 and 0x1D, both fills 0x1F). The second
-path, where there is one, lies 28.4 chips behind the main path at a quarter
-of its power, and its phase alone moves R\ :sub:`s` by a factor of two.
+R\ :sub:`s` changes from round to round with the place of the paths in the
+window and with the sample phase. The table gives it from
+``acq_self_noise.py`` (lowest of four sample phases, carrier at bin 0) with
+M = 128, N = 64 and the Gold pair of ``top_preamble_256`` (polynomials 0x05
+and 0x1D, both fills 0x1F), for the main path at the start of the window
+and 10 chips into it. The second path, where there is one, lies 28.4 chips
+behind the main path at a quarter of its power, and its phase alone can
+move R\ :sub:`s` by a factor of two. With the main path at the start of a
+window of 32 chips, a period of 31 chips puts a second copy of it at the
+end of the window.
 
 .. list-table::
    :header-rows: 1
 
    * - Code period P (chips)
      - Second path
-     - R\ :sub:`s`
+     - R\ :sub:`s`, main path at the start
+     - R\ :sub:`s`, main path 10 chips in
    * - 16
      - none
+     - 19.0
      - 19.0
    * - 24
      - none
      - 20.9
+     - 26.8
    * - 28
      - none
      - 28.8
+     - 31.5
    * - 31
      - none
      - 28.0
+     - 29.5
    * - 32
      - none
+     - 33.7
      - 33.7
    * - 31
      - gain 0.5
      - 19.0
+     - 22.3
    * - 31
      - gain 0.5j
      - 21.8
+     - 24.7
    * - 31
      - gain -0.5
      - 37.1
+     - 36.6
+
+A burst can still be acquired where only some rounds pass. In
+``top_preamble_256_second_path`` (second path at gain 0.5, T\ :sub:`1` =
+0x1707, 12 dB chip SNR) every one of the 8 bursts is handed off in its
+256-chip preamble, although its row of the table gives 19.0 and 22.3.
 
 On noise alone the burst's energy is absent, so the false-alarm rate per
 cell is the one that T\ :sub:`l` is drawn for.

@@ -552,6 +552,10 @@ Test plan
      - ``top_preamble_256``
      - every burst received, finger 0 started within N samples of the
        deciding dwell (``tb_handoff_probe``)
+   * - The same preamble with a second path 28.4 chips behind at gain 0.5,
+       T1 = 0x1707
+     - ``top_preamble_256_second_path``
+     - every burst received
    * - Preamble at the formula's length, alignment swept over four bursts
      - ``top_preamble_formula``
      - every burst received
