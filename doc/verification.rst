@@ -1188,13 +1188,6 @@ word ends 1.41 bins off after 32 chips of pull-in. At one sample every other
 cycle the hand-off takes about 26 chips and ``top_preamble_256`` passes the
 check and the sweep.
 
-``dwell_paths_start_sf4``: the path search stops in its finger-pair check,
-because the compare result of the pair comes in the cycle of ``go_reacq``,
-when ``snf_dwell_path`` holds its state machine and misses the one-cycle
-``compare_done`` (traced with a monitor in a scratch build). The shorter jumps
-of the generator model moved the check onto that cycle. ``snf_dwell_path``
-must keep the result while it is held.
-
 The level test compares a peak with T\ :sub:`l` times the mean cell of the
 window, and that mean contains the burst itself: every copy of the path when
 the code period is shorter than N/2 chips, the code's periodic sidelobes,

@@ -84,6 +84,7 @@ module snf_dwell_path
   localparam int REF_W = 12;
   localparam int PAIRS = NUM_FINGERS * (NUM_FINGERS - 1) / 2;
   localparam int PAIR_W = $clog2(PAIRS + 1);
+  localparam int PULSE_COUNT = 7;
 
   typedef enum logic [4:0] {
     STEP_IDLE,
@@ -224,6 +225,19 @@ module snf_dwell_path
   logic        [    FINGER_W-1:0]                   pair_high;
   logic        [    FINGER_W-1:0]                   weaker;
   logic        [    FINGER_W-1:0]                   strongest;
+
+  // Done pulses, kept over a cycle in which the search is held
+  logic                                             held;
+  logic        [ PULSE_COUNT-1:0]                   pulse;
+  logic        [ PULSE_COUNT-1:0]                   pulse_held_r;
+  logic                                             accept_seen;
+  logic                                             run_done_seen;
+  logic                                             detect_done_seen;
+  logic                                             handoff_done_seen;
+  logic                                             aim_done_seen;
+  logic                                             compare_done_seen;
+  logic                                             slew_done_seen;
+  logic                                             compare_taken;
 
   // Check the slack when a slew is accepted
   assign slew_slack_ok = i_slack_ok && (i_slack_left >= slew_need_r);
@@ -420,8 +434,32 @@ module snf_dwell_path
     end
   end
 
+  // Keep every done pulse that lands while the search is held
+  // Channel control holds the search in the cycle it enters REACQ, and a sub-unit or the channel
+  // can finish in that cycle. The pulse is then shown in the next enabled cycle, in the same step,
+  // as if it had come one cycle later. Every result that goes with it is held by its source.
+  assign held = !i_enable && !i_release;
+  assign pulse = {
+    i_gen_accept, i_run_done, i_detect_done, i_handoff_done, aim_done, compare_done, slew_done
+  };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pulse_held_r <= '0;
+    end else begin
+      pulse_held_r <= held ? (pulse_held_r | pulse) : '0;
+    end
+  end
+
+  assign {accept_seen, run_done_seen, detect_done_seen, handoff_done_seen, aim_done_seen,
+          compare_done_seen, slew_done_seen} = pulse | pulse_held_r;
+
+  // Take a compare result in either step that waits for one
+  assign compare_taken = i_enable && !i_release && compare_done_seen &&
+      (step_r == STEP_COMPARE_WAIT || step_r == STEP_PAIR_WAIT);
+
   // Hand the main role to the strongest finger when the main one is released
-  assign main_set = i_enable && !i_release && (step_r == STEP_PAIR_WAIT) && compare_done &&
+  assign main_set = i_enable && !i_release && (step_r == STEP_PAIR_WAIT) && compare_done_seen &&
       compare_near && (weaker == main_r);
 
   // Fill the channel's command slots
@@ -492,7 +530,7 @@ module snf_dwell_path
           gen_cmd.source = GEN_W'(main_r);
         end
         STEP_ASSIGN_SLEW_CALC: begin
-          gen_load     = slew_done && slew_ok;
+          gen_load     = slew_done_seen && slew_ok;
           gen_cmd.op   = GEN_SLEW;
           gen_cmd.gen  = GEN_W'(target_r);
           gen_cmd.slew = slew;
@@ -613,7 +651,7 @@ module snf_dwell_path
 
           STEP_PRE_ACCEPT: begin
             // Wait out the slew at two chips per cycle
-            if (i_gen_accept) begin
+            if (accept_seen) begin
               settle_r <= CODE_PHASE_W'((pre_move_r + 1'b1) >> 1) + CODE_PHASE_W'(COMPARE_CYCLES);
               step_r   <= STEP_PRE_SETTLE;
             end
@@ -649,7 +687,7 @@ module snf_dwell_path
           end
 
           STEP_AIM: begin
-            if (aim_done) begin
+            if (aim_done_seen) begin
               settle_r <= CODE_PHASE_W'(COMPARE_CYCLES);
               if (!aim_ok) begin
                 pair_r <= '0;
@@ -679,7 +717,7 @@ module snf_dwell_path
           STEP_SLEW_WAIT: begin
             // Wait out the slew at two chips per cycle or the jump, since a chip request would
             // overtake either
-            if (i_gen_accept) begin
+            if (accept_seen) begin
               if (aim_jump) begin
                 settle_r <= CODE_PHASE_W'(JUMP_CYCLES + COMPARE_CYCLES);
               end else begin
@@ -703,14 +741,14 @@ module snf_dwell_path
           end
 
           STEP_WAIT: begin
-            if (i_run_done) begin
+            if (run_done_seen) begin
               detect_start_r <= 1'b1;
               step_r         <= STEP_DETECT;
             end
           end
 
           STEP_DETECT: begin
-            if (i_detect_done) begin
+            if (detect_done_seen) begin
               path_pass_r <= i_detect_pass;
               path_next_r <= '0;
               step_r      <= STEP_NEXT;
@@ -729,7 +767,7 @@ module snf_dwell_path
           end
 
           STEP_CALC: begin
-            if (i_handoff_done) begin
+            if (handoff_done_seen) begin
               compare_finger_r <= '0;
               compare_done_r   <= 1'b0;
               near_r           <= 1'b0;
@@ -756,7 +794,7 @@ module snf_dwell_path
           end
 
           STEP_COMPARE_WAIT: begin
-            if (compare_done) begin
+            if (compare_done_seen) begin
               if (compare_finger_r == main_r) begin
                 within_r     <= compare_within;
                 main_delay_r <= compare_delay;
@@ -809,7 +847,7 @@ module snf_dwell_path
           end
 
           STEP_ASSIGN_SLEW_CALC: begin
-            if (slew_done) begin
+            if (slew_done_seen) begin
               if (slew_ok) begin
                 step_r <= STEP_ASSIGN_SLEW;
               end else begin
@@ -820,7 +858,7 @@ module snf_dwell_path
           end
 
           STEP_ASSIGN_SLEW: begin
-            if (i_gen_accept) begin
+            if (accept_seen) begin
               pair_r <= '0;
               step_r <= slew_slack_ok ? STEP_ASSIGN_FINGER : STEP_PAIR_NEXT;
             end
@@ -849,7 +887,7 @@ module snf_dwell_path
           end
 
           STEP_PAIR_WAIT: begin
-            if (compare_done) begin
+            if (compare_done_seen) begin
               // Release the weaker of two fingers on one path
               if (compare_near) begin
                 finger_cmd_r.release_valid <= 1'b1;
@@ -896,6 +934,17 @@ module snf_dwell_path
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_busy && !i_release |-> assigned_r[main_r])
   else $error("snf_dwell_path: main finger %0d is not assigned during a path search", main_r);
+
+  a_compare_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      compare_done && !held && !i_release |-> compare_taken)
+  else
+    $error("snf_dwell_path: compare result in step %s, which does not wait for it", step_r.name());
+
+  a_compare_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      compare_done && held |=> compare_taken || i_release)
+  else $error("snf_dwell_path: compare result of a held cycle dropped in step %s", step_r.name());
 `endif
 
 endmodule

@@ -562,6 +562,13 @@ has lost lock. A finger assigned by the path search starts from a planned
 chip (its start index and phase) until it reports its first chip, so a path
 that was just assigned is not assigned twice.
 
+Channel control holds the path search in the cycle in which it enters REACQ.
+A result that arrives in that cycle (a compare, slew or placement result, a
+generator acceptance, the path run's result, the detection or the hand-off
+arithmetic) is kept and taken in the next cycle, in the same step, as if it had
+come one cycle later. Each of these results is a one-cycle pulse, and the
+sources hold the values that go with it until their next start.
+
 The engine's reference starts with the symbol that begins at the chosen
 boundary (see Symbols of a path run for the symbols it correlates). With i and
 c the ``chip_index`` and ``code_phase`` of the main finger's latest chip, e
@@ -1139,6 +1146,9 @@ Assertions
    * - ``a_one_slot_user``, ``a_verify_forwarded``
      - Path runs are requested only while tracking, and verification commands
        only in the steps that pass them to the slots
+   * - ``a_compare_taken``, ``a_compare_kept``
+     - A compare result comes only in a step that waits for one, and a result
+       in a held cycle is taken in the next cycle
    * - ``a_gain_positive``, ``a_lag_short``
      - Every placement step gains time, and a path run is placed only with the
        copy close to the main finger's latest chip
@@ -1273,6 +1283,13 @@ slack limit of a path slew, which are design values only.
        start index less 2(M - 1)), and at least one symbol-anchored run must
        be placed with a jump. The first symbol-anchored run used to start 917
        to 941 samples after the hand-off in these tests.
+   * - ``dwell_reacq_pulse_pair``, ``dwell_reacq_pulse_compare``,
+       ``dwell_reacq_pulse_pair_sf4``
+     - With fingers 0 and 1 on two paths, the bench drops every lock so that
+       REACQ is entered in the cycle of a compare result, in the pair test or
+       in the candidate test, and checks that the two came together. The path
+       search must then give a path 6 chips ahead of the main one to finger 2
+       in REACQ, at SF 16 and SF 4.
    * - ``dwell_paths_sf32_p23_sym``, ``dwell_paths_sf17_sym``
      - The same with symbol phase commands (mostly one chip, some up to
        SF - 1 chips) given to every generator at random, about one in 200

@@ -2450,6 +2450,86 @@ module tb_dwell;
     end_burst_checked("complete");
   endtask
 
+  // A compare result in the cycle that enters REACQ must still reach the path search
+  string pulse_step = "pair";
+
+  task automatic case_reacq_pulse();
+    int chosen, finger, entry, log_from, previous;
+    longint start;
+    bit met;
+    string want;
+    plan_t p;
+    cfg.acq_levels = LEVEL_W'(1);
+    cfg.path_window = 6'd8;
+    cfg.reacq_window = 6'd8;
+    cfg.code_period = CODE_PHASE_W'(path_period);
+    cfg.sf = SF_W'(path_sf);
+    cfg.acq_segments = 5'(path_segments);
+    cfg.acq_window = (OFFSET_W + 1)'(path_acq_window);
+    cfg.reacq_timeout = 16'd1000;
+    want = (pulse_step == "pair") ? "STEP_PAIR_WAIT" : "STEP_COMPARE_WAIT";
+    $display("[%0d] compare result of %s in the REACQ entry cycle", cyc, want);
+
+    // Hand off, lock finger 0 and give a second path to finger 1
+    p = single_detection(1, chosen);
+    plan_q.push_back(p);
+    previous = handoff_count;
+    @(negedge clk);
+    ctrl.enable <= 1'b1;
+    wait_handoff(previous, 20000);
+    foreach (finger_log[i])
+      if (finger_log[i].cmd.assign_valid) main_start = longint'(finger_log[i].cmd.start_index);
+    foreach (gen_log[i]) if (gen_log[i].op == GEN_JUMP) main_phase = longint'(gen_log[i].phase);
+    pulse_burst("start");
+    finger_lock_req[0] = 1;
+    finger_strength[0] = 100;
+    log_from = finger_log.size();
+    path_plan_q.push_back(path_plan('{5}, 200));
+    wait_assign(log_from, 8000 + 4 * path_sf, finger, entry);
+    expect_true(finger == 1, $sformatf("first path went to finger %0d, expected 1", finger));
+    finger_lock_req[1] = 1;
+    finger_strength[1] = 60;
+    wait_cycles(200);
+
+    // Queue a candidate for the candidate compare
+    if (pulse_step != "pair") path_plan_q.push_back(path_plan('{-6}, 200));
+
+    // Find a compare one cycle from its result in the chosen step
+    start = cyc;
+    met   = 0;
+    while (!met && cyc - start < 40000) begin
+      @(negedge clk);
+      met = u_dut.u_path.u_compare.step_r.name() == "STEP_FLAGS" &&
+          u_dut.u_path.step_r.name() == want;
+    end
+    expect_true(met, $sformatf("no compare in %s within 40,000 cycles", want));
+
+    // Drop every lock so that REACQ is entered in the cycle of the result
+    @(posedge clk);
+    foreach (finger_lock_req[f]) finger_lock_req[f] = 0;
+    @(negedge clk);
+    #1;
+    expect_true(u_dut.go_reacq && u_dut.u_path.compare_done, $sformatf(
+                "REACQ entry %0d and compare result %0d not in one cycle",
+                u_dut.go_reacq,
+                u_dut.u_path.compare_done
+                ));
+    $display("[%0d] REACQ entry with the compare result of %s", cyc, u_dut.u_path.step_r.name());
+    log_from = finger_log.size();
+
+    // The path search must go on and assign the candidate in REACQ
+    if (pulse_step == "pair") path_plan_q.push_back(path_plan('{-6}, 200));
+    wait_assign(log_from, 8000 + 4 * path_sf, finger, entry);
+    expect_true(finger == 2, $sformatf("REACQ path went to finger %0d, expected 2", finger));
+    if (finger == 2) check_path_finger(2, entry, -6);
+    expect_true(state == CH_REACQ, "left REACQ before a finger locked");
+    finger_lock_req[2] = 1;
+    finger_strength[2] = 90;
+    wait_cycles(4);
+    expect_true(state == CH_TRACK, "no return to TRACK after the new finger locked");
+    end_burst_checked("complete");
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", test_case)) test_case = "level1";
     trace = $test$plusargs("trace");
@@ -2461,6 +2541,7 @@ module tb_dwell;
     if (!$value$plusargs("window=%d", path_acq_window)) path_acq_window = 256;
     if (!$value$plusargs("sym_phase=%d", sym_phase_rate)) sym_phase_rate = 0;
     void'($value$plusargs("first_start=%d", first_start_bound));
+    void'($value$plusargs("pulse_step=%s", pulse_step));
     $display("tb_dwell: case %s", test_case);
     cfg = default_cfg();
     ctrl = '0;
@@ -2480,16 +2561,17 @@ module tb_dwell;
     expect_true(state == CH_IDLE && !tracking, "not IDLE after reset");
 
     case (test_case)
-      "level1":    case_level1();
-      "tree3":     case_tree3();
-      "bursts":    case_bursts();
-      "lockloss":  case_lockloss();
-      "disable":   case_disable();
-      "detect":    case_detect();
-      "paths":     case_paths();
-      "reload":    case_reload();
-      "triggered": case_triggered();
-      "flat":      case_flat();
+      "level1":      case_level1();
+      "tree3":       case_tree3();
+      "bursts":      case_bursts();
+      "lockloss":    case_lockloss();
+      "disable":     case_disable();
+      "detect":      case_detect();
+      "paths":       case_paths();
+      "reacq_pulse": case_reacq_pulse();
+      "reload":      case_reload();
+      "triggered":   case_triggered();
+      "flat":        case_flat();
       default: begin
         $display("TEST FAILED: unknown case %s", test_case);
         $finish;

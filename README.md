@@ -150,7 +150,6 @@ Acquisition and path search:
 - `top_random_s14`: every burst is received, but burst 1 lands a chip off at SF 68 where its bound is 0 chips (boundary bank below SF 256).
 - `top_random_s17`: both hand-offs come on the bursts, but at SF 4,761 with a 16 x 64-chip pull-in neither unique word is found, and a chance match is reported 73,034 samples off.
 - First search after reset: the matched filter's delay line still holds content from before the reset, which lifted bin 0 of the first round of `top_random_s17` to 8.84 times the mean cell (found in a trace, not fixed).
-- `dwell_paths_start_sf4`: the path search misses a finger-pair compare result that comes in the cycle of `go_reacq` and stops.
 - First path run: it starts 982 to 1,046 samples after the hand-off, not within N/2 chips, because of the code jumps and the engine's long start.
 
 Carrier and configuration:
