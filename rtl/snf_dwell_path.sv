@@ -935,15 +935,23 @@ module snf_dwell_path
       o_busy && !i_release |-> assigned_r[main_r])
   else $error("snf_dwell_path: main finger %0d is not assigned during a path search", main_r);
 
+  // Track the compare of the running search, because a release leaves its result to come later
+  logic compare_open_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_release) compare_open_r <= 1'b0;
+    else if (compare_start_r) compare_open_r <= 1'b1;
+    else if (compare_taken) compare_open_r <= 1'b0;
+  end
+
   a_compare_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      compare_done && !held && !i_release |-> compare_taken)
+      compare_done && compare_open_r && !held && !i_release |-> compare_taken)
   else
     $error("snf_dwell_path: compare result in step %s, which does not wait for it", step_r.name());
 
   a_compare_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      compare_done && held |=> compare_taken || i_release)
+      compare_done && compare_open_r && held |=> compare_taken || i_release)
   else $error("snf_dwell_path: compare result of a held cycle dropped in step %s", step_r.name());
 `endif
 
