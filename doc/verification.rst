@@ -977,36 +977,50 @@ run stopped.
      - 8.96e-5 false alarms per cell, 915 crossings in 10,207,232 cells of
        2,492 rounds (95% 8.40e-5 to 9.56e-5), target 1e-4
 
-``make regress`` passed 140 of 200 seeds on commit ``dbb658e`` with 3 jobs,
-judged by the per-burst bound and the match by order and arrival, and 7 more
-are known failures of ``make test``. On the same rules' predecessor, commit
-``ab971f0``, 82 passed. Two seeds hit the wall-clock limit of 300 s per step
-that the runner had then on a heavily loaded machine; the limit is now
-1,200 s. The boundary replay was not yet part of that run. The failing seeds
-are counted once, under their first failure.
+``make regress`` passed 144 of 200 seeds on commit ``455c098`` with 3 jobs in
+43.1 minutes, and 5 more are known failures of ``make test``. The replay of
+the boundary bank passed on every passing seed. No seed lost or duplicated a
+symbol, none crashed and none reached the runner's wall-clock limit. The
+failing seeds are counted once, under their first failure. The bench rules of
+Random test (chance matches, cut bursts inside a stall, the short-preamble
+corner) were written after this run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 70 30
+   :widths: 60 10 30
 
-   * - First failure on commit ``dbb658e``
+   * - First failure on commit ``455c098``
      - Seeds
+     - Cause, where traced
    * - Time stamp and code phase name different chips
      - 25
+     - stamp kept the nominal chip period (56, 87, 103, 110, 128 and others);
+       a chance match of the unique word after the burst (23, 51, 61, 64,
+       110, 136, 164, 191)
    * - Missed burst
-     - 17
+     - 19
+     - a pull-in that breaks the FLL rule (57, 65, 67, 88, 92, 97, 113, 144,
+       147, 159, 190); the burst's own energy in the noise sum (55, 124, 141);
+       a false hand-off at the first decision after enable (31, 58, 156)
    * - Code phase of data symbol 0 outside its bound
-     - 8
-   * - Bit errors beyond the model's allowance
-     - 4
+     - 6
+     - the bank off below SF 256 (21, 66); a winner half a symbol from the
+       boundary with a 3-symbol unique word (125)
    * - Frequency word more than half a bin off
      - 2
-   * - Wall-clock limit of the runner
-     - 2
+     - the short-preamble corner outside its promise (57, 190)
    * - Time stamp outside its bound
      - 1
-   * - A report with no transmitted burst after the last matched one
+     - not traced (43)
+   * - A report with no transmitted burst
      - 1
+     - not traced (116)
+   * - Bit errors beyond the model's allowance
+     - 1
+     - not traced (117)
+   * - A burst still open after its timeouts
+     - 1
+     - the bench stopped its drain in ``HANDOFF`` (30)
 
 Known issues
 ------------
@@ -1031,11 +1045,10 @@ its boundary rests on the fine search alone. ``top_random_s21`` (SF 104) and
 their bound is 0 chips. Both now end on the true chip after a bank move of one
 chip and are in ``make test``.
 
-The accuracy rule of the interface specification counts the changes from data
-symbol 0 to 1 onward, while the bank sums those among boundaries 1 to F - 1,
-with F the symbol of its frame point (symbol unit guide, Boundary bank). From
-SF 256 on that leaves out the last two changes of a burst, and below SF 256
-2\ :sup:`8 - floor(log2 SF)` + 1 of them.
+The accuracy rule of the interface specification counts the changes at
+boundaries 1 to F - 1, the ones the bank sums. The scoreboard cannot see where
+the bank arms, so a bank armed in the last quarter of data symbol 0 sums one
+change fewer than the rule counts, and its bound is then slightly too tight.
 
 ``make target-stamp`` is not met. At SF 1,000 and -6 dB the reset
 ``LOCK.THRESH`` (0x0030) lies above the finger's share of the prompt power,
@@ -1151,6 +1164,18 @@ tracking).
 
 Acquisition and path search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Five path tests that passed before the preamble run and the shorter code
+jump fail with one finger contributed where two are expected:
+``top_path_sf64_d3``, ``_d17``, ``_d31``, ``top_path_sf1000_d3`` and ``_d31``.
+Traced on ``top_path_sf64_d3`` (SF 64, 0 dB chip SNR, a second path 3 chips
+behind at a quarter of the power): the preamble run places finger 1 on the
+second path at sample 5,718, 3 chips behind finger 0 as the path is, and
+finger 1 loses lock at sample 10,792, before data symbol 0, because the
+path's share of the prompt power lies below the reset ``LOCK.THRESH`` of
+0x0030. Before the shorter jump the same loss came at sample 11,078, after
+data symbol 0, so the test passed on timing alone. The other four fail with
+the same message and were not traced one by one.
 
 After every hand-off a preamble run correlates the whole reference on the
 preamble and gives the second path a finger whose first chip comes 3,584

@@ -135,33 +135,44 @@ measurements behind each line.
 
 Time stamp and boundary:
 
-- `top_random_s1`: at SF 65,536 the unique word matches 3.6 segments late, and the main finger runs about 550 ppm ahead of its path, so the stamp, computed with the finger's measured chip period, and the code phase name chips 31 samples apart.
+- `top_random_s1`: at SF 65,536 and -9.3 dB the main finger runs about 550 ppm ahead of its path, so the stamp, computed with its measured chip period, and the code phase name different chips.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off.
-- Boundary bank: it runs from SF 256 on, on the main finger, and sums only data transitions, so below SF 256 a large-Kρ burst can still land a chip off.
-- `make target-stamp`: not met and run with 100 of the 1,000 bursts at two of the four points, because a full run takes about 40 hours.
-- Boundary bank: it finds symbol starts by `chip_in_sym` = 0, so a timing step that skips a start chip joins two symbols in its sums.
+- Boundary bank: it sums the data transitions of the main finger only, not those of the unique word or of the other fingers in lock.
+- Boundary bank: it still finds symbol starts by `chip_in_sym` = 0, so a timing step that skips a start chip joins two symbols in its sums (found by reading, no test).
+- `symbol_sf4_join_at_step`, `symbol_bank_sf4_move_four_phases`: since the bank runs at SF 4 its move comes before the loop's step that the first test needs, and after a +1 move a symbol leaves one cycle early in the second (not traced).
+- Symbol timing loop: with a short code and several paths its error is biased (-0.68 chip in `top_random_s8`), so it steps a correct boundary a chip early and only the bank moves it back.
+- `make target-stamp`: not met; the report's frame at the last data symbol leaves the bank two transitions short of the model's 15 at SF 1,000, which caps it near 91.9% against 94.1%.
 
 Acquisition and path search:
 
-- `top_sf4_rate1_two_paths`: the preamble run gives the second path a finger before the data, but at SF 4 the combining leaves 8 bit errors where none are allowed.
-- `top_path_minus32`: the main path's finger now starts before the unique word, but the unique word is read from finger 0 alone, on the weaker path, and missed.
-- `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle (116 before), over the N/2 = 32 chips of the formula at N = 64, and one burst is handed off 1.5 bins off.
-- `top_random_s17`: both hand-offs come on the bursts, but at SF 4,761 with a 16 x 64-chip pull-in neither unique word is found, and a chance match is reported 73,034 samples off.
-- First search after reset: the matched filter's delay line still holds content from before the reset, which lifted bin 0 of the first round of `top_random_s17` to 8.84 times the mean cell (found in a trace, not fixed).
-- `top_random_s84`: at SF 4 the burst in which the path run gives finger 1 a start before the unique word misses the word on a locked main finger, not traced further.
-- First path run: it starts 982 to 1,046 samples after the hand-off, not within N/2 chips, because of the code jumps and the engine's long start.
+- `top_path_sf64_d3`, `_d17`, `_d31`, `top_path_sf1000_d3`, `_d31`: the preamble run gives the second path a finger early, and it unlocks before the data at the reset `LOCK.THRESH` (passed before on timing alone).
+- `top_sf4_rate1_two_paths`: the second path now has a finger before the data, but at SF 4 the combining leaves 4 and 4 bit errors where none are allowed.
+- `top_path_minus32`: the main path's finger starts before the unique word, but the unique word is read from finger 0 alone, on the weaker path, and missed.
+- `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle (116 before), over the N/2 = 32 chips of the formula at N = 64.
+- `top_preamble_256`: at N = 64 and M = 128 the frequency word of one of 8 bursts ends 0.77 bins off, outside the half bin that the burst report states.
+- `top_random_s84`: at SF 4 the burst in which the path run gives finger 1 a start before the unique word misses the word on a locked main finger (not traced further).
+- `top_random_s17`: after the reset that follows burst 0 the search hands off on noise and a chance match of the unique word follows.
+- Search thresholds: a short code, a window over one code period or several paths put the burst's own energy in the noise sum, so at high chip SNR a peak may never pass (interface specification, Search threshold and the burst's own energy; seeds 55, 124 and 141).
+- First search after reset: the matched filter still holds content from before the reset (seen in a trace of `top_random_s17`, not fixed).
+- Symbol-anchored path runs still wait a fixed 129 cycles after a code jump that now takes J cycles, and the preamble run has no register bit to turn it off when the preamble is short.
 
 Carrier and configuration:
 
-- `top_random_s107`: no FLL setting is stated below SF 4,096, and at SF 7,218 the carrier stays 0.09 bins off, so the unique word is missed.
+- `top_random_s107`: the carrier is right since the FLL rule, but the report of burst 3 comes before its last data symbol ends, the search hands off on its rest and a chance match follows.
+- FLL: each change of main finger drops its coherent sum (not fixed).
 - `LOCK.THRESH`: its reset value unlocks every finger below about -3.4 dB chip SNR, so every symbol is erased unless software writes a lower one.
+
+Bench:
+
+- The random test draws its SNR for independent dwells, while its thresholds now count the overlap of the dwells of a round, so for K of 2 or more its allowances of missed bursts are larger (both bursts of `top_random_s17`).
+- A chance match of the unique word less than half a symbol off its burst cannot be told from a true match.
 
 Targets and sign-off:
 
-- `make regress`: 53 of 200 seeds fail, 25 of them with stamp and code phase naming different chips, not traced one by one.
-- `make target-long-sf`, `target-acq`, `target-rake`: not run in full on this RTL, because each takes hours.
-- Whole-top synthesis: the best slack is -86.6 ps after three attempts, and the fourth, with the NCO sum off the sample strobe, had not finished at this revision.
-- Layout: `snf_regs` and `snf_dwell` missed after two attempts each, the first `snf_out` attempt was still routing with thousands of violations, and most units are not laid out.
+- `make regress`: RESULT_REGRESS
+- `make target-long-sf`, `target-acq`, `target-rake`: not run again on this RTL, because each takes hours.
+- Whole-top synthesis: RESULT_SYNTH
+- Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure after two attempts (RESULT_PNR), and most units are not laid out.
 - Netlist: the top tests ran only on the older `a92abdc` netlist.
 - Formal: `snf_out` and `snf_out_data` are bounded proofs, and `snf_regs` is k-induction.
 - Coverage: line and branch figures come from the unit benches only, and the AGC's minimum-gain cover is never hit.
