@@ -750,6 +750,11 @@ its 8 RAM macros. After global routing it had no setup or hold violation (WC
 setup slack +490.4 ps, TNS 0). Its detailed router left 1,996 violations 70%
 through the first iteration and 5,680 at 10% of the second, at 6.8 GB, and it
 was still running when this revision was made, so it has no final figure.
+The second attempt, on commit ``455c098`` with the same ``snf_out`` RTL, gave
+the same +490.4 ps of setup slack after global routing, and its detailed router
+was 80% through the first iteration with 3,138 violations at 5.1 GB after
+about 70 minutes, when this revision was made. ``snf_out`` therefore has no
+layout after two attempts.
 
 The ``snf_farrow`` run closed in 1 hour 14 minutes. Clock tree synthesis
 found no hold violation, where the first attempt had needed 967 hold buffers
@@ -894,9 +899,10 @@ the sample strobe. It is formed from the phase, the frequency and the queued
 step alone, and the strobe only enables the update, so the strobe's fan-out
 is off the add and the event fraction follows the sum through one mux. The
 behaviour is unchanged, and the interpolator and S-curve tests pass on it. A
-fourth flat run on that commit was started with this revision and had reached
-the ABC mapping after three hours when this revision was made, so it has no
-figure yet.
+fourth flat run on that commit reached the ABC mapping after three hours and
+was stopped with its machine, so it has no figure. A fifth flat run, on commit
+``455c098``, was started on a machine shared with up to twelve builds and
+test runs. SYNTH_FIFTH
 
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
 been changed in the RTL since.
