@@ -1073,17 +1073,6 @@ script prints for information, so a design that keeps the report's frame
 rule cannot reach 3 points of the 94.1% that the target compares with. The
 full 100-burst run was not repeated.
 
-Two SF 4 unit tests at one chip per cycle fail since the bank runs at SF 4.
-In ``symbol_bank_sf4_move_four_phases`` (four fingers on the four chip phases,
-the winner one chip early) the bank's move of +1 chip at data symbol 55 is
-followed by a data symbol that leaves 30 cycles after the last finger's start,
-where the bench expects 31. The loop's own +1 step passes the same check in
-``symbol_sf4_step_four_phases``, which now runs 200 data symbols so that the
-loop steps before the frame point. The cause was not traced. In
-``symbol_sf4_join_at_step`` the bank's move takes out the one-chip error
-before the loop steps, so the finger that joins at data symbol 61 meets no
-step and the mid-symbol span the test looks for never occurs.
-
 ``top_random_s1`` (SF 65,536, one preamble, one unique-word and one data
 symbol, -9.3 dB chip SNR): the unique word matches at hypothesis 3, about 3.6
 segments after the true boundary, and the fine search walks seven steps later
@@ -1150,12 +1139,6 @@ discriminator and not from the loop.
 unique word): the four measurements of the winner spread by tens of chips,
 the alignment is 5 chips off, and the bank sums the one data transition it
 sees and ends 4 chips off. The model agrees with every step.
-
-The boundary bank still finds a symbol start by ``chip_in_sym`` = 0. After a
-timing step of one chip earlier that skips chip 0 of a symbol, it adds that
-symbol to the one before. The finger's start flag now marks such a symbol
-(finger guide, Correlators), and the stamp unit and the burst unit use it, but
-the bank does not receive it. No test covers the bank in this case.
 
 The symbol timing loop needs 8 differences of its updates before its first
 decision. At SF 1,000 and -6 dB chip SNR a burst of 16 data symbols gets no
@@ -1930,8 +1913,17 @@ Of the third draw, two rows survived and were handled as follows.
   that its first whole span ends on the shortened symbol. The test fails
   when that case does not occur (``+short_first=1``). The step's data symbol
   was found by running the scenario, so a change of the loop's timing can
-  move the step away, and the test then fails on that check. On M23 it
-  reports the timing products of finger 1 at symbol 58 as invalid.
+  move the step away, and the test then fails on that check. That has
+  happened twice. Once the bank ran at SF 4, its -1 move at data symbol 55
+  of the 120 took the error out before the loop could step. With 200 data
+  symbols on commit ``109c182`` the loop stepped at cycle 341, after the
+  assignment at data symbol 61 but before the finger's first whole symbol.
+  The handover has since moved from data symbol 15 to 21, and the loop now
+  steps at cycle 345, inside the first whole span. The test runs 200 data
+  symbols, so that the loop steps before the bank's frame point, and
+  ``symbol_bank_sf4_join_at_move`` has the bank's move meet the same case at
+  120 data symbols. On M23 the two tests report the timing products of
+  finger 1 at symbols 63 and 60 as invalid.
 - M29 sets the reset value of ``pair_r`` in ``snf_dwell_path`` to all ones.
   From reading the RTL, ``pair_r`` is read only in ``STEP_PAIR_NEXT`` and
   ``STEP_PAIR_WAIT``, through the finger pair, the weaker finger, the compare

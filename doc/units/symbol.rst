@@ -497,7 +497,8 @@ The move restarts the symbol timing loop, because the loop's sums still hold
 the error that the move has taken out. The loop is held in reset from the move
 until a timing update arrives for a symbol at or above the highest started
 symbol index at the move plus 3, as after a step of its own, and then warms up
-again.
+again. A move of one chip reaches the generators in the same way as a step of
+the loop, so the rules of Symbol timing tracking apply to it.
 
 The curve of one transition is the same log-likelihood as that of a window
 engine, so the bank's sum is the joint estimate over K transitions, limited
@@ -614,7 +615,9 @@ symbol at once, and the sequencer sends the symbols in between as erasures.
 
 A combined symbol leaves ``o_data`` 31 cycles after the start chip of
 symbol m + 1 of the last tracking finger is on ``i_wiped``, unless earlier
-symbols are still queued. This bound holds across timing steps. The
+symbols are still queued. This bound holds across timing steps and frame
+moves. When a step one chip later delivers that start chip twice, the 31
+cycles count from the first copy, because symbol m ends there. The
 sequencer issues data symbols at most every other cycle, so ``o_diff`` pulses
 are never in consecutive cycles.
 
@@ -1033,6 +1036,12 @@ accepts. Every other check stays exact.
    * - ``symbol_sf4_step_four_phases``
      - SF 4, four fingers on the four chip phases, the winner one chip early.
        The loop's +1 step meets one finger on each chip of the symbol
+   * - ``symbol_sf4_join_at_step``
+     - SF 4, the winner one chip late, 200 data symbols so that the loop
+       steps before the bank's frame point. A second finger is assigned 4
+       chips ahead just before the loop's -1 step, so that its first whole
+       mid-symbol span ends on the shortened symbol. The test fails when that
+       case does not occur (``+short_first=1``).
    * - ``symbol_sf4_long_steady``
      - DQPSK at SF 4 and one chip per cycle, 3,000 data symbols with the
        boundary on a hypothesis, ``stl_shift`` 4 and ``stl_limit`` 1. No
@@ -1074,11 +1083,19 @@ accepts. Every other check stays exact.
    * - ``symbol_bank_sf4_skipped_start``
      - As ``symbol_sf4_step_on_start`` with 200 data symbols, so that the
        loop's step one chip earlier skips a start chip while the bank sums.
-       The replay compares the direction of every window.
+       The replay compares the direction of every window, and it fails on the
+       direction of the next window when the bank's start rule for a skipped
+       start chip is taken out.
    * - ``symbol_bank_sf4_move_four_phases``
      - As ``symbol_sf4_step_four_phases`` with its original 120 data symbols,
-       so that the bank's move of +1 chip comes before the loop's step. Known
-       failing (verification guide, Known issues)
+       so that the bank's move of +1 chip comes before the loop's step. The
+       move finds the main finger, the last to start each symbol, on chip 1,
+       so its start chip is delivered twice.
+   * - ``symbol_bank_sf4_join_at_move``
+     - As ``symbol_sf4_join_at_step`` with 120 data symbols, 5 cycles of
+       wiped-chip latency and the join at data symbol 58, so that the bank's
+       -1 move meets the first whole mid-symbol span of the joining finger.
+       The test also fails when the bank sends no move (``+bank_move=1``).
    * - ``symbol_bank_sf37_shift``
      - DQPSK at SF 37 with three fingers, noise 200 and the match on the next
        hypothesis, 18 candidates either side, with the boundary exact at the

@@ -289,6 +289,9 @@ module tb_symbol;
   int alignment_first = 0;
   int alignment_worst = 0;
   int steps_seen = 0;
+  int bank_moves = 0;
+  bit bank_valid_last = 1'b0;
+  bit need_bank_move;
   int slips = 0;
   int last_slip_symbol = -1;
   longint next_slip_chip = 0;
@@ -355,7 +358,9 @@ module tb_symbol;
     bit start;
     start = cis == 0 || (running[f] && sym == start_index[f] + 1);
     if (start) begin
-      start_cycle[f][sym] = cycle;
+      // A step one chip later on chip 1 delivers the start chip twice. The
+      // symbol before it ends at the first copy, so the latency counts from there.
+      if (!(start_seen[f] && sym == start_index[f])) start_cycle[f][sym] = cycle;
       running[f] = 1'b1;
       if (start_seen[f]) begin
         if (!span_known(f, start_flag_cycle[f])) begin
@@ -573,12 +578,16 @@ module tb_symbol;
         if (!locked) align_cycle = cycle;
         if (locked) begin
           steps_seen++;
+          if (bank_valid_last) bank_moves++;
           if (verbose > 0) begin
             $display("tb_symbol: timing step %0d, alignment %0d", int'(sym_phase.delta),
                      alignment_error);
           end
         end
       end
+
+      // The command register follows the bank's pulse by a cycle
+      bank_valid_last = u_dut.bank_valid;
 
       for (int f = 0; f < NUM_FINGERS; f++) begin
         wiped[f].valid = 1'b0;
@@ -1164,6 +1173,7 @@ module tb_symbol;
     alignment_error = 0;
     alignment_worst = 0;
     steps_seen = 0;
+    bank_moves = 0;
     slips = 0;
     last_slip_symbol = -1;
     settle_checks = 0;
@@ -1206,6 +1216,8 @@ module tb_symbol;
              data_at_lock, mask_checks, latency_checks);
     $display("tb_symbol: %0d timing steps after lock, alignment %0d chips at the end, %0d at worst",
              steps_seen, alignment_error, alignment_worst);
+    $display("tb_symbol: %0d of the steps are moves of the boundary bank", bank_moves);
+    if (need_bank_move) check(bank_moves > 0, "no move of the boundary bank");
     if (slip_symbol >= 0 || slip_every > 0) begin
       $display("tb_symbol: %0d chip slips, %0d alignments checked after them", slips,
                settle_checks);
@@ -1316,6 +1328,8 @@ module tb_symbol;
     end
     if (!$value$plusargs("short_first=%d", number)) number = 0;
     need_short_first = number != 0;
+    if (!$value$plusargs("bank_move=%d", number)) number = 0;
+    need_bank_move = number != 0;
     if (2 + preamble + uw_len + data_symbols + 24 > MAX_SYMBOLS || code_period > MAX_PERIOD) begin
       $display("TEST FAILED: burst longer than %0d symbols or code period above %0d", MAX_SYMBOLS,
                MAX_PERIOD);

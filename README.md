@@ -138,8 +138,6 @@ Time stamp and boundary:
 - `top_random_s1`: at SF 65,536 and -9.3 dB the main finger runs about 550 ppm ahead of its path, so the stamp, computed with its measured chip period, and the code phase name different chips.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off.
 - Boundary bank: it sums the data transitions of the main finger only, not those of the unique word or of the other fingers in lock.
-- Boundary bank: it still finds symbol starts by `chip_in_sym` = 0, so a timing step that skips a start chip joins two symbols in its sums (found by reading, no test).
-- `symbol_sf4_join_at_step`, `symbol_bank_sf4_move_four_phases`: since the bank runs at SF 4 its move comes before the loop's step that the first test needs, and after a +1 move a symbol leaves one cycle early in the second (not traced).
 - Symbol timing loop: with a short code and several paths its error is biased (-0.68 chip in `top_random_s8`), so it steps a correct boundary a chip early and only the bank moves it back.
 - `make target-stamp`: not met; the report's frame at the last data symbol leaves the bank two transitions short of the model's 15 at SF 1,000, which caps it near 91.9% against 94.1%.
 
