@@ -615,11 +615,11 @@ symbol at once, and the sequencer sends the symbols in between as erasures.
 
 A combined symbol leaves ``o_data`` 31 cycles after the start chip of
 symbol m + 1 of the last tracking finger is on ``i_wiped``, unless earlier
-symbols are still queued. This bound holds across timing steps and frame
-moves. When a step one chip later delivers that start chip twice, the 31
-cycles count from the first copy, because symbol m ends there. The
-sequencer issues data symbols at most every other cycle, so ``o_diff`` pulses
-are never in consecutive cycles.
+symbols are still queued. This bound holds across timing steps and
+one-chip frame moves. When a step one chip later delivers that start chip
+twice, the 31 cycles count from the first copy, because symbol m ends there.
+The sequencer issues data symbols at most every other cycle, so ``o_diff``
+pulses are never in consecutive cycles.
 
 CORDIC
 ------
