@@ -413,7 +413,10 @@ with the same table and rounding as above. A symbol that holds a jump chip
 gives no direction, and a step inside it leaves the direction valid. The
 symbol in which the bank arms is the exception. It gives a direction from the
 arm chip on when that chip lies at ``chip_in_sym`` SF - floor(SF/4) or below,
-so that at least a quarter of the symbol is integrated.
+so that at least a quarter of the symbol is integrated. A step one chip later
+on chip 1 delivers the start chip twice, and the bank takes a direction at
+each copy. The second one, from a single chip, is never used, because the
+repeat drops the window of that boundary.
 
 The data decision of symbol m tells the change at its boundary, taken from the
 ``o_diff`` phase less the AFC phase by the rule of the hypothesis decisions. An
@@ -1096,6 +1099,12 @@ accepts. Every other check stays exact.
        wiped-chip latency and the join at data symbol 58, so that the bank's
        -1 move meets the first whole mid-symbol span of the joining finger.
        The test also fails when the bank sends no move (``+bank_move=1``).
+   * - ``symbol_bank_sf4_repeated_start``
+     - As ``symbol_bank_sf4_skipped_start`` with the winner one chip early and
+       4 cycles of wiped-chip latency, so that the loop's step one chip later
+       delivers a start chip of the main finger twice while the bank sums. The
+       replay compares the directions in the order the model takes them, and
+       the bench fails when no start chip is repeated (``+repeated_start=1``).
    * - ``symbol_bank_sf37_shift``
      - DQPSK at SF 37 with three fingers, noise 200 and the match on the next
        hypothesis, 18 candidates either side, with the boundary exact at the
@@ -1124,9 +1133,9 @@ unparsed line, and when the winner has no measurement. The bank tests also
 set ``+bank_dump=1``, so that the bench writes the bank's chips, decisions,
 window directions, timing steps, best candidate and move to ``bank.txt``, and
 ``check_fine.py {dir} --bank`` replays them through the model's
-``BoundaryBank``. It checks every direction, the best candidate and the move
-of every burst exactly, and fails when a bank that is on has summed no
-transition. Below SF 16 it replays the bank alone, because the fine timing is
+``BoundaryBank``. It checks every direction with its slot, in the order the
+model takes them, the best candidate and the move of every burst exactly, and
+fails when a bank that is on has summed no transition. Below SF 16 it replays the bank alone, because the fine timing is
 off there.
 
 Run them with ``python3 dv/run_tests.py -k symbol -k cordic``. Each finishes

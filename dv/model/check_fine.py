@@ -52,6 +52,10 @@ def check_bank(folder, require_sum=True):
             continue
         if kind == "burst":
             model = fine.BoundaryBank(sf, bool(dqpsk), data_symbols)
+            # Directions in the order the model takes them. A start chip
+            # delivered twice takes a second one for the same slot before the
+            # first has left the bank's pipeline.
+            directions = []
             bursts.append({"model": model, "frame": None, "command": None, "model_frame": None,
                            "model_command": None, "frame_seen": False})
             continue
@@ -65,20 +69,23 @@ def check_bank(folder, require_sum=True):
             model.uw_found()
         elif kind == "chip":
             cycle, cis, index, re, im, afc = values
+            taken = model.directions
             if model.chip(cis, index, re, im, afc, cycle):
                 burst["frame_seen"] = True
+            if model.directions != taken:
+                slot = index % model.slots
+                directions.append((slot, model.windows[slot].direction))
         elif kind == "decide":
             cycle, index, phase, afc = values
             model.decide(index, phase, afc, cycle)
         elif kind == "dir":
-            # The direction of a window leaves the bank 4 cycles after its first chip
+            # Compare with the oldest direction the model has taken and not yet matched
             _, slot, re, im = values
-            window = model.windows[slot] if slot < model.slots else None
-            want = None if window is None else window.direction
             burst["directions"] = burst.get("directions", 0) + 1
-            if want != (re, im):
+            want_slot, want = directions.pop(0) if directions else (None, None)
+            if (want_slot, want) != (slot, (re, im)):
                 errors.append(f"burst {len(bursts) - 1}: direction ({re}, {im}) of slot {slot}, "
-                              f"model {want}")
+                              f"model {want} of slot {want_slot}")
         elif kind == "step":
             burst["steps"] = burst.get("steps", 0) + 1
         elif kind == "frame":

@@ -742,6 +742,8 @@ module tb_symbol;
 
   int bank_last_cis = -1;
   int bank_last_index = 0;
+  int bank_repeated_starts = 0;
+  bit need_repeated_start;
   bit bank_started = 1'b0;
   bit bank_waiting = 1'b0;
 
@@ -766,6 +768,11 @@ module tb_symbol;
                     int'(u_dut.u_bank.i_chip_in_sym), int'(u_dut.u_bank.i_sym_index),
                     int'(u_dut.u_bank.i_chip.re), int'(u_dut.u_bank.i_chip.im),
                     int'(u_dut.u_bank.i_afc_phase));
+        end
+        // Count start chips delivered twice while the bank sums
+        if (u_dut.u_bank.armed_r && !u_dut.u_bank.done_r && u_dut.u_bank.i_chip_in_sym == '0 &&
+            bank_last_cis == 0 && int'(u_dut.u_bank.i_sym_index) == bank_last_index) begin
+          bank_repeated_starts++;
         end
         bank_last_cis   = int'(u_dut.u_bank.i_chip_in_sym);
         bank_last_index = int'(u_dut.u_bank.i_sym_index);
@@ -1174,6 +1181,7 @@ module tb_symbol;
     alignment_worst = 0;
     steps_seen = 0;
     bank_moves = 0;
+    bank_repeated_starts = 0;
     slips = 0;
     last_slip_symbol = -1;
     settle_checks = 0;
@@ -1218,6 +1226,13 @@ module tb_symbol;
              steps_seen, alignment_error, alignment_worst);
     $display("tb_symbol: %0d of the steps are moves of the boundary bank", bank_moves);
     if (need_bank_move) check(bank_moves > 0, "no move of the boundary bank");
+    if (bank_dump) begin
+      $display("tb_symbol: %0d start chips of the main finger repeated while the bank sums",
+               bank_repeated_starts);
+    end
+    if (need_repeated_start) begin
+      check(bank_repeated_starts > 0, "no start chip repeated while the bank sums");
+    end
     if (slip_symbol >= 0 || slip_every > 0) begin
       $display("tb_symbol: %0d chip slips, %0d alignments checked after them", slips,
                settle_checks);
@@ -1330,6 +1345,8 @@ module tb_symbol;
     need_short_first = number != 0;
     if (!$value$plusargs("bank_move=%d", number)) number = 0;
     need_bank_move = number != 0;
+    if (!$value$plusargs("repeated_start=%d", number)) number = 0;
+    need_repeated_start = number != 0;
     if (2 + preamble + uw_len + data_symbols + 24 > MAX_SYMBOLS || code_period > MAX_PERIOD) begin
       $display("TEST FAILED: burst longer than %0d symbols or code period above %0d", MAX_SYMBOLS,
                MAX_PERIOD);
