@@ -769,9 +769,11 @@ All are shadow registers. A field's legal range is checked when you write
      -
      - 31:16
      - ``THRESH``
-     - 0x0030
+     - 0x01F2
      -
-     - lock threshold, format in the finger section
+     - lock threshold on the dump power per chip over the AGC target power,
+       unsigned 8.8. The reset value passes a finger on a wrong code phase in
+       at most one test in ten (finger unit guide, Lock detector).
    * - 0x0B4
      - ``SYMBOL``
      - 3:0

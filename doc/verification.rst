@@ -483,22 +483,23 @@ excused or counted under each of these rules, in lines beginning with
 
 The lock threshold follows the operating point, as you must set it for a low
 chip SNR. The AGC holds the total power ahead of the chip filter at its
-target, and the filter passes half of the noise, so the main path's per-chip
-prompt power is a share 1/(1 + I + 2ν) of the AGC target power. Here I is the
-power of the other paths and ν that of the noise, both relative to the main
-path. Where half of that share lies below the reset ``LOCK.THRESH`` of
-0x0030, the test writes ``LOCK.THRESH`` with half the share (rounded, at least
-1 LSB of the 8.8 value) and ``LOCK.DWELL`` with its reset value of 4.
-Otherwise ``LOCK`` keeps its reset value, so that fingers on weaker paths stay
-locked at a high SNR, and the seed's stimulus does not change.
+target, and the filter passes half of the noise, so with dumps of n chips the
+main path's lock statistic (finger unit guide, Lock detector) has a mean of
+(n + I + ν)/(1 + I + 2ν) times the AGC target power. Here I is the power of
+the other paths and ν that of the noise, both relative to the main path, and
+n is the shorter of ``DUMP.CHIPS`` and SF. The test writes ``LOCK.THRESH``
+with half that mean (rounded, at least 1 LSB of the 8.8 value, at most the
+reset value 0x01F2) and ``LOCK.DWELL`` with its reset value of 4. It writes
+``LOCK`` only where the main path's share of the AGC target power,
+1/(1 + I + 2ν), lies below 0.375, and otherwise ``LOCK`` keeps its reset
+value. That is the condition of the share format used before, kept so that
+every seed makes the same register writes and its stimulus keeps its timing.
 
-A finger on a wrong code phase sees a mean share of (1 + I + ν)/(n(1 + I +
-2ν)) with dumps of n chips. The ``random:`` lines print it for the shorter of
-``DUMP.CHIPS`` and SF beside the threshold. With 64-chip dumps at a chip SNR
-near -12 dB it comes within a factor of two of the threshold, so a wrong code
-phase passes some of its tests. At SF 4 it is about 1/4 at a high SNR,
-above the reset threshold, so a wrong code phase passes most of its tests
-once the dumps follow the symbols.
+A finger on a wrong code phase sees a mean of (1 + I + ν)/(1 + I + 2ν) at
+every dump length. The ``random:`` lines print both means beside the
+threshold. A written threshold lies below the wrong-phase mean when
+n < 2 + I + ν (SF 4 below about -3 dB chip SNR with one path), and a wrong
+code phase then passes most of its tests.
 
 ``SEARCH_CENTRE``, ``SLIP``, ``REACQ``, ``SYMBOL``, the AGC and the chip
 filter keep their reset values or the bench defaults, and the channel has no
@@ -942,13 +943,14 @@ fixed on the later commit, so its four rows did not run.
      - SF 16 with two equal paths 3 chips apart at -2.84 dB per path: 96 of
        100 bursts matched, 81.2% on the true chip against the model's 66.3%,
        99.0% within one chip, none outside the per-burst bound. SF 1,000 at
-       -6 dB with the reset ``LOCK.THRESH``: 33.0% on the true chip against
+       -6 dB with the reset ``LOCK.THRESH`` of that commit (0x0030 in the
+       share format): 33.0% on the true chip against
        the model's 94.1%, 2 bursts outside the bound. A tenth of the bursts
        the target asks for, and the SF 4,096 and 65,536 points were not run
        (about 38 hours with 2 jobs).
    * - ``dv/top/target_stamp.py --bursts 100 --points sf1000``
      - ``2743527``
-     - SF 1,000 at -6 dB with ``LOCK.THRESH`` 0x000e: 100 of 100 bursts
+     - SF 1,000 at -6 dB with ``LOCK.THRESH`` 0x000e (share format): 100 of 100 bursts
        matched, 86.0% on the true chip against the model's 94.1%, 98.0%
        within one chip, 100% within the 99.9% figure of 2 chips, none outside
        the per-burst bound. Not within the 3 points the target asks for.
@@ -1051,9 +1053,12 @@ the bank arms, so a bank armed in the last quarter of data symbol 0 sums one
 change fewer than the rule counts, and its bound is then slightly too tight.
 
 ``make target-stamp`` is not met. At SF 1,000 and -6 dB the reset
-``LOCK.THRESH`` (0x0030) lies above the finger's share of the prompt power,
-so the script writes 0x000e for that point, as ``top_timing_sf1000`` does.
-With it 86% of 100 bursts landed on the true chip on commit ``2743527``,
+``LOCK.THRESH`` of the share format before the lock statistic was normalized
+to the dump's noise floor lay above the finger's share of the prompt power, so
+the script wrote 0x000e in that format for that point, as
+``top_timing_sf1000`` did. Both now keep the reset value, and the target has
+not been run again. With 0x000e 86% of 100 bursts landed on the true chip on
+commit ``2743527``,
 against the model's 94.1%. The gap was traced on 60 bursts of that point
 (``dv/top/target_stamp.py`` plusargs with ``+bank_dump=1``, seeds 1001 to
 1006, 10 bursts each, on the RTL of commit ``109c182``, whose bank takes no
@@ -1165,18 +1170,6 @@ tracking).
 Acquisition and path search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Five path tests that passed before the preamble run and the shorter code
-jump fail with one finger contributed where two are expected:
-``top_path_sf64_d3``, ``_d17``, ``_d31``, ``top_path_sf1000_d3`` and ``_d31``.
-Traced on ``top_path_sf64_d3`` (SF 64, 0 dB chip SNR, a second path 3 chips
-behind at a quarter of the power): the preamble run places finger 1 on the
-second path at sample 5,718, 3 chips behind finger 0 as the path is, and
-finger 1 loses lock at sample 10,792, before data symbol 0, because the
-path's share of the prompt power lies below the reset ``LOCK.THRESH`` of
-0x0030. Before the shorter jump the same loss came at sample 11,078, after
-data symbol 0, so the test passed on timing alone. The other four fail with
-the same message and were not traced one by one.
-
 After every hand-off a preamble run correlates the whole reference on the
 preamble and gives the second path a finger whose first chip comes 3,584
 samples after finger 0's assignment (channel control guide, Preamble run).
@@ -1242,7 +1235,8 @@ interface specification gives FLL settings at SF 4,096 and above only for a
 65,536-chip preamble. This was not traced further. After each burst the
 channel alternates between ``TRACK`` and ``REACQ`` on noise until the burst
 ends. That follows from stated rules: at the ``LOCK.THRESH`` of 0x0004 that
-the test writes, a finger on noise passes some lock tests (see Random test),
+the test wrote in the share format of the time, a finger on noise passed
+some lock tests (see Random test),
 and REACQ returns to ``TRACK`` whenever a finger is locked.
 
 ``top_random_s14`` passes at the revision of the step search (symbol unit
@@ -1363,10 +1357,12 @@ bins off in one burst, with no bit errors.
 Configuration
 ~~~~~~~~~~~~~
 
-The reset ``LOCK.THRESH`` of 0x0030 unlocks every finger below about -3.4 dB
-chip SNR, so a user who leaves it at its reset value loses every combined
-symbol at such an SNR. The random test and the low-SNR directed tests write
-half the main path's share of the prompt power instead.
+The reset ``LOCK.THRESH`` of 0x01F2 keeps a single path locked down to about
+-13 dB chip SNR with 64-chip dumps, and lower once the dumps follow longer
+symbols. Below that the random test writes half the main path's lock
+statistic instead (see Random test). At SF 4 a second path at a quarter of
+the main path's power loses lock once the dumps follow the symbols, because a
+4-chip dump leaves it close to the floor (finger unit guide, Lock detector).
 
 Sign-off
 ~~~~~~~~
@@ -1568,7 +1564,7 @@ Rules
      - M10 to M14, seed 2
    * - ``snf_interp_finger``
      - 4
-     - M15 to M18, seed 2
+     - M15 to M18, seed 2 (M18 since removed)
    * - ``snf_symbol``
      - 3
      - M23 to M25, seed 3
@@ -1591,6 +1587,11 @@ drawn last, once their RTL was final.
 
 Results
 ~~~~~~~
+
+The row of M18 (an exponent constant at ``snf_finger_lock.sv:133``) was
+removed from the table when the lock statistic changed from
+\|P\|\ :sup:`2`/n\ :sup:`2` to \|P\|\ :sup:`2`/n, because its line is gone.
+Its result below is from the run before that.
 
 These results come from one run of ``make mutants J=2`` on all 30 rows, which
 took 37 minutes (2,210 s) on a busy shared machine, about 6 minutes of it in

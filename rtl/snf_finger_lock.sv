@@ -23,7 +23,7 @@ module snf_finger_lock
   localparam int SHIFT_W = 5;
   localparam int POS_W = 5;
   localparam int INDEX_W2 = 7;
-  localparam int RSQ_W = 16;
+  localparam int RECIP_W = 16;
   localparam int SQUARE_W = 2 * NORM_W;
   localparam int EXP_W = 7;
   localparam int PROD_W = 32;
@@ -33,19 +33,19 @@ module snf_finger_lock
   localparam int COUNT_W = 8;
   localparam int EXP_OFFSET = 29;
 
-  // 1 / (1 + i/128)^2 in units of 2^-15, rounded
-  typedef logic [RSQ_W-1:0] rsq_table_t[2**INDEX_W2];
+  // 1 / (1 + i/128) in units of 2^-15, rounded
+  typedef logic [RECIP_W-1:0] recip_table_t[2**INDEX_W2];
 
-  function automatic rsq_table_t rsq_table();
-    rsq_table_t table_out;
+  function automatic recip_table_t recip_table();
+    recip_table_t table_out;
     for (int i = 0; i < 2 ** INDEX_W2; i++) begin
-      longint divisor = (longint'(i) + 128) * (longint'(i) + 128);
-      table_out[i] = RSQ_W'(((longint'(1) << 30) + divisor) / (2 * divisor));
+      longint divisor = longint'(i) + 128;
+      table_out[i] = RECIP_W'(((longint'(1) << 23) + divisor) / (2 * divisor));
     end
     return table_out;
   endfunction
 
-  localparam rsq_table_t RSQ = rsq_table();
+  localparam recip_table_t RECIP = recip_table();
 
   logic clear;
 
@@ -130,19 +130,19 @@ module snf_finger_lock
     norm_re_r  <= NORM_W'((WIDE_W'(re2_r) <<< (NORM_W - 1)) >>> shift_r);
     norm_im_r  <= NORM_W'((WIDE_W'(im2_r) <<< (NORM_W - 1)) >>> shift_r);
     index_r    <= chips_norm[SF_W-2-:INDEX_W2];
-    exponent_r <= (EXP_W'(chips_lead_r) <<< 1) - (EXP_W'(shift_r) <<< 1) + EXP_W'(EXP_OFFSET);
+    exponent_r <= EXP_W'(chips_lead_r) - (EXP_W'(shift_r) <<< 1) + EXP_W'(EXP_OFFSET);
   end
 
-  // Square and look up 1/n^2
+  // Square and look up 1/n
   logic        [SQUARE_W-1:0] square_re_r;
   logic        [SQUARE_W-1:0] square_im_r;
-  logic        [   RSQ_W-1:0] rsq_r;
+  logic        [ RECIP_W-1:0] recip_r;
   logic signed [   EXP_W-1:0] exponent2_r;
 
   always_ff @(posedge i_clk) begin
     square_re_r <= SQUARE_W'(norm_re_r * norm_re_r);
     square_im_r <= SQUARE_W'(norm_im_r * norm_im_r);
-    rsq_r       <= RSQ[index_r];
+    recip_r     <= RECIP[index_r];
     exponent2_r <= exponent_r;
   end
 
@@ -150,33 +150,36 @@ module snf_finger_lock
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [SQUARE_W-1:0] power_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [   RSQ_W-1:0] rsq2_r;
+  logic        [ RECIP_W-1:0] recip2_r;
   logic signed [   EXP_W-1:0] exponent3_r;
 
   always_ff @(posedge i_clk) begin
     power_r     <= square_re_r + square_im_r;
-    rsq2_r      <= rsq_r;
+    recip2_r    <= recip_r;
     exponent3_r <= exponent2_r;
   end
 
-  // Scale by 1/n^2
+  // Scale by 1/n
   logic        [PROD_W-1:0] product_r;
   logic signed [ EXP_W-1:0] exponent4_r;
 
   always_ff @(posedge i_clk) begin
-    product_r   <= PROD_W'(power_r[SQUARE_W-1-:NORM_W]) * PROD_W'(rsq2_r);
+    product_r   <= PROD_W'(power_r[SQUARE_W-1-:NORM_W]) * PROD_W'(recip2_r);
     exponent4_r <= exponent3_r;
   end
 
-  // Shift to squared sample units
+  // Shift to squared sample units and saturate
   logic [      PROD_W-1:0] chip_power_wide;
+  logic                    chip_power_high;
   logic [CHIP_POWER_W-1:0] chip_power_r;
 
-  assign chip_power_wide = (exponent4_r < 0) ? product_r : product_r >> exponent4_r;
+  // A nonzero product is at least 2^26, so any left shift saturates and needs no shifter
+  assign chip_power_wide = product_r >> exponent4_r[EXP_W-2:0];
+  assign chip_power_high = (exponent4_r < 0) ? (product_r != '0) :
+      (chip_power_wide >= PROD_W'(1 << CHIP_POWER_W));
 
   always_ff @(posedge i_clk) begin
-    chip_power_r <= (chip_power_wide >= PROD_W'(1 << CHIP_POWER_W)) ?
-        {CHIP_POWER_W{1'b1}} : chip_power_wide[CHIP_POWER_W-1:0];
+    chip_power_r <= chip_power_high ? {CHIP_POWER_W{1'b1}} : chip_power_wide[CHIP_POWER_W-1:0];
   end
 
   // Form the threshold
@@ -263,9 +266,10 @@ module snf_finger_lock
 `ifndef SYNTHESIS
   default disable iff (!i_rst_n);
 
-  // Exponent never asks for a left shift
-  a_exponent :
-  assert property (@(posedge i_clk) valid_r[STAGES-2] |-> exponent4_r >= 0);
+  // Normalized magnitude keeps a nonzero product at 2^26 or more
+  a_product_floor :
+  assert property (@(posedge i_clk) valid_r[STAGES-2] && product_r != '0 |->
+      product_r >= PROD_W'(1 << (CHIP_POWER_W + 2)));
 
   // Counter never passes its ceiling on a pass
   a_count_max :

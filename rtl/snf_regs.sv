@@ -110,7 +110,7 @@ module snf_regs
     cfg.lock_max = 8'd16;
     cfg.dump_chips = SF_W'(64);
     cfg.lock_dwell = 8'd4;
-    cfg.lock_thresh = 16'h0030;
+    cfg.lock_thresh = 16'h01F2;
     cfg.stl_shift = 4'd4;
     cfg.stl_limit = 6'd1;
     cfg.soft_shift = 4'd4;

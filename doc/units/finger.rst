@@ -6,8 +6,8 @@ samples of every chip from its interpolator taps, multiplies them by the code
 chip of its own generator and accumulates them in three complex correlators.
 Each dump feeds a timing discriminator and a second-order loop filter, which
 steers the finger's timing NCO in the interpolator by phase steps and
-frequency updates. A lock detector compares the prompt energy with a threshold
-relative to the AGC target. The finger also passes every code-wiped prompt
+frequency updates. A lock detector compares the prompt energy per chip with a
+threshold relative to the AGC target. The finger also passes every code-wiped prompt
 chip to the symbol unit, and every prompt dump to the carrier loops and the
 channel control. A chip can arrive in every cycle, and every recurrence holds
 one carry-propagate add.
@@ -28,7 +28,7 @@ unit is built from four modules.
    * - ``snf_finger_loop``
      - Proportional and integral paths, frequency word, 3 stages
    * - ``snf_finger_lock``
-     - Per-chip prompt power, dwell sum, threshold, lock counter
+     - Dump power per chip, dwell sum, threshold, lock counter
 
 Ports
 -----
@@ -366,8 +366,8 @@ removes a quarter of the timing error per dump. The DLL tests below start
 Lock detector
 -------------
 
-For each dump of n chips the detector forms the per-chip prompt power
-c = \|P\|\ :sup:`2` / n\ :sup:`2` in squared LSB of the tap samples, without a
+For each dump of n chips the detector forms the dump power per chip
+c = \|P\|\ :sup:`2` / n in squared LSB of the tap samples, without a
 divider:
 
 1. B is the number of bits the wider part of P needs as a signed number.
@@ -377,9 +377,10 @@ divider:
    w\ :sub:`h` = ⌊w / 2\ :sup:`16`\ ⌋.
 3. k is the position of the leading one of n and j the 7 bits below it
    (truncated, so j is exact for n < 256). The table entry is
-   Q[j] = round(2\ :sup:`15` / (1 + j/128)\ :sup:`2`).
-4. c = min(2\ :sup:`24` − 1, ⌊w\ :sub:`h` Q[j] / 2\ :sup:`a`\ ⌋) with
-   a = 2k − 2B + 31.
+   Q[j] = round(2\ :sup:`15` / (1 + j/128)).
+4. c = min(2\ :sup:`24` − 1, ⌊w\ :sub:`h` Q[j] * 2\ :sup:`−a`\ ⌋) with
+   a = k − 2B + 31. The exponent a can be negative for a strong dump, and
+   the value then saturates.
 
 Every ``lock_dwell`` dumps (0 acts as 1), the sum S of the c values is
 tested:
@@ -388,18 +389,92 @@ tested:
 
 The AGC target T = ``agc_target`` stands for a mean power of 256 T squared
 LSB per complex sample (frontend section) and ``lock_thresh`` is unsigned
-8.8, so a test passes when the mean per-chip prompt power is at least
-``lock_thresh``/256 times the AGC target power. At the right code phase and
-timing, c is about \|A\|\ :sup:`2` + N/n for a chip amplitude A at the chip
-centre and a noise power N per sample. On a wrong code phase or on noise it
-is about N/n.
+8.8, so a test passes when the mean of c is at least ``lock_thresh``/256
+times the AGC target power. Because c saturates, a test can pass only while
+``lock_thresh`` * ``agc_target`` is below 2\ :sup:`24`.
+
+The statistic is normalized to the noise floor of the dump, so one threshold
+serves every dump length. The AGC holds the total power ahead of the chip
+filter at its target, and the filter passes half of the noise. With the power
+of the finger's own path, of the other paths and of the noise ahead of the
+filter given as shares s, i and 2ν of the AGC target power (s + i + 2ν = 1),
+the mean of c is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Finger
+     - Mean of c over the AGC target power
+   * - On a path, at the chip centre
+     - n s + i + ν
+   * - On a wrong code phase or on noise
+     - s + i + ν, between 1/2 and 1
+
+On a wrong code phase the largest pass rate comes with one path and no
+noise. The sum of n code chips then tends to a real Gaussian, so each dump is
+chi-square with one degree of freedom and a test is chi-square with
+``lock_dwell`` degrees over ``lock_dwell``. The reset threshold 0x01F2
+(1.945) is the smallest 8.8 value that such a finger passes with probability
+0.1 or less at the reset ``lock_dwell`` of 4. Noise lowers the rate (0.007
+at 0 dB chip SNR), and short dumps lower it too (0.079 at 4 chips, where the
+sum of chips is not yet Gaussian).
+
+The script ``python3 dv/model/lock_stats.py`` derives the value and estimates
+the pass rates at every dump length and at the operating points of the
+top-level path tests (model test ``lock_stats``). The table gives its
+estimates at the reset values for the second path, at half the main path's
+amplitude.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SF
+     - Chip SNR
+     - Dump
+     - Second path passes
+     - Wrong phase passes
+   * - 4
+     - 12 dB
+     - 4 chips (symbol)
+     - 0.234
+     - 0.055
+   * - 16
+     - 6 dB
+     - 16 chips (symbol)
+     - 0.867
+     - 0.038
+   * - 64
+     - 0 dB
+     - 64 chips
+     - 1.000
+     - 0.008
+   * - 1,000
+     - −6 dB
+     - 64 chips
+     - 0.648
+     - 0.001
+   * - 1,000
+     - −6 dB
+     - 1,000 chips (symbol)
+     - 1.000
+     - 0.001
+
+A single path on its own finger passes more than half of its tests at the
+reset values down to about −13 dB chip SNR with 64-chip dumps, and lower with
+longer dumps. Short symbol dumps need more. At SF 4 a single path needs about
++2 dB chip SNR, and a path at a quarter of the main path's power lies too
+close to the floor of a 4-chip dump, so its finger loses lock once the dumps
+follow the symbols. A longer ``LOCK.DWELL`` keeps such a path at the cost of
+a slower loss of lock.
 
 The lock counter moves once per test. A pass raises it by one, up to
 ``lock_max``, and a miss lowers it by one, down to 0. It starts at
 ⌈``lock_max``/2⌉ on assignment and is 0 after a release.
 ``status.locked`` is 1 while the finger is active and the counter is above 0.
 ``status.lock_count`` shows the counter. With ``lock_max`` = 0 a finger is
-never locked.
+never locked. A finger that passes with probability p < 1/2 drifts to 0, and
+in the long run it is locked in about p/(1 − p) of its tests, so a wrong code
+phase at the reset values is locked about a tenth of the time.
 
 Reset and assertions
 --------------------
@@ -413,8 +488,9 @@ phase step is under a quarter chip, that no dump grows past 65,536 chips, and
 that the control outputs, ``o_status`` and every valid output carry no X out
 of reset. The discriminator asserts that the power ratio stays within ±1, the
 loop filter that steps and the correction stay within their limits, and the
-lock detector that its scaling never needs a left shift and that the counter
-stays at or below ``lock_max``.
+lock detector that a nonzero product of its scaling is at least 2\ :sup:`26`
+(so a left shift always saturates) and that the counter stays at or below
+``lock_max``.
 
 Verification
 ------------

@@ -851,13 +851,14 @@ generator flags that count on from the burst's symbol phase. Its first whole
 symbol passes every symbol before it, and those symbols leave as erasures. A
 finger contributes again from its second whole symbol.
 
-Note that the lock flag decides alone. When ``LOCK.THRESH`` lies above the
-finger's share of the prompt power, which the reset value 0x0030 does at a chip
-SNR of -6 dB, every lock test misses and the fingers drop out of lock during
-the preamble. Every data symbol after the handover then leaves as an erasure,
-although the fingers track and the hypotheses decide the first symbols
-correctly. You should set ``LOCK.THRESH`` to about half the on-path share (see
-the finger unit) for such a channel.
+Note that the lock flag decides alone. When ``LOCK.THRESH`` lies above a
+finger's lock statistic, every lock test misses and the fingers drop out of
+lock during the preamble. Every data symbol after the handover then leaves as
+an erasure, although the fingers track and the hypotheses decide the first
+symbols correctly. The reset value keeps a single path locked down to about
+-13 dB chip SNR with 64-chip dumps. Below that you should set
+``LOCK.THRESH`` to about half the on-path mean of the statistic (see the
+finger unit).
 
 Burst end
 ---------

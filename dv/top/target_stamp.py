@@ -20,11 +20,8 @@ MODEL_BURSTS = 20000
 RAKE_SNR = float(floating.chip_snr_from_ebn0(floating.ebn0_for_ber(1e-3, True) - 10 * math.log10(2), 16, True))
 
 
-# LOCK.THRESH 0x000e is half the on-path share of the prompt power at -6 dB, as the random test
-# writes it. The reset value unlocks every finger there, and the bank then sums nothing.
 def point_sf1000(bursts, seed):
     return ["+test=burst", "+dqpsk=1", "+sf=1000", "+rate=1.0", "+snr=-6", "+uw_length=8", "+data=16",
-            "+lock_thresh=000e",
             f"+bursts={bursts}", f"+lead_chips={seed * 37 % 1000}", "+max_errors=1000000",
             "+allow_uw_miss=1", "+write_samples=0"]
 

@@ -508,7 +508,7 @@ module tb_top;
     expect_value(REG_REACQ, 64, "REACQ");
     expect_value(REG_FINGER, 32'h100A_0420, "FINGER");
     expect_value(REG_DUMP, 64, "DUMP");
-    expect_value(REG_LOCK, 32'h0030_0004, "LOCK");
+    expect_value(REG_LOCK, 32'h01F2_0004, "LOCK");
     expect_value(REG_SYMBOL, 32'h0004_0104, "SYMBOL");
     expect_value(REG_UW, 32'h0100_0220, "UW");
     expect_value(REG_DATA_SYMBOLS, 256, "DATA_SYMBOLS");

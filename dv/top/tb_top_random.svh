@@ -29,10 +29,11 @@ function automatic void draw_random();
   end
 endfunction
 
-localparam int LOCK_THRESH_RESET = 'h0030;
+localparam int LOCK_THRESH_RESET = 'h01F2;
+localparam int LOCK_WRITE_SHARE = 'h0030;
 localparam int REACQ_TIMEOUT_RESET = 64;
 
-// Lock threshold for the drawn operating point, half the main path's share of the AGC target
+// Lock threshold for the drawn operating point, half the main path's lock statistic
 function automatic void program_lock();
   real others = 0.0;
   real noise_share = settings.noise ? 1.0 / $pow(10.0, settings.snr_db / 10.0) : 0.0;
@@ -41,22 +42,29 @@ function automatic void program_lock();
   real off_path;
   int  shortest = settings.dump_chips < settings.sf ? settings.dump_chips : settings.sf;
   int  half;
+  int  half_share;
   int  shown;
 
   // Total power before the chip filter, in units of the main path's chip power
   for (int p = 1; p < settings.paths; p++)
   others += settings.gain_re[p] ** 2 + settings.gain_im[p] ** 2;
   total = 1.0 + others + 2.0 * noise_share;
-  on_path = 1.0 / total;
-  off_path = (1.0 + others + noise_share) / (shortest * total);
 
-  // Write LOCK only where half the on-path share lies below the reset threshold
+  // Mean |P|^2/n of a dump over the AGC target power, on the main path and off every path
+  on_path = (shortest + others + noise_share) / total;
+  off_path = (1.0 + others + noise_share) / total;
   half = int'($floor(256.0 * on_path / 2.0 + 0.5));
   if (half < 1) half = 1;
-  if (settings.lock_thresh < 0 && half < LOCK_THRESH_RESET) settings.lock_thresh = half;
+  if (half > LOCK_THRESH_RESET) half = LOCK_THRESH_RESET;
+
+  // Write LOCK exactly where the seed wrote it before the statistic was normalized, where half
+  // the main path's share lay below 0x0030, so that every seed keeps its register traffic and
+  // with it the timing of its stimulus.
+  half_share = int'($floor(256.0 * (1.0 / total) / 2.0 + 0.5));
+  if (settings.lock_thresh < 0 && half_share < LOCK_WRITE_SHARE) settings.lock_thresh = half;
   shown = settings.lock_thresh < 0 ? LOCK_THRESH_RESET : settings.lock_thresh;
   $display(
-      "random: LOCK.THRESH 0x%04h (%.4f, %s), on-path share %.4f, off-path %.4f at %0d-chip dumps, DWELL %0d",
+      "random: LOCK.THRESH 0x%04h (%.4f, %s), on-path %.4f, off-path %.4f at %0d-chip dumps, DWELL %0d",
       shown, shown / 256.0, settings.lock_thresh < 0 ? "reset" : "written", on_path, off_path,
       shortest, settings.lock_dwell);
 endfunction

@@ -456,7 +456,7 @@ module tb_interp_finger;
     return ratio * 65536.0;
   endfunction
 
-  // Compute the per-chip prompt power c of the lock detector by its documented steps
+  // Compute the dump power per chip c of the lock detector by its documented steps
   function automatic longint expected_power(dump_expect_t d);
     int width = bits_needed(d.p_re);
     int lead = 0;
@@ -467,16 +467,15 @@ module tb_interp_finger;
     norm_im = (width <= 16) ? d.p_im <<< (16 - width) : d.p_im >>> (width - 16);
     high = (norm_re * norm_re + norm_im * norm_im) >> 16;
 
-    // Look up 1/n^2 from the seven bits under the leading one of n
+    // Look up 1/n from the seven bits under the leading one of n
     for (int b = 0; b < SF_W; b++) if ((d.chips >> b) & 1) lead = b;
     fraction = (lead >= 7) ? (d.chips >> (lead - 7)) & 127 : (d.chips << (7 - lead)) & 127;
-    divisor = (fraction + 128) * (fraction + 128);
-    reciprocal = ((longint'(1) << 30) + divisor) / (2 * divisor);
+    divisor = fraction + 128;
+    reciprocal = ((longint'(1) << 23) + divisor) / (2 * divisor);
 
     // Shift to squared sample units and saturate
-    exponent = 2 * lead - 2 * width + 31;
-    if (exponent < 0) return -1;
-    power = (high * reciprocal) >> exponent;
+    exponent = lead - 2 * width + 31;
+    power = (exponent < 0) ? (high * reciprocal) << (-exponent) : (high * reciprocal) >> exponent;
     return (power > (1 << 24) - 1) ? (1 << 24) - 1 : power;
   endfunction
 
@@ -851,7 +850,7 @@ module tb_interp_finger;
 
         // Run the lock test model
         lock_sum[f] += (real'(d.p_re) * real'(d.p_re) + real'(d.p_im) * real'(d.p_im)) /
-                (real'(d.chips) * real'(d.chips));
+                real'(d.chips);
         lock_dumps[f]++;
         if (lock_dumps[f] >= ((cfg.lock_dwell == 0) ? 1 : int'(cfg.lock_dwell))) begin
           real thresh = real'(cfg.lock_thresh) * real'(cfg.agc_target) *
@@ -1071,7 +1070,7 @@ module tb_interp_finger;
     cfg.dump_chips   = SF_W'(64);
     cfg.lock_dwell   = 8'd4;
     cfg.agc_target   = 16'h2000;
-    cfg.lock_thresh  = 16'h0030;
+    cfg.lock_thresh  = 16'h01F2;
     cfg.sf           = SF_W'(100);
     sym_len          = 100;
     valid_prob       = 1.0;
@@ -1309,6 +1308,51 @@ module tb_interp_finger;
     if (power_checks < 4 * FINGERS) fail($sformatf("only %0d lock powers compared", power_checks));
   endtask
 
+  // Reset lock values at -10 dB chip SNR, three fingers on the path and one on a wrong code phase
+  task automatic test_floor();
+    longint k;
+    int lowest[FINGERS];
+    bit reached_zero;
+    total_samples  = 40000;
+    amplitude      = 200.0;
+    noise_sigma    = 447.0;
+    cfg.dll_k1     = 5'd0;
+    cfg.dll_k2     = 5'd0;
+    cfg.agc_target = 16'($rtoi((amplitude * amplitude + 2.0 * noise_sigma * noise_sigma) / 256.0));
+    $display("floor: amplitude %0.1f, noise %0.1f per rail, AGC target 0x%04h, LOCK.THRESH 0x%04h",
+             amplitude, noise_sigma, cfg.agc_target, cfg.lock_thresh);
+    for (int f = 0; f < FINGERS - 1; f++) begin
+      assign_finger(f, future_chip(40 + 30 * f), 0.0, nominal_freq(0.0));
+    end
+    k = future_chip(60);
+    truth_off[FINGERS-1] = 1'b1;
+    send_assign(FINGERS - 1, longint'($ceil(chip_centre(k))), 0, nominal_freq(0.0), k + 37);
+    wait_samples(400);
+
+    // Follow every counter until the samples run out
+    foreach (lowest[f]) lowest[f] = int'(cfg.lock_max);
+    reached_zero = 1'b0;
+    while (next_index < total_samples - 100) begin
+      @(posedge clk);
+      for (int f = 0; f < FINGERS - 1; f++) begin
+        if (int'(status[f].lock_count) < lowest[f]) lowest[f] = int'(status[f].lock_count);
+      end
+      if (status[FINGERS-1].lock_count == 0) reached_zero = 1'b1;
+    end
+
+    // Check the path fingers held lock and the wrong phase lost it
+    for (int f = 0; f < FINGERS - 1; f++) begin
+      $display("floor: finger %0d lowest count %0d, last %0d", f, lowest[f], status[f].lock_count);
+      checks += 2;
+      if (lowest[f] == 0) fail($sformatf("finger %0d on the path lost lock", f));
+      if (status[f].lock_count != cfg.lock_max)
+        fail($sformatf("finger %0d not at the lock ceiling (count %0d)", f, status[f].lock_count));
+    end
+    $display("floor: wrong phase reached 0: %0d", reached_zero);
+    checks++;
+    if (!reached_zero) fail("finger on the wrong code phase never lost lock");
+  endtask
+
   real scurve_tau [FINGERS][$];
   real scurve_disc[FINGERS][$];
 
@@ -1429,6 +1473,7 @@ module tb_interp_finger;
       "scurve": test_scurve();
       "reset": test_reset();
       "lock": test_lock();
+      "floor": test_floor();
       "symstep": test_symstep();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

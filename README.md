@@ -145,7 +145,6 @@ Time stamp and boundary:
 
 Acquisition and path search:
 
-- `top_path_sf64_d3`, `_d17`, `_d31`, `top_path_sf1000_d3`, `_d31`: the preamble run gives the second path a finger early, and it unlocks before the data at the reset `LOCK.THRESH` (passed before on timing alone).
 - `top_sf4_rate1_two_paths`: the second path now has a finger before the data, but at SF 4 the combining leaves 4 and 4 bit errors where none are allowed.
 - `top_path_minus32`: the main path's finger starts before the unique word, but the unique word is read from finger 0 alone, on the weaker path, and missed.
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle (116 before), over the N/2 = 32 chips of the formula at N = 64.
@@ -160,7 +159,8 @@ Carrier and configuration:
 
 - `top_random_s107`: the carrier is right since the FLL rule, but the report of burst 3 comes before its last data symbol ends, the search hands off on its rest and a chance match follows.
 - FLL: each change of main finger drops its coherent sum (not fixed).
-- `LOCK.THRESH`: its reset value unlocks every finger below about -3.4 dB chip SNR, so every symbol is erased unless software writes a lower one.
+- Lock detector: at SF 4 a second path at a quarter of the main path's power loses lock at the reset `LOCK` values once the dumps follow the symbols (a single path needs about +2 dB chip SNR there), and a finger on a wrong code phase passes up to one lock test in ten, so it is locked about a tenth of the time (finger unit guide, Lock detector).
+- `LOCK.THRESH`: the reset value keeps a single path locked only down to about -13 dB chip SNR with 64-chip dumps, so below that software must write a lower one.
 
 Bench:
 
