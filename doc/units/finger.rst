@@ -570,3 +570,10 @@ standard deviation 40 to 60 per rail unless noted.
    * - ``interp_lagrange``, ``interp_short_dumps``
      - Random data with the DLL on, so the discriminator, loop filter and
        lock detector see arbitrary dumps, including 4-chip dumps
+   * - ``finger_lock_floor``
+     - Reset ``LOCK`` values and 64-chip dumps at amplitude 200 with noise
+       447 per rail (−10 dB), the AGC target set to the total power and the
+       DLL off. Three fingers on the path never lose lock and end at
+       ``lock_max``, and a finger on a wrong code phase falls to 0. With the
+       earlier share threshold 0x0030 on \|P\|\ :sup:`2`/n\ :sup:`2` the three
+       path fingers fell to 0.

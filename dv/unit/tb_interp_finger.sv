@@ -396,6 +396,7 @@ module tb_interp_finger;
   int             lock_dumps    [FINGERS];
   longint         power_q       [FINGERS] [$];
   longint         power_checks;
+  longint         saturated;
   longint         skips_mid     [FINGERS];
   longint         repeats_mid   [FINGERS];
   longint         settled_checks[FINGERS];
@@ -1043,6 +1044,7 @@ module tb_interp_finger;
           fail($sformatf("finger %0d lock power %0d without a dump", f, got));
         end else begin
           automatic longint want = power_q[f].pop_front();
+          if (want == (1 << 24) - 1) saturated++;
           if (got != want) fail($sformatf("finger %0d lock power %0d, expected %0d", f, got, want));
         end
       end
@@ -1281,6 +1283,7 @@ module tb_interp_finger;
   task automatic test_lock();
     int dump_override;
     power_checks   = 0;
+    saturated      = 0;
     cfg.dll_k1     = 5'd5;
     cfg.dll_k2     = 5'd11;
     cfg.el_offset  = 6'($urandom_range(30) + 2);
@@ -1289,10 +1292,17 @@ module tb_interp_finger;
     random_data   = $test$plusargs("random");
     valid_prob    = 0.8;
     total_samples = 40000;
+
+    // Start code data below the saturation of c at 2^24 and end it far above
+    if (!random_data) amplitude = 100.0;
     if (random_data) $display("lock: dump_chips %0d, random data", cfg.dump_chips);
     else $display("lock: dump_chips %0d, code data", cfg.dump_chips);
     for (int f = 0; f < FINGERS; f++) begin
       assign_finger(f, future_chip(40 + 8 * f), 0.0, nominal_freq(0.0));
+    end
+    if (!random_data) begin
+      wait_samples(total_samples / 2);
+      amplitude = 700.0;
     end
     wait_samples(total_samples);
 
@@ -1303,9 +1313,12 @@ module tb_interp_finger;
       if (power_q[f].size() != 0)
         fail($sformatf("finger %0d: %0d dumps never reached the lock test", f, power_q[f].size()));
     end
-    $display("lock: %0d per-chip powers compared", power_checks);
+    $display("lock: %0d per-chip powers compared, %0d of them saturated", power_checks, saturated);
     checks++;
     if (power_checks < 4 * FINGERS) fail($sformatf("only %0d lock powers compared", power_checks));
+    checks++;
+    if (!random_data && (saturated == 0 || saturated == power_checks))
+      fail("code data must give both saturated and unsaturated lock powers");
   endtask
 
   // Reset lock values at -10 dB chip SNR, three fingers on the path and one on a wrong code phase

@@ -132,6 +132,8 @@
    (((uint32_t)(dll_k2) & 0x1Fu) << 16) | (((uint32_t)(lock_max) & 0xFFu) << 24))
 #define SNF_LOCK_VALUE(dwell, thresh) \
   (((uint32_t)(dwell) & 0xFFu) | (((uint32_t)(thresh) & 0xFFFFu) << 16))
+/* Reset LOCK, thresh in 8.8 of the AGC target power on |P|^2/n */
+#define SNF_LOCK_RESET             SNF_LOCK_VALUE(4u, 0x01F2u)
 #define SNF_SYMBOL_VALUE(stl_shift, stl_limit, soft_shift) \
   (((uint32_t)(stl_shift) & 0xFu) | (((uint32_t)(stl_limit) & 0x3Fu) << 8) | \
    (((uint32_t)(soft_shift) & 0xFu) << 16))
