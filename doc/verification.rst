@@ -111,6 +111,14 @@ serves, and passes when the noise comes within 0.8 to 1.25 times the rule's
 standard deviation and at most 2 runs of 100 end over the limit. It also
 checks that the pull-in first drawn for ``top_random_s107`` breaks the rule.
 
+``python3 dv/model/lock_stats.py --check 0x01f2`` (``lock_stats``) derives
+the reset ``LOCK.THRESH`` from the chi-square bound of the finger unit guide
+(Lock detector) and fails when it differs from 0x01F2. It then estimates the
+wrong-phase pass rate of a lock test at dump lengths of 4 to 65,536 chips,
+100,000 tests each, and fails when one lies more than 4 sigma above 0.1. It
+also prints the pass rates at the operating points of the path tests, which
+it does not check.
+
 The model tests of ``make test`` are listed in ``dv/model/model.tests``. One of
 them, ``stamp_accuracy``, runs ``dv/model/stamp_accuracy.py`` with its default
 200,000 bursts per point and seed 1, which takes about 30 s. It fails when a
@@ -1895,7 +1903,10 @@ Of the second draw, three rows survived and were handled as follows.
   ``snf_finger_lock`` with those steps, bit for bit, for code data with
   1,000-chip dumps (``finger_lock_power``) and random data with a random dump
   length (``finger_lock_power_random``). Both tests fail on the fault, and
-  the first mismatches they print are 1 to 84 LSB.
+  the first mismatches they printed were 1 to 84 LSB. Since c became
+  \|P\|\ :sup:`2`/n both stop earlier, at the assertion ``a_product_floor``,
+  because the shifted dump leaves a nonzero product below 2\ :sup:`26`
+  (checked with the fault applied to a copy by hand, not by a mutant run).
 - M20 sets the reset value of ``frame_words_r`` in ``snf_out_write`` to all
   ones. From reading the RTL, the register is cleared at every burst opening,
   and its value only leaves through ``o_desc_words``, which

@@ -422,8 +422,8 @@ sum of chips is not yet Gaussian).
 The script ``python3 dv/model/lock_stats.py`` derives the value and estimates
 the pass rates at every dump length and at the operating points of the
 top-level path tests (model test ``lock_stats``). The table gives its
-estimates at the reset values for the second path, at half the main path's
-amplitude.
+estimates at the reset values (seed 1, 100,000 tests a point) for the second
+path, at half the main path's amplitude.
 
 .. list-table::
    :header-rows: 1
@@ -436,28 +436,28 @@ amplitude.
    * - 4
      - 12 dB
      - 4 chips (symbol)
-     - 0.234
-     - 0.055
+     - 0.2343
+     - 0.0548
    * - 16
      - 6 dB
      - 16 chips (symbol)
-     - 0.867
-     - 0.038
+     - 0.8669
+     - 0.0380
    * - 64
      - 0 dB
      - 64 chips
-     - 1.000
-     - 0.008
+     - 0.9998
+     - 0.0084
    * - 1,000
      - −6 dB
      - 64 chips
-     - 0.648
-     - 0.001
+     - 0.6482
+     - 0.0009
    * - 1,000
      - −6 dB
      - 1,000 chips (symbol)
-     - 1.000
-     - 0.001
+     - 1.0000
+     - 0.0008
 
 A single path on its own finger passes more than half of its tests at the
 reset values down to about −13 dB chip SNR with 64-chip dumps, and lower with

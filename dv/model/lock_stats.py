@@ -74,7 +74,7 @@ def reset_threshold():
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Finger lock test statistics")
     parser.add_argument("--thresh", type=lambda text: int(text, 0), default=None,
                         help="8.8 threshold to evaluate (default: the derived one)")
     parser.add_argument("--check", type=lambda text: int(text, 0), default=None,
@@ -119,12 +119,13 @@ def main():
                   f"{TESTS_HELD} tests), wrong phase {p_wrong:.4f}")
 
     if args.check is not None and derived != args.check:
-        print(f"lock: FAILED, derived 0x{derived:04x}, expected 0x{args.check:04x}")
+        print(f"TEST FAILED: derived 0x{derived:04x}, expected 0x{args.check:04x}")
         return 1
     if over:
-        print(f"lock: FAILED, {over} dump lengths pass a wrong phase above {bound:.4f}")
+        print(f"TEST FAILED: {over} dump lengths pass a wrong phase above {bound:.4f}")
         return 1
-    print(f"lock: done, weakest second-path pass rate {weakest:.4f}")
+    print(f"lock: weakest second-path pass rate {weakest:.4f}")
+    print("TEST PASSED")
     return 0
 
 
