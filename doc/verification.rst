@@ -1252,16 +1252,39 @@ fixed.
 alignment swept over a round): finger 0 starts 87 or 88 samples (about 44
 chips) after the deciding dwell, traced with ``+handoff_trace=1``, against the
 N/2 = 32 chips the formula leaves, so the hand-off check of the test
-(``+handoff_check=1``) fails at the first hand-off. It was 116 chips before
-the early arithmetic and the shorter code jump. The rest is the engine's
-result, the carrier fraction and the frontend, which the carrier word must
-pass before the first chip (channel control guide, Preamble length). Run
-without the check, every burst's bits and stamp are right and 7 of 8
-frequency words are within half a bin. Burst 4 is handed off 1.5 bins off
-(bin 1 and a fraction clamped at half a bin from the 2-segment cell), and its
-word ends 1.41 bins off after 32 chips of pull-in. At one sample every other
-cycle the hand-off takes about 26 chips and ``top_preamble_256`` passes the
-check and the sweep.
+(``+handoff_check=1``) fails at the first hand-off. The carrier word can
+change only after the verdict on the candidate, because the search uses the
+centre word until then. From the deciding dwell that takes 25 cycles to the
+engine's result, 14 to the verdict, 1 to issue the word and 20 through the
+frontend and the 16-sample filter centre, so even a carrier fraction formed at
+once would leave about 76 samples (38 chips). Meeting N/2 at one sample per
+cycle needs the finger started ahead of the carrier word with a later phase
+correction, which is not built. At one sample every other cycle the hand-off
+takes 52 or 53 samples (about 26 chips) and ``top_preamble_256`` passes the
+hand-off check.
+
+Both sweeps (M = 128, N = 64, P = 31, 12 dB chip SNR) receive every burst
+with its bits and stamp right, but one of the 8 frequency words of each lies
+outside the half bin of Burst report (burst 5 at 0.77 bins in
+``top_preamble_256``). With P = 31 every burst is detected on the cell that
+holds 97 of its 128 chips (33 in the oldest segment), the first one that the
+flat rule passes, which ``+handoff_trace=1`` shows for all 16 bursts. Both
+neighbours of that cell lie within 7% of the peak, so the three-point
+fraction follows small changes of the energies, and the word at the end of
+the unique word is the hand-off word to within 0.13 bin, because two dumps at
+``FLL.K1`` 4 hardly move it and the AFC starts only after the unique word. A
+neighbour equal to the peak gives exactly half a bin (burst 4 at one sample
+per cycle, bin 2, energies 2,338, 2,339 and 2,191), so the clamp at half a bin
+cuts nothing. On commit ``73262f5``, with the same channel samples,
+``top_preamble_256`` chose the same cell in every burst but read other
+energies from burst 2 on (burst 5: 1,801, 1,931 and 1,927 against 2,371, 2,475
+and 2,418), and its word ended 0.47 bins off, a margin of 0.03 bin. A scratch
+build with ``snf_symbol_hyp.sv`` and ``snf_symbol_fine.sv`` of ``73262f5``
+gives back every energy and word of that commit, so the fine timing's step
+search moves the word through the carrier word that burst 1 ends on. The link
+from there to the energies was not traced. The cause of the miss is the weak
+estimate on a part-filled cell, and a fix belongs to the acquisition rules for
+M = 128 or to the accuracy that Burst report states for such a cell.
 
 The level test compares a peak with T\ :sub:`l` times the mean cell of the
 window, and that mean contains the burst itself: every copy of the path when
@@ -1372,8 +1395,8 @@ Mutation testing
 A mutant is a deliberate one-line fault in the RTL, planted to check that the
 unit tests notice it. The faults are listed in ``dv/mutants/table.tsv`` and are
 applied only to copies of ``rtl/`` and ``dv/`` under ``build/mutants/``, never
-to the RTL itself. Every unit has drawn its share, so the table holds all 30
-rows, 15 of them in control logic.
+to the RTL itself. Every unit has drawn its share of the 30 rows, 15 of them in
+control logic, and 29 remain since the row of M18 was removed (see Results).
 
 Running the mutants
 ~~~~~~~~~~~~~~~~~~~
