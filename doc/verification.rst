@@ -1204,12 +1204,17 @@ shorter than that combines its fingers with equal weights. In
 ``top_path_sf4_d17`` the burst now ends with 15 bit errors from two fingers,
 the figure of one finger alone, where equal weights gave 41.
 
-``top_path_minus32`` (SF 16, the weaker path 32 chips ahead of the main
-path): acquisition hands off on the weaker path, and the preamble run now
-gives the main path finger 1, which starts 1,522 samples before the unique
-word. The unique-word hypotheses integrate the main finger alone, though,
-and finger 0 loses lock inside the unique word, which is missed, so the burst
-ends by the timeout.
+``top_path_minus32`` (SF 16, the weaker path 32 chips ahead of the stronger
+one) passes since the main finger follows the stronger path of the preamble
+run (channel control guide, Main finger). Acquisition hands off on the weaker
+path (finger 0 assigned at sample 3,196), the preamble run's result at sample
+5,569 gives the stronger path finger 1 with start index 6,590, and finger 1
+becomes the main finger at its first chip, before the unique word (8,256 to
+8,768 on that path). The burst is received on the stronger path with no bit
+error and the stamp on data symbol 0 (``+trace=3``). Before the change finger
+0 kept the main role, lost lock inside the unique word, and the burst ended by
+the unique-word timeout. ``dwell_main_move`` checks the move and the cases that
+must leave the main finger alone.
 
 Seed 109 of ``make regress`` (SF 8, period 20) and, before the combining
 weight, ``top_random_s81`` (SF 4): the path search gives a finger a code phase

@@ -51,6 +51,9 @@ module snf_burst
   localparam int STAMP_WAIT_W = $clog2(STAMP_WAIT + 1);
   localparam int REPORT_INDEX_W = $clog2(REPORT_WORDS);
   localparam int ERASURE_W = 32;
+  // Cycles of verdicts in flight after a restart, the correlator's 10 and the symbol unit's output
+  localparam int QUIET_CYCLES = 16;
+  localparam int QUIET_W = $clog2(QUIET_CYCLES + 1);
 
   typedef enum logic [2:0] {
     BURST_IDLE,
@@ -101,6 +104,12 @@ module snf_burst
   logic                                stamp_clear_r;
   logic                                stamp_arm_r;
 
+  // Restart of the unique-word search on a new main finger
+  logic           [      FINGER_W-1:0] main_prev_r;
+  logic                                main_moved;
+  logic           [       QUIET_W-1:0] quiet_r;
+  logic                                uw_live;
+
   // Correlator
   logic                                uw_valid;
   logic           [         HYP_W-1:0] uw_hyp;
@@ -144,6 +153,18 @@ module snf_burst
   assign burst_open  = (state_r == BURST_UW) || (state_r == BURST_DATA);
   assign start_now   = (state_r == BURST_IDLE) && i_dwell_event.handoff;
 
+  // Drop the verdicts still in the correlator when the search restarts, because they come from
+  // hypotheses of the old main finger
+  always_ff @(posedge i_clk) begin
+    main_prev_r <= i_rst_n ? i_main_finger : '0;
+    if (!i_rst_n) quiet_r <= '0;
+    else if (state_r == BURST_UW && main_moved) quiet_r <= QUIET_W'(QUIET_CYCLES);
+    else if (quiet_r != '0) quiet_r <= quiet_r - 1'b1;
+  end
+
+  assign main_moved = i_main_finger != main_prev_r;
+  assign uw_live = uw_valid && (quiet_r == '0);
+
   // Compare the unique word while the burst waits for it
   always_comb begin
     hyp_gated = i_hyp;
@@ -168,8 +189,8 @@ module snf_burst
 
   // Keep comparing for SF - 1 chips after the first match
   assign choice_window = (i_cfg.sf < SF_W'(NUM_HYPS)) ? HYP_W'(i_cfg.sf - 1'b1) : HYP_W'(NUM_HYPS - 1);
-  assign better = uw_valid && uw_match && (!choosing_r || (uw_corr > best_corr_r));
-  assign found = (state_r == BURST_UW) && uw_valid &&
+  assign better = uw_live && uw_match && (!choosing_r || (uw_corr > best_corr_r));
+  assign found = (state_r == BURST_UW) && uw_live &&
       ((!choosing_r && uw_match && choice_window == '0) || (choosing_r && remaining_r == HYP_W'(1)));
   assign found_hyp = better ? uw_hyp : best_hyp_r;
   assign found_symbol = better ? uw_sym_index : best_symbol_r;
@@ -268,8 +289,8 @@ module snf_burst
             best_corr_r   <= uw_corr;
             freq_r        <= i_freq;
           end
-          if (uw_valid && choosing_r) remaining_r <= remaining_r - 1'b1;
-          if (uw_valid && uw_match && !choosing_r) begin
+          if (uw_live && choosing_r) remaining_r <= remaining_r - 1'b1;
+          if (uw_live && uw_match && !choosing_r) begin
             choosing_r  <= 1'b1;
             remaining_r <= choice_window;
           end
@@ -279,6 +300,10 @@ module snf_burst
             settle_r   <= SETTLE_W'(SETTLE_MIN);
             snr_start_r <= 1'b1;
             state_r    <= BURST_SETTLE;
+          end else if (main_moved) begin
+            // Search again on the new main finger, whose chips the hypotheses must follow
+            timing_r.burst_start <= 1'b1;
+            choosing_r           <= 1'b0;
           end else if (found) begin
             timing_r.uw_found   <= 1'b1;
             timing_r.hyp        <= found_hyp;

@@ -138,6 +138,8 @@ module snf_dwell
   logic                              path_discard;
   logic                              path_main_set;
   logic           [    FINGER_W-1:0] path_main;
+  logic                              uw_seen_r;
+  logic                              uw_search;
   logic           [ NUM_FINGERS-1:0] assigned;
   logic           [      PEAK_W-1:0] chosen;
 
@@ -408,6 +410,14 @@ module snf_dwell
       .i_detect_pass (detect_pass)
   );
 
+  // Note the unique word of the open burst
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_burst_event.in_burst) uw_seen_r <= 1'b0;
+    else if (i_burst_event.uw_found) uw_seen_r <= 1'b1;
+  end
+
+  assign uw_search = i_burst_event.in_burst && !i_burst_event.uw_found && !uw_seen_r;
+
   snf_dwell_path #(
       .SLACK_W(SLACK_W)
   ) u_path (
@@ -432,6 +442,7 @@ module snf_dwell
       .o_detect_start       (path_detect_start),
       .i_detect_done        (detect_done),
       .i_detect_pass        (detect_pass),
+      .i_peak               (result_r.peak),
       .o_handoff_start      (path_handoff_start),
       .o_chosen             (path_chosen),
       .i_handoff_done       (handoff_done),
@@ -445,6 +456,7 @@ module snf_dwell
       .i_finger_cmd         (o_finger_cmd),
       .o_finger_cmd         (path_finger_cmd),
       .i_main               (main_r),
+      .i_uw_search          (uw_search),
       .o_main_set           (path_main_set),
       .o_main               (path_main),
       .o_discard            (path_discard),

@@ -34,17 +34,18 @@ module snf_dwell_path
     output logic [THRESH_W-1:0] o_thresh,
 
     // Shared detection and hand-off arithmetic
-    output logic                    o_detect_start,
-    input  logic                    i_detect_done,
-    input  logic [   NUM_PEAKS-1:0] i_detect_pass,
-    output logic                    o_handoff_start,
-    output logic [      PEAK_W-1:0] o_chosen,
-    input  logic                    i_handoff_done,
-    input  logic                    i_handoff_ok,
-    input  logic [CODE_PHASE_W-1:0] i_handoff_phase,
-    input  logic [     INDEX_W-1:0] i_handoff_start_index,
-    input  logic                    i_slack_ok,
-    input  logic [       SLACK_W:0] i_slack_left,
+    output logic                     o_detect_start,
+    input  logic                     i_detect_done,
+    input  logic  [   NUM_PEAKS-1:0] i_detect_pass,
+    input  peak_t [   NUM_PEAKS-1:0] i_peak,
+    output logic                     o_handoff_start,
+    output logic  [      PEAK_W-1:0] o_chosen,
+    input  logic                     i_handoff_done,
+    input  logic                     i_handoff_ok,
+    input  logic  [CODE_PHASE_W-1:0] i_handoff_phase,
+    input  logic  [     INDEX_W-1:0] i_handoff_start_index,
+    input  logic                     i_slack_ok,
+    input  logic  [       SLACK_W:0] i_slack_left,
 
     // Code generators and fingers
     /* verilator lint_off UNUSEDSIGNAL */
@@ -56,6 +57,7 @@ module snf_dwell_path
     /* verilator lint_on UNUSEDSIGNAL */
     output finger_cmd_t                      o_finger_cmd,
     input  logic           [   FINGER_W-1:0] i_main,
+    input  logic                             i_uw_search,
     output logic                             o_main_set,
     output logic           [   FINGER_W-1:0] o_main,
     output logic                             o_discard,
@@ -85,6 +87,8 @@ module snf_dwell_path
   localparam int PAIRS = NUM_FINGERS * (NUM_FINGERS - 1) / 2;
   localparam int PAIR_W = $clog2(PAIRS + 1);
   localparam int PULSE_COUNT = 7;
+  // Offsets either side of N/2 that still count as the main path's cell, one chip
+  localparam int MAIN_CELL_SPAN = 2;
 
   typedef enum logic [4:0] {
     STEP_IDLE,
@@ -226,6 +230,17 @@ module snf_dwell_path
   logic        [    FINGER_W-1:0]                   weaker;
   logic        [    FINGER_W-1:0]                   strongest;
 
+  // Main role for a stronger path of the preamble run
+  logic        [    OFFSET_W-1:0]                   main_offset;
+  logic        [      OFFSET_W:0]                   main_low_r;
+  logic        [      OFFSET_W:0]                   main_high_r;
+  logic        [   NUM_PEAKS-1:0]                   main_near_peak_r;
+  logic        [  ACQ_CELL_W-1:0]                   main_cell;
+  logic        [  ACQ_CELL_W-1:0]                   main_cell_r;
+  logic                                             promote_r;
+  logic        [    FINGER_W-1:0]                   promote_finger_r;
+  logic                                             promote_take;
+
   // Done pulses, kept over a cycle in which the search is held
   logic                                             held;
   logic        [ PULSE_COUNT-1:0]                   pulse;
@@ -305,6 +320,25 @@ module snf_dwell_path
     pre_fits_r <= i_cfg.code_period >= ((CODE_PHASE_W'(i_cfg.acq_segments) << $clog2(
         ACQ_SEGMENT_CHIPS
     )) - CODE_PHASE_W'(1));
+  end
+
+  // Find the main path's cell in the peak list, the strongest entry within a chip of N/2
+  assign main_offset = OFFSET_W'(i_cfg.acq_window >> 1);
+
+  always_ff @(posedge i_clk) begin
+    main_low_r  <= {1'b0, main_offset} - (OFFSET_W + 1)'(MAIN_CELL_SPAN);
+    main_high_r <= {1'b0, main_offset} + (OFFSET_W + 1)'(MAIN_CELL_SPAN);
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      main_near_peak_r[i] <= i_peak[i].valid && ({1'b0, i_peak[i].location.offset} >= main_low_r) &&
+          ({1'b0, i_peak[i].location.offset} <= main_high_r);
+    end
+  end
+
+  always_comb begin
+    main_cell = '0;
+    for (int i = NUM_PEAKS - 1; i >= 0; i--) begin
+      if (main_near_peak_r[i]) main_cell = i_peak[i].energy;
+    end
   end
 
   // Find the next passing path candidate
@@ -462,6 +496,13 @@ module snf_dwell_path
   assign main_set = i_enable && !i_release && (step_r == STEP_PAIR_WAIT) && compare_done_seen &&
       compare_near && (weaker == main_r);
 
+  // Move the main role to a stronger path at its finger's first chip
+  // The move is made only while the unique word is searched, because the symbol unit and burst
+  // framing then restart the search on the new main finger. After the unique word the frame and
+  // the time stamp follow the main finger, so it stays.
+  assign promote_take = promote_r && i_enable && !i_release && !main_set && !i_reacq &&
+      i_uw_search && assigned_r[promote_finger_r] && i_finger_status[promote_finger_r].chip_valid;
+
   // Fill the channel's command slots
   // The slot is free in every step that loads it, because the step before waits for it.
   always_comb begin
@@ -567,6 +608,8 @@ module snf_dwell_path
       pre_run_r        <= 1'b0;
       pre_add_low_r    <= 1'b0;
       pre_add_high_r   <= 1'b0;
+      promote_r        <= 1'b0;
+      promote_finger_r <= '0;
     end else begin
       finger_cmd_r    <= '0;
       discard_r       <= 1'b0;
@@ -578,8 +621,15 @@ module snf_dwell_path
       pre_add_low_r   <= 1'b0;
       pre_add_high_r  <= pre_add_low_r;
 
+      // Give up a pending move once it is taken or can no longer be made
+      if (promote_take || !i_uw_search || !assigned_r[promote_finger_r] || i_reacq) begin
+        promote_r <= 1'b0;
+      end
+      if (promote_take) discard_r <= 1'b1;
+
       // Keep finger 0's first chip for the preamble run
       if (i_handoff_assign) begin
+        promote_r   <= 1'b0;
         assigned_r  <= NUM_FINGERS'(1);
         pre_due_r   <= 1'b1;
         pre_first_r <= i_handoff_start_index;
@@ -592,6 +642,7 @@ module snf_dwell_path
         assigned_r <= '0;
         pre_due_r  <= 1'b0;
         pre_run_r  <= 1'b0;
+        promote_r  <= 1'b0;
       end else if (i_enable) begin
         case (step_r)
           STEP_IDLE: begin
@@ -751,6 +802,7 @@ module snf_dwell_path
             if (detect_done_seen) begin
               path_pass_r <= i_detect_pass;
               path_next_r <= '0;
+              main_cell_r <= main_cell;
               step_r      <= STEP_NEXT;
             end
           end
@@ -872,6 +924,11 @@ module snf_dwell_path
             finger_cmd_r.nco_freq     <= i_finger_status[main_r].nco_freq;
             assigned_r[target_r]      <= 1'b1;
             step_r                    <= STEP_PAIR_NEXT;
+            // Plan the move when the new path beats the main path's cell in the same run
+            if (pre_run_r && !i_reacq && i_peak[chosen_r].energy > main_cell_r) begin
+              promote_r        <= 1'b1;
+              promote_finger_r <= target_r;
+            end
           end
 
           STEP_PAIR_NEXT: begin
@@ -917,8 +974,8 @@ module snf_dwell_path
   assign o_finger_cmd    = finger_cmd_r;
   assign o_discard       = discard_r;
   assign o_assigned      = assigned_r;
-  assign o_main_set      = main_set;
-  assign o_main          = strongest;
+  assign o_main_set      = main_set || promote_take;
+  assign o_main          = main_set ? strongest : promote_finger_r;
 
 `ifndef SYNTHESIS
   a_one_finger_command :

@@ -149,6 +149,17 @@ hypothesis and ``data_start`` = its ``sym_index`` + 1, and
 ``o_event.uw_found`` pulses. The frequency estimate of the report is
 ``i_freq`` in the cycle of the chosen verdict.
 
+When the main finger changes while the unit waits for the unique word, the
+search starts again on the new finger. In the cycle after the change the unit
+pulses ``timing_cmd.burst_start`` again, which clears the symbol unit's
+hypotheses, and drops a pending match. Verdicts of the old hypotheses are still
+in the correlator, so the unit ignores every verdict for 16 cycles after the
+change. The window of a hypothesis is not cleared, but a match needs a
+``sym_index`` of at least ``uw_len``, and by then the window holds decisions of
+the new finger only. The sequence number, ``o_event.start`` and the timeout
+count are not touched. A unique word that has already begun on the old finger
+is lost by the restart.
+
 The unique-word timeout counts the symbol starts of the main finger
 (``chip_valid`` with ``sym_start``) from the start of the burst. When the count
 reaches ``uw_timeout`` while no match is pending, the burst ends with

@@ -1053,7 +1053,8 @@ after the hand-off at SF 4 to 64. With a preamble too short for the preamble
 run, the symbol-anchored search now starts about 2,600 samples later than it
 did then. A finger assigned after the unique word still adds to the data, but
 the unique word is read from the main finger alone (see the symbol unit
-guide), so only a path found in the preamble helps it. K\ :sub:`p` does not
+guide), so only a path found in the preamble helps it, by taking the main role
+when it is the stronger one (see Main finger). K\ :sub:`p` does not
 follow the burst length, because fewer dwells would need a higher threshold,
 which the path cell at SF 4 (about 1.6 times the mean cell) does not reliably
 reach.
@@ -1078,6 +1079,28 @@ nearest to an estimate taken from the main finger's latest chip, the path
 delay and the copy offset. The estimate is good to about 2 chips, so the path
 search needs P of at least 8 chips. Finger timing is compared over at most
 2\ :sup:`29` samples, and a larger distance counts as no relation.
+
+Main finger
+-----------
+
+The hand-off makes finger 0 the main finger, and the acquisition can hand off
+on a weaker path when the stronger one arrives later in the window. The
+preamble run therefore also compares the two paths. Its cell of the main path
+is the strongest entry of the peak list within one chip (2 offsets) of N/2,
+or 0 when the list holds none. When the run gives a finger to a candidate whose
+energy is above that cell, the new finger takes the main role at its first
+chip. ``o_main_finger`` changes in the cycle after that chip is on
+``i_finger_status``, and ``carrier_cmd.discard`` is pulsed in the same cycle, so
+the FLL starts a new sum on the new finger. On equal energies, as with two
+saturated cells, the main finger stays.
+
+The move is made only while burst framing searches for the unique word, from
+``in_burst`` up to ``uw_found``, because the burst unit then restarts the
+unique-word search on the new finger (burst unit guide, Unique word). After
+``uw_found`` the symbol frame, the boundary bank and the time stamp follow the
+main finger, so a pending move is dropped. It is also dropped in REACQ and
+when the new finger is released first. A symbol-anchored run never moves the
+main finger.
 
 Disable
 -------
@@ -1283,6 +1306,13 @@ slack limit of a path slew, which are design values only.
        start index less 2(M - 1)), and at least one symbol-anchored run must
        be placed with a jump. The first symbol-anchored run used to start 917
        to 941 samples after the hand-off in these tests.
+   * - ``dwell_main_move``
+     - Three hand-offs at SF 16, each with a preamble run that holds the main
+       path on offset N/2 and a path 6 chips behind it. With the path's cell
+       above the main one, finger 1 must become the main finger within 4
+       cycles of its first chip with exactly one carrier discard. With the
+       path weaker, or with ``uw_found`` before the new finger's first chip,
+       the main finger must stay 0 with no discard.
    * - ``dwell_reacq_pulse_pair``, ``dwell_reacq_pulse_compare``,
        ``dwell_reacq_pulse_pair_sf4``
      - With fingers 0 and 1 on two paths, the bench drops every lock so that
@@ -1358,5 +1388,10 @@ Limitations
 - A symbol phase command given in the cycle before a path run is presented
   is not seen in time (see Path search), and the engine stops on
   ``a_path_boundary``.
-- REACQ may change the main finger while burst framing still searches for the
-  unique word.
+- A change of main finger while burst framing searches for the unique word
+  (a move to a stronger path, a pair release or REACQ) restarts that search.
+  When the new finger starts after the unique word has begun, which happens
+  when the preamble is shorter than the span to the new finger's first chip,
+  the word is lost, although the old finger might still have read it.
+- The stronger path is judged by one cell of one preamble run. Two cells
+  that both saturate at 65,535 count as equal, and the main finger stays.

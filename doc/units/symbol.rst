@@ -90,7 +90,8 @@ Ports
      - in
      - ``logic [1:0]``
      - Finger whose chips feed the hypotheses. It must not change from
-       ``burst_start`` until ``o_locked`` rises.
+       ``burst_start`` until ``o_locked`` rises, except in the cycle before a
+       repeated ``burst_start``, which restarts the search.
    * - ``i_timing_cmd``
      - in
      - ``timing_cmd_t``
@@ -152,7 +153,9 @@ add of about 32 bits.
 Timing hypotheses
 -----------------
 
-``burst_start`` clears the unit and starts the search. The hypotheses count on
+``burst_start`` clears the unit and starts the search. A ``burst_start`` during
+the search starts it again, which the burst unit does in the cycle after a
+change of main finger. The hypotheses count on
 ``chip_in_sym`` of the main finger's chips, from the chip on ``i_wiped`` in the
 ``burst_start`` cycle on. Hypothesis h has its symbol boundary at the chip with
 ``chip_in_sym`` equal to its offset.

@@ -167,6 +167,7 @@ module tb_dwell;
     bit          on_paths;
     int          path_delay[NUM_PEAKS];  // half chips
     bit          path_valid[NUM_PEAKS];
+    bit          exact;
   } plan_t;
 
   plan_t       plan_q             [$];
@@ -426,7 +427,7 @@ module tb_dwell;
       verify = acq_running.mode == ACQ_RUN_VERIFY;
       if (path && path_plan_q.size() > 0) begin
         p = path_plan_q.pop_front();
-        if (acq_running.whole) rescale_whole(p);
+        if (acq_running.whole && !p.exact) rescale_whole(p);
       end else if (verify && verify_plan_q.size() > 0) begin
         p = verify_plan_q.pop_front();
       end else if (!path && !verify && plan_q.size() > 0 && !acq_queued) begin
@@ -937,7 +938,19 @@ module tb_dwell;
     longint       cycle;
     carrier_cmd_t cmd;
   } carrier_log_t;
-  carrier_log_t   carrier_log                   [              $];
+  carrier_log_t                carrier_log    [$];
+  logic         [FINGER_W-1:0] main_log       [$];
+  longint                      main_log_cycle [$];
+  logic         [FINGER_W-1:0] main_seen = '0;
+
+  // Log every change of the main finger
+  always @(posedge clk) begin
+    if (rst_n && main_finger != main_seen) begin
+      main_log.push_back(main_finger);
+      main_log_cycle.push_back(cyc);
+    end
+    main_seen = main_finger;
+  end
 
   longint         lost_cycle = -1;
   bit             any_locked_q = 0;
@@ -2454,6 +2467,116 @@ module tb_dwell;
     end_burst_checked("complete");
   endtask
 
+  // A preamble run with a path 6 chips behind the main one, each peak a margin over path_thresh
+  function automatic plan_t preamble_pair(input int path_margin, input int main_margin);
+    plan_t  p;
+    longint noise = 1_000_000;
+    int     first = path_margin > main_margin ? 0 : 1;
+    p = empty_path_plan(noise, 200);
+    p.exact = 1;
+    p.path_valid[first] = 1;
+    p.path_delay[first] = 12;
+    p.result.peak[first] =
+        make_peak(1, edge_energy(longint'(cfg.path_thresh), noise, 1, path_margin), 0, 0);
+    p.path_valid[1-first] = 1;
+    p.path_delay[1-first] = 0;
+    p.result.peak[1-first] =
+        make_peak(1, edge_energy(longint'(cfg.path_thresh), noise, 1, main_margin), 0, 0);
+    return p;
+  endfunction
+
+  // Hand off, start the burst and give the preamble run its plan
+  task automatic main_move_handoff(input plan_t pre);
+    int chosen, previous;
+    previous = handoff_count;
+    plan_q.push_back(single_detection(1, chosen));
+    path_plan_q.push_back(pre);
+    wait_handoff(previous, 40000);
+    foreach (finger_log[i])
+      if (finger_log[i].cmd.assign_valid) main_start = longint'(finger_log[i].cmd.start_index);
+    foreach (gen_log[i]) if (gen_log[i].op == GEN_JUMP) main_phase = longint'(gen_log[i].phase);
+    pulse_burst("start");
+    finger_lock_req[0] = 1;
+    finger_strength[0] = 100;
+  endtask
+
+  // Count carrier discards from a point of the carrier log on
+  function automatic int discards_since(input int carrier_from);
+    int discards = 0;
+    for (int i = carrier_from; i < carrier_log.size(); i++) discards += carrier_log[i].cmd.discard;
+    return discards;
+  endfunction
+
+  // The main role goes to a stronger path of the preamble run while the unique word is searched
+  task automatic case_main_move();
+    int finger, entry, log_from, carrier_from;
+    longint moved_at;
+    cfg.acq_levels = LEVEL_W'(1);
+    cfg.path_window = 6'd8;
+    cfg.reacq_window = 6'd8;
+    cfg.code_period = CODE_PHASE_W'(path_period);
+    cfg.sf = SF_W'(path_sf);
+    cfg.acq_segments = 5'(path_segments);
+    cfg.acq_window = (OFFSET_W + 1)'(path_acq_window);
+    cfg.reacq_timeout = 16'd1000;
+    @(negedge clk);
+    ctrl.enable <= 1'b1;
+
+    $display("[%0d] stronger path in the preamble run, unique word still searched", cyc);
+    log_from = finger_log.size();
+    main_move_handoff(preamble_pair(40, 20));
+    wait_assign(log_from + 1, 20000, finger, entry);
+    expect_true(finger == 1, $sformatf("stronger path went to finger %0d, expected 1", finger));
+    expect_true(main_finger == 0, "main finger moved before the new finger was assigned");
+    finger_lock_req[1] = 1;
+    finger_strength[1] = 100;
+    carrier_from = carrier_log.size();
+    if (finger == 1) check_path_finger(1, entry, 6);
+    moved_at = -1;
+    foreach (main_log[i])
+      if (main_log_cycle[i] > finger_log[entry].cycle) moved_at = main_log_cycle[i];
+    expect_true(main_finger == 1, $sformatf(
+                "main finger %0d at the new finger's first chip, expected 1", main_finger));
+    expect_true(moved_at >= finger_first[1] && moved_at <= finger_first[1] + 4, $sformatf(
+                "main finger moved at cycle %0d, the new finger's first chip at %0d",
+                moved_at,
+                finger_first[1]
+                ));
+    expect_true(discards_since(carrier_from) == 1, $sformatf(
+                "%0d carrier discards at the move", discards_since(carrier_from)));
+    pulse_burst("uw_found");
+    end_burst_checked("complete");
+
+    $display("[%0d] weaker path in the preamble run", cyc);
+    log_from = finger_log.size();
+    main_move_handoff(preamble_pair(20, 40));
+    wait_assign(log_from + 1, 20000, finger, entry);
+    expect_true(finger == 1, $sformatf("weaker path went to finger %0d, expected 1", finger));
+    finger_lock_req[1] = 1;
+    carrier_from = carrier_log.size();
+    if (finger == 1) check_path_finger(1, entry, 6);
+    wait_cycles(20);
+    expect_true(main_finger == 0, $sformatf("main finger %0d moved to a weaker path", main_finger));
+    expect_true(discards_since(carrier_from) == 0, "carrier discard without a move");
+    end_burst_checked("uw_miss");
+
+    $display("[%0d] stronger path, unique word found before its first chip", cyc);
+    log_from = finger_log.size();
+    main_move_handoff(preamble_pair(40, 20));
+    wait_assign(log_from + 1, 20000, finger, entry);
+    expect_true(finger == 1, $sformatf("stronger path went to finger %0d, expected 1", finger));
+    pulse_burst("uw_found");
+    finger_lock_req[1] = 1;
+    carrier_from = carrier_log.size();
+    if (finger == 1) check_path_finger(1, entry, 6);
+    wait_cycles(20);
+    expect_true(main_finger == 0, $sformatf(
+                "main finger %0d moved after the unique word", main_finger));
+    expect_true(discards_since(carrier_from) == 0, "carrier discard after the unique word");
+    end_burst_checked("complete");
+    expect_true(preamble_runs == 3, $sformatf("%0d preamble runs for 3 hand-offs", preamble_runs));
+  endtask
+
   // A compare result in the cycle that enters REACQ must still reach the path search
   string pulse_step = "pair";
 
@@ -2572,6 +2695,7 @@ module tb_dwell;
       "disable":     case_disable();
       "detect":      case_detect();
       "paths":       case_paths();
+      "main_move":   case_main_move();
       "reacq_pulse": case_reacq_pulse();
       "reload":      case_reload();
       "triggered":   case_triggered();

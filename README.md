@@ -147,7 +147,6 @@ Acquisition and path search:
 
 - `top_path_sf64_d3`, `_d17`, `_d31`, `top_path_sf1000_d3`, `_d31`: the preamble run gives the second path a finger early, and it unlocks before the data at the reset `LOCK.THRESH` (passed before on timing alone).
 - `top_sf4_rate1_two_paths`: the second path now has a finger before the data, but at SF 4 the combining leaves 4 and 4 bit errors where none are allowed.
-- `top_path_minus32`: the main path's finger starts before the unique word, but the unique word is read from finger 0 alone, on the weaker path, and missed.
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle (116 before), over the N/2 = 32 chips of the formula at N = 64.
 - `top_preamble_256`: at N = 64 and M = 128 the frequency word of one of 8 bursts ends 0.77 bins off, outside the half bin that the burst report states.
 - `top_random_s84`: at SF 4 the burst in which the path run gives finger 1 a start before the unique word misses the word on a locked main finger (not traced further).
