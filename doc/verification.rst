@@ -1216,6 +1216,19 @@ error and the stamp on data symbol 0 (``+trace=3``). Before the change finger
 the unique-word timeout. ``dwell_main_move`` checks the move and the cases that
 must leave the main finger alone.
 
+``top_random_s84`` (SF 4, period 255, M = 832, a second path 6.15 chips
+behind at amplitude 0.31): burst 2 is handed off on the weaker path. In the
+deciding dwell the later path lies on offset 4, and the stronger one about 8
+offsets before offset 0, outside the window. Finger 0 then despreads the weak
+path with the strong one as interference, its hypothesis decisions are random
+from the first symbol on, and the unique word is missed (best 5 errors, 1
+allowed). The path run finds the stronger path, but its finger starts after
+data symbol 0 of that burst, and with a period below M - 1 there is no
+preamble run, so the main finger cannot move before the unique word. The
+finger's assignment does not disturb the main finger's chips. This was traced
+with ``+fine_dump=1 +fine_burst=3`` and a scratch monitor of the search
+results.
+
 Seed 109 of ``make regress`` (SF 8, period 20) and, before the combining
 weight, ``top_random_s81`` (SF 4): the path search gives a finger a code phase
 with no path, 4 to 15 chips from the main path, and its product adds bit

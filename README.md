@@ -149,7 +149,7 @@ Acquisition and path search:
 - `top_sf4_rate1_two_paths`: the second path now has a finger before the data, but at SF 4 the combining leaves 4 and 4 bit errors where none are allowed.
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle (116 before), over the N/2 = 32 chips of the formula at N = 64.
 - `top_preamble_256`: at N = 64 and M = 128 the frequency word of one of 8 bursts ends 0.77 bins off, outside the half bin that the burst report states.
-- `top_random_s84`: at SF 4 the burst in which the path run gives finger 1 a start before the unique word misses the word on a locked main finger (not traced further).
+- `top_random_s84`: burst 2 is handed off on the weaker path 1 because path 0 lies just before the deciding dwell's window, and the unique word read on path 1 is missed. The path run's finger does not disturb the main finger, and with a period shorter than M there is no preamble run to move the main finger.
 - `top_random_s17`: after the reset that follows burst 0 the search hands off on noise and a chance match of the unique word follows.
 - Search thresholds: a short code, a window over one code period or several paths put the burst's own energy in the noise sum, so at high chip SNR a peak may never pass (interface specification, Search threshold and the burst's own energy; seeds 55, 124 and 141).
 - First search after reset: the matched filter still holds content from before the reset (seen in a trace of `top_random_s17`, not fixed).
