@@ -1199,17 +1199,19 @@ offsets.
 
 The main path of a burst is the one that its unique word, time stamp, code
 phase and FLL are read on. The hand-off gives it to finger 0, which can be the
-weaker of two paths when the stronger one arrives later in the search window.
-When the preamble run gives a finger to a path whose cell is above the handed-off
-path's cell, that path becomes the main path at its finger's first chip,
-provided the unique word has not been found yet. The unique-word search then
-starts again on it, and the FLL drops its coherent sum (see FLL pull-in). For
-the unique word to be read on the stronger path, its first symbol must start
-at least 2 SF - 1 chips after that finger's first chip, which comes 3,584
-samples after the assignment of finger 0 at one sample per cycle with
-M = 1,024 and N = 256 (table above). With a shorter preamble a unique word that
-has begun on the weaker path is lost by the restart. Equal cells, as when both
-saturate, leave the main path where it is (``top_path_minus32``).
+weaker of two paths, for example when the stronger one arrives later in the
+search window. When the preamble run gives a finger to a path whose cell is
+above the handed-off path's cell, that path becomes the main path at its
+finger's first chip, provided the unique word has not been found yet
+(``top_path_minus32``). The unique-word search then starts again on it, and
+the FLL drops its coherent sum (see FLL pull-in). For the unique word to be
+read on the stronger path, its first symbol must start at least 2 SF - 1 chips
+after that finger's first chip, which comes 3,584 samples after the assignment
+of finger 0 at one sample per cycle with M = 1,024 and N = 256 (table above).
+With a shorter preamble a unique word that has begun on the weaker path is
+lost by the restart. Equal cells, as when both saturate, leave the main path
+where it is. Without a preamble run (a code period below M - 1 chips) a path
+found by the search never becomes the main path before the unique word.
 
 FLL pull-in
 ~~~~~~~~~~~

@@ -1813,7 +1813,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 9 of 9 tests
    * - M27
      - ``snf_burst``
-     - ``snf_burst.sv:286``
+     - ``snf_burst.sv:311``
      - datapath
      - ``constant``
      - killed
@@ -1827,7 +1827,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 8 of 16 tests
    * - M29
      - ``snf_dwell``
-     - ``snf_dwell_path.sv:365``
+     - ``snf_dwell_path.sv:604``
      - datapath
      - ``reset_value``
      - waived
