@@ -1209,8 +1209,8 @@ one) passes since the main finger follows the stronger path of the preamble
 run (channel control guide, Main finger). Acquisition hands off on the weaker
 path (finger 0 assigned at sample 3,196), the preamble run's result at sample
 5,569 gives the stronger path finger 1 with start index 6,590, and finger 1
-becomes the main finger at its first chip, before the unique word (8,256 to
-8,768 on that path). The burst is received on the stronger path with no bit
+becomes the main finger at its first chip (sample 6,628), before the unique
+word (8,256 to 8,768 on that path). The burst is received on the stronger path with no bit
 error and the stamp on data symbol 0 (``+trace=3``). Before the change finger
 0 kept the main role, lost lock inside the unique word, and the burst ended by
 the unique-word timeout. ``dwell_main_move`` checks the move and the cases that

@@ -590,10 +590,11 @@ task automatic run_random();
   random_checks(open);
 endtask
 
-// Print finger assignments, releases and lock changes at +trace=3, and path runs
+// Print finger commands, lock changes and main-finger moves at +trace=3, and path runs
 initial void'($value$plusargs("trace=%d", trace));
 
 logic [snf_pkg::NUM_FINGERS-1:0] traced_lock = '0;
+logic [   snf_pkg::FINGER_W-1:0] traced_main = '0;
 always @(posedge clk) begin
   if (trace > 2 && rst_n) begin
     if (dut.acq_cmd_valid && dut.acq_cmd_ready && dut.acq_cmd.mode == snf_pkg::ACQ_RUN_PATH)
@@ -630,6 +631,10 @@ always @(posedge clk) begin
                dut.finger_status[f].code_phase, dut.finger_status[f].fine,
                dut.finger_status[0].code_phase, dut.finger_status[0].fine);
       traced_lock[f] = dut.finger_status[f].locked;
+    end
+    if (dut.main_finger != traced_main) begin
+      $display("[%0t] main finger %0d at sample %0d", $time, dut.main_finger, front_end.next_index);
+      traced_main = dut.main_finger;
     end
   end
 end

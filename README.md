@@ -147,6 +147,7 @@ Acquisition and path search:
 
 - `top_path_sf64_d3`, `_d17`, `_d31`, `top_path_sf1000_d3`, `_d31`: the preamble run gives the second path a finger early, and it unlocks before the data at the reset `LOCK.THRESH` (passed before on timing alone).
 - `top_sf4_rate1_two_paths`: the second path now has a finger before the data, but at SF 4 the combining leaves 4 and 4 bit errors where none are allowed.
+- Main finger: a change of main finger while the unique word is searched restarts that search, so a move to a stronger path whose finger starts after the unique word has begun loses the word, which the weaker path might still have read (found by reasoning, no test). Two saturated cells count as equal and leave the main finger on the weaker path.
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle (116 before), over the N/2 = 32 chips of the formula at N = 64.
 - `top_preamble_256`: at N = 64 and M = 128 the frequency word of one of 8 bursts ends 0.77 bins off, outside the half bin that the burst report states.
 - `top_random_s84`: burst 2 is handed off on the weaker path 1 because path 0 lies just before the deciding dwell's window, and the unique word read on path 1 is missed. The path run's finger does not disturb the main finger, and with a period shorter than M there is no preamble run to move the main finger.
