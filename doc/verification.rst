@@ -1188,12 +1188,30 @@ shorter than that combines its fingers with equal weights. In
 ``top_path_sf4_d17`` the burst now ends with 15 bit errors from two fingers,
 the figure of one finger alone, where equal weights gave 41.
 
-``top_path_minus32`` (SF 16, the weaker path 32 chips ahead of the main
-path): acquisition hands off on the weaker path, and the preamble run now
-gives the main path finger 1, which starts 1,522 samples before the unique
-word. The unique-word hypotheses integrate the main finger alone, though,
-and finger 0 loses lock inside the unique word, which is missed, so the burst
-ends by the timeout.
+``top_path_minus32`` (SF 16, the weaker path 32 chips ahead of the stronger
+one) passes since the main finger follows the stronger path of the preamble
+run (channel control guide, Main finger). Acquisition hands off on the weaker
+path (finger 0 assigned at sample 3,196), the preamble run's result at sample
+5,569 gives the stronger path finger 1 with start index 6,590, and finger 1
+becomes the main finger at its first chip (sample 6,628), before the unique
+word (8,256 to 8,768 on that path). The burst is received on the stronger path with no bit
+error and the stamp on data symbol 0 (``+trace=3``). Before the change finger
+0 kept the main role, lost lock inside the unique word, and the burst ended by
+the unique-word timeout. ``dwell_main_move`` checks the move and the cases that
+must leave the main finger alone.
+
+``top_random_s84`` (SF 4, period 255, M = 832, a second path 6.15 chips
+behind at amplitude 0.31): burst 2 is handed off on the weaker path. In the
+deciding dwell the later path lies on offset 4, and the stronger one about 8
+offsets before offset 0, outside the window. Finger 0 then despreads the weak
+path with the strong one as interference, its hypothesis decisions are random
+from the first symbol on, and the unique word is missed (best 5 errors, 1
+allowed). The path run finds the stronger path, but its finger starts after
+data symbol 0 of that burst, and with a period below M - 1 there is no
+preamble run, so the main finger cannot move before the unique word. The
+finger's assignment does not disturb the main finger's chips. This was traced
+with ``+fine_dump=1 +fine_burst=3`` and a scratch monitor of the search
+results.
 
 Seed 109 of ``make regress`` (SF 8, period 20) and, before the combining
 weight, ``top_random_s81`` (SF 4): the path search gives a finger a code phase
@@ -1810,7 +1828,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 9 of 9 tests
    * - M27
      - ``snf_burst``
-     - ``snf_burst.sv:286``
+     - ``snf_burst.sv:311``
      - datapath
      - ``constant``
      - killed
@@ -1824,7 +1842,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 8 of 16 tests
    * - M29
      - ``snf_dwell``
-     - ``snf_dwell_path.sv:365``
+     - ``snf_dwell_path.sv:604``
      - datapath
      - ``reset_value``
      - waived
