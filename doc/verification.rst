@@ -1868,6 +1868,13 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - ``add_sub``
      - killed
      - ``symbol_sf1000_pull_in``
+   * - M33
+     - ``snf_interp_finger``
+     - ``snf_interp.sv:184``
+     - datapath
+     - ``index``
+     - killed
+     - ``finger_sf4_step_on_start``
 
 In that run 25 rows were killed, M29 survived, M02 was proved equivalent, M20
 was waived, and M21 and M22 were line gone, because their lines had moved down
@@ -1998,6 +2005,12 @@ first test it ran. The draw now leaves out enum members, which it took for
 assignments that never end, and known failures, which cannot pass its
 baseline. The line and fault of every row still in the table are also
 candidates of the corrected script.
+
+M18 left the table when the lock statistic changed, because its line is gone.
+M33 was drawn in its place with seed 33 (``dv/mutants/draw.py --unit
+snf_interp_finger``), committed, and run with ``make mutants ID=M33``, which
+killed it by an assertion in ``finger_sf4_step_on_start``, the second test it
+ran.
 
 Formal proofs
 -------------
