@@ -1414,7 +1414,7 @@ A mutant is a deliberate one-line fault in the RTL, planted to check that the
 unit tests notice it. The faults are listed in ``dv/mutants/table.tsv`` and are
 applied only to copies of ``rtl/`` and ``dv/`` under ``build/mutants/``, never
 to the RTL itself. Every unit has drawn its share of the 30 rows, 15 of them in
-control logic, and 29 remain since the row of M18 was removed (see Results).
+control logic. M33 replaces the row of M18, whose line is gone (see Results).
 
 Running the mutants
 ~~~~~~~~~~~~~~~~~~~
