@@ -1397,7 +1397,8 @@ Burst report
        3 aborted by ``CTRL.ENABLE``, 4 lost bursts
    * - 0
      - 51:48
-     - fingers that contributed to the combiner during the burst
+     - fingers that contributed to the combiner during the burst, a finger
+       whose product the combining rule dropped included
    * - 1
      - 31:0
      - data symbols delivered into the FIFO

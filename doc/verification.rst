@@ -202,6 +202,23 @@ preamble that meets the formula. A random seed of the short-preamble corner
 outside its promise (see Random test) has its frequency words printed and
 counted as excused instead.
 
+A directed test allows no bit error unless it sets ``+max_errors``. At SF 4 a
+second path falls over the neighbouring symbols, and that interference is
+neither Gaussian nor small, so an allowance from ideal detection at the chip
+SNR would be 0 where the main finger alone makes errors. The SF 4 tests with a
+second path therefore take their allowance from the model on the same
+channel, the two paths, SF and chip SNR of the test::
+
+    python3 dv/model/symbol_weight.py --allowance SF DELAY GAIN SNR BITS
+
+DELAY is the second path's delay after the main path in chips (negative when
+it comes first) and GAIN its amplitude. The script runs the combining rule of
+the symbol unit guide (Deskew and combining) on 200,000 symbols at the chip
+SNR less the 1.5 dB that the BER target allows, and allows the smallest count
+that a Poisson count of that mean exceeds with a probability below
+10\ :sup:`-5`, as the random test does. Each test line in
+``dv/top/top.tests`` names the command behind its allowance.
+
 A match of the unique word where it was sent puts data symbol 0 within half a
 symbol of its true place, because the frame takes the hypothesis nearest the
 true boundary. A report whose time stamp lies further than that (SF/2 chips
@@ -589,7 +606,8 @@ Test plan
    * - SF 4 at one sample per cycle, exactly once from data symbol 0, a
        second path 3 chips ahead of the main path
      - ``top_sf4_rate1_two_paths``
-     - every symbol once and in order (zero bit errors), stamp on a path
+     - every symbol once and in order, at most the model's 27 bit errors in
+       2,048 bits, stamp on a path
    * - SF coprime to the code period (17 and 1,023)
      - ``top_sf_coprime``
      - as above
@@ -681,13 +699,14 @@ Test plan
        amplitude 3, 17 or 31 chips behind the main path
      - ``top_path_sf<SF>_d<delay>`` (12 tests)
      - at least two fingers contribute (report word 0), decisions (at SF 4
-       up to 40 errors in 4,000 bits, from the second path's interference)
+       the model's allowance for the second path's interference, 27 errors
+       in 4,000 bits at 3 chips and 37 at 17 and 31 chips)
    * - Path search at SF 4 with a second path of half the amplitude 17 chips
        behind, a burst of 200 data symbols that ends before a symbol-anchored
        run can give the path a finger
      - ``top_path_sf4_short``
      - at least two fingers contribute, so the preamble run found the path,
-       and up to 4 errors in 400 bits, the rate allowed above. Without the
+       and up to 9 errors in 400 bits, the model's allowance. Without the
        preamble run only finger 0 contributes.
    * - Paths at the edges of the path window, 32 chips ahead of and behind the
        main path, SF 16
@@ -1172,20 +1191,24 @@ more than 1.5 chips from both paths passed in 6 of 200 runs at SF 1,000 and
 specification), the symbol-anchored runs find the path instead, and they now
 start about 2,600 samples later than before.
 
-``top_sf4_rate1_two_paths`` (SF 4, one sample per cycle, second path at half
-amplitude 3 chips away, 512 data symbols): the second path now has a finger
-188 symbols before the data in both bursts, but 4 and 4 bit errors remain
-where none are allowed (1 and 4 with finger 0 alone before). At SF 4 the
-second path falls over the neighbouring symbols, and the combining does not
-remove it. A scratch run of the study in ``dv/model/symbol_weight.py`` with
-the delay set to 3 chips and 10 dB chip SNR gave 8.3 symbol errors per 1,024
-symbols with the weight rule and 5.3 with the main finger alone.
+The drop of the symbol unit (symbol unit guide, Deskew and combining) keeps
+SF 4 with a half-amplitude second path at the error rate of the main finger
+alone. A path closer in amplitude is not covered. In the model at SF 4, 10 dB
+chip SNR and a second path of 0.7 amplitude 3 chips behind, the weak finger's
+SINR lies only about 2.4 octaves below the main finger's, so it is mostly kept,
+and the rule gives a BER of 2.0 x 10\ :sup:`-2` against 1.6 x 10\ :sup:`-2` for the
+main finger alone (20,000 symbols). At delays below SF the interference in the
+two fingers comes from the same chips, and no weight per finger removes that.
+The drop also costs most of the gain of a weak path in noise at SF 16 and -2
+dB, and about half of it at SF 64 and -8 dB, because the SINR of a weak finger
+is underestimated there.
 
 The combining weight of each finger (symbol unit guide, Deskew and
 combining) reaches a finger only after its first 16 symbols, so a burst
 shorter than that combines its fingers with equal weights. In
-``top_path_sf4_d17`` the burst now ends with 15 bit errors from two fingers,
-the figure of one finger alone, where equal weights gave 41.
+``top_path_sf4_d17`` the second path's finger is dropped for all but 18 of
+1,989 symbols, and the burst ends with 13 bit errors. The shifts alone gave
+14 on the commit before the drop, and equal weights gave 41 before the shifts.
 
 ``top_path_minus32`` (SF 16, the weaker path 32 chips ahead of the main
 path): acquisition hands off on the weaker path, and the preamble run now

@@ -183,6 +183,7 @@ module snf_symbol_deskew
 
   // Combining weights
   logic [NUM_FINGERS-1:0][WEIGHT_W-1:0] weight_shift;
+  logic [NUM_FINGERS-1:0] weight_drop;
   logic signed [NUM_FINGERS-1:0][CORDIC_W-1:0] weighted_re;
   logic signed [NUM_FINGERS-1:0][CORDIC_W-1:0] weighted_im;
 
@@ -195,13 +196,20 @@ module snf_symbol_deskew
       .i_event_valid(i_event_valid),
       .i_event_power(i_event_power),
       .i_active     (i_active),
-      .o_shift      (weight_shift)
+      .o_shift      (weight_shift),
+      .o_drop       (weight_drop)
   );
 
   always_comb begin
     for (int f = 0; f < NUM_FINGERS; f++) begin
-      weighted_re[f] = $signed(i_event_re[f]) >>> weight_shift[f];
-      weighted_im[f] = $signed(i_event_im[f]) >>> weight_shift[f];
+      // An unsigned '0 in a ?: would make the shift logical, so the drop is an if
+      if (weight_drop[f]) begin
+        weighted_re[f] = '0;
+        weighted_im[f] = '0;
+      end else begin
+        weighted_re[f] = $signed(i_event_re[f]) >>> weight_shift[f];
+        weighted_im[f] = $signed(i_event_im[f]) >>> weight_shift[f];
+      end
     end
   end
 

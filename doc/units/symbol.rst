@@ -561,12 +561,12 @@ is combined when every tracking finger has passed it, or, with no finger
 tracking, when some finger has passed it before. The buffer combines at most
 one symbol per cycle::
 
-    S = sum of floor(Dq / 2^k) over the contributing fingers    (18-bit)
+    S = sum of floor(Dq / 2^k) over the contributing fingers not dropped    (18-bit)
     C = S                        if both rails fit in 16 bits
     C = floor(S / 4)             otherwise, on both rails
 
-k is the finger's combining weight below, in octaves, taken when the finger
-writes the entry. The shift of S keeps the phase of a rare full-scale sum. ``o_data.fingers`` is the
+k is the finger's combining weight below, in octaves, and the drop is the one
+below, both taken when the finger writes the entry. The shift of S keeps the phase of a rare full-scale sum. ``o_data.fingers`` is the
 set of contributing fingers, and a symbol with none is an erasure.
 
 Maximal-ratio combining of differential products weights each finger's
@@ -596,19 +596,163 @@ where Qbest is the largest Q of the ready fingers. A finger that is not ready
 has k = 0, so the weights are equal until the estimates exist, and the best
 finger always keeps its full scale. A symbol that arrives within two cycles of
 the last one a finger took is not taken, which only a frame move can cause.
-The statistics of a
-finger start again when it becomes inactive and at a burst start or end.
+The statistics of a finger start again when it becomes inactive and at a burst
+start or end.
 
 Whole octaves keep the rule free of multipliers in the combiner, and they
 round every weight down by less than a factor of 2 toward the best finger.
 With two equal paths the weights stay equal unless one estimate is twice the
-other. The estimate includes the interference of the other paths, which at SF
-4 dominates a weak finger. ``python3 dv/model/symbol_weight.py --study 20000``
-models SF 4 with a path 17 chips behind at half amplitude and 12 dB chip SNR.
-It gives a symbol error rate of 0.0057 with the main finger alone, 0.027 with
-equal weights and 0.0053 with the rule over 20,000 symbols. The same script replays the
-``weight.txt`` dump of ``tb_symbol`` (``+weight_dump=1``) and checks every
-ratio and shift bit-exactly.
+other.
+
+A ready finger is also dropped when its symbol SINR r is far below that of the
+best finger. Its product is then written as zero, while its timing error and
+energy are written as before and it stays in ``o_data.fingers``. At a low SF
+the other paths fall over the neighbouring symbols, and in a weak finger that
+interference is neither Gaussian nor independent of the main finger's, so even
+a small weight can raise the error rate above that of the main finger alone.
+For a constant envelope V / M\ :sup:`2` = (2r + 1) / (r + 1)\ :sup:`2`, which the
+unit inverts with a table of 64 entries::
+
+    i = max(0, l(max(1, floor(M / 256)^2)) - l(max(1, V)))
+    S = T[i]      for i < 64
+    S = i + 8     otherwise, where r is close to 2 M^2 / V
+    T[i] = max(-64, round(8 log2 r)) at V / M^2 = 2^(-i/8)
+
+S is log2 r in eighths, and a ready finger with::
+
+    Sbest - S >= 20
+
+is dropped, where Sbest is the largest S of the ready fingers. The best finger
+is never dropped. ``python3 dv/model/symbol_weight.py --table`` prints T.
+
+The table below gives the bit error rates that ``python3 dv/model/symbol_weight.py
+--study 20000`` computes for DQPSK with a second path at half amplitude, from
+40,000 bits a point. The drop keeps every point at the rate of the main finger
+alone, where the shifts alone lose up to 60% at SF 4 and a delay of 3 chips.
+It costs most of the gain of a weak path in noise at SF 16 and -2 dB, and about
+half of it at SF 64 and -8 dB, because the SINR of a weak finger is
+underestimated there. With two equal paths no finger is dropped.
+
+.. list-table:: Bit error rates in the model, second path at half amplitude
+   :header-rows: 1
+
+   * - SF
+     - Chip SNR
+     - Delay (chips)
+     - Main finger alone
+     - Shifts alone
+     - Shifts and drop
+   * - 4
+     - 10 dB
+     - 1
+     - 6.8e-4
+     - 7.0e-4
+     - 6.8e-4
+   * - 4
+     - 10 dB
+     - 3
+     - 2.6e-3
+     - 4.0e-3
+     - 2.6e-3
+   * - 4
+     - 10 dB
+     - 17
+     - 4.2e-3
+     - 4.0e-3
+     - 4.3e-3
+   * - 4
+     - 12 dB
+     - 1
+     - 2.0e-4
+     - 2.0e-4
+     - 2.0e-4
+   * - 4
+     - 12 dB
+     - 3
+     - 1.5e-3
+     - 2.4e-3
+     - 1.5e-3
+   * - 4
+     - 12 dB
+     - 17
+     - 2.9e-3
+     - 2.7e-3
+     - 2.9e-3
+   * - 16
+     - -2 dB
+     - 1
+     - 9.2e-3
+     - 6.8e-3
+     - 9.0e-3
+   * - 16
+     - -2 dB
+     - 3
+     - 1.1e-2
+     - 7.6e-3
+     - 1.0e-2
+   * - 16
+     - -2 dB
+     - 17
+     - 1.3e-2
+     - 1.1e-2
+     - 1.3e-2
+   * - 16
+     - 2 dB
+     - 1
+     - 5.0e-5
+     - 2.5e-5
+     - 5.0e-5
+   * - 16
+     - 2 dB
+     - 3
+     - 1.7e-4
+     - 1.0e-4
+     - 1.7e-4
+   * - 16
+     - 2 dB
+     - 17
+     - 6.8e-4
+     - 8.5e-4
+     - 6.8e-4
+   * - 64
+     - -8 dB
+     - 1
+     - 8.2e-3
+     - 5.1e-3
+     - 6.3e-3
+   * - 64
+     - -8 dB
+     - 3
+     - 8.7e-3
+     - 5.0e-3
+     - 6.6e-3
+   * - 64
+     - -8 dB
+     - 17
+     - 8.6e-3
+     - 4.1e-3
+     - 5.6e-3
+   * - 64
+     - -4 dB
+     - 1
+     - 7.5e-5
+     - 2.5e-5
+     - 7.5e-5
+   * - 64
+     - -4 dB
+     - 3
+     - 2.5e-5
+     - 0
+     - 2.5e-5
+   * - 64
+     - -4 dB
+     - 17
+     - 2.5e-5
+     - 0
+     - 2.5e-5
+
+The same script replays the ``weight.txt`` dump of ``tb_symbol``
+(``+weight_dump=1``) and checks every ratio, SINR, shift and drop bit-exactly.
 
 A write for a symbol that has already been combined is dropped. A write for a
 symbol 32 or more ahead of the oldest symbol not yet combined is dropped and

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Combining weights of the symbol unit: model, replay check and SF 4 study
+# Combining weights of the symbol unit: model, replay check, study and test allowances
 
 import argparse
 import sys
@@ -12,6 +12,35 @@ READY_LOG2 = 4
 FRACTION_W = 8
 SHIFT_MAX = 15
 MASK32 = (1 << 32) - 1
+TABLE_LENGTH = 64
+SINR_FLOOR = -64
+DROP_EIGHTHS = 20
+
+# Implementation loss and tail bound of the bit-error allowances, as in tb_random.svh
+BER_LOSS_DB = 1.5
+MISS_TAIL = 1.0e-5
+
+
+def sinr_table():
+    """Eighths of log2 of the symbol SINR r for each step i of V / M^2 = 2^(-i/8).
+
+    For a constant envelope in Gaussian interference V / M^2 = (2r + 1) / (r + 1)^2,
+    whose root is r = (1 - x + sqrt(1 - x)) / x."""
+    table = []
+    for i in range(TABLE_LENGTH):
+        x = 2.0 ** (-i / 8)
+        r = (1 - x + np.sqrt(1 - x)) / x
+        table.append(SINR_FLOOR if r <= 0 else max(SINR_FLOOR, int(np.floor(8 * np.log2(r) + 0.5))))
+    return table
+
+
+SINR_TABLE = sinr_table()
+
+
+def sinr_eighths(spread):
+    """Symbol SINR in eighths of log2 from l(V) - l(M^2); past the table r = 2 M^2 / V."""
+    step = max(0, -spread)
+    return SINR_TABLE[step] if step < TABLE_LENGTH else 8 + step
 
 
 def log2_eighths(value):
@@ -35,6 +64,7 @@ class Finger:
         self.mean = 0
         self.variance = 0
         self.ratio = 0
+        self.sinr = 0
         self.ready = False
         self.last_take = None
 
@@ -52,6 +82,8 @@ class Finger:
         amplitude4 = amplitude4 if amplitude4 > 0 else 1
         variance = self.variance if self.variance else 1
         self.ratio = (log2_eighths(amplitude4) >> 1) - log2_eighths(variance)
+        mean_square = max(1, whole_mean * whole_mean)
+        self.sinr = sinr_eighths(log2_eighths(variance) - log2_eighths(mean_square))
         self.ready = self.count >= (1 << READY_LOG2)
 
 
@@ -64,8 +96,17 @@ def shifts(fingers):
     return [min(SHIFT_MAX, (best - f.ratio) >> 3) if f.ready else 0 for f in fingers]
 
 
+def drops(fingers, drop_eighths=DROP_EIGHTHS):
+    """Ready fingers whose symbol SINR lies drop_eighths or more below the best one."""
+    ready = [f for f in fingers if f.ready]
+    if not ready:
+        return [0] * len(fingers)
+    best = max(f.sinr for f in ready)
+    return [int(f.ready and best - f.sinr >= drop_eighths) for f in fingers]
+
+
 def replay(path):
-    """Replay weight.txt of tb_symbol and compare every ratio and shift."""
+    """Replay weight.txt of tb_symbol and compare every ratio, SINR, shift and drop."""
     fingers = [Finger() for _ in range(4)]
     errors = []
     checks = 0
@@ -82,70 +123,158 @@ def replay(path):
             fingers[values[1]].reset()
         elif kind == "take" and len(values) == 3:
             fingers[values[1]].update(values[2])
-        elif kind == "ratio" and len(values) == 4:
+        elif kind == "ratio" and len(values) == 5:
             f = fingers[values[1]]
             checks += 1
-            if (f.ratio, int(f.ready)) != (values[2], values[3]):
+            if (f.ratio, int(f.ready), f.sinr) != tuple(values[2:]):
                 errors.append(f"{path.name}:{number}: finger {values[1]} ratio {values[2]} ready "
-                              f"{values[3]}, model {f.ratio} ready {int(f.ready)}")
-        elif kind == "shift" and len(values) == 5:
+                              f"{values[3]} SINR {values[4]}, model {f.ratio} ready {int(f.ready)} "
+                              f"SINR {f.sinr}")
+        elif kind == "shift" and len(values) == 9:
             checks += 1
-            want = shifts(fingers)
+            want = shifts(fingers) + drops(fingers)
             if want != values[1:]:
-                errors.append(f"{path.name}:{number}: shifts {values[1:]}, model {want}")
+                errors.append(f"{path.name}:{number}: shifts and drops {values[1:]}, model {want}")
         else:
             errors.append(f"{path.name}:{number}: cannot parse '{raw.strip()}'")
     return checks, errors
 
 
-def study(symbols, seed):
-    """Symbol error rate at SF 4 with a half-amplitude path 17 chips behind,
-    12 dB chip SNR, for one finger, equal weights and the weight rule."""
-    rng = np.random.default_rng(seed)
-    sf = 4
-    delay = 17
-    gains = [1.0, 0.5]
+def channel_products(sf, delay, snr_db, gain, symbols, rng):
+    """Differential products and symbol powers of a finger on each of two paths.
+
+    The second path comes delay chips after the first at the given amplitude, so at
+    a delay below SF it falls over the neighbouring symbols of the main finger."""
     chips = (symbols + 8) * sf
     code = rng.choice([-1.0, 1.0], chips)
     data = np.exp(0.5j * np.pi * rng.integers(0, 4, symbols + 8).cumsum())
     sent = np.repeat(data, sf) * code
-    noise_rms = np.sqrt(0.5 * 10 ** (-12 / 10))
-    received = gains[0] * sent + gains[1] * np.roll(sent, delay)
+    noise_rms = np.sqrt(0.5 * 10 ** (-snr_db / 10))
+    offsets = (max(0, -delay), max(0, delay))
+    received = np.roll(sent, offsets[0]) + gain * np.roll(sent, offsets[1])
     received = received + noise_rms * (rng.standard_normal(chips) + 1j * rng.standard_normal(chips))
+    used = (chips - abs(delay) - sf) // sf * sf
     scale = 2 ** 13
     products = []
-    fingers = [Finger(), Finger()]
-    for offset in (0, delay):
-        wiped = np.roll(received, -offset)[:chips - delay] * code[:chips - delay]
-        integral = wiped[:(chips - delay) // sf * sf].reshape(-1, sf).sum(axis=1) / sf * scale
+    powers = []
+    for offset in offsets:
+        wiped = np.roll(received, -offset)[:used] * code[:used]
+        integral = wiped.reshape(-1, sf).sum(axis=1) / sf * scale
         integral = np.round(integral.real) + 1j * np.round(integral.imag)
         products.append(integral[1:] * np.conj(integral[:-1]) / 2 ** 16)
-        powers = np.floor(np.abs(integral) ** 2 / 2 ** 16).astype(int)
-        products[-1] = (products[-1], powers[1:])
-    want = (data[1:] * np.conj(data[:-1]))[:len(products[0][0])]
-    results = {"one finger": 0, "equal weights": 0, "weight rule": 0}
+        powers.append(np.minimum(np.floor(np.abs(integral[1:]) ** 2 / 2 ** 16), 0xFFFF).astype(int))
+    want = (data[1:] * np.conj(data[:-1]))[:len(products[0])]
+    return products, powers, want
+
+
+def quarter(value):
+    return np.round(np.angle(value) / (np.pi / 2)).astype(int) % 4
+
+
+def bit_errors(decided, sent):
+    """Gray-coded DQPSK bits in error for quarter turns decided and sent."""
+    gray = np.array([0, 1, 3, 2])
+    return np.array([0, 1, 1, 2])[gray[decided] ^ gray[sent]]
+
+
+def study(sf, delay, snr_db, gain, symbols, seed):
+    """Bit error rates of the main finger alone, the shifts alone and the shifts with the drop."""
+    rng = np.random.default_rng(seed)
+    (main, other), powers, want = channel_products(sf, delay, snr_db, gain, symbols, rng)
+    fingers = [Finger(), Finger()]
+    scale = np.zeros(len(want))
+    scale_drop = np.zeros(len(want))
     for m in range(len(want)):
-        for f, (_, powers) in zip(fingers, products):
-            f.update(int(min(powers[m], 0xFFFF)))
-        weight = shifts(fingers)
-        main, other = products[0][0][m], products[1][0][m]
-        for name, value in (("one finger", main), ("equal weights", main + other),
-                            ("weight rule", main + other / 2 ** weight[1])):
-            decided = 1j ** np.round(np.angle(value) / (np.pi / 2))
-            results[name] += abs(decided - want[m]) > 0.5
-    return {name: count / len(want) for name, count in results.items()}
+        for f, power in zip(fingers, powers):
+            f.update(int(power[m]))
+        shift = shifts(fingers)[1]
+        scale[m] = 2.0 ** -shift
+        scale_drop[m] = 0.0 if drops(fingers)[1] else 2.0 ** -shift
+    sent = quarter(want)
+    bits = 2 * len(want)
+    return {name: bit_errors(quarter(value), sent).sum() / bits
+            for name, value in (("main finger", main), ("shifts", main + scale * other),
+                                ("shifts and drop", main + scale_drop * other))}
+
+
+def poisson_allowance(mean, bound):
+    """Smallest count whose Poisson tail above it is under the bound, as in tb_random."""
+    term = np.exp(-mean)
+    below = term
+    count = 0
+    while 1.0 - below > bound and count < 100000:
+        count += 1
+        term *= mean / count
+        below += term
+    return count
+
+
+def allowance(sf, delay, gain, snr_db, bits, symbols, seed):
+    """Bit errors a top-level test may see on this channel: the model of the weight rule at
+    the chip SNR less the BER loss, Poisson tail of MISS_TAIL."""
+    rate = study(sf, delay, snr_db - BER_LOSS_DB, gain, symbols, seed)["shifts and drop"]
+    return rate, poisson_allowance(rate * bits, MISS_TAIL)
+
+
+def check(symbols, seed):
+    """The rule against the main finger alone: no worse than three standard deviations
+    of its error count at SF 4, and a gain at SF 64 in noise."""
+    failures = 0
+    for sf, snr_db, delay in ((4, 10, 1), (4, 10, 3), (4, 10, 17), (64, -8, 3)):
+        rates = study(sf, delay, snr_db, 0.5, symbols, seed)
+        main = rates["main finger"] * 2 * symbols
+        rule = rates["shifts and drop"] * 2 * symbols
+        limit = main + 3 * np.sqrt(main + 1) if sf == 4 else main - 1
+        verdict = "ok" if rule <= limit else "FAIL"
+        failures += verdict != "ok"
+        print(f"symbol_weight: SF {sf}, {snr_db} dB, delay {delay}: {rule:.0f} bit errors with the "
+              f"rule, {main:.0f} with the main finger alone, limit {limit:.0f}, {verdict}", flush=True)
+    return failures
+
+
+# Chip SNR of each SF in the study, where the main finger alone makes errors
+STUDY_SNR = {4: (10, 12), 16: (-2, 2), 64: (-8, -4)}
 
 
 def main():
     parser = argparse.ArgumentParser(description="Combining weight model of the symbol unit")
     parser.add_argument("folder", nargs="?", help="test folder with weight.txt to replay")
-    parser.add_argument("--study", type=int, default=0, help="symbols of the SF 4 study")
+    parser.add_argument("--study", type=int, default=0, help="symbols per point of the study")
+    parser.add_argument("--symbols", type=int, default=200000, help="symbols behind an allowance")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--gain", type=float, default=0.5, help="amplitude of the second path")
+    parser.add_argument("--table", action="store_true", help="print the SINR table of the RTL")
+    parser.add_argument("--check", action="store_true",
+                        help="check the rule against the main finger alone")
+    parser.add_argument("--allowance", nargs=5, type=float, metavar=("SF", "DELAY", "GAIN", "SNR", "BITS"),
+                        help="bit errors allowed for a DQPSK top-level test on two paths")
     args = parser.parse_args()
+    if args.allowance:
+        sf, delay, gain, snr_db, bits = args.allowance
+        symbols = args.symbols
+        print(f"symbol_weight: SF {sf:.0f}, second path {delay:+.0f} chips at {gain}, {snr_db} dB "
+              f"less {BER_LOSS_DB} dB, {symbols} symbols", flush=True)
+        rate, count = allowance(int(sf), int(delay), gain, snr_db, int(bits), symbols, args.seed)
+        print(f"symbol_weight: BER {rate:.3e}, {rate * bits:.1f} bit errors expected in {bits:.0f}, "
+              f"{count} allowed")
+        return 0
+    if args.table:
+        print(", ".join(str(v) for v in SINR_TABLE))
+    if args.check:
+        failures = check(args.study or 20000, args.seed)
+        print(f"symbol_weight: {failures} points over their limit")
+        print("TEST FAILED" if failures else "TEST PASSED")
+        if failures:
+            return 1
     if args.study:
-        print(f"symbol_weight: SF 4 study over {args.study} symbols", flush=True)
-        for name, rate in study(args.study, args.seed).items():
-            print(f"symbol_weight: {name}: symbol error rate {rate:.4f}")
+        print(f"symbol_weight: study over {args.study} symbols a point, second path at {args.gain}",
+              flush=True)
+        for sf, levels in STUDY_SNR.items():
+            for snr_db in levels:
+                for delay in (1, 3, 17):
+                    rates = study(sf, delay, snr_db, args.gain, args.study, args.seed)
+                    print(f"symbol_weight: SF {sf:2d}, {snr_db:3d} dB, delay {delay:2d}: BER " +
+                          ", ".join(f"{name} {rate:.2e}" for name, rate in rates.items()), flush=True)
     if args.folder:
         path = Path(args.folder) / "weight.txt"
         if not path.is_file():
@@ -157,7 +286,7 @@ def main():
         if errors or checks == 0:
             print(f"symbol_weight: FAIL, {len(errors)} mismatches in {checks} checks")
             return 1
-        print(f"symbol_weight: PASS, {checks} ratios and shifts match the model")
+        print(f"symbol_weight: PASS, {checks} ratios, SINRs, shifts and drops match the model")
     return 0
 
 

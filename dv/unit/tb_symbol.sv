@@ -319,7 +319,7 @@ module tb_symbol;
     assign event_error_probe[f] = u_dut.g_finger[f].u_finger.o_event_error;
     assign event_energy_probe[f] = u_dut.g_finger[f].u_finger.o_event_energy;
     assign weight_take[f] = u_dut.u_deskew.u_weight.g_finger[f].take;
-    assign weight_settle[f] = u_dut.u_deskew.u_weight.g_finger[f].valid_r[5];
+    assign weight_settle[f] = u_dut.u_deskew.u_weight.g_finger[f].valid_r[6];
   end
 
   // Judge the wholeness rules from the delivered flags
@@ -708,6 +708,7 @@ module tb_symbol;
   bit [NUM_FINGERS-1:0] weight_writing = '0;
   bit [NUM_FINGERS-1:0] weight_reset = '0;
   logic [NUM_FINGERS-1:0][3:0] weight_shift = '0;
+  logic [NUM_FINGERS-1:0] weight_drop = '0;
 
   always @(negedge clk) begin
     if (rst_n && weight_dump) begin
@@ -719,18 +720,23 @@ module tb_symbol;
         end
         weight_reset[f] = u_dut.u_deskew.u_weight.reset[f];
       end
-      if (u_dut.u_deskew.u_weight.o_shift != weight_shift) begin
+      if (u_dut.u_deskew.u_weight.o_shift != weight_shift ||
+          u_dut.u_deskew.u_weight.o_drop != weight_drop) begin
         weight_shift = u_dut.u_deskew.u_weight.o_shift;
-        $fdisplay(weight_file, "shift %0d %0d %0d %0d %0d", cycle, int'(weight_shift[0]),
-                  int'(weight_shift[1]), int'(weight_shift[2]), int'(weight_shift[3]));
+        weight_drop  = u_dut.u_deskew.u_weight.o_drop;
+        $fdisplay(weight_file, "shift %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
+                  int'(weight_shift[0]), int'(weight_shift[1]), int'(weight_shift[2]),
+                  int'(weight_shift[3]), int'(weight_drop[0]), int'(weight_drop[1]),
+                  int'(weight_drop[2]), int'(weight_drop[3]));
       end
       for (int f = 0; f < NUM_FINGERS; f++) begin
         if (weight_reset[f]) continue;
         if (weight_writing[f]) begin
           $fdisplay(weight_file, "take %0d %0d %0d", cycle, f, weight_powers[f].pop_front());
-          $fdisplay(weight_file, "ratio %0d %0d %0d %0d", cycle, f,
+          $fdisplay(weight_file, "ratio %0d %0d %0d %0d %0d", cycle, f,
                     int'(u_dut.u_deskew.u_weight.ratio_r[f]),
-                    int'(u_dut.u_deskew.u_weight.ready_r[f]));
+                    int'(u_dut.u_deskew.u_weight.ready_r[f]),
+                    int'(u_dut.u_deskew.u_weight.sinr_r[f]));
         end
         weight_writing[f] = weight_settle[f];
         if (weight_take[f]) begin

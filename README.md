@@ -144,7 +144,7 @@ Time stamp and boundary:
 Acquisition and path search:
 
 - `top_path_sf64_d3`, `_d17`, `_d31`, `top_path_sf1000_d3`, `_d31`: the preamble run gives the second path a finger early, and it unlocks before the data at the reset `LOCK.THRESH` (passed before on timing alone).
-- `top_sf4_rate1_two_paths`: the second path now has a finger before the data, but at SF 4 the combining leaves 4 and 4 bit errors where none are allowed.
+- Combining at SF 4: a second path of 0.7 amplitude 3 chips behind keeps its finger, and in the model the rule gives 2.0e-2 BER against 1.6e-2 for the main finger alone. The drop also costs most of a weak path's gain in noise at SF 16 and -2 dB.
 - `top_path_minus32`: the main path's finger starts before the unique word, but the unique word is read from finger 0 alone, on the weaker path, and missed.
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle (116 before), over the N/2 = 32 chips of the formula at N = 64.
 - `top_preamble_256`: at N = 64 and M = 128 the frequency word of one of 8 bursts ends 0.77 bins off, outside the half bin that the burst report states.
