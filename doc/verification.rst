@@ -217,7 +217,11 @@ the symbol unit guide (Deskew and combining) on 200,000 symbols at the chip
 SNR less the 1.5 dB that the BER target allows, and allows the smallest count
 that a Poisson count of that mean exceeds with a probability below
 10\ :sup:`-5`, as the random test does. Each test line in
-``dv/top/top.tests`` names the command behind its allowance.
+``dv/top/top.tests`` names the command behind its allowance. The random test
+keeps its own rule, which counts the other paths as noise in the effective
+SNR. On the channel of ``top_sf4_rate1_two_paths`` that rule gives a BER of
+1.6 x 10\ :sup:`-2` against the model's 5.2 x 10\ :sup:`-3`, so there it allows
+more errors than the model. Other channels were not compared.
 
 A match of the unique word where it was sent puts data symbol 0 within half a
 symbol of its true place, because the frame takes the hypothesis nearest the

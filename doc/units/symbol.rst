@@ -610,8 +610,8 @@ energy are written as before and it stays in ``o_data.fingers``. At a low SF
 the other paths fall over the neighbouring symbols, and in a weak finger that
 interference is neither Gaussian nor independent of the main finger's, so even
 a small weight can raise the error rate above that of the main finger alone.
-For a constant envelope V / M\ :sup:`2` = (2r + 1) / (r + 1)\ :sup:`2`, which the
-unit inverts with a table of 64 entries::
+For a constant envelope in Gaussian interference V / M\ :sup:`2` = (2r + 1) /
+(r + 1)\ :sup:`2`, which the unit inverts with a table of 64 entries::
 
     i = max(0, l(max(1, floor(M / 256)^2)) - l(max(1, V)))
     S = T[i]      for i < 64
@@ -627,8 +627,9 @@ is never dropped. ``python3 dv/model/symbol_weight.py --table`` prints T.
 
 The table below gives the bit error rates that ``python3 dv/model/symbol_weight.py
 --study 20000`` computes for DQPSK with a second path at half amplitude, from
-40,000 bits a point. The drop keeps every point at the rate of the main finger
-alone, where the shifts alone lose up to 60% at SF 4 and a delay of 3 chips.
+40,000 bits a point. With the drop no point is worse than the main finger
+alone by more than 2%, where the shifts alone lose up to 57% at SF 4 and a
+delay of 3 chips.
 It costs most of the gain of a weak path in noise at SF 16 and -2 dB, and about
 half of it at SF 64 and -8 dB, because the SINR of a weak finger is
 underestimated there. With two equal paths no finger is dropped.
