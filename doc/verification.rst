@@ -1381,6 +1381,19 @@ half the main path's share of the prompt power instead.
 Sign-off
 ~~~~~~~~
 
+The rake target no longer measures a gain. Its one-finger runs set the path
+threshold to 0xFFFF, but the preamble run still gives the second path a
+finger, so 13 of the 16 bursts at 8.5 dB per path in
+``dv/top/target_rake.py --runs 4`` were reported with two fingers. That run
+reached BER 10\ :sup:`-3` at 8.43 dB per path with the one-finger setting, and
+then stopped at 7.0 dB with the rake on seed 216, where ``a_path_boundary``
+in ``snf_acq_seq`` fires (a path run started with the acquisition generator
+at chip 15 of its symbol). The same seed stops at the same cycle on the commit
+before the combining drop. ``dv/top/target_rake.py --runs 2`` found no error in
+16,000 bits at 10.0 dB with the one-finger setting, so its BER could not be
+interpolated, and the rake reached 10\ :sup:`-3` at 6.90 dB per path. Neither
+cause was traced further.
+
 The line and branch figures come from the unit benches only, and the AGC's
 cover property ``c_gain_min`` is never hit (see Coverage). The proofs of
 ``snf_out`` and ``snf_out_data`` are bounded and that of ``snf_regs`` is

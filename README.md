@@ -169,6 +169,7 @@ Targets and sign-off:
 
 - `make regress`: RESULT_REGRESS
 - `make target-long-sf`, `target-acq`, `target-rake`: not run again on this RTL, because each takes hours.
+- `make target-rake`: the preamble run gives the second path a finger in the one-finger runs too (13 of 16 bursts at 8.5 dB), and in `dv/top/target_rake.py --runs 4` seed 216 stops on `a_path_boundary` in `snf_acq_seq` at 7.0 dB (also before the combining drop), so no gain was measured.
 - Whole-top synthesis: RESULT_SYNTH
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure after two attempts (RESULT_PNR), and most units are not laid out.
 - Netlist: the top tests ran only on the older `a92abdc` netlist.
