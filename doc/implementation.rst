@@ -539,6 +539,15 @@ synthesized again after a change, and the later row is the current figure.
      - not recorded
      - not recorded
      - ``78bc62a``
+   * - ``snf_symbol_weight``
+     - 0
+     - 0
+     - +188.1
+     - 22,710
+     - 0
+     - 2,774.2
+     - 0
+     - ``ff5021f``
    * - ``snf_burst``
      - 0
      - 0
@@ -582,7 +591,10 @@ adder tree (+187.9 ps to +227.2 ps), so the DC loop has at least +227.2 ps.
 In ``snf_regs`` the read data flops are not among the five worst endpoints
 (+511.9 ps to +840.2 ps). The ``snf_symbol`` run of commit ``78bc62a`` holds
 the fine timing search, and its worst endpoints are on the winner's buffer
-read path in ``snf_symbol_hyp``. The ``snf_dwell`` run of commit ``ddb7f87``
+read path in ``snf_symbol_hyp``. The combining weights were synthesized on
+their own (``make synth DESIGN=snf_symbol_weight``) after the finger drop was
+added, and their worst endpoint is the drop register, after the largest SINR
+of the four fingers and the subtraction. The ``snf_dwell`` run of commit ``ddb7f87``
 has its worst slack on ``u_detect.product_r``, the path that misses setup in
 its layout (see Layout). The acquisition, burst and carrier units have
 changed since their rows were measured and were not synthesized again.
