@@ -118,6 +118,7 @@ Layout and Whole top).
 | `snf_finger` slack | ≥ 0 ps | +163.3 ps, 33,786 cells | `0f14102` | `synth` |
 | `snf_carrier` slack | ≥ 0 ps | +381.4 ps, 8,724 cells | `0f14102` | `synth` |
 | `snf_symbol` slack | ≥ 0 ps | +129.0 ps | `78bc62a` | `synth` |
+| `snf_symbol_weight` slack | ≥ 0 ps | +188.1 ps, 22,710 cells | `ff5021f` | `synth DESIGN=snf_symbol_weight` |
 | `snf_burst` slack | ≥ 0 ps | +424.3 ps, 93,527 cells | `0f14102` | `synth` |
 | `snf_regs` slack | ≥ 0 ps | +511.9 ps, 13,628 cells | `b9ed055` | `synth` |
 | `snf_out` slack | ≥ 0 ps | +974.9 ps, 19,538 cells | `0f14102` | `synth` |
