@@ -118,6 +118,7 @@ Layout and Whole top).
 | `snf_finger` slack | ≥ 0 ps | +163.3 ps, 33,786 cells | `0f14102` | `synth` |
 | `snf_carrier` slack | ≥ 0 ps | +381.4 ps, 8,724 cells | `0f14102` | `synth` |
 | `snf_symbol` slack | ≥ 0 ps | +129.0 ps | `78bc62a` | `synth` |
+| `snf_symbol_weight` slack | ≥ 0 ps | +188.1 ps, 22,710 cells | `ff5021f` | `synth DESIGN=snf_symbol_weight` |
 | `snf_burst` slack | ≥ 0 ps | +424.3 ps, 93,527 cells | `0f14102` | `synth` |
 | `snf_regs` slack | ≥ 0 ps | +511.9 ps, 13,628 cells | `b9ed055` | `synth` |
 | `snf_out` slack | ≥ 0 ps | +974.9 ps, 19,538 cells | `0f14102` | `synth` |
@@ -143,7 +144,7 @@ Time stamp and boundary:
 
 Acquisition and path search:
 
-- `top_sf4_rate1_two_paths`: the second path now has a finger before the data, but at SF 4 the combining leaves 4 and 4 bit errors where none are allowed.
+- Combining at SF 4: a second path of 0.7 amplitude 3 chips behind keeps its finger, and in the model the rule gives 2.0e-2 BER against 1.6e-2 for the main finger alone. The drop also costs most of a weak path's gain in noise at SF 16 and -2 dB.
 - Main finger: a change of main finger while the unique word is searched restarts that search, so a move to a stronger path whose finger starts after the unique word has begun loses the word, which the weaker path might still have read (found by reasoning, no test). Two saturated cells count as equal and leave the main finger on the weaker path.
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle, over the N/2 = 32 chips of the formula at N = 64, and the pipeline from the deciding dwell to the first chip alone takes about 38.
 - `top_preamble_256`: at N = 64 and M = 128 every burst is detected on a cell 97 of 128 chips full, whose neighbouring bins lie within 7%, so the three-point fraction of one of 8 bursts leaves its word 0.77 bins off, outside the half bin that the burst report states.
@@ -169,6 +170,7 @@ Targets and sign-off:
 
 - `make regress`: RESULT_REGRESS
 - `make target-long-sf`, `target-acq`, `target-rake`: not run again on this RTL, because each takes hours.
+- `make target-rake`: the preamble run gives the second path a finger in the one-finger runs too (13 of 16 bursts at 8.5 dB), and in `dv/top/target_rake.py --runs 4` seed 216 stops on `a_path_boundary` in `snf_acq_seq` at 7.0 dB (also before the combining drop), so no gain was measured.
 - Whole-top synthesis: RESULT_SYNTH
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure after two attempts (RESULT_PNR), and most units are not laid out.
 - Netlist: the top tests ran only on the older `a92abdc` netlist.
