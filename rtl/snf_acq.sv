@@ -36,6 +36,7 @@ module snf_acq
   localparam int SLOT_W = 4;
   localparam int SF_LOG_W = 3;
   localparam int MEAN_STAGES = 4;
+  localparam int FILL_W = $clog2(2 * ACQ_CHIPS + 1);
 
   typedef struct packed {
     logic                run_end;
@@ -93,6 +94,7 @@ module snf_acq
   logic last_dwell;
   logic [OFFSET_W-1:0] dwell_offset;
   logic [3:0] in_shift;
+  logic [FILL_W-1:0] fill;
   logic ref_ready;
   logic ref_load;
   logic [CHIPS_W-1:0] load_length;
@@ -143,6 +145,7 @@ module snf_acq
       .o_last           (last_dwell),
       .o_offset         (dwell_offset),
       .o_in_shift       (in_shift),
+      .i_fill           (fill),
       .i_ref_code       (i_ref_code),
       .i_ref_ready      (ref_ready),
       .i_ref_phase      (ref_phase),
@@ -224,6 +227,7 @@ module snf_acq
       .i_shift     (in_valid_r),
       .i_sample    (in_sample_r),
       .i_in_shift  (in_shift),
+      .o_fill      (fill),
       .i_eval      (step),
       .i_lag       (lag),
       .i_tag       (step_tag),

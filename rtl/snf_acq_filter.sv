@@ -5,7 +5,8 @@ module snf_acq_filter
 #(
     parameter  int TAG_W     = 16,
     localparam int QUANT_W   = 4,
-    localparam int SEGMENT_W = 11
+    localparam int SEGMENT_W = 11,
+    localparam int FILL_W    = $clog2(2 * ACQ_CHIPS + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -15,6 +16,9 @@ module snf_acq_filter
     input logic          i_shift,
     input sample_t       i_sample,
     input logic    [3:0] i_in_shift,
+
+    // Samples shifted in since reset, up to the length of the delay line
+    output logic [FILL_W-1:0] o_fill,
 
     // Evaluation request
     input logic                 i_eval,
@@ -82,6 +86,17 @@ module snf_acq_filter
       for (int p = 1; p < DELAY; p++) line_r[p] <= line_r[p-1];
     end
   end
+
+  // Count the fresh samples. The delay line has no reset, so after a reset its older taps still
+  // hold samples from before it until they are shifted out.
+  logic [FILL_W-1:0] fill_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fill_r <= '0;
+    else if (i_shift && (fill_r != FILL_W'(DELAY))) fill_r <= fill_r + FILL_W'(1);
+  end
+
+  assign o_fill = fill_r;
 
   // Control pipeline
   always_ff @(posedge i_clk) begin

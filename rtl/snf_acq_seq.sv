@@ -6,7 +6,8 @@ module snf_acq_seq
     localparam int CHIPS_W  = OFFSET_W + 1,
     localparam int ANCHOR_W = SF_W + 1,
     localparam int SLOT_W   = 4,
-    localparam int SF_LOG_W = 3
+    localparam int SF_LOG_W = 3,
+    localparam int FILL_W   = $clog2(2 * ACQ_CHIPS + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -35,6 +36,7 @@ module snf_acq_seq
     output logic                o_last,
     output logic [OFFSET_W-1:0] o_offset,
     output logic [         3:0] o_in_shift,
+    input  logic [  FILL_W-1:0] i_fill,
 
     // Reference
     /* verilator lint_off UNUSEDSIGNAL */
@@ -168,10 +170,19 @@ module snf_acq_seq
   logic open_ready;
   logic [OFFSET_W:0] offset_r;
 
+  // Take a run from idle only when the delay line will hold 2M fresh samples at its first dwell
+  logic fresh_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fresh_r <= 1'b0;
+    else
+      fresh_r <= (FILL_W + 1)'(i_fill) + (FILL_W + 1)'(START_LONG) >= (FILL_W + 1)'({length, 1'b0});
+  end
+
   assign path_kind = (kind_r == REF_PATH) || (kind_r == REF_SLOTS);
   assign open_ready = (state_r == ST_RUN) && !path_kind && !queue_valid_r &&
       i_ref_ready && !result_pending_r && (offset_r < queue_limit_r);
-  assign o_cmd_ready = ((state_r == ST_IDLE) && i_ref_ready) || open_ready;
+  assign o_cmd_ready = ((state_r == ST_IDLE) && i_ref_ready && fresh_r) || open_ready;
   assign accept = i_cmd_valid && o_cmd_ready;
   assign start = accept && (state_r == ST_IDLE);
   assign enqueue = accept && (state_r != ST_IDLE);
@@ -574,6 +585,11 @@ module snf_acq_seq
   a_queue_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_FINISH) |-> !queue_valid_r)
   else $error("snf_acq_seq: queued command dropped at the end of a run");
+
+  a_fresh_first_dwell :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   step_start |-> ((FILL_W + 1)'(i_fill) >= (FILL_W + 1)'({length_r, 1'b0})))
+  else $error("snf_acq_seq: first dwell with %0d fresh samples in the delay line", i_fill);
 
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_end |-> !result_pending_r)

@@ -92,8 +92,10 @@ Ports
    * - ``o_cmd_ready``
      - out
      - ``logic``
-     - High while the engine is idle and the reference port is quiet, and
-       while a run is open and can queue a command (see Command queue)
+     - High while the engine is idle, the reference port is quiet and the
+       delay line holds enough samples from after reset (see Runs and
+       dwells), and while a run is open and can queue a command (see Command
+       queue)
    * - ``i_abort``
      - in
      - ``logic``
@@ -174,6 +176,17 @@ A timed start must lie at least the start latency after the acceptance index.
 If the reference is not complete by then, the first dwell moves to eight
 samples after the sample where it is, ``o_result.dwell_start`` shows where it
 went, and simulation gives a warning (``a_timed_in_time``).
+
+The delay line has no reset, so after a reset its older taps still hold
+samples from before it. From idle the engine therefore takes a command only
+when at least 2M - 576 samples have been shifted in since reset. The first
+dwell then finds 2M samples from after reset in the line when it starts with
+the long start. With M of up to 256 chips the long start alone covers this,
+and with M = 1,024 the first command is taken 1,472 samples after reset at
+the earliest. A run from idle always loads its reference after a reset, so
+the short start never meets a line that is not yet full. A timed command
+taken early in the line's fill must start no earlier than the long start
+would (``a_fresh_first_dwell``).
 
 .. list-table::
    :header-rows: 1
@@ -583,6 +596,9 @@ Each module ends with concurrent assertions, which are not compiled under
        path dwell starts on time
    * - ``a_generator_still``
      - ``GEN_ACQ`` stays where the last request left it during a run
+   * - ``a_fresh_first_dwell``
+     - The first dwell of a run finds 2M samples from after reset in the delay
+       line
    * - ``a_queue_legal``, ``a_queue_config``, ``a_stream_periodic``,
        ``a_path_boundary``, ``a_whole_single``
      - Rules of the command queue, streams and path runs
@@ -618,10 +634,14 @@ placed so that the signal falls on a chosen offset of a chosen round. Chips are
 square by default. A centred chip peaks on one sample and ramps linearly to its
 neighbours, so that only one offset sees the whole chip. Samples can arrive in
 every cycle, in every second cycle or with random gaps. It plays
-channel control in three scenarios: runs from idle (``runs``), a streamed
+channel control in four scenarios: runs from idle (``runs``), a streamed
 search with an optional verify queued behind the round that found the signal
-(``stream``), and a search followed by an abort and a timed verify that
-reloads its reference (``reload``).
+(``stream``), a search followed by an abort and a timed verify that
+reloads its reference (``reload``), and a search presented in the first cycle
+after a reset that follows a strong signal (``reset``). In the last scenario
+only noise arrives after the reset, the samples are numbered from 0 again and
+both files restart, so the checker has no sample from before the reset and
+reports an error for a dwell that would need one.
 
 It writes ``acq_stim.txt`` and ``acq_rtl.txt`` in the test folder for
 ``python3 dv/model/check_acq.py {dir}``, which checks the dwell starts and
@@ -705,6 +725,14 @@ checker.
        chips live
    * - ``acq_path_minus32``, ``acq_path_plus32``
      - Second path exactly 32 chips before and after the main path
+   * - ``acq_reset_m1024``, ``acq_reset_m128``
+     - A search presented in the first cycle after a reset, with the delay line
+       full of the signal before it and noise only after it, at M = 1,024 and
+       M = 128. The command must be taken by 2M - 576 samples after reset (at
+       once for M = 128), the first dwell must reach no sample from before the
+       reset, and the strongest cell must stay below 20 times the mean cell.
+       Without the wait for the fill, the first dwell at M = 1,024 reaches
+       1,470 samples back into the signal before the reset.
 
 Limitations
 -----------

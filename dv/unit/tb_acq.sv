@@ -62,6 +62,8 @@ module tb_acq;
   bit code[];
   real chip_origin;
   longint unsigned sample_count = 0;
+  // Samples sent since the start of the simulation, which set the phase of the signal on the air
+  longint unsigned air_count = 0;
   int length;
 
   logic clk = 1'b0;
@@ -201,12 +203,13 @@ module tb_acq;
   // Sample source
   always @(posedge clk) begin
     if (rst_n && (cycle % sample_every == 0) && ($urandom_range(99) >= gap_pct)) begin
-      automatic sample_t s = make_sample(sample_count);
+      automatic sample_t s = make_sample(air_count);
       valid  <= 1'b1;
       sample <= s;
       index  <= INDEX_W'(sample_count);
       $fdisplay(fd_stim, "sample %0d %0d %0d", sample_count, int'(s.re), int'(s.im));
       sample_count++;
+      air_count++;
     end else begin
       valid <= 1'b0;
       index <= INDEX_W'(sample_count);
@@ -1023,6 +1026,77 @@ module tb_acq;
     check_signal(1, results[1].peak[0], real'(results[0].peak[0].location.offset));
   endtask
 
+  // Open both files and write the header of the stimulus
+  task automatic open_files();
+    automatic string line = "code ";
+    fd_stim = $fopen({dir, "/acq_stim.txt"}, "w");
+    fd_rtl  = $fopen({dir, "/acq_rtl.txt"}, "w");
+    if (fd_stim == 0 || fd_rtl == 0) begin
+      $display("TEST FAILED: cannot open output files in %s", dir);
+      $finish;
+    end
+    foreach (code[i]) line = {line, code[i] ? "1" : "0"};
+    $fwrite(fd_stim, "cfg segments %0d window %0d in_shift %0d mag_shift %0d", segments, window,
+            in_shift, mag_shift);
+    $fwrite(fd_stim, " mode %s period %0d dwells %0d slip %0d sf %0d whole %0d\n", mode, period,
+            dwells, cfg.acq_slip, sf, whole);
+    $fdisplay(fd_stim, "%s", line);
+  endtask
+
+  // A search presented in the first cycle after a reset. Before the reset the delay line fills
+  // with the signal, after it only noise arrives and the samples are numbered from 0 again, as
+  // the block numbers them. The files restart at the reset, so the checker knows no sample from
+  // before it and cannot model a cell that uses one.
+  task automatic scenario_reset();
+    longint accept_index;
+    automatic acq_cmd_t command = base_command(ACQ_RUN_SEARCH, dwells);
+    automatic longint fill_wait = 2 * longint'(length) - longint'(START_LONG);
+    longint oldest;
+    longint mean_cell;
+
+    rst_n <= 1'b0;
+    @(posedge clk);
+    amplitude = 0.0;
+    repeat (3) @(posedge clk);
+    $fclose(fd_stim);
+    $fclose(fd_rtl);
+    open_files();
+    sample_count = 0;
+    filter_shift = -1;
+    $display("[%0d] reset after %0d samples of signal, noise only from now on", cycle, air_count);
+    rst_n <= 1'b1;
+
+    issue(command, accept_index);
+    if (fill_wait < 0) fill_wait = 0;
+    check(accept_index <= fill_wait + 4, $sformatf(
+          "command accepted at index %0d, the delay line is fresh enough from %0d",
+          accept_index,
+          fill_wait
+          ));
+
+    wait_result(0);
+    check_dwells();
+    check(dwell_start[0] == accept_index + longint'(START_LONG), $sformatf(
+          "first dwell at %0d, expected %0d", dwell_start[0], accept_index + longint'(START_LONG)));
+    check_result(0, '0, '0);
+
+    // Oldest tap of the first evaluation, and the strongest cell against the mean of the noise,
+    // which a noise cell passes 20 times with probability e^-20
+    oldest = dwell_start[0] - 2 * longint'(length - 1);
+    check(oldest >= 0, $sformatf(
+          "first dwell at %0d reaches sample %0d, before the reset", dwell_start[0], oldest));
+    mean_cell = longint'(results[0].noise_sum) / longint'(window * ACQ_BINS);
+    check(mean_cell > 0 && longint'(results[0].peak[0].energy) < 20 * mean_cell, $sformatf(
+          "strongest cell %0d at offset %0d bin %0d, the mean cell of noise is %0d",
+          results[0].peak[0].energy,
+          results[0].peak[0].location.offset,
+          results[0].peak[0].location.bin,
+          mean_cell
+          ));
+    $display("[%0d] first dwell at %0d, oldest tap %0d, strongest cell %0d, mean cell %0d", cycle,
+             dwell_start[0], oldest, results[0].peak[0].energy, mean_cell);
+  endtask
+
   initial begin
     automatic int unsigned seed = 1;
     int start_latency;
@@ -1090,21 +1164,7 @@ module tb_acq;
         real'(cmd_index + start_latency + target_offset + target_round * window) *
         (1.0 + ppm * 1.0e-6) / 2.0;
 
-    fd_stim = $fopen({dir, "/acq_stim.txt"}, "w");
-    fd_rtl = $fopen({dir, "/acq_rtl.txt"}, "w");
-    if (fd_stim == 0 || fd_rtl == 0) begin
-      $display("TEST FAILED: cannot open output files in %s", dir);
-      $finish;
-    end
-    begin
-      automatic string line = "code ";
-      foreach (code[i]) line = {line, code[i] ? "1" : "0"};
-      $fwrite(fd_stim, "cfg segments %0d window %0d in_shift %0d mag_shift %0d", segments, window,
-              in_shift, mag_shift);
-      $fwrite(fd_stim, " mode %s period %0d dwells %0d slip %0d sf %0d whole %0d\n", mode, period,
-              dwells, cfg.acq_slip, sf, whole);
-      $fdisplay(fd_stim, "%s", line);
-    end
+    open_files();
 
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
@@ -1115,6 +1175,7 @@ module tb_acq;
       "stream": scenario_stream();
       "reload": scenario_reload();
       "queue":  scenario_queue();
+      "reset":  scenario_reset();
       default: begin
         $display("TEST FAILED: unknown scenario %s", scenario);
         $finish;
