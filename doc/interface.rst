@@ -157,6 +157,12 @@ the cut burst. An earlier burst can be missed. The same holds when
 ``CTRL.ENABLE`` is cleared and set again inside a burst. A reset between bursts
 costs only the time you take to configure and enable the channel again.
 
+Reset does not clear the delay line of the acquisition engine's matched
+filter. The first search after reset therefore waits until the line holds 2M
+samples from after the reset (M = 64 ``SEGMENTS`` chips), so no search uses a
+sample from before it. Its first dwell starts 2M samples after reset at the
+earliest, which costs nothing when you enable the channel later than that.
+
 APB4 slave
 ----------
 
@@ -929,6 +935,10 @@ event, and the first search run is presented to the acquisition engine within
 16 cycles of the end event. With the pipeline from the sample port to the
 symbol decisions, the search restarts at most 128 cycles after the last sample
 of the burst's last data symbol. This is the minimum guard time between bursts.
+A complete burst ends only after every finger has passed the last chip of its
+last data symbol, also when that symbol was decided earlier during the
+unique-word search, so the search never restarts on the rest of a burst that
+it has delivered.
 The next burst's preamble must satisfy the preamble length below counted from
 the end of the guard.
 

@@ -51,6 +51,14 @@ module snf_burst
   localparam int STAMP_WAIT_W = $clog2(STAMP_WAIT + 1);
   localparam int REPORT_INDEX_W = $clog2(REPORT_WORDS);
   localparam int ERASURE_W = 32;
+  // Cycles after the main finger enters the new frame in which another finger can still deliver
+  // a chip with the old symbol flags (28 in the symbol unit guide)
+  localparam int FRAME_SETTLE = 32;
+  localparam int FRAME_SETTLE_W = $clog2(FRAME_SETTLE + 1);
+  // Main-finger chips past the end after which a finger that has not passed it is taken as off
+  // the burst, twice the largest PATH.WINDOW
+  localparam int TAIL_CHIPS = 64;
+  localparam int TAIL_CHIPS_W = $clog2(TAIL_CHIPS + 1);
 
   typedef enum logic [2:0] {
     BURST_IDLE,
@@ -139,6 +147,22 @@ module snf_burst
   logic                                start_now;
   logic           [        AXIS_W-1:0] report_word;
 
+  // Chips of the last data symbol still on the air
+  logic                                framed_r;
+  logic                                framed;
+  logic           [FRAME_SETTLE_W-1:0] frame_age_r;
+  logic           [   NUM_FINGERS-1:0] past_end_r;
+  logic           [   NUM_FINGERS-1:0] past_end;
+  logic           [   NUM_FINGERS-1:0] active_fingers;
+  logic           [   NUM_FINGERS-1:0] counted;
+  logic           [   NUM_FINGERS-1:0] at_last_chip;
+  logic           [   SYM_INDEX_W-1:0] symbols_ahead  [NUM_FINGERS];
+  logic           [  TAIL_CHIPS_W-1:0] main_past_r;
+  logic           [   SYM_INDEX_W-1:0] end_symbol_r;
+  logic           [   SYM_INDEX_W-1:0] last_symbol_r;
+  logic           [          SF_W-1:0] last_chip_r;
+  logic                                tail_clear;
+
   assign main_status = i_finger_status[i_main_finger];
   assign main_symbol = main_status.chip_valid && main_status.sym_start;
   assign burst_open  = (state_r == BURST_UW) || (state_r == BURST_DATA);
@@ -180,6 +204,50 @@ module snf_burst
 
   always_ff @(posedge i_clk) begin
     last_index_r <= i_cfg.data_symbols - 1'b1;
+  end
+
+  // Wait for the last data chip on every finger. A data decision taken from the symbol unit's
+  // product buffer lies on the winning hypothesis, which can be up to half a symbol before the
+  // aligned boundary, so the decision alone can end the burst with the rest of it on the air.
+  // Symbol flags count once the stamp unit has seen the main finger in the new frame.
+  always_ff @(posedge i_clk) begin
+    end_symbol_r  <= SYM_INDEX_W'(i_cfg.data_symbols);
+    last_symbol_r <= SYM_INDEX_W'(i_cfg.data_symbols) - SYM_INDEX_W'(1);
+    last_chip_r   <= i_cfg.sf - SF_W'(1);
+  end
+
+  always_comb begin
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      active_fingers[f] = i_finger_status[f].active;
+      symbols_ahead[f] = i_finger_status[f].sym_index - end_symbol_r;
+      at_last_chip[f] = (i_finger_status[f].sym_index == last_symbol_r) &&
+          (i_finger_status[f].chip_in_sym == last_chip_r);
+      counted[f] = (FINGER_W'(f) == i_main_finger) ? framed :
+          (frame_age_r == FRAME_SETTLE_W'(FRAME_SETTLE));
+      past_end[f] = past_end_r[f] || (counted[f] && i_finger_status[f].chip_valid &&
+                                      (!symbols_ahead[f][SYM_INDEX_W-1] || at_last_chip[f]));
+    end
+  end
+
+  assign framed = framed_r || (uw_found_r && stamp_done);
+  assign tail_clear = (past_end[i_main_finger] || !active_fingers[i_main_finger]) &&
+      ((&(past_end | ~active_fingers)) || (main_past_r == TAIL_CHIPS_W'(TAIL_CHIPS)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start_now) begin
+      framed_r    <= 1'b0;
+      frame_age_r <= '0;
+      past_end_r  <= '0;
+      main_past_r <= '0;
+    end else begin
+      if (framed || (state_r == BURST_HOLD && hold_r == '0)) framed_r <= 1'b1;
+      if (framed_r && frame_age_r != FRAME_SETTLE_W'(FRAME_SETTLE))
+        frame_age_r <= frame_age_r + FRAME_SETTLE_W'(1);
+      past_end_r <= past_end;
+      if (past_end_r[i_main_finger] && main_status.chip_valid &&
+          main_past_r != TAIL_CHIPS_W'(TAIL_CHIPS))
+        main_past_r <= main_past_r + TAIL_CHIPS_W'(1);
+    end
   end
 
   // Truncation causes while the burst is open
@@ -321,8 +389,8 @@ module snf_burst
 
         BURST_HOLD: begin
           // Give the time stamp a bounded wait for the new symbol frame
-          hold_r <= hold_r - 1'b1;
-          if (stamp_done || hold_r == '0 || !i_ctrl.enable) begin
+          if (hold_r != '0) hold_r <= hold_r - 1'b1;
+          if (!i_ctrl.enable || ((stamp_done || hold_r == '0) && tail_clear)) begin
             settle_r    <= SETTLE_W'(SETTLE_MIN);
             snr_start_r <= 1'b1;
             state_r     <= BURST_SETTLE;

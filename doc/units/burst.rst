@@ -168,10 +168,26 @@ cycle, ORs ``fingers`` into the finger mask and adds to the SNR sums.
 
 Once the last data symbol has passed, the unit waits for at most 1,024 cycles
 until the time stamp calculation has taken in the latest chip it was given
-(see Time stamp). The end event then follows after at least 4 cycles, which
-lets the output unit count the last symbol, and after the SNR is ready. When
-the time stamp is ready before the last data symbol, the end event comes 15
-cycles after the cycle in which the last data decision arrives.
+(see Time stamp). It also waits until every active finger has shown the last
+chip of the last data symbol, or a chip of a later symbol, in the new frame.
+The end event then follows after at least 4 cycles, which lets the output
+unit count the last symbol, and after the SNR is ready. When the time stamp
+is ready before the last data symbol and every finger has passed its last
+chip, the end event comes 15 cycles after the cycle in which the last data
+decision arrives. When the last chip comes later, the end event comes 14
+cycles after the cycle whose finger status shows it.
+
+The wait for the last chip is needed because a data symbol that the symbol
+unit takes from its product buffer lies on the winning hypothesis, which can
+be up to half a symbol before the aligned boundary. Without the wait, a burst
+of a few data symbols could end while its last symbol is still on the air,
+and the search that follows could hand off on the rest of it. The main
+finger's flags count from the first result of the time stamp, which needs a
+chip of the new frame, or from the end of the 1,024-cycle wait. Another
+finger can deliver chips with the old flags for up to 28 cycles after the
+alignment, so its flags count 32 cycles later. A finger that has not passed
+the end when the main finger is 64 chips past it (twice the largest
+``PATH.WINDOW``) is not waited for.
 
 End of a burst
 --------------
@@ -392,11 +408,13 @@ sample), the physical symbols are a random preamble, the unique word and
 random data, and every hypothesis decision is the sign of the physical symbol
 it mostly covers, weighted by its distance from the true boundary. After
 ``uw_found`` the model applies the new symbol frame to the finger's chips and
-emits the data decisions. The bench computes the unique-word choice, the soft
+emits the data decisions. The finger stays active and locked for the whole
+burst. The bench computes the unique-word choice, the soft
 symbols, every report field and the SNR on its own and compares them with the
 unit. The tests (``make test K=burst_``) check every latency in this section
-except the 1,024-cycle bound of the wait for the time stamp, which no test
-reaches.
+except the 1,024-cycle bound of the wait for the time stamp and the 64-chip
+bound of the wait for the other fingers, which no test reaches. Every complete
+burst must end after the finger has passed the last chip of its data.
 
 .. list-table::
    :header-rows: 1
@@ -426,6 +444,11 @@ reaches.
    * - ``burst_drift``
      - SF 256 with a chip period of 129/64 and 127/64 samples, so the time
        stamp depends on the measured chip period
+   * - ``burst_tail``
+     - Data decisions that come 24 chips before the end of their symbol at
+       SF 64 (three data symbols) and 6 chips before at SF 16 (five DQPSK
+       data symbols), as the product buffer gives them. The end event must
+       come 14 cycles after the last data chip on the finger.
    * - ``burst_late_frame``
      - SF 1,000 with a chip period of 129/64 and 127/64 samples, and a frame
        that takes effect 600 or 900 chips into the only data symbol, before

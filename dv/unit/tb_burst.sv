@@ -7,6 +7,7 @@ module tb_burst;
   localparam int MISS_LATENCY = 15;
   localparam int COMPLETE_LATENCY = 15;
   localparam int CUT_LATENCY = 14;
+  localparam int TAIL_LATENCY = 14;
   localparam int STAMP_LATENCY = 78;
   localparam int FAST_LATENCY = 10;
   localparam int SOFT_PEAK = 24;
@@ -128,6 +129,7 @@ module tb_burst;
     int cut_at;
     bit future;
     int late_chips;
+    int early_chips;
     int code_period;
     int uw_timeout;
     bit jitter;
@@ -167,6 +169,7 @@ module tb_burst;
     s.cut_at = 0;
     s.future = 0;
     s.late_chips = 0;
+    s.early_chips = 0;
     s.code_period = 1023;
     s.uw_timeout = 200;
     s.jitter = 1;
@@ -355,6 +358,9 @@ module tb_burst;
     hyp <= '0;
     data <= '0;
     if (running) begin
+      // The finger stays active and locked between its chips
+      finger_status[0].active <= 1'b1;
+      finger_status[0].locked <= 1'b1;
       // Emit the main finger's chip for this sample
       if (chip_index_of(chip_next) == (longint'(index) & INDEX_MASK)) begin
         longint k;
@@ -397,6 +403,10 @@ module tb_burst;
           frame_chip_cycle = cyc;
           final_chip = (chip == 0 && sym == sc.data_symbols - 1);
         end
+        // First chip on the finger at or past the last chip of the last data symbol
+        if (frame_new && last_chip_cycle < 0 &&
+            (sym >= sc.data_symbols || (sym == sc.data_symbols - 1 && chip == sc.sf - 1)))
+          last_chip_cycle = cyc;
         frame_first  = 0;
         previous_sym = sym;
         // Hypotheses that complete a symbol with this chip
@@ -423,10 +433,11 @@ module tb_burst;
         if (!uw_found_seen) verdicts.push_back(judge(e.decision, cyc));
       end
 
-      // Present data decisions once their last chip has passed
+      // Present data decisions once their last chip has passed, or early_chips before, as the
+      // product buffer gives them for a winner before the boundary
       if (uw_found_seen && cyc >= uw_found_cycle + sc.data_latency &&
           data_next < sc.data_symbols + sc.extra_data &&
-          chip_next > data_chip + longint'(data_next + 1) * sc.sf - 1) begin
+          chip_next > data_chip + longint'(data_next + 1) * sc.sf - 1 - longint'(sc.early_chips)) begin
         data_decision_t d;
         d = '0;
         d.valid = 1'b1;
@@ -535,6 +546,7 @@ module tb_burst;
   longint cut_cycle;
   longint handoff_cycle;
   longint frame_chip_cycle;
+  longint last_chip_cycle;
   bit     final_chip;
   longint data_cycle         [$];
   logic   stamp_done_q;
@@ -614,6 +626,7 @@ module tb_burst;
     record_before_done = -1;
     cut_cycle = -1;
     frame_chip_cycle = -1;
+    last_chip_cycle = -1;
     final_chip = 0;
     data_cycle.delete();
     frame_new = 0;
@@ -888,13 +901,30 @@ module tb_burst;
     end
 
     if (want_end == "complete" && soft_cycle.size() > 0 && stamp_done_cycle >= 0 &&
-        stamp_done_cycle < soft_cycle[soft_cycle.size()-1]) begin
+        stamp_done_cycle < soft_cycle[soft_cycle.size()-1] && sc.early_chips == 0) begin
       expect_true(
           event_cycle[event_cycle.size()-1] == soft_cycle[soft_cycle.size()-1] - 1 + COMPLETE_LATENCY,
           $sformatf(
           "end event %0d cycles after the last data decision",
           event_cycle[event_cycle.size()-1] - soft_cycle[soft_cycle.size()-1] + 1
           ));
+    end
+
+    // The burst never ends before the last chip of its data has reached the finger
+    if (want_end == "complete") begin
+      expect_true(last_chip_cycle >= 0 && event_cycle[event_cycle.size()-1] > last_chip_cycle,
+                  $sformatf(
+                  "end event at cycle %0d, last data chip at %0d",
+                  event_cycle[event_cycle.size()-1],
+                  last_chip_cycle
+                  ));
+    end
+    if (want_end == "complete" && sc.early_chips > 0 && stamp_done_cycle >= 0 &&
+        stamp_done_cycle < last_chip_cycle) begin
+      expect_true(event_cycle[event_cycle.size()-1] == last_chip_cycle + TAIL_LATENCY, $sformatf(
+                  "end event %0d cycles after the last data chip",
+                  event_cycle[event_cycle.size()-1] - last_chip_cycle
+                  ));
     end
 
     if (cut_cycle >= 0) begin
@@ -1135,6 +1165,24 @@ module tb_burst;
     run_burst(s, 13, "complete");
   endtask
 
+  task automatic case_tail();
+    scenario_t s;
+    // Three data symbols at SF 64, each decided 24 chips before its end
+    s = default_scenario();
+    s.sf = 64;
+    s.boundary = 20;
+    s.data_symbols = 3;
+    s.early_chips = 24;
+    run_burst(s, 5, "complete");
+    // Five DQPSK data symbols, each decided 6 chips early at SF 16
+    s = default_scenario();
+    s.dqpsk = 1;
+    s.boundary = 9;
+    s.data_symbols = 5;
+    s.early_chips = 6;
+    run_burst(s, 9, "complete");
+  endtask
+
   task automatic case_truncate();
     scenario_t s;
     s = default_scenario();
@@ -1288,6 +1336,7 @@ module tb_burst;
       "drift":      case_drift();
       "track":      case_track();
       "late":       case_late();
+      "tail":       case_tail();
       default: begin
         $display("TEST FAILED: unknown case %s", test_case);
         $finish;
