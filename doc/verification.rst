@@ -1227,11 +1227,24 @@ dwells (0x154D for ``top_random_s17``). With the new thresholds the two
 level-1 false alarms of burst 1 in ``top_random_s14`` (cells 9.69 and 8.98
 times the mean against 0x07ED) are gone.
 
-``top_random_s17`` (SF 4,761 at -11.83 dB chip SNR, thresholds drawn for
-1e-10 false alarms per cell): with the pull-in that the random test now
-derives, burst 0 is received. After the reset that follows it the search hands
-off on noise before burst 1, the 8-bit unique word 0xff is matched by chance,
-and burst 1 is then reported 133,121 samples late with 2 bit errors.
+``top_random_s17`` (SF 4,761 at -11.83 dB chip SNR, a Gold code of period 31,
+N = 136, three paths) now fails on burst 1 alone. Burst 0 is received, and no
+hand-off follows the reset after it. Burst 1 is handed off with its code
+phase 10 chips and its stamp 19.81 samples before the main path, which is
+where path 1 lies one code period back (21.25 chips behind the main path at
+amplitude 0.35). It is reported with 2 bit errors where none are allowed.
+The same report came before the search and burst-end changes below, and why
+the hand-off takes that copy was not traced. The false hand-off after the
+reset that this seed once showed came with the threshold for independent
+dwells (0x09B7). It was not caused by the matched filter's delay line (next
+paragraph but one).
+
+Before the fill wait of the first search (next paragraph), seed 17 set the
+frame of burst 0 one symbol early. The unique word was found on hypothesis 13,
+every data decision came one symbol before its data symbol ended on the air,
+the report was scored as a chance match one symbol off, and the search handed
+off on the rest of burst 0. The first search now starts later, and burst 0 is
+received. The early frame was not traced and may come back with another draw.
 
 ``top_random_s17`` (SF 4,761 at -11.83 dB chip SNR, a one-symbol preamble,
 pull-in of 16 dumps of 64 chips): both hand-offs come on the bursts, but
@@ -1255,13 +1268,27 @@ length): every burst is received with no bit error, but burst 1 lands a chip
 off at Kρ 34.1, where the bound is 0 chips. This is the limit of the
 boundary bank below SF 256 (see Time stamp and boundary).
 
-In the first search round after power-up the matched filter's delay line
-still holds content from before any sample was taken. In ``top_random_s17``
-the strongest cells of that round, all in bin 0, reached 8.84 times the mean
-cell, against 5 to 8 times in the rounds that followed. After a reset in a burst it can hold samples of
-that burst. The channel does not fence the first search after reset as it
-fences the search after a burst end. This was found in a trace and is not
-fixed.
+The delay line of the acquisition engine's matched filter is the only state
+that keeps its content over a reset. The frontend's root-raised-cosine line,
+the AGC, the FFT pipeline and the peak list are reset, the first run after
+reset loads its reference, and the first dwell of a run writes the
+accumulator without reading it. The first search after reset or power-up used
+to correlate up to 2M - 576 samples from before the reset, and in
+``top_random_s17`` the strongest cells of the first round after power-up,
+all in bin 0, reached 8.84 times the mean cell, against 5 to 8 times in the
+rounds that followed. The engine now takes a command from idle only when its
+first dwell will find 2M samples from after reset in the line (acquisition
+engine guide, Runs and dwells). Without that wait ``acq_reset_m1024`` fails:
+its first dwell reaches 1,470 samples back into the signal before the reset,
+the strongest cell is 158 times the mean cell of the noise, and
+``check_acq.py`` finds a dwell that needs samples from before the reset.
+The wait does not remove the false hand-off after the reset of
+``top_random_s17`` as it was traced on commit ``aaa9047``. There the reset
+fell about 4,100 samples after the last chip of burst 0, so the line held
+noise alone, and with the wait applied to that commit the search still
+handed off on noise after the reset. That commit wrote the threshold for
+independent dwells (0x09B7), which lets noise pass at 2.9 x
+10\ :sup:`-5` per cell.
 
 ``top_preamble_256_rate1`` (256-chip preamble, N = 64, one sample per cycle,
 alignment swept over a round): finger 0 starts 87 or 88 samples (about 44
@@ -1336,13 +1363,24 @@ Carrier
 
 The random test now replaces a drawn pull-in that breaks the rule of the
 interface specification (FLL pull-in). In ``top_random_s107`` (DQPSK, SF
-7,218, carrier on a bin edge) the four bursts then end within 0.0003 bin of the
-carrier and are received, but a fifth report follows. The report of burst 3
-comes 2,955 samples (1,478 chips) before the end of its last data symbol, the
-search that follows hands off on the rest of that symbol, and the 2-symbol
-unique word (4 bits, no error allowed) is then matched by chance in the noise
-within the 32-symbol timeout. The random test's unique-word risk does not count
-a match after a hand-off on a burst's own last symbol.
+7,218, carrier on a bin edge, one data symbol a burst) the four bursts then
+ended within 0.0003 bin of the carrier and were received, but a fifth report
+followed. A monitor in a scratch build showed the cause. The unique-word
+correlations of hypotheses 13, 14, 15 and 0 were equal (8), so the rule took
+hypothesis 13, about 1,680 chips before the boundary in burst 0. The
+only data symbol then came from the symbol unit's product buffer on that
+hypothesis, so its decision, and with it the end of the burst, came up to
+7,100 samples before the symbol ended on the air. The search that followed
+handed off on the rest of the symbol, and the 2-symbol unique word was
+matched by chance in the noise. A complete burst now ends only once every
+finger has passed the last chip of its last data symbol in the aligned frame
+(burst unit guide, Data), and the test passes with four reports. The stamps
+of bursts 1 to 3 also moved to within 2 samples, against 6 to 61 samples with
+the early end. The stamp of burst 0 stays 782 samples off, with the code
+phase naming the same chip, as before the change.
+The data symbols that come from the buffer are still integrated on the
+winning hypothesis, up to half a symbol from the boundary, which costs SNR on
+a burst of a few data symbols.
 
 In ``make target-long-sf`` on commit ``92c5e7f``, at SF 65,536 and -15 dB
 chip SNR, the FLL leaves 4 of 5 bursts more than 1/8 cycle per symbol off,

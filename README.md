@@ -142,6 +142,8 @@ Time stamp and boundary:
 - `symbol_sf4_join_at_step`, `symbol_bank_sf4_move_four_phases`: since the bank runs at SF 4 its move comes before the loop's step that the first test needs, and after a +1 move a symbol leaves one cycle early in the second (not traced).
 - Symbol timing loop: with a short code and several paths its error is biased (-0.68 chip in `top_random_s8`), so it steps a correct boundary a chip early and only the bank moves it back.
 - `make target-stamp`: not met; the report's frame at the last data symbol leaves the bank two transitions short of the model's 15 at SF 1,000, which caps it near 91.9% against 94.1%.
+- Data symbols taken from the symbol unit's product buffer are integrated on the winning hypothesis, which equal unique-word correlations can put up to half a symbol before the boundary (1,680 chips in `top_random_s107`), so a burst of a few data symbols loses SNR.
+- Unique-word choice: with the seed-17 draw before the fill wait of the first search, burst 0's frame was set one symbol early, so the burst ended a symbol before its last chip (not traced).
 
 Acquisition and path search:
 
@@ -151,14 +153,12 @@ Acquisition and path search:
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle (116 before), over the N/2 = 32 chips of the formula at N = 64.
 - `top_preamble_256`: at N = 64 and M = 128 the frequency word of one of 8 bursts ends 0.77 bins off, outside the half bin that the burst report states.
 - `top_random_s84`: at SF 4 the burst in which the path run gives finger 1 a start before the unique word misses the word on a locked main finger (not traced further).
-- `top_random_s17`: after the reset that follows burst 0 the search hands off on noise and a chance match of the unique word follows.
+- `top_random_s17`: burst 1 is handed off on the copy of a weaker path one code period (31 chips) back and reported with 2 bit errors (why the hand-off takes that copy was not traced).
 - Search thresholds: a short code, a window over one code period or several paths put the burst's own energy in the noise sum, so at high chip SNR a peak may never pass (interface specification, Search threshold and the burst's own energy; seeds 55, 124 and 141).
-- First search after reset: the matched filter still holds content from before the reset (seen in a trace of `top_random_s17`, not fixed).
 - Symbol-anchored path runs still wait a fixed 129 cycles after a code jump that now takes J cycles, and the preamble run has no register bit to turn it off when the preamble is short.
 
 Carrier and configuration:
 
-- `top_random_s107`: the carrier is right since the FLL rule, but the report of burst 3 comes before its last data symbol ends, the search hands off on its rest and a chance match follows.
 - FLL: each change of main finger drops its coherent sum (not fixed).
 - `LOCK.THRESH`: its reset value unlocks every finger below about -3.4 dB chip SNR, so every symbol is erased unless software writes a lower one.
 
