@@ -1098,6 +1098,11 @@ about 550 ppm short of the channel's, and its code phase at the chip taken is
 name chips 31 samples apart, against 8.6 samples with the nominal period. The
 late unique word and the one bit error remain as well.
 
+Since a complete burst ends only after its last data chip, ``top_random_s1``
+passes. Its stamp is 10.49 samples and its code phase 5 chips off the true
+chip, and the two name chips 0.49 samples apart. No second report follows.
+Which later chip or period record the stamp now takes was not traced.
+
 Of the seeds of ``make regress`` on commit ``455c098`` whose first failure
 was a time stamp or code phase, 25 were run again with the stamp change and
 the start flag. Seeds 56, 87, 103, 110 and 128 now pass. In seeds 47, 54, 86
@@ -1165,17 +1170,20 @@ tracking).
 Acquisition and path search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Five path tests that passed before the preamble run and the shorter code
-jump fail with one finger contributed where two are expected:
-``top_path_sf64_d3``, ``_d17``, ``_d31``, ``top_path_sf1000_d3`` and ``_d31``.
-Traced on ``top_path_sf64_d3`` (SF 64, 0 dB chip SNR, a second path 3 chips
-behind at a quarter of the power): the preamble run places finger 1 on the
-second path at sample 5,718, 3 chips behind finger 0 as the path is, and
-finger 1 loses lock at sample 10,792, before data symbol 0, because the
-path's share of the prompt power lies below the reset ``LOCK.THRESH`` of
-0x0030. Before the shorter jump the same loss came at sample 11,078, after
-data symbol 0, so the test passed on timing alone. The other four fail with
-the same message and were not traced one by one.
+The path tests at SF 64 and SF 1,000 pass or fail on timing alone. A second
+path at a quarter of the main path's power has a share of the prompt power
+below the reset ``LOCK.THRESH`` of 0x0030, so its finger loses lock, and the
+test passes only when that comes after data symbol 0. With the preamble run
+and the shorter code jump, ``top_path_sf64_d3`` (SF 64, 0 dB chip SNR, the
+second path 3 chips behind) placed finger 1 at sample 5,718 and lost it at
+10,792, before data symbol 0, and ``_d17``, ``_d31``, ``top_path_sf1000_d3``
+and ``_d31`` failed with the same message. Since the first search after reset
+waits for 2M fresh samples, the hand-off comes at sample 3,416 instead of
+3,234. In ``top_path_sf64_d3`` (traced) finger 1 is placed at sample 5,912
+and loses lock at 11,078, after data symbol 0, and those five tests pass. ``top_path_sf1000_d17``
+(-6 dB) now fails instead: finger 1, assigned at 5,912, unlocks at 10,987,
+and the later assignments of fingers 2 and 1 unlock as well, all before data
+symbol 0 at 25,024.
 
 After every hand-off a preamble run correlates the whole reference on the
 preamble and gives the second path a finger whose first chip comes 3,584
@@ -1205,11 +1213,14 @@ shorter than that combines its fingers with equal weights. In
 the figure of one finger alone, where equal weights gave 41.
 
 ``top_path_minus32`` (SF 16, the weaker path 32 chips ahead of the main
-path): acquisition hands off on the weaker path, and the preamble run now
-gives the main path finger 1, which starts 1,522 samples before the unique
-word. The unique-word hypotheses integrate the main finger alone, though,
-and finger 0 loses lock inside the unique word, which is missed, so the burst
-ends by the timeout.
+path) used to hand off on the weaker path. The preamble run then gave the
+main path finger 1, 1,522 samples before the unique word, but the unique-word
+hypotheses integrate the main finger alone, finger 0 lost lock inside the
+unique word, and the burst ended by the timeout. Since the first search after
+reset waits for 2M fresh samples, the hand-off comes at sample 3,417, the
+preamble run finds no second path in its window, finger 0 stays locked
+through the unique word, and the test passes. The weakness remains for a
+hand-off on the weaker path.
 
 Seed 109 of ``make regress`` (SF 8, period 20) and, before the combining
 weight, ``top_random_s81`` (SF 4): the path search gives a finger a code phase

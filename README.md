@@ -135,7 +135,7 @@ measurements behind each line.
 
 Time stamp and boundary:
 
-- `top_random_s1`: at SF 65,536 and -9.3 dB the main finger runs about 550 ppm ahead of its path, so the stamp, computed with its measured chip period, and the code phase name different chips.
+- `top_random_s1`: passes since a complete burst ends after its last data chip, but at SF 65,536 and -9.3 dB its stamp is still 10.49 samples and its code phase 5 chips off the true chip, and the main finger runs about 550 ppm ahead of its path.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off.
 - Boundary bank: it sums the data transitions of the main finger only, not those of the unique word or of the other fingers in lock.
 - Boundary bank: it still finds symbol starts by `chip_in_sym` = 0, so a timing step that skips a start chip joins two symbols in its sums (found by reading, no test).
@@ -147,9 +147,9 @@ Time stamp and boundary:
 
 Acquisition and path search:
 
-- `top_path_sf64_d3`, `_d17`, `_d31`, `top_path_sf1000_d3`, `_d31`: the preamble run gives the second path a finger early, and it unlocks before the data at the reset `LOCK.THRESH` (passed before on timing alone).
+- `top_path_sf1000_d17`: the second path's finger unlocks before the data at the reset `LOCK.THRESH`. The SF 64 tests and `top_path_sf1000_d3`, `_d31` have the same weakness and pass on timing alone since the first search after reset waits for 2M fresh samples.
 - `top_sf4_rate1_two_paths`: the second path now has a finger before the data, but at SF 4 the combining leaves 4 and 4 bit errors where none are allowed.
-- `top_path_minus32`: the main path's finger starts before the unique word, but the unique word is read from finger 0 alone, on the weaker path, and missed.
+- Unique word on a weaker path: it is read from finger 0 alone, so a hand-off on the weaker path misses it even when the main path has a finger (`top_path_minus32` passes since its hand-off moved to the stronger path).
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle (116 before), over the N/2 = 32 chips of the formula at N = 64.
 - `top_preamble_256`: at N = 64 and M = 128 the frequency word of one of 8 bursts ends 0.77 bins off, outside the half bin that the burst report states.
 - `top_random_s84`: at SF 4 the burst in which the path run gives finger 1 a start before the unique word misses the word on a locked main finger (not traced further).
