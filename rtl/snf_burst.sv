@@ -206,10 +206,9 @@ module snf_burst
     last_index_r <= i_cfg.data_symbols - 1'b1;
   end
 
-  // Wait for the last data chip on every finger. A data decision taken from the symbol unit's
-  // product buffer lies on the winning hypothesis, which can be up to half a symbol before the
-  // aligned boundary, so the decision alone can end the burst with the rest of it on the air.
-  // Symbol flags count once the stamp unit has seen the main finger in the new frame.
+  // Hold a complete burst until every finger has passed its last data chip. A decision from the
+  // symbol unit's product buffer lies on the winning hypothesis, up to half a symbol before the
+  // aligned boundary. Flags count once the stamp has seen the main finger in the new frame.
   always_ff @(posedge i_clk) begin
     end_symbol_r  <= SYM_INDEX_W'(i_cfg.data_symbols);
     last_symbol_r <= SYM_INDEX_W'(i_cfg.data_symbols) - SYM_INDEX_W'(1);

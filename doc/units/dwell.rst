@@ -490,7 +490,10 @@ with M = 64 ``acq_segments`` chips read after the boundary, so a configuration
 applied at the end is used. The sum is formed in two 24-bit halves while the
 acquisition generator is reset, so the run is presented in the cycles given
 above. The run that follows a disable, a lock loss or a round without a pass
-is untimed.
+is untimed. After reset no fence is needed, because the acquisition engine
+takes its first command only when the delay line will hold 2M samples from
+after the reset at the first dwell (acquisition engine guide, Runs and
+dwells).
 
 Lock loss and reacquisition
 ---------------------------
@@ -1347,10 +1350,6 @@ Limitations
 - With M above N/2 chips the dwells of a round, and a level queued behind
   it, correlate mostly the same samples (see Search). More dwells then add
   little, and the thresholds must count the overlap.
-- The first search after reset is not fenced like the search after a burst
-  end. Its first dwells correlate whatever the filter's delay line held
-  before the reset: unwritten content after power-up, or samples of a burst
-  that the reset cut.
 - In triggered mode the search stops while a candidate is verified, so a burst
   whose first M chips reach the filter during a verification is missed. Each
   level-1 false alarm costs at least the long start and one dwell, so set
