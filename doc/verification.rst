@@ -1244,13 +1244,13 @@ hand-off follows the reset after it. Burst 1 is handed off with its code
 phase 10 chips and its stamp 19.81 samples before the main path, which is
 where path 1 lies one code period back (21.25 chips behind the main path at
 amplitude 0.35). It is reported with 2 bit errors where none are allowed.
-The same report came before the search and burst-end changes below, and why
-the hand-off takes that copy was not traced. The false hand-off after the
-reset that this seed once showed came with the threshold for independent
-dwells (0x09B7). It was not caused by the matched filter's delay line (next
-paragraph but one).
+The same report came before the fill wait of the first search and the wait
+for the last data chip, and why the hand-off takes that copy was not traced.
+The false hand-off after the reset that this seed once showed came with the
+threshold for independent dwells (0x09B7), and the stale delay line was not
+its cause (see the paragraph on the delay line below).
 
-Before the fill wait of the first search (next paragraph), seed 17 set the
+Before the fill wait of the first search, seed 17 set the
 frame of burst 0 one symbol early. The unique word was found on hypothesis 13,
 every data decision came one symbol before its data symbol ended on the air,
 the report was scored as a chance match one symbol off, and the search handed
