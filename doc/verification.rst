@@ -1844,7 +1844,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 9 of 9 tests
    * - M27
      - ``snf_burst``
-     - ``snf_burst.sv:286``
+     - ``snf_burst.sv:353``
      - datapath
      - ``constant``
      - killed
@@ -1872,7 +1872,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 16 of 16 tests
    * - M31
      - ``snf_acq``
-     - ``snf_acq_seq.sv:196``
+     - ``snf_acq_seq.sv:207``
      - control
      - ``eq_ne``
      - killed
