@@ -1388,7 +1388,13 @@ finger has passed the last chip of its last data symbol in the aligned frame
 (burst unit guide, Data), and the test passes with four reports. The stamps
 of bursts 1 to 3 also moved to within 2 samples, against 6 to 61 samples with
 the early end. The stamp of burst 0 stays 782 samples off, with the code
-phase naming the same chip, as before the change.
+phase naming the same chip, as before the change. A monitor in a scratch build
+of the changed RTL shows bursts 1 and 3 ending 12 samples after the main
+finger's last data chip, as the burst unit guide gives. In bursts 0 and 2 the
+last data decision itself comes about 190 and 250 samples (DUT index) after
+the last data sample on the air, so the search restarts later than the
+128 cycles of the guard time in the interface specification. Where that
+decision comes from was not traced.
 The data symbols that come from the buffer are still integrated on the
 winning hypothesis, up to half a symbol from the boundary, which costs SNR on
 a burst of a few data symbols.

@@ -143,6 +143,7 @@ Time stamp and boundary:
 - Symbol timing loop: with a short code and several paths its error is biased (-0.68 chip in `top_random_s8`), so it steps a correct boundary a chip early and only the bank moves it back.
 - `make target-stamp`: not met; the report's frame at the last data symbol leaves the bank two transitions short of the model's 15 at SF 1,000, which caps it near 91.9% against 94.1%.
 - Data symbols taken from the symbol unit's product buffer are integrated on the winning hypothesis, which equal unique-word correlations can put up to half a symbol before the boundary (1,680 chips in `top_random_s107`), so a burst of a few data symbols loses SNR.
+- Guard time: in `top_random_s107` the last data decision of two bursts comes about 190 and 250 samples after their last sample, so the search restarts later than the 128 cycles the interface specification gives (not traced).
 - Unique-word choice: with the seed-17 draw before the fill wait of the first search, burst 0's frame was set one symbol early, so the burst ended a symbol before its last chip (not traced).
 
 Acquisition and path search:
