@@ -136,11 +136,14 @@ measurements behind each line.
 
 Time stamp and boundary:
 
-- `top_random_s1`: at SF 65,536 and -9.3 dB the main finger runs about 550 ppm ahead of its path, so the stamp, computed with its measured chip period, and the code phase name different chips.
+- `top_random_s1`: passes since a complete burst ends after its last data chip, but at SF 65,536 and -9.3 dB its stamp is still 10.49 samples and its code phase 5 chips off the true chip, and the main finger runs about 550 ppm ahead of its path.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off.
 - Boundary bank: it sums the data transitions of the main finger only, not those of the unique word or of the other fingers in lock.
 - Symbol timing loop: with a short code and several paths its error is biased (-0.68 chip in `top_random_s8`), so it steps a correct boundary a chip early and only the bank moves it back.
 - `make target-stamp`: not met; the report's frame at the last data symbol leaves the bank two transitions short of the model's 15 at SF 1,000, which caps it near 91.9% against 94.1%.
+- Data symbols taken from the symbol unit's product buffer are integrated on the winning hypothesis, which equal unique-word correlations can put up to half a symbol before the boundary (1,680 chips in `top_random_s107`), so a burst of a few data symbols loses SNR.
+- Guard time: in `top_random_s107` the last data decision of two bursts comes about 190 and 250 samples after their last sample, so the search restarts later than the 128 cycles the interface specification gives (not traced).
+- Unique-word choice: with the seed-17 draw before the fill wait of the first search, burst 0's frame was set one symbol early, so the burst ended a symbol before its last chip (not traced).
 
 Acquisition and path search:
 
@@ -149,14 +152,12 @@ Acquisition and path search:
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle, over the N/2 = 32 chips of the formula at N = 64, and the pipeline from the deciding dwell to the first chip alone takes about 38.
 - `top_preamble_256`: at N = 64 and M = 128 every burst is detected on a cell 97 of 128 chips full, whose neighbouring bins lie within 7%, so the three-point fraction of one of 8 bursts leaves its word 0.77 bins off, outside the half bin that the burst report states.
 - `top_random_s84`: burst 2 is handed off on the weaker path 1 because path 0 lies just before the deciding dwell's window, and the unique word read on path 1 is missed. The path run's finger does not disturb the main finger, and with a period shorter than M there is no preamble run to move the main finger.
-- `top_random_s17`: after the reset that follows burst 0 the search hands off on noise and a chance match of the unique word follows.
+- `top_random_s17`: burst 1 is handed off on the copy of a weaker path one code period (31 chips) back and reported with 2 bit errors (why the hand-off takes that copy was not traced).
 - Search thresholds: a short code, a window over one code period or several paths put the burst's own energy in the noise sum, so at high chip SNR a peak may never pass (interface specification, Search threshold and the burst's own energy; seeds 55, 124 and 141).
-- First search after reset: the matched filter still holds content from before the reset (seen in a trace of `top_random_s17`, not fixed).
 - Symbol-anchored path runs still wait a fixed 129 cycles after a code jump that now takes J cycles, and the preamble run has no register bit to turn it off when the preamble is short.
 
 Carrier and configuration:
 
-- `top_random_s107`: the carrier is right since the FLL rule, but the report of burst 3 comes before its last data symbol ends, the search hands off on its rest and a chance match follows.
 - FLL: each change of main finger drops its coherent sum (not fixed).
 - Lock detector: at SF 4 a second path at a quarter of the main path's power loses lock at the reset `LOCK` values once the dumps follow the symbols (a single path needs about +2 dB chip SNR there), and a finger on a wrong code phase passes up to one lock test in ten, so it is locked about a tenth of the time (finger unit guide, Lock detector).
 - `LOCK.THRESH`: the reset value keeps a single path locked only down to about -13 dB chip SNR with 64-chip dumps, so below that software must write a lower one.
