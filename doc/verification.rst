@@ -191,7 +191,12 @@ The candidates are the bursts after the last matched one whose data symbol 0
 has reached the DUT when the report completes, and the report takes the
 candidate whose data symbol 0 (on any path) lies nearest its time stamp. No
 tolerance on the stamp decides the match, so a stamp error is one failure and
-the rest of the report is still scored.
+the rest of the report is still scored. A report can also complete before
+data symbol 0 of the burst in progress has arrived, when its unique word was
+matched in the preamble or the pull-in. With no other candidate, such a report
+is taken for the burst in progress if its stamp lies inside that burst and
+more than half a symbol from data symbol 0, and it is then a chance match
+(below). Any other report without a candidate fails.
 
 The scoreboard then checks the symbol count (all symbols for a complete burst,
 fewer for a truncated one), the soft values (one or two per symbol, -31 to
@@ -507,8 +512,10 @@ path runs into the reacquisition timeout.
 
 ``make test`` runs the seeds 1 to 20 as ``top_random_s1`` to
 ``top_random_s20``, and a few more seeds that each stand for a traced cause of
-a failure (``top_random_s45``, ``s53``, ``s57``, ``s65``, ``s80``, ``s81``,
-``s88``, ``s107``, ``s110``, ``s125``, ``s144``, ``s148`` and ``s163``).
+a failure (``top_random_s21``, ``s23``, ``s45``, ``s53``, ``s55``, ``s57``,
+``s61``, ``s63``, ``s64``, ``s65``, ``s66``, ``s80``, ``s81``, ``s84``,
+``s88``, ``s107``, ``s110``, ``s125``, ``s144``, ``s148``, ``s163`` and
+``s173``).
 ``make regress`` runs seeds 1 to 200 with 3 jobs through
 ``dv/top/regress.py``, which builds ``tb_top`` into ``build/regress/``
 (``SEEDS`` and ``J`` change the count and the jobs). A failing seed stays in,
@@ -1022,6 +1029,45 @@ corner) were written after this run.
      - 1
      - the bench stopped its drain in ``HANDOFF`` (30)
 
+``make regress`` passed 178 of 200 seeds on commit ``f68d32e`` with 3 jobs in
+42.7 minutes, and 4 more (1, 17, 84 and 107) are known failures of
+``make test``. The table sorts all 22 by first failure. "Traced" means a rerun
+with ``+trace=1``, "model" a run of ``dv/model/acq_self_noise.py`` on the
+drawn code, window and path, and the other seeds were classed from the
+hand-off and report lines of their logs against the channel's burst plan.
+The scoreboard then had no candidate for a report that completes before data
+symbol 0 of the burst in progress. It now has one (see Scoreboard), which
+changes the first failure of seed 23 alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - First failure on commit ``f68d32e``
+     - Seeds
+     - Cause
+   * - A report that no transmitted burst explains
+     - 1, 23, 54, 61, 64, 74, 77, 87, 103, 126, 136, 164, 173, 191, 194
+     - the report of the burst before comes before the end of its last data
+       symbol and the search hands off on its rest (61 and 64 traced, the
+       others from their logs, with the deciding dwell 92 to 53,719 samples
+       before or up to 1,150 samples after the burst's end); a unique word
+       matched early on an unlocked main finger after ``REACQ`` (23 traced)
+   * - Missed bursts beyond the model's Pd
+     - 55, 63, 84, 124, 141
+     - the burst's own energy in the noise sum, lowest peak 11.2, 17.4 and
+       14.3 times the mean cell against T\ :sub:`1` = 23.03 (55, 124 and 141,
+       model); a hand-off on the rest of burst 0 that keeps the channel
+       through burst 1 (63 traced); a unique word missed on a locked main
+       finger after a path run (84, known)
+   * - Time stamp and code phase name different chips
+     - 107
+     - hand-offs on the rest of every burst before the next one arrives (from
+       its log, not traced further)
+   * - Bit errors beyond the model's allowance
+     - 17
+     - a hand-off on noise after the reset that follows burst 0 (known)
+
 Known issues
 ------------
 
@@ -1308,14 +1354,38 @@ unique-word symbol and the word could not match. The formula now has the
 2 SF - 1 term for it (Preamble length in the interface specification). With
 the pull-in derived after the draw the seed draws 13,121 chips and passes.
 
-Seeds 51, 61, 64, 110, 126, 136, 164 and 191 of ``make regress`` (SF 14,181
-to 65,536, a preamble of one symbol, a unique word of 1 to 4 symbols and one
-data symbol) report their burst with data symbol 0 one to five symbols late,
-as a chance match, so the burst counts as missed where the model's Pd allows
-none. Why the unique word is not matched where it was sent has not been
-traced. Seed 23 (SF 3,830, a 2-symbol unique word, four bursts) has all four
-reports one to two symbols late and passes only because the Pd of 0.91
-allows all four misses.
+The report of a burst can come before the last sample of its last data
+symbol, although its stamp is right. The channel is then back in ``SEARCH``
+while the symbol is still on the air, and the search hands off on its rest.
+Such a hand-off ends in a unique-word miss or in a chance match of a short
+unique word, often after the burst, and the report that follows matches no
+transmitted burst. In ``top_random_s64`` (SF 21,513, one data symbol) the
+channel enters ``SEARCH`` at sample 176,228, 13,942 samples before the end of
+the symbol, and hands off at 179,340. In ``top_random_s61`` (SF 65,536) it
+enters ``SEARCH`` 1,412 samples before the end, and the dwells of M + N/2
+chips that follow still hold the end of the burst. In ``top_random_s63`` the
+hand-off on the rest of burst 0 runs into the 47-symbol unique-word timeout,
+and burst 1 passes unseen. All three were traced with ``+trace=1``. In the
+regression of commit ``f68d32e`` the hand-off lines of 13 more seeds show a
+hand-off inside or just after the last data symbol of the burst before it
+(see the table above).
+
+``top_random_s23`` (SF 3,830, a 2-bit unique word with no error allowed,
+-9.32 dB chip SNR) loses lock on every finger in the preamble of burst 0
+(``REACQ`` from sample 18,967). Finger 1 finds the path again at sample
+35,143, but the main finger stays finger 0, which is unlocked. The unique
+word is then matched 1.14 symbols early, and the report completes at sample
+47,120, before data symbol 0 arrives (47,549). Its stamp and code phase name
+chips 8 chips apart modulo the code period of 31, because finger 0 no longer
+follows the path. Burst 1 goes through ``REACQ`` as well. Why every finger
+unlocks was not traced, because ``+trace=3`` draws other noise.
+
+In ``top_random_s173`` (SF 4,335, a 1-symbol unique word) the stamp of
+burst 0 lies exactly one symbol before data symbol 0, but the report
+completes 0.44 symbol into the true data symbol 0. A unique word matched a
+symbol early would have ended the burst about 0.44 symbol sooner, so the
+stamp and the end of the burst do not describe the same frame. Seed 17 shows
+the same one-symbol offset in its first burst. Neither was traced further.
 
 Seed 124 (SF 4, abort and stall in burst 0): after ``CTRL.ENABLE`` is set
 again at sample 6,572 the channel stays in ``SEARCH`` through the whole of
@@ -1342,7 +1412,10 @@ comes 2,955 samples (1,478 chips) before the end of its last data symbol, the
 search that follows hands off on the rest of that symbol, and the 2-symbol
 unique word (4 bits, no error allowed) is then matched by chance in the noise
 within the 32-symbol timeout. The random test's unique-word risk does not count
-a match after a hand-off on a burst's own last symbol.
+a match after a hand-off on a burst's own last symbol. On commit ``f68d32e``
+every hand-off after the first lands on the rest of the burst before it, and
+the first failure is burst 1, whose stamp and code phase name chips 8.95
+samples apart.
 
 In ``make target-long-sf`` on commit ``92c5e7f``, at SF 65,536 and -15 dB
 chip SNR, the FLL leaves 4 of 5 bursts more than 1/8 cycle per symbol off,

@@ -184,11 +184,28 @@ class tb_scoreboard;
     return int'($ceil(chips - 1.0e-9));
   endfunction
 
+  // Distance from the stamp to data symbol 0 of a burst on its nearest path
+  function real nearest_data(tb_burst burst, longint stamp, output int path);
+    real miss = 1.0e30;
+    path = -1;
+    for (int p = 0; p < settings.paths; p++) begin
+      real truth = channel.data_time(burst, p) - front_end.dut_offset;
+      real distance = tb_channel::magnitude(real'(stamp) - truth);
+      if (distance < miss) begin
+        miss = distance;
+        path = p;
+      end
+    end
+    return miss;
+  endfunction
+
   // Transmitted bursts whose data symbol 0 has arrived and that follow the last matched one;
   // among them the report takes the one whose data symbol 0 lies nearest its time stamp
   function int match(longint stamp, output int path, output real miss);
-    int found = -1;
-    int after = -1;
+    int  found = -1;
+    int  after = -1;
+    int  next_path;
+    real next_miss;
     miss = 1.0e30;
     path = -1;
     foreach (channel.bursts[b]) if (channel.bursts[b].matched > 0) after = b;
@@ -199,17 +216,29 @@ class tb_scoreboard;
         if (truth < earliest) earliest = truth;
       end
       if (earliest > real'(arrival)) break;
-      for (int p = 0; p < settings.paths; p++) begin
-        real truth = channel.data_time(channel.bursts[b], p) - front_end.dut_offset;
-        real distance = tb_channel::magnitude(real'(stamp) - truth);
-        if (distance < miss) begin
-          miss  = distance;
-          found = b;
-          path  = p;
-        end
+      next_miss = nearest_data(channel.bursts[b], stamp, next_path);
+      if (next_miss < miss) begin
+        miss  = next_miss;
+        found = b;
+        path  = next_path;
       end
     end
-    return found;
+    if (found >= 0 || after + 1 >= channel.bursts.size()) return found;
+
+    // Take the burst in progress for a report that completes before its data symbol 0 and whose
+    // stamp lies inside that burst. A unique word matched in its preamble or pull-in puts the stamp
+    // more than half a symbol off, so only such a stamp is taken, and it is scored as a chance match.
+    begin
+      tb_burst burst = channel.bursts[after+1];
+      real symbol_samples = burst.sf * channel.chip_period;
+      real begun = burst.start + channel.delay[0];
+      if (begun > real'(arrival) || real'(stamp) < begun - front_end.dut_offset) return -1;
+      next_miss = nearest_data(burst, stamp, next_path);
+      if (next_miss <= symbol_samples / 2.0 + 2.0) return -1;
+      miss = next_miss;
+      path = next_path;
+      return after + 1;
+    end
   endfunction
 
   // Code phase off data symbol 0 of the burst, in chips from -P/2 to P/2
@@ -268,6 +297,7 @@ class tb_scoreboard;
     real frame;
     bit frame_in_burst;
     string place;
+    string side;
     if (miss <= symbol_samples / 2.0 + 2.0) return 0;
 
     // Frame point at the last data symbol, or the last one numbered below 2^(23 - floor(log2 SF))
@@ -276,10 +306,12 @@ class tb_scoreboard;
     frame_in_burst = frame <= burst_end(burst);
     chance_matches++;
     place = frame_in_burst ? "inside" : "after";
+    side = (real'(stamp) < channel.data_time(burst, 0) - front_end.dut_offset) ? "before" : "after";
     tb_log::note($sformatf(
-                 "%s: chance match of the unique word, data symbol 0 %.2f symbols from burst %0d's, frame %s the burst",
+                 "%s: chance match of the unique word, data symbol 0 %.2f symbols %s burst %0d's, frame %s the burst",
                  name,
                  miss / symbol_samples,
+                 side,
                  b,
                  place
                  ));
@@ -441,7 +473,17 @@ class tb_scoreboard;
     tb_log::check(
         b >= 0, $sformatf(
         "%s: no transmitted burst after the last matched one has reached data symbol 0", name));
-    if (b < 0) return;
+    if (b < 0) begin
+      tb_log::note($sformatf(
+                   "%s: unmatched, stamp %0d, code phase %0d, %0d symbols, completed at sample %0d",
+                   name,
+                   stamp,
+                   phase,
+                   symbols,
+                   arrival - front_end.dut_offset
+                   ));
+      return;
+    end
     if (chance_match(name, b, stamp, phase, symbols, miss)) return;
     begin
       tb_burst burst = channel.bursts[b];

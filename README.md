@@ -152,13 +152,16 @@ Acquisition and path search:
 - `top_preamble_256`: at N = 64 and M = 128 the frequency word of one of 8 bursts ends 0.77 bins off, outside the half bin that the burst report states.
 - `top_random_s84`: at SF 4 the burst in which the path run gives finger 1 a start before the unique word misses the word on a locked main finger (not traced further).
 - `top_random_s17`: after the reset that follows burst 0 the search hands off on noise and a chance match of the unique word follows.
-- Search thresholds: a short code, a window over one code period or several paths put the burst's own energy in the noise sum, so at high chip SNR a peak may never pass (interface specification, Search threshold and the burst's own energy; seeds 55, 124 and 141).
+- `top_random_s55`: a short code, a window over one code period or several paths put the burst's own energy in the noise sum, so at high chip SNR a peak may never pass (interface specification, Search threshold and the burst's own energy; seeds 55, 124 and 141).
 - First search after reset: the matched filter still holds content from before the reset (seen in a trace of `top_random_s17`, not fixed).
+- `top_random_s61`, `_s64`, `_s63`: the report of a burst comes before the last sample of its last data symbol, so the search hands off on its rest, and a chance match or a unique-word timeout follows (13 more seeds of the regression show the same in their logs).
+- `top_random_s23`: after every finger unlocks in the preamble the main finger stays on the unlocked finger 0, and the 2-bit unique word is matched early on it.
+- `top_random_s173`: the stamp of one burst lies exactly one symbol before data symbol 0 while its report comes later than that frame allows (not traced).
 - Symbol-anchored path runs still wait a fixed 129 cycles after a code jump that now takes J cycles, and the preamble run has no register bit to turn it off when the preamble is short.
 
 Carrier and configuration:
 
-- `top_random_s107`: the carrier is right since the FLL rule, but the report of burst 3 comes before its last data symbol ends, the search hands off on its rest and a chance match follows.
+- `top_random_s107`: the carrier is right since the FLL rule, but every report comes before its last data symbol ends, the search hands off on its rest, and the next burst's stamp and code phase then name different chips.
 - FLL: each change of main finger drops its coherent sum (not fixed).
 - `LOCK.THRESH`: its reset value unlocks every finger below about -3.4 dB chip SNR, so every symbol is erased unless software writes a lower one.
 
