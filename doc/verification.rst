@@ -1036,8 +1036,8 @@ with ``+trace=1``, "model" a run of ``dv/model/acq_self_noise.py`` on the
 drawn code, window and path, and the other seeds were classed from the
 hand-off and report lines of their logs against the channel's burst plan.
 The scoreboard then had no candidate for a report that completes before data
-symbol 0 of the burst in progress. It now has one (see Scoreboard), which
-changes the first failure of seed 23 alone.
+symbol 0 of the burst in progress. It now has one (see Top-level testbench), which
+changes the first failure of seed 23 alone (to its stamp and code phase).
 
 .. list-table::
    :header-rows: 1
@@ -1052,7 +1052,9 @@ changes the first failure of seed 23 alone.
        symbol and the search hands off on its rest (61 and 64 traced, the
        others from their logs, with the deciding dwell 92 to 53,719 samples
        before or up to 1,150 samples after the burst's end); a unique word
-       matched early on an unlocked main finger after ``REACQ`` (23 traced)
+       matched early on an unlocked main finger after ``REACQ`` (23 traced).
+       In 173, also traced, the first burst's stamp lies exactly one symbol
+       early as well (see Known issues)
    * - Missed bursts beyond the model's Pd
      - 55, 63, 84, 124, 141
      - the burst's own energy in the noise sum, lowest peak 11.2, 17.4 and
@@ -1384,8 +1386,16 @@ In ``top_random_s173`` (SF 4,335, a 1-symbol unique word) the stamp of
 burst 0 lies exactly one symbol before data symbol 0, but the report
 completes 0.44 symbol into the true data symbol 0. A unique word matched a
 symbol early would have ended the burst about 0.44 symbol sooner, so the
-stamp and the end of the burst do not describe the same frame. Seed 17 shows
-the same one-symbol offset in its first burst. Neither was traced further.
+stamp and the end of the burst do not describe the same frame. The burst's
+only data symbol has both soft values 0, which Output stream in the interface
+specification reserves for erasures in a reacquisition gap, yet the report
+counts no erasure and the channel never left ``TRACK`` in that burst.
+``top_random_s17`` shows the same one-symbol offset in its first burst. Its
+five soft values give bits 1, 1 and 1 in places 0, 1 and 3 and are 0 in
+places 2 and 4, where a frame one symbol early expects 0 bits, again with no
+``REACQ``. Neither was traced further. The scoreboard checks only that
+the erasures counted are at most the all-zero symbols, so it does not catch
+an all-zero symbol that is not counted.
 
 Seed 124 (SF 4, abort and stall in burst 0): after ``CTRL.ENABLE`` is set
 again at sample 6,572 the channel stays in ``SEARCH`` through the whole of

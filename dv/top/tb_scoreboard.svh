@@ -323,6 +323,16 @@ class tb_scoreboard;
     return 1;
   endfunction
 
+  // First 16 soft values as bits, with an erasure as '-'
+  function string first_decisions();
+    string decisions = "";
+    foreach (values[k]) begin
+      if (k == 16) break;
+      decisions = {decisions, (values[k] < 0) ? "1" : (values[k] > 0) ? "0" : "-"};
+    end
+    return decisions;
+  endfunction
+
   // Boundary checks of a matched report against the bound of its burst
   function void check_boundary(string name, tb_burst burst, int path, longint stamp, int phase,
                                int mask);
@@ -484,7 +494,11 @@ class tb_scoreboard;
                    ));
       return;
     end
-    if (chance_match(name, b, stamp, phase, symbols, miss)) return;
+    // Print the decisions of a chance match, so that a frame off by whole symbols shows
+    if (chance_match(name, b, stamp, phase, symbols, miss)) begin
+      tb_log::note($sformatf("%s: decisions %s, %0d erased", name, first_decisions(), erased));
+      return;
+    end
     begin
       tb_burst burst = channel.bursts[b];
       int errors = 0;
@@ -540,7 +554,7 @@ class tb_scoreboard;
       bits_scored += symbols * per_symbol;
       bit_errors += errors;
       tb_log::note($sformatf(
-                   "%s: burst %0d path %0d, status %0d code %0d, %0d symbols, %0d bit errors, stamp %0d (%.2f off), fingers %b",
+                   "%s: burst %0d path %0d, status %0d code %0d, %0d symbols, %0d bit errors, %0d all-zero, %0d erased, stamp %0d (%.2f off), fingers %b",
                    name,
                    b,
                    path,
@@ -548,6 +562,8 @@ class tb_scoreboard;
                    trunc,
                    symbols,
                    errors,
+                   zero,
+                   erased,
                    stamp,
                    miss,
                    mask[3:0]

@@ -156,7 +156,7 @@ Acquisition and path search:
 - First search after reset: the matched filter still holds content from before the reset (seen in a trace of `top_random_s17`, not fixed).
 - `top_random_s61`, `_s64`, `_s63`: the report of a burst comes before the last sample of its last data symbol, so the search hands off on its rest, and a chance match or a unique-word timeout follows (13 more seeds of the regression show the same in their logs).
 - `top_random_s23`: after every finger unlocks in the preamble the main finger stays on the unlocked finger 0, and the 2-bit unique word is matched early on it.
-- `top_random_s173`: the stamp of one burst lies exactly one symbol before data symbol 0 while its report comes later than that frame allows (not traced).
+- `top_random_s173`: the stamp of one burst lies exactly one symbol before data symbol 0, its report comes later than that frame allows, and its only data symbol is all zero outside any reacquisition gap and not counted as erased (not traced).
 - Symbol-anchored path runs still wait a fixed 129 cycles after a code jump that now takes J cycles, and the preamble run has no register bit to turn it off when the preamble is short.
 
 Carrier and configuration:
@@ -169,6 +169,7 @@ Bench:
 
 - The random test draws its SNR for independent dwells, while its thresholds now count the overlap of the dwells of a round, so for K of 2 or more its allowances of missed bursts are larger (both bursts of `top_random_s17`).
 - A chance match of the unique word less than half a symbol off its burst cannot be told from a true match.
+- Scoreboard: it checks that the erasures counted are at most the all-zero symbols, not that every all-zero symbol is counted.
 
 Targets and sign-off:
 
