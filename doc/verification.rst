@@ -1393,9 +1393,20 @@ counts no erasure and the channel never left ``TRACK`` in that burst.
 ``top_random_s17`` shows the same one-symbol offset in its first burst. Its
 five soft values give bits 1, 1 and 1 in places 0, 1 and 3 and are 0 in
 places 2 and 4, where a frame one symbol early expects 0 bits, again with no
-``REACQ``. Neither was traced further. The scoreboard checks only that
-the erasures counted are at most the all-zero symbols, so it does not catch
-an all-zero symbol that is not counted.
+``REACQ``. Neither was traced further.
+
+A data symbol can leave with every soft value 0 outside any reacquisition
+gap, and the report does not count it as an erasure. Besides burst 0 of
+``top_random_s173``, the passing seed 56 of ``make regress`` (DQPSK, SF 8,743,
+-4.96 dB chip SNR) delivers data symbol 0 of its only burst as 0 and 0, with
+data symbol 1 decided right, and the report counts no erasure. Burst 1 of
+``top_random_s17`` has a zero value at data symbol 1. The scoreboard skips a
+zero value when it scores bits and checks only that the erasures counted are
+at most the all-zero symbols, so such a symbol is never scored and the test
+passes. Each matched burst now prints its all-zero symbols and its erasures,
+and its decisions beside the bits sent when a value is 0 or a bit is wrong.
+A check that every all-zero symbol is counted as an erasure was not added,
+because its effect on the 200 seeds could not be measured in this run.
 
 Seed 124 (SF 4, abort and stall in burst 0): after ``CTRL.ENABLE`` is set
 again at sample 6,572 the channel stays in ``SEARCH`` through the whole of

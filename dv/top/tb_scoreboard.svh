@@ -503,6 +503,7 @@ class tb_scoreboard;
       tb_burst burst = channel.bursts[b];
       int errors = 0;
       int zero = 0;
+      int zero_values = 0;
       real truth_freq = channel.cycles_per_sample * 4294967296.0;
       burst.matched++;
       burst.seq_number = seq_number;
@@ -542,6 +543,7 @@ class tb_scoreboard;
         bit all_zero = 1;
         for (int w = 0; w < per_symbol; w++) begin
           int value = values[s*per_symbol+w];
+          zero_values += (value == 0);
           if (value != 0) begin
             all_zero = 0;
             if ((value < 0) != burst.data_bit(s, w)) errors++;
@@ -553,6 +555,14 @@ class tb_scoreboard;
                     "%s: %0d erasures but %0d all-zero symbols", name, erased, zero));
       bits_scored += symbols * per_symbol;
       bit_errors += errors;
+
+      // Print the decisions of a burst with bit errors or zero values beside the bits sent
+      if (errors > 0 || zero_values > 0) begin
+        string sent = "";
+        for (int k = 0; k < 16 && k < burst.data_bits.size(); k++)
+        sent = {sent, burst.data_bits[k] ? "1" : "0"};
+        tb_log::note($sformatf("%s: decisions %s, sent %s", name, first_decisions(), sent));
+      end
       tb_log::note($sformatf(
                    "%s: burst %0d path %0d, status %0d code %0d, %0d symbols, %0d bit errors, %0d all-zero, %0d erased, stamp %0d (%.2f off), fingers %b",
                    name,

@@ -169,7 +169,7 @@ Bench:
 
 - The random test draws its SNR for independent dwells, while its thresholds now count the overlap of the dwells of a round, so for K of 2 or more its allowances of missed bursts are larger (both bursts of `top_random_s17`).
 - A chance match of the unique word less than half a symbol off its burst cannot be told from a true match.
-- Scoreboard: it checks that the erasures counted are at most the all-zero symbols, not that every all-zero symbol is counted.
+- Scoreboard: it skips zero soft values when it scores bits and checks only that the erasures counted are at most the all-zero symbols, so a data symbol delivered as all zero without an erasure passes (seed 56 of the regression, data symbol 0 at SF 8,743, and `top_random_s173`).
 
 Targets and sign-off:
 
