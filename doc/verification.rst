@@ -1049,8 +1049,8 @@ changes the first failure of seed 23 alone (to its stamp and code phase).
    * - A report that no transmitted burst explains
      - 1, 23, 54, 61, 64, 74, 77, 87, 103, 126, 136, 164, 173, 191, 194
      - the report of the burst before comes before the end of its last data
-       symbol and the search hands off on its rest (61 and 64 traced, the
-       others from their logs, with the deciding dwell 92 to 53,719 samples
+       symbol and the search hands off on its rest (61, 64, 77, 173 and 191
+       traced, the others from their logs, with the deciding dwell 92 to 53,719 samples
        before or up to 1,150 samples after the burst's end); a unique word
        matched early on an unlocked main finger after ``REACQ`` (23 traced).
        In 173, also traced, the first burst's stamp lies exactly one symbol
@@ -1068,7 +1068,9 @@ changes the first failure of seed 23 alone (to its stamp and code phase).
        its log, not traced further)
    * - Bit errors beyond the model's allowance
      - 17
-     - a hand-off on noise after the reset that follows burst 0 (known)
+     - burst 1 after the reset reported with 2 bit errors and a zero value,
+       burst 0 with its stamp a symbol early (traced, see Known issues); the
+       hand-off on noise after the reset known before did not recur
 
 Known issues
 ------------
@@ -1280,6 +1282,12 @@ times the mean against 0x07ED) are gone.
 derives, burst 0 is received. After the reset that follows it the search hands
 off on noise before burst 1, the 8-bit unique word 0xff is matched by chance,
 and burst 1 is then reported 133,121 samples late with 2 bit errors.
+On commit ``f68d32e`` the same seed fails differently (``+trace=1``). The
+report of burst 0 has its stamp exactly one symbol early and two zero soft
+values, and with that frame the burst ends about one symbol early and the
+search hands off on its rest. After the reset the
+search hands off 1,646 samples into the preamble of burst 1, which is then
+reported with 2 bit errors, so no hand-off on noise after the reset was seen.
 
 ``top_random_s17`` (SF 4,761 at -11.83 dB chip SNR, a one-symbol preamble,
 pull-in of 16 dumps of 64 chips): both hand-offs come on the bursts, but
@@ -1368,9 +1376,10 @@ enters ``SEARCH`` 1,412 samples before the end, and the dwells of M + N/2
 chips that follow still hold the end of the burst. In ``top_random_s63`` the
 hand-off on the rest of burst 0 runs into the 47-symbol unique-word timeout,
 and burst 1 passes unseen. All three were traced with ``+trace=1``. In the
-regression of commit ``f68d32e`` the hand-off lines of 13 more seeds show a
-hand-off inside or just after the last data symbol of the burst before it
-(see the table above).
+regression of commit ``f68d32e`` 13 more seeds show a hand-off inside or just
+after the last data symbol of the burst before it (see the table above).
+Seeds 77, 173 and 191 of them were traced as well, and in each the channel
+enters ``SEARCH`` 1,420 to 4,791 samples before the end of the symbol.
 
 ``top_random_s23`` (SF 3,830, a 2-bit unique word with no error allowed,
 -9.32 dB chip SNR) loses lock on every finger in the preamble of burst 0

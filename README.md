@@ -151,7 +151,7 @@ Acquisition and path search:
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle (116 before), over the N/2 = 32 chips of the formula at N = 64.
 - `top_preamble_256`: at N = 64 and M = 128 the frequency word of one of 8 bursts ends 0.77 bins off, outside the half bin that the burst report states.
 - `top_random_s84`: at SF 4 the burst in which the path run gives finger 1 a start before the unique word misses the word on a locked main finger (not traced further).
-- `top_random_s17`: after the reset that follows burst 0 the search hands off on noise and a chance match of the unique word follows.
+- `top_random_s17`: burst 0 is reported with its stamp a symbol early and zero soft values, and burst 1 after the reset has 2 bit errors (the hand-off on noise after the reset seen before did not recur on the latest RTL).
 - `top_random_s55`: a short code, a window over one code period or several paths put the burst's own energy in the noise sum, so at high chip SNR a peak may never pass (interface specification, Search threshold and the burst's own energy; seeds 55, 124 and 141).
 - First search after reset: the matched filter still holds content from before the reset (seen in a trace of `top_random_s17`, not fixed).
 - `top_random_s61`, `_s64`, `_s63`: the report of a burst comes before the last sample of its last data symbol, so the search hands off on its rest, and a chance match or a unique-word timeout follows (13 more seeds of the regression show the same in their logs).
