@@ -1414,8 +1414,18 @@ zero value when it scores bits and checks only that the erasures counted are
 at most the all-zero symbols, so such a symbol is never scored and the test
 passes. Each matched burst now prints its all-zero symbols and its erasures,
 and its decisions beside the bits sent when a value is 0 or a bit is wrong.
-A check that every all-zero symbol is counted as an erasure was not added,
-because its effect on the 200 seeds could not be measured in this run.
+
+With these notes, 10 of the 32 passing random seeds of ``make test``
+(``top_random_s5``, ``s11``, ``s14``, ``s16``, ``s18``, ``s21``, ``s53``,
+``s65``, ``s125`` and ``s163``) deliver soft values of 0 in bursts whose
+reports count no erasure, mostly where a 0 bit was sent. ``top_random_s11``
+has 61 all-zero symbols of 387. The clamp of the symbol unit guide
+(Decisions) shifts the product right arithmetically, which takes a small
+positive value to 0 and a small negative one to -1, while Output stream in the
+interface specification keeps the value 0 for erasures in a reacquisition
+gap. A check that every zero value belongs to a counted erasure would fail
+these seeds, so it was not added before the design or the specification is
+changed, and the 200 seeds of ``make regress`` were not run with the notes.
 
 Seed 124 (SF 4, abort and stall in burst 0): after ``CTRL.ENABLE`` is set
 again at sample 6,572 the channel stays in ``SEARCH`` through the whole of

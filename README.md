@@ -164,6 +164,7 @@ Carrier and configuration:
 - `top_random_s107`: the carrier is right since the FLL rule, but every report comes before its last data symbol ends, the search hands off on its rest, and the next burst's stamp and code phase then name different chips.
 - FLL: each change of main finger drops its coherent sum (not fixed).
 - `LOCK.THRESH`: its reset value unlocks every finger below about -3.4 dB chip SNR, so every symbol is erased unless software writes a lower one.
+- Soft values: the symbol unit's clamp takes a small positive product to 0, which the interface specification keeps for erasures, and 10 of the 32 passing random seeds of `make test` deliver such zeros with no erasure counted (61 of 387 symbols in `top_random_s11`).
 
 Bench:
 
