@@ -1419,7 +1419,10 @@ With these notes, 10 of the 32 passing random seeds of ``make test``
 (``top_random_s5``, ``s11``, ``s14``, ``s16``, ``s18``, ``s21``, ``s53``,
 ``s65``, ``s125`` and ``s163``) deliver soft values of 0 in bursts whose
 reports count no erasure, mostly where a 0 bit was sent. ``top_random_s11``
-has 61 all-zero symbols of 387. The clamp of the symbol unit guide
+has 61 all-zero symbols of 387. Among the directed tests
+``top_path_sf1000_d17`` (5 of 16 symbols), ``top_sf65536`` (1 of 3) and
+``top_sf65536_pullin_uw`` (2 of 3) pass with all-zero symbols in the same
+way. The clamp of the symbol unit guide
 (Decisions) shifts the product right arithmetically, which takes a small
 positive value to 0 and a small negative one to -1, while Output stream in the
 interface specification keeps the value 0 for erasures in a reacquisition
