@@ -154,6 +154,9 @@ Acquisition and path search:
 - `top_random_s84`: burst 2 is handed off on the weaker path 1 because path 0 lies just before the deciding dwell's window, and the unique word read on path 1 is missed. The path run's finger does not disturb the main finger, and with a period shorter than M there is no preamble run to move the main finger.
 - `top_random_s17`: burst 1 is handed off on the copy of a weaker path one code period (31 chips) back and reported with 2 bit errors (why the hand-off takes that copy was not traced).
 - Search thresholds: a short code, a window over one code period or several paths put the burst's own energy in the noise sum, so at high chip SNR a peak may never pass (interface specification, Search threshold and the burst's own energy; seeds 55, 124 and 141).
+- `top_random_s61`, `_s64`, `_s63`: the report of a burst comes before the last sample of its last data symbol, so the search hands off on its rest, and a chance match or a unique-word timeout follows (13 more seeds of the regression show the same in their logs).
+- `top_random_s23`: after every finger unlocks in the preamble the main finger stays on the unlocked finger 0, and the 2-bit unique word is matched early on it.
+- `top_random_s173`: the stamp of one burst lies exactly one symbol before data symbol 0, its report comes later than that frame allows, and its only data symbol is all zero outside any reacquisition gap and not counted as erased (not traced).
 - Symbol-anchored path runs still wait a fixed 129 cycles after a code jump that now takes J cycles, and the preamble run has no register bit to turn it off when the preamble is short.
 
 Carrier and configuration:
@@ -161,11 +164,13 @@ Carrier and configuration:
 - FLL: each change of main finger drops its coherent sum (not fixed).
 - Lock detector: at SF 4 a second path at a quarter of the main path's power loses lock at the reset `LOCK` values once the dumps follow the symbols (a single path needs about +2 dB chip SNR there), and a finger on a wrong code phase passes up to one lock test in ten, so it is locked about a tenth of the time (finger unit guide, Lock detector).
 - `LOCK.THRESH`: the reset value keeps a single path locked only down to about -13 dB chip SNR with 64-chip dumps, so below that software must write a lower one.
+- Soft values: the symbol unit's clamp takes a small positive product to 0, which the interface specification keeps for erasures, and 10 of the 32 passing random seeds of `make test` deliver such zeros with no erasure counted (61 of 387 symbols in `top_random_s11`).
 
 Bench:
 
 - The random test draws its SNR for independent dwells, while its thresholds now count the overlap of the dwells of a round, so for K of 2 or more its allowances of missed bursts are larger (both bursts of `top_random_s17`).
 - A chance match of the unique word less than half a symbol off its burst cannot be told from a true match.
+- Scoreboard: it skips zero soft values when it scores bits and checks only that the erasures counted are at most the all-zero symbols, so a data symbol delivered as all zero without an erasure passes (seed 56 of the regression, data symbol 0 at SF 8,743, and `top_random_s173`).
 
 Targets and sign-off:
 
