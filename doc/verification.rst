@@ -1483,31 +1483,24 @@ five soft values give bits 1, 1 and 1 in places 0, 1 and 3 and are 0 in
 places 2 and 4, where a frame one symbol early expects 0 bits, again with no
 ``REACQ``. Neither was traced further.
 
-A data symbol can leave with every soft value 0 outside any reacquisition
-gap, and the report does not count it as an erasure. Besides burst 0 of
-``top_random_s173``, the passing seed 56 of ``make regress`` (DQPSK, SF 8,743,
--4.96 dB chip SNR) delivers data symbol 0 of its only burst as 0 and 0, with
-data symbol 1 decided right, and the report counts no erasure. Burst 1 of
-``top_random_s17`` has a zero value at data symbol 1. The scoreboard skips a
-zero value when it scores bits and checks only that the erasures counted are
-at most the all-zero symbols, so such a symbol is never scored and the test
-passes. Each matched burst now prints its all-zero symbols and its erasures,
-and its decisions beside the bits sent when a value is 0 or a bit is wrong.
-
-With these notes, 10 of the 32 passing random seeds of ``make test``
-(``top_random_s5``, ``s11``, ``s14``, ``s16``, ``s18``, ``s21``, ``s53``,
-``s65``, ``s125`` and ``s163``) deliver soft values of 0 in bursts whose
-reports count no erasure, mostly where a 0 bit was sent. ``top_random_s11``
-has 61 all-zero symbols of 387. Among the directed tests
-``top_path_sf1000_d17`` (5 of 16 symbols), ``top_sf65536`` (1 of 3) and
-``top_sf65536_pullin_uw`` (2 of 3) pass with all-zero symbols in the same
-way. The clamp of the symbol unit guide
-(Decisions) shifts the product right arithmetically, which takes a small
+A data symbol could leave with soft values of 0 outside any reacquisition
+gap, which the report did not count as erasures. The clamp of the symbol unit
+guide (Decisions) shifts the product right arithmetically, which takes a small
 positive value to 0 and a small negative one to -1, while Output stream in the
-interface specification keeps the value 0 for erasures in a reacquisition
-gap. A check that every zero value belongs to a counted erasure would fail
-these seeds, so it was not added before the design or the specification is
-changed, and the 200 seeds of ``make regress`` were not run with the notes.
+interface specification keeps the value 0 for erasures. On the RTL before the
+change, 10 of the 32 random seeds of ``make test`` (``top_random_s5``,
+``s11``, ``s14``, ``s16``, ``s18``, ``s21``, ``s53``, ``s65``, ``s125`` and
+``s163``) and the directed tests ``top_path_sf1000_d17``, ``top_sf65536`` and
+``top_sf65536_pullin_uw`` delivered such zeros and passed, because the
+scoreboard skipped a zero value and checked only that the erasures counted
+were at most the all-zero symbols (``top_random_s11`` had 61 all-zero symbols
+of 387). A product that floors to 0 now gives +1, and the scoreboard checks
+that the all-zero symbols equal the erasures counted and that no other value
+is 0. With the bench's own decision rule changed the same way, the unit tests
+``symbol_fine_half_early``, ``symbol_fine_half_late``,
+``symbol_weight_sf4_noisy_finger`` and ``symbol_sf16_noisy_steady`` fail on
+the RTL before the change and pass on it, and ``top_random_s11`` now reports
+no all-zero symbol.
 
 Seed 124 (SF 4, abort and stall in burst 0): after ``CTRL.ENABLE`` is set
 again at sample 6,572 the channel stays in ``SEARCH`` through the whole of

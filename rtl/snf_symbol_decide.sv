@@ -181,9 +181,11 @@ module snf_symbol_decide
   logic signed [SOFT_W-1:0] soft1;
   logic phase_changed;
 
+  // A small positive product floors to 0, which the stream keeps for erasures, so it gives +1
   function automatic logic signed [SOFT_W-1:0] clamp_soft(logic signed [PRODUCT_W-1:0] value);
     if (value > SOFT_MAX) return SOFT_W'(SOFT_MAX);
     if (value < -SOFT_MAX) return -SOFT_W'(SOFT_MAX);
+    if (value == '0) return SOFT_W'(1);
     return value[SOFT_W-1:0];
   endfunction
 

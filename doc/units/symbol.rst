@@ -792,7 +792,7 @@ With ``phase`` and ``mag`` from the CORDIC and a = ``i_afc_phase``::
     phi   = d + 512 (DQPSK) or d (DBPSK), as a signed 12-bit value
     c_re  = 1024 - |phi|
     c_im  = 1024 - |wrap(phi - 1024)|
-    soft  = clamp((c mag) >> (10 + soft_shift), -31, 31)
+    soft  = clamp((c mag) >> (10 + soft_shift), -31, 31), then 0 -> +1
 
 .. list-table::
    :header-rows: 1
@@ -814,6 +814,9 @@ A bit reads 1 for a negative value and 0 for a positive one. ``phase_error``
 is the distance of the AFC-corrected phase to the nearest decision point, and
 a phase exactly halfway between two points gives the negative value (-1024 or
 -512).
+
+A product that floors to 0 gives +1, because the output stream keeps 0 for
+erasures. A data symbol therefore never carries a zero value.
 
 .. list-table::
    :header-rows: 1

@@ -551,8 +551,12 @@ class tb_scoreboard;
         end
         zero += all_zero;
       end
-      tb_log::check(erased <= zero, $sformatf(
+      // Check that a zero value marks an erased symbol and nothing else
+      tb_log::check(erased == zero, $sformatf(
                     "%s: %0d erasures but %0d all-zero symbols", name, erased, zero));
+      tb_log::check(zero_values == zero * per_symbol, $sformatf(
+                    "%s: %0d zero values outside the %0d erased symbols", name,
+                    zero_values - zero * per_symbol, zero));
       bits_scored += symbols * per_symbol;
       bit_errors += errors;
 

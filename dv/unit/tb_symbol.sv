@@ -500,6 +500,7 @@ module tb_symbol;
     int value = floor_div(c * magnitude, 1 << (10 + soft_shift));
     if (value > 31) return 31;
     if (value < -31) return -31;
+    if (value == 0) return 1;
     return value;
   endfunction
 

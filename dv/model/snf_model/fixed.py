@@ -436,7 +436,9 @@ def soft_values(mag, phase, afc_phase, dqpsk, soft_shift):
     c_im = 1024 - np.abs(wrap12(phi - 1024))
 
     def scale(c):
-        return np.clip((c * mag) >> (10 + soft_shift), -31, 31)
+        # 0 is kept for erasures, so a small positive value gives +1
+        value = np.clip((c * mag) >> (10 + soft_shift), -31, 31)
+        return np.where(value == 0, 1, value)
 
     if dqpsk:
         return np.stack([scale(c_im), scale(c_re)], axis=-1)

@@ -164,7 +164,6 @@ Carrier and configuration:
 - FLL: each change of main finger drops its coherent sum (not fixed).
 - Lock detector: at SF 4 a second path at a quarter of the main path's power loses lock at the reset `LOCK` values once the dumps follow the symbols (a single path needs about +2 dB chip SNR there), and a finger on a wrong code phase passes up to one lock test in ten, so it is locked about a tenth of the time (finger unit guide, Lock detector).
 - `LOCK.THRESH`: the reset value keeps a single path locked only down to about -13 dB chip SNR with 64-chip dumps, so below that software must write a lower one.
-- Soft values: the symbol unit's clamp takes a small positive product to 0, which the interface specification keeps for erasures, and 10 of the 32 passing random seeds of `make test` deliver such zeros with no erasure counted (61 of 387 symbols in `top_random_s11`).
 
 Bench:
 
