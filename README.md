@@ -154,9 +154,7 @@ Acquisition and path search:
 - `top_random_s84`: burst 2 is handed off on the weaker path 1 because path 0 lies just before the deciding dwell's window, and the unique word read on path 1 is missed. The path run's finger does not disturb the main finger, and with a period shorter than M there is no preamble run to move the main finger.
 - `top_random_s17`: burst 1 is handed off on the copy of a weaker path one code period (31 chips) back and reported with 2 bit errors (why the hand-off takes that copy was not traced).
 - Search thresholds: a short code, a window over one code period or several paths put the burst's own energy in the noise sum, so at high chip SNR a peak may never pass (interface specification, Search threshold and the burst's own energy; seeds 55, 124 and 141).
-- `top_random_s61`, `_s64`, `_s63`: the report of a burst comes before the last sample of its last data symbol, so the search hands off on its rest, and a chance match or a unique-word timeout follows (13 more seeds of the regression show the same in their logs).
-- `top_random_s23`: after every finger unlocks in the preamble the main finger stays on the unlocked finger 0, and the 2-bit unique word is matched early on it.
-- `top_random_s173`: the stamp of one burst lies exactly one symbol before data symbol 0, its report comes later than that frame allows, and its only data symbol is all zero outside any reacquisition gap and not counted as erased (not traced).
+- `top_random_s173`: the only data symbol of a burst carries almost no energy and one of its two bits is wrong, which fits a symbol from the product buffer integrated on a hypothesis half a symbol from the boundary (not traced).
 - Symbol-anchored path runs still wait a fixed 129 cycles after a code jump that now takes J cycles, and the preamble run has no register bit to turn it off when the preamble is short.
 
 Carrier and configuration:
@@ -169,7 +167,6 @@ Bench:
 
 - The random test draws its SNR for independent dwells, while its thresholds now count the overlap of the dwells of a round, so for K of 2 or more its allowances of missed bursts are larger (both bursts of `top_random_s17`).
 - A chance match of the unique word less than half a symbol off its burst cannot be told from a true match.
-- Scoreboard: it skips zero soft values when it scores bits and checks only that the erasures counted are at most the all-zero symbols, so a data symbol delivered as all zero without an erasure passes (seed 56 of the regression, data symbol 0 at SF 8,743, and `top_random_s173`).
 
 Targets and sign-off:
 
