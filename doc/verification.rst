@@ -898,12 +898,37 @@ holds the moment when the first M chips of the next burst are in the filter.
 A burst is counted only when the burst before it was received, and
 burst 0 is never counted, because the filter is not yet full of samples in the
 first dwell after enable. The preamble is 12 symbols, which leaves 2,048 chips
-after the first M for the rest of the dwell, the hand-off and the FLL. A
-detection is a report whose time stamp lies within half a symbol of the
-burst's data symbol 0. The scoreboard's match within 2 samples is not used,
-because at SF 256 and these chip SNRs the time stamp is often tens of samples
-off (up to 108 samples were seen). The
+after the first M for the rest of the dwell, the hand-off and the FLL. The
 requantizer shift is 7, which puts the noise at about 2 LSB rms.
+
+Pd is the probability that the search hands off on the burst's own cell, so a
+detection is a hand-off whose finger 0 starts on the burst's code phase within
+one chip. The runs use ``+handoff_trace=1``, which prints the phase of the
+jump of generator 0, and the expected phase is that of the channel chip centred
+16 samples before finger 0's first sample, because a frontend output sample is
+centred 16 samples back. The report is not needed, because a unique-word miss
+after a hand-off on the right cell is not a miss of the detector. A log without
+the jump phase (runs from before ``+handoff_trace=1`` was added) counts a burst
+as detected only when a report's time stamp lies within half a symbol of its
+data symbol 0. The scoreboard's match within 2 samples is not used there,
+because at SF 256 and these chip SNRs the time stamp is often tens of samples
+off (up to 108 samples were seen).
+
+The bursts follow each other at the guard time, so the first dwell after a
+restart holds the moment when chip M - 1 of the next burst is centred on a
+sample only while the search restarts within the 128 cycles that the interface
+specification allows after the last sample. That leaves 16 samples of margin.
+A burst whose first hand-off comes from a dwell that starts after that moment,
+by less than N/2 samples, was never in the first dwell, because the search
+restarted late. Such a burst is left out of Pd and printed, and the point
+fails on it, because the restart broke the interface specification. A dwell
+that starts later than that belongs to a run after a first dwell without a
+pass, and its burst counts as a miss.
+
+You can score the finished runs of an earlier measurement again, without
+building or simulating, with ``python3 dv/top/target_acq.py --score
+build/targets/tb_top --points bin_centre``. Runs without a scoreboard summary
+are listed and not counted.
 
 The false-alarm rate per cell is measured on noise only with the same
 threshold and M, using ``+test=noise`` with N = 256 and a second level that
@@ -1009,6 +1034,24 @@ run stopped.
      - none
      - 8.96e-5 false alarms per cell, 915 crossings in 10,207,232 cells of
        2,492 rounds (95% 8.40e-5 to 9.56e-5), target 1e-4
+
+``make target-acq`` on commit ``f68d32e`` measured Pd 0.879 at the
+bin centre by the earlier rule, which counted every burst after a received one
+and took a report as the detection: 883 of 1,005 bursts (95% 0.857 to 0.897).
+Each of the 122 missed bursts had a hand-off during the burst, and its report
+was a unique-word miss (95), a chance match (26) or a report that no burst
+explains (1). A chance match lies more than half a symbol from data symbol 0,
+but in the traced runs below each of the 12 came after a hand-off on another
+cell, so none was a stamp error of a burst's own report. Scored again with ``dv/top/target_acq.py --score``, 47 of those bursts
+were not held by the first dwell, because the search restarted 148 to 458
+cycles after the last sample of the burst before. The other 958 give Pd 0.922
+(883 received, 95% 0.903 to 0.937), and the point fails on the 47 late
+restarts. These logs have no jump phase, so a detection there is a received
+burst. A rerun of 6 of the seeds with ``+handoff_trace=1`` found every missed
+burst in them handed off on another cell, 46 to 934 chips off, and every
+received burst on its own code phase. Their reruns repeated the original runs
+exactly, and their 72 counted bursts give the same score by either rule. The bin-edge points were still running
+and are not given here.
 
 ``make regress`` passed 144 of 200 seeds on commit ``455c098`` with 3 jobs in
 43.1 minutes, and 5 more are known failures of ``make test``. The replay of

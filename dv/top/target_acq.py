@@ -38,7 +38,8 @@ COMMON = ["+test=burst", "+dqpsk=0", f"+sf={SF}", "+rate=1.0", "+triggered=1", "
           "+fill_a=3ffff", "+poly_b=27", "+fill_b=1", "+period=262143", f"+segments={SEGMENTS}",
           f"+in_shift={IN_SHIFT}", "+levels=1", "+k1=1", "+fll_dumps=4", f"+dump_chips={SF}",
           "+preamble=12", "+uw_length=16", "+uw_timeout=30", "+data=2", "+first_gap=0",
-          "+gap=0", "+allow_uw_miss=1", "+max_errors=1000000", "+drain=20000", "+write_samples=0"]
+          "+gap=0", "+allow_uw_miss=1", "+max_errors=1000000", "+drain=20000", "+write_samples=0",
+          "+handoff_trace=1"]
 WINDOW_PD = 2048
 
 # A report belongs to a burst when its time stamp is within half a symbol of the burst's data
@@ -47,6 +48,14 @@ WINDOW_PD = 2048
 MATCH_SAMPLES = SF
 STAMP = re.compile(r"time stamp (\d+) is [\d.]+ samples|, stamp (\d+) \(")
 DATA0 = re.compile(r"^data0 (\d+) 0 ([\d.]+)$", re.M)
+BURST = re.compile(r"^burst (\d+) start ([\d.]+) dqpsk \d+ sf (\d+) lead (\d+) preamble (\d+) uw (\d+) "
+                   r"data \d+ chips (\d+)$", re.M)
+HANDOFF = re.compile(r"^\[\d+\] hand-off \d+: finger 0 starts on sample (\d+), (\d+) samples after")
+JUMP = re.compile(r"jump of generator 0 to phase (\d+) accepted")
+
+# A frontend output sample is centred 16 samples back, so the acquisition engine and finger 0
+# see the channel's chip c of a burst on sample start + 2c + 16
+FRONTEND_CENTRE = 16
 
 # Noise only, with a second level that never passes, so every level-1 crossing is counted
 NOISE_WINDOW = 256
@@ -60,15 +69,87 @@ def received(folder):
     return len(data0), got
 
 
-def counted(folder):
-    """Bursts that open a search on their own, and how many of them were received.
+def handoffs(folder):
+    """First chip, deciding dwell end and jump phase of every hand-off, the phase None without
+    +handoff_trace."""
+    out = []
+    phase = None
+    for line in (folder / "sim.log").read_text().splitlines():
+        jump = JUMP.search(line)
+        if jump:
+            phase = int(jump.group(1))
+            continue
+        handoff = HANDOFF.match(line)
+        if handoff:
+            first, after = int(handoff.group(1)), int(handoff.group(2))
+            out.append((first, first - after, phase))
+            phase = None
+    return out
 
-    A burst counts when the burst before it was received: the search then restarted at the end
-    of that burst, and its first dwell holds the new burst's first M chips. Burst 0 never counts,
-    because the filter is not yet full of samples in the first dwell after enable."""
+
+def counted(folder, window=WINDOW_PD, segments=SEGMENTS):
+    """Score the bursts that open a search on their own.
+
+    A burst is a trial when the burst before it was received, because the search then restarted
+    at the end of that burst. Burst 0 never counts, because the filter is not yet full of samples
+    in the first dwell after enable. A trial is unseen when the dwell of its first hand-off starts
+    after the moment its first M chips fill the filter but less than N/2 samples later, that is,
+    when the search restarted too late for its first dwell to hold the burst. An unseen burst is
+    kept out of Pd and reported. A hand-off from a dwell that starts later still comes from a
+    later run after a first dwell without a pass, so that burst stays a miss. A trial is detected
+    when finger 0 starts on the burst's own code phase within one chip, or without the jump phase
+    in the log when the burst was received."""
     bursts, got = received(folder)
-    eligible = [b for b in range(1, bursts) if b - 1 in got]
-    return len(eligible), sum(1 for b in eligible if b in got)
+    text = (folder / "chan_truth.txt").read_text()
+    period = int(re.search(r"^code gold \d+ \w+ \w+ \w+ \w+ (\d+)$", text, re.M).group(1))
+    data0 = {int(b): float(t) for b, t in DATA0.findall(text)}
+    spans = {}
+    for b, start, sf, lead, preamble, uw, chips in BURST.findall(text):
+        b, start = int(b), float(start)
+        chip_period = (data0[b] - start) / ((int(lead) + int(preamble) + int(uw)) * int(sf))
+        spans[b] = (start, start + int(chips) * chip_period, chip_period)
+    chips_m = 64 * segments
+    score = {"trials": 0, "detected": 0, "unseen": 0, "missed": 0, "later_run": 0, "none": 0, "unprobed": 0}
+    steps = handoffs(folder)
+
+    # Score a log from before the hand-off probe by its reports alone
+    if not steps:
+        score["unprobed"] = 1
+        for b in range(1, bursts):
+            if b - 1 in got:
+                score["trials"] += 1
+                score["detected" if b in got else "missed"] += 1
+        return score
+
+    for b in range(1, bursts):
+        if b - 1 not in got:
+            continue
+        start, end, chip_period = spans[b]
+        fill = start + (chips_m - 1) * chip_period + FRONTEND_CENTRE
+        mine = [h for h in steps if start <= h[0] < end]
+        if not mine:
+            score["trials"] += 1
+            score["none"] += 1
+            continue
+        first, dwell_end, phase = mine[0]
+        dwell_start = dwell_end - window + 1
+        if fill < dwell_start <= fill + window / 2:
+            score["unseen"] += 1
+            continue
+        score["trials"] += 1
+        if phase is None:
+            own = b in got
+        else:
+            expected = round((first - FRONTEND_CENTRE - start) / chip_period) % period
+            off = (phase - expected) % period
+            own = min(off, period - off) <= 1
+        if own:
+            score["detected"] += 1
+        elif dwell_start > fill:
+            score["later_run"] += 1
+        else:
+            score["missed"] += 1
+    return score
 
 
 def wilson(hits, trials, z=1.96):
@@ -80,21 +161,60 @@ def wilson(hits, trials, z=1.96):
     return centre - half, centre + half
 
 
-def measure_point(binary, folder, name, threshold, args):
+def point_snr(name):
     freq, timing = POINTS[name]
     model_snr = floating.acq_snr_for_pd(TARGET_PD, SEGMENTS, 1, PFA, freq_bins=freq, bin_=0,
                                         timing_chips=timing)
-    chip_snr = model_snr + MARGIN_DB
+    return model_snr, model_snr + MARGIN_DB
+
+
+def add_score(total, folder):
+    for key, value in counted(folder).items():
+        total[key] = total.get(key, 0) + value
+
+
+def report_point(name, chip_snr, score, runs_done, stopped):
+    trials, hits = score.get("trials", 0), score.get("detected", 0)
+    if trials == 0:
+        print(f"target_acq: {name}: no counted burst, Pd cannot be shown: FAIL", flush=True)
+        return False
+    pd = hits / trials
+    low, high = wilson(hits, trials)
+    ok = pd >= TARGET_PD
+    print(f"target_acq: {name}: measured Pd {pd:.3f} ({hits} of {trials}, 95% {low:.3f} to {high:.3f}) "
+          f"at {chip_snr:.2f} dB chip SNR, target Pd >= {TARGET_PD} at the model's SNR + {MARGIN_DB} dB: "
+          f"{'PASS' if ok else 'FAIL'}", flush=True)
+    print(f"target_acq: {name}: misses: {score.get('missed', 0)} held by the first dwell and not handed "
+          f"off on their own cell, {score.get('later_run', 0)} handed off from a later run, "
+          f"{score.get('none', 0)} without a hand-off", flush=True)
+
+    # A burst the first dwell never held is a restart fault, not a detector miss
+    unseen = score.get("unseen", 0)
+    if unseen:
+        print(f"target_acq: {name}: FAIL: {unseen} bursts not held by the first dwell, because the search "
+              f"restarted more than the guard time after the burst before them; they are not in Pd",
+              flush=True)
+    if stopped:
+        print(f"target_acq: {name}: {len(stopped)} of {runs_done} runs stopped on an RTL assertion and are "
+              f"not counted (seeds {stopped})", flush=True)
+    return ok and not unseen and not stopped
+
+
+def measure_point(binary, folder, name, threshold, args):
+    freq, timing = POINTS[name]
+    model_snr, chip_snr = point_snr(name)
     plusargs = COMMON + [f"+window={WINDOW_PD}", f"+t1={threshold:x}", f"+freq={freq}",
                          f"+delay0={timing}", f"+snr={chip_snr:.3f}", f"+bursts={args.per_run}"]
     print(f"target_acq: {name}: model needs {model_snr:.2f} dB chip SNR for Pd {TARGET_PD}, "
           f"running at {chip_snr:.2f} dB", flush=True)
-    trials = hits = runs_done = 0
+    score = {}
+    runs_done = 0
     stopped = []
     next_seed = SEED_BASE[name]
     start = time.monotonic()
-    while trials < args.bursts:
+    while score.get("trials", 0) < args.bursts:
         # Size the next batch from the yield of the runs so far
+        trials = score.get("trials", 0)
         per_run = trials / runs_done if runs_done else args.per_run - 1
         batch = max(args.jobs, min(4 * args.jobs, math.ceil((args.bursts - trials) / max(per_run, 1.0))))
         seeds = list(range(next_seed, next_seed + batch))
@@ -107,22 +227,49 @@ def measure_point(binary, folder, name, threshold, args):
                 stopped.append(seed)
                 print(f"target_acq: {name}: seed {seed} stopped on: {run['assertion']}", flush=True)
                 continue
-            n, d = counted(folder / f"acq_{name}" / str(seed))
-            trials += n
-            hits += d
+            add_score(score, folder / f"acq_{name}" / str(seed))
         runs_done += batch
-        print(f"target_acq: {name}: {hits} of {trials} counted bursts received after {runs_done} runs "
+        print(f"target_acq: {name}: {score.get('detected', 0)} of {score.get('trials', 0)} counted bursts "
+              f"detected, {score.get('unseen', 0)} not held by the first dwell, after {runs_done} runs "
               f"({time.monotonic() - start:.0f} s)", flush=True)
-    pd = hits / trials
-    low, high = wilson(hits, trials)
-    ok = pd >= TARGET_PD
-    print(f"target_acq: {name}: measured Pd {pd:.3f} ({hits} of {trials}, 95% {low:.3f} to {high:.3f}) "
-          f"at {chip_snr:.2f} dB chip SNR, target Pd >= {TARGET_PD} at the model's SNR + {MARGIN_DB} dB: "
-          f"{'PASS' if ok else 'FAIL'}", flush=True)
-    if stopped:
-        print(f"target_acq: {name}: {len(stopped)} of {runs_done} runs stopped on an RTL assertion and are "
-              f"not counted (seeds {stopped})", flush=True)
-    return ok and not stopped
+    return report_point(name, chip_snr, score, runs_done, stopped)
+
+
+def score_point(folder, name):
+    """Score the finished runs of one point already in folder, without simulating."""
+    model_snr, chip_snr = point_snr(name)
+    runs = sorted((f for f in (folder / f"acq_{name}").glob("*") if (f / "sim.log").is_file()),
+                  key=lambda f: int(f.name))
+    print(f"target_acq: {name}: scoring {len(runs)} runs in {folder / f'acq_{name}'} at "
+          f"{chip_snr:.2f} dB chip SNR", flush=True)
+    score = {}
+    stopped = []
+    unfinished = []
+    traced = 0
+    for run in runs:
+        parsed = common.parse((run / "sim.log").read_text(), 0)
+        if parsed["assertion"]:
+            stopped.append(int(run.name))
+            continue
+        if not parsed["ok"]:
+            unfinished.append(int(run.name))
+            continue
+        traced += "jump of generator 0" in (run / "sim.log").read_text()
+        add_score(score, run)
+    if unfinished:
+        print(f"target_acq: {name}: {len(unfinished)} runs have no scoreboard summary yet and are not "
+              f"counted (seeds {unfinished})", flush=True)
+    scored = len(runs) - len(stopped) - len(unfinished)
+    if score.get("unprobed"):
+        print(f"target_acq: {name}: {score['unprobed']} runs have no hand-off line, so their bursts are "
+              f"scored by their reports alone and not checked against the first dwell", flush=True)
+    if traced < scored:
+        print(f"target_acq: {name}: {scored - traced} of {scored} runs have no jump phase in their log, so "
+              f"their bursts count as detected only when received", flush=True)
+    if not runs:
+        print(f"target_acq: {name}: no runs to score: FAIL", flush=True)
+        return False
+    return report_point(name, chip_snr, score, len(runs), stopped)
 
 
 def measure_noise(binary, folder, threshold, args):
@@ -169,7 +316,20 @@ def main():
     parser.add_argument("--no-build", action="store_true", help="use the binary already in --build")
     parser.add_argument("--reuse", action="store_true",
                         help="take finished runs of the same command from an interrupted measurement")
+    parser.add_argument("--score", metavar="FOLDER",
+                        help="score the finished runs already in FOLDER without building or simulating")
     args = parser.parse_args()
+
+    if args.score:
+        failed = False
+        for name in args.points:
+            if name == "noise":
+                print("target_acq: noise: not scored from folders, run the measurement", flush=True)
+                failed = True
+            else:
+                failed |= not score_point(Path(args.score), name)
+        print(f"target_acq: {'FAIL' if failed else 'PASS'}")
+        return 1 if failed else 0
 
     folder = Path(args.build)
     print(f"target_acq: measuring commit {common.commit()}", flush=True)

@@ -87,6 +87,7 @@ Layout and Whole top).
 |---|---|---|---|---|
 | DQPSK BER, SF 16, 100 ppm, Eb/N0 10.70 dB (ideal + 1.5 dB) | 1e-3 | 8.0e-5 (16 in 200,000 bits) | `8c53afc` | `target-ber` |
 | Pd, bin centre, -17.35 dB chip SNR | 0.9 | 0.905 (924 of 1,021) | `a829c9f` | `target-acq` |
+| Pd, bin centre, -17.35 dB, bursts held by the first dwell (`--score`) | 0.9 | 0.922 (883 of 958), 47 bursts missed after a late restart, not met | `f68d32e` | `target-acq` |
 | Pd, bin edge, -13.43 dB | 0.9 | 0.937 (948 of 1,012) | `a829c9f` | `target-acq` |
 | Pd, bin edge and quarter-chip error, -12.46 dB | 0.9 | 0.961 (1,021 of 1,062) | `a829c9f` | `target-acq` |
 | False alarms per cell, threshold 0x0936 | 1e-4 | 8.96e-5 | `a829c9f` | `target-acq` |
@@ -170,6 +171,7 @@ Targets and sign-off:
 
 - `make regress`: RESULT_REGRESS
 - `make target-long-sf`, `target-acq`, `target-rake`: not run again on this RTL, because each takes hours.
+- `make target-acq` on `f68d32e`: at the bin centre the search restarted 148 to 458 cycles after the last sample of the burst before in 47 of 1,005 counted bursts, beyond the 128 cycles of the interface specification, so the first dwell, which now starts 2M samples after the end event, no longer held the burst. Another 11 restarts took 129 to 144 cycles and still held it. The end event also comes up to 394 cycles before the last sample. The point fails on the late restarts.
 - `make target-rake`: the preamble run gives the second path a finger in the one-finger runs too (13 of 16 bursts at 8.5 dB), and in `dv/top/target_rake.py --runs 4` seed 216 stops on `a_path_boundary` in `snf_acq_seq` at 7.0 dB (also before the combining drop), so no gain was measured.
 - Whole-top synthesis: RESULT_SYNTH
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure after two attempts (RESULT_PNR), and most units are not laid out.
