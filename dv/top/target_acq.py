@@ -109,7 +109,8 @@ def counted(folder, window=WINDOW_PD, segments=SEGMENTS):
         chip_period = (data0[b] - start) / ((int(lead) + int(preamble) + int(uw)) * int(sf))
         spans[b] = (start, start + int(chips) * chip_period, chip_period)
     chips_m = 64 * segments
-    score = {"trials": 0, "detected": 0, "unseen": 0, "missed": 0, "later_run": 0, "none": 0, "unprobed": 0}
+    score = {"trials": 0, "detected": 0, "unseen": 0, "missed": 0, "later_run": 0, "none": 0, "unprobed": 0,
+             "unreceived": 0}
     steps = handoffs(folder)
 
     # Score a log from before the hand-off probe by its reports alone
@@ -118,7 +119,7 @@ def counted(folder, window=WINDOW_PD, segments=SEGMENTS):
         for b in range(1, bursts):
             if b - 1 in got:
                 score["trials"] += 1
-                score["detected" if b in got else "missed"] += 1
+                score["detected" if b in got else "unreceived"] += 1
         return score
 
     for b in range(1, bursts):
@@ -186,7 +187,8 @@ def report_point(name, chip_snr, score, runs_done, stopped):
           f"{'PASS' if ok else 'FAIL'}", flush=True)
     print(f"target_acq: {name}: misses: {score.get('missed', 0)} held by the first dwell and not handed "
           f"off on their own cell, {score.get('later_run', 0)} handed off from a later run, "
-          f"{score.get('none', 0)} without a hand-off", flush=True)
+          f"{score.get('none', 0)} without a hand-off, {score.get('unreceived', 0)} not received in runs "
+          f"without a hand-off line", flush=True)
 
     # A burst the first dwell never held is a restart fault, not a detector miss
     unseen = score.get("unseen", 0)
