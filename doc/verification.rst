@@ -1053,6 +1053,14 @@ received burst on its own code phase. Their reruns repeated the original runs
 exactly, and their 72 counted bursts give the same score by either rule. The bin-edge points were still running
 and are not given here.
 
+``dv/top/target_acq.py --points bin_centre --bursts 40 --jobs 2`` on commit
+``b6cb821``, with the jump phase, gave Pd 0.929 (39 of 42 bursts, 95% 0.810 to
+0.975), and 4 more bursts were not held by the first dwell, so the point
+fails. On this RTL the two rules differ. One burst was received after a
+hand-off 594 chips off its code phase, because the preamble run moved the main
+finger onto it, and counts as a miss. Another was handed off on its own code
+phase, missed its unique word and counts as detected.
+
 ``make regress`` passed 144 of 200 seeds on commit ``455c098`` with 3 jobs in
 43.1 minutes, and 5 more are known failures of ``make test``. The replay of
 the boundary bank passed on every passing seed. No seed lost or duplicated a
