@@ -315,11 +315,15 @@ what the last run of that test showed.
        and the engine stopped on ``a_path_boundary``.
      - high
      - Channel control checks ``chip_in_sym`` again before it presents the
-       run and starts over with a new copy when it is not 0. A command in
-       the cycle just before the run is still not seen.
+       run and starts over with a new copy when it is not 0. It also takes
+       the command pulse, which ``chip_in_sym`` shows only two cycles later,
+       and does not present the run in the cycle of a command or the cycle
+       after it.
      - ``dwell_paths_sf32_p23_sym``, ``dwell_paths_sf17_sym``,
-       ``top_random_s8``, ``top_ber_short``
-     - units pass, the one-cycle window stays open (known issue)
+       ``dwell_paths_sf16_sym_late``, ``dwell_paths_sf17_sym_late``,
+       ``top_path_rake_s216``, ``top_random_s8``, ``top_ber_short``
+     - units and ``top_path_rake_s216`` pass, ``top_ber_short`` not run on
+       this change
    * - R-8
      - A noise-free or very strong correlation peak saturates several cells,
        and the peak list names the earliest of equal cells, so the hand-off

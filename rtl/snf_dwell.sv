@@ -26,6 +26,7 @@ module snf_dwell
     /* verilator lint_off UNUSEDSIGNAL */
     input  code_chip_t [NUM_GENS-1:0] i_code,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      i_sym_phase,
 
     // Fingers
     output finger_cmd_t                      o_finger_cmd,
@@ -426,6 +427,7 @@ module snf_dwell
       .i_cfg                (i_cfg),
       .i_index              (i_index),
       .i_reacq              (state_r == CH_REACQ),
+      .i_sym_phase          (i_sym_phase),
       .i_start              (path_start),
       .i_enable             (path_enable),
       .i_release            (go_release),

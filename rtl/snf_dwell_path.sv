@@ -13,6 +13,7 @@ module snf_dwell_path
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [INDEX_W-1:0] i_index,
     input logic i_reacq,
+    input logic i_sym_phase,
 
     // Sequencing from the channel state machine
     input  logic i_start,
@@ -174,6 +175,7 @@ module snf_dwell_path
   logic        [        SF_W-1:0]                   watch_chip_r;
   logic                                             watch_moved_r;
   logic                                             watch_step;
+  logic                                             sym_phase_r;
   logic        [     INDEX_W-1:0]                   aim_start_index;
   logic                                             aim_in_time;
   logic        [CODE_PHASE_W-1:0]                   settle_r;
@@ -468,6 +470,14 @@ module snf_dwell_path
     end
   end
 
+  // Note a symbol phase command of the last cycle
+  // The code unit shows a command in chip_in_sym two cycles after it is given, so a command of
+  // the cycle before the run is presented would move GEN_ACQ off the boundary after the check.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sym_phase_r <= 1'b0;
+    else sym_phase_r <= i_sym_phase;
+  end
+
   // Keep every done pulse that lands while the search is held
   // Channel control holds the search in the cycle it enters REACQ, and a sub-unit or the channel
   // can finish in that cycle. The pulse is then shown in the next enabled cycle, in the same step,
@@ -555,10 +565,10 @@ module snf_dwell_path
           gen_cmd.phase = aim_jump_phase;
         end
         STEP_HOLD: begin
-          // Present the run only while the copy is still on the boundary, because a symbol phase
-          // command moves every generator, GEN_ACQ included
+          // Present the run only while the copy is still on the boundary and no symbol phase
+          // command is on its way, because such a command moves every generator, GEN_ACQ included
           acq_load            = aim_in_time && (i_code[GEN_ACQ].chip_in_sym == '0) &&
-              !(aim_jump && watch_moved_r);
+              !(aim_jump && watch_moved_r) && !sym_phase_r && !i_sym_phase;
           acq_cmd.mode = ACQ_RUN_PATH;
           acq_cmd.dwells = span_dwells;
           acq_cmd.timed = 1'b1;

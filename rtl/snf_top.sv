@@ -234,6 +234,7 @@ module snf_top
       .o_gen_cmd_valid(gen_cmd_valid),
       .i_gen_cmd_ready(gen_cmd_ready),
       .i_code         (code_chip),
+      .i_sym_phase    (sym_phase_cmd.valid),
       .o_finger_cmd   (finger_cmd),
       .i_finger_status(finger_status),
       .o_carrier_cmd  (carrier_cmd),

@@ -98,6 +98,10 @@ Ports
      - in
      - ``code_chip_t`` x 5
      - Generator states, read after a copy
+   * - ``i_sym_phase``
+     - in
+     - 1
+     - Valid pulse of the symbol phase command to every generator
    * - ``o_finger_cmd``
      - out
      - ``finger_cmd_t``
@@ -1064,9 +1068,9 @@ with every other generator, so a command that arrives between the copy and
 the run takes the copy off the boundary. The run is therefore presented only
 while ``GEN_ACQ`` still shows ``chip_in_sym`` 0. Otherwise the path search
 starts again with a new copy, which lands on the boundary the command has
-moved. Note that channel control sees a command two cycles after it is given,
-so a command given in the cycle before the run is presented is missed, and the
-engine then stops on ``a_path_boundary``. A jump holds ``GEN_ACQ``, so a
+moved. ``GEN_ACQ`` shows a command two cycles after it is given, so channel
+control also takes the command pulse itself (``i_sym_phase``) and does not
+present the run in the cycle of a command or in the cycle after it. A jump holds ``GEN_ACQ``, so a
 command given during the jump does not reach it, and the jump itself sets
 ``chip_in_sym`` to 0. Channel control therefore presents the jump only while
 ``GEN_ACQ`` still shows the copied ``chip_in_sym``, and it watches the chips of
@@ -1323,9 +1327,14 @@ slack limit of a path slew, which are design values only.
    * - ``dwell_paths_sf32_p23_sym``, ``dwell_paths_sf17_sym``
      - The same with symbol phase commands (mostly one chip, some up to
        SF - 1 chips) given to every generator at random, about one in 200
-       cycles. The bench holds a command back while a run is presented or
-       waits for ``ready``, which is the limit described under Path search.
-       Every path run must still be taken on chip 0 of a symbol.
+       cycles, each moving the generators two cycles after it is given. The
+       bench holds a command back while a run waits for ``ready`` (see
+       Limitations). Every path run must still be taken on chip 0 of a symbol.
+   * - ``dwell_paths_sf16_sym_late``, ``dwell_paths_sf17_sym_late``
+     - A one-chip symbol phase command in the cycle before channel control
+       would present every other path run, at SF 16 alone and at SF 17 with
+       the random commands. Every path run must still be taken on chip 0 of a
+       symbol.
 
 Limitations
 -----------
@@ -1385,9 +1394,9 @@ Limitations
   whose first M chips reach the filter during a verification is missed. Each
   level-1 false alarm costs at least the long start and one dwell, so set
   T\ :sub:`1` for a false-alarm rate per dwell well below one.
-- A symbol phase command given in the cycle before a path run is presented
-  is not seen in time (see Path search), and the engine stops on
-  ``a_path_boundary``.
+- A symbol phase command given while a presented path run waits for the
+  engine's ``ready`` moves ``GEN_ACQ`` before the engine takes the run, and the
+  engine then stops on ``a_path_boundary``.
 - A change of main finger while burst framing searches for the unique word
   (a move to a stronger path, a pair release or REACQ) restarts that search.
   When the new finger starts after the unique word has begun, which happens

@@ -65,6 +65,7 @@ module tb_dwell;
       .o_gen_cmd_valid(gen_cmd_valid),
       .i_gen_cmd_ready(gen_cmd_ready),
       .i_code         (code),
+      .i_sym_phase    (sym_phase_valid),
       .o_finger_cmd   (finger_cmd),
       .i_finger_status(finger_status),
       .o_carrier_cmd  (carrier_cmd),
@@ -682,32 +683,60 @@ module tb_dwell;
   end
 
   // Code generator model
-  gen_cmd_t gen_log             [       $];
-  longint   gen_log_cycle       [       $];
+  gen_cmd_t gen_log                  [       $];
+  longint   gen_log_cycle            [       $];
   int       gen_busy = 0;
   int       gen_ready_pct = 40;
   bit       jump_pending = 0;
   gen_cmd_t jump_cmd;
   longint   jump_end_cycle = 0;
-  int       gen_phase           [NUM_GENS];
-  int       gen_chip            [NUM_GENS];
-  int       gen_symbol          [NUM_GENS];
-  longint   gen_count           [NUM_GENS];
-  int       slew_busy           [NUM_GENS];
+  int       gen_phase                [NUM_GENS];
+  int       gen_chip                 [NUM_GENS];
+  int       gen_symbol               [NUM_GENS];
+  longint   gen_count                [NUM_GENS];
+  int       slew_busy                [NUM_GENS];
 
   // Give symbol phase commands to every generator at random
-  // Hold a command back while a path run is presented or waits for ready, because channel
-  // control cannot see a command that lands in the cycle before it presents the run.
+  // A command given in cycle t moves the generators from cycle t + 2, as in the code unit. Hold a
+  // command back while a path run waits for ready, because it would move GEN_ACQ before the
+  // engine takes the run. At +sym_phase_late=1 every other path run gets a command in the cycle
+  // before channel control presents it.
   int       sym_phase_rate = 0;
   int       sym_phase_count = 0;
   int       sym_phase_hits = 0;
+  bit       sym_phase_late = 0;
+  int       sym_phase_late_count = 0;
+  int       sym_phase_late_seen = 0;
+  bit       sym_phase_random = 0;
+  bit       sym_phase_directed = 0;
+  logic     sym_phase_valid;
+  int       sym_phase_delta = 0;
+  bit       sym_phase_due = 0;
+  int       sym_phase_due_delta = 0;
 
-  task automatic apply_sym_phase();
-    int delta, moved, wrap;
-    if (u_dut.path_acq_load || (acq_cmd_valid && acq_cmd.mode == ACQ_RUN_PATH)) return;
+  assign sym_phase_valid = (sym_phase_random && !(acq_cmd_valid && acq_cmd.mode == ACQ_RUN_PATH)) ||
+      sym_phase_directed;
+
+  // Find the cycle before a run is presented
+  always @(negedge clk) begin
+    sym_phase_directed = 0;
+    if (rst_n && sym_phase_late && u_dut.u_path.step_r.name() == "STEP_SLEWING" &&
+        u_dut.u_path.settle_r == '0 && u_dut.path_enable) begin
+      sym_phase_late_seen++;
+      sym_phase_directed = sym_phase_late_seen % 2 == 1;
+    end
+  end
+
+  task automatic draw_sym_phase();
+    int delta;
     if ($urandom_range(3) == 0) delta = $urandom_range(2 * int'(cfg.sf) - 2) - int'(cfg.sf) + 1;
     else delta = $urandom_range(1) ? 1 : -1;
-    if (delta == 0) return;
+    sym_phase_random <= delta != 0;
+    sym_phase_delta  <= delta;
+  endtask
+
+  task automatic apply_sym_phase(int delta);
+    int moved, wrap;
     sym_phase_count++;
     if (path_copy_seen) begin
       sym_phase_hits++;
@@ -801,7 +830,13 @@ module tb_dwell;
           end
         endcase
       end
-      if (sym_phase_rate > 0 && $urandom_range(999) < sym_phase_rate) apply_sym_phase();
+      // Apply the command of the cycle before, then take this cycle's
+      if (sym_phase_due) apply_sym_phase(sym_phase_due_delta);
+      sym_phase_due = sym_phase_valid;
+      sym_phase_due_delta = sym_phase_directed ? 1 : sym_phase_delta;
+      if (sym_phase_directed) sym_phase_late_count++;
+      sym_phase_random <= 1'b0;
+      if (sym_phase_rate > 0 && $urandom_range(999) < sym_phase_rate) draw_sym_phase();
     end
   end
 
@@ -2464,6 +2499,11 @@ module tb_dwell;
                sym_phase_count, sym_phase_hits);
       expect_true(sym_phase_hits > 0, "no symbol phase command fell between a copy and its run");
     end
+    if (sym_phase_late) begin
+      $display("[%0d] %0d symbol phase commands in the cycle before a path run was presented", cyc,
+               sym_phase_late_count);
+      expect_true(sym_phase_late_count > 0, "no symbol phase command in the cycle before a run");
+    end
     end_burst_checked("complete");
   endtask
 
@@ -2667,6 +2707,7 @@ module tb_dwell;
     if (!$value$plusargs("segments=%d", path_segments)) path_segments = 16;
     if (!$value$plusargs("window=%d", path_acq_window)) path_acq_window = 256;
     if (!$value$plusargs("sym_phase=%d", sym_phase_rate)) sym_phase_rate = 0;
+    if (!$value$plusargs("sym_phase_late=%d", sym_phase_late)) sym_phase_late = 0;
     void'($value$plusargs("first_start=%d", first_start_bound));
     void'($value$plusargs("pulse_step=%s", pulse_step));
     $display("tb_dwell: case %s", test_case);
