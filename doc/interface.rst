@@ -1101,7 +1101,21 @@ preamble, tested against ``PATH.THRESH``. Then it makes symbol-anchored runs
 of K\ :sub:`p` dwells for as long as the burst lasts (Symbols of a path run,
 in the channel control guide). The per-cell false-alarm rate on noise is
 e\ :sup:`-10` = 4.5 x 10\ :sup:`-5` at the reset ``PATH.THRESH`` for both
-kinds of run. The table gives the time from the assignment of finger 0 at the
+kinds of run.
+
+No register bit turns the path search off, and the largest ``PATH.THRESH``
+(0xFFFF, 255.996 over the mean) does not keep a path out of the preamble run.
+Its one coherent dwell of M chips puts a path's cell far above the mean cell
+(the main path's cell stood 266 times over the mean at -0.5 dB chip SNR per
+path with M = 1,024 and N = 256, in a one-finger run of ``make target-rake``
+read with ``+trace=3``). To receive on
+one finger, write ``PATH.WINDOW`` and ``REACQ_WINDOW`` to 1. While tracking, no
+candidate can then be taken, because it must lie within one chip of the main
+finger and 1.75 chips or more from every assigned finger (Path search, in the
+channel control guide). In REACQ only a candidate between half a chip and one
+chip from the main finger can get a finger, which is the main path again.
+
+The table gives the time from the assignment of finger 0 at the
 hand-off to the result of the run and to the first chip of a finger on the
 second path, at one sample per cycle with M = 1,024 and N = 256, and the
 probability that one run finds a second path of half the main path's amplitude

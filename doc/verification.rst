@@ -876,7 +876,8 @@ The long runs are scripts under ``dv/top/`` that build ``tb_top`` into
      - see below
    * - ``target_rake.py``
      - rake gain at least 2 dB with two equal paths 3 chips apart
-     - Eb/N0 per path at BER 1e-3 with one finger (path threshold 0xFFFF)
+     - Eb/N0 per path at BER 1e-3 with one finger (``PATH.WINDOW`` and
+       ``REACQ_WINDOW`` of 1 chip)
        and with the rake, each interpolated in log BER between the two
        points of a 1.5 dB grid around it, 64,000 bits per point
        (``--runs 8``); ``--k1`` and ``--path-thresh`` set the level-1 dwells,
@@ -1381,8 +1382,12 @@ half-chip cells hold less of the main path than whole-chip cells (1.07 to
 1.22 times the mean with the raised-cosine pulse). The threshold takes 9/8 for
 it, so at 20 dB chip SNR a stray finger is still possible at SF 4.
 
-A symbol phase command given in the cycle before channel control presents a
-path run, or a code jump for one, is not seen in time.
+Channel control takes the symbol phase command pulse, so a command given in
+the cycle before it presents a path run no longer starts the run off the
+symbol boundary (``dwell_paths_sf16_sym_late``, ``dwell_paths_sf17_sym_late``,
+``top_path_rake_s216``). A command in the cycle before a code jump is loaded
+is left to the watch of the main finger's chips, and no test gives one in that
+cycle.
 
 Carrier
 ~~~~~~~

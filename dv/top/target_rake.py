@@ -46,11 +46,12 @@ def main():
     common_args = ["+test=burst", "+dqpsk=1", f"+sf={SF}", "+rate=1.0", "+bursts=4", "+data=1000",
                    "+max_errors=1000000", "+write_samples=0", f"+k1={args.k1}"] + two_paths
 
-    # A path threshold of 0xFFFF keeps the path search from adding fingers
-    extra = {"rake_one_finger": ["+path_thresh=ffff"],
+    # Windows of one chip keep the second path, 3 chips away, from getting a finger. PATH.THRESH
+    # cannot, because the preamble run's cells stand more than 255 times over the mean.
+    extra = {"rake_one_finger": ["+path_window=1", "+reacq_window=1"],
              "rake_fingers": [f"+path_thresh={args.path_thresh}"] if args.path_thresh else []}
-    print(f"target_rake: K1 {args.k1}, rake path threshold {args.path_thresh or 'reset value 0x0a00'}",
-          flush=True)
+    print(f"target_rake: K1 {args.k1}, rake path threshold {args.path_thresh or 'reset value 0x0a00'}, "
+          f"one finger by PATH.WINDOW and REACQ_WINDOW of 1 chip", flush=True)
     needed = {}
     seed = 200
     for name, grid in GRID.items():
@@ -66,10 +67,12 @@ def main():
             errors = common.total(runs, "errors")
             bits = common.total(runs, "bits")
             missing = sum(r["bursts"] - len(r["matched"]) for r in runs)
+            several = sum(b["fingers"] > 1 for r in runs for b in r["boundaries"])
             ber = errors / bits if bits else float("nan")
             points.append((ebn0, ber))
             print(f"target_rake: {name}: Eb/N0 {ebn0:.1f} dB per path, {errors} errors in {bits} bits, "
-                  f"BER {ber:.2e}, {missing} bursts without a report", flush=True)
+                  f"BER {ber:.2e}, {missing} bursts without a report, {several} reports with more "
+                  f"than one finger", flush=True)
             return ber
 
         # Start in the middle of the grid and step outward until BER 1e-3 is bracketed

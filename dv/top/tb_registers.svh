@@ -57,9 +57,15 @@ class tb_registers;
     if (settings.lock_thresh >= 0)
       apb.write_ok(REG_LOCK, {16'(settings.lock_thresh), 8'h0, 8'(settings.lock_dwell)});
 
-    // Path threshold, when a test sets it (0xFFFF keeps the rake at one finger)
-    if (settings.path_thresh >= 0)
-      apb.write_ok(REG_PATH, {2'b00, 6'd32, 2'b00, 6'd32, 16'(settings.path_thresh)});
+    // Path threshold and windows, when a test sets them
+    if (settings.path_thresh >= 0 || settings.path_window != 32 || settings.reacq_window != 32)
+      apb.write_ok(REG_PATH, {
+                   2'b00,
+                   6'(settings.reacq_window),
+                   2'b00,
+                   6'(settings.path_window),
+                   16'(settings.path_thresh >= 0 ? settings.path_thresh : 'h0A00)
+                   });
     apb.write_ok(
         REG_UW, {
         16'(settings.uw_timeout), 1'b0, 7'(settings.uw_max_err), 1'b0, 7'(settings.uw_length)});

@@ -152,7 +152,9 @@ Acquisition and path search:
 - `top_random_s17`: after the reset that follows burst 0 the search hands off on noise and a chance match of the unique word follows.
 - Search thresholds: a short code, a window over one code period or several paths put the burst's own energy in the noise sum, so at high chip SNR a peak may never pass (interface specification, Search threshold and the burst's own energy; seeds 55, 124 and 141).
 - First search after reset: the matched filter still holds content from before the reset (seen in a trace of `top_random_s17`, not fixed).
-- Symbol-anchored path runs still wait a fixed 129 cycles after a code jump that now takes J cycles, and the preamble run has no register bit to turn it off when the preamble is short.
+- Symbol-anchored path runs still wait a fixed 129 cycles after a code jump that now takes J cycles.
+- No register bit turns the path search or the preamble run off, and `PATH.THRESH` at 0xFFFF does not keep a path out of the preamble run at high chip SNR. One-finger reception writes `PATH.WINDOW` and `REACQ_WINDOW` to 1 (interface specification, Path search).
+- A symbol phase command given while a presented path run waits for the engine's `ready` still moves `GEN_ACQ` before the run starts (channel control guide, Limitations).
 
 Carrier and configuration:
 
