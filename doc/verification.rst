@@ -955,6 +955,20 @@ fixed on the later commit, so its four rows did not run.
      - Gain 3.29 dB with the combining weight per finger, the same as the
        3.29 dB of the same short run before the weight, a quarter of the runs
        of the full target.
+   * - ``dv/top/target_rake.py --runs 4``
+     - ``37cf18f``
+     - Gain 3.15 dB, with one finger at ``PATH.WINDOW`` and ``REACQ_WINDOW``
+       of 1 chip. One finger reaches BER 1e-3 at 10.36 dB per path and the
+       rake at 7.21 dB. No one-finger report was combined from more than one
+       finger. Seed 216 at 7.0 dB ran to its end. 2 of the 16 rake bursts at
+       5.5 dB got no report. Half the runs of the full target.
+   * - ``dv/top/target_rake.py --runs 2``
+     - ``37cf18f``
+     - Gain 3.63 dB, with one finger at ``PATH.WINDOW`` and ``REACQ_WINDOW``
+       of 1 chip. One finger reaches BER 1e-3 at 10.84 dB per path and the
+       rake at 7.21 dB. No one-finger report was combined from more than one
+       finger, and every burst was reported. A quarter of the runs of the
+       full target.
    * - ``make target-dll``
      - ``19bfc40``
      - Power discriminator 0.51% of the peak off the model, zero crossing at
@@ -1431,18 +1445,16 @@ the main path's power loses lock once the dumps follow the symbols, because a
 Sign-off
 ~~~~~~~~
 
-The rake target no longer measures a gain. Its one-finger runs set the path
-threshold to 0xFFFF, but the preamble run still gives the second path a
-finger, so 13 of the 16 bursts at 8.5 dB per path in
-``dv/top/target_rake.py --runs 4`` were reported with two fingers. That run
-reached BER 10\ :sup:`-3` at 8.43 dB per path with the one-finger setting, and
-then stopped at 7.0 dB with the rake on seed 216, where ``a_path_boundary``
-in ``snf_acq_seq`` fires (a path run started with the acquisition generator
-at chip 15 of its symbol). The same seed stops at the same cycle on the commit
-before the combining drop. ``dv/top/target_rake.py --runs 2`` found no error in
-16,000 bits at 10.0 dB with the one-finger setting, so its BER could not be
-interpolated, and the rake reached 10\ :sup:`-3` at 6.90 dB per path. Neither
-cause was traced further.
+The rake target's one-finger runs set the path threshold to 0xFFFF up to
+``d13341f``, but the preamble run's cells pass even that threshold, so 13 of
+the 16 bursts at 8.5 dB per path in ``dv/top/target_rake.py --runs 4`` were
+reported with two fingers. They now write ``PATH.WINDOW`` and
+``REACQ_WINDOW`` to 1 (interface specification, Path search). The same run
+stopped at 7.0 dB with the rake on seed 216, where ``a_path_boundary`` in
+``snf_acq_seq`` fired because a symbol phase command came in the cycle before
+the path run was presented. Channel control now takes the command pulse, and
+``top_path_rake_s216`` runs that seed. ``make target-rake`` was not run
+again.
 
 The line and branch figures come from the unit benches only, and the AGC's
 cover property ``c_gain_min`` is never hit (see Coverage). The proofs of
@@ -1887,7 +1899,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 8 of 16 tests
    * - M29
      - ``snf_dwell``
-     - ``snf_dwell_path.sv:604``
+     - ``snf_dwell_path.sv:614``
      - datapath
      - ``reset_value``
      - waived

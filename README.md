@@ -92,6 +92,8 @@ Layout and Whole top).
 | False alarms per cell, threshold 0x0936 | 1e-4 | 8.96e-5 | `a829c9f` | `target-acq` |
 | Rake gain, two equal paths 3 chips apart | 2 dB | 3.40 dB | `0144e5d` | `target-rake` |
 | Rake gain, a quarter of the runs, with the combining weight | 2 dB | 3.29 dB | `5b3bc79` | `dv/top/target_rake.py --runs 2` |
+| Rake gain, half the runs, one finger by path windows of 1 chip | 2 dB | 3.15 dB | `37cf18f` | `dv/top/target_rake.py --runs 4` |
+| Rake gain, a quarter of the runs, one finger by path windows of 1 chip | 2 dB | 3.63 dB | `37cf18f` | `dv/top/target_rake.py --runs 2` |
 | DLL S-curve, power discriminator | 2%, zero within 1/64 chip | 0.51%, +0.0007 chip | `19bfc40` | `target-dll` |
 | DLL S-curve, dot product | 2%, zero within 1/64 chip | 0.62%, +0.0006 chip | `19bfc40` | `target-dll` |
 | Long SF, bursts received at SF 4,096 | lowest chip SNR | 1 of 5 at -15 and -17 dB by the earlier received rule, not met | `92c5e7f` | `target-long-sf` |
@@ -172,7 +174,7 @@ Targets and sign-off:
 
 - `make regress`: RESULT_REGRESS
 - `make target-long-sf`, `target-acq`, `target-rake`: not run again on this RTL, because each takes hours.
-- `make target-rake`: the preamble run gives the second path a finger in the one-finger runs too (13 of 16 bursts at 8.5 dB), and in `dv/top/target_rake.py --runs 4` seed 216 stops on `a_path_boundary` in `snf_acq_seq` at 7.0 dB (also before the combining drop), so no gain was measured.
+- `make target-rake`: not run on this RTL. On `37cf18f`, `dv/top/target_rake.py --runs 4` measured 3.15 dB and ran seed 216 to its end, and `--runs 2` measured 3.63 dB. No one-finger report was combined from more than one finger. With `--runs 4`, 2 of the 16 rake bursts at 5.5 dB per path got no report.
 - Whole-top synthesis: RESULT_SYNTH
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure after two attempts (RESULT_PNR), and most units are not laid out.
 - Netlist: the top tests ran only on the older `a92abdc` netlist.
