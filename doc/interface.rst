@@ -1113,7 +1113,8 @@ one finger, write ``PATH.WINDOW`` and ``REACQ_WINDOW`` to 1. While tracking, no
 candidate can then be taken, because it must lie within one chip of the main
 finger and 1.75 chips or more from every assigned finger (Path search, in the
 channel control guide). In REACQ only a candidate between half a chip and one
-chip from the main finger can get a finger, which is the main path again.
+chip from the main finger can get a finger, so a path more than a chip away
+stays without one.
 
 The table gives the time from the assignment of finger 0 at the
 hand-off to the result of the run and to the first chip of a finger on the
