@@ -93,6 +93,8 @@ Layout and Whole top).
 | False alarms per cell, threshold 0x0936 | 1e-4 | 8.96e-5 | `a829c9f` | `target-acq` |
 | Rake gain, two equal paths 3 chips apart | 2 dB | 3.40 dB | `0144e5d` | `target-rake` |
 | Rake gain, a quarter of the runs, with the combining weight | 2 dB | 3.29 dB | `5b3bc79` | `dv/top/target_rake.py --runs 2` |
+| Rake gain, half the runs, one finger by path windows of 1 chip | 2 dB | 3.15 dB | `37cf18f` | `dv/top/target_rake.py --runs 4` |
+| Rake gain, a quarter of the runs, one finger by path windows of 1 chip | 2 dB | 3.63 dB | `37cf18f` | `dv/top/target_rake.py --runs 2` |
 | DLL S-curve, power discriminator | 2%, zero within 1/64 chip | 0.51%, +0.0007 chip | `19bfc40` | `target-dll` |
 | DLL S-curve, dot product | 2%, zero within 1/64 chip | 0.62%, +0.0006 chip | `19bfc40` | `target-dll` |
 | Long SF, bursts received at SF 4,096 | lowest chip SNR | 1 of 5 at -15 and -17 dB by the earlier received rule, not met | `92c5e7f` | `target-long-sf` |
@@ -156,7 +158,9 @@ Acquisition and path search:
 - `top_random_s17`: burst 1 is handed off on the copy of a weaker path one code period (31 chips) back and reported with 2 bit errors (why the hand-off takes that copy was not traced).
 - Search thresholds: a short code, a window over one code period or several paths put the burst's own energy in the noise sum, so at high chip SNR a peak may never pass (interface specification, Search threshold and the burst's own energy; seeds 55, 124 and 141).
 - `top_random_s173`: the only data symbol of a burst carries almost no energy and one of its two bits is wrong, which fits a symbol from the product buffer integrated on a hypothesis half a symbol from the boundary (not traced).
-- Symbol-anchored path runs still wait a fixed 129 cycles after a code jump that now takes J cycles, and the preamble run has no register bit to turn it off when the preamble is short.
+- Symbol-anchored path runs still wait a fixed 129 cycles after a code jump that now takes J cycles.
+- No register bit turns the path search or the preamble run off, and `PATH.THRESH` at 0xFFFF does not keep a path out of the preamble run at high chip SNR. One-finger reception writes `PATH.WINDOW` and `REACQ_WINDOW` to 1 (interface specification, Path search).
+- A symbol phase command given while a presented path run waits for the engine's `ready` still moves `GEN_ACQ` before the run starts (channel control guide, Limitations).
 
 Carrier and configuration:
 
@@ -174,7 +178,7 @@ Targets and sign-off:
 - `make regress`: RESULT_REGRESS
 - `make target-long-sf`, `target-acq`, `target-rake`: not run again on this RTL, because each takes hours.
 - `make target-acq` on `f68d32e`: at the bin centre the search restarted 148 to 458 cycles after the last sample of the burst before in 47 of 1,005 counted bursts, beyond the 128 cycles of the interface specification, so the first dwell, which now starts 2M samples after the end event, no longer held the burst. Another 11 restarts took 129 to 144 cycles and still held it. The end event also comes up to 394 cycles before the last sample. The point fails on the late restarts.
-- `make target-rake`: the preamble run gives the second path a finger in the one-finger runs too (13 of 16 bursts at 8.5 dB), and in `dv/top/target_rake.py --runs 4` seed 216 stops on `a_path_boundary` in `snf_acq_seq` at 7.0 dB (also before the combining drop), so no gain was measured.
+- `make target-rake`: not run on this RTL. On `37cf18f`, `dv/top/target_rake.py --runs 4` measured 3.15 dB and ran seed 216 to its end, and `--runs 2` measured 3.63 dB. No one-finger report was combined from more than one finger. With `--runs 4`, 2 of the 16 rake bursts at 5.5 dB per path got no report.
 - Whole-top synthesis: RESULT_SYNTH
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure after two attempts (RESULT_PNR), and most units are not laid out.
 - Netlist: the top tests ran only on the older `a92abdc` netlist.
