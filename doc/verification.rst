@@ -1171,6 +1171,36 @@ changes the first failure of seed 23 alone (to its stamp and code phase).
        burst 0 with its stamp a symbol early (traced, see Known issues); the
        hand-off on noise after the reset known before did not recur
 
+``make regress`` passed 191 of 200 seeds on commit ``59e96ca`` with 3 jobs in
+26.8 minutes, and 4 more (17, 55, 84 and 173) are known failures of
+``make test``. Since ``f68d32e`` a complete burst ends only after every finger
+has passed its last data chip, and the first search after reset waits for 2M
+fresh samples, so every seed of the first row of the table above passes apart
+from 173, and so does seed 63. A product that floors to 0 now gives +1 and is
+scored, where the scoreboard skipped a zero value before, so a data symbol
+that carries almost no energy now shows as a bit error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - First failure on commit ``59e96ca``
+     - Seeds
+     - Cause
+   * - Bit errors beyond the model's allowance
+     - 65, 86, 117
+     - one data symbol of a burst of 1 to 6 data symbols is decided wrong at
+       a model BER below 1e-13, with soft values near 0 (from the logs; see
+       Known issues)
+   * - Time stamp and code phase name different chips
+     - 25
+     - a chance match of the 1-symbol unique word one symbol early, whose
+       stamp and code phase name chips 5.5 samples apart (from the log, not
+       traced)
+   * - Missed bursts beyond the model's Pd
+     - 141
+     - the burst's own energy in the noise sum (model)
+
 Known issues
 ------------
 
