@@ -1046,8 +1046,8 @@ Time stamp and boundary
 
 The boundary behind the time stamp is placed by the fine timing search and
 then by the boundary bank (symbol unit guide, Fine timing and Boundary bank).
-The bank runs at every SF from 4 to 65,536, on the main finger only, and sums
-the data transitions, not those of the unique word. Below SF 256 its frame
+The bank runs at every SF from 4 to 65,536 and sums the data transitions of
+the fingers in lock at ``uw_found``, not those of the unique word. Below SF 256 its frame
 point lies 2\ :sup:`8 - floor(log2 SF)` - 1 symbols earlier than from SF 256
 on, so a burst of fewer data symbols than that plus 3 gets no bank move, and
 its boundary rests on the fine search alone. ``top_random_s21`` (SF 104) and

@@ -112,6 +112,27 @@ module snf_symbol
     main_sym_index_r <= i_wiped[i_main_finger].sym_index;
   end
 
+  // Chips of every finger for the boundary bank, a cycle late as the main
+  // finger's
+  logic [NUM_FINGERS-1:0] bank_chip_valid_r;
+  sample_t [NUM_FINGERS-1:0] bank_chip_r;
+  logic [NUM_FINGERS-1:0][SF_W-1:0] bank_chip_in_sym_r;
+  index_t [NUM_FINGERS-1:0] bank_sym_index_r;
+  logic [NUM_FINGERS-1:0] bank_locked_r;
+  logic [FINGER_W-1:0] bank_main_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      if (!i_rst_n) bank_chip_valid_r[f] <= 1'b0;
+      else bank_chip_valid_r[f] <= i_wiped[f].valid;
+      bank_chip_r[f] <= i_wiped[f].chip;
+      bank_chip_in_sym_r[f] <= i_wiped[f].chip_in_sym;
+      bank_sym_index_r[f] <= i_wiped[f].sym_index;
+      bank_locked_r[f] <= i_finger_status[f].active && i_finger_status[f].locked;
+    end
+    bank_main_r <= i_main_finger;
+  end
+
   // Hypotheses
   logic hyp_request_valid;
   logic [HYP_W-1:0] hyp_request_hyp;
@@ -498,10 +519,12 @@ module snf_symbol
       .i_data_symbols (i_cfg.data_symbols),
       .i_afc_phase    (i_afc_phase),
       .i_uw_found     (i_timing_cmd.uw_found && state_r == ST_SEARCH && !clear),
-      .i_chip_valid   (main_valid_r),
-      .i_chip         (main_chip_r),
-      .i_chip_in_sym  (main_chip_in_sym_r),
-      .i_sym_index    (main_sym_index_r),
+      .i_main_finger  (bank_main_r),
+      .i_locked       (bank_locked_r),
+      .i_chip_valid   (bank_chip_valid_r),
+      .i_chip         (bank_chip_r),
+      .i_chip_in_sym  (bank_chip_in_sym_r),
+      .i_sym_index    (bank_sym_index_r),
       .i_decide_valid (o_diff.valid),
       .i_decide_index (o_data.sym_index),
       .i_decide_phase (o_diff.phase),

@@ -19,12 +19,14 @@ module snf_symbol_bank
     input logic signed [ANGLE_W-1:0] i_afc_phase,
 
     input logic i_uw_found,
+    input logic [FINGER_W-1:0] i_main_finger,
+    input logic [NUM_FINGERS-1:0] i_locked,
 
-    // Main finger chips
-    input logic                      i_chip_valid,
-    input sample_t                   i_chip,
-    input logic    [       SF_W-1:0] i_chip_in_sym,
-    input logic    [SYM_INDEX_W-1:0] i_sym_index,
+    // Chips of every finger
+    input logic    [NUM_FINGERS-1:0]                  i_chip_valid,
+    input sample_t [NUM_FINGERS-1:0]                  i_chip,
+    input logic    [NUM_FINGERS-1:0][       SF_W-1:0] i_chip_in_sym,
+    input logic    [NUM_FINGERS-1:0][SYM_INDEX_W-1:0] i_sym_index,
 
     // Combined data decisions that are not erasures
     input logic                          i_decide_valid,
@@ -59,6 +61,7 @@ module snf_symbol_bank
   localparam int KEY_W = $clog2(ENTRIES);
   localparam int STAMP_INDEX_BITS = 23;
   localparam int QUEUE_W = 3;
+  localparam int FINGERS = NUM_FINGERS;
 
   typedef logic signed [STEPS_W-1:0] steps_t;
   typedef logic signed [DIR_W-1:0] dir_t;
@@ -123,254 +126,331 @@ module snf_symbol_bank
     endcase
   endfunction
 
-  // Follow the chip flags, preparing the next two positions
-  logic have_previous_r;
-  logic [SF_W-1:0] previous_chip_r;
-  index_t previous_index_r;
-  logic [SF_W-1:0] next_chip_r;
-  index_t next_index_r;
-  logic [SF_W-1:0] after_chip_r;
-  index_t after_index_r;
-  logic is_next;
-  logic is_repeat;
-  logic is_after;
-
-  assign is_next   = i_chip_in_sym == next_chip_r && i_sym_index == next_index_r;
-  assign is_repeat = i_chip_in_sym == previous_chip_r && i_sym_index == previous_index_r;
-  assign is_after  = i_chip_in_sym == after_chip_r && i_sym_index == after_index_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) have_previous_r <= 1'b0;
-    else if (i_chip_valid) have_previous_r <= 1'b1;
-    if (i_chip_valid) begin
-      previous_chip_r  <= i_chip_in_sym;
-      previous_index_r <= i_sym_index;
-      if (i_chip_in_sym == last_chip_r) begin
-        next_chip_r   <= '0;
-        next_index_r  <= i_sym_index + 1'b1;
-        after_chip_r  <= SF_W'(1);
-        after_index_r <= i_sym_index + 1'b1;
-      end else if (i_chip_in_sym == second_last_r) begin
-        next_chip_r   <= i_chip_in_sym + 1'b1;
-        next_index_r  <= i_sym_index;
-        after_chip_r  <= '0;
-        after_index_r <= i_sym_index + 1'b1;
-      end else begin
-        next_chip_r   <= i_chip_in_sym + 1'b1;
-        next_index_r  <= i_sym_index;
-        after_chip_r  <= i_chip_in_sym + SF_W'(2);
-        after_index_r <= i_sym_index;
-      end
-    end
-  end
-
-  // Arm on the first break after uw_found, the first chip of the new frame
-  logic   waiting_r;
-  logic   armed_r;
-  logic   done_r;
-  logic   arm_now;
-  logic   take;
-  logic   jump;
-  logic   moved;
-  steps_t seen_r;
-  steps_t seen_nxt;
-
-  // Count the steps until the move is sent, take chips only up to the frame point
-  logic   sent_r;
-  logic   track;
-
-  assign arm_now = waiting_r && !armed_r && i_chip_valid && have_previous_r && !is_next;
-  assign track = i_chip_valid && armed_r && !sent_r;
-  assign take = i_chip_valid && ((armed_r && !done_r) || arm_now);
-  assign moved = arm_now || !is_next;
-  assign jump = arm_now || (!is_next && !is_repeat && !is_after);
-
-  always_comb begin
-    seen_nxt = seen_r;
-    if (armed_r && is_repeat) seen_nxt = seen_r + 1'b1;
-    else if (armed_r && is_after) seen_nxt = seen_r - 1'b1;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      waiting_r <= 1'b0;
-      armed_r <= 1'b0;
-      seen_r <= '0;
-    end else begin
-      if (i_uw_found && enabled_r) waiting_r <= 1'b1;
-      if (arm_now) armed_r <= 1'b1;
-      if (track) seen_r <= seen_nxt;
-    end
-  end
-
-  // Integrate each symbol of the main finger for its direction
-  logic signed [ACC_W-1:0] sum_re_r;
-  logic signed [ACC_W-1:0] sum_im_r;
-  logic whole_r;
-  logic boundary;
-  logic skipped_start;
-
-  // A step one chip earlier on the last chip of a symbol skips the next start
-  // chip, so that symbol also starts on its chip 1. Its direction would
-  // otherwise span two symbols.
-  assign skipped_start = armed_r && is_after && i_chip_in_sym == SF_W'(1);
-  assign boundary = take && (i_chip_in_sym == '0 || skipped_start);
-
-  // The symbol in which the bank arms gives a direction from the arm chip on
-  // when at least a quarter of it remains. The alignment lands late in data
-  // symbol 0, and this keeps the boundary of data symbol 1.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      whole_r <= 1'b0;
-    end else if (take) begin
-      if (boundary) whole_r <= 1'b1;
-      else if (arm_now) whole_r <= i_chip_in_sym <= arm_limit_r;
-      else if (jump) whole_r <= 1'b0;
-    end
-    if (take) begin
-      sum_re_r <= ((boundary || arm_now) ? '0 : sum_re_r) + ACC_W'(i_chip.re);
-      sum_im_r <= ((boundary || arm_now) ? '0 : sum_im_r) + ACC_W'(i_chip.im);
-    end
-  end
-
-  // Windows around the boundaries, one slot per symbol index mod 4
-  index_t slot_tag_r[SLOTS];
-  logic [POS_W-1:0] slot_count_r[SLOTS];
-  logic [SLOTS-1:0] slot_broken_r;
-  logic [SLOTS-1:0] slot_dir_ok_r;
-  steps_t slot_steps_r[SLOTS];
-  dir_t slot_dir_re_r[SLOTS];
-  dir_t slot_dir_im_r[SLOTS];
-  logic in_tail;
-  logic in_head;
-  logic opening;
-  index_t chip_tag;
-  logic [SLOT_W-1:0] chip_slot;
-  logic [POS_W-1:0] chip_pos;
-  logic chip_write;
-  logic [SLOTS-1:0] filling;
-
-  assign in_tail = i_chip_in_sym >= window_chip_r;
-  assign in_head = i_chip_in_sym < SF_W'(width_r);
-  assign opening = take && i_chip_in_sym == window_chip_r;
-  assign chip_tag = in_tail ? i_sym_index + 1'b1 : i_sym_index;
-  assign chip_slot = chip_tag[SLOT_W-1:0] & slot_mask_r;
-  assign chip_pos = in_tail ? POS_W'(i_chip_in_sym - window_chip_r) :
-      POS_W'(SF_W'(width_r) + i_chip_in_sym);
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_filling
-    assign filling[s] = slot_count_r[s] != '0 && slot_count_r[s] != chips_r;
-  end
-
-  assign chip_write = take && (in_tail || in_head) && (opening || (slot_tag_r[chip_slot] == chip_tag &&
-      !slot_broken_r[chip_slot] && !(moved && filling[chip_slot])));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        slot_count_r[s] <= '0;
-        slot_tag_r[s]   <= '1;
-      end
-      slot_broken_r <= '1;
-    end else if (take) begin
-      // Drop a window that sees a step or a jump before its last chip
-      for (int s = 0; s < SLOTS; s++) begin
-        if (moved && filling[s]) slot_broken_r[s] <= 1'b1;
-      end
-      if (opening) begin
-        slot_tag_r[chip_slot] <= chip_tag;
-        slot_count_r[chip_slot] <= POS_W'(1);
-        slot_broken_r[chip_slot] <= 1'b0;
-        slot_steps_r[chip_slot] <= seen_nxt;
-      end else if (chip_write) begin
-        slot_count_r[chip_slot] <= slot_count_r[chip_slot] + 1'b1;
-      end
-    end
-  end
-
-  // Store the chips in pairs, the even chip held until its partner comes
-  sample_t even_chip_r;
-  logic ram_we;
-  logic [ADDR_W-1:0] ram_waddr;
-  logic [RAM_W-1:0] ram_wdata;
-  logic ram_re;
+  // Shared state of the fingers
+  logic [FINGER_W-1:0] reference_r;
+  logic [FINGER_W-1:0] reference;
+  logic started;
+  logic done_r;
+  logic sent_r;
+  logic [SLOT_W-1:0] input_slot;
+  logic [SLOT_W-1:0] head_slot;
+  logic [FINGERS-1:0] ram_re;
   logic [ADDR_W-1:0] ram_raddr;
+  // Chips taken per finger, for the testbench dump
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FINGERS-1:0] follow;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [FINGERS-1:0] waiting;
+  logic [FINGERS-1:0] armed;
+  logic [FINGERS-1:0] finger_open;
+  logic [FINGERS-1:0] frame_hit;
+  logic [FINGERS-1:0] ready;
+  logic [FINGERS-1:0][SLOT_W-1:0] finger_slot;
+  steps_t [FINGERS-1:0] seen;
+  index_t [FINGERS-1:0] head_tag;
+  steps_t [FINGERS-1:0] head_steps;
+  dir_t [FINGERS-1:0] head_re;
+  dir_t [FINGERS-1:0] head_im;
   // The top 16 bits of a word are not used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [RAM_W-1:0] ram_rdata;
+  logic [FINGERS-1:0][RAM_W-1:0] ram_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [FINGERS-1:0] dir_valid;
+  logic [FINGERS-1:0][SLOT_W-1:0] dir_slot;
+  dir_t [FINGERS-1:0] dir_re;
+  dir_t [FINGERS-1:0] dir_im;
+
+  // Reference finger, the main finger at uw_found
+  assign started   = |waiting;
+  assign reference = started ? reference_r : i_main_finger;
 
   always_ff @(posedge i_clk) begin
-    if (chip_write && !chip_pos[0]) even_chip_r <= i_chip;
+    if (i_uw_found && enabled_r && !started) reference_r <= i_main_finger;
   end
 
-  assign ram_we = chip_write && chip_pos[0];
-  assign ram_waddr = pair_address(layout_r, chip_slot, PAIR_W'(chip_pos >> 1));
-  assign ram_wdata = RAM_W'({i_chip, even_chip_r});
+  for (genvar f = 0; f < FINGERS; f++) begin : g_finger
+    logic is_reference;
+    logic dropped_r;
+    logic chip_valid;
+    sample_t chip;
+    logic [SF_W-1:0] chip_in_sym;
+    index_t sym_index;
 
-  snf_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(RAM_W)
-  ) u_chips (
-      .i_clk  (i_clk),
-      .i_we   (ram_we),
-      .i_waddr(ram_waddr),
-      .i_wdata(ram_wdata),
-      .i_re   (ram_re),
-      .i_raddr(ram_raddr),
-      .o_rdata(ram_rdata)
-  );
+    // Take the chips of a finger in lock. A finger other than the reference
+    // that unlocks is dropped for the rest of the burst, because the steps
+    // it misses would shift its later windows.
+    assign is_reference = reference == FINGER_W'(f);
+    assign chip_valid = i_chip_valid[f] && !dropped_r && (i_locked[f] || is_reference);
+    assign chip = i_chip[f];
+    assign chip_in_sym = i_chip_in_sym[f];
+    assign sym_index = i_sym_index[f];
+    assign follow[f] = chip_valid;
 
-  // Direction of the symbol that ends at a boundary
-  logic dir_valid;
-  logic [SLOT_W-1:0] dir_slot;
-  logic [SLOT_W-1:0] symbol_slot;
-  dir_t dir_re;
-  dir_t dir_im;
+    // Follow the chip flags, preparing the next two positions
+    logic have_previous_r;
+    logic [SF_W-1:0] previous_chip_r;
+    index_t previous_index_r;
+    logic [SF_W-1:0] next_chip_r;
+    index_t next_index_r;
+    logic [SF_W-1:0] after_chip_r;
+    index_t after_index_r;
+    logic is_next;
+    logic is_repeat;
+    logic is_after;
 
-  assign symbol_slot = i_sym_index[SLOT_W-1:0] & slot_mask_r;
+    assign is_next   = chip_in_sym == next_chip_r && sym_index == next_index_r;
+    assign is_repeat = chip_in_sym == previous_chip_r && sym_index == previous_index_r;
+    assign is_after  = chip_in_sym == after_chip_r && sym_index == after_index_r;
 
-  snf_symbol_bank_dir #(
-      .ACC_W (ACC_W),
-      .SLOT_W(SLOT_W),
-      .DIR_W (DIR_W)
-  ) u_dir (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(i_clear),
-      .i_shift(i_shift),
-      .i_afc_phase(i_afc_phase),
-      .i_valid(boundary && whole_r && !jump && slot_tag_r[symbol_slot] == i_sym_index),
-      .i_slot(symbol_slot),
-      .i_sum_re(sum_re_r),
-      .i_sum_im(sum_im_r),
-      .o_valid(dir_valid),
-      .o_slot(dir_slot),
-      .o_re(dir_re),
-      .o_im(dir_im)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      slot_dir_ok_r <= '0;
-    end else begin
-      if (opening) slot_dir_ok_r[chip_slot] <= 1'b0;
-      if (dir_valid) slot_dir_ok_r[dir_slot] <= 1'b1;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_clear) have_previous_r <= 1'b0;
+      else if (chip_valid) have_previous_r <= 1'b1;
+      if (chip_valid) begin
+        previous_chip_r  <= chip_in_sym;
+        previous_index_r <= sym_index;
+        if (chip_in_sym == last_chip_r) begin
+          next_chip_r   <= '0;
+          next_index_r  <= sym_index + 1'b1;
+          after_chip_r  <= SF_W'(1);
+          after_index_r <= sym_index + 1'b1;
+        end else if (chip_in_sym == second_last_r) begin
+          next_chip_r   <= chip_in_sym + 1'b1;
+          next_index_r  <= sym_index;
+          after_chip_r  <= '0;
+          after_index_r <= sym_index + 1'b1;
+        end else begin
+          next_chip_r   <= chip_in_sym + 1'b1;
+          next_index_r  <= sym_index;
+          after_chip_r  <= chip_in_sym + SF_W'(2);
+          after_index_r <= sym_index;
+        end
+      end
     end
-    if (dir_valid) begin
-      slot_dir_re_r[dir_slot] <= dir_re;
-      slot_dir_im_r[dir_slot] <= dir_im;
+
+    // Arm on the first break after uw_found, the first chip of the new frame
+    logic   waiting_r;
+    logic   armed_r;
+    logic   arm_now;
+    logic   take;
+    logic   jump;
+    logic   moved;
+    steps_t seen_r;
+    steps_t seen_nxt;
+
+    // Count the steps until the move is sent, take chips only up to the frame point
+    logic   track;
+
+    assign arm_now = waiting_r && !armed_r && chip_valid && have_previous_r && !is_next;
+    assign track = chip_valid && armed_r && !sent_r;
+    assign take = chip_valid && ((armed_r && !done_r) || arm_now);
+    assign moved = arm_now || !is_next;
+    assign jump = arm_now || (!is_next && !is_repeat && !is_after);
+
+    always_comb begin
+      seen_nxt = seen_r;
+      if (armed_r && is_repeat) seen_nxt = seen_r + 1'b1;
+      else if (armed_r && is_after) seen_nxt = seen_r - 1'b1;
     end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_clear) begin
+        waiting_r <= 1'b0;
+        armed_r <= 1'b0;
+        seen_r <= '0;
+      end else begin
+        if (i_uw_found && enabled_r && !started && (i_locked[f] || i_main_finger == FINGER_W'(f)))
+          waiting_r <= 1'b1;
+        if (arm_now) armed_r <= 1'b1;
+        if (track) seen_r <= seen_nxt;
+      end
+    end
+
+    // Integrate each symbol for its direction
+    logic signed [ACC_W-1:0] sum_re_r;
+    logic signed [ACC_W-1:0] sum_im_r;
+    logic whole_r;
+    logic boundary;
+    logic skipped_start;
+
+    // A step one chip earlier on the last chip of a symbol skips the next start
+    // chip, so that symbol also starts on its chip 1. Its direction would
+    // otherwise span two symbols.
+    assign skipped_start = armed_r && is_after && chip_in_sym == SF_W'(1);
+    assign boundary = take && (chip_in_sym == '0 || skipped_start);
+
+    // The symbol in which the bank arms gives a direction from the arm chip on
+    // when at least a quarter of it remains. The alignment lands late in data
+    // symbol 0, and this keeps the boundary of data symbol 1.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_clear) begin
+        whole_r <= 1'b0;
+      end else if (take) begin
+        if (boundary) whole_r <= 1'b1;
+        else if (arm_now) whole_r <= chip_in_sym <= arm_limit_r;
+        else if (jump) whole_r <= 1'b0;
+      end
+      if (take) begin
+        sum_re_r <= ((boundary || arm_now) ? '0 : sum_re_r) + ACC_W'(chip.re);
+        sum_im_r <= ((boundary || arm_now) ? '0 : sum_im_r) + ACC_W'(chip.im);
+      end
+    end
+
+    // Windows around the boundaries, one slot per symbol index mod 4
+    index_t slot_tag_r[SLOTS];
+    logic [POS_W-1:0] slot_count_r[SLOTS];
+    logic [SLOTS-1:0] slot_broken_r;
+    logic [SLOTS-1:0] slot_dir_ok_r;
+    steps_t slot_steps_r[SLOTS];
+    dir_t slot_dir_re_r[SLOTS];
+    dir_t slot_dir_im_r[SLOTS];
+    logic in_tail;
+    logic in_head;
+    logic opening;
+    index_t chip_tag;
+    logic [POS_W-1:0] chip_pos;
+    logic chip_write;
+    logic [SLOTS-1:0] filling;
+    logic [SLOT_W-1:0] chip_slot;
+
+    assign in_tail = chip_in_sym >= window_chip_r;
+    assign in_head = chip_in_sym < SF_W'(width_r);
+    assign opening = take && chip_in_sym == window_chip_r;
+    assign chip_tag = in_tail ? sym_index + 1'b1 : sym_index;
+    assign chip_slot = chip_tag[SLOT_W-1:0] & slot_mask_r;
+    assign chip_pos = in_tail ? POS_W'(chip_in_sym - window_chip_r) :
+        POS_W'(SF_W'(width_r) + chip_in_sym);
+
+    for (genvar s = 0; s < SLOTS; s++) begin : g_filling
+      assign filling[s] = slot_count_r[s] != '0 && slot_count_r[s] != chips_r;
+    end
+
+    assign chip_write = take && (in_tail || in_head) && (opening || (slot_tag_r[chip_slot] == chip_tag &&
+        !slot_broken_r[chip_slot] && !(moved && filling[chip_slot])));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_clear) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          slot_count_r[s] <= '0;
+          slot_tag_r[s]   <= '1;
+        end
+        slot_broken_r <= '1;
+      end else if (take) begin
+        // Drop a window that sees a step or a jump before its last chip
+        for (int s = 0; s < SLOTS; s++) begin
+          if (moved && filling[s]) slot_broken_r[s] <= 1'b1;
+        end
+        if (opening) begin
+          slot_tag_r[chip_slot] <= chip_tag;
+          slot_count_r[chip_slot] <= POS_W'(1);
+          slot_broken_r[chip_slot] <= 1'b0;
+          slot_steps_r[chip_slot] <= seen_nxt;
+        end else if (chip_write) begin
+          slot_count_r[chip_slot] <= slot_count_r[chip_slot] + 1'b1;
+        end
+      end
+    end
+
+    // Store the chips in pairs, the even chip held until its partner comes
+    sample_t even_chip_r;
+    logic ram_we;
+    logic [ADDR_W-1:0] ram_waddr;
+    logic [RAM_W-1:0] ram_wdata;
+
+    always_ff @(posedge i_clk) begin
+      if (chip_write && !chip_pos[0]) even_chip_r <= chip;
+    end
+
+    assign ram_we = chip_write && chip_pos[0];
+    assign ram_waddr = pair_address(layout_r, chip_slot, PAIR_W'(chip_pos >> 1));
+    assign ram_wdata = RAM_W'({chip, even_chip_r});
+
+    snf_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(RAM_W)
+    ) u_chips (
+        .i_clk  (i_clk),
+        .i_we   (ram_we),
+        .i_waddr(ram_waddr),
+        .i_wdata(ram_wdata),
+        .i_re   (ram_re[f]),
+        .i_raddr(ram_raddr),
+        .o_rdata(ram_rdata[f])
+    );
+
+    // Direction of the symbol that ends at a boundary
+    logic [SLOT_W-1:0] symbol_slot;
+
+    assign symbol_slot = sym_index[SLOT_W-1:0] & slot_mask_r;
+
+    snf_symbol_bank_dir #(
+        .ACC_W (ACC_W),
+        .SLOT_W(SLOT_W),
+        .DIR_W (DIR_W)
+    ) u_dir (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(i_clear),
+        .i_shift(i_shift),
+        .i_afc_phase(i_afc_phase),
+        .i_valid(boundary && whole_r && !jump && slot_tag_r[symbol_slot] == sym_index),
+        .i_slot(symbol_slot),
+        .i_sum_re(sum_re_r),
+        .i_sum_im(sum_im_r),
+        .o_valid(dir_valid[f]),
+        .o_slot(dir_slot[f]),
+        .o_re(dir_re[f]),
+        .o_im(dir_im[f])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_clear) begin
+        slot_dir_ok_r <= '0;
+      end else begin
+        if (opening) slot_dir_ok_r[chip_slot] <= 1'b0;
+        if (dir_valid[f]) slot_dir_ok_r[dir_slot[f]] <= 1'b1;
+      end
+      if (dir_valid[f]) begin
+        slot_dir_re_r[dir_slot[f]] <= dir_re[f];
+        slot_dir_im_r[dir_slot[f]] <= dir_im[f];
+      end
+    end
+
+    // Window of the decision, checked before this cycle's chip
+    logic ready_r;
+
+    always_ff @(posedge i_clk) begin
+      ready_r <= slot_tag_r[input_slot] == i_decide_index && !slot_broken_r[input_slot] &&
+          slot_count_r[input_slot] == chips_r && slot_dir_ok_r[input_slot];
+    end
+
+    // Drop a finger other than the reference that unlocks
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_clear) dropped_r <= 1'b0;
+      else if ((waiting_r || armed_r) && !is_reference && !i_locked[f]) dropped_r <= 1'b1;
+    end
+
+    assign ready[f] = ready_r;
+    assign waiting[f] = waiting_r;
+    assign armed[f] = armed_r;
+    assign finger_open[f] = opening;
+    assign finger_slot[f] = chip_slot;
+    assign seen[f] = seen_r;
+    assign frame_hit[f] = take && sym_index == frame_symbol_r && chip_in_sym >= frame_chip_r;
+    assign head_tag[f] = slot_tag_r[head_slot];
+    assign head_steps[f] = slot_steps_r[head_slot];
+    assign head_re[f] = slot_dir_re_r[head_slot];
+    assign head_im[f] = slot_dir_im_r[head_slot];
   end
 
-  // Take the change of each data decision, turn 0 being none
+  // Take the change of each data decision, turn 0 being none. While a pass
+  // is queued or running only the reference's window is taken, so that the
+  // passes keep up with the chips at small SF.
+  logic [FINGERS-1:0] push_fingers;
   logic decide_valid_r;
-  logic decide_ready_r;
   index_t decide_index_r;
   logic [ANGLE_W-1:0] decide_phi_r;
   logic [1:0] decide_turn;
   logic decide_change;
-  logic [SLOT_W-1:0] input_slot;
   logic [SLOT_W-1:0] decide_slot;
   logic decide_ready;
   logic queue_full;
@@ -381,11 +461,9 @@ module snf_symbol_bank
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) decide_valid_r <= 1'b0;
-    else decide_valid_r <= i_decide_valid && armed_r && !done_r;
-    decide_ready_r <= slot_tag_r[input_slot] == i_decide_index && !slot_broken_r[input_slot] &&
-        slot_count_r[input_slot] == chips_r && slot_dir_ok_r[input_slot];
+    else decide_valid_r <= i_decide_valid && armed[reference] && !done_r;
     decide_index_r <= i_decide_index;
-    decide_phi_r <= ANGLE_W'(i_decide_phase - i_afc_phase);
+    decide_phi_r   <= ANGLE_W'(i_decide_phase - i_afc_phase);
   end
 
   always_comb begin
@@ -395,16 +473,19 @@ module snf_symbol_bank
 
   assign decide_change = i_dqpsk ? decide_turn != 2'd0 : decide_turn == 2'd2;
   assign decide_slot   = decide_index_r[SLOT_W-1:0] & slot_mask_r;
-  assign decide_ready  = decide_valid_r && decide_change && decide_ready_r;
+  assign decide_ready  = decide_valid_r && decide_change && push_fingers != '0;
 
-  // Queue the passes in decision order
+  // Queue the decisions in order, each with the fingers whose window is whole
   logic [SLOT_W-1:0] queue_slot_r[1<<QUEUE_W];
+  logic [FINGERS-1:0] queue_fingers_r[1<<QUEUE_W];
   index_t queue_index_r[1<<QUEUE_W];
   logic [1:0] queue_alt_r[1<<QUEUE_W];
   logic [QUEUE_W:0] queue_count_r;
   logic [QUEUE_W-1:0] queue_head_r;
   logic [QUEUE_W-1:0] queue_tail_r;
   logic pop;
+  logic start;
+  logic pass_on_r;
   logic overrun_r;
   logic overrun;
 
@@ -425,8 +506,35 @@ module snf_symbol_bank
       queue_slot_r[queue_tail_r] <= decide_slot;
       queue_index_r[queue_tail_r] <= decide_index_r;
       queue_alt_r[queue_tail_r]  <= (decide_turn == 2'd2) ? 2'd0 : (decide_turn == 2'd1) ? 2'd1 : 2'd2;
+      queue_fingers_r[queue_tail_r] <= push_fingers;
     end
   end
+
+  // Serve the fingers of the head decision one pass each, the lowest first
+  logic [ FINGERS-1:0] served_r;
+  logic [ FINGERS-1:0] remaining;
+  logic [FINGER_W-1:0] start_finger;
+
+  assign remaining = queue_fingers_r[queue_head_r] & ~served_r;
+
+  always_comb begin
+    start_finger = '0;
+    for (int f = FINGERS - 1; f >= 0; f--) begin
+      if (remaining[f]) start_finger = FINGER_W'(f);
+    end
+  end
+
+  assign start = !pass_on_r && queue_count_r != '0;
+  assign pop   = start && (remaining & ~(FINGERS'(1) << start_finger)) == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || pop) served_r <= '0;
+    else if (start) served_r[start_finger] <= 1'b1;
+  end
+
+  assign head_slot = queue_slot_r[queue_head_r];
+  assign push_fingers = (queue_count_r == '0 && !pass_on_r) ? ready :
+      ready & (FINGERS'(1) << reference);
 
   // Pass stage 0: walk the curve index c, with the entry k = c + s of the
   // window's steps s. With s negative the curve starts at entry 0 rather than
@@ -435,52 +543,52 @@ module snf_symbol_bank
   // entry.
   typedef logic signed [CURVE_W:0] curve_t;
 
-  logic pass_on_r;
   logic pass_first_r;
   curve_t pass_c_r;
   curve_t pass_end_r;
   curve_t pass_steps_r;
   logic [SLOT_W-1:0] pass_slot_r;
+  logic [FINGER_W-1:0] pass_finger_r;
   logic [1:0] pass_alt_r;
   dir_t pass_re_r;
   dir_t pass_im_r;
-  logic [SLOT_W-1:0] head_slot;
-  steps_t head_steps;
+  steps_t start_steps;
   steps_t steps_limit;
   curve_t limited_steps;
   logic pass_chip;
   logic pass_curve;
   logic pass_last;
 
-  assign head_slot = queue_slot_r[queue_head_r];
-  assign head_steps = slot_steps_r[head_slot];
+  assign start_steps = head_steps[start_finger];
   assign steps_limit = steps_t'(chips_r) + 1'b1;
-  assign limited_steps = (head_steps > steps_limit) ? curve_t'(steps_limit) :
-      (head_steps < -steps_limit) ? -curve_t'(steps_limit) : curve_t'(head_steps);
-  assign pop = !pass_on_r && queue_count_r != '0;
+  assign limited_steps = (start_steps > steps_limit) ? curve_t'(steps_limit) :
+      (start_steps < -steps_limit) ? -curve_t'(steps_limit) : curve_t'(start_steps);
   assign pass_chip = pass_c_r >= 0 && pass_c_r < curve_t'(chips_r);
   assign pass_curve = pass_c_r >= 0 && pass_c_r <= curve_t'(chips_r);
   assign pass_last = pass_c_r == pass_end_r;
-  assign ram_re = pass_on_r && pass_chip && !overrun_r;
+  for (genvar f = 0; f < FINGERS; f++) begin : g_read
+    assign ram_re[f] = pass_on_r && pass_chip && !overrun_r && pass_finger_r == FINGER_W'(f);
+  end
   assign ram_raddr = pair_address(layout_r, pass_slot_r, PAIR_W'(pass_c_r >>> 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || overrun_r) begin
       pass_on_r <= 1'b0;
-    end else if (pop && !overrun) begin
+    end else if (start && !overrun) begin
       pass_on_r <= 1'b1;
     end else if (pass_on_r && pass_last) begin
       pass_on_r <= 1'b0;
     end
-    pass_first_r <= pop;
-    if (pop) begin
+    pass_first_r <= start;
+    if (start) begin
       pass_c_r <= -limited_steps;
       pass_end_r <= curve_t'(chips_r) - limited_steps;
       pass_steps_r <= limited_steps;
       pass_slot_r <= head_slot;
+      pass_finger_r <= start_finger;
       pass_alt_r <= queue_alt_r[queue_head_r];
-      pass_re_r <= slot_dir_re_r[head_slot];
-      pass_im_r <= slot_dir_im_r[head_slot];
+      pass_re_r <= head_re[start_finger];
+      pass_im_r <= head_im[start_finger];
     end else if (pass_on_r) begin
       pass_c_r <= pass_c_r + 1'b1;
     end
@@ -494,6 +602,7 @@ module snf_symbol_bank
   logic [STAGES:1] st_curve_r;
   logic [STAGES:1] st_chip_r;
   logic st_odd_r;
+  logic [FINGER_W-1:0] st_finger_r;
   logic [1:0] st_alt_r[STAGES:1];
   logic [KEY_W-1:0] st_key_r[STAGES:1];
   dir_t st_re_r;
@@ -507,6 +616,7 @@ module snf_symbol_bank
     st_curve_r <= {st_curve_r[STAGES-1:1], pass_curve};
     st_chip_r <= {st_chip_r[STAGES-1:1], pass_chip};
     st_odd_r <= pass_c_r[0];
+    st_finger_r <= pass_finger_r;
     st_alt_r[1] <= pass_alt_r;
     st_key_r[1] <= KEY_W'(pass_c_r + pass_steps_r);
     for (int k = 2; k <= STAGES; k++) begin
@@ -525,11 +635,11 @@ module snf_symbol_bank
   logic signed [SAMPLE_W+DIR_W-1:0] s2_ir_r;
   logic signed [SAMPLE_W+DIR_W-1:0] s2_ri_r;
 
-  assign pair_chip = st_odd_r ? ram_rdata[2*$bits(
+  assign pair_chip = st_odd_r ? ram_rdata[st_finger_r][2*$bits(
       sample_t
   )-1:$bits(
       sample_t
-  )] : ram_rdata[$bits(
+  )] : ram_rdata[st_finger_r][$bits(
       sample_t
   )-1:0];
 
@@ -666,9 +776,16 @@ module snf_symbol_bank
   // Give up the burst when the passes fall behind the chips, which takes
   // chips faster than one every two cycles at SF 4. A full queue, a window
   // reopened before its pass, or one reopened during its pass, ends the sums.
+  logic [FINGERS-1:0] reopened;
+
+  for (genvar f = 0; f < FINGERS; f++) begin : g_reopened
+    assign reopened[f] = finger_open[f] &&
+        ((start && start_finger == FINGER_W'(f) && finger_slot[f] == head_slot) ||
+         (pass_on_r && pass_finger_r == FINGER_W'(f) && finger_slot[f] == pass_slot_r));
+  end
+
   assign overrun = (decide_ready && queue_full) ||
-      (pop && slot_tag_r[head_slot] != queue_index_r[queue_head_r]) ||
-      (opening && ((pop && chip_slot == head_slot) || (pass_on_r && chip_slot == pass_slot_r)));
+      (start && head_tag[start_finger] != queue_index_r[queue_head_r]) || reopened != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) overrun_r <= 1'b0;
@@ -676,7 +793,7 @@ module snf_symbol_bank
   end
 
   assign busy = queue_count_r != '0 || pass_on_r || (|st_valid_r) || best_on_r;
-  assign move = steps_t'(result_at_r) - steps_t'(width_r) - seen_r;
+  assign move = steps_t'(result_at_r) - steps_t'(width_r) - seen[reference];
   assign frame_ready = done_r && !busy && result_any_r && !overrun_r &&
       quiet_r == QUIET_W'(QUIET) && !i_step_valid;
 
@@ -687,7 +804,7 @@ module snf_symbol_bank
       sent_r <= 1'b0;
       o_command_valid <= 1'b0;
     end else begin
-      if (take && i_sym_index == frame_symbol_r && i_chip_in_sym >= frame_chip_r) done_r <= 1'b1;
+      if (frame_hit[reference]) done_r <= 1'b1;
       if (i_step_valid) quiet_r <= '0;
       else if (quiet_r != QUIET_W'(QUIET)) quiet_r <= quiet_r + 1'b1;
       o_command_valid <= 1'b0;
@@ -704,6 +821,16 @@ module snf_symbol_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       push |-> queue_count_r != (QUEUE_W + 1)'(1 << QUEUE_W) || pop)
   else $error("snf_symbol_bank: pass queue full");
+
+  a_start_finger :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      start |-> remaining[start_finger])
+  else $error("snf_symbol_bank: pass of a finger the head decision does not hold");
+
+  a_reference_pushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      push && (queue_count_r != '0 || pass_on_r) |-> push_fingers == (FINGERS'(1) << reference))
+  else $error("snf_symbol_bank: another finger queued behind a pass");
 
   a_no_move_after_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

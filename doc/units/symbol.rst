@@ -32,7 +32,8 @@ and data symbols use the cycles that the hypotheses leave free.
      - Fine timing: two boundary search engines, the last windows and
        measurements of every hypothesis, the winner's estimate
    * - ``snf_symbol_bank``
-     - Boundary bank: windows around the data boundaries, per-candidate sums,
+     - Boundary bank: windows around the data boundaries of every finger in
+       lock (one ``snf_ram_1r1w``, 128 x 64, per finger), per-candidate sums,
        the frame command
    * - ``snf_symbol_bank_dir``
      - Direction of each data symbol for the bank
@@ -355,16 +356,41 @@ candidate boundary within W chips either side, the log-likelihood of every
 data transition it sees, and at the frame point it moves the symbol phase to
 the candidate with the largest sum. The time stamp, code phase and fine timing
 of the report follow the frame at the last data symbol, so they carry the
-bank's boundary. The bank runs at every SF, on the main finger's chips only.
-The range is half a symbol at most::
+bank's boundary. The bank runs at every SF and sums the transitions of every
+finger that is in lock at ``uw_found``. The range is half a symbol at most::
 
     W = min(24, floor(SF / 2))
 
 The unique-word transitions are not summed, because keeping a curve for every
-hypothesis until ``uw_found`` costs 16 banks, and the other fingers are not
-summed either.
+hypothesis until ``uw_found`` costs 16 banks.
 
-The bank follows the main finger's chips from ``uw_found`` on. The first chip
+The deskew aligns the ``sym_index`` and ``chip_in_sym`` flags of every finger
+to the same symbol frame, so the fingers share the transmitted boundary and
+a second path adds its transitions to the same candidates. The bank follows
+each finger on its own: its chip flags, the steps seen in them, its symbol
+integrals and its windows. The finger that is the main finger at
+``uw_found`` is the reference. It sets the frame point and s\ :sub:`chip` of
+the move, and it is followed whether or not it is locked, as the main finger
+was before. The other fingers take part when they are ``active`` and
+``locked`` at ``uw_found``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Finger
+     - Summed
+   * - Reference
+     - Every whole window from its arm to the frame point
+   * - In lock at ``uw_found``
+     - Every whole window from its own arm until it unlocks, when it is
+       dropped for the rest of the burst
+   * - Assigned or locked after ``uw_found``
+     - Nothing
+
+A finger that unlocks is dropped because it would miss the steps counted in
+its flags, which would shift its later windows against the reference's.
+
+Each finger of the bank follows its chips from ``uw_found`` on. The first chip
 whose (``sym_index``, ``chip_in_sym``) is not the successor of the previous
 chip starts the new frame, as in the time stamp of the burst unit, and arms
 the bank. After that a chip whose flags repeat those of the previous chip is a
@@ -376,9 +402,9 @@ starts on a ``chip_in_sym`` 1 chip that follows such a step.
 
 For the boundary of data symbol m the bank keeps the 2W chips from
 ``chip_in_sym`` SF - W of symbol m - 1 to ``chip_in_sym`` W - 1 of symbol m,
-at positions n = 0 to 2W - 1, together with s\ :sub:`chip` at the first of
-them. The windows are kept two chips to a word of a 128 x 64
-``snf_ram_1r1w``, one per value of m modulo the window count:
+at positions n = 0 to 2W - 1, together with that finger's s\ :sub:`chip` at
+the first of them. Every finger keeps its windows two chips to a word of its
+own 128 x 64 ``snf_ram_1r1w``, one per value of m modulo the window count:
 
 .. list-table::
    :header-rows: 1
@@ -404,7 +430,7 @@ The decision of symbol m must come before the window of boundary m + N
 opens, with N the window count. That is (N - 1) SF - W chips after the end of
 symbol m, at least 58 chips (at SF 4). A window that sees a step or a jump before its last
 chip is dropped. The direction u is the integral Y of symbol m - 1 on the
-main finger, from its first chip up to the chip before the first chip of
+same finger, from its first chip up to the chip before the first chip of
 symbol m, scaled to Y16,
 reduced to 8 bits per rail as in the window engines, and turned on by half the
 AFC phase a (taken at the ``chip_in_sym`` 0 chip of symbol m), the turn from
@@ -423,8 +449,9 @@ repeat drops the window of that boundary.
 
 The data decision of symbol m tells the change at its boundary, taken from the
 ``o_diff`` phase less the AFC phase by the rule of the hypothesis decisions. An
-erasure or no change gives nothing. For a change, with the window complete and
-its direction known, the bank forms the per-chip term t\ :sub:`n` of the window
+erasure or no change gives nothing. For a change, every finger whose window
+of boundary m is complete, with its direction known, makes a pass with the
+combined decision. The bank forms the per-chip term t\ :sub:`n` of the window
 engines (2a, a - b or a + b for 180, +90 and -90 degrees) without the shift, and
 the curve of candidate j = -W to W is the prefix sum::
 
@@ -435,9 +462,11 @@ constant. A term needs 22 bits and a curve 28 bits.
 
 The bank holds B(i) for i = -W to W in 32-bit registers (49 of them, of
 which 2W + 1 are in use), in the frame of the arm, and the curve of a window
-captured after s\ :sub:`window` steps is added at i = j + s\ :sub:`window`.
-One transition is added per pass, in the order of the decisions, and a pass
-takes 2W + 1 cycles. A window captured after steps earlier than the arm frame
+captured after s\ :sub:`window` steps of its finger is added at i = j +
+s\ :sub:`window`. Every finger arms at the same alignment command, so the
+frames of the fingers agree. One window is added per pass, in the order of
+the decisions and, within a decision, the lowest finger first. A pass takes
+2W + 1 cycles. A window captured after steps earlier than the arm frame
 (s\ :sub:`window` negative) starts its curve at i = -W, so its sums start at
 j\ :sub:`0` = -W - s\ :sub:`window` rather than at -W::
 
@@ -455,7 +484,7 @@ less, which suits a boundary that drifts. A missed entry has not seen every
 transition and never wins. After each pass the best candidate is the entry
 with the largest B that is not missed, the lowest i on a tie.
 
-The frame point is the main finger's chip with ``sym_index`` F and
+The frame point is the reference finger's chip with ``sym_index`` F and
 ``chip_in_sym`` floor(SF/4) (or the first after it in that symbol), with L
 the last data symbol the time stamp uses, the lower of ``data_symbols`` - 1
 and 2\ :sup:`23 - floor(log2 SF)` - 1, and::
@@ -492,8 +521,13 @@ latency.
 
 At SF 4 a symbol takes at least 8 cycles, and a pass with the cycle between
 passes takes 2W + 2 = 6, so the bank keeps up with a change at every
-boundary. From SF 5 on a pass takes at most SF + 2 cycles against 2 SF for a
-symbol. A queue of 8 decisions absorbs decisions that come closer together.
+boundary on one finger. From SF 5 on a pass takes at most SF + 2 cycles
+against 2 SF for a symbol. The pass pipeline is shared by the fingers. At 2 cycles per chip the
+windows of two fingers fit at every boundary from SF 50 on, and those of four
+fingers from SF 100 on. A decision that finds a pass queued or running therefore queues
+the reference's window alone, and one that finds the pipeline idle queues
+the window of every ready finger. A queue of 8 decisions absorbs decisions
+that come closer together.
 The unit bench also drives one chip per cycle, faster than the block ever
 delivers, and there the passes can fall behind. The bank then gives up the
 burst and sends no move when a decision finds the queue full, when a window is
@@ -1119,6 +1153,11 @@ accepts. Every other check stays exact.
    * - ``symbol_bank_sf1000_low_snr``
      - DBPSK at SF 1,000 and -6 dB chip SNR (noise 423 against a chip
        amplitude of 300), an 8-symbol unique word and 16 data symbols
+   * - ``symbol_bank_sf1000_two_paths``
+     - As above with two fingers 5 chips apart, each at noise 700 (-10.4 dB
+       chip SNR). The alignment lands a chip off, and the sum over both
+       fingers must move it to the true chip. The bank of the main finger
+       alone picks the alignment's chip and fails the test.
    * - ``symbol_bank_sf1000_drift``
      - As ``symbol_fine_sf1000_drift``, with the boundary exact at the end of
        the burst
@@ -1134,11 +1173,12 @@ finger's chips, the hypothesis decisions, the measurements and the command to
 (``dv/model/snf_model/fine.py``) and checks every decision's change, every
 measurement in order, the estimate and ``delta``. It fails on a missing or
 unparsed line, and when the winner has no measurement. The bank tests also
-set ``+bank_dump=1``, so that the bench writes the bank's chips, decisions,
-window directions, timing steps, best candidate and move to ``bank.txt``, and
+set ``+bank_dump=1``, so that the bench writes the chips of every finger the
+bank takes, the decisions, the window directions of every finger, the timing
+steps, the best candidate and the move to ``bank.txt``, and
 ``check_fine.py {dir} --bank`` replays them through the model's
-``BoundaryBank``. It checks every direction with its slot, in the order the
-model takes them, the best candidate and the move of every burst exactly, and
+``BoundaryBank``. It checks every direction of every finger with its slot, in
+the order the model takes them, the best candidate and the move of every burst exactly, and
 fails when a bank that is on has summed no transition. Below SF 16 it replays the bank alone, because the fine timing is
 off there.
 

@@ -11,8 +11,8 @@ from snf_model import fine  # noqa: E402
 SHOW = 10
 FIELDS = {"config": 3, "chip": 5, "turn": 5, "measure": 3, "select": 2, "estimate": 3,
           "command": 3}
-BANK_FIELDS = {"config": 3, "burst": 1, "before": 2, "chip": 6, "uw": 1, "decide": 4, "step": 2,
-               "frame": 2, "command": 2, "dir": 4}
+BANK_FIELDS = {"config": 3, "burst": 1, "before": 3, "chip": 7, "uw": 3, "decide": 4, "step": 2,
+               "frame": 2, "command": 2, "dir": 5}
 
 
 def parse_bank(path):
@@ -52,10 +52,10 @@ def check_bank(folder, require_sum=True):
             continue
         if kind == "burst":
             model = fine.BoundaryBank(sf, bool(dqpsk), data_symbols)
-            # Directions in the order the model takes them. A start chip
-            # delivered twice takes a second one for the same slot before the
-            # first has left the bank's pipeline.
-            directions = []
+            # Directions of each finger in the order the model takes them. A
+            # start chip delivered twice takes a second one for the same slot
+            # before the first has left the bank's pipeline.
+            directions = {}
             bursts.append({"model": model, "frame": None, "command": None, "model_frame": None,
                            "model_command": None, "frame_seen": False})
             continue
@@ -64,28 +64,30 @@ def check_bank(folder, require_sum=True):
             continue
         burst = bursts[-1]
         if kind == "before":
-            model.previous = (values[0], values[1])
+            model.finger(values[0]).previous = (values[1], values[2])
         elif kind == "uw":
-            model.uw_found()
+            model.uw_found(values[1], bool(values[2]))
         elif kind == "chip":
-            cycle, cis, index, re, im, afc = values
+            cycle, number, cis, index, re, im, afc = values
             taken = model.directions
-            if model.chip(cis, index, re, im, afc, cycle):
+            if model.chip(cis, index, re, im, afc, cycle, number):
                 burst["frame_seen"] = True
             if model.directions != taken:
                 slot = index % model.slots
-                directions.append((slot, model.windows[slot].direction))
+                directions.setdefault(number, []).append(
+                    (slot, model.finger(number).windows[slot].direction))
         elif kind == "decide":
             cycle, index, phase, afc = values
             model.decide(index, phase, afc, cycle)
         elif kind == "dir":
             # Compare with the oldest direction the model has taken and not yet matched
-            _, slot, re, im = values
+            _, number, slot, re, im = values
             burst["directions"] = burst.get("directions", 0) + 1
-            want_slot, want = directions.pop(0) if directions else (None, None)
+            queue = directions.get(number, [])
+            want_slot, want = queue.pop(0) if queue else (None, None)
             if (want_slot, want) != (slot, (re, im)):
-                errors.append(f"burst {len(bursts) - 1}: direction ({re}, {im}) of slot {slot}, "
-                              f"model {want} of slot {want_slot}")
+                errors.append(f"burst {len(bursts) - 1}: finger {number} direction ({re}, {im}) "
+                              f"of slot {slot}, model {want} of slot {want_slot}")
         elif kind == "step":
             burst["steps"] = burst.get("steps", 0) + 1
         elif kind == "frame":
@@ -98,10 +100,12 @@ def check_bank(folder, require_sum=True):
     for number, burst in enumerate(bursts):
         model = burst["model"]
         summed += model.transitions
-        passes = ", ".join(f"{tag}:{alt}:{best - model.width if best is not None else None}"
-                           for tag, alt, best in model.passes)
+        passes = ", ".join(f"{finger}/{tag}:{alt}:{best - model.width if best is not None else None}"
+                           for tag, alt, best, finger in model.passes)
+        fingers = sorted({finger for _, _, _, finger in model.passes})
         print(f"check_fine: bank burst {number}: {'on' if model.enabled else 'off'}, "
-              f"{model.transitions} transition(s) summed (symbol:change:best {passes}), "
+              f"{model.transitions} transition(s) summed over finger(s) {fingers} "
+              f"(finger/symbol:change:best {passes}), "
               f"{burst.get('steps', 0)} timing step(s), {model.steps_seen} seen in the flags, "
               f"{burst.get('directions', 0)} direction(s) compared"
               f"{', passes behind the chips' if model.overrun else ''}")

@@ -3,41 +3,42 @@
 module tb_bank_probe
   import snf_pkg::*;
 (
-    input logic                             i_clk,
-    input logic                             i_rst_n,
-    input logic                             i_clear,
-    input logic        [          SF_W-1:0] i_sf,
-    input logic                             i_dqpsk,
-    input logic        [DATA_SYMBOLS_W-1:0] i_data_symbols,
-    input logic signed [       ANGLE_W-1:0] i_afc_phase,
-    input logic                             i_chip_valid,
-    input sample_t                          i_chip,
-    input logic        [          SF_W-1:0] i_chip_in_sym,
-    input logic        [   SYM_INDEX_W-1:0] i_sym_index,
-    input logic                             i_decide_valid,
-    input logic        [   SYM_INDEX_W-1:0] i_decide_index,
-    input logic signed [       ANGLE_W-1:0] i_decide_phase,
-    input logic                             i_step_valid,
-    input logic                             i_waiting,
-    input logic                             i_armed,
-    input logic                             i_frame,
-    input logic        [               5:0] i_best,
-    input logic        [               4:0] i_width,
-    input logic                             i_dir_valid,
-    input logic        [               3:0] i_dir_slot,
-    input logic signed [               7:0] i_dir_re,
-    input logic signed [               7:0] i_dir_im,
-    input logic                             i_command_valid,
-    input logic signed [            SF_W:0] i_command_delta
+    input logic                                              i_clk,
+    input logic                                              i_rst_n,
+    input logic                                              i_clear,
+    input logic        [          SF_W-1:0]                  i_sf,
+    input logic                                              i_dqpsk,
+    input logic        [DATA_SYMBOLS_W-1:0]                  i_data_symbols,
+    input logic signed [       ANGLE_W-1:0]                  i_afc_phase,
+    input logic        [   NUM_FINGERS-1:0]                  i_follow,
+    input sample_t     [   NUM_FINGERS-1:0]                  i_chip,
+    input logic        [   NUM_FINGERS-1:0][       SF_W-1:0] i_chip_in_sym,
+    input logic        [   NUM_FINGERS-1:0][SYM_INDEX_W-1:0] i_sym_index,
+    input logic        [      FINGER_W-1:0]                  i_reference,
+    input logic                                              i_decide_valid,
+    input logic        [   SYM_INDEX_W-1:0]                  i_decide_index,
+    input logic signed [       ANGLE_W-1:0]                  i_decide_phase,
+    input logic                                              i_step_valid,
+    input logic        [   NUM_FINGERS-1:0]                  i_waiting,
+    input logic        [   NUM_FINGERS-1:0]                  i_armed,
+    input logic                                              i_frame,
+    input logic        [               5:0]                  i_best,
+    input logic        [               4:0]                  i_width,
+    input logic        [   NUM_FINGERS-1:0]                  i_dir_valid,
+    input logic        [   NUM_FINGERS-1:0][            3:0] i_dir_slot,
+    input logic signed [   NUM_FINGERS-1:0][            7:0] i_dir_re,
+    input logic signed [   NUM_FINGERS-1:0][            7:0] i_dir_im,
+    input logic                                              i_command_valid,
+    input logic signed [            SF_W:0]                  i_command_delta
 );
 
   // Open bank.txt in the test folder when +bank_dump=1 is given
   int file = 0;
   longint cycle = 0;
-  int last_cis = -1;
-  int last_index = 0;
-  bit started = 1'b0;
-  bit waiting = 1'b0;
+  int last_cis[NUM_FINGERS] = '{default: -1};
+  int last_index[NUM_FINGERS] = '{default: 0};
+  bit [NUM_FINGERS-1:0] started = '0;
+  bit [NUM_FINGERS-1:0] waiting = '0;
 
   initial begin
     int number;
@@ -65,28 +66,41 @@ module tb_bank_probe
       if (i_clear) begin
         $fdisplay(file, "config %0d %0d %0d", int'(i_sf), int'(i_dqpsk), int'(i_data_symbols));
         $fdisplay(file, "burst %0d", cycle);
-        started = 1'b0;
+        started = '0;
       end
+
       // The bank waits from the cycle after uw_found, so dump its register
-      if (i_waiting && !waiting) $fdisplay(file, "uw %0d", cycle);
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if (i_waiting[f] && !waiting[f]) begin
+          $fdisplay(file, "uw %0d %0d %0d", cycle, f, int'(f == int'(i_reference)));
+        end
+      end
       waiting = i_waiting;
       if (i_decide_valid) begin
         $fdisplay(file, "decide %0d %0d %0d %0d", cycle, int'(i_decide_index),
                   int'(i_decide_phase), int'(i_afc_phase));
       end
-      if (i_chip_valid) begin
-        if (i_waiting || i_armed) begin
-          if (!started && last_cis >= 0) $fdisplay(file, "before %0d %0d", last_cis, last_index);
-          started = 1'b1;
-          $fdisplay(file, "chip %0d %0d %0d %0d %0d %0d", cycle, int'(i_chip_in_sym),
-                    int'(i_sym_index), int'(i_chip.re), int'(i_chip.im), int'(i_afc_phase));
+
+      // Chips of every finger the bank takes
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if (!i_follow[f]) continue;
+        if (i_waiting[f] || i_armed[f]) begin
+          if (!started[f] && last_cis[f] >= 0) begin
+            $fdisplay(file, "before %0d %0d %0d", f, last_cis[f], last_index[f]);
+          end
+          started[f] = 1'b1;
+          $fdisplay(file, "chip %0d %0d %0d %0d %0d %0d %0d", cycle, f, int'(i_chip_in_sym[f]),
+                    int'(i_sym_index[f]), int'(i_chip[f].re), int'(i_chip[f].im),
+                    int'(i_afc_phase));
         end
-        last_cis   = int'(i_chip_in_sym);
-        last_index = int'(i_sym_index);
+        last_cis[f]   = int'(i_chip_in_sym[f]);
+        last_index[f] = int'(i_sym_index[f]);
       end
-      if (i_dir_valid) begin
-        $fdisplay(file, "dir %0d %0d %0d %0d", cycle, int'(i_dir_slot), int'(i_dir_re),
-                  int'(i_dir_im));
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if (i_dir_valid[f]) begin
+          $fdisplay(file, "dir %0d %0d %0d %0d %0d", cycle, f, int'(i_dir_slot[f]), int'($signed
+                    (i_dir_re[f])), int'($signed(i_dir_im[f])));
+        end
       end
       if (i_step_valid) $fdisplay(file, "step %0d 0", cycle);
       if (i_frame) $fdisplay(file, "frame %0d %0d", cycle, int'(i_best) - int'(i_width));
@@ -104,16 +118,17 @@ bind snf_symbol_bank tb_bank_probe u_bank_probe (
     .i_dqpsk        (i_dqpsk),
     .i_data_symbols (i_data_symbols),
     .i_afc_phase    (i_afc_phase),
-    .i_chip_valid   (i_chip_valid),
+    .i_follow       (follow),
     .i_chip         (i_chip),
     .i_chip_in_sym  (i_chip_in_sym),
     .i_sym_index    (i_sym_index),
+    .i_reference    (reference),
     .i_decide_valid (i_decide_valid),
     .i_decide_index (i_decide_index),
     .i_decide_phase (i_decide_phase),
     .i_step_valid   (i_step_valid),
-    .i_waiting      (waiting_r),
-    .i_armed        (armed_r),
+    .i_waiting      (waiting),
+    .i_armed        (armed),
     .i_frame        (frame_ready && !sent_r),
     .i_best         (result_at_r),
     .i_width        (width_r),

@@ -740,46 +740,56 @@ module tb_symbol;
     end
   end
 
-  int bank_last_cis = -1;
-  int bank_last_index = 0;
+  int bank_last_cis[NUM_FINGERS] = '{default: -1};
+  int bank_last_index[NUM_FINGERS] = '{default: 0};
   int bank_repeated_starts = 0;
   bit need_repeated_start;
-  bit bank_started = 1'b0;
-  bit bank_waiting = 1'b0;
+  bit [NUM_FINGERS-1:0] bank_started = '0;
+  bit [NUM_FINGERS-1:0] bank_waiting = '0;
 
   always @(negedge clk) begin
     if (rst_n && bank_dump) begin
+      int reference;
+      reference = int'(u_dut.u_bank.reference);
       if (u_dut.burst_start) $fdisplay(bank_file, "burst %0d", cycle);
       if (u_dut.u_bank.i_decide_valid) begin
         $fdisplay(bank_file, "decide %0d %0d %0d %0d", cycle, int'(u_dut.u_bank.i_decide_index),
                   int'(u_dut.u_bank.i_decide_phase), int'(u_dut.u_bank.i_afc_phase));
       end
-      if (u_dut.burst_start) bank_started = 1'b0;
+      if (u_dut.burst_start) bank_started = '0;
       // The bank waits from the cycle after uw_found, so dump its register
-      if (u_dut.u_bank.waiting_r && !bank_waiting) $fdisplay(bank_file, "uw %0d", cycle);
-      bank_waiting = u_dut.u_bank.waiting_r;
-      if (u_dut.u_bank.i_chip_valid) begin
-        if (u_dut.u_bank.waiting_r || u_dut.u_bank.armed_r) begin
-          if (!bank_started && bank_last_cis >= 0) begin
-            $fdisplay(bank_file, "before %0d %0d", bank_last_cis, bank_last_index);
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if (u_dut.u_bank.waiting[f] && !bank_waiting[f]) begin
+          $fdisplay(bank_file, "uw %0d %0d %0d", cycle, f, int'(f == reference));
+        end
+      end
+      bank_waiting = u_dut.u_bank.waiting;
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if (!u_dut.u_bank.follow[f]) continue;
+        if (u_dut.u_bank.waiting[f] || u_dut.u_bank.armed[f]) begin
+          if (!bank_started[f] && bank_last_cis[f] >= 0) begin
+            $fdisplay(bank_file, "before %0d %0d %0d", f, bank_last_cis[f], bank_last_index[f]);
           end
-          bank_started = 1'b1;
-          $fdisplay(bank_file, "chip %0d %0d %0d %0d %0d %0d", cycle,
-                    int'(u_dut.u_bank.i_chip_in_sym), int'(u_dut.u_bank.i_sym_index),
-                    int'(u_dut.u_bank.i_chip.re), int'(u_dut.u_bank.i_chip.im),
+          bank_started[f] = 1'b1;
+          $fdisplay(bank_file, "chip %0d %0d %0d %0d %0d %0d %0d", cycle, f,
+                    int'(u_dut.u_bank.i_chip_in_sym[f]), int'(u_dut.u_bank.i_sym_index[f]),
+                    int'(u_dut.u_bank.i_chip[f].re), int'(u_dut.u_bank.i_chip[f].im),
                     int'(u_dut.u_bank.i_afc_phase));
         end
-        // Count start chips delivered twice while the bank sums
-        if (u_dut.u_bank.armed_r && !u_dut.u_bank.done_r && u_dut.u_bank.i_chip_in_sym == '0 &&
-            bank_last_cis == 0 && int'(u_dut.u_bank.i_sym_index) == bank_last_index) begin
+        // Count start chips of the reference delivered twice while the bank sums
+        if (f == reference && u_dut.u_bank.armed[f] && !u_dut.u_bank.done_r &&
+            u_dut.u_bank.i_chip_in_sym[f] == '0 && bank_last_cis[f] == 0 &&
+            int'(u_dut.u_bank.i_sym_index[f]) == bank_last_index[f]) begin
           bank_repeated_starts++;
         end
-        bank_last_cis   = int'(u_dut.u_bank.i_chip_in_sym);
-        bank_last_index = int'(u_dut.u_bank.i_sym_index);
+        bank_last_cis[f]   = int'(u_dut.u_bank.i_chip_in_sym[f]);
+        bank_last_index[f] = int'(u_dut.u_bank.i_sym_index[f]);
       end
-      if (u_dut.u_bank.dir_valid) begin
-        $fdisplay(bank_file, "dir %0d %0d %0d %0d", cycle, int'(u_dut.u_bank.dir_slot),
-                  int'(u_dut.u_bank.dir_re), int'(u_dut.u_bank.dir_im));
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if (u_dut.u_bank.dir_valid[f]) begin
+          $fdisplay(bank_file, "dir %0d %0d %0d %0d %0d", cycle, f, int'(u_dut.u_bank.dir_slot[f]),
+                    int'(u_dut.u_bank.dir_re[f]), int'(u_dut.u_bank.dir_im[f]));
+        end
       end
       if (u_dut.u_bank.i_step_valid) begin
         $fdisplay(bank_file, "step %0d %0d", cycle, int'(u_dut.step_later));

@@ -365,10 +365,24 @@ class BankWindow:
     direction: tuple = None
 
 
+class BankFinger:
+    """What the bank follows of one finger: its chip flags, the steps seen in
+    them, the symbol integral for the direction and the boundary windows."""
+
+    def __init__(self, slots):
+        self.waiting = False
+        self.armed = False
+        self.previous = None
+        self.steps_seen = 0
+        self.integral = [0, 0]
+        self.whole = False
+        self.windows = [None] * slots
+
+
 class BoundaryBank:
     """Per-candidate sums of the data transitions around the aligned
-    boundary, fed with the main finger's chips after uw_found and the data
-    decisions."""
+    boundary, over every finger in lock at uw_found, fed with their chips
+    and the combined data decisions."""
 
     def __init__(self, sf, dqpsk, data_symbols, width=BANK_W):
         self.sf = sf
@@ -379,43 +393,74 @@ class BoundaryBank:
         self.frame_symbol = bank_last_symbol(sf, data_symbols) - 1 - bank_lead(sf)
         self.enabled = self.frame_symbol >= 1
         self.frame_chip = sf >> 2
-        self.waiting = False
-        self.armed = False
+        self.fingers = {}
+        self.reference = 0
         self.done = False
-        self.previous = None
-        self.steps_seen = 0
-        self.integral = [0, 0]
-        self.whole = False
-        self.windows = [None] * self.slots
+        self.done_cycle = None
         self.sums = [0] * (2 * self.width + 1)
         self.missed = [False] * (2 * self.width + 1)
         self.halve = False
         self.transitions = 0
         self.best = None
         self.passes = []
-        # Pass timing, from the cycles of the dump: push and pop cycles of the
-        # queued passes, and the last cycle at which each pass reads its window
+        # Pass timing, from the cycles of the dump: push and last start cycles
+        # of the queued decisions, the start of every pass, and the last cycle
+        # at which each pass reads its finger's window
         self.overrun = False
         self.directions = 0
         self.queued = []
+        self.starts = []
         self.reading = []
+
+    def finger(self, number):
+        if number not in self.fingers:
+            self.fingers[number] = BankFinger(self.slots)
+        return self.fingers[number]
+
+    # The reference finger's state, which sets the frame point and the move
+    @property
+    def previous(self):
+        return self.finger(self.reference).previous
+
+    @previous.setter
+    def previous(self, value):
+        self.finger(self.reference).previous = value
+
+    @property
+    def windows(self):
+        return self.finger(self.reference).windows
+
+    @property
+    def steps_seen(self):
+        return self.finger(self.reference).steps_seen
+
+    @property
+    def armed(self):
+        return self.finger(self.reference).armed
 
     def _successor(self, cis, index):
         return (0, (index + 1) & SYM_INDEX_MASK) if cis + 1 >= self.sf else (cis + 1, index)
 
-    def uw_found(self):
-        if self.enabled and not self.armed:
-            self.waiting = True
+    def uw_found(self, number=0, reference=True):
+        """Finger number waits for its first break, the reference one sets
+        the frame point."""
+        if self.enabled and not self.finger(number).armed:
+            self.finger(number).waiting = True
+            if reference:
+                self.reference = number
 
-    def chip(self, cis, index, re, im, afc_phase, cycle=None):
-        """One main-finger chip. Returns True on the frame point chip."""
-        previous = self.previous
-        self.previous = (cis, index)
+    def chip(self, cis, index, re, im, afc_phase, cycle=None, number=0):
+        """One chip of a finger. Returns True on the reference's frame point chip."""
+        state = self.finger(number)
+        previous = state.previous
+        state.previous = (cis, index)
+        # The frame point stops the chips from the next cycle on
+        done = self.done and not (cycle is not None and cycle == self.done_cycle)
         skipped = False
         arming = False
-        if not self.armed:
-            if self.waiting and previous is not None and (cis, index) != self._successor(*previous):
-                self.armed = True
+        if not state.armed:
+            if state.waiting and previous is not None and (cis, index) != self._successor(*previous):
+                state.armed = True
                 arming = True
             else:
                 return False
@@ -424,35 +469,35 @@ class BoundaryBank:
             successor = self._successor(*previous)
             if (cis, index) != successor:
                 if (cis, index) == previous:
-                    self.steps_seen += 1
+                    state.steps_seen += 1
                 elif (cis, index) == self._successor(*successor):
-                    self.steps_seen -= 1
+                    state.steps_seen -= 1
                     skipped = cis == 1
                 else:
-                    self.whole = False
-                for window in self.windows:
+                    state.whole = False
+                for window in state.windows:
                     if window is not None and 0 < window.count < 2 * self.width:
                         window.broken = True
-            if self.done:
+            if done:
                 return False
 
         # Close the symbol before this boundary and start the next one, also
         # where a step one chip earlier skipped the start chip
         if cis == 0 or skipped:
-            slot = self.windows[index % self.slots]
-            if self.whole and slot is not None and slot.tag == index:
-                y_re = norm16(fixed.wrap_signed(self.integral[0], ACC_W), self.shift)
-                y_im = norm16(fixed.wrap_signed(self.integral[1], ACC_W), self.shift)
+            slot = state.windows[index % self.slots]
+            if state.whole and slot is not None and slot.tag == index:
+                y_re = norm16(fixed.wrap_signed(state.integral[0], ACC_W), self.shift)
+                y_im = norm16(fixed.wrap_signed(state.integral[1], ACC_W), self.shift)
                 slot.direction = bank_turn(*direction(y_re, y_im), afc_phase)
                 self.directions += 1
-            self.integral = [0, 0]
-            self.whole = True
+            state.integral = [0, 0]
+            state.whole = True
         elif arming:
             # The symbol of the arm gives a direction when a quarter of it remains
-            self.integral = [0, 0]
-            self.whole = cis <= self.sf - (self.sf >> 2)
-        self.integral[0] += re
-        self.integral[1] += im
+            state.integral = [0, 0]
+            state.whole = cis <= self.sf - (self.sf >> 2)
+        state.integral[0] += re
+        state.integral[1] += im
 
         # Keep the chips around each boundary
         w = self.width
@@ -460,14 +505,15 @@ class BoundaryBank:
             tag = (index + 1) & SYM_INDEX_MASK
             if cis == self.sf - w:
                 slot = tag % self.slots
-                if cycle is not None and any(s == slot and cycle <= end for s, end in self.reading):
+                if cycle is not None and any(f == number and s == slot and cycle <= end
+                                             for f, s, end in self.reading):
                     self.overrun = True
-                self.windows[slot] = BankWindow(tag, self.steps_seen, [None] * (2 * w))
-            window = self.windows[tag % self.slots]
+                state.windows[slot] = BankWindow(tag, state.steps_seen, [None] * (2 * w))
+            window = state.windows[tag % self.slots]
             position = cis - (self.sf - w)
         elif cis < w:
             tag = index
-            window = self.windows[tag % self.slots]
+            window = state.windows[tag % self.slots]
             position = w + cis
         else:
             window = None
@@ -475,14 +521,17 @@ class BoundaryBank:
             window.chips[position] = (re, im)
             window.count += 1
 
-        if index == self.frame_symbol and cis >= self.frame_chip:
+        if number == self.reference and index == self.frame_symbol and cis >= self.frame_chip:
             self.done = True
+            self.done_cycle = cycle
             return True
         return False
 
     def decide(self, index, phase, afc_phase, cycle=None):
         """Data decision of symbol index with its o_diff phase (None for an
-        erasure), in the cycle it is given. Returns True when a pass was made."""
+        erasure), in the cycle it is given. Every finger whose window of the
+        symbol is whole makes a pass, the lowest number first. Returns True
+        when a pass was made."""
         if not self.armed or self.done or phase is None:
             return False
         phi = (phase - afc_phase) % 4096
@@ -492,33 +541,51 @@ class BoundaryBank:
             turn = (((phi + 1024) % 4096) >> 11) << 1
         if not is_change(turn, self.dqpsk):
             return False
-        window = self.windows[index % self.slots]
-        if window is None or window.tag != index or window.broken:
+        slot = index % self.slots
+        ready = []
+        for number in sorted(self.fingers):
+            window = self.fingers[number].windows[slot]
+            if window is None or window.tag != index or window.broken:
+                continue
+            if window.count != 2 * self.width or window.direction is None:
+                continue
+            ready.append((number, window))
+        if cycle is not None:
+            ready = self._queue(cycle, slot, ready)
+        if not ready:
             return False
-        if window.count != 2 * self.width or window.direction is None:
-            return False
-        if cycle is not None and not self._queue(cycle, index % self.slots):
-            return False
-        self._pass(window, turn_alternative(turn))
+        for number, window in ready:
+            self._pass(window, turn_alternative(turn), number)
         return True
 
-    def _queue(self, cycle, slot):
-        """Place the pass of a decision in the queue, as the RTL does one cycle
-        after it. Returns False when the queue is full."""
-        push = cycle + 1
-        count = sum(1 for pushed, popped in self.queued if pushed < push <= popped)
-        popping = any(popped == push for _, popped in self.queued)
+    def _queue(self, cycle, slot, ready):
+        """Place a decision in the queue, as the RTL does one cycle after it,
+        with a pass per finger 2W + 2 cycles apart. While a pass is queued or
+        running only the reference's window is taken. Returns the fingers and
+        windows queued, none when the queue is full."""
+        decide = cycle + 1
+        count = sum(1 for pushed, popped in self.queued if pushed < decide <= popped)
+        running = any(start < decide <= start + 2 * self.width + 1 for start in self.starts)
+        if count or running:
+            ready = [(n, w) for n, w in ready if n == self.reference]
+        if not ready:
+            return []
+        popping = any(popped == decide for _, popped in self.queued)
         if count == BANK_QUEUE and not popping:
             self.overrun = True
-            return False
-        pop = push + 1
+            return []
+        start = decide + 1
         if self.queued:
-            pop = max(pop, self.queued[-1][1] + 2 * self.width + 2)
-        self.queued.append((push, pop))
-        self.reading.append((slot, pop + 1 + 2 * self.width))
-        return True
+            start = max(start, self.queued[-1][1] + 2 * self.width + 2)
+        for number, _ in ready:
+            self.reading.append((number, slot, start + 1 + 2 * self.width))
+            self.starts.append(start)
+            last = start
+            start += 2 * self.width + 2
+        self.queued.append((decide, last))
+        return ready
 
-    def _pass(self, window, alt):
+    def _pass(self, window, alt, number=0):
         w = self.width
         dir_re, dir_im = window.direction
         curve = [0]
@@ -545,7 +612,7 @@ class BoundaryBank:
         for k in range(2 * w + 1):
             if not self.missed[k] and (self.best is None or self.sums[k] > self.sums[self.best]):
                 self.best = k
-        self.passes.append((window.tag, alt, self.best))
+        self.passes.append((window.tag, alt, self.best, number))
 
     def command(self):
         """Boundary move at the frame point, later positive, or None."""
