@@ -370,9 +370,8 @@ a second path adds its transitions to the same candidates. The bank follows
 each finger on its own: its chip flags, the steps seen in them, its symbol
 integrals and its windows. The finger that is the main finger at
 ``uw_found`` is the reference. It sets the frame point and s\ :sub:`chip` of
-the move, and it is followed whether or not it is locked, as the main finger
-was before. The other fingers take part when they are ``active`` and
-``locked`` at ``uw_found``:
+the move, and it is followed whether or not it is locked. The other fingers
+take part when they are ``active`` and ``locked`` at ``uw_found``:
 
 .. list-table::
    :header-rows: 1
@@ -522,12 +521,12 @@ latency.
 At SF 4 a symbol takes at least 8 cycles, and a pass with the cycle between
 passes takes 2W + 2 = 6, so the bank keeps up with a change at every
 boundary on one finger. From SF 5 on a pass takes at most SF + 2 cycles
-against 2 SF for a symbol. The pass pipeline is shared by the fingers. At 2 cycles per chip the
-windows of two fingers fit at every boundary from SF 50 on, and those of four
-fingers from SF 100 on. A decision that finds a pass queued or running therefore queues
-the reference's window alone, and one that finds the pipeline idle queues
-the window of every ready finger. A queue of 8 decisions absorbs decisions
-that come closer together.
+against 2 SF for a symbol. The fingers share the pass pipeline, and at 2
+cycles per chip the windows of two fingers fit at every boundary from SF 50
+on, those of four fingers from SF 100 on. A decision that finds a pass queued
+or running therefore queues the reference's window alone, and one that finds
+the pipeline idle queues the window of every ready finger. A queue of 8
+decisions absorbs decisions that come closer together.
 The unit bench also drives one chip per cycle, faster than the block ever
 delivers, and there the passes can fall behind. The bank then gives up the
 burst and sends no move when a decision finds the queue full, when a window is
@@ -1158,6 +1157,11 @@ accepts. Every other check stays exact.
        chip SNR). The alignment lands a chip off, and the sum over both
        fingers must move it to the true chip. The bank of the main finger
        alone picks the alignment's chip and fails the test.
+   * - ``symbol_bank_sf32_unlock``
+     - As ``symbol_erasure_unlock`` with the bank dump, so that both fingers
+       unlock at data symbol 40 while the bank sums. The replay fails on a
+       chip of finger 1 after its unlock, which a bank that keeps following
+       the finger delivers.
    * - ``symbol_bank_sf1000_drift``
      - As ``symbol_fine_sf1000_drift``, with the boundary exact at the end of
        the burst
@@ -1174,8 +1178,9 @@ finger's chips, the hypothesis decisions, the measurements and the command to
 measurement in order, the estimate and ``delta``. It fails on a missing or
 unparsed line, and when the winner has no measurement. The bank tests also
 set ``+bank_dump=1``, so that the bench writes the chips of every finger the
-bank takes, the decisions, the window directions of every finger, the timing
-steps, the best candidate and the move to ``bank.txt``, and
+bank takes, the unlocks of the fingers it follows, the decisions, the window
+directions of every finger, the timing steps, the best candidate and the move
+to ``bank.txt``, and
 ``check_fine.py {dir} --bank`` replays them through the model's
 ``BoundaryBank``. It checks every direction of every finger with its slot, in
 the order the model takes them, the best candidate and the move of every burst exactly, and

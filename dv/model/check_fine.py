@@ -12,7 +12,7 @@ SHOW = 10
 FIELDS = {"config": 3, "chip": 5, "turn": 5, "measure": 3, "select": 2, "estimate": 3,
           "command": 3}
 BANK_FIELDS = {"config": 3, "burst": 1, "before": 3, "chip": 7, "uw": 3, "decide": 4, "step": 2,
-               "frame": 2, "command": 2, "dir": 5}
+               "frame": 2, "command": 2, "dir": 5, "unlock": 2}
 
 
 def parse_bank(path):
@@ -67,8 +67,14 @@ def check_bank(folder, require_sum=True):
             model.finger(values[0]).previous = (values[1], values[2])
         elif kind == "uw":
             model.uw_found(values[1], bool(values[2]))
+        elif kind == "unlock":
+            model.unlock(values[1])
         elif kind == "chip":
             cycle, number, cis, index, re, im, afc = values
+            if model.finger(number).dropped:
+                errors.append(f"burst {len(bursts) - 1}: chip of finger {number} at cycle {cycle} "
+                              f"after it unlocked")
+                continue
             taken = model.directions
             if model.chip(cis, index, re, im, afc, cycle, number):
                 burst["frame_seen"] = True

@@ -15,6 +15,7 @@ module tb_bank_probe
     input logic        [   NUM_FINGERS-1:0][       SF_W-1:0] i_chip_in_sym,
     input logic        [   NUM_FINGERS-1:0][SYM_INDEX_W-1:0] i_sym_index,
     input logic        [      FINGER_W-1:0]                  i_reference,
+    input logic        [   NUM_FINGERS-1:0]                  i_locked,
     input logic                                              i_decide_valid,
     input logic        [   SYM_INDEX_W-1:0]                  i_decide_index,
     input logic signed [       ANGLE_W-1:0]                  i_decide_phase,
@@ -39,6 +40,7 @@ module tb_bank_probe
   int last_index[NUM_FINGERS] = '{default: 0};
   bit [NUM_FINGERS-1:0] started = '0;
   bit [NUM_FINGERS-1:0] waiting = '0;
+  bit [NUM_FINGERS-1:0] unlocked = '0;
 
   initial begin
     int number;
@@ -66,7 +68,8 @@ module tb_bank_probe
       if (i_clear) begin
         $fdisplay(file, "config %0d %0d %0d", int'(i_sf), int'(i_dqpsk), int'(i_data_symbols));
         $fdisplay(file, "burst %0d", cycle);
-        started = '0;
+        started  = '0;
+        unlocked = '0;
       end
 
       // The bank waits from the cycle after uw_found, so dump its register
@@ -76,6 +79,14 @@ module tb_bank_probe
         end
       end
       waiting = i_waiting;
+
+      // Unlock of a finger the bank follows, before this cycle's chips
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if ((i_waiting[f] || i_armed[f]) && !i_locked[f] && !unlocked[f]) begin
+          $fdisplay(file, "unlock %0d %0d", cycle, f);
+          unlocked[f] = 1'b1;
+        end
+      end
       if (i_decide_valid) begin
         $fdisplay(file, "decide %0d %0d %0d %0d", cycle, int'(i_decide_index),
                   int'(i_decide_phase), int'(i_afc_phase));
@@ -123,6 +134,7 @@ bind snf_symbol_bank tb_bank_probe u_bank_probe (
     .i_chip_in_sym  (i_chip_in_sym),
     .i_sym_index    (i_sym_index),
     .i_reference    (reference),
+    .i_locked       (i_locked),
     .i_decide_valid (i_decide_valid),
     .i_decide_index (i_decide_index),
     .i_decide_phase (i_decide_phase),

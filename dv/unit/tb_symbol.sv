@@ -746,6 +746,7 @@ module tb_symbol;
   bit need_repeated_start;
   bit [NUM_FINGERS-1:0] bank_started = '0;
   bit [NUM_FINGERS-1:0] bank_waiting = '0;
+  bit [NUM_FINGERS-1:0] bank_unlocked = '0;
 
   always @(negedge clk) begin
     if (rst_n && bank_dump) begin
@@ -756,7 +757,10 @@ module tb_symbol;
         $fdisplay(bank_file, "decide %0d %0d %0d %0d", cycle, int'(u_dut.u_bank.i_decide_index),
                   int'(u_dut.u_bank.i_decide_phase), int'(u_dut.u_bank.i_afc_phase));
       end
-      if (u_dut.burst_start) bank_started = '0;
+      if (u_dut.burst_start) begin
+        bank_started  = '0;
+        bank_unlocked = '0;
+      end
       // The bank waits from the cycle after uw_found, so dump its register
       for (int f = 0; f < NUM_FINGERS; f++) begin
         if (u_dut.u_bank.waiting[f] && !bank_waiting[f]) begin
@@ -764,6 +768,15 @@ module tb_symbol;
         end
       end
       bank_waiting = u_dut.u_bank.waiting;
+
+      // Unlock of a finger the bank follows, before this cycle's chips
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if ((u_dut.u_bank.waiting[f] || u_dut.u_bank.armed[f]) && !u_dut.u_bank.i_locked[f] &&
+            !bank_unlocked[f]) begin
+          $fdisplay(bank_file, "unlock %0d %0d", cycle, f);
+          bank_unlocked[f] = 1'b1;
+        end
+      end
       for (int f = 0; f < NUM_FINGERS; f++) begin
         if (!u_dut.u_bank.follow[f]) continue;
         if (u_dut.u_bank.waiting[f] || u_dut.u_bank.armed[f]) begin

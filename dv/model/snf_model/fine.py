@@ -377,6 +377,7 @@ class BankFinger:
         self.integral = [0, 0]
         self.whole = False
         self.windows = [None] * slots
+        self.dropped = False
 
 
 class BoundaryBank:
@@ -449,9 +450,17 @@ class BoundaryBank:
             if reference:
                 self.reference = number
 
+    def unlock(self, number):
+        """A finger other than the reference that unlocks adds no chip after
+        it, because it would miss the steps in its flags."""
+        if number != self.reference:
+            self.finger(number).dropped = True
+
     def chip(self, cis, index, re, im, afc_phase, cycle=None, number=0):
         """One chip of a finger. Returns True on the reference's frame point chip."""
         state = self.finger(number)
+        if state.dropped:
+            return False
         previous = state.previous
         state.previous = (cis, index)
         # The frame point stops the chips from the next cycle on

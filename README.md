@@ -138,6 +138,7 @@ Time stamp and boundary:
 - `top_random_s1`: at SF 65,536 and -9.3 dB the main finger runs about 550 ppm ahead of its path, so the stamp, computed with its measured chip period, and the code phase name different chips.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off.
 - Boundary bank: it sums the data transitions of the fingers in lock at `uw_found`, not those of the unique word. A finger that locks after `uw_found` adds nothing, and a finger other than the reference that unlocks adds nothing after it. A decision that finds a pass queued or running sums the reference finger's window alone, which below SF 50 (two fingers) or SF 100 (four fingers) leaves out part of the other fingers' transitions.
+- Boundary bank timing and area: the bank keeps a 128 x 64 window store per finger, three more `fakeregfile_128x64` macros than the implementation guide counts, and the start of a pass selects the finger and its window's steps and direction through a priority encoder and 4:1 multiplexers. `make synth` has not been run on this, so its margin at 533 MHz is not known (found by reasoning).
 - Symbol timing loop: with a short code and several paths its error is biased (-0.68 chip in `top_random_s8`), so it steps a correct boundary a chip early and only the bank moves it back.
 - `make target-stamp`: not met; the report's frame at the last data symbol leaves the bank two transitions short of the model's 15 at SF 1,000, which caps it near 91.9% against 94.1%.
 
