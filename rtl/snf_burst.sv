@@ -54,6 +54,8 @@ module snf_burst
   // Cycles of verdicts in flight after a restart, the correlator's 10 and the symbol unit's output
   localparam int QUIET_CYCLES = 16;
   localparam int QUIET_W = $clog2(QUIET_CYCLES + 1);
+  // Cycles from the end event to the first report word, the SNR's drain and logarithms
+  localparam int REPORT_DELAY = 32;
   // Cycles after the main finger enters the new frame in which another finger can still deliver
   // a chip with the old symbol flags (28 in the symbol unit guide)
   localparam int FRAME_SETTLE = 32;
@@ -69,6 +71,7 @@ module snf_burst
     BURST_DATA,
     BURST_HOLD,
     BURST_SETTLE,
+    BURST_FINISH,
     BURST_REPORT
   } burst_state_e;
 
@@ -405,19 +408,43 @@ module snf_burst
             snr_start_r <= 1'b1;
             state_r     <= BURST_SETTLE;
           end else if (data_last || data_count_r >= i_cfg.data_symbols) begin
-            end_kind_r <= END_COMPLETE;
-            hold_r     <= STAMP_WAIT_W'(STAMP_WAIT);
-            state_r    <= BURST_HOLD;
+            end_kind_r  <= END_COMPLETE;
+            hold_r      <= STAMP_WAIT_W'(STAMP_WAIT);
+            settle_r    <= SETTLE_W'(SETTLE_MIN);
+            snr_start_r <= 1'b1;
+            state_r     <= BURST_HOLD;
           end
         end
 
         BURST_HOLD: begin
           // Give the time stamp a bounded wait for the new symbol frame
           if (hold_r != '0) hold_r <= hold_r - 1'b1;
-          if (!i_ctrl.enable || ((stamp_done || hold_r == '0) && tail_clear)) begin
-            settle_r    <= SETTLE_W'(SETTLE_MIN);
-            snr_start_r <= 1'b1;
-            state_r     <= BURST_SETTLE;
+          if (settle_r != '0) settle_r <= settle_r - 1'b1;
+
+          // End the burst once the output unit has counted the last symbol. The SNR and the
+          // report finish after the end event, so that the search restarts without them.
+          if (settle_r == '0 && (!i_ctrl.enable || ((stamp_done || hold_r == '0) && tail_clear)))
+          begin
+            timing_r.burst_end <= 1'b1;
+            event_r.in_burst   <= 1'b0;
+            delivered_r        <= i_out_status.delivered;
+            if (i_out_status.overflow) begin
+              event_r.truncated <= 1'b1;
+              status_r          <= STATUS_TRUNCATED;
+              trunc_r           <= TRUNC_OVERFLOW;
+            end else begin
+              event_r.complete <= 1'b1;
+              status_r         <= STATUS_COMPLETE;
+              trunc_r          <= TRUNC_NONE;
+            end
+            state_r <= BURST_FINISH;
+          end
+        end
+
+        BURST_FINISH: begin
+          if (snr_done) begin
+            report_index_r <= '0;
+            state_r        <= BURST_REPORT;
           end
         end
 
@@ -439,20 +466,10 @@ module snf_burst
                 status_r          <= STATUS_TRUNCATED;
                 trunc_r           <= TRUNC_REACQ;
               end
-              END_ABORT: begin
+              default: begin
                 event_r.aborted <= 1'b1;
                 status_r        <= STATUS_TRUNCATED;
                 trunc_r         <= TRUNC_ABORT;
-              end
-              default: begin
-                if (i_out_status.overflow) begin
-                  event_r.truncated <= 1'b1;
-                  status_r          <= STATUS_TRUNCATED;
-                  trunc_r           <= TRUNC_OVERFLOW;
-                end else begin
-                  event_r.complete <= 1'b1;
-                  status_r         <= STATUS_COMPLETE;
-                end
               end
             endcase
             report_index_r <= '0;
@@ -518,7 +535,7 @@ module snf_burst
   );
 
   // Keep the stamp fixed from the end decision to the last report word
-  assign stamp_freeze = (state_r == BURST_SETTLE) || (state_r == BURST_REPORT);
+  assign stamp_freeze = state_r inside {BURST_SETTLE, BURST_FINISH, BURST_REPORT};
 
   snf_burst_stamp u_stamp (
       .i_clk   (i_clk),
@@ -566,7 +583,8 @@ module snf_burst
 
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r inside {BURST_IDLE, BURST_UW, BURST_DATA, BURST_HOLD, BURST_SETTLE, BURST_REPORT})
+      state_r inside {BURST_IDLE, BURST_UW, BURST_DATA, BURST_HOLD, BURST_SETTLE, BURST_FINISH,
+                      BURST_REPORT})
   else $error("snf_burst: illegal state");
 
   a_start_when_closed :
@@ -590,8 +608,9 @@ module snf_burst
   else $error("snf_burst: report words not contiguous");
 
   a_report_after_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_pulse |=> o_report.valid)
-  else $error("snf_burst: report does not follow the end event");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      end_pulse |-> ##[1:REPORT_DELAY] o_report.valid)
+  else $error("snf_burst: no report within %0d cycles of the end event", REPORT_DELAY);
 
   a_data_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

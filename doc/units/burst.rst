@@ -113,7 +113,10 @@ Sequence numbers count burst starts from 0 after reset. ``in_burst`` stays
 high up to the cycle before the end event and is low from the end event on.
 Every burst ends with exactly one of ``uw_miss``, ``complete``, ``truncated``
 and ``aborted``, together with ``timing_cmd.burst_end``, and its five report
-words follow in the five cycles after the end event, ``last`` on the fifth.
+words follow in five consecutive cycles, ``last`` on the fifth. After a
+unique-word miss, a cut or an abort they start in the cycle after the end
+event. After a burst that passed all its data symbols they start once the SNR
+is ready (see Data).
 Channel control must not hand off again before the last report word, which
 its search time guarantees.
 
@@ -181,12 +184,15 @@ Once the last data symbol has passed, the unit waits for at most 1,024 cycles
 until the time stamp calculation has taken in the latest chip it was given
 (see Time stamp). It also waits until every active finger has shown the last
 chip of the last data symbol, or a chip of a later symbol, in the new frame.
-The end event then follows after at least 4 cycles, which lets the output
-unit count the last symbol, and after the SNR is ready. When the time stamp
-is ready before the last data symbol and every finger has passed its last
-chip, the end event comes 15 cycles after the cycle in which the last data
-decision arrives. When the last chip comes later, the end event comes 14
-cycles after the cycle whose finger status shows it.
+The end event follows once both waits are over and at least 4 cycles have
+passed since the last data symbol, which lets the output unit count it. The
+SNR runs in the meantime, and the report words follow once it is ready, so
+neither holds up the end event. When the time stamp is ready before the last
+data symbol and every finger has passed its last chip, the end event comes
+6 cycles and the first report word 15 cycles after the cycle in which the
+last data decision arrives. When the last chip comes later, the end event
+comes 1 cycle after the cycle whose finger status shows it, and the first
+report word follows 2 cycles after the end event once the SNR is ready.
 
 The wait for the last chip is needed because a data symbol that the symbol
 unit takes from its product buffer lies on the winning hypothesis, which can
@@ -399,7 +405,8 @@ Assertions
    * - ``a_handoff_idle``
      - No hand-off before the last report word of the previous burst
    * - ``a_report_contiguous``, ``a_report_after_end``
-     - Five report words in consecutive cycles right after the end event
+     - Five report words in consecutive cycles, starting at most 32 cycles
+       after the end event
    * - ``a_data_count``, ``a_last_once``
      - Never more than ``data_symbols`` data symbols, ``last`` on the final
        one
@@ -459,7 +466,7 @@ burst must end after the finger has passed the last chip of its data.
      - Data decisions that come 24 chips before the end of their symbol at
        SF 64 (three data symbols) and 6 chips before at SF 16 (five DQPSK
        data symbols), as the product buffer gives them. The end event must
-       come 14 cycles after the last data chip on the finger.
+       come 1 cycle after the last data chip on the finger.
    * - ``burst_late_frame``
      - SF 1,000 with a chip period of 129/64 and 127/64 samples, and a frame
        that takes effect 600 or 900 chips into the only data symbol, before

@@ -5,9 +5,10 @@ module tb_burst;
 
   localparam int UW_LATENCY = 10;
   localparam int MISS_LATENCY = 15;
-  localparam int COMPLETE_LATENCY = 15;
+  localparam int COMPLETE_LATENCY = 6;
   localparam int CUT_LATENCY = 14;
-  localparam int TAIL_LATENCY = 14;
+  localparam int TAIL_LATENCY = 1;
+  localparam int SNR_LATENCY = 15;
   localparam int STAMP_LATENCY = 78;
   localparam int FAST_LATENCY = 10;
   localparam int SOFT_PEAK = 24;
@@ -942,8 +943,18 @@ module tb_burst;
       if (i > 0)
         expect_true(report_cycle[i] == report_cycle[i-1] + 1, "report words not contiguous");
     end
-    expect_true(report_cycle[0] == event_cycle[event_cycle.size()-1] + 1,
-                "report not right after the end event");
+    // A burst with all its data reports once the SNR is ready, any other burst right away
+    if (passed == sc.data_symbols && cut_cycle < 0 && soft_cycle.size() > 0) begin
+      longint ready = soft_cycle[soft_cycle.size()-1] - 1 + SNR_LATENCY;
+      if (ready < event_cycle[event_cycle.size()-1] + 2) ready = event_cycle[event_cycle.size()-1] + 2;
+      expect_true(report_cycle[0] == ready, $sformatf(
+                  "first report word %0d cycles after the last data decision, %0d expected",
+                  report_cycle[0] - soft_cycle[soft_cycle.size()-1] + 1, ready - soft_cycle[
+                  soft_cycle.size()-1] + 1));
+    end else begin
+      expect_true(report_cycle[0] == event_cycle[event_cycle.size()-1] + 1,
+                  "report not right after the end event");
+    end
     if (soft_cycle.size() > 0)
       expect_true(report_cycle[0] > soft_cycle[soft_cycle.size()-1], "report before data");
 
