@@ -936,11 +936,17 @@ or abort) returns the channel to ``SEARCH`` 4 cycles after the burst's end
 event, and the first search run is presented to the acquisition engine within
 16 cycles of the end event. With the pipeline from the sample port to the
 symbol decisions, the search restarts at most 128 cycles after the last sample
-of the burst's last data symbol. This is the minimum guard time between bursts.
+of the burst's last data symbol on the main finger's path. This is the minimum
+guard time between bursts. The time stamp, the SNR and the report are
+finished after the end event and do not delay the restart.
+
 A complete burst ends only after every finger has passed the last chip of its
 last data symbol, also when that symbol was decided earlier during the
 unique-word search, so the search never restarts on the rest of a burst that
-it has delivered.
+it has delivered. A finger on a later path passes that chip later, so the
+guard time grows by the delay of the latest path that a finger tracks, up to
+64 chips. A finger that is still behind when the main finger is 64 chips past
+the end is not waited for.
 The next burst's preamble must satisfy the preamble length below counted from
 the end of the guard.
 

@@ -272,6 +272,18 @@ the statistics counters must agree with the stream. A burst that is still
 open when the samples stop (a hand-off on the final noise) is not a failure,
 and then ``HANDOFFS`` and ``BURST_SEQ`` count it too.
 
+The testbench also checks the guard time of every complete burst. It notes
+the channel sample that is driven when the burst's end event pulses and when
+the channel next enters ``SEARCH``, and once the report is matched it converts
+the distance from the last sample of the last data symbol on the matched path
+to cycles at the test's sample rate. The restart must come within 128 cycles
+plus the delay of the latest path after the matched one, at most 64 chips, as
+the interface specification gives. Both figures are printed for every burst.
+``+burst_trace=1`` prints the steps of every burst end in ``snf_burst``: the
+last data decision, where each finger stands, the time stamp, each finger
+passing the last data chip, the end event, the SNR, the last report word and
+the return to ``SEARCH``.
+
 A few settings exist for the acquisition tests. ``+arrival_dwell=D`` places
 the first burst so that its first M chips complete in the middle of dwell D of
 the search, counted from the first dwell after enable. The first dwell is taken
@@ -1596,6 +1608,29 @@ decision comes from was not traced.
 The data symbols that come from the buffer are still integrated on the
 winning hypothesis, up to half a symbol from the boundary, which costs SNR on
 a burst of a few data symbols.
+
+The guard-time check of the testbench fails ``top_sf65536``,
+``top_sf65536_pullin_uw``, ``top_dbpsk_short_code`` and ``top_random_s4``,
+``s6``, ``s7``, ``s81`` and ``s107``. With ``+burst_trace=1`` the burst unit
+takes 6 cycles from the last data decision to the end event and 4 more to
+``SEARCH`` in every traced burst, so the excess lies before that decision. In
+``top_dbpsk_short_code`` (burst 0, 222 cycles) and ``top_random_s81``
+(180 cycles) a second finger on the one-path channel lags the main finger by
+20 to 25 chips, and the symbol unit decides the last data symbol 31 cycles
+after that finger's next symbol start. At SF 65,536 the decision comes when
+the only finger is 14,340 chips past the end of the data, which was not
+traced. Seed 10043 of the bin-centre point of ``make target-acq``, run alone
+with the target's plusargs, restarted 165 cycles after burst 12 before the
+change and 110 cycles after it, where the main finger entered the symbol
+after the data 47 cycles before the last decision. In the same run after the
+change burst 19 restarted after 131 cycles, with the last decision 65 cycles
+after that symbol start and only finger 0 active, which was not traced
+either. The other tests that were run with the check (unit guide of the
+burst unit, and ``top_back_to_back``, ``top_timing_sf1000``,
+``top_paths_merge_split``, ``top_path_sf16_d3``, ``top_reset_mid_burst``,
+``top_event_*``, ``top_sink_stall``, ``top_backpressure`` and 15 random
+seeds) meet it. ``top_random_s65`` fails on one bit error with and without
+the change and meets the guard time.
 
 In ``make target-long-sf`` on commit ``92c5e7f``, at SF 65,536 and -15 dB
 chip SNR, the FLL leaves 4 of 5 bursts more than 1/8 cycle per symbol off,

@@ -6,6 +6,7 @@ class tb_scoreboard;
   localparam real BOUND_TAIL = 1.0e-6;
   localparam real BOUND_MARGIN_DB = 2.0;
   localparam int COMBINER_CYCLES = 31;
+  localparam int TAIL_CHIPS = 64;
 
   tb_settings settings;
   tb_channel channel;
@@ -40,6 +41,11 @@ class tb_scoreboard;
   int last_sequence = -1;
   int multipath_reports = 0;
 
+  // Channel sample index at the end event and at the return to SEARCH, by sequence number
+  longint end_index[int];
+  longint search_index[int];
+  int guard_waiting = -1;
+
   // Status, truncation code and finger mask of every report, for coverage
   int report_log[$];
 
@@ -64,8 +70,50 @@ class tb_scoreboard;
     end
   endtask
 
+  // Note the end event of every burst and the following return to SEARCH
+  function void watch_guard(bit ended, int seq, bit search);
+    if (ended) begin
+      end_index[seq] = front_end.next_index;
+      guard_waiting  = seq;
+    end else if (search && guard_waiting >= 0) begin
+      search_index[guard_waiting] = front_end.next_index;
+      guard_waiting = -1;
+    end
+  endfunction
+
+  // The search must restart within the guard time after the burst's last sample on its path. A
+  // later path extends the guard by its delay, up to the 64 chips that a lagging finger is waited
+  // for.
+  function void check_guard(string name, tb_burst burst, int path, int seq);
+    real last = channel.data_time(burst, path) + real'(burst.data_symbols) * burst.sf * channel.chip_period;
+    real spread = 0.0;
+    real allowed;
+    real to_end;
+    real to_search;
+    if (!end_index.exists(seq) || !search_index.exists(seq)) begin
+      tb_log::fail($sformatf("%s: no end event or no return to SEARCH seen", name));
+      return;
+    end
+    for (int p = 0; p < settings.paths; p++)
+    if (channel.data_time(burst, p) - channel.data_time(burst, path) > spread)
+      spread = channel.data_time(burst, p) - channel.data_time(burst, path);
+    if (spread > TAIL_CHIPS * channel.chip_period) spread = TAIL_CHIPS * channel.chip_period;
+    allowed = real'(GUARD_CYCLES) + spread / settings.rate;
+    to_end = (real'(end_index[seq]) - last) / settings.rate;
+    to_search = (real'(search_index[seq]) - last) / settings.rate;
+    tb_log::check(to_search <= allowed, $sformatf(
+                  "%s: search restarts %.0f cycles after the last sample on path %0d (end event at %.0f), guard %.0f",
+                  name, to_search, path, to_end, allowed));
+    tb_log::note($sformatf(
+                 "%s: end event %.0f and SEARCH %.0f cycles after the last sample on path %0d (sample %.0f), guard %.0f",
+                 name, to_end, to_search, path, last - real'(front_end.dut_offset), allowed));
+  endfunction
+
   // Start over after a reset of the DUT
   function void reset();
+    end_index.delete();
+    search_index.delete();
+    guard_waiting = -1;
     values.delete();
     report_count = 0;
     data_words = 0;
@@ -517,6 +565,7 @@ class tb_scoreboard;
         tb_log::check(symbols < burst.data_symbols, $sformatf(
                       "%s: truncated with %0d of %0d symbols", name, symbols, burst.data_symbols));
       check_boundary(name, burst, path, stamp, phase, mask);
+      if (status == REPORT_COMPLETE) check_guard(name, burst, path, seq_number);
 
       // Check the frequency word within half a bin, unless the configuration lies outside the promise
       if (freq_excused) begin

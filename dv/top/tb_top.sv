@@ -67,6 +67,13 @@ module tb_top;
     end
   end
 
+  // End events and the return to SEARCH for the guard check
+  always @(posedge clk) begin
+    if (scoreboard != null && rst_n)
+      scoreboard.watch_guard(dut.burst_event.complete, int'(dut.burst_seq),
+                             dut.channel_state == snf_pkg::CH_SEARCH);
+  end
+
   // Build the plant and the bus agents
   function automatic void build();
     code = new();

@@ -946,11 +946,13 @@ module tb_burst;
     // A burst with all its data reports once the SNR is ready, any other burst right away
     if (passed == sc.data_symbols && cut_cycle < 0 && soft_cycle.size() > 0) begin
       longint ready = soft_cycle[soft_cycle.size()-1] - 1 + SNR_LATENCY;
-      if (ready < event_cycle[event_cycle.size()-1] + 2) ready = event_cycle[event_cycle.size()-1] + 2;
+      if (ready < event_cycle[event_cycle.size()-1] + 2)
+        ready = event_cycle[event_cycle.size()-1] + 2;
       expect_true(report_cycle[0] == ready, $sformatf(
                   "first report word %0d cycles after the last data decision, %0d expected",
-                  report_cycle[0] - soft_cycle[soft_cycle.size()-1] + 1, ready - soft_cycle[
-                  soft_cycle.size()-1] + 1));
+                  report_cycle[0] - soft_cycle[soft_cycle.size()-1] + 1,
+                  ready - soft_cycle[soft_cycle.size()-1] + 1
+                  ));
     end else begin
       expect_true(report_cycle[0] == event_cycle[event_cycle.size()-1] + 1,
                   "report not right after the end event");

@@ -143,7 +143,7 @@ Time stamp and boundary:
 - Symbol timing loop: with a short code and several paths its error is biased (-0.68 chip in `top_random_s8`), so it steps a correct boundary a chip early and only the bank moves it back.
 - `make target-stamp`: not met; the report's frame at the last data symbol leaves the bank two transitions short of the model's 15 at SF 1,000, which caps it near 91.9% against 94.1%.
 - Data symbols taken from the symbol unit's product buffer are integrated on the winning hypothesis, which equal unique-word correlations can put up to half a symbol before the boundary (1,680 chips in `top_random_s107`), so a burst of a few data symbols loses SNR.
-- Guard time: in `top_random_s107` the last data decision of two bursts comes about 190 and 250 samples after their last sample, so the search restarts later than the 128 cycles the interface specification gives (not traced).
+- Guard time: the testbench checks the 128 cycles of the interface specification on every complete burst, and the late restart fails `top_sf65536`, `top_sf65536_pullin_uw`, `top_dbpsk_short_code`, `top_random_s4`, `s6`, `s7`, `s81` and `s107`. The burst unit now takes 10 cycles from the last data decision to SEARCH (19 before). The rest comes before the last data decision: the symbol unit decides the last data symbol 31 cycles after the symbol start of its latest tracking finger, and a second finger on a one-path channel can lag the main finger by 20 to 25 chips (`top_dbpsk_short_code`, `top_random_s81`). At SF 65,536 the decision comes 14,340 chips after the main finger's last data chip (not traced).
 - Unique-word choice: with the seed-17 draw before the fill wait of the first search, burst 0's frame was set one symbol early, so the burst ended a symbol before its last chip (not traced).
 
 Acquisition and path search:
