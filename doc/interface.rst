@@ -931,14 +931,14 @@ the strongest candidate to finger 0. The hand-off starts the burst and gives
 it the next sequence number (sequence numbers count bursts from 0 after reset).
 The block then searches for the unique word for up to ``UW.TIMEOUT`` symbols.
 When it is found, the next ``DATA_SYMBOLS.COUNT`` symbols are delivered and the
-report follows. Every burst end (report written, unique-word miss, truncation
+report follows. Every burst end (data delivered, unique-word miss, truncation
 or abort) returns the channel to ``SEARCH`` 4 cycles after the burst's end
 event, and the first search run is presented to the acquisition engine within
 16 cycles of the end event. With the pipeline from the sample port to the
 symbol decisions, the search restarts at most 128 cycles after the last sample
 of the burst's last data symbol on the main finger's path. This is the minimum
-guard time between bursts. The time stamp, the SNR and the report are
-finished after the end event and do not delay the restart.
+guard time between bursts. The SNR and the report are finished after the end
+event and do not delay the restart.
 
 A complete burst ends only after every finger has passed the last chip of its
 last data symbol, also when that symbol was decided earlier during the
