@@ -89,6 +89,7 @@ Layout and Whole top).
 | Pd, bin centre, -17.35 dB chip SNR | 0.9 | 0.905 (924 of 1,021) | `a829c9f` | `target-acq` |
 | Pd, bin centre, -17.35 dB, bursts held by the first dwell (`--score`) | 0.9 | 0.922 (883 of 958), 47 bursts missed after a late restart, not met | `f68d32e` | `target-acq` |
 | Pd, bin edge, -13.43 dB | 0.9 | 0.937 (948 of 1,012) | `a829c9f` | `target-acq` |
+| Pd, bin edge, -13.43 dB, by the earlier rule | 0.9 | 0.985 (989 of 1,004) | `f68d32e` | `target-acq` |
 | Pd, bin edge and quarter-chip error, -12.46 dB | 0.9 | 0.961 (1,021 of 1,062) | `a829c9f` | `target-acq` |
 | False alarms per cell, threshold 0x0936 | 1e-4 | 8.96e-5 | `a829c9f` | `target-acq` |
 | Rake gain, two equal paths 3 chips apart | 2 dB | 3.40 dB | `0144e5d` | `target-rake` |
@@ -103,7 +104,7 @@ Layout and Whole top).
 | Boundary on the true chip, SF 16, two equal paths, 100 bursts | within 3 points of the model's 66.3% | 81.2%, none outside its bound | `cb4ce6a` | `dv/top/target_stamp.py --bursts 100` |
 | Acquisition and CORDIC arithmetic | equal to the model | bit-exact | `2779946` | `test` |
 | Tests | all pass | 290 of 299, the other 9 known failures | `2779946` | `test` |
-| Random seeds | all pass | 140 of 200 and 7 known failures, not met | `dbb658e` | `regress` |
+| Random seeds | all pass | 191 of 200 and 4 known failures, not met | `59e96ca` | `regress` |
 | Line and branch coverage of `rtl/` | 90% | 97.7% and 96.3% | `2779946` | `coverage` |
 | Covergroup bins | 90% | 101 of 101 | `2779946` | `coverage` |
 | Formal jobs | all decide | 6 of 6 | `2779946` | `formal` |
@@ -176,12 +177,12 @@ Bench:
 
 Targets and sign-off:
 
-- `make regress`: RESULT_REGRESS
+- `make regress`: 191 of 200 seeds pass on `59e96ca`, 4 fail as known and 5 more (25, 65, 86, 117 and 141) are on the known-failing list with what their logs show. The regression was not run again after the guard check, the bank over every finger and the later merges.
 - `make target-long-sf`, `target-acq`, `target-rake`: not run again on this RTL, because each takes hours.
 - `make target-acq` on `f68d32e`: at the bin centre the search restarted 148 to 458 cycles after the last sample of the burst before in 47 of 1,005 counted bursts, beyond the 128 cycles of the interface specification, so the first dwell, which now starts 2M samples after the end event, no longer held the burst. Another 11 restarts took 129 to 144 cycles and still held it. The end event also comes up to 394 cycles before the last sample. The point fails on the late restarts.
 - `make target-rake`: not run on this RTL. On `37cf18f`, `dv/top/target_rake.py --runs 4` measured 3.15 dB and ran seed 216 to its end, and `--runs 2` measured 3.63 dB. No one-finger report was combined from more than one finger. With `--runs 4`, 2 of the 16 rake bursts at 5.5 dB per path got no report.
 - Whole-top synthesis: RESULT_SYNTH
-- Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure after two attempts (RESULT_PNR), and most units are not laid out.
+- Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure after two attempts (the second stopped 80% through the first detailed-routing iteration with 3,138 violations), and most units are not laid out.
 - Netlist: the top tests ran only on the older `a92abdc` netlist.
 - Formal: `snf_out` and `snf_out_data` are bounded proofs, and `snf_regs` is k-induction.
 - Coverage: line and branch figures come from the unit benches only, and the AGC's minimum-gain cover is never hit.
