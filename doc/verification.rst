@@ -1593,9 +1593,20 @@ last data decision itself comes about 190 and 250 samples (DUT index) after
 the last data sample on the air, so the search restarts later than the
 128 cycles of the guard time in the interface specification. Where that
 decision comes from was not traced.
-The data symbols that come from the buffer are still integrated on the
-winning hypothesis, up to half a symbol from the boundary, which costs SNR on
-a burst of a few data symbols.
+The data symbols that come from the buffer were then still integrated on
+the winning hypothesis. The fine dump (``+fine_dump=1``) of three more seeds
+with bursts of one data symbol shows how far that can be. In
+``top_random_s173`` (SF 4,335) the winner, hypothesis 1, lay 2,085 chips
+(0.48 symbol) before the aligned boundary, and in ``top_random_s65`` (SF
+9,904, burst 1) hypothesis 13 lay 3,033 chips before it. Both decided their
+only data symbol with one bit wrong. The symbol unit now reads the buffer on
+the hypothesis that the step search takes (symbol unit guide, Unique word and
+handover), and both symbols are right. ``symbol_buffer_half_early`` and
+``symbol_buffer_half_late`` name a winner 7 hypotheses from the boundary at
+SF 4,096, and on the RTL before the change each decides a buffer symbol
+wrong. In ``top_random_s86`` (SF 22,022) the winner lay 86 chips from the
+boundary and the only data symbol is still decided 10 where 11 was sent, so
+that error has another cause, which was not traced.
 
 In ``make target-long-sf`` on commit ``92c5e7f``, at SF 65,536 and -15 dB
 chip SNR, the FLL leaves 4 of 5 bursts more than 1/8 cycle per symbol off,

@@ -113,6 +113,12 @@ module snf_symbol_hyp
   logic                   searching_r;
   logic                   uw_mode_r;
   logic [      HYP_W-1:0] winner_r;
+  logic [      HYP_W-1:0] source_r;
+  logic                   sourced_r;
+  logic                   source_load;
+  logic [      HYP_W-1:0] source_next;
+  logic [      HYP_W-1:0] taken_r;
+  logic [SYM_INDEX_W-1:0] source_first_r;
   logic [SYM_INDEX_W-1:0] data_start_r;
   logic [SYM_INDEX_W-1:0] first_bias_r;
   logic                   select;
@@ -166,7 +172,7 @@ module snf_symbol_hyp
   always_comb begin
     for (int h = 0; h < NUM_HYPS; h++) begin
       hit[h] = i_chip_valid && searching_r && hyp_on[h] && (chip_cis == offset[h]) &&
-          (!uw_mode_r || winner_r == HYP_W'(h));
+          (!uw_mode_r || !sourced_r || source_r == HYP_W'(h));
     end
   end
 
@@ -448,27 +454,40 @@ module snf_symbol_hyp
     if (h5_valid_r) last_index_r[h5_hyp_r] <= h5_index_r;
   end
 
-  // Keep the winner's last index and flag in their own registers, loaded
-  // with the values the selects would give next cycle, so that the buffer
-  // read starts from flops instead of a 16-way select on the winner.
-  logic [HYP_W-1:0] winner_sel;
-  logic [SYM_INDEX_W-1:0] win_last_r;
-  logic win_has_last_r;
-  logic win_write;
+  // Read the buffer from the hypothesis nearest the aligned boundary. The
+  // winner can lie up to half a symbol from it when unique-word correlations
+  // are equal, and its products then mix two symbols. Below SF 16 the fine
+  // timing is off and the winner is read at once.
+  assign source_load = select ? !fine_on_r : (command_due_r && !sourced_r);
+  assign source_next = select ? i_uw_hyp : taken_r;
 
-  assign winner_sel = (i_uw_found && !uw_mode_r) ? i_uw_hyp : winner_r;
-  assign win_write  = h5_valid_r && h5_hyp_r == winner_sel;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) sourced_r <= 1'b0;
+    else if (source_load) sourced_r <= 1'b1;
+    if (source_load) source_r <= source_next;
+  end
+
+  // Keep the source's last index and flag in their own registers, loaded
+  // with the values the selects would give next cycle, so that the buffer
+  // read starts from flops instead of a 16-way select on the source.
+  logic [HYP_W-1:0] source_sel;
+  logic [SYM_INDEX_W-1:0] source_last_r;
+  logic source_has_last_r;
+  logic source_write;
+
+  assign source_sel   = source_load ? source_next : source_r;
+  assign source_write = h5_valid_r && h5_hyp_r == source_sel;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
-      win_has_last_r <= 1'b0;
+      source_has_last_r <= 1'b0;
     end else begin
-      win_has_last_r <= has_last_r[winner_sel] || win_write;
+      source_has_last_r <= has_last_r[source_sel] || source_write;
     end
-    win_last_r <= win_write ? h5_index_r : last_index_r[winner_sel];
+    source_last_r <= source_write ? h5_index_r : last_index_r[source_sel];
   end
 
-  // Read the winner products in data symbol order
+  // Read the source products in data symbol order
   logic [SYM_INDEX_W-1:0] want_r;
   logic [SYM_INDEX_W-1:0] read_index_r;
   logic [SYM_INDEX_W-1:0] lag;
@@ -480,12 +499,12 @@ module snf_symbol_hyp
   logic read_pending_r;
   logic [SYM_INDEX_W-1:0] want_next_r;
 
-  assign lag = win_last_r - want_r;
-  assign item_on = uw_mode_r && !i_item_stop && win_has_last_r;
+  assign lag = source_last_r - want_r;
+  assign item_on = uw_mode_r && sourced_r && !i_item_stop && source_has_last_r;
   assign item_avail = item_on && !lag[SYM_INDEX_W-1] && (lag < SYM_INDEX_W'(DEPTH));
   assign item_lost = item_on && !lag[SYM_INDEX_W-1] && (lag >= SYM_INDEX_W'(DEPTH));
   assign item_free = (!o_item_valid || i_item_ready) && !read_pending_r;
-  assign ram_raddr = {winner_r, want_r[DEPTH_W-1:0]};
+  assign ram_raddr = {source_r, want_r[DEPTH_W-1:0]};
   assign fetch = item_free && (item_lost || (item_avail && !(ram_we && ram_waddr == ram_raddr)));
   assign ram_re = fetch && !item_lost;
 
@@ -532,6 +551,9 @@ module snf_symbol_hyp
       first_bias_r <= i_data_start + SYM_INDEX_W'(2);
       want_r <= i_data_start;
       want_next_r <= i_data_start + 1'b1;
+    end else if (source_load) begin
+      want_r <= source_first_r;
+      want_next_r <= source_first_r + 1'b1;
     end else if (fetch) begin
       want_r <= want_next_r;
       want_next_r <= want_next_r + 1'b1;
@@ -714,10 +736,12 @@ module snf_symbol_hyp
   logic [Q_W-1:0] after_size_r;
   logic step_measured_r;
   logic after_measured_r;
-  logic [HYP_W-1:0] taken_r;
   logic [HYP_W-1:0] taken_ahead;
   logic signed [DELTA_W-1:0] taken_base_r;
   logic signed [Q_W-1:0] taken_estimate_r;
+  logic signed [1:0] taken_wrap_r;
+  logic [SYM_INDEX_W-1:0] base_taken_r;
+  logic [SYM_INDEX_W-1:0] source_gap_r;
   logic [HYP_W-1:0] best_hyp;
   logic [HYP_W-1:0] next_hyp;
 
@@ -753,14 +777,25 @@ module snf_symbol_hyp
     // Count from the winner the short way round, up to half the hypotheses later
     if (taken_ahead != '0 && taken_ahead <= HYP_W'(NUM_HYPS / 2) && taken_r < winner_r) begin
       taken_base_r <= $signed(DELTA_W'(offset[taken_r])) + sf_signed;
+      taken_wrap_r <= 2'sd1;
     end else if (taken_ahead > HYP_W'(NUM_HYPS / 2) && taken_r > winner_r) begin
       taken_base_r <= $signed(DELTA_W'(offset[taken_r])) - sf_signed;
+      taken_wrap_r <= -2'sd1;
     end else begin
       taken_base_r <= $signed(DELTA_W'(offset[taken_r]));
+      taken_wrap_r <= 2'sd0;
     end
     taken_estimate_r <= est_r[taken_r];
 
     raw_r <= taken_base_r + DELTA_W'(taken_estimate_r);
+  end
+
+  // Index of data symbol 0 on the taken hypothesis, which starts its symbols
+  // one generator symbol later or earlier when the step wraps
+  always_ff @(posedge i_clk) begin
+    base_taken_r   <= base_r[taken_r];
+    source_gap_r   <= offset_sum_win_r - base_taken_r;
+    source_first_r <= source_gap_r + SYM_INDEX_W'(taken_wrap_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -804,11 +839,15 @@ module snf_symbol_hyp
       (i_uw_found && searching_r && !uw_mode_r) |-> hyp_on[i_uw_hyp] && has_last_r[i_uw_hyp])
   else $error("snf_symbol_hyp: unique word on hypothesis %0d, which has no decision", i_uw_hyp);
 
-  a_winner_copy :
+  a_source_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || restart)
-      uw_mode_r |-> win_has_last_r == has_last_r[winner_r] &&
-      (!win_has_last_r || win_last_r == last_index_r[winner_r]))
-  else $error("snf_symbol_hyp: registered winner index differs from its select");
+      sourced_r |-> source_has_last_r == has_last_r[source_r] &&
+      (!source_has_last_r || source_last_r == last_index_r[source_r]))
+  else $error("snf_symbol_hyp: registered source index differs from its select");
+
+  a_source_in_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || restart) sourced_r |-> uw_mode_r)
+  else $error("snf_symbol_hyp: buffer source set outside the unique word");
 
   a_prev_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -189,8 +189,9 @@ decision arrives. When the last chip comes later, the end event comes 14
 cycles after the cycle whose finger status shows it.
 
 The wait for the last chip is needed because a data symbol that the symbol
-unit takes from its product buffer lies on the winning hypothesis, which can
-be up to half a symbol before the aligned boundary. Without the wait, a burst
+unit takes from its product buffer lies on a hypothesis boundary, not on the
+aligned one, and below SF 16 on the winning hypothesis, which can be up to
+half a symbol before it. Without the wait, a burst
 of a few data symbols could end while its last symbol is still on the air,
 and the search that follows could hand off on the rest of it. The main
 finger's flags count from the first result of the time stamp, which needs a

@@ -211,15 +211,32 @@ change their flags two cycles after the pulse, so a finger must deliver every
 wiped chip at most 28 cycles after its strobe. Symbols that started earlier
 may mix old and new flags and are dropped.
 
-Until the fingers take over, data symbols come from the winner. The product
-buffer keeps the 16 most recent Dq of every hypothesis, keyed by hypothesis
-and symbol index, so the products from ``data_start`` on survive the time the
-burst unit needs to choose. ``uw_found`` must arrive at most 17 T - 20 cycles
-after the cycle in which ``o_hyp`` carries the winner's decision for the last
-unique-word symbol, with T the symbol period in cycles (48 cycles at SF 4 and
-one chip per cycle). A product that is overwritten before it is read leaves as
-an erasure. The sequencer reads the buffer at up to one symbol every two
-cycles, and these symbols carry the main finger alone in ``o_data.fingers``.
+Until the fingers take over, data symbols come from the product buffer. It
+keeps the 16 most recent Dq of every hypothesis, keyed by hypothesis and
+symbol index, so the products from ``data_start`` on survive the time the
+burst unit needs to choose. At SF 16 and above the buffer is read on the
+hypothesis t that the step search takes (Fine timing), not on the winner,
+because equal unique-word correlations can put the winner up to half a
+symbol from the boundary, and its products then mix two symbols. Every
+hypothesis keeps integrating after ``uw_found`` until the command, and from
+the command on only t does. Data symbol 0 on t has the index::
+
+    data_start_t = b_w + data_start - b_t + k
+
+with b\ :sub:`t` the ``sym_index`` of the main finger's chip at the first
+boundary of t, and k = 1 when the wrap c is SF, -1 when it is -SF and 0
+otherwise. The read starts with the command. Below SF 16 the fine timing is
+off, t is the winner, and the read starts in the cycle after ``uw_found``.
+
+``uw_found`` must arrive at most 17 T - 20 cycles after the cycle in which
+``o_hyp`` carries the winner's decision for the last unique-word symbol, with
+T the symbol period in cycles (48 cycles at SF 4 and one chip per cycle). At
+SF 16 and above the read starts 35 cycles later, on a hypothesis up to half a
+symbol before the winner, so the bound is smaller by those 35 cycles and T/2.
+The burst unit gives ``uw_found`` about one symbol after its first match, well
+inside the bound. A product that is overwritten before it is read leaves as an
+erasure. The sequencer reads the buffer at up to one symbol every two cycles,
+and these symbols carry the main finger alone in ``o_data.fingers``.
 
 The handover happens at data symbol H. When the main finger first writes a
 differential product on the new phase, for data symbol p, H becomes the larger
@@ -1103,7 +1120,9 @@ DBPSK or DQPSK burst with noise, and the burst unit, which sends
 
 A test that runs at a noise level where some decisions are wrong sets
 ``decision_errors``, the number of wrong hypothesis and data decisions it
-accepts. Every other check stays exact.
+accepts. A test that names a hypothesis off the boundary (``hyp_shift``) can
+set ``hyp_errors``, which accepts wrong decisions of that hypothesis only.
+Every other check stays exact.
 
 .. list-table::
    :header-rows: 1
@@ -1179,6 +1198,16 @@ accepts. Every other check stays exact.
    * - ``symbol_fine_half_late``
      - As ``symbol_fine_half_early``, with the winner at hypothesis 15 (offset
        281), 135 chips after the boundary
+   * - ``symbol_buffer_half_early``
+     - DQPSK at SF 4,096 with a 2-symbol unique word and 8 data symbols, with
+       the winner at hypothesis 13 (offset 3,328), 1,768 chips before the
+       boundary at chip 1,000. The first data symbols come from the product
+       buffer and must be decided right. On this seed two of them are wrong
+       when the buffer is read on the winner. Two wrong decisions are allowed
+       on the winner's unique word (``hyp_errors``)
+   * - ``symbol_buffer_half_late``
+     - As ``symbol_buffer_half_early``, with the winner at hypothesis 11
+       (offset 2,816), 1,816 chips after the boundary
    * - ``symbol_fine_sf1000_drift``
      - DQPSK at SF 1,000 with a carrier turn of 900/4096 per symbol removed by
        ``i_afc_phase``, fine timing checked by the model, noise 300 and the

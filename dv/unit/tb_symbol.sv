@@ -136,6 +136,22 @@ module tb_symbol;
     end
   endfunction
 
+  // Allow wrong decisions on a named hypothesis off the boundary, apart from
+  // the data decisions
+  int hyp_allowance;
+  int hyp_errors = 0;
+
+  function automatic void check_hyp_decision(bit ok, string msg);
+    if (!ok && hyp_errors < hyp_allowance) begin
+      checks++;
+      hyp_errors++;
+      $display("tb_symbol: [cycle %0d] hypothesis decision error %0d of %0d allowed: %s", cycle,
+               hyp_errors, hyp_allowance, msg);
+    end else begin
+      check_decision(ok, msg);
+    end
+  endfunction
+
   function automatic real gauss();
     real sum = 0.0;
     for (int i = 0; i < 12; i++) sum += real'($urandom_range(65535)) / 65536.0;
@@ -896,16 +912,16 @@ module tb_symbol;
           end
           if (k >= 2 && k < first_data) begin
             hyp_checks++;
-            check_decision(soft_matches(k, hyp.soft0, hyp.soft1), $sformatf(
-                           "hypothesis %0d symbol %0d (burst symbol %0d): soft %0d %0d, bits %0d %0d",
-                           h,
-                           n,
-                           k,
-                           int'(hyp.soft0),
-                           int'(hyp.soft1),
-                           bit0[k],
-                           bit1[k]
-                           ));
+            check_hyp_decision(soft_matches(k, hyp.soft0, hyp.soft1), $sformatf(
+                               "hypothesis %0d symbol %0d (burst symbol %0d): soft %0d %0d, bits %0d %0d",
+                               h,
+                               n,
+                               k,
+                               int'(hyp.soft0),
+                               int'(hyp.soft1),
+                               bit0[k],
+                               bit1[k]
+                               ));
           end
           if (n == last_uw_decision && !uw_sent) begin
             uw_sent = 1'b1;
@@ -1298,6 +1314,7 @@ module tb_symbol;
     if (!$value$plusargs("noise=%d", noise)) noise = 60;
     if (!$value$plusargs("noise1=%d", noise1)) noise1 = noise;
     if (!$value$plusargs("decision_errors=%d", decision_allowance)) decision_allowance = 0;
+    if (!$value$plusargs("hyp_errors=%d", hyp_allowance)) hyp_allowance = 0;
     if (!$value$plusargs("code_period=%d", code_period)) code_period = 1023;
     if (!$value$plusargs("join=%d", join_finger)) join_finger = -1;
     if (!$value$plusargs("join_symbol=%d", join_symbol)) join_symbol = 30;
@@ -1397,6 +1414,8 @@ module tb_symbol;
     if (fine_dump) $fclose(fine_file);
     if (bank_dump) $fclose(bank_file);
     if (weight_dump) $fclose(weight_file);
+    $display("tb_symbol: %0d hypothesis decision errors allowed, %0d seen", hyp_allowance,
+             hyp_errors);
     $display("tb_symbol: %0d decision errors allowed, %0d seen", decision_allowance,
              decision_errors);
     $display("tb_symbol: %0d checks, %0d errors", checks, errors);

@@ -142,7 +142,9 @@ Time stamp and boundary:
 - Boundary bank: it sums the data transitions of the main finger only, not those of the unique word or of the other fingers in lock.
 - Symbol timing loop: with a short code and several paths its error is biased (-0.68 chip in `top_random_s8`), so it steps a correct boundary a chip early and only the bank moves it back.
 - `make target-stamp`: not met; the report's frame at the last data symbol leaves the bank two transitions short of the model's 15 at SF 1,000, which caps it near 91.9% against 94.1%.
-- Data symbols taken from the symbol unit's product buffer are integrated on the winning hypothesis, which equal unique-word correlations can put up to half a symbol before the boundary (1,680 chips in `top_random_s107`), so a burst of a few data symbols loses SNR.
+- Below SF 16 the fine timing is off, so data symbols taken from the symbol unit's product buffer still come from the winning hypothesis, which equal unique-word correlations can put up to half a symbol from the boundary. From SF 16 up they come from the hypothesis that the step search takes.
+- Step search: in a probe of `tb_symbol` at SF 4,096 with a 2-symbol unique word and the winner named 7 or 8 hypotheses from the boundary (the settings of `symbol_buffer_half_early`), seeds 38 and 55 of 33 to 72 put the boundary about 1,500 chips off, with and without the product-buffer change. These seeds are not in a test.
+- The unique-word choice still keeps the earlier of equal correlations, so the winner, and with it the step search's tie-break and the report's frequency word, can lie up to half a symbol from the boundary.
 - Guard time: in `top_random_s107` the last data decision of two bursts comes about 190 and 250 samples after their last sample, so the search restarts later than the 128 cycles the interface specification gives (not traced).
 - Unique-word choice: with the seed-17 draw before the fill wait of the first search, burst 0's frame was set one symbol early, so the burst ended a symbol before its last chip (not traced).
 
@@ -155,7 +157,8 @@ Acquisition and path search:
 - `top_random_s84`: burst 2 is handed off on the weaker path 1 because path 0 lies just before the deciding dwell's window, and the unique word read on path 1 is missed. The path run's finger does not disturb the main finger, and with a period shorter than M there is no preamble run to move the main finger.
 - `top_random_s17`: burst 1 is handed off on the copy of a weaker path one code period (31 chips) back and reported with 2 bit errors (why the hand-off takes that copy was not traced).
 - Search thresholds: a short code, a window over one code period or several paths put the burst's own energy in the noise sum, so at high chip SNR a peak may never pass (interface specification, Search threshold and the burst's own energy; seeds 55, 124 and 141).
-- `top_random_s173`: the only data symbol of a burst carries almost no energy and one of its two bits is wrong, which fits a symbol from the product buffer integrated on a hypothesis half a symbol from the boundary (not traced).
+- `top_random_s173`: burst 0's only data symbol is now right, but the search after it takes two chance matches of the 1-symbol unique word (2 bits), burst 1 has no report of its own, and the third report's stamp and code phase name different chips (not traced).
+- `top_random_s86`: burst 0's only data symbol is decided 10 where 11 was sent, with the winner 86 chips from the aligned boundary, so the product buffer is not the cause (not traced).
 - Symbol-anchored path runs still wait a fixed 129 cycles after a code jump that now takes J cycles, and the preamble run has no register bit to turn it off when the preamble is short.
 
 Carrier and configuration:
