@@ -1528,7 +1528,10 @@ symbol early would have ended the burst about 0.44 symbol sooner, so the
 stamp and the end of the burst do not describe the same frame. The burst's
 only data symbol has both soft values 0, which Output stream in the interface
 specification reserves for erasures in a reacquisition gap, yet the report
-counts no erasure and the channel never left ``TRACK`` in that burst.
+counts no erasure and the channel never left ``TRACK`` in that burst. That
+symbol came from the product buffer on a winner 2,085 chips before the
+boundary, and it is decided right since the buffer is read on the hypothesis
+of the step search (see Carrier below).
 ``top_random_s17`` shows the same one-symbol offset in its first burst. Its
 five soft values give bits 1, 1 and 1 in places 0, 1 and 3 and are 0 in
 places 2 and 4, where a frame one symbol early expects 0 bits, again with no
