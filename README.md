@@ -146,7 +146,9 @@ Time stamp and boundary:
 - Boundary bank timing and area: the bank keeps a 128 x 64 window store per finger, three more `fakeregfile_128x64` macros than the implementation guide counts, and the start of a pass selects the finger and its window's steps and direction through a priority encoder and 4:1 multiplexers. `make synth` has not been run on this, so its margin at 533 MHz is not known (found by reasoning).
 - Symbol timing loop: with a short code and several paths its error is biased (-0.68 chip in `top_random_s8`), so it steps a correct boundary a chip early and only the bank moves it back.
 - `make target-stamp`: not met; the report's frame at the last data symbol leaves the bank two transitions short of the model's 15 at SF 1,000, which caps it near 91.9% against 94.1%.
-- Data symbols taken from the symbol unit's product buffer are integrated on the winning hypothesis, which equal unique-word correlations can put up to half a symbol before the boundary (1,680 chips in `top_random_s107`), so a burst of a few data symbols loses SNR.
+- Below SF 16 the fine timing is off, so data symbols taken from the symbol unit's product buffer still come from the winning hypothesis, which equal unique-word correlations can put up to half a symbol from the boundary. From SF 16 up they come from the hypothesis that the step search takes.
+- Step search: in a probe of `tb_symbol` at SF 4,096 with a 2-symbol unique word and the winner named 7 or 8 hypotheses from the boundary (the settings of `symbol_buffer_half_early`), seeds 38 and 55 of 33 to 72 put the boundary about 1,500 chips off, with and without the product-buffer change. These seeds are not in a test.
+- The unique-word choice still keeps the earlier of equal correlations, so the winner, and with it the step search's tie-break and the report's frequency word, can lie up to half a symbol from the boundary.
 - Guard time: the testbench checks the 128 cycles of the interface specification on every complete burst, and the late restart fails `top_sf65536`, `top_sf65536_pullin_uw`, `top_dbpsk_short_code`, `top_random_s4`, `s6`, `s7`, `s81` and `s107`. The burst unit now takes 10 cycles from the last data decision to SEARCH (19 before). The rest comes before the last data decision: the symbol unit decides the last data symbol 31 cycles after the symbol start of its latest tracking finger, and a second finger on a one-path channel can lag the main finger by 20 to 25 chips (`top_dbpsk_short_code`, `top_random_s81`). At SF 65,536 the decision comes 14,340 chips after the main finger's last data chip (not traced).
 - Unique-word choice: with the seed-17 draw before the fill wait of the first search, burst 0's frame was set one symbol early, so the burst ended a symbol before its last chip (not traced).
 
@@ -159,7 +161,8 @@ Acquisition and path search:
 - `top_random_s84`: burst 2 is handed off on the weaker path 1 because path 0 lies just before the deciding dwell's window, and the unique word read on path 1 is missed. The path run's finger does not disturb the main finger, and with a period shorter than M there is no preamble run to move the main finger.
 - `top_random_s17`: burst 1 is handed off on the copy of a weaker path one code period (31 chips) back and reported with 2 bit errors (why the hand-off takes that copy was not traced).
 - Search thresholds: a short code, a window over one code period or several paths put the burst's own energy in the noise sum, so at high chip SNR a peak may never pass (interface specification, Search threshold and the burst's own energy; seeds 55, 124 and 141).
-- `top_random_s173`: the only data symbol of a burst carries almost no energy and one of its two bits is wrong, which fits a symbol from the product buffer integrated on a hypothesis half a symbol from the boundary (not traced).
+- `top_random_s173`: burst 0's only data symbol is now right, but the search after it takes two chance matches of the 1-symbol unique word (2 bits), burst 1 has no report of its own, and the third report's stamp and code phase name different chips (not traced).
+- `top_random_s86`: burst 0's only data symbol is decided 10 where 11 was sent, with the winner 86 chips from the aligned boundary, so the product buffer is not the cause (not traced).
 - Symbol-anchored path runs still wait a fixed 129 cycles after a code jump that now takes J cycles.
 - No register bit turns the path search or the preamble run off, and `PATH.THRESH` at 0xFFFF does not keep a path out of the preamble run at high chip SNR. One-finger reception writes `PATH.WINDOW` and `REACQ_WINDOW` to 1 (interface specification, Path search).
 - A symbol phase command given while a presented path run waits for the engine's `ready` still moves `GEN_ACQ` before the run starts (channel control guide, Limitations).
