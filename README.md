@@ -91,7 +91,9 @@ Layout and Whole top).
 | Pd, bin edge, -13.43 dB | 0.9 | 0.937 (948 of 1,012) | `a829c9f` | `target-acq` |
 | Pd, bin edge, -13.43 dB, by the earlier rule | 0.9 | 0.985 (989 of 1,004) | `f68d32e` | `target-acq` |
 | Pd, bin edge and quarter-chip error, -12.46 dB | 0.9 | 0.961 (1,021 of 1,062) | `a829c9f` | `target-acq` |
+| Pd, bin edge and quarter-chip error, -12.46 dB, by the earlier rule | 0.9 | 0.995 (1,020 of 1,025) | `f68d32e` | `target-acq` |
 | False alarms per cell, threshold 0x0936 | 1e-4 | 8.96e-5 | `a829c9f` | `target-acq` |
+| False alarms per cell, threshold 0x0936 | 1e-4 | 8.73e-5 (572 in 6,553,600 cells) | `f68d32e` | `target-acq` |
 | Rake gain, two equal paths 3 chips apart | 2 dB | 3.40 dB | `0144e5d` | `target-rake` |
 | Rake gain, a quarter of the runs, with the combining weight | 2 dB | 3.29 dB | `5b3bc79` | `dv/top/target_rake.py --runs 2` |
 | Rake gain, half the runs, one finger by path windows of 1 chip | 2 dB | 3.15 dB | `37cf18f` | `dv/top/target_rake.py --runs 4` |
@@ -181,7 +183,7 @@ Bench:
 Targets and sign-off:
 
 - `make regress`: 191 of 200 seeds pass on `59e96ca`, 4 fail as known and 5 more (25, 65, 86, 117 and 141) are on the known-failing list with what their logs show. The regression was not run again after the guard check, the bank over every finger and the later merges.
-- `make target-long-sf`, `target-acq`, `target-rake`: not run again on this RTL, because each takes hours.
+- `make target-long-sf`, `target-acq`, `target-rake`: not run on the final RTL, because each takes hours. `target-acq` ran in full on `f68d32e` and `target-rake` at a quarter and half size on `37cf18f`.
 - `make target-acq` on `f68d32e`: at the bin centre the search restarted 148 to 458 cycles after the last sample of the burst before in 47 of 1,005 counted bursts, beyond the 128 cycles of the interface specification, so the first dwell, which now starts 2M samples after the end event, no longer held the burst. Another 11 restarts took 129 to 144 cycles and still held it. The end event also comes up to 394 cycles before the last sample. The point fails on the late restarts.
 - `make target-rake`: not run on this RTL. On `37cf18f`, `dv/top/target_rake.py --runs 4` measured 3.15 dB and ran seed 216 to its end, and `--runs 2` measured 3.63 dB. No one-finger report was combined from more than one finger. With `--runs 4`, 2 of the 16 rake bursts at 5.5 dB per path got no report.
 - Whole-top synthesis: RESULT_SYNTH
