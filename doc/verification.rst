@@ -1084,8 +1084,12 @@ restarts. These logs have no jump phase, so a detection there is a received
 burst. A rerun of 6 of the seeds with ``+handoff_trace=1`` found every missed
 burst in them handed off on another cell, 46 to 934 chips off, and every
 received burst on its own code phase. Their reruns repeated the original runs
-exactly, and their 72 counted bursts give the same score by either rule. The bin-edge points were still running
-and are not given here.
+exactly, and their 72 counted bursts give the same score by either rule.
+The same run, by the earlier rule, measured Pd 0.985 at the bin edge (989 of
+1,004, 95% 0.975 to 0.991), 0.995 at the bin edge with a quarter-chip error
+(1,020 of 1,025, 95% 0.989 to 0.998), and 8.73e-5 false alarms per cell on
+noise (572 level-1 crossings in 6,553,600 cells, 95% 8.04e-5 to 9.47e-5), so
+those three points pass. They were not scored again with ``--score``.
 
 ``dv/top/target_acq.py --points bin_centre --bursts 40 --jobs 2`` on commit
 ``b6cb821``, with the jump phase, gave Pd 0.929 (39 of 42 bursts, 95% 0.810 to
