@@ -63,6 +63,7 @@ module tb_bank_probe
   // them, sampled on the falling edge
   always @(negedge i_clk) begin
     cycle++;
+    if (!i_rst_n) last_cis = '{default: -1};
     if (file != 0 && i_rst_n) begin
       // Give the configuration with every burst, as it stands at its start
       if (i_clear) begin
@@ -70,6 +71,8 @@ module tb_bank_probe
         $fdisplay(file, "burst %0d", cycle);
         started  = '0;
         unlocked = '0;
+        // The bank forgets the previous chip of every finger with the clear
+        last_cis = '{default: -1};
       end
 
       // The bank waits from the cycle after uw_found, so dump its register
@@ -80,9 +83,10 @@ module tb_bank_probe
       end
       waiting = i_waiting;
 
-      // Unlock of a finger the bank follows, before this cycle's chips
+      // Unlock of a finger the bank follows, before this cycle's chips. The
+      // clear cycle still shows the flags of the burst before.
       for (int f = 0; f < NUM_FINGERS; f++) begin
-        if ((i_waiting[f] || i_armed[f]) && !i_locked[f] && !unlocked[f]) begin
+        if (!i_clear && (i_waiting[f] || i_armed[f]) && !i_locked[f] && !unlocked[f]) begin
           $fdisplay(file, "unlock %0d %0d", cycle, f);
           unlocked[f] = 1'b1;
         end
@@ -92,9 +96,10 @@ module tb_bank_probe
                   int'(i_decide_phase), int'(i_afc_phase));
       end
 
-      // Chips of every finger the bank takes
+      // Chips of every finger the bank takes. A chip in the clear cycle
+      // leaves nothing in the bank.
       for (int f = 0; f < NUM_FINGERS; f++) begin
-        if (!i_follow[f]) continue;
+        if (!i_follow[f] || i_clear) continue;
         if (i_waiting[f] || i_armed[f]) begin
           if (!started[f] && last_cis[f] >= 0) begin
             $fdisplay(file, "before %0d %0d %0d", f, last_cis[f], last_index[f]);
