@@ -1696,8 +1696,14 @@ either. The other tests that were run with the check (unit guide of the
 burst unit, and ``top_back_to_back``, ``top_timing_sf1000``,
 ``top_paths_merge_split``, ``top_path_sf16_d3``, ``top_reset_mid_burst``,
 ``top_event_*``, ``top_sink_stall``, ``top_backpressure`` and 15 random
-seeds) meet it. ``top_random_s65`` fails on one bit error with and without
-the change and meets the guard time.
+seeds) meet it. Those runs came before the product-buffer change in the
+symbol unit. In the run of every test after both changes, the check also
+fails ``top_dqpsk_short_code``, ``top_trig_short_burst``,
+``top_round_short_first``, ``top_round_short_last``, ``top_verify_stream``,
+``top_stamp_one_symbol`` and the random seeds 2, 13, 15, 23, 65, 125 and 144,
+by 3 to 288 cycles over their guard (``dv/known_failing.list`` gives each
+figure), and none of these was traced. The plant's scoreboard self-test has
+no DUT, so it runs no guard check.
 
 In ``make target-long-sf`` on commit ``92c5e7f``, at SF 65,536 and -15 dB
 chip SNR, the FLL leaves 4 of 5 bursts more than 1/8 cycle per symbol off,

@@ -45,6 +45,8 @@ class tb_scoreboard;
   longint end_index[int];
   longint search_index[int];
   int guard_waiting = -1;
+  // Set by a bench that has a DUT to watch; the scoreboard's own self-test has none
+  bit guard_watched = 1'b0;
 
   // Status, truncation code and finger mask of every report, for coverage
   int report_log[$];
@@ -72,6 +74,7 @@ class tb_scoreboard;
 
   // Note the end event of every burst and the following return to SEARCH
   function void watch_guard(bit ended, int seq, bit search);
+    guard_watched = 1'b1;
     if (ended) begin
       end_index[seq] = front_end.next_index;
       guard_waiting  = seq;
@@ -565,7 +568,7 @@ class tb_scoreboard;
         tb_log::check(symbols < burst.data_symbols, $sformatf(
                       "%s: truncated with %0d of %0d symbols", name, symbols, burst.data_symbols));
       check_boundary(name, burst, path, stamp, phase, mask);
-      if (status == REPORT_COMPLETE) check_guard(name, burst, path, seq_number);
+      if (status == REPORT_COMPLETE && guard_watched) check_guard(name, burst, path, seq_number);
 
       // Check the frequency word within half a bin, unless the configuration lies outside the promise
       if (freq_excused) begin

@@ -151,7 +151,7 @@ Time stamp and boundary:
 - Below SF 16 the fine timing is off, so data symbols taken from the symbol unit's product buffer still come from the winning hypothesis, which equal unique-word correlations can put up to half a symbol from the boundary. From SF 16 up they come from the hypothesis that the step search takes.
 - Step search: in a probe of `tb_symbol` at SF 4,096 with a 2-symbol unique word and the winner named 7 or 8 hypotheses from the boundary (the settings of `symbol_buffer_half_early`), seeds 38 and 55 of 33 to 72 put the boundary about 1,500 chips off, with and without the product-buffer change. These seeds are not in a test.
 - The unique-word choice still keeps the earlier of equal correlations, so the winner, and with it the step search's tie-break and the report's frequency word, can lie up to half a symbol from the boundary.
-- Guard time: the testbench checks the 128 cycles of the interface specification on every complete burst, and the late restart fails `top_sf65536`, `top_sf65536_pullin_uw`, `top_dbpsk_short_code`, `top_random_s4`, `s6`, `s7`, `s81` and `s107`. The burst unit now takes 10 cycles from the last data decision to SEARCH (19 before). The rest comes before the last data decision: the symbol unit decides the last data symbol 31 cycles after the symbol start of its latest tracking finger, and a second finger on a one-path channel can lag the main finger by 20 to 25 chips (`top_dbpsk_short_code`, `top_random_s81`). At SF 65,536 the decision comes 14,340 chips after the main finger's last data chip (not traced).
+- Guard time: the testbench checks the 128 cycles of the interface specification on every complete burst, and the late restart fails 21 tests that passed before the check (`top_sf65536`, `top_sf65536_pullin_uw`, `top_dbpsk_short_code`, `top_dqpsk_short_code`, `top_trig_short_burst`, `top_round_short_first`, `top_round_short_last`, `top_verify_stream`, `top_stamp_one_symbol` and the random seeds 2, 4, 6, 7, 13, 15, 23, 65, 81, 107, 125 and 144), by 3 to 290 cycles and at SF 65,536 by thousands. The burst unit now takes 10 cycles from the last data decision to SEARCH (19 before). The rest comes before the last data decision: the symbol unit decides the last data symbol 31 cycles after the symbol start of its latest tracking finger, and a second finger on a one-path channel can lag the main finger by 20 to 25 chips (`top_dbpsk_short_code`, `top_random_s81`). At SF 65,536 the decision comes 14,340 chips after the main finger's last data chip (not traced).
 - Unique-word choice: with the seed-17 draw before the fill wait of the first search, burst 0's frame was set one symbol early, so the burst ended a symbol before its last chip (not traced).
 
 Acquisition and path search:
@@ -161,7 +161,6 @@ Acquisition and path search:
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle, over the N/2 = 32 chips of the formula at N = 64, and the pipeline from the deciding dwell to the first chip alone takes about 38.
 - `top_preamble_256`: at N = 64 and M = 128 every burst is detected on a cell 97 of 128 chips full, whose neighbouring bins lie within 7%, so the three-point fraction of one of 8 bursts leaves its word 0.77 bins off, outside the half bin that the burst report states.
 - `top_random_s84`: burst 2 is handed off on the weaker path 1 because path 0 lies just before the deciding dwell's window, and the unique word read on path 1 is missed. The path run's finger does not disturb the main finger, and with a period shorter than M there is no preamble run to move the main finger.
-- `top_random_s17`: burst 1 is handed off on the copy of a weaker path one code period (31 chips) back and reported with 2 bit errors (why the hand-off takes that copy was not traced).
 - Search thresholds: a short code, a window over one code period or several paths put the burst's own energy in the noise sum, so at high chip SNR a peak may never pass (interface specification, Search threshold and the burst's own energy; seeds 55, 124 and 141).
 - `top_random_s173`: burst 0's only data symbol is now right, but the search after it takes two chance matches of the 1-symbol unique word (2 bits), burst 1 has no report of its own, and the third report's stamp and code phase name different chips (not traced).
 - `top_random_s86`: burst 0's only data symbol is decided 10 where 11 was sent, with the winner 86 chips from the aligned boundary, so the product buffer is not the cause (not traced).
