@@ -914,7 +914,19 @@ behaviour is unchanged, and the interpolator and S-curve tests pass on it. A
 fourth flat run on that commit reached the ABC mapping after three hours and
 was stopped with its machine, so it has no figure. A fifth flat run, on commit
 ``455c098``, was started on a machine shared with up to twelve builds and
-test runs. SYNTH_FIFTH
+test runs. It had reached the ABC mapping after 3 hours 27 minutes when it
+was stopped with its machine, so it has no figure either. A sixth flat run, on
+commit ``f68d32e``, finished in 2 hours 58 minutes (72 minutes of it in ABC,
+peak memory 7.7 GB) on a machine shared with a regression and unit builds. It
+gives a worst setup slack of -104.2 ps at the slow corner (TNS -6,571.8 ps),
+1,186,645 cells and 20 macros. The worst endpoints lie in the step queue of
+the timing NCOs in ``snf_interp``. ``hold_step_r`` of finger 0 feeds back to
+itself through the merge of a new step (an add, the saturation compares and
+the load multiplexer) at -104.2 ps, and the finger loop's ``o_phase_step``
+reaches ``hold_step_r`` of finger 1 through the same merge at -86.8 ps. These
+paths are not fixed. The RTL changed after ``f68d32e`` (lock detector, SF 4
+combining, boundary bank over every finger in lock, product buffer, burst
+end), and those changes were not synthesized in the whole top.
 
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
 been changed in the RTL since.

@@ -114,6 +114,7 @@ Layout and Whole top).
 | Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `2779946` | `mutants` |
 | CI run time, 8 cores | half an hour | 18.6 minutes (1,117 s), on a machine shared with a synthesis, a layout and a target run | `2779946` | `.ci/run` |
 | CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 62.5 minutes (3,753 s) on a loaded machine, two steps failing on faults fixed since | `07866a9` | `.ci/run` |
+| Whole-top slack, slow corner | ≥ 0 ps | -104.2 ps, 1,186,645 cells, 20 macros, not met | `f68d32e` | `synth` |
 | Whole-top slack, slow corner | ≥ 0 ps | -86.6 ps, 985,993 cells, not met | `a92abdc` | `synth` |
 | Whole-top slack, slow corner | ≥ 0 ps | -136.4 ps, 1,073,016 cells, not met | `92c5e7f` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +187.9 ps, 76,670 cells | `b9ed055` | `synth` |
@@ -185,7 +186,7 @@ Targets and sign-off:
 - `make target-long-sf`, `target-acq`, `target-rake`: not run on the final RTL, because each takes hours. `target-acq` ran in full on `f68d32e` and `target-rake` at a quarter and half size on `37cf18f`.
 - `make target-acq` on `f68d32e`: at the bin centre the search restarted 148 to 458 cycles after the last sample of the burst before in 47 of 1,005 counted bursts, beyond the 128 cycles of the interface specification, so the first dwell, which now starts 2M samples after the end event, no longer held the burst. Another 11 restarts took 129 to 144 cycles and still held it. The end event also comes up to 394 cycles before the last sample. The point fails on the late restarts.
 - `make target-rake`: not run on this RTL. On `37cf18f`, `dv/top/target_rake.py --runs 4` measured 3.15 dB and ran seed 216 to its end, and `--runs 2` measured 3.63 dB. No one-finger report was combined from more than one finger. With `--runs 4`, 2 of the 16 rake bursts at 5.5 dB per path got no report.
-- Whole-top synthesis: RESULT_SYNTH
+- Whole-top synthesis: -104.2 ps at the slow corner on `f68d32e`, in the step merge of the timing NCO queue of `snf_interp` (not fixed), and the RTL merged after that commit was not synthesized in the whole top.
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure after two attempts (the second stopped 80% through the first detailed-routing iteration with 3,138 violations), and most units are not laid out.
 - Netlist: the top tests ran only on the older `a92abdc` netlist.
 - Formal: `snf_out` and `snf_out_data` are bounded proofs, and `snf_regs` is k-induction.
