@@ -2356,7 +2356,9 @@ M18 left the table when the lock statistic changed, because its line is gone.
 M33 was drawn in its place with seed 33 (``dv/mutants/draw.py --unit
 snf_interp_finger``), committed, and run with ``make mutants ID=M33``, which
 killed it by an assertion in ``finger_sf4_step_on_start``, the second test it
-ran.
+ran. The test list of M32 no longer names ``symbol_bank_sf16_off``, which left
+the symbol tests when the boundary bank came on at every SF, because
+``run.py`` stops on a test that is in no test list.
 
 Formal proofs
 -------------
