@@ -104,14 +104,15 @@ Layout and Whole top).
 | Long SF, bursts received at SF 16,384 and 65,536 | lowest chip SNR | 0 of 5 at -15 and -13 dB by the earlier received rule, not met | `92c5e7f` | `target-long-sf` |
 | Boundary on the true chip, SF 1,000, -6 dB, 100 bursts | within 3 points of the model's 94.1% | 86.0%, none outside its bound, not met | `2743527` | `dv/top/target_stamp.py --bursts 100` |
 | Boundary on the true chip, SF 16, two equal paths, 100 bursts | within 3 points of the model's 66.3% | 81.2%, none outside its bound | `cb4ce6a` | `dv/top/target_stamp.py --bursts 100` |
-| Acquisition and CORDIC arithmetic | equal to the model | bit-exact | `2779946` | `test` |
-| Tests | all pass | 290 of 299, the other 9 known failures | `2779946` | `test` |
+| Acquisition and CORDIC arithmetic | equal to the model | bit-exact | `1ab8001` | `test` |
+| Tests | all pass | 326 of 356, the other 30 known failures, not met | `1ab8001` | `test` |
 | Random seeds | all pass | 191 of 200 and 4 known failures, not met | `59e96ca` | `regress` |
-| Line and branch coverage of `rtl/` | 90% | 97.7% and 96.3% | `2779946` | `coverage` |
-| Covergroup bins | 90% | 101 of 101 | `2779946` | `coverage` |
-| Formal jobs | all decide | 6 of 6 | `2779946` | `formal` |
+| Line and branch coverage of `rtl/` | 90% | 97.5% and 96.0% | `1ab8001` | `coverage` |
+| Covergroup bins | 90% | 99 of 101 | `1ab8001` | `coverage` |
+| Formal jobs | all decide | 6 of 6 | `1ab8001` | `formal` |
 | Planted formal faults | all found | 10 of 10 | `0ca92f6` | `formal-faults` |
-| Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `2779946` | `mutants` |
+| Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `a9a98f8` | `mutants` |
+| CI run time, 8 cores | half an hour | 15.0 minutes (901 s), on a machine shared with two syntheses and a netlist run, its mutant step stopping on a removed test name (fixed in `a9a98f8`, whose mutant step alone then passed in about 2 minutes on the same build folder) | `1ab8001` | `.ci/run` |
 | CI run time, 8 cores | half an hour | 18.6 minutes (1,117 s), on a machine shared with a synthesis, a layout and a target run | `2779946` | `.ci/run` |
 | CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 62.5 minutes (3,753 s) on a loaded machine, two steps failing on faults fixed since | `07866a9` | `.ci/run` |
 | Whole-top slack, slow corner | ≥ 0 ps | -104.2 ps, 1,186,645 cells, 20 macros, not met | `f68d32e` | `synth` |
@@ -133,7 +134,7 @@ Layout and Whole top).
 | `snf_carrier` layout, setup WC and hold BC | closed | +316.1 ps and +14.7 ps, closed | `a92abdc` | `pnr` |
 | `snf_regs` layout | closed | stopped in routing, not met | `92c5e7f` | `pnr` |
 | `snf_dwell` layout, setup WC | closed | -114.7 ps after global routing, not met | `ddb7f87` | `pnr` |
-| Netlist from X | every check passes | 82 checks | `92c5e7f` | `netlist` |
+| Netlist from X | every check passes | 82 checks | `f68d32e` | `netlist` |
 | Netlist top tests | pass | 201 and 1,307 checks | `a92abdc` | `dv/netlist/run.py` |
 
 ## Known issues
@@ -188,6 +189,6 @@ Targets and sign-off:
 - `make target-rake`: not run on this RTL. On `37cf18f`, `dv/top/target_rake.py --runs 4` measured 3.15 dB and ran seed 216 to its end, and `--runs 2` measured 3.63 dB. No one-finger report was combined from more than one finger. With `--runs 4`, 2 of the 16 rake bursts at 5.5 dB per path got no report.
 - Whole-top synthesis: -104.2 ps at the slow corner on `f68d32e`, in the step merge of the timing NCO queue of `snf_interp` (not fixed), and the RTL merged after that commit was not synthesized in the whole top.
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure after two attempts (the second stopped 80% through the first detailed-routing iteration with 3,138 violations), and most units are not laid out.
-- Netlist: the top tests ran only on the older `a92abdc` netlist.
+- Netlist: the Icarus run from X passed on the `f68d32e` netlist, and the top tests ran only on the older `a92abdc` netlist.
 - Formal: `snf_out` and `snf_out_data` are bounded proofs, and `snf_regs` is k-induction.
-- Coverage: line and branch figures come from the unit benches only, and the AGC's minimum-gain cover is never hit.
+- Coverage: line and branch figures come from the unit benches only, the AGC's minimum-gain cover is never hit, and the covergroup bins of a one-symbol preamble and of a truncation by the reacquisition timeout were missed in the CI run of `1ab8001` (both were hit on `2779946`; which test hit them then was not checked).
