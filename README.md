@@ -125,6 +125,7 @@ Layout and Whole top).
 | `snf_dwell` slack | ≥ 0 ps | +18.5 ps, 31,687 cells | `ddb7f87` | `synth` |
 | `snf_finger` slack | ≥ 0 ps | +163.3 ps, 33,786 cells | `0f14102` | `synth` |
 | `snf_carrier` slack | ≥ 0 ps | +381.4 ps, 8,724 cells | `0f14102` | `synth` |
+| `snf_symbol` slack | ≥ 0 ps | -86.4 ps, 341,746 cells, 6 macros, not met (from the configuration input to the timing loop's `pending_r`, internal paths +72.1 ps) | `f230825` | `synth DESIGN=snf_symbol` |
 | `snf_symbol` slack | ≥ 0 ps | +129.0 ps | `78bc62a` | `synth` |
 | `snf_symbol_weight` slack | ≥ 0 ps | +188.1 ps, 22,710 cells | `ff5021f` | `synth DESIGN=snf_symbol_weight` |
 | `snf_burst` slack | ≥ 0 ps | +424.3 ps, 93,527 cells | `0f14102` | `synth` |
@@ -187,6 +188,7 @@ Targets and sign-off:
 - `make target-long-sf`, `target-acq`, `target-rake`: not run on the final RTL, because each takes hours. `target-acq` ran in full on `f68d32e` and `target-rake` at a quarter and half size on `37cf18f`.
 - `make target-acq` on `f68d32e`: at the bin centre the search restarted 148 to 458 cycles after the last sample of the burst before in 47 of 1,005 counted bursts, beyond the 128 cycles of the interface specification, so the first dwell, which now starts 2M samples after the end event, no longer held the burst. Another 11 restarts took 129 to 144 cycles and still held it. The end event also comes up to 394 cycles before the last sample. The point fails on the late restarts.
 - `make target-rake`: not run on this RTL. On `37cf18f`, `dv/top/target_rake.py --runs 4` measured 3.15 dB and ran seed 216 to its end, and `--runs 2` measured 3.63 dB. No one-finger report was combined from more than one finger. With `--runs 4`, 2 of the 16 rake bursts at 5.5 dB per path got no report.
+- `snf_symbol` alone: -86.4 ps at the slow corner on `f230825`, from the configuration input to `pending_r` of the symbol timing loop (not traced or fixed).
 - Whole-top synthesis: -104.2 ps at the slow corner on `f68d32e`, in the step merge of the timing NCO queue of `snf_interp` (not fixed), and the RTL merged after that commit was not synthesized in the whole top.
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure after two attempts (the second stopped 80% through the first detailed-routing iteration with 3,138 violations), and most units are not laid out.
 - Netlist: the Icarus run from X passed on the `f68d32e` netlist, and the top tests ran only on the older `a92abdc` netlist.
