@@ -148,7 +148,7 @@ Time stamp and boundary:
 - `top_random_s1`: passes since a complete burst ends after its last data chip, but at SF 65,536 and -9.3 dB its stamp is still 10.49 samples and its code phase 5 chips off the true chip, and the main finger runs about 550 ppm ahead of its path.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off.
 - Boundary bank: it sums the data transitions of the fingers in lock at `uw_found`, not those of the unique word. A finger that locks after `uw_found` adds nothing, and a finger other than the reference that unlocks adds nothing after it. A decision that finds a pass queued or running sums the reference finger's window alone, which below SF 50 (two fingers) or SF 100 (four fingers) leaves out part of the other fingers' transitions.
-- Boundary bank timing and area: the bank keeps a 128 x 64 window store per finger, three more `fakeregfile_128x64` macros than the implementation guide counts, and the start of a pass selects the finger and its window's steps and direction through a priority encoder and 4:1 multiplexers. `make synth` has not been run on this, so its margin at 533 MHz is not known (found by reasoning).
+- Boundary bank timing and area: the bank keeps a 128 x 64 window store per finger, three more `fakeregfile_128x64` macros than the implementation guide counts, and the start of a pass selects the finger and its window's steps and direction through a priority encoder and 4:1 multiplexers. `make synth DESIGN=snf_symbol` on `f230825` puts no bank path among its five worst endpoints (worst -86.4 ps on a configuration input), and the unit is not laid out.
 - Symbol timing loop: with a short code and several paths its error is biased (-0.68 chip in `top_random_s8`), so it steps a correct boundary a chip early and only the bank moves it back.
 - `make target-stamp`: not met; the report's frame at the last data symbol leaves the bank two transitions short of the model's 15 at SF 1,000, which caps it near 91.9% against 94.1%.
 - Below SF 16 the fine timing is off, so data symbols taken from the symbol unit's product buffer still come from the winning hypothesis, which equal unique-word correlations can put up to half a symbol from the boundary. From SF 16 up they come from the hypothesis that the step search takes.
