@@ -266,35 +266,29 @@ module snf_symbol_weight
     end
   end
 
-  // Shift every ready finger by its distance below the best one, in whole octaves
-  ratio_t best;
-  logic   any_ready;
-
-  always_comb begin
-    best = '0;
-    any_ready = 1'b0;
+  // Largest value among the ready fingers, 0 when none is ready
+  function automatic ratio_t best_ready(ratio_t [NUM_FINGERS-1:0] values,
+                                        logic [NUM_FINGERS-1:0] ready);
+    ratio_t best_value = '0;
+    logic   found = 1'b0;
     for (int f = 0; f < NUM_FINGERS; f++) begin
-      if (ready_r[f] && (!any_ready || ratio_r[f] > best)) begin
-        best = ratio_r[f];
-        any_ready = 1'b1;
+      if (ready[f] && (!found || values[f] > best_value)) begin
+        best_value = values[f];
+        found      = 1'b1;
       end
     end
-  end
+    return best_value;
+  endfunction
+
+  // Shift every ready finger by its distance below the best one, in whole octaves
+  ratio_t best;
+
+  assign best = best_ready(ratio_r, ready_r);
 
   // Drop every ready finger whose SINR lies 2.5 octaves or more below the best one
   ratio_t best_sinr;
-  logic   sinr_found;
 
-  always_comb begin
-    best_sinr  = '0;
-    sinr_found = 1'b0;
-    for (int f = 0; f < NUM_FINGERS; f++) begin
-      if (ready_r[f] && (!sinr_found || sinr_r[f] > best_sinr)) begin
-        best_sinr  = sinr_r[f];
-        sinr_found = 1'b1;
-      end
-    end
-  end
+  assign best_sinr = best_ready(sinr_r, ready_r);
 
   always_ff @(posedge i_clk) begin
     for (int f = 0; f < NUM_FINGERS; f++) begin

@@ -2306,10 +2306,8 @@ module tb_dwell;
   int path_segments = 16;
   int path_acq_window = 256;
 
-  task automatic case_paths();
-    int chosen, finger, entry, log_from, previous;
-    int path_wait, pair_wait, far, folded;
-    plan_t p;
+  // Settings of the path-search cases
+  task automatic configure_paths();
     cfg.acq_levels = LEVEL_W'(1);
     cfg.path_window = 6'd8;
     cfg.reacq_window = 6'd8;
@@ -2318,6 +2316,13 @@ module tb_dwell;
     cfg.acq_segments = 5'(path_segments);
     cfg.acq_window = (OFFSET_W + 1)'(path_acq_window);
     cfg.reacq_timeout = 16'd1000;
+  endtask
+
+  task automatic case_paths();
+    int chosen, finger, entry, log_from, previous;
+    int path_wait, pair_wait, far, folded;
+    plan_t p;
+    configure_paths();
     // Pick a path outside the window once its delay is folded into -P/2 .. P/2
     far = 40;
     do begin
@@ -2551,14 +2556,7 @@ module tb_dwell;
   task automatic case_main_move();
     int finger, entry, log_from, carrier_from;
     longint moved_at;
-    cfg.acq_levels = LEVEL_W'(1);
-    cfg.path_window = 6'd8;
-    cfg.reacq_window = 6'd8;
-    cfg.code_period = CODE_PHASE_W'(path_period);
-    cfg.sf = SF_W'(path_sf);
-    cfg.acq_segments = 5'(path_segments);
-    cfg.acq_window = (OFFSET_W + 1)'(path_acq_window);
-    cfg.reacq_timeout = 16'd1000;
+    configure_paths();
     @(negedge clk);
     ctrl.enable <= 1'b1;
 
@@ -2626,14 +2624,7 @@ module tb_dwell;
     bit met;
     string want;
     plan_t p;
-    cfg.acq_levels = LEVEL_W'(1);
-    cfg.path_window = 6'd8;
-    cfg.reacq_window = 6'd8;
-    cfg.code_period = CODE_PHASE_W'(path_period);
-    cfg.sf = SF_W'(path_sf);
-    cfg.acq_segments = 5'(path_segments);
-    cfg.acq_window = (OFFSET_W + 1)'(path_acq_window);
-    cfg.reacq_timeout = 16'd1000;
+    configure_paths();
     want = (pulse_step == "pair") ? "STEP_PAIR_WAIT" : "STEP_COMPARE_WAIT";
     $display("[%0d] compare result of %s in the REACQ entry cycle", cyc, want);
 
