@@ -31,3 +31,10 @@ set_input_delay -clock i_clk -reference_pin $neighbour_clock -max $io_max $data_
 set_input_delay -clock i_clk -reference_pin $neighbour_clock -min $input_min $data_inputs
 set_output_delay -clock i_clk -reference_pin $neighbour_clock -max $io_max $data_outputs
 set_output_delay -clock i_clk -reference_pin $neighbour_clock -min $output_min $data_outputs
+
+# Model the neighbours' cells
+# Every input but the clock is driven by a BUFx2 of the platform, and every
+# output carries 2 fF, about four flop D pins (0.52 fF each at SS) and a short
+# wire.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 $data_outputs
