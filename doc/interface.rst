@@ -1510,7 +1510,9 @@ the accuracy depends on the product Kρ alone:
   because the bank then makes no move.
 - ρ is the sum, over the fingers in lock, of each finger's chip SINR
   (Ec/N0 after the chip matched filter), in which the other paths of the
-  channel count as interference.
+  channel count as interference. The bank weights each finger by its path
+  amplitude relative to the main finger at ``uw_found``, up to about the
+  main finger's own weight, so a finger without a path adds next to nothing.
 
 A boundary one chip off is chosen with a probability of about
 2 Q(sqrt(2Kρ)). The code phase of data symbol 0 is off by the same number of

@@ -65,6 +65,7 @@ module snf_symbol_bank
 
   typedef logic signed [STEPS_W-1:0] steps_t;
   typedef logic signed [DIR_W-1:0] dir_t;
+  typedef logic [3:0] scale_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic [SYM_INDEX_W-1:0] index_t;
 
@@ -151,6 +152,7 @@ module snf_symbol_bank
   steps_t [FINGERS-1:0] head_steps;
   dir_t [FINGERS-1:0] head_re;
   dir_t [FINGERS-1:0] head_im;
+  scale_t [FINGERS-1:0] head_scale;
   // The top 16 bits of a word are not used
   /* verilator lint_off UNUSEDSIGNAL */
   logic [FINGERS-1:0][RAM_W-1:0] ram_rdata;
@@ -159,6 +161,9 @@ module snf_symbol_bank
   logic [FINGERS-1:0][SLOT_W-1:0] dir_slot;
   dir_t [FINGERS-1:0] dir_re;
   dir_t [FINGERS-1:0] dir_im;
+  scale_t [FINGERS-1:0] dir_scale;
+  logic [FINGERS-1:0] known;
+  scale_t [FINGERS-1:0] scale;
 
   // Reference finger, the main finger at uw_found
   assign started   = |waiting;
@@ -303,6 +308,7 @@ module snf_symbol_bank
     steps_t slot_steps_r[SLOTS];
     dir_t slot_dir_re_r[SLOTS];
     dir_t slot_dir_im_r[SLOTS];
+    scale_t slot_scale_r[SLOTS];
     logic in_tail;
     logic in_head;
     logic opening;
@@ -399,7 +405,8 @@ module snf_symbol_bank
         .o_valid(dir_valid[f]),
         .o_slot(dir_slot[f]),
         .o_re(dir_re[f]),
-        .o_im(dir_im[f])
+        .o_im(dir_im[f]),
+        .o_shift(dir_scale[f])
     );
 
     always_ff @(posedge i_clk) begin
@@ -412,15 +419,20 @@ module snf_symbol_bank
       if (dir_valid[f]) begin
         slot_dir_re_r[dir_slot[f]] <= dir_re[f];
         slot_dir_im_r[dir_slot[f]] <= dir_im[f];
+        slot_scale_r[dir_slot[f]]  <= dir_scale[f];
       end
     end
 
-    // Window of the decision, checked before this cycle's chip
-    logic ready_r;
+    // Window and direction of the decision, checked before this cycle's chip
+    logic   ready_r;
+    logic   known_r;
+    scale_t scale_r;
 
     always_ff @(posedge i_clk) begin
       ready_r <= slot_tag_r[input_slot] == i_decide_index && !slot_broken_r[input_slot] &&
           slot_count_r[input_slot] == chips_r && slot_dir_ok_r[input_slot];
+      known_r <= slot_tag_r[input_slot] == i_decide_index && slot_dir_ok_r[input_slot];
+      scale_r <= slot_scale_r[input_slot];
     end
 
     // Drop a finger other than the reference that unlocks
@@ -430,6 +442,8 @@ module snf_symbol_bank
     end
 
     assign ready[f] = ready_r;
+    assign known[f] = known_r;
+    assign scale[f] = scale_r;
     assign waiting[f] = waiting_r;
     assign armed[f] = armed_r;
     assign finger_open[f] = opening;
@@ -440,6 +454,7 @@ module snf_symbol_bank
     assign head_steps[f] = slot_steps_r[head_slot];
     assign head_re[f] = slot_dir_re_r[head_slot];
     assign head_im[f] = slot_dir_im_r[head_slot];
+    assign head_scale[f] = slot_scale_r[head_slot];
   end
 
   // Take the change of each data decision, turn 0 being none. While a pass
@@ -476,8 +491,10 @@ module snf_symbol_bank
   assign decide_ready  = decide_valid_r && decide_change && push_fingers != '0;
 
   // Queue the decisions in order, each with the fingers whose window is whole
+  // and the reference's direction shift
   logic [SLOT_W-1:0] queue_slot_r[1<<QUEUE_W];
   logic [FINGERS-1:0] queue_fingers_r[1<<QUEUE_W];
+  scale_t queue_scale_r[1<<QUEUE_W];
   index_t queue_index_r[1<<QUEUE_W];
   logic [1:0] queue_alt_r[1<<QUEUE_W];
   logic [QUEUE_W:0] queue_count_r;
@@ -507,6 +524,7 @@ module snf_symbol_bank
       queue_index_r[queue_tail_r] <= decide_index_r;
       queue_alt_r[queue_tail_r]  <= (decide_turn == 2'd2) ? 2'd0 : (decide_turn == 2'd1) ? 2'd1 : 2'd2;
       queue_fingers_r[queue_tail_r] <= push_fingers;
+      queue_scale_r[queue_tail_r] <= scale[reference];
     end
   end
 
@@ -532,8 +550,10 @@ module snf_symbol_bank
     else if (start) served_r[start_finger] <= 1'b1;
   end
 
+  // A boundary without the reference's direction has no scale for the other
+  // fingers, so it takes no pass at all
   assign head_slot = queue_slot_r[queue_head_r];
-  assign push_fingers = (queue_count_r == '0 && !pass_on_r) ? ready :
+  assign push_fingers = !known[reference] ? '0 : (queue_count_r == '0 && !pass_on_r) ? ready :
       ready & (FINGERS'(1) << reference);
 
   // Pass stage 0: walk the curve index c, with the entry k = c + s of the
@@ -552,6 +572,8 @@ module snf_symbol_bank
   logic [1:0] pass_alt_r;
   dir_t pass_re_r;
   dir_t pass_im_r;
+  scale_t pass_drop_r;
+  scale_t start_scale;
   steps_t start_steps;
   steps_t steps_limit;
   curve_t limited_steps;
@@ -560,6 +582,7 @@ module snf_symbol_bank
   logic pass_last;
 
   assign start_steps = head_steps[start_finger];
+  assign start_scale = head_scale[start_finger];
   assign steps_limit = steps_t'(chips_r) + 1'b1;
   assign limited_steps = (start_steps > steps_limit) ? curve_t'(steps_limit) :
       (start_steps < -steps_limit) ? -curve_t'(steps_limit) : curve_t'(start_steps);
@@ -589,10 +612,24 @@ module snf_symbol_bank
       pass_alt_r <= queue_alt_r[queue_head_r];
       pass_re_r <= head_re[start_finger];
       pass_im_r <= head_im[start_finger];
+      pass_drop_r <= (queue_scale_r[queue_head_r] > start_scale) ?
+          queue_scale_r[queue_head_r] - start_scale : '0;
     end else if (pass_on_r) begin
       pass_c_r <= pass_c_r + 1'b1;
     end
   end
+
+  // Put the direction of every finger on the reference's scale, so that each
+  // curve is weighted by its path's amplitude. A finger far below the
+  // reference ends at 0 rather than at -1.
+  function automatic dir_t toward_zero(dir_t value, scale_t drop);
+    dir_t bias;
+    dir_t rounded;
+    if (drop >= scale_t'(DIR_W)) return '0;
+    bias = dir_t'((DIR_W + 1)'(1) << drop) - dir_t'(1);
+    rounded = (value < 0) ? value + bias : value;
+    return rounded >>> drop;
+  endfunction
 
   // Stages 1 to 4 carry the flags of each step
   localparam int STAGES = 4;
@@ -623,8 +660,8 @@ module snf_symbol_bank
       st_alt_r[k] <= st_alt_r[k-1];
       st_key_r[k] <= st_key_r[k-1];
     end
-    st_re_r <= pass_re_r;
-    st_im_r <= pass_im_r;
+    st_re_r <= toward_zero(pass_re_r, pass_drop_r);
+    st_im_r <= toward_zero(pass_im_r, pass_drop_r);
   end
 
   // Stage 1 to 2: pick the chip of the pair and multiply by the conjugate
@@ -831,6 +868,11 @@ module snf_symbol_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       push && (queue_count_r != '0 || pass_on_r) |-> push_fingers == (FINGERS'(1) << reference))
   else $error("snf_symbol_bank: another finger queued behind a pass");
+
+  a_reference_unscaled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      start && !overrun && start_finger == reference |=> pass_drop_r == '0)
+  else $error("snf_symbol_bank: reference direction taken off its own scale");
 
   a_no_move_after_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

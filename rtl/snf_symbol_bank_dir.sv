@@ -20,11 +20,13 @@ module snf_symbol_bank_dir
     input logic signed [ ACC_W-1:0] i_sum_re,
     input logic signed [ ACC_W-1:0] i_sum_im,
 
-    // Direction turned to the boundary, 3 cycles later
+    // Direction turned to the boundary, 3 cycles later, and the right shift
+    // that reduced it to DIR_W bits
     output logic                     o_valid,
     output logic        [SLOT_W-1:0] o_slot,
     output logic signed [ DIR_W-1:0] o_re,
-    output logic signed [ DIR_W-1:0] o_im
+    output logic signed [ DIR_W-1:0] o_im,
+    output logic        [       3:0] o_shift
 );
 
   localparam int TURN_W = DIRECTION_TURN_W;
@@ -91,6 +93,7 @@ module snf_symbol_bank_dir
   logic [SLOT_W-1:0] turn_slot_r;
   logic signed [DIR_W-1:0] turn_re_r;
   logic signed [DIR_W-1:0] turn_im_r;
+  logic [3:0] turn_shift_r;
   logic signed [TABLE_W-1:0] turn_cos_r;
   logic signed [TABLE_W-1:0] turn_sin_r;
 
@@ -98,14 +101,16 @@ module snf_symbol_bank_dir
     if (!i_rst_n || i_clear) turn_valid_r <= 1'b0;
     else turn_valid_r <= reduce_valid_r;
     turn_slot_r <= reduce_slot_r;
-    turn_re_r   <= DIR_W'(reduce_re_r >>> dir_shift);
-    turn_im_r   <= DIR_W'(reduce_im_r >>> dir_shift);
-    turn_sin_r  <= direction_sine(reduce_step_r);
-    turn_cos_r  <= direction_sine(reduce_step_r + TURN_W'(1 << (TURN_W - 2)));
+    turn_re_r <= DIR_W'(reduce_re_r >>> dir_shift);
+    turn_im_r <= DIR_W'(reduce_im_r >>> dir_shift);
+    turn_shift_r <= dir_shift;
+    turn_sin_r <= direction_sine(reduce_step_r);
+    turn_cos_r <= direction_sine(reduce_step_r + TURN_W'(1 << (TURN_W - 2)));
   end
 
   assign o_valid = turn_valid_r;
   assign o_slot = turn_slot_r;
+  assign o_shift = turn_shift_r;
   assign o_re = DIR_W'((ROT_W'(turn_re_r) * ROT_W'(turn_cos_r) -
                         ROT_W'(turn_im_r) * ROT_W'(turn_sin_r)) >>> TABLE_W);
   assign o_im = DIR_W'((ROT_W'(turn_re_r) * ROT_W'(turn_sin_r) +

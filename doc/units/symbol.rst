@@ -374,7 +374,8 @@ data transition it sees, and at the frame point it moves the symbol phase to
 the candidate with the largest sum. The time stamp, code phase and fine timing
 of the report follow the frame at the last data symbol, so they carry the
 bank's boundary. The bank runs at every SF and sums the transitions of every
-finger that is in lock at ``uw_found``. The range is half a symbol at most::
+finger that is in lock at ``uw_found``, each weighted by its path amplitude
+relative to the reference finger's. The range is half a symbol at most::
 
     W = min(24, floor(SF / 2))
 
@@ -454,7 +455,8 @@ the middle of the symbol to its end::
 
     angle = (a >> 1) mod 4096
 
-with the same table and rounding as above. A symbol that holds a jump chip
+with the same table and rounding as above. The window keeps the right shift s
+of the reduction to 8 bits with its direction. A symbol that holds a jump chip
 gives no direction, and a step inside it leaves the direction valid. The
 symbol in which the bank arms is the exception. It gives a direction from the
 arm chip on when that chip lies at ``chip_in_sym`` SF - floor(SF/4) or below,
@@ -467,9 +469,25 @@ The data decision of symbol m tells the change at its boundary, taken from the
 ``o_diff`` phase less the AFC phase by the rule of the hypothesis decisions. An
 erasure or no change gives nothing. For a change, every finger whose window
 of boundary m is complete, with its direction known, makes a pass with the
-combined decision. The bank forms the per-chip term t\ :sub:`n` of the window
-engines (2a, a - b or a + b for 180, +90 and -90 degrees) without the shift, and
-the curve of candidate j = -W to W is the prefix sum::
+combined decision, provided that the reference has a direction for boundary
+m. Without it no finger makes a pass for that change. Each finger's direction
+is first put on the reference's scale, with s\ :sub:`ref` the reference's
+shift of boundary m and s that of the finger::
+
+    d = max(0, s_ref - s)
+    u' = u / 2^d, rounded toward zero on each rail (0 for d of 8 or more)
+
+Because the finger's direction then carries its symbol amplitude and its chips
+carry the same amplitude again, its curve is weighted as in maximal-ratio
+combining. A finger with no path, such as one that the path search placed on
+a side lobe of the code, has a small integral and adds little or nothing. A
+finger whose shift exceeds the reference's keeps its own direction at full
+scale, which weights it about as much as the reference. The reference itself
+is never scaled.
+
+The bank forms the per-chip term t\ :sub:`n` of the window
+engines (2a, a - b or a + b for 180, +90 and -90 degrees) from u' without the
+shift, and the curve of candidate j = -W to W is the prefix sum::
 
     C(j) = t(0) + t(1) + ... + t(j + W - 1),     C(-W) = 0
 
@@ -1356,11 +1374,11 @@ measurement in order, the estimate and ``delta``. It fails on a missing or
 unparsed line, and when the winner has no measurement. The bank tests also
 set ``+bank_dump=1``, so that the bench writes the chips of every finger the
 bank takes, the unlocks of the fingers it follows, the decisions, the window
-directions of every finger, the timing steps, the best candidate and the move
-to ``bank.txt``, and
+directions of every finger with their shifts, the timing steps, the best
+candidate and the move to ``bank.txt``, and
 ``check_fine.py {dir} --bank`` replays them through the model's
-``BoundaryBank``. It checks every direction of every finger with its slot, in
-the order the model takes them, the best candidate and the move of every burst exactly, and
+``BoundaryBank``. It checks every direction of every finger with its slot and
+shift, in the order the model takes them, the best candidate and the move of every burst exactly, and
 fails when a bank that is on has summed no transition. Below SF 16 it replays the bank alone, because the fine timing is
 off there.
 

@@ -12,7 +12,7 @@ SHOW = 10
 FIELDS = {"config": 3, "chip": 5, "turn": 5, "measure": 3, "select": 2, "estimate": 3,
           "command": 3}
 BANK_FIELDS = {"config": 3, "burst": 1, "before": 3, "chip": 7, "uw": 3, "decide": 4, "step": 2,
-               "frame": 2, "command": 2, "dir": 5, "unlock": 2}
+               "frame": 2, "command": 2, "dir": 6, "unlock": 2}
 
 
 def parse_bank(path):
@@ -80,20 +80,21 @@ def check_bank(folder, require_sum=True):
                 burst["frame_seen"] = True
             if model.directions != taken:
                 slot = index % model.slots
-                directions.setdefault(number, []).append(
-                    (slot, model.finger(number).windows[slot].direction))
+                window = model.finger(number).windows[slot]
+                directions.setdefault(number, []).append((slot, window.direction, window.shift))
         elif kind == "decide":
             cycle, index, phase, afc = values
             model.decide(index, phase, afc, cycle)
         elif kind == "dir":
             # Compare with the oldest direction the model has taken and not yet matched
-            _, number, slot, re, im = values
+            _, number, slot, re, im, shift = values
             burst["directions"] = burst.get("directions", 0) + 1
             queue = directions.get(number, [])
-            want_slot, want = queue.pop(0) if queue else (None, None)
-            if (want_slot, want) != (slot, (re, im)):
+            want_slot, want, want_shift = queue.pop(0) if queue else (None, None, None)
+            if (want_slot, want, want_shift) != (slot, (re, im), shift):
                 errors.append(f"burst {len(bursts) - 1}: finger {number} direction ({re}, {im}) "
-                              f"of slot {slot}, model {want} of slot {want_slot}")
+                              f"shift {shift} of slot {slot}, model {want} shift {want_shift} "
+                              f"of slot {want_slot}")
         elif kind == "step":
             burst["steps"] = burst.get("steps", 0) + 1
         elif kind == "frame":

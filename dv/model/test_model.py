@@ -484,6 +484,37 @@ def test_bank():
     check(offsets == {-first[3]}, f"curve of an earlier window offset by {sorted(offsets)[:3]}")
     check(bank.missed[46:] == [True] * 3, "entries beyond an earlier window's curve not missed")
 
+    # A finger two octaves below the reference's shift adds a quarter of its
+    # curve, one eight octaves below adds nothing, and one above keeps its own
+    for scale, own, factor in ((4, 2, 4), (9, 1, None), (1, 3, 1)):
+        scaled = fine.BoundaryBank(1000, True, 40)
+        scaled._pass(fine.BankWindow(5, 0, chips, 48, direction=(-100, 20), shift=own), 1, 1, scale)
+        if factor is None:
+            check(scaled.sums == [0] * 49, "a finger far below the reference adds to the bank")
+            continue
+        want = fine.BoundaryBank(1000, True, 40)
+        want._pass(fine.BankWindow(5, 0, chips, 48, direction=(-100 // factor, 20 // factor)), 1)
+        check(scaled.sums == want.sums and any(want.sums),
+              f"finger at shift {own} under reference shift {scale} not scaled by 1/{factor}")
+    check(fine.toward_zero(-100, 2) == -25 and fine.toward_zero(-3, 2) == 0 and
+          fine.toward_zero(-128, 8) == 0, "direction drop does not round toward zero")
+
+    # A change takes no pass while the reference has no direction for its
+    # boundary, and then finger 1's whole window alone on the reference's scale
+    bank = fine.BoundaryBank(1000, True, 40)
+    bank.uw_found(0)
+    bank.uw_found(1, reference=False)
+    bank.finger(0).armed = True
+    bank.finger(1).windows[5 % bank.slots] = fine.BankWindow(5, 0, chips, 48, direction=(100, 20),
+                                                             shift=2)
+    check(not bank.decide(5, 2048, 0), "a pass without the reference's direction")
+    bank.finger(0).windows[5 % bank.slots] = fine.BankWindow(5, 0, chips, 10, direction=(90, 0),
+                                                             shift=4)
+    want = fine.BoundaryBank(1000, True, 40)
+    want._pass(fine.BankWindow(5, 0, chips, 48, direction=(25, 5)), 0)
+    check(bank.decide(5, 2048, 0) and [p[3] for p in bank.passes] == [1] and
+          bank.sums == want.sums, "finger 1 not summed alone on the reference's scale")
+
 
 def main():
     for test in (test_codes, test_requantize, test_segment_sums, test_fft, test_energy, test_peaks,

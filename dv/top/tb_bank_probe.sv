@@ -29,6 +29,7 @@ module tb_bank_probe
     input logic        [   NUM_FINGERS-1:0][            3:0] i_dir_slot,
     input logic signed [   NUM_FINGERS-1:0][            7:0] i_dir_re,
     input logic signed [   NUM_FINGERS-1:0][            7:0] i_dir_im,
+    input logic        [   NUM_FINGERS-1:0][            3:0] i_dir_shift,
     input logic                                              i_command_valid,
     input logic signed [            SF_W:0]                  i_command_delta
 );
@@ -114,8 +115,8 @@ module tb_bank_probe
       end
       for (int f = 0; f < NUM_FINGERS; f++) begin
         if (i_dir_valid[f]) begin
-          $fdisplay(file, "dir %0d %0d %0d %0d %0d", cycle, f, int'(i_dir_slot[f]), int'($signed
-                    (i_dir_re[f])), int'($signed(i_dir_im[f])));
+          $fdisplay(file, "dir %0d %0d %0d %0d %0d %0d", cycle, f, int'(i_dir_slot[f]),
+                    int'($signed(i_dir_re[f])), int'($signed(i_dir_im[f])), int'(i_dir_shift[f]));
         end
       end
       if (i_step_valid) $fdisplay(file, "step %0d 0", cycle);
@@ -153,6 +154,7 @@ bind snf_symbol_bank tb_bank_probe u_bank_probe (
     .i_dir_slot     (dir_slot),
     .i_dir_re       (dir_re),
     .i_dir_im       (dir_im),
+    .i_dir_shift    (dir_scale),
     .i_command_valid(o_command_valid),
     .i_command_delta(o_command_delta)
 );

@@ -823,8 +823,9 @@ module tb_symbol;
       end
       for (int f = 0; f < NUM_FINGERS; f++) begin
         if (u_dut.u_bank.dir_valid[f]) begin
-          $fdisplay(bank_file, "dir %0d %0d %0d %0d %0d", cycle, f, int'(u_dut.u_bank.dir_slot[f]),
-                    int'(u_dut.u_bank.dir_re[f]), int'(u_dut.u_bank.dir_im[f]));
+          $fdisplay(bank_file, "dir %0d %0d %0d %0d %0d %0d", cycle, f,
+                    int'(u_dut.u_bank.dir_slot[f]), int'(u_dut.u_bank.dir_re[f]),
+                    int'(u_dut.u_bank.dir_im[f]), int'(u_dut.u_bank.dir_scale[f]));
         end
       end
       if (u_dut.u_bank.i_step_valid) begin

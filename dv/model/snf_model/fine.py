@@ -45,13 +45,25 @@ def norm16(value, shift):
     return max(-32767, min(32767, shifted))
 
 
-def direction(re16, im16):
-    """8-bit direction of a 16-bit vector: shift from the leading one of the
-    ones' complement magnitudes."""
+def direction_shift(re16, im16):
+    """Right shift that reduces a 16-bit vector to DIR_W bits a rail, from the
+    leading one of the ones' complement magnitudes."""
     magnitude = ((re16 ^ (re16 >> 15)) | (im16 ^ (im16 >> 15))) & 0x7FFF
     lead = magnitude.bit_length() - 1 if magnitude else 0
-    shift = lead - (DIR_W - 2) if lead > DIR_W - 2 else 0
+    return lead - (DIR_W - 2) if lead > DIR_W - 2 else 0
+
+
+def direction(re16, im16):
+    """8-bit direction of a 16-bit vector."""
+    shift = direction_shift(re16, im16)
     return re16 >> shift, im16 >> shift
+
+
+def toward_zero(value, drop):
+    """Right shift of an 8-bit direction rail that rounds toward zero."""
+    if drop >= DIR_W:
+        return 0
+    return -((-value) >> drop) if value < 0 else value >> drop
 
 
 SINE = [0, 12, 25, 37, 49, 60, 71, 81, 90, 98, 106, 112, 117, 122, 125, 126, 127]
@@ -363,6 +375,7 @@ class BankWindow:
     count: int = 0
     broken: bool = False
     direction: tuple = None
+    shift: int = 0
 
 
 class BankFinger:
@@ -383,7 +396,8 @@ class BankFinger:
 class BoundaryBank:
     """Per-candidate sums of the data transitions around the aligned
     boundary, over every finger in lock at uw_found, fed with their chips
-    and the combined data decisions."""
+    and the combined data decisions. Every finger's direction is on the
+    reference finger's scale, so its curve is weighted by its amplitude."""
 
     def __init__(self, sf, dqpsk, data_symbols, width=BANK_W):
         self.sf = sf
@@ -497,6 +511,7 @@ class BoundaryBank:
             if state.whole and slot is not None and slot.tag == index:
                 y_re = norm16(fixed.wrap_signed(state.integral[0], ACC_W), self.shift)
                 y_im = norm16(fixed.wrap_signed(state.integral[1], ACC_W), self.shift)
+                slot.shift = direction_shift(y_re, y_im)
                 slot.direction = bank_turn(*direction(y_re, y_im), afc_phase)
                 self.directions += 1
             state.integral = [0, 0]
@@ -551,6 +566,11 @@ class BoundaryBank:
         if not is_change(turn, self.dqpsk):
             return False
         slot = index % self.slots
+        # The other fingers take the reference's direction shift of the same
+        # boundary, and without it no finger makes a pass
+        reference = self.windows[slot]
+        if reference is None or reference.tag != index or reference.direction is None:
+            return False
         ready = []
         for number in sorted(self.fingers):
             window = self.fingers[number].windows[slot]
@@ -564,7 +584,7 @@ class BoundaryBank:
         if not ready:
             return False
         for number, window in ready:
-            self._pass(window, turn_alternative(turn), number)
+            self._pass(window, turn_alternative(turn), number, reference.shift)
         return True
 
     def _queue(self, cycle, slot, ready):
@@ -594,9 +614,11 @@ class BoundaryBank:
         self.queued.append((decide, last))
         return ready
 
-    def _pass(self, window, alt, number=0):
+    def _pass(self, window, alt, number=0, scale=0):
         w = self.width
-        dir_re, dir_im = window.direction
+        # Put the direction on the reference's scale, never above it
+        drop = max(0, scale - window.shift)
+        dir_re, dir_im = (toward_zero(v, drop) for v in window.direction)
         curve = [0]
         for re, im in window.chips:
             curve.append(curve[-1] + window_terms(re, im, dir_re, dir_im, 0)[alt])
