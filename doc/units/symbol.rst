@@ -1365,6 +1365,17 @@ Every other check stays exact.
        sums, with the boundary exact at the end of the burst
    * - ``symbol_bank_sf65536``
      - DBPSK at SF 65,536 with noise 300, 6 data symbols
+   * - ``symbol_bank_sf16_side_lobe``
+     - DBPSK at SF 16, 28 data symbols, with finger 1 20 chips behind the
+       reference and wiping the path with the code 8 chips away
+       (``+side1=8``), as a finger on a side lobe does. Both fingers sum the
+       same changes. The boundary must be exact at the end of the burst and
+       every data symbol right. A bank that gives finger 1 the reference's
+       weight ends a chip off.
+   * - ``symbol_bank_sf16_side_lobe_alone``
+     - As above with 24 data symbols and seed 6, where finger 1 alone has a
+       whole window at the first change, before the reference's first
+       direction. A bank that sums it ends a chip off.
 
 The fine timing tests set ``+fine_dump=1``, so that the bench writes the main
 finger's chips, the hypothesis decisions, the measurements and the command to

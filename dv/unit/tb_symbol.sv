@@ -63,6 +63,7 @@ module tb_symbol;
   int amplitude;
   int noise;
   int noise1;
+  int side1;
   int code_period;
   int join_finger;
   int join_symbol;
@@ -242,6 +243,7 @@ module tb_symbol;
     real value_re = 0.0;
     real value_im = 0.0;
     real spread;
+    int wipe_epoch = mod(gen_epoch[f] + (f == 1 ? side1 : 0), code_period);
     if (k < total_symbols) begin
       real angle;
       angle = symbol_phase[k] + TWO_PI * real'(drift) / 4096.0 * real'(n) / real'(sf);
@@ -251,7 +253,8 @@ module tb_symbol;
     end
     value_re += real'(f == 1 ? noise1 : noise) * gauss();
     value_im += real'(f == 1 ? noise1 : noise) * gauss();
-    if (code[gen_epoch[f]]) begin
+    // A finger on a side lobe wipes the path with the code side1 chips away
+    if (code[wipe_epoch]) begin
       value_re = -value_re;
       value_im = -value_im;
     end
@@ -1337,6 +1340,7 @@ module tb_symbol;
     if (!$value$plusargs("amplitude=%d", amplitude)) amplitude = 300;
     if (!$value$plusargs("noise=%d", noise)) noise = 60;
     if (!$value$plusargs("noise1=%d", noise1)) noise1 = noise;
+    if (!$value$plusargs("side1=%d", side1)) side1 = 0;
     if (!$value$plusargs("decision_errors=%d", decision_allowance)) decision_allowance = 0;
     if (!$value$plusargs("hyp_errors=%d", hyp_allowance)) hyp_allowance = 0;
     if (!$value$plusargs("code_period=%d", code_period)) code_period = 1023;
