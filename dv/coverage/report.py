@@ -11,13 +11,17 @@ line and branch coverage of rtl/ per unit and in total, the excluded points
 with their reasons, the cover properties, the bins of the top-level
 testbench's covergroups and the test plan rows. The run must be a whole
 `run_tests.py --coverage` run of the present sources. Exits 1 when nothing can
-be measured; a figure under the target is reported, not failed. --check only
-exits 0 when BUILD_DIR holds such a run.
+be measured, when line or branch coverage of rtl/ is under 90% or when a
+covergroup bin is missed. --check only exits 0 when BUILD_DIR holds such a
+run. --partial takes a run that left tests out, prints the same report and
+verdict, and exits 1 whatever the figures, because such a run measures
+nothing. --self-test checks the verdict on made-up figures.
 """
 
 from __future__ import annotations
 
 import argparse
+import json
 import os
 import re
 import subprocess
@@ -116,6 +120,48 @@ def plan_rows() -> list[tuple[str, list[str]]]:
     return rows
 
 
+def target_misses(line: tuple[int, int], branch: tuple[int, int],
+                  bins: dict[tuple[str, str, str], int]) -> list[str]:
+    """Why the run misses the target, empty when it is met. line and branch are
+    (hit, total) of rtl/ after the exclusions; bins maps every covergroup bin to
+    its hit count."""
+    misses = []
+    for name, (hit, total) in (("line", line), ("branch", branch)):
+        if total == 0:
+            misses.append(f"no {name} point of rtl/ measured")
+        elif 100.0 * hit / total < TARGET:
+            misses.append(f"{name} coverage {100.0 * hit / total:.1f}% is under {TARGET:.0f}%")
+    if not bins:
+        misses.append("no covergroup bin measured")
+    missed = sorted(".".join(key) for key, count in bins.items() if not count)
+    if missed:
+        misses.append(f"{len(missed)} covergroup bin(s) missed: " + ", ".join(missed))
+    return misses
+
+
+def self_test() -> int:
+    """Check target_misses on made-up figures."""
+    hit_bins = {("cg", "cp", "a"): 3, ("cg", "cp", "b"): 1}
+    cases = [
+        ("every figure met", (95, 100), (90, 100), hit_bins, 0),
+        ("line under target", (89, 100), (95, 100), hit_bins, 1),
+        ("branch under target", (95, 100), (899, 1000), hit_bins, 1),
+        ("one bin missed", (95, 100), (95, 100), {**hit_bins, ("cg", "cp", "c"): 0}, 1),
+        ("no bins", (95, 100), (95, 100), {}, 1),
+        ("no branch points", (95, 100), (0, 0), hit_bins, 1),
+        ("all three missed", (10, 100), (10, 100), {("cg", "cp", "a"): 0}, 3),
+    ]
+    failed = 0
+    for name, line, branch, bins, expected in cases:
+        got = target_misses(line, branch, bins)
+        ok = len(got) == expected
+        failed += not ok
+        print(f"[coverage] self-test {'pass' if ok else 'FAIL'}: {name}: "
+              f"{len(got)} miss(es), expected {expected}" + (f" ({'; '.join(got)})" if got else ""))
+    print(f"[coverage] self-test: {len(cases) - failed} of {len(cases)} cases passed")
+    return 1 if failed else 0
+
+
 def load_runner(build: Path):
     """dv/run_tests.py, reading and writing under build."""
     os.environ["SNF_BUILD"] = str(build)
@@ -130,8 +176,16 @@ def main() -> int:
                     help="exit 0 only when BUILD_DIR holds a whole coverage run of these sources")
     ap.add_argument("--top", action="append", default=[], metavar="PREFIX",
                     help="take the covergroups of the tb_top tests named PREFIX... (repeatable)")
-    ap.add_argument("build", metavar="BUILD_DIR")
+    ap.add_argument("--partial", action="store_true",
+                    help="take a run that left tests out; the verdict is printed and the exit is 1")
+    ap.add_argument("--self-test", action="store_true",
+                    help="check the target verdict on made-up figures and exit")
+    ap.add_argument("build", metavar="BUILD_DIR", nargs="?")
     args = ap.parse_args()
+    if args.self_test:
+        return self_test()
+    if not args.build:
+        ap.error("BUILD_DIR is required")
     build = Path(args.build).resolve()
     runner = load_runner(build)
 
@@ -141,7 +195,10 @@ def main() -> int:
         print(f"[coverage] {why}" if why else
               f"[coverage] {runner.rel(runner.TEST_DIR)} holds a whole coverage run of these sources")
         return 0 if stamp else 1
-    if stamp is None:
+    if stamp is None and args.partial and why == "the recorded coverage run left tests out":
+        stamp = json.loads((runner.TEST_DIR / runner.STAMP_NAME).read_text())
+        print("[coverage] partial run: the report below is not a coverage result")
+    elif stamp is None:
         return fail(why)
     results: dict[str, bool] = stamp["verdicts"]
 
@@ -315,17 +372,17 @@ def main() -> int:
     # Targets
     line_pct = 100.0 * total["line"][0] / total["line"][1] if total["line"][1] else 0.0
     branch_pct = 100.0 * total["branch"][0] / total["branch"][1] if total["branch"][1] else 0.0
-    print(f"\n[coverage] target: {TARGET:.0f}% of rtl/ lines, of rtl/ branches and of covergroup bins")
-    print(f"[coverage] measured: line {line_pct:.1f}%, branch {branch_pct:.1f}%", end="")
-    met = line_pct >= TARGET and branch_pct >= TARGET
-    if bins:
-        bins_pct = 100.0 * bins_hit / len(bins)
-        print(f", covergroup bins {bins_pct:.1f}%")
-        met = met and bins_pct >= TARGET
-    else:
-        print(", covergroup bins not measured")
-        met = False
-    print("[coverage] target met" if met else "[coverage] TARGET NOT MET")
+    print(f"\n[coverage] target: {TARGET:.0f}% of rtl/ lines and of rtl/ branches, every covergroup bin")
+    print(f"[coverage] measured: line {line_pct:.1f}%, branch {branch_pct:.1f}%, "
+          f"covergroup bins {bins_hit} of {len(bins)}")
+    misses = target_misses(tuple(total["line"]), tuple(total["branch"]), bins)
+    for miss in misses:
+        print(f"[coverage] TARGET NOT MET: {miss}")
+    if args.partial:
+        return fail("partial run, the target is not judged on it")
+    if misses:
+        return fail(f"{len(misses)} target(s) not met")
+    print("[coverage] target met")
     return 0
 
 
