@@ -162,6 +162,27 @@ def wilson(hits, trials, z=1.96):
     return centre - half, centre + half
 
 
+def false_alarms_met(crossings, cells):
+    """The measured rate per cell, not its interval, is held against the target."""
+    return cells > 0 and crossings / cells <= PFA
+
+
+def self_test():
+    """Check the false-alarm verdict on made-up counts."""
+    cases = [(655, 6553600, True), (656, 6553600, False), (680, 6553600, False),
+             (0, 6553600, True), (0, 0, False)]
+    failed = 0
+    for crossings, cells, expected in cases:
+        got = false_alarms_met(crossings, cells)
+        low, high = wilson(crossings, cells)
+        failed += got != expected
+        print(f"target_acq: self-test {'pass' if got == expected else 'FAIL'}: {crossings} in {cells} "
+              f"cells (95% {low:.2e} to {high:.2e}) gives {'PASS' if got else 'FAIL'}, "
+              f"expected {'PASS' if expected else 'FAIL'}", flush=True)
+    print(f"target_acq: self-test: {len(cases) - failed} of {len(cases)} cases passed")
+    return 1 if failed else 0
+
+
 def point_snr(name):
     freq, timing = POINTS[name]
     model_snr = floating.acq_snr_for_pd(TARGET_PD, SEGMENTS, 1, PFA, freq_bins=freq, bin_=0,
@@ -295,8 +316,7 @@ def measure_noise(binary, folder, threshold, args):
         raise SystemExit("target_acq: noise: no search round finished, the false-alarm rate cannot be shown")
     rate = crossings / cells
     low, high = wilson(crossings, cells)
-    # The rate is over the target only when its whole 95% interval is
-    ok = low <= PFA
+    ok = false_alarms_met(crossings, cells)
     print(f"target_acq: noise: {crossings} level-1 crossings in {cells} cells ({rounds} search rounds), "
           f"{rate:.2e} per cell (95% {low:.2e} to {high:.2e}), target {PFA:.0e}: "
           f"{'PASS' if ok else 'FAIL'}", flush=True)
@@ -320,7 +340,11 @@ def main():
                         help="take finished runs of the same command from an interrupted measurement")
     parser.add_argument("--score", metavar="FOLDER",
                         help="score the finished runs already in FOLDER without building or simulating")
+    parser.add_argument("--self-test", action="store_true",
+                        help="check the false-alarm verdict on made-up counts and exit")
     args = parser.parse_args()
+    if args.self_test:
+        return self_test()
 
     if args.score:
         failed = False
