@@ -222,7 +222,8 @@ A pending set is copied whole to the active configuration at the next burst
 boundary, or in the cycle after the request while ``CTRL.ENABLE`` is 0. A
 burst boundary is every entry of the channel to ``SEARCH`` (enable, the end of
 every burst, loss of lock outside a burst) and the start of every new search
-round. A boundary never falls inside a burst, so a burst is always decoded with
+round. A search round starts when it is presented to the engine, the first one
+at the enable. A boundary never falls inside a burst, so a burst is always decoded with
 one configuration. An enabled channel that receives no samples reaches no
 boundary, so its pending set stays pending. While a set is pending, writes to shadow registers return
 PSLVERR and change nothing, so the set that is applied is exactly the set that
@@ -240,7 +241,8 @@ Collisions on one register or resource resolve as follows:
    * - Update request in the cycle of a boundary
      - The set waits for the next boundary.
    * - Request and cancel written together
-     - Cancel wins and nothing is pending.
+     - Cancel wins and nothing is pending. The set is not checked, so
+       ``CFG_ERROR`` and its interrupt do not change.
    * - APB write of 1 to a W1C bit in the cycle the hardware sets it
      - The bit stays set (the new event wins).
    * - Statistics clear in the cycle a counter increments
@@ -250,6 +252,9 @@ Collisions on one register or resource resolve as follows:
    * - ``CTRL.ENABLE`` cleared during a burst
      - The burst ends with an aborted report (truncation code 3). A pending
        set is applied in the next cycle.
+   * - FIFO overflow, then ``CTRL.ENABLE`` cleared in the same burst
+     - Truncation code 3. ``DROPPED_WORDS`` counts the words dropped before
+       the abort.
    * - Report reservation when the FIFO lacks room
      - The burst is lost and counted (see Output stream).
    * - Finger assignment and release in one cycle
@@ -361,6 +366,10 @@ Control and status registers
      - 0
      - 0
      - ``ENABLE``. 1 starts the channel (``IDLE`` to ``SEARCH``), 0 stops it.
+       ``STATUS.STATE`` reads ``SEARCH`` from a read whose access phase
+       starts 2 cycles after the enable write, and ``IDLE`` from a read whose
+       access phase starts 4 cycles after the disable write, whatever the
+       state.
    * -
      - 1
      - 0
@@ -815,14 +824,16 @@ All are shadow registers. A field's legal range is checked when you write
      - ``MAX_ERR``
      - 2
      - 13: at most the UW's bit count
-     - bit errors allowed in the unique word
+     - bit errors allowed on any one timing hypothesis. A hypothesis off the
+       symbol boundary can match a word with more errors.
    * -
      -
      - 31:16
      - ``TIMEOUT``
      - 256
      -
-     - symbols after hand-off before a unique-word miss
+     - symbol starts of the main finger after the hand-off before a
+       unique-word miss
    * - 0x0BC
      - ``DATA_SYMBOLS``
      - 19:0
@@ -899,8 +910,8 @@ Stored code
 The stored code holds up to 4,096 chips. Chip n of the code is bit (n mod 32)
 of the word at 0x800 + 4 floor(n/32). The memory is 64 bits wide, so you write
 the even word of a pair first and the odd word second, and the pair is stored
-when the odd word is written. Writes are accepted only while ``CTRL.ENABLE``
-is 0.
+when the odd word is written. A second write of the even word before the odd
+one replaces it. Writes are accepted only while ``CTRL.ENABLE`` is 0.
 
 Spreading codes
 ---------------
@@ -910,7 +921,9 @@ degree d obeys a[n+d] = xor of a[n+i] over the bits i (0 to d-1) that are set
 in its ``POLY`` field, and its first d chips a[0] to a[d-1] are bits 0 to d-1
 of its ``FILL`` field. With a stored code, c[n] is chip n of the stored code.
 In both modes the sequence restarts every ``CODE_PERIOD`` chips, so the code is
-c[n mod P]. A chip value of 0 is transmitted as +1 and 1 as -1. The reset
+c[n mod P]. With a Gold pair, ``CODE_PERIOD`` must not exceed 2^d - 1. A
+longer period repeats chips, so the code phase is ambiguous. A chip value of 0
+is transmitted as +1 and 1 as -1. The reset
 values give the Gold code of period 1,023 from the polynomials
 1 + x^3 + x^10 and 1 + x^2 + x^3 + x^6 + x^8 + x^9 + x^10.
 
@@ -927,8 +940,10 @@ and 2i+1 (second) for symbol i in DQPSK. The phase reference of the first
 unique-word symbol is the last preamble symbol.
 
 The channel searches code phase and Doppler, verifies what it finds, and hands
-the strongest candidate to finger 0. The hand-off starts the burst and gives
-it the next sequence number (sequence numbers count bursts from 0 after reset).
+the strongest candidate to finger 0. The hand-off starts the burst when the
+channel enters ``TRACK`` and gives it the next sequence number (sequence
+numbers count bursts from 0 after reset). Clearing ``CTRL.ENABLE`` in
+``HANDOFF`` ends no burst, uses no sequence number and gives no report.
 The block then searches for the unique word for up to ``UW.TIMEOUT`` symbols.
 When it is found, the next ``DATA_SYMBOLS.COUNT`` symbols are delivered and the
 report follows. Every burst end (data delivered, unique-word miss, truncation
@@ -1484,7 +1499,8 @@ start of the last data symbol, or of the last one numbered below
 made during the burst are included. A truncated burst uses the
 latest frame measured before it ended. A
 unique-word miss has no data words, reports 0 symbols, and has words 2 to 4
-equal to 0. A truncated burst delivers fewer symbols than programmed and says why. A
+equal to 0. A lost-burst summary has words 2 to 4, the erasure count and the
+finger mask equal to 0. A truncated burst delivers fewer symbols than programmed and says why. A
 burst truncated or aborted before its unique word was found has no data words,
 and its words 2 to 4 are 0 as in a unique-word miss.
 
