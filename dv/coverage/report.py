@@ -210,6 +210,8 @@ def main() -> int:
     dats, top_dats = [], []
     for t in listed:
         benches[t.bench].append(t.name)
+        if args.partial and t.name not in results:
+            continue
         dat = runner.TEST_DIR / t.name / "coverage.dat"
         if t.bench == "tb_top":
             if any(t.name.startswith(prefix) for prefix in args.top):
