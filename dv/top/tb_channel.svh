@@ -96,6 +96,11 @@ class tb_channel;
     return sent + delay[p] + delay_rate[p] * sent;
   endfunction
 
+  // First chip of a burst that no path carries
+  function longint fade_chip(tb_burst burst);
+    return burst.data_chip() + longint'(settings.fade_symbol) * burst.sf;
+  endfunction
+
   function real delay_at(int p, longint k);
     return delay[p] + delay_rate[p] * k;
   endfunction
@@ -130,6 +135,9 @@ class tb_channel;
         longint high = longint'($floor(u + SPAN));
         if (low < 0) low = 0;
         if (high > burst.total_chips - 1) high = burst.total_chips - 1;
+
+        // Every path fades for good at the fade symbol
+        if (settings.fade_symbol >= 0 && high >= fade_chip(burst)) high = fade_chip(burst) - 1;
         for (longint n = low; n <= high; n++) begin
           real chip_re, chip_im, weight;
           transmitter.chip(burst, n, chip_re, chip_im);

@@ -543,7 +543,7 @@ class tb_random;
     settings.triggered = settings.period > 4096 ? chance(70) : chance(10);
     settings.levels = chance(60) ? 1 : (chance(75) ? pick(2, 3) : pick(4, 8));
 
-    // Set triggered draws back to L = 1, which the legality rules require
+    // Set triggered draws back to L = 1
     // The draw that once kept a quarter of them is still taken, so every other seed keeps its
     // settings.
     if (settings.triggered && settings.levels > 1) begin

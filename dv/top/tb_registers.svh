@@ -43,7 +43,7 @@ class tb_registers;
       apb.write_ok(REG_LEVEL_1 + 12'(4 * l), {16'(settings.thresh[l]), 6'h0, 10'(settings.dwells[l])
                    });
     apb.write_ok(REG_FINGER, {
-                 8'd16,
+                 8'(settings.lock_max),
                  3'b000,
                  5'(settings.dll_k2),
                  3'b000,
@@ -53,9 +53,14 @@ class tb_registers;
                  });
     apb.write_ok(REG_DUMP, 32'(settings.dump_chips));
 
-    // Lock threshold, when a test sets it
-    if (settings.lock_thresh >= 0)
-      apb.write_ok(REG_LOCK, {16'(settings.lock_thresh), 8'h0, 8'(settings.lock_dwell)});
+    // Lock test, when a test sets it
+    if (settings.lock_thresh >= 0 || settings.lock_dwell != 4)
+      apb.write_ok(REG_LOCK, {
+                   16'(settings.lock_thresh >= 0 ? settings.lock_thresh : 'h01F2),
+                   8'h0,
+                   8'(settings.lock_dwell)
+                   });
+    if (settings.reacq_timeout != 64) apb.write_ok(REG_REACQ, 32'(settings.reacq_timeout));
 
     // Path threshold and windows, when a test sets them
     if (settings.path_thresh >= 0 || settings.path_window != 32 || settings.reacq_window != 32)

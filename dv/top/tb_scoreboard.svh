@@ -88,7 +88,9 @@ class tb_scoreboard;
   // later path extends the guard by its delay, up to the 64 chips that a lagging finger is waited
   // for.
   function void check_guard(string name, tb_burst burst, int path, int seq);
-    real last = channel.data_time(burst, path) + real'(burst.data_symbols) * burst.sf * channel.chip_period;
+    real last = channel.data_time(
+        burst, path
+    ) + real'(burst.data_symbols) * burst.sf * channel.chip_period;
     real spread = 0.0;
     real allowed;
     real to_end;
@@ -106,10 +108,21 @@ class tb_scoreboard;
     to_search = (real'(search_index[seq]) - last) / settings.rate;
     tb_log::check(to_search <= allowed, $sformatf(
                   "%s: search restarts %.0f cycles after the last sample on path %0d (end event at %.0f), guard %.0f",
-                  name, to_search, path, to_end, allowed));
+                  name,
+                  to_search,
+                  path,
+                  to_end,
+                  allowed
+                  ));
     tb_log::note($sformatf(
                  "%s: end event %.0f and SEARCH %.0f cycles after the last sample on path %0d (sample %.0f), guard %.0f",
-                 name, to_end, to_search, path, last - real'(front_end.dut_offset), allowed));
+                 name,
+                 to_end,
+                 to_search,
+                 path,
+                 last - real'(front_end.dut_offset),
+                 allowed
+                 ));
   endfunction
 
   // Start over after a reset of the DUT
@@ -328,8 +341,9 @@ class tb_scoreboard;
   function real burst_end(tb_burst burst);
     real last = -1.0e30;
     for (int p = 0; p < settings.paths; p++) begin
-      real ending = channel.data_time(burst, p) - front_end.dut_offset
-          + real'(burst.data_symbols) * burst.sf * channel.chip_period;
+      real ending = channel.data_time(
+          burst, p
+      ) - front_end.dut_offset + real'(burst.data_symbols) * burst.sf * channel.chip_period;
       if (ending > last) last = ending;
     end
     return last;
@@ -367,7 +381,7 @@ class tb_scoreboard;
                  place
                  ));
     if (frame_in_burst) begin
-      int phase_error = phase_off(burst, phase);
+      int  phase_error = phase_off(burst, phase);
       real stamp_error = real'(stamp) - (channel.data_time(burst, 0) - front_end.dut_offset);
       check_same_chip(name, stamp_error, phase_error, chip_disagreement(burst, stamp, phase_error));
     end
@@ -555,6 +569,7 @@ class tb_scoreboard;
       int errors = 0;
       int zero = 0;
       int zero_values = 0;
+      int scored = 0;
       real truth_freq = channel.cycles_per_sample * 4294967296.0;
       burst.matched++;
       burst.seq_number = seq_number;
@@ -580,36 +595,42 @@ class tb_scoreboard;
                      truth_freq
                      ));
       end else begin
-        tb_log::check((real'(freq) - truth_freq) <= HALF_BIN && (truth_freq - real'(freq)) <= HALF_BIN,
-                      $sformatf(
-                      "%s: frequency word %0d, %.3f bins off the channel (%.0f)",
-                      name,
-                      freq,
-                      (real'(freq) - truth_freq) / 2097152.0,
-                      truth_freq
-                      ));
+        tb_log::check(
+            (real'(freq) - truth_freq) <= HALF_BIN && (truth_freq - real'(freq)) <= HALF_BIN,
+            $sformatf(
+            "%s: frequency word %0d, %.3f bins off the channel (%.0f)",
+            name,
+            freq,
+            (real'(freq) - truth_freq) / 2097152.0,
+            truth_freq
+            ));
       end
 
-      // Score the decisions of every delivered symbol
+      // Score the decisions of every delivered symbol that the channel carried
       for (int s = 0; s < symbols && s < burst.data_symbols; s++) begin
         bit all_zero = 1;
+        bit carried = settings.fade_symbol < 0 || s < settings.fade_symbol;
         for (int w = 0; w < per_symbol; w++) begin
           int value = values[s*per_symbol+w];
           zero_values += (value == 0);
           if (value != 0) begin
             all_zero = 0;
-            if ((value < 0) != burst.data_bit(s, w)) errors++;
+            if (carried && (value < 0) != burst.data_bit(s, w)) errors++;
           end
         end
         zero += all_zero;
+        scored += carried;
       end
       // Check that a zero value marks an erased symbol and nothing else
       tb_log::check(erased == zero, $sformatf(
                     "%s: %0d erasures but %0d all-zero symbols", name, erased, zero));
       tb_log::check(zero_values == zero * per_symbol, $sformatf(
-                    "%s: %0d zero values outside the %0d erased symbols", name,
-                    zero_values - zero * per_symbol, zero));
-      bits_scored += symbols * per_symbol;
+                    "%s: %0d zero values outside the %0d erased symbols",
+                    name,
+                    zero_values - zero * per_symbol,
+                    zero
+                    ));
+      bits_scored += scored * per_symbol;
       bit_errors += errors;
 
       // Print the decisions of a burst with bit errors or zero values beside the bits sent

@@ -63,6 +63,8 @@ class tb_settings;
   int dll_k2 = 10;
   int lock_dwell = 4;
   int lock_thresh = -1;
+  int lock_max = 16;
+  int reacq_timeout = 64;
 
   // Channel
   real snr_db = 6.0;
@@ -78,6 +80,7 @@ class tb_settings;
   real gain_im[4] = '{0.0, 0.0, 0.0, 0.0};
   real rolloff = 0.35;
   bit noise = 1;
+  int fade_symbol = -1;
 
   // Drive, sink and run control
   real rate = 0.5;
@@ -89,6 +92,7 @@ class tb_settings;
   bit allow_truncation = 0;
   longint max_cycles = 0;
   int drain_cycles = 40000;
+  int tail_samples = 4096;
 
   function void read_plusargs();
     void'($value$plusargs("test=%s", test));
@@ -156,6 +160,8 @@ class tb_settings;
     void'($value$plusargs("dll_k2=%d", dll_k2));
     void'($value$plusargs("lock_dwell=%d", lock_dwell));
     void'($value$plusargs("lock_thresh=%h", lock_thresh));
+    void'($value$plusargs("lock_max=%d", lock_max));
+    void'($value$plusargs("reacq_timeout=%d", reacq_timeout));
     void'($value$plusargs("snr=%f", snr_db));
     void'($value$plusargs("amplitude=%f", amplitude));
     void'($value$plusargs("rail_rms=%f", rail_rms));
@@ -173,6 +179,7 @@ class tb_settings;
     void'($value$plusargs("gain3=%f", gain_re[3]));
     void'($value$plusargs("rolloff=%f", rolloff));
     void'($value$plusargs("noise=%d", noise));
+    void'($value$plusargs("fade=%d", fade_symbol));
     void'($value$plusargs("rate=%f", rate));
     void'($value$plusargs("ready=%d", ready_percent));
     void'($value$plusargs("write_samples=%d", write_samples));
@@ -182,6 +189,7 @@ class tb_settings;
     void'($value$plusargs("allow_truncation=%d", allow_truncation));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("drain=%d", drain_cycles));
+    void'($value$plusargs("tail=%d", tail_samples));
     if (!$value$plusargs("uw=%h", uw_pattern)) uw_pattern = default_uw();
     if (later_data < 0) later_data = data_symbols;
     if (amplitude <= 0.0) amplitude = auto_amplitude();

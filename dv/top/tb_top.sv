@@ -106,7 +106,7 @@ module tb_top;
       end
       channel.add(transmitter.make(b, b == 0 ? settings.data_symbols : later_data), gap);
     end
-    channel.total_samples += 4096 + 2 * settings.sf;
+    channel.total_samples += settings.tail_samples + 2 * settings.sf;
   endfunction
 
   task automatic reset_dut(int cycles);

@@ -1,5 +1,8 @@
 // Directed event tests, included in tb_top
 
+localparam int ENABLE_READ_DELAY = 2;
+localparam int DISABLE_IDLE_DELAY = 4;
+
 string event_name = "";
 bit event_polling = 0;
 int verify_visits = 0;
@@ -35,7 +38,10 @@ function automatic void sample_directed_config();
   ) + tb_random::BER_LOSS_DB;
   probe.data_first = settings.data_symbols;
   probe.data_later = settings.later_data;
-  probe.preamble_kind = settings.exact_preamble ? "formula" : "formula plus margin";
+  if (settings.preamble_symbols == 1 && settings.lead_chips == 0
+      && settings.formula_chips() < settings.sf)
+    probe.preamble_kind = "one symbol, longer than the formula";
+  else probe.preamble_kind = settings.exact_preamble ? "formula" : "formula plus margin";
   probe.margin_db = settings.snr_db - (acq_point > ber_point ? acq_point : ber_point);
   coverage.sample_config(settings, probe);
 endfunction
@@ -483,6 +489,182 @@ task automatic event_reload();
                 ));
 endtask
 
+// Preamble of one symbol that holds the whole formula
+task automatic event_one_symbol();
+  tb_log::check(
+      settings.preamble_symbols == 1 && settings.lead_chips == 0, $sformatf(
+      "preamble of %0d chips, the test needs exactly one symbol", settings.preamble_chips()));
+  tb_log::check(settings.formula_chips() < settings.sf, $sformatf(
+                "formula of %0d chips does not fit in one symbol of %0d chips",
+                settings.formula_chips(),
+                settings.sf
+                ));
+  start_traffic(settings.data_symbols);
+  finish_bursts(0);
+  for (int b = 0; b < channel.bursts.size(); b++) expect_complete(b);
+endtask
+
+// Every path fades for good inside burst 0's data, so its reacquisition runs out
+task automatic event_reacq_timeout();
+  logic [31:0] value;
+  int index;
+  tb_log::check(settings.fade_symbol > 0 && settings.fade_symbol < settings.data_symbols,
+                "the test needs +fade inside the data");
+  settings.allow_truncation = 1;
+  start_traffic(settings.data_symbols);
+  finish_bursts(0);
+  index = burst_report(0);
+  tb_log::check(index >= 0, "burst 0 has no report after the fade");
+  if (index >= 0) begin
+    logic [STREAM_BITS-1:0] counts = report_word(index, 1);
+    int symbols = int'(counts[31:0]);
+    int erased = int'(counts[63:32]);
+    tb_log::check(report_status(index) == REPORT_TRUNCATED && report_code(index) == TRUNC_REACQ,
+                  $sformatf(
+                  "burst 0 report status %0d code %0d, expected 2 and 2",
+                  report_status(
+                      index
+                  ),
+                  report_code(
+                      index
+                  )
+                  ));
+    tb_log::check(symbols >= settings.fade_symbol && symbols < settings.data_symbols, $sformatf(
+                  "burst 0 reports %0d symbols, it faded at data symbol %0d of %0d",
+                  symbols,
+                  settings.fade_symbol,
+                  settings.data_symbols
+                  ));
+    tb_log::check(erased > 0 && erased <= settings.reacq_timeout, $sformatf(
+                  "burst 0 reports %0d erasures, expected 1 to REACQ.TIMEOUT (%0d)",
+                  erased,
+                  settings.reacq_timeout
+                  ));
+    tb_log::note($sformatf(
+                 "reacquisition timeout: %0d symbols delivered, %0d erased, faded at data symbol %0d",
+                 symbols,
+                 erased,
+                 settings.fade_symbol
+                 ));
+  end
+  registers.read_stat(REG_STAT_REACQS, value);
+  tb_log::check(value > 0, "no entry to REACQ counted");
+  registers.read_stat(REG_STAT_LOCK_LOSSES, value);
+  tb_log::check(value > 0, "no loss of lock counted");
+  expect_irq(IRQ_TRUNCATED, "TRUNCATED");
+endtask
+
+// Write CTRL, wait offset cycles, then read STATUS back to back until STATE reads want. The
+// delays count from the edge that ends the write's access phase to the start of a read's access
+// phase: first_seen for the first read that shows want, last_other for the last one that does not.
+task automatic time_ctrl_write(bit enable, int offset, int want, output int first_seen,
+                               output int last_other);
+  logic [31:0] value;
+  longint written;
+  first_seen = -1;
+  last_other = -1;
+  apb.write_ok(REG_CTRL, enable ? 32'h1 << CTRL_ENABLE : 32'h0);
+  written = cycle;
+  wait_cycles(offset);
+  for (int r = 0; r < 64 && first_seen < 0; r++) begin
+    int delay = int'(cycle - written) + 2;
+    registers.read_stat(REG_STATUS, value);
+    if (int'(value[2:0]) == want) first_seen = delay;
+    else last_other = delay;
+  end
+endtask
+
+// Enable from IDLE; expect SEARCH on the first read
+task automatic timed_enable(int offset);
+  int first_seen, last_other;
+  time_ctrl_write(1, offset, STATE_SEARCH, first_seen, last_other);
+  tb_log::check(first_seen == offset + ENABLE_READ_DELAY && last_other < 0, $sformatf(
+                "enable: SEARCH first read at a delay of %0d cycles, last other state at %0d",
+                first_seen,
+                last_other
+                ));
+endtask
+
+// Disable in the state just read; expect IDLE from DISABLE_IDLE_DELAY on
+task automatic timed_disable(int state, int offset, ref int longest[int], ref int trials[int]);
+  int first_seen, last_other;
+  time_ctrl_write(0, offset, STATE_IDLE, first_seen, last_other);
+  tb_log::check(first_seen >= 0 && last_other < DISABLE_IDLE_DELAY, $sformatf(
+                "disable in state %0d: IDLE first read at a delay of %0d cycles, last other state at %0d, expected IDLE from %0d",
+                state,
+                first_seen,
+                last_other,
+                DISABLE_IDLE_DELAY
+                ));
+  tb_log::note($sformatf(
+               "disable in state %0d, offset %0d: last other state read at %0d cycles, first IDLE at %0d",
+               state,
+               offset,
+               last_other,
+               first_seen
+               ));
+  if (!longest.exists(state) || last_other + 1 > longest[state]) longest[state] = last_other + 1;
+  trials[state] = trials.exists(state) ? trials[state] + 1 : 1;
+endtask
+
+// Latency of STATUS.STATE after CTRL.ENABLE writes, disabling in every state the bursts reach
+task automatic event_enable_latency();
+  logic [31:0] value;
+  int first_seen, last_other;
+  int longest[int];
+  int trials[int];
+  int previous = -1;
+  int wanted[$] = '{STATE_VERIFY, STATE_HANDOFF, STATE_TRACK, STATE_REACQ};
+  settings.allow_truncation = 1;
+  settings.allow_uw_miss = 1;
+
+  // Stop the shared poll, so that the reads below follow the writes back to back
+  event_polling = 0;
+  wait_cycles(16);
+
+  // Disable in IDLE, then enable and disable without samples
+  registers.configure_and_enable(code, settings.data_symbols);
+  time_ctrl_write(0, 0, STATE_IDLE, first_seen, last_other);
+  for (int k = 0; k < 4; k++) begin
+    time_ctrl_write(0, k, STATE_IDLE, first_seen, last_other);
+    tb_log::check(first_seen == k + 2 && last_other < 0, "disable in IDLE left IDLE");
+    timed_enable(k);
+    timed_disable(STATE_SEARCH, k, longest, trials);
+  end
+  timed_enable(0);
+  front_end.paused = 0;
+  tb_log::note("channel enabled, samples flowing");
+
+  // Disable in VERIFY, HANDOFF, TRACK and REACQ as each is read, and enable again at once
+  while (!front_end.done && wanted.size() > 0) begin
+    int state;
+    registers.read_stat(REG_STATUS, value);
+    state = int'(value[2:0]);
+    coverage.sample_state(previous, state);
+    previous = state;
+    if (state != wanted[0]) continue;
+    timed_disable(state, trials.exists(state) ? trials[state] % 4 : 0, longest, trials);
+    if (trials[state] == 4) void'(wanted.pop_front());
+    timed_enable(0);
+    previous = STATE_SEARCH;
+  end
+
+  // Let the rest of the bursts through
+  while (!front_end.done) wait_cycles(256);
+  finish_bursts(0);
+  foreach (longest[state])
+    tb_log::note($sformatf(
+                 "latency: disable in state %0d, %0d trials, IDLE read from %0d cycles after the write",
+                 state,
+                 trials[state],
+                 longest[state]
+                 ));
+  tb_log::check(trials.exists(STATE_SEARCH) && trials.exists(STATE_VERIFY) && trials.exists(
+                STATE_HANDOFF) && trials.exists(STATE_TRACK),
+                "SEARCH, VERIFY, HANDOFF or TRACK never disabled");
+  if (!trials.exists(STATE_REACQ)) tb_log::note("REACQ was not reached for a disable");
+endtask
+
 task automatic run_event();
   void'($value$plusargs("event=%s", event_name));
   coverage = new();
@@ -498,6 +680,9 @@ task automatic run_event();
     "lost": event_lost();
     "reset_between": event_reset_between();
     "reload": event_reload();
+    "one_symbol": event_one_symbol();
+    "reacq_timeout": event_reacq_timeout();
+    "enable_latency": event_enable_latency();
     default: tb_log::fail($sformatf("unknown event %s", event_name));
   endcase
 endtask
