@@ -362,8 +362,8 @@ interface specification, and the mix leans toward the common cases.
        are at least 8 chips, which the path search needs.
    * - Search
      - Triggered for 70% of periods above 4,096 chips and 10% of the others,
-       periodic otherwise. In triggered mode L is 1, as the legality rules
-       require, and the level has one dwell unless N/2 is a multiple of P.
+       periodic otherwise. In triggered mode the draw sets L to 1, and the
+       level has one dwell unless N/2 is a multiple of P.
    * - Acquisition
      - M = 1,024 (70%) or 128 to 1,024 chips, N = 256 (70%) or 64 to 2,048
        in steps of 8, L = 1 (60%), 2 or 3, or 4 to 8, K\ :sub:`l` from 1 to
@@ -799,6 +799,27 @@ Test plan
      - ``top_event_verify_reload``
      - a stay in ``VERIFY`` of at least the long start of 576 samples, no
        false alarm, the burst received
+   * - Preamble of one symbol that holds the formula: DBPSK, SF 1,024,
+       M = 128, N = 64, period 127, 640 chips of pull-in
+     - ``top_event_one_symbol_preamble``
+     - every burst received
+   * - Every path fades for good inside the data, ``LOCK_MAX`` 4,
+       ``LOCK.DWELL`` 2, ``REACQ.TIMEOUT`` 100
+     - ``top_event_reacq_timeout``
+     - report status 2 with code 2, between the fade symbol and fewer than
+       the programmed symbols, 1 to ``REACQ.TIMEOUT`` erasures, ``REACQS``
+       and ``LOCK_LOSSES`` counted, the ``TRUNCATED`` interrupt, no bit error
+       before the fade
+   * - ``CTRL.ENABLE`` written in ``IDLE``, ``SEARCH``, ``VERIFY``,
+       ``HANDOFF``, ``TRACK`` and ``REACQ``, reads of ``STATUS`` back to back
+       after the write at four cycle offsets
+     - ``top_event_enable_latency``
+     - ``SEARCH`` and ``IDLE`` within the latencies of the ``CTRL`` row of
+       the interface specification, sequence numbers without a gap
+   * - Chip rates of one sample in 24, 300 and 2,700 cycles, SF 16, M = 128,
+       N = 64, period 127
+     - ``top_rate_24``, ``top_rate_300``, ``top_rate_2700``
+     - decisions, report fields, statistics, guard time
    * - Scoreboard accepts a correct stream and catches planted faults
      - ``plant_scoreboard_self``
      - a flipped bit, a repeated burst, a sequence gap, a stamp 3 samples
@@ -2572,10 +2593,14 @@ Verilator reports two kinds of point. A line point is a block of statements
 that always run together. A branch point is one arm of an ``if``, ``case`` or
 ``?:``. Both are reported per source file and in total, against the target of
 90% each. The covergroup bins are reported one by one, as hit or missed, and
-their share is held against 90% too. A figure under the target is printed as
-such and does not fail the target. The target fails only when nothing can be
-measured (no coverage data, no covergroup bin in the ``tb_top`` data, a line
-it cannot parse or a failed merge).
+every bin must be hit. ``make coverage`` fails when line or branch coverage is
+under 90%, when a bin is missed, or when nothing can be measured (no coverage
+data, no covergroup bin in the ``tb_top`` data, a line it cannot parse or a
+failed merge). The test plan rows are reported but do not decide the target,
+because a row that names a known failing test stays missed.
+``python3 dv/coverage/report.py --self-test`` checks the verdict on made-up
+figures. ``--partial`` prints the report of a run that left tests out and
+always fails, because such a run does not measure the target.
 
 Points inside ```ifndef SYNTHESIS`` regions are excluded, because they are
 assertion and checker code that is not in the netlist. This is the only
@@ -2591,7 +2616,10 @@ names pass.
 The random seeds alone miss ten bins: L of 4 to 8, exactly -200 ppm, an
 abort inside a burst, a decoy burst, FIFO full, a lost burst, a reset between
 bursts, and the report kinds lost-burst summary, truncated by an abort and
-truncated by overflow. The stall, abort and decoy events are drawn in these
+truncated by overflow. They also miss two bins that no event test created
+before ``top_event_one_symbol_preamble`` and ``top_event_reacq_timeout``: a
+preamble of one symbol that holds the formula, and a burst truncated by the
+reacquisition timeout. The stall, abort and decoy events are drawn in these
 seeds but land where the DUT has already failed to deliver the burst, or the
 stall ends before the FIFO fills. The ``top_event_*`` tests create each of
 them directly, and with them every bin is hit.
@@ -2619,7 +2647,7 @@ the loaded machine. The run hit all 101 bins. ``c_gain_min`` of the AGC stays th
      - 90%
      - ``make coverage``
    * - Covergroup bins of ``tb_top``: 101 of 101 (100%)
-     - 90%
+     - every bin
      - ``make coverage``
    * - Formal jobs passing
      - 6 of 6

@@ -108,7 +108,7 @@ Layout and Whole top).
 | Tests | all pass | 326 of 356, the other 30 known failures, not met | `1ab8001` | `test` |
 | Random seeds | all pass | 191 of 200 and 4 known failures, not met | `59e96ca` | `regress` |
 | Line and branch coverage of `rtl/` | 90% | 97.5% and 96.0% | `1ab8001` | `coverage` |
-| Covergroup bins | 90% | 99 of 101 | `1ab8001` | `coverage` |
+| Covergroup bins | every bin | 99 of 101, not met | `1ab8001` | `coverage` |
 | Formal jobs | all decide | 6 of 6 | `1ab8001` | `formal` |
 | Planted formal faults | all found | 10 of 10 | `0ca92f6` | `formal-faults` |
 | Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `a9a98f8` | `mutants` |
@@ -193,4 +193,5 @@ Targets and sign-off:
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure after two attempts (the second stopped 80% through the first detailed-routing iteration with 3,138 violations), and most units are not laid out.
 - Netlist: the Icarus run from X passed on the `f68d32e` netlist, and the top tests ran only on the older `a92abdc` netlist.
 - Formal: `snf_out` and `snf_out_data` are bounded proofs, and `snf_regs` is k-induction.
-- Coverage: line and branch figures come from the unit benches only, the AGC's minimum-gain cover is never hit, and the covergroup bins of a one-symbol preamble and of a truncation by the reacquisition timeout were missed in the CI run of `1ab8001` (both were hit on `2779946`; which test hit them then was not checked).
+- Coverage: line and branch figures come from the unit benches only, the AGC's minimum-gain cover is never hit, and the covergroup bins of a one-symbol preamble and of a truncation by the reacquisition timeout were missed in the CI run of `1ab8001`. `make coverage` fails on a missed bin. `top_event_one_symbol_preamble` and `top_event_reacq_timeout` create those two bins by construction, and a whole coverage run with them has not been made. `top_event_reacq_timeout` is a known failure (code phase one chip off after the fade).
+- Low chip rates: `top_rate_24` and `top_rate_2700` receive their bursts but miss the 128-cycle guard, and `top_rate_300` stops on the RTL assertion `a_reference_in_time` of `snf_acq_seq` before its burst (all three in `dv/known_failing.list`).
