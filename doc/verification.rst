@@ -2616,13 +2616,12 @@ names pass.
 The random seeds alone miss ten bins: L of 4 to 8, exactly -200 ppm, an
 abort inside a burst, a decoy burst, FIFO full, a lost burst, a reset between
 bursts, and the report kinds lost-burst summary, truncated by an abort and
-truncated by overflow. They also miss two bins that no event test created
-before ``top_event_one_symbol_preamble`` and ``top_event_reacq_timeout``: a
-preamble of one symbol that holds the formula, and a burst truncated by the
-reacquisition timeout. The stall, abort and decoy events are drawn in these
-seeds but land where the DUT has already failed to deliver the burst, or the
-stall ends before the FIFO fills. The ``top_event_*`` tests create each of
-them directly, and with them every bin is hit.
+truncated by overflow. They can also miss a preamble of one symbol that holds
+the formula and a burst truncated by the reacquisition timeout. The stall,
+abort and decoy events are drawn in these seeds but land where the DUT has
+already failed to deliver the burst, or the stall ends before the FIFO fills.
+The ``top_event_*`` tests create each of these twelve bins directly, the last
+two in ``top_event_one_symbol_preamble`` and ``top_event_reacq_timeout``.
 
 ``make test COVERAGE=1 J=4`` on 8 cores shared with other runs took 1,032
 seconds (3,200 CPU seconds), and ``make coverage`` after it took 4 seconds.
