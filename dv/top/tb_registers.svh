@@ -43,7 +43,7 @@ class tb_registers;
       apb.write_ok(REG_LEVEL_1 + 12'(4 * l), {16'(settings.thresh[l]), 6'h0, 10'(settings.dwells[l])
                    });
     apb.write_ok(REG_FINGER, {
-                 8'd16,
+                 8'(settings.lock_max),
                  3'b000,
                  5'(settings.dll_k2),
                  3'b000,

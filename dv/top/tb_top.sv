@@ -183,6 +183,18 @@ module tb_top;
     else
       tb_log::check(value == scoreboard.symbols_delivered, $sformatf(
                     "SYMBOLS %0d, stream has %0d", value, scoreboard.symbols_delivered));
+
+    // Erasures and lost locks, when a test bounds them
+    if (settings.max_erasures >= 0)
+      tb_log::check(
+          scoreboard.erasures <= settings.max_erasures, $sformatf(
+          "%0d erased symbols, at most %0d allowed", scoreboard.erasures, settings.max_erasures));
+    if (settings.max_lock_losses >= 0) begin
+      registers.read_stat(REG_STAT_LOCK_LOSSES, value);
+      tb_log::note($sformatf("LOCK_LOSSES %0d", value));
+      tb_log::check(value <= settings.max_lock_losses, $sformatf(
+                    "LOCK_LOSSES %0d, at most %0d allowed", value, settings.max_lock_losses));
+    end
     registers.read_stat(REG_STAT_HANDOFFS, value);
     tb_log::check(value == scoreboard.next_sequence + open, $sformatf(
                   "HANDOFFS %0d, stream accounts for %0d sequence numbers and %0d open burst",
