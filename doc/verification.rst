@@ -115,9 +115,13 @@ checks that the pull-in first drawn for ``top_random_s107`` breaks the rule.
 the reset ``LOCK.THRESH`` from the chi-square bound of the finger unit guide
 (Lock detector) and fails when it differs from 0x01F2. It then estimates the
 wrong-phase pass rate of a lock test at dump lengths of 4 to 65,536 chips,
-100,000 tests each, and fails when one lies more than 4 sigma above 0.1. It
-also prints the pass rates at the operating points of the path tests, which
-it does not check.
+100,000 tests each, and on the sub-dump sums for ten pairs of dump length and
+SF, and fails when one lies more than 4 sigma above 0.1. It fails too when a
+single path at 10 dB chip SNR whose phase changes at every symbol passes the
+sub-dump sums in less than 0.999 of its tests at the worst alignment, at five
+points from 16-chip dumps at SF 16 with ``LOCK.DWELL`` 1 on. It also prints the
+pass rates at the operating points of the path tests, which it does not
+check.
 
 The model tests of ``make test`` are listed in ``dv/model/model.tests``. One of
 them, ``stamp_accuracy``, runs ``dv/model/stamp_accuracy.py`` with its default
@@ -674,6 +678,11 @@ Test plan
    * - Two paths merging and splitting (path 1 drifts across path 0)
      - ``top_paths_merge_split``
      - decisions over the crossing
+   * - One path at 10 dB chip SNR, DBPSK at SF 16, 16-chip dumps,
+       ``LOCK.DWELL`` 1 and ``LOCK_MAX`` 2, a 16-symbol unique word with a
+       phase change on every symbol (0xFFFF) or on the first (0x0001)
+     - ``top_lock_short_uw_ffff``, ``top_lock_short_uw_0001``
+     - every burst received, no erased symbol, ``LOCK_LOSSES`` 0
    * - Constrained-random configurations, channels and events
      - ``top_random_s1`` to ``top_random_s20``
      - every programmed symbol of every burst leaves exactly once or its

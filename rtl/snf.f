@@ -38,6 +38,7 @@ rtl/snf_dwell_verify.sv
 rtl/snf_farrow.sv
 rtl/snf_finger.sv
 rtl/snf_finger_disc.sv
+rtl/snf_finger_power.sv
 rtl/snf_finger_lock.sv
 rtl/snf_finger_loop.sv
 rtl/snf_frontend.sv

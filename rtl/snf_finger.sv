@@ -149,21 +149,52 @@ module snf_finger
     end
   end
 
+  // Split the dumps for the lock detector until symbol timing is known
+  // A sub-dump holds at most half a dump and half a symbol, so a data phase
+  // change can cancel only part of a dump's sub-dumps.
+  logic [COUNT_W-1:0] half_dump;
+  logic [COUNT_W-1:0] half_symbol;
+  logic [COUNT_W-1:0] sub_limit_r;
+  logic [COUNT_W-1:0] sub_chips_r;
+  logic               sub_close;
+
+  assign half_dump   = COUNT_W'((COUNT_W + 1)'(i_cfg.dump_chips) + (COUNT_W + 1)'(1) >> 1);
+  assign half_symbol = COUNT_W'(i_cfg.sf >> 1);
+  assign sub_close   = close || (!i_symbol_locked && sub_chips_r >= sub_limit_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sub_limit_r <= '0;
+      sub_chips_r <= '0;
+    end else begin
+      sub_limit_r <= (half_dump < half_symbol) ? half_dump : half_symbol;
+      if (clear) begin
+        sub_chips_r <= '0;
+      end else if (take) begin
+        sub_chips_r <= sub_close ? COUNT_W'(1) : sub_chips_r + COUNT_W'(1);
+      end
+    end
+  end
+
   // Register the wiped chip
   logic                       wiped_valid_r;
   logic signed [SAMPLE_W-1:0] wiped_re_r     [TAPS];
   logic signed [SAMPLE_W-1:0] wiped_im_r     [TAPS];
   logic                       close_r;
+  logic                       sub_close_r;
   logic                       aligned_r;
   logic        [ COUNT_W-1:0] closed_chips_r;
+  logic        [ COUNT_W-1:0] sub_scale_r;
   wiped_chip_t                wiped_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wiped_valid_r  <= 1'b0;
       close_r        <= 1'b0;
+      sub_close_r    <= 1'b0;
       aligned_r      <= 1'b0;
       closed_chips_r <= '0;
+      sub_scale_r    <= '0;
       wiped_r        <= '0;
       for (int t = 0; t < TAPS; t++) begin
         wiped_re_r[t] <= '0;
@@ -172,10 +203,12 @@ module snf_finger
     end else begin
       wiped_valid_r <= take;
       close_r       <= take && close;
+      sub_close_r   <= take && sub_close;
       wiped_r.valid <= take;
       if (take) begin
         aligned_r           <= sym_start;
         closed_chips_r      <= chips_r;
+        sub_scale_r         <= close ? chips_r : i_cfg.dump_chips;
         wiped_r.chip.re     <= wipe_re[TAP_PROMPT];
         wiped_r.chip.im     <= wipe_im[TAP_PROMPT];
         wiped_r.sym_start   <= sym_start;
@@ -233,6 +266,42 @@ module snf_finger
           acc_re_r[t] <= close_r ? DUMP_W'(wiped_re_r[t]) : acc_re_r[t] + DUMP_W'(wiped_re_r[t]);
           acc_im_r[t] <= close_r ? DUMP_W'(wiped_im_r[t]) : acc_im_r[t] + DUMP_W'(wiped_im_r[t]);
         end
+      end
+    end
+  end
+
+  // Accumulate the prompt sub-dumps
+  logic signed [ DUMP_W-1:0] sub_acc_re_r;
+  logic signed [ DUMP_W-1:0] sub_acc_im_r;
+  logic signed [ DUMP_W-1:0] sub_re_r;
+  logic signed [ DUMP_W-1:0] sub_im_r;
+  logic                      sub_valid_r;
+  logic        [COUNT_W-1:0] sub_chips_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sub_valid_r     <= 1'b0;
+      sub_acc_re_r    <= '0;
+      sub_acc_im_r    <= '0;
+      sub_re_r        <= '0;
+      sub_im_r        <= '0;
+      sub_chips_out_r <= '0;
+    end else if (clear) begin
+      sub_valid_r  <= 1'b0;
+      sub_acc_re_r <= '0;
+      sub_acc_im_r <= '0;
+    end else begin
+      sub_valid_r <= sub_close_r;
+      if (sub_close_r) begin
+        sub_re_r        <= sub_acc_re_r;
+        sub_im_r        <= sub_acc_im_r;
+        sub_chips_out_r <= sub_scale_r;
+      end
+      if (wiped_valid_r) begin
+        sub_acc_re_r <= sub_close_r ? DUMP_W'(wiped_re_r[TAP_PROMPT]) :
+            sub_acc_re_r + DUMP_W'(wiped_re_r[TAP_PROMPT]);
+        sub_acc_im_r <= sub_close_r ? DUMP_W'(wiped_im_r[TAP_PROMPT]) :
+            sub_acc_im_r + DUMP_W'(wiped_im_r[TAP_PROMPT]);
       end
     end
   end
@@ -306,6 +375,10 @@ module snf_finger
       .i_prompt_re(dump_re_r[TAP_PROMPT]),
       .i_prompt_im(dump_im_r[TAP_PROMPT]),
       .i_chips    (dump_chips_r),
+      .i_sub_valid(sub_valid_r),
+      .i_sub_re   (sub_re_r),
+      .i_sub_im   (sub_im_r),
+      .i_sub_chips(sub_chips_out_r),
       .i_dwell    (i_cfg.lock_dwell),
       .i_thresh   (i_cfg.lock_thresh),
       .i_target   (i_cfg.agc_target),
@@ -357,6 +430,10 @@ module snf_finger
   // Dumps never longer than the ceiling
   a_dump_length :
   assert property (@(posedge i_clk) chips_r <= MAX_DUMP_CHIPS);
+
+  // Sub-dumps never span two dumps
+  a_sub_length :
+  assert property (@(posedge i_clk) sub_chips_r <= chips_r);
 
   // Known outputs out of reset
   a_known_control :

@@ -11,6 +11,10 @@ module snf_finger_lock
     input  logic signed [DUMP_W-1:0] i_prompt_re,
     input  logic signed [DUMP_W-1:0] i_prompt_im,
     input  logic        [  SF_W-1:0] i_chips,
+    input  logic                     i_sub_valid,
+    input  logic signed [DUMP_W-1:0] i_sub_re,
+    input  logic signed [DUMP_W-1:0] i_sub_im,
+    input  logic        [  SF_W-1:0] i_sub_chips,
     input  logic        [       7:0] i_dwell,
     input  logic        [      15:0] i_thresh,
     input  logic        [GAIN_W-1:0] i_target,
@@ -18,169 +22,48 @@ module snf_finger_lock
     output logic        [       7:0] o_count
 );
 
-  localparam int STAGES = 7;
-  localparam int NORM_W = 16;
-  localparam int SHIFT_W = 5;
-  localparam int POS_W = 5;
-  localparam int INDEX_W2 = 7;
-  localparam int RECIP_W = 16;
-  localparam int SQUARE_W = 2 * NORM_W;
-  localparam int EXP_W = 7;
-  localparam int PROD_W = 32;
   localparam int CHIP_POWER_W = 24;
   localparam int SUM_W = 32;
   localparam int THRESH_W2 = 40;
   localparam int COUNT_W = 8;
-  localparam int EXP_OFFSET = 29;
-
-  // 1 / (1 + i/128) in units of 2^-15, rounded
-  typedef logic [RECIP_W-1:0] recip_table_t[2**INDEX_W2];
-
-  function automatic recip_table_t recip_table();
-    recip_table_t table_out;
-    for (int i = 0; i < 2 ** INDEX_W2; i++) begin
-      longint divisor = longint'(i) + 128;
-      table_out[i] = RECIP_W'(((longint'(1) << 23) + divisor) / (2 * divisor));
-    end
-    return table_out;
-  endfunction
-
-  localparam recip_table_t RECIP = recip_table();
 
   logic clear;
 
   assign clear = i_assign | i_release;
 
-  logic valid_r[STAGES];
+  // Power per chip of every dump and of every sub-dump
+  logic                    dump_valid;
+  logic [CHIP_POWER_W-1:0] dump_power;
+  logic                    sub_valid;
+  logic [CHIP_POWER_W-1:0] sub_power;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = 0; s < STAGES; s++) begin
-        valid_r[s] <= 1'b0;
-      end
-    end else if (clear) begin
-      for (int s = 0; s < STAGES; s++) begin
-        valid_r[s] <= 1'b0;
-      end
-    end else begin
-      valid_r[0] <= i_valid;
-      for (int s = 1; s < STAGES; s++) begin
-        valid_r[s] <= valid_r[s-1];
-      end
-    end
-  end
+  snf_finger_power #(
+      .CHIP_POWER_W(CHIP_POWER_W)
+  ) u_dump_power (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(clear),
+      .i_valid(i_valid),
+      .i_re   (i_prompt_re),
+      .i_im   (i_prompt_im),
+      .i_chips(i_chips),
+      .o_valid(dump_valid),
+      .o_power(dump_power)
+  );
 
-  // Capture the dump
-  logic signed [DUMP_W-1:0] re_r;
-  logic signed [DUMP_W-1:0] im_r;
-  logic        [DUMP_W-2:0] changes_r;
-  logic        [  SF_W-1:0] chips_r;
-
-  always_ff @(posedge i_clk) begin
-    re_r <= i_prompt_re;
-    im_r <= i_prompt_im;
-    changes_r <= (i_prompt_re[DUMP_W-2:0] ^ i_prompt_re[DUMP_W-1:1]) |
-        (i_prompt_im[DUMP_W-2:0] ^ i_prompt_im[DUMP_W-1:1]);
-    chips_r <= i_chips;
-  end
-
-  // Find the leading bits of the dump and the chip count
-  logic        [SHIFT_W-1:0] shift;
-  logic        [  POS_W-1:0] chips_lead;
-  logic        [SHIFT_W-1:0] shift_r;
-  logic        [  POS_W-1:0] chips_lead_r;
-  logic signed [ DUMP_W-1:0] re2_r;
-  logic signed [ DUMP_W-1:0] im2_r;
-  logic        [   SF_W-1:0] chips2_r;
-
-  always_comb begin
-    shift = '0;
-    for (int b = 0; b < DUMP_W - 1; b++) begin
-      if (changes_r[b]) shift = SHIFT_W'(b + 1);
-    end
-    chips_lead = '0;
-    for (int b = 0; b < SF_W; b++) begin
-      if (chips_r[b]) chips_lead = POS_W'(b);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    shift_r      <= shift;
-    chips_lead_r <= chips_lead;
-    re2_r        <= re_r;
-    im2_r        <= im_r;
-    chips2_r     <= chips_r;
-  end
-
-  // Normalize the dump to 16 bits and the chip count to its mantissa
-  localparam int WIDE_W = DUMP_W + NORM_W - 1;
-
-  // Only the seven bits under the leading one index the table
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [    SF_W-1:0] chips_norm;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [  NORM_W-1:0] norm_re_r;
-  logic signed [  NORM_W-1:0] norm_im_r;
-  logic        [INDEX_W2-1:0] index_r;
-  logic signed [   EXP_W-1:0] exponent_r;
-
-  assign chips_norm = chips2_r << (POS_W'(SF_W - 1) - chips_lead_r);
-
-  always_ff @(posedge i_clk) begin
-    norm_re_r  <= NORM_W'((WIDE_W'(re2_r) <<< (NORM_W - 1)) >>> shift_r);
-    norm_im_r  <= NORM_W'((WIDE_W'(im2_r) <<< (NORM_W - 1)) >>> shift_r);
-    index_r    <= chips_norm[SF_W-2-:INDEX_W2];
-    exponent_r <= EXP_W'(chips_lead_r) - (EXP_W'(shift_r) <<< 1) + EXP_W'(EXP_OFFSET);
-  end
-
-  // Square and look up 1/n
-  logic        [SQUARE_W-1:0] square_re_r;
-  logic        [SQUARE_W-1:0] square_im_r;
-  logic        [ RECIP_W-1:0] recip_r;
-  logic signed [   EXP_W-1:0] exponent2_r;
-
-  always_ff @(posedge i_clk) begin
-    square_re_r <= SQUARE_W'(norm_re_r * norm_re_r);
-    square_im_r <= SQUARE_W'(norm_im_r * norm_im_r);
-    recip_r     <= RECIP[index_r];
-    exponent2_r <= exponent_r;
-  end
-
-  // The low half of the power is dropped before the 16x16 multiply
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [SQUARE_W-1:0] power_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ RECIP_W-1:0] recip2_r;
-  logic signed [   EXP_W-1:0] exponent3_r;
-
-  always_ff @(posedge i_clk) begin
-    power_r     <= square_re_r + square_im_r;
-    recip2_r    <= recip_r;
-    exponent3_r <= exponent2_r;
-  end
-
-  // Scale by 1/n
-  logic        [PROD_W-1:0] product_r;
-  logic signed [ EXP_W-1:0] exponent4_r;
-
-  always_ff @(posedge i_clk) begin
-    product_r   <= PROD_W'(power_r[SQUARE_W-1-:NORM_W]) * PROD_W'(recip2_r);
-    exponent4_r <= exponent3_r;
-  end
-
-  // Shift to squared sample units and saturate
-  logic [      PROD_W-1:0] chip_power_wide;
-  logic                    chip_power_high;
-  logic [CHIP_POWER_W-1:0] chip_power_r;
-
-  // A nonzero product is at least 2^26, so any left shift saturates and needs no shifter
-  assign chip_power_wide = product_r >> exponent4_r[EXP_W-2:0];
-  assign chip_power_high = (exponent4_r < 0) ? (product_r != '0) :
-      (chip_power_wide >= PROD_W'(1 << CHIP_POWER_W));
-
-  always_ff @(posedge i_clk) begin
-    chip_power_r <= chip_power_high ? {CHIP_POWER_W{1'b1}} : chip_power_wide[CHIP_POWER_W-1:0];
-  end
+  snf_finger_power #(
+      .CHIP_POWER_W(CHIP_POWER_W)
+  ) u_sub_power (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(clear),
+      .i_valid(i_sub_valid),
+      .i_re   (i_sub_re),
+      .i_im   (i_sub_im),
+      .i_chips(i_sub_chips),
+      .o_valid(sub_valid),
+      .o_power(sub_power)
+  );
 
   // Form the threshold
   logic [         31:0] thresh_product_r;
@@ -194,51 +77,79 @@ module snf_finger_lock
     thresh_r         <= THRESH_W2'(thresh_product_r) * THRESH_W2'(dwell);
   end
 
-  // Sum over the lock dwell
+  // Add the sub-dump powers, saturating
+  logic [SUM_W-1:0] sub_add;
+  logic [  SUM_W:0] sub_total;
+
+  assign sub_add = sub_valid ? SUM_W'(sub_power) : '0;
+
+  // Sum both statistics over the lock dwell
   logic [SUM_W-1:0] sum_r;
+  logic [SUM_W-1:0] sub_sum_r;
   logic [      7:0] dumps_r;
   logic             test_valid_r;
   logic [SUM_W-1:0] test_sum_r;
+  logic [SUM_W-1:0] test_sub_sum_r;
+
+  assign sub_total = {1'b0, sub_sum_r} + {1'b0, sub_add};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sum_r        <= '0;
-      dumps_r      <= '0;
-      test_valid_r <= 1'b0;
-      test_sum_r   <= '0;
+      sum_r          <= '0;
+      sub_sum_r      <= '0;
+      dumps_r        <= '0;
+      test_valid_r   <= 1'b0;
+      test_sum_r     <= '0;
+      test_sub_sum_r <= '0;
     end else if (clear) begin
       sum_r        <= '0;
+      sub_sum_r    <= '0;
       dumps_r      <= '0;
       test_valid_r <= 1'b0;
     end else begin
       test_valid_r <= 1'b0;
-      if (valid_r[STAGES-1]) begin
-        if (dumps_r + 8'd1 >= dwell) begin
-          test_valid_r <= 1'b1;
-          test_sum_r   <= sum_r + SUM_W'(chip_power_r);
-          sum_r        <= '0;
-          dumps_r      <= '0;
-        end else begin
-          sum_r   <= sum_r + SUM_W'(chip_power_r);
+      if (dump_valid && (dumps_r + 8'd1 >= dwell)) begin
+        test_valid_r   <= 1'b1;
+        test_sum_r     <= sum_r + SUM_W'(dump_power);
+        test_sub_sum_r <= sub_total[SUM_W] ? '1 : sub_total[SUM_W-1:0];
+        sum_r          <= '0;
+        sub_sum_r      <= '0;
+        dumps_r        <= '0;
+      end else begin
+        if (dump_valid) begin
+          sum_r   <= sum_r + SUM_W'(dump_power);
           dumps_r <= dumps_r + 8'd1;
+        end
+        if (sub_valid) begin
+          sub_sum_r <= sub_total[SUM_W] ? '1 : sub_total[SUM_W-1:0];
         end
       end
     end
   end
 
   // Compare with the threshold
+  // The sum of sub-dumps is tested when the previous test saw it above the
+  // dump sum, which is how a phase change inside the dumps shows. The choice
+  // never depends on the dumps under test, so a finger on a wrong code phase
+  // passes no more often than with either sum alone.
   logic pass_valid_r;
   logic pass_r;
+  logic use_sub_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pass_valid_r <= 1'b0;
       pass_r       <= 1'b0;
+      use_sub_r    <= 1'b0;
     end else if (clear) begin
       pass_valid_r <= 1'b0;
+      use_sub_r    <= 1'b0;
     end else begin
       pass_valid_r <= test_valid_r;
-      pass_r       <= THRESH_W2'(test_sum_r) >= thresh_r;
+      pass_r       <= THRESH_W2'(use_sub_r ? test_sub_sum_r : test_sum_r) >= thresh_r;
+      if (test_valid_r) begin
+        use_sub_r <= test_sub_sum_r > test_sum_r;
+      end
     end
   end
 
@@ -266,10 +177,9 @@ module snf_finger_lock
 `ifndef SYNTHESIS
   default disable iff (!i_rst_n);
 
-  // Normalized magnitude keeps a nonzero product at 2^26 or more
-  a_product_floor :
-  assert property (@(posedge i_clk) valid_r[STAGES-2] && product_r != '0 |->
-      product_r >= PROD_W'(1 << (CHIP_POWER_W + 2)));
+  // The last sub-dump of a dump leaves with the dump
+  a_sub_with_dump :
+  assert property (@(posedge i_clk) dump_valid |-> sub_valid);
 
   // Counter never passes its ceiling on a pass
   a_count_max :

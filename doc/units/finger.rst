@@ -13,7 +13,7 @@ channel control. A chip can arrive in every cycle, and every recurrence holds
 one carry-propagate add.
 
 The top level instantiates the finger four times with ``INDEX`` 0 to 3. The
-unit is built from four modules.
+unit is built from five modules.
 
 .. list-table::
    :header-rows: 1
@@ -21,14 +21,16 @@ unit is built from four modules.
    * - Module
      - Contents
    * - ``snf_finger``
-     - Command decode, code wipe, dump control, early, prompt and late
-       accumulators, chip status, NCO control
+     - Command decode, code wipe, dump and sub-dump control, early, prompt,
+       late and prompt sub-dump accumulators, chip status, NCO control
    * - ``snf_finger_disc``
      - Block scaling, powers, dot product, reciprocal table, 10 stages
    * - ``snf_finger_loop``
      - Proportional and integral paths, frequency word, 3 stages
    * - ``snf_finger_lock``
-     - Dump power per chip, dwell sum, threshold, lock counter
+     - Two power pipelines, dwell sums, choice of sum, threshold, lock counter
+   * - ``snf_finger_power``
+     - Power per chip of a dump or sub-dump, 7 stages
 
 Ports
 -----
@@ -157,6 +159,14 @@ both copies carry the flag.
 
 ``o_dump`` carries the prompt sum. The early and late sums go only to the
 discriminator.
+
+For the lock detector the prompt sum is also split into sub-dumps. Every dump
+end closes a sub-dump. While ``i_symbol_locked`` is 0, a sub-dump also ends
+when it holds h = min(⌈``dump_chips``/2⌉, ⌊``sf``/2⌋) chips, counted from the
+start of its dump, and the arriving chip starts the next one. Once
+``i_symbol_locked`` is 1 the sub-dumps are the dumps. A sub-dump that ends a
+dump is scaled by that dump's chip count n, any other by ``dump_chips`` (the
+length of every dump before symbol lock). The sub-dumps are not output.
 
 ``o_wiped`` carries every taken chip: ``chip`` is the wiped prompt sample,
 ``sym_start`` is the finger's start flag, and ``sym_mid``, ``chip_in_sym`` and
@@ -382,10 +392,32 @@ divider:
    a = k − 2B + 31. The exponent a can be negative for a strong dump, and
    the value then saturates.
 
-Every ``lock_dwell`` dumps (0 acts as 1), the sum S of the c values is
-tested:
+The same steps give, for every sub-dump of P\ :sub:`j` with scale n, the
+value c\ :sub:`j` = \|P\ :sub:`j`\|\ :sup:`2` / n, so the sub-dumps of a
+dump add up to a noncoherent version of c.
 
-   pass when S ≥ ``lock_thresh`` * ``agc_target`` * ``lock_dwell``
+Every ``lock_dwell`` dumps (0 acts as 1), one of two sums is tested: S, the sum
+of the c values of the dumps, or S\ :sub:`sub`, the sum of the c\ :sub:`j`
+of all their sub-dumps (saturating at 2\ :sup:`32` − 1)::
+
+   pass when S ≥ lock_thresh * agc_target * lock_dwell        (S chosen)
+   pass when S_sub ≥ lock_thresh * agc_target * lock_dwell    (S_sub chosen)
+
+A test uses S\ :sub:`sub` when the previous test found S\ :sub:`sub` > S, and
+S otherwise. The first test after an assignment uses S.
+
+Until symbol timing is known, the dumps are not aligned with the symbols, and
+from the unique word on a data phase change can fall inside a dump and cancel
+its coherent sum. A sub-dump holds at most half a dump and half a symbol, so at
+most one sub-dump in two holds a phase change, and most of a steady path's
+power survives in S\ :sub:`sub` (about a quarter of the dump's coherent power
+at the worst, when a dump spans at most one symbol). Such a change makes
+S\ :sub:`sub` larger than S, so the next test uses S\ :sub:`sub`, while the
+unmodulated preamble keeps S larger and its tests keep the full gain of the
+dump. Because the choice depends only on earlier dumps, a finger on a wrong
+code phase passes a test no more often than on S alone, where its rate on
+S\ :sub:`sub` is the lower one (below). After symbol lock the two sums are
+equal.
 
 The AGC target T = ``agc_target`` stands for a mean power of 256 T squared
 LSB per complex sample (frontend section) and ``lock_thresh`` is unsigned
@@ -419,11 +451,24 @@ chi-square with one degree of freedom and a test is chi-square with
 at 0 dB chip SNR), and short dumps lower it too (0.079 at 4 chips, where the
 sum of chips is not yet Gaussian).
 
+On S\ :sub:`sub` the sum of a test spans more sub-dumps than dumps, so its
+spread is smaller and a wrong code phase passes less often than on S.
+
 The script ``python3 dv/model/lock_stats.py`` derives the value and estimates
 the pass rates at every dump length and at the operating points of the
-top-level path tests (model test ``lock_stats``). The table gives its
-estimates at the reset values (seed 1, 100,000 tests a point) for the second
-path, at half the main path's amplitude.
+top-level path tests (model test ``lock_stats``). It also estimates the
+wrong-phase rate on S\ :sub:`sub` for ten pairs of dump length and SF, with
+uneven last sub-dumps (at most 0.046, for 64-chip dumps at SF 100), and the
+rates of a single path at 10 dB chip SNR whose phase changes at every symbol,
+at the worst alignment of the symbols against the dumps. With 16-chip dumps at
+SF 16 and ``lock_dwell`` 1, S passes none of these tests and
+S\ :sub:`sub` passes 0.9992 of them. At the other four points (16-chip dumps
+at SF 16 with ``lock_dwell`` 4, 64-chip dumps at SF 16 and 64, 256-chip dumps
+at SF 64 with ``lock_dwell`` 4) S passes none and S\ :sub:`sub` all. The
+script fails if a wrong-phase rate lies above 0.1 or one of these steady-path
+rates below 0.999. The table gives its estimates at the reset values (seed 1,
+100,000 tests a point) for the second path, at half the main path's
+amplitude.
 
 .. list-table::
    :header-rows: 1
@@ -484,13 +529,14 @@ at 0. Data registers of the discriminator and lock pipelines are not reset.
 
 ``snf_finger`` ends with assertions that a strobe arrives only while the
 finger is active, that assign and release never come together, that every
-phase step is under a quarter chip, that no dump grows past 65,536 chips, and
-that the control outputs, ``o_status`` and every valid output carry no X out
-of reset. The discriminator asserts that the power ratio stays within ±1, the
-loop filter that steps and the correction stay within their limits, and the
-lock detector that a nonzero product of its scaling is at least 2\ :sup:`26`
-(so a left shift always saturates) and that the counter stays at or below
-``lock_max``.
+phase step is under a quarter chip, that no dump grows past 65,536 chips, that
+no sub-dump spans two dumps, and that the control outputs, ``o_status`` and
+every valid output carry no X out of reset. The discriminator asserts that the
+power ratio stays within ±1, the loop filter that steps and the correction
+stay within their limits, each power pipeline that a nonzero product of its
+scaling is at least 2\ :sup:`26` (so a left shift always saturates), and the
+lock detector that the last sub-dump of every dump leaves with the dump and
+that the counter stays at or below ``lock_max``.
 
 Verification
 ------------
@@ -513,8 +559,11 @@ noise, quantized to 12 bits, or random full-scale samples. It checks:
 - every discriminator output against an exact division of the block-scaled
   values (0.25 % plus 16 LSB);
 - every phase step and frequency word exactly from the discriminator output;
-- every lock test against the exact per-chip power, with a 2 % band around
-  the threshold in which either outcome is accepted.
+- every lock test against the exact per-chip powers of the dumps and
+  sub-dumps and the choice of sum, with a 2 % band around the threshold in
+  which either outcome is accepted (where S and S\ :sub:`sub` lie within 2 %
+  of each other, the bench takes the design's choice for the next test);
+- in the ``lock`` tests, every dump and sub-dump power exactly.
 
 The tests are in ``dv/unit/interp_finger.tests`` and run with ``make test``.
 The amplitude is 700 (complex magnitude at the chip centre) with noise of
@@ -577,3 +626,11 @@ standard deviation 40 to 60 per rail unless noted.
        ``lock_max``, and a finger on a wrong code phase falls to 0. With the
        earlier share threshold 0x0030 on \|P\|\ :sup:`2`/n\ :sup:`2` the three
        path fingers fell to 0.
+   * - ``finger_lock_phase``
+     - A phase change of π every 16 chips (SF 16, no symbol lock), amplitude
+       700 at 10 dB chip SNR, 16-chip dumps, ``lock_dwell`` 1, ``lock_max`` 2,
+       DLL off. Three fingers start 4, 6 and 8 chips into a symbol, so a
+       change falls in the middle of a sub-dump or of a dump. They never lose
+       lock, and a finger on a wrong code phase falls to 0. Tested on the
+       dump sums alone, the two fingers whose changes fall 8 and 10 chips
+       into their dumps fell to 0.

@@ -23,6 +23,15 @@ WRONG_PHASE_CASES = ((np.array([1.0]), 0.0), (np.array([1.0, 0.5]), 0.0), (np.ar
 PATH_POINTS = ((4, 12.0, 0.5), (16, 6.0, 0.5), (64, 0.0, 0.5), (1000, -6.0, 0.5))
 DUMP_CHIPS = 64
 
+# Dump lengths and SF for the sub-dump sums of a wrong phase, with uneven last sub-dumps
+SUB_CASES = ((4, 4), (8, 16), (16, 16), (16, 12), (64, 16), (64, 12), (64, 100), (100, 66),
+             (1000, 100), (4096, 1000))
+
+# Data phase changes before symbol lock: DUMP.CHIPS, SF, chip SNR in dB, LOCK.DWELL
+CHANGE_POINTS = ((16, 16, 10.0, 1), (64, 16, 10.0, 1), (16, 16, 10.0, 4), (64, 64, 10.0, 1),
+                 (256, 64, 10.0, 4))
+STRONG_PASS = 0.999
+
 
 def dump_statistic(rng, chips, gains, own, noise, runs):
     """|P|^2 / n of one dump over the AGC power, for a finger on path own (None: wrong phase)."""
@@ -41,7 +50,76 @@ def dump_statistic(rng, chips, gains, own, noise, runs):
     return np.abs(prompt) ** 2 / (chips * total)
 
 
+def sub_lengths(chips, sf):
+    """Sub-dump lengths of one dump before symbol lock: at most half the dump and half a symbol."""
+    limit = min((chips + 1) // 2, sf // 2)
+    lengths = [limit] * (chips // limit)
+    if chips % limit:
+        lengths.append(chips % limit)
+    return lengths
+
+
+def sub_statistic(rng, chips, sf, gains, own, noise, runs):
+    """Sum over the sub-dumps of |P_j|^2 / n over the AGC power (own None: wrong phase)."""
+    total = float(np.sum(np.abs(gains) ** 2)) + 2.0 * noise
+    phases = [np.exp(2j * np.pi * rng.random(runs)) for _ in gains]
+    result = np.zeros(runs)
+    for length in sub_lengths(chips, sf):
+        prompt = np.zeros(runs, dtype=complex)
+        for path, gain in enumerate(gains):
+            if path == own:
+                prompt += length * gain * phases[path]
+            else:
+                ones = 2 * rng.binomial(length, 0.5, size=runs) - length
+                prompt += ones * gain * phases[path]
+        if noise > 0.0:
+            scale = math.sqrt(noise * length / 2.0)
+            prompt += scale * (rng.standard_normal(runs) + 1j * rng.standard_normal(runs))
+        result += np.abs(prompt) ** 2
+    return result / (chips * total)
+
+
+def sub_pass(rng, chips, sf, gains, own, noise, thresh, dwell=DWELL, runs=RUNS):
+    """Probability that one lock test on the sub-dump sums passes."""
+    total = np.zeros(runs)
+    for _ in range(dwell):
+        total += sub_statistic(rng, chips, sf, gains, own, noise, runs)
+    return float(np.mean(total >= thresh * dwell))
+
+
+def change_statistics(rng, chips, sf, noise, dwell, offset, every, runs):
+    """Dump and sub-dump sums of a lock test on one path whose data phase changes.
+
+    The symbols start offset chips into the first dump, and each symbol changes the phase by pi
+    (every symbol when every is set, else at random), as DBPSK data before symbol lock.
+    """
+    total = 1.0 + 2.0 * noise
+    span = chips * dwell
+    symbols = (offset + span) // sf + 2
+    if every:
+        signs = np.cumprod(np.full((runs, symbols), -1.0), axis=1)
+    else:
+        signs = np.cumprod(rng.choice((-1.0, 1.0), size=(runs, symbols)), axis=1)
+    index = (np.arange(span) + sf - offset) // sf
+    chip_values = signs[:, index].astype(complex)
+    scale = math.sqrt(noise / 2.0)
+    chip_values += scale * (rng.standard_normal((runs, span))
+                            + 1j * rng.standard_normal((runs, span)))
+    dump_sum = np.zeros(runs)
+    sub_sum = np.zeros(runs)
+    for dump in range(dwell):
+        values = chip_values[:, dump * chips:(dump + 1) * chips]
+        dump_sum += np.abs(values.sum(axis=1)) ** 2 / (chips * total)
+        start = 0
+        for length in sub_lengths(chips, sf):
+            part = values[:, start:start + length].sum(axis=1)
+            sub_sum += np.abs(part) ** 2 / (chips * total)
+            start += length
+    return dump_sum, sub_sum
+
+
 def test_pass(rng, chips, gains, own, noise, thresh, runs=RUNS):
+
     """Probability that one lock test of DWELL dumps passes."""
     total = np.zeros(runs)
     for _ in range(DWELL):
@@ -103,6 +181,37 @@ def main():
         print(f"lock: wrong phase, {chips:5d}-chip dumps: pass {listed}, locked "
               f"{locked_after(worst, TESTS_HELD):.3f} after {TESTS_HELD} tests")
 
+    # Wrong phase on the sub-dump sums, which a test uses after one that saw a phase change
+    for chips, sf in SUB_CASES:
+        rate = sub_pass(rng, chips, sf, np.array([1.0]), None, 0.0, value)
+        if rate > bound:
+            over += 1
+        lengths = sub_lengths(chips, sf)
+        print(f"lock: wrong phase, {chips:5d}-chip dumps at SF {sf:4d}, {len(lengths)} sub-dumps "
+              f"of {lengths[0]} chips: sub-dump sums pass {rate:.4f}")
+
+    # A steady strong path through data phase changes before symbol lock
+    weak_changes = 0
+    for chips, sf, snr, dwell in CHANGE_POINTS:
+        noise = 10.0 ** (-snr / 10.0)
+        thresh = value * dwell
+        worst_dump = 1.0
+        worst_sub = 1.0
+        for offset in range(sf):
+            dump_sum, sub_sum = change_statistics(rng, chips, sf, noise, dwell, offset, True, 4000)
+            worst_dump = min(worst_dump, float(np.mean(dump_sum >= thresh)))
+            worst_sub = min(worst_sub, float(np.mean(sub_sum >= thresh)))
+        dump_sum, sub_sum = change_statistics(rng, chips, sf, noise, dwell, int(rng.integers(sf)),
+                                              False, RUNS // 10)
+        random_dump = float(np.mean(dump_sum >= thresh))
+        random_sub = float(np.mean(sub_sum >= thresh))
+        if worst_sub < STRONG_PASS:
+            weak_changes += 1
+        print(f"lock: {chips:4d}-chip dumps at SF {sf:3d}, {snr:+5.1f} dB, dwell {dwell}, phase "
+              f"change every symbol: dump sums pass {worst_dump:.4f} at the worst offset, "
+              f"sub-dump sums {worst_sub:.4f}; random data: dump sums {random_dump:.4f}, "
+              f"sub-dump sums {random_sub:.4f}")
+
     # Both paths of the path tests, at DUMP.CHIPS and at symbol dumps
     weakest = 1.0
     for sf, snr, gain in PATH_POINTS:
@@ -123,6 +232,10 @@ def main():
         return 1
     if over:
         print(f"TEST FAILED: {over} dump lengths pass a wrong phase above {bound:.4f}")
+        return 1
+    if weak_changes:
+        print(f"TEST FAILED: {weak_changes} phase-change points pass a strong path's sub-dump "
+              f"sums below {STRONG_PASS}")
         return 1
     print(f"lock: weakest second-path pass rate {weakest:.4f}")
     print("TEST PASSED")

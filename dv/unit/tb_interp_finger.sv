@@ -39,6 +39,7 @@ module tb_interp_finger;
   longint max_cycles;
   real    valid_prob;
   bit     random_data;
+  int     flip_chips;
   bit     rect_pulse;
   real    ppm;
   real    chip_time;
@@ -123,6 +124,12 @@ module tb_interp_finger;
     return int'(code_bits[int'(pos_mod(k, CODE_PERIOD))]);
   endfunction
 
+  // Turn the data phase by pi every flip_chips chips, as DBPSK ones
+  function automatic real data_sign(longint k);
+    if (flip_chips <= 0) return 1.0;
+    return (pos_mod(floor_div(k, flip_chips), 2) != 0) ? -1.0 : 1.0;
+  endfunction
+
   function automatic real chip_centre(longint k);
     return first_chip + real'(k) * chip_time;
   endfunction
@@ -164,7 +171,8 @@ module tb_interp_finger;
     end
     centre_k = longint'($floor((t - first_chip) / chip_time));
     for (longint k = centre_k - 7; k <= centre_k + 8; k++) begin
-      acc += ((chip_bit(k) != 0) ? -1.0 : 1.0) * pulse((t - chip_centre(k)) / chip_time);
+      acc += data_sign(k) * ((chip_bit(k) != 0) ? -1.0 : 1.0) *
+          pulse((t - chip_centre(k)) / chip_time);
     end
     re = clamp12(amplitude * acc * $cos(carrier_phase) + noise_sigma * gauss());
     im = clamp12(amplitude * acc * $sin(carrier_phase) + noise_sigma * gauss());
@@ -351,6 +359,7 @@ module tb_interp_finger;
     real    tau_sum;
     int     tau_count;
     int     index;
+    real    sub_sum;
   } dump_expect_t;
 
   typedef struct {
@@ -393,8 +402,14 @@ module tb_interp_finger;
   longint         corr          [FINGERS];
   int             lock_count    [FINGERS];
   real            lock_sum      [FINGERS];
+  real            lock_sub_sum  [FINGERS];
+  bit             use_sub       [FINGERS];
+  bit             use_sub_known [FINGERS];
+  logic           use_sub_dut   [FINGERS];
   int             lock_dumps    [FINGERS];
+  dump_expect_t   sub_acc       [FINGERS];
   longint         power_q       [FINGERS] [$];
+  longint         sub_power_q   [FINGERS] [$];
   longint         power_checks;
   longint         saturated;
   longint         skips_mid     [FINGERS];
@@ -730,6 +745,7 @@ module tb_interp_finger;
       longint sign = code[f].chip ? -1 : 1;
       bit close;
       bit start;
+      int sub_limit;
       start = code[f].sym_start || (start_have[f] && longint'(code[f].sym_index) == start_next[f]);
       start_have[f] = 1'b1;
       start_next[f] = pos_mod(longint'(code[f].sym_index) + 1, 64'd1 << SYM_INDEX_W);
@@ -755,6 +771,21 @@ module tb_interp_finger;
 
       close = acc[f].chips != 0 && ((symbol_locked ? start :
               (acc[f].chips >= int'(cfg.dump_chips))) || acc[f].chips == MAX_DUMP_CHIPS);
+
+      // Close a sub-dump at every dump end and, before symbol lock, at half a dump or a symbol
+      sub_limit = (int'(cfg.dump_chips) + 1) / 2;
+      if (int'(cfg.sf) / 2 < sub_limit) sub_limit = int'(cfg.sf) / 2;
+      if (close || (!symbol_locked && sub_acc[f].chips >= sub_limit)) begin
+        sub_acc[f].chips = close ? acc[f].chips : int'(cfg.dump_chips);
+        acc[f].sub_sum += (real'(sub_acc[f].p_re) * real'(sub_acc[f].p_re) +
+                           real'(sub_acc[f].p_im) * real'(sub_acc[f].p_im)) / real'(sub_acc[f].chips);
+        if (test_name == "lock") sub_power_q[f].push_back(expected_power(sub_acc[f]));
+        sub_acc[f] = '{default: 0};
+      end
+      sub_acc[f].p_re += sat12(sign * longint'(taps[f].prompt.re));
+      sub_acc[f].p_im += sat12(sign * longint'(taps[f].prompt.im));
+      sub_acc[f].chips++;
+
       if (close) begin
         acc[f].due     = cycle + DUMP_LATENCY;
         acc[f].aligned = start;
@@ -849,24 +880,36 @@ module tb_interp_finger;
         disc_q[f].push_back(q);
         if (test_name == "lock") power_q[f].push_back(expected_power(d));
 
-        // Run the lock test model
+        // Run the lock test model on the sum that the previous test chose
         lock_sum[f] += (real'(d.p_re) * real'(d.p_re) + real'(d.p_im) * real'(d.p_im)) /
                 real'(d.chips);
+        lock_sub_sum[f] += d.sub_sum;
         lock_dumps[f]++;
         if (lock_dumps[f] >= ((cfg.lock_dwell == 0) ? 1 : int'(cfg.lock_dwell))) begin
           real thresh = real'(cfg.lock_thresh) * real'(cfg.agc_target) *
                   real'((cfg.lock_dwell == 0) ? 1 : int'(cfg.lock_dwell));
+          real tested;
+          real larger;
           lock_expect_t l;
           int up = (lock_count[f] >= int'(cfg.lock_max)) ? int'(cfg.lock_max) : lock_count[f] + 1;
           int down = (lock_count[f] == 0) ? 0 : lock_count[f] - 1;
+          if (!use_sub_known[f]) use_sub[f] = use_sub_dut[f];
+          tested = use_sub[f] ? lock_sub_sum[f] : lock_sum[f];
           l.due = cycle + LOCK_LATENCY;
-          l.ambiguous = (lock_sum[f] > thresh * (1.0 - LOCK_MARGIN)) &&
-                  (lock_sum[f] < thresh * (1.0 + LOCK_MARGIN));
-          l.count = (lock_sum[f] >= thresh) ? up : down;
-          l.other = (lock_sum[f] >= thresh) ? down : up;
+          l.ambiguous = (tested > thresh * (1.0 - LOCK_MARGIN)) &&
+                  (tested < thresh * (1.0 + LOCK_MARGIN));
+          l.count = (tested >= thresh) ? up : down;
+          l.other = (tested >= thresh) ? down : up;
           lock_q[f].push_back(l);
           lock_count[f] = l.count;
-          lock_sum[f]   = 0.0;
+
+          // Choose the next test's sum, or take the design's choice when the two sums are too close
+          larger = (lock_sub_sum[f] > lock_sum[f]) ? lock_sub_sum[f] : lock_sum[f];
+          use_sub[f] = lock_sub_sum[f] > lock_sum[f];
+          use_sub_known[f] = (lock_sub_sum[f] - lock_sum[f] > LOCK_MARGIN * larger) ||
+              (lock_sum[f] - lock_sub_sum[f] > LOCK_MARGIN * larger);
+          lock_sum[f] = 0.0;
+          lock_sub_sum[f] = 0.0;
           lock_dumps[f] = 0;
         end
         dumps_seen[f]++;
@@ -946,12 +989,17 @@ module tb_interp_finger;
 
     // Track the assignment
     if (command && cmd.assign_valid) begin
-      active[f]     = 1'b1;
-      acc[f]        = '{default: 0};
-      base_freq[f]  = longint'(cmd.nco_freq);
-      corr[f]       = 0;
-      lock_count[f] = (int'(cfg.lock_max) + 1) / 2;
-      lock_sum[f]   = 0.0;
+      active[f]        = 1'b1;
+      acc[f]           = '{default: 0};
+      base_freq[f]     = longint'(cmd.nco_freq);
+      corr[f]          = 0;
+      lock_count[f]    = (int'(cfg.lock_max) + 1) / 2;
+      lock_sum[f]      = 0.0;
+      lock_sub_sum[f]  = 0.0;
+      use_sub[f]       = 1'b0;
+      use_sub_known[f] = 1'b1;
+      sub_acc[f]       = '{default: 0};
+      sub_power_q[f].delete();
       lock_dumps[f] = 0;
       strobes[f]    = 0;
       dumps_seen[f] += dump_q[f].size();
@@ -962,6 +1010,8 @@ module tb_interp_finger;
     end else if (command && cmd.release_valid) begin
       active[f]     = 1'b0;
       lock_count[f] = 0;
+      sub_acc[f]    = '{default: 0};
+      sub_power_q[f].delete();
       dumps_seen[f] += dump_q[f].size();
       dump_q[f].delete();
       disc_q[f].delete();
@@ -1002,11 +1052,16 @@ module tb_interp_finger;
       disc_q[f].delete();
       freq_q[f].delete();
       lock_q[f].delete();
-      acc[f]             = '{default: 0};
-      active[f]          = 1'b0;
-      lock_count[f]      = 0;
-      lock_sum[f]        = 0.0;
-      lock_dumps[f]      = 0;
+      acc[f]           = '{default: 0};
+      sub_acc[f]       = '{default: 0};
+      active[f]        = 1'b0;
+      lock_count[f]    = 0;
+      lock_sum[f]      = 0.0;
+      lock_sub_sum[f]  = 0.0;
+      use_sub[f]       = 1'b0;
+      use_sub_known[f] = 1'b1;
+      lock_dumps[f]    = 0;
+      sub_power_q[f].delete();
       strobes[f]         = 0;
       first_after_arm[f] = 1'b0;
       command_last[f]    = 1'b0;
@@ -1035,9 +1090,22 @@ module tb_interp_finger;
 
   // Check every per-chip power of the lock detector in the lock test
   for (genvar f = 0; f < FINGERS; f++) begin : g_power
+    assign use_sub_dut[f] = g_finger[f].u_finger.u_lock.use_sub_r;
+
     always @(posedge clk) begin
-      if (rst_n && test_name == "lock" && g_finger[f].u_finger.u_lock.valid_r[6]) begin
-        automatic longint got = longint'(g_finger[f].u_finger.u_lock.chip_power_r);
+      if (rst_n && test_name == "lock" && g_finger[f].u_finger.u_lock.u_sub_power.o_valid) begin
+        automatic longint got = longint'(g_finger[f].u_finger.u_lock.u_sub_power.o_power);
+        checks++;
+        if (sub_power_q[f].size() == 0) begin
+          fail($sformatf("finger %0d sub-dump power %0d without a sub-dump", f, got));
+        end else begin
+          automatic longint want = sub_power_q[f].pop_front();
+          if (got != want)
+            fail($sformatf("finger %0d sub-dump power %0d, expected %0d", f, got, want));
+        end
+      end
+      if (rst_n && test_name == "lock" && g_finger[f].u_finger.u_lock.u_dump_power.o_valid) begin
+        automatic longint got = longint'(g_finger[f].u_finger.u_lock.u_dump_power.o_power);
         checks++;
         power_checks++;
         if (power_q[f].size() == 0) begin
@@ -1366,6 +1434,61 @@ module tb_interp_finger;
     if (!reached_zero) fail("finger on the wrong code phase never lost lock");
   endtask
 
+  // A steady path at 10 dB chip SNR with a phase change every 16 chips before symbol lock,
+  // 16-chip dumps, one dump per lock test and a counter ceiling of 2
+  task automatic test_phase();
+    longint k;
+    int lowest[FINGERS];
+    bit reached_zero;
+    total_samples  = 40000;
+    amplitude      = 700.0;
+    noise_sigma    = amplitude / $sqrt(20.0);
+    flip_chips     = 16;
+    cfg.sf         = SF_W'(16);
+    cfg.dump_chips = SF_W'(16);
+    cfg.lock_dwell = 8'd1;
+    cfg.lock_max   = 8'd2;
+    cfg.dll_k1     = 5'd0;
+    cfg.dll_k2     = 5'd0;
+    cfg.agc_target = 16'($rtoi((amplitude * amplitude + 2.0 * noise_sigma * noise_sigma) / 256.0));
+    $display("phase: amplitude %0.1f, noise %0.1f per rail, phase change every %0d chips",
+             amplitude, noise_sigma, flip_chips);
+
+    // Start the path fingers 4, 6 and 8 chips into a symbol
+    for (int f = 0; f < FINGERS - 1; f++) begin
+      k = future_chip(40);
+      k = k - pos_mod(k, 16) + 32 + 8 - 2 * f;
+      assign_finger(f, k, 0.0, nominal_freq(0.0));
+      $display("phase: finger %0d starts on chip %0d, %0d chips into a symbol", f, k, pos_mod(k, 16
+               ));
+    end
+    k = future_chip(60);
+    truth_off[FINGERS-1] = 1'b1;
+    send_assign(FINGERS - 1, longint'($ceil(chip_centre(k))), 0, nominal_freq(0.0), k + 37);
+    wait_samples(400);
+
+    // Follow every counter until the samples run out
+    foreach (lowest[f]) lowest[f] = int'(cfg.lock_max);
+    reached_zero = 1'b0;
+    while (next_index < total_samples - 100) begin
+      @(posedge clk);
+      for (int f = 0; f < FINGERS - 1; f++) begin
+        if (int'(status[f].lock_count) < lowest[f]) lowest[f] = int'(status[f].lock_count);
+      end
+      if (status[FINGERS-1].lock_count == 0) reached_zero = 1'b1;
+    end
+
+    // Check the path fingers held lock and the wrong phase lost it
+    for (int f = 0; f < FINGERS - 1; f++) begin
+      $display("phase: finger %0d lowest count %0d, last %0d", f, lowest[f], status[f].lock_count);
+      checks++;
+      if (lowest[f] == 0) fail($sformatf("finger %0d on the path lost lock", f));
+    end
+    $display("phase: wrong phase reached 0: %0d", reached_zero);
+    checks++;
+    if (!reached_zero) fail("finger on the wrong code phase never lost lock");
+  endtask
+
   real scurve_tau [FINGERS][$];
   real scurve_disc[FINGERS][$];
 
@@ -1487,6 +1610,7 @@ module tb_interp_finger;
       "reset": test_reset();
       "lock": test_lock();
       "floor": test_floor();
+      "phase": test_phase();
       "symstep": test_symstep();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
