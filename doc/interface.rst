@@ -364,7 +364,7 @@ Control and status registers
    * -
      - 1
      - 0
-     - ``AGC_FREEZE``. 1 holds the AGC gain.
+     - ``AGC_FREEZE``. 1 holds the AGC gain in every channel state.
    * - ``UPDATE``
      - 0
      - 0
@@ -589,7 +589,11 @@ All are shadow registers. A field's legal range is checked when you write
      - ``AGC_TARGET``
      - 0x0400
      -
-     - target mean power per sample, in units of 256 LSB^2
+     - target mean power per sample, in units of 256 LSB^2. While the
+       channel is in ``TRACK`` or ``REACQ`` the gain holds as long as
+       ``POWER`` lies within 3 dB of the target and keeps converging
+       otherwise. In every state the gain is halved or doubled when the
+       power is more than 6 dB off the target (frontend unit guide, AGC)
    * - 0x064
      - ``SEARCH_CENTRE``
      - 31:0

@@ -683,6 +683,11 @@ Test plan
        phase change on every symbol (0xFFFF) or on the first (0x0001)
      - ``top_lock_short_uw_ffff``, ``top_lock_short_uw_0001``
      - every burst received, no erased symbol, ``LOCK_LOSSES`` 0
+   * - Bursts 45 dB over the noise between them, reset AGC settings, handed
+       off with M = 512 and, with a code of period 31 and M = N = 64, early
+       in the preamble while the gain is still falling
+     - ``top_agc_quiet_channel``, ``top_agc_quiet_short_code``
+     - every burst received
    * - Constrained-random configurations, channels and events
      - ``top_random_s1`` to ``top_random_s20``
      - every programmed symbol of every burst leaves exactly once or its

@@ -33,6 +33,7 @@ module snf_frontend
   sample_t                        in_sample_r;
   logic        [      FREQ_W-1:0] in_freq_r;
   logic        [    DC_LATENCY:0] freeze_r;
+  logic        [    DC_LATENCY:0] tracking_r;
 
   // Stage outputs
   logic                           dc_valid;
@@ -60,9 +61,11 @@ module snf_frontend
     if (!i_rst_n) begin
       in_valid_r <= 1'b0;
       freeze_r   <= '0;
+      tracking_r <= '0;
     end else begin
       in_valid_r <= i_valid;
-      freeze_r   <= {freeze_r[DC_LATENCY-1:0], i_ctrl.agc_freeze | i_tracking};
+      freeze_r   <= {freeze_r[DC_LATENCY-1:0], i_ctrl.agc_freeze};
+      tracking_r <= {tracking_r[DC_LATENCY-1:0], i_tracking};
     end
   end
 
@@ -112,6 +115,7 @@ module snf_frontend
       .i_re       (dc_re),
       .i_im       (dc_im),
       .i_freeze   (freeze_r[DC_LATENCY]),
+      .i_tracking (tracking_r[DC_LATENCY]),
       .i_shift    (agc_shift_r),
       .i_target   (agc_target_r),
       .o_valid    (agc_valid),

@@ -11,6 +11,7 @@ module snf_frontend_agc
     input  logic signed [   IN_W-1:0] i_re,
     input  logic signed [   IN_W-1:0] i_im,
     input  logic                      i_freeze,
+    input  logic                      i_tracking,
     input  logic        [        3:0] i_shift,
     input  logic        [ GAIN_W-1:0] i_target,
     output logic                      o_valid,
@@ -47,6 +48,8 @@ module snf_frontend_agc
   localparam int STEP_PROD_W = GAIN_W + 1 + REL_W;
   localparam int STEP_BASE_SHIFT = REL_FRAC - GAIN_EXTRA;
   localparam int STEP_W = GAIN_FULL_W + 3;
+  localparam int COMPARE_W = POWER_W + 2;
+  localparam int MEAN_W = BLOCK_SUM_W - POS_W;
 
   // Input stage
   logic        [       POS_W-1:0] pos_r;
@@ -56,6 +59,8 @@ module snf_frontend_agc
   logic signed [        IN_W-1:0] in_im_r;
   logic        [ GAIN_FULL_W-1:0] gain_r;
   logic        [ GAIN_FULL_W-1:0] gain_next_r;
+  logic        [ GAIN_FULL_W-1:0] gain_prev_r;
+  logic                           hold_next_r;
   logic signed [        GAIN_W:0] gain_mult;
   logic                           load;
   logic                           trigger;
@@ -104,6 +109,12 @@ module snf_frontend_agc
   logic signed [      STEP_W-1:0] step_shifted;
   logic signed [      STEP_W-1:0] step_r;
   logic signed [      STEP_W-1:0] gain_sum;
+  logic        [   COMPARE_W-1:0] target_level;
+  logic        [      MEAN_W-1:0] block_mean;
+  logic                           far_high_r;
+  logic                           far_low_r;
+  logic                           in_band_r;
+  logic        [   GAIN_FULL_W:0] gain_double;
 
   function automatic logic signed [SAMPLE_W:0] round_saturate(
       input logic signed [PROD_W-1:0] value);
@@ -121,18 +132,24 @@ module snf_frontend_agc
   // The update started at sample 8 of block j-1 uses the sum of block j-2 and
   // lands before block j starts, whatever the gaps between samples, so the
   // gain sequence depends only on the samples and not on the valid pattern.
-  assign load = i_valid && (pos_r == '0) && !i_freeze;
+  // While a burst is tracked the gain is loaded only when the average power
+  // seen by that update lay outside the band around the target.
+  assign load = i_valid && (pos_r == '0) && !i_freeze && !(i_tracking && hold_next_r);
   assign trigger = i_valid && (pos_r == POS_UPDATE) && !i_freeze && block_ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pos_r      <= '0;
-      in_valid_r <= 1'b0;
-      gain_r     <= GAIN_UNITY;
+      pos_r       <= '0;
+      in_valid_r  <= 1'b0;
+      gain_r      <= GAIN_UNITY;
+      gain_prev_r <= GAIN_UNITY;
     end else begin
       in_valid_r <= i_valid;
       if (i_valid) begin
         pos_r <= pos_r + POS_W'(1);
+      end
+      if (i_valid && (pos_r == '0)) begin
+        gain_prev_r <= gain_r;
       end
       if (load) begin
         gain_r <= gain_next_r;
@@ -245,16 +262,41 @@ module snf_frontend_agc
   assign step_shifted = STEP_W'(step_prod_r >>> (STEP_BASE_SHIFT + int'(i_shift)));
   assign gain_sum = signed'(STEP_W'(gain_r)) + step_r;
 
+  // Compare the block mean and the average power with the target
+  assign target_level = COMPARE_W'(i_target);
+  assign block_mean = MEAN_W'(block_sum_r >> POS_W);
+
+  always_ff @(posedge i_clk) begin
+    far_high_r <= (COMPARE_W'(block_mean) > (target_level << 10)) &&
+        (COMPARE_W'(power_r) > (target_level << 18));
+    far_low_r <= (COMPARE_W'(block_mean) < (target_level << 6)) &&
+        (COMPARE_W'(power_r) < (target_level << 14));
+    in_band_r <= (COMPARE_W'(power_r) >= (target_level << 15)) &&
+        (COMPARE_W'(power_r) <= (target_level << 17));
+  end
+
+  // Step by a factor of two from the gain of the measured block when far off
+  // Halving or doubling the gain the block was measured with, not the current
+  // one, keeps the next update, which still reads a block at that gain, from
+  // stepping a second time.
+  assign gain_double = {gain_prev_r, 1'b0};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       target_log_r   <= '0;
       update_valid_r <= '0;
       gain_next_r    <= GAIN_UNITY;
+      hold_next_r    <= 1'b0;
     end else begin
       target_log_r   <= target_log;
       update_valid_r <= {update_valid_r[2:0], trigger};
       if (update_valid_r[3]) begin
-        if (gain_sum < signed'(STEP_W'(GAIN_MIN))) begin
+        hold_next_r <= in_band_r;
+        if (far_high_r) begin
+          gain_next_r <= (gain_prev_r >> 1) < GAIN_MIN ? GAIN_MIN : gain_prev_r >> 1;
+        end else if (far_low_r) begin
+          gain_next_r <= gain_double[GAIN_FULL_W] ? GAIN_MAX : gain_double[GAIN_FULL_W-1:0];
+        end else if (gain_sum < signed'(STEP_W'(GAIN_MIN))) begin
           gain_next_r <= GAIN_MIN;
         end else if (gain_sum > signed'(STEP_W'(GAIN_MAX))) begin
           gain_next_r <= GAIN_MAX;
@@ -315,6 +357,13 @@ module snf_frontend_agc
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && o_saturated);
   c_gain_min :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) gain_next_r == GAIN_MIN);
+  c_far_high :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) update_valid_r[3] && far_high_r);
+  c_far_low :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) update_valid_r[3] && far_low_r);
+  c_tracking_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && pos_r == '0 && !i_freeze && i_tracking && hold_next_r);
 `endif
 
 endmodule

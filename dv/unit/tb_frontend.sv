@@ -37,6 +37,8 @@ module tb_frontend;
     int              position;
     longint          gain_active;
     longint          gain_next;
+    longint          gain_prev;
+    bit              hold_next;
     bit              block_ready;
     longint          acc;
     longint          block_sum;
@@ -59,6 +61,8 @@ module tb_frontend;
       position = 0;
       gain_active = longint'(1) << 20;
       gain_next = longint'(1) << 20;
+      gain_prev = longint'(1) << 20;
+      hold_next = 0;
       block_ready = 0;
       acc = 0;
       block_sum = 0;
@@ -103,6 +107,17 @@ module tb_frontend;
       longint relative;
       longint step;
       longint gain;
+      longint target = longint'(agc_target);
+
+      // Halve or double the gain of the measured block when both levels are over 6 dB off
+      if ((sum >>> 4) > (target <<< 10) && power > (target <<< 18)) begin
+        gain = gain_prev >>> 1;
+        return (gain < (longint'(1) << 16)) ? longint'(1) << 16 : gain;
+      end
+      if ((sum >>> 4) < (target <<< 6) && power < (target <<< 14)) begin
+        gain = gain_prev <<< 1;
+        return (gain > (longint'(1) << 24) - 1) ? (longint'(1) << 24) - 1 : gain;
+      end
       for (int b = 1; b < 16; b++) if (agc_target[b]) target_log = b;
       relative = (error <<< 5) >>> target_log;
       if (relative > 8192) relative = 8192;
@@ -115,8 +130,8 @@ module tb_frontend;
     endfunction
 
     // Process one input sample; returns the output sample that it produces
-    function sample_t process(sample_t x, logic [31:0] freq, bit freeze, output bit gain_changed,
-                              output bit power_changed);
+    function sample_t process(sample_t x, logic [31:0] freq, bit freeze, bit tracking,
+                              output bit gain_changed, output bit power_changed);
       int      y           [2];
       int      z           [2];
       int      u           [2];
@@ -138,13 +153,17 @@ module tb_frontend;
 
       // AGC
       old_gain = gain_active >>> 8;
-      if (position == 0 && !freeze) gain_active = gain_next;
+      if (position == 0) gain_prev = gain_active;
+      if (position == 0 && !freeze && !(tracking && hold_next)) gain_active = gain_next;
       gain_changed = (gain_active >>> 8) != old_gain;
       for (int rail = 0; rail < 2; rail++) begin
         z[rail] = clamp((longint'(y[rail]) * (gain_active >>> 8) + 2048) >>> 12, agc_hit);
       end
       if (agc_hit) agc_saturations++;
-      if (position == 8 && !freeze && block_ready) gain_next = gain_update(gain_active, block_sum);
+      if (position == 8 && !freeze && block_ready) begin
+        gain_next = gain_update(gain_active, block_sum);
+        hold_next = power >= (longint'(agc_target) <<< 15) && power <= (longint'(agc_target) <<< 17);
+      end
       acc += longint'(z[0]) * z[0] + longint'(z[1]) * z[1];
       power_changed = 0;
       if (position == 15) begin
@@ -339,7 +358,7 @@ module tb_frontend;
       bit power_changed;
       input_cycle_q.push_back(cycle + 1);
       expected_q.push_back(
-          model.process(in_sample, freq, ctrl.agc_freeze | tracking, gain_changed, power_changed));
+          model.process(in_sample, freq, ctrl.agc_freeze, tracking, gain_changed, power_changed));
       if (gain_changed) gain_q.push_back(int'(model.gain_active >>> 8));
       if (power_changed) power_q.push_back(model.power);
     end
@@ -543,19 +562,37 @@ module tb_frontend;
     run_agc(rms_target, 3000);
     check_agc_level("freeze: settled", rms_target);
 
-    // Freeze with i_tracking and step the input up by 10 dB
+    // Track a burst 2 dB above the target, inside the band, so the gain holds
     tracking_next = 1'b1;
     idle(8);
     held = agc_gain;
     changes = 0;
     for (int n = 0; n < 3000; n++) begin
       if ($urandom_range(0, 3) == 0) idle(1);
-      drive(1, clip12(noise(rms_target * $sqrt(10.0))), clip12(noise(rms_target * $sqrt(10.0))));
+      drive(1, clip12(noise(rms_target * $pow(10.0, 0.1))), clip12(
+            noise(rms_target * $pow(10.0, 0.1))));
       checks++;
       if (agc_gain !== held) changes++;
     end
-    $display("freeze: gain held at %0d while tracking, %0d changes", held, changes);
-    check(changes == 0, "gain frozen while tracking");
+    $display("freeze: gain held at %0d while tracking 2 dB over, %0d changes", held, changes);
+    check(changes == 0, "gain frozen while tracking inside the band");
+
+    // Step up by 10 dB while tracking, so the gain follows until the power is back in the band
+    held = agc_gain;
+    changes = 0;
+    for (int n = 0; n < 5000; n++) begin
+      if ($urandom_range(0, 3) == 0) idle(1);
+      drive(1, clip12(noise(rms_target * $sqrt(10.0))), clip12(noise(rms_target * $sqrt(10.0))));
+      if (n == 3999) held = agc_gain;
+      if (n >= 4000 && agc_gain !== held) changes++;
+    end
+    drain();
+    $display("freeze: gain %0d after 4000 samples 10 dB over while tracking, %0d changes after",
+             held, changes);
+    check(held != 0 && agc_gain < 16'(4096 * 2 / 3), "gain follows a 10 dB step while tracking");
+    check(changes == 0, "gain holds once the power is back in the band");
+    run_agc(rms_target * $sqrt(10.0), 2048);
+    check_agc_level("freeze: tracking 10 dB over", rms_target * $sqrt(10.0));
     tracking_next = 1'b0;
     run_agc(rms_target * $sqrt(10.0), 5000);
     drain();
