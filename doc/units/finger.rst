@@ -54,7 +54,7 @@ Ports
      - in
      - ``cfg_t``
      - Active configuration. The unit reads ``dot_disc``, ``el_offset``
-       (through the taps), ``dll_k1``, ``dll_k2``, ``lock_max``,
+       (through the taps), ``dll_k1``, ``dll_k2``, ``lock_max``, ``sf``,
        ``dump_chips``, ``lock_dwell``, ``lock_thresh`` and ``agc_target``.
    * - ``i_ctrl``
      - in
