@@ -799,6 +799,16 @@ Test plan
      - ``top_event_verify_reload``
      - a stay in ``VERIFY`` of at least the long start of 576 samples, no
        false alarm, the burst received
+   * - Channel enabled before the first sample after power-up, from a random
+       flop state, samples from 100 to 500 cycles later, M = 64 and M = 256,
+       period 511, preambles 1.2 times the formula
+     - ``top_event_early_enable_m64``, ``top_event_early_enable_m256``
+     - both bursts received, no assertion (``a_reference_in_time``)
+   * - Reset after a burst received at M = 1,024 with the samples stopped,
+       ``ACQ.SEGMENTS`` 4 and the enable 100 to 500 cycles before the samples
+       come back
+     - ``top_event_reset_segments``
+     - both later bursts received, no assertion
    * - Scoreboard accepts a correct stream and catches planted faults
      - ``plant_scoreboard_self``
      - a flipped bit, a repeated burst, a sequence gap, a stamp 3 samples

@@ -63,11 +63,19 @@ module snf_acq
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      in_sample_r <= i_sample;
-      in_index_r  <= i_index;
+    if (i_valid) in_sample_r <= i_sample;
+  end
+
+  // Track the newest sample index. It resets to the index before sample 0, so that a run taken
+  // before the first sample after reset finds its start ahead of the newest sample.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_index_r     <= '1;
+      newest_index_r <= '1;
+    end else begin
+      if (i_valid) in_index_r <= i_index;
+      if (in_valid_r) newest_index_r <= in_index_r;
     end
-    if (in_valid_r) newest_index_r <= in_index_r;
   end
 
   // Evaluations owed to the newest samples of the delay line, two after a backward window

@@ -153,11 +153,11 @@ together with the acquisition fields of ``i_cfg`` (``acq_in_shift``
 excepted), which the run and every run that takes over from it keep. The first
 dwell starts with the sample whose index is ``i_index`` of the acceptance cycle
 plus the start latency below, or with sample ``i_cmd.start_index`` when
-``i_cmd.timed`` is set. The following dwells run back to back, so dwell d+1
-starts N samples after dwell d, or one sample earlier or later when the
-code-rate slip moves the window. Path runs space their dwells differently
-(see Path mode). Once the last dwell of a run has passed the pipeline,
-``o_result.done`` pulses.
+``i_cmd.timed`` is set, also for a command taken before the first sample after
+reset. The following dwells run back to back, so dwell d+1 starts N samples
+after dwell d, or one sample earlier or later when the code-rate slip moves the
+window. Path runs space their dwells differently (see Path mode). Once the last
+dwell of a run has passed the pipeline, ``o_result.done`` pulses.
 
 .. list-table::
    :header-rows: 1

@@ -483,6 +483,50 @@ task automatic event_reload();
                 ));
 endtask
 
+// Channel enabled after power-up before any sample, samples from 100 to 500 cycles later
+task automatic event_early_enable();
+  int idle_cycles = $urandom_range(500, 100);
+  registers.configure_and_enable(code, settings.data_symbols);
+  wait_cycles(idle_cycles);
+  front_end.paused = 0;
+  tb_log::note($sformatf(
+               "early enable: channel enabled %0d cycles before the first sample", idle_cycles));
+  finish_bursts(0);
+  for (int b = 0; b < channel.bursts.size(); b++) expect_complete(b);
+endtask
+
+// Reset after burst 0 with no samples, then a new ACQ.SEGMENTS and the enable before the samples
+task automatic event_reset_segments();
+  int later_segments = 1;
+  int idle_cycles = $urandom_range(500, 100);
+  void'($value$plusargs("later_segments=%d", later_segments));
+  start_traffic(settings.data_symbols);
+  while (channel.bursts[0].matched == 0 && !front_end.done) wait_cycles(64);
+  expect_complete(0);
+  wait_sample(end_sample(0) + 4096);
+  front_end.paused = 1;
+  wait_cycles(64);
+  tb_log::note($sformatf(
+               "reset at sample %0d with the samples stopped, ACQ.SEGMENTS %0d to %0d",
+               front_end.next_index,
+               settings.segments,
+               later_segments
+               ));
+  apb.bus.get();
+  reset_dut(4);
+  @(posedge clk);
+  apb.bus.put();
+  watch_pending_reports();
+  reset_bookkeeping();
+  settings.segments = later_segments;
+  registers.configure_and_enable(code, settings.data_symbols);
+  wait_cycles(idle_cycles);
+  front_end.paused = 0;
+  tb_log::note($sformatf("samples again %0d cycles after the enable", idle_cycles));
+  finish_bursts(1);
+  for (int b = 1; b < channel.bursts.size(); b++) expect_complete(b);
+endtask
+
 task automatic run_event();
   void'($value$plusargs("event=%s", event_name));
   coverage = new();
@@ -498,6 +542,8 @@ task automatic run_event();
     "lost": event_lost();
     "reset_between": event_reset_between();
     "reload": event_reload();
+    "early_enable": event_early_enable();
+    "reset_segments": event_reset_segments();
     default: tb_log::fail($sformatf("unknown event %s", event_name));
   endcase
 endtask
