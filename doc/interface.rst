@@ -531,7 +531,7 @@ All are shadow registers. A field's legal range is checked when you write
      - 23:0
      - ``PERIOD``
      - 1023
-     - 2: 1 to 2^24-1, at most 4,096 with a stored code
+     - 2: 2 to 2^24-1, at most 4,096 with a stored code
      - code period in chips
    * - 0x04C
      - ``LFSR_DEGREE``
@@ -659,7 +659,7 @@ All are shadow registers. A field's legal range is checked when you write
      - 27:24
      - ``IN_SHIFT``
      - 4
-     - 
+     - 17: 0 to 11
      - requantization shift of the filter input
    * - 0x078
      - ``ACQ_SCALE``
@@ -680,8 +680,9 @@ All are shadow registers. A field's legal range is checked when you write
      - 31:0
      - ``RATE``
      - 0
-     -
-     - code-rate slip, signed offsets per dwell, 8 integer and 24 fraction bits
+     - 18: -(2^24-1) to 2^24-1
+     - code-rate slip, signed offsets per dwell, 8 integer and 24 fraction bits,
+       below one offset per dwell in magnitude
    * - 0x080 + 4(l-1)
      - ``LEVEL_l``, l = 1 to 8
      - 9:0

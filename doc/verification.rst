@@ -809,6 +809,11 @@ Test plan
        come back
      - ``top_event_reset_segments``
      - both later bursts received, no assertion
+   * - ``SLIP`` of 2^24, -2^24, 2^31-1 and -2^31, ``CODE_PERIOD`` 1 and
+       ``IN_SHIFT`` 12 to 15 requested in ``SEARCH``
+     - ``top_event_illegal_sets``
+     - ``CFG_ERROR`` 18, 2 and 17 with the interrupt and nothing pending, no
+       assertion, both bursts received
    * - Scoreboard accepts a correct stream and catches planted faults
      - ``plant_scoreboard_self``
      - a flipped bit, a repeated burst, a sequence gap, a stamp 3 samples

@@ -127,7 +127,7 @@ package snf_pkg;
   localparam int NUM_STATS = 10;
   localparam int STAT_W = 32;
 
-  // Configuration error codes
+  // Configuration error codes, 16 unused
   typedef enum logic [7:0] {
     CFG_ERR_NONE         = 8'd0,
     CFG_ERR_SF           = 8'd1,
@@ -145,7 +145,8 @@ package snf_pkg;
     CFG_ERR_UW_MAX_ERR   = 8'd13,
     CFG_ERR_LOCK_DWELL   = 8'd14,
     CFG_ERR_AGC_SHIFT    = 8'd15,
-    CFG_ERR_TRIGGERED    = 8'd16
+    CFG_ERR_IN_SHIFT     = 8'd17,
+    CFG_ERR_SLIP         = 8'd18
   } cfg_error_e;
 
   // Register addresses

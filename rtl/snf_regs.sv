@@ -137,7 +137,7 @@ module snf_regs
     sf_value = {1'b0, cfg.sf};
     uw_bits  = cfg.dqpsk ? {cfg.uw_len, 1'b0} : {1'b0, cfg.uw_len};
     if (sf_value < 4 || sf_value > 65536) return CFG_ERR_SF;
-    if (cfg.code_period == '0 || (cfg.stored_code && cfg.code_period > CODE_PHASE_W'(CODE_CHIPS))) begin
+    if (cfg.code_period < 2 || (cfg.stored_code && cfg.code_period > CODE_PHASE_W'(CODE_CHIPS))) begin
       return CFG_ERR_CODE_PERIOD;
     end
     if (cfg.lfsr_degree < 2 || cfg.lfsr_degree > 24) return CFG_ERR_LFSR_DEGREE;
@@ -157,6 +157,10 @@ module snf_regs
     if (8'(cfg.uw_max_err) > uw_bits) return CFG_ERR_UW_MAX_ERR;
     if (cfg.lock_dwell == '0) return CFG_ERR_LOCK_DWELL;
     if (cfg.agc_shift < 2) return CFG_ERR_AGC_SHIFT;
+    if (cfg.acq_in_shift > 4'd11) return CFG_ERR_IN_SHIFT;
+    if ($signed(cfg.acq_slip) >= 32'sh0100_0000 || $signed(cfg.acq_slip) <= -32'sh0100_0000) begin
+      return CFG_ERR_SLIP;
+    end
     return CFG_ERR_NONE;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -543,6 +543,8 @@ Configuration rules
 -------------------
 
 These are checked by assertions in ``snf_acq`` when a run starts from idle.
+The register legality check refuses a set whose ``CODE_PERIOD``, ``IN_SHIFT``
+or ``SLIP`` lies outside them (rules 2, 17 and 18).
 
 .. list-table::
    :header-rows: 1

@@ -527,6 +527,42 @@ task automatic event_reset_segments();
   for (int b = 1; b < channel.bursts.size(); b++) expect_complete(b);
 endtask
 
+// Wait for a channel state, polling STATUS
+task automatic wait_state(int state, string name);
+  logic [31:0] value;
+  do begin
+    wait_cycles(4);
+    registers.read_stat(REG_STATUS, value);
+  end while (int'(value[2:0]) != state && !front_end.done);
+  tb_log::check(int'(value[2:0]) == state, $sformatf("channel never reached %s", name));
+endtask
+
+// Illegal SLIP, CODE_PERIOD and IN_SHIFT values requested while searching, then bursts received
+task automatic event_illegal_sets();
+  logic [31:0] acq_value = {
+    4'h0, 4'(settings.in_shift), 4'h0, 12'(settings.window), 3'b000, 5'(settings.segments)
+  };
+  logic [31:0] slips[] = '{32'h0100_0000, -32'h0100_0000, 32'h7FFF_FFFF, 32'h8000_0000};
+  start_traffic(settings.data_symbols);
+  wait_state(STATE_SEARCH, "SEARCH");
+  foreach (slips[i]) begin
+    apb.write_ok(REG_SLIP, slips[i]);
+    expect_rule(RULE_SLIP);
+  end
+  apb.write_ok(REG_SLIP, 32'h0);
+  apb.write_ok(REG_CODE_PERIOD, 32'd1);
+  expect_rule(RULE_PERIOD);
+  apb.write_ok(REG_CODE_PERIOD, 32'(settings.period));
+  for (int in_shift = 12; in_shift < 16; in_shift++) begin
+    apb.write_ok(REG_ACQ, {acq_value[31:28], 4'(in_shift), acq_value[23:0]});
+    expect_rule(RULE_IN_SHIFT);
+  end
+  apb.write_ok(REG_ACQ, acq_value);
+  tb_log::note($sformatf("illegal sets refused by sample %0d", front_end.next_index));
+  finish_bursts(0);
+  for (int b = 0; b < channel.bursts.size(); b++) expect_complete(b);
+endtask
+
 task automatic run_event();
   void'($value$plusargs("event=%s", event_name));
   coverage = new();
@@ -544,6 +580,7 @@ task automatic run_event();
     "reload": event_reload();
     "early_enable": event_early_enable();
     "reset_segments": event_reset_segments();
+    "illegal_sets": event_illegal_sets();
     default: tb_log::fail($sformatf("unknown event %s", event_name));
   endcase
 endtask

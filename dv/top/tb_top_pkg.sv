@@ -133,6 +133,8 @@ package tb_top_pkg;
   localparam int RULE_EL_OFFSET = 8;
   localparam int RULE_UW_LENGTH = 9;
   localparam int RULE_DATA_SYMBOLS = 10;
+  localparam int RULE_IN_SHIFT = 17;
+  localparam int RULE_SLIP = 18;
 
   localparam real PI = 3.14159265358979323846;
 

@@ -576,10 +576,11 @@ module tb_regs;
     mode = 32'($urandom_range(15)) & 32'hD;
     write_shadow(REG_MODE, mode);
     write_shadow(REG_SF, 32'($urandom_range(65536, 4)));
-    write_shadow(REG_CODE_PERIOD, 32'($urandom_range(24'hFF_FFFF, 1)));
+    write_shadow(REG_CODE_PERIOD, 32'($urandom_range(24'hFF_FFFF, 2)));
     write_shadow(REG_LFSR_DEGREE, 32'($urandom_range(24, 2)));
     write_shadow(REG_ACQ, 32'h0000_0000 | (32'($urandom_range(16, 1))) | (32'(8 * $urandom_range(
-                 256, 8)) << 8) | (32'($urandom_range(15)) << 24));
+                 256, 8)) << 8) | (32'($urandom_range(11)) << 24));
+    write_shadow(REG_SLIP, 32'($urandom_range(32'h01FF_FFFE)) - 32'h00FF_FFFF);
     levels = $urandom_range(8, 1);
     if (mode[2]) levels = 1;
     write_shadow(REG_ACQ_SCALE, 32'($urandom_range(31)) | (32'(levels) << 8));
@@ -829,6 +830,8 @@ module tb_regs;
       '{1'b1, REG_SF, 32'd65537, 1, "SF 65537"},
       '{1'b1, REG_SF, 32'd0, 1, "SF 0"},
       '{1'b1, REG_CODE_PERIOD, 32'd0, 2, "period 0"},
+      '{1'b1, REG_CODE_PERIOD, 32'd1, 2, "period 1"},
+      '{1'b1, REG_CODE_PERIOD, 32'd2, 0, "period 2"},
       '{1'b1, REG_CODE_PERIOD, 32'hFF_FFFF, 0, "period 2^24-1"},
       '{1'b0, REG_MODE, 32'h2, 0, ""},
       '{1'b1, REG_CODE_PERIOD, 32'd4097, 2, "period 4097, stored code"},
@@ -895,7 +898,22 @@ module tb_regs;
       '{1'b0, REG_LOCK, 32'h0100_0000, 0, ""},
       '{1'b1, REG_FRONTEND, 32'h0400_010A, 14, "AGC shift 1 and lock dwell 0"},
       '{1'b0, REG_LOCK, 32'h0100_0004, 0, ""},
-      '{1'b1, REG_FRONTEND, 32'h0400_040A, 0, "AGC shift 4"}
+      '{1'b1, REG_FRONTEND, 32'h0400_040A, 0, "AGC shift 4"},
+      '{1'b1, REG_ACQ, 32'h0B01_0010, 0, "IN_SHIFT 11"},
+      '{1'b1, REG_ACQ, 32'h0C01_0010, 17, "IN_SHIFT 12"},
+      '{1'b1, REG_ACQ, 32'h0F01_0010, 17, "IN_SHIFT 15"},
+      '{1'b1, REG_SLIP, 32'h00FF_FFFF, 0, "slip 2^24-1"},
+      '{1'b1, REG_SLIP, 32'hFF00_0001, 0, "slip -(2^24-1)"},
+      '{1'b1, REG_SLIP, 32'h0100_0000, 18, "slip 2^24"},
+      '{1'b1, REG_SLIP, 32'hFF00_0000, 18, "slip -2^24"},
+      '{1'b1, REG_SLIP, 32'h7FFF_FFFF, 18, "slip 2^31-1"},
+      '{1'b1, REG_SLIP, 32'h8000_0000, 18, "slip -2^31"},
+      '{1'b0, REG_SLIP, 32'h0100_0000, 0, ""},
+      '{1'b1, REG_ACQ, 32'h0C01_0010, 17, "IN_SHIFT 12 and slip 2^24"},
+      '{1'b0, REG_FRONTEND, 32'h0400_010A, 0, ""},
+      '{1'b1, REG_ACQ, 32'h0C01_0010, 15, "AGC shift 1, IN_SHIFT 12 and slip 2^24"},
+      '{1'b0, REG_FRONTEND, 32'h0400_040A, 0, ""},
+      '{1'b1, REG_SLIP, 32'h0000_0000, 0, "slip 0"}
   };
 
   task automatic test_legality();

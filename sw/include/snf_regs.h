@@ -73,7 +73,8 @@
 #define SNF_CFG_ERR_UW_MAX_ERR     13u
 #define SNF_CFG_ERR_LOCK_DWELL     14u
 #define SNF_CFG_ERR_AGC_SHIFT      15u
-#define SNF_CFG_ERR_TRIGGERED      16u
+#define SNF_CFG_ERR_IN_SHIFT       17u
+#define SNF_CFG_ERR_SLIP           18u
 
 /* Shadow configuration */
 #define SNF_MODE                   0x040u
