@@ -809,6 +809,12 @@ Test plan
        come back
      - ``top_event_reset_segments``
      - both later bursts received, no assertion
+   * - ``i_rst_n`` low for one rising edge in ``IDLE`` with a set applied, in
+       ``SEARCH``, in ``TRACK`` and in a burst's data, period 511, M = 256
+     - ``top_event_reset_one_edge``
+     - ``STATUS``, ``CTRL`` and ``DATA_SYMBOLS`` at their reset values after
+       each, no assertion (``a_cfg_stable``), the two bursts after the last
+       reset received
    * - ``SLIP`` of 2^24, -2^24, 2^31-1 and -2^31, ``CODE_PERIOD`` 1 and
        ``IN_SHIFT`` 12 to 15 requested in ``SEARCH``
      - ``top_event_illegal_sets``

@@ -442,9 +442,14 @@ module snf_code
     else $error("snf_code: generator %0d stepped during its jump", g);
   end
 
-  // Configuration changes only with an update
+  // Configuration changes only with an update or a reset. A cycle that follows an edge in reset is
+  // not checked, because a reset of one edge changes the configuration without an update.
   a_cfg_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cfg_update |-> $stable(code_cfg))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !i_cfg_update |-> $stable(
+      code_cfg
+  ))
   else $error("snf_code: configuration changed without i_cfg_update");
 
   a_cfg_legal :

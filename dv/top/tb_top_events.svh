@@ -527,6 +527,26 @@ task automatic event_reset_segments();
   for (int b = 1; b < channel.bursts.size(); b++) expect_complete(b);
 endtask
 
+// Reset held low for exactly one rising edge, with no access in progress
+task automatic reset_one_edge(string where);
+  logic [31:0] value;
+  tb_log::note($sformatf("one-edge reset %s at sample %0d", where, front_end.next_index));
+  apb.bus.get();
+  @(posedge clk);
+  rst_n <= 1'b0;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  @(posedge clk);
+  apb.bus.put();
+  watch_pending_reports();
+  reset_bookkeeping();
+  registers.read_stat(REG_STATUS, value);
+  tb_log::check(value[15:0] == 0, $sformatf(
+                "STATUS 0x%04h after the one-edge reset %s", value[15:0], where));
+  expect_value(REG_CTRL, 0, "CTRL");
+  expect_value(REG_DATA_SYMBOLS, 256, "DATA_SYMBOLS");
+endtask
+
 // Wait for a channel state, polling STATUS
 task automatic wait_state(int state, string name);
   logic [31:0] value;
@@ -535,6 +555,35 @@ task automatic wait_state(int state, string name);
     registers.read_stat(REG_STATUS, value);
   end while (int'(value[2:0]) != state && !front_end.done);
   tb_log::check(int'(value[2:0]) == state, $sformatf("channel never reached %s", name));
+endtask
+
+// One-edge resets in IDLE with a set applied, in SEARCH, in TRACK in burst 0 and in the data of
+// burst 1, then bursts 2 and 3 received
+task automatic event_reset_one_edge();
+  logic [31:0] value;
+  longint halfway = longint'(channel.data_time(
+      channel.bursts[1], 0
+  ) + settings.data_symbols * settings.sf);
+  tb_log::check(channel.bursts.size() == 4, "the one-edge reset test needs four bursts");
+  registers.write_shadow(settings.data_symbols);
+  registers.request_update();
+  reset_one_edge("in IDLE");
+  start_traffic(settings.data_symbols);
+  wait_state(STATE_SEARCH, "SEARCH");
+  wait_cycles(1000);
+  reset_one_edge("in SEARCH");
+  registers.configure_and_enable(code, settings.data_symbols);
+  wait_state(STATE_TRACK, "TRACK");
+  reset_one_edge("in TRACK");
+  registers.configure_and_enable(code, settings.data_symbols);
+  wait_sample(halfway);
+  registers.read_stat(REG_STATUS, value);
+  tb_log::check(value[STATUS_IN_BURST], "burst 1 not in progress halfway through its data");
+  reset_one_edge("in the data of burst 1");
+  registers.configure_and_enable(code, settings.data_symbols);
+  finish_bursts(2);
+  expect_complete(2);
+  expect_complete(3);
 endtask
 
 // Illegal SLIP, CODE_PERIOD and IN_SHIFT values requested while searching, then bursts received
@@ -580,6 +629,7 @@ task automatic run_event();
     "reload": event_reload();
     "early_enable": event_early_enable();
     "reset_segments": event_reset_segments();
+    "reset_one_edge": event_reset_one_edge();
     "illegal_sets": event_illegal_sets();
     default: tb_log::fail($sformatf("unknown event %s", event_name));
   endcase
