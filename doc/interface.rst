@@ -186,8 +186,9 @@ no effect, in these cases:
 Gaps in the map (0x034 to 0x03C, 0x06C, 0x0D0 to 0x0FC and every address
 not listed) are unmapped. A read of a write-only location returns 0 without an
 error. ``i_pstrb``
-selects the bytes written to read-write and shadow registers. For command and
-write-one-to-clear registers a byte that is not strobed writes zeros.
+selects the bytes written to read-write and shadow registers and to the stored
+code. For command and write-one-to-clear registers a byte that is not strobed
+writes zeros.
 ``i_pprot`` is ignored.
 
 Configuration, shadow registers and burst boundaries
@@ -900,8 +901,10 @@ Stored code
 The stored code holds up to 4,096 chips. Chip n of the code is bit (n mod 32)
 of the word at 0x800 + 4 floor(n/32). The memory is 64 bits wide, so you write
 the even word of a pair first and the odd word second, and the pair is stored
-when the odd word is written. Writes are accepted only while ``CTRL.ENABLE``
-is 0.
+when the odd word is written. The pair write changes the bytes strobed in the
+odd word and in the even writes since the last pair write, and leaves every
+other byte of the stored code as it was. Writes are accepted only while
+``CTRL.ENABLE`` is 0.
 
 Spreading codes
 ---------------

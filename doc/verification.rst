@@ -820,6 +820,10 @@ Test plan
      - ``top_event_illegal_sets``
      - ``CFG_ERROR`` 18, 2 and 17 with the interrupt and nothing pending, no
        assertion, both bursts received
+   * - Stored code of period 4,096 loaded, then all 128 words written again
+       with no byte strobe and the inverted value
+     - ``top_event_code_strobes``
+     - both bursts received on the first code
    * - Scoreboard accepts a correct stream and catches planted faults
      - ``plant_scoreboard_self``
      - a flipped bit, a repeated burst, a sequence gap, a stamp 3 samples

@@ -103,6 +103,7 @@ module snf_burst_uw
       .i_we   (decision_r.valid),
       .i_waddr(decision_r.hyp),
       .i_wdata(first_new[BANK_W-1:0]),
+      .i_wmask('1),
       .i_re   (read),
       .i_raddr(i_hyp.hyp),
       .o_rdata(first_low_rdata)
@@ -116,6 +117,7 @@ module snf_burst_uw
       .i_we   (decision_r.valid),
       .i_waddr(decision_r.hyp),
       .i_wdata(first_new[2*BANK_W-1:BANK_W]),
+      .i_wmask('1),
       .i_re   (read),
       .i_raddr(i_hyp.hyp),
       .o_rdata(first_high_rdata)
@@ -129,6 +131,7 @@ module snf_burst_uw
       .i_we   (decision_r.valid),
       .i_waddr(decision_r.hyp),
       .i_wdata(second_new[BANK_W-1:0]),
+      .i_wmask('1),
       .i_re   (read),
       .i_raddr(i_hyp.hyp),
       .o_rdata(second_low_rdata)
@@ -142,6 +145,7 @@ module snf_burst_uw
       .i_we   (decision_r.valid),
       .i_waddr(decision_r.hyp),
       .i_wdata(second_new[2*BANK_W-1:BANK_W]),
+      .i_wmask('1),
       .i_re   (read),
       .i_raddr(i_hyp.hyp),
       .o_rdata(second_high_rdata)

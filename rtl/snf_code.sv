@@ -111,8 +111,12 @@ module snf_code
       head0_r <= '0;
       head1_r <= '0;
     end else if (i_code_write.valid) begin
-      if (i_code_write.addr == CODE_ADDR_W'(0)) head0_r <= i_code_write.data;
-      if (i_code_write.addr == CODE_ADDR_W'(1)) head1_r <= i_code_write.data;
+      if (i_code_write.addr == CODE_ADDR_W'(0)) begin
+        head0_r <= code_merge(head0_r, i_code_write.data, i_code_write.strb);
+      end
+      if (i_code_write.addr == CODE_ADDR_W'(1)) begin
+        head1_r <= code_merge(head1_r, i_code_write.data, i_code_write.strb);
+      end
     end
   end
 
@@ -183,6 +187,7 @@ module snf_code
       .i_we   (i_code_write.valid),
       .i_waddr(i_code_write.addr),
       .i_wdata(i_code_write.data),
+      .i_wmask(code_mask(i_code_write.strb)),
       .i_re   (grant_valid),
       .i_raddr(req_addr[grant]),
       .o_rdata(read_data)

@@ -306,7 +306,8 @@ module snf_code_gen
     end
   end
 
-  // Take read data and snoop writes on the new buffer
+  // Take read data and snoop writes on the new buffer. A write of fewer than eight bytes leaves an
+  // empty next buffer empty, so the buffer reads the merged word from the RAM.
   assign cur_addr_sel  = epoch_nxt[BIT_W+:CODE_ADDR_W];
   assign next_addr_sel = following(cur_addr_sel, i_last_word);
 
@@ -319,10 +320,12 @@ module snf_code_gen
       next_valid_nxt = 1'b1;
     end
     if (i_write.valid && (i_write.addr == next_addr_sel)) begin
-      next_word_nxt  = i_write.data;
-      next_valid_nxt = 1'b1;
+      next_word_nxt = code_merge(next_word_nxt, i_write.data, i_write.strb);
+      if (&i_write.strb) next_valid_nxt = 1'b1;
     end
-    if (i_write.valid && (i_write.addr == cur_addr_sel)) cur_word_nxt = i_write.data;
+    if (i_write.valid && (i_write.addr == cur_addr_sel)) begin
+      cur_word_nxt = code_merge(cur_word_sel, i_write.data, i_write.strb);
+    end
   end
 
   // Registers

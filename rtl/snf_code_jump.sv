@@ -260,16 +260,30 @@ module snf_code_jump
     end else begin
       if (i_fill_valid && !cur_valid_r && (i_fill_addr == cur_addr)) cur_valid_r <= 1'b1;
       if (i_fill_valid && !next_valid_r && (i_fill_addr == next_addr)) next_valid_r <= 1'b1;
-      if (i_write.valid && (i_write.addr == cur_addr)) cur_valid_r <= 1'b1;
-      if (i_write.valid && (i_write.addr == next_addr)) next_valid_r <= 1'b1;
+      if (i_write.valid && &i_write.strb && (i_write.addr == cur_addr)) cur_valid_r <= 1'b1;
+      if (i_write.valid && &i_write.strb && (i_write.addr == next_addr)) next_valid_r <= 1'b1;
     end
   end
 
+  // Merge writes into the buffered word or the read data of this cycle. A write of fewer than
+  // eight bytes leaves an empty buffer empty, so the buffer reads the merged word from the RAM.
+  logic [CODE_WORD_W-1:0] cur_word_in;
+  logic [CODE_WORD_W-1:0] next_word_in;
+
+  assign cur_word_in = (i_fill_valid && !cur_valid_r && (i_fill_addr == cur_addr)) ? i_fill_data :
+      cur_word_r;
+  assign next_word_in = (i_fill_valid && !next_valid_r && (i_fill_addr == next_addr)) ?
+      i_fill_data : next_word_r;
+
   always_ff @(posedge i_clk) begin
-    if (i_fill_valid && !cur_valid_r && (i_fill_addr == cur_addr)) cur_word_r <= i_fill_data;
-    if (i_fill_valid && !next_valid_r && (i_fill_addr == next_addr)) next_word_r <= i_fill_data;
-    if (i_write.valid && (i_write.addr == cur_addr)) cur_word_r <= i_write.data;
-    if (i_write.valid && (i_write.addr == next_addr)) next_word_r <= i_write.data;
+    cur_word_r  <= cur_word_in;
+    next_word_r <= next_word_in;
+    if (i_write.valid && (i_write.addr == cur_addr)) begin
+      cur_word_r <= code_merge(cur_word_in, i_write.data, i_write.strb);
+    end
+    if (i_write.valid && (i_write.addr == next_addr)) begin
+      next_word_r <= code_merge(next_word_in, i_write.data, i_write.strb);
+    end
   end
 
   assign o_req = busy_r && i_stored && !(cur_valid_r && next_valid_r);

@@ -97,6 +97,7 @@ module snf_out
       .i_we   (we),
       .i_waddr(waddr),
       .i_wdata(wdata),
+      .i_wmask('1),
       .i_re   (re),
       .i_raddr(raddr),
       .o_rdata(rdata)

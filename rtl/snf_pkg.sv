@@ -283,12 +283,26 @@ package snf_pkg;
     logic signed [7:0]   nudge_step;
   } ctrl_t;
 
-  // Stored code write
+  // Stored code write, one strobe per byte
   typedef struct packed {
-    logic                   valid;
-    logic [CODE_ADDR_W-1:0] addr;
-    logic [CODE_WORD_W-1:0] data;
+    logic                     valid;
+    logic [CODE_ADDR_W-1:0]   addr;
+    logic [CODE_WORD_W-1:0]   data;
+    logic [CODE_WORD_W/8-1:0] strb;
   } code_write_t;
+
+  // Expand stored-code byte strobes to a bit mask
+  function automatic logic [CODE_WORD_W-1:0] code_mask(logic [CODE_WORD_W/8-1:0] strb);
+    logic [CODE_WORD_W-1:0] mask;
+    for (int b = 0; b < CODE_WORD_W / 8; b++) mask[b*8+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  // Merge a strobed write into a stored-code word
+  function automatic logic [CODE_WORD_W-1:0] code_merge(
+      logic [CODE_WORD_W-1:0] word, logic [CODE_WORD_W-1:0] data, logic [CODE_WORD_W/8-1:0] strb);
+    return (data & code_mask(strb)) | (word & ~code_mask(strb));
+  endfunction
 
   // Interpolator taps of one finger
   typedef struct packed {

@@ -1,6 +1,7 @@
 // Sunfish-DSSS one-read one-write RAM wrapper.
 //
-// i_we writes i_wdata at i_waddr; i_re reads i_raddr, and o_rdata shows that
+// i_we writes the bits of i_wdata whose i_wmask bit is set at i_waddr, and
+// leaves the others; i_re reads i_raddr, and o_rdata shows that
 // word the next cycle and holds it until the next read. A read and a write of
 // the same address in one cycle are not allowed (an assertion fires): users
 // bypass the write data themselves.
@@ -24,6 +25,7 @@ module snf_ram_1r1w #(
     input  logic                     i_we,
     input  logic [$clog2(DEPTH)-1:0] i_waddr,
     input  logic [        WIDTH-1:0] i_wdata,
+    input  logic [        WIDTH-1:0] i_wmask,
     input  logic                     i_re,
     input  logic [$clog2(DEPTH)-1:0] i_raddr,
     output logic [        WIDTH-1:0] o_rdata
@@ -88,7 +90,7 @@ module snf_ram_1r1w #(
             .wen_in   (wen),
             .waddr_in (i_waddr[MacroAddrW-1:0]),
             .wdata_in (i_wdata),
-            .wmask_in ({WIDTH{1'b1}}),
+            .wmask_in (i_wmask),
             .rclk     (i_clk),
             .ren_in   (ren),
             .raddr_in (i_raddr[MacroAddrW-1:0]),
@@ -100,7 +102,7 @@ module snf_ram_1r1w #(
             .wen_in   (wen),
             .waddr_in (i_waddr[MacroAddrW-1:0]),
             .wdata_in (i_wdata),
-            .wmask_in ({WIDTH{1'b1}}),
+            .wmask_in (i_wmask),
             .rclk     (i_clk),
             .ren_in   (ren),
             .raddr_in (i_raddr[MacroAddrW-1:0]),
@@ -127,7 +129,7 @@ module snf_ram_1r1w #(
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge i_clk) begin
-      if (i_we) mem[i_waddr] <= i_wdata;
+      if (i_we) mem[i_waddr] <= (i_wdata & i_wmask) | (mem[i_waddr] & ~i_wmask);
       if (i_re) o_rdata <= mem[i_raddr];
     end
   end
@@ -136,7 +138,7 @@ module snf_ram_1r1w #(
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge i_clk) begin
-      if (i_we) mem[i_waddr] <= i_wdata;
+      if (i_we) mem[i_waddr] <= (i_wdata & i_wmask) | (mem[i_waddr] & ~i_wmask);
       if (i_re) o_rdata <= mem[i_raddr];
     end
   end

@@ -375,6 +375,7 @@ module snf_regs
   logic        [   FINGER_W-1:0]             nudge_finger_r;
   logic signed [            7:0]             nudge_step_r;
   logic        [CODE_PAIR_W-1:0]             code_low_r;
+  logic        [            3:0]             code_low_strb_r;
   code_write_t                               code_write_r;
 
   // Access decode
@@ -576,20 +577,25 @@ module snf_regs
     end
   end
 
-  // Stored code pairs
+  // Hold the even word and write the pair with the odd one. The pair write changes only the bytes
+  // strobed since the last pair write.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      code_low_r   <= '0;
-      code_write_r <= '0;
+      code_low_r      <= '0;
+      code_low_strb_r <= '0;
+      code_write_r    <= '0;
     end else begin
       code_write_r.valid <= 1'b0;
       if (write_ok && code_access) begin
         if (!addr[2]) begin
-          code_low_r <= merge(code_low_r, i_pwdata, i_pstrb);
+          code_low_r      <= merge(code_low_r, i_pwdata, i_pstrb);
+          code_low_strb_r <= code_low_strb_r | i_pstrb;
         end else begin
           code_write_r.valid <= 1'b1;
           code_write_r.addr  <= addr[3+:CODE_ADDR_W];
-          code_write_r.data  <= {merge('0, i_pwdata, i_pstrb), code_low_r};
+          code_write_r.data  <= {i_pwdata, code_low_r};
+          code_write_r.strb  <= {i_pstrb, code_low_strb_r};
+          code_low_strb_r    <= '0;
         end
       end
     end

@@ -372,6 +372,7 @@ module snf_symbol_bank
         .i_we   (ram_we),
         .i_waddr(ram_waddr),
         .i_wdata(ram_wdata),
+        .i_wmask('1),
         .i_re   (ram_re[f]),
         .i_raddr(ram_raddr),
         .o_rdata(ram_rdata[f])

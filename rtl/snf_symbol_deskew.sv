@@ -231,6 +231,7 @@ module snf_symbol_deskew
         .i_wdata({
           i_event_t_ok[f], i_event_energy[f], i_event_error[f], weighted_im[f], weighted_re[f]
         }),
+        .i_wmask('1),
         .i_re(consume_emit),
         .i_raddr(cm_entry),
         .o_rdata(column_rdata[f])

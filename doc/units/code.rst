@@ -58,7 +58,8 @@ Ports
    * - ``i_code_write``
      - in
      - ``code_write_t``
-     - Write of one 64-bit word of the stored code
+     - Write of the bytes of one 64-bit word of the stored code whose ``strb``
+       bit is set
    * - ``i_strobe``
      - in
      - ``logic [NUM_FINGERS-1:0]``
@@ -278,13 +279,15 @@ precedence over the command for that generator.
 Stored code and prefetch
 ------------------------
 
-A write on ``i_code_write`` stores one 64-bit word in the code memory at the
-end of its cycle. Registers hold copies of words 0 and 1 (the head words), and
-every generator and the jump engine update any buffered copy of the written
-word in the same cycle. The buffers therefore stay consistent with the memory
-even if you write while the channel runs. The contract issues writes only
-while the channel is disabled. Write every word that the period uses before
-stepping a generator in stored mode.
+A write on ``i_code_write`` stores the bytes of one 64-bit word whose ``strb``
+bit is set in the code memory at the end of its cycle, and leaves the other
+bytes of the word as they were. Registers hold copies of words 0 and 1 (the
+head words), and every generator and the jump engine update the same bytes of
+any buffered copy of the written word, or of the word that their read returns,
+in the same cycle. The buffers therefore stay consistent with the memory even
+if you write while the channel runs. The contract issues writes only while the
+channel is disabled. Write every word that the period uses before stepping a
+generator in stored mode.
 
 Each generator buffers the word of its current chip and the word after it in
 the sequence, which is word 0 after the word holding chip P-1. A reset, a
@@ -296,8 +299,10 @@ from the memory.
 The memory read port serves six requesters (the five generators and the jump
 engine) in round-robin order, one read per cycle with one cycle of read
 latency. A requester whose read is in flight, or whose word is being written
-in that cycle, is skipped. The write delivers the word directly. The argument
-that a buffer never runs dry is as follows.
+in that cycle, is skipped. A write of all eight bytes delivers the word
+directly. After a write of fewer bytes an empty buffer stays empty and reads
+the merged word from the memory. The argument that a buffer never runs dry is
+as follows.
 
 * A request is granted within six cycles, because at most five other
   requesters go first. The word is in the buffer by the seventh cycle.
@@ -408,6 +413,9 @@ are listed in ``dv/unit/code.tests`` and each runs in under three seconds.
      - Stored-code jumps, and code written after the update
    * - ``code_stored_live_write``
      - Random code writes while the generators step
+   * - ``code_stored_live_strobes``
+     - The same with 80% of the writes under random byte strobes, none and
+       all included
    * - ``code_slew``, ``code_sym_phase``, ``code_acq_ref``
      - Slews both ways, symbol phase commands, reference chips
    * - ``code_cfg_reload``

@@ -49,7 +49,9 @@ Controls
    * - ``ctrl.nudge_valid``
      - high for one cycle after a ``NUDGE`` write, with its finger and step
    * - ``code_write``
-     - one 64-bit word, one cycle after the odd word of a pair is written
+     - one 64-bit word, one cycle after the odd word of a pair is written. Its
+       byte strobes are those of the odd word and of the even writes since the
+       last pair.
 
 Events
 ------

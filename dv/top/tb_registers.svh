@@ -84,10 +84,10 @@ class tb_registers;
     tb_log::check(value == 0, $sformatf("legal configuration left CFG_ERROR %0d", value));
   endtask
 
-  // Configure a disabled channel and start it
-  task configure_and_enable(tb_code code, int data_symbols);
+  // Configure a disabled channel and start it, with the stored code loaded unless told not to
+  task configure_and_enable(tb_code code, int data_symbols, bit load = 1);
     logic [31:0] value;
-    if (settings.stored) load_code(code);
+    if (settings.stored && load) load_code(code);
     write_shadow(data_symbols);
     request_update();
     apb.read_ok(REG_STATUS, value);

@@ -612,6 +612,18 @@ task automatic event_illegal_sets();
   for (int b = 0; b < channel.bursts.size(); b++) expect_complete(b);
 endtask
 
+// Stored code written again with no byte strobe and another value before the enable
+task automatic event_code_strobes();
+  tb_log::check(settings.stored, "the byte-strobe test needs a stored code");
+  registers.load_code(code);
+  for (int w = 0; w < 2 * 64; w++) apb.write_ok(REG_CODE + 12'(4 * w), ~code.word(w), 4'b0000);
+  registers.configure_and_enable(code, settings.data_symbols, 0);
+  front_end.paused = 0;
+  tb_log::note("stored code written again without strobes, samples flowing");
+  finish_bursts(0);
+  for (int b = 0; b < channel.bursts.size(); b++) expect_complete(b);
+endtask
+
 task automatic run_event();
   void'($value$plusargs("event=%s", event_name));
   coverage = new();
@@ -631,6 +643,7 @@ task automatic run_event();
     "reset_segments": event_reset_segments();
     "reset_one_edge": event_reset_one_edge();
     "illegal_sets": event_illegal_sets();
+    "code_strobes": event_code_strobes();
     default: tb_log::fail($sformatf("unknown event %s", event_name));
   endcase
 endtask

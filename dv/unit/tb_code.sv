@@ -27,6 +27,7 @@ module tb_code;
     bit update_in_jump;
     bit full_rate;
     int write_percent;
+    int strobe_percent;
     bit upper_bits;
   } phase_t;
 
@@ -111,6 +112,7 @@ module tb_code;
     p.update_in_jump = 1'b0;
     p.full_rate = 1'b0;
     p.write_percent = 0;
+    p.strobe_percent = 0;
     p.upper_bits = 1'b0;
     return p;
   endfunction
@@ -220,6 +222,18 @@ module tb_code;
         plan.push_back(p);
         p = make_phase(1'b1, 0, 130, 7, 20000);
         p.write_percent = 5;
+        plan.push_back(p);
+      end
+      "stored_live_strobes": begin
+        p = make_phase(1'b1, 0, 4096, 16, 30000);
+        p.write_percent = 5;
+        p.strobe_percent = 80;
+        p.ref_percent = 90;
+        p.gap_percent = 0;
+        plan.push_back(p);
+        p = make_phase(1'b1, 0, 130, 7, 20000);
+        p.write_percent = 10;
+        p.strobe_percent = 80;
         plan.push_back(p);
       end
       "stored_jump": begin
@@ -476,7 +490,10 @@ module tb_code;
     end
 
     // Stored code writes
-    if (code_write.valid) code_model[code_write.addr] = code_write.data;
+    if (code_write.valid) begin
+      code_model[code_write.addr] =
+          code_merge(code_model[code_write.addr], code_write.data, code_write.strb);
+    end
 
     // Configuration update reloads every generator
     if (cfg_update) begin
@@ -748,7 +765,8 @@ module tb_code;
       code_write <= '{
           valid: 1'b1,
           addr: CODE_ADDR_W'($urandom_range(CODE_WORDS - 1)),
-          data: random_word()
+          data: random_word(),
+          strb: (int'($urandom_range(99)) < current.strobe_percent) ? 8'($urandom) : 8'hFF
       };
     end
 
@@ -829,7 +847,12 @@ module tb_code;
     end
 
     if (stage == S_WRITE) begin
-      code_write <= '{valid: 1'b1, addr: CODE_ADDR_W'(stage_count), data: random_word()};
+      code_write <= '{
+          valid: 1'b1,
+          addr: CODE_ADDR_W'(stage_count),
+          data: random_word(),
+          strb: '1
+      };
       stage_count++;
     end
     if (stage == S_UPDATE) begin

@@ -2,10 +2,11 @@
 //
 // Random writes, reads and idle cycles against a reference array, at the
 // shapes 256x256 and 100x32 single-port and 1024x64, 128x64, 64x64 and 24x20
-// 1R1W. Every address is written once first, so every read has a known
-// answer; o_rdata is checked every cycle after the first read (read data the
-// cycle after a read, held otherwise). Prints TEST PASSED only if every
-// checker ran checks and none failed.
+// 1R1W, half the 1R1W writes under a random bit mask. Every address is
+// written once first, so every read has a known answer; o_rdata is checked
+// every cycle after the first read (read data the cycle after a read, held
+// otherwise). Prints TEST PASSED only if every checker ran checks and none
+// failed.
 //
 // Plusargs: +seed=<n> (shown; the random seed itself is +verilator+seed+<n>),
 // +ops=<n> random operations per shape (default 4000).
@@ -143,6 +144,7 @@ module tb_ram_1r1w_check #(
   logic [   AW-1:0] waddr;
   logic [   AW-1:0] raddr;
   logic [WIDTH-1:0] wdata;
+  logic [WIDTH-1:0] wmask;
   logic [WIDTH-1:0] rdata;
 
   snf_ram_1r1w #(
@@ -153,6 +155,7 @@ module tb_ram_1r1w_check #(
       .i_we   (we),
       .i_waddr(waddr),
       .i_wdata(wdata),
+      .i_wmask(wmask),
       .i_re   (re),
       .i_raddr(raddr),
       .o_rdata(rdata)
@@ -199,6 +202,7 @@ module tb_ram_1r1w_check #(
     waddr = '0;
     raddr = '0;
     wdata = '0;
+    wmask = '1;
     last_waddr = '0;
     for (int a = 0; a < DEPTH; a++) begin
       @(negedge clk);
@@ -215,6 +219,8 @@ module tb_ram_1r1w_check #(
       raddr = rand_addr();  // before waddr: may be the previous write's address
       waddr = AW'($urandom_range(DEPTH - 1));
       wdata = rand_word();
+      // Half the writes change only some bits
+      wmask = ($urandom_range(1) == 0) ? '1 : rand_word();
       // Same-address read and write is not allowed: move the write.
       if (we && re && waddr == raddr) waddr = AW'((int'(raddr) + 1) % DEPTH);
       if (re) begin
@@ -222,7 +228,7 @@ module tb_ram_1r1w_check #(
         exp_valid = 1'b1;
       end
       if (we) begin
-        ref_mem[waddr] = wdata;
+        ref_mem[waddr] = (wdata & wmask) | (ref_mem[waddr] & ~wmask);
         last_waddr = waddr;
       end
     end

@@ -517,12 +517,14 @@ module tb_regs;
   int cfg_updates;
   always @(posedge clk) if (rst_n && cfg_update) cfg_updates++;
 
-  // Count stored-code writes and keep the last
+  // Count stored-code writes, those with a strobe set, and keep the last
   int          code_writes;
+  int          code_strobed_writes;
   code_write_t last_code_write;
   always @(posedge clk) begin
     if (rst_n && code_write.valid) begin
       code_writes++;
+      if (code_write.strb != '0) code_strobed_writes++;
       last_code_write <= code_write;
     end
   end
@@ -1169,11 +1171,11 @@ module tb_regs;
   endtask
 
   task automatic test_code_pair();
+    logic [31:0] even;
+    logic [31:0] odd;
     $display("tb_regs: stored-code pair writes");
     code_writes = 0;
     for (int w = 0; w < CODE_WORDS; w += 9) begin
-      logic [31:0] even;
-      logic [31:0] odd;
       even = $urandom;
       odd  = $urandom;
       write_reg(REG_CODE_BASE + 12'(8 * w), even);
@@ -1182,15 +1184,18 @@ module tb_regs;
       write_reg(REG_CODE_BASE + 12'(8 * w + 4), odd);
       idle(3);
       check(code_writes == 1, $sformatf("%0d stored-code writes for one pair", code_writes));
-      check(last_code_write.addr == CODE_ADDR_W'(w) && last_code_write.data == {odd, even},
-            $sformatf(
-            "stored-code write addr %0d data %016h, expected %0d %08h%08h",
-            last_code_write.addr,
-            last_code_write.data,
-            w,
-            odd,
-            even
-            ));
+      check(
+          last_code_write.addr == CODE_ADDR_W'(w) && last_code_write.data == {odd, even} &&
+              last_code_write.strb == 8'hFF,
+          $sformatf(
+          "stored-code write addr %0d data %016h strobes %b, expected %0d %08h%08h 11111111",
+          last_code_write.addr,
+          last_code_write.data,
+          last_code_write.strb,
+          w,
+          odd,
+          even
+          ));
       expect_reg(REG_CODE_BASE + 12'(8 * w), 32'h0, "(stored code reads 0)");
       code_writes = 0;
     end
@@ -1199,8 +1204,50 @@ module tb_regs;
     idle(3);
     check(
         code_writes == 1 && last_code_write.addr == CODE_ADDR_W'(CODE_WORDS - 1) &&
-          last_code_write.data == 64'hF0F0_F0F0_0F0F_0F0F,
+          last_code_write.data == 64'hF0F0_F0F0_0F0F_0F0F && last_code_write.strb == 8'hFF,
         "last stored-code pair");
+
+    // Byte strobes: the pair write changes only the bytes strobed in its two words, and the even
+    // strobes collect until the pair write
+    code_writes = 0;
+    write_reg(REG_CODE_BASE + 12'h010, 32'h1111_1111, 4'b0001);
+    write_reg(REG_CODE_BASE + 12'h010, 32'h2222_2222, 4'b0100);
+    write_reg(REG_CODE_BASE + 12'h014, 32'h3333_3333, 4'b1010);
+    idle(3);
+    check(
+        code_writes == 1 && last_code_write.addr == CODE_ADDR_W'(2) &&
+            last_code_write.strb == 8'b1010_0101 &&
+            (last_code_write.data & 64'hFF00_FF00_00FF_00FF) == 64'h3300_3300_0022_0011,
+        $sformatf(
+        "stored-code pair with strobes: addr %0d data %016h strobes %b",
+        last_code_write.addr,
+        last_code_write.data,
+        last_code_write.strb
+        ));
+    code_writes = 0;
+    write_reg(REG_CODE_BASE + 12'h01C, 32'h4444_4444, 4'b1000);
+    idle(3);
+    check(
+        code_writes == 1 && last_code_write.addr == CODE_ADDR_W'(3) &&
+            last_code_write.strb == 8'b1000_0000 && last_code_write.data[63:56] == 8'h44,
+        $sformatf(
+        "odd word alone: addr %0d data %016h strobes %b",
+        last_code_write.addr,
+        last_code_write.data,
+        last_code_write.strb
+        ));
+    code_writes = 0;
+    code_strobed_writes = 0;
+    for (int w = 0; w < 2 * CODE_WORDS; w++) begin
+      write_reg(REG_CODE_BASE + 12'(4 * w), $urandom, 4'b0000);
+    end
+    idle(3);
+    check(code_writes == CODE_WORDS && code_strobed_writes == 0, $sformatf(
+          "%0d stored-code writes, %0d with strobes, for %0d pairs written without strobes",
+          code_writes,
+          code_strobed_writes,
+          CODE_WORDS
+          ));
   endtask
 
   task automatic test_nudge();
