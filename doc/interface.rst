@@ -186,8 +186,9 @@ no effect, in these cases:
 Gaps in the map (0x034 to 0x03C, 0x06C, 0x0D0 to 0x0FC and every address
 not listed) are unmapped. A read of a write-only location returns 0 without an
 error. ``i_pstrb``
-selects the bytes written to read-write and shadow registers. For command and
-write-one-to-clear registers a byte that is not strobed writes zeros.
+selects the bytes written to read-write and shadow registers and to the stored
+code. For command and write-one-to-clear registers a byte that is not strobed
+writes zeros.
 ``i_pprot`` is ignored.
 
 Configuration, shadow registers and burst boundaries
@@ -540,7 +541,7 @@ All are shadow registers. A field's legal range is checked when you write
      - 23:0
      - ``PERIOD``
      - 1023
-     - 2: 1 to 2^24-1, at most 4,096 with a stored code
+     - 2: 2 to 2^24-1, at most 4,096 with a stored code
      - code period in chips
    * - 0x04C
      - ``LFSR_DEGREE``
@@ -672,7 +673,7 @@ All are shadow registers. A field's legal range is checked when you write
      - 27:24
      - ``IN_SHIFT``
      - 4
-     - 
+     - 17: 0 to 11
      - requantization shift of the filter input
    * - 0x078
      - ``ACQ_SCALE``
@@ -693,8 +694,9 @@ All are shadow registers. A field's legal range is checked when you write
      - 31:0
      - ``RATE``
      - 0
-     -
-     - code-rate slip, signed offsets per dwell, 8 integer and 24 fraction bits
+     - 18: -(2^24-1) to 2^24-1
+     - code-rate slip, signed offsets per dwell, 8 integer and 24 fraction bits,
+       below one offset per dwell in magnitude
    * - 0x080 + 4(l-1)
      - ``LEVEL_l``, l = 1 to 8
      - 9:0
@@ -914,8 +916,11 @@ Stored code
 The stored code holds up to 4,096 chips. Chip n of the code is bit (n mod 32)
 of the word at 0x800 + 4 floor(n/32). The memory is 64 bits wide, so you write
 the even word of a pair first and the odd word second, and the pair is stored
-when the odd word is written. A second write of the even word before the odd
-one replaces it. Writes are accepted only while ``CTRL.ENABLE`` is 0.
+when the odd word is written. The pair write changes the bytes strobed in the
+odd word and in the even writes since the last pair write, and leaves every
+other byte of the stored code as it was. A second write of the even word before
+the odd one replaces the bytes that it strobes. Writes are accepted only while
+``CTRL.ENABLE`` is 0.
 
 Spreading codes
 ---------------

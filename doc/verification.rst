@@ -834,6 +834,31 @@ Test plan
        N = 64, period 127
      - ``top_rate_24``, ``top_rate_300``, ``top_rate_2700``
      - decisions, report fields, statistics, guard time
+   * - Channel enabled before the first sample after power-up, from a random
+       flop state, samples from 100 to 500 cycles later, M = 64 and M = 256,
+       period 511, preambles 1.2 times the formula
+     - ``top_event_early_enable_m64``, ``top_event_early_enable_m256``
+     - both bursts received, no assertion (``a_reference_in_time``)
+   * - Reset after a burst received at M = 1,024 with the samples stopped,
+       ``ACQ.SEGMENTS`` 4 and the enable 100 to 500 cycles before the samples
+       come back
+     - ``top_event_reset_segments``
+     - both later bursts received, no assertion
+   * - ``i_rst_n`` low for one rising edge in ``IDLE`` with a set applied, in
+       ``SEARCH``, in ``TRACK`` and in a burst's data, period 511, M = 256
+     - ``top_event_reset_one_edge``
+     - ``STATUS``, ``CTRL`` and ``DATA_SYMBOLS`` at their reset values after
+       each, no assertion (``a_cfg_stable``), the two bursts after the last
+       reset received
+   * - ``SLIP`` of 2^24, -2^24, 2^31-1 and -2^31, ``CODE_PERIOD`` 1 and
+       ``IN_SHIFT`` 12 to 15 requested in ``SEARCH``
+     - ``top_event_illegal_sets``
+     - ``CFG_ERROR`` 18, 2 and 17 with the interrupt and nothing pending, no
+       assertion, both bursts received
+   * - Stored code of period 4,096 loaded, then all 128 words written again
+       with no byte strobe and the inverted value
+     - ``top_event_code_strobes``
+     - both bursts received on the first code
    * - Scoreboard accepts a correct stream and catches planted faults
      - ``plant_scoreboard_self``
      - a flipped bit, a repeated burst, a sequence gap, a stamp 3 samples

@@ -111,8 +111,12 @@ module snf_code
       head0_r <= '0;
       head1_r <= '0;
     end else if (i_code_write.valid) begin
-      if (i_code_write.addr == CODE_ADDR_W'(0)) head0_r <= i_code_write.data;
-      if (i_code_write.addr == CODE_ADDR_W'(1)) head1_r <= i_code_write.data;
+      if (i_code_write.addr == CODE_ADDR_W'(0)) begin
+        head0_r <= code_merge(head0_r, i_code_write.data, i_code_write.strb);
+      end
+      if (i_code_write.addr == CODE_ADDR_W'(1)) begin
+        head1_r <= code_merge(head1_r, i_code_write.data, i_code_write.strb);
+      end
     end
   end
 
@@ -183,6 +187,7 @@ module snf_code
       .i_we   (i_code_write.valid),
       .i_waddr(i_code_write.addr),
       .i_wdata(i_code_write.data),
+      .i_wmask(code_mask(i_code_write.strb)),
       .i_re   (grant_valid),
       .i_raddr(req_addr[grant]),
       .o_rdata(read_data)
@@ -442,9 +447,14 @@ module snf_code
     else $error("snf_code: generator %0d stepped during its jump", g);
   end
 
-  // Configuration changes only with an update
+  // Configuration changes only with an update or a reset. A cycle that follows an edge in reset is
+  // not checked, because a reset of one edge changes the configuration without an update.
   a_cfg_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cfg_update |-> $stable(code_cfg))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !i_cfg_update |-> $stable(
+      code_cfg
+  ))
   else $error("snf_code: configuration changed without i_cfg_update");
 
   a_cfg_legal :

@@ -127,7 +127,7 @@ package snf_pkg;
   localparam int NUM_STATS = 10;
   localparam int STAT_W = 32;
 
-  // Configuration error codes
+  // Configuration error codes, 16 unused
   typedef enum logic [7:0] {
     CFG_ERR_NONE         = 8'd0,
     CFG_ERR_SF           = 8'd1,
@@ -145,7 +145,8 @@ package snf_pkg;
     CFG_ERR_UW_MAX_ERR   = 8'd13,
     CFG_ERR_LOCK_DWELL   = 8'd14,
     CFG_ERR_AGC_SHIFT    = 8'd15,
-    CFG_ERR_TRIGGERED    = 8'd16
+    CFG_ERR_IN_SHIFT     = 8'd17,
+    CFG_ERR_SLIP         = 8'd18
   } cfg_error_e;
 
   // Register addresses
@@ -282,12 +283,26 @@ package snf_pkg;
     logic signed [7:0]   nudge_step;
   } ctrl_t;
 
-  // Stored code write
+  // Stored code write, one strobe per byte
   typedef struct packed {
-    logic                   valid;
-    logic [CODE_ADDR_W-1:0] addr;
-    logic [CODE_WORD_W-1:0] data;
+    logic                     valid;
+    logic [CODE_ADDR_W-1:0]   addr;
+    logic [CODE_WORD_W-1:0]   data;
+    logic [CODE_WORD_W/8-1:0] strb;
   } code_write_t;
+
+  // Expand stored-code byte strobes to a bit mask
+  function automatic logic [CODE_WORD_W-1:0] code_mask(logic [CODE_WORD_W/8-1:0] strb);
+    logic [CODE_WORD_W-1:0] mask;
+    for (int b = 0; b < CODE_WORD_W / 8; b++) mask[b*8+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  // Merge a strobed write into a stored-code word
+  function automatic logic [CODE_WORD_W-1:0] code_merge(
+      logic [CODE_WORD_W-1:0] word, logic [CODE_WORD_W-1:0] data, logic [CODE_WORD_W/8-1:0] strb);
+    return (data & code_mask(strb)) | (word & ~code_mask(strb));
+  endfunction
 
   // Interpolator taps of one finger
   typedef struct packed {

@@ -137,7 +137,7 @@ module snf_regs
     sf_value = {1'b0, cfg.sf};
     uw_bits  = cfg.dqpsk ? {cfg.uw_len, 1'b0} : {1'b0, cfg.uw_len};
     if (sf_value < 4 || sf_value > 65536) return CFG_ERR_SF;
-    if (cfg.code_period == '0 || (cfg.stored_code && cfg.code_period > CODE_PHASE_W'(CODE_CHIPS))) begin
+    if (cfg.code_period < 2 || (cfg.stored_code && cfg.code_period > CODE_PHASE_W'(CODE_CHIPS))) begin
       return CFG_ERR_CODE_PERIOD;
     end
     if (cfg.lfsr_degree < 2 || cfg.lfsr_degree > 24) return CFG_ERR_LFSR_DEGREE;
@@ -157,6 +157,10 @@ module snf_regs
     if (8'(cfg.uw_max_err) > uw_bits) return CFG_ERR_UW_MAX_ERR;
     if (cfg.lock_dwell == '0) return CFG_ERR_LOCK_DWELL;
     if (cfg.agc_shift < 2) return CFG_ERR_AGC_SHIFT;
+    if (cfg.acq_in_shift > 4'd11) return CFG_ERR_IN_SHIFT;
+    if ($signed(cfg.acq_slip) >= 32'sh0100_0000 || $signed(cfg.acq_slip) <= -32'sh0100_0000) begin
+      return CFG_ERR_SLIP;
+    end
     return CFG_ERR_NONE;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -371,6 +375,7 @@ module snf_regs
   logic        [   FINGER_W-1:0]             nudge_finger_r;
   logic signed [            7:0]             nudge_step_r;
   logic        [CODE_PAIR_W-1:0]             code_low_r;
+  logic        [            3:0]             code_low_strb_r;
   code_write_t                               code_write_r;
 
   // Access decode
@@ -572,20 +577,25 @@ module snf_regs
     end
   end
 
-  // Stored code pairs
+  // Hold the even word and write the pair with the odd one. The pair write changes only the bytes
+  // strobed since the last pair write.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      code_low_r   <= '0;
-      code_write_r <= '0;
+      code_low_r      <= '0;
+      code_low_strb_r <= '0;
+      code_write_r    <= '0;
     end else begin
       code_write_r.valid <= 1'b0;
       if (write_ok && code_access) begin
         if (!addr[2]) begin
-          code_low_r <= merge(code_low_r, i_pwdata, i_pstrb);
+          code_low_r      <= merge(code_low_r, i_pwdata, i_pstrb);
+          code_low_strb_r <= code_low_strb_r | i_pstrb;
         end else begin
           code_write_r.valid <= 1'b1;
           code_write_r.addr  <= addr[3+:CODE_ADDR_W];
-          code_write_r.data  <= {merge('0, i_pwdata, i_pstrb), code_low_r};
+          code_write_r.data  <= {i_pwdata, code_low_r};
+          code_write_r.strb  <= {i_pstrb, code_low_strb_r};
+          code_low_strb_r    <= '0;
         end
       end
     end

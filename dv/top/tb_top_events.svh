@@ -665,6 +665,147 @@ task automatic event_enable_latency();
   if (!trials.exists(STATE_REACQ)) tb_log::note("REACQ was not reached for a disable");
 endtask
 
+// Channel enabled after power-up before any sample, samples from 100 to 500 cycles later
+task automatic event_early_enable();
+  int idle_cycles = $urandom_range(500, 100);
+  registers.configure_and_enable(code, settings.data_symbols);
+  wait_cycles(idle_cycles);
+  front_end.paused = 0;
+  tb_log::note($sformatf(
+               "early enable: channel enabled %0d cycles before the first sample", idle_cycles));
+  finish_bursts(0);
+  for (int b = 0; b < channel.bursts.size(); b++) expect_complete(b);
+endtask
+
+// Reset after burst 0 with no samples, then a new ACQ.SEGMENTS and the enable before the samples
+task automatic event_reset_segments();
+  int later_segments = 1;
+  int idle_cycles = $urandom_range(500, 100);
+  void'($value$plusargs("later_segments=%d", later_segments));
+  start_traffic(settings.data_symbols);
+  while (channel.bursts[0].matched == 0 && !front_end.done) wait_cycles(64);
+  expect_complete(0);
+  wait_sample(end_sample(0) + 4096);
+  front_end.paused = 1;
+  wait_cycles(64);
+  tb_log::note($sformatf(
+               "reset at sample %0d with the samples stopped, ACQ.SEGMENTS %0d to %0d",
+               front_end.next_index,
+               settings.segments,
+               later_segments
+               ));
+  apb.bus.get();
+  reset_dut(4);
+  @(posedge clk);
+  apb.bus.put();
+  watch_pending_reports();
+  reset_bookkeeping();
+  settings.segments = later_segments;
+  registers.configure_and_enable(code, settings.data_symbols);
+  wait_cycles(idle_cycles);
+  front_end.paused = 0;
+  tb_log::note($sformatf("samples again %0d cycles after the enable", idle_cycles));
+  finish_bursts(1);
+  for (int b = 1; b < channel.bursts.size(); b++) expect_complete(b);
+endtask
+
+// Reset held low for exactly one rising edge, with no access in progress
+task automatic reset_one_edge(string where);
+  logic [31:0] value;
+  tb_log::note($sformatf("one-edge reset %s at sample %0d", where, front_end.next_index));
+  apb.bus.get();
+  @(posedge clk);
+  rst_n <= 1'b0;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  @(posedge clk);
+  apb.bus.put();
+  watch_pending_reports();
+  reset_bookkeeping();
+  registers.read_stat(REG_STATUS, value);
+  tb_log::check(value[15:0] == 0, $sformatf(
+                "STATUS 0x%04h after the one-edge reset %s", value[15:0], where));
+  expect_value(REG_CTRL, 0, "CTRL");
+  expect_value(REG_DATA_SYMBOLS, 256, "DATA_SYMBOLS");
+endtask
+
+// Wait for a channel state, polling STATUS
+task automatic wait_state(int state, string name);
+  logic [31:0] value;
+  do begin
+    wait_cycles(4);
+    registers.read_stat(REG_STATUS, value);
+  end while (int'(value[2:0]) != state && !front_end.done);
+  tb_log::check(int'(value[2:0]) == state, $sformatf("channel never reached %s", name));
+endtask
+
+// One-edge resets in IDLE with a set applied, in SEARCH, in TRACK in burst 0 and in the data of
+// burst 1, then bursts 2 and 3 received
+task automatic event_reset_one_edge();
+  logic [31:0] value;
+  longint halfway = longint'(channel.data_time(
+      channel.bursts[1], 0
+  ) + settings.data_symbols * settings.sf);
+  tb_log::check(channel.bursts.size() == 4, "the one-edge reset test needs four bursts");
+  registers.write_shadow(settings.data_symbols);
+  registers.request_update();
+  reset_one_edge("in IDLE");
+  start_traffic(settings.data_symbols);
+  wait_state(STATE_SEARCH, "SEARCH");
+  wait_cycles(1000);
+  reset_one_edge("in SEARCH");
+  registers.configure_and_enable(code, settings.data_symbols);
+  wait_state(STATE_TRACK, "TRACK");
+  reset_one_edge("in TRACK");
+  registers.configure_and_enable(code, settings.data_symbols);
+  wait_sample(halfway);
+  registers.read_stat(REG_STATUS, value);
+  tb_log::check(value[STATUS_IN_BURST], "burst 1 not in progress halfway through its data");
+  reset_one_edge("in the data of burst 1");
+  registers.configure_and_enable(code, settings.data_symbols);
+  finish_bursts(2);
+  expect_complete(2);
+  expect_complete(3);
+endtask
+
+// Illegal SLIP, CODE_PERIOD and IN_SHIFT values requested while searching, then bursts received
+task automatic event_illegal_sets();
+  logic [31:0] acq_value = {
+    4'h0, 4'(settings.in_shift), 4'h0, 12'(settings.window), 3'b000, 5'(settings.segments)
+  };
+  logic [31:0] slips[] = '{32'h0100_0000, -32'h0100_0000, 32'h7FFF_FFFF, 32'h8000_0000};
+  start_traffic(settings.data_symbols);
+  wait_state(STATE_SEARCH, "SEARCH");
+  foreach (slips[i]) begin
+    apb.write_ok(REG_SLIP, slips[i]);
+    expect_rule(RULE_SLIP);
+  end
+  apb.write_ok(REG_SLIP, 32'h0);
+  apb.write_ok(REG_CODE_PERIOD, 32'd1);
+  expect_rule(RULE_PERIOD);
+  apb.write_ok(REG_CODE_PERIOD, 32'(settings.period));
+  for (int in_shift = 12; in_shift < 16; in_shift++) begin
+    apb.write_ok(REG_ACQ, {acq_value[31:28], 4'(in_shift), acq_value[23:0]});
+    expect_rule(RULE_IN_SHIFT);
+  end
+  apb.write_ok(REG_ACQ, acq_value);
+  tb_log::note($sformatf("illegal sets refused by sample %0d", front_end.next_index));
+  finish_bursts(0);
+  for (int b = 0; b < channel.bursts.size(); b++) expect_complete(b);
+endtask
+
+// Stored code written again with no byte strobe and another value before the enable
+task automatic event_code_strobes();
+  tb_log::check(settings.stored, "the byte-strobe test needs a stored code");
+  registers.load_code(code);
+  for (int w = 0; w < 2 * 64; w++) apb.write_ok(REG_CODE + 12'(4 * w), ~code.word(w), 4'b0000);
+  registers.configure_and_enable(code, settings.data_symbols, 0);
+  front_end.paused = 0;
+  tb_log::note("stored code written again without strobes, samples flowing");
+  finish_bursts(0);
+  for (int b = 0; b < channel.bursts.size(); b++) expect_complete(b);
+endtask
+
 task automatic run_event();
   void'($value$plusargs("event=%s", event_name));
   coverage = new();
@@ -683,6 +824,11 @@ task automatic run_event();
     "one_symbol": event_one_symbol();
     "reacq_timeout": event_reacq_timeout();
     "enable_latency": event_enable_latency();
+    "early_enable": event_early_enable();
+    "reset_segments": event_reset_segments();
+    "reset_one_edge": event_reset_one_edge();
+    "illegal_sets": event_illegal_sets();
+    "code_strobes": event_code_strobes();
     default: tb_log::fail($sformatf("unknown event %s", event_name));
   endcase
 endtask

@@ -517,12 +517,14 @@ module tb_regs;
   int cfg_updates;
   always @(posedge clk) if (rst_n && cfg_update) cfg_updates++;
 
-  // Count stored-code writes and keep the last
+  // Count stored-code writes, those with a strobe set, and keep the last
   int          code_writes;
+  int          code_strobed_writes;
   code_write_t last_code_write;
   always @(posedge clk) begin
     if (rst_n && code_write.valid) begin
       code_writes++;
+      if (code_write.strb != '0) code_strobed_writes++;
       last_code_write <= code_write;
     end
   end
@@ -576,10 +578,11 @@ module tb_regs;
     mode = 32'($urandom_range(15)) & 32'hD;
     write_shadow(REG_MODE, mode);
     write_shadow(REG_SF, 32'($urandom_range(65536, 4)));
-    write_shadow(REG_CODE_PERIOD, 32'($urandom_range(24'hFF_FFFF, 1)));
+    write_shadow(REG_CODE_PERIOD, 32'($urandom_range(24'hFF_FFFF, 2)));
     write_shadow(REG_LFSR_DEGREE, 32'($urandom_range(24, 2)));
     write_shadow(REG_ACQ, 32'h0000_0000 | (32'($urandom_range(16, 1))) | (32'(8 * $urandom_range(
-                 256, 8)) << 8) | (32'($urandom_range(15)) << 24));
+                 256, 8)) << 8) | (32'($urandom_range(11)) << 24));
+    write_shadow(REG_SLIP, 32'($urandom_range(32'h01FF_FFFE)) - 32'h00FF_FFFF);
     levels = $urandom_range(8, 1);
     if (mode[2]) levels = 1;
     write_shadow(REG_ACQ_SCALE, 32'($urandom_range(31)) | (32'(levels) << 8));
@@ -829,6 +832,8 @@ module tb_regs;
       '{1'b1, REG_SF, 32'd65537, 1, "SF 65537"},
       '{1'b1, REG_SF, 32'd0, 1, "SF 0"},
       '{1'b1, REG_CODE_PERIOD, 32'd0, 2, "period 0"},
+      '{1'b1, REG_CODE_PERIOD, 32'd1, 2, "period 1"},
+      '{1'b1, REG_CODE_PERIOD, 32'd2, 0, "period 2"},
       '{1'b1, REG_CODE_PERIOD, 32'hFF_FFFF, 0, "period 2^24-1"},
       '{1'b0, REG_MODE, 32'h2, 0, ""},
       '{1'b1, REG_CODE_PERIOD, 32'd4097, 2, "period 4097, stored code"},
@@ -895,7 +900,22 @@ module tb_regs;
       '{1'b0, REG_LOCK, 32'h0100_0000, 0, ""},
       '{1'b1, REG_FRONTEND, 32'h0400_010A, 14, "AGC shift 1 and lock dwell 0"},
       '{1'b0, REG_LOCK, 32'h0100_0004, 0, ""},
-      '{1'b1, REG_FRONTEND, 32'h0400_040A, 0, "AGC shift 4"}
+      '{1'b1, REG_FRONTEND, 32'h0400_040A, 0, "AGC shift 4"},
+      '{1'b1, REG_ACQ, 32'h0B01_0010, 0, "IN_SHIFT 11"},
+      '{1'b1, REG_ACQ, 32'h0C01_0010, 17, "IN_SHIFT 12"},
+      '{1'b1, REG_ACQ, 32'h0F01_0010, 17, "IN_SHIFT 15"},
+      '{1'b1, REG_SLIP, 32'h00FF_FFFF, 0, "slip 2^24-1"},
+      '{1'b1, REG_SLIP, 32'hFF00_0001, 0, "slip -(2^24-1)"},
+      '{1'b1, REG_SLIP, 32'h0100_0000, 18, "slip 2^24"},
+      '{1'b1, REG_SLIP, 32'hFF00_0000, 18, "slip -2^24"},
+      '{1'b1, REG_SLIP, 32'h7FFF_FFFF, 18, "slip 2^31-1"},
+      '{1'b1, REG_SLIP, 32'h8000_0000, 18, "slip -2^31"},
+      '{1'b0, REG_SLIP, 32'h0100_0000, 0, ""},
+      '{1'b1, REG_ACQ, 32'h0C01_0010, 17, "IN_SHIFT 12 and slip 2^24"},
+      '{1'b0, REG_FRONTEND, 32'h0400_010A, 0, ""},
+      '{1'b1, REG_ACQ, 32'h0C01_0010, 15, "AGC shift 1, IN_SHIFT 12 and slip 2^24"},
+      '{1'b0, REG_FRONTEND, 32'h0400_040A, 0, ""},
+      '{1'b1, REG_SLIP, 32'h0000_0000, 0, "slip 0"}
   };
 
   task automatic test_legality();
@@ -1151,11 +1171,11 @@ module tb_regs;
   endtask
 
   task automatic test_code_pair();
+    logic [31:0] even;
+    logic [31:0] odd;
     $display("tb_regs: stored-code pair writes");
     code_writes = 0;
     for (int w = 0; w < CODE_WORDS; w += 9) begin
-      logic [31:0] even;
-      logic [31:0] odd;
       even = $urandom;
       odd  = $urandom;
       write_reg(REG_CODE_BASE + 12'(8 * w), even);
@@ -1164,15 +1184,18 @@ module tb_regs;
       write_reg(REG_CODE_BASE + 12'(8 * w + 4), odd);
       idle(3);
       check(code_writes == 1, $sformatf("%0d stored-code writes for one pair", code_writes));
-      check(last_code_write.addr == CODE_ADDR_W'(w) && last_code_write.data == {odd, even},
-            $sformatf(
-            "stored-code write addr %0d data %016h, expected %0d %08h%08h",
-            last_code_write.addr,
-            last_code_write.data,
-            w,
-            odd,
-            even
-            ));
+      check(
+          last_code_write.addr == CODE_ADDR_W'(w) && last_code_write.data == {odd, even} &&
+              last_code_write.strb == 8'hFF,
+          $sformatf(
+          "stored-code write addr %0d data %016h strobes %b, expected %0d %08h%08h 11111111",
+          last_code_write.addr,
+          last_code_write.data,
+          last_code_write.strb,
+          w,
+          odd,
+          even
+          ));
       expect_reg(REG_CODE_BASE + 12'(8 * w), 32'h0, "(stored code reads 0)");
       code_writes = 0;
     end
@@ -1181,8 +1204,50 @@ module tb_regs;
     idle(3);
     check(
         code_writes == 1 && last_code_write.addr == CODE_ADDR_W'(CODE_WORDS - 1) &&
-          last_code_write.data == 64'hF0F0_F0F0_0F0F_0F0F,
+          last_code_write.data == 64'hF0F0_F0F0_0F0F_0F0F && last_code_write.strb == 8'hFF,
         "last stored-code pair");
+
+    // Byte strobes: the pair write changes only the bytes strobed in its two words, and the even
+    // strobes collect until the pair write
+    code_writes = 0;
+    write_reg(REG_CODE_BASE + 12'h010, 32'h1111_1111, 4'b0001);
+    write_reg(REG_CODE_BASE + 12'h010, 32'h2222_2222, 4'b0100);
+    write_reg(REG_CODE_BASE + 12'h014, 32'h3333_3333, 4'b1010);
+    idle(3);
+    check(
+        code_writes == 1 && last_code_write.addr == CODE_ADDR_W'(2) &&
+            last_code_write.strb == 8'b1010_0101 &&
+            (last_code_write.data & 64'hFF00_FF00_00FF_00FF) == 64'h3300_3300_0022_0011,
+        $sformatf(
+        "stored-code pair with strobes: addr %0d data %016h strobes %b",
+        last_code_write.addr,
+        last_code_write.data,
+        last_code_write.strb
+        ));
+    code_writes = 0;
+    write_reg(REG_CODE_BASE + 12'h01C, 32'h4444_4444, 4'b1000);
+    idle(3);
+    check(
+        code_writes == 1 && last_code_write.addr == CODE_ADDR_W'(3) &&
+            last_code_write.strb == 8'b1000_0000 && last_code_write.data[63:56] == 8'h44,
+        $sformatf(
+        "odd word alone: addr %0d data %016h strobes %b",
+        last_code_write.addr,
+        last_code_write.data,
+        last_code_write.strb
+        ));
+    code_writes = 0;
+    code_strobed_writes = 0;
+    for (int w = 0; w < 2 * CODE_WORDS; w++) begin
+      write_reg(REG_CODE_BASE + 12'(4 * w), $urandom, 4'b0000);
+    end
+    idle(3);
+    check(code_writes == CODE_WORDS && code_strobed_writes == 0, $sformatf(
+          "%0d stored-code writes, %0d with strobes, for %0d pairs written without strobes",
+          code_writes,
+          code_strobed_writes,
+          CODE_WORDS
+          ));
   endtask
 
   task automatic test_nudge();
