@@ -66,6 +66,10 @@ class tb_registers;
                    6'(settings.path_window),
                    16'(settings.path_thresh >= 0 ? settings.path_thresh : 'h0A00)
                    });
+
+    // Soft value scaling, when a test sets it, with the loop fields at their reset values
+    if (settings.soft_shift >= 0)
+      apb.write_ok(REG_SYMBOL, {12'h0, 4'(settings.soft_shift), 2'b00, 6'd1, 4'h0, 4'd4});
     apb.write_ok(
         REG_UW, {
         16'(settings.uw_timeout), 1'b0, 7'(settings.uw_max_err), 1'b0, 7'(settings.uw_length)});

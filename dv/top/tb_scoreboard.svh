@@ -40,6 +40,10 @@ class tb_scoreboard;
   longint erasures = 0;
   int last_sequence = -1;
   int multipath_reports = 0;
+  real soft_head_sum = 0.0;
+  real soft_tail_sum = 0.0;
+  int soft_head_count = 0;
+  int soft_tail_count = 0;
 
   // Channel sample index at the end event and at the return to SEARCH, by sequence number
   longint end_index[int];
@@ -88,7 +92,9 @@ class tb_scoreboard;
   // later path extends the guard by its delay, up to the 64 chips that a lagging finger is waited
   // for.
   function void check_guard(string name, tb_burst burst, int path, int seq);
-    real last = channel.data_time(burst, path) + real'(burst.data_symbols) * burst.sf * channel.chip_period;
+    real last = channel.data_time(
+        burst, path
+    ) + real'(burst.data_symbols) * burst.sf * channel.chip_period;
     real spread = 0.0;
     real allowed;
     real to_end;
@@ -106,10 +112,21 @@ class tb_scoreboard;
     to_search = (real'(search_index[seq]) - last) / settings.rate;
     tb_log::check(to_search <= allowed, $sformatf(
                   "%s: search restarts %.0f cycles after the last sample on path %0d (end event at %.0f), guard %.0f",
-                  name, to_search, path, to_end, allowed));
+                  name,
+                  to_search,
+                  path,
+                  to_end,
+                  allowed
+                  ));
     tb_log::note($sformatf(
                  "%s: end event %.0f and SEARCH %.0f cycles after the last sample on path %0d (sample %.0f), guard %.0f",
-                 name, to_end, to_search, path, last - real'(front_end.dut_offset), allowed));
+                 name,
+                 to_end,
+                 to_search,
+                 path,
+                 last - real'(front_end.dut_offset),
+                 allowed
+                 ));
   endfunction
 
   // Start over after a reset of the DUT
@@ -328,8 +345,9 @@ class tb_scoreboard;
   function real burst_end(tb_burst burst);
     real last = -1.0e30;
     for (int p = 0; p < settings.paths; p++) begin
-      real ending = channel.data_time(burst, p) - front_end.dut_offset
-          + real'(burst.data_symbols) * burst.sf * channel.chip_period;
+      real ending = channel.data_time(
+          burst, p
+      ) - front_end.dut_offset + real'(burst.data_symbols) * burst.sf * channel.chip_period;
       if (ending > last) last = ending;
     end
     return last;
@@ -367,7 +385,7 @@ class tb_scoreboard;
                  place
                  ));
     if (frame_in_burst) begin
-      int phase_error = phase_off(burst, phase);
+      int  phase_error = phase_off(burst, phase);
       real stamp_error = real'(stamp) - (channel.data_time(burst, 0) - front_end.dut_offset);
       check_same_chip(name, stamp_error, phase_error, chip_disagreement(burst, stamp, phase_error));
     end
@@ -580,14 +598,15 @@ class tb_scoreboard;
                      truth_freq
                      ));
       end else begin
-        tb_log::check((real'(freq) - truth_freq) <= HALF_BIN && (truth_freq - real'(freq)) <= HALF_BIN,
-                      $sformatf(
-                      "%s: frequency word %0d, %.3f bins off the channel (%.0f)",
-                      name,
-                      freq,
-                      (real'(freq) - truth_freq) / 2097152.0,
-                      truth_freq
-                      ));
+        tb_log::check(
+            (real'(freq) - truth_freq) <= HALF_BIN && (truth_freq - real'(freq)) <= HALF_BIN,
+            $sformatf(
+            "%s: frequency word %0d, %.3f bins off the channel (%.0f)",
+            name,
+            freq,
+            (real'(freq) - truth_freq) / 2097152.0,
+            truth_freq
+            ));
       end
 
       // Score the decisions of every delivered symbol
@@ -607,10 +626,14 @@ class tb_scoreboard;
       tb_log::check(erased == zero, $sformatf(
                     "%s: %0d erasures but %0d all-zero symbols", name, erased, zero));
       tb_log::check(zero_values == zero * per_symbol, $sformatf(
-                    "%s: %0d zero values outside the %0d erased symbols", name,
-                    zero_values - zero * per_symbol, zero));
+                    "%s: %0d zero values outside the %0d erased symbols",
+                    name,
+                    zero_values - zero * per_symbol,
+                    zero
+                    ));
       bits_scored += symbols * per_symbol;
       bit_errors += errors;
+      if (settings.soft_flat > 0.0 && status == REPORT_COMPLETE) check_soft_flat(name, symbols);
 
       // Print the decisions of a burst with bit errors or zero values beside the bits sent
       if (errors > 0 || zero_values > 0) begin
@@ -635,6 +658,72 @@ class tb_scoreboard;
                    mask[3:0]
                    ));
     end
+  endfunction
+
+  // Sum the soft magnitudes of the first data symbols and of the ones after them
+  function void check_soft_flat(string name, int symbols);
+    int per_symbol = settings.bits_per_symbol();
+    int head = settings.soft_head;
+    int tail_end = symbols;
+    real head_sum = 0.0;
+    real tail_sum = 0.0;
+    string shown = "";
+    if (settings.soft_tail > 0 && head + settings.soft_tail < tail_end)
+      tail_end = head + settings.soft_tail;
+    tb_log::check(
+        symbols > head, $sformatf(
+        "%s: %0d symbols, too few to compare the first %0d with the rest", name, symbols, head));
+    if (symbols <= head) return;
+    for (int k = 0; k < tail_end * per_symbol; k++) begin
+      real magnitude = real'(values[k] < 0 ? -values[k] : values[k]);
+      if (k < head * per_symbol) head_sum += magnitude;
+      else tail_sum += magnitude;
+    end
+    for (int k = 0; k < tail_end * per_symbol; k++)
+    shown = {shown, $sformatf(" %0d", values[k] < 0 ? -values[k] : values[k])};
+    soft_head_sum += head_sum;
+    soft_head_count += head * per_symbol;
+    soft_tail_sum += tail_sum;
+    soft_tail_count += (tail_end - head) * per_symbol;
+    tb_log::note($sformatf(
+                 "%s: mean soft magnitude %.2f over symbols 0 to %0d, %.2f over %0d to %0d (%s)",
+                 name,
+                 head_sum / real'(head * per_symbol),
+                 head - 1,
+                 tail_sum / real'((tail_end - head) * per_symbol),
+                 head,
+                 tail_end - 1,
+                 shown.substr(
+                     1, shown.len() - 1
+                 )
+                 ));
+  endfunction
+
+  // Compare the mean soft magnitudes over every complete burst
+  function void final_soft_flat();
+    real head_mean;
+    real tail_mean;
+    tb_log::check(soft_head_count > 0 && soft_tail_count > 0,
+                  "no complete burst to compare soft magnitudes");
+    if (soft_head_count == 0 || soft_tail_count == 0) return;
+    head_mean = soft_head_sum / real'(soft_head_count);
+    tail_mean = soft_tail_sum / real'(soft_tail_count);
+    tb_log::note($sformatf(
+                 "scoreboard: mean soft magnitude %.2f over the first %0d data symbols, %.2f after them",
+                 head_mean,
+                 settings.soft_head,
+                 tail_mean
+                 ));
+    tb_log::check(
+        head_mean >= (1.0 - settings.soft_flat) * tail_mean &&
+        head_mean <= (1.0 + settings.soft_flat) * tail_mean,
+        $sformatf(
+        "mean soft magnitude %.2f over the first %0d data symbols against %.2f after them, beyond %.0f%%",
+        head_mean,
+        settings.soft_head,
+        tail_mean,
+        100.0 * settings.soft_flat
+        ));
   endfunction
 
   // Symbols of a burst whose report has not come yet
@@ -671,6 +760,7 @@ class tb_scoreboard;
           incomplete == 0, $sformatf(
           "%0d transmitted bursts truncated on a channel that should deliver them whole", incomplete
           ));
+    if (settings.soft_flat > 0.0) final_soft_flat();
     tb_log::check(bit_errors <= settings.max_errors, $sformatf(
                   "%0d bit errors in %0d bits, at most %0d allowed",
                   bit_errors,
