@@ -291,6 +291,12 @@ to start 584 samples after enable (8 samples to the first run and the long start
 of 576), and the dwells to follow each other without a gap, so D = 2r + 1 is the
 last dwell of round r when K1 = 2. ``+min_fingers=F`` makes the scoreboard
 require at least F contributing fingers in every complete report.
+``+handoff_terms=1`` adds the path and symbol terms to the preamble formula, as
+the random test does. ``+soft_shift=S`` writes ``SYMBOL.SOFT_SHIFT`` (the loop
+fields keep their reset values), and ``+soft_flat=T`` makes the scoreboard
+compare, in every complete burst, the mean soft magnitude of the first
+``+soft_head`` data symbols (6 unless set) with that of the rest, and fail
+when they differ by more than the fraction T of the latter.
 ``+test=noise`` sends ``+noise_samples`` samples of noise only, keeps an update
 request pending all the time and counts the search rounds by the updates they
 apply (every new round is a boundary), then reads ``FALSE_ALARMS``. With a
@@ -740,6 +746,26 @@ Test plan
      - at least two fingers contribute, so the preamble run found the path,
        and up to 9 errors in 400 bits, the model's allowance. Without the
        preamble run only finger 0 contributes.
+   * - Two equal paths 17 chips apart at 9 dB each, DBPSK, SF 16, period
+       1,023, ``SYMBOL.SOFT_SHIFT`` 7, four bursts of 40 data symbols
+     - ``top_rake_buffer_sf16``
+     - both fingers contribute, and over the four bursts the mean soft
+       magnitude of data symbols 0 to 5, which come from the product buffers,
+       lies within 25% of that of symbols 6 to 17, which the combiner gives
+       with equal weights. The other path's interference spreads the soft
+       magnitudes from 2 to 9, and 25% is about three standard deviations of
+       the ratio. With the main finger alone in the buffer the ratio is
+       about 0.6.
+   * - As above with 3 data symbols, all from the product buffers
+     - ``top_rake_buffer_short``
+     - both fingers named in every report
+   * - DQPSK at SF 8, period 1,050, 13 data symbols, 12.5 dB, 78 ppm slow,
+       carrier -4.37 bins, ``SYMBOL.SOFT_SHIFT`` 0, so that the soft values
+       clamp and the unique-word correlations of the hypotheses around the
+       boundary are equal
+     - ``top_boundary_sf8_short``
+     - no bit error, although the earliest of the equal hypotheses, up to 2
+       chips early, is taken
    * - Paths at the edges of the path window, 32 chips ahead of and behind the
        main path, SF 16
      - ``top_path_minus32``, ``top_path_plus32``

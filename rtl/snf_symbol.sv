@@ -119,6 +119,7 @@ module snf_symbol
   logic [NUM_FINGERS-1:0][SF_W-1:0] bank_chip_in_sym_r;
   index_t [NUM_FINGERS-1:0] bank_sym_index_r;
   logic [NUM_FINGERS-1:0] bank_locked_r;
+  logic [NUM_FINGERS-1:0] bank_active_r;
   logic [FINGER_W-1:0] bank_main_r;
 
   always_ff @(posedge i_clk) begin
@@ -129,6 +130,7 @@ module snf_symbol
       bank_chip_in_sym_r[f] <= i_wiped[f].chip_in_sym;
       bank_sym_index_r[f] <= i_wiped[f].sym_index;
       bank_locked_r[f] <= i_finger_status[f].active && i_finger_status[f].locked;
+      bank_active_r[f] <= i_finger_status[f].active;
     end
     bank_main_r <= i_main_finger;
   end
@@ -147,46 +149,55 @@ module snf_symbol
   logic item_lost;
   logic signed [CORDIC_W-1:0] item_re;
   logic signed [CORDIC_W-1:0] item_im;
+  logic [NUM_FINGERS-1:0] item_fingers;
   logic item_take;
   logic [1:0] hyp_turn;
 
   snf_symbol_hyp #(
       .ACC_W(ACC_W)
   ) u_hyp (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_sf            (i_cfg.sf),
-      .i_dqpsk         (i_cfg.dqpsk),
-      .i_shift         (shift_r),
-      .i_afc_phase     (i_afc_phase),
-      .i_clear         (burst_end),
-      .i_start         (burst_start),
-      .i_chip_valid    (main_valid_r),
-      .i_chip          (main_chip_r),
-      .i_chip_in_sym   (main_chip_in_sym_r),
-      .i_sym_index     (main_sym_index_r),
-      .i_uw_found      (i_timing_cmd.uw_found && state_r == ST_SEARCH && !clear),
-      .i_uw_hyp        (i_timing_cmd.hyp),
-      .i_data_start    (i_timing_cmd.data_start),
-      .i_turn_valid    (o_hyp.valid),
-      .i_turn_hyp      (o_hyp.hyp),
-      .i_turn_tag      (o_hyp.sym_index[1:0]),
-      .i_turn          (hyp_turn),
-      .o_request_valid (hyp_request_valid),
-      .o_request_hyp   (hyp_request_hyp),
-      .o_request_index (hyp_request_index),
-      .o_request_re    (hyp_request_re),
-      .o_request_im    (hyp_request_im),
-      .o_command_valid (command_valid),
-      .o_command_delta (command_delta),
-      .o_command_offset(command_offset),
-      .o_first_index   (first_index),
-      .o_item_valid    (item_valid),
-      .o_item_lost     (item_lost),
-      .o_item_re       (item_re),
-      .o_item_im       (item_im),
-      .i_item_ready    (item_take),
-      .i_item_stop     (state_r != ST_ALIGN)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_sf                (i_cfg.sf),
+      .i_dqpsk             (i_cfg.dqpsk),
+      .i_shift             (shift_r),
+      .i_afc_phase         (i_afc_phase),
+      .i_clear             (burst_end),
+      .i_start             (burst_start),
+      .i_chip_valid        (main_valid_r),
+      .i_chip              (main_chip_r),
+      .i_chip_in_sym       (main_chip_in_sym_r),
+      .i_sym_index         (main_sym_index_r),
+      .i_main_finger       (bank_main_r),
+      .i_finger_active     (bank_active_r),
+      .i_finger_locked     (bank_locked_r),
+      .i_finger_valid      (bank_chip_valid_r),
+      .i_finger_chip       (bank_chip_r),
+      .i_finger_chip_in_sym(bank_chip_in_sym_r),
+      .i_finger_sym_index  (bank_sym_index_r),
+      .i_uw_found          (i_timing_cmd.uw_found && state_r == ST_SEARCH && !clear),
+      .i_uw_hyp            (i_timing_cmd.hyp),
+      .i_data_start        (i_timing_cmd.data_start),
+      .i_turn_valid        (o_hyp.valid),
+      .i_turn_hyp          (o_hyp.hyp),
+      .i_turn_tag          (o_hyp.sym_index[3:0]),
+      .i_turn              (hyp_turn),
+      .o_request_valid     (hyp_request_valid),
+      .o_request_hyp       (hyp_request_hyp),
+      .o_request_index     (hyp_request_index),
+      .o_request_re        (hyp_request_re),
+      .o_request_im        (hyp_request_im),
+      .o_command_valid     (command_valid),
+      .o_command_delta     (command_delta),
+      .o_command_offset    (command_offset),
+      .o_first_index       (first_index),
+      .o_item_valid        (item_valid),
+      .o_item_lost         (item_lost),
+      .o_item_re           (item_re),
+      .o_item_im           (item_im),
+      .o_item_fingers      (item_fingers),
+      .i_item_ready        (item_take),
+      .i_item_stop         (state_r != ST_ALIGN)
   );
 
   // Start whole finger symbols only after the guard time. Chips already in a
@@ -371,9 +382,6 @@ module snf_symbol
   logic [CORDIC_W-1:0] out_mag;
   logic [ANGLE_W-1:0] out_phase;
   tag_t out_tag;
-  logic [NUM_FINGERS-1:0] main_mask;
-
-  assign main_mask = NUM_FINGERS'(1) << i_main_finger;
 
   always_comb begin
     cordic_valid = hyp_request_valid || issue;
@@ -408,7 +416,7 @@ module snf_symbol
       cordic_re = item_re;
       cordic_im = item_im;
       cordic_tag.erasure = 1'b0;
-      cordic_tag.fingers = main_mask;
+      cordic_tag.fingers = item_fingers;
     end
   end
 

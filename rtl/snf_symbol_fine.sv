@@ -3,18 +3,21 @@
 module snf_symbol_fine
   import snf_pkg::*;
 #(
-    parameter int Q_W = SF_W - 2
+    parameter int Q_W   = SF_W - 2,
+    parameter int TAG_W = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     input logic              i_restart,
-    input logic              i_enable,
     input logic              i_dqpsk,
     input logic signed [5:0] i_shift,
 
     // Carrier turn per symbol left in the chips, 4096 = 2 pi
     input logic signed [ANGLE_W-1:0] i_afc_phase,
+
+    // Pending windows kept of each hypothesis, 2 to the power given
+    input logic [1:0] i_slot_shift,
 
     // Main finger chips and the parity of the hypothesis with a boundary on the chip
     input logic    i_chip_valid,
@@ -27,7 +30,8 @@ module snf_symbol_fine
     input logic                       i_window_valid,
     input logic                       i_window_ok,
     input logic        [   HYP_W-1:0] i_window_hyp,
-    input logic        [         1:0] i_window_tag,
+    input logic        [   TAG_W-1:0] i_window_tag,
+    input logic                       i_window_engine,
     input logic signed [CORDIC_W-1:0] i_window_re,
     input logic signed [CORDIC_W-1:0] i_window_im,
     input logic signed [     Q_W-1:0] i_window_start,
@@ -35,7 +39,7 @@ module snf_symbol_fine
     // Nearest phase change of each hypothesis decision, after the AFC
     input logic             i_turn_valid,
     input logic [HYP_W-1:0] i_turn_hyp,
-    input logic [      1:0] i_turn_tag,
+    input logic [TAG_W-1:0] i_turn_tag,
     input logic [      1:0] i_turn,
 
     // Estimates of the hypotheses, relative to their offsets
@@ -79,7 +83,8 @@ module snf_symbol_fine
   logic             window_valid_r;
   logic             window_ok_r;
   logic [HYP_W-1:0] window_hyp_r;
-  logic [      1:0] window_tag_r;
+  logic [TAG_W-1:0] window_tag_r;
+  logic             window_engine_r;
   dir_t             window_re_r;
   dir_t             window_im_r;
   q_t               window_start_r;
@@ -93,6 +98,7 @@ module snf_symbol_fine
     window_ok_r <= i_window_ok;
     window_hyp_r <= i_window_hyp;
     window_tag_r <= i_window_tag;
+    window_engine_r <= i_window_engine;
     window_re_r <= DIR_W'(i_window_re >>> dir_shift);
     window_im_r <= DIR_W'(i_window_im >>> dir_shift);
     window_start_r <= i_window_start;
@@ -116,7 +122,8 @@ module snf_symbol_fine
   logic rotate_valid_r;
   logic rotate_ok_r;
   logic [HYP_W-1:0] rotate_hyp_r;
-  logic [1:0] rotate_tag_r;
+  logic [TAG_W-1:0] rotate_tag_r;
+  logic rotate_engine_r;
   dir_t rotate_re_r;
   dir_t rotate_im_r;
   q_t rotate_start_r;
@@ -127,6 +134,7 @@ module snf_symbol_fine
     rotate_ok_r <= window_ok_r;
     rotate_hyp_r <= window_hyp_r;
     rotate_tag_r <= window_tag_r;
+    rotate_engine_r <= window_engine_r;
     rotate_start_r <= window_start_r;
     rotate_re_r <= DIR_W'((ROT_W'(window_re_r) * ROT_W'(turn_cos_r) -
         ROT_W'(window_im_r) * ROT_W'(turn_sin_r)) >>> TABLE_W);
@@ -149,7 +157,7 @@ module snf_symbol_fine
     end else begin
       line_valid_r <= {line_valid_r[DELAY-2:0], i_chip_valid};
       line_jump_r  <= {line_jump_r[DELAY-2:0], i_chip_valid && i_chip_jump};
-      line_start_r <= {line_start_r[DELAY-2:0], i_chip_valid && i_hit && i_enable};
+      line_start_r <= {line_start_r[DELAY-2:0], i_chip_valid && i_hit};
     end
     line_engine_r  <= {line_engine_r[DELAY-2:0], !i_hit_odd};
     line_chip_r[0] <= i_chip;
@@ -168,11 +176,14 @@ module snf_symbol_fine
   logic [ENGINES-1:0] result_valid;
   logic [ENGINES-1:0] result_ok;
   logic [HYP_W-1:0] result_hyp[ENGINES];
-  logic [1:0] result_tag[ENGINES];
+  logic [TAG_W-1:0] result_tag[ENGINES];
   q_t result_q[ENGINES][ALTS];
 
   // Every chip lies in one window of each parity, so one engine runs the
-  // windows centred on even hypotheses and the other those on odd ones.
+  // windows that start on the boundary of an even hypothesis and the other
+  // those on an odd one. On an odd number of hypotheses the window of
+  // hypothesis 0 lasts one chip, as the next window of its engine starts on
+  // the following chip.
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     logic load;
     logic start;
@@ -182,11 +193,11 @@ module snf_symbol_fine
     q_t next_q_r;
     logic next_ok_r;
     logic [HYP_W-1:0] next_hyp_r;
-    logic [1:0] next_tag_r;
+    logic [TAG_W-1:0] next_tag_r;
     dir_t dir_re_r;
     dir_t dir_im_r;
 
-    assign load  = rotate_valid_r && rotate_hyp_r[0] == 1'(e);
+    assign load  = rotate_valid_r && rotate_engine_r == 1'(e);
     assign start = line_start_r[DELAY-2] && line_engine_r[DELAY-2] == 1'(e);
 
     // Hold the next window until its first chip leaves the delay line
@@ -213,13 +224,13 @@ module snf_symbol_fine
     q_t head_q_r;
     logic head_ok_r;
     logic [HYP_W-1:0] head_hyp_r;
-    logic [1:0] head_tag_r;
+    logic [TAG_W-1:0] head_tag_r;
     logic [STAGES:1] st_valid_r;
     logic [STAGES:1] st_start_r;
     logic [STAGES:1] st_ok_r;
     q_t st_q_r[STAGES:1];
     logic [HYP_W-1:0] st_hyp_r[STAGES:1];
-    logic [1:0] st_tag_r[STAGES:1];
+    logic [TAG_W-1:0] st_tag_r[STAGES:1];
 
     always_ff @(posedge i_clk) begin
       if (start) begin
@@ -302,7 +313,7 @@ module snf_symbol_fine
     logic broken_r;
     logic current_ok_r;
     logic [HYP_W-1:0] current_hyp_r;
-    logic [1:0] current_tag_r;
+    logic [TAG_W-1:0] current_tag_r;
 
     always_ff @(posedge i_clk) begin
       if (st_valid_r[5]) begin
@@ -350,19 +361,31 @@ module snf_symbol_fine
 `endif
   end
 
-  // Keep the last two windows of every hypothesis until their decisions
-  // come, one slot per symbol index parity
-  q_t pending_r[NUM_HYPS][2][ALTS];
-  logic [1:0] pending_ok_r[NUM_HYPS];
-  logic [1:0] pending_tag_r[NUM_HYPS];
+  // Keep the last windows of every hypothesis until their decisions come,
+  // two of each of 16 hypotheses, four of 8 or eight of 4, because below SF 9
+  // a decision comes more than two symbols after its window at the top chip
+  // rate
+  localparam int PENDING_W = HYP_W + 1;
+  localparam int PENDING = 1 << PENDING_W;
+
+  function automatic logic [PENDING_W-1:0] pending_slot(logic [HYP_W-1:0] hyp, logic [2:0] low,
+                                                        logic [1:0] slot_shift);
+    case (slot_shift)
+      2'd3: return {hyp[1:0], low};
+      2'd2: return {hyp[2:0], low[1:0]};
+      default: return {hyp, low[0]};
+    endcase
+  endfunction
+
+  q_t pending_r[PENDING][ALTS];
+  logic [PENDING-1:0] pending_ok_r;
+  logic [TAG_W-1:0] pending_tag_r[PENDING];
   logic result_e;
-  logic [HYP_W-1:0] write_hyp;
-  logic [1:0] write_tag;
+  logic [PENDING_W-1:0] write_slot;
   logic drop_pending;
 
   assign result_e = result_valid[1];
-  assign write_hyp = result_hyp[result_e];
-  assign write_tag = result_tag[result_e];
+  assign write_slot = pending_slot(result_hyp[result_e], result_tag[result_e][2:0], i_slot_shift);
 
   // Drop every window still waiting for its decision when a jump chip
   // arrives, because those decisions come from symbols that span the gap.
@@ -371,36 +394,38 @@ module snf_symbol_fine
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart || drop_pending) begin
-      for (int h = 0; h < NUM_HYPS; h++) pending_ok_r[h] <= '0;
+      pending_ok_r <= '0;
     end else if (|result_valid) begin
-      pending_ok_r[write_hyp][write_tag[0]] <= result_ok[result_e];
+      pending_ok_r[write_slot] <= result_ok[result_e];
     end
     if (|result_valid) begin
-      pending_tag_r[write_hyp][write_tag[0]] <= write_tag[1];
-      for (int k = 0; k < ALTS; k++) pending_r[write_hyp][write_tag[0]][k] <= result_q[result_e][k];
+      pending_tag_r[write_slot] <= result_tag[result_e];
+      for (int k = 0; k < ALTS; k++) pending_r[write_slot][k] <= result_q[result_e][k];
     end
   end
 
   // Take the measurement of a decided phase change, turn 0 being none
   logic turn_valid_r;
   logic [HYP_W-1:0] turn_hyp_r;
-  logic [1:0] turn_tag_r;
+  logic [TAG_W-1:0] turn_tag_r;
   logic [1:0] turn_r;
   logic turn_change;
   logic [1:0] turn_alt;
   logic turn_ready;
+  logic [PENDING_W-1:0] turn_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) turn_valid_r <= 1'b0;
-    else turn_valid_r <= i_turn_valid && i_enable;
+    else turn_valid_r <= i_turn_valid;
     turn_hyp_r <= i_turn_hyp;
     turn_tag_r <= i_turn_tag;
     turn_r <= i_turn;
   end
 
+  assign turn_slot = pending_slot(turn_hyp_r, turn_tag_r[2:0], i_slot_shift);
   assign turn_change = i_dqpsk ? turn_r != 2'd0 : turn_r == 2'd2;
   assign turn_alt = (turn_r == 2'd2) ? 2'd0 : (turn_r == 2'd1) ? 2'd1 : 2'd2;
-  assign turn_ready = pending_ok_r[turn_hyp_r][turn_tag_r[0]];
+  assign turn_ready = pending_ok_r[turn_slot];
 
   // Keep the last eight measurements of every hypothesis
   q_t history_r[NUM_HYPS][HISTORY];
@@ -409,10 +434,10 @@ module snf_symbol_fine
   logic keep;
   q_t history_in;
 
-  assign history_in = pending_r[turn_hyp_r][turn_tag_r[0]][turn_alt];
+  assign history_in = pending_r[turn_slot][turn_alt];
 
   assign measure = turn_valid_r && turn_change && turn_ready &&
-      pending_tag_r[turn_hyp_r][turn_tag_r[0]] == turn_tag_r[1];
+      pending_tag_r[turn_slot] == turn_tag_r;
 
   // Hold the histories from uw_found on, so that every estimate of the step
   // search sees the same measurements
@@ -474,7 +499,7 @@ module snf_symbol_fine
     // Pick the winner's history
     if (i_select) begin
       for (int k = 0; k < HISTORY; k++) pick_r[k] <= history_r[i_select_hyp][k];
-      pick_count_r <= i_enable ? count_r[i_select_hyp] : '0;
+      pick_count_r <= count_r[i_select_hyp];
     end
 
     // Order every pair
@@ -524,8 +549,7 @@ module snf_symbol_fine
 
   a_pending_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
-      (turn_valid_r && turn_change && turn_ready) |->
-      pending_tag_r[turn_hyp_r][turn_tag_r[0]] == turn_tag_r[1])
+      (turn_valid_r && turn_change && turn_ready) |-> pending_tag_r[turn_slot] == turn_tag_r)
   else
     $error("snf_symbol_fine: window of hypothesis %0d overwritten before its decision", turn_hyp_r);
 `endif

@@ -3,7 +3,8 @@
 module snf_symbol_hyp
   import snf_pkg::*;
 #(
-    parameter int ACC_W = SAMPLE_W + SF_W
+    parameter int ACC_W = SAMPLE_W + SF_W,
+    parameter int TAG_W = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,6 +22,15 @@ module snf_symbol_hyp
     input logic    [       SF_W-1:0] i_chip_in_sym,
     input logic    [SYM_INDEX_W-1:0] i_sym_index,
 
+    // Chips and state of every finger for the product buffers
+    input logic    [   FINGER_W-1:0]                  i_main_finger,
+    input logic    [NUM_FINGERS-1:0]                  i_finger_active,
+    input logic    [NUM_FINGERS-1:0]                  i_finger_locked,
+    input logic    [NUM_FINGERS-1:0]                  i_finger_valid,
+    input sample_t [NUM_FINGERS-1:0]                  i_finger_chip,
+    input logic    [NUM_FINGERS-1:0][       SF_W-1:0] i_finger_chip_in_sym,
+    input logic    [NUM_FINGERS-1:0][SYM_INDEX_W-1:0] i_finger_sym_index,
+
     // Unique word found
     input logic                   i_uw_found,
     input logic [      HYP_W-1:0] i_uw_hyp,
@@ -29,7 +39,7 @@ module snf_symbol_hyp
     // Nearest phase change of each hypothesis decision
     input logic             i_turn_valid,
     input logic [HYP_W-1:0] i_turn_hyp,
-    input logic [      1:0] i_turn_tag,
+    input logic [TAG_W-1:0] i_turn_tag,
     input logic [      1:0] i_turn,
 
     // Differential products for the hypothesis decisions
@@ -45,19 +55,21 @@ module snf_symbol_hyp
     output logic signed [SYM_INDEX_W-1:0] o_command_offset,
     output logic        [SYM_INDEX_W-1:0] o_first_index,
 
-    // Winner products of data symbols 0, 1, 2, ...
-    output logic                       o_item_valid,
-    output logic                       o_item_lost,
-    output logic signed [CORDIC_W-1:0] o_item_re,
-    output logic signed [CORDIC_W-1:0] o_item_im,
-    input  logic                       i_item_ready,
-    input  logic                       i_item_stop
+    // Combined products of data symbols 0, 1, 2, ...
+    output logic                          o_item_valid,
+    output logic                          o_item_lost,
+    output logic signed [   CORDIC_W-1:0] o_item_re,
+    output logic signed [   CORDIC_W-1:0] o_item_im,
+    output logic        [NUM_FINGERS-1:0] o_item_fingers,
+    input  logic                          i_item_ready,
+    input  logic                          i_item_stop
 );
 
   localparam int DEPTH_W = 4;
   localparam int DEPTH = 1 << DEPTH_W;
-  localparam int RAM_DEPTH = NUM_HYPS * DEPTH;
   localparam int RAM_ADDR_W = HYP_W + DEPTH_W;
+  localparam int QUEUE_W = 2;
+  localparam int QUEUE = 1 << QUEUE_W;
   localparam int RAM_W = 64;
   localparam int PRODUCT_W = 2 * CORDIC_W;
   localparam int OFFSET_SUM_W = SF_W + HYP_W;
@@ -71,12 +83,19 @@ module snf_symbol_hyp
   // Copy SF locally to take the register field's fan-out off the count paths
   logic [SF_W-1:0] sf_r;
   logic dqpsk_r;
-  logic fine_on_r;
+  logic [HYP_W-1:0] last_hyp_r;
+  logic [HYP_W:0] hyps_r;
+  logic [1:0] slot_shift_r;
 
+  // Hypotheses in use, and the pending windows the fine timing keeps of each
   always_ff @(posedge i_clk) begin
     sf_r <= i_sf;
     dqpsk_r <= i_dqpsk;
-    fine_on_r <= sf_r >= SF_W'(NUM_HYPS);
+    last_hyp_r <= (sf_r >= SF_W'(NUM_HYPS)) ? HYP_W'(NUM_HYPS - 1) : HYP_W'(sf_r - 1'b1);
+    hyps_r <= (HYP_W + 1)'(last_hyp_r) + 1'b1;
+    if (sf_r <= SF_W'(4)) slot_shift_r <= 2'd3;
+    else if (sf_r <= SF_W'(8)) slot_shift_r <= 2'd2;
+    else slot_shift_r <= 2'd1;
   end
 
   // Hypothesis offsets, settling one stage per hypothesis after a change of SF
@@ -104,7 +123,7 @@ module snf_symbol_hyp
   logic [SF_W-1:0] before_r[NUM_HYPS];
 
   always_ff @(posedge i_clk) begin
-    before_r[0] <= sf_r - offset[NUM_HYPS-1];
+    before_r[0] <= sf_r - offset[last_hyp_r];
     for (int h = 1; h < NUM_HYPS; h++) before_r[h] <= offset[h] - offset[h-1];
   end
 
@@ -176,6 +195,15 @@ module snf_symbol_hyp
     end
   end
 
+  // Hypothesis whose window starts on the chip, the next one round the ring
+  logic [NUM_HYPS-1:0] next_hit;
+  logic [NUM_HYPS-1:0] h1_next_hit_r;
+
+  always_comb begin
+    next_hit[0] = hit[last_hyp_r];
+    for (int h = 1; h < NUM_HYPS; h++) next_hit[h] = hit[h-1] && hyp_on[h];
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sum_re_r <= '0;
@@ -186,6 +214,7 @@ module snf_symbol_hyp
     end
     h1_sum_re_r <= sum_re_r;
     h1_sum_im_r <= sum_im_r;
+    h1_next_hit_r <= next_hit;
     h1_gs_r <= chip_gs;
     h1_hit_r <= hit;
     h1_jump_r <= chip_jump;
@@ -227,9 +256,15 @@ module snf_symbol_hyp
   acc_t w2_re_r;
   acc_t w2_im_r;
   logic signed [Q_W-1:0] w2_start_r;
-  logic [1:0] w2_tag_r;
+  logic [TAG_W-1:0] w2_tag_r;
+  logic w2_engine_r;
 
-  assign h1_next = h1_hyp + 1'b1;
+  always_comb begin
+    h1_next = '0;
+    for (int h = 0; h < NUM_HYPS; h++) begin
+      if (h1_next_hit_r[h]) h1_next = HYP_W'(h);
+    end
+  end
 
   // Mark every hypothesis whose symbol so far spans a jump, until its next boundary
   logic [NUM_HYPS-1:0] jumped_r;
@@ -241,12 +276,13 @@ module snf_symbol_hyp
   end
 
   always_ff @(posedge i_clk) begin
-    w2_ok_r <= started_r[h1_next] && fine_on_r && !jumped_r[h1_next] && !h1_jump_r;
+    w2_ok_r <= started_r[h1_next] && !jumped_r[h1_next] && !h1_jump_r;
     w2_hyp_r <= h1_next;
+    w2_engine_r <= !h1_hyp[0];
     w2_re_r <= h1_sum_re_r - sum_last_re_r[h1_next];
     w2_im_r <= h1_sum_im_r - sum_last_im_r[h1_next];
     w2_start_r <= -Q_W'(before_r[h1_next]);
-    w2_tag_r <= 2'(h1_gs_r + SYM_INDEX_W'(h1_next == '0) - base_r[h1_next]);
+    w2_tag_r <= TAG_W'(h1_gs_r + SYM_INDEX_W'(h1_next == '0) - base_r[h1_next]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -298,7 +334,8 @@ module snf_symbol_hyp
   norm_t w3_re_r;
   norm_t w3_im_r;
   logic signed [Q_W-1:0] w3_start_r;
-  logic [1:0] w3_tag_r;
+  logic [TAG_W-1:0] w3_tag_r;
+  logic w3_engine_r;
 
   snf_symbol_norm #(
       .IN_W(ACC_W)
@@ -323,6 +360,7 @@ module snf_symbol_hyp
     w3_im_r <= w3_im;
     w3_start_r <= w2_start_r;
     w3_tag_r <= w2_tag_r;
+    w3_engine_r <= w2_engine_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -415,51 +453,67 @@ module snf_symbol_hyp
   assign o_request_re = h5_re_r;
   assign o_request_im = h5_im_r;
 
-  // Keep the last products of every hypothesis
-  logic [SYM_INDEX_W-1:0] last_index_r[NUM_HYPS];
-  logic [NUM_HYPS-1:0] has_last_r;
-  logic ram_we;
-  logic [RAM_ADDR_W-1:0] ram_waddr;
-  logic [RAM_W-1:0] ram_wdata;
+  // Product buffers of every finger
+  localparam int EPOCH_W = 4;
+
+  logic [EPOCH_W-1:0] epoch_r;
+
+  // Count the searches, so that a word left by an earlier burst never matches
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) epoch_r <= '0;
+    else if (restart) epoch_r <= epoch_r + 1'b1;
+  end
+
+  logic [NUM_FINGERS-1:0] buffer_write;
+  logic [RAM_ADDR_W-1:0] buffer_waddr[NUM_FINGERS];
+  logic [RAM_W-1:0] buffer_rdata[NUM_FINGERS];
+  logic [NUM_FINGERS-1:0] buffer_has_last;
+  logic [SYM_INDEX_W-1:0] buffer_last[NUM_FINGERS];
   logic ram_re;
   logic [RAM_ADDR_W-1:0] ram_raddr;
-  // The top bits of the 64-bit macro word are padding.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [RAM_W-1:0] ram_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ram_we = h5_valid_r;
-  assign ram_waddr = {h5_hyp_r, h5_index_r[DEPTH_W-1:0]};
-  assign ram_wdata = RAM_W'({h5_index_r, h5_im_r, h5_re_r});
-
-  snf_ram_1r1w #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(RAM_W)
-  ) u_ram (
-      .i_clk  (i_clk),
-      .i_we   (ram_we),
-      .i_waddr(ram_waddr),
-      .i_wdata(ram_wdata),
-      .i_re   (ram_re),
-      .i_raddr(ram_raddr),
-      .o_rdata(ram_rdata)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || restart) begin
-      has_last_r <= '0;
-    end else if (h5_valid_r) begin
-      has_last_r[h5_hyp_r] <= 1'b1;
-    end
-    if (h5_valid_r) last_index_r[h5_hyp_r] <= h5_index_r;
+  for (genvar f = 0; f < NUM_FINGERS; f++) begin : g_buffer
+    snf_symbol_hyp_finger #(
+        .ACC_W  (ACC_W),
+        .DEPTH_W(DEPTH_W),
+        .RAM_W  (RAM_W),
+        .EPOCH_W(EPOCH_W)
+    ) u_buffer (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_sf             (sf_r),
+        .i_shift          (i_shift),
+        .i_offset         (offset),
+        .i_hyp_on         (hyp_on),
+        .i_restart        (restart),
+        .i_epoch          (epoch_r),
+        .i_searching      (searching_r),
+        .i_uw_mode        (uw_mode_r),
+        .i_main           (i_main_finger == FINGER_W'(f)),
+        .i_active         (i_finger_active[f]),
+        .i_locked         (i_finger_locked[f]),
+        .i_chip_valid     (i_finger_valid[f]),
+        .i_chip           (i_finger_chip[f]),
+        .i_chip_in_sym    (i_finger_chip_in_sym[f]),
+        .i_sym_index      (i_finger_sym_index[f]),
+        .i_sourced        (sourced_r),
+        .i_source         (source_r),
+        .i_source_next    (source_next),
+        .i_read           (ram_re),
+        .i_read_addr      (ram_raddr),
+        .o_read_data      (buffer_rdata[f]),
+        .o_write          (buffer_write[f]),
+        .o_write_addr     (buffer_waddr[f]),
+        .o_source_has_last(buffer_has_last[f]),
+        .o_source_last    (buffer_last[f])
+    );
   end
 
   // Read the buffer from the hypothesis nearest the aligned boundary. The
   // winner can lie up to half a symbol from it when unique-word correlations
-  // are equal, and its products then mix two symbols. Below SF 16 the fine
-  // timing is off and the winner is read at once.
-  assign source_load = select ? !fine_on_r : (command_due_r && !sourced_r);
-  assign source_next = select ? i_uw_hyp : taken_r;
+  // are equal, and its products then mix two symbols.
+  assign source_load = command_due_r && !sourced_r;
+  assign source_next = taken_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) sourced_r <= 1'b0;
@@ -467,73 +521,174 @@ module snf_symbol_hyp
     if (source_load) source_r <= source_next;
   end
 
-  // Keep the source's last index and flag in their own registers, loaded
-  // with the values the selects would give next cycle, so that the buffer
-  // read starts from flops instead of a 16-way select on the source.
-  logic [HYP_W-1:0] source_sel;
-  logic [SYM_INDEX_W-1:0] source_last_r;
-  logic source_has_last_r;
-  logic source_write;
-
-  assign source_sel   = source_load ? source_next : source_r;
-  assign source_write = h5_valid_r && h5_hyp_r == source_sel;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || restart) begin
-      source_has_last_r <= 1'b0;
-    end else begin
-      source_has_last_r <= has_last_r[source_sel] || source_write;
-    end
-    source_last_r <= source_write ? h5_index_r : last_index_r[source_sel];
-  end
-
-  // Read the source products in data symbol order
+  // Read a symbol once the main finger has passed it and every other finger
+  // in lock has too. A finger that lags by half the buffer is no longer
+  // waited for, so that its absence cannot cost the main finger's products.
   logic [SYM_INDEX_W-1:0] want_r;
-  logic [SYM_INDEX_W-1:0] read_index_r;
+  logic [SYM_INDEX_W-1:0] want_next_r;
   logic [SYM_INDEX_W-1:0] lag;
+  logic [SYM_INDEX_W-1:0] finger_lag[NUM_FINGERS];
+  logic [NUM_FINGERS-1:0] waiting;
+  logic [NUM_FINGERS-1:0] collide;
   logic item_on;
   logic item_avail;
   logic item_lost;
-  logic item_free;
+  logic item_credit;
   logic fetch;
-  logic read_pending_r;
-  logic [SYM_INDEX_W-1:0] want_next_r;
+  logic [QUEUE_W:0] outstanding_r;
+  logic item_pop;
 
-  assign lag = source_last_r - want_r;
-  assign item_on = uw_mode_r && sourced_r && !i_item_stop && source_has_last_r;
-  assign item_avail = item_on && !lag[SYM_INDEX_W-1] && (lag < SYM_INDEX_W'(DEPTH));
+  assign lag = buffer_last[i_main_finger] - want_r;
+
+  always_comb begin
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      finger_lag[f] = buffer_last[f] - want_r;
+      waiting[f] = i_main_finger != FINGER_W'(f) && i_finger_locked[f] && buffer_has_last[f] &&
+          finger_lag[f][SYM_INDEX_W-1];
+      collide[f] = buffer_write[f] && buffer_waddr[f] == ram_raddr;
+    end
+  end
+
+  assign item_on = uw_mode_r && sourced_r && !i_item_stop && buffer_has_last[i_main_finger];
+  assign item_avail = item_on && !lag[SYM_INDEX_W-1] && (lag < SYM_INDEX_W'(DEPTH)) &&
+      (waiting == '0 || lag >= SYM_INDEX_W'(DEPTH / 2));
   assign item_lost = item_on && !lag[SYM_INDEX_W-1] && (lag >= SYM_INDEX_W'(DEPTH));
-  assign item_free = (!o_item_valid || i_item_ready) && !read_pending_r;
+  assign item_pop = o_item_valid && i_item_ready;
+  assign item_credit = outstanding_r < (QUEUE_W + 1)'(QUEUE);
   assign ram_raddr = {source_r, want_r[DEPTH_W-1:0]};
-  assign fetch = item_free && (item_lost || (item_avail && !(ram_we && ram_waddr == ram_raddr)));
+  assign fetch = item_credit && (item_lost || (item_avail && collide == '0));
   assign ram_re = fetch && !item_lost;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || restart) begin
-      o_item_valid   <= 1'b0;
-      o_item_lost    <= 1'b0;
-      read_pending_r <= 1'b0;
-    end else begin
-      read_pending_r <= ram_re;
-      if (read_pending_r) begin
-        o_item_valid <= 1'b1;
-        o_item_lost  <= 1'b0;
-      end else if (fetch && item_lost) begin
-        o_item_valid <= 1'b1;
-        o_item_lost  <= 1'b1;
-      end else if (i_item_ready) begin
-        o_item_valid <= 1'b0;
-      end
-    end
-    if (read_pending_r) begin
-      o_item_re <= ram_rdata[CORDIC_W-1:0];
-      o_item_im <= ram_rdata[2*CORDIC_W-1:CORDIC_W];
-    end else if (fetch && item_lost) begin
-      o_item_re <= '0;
-      o_item_im <= '0;
-    end
-    if (fetch) read_index_r <= want_r;
+    if (!i_rst_n || restart) outstanding_r <= '0;
+    else outstanding_r <= outstanding_r + (QUEUE_W + 1)'(fetch) - (QUEUE_W + 1)'(item_pop);
   end
+
+  // Read cycle
+  logic r1_valid_r;
+  logic r1_lost_r;
+  logic [SYM_INDEX_W-1:0] r1_tag_r;
+  logic [FINGER_W-1:0] main_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) r1_valid_r <= 1'b0;
+    else r1_valid_r <= fetch;
+    r1_lost_r <= item_lost;
+    r1_tag_r <= want_r;
+    main_r <= i_main_finger;
+  end
+
+  // Register the words of every finger
+  logic r2_valid_r;
+  logic r2_lost_r;
+  logic [SYM_INDEX_W-1:0] r2_tag_r;
+  logic [SYM_INDEX_W-1:0] r2_word_tag_r[NUM_FINGERS];
+  logic [EPOCH_W-1:0] r2_word_epoch_r[NUM_FINGERS];
+  norm_t r2_re_r[NUM_FINGERS];
+  norm_t r2_im_r[NUM_FINGERS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) r2_valid_r <= 1'b0;
+    else r2_valid_r <= r1_valid_r;
+    r2_lost_r <= r1_lost_r;
+    r2_tag_r  <= r1_tag_r;
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      r2_re_r[f] <= buffer_rdata[f][CORDIC_W-1:0];
+      r2_im_r[f] <= buffer_rdata[f][2*CORDIC_W-1:CORDIC_W];
+      r2_word_tag_r[f] <= buffer_rdata[f][2*CORDIC_W+:SYM_INDEX_W];
+      r2_word_epoch_r[f] <= buffer_rdata[f][2*CORDIC_W+SYM_INDEX_W+:EPOCH_W];
+    end
+  end
+
+  // Keep the fingers whose word holds the symbol, and add them in pairs
+  localparam int PAIR_W = CORDIC_W + 1;
+  localparam int TOTAL_W = CORDIC_W + 2;
+
+  logic r3_valid_r;
+  logic r3_lost_r;
+  logic [NUM_FINGERS-1:0] r3_fingers_r;
+  logic signed [PAIR_W-1:0] r3_re_r[NUM_FINGERS/2];
+  logic signed [PAIR_W-1:0] r3_im_r[NUM_FINGERS/2];
+  logic [NUM_FINGERS-1:0] r2_match;
+  norm_t r2_keep_re[NUM_FINGERS];
+  norm_t r2_keep_im[NUM_FINGERS];
+
+  always_comb begin
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      r2_match[f]   = !r2_lost_r && r2_word_tag_r[f] == r2_tag_r && r2_word_epoch_r[f] == epoch_r;
+      r2_keep_re[f] = r2_match[f] ? r2_re_r[f] : '0;
+      r2_keep_im[f] = r2_match[f] ? r2_im_r[f] : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) r3_valid_r <= 1'b0;
+    else r3_valid_r <= r2_valid_r;
+    r3_lost_r <= r2_lost_r;
+    r3_fingers_r <= r2_match;
+    for (int k = 0; k < NUM_FINGERS / 2; k++) begin
+      r3_re_r[k] <= PAIR_W'(r2_keep_re[2*k]) + PAIR_W'(r2_keep_re[2*k+1]);
+      r3_im_r[k] <= PAIR_W'(r2_keep_im[2*k]) + PAIR_W'(r2_keep_im[2*k+1]);
+    end
+  end
+
+  // Sum over the fingers, with equal weights
+  logic r4_valid_r;
+  logic r4_lost_r;
+  logic [NUM_FINGERS-1:0] r4_fingers_r;
+  logic signed [TOTAL_W-1:0] r4_re_r;
+  logic signed [TOTAL_W-1:0] r4_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) r4_valid_r <= 1'b0;
+    else r4_valid_r <= r3_valid_r;
+    r4_lost_r <= r3_lost_r;
+    r4_fingers_r <= r3_fingers_r;
+    r4_re_r <= TOTAL_W'(r3_re_r[0]) + TOTAL_W'(r3_re_r[1]);
+    r4_im_r <= TOTAL_W'(r3_im_r[0]) + TOTAL_W'(r3_im_r[1]);
+  end
+
+  // Fit the sum into 16 bits as the combiner does, and queue the symbol
+  logic  r4_fits;
+  norm_t r4_out_re;
+  norm_t r4_out_im;
+
+  assign r4_fits = (r4_re_r >= -TOTAL_W'(32768)) && (r4_re_r <= TOTAL_W'(32767)) &&
+      (r4_im_r >= -TOTAL_W'(32768)) && (r4_im_r <= TOTAL_W'(32767));
+  assign r4_out_re = r4_fits ? CORDIC_W'(r4_re_r) : CORDIC_W'(r4_re_r >>> 2);
+  assign r4_out_im = r4_fits ? CORDIC_W'(r4_im_r) : CORDIC_W'(r4_im_r >>> 2);
+
+  norm_t queue_re_r[QUEUE];
+  norm_t queue_im_r[QUEUE];
+  logic [NUM_FINGERS-1:0] queue_fingers_r[QUEUE];
+  logic [QUEUE-1:0] queue_lost_r;
+  logic [QUEUE_W-1:0] queue_head_r;
+  logic [QUEUE_W-1:0] queue_tail_r;
+  logic [QUEUE_W:0] queue_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      queue_head_r  <= '0;
+      queue_tail_r  <= '0;
+      queue_count_r <= '0;
+    end else begin
+      if (r4_valid_r) queue_tail_r <= queue_tail_r + 1'b1;
+      if (item_pop) queue_head_r <= queue_head_r + 1'b1;
+      queue_count_r <= queue_count_r + (QUEUE_W + 1)'(r4_valid_r) - (QUEUE_W + 1)'(item_pop);
+    end
+    if (r4_valid_r) begin
+      queue_re_r[queue_tail_r] <= r4_lost_r ? '0 : r4_out_re;
+      queue_im_r[queue_tail_r] <= r4_lost_r ? '0 : r4_out_im;
+      queue_fingers_r[queue_tail_r] <= r4_fingers_r;
+      queue_lost_r[queue_tail_r] <= r4_lost_r;
+    end
+  end
+
+  assign o_item_valid = queue_count_r != '0;
+  assign o_item_lost = queue_lost_r[queue_head_r];
+  assign o_item_re = queue_re_r[queue_head_r];
+  assign o_item_im = queue_im_r[queue_head_r];
+  assign o_item_fingers = queue_fingers_r[queue_head_r];
 
   // Search state and the unique word
   always_ff @(posedge i_clk) begin
@@ -549,9 +704,8 @@ module snf_symbol_hyp
       winner_r <= i_uw_hyp;
       data_start_r <= i_data_start;
       first_bias_r <= i_data_start + SYM_INDEX_W'(2);
-      want_r <= i_data_start;
-      want_next_r <= i_data_start + 1'b1;
-    end else if (source_load) begin
+    end
+    if (source_load) begin
       want_r <= source_first_r;
       want_next_r <= source_first_r + 1'b1;
     end else if (fetch) begin
@@ -576,7 +730,7 @@ module snf_symbol_hyp
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_restart          (restart),
-      .i_enable           (fine_on_r),
+      .i_slot_shift       (slot_shift_r),
       .i_dqpsk            (dqpsk_r),
       .i_shift            (i_shift),
       .i_afc_phase        (i_afc_phase),
@@ -592,6 +746,7 @@ module snf_symbol_hyp
       .i_window_im        (w3_im_r),
       .i_window_start     (w3_start_r),
       .i_window_tag       (w3_tag_r),
+      .i_window_engine    (w3_engine_r),
       .i_turn_valid       (i_turn_valid),
       .i_turn_hyp         (i_turn_hyp),
       .i_turn_tag         (i_turn_tag),
@@ -651,9 +806,44 @@ module snf_symbol_hyp
     end
   end
 
-  // Score every step from h to h + 1 by the four estimates either side
+  // Score every step from h to h + 1 by the four estimates either side, or
+  // by fewer below SF 8, so that the two sides never share a hypothesis
   localparam int SCORE_W = Q_W + 4;
   localparam int LEVELS = HYP_W;
+  localparam int RING_W = HYP_W + 1;
+
+  typedef enum logic [1:0] {
+    SIDE_TWO   = 2'd0,
+    SIDE_THREE = 2'd1,
+    SIDE_FOUR  = 2'd2
+  } side_e;
+
+  side_e side_mode_r;
+  logic [HYP_W-1:0] prev1_r[NUM_HYPS];
+  logic [HYP_W-1:0] prev2_r[NUM_HYPS];
+  logic [HYP_W-1:0] reach_r[NUM_HYPS];
+  logic [RING_W-1:0] reach_sum[NUM_HYPS];
+  logic [RING_W-1:0] side_count;
+
+  assign side_count = (hyps_r >= RING_W'(8)) ? RING_W'(4) :
+      (hyps_r >= RING_W'(6)) ? RING_W'(3) : RING_W'(2);
+
+  always_comb begin
+    for (int h = 0; h < NUM_HYPS; h++) reach_sum[h] = RING_W'(h) + side_count;
+  end
+
+  // Neighbours of every hypothesis round the ring of those in use
+  always_ff @(posedge i_clk) begin
+    if (hyps_r >= RING_W'(8)) side_mode_r <= SIDE_FOUR;
+    else if (hyps_r >= RING_W'(6)) side_mode_r <= SIDE_THREE;
+    else side_mode_r <= SIDE_TWO;
+    for (int h = 0; h < NUM_HYPS; h++) begin
+      prev1_r[h] <= (h == 0) ? last_hyp_r : HYP_W'(h - 1);
+      if (h >= 2) prev2_r[h] <= HYP_W'(h - 2);
+      else prev2_r[h] <= last_hyp_r - HYP_W'(1 - h);
+      reach_r[h] <= (reach_sum[h] >= hyps_r) ? HYP_W'(reach_sum[h] - hyps_r) : HYP_W'(reach_sum[h]);
+    end
+  end
 
   logic pair_valid_r;
   logic side_valid_r;
@@ -662,10 +852,25 @@ module snf_symbol_hyp
   logic signed [Q_W+1:0] side_r[NUM_HYPS];
   logic signed [SCORE_W-1:0] score_r[NUM_HYPS];
   logic [HYP_W-1:0] distance_r[NUM_HYPS];
-  logic [HYP_W-1:0] ahead[NUM_HYPS];
+  logic [RING_W-1:0] ahead[NUM_HYPS];
+  logic signed [Q_W+1:0] third[NUM_HYPS];
+
+  // Hypotheses from the winner to each, counted round the ring
+  always_comb begin
+    for (int h = 0; h < NUM_HYPS; h++) begin
+      ahead[h] = RING_W'(h) - RING_W'(winner_r);
+      if (HYP_W'(h) < winner_r) ahead[h] = ahead[h] + hyps_r;
+    end
+  end
 
   always_comb begin
-    for (int h = 0; h < NUM_HYPS; h++) ahead[h] = HYP_W'(h) - winner_r;
+    for (int h = 0; h < NUM_HYPS; h++) begin
+      case (side_mode_r)
+        SIDE_FOUR: third[h] = (Q_W + 2)'(pair_r[prev2_r[h]]);
+        SIDE_THREE: third[h] = (Q_W + 2)'(est_r[prev2_r[h]]);
+        default: third[h] = '0;
+      endcase
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -679,10 +884,13 @@ module snf_symbol_hyp
       score_valid_r <= side_valid_r;
     end
     for (int h = 0; h < NUM_HYPS; h++) begin
-      pair_r[h] <= (Q_W + 1)'(est_r[h]) + (Q_W + 1)'(est_r[HYP_W'(h-1)]);
-      side_r[h] <= (Q_W + 2)'(pair_r[h]) + (Q_W + 2)'(pair_r[HYP_W'(h-2)]);
-      score_r[h] <= SCORE_W'(side_r[h]) - SCORE_W'(side_r[HYP_W'(h+4)]);
-      distance_r[h] <= (ahead[h] > HYP_W'(NUM_HYPS / 2)) ? -ahead[h] : ahead[h];
+      pair_r[h] <= (Q_W + 1)'(est_r[h]) + (Q_W + 1)'(est_r[prev1_r[h]]);
+      side_r[h] <= (Q_W + 2)'(pair_r[h]) + third[h];
+
+      // Keep the hypotheses out of use below every real score
+      if (HYP_W'(h) > last_hyp_r) score_r[h] <= {1'b1, {(SCORE_W - 1) {1'b0}}};
+      else score_r[h] <= SCORE_W'(side_r[h]) - SCORE_W'(side_r[reach_r[h]]);
+      distance_r[h] <= (ahead[h] > (hyps_r >> 1)) ? HYP_W'(hyps_r - ahead[h]) : HYP_W'(ahead[h]);
     end
   end
 
@@ -736,18 +944,22 @@ module snf_symbol_hyp
   logic [Q_W-1:0] after_size_r;
   logic step_measured_r;
   logic after_measured_r;
-  logic [HYP_W-1:0] taken_ahead;
+  logic [RING_W-1:0] taken_ahead;
+  logic [HYP_W-1:0] step_next_r;
   logic signed [DELTA_W-1:0] taken_base_r;
   logic signed [Q_W-1:0] taken_estimate_r;
   logic signed [1:0] taken_wrap_r;
-  logic [SYM_INDEX_W-1:0] base_taken_r;
   logic [SYM_INDEX_W-1:0] source_gap_r;
   logic [HYP_W-1:0] best_hyp;
   logic [HYP_W-1:0] next_hyp;
 
   assign best_hyp = tree_hyp_r[LEVELS-1][0];
-  assign next_hyp = best_hyp + 1'b1;
-  assign taken_ahead = taken_r - winner_r;
+  assign next_hyp = (best_hyp == last_hyp_r) ? '0 : best_hyp + 1'b1;
+
+  always_comb begin
+    taken_ahead = RING_W'(taken_r) - RING_W'(winner_r);
+    if (taken_r < winner_r) taken_ahead = taken_ahead + hyps_r;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
@@ -763,22 +975,23 @@ module snf_symbol_hyp
     end
 
     step_hyp_r <= best_hyp;
+    step_next_r <= next_hyp;
     step_size_r <= est_r[best_hyp][Q_W-1] ? -est_r[best_hyp] : est_r[best_hyp];
     after_size_r <= est_r[next_hyp][Q_W-1] ? -est_r[next_hyp] : est_r[next_hyp];
     step_measured_r <= measured_r[best_hyp];
     after_measured_r <= measured_r[next_hyp];
 
     if (step_measured_r != after_measured_r) begin
-      taken_r <= step_measured_r ? step_hyp_r : step_hyp_r + 1'b1;
+      taken_r <= step_measured_r ? step_hyp_r : step_next_r;
     end else begin
-      taken_r <= (after_size_r < step_size_r) ? step_hyp_r + 1'b1 : step_hyp_r;
+      taken_r <= (after_size_r < step_size_r) ? step_next_r : step_hyp_r;
     end
 
     // Count from the winner the short way round, up to half the hypotheses later
-    if (taken_ahead != '0 && taken_ahead <= HYP_W'(NUM_HYPS / 2) && taken_r < winner_r) begin
+    if (taken_ahead != '0 && taken_ahead <= (hyps_r >> 1) && taken_r < winner_r) begin
       taken_base_r <= $signed(DELTA_W'(offset[taken_r])) + sf_signed;
       taken_wrap_r <= 2'sd1;
-    end else if (taken_ahead > HYP_W'(NUM_HYPS / 2) && taken_r > winner_r) begin
+    end else if (taken_ahead > (hyps_r >> 1) && taken_r > winner_r) begin
       taken_base_r <= $signed(DELTA_W'(offset[taken_r])) - sf_signed;
       taken_wrap_r <= -2'sd1;
     end else begin
@@ -790,11 +1003,10 @@ module snf_symbol_hyp
     raw_r <= taken_base_r + DELTA_W'(taken_estimate_r);
   end
 
-  // Index of data symbol 0 on the taken hypothesis, which starts its symbols
-  // one generator symbol later or earlier when the step wraps
+  // Symbol index of the boundary chip that ends data symbol 0 on the taken
+  // hypothesis, one generator symbol later or earlier when the step wraps
   always_ff @(posedge i_clk) begin
-    base_taken_r   <= base_r[taken_r];
-    source_gap_r   <= offset_sum_win_r - base_taken_r;
+    source_gap_r   <= offset_sum_win_r + 1'b1;
     source_first_r <= source_gap_r + SYM_INDEX_W'(taken_wrap_r);
   end
 
@@ -836,14 +1048,8 @@ module snf_symbol_hyp
 
   a_winner_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_uw_found && searching_r && !uw_mode_r) |-> hyp_on[i_uw_hyp] && has_last_r[i_uw_hyp])
+      (i_uw_found && searching_r && !uw_mode_r) |-> hyp_on[i_uw_hyp] && has_prev_r[i_uw_hyp])
   else $error("snf_symbol_hyp: unique word on hypothesis %0d, which has no decision", i_uw_hyp);
-
-  a_source_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || restart)
-      sourced_r |-> source_has_last_r == has_last_r[source_r] &&
-      (!source_has_last_r || source_last_r == last_index_r[source_r]))
-  else $error("snf_symbol_hyp: registered source index differs from its select");
 
   a_source_in_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || restart) sourced_r |-> uw_mode_r)
@@ -856,17 +1062,18 @@ module snf_symbol_hyp
 
   a_read_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || restart)
-      read_pending_r |-> ram_rdata[2*CORDIC_W+:SYM_INDEX_W] == read_index_r)
+      (r2_valid_r && !r2_lost_r) |-> r2_match[main_r])
   else
     $error(
-        "snf_symbol_hyp: buffer entry holds symbol %0d, wanted %0d",
-        ram_rdata[2*CORDIC_W+:SYM_INDEX_W],
-        read_index_r
+        "snf_symbol_hyp: main buffer entry holds symbol %0d, wanted %0d",
+        r2_word_tag_r[main_r],
+        r2_tag_r
     );
 
-  a_ram_no_collision :
-  assert property (@(posedge i_clk) (ram_we && ram_re) |-> ram_waddr != ram_raddr)
-  else $error("snf_symbol_hyp: buffer read and write collide");
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || restart)
+      queue_count_r <= (QUEUE_W + 1)'(QUEUE) && queue_count_r <= outstanding_r)
+  else $error("snf_symbol_hyp: product queue holds %0d symbols", queue_count_r);
 
   a_estimate_in_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || restart) estimate_valid |-> uw_mode_r)

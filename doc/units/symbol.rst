@@ -26,8 +26,11 @@ and data symbols use the cycles that the hypotheses leave free.
        symbol phase commands
    * - ``snf_symbol_hyp``
      - Running sum of the main finger, 16 hypothesis integrators,
-       differential products, product buffer (``snf_ram_1r1w``, 256 x 64),
-       alignment command
+       differential products, alignment command, reading and combining of
+       the product buffers
+   * - ``snf_symbol_hyp_finger``
+     - One per finger: running sum, hypothesis integrators, differential
+       products and product buffer (``snf_ram_1r1w``, 256 x 64) of that finger
    * - ``snf_symbol_fine``
      - Fine timing: two boundary search engines, the last windows and
        measurements of every hypothesis, the winner's estimate
@@ -212,54 +215,83 @@ change their flags two cycles after the pulse, so a finger must deliver every
 wiped chip at most 28 cycles after its strobe. Symbols that started earlier
 may mix old and new flags and are dropped.
 
-Until the fingers take over, data symbols come from the product buffer. It
-keeps the 16 most recent Dq of every hypothesis, keyed by hypothesis and
-symbol index, so the products from ``data_start`` on survive the time the
-burst unit needs to choose. At SF 16 and above the buffer is read on the
-hypothesis t that the step search takes (Fine timing), not on the winner,
-because equal unique-word correlations can put the winner up to half a
-symbol from the boundary, and its products then mix two symbols. Every
-hypothesis keeps integrating after ``uw_found`` until the command, and from
-the command on only t does. Data symbol 0 on t has the index::
+Until the fingers take over, data symbols come from the product buffers.
+Every finger (``snf_symbol_hyp_finger``) runs the hypotheses on its own chips
+and keeps the 16 most recent Dq of every hypothesis, keyed by hypothesis and by
+the ``sym_index`` of the chip at the boundary that ends the symbol, so the
+products from ``data_start`` on survive the time the burst unit needs to
+choose. The flags of every generator follow the same symbol frame, so
+hypothesis h ends its symbols on the same transmitted chip in every finger.
+The buffers are read on the hypothesis t that the step search takes (Fine
+timing), not on the winner, because equal unique-word correlations can put
+the winner up to half a symbol from the boundary, and its products then mix
+two symbols. Every hypothesis keeps integrating after ``uw_found`` until the
+command, and from the command on only t does. Data symbol 0 on t ends at the
+chip with the ``sym_index``::
 
-    data_start_t = b_w + data_start - b_t + k
+    b_w + data_start + 1 + k
 
-with b\ :sub:`t` the ``sym_index`` of the main finger's chip at the first
-boundary of t, and k = 1 when the wrap c is SF, -1 when it is -SF and 0
-otherwise. The read starts with the command. Below SF 16 the fine timing is
-off, t is the winner, and the read starts in the cycle after ``uw_found``.
+with k = 1 when the wrap c is SF, -1 when it is -SF and 0 otherwise. The read
+starts with the command.
 
-``uw_found`` must arrive at most 17 T - 20 cycles after the cycle in which
-``o_hyp`` carries the winner's decision for the last unique-word symbol, with
-T the symbol period in cycles (48 cycles at SF 4 and one chip per cycle). At
-SF 16 and above the read starts 35 cycles later, on a hypothesis up to half a
-symbol before the winner, so the bound is smaller by those 35 cycles and T/2.
-The burst unit gives ``uw_found`` about one symbol after its first match, well
-inside the bound. A product that is overwritten before it is read leaves as an
-erasure. The sequencer reads the buffer at up to one symbol every two cycles,
-and these symbols carry the main finger alone in ``o_data.fingers``.
+The main finger writes every product. Another finger writes a product only
+when it is ``active`` and ``locked`` in the cycle the product is ready, and
+its hypotheses start again when it becomes inactive or, during the search,
+when a chip's flags do not follow those of the previous chip. After
+``uw_found`` it counts its own chips as the main finger does, so a finger that
+is inactive at any time from ``uw_found`` on, or that has delivered no chip
+since it became active, writes nothing more in the burst.
+
+Data symbol m is read once the main finger has written it and every other
+finger in lock that has written on t has passed it, or once the main finger is
+8 symbols past it, so that a finger that stops cannot cost the main finger's
+products. Every finger whose word holds m contributes with equal weight, as
+in the combiner before the weights exist::
+
+    S = sum of Dq over the contributing fingers    (18-bit)
+    C = S                  if both rails fit in 16 bits
+    C = floor(S / 4)       otherwise, on both rails
+
+``o_data.fingers`` is the set of contributing fingers, which always holds the
+main finger. A symbol that the main finger has overwritten before it is read
+leaves as an erasure. The sequencer reads the buffers at up to one symbol
+every two cycles, and up to four symbols are in flight between a read and the
+sequencer.
+
+The read starts 35 cycles after ``uw_found``, on a hypothesis up to half a
+symbol before the winner, so ``uw_found`` must arrive at most
+17 T - 55 - T/2 cycles after the cycle in which ``o_hyp`` carries the winner's
+decision for the last unique-word symbol, with T the symbol period in cycles
+(about 85 cycles at SF 4 and 250 Mcps). The burst unit gives ``uw_found``
+about one symbol after its first match, well inside the bound.
 
 The handover happens at data symbol H. When the main finger first writes a
 differential product on the new phase, for data symbol p, H becomes the larger
 of p and the next data symbol to be issued plus one. Data symbols below H come
 from the buffer and H on from the combiner, and ``o_locked`` rises in the
 cycle the sequencer reaches H. If the main finger never delivers a product,
-the buffer keeps supplying symbols and ``o_locked`` stays low.
+the buffers keep supplying symbols and ``o_locked`` stays low.
 
 Fine timing
 -----------
 
-The hypotheses are SF/16 chips apart, so the winner can be up to SF/32 chips
-from the true boundary. During the search ``snf_symbol_fine`` therefore
+From SF 16 on the hypotheses are SF/16 chips apart, so the winner can be up to
+SF/32 chips from the true boundary, and below SF 16 equal unique-word
+correlations can put it up to half a symbol from the boundary. During the
+search ``snf_symbol_fine`` therefore
 estimates, for every hypothesis h and every phase change, where in the two
 segments around offset h the change lies. The estimate is the maximum
 likelihood position of a step between two known symbol values, found in one
 pass over the chips.
 
 The window of h runs from the chip at offset h - 1 to the chip before offset
-h + 1 (offset 15 of the previous symbol for h = 0), so one window of each
-parity covers every chip, and two engines (even and odd h) process every
-main-finger chip. At the window start the direction u is taken from the
+h + 1 (the offset of the last hypothesis, in the previous symbol, for h = 0),
+so one window of each parity covers every chip, and two engines process every
+main-finger chip. The window that starts on the boundary of an even hypothesis
+goes to one engine and that on an odd one to the other. Below SF 16 with an
+odd SF the window of hypothesis 0 therefore holds a single chip, and that of
+hypothesis SF - 1 runs on to the boundary of hypothesis 1. At the window
+start the direction u is taken from the
 symbol of h so far, from its last boundary to the chip before the window,
 scaled as Y16. It is reduced to 8 bits per rail by an arithmetic shift right
 of max(0, k - 6), with k the highest set bit of the ones' complement
@@ -293,8 +325,13 @@ after the AFC correction, the change is the nearest quarter turn of d for
 DQPSK and the nearest half turn for DBPSK. No change gives no measurement
 (the unmodulated preamble gives none). Otherwise the window's position for
 that change is a measurement of h. The unit keeps the last eight measurements
-of every hypothesis and the windows of the last two symbols, so it keeps
-working at SF 16 with one chip per cycle.
+of every hypothesis. It keeps the windows of the last two symbols of every
+hypothesis from SF 9 on, of the last four from SF 5 to 8 and of the last
+eight at SF 4. A decision comes about SF chips and 13 cycles after its window
+is written, so it finds its window at SF 16 with one chip per cycle and at
+every SF at 250 Mcps. A decision that finds its window overwritten, which only
+a faster chip stream can cause (SF 9 to 12 at one chip per cycle), gives no
+measurement, and the assertion ``a_pending_tag`` flags it.
 
 The main finger can stop during the search while its generator runs on. Its
 next chip then has flags that do not follow the previous chip (a jump), and
@@ -327,14 +364,15 @@ nearest chip, and halves are rounded up:
      - mean of the two
    * - 1
      - the measurement
-   * - none, or SF below 16
+   * - none
      - 0
 
 The middle two of each four, and the median of three, drop a wild
 measurement of a noisy window.
 
-The burst unit takes the first hypothesis that matches the unique word, which
-at a low error rate can be up to half a symbol from the boundary. The
+The burst unit keeps the earlier of equal unique-word correlations, which at a
+low error rate, or with soft values that clamp, can be up to half a symbol
+from the boundary. The
 measurements of such a winner can point to both edges of its window, and
 their mean then lies inside it. The boundary is therefore found from the
 estimates of all 16 hypotheses. Far from the boundary a window holds no change,
@@ -342,11 +380,13 @@ and its estimate lies at the later edge for a hypothesis before the boundary
 and at the earlier edge for one after it. The estimates thus turn from positive
 to negative at the boundary. At ``uw_found`` the unit asks for the estimate of
 every hypothesis, one a cycle from hypothesis 0, and then scores the step from
-h to h + 1 (indices modulo 16) by::
+h to h + 1 by::
 
-    score(h) = e(h) + e(h-1) + e(h-2) + e(h-3) - e(h+1) - e(h+2) - e(h+3) - e(h+4)
+    score(h) = e(h) + e(h-1) + ... + e(h-K+1) - e(h+1) - e(h+2) - ... - e(h+K)
 
-with e the estimates as signed chips. A hypothesis without a measurement
+with e the estimates as signed chips, indices modulo the number of
+hypotheses N (16, or SF below 16), and K = min(4, floor(N/2)), so that the
+two sides never share a hypothesis. A hypothesis without a measurement
 counts with e = 0. The largest score is taken, and equal scores go to the step
 whose h lies nearest the winner (in hypotheses, either way round), then to the
 lower h. Of h and h + 1, the hypothesis t that has a measurement is taken when
@@ -354,15 +394,13 @@ only one of them has. Otherwise t is the one with the smaller magnitude of e,
 and h on equal magnitudes. With no measurement at all every score is 0, so t
 is the winner and f is 0.
 
-The boundary is counted from the winner the short way round, up to 8
-hypotheses later. The wrap c is SF when t lies 1 to 8 hypotheses after w
-and t < w, -SF when t lies 1 to 7 hypotheses before w and t > w, and 0
-otherwise. The sums take one stage each, the largest score a four-level tree,
+The boundary is counted from the winner the short way round, up to
+floor(N/2) hypotheses later. The wrap c is SF when t lies 1 to floor(N/2)
+hypotheses after w and t < w, -SF when t lies further round the ring (before
+w) and t > w, and 0 otherwise. The sums take one stage each, the largest score a four-level tree,
 and the choice of t and the sum r four more stages, so the command comes 26
 cycles later than a command on the winner's own estimate would. This is less
 than the 51 cycles of the seven-step walk that the unit used before.
-Below SF 16 every chip has its own hypothesis and the
-fine timing is off.
 
 Boundary bank
 ~~~~~~~~~~~~~
@@ -1167,7 +1205,9 @@ Every other check stays exact.
    * - ``symbol_sf4_two_fingers``
      - SF 4 at one chip per cycle, second finger 3 chips ahead
    * - ``symbol_sf4_late_uw``
-     - As above with ``uw_found`` 47 cycles after the last unique-word decision
+     - As above at 2.13 cycles per chip, with ``uw_found`` 82 cycles after the
+       last unique-word decision, within 4 cycles of the bound of Unique word
+       and handover
    * - ``symbol_sf16_dqpsk``
      - DQPSK at SF 16, two fingers, two bursts
    * - ``symbol_sf100_between``
@@ -1246,8 +1286,21 @@ Every other check stays exact.
        ``i_afc_phase``, fine timing checked by the model, noise 300 and the
        timing loop on (``stl_shift`` 5, ``stl_limit`` 1). The boundary must
        stay within a chip for the 30 data symbols
+   * - ``symbol_fine_sf8_early``
+     - DQPSK at SF 8 and 2.13 cycles per chip, two fingers, the winner 3 chips
+       before the boundary. The step search must put the alignment on the
+       boundary (checked by the model), and every data symbol, from the
+       product buffers and from the combiner, must be right
+   * - ``symbol_fine_sf5_late``
+     - DBPSK at SF 5, an odd number of hypotheses, with the winner 2 chips
+       after the boundary
+   * - ``symbol_fine_sf4_one_chip``
+     - DQPSK at SF 4 and one chip per cycle, where the fine timing keeps eight
+       windows of each hypothesis, with the winner one chip late
    * - ``symbol_sf4_step_on_start``
-     - SF 4, two fingers one chip apart, the winner one chip late. The loop's
+     - SF 4, two fingers one chip apart, the winner one chip late and the
+       search plain (``plain_search``) in this and the other SF 4 step and
+       bank move tests. The loop's
        -1 step skips the start chip of the leading finger, which must keep
        contributing, with the 31-cycle latency, through the step
    * - ``symbol_sf4_step_four_phases``
@@ -1288,9 +1341,9 @@ Every other check stays exact.
      - DQPSK at SF 16 with two fingers, 8 candidates either side, and the
        boundary exact at the end of the burst
    * - ``symbol_bank_sf4_shift``
-     - DBPSK at SF 4 with the unique word matched one chip late and the
-       timing loop off (``stl_limit`` 0). The bank must put the boundary on
-       the true chip.
+     - DBPSK at SF 4 with the unique word matched one chip late, a plain
+       search and the timing loop off (``stl_limit`` 0). The bank must put
+       the boundary on the true chip.
    * - ``symbol_bank_sf8_shift``
      - As above at SF 8 in DQPSK with two fingers and the match one chip
        early
@@ -1361,8 +1414,14 @@ to ``bank.txt``, and
 ``check_fine.py {dir} --bank`` replays them through the model's
 ``BoundaryBank``. It checks every direction of every finger with its slot, in
 the order the model takes them, the best candidate and the move of every burst exactly, and
-fails when a bank that is on has summed no transition. Below SF 16 it replays the bank alone, because the fine timing is
-off there.
+fails when a bank that is on has summed no transition.
+
+A test that must leave the alignment on a winner off the boundary, so that the
+timing loop or the bank has to move it, sets ``+plain_search=1``. The bench
+then sends no phase change before data symbol 2, the fine timing measures
+nothing before ``uw_found``, and the bench expects the alignment on the
+winner's offset. ``check_fine.py {dir} --plain`` then fails on any
+measurement before ``uw_found`` instead of on a winner without one.
 
 Run them with ``python3 dv/run_tests.py -k symbol -k cordic``. Each finishes
 within seconds, ``symbol_fine_sf65536`` within about 20 seconds. Two rules have no test that fails without them: the loop's

@@ -167,9 +167,13 @@ def parse(path):
 
 
 def main(argv):
-    if len(argv) not in (2, 3) or (len(argv) == 3 and argv[2] != "--bank"):
-        print("usage: check_fine.py <test folder> [--bank]")
+    flags = argv[2:]
+    if len(argv) < 2 or any(f not in ("--bank", "--plain") for f in flags):
+        print("usage: check_fine.py <test folder> [--bank] [--plain]")
         return 2
+    bank = "--bank" in flags
+    # A search without phase changes must give no measurement at all
+    plain = "--plain" in flags
     path = Path(argv[1]) / "fine.txt"
     if not path.is_file():
         print(f"check_fine: ERROR {path.name} not found")
@@ -185,18 +189,6 @@ def main(argv):
         return 1
     sf, dqpsk, afc = configs[0]
     print(f"check_fine: SF {sf}, {'DQPSK' if dqpsk else 'DBPSK'}, AFC phase {afc}")
-    # Below SF 16 every chip has its own hypothesis and the fine timing is off
-    if sf < fine.NUM_HYPS:
-        if len(argv) != 3:
-            print(f"check_fine: ERROR the fine timing is off at SF {sf}, nothing to check")
-            print("check_fine: FAIL")
-            return 1
-        print(f"check_fine: fine timing off at SF {sf}, replaying the bank alone")
-        errors += check_bank(Path(argv[1]))
-        for e in errors[:SHOW]:
-            print(f"check_fine: ERROR {e}")
-        print("check_fine: FAIL" if errors else "check_fine: PASS")
-        return 1 if errors else 0
     model = fine.FineTiming(sf, bool(dqpsk), afc)
 
     # Replay chips and decisions in cycle order; a decision comes at least
@@ -275,17 +267,22 @@ def main(argv):
               f"command delta {delta}")
         if command[1] != delta:
             errors.append(f"command delta {command[1]}, model {delta}")
-        if not any(h == winner and c < select_cycle for c, h, _ in measures_rtl):
+        if plain:
+            kept = [m for m in measures_rtl if m[0] < select_cycle]
+            if kept:
+                errors.append(f"{len(kept)} measurements before uw_found in a search without "
+                              "phase changes")
+        elif not any(h == winner and c < select_cycle for c, h, _ in measures_rtl):
             errors.append("the winner has no measurement, so the test shows nothing")
 
     print(f"check_fine: {turns} decisions, {len(measures_rtl)} measurements compared")
-    if len(argv) == 3:
+    if bank:
         errors += check_bank(Path(argv[1]))
     for e in errors[:SHOW]:
         print(f"check_fine: ERROR {e}")
     if len(errors) > SHOW:
         print(f"check_fine: ... {len(errors) - SHOW} more")
-    if errors or turns == 0 or not measures_rtl:
+    if errors or turns == 0 or (not measures_rtl and not plain):
         print("check_fine: FAIL")
         return 1
     print("check_fine: PASS")

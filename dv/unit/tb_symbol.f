@@ -3,6 +3,7 @@ rtl/snf_ram_1r1w.sv
 rtl/snf_cordic.sv
 rtl/snf_symbol_norm.sv
 rtl/snf_symbol_fine.sv
+rtl/snf_symbol_hyp_finger.sv
 rtl/snf_symbol_hyp.sv
 rtl/snf_symbol_finger.sv
 rtl/snf_symbol_weight.sv

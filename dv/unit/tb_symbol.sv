@@ -81,6 +81,7 @@ module tb_symbol;
   int hyp_shift;
   int fine_tolerance;
   int fine_anywhere;
+  bit plain_search;
   bit fine_dump;
   int slip_every;
   int slip_symbol;
@@ -176,6 +177,13 @@ module tb_symbol;
     for (int k = 0; k < total_symbols; k++) begin
       bit0[k] = $urandom_range(1);
       bit1[k] = dqpsk ? $urandom_range(1) : 0;
+
+      // Leave the fine timing nothing to measure before uw_found, so that the
+      // alignment stays on the winner
+      if (plain_search && k <= first_data + 1) begin
+        bit0[k] = 0;
+        bit1[k] = 0;
+      end
       if (k > 0) begin
         if (dqpsk) begin
           case ({
@@ -438,21 +446,24 @@ module tb_symbol;
     return h;
   endfunction
 
-  // From SF 16 on, the fine timing must place a boundary that lies inside the
-  // winner's window to within fine_tolerance, and otherwise move it closer.
+  // The fine timing must place a boundary that lies inside the winner's
+  // window to within fine_tolerance, and otherwise move it closer.
   function automatic void check_first_alignment();
+    int hyps = (sf >= NUM_HYPS) ? NUM_HYPS : sf;
     int ahead_chips;
     int behind_chips;
     int where;
     int far;
-    if (sf < NUM_HYPS) begin
-      check(alignment_first == -boundary_error, $sformatf(
-            "alignment at lock %0d chips, expected %0d", alignment_first, -boundary_error));
+    if (plain_search) begin
+      check(
+          alignment_first == -boundary_error, $sformatf(
+          "alignment at lock %0d chips, expected the winner's %0d", alignment_first, -boundary_error
+          ));
       return;
     end
-    ahead_chips = true_hyp == 0 ? sf - hyp_offset_of(NUM_HYPS - 1) :
+    ahead_chips = true_hyp == 0 ? sf - hyp_offset_of(hyps - 1) :
         hyp_offset - hyp_offset_of(true_hyp - 1);
-    behind_chips = true_hyp == NUM_HYPS - 1 ? sf - hyp_offset :
+    behind_chips = true_hyp == hyps - 1 ? sf - hyp_offset :
         hyp_offset_of(true_hyp + 1) - hyp_offset;
     where = -boundary_error;
     if (fine_anywhere != 0 || (where >= -ahead_chips && where <= behind_chips)) begin
@@ -1361,6 +1372,8 @@ module tb_symbol;
     if (!$value$plusargs("hyp_shift=%d", hyp_shift)) hyp_shift = 0;
     if (!$value$plusargs("fine_tolerance=%d", fine_tolerance)) fine_tolerance = 0;
     if (!$value$plusargs("fine_anywhere=%d", fine_anywhere)) fine_anywhere = 0;
+    if (!$value$plusargs("plain_search=%d", number)) number = 0;
+    plain_search = number != 0;
     if (!$value$plusargs("fine_dump=%d", number)) number = 0;
     fine_dump = number != 0;
     if (!$value$plusargs("slip_every=%d", slip_every)) slip_every = 0;

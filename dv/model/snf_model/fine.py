@@ -33,9 +33,15 @@ def offsets(sf):
 
 
 def chips_before(sf):
-    """Chips from the previous hypothesis offset to each offset (SF 16 and above)."""
+    """Chips from the previous hypothesis offset to each offset."""
     off = offsets(sf)
-    return [sf - off[-1] if h == 0 else off[h] - off[h - 1] for h in range(NUM_HYPS)]
+    return [sf - off[-1] if h == 0 else off[h] - off[h - 1] for h in range(len(off))]
+
+
+def side_count(hyps):
+    """Estimates summed on each side of a step: four, or fewer on a ring of
+    fewer than 8 hypotheses, so that the two sides never share one."""
+    return min(4, hyps // 2)
 
 
 def norm16(value, shift):
@@ -158,14 +164,13 @@ class FineTiming:
     chips from the burst start."""
 
     def __init__(self, sf, dqpsk, afc_phase=0):
-        if sf < NUM_HYPS:
-            raise ValueError("fine timing runs from SF 16")
         self.sf = sf
         self.dqpsk = dqpsk
         self.afc_phase = afc_phase
         self.shift = symbol_shift(sf)
         self.tshift = term_shift(sf)
         self.offsets = offsets(sf)
+        self.hyps = len(self.offsets)
         self.before = chips_before(sf)
         self.total_re = 0
         self.total_im = 0
@@ -195,7 +200,7 @@ class FineTiming:
             self._boundary(hyp, gs, jump)
         if jump:
             self.pending = {}
-            self.jumped = [h != hyp for h in range(NUM_HYPS)]
+            self.jumped = [h != hyp for h in range(self.hyps)]
         for window in self.engines:
             if window is not None:
                 window.chips.append((re, im))
@@ -207,9 +212,11 @@ class FineTiming:
         return fixed.wrap_signed(value, ACC_W)
 
     def _boundary(self, hyp, gs, jump=False):
-        # Close the window of the same engine and start the next one
-        centre = (hyp + 1) % NUM_HYPS
-        engine = centre & 1
+        # Close the window of the same engine and start the next one. The
+        # engine follows the parity of the hypothesis on the chip, so on an odd
+        # ring the window of hypothesis 0 ends when that of 1 starts.
+        centre = (hyp + 1) % self.hyps
+        engine = (hyp + 1) & 1
         if self.engines[engine] is not None:
             self._finish(self.engines[engine])
         ok = self.base[centre] is not None and not self.jumped[centre] and not jump
@@ -275,11 +282,11 @@ class FineTiming:
         to earlier with the largest score, on the side with the smaller
         estimate. Returns the hypothesis taken and the boundary relative to
         chip 0 of the winner's count."""
-        n = NUM_HYPS
-        est = list(estimates)
-        pair = [est[h] + est[(h - 1) % n] for h in range(n)]
-        side = [pair[h] + pair[(h - 2) % n] for h in range(n)]
-        score = [side[h] - side[(h + 4) % n] for h in range(n)]
+        n = self.hyps
+        est = list(estimates)[:n]
+        count = side_count(n)
+        side = [sum(est[(h - k) % n] for k in range(count)) for h in range(n)]
+        score = [side[h] - side[(h + count) % n] for h in range(n)]
 
         # Equal scores go to the step nearest the winner, then to the lower index
         def distance(h):
@@ -292,7 +299,7 @@ class FineTiming:
         else:
             taken = after if abs(est[after]) < abs(est[step]) else step
 
-        # Count the chips from the winner the short way round, up to 8 later
+        # Count the chips from the winner the short way round, up to half the ring later
         ahead = (taken - winner) % n
         wrap = 0
         if 0 < ahead <= n // 2 and taken < winner:

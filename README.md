@@ -151,10 +151,10 @@ Time stamp and boundary:
 - Boundary bank timing and area: the bank keeps a 128 x 64 window store per finger, three more `fakeregfile_128x64` macros than the implementation guide counts, and the start of a pass selects the finger and its window's steps and direction through a priority encoder and 4:1 multiplexers. `make synth DESIGN=snf_symbol` on `f230825` puts no bank path among its five worst endpoints (worst -86.4 ps on a configuration input), and the unit is not laid out.
 - Symbol timing loop: with a short code and several paths its error is biased (-0.68 chip in `top_random_s8`), so it steps a correct boundary a chip early and only the bank moves it back.
 - `make target-stamp`: not met; the report's frame at the last data symbol leaves the bank two transitions short of the model's 15 at SF 1,000, which caps it near 91.9% against 94.1%.
-- Below SF 16 the fine timing is off, so data symbols taken from the symbol unit's product buffer still come from the winning hypothesis, which equal unique-word correlations can put up to half a symbol from the boundary. From SF 16 up they come from the hypothesis that the step search takes.
+- Product buffers: every finger keeps its own 256 x 64 product buffer, six more `fakeregfile_128x64` macros than the implementation guide counts, and the per-finger hypotheses, the combined read and the step search on a ring of SF hypotheses below SF 16 have not been synthesized.
 - Step search: in a probe of `tb_symbol` at SF 4,096 with a 2-symbol unique word and the winner named 7 or 8 hypotheses from the boundary (the settings of `symbol_buffer_half_early`), seeds 38 and 55 of 33 to 72 put the boundary about 1,500 chips off, with and without the product-buffer change. These seeds are not in a test.
 - The unique-word choice still keeps the earlier of equal correlations, so the winner, and with it the step search's tie-break and the report's frequency word, can lie up to half a symbol from the boundary.
-- Guard time: the testbench checks the 128 cycles of the interface specification on every complete burst, and the late restart fails 21 tests that passed before the check (`top_sf65536`, `top_sf65536_pullin_uw`, `top_dbpsk_short_code`, `top_dqpsk_short_code`, `top_trig_short_burst`, `top_round_short_first`, `top_round_short_last`, `top_verify_stream`, `top_stamp_one_symbol` and the random seeds 2, 4, 6, 7, 13, 15, 23, 65, 81, 107, 125 and 144), by 3 to 290 cycles and at SF 65,536 by thousands. The burst unit now takes 10 cycles from the last data decision to SEARCH (19 before). The rest comes before the last data decision: the symbol unit decides the last data symbol 31 cycles after the symbol start of its latest tracking finger, and a second finger on a one-path channel can lag the main finger by 20 to 25 chips (`top_dbpsk_short_code`, `top_random_s81`). At SF 65,536 the decision comes 14,340 chips after the main finger's last data chip (not traced).
+- Guard time: the testbench checks the 128 cycles of the interface specification on every complete burst, and the late restart fails 21 tests that passed before the check (`top_sf65536`, `top_sf65536_pullin_uw`, `top_dbpsk_short_code`, `top_dqpsk_short_code`, `top_trig_short_burst`, `top_round_short_first`, `top_round_short_last`, `top_verify_stream`, `top_stamp_one_symbol` and the random seeds 2, 4, 6, 7, 13, 15, 23, 65, 81, 107, 125 and 144), by 3 to 290 cycles and at SF 65,536 by thousands. The burst unit now takes 10 cycles from the last data decision to SEARCH (19 before). The rest comes before the last data decision: the symbol unit decides the last data symbol 31 cycles after the symbol start of its latest tracking finger, and a second finger on a one-path channel can lag the main finger by 20 to 25 chips (`top_dbpsk_short_code`, `top_random_s81`). At SF 65,536 the decision comes 14,340 chips after the main finger's last data chip (not traced). `top_rake_buffer_short` (3 data symbols at SF 16) restarts about 490 cycles late, because the time stamp is done 334 cycles after the last data decision.
 - Unique-word choice: with the seed-17 draw before the fill wait of the first search, burst 0's frame was set one symbol early, so the burst ended a symbol before its last chip (not traced).
 
 Acquisition and path search:
