@@ -248,7 +248,9 @@ module snf_symbol_hyp
   end
 
   // The window of the next hypothesis starts on this boundary. Its
-  // direction is that hypothesis's symbol so far.
+  // direction is that hypothesis's symbol so far. On an odd number of
+  // hypotheses the window of hypothesis 0 holds one chip, which cannot tell a
+  // boundary on its offset from a later one, so it measures nothing.
   logic [HYP_W-1:0] h1_next;
   logic w2_valid_r;
   logic w2_ok_r;
@@ -276,7 +278,8 @@ module snf_symbol_hyp
   end
 
   always_ff @(posedge i_clk) begin
-    w2_ok_r <= started_r[h1_next] && !jumped_r[h1_next] && !h1_jump_r;
+    w2_ok_r <= started_r[h1_next] && !jumped_r[h1_next] && !h1_jump_r &&
+        !(h1_next == '0 && hyps_r[0]);
     w2_hyp_r <= h1_next;
     w2_engine_r <= !h1_hyp[0];
     w2_re_r <= h1_sum_re_r - sum_last_re_r[h1_next];

@@ -290,7 +290,9 @@ so one window of each parity covers every chip, and two engines process every
 main-finger chip. The window that starts on the boundary of an even hypothesis
 goes to one engine and that on an odd one to the other. Below SF 16 with an
 odd SF the window of hypothesis 0 therefore holds a single chip, and that of
-hypothesis SF - 1 runs on to the boundary of hypothesis 1. At the window
+hypothesis SF - 1 runs on to the boundary of hypothesis 1. A single chip
+cannot tell a boundary on the offset from a later one, so that window gives no
+measurement. At the window
 start the direction u is taken from the
 symbol of h so far, from its last boundary to the chip before the window,
 scaled as Y16. It is reduced to 8 bits per rail by an arithmetic shift right
@@ -330,7 +332,7 @@ hypothesis from SF 9 on, of the last four from SF 5 to 8 and of the last
 eight at SF 4. A decision comes about SF chips and 13 cycles after its window
 is written, so it finds its window at SF 16 with one chip per cycle and at
 every SF at 250 Mcps. A decision that finds its window overwritten, which only
-a faster chip stream can cause (SF 9 to 12 at one chip per cycle), gives no
+a faster chip stream can cause (SF 9 to 11 at one chip per cycle), gives no
 measurement, and the assertion ``a_pending_tag`` flags it.
 
 The main finger can stop during the search while its generator runs on. Its

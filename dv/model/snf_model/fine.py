@@ -219,7 +219,9 @@ class FineTiming:
         engine = (hyp + 1) & 1
         if self.engines[engine] is not None:
             self._finish(self.engines[engine])
-        ok = self.base[centre] is not None and not self.jumped[centre] and not jump
+        # On an odd ring the one-chip window of hypothesis 0 measures nothing
+        ok = self.base[centre] is not None and not self.jumped[centre] and not jump and \
+            not (centre == 0 and self.hyps % 2 == 1)
         self.jumped[hyp] = False
         if self.base[centre] is not None:
             p_re = norm16(self._wrap(self.total_re - self.last[centre][0]), self.shift)
