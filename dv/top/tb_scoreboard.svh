@@ -40,6 +40,10 @@ class tb_scoreboard;
   longint erasures = 0;
   int last_sequence = -1;
   int multipath_reports = 0;
+  real soft_head_sum = 0.0;
+  real soft_tail_sum = 0.0;
+  int soft_head_count = 0;
+  int soft_tail_count = 0;
 
   // Channel sample index at the end event and at the return to SEARCH, by sequence number
   longint end_index[int];
@@ -632,6 +636,7 @@ class tb_scoreboard;
                     ));
       bits_scored += scored * per_symbol;
       bit_errors += errors;
+      if (settings.soft_flat > 0.0 && status == REPORT_COMPLETE) check_soft_flat(name, symbols);
 
       // Print the decisions of a burst with bit errors or zero values beside the bits sent
       if (errors > 0 || zero_values > 0) begin
@@ -656,6 +661,72 @@ class tb_scoreboard;
                    mask[3:0]
                    ));
     end
+  endfunction
+
+  // Sum the soft magnitudes of the first data symbols and of the ones after them
+  function void check_soft_flat(string name, int symbols);
+    int per_symbol = settings.bits_per_symbol();
+    int head = settings.soft_head;
+    int tail_end = symbols;
+    real head_sum = 0.0;
+    real tail_sum = 0.0;
+    string shown = "";
+    if (settings.soft_tail > 0 && head + settings.soft_tail < tail_end)
+      tail_end = head + settings.soft_tail;
+    tb_log::check(
+        symbols > head, $sformatf(
+        "%s: %0d symbols, too few to compare the first %0d with the rest", name, symbols, head));
+    if (symbols <= head) return;
+    for (int k = 0; k < tail_end * per_symbol; k++) begin
+      real magnitude = real'(values[k] < 0 ? -values[k] : values[k]);
+      if (k < head * per_symbol) head_sum += magnitude;
+      else tail_sum += magnitude;
+    end
+    for (int k = 0; k < tail_end * per_symbol; k++)
+    shown = {shown, $sformatf(" %0d", values[k] < 0 ? -values[k] : values[k])};
+    soft_head_sum += head_sum;
+    soft_head_count += head * per_symbol;
+    soft_tail_sum += tail_sum;
+    soft_tail_count += (tail_end - head) * per_symbol;
+    tb_log::note($sformatf(
+                 "%s: mean soft magnitude %.2f over symbols 0 to %0d, %.2f over %0d to %0d (%s)",
+                 name,
+                 head_sum / real'(head * per_symbol),
+                 head - 1,
+                 tail_sum / real'((tail_end - head) * per_symbol),
+                 head,
+                 tail_end - 1,
+                 shown.substr(
+                     1, shown.len() - 1
+                 )
+                 ));
+  endfunction
+
+  // Compare the mean soft magnitudes over every complete burst
+  function void final_soft_flat();
+    real head_mean;
+    real tail_mean;
+    tb_log::check(soft_head_count > 0 && soft_tail_count > 0,
+                  "no complete burst to compare soft magnitudes");
+    if (soft_head_count == 0 || soft_tail_count == 0) return;
+    head_mean = soft_head_sum / real'(soft_head_count);
+    tail_mean = soft_tail_sum / real'(soft_tail_count);
+    tb_log::note($sformatf(
+                 "scoreboard: mean soft magnitude %.2f over the first %0d data symbols, %.2f after them",
+                 head_mean,
+                 settings.soft_head,
+                 tail_mean
+                 ));
+    tb_log::check(
+        head_mean >= (1.0 - settings.soft_flat) * tail_mean &&
+        head_mean <= (1.0 + settings.soft_flat) * tail_mean,
+        $sformatf(
+        "mean soft magnitude %.2f over the first %0d data symbols against %.2f after them, beyond %.0f%%",
+        head_mean,
+        settings.soft_head,
+        tail_mean,
+        100.0 * settings.soft_flat
+        ));
   endfunction
 
   // Symbols of a burst whose report has not come yet
@@ -692,6 +763,7 @@ class tb_scoreboard;
           incomplete == 0, $sformatf(
           "%0d transmitted bursts truncated on a channel that should deliver them whole", incomplete
           ));
+    if (settings.soft_flat > 0.0) final_soft_flat();
     tb_log::check(bit_errors <= settings.max_errors, $sformatf(
                   "%0d bit errors in %0d bits, at most %0d allowed",
                   bit_errors,
