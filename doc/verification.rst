@@ -671,6 +671,13 @@ Test plan
    * - Doppler exactly between two bins
      - ``top_doppler_bin_edge``
      - every burst received, frequency word within half a bin
+   * - FLL off, 12 dB, preambles 1.2 times the formula plus 200 chips, the
+       code of each burst starting where the search meets it while it fills
+       the filter: P = 511 with M = 512 and N = 256 or 1,024, and P = 127
+       with M = 256 and N = 256
+     - ``top_carrier_m512_p511``, ``top_carrier_m512_n1024``,
+       ``top_carrier_m256_p127``
+     - every burst received, frequency word within half a bin
    * - Two paths merging and splitting (path 1 drifts across path 0)
      - ``top_paths_merge_split``
      - decisions over the crossing
@@ -1502,28 +1509,16 @@ correction, which is not built. At one sample every other cycle the hand-off
 takes 52 or 53 samples (about 26 chips) and ``top_preamble_256`` passes the
 hand-off check.
 
-Both sweeps (M = 128, N = 64, P = 31, 12 dB chip SNR) receive every burst
-with its bits and stamp right, but one of the 8 frequency words of each lies
-outside the half bin of Burst report (burst 5 at 0.77 bins in
-``top_preamble_256``). With P = 31 every burst is detected on the cell that
-holds 97 of its 128 chips (33 in the oldest segment), the first one that the
-flat rule passes, which ``+handoff_trace=1`` shows for all 16 bursts. Both
-neighbours of that cell lie within 7% of the peak, so the three-point
-fraction follows small changes of the energies, and the word at the end of
-the unique word is the hand-off word to within 0.13 bin, because two dumps at
-``FLL.K1`` 4 hardly move it and the AFC starts only after the unique word. A
-neighbour equal to the peak gives exactly half a bin (burst 4 at one sample
-per cycle, bin 2, energies 2,338, 2,339 and 2,191), so the clamp at half a bin
-cuts nothing. On commit ``73262f5``, with the same channel samples,
-``top_preamble_256`` chose the same cell in every burst but read other
-energies from burst 2 on (burst 5: 1,801, 1,931 and 1,927 against 2,371, 2,475
-and 2,418), and its word ended 0.47 bins off, a margin of 0.03 bin. A scratch
-build with ``snf_symbol_hyp.sv`` and ``snf_symbol_fine.sv`` of ``73262f5``
-gives back every energy and word of that commit, so the fine timing's step
-search moves the word through the carrier word that burst 1 ends on. The link
-from there to the energies was not traced. The cause of the miss is the weak
-estimate on a part-filled cell, and a fix belongs to the acquisition rules for
-M = 128 or to the accuracy that Burst report states for such a cell.
+``top_preamble_256`` (M = 128, N = 64, P = 31, 12 dB chip SNR) receives every
+burst with its bits and stamp right. The first cell of each burst that the
+flat rule passes holds 97 of its 128 chips. The growth rule of the search
+refuses it and the first whole cell, which is still compared with a
+part-filled one, so seven of the 8 bursts are handed off two rounds later
+and one three rounds later (``+handoff_trace=1``), each from a whole cell,
+and every word lies within 0.12 bin of the carrier. Before that rule both
+neighbours of the part-filled cell lay within 7% of the peak, so the
+three-point fraction followed small changes of the energies, and burst 5
+ended 0.77 bins off.
 
 The level test compares a peak with T\ :sub:`l` times the mean cell of the
 window, and that mean contains the burst itself: every copy of the path when
@@ -1672,9 +1667,10 @@ the hypothesis that the step search takes (symbol unit guide, Unique word and
 handover), and both symbols are right. ``symbol_buffer_half_early`` and
 ``symbol_buffer_half_late`` name a winner 7 hypotheses from the boundary at
 SF 4,096, and on the RTL before the change each decides a buffer symbol
-wrong. In ``top_random_s86`` (SF 22,022) the winner lay 86 chips from the
-boundary and the only data symbol is still decided 10 where 11 was sent, so
-that error has another cause, which was not traced.
+wrong. In ``top_random_s86`` (SF 22,022, period 31) the winner lay 86 chips from the
+boundary and the only data symbol was still decided 10 where 11 was sent.
+Since the growth rule of the search hands that burst off from a whole cell
+the symbol is right. What turned its phase before was not traced.
 
 The guard-time check of the testbench fails ``top_sf65536``,
 ``top_sf65536_pullin_uw``, ``top_dbpsk_short_code`` and ``top_random_s4``,

@@ -149,6 +149,10 @@ module snf_dwell
   logic           [   NUM_PEAKS-1:0] detect_mask;
   logic           [    THRESH_W-1:0] detect_thresh;
   logic                              detect_flat_check;
+  logic                              detect_growth_check;
+  logic                              covers_period_r;
+  logic           [  ACQ_CELL_W-1:0] round_best_r;
+  logic           [  ACQ_CELL_W-1:0] growth_reference_r;
   logic                              detect_eval_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [      PEAK_W-1:0] detect_eval_index;
@@ -327,23 +331,43 @@ module snf_dwell
   // Refuse flat cells at level 1 only, where a burst can still be filling the filter
   assign detect_flat_check = !verify_busy && !path_busy && (i_cfg.acq_segments > 5'd1);
 
+  // Refuse growing cells at level 1 when every round holds every code phase
+  always_ff @(posedge i_clk) begin
+    covers_period_r <= (CODE_PHASE_W + 1)'(i_cfg.acq_window) >= {i_cfg.code_period, 1'b0};
+  end
+
+  assign detect_growth_check = detect_flat_check && covers_period_r && !i_cfg.triggered;
+
+  // Keep the strongest cell of the last two rounds of the stream
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (step_r == STEP_RUN && acq_load)) begin
+      round_best_r       <= '0;
+      growth_reference_r <= '0;
+    end else if (step_r == STEP_WAIT && search_done) begin
+      growth_reference_r <= round_best_r;
+      round_best_r       <= i_acq_result.peak[0].valid ? i_acq_result.peak[0].energy : '0;
+    end
+  end
+
   snf_dwell_detect u_detect (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (detect_start),
-      .i_mask      (detect_mask),
-      .i_peak      (result_r.peak),
-      .i_noise_sum (result_r.noise_sum),
-      .i_thresh    (detect_thresh),
-      .i_window    (i_cfg.acq_window),
-      .i_flat_check(detect_flat_check),
-      .o_eval_valid(detect_eval_valid),
-      .o_eval_index(detect_eval_index),
-      .o_eval_pass (detect_eval_pass),
-      .o_done      (detect_done),
-      .o_pass      (detect_pass),
-      .o_best_valid(detect_best_valid),
-      .o_best      (detect_best)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (detect_start),
+      .i_mask        (detect_mask),
+      .i_peak        (result_r.peak),
+      .i_noise_sum   (result_r.noise_sum),
+      .i_thresh      (detect_thresh),
+      .i_window      (i_cfg.acq_window),
+      .i_flat_check  (detect_flat_check),
+      .i_growth_check(detect_growth_check),
+      .i_reference   (growth_reference_r),
+      .o_eval_valid  (detect_eval_valid),
+      .o_eval_index  (detect_eval_index),
+      .o_eval_pass   (detect_eval_pass),
+      .o_done        (detect_done),
+      .o_pass        (detect_pass),
+      .o_best_valid  (detect_best_valid),
+      .o_best        (detect_best)
   );
 
   snf_dwell_handoff u_handoff (

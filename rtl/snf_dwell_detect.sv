@@ -9,13 +9,15 @@ module snf_dwell_detect
     input logic i_rst_n,
 
     // Run to test, held from i_start to o_done
-    input logic                  i_start,
-    input logic  [NUM_PEAKS-1:0] i_mask,
-    input peak_t [NUM_PEAKS-1:0] i_peak,
-    input logic  [  NOISE_W-1:0] i_noise_sum,
-    input logic  [ THRESH_W-1:0] i_thresh,
-    input logic  [   OFFSET_W:0] i_window,
-    input logic                  i_flat_check,
+    input logic                   i_start,
+    input logic  [ NUM_PEAKS-1:0] i_mask,
+    input peak_t [ NUM_PEAKS-1:0] i_peak,
+    input logic  [   NOISE_W-1:0] i_noise_sum,
+    input logic  [  THRESH_W-1:0] i_thresh,
+    input logic  [    OFFSET_W:0] i_window,
+    input logic                   i_flat_check,
+    input logic                   i_growth_check,
+    input logic  [ACQ_CELL_W-1:0] i_reference,
 
     // One verdict per masked peak
     output logic              o_eval_valid,
@@ -62,6 +64,8 @@ module snf_dwell_detect
   logic                  eval_valid_r;
   logic [    PEAK_W-1:0] eval_index_r;
   logic                  eval_pass_r;
+  logic [ACQ_CELL_W+1:0] reference_r;
+  logic                  growing;
 
   // Hold the configuration operands of a test
   // Take the threshold and the window into local flops at the start, because they arrive from the
@@ -69,8 +73,9 @@ module snf_dwell_detect
   // The threshold input follows the channel's mode, which can change while a test runs.
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      thresh_r <= i_thresh;
-      window_r <= i_window;
+      thresh_r    <= i_thresh;
+      window_r    <= i_window;
+      reference_r <= {1'b0, i_reference, 1'b0} + {2'b00, i_reference};
     end
   end
 
@@ -95,8 +100,12 @@ module snf_dwell_detect
   assign compare_step = busy_r && step_r >= STEP_W'(FIRST_COMPARE_STEP);
   assign compare_index = PEAK_W'(step_r - STEP_W'(FIRST_COMPARE_STEP));
   assign compare_valid = compare_step && i_mask[compare_index];
+  // Refuse a cell more than 1.5 times the strongest of the round before, since the burst is
+  // still entering the filter and the wider main lobe of the shorter sum misplaces the carrier
+  assign growing = {1'b0, i_peak[compare_index].energy, 1'b0} > reference_r;
   assign compare_pass = compare_valid && i_peak[compare_index].valid && !thresh_overflow &&
-      (energy_product_r >= thresh_word) && !(i_flat_check && i_peak[compare_index].flat);
+      (energy_product_r >= thresh_word) && !(i_flat_check && i_peak[compare_index].flat) &&
+      !(i_growth_check && growing);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

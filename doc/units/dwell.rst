@@ -237,6 +237,21 @@ has no Doppler resolution and every cell is flat. The verify levels do not
 test the flag, because their runs start after the round that found the
 candidate.
 
+When the window covers the code period (N of at least 2P), every round
+holds every code phase, and a burst that is still entering the filter shows
+in each round with a stronger cell than in the round before. The cells of
+such a burst are poor carrier estimates, because the taps that the burst has
+not reached yet hold the noise from before it at full scale and the main lobe
+of the shorter sum is wider, so their bin can lie several bins from the
+carrier. At level 1, in periodic mode and with M of 128 or more, a peak whose
+energy E is more than 1.5 times the energy E\ :sub:`prev` of peak 0 of the
+round before (2E > 3E\ :sub:`prev`) therefore does not pass. The reference
+is 0 in the first round of every stream, so that round passes nothing. A
+burst is then handed off from the first round whose cell has stopped
+growing, at the latest the second round after its filter fill, and its
+carrier word comes from a cell that the filter holds whole, or nearly so. With N below 2P the round before holds
+other code phases and the rule is not applied.
+
 Triggered mode searches with the same stream. Its rounds keep the fixed
 reference, the first M chips of the preamble, so each round tests the next N
 samples for the start of a burst.
@@ -313,9 +328,12 @@ last term 1 of the formula), followed by levels 3 to L with no gap.
 preamble at the formula's length. The flat rule of Search refuses only cells
 tested before the oldest segment holds the burst, and the formulas count the
 rounds from the end of the filter fill (their term M), so the rule does not
-lengthen them. It does take away the early hand-offs that a partly filled
-filter gave at a high chip SNR, which used to hide the hand-off time described
-below.
+lengthen them. The growth rule refuses the part-filled rounds and at most
+the first whole one, which is still compared with a part-filled round. With N
+of at least 2P the formulas count ceil(2P/N) + 1 = 2 rounds after the fill,
+which covers both, so that rule does not lengthen them either. The two rules
+take away the early hand-offs that a partly filled filter gave at a high chip
+SNR, which used to hide the hand-off time described below.
 
 The hand-off is the time from the end of the deciding dwell to the first chip
 of finger 0, which the last term of the periodic formula sets to N/2 chips. It
@@ -389,9 +407,11 @@ wide, so the parabola is close to the lobe when S is small and flattens it as S
 grows. Without noise and for a carrier anywhere in its bin, the error of the
 word is at most 0.08 bin for M up to 768 and at most 0.25 bin at M = 1,024
 (``python3 dv/model/check_fraction.py --error``, test ``fraction_error``).
-A cell that is only partly filled behaves like a shorter sum, so its error is
-smaller. In a path run the engine leaves both neighbour energies at 0, so f =
-0.
+These figures hold for a cell that the filter holds whole. A cell that holds
+the burst in part has the wider lobe of the filled segments and the noise of
+the empty ones, and its bin can lie several bins off. The growth rule of
+Search keeps such cells from the hand-off when N is at least 2P. In a path
+run the engine leaves both neighbour energies at 0, so f = 0.
 
 A candidate with d of 2\ :sup:`24` - 1 samples or more is dropped and the
 search resumes with its next round. The arithmetic takes 9 + s cycles. The
@@ -1280,6 +1300,11 @@ slack limit of a path slew, which are design values only.
        bit-exact against the model by ``dv/model/check_fraction.py``. The
        hand-off tests above also give every peak random neighbours and check
        the carrier word with the bench's own parabola.
+   * - ``dwell_growth``
+     - With N = 256 over P = 127, rounds that grow by more than 1.5 times are
+       refused and the first round within 1.5 times of the one before is
+       handed off, the first round of a new stream waits for the second, and
+       with N below 2P the first pass is handed off
    * - ``dwell_flat``
      - At M = 128, a round whose only pass is flat must leave the stream
        running, and in the next round a sharp peak must be handed off ahead
@@ -1354,7 +1379,16 @@ Limitations
   lift a flat cell above 1.5 times its mean and a random bin is handed off,
   and noise can also refuse a filled M = 128 cell, which then waits for a
   later round. With M of 256 or more, a cell with two or three filled segments
-  is not flat, and its bin comes from the wider main lobe of the shorter sum.
+  is not flat. The growth rule keeps such a cell from the hand-off only when
+  N is at least 2P. With a smaller window the first round that holds the
+  burst's code phase can come while the burst fills the filter, and its
+  hand-off takes the bin from the wider main lobe and the noise of the shorter
+  sum, several bins off at a high chip SNR (``top_carrier_m512_p511``). A
+  carrier estimate from a later, whole cell needs that code phase read again
+  after the hand-off, which is not built.
+- The growth rule passes nothing in the first round of a stream, and noise
+  between two rounds near the detection threshold can refuse a whole cell,
+  which then waits for the next round.
 - The path run placement uses the nominal two samples per chip from the main
   finger's latest chip to the run. At SF 65,536 the run starts up to 130,000
   samples later, so a chip-rate offset of 100 ppm moves the main path about

@@ -13,6 +13,8 @@ class tb_burst;
   byte unsigned quarter[];
   longint total_chips;
   real start;
+  // Code phase of the first chip
+  int code_start = 0;
 
   // Filled in by the scoreboard
   int matched = 0;
@@ -25,6 +27,11 @@ class tb_burst;
 
   function longint data_chip();
     return lead_chips + longint'(preamble_symbols + uw_length) * sf;
+  endfunction
+
+  // Code phase of data symbol 0, before the reduction modulo the period
+  function longint data_phase();
+    return data_chip() + code_start;
   endfunction
 
   // Quarter turns of chip n; lead chips share the first preamble phase

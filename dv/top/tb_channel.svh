@@ -196,6 +196,7 @@ class tb_channel;
           "burst %0d start %.6f dqpsk %0d sf %0d lead %0d preamble %0d uw %0d data %0d chips %0d",
           b, burst.start, burst.dqpsk, burst.sf, burst.lead_chips, burst.preamble_symbols,
           burst.uw_length, burst.data_symbols, burst.total_chips);
+      if (burst.code_start != 0) $fdisplay(file, "codestart %0d %0d", b, burst.code_start);
       $fwrite(file, "uwbits %0d ", b);
       foreach (burst.uw_bits[i]) $fwrite(file, "%0d", burst.uw_bits[i]);
       $fwrite(file, "\ndatabits %0d ", b);

@@ -78,7 +78,16 @@ module tb_handoff_probe
         result_cycle = cycle;
         last_sample  = longint'(i_result.dwell_start) + longint'(i_window) - 1;
         steps.delete();
-        show("result of the deciding dwell");
+        show($sformatf(
+             "result of the deciding dwell, peak 0 at offset %0d bin %0d, energies %0d %0d %0d%s, noise sum %0d",
+             i_result.peak[0].location.offset,
+             i_result.peak[0].location.bin,
+             i_result.peak[0].energy_below,
+             i_result.peak[0].energy,
+             i_result.peak[0].energy_above,
+             i_result.peak[0].flat ? " (flat)" : "",
+             i_result.noise_sum
+             ));
       end
 
       if (i_state == CH_HANDOFF && state_previous != CH_HANDOFF) begin

@@ -295,7 +295,7 @@ class tb_scoreboard;
   // Code phase off data symbol 0 of the burst, in chips from -P/2 to P/2
   function int phase_off(tb_burst burst, int phase);
     int period = code.period;
-    int error = ((phase - int'(burst.data_chip() % period)) % period + period) % period;
+    int error = ((phase - int'(burst.data_phase() % period)) % period + period) % period;
     if (error > period / 2) error -= period;
     return error;
   endfunction
@@ -392,7 +392,7 @@ class tb_scoreboard;
     real rho = sinr_sum(fingers, 0, burst.sf);
     real rho_bound = sinr_sum(fingers, 1, burst.sf);
     int  chips = chip_bound(k, rho_bound, burst.sf);
-    int  expect_phase = int'(burst.data_chip() % code.period);
+    int  expect_phase = int'(burst.data_phase() % code.period);
     int  phase_error = phase_off(burst, phase);
     real stamp_error = real'(stamp) - (channel.data_time(burst, path) - front_end.dut_offset);
     real disagreement = chip_disagreement(burst, stamp, phase_error);

@@ -32,6 +32,8 @@ class tb_transmitter;
     burst.dqpsk = settings.dqpsk;
     burst.sf = settings.sf;
     burst.lead_chips = settings.lead_chips;
+    burst.code_start = int'(((longint'(settings.code_start) + longint'(index) * settings.code_step) %
+                             settings.period + settings.period) % settings.period);
     burst.preamble_symbols = (settings.preamble_chips() - settings.lead_chips) / settings.sf;
     burst.uw_length = settings.uw_length;
     burst.data_symbols = data_symbols;
@@ -66,7 +68,7 @@ class tb_transmitter;
 
   // Complex chip value of chip n
   function void chip(tb_burst burst, longint n, output real re, output real im);
-    int sign = code.sign(n);
+    int sign = code.sign(n + burst.code_start);
     case (burst.chip_quarter(
         n
     ))

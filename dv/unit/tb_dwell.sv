@@ -186,6 +186,11 @@ module tb_dwell;
   localparam int ACQ_SHORT_START = 16;
   localparam int ACQ_LONG_START = 576;
   int          default_latency = 300;
+  // Strongest cell of the last round of the stream, and a steady round put ahead of a plan whose
+  // candidate would be refused as growing
+  longint      growth_last = 0;
+  bit          auto_steady = 1;
+  int          steady_rounds = 0;
   plan_t       verify_plan_q            [$];
 
   // The engine runs one command and holds at most one more behind it
@@ -391,6 +396,7 @@ module tb_dwell;
                 acq_busy
             );
         end
+        if (acq_cmd.mode == ACQ_RUN_SEARCH) growth_last = 0;
         if (!acq_busy) begin
           start_run(acq_cmd);
         end else begin
@@ -433,7 +439,12 @@ module tb_dwell;
         p = verify_plan_q.pop_front();
       end else if (!path && !verify && plan_q.size() > 0 && !acq_queued) begin
         // A round cut short by a queued verify reports nothing of the plan
-        p = plan_q.pop_front();
+        if (auto_steady && growth_refuses(plan_q[0].result)) begin
+          p = steady_round(plan_q[0]);
+          steady_rounds++;
+        end else begin
+          p = plan_q.pop_front();
+        end
       end else begin
         p.result = empty_result(acq_running.mode);
         p.latency = default_latency;
@@ -450,6 +461,7 @@ module tb_dwell;
       end
       r.done = 1'b1;
       r.dwell_start = index - INDEX_W'(cfg.acq_window) - INDEX_W'(p.age);
+      if (r.mode == ACQ_RUN_SEARCH) growth_last = r.peak[0].valid ? longint'(r.peak[0].energy) : 0;
       if (p.on_paths) place_paths(r, p);
       acq_result <= r;
       if (trace)
@@ -1186,6 +1198,39 @@ module tb_dwell;
     return level == 1 && cfg.acq_segments > 5'd1 && peak.flat;
   endfunction
 
+  // A level-1 cell more than 1.5 times the strongest of the round before fails when every round
+  // holds every code phase
+  function automatic bit growth_active();
+    return cfg.acq_segments > 5'd1 && !cfg.triggered &&
+        longint'(cfg.acq_window) >= 2 * longint'(cfg.code_period);
+  endfunction
+
+  function automatic bit grown(input peak_t peak, input longint reference);
+    return growth_active() && 2 * longint'(peak.energy) > 3 * reference;
+  endfunction
+
+  // A round would lose a valid cell to the growth rule against the last round of the stream
+  function automatic bit growth_refuses(input acq_result_t r);
+    for (int i = 0; i < NUM_PEAKS; i++)
+    if (r.peak[i].valid && grown(r.peak[i], growth_last)) return 1;
+    return 0;
+  endfunction
+
+  // Round with the plan's strongest cell at peak 0, every cell flat so that none passes level 1
+  function automatic plan_t steady_round(input plan_t p);
+    plan_t  steady = p;
+    longint strongest = 0;
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      if (p.result.peak[i].valid && p.result.peak[i].energy > strongest)
+        strongest = p.result.peak[i].energy;
+      steady.result.peak[i].flat = 1'b1;
+    end
+    steady.result.peak[0].valid = 1'b1;
+    steady.result.peak[0].energy = ACQ_CELL_W'(strongest);
+    steady.on_paths = 0;
+    return steady;
+  endfunction
+
   // Energy just above or below the level threshold for this noise sum
   function automatic int edge_energy(input longint thresh, input longint noise, input bit pass,
                                      input int margin);
@@ -1664,8 +1709,11 @@ module tb_dwell;
     @(negedge clk);
     ctrl.enable <= 1'b1;
     wait_handoff(0, 20000);
-    expect_true(handoff_result_index() == 1, $sformatf(
-                "hand-off from result %0d, expected the second round", handoff_result_index()));
+    expect_true(handoff_result_index() == 1 + steady_rounds, $sformatf(
+                "hand-off from result %0d, expected the second round after %0d steady rounds",
+                handoff_result_index(),
+                steady_rounds
+                ));
     expect_true(acq_log.size() == 1 && acq_log[0].stream && boundary_count == 1,
                 "a flat pass left the stream");
     check_handoff(handoff_result(), chosen);
@@ -1720,6 +1768,71 @@ module tb_dwell;
                 ));
     check_handoff(handoff_result(), 1);
     pulse_burst("start");
+    end_burst_checked("complete");
+  endtask
+
+  // Level-1 round with one cell at peak 0 and no other
+  function automatic plan_t growth_round(input longint noise, input int energy, input int offset);
+    plan_t p = make_plan(noise, 250, 0);
+    for (int i = 0; i < NUM_PEAKS; i++) p.result.peak[i] = make_peak(0, 0, 0, 0);
+    p.result.peak[0] = make_peak(1, energy, offset, $urandom_range(15));
+    return p;
+  endfunction
+
+  task automatic case_growth();
+    longint noise = 1_000_000;
+    int start, previous, base;
+    cfg.acq_levels   = LEVEL_W'(1);
+    cfg.code_period  = CODE_PHASE_W'(127);
+    cfg.acq_segments = 5'd16;
+    auto_steady      = 0;
+    base             = edge_energy(cfg.level[0].thresh, noise, 1, 20);
+
+    // A burst entering the filter: every round passes, but each is more than 1.5 times the one
+    // before until the last, so only the last is handed off
+    $display("[%0d] growth: N = 256 over P = 127, rounds growing until the filter is full", cyc);
+    plan_q.push_back(growth_round(noise, base, 30));
+    plan_q.push_back(growth_round(noise, 2 * base, 31));
+    plan_q.push_back(growth_round(noise, 3 * base + 1, 32));
+    plan_q.push_back(growth_round(noise, (3 * (3 * base + 1)) / 2, 33));
+    @(negedge clk);
+    ctrl.enable <= 1'b1;
+    wait_handoff(0, 40000);
+    expect_true(handoff_result_index() == 3, $sformatf(
+                "hand-off from round %0d, expected round 3 (the first within 1.5 times)",
+                handoff_result_index()
+                ));
+    check_handoff(handoff_result(), 0);
+    pulse_burst("start");
+    wait_cycles($urandom_range(50, 5));
+    end_burst_checked("complete");
+
+    // The first round of a new stream has no round before it, so it waits for the next
+    $display("[%0d] growth: the first round of a stream waits for the second", cyc);
+    previous = handoff_count;
+    start = result_log.size();
+    plan_q.push_back(growth_round(noise, 2 * base, 50));
+    plan_q.push_back(growth_round(noise, 2 * base, 51));
+    wait_handoff(previous, 40000);
+    expect_true(handoff_result_index() == start + 1, $sformatf(
+                "hand-off from result %0d, expected %0d", handoff_result_index(), start + 1));
+    check_handoff(handoff_result(), 0);
+    pulse_burst("start");
+    wait_cycles($urandom_range(50, 5));
+    end_burst_checked("complete");
+
+    // With N below 2P a round does not hold every code phase, and the first pass is handed off
+    $display("[%0d] growth: N = 256 below 2P = 1022, the first pass is handed off", cyc);
+    cfg.code_period = CODE_PHASE_W'(511);
+    previous = handoff_count;
+    start = result_log.size();
+    plan_q.push_back(growth_round(noise, 2 * base, 70));
+    wait_handoff(previous, 40000);
+    expect_true(handoff_result_index() == start, $sformatf(
+                "hand-off from result %0d, expected %0d", handoff_result_index(), start));
+    check_handoff(handoff_result(), 0);
+    pulse_burst("start");
+    wait_cycles($urandom_range(50, 5));
     end_burst_checked("complete");
   endtask
 
@@ -2732,6 +2845,7 @@ module tb_dwell;
       "reload":      case_reload();
       "triggered":   case_triggered();
       "flat":        case_flat();
+      "growth":      case_growth();
       default: begin
         $display("TEST FAILED: unknown case %s", test_case);
         $finish;
