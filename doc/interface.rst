@@ -652,7 +652,8 @@ All are shadow registers. A field's legal range is checked when you write
      - 19:8
      - ``WINDOW``
      - 256
-     - 5: 64 to 2,048, a multiple of 8
+     - 5: 64 to 2,048, a multiple of 8. 21: at least 2 ``PERIOD`` when
+       ``PERIOD`` is below 64 ``SEGMENTS`` - 1
      - offsets per dwell N (half-chip offsets)
    * -
      -
@@ -849,6 +850,16 @@ All are shadow registers. A field's legal range is checked when you write
 The legality rules are checked in the order of their numbers, and
 ``CFG_ERROR`` holds the first that failed.
 
+Rule 21 keeps the true code phase in every search round of a short code.
+When the code period P is below M - 1 chips, the filter holds the code more
+than once, and a round whose window misses the true code phase still sees the
+burst's own correlation concentrated in a few Doppler bins (at multiples of
+1,024/P bins, folded into the 16 bins). Such a cell stands about M/P times
+above the mean of its window, so with M of 2P or more it can pass any usable
+T\ :sub:`1` and hand off on a wrong code phase. A window of at least 2P
+offsets covers every code phase in each round, where the true peak is P times
+stronger than that correlation.
+
 Statistics
 ~~~~~~~~~~
 
@@ -1044,7 +1055,9 @@ window and a set of paths. Note the following:
 - The window should be no longer than one code period (N of at most 2P), so
   that it holds one copy of each path. With N above 2P it holds up to
   ceil(N/(2P)) copies of a path, and every further copy lowers
-  R\ :sub:`s`.
+  R\ :sub:`s`. A code period below M - 1 chips also needs N of at least 2P
+  (rule 21 of ``ACQ.WINDOW``), so give such a code the multiple of 8 at or
+  just above 2P.
 - Every further path adds its own lobes and sidelobes to the mean.
 - Fewer segments widen the main lobe in frequency, and a short code has
   strong periodic sidelobes, so both lower R\ :sub:`s`.

@@ -671,6 +671,11 @@ Test plan
    * - Doppler exactly between two bins
      - ``top_doppler_bin_edge``
      - every burst received, frequency word within half a bin
+   * - Period 127 with M = 1,024: a window of 128 offsets refused (rule 21),
+       then four bursts at 8 dB with N = 256
+     - ``top_short_code_window``
+     - ``CFG_ERROR`` 21 and its interrupt, every burst received, frequency
+       word within half a bin
    * - FLL off, 12 dB, preambles 1.2 times the formula plus 200 chips, the
        code of each burst starting where the search meets it while it fills
        the filter: P = 511 with M = 512 and N = 256 or 1,024, and P = 127

@@ -145,7 +145,8 @@ package snf_pkg;
     CFG_ERR_UW_MAX_ERR   = 8'd13,
     CFG_ERR_LOCK_DWELL   = 8'd14,
     CFG_ERR_AGC_SHIFT    = 8'd15,
-    CFG_ERR_TRIGGERED    = 8'd16
+    CFG_ERR_TRIGGERED    = 8'd16,
+    CFG_ERR_SHORT_WINDOW = 8'd21
   } cfg_error_e;
 
   // Register addresses

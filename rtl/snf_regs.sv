@@ -157,6 +157,10 @@ module snf_regs
     if (8'(cfg.uw_max_err) > uw_bits) return CFG_ERR_UW_MAX_ERR;
     if (cfg.lock_dwell == '0) return CFG_ERR_LOCK_DWELL;
     if (cfg.agc_shift < 2) return CFG_ERR_AGC_SHIFT;
+    if (cfg.code_period + 2 <= CODE_PHASE_W'({cfg.acq_segments, 6'd0}) &&
+        (CODE_PHASE_W + 1)'(cfg.acq_window) < {cfg.code_period, 1'b0}) begin
+      return CFG_ERR_SHORT_WINDOW;
+    end
     return CFG_ERR_NONE;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -237,7 +237,8 @@ has no Doppler resolution and every cell is flat. The verify levels do not
 test the flag, because their runs start after the round that found the
 candidate.
 
-When the window covers the code period (N of at least 2P), every round
+When the window covers the code period (N of at least 2P, which rule 21 of
+``ACQ.WINDOW`` requires of every code shorter than M - 1 chips), every round
 holds every code phase, and a burst that is still entering the filter shows
 in each round with a stronger cell than in the round before. The cells of
 such a burst are poor carrier estimates, because the taps that the burst has

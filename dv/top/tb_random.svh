@@ -540,6 +540,11 @@ class tb_random;
   function void draw_acquisition();
     settings.segments = chance(70) ? 16 : pick(2, 16);
     settings.window = chance(70) ? 256 : 8 * pick(8, 256);
+
+    // Cover a short code's period in every window, as the legality rules require
+    if (settings.period + 1 < 64 * settings.segments && settings.window < 2 * settings.period)
+      settings.window = 8 * ((2 * settings.period + 7) / 8);
+
     settings.triggered = settings.period > 4096 ? chance(70) : chance(10);
     settings.levels = chance(60) ? 1 : (chance(75) ? pick(2, 3) : pick(4, 8));
 

@@ -80,14 +80,44 @@ class tb_registers;
     apb.write_ok(REG_UPDATE, 32'h1 << UPDATE_REQUEST);
     apb.read_ok(REG_IRQ_STATUS, value);
     tb_log::check(!value[IRQ_CFG_ERROR], "legal configuration raised CFG_ERROR");
+    // CFG_ERROR keeps the rule of the last refused set
     apb.read_ok(REG_CFG_ERROR, value);
-    tb_log::check(value == 0, $sformatf("legal configuration left CFG_ERROR %0d", value));
+    tb_log::check(value == settings.refused_rule, $sformatf(
+                  "legal configuration left CFG_ERROR %0d", value));
+  endtask
+
+  // Request a set with another window and expect the legality rule to refuse it
+  task request_refused_window(int data_symbols);
+    logic [31:0] value;
+    int window = settings.window;
+    settings.window = settings.refused_window;
+    write_shadow(data_symbols);
+    settings.window = window;
+    apb.write_ok(REG_UPDATE, 32'h1 << UPDATE_REQUEST);
+    apb.read_ok(REG_CFG_ERROR, value);
+    tb_log::check(value == settings.refused_rule, $sformatf(
+                  "window %0d left CFG_ERROR %0d, expected rule %0d",
+                  settings.refused_window,
+                  value,
+                  settings.refused_rule
+                  ));
+    apb.read_ok(REG_IRQ_STATUS, value);
+    tb_log::check(value[IRQ_CFG_ERROR], $sformatf(
+                  "window %0d did not raise IRQ_STATUS.CFG_ERROR", settings.refused_window));
+    apb.read_ok(REG_STATUS, value);
+    tb_log::check(!value[STATUS_UPDATE_PENDING], $sformatf(
+                  "refused window %0d is pending", settings.refused_window));
+    apb.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_CFG_ERROR);
+    tb_log::note($sformatf(
+                 "window %0d refused with rule %0d", settings.refused_window, settings.refused_rule
+                 ));
   endtask
 
   // Configure a disabled channel and start it
   task configure_and_enable(tb_code code, int data_symbols);
     logic [31:0] value;
     if (settings.stored) load_code(code);
+    if (settings.refused_window > 0) request_refused_window(data_symbols);
     write_shadow(data_symbols);
     request_update();
     apb.read_ok(REG_STATUS, value);

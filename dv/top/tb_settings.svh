@@ -46,6 +46,8 @@ class tb_settings;
   // Acquisition and loops
   int segments = 16;
   int window = 256;
+  int refused_window = 0;
+  int refused_rule = 0;
   int path_thresh = -1;
   int path_window = 32;
   int reacq_window = 32;
@@ -130,6 +132,8 @@ class tb_settings;
     void'($value$plusargs("noise_samples=%d", noise_samples));
     void'($value$plusargs("segments=%d", segments));
     void'($value$plusargs("window=%d", window));
+    void'($value$plusargs("refused_window=%d", refused_window));
+    void'($value$plusargs("refused_rule=%d", refused_rule));
     void'($value$plusargs("in_shift=%d", in_shift));
     void'($value$plusargs("mag_shift=%d", mag_shift));
     void'($value$plusargs("levels=%d", levels));

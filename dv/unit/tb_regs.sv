@@ -895,7 +895,16 @@ module tb_regs;
       '{1'b0, REG_LOCK, 32'h0100_0000, 0, ""},
       '{1'b1, REG_FRONTEND, 32'h0400_010A, 14, "AGC shift 1 and lock dwell 0"},
       '{1'b0, REG_LOCK, 32'h0100_0004, 0, ""},
-      '{1'b1, REG_FRONTEND, 32'h0400_040A, 0, "AGC shift 4"}
+      '{1'b1, REG_FRONTEND, 32'h0400_040A, 0, "AGC shift 4"},
+      '{1'b0, REG_CODE_PERIOD, 32'd127, 0, ""},
+      '{1'b1, REG_ACQ, 32'h0400_8010, 21, "window 128, period 127, M 1024"},
+      '{1'b1, REG_ACQ, 32'h0400_F810, 21, "window 248, period 127, M 1024"},
+      '{1'b1, REG_ACQ, 32'h0401_0010, 0, "window 256, period 127, M 1024"},
+      '{1'b1, REG_ACQ, 32'h0400_8002, 0, "window 128, period 127, M 128"},
+      '{1'b0, REG_CODE_PERIOD, 32'd126, 0, ""},
+      '{1'b1, REG_ACQ, 32'h0400_8002, 21, "window 128, period 126, M 128"},
+      '{1'b1, REG_ACQ, 32'h0401_0002, 0, "window 256, period 126, M 128"},
+      '{1'b1, REG_CODE_PERIOD, 32'd1023, 0, "period 1023"}
   };
 
   task automatic test_legality();

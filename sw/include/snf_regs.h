@@ -74,6 +74,7 @@
 #define SNF_CFG_ERR_LOCK_DWELL     14u
 #define SNF_CFG_ERR_AGC_SHIFT      15u
 #define SNF_CFG_ERR_TRIGGERED      16u
+#define SNF_CFG_ERR_SHORT_WINDOW   21u
 
 /* Shadow configuration */
 #define SNF_MODE                   0x040u
