@@ -666,7 +666,8 @@ All are shadow registers. A field's legal range is checked when you write
      - 19:8
      - ``WINDOW``
      - 256
-     - 5: 64 to 2,048, a multiple of 8
+     - 5: 64 to 2,048, a multiple of 8. 19: at least 2 ``PERIOD`` when
+       ``PERIOD`` is below 64 ``SEGMENTS`` - 1
      - offsets per dwell N (half-chip offsets)
    * -
      -
@@ -865,6 +866,16 @@ All are shadow registers. A field's legal range is checked when you write
 
 The legality rules are checked in the order of their numbers, and
 ``CFG_ERROR`` holds the first that failed.
+
+Rule 19 keeps the true code phase in every search round of a short code.
+When the code period P is below M - 1 chips, the filter holds the code more
+than once, and a round whose window misses the true code phase still sees the
+burst's own correlation concentrated in a few Doppler bins (at multiples of
+1,024/P bins, folded into the 16 bins). Such a cell stands about M/P times
+above the mean of its window, so with M of 2P or more it can pass any usable
+T\ :sub:`1` and hand off on a wrong code phase. A window of at least 2P
+offsets covers every code phase in each round, where the true peak is P times
+stronger than that correlation.
 
 Statistics
 ~~~~~~~~~~
@@ -1068,7 +1079,9 @@ window and a set of paths. Note the following:
 - The window should be no longer than one code period (N of at most 2P), so
   that it holds one copy of each path. With N above 2P it holds up to
   ceil(N/(2P)) copies of a path, and every further copy lowers
-  R\ :sub:`s`.
+  R\ :sub:`s`. A code period below M - 1 chips also needs N of at least 2P
+  (rule 19 of ``ACQ.WINDOW``), so give such a code the multiple of 8 at or
+  just above 2P.
 - Every further path adds its own lobes and sidelobes to the mean.
 - Fewer segments widen the main lobe in frequency, and a short code has
   strong periodic sidelobes, so both lower R\ :sub:`s`.
@@ -1274,10 +1287,10 @@ FLL pull-in
 ~~~~~~~~~~~
 
 The hand-off can leave the carrier word half a Doppler bin off (2\ :sup:`20`,
-1/2,048 cycle per chip), and until the unique word is found only the FLL
-removes this error, because the AFC starts at the unique word. An error of δ
-bins turns every symbol by δ SF / 1,024 cycles, so the pull-in must grow with
-the spreading factor. The unique word is found reliably when the residual turn
+1/2,048 cycle per chip, with the window that Burst report names), and until
+the unique word is found only the FLL removes this error, because the AFC
+starts at the unique word. An error of δ bins turns every symbol by δ SF /
+1,024 cycles, so the pull-in must grow with the spreading factor. The unique word is found reliably when the residual turn
 at the end of the pull-in is at most a quarter of the distance to the nearest
 decision boundary:
 
@@ -1487,8 +1500,12 @@ Burst report
      - frequency estimate, the carrier word at the end of the unique word.
        The word equals the received carrier offset in cycles per sample
        times 2^32, because the block de-rotates by the word. When the
-       preamble meets the formula of Preamble length, the word lies within
-       half a Doppler bin (2^20) of the received offset.
+       preamble meets the formula of Preamble length and the window covers
+       the code period (N of at least 2P), the word lies within half a
+       Doppler bin (2^20) of the received offset. With a smaller window a
+       burst that the search meets while it fills the filter is handed off
+       from a part-filled cell, and its word can lie bins off (Limitations in
+       the channel control guide).
    * - 3
      - 55:32
      - code phase of the main path at data symbol 0

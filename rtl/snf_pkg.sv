@@ -146,7 +146,8 @@ package snf_pkg;
     CFG_ERR_LOCK_DWELL   = 8'd14,
     CFG_ERR_AGC_SHIFT    = 8'd15,
     CFG_ERR_IN_SHIFT     = 8'd17,
-    CFG_ERR_SLIP         = 8'd18
+    CFG_ERR_SLIP         = 8'd18,
+    CFG_ERR_SHORT_WINDOW = 8'd19
   } cfg_error_e;
 
   // Register addresses

@@ -161,6 +161,10 @@ module snf_regs
     if ($signed(cfg.acq_slip) >= 32'sh0100_0000 || $signed(cfg.acq_slip) <= -32'sh0100_0000) begin
       return CFG_ERR_SLIP;
     end
+    if (cfg.code_period + 2 <= CODE_PHASE_W'({cfg.acq_segments, 6'd0}) &&
+        (CODE_PHASE_W + 1)'(cfg.acq_window) < {cfg.code_period, 1'b0}) begin
+      return CFG_ERR_SHORT_WINDOW;
+    end
     return CFG_ERR_NONE;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

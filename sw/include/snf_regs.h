@@ -75,6 +75,7 @@
 #define SNF_CFG_ERR_AGC_SHIFT      15u
 #define SNF_CFG_ERR_IN_SHIFT       17u
 #define SNF_CFG_ERR_SLIP           18u
+#define SNF_CFG_ERR_SHORT_WINDOW   19u
 
 /* Shadow configuration */
 #define SNF_MODE                   0x040u
