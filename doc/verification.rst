@@ -115,13 +115,15 @@ checks that the pull-in first drawn for ``top_random_s107`` breaks the rule.
 the reset ``LOCK.THRESH`` from the chi-square bound of the finger unit guide
 (Lock detector) and fails when it differs from 0x01F2. It then estimates the
 wrong-phase pass rate of a lock test at dump lengths of 4 to 65,536 chips,
-100,000 tests each, and on the sub-dump sums for ten pairs of dump length and
-SF, and fails when one lies more than 4 sigma above 0.1. It fails too when a
-single path at 10 dB chip SNR whose phase changes at every symbol passes the
-sub-dump sums in less than 0.999 of its tests at the worst alignment, at five
+100,000 tests each, and before symbol lock for ten pairs of dump length and
+SF, with the choice of sum and the hold of the finger unit guide, and fails
+when one lies more than 4 sigma above 0.1 or when such a finger is locked in
+more than 0.116 of its tests. It fails too when a single path at 10 dB chip
+SNR whose phase changes at every symbol passes neither the dump sums nor the
+sub-dump sums in more than 0.001 of its tests at the worst alignment, at seven
 points from 16-chip dumps at SF 16 with ``LOCK.DWELL`` 1 on. It also prints the
-pass rates at the operating points of the path tests, which it does not
-check.
+pass rates at the operating points of the path tests and at three points with
+shorter dumps, which it does not check.
 
 The model tests of ``make test`` are listed in ``dv/model/model.tests``. One of
 them, ``stamp_accuracy``, runs ``dv/model/stamp_accuracy.py`` with its default

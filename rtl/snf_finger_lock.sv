@@ -127,33 +127,43 @@ module snf_finger_lock
     end
   end
 
-  // Compare with the threshold
-  // The sum of sub-dumps is tested when the previous test saw it above the
-  // dump sum, which is how a phase change inside the dumps shows. The choice
-  // never depends on the dumps under test, so a finger on a wrong code phase
-  // passes no more often than with either sum alone.
+  // Compare both sums with the threshold
+  // The sum of sub-dumps is chosen when the previous test saw it above the
+  // dump sum, which is how a phase change inside the dumps shows. Only the
+  // chosen sum can raise the counter, so a finger on a wrong code phase passes
+  // no more often than with either sum alone. A test that only the other sum
+  // passes holds the counter, because before symbol lock a data phase change
+  // alone can make the chosen sum miss.
+  logic dump_pass;
+  logic sub_pass;
   logic pass_valid_r;
   logic pass_r;
+  logic hold_r;
   logic use_sub_r;
+
+  assign dump_pass = THRESH_W2'(test_sum_r) >= thresh_r;
+  assign sub_pass  = THRESH_W2'(test_sub_sum_r) >= thresh_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pass_valid_r <= 1'b0;
       pass_r       <= 1'b0;
+      hold_r       <= 1'b0;
       use_sub_r    <= 1'b0;
     end else if (clear) begin
       pass_valid_r <= 1'b0;
       use_sub_r    <= 1'b0;
     end else begin
       pass_valid_r <= test_valid_r;
-      pass_r       <= THRESH_W2'(use_sub_r ? test_sub_sum_r : test_sum_r) >= thresh_r;
+      pass_r       <= use_sub_r ? sub_pass : dump_pass;
+      hold_r       <= use_sub_r ? dump_pass : sub_pass;
       if (test_valid_r) begin
         use_sub_r <= test_sub_sum_r > test_sum_r;
       end
     end
   end
 
-  // Count up on a pass and down on a miss
+  // Count up on a pass, hold when only the other sum passes, count down on a miss
   logic [COUNT_W-1:0] count_r;
 
   always_ff @(posedge i_clk) begin
@@ -166,7 +176,7 @@ module snf_finger_lock
     end else if (pass_valid_r) begin
       if (pass_r) begin
         count_r <= (count_r >= i_max) ? i_max : count_r + COUNT_W'(1);
-      end else if (count_r != '0) begin
+      end else if (!hold_r && count_r != '0) begin
         count_r <= count_r - COUNT_W'(1);
       end
     end

@@ -396,15 +396,18 @@ The same steps give, for every sub-dump of P\ :sub:`j` with scale n, the
 value c\ :sub:`j` = \|P\ :sub:`j`\|\ :sup:`2` / n, so the sub-dumps of a
 dump add up to a noncoherent version of c.
 
-Every ``lock_dwell`` dumps (0 acts as 1), one of two sums is tested: S, the sum
-of the c values of the dumps, or S\ :sub:`sub`, the sum of the c\ :sub:`j`
-of all their sub-dumps (saturating at 2\ :sup:`32` − 1)::
+Every ``lock_dwell`` dumps (0 acts as 1) a lock test compares two sums with
+the same threshold: S, the sum of the c values of the dumps, and
+S\ :sub:`sub`, the sum of the c\ :sub:`j` of all their sub-dumps (saturating
+at 2\ :sup:`32` − 1)::
 
-   pass when S ≥ lock_thresh * agc_target * lock_dwell        (S chosen)
-   pass when S_sub ≥ lock_thresh * agc_target * lock_dwell    (S_sub chosen)
+   passes when S ≥ lock_thresh * agc_target * lock_dwell
+   passes when S_sub ≥ lock_thresh * agc_target * lock_dwell
 
-A test uses S\ :sub:`sub` when the previous test found S\ :sub:`sub` > S, and
-S otherwise. The first test after an assignment uses S.
+One of the two sums is chosen. A test chooses S\ :sub:`sub` when the previous
+test found S\ :sub:`sub` > S, and S otherwise, and the first test after an
+assignment chooses S. The test passes when the chosen sum passes, holds when
+only the other sum passes, and misses when neither passes.
 
 Until symbol timing is known, the dumps are not aligned with the symbols, and
 from the unique word on a data phase change can fall inside a dump and cancel
@@ -412,12 +415,17 @@ its coherent sum. A sub-dump holds at most half a dump and half a symbol, so at
 most one sub-dump in two holds a phase change, and most of a steady path's
 power survives in S\ :sub:`sub` (about a quarter of the dump's coherent power
 at the worst, when a dump spans at most one symbol). Such a change makes
-S\ :sub:`sub` larger than S, so the next test uses S\ :sub:`sub`, while the
+S\ :sub:`sub` larger than S, so the next test chooses S\ :sub:`sub`, while the
 unmodulated preamble keeps S larger and its tests keep the full gain of the
-dump. Because the choice depends only on earlier dumps, a finger on a wrong
-code phase passes a test no more often than on S alone, where its rate on
-S\ :sub:`sub` is the lower one (below). After symbol lock the two sums are
-equal.
+dump. A test cannot foresee the first change after a stretch without one, so
+its chosen S can cancel while S\ :sub:`sub` still holds the path's power. The
+test then holds, and the counter does not fall. Because the choice depends
+only on earlier dumps and only the chosen sum can pass a test, a finger on a
+wrong code phase passes a test no more often than on S alone, where its rate
+on S\ :sub:`sub` is the lower one (below). A test that counted a pass on
+either sum would pass such a finger more often (0.118 of its tests with
+64-chip dumps at SF 100, below). After symbol lock the two sums are equal, so
+a test never holds.
 
 The AGC target T = ``agc_target`` stands for a mean power of 256 T squared
 LSB per complex sample (frontend section) and ``lock_thresh`` is unsigned
@@ -452,23 +460,64 @@ at 0 dB chip SNR), and short dumps lower it too (0.079 at 4 chips, where the
 sum of chips is not yet Gaussian).
 
 On S\ :sub:`sub` the sum of a test spans more sub-dumps than dumps, so its
-spread is smaller and a wrong code phase passes less often than on S.
+spread is smaller and a wrong code phase passes less often than on S. Before
+symbol lock a wrong code phase chooses S\ :sub:`sub` in half of its tests or
+more, so it passes less often than on S alone, and it holds in some of the
+others.
 
 The script ``python3 dv/model/lock_stats.py`` derives the value and estimates
 the pass rates at every dump length and at the operating points of the
-top-level path tests (model test ``lock_stats``). It also estimates the
-wrong-phase rate on S\ :sub:`sub` for ten pairs of dump length and SF, with
-uneven last sub-dumps (at most 0.046, for 64-chip dumps at SF 100), and the
-rates of a single path at 10 dB chip SNR whose phase changes at every symbol,
-at the worst alignment of the symbols against the dumps. With 16-chip dumps at
-SF 16 and ``lock_dwell`` 1, S passes none of these tests and
-S\ :sub:`sub` passes 0.9992 of them. At the other four points (16-chip dumps
-at SF 16 with ``lock_dwell`` 4, 64-chip dumps at SF 16 and 64, 256-chip dumps
-at SF 64 with ``lock_dwell`` 4) S passes none and S\ :sub:`sub` all. The
-script fails if a wrong-phase rate lies above 0.1 or one of these steady-path
-rates below 0.999. The table gives its estimates at the reset values (seed 1,
-100,000 tests a point) for the second path, at half the main path's
-amplitude.
+top-level path tests (model test ``lock_stats``). For ten pairs of dump
+length and SF, with uneven last sub-dumps, it runs a wrong code phase through
+20 tests in a row with the choice of sum. The table below gives the largest
+rates it found at the reset values (seed 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrong code phase before symbol lock
+     - Largest rate
+     - Dumps
+   * - S passes
+     - 0.101
+     - 64 chips at SF 12
+   * - S\ :sub:`sub` passes
+     - 0.045
+     - 64 chips at SF 100
+   * - Either sum passes
+     - 0.118
+     - 64 chips at SF 100
+   * - Test passes (counter rises)
+     - 0.074
+     - 64 chips at SF 100
+   * - Test holds
+     - 0.056
+     - 1,000 chips at SF 100
+   * - Share of tests locked, p/(1 − p − h)
+     - 0.084
+     - 64 chips at SF 100
+
+The script also estimates the rates of a single path at 10 dB chip SNR whose
+phase changes at every symbol, at every alignment of the symbols against the
+dumps. Its counter falls only when neither sum passes. With 16-chip dumps at
+SF 16 and ``lock_dwell`` 1, S passes none of these tests at the worst
+alignment, S\ :sub:`sub` passes 0.9988 of them and at least one of the two
+passes 0.9994 (0.99988 over all alignments). At the other six points
+(16-chip dumps at SF 16 with ``lock_dwell`` 2 and 4, 32-chip dumps at SF 16,
+64-chip dumps at SF 16 and 64, 256-chip dumps at SF 64 with ``lock_dwell`` 4)
+S passes none and S\ :sub:`sub` all. The script fails if a test passes a
+wrong code phase more than 4 sigma above 0.1, if such a finger is locked in
+more than 0.116 of its tests, or if one of these steady paths passes neither
+sum in more than 0.001 of its tests at the worst alignment.
+
+Shorter dumps hold too little power for this. At the worst alignment and
+10 dB chip SNR, at least one sum passes in 0.42 of the tests with 8-chip dumps
+at SF 16, 0.22 with 16-chip dumps at SF 8 and 0.011 with 4-chip dumps at
+SF 4, so a short ``lock_max`` can lose lock there before symbol lock. The
+script prints these rates and does not check them.
+
+The table below gives its estimates at the reset values (seed 1, 100,000
+tests a point) for the second path, at half the main path's amplitude.
 
 .. list-table::
    :header-rows: 1
@@ -513,13 +562,15 @@ follow the symbols. A longer ``LOCK.DWELL`` keeps such a path at the cost of
 a slower loss of lock.
 
 The lock counter moves once per test. A pass raises it by one, up to
-``lock_max``, and a miss lowers it by one, down to 0. It starts at
+``lock_max``, a hold leaves it, and a miss lowers it by one, down to 0. It starts at
 ⌈``lock_max``/2⌉ on assignment and is 0 after a release.
 ``status.locked`` is 1 while the finger is active and the counter is above 0.
 ``status.lock_count`` shows the counter. With ``lock_max`` = 0 a finger is
-never locked. A finger that passes with probability p < 1/2 drifts to 0, and
-in the long run it is locked in about p/(1 − p) of its tests, so a wrong code
-phase at the reset values is locked about a tenth of the time.
+never locked. A finger that passes with probability p and holds with
+probability h drifts to 0 when p < 1 − p − h, and in the long run it is
+locked in about p/(1 − p − h) of its tests. A wrong code phase at the reset
+values is therefore locked about a tenth of the time after symbol lock, where
+h is 0, and less often before it (table above).
 
 Reset and assertions
 --------------------
@@ -560,9 +611,10 @@ noise, quantized to 12 bits, or random full-scale samples. It checks:
   values (0.25 % plus 16 LSB);
 - every phase step and frequency word exactly from the discriminator output;
 - every lock test against the exact per-chip powers of the dumps and
-  sub-dumps and the choice of sum, with a 2 % band around the threshold in
-  which either outcome is accepted (where S and S\ :sub:`sub` lie within 2 %
-  of each other, the bench takes the design's choice for the next test);
+  sub-dumps, the choice of sum and the hold, with a 2 % band around the
+  threshold in which either outcome of that sum is accepted (where S and
+  S\ :sub:`sub` lie within 2 % of each other, the bench takes the design's
+  choice for the next test);
 - in the ``lock`` tests, every dump and sub-dump power exactly.
 
 The tests are in ``dv/unit/interp_finger.tests`` and run with ``make test``.
@@ -634,3 +686,7 @@ standard deviation 40 to 60 per rail unless noted.
        lock, and a finger on a wrong code phase falls to 0. Tested on the
        dump sums alone, the two fingers whose changes fall 8 and 10 chips
        into their dumps fell to 0.
+   * - ``finger_lock_phase_max1``
+     - As ``finger_lock_phase`` with ``lock_max`` 1, so a single miss drops
+       lock. Without the hold, the finger whose changes fall 12 chips into its
+       dumps fell to 0.

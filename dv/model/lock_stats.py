@@ -27,10 +27,16 @@ DUMP_CHIPS = 64
 SUB_CASES = ((4, 4), (8, 16), (16, 16), (16, 12), (64, 16), (64, 12), (64, 100), (100, 66),
              (1000, 100), (4096, 1000))
 
+# Wrong-phase lock tests in a row, for the choice of sum
+SEQUENCE_TESTS = 20
+
 # Data phase changes before symbol lock: DUMP.CHIPS, SF, chip SNR in dB, LOCK.DWELL
 CHANGE_POINTS = ((16, 16, 10.0, 1), (64, 16, 10.0, 1), (16, 16, 10.0, 4), (64, 64, 10.0, 1),
-                 (256, 64, 10.0, 4))
+                 (256, 64, 10.0, 4), (16, 16, 10.0, 2), (32, 16, 10.0, 1))
 STRONG_PASS = 0.999
+
+# Dumps too short for a quarter of their power to pass at 10 dB, printed and not checked
+SHORT_POINTS = ((8, 16, 10.0, 1), (16, 8, 10.0, 1), (4, 4, 10.0, 1))
 
 
 def dump_statistic(rng, chips, gains, own, noise, runs):
@@ -59,11 +65,15 @@ def sub_lengths(chips, sf):
     return lengths
 
 
-def sub_statistic(rng, chips, sf, gains, own, noise, runs):
-    """Sum over the sub-dumps of |P_j|^2 / n over the AGC power (own None: wrong phase)."""
+def both_statistics(rng, chips, sf, gains, own, noise, runs):
+    """|P|^2 / n of one dump and the sum of |P_j|^2 / n of its sub-dumps, over the AGC power.
+
+    Both come from the same chips (own None: wrong phase).
+    """
     total = float(np.sum(np.abs(gains) ** 2)) + 2.0 * noise
     phases = [np.exp(2j * np.pi * rng.random(runs)) for _ in gains]
-    result = np.zeros(runs)
+    dump = np.zeros(runs, dtype=complex)
+    subs = np.zeros(runs)
     for length in sub_lengths(chips, sf):
         prompt = np.zeros(runs, dtype=complex)
         for path, gain in enumerate(gains):
@@ -75,16 +85,37 @@ def sub_statistic(rng, chips, sf, gains, own, noise, runs):
         if noise > 0.0:
             scale = math.sqrt(noise * length / 2.0)
             prompt += scale * (rng.standard_normal(runs) + 1j * rng.standard_normal(runs))
-        result += np.abs(prompt) ** 2
-    return result / (chips * total)
+        dump += prompt
+        subs += np.abs(prompt) ** 2
+    return np.abs(dump) ** 2 / (chips * total), subs / (chips * total)
 
 
-def sub_pass(rng, chips, sf, gains, own, noise, thresh, dwell=DWELL, runs=RUNS):
-    """Probability that one lock test on the sub-dump sums passes."""
-    total = np.zeros(runs)
-    for _ in range(dwell):
-        total += sub_statistic(rng, chips, sf, gains, own, noise, runs)
-    return float(np.mean(total >= thresh * dwell))
+def rule_rates(rng, chips, sf, gains, own, noise, thresh, dwell=DWELL, runs=RUNS):
+    """Rates of a lock test before symbol lock, in runs of SEQUENCE_TESTS tests in a row.
+
+    The first test of a run uses the dump sum S, and every later one the sub-dump sum when the
+    previous test found it above S. Returns the rate at which the chosen sum passes (the counter
+    rises), the rate at which only the other sum passes (the counter holds), and the rates at
+    which S, the sub-dump sum and either of them pass.
+    """
+    chains = max(1, runs // SEQUENCE_TESTS)
+    use_sub = np.zeros(chains, dtype=bool)
+    counts = np.zeros(5)
+    for _ in range(SEQUENCE_TESTS):
+        dump_sum = np.zeros(chains)
+        sub_sum = np.zeros(chains)
+        for _ in range(dwell):
+            dump, subs = both_statistics(rng, chips, sf, gains, own, noise, chains)
+            dump_sum += dump
+            sub_sum += subs
+        dump_pass = dump_sum >= thresh * dwell
+        sub_pass = sub_sum >= thresh * dwell
+        chosen = np.where(use_sub, sub_pass, dump_pass)
+        other = np.where(use_sub, dump_pass, sub_pass)
+        counts += (np.sum(chosen), np.sum(other & ~chosen), np.sum(dump_pass), np.sum(sub_pass),
+                   np.sum(dump_pass | sub_pass))
+        use_sub = sub_sum > dump_sum
+    return tuple(float(count) / (chains * SEQUENCE_TESTS) for count in counts)
 
 
 def change_statistics(rng, chips, sf, noise, dwell, offset, every, runs):
@@ -127,18 +158,24 @@ def test_pass(rng, chips, gains, own, noise, thresh, runs=RUNS):
     return float(np.mean(total >= thresh * DWELL))
 
 
-def locked_after(p_pass, tests):
+def locked_after(p_pass, tests, p_hold=0.0):
     """Probability that the counter is above 0 after the given number of tests."""
+    p_miss = 1.0 - p_pass - p_hold
     state = np.zeros(LOCK_MAX + 1)
     state[(LOCK_MAX + 1) // 2] = 1.0
     for _ in range(tests):
-        moved = np.zeros_like(state)
+        moved = p_hold * state
         moved[1:] += p_pass * state[:-1]
         moved[LOCK_MAX] += p_pass * state[LOCK_MAX]
-        moved[:-1] += (1.0 - p_pass) * state[1:]
-        moved[0] += (1.0 - p_pass) * state[0]
+        moved[:-1] += p_miss * state[1:]
+        moved[0] += p_miss * state[0]
         state = moved
     return 1.0 - state[0]
+
+
+def locked_share(p_pass, p_hold):
+    """Long-run share of tests in which a counter with a large LOCK_MAX is above 0."""
+    return p_pass / (1.0 - p_pass - p_hold)
 
 
 def reset_threshold():
@@ -181,36 +218,53 @@ def main():
         print(f"lock: wrong phase, {chips:5d}-chip dumps: pass {listed}, locked "
               f"{locked_after(worst, TESTS_HELD):.3f} after {TESTS_HELD} tests")
 
-    # Wrong phase on the sub-dump sums, which a test uses after one that saw a phase change
+    # Wrong phase before symbol lock, where the counter rises on the chosen sum and holds when
+    # only the other sum passes
+    share_bound = locked_share(bound, 0.0)
+    over_share = 0
     for chips, sf in SUB_CASES:
-        rate = sub_pass(rng, chips, sf, np.array([1.0]), None, 0.0, value)
-        if rate > bound:
+        rise, hold, dump_rate, sub_rate, either = rule_rates(rng, chips, sf, np.array([1.0]), None,
+                                                             0.0, value)
+        share = locked_share(rise, hold)
+        if rise > bound:
             over += 1
+        if share > share_bound:
+            over_share += 1
         lengths = sub_lengths(chips, sf)
         print(f"lock: wrong phase, {chips:5d}-chip dumps at SF {sf:4d}, {len(lengths)} sub-dumps "
-              f"of {lengths[0]} chips: sub-dump sums pass {rate:.4f}")
+              f"of {lengths[0]} chips: dump sums pass {dump_rate:.4f}, sub-dump sums "
+              f"{sub_rate:.4f}, either {either:.4f}; counter rises {rise:.4f}, holds "
+              f"{hold:.4f}, locked {share:.4f} of the time")
 
-    # A steady strong path through data phase changes before symbol lock
+    # A steady strong path through data phase changes before symbol lock, where its counter
+    # falls only when both sums miss
     weak_changes = 0
-    for chips, sf, snr, dwell in CHANGE_POINTS:
+    for chips, sf, snr, dwell in CHANGE_POINTS + SHORT_POINTS:
         noise = 10.0 ** (-snr / 10.0)
         thresh = value * dwell
         worst_dump = 1.0
         worst_sub = 1.0
+        worst_either = 1.0
+        mean_either = 0.0
         for offset in range(sf):
-            dump_sum, sub_sum = change_statistics(rng, chips, sf, noise, dwell, offset, True, 4000)
+            dump_sum, sub_sum = change_statistics(rng, chips, sf, noise, dwell, offset, True,
+                                                  RUNS // 10)
             worst_dump = min(worst_dump, float(np.mean(dump_sum >= thresh)))
             worst_sub = min(worst_sub, float(np.mean(sub_sum >= thresh)))
+            either = float(np.mean((dump_sum >= thresh) | (sub_sum >= thresh)))
+            worst_either = min(worst_either, either)
+            mean_either += either / sf
         dump_sum, sub_sum = change_statistics(rng, chips, sf, noise, dwell, int(rng.integers(sf)),
                                               False, RUNS // 10)
-        random_dump = float(np.mean(dump_sum >= thresh))
-        random_sub = float(np.mean(sub_sum >= thresh))
-        if worst_sub < STRONG_PASS:
+        random_either = float(np.mean((dump_sum >= thresh) | (sub_sum >= thresh)))
+        checked = (chips, sf, snr, dwell) in CHANGE_POINTS
+        if checked and worst_either < STRONG_PASS:
             weak_changes += 1
         print(f"lock: {chips:4d}-chip dumps at SF {sf:3d}, {snr:+5.1f} dB, dwell {dwell}, phase "
-              f"change every symbol: dump sums pass {worst_dump:.4f} at the worst offset, "
-              f"sub-dump sums {worst_sub:.4f}; random data: dump sums {random_dump:.4f}, "
-              f"sub-dump sums {random_sub:.4f}")
+              f"change every symbol: at the worst offset dump sums pass {worst_dump:.4f}, "
+              f"sub-dump sums {worst_sub:.4f}, either {worst_either:.5f}; over all offsets "
+              f"either {mean_either:.5f}; random data: either {random_either:.5f}"
+              f"{'' if checked else ' (not checked)'}")
 
     # Both paths of the path tests, at DUMP.CHIPS and at symbol dumps
     weakest = 1.0
@@ -233,9 +287,13 @@ def main():
     if over:
         print(f"TEST FAILED: {over} dump lengths pass a wrong phase above {bound:.4f}")
         return 1
+    if over_share:
+        print(f"TEST FAILED: {over_share} dump lengths keep a wrong phase locked above "
+              f"{share_bound:.4f} of the time")
+        return 1
     if weak_changes:
-        print(f"TEST FAILED: {weak_changes} phase-change points pass a strong path's sub-dump "
-              f"sums below {STRONG_PASS}")
+        print(f"TEST FAILED: {weak_changes} phase-change points pass a strong path's dump or "
+              f"sub-dump sums below {STRONG_PASS}")
         return 1
     print(f"lock: weakest second-path pass rate {weakest:.4f}")
     print("TEST PASSED")

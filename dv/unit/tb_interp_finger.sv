@@ -124,6 +124,13 @@ module tb_interp_finger;
     return int'(code_bits[int'(pos_mod(k, CODE_PERIOD))]);
   endfunction
 
+  // Step the lock counter up on a pass of the chosen sum, hold it when only the other sum passes
+  function automatic int lock_outcome(int count, bit tested_pass, bit other_pass);
+    if (tested_pass) return (count >= int'(cfg.lock_max)) ? int'(cfg.lock_max) : count + 1;
+    if (other_pass) return count;
+    return (count == 0) ? 0 : count - 1;
+  endfunction
+
   // Turn the data phase by pi every flip_chips chips, as DBPSK ones
   function automatic real data_sign(longint k);
     if (flip_chips <= 0) return 1.0;
@@ -384,9 +391,9 @@ module tb_interp_finger;
 
   typedef struct {
     longint due;
-    bit     ambiguous;
     int     count;
-    int     other;
+    int     lowest;
+    int     highest;
   } lock_expect_t;
 
   bit             active        [FINGERS];
@@ -880,7 +887,7 @@ module tb_interp_finger;
         disc_q[f].push_back(q);
         if (test_name == "lock") power_q[f].push_back(expected_power(d));
 
-        // Run the lock test model on the sum that the previous test chose
+        // Run the lock test model on both sums, choosing as the previous test did
         lock_sum[f] += (real'(d.p_re) * real'(d.p_re) + real'(d.p_im) * real'(d.p_im)) /
                 real'(d.chips);
         lock_sub_sum[f] += d.sub_sum;
@@ -889,17 +896,26 @@ module tb_interp_finger;
           real thresh = real'(cfg.lock_thresh) * real'(cfg.agc_target) *
                   real'((cfg.lock_dwell == 0) ? 1 : int'(cfg.lock_dwell));
           real tested;
+          real other;
           real larger;
+          bit tested_near;
+          bit other_near;
           lock_expect_t l;
-          int up = (lock_count[f] >= int'(cfg.lock_max)) ? int'(cfg.lock_max) : lock_count[f] + 1;
-          int down = (lock_count[f] == 0) ? 0 : lock_count[f] - 1;
           if (!use_sub_known[f]) use_sub[f] = use_sub_dut[f];
           tested = use_sub[f] ? lock_sub_sum[f] : lock_sum[f];
+          other = use_sub[f] ? lock_sum[f] : lock_sub_sum[f];
+
+          // Accept every outcome that a sum within the margin of the threshold allows
+          tested_near = (tested > thresh * (1.0 - LOCK_MARGIN)) &&
+              (tested < thresh * (1.0 + LOCK_MARGIN));
+          other_near = (other > thresh * (1.0 - LOCK_MARGIN)) &&
+              (other < thresh * (1.0 + LOCK_MARGIN));
           l.due = cycle + LOCK_LATENCY;
-          l.ambiguous = (tested > thresh * (1.0 - LOCK_MARGIN)) &&
-                  (tested < thresh * (1.0 + LOCK_MARGIN));
-          l.count = (tested >= thresh) ? up : down;
-          l.other = (tested >= thresh) ? down : up;
+          l.count = lock_outcome(lock_count[f], tested >= thresh, other >= thresh);
+          l.lowest = lock_outcome(lock_count[f], (tested >= thresh) && !tested_near,
+                                  (other >= thresh) && !other_near);
+          l.highest = lock_outcome(lock_count[f], (tested >= thresh) || tested_near,
+                                   (other >= thresh) || other_near);
           lock_q[f].push_back(l);
           lock_count[f] = l.count;
 
@@ -978,7 +994,7 @@ module tb_interp_finger;
       lock_expect_t l = lock_q[f].pop_front();
       int got = int'(status[f].lock_count);
       checks++;
-      if (l.ambiguous && got == l.other) begin
+      if (got != l.count && got >= l.lowest && got <= l.highest) begin
         lock_count[f] = got;
       end else if (got != l.count) begin
         fail($sformatf("finger %0d lock count %0d, expected %0d", f, got, l.count));
@@ -1435,10 +1451,11 @@ module tb_interp_finger;
   endtask
 
   // A steady path at 10 dB chip SNR with a phase change every 16 chips before symbol lock,
-  // 16-chip dumps, one dump per lock test and a counter ceiling of 2
+  // 16-chip dumps, one dump per lock test and a counter ceiling of 2 unless +lock_max sets it
   task automatic test_phase();
     longint k;
     int lowest[FINGERS];
+    int lock_max;
     bit reached_zero;
     total_samples  = 40000;
     amplitude      = 700.0;
@@ -1447,12 +1464,14 @@ module tb_interp_finger;
     cfg.sf         = SF_W'(16);
     cfg.dump_chips = SF_W'(16);
     cfg.lock_dwell = 8'd1;
-    cfg.lock_max   = 8'd2;
+    if (!$value$plusargs("lock_max=%d", lock_max)) lock_max = 2;
+    cfg.lock_max   = 8'(lock_max);
     cfg.dll_k1     = 5'd0;
     cfg.dll_k2     = 5'd0;
     cfg.agc_target = 16'($rtoi((amplitude * amplitude + 2.0 * noise_sigma * noise_sigma) / 256.0));
-    $display("phase: amplitude %0.1f, noise %0.1f per rail, phase change every %0d chips",
-             amplitude, noise_sigma, flip_chips);
+    $display(
+        "phase: amplitude %0.1f, noise %0.1f per rail, phase change every %0d chips, lock_max %0d",
+        amplitude, noise_sigma, flip_chips, lock_max);
 
     // Start the path fingers 4, 6 and 8 chips into a symbol
     for (int f = 0; f < FINGERS - 1; f++) begin
