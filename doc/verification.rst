@@ -685,6 +685,9 @@ Test plan
        phase change on every symbol (0xFFFF) or on the first (0x0001)
      - ``top_lock_short_uw_ffff``, ``top_lock_short_uw_0001``
      - every burst received, no erased symbol, ``LOCK_LOSSES`` 0
+   * - The same with ``LOCK_MAX`` 1
+     - ``top_lock_short_max1_uw_ffff``, ``top_lock_short_max1_uw_0001``
+     - every burst received, no erased symbol, ``LOCK_LOSSES`` 0
    * - Bursts 45 dB over the noise between them, reset AGC settings, handed
        off with M = 512 and, with a code of period 31 and M = N = 64, early
        in the preamble while the gain is still falling
