@@ -33,6 +33,7 @@ module snf_interp
   localparam int NUDGE_SHIFT = PHASE_W - FINE_W;
   localparam int EL_MAX = 32;
   localparam int STEP_LIMIT = (1 << (PHASE_W - 2)) - 1;
+  localparam int ROOM_W = PHASE_W - 2;
 
   // Tap delays are counted in 1/32 sample back from the newest sample of
   // the history, which is three samples after the sample of the wrap.
@@ -115,6 +116,9 @@ module snf_interp
     logic        [PHASE_W-1:0] start_phase_r;
     logic        [PHASE_W-1:0] freq_r;
     logic        [PHASE_W-1:0] phase_r;
+    logic                      new_valid_r;
+    logic signed [PHASE_W-1:0] new_step_r;
+    logic        [ ROOM_W-1:0] new_room_r;
     logic                      hold_valid_r;
     logic signed [PHASE_W-1:0] hold_step_r;
     logic signed [NUDGE_W-1:0] nudge_left_r;
@@ -135,7 +139,6 @@ module snf_interp
     logic        [ FINE_W-1:0] fine;
     logic signed [NUDGE_W-1:0] piece;
     logic                      load;
-    logic signed [  PHASE_W:0] slot_sum;
 
     assign arm       = i_nco[f].arm;
     assign stop      = i_nco[f].stop;
@@ -189,42 +192,83 @@ module snf_interp
     // Split nudges into pieces of at most 15/64 chip
     assign piece = (nudge_left_r > NUDGE_W'(PIECE_MAX)) ? NUDGE_W'(PIECE_MAX) :
         (nudge_left_r < -NUDGE_W'(PIECE_MAX)) ? -NUDGE_W'(PIECE_MAX) : nudge_left_r;
-    assign load = live && (!slot_valid_r || consume) && (hold_valid_r || (nudge_left_r != '0));
-    assign slot_sum = (hold_valid_r ? (PHASE_W + 1)'(hold_step_r) : '0) +
-        ((PHASE_W + 1)'(piece) <<< NUDGE_SHIFT);
 
-    // Merge a step into one still waiting for the slot
-    logic signed [  PHASE_W:0] merged_sum;
+    // Detect saturation of a merge from the operands
+    // A new step is merged with the hold one cycle after it arrives, from
+    // flops. Both are within STEP_LIMIT, so only operands of one sign can
+    // saturate, and the compares below decide it without waiting for the sum.
+    // Two negative operands saturate when hold[29:0] <= 2^30 - new[29:0],
+    // which is the room registered with the step.
+    logic                      both;
+    logic                      over_high;
+    logic                      over_low;
+    logic signed [PHASE_W-1:0] hold_part;
+    logic signed [PHASE_W-1:0] new_part;
+
+    assign both = hold_valid_r && new_valid_r;
+    assign over_high = both && !hold_step_r[PHASE_W-1] && !new_step_r[PHASE_W-1] &&
+        (hold_step_r[ROOM_W-1:0] > ~new_step_r[ROOM_W-1:0]);
+    assign over_low = both && hold_step_r[PHASE_W-1] && new_step_r[PHASE_W-1] &&
+        (hold_step_r[ROOM_W-1:0] <= new_room_r);
+    assign hold_part = hold_valid_r ? hold_step_r : '0;
+    assign new_part = new_valid_r ? new_step_r : '0;
+
+    // Merge the new step into the hold
+    logic signed [PHASE_W-1:0] merged_sum;
     logic signed [PHASE_W-1:0] merged;
 
-    assign merged_sum = (PHASE_W + 1)'(hold_step_r) + (PHASE_W + 1)'(i_nco[f].phase_step);
-    assign merged = (merged_sum > (PHASE_W + 1)'(STEP_LIMIT)) ? PHASE_W'(STEP_LIMIT) :
-        (merged_sum < -(PHASE_W + 1)'(STEP_LIMIT)) ? -PHASE_W'(STEP_LIMIT) : PHASE_W'(merged_sum);
+    assign merged_sum = hold_part + new_part;
+    assign merged = over_high ? PHASE_W'(STEP_LIMIT) : over_low ? -PHASE_W'(STEP_LIMIT) :
+        merged_sum;
+
+    // Form the slot from the merged hold and the next piece
+    logic signed [PHASE_W:0] piece_ext;
+    logic signed [PHASE_W:0] slot_sum;
+    logic signed [PHASE_W:0] slot_high;
+    logic signed [PHASE_W:0] slot_low;
+    logic signed [PHASE_W:0] slot_next;
+
+    assign piece_ext = (PHASE_W + 1)'(piece) <<< NUDGE_SHIFT;
+    assign slot_sum = (PHASE_W + 1)'(hold_part) + (PHASE_W + 1)'(new_part) + piece_ext;
+    assign slot_high = (PHASE_W + 1)'(STEP_LIMIT) + piece_ext;
+    assign slot_low = -(PHASE_W + 1)'(STEP_LIMIT) + piece_ext;
+    assign slot_next = over_high ? slot_high : over_low ? slot_low : slot_sum;
+    assign load = live && (!slot_valid_r || consume) &&
+        (hold_valid_r || new_valid_r || (nudge_left_r != '0));
 
     // Queue steps for the next sample
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
+        new_valid_r  <= 1'b0;
+        new_step_r   <= '0;
+        new_room_r   <= '0;
         hold_valid_r <= 1'b0;
         hold_step_r  <= '0;
         nudge_left_r <= '0;
         slot_valid_r <= 1'b0;
         slot_step_r  <= '0;
       end else if (kill || !live) begin
+        new_valid_r  <= 1'b0;
         hold_valid_r <= 1'b0;
         nudge_left_r <= '0;
         slot_valid_r <= 1'b0;
       end else begin
+        new_valid_r <= i_nco[f].step;
         if (i_nco[f].step) begin
-          hold_valid_r <= 1'b1;
-          hold_step_r  <= (hold_valid_r && !load) ? merged : i_nco[f].phase_step;
-        end else if (load) begin
+          new_step_r <= i_nco[f].phase_step;
+          new_room_r <= ROOM_W'(-i_nco[f].phase_step);
+        end
+        if (load) begin
           hold_valid_r <= 1'b0;
+        end else if (new_valid_r) begin
+          hold_valid_r <= 1'b1;
+          hold_step_r  <= merged;
         end
         nudge_left_r <= nudge_left_r - (load ? piece : '0) +
             (nudge_hit ? NUDGE_W'(i_ctrl.nudge_step) : '0);
         if (load) begin
           slot_valid_r <= 1'b1;
-          slot_step_r  <= slot_sum[PHASE_W-1:0];
+          slot_step_r  <= slot_next[PHASE_W-1:0];
         end else if (consume) begin
           slot_valid_r <= 1'b0;
         end
@@ -359,7 +403,25 @@ module snf_interp
         (i_nco[f].phase_step >= -PHASE_W'(STEP_LIMIT)));
 
     a_slot_limit :
-    assert property (@(posedge i_clk) load |-> slot_sum[PHASE_W] == slot_sum[PHASE_W-1]);
+    assert property (@(posedge i_clk) load |-> slot_next[PHASE_W] == slot_next[PHASE_W-1]);
+
+    // Queued steps within STEP_LIMIT and the room of the new step in step
+    a_hold_limit :
+    assert property (@(posedge i_clk) hold_valid_r |->
+        (hold_step_r <= PHASE_W'(STEP_LIMIT)) && (hold_step_r >= -PHASE_W'(STEP_LIMIT)));
+
+    a_new_room :
+    assert property (@(posedge i_clk) new_valid_r |->
+        (new_room_r == ROOM_W'(-new_step_r)) &&
+        (new_step_r <= PHASE_W'(STEP_LIMIT)) && (new_step_r >= -PHASE_W'(STEP_LIMIT)));
+
+    // Merge equals the sum clamped to STEP_LIMIT
+    a_merge_clamp :
+    assert property (@(posedge i_clk) both |-> merged == (
+        ((longint'(hold_step_r) + longint'(new_step_r)) > longint'(STEP_LIMIT)) ?
+        PHASE_W'(STEP_LIMIT) :
+        ((longint'(hold_step_r) + longint'(new_step_r)) < -longint'(STEP_LIMIT)) ?
+        -PHASE_W'(STEP_LIMIT) : PHASE_W'(longint'(hold_step_r) + longint'(new_step_r))));
 
     // Nudge backlog in range
     a_nudge_range :
