@@ -467,6 +467,24 @@ synthesized again after a change, and the later row is the current figure.
      - 16,910.9
      - 0
      - ``0f14102``
+   * - ``snf_interp``
+     - 0
+     - 0
+     - +96.6
+     - 123,400
+     - 0
+     - 16,971.6
+     - 0
+     - ``5c7e1cd``
+   * - ``snf_interp``
+     - 0
+     - 0
+     - +176.0
+     - 125,016
+     - 0
+     - 17,188.4
+     - 0
+     - ``c2a12fc``
    * - ``snf_code``
      - 0
      - 0
@@ -598,6 +616,17 @@ of the four fingers and the subtraction. The ``snf_dwell`` run of commit ``ddb7f
 has its worst slack on ``u_detect.product_r``, the path that misses setup in
 its layout (see Layout). The acquisition, burst and carrier units have
 changed since their rows were measured and were not synthesized again.
+
+The two later ``snf_interp`` rows use the current constraints, with a driving
+cell on every input and a load on every output. On commit ``5c7e1cd`` the five
+worst endpoints are ``hold_step_r`` of finger 2 (+96.6 ps to +124.2 ps),
+reached from ``i_nco`` through the 33-bit merge add, the saturation compares
+on its sum and the load multiplexer, about 1.4 ns of logic after the input
+budget. Commit ``c2a12fc`` registers each step before it joins the hold and
+decides the saturation from the operands (see the interpolator guide). No
+register of the step queue is then among the five worst endpoints, which lie
+in the Farrow multipliers and in the phase sum after ``slot_valid_r`` (+176.0
+ps to +220.8 ps).
 
 The worst paths of the ``0f14102`` runs start at input ports in every unit,
 so each of them includes the 375.2 ps input budget. The full paths are in
@@ -840,7 +869,7 @@ Each needs several hours on the shared machine.
      - 93,527
      - split: ``snf_burst_uw``, ``snf_burst_snr`` and ``snf_burst_stamp``
    * - ``snf_interp``
-     - 122,635
+     - 125,016
      - split: ``snf_farrow`` (one of twelve). The history and tap select
        logic is not a module of its own.
    * - ``snf_symbol``
@@ -923,8 +952,11 @@ gives a worst setup slack of -104.2 ps at the slow corner (TNS -6,571.8 ps),
 the timing NCOs in ``snf_interp``. ``hold_step_r`` of finger 0 feeds back to
 itself through the merge of a new step (an add, the saturation compares and
 the load multiplexer) at -104.2 ps, and the finger loop's ``o_phase_step``
-reaches ``hold_step_r`` of finger 1 through the same merge at -86.8 ps. These
-paths are not fixed. The RTL changed after ``f68d32e`` (lock detector, SF 4
+reaches ``hold_step_r`` of finger 1 through the same merge at -86.8 ps.
+Commit ``c2a12fc`` registers the step before the merge and takes the
+saturation compares off the sum (see Results), but the whole top has not been
+synthesized since, so its effect on these paths in the flat run is not
+measured. The RTL changed after ``f68d32e`` (lock detector, SF 4
 combining, boundary bank over every finger in lock, product buffer, burst
 end), and those changes were not synthesized in the whole top.
 

@@ -158,6 +158,14 @@ still waiting is added to it, and the sum is limited to ±(2\ :sup:`30` − 1).
 No step is lost. Each slot therefore carries at most 2\ :sup:`30` − 1 +
 15 * 2\ :sup:`26`, which is under half a chip.
 
+In the RTL a step is registered as it arrives and joins the hold in the next
+cycle, so both operands of the merge come from flops. Saturation is decided from the signs and
+the low 30 bits of the two operands in parallel with the add, and the room
+below a negative step (2\ :sup:`30` minus its low 30 bits) is registered with
+the step. If the hold moves to the slot in the cycle in which a step joins it,
+the slot takes the limited sum of both together with the nudge piece. A step
+therefore reaches the same sample as in the rule above.
+
 Interpolation
 -------------
 
@@ -265,8 +273,10 @@ is issued until they carry a selected sample.
 Each finger's block in ``snf_interp`` ends with assertions that a strobe only
 appears while the NCO runs, that every launched chip comes from a new sample,
 that every sum stays within one chip of the phase (f + d in 0 … 2\ :sup:`32`),
-that incoming steps are within ±(2\ :sup:`30` − 1) and every slot under half a
-chip, that the nudge backlog stays within ±1,023/64 chip, and that the
+that incoming, registered and held steps are within ±(2\ :sup:`30` − 1), that
+the registered room matches its step, that every merge equals the sum limited
+to ±(2\ :sup:`30` − 1), that every slot is under half a chip, that the nudge
+backlog stays within ±1,023/64 chip, and that the
 outputs carry no X out of reset. ``snf_farrow`` asserts that the rounded value
 before saturation stays within ±2,561 (the cubic overshoots full scale by at
 most a quarter) and that its output is known, for every launched chip.
@@ -279,7 +289,9 @@ The unit is tested together with the fingers in ``dv/unit/tb_interp_finger.sv``
 finger, written from the rules above, and checks every strobe's ``index``,
 ``fine`` and cycle exactly. It computes every early, prompt and late sample
 with a double-precision cubic Lagrange interpolation of its own record of the
-samples and checks it within 0.53 LSB. The tests that aim at the interpolator
+samples and checks it within 0.53 LSB. The step queue is also tested on its
+own in ``dv/unit/tb_interp_queue.sv``, which drives the NCO controls of
+finger 0 directly. The tests that aim at the interpolator
 are listed below. All tests of the unit are in ``dv/unit/interp_finger.tests``
 and run with ``make test``.
 
@@ -313,3 +325,17 @@ and run with ``make test``.
    * - ``scurve_emlp``, ``scurve_dot``
      - Nudges over ``i_ctrl`` from −40/64 to +40/64 chip in steps of 4/64,
        with every piece checked exactly against the bench NCO
+   * - ``interp_queue_directed``
+     - Bench ``tb_interp_queue``: two steps merged in the hold behind a third
+       in the slot, with sums within, at, one over and one under the limit
+       (the sum −2\ :sup:`30` included) and of opposite signs, each from a
+       fresh arm whose phase has its low 26 bits set, so a merge one off the
+       limit changes the next ``fine``. Three steps in three cycles around a
+       sample, and steps during nudges of ±40/64 chip with pauses while a
+       piece waits in the slot. The bench keeps its own NCO, hold, slot and
+       backlog written from the rules above and checks every strobe's
+       ``index``, ``fine`` and cycle exactly.
+   * - ``interp_queue_random``
+     - The same bench over 20,000 cycles of random sample gaps and pauses,
+       steps in 30 % of the cycles (half of them within 3 of the limit) and
+       random nudges

@@ -119,7 +119,7 @@ Layout and Whole top).
 | Whole-top slack, slow corner | ≥ 0 ps | -86.6 ps, 985,993 cells, not met | `a92abdc` | `synth` |
 | Whole-top slack, slow corner | ≥ 0 ps | -136.4 ps, 1,073,016 cells, not met | `92c5e7f` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +187.9 ps, 76,670 cells | `b9ed055` | `synth` |
-| `snf_interp` slack | ≥ 0 ps | +43.3 ps, 122,635 cells | `0f14102` | `synth` |
+| `snf_interp` slack | ≥ 0 ps | +176.0 ps, 125,016 cells (+96.6 ps, 123,400 cells on `5c7e1cd` before the step queue change) | `c2a12fc` | `synth` |
 | `snf_code` slack | ≥ 0 ps | +272.9 ps, 40,357 cells | `0f14102` | `synth` |
 | `snf_acq` slack | ≥ 0 ps | +272.0 ps, 323,094 cells | `01d3f9a` | `synth` |
 | `snf_dwell` slack | ≥ 0 ps | +18.5 ps, 31,687 cells | `ddb7f87` | `synth` |
@@ -189,7 +189,7 @@ Targets and sign-off:
 - `make target-acq` on `f68d32e`: at the bin centre the search restarted 148 to 458 cycles after the last sample of the burst before in 47 of 1,005 counted bursts, beyond the 128 cycles of the interface specification, so the first dwell, which now starts 2M samples after the end event, no longer held the burst. Another 11 restarts took 129 to 144 cycles and still held it. The end event also comes up to 394 cycles before the last sample. The point fails on the late restarts.
 - `make target-rake`: not run on this RTL. On `37cf18f`, `dv/top/target_rake.py --runs 4` measured 3.15 dB and ran seed 216 to its end, and `--runs 2` measured 3.63 dB. No one-finger report was combined from more than one finger. With `--runs 4`, 2 of the 16 rake bursts at 5.5 dB per path got no report.
 - `snf_symbol` alone: -86.4 ps at the slow corner on `f230825`, from the configuration input to `pending_r` of the symbol timing loop (not traced or fixed).
-- Whole-top synthesis: -104.2 ps at the slow corner on `f68d32e`, in the step merge of the timing NCO queue of `snf_interp` (not fixed), and the RTL merged after that commit was not synthesized in the whole top.
+- Whole-top synthesis: -104.2 ps at the slow corner on `f68d32e`, in the step merge of the timing NCO queue of `snf_interp`. The merge is restructured on `c2a12fc` (step registered first, saturation from the operands, `make synth DESIGN=snf_interp` +176.0 ps with no queue register among the five worst endpoints), but the RTL after `f68d32e` was not synthesized in the whole top.
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure after two attempts (the second stopped 80% through the first detailed-routing iteration with 3,138 violations), and most units are not laid out.
 - Netlist: the Icarus run from X passed on the `f68d32e` netlist, and the top tests ran only on the older `a92abdc` netlist.
 - Formal: `snf_out` and `snf_out_data` are bounded proofs, and `snf_regs` is k-induction.
