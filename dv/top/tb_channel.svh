@@ -96,6 +96,15 @@ class tb_channel;
     return sent + delay[p] + delay_rate[p] * sent;
   endfunction
 
+  // Sample at which the paths of burst b move, half way through its fade on path 0
+  function real move_sample(int b);
+    tb_burst burst = bursts[b];
+    real middle = settings.fade_at[b] + (settings.fade_permanent(
+        b
+    ) ? 0 : settings.fade_for[b]) / 2.0;
+    return burst.start + (burst.data_chip() + middle * burst.sf) * chip_period + delay[0];
+  endfunction
+
   function real delay_at(int p, longint k);
     return delay[p] + delay_rate[p] * k;
   endfunction
@@ -121,9 +130,20 @@ class tb_channel;
     // Sum every path of every burst in reach
     for (int b = first_active; b < bursts.size(); b++) begin
       tb_burst burst = bursts[b];
+      longint fade_first = -1;
+      longint fade_end = -1;
+      real moved = 0.0;
       if (k < burst.start - SPAN * chip_period) break;
+
+      // Silence the faded chips and move the paths from the middle of the fade
+      if (settings.faded(b)) begin
+        fade_first = burst.data_chip() + longint'(settings.fade_at[b]) * burst.sf;
+        fade_end = settings.fade_permanent(b) ? burst.total_chips :
+            fade_first + longint'(settings.fade_for[b]) * burst.sf;
+        if (k >= move_sample(b)) moved = settings.move_chips[b] * chip_period;
+      end
       for (int p = 0; p < settings.paths; p++) begin
-        real u = (k - burst.start - delay_at(p, k)) / chip_period;
+        real u = (k - burst.start - delay_at(p, k) - moved) / chip_period;
         real acc_re = 0.0;
         real acc_im = 0.0;
         longint low = longint'($ceil(u - SPAN));
@@ -132,6 +152,7 @@ class tb_channel;
         if (high > burst.total_chips - 1) high = burst.total_chips - 1;
         for (longint n = low; n <= high; n++) begin
           real chip_re, chip_im, weight;
+          if (n >= fade_first && n < fade_end) continue;
           transmitter.chip(burst, n, chip_re, chip_im);
           weight = pulse_at(u - n);
           acc_re += weight * chip_re;

@@ -43,7 +43,7 @@ class tb_registers;
       apb.write_ok(REG_LEVEL_1 + 12'(4 * l), {16'(settings.thresh[l]), 6'h0, 10'(settings.dwells[l])
                    });
     apb.write_ok(REG_FINGER, {
-                 8'd16,
+                 8'(settings.lock_max),
                  3'b000,
                  5'(settings.dll_k2),
                  3'b000,
@@ -53,9 +53,13 @@ class tb_registers;
                  });
     apb.write_ok(REG_DUMP, 32'(settings.dump_chips));
 
-    // Lock threshold, when a test sets it
-    if (settings.lock_thresh >= 0)
-      apb.write_ok(REG_LOCK, {16'(settings.lock_thresh), 8'h0, 8'(settings.lock_dwell)});
+    // Lock threshold and dwell, when a test sets them
+    if (settings.lock_thresh >= 0 || settings.lock_dwell != 4)
+      apb.write_ok(REG_LOCK, {
+                   16'(settings.lock_thresh >= 0 ? settings.lock_thresh : 'h01F2),
+                   8'h0,
+                   8'(settings.lock_dwell)
+                   });
 
     // Path threshold and windows, when a test sets them
     if (settings.path_thresh >= 0 || settings.path_window != 32 || settings.reacq_window != 32)
@@ -66,6 +70,7 @@ class tb_registers;
                    6'(settings.path_window),
                    16'(settings.path_thresh >= 0 ? settings.path_thresh : 'h0A00)
                    });
+    if (settings.reacq_timeout != 64) apb.write_ok(REG_REACQ, 32'(settings.reacq_timeout));
     apb.write_ok(
         REG_UW, {
         16'(settings.uw_timeout), 1'b0, 7'(settings.uw_max_err), 1'b0, 7'(settings.uw_length)});

@@ -88,7 +88,9 @@ class tb_scoreboard;
   // later path extends the guard by its delay, up to the 64 chips that a lagging finger is waited
   // for.
   function void check_guard(string name, tb_burst burst, int path, int seq);
-    real last = channel.data_time(burst, path) + real'(burst.data_symbols) * burst.sf * channel.chip_period;
+    real last = channel.data_time(
+        burst, path
+    ) + real'(burst.data_symbols) * burst.sf * channel.chip_period;
     real spread = 0.0;
     real allowed;
     real to_end;
@@ -106,10 +108,21 @@ class tb_scoreboard;
     to_search = (real'(search_index[seq]) - last) / settings.rate;
     tb_log::check(to_search <= allowed, $sformatf(
                   "%s: search restarts %.0f cycles after the last sample on path %0d (end event at %.0f), guard %.0f",
-                  name, to_search, path, to_end, allowed));
+                  name,
+                  to_search,
+                  path,
+                  to_end,
+                  allowed
+                  ));
     tb_log::note($sformatf(
                  "%s: end event %.0f and SEARCH %.0f cycles after the last sample on path %0d (sample %.0f), guard %.0f",
-                 name, to_end, to_search, path, last - real'(front_end.dut_offset), allowed));
+                 name,
+                 to_end,
+                 to_search,
+                 path,
+                 last - real'(front_end.dut_offset),
+                 allowed
+                 ));
   endfunction
 
   // Start over after a reset of the DUT
@@ -328,8 +341,9 @@ class tb_scoreboard;
   function real burst_end(tb_burst burst);
     real last = -1.0e30;
     for (int p = 0; p < settings.paths; p++) begin
-      real ending = channel.data_time(burst, p) - front_end.dut_offset
-          + real'(burst.data_symbols) * burst.sf * channel.chip_period;
+      real ending = channel.data_time(
+          burst, p
+      ) - front_end.dut_offset + real'(burst.data_symbols) * burst.sf * channel.chip_period;
       if (ending > last) last = ending;
     end
     return last;
@@ -367,7 +381,7 @@ class tb_scoreboard;
                  place
                  ));
     if (frame_in_burst) begin
-      int phase_error = phase_off(burst, phase);
+      int  phase_error = phase_off(burst, phase);
       real stamp_error = real'(stamp) - (channel.data_time(burst, 0) - front_end.dut_offset);
       check_same_chip(name, stamp_error, phase_error, chip_disagreement(burst, stamp, phase_error));
     end
@@ -396,6 +410,22 @@ class tb_scoreboard;
     int  phase_error = phase_off(burst, phase);
     real stamp_error = real'(stamp) - (channel.data_time(burst, path) - front_end.dut_offset);
     real disagreement = chip_disagreement(burst, stamp, phase_error);
+
+    // The stamp and code phase follow the main finger to the burst end, which after a path that
+    // left or moved in a fade has no truth to check against
+    if (settings.fade_permanent(
+            burst.index
+        ) || (settings.faded(
+            burst.index
+        ) && settings.move_chips[burst.index] != 0.0)) begin
+      tb_log::note($sformatf(
+                   "%s: boundary not checked, path gone or moved in a fade, code phase %0d chips and stamp %.2f samples off",
+                   name,
+                   phase_error,
+                   stamp_error
+                   ));
+      return;
+    end
     check_same_chip(name, stamp_error, phase_error, disagreement);
 
     // Both within the burst's bound, where one is given
@@ -555,6 +585,8 @@ class tb_scoreboard;
       int errors = 0;
       int zero = 0;
       int zero_values = 0;
+      int fade_decided = 0;
+      int back_erased = 0;
       real truth_freq = channel.cycles_per_sample * 4294967296.0;
       burst.matched++;
       burst.seq_number = seq_number;
@@ -580,35 +612,52 @@ class tb_scoreboard;
                      truth_freq
                      ));
       end else begin
-        tb_log::check((real'(freq) - truth_freq) <= HALF_BIN && (truth_freq - real'(freq)) <= HALF_BIN,
-                      $sformatf(
-                      "%s: frequency word %0d, %.3f bins off the channel (%.0f)",
-                      name,
-                      freq,
-                      (real'(freq) - truth_freq) / 2097152.0,
-                      truth_freq
-                      ));
+        tb_log::check(
+            (real'(freq) - truth_freq) <= HALF_BIN && (truth_freq - real'(freq)) <= HALF_BIN,
+            $sformatf(
+            "%s: frequency word %0d, %.3f bins off the channel (%.0f)",
+            name,
+            freq,
+            (real'(freq) - truth_freq) / 2097152.0,
+            truth_freq
+            ));
       end
 
       // Score the decisions of every delivered symbol
       for (int s = 0; s < symbols && s < burst.data_symbols; s++) begin
         bit all_zero = 1;
+        int symbol_errors = 0;
         for (int w = 0; w < per_symbol; w++) begin
           int value = values[s*per_symbol+w];
           zero_values += (value == 0);
           if (value != 0) begin
             all_zero = 0;
-            if ((value < 0) != burst.data_bit(s, w)) errors++;
+            if ((value < 0) != burst.data_bit(s, w)) symbol_errors++;
           end
         end
         zero += all_zero;
+        case (fade_part(
+            b, s
+        ))
+          FADE_BEFORE: errors += symbol_errors;
+          FADE_GONE: fade_decided += !all_zero;
+          FADE_BACK: begin
+            errors += symbol_errors;
+            back_erased += all_zero;
+          end
+          default: ;
+        endcase
       end
+      if (settings.faded(b)) check_fade(name, b, status, trunc, symbols, fade_decided, back_erased);
       // Check that a zero value marks an erased symbol and nothing else
       tb_log::check(erased == zero, $sformatf(
                     "%s: %0d erasures but %0d all-zero symbols", name, erased, zero));
       tb_log::check(zero_values == zero * per_symbol, $sformatf(
-                    "%s: %0d zero values outside the %0d erased symbols", name,
-                    zero_values - zero * per_symbol, zero));
+                    "%s: %0d zero values outside the %0d erased symbols",
+                    name,
+                    zero_values - zero * per_symbol,
+                    zero
+                    ));
       bits_scored += symbols * per_symbol;
       bit_errors += errors;
 
@@ -637,6 +686,65 @@ class tb_scoreboard;
     end
   endfunction
 
+  // Part of a faded burst that data symbol s falls in
+  typedef enum {
+    FADE_BEFORE,
+    FADE_LOSING,
+    FADE_GONE,
+    FADE_RETURNING,
+    FADE_BACK
+  } fade_part_e;
+
+  function fade_part_e fade_part(int b, int s);
+    int first;
+    int back;
+    if (!settings.faded(b)) return FADE_BEFORE;
+    first = settings.fade_at[b];
+    back  = first + settings.fade_for[b];
+    if (s < first) return FADE_BEFORE;
+    if (s < first + settings.fade_allow) return FADE_LOSING;
+    if (settings.fade_permanent(b) || s < back) return FADE_GONE;
+    if (s < back + settings.return_allow) return FADE_RETURNING;
+    return FADE_BACK;
+  endfunction
+
+  // A path that never returns ends its burst by the reacquisition timeout, and one that returns
+  // is decided again. No symbol of the gap is decided on noise.
+  function void check_fade(string name, int b, int status, int trunc, int symbols, int decided,
+                           int back_erased);
+    int first = settings.fade_at[b];
+    tb_log::check(decided == 0, $sformatf(
+                  "%s: %0d symbols decided after the path was gone", name, decided));
+    if (settings.fade_permanent(b)) begin
+      int longest = first + settings.fade_allow + settings.reacq_timeout;
+      tb_log::check(status == REPORT_TRUNCATED && trunc == TRUNC_REACQ, $sformatf(
+                    "%s: path gone from data symbol %0d, status %0d code %0d, expected 2 and 2",
+                    name,
+                    first,
+                    status,
+                    trunc
+                    ));
+      tb_log::check(symbols <= longest, $sformatf(
+                    "%s: %0d symbols delivered, at most %0d expected after the path went",
+                    name,
+                    symbols,
+                    longest
+                    ));
+    end else begin
+      tb_log::check(status == REPORT_COMPLETE, $sformatf(
+                    "%s: path back after its fade, status %0d code %0d", name, status, trunc));
+      tb_log::check(back_erased == 0, $sformatf(
+                    "%s: %0d symbols erased after the path was back", name, back_erased));
+    end
+    tb_log::note($sformatf(
+                 "%s: fade from data symbol %0d, %0d decided in the gap, %0d erased after it",
+                 name,
+                 first,
+                 decided,
+                 back_erased
+                 ));
+  endfunction
+
   // Symbols of a burst whose report has not come yet
   function int open_symbols();
     return values.size() / settings.bits_per_symbol();
@@ -658,7 +766,7 @@ class tb_scoreboard;
     if (channel.bursts[b].matched == 0) begin
       unmatched++;
       tb_log::note($sformatf("burst %0d has no report of its own", b));
-    end else if (!channel.bursts[b].complete) begin
+    end else if (!channel.bursts[b].complete && !settings.fade_permanent(b)) begin
       incomplete++;
       tb_log::note($sformatf("burst %0d was not delivered complete", b));
     end

@@ -63,6 +63,8 @@ class tb_settings;
   int dll_k2 = 10;
   int lock_dwell = 4;
   int lock_thresh = -1;
+  int lock_max = 16;
+  int reacq_timeout = 64;
 
   // Channel
   real snr_db = 6.0;
@@ -78,6 +80,16 @@ class tb_settings;
   real gain_im[4] = '{0.0, 0.0, 0.0, 0.0};
   real rolloff = 0.35;
   bit noise = 1;
+
+  // Fade of bursts 0 to 3 from data symbol fade_at for fade_for symbols (0: to the burst end), and
+  // a move of every path in chips from the middle of the fade
+  int fade_at[4] = '{-1, -1, -1, -1};
+  int fade_for[4] = '{0, 0, 0, 0};
+  real move_chips[4] = '{0.0, 0.0, 0.0, 0.0};
+  // Data symbols after the fade starts that may still be decided, and after the path returns that
+  // may be erased or wrong
+  int fade_allow = -1;
+  int return_allow = 48;
 
   // Drive, sink and run control
   real rate = 0.5;
@@ -156,6 +168,8 @@ class tb_settings;
     void'($value$plusargs("dll_k2=%d", dll_k2));
     void'($value$plusargs("lock_dwell=%d", lock_dwell));
     void'($value$plusargs("lock_thresh=%h", lock_thresh));
+    void'($value$plusargs("lock_max=%d", lock_max));
+    void'($value$plusargs("reacq_timeout=%d", reacq_timeout));
     void'($value$plusargs("snr=%f", snr_db));
     void'($value$plusargs("amplitude=%f", amplitude));
     void'($value$plusargs("rail_rms=%f", rail_rms));
@@ -173,6 +187,20 @@ class tb_settings;
     void'($value$plusargs("gain3=%f", gain_re[3]));
     void'($value$plusargs("rolloff=%f", rolloff));
     void'($value$plusargs("noise=%d", noise));
+    void'($value$plusargs("fade_at0=%d", fade_at[0]));
+    void'($value$plusargs("fade_at1=%d", fade_at[1]));
+    void'($value$plusargs("fade_at2=%d", fade_at[2]));
+    void'($value$plusargs("fade_at3=%d", fade_at[3]));
+    void'($value$plusargs("fade_for0=%d", fade_for[0]));
+    void'($value$plusargs("fade_for1=%d", fade_for[1]));
+    void'($value$plusargs("fade_for2=%d", fade_for[2]));
+    void'($value$plusargs("fade_for3=%d", fade_for[3]));
+    void'($value$plusargs("move0=%f", move_chips[0]));
+    void'($value$plusargs("move1=%f", move_chips[1]));
+    void'($value$plusargs("move2=%f", move_chips[2]));
+    void'($value$plusargs("move3=%f", move_chips[3]));
+    void'($value$plusargs("fade_allow=%d", fade_allow));
+    void'($value$plusargs("return_allow=%d", return_allow));
     void'($value$plusargs("rate=%f", rate));
     void'($value$plusargs("ready=%d", ready_percent));
     void'($value$plusargs("write_samples=%d", write_samples));
@@ -185,6 +213,7 @@ class tb_settings;
     if (!$value$plusargs("uw=%h", uw_pattern)) uw_pattern = default_uw();
     if (later_data < 0) later_data = data_symbols;
     if (amplitude <= 0.0) amplitude = auto_amplitude();
+    if (fade_allow < 0) fade_allow = lock_max * (lock_dwell == 0 ? 1 : lock_dwell) + 4;
 
     // Thresholds for the false-alarm rate per cell
     for (int l = 0; l < 8; l++) if (thresh[l] < 0) thresh[l] = threshold_register(dwells[l], pfa);
@@ -208,6 +237,15 @@ class tb_settings;
       if (uw_timeout < 256) uw_timeout = 256;
     end
     if (dir.len() > 0 && dir.substr(dir.len() - 1, dir.len() - 1) != "/") dir = {dir, "/"};
+  endfunction
+
+  // Whether burst b fades, and whether its path stays away to the burst end
+  function bit faded(int b);
+    return b >= 0 && b < 4 && fade_at[b] >= 0;
+  endfunction
+
+  function bit fade_permanent(int b);
+    return faded(b) && fade_for[b] <= 0;
   endfunction
 
   // Draw a fixed pseudo-random unique word
