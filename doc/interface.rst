@@ -728,7 +728,16 @@ All are shadow registers. A field's legal range is checked when you write
      - ``TIMEOUT``
      - 64
      -
-     - symbols of reacquisition before the burst is truncated
+     - main-finger symbols in ``REACQ`` since a finger last held its path,
+       before the burst is truncated. Every data symbol decided in
+       ``REACQ`` is an erasure. A burst truncated by the timeout carries the
+       symbols decided before the cut, that is, up to ``LOCK_MAX`` x
+       ``LOCK.DWELL`` symbols decided while the lock counts ran down and
+       then up to ``TIMEOUT`` erasures from the gap. It is ``TIMEOUT``
+       erasures when no other finger lags the main one, because a symbol is
+       decided only when every tracking finger has passed it. A path that
+       comes back more than about a chip from the main finger is found by a
+       path run, so ``TIMEOUT`` must cover the fade and one path run.
    * - 0x0A8
      - ``FINGER``
      - 5:0
@@ -756,7 +765,9 @@ All are shadow registers. A field's legal range is checked when you write
      - ``LOCK_MAX``
      - 16
      -
-     - ceiling of the lock counter
+     - ceiling of the lock counter. A finger at the ceiling holds its path,
+       and only such a finger returns the channel from ``REACQ`` to
+       ``TRACK``.
    * - 0x0AC
      - ``DUMP``
      - 16:0

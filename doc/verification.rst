@@ -744,6 +744,21 @@ Test plan
        main path, SF 16
      - ``top_path_minus32``, ``top_path_plus32``
      - as above, no bit error
+   * - A fade in the data of burst 0 that recovers (35 or 45 symbols) and a
+       path that leaves burst 1 for good (``+fade_at1``), SF 16, 10 dB chip
+       SNR, ``LOCK_MAX`` 4, ``LOCK.DWELL`` 2, ``REACQ.TIMEOUT`` 100, DBPSK
+       with periodic search and DQPSK with triggered search
+     - ``top_fade_gone_dbpsk``, ``top_fade_gone_dqpsk_trig``
+     - burst 0 complete, no bit error outside the fade and no erasure from 48
+       symbols after it (``+return_allow``). Burst 1 truncated with status 2
+       and truncation code 2 within ``REACQ.TIMEOUT`` + ``LOCK_MAX`` x
+       ``LOCK.DWELL`` + 4 symbols of the fade, and no symbol decided from
+       ``LOCK_MAX`` x ``LOCK.DWELL`` + 4 symbols after the fade on
+       (``+fade_allow``)
+   * - The same path that leaves for good in a single burst, with
+       ``PATH.THRESH`` 4.0, so that path runs in the gap put fingers on noise
+     - ``top_fade_gone_noise_dbpsk``, ``top_fade_gone_noise_dqpsk_trig``
+     - as burst 1 above
    * - Noise only with a level 2 that never passes
      - ``top_noise_false_alarms``
      - no hand-off, search rounds counted
@@ -1450,10 +1465,12 @@ neither unique word is found, and a chance match of the 8-bit unique word
 interface specification gives FLL settings at SF 4,096 and above only for a
 65,536-chip preamble. This was not traced further. After each burst the
 channel alternates between ``TRACK`` and ``REACQ`` on noise until the burst
-ends. That follows from stated rules: at the ``LOCK.THRESH`` of 0x0004 that
-the test wrote in the share format of the time, a finger on noise passed
-some lock tests (see Random test),
-and REACQ returns to ``TRACK`` whenever a finger is locked.
+ends. That followed from the rules of the time: at the ``LOCK.THRESH`` of
+0x0004 that the test wrote in the share format of the time, a finger on noise
+passed some lock tests (see Random test), and REACQ returned to ``TRACK``
+whenever a finger was locked. REACQ now returns to ``TRACK`` only when a
+finger holds its path (channel control guide, Lock loss and reacquisition),
+and this seed was not traced again.
 
 ``top_random_s14`` passes at the revision of the step search (symbol unit
 guide, Fine timing). Whether that change or an earlier one made it pass was

@@ -180,6 +180,7 @@ module snf_dwell
 
   // Status summaries
   logic                              any_locked;
+  logic                              any_held;
   logic                              reacq_timeout;
   logic                              tracking;
   logic                              releasing_to_idle;
@@ -220,9 +221,11 @@ module snf_dwell
       .i_lock_seen        (lock_seen_r),
       .i_main             (main_r),
       .i_reacq_timeout    (i_cfg.reacq_timeout),
+      .i_lock_max         (i_cfg.lock_max),
       .i_finger_status    (i_finger_status),
       .i_burst_event      (i_burst_event),
       .o_any_locked       (any_locked),
+      .o_any_held         (any_held),
       .o_go_idle          (go_idle),
       .o_go_end           (go_end),
       .o_go_lock_loss     (go_lock_loss),
@@ -526,7 +529,7 @@ module snf_dwell
       // Track lock and the REACQ timeout
       if (tracking && any_locked) lock_seen_r <= 1'b1;
       if (reacq_timeout) event_r.reacq_timeout <= 1'b1;
-      if (state_r == CH_REACQ && any_locked && step_r != STEP_RELEASE) state_r <= CH_TRACK;
+      if (state_r == CH_REACQ && any_held && step_r != STEP_RELEASE) state_r <= CH_TRACK;
 
       if (go_release) begin
         // Stop the runs and release every finger

@@ -15,6 +15,7 @@ module snf_dwell_watch
     input logic                          i_lock_seen,
     input logic           [FINGER_W-1:0] i_main,
     input logic           [        15:0] i_reacq_timeout,
+    input logic           [         7:0] i_lock_max,
 
     // Fingers and burst framing
     /* verilator lint_off UNUSEDSIGNAL */
@@ -24,6 +25,7 @@ module snf_dwell_watch
 
     // Exits of this cycle, and the REACQ timeout
     output logic o_any_locked,
+    output logic o_any_held,
     output logic o_go_idle,
     output logic o_go_end,
     output logic o_go_lock_loss,
@@ -35,6 +37,7 @@ module snf_dwell_watch
   localparam int REACQ_COUNT_W = 16;
 
   logic [  NUM_FINGERS-1:0] finger_locked;
+  logic [  NUM_FINGERS-1:0] finger_held;
   logic                     all_lost;
   logic                     burst_end;
   logic                     tracking;
@@ -43,11 +46,15 @@ module snf_dwell_watch
   logic [REACQ_COUNT_W-1:0] reacq_count_r;
   logic                     reacq_expired_r;
 
+  // A finger holds its path once its lock count has reached LOCK_MAX. A finger on noise or one
+  // just assigned is locked for a few tests, but it does not get there.
   for (genvar f = 0; f < NUM_FINGERS; f++) begin : g_locked
     assign finger_locked[f] = i_finger_status[f].active && i_finger_status[f].locked;
+    assign finger_held[f]   = finger_locked[f] && (i_finger_status[f].lock_count >= i_lock_max);
   end
 
   assign o_any_locked = |finger_locked;
+  assign o_any_held = |finger_held;
   assign all_lost = i_lock_seen && !o_any_locked;
   assign burst_end = i_burst_event.complete || i_burst_event.uw_miss ||
       i_burst_event.truncated || i_burst_event.aborted;
@@ -62,13 +69,14 @@ module snf_dwell_watch
   assign o_go_reacq = !o_go_idle && !o_go_end && watching && i_burst_event.in_burst;
   assign o_go_release = o_go_idle || o_go_end || o_go_lock_loss;
 
-  // Count the main finger's symbols in REACQ
+  // Count the main finger's symbols in REACQ since a finger last held the path
+  // The count is not restarted at an entry to REACQ, because TRACK is entered only on a held path.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reacq_count_r   <= '0;
       reacq_expired_r <= 1'b0;
     end else begin
-      if (o_go_reacq) begin
+      if (!tracking || o_any_held) begin
         reacq_count_r   <= '0;
         reacq_expired_r <= 1'b0;
       end else if (i_state == CH_REACQ && !reacq_expired_r) begin
@@ -85,6 +93,10 @@ module snf_dwell_watch
   a_one_exit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_go_release && o_go_reacq))
   else $error("snf_dwell_watch: release and REACQ in one cycle");
+
+  a_held_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_any_held |-> o_any_locked)
+  else $error("snf_dwell_watch: a finger holds the path without lock");
 `endif
 
 endmodule

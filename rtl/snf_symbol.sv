@@ -13,6 +13,7 @@ module snf_symbol
     input wiped_chip_t    [NUM_FINGERS-1:0] i_wiped,
     input finger_status_t [NUM_FINGERS-1:0] i_finger_status,
     input logic           [   FINGER_W-1:0] i_main_finger,
+    input logic                             i_reacq,
     input timing_cmd_t                      i_timing_cmd,
     input logic signed    [    ANGLE_W-1:0] i_afc_phase,
 
@@ -409,6 +410,12 @@ module snf_symbol
       cordic_im = item_im;
       cordic_tag.erasure = 1'b0;
       cordic_tag.fingers = main_mask;
+    end
+
+    // Erase every data symbol of a reacquisition gap, since a finger can lock on noise there
+    if (cordic_tag.data && i_reacq) begin
+      cordic_tag.erasure = 1'b1;
+      cordic_tag.fingers = '0;
     end
   end
 

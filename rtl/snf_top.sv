@@ -266,6 +266,7 @@ module snf_top
       .i_wiped        (wiped),
       .i_finger_status(finger_status),
       .i_main_finger  (main_finger),
+      .i_reacq        (channel_state == CH_REACQ),
       .i_timing_cmd   (timing_cmd),
       .i_afc_phase    (afc_phase),
       .o_hyp          (hyp_decision),

@@ -508,12 +508,21 @@ since the hand-off and no active finger is locked now. Outside a burst
 release, and the channel goes through the release sequence above to SEARCH.
 
 Inside a burst the channel enters REACQ in the next cycle with
-``o_event.reacq``. The fingers keep running on their own timing. Channel
-control counts the symbol starts (``chip_valid`` with ``sym_start``) of the
-main finger while in REACQ, and ``o_event.reacq_timeout`` is asserted once, 2
-cycles after the status of the ``reacq_timeout``-th symbol start. The channel
-stays in REACQ until burst framing ends the burst. As soon as any active
-finger reports lock, the state returns to TRACK.
+``o_event.reacq``. The fingers keep running on their own timing. A finger
+holds its path when it is active and locked with a ``lock_count`` of at least
+``lock_max``. The state returns to TRACK only when a finger holds its path,
+not when a finger is merely locked. A finger on noise passes a lock test now
+and then, and a finger that the path search assigns starts locked at
+ceil(``lock_max``/2), but neither reaches ``lock_max`` unless it is on a path.
+
+Channel control counts the symbol starts (``chip_valid`` with ``sym_start``)
+of the main finger while in REACQ. The count is cleared outside TRACK and
+REACQ and whenever a finger holds its path, and it is not cleared when REACQ
+is entered. ``o_event.reacq_timeout`` is asserted once, 2 cycles after the
+status of the ``reacq_timeout``-th symbol start, and the channel stays in
+REACQ until burst framing ends the burst. The symbol unit erases every data
+symbol that it decides while the channel is in REACQ (symbol unit guide,
+Gaps and erasures).
 
 Path search
 -----------
@@ -1142,6 +1151,9 @@ Configuration
      - Path search threshold of one symbol and window in chips
    * - ``reacq_window``, ``reacq_timeout``
      - Window in chips and timeout in main-finger symbols for REACQ
+   * - ``lock_max``
+     - Lock count at which a finger holds its path, for the return from
+       REACQ to TRACK
 
 Assertions
 ----------
@@ -1260,7 +1272,9 @@ slack limit of a path slew, which are design values only.
        samples after the index of the end event, at M = 1,024 and at M = 128
        (where 640 applies), and every other search must be untimed.
    * - ``dwell_lockloss``
-     - Lock loss outside a burst, REACQ with relock, REACQ with timeout
+     - Lock loss outside a burst, REACQ with relock, REACQ with timeout. A
+       lock count below ``lock_max`` must leave the channel in REACQ, and
+       short locks in REACQ must not restart the timeout.
    * - ``dwell_disable``
      - Disable during a run and while tracking
    * - ``dwell_detect``

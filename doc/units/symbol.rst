@@ -93,6 +93,10 @@ Ports
      - Finger whose chips feed the hypotheses. It must not change from
        ``burst_start`` until ``o_locked`` rises, except in the cycle before a
        repeated ``burst_start``, which restarts the search.
+   * - ``i_reacq``
+     - in
+     - ``logic``
+     - High while channel control is in REACQ
    * - ``i_timing_cmd``
      - in
      - ``timing_cmd_t``
@@ -1052,7 +1056,10 @@ Gaps and erasures
 
 When every finger loses lock, the fingers coast and keep delivering chips.
 Their symbols stay whole but do not contribute, so the gap symbols leave as
-erasures at the symbol rate. When the fingers stop instead, nothing passes the
+erasures at the symbol rate. Every data symbol combined while ``i_reacq`` is
+high also leaves as an erasure, with no contributing finger, because a finger
+that locks on noise or on a path not yet held in the gap would otherwise
+decide it. When the fingers stop instead, nothing passes the
 gap symbols until a finger is active again. It must then resume with
 generator flags that count on from the burst's symbol phase. Its first whole
 symbol passes every symbol before it, and those symbols leave as erasures. A

@@ -108,6 +108,7 @@ module tb_dwell;
     c.path_window = 6'd8;
     c.reacq_window = 6'd8;
     c.reacq_timeout = 16'd5;
+    c.lock_max = 8'd16;
     c.uw_len = 7'd16;
     c.data_symbols = DATA_SYMBOLS_W'(64);
     return c;
@@ -1837,16 +1838,32 @@ module tb_dwell;
     wait_cycles(4);
     expect_true(state == CH_REACQ && reacq_count == 1, "lock loss in a burst did not enter REACQ");
     wait_cycles(40);
+
+    // A lock count below LOCK_MAX does not hold the path
     finger_lock_req[0] = 1;
+    finger_strength[0] = int'(cfg.lock_max) - 1;
+    wait_cycles(20);
+    expect_true(state == CH_REACQ, "a lock below LOCK_MAX returned to TRACK");
+    finger_strength[0] = int'(cfg.lock_max);
     wait_cycles(4);
     expect_true(state == CH_TRACK, "relock did not return to TRACK");
     expect_true(reacq_timeout_count == 0, "reacq timeout before the timeout");
 
-    // Lock loss inside a burst until the timeout
+    // Lock loss inside a burst until the timeout, with short locks on the way that do not restart it
     finger_lock_req[0] = 0;
+    finger_strength[0] = 0;
     wait_cycles(4);
     expect_true(state == CH_REACQ && reacq_count == 2, "second lock loss did not enter REACQ");
-    wait_cycles(32 * int'(cfg.reacq_timeout) + 100);
+    repeat (2) begin
+      wait_cycles(40);
+      finger_lock_req[0] = 1;
+      finger_strength[0] = 2;
+      wait_cycles(20);
+      finger_lock_req[0] = 0;
+      finger_strength[0] = 0;
+    end
+    expect_true(state == CH_REACQ && reacq_count == 2, "short locks left REACQ");
+    wait_cycles(32 * int'(cfg.reacq_timeout) + 100 - 120);
     expect_true(reacq_timeout_count == 1, $sformatf(
                 "reacq timeouts %0d, expected 1", reacq_timeout_count));
     expect_true(last_reacq_timeout_cycle == reacq_symbol_cycle + REACQ_EVENT_DELAY, $sformatf(

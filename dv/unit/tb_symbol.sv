@@ -40,6 +40,7 @@ module tb_symbol;
       .i_wiped        (wiped),
       .i_finger_status(status),
       .i_main_finger  (main_finger),
+      .i_reacq        (1'b0),
       .i_timing_cmd   (timing_cmd),
       .i_afc_phase    (afc_phase),
       .o_hyp          (hyp),
