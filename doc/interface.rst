@@ -1138,7 +1138,7 @@ path with M = 1,024 and N = 256, in a one-finger run of ``make target-rake``
 read with ``+trace=3``). To receive on
 one finger, write ``PATH.WINDOW`` and ``REACQ_WINDOW`` to 1. While tracking, no
 candidate can then be taken, because it must lie within one chip of the main
-finger and 1.75 chips or more from every assigned finger (Path search, in the
+finger and more than one chip from every assigned finger (Path search, in the
 channel control guide). In REACQ only a candidate between half a chip and one
 chip from the main finger can get a finger, so a path more than a chip away
 stays without one.

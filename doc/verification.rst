@@ -759,6 +759,14 @@ Test plan
        ``PATH.THRESH`` 4.0, so that path runs in the gap put fingers on noise
      - ``top_fade_gone_noise_dbpsk``, ``top_fade_gone_noise_dqpsk_trig``
      - as burst 1 above
+   * - A fade of 41 symbols from data symbol 59 in which the path moves 1.07
+       or 1.95 chips earlier or 1.07 or 1.7 chips later (``+move0``), DQPSK,
+       SF 16, P = 511, ``LOCK.THRESH`` 0.5, ``REACQ.TIMEOUT`` 400 and 400
+       data symbols, since a path run takes about 130 symbols
+     - ``top_fade_early_107``, ``top_fade_early_195``, ``top_fade_late_107``,
+       ``top_fade_late_170``
+     - complete, no bit error outside the fade and no erasure from 160
+       symbols after it (``+return_allow``)
    * - Noise only with a level 2 that never passes
      - ``top_noise_false_alarms``
      - no hand-off, search rounds counted

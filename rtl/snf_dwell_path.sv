@@ -68,10 +68,15 @@ module snf_dwell_path
   localparam int DELAY_W = 32;
   localparam int SLEW_W = CODE_PHASE_W + 1;
   localparam int SLEW_MARGIN = 64;
-  // Closest delay of a new path to a finger, 1.75 chips in 1/128 chip. The pulse gives every
-  // path a side lobe 1.5 chips either side (about -16 dB with a roll-off of 0.35), which a long
-  // path run would otherwise take for a path.
+  // Reach of a finger's side lobes, 1.75 chips in 1/128 chip. The pulse gives every path a side
+  // lobe 1.5 chips either side (about -16 dB with a roll-off of 0.35), which a long path run would
+  // otherwise take for a path. A candidate there is refused only when the run shows a cell at
+  // least as strong as the candidate within half a chip of the finger. Otherwise the finger is on
+  // the flank of the candidate's path, as after a path moves in a fade.
   localparam logic signed [DELAY_W-1:0] SIDE_LOBE = DELAY_W'(224);
+  localparam int CELL_W = OFFSET_W + 2;
+  // Offsets either side of a finger's own cell, half a chip
+  localparam logic signed [CELL_W-1:0] FINGER_CELL_SPAN = CELL_W'(1);
   localparam logic signed [DELAY_W-1:0] HALF_CHIP = DELAY_W'(64);
   // Cycles for the placement to compare its start with the index
   localparam int COMPARE_CYCLES = 3;
@@ -211,6 +216,11 @@ module snf_dwell_path
   logic                                             compare_far;
   logic                                             compare_near;
   logic                                             compare_side;
+  logic                                             side_r;
+  logic signed [      CELL_W-1:0]                   side_cell_r;
+  logic        [   NUM_PEAKS-1:0]                   stronger_r;
+  logic                                             side_held;
+  logic signed [      CELL_W-1:0]                   side_distance       [NUM_PEAKS];
   logic                                             compare_on;
   logic                                             compare_within;
   logic                                             slew_start_r;
@@ -417,8 +427,28 @@ module snf_dwell_path
       .o_within    (compare_within)
   );
 
-  // Refuse a candidate on the side lobe of a finger's path
+  // Refuse a candidate on a finger's path, or on the side lobe of a stronger one
   assign compare_side = !compare_far && (compare_delay < SIDE_LOBE) && (compare_delay > -SIDE_LOBE);
+
+  // Mark the entries of the run at least as strong as the candidate
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      stronger_r[i] <= i_peak[i].valid && (PEAK_W'(i) != chosen_r) &&
+          (i_peak[i].energy >= i_peak[chosen_r].energy);
+    end
+  end
+
+  // Find such an entry within half a chip of the finger's own offset
+  always_comb begin
+    side_held = 1'b0;
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      side_distance[i] = $signed({2'b00, i_peak[i].location.offset}) - side_cell_r;
+      if (stronger_r[i] && (side_distance[i] <= FINGER_CELL_SPAN) &&
+          (side_distance[i] >= -FINGER_CELL_SPAN)) begin
+        side_held = 1'b1;
+      end
+    end
+  end
 
   // Refuse a candidate on the main finger's own path in REACQ
   assign compare_on = !compare_far && (compare_delay < HALF_CHIP) && (compare_delay > -HALF_CHIP);
@@ -607,6 +637,7 @@ module snf_dwell_path
       compare_finger_r <= '0;
       compare_done_r   <= 1'b0;
       near_r           <= 1'b0;
+      side_r           <= 1'b0;
       main_near_r      <= 1'b0;
       within_r         <= 1'b0;
       main_delay_r     <= '0;
@@ -832,6 +863,7 @@ module snf_dwell_path
             if (handoff_done_seen) begin
               compare_finger_r <= '0;
               compare_done_r   <= 1'b0;
+              side_r           <= 1'b0;
               near_r           <= 1'b0;
               main_near_r      <= 1'b0;
               within_r         <= 1'b0;
@@ -846,6 +878,9 @@ module snf_dwell_path
           end
 
           STEP_COMPARE: begin
+            // Weigh the side lobe of the last finger compared
+            side_r <= 1'b0;
+            if (side_r && side_held) near_r <= 1'b1;
             if (compare_found) begin
               compare_finger_r <= compare_found_index;
               compare_start_r  <= 1'b1;
@@ -862,7 +897,16 @@ module snf_dwell_path
                 main_delay_r <= compare_delay;
                 main_near_r  <= compare_on;
               end
-              if (compare_side) near_r <= 1'b1;
+              // The finger's offset in the run is the candidate's less the delay, in samples
+              if (compare_near) near_r <= 1'b1;
+              if (compare_side) begin
+                side_r <= 1'b1;
+                side_cell_r <= $signed(
+                    {2'b00, i_peak[chosen_r].location.offset}
+                ) - CELL_W'((compare_delay + $signed(
+                    DELAY_W'(32)
+                )) >>> 6);
+              end
               if (compare_finger_r == FINGER_W'(NUM_FINGERS - 1)) begin
                 compare_done_r <= 1'b1;
               end else begin

@@ -552,10 +552,15 @@ anchored on symbols of the main path:
    lies at 64 x ``chip_index`` - 2 x ``fine`` in 1/64 sample, because
    ``fine`` counts 1/64 chip. The slew estimate below uses the same time.
 #. In TRACK a candidate is taken when \|D\| <= 128 x ``path_window`` against
-   the main finger, \|D\| >= 224 (1.75 chips) against every assigned finger,
-   so that a finger's own side lobe at 1.5 chips is not taken for a path (see
-   Symbols of a path run), and a finger is free. The lowest free finger is
-   used.
+   the main finger, \|D\| > 128 (one chip) against every assigned finger,
+   and a finger is free. The lowest free finger is used. A candidate with
+   128 < \|D\| < 224 (1.75 chips) against a finger can be that finger's
+   side lobe at 1.5 chips (see Symbols of a path run). It is refused when
+   another entry of the same run, at least as strong as the candidate, lies
+   within one offset of the finger's own offset, the candidate's offset less
+   round(D/64). Otherwise the finger sits on the flank of the candidate's
+   path, as when a path comes back a chip or more from where it faded, and
+   the candidate is taken.
 #. The free finger's generator gets a ``GEN_COPY`` of the main finger's
    generator and a positive ``GEN_SLEW``, so that it shows the path's chip at
    the start index with the main finger's chip-in-symbol and symbol count
@@ -1302,7 +1307,8 @@ slack limit of a path slew, which are design values only.
        flag in the level-2 result must be ignored.
    * - ``dwell_paths``, ``dwell_paths_short``
      - Path assignment, refusal of a path just below T\ :sub:`p`, of paths
-       1.5 chips either side of the main path and of near and far paths,
+       1.5 chips either side of the main path while the run shows the main
+       path's cell and of near and far paths,
        full fingers, pair release, main-finger change with discard, REACQ
        refusal of the main finger's own path, REACQ assignment and take-back,
        at P = 1,023 and P = 31, SF 16. Every path run must have the
@@ -1334,6 +1340,11 @@ slack limit of a path slew, which are design values only.
        cycles of its first chip with exactly one carrier discard. With the
        path weaker, or with ``uw_found`` before the new finger's first chip,
        the main finger must stay 0 with no discard.
+   * - ``dwell_flank``
+     - With finger 0 locked in TRACK, paths one chip either side must be
+       refused, and a path 1.5 chips early whose run shows only a cell of a
+       sixteenth of its energy at finger 0 must go to finger 1 while finger 0
+       stays the main finger.
    * - ``dwell_reacq_pulse_pair``, ``dwell_reacq_pulse_compare``,
        ``dwell_reacq_pulse_pair_sf4``
      - With fingers 0 and 1 on two paths, the bench drops every lock so that

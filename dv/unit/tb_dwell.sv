@@ -2374,9 +2374,10 @@ module tb_dwell;
     $display("[%0d] path runs of %0d dwells, %0d symbols, threshold %0h for %0h", cyc,
              path_symbols(), run_symbols(), path_thresh_of(run_symbols()), cfg.path_thresh);
 
-    // Paths 1.5 chips either side of the main path, where its side lobes lie, are refused
+    // Paths 1.5 chips either side of the main path, where its side lobes lie, are refused while
+    // the run shows the main path's cell as strong
     log_from = finger_log.size();
-    path_plan_q.push_back(path_plan_half('{3, -3}, 200));
+    path_plan_q.push_back(path_plan_half('{0, 3, -3}, 200));
     wait_assign(log_from, path_wait, finger, entry);
     expect_true(finger < 0, $sformatf("side lobe of the main path went to finger %0d", finger));
 
@@ -2546,6 +2547,50 @@ module tb_dwell;
         make_peak(1, edge_energy(longint'(cfg.path_thresh), noise, 1, main_margin), 0, 0);
     return p;
   endfunction
+
+  // A path that a finger sits on the flank of is taken, because the run shows no stronger cell
+  // at the finger
+  task automatic case_flank();
+    int chosen, finger, entry, log_from, previous;
+    int path_wait;
+    plan_t p;
+    configure_paths();
+    path_wait = 8000 + 4 * path_sf;
+    p = single_detection(1, chosen);
+    plan_q.push_back(p);
+    previous = handoff_count;
+    @(negedge clk);
+    ctrl.enable <= 1'b1;
+    wait_handoff(previous, 20000);
+    foreach (finger_log[i])
+      if (finger_log[i].cmd.assign_valid) main_start = longint'(finger_log[i].cmd.start_index);
+    foreach (gen_log[i]) if (gen_log[i].op == GEN_JUMP) main_phase = longint'(gen_log[i].phase);
+    pulse_burst("start");
+    finger_lock_req[0] = 1;
+    finger_strength[0] = 100;
+
+    // Let the first run go by
+    log_from = finger_log.size();
+    path_plan_q.push_back(path_plan_below(5, 200));
+    wait_assign(log_from, path_wait, finger, entry);
+    expect_true(finger < 0, $sformatf("path below the threshold went to finger %0d", finger));
+
+    // A path one chip off is the main finger's own
+    log_from = finger_log.size();
+    path_plan_q.push_back(path_plan_half('{2, -2}, 200));
+    wait_assign(log_from, path_wait, finger, entry);
+    expect_true(finger < 0, $sformatf("path one chip off went to finger %0d", finger));
+
+    // A path 1.5 chips off with only its own side lobe near the main finger is taken
+    log_from = finger_log.size();
+    p = path_plan_half('{-3, 0}, 200);
+    p.result.peak[1].energy = p.result.peak[0].energy >> 4;
+    path_plan_q.push_back(p);
+    wait_assign(log_from, path_wait, finger, entry);
+    expect_true(finger == 1, $sformatf("path on the main finger's flank went to finger %0d", finger
+                ));
+    expect_true(main_finger == 0, $sformatf("main finger %0d, expected 0", main_finger));
+  endtask
 
   // Hand off, start the burst and give the preamble run its plan
   task automatic main_move_handoff(input plan_t pre);
@@ -2745,6 +2790,7 @@ module tb_dwell;
       "detect":      case_detect();
       "paths":       case_paths();
       "main_move":   case_main_move();
+      "flank":       case_flank();
       "reacq_pulse": case_reacq_pulse();
       "reload":      case_reload();
       "triggered":   case_triggered();
