@@ -939,7 +939,8 @@ the mean cell and the strongest other cells of ``top_backpressure`` 1.29 to
 The pulse gives the main path a side lobe 1.5 chips either side, at -15.8 dB
 (0.162 in amplitude) for a raised cosine of roll-off 0.35. Its cell has the
 ρ of a path of that amplitude, and a run of many symbols would pass it, so a
-candidate within 1.75 chips of an assigned finger is refused (Path search).
+candidate within 1.75 chips of an assigned finger is refused while the run
+shows that finger's own cell at least as strong (Path search).
 The side lobes 2.5 chips away are at -24.9 dB.
 
 At the operating points of the top-level path tests (second path at half
