@@ -728,16 +728,18 @@ All are shadow registers. A field's legal range is checked when you write
      - ``TIMEOUT``
      - 64
      -
-     - main-finger symbols in ``REACQ`` since a finger last held its path,
-       before the burst is truncated. Every data symbol decided in
-       ``REACQ`` is an erasure. A burst truncated by the timeout carries the
-       symbols decided before the cut, that is, up to ``LOCK_MAX`` x
-       ``LOCK.DWELL`` symbols decided while the lock counts ran down and
-       then up to ``TIMEOUT`` erasures from the gap. It is ``TIMEOUT``
-       erasures when no other finger lags the main one, because a symbol is
-       decided only when every tracking finger has passed it. A path that
-       comes back more than about a chip from the main finger is found by a
-       path run, so ``TIMEOUT`` must cover the fade and one path run.
+     - main-finger symbols in ``REACQ`` with no finger locked, since a
+       finger last held its path, before the burst is truncated. Every data
+       symbol decided in ``REACQ`` is an erasure. A burst truncated by the
+       timeout carries the symbols decided before the cut: up to
+       ``LOCK_MAX`` x ``LOCK.DWELL`` symbols decided while the lock counts
+       ran down, then the erasures of the gap. These are the ``TIMEOUT``
+       counted symbols and the symbols in which a finger was locked, less
+       any that a finger lagging the main one holds back past the cut,
+       since a symbol is decided only when every tracking finger has passed
+       it. A path that comes back more than about a chip from the main
+       finger is found by a path run, so ``TIMEOUT`` must cover the fade and
+       one path run.
    * - 0x0A8
      - ``FINGER``
      - 5:0

@@ -758,7 +758,15 @@ Test plan
    * - The same path that leaves for good in a single burst, with
        ``PATH.THRESH`` 4.0, so that path runs in the gap put fingers on noise
      - ``top_fade_gone_noise_dbpsk``, ``top_fade_gone_noise_dqpsk_trig``
-     - as burst 1 above
+     - as burst 1 above, with up to 64 more symbols before the cut
+       (``+lock_allow``) for the symbols in which a finger on noise is locked,
+       which the timeout does not count
+   * - A fade of 80 symbols from data symbol 50 at the reset ``LOCK`` and
+       ``REACQ`` values, where the lock count climbs back to 16 after the
+       path returns
+     - ``top_fade_back_reset_lock``
+     - complete, no bit error outside the fade and no erasure from 80
+       symbols after it
    * - A fade of 41 symbols from data symbol 59 in which the path moves 1.07
        or 1.95 chips earlier or 1.07 or 1.7 chips later (``+move0``), DQPSK,
        SF 16, P = 511, ``LOCK.THRESH`` 0.5, ``REACQ.TIMEOUT`` 400 and 400

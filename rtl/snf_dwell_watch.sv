@@ -69,8 +69,10 @@ module snf_dwell_watch
   assign o_go_reacq = !o_go_idle && !o_go_end && watching && i_burst_event.in_burst;
   assign o_go_release = o_go_idle || o_go_end || o_go_lock_loss;
 
-  // Count the main finger's symbols in REACQ since a finger last held the path
+  // Count the main finger's symbols in REACQ with no finger locked since a finger last held the path
   // The count is not restarted at an entry to REACQ, because TRACK is entered only on a held path.
+  // It waits while a finger is locked, so a path that comes back is not cut off while its lock
+  // count climbs to LOCK_MAX, and a lock on noise only delays the timeout.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reacq_count_r   <= '0;
@@ -80,7 +82,7 @@ module snf_dwell_watch
         reacq_count_r   <= '0;
         reacq_expired_r <= 1'b0;
       end else if (i_state == CH_REACQ && !reacq_expired_r) begin
-        if (main_symbol) reacq_count_r <= reacq_count_r + 1'b1;
+        if (main_symbol && !o_any_locked) reacq_count_r <= reacq_count_r + 1'b1;
         if (o_reacq_timeout) reacq_expired_r <= 1'b1;
       end
     end

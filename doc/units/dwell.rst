@@ -516,13 +516,19 @@ and then, and a finger that the path search assigns starts locked at
 ceil(``lock_max``/2), but neither reaches ``lock_max`` unless it is on a path.
 
 Channel control counts the symbol starts (``chip_valid`` with ``sym_start``)
-of the main finger while in REACQ. The count is cleared outside TRACK and
-REACQ and whenever a finger holds its path, and it is not cleared when REACQ
-is entered. ``o_event.reacq_timeout`` is asserted once, 2 cycles after the
-status of the ``reacq_timeout``-th symbol start, and the channel stays in
-REACQ until burst framing ends the burst. The symbol unit erases every data
-symbol that it decides while the channel is in REACQ (symbol unit guide,
-Gaps and erasures).
+of the main finger while in REACQ with no active finger locked. The count is
+cleared outside TRACK and REACQ and whenever a finger holds its path, and it
+is not cleared when REACQ is entered. It waits while a finger is locked, so a
+path that comes back is not cut off while its lock count climbs, and a lock
+on noise only delays the timeout. ``o_event.reacq_timeout`` is asserted
+once, 2 cycles after the status of the ``reacq_timeout``-th counted symbol
+start, and the channel stays in REACQ until burst framing ends the burst.
+
+The symbol unit erases every data symbol that it decides while the channel
+is in REACQ (symbol unit guide, Gaps and erasures). After a path comes back,
+its symbols are therefore erased until a finger holds it, which takes
+``lock_max`` passing lock tests from a count of 0, as many tests as a held
+finger takes to lose lock.
 
 Path search
 -----------

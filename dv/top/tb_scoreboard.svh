@@ -716,7 +716,7 @@ class tb_scoreboard;
     tb_log::check(decided == 0, $sformatf(
                   "%s: %0d symbols decided after the path was gone", name, decided));
     if (settings.fade_permanent(b)) begin
-      int longest = first + settings.fade_allow + settings.reacq_timeout;
+      int longest = first + settings.fade_allow + settings.reacq_timeout + settings.lock_allow;
       tb_log::check(status == REPORT_TRUNCATED && trunc == TRUNC_REACQ, $sformatf(
                     "%s: path gone from data symbol %0d, status %0d code %0d, expected 2 and 2",
                     name,

@@ -90,6 +90,8 @@ class tb_settings;
   // may be erased or wrong
   int fade_allow = -1;
   int return_allow = 48;
+  // Symbols of the gap in which a finger may be locked on noise, which the timeout does not count
+  int lock_allow = 0;
 
   // Drive, sink and run control
   real rate = 0.5;
@@ -201,6 +203,7 @@ class tb_settings;
     void'($value$plusargs("move3=%f", move_chips[3]));
     void'($value$plusargs("fade_allow=%d", fade_allow));
     void'($value$plusargs("return_allow=%d", return_allow));
+    void'($value$plusargs("lock_allow=%d", lock_allow));
     void'($value$plusargs("rate=%f", rate));
     void'($value$plusargs("ready=%d", ready_percent));
     void'($value$plusargs("write_samples=%d", write_samples));

@@ -923,6 +923,13 @@ module tb_dwell;
     end
   end
 
+  // Any active finger locked, which holds the REACQ symbol count
+  function automatic bit any_finger_locked();
+    bit any = 0;
+    foreach (finger_status[f]) any |= finger_status[f].active && finger_status[f].locked;
+    return any;
+  endfunction
+
   logic [INDEX_W-1:0] index_seen;
   always @(negedge clk) begin
     for (int f = 0; f < NUM_FINGERS; f++) begin
@@ -1047,7 +1054,7 @@ module tb_dwell;
       end
       if (state != state_q) state_cycle[state] = cyc;
       if (state == CH_REACQ && finger_status[main_finger].chip_valid &&
-          finger_status[main_finger].sym_start) begin
+          finger_status[main_finger].sym_start && !any_finger_locked()) begin
         reacq_symbols++;
         if (reacq_symbols == int'(cfg.reacq_timeout)) reacq_symbol_cycle = cyc;
       end
