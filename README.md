@@ -170,6 +170,7 @@ Acquisition and path search:
 - Symbol-anchored path runs still wait a fixed 129 cycles after a code jump that now takes J cycles.
 - No register bit turns the path search or the preamble run off, and `PATH.THRESH` at 0xFFFF does not keep a path out of the preamble run at high chip SNR. One-finger reception writes `PATH.WINDOW` and `REACQ_WINDOW` to 1 (interface specification, Path search).
 - A symbol phase command given while a presented path run waits for the engine's `ready` still moves `GEN_ACQ` before the run starts (channel control guide, Limitations).
+- Reacquisition: a path that comes back more than about a chip from the main finger is found only by a path run, which takes about 130 symbols at SF 16 with M = 512, so a `REACQ.TIMEOUT` shorter than the fade plus a run truncates the burst. The symbols of a returning path are erased until a finger reaches `LOCK_MAX` (88 erasures in `top_fade_back_reset_lock` at the reset values). `top_fade_early_107` and `top_fade_late_107` passed before the flank rule too, because finger 0's DLL pulled in at 1.07 chips in every seed tried.
 
 Carrier and configuration:
 
