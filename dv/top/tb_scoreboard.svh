@@ -528,7 +528,9 @@ class tb_scoreboard;
       complete++;
       tb_log::check(trunc == TRUNC_NONE, $sformatf(
                     "%s: complete with truncation code %0d", name, trunc));
-      tb_log::check(mask != 0, $sformatf("%s: complete with no contributing finger", name));
+      // A burst whose every data symbol fell in a reacquisition gap has no contributing finger
+      tb_log::check(mask != 0 || (symbols > 0 && erased == symbols), $sformatf(
+                    "%s: complete with no contributing finger", name));
     end else begin
       truncated++;
       tb_log::check(trunc >= TRUNC_OVERFLOW && trunc <= TRUNC_ABORT, $sformatf(
