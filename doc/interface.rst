@@ -744,7 +744,18 @@ All are shadow registers. A field's legal range is checked when you write
      - ``TIMEOUT``
      - 64
      -
-     - symbols of reacquisition before the burst is truncated
+     - main-finger symbols in ``REACQ`` with no finger locked, since a
+       finger last held its path, before the burst is truncated. Every data
+       symbol decided in ``REACQ`` is an erasure. A burst truncated by the
+       timeout carries the symbols decided before the cut: up to
+       ``LOCK_MAX`` x ``LOCK.DWELL`` symbols decided while the lock counts
+       ran down, then the erasures of the gap. These are the ``TIMEOUT``
+       counted symbols and the symbols in which a finger was locked, less
+       any that a finger lagging the main one holds back past the cut,
+       since a symbol is decided only when every tracking finger has passed
+       it. A path that comes back more than about a chip from the main
+       finger is found by a path run, so ``TIMEOUT`` must cover the fade and
+       one path run.
    * - 0x0A8
      - ``FINGER``
      - 5:0
@@ -772,7 +783,9 @@ All are shadow registers. A field's legal range is checked when you write
      - ``LOCK_MAX``
      - 16
      -
-     - ceiling of the lock counter
+     - ceiling of the lock counter. A finger at the ceiling holds its path,
+       and only such a finger returns the channel from ``REACQ`` to
+       ``TRACK``.
    * - 0x0AC
      - ``DUMP``
      - 16:0
@@ -1164,7 +1177,7 @@ path with M = 1,024 and N = 256, in a one-finger run of ``make target-rake``
 read with ``+trace=3``). To receive on
 one finger, write ``PATH.WINDOW`` and ``REACQ_WINDOW`` to 1. While tracking, no
 candidate can then be taken, because it must lie within one chip of the main
-finger and 1.75 chips or more from every assigned finger (Path search, in the
+finger and more than one chip from every assigned finger (Path search, in the
 channel control guide). In REACQ only a candidate between half a chip and one
 chip from the main finger can get a finger, so a path more than a chip away
 stays without one.

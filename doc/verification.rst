@@ -801,6 +801,37 @@ Test plan
        main path, SF 16
      - ``top_path_minus32``, ``top_path_plus32``
      - as above, no bit error
+   * - A fade in the data of burst 0 that recovers (35 or 45 symbols) and a
+       path that leaves burst 1 for good (``+fade_at1``), SF 16, 10 dB chip
+       SNR, ``LOCK_MAX`` 4, ``LOCK.DWELL`` 2, ``REACQ.TIMEOUT`` 100, DBPSK
+       with periodic search and DQPSK with triggered search
+     - ``top_fade_gone_dbpsk``, ``top_fade_gone_dqpsk_trig``
+     - burst 0 complete, no bit error outside the fade and no erasure from 48
+       symbols after it (``+return_allow``). Burst 1 truncated with status 2
+       and truncation code 2 within ``REACQ.TIMEOUT`` + ``LOCK_MAX`` x
+       ``LOCK.DWELL`` + 4 symbols of the fade, and no symbol decided from
+       ``LOCK_MAX`` x ``LOCK.DWELL`` + 4 symbols after the fade on
+       (``+fade_allow``)
+   * - The same path that leaves for good in a single burst, with
+       ``PATH.THRESH`` 4.0, so that path runs in the gap put fingers on noise
+     - ``top_fade_gone_noise_dbpsk``, ``top_fade_gone_noise_dqpsk_trig``
+     - as burst 1 above, with up to 64 more symbols before the cut
+       (``+lock_allow``) for the symbols in which a finger on noise is locked,
+       which the timeout does not count
+   * - A fade of 80 symbols from data symbol 50 at the reset ``LOCK`` and
+       ``REACQ`` values, where the lock count climbs back to 16 after the
+       path returns
+     - ``top_fade_back_reset_lock``
+     - complete, no bit error outside the fade and no erasure from 80
+       symbols after it
+   * - A fade of 41 symbols from data symbol 59 in which the path moves 1.07
+       or 1.95 chips earlier or 1.07 or 1.7 chips later (``+move0``), DQPSK,
+       SF 16, P = 511, ``LOCK.THRESH`` 0.5, ``REACQ.TIMEOUT`` 400 and 400
+       data symbols, since a path run takes about 130 symbols
+     - ``top_fade_early_107``, ``top_fade_early_195``, ``top_fade_late_107``,
+       ``top_fade_late_170``
+     - complete, no bit error outside the fade and no erasure from 160
+       symbols after it (``+return_allow``)
    * - Noise only with a level 2 that never passes
      - ``top_noise_false_alarms``
      - no hand-off, search rounds counted
@@ -1553,10 +1584,12 @@ neither unique word is found, and a chance match of the 8-bit unique word
 interface specification gives FLL settings at SF 4,096 and above only for a
 65,536-chip preamble. This was not traced further. After each burst the
 channel alternates between ``TRACK`` and ``REACQ`` on noise until the burst
-ends. That follows from stated rules: at the ``LOCK.THRESH`` of 0x0004 that
-the test wrote in the share format of the time, a finger on noise passed
-some lock tests (see Random test),
-and REACQ returns to ``TRACK`` whenever a finger is locked.
+ends. That followed from the rules of the time: at the ``LOCK.THRESH`` of
+0x0004 that the test wrote in the share format of the time, a finger on noise
+passed some lock tests (see Random test), and REACQ returned to ``TRACK``
+whenever a finger was locked. REACQ now returns to ``TRACK`` only when a
+finger holds its path (channel control guide, Lock loss and reacquisition),
+and this seed was not traced again.
 
 ``top_random_s14`` passes at the revision of the step search (symbol unit
 guide, Fine timing). Whether that change or an earlier one made it pass was

@@ -529,12 +529,27 @@ since the hand-off and no active finger is locked now. Outside a burst
 release, and the channel goes through the release sequence above to SEARCH.
 
 Inside a burst the channel enters REACQ in the next cycle with
-``o_event.reacq``. The fingers keep running on their own timing. Channel
-control counts the symbol starts (``chip_valid`` with ``sym_start``) of the
-main finger while in REACQ, and ``o_event.reacq_timeout`` is asserted once, 2
-cycles after the status of the ``reacq_timeout``-th symbol start. The channel
-stays in REACQ until burst framing ends the burst. As soon as any active
-finger reports lock, the state returns to TRACK.
+``o_event.reacq``. The fingers keep running on their own timing. A finger
+holds its path when it is active and locked with a ``lock_count`` of at least
+``lock_max``. The state returns to TRACK only when a finger holds its path,
+not when a finger is merely locked. A finger on noise passes a lock test now
+and then, and a finger that the path search assigns starts locked at
+ceil(``lock_max``/2), but neither reaches ``lock_max`` unless it is on a path.
+
+Channel control counts the symbol starts (``chip_valid`` with ``sym_start``)
+of the main finger while in REACQ with no active finger locked. The count is
+cleared outside TRACK and REACQ and whenever a finger holds its path, and it
+is not cleared when REACQ is entered. It waits while a finger is locked, so a
+path that comes back is not cut off while its lock count climbs, and a lock
+on noise only delays the timeout. ``o_event.reacq_timeout`` is asserted
+once, 2 cycles after the status of the ``reacq_timeout``-th counted symbol
+start, and the channel stays in REACQ until burst framing ends the burst.
+
+The symbol unit erases every data symbol that it decides while the channel
+is in REACQ (symbol unit guide, Gaps and erasures). After a path comes back,
+its symbols are therefore erased until a finger holds it, which takes
+``lock_max`` passing lock tests from a count of 0, as many tests as a held
+finger takes to lose lock.
 
 Path search
 -----------
@@ -564,10 +579,15 @@ anchored on symbols of the main path:
    lies at 64 x ``chip_index`` - 2 x ``fine`` in 1/64 sample, because
    ``fine`` counts 1/64 chip. The slew estimate below uses the same time.
 #. In TRACK a candidate is taken when \|D\| <= 128 x ``path_window`` against
-   the main finger, \|D\| >= 224 (1.75 chips) against every assigned finger,
-   so that a finger's own side lobe at 1.5 chips is not taken for a path (see
-   Symbols of a path run), and a finger is free. The lowest free finger is
-   used.
+   the main finger, \|D\| > 128 (one chip) against every assigned finger,
+   and a finger is free. The lowest free finger is used. A candidate with
+   128 < \|D\| < 224 (1.75 chips) against a finger can be that finger's
+   side lobe at 1.5 chips (see Symbols of a path run). It is refused when
+   another entry of the same run, at least as strong as the candidate, lies
+   within one offset of the finger's own offset, the candidate's offset less
+   round(D/64). Otherwise the finger sits on the flank of the candidate's
+   path, as when a path comes back a chip or more from where it faded, and
+   the candidate is taken.
 #. The free finger's generator gets a ``GEN_COPY`` of the main finger's
    generator and a positive ``GEN_SLEW``, so that it shows the path's chip at
    the start index with the main finger's chip-in-symbol and symbol count
@@ -946,7 +966,8 @@ the mean cell and the strongest other cells of ``top_backpressure`` 1.29 to
 The pulse gives the main path a side lobe 1.5 chips either side, at -15.8 dB
 (0.162 in amplitude) for a raised cosine of roll-off 0.35. Its cell has the
 ρ of a path of that amplitude, and a run of many symbols would pass it, so a
-candidate within 1.75 chips of an assigned finger is refused (Path search).
+candidate within 1.75 chips of an assigned finger is refused while the run
+shows that finger's own cell at least as strong (Path search).
 The side lobes 2.5 chips away are at -24.9 dB.
 
 At the operating points of the top-level path tests (second path at half
@@ -1163,6 +1184,9 @@ Configuration
      - Path search threshold of one symbol and window in chips
    * - ``reacq_window``, ``reacq_timeout``
      - Window in chips and timeout in main-finger symbols for REACQ
+   * - ``lock_max``
+     - Lock count at which a finger holds its path, for the return from
+       REACQ to TRACK
 
 Assertions
 ----------
@@ -1281,7 +1305,9 @@ slack limit of a path slew, which are design values only.
        samples after the index of the end event, at M = 1,024 and at M = 128
        (where 640 applies), and every other search must be untimed.
    * - ``dwell_lockloss``
-     - Lock loss outside a burst, REACQ with relock, REACQ with timeout
+     - Lock loss outside a burst, REACQ with relock, REACQ with timeout. A
+       lock count below ``lock_max`` must leave the channel in REACQ, and
+       short locks in REACQ must not restart the timeout.
    * - ``dwell_disable``
      - Disable during a run and while tracking
    * - ``dwell_detect``
@@ -1314,7 +1340,8 @@ slack limit of a path slew, which are design values only.
        flag in the level-2 result must be ignored.
    * - ``dwell_paths``, ``dwell_paths_short``
      - Path assignment, refusal of a path just below T\ :sub:`p`, of paths
-       1.5 chips either side of the main path and of near and far paths,
+       1.5 chips either side of the main path while the run shows the main
+       path's cell and of near and far paths,
        full fingers, pair release, main-finger change with discard, REACQ
        refusal of the main finger's own path, REACQ assignment and take-back,
        at P = 1,023 and P = 31, SF 16. Every path run must have the
@@ -1346,6 +1373,11 @@ slack limit of a path slew, which are design values only.
        cycles of its first chip with exactly one carrier discard. With the
        path weaker, or with ``uw_found`` before the new finger's first chip,
        the main finger must stay 0 with no discard.
+   * - ``dwell_flank``
+     - With finger 0 locked in TRACK, paths one chip either side must be
+       refused, and a path 1.5 chips early whose run shows only a cell of a
+       sixteenth of its energy at finger 0 must go to finger 1 while finger 0
+       stays the main finger.
    * - ``dwell_reacq_pulse_pair``, ``dwell_reacq_pulse_compare``,
        ``dwell_reacq_pulse_pair_sf4``
      - With fingers 0 and 1 on two paths, the bench drops every lock so that

@@ -53,7 +53,7 @@ class tb_registers;
                  });
     apb.write_ok(REG_DUMP, 32'(settings.dump_chips));
 
-    // Lock test, when a test sets it
+    // Lock threshold and dwell, when a test sets them
     if (settings.lock_thresh >= 0 || settings.lock_dwell != 4)
       apb.write_ok(REG_LOCK, {
                    16'(settings.lock_thresh >= 0 ? settings.lock_thresh : 'h01F2),

@@ -414,6 +414,22 @@ class tb_scoreboard;
     int  phase_error = phase_off(burst, phase);
     real stamp_error = real'(stamp) - (channel.data_time(burst, path) - front_end.dut_offset);
     real disagreement = chip_disagreement(burst, stamp, phase_error);
+
+    // The stamp and code phase follow the main finger to the burst end, which after a path that
+    // left or moved in a fade has no truth to check against
+    if (settings.fade_permanent(
+            burst.index
+        ) || (settings.faded(
+            burst.index
+        ) && settings.move_chips[burst.index] != 0.0)) begin
+      tb_log::note($sformatf(
+                   "%s: boundary not checked, path gone or moved in a fade, code phase %0d chips and stamp %.2f samples off",
+                   name,
+                   phase_error,
+                   stamp_error
+                   ));
+      return;
+    end
     check_same_chip(name, stamp_error, phase_error, disagreement);
 
     // Both within the burst's bound, where one is given
@@ -516,7 +532,9 @@ class tb_scoreboard;
       complete++;
       tb_log::check(trunc == TRUNC_NONE, $sformatf(
                     "%s: complete with truncation code %0d", name, trunc));
-      tb_log::check(mask != 0, $sformatf("%s: complete with no contributing finger", name));
+      // A burst whose every data symbol fell in a reacquisition gap has no contributing finger
+      tb_log::check(mask != 0 || (symbols > 0 && erased == symbols), $sformatf(
+                    "%s: complete with no contributing finger", name));
     end else begin
       truncated++;
       tb_log::check(trunc >= TRUNC_OVERFLOW && trunc <= TRUNC_ABORT, $sformatf(
@@ -574,6 +592,8 @@ class tb_scoreboard;
       int zero = 0;
       int zero_values = 0;
       int scored = 0;
+      int fade_decided = 0;
+      int back_erased = 0;
       real truth_freq = channel.cycles_per_sample * 4294967296.0;
       burst.matched++;
       burst.seq_number = seq_number;
@@ -614,17 +634,31 @@ class tb_scoreboard;
       for (int s = 0; s < symbols && s < burst.data_symbols; s++) begin
         bit all_zero = 1;
         bit carried = settings.fade_symbol < 0 || s < settings.fade_symbol;
+        int symbol_errors = 0;
         for (int w = 0; w < per_symbol; w++) begin
           int value = values[s*per_symbol+w];
           zero_values += (value == 0);
           if (value != 0) begin
             all_zero = 0;
-            if (carried && (value < 0) != burst.data_bit(s, w)) errors++;
+            if ((value < 0) != burst.data_bit(s, w)) symbol_errors++;
           end
         end
         zero += all_zero;
         scored += carried;
+        if (carried)
+          case (fade_part(
+              b, s
+          ))
+            FADE_BEFORE: errors += symbol_errors;
+            FADE_GONE: fade_decided += !all_zero;
+            FADE_BACK: begin
+              errors += symbol_errors;
+              back_erased += all_zero;
+            end
+            default: ;
+          endcase
       end
+      if (settings.faded(b)) check_fade(name, b, status, trunc, symbols, fade_decided, back_erased);
       // Check that a zero value marks an erased symbol and nothing else
       tb_log::check(erased == zero, $sformatf(
                     "%s: %0d erasures but %0d all-zero symbols", name, erased, zero));
@@ -729,6 +763,65 @@ class tb_scoreboard;
         ));
   endfunction
 
+  // Part of a faded burst that data symbol s falls in
+  typedef enum {
+    FADE_BEFORE,
+    FADE_LOSING,
+    FADE_GONE,
+    FADE_RETURNING,
+    FADE_BACK
+  } fade_part_e;
+
+  function fade_part_e fade_part(int b, int s);
+    int first;
+    int back;
+    if (!settings.faded(b)) return FADE_BEFORE;
+    first = settings.fade_at[b];
+    back  = first + settings.fade_for[b];
+    if (s < first) return FADE_BEFORE;
+    if (s < first + settings.fade_allow) return FADE_LOSING;
+    if (settings.fade_permanent(b) || s < back) return FADE_GONE;
+    if (s < back + settings.return_allow) return FADE_RETURNING;
+    return FADE_BACK;
+  endfunction
+
+  // A path that never returns ends its burst by the reacquisition timeout, and one that returns
+  // is decided again. No symbol of the gap is decided on noise.
+  function void check_fade(string name, int b, int status, int trunc, int symbols, int decided,
+                           int back_erased);
+    int first = settings.fade_at[b];
+    tb_log::check(decided == 0, $sformatf(
+                  "%s: %0d symbols decided after the path was gone", name, decided));
+    if (settings.fade_permanent(b)) begin
+      int longest = first + settings.fade_allow + settings.reacq_timeout + settings.lock_allow;
+      tb_log::check(status == REPORT_TRUNCATED && trunc == TRUNC_REACQ, $sformatf(
+                    "%s: path gone from data symbol %0d, status %0d code %0d, expected 2 and 2",
+                    name,
+                    first,
+                    status,
+                    trunc
+                    ));
+      tb_log::check(symbols <= longest, $sformatf(
+                    "%s: %0d symbols delivered, at most %0d expected after the path went",
+                    name,
+                    symbols,
+                    longest
+                    ));
+    end else begin
+      tb_log::check(status == REPORT_COMPLETE, $sformatf(
+                    "%s: path back after its fade, status %0d code %0d", name, status, trunc));
+      tb_log::check(back_erased == 0, $sformatf(
+                    "%s: %0d symbols erased after the path was back", name, back_erased));
+    end
+    tb_log::note($sformatf(
+                 "%s: fade from data symbol %0d, %0d decided in the gap, %0d erased after it",
+                 name,
+                 first,
+                 decided,
+                 back_erased
+                 ));
+  endfunction
+
   // Symbols of a burst whose report has not come yet
   function int open_symbols();
     return values.size() / settings.bits_per_symbol();
@@ -750,7 +843,7 @@ class tb_scoreboard;
     if (channel.bursts[b].matched == 0) begin
       unmatched++;
       tb_log::note($sformatf("burst %0d has no report of its own", b));
-    end else if (!channel.bursts[b].complete) begin
+    end else if (!channel.bursts[b].complete && !settings.fade_permanent(b)) begin
       incomplete++;
       tb_log::note($sformatf("burst %0d was not delivered complete", b));
     end

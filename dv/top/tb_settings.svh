@@ -86,6 +86,18 @@ class tb_settings;
   bit noise = 1;
   int fade_symbol = -1;
 
+  // Fade of bursts 0 to 3 from data symbol fade_at for fade_for symbols (0: to the burst end), and
+  // a move of every path in chips from the middle of the fade
+  int fade_at[4] = '{-1, -1, -1, -1};
+  int fade_for[4] = '{0, 0, 0, 0};
+  real move_chips[4] = '{0.0, 0.0, 0.0, 0.0};
+  // Data symbols after the fade starts that may still be decided, and after the path returns that
+  // may be erased or wrong
+  int fade_allow = -1;
+  int return_allow = 48;
+  // Symbols of the gap in which a finger may be locked on noise, which the timeout does not count
+  int lock_allow = 0;
+
   // Drive, sink and run control
   real rate = 0.5;
   int ready_percent = 100;
@@ -195,6 +207,21 @@ class tb_settings;
     void'($value$plusargs("rolloff=%f", rolloff));
     void'($value$plusargs("noise=%d", noise));
     void'($value$plusargs("fade=%d", fade_symbol));
+    void'($value$plusargs("fade_at0=%d", fade_at[0]));
+    void'($value$plusargs("fade_at1=%d", fade_at[1]));
+    void'($value$plusargs("fade_at2=%d", fade_at[2]));
+    void'($value$plusargs("fade_at3=%d", fade_at[3]));
+    void'($value$plusargs("fade_for0=%d", fade_for[0]));
+    void'($value$plusargs("fade_for1=%d", fade_for[1]));
+    void'($value$plusargs("fade_for2=%d", fade_for[2]));
+    void'($value$plusargs("fade_for3=%d", fade_for[3]));
+    void'($value$plusargs("move0=%f", move_chips[0]));
+    void'($value$plusargs("move1=%f", move_chips[1]));
+    void'($value$plusargs("move2=%f", move_chips[2]));
+    void'($value$plusargs("move3=%f", move_chips[3]));
+    void'($value$plusargs("fade_allow=%d", fade_allow));
+    void'($value$plusargs("return_allow=%d", return_allow));
+    void'($value$plusargs("lock_allow=%d", lock_allow));
     void'($value$plusargs("rate=%f", rate));
     void'($value$plusargs("ready=%d", ready_percent));
     void'($value$plusargs("write_samples=%d", write_samples));
@@ -214,6 +241,7 @@ class tb_settings;
     if (!$value$plusargs("uw=%h", uw_pattern)) uw_pattern = default_uw();
     if (later_data < 0) later_data = data_symbols;
     if (amplitude <= 0.0) amplitude = auto_amplitude();
+    if (fade_allow < 0) fade_allow = lock_max * (lock_dwell == 0 ? 1 : lock_dwell) + 4;
 
     // Thresholds for the false-alarm rate per cell
     for (int l = 0; l < 8; l++) if (thresh[l] < 0) thresh[l] = threshold_register(dwells[l], pfa);
@@ -237,6 +265,15 @@ class tb_settings;
       if (uw_timeout < 256) uw_timeout = 256;
     end
     if (dir.len() > 0 && dir.substr(dir.len() - 1, dir.len() - 1) != "/") dir = {dir, "/"};
+  endfunction
+
+  // Whether burst b fades, and whether its path stays away to the burst end
+  function bit faded(int b);
+    return b >= 0 && b < 4 && fade_at[b] >= 0;
+  endfunction
+
+  function bit fade_permanent(int b);
+    return faded(b) && fade_for[b] <= 0;
   endfunction
 
   // Draw a fixed pseudo-random unique word

@@ -108,6 +108,7 @@ module tb_dwell;
     c.path_window = 6'd8;
     c.reacq_window = 6'd8;
     c.reacq_timeout = 16'd5;
+    c.lock_max = 8'd16;
     c.uw_len = 7'd16;
     c.data_symbols = DATA_SYMBOLS_W'(64);
     return c;
@@ -934,6 +935,13 @@ module tb_dwell;
     end
   end
 
+  // Any active finger locked, which holds the REACQ symbol count
+  function automatic bit any_finger_locked();
+    bit any = 0;
+    foreach (finger_status[f]) any |= finger_status[f].active && finger_status[f].locked;
+    return any;
+  endfunction
+
   logic [INDEX_W-1:0] index_seen;
   always @(negedge clk) begin
     for (int f = 0; f < NUM_FINGERS; f++) begin
@@ -1058,7 +1066,7 @@ module tb_dwell;
       end
       if (state != state_q) state_cycle[state] = cyc;
       if (state == CH_REACQ && finger_status[main_finger].chip_valid &&
-          finger_status[main_finger].sym_start) begin
+          finger_status[main_finger].sym_start && !any_finger_locked()) begin
         reacq_symbols++;
         if (reacq_symbols == int'(cfg.reacq_timeout)) reacq_symbol_cycle = cyc;
       end
@@ -1950,16 +1958,32 @@ module tb_dwell;
     wait_cycles(4);
     expect_true(state == CH_REACQ && reacq_count == 1, "lock loss in a burst did not enter REACQ");
     wait_cycles(40);
+
+    // A lock count below LOCK_MAX does not hold the path
     finger_lock_req[0] = 1;
+    finger_strength[0] = int'(cfg.lock_max) - 1;
+    wait_cycles(20);
+    expect_true(state == CH_REACQ, "a lock below LOCK_MAX returned to TRACK");
+    finger_strength[0] = int'(cfg.lock_max);
     wait_cycles(4);
     expect_true(state == CH_TRACK, "relock did not return to TRACK");
     expect_true(reacq_timeout_count == 0, "reacq timeout before the timeout");
 
-    // Lock loss inside a burst until the timeout
+    // Lock loss inside a burst until the timeout, with short locks on the way that do not restart it
     finger_lock_req[0] = 0;
+    finger_strength[0] = 0;
     wait_cycles(4);
     expect_true(state == CH_REACQ && reacq_count == 2, "second lock loss did not enter REACQ");
-    wait_cycles(32 * int'(cfg.reacq_timeout) + 100);
+    repeat (2) begin
+      wait_cycles(40);
+      finger_lock_req[0] = 1;
+      finger_strength[0] = 2;
+      wait_cycles(20);
+      finger_lock_req[0] = 0;
+      finger_strength[0] = 0;
+    end
+    expect_true(state == CH_REACQ && reacq_count == 2, "short locks left REACQ");
+    wait_cycles(32 * int'(cfg.reacq_timeout) + 100 - 120);
     expect_true(reacq_timeout_count == 1, $sformatf(
                 "reacq timeouts %0d, expected 1", reacq_timeout_count));
     expect_true(last_reacq_timeout_cycle == reacq_symbol_cycle + REACQ_EVENT_DELAY, $sformatf(
@@ -2470,9 +2494,10 @@ module tb_dwell;
     $display("[%0d] path runs of %0d dwells, %0d symbols, threshold %0h for %0h", cyc,
              path_symbols(), run_symbols(), path_thresh_of(run_symbols()), cfg.path_thresh);
 
-    // Paths 1.5 chips either side of the main path, where its side lobes lie, are refused
+    // Paths 1.5 chips either side of the main path, where its side lobes lie, are refused while
+    // the run shows the main path's cell as strong
     log_from = finger_log.size();
-    path_plan_q.push_back(path_plan_half('{3, -3}, 200));
+    path_plan_q.push_back(path_plan_half('{0, 3, -3}, 200));
     wait_assign(log_from, path_wait, finger, entry);
     expect_true(finger < 0, $sformatf("side lobe of the main path went to finger %0d", finger));
 
@@ -2642,6 +2667,50 @@ module tb_dwell;
         make_peak(1, edge_energy(longint'(cfg.path_thresh), noise, 1, main_margin), 0, 0);
     return p;
   endfunction
+
+  // A path that a finger sits on the flank of is taken, because the run shows no stronger cell
+  // at the finger
+  task automatic case_flank();
+    int chosen, finger, entry, log_from, previous;
+    int path_wait;
+    plan_t p;
+    configure_paths();
+    path_wait = 8000 + 4 * path_sf;
+    p = single_detection(1, chosen);
+    plan_q.push_back(p);
+    previous = handoff_count;
+    @(negedge clk);
+    ctrl.enable <= 1'b1;
+    wait_handoff(previous, 20000);
+    foreach (finger_log[i])
+      if (finger_log[i].cmd.assign_valid) main_start = longint'(finger_log[i].cmd.start_index);
+    foreach (gen_log[i]) if (gen_log[i].op == GEN_JUMP) main_phase = longint'(gen_log[i].phase);
+    pulse_burst("start");
+    finger_lock_req[0] = 1;
+    finger_strength[0] = 100;
+
+    // Let the first run go by
+    log_from = finger_log.size();
+    path_plan_q.push_back(path_plan_below(5, 200));
+    wait_assign(log_from, path_wait, finger, entry);
+    expect_true(finger < 0, $sformatf("path below the threshold went to finger %0d", finger));
+
+    // A path one chip off is the main finger's own
+    log_from = finger_log.size();
+    path_plan_q.push_back(path_plan_half('{2, -2}, 200));
+    wait_assign(log_from, path_wait, finger, entry);
+    expect_true(finger < 0, $sformatf("path one chip off went to finger %0d", finger));
+
+    // A path 1.5 chips off with only its own side lobe near the main finger is taken
+    log_from = finger_log.size();
+    p = path_plan_half('{-3, 0}, 200);
+    p.result.peak[1].energy = p.result.peak[0].energy >> 4;
+    path_plan_q.push_back(p);
+    wait_assign(log_from, path_wait, finger, entry);
+    expect_true(finger == 1, $sformatf("path on the main finger's flank went to finger %0d", finger
+                ));
+    expect_true(main_finger == 0, $sformatf("main finger %0d, expected 0", main_finger));
+  endtask
 
   // Hand off, start the burst and give the preamble run its plan
   task automatic main_move_handoff(input plan_t pre);
@@ -2841,6 +2910,7 @@ module tb_dwell;
       "detect":      case_detect();
       "paths":       case_paths();
       "main_move":   case_main_move();
+      "flank":       case_flank();
       "reacq_pulse": case_reacq_pulse();
       "reload":      case_reload();
       "triggered":   case_triggered();
