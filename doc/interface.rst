@@ -1482,7 +1482,14 @@ stamp, code phase and fine timing use the symbol frame as it is tracked at the
 start of the last data symbol, or of the last one numbered below
 2\ :sup:`23 - floor(log2 SF)` in a longer burst, so symbol timing corrections
 made during the burst are included. A truncated burst uses the
-latest frame measured before it ended. A
+latest frame measured before it ended. The time stamp names data symbol 0
+where it was received. It is measured on the main finger's timing at the
+first chip of the symbol frame that is set after the unique word (at the
+start of data symbol 0 when that chip comes before it, and again on a new
+main finger). Later chips only correct the frame by whole chips, so a path
+that moves during a reacquisition gap does not move the stamp, and the code
+phase names the same chip. The chip period that carries the stamp back
+to data symbol 0 is measured on chips before the first reacquisition gap. A
 unique-word miss has no data words, reports 0 symbols, and has words 2 to 4
 equal to 0. A truncated burst delivers fewer symbols than programmed and says why. A
 burst truncated or aborted before its unique word was found has no data words,

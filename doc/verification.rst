@@ -284,6 +284,18 @@ last data decision, where each finger stands, the time stamp, each finger
 passing the last data chip, the end event, the SNR, the last report word and
 the return to ``SEARCH``.
 
+Two settings exist for the time stamp tests. ``+move_fade_symbol=S``,
+``+move_fade_symbols=N`` and ``+move_fade_chips=D`` fade every path of every
+burst out for data symbols S to S + N - 1, and from the middle of the fade on
+the paths arrive D chips later. The scoreboard still expects the stamp at
+data symbol 0 where it was received. ``+index_preset=X`` holds the DUT's
+sample count at X through the reset (a force on the frontend's count, released
+after the last reset edge), so that a burst can be received across the wrap
+of the 48-bit count, and the scoreboard expects the 64-bit stamp counted from
+X. ``top_stamp_index_wrap`` presets the count so that the wrap falls 20
+samples after data symbol 0 of burst 0, between the stamp and the chips that
+it is computed from.
+
 A few settings exist for the acquisition tests. ``+arrival_dwell=D`` places
 the first burst so that its first M chips complete in the middle of dwell D of
 the search, counted from the first dwell after enable. The first dwell is taken

@@ -11,9 +11,7 @@ module snf_burst
     input cfg_t                         i_cfg,
     input ctrl_t                        i_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic           [INDEX_W-1:0] i_index,
-    /* verilator lint_on UNUSEDSIGNAL */
     input channel_state_e               i_state,
     /* verilator lint_off UNUSEDSIGNAL */
     input dwell_event_t                 i_dwell_event,
@@ -135,10 +133,11 @@ module snf_burst
   // SNR and time stamp
   logic                                snr_done;
   logic signed    [         SNR_W-1:0] snr;
+  logic                                stamp_framed;
   logic                                stamp_valid;
   logic                                stamp_done;
   logic                                stamp_freeze;
-  logic           [       INDEX_W-1:0] stamp;
+  logic           [       STAMP_W-1:0] stamp;
   logic           [        FINE_W-1:0] stamp_fine;
   logic           [  CODE_PHASE_W-1:0] stamp_phase;
 
@@ -252,7 +251,7 @@ module snf_burst
     end
   end
 
-  assign framed = framed_r || (uw_found_r && stamp_done);
+  assign framed = framed_r || (uw_found_r && stamp_framed);
   assign tail_clear = (past_end[i_main_finger] || !active_fingers[i_main_finger]) &&
       ((&(past_end | ~active_fingers)) || (main_past_r == TAIL_CHIPS_W'(TAIL_CHIPS)));
 
@@ -505,7 +504,7 @@ module snf_burst
         report_word[63:32] = erasures_r;
       end
       REPORT_INDEX_W'(2): begin
-        if (stamp_valid) report_word[INDEX_W-1:0] = stamp;
+        if (stamp_valid) report_word[STAMP_W-1:0] = stamp;
       end
       REPORT_INDEX_W'(3): begin
         if (uw_found_r) report_word[31:0] = freq_r;
@@ -544,10 +543,13 @@ module snf_burst
       .i_arm   (stamp_arm_r),
       .i_status(main_status),
       .i_main  (i_main_finger),
+      .i_index (i_index),
       .i_sf    (i_cfg.sf),
       .i_period(i_cfg.code_period),
       .i_last  (last_index_r),
+      .i_gap   (i_state == CH_REACQ),
       .i_freeze(stamp_freeze),
+      .o_framed(stamp_framed),
       .o_valid (stamp_valid),
       .o_done  (stamp_done),
       .o_stamp (stamp),

@@ -16,18 +16,23 @@ module snf_burst_stamp
     /* verilator lint_on UNUSEDSIGNAL */
     input logic           [FINGER_W-1:0] i_main,
 
+    // Input sample count
+    input logic [INDEX_W-1:0] i_index,
+
     // Configuration
     input logic [          SF_W-1:0] i_sf,
     input logic [  CODE_PHASE_W-1:0] i_period,
     input logic [DATA_SYMBOLS_W-1:0] i_last,
 
-    // Keep the result for the report
+    // Reacquisition gap, and the result kept for the report
+    input logic i_gap,
     input logic i_freeze,
 
     // Result of the latest finished calculation, held until the next clear
+    output logic                    o_framed,
     output logic                    o_valid,
     output logic                    o_done,
-    output logic [     INDEX_W-1:0] o_stamp,
+    output logic [     STAMP_W-1:0] o_stamp,
     output logic [      FINE_W-1:0] o_fine,
     output logic [CODE_PHASE_W-1:0] o_phase
 );
@@ -50,6 +55,10 @@ module snf_burst_stamp
   localparam int STAMP_OFFSET = 64 * RRC_DELAY - 32;
   localparam int STEP_W = 5;
   localparam int LOG_W = 5;
+  localparam int WRAPS_W = STAMP_W - INDEX_W;
+  localparam int TOP_W = 2;
+  localparam int STEPS_W = 8;
+  localparam int PRODUCT_W = Q_W + DELTA_W;
 
   typedef enum logic [3:0] {
     STATE_IDLE,
@@ -62,10 +71,8 @@ module snf_burst_stamp
     STATE_BACK_HIGH,
     STATE_STAMP_LOW,
     STATE_STAMP_HIGH,
-    STATE_REDUCE,
     STATE_PHASE,
-    STATE_WRAP,
-    STATE_KEEP
+    STATE_WRAP
   } state_e;
 
   state_e                   state_r;
@@ -76,7 +83,11 @@ module snf_burst_stamp
   logic   [SYM_INDEX_W-1:0] previous_symbol_next_r;
   logic   [       SF_W-1:0] previous_chip_next_r;
   logic                     previous_wraps_r;
+  logic   [       SF_W-1:0] previous_chip_r;
+  logic   [       SF_W-1:0] previous_chip_skip_r;
+  logic                     previous_near_r;
   logic   [       SF_W-1:0] last_chip_r;
+  logic   [       SF_W-1:0] near_chip_r;
   logic   [   FINGER_W-1:0] main_r;
   logic                     continuous;
   logic                     main_changed;
@@ -100,16 +111,39 @@ module snf_burst_stamp
       end
     end
     last_chip_r <= i_sf - 1'b1;
+    near_chip_r <= i_sf - SF_W'(2);
     if (i_status.chip_valid) begin
       previous_symbol_r      <= i_status.sym_index;
       previous_symbol_next_r <= i_status.sym_index + 1'b1;
       previous_chip_next_r   <= i_status.chip_in_sym + 1'b1;
       previous_wraps_r       <= (i_status.chip_in_sym == last_chip_r);
+      previous_chip_r        <= i_status.chip_in_sym;
+      previous_chip_skip_r   <= i_status.chip_in_sym + SF_W'(2);
+      previous_near_r        <= (i_status.chip_in_sym == near_chip_r);
     end
+  end
+
+  // A timing step or a one-chip move repeats the previous chip's flags (one chip later) or
+  // skips one position (one chip earlier)
+  logic repeat_step;
+  logic skip_step;
+
+  assign repeat_step = have_previous_r && i_status.sym_index == previous_symbol_r &&
+      i_status.chip_in_sym == previous_chip_r;
+  always_comb begin
+    if (previous_wraps_r)
+      skip_step = i_status.sym_index == previous_symbol_next_r && i_status.chip_in_sym == SF_W'(1);
+    else if (previous_near_r)
+      skip_step = i_status.sym_index == previous_symbol_next_r && i_status.chip_in_sym == '0;
+    else
+      skip_step = i_status.sym_index == previous_symbol_r &&
+          i_status.chip_in_sym == previous_chip_skip_r;
+    skip_step = skip_step && have_previous_r;
   end
 
   // Measure the chip period from the arm over a baseline doubling from 64 chips
   logic                counting_r;
+  logic                gap_seen_r;
   logic                marks_done_r;
   logic [ COUNT_W-1:0] chips_seen_r;
   logic [ COUNT_W-1:0] next_mark_r;
@@ -127,12 +161,19 @@ module snf_burst_stamp
   logic                at_mark;
 
   assign chip_time = {i_status.chip_index[SPAN_W-FINE_W-1:0], 6'd0} - SPAN_W'({i_status.fine, 1'b0});
-  assign chip_counted = (counting_r || i_arm) && i_status.chip_valid && !marks_done_r;
+  assign chip_counted = (counting_r || i_arm) && i_status.chip_valid && !marks_done_r &&
+      !gap_seen_r;
   assign at_mark = chips_seen_r == next_mark_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) counting_r <= 1'b0;
     else if (i_arm) counting_r <= 1'b1;
+  end
+
+  // Stop the records at a reacquisition gap, across which the finger's timing can move
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || main_changed) gap_seen_r <= 1'b0;
+    else if (i_gap && counting_r) gap_seen_r <= 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -184,36 +225,93 @@ module snf_burst_stamp
     else symbol_limit_r <= SYMBOLS_W'((1 << (Q_W - 1)) >> sf_log2) - 1'b1;
   end
 
-  // Take the first chip of the new frame after the arm, then every data symbol
-  // start up to the last, so the latest one holds the frame as tracked
-  logic                    armed_r;
-  logic                    seen_r;
-  logic                    final_seen_r;
-  logic                    new_frame;
-  logic                    in_range;
-  logic                    take;
-  logic                    take_final;
-  logic                    held_final_r;
-  logic [     INDEX_W-1:0] held_index_r;
-  logic [      FINE_W-1:0] held_fine_r;
-  logic [CODE_PHASE_W-1:0] held_phase_r;
-  logic [   SYMBOLS_W-1:0] held_symbols_r;
-  logic [        SF_W-1:0] held_chips_r;
-  logic [   SYMBOLS_W-1:0] last_symbols_r;
-  logic                    last_in_range_r;
+  // Count the wraps of the input sample count
+  logic [        1:0] index_top_r;
+  logic [WRAPS_W-1:0] wraps_r;
+  logic [WRAPS_W-1:0] chip_wraps;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      index_top_r <= '0;
+      wraps_r     <= '0;
+    end else begin
+      index_top_r <= i_index[INDEX_W-1-:2];
+      if (index_top_r[1] && !i_index[INDEX_W-1]) wraps_r <= wraps_r + 1'b1;
+    end
+  end
+
+  // Give a chip the wrap count of its own index. A chip lies far less than a quarter of the
+  // count from the input, so the top two bits tell on which side of a wrap it lies.
+  always_comb begin
+    chip_wraps = wraps_r;
+    if (i_status.chip_index[INDEX_W-1-:2] == 2'b11 && index_top_r == 2'b00)
+      chip_wraps = wraps_r - 1'b1;
+    else if (i_status.chip_index[INDEX_W-1-:2] == 2'b00 && index_top_r == 2'b11)
+      chip_wraps = wraps_r + 1'b1;
+  end
+
+  // Take the first chip of the new frame after the arm, then every data symbol start up to the
+  // last and every break of the frame before it, so the latest one holds the frame as tracked
+  logic                 armed_r;
+  logic                 seen_r;
+  logic                 final_seen_r;
+  logic                 new_frame;
+  logic                 in_range;
+  logic                 take;
+  logic                 take_final;
+  logic                 take_base;
+  logic                 held_final_r;
+  logic [SYMBOLS_W-1:0] held_symbols_r;
+  logic [     SF_W-1:0] held_chips_r;
+  logic [        Q_W:0] held_count_r;
+  logic [  STEPS_W-1:0] held_steps_r;
 
   assign new_frame = i_status.chip_valid && !continuous && have_previous_r && !main_changed;
   assign in_range = !i_status.sym_index[SYM_INDEX_W-1] &&
       (i_status.sym_index[SYMBOLS_W-1:0] <= symbol_limit_r);
   assign take = armed_r && !i_freeze && i_status.chip_valid && in_range &&
       ((!seen_r && new_frame) ||
-       (seen_r && i_status.sym_start && DATA_SYMBOLS_W'(i_status.sym_index) <= i_last));
+       (seen_r && (i_status.sym_start || (new_frame && !final_seen_r)) &&
+        DATA_SYMBOLS_W'(i_status.sym_index) <= i_last));
   assign take_final = take && i_status.sym_start && DATA_SYMBOLS_W'(i_status.sym_index) == i_last;
 
+  // The first chip taken on the main finger is the base of every calculation. The timing of a
+  // later chip is not used, because a path that moves in a reacquisition gap would move the
+  // stamp with it. A later chip gives the frame only, as its chip count from data symbol 0 less
+  // the chips the finger delivered since the base, which differs from the base's own count by
+  // the steps and moves of the frame.
+  logic                    base_valid_r;
+  logic [     INDEX_W-1:0] base_index_r;
+  logic [     WRAPS_W-1:0] base_wraps_r;
+  logic [      FINE_W-1:0] base_fine_r;
+  logic [CODE_PHASE_W-1:0] base_phase_r;
+  logic [           Q_W:0] chip_count_r;
+  logic [     STEPS_W-1:0] steps_r;
+  logic [     STEPS_W-1:0] steps_now;
+
+  assign take_base = take && (!base_valid_r || main_changed);
+
+  // Count the one-chip steps of the frame since the base
+  always_comb begin
+    steps_now = steps_r;
+    if (take && new_frame && skip_step) steps_now = steps_r + 1'b1;
+    else if (take && new_frame && repeat_step) steps_now = steps_r - 1'b1;
+  end
+
   always_ff @(posedge i_clk) begin
-    last_symbols_r <= SYMBOLS_W'(i_last);
-    last_in_range_r <= (i_last[DATA_SYMBOLS_W-1:SYMBOLS_W] == '0) &&
-        (SYMBOLS_W'(i_last) <= symbol_limit_r);
+    if (!i_rst_n || i_clear) base_valid_r <= 1'b0;
+    else if (take) base_valid_r <= 1'b1;
+    else if (main_changed) base_valid_r <= 1'b0;
+    if (take_base) begin
+      base_index_r <= i_status.chip_index;
+      base_wraps_r <= chip_wraps;
+      base_fine_r  <= i_status.fine;
+      base_phase_r <= i_status.code_phase;
+    end
+    if (take_base) chip_count_r <= '0;
+    else if (i_status.chip_valid) chip_count_r <= chip_count_r + 1'b1;
+    if (take_base) steps_r <= '0;
+    else steps_r <= steps_now;
   end
 
   always_ff @(posedge i_clk) begin
@@ -226,41 +324,46 @@ module snf_burst_stamp
       if (armed_r && new_frame) seen_r <= 1'b1;
       if (take_final) final_seen_r <= 1'b1;
     end
-    // Only a start on chip 0 matches the prepared projection
+    // Only a start on chip 0 can follow the frame of the latest result
     if (take) begin
       held_final_r   <= take_final && i_status.chip_in_sym == '0;
-      held_index_r   <= i_status.chip_index;
-      held_fine_r    <= i_status.fine;
-      held_phase_r   <= i_status.code_phase;
       held_symbols_r <= i_status.sym_index[SYMBOLS_W-1:0];
       held_chips_r   <= i_status.chip_in_sym;
+      held_count_r   <= take_base ? '0 : chip_count_r + 1'b1;
+      held_steps_r   <= take_base ? '0 : steps_now;
     end
   end
 
   // Arithmetic back to data symbol 0
-  logic [     INDEX_W-1:0] chip_index_r;
-  logic [      FINE_W-1:0] chip_fine_r;
-  logic [CODE_PHASE_W-1:0] chip_phase_r;
+  logic                    negative_r;
   logic [   SYMBOLS_W-1:0] symbols_r;
-  logic [         Q_W-1:0] chips_r;
+  logic [           Q_W:0] chips_r;
   logic [         Q_W-1:0] sf_shift_r;
   logic [         Q_W-1:0] multiplier_r;
   logic [     DELTA_W-1:0] delta_used_r;
   logic [     DELTA_W-1:0] product_high_r;
   logic [         Q_W-1:0] product_low_r;
   logic [      STEP_W-1:0] step_r;
-  logic [      SPAN_W-1:0] back_time_r;
+  logic                    grow_r;
+  logic                    shrink_r;
+  logic                    fix_carry_r;
+  logic [     STEPS_W-1:0] job_steps_r;
+  logic [CODE_PHASE_W-1:0] period_last_r;
   logic [      HALF_W-1:0] time_low_r;
   logic                    time_borrow_r;
   logic [      HALF_W-1:0] time_high_r;
+  logic [       TOP_W-1:0] time_top_r;
   logic [      HALF_W-1:0] back_low_r;
-  logic                    back_borrow_r;
+  logic                    back_carry_r;
   logic [      HALF_W-1:0] back_high_r;
+  logic [       TOP_W-1:0] back_top_r;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [      HALF_W-1:0] stamp_low_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    stamp_borrow_r;
   logic [     INDEX_W-1:0] stamp_work_r;
+  logic [       TOP_W-1:0] stamp_top_r;
+  logic [     WRAPS_W-1:0] wraps_work_r;
   logic [      FINE_W-1:0] fine_work_r;
   logic [         Q_W-1:0] remainder_r;
   logic [     SHIFT_W-1:0] period_shift_r;
@@ -269,34 +372,48 @@ module snf_burst_stamp
   logic [ Q_W+DELTA_W-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [       DELTA_W:0] product_sum;
+  logic [         Q_W-1:0] distance;
+  logic [      SPAN_W-1:0] back_time;
 
   assign product = {product_high_r, product_low_r};
+  assign back_time = product[Q_W+DELTA_W-1:DELTA_EXP];
   assign product_sum = {1'b0, product_high_r} + (multiplier_r[0] ? {1'b0, delta_used_r} : '0);
+  // The frame can put data symbol 0 a few chips after the base
+  assign distance = chips_r[Q_W] ? Q_W'(-chips_r) : chips_r[Q_W-1:0];
 
-  // Projection of the last data symbol start, prepared ahead of its chip so
-  // that the stamp is ready a few cycles after it and the burst end is not held
-  logic              prepare_r;
-  logic              prepared_r;
-  logic              prepared_stale_r;
-  logic              changed_r;
-  logic [SPAN_W-1:0] prepared_back_r;
-  logic [   Q_W-1:0] prepared_remainder_r;
-  logic              need_prepare;
+  // Products of the latest full calculation, which hold for the last data symbol start when the
+  // frame has changed since that calculation started by one-chip steps alone, of which at most
+  // one, so that the stamp is ready a few cycles after the start and the burst end is not held.
+  // The one step is added to the products on the way. A new chip period makes the unit compute
+  // the latest chip again, which renews them.
+  logic                 full_r;
+  logic                 prepared_r;
+  logic                 prepared_stale_r;
+  logic                 changed_r;
+  logic                 change;
+  logic                 prepared_negative_r;
+  logic                 prepared_zero_r;
+  logic [PRODUCT_W-1:0] prepared_product_r;
+  logic [  DELTA_W-1:0] prepared_delta_r;
+  logic [      Q_W-1:0] prepared_remainder_r;
+  logic [  STEPS_W-1:0] prepared_steps_r;
+  logic [  STEPS_W-1:0] shift;
+  logic                 shift_up;
+  logic                 shift_down;
 
-  assign need_prepare = armed_r && !final_seen_r && last_in_range_r &&
-      (!prepared_r || prepared_stale_r);
+  assign change = take && (take_base || (new_frame && !skip_step && !repeat_step));
+  assign shift = held_steps_r - prepared_steps_r;
+  assign shift_up = shift == STEPS_W'(1);
+  assign shift_down = shift == '1;
 
-  // Job choice: the last data symbol start first, then the preparation, then
-  // any other chip taken
+  // Job choice: the last data symbol start with a fresh preparation first, then any chip taken
   logic pending_r;
   logic job_fast;
-  logic job_prepare;
   logic job_full;
 
-  assign job_fast = (state_r == STATE_IDLE) && pending_r && held_final_r && prepared_r;
-  assign job_prepare = (state_r == STATE_IDLE) && !job_fast && !(pending_r && held_final_r) &&
-      need_prepare;
-  assign job_full = (state_r == STATE_IDLE) && !job_fast && !job_prepare && pending_r;
+  assign job_fast = (state_r == STATE_IDLE) && pending_r && held_final_r && prepared_r &&
+      !prepared_stale_r && (shift == '0 || shift_up || shift_down);
+  assign job_full = (state_r == STATE_IDLE) && !job_fast && pending_r;
 
   // Compute a chip other than the last data symbol start again with every new
   // period record. Such a chip can be the only one taken, for example the
@@ -321,30 +438,42 @@ module snf_burst_stamp
   // Results, written when a calculation finishes
   logic                    valid_r;
   logic                    done_r;
-  logic [     INDEX_W-1:0] stamp_r;
+  logic [     STAMP_W-1:0] stamp_r;
   logic [      FINE_W-1:0] fine_r;
   logic [CODE_PHASE_W-1:0] phase_out_r;
   logic [      FINE_W-1:0] round_part;
+  logic [  CODE_PHASE_W:0] phase_over;
+  logic [CODE_PHASE_W-1:0] phase_under;
   logic [CODE_PHASE_W-1:0] phase_wrapped;
 
   // Measure the fine timing from the rounded stamp, so that a stamp rounded
   // down gives a negative value. Times run in 1/64 sample, and the field is
   // in 1/64 chip.
-  assign round_part = {~back_low_r[FINE_W-1], back_low_r[FINE_W-2:0]};
-  assign phase_wrapped = phase_r[CODE_PHASE_W] ? CODE_PHASE_W'(phase_r + (CODE_PHASE_W + 1)'(i_period)) :
-      phase_r[CODE_PHASE_W-1:0];
+  assign round_part  = {~back_low_r[FINE_W-1], back_low_r[FINE_W-2:0]};
+
+  // Bring the code phase back into 0 to P - 1 from either side
+  assign phase_over  = phase_r - (CODE_PHASE_W + 1)'(i_period);
+  assign phase_under = phase_r[CODE_PHASE_W-1:0] + i_period;
+  always_comb begin
+    if (negative_r) begin
+      phase_wrapped = phase_over[CODE_PHASE_W] ? phase_r[CODE_PHASE_W-1:0] :
+          phase_over[CODE_PHASE_W-1:0];
+    end else begin
+      phase_wrapped = phase_r[CODE_PHASE_W] ? phase_under : phase_r[CODE_PHASE_W-1:0];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       state_r          <= STATE_IDLE;
       valid_r          <= 1'b0;
       done_r           <= 1'b0;
-      prepare_r        <= 1'b0;
+      full_r           <= 1'b0;
       prepared_r       <= 1'b0;
       prepared_stale_r <= 1'b0;
       changed_r        <= 1'b0;
     end else begin
-      if (span_ready_r) begin
+      if (change) begin
         prepared_stale_r <= 1'b1;
         changed_r        <= 1'b1;
       end
@@ -357,45 +486,41 @@ module snf_burst_stamp
         case (state_r)
           STATE_IDLE: begin
             step_r <= '0;
+            full_r <= job_full;
             if (job_fast) begin
               state_r <= STATE_TIME_LOW;
-            end else if (job_prepare || job_full) begin
-              prepare_r <= job_prepare;
-              state_r   <= STATE_CHIPS;
+            end else if (job_full) begin
+              if (!change) changed_r <= 1'b0;
+              job_steps_r <= held_steps_r;
+              state_r <= STATE_CHIPS;
             end
           end
 
           STATE_CHIPS: begin
             step_r <= step_r + 1'b1;
-            if (step_r == STEP_W'(SYMBOLS_W - 1)) state_r <= STATE_LOAD;
+            // Stop once the symbol bits left are zero
+            if (step_r == STEP_W'(SYMBOLS_W - 1) || symbols_r[SYMBOLS_W-1:1] == '0)
+              state_r <= STATE_LOAD;
           end
 
           STATE_LOAD: begin
-            step_r <= '0;
-            if (!span_ready_r) changed_r <= 1'b0;
+            step_r  <= '0;
             state_r <= STATE_MULTIPLY;
           end
 
           STATE_MULTIPLY: begin
             step_r <= step_r + 1'b1;
-            if (step_r == STEP_W'(Q_W - 1)) begin
-              step_r  <= '0;
-              state_r <= STATE_REDUCE;
-            end
+            if (step_r == STEP_W'(Q_W - 1)) state_r <= STATE_TIME_LOW;
           end
 
-          STATE_REDUCE: begin
-            step_r <= step_r + 1'b1;
-            if (step_r == STEP_W'(REDUCE_STEPS - 1)) begin
-              if (prepare_r) begin
-                state_r <= STATE_KEEP;
-              end else begin
-                state_r <= STATE_TIME_LOW;
-              end
+          STATE_TIME_LOW: begin
+            if (full_r) begin
+              prepared_r <= 1'b1;
+              if (!change) prepared_stale_r <= changed_r;
             end
+            state_r <= STATE_TIME_HIGH;
           end
 
-          STATE_TIME_LOW:   state_r <= STATE_TIME_HIGH;
           STATE_TIME_HIGH:  state_r <= STATE_BACK_LOW;
           STATE_BACK_LOW:   state_r <= STATE_BACK_HIGH;
           STATE_BACK_HIGH:  state_r <= STATE_STAMP_LOW;
@@ -411,12 +536,6 @@ module snf_burst_stamp
             state_r <= STATE_IDLE;
           end
 
-          STATE_KEEP: begin
-            prepared_r <= 1'b1;
-            if (!span_ready_r) prepared_stale_r <= changed_r;
-            state_r <= STATE_IDLE;
-          end
-
           default: state_r <= STATE_IDLE;
         endcase
       end
@@ -427,69 +546,105 @@ module snf_burst_stamp
   always_ff @(posedge i_clk) begin
     case (state_r)
       STATE_IDLE: begin
-        chip_index_r <= held_index_r;
-        chip_fine_r  <= held_fine_r;
-        chip_phase_r <= held_phase_r;
-        symbols_r    <= job_prepare ? last_symbols_r : held_symbols_r;
-        chips_r      <= job_prepare ? '0 : Q_W'(held_chips_r);
-        sf_shift_r   <= Q_W'(i_sf);
-        back_time_r  <= prepared_back_r;
-        remainder_r  <= prepared_remainder_r;
+        symbols_r      <= held_symbols_r;
+        chips_r        <= (Q_W + 1)'(held_chips_r) - held_count_r;
+        sf_shift_r     <= Q_W'(i_sf);
+        // The fast job starts from the prepared products, one chip further or nearer
+        product_high_r <= prepared_product_r[PRODUCT_W-1:Q_W];
+        product_low_r  <= prepared_product_r[Q_W-1:0];
+        delta_used_r   <= prepared_delta_r;
+        remainder_r    <= prepared_remainder_r;
+        if (prepared_zero_r) begin
+          negative_r <= shift_down;
+          grow_r     <= shift_up || shift_down;
+          shrink_r   <= 1'b0;
+        end else begin
+          negative_r <= prepared_negative_r;
+          grow_r     <= prepared_negative_r ? shift_down : shift_up;
+          shrink_r   <= prepared_negative_r ? shift_up : shift_down;
+        end
       end
       STATE_CHIPS: begin
-        // q = m * SF + c by shift and add over the symbol bits
-        if (symbols_r[0]) chips_r <= chips_r + sf_shift_r;
+        // q = m * SF + c - n by shift and add over the symbol bits
+        if (symbols_r[0]) chips_r <= chips_r + (Q_W + 1)'(sf_shift_r);
         symbols_r  <= symbols_r >> 1;
         sf_shift_r <= sf_shift_r << 1;
       end
       STATE_LOAD: begin
-        multiplier_r   <= chips_r;
+        negative_r     <= chips_r[Q_W];
+        multiplier_r   <= distance;
         delta_used_r   <= delta_r;
         product_high_r <= '0;
         product_low_r  <= '0;
-        remainder_r    <= chips_r;
+        remainder_r    <= distance;
         period_shift_r <= SHIFT_W'({i_period, (REDUCE_STEPS - 1)'(0)});
       end
       STATE_MULTIPLY: begin
-        // q * delta with the product's low bits retiring one per step
+        // |q| * delta with the product's low bits retiring one per step
         product_high_r <= product_sum[DELTA_W:1];
         product_low_r  <= {product_sum[0], product_low_r[Q_W-1:1]};
         multiplier_r   <= multiplier_r >> 1;
-      end
-      STATE_REDUCE: begin
-        // q mod P by shift and subtract
+
+        // |q| mod P by shift and subtract, beside the multiplication
         if (period_shift_r[SHIFT_W-1:Q_W] == '0 && remainder_r >= period_shift_r[Q_W-1:0]) begin
           remainder_r <= remainder_r - period_shift_r[Q_W-1:0];
         end
         period_shift_r <= period_shift_r >> 1;
-        if (step_r == '0) back_time_r <= product[Q_W+DELTA_W-1:DELTA_EXP];
       end
       STATE_TIME_LOW: begin
-        {time_borrow_r, time_low_r} <= {1'b0, chip_index_r[HALF_W-FINE_W-1:0], 6'd0} -
-            (HALF_W + 1)'({chip_fine_r, 1'b0});
+        {time_borrow_r, time_low_r} <= {1'b0, base_index_r[HALF_W-FINE_W-1:0], 6'd0} -
+            (HALF_W + 1)'({base_fine_r, 1'b0});
+        if (!full_r && grow_r) begin
+          {fix_carry_r, product_low_r} <= {1'b0, product_low_r} + (Q_W + 1)'(delta_used_r);
+          remainder_r <= (remainder_r == Q_W'(period_last_r)) ? '0 : remainder_r + 1'b1;
+        end else if (!full_r && shrink_r) begin
+          {fix_carry_r, product_low_r} <= {1'b0, product_low_r} - (Q_W + 1)'(delta_used_r);
+          remainder_r <= (remainder_r == '0) ? Q_W'(period_last_r) : remainder_r - 1'b1;
+        end else begin
+          fix_carry_r <= 1'b0;
+        end
       end
       STATE_TIME_HIGH: begin
-        time_high_r <= chip_index_r[INDEX_W-1:HALF_W-FINE_W] - HALF_W'(time_borrow_r);
+        if (!full_r && grow_r) product_high_r <= product_high_r + DELTA_W'(fix_carry_r);
+        else if (!full_r && shrink_r) product_high_r <= product_high_r - DELTA_W'(fix_carry_r);
+        // The top bits count the wraps of the count that the arithmetic crosses
+        {time_top_r, time_high_r} <= {TOP_W'(0), base_index_r[INDEX_W-1:HALF_W-FINE_W]} -
+            (HALF_W + TOP_W)'(time_borrow_r);
       end
       STATE_BACK_LOW: begin
-        {back_borrow_r, back_low_r} <= {1'b0, time_low_r} - (HALF_W + 1)'(back_time_r);
+        if (negative_r) begin
+          {back_carry_r, back_low_r} <= {1'b0, time_low_r} + {1'b0, back_time[HALF_W-1:0]};
+        end else begin
+          {back_carry_r, back_low_r} <= {1'b0, time_low_r} - {1'b0, back_time[HALF_W-1:0]};
+        end
       end
       STATE_BACK_HIGH: begin
-        back_high_r <= time_high_r - HALF_W'(back_time_r >> HALF_W) - HALF_W'(back_borrow_r);
+        if (negative_r) begin
+          {back_top_r, back_high_r} <= {time_top_r, time_high_r} +
+              (HALF_W + TOP_W)'(back_time >> HALF_W) + (HALF_W + TOP_W)'(back_carry_r);
+        end else begin
+          {back_top_r, back_high_r} <= {time_top_r, time_high_r} -
+              (HALF_W + TOP_W)'(back_time >> HALF_W) - (HALF_W + TOP_W)'(back_carry_r);
+        end
       end
       STATE_STAMP_LOW: begin
         {stamp_borrow_r, stamp_low_r} <= {1'b0, back_low_r} - (HALF_W + 1)'(STAMP_OFFSET);
         fine_work_r <= FINE_W'($signed((FINE_W + 1)'(33) - (FINE_W + 1)'(round_part)) >>> 1);
       end
       STATE_STAMP_HIGH: begin
-        stamp_work_r <= {back_high_r - HALF_W'(stamp_borrow_r), stamp_low_r[HALF_W-1:FINE_W]};
+        {stamp_top_r, stamp_work_r} <= {
+          {back_top_r, back_high_r} - (HALF_W + TOP_W)'(stamp_borrow_r),
+          stamp_low_r[HALF_W-1:FINE_W]
+        };
       end
       STATE_PHASE: begin
-        phase_r <= {1'b0, chip_phase_r} - (CODE_PHASE_W + 1)'(remainder_r);
+        if (negative_r) phase_r <= {1'b0, base_phase_r} + (CODE_PHASE_W + 1)'(remainder_r);
+        else phase_r <= {1'b0, base_phase_r} - (CODE_PHASE_W + 1)'(remainder_r);
+        wraps_work_r <= base_wraps_r + WRAPS_W'($signed(stamp_top_r));
       end
       STATE_WRAP: begin
         if (!i_freeze) begin
-          stamp_r     <= stamp_work_r;
+          stamp_r     <= {wraps_work_r, stamp_work_r};
           fine_r      <= fine_work_r;
           phase_out_r <= phase_wrapped;
         end
@@ -499,25 +654,31 @@ module snf_burst_stamp
     endcase
   end
 
-  // Keep the prepared projection of the last data symbol start
+  // Keep the products of a full calculation for the last data symbol start
   always_ff @(posedge i_clk) begin
-    if (state_r == STATE_KEEP && !take_final) begin
-      prepared_back_r      <= back_time_r;
+    period_last_r <= i_period - 1'b1;
+    if (state_r == STATE_TIME_LOW && full_r && !take_final) begin
+      prepared_negative_r  <= negative_r;
+      prepared_zero_r      <= product == '0;
+      prepared_product_r   <= product;
+      prepared_delta_r     <= delta_used_r;
       prepared_remainder_r <= remainder_r;
+      prepared_steps_r     <= job_steps_r;
     end
   end
 
-  assign o_valid = valid_r;
-  assign o_done  = done_r;
-  assign o_stamp = stamp_r;
-  assign o_fine  = fine_r;
-  assign o_phase = phase_out_r;
+  assign o_framed = seen_r;
+  assign o_valid  = valid_r;
+  assign o_done   = done_r;
+  assign o_stamp  = stamp_r;
+  assign o_fine   = fine_r;
+  assign o_phase  = phase_out_r;
 
 `ifndef SYNTHESIS
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r inside {STATE_IDLE, STATE_CHIPS,
       STATE_LOAD, STATE_MULTIPLY, STATE_TIME_LOW, STATE_TIME_HIGH, STATE_BACK_LOW, STATE_BACK_HIGH,
-      STATE_STAMP_LOW, STATE_STAMP_HIGH, STATE_REDUCE, STATE_PHASE, STATE_WRAP, STATE_KEEP})
+      STATE_STAMP_LOW, STATE_STAMP_HIGH, STATE_PHASE, STATE_WRAP})
   else $error("snf_burst_stamp: illegal state");
 
   a_span_exponent :

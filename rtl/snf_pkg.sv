@@ -5,6 +5,7 @@ package snf_pkg;
   // Widths
   localparam int SAMPLE_W = 12;
   localparam int INDEX_W = 48;
+  localparam int STAMP_W = 64;
   localparam int PHASE_W = 32;
   localparam int FREQ_W = 32;
   localparam int FINE_W = 6;

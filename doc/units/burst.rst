@@ -47,12 +47,13 @@ Ports
    * - ``i_index``
      - in
      - 48 bits
-     - Not used: the time stamp comes from the main finger's status
+     - Input sample count, whose wraps give the upper 16 bits of the time
+       stamp
    * - ``i_state``
      - in
      - ``channel_state_e``
      - Channel state, a burst is aborted when the channel leaves HANDOFF,
-       TRACK and REACQ
+       TRACK and REACQ, and REACQ stops the records of the chip period
    * - ``i_dwell_event``
      - in
      - ``dwell_event_t``
@@ -200,8 +201,8 @@ aligned one, and below SF 16 on the winning hypothesis, which can be up to
 half a symbol before it. Without the wait, a burst
 of a few data symbols could end while its last symbol is still on the air,
 and the search that follows could hand off on the rest of it. The main
-finger's flags count from the first result of the time stamp, which needs a
-chip of the new frame, or from the end of the 1,024-cycle wait. Another
+finger's flags count from its first chip of the new frame that the time stamp
+sees, or from the end of the 1,024-cycle wait. Another
 finger can deliver chips with the old flags for up to 28 cycles after the
 alignment, so its flags count 32 cycles later. A finger that has not passed
 the end when the main finger is 64 chips past it (twice the largest
@@ -271,7 +272,7 @@ Report
      - 63:32
      - Erasure count
    * - W2
-     - 47:0
+     - 63:0
      - Time stamp, 0 when it could not be formed
    * - W3
      - 31:0
@@ -293,19 +294,27 @@ The time of a main-finger chip is T = 64 x ``chip_index`` - 2 x ``fine`` in
 ``uw_found`` on, the unit follows the chips of the main finger. The first chip
 whose (``sym_index``, ``chip_in_sym``) is not the successor of the previous
 chip belongs to the data frame that the symbol unit has set. The unit takes
-that chip, and after it every chip with the finger's ``sym_start`` flag and a
-``sym_index`` from 0 to ``data_symbols`` - 1. The flag also marks a symbol
-whose chip 0 a timing step skipped (finger guide, Correlators), and
-``chip_in_sym`` is then 1. The timing steps of the symbol
-unit and the move of its boundary bank, which comes before the start of the
-last data symbol, shift the frame by whole chips, so the latest chip taken
-carries the frame as it is tracked at the last data symbol, and the result
-does not depend on where the unique-word hypothesis put the first frame.
+that chip, and after it every chip with the finger's ``sym_start`` flag and
+every chip that is not the successor of the previous one, up to the start of
+the last data symbol, all with a ``sym_index`` from 0 to ``data_symbols`` - 1.
+The flag also marks a symbol whose chip 0 a timing step skipped (finger
+guide, Correlators), and ``chip_in_sym`` is then 1.
 
-For a chip Y with m = ``sym_index`` and c = ``chip_in_sym``, data symbol 0
-started q = m x SF + c chips before Y. A chip with m negative (bit 19 set) or
-with m of 2\ :sup:`23 - floor(log2 SF)` or more is not taken, which keeps q
-below 2\ :sup:`24`.
+The first chip taken is the base B of every calculation, and the first chip
+taken after a change of main finger is a new base. Only the frame of a later
+chip is used, not its time. The timing steps of the symbol unit and the move
+of its boundary bank, which comes before the start of the last data symbol,
+shift the frame by whole chips against the chips that the finger delivers,
+while the finger's own timing can move with the path, for example by chips
+in a reacquisition gap. For a chip Y with m = ``sym_index`` and c =
+``chip_in_sym``, taken n chips of the finger after B (every ``chip_valid``
+counts), data symbol 0 lies q = m x SF + c - n chips before B in the frame
+as it is tracked at Y. q is negative when the frame puts data symbol 0 after
+B. The latest chip taken therefore carries the frame as it is tracked at the
+last data symbol, and the result does not depend on where the unique-word
+hypothesis put the first frame or on a move of the path after B. A chip with
+m negative (bit 19 set) or with m of 2\ :sup:`23 - floor(log2 SF)` or more is
+not taken, which keeps \|q\| below 2\ :sup:`24`.
 
 The chip period comes from the main finger itself. The unit counts its chips
 from ``uw_found`` on and records T at the first chip counted and at the chip
@@ -313,21 +322,37 @@ from ``uw_found`` on and records T at the first chip counted and at the chip
 period over 2\ :sup:`16` chips, (T\ :sub:`e` - T\ :sub:`first`) x
 2\ :sup:`16-e` rounded down, limited to 2\ :sup:`24` - 1. Before the first
 record, Δ = 2\ :sup:`23` (2 samples per chip). A change of main finger
-restarts the count. The baseline grows with the burst, so the error of Δ stays
-small against the distance q over which it is used. Then
+restarts the count. The count stops for the rest of the burst when the channel
+enters REACQ, because the finger's timing can move in the gap and a record
+across it would not give the period. The baseline grows with the burst, so the
+error of Δ stays small against the distance q over which it is used. Then
 
-* T\ :sub:`0` = T\ :sub:`Y` - floor(q x Δ / 2\ :sup:`16`),
+* T\ :sub:`0` = T\ :sub:`B` - floor(q x Δ / 2\ :sup:`16`), with the product
+  of \|q\| rounded down and then given the sign of q,
 * s = floor((T\ :sub:`0` + 32) / 64), the nearest sample,
-* time stamp = s - ``RRC_DELAY``, the input sample index of the centre of
-  data symbol 0's first chip, modulo 2\ :sup:`48`,
+* time stamp = s - ``RRC_DELAY`` + 2\ :sup:`48` w, the input sample count
+  at the centre of data symbol 0's first chip, in 64 bits (w below),
 * fine timing = floor((64 s - T\ :sub:`0` + 1) / 2), a signed value from -15
   to 16 in 1/64 chip, so that the chip centre lies at the time stamp less the
   fine timing divided by 32 whichever way the stamp was rounded,
-* code phase = (``code_phase`` of Y - q) mod P.
+* code phase = (``code_phase`` of B - q) mod P.
+
+The sample counts inside the block (``i_index`` and ``chip_index``) have 48
+bits and wrap after 2\ :sup:`48` samples. The unit counts the wraps of
+``i_index`` in 16 bits from reset, so the time stamp is a 64-bit count that
+does not wrap in service. A chip lies far less than a quarter of the count
+behind ``i_index``, so when the top two bits of its ``chip_index`` are 11
+while those of ``i_index`` are 00, the chip was received before the latest
+wrap. w is the wrap count of chip B, less 1 when the arithmetic from
+T\ :sub:`B` to the stamp passes below 0 in 48 bits, and plus 1 when it passes
+2\ :sup:`48`.
 
 Δ is read when a calculation starts its multiplication. A chip taken is
-computed in full, and its result is ready 78 cycles after the cycle in which
-its status arrives when no other calculation runs. Only the latest chip
+computed in full: m x SF by shift and add over the bits of m up to its highest
+set bit, then q x Δ and q mod P side by side over 24 cycles. Its result is
+ready 35 + k cycles after the cycle in which its status arrives when no other
+calculation runs, with k the number of bits of m and at least 1 (36 to 54
+cycles). Only the latest chip
 waiting is kept. Each new record of the chip period makes the unit compute the
 latest chip taken again, unless that chip is the start of the last data symbol
 on chip 0. This matters when the symbol unit sets the frame late, inside the
@@ -335,15 +360,14 @@ last data symbol. The first chip of the new frame is then the only chip taken,
 it can arrive before the first record, and q can be tens of thousands of
 chips.
 
-The start of the last data symbol is prepared ahead, so that the end of a
-burst is not held up. From ``uw_found`` on, whenever the unit has no
-preparation made with the current Δ, it computes q x Δ and q mod P for m =
-``data_symbols`` - 1 and c = 0. When that chip arrives, it drops any other
-calculation, and with a preparation only the last steps remain, so its result
-is ready 10 cycles after its status. A start of the last data symbol on chip 1
-also drops the other calculations but is computed in full. The unit runs the last data symbol start
-first, then the preparation, then any other chip taken. A preparation takes
-70 cycles, and there is none when m is out of the range above.
+A full calculation leaves q x Δ and q mod P for the start of the last data
+symbol, so that the end of a burst is not held up. They hold for it when no
+chip that changes q (a new base or a chip that is not the successor of the
+previous one) has come since that calculation started. A new record of Δ
+makes the unit compute the latest chip again, which renews them. When the start of the last data symbol on chip 0 arrives, the unit
+drops any other calculation, and with such a result only the last steps
+remain, so its result is ready 10 cycles after its status. Otherwise, and for
+a start of the last data symbol on chip 1, it is computed in full.
 
 The report carries the latest result, which is held from the decision to end
 the burst to its last report word. A complete burst therefore reports the
@@ -502,8 +526,11 @@ Limitations
   break on the new finger, which may not come.
 - A truncated burst reports the latest finished calculation, which can be
   from before the last timing step.
-- A finger that stops and resumes in the same frame gives a gap in the count
-  of chips, and the period measured across the gap is wrong.
+- A finger that stops and resumes in the same frame outside REACQ gives a
+  gap in the count of chips, and a period record across the gap is wrong.
+- A burst that enters REACQ before the first record of the chip period keeps
+  the nominal period of 2 samples per chip, which is off by the clock offset
+  over the distance q.
 - A chip taken far from data symbol 0 is computed with the latest record,
   however short its baseline. At low chip SNR a record of 64 or 128 chips can
   be further off than the nominal period. In ``top_random_s23`` (SF 3,830,

@@ -96,6 +96,25 @@ class tb_channel;
     return sent + delay[p] + delay_rate[p] * sent;
   endfunction
 
+  // Chips of a burst lost in the fade, and the chip from which the paths arrive later
+  function bit fade_chips(tb_burst burst, output longint first, output longint last,
+                          output real middle);
+    first = burst.data_chip() + longint'(settings.move_fade_symbol) * burst.sf;
+    last = first + longint'(settings.move_fade_symbols) * burst.sf;
+    middle = 0.5 * real'(first + last);
+    return settings.move_fade_symbol >= 0 && settings.move_fade_symbols > 0 &&
+        settings.move_fade_symbol < burst.data_symbols;
+  endfunction
+
+  // Sample time just after the last data symbol of a burst on path p, including a fade's move
+  function real end_time(tb_burst burst, int p);
+    longint first, last;
+    real middle;
+    real ending = data_time(burst, p) + real'(burst.data_symbols) * burst.sf * chip_period;
+    if (fade_chips(burst, first, last, middle)) ending += settings.move_fade_chips * chip_period;
+    return ending;
+  endfunction
+
   function real delay_at(int p, longint k);
     return delay[p] + delay_rate[p] * k;
   endfunction
@@ -115,23 +134,33 @@ class tb_channel;
 
     // Drop bursts that can no longer reach this sample
     while (first_active < bursts.size()
-           && k > bursts[first_active].start + (bursts[first_active].total_chips + SPAN) * chip_period + max_delay())
+           && k > bursts[first_active].start + (bursts[first_active].total_chips + SPAN) * chip_period + max_delay()
+           + (settings.move_fade_chips > 0.0 ? settings.move_fade_chips * chip_period : 0.0))
     first_active++;
 
     // Sum every path of every burst in reach
     for (int b = first_active; b < bursts.size(); b++) begin
       tb_burst burst = bursts[b];
+      longint fade_first, fade_last;
+      real fade_middle;
+      bit fading;
       if (k < burst.start - SPAN * chip_period) break;
+      fading = fade_chips(burst, fade_first, fade_last, fade_middle);
       for (int p = 0; p < settings.paths; p++) begin
         real u = (k - burst.start - delay_at(p, k)) / chip_period;
         real acc_re = 0.0;
         real acc_im = 0.0;
-        longint low = longint'($ceil(u - SPAN));
-        longint high = longint'($floor(u + SPAN));
+        longint low, high;
+
+        // Move the path in the middle of the fade, where no chip is sent
+        if (fading && u >= fade_middle) u -= settings.move_fade_chips;
+        low  = longint'($ceil(u - SPAN));
+        high = longint'($floor(u + SPAN));
         if (low < 0) low = 0;
         if (high > burst.total_chips - 1) high = burst.total_chips - 1;
         for (longint n = low; n <= high; n++) begin
           real chip_re, chip_im, weight;
+          if (fading && n >= fade_first && n < fade_last) continue;
           transmitter.chip(burst, n, chip_re, chip_im);
           weight = pulse_at(u - n);
           acc_re += weight * chip_re;

@@ -7,6 +7,8 @@ class tb_front_end;
   longint next_index = 0;
   longint dut_count = 0;
   longint dut_offset = 0;
+  // Count of the DUT's first sample after reset
+  longint index_preset = 0;
   longint clipped = 0;
   longint driven = 0;
   bit done = 0;
@@ -62,7 +64,7 @@ class tb_front_end;
       // Count the sample the DUT takes at this edge
       if (!vif.rst_n) begin
         dut_count  = 0;
-        dut_offset = next_index;
+        dut_offset = next_index - index_preset;
       end else if (vif.valid) begin
         dut_count++;
       end

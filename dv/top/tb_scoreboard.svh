@@ -88,7 +88,7 @@ class tb_scoreboard;
   // later path extends the guard by its delay, up to the 64 chips that a lagging finger is waited
   // for.
   function void check_guard(string name, tb_burst burst, int path, int seq);
-    real last = channel.data_time(burst, path) + real'(burst.data_symbols) * burst.sf * channel.chip_period;
+    real last = channel.end_time(burst, path);
     real spread = 0.0;
     real allowed;
     real to_end;
@@ -328,8 +328,7 @@ class tb_scoreboard;
   function real burst_end(tb_burst burst);
     real last = -1.0e30;
     for (int p = 0; p < settings.paths; p++) begin
-      real ending = channel.data_time(burst, p) - front_end.dut_offset
-          + real'(burst.data_symbols) * burst.sf * channel.chip_period;
+      real ending = channel.end_time(burst, p) - front_end.dut_offset;
       if (ending > last) last = ending;
     end
     return last;

@@ -78,6 +78,10 @@ class tb_settings;
   real gain_im[4] = '{0.0, 0.0, 0.0, 0.0};
   real rolloff = 0.35;
   bit noise = 1;
+  // Fade in the data of every burst, after which every path arrives later
+  int move_fade_symbol = -1;
+  int move_fade_symbols = 0;
+  real move_fade_chips = 0.0;
 
   // Drive, sink and run control
   real rate = 0.5;
@@ -89,6 +93,8 @@ class tb_settings;
   bit allow_truncation = 0;
   longint max_cycles = 0;
   int drain_cycles = 40000;
+  // DUT sample count preset at reset, to cross the wrap of the count
+  longint index_preset = 0;
 
   function void read_plusargs();
     void'($value$plusargs("test=%s", test));
@@ -173,6 +179,10 @@ class tb_settings;
     void'($value$plusargs("gain3=%f", gain_re[3]));
     void'($value$plusargs("rolloff=%f", rolloff));
     void'($value$plusargs("noise=%d", noise));
+    void'($value$plusargs("move_fade_symbol=%d", move_fade_symbol));
+    void'($value$plusargs("move_fade_symbols=%d", move_fade_symbols));
+    void'($value$plusargs("move_fade_chips=%f", move_fade_chips));
+    void'($value$plusargs("index_preset=%d", index_preset));
     void'($value$plusargs("rate=%f", rate));
     void'($value$plusargs("ready=%d", ready_percent));
     void'($value$plusargs("write_samples=%d", write_samples));

@@ -112,8 +112,27 @@ module tb_top;
   task automatic reset_dut(int cycles);
     @(posedge clk);
     rst_n <= 1'b0;
+    if (settings.index_preset != 0) preset_index(settings.index_preset);
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
+    if (settings.index_preset != 0) begin
+      // Release after the last reset edge, so that the count starts from the preset
+      @(negedge clk);
+      release dut.u_frontend.index_low_r;
+      release dut.u_frontend.index_high_r;
+      release dut.u_frontend.index_low_last_r;
+    end
+  endtask
+
+  // Hold the DUT's sample count at a preset through the reset
+  task automatic preset_index(longint preset);
+    localparam int HALF = snf_pkg::INDEX_W / 2;
+    logic [snf_pkg::INDEX_W-1:0] value = snf_pkg::INDEX_W'(preset);
+    force dut.u_frontend.index_low_r = value[HALF-1:0];
+    force dut.u_frontend.index_high_r = value[snf_pkg::INDEX_W-1:HALF];
+    force dut.u_frontend.index_low_last_r = value[HALF-1:0] == '1;
+    front_end.index_preset = preset;
+    tb_log::note($sformatf("DUT sample count preset to %0d at reset", preset));
   endtask
 
   task automatic wait_cycles(int count);
