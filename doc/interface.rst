@@ -940,13 +940,14 @@ of the burst's last data symbol on the main finger's path. This is the minimum
 guard time between bursts. The SNR and the report are finished after the end
 event and do not delay the restart.
 
-A complete burst ends only after every finger has passed the last chip of its
-last data symbol, also when that symbol was decided earlier during the
-unique-word search, so the search never restarts on the rest of a burst that
-it has delivered. A finger on a later path passes that chip later, so the
-guard time grows by the delay of the latest path that a finger tracks, up to
-64 chips. A finger that is still behind when the main finger is 64 chips past
-the end is not waited for.
+A complete burst ends only after every finger in lock has passed the last
+chip of its last data symbol, also when that symbol was decided earlier during
+the unique-word search, so the search never restarts on the rest of a burst
+that it has delivered. A finger on a later path passes that chip later, so the
+guard time grows by the delay of the latest path that a finger in lock
+tracks, up to 64 chips. A finger that is still behind when the main finger is
+64 chips past the end is not waited for, and neither is a finger out of lock
+or one that has not delivered a chip since its assignment.
 The next burst's preamble must satisfy the preamble length below counted from
 the end of the guard.
 

@@ -165,6 +165,8 @@ module snf_burst
   logic           [   NUM_FINGERS-1:0] past_end_r;
   logic           [   NUM_FINGERS-1:0] past_end;
   logic           [   NUM_FINGERS-1:0] active_fingers;
+  logic           [   NUM_FINGERS-1:0] started_r;
+  logic           [   NUM_FINGERS-1:0] waited;
   logic           [   NUM_FINGERS-1:0] counted;
   logic           [   NUM_FINGERS-1:0] at_last_chip;
   logic           [   SYM_INDEX_W-1:0] symbols_ahead  [NUM_FINGERS];
@@ -241,6 +243,7 @@ module snf_burst
   always_comb begin
     for (int f = 0; f < NUM_FINGERS; f++) begin
       active_fingers[f] = i_finger_status[f].active;
+      waited[f] = active_fingers[f] && i_finger_status[f].locked && started_r[f];
       symbols_ahead[f] = i_finger_status[f].sym_index - end_symbol_r;
       at_last_chip[f] = (i_finger_status[f].sym_index == last_symbol_r) &&
           (i_finger_status[f].chip_in_sym == last_chip_r);
@@ -251,9 +254,19 @@ module snf_burst
     end
   end
 
+  // Wait for another finger only while it is in lock and has delivered a chip since it became
+  // active. A finger out of lock follows no path, and a finger that still waits for the start
+  // index of its assignment has no chip of this burst to pass.
+  always_ff @(posedge i_clk) begin
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      if (!i_rst_n || !active_fingers[f]) started_r[f] <= 1'b0;
+      else if (i_finger_status[f].chip_valid) started_r[f] <= 1'b1;
+    end
+  end
+
   assign framed = framed_r || (uw_found_r && stamp_framed);
   assign tail_clear = (past_end[i_main_finger] || !active_fingers[i_main_finger]) &&
-      ((&(past_end | ~active_fingers)) || (main_past_r == TAIL_CHIPS_W'(TAIL_CHIPS)));
+      ((&(past_end | ~waited)) || (main_past_r == TAIL_CHIPS_W'(TAIL_CHIPS)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || start_now) begin

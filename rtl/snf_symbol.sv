@@ -204,6 +204,7 @@ module snf_symbol
 
   // Per-finger integrators
   logic [NUM_FINGERS-1:0] active;
+  logic [NUM_FINGERS-1:0] locked;
   logic [NUM_FINGERS-1:0] event_valid;
   index_t [NUM_FINGERS-1:0] event_index;
   logic [NUM_FINGERS-1:0] event_d_ok;
@@ -217,6 +218,7 @@ module snf_symbol
 
   for (genvar f = 0; f < NUM_FINGERS; f++) begin : g_finger
     assign active[f] = i_finger_status[f].active;
+    assign locked[f] = i_finger_status[f].locked;
 
     snf_symbol_finger #(
         .ACC_W(ACC_W)
@@ -289,6 +291,7 @@ module snf_symbol
       .i_event_energy (event_energy),
       .i_event_power  (event_power),
       .i_active       (active),
+      .i_locked       (locked),
       .i_main_finger  (i_main_finger),
       .i_next_index   (next_index_r),
       .i_emit         (emit),
@@ -353,7 +356,9 @@ module snf_symbol
         ST_ALIGN: begin
           if (main_valid && !handover_valid_r) begin
             handover_valid_r <= 1'b1;
-            handover_index_r <= ahead(main_index, next_plus_one_r) ? main_index : next_plus_one_r;
+            if (issue)
+              handover_index_r <= ahead(main_index, next_plus_one_r) ? main_index : next_plus_one_r;
+            else handover_index_r <= ahead(main_index, next_index_r) ? main_index : next_index_r;
           end
           if (handover_valid_r && next_index_r == handover_index_r) state_r <= ST_LOCKED;
         end

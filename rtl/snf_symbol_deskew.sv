@@ -29,6 +29,7 @@ module snf_symbol_deskew
     input logic [NUM_FINGERS-1:0][ 2*CORDIC_W-2:0] i_event_energy,
     input logic [NUM_FINGERS-1:0][   CORDIC_W-1:0] i_event_power,
     input logic [NUM_FINGERS-1:0]                  i_active,
+    input logic [NUM_FINGERS-1:0]                  i_locked,
     input logic [   FINGER_W-1:0]                  i_main_finger,
 
     // Sequencer side
@@ -136,9 +137,10 @@ module snf_symbol_deskew
   logic consume_emit;
   logic consume;
 
+  // Wait for a finger only while it is in lock, because only then can its product contribute
   always_comb begin
     for (int f = 0; f < NUM_FINGERS; f++) begin
-      tracked[f] = joined_r[f] && i_active[f];
+      tracked[f] = joined_r[f] && i_active[f] && i_locked[f];
       passed[f]  = !tracked[f] || ahead_or_equal(ptr_r[f], cm_r);
     end
   end

@@ -69,7 +69,7 @@ Ports
    * - ``i_finger_status``, ``i_main_finger``
      - in
      - ``finger_status_t`` x 4, 2 bits
-     - Chips of the main finger
+     - Chips of the main finger, chips and lock of the others
    * - ``i_freq``
      - in
      - 32 bits
@@ -183,7 +183,8 @@ cycle, ORs ``fingers`` into the finger mask and adds to the SNR sums.
 
 Once the last data symbol has passed, the unit waits for at most 1,024 cycles
 until the time stamp calculation has taken in the latest chip it was given
-(see Time stamp). It also waits until every active finger has shown the last
+(see Time stamp). It also waits until the main finger and every other
+finger in lock has shown the last
 chip of the last data symbol, or a chip of a later symbol, in the new frame.
 The end event follows once both waits are over and at least 4 cycles have
 passed since the last data symbol, which lets the output unit count it. The
@@ -206,7 +207,10 @@ sees, or from the end of the 1,024-cycle wait. Another
 finger can deliver chips with the old flags for up to 28 cycles after the
 alignment, so its flags count 32 cycles later. A finger that has not passed
 the end when the main finger is 64 chips past it (twice the largest
-``PATH.WINDOW``) is not waited for.
+``PATH.WINDOW``) is not waited for. Nor is a finger other than the main one
+while it is out of lock, because it follows no path, or before it has
+delivered a chip since it became active, because a finger that still waits
+for the start index of its assignment has no chip of the burst to pass.
 
 End of a burst
 --------------

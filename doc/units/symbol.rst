@@ -241,8 +241,11 @@ and these symbols carry the main finger alone in ``o_data.fingers``.
 
 The handover happens at data symbol H. When the main finger first writes a
 differential product on the new phase, for data symbol p, H becomes the larger
-of p and the next data symbol to be issued plus one. Data symbols below H come
-from the buffer and H on from the combiner, and ``o_locked`` rises in the
+of p and the next data symbol to be issued, after a symbol issued in that
+cycle. A symbol that the buffer has not given yet therefore comes from the
+combiner once the main finger has it, which matters for the last data symbol
+when the buffer's hypothesis lies after the aligned boundary. Data symbols
+below H come from the buffer and H on from the combiner, and ``o_locked`` rises in the
 cycle the sequencer reaches H. If the main finger never delivers a product,
 the buffer keeps supplying symbols and ``o_locked`` stays low.
 
@@ -608,8 +611,10 @@ Deskew and combining
 
 Each contributing finger writes Dq, e, E and their validity into its column of
 a 32-entry buffer at entry m mod 32 and sets its contribution bit. A finger is
-tracking from its first whole symbol until it goes inactive, and it has passed
-symbol m once it has completed a whole symbol with index m or above. Symbol m
+tracking while it is in lock, from its first whole symbol until it goes
+inactive, and it has passed symbol m once it has completed a whole symbol
+with index m or above. A finger out of lock is not waited for, because its
+product would not contribute. Symbol m
 is combined when every tracking finger has passed it, or, with no finger
 tracking, when some finger has passed it before. The buffer combines at most
 one symbol per cycle::
