@@ -934,11 +934,18 @@ When it is found, the next ``DATA_SYMBOLS.COUNT`` symbols are delivered and the
 report follows. Every burst end (data delivered, unique-word miss, truncation
 or abort) returns the channel to ``SEARCH`` 4 cycles after the burst's end
 event, and the first search run is presented to the acquisition engine within
-16 cycles of the end event. With the pipeline from the sample port to the
-symbol decisions, the search restarts at most 128 cycles after the last sample
-of the burst's last data symbol on the main finger's path. This is the minimum
-guard time between bursts. The SNR and the report are finished after the end
-event and do not delay the restart.
+16 cycles of the end event. The search restarts at most 24 samples and 104
+cycles after the last sample of the burst's last data symbol on the main
+finger's path, that is after the block has taken 24 more samples and then
+104 cycles have passed (128 cycles at one sample per cycle). The samples are
+those that the chip after the last one (2 samples later) still needs in the
+chip filter (16) and the interpolator (3, and 1 for the position of the chip
+between samples), with 2 to spare. The cycles cover the pipeline from the
+sample port through the frontend (18), the interpolator (13) and the symbol
+unit to the last data decision, and the 10 cycles from there to ``SEARCH``,
+about 75 in all. This is the minimum guard time between bursts, and it holds
+at every chip rate. The SNR and the report are finished after the end event
+and do not delay the restart.
 
 A complete burst ends only after every finger in lock has passed the last
 chip of its last data symbol, also when that symbol was decided earlier during

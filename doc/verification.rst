@@ -191,8 +191,8 @@ Unless a test sets them, the testbench programs every level threshold for
 2 errors allowed. With 4,096 cells per search run, the default reset
 threshold would give about one false hand-off per run. The unique-word
 timeout is set to cover the preamble, the unique word and 16 symbols. A gap
-between bursts is never shorter than the guard time of 128 cycles plus the
-largest path delay.
+between bursts is never shorter than the guard time of 24 samples and 104
+cycles plus the largest path delay.
 
 The scoreboard matches a report to a transmitted burst by order and arrival.
 The candidates are the bursts after the last matched one whose data symbol 0
@@ -276,9 +276,11 @@ The testbench also checks the guard time of every complete burst. It notes
 the channel sample that is driven when the burst's end event pulses and when
 the channel next enters ``SEARCH``, and once the report is matched it converts
 the distance from the last sample of the last data symbol on the matched path
-to cycles at the test's sample rate. The restart must come within 128 cycles
-plus the delay of the latest path after the matched one, at most 64 chips, as
-the interface specification gives. Both figures are printed for every burst.
+to cycles at the test's sample rate. The restart must come within 24 samples
+and 104 cycles plus the delay of the latest path after the matched one, at
+most 64 chips, as the interface specification gives, all converted to cycles
+at that rate. The last sample includes the move of a ``+move_fade_symbol``
+fade. Both figures are printed for every burst.
 ``+burst_trace=1`` prints the steps of every burst end in ``snf_burst``: the
 last data decision, where each finger stands, the time stamp, each finger
 passing the last data chip, the end event, the SNR, the last report word and
@@ -948,8 +950,9 @@ off (up to 108 samples were seen).
 
 The bursts follow each other at the guard time, so the first dwell after a
 restart holds the moment when chip M - 1 of the next burst is centred on a
-sample only while the search restarts within the 128 cycles that the interface
-specification allows after the last sample. That leaves 16 samples of margin.
+sample only while the search restarts within the 24 samples and 104 cycles
+that the interface specification allows after the last sample (128 cycles at
+the target's one sample per cycle). That leaves 16 samples of margin.
 A burst whose first hand-off comes from a dwell that starts after that moment,
 by less than N/2 samples, was never in the first dwell, because the search
 restarted late. Such a burst is left out of Pd and printed, and the point
@@ -1689,33 +1692,26 @@ boundary and the only data symbol is still decided 10 where 11 was sent, so
 that error has another cause, which was not traced.
 
 The guard-time check of the testbench fails ``top_sf65536``,
-``top_sf65536_pullin_uw``, ``top_dbpsk_short_code`` and ``top_random_s4``,
-``s6``, ``s7``, ``s81`` and ``s107``. With ``+burst_trace=1`` the burst unit
-takes 6 cycles from the last data decision to the end event and 4 more to
-``SEARCH`` in every traced burst, so the excess lies before that decision. In
-``top_dbpsk_short_code`` (burst 0, 222 cycles) and ``top_random_s81``
-(180 cycles) a second finger on the one-path channel lags the main finger by
-20 to 25 chips, and the symbol unit decides the last data symbol 31 cycles
-after that finger's next symbol start. At SF 65,536 the decision comes when
-the only finger is 14,340 chips past the end of the data, which was not
-traced. Seed 10043 of the bin-centre point of ``make target-acq``, run alone
-with the target's plusargs, restarted 165 cycles after burst 12 before the
-change and 110 cycles after it, where the main finger entered the symbol
-after the data 47 cycles before the last decision. In the same run after the
-change burst 19 restarted after 131 cycles, with the last decision 65 cycles
-after that symbol start and only finger 0 active, which was not traced
-either. The other tests that were run with the check (unit guide of the
-burst unit, and ``top_back_to_back``, ``top_timing_sf1000``,
-``top_paths_merge_split``, ``top_path_sf16_d3``, ``top_reset_mid_burst``,
-``top_event_*``, ``top_sink_stall``, ``top_backpressure`` and 15 random
-seeds) meet it. Those runs came before the product-buffer change in the
-symbol unit. In the run of every test after both changes, the check also
-fails ``top_dqpsk_short_code``, ``top_trig_short_burst``,
+``top_sf65536_pullin_uw`` and the random seeds 2, 6, 23, 65, 107 and 144
+(``dv/known_failing.list`` gives each figure). With ``+burst_trace=1`` the
+burst unit takes 10 cycles from the last data decision to ``SEARCH``. In the
+bursts of one data symbol and at SF 65,536 the last data decision comes from
+the symbol unit's product buffer on the step search's hypothesis, up to
+SF/32 chips after the aligned boundary, because no finger gives a product of
+that symbol on the new frame (finger 0 at chip 2,052 of the next symbol at
+SF 65,536, at chips 44 to 101 in the random seeds). In ``top_random_s6`` the
+end also waits 24 cycles for the time stamp of a frame that is set after the
+only data symbol. In ``top_sf65536_pullin_uw`` the frame is 46 chips late and
+the end follows the main finger to the last data chip of that frame. The
+lagging second finger of ``top_dbpsk_short_code`` was out of lock, and the
+combiner and the end of a burst no longer wait for a finger out of lock. A product of the main finger now also hands the symbol
+that the buffer has not given yet to the combiner, which ends the SF 2,047
+bursts of ``top_guard_sf2047`` in time. With these changes and the guard in
+samples and cycles, 13 of the 21 tests that failed the check pass it
+(``top_dbpsk_short_code``, ``top_dqpsk_short_code``, ``top_trig_short_burst``,
 ``top_round_short_first``, ``top_round_short_last``, ``top_verify_stream``,
-``top_stamp_one_symbol`` and the random seeds 2, 13, 15, 23, 65, 125 and 144,
-by 3 to 288 cycles over their guard (``dv/known_failing.list`` gives each
-figure), and none of these was traced. The plant's scoreboard self-test has
-no DUT, so it runs no guard check.
+``top_stamp_one_symbol`` and the random seeds 4, 7, 13, 15, 81 and 125). The
+plant's scoreboard self-test has no DUT, so it runs no guard check.
 
 In ``make target-long-sf`` on commit ``92c5e7f``, at SF 65,536 and -15 dB
 chip SNR, the FLL leaves 4 of 5 bursts more than 1/8 cycle per symbol off,

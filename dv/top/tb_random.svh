@@ -771,7 +771,7 @@ class tb_random;
           : settings.drift_ppm[p]) * 1.0e-6 * budget_samples / 2.0;
       if (reach > longest) longest = reach;
     end
-    return int'($ceil(GUARD_CYCLES * settings.rate / 2.0 + longest)) + 2;
+    return int'($ceil((GUARD_SAMPLES + GUARD_CYCLES * settings.rate) / 2.0 + longest)) + 2;
   endfunction
 
   // Events during the traffic

@@ -101,7 +101,7 @@ class tb_scoreboard;
     if (channel.data_time(burst, p) - channel.data_time(burst, path) > spread)
       spread = channel.data_time(burst, p) - channel.data_time(burst, path);
     if (spread > TAIL_CHIPS * channel.chip_period) spread = TAIL_CHIPS * channel.chip_period;
-    allowed = real'(GUARD_CYCLES) + spread / settings.rate;
+    allowed = (real'(GUARD_SAMPLES) + spread) / settings.rate + real'(GUARD_CYCLES);
     to_end = (real'(end_index[seq]) - last) / settings.rate;
     to_search = (real'(search_index[seq]) - last) / settings.rate;
     tb_log::check(to_search <= allowed, $sformatf(

@@ -262,7 +262,7 @@ class tb_settings;
   function int guard_chips();
     real longest = 0.0;
     for (int p = 0; p < paths; p++) if (delay_chips[p] > longest) longest = delay_chips[p];
-    return int'($ceil(GUARD_CYCLES * rate / chip_samples() + longest)) + 1;
+    return int'($ceil((GUARD_SAMPLES + GUARD_CYCLES * rate) / chip_samples() + longest)) + 1;
   endfunction
 
   // Chip amplitude that puts the RMS of each rail at rail_rms

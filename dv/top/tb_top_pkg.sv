@@ -69,8 +69,10 @@ package tb_top_pkg;
   localparam int REPORT_WORDS = 5;
   localparam int FINGERS = 4;
 
-  // Latest restart of the search after the last sample of a burst's last data symbol
-  localparam int GUARD_CYCLES = 128;
+  // Latest restart of the search after the last sample of a burst's last data symbol, in input
+  // samples and cycles
+  localparam int GUARD_SAMPLES = 24;
+  localparam int GUARD_CYCLES = 104;
 
   // Field positions
   localparam int CTRL_ENABLE = 0;

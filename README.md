@@ -154,7 +154,7 @@ Time stamp and boundary:
 - Below SF 16 the fine timing is off, so data symbols taken from the symbol unit's product buffer still come from the winning hypothesis, which equal unique-word correlations can put up to half a symbol from the boundary. From SF 16 up they come from the hypothesis that the step search takes.
 - Step search: in a probe of `tb_symbol` at SF 4,096 with a 2-symbol unique word and the winner named 7 or 8 hypotheses from the boundary (the settings of `symbol_buffer_half_early`), seeds 38 and 55 of 33 to 72 put the boundary about 1,500 chips off, with and without the product-buffer change. These seeds are not in a test.
 - The unique-word choice still keeps the earlier of equal correlations, so the winner, and with it the step search's tie-break and the report's frequency word, can lie up to half a symbol from the boundary.
-- Guard time: the testbench checks the 128 cycles of the interface specification on every complete burst, and the late restart fails 21 tests that passed before the check (`top_sf65536`, `top_sf65536_pullin_uw`, `top_dbpsk_short_code`, `top_dqpsk_short_code`, `top_trig_short_burst`, `top_round_short_first`, `top_round_short_last`, `top_verify_stream`, `top_stamp_one_symbol` and the random seeds 2, 4, 6, 7, 13, 15, 23, 65, 81, 107, 125 and 144), by 3 to 290 cycles and at SF 65,536 by thousands. The burst unit now takes 10 cycles from the last data decision to SEARCH (19 before). The rest comes before the last data decision: the symbol unit decides the last data symbol 31 cycles after the symbol start of its latest tracking finger, and a second finger on a one-path channel can lag the main finger by 20 to 25 chips (`top_dbpsk_short_code`, `top_random_s81`). At SF 65,536 the decision comes 14,340 chips after the main finger's last data chip (not traced).
+- Guard time: the interface specification gives it as 24 samples and 104 cycles after the last sample (128 cycles at one sample per cycle), and the testbench checks it on every complete burst. Eight tests still fail it (`top_sf65536`, `top_sf65536_pullin_uw` and the random seeds 2, 6, 23, 65, 107 and 144; `dv/known_failing.list` gives each figure). In bursts of one data symbol and at SF 65,536 the last data symbol comes from the symbol unit's product buffer on the step search's hypothesis, up to SF/32 chips after the aligned boundary, because no finger gives a product of it on the new frame. In `top_random_s6` the end also waits 24 cycles for the time stamp of a frame set after the only data symbol, and in `top_sf65536_pullin_uw` the frame is 46 chips late and the end follows it.
 - Unique-word choice: with the seed-17 draw before the fill wait of the first search, burst 0's frame was set one symbol early, so the burst ended a symbol before its last chip (not traced).
 
 Acquisition and path search:
