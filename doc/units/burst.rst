@@ -516,8 +516,8 @@ true chip times. At 2 samples per chip the stamp must be exact and the fine
 timing within one step. With another chip period the measured period may
 differ from the true one by the chip quantization, so the stamp may be one
 sample off and the fine timing two steps. The code phase must be exact. A
-result that follows a period record must be ready within three calculations
-of it (one running, the preparation and its own). In a case that expects a
+result that follows a period record must be ready within 234 cycles of it,
+which leaves room for a running calculation and its own. In a case that expects a
 unique-word miss, random symbols of other hypotheses can match the unique word
 by chance. The bench then applies the rule to that
 match and checks that the true unique word itself did not match.
