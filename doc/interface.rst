@@ -982,19 +982,27 @@ When it is found, the next ``DATA_SYMBOLS.COUNT`` symbols are delivered and the
 report follows. Every burst end (data delivered, unique-word miss, truncation
 or abort) returns the channel to ``SEARCH`` 4 cycles after the burst's end
 event, and the first search run is presented to the acquisition engine within
-16 cycles of the end event. With the pipeline from the sample port to the
-symbol decisions, the search restarts at most 128 cycles after the last sample
-of the burst's last data symbol on the main finger's path. This is the minimum
-guard time between bursts. The SNR and the report are finished after the end
-event and do not delay the restart.
+16 cycles of the end event. The search restarts at most 24 samples and 104
+cycles after the last sample of the burst's last data symbol on the main
+finger's path, that is after the block has taken 24 more samples and then
+104 cycles have passed (128 cycles at one sample per cycle). The samples are
+those that the chip after the last one (2 samples later) still needs in the
+chip filter (16) and the interpolator (3, and 1 for the position of the chip
+between samples), with 2 to spare. The cycles cover the pipeline from the
+sample port through the frontend (18), the interpolator (13) and the symbol
+unit to the last data decision, and the 10 cycles from there to ``SEARCH``,
+about 75 in all. This is the minimum guard time between bursts, and it holds
+at every chip rate. The SNR and the report are finished after the end event
+and do not delay the restart.
 
-A complete burst ends only after every finger has passed the last chip of its
-last data symbol, also when that symbol was decided earlier during the
-unique-word search, so the search never restarts on the rest of a burst that
-it has delivered. A finger on a later path passes that chip later, so the
-guard time grows by the delay of the latest path that a finger tracks, up to
-64 chips. A finger that is still behind when the main finger is 64 chips past
-the end is not waited for.
+A complete burst ends only after every finger in lock has passed the last
+chip of its last data symbol, also when that symbol was decided earlier during
+the unique-word search, so the search never restarts on the rest of a burst
+that it has delivered. A finger on a later path passes that chip later, so the
+guard time grows by the delay of the latest path that a finger in lock
+tracks, up to 64 chips. A finger that is still behind when the main finger is
+64 chips past the end is not waited for, and neither is a finger out of lock
+or one that has not delivered a chip since its assignment.
 The next burst's preamble must satisfy the preamble length below counted from
 the end of the guard.
 
@@ -1536,7 +1544,14 @@ stamp, code phase and fine timing use the symbol frame as it is tracked at the
 start of the last data symbol, or of the last one numbered below
 2\ :sup:`23 - floor(log2 SF)` in a longer burst, so symbol timing corrections
 made during the burst are included. A truncated burst uses the
-latest frame measured before it ended. A
+latest frame measured before it ended. The time stamp names data symbol 0
+where it was received. It is measured on the main finger's timing at the
+first chip of the symbol frame that is set after the unique word (at the
+start of data symbol 0 when that chip comes before it, and again on a new
+main finger). Later chips only correct the frame by whole chips, so a path
+that moves during a reacquisition gap does not move the stamp, and the code
+phase names the same chip. The chip period that carries the stamp back
+to data symbol 0 is measured on chips before the first reacquisition gap. A
 unique-word miss has no data words, reports 0 symbols, and has words 2 to 4
 equal to 0. A lost-burst summary has words 2 to 4, the erasure count and the
 finger mask equal to 0. A truncated burst delivers fewer symbols than programmed and says why. A

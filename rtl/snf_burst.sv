@@ -11,9 +11,7 @@ module snf_burst
     input cfg_t                         i_cfg,
     input ctrl_t                        i_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic           [INDEX_W-1:0] i_index,
-    /* verilator lint_on UNUSEDSIGNAL */
     input channel_state_e               i_state,
     /* verilator lint_off UNUSEDSIGNAL */
     input dwell_event_t                 i_dwell_event,
@@ -135,10 +133,11 @@ module snf_burst
   // SNR and time stamp
   logic                                snr_done;
   logic signed    [         SNR_W-1:0] snr;
+  logic                                stamp_framed;
   logic                                stamp_valid;
   logic                                stamp_done;
   logic                                stamp_freeze;
-  logic           [       INDEX_W-1:0] stamp;
+  logic           [       STAMP_W-1:0] stamp;
   logic           [        FINE_W-1:0] stamp_fine;
   logic           [  CODE_PHASE_W-1:0] stamp_phase;
 
@@ -166,6 +165,8 @@ module snf_burst
   logic           [   NUM_FINGERS-1:0] past_end_r;
   logic           [   NUM_FINGERS-1:0] past_end;
   logic           [   NUM_FINGERS-1:0] active_fingers;
+  logic           [   NUM_FINGERS-1:0] started_r;
+  logic           [   NUM_FINGERS-1:0] waited;
   logic           [   NUM_FINGERS-1:0] counted;
   logic           [   NUM_FINGERS-1:0] at_last_chip;
   logic           [   SYM_INDEX_W-1:0] symbols_ahead  [NUM_FINGERS];
@@ -242,6 +243,7 @@ module snf_burst
   always_comb begin
     for (int f = 0; f < NUM_FINGERS; f++) begin
       active_fingers[f] = i_finger_status[f].active;
+      waited[f] = active_fingers[f] && i_finger_status[f].locked && started_r[f];
       symbols_ahead[f] = i_finger_status[f].sym_index - end_symbol_r;
       at_last_chip[f] = (i_finger_status[f].sym_index == last_symbol_r) &&
           (i_finger_status[f].chip_in_sym == last_chip_r);
@@ -252,9 +254,19 @@ module snf_burst
     end
   end
 
-  assign framed = framed_r || (uw_found_r && stamp_done);
+  // Wait for another finger only while it is in lock and has delivered a chip since it became
+  // active. A finger out of lock follows no path, and a finger that still waits for the start
+  // index of its assignment has no chip of this burst to pass.
+  always_ff @(posedge i_clk) begin
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      if (!i_rst_n || !active_fingers[f]) started_r[f] <= 1'b0;
+      else if (i_finger_status[f].chip_valid) started_r[f] <= 1'b1;
+    end
+  end
+
+  assign framed = framed_r || (uw_found_r && stamp_framed);
   assign tail_clear = (past_end[i_main_finger] || !active_fingers[i_main_finger]) &&
-      ((&(past_end | ~active_fingers)) || (main_past_r == TAIL_CHIPS_W'(TAIL_CHIPS)));
+      ((&(past_end | ~waited)) || (main_past_r == TAIL_CHIPS_W'(TAIL_CHIPS)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || start_now) begin
@@ -505,7 +517,7 @@ module snf_burst
         report_word[63:32] = erasures_r;
       end
       REPORT_INDEX_W'(2): begin
-        if (stamp_valid) report_word[INDEX_W-1:0] = stamp;
+        if (stamp_valid) report_word[STAMP_W-1:0] = stamp;
       end
       REPORT_INDEX_W'(3): begin
         if (uw_found_r) report_word[31:0] = freq_r;
@@ -544,10 +556,13 @@ module snf_burst
       .i_arm   (stamp_arm_r),
       .i_status(main_status),
       .i_main  (i_main_finger),
+      .i_index (i_index),
       .i_sf    (i_cfg.sf),
       .i_period(i_cfg.code_period),
       .i_last  (last_index_r),
+      .i_gap   (i_state == CH_REACQ),
       .i_freeze(stamp_freeze),
+      .o_framed(stamp_framed),
       .o_valid (stamp_valid),
       .o_done  (stamp_done),
       .o_stamp (stamp),

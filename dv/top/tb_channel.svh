@@ -110,6 +110,25 @@ class tb_channel;
     return burst.start + (burst.data_chip() + middle * burst.sf) * chip_period + delay[0];
   endfunction
 
+  // Chips of a burst lost in the fade, and the chip from which the paths arrive later
+  function bit fade_chips(tb_burst burst, output longint first, output longint last,
+                          output real middle);
+    first  = burst.data_chip() + longint'(settings.move_fade_symbol) * burst.sf;
+    last   = first + longint'(settings.move_fade_symbols) * burst.sf;
+    middle = 0.5 * real'(first + last);
+    return settings.move_fade_symbol >= 0 && settings.move_fade_symbols > 0 &&
+        settings.move_fade_symbol < burst.data_symbols;
+  endfunction
+
+  // Sample time just after the last data symbol of a burst on path p, including a fade's move
+  function real end_time(tb_burst burst, int p);
+    longint first, last;
+    real middle;
+    real ending = data_time(burst, p) + real'(burst.data_symbols) * burst.sf * chip_period;
+    if (fade_chips(burst, first, last, middle)) ending += settings.move_fade_chips * chip_period;
+    return ending;
+  endfunction
+
   function real delay_at(int p, longint k);
     return delay[p] + delay_rate[p] * k;
   endfunction
@@ -129,7 +148,8 @@ class tb_channel;
 
     // Drop bursts that can no longer reach this sample
     while (first_active < bursts.size()
-           && k > bursts[first_active].start + (bursts[first_active].total_chips + SPAN) * chip_period + max_delay())
+           && k > bursts[first_active].start + (bursts[first_active].total_chips + SPAN) * chip_period + max_delay()
+           + (settings.move_fade_chips > 0.0 ? settings.move_fade_chips * chip_period : 0.0))
     first_active++;
 
     // Sum every path of every burst in reach
@@ -138,6 +158,9 @@ class tb_channel;
       longint fade_first = -1;
       longint fade_end = -1;
       real moved = 0.0;
+      longint move_first, move_last;
+      real move_middle;
+      bit  moving;
       if (k < burst.start - SPAN * chip_period) break;
 
       // Silence the faded chips and move the paths from the middle of the fade
@@ -147,12 +170,17 @@ class tb_channel;
             fade_first + longint'(settings.fade_for[b]) * burst.sf;
         if (k >= move_sample(b)) moved = settings.move_chips[b] * chip_period;
       end
+      moving = fade_chips(burst, move_first, move_last, move_middle);
       for (int p = 0; p < settings.paths; p++) begin
         real u = (k - burst.start - delay_at(p, k) - moved) / chip_period;
         real acc_re = 0.0;
         real acc_im = 0.0;
-        longint low = longint'($ceil(u - SPAN));
-        longint high = longint'($floor(u + SPAN));
+        longint low, high;
+
+        // Move the path in the middle of the fade, where no chip is sent
+        if (moving && u >= move_middle) u -= settings.move_fade_chips;
+        low  = longint'($ceil(u - SPAN));
+        high = longint'($floor(u + SPAN));
         if (low < 0) low = 0;
         if (high > burst.total_chips - 1) high = burst.total_chips - 1;
 
@@ -161,6 +189,7 @@ class tb_channel;
         for (longint n = low; n <= high; n++) begin
           real chip_re, chip_im, weight;
           if (n >= fade_first && n < fade_end) continue;
+          if (moving && n >= move_first && n < move_last) continue;
           transmitter.chip(burst, n, chip_re, chip_im);
           weight = pulse_at(u - n);
           acc_re += weight * chip_re;

@@ -92,9 +92,7 @@ class tb_scoreboard;
   // later path extends the guard by its delay, up to the 64 chips that a lagging finger is waited
   // for.
   function void check_guard(string name, tb_burst burst, int path, int seq);
-    real last = channel.data_time(
-        burst, path
-    ) + real'(burst.data_symbols) * burst.sf * channel.chip_period;
+    real last = channel.end_time(burst, path);
     real spread = 0.0;
     real allowed;
     real to_end;
@@ -107,7 +105,7 @@ class tb_scoreboard;
     if (channel.data_time(burst, p) - channel.data_time(burst, path) > spread)
       spread = channel.data_time(burst, p) - channel.data_time(burst, path);
     if (spread > TAIL_CHIPS * channel.chip_period) spread = TAIL_CHIPS * channel.chip_period;
-    allowed = real'(GUARD_CYCLES) + spread / settings.rate;
+    allowed = (real'(GUARD_SAMPLES) + spread) / settings.rate + real'(GUARD_CYCLES);
     to_end = (real'(end_index[seq]) - last) / settings.rate;
     to_search = (real'(search_index[seq]) - last) / settings.rate;
     tb_log::check(to_search <= allowed, $sformatf(
@@ -345,9 +343,7 @@ class tb_scoreboard;
   function real burst_end(tb_burst burst);
     real last = -1.0e30;
     for (int p = 0; p < settings.paths; p++) begin
-      real ending = channel.data_time(
-          burst, p
-      ) - front_end.dut_offset + real'(burst.data_symbols) * burst.sf * channel.chip_period;
+      real ending = channel.end_time(burst, p) - front_end.dut_offset;
       if (ending > last) last = ending;
     end
     return last;

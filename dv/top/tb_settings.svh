@@ -97,6 +97,10 @@ class tb_settings;
   int return_allow = 48;
   // Symbols of the gap in which a finger may be locked on noise, which the timeout does not count
   int lock_allow = 0;
+  // Fade in the data of every burst, after which every path arrives later
+  int move_fade_symbol = -1;
+  int move_fade_symbols = 0;
+  real move_fade_chips = 0.0;
 
   // Drive, sink and run control
   real rate = 0.5;
@@ -115,6 +119,8 @@ class tb_settings;
   longint max_cycles = 0;
   int drain_cycles = 40000;
   int tail_samples = 4096;
+  // DUT sample count preset at reset, to cross the wrap of the count
+  longint index_preset = 0;
 
   function void read_plusargs();
     void'($value$plusargs("test=%s", test));
@@ -222,6 +228,10 @@ class tb_settings;
     void'($value$plusargs("fade_allow=%d", fade_allow));
     void'($value$plusargs("return_allow=%d", return_allow));
     void'($value$plusargs("lock_allow=%d", lock_allow));
+    void'($value$plusargs("move_fade_symbol=%d", move_fade_symbol));
+    void'($value$plusargs("move_fade_symbols=%d", move_fade_symbols));
+    void'($value$plusargs("move_fade_chips=%f", move_fade_chips));
+    void'($value$plusargs("index_preset=%d", index_preset));
     void'($value$plusargs("rate=%f", rate));
     void'($value$plusargs("ready=%d", ready_percent));
     void'($value$plusargs("write_samples=%d", write_samples));
@@ -318,7 +328,7 @@ class tb_settings;
   function int guard_chips();
     real longest = 0.0;
     for (int p = 0; p < paths; p++) if (delay_chips[p] > longest) longest = delay_chips[p];
-    return int'($ceil(GUARD_CYCLES * rate / chip_samples() + longest)) + 1;
+    return int'($ceil((GUARD_SAMPLES + GUARD_CYCLES * rate) / chip_samples() + longest)) + 1;
   endfunction
 
   // Chip amplitude that puts the RMS of each rail at rail_rms
