@@ -916,6 +916,7 @@ module tb_regs;
       '{1'b1, REG_ACQ, 32'h0C01_0010, 15, "AGC shift 1, IN_SHIFT 12 and slip 2^24"},
       '{1'b0, REG_FRONTEND, 32'h0400_040A, 0, ""},
       '{1'b1, REG_SLIP, 32'h0000_0000, 0, "slip 0"},
+      '{1'b0, REG_SLIP, 32'h0000_0000, 0, ""},
       '{1'b0, REG_CODE_PERIOD, 32'd127, 0, ""},
       '{1'b1, REG_ACQ, 32'h0400_8010, 19, "window 128, period 127, M 1024"},
       '{1'b1, REG_ACQ, 32'h0400_F810, 19, "window 248, period 127, M 1024"},
