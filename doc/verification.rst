@@ -595,7 +595,8 @@ To narrow a failing seed down, rerun it with ``+trace=1``, which prints every
 change of ``STATUS.STATE`` with its sample and every report's status.
 ``+trace=2`` adds the carrier word ``FREQ`` and its distance from the channel's
 offset in bins, and ``+trace=3`` adds every finger assignment, release and
-change of lock. With ``+trace=2`` or ``+trace=3`` a seed can see another
+change of lock, and every path run with its peak list and the delay of each
+candidate against each finger. With ``+trace=2`` or ``+trace=3`` a seed can see another
 noise draw, because their register reads change the order in which the
 testbench processes draw their random numbers. ``+trace=1`` reads nothing
 more and keeps the draw. ``+fine_dump=1`` writes the fine timing search of the

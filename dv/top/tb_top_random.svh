@@ -598,7 +598,8 @@ task automatic run_random();
   random_checks(open);
 endtask
 
-// Print finger commands, lock changes and main-finger moves at +trace=3, and path runs
+// Print finger commands, lock changes and main-finger moves at +trace=3, and path runs with
+// their peak lists and the delay of each candidate against each finger
 initial void'($value$plusargs("trace=%d", trace));
 
 logic [snf_pkg::NUM_FINGERS-1:0] traced_lock = '0;
@@ -622,6 +623,37 @@ always @(posedge clk) begin
           dut.acq_result.peak[0].energy,
           dut.acq_result.peak[0].location.offset,
           dut.acq_result.noise_sum
+      );
+    if (dut.acq_result.done && dut.acq_result.mode == snf_pkg::ACQ_RUN_PATH)
+      for (int p = 0; p < snf_pkg::NUM_PEAKS; p++)
+      if (dut.acq_result.peak[p].valid)
+        $display(
+            "[%0t] path result entry %0d: energy %0d at offset %0d bin %0d",
+            $time,
+            p,
+            dut.acq_result.peak[p].energy,
+            dut.acq_result.peak[p].location.offset,
+            dut.acq_result.peak[p].location.bin
+        );
+    if (dut.u_dwell.u_path.compare_done && dut.u_dwell.u_path.step_r.name() == "STEP_COMPARE_WAIT")
+      $display(
+          "[%0t] path candidate %0d against finger %0d: delay %0d/128 chip, side %0d near %0d within %0d",
+          $time,
+          dut.u_dwell.u_path.chosen_r,
+          dut.u_dwell.u_path.compare_finger_r,
+          dut.u_dwell.u_path.compare_delay,
+          dut.u_dwell.u_path.compare_side,
+          dut.u_dwell.u_path.compare_near,
+          dut.u_dwell.u_path.compare_within
+      );
+    if (dut.u_dwell.u_path.step_r.name() == "STEP_DECIDE" && dut.u_dwell.u_path.i_enable)
+      $display(
+          "[%0t] path candidate %0d decided: within %0d near %0d free %0d",
+          $time,
+          dut.u_dwell.u_path.chosen_r,
+          dut.u_dwell.u_path.within_r,
+          dut.u_dwell.u_path.near_r,
+          dut.u_dwell.u_path.free_found
       );
     if (dut.finger_cmd.assign_valid || dut.finger_cmd.release_valid)
       $display(
