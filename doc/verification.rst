@@ -382,9 +382,9 @@ interface specification, and the mix leans toward the common cases.
        65,536 (5%)
    * - Code
      - A Gold pair of degree 4 to 24 from a table of primitive polynomials
-       with random fills (70%), at the period 2\ :sup:`d` - 1 or a shorter
-       or up to three times longer one, else a random stored code of 8 to
-       4,096 chips. Now and then the bits above the degree are set. Periods
+       with random fills (70%), at the period 2\ :sup:`d` - 1 (70%) or a
+       shorter one, never a longer one, which the interface specification
+       forbids, else a random stored code of 8 to 4,096 chips. Now and then the bits above the degree are set. Periods
        are at least 8 chips, which the path search needs.
    * - Search
      - Triggered for 70% of periods above 4,096 chips and 10% of the others,

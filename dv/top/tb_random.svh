@@ -526,7 +526,7 @@ class tb_random;
       roll = pick(0, 99);
       if (roll < 70) settings.period = full;
       else if (roll < 90) settings.period = pick_log(8, full);
-      else settings.period = pick(full + 1, 3 * full);
+      else settings.period = pick(8, full);
       if (settings.period < 8) settings.period = 8;
       if (settings.period > 24'hFF_FFFF) settings.period = 24'hFF_FFFF;
       code_kind = settings.period > 64 * 16 ? "Gold, long period" : "Gold, short period";
