@@ -1069,17 +1069,6 @@ max(F, M + N/4 + e + W, 2 SF - 1) with the path term. With a shorter
 preamble a burst whose hand-off lands late in the last whole preamble symbol
 cannot match its unique word.
 
-With N below 2P (periodic mode) the search can meet a burst while it still
-fills the filter and hand it off from a cell that holds it in part, whose bin
-can lie several bins from the carrier. Channel control then corrects the
-carrier word from the preamble run and starts the FLL again (see Carrier
-check in the channel control guide). For the correction and the pull-in after
-it to end before the unique word, the preamble must also be at least
-2M + N + e + 80 + F chips long, with e as above. The 80 chips cover the
-hand-off, the run's result, the check and the carrier word's way to the
-frontend at one sample per cycle. For example, M = 512, N = 256 and P = 511
-with the FLL off need 1,360 chips against the 1,280 of the periodic formula.
-
 Search threshold and the burst's own energy
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1319,10 +1308,10 @@ FLL pull-in
 ~~~~~~~~~~~
 
 The hand-off can leave the carrier word half a Doppler bin off (2\ :sup:`20`,
-1/2,048 cycle per chip), and until the unique word is found only the FLL
-removes this error, because the AFC starts at the unique word. An error of δ
-bins turns every symbol by δ SF / 1,024 cycles, so the pull-in must grow with
-the spreading factor. The unique word is found reliably when the residual turn
+1/2,048 cycle per chip, with the window that Burst report names), and until
+the unique word is found only the FLL removes this error, because the AFC
+starts at the unique word. An error of δ bins turns every symbol by δ SF /
+1,024 cycles, so the pull-in must grow with the spreading factor. The unique word is found reliably when the residual turn
 at the end of the pull-in is at most a quarter of the distance to the nearest
 decision boundary:
 
@@ -1532,8 +1521,12 @@ Burst report
      - frequency estimate, the carrier word at the end of the unique word.
        The word equals the received carrier offset in cycles per sample
        times 2^32, because the block de-rotates by the word. When the
-       preamble meets the formula of Preamble length, the word lies within
-       half a Doppler bin (2^20) of the received offset.
+       preamble meets the formula of Preamble length and the window covers
+       the code period (N of at least 2P), the word lies within half a
+       Doppler bin (2^20) of the received offset. With a smaller window a
+       burst that the search meets while it fills the filter is handed off
+       from a part-filled cell, and its word can lie bins off (Limitations in
+       the channel control guide).
    * - 3
      - 55:32
      - code phase of the main path at data symbol 0

@@ -311,8 +311,8 @@ to start 584 samples after enable (8 samples to the first run and the long start
 of 576), and the dwells to follow each other without a gap, so D = 2r + 1 is the
 last dwell of round r when K1 = 2. ``+min_fingers=F`` makes the scoreboard
 require at least F contributing fingers in every complete report.
-``+handoff_terms=1`` adds the path, symbol and carrier check terms to the
-preamble formula, as the random test does. ``+soft_shift=S`` writes ``SYMBOL.SOFT_SHIFT`` (the loop
+``+handoff_terms=1`` adds the path and symbol terms to the preamble formula, as
+the random test does. ``+soft_shift=S`` writes ``SYMBOL.SOFT_SHIFT`` (the loop
 fields keep their reset values), and ``+soft_flat=T`` makes the scoreboard
 compare, in every complete burst, the mean soft magnitude of the first
 ``+soft_head`` data symbols (6 unless set) with that of the rest, and fail
@@ -414,9 +414,7 @@ interface specification, and the mix leans toward the common cases.
        The draw uses the formula with the pull-in as F. Once the whole
        configuration is drawn, F becomes the longest of the pull-in, the
        preamble run with two or more paths and 2 SF - 1 chips (Preamble
-       length in the interface specification), the preamble is at least
-       2M + N + e + 80 + F chips in periodic mode with N below 2P for the
-       carrier check, and the preamble and
+       length in the interface specification), and the preamble and
        ``UW.TIMEOUT`` grow to match, with the same ``$urandom`` calls. e is
        taken as 0 from M = 512 and as 434 chips below. ``+draw_only=1`` stops
        after the settings lines, which give the preamble before and after.
@@ -707,11 +705,10 @@ Test plan
        word within half a bin
    * - FLL off, 12 dB, preambles 1.2 times the formula plus 200 chips, the
        code of each burst starting where the search meets it while it fills
-       the filter: P = 511 with M = 512 and N = 256 or 1,024 (N = 256 also
-       at SF 256 with preambles of 8 symbols), and P = 127 with M = 256 and
-       N = 256
+       the filter: P = 511 with M = 512 and N = 256 or 1,024, and P = 127
+       with M = 256 and N = 256
      - ``top_carrier_m512_p511``, ``top_carrier_m512_n1024``,
-       ``top_carrier_sf256_p511``, ``top_carrier_m256_p127``
+       ``top_carrier_m256_p127``
      - every burst received, frequency word within half a bin
    * - Two paths merging and splitting (path 1 drifts across path 0)
      - ``top_paths_merge_split``

@@ -197,9 +197,6 @@ module snf_dwell
   logic                              search_done;
   logic                              verify_result;
   logic                              path_done;
-  logic                              refine_cancel;
-  logic                              refine_set;
-  logic           [      FREQ_W-1:0] refine_freq;
   logic           [             2:0] level_index;
   logic           [     LEVEL_W-1:0] last_level;
   logic                              slack_ok;
@@ -406,23 +403,6 @@ module snf_dwell
       .o_freq_final  (handoff_freq_final),
       .o_slack_ok    (slack_ok),
       .o_slack_left  (slack_left)
-  );
-
-  // Check the hand-off's carrier word on the whole cell of the preamble run
-  assign refine_cancel = go_release || i_burst_event.uw_found ||
-      !(tracking || state_r == CH_HANDOFF);
-
-  snf_dwell_refine u_refine (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_arm      ((step_r == STEP_HANDOFF_CARRIER) && handoff_freq_final),
-      .i_freq     (handoff_freq),
-      .i_cancel   (refine_cancel),
-      .i_done     (path_done),
-      .i_cell     (i_acq_result.centre),
-      .i_centre   (i_cfg.search_centre),
-      .o_set_valid(refine_set),
-      .o_set_freq (refine_freq)
   );
 
   snf_dwell_verify u_verify (
@@ -814,12 +794,6 @@ module snf_dwell
   always_comb begin
     o_carrier_cmd = carrier_r;
     o_carrier_cmd.discard = carrier_r.discard || path_discard;
-    // Restart the FLL from a corrected word
-    if (refine_set) begin
-      o_carrier_cmd.set_valid = 1'b1;
-      o_carrier_cmd.set_freq  = refine_freq;
-      o_carrier_cmd.fll_start = 1'b1;
-    end
   end
 
   assign o_state       = state_r;

@@ -45,8 +45,6 @@ machine does meanwhile.
        left to its start index, and the sample rate behind the lead
    * - ``snf_dwell_fraction``
      - Carrier fraction between the winning bin and its neighbours
-   * - ``snf_dwell_refine``
-     - Carrier check of the hand-off's word on the preamble run
    * - ``snf_dwell_add``
      - Sample index add in two 24-bit halves, for the search fence and the
        hand-off arithmetic
@@ -252,10 +250,8 @@ round before (2E > 3E\ :sub:`prev`) therefore does not pass. The reference
 is 0 in the first round of every stream, so that round passes nothing. A
 burst is then handed off from the first round whose cell has stopped
 growing, at the latest the second round after its filter fill, and its
-carrier word comes from a cell that the filter holds whole, or nearly so.
-With N below 2P the round before holds other code phases, so the rule is not
-applied, and the carrier word of a hand-off from a part-filled cell is
-corrected after the hand-off (see Carrier check).
+carrier word comes from a cell that the filter holds whole, or nearly so. With N below 2P the round before holds
+other code phases and the rule is not applied.
 
 Triggered mode searches with the same stream. Its rounds keep the fixed
 reference, the first M chips of the preamble, so each round tests the next N
@@ -338,9 +334,7 @@ the first whole one, which is still compared with a part-filled round. With N
 of at least 2P the formulas count ceil(2P/N) + 1 = 2 rounds after the fill,
 which covers both, so that rule does not lengthen them either. The two rules
 take away the early hand-offs that a partly filled filter gave at a high chip
-SNR, which used to hide the hand-off time described below. With N below 2P a
-hand-off can still come from a part-filled cell, and the carrier check after
-it needs the further term of the interface specification (Preamble length).
+SNR, which used to hide the hand-off time described below.
 
 The hand-off is the time from the end of the deciding dwell to the first chip
 of finger 0, which the last term of the periodic formula sets to N/2 chips. It
@@ -417,9 +411,8 @@ word is at most 0.08 bin for M up to 768 and at most 0.25 bin at M = 1,024
 These figures hold for a cell that the filter holds whole. A cell that holds
 the burst in part has the wider lobe of the filled segments and the noise of
 the empty ones, and its bin can lie several bins off. The growth rule of
-Search keeps such cells from the hand-off when N is at least 2P, and with a
-smaller window the carrier check corrects the word of such a hand-off. In a
-path run the engine leaves both neighbour energies at 0, so f = 0.
+Search keeps such cells from the hand-off when N is at least 2P. In a path
+run the engine leaves both neighbour energies at 0, so f = 0.
 
 A candidate with d of 2\ :sup:`24` - 1 samples or more is dropped and the
 search resumes with its next round. The arithmetic takes 9 + s cycles. The
@@ -713,37 +706,6 @@ specification (Preamble length). A shorter preamble puts the end of the run
 on the unique word and the data, whose chips are modulated, so a path then
 seldom passes and the run only delays the symbol-anchored search by about
 2M + N samples.
-
-Carrier check
--------------
-
-The preamble run also checks the carrier word of the hand-off. Its one dwell
-reads the burst from finger 0's first chip on with the hand-off's word, and
-the filter then holds M chips of the burst, so the cell of finger 0's code
-phase is whole even when the hand-off came from a part-filled one. The engine
-keeps the strongest cell of offsets N/2 - 1 to N/2 + 1 over all 16 bins
-(``centre`` of the result, see Results in the acquisition engine guide). Its
-bin b and the fraction f of Hand-off, taken by a second
-``snf_dwell_fraction``, give the carrier's offset from the hand-off's word as
-c = b x 2\ :sup:`21` + f x 2\ :sup:`14`.
-
-When \|c\| exceeds half a bin (2\ :sup:`20`), channel control sets the
-carrier word to the hand-off's word plus c with ``carrier_cmd.set_valid`` and
-pulses ``carrier_cmd.fll_start`` in the same cycle, so the FLL pulls in afresh
-from the new word. The run sees the carrier modulo 16 bins, as the search does,
-so the new word is placed within -8.5 to +7.5 bins of ``search_centre``, the
-range of a hand-off word. The set comes 28 cycles after the run's ``done``,
-with one add per step. A smaller c leaves the word and the FLL as they are, so
-a hand-off from a whole cell goes on undisturbed.
-
-The check is taken once per hand-off, on the first path result after it.
-Nothing is set when that result has no centre cell (a symbol-anchored run
-because the preamble run was dropped or P is below M - 1), when the cell is
-flat by the rule of the peak list, or when a ``uw_found`` pulse, a release or
-a new search comes first, because the AFC then owns the word. With N below
-2P a code period below M - 1 chips is illegal (rule 19 of ``ACQ.WINDOW``), so
-every hand-off that the growth rule does not cover is followed by a preamble
-run.
 
 Symbols of a path run
 ---------------------
@@ -1370,13 +1332,6 @@ slack limit of a path slew, which are design values only.
        refused and the first round within 1.5 times of the one before is
        handed off, the first round of a new stream waits for the second, and
        with N below 2P the first pass is handed off
-   * - ``dwell_carrier_check``
-     - Twelve hand-offs, each followed by a preamble run with a random centre
-       cell: the carrier word must be set once with the FLL start when the
-       bench's own bin and parabola put the hand-off's word more than half a
-       bin off, to the hand-off's word plus that offset within -8.5 to +7.5
-       bins of the search centre, and must not be set for a smaller offset, a
-       flat cell or a unique word found before the run's result
    * - ``dwell_flat``
      - At M = 128, a round whose only pass is flat must leave the stream
        running, and in the next round a sharp peak must be handed off ahead
@@ -1458,16 +1413,12 @@ Limitations
   and noise can also refuse a filled M = 128 cell, which then waits for a
   later round. With M of 256 or more, a cell with two or three filled segments
   is not flat. The growth rule keeps such a cell from the hand-off only when
-  N is at least 2P. With a smaller window the hand-off's word is corrected by
-  the carrier check, and until then finger 0 runs with a word that can be
-  several bins off.
-- The carrier check measures the carrier against the words that de-rotated
-  the preamble run's samples. With the FLL on, the FLL moves the word during
-  the run, and that move adds to the error of the corrected word, which the
-  new pull-in must then remove. The check sees the carrier modulo 16 bins and
-  places the word within -8.5 to +7.5 bins of the search centre, so a carrier
-  outside that range, which the search cannot tell from one 16 bins away,
-  ends 16 bins off.
+  N is at least 2P. With a smaller window the first round that holds the
+  burst's code phase can come while the burst fills the filter, and its
+  hand-off takes the bin from the wider main lobe and the noise of the shorter
+  sum, several bins off at a high chip SNR (``top_carrier_m512_p511``). A
+  carrier estimate from a later, whole cell needs that code phase read again
+  after the hand-off, which is not built.
 - The growth rule passes nothing in the first round of a stream, and noise
   between two rounds near the detection threshold can refuse a whole cell,
   which then waits for the next round.

@@ -356,22 +356,12 @@ class tb_settings;
     return 64 * segments;
   endfunction
 
-  // Move e of the preamble run
-  // e is given only as 0 from M = 512 and 434 chips at M = 64, so 434 stands for every smaller M.
-  function int run_move_chips();
-    return (filter_chips() >= 512) ? 0 : 434;
-  endfunction
-
   // Span of the preamble run from finger 0's first chip, PATH.WINDOW at 32
+  // e is given only as 0 from M = 512 and 434 chips at M = 64, so 434 stands for every smaller M.
   function int path_run_chips();
+    int run_move = (filter_chips() >= 512) ? 0 : 434;
     if (paths < 2 || period < filter_chips() - 1) return 0;
-    return filter_chips() + window / 4 + run_move_chips() + 32;
-  endfunction
-
-  // Chips from the burst to the end of the pull-in after a carrier check, with N below 2P
-  function int carrier_check_chips();
-    if (triggered || window >= 2 * period) return 0;
-    return 2 * filter_chips() + window + run_move_chips() + 80 + pull_in_chips();
+    return filter_chips() + window / 4 + run_move + 32;
   endfunction
 
   // Chips after finger 0's first chip, with one whole symbol ahead of the unique word at any alignment
@@ -387,13 +377,10 @@ class tb_settings;
   function int formula_chips();
     int later = 0;
     int half = window / 2;
-    int chips;
     for (int l = 1; l < levels; l++) later += dwells[l];
     if (triggered) return filter_chips() + half * (later + 2) + after_handoff_chips();
-    chips = filter_chips() + half * (((2 * period + window - 1) / window + 1) * dwells[0] + later + 1)
+    return filter_chips() + half * (((2 * period + window - 1) / window + 1) * dwells[0] + later + 1)
         + after_handoff_chips();
-    if (after_handoff_terms && carrier_check_chips() > chips) chips = carrier_check_chips();
-    return chips;
   endfunction
 
   function int preamble_chips();

@@ -460,9 +460,6 @@ module tb_dwell;
           if (!acq_running.verify_mask[i]) r.peak[i].valid = 1'b0;
         end
       end
-      // Keep the centre cell for a preamble run only, as the engine does
-      if (!(path && acq_running.whole)) r.centre = '0;
-      else whole_result_cycle = cyc;
       r.done = 1'b1;
       r.dwell_start = index - INDEX_W'(cfg.acq_window) - INDEX_W'(p.age);
       if (r.mode == ACQ_RUN_SEARCH) growth_last = r.peak[0].valid ? longint'(r.peak[0].energy) : 0;
@@ -2800,118 +2797,6 @@ module tb_dwell;
     expect_true(preamble_runs == 3, $sformatf("%0d preamble runs for 3 hand-offs", preamble_runs));
   endtask
 
-  // Cycle of the last preamble run result, and the set the carrier check gives after it
-  localparam int CHECK_CYCLES = 28;
-  longint whole_result_cycle = -1;
-
-  // Carrier word that the check of the hand-off's word should set, or -1 for none
-  // The correction is the bin and fraction of the centre centre, applied beyond half a bin only, and
-  // the word is kept within -8.5 to +7.5 bins of the search centre.
-  function automatic longint carrier_check_word(input longint handoff_word, input peak_t centre);
-    longint bin = longint'(centre.location.bin);
-    longint correction;
-    longint place;
-    longint half_bin = 64'sh10_0000;
-    longint base = longint'(cfg.search_centre) - half_bin;
-    if (!centre.valid || centre.flat) return -1;
-    if (bin >= 8) bin -= 16;
-    correction = bin * 64'h20_0000 + carrier_fraction(centre) * 64'h4000;
-    if (correction <= half_bin && correction >= -half_bin) return -1;
-    place = (handoff_word + correction - base) & 64'h1FF_FFFF;
-    if (place >= 64'h100_0000) place -= 64'h200_0000;
-    return (base + place) & 64'hFFFF_FFFF;
-  endfunction
-
-  // Hand off, give the preamble run a centre centre and check the carrier commands that follow
-  task automatic carrier_check_burst(input peak_t centre, input bit uw_first);
-    int chosen, previous, carrier_from;
-    longint handoff_word = -1;
-    longint want;
-    longint set_word = -1;
-    longint set_cycle = -1;
-    int sets = 0;
-    bit fll_with_set = 0;
-    int runs = preamble_runs;
-    plan_t pre;
-    pre = empty_path_plan(1_000_000, 200);
-    pre.exact = 1;
-    pre.result.centre = centre;
-    previous = handoff_count;
-    plan_q.push_back(single_detection(1, chosen));
-    path_plan_q.push_back(pre);
-    wait_handoff(previous, 40000);
-    foreach (carrier_log[i])
-      if (carrier_log[i].cmd.set_valid) handoff_word = carrier_log[i].cmd.set_freq;
-    carrier_from = carrier_log.size();
-    pulse_burst("start");
-    finger_lock_req[0] = 1;
-    finger_strength[0] = 100;
-    if (uw_first) pulse_burst("uw_found");
-    while (path_plan_q.size() > 0 && cyc - last_handoff_cycle < 40000) @(posedge clk);
-    expect_true(preamble_runs == runs + 1, "no preamble run took the centre centre");
-    wait_cycles(300);
-    for (int i = carrier_from; i < carrier_log.size(); i++) begin
-      if (carrier_log[i].cmd.set_valid) begin
-        sets++;
-        set_word = longint'(carrier_log[i].cmd.set_freq);
-        set_cycle = carrier_log[i].cycle;
-        fll_with_set = carrier_log[i].cmd.fll_start;
-      end
-    end
-    want = uw_first ? -1 : carrier_check_word(handoff_word, centre);
-    $display("[%0d] carrier check: hand-off word %h, centre bin %0d fraction %0d%s%s, %0d sets",
-             cyc, handoff_word, centre.location.bin, carrier_fraction(centre),
-             centre.flat ? " flat" : "", uw_first ? " after the unique word" : "", sets);
-    if (want < 0) begin
-      expect_true(sets == 0, $sformatf("carrier word %h set where none was due", set_word));
-    end else begin
-      expect_true(sets == 1, $sformatf("%0d carrier words set after the check, expected 1", sets));
-      expect_true(set_word == want, $sformatf("checked carrier word %h, expected %h", set_word, want
-                  ));
-      expect_true(fll_with_set, "FLL not restarted with the checked word");
-      expect_true(set_cycle - whole_result_cycle == CHECK_CYCLES, $sformatf(
-                  "checked word set %0d cycles after the preamble run result, expected %0d",
-                  set_cycle - whole_result_cycle,
-                  CHECK_CYCLES
-                  ));
-    end
-    if (!uw_first) pulse_burst("uw_found");
-    end_burst_checked("complete");
-  endtask
-
-  // The preamble run's centre centre corrects a hand-off word more than half a bin off
-  task automatic case_carrier_check();
-    peak_t centre;
-    int corrected = 0;
-    configure_paths();
-    @(negedge clk);
-    ctrl.enable <= 1'b1;
-    for (int n = 0; n < 12; n++) begin
-      centre = make_peak(
-          1,
-          $urandom_range(
-              40000, 4000
-          ),
-          path_acq_window / 2 + $urandom_range(
-              2
-          ) - 1,
-          $urandom_range(
-              15)
-      );
-      if (n == 0) centre.location.bin = BIN_W'(7);
-      if (n == 1) centre.location.bin = BIN_W'(9);
-      if (n == 2) begin
-        centre.location.bin = '0;
-        centre.energy_below = centre.energy / 2;
-        centre.energy_above = centre.energy / 2;
-      end
-      if (n == 3) centre.flat = 1'b1;
-      if (carrier_check_word(0, centre) >= 0 && n != 3) corrected++;
-      carrier_check_burst(centre, n == 4);
-    end
-    expect_true(corrected >= 6, $sformatf("only %0d of 12 bursts due for a correction", corrected));
-  endtask
-
   // A compare result in the cycle that enters REACQ must still reach the path search
   string pulse_step = "pair";
 
@@ -3017,21 +2902,20 @@ module tb_dwell;
     expect_true(state == CH_IDLE && !tracking, "not IDLE after reset");
 
     case (test_case)
-      "level1":        case_level1();
-      "tree3":         case_tree3();
-      "bursts":        case_bursts();
-      "lockloss":      case_lockloss();
-      "disable":       case_disable();
-      "detect":        case_detect();
-      "paths":         case_paths();
-      "main_move":     case_main_move();
-      "flank":         case_flank();
-      "reacq_pulse":   case_reacq_pulse();
-      "reload":        case_reload();
-      "triggered":     case_triggered();
-      "flat":          case_flat();
-      "growth":        case_growth();
-      "carrier_check": case_carrier_check();
+      "level1":      case_level1();
+      "tree3":       case_tree3();
+      "bursts":      case_bursts();
+      "lockloss":    case_lockloss();
+      "disable":     case_disable();
+      "detect":      case_detect();
+      "paths":       case_paths();
+      "main_move":   case_main_move();
+      "flank":       case_flank();
+      "reacq_pulse": case_reacq_pulse();
+      "reload":      case_reload();
+      "triggered":   case_triggered();
+      "flat":        case_flat();
+      "growth":      case_growth();
       default: begin
         $display("TEST FAILED: unknown case %s", test_case);
         $finish;

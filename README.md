@@ -162,7 +162,7 @@ Acquisition and path search:
 - Combining at SF 4: a second path of 0.7 amplitude 3 chips behind keeps its finger, and in the model the rule gives 2.0e-2 BER against 1.6e-2 for the main finger alone. The drop also costs most of a weak path's gain in noise at SF 16 and -2 dB.
 - Main finger: a change of main finger while the unique word is searched restarts that search, so a move to a stronger path whose finger starts after the unique word has begun loses the word, which the weaker path might still have read (found by reasoning, no test). Two saturated cells count as equal and leave the main finger on the weaker path.
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle, over the N/2 = 32 chips of the formula at N = 64, and the pipeline from the deciding dwell to the first chip alone takes about 38.
-- Carrier word from a part-filled cell: with a window shorter than two code periods (N below 2P) the search can hand a burst off while it fills the filter, several bins off the carrier. The carrier check on the preamble run corrects the word (`top_carrier_m512_p511`), but finger 0 runs with the hand-off's word until then, and with the FLL on the FLL's moves during the run add to the error of the corrected word.
+- Carrier word from a part-filled cell: with a window shorter than two code periods (N below 2P) the first round that holds a burst's code phase can meet it while it fills the filter, and the hand-off then takes the bin from the wider lobe and the noise of the shorter sum. `top_carrier_m512_p511` (P = 511, M = 512, N = 256, FLL off) ends three of six words 0.52 to 0.98 bins off. With N of at least 2P the growth rule of the search hands off from a whole cell (`top_carrier_m512_n1024`, `top_carrier_m256_p127`, `top_preamble_256`).
 - `top_random_s84`: burst 2 is handed off on the weaker path 1 because path 0 lies just before the deciding dwell's window, and the unique word read on path 1 is missed. The path run's finger does not disturb the main finger, and with a period shorter than M there is no preamble run to move the main finger.
 - Search thresholds: a short code, a window over one code period or several paths put the burst's own energy in the noise sum, so at high chip SNR a peak may never pass (interface specification, Search threshold and the burst's own energy; seeds 55, 124 and 141).
 - `top_random_s173`: burst 0's only data symbol is now right, but the search after it takes two chance matches of the 1-symbol unique word (2 bits), burst 1 has no report of its own, and the third report's stamp and code phase name different chips (not traced).
