@@ -960,6 +960,17 @@ measured. The RTL changed after ``f68d32e`` (lock detector, SF 4
 combining, boundary bank over every finger in lock, product buffer, burst
 end), and those changes were not synthesized in the whole top.
 
+A seventh flat run, on commit ``5c7e1cd``, is the first with a BUFx2 driving
+every data input and 2 fF on every output. Its synthesis took 1 hour 58
+minutes (peak memory 7.7 GB) on a machine shared with up to eight test builds,
+and it gives a worst setup slack of -78.4 ps at the slow corner (TNS -940.1
+ps), 1,232,297 cells and 23 macros. The worst endpoint is the carry-save
+register ``csa_a`` of the DC removal in ``snf_frontend`` (``csa_a[4]`` to
+``csa_a[27]``, -78.4 ps), and the next are ``hold_step_r`` of finger 2 in
+``snf_interp`` at -68.5 ps, the merge that ``c2a12fc`` restructures after this
+commit. Neither path is fixed in a measured whole-top run, and the RTL merged
+after ``5c7e1cd`` was not synthesized in the whole top.
+
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
 been changed in the RTL since.
 

@@ -1865,6 +1865,24 @@ statistic instead (see Random test). At SF 4 a second path at a quarter of
 the main path's power loses lock once the dumps follow the symbols, because a
 4-chip dump leaves it close to the floor (finger unit guide, Lock detector).
 
+Random seeds
+~~~~~~~~~~~~
+
+``make regress`` on ``b0cbc36``, the release before the Gold-period fix of the
+random draw, passed 149 of 200 seeds in 28.7 minutes with three jobs, and 13
+more failed as known. Of the 38 other failures, 27 miss the guard time, nearly
+all in bursts of one or two data symbols at an SF of several thousand, whose
+last data symbol the symbol unit takes from its product buffer on the step
+search's hypothesis, up to SF/32 chips after the aligned boundary. Nine seeds
+(92, 104, 124, 135, 160, 170, 171, 176 and 196) miss more bursts than the
+model's detection probability allows, several of them with windows that
+legality rule 19 widened to twice a short period, and were not traced. Seeds
+136 and 187 report a stamp and a code phase that name different chips; both
+drew a Gold period above 2\ :sup:`d` - 1, which the draw no longer makes, and
+were not run again. Seed 7 drew such a period too. Its code repeats its chips
+31 chips after the path, the path search gave a second finger to that copy,
+and the burst end waited for it. With the draw fixed it passes.
+
 Sign-off
 ~~~~~~~~
 
