@@ -184,7 +184,7 @@ Targets and sign-off:
 - `snf_symbol` alone: -86.4 ps on `f230825`, from the configuration input to the timing loop's `pending_r` (not traced).
 - Not synthesized since their change: the product buffers (six more `fakeregfile_128x64` macros), `snf_finger_power`, `snf_dwell_refine` and the stamp's wrap count.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
-- The main finger's hypotheses are formed twice, in `snf_symbol_hyp` for the unique word and fine timing and in its own `snf_symbol_hyp_finger` for its product buffer, and `snf_finger_power` repeats the power arithmetic of `snf_finger_disc`, because both were added beside the existing logic rather than shared with it.
+- The main finger's hypotheses are formed twice, in `snf_symbol_hyp` for the unique word and fine timing and in its own `snf_symbol_hyp_finger` for its product buffer, because the per-finger buffers were added beside the existing pipeline rather than feeding it.
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure, and most units are not laid out.
 - Netlist: the top tests ran only on the older `a92abdc` netlist.
 - Formal: `snf_out` and `snf_out_data` are bounded proofs and `snf_regs` is k-induction.
