@@ -231,7 +231,9 @@ channel, the two paths, SF and chip SNR of the test::
     python3 dv/model/symbol_weight.py --allowance SF DELAY GAIN SNR BITS
 
 DELAY is the second path's delay after the main path in chips (negative when
-it comes first) and GAIN its amplitude. The script runs the combining rule of
+it comes first) and GAIN its amplitude. ``--dbpsk`` gives the allowance of a
+DBPSK test, and ``--main-only`` that of the main finger alone, for a path that
+has no finger for much of the burst. The script runs the combining rule of
 the symbol unit guide (Deskew and combining) on 200,000 symbols at the chip
 SNR less the 1.5 dB that the BER target allows, and allows the smallest count
 that a Poisson count of that mean exceeds with a probability below
@@ -291,6 +293,13 @@ fade. Both figures are printed for every burst.
 last data decision, where each finger stands, the time stamp, each finger
 passing the last data chip, the end event, the SNR, the last report word and
 the return to ``SEARCH``.
+
+Three settings exist for the path tests. ``+on_at1=S`` to ``+on_at3=S`` put
+path 1 to 3 of every burst on the air only from data symbol S, and
+``+off_at1=S`` to ``+off_at3=S`` take it off from data symbol S, so that a
+path can appear, vanish or, with two of them, jump in the data.
+``+main_path=P`` makes the scoreboard require that every matched report
+names data symbol 0 on path P, and counts that path's SINR first in ρ.
 
 Two settings exist for the time stamp tests. ``+move_fade_symbol=S``,
 ``+move_fade_symbols=N`` and ``+move_fade_chips=D`` fade every path of every

@@ -129,9 +129,9 @@ def one_run(rng, code, sf, window, segments, dwells, paths=None, snr_db=None, pu
     return cells[:, 0] / mean
 
 
-def measure(sf, window, segments, runs, seed, dwells=None, whole=False):
+def measure(sf, window, segments, runs, seed, dwells=None, whole=False, period=PERIOD):
     rng = np.random.default_rng(seed)
-    code = rng.integers(0, 2, PERIOD)
+    code = rng.integers(0, 2, period)
     length = segments * fixed.SEGMENT_CHIPS
     dwells = 1 if whole else dwells or run_dwells(sf, window, length)
     distinct, summed = (1, 1) if whole else distinct_symbols(sf, window, length, dwells)
@@ -164,12 +164,13 @@ def table_thresh(sf, window, length, dwells, base=10.0):
     return math.ceil(base * 256 * scale / 65536) / 256, n
 
 
-def detect(sf, window, segments, runs, seed, dwells, delay, gain, snr_db, pulse, whole=False):
+def detect(sf, window, segments, runs, seed, dwells, delay, gain, snr_db, pulse, whole=False,
+           period=PERIOD):
     """Share of runs whose path cell passes, and of runs where a cell 2 chips or more from both
     paths passes, at the table threshold. A preamble run (whole) is one dwell of the whole
     reference on unmodulated symbols, tested against the threshold of one symbol."""
     rng = np.random.default_rng(seed)
-    code = rng.integers(0, 2, PERIOD)
+    code = rng.integers(0, 2, period)
     length = segments * fixed.SEGMENT_CHIPS
     if whole:
         dwells = 1
@@ -198,10 +199,10 @@ def detect(sf, window, segments, runs, seed, dwells, delay, gain, snr_db, pulse,
             "stray": stray}
 
 
-def whole_chip(sf, window, segments, runs, seed, dwells, snr_db, pulse):
+def whole_chip(sf, window, segments, runs, seed, dwells, snr_db, pulse, period=PERIOD):
     """Whole-chip and half-chip cells over the mean cell, 1.5 chips or more from one path."""
     rng = np.random.default_rng(seed)
-    code = rng.integers(0, 2, PERIOD)
+    code = rng.integers(0, 2, period)
     dwells = dwells or run_dwells(sf, window, segments * fixed.SEGMENT_CHIPS)
     offsets = np.arange(window)
     far = np.abs(offsets - window // 2) > 6
@@ -229,6 +230,7 @@ def main():
     parser.add_argument("--gain", type=float, default=0.5)
     parser.add_argument("--snr", type=float, default=12.0, help="chip SNR of the main path in dB")
     parser.add_argument("--pulse", choices=("rect", "rc"), default="rect")
+    parser.add_argument("--period", type=int, default=PERIOD, help="period of the random code in chips")
     parser.add_argument("--preamble", action="store_true",
                         help="a preamble run: one dwell of the whole reference on the preamble")
     parser.add_argument("--one-path", action="store_true",
@@ -241,7 +243,7 @@ def main():
         print(f"{'SF':>6} {'K':>3} {'whole':>6} {'high':>6} {'half':>6} {'high':>6}")
         for sf in args.sf:
             r = whole_chip(sf, args.window, args.segments, args.runs, args.seed + sf, args.dwells,
-                           args.snr, args.pulse)
+                           args.snr, args.pulse, args.period)
             print(f"{r['sf']:>6} {r['dwells']:>3} {r['whole']:>6.3f} {r['whole_high']:>6.3f} "
                   f"{r['half']:>6.3f} {r['half_high']:>6.3f}", flush=True)
         return
@@ -253,7 +255,7 @@ def main():
         print(f"{'SF':>6} {'K':>3} {'n':>4} {'T':>6} {'Pd':>6} {'false':>6} {'cell':>6} {'low':>6} {'high':>6} {'stray':>6}")
         for sf in args.sf:
             r = detect(sf, args.window, args.segments, args.runs, args.seed + sf, args.dwells,
-                       args.delay, args.gain, args.snr, args.pulse, args.preamble)
+                       args.delay, args.gain, args.snr, args.pulse, args.preamble, args.period)
             print(f"{r['sf']:>6} {r['dwells']:>3} {r['n']:>4} {r['thresh']:>6.3f} {r['pd']:>6.2f} "
                   f"{r['false']:>6.2f} {r['cell']:>6.3f} {r['low']:>6.3f} {r['high']:>6.3f} "
                   f"{r['stray']:>6.3f}", flush=True)
@@ -264,7 +266,7 @@ def main():
           f"{'T(e^-10)':>8} {'T(1e-3)':>8} {'seen':>8}")
     for sf in args.sf:
         r = measure(sf, args.window, args.segments, args.runs, args.seed + sf, args.dwells,
-                    args.preamble)
+                    args.preamble, args.period)
         print(f"{r['sf']:>6} {r['dwells']:>3} {r['distinct']:>8} {r['summed']:>6} {r['mean']:>6.3f} "
               f"{r['shape']:>7.1f} {r['thresh']:>8.3f} {r['check']:>8.3f} {r['seen']:>8.1e}", flush=True)
 

@@ -140,14 +140,15 @@ def replay(path):
     return checks, errors
 
 
-def channel_products(sf, delay, snr_db, gain, symbols, rng):
+def channel_products(sf, delay, snr_db, gain, symbols, rng, dqpsk=True):
     """Differential products and symbol powers of a finger on each of two paths.
 
     The second path comes delay chips after the first at the given amplitude, so at
     a delay below SF it falls over the neighbouring symbols of the main finger."""
     chips = (symbols + 8) * sf
     code = rng.choice([-1.0, 1.0], chips)
-    data = np.exp(0.5j * np.pi * rng.integers(0, 4, symbols + 8).cumsum())
+    turns = rng.integers(0, 4, symbols + 8) if dqpsk else 2 * rng.integers(0, 2, symbols + 8)
+    data = np.exp(0.5j * np.pi * turns.cumsum())
     sent = np.repeat(data, sf) * code
     noise_rms = np.sqrt(0.5 * 10 ** (-snr_db / 10))
     offsets = (max(0, -delay), max(0, delay))
@@ -177,10 +178,14 @@ def bit_errors(decided, sent):
     return np.array([0, 1, 1, 2])[gray[decided] ^ gray[sent]]
 
 
-def study(sf, delay, snr_db, gain, symbols, seed):
+def half(value):
+    return np.round(np.angle(value) / np.pi).astype(int) % 2
+
+
+def study(sf, delay, snr_db, gain, symbols, seed, dqpsk=True):
     """Bit error rates of the main finger alone, the shifts alone and the shifts with the drop."""
     rng = np.random.default_rng(seed)
-    (main, other), powers, want = channel_products(sf, delay, snr_db, gain, symbols, rng)
+    (main, other), powers, want = channel_products(sf, delay, snr_db, gain, symbols, rng, dqpsk)
     fingers = [Finger(), Finger()]
     scale = np.zeros(len(want))
     scale_drop = np.zeros(len(want))
@@ -190,6 +195,11 @@ def study(sf, delay, snr_db, gain, symbols, seed):
         shift = shifts(fingers)[1]
         scale[m] = 2.0 ** -shift
         scale_drop[m] = 0.0 if drops(fingers)[1] else 2.0 ** -shift
+    if not dqpsk:
+        sent = half(want)
+        return {name: np.count_nonzero(half(value) != sent) / len(want)
+                for name, value in (("main finger", main), ("shifts", main + scale * other),
+                                    ("shifts and drop", main + scale_drop * other))}
     sent = quarter(want)
     bits = 2 * len(want)
     return {name: bit_errors(quarter(value), sent).sum() / bits
@@ -209,10 +219,10 @@ def poisson_allowance(mean, bound):
     return count
 
 
-def allowance(sf, delay, gain, snr_db, bits, symbols, seed):
-    """Bit errors a top-level test may see on this channel: the model of the weight rule at
-    the chip SNR less the BER loss, Poisson tail of MISS_TAIL."""
-    rate = study(sf, delay, snr_db - BER_LOSS_DB, gain, symbols, seed)["shifts and drop"]
+def allowance(sf, delay, gain, snr_db, bits, symbols, seed, dqpsk=True, rule="shifts and drop"):
+    """Bit errors a top-level test may see on this channel: the model of the weight rule (or of
+    the main finger alone) at the chip SNR less the BER loss, Poisson tail of MISS_TAIL."""
+    rate = study(sf, delay, snr_db - BER_LOSS_DB, gain, symbols, seed, dqpsk)[rule]
     return rate, poisson_allowance(rate * bits, MISS_TAIL)
 
 
@@ -247,14 +257,21 @@ def main():
     parser.add_argument("--check", action="store_true",
                         help="check the rule against the main finger alone")
     parser.add_argument("--allowance", nargs=5, type=float, metavar=("SF", "DELAY", "GAIN", "SNR", "BITS"),
-                        help="bit errors allowed for a DQPSK top-level test on two paths")
+                        help="bit errors allowed for a top-level test on two paths")
+    parser.add_argument("--dbpsk", action="store_true", help="DBPSK instead of DQPSK for --allowance")
+    parser.add_argument("--main-only", action="store_true",
+                        help="allowance of the main finger alone, for a path that gets no finger")
     args = parser.parse_args()
     if args.allowance:
         sf, delay, gain, snr_db, bits = args.allowance
         symbols = args.symbols
-        print(f"symbol_weight: SF {sf:.0f}, second path {delay:+.0f} chips at {gain}, {snr_db} dB "
-              f"less {BER_LOSS_DB} dB, {symbols} symbols", flush=True)
-        rate, count = allowance(int(sf), int(delay), gain, snr_db, int(bits), symbols, args.seed)
+        modulation = "DBPSK" if args.dbpsk else "DQPSK"
+        print(f"symbol_weight: {modulation} SF {sf:.0f}, second path {delay:+.0f} chips at {gain}, "
+              f"{snr_db} dB less {BER_LOSS_DB} dB, {symbols} symbols", flush=True)
+        rule = "main finger" if args.main_only else "shifts and drop"
+        rate, count = allowance(int(sf), int(delay), gain, snr_db, int(bits), symbols, args.seed,
+                                not args.dbpsk, rule)
+        print(f"symbol_weight: combining by {rule}")
         print(f"symbol_weight: BER {rate:.3e}, {rate * bits:.1f} bit errors expected in {bits:.0f}, "
               f"{count} allowed")
         return 0

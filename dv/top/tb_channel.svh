@@ -129,6 +129,15 @@ class tb_channel;
     return ending;
   endfunction
 
+  // Whether path p carries chip n of a burst, with its on and off symbols
+  function bit on_air(tb_burst burst, int p, longint n);
+    if (settings.on_at[p] >= 0 && n < burst.data_chip() + longint'(settings.on_at[p]) * burst.sf)
+      return 1'b0;
+    if (settings.off_at[p] >= 0 && n >= burst.data_chip() + longint'(settings.off_at[p]) * burst.sf)
+      return 1'b0;
+    return 1'b1;
+  endfunction
+
   function real delay_at(int p, longint k);
     return delay[p] + delay_rate[p] * k;
   endfunction
@@ -189,6 +198,7 @@ class tb_channel;
         for (longint n = low; n <= high; n++) begin
           real chip_re, chip_im, weight;
           if (n >= fade_first && n < fade_end) continue;
+          if (!on_air(burst, p, n)) continue;
           if (moving && n >= move_first && n < move_last) continue;
           transmitter.chip(burst, n, chip_re, chip_im);
           weight = pulse_at(u - n);

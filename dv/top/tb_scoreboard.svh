@@ -224,13 +224,20 @@ class tb_scoreboard;
   endfunction
 
   // Sum over the weakest paths, one per finger; for the bound, interference at twice its power
-  // and each finger's SINR reduced by the loss of a one-symbol direction
+  // and each finger's SINR reduced by the loss of a one-symbol direction. A test that names the
+  // main path holds the main finger there, so that path is counted first.
   function real sinr_sum(int fingers, bit for_bound, int sf);
     real sinr[$];
     real sum = 0.0;
-    for (int p = 0; p < settings.paths; p++) sinr.push_back(finger_sinr(p, for_bound ? 2.0 : 1.0));
-    sinr.sort();
     if (fingers < 1) fingers = 1;
+    if (settings.main_path >= 0 && settings.main_path < settings.paths) begin
+      real main = finger_sinr(settings.main_path, for_bound ? 2.0 : 1.0);
+      sum += for_bound ? main * sf * main / (1.0 + sf * main) : main;
+      fingers--;
+    end
+    for (int p = 0; p < settings.paths; p++)
+    if (p != settings.main_path) sinr.push_back(finger_sinr(p, for_bound ? 2.0 : 1.0));
+    sinr.sort();
     for (int f = 0; f < fingers && f < sinr.size(); f++)
     sum += for_bound ? sinr[f] * sf * sinr[f] / (1.0 + sf * sinr[f]) : sinr[f];
     return sum;
@@ -427,6 +434,15 @@ class tb_scoreboard;
       return;
     end
     check_same_chip(name, stamp_error, phase_error, disagreement);
+
+    // Data symbol 0 named on the path that must carry the main finger
+    if (settings.main_path >= 0)
+      tb_log::check(path == settings.main_path, $sformatf(
+                    "%s: time stamp nearest data symbol 0 of path %0d, main path %0d expected",
+                    name,
+                    path,
+                    settings.main_path
+                    ));
 
     // Both within the burst's bound, where one is given
     if (chips >= 0) begin

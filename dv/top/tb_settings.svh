@@ -101,6 +101,9 @@ class tb_settings;
   int move_fade_symbol = -1;
   int move_fade_symbols = 0;
   real move_fade_chips = 0.0;
+  // Data symbols of every burst from which path p is on air and from which it is off again
+  int on_at[4] = '{-1, -1, -1, -1};
+  int off_at[4] = '{-1, -1, -1, -1};
 
   // Drive, sink and run control
   real rate = 0.5;
@@ -110,6 +113,8 @@ class tb_settings;
   int max_erasures = -1;
   int max_lock_losses = -1;
   int min_fingers = 0;
+  // Path on which every matched report must name data symbol 0
+  int main_path = -1;
   int soft_shift = -1;
   real soft_flat = 0.0;
   int soft_head = 6;
@@ -232,6 +237,12 @@ class tb_settings;
     void'($value$plusargs("move_fade_symbols=%d", move_fade_symbols));
     void'($value$plusargs("move_fade_chips=%f", move_fade_chips));
     void'($value$plusargs("index_preset=%d", index_preset));
+    void'($value$plusargs("on_at1=%d", on_at[1]));
+    void'($value$plusargs("on_at2=%d", on_at[2]));
+    void'($value$plusargs("on_at3=%d", on_at[3]));
+    void'($value$plusargs("off_at1=%d", off_at[1]));
+    void'($value$plusargs("off_at2=%d", off_at[2]));
+    void'($value$plusargs("off_at3=%d", off_at[3]));
     void'($value$plusargs("rate=%f", rate));
     void'($value$plusargs("ready=%d", ready_percent));
     void'($value$plusargs("write_samples=%d", write_samples));
@@ -239,6 +250,7 @@ class tb_settings;
     void'($value$plusargs("max_erasures=%d", max_erasures));
     void'($value$plusargs("max_lock_losses=%d", max_lock_losses));
     void'($value$plusargs("min_fingers=%d", min_fingers));
+    void'($value$plusargs("main_path=%d", main_path));
     void'($value$plusargs("soft_shift=%d", soft_shift));
     void'($value$plusargs("soft_flat=%f", soft_flat));
     void'($value$plusargs("soft_head=%d", soft_head));
@@ -420,6 +432,10 @@ class tb_settings;
     $display(
         "settings: chip SNR %.2f dB, %.1f ppm, carrier %.3f bins, %0d paths, rate %.3f, ready %0d%%",
         snr_db, ppm, freq_bins, paths, rate, ready_percent);
+    for (int p = 0; p < paths; p++)
+      if (paths > 1 || on_at[p] >= 0 || off_at[p] >= 0)
+        $display("settings: path %0d delay %.2f chips gain %.2f, on from data symbol %0d, off from %0d",
+                 p, delay_chips[p], gain_re[p], on_at[p], off_at[p]);
     if (arrival_dwell >= 0)
       $display(
           "settings: first burst fills the filter in dwell %0d (gap %0d chips)",
