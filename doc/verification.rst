@@ -232,7 +232,8 @@ channel, the two paths, SF and chip SNR of the test::
 
 DELAY is the second path's delay after the main path in chips (negative when
 it comes first) and GAIN its amplitude. ``--dbpsk`` gives the allowance of a
-DBPSK test, and ``--main-only`` that of the main finger alone, for a path that
+DBPSK test, ``--more D:G`` adds a further path with its own finger, and
+``--main-only`` gives the allowance of the main finger alone, for a path that
 has no finger for much of the burst. The script runs the combining rule of
 the symbol unit guide (Deskew and combining) on 200,000 symbols at the chip
 SNR less the 1.5 dB that the BER target allows, and allows the smallest count

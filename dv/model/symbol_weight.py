@@ -140,21 +140,26 @@ def replay(path):
     return checks, errors
 
 
-def channel_products(sf, delay, snr_db, gain, symbols, rng, dqpsk=True):
-    """Differential products and symbol powers of a finger on each of two paths.
+def channel_products(sf, delay, snr_db, gain, symbols, rng, dqpsk=True, more=()):
+    """Differential products and symbol powers of a finger on each path.
 
     The second path comes delay chips after the first at the given amplitude, so at
-    a delay below SF it falls over the neighbouring symbols of the main finger."""
+    a delay below SF it falls over the neighbouring symbols of the main finger. Each
+    (delay, gain) of more adds a further path in the same way."""
+    paths = [(0, 1.0), (delay, gain), *more]
     chips = (symbols + 8) * sf
     code = rng.choice([-1.0, 1.0], chips)
     turns = rng.integers(0, 4, symbols + 8) if dqpsk else 2 * rng.integers(0, 2, symbols + 8)
     data = np.exp(0.5j * np.pi * turns.cumsum())
     sent = np.repeat(data, sf) * code
     noise_rms = np.sqrt(0.5 * 10 ** (-snr_db / 10))
-    offsets = (max(0, -delay), max(0, delay))
-    received = np.roll(sent, offsets[0]) + gain * np.roll(sent, offsets[1])
+    base = max(0, -min(d for d, _ in paths))
+    offsets = [base + d for d, _ in paths]
+    received = np.roll(sent, offsets[0])
+    for (_, g), offset in zip(paths[1:], offsets[1:]):
+        received = received + g * np.roll(sent, offset)
     received = received + noise_rms * (rng.standard_normal(chips) + 1j * rng.standard_normal(chips))
-    used = (chips - abs(delay) - sf) // sf * sf
+    used = (chips - (max(offsets) - min(offsets)) - sf) // sf * sf
     scale = 2 ** 13
     products = []
     powers = []
@@ -182,29 +187,31 @@ def half(value):
     return np.round(np.angle(value) / np.pi).astype(int) % 2
 
 
-def study(sf, delay, snr_db, gain, symbols, seed, dqpsk=True):
+def study(sf, delay, snr_db, gain, symbols, seed, dqpsk=True, more=()):
     """Bit error rates of the main finger alone, the shifts alone and the shifts with the drop."""
     rng = np.random.default_rng(seed)
-    (main, other), powers, want = channel_products(sf, delay, snr_db, gain, symbols, rng, dqpsk)
-    fingers = [Finger(), Finger()]
-    scale = np.zeros(len(want))
-    scale_drop = np.zeros(len(want))
+    products, powers, want = channel_products(sf, delay, snr_db, gain, symbols, rng, dqpsk, more)
+    main, others = products[0], products[1:]
+    fingers = [Finger() for _ in products]
+    scale = np.zeros((len(others), len(want)))
+    scale_drop = np.zeros((len(others), len(want)))
     for m in range(len(want)):
         for f, power in zip(fingers, powers):
             f.update(int(power[m]))
-        shift = shifts(fingers)[1]
-        scale[m] = 2.0 ** -shift
-        scale_drop[m] = 0.0 if drops(fingers)[1] else 2.0 ** -shift
+        shift = shifts(fingers)
+        dropped = drops(fingers)
+        for k in range(len(others)):
+            scale[k, m] = 2.0 ** -shift[k + 1]
+            scale_drop[k, m] = 0.0 if dropped[k + 1] else 2.0 ** -shift[k + 1]
+    combined = main + sum(scale[k] * others[k] for k in range(len(others)))
+    combined_drop = main + sum(scale_drop[k] * others[k] for k in range(len(others)))
+    rules = (("main finger", main), ("shifts", combined), ("shifts and drop", combined_drop))
     if not dqpsk:
         sent = half(want)
-        return {name: np.count_nonzero(half(value) != sent) / len(want)
-                for name, value in (("main finger", main), ("shifts", main + scale * other),
-                                    ("shifts and drop", main + scale_drop * other))}
+        return {name: np.count_nonzero(half(value) != sent) / len(want) for name, value in rules}
     sent = quarter(want)
     bits = 2 * len(want)
-    return {name: bit_errors(quarter(value), sent).sum() / bits
-            for name, value in (("main finger", main), ("shifts", main + scale * other),
-                                ("shifts and drop", main + scale_drop * other))}
+    return {name: bit_errors(quarter(value), sent).sum() / bits for name, value in rules}
 
 
 def poisson_allowance(mean, bound):
@@ -219,10 +226,11 @@ def poisson_allowance(mean, bound):
     return count
 
 
-def allowance(sf, delay, gain, snr_db, bits, symbols, seed, dqpsk=True, rule="shifts and drop"):
+def allowance(sf, delay, gain, snr_db, bits, symbols, seed, dqpsk=True, rule="shifts and drop",
+              more=()):
     """Bit errors a top-level test may see on this channel: the model of the weight rule (or of
     the main finger alone) at the chip SNR less the BER loss, Poisson tail of MISS_TAIL."""
-    rate = study(sf, delay, snr_db - BER_LOSS_DB, gain, symbols, seed, dqpsk)[rule]
+    rate = study(sf, delay, snr_db - BER_LOSS_DB, gain, symbols, seed, dqpsk, more)[rule]
     return rate, poisson_allowance(rate * bits, MISS_TAIL)
 
 
@@ -259,6 +267,8 @@ def main():
     parser.add_argument("--allowance", nargs=5, type=float, metavar=("SF", "DELAY", "GAIN", "SNR", "BITS"),
                         help="bit errors allowed for a top-level test on two paths")
     parser.add_argument("--dbpsk", action="store_true", help="DBPSK instead of DQPSK for --allowance")
+    parser.add_argument("--more", nargs="*", default=[], metavar="DELAY:GAIN",
+                        help="further paths for --allowance, each with its finger")
     parser.add_argument("--main-only", action="store_true",
                         help="allowance of the main finger alone, for a path that gets no finger")
     args = parser.parse_args()
@@ -269,8 +279,11 @@ def main():
         print(f"symbol_weight: {modulation} SF {sf:.0f}, second path {delay:+.0f} chips at {gain}, "
               f"{snr_db} dB less {BER_LOSS_DB} dB, {symbols} symbols", flush=True)
         rule = "main finger" if args.main_only else "shifts and drop"
+        more = [(int(item.split(":")[0]), float(item.split(":")[1])) for item in args.more]
+        for d, g in more:
+            print(f"symbol_weight: further path {d:+d} chips at {g}", flush=True)
         rate, count = allowance(int(sf), int(delay), gain, snr_db, int(bits), symbols, args.seed,
-                                not args.dbpsk, rule)
+                                not args.dbpsk, rule, more)
         print(f"symbol_weight: combining by {rule}")
         print(f"symbol_weight: BER {rate:.3e}, {rate * bits:.1f} bit errors expected in {bits:.0f}, "
               f"{count} allowed")
