@@ -475,6 +475,29 @@ module snf_symbol_hyp
   logic ram_re;
   logic [RAM_ADDR_W-1:0] ram_raddr;
 
+  // Move the source onto the aligned frame once every chip carries the
+  // command's flags, after the wait of the finger integrators. Its own
+  // boundary can lie up to SF/16 chips after the aligned one, which would
+  // hold the last data symbol past the guard time.
+  localparam int FRAME_WAIT = 32;
+  localparam int FRAME_WAIT_W = $clog2(FRAME_WAIT + 1);
+
+  logic [FRAME_WAIT_W-1:0] frame_wait_r;
+  logic [SYM_INDEX_W-1:0] frame_bias_r;
+  logic [SF_W-1:0] source_offset_r;
+  logic framed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) frame_wait_r <= '0;
+    else if (o_command_valid) frame_wait_r <= FRAME_WAIT_W'(1);
+    else if (frame_wait_r != '0 && frame_wait_r != FRAME_WAIT_W'(FRAME_WAIT))
+      frame_wait_r <= frame_wait_r + 1'b1;
+    if (source_load) frame_bias_r <= source_first_r - 1'b1;
+    source_offset_r <= offset[source_r];
+  end
+
+  assign framed = frame_wait_r == FRAME_WAIT_W'(FRAME_WAIT) && sourced_r && uw_mode_r;
+
   for (genvar f = 0; f < NUM_FINGERS; f++) begin : g_buffer
     snf_symbol_hyp_finger #(
         .ACC_W  (ACC_W),
@@ -502,6 +525,9 @@ module snf_symbol_hyp
         .i_sourced        (sourced_r),
         .i_source         (source_r),
         .i_source_next    (source_next),
+        .i_source_offset  (source_offset_r),
+        .i_framed         (framed),
+        .i_frame_bias     (frame_bias_r),
         .i_read           (ram_re),
         .i_read_addr      (ram_raddr),
         .o_read_data      (buffer_rdata[f]),

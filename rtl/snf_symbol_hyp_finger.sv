@@ -32,10 +32,14 @@ module snf_symbol_hyp_finger
     input logic    [       SF_W-1:0] i_chip_in_sym,
     input logic    [SYM_INDEX_W-1:0] i_sym_index,
 
-    // Hypothesis the buffer is read on
-    input logic             i_sourced,
-    input logic [HYP_W-1:0] i_source,
-    input logic [HYP_W-1:0] i_source_next,
+    // Hypothesis the buffer is read on, its offset, and the aligned frame
+    // that ends its symbols once the chips carry the new flags
+    input logic                   i_sourced,
+    input logic [      HYP_W-1:0] i_source,
+    input logic [      HYP_W-1:0] i_source_next,
+    input logic [       SF_W-1:0] i_source_offset,
+    input logic                   i_framed,
+    input logic [SYM_INDEX_W-1:0] i_frame_bias,
 
     // Buffer read, and the newest symbol kept on the source
     input  logic                     i_read,
@@ -97,6 +101,34 @@ module snf_symbol_hyp_finger
     else if (i_uw_mode && !i_main && (!i_active || !seen_r)) stopped_r <= 1'b1;
   end
 
+  // Follow the aligned frame on the source. A chip ends the running symbol
+  // when its tag is ahead of that of the boundary that started the symbol, so
+  // a frame boundary before the source's own takes its place and none is taken
+  // twice. The first chip on the new flags takes that boundary from the own
+  // count, where the boundary chip itself still counts as before it. Tags lie
+  // a few symbols apart at most, so only their low bits are compared.
+  localparam int AHEAD_W = 3;
+
+  logic framed_r;
+  logic [AHEAD_W-1:0] start_tag_r;
+  logic [AHEAD_W-1:0] own_tag;
+  logic [AHEAD_W-1:0] chip_tag;
+  logic [AHEAD_W-1:0] last_tag;
+  logic [AHEAD_W-1:0] ahead;
+  logic frame_hit;
+
+  assign own_tag = chip_gs[AHEAD_W-1:0] - AHEAD_W'(chip_cis <= i_source_offset);
+  assign chip_tag = i_sym_index[AHEAD_W-1:0] + i_frame_bias[AHEAD_W-1:0];
+  assign last_tag = framed_r ? start_tag_r : own_tag;
+  assign ahead = chip_tag - last_tag;
+  assign frame_hit = ahead != '0 && !ahead[AHEAD_W-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) framed_r <= 1'b0;
+    else if (i_framed && i_chip_valid) framed_r <= 1'b1;
+    if (i_framed && i_chip_valid) start_tag_r <= frame_hit ? chip_tag : last_tag;
+  end
+
   // Stage 1: running sum and boundary match
   acc_t sum_re_r;
   acc_t sum_im_r;
@@ -109,8 +141,10 @@ module snf_symbol_hyp_finger
 
   always_comb begin
     for (int h = 0; h < NUM_HYPS; h++) begin
-      hit[h] = i_chip_valid && i_searching && i_hyp_on[h] && !stopped_r &&
-          (chip_cis == i_offset[h]) && (!i_uw_mode || !i_sourced || i_source == HYP_W'(h));
+      if (i_framed) hit[h] = i_chip_valid && !stopped_r && frame_hit && i_source == HYP_W'(h);
+      else
+        hit[h] = i_chip_valid && i_searching && i_hyp_on[h] && !stopped_r &&
+            (chip_cis == i_offset[h]) && (!i_uw_mode || !i_sourced || i_source == HYP_W'(h));
     end
   end
 
@@ -124,7 +158,7 @@ module snf_symbol_hyp_finger
     end
     h1_sum_re_r <= sum_re_r;
     h1_sum_im_r <= sum_im_r;
-    h1_gs_r <= chip_gs;
+    h1_gs_r <= i_framed ? i_sym_index + i_frame_bias : chip_gs;
     h1_hit_r <= hit;
   end
 
@@ -314,6 +348,11 @@ module snf_symbol_hyp_finger
   a_ram_no_collision :
   assert property (@(posedge i_clk) (ram_we && i_read) |-> ram_waddr != i_read_addr)
   else $error("snf_symbol_hyp_finger: buffer read and write collide");
+
+  a_frame_successor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
+      (i_framed && framed_r && i_chip_valid && !stopped_r && frame_hit) |-> ahead == AHEAD_W'(1))
+  else $error("snf_symbol_hyp_finger: chip flags skip %0d symbols of the aligned frame", ahead - 1);
 
   a_prev_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

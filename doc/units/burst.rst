@@ -197,9 +197,9 @@ comes 1 cycle after the cycle whose finger status shows it, and the first
 report word follows 2 cycles after the end event once the SNR is ready.
 
 The wait for the last chip is needed because a data symbol that the symbol
-unit takes from its product buffer lies on a hypothesis boundary, not on the
-aligned one, and below SF 16 on the winning hypothesis, which can be up to
-half a symbol before it. Without the wait, a burst
+unit takes from its product buffer before the chips carry the new frame ends
+on the boundary of a timing hypothesis, which can lie before the aligned one.
+Without the wait, a burst
 of a few data symbols could end while its last symbol is still on the air,
 and the search that follows could hand off on the rest of it. The main
 finger's flags count from its first chip of the new frame that the time stamp

@@ -238,6 +238,25 @@ chip with the ``sym_index``::
 with k = 1 when the wrap c is SF, -1 when it is -SF and 0 otherwise. The read
 starts with the command.
 
+Hypothesis t can end its symbols up to ceil(SF/16) chips after the aligned
+boundary (one chip below SF 16), which would hold the last data symbol that
+long past the end of the burst. From the chips that reach ``i_wiped`` 30
+cycles after the ``o_sym_phase`` pulse on, which carry the command's flags, t
+therefore ends its symbols on the aligned frame in every finger. A chip with
+``sym_index`` s is given the tag s - 1 plus the tag of data symbol 0, and it
+ends the running symbol of t when that tag is 1 to 3 ahead of the tag of the
+boundary that started the symbol, compared modulo 8. For the first such chip
+of a finger, that boundary is the last one of t on its own count, and a chip
+on that boundary itself counts as before it. A frame boundary before the own
+boundary of t thus ends the symbol in its place, and one after it is not
+taken twice. The symbol in which a finger changes over is up to ceil(SF/16)
+chips shorter or longer than SF, and its integral, with the magnitude and
+soft values of the two products that use it, scales with its length. The
+later symbols are whole symbols of the aligned frame, which also follow the
+frame moves of the boundary bank and the steps of the timing loop, so the last
+data symbol leaves the buffer within the guard time of the interface
+specification.
+
 The main finger writes every product. Another finger writes a product only
 when it is ``active`` and ``locked`` in the cycle the product is ready, and
 its hypotheses start again when it becomes inactive or, during the search,
@@ -273,8 +292,7 @@ The handover happens at data symbol H. When the main finger first writes a
 differential product on the new phase, for data symbol p, H becomes the larger
 of p and the next data symbol to be issued, after a symbol issued in that
 cycle. A symbol that the buffer has not given yet therefore comes from the
-combiner once the main finger has it, which matters for the last data symbol
-when the buffer's hypothesis lies after the aligned boundary. Data symbols
+combiner once the main finger has it. Data symbols
 below H come from the buffer and H on from the combiner, and ``o_locked`` rises in the
 cycle the sequencer reaches H. If the main finger never delivers a product,
 the buffers keep supplying symbols and ``o_locked`` stays low.
