@@ -1818,18 +1818,23 @@ Since the growth rule of the search hands that burst off from a whole cell
 the symbol is right. What turned its phase before was not traced.
 
 The guard-time check of the testbench fails ``top_sf65536``,
-``top_sf65536_pullin_uw`` and the random seeds 2, 6, 23, 65, 107 and 144
-(``dv/known_failing.list`` gives each figure). With ``+burst_trace=1`` the
-burst unit takes 10 cycles from the last data decision to ``SEARCH``. In the
-bursts of one data symbol and at SF 65,536 the last data decision comes from
-the symbol unit's product buffer on the step search's hypothesis, up to
-SF/32 chips after the aligned boundary, because no finger gives a product of
-that symbol on the new frame (finger 0 at chip 2,052 of the next symbol at
-SF 65,536, at chips 44 to 101 in the random seeds). In ``top_random_s6`` the
-end also waits 24 cycles for the time stamp of a frame that is set after the
-only data symbol. In ``top_sf65536_pullin_uw`` the frame is 46 chips late and
-the end follows the main finger to the last data chip of that frame. The
-lagging second finger of ``top_dbpsk_short_code`` was out of lock, and the
+``top_sf65536_pullin_uw`` and the random seed 6 (``dv/known_failing.list``
+gives each figure). With ``+burst_trace=1`` the burst unit takes 10 cycles
+from the last data decision to ``SEARCH``. In bursts of one or two data
+symbols, and at SF 65,536, the last data symbol comes from the symbol unit's
+product buffer, because no finger gives a product of that symbol on the new
+frame. The buffer now ends its symbols on the aligned frame instead of on the
+step search's hypothesis, which can lie up to SF/16 chips after the aligned
+boundary, so the decision comes 30 and 32 cycles after the main finger enters
+the next symbol in the two SF 65,536 tests. Their frame is 45 and 46 chips
+late, because the alignment puts the boundary there, and the end follows the
+main finger to the last data chip of that frame. In ``top_random_s6`` (SF 16)
+the unique word is found after the only data symbol, and the end waits 21
+cycles for the time stamp. The four ``top_guard`` tests with one or two data
+symbols at SF 4,096 and 1,000 restart the search 93 to 103 cycles after the
+last sample. Before the buffer followed the aligned frame, 10 of their 20
+bursts took 131 to 336 cycles against guards of 128 to 138. The lagging
+second finger of ``top_dbpsk_short_code`` was out of lock, and the
 combiner and the end of a burst no longer wait for a finger out of lock. A product of the main finger now also hands the symbol
 that the buffer has not given yet to the combiner, which ends the SF 2,047
 bursts of ``top_guard_sf2047`` in time. With these changes and the guard in

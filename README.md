@@ -138,7 +138,7 @@ failing are in `dv/known_failing.list`.
 
 Time stamp, boundary and burst end:
 
-- Guard time: bursts of one or two data symbols at large SF restart the search late (`top_sf65536`, `top_sf65536_pullin_uw`, seeds 2, 6, 23, 64, 65, 86, 107 and 144, and most `make regress` failures), because their last data symbol comes from the product buffer on the step search's hypothesis, up to SF/32 chips after the aligned boundary.
+- Guard time: `top_sf65536` and `top_sf65536_pullin_uw` restart the search late because the alignment puts their frame 45 and 46 chips late (not traced), and `top_random_s6` because the end event waits for the time stamp when the unique word is found after the only data symbol.
 - `top_random_s1`: at SF 65,536 and -9.3 dB the stamp lies 10.49 samples and the code phase 5 chips off, inside the burst's bound, because the main finger runs about 550 ppm ahead of its path.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off.
 - Boundary bank: it sums only the data transitions of the fingers in lock at `uw_found`, so a finger that locks later adds nothing, and a queued pass below SF 50 (two fingers) or SF 100 (four) uses the reference finger alone.
@@ -152,7 +152,7 @@ Acquisition, path search and reacquisition:
 
 - Carrier word from a part-filled cell: with N below 2P the hand-off can take its bin from a cell the burst only partly fills (`top_carrier_m512_p511`, words up to 0.98 bins off), because a check on the preamble run misread cells of short preambles and two-segment filters and was taken out.
 - Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
-- Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds (`top_random_s64` now misses the guard).
+- Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle, over the formula's N/2 = 32 chips at N = 64.
 - `top_random_s84`: burst 2 is handed off on the weaker path, because the stronger lies just before the window and a period below M gives no preamble run.
 - Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55 and 141).
