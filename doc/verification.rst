@@ -812,6 +812,16 @@ Test plan
      - ``top_boundary_sf8_short``
      - no bit error, although the earliest of the equal hypotheses, up to 2
        chips early, is taken
+   * - Bursts of one data symbol at SF 4,096 (DBPSK, -6 dB, alone or with a
+       second path of half the amplitude 5 chips behind) and at SF 1,000
+       (DBPSK, -3 dB), and of two data symbols at SF 1,000 with a second path
+       3 chips behind, so that the last data symbol comes from the product
+       buffers
+     - ``top_guard_one_symbol_sf4096``, ``top_guard_one_symbol_sf4096_paths``,
+       ``top_guard_one_symbol_sf1000``, ``top_guard_two_symbols_sf1000_paths``
+     - every burst received, and the search restarts within the guard time
+       after every burst, also where the step search's hypothesis lies after
+       the aligned boundary
    * - Paths at the edges of the path window, 32 chips ahead of and behind the
        main path, SF 16
      - ``top_path_minus32``, ``top_path_plus32``

@@ -1189,7 +1189,9 @@ listed here.
        hypothesis that has given a decision. A buffer read returns the symbol
        it was issued for, and a read never meets a write to the same entry.
        The registered copy of the winner's last index matches the buffer
-       state, and one hypothesis never completes in consecutive cycles.
+       state, and one hypothesis never completes in consecutive cycles. On the
+       aligned frame, the chip flags of a finger that writes never skip a
+       symbol.
    * - ``snf_symbol_fine``
      - An engine never starts a window before its direction is loaded. The
        engines never report in the same cycle. A decision never finds its
