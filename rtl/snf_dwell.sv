@@ -50,6 +50,10 @@ module snf_dwell
   localparam int CFG_SETTLE = 2;
   localparam int SETTLE_W = 2;
   localparam int PATH_LEAD = 1024;
+  // Plan a finger for a path found in REACQ closer, because every symbol before its first chip is
+  // erased. At one sample per cycle its slew needs at most about 210 samples of slack, which leaves
+  // about 300 for the steps before the slew is accepted.
+  localparam int REACQ_LEAD = 512;
   localparam int PATH_ARM = 136;
   localparam int GUARD_W = $clog2(JUMP_BOUND + 2);
   localparam logic [PHASE_W-1:0] NOMINAL_FREQ = 32'h8000_0000;
@@ -132,6 +136,7 @@ module snf_dwell
   gen_cmd_t                          path_gen_cmd;
   logic                              path_acq_load;
   acq_cmd_t                          path_acq_cmd;
+  logic                              path_abort;
   logic                              path_detect_start;
   logic                              path_handoff_start;
   logic           [      PEAK_W-1:0] path_chosen;
@@ -289,7 +294,7 @@ module snf_dwell
     end
   end
 
-  assign acq_abort = abort_req_r || verify_abort || go_release;
+  assign acq_abort = abort_req_r || verify_abort || go_release || path_abort;
 
   snf_dwell_fence u_fence (
       .i_clk        (i_clk),
@@ -385,7 +390,7 @@ module snf_dwell
       .i_energy      (result_r.peak[chosen].energy),
       .i_energy_above(result_r.peak[chosen].energy_above),
       .i_paced       (!path_busy),
-      .i_lead        (SLACK_W'(PATH_LEAD)),
+      .i_lead        ((state_r == CH_REACQ) ? SLACK_W'(REACQ_LEAD) : SLACK_W'(PATH_LEAD)),
       .i_arm         (SLACK_W'(PATH_ARM)),
       .i_index       (i_index),
       .i_segments    (i_cfg.acq_segments),
@@ -454,6 +459,7 @@ module snf_dwell
       .i_cfg                (i_cfg),
       .i_index              (i_index),
       .i_reacq              (state_r == CH_REACQ),
+      .i_reacq_entry        (go_reacq),
       .i_sym_phase          (i_sym_phase),
       .i_start              (path_start),
       .i_enable             (path_enable),
@@ -466,6 +472,7 @@ module snf_dwell
       .o_gen_cmd            (path_gen_cmd),
       .o_acq_load           (path_acq_load),
       .o_acq_cmd            (path_acq_cmd),
+      .o_acq_abort          (path_abort),
       .i_run_done           (path_done),
       .o_thresh             (path_thresh),
       .o_detect_start       (path_detect_start),

@@ -13,6 +13,7 @@ module snf_dwell_path
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [INDEX_W-1:0] i_index,
     input logic i_reacq,
+    input logic i_reacq_entry,
     input logic i_sym_phase,
 
     // Sequencing from the channel state machine
@@ -29,6 +30,7 @@ module snf_dwell_path
     output gen_cmd_t o_gen_cmd,
     output logic     o_acq_load,
     output acq_cmd_t o_acq_cmd,
+    output logic     o_acq_abort,
     input  logic     i_run_done,
 
     // Threshold of the path run's detection
@@ -186,6 +188,10 @@ module snf_dwell_path
   logic        [CODE_PHASE_W-1:0]                   settle_r;
   logic        [ACQ_DWELLS_W-1:0]                   span_dwells;
   logic        [    THRESH_W-1:0]                   span_thresh;
+  logic        [ACQ_DWELLS_W-1:0]                   reacq_dwells;
+  logic        [    THRESH_W-1:0]                   reacq_thresh;
+  logic                                             reacq_run_r;
+  logic                                             restart;
 
   // Preamble run
   logic                                             pre_due_r;
@@ -299,18 +305,28 @@ module snf_dwell_path
 
   // Accumulate enough symbols for a short reference
   snf_dwell_span u_span (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_sf      (i_cfg.sf),
-      .i_segments(i_cfg.acq_segments),
-      .i_window  (i_cfg.acq_window),
-      .i_thresh  (i_cfg.path_thresh),
-      .o_dwells  (span_dwells),
-      .o_thresh  (span_thresh)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_sf          (i_cfg.sf),
+      .i_segments    (i_cfg.acq_segments),
+      .i_window      (i_cfg.acq_window),
+      .i_thresh      (i_cfg.path_thresh),
+      .o_dwells      (span_dwells),
+      .o_thresh      (span_thresh),
+      .o_reacq_dwells(reacq_dwells),
+      .o_reacq_thresh(reacq_thresh)
   );
 
-  // Test a preamble run against the threshold of one symbol
-  assign o_thresh = pre_run_r ? i_cfg.path_thresh : span_thresh;
+  // Test a preamble run against the threshold of one symbol, and a run presented in REACQ against
+  // that of its shorter span
+  assign o_thresh = pre_run_r ? i_cfg.path_thresh : reacq_run_r ? reacq_thresh : span_thresh;
+
+  // Drop a longer run that is still open when the channel enters REACQ
+  // The path may come back while that run still has most of its dwells to go, so a run over the
+  // REACQ span starts at once. A result that comes in the same cycle is taken instead.
+  assign restart = i_reacq_entry && !i_release && (step_r == STEP_WAIT) && !reacq_run_r &&
+      !i_run_done;
+  assign o_acq_abort = restart;
 
   // Start index of a preamble run, the sample of finger 0's first chip plus the planned offset
   snf_dwell_add u_pre_add (
@@ -521,7 +537,7 @@ module snf_dwell_path
     if (!i_rst_n) begin
       pulse_held_r <= '0;
     end else begin
-      pulse_held_r <= held ? (pulse_held_r | pulse) : '0;
+      pulse_held_r <= (held && !restart) ? (pulse_held_r | pulse) : '0;
     end
   end
 
@@ -600,7 +616,7 @@ module snf_dwell_path
           acq_load            = aim_in_time && (i_code[GEN_ACQ].chip_in_sym == '0) &&
               !(aim_jump && watch_moved_r) && !sym_phase_r && !i_sym_phase;
           acq_cmd.mode = ACQ_RUN_PATH;
-          acq_cmd.dwells = span_dwells;
+          acq_cmd.dwells = i_reacq ? reacq_dwells : span_dwells;
           acq_cmd.timed = 1'b1;
           acq_cmd.start_index = aim_start_index;
         end
@@ -647,6 +663,7 @@ module snf_dwell_path
       settle_r         <= '0;
       pre_due_r        <= 1'b0;
       pre_run_r        <= 1'b0;
+      reacq_run_r      <= 1'b0;
       pre_add_low_r    <= 1'b0;
       pre_add_high_r   <= 1'b0;
       promote_r        <= 1'b0;
@@ -679,11 +696,14 @@ module snf_dwell_path
 
       if (i_release) begin
         // Drop the search and forget every finger
-        step_r     <= STEP_IDLE;
-        assigned_r <= '0;
-        pre_due_r  <= 1'b0;
-        pre_run_r  <= 1'b0;
-        promote_r  <= 1'b0;
+        step_r      <= STEP_IDLE;
+        assigned_r  <= '0;
+        pre_due_r   <= 1'b0;
+        pre_run_r   <= 1'b0;
+        reacq_run_r <= 1'b0;
+        promote_r   <= 1'b0;
+      end else if (restart) begin
+        step_r <= STEP_IDLE;
       end else if (i_enable) begin
         case (step_r)
           STEP_IDLE: begin
@@ -758,8 +778,9 @@ module snf_dwell_path
           end
 
           STEP_PRE_HOLD: begin
-            pre_run_r <= acq_load;
-            step_r    <= acq_load ? STEP_WAIT : STEP_COPY;
+            pre_run_r   <= acq_load;
+            reacq_run_r <= 1'b0;
+            step_r      <= acq_load ? STEP_WAIT : STEP_COPY;
           end
 
           STEP_COPY: begin
@@ -829,7 +850,8 @@ module snf_dwell_path
 
           STEP_HOLD: begin
             // Plan the run again when the start is no longer far enough ahead or the boundary moved
-            step_r <= acq_load ? STEP_WAIT : STEP_COPY;
+            reacq_run_r <= i_reacq;
+            step_r      <= acq_load ? STEP_WAIT : STEP_COPY;
           end
 
           STEP_WAIT: begin

@@ -10,7 +10,9 @@ module snf_dwell_span
     input  logic [      OFFSET_W:0] i_window,
     input  logic [    THRESH_W-1:0] i_thresh,
     output logic [ACQ_DWELLS_W-1:0] o_dwells,
-    output logic [    THRESH_W-1:0] o_thresh
+    output logic [    THRESH_W-1:0] o_thresh,
+    output logic [ACQ_DWELLS_W-1:0] o_reacq_dwells,
+    output logic [    THRESH_W-1:0] o_reacq_thresh
 );
 
   localparam int SPAN_STEPS = 6;
@@ -25,6 +27,10 @@ module snf_dwell_span
   // Chips a run correlates, with one symbol a dwell and with one in every segment
   localparam int RUN_CHIPS = 1024;
   localparam int SLOT_RUN_CHIPS = 2048;
+  // The same for a run in REACQ, an eighth. The path sought there is the tracked path alone, whose
+  // cell stands far above the mean cell, and a run must end soon after the path comes back.
+  localparam int REACQ_RUN_CHIPS = RUN_CHIPS / 8;
+  localparam int REACQ_SLOT_RUN_CHIPS = SLOT_RUN_CHIPS / 8;
 
   // Threshold of 2^k symbols over that of one symbol, 0.16, rounded up. A cell made of the main
   // path's own chips is a real sum, so 2^k symbols spread as much as 2^(k-1) of complex noise.
@@ -67,15 +73,22 @@ module snf_dwell_span
   logic [REF_W+SPAN_STEPS-1:0] run_chips;
   logic [STEP_W-1:0] step;
   logic [STEP_W-1:0] step_max;
+  logic [STEP_W-1:0] reacq_step;
   logic [SCALE_INDEX_W-1:0] symbols_log;
   logic [SCALE_INDEX_W-1:0] scale_index;
+  logic [SCALE_INDEX_W-1:0] reacq_index;
   logic [STEP_W-1:0] step_r;
+  logic [STEP_W-1:0] reacq_step_r;
   logic [SCALE_INDEX_W-1:0] scale_index_r;
+  logic [SCALE_INDEX_W-1:0] reacq_index_r;
   logic slots_r;
   logic [SCALE_W-1:0] scale;
+  logic [SCALE_W-1:0] reacq_scale;
   logic [THRESH_W-1:0] base_r;
   logic [THRESH_W+SCALE_W-1:0] product_r;
+  logic [THRESH_W+SCALE_W-1:0] reacq_product_r;
   logic [THRESH_W-1:0] thresh_r;
+  logic [THRESH_W-1:0] reacq_thresh_r;
 
   // Take the live reference length L = min(SF, M)
   assign chips  = REF_W'({i_segments, 6'd0});
@@ -107,11 +120,16 @@ module snf_dwell_span
       if (i_window > (OFFSET_W + 1)'(256 << (k - 1))) step_max = STEP_W'(SPAN_STEPS - 1 - k);
     end
     step = '0;
+    reacq_step = '0;
     for (int k = 1; k < SPAN_STEPS; k++) begin
       run_chips = (REF_W + SPAN_STEPS)'(dwell_chips) << (k - 1);
       if (run_chips < (REF_W + SPAN_STEPS)'(slots ? SLOT_RUN_CHIPS : RUN_CHIPS) &&
           STEP_W'(k) <= step_max) begin
         step = STEP_W'(k);
+      end
+      if (run_chips < (REF_W + SPAN_STEPS)'(slots ? REACQ_SLOT_RUN_CHIPS : REACQ_RUN_CHIPS) &&
+          STEP_W'(k) <= step_max) begin
+        reacq_step = STEP_W'(k);
       end
     end
   end
@@ -124,31 +142,46 @@ module snf_dwell_span
     end
     scale_index = SCALE_INDEX_W'(step) + symbols_log;
     if (scale_index > SCALE_INDEX_W'(SCALES - 1)) scale_index = SCALE_INDEX_W'(SCALES - 1);
+    reacq_index = SCALE_INDEX_W'(reacq_step) + symbols_log;
+    if (reacq_index > SCALE_INDEX_W'(SCALES - 1)) reacq_index = SCALE_INDEX_W'(SCALES - 1);
   end
 
   // Scale the one-symbol threshold, then round up
   assign scale = slots_r ? SLOT_SCALE[scale_index_r] : SCALE[scale_index_r];
+  assign reacq_scale = slots_r ? SLOT_SCALE[reacq_index_r] : SCALE[reacq_index_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      step_r        <= '0;
-      scale_index_r <= '0;
-      slots_r       <= 1'b0;
-      base_r        <= '0;
-      product_r     <= '0;
-      thresh_r      <= '0;
+      step_r          <= '0;
+      reacq_step_r    <= '0;
+      scale_index_r   <= '0;
+      reacq_index_r   <= '0;
+      slots_r         <= 1'b0;
+      base_r          <= '0;
+      product_r       <= '0;
+      reacq_product_r <= '0;
+      thresh_r        <= '0;
+      reacq_thresh_r  <= '0;
     end else begin
       step_r <= step;
+      reacq_step_r <= reacq_step;
       scale_index_r <= scale_index;
+      reacq_index_r <= reacq_index;
       slots_r <= slots;
       base_r <= i_thresh;
       product_r <= (scale_index_r < SCALE_INDEX_W'(2)) ? {base_r, SCALE_W'(0)} : base_r * scale;
+      reacq_product_r <= (reacq_index_r < SCALE_INDEX_W'(2)) ? {base_r, SCALE_W'(0)} :
+          base_r * reacq_scale;
       thresh_r <= product_r[THRESH_W+SCALE_W-1:SCALE_W] + THRESH_W'(product_r[SCALE_W-1:0] != '0);
+      reacq_thresh_r <= reacq_product_r[THRESH_W+SCALE_W-1:SCALE_W] +
+          THRESH_W'(reacq_product_r[SCALE_W-1:0] != '0);
     end
   end
 
   assign o_dwells = ACQ_DWELLS_W'(1) << step_r;
   assign o_thresh = thresh_r;
+  assign o_reacq_dwells = ACQ_DWELLS_W'(1) << reacq_step_r;
+  assign o_reacq_thresh = reacq_thresh_r;
 
 `ifndef SYNTHESIS
   a_span_symbols :
@@ -164,6 +197,10 @@ module snf_dwell_span
       base_r
   ))
   else $error("snf_dwell_span: path threshold %0h above the one-symbol value", thresh_r);
+
+  a_reacq_shorter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reacq_dwells <= o_dwells)
+  else $error("snf_dwell_span: REACQ run of %0d dwells longer than a path run", o_reacq_dwells);
 `endif
 
 endmodule

@@ -357,7 +357,12 @@ module tb_dwell;
     acq_timer   = next_latency(c);
   endtask
 
+  // Path runs aborted at the entry to REACQ
+  int restarts = 0;
+  channel_state_e engine_state_q = CH_IDLE;
+
   always @(posedge clk) begin
+    engine_state_q <= rst_n ? state : CH_IDLE;
     if (!rst_n) begin
       acq_busy   = 0;
       acq_queued = 0;
@@ -365,6 +370,16 @@ module tb_dwell;
       if (abort_due >= 0 && cyc >= abort_due) begin
         expect_true(acq_abort, "an overtaken verify command was not aborted once taken");
         abort_due = -1;
+      end
+
+      // A longer path run still open at the entry to REACQ is aborted with it
+      if (state == CH_REACQ && engine_state_q != CH_REACQ && acq_busy && !acq_queued &&
+          acq_running.mode == ACQ_RUN_PATH && !acq_running.whole &&
+          int'(acq_running.dwells) != path_symbols(
+              1
+          ) && acq_timer > 2) begin
+        expect_true(acq_abort, "path run left open at the entry to REACQ");
+        restarts++;
       end
       if (acq_abort) begin
         if (trace) $display("[%0d] engine: abort", cyc);
@@ -436,6 +451,9 @@ module tb_dwell;
       if (path && path_plan_q.size() > 0) begin
         p = path_plan_q.pop_front();
         if (acq_running.whole && !p.exact) rescale_whole(p);
+        if (!acq_running.whole && !p.exact && int'(acq_running.dwells) != path_symbols(0)) begin
+          rescale_reacq(p);
+        end
       end else if (verify && verify_plan_q.size() > 0) begin
         p = verify_plan_q.pop_front();
       end else if (!path && !verify && plan_q.size() > 0 && !acq_queued) begin
@@ -519,6 +537,7 @@ module tb_dwell;
   bit path_jumped = 0;
   longint path_jump_phase = 0;
   int path_jumps = 0;
+  int reacq_runs = 0;
 
   // Start of the first path run after a hand-off, checked against +first_start when given
   longint handoff_index = 0;
@@ -610,15 +629,22 @@ module tb_dwell;
                     ));
     end
     expect_true(acq_cmd.timed, "path run without a start index");
-    expect_true(int'(acq_cmd.dwells) == path_symbols(), $sformatf(
-                "path run of %0d symbols at SF %0d, M %0d, expected %0d",
+    expect_true((acq_out_reacq && int'(acq_cmd.dwells) == path_symbols(0
+                )) || (acq_in_reacq && int'(acq_cmd.dwells) == path_symbols(1)), $sformatf(
+                "path run of %0d symbols at SF %0d, M %0d, expected %0d, or %0d in REACQ",
                 acq_cmd.dwells,
                 cfg.sf,
                 span_of(
                     cfg
                 ),
-                path_symbols()
+                path_symbols(
+                    0
+                ),
+                path_symbols(
+                    1
+                )
                 ));
+    if (acq_in_reacq) reacq_runs++;
     expect_true(error == 0, $sformatf("path window centred %0d samples from the main path", error));
     expect_true(gen_chip[GEN_ACQ] == 0, $sformatf(
                 "path reference starts at chip %0d of a symbol", gen_chip[GEN_ACQ]));
@@ -660,6 +686,24 @@ module tb_dwell;
         );
         p.result.peak[i].energy =
             ACQ_CELL_W'(edge_energy(longint'(cfg.path_thresh), noise, pass, 0));
+      end
+    end
+  endfunction
+
+  // Move the planned peaks of a path run onto the threshold of the shorter REACQ run, each by its
+  // own margin and on its own side
+  function automatic void rescale_reacq(inout plan_t p);
+    longint noise = longint'(p.result.noise_sum);
+    int old_pass, old_fail, margin;
+    old_pass = edge_energy(path_thresh_of(run_symbols(0)), noise, 1, 0);
+    old_fail = edge_energy(path_thresh_of(run_symbols(0)), noise, 0, 0);
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      if (p.path_valid[i] && p.result.peak[i].valid) begin
+        bit pass = int'(p.result.peak[i].energy) >= old_pass;
+        margin = pass ? int'(p.result.peak[i].energy) - old_pass :
+            old_fail - int'(p.result.peak[i].energy);
+        p.result.peak[i].energy =
+            ACQ_CELL_W'(edge_energy(path_thresh_of(run_symbols(1)), noise, pass, margin));
       end
     end
   endfunction
@@ -1065,6 +1109,7 @@ module tb_dwell;
         last_reacq_timeout_cycle = cyc;
       end
       if (state != state_q) state_cycle[state] = cyc;
+
       if (state == CH_REACQ && finger_status[main_finger].chip_valid &&
           finger_status[main_finger].sym_start && !any_finger_locked()) begin
         reacq_symbols++;
@@ -1086,6 +1131,8 @@ module tb_dwell;
   longint acq_rise_cycle[$];
   acq_run_e acq_rise_mode[$];
   logic gen_valid_q, acq_valid_q;
+  bit acq_in_reacq = 0;
+  bit acq_out_reacq = 0;
   always @(posedge clk) begin
     if (rst_n) begin
       if (gen_cmd_valid && !gen_valid_q) begin
@@ -1097,6 +1144,14 @@ module tb_dwell;
         acq_rise_mode.push_back(acq_cmd.mode);
         acq_valid_since <= cyc;
       end
+
+      // Note the states from the cycle before a command is presented to its acceptance
+      if (!acq_cmd_valid || !acq_valid_q) begin
+        acq_in_reacq  = state_q == CH_REACQ;
+        acq_out_reacq = state_q != CH_REACQ;
+      end
+      if (state == CH_REACQ) acq_in_reacq = 1;
+      else acq_out_reacq = 1;
     end
     gen_valid_q <= rst_n && gen_cmd_valid;
     acq_valid_q <= rst_n && acq_cmd_valid;
@@ -2304,8 +2359,9 @@ module tb_dwell;
   endfunction
 
   // Dwells of a path run: the fewest powers of two that correlate at least 1,024 chips (2,048
-  // with a symbol in every segment), at most 32 and at most 8,192 samples of dwells
-  function automatic int path_symbols();
+  // with a symbol in every segment), at most 32 and at most 8,192 samples of dwells. A run in
+  // REACQ needs an eighth of those chips.
+  function automatic int path_symbols(input bit reacq = 0);
     longint length = longint'(cfg.sf) < longint'(span_of(
         cfg
     )) ? longint'(cfg.sf) : longint'(span_of(
@@ -2318,6 +2374,7 @@ module tb_dwell;
       length = longint'(cfg.sf) * longint'(dwell_symbols());
       want   = 2048;
     end
+    if (reacq) want = want / 8;
     while (symbols < 32 && length * symbols < want && 2 * symbols * longint'(cfg.acq_window) <= 8192)
     symbols *= 2;
     return symbols;
@@ -2342,8 +2399,8 @@ module tb_dwell;
   endfunction
 
   // Distinct symbols of a path run
-  function automatic int run_symbols();
-    return path_symbols() * dwell_symbols();
+  function automatic int run_symbols(input bit reacq = 0);
+    return path_symbols(reacq) * dwell_symbols();
   endfunction
 
   // A path run plan with no path in it
@@ -2923,6 +2980,8 @@ module tb_dwell;
     endcase
 
     wait_cycles(10);
+    $display("tb_dwell: %0d path runs in REACQ, %0d path runs aborted at the entry to REACQ",
+             reacq_runs, restarts);
     $display("tb_dwell: %0d checks, %0d errors, %0d cycles", checks, errors, cyc);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
