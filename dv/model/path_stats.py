@@ -21,14 +21,17 @@ PERIOD = 1023
 CHECK_RATE = 1e-3
 RUN_CHIPS = 1024
 SLOT_RUN_CHIPS = 2048
+# A run in REACQ correlates an eighth of those chips
+REACQ_SHARE = 8
 # Whole-chip bias of the mean cell that runs with a symbol in every segment allow for
 SLOT_BIAS = 9 / 8
 ROLLOFF = 0.35
 PULSE_CHIPS = 8
 
 
-def run_dwells(sf, window, length):
-    """Dwells K of a path run, as channel control chooses them (snf_dwell_span)."""
+def run_dwells(sf, window, length, reacq=False):
+    """Dwells K of a path run, as channel control chooses them (snf_dwell_span), in TRACK or in
+    REACQ."""
     slots = fixed.path_slots(sf, window)
     if slots:
         per_dwell = min(length // fixed.SEGMENT_CHIPS, window // 2 // sf)
@@ -37,6 +40,8 @@ def run_dwells(sf, window, length):
     else:
         chips = min(sf, length)
         need = RUN_CHIPS
+    if reacq:
+        need //= REACQ_SHARE
     most = 32
     for limit, cap in ((256, 16), (512, 8), (1024, 4)):
         if window > limit:
@@ -78,7 +83,9 @@ def signal(rng, code, sf, size, first_phase, paths, snr_db, pulse, preamble=Fals
     noise = 10.0 ** (-snr_db / 10.0)
     chips = size // 2 + 64
     phases = first_phase + np.arange(-64, chips - 64)
-    data = np.exp(0.5j * math.pi * rng.integers(0, 4, phases.size // sf + 2))
+    # Data for an early path as well
+    early = max([0] + [-delay for delay, _ in paths or []])
+    data = np.exp(0.5j * math.pi * rng.integers(0, 4, (phases.size + early) // sf + 2))
     if preamble:
         data = np.ones_like(data)
     taps = raised_cosine(np.arange(-2 * PULSE_CHIPS, 2 * PULSE_CHIPS + 1) / 2.0)
@@ -86,17 +93,17 @@ def signal(rng, code, sf, size, first_phase, paths, snr_db, pulse, preamble=Fals
     power = noise
     for delay, gain in paths:
         if pulse == "rc":
-            index = np.arange(chips) - delay
-            chip = 1 - 2 * code[phases[index] % code.size].astype(float)
-            symbol = data[np.floor_divide(phases[index], sf) - np.floor_divide(phases[0], sf)]
+            phase = phases[0] + np.arange(chips) - delay
+            chip = 1 - 2 * code[phase % code.size].astype(float)
+            symbol = data[np.floor_divide(phase, sf) - np.floor_divide(phases[0], sf)]
             train = np.zeros(2 * chips, dtype=complex)
             train[0::2] = chip * symbol
             shaped = np.convolve(train, taps)[2 * PULSE_CHIPS:]
             path = shaped[128:128 + size]
         else:
-            index = np.arange(size) // 2 - delay + 64
-            chip = 1 - 2 * code[phases[index] % code.size].astype(float)
-            symbol = data[np.floor_divide(phases[index], sf) - np.floor_divide(phases[0], sf)]
+            phase = phases[0] + np.arange(size) // 2 - delay + 64
+            chip = 1 - 2 * code[phase % code.size].astype(float)
+            symbol = data[np.floor_divide(phase, sf) - np.floor_divide(phases[0], sf)]
             path = chip * symbol
         total += gain * path * np.exp(1j * rng.uniform(0, 2 * math.pi)) ** (delay != 0)
         power += gain * gain
@@ -164,10 +171,13 @@ def table_thresh(sf, window, length, dwells, base=10.0):
     return math.ceil(base * 256 * scale / 65536) / 256, n
 
 
-def detect(sf, window, segments, runs, seed, dwells, delay, gain, snr_db, pulse, whole=False):
+def detect(sf, window, segments, runs, seed, dwells, delay, gain, snr_db, pulse, whole=False,
+           reacq=False):
     """Share of runs whose path cell passes, and of runs where a cell 2 chips or more from both
     paths passes, at the table threshold. A preamble run (whole) is one dwell of the whole
-    reference on unmodulated symbols, tested against the threshold of one symbol."""
+    reference on unmodulated symbols, tested against the threshold of one symbol. A REACQ run
+    (reacq) looks for the tracked path alone, back delay chips from where it faded, with the
+    dwells and threshold of a run in REACQ."""
     rng = np.random.default_rng(seed)
     code = rng.integers(0, 2, PERIOD)
     length = segments * fixed.SEGMENT_CHIPS
@@ -175,8 +185,9 @@ def detect(sf, window, segments, runs, seed, dwells, delay, gain, snr_db, pulse,
         dwells = 1
         thresh, n = 10.0, 1
     else:
-        dwells = dwells or run_dwells(sf, window, length)
+        dwells = dwells or run_dwells(sf, window, length, reacq)
         thresh, n = table_thresh(sf, window, length, dwells)
+    paths = [(delay, 1.0)] if reacq else [(0, 1.0), (delay, gain)]
     centre = window // 2
     far = np.ones(window, dtype=bool)
     for where in (centre, centre + 2 * delay):
@@ -186,8 +197,7 @@ def detect(sf, window, segments, runs, seed, dwells, delay, gain, snr_db, pulse,
     stray = 0.0
     cells = []
     for _ in range(runs):
-        ratios = one_run(rng, code, sf, window, segments, dwells, [(0, 1.0), (delay, gain)], snr_db,
-                         pulse, whole)
+        ratios = one_run(rng, code, sf, window, segments, dwells, paths, snr_db, pulse, whole)
         stray = max(stray, ratios[far].max())
         cells.append(ratios[centre + 2 * delay])
         found += ratios[centre + 2 * delay] >= thresh
@@ -231,6 +241,8 @@ def main():
     parser.add_argument("--pulse", choices=("rect", "rc"), default="rect")
     parser.add_argument("--preamble", action="store_true",
                         help="a preamble run: one dwell of the whole reference on the preamble")
+    parser.add_argument("--reacq", action="store_true",
+                        help="REACQ runs: the tracked path alone, back --delay chips away")
     parser.add_argument("--one-path", action="store_true",
                         help="measure whole-chip and half-chip cells beside a single path")
     args = parser.parse_args()
@@ -246,14 +258,18 @@ def main():
                   f"{r['half']:>6.3f} {r['half_high']:>6.3f}", flush=True)
         return
 
-    kind = "preamble runs" if args.preamble else "path runs"
-    if args.delay:
-        print(f"{kind} with a second path {args.delay} chips behind at gain {args.gain}, "
-              f"chip SNR {args.snr} dB: N {args.window}, M {args.segments * 64}, {args.runs} runs")
+    kind = "preamble runs" if args.preamble else "REACQ runs" if args.reacq else "path runs"
+    if args.delay or args.reacq:
+        if args.reacq:
+            print(f"{kind} with the path back {args.delay} chips from where it faded, "
+                  f"chip SNR {args.snr} dB: N {args.window}, M {args.segments * 64}, {args.runs} runs")
+        else:
+            print(f"{kind} with a second path {args.delay} chips behind at gain {args.gain}, "
+                  f"chip SNR {args.snr} dB: N {args.window}, M {args.segments * 64}, {args.runs} runs")
         print(f"{'SF':>6} {'K':>3} {'n':>4} {'T':>6} {'Pd':>6} {'false':>6} {'cell':>6} {'low':>6} {'high':>6} {'stray':>6}")
         for sf in args.sf:
             r = detect(sf, args.window, args.segments, args.runs, args.seed + sf, args.dwells,
-                       args.delay, args.gain, args.snr, args.pulse, args.preamble)
+                       args.delay, args.gain, args.snr, args.pulse, args.preamble, args.reacq)
             print(f"{r['sf']:>6} {r['dwells']:>3} {r['n']:>4} {r['thresh']:>6.3f} {r['pd']:>6.2f} "
                   f"{r['false']:>6.2f} {r['cell']:>6.3f} {r['low']:>6.3f} {r['high']:>6.3f} "
                   f"{r['stray']:>6.3f}", flush=True)
