@@ -754,8 +754,9 @@ All are shadow registers. A field's legal range is checked when you write
        any that a finger lagging the main one holds back past the cut,
        since a symbol is decided only when every tracking finger has passed
        it. A path that comes back more than about a chip from the main
-       finger is found by a path run, so ``TIMEOUT`` must cover the fade and
-       one path run.
+       finger is found by a REACQ run, which repeats about every 44 symbols
+       at SF 16 and M = 512, so ``TIMEOUT`` must cover the fade and two
+       REACQ runs.
    * - 0x0A8
      - ``FINGER``
      - 5:0
@@ -1173,9 +1174,12 @@ After every hand-off with a code period of at least M - 1 chips, the channel
 first makes a preamble run, one dwell of the whole M-chip reference on the
 preamble, tested against ``PATH.THRESH``. Then it makes symbol-anchored runs
 of K\ :sub:`p` dwells for as long as the burst lasts (Symbols of a path run,
-in the channel control guide). The per-cell false-alarm rate on noise is
-e\ :sup:`-10` = 4.5 x 10\ :sup:`-5` at the reset ``PATH.THRESH`` for both
-kinds of run.
+in the channel control guide). In ``REACQ`` it makes REACQ runs of
+K\ :sub:`r` dwells, an eighth of the chips of a path run, and a path run
+still open when the channel enters ``REACQ`` is dropped (Lock loss and
+reacquisition, in the channel control guide). The per-cell false-alarm rate
+on noise is e\ :sup:`-10` = 4.5 x 10\ :sup:`-5` at the reset
+``PATH.THRESH`` for every kind of run.
 
 No register bit turns the path search off, and the largest ``PATH.THRESH``
 (0xFFFF, 255.996 over the mean) does not keep a path out of the preamble run.

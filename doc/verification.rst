@@ -847,6 +847,13 @@ Test plan
        ``top_fade_late_170``
      - complete, no bit error outside the fade and no erasure from 160
        symbols after it (``+return_allow``)
+   * - The same moves of 1.07 and 1.95 chips earlier and 1.7 chips later at
+       the reset ``LOCK.THRESH``, ``REACQ.TIMEOUT`` 100 and 240 data symbols
+     - ``top_fade_reacq_early_107``, ``top_fade_reacq_early_195``,
+       ``top_fade_reacq_late_170``
+     - complete, no bit error outside the fade and no erasure from 108
+       symbols after it (``+return_allow``), which is two REACQ runs, the
+       lead of the new finger and its climb to ``LOCK_MAX``
    * - Noise only with a level 2 that never passes
      - ``top_noise_false_alarms``
      - no hand-off, search rounds counted

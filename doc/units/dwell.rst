@@ -154,8 +154,8 @@ Channel states
    * - TRACK
      - Fingers run, path search runs in the background.
    * - REACQ
-     - Every finger lost lock inside a burst. The fingers coast while path
-       runs look for the path again.
+     - Every finger lost lock inside a burst. The fingers coast while
+       shorter path runs look for the path again.
 
 Search
 ------
@@ -440,7 +440,8 @@ provides.
 
 With d = 5 and P = 31 (J = 13) A = 61 and B = 4 samples at one sample per
 cycle, and A = 39 and B = 3 at one sample every other cycle. A path run uses A
-= 1,024 and B = 136 whatever the rate.
+= 1,024 and B = 136 whatever the rate, and A = 512 when the channel is in
+REACQ (see Lock loss and reacquisition).
 
 The jump (``GEN_JUMP`` of generator 0) is then presented. Channel control
 counts the samples that pass after the arithmetic read ``i_index`` and keeps
@@ -551,6 +552,39 @@ its symbols are therefore erased until a finger holds it, which takes
 ``lock_max`` passing lock tests from a count of 0, as many tests as a held
 finger takes to lose lock.
 
+A path that comes back within about a chip of a finger is pulled in by that
+finger's DLL. A path further away needs a finger from the path search, so
+the path search works faster in REACQ:
+
+* A path run that is still open when the channel enters REACQ is aborted in
+  the same cycle (``o_acq_abort``), unless its result comes in that cycle,
+  and the path search starts again. A run placed while the channel is in
+  REACQ is a REACQ run, with the K\ :sub:`r` dwells and the threshold
+  T\ :sub:`r` of Symbols of a path run.
+* A candidate found while the channel is in REACQ gets the hand-off
+  arithmetic with a lead of 512 samples instead of 1,024, so its finger
+  starts sooner.
+
+A REACQ run correlates 2M + K\ :sub:`r` N samples and is repeated about
+every 1,400 samples at SF 16, M = 512 and N = 256 at one sample per cycle
+(44 symbols). Of that, the placement takes about 200 samples, the long start
+and its margin about 650, the dwells 512 and the result 48. In the runs
+traced at 10 dB chip SNR, one that held the path for about a fifth of its
+samples just missed (3.1 against T\ :sub:`r` = 3.387), so the path is found
+by the first or the second run after it returns. The finger takes its first
+chip about 16 symbols after the result. In
+``top_fade_reacq_early_107``, ``top_fade_reacq_early_195`` and
+``top_fade_reacq_late_170``, and in 16 seeds each of their moves, at most
+one symbol was erased from 88 symbols after the path returned on, and in 28
+of the 32 seeds of the moves of 1.95 chips earlier and 1.7 chips later none
+from 48 symbols on. Set ``reacq_timeout`` to cover the symbols of the fade
+after the lock loss and two REACQ runs.
+
+A finger left on the flank of the returned path can still reach ``lock_max``
+now and then (see Limitations). The channel then returns to TRACK, the path
+search makes runs of K\ :sub:`p` dwells again, and the next entry to REACQ
+aborts them.
+
 Path search
 -----------
 
@@ -601,7 +635,8 @@ anchored on symbols of the main path:
    finger with the highest ``lock_count`` (the lower index on equal counts)
    becomes the main finger and ``carrier_cmd.discard`` is pulsed.
 
-In REACQ the window is ``reacq_window``, a candidate is refused only when it
+In REACQ the runs are REACQ runs (see Lock loss and reacquisition), the
+window is ``reacq_window``, a candidate is refused only when it
 lies within half a chip of the main finger (\|D\| < 64), because every
 finger has lost lock and any of them may have drifted off its path, and when no finger is free the highest assigned finger
 other than the main one is released and taken for the candidate. The pair
@@ -838,6 +873,50 @@ symbol in every segment takes 256 samples, and a dwell with one symbol takes
 
 A run at SF 4 takes 8,192 samples, which is 1,024 symbols of the burst, and a
 run at SF 8 to 64 takes 4,096 samples, which is 256 symbols at SF 16.
+
+A REACQ run (see Lock loss and reacquisition) looks for the path that the
+channel tracked, which comes back alone at the power it had, so its cell
+stands far higher above the mean cell than that of a second path. K\ :sub:`r`
+is found as K\ :sub:`p` is, with an eighth of the chips (256 with a symbol
+in every segment, 128 with one symbol a dwell) and the same upper bounds,
+and T\ :sub:`r` is taken from the table above for its n = K\ :sub:`r` x s
+symbols. ``python3 dv/model/path_stats.py --reacq --delay -2 --pulse rc
+--segments 8`` runs the model on one path 2 chips from the main finger's old
+position at N = 256 and M = 512. In 20 runs at each point the path passed
+every run and no other cell passed. The table gives the path's cell over the
+mean cell, as the mean and the lowest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SF
+     - K\ :sub:`r`
+     - n
+     - T\ :sub:`r`
+     - Path cell at 10 dB
+     - Path cell at 0 dB
+   * - 4
+     - 8
+     - 64
+     - 2.078
+     - 4.549 (4.359)
+     - 2.708 (2.443)
+   * - 16
+     - 2
+     - 16
+     - 3.387
+     - 16.54 (15.44)
+     - 8.863 (7.359)
+   * - 64
+     - 2
+     - 4
+     - 7.098
+     - 47.61 (45.65)
+     - 28.43 (26.21)
+
+At SF 16 and -3 dB chip SNR the path passed 40 runs of 40 with a lowest cell
+of 4.636, against 36 of 40 for runs of one dwell (T = 4.746). A REACQ run at
+SF 4 with M = 512 still takes 3,072 samples of the burst (384 symbols).
 
 The table is worked out for a cell made mostly of the main path's own chips.
 With one carrier phase and ±1 chips that sum is real, so its energy in one
@@ -1232,6 +1311,8 @@ Assertions
    * - ``a_span_symbols``, ``a_span_thresh``
      - A path run has a power of two of dwells, at most 32, and its
        threshold never exceeds ``path_thresh``
+   * - ``a_reacq_shorter``
+     - A REACQ run has no more dwells than a path run
    * - ``a_start_idle`` (sub-units)
      - No start while a sub-unit is busy
    * - ``a_thresh_held``, ``a_window_held`` (``snf_dwell_detect``)
@@ -1271,9 +1352,13 @@ run must be the first path run after a hand-off, have one dwell, be slewed N/4
 to N/4 + 1,023 chips past finger 0's copied chip with no jump, put that chip
 exactly on offset N/2 and start at least 576 samples ahead. The bench moves the
 planned peaks of a preamble run onto ``path_thresh``, keeping each on its side
-of the threshold. The tests (``make test K=dwell_``) check the
-arithmetic and the cycle timing of the search, hand-off, burst end, lock loss
-and REACQ sequences given above. No test reaches the candidate age limit of
+of the threshold, and those of a REACQ run onto T\ :sub:`r`, each by its own
+margin. A path run presented and taken in REACQ must have K\ :sub:`r`
+dwells, one presented and taken outside it K\ :sub:`p`, and a run of
+K\ :sub:`p` dwells still open in the engine model when the channel enters
+REACQ must be aborted in the cycle the state shows REACQ. The tests
+(``make test K=dwell_``) check the arithmetic and the cycle timing of the
+search, hand-off, burst end, lock loss and REACQ sequences given above. No test reaches the candidate age limit of
 the hand-off, the 2\ :sup:`29`-sample range of the finger comparison or the
 slack limit of a path slew, which are design values only.
 
@@ -1345,8 +1430,8 @@ slack limit of a path slew, which are design values only.
        full fingers, pair release, main-finger change with discard, REACQ
        refusal of the main finger's own path, REACQ assignment and take-back,
        at P = 1,023 and P = 31, SF 16. Every path run must have the
-       K\ :sub:`p` of its SF, M and N, and its paths sit just above
-       T\ :sub:`p`. Every path case with P of at least M - 1 must see a
+       K\ :sub:`p` of its SF, M and N (K\ :sub:`r` in REACQ), and its paths
+       sit just above its threshold. Every path case with P of at least M - 1 must see a
        preamble run, and every other case none.
    * - ``dwell_paths_sf4``, ``dwell_paths_sf4_m64``, ``dwell_paths_sf1000``,
        ``dwell_paths_sf65536``
@@ -1470,3 +1555,15 @@ Limitations
   the word is lost, although the old finger might still have read it.
 - The stronger path is judged by one cell of one preamble run. Two cells
   that both saturate at 65,535 count as equal, and the main finger stays.
+- A REACQ run is placed like every other path run, so each one pays the
+  placement and the long start of the engine, about 850 of the 1,400 samples
+  between two results at SF 16, M = 512 and N = 256.
+- A finger left on the flank of a returned path can reach ``lock_max`` at the
+  reset ``LOCK.THRESH``. The channel then returns to TRACK and decides
+  symbols from that finger, which can be wrong, and its path runs have
+  K\ :sub:`p` dwells until the next entry to REACQ aborts them. In the seeds
+  of Lock loss and reacquisition this gave up to 19 bit errors in a burst,
+  all within 88 symbols of the return.
+- The main finger stays where it was when a REACQ run gives the returned
+  path another finger. It leaves the main role only through the pair test,
+  once the two fingers come within a chip of each other.
