@@ -150,16 +150,21 @@ module snf_finger
   end
 
   // Split the dumps for the lock detector until symbol timing is known
-  // A sub-dump holds at most half a dump and half a symbol, so a data phase
-  // change can cancel only part of a dump's sub-dumps.
+  // A sub-dump holds at most half a symbol, so a data phase change can cancel
+  // only part of the sub-dumps. Otherwise it holds half a dump but at least
+  // 4 chips, because a shorter one keeps too little of the path's power.
+  localparam logic [COUNT_W-1:0] MIN_SUB_CHIPS = COUNT_W'(4);
+
   logic [COUNT_W-1:0] half_dump;
   logic [COUNT_W-1:0] half_symbol;
+  logic [COUNT_W-1:0] sub_length;
   logic [COUNT_W-1:0] sub_limit_r;
   logic [COUNT_W-1:0] sub_chips_r;
   logic               sub_close;
 
   assign half_dump   = COUNT_W'((COUNT_W + 1)'(i_cfg.dump_chips) + (COUNT_W + 1)'(1) >> 1);
   assign half_symbol = COUNT_W'(i_cfg.sf >> 1);
+  assign sub_length  = (half_dump > MIN_SUB_CHIPS) ? half_dump : MIN_SUB_CHIPS;
   assign sub_close   = close || (!i_symbol_locked && sub_chips_r >= sub_limit_r);
 
   always_ff @(posedge i_clk) begin
@@ -167,7 +172,7 @@ module snf_finger
       sub_limit_r <= '0;
       sub_chips_r <= '0;
     end else begin
-      sub_limit_r <= (half_dump < half_symbol) ? half_dump : half_symbol;
+      sub_limit_r <= (sub_length < half_symbol) ? sub_length : half_symbol;
       if (clear) begin
         sub_chips_r <= '0;
       end else if (take) begin
@@ -178,24 +183,26 @@ module snf_finger
 
   // Register the wiped chip
   logic                       wiped_valid_r;
-  logic signed [SAMPLE_W-1:0] wiped_re_r     [TAPS];
-  logic signed [SAMPLE_W-1:0] wiped_im_r     [TAPS];
+  logic signed [SAMPLE_W-1:0] wiped_re_r      [TAPS];
+  logic signed [SAMPLE_W-1:0] wiped_im_r      [TAPS];
   logic                       close_r;
   logic                       sub_close_r;
   logic                       aligned_r;
+  logic                       closed_locked_r;
   logic        [ COUNT_W-1:0] closed_chips_r;
   logic        [ COUNT_W-1:0] sub_scale_r;
   wiped_chip_t                wiped_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wiped_valid_r  <= 1'b0;
-      close_r        <= 1'b0;
-      sub_close_r    <= 1'b0;
-      aligned_r      <= 1'b0;
-      closed_chips_r <= '0;
-      sub_scale_r    <= '0;
-      wiped_r        <= '0;
+      wiped_valid_r   <= 1'b0;
+      close_r         <= 1'b0;
+      sub_close_r     <= 1'b0;
+      aligned_r       <= 1'b0;
+      closed_locked_r <= 1'b0;
+      closed_chips_r  <= '0;
+      sub_scale_r     <= '0;
+      wiped_r         <= '0;
       for (int t = 0; t < TAPS; t++) begin
         wiped_re_r[t] <= '0;
         wiped_im_r[t] <= '0;
@@ -207,6 +214,7 @@ module snf_finger
       wiped_r.valid <= take;
       if (take) begin
         aligned_r           <= sym_start;
+        closed_locked_r     <= i_symbol_locked;
         closed_chips_r      <= chips_r;
         sub_scale_r         <= close ? chips_r : i_cfg.dump_chips;
         wiped_r.chip.re     <= wipe_re[TAP_PROMPT];
@@ -232,12 +240,14 @@ module snf_finger
   logic signed [ DUMP_W-1:0] dump_im_r      [TAPS];
   logic                      dump_valid_r;
   logic                      dump_aligned_r;
+  logic                      dump_locked_r;
   logic        [COUNT_W-1:0] dump_chips_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dump_valid_r   <= 1'b0;
       dump_aligned_r <= 1'b0;
+      dump_locked_r  <= 1'b0;
       dump_chips_r   <= '0;
       for (int t = 0; t < TAPS; t++) begin
         acc_re_r[t]  <= '0;
@@ -255,6 +265,7 @@ module snf_finger
       dump_valid_r <= close_r;
       if (close_r) begin
         dump_aligned_r <= aligned_r;
+        dump_locked_r  <= closed_locked_r;
         dump_chips_r   <= closed_chips_r;
         for (int t = 0; t < TAPS; t++) begin
           dump_re_r[t] <= acc_re_r[t];
@@ -367,23 +378,26 @@ module snf_finger
   logic [7:0] lock_count;
 
   snf_finger_lock u_lock (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_assign   (assign_hit),
-      .i_release  (release_hit),
-      .i_valid    (dump_valid_r),
-      .i_prompt_re(dump_re_r[TAP_PROMPT]),
-      .i_prompt_im(dump_im_r[TAP_PROMPT]),
-      .i_chips    (dump_chips_r),
-      .i_sub_valid(sub_valid_r),
-      .i_sub_re   (sub_re_r),
-      .i_sub_im   (sub_im_r),
-      .i_sub_chips(sub_chips_out_r),
-      .i_dwell    (i_cfg.lock_dwell),
-      .i_thresh   (i_cfg.lock_thresh),
-      .i_target   (i_cfg.agc_target),
-      .i_max      (i_cfg.lock_max),
-      .o_count    (lock_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_assign    (assign_hit),
+      .i_release   (release_hit),
+      .i_valid     (dump_valid_r),
+      .i_prompt_re (dump_re_r[TAP_PROMPT]),
+      .i_prompt_im (dump_im_r[TAP_PROMPT]),
+      .i_chips     (dump_chips_r),
+      .i_locked    (dump_locked_r),
+      .i_sub_valid (sub_valid_r),
+      .i_sub_re    (sub_re_r),
+      .i_sub_im    (sub_im_r),
+      .i_sub_chips (sub_chips_out_r),
+      .i_dump_chips(i_cfg.dump_chips),
+      .i_sub_limit (sub_limit_r),
+      .i_dwell     (i_cfg.lock_dwell),
+      .i_thresh    (i_cfg.lock_thresh),
+      .i_target    (i_cfg.agc_target),
+      .i_max       (i_cfg.lock_max),
+      .o_count     (lock_count)
   );
 
   // Drive the timing NCO

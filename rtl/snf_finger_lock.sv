@@ -11,10 +11,13 @@ module snf_finger_lock
     input  logic signed [DUMP_W-1:0] i_prompt_re,
     input  logic signed [DUMP_W-1:0] i_prompt_im,
     input  logic        [  SF_W-1:0] i_chips,
+    input  logic                     i_locked,
     input  logic                     i_sub_valid,
     input  logic signed [DUMP_W-1:0] i_sub_re,
     input  logic signed [DUMP_W-1:0] i_sub_im,
     input  logic        [  SF_W-1:0] i_sub_chips,
+    input  logic        [  SF_W-1:0] i_dump_chips,
+    input  logic        [  SF_W-1:0] i_sub_limit,
     input  logic        [       7:0] i_dwell,
     input  logic        [      15:0] i_thresh,
     input  logic        [GAIN_W-1:0] i_target,
@@ -26,6 +29,22 @@ module snf_finger_lock
   localparam int SUM_W = 32;
   localparam int THRESH_W2 = 40;
   localparam int COUNT_W = 8;
+  localparam int POWER_STAGES = 7;
+  localparam int WINDOW_W = 24;
+  localparam int TIER_W = 2;
+  localparam int UNIT_W = 32;
+
+  // AGC target power in the 8.8 threshold
+  localparam int THRESH_FRAC_W = 8;
+  localparam logic [15:0] THRESH_ONE = 16'(1 << THRESH_FRAC_W);
+
+  // Chips a lock test covers at least before symbol lock
+  localparam logic [WINDOW_W-1:0] TEST_CHIPS = WINDOW_W'(256);
+
+  // Threshold tiers of the sub-dump sum
+  localparam logic [TIER_W-1:0] TIER_FULL = TIER_W'(0);
+  localparam logic [TIER_W-1:0] TIER_HALF = TIER_W'(1);
+  localparam logic [TIER_W-1:0] TIER_QUARTER = TIER_W'(2);
 
   logic clear;
 
@@ -65,16 +84,100 @@ module snf_finger_lock
       .o_power(sub_power)
   );
 
-  // Form the threshold
-  logic [         31:0] thresh_product_r;
-  logic [THRESH_W2-1:0] thresh_r;
-  logic [          7:0] dwell;
+  // Find where each lock test ends, as the dumps enter the power pipelines.
+  // Before symbol lock a test covers at least TEST_CHIPS chips, counted as
+  // dump_chips per dump, and the tier of its sub-dump threshold follows the
+  // sub-dump lengths it covers.
+  logic [         7:0] dwell;
+  logic [WINDOW_W-1:0] reach_r;
+  logic [WINDOW_W-1:0] half_reach_r;
+  logic [WINDOW_W-1:0] quarter_reach_r;
+  logic [WINDOW_W-1:0] sixteen_subs;
+  logic [WINDOW_W-1:0] sixty_four_subs;
 
-  assign dwell = (i_dwell == '0) ? 8'd1 : i_dwell;
+  assign dwell           = (i_dwell == '0) ? 8'd1 : i_dwell;
+  assign sixteen_subs    = WINDOW_W'(i_sub_limit) << 4;
+  assign sixty_four_subs = WINDOW_W'(i_sub_limit) << 6;
 
   always_ff @(posedge i_clk) begin
-    thresh_product_r <= 32'(i_thresh) * 32'(i_target);
-    thresh_r         <= THRESH_W2'(thresh_product_r) * THRESH_W2'(dwell);
+    reach_r <= (WINDOW_W'(i_dump_chips) >= TEST_CHIPS) ? '0 : TEST_CHIPS - WINDOW_W'(i_dump_chips);
+    half_reach_r <= (WINDOW_W'(i_dump_chips) >= sixteen_subs) ? '0 :
+        sixteen_subs - WINDOW_W'(i_dump_chips);
+    quarter_reach_r <= (WINDOW_W'(i_dump_chips) >= sixty_four_subs) ? '0 :
+        sixty_four_subs - WINDOW_W'(i_dump_chips);
+  end
+
+  logic [         7:0] window_dumps_r;
+  logic [WINDOW_W-1:0] window_chips_r;
+  logic                last;
+  logic [  TIER_W-1:0] tier;
+
+  assign last = (window_dumps_r + 8'd1 >= dwell) && (i_locked || window_chips_r >= reach_r);
+
+  always_comb begin
+    tier = TIER_FULL;
+    if (!i_locked && window_chips_r >= quarter_reach_r) tier = TIER_QUARTER;
+    else if (!i_locked && window_chips_r >= half_reach_r) tier = TIER_HALF;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      window_dumps_r <= '0;
+      window_chips_r <= '0;
+    end else if (i_valid) begin
+      window_dumps_r <= last ? '0 : window_dumps_r + 8'd1;
+      window_chips_r <= last ? '0 : window_chips_r + WINDOW_W'(i_dump_chips);
+    end
+  end
+
+  // Carry the test end and tier alongside the power pipelines
+  logic              tag_valid_r[POWER_STAGES];
+  logic              tag_last_r [POWER_STAGES];
+  logic [TIER_W-1:0] tag_tier_r [POWER_STAGES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      for (int s = 0; s < POWER_STAGES; s++) begin
+        tag_valid_r[s] <= 1'b0;
+        tag_last_r[s]  <= 1'b0;
+        tag_tier_r[s]  <= TIER_FULL;
+      end
+    end else begin
+      tag_valid_r[0] <= i_valid;
+      tag_last_r[0]  <= i_valid && last;
+      tag_tier_r[0]  <= tier;
+      for (int s = 1; s < POWER_STAGES; s++) begin
+        tag_valid_r[s] <= tag_valid_r[s-1];
+        tag_last_r[s]  <= tag_last_r[s-1];
+        tag_tier_r[s]  <= tag_tier_r[s-1];
+      end
+    end
+  end
+
+  // Form the threshold per dump of each tier
+  // The lower tiers halve and quarter the excess over the AGC target power.
+  // They apply only to a threshold above that power.
+  logic [UNIT_W-1:0] full_unit_r;
+  logic [UNIT_W-1:0] half_unit_r;
+  logic [UNIT_W-1:0] quarter_unit_r;
+  logic              above_floor_r;
+  logic [UNIT_W-1:0] floor_unit;
+
+  assign floor_unit = UNIT_W'(i_target) << THRESH_FRAC_W;
+
+  always_ff @(posedge i_clk) begin
+    full_unit_r    <= UNIT_W'(i_thresh) * UNIT_W'(i_target);
+    above_floor_r  <= i_thresh > THRESH_ONE;
+    half_unit_r    <= UNIT_W'(((UNIT_W + 1)'(full_unit_r) + (UNIT_W + 1)'(floor_unit)) >> 1);
+    quarter_unit_r <= UNIT_W'(((UNIT_W + 1)'(half_unit_r) + (UNIT_W + 1)'(floor_unit)) >> 1);
+  end
+
+  logic [UNIT_W-1:0] sub_unit;
+
+  always_comb begin
+    sub_unit = full_unit_r;
+    if (above_floor_r && tag_tier_r[POWER_STAGES-1] == TIER_HALF) sub_unit = half_unit_r;
+    if (above_floor_r && tag_tier_r[POWER_STAGES-1] == TIER_QUARTER) sub_unit = quarter_unit_r;
   end
 
   // Add the sub-dump powers, saturating
@@ -83,38 +186,46 @@ module snf_finger_lock
 
   assign sub_add = sub_valid ? SUM_W'(sub_power) : '0;
 
-  // Sum both statistics over the lock dwell
-  logic [SUM_W-1:0] sum_r;
-  logic [SUM_W-1:0] sub_sum_r;
-  logic [      7:0] dumps_r;
-  logic             test_valid_r;
-  logic [SUM_W-1:0] test_sum_r;
-  logic [SUM_W-1:0] test_sub_sum_r;
+  // Sum both statistics over the test and scale both thresholds by its dumps
+  logic                 test_end;
+  logic [    SUM_W-1:0] sum_r;
+  logic [    SUM_W-1:0] sub_sum_r;
+  logic [          7:0] dumps_r;
+  logic                 test_valid_r;
+  logic [    SUM_W-1:0] test_sum_r;
+  logic [    SUM_W-1:0] test_sub_sum_r;
+  logic [THRESH_W2-1:0] thresh_r;
+  logic [THRESH_W2-1:0] sub_thresh_r;
 
+  assign test_end  = dump_valid && tag_last_r[POWER_STAGES-1];
   assign sub_total = {1'b0, sub_sum_r} + {1'b0, sub_add};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sum_r          <= '0;
       sub_sum_r      <= '0;
-      dumps_r        <= '0;
+      dumps_r        <= 8'd1;
       test_valid_r   <= 1'b0;
       test_sum_r     <= '0;
       test_sub_sum_r <= '0;
+      thresh_r       <= '0;
+      sub_thresh_r   <= '0;
     end else if (clear) begin
       sum_r        <= '0;
       sub_sum_r    <= '0;
-      dumps_r      <= '0;
+      dumps_r      <= 8'd1;
       test_valid_r <= 1'b0;
     end else begin
       test_valid_r <= 1'b0;
-      if (dump_valid && (dumps_r + 8'd1 >= dwell)) begin
+      if (test_end) begin
         test_valid_r   <= 1'b1;
         test_sum_r     <= sum_r + SUM_W'(dump_power);
         test_sub_sum_r <= sub_total[SUM_W] ? '1 : sub_total[SUM_W-1:0];
+        thresh_r       <= THRESH_W2'(full_unit_r) * THRESH_W2'(dumps_r);
+        sub_thresh_r   <= THRESH_W2'(sub_unit) * THRESH_W2'(dumps_r);
         sum_r          <= '0;
         sub_sum_r      <= '0;
-        dumps_r        <= '0;
+        dumps_r        <= 8'd1;
       end else begin
         if (dump_valid) begin
           sum_r   <= sum_r + SUM_W'(dump_power);
@@ -127,7 +238,7 @@ module snf_finger_lock
     end
   end
 
-  // Compare both sums with the threshold
+  // Compare both sums with their thresholds
   // The sum of sub-dumps is chosen when the previous test saw it above the
   // dump sum, which is how a phase change inside the dumps shows. Only the
   // chosen sum can raise the counter, so a finger on a wrong code phase passes
@@ -142,7 +253,7 @@ module snf_finger_lock
   logic use_sub_r;
 
   assign dump_pass = THRESH_W2'(test_sum_r) >= thresh_r;
-  assign sub_pass  = THRESH_W2'(test_sub_sum_r) >= thresh_r;
+  assign sub_pass  = THRESH_W2'(test_sub_sum_r) >= sub_thresh_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -190,6 +301,10 @@ module snf_finger_lock
   // The last sub-dump of a dump leaves with the dump
   a_sub_with_dump :
   assert property (@(posedge i_clk) dump_valid |-> sub_valid);
+
+  // Test ends travel with their dumps
+  a_tag_with_dump :
+  assert property (@(posedge i_clk) tag_valid_r[POWER_STAGES-1] == dump_valid);
 
   // Counter never passes its ceiling on a pass
   a_count_max :

@@ -21,6 +21,7 @@ module tb_interp_finger;
   localparam real DISC_REL_TOL = 0.0025;
   localparam real DISC_ABS_TOL = 16.0;
   localparam real LOCK_MARGIN = 0.02;
+  localparam longint LOCK_TEST_CHIPS = 256;
   localparam longint TWO_32 = 64'h1_0000_0000;
 
   // Clock, reset and cycle count
@@ -122,6 +123,14 @@ module tb_interp_finger;
 
   function automatic int chip_bit(longint k);
     return int'(code_bits[int'(pos_mod(k, CODE_PERIOD))]);
+  endfunction
+
+  // Find the longest sub-dump before symbol lock
+  function automatic int sub_dump_limit();
+    int limit = (int'(cfg.dump_chips) + 1) / 2;
+    if (limit < 4) limit = 4;
+    if (int'(cfg.sf) / 2 < limit) limit = int'(cfg.sf) / 2;
+    return limit;
   endfunction
 
   // Step the lock counter up on a pass of the chosen sum, hold it when only the other sum passes
@@ -363,6 +372,7 @@ module tb_interp_finger;
     longint l_im;
     int     chips;
     bit     aligned;
+    bit     locked;
     real    tau_sum;
     int     tau_count;
     int     index;
@@ -414,6 +424,7 @@ module tb_interp_finger;
   bit             use_sub_known [FINGERS];
   logic           use_sub_dut   [FINGERS];
   int             lock_dumps    [FINGERS];
+  longint         lock_chips    [FINGERS];
   dump_expect_t   sub_acc       [FINGERS];
   longint         power_q       [FINGERS] [$];
   longint         sub_power_q   [FINGERS] [$];
@@ -779,9 +790,9 @@ module tb_interp_finger;
       close = acc[f].chips != 0 && ((symbol_locked ? start :
               (acc[f].chips >= int'(cfg.dump_chips))) || acc[f].chips == MAX_DUMP_CHIPS);
 
-      // Close a sub-dump at every dump end and, before symbol lock, at half a dump or a symbol
-      sub_limit = (int'(cfg.dump_chips) + 1) / 2;
-      if (int'(cfg.sf) / 2 < sub_limit) sub_limit = int'(cfg.sf) / 2;
+      // Close a sub-dump at every dump end and, before symbol lock, at half a dump (at least
+      // 4 chips) or half a symbol
+      sub_limit = sub_dump_limit();
       if (close || (!symbol_locked && sub_acc[f].chips >= sub_limit)) begin
         sub_acc[f].chips = close ? acc[f].chips : int'(cfg.dump_chips);
         acc[f].sub_sum += (real'(sub_acc[f].p_re) * real'(sub_acc[f].p_re) +
@@ -796,6 +807,7 @@ module tb_interp_finger;
       if (close) begin
         acc[f].due     = cycle + DUMP_LATENCY;
         acc[f].aligned = start;
+        acc[f].locked  = symbol_locked;
         acc[f].index   = dumps_seen[f] + dump_q[f].size();
         if (!symbol_locked && acc[f].chips != int'(cfg.dump_chips))
           fail($sformatf("finger %0d dump of %0d chips", f, acc[f].chips));
@@ -887,35 +899,59 @@ module tb_interp_finger;
         disc_q[f].push_back(q);
         if (test_name == "lock") power_q[f].push_back(expected_power(d));
 
-        // Run the lock test model on both sums, choosing as the previous test did
+        // Run the lock test model on both sums, choosing as the previous test did. Before
+        // symbol lock a test also covers LOCK_TEST_CHIPS chips, and the sub-dump threshold
+        // drops a tier for 16 and for 64 sub-dump lengths covered.
         lock_sum[f] += (real'(d.p_re) * real'(d.p_re) + real'(d.p_im) * real'(d.p_im)) /
                 real'(d.chips);
         lock_sub_sum[f] += d.sub_sum;
         lock_dumps[f]++;
-        if (lock_dumps[f] >= ((cfg.lock_dwell == 0) ? 1 : int'(cfg.lock_dwell))) begin
-          real thresh = real'(cfg.lock_thresh) * real'(cfg.agc_target) *
-                  real'((cfg.lock_dwell == 0) ? 1 : int'(cfg.lock_dwell));
+        lock_chips[f] += longint'(cfg.dump_chips);
+        if (lock_dumps[f] >= ((cfg.lock_dwell == 0) ? 1 : int'(cfg.lock_dwell)) &&
+            (d.locked || lock_chips[f] >= LOCK_TEST_CHIPS)) begin
+          real unit = real'(cfg.lock_thresh) / 256.0;
+          real sub_unit = unit;
+          real thresh;
+          real sub_thresh;
+          real tested_thresh;
+          real other_thresh;
           real tested;
           real other;
           real larger;
           bit tested_near;
           bit other_near;
           lock_expect_t l;
+          if (!d.locked && unit > 1.0) begin
+            if (lock_chips[f] >= 64 * longint'(sub_dump_limit()))
+              sub_unit = 1.0 + (unit - 1.0) / 4.0;
+            else if (lock_chips[f] >= 16 * longint'(sub_dump_limit()))
+              sub_unit = 1.0 + (unit - 1.0) / 2.0;
+          end
+          thresh = unit * 256.0 * real'(cfg.agc_target) * real'(lock_dumps[f]);
+          sub_thresh = sub_unit * 256.0 * real'(cfg.agc_target) * real'(lock_dumps[f]);
           if (!use_sub_known[f]) use_sub[f] = use_sub_dut[f];
           tested = use_sub[f] ? lock_sub_sum[f] : lock_sum[f];
           other = use_sub[f] ? lock_sum[f] : lock_sub_sum[f];
+          tested_thresh = use_sub[f] ? sub_thresh : thresh;
+          other_thresh = use_sub[f] ? thresh : sub_thresh;
 
           // Accept every outcome that a sum within the margin of the threshold allows
-          tested_near = (tested > thresh * (1.0 - LOCK_MARGIN)) &&
-              (tested < thresh * (1.0 + LOCK_MARGIN));
-          other_near = (other > thresh * (1.0 - LOCK_MARGIN)) &&
-              (other < thresh * (1.0 + LOCK_MARGIN));
+          tested_near = (tested > tested_thresh * (1.0 - LOCK_MARGIN)) &&
+              (tested < tested_thresh * (1.0 + LOCK_MARGIN));
+          other_near = (other > other_thresh * (1.0 - LOCK_MARGIN)) &&
+              (other < other_thresh * (1.0 + LOCK_MARGIN));
           l.due = cycle + LOCK_LATENCY;
-          l.count = lock_outcome(lock_count[f], tested >= thresh, other >= thresh);
-          l.lowest = lock_outcome(lock_count[f], (tested >= thresh) && !tested_near,
-                                  (other >= thresh) && !other_near);
-          l.highest = lock_outcome(lock_count[f], (tested >= thresh) || tested_near,
-                                   (other >= thresh) || other_near);
+          l.count = lock_outcome(lock_count[f], tested >= tested_thresh, other >= other_thresh);
+          l.lowest = lock_outcome(
+              lock_count[f],
+              (tested >= tested_thresh) && !tested_near,
+              (other >= other_thresh) && !other_near
+          );
+          l.highest = lock_outcome(
+              lock_count[f],
+              (tested >= tested_thresh) || tested_near,
+              (other >= other_thresh) || other_near
+          );
           lock_q[f].push_back(l);
           lock_count[f] = l.count;
 
@@ -927,6 +963,7 @@ module tb_interp_finger;
           lock_sum[f] = 0.0;
           lock_sub_sum[f] = 0.0;
           lock_dumps[f] = 0;
+          lock_chips[f] = 0;
         end
         dumps_seen[f]++;
       end
@@ -1017,6 +1054,7 @@ module tb_interp_finger;
       sub_acc[f]       = '{default: 0};
       sub_power_q[f].delete();
       lock_dumps[f] = 0;
+      lock_chips[f] = 0;
       strobes[f]    = 0;
       dumps_seen[f] += dump_q[f].size();
       dump_q[f].delete();
@@ -1077,6 +1115,7 @@ module tb_interp_finger;
       use_sub[f]       = 1'b0;
       use_sub_known[f] = 1'b1;
       lock_dumps[f]    = 0;
+      lock_chips[f]    = 0;
       sub_power_q[f].delete();
       strobes[f]         = 0;
       first_after_arm[f] = 1'b0;
@@ -1450,19 +1489,24 @@ module tb_interp_finger;
     if (!reached_zero) fail("finger on the wrong code phase never lost lock");
   endtask
 
-  // A steady path at 10 dB chip SNR with a phase change every 16 chips before symbol lock,
-  // 16-chip dumps, one dump per lock test and a counter ceiling of 2 unless +lock_max sets it
+  // A steady path at 10 dB chip SNR with a phase change every symbol before symbol lock, one
+  // dump per lock test, SF 16, 16-chip dumps and a counter ceiling of 2 unless +sf, +dump and
+  // +lock_max set them
   task automatic test_phase();
     longint k;
     int lowest[FINGERS];
     int lock_max;
+    int sf;
+    int dump_chips;
     bit reached_zero;
-    total_samples  = 40000;
-    amplitude      = 700.0;
-    noise_sigma    = amplitude / $sqrt(20.0);
-    flip_chips     = 16;
-    cfg.sf         = SF_W'(16);
-    cfg.dump_chips = SF_W'(16);
+    total_samples = 40000;
+    amplitude     = 700.0;
+    noise_sigma   = amplitude / $sqrt(20.0);
+    if (!$value$plusargs("sf=%d", sf)) sf = 16;
+    if (!$value$plusargs("dump=%d", dump_chips)) dump_chips = 16;
+    flip_chips     = sf;
+    cfg.sf         = SF_W'(sf);
+    cfg.dump_chips = SF_W'(dump_chips);
     cfg.lock_dwell = 8'd1;
     if (!$value$plusargs("lock_max=%d", lock_max)) lock_max = 2;
     cfg.lock_max   = 8'(lock_max);
@@ -1470,15 +1514,15 @@ module tb_interp_finger;
     cfg.dll_k2     = 5'd0;
     cfg.agc_target = 16'($rtoi((amplitude * amplitude + 2.0 * noise_sigma * noise_sigma) / 256.0));
     $display(
-        "phase: amplitude %0.1f, noise %0.1f per rail, phase change every %0d chips, lock_max %0d",
-        amplitude, noise_sigma, flip_chips, lock_max);
+        "phase: amplitude %0.1f, noise %0.1f per rail, phase change every %0d chips, %0d-chip dumps, lock_max %0d",
+        amplitude, noise_sigma, flip_chips, dump_chips, lock_max);
 
-    // Start the path fingers 4, 6 and 8 chips into a symbol
+    // Start the path fingers half a symbol, and 2 and 4 chips less, into a symbol
     for (int f = 0; f < FINGERS - 1; f++) begin
       k = future_chip(40);
-      k = k - pos_mod(k, 16) + 32 + 8 - 2 * f;
+      k = k - pos_mod(k, sf) + 2 * sf + pos_mod(sf / 2 - 2 * f, sf);
       assign_finger(f, k, 0.0, nominal_freq(0.0));
-      $display("phase: finger %0d starts on chip %0d, %0d chips into a symbol", f, k, pos_mod(k, 16
+      $display("phase: finger %0d starts on chip %0d, %0d chips into a symbol", f, k, pos_mod(k, sf
                ));
     end
     k = future_chip(60);
