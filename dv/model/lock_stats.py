@@ -23,20 +23,32 @@ WRONG_PHASE_CASES = ((np.array([1.0]), 0.0), (np.array([1.0, 0.5]), 0.0), (np.ar
 PATH_POINTS = ((4, 12.0, 0.5), (16, 6.0, 0.5), (64, 0.0, 0.5), (1000, -6.0, 0.5))
 DUMP_CHIPS = 64
 
-# Dump lengths and SF for the sub-dump sums of a wrong phase, with uneven last sub-dumps
-SUB_CASES = ((4, 4), (8, 16), (16, 16), (16, 12), (64, 16), (64, 12), (64, 100), (100, 66),
-             (1000, 100), (4096, 1000))
+# Dump lengths, SF and LOCK.DWELL for the sums of a wrong phase before symbol lock, with uneven
+# last sub-dumps
+SUB_CASES = ((4, 4, 4), (8, 16, 4), (16, 16, 4), (16, 12, 4), (64, 16, 4), (64, 12, 4),
+             (64, 100, 4), (100, 66, 4), (1000, 100, 4), (4096, 1000, 4), (4, 8, 1), (4, 16, 1),
+             (5, 8, 1), (8, 8, 1), (8, 16, 1), (16, 8, 1), (16, 16, 1), (32, 16, 1), (64, 16, 1),
+             (64, 64, 1))
+
+# Chips a lock test covers at least before symbol lock
+TEST_CHIPS = 256
+
+# Shortest sub-dump before symbol lock, unless half a symbol is shorter
+MIN_SUB_CHIPS = 4
 
 # Wrong-phase lock tests in a row, for the choice of sum
 SEQUENCE_TESTS = 20
 
 # Data phase changes before symbol lock: DUMP.CHIPS, SF, chip SNR in dB, LOCK.DWELL
 CHANGE_POINTS = ((16, 16, 10.0, 1), (64, 16, 10.0, 1), (16, 16, 10.0, 4), (64, 64, 10.0, 1),
-                 (256, 64, 10.0, 4), (16, 16, 10.0, 2), (32, 16, 10.0, 1))
+                 (256, 64, 10.0, 4), (16, 16, 10.0, 2), (32, 16, 10.0, 1), (4, 16, 10.0, 1),
+                 (8, 16, 10.0, 1), (4, 8, 10.0, 1), (8, 8, 10.0, 1), (16, 8, 10.0, 1),
+                 (5, 8, 10.0, 1), (12, 16, 10.0, 1))
 STRONG_PASS = 0.999
 
-# Dumps too short for a quarter of their power to pass at 10 dB, printed and not checked
-SHORT_POINTS = ((8, 16, 10.0, 1), (16, 8, 10.0, 1), (4, 4, 10.0, 1))
+# At SF 4 a sub-dump of half a symbol keeps no more power than a wrong code phase at the worst
+# alignment, printed and not checked
+SHORT_POINTS = ((4, 4, 10.0, 1),)
 
 
 def dump_statistic(rng, chips, gains, own, noise, runs):
@@ -56,9 +68,15 @@ def dump_statistic(rng, chips, gains, own, noise, runs):
     return np.abs(prompt) ** 2 / (chips * total)
 
 
+def sub_limit(chips, sf):
+    """Longest sub-dump before symbol lock: half the dump but at least 4 chips, at most half a
+    symbol."""
+    return min(max((chips + 1) // 2, MIN_SUB_CHIPS), sf // 2)
+
+
 def sub_lengths(chips, sf):
-    """Sub-dump lengths of one dump before symbol lock: at most half the dump and half a symbol."""
-    limit = min((chips + 1) // 2, sf // 2)
+    """Sub-dump lengths of one dump before symbol lock."""
+    limit = sub_limit(chips, sf)
     lengths = [limit] * (chips // limit)
     if chips % limit:
         lengths.append(chips % limit)
@@ -90,6 +108,28 @@ def both_statistics(rng, chips, sf, gains, own, noise, runs):
     return np.abs(dump) ** 2 / (chips * total), subs / (chips * total)
 
 
+def test_dumps(chips, dwell):
+    """Dumps of a lock test before symbol lock: LOCK.DWELL, and at least TEST_CHIPS chips."""
+    return max(dwell, -(-TEST_CHIPS // chips))
+
+
+def sub_thresh(chips, sf, dumps, thresh):
+    """Sub-dump threshold per dump before symbol lock.
+
+    The excess over the AGC target power is halved when the test covers 16 sub-dump lengths and
+    quartered when it covers 64, as a sum of four times as many sub-dumps has half the spread.
+    """
+    if thresh <= 1.0:
+        return thresh
+    covered = dumps * chips
+    limit = sub_limit(chips, sf)
+    if covered >= 64 * limit:
+        return 1.0 + (thresh - 1.0) / 4.0
+    if covered >= 16 * limit:
+        return 1.0 + (thresh - 1.0) / 2.0
+    return thresh
+
+
 def rule_rates(rng, chips, sf, gains, own, noise, thresh, dwell=DWELL, runs=RUNS):
     """Rates of a lock test before symbol lock, in runs of SEQUENCE_TESTS tests in a row.
 
@@ -99,17 +139,19 @@ def rule_rates(rng, chips, sf, gains, own, noise, thresh, dwell=DWELL, runs=RUNS
     which S, the sub-dump sum and either of them pass.
     """
     chains = max(1, runs // SEQUENCE_TESTS)
+    dumps = test_dumps(chips, dwell)
+    lower = sub_thresh(chips, sf, dumps, thresh)
     use_sub = np.zeros(chains, dtype=bool)
     counts = np.zeros(5)
     for _ in range(SEQUENCE_TESTS):
         dump_sum = np.zeros(chains)
         sub_sum = np.zeros(chains)
-        for _ in range(dwell):
+        for _ in range(dumps):
             dump, subs = both_statistics(rng, chips, sf, gains, own, noise, chains)
             dump_sum += dump
             sub_sum += subs
-        dump_pass = dump_sum >= thresh * dwell
-        sub_pass = sub_sum >= thresh * dwell
+        dump_pass = dump_sum >= thresh * dumps
+        sub_pass = sub_sum >= lower * dumps
         chosen = np.where(use_sub, sub_pass, dump_pass)
         other = np.where(use_sub, dump_pass, sub_pass)
         counts += (np.sum(chosen), np.sum(other & ~chosen), np.sum(dump_pass), np.sum(sub_pass),
@@ -118,14 +160,15 @@ def rule_rates(rng, chips, sf, gains, own, noise, thresh, dwell=DWELL, runs=RUNS
     return tuple(float(count) / (chains * SEQUENCE_TESTS) for count in counts)
 
 
-def change_statistics(rng, chips, sf, noise, dwell, offset, every, runs):
-    """Dump and sub-dump sums of a lock test on one path whose data phase changes.
+def change_statistics(rng, chips, sf, noise, dumps, offset, every, runs):
+    """Dump and sub-dump sums of a lock test of the given dumps on one path whose data phase
+    changes.
 
     The symbols start offset chips into the first dump, and each symbol changes the phase by pi
     (every symbol when every is set, else at random), as DBPSK data before symbol lock.
     """
     total = 1.0 + 2.0 * noise
-    span = chips * dwell
+    span = chips * dumps
     symbols = (offset + span) // sf + 2
     if every:
         signs = np.cumprod(np.full((runs, symbols), -1.0), axis=1)
@@ -138,7 +181,7 @@ def change_statistics(rng, chips, sf, noise, dwell, offset, every, runs):
                             + 1j * rng.standard_normal((runs, span)))
     dump_sum = np.zeros(runs)
     sub_sum = np.zeros(runs)
-    for dump in range(dwell):
+    for dump in range(dumps):
         values = chip_values[:, dump * chips:(dump + 1) * chips]
         dump_sum += np.abs(values.sum(axis=1)) ** 2 / (chips * total)
         start = 0
@@ -222,17 +265,20 @@ def main():
     # only the other sum passes
     share_bound = locked_share(bound, 0.0)
     over_share = 0
-    for chips, sf in SUB_CASES:
+    for chips, sf, dwell in SUB_CASES:
         rise, hold, dump_rate, sub_rate, either = rule_rates(rng, chips, sf, np.array([1.0]), None,
-                                                             0.0, value)
+                                                             0.0, value, dwell)
         share = locked_share(rise, hold)
         if rise > bound:
             over += 1
         if share > share_bound:
             over_share += 1
         lengths = sub_lengths(chips, sf)
-        print(f"lock: wrong phase, {chips:5d}-chip dumps at SF {sf:4d}, {len(lengths)} sub-dumps "
-              f"of {lengths[0]} chips: dump sums pass {dump_rate:.4f}, sub-dump sums "
+        dumps = test_dumps(chips, dwell)
+        print(f"lock: wrong phase, {chips:5d}-chip dumps at SF {sf:4d}, dwell {dwell}, "
+              f"{dumps} dumps a test, {len(lengths)} sub-dumps of {lengths[0]} chips, sub-dump "
+              f"threshold {sub_thresh(chips, sf, dumps, value):.4f}: dump sums pass "
+              f"{dump_rate:.4f}, sub-dump sums "
               f"{sub_rate:.4f}, either {either:.4f}; counter rises {rise:.4f}, holds "
               f"{hold:.4f}, locked {share:.4f} of the time")
 
@@ -241,27 +287,30 @@ def main():
     weak_changes = 0
     for chips, sf, snr, dwell in CHANGE_POINTS + SHORT_POINTS:
         noise = 10.0 ** (-snr / 10.0)
-        thresh = value * dwell
+        dumps = test_dumps(chips, dwell)
+        thresh = value * dumps
+        lower = sub_thresh(chips, sf, dumps, value) * dumps
         worst_dump = 1.0
         worst_sub = 1.0
         worst_either = 1.0
         mean_either = 0.0
         for offset in range(sf):
-            dump_sum, sub_sum = change_statistics(rng, chips, sf, noise, dwell, offset, True,
+            dump_sum, sub_sum = change_statistics(rng, chips, sf, noise, dumps, offset, True,
                                                   RUNS // 10)
             worst_dump = min(worst_dump, float(np.mean(dump_sum >= thresh)))
-            worst_sub = min(worst_sub, float(np.mean(sub_sum >= thresh)))
-            either = float(np.mean((dump_sum >= thresh) | (sub_sum >= thresh)))
+            worst_sub = min(worst_sub, float(np.mean(sub_sum >= lower)))
+            either = float(np.mean((dump_sum >= thresh) | (sub_sum >= lower)))
             worst_either = min(worst_either, either)
             mean_either += either / sf
-        dump_sum, sub_sum = change_statistics(rng, chips, sf, noise, dwell, int(rng.integers(sf)),
+        dump_sum, sub_sum = change_statistics(rng, chips, sf, noise, dumps, int(rng.integers(sf)),
                                               False, RUNS // 10)
-        random_either = float(np.mean((dump_sum >= thresh) | (sub_sum >= thresh)))
+        random_either = float(np.mean((dump_sum >= thresh) | (sub_sum >= lower)))
         checked = (chips, sf, snr, dwell) in CHANGE_POINTS
         if checked and worst_either < STRONG_PASS:
             weak_changes += 1
-        print(f"lock: {chips:4d}-chip dumps at SF {sf:3d}, {snr:+5.1f} dB, dwell {dwell}, phase "
-              f"change every symbol: at the worst offset dump sums pass {worst_dump:.4f}, "
+        print(f"lock: {chips:4d}-chip dumps at SF {sf:3d}, {snr:+5.1f} dB, dwell {dwell}, "
+              f"{dumps} dumps a test, phase change every symbol: at the worst offset dump sums "
+              f"pass {worst_dump:.4f}, "
               f"sub-dump sums {worst_sub:.4f}, either {worst_either:.5f}; over all offsets "
               f"either {mean_either:.5f}; random data: either {random_either:.5f}"
               f"{'' if checked else ' (not checked)'}")
