@@ -87,7 +87,9 @@ module snf_finger_lock
   // Find where each lock test ends, as the dumps enter the power pipelines.
   // Before symbol lock a test covers at least TEST_CHIPS chips, counted as
   // dump_chips per dump, and the tier of its sub-dump threshold follows the
-  // sub-dump lengths it covers.
+  // sub-dump lengths it covers. A test that ends with a symbol-locked dump is
+  // mixed when it holds an earlier dump, or follows one, closed before symbol
+  // lock, because the first symbol-locked dump opened before it.
   logic [         7:0] dwell;
   logic [WINDOW_W-1:0] reach_r;
   logic [WINDOW_W-1:0] half_reach_r;
@@ -109,10 +111,13 @@ module snf_finger_lock
 
   logic [         7:0] window_dumps_r;
   logic [WINDOW_W-1:0] window_chips_r;
+  logic                window_unlocked_r;
   logic                last;
+  logic                mixed;
   logic [  TIER_W-1:0] tier;
 
-  assign last = (window_dumps_r + 8'd1 >= dwell) && (i_locked || window_chips_r >= reach_r);
+  assign last  = (window_dumps_r + 8'd1 >= dwell) && (i_locked || window_chips_r >= reach_r);
+  assign mixed = i_locked && window_unlocked_r;
 
   always_comb begin
     tier = TIER_FULL;
@@ -122,17 +127,20 @@ module snf_finger_lock
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
-      window_dumps_r <= '0;
-      window_chips_r <= '0;
+      window_dumps_r    <= '0;
+      window_chips_r    <= '0;
+      window_unlocked_r <= 1'b0;
     end else if (i_valid) begin
-      window_dumps_r <= last ? '0 : window_dumps_r + 8'd1;
-      window_chips_r <= last ? '0 : window_chips_r + WINDOW_W'(i_dump_chips);
+      window_dumps_r    <= last ? '0 : window_dumps_r + 8'd1;
+      window_chips_r    <= last ? '0 : window_chips_r + WINDOW_W'(i_dump_chips);
+      window_unlocked_r <= last ? !i_locked : (window_unlocked_r || !i_locked);
     end
   end
 
   // Carry the test end and tier alongside the power pipelines
   logic              tag_valid_r[POWER_STAGES];
   logic              tag_last_r [POWER_STAGES];
+  logic              tag_mixed_r[POWER_STAGES];
   logic [TIER_W-1:0] tag_tier_r [POWER_STAGES];
 
   always_ff @(posedge i_clk) begin
@@ -140,15 +148,18 @@ module snf_finger_lock
       for (int s = 0; s < POWER_STAGES; s++) begin
         tag_valid_r[s] <= 1'b0;
         tag_last_r[s]  <= 1'b0;
+        tag_mixed_r[s] <= 1'b0;
         tag_tier_r[s]  <= TIER_FULL;
       end
     end else begin
       tag_valid_r[0] <= i_valid;
       tag_last_r[0]  <= i_valid && last;
+      tag_mixed_r[0] <= mixed;
       tag_tier_r[0]  <= tier;
       for (int s = 1; s < POWER_STAGES; s++) begin
         tag_valid_r[s] <= tag_valid_r[s-1];
         tag_last_r[s]  <= tag_last_r[s-1];
+        tag_mixed_r[s] <= tag_mixed_r[s-1];
         tag_tier_r[s]  <= tag_tier_r[s-1];
       end
     end
@@ -192,6 +203,7 @@ module snf_finger_lock
   logic [    SUM_W-1:0] sub_sum_r;
   logic [          7:0] dumps_r;
   logic                 test_valid_r;
+  logic                 test_mixed_r;
   logic [    SUM_W-1:0] test_sum_r;
   logic [    SUM_W-1:0] test_sub_sum_r;
   logic [THRESH_W2-1:0] thresh_r;
@@ -206,6 +218,7 @@ module snf_finger_lock
       sub_sum_r      <= '0;
       dumps_r        <= 8'd1;
       test_valid_r   <= 1'b0;
+      test_mixed_r   <= 1'b0;
       test_sum_r     <= '0;
       test_sub_sum_r <= '0;
       thresh_r       <= '0;
@@ -219,6 +232,7 @@ module snf_finger_lock
       test_valid_r <= 1'b0;
       if (test_end) begin
         test_valid_r   <= 1'b1;
+        test_mixed_r   <= tag_mixed_r[POWER_STAGES-1];
         test_sum_r     <= sum_r + SUM_W'(dump_power);
         test_sub_sum_r <= sub_total[SUM_W] ? '1 : sub_total[SUM_W-1:0];
         thresh_r       <= THRESH_W2'(full_unit_r) * THRESH_W2'(dumps_r);
@@ -244,7 +258,9 @@ module snf_finger_lock
   // chosen sum can raise the counter, so a finger on a wrong code phase passes
   // no more often than with either sum alone. A test that only the other sum
   // passes holds the counter, because before symbol lock a data phase change
-  // alone can make the chosen sum miss.
+  // alone can make the chosen sum miss. A mixed test also holds, because its
+  // dumps from before symbol lock may hold phase changes and too few chips
+  // for a lowered sub-dump threshold.
   logic dump_pass;
   logic sub_pass;
   logic pass_valid_r;
@@ -267,7 +283,7 @@ module snf_finger_lock
     end else begin
       pass_valid_r <= test_valid_r;
       pass_r       <= use_sub_r ? sub_pass : dump_pass;
-      hold_r       <= use_sub_r ? dump_pass : sub_pass;
+      hold_r       <= test_mixed_r || (use_sub_r ? dump_pass : sub_pass);
       if (test_valid_r) begin
         use_sub_r <= test_sub_sum_r > test_sum_r;
       end

@@ -425,6 +425,7 @@ module tb_interp_finger;
   logic           use_sub_dut   [FINGERS];
   int             lock_dumps    [FINGERS];
   longint         lock_chips    [FINGERS];
+  bit             lock_unlocked [FINGERS];
   dump_expect_t   sub_acc       [FINGERS];
   longint         power_q       [FINGERS] [$];
   longint         sub_power_q   [FINGERS] [$];
@@ -901,7 +902,8 @@ module tb_interp_finger;
 
         // Run the lock test model on both sums, choosing as the previous test did. Before
         // symbol lock a test also covers LOCK_TEST_CHIPS chips, and the sub-dump threshold
-        // drops a tier for 16 and for 64 sub-dump lengths covered.
+        // drops a tier for 16 and for 64 sub-dump lengths covered. A symbol-locked test that
+        // holds or follows a dump from before symbol lock holds on a miss.
         lock_sum[f] += (real'(d.p_re) * real'(d.p_re) + real'(d.p_im) * real'(d.p_im)) /
                 real'(d.chips);
         lock_sub_sum[f] += d.sub_sum;
@@ -920,6 +922,7 @@ module tb_interp_finger;
           real larger;
           bit tested_near;
           bit other_near;
+          bit mixed = d.locked && lock_unlocked[f];
           lock_expect_t l;
           if (!d.locked && unit > 1.0) begin
             if (lock_chips[f] >= 64 * longint'(sub_dump_limit()))
@@ -941,16 +944,17 @@ module tb_interp_finger;
           other_near = (other > other_thresh * (1.0 - LOCK_MARGIN)) &&
               (other < other_thresh * (1.0 + LOCK_MARGIN));
           l.due = cycle + LOCK_LATENCY;
-          l.count = lock_outcome(lock_count[f], tested >= tested_thresh, other >= other_thresh);
+          l.count = lock_outcome(lock_count[f], tested >= tested_thresh,
+                                 (other >= other_thresh) || mixed);
           l.lowest = lock_outcome(
               lock_count[f],
               (tested >= tested_thresh) && !tested_near,
-              (other >= other_thresh) && !other_near
+              ((other >= other_thresh) && !other_near) || mixed
           );
           l.highest = lock_outcome(
               lock_count[f],
               (tested >= tested_thresh) || tested_near,
-              (other >= other_thresh) || other_near
+              (other >= other_thresh) || other_near || mixed
           );
           lock_q[f].push_back(l);
           lock_count[f] = l.count;
@@ -964,6 +968,9 @@ module tb_interp_finger;
           lock_sub_sum[f] = 0.0;
           lock_dumps[f] = 0;
           lock_chips[f] = 0;
+          lock_unlocked[f] = !d.locked;
+        end else begin
+          lock_unlocked[f] |= !d.locked;
         end
         dumps_seen[f]++;
       end
@@ -1055,6 +1062,7 @@ module tb_interp_finger;
       sub_power_q[f].delete();
       lock_dumps[f] = 0;
       lock_chips[f] = 0;
+      lock_unlocked[f] = 1'b0;
       strobes[f]    = 0;
       dumps_seen[f] += dump_q[f].size();
       dump_q[f].delete();
@@ -1116,6 +1124,7 @@ module tb_interp_finger;
       use_sub_known[f] = 1'b1;
       lock_dumps[f]    = 0;
       lock_chips[f]    = 0;
+      lock_unlocked[f] = 1'b0;
       sub_power_q[f].delete();
       strobes[f]         = 0;
       first_after_arm[f] = 1'b0;
