@@ -799,7 +799,9 @@ All are shadow registers. A field's legal range is checked when you write
      - ``DWELL``
      - 4
      - 14: 1 to 255
-     - prompt dumps per lock test
+     - prompt dumps per lock test. Before symbol lock a test also covers at
+       least 256 chips, counted as ``DUMP.CHIPS`` per dump (finger unit
+       guide, Lock detector).
    * -
      -
      - 31:16

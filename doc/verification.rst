@@ -115,15 +115,15 @@ checks that the pull-in first drawn for ``top_random_s107`` breaks the rule.
 the reset ``LOCK.THRESH`` from the chi-square bound of the finger unit guide
 (Lock detector) and fails when it differs from 0x01F2. It then estimates the
 wrong-phase pass rate of a lock test at dump lengths of 4 to 65,536 chips,
-100,000 tests each, and before symbol lock for ten pairs of dump length and
-SF, with the choice of sum and the hold of the finger unit guide, and fails
-when one lies more than 4 sigma above 0.1 or when such a finger is locked in
-more than 0.116 of its tests. It fails too when a single path at 10 dB chip
-SNR whose phase changes at every symbol passes neither the dump sums nor the
-sub-dump sums in more than 0.001 of its tests at the worst alignment, at seven
-points from 16-chip dumps at SF 16 with ``LOCK.DWELL`` 1 on. It also prints the
-pass rates at the operating points of the path tests and at three points with
-shorter dumps, which it does not check.
+100,000 tests each, and before symbol lock for twenty sets of dump length, SF
+and ``LOCK.DWELL``, with the test lengths, thresholds, choice of sum and hold
+of the finger unit guide, and fails when one lies more than 4 sigma above 0.1
+or when such a finger is locked in more than 0.116 of its tests. It fails too
+when a single path at 10 dB chip SNR whose phase changes at every symbol
+passes neither the dump sums nor the sub-dump sums in more than 0.001 of its
+tests at the worst alignment, at fourteen points from 4-chip dumps at SF 8 to
+256-chip dumps at SF 64. It also prints the pass rates at the operating points
+of the path tests and at 4-chip dumps at SF 4, which it does not check.
 
 The model tests of ``make test`` are listed in ``dv/model/model.tests``. One of
 them, ``stamp_accuracy``, runs ``dv/model/stamp_accuracy.py`` with its default
@@ -721,6 +721,17 @@ Test plan
    * - The same with ``LOCK_MAX`` 1
      - ``top_lock_short_max1_uw_ffff``, ``top_lock_short_max1_uw_0001``
      - every burst received, no erased symbol, ``LOCK_LOSSES`` 0
+   * - The same with ``LOCK.DWELL`` 1 and 4- or 8-chip dumps at SF 16 or 8,
+       ``LOCK_MAX`` 1 or 2 and the unique word 0xFFFF or 0x0001
+     - ``top_lock_dump4_sf16_max1_uw_ffff``,
+       ``top_lock_dump4_sf8_max2_uw_0001``,
+       ``top_lock_dump4_sf8_max1_uw_ffff``,
+       ``top_lock_dump8_sf16_max2_uw_0001``,
+       ``top_lock_dump8_sf16_max1_uw_ffff``,
+       ``top_lock_dump8_sf8_max1_uw_0001``
+     - every burst received, no erased symbol, ``LOCK_LOSSES`` 0. The two
+       tests at SF 8 with ``LOCK_MAX`` 1 lose lock on the noise after each
+       burst before the burst ends, so they count 6 (known failing).
    * - Bursts 45 dB over the noise between them, reset AGC settings, handed
        off with M = 512 and, with a code of period 31 and M = N = 64, early
        in the preamble while the gain is still falling

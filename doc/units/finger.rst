@@ -28,7 +28,8 @@ unit is built from five modules.
    * - ``snf_finger_loop``
      - Proportional and integral paths, frequency word, 3 stages
    * - ``snf_finger_lock``
-     - Two power pipelines, dwell sums, choice of sum, threshold, lock counter
+     - Two power pipelines, test lengths, test sums, choice of sum, thresholds,
+       lock counter
    * - ``snf_finger_power``
      - Power per chip of a dump or sub-dump, 7 stages
 
@@ -162,8 +163,8 @@ discriminator.
 
 For the lock detector the prompt sum is also split into sub-dumps. Every dump
 end closes a sub-dump. While ``i_symbol_locked`` is 0, a sub-dump also ends
-when it holds h = min(⌈``dump_chips``/2⌉, ⌊``sf``/2⌋) chips, counted from the
-start of its dump, and the arriving chip starts the next one. Once
+when it holds h = min(max(⌈``dump_chips``/2⌉, 4), ⌊``sf``/2⌋) chips, counted
+from the start of its dump, and the arriving chip starts the next one. Once
 ``i_symbol_locked`` is 1 the sub-dumps are the dumps. A sub-dump that ends a
 dump is scaled by that dump's chip count n, any other by ``dump_chips`` (the
 length of every dump before symbol lock). The sub-dumps are not output.
@@ -196,7 +197,7 @@ Cycle s is the cycle of the strobe, and cycle d the cycle in which
      - d + 11
    * - ``o_nco.freq_valid``
      - d + 13
-   * - ``o_status.lock_count`` after the last dump of a lock dwell
+   * - ``o_status.lock_count`` after the last dump of a lock test
      - d + 10
    * - ``o_nco.arm``, ``o_nco.stop``
      - cycle of the command
@@ -396,36 +397,67 @@ The same steps give, for every sub-dump of P\ :sub:`j` with scale n, the
 value c\ :sub:`j` = \|P\ :sub:`j`\|\ :sup:`2` / n, so the sub-dumps of a
 dump add up to a noncoherent version of c.
 
-Every ``lock_dwell`` dumps (0 acts as 1) a lock test compares two sums with
-the same threshold: S, the sum of the c values of the dumps, and
-S\ :sub:`sub`, the sum of the c\ :sub:`j` of all their sub-dumps (saturating
-at 2\ :sup:`32` − 1)::
+A lock test compares two sums, each with its own threshold: S, the sum of the
+c values of its dumps, and S\ :sub:`sub`, the sum of the c\ :sub:`j` of all
+their sub-dumps (saturating at 2\ :sup:`32` − 1). Once symbol timing is known,
+a test ends with every ``lock_dwell`` dumps (0 acts as 1). Before symbol lock
+it ends with the first dump at which it holds at least ``lock_dwell`` dumps
+and these dumps hold at least 256 chips, counted as ``dump_chips`` per dump.
+The rule that applies is that of the dump that ends the test, by whether the
+dump was closed after symbol lock. With D dumps in the test::
 
-   passes when S ≥ lock_thresh * agc_target * lock_dwell
-   passes when S_sub ≥ lock_thresh * agc_target * lock_dwell
+   passes when S ≥ lock_thresh * agc_target * D
+   passes when S_sub ≥ u * D
+
+The sub-dump threshold per dump u is ``lock_thresh`` * ``agc_target``, as for
+S, unless the test ended before symbol lock, ``lock_thresh`` is above 0x0100
+and the test covers D * ``dump_chips`` ≥ 16 h chips, where h is the longest
+sub-dump (Correlators). The excess over the AGC target power is then halved,
+and from 64 h chips halved again::
+
+   u1 = floor((lock_thresh * agc_target + 256 * agc_target) / 2)    16 h chips or more
+   u2 = floor((u1 + 256 * agc_target) / 2)                          64 h chips or more
+
+On a wrong code phase a test of k sub-dumps is at worst chi-square with k
+degrees of freedom over k (below), whose spread falls as 1/√k, so four times
+as many sub-dumps keep the rate of false passes with half the excess. The reset
+threshold is derived for four dumps, and the halved one (1.4727) is what the
+same rule gives for 16 degrees. The quartered one (1.2363) lies just above the
+value for 64 degrees (1.2322). Because no sub-dump is longer than h, a test
+never holds fewer sub-dumps than D * ``dump_chips`` / h, even with a short last
+sub-dump of each dump. Note that the quartered threshold lies only 24 % above
+the mean of a wrong code phase, so it relies on the AGC holding the power at
+its target.
 
 One of the two sums is chosen. A test chooses S\ :sub:`sub` when the previous
 test found S\ :sub:`sub` > S, and S otherwise, and the first test after an
-assignment chooses S. The test passes when the chosen sum passes, holds when
-only the other sum passes, and misses when neither passes.
+assignment chooses S. The test passes when the chosen sum passes its
+threshold, holds when only the other sum passes, and misses when neither
+passes. A test that ends with a symbol-locked dump but holds or follows a dump
+closed before symbol lock also holds when neither sum passes. Its dumps from
+before symbol lock (the first symbol-locked dump among them, since it opened
+before) can hold phase changes and too few chips for a lowered threshold.
 
 Until symbol timing is known, the dumps are not aligned with the symbols, and
 from the unique word on a data phase change can fall inside a dump and cancel
-its coherent sum. A sub-dump holds at most half a dump and half a symbol, so at
-most one sub-dump in two holds a phase change, and most of a steady path's
-power survives in S\ :sub:`sub` (about a quarter of the dump's coherent power
-at the worst, when a dump spans at most one symbol). Such a change makes
-S\ :sub:`sub` larger than S, so the next test chooses S\ :sub:`sub`, while the
-unmodulated preamble keeps S larger and its tests keep the full gain of the
-dump. A test cannot foresee the first change after a stretch without one, so
-its chosen S can cancel while S\ :sub:`sub` still holds the path's power. The
-test then holds, and the counter does not fall. Because the choice depends
-only on earlier dumps and only the chosen sum can pass a test, a finger on a
-wrong code phase passes a test no more often than on S alone, where its rate
-on S\ :sub:`sub` is the lower one (below). A test that counted a pass on
-either sum would pass such a finger more often (0.118 of its tests with
-64-chip dumps at SF 100, below). After symbol lock the two sums are equal, so
-a test never holds.
+its coherent sum. A sub-dump holds at most half a symbol, so a phase change
+cancels at most one of a symbol's sub-dumps. With the path's share s of the
+AGC target power and the noise share ν (table below), a steady path at the
+worst alignment keeps a mean of about h (1 − h / ``sf``) s + ν per dump in
+S\ :sub:`sub`, against at most 1 on a wrong code phase. This is 2 s + ν at SF
+8 with 4-chip sub-dumps, and 256 chips hold 64 such sub-dumps, which is why a
+test covers at least 256 chips and why a sub-dump holds at least 4 chips.
+Such a change makes S\ :sub:`sub` larger than S, so the next test chooses
+S\ :sub:`sub`, while the unmodulated preamble keeps S larger and its tests
+keep the full gain of the dump. A test cannot foresee the first change after
+a stretch without one, so its chosen S can cancel while S\ :sub:`sub` still
+holds the path's power. The test then holds, and the counter does not fall.
+Because the choice depends only on earlier dumps and only the chosen sum can
+pass a test, a finger on a wrong code phase passes a test no more often than
+on its more frequent sum alone. A test that counted a pass on either sum would
+pass such a finger more often (0.158 of its tests with 1,000-chip dumps at SF
+100, below). After symbol lock the two sums are equal and share one
+threshold, so a test never holds.
 
 The AGC target T = ``agc_target`` stands for a mean power of 256 T squared
 LSB per complex sample (frontend section) and ``lock_thresh`` is unsigned
@@ -460,17 +492,20 @@ at 0 dB chip SNR), and short dumps lower it too (0.079 at 4 chips, where the
 sum of chips is not yet Gaussian).
 
 On S\ :sub:`sub` the sum of a test spans more sub-dumps than dumps, so its
-spread is smaller and a wrong code phase passes less often than on S. Before
-symbol lock a wrong code phase chooses S\ :sub:`sub` in half of its tests or
-more, so it passes less often than on S alone, and it holds in some of the
-others.
+spread is smaller, and its threshold is lowered only as far as the number of
+sub-dumps allows. Before symbol lock a wrong code phase chooses
+S\ :sub:`sub` in about half of its tests, and it holds in some of the others.
+A test that covers more than ``lock_dwell`` dumps has a smaller spread on S
+too, so a wrong code phase passes it less often than at ``lock_dwell`` dumps.
 
 The script ``python3 dv/model/lock_stats.py`` derives the value and estimates
 the pass rates at every dump length and at the operating points of the
-top-level path tests (model test ``lock_stats``). For ten pairs of dump
-length and SF, with uneven last sub-dumps, it runs a wrong code phase through
-20 tests in a row with the choice of sum. The table below gives the largest
-rates it found at the reset values (seed 1).
+top-level path tests (model test ``lock_stats``). For twenty sets of dump
+length, SF and ``lock_dwell`` (ten at ``lock_dwell`` 4, with uneven last
+sub-dumps, and ten from 4-chip dumps at SF 8 to 64-chip dumps at SF 64 with
+``lock_dwell`` 1), it runs a wrong code phase through 20 tests in a row with
+the test lengths, thresholds and choice of sum above. The table below gives
+the largest rates it found at the reset values (seed 1).
 
 .. list-table::
    :header-rows: 1
@@ -479,42 +514,42 @@ rates it found at the reset values (seed 1).
      - Largest rate
      - Dumps
    * - S passes
-     - 0.101
-     - 64 chips at SF 12
+     - 0.102
+     - 4,096 chips at SF 1,000
    * - S\ :sub:`sub` passes
-     - 0.045
-     - 64 chips at SF 100
+     - 0.073
+     - 1,000 chips at SF 100
    * - Either sum passes
-     - 0.118
-     - 64 chips at SF 100
+     - 0.158
+     - 1,000 chips at SF 100
    * - Test passes (counter rises)
-     - 0.074
-     - 64 chips at SF 100
+     - 0.085
+     - 1,000 chips at SF 100
    * - Test holds
-     - 0.056
+     - 0.073
      - 1,000 chips at SF 100
    * - Share of tests locked, p/(1 − p − h)
-     - 0.084
-     - 64 chips at SF 100
+     - 0.101
+     - 1,000 chips at SF 100
 
 The script also estimates the rates of a single path at 10 dB chip SNR whose
 phase changes at every symbol, at every alignment of the symbols against the
-dumps. Its counter falls only when neither sum passes. With 16-chip dumps at
-SF 16 and ``lock_dwell`` 1, S passes none of these tests at the worst
-alignment, S\ :sub:`sub` passes 0.9988 of them and at least one of the two
-passes 0.9994 (0.99988 over all alignments). At the other six points
-(16-chip dumps at SF 16 with ``lock_dwell`` 2 and 4, 32-chip dumps at SF 16,
-64-chip dumps at SF 16 and 64, 256-chip dumps at SF 64 with ``lock_dwell`` 4)
-S passes none and S\ :sub:`sub` all. The script fails if a test passes a
-wrong code phase more than 4 sigma above 0.1, if such a finger is locked in
-more than 0.116 of its tests, or if one of these steady paths passes neither
-sum in more than 0.001 of its tests at the worst alignment.
+dumps, with ``lock_dwell`` 1 unless noted. Its counter falls only when neither
+sum passes. At fourteen points (4-, 8- and 12-chip dumps at SF 16, 4-, 5-, 8-
+and 16-chip dumps at SF 8, 16-chip dumps at SF 16 with ``lock_dwell`` 1, 2
+and 4, 32- and 64-chip dumps at SF 16, 64-chip dumps at SF 64, and 256-chip
+dumps at SF 64 with ``lock_dwell`` 4) at least one sum passes every test at
+every alignment. The script fails if a test passes a wrong code phase more
+than 4 sigma above 0.1, if such a finger is locked in more than 0.116 of its
+tests, or if one of these steady paths passes neither sum in more than 0.001
+of its tests at the worst alignment.
 
-Shorter dumps hold too little power for this. At the worst alignment and
-10 dB chip SNR, at least one sum passes in 0.42 of the tests with 8-chip dumps
-at SF 16, 0.22 with 16-chip dumps at SF 8 and 0.011 with 4-chip dumps at
-SF 4, so a short ``lock_max`` can lose lock there before symbol lock. The
-script prints these rates and does not check them.
+At SF 4 every sub-dump holds 2 chips, and at the worst alignment half of them
+hold a phase change, so S\ :sub:`sub` keeps no more than a wrong code phase
+(mean s + ν). With 4-chip dumps and a phase change at every symbol neither sum
+passes at the worst alignment, and the mean over the alignments is 0.5, so a
+short ``lock_max`` can lose lock there before symbol lock. The script prints
+this point and does not check it.
 
 The table below gives its estimates at the reset values (seed 1, 100,000
 tests a point) for the second path, at half the main path's amplitude.
@@ -530,13 +565,13 @@ tests a point) for the second path, at half the main path's amplitude.
    * - 4
      - 12 dB
      - 4 chips (symbol)
-     - 0.2343
-     - 0.0548
+     - 0.2374
+     - 0.0555
    * - 16
      - 6 dB
      - 16 chips (symbol)
-     - 0.8669
-     - 0.0380
+     - 0.8656
+     - 0.0388
    * - 64
      - 0 dB
      - 64 chips
@@ -545,13 +580,13 @@ tests a point) for the second path, at half the main path's amplitude.
    * - 1,000
      - −6 dB
      - 64 chips
-     - 0.6482
-     - 0.0009
+     - 0.6476
+     - 0.0008
    * - 1,000
      - −6 dB
      - 1,000 chips (symbol)
      - 1.0000
-     - 0.0008
+     - 0.0009
 
 A single path on its own finger passes more than half of its tests at the
 reset values down to about −13 dB chip SNR with 64-chip dumps, and lower with
@@ -570,7 +605,7 @@ never locked. A finger that passes with probability p and holds with
 probability h drifts to 0 when p < 1 − p − h, and in the long run it is
 locked in about p/(1 − p − h) of its tests. A wrong code phase at the reset
 values is therefore locked about a tenth of the time after symbol lock, where
-h is 0, and less often before it (table above).
+h is 0, and at most about as often before it (table above).
 
 Reset and assertions
 --------------------
@@ -586,8 +621,9 @@ every valid output carry no X out of reset. The discriminator asserts that the
 power ratio stays within ±1, the loop filter that steps and the correction
 stay within their limits, each power pipeline that a nonzero product of its
 scaling is at least 2\ :sup:`26` (so a left shift always saturates), and the
-lock detector that the last sub-dump of every dump leaves with the dump and
-that the counter stays at or below ``lock_max``.
+lock detector that the last sub-dump of every dump leaves with the dump, that
+the end of every test leaves the power pipelines with its dump, and that the
+counter stays at or below ``lock_max``.
 
 Verification
 ------------
@@ -611,8 +647,9 @@ noise, quantized to 12 bits, or random full-scale samples. It checks:
   values (0.25 % plus 16 LSB);
 - every phase step and frequency word exactly from the discriminator output;
 - every lock test against the exact per-chip powers of the dumps and
-  sub-dumps, the choice of sum and the hold, with a 2 % band around the
-  threshold in which either outcome of that sum is accepted (where S and
+  sub-dumps, the test lengths, both thresholds, the choice of sum and the
+  hold, with a 2 % band around each threshold in which either outcome of that
+  sum is accepted (where S and
   S\ :sub:`sub` lie within 2 % of each other, the bench takes the design's
   choice for the next test);
 - in the ``lock`` tests, every dump and sub-dump power exactly.
@@ -690,3 +727,12 @@ standard deviation 40 to 60 per rail unless noted.
      - As ``finger_lock_phase`` with ``lock_max`` 1, so a single miss drops
        lock. Without the hold, the finger whose changes fall 12 chips into its
        dumps fell to 0.
+   * - ``finger_lock_phase_dump4_sf16``, ``finger_lock_phase_dump4_sf8``,
+       ``finger_lock_phase_dump8_sf16``, ``finger_lock_phase_dump8_sf8``
+     - As ``finger_lock_phase_max1`` with 4- or 8-chip dumps and a phase
+       change every symbol at SF 16 or 8. The fingers start half a symbol,
+       and 2 and 4 chips less, into a symbol, so with 4-chip sub-dumps the
+       changes of one finger fall in the middle of a sub-dump. With tests of
+       one dump and sub-dumps of half a dump, every path finger fell to 0
+       with 4-chip dumps, and the finger whose changes fall in the middle of
+       a sub-dump with 8-chip dumps.
