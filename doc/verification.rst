@@ -290,7 +290,10 @@ fade. Both figures are printed for every burst.
 ``+burst_trace=1`` prints the steps of every burst end in ``snf_burst``: the
 last data decision, where each finger stands, the time stamp, each finger
 passing the last data chip, the end event, the SNR, the last report word and
-the return to ``SEARCH``.
+the return to ``SEARCH``. ``+stamp_trace=1`` prints every chip that the time
+stamp takes with its frame, chip count and the main finger's lock count, each
+chip period record, each change of the lock count, the reacquisition gaps and
+every new result.
 
 Two settings exist for the time stamp tests. ``+move_fade_symbol=S``,
 ``+move_fade_symbols=N`` and ``+move_fade_chips=D`` fade every path of every
