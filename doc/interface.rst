@@ -1551,7 +1551,8 @@ start of data symbol 0 when that chip comes before it, and again on a new
 main finger). Later chips only correct the frame by whole chips, so a path
 that moves during a reacquisition gap does not move the stamp, and the code
 phase names the same chip. The chip period that carries the stamp back
-to data symbol 0 is measured on chips before the first reacquisition gap. A
+to data symbol 0 is measured on the main finger's chips from the hand-off to
+the first reacquisition gap. A
 unique-word miss has no data words, reports 0 symbols, and has words 2 to 4
 equal to 0. A lost-burst summary has words 2 to 4, the erasure count and the
 finger mask equal to 0. A truncated burst delivers fewer symbols than programmed and says why. A

@@ -295,7 +295,7 @@ stamp takes with its frame, chip count and the main finger's lock count, each
 chip period record, each change of the lock count, the reacquisition gaps and
 every new result.
 
-Two settings exist for the time stamp tests. ``+move_fade_symbol=S``,
+Three settings exist for the time stamp tests. ``+move_fade_symbol=S``,
 ``+move_fade_symbols=N`` and ``+move_fade_chips=D`` fade every path of every
 burst out for data symbols S to S + N - 1, and from the middle of the fade on
 the paths arrive D chips later. The scoreboard still expects the stamp at
@@ -305,7 +305,11 @@ after the last reset edge), so that a burst can be received across the wrap
 of the 48-bit count, and the scoreboard expects the 64-bit stamp counted from
 X. ``top_stamp_index_wrap`` presets the count so that the wrap falls 20
 samples after data symbol 0 of burst 0, between the stamp and the chips that
-it is computed from.
+it is computed from. With ``+test=event +event=abort``, ``+abort_after_uw=N``
+disables the channel N cycles after the DUT's ``uw_found`` instead of halfway
+through the data. ``top_stamp_abort_after_uw`` uses it at SF 65,536 and
+200 ppm, so the report's stamp is carried back tens of thousands of chips
+before a record that started at ``uw_found`` could exist.
 
 A few settings exist for the acquisition tests. ``+arrival_dwell=D`` places
 the first burst so that its first M chips complete in the middle of dwell D of

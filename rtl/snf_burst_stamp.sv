@@ -141,7 +141,7 @@ module snf_burst_stamp
     skip_step = skip_step && have_previous_r;
   end
 
-  // Measure the chip period from the arm over a baseline doubling from 64 chips
+  // Measure the chip period from the burst start over a baseline doubling from 64 chips
   logic                counting_r;
   logic                gap_seen_r;
   logic                marks_done_r;
@@ -161,13 +161,14 @@ module snf_burst_stamp
   logic                at_mark;
 
   assign chip_time = {i_status.chip_index[SPAN_W-FINE_W-1:0], 6'd0} - SPAN_W'({i_status.fine, 1'b0});
-  assign chip_counted = (counting_r || i_arm) && i_status.chip_valid && !marks_done_r &&
-      !gap_seen_r;
+  assign chip_counted = counting_r && i_status.chip_valid && !marks_done_r && !gap_seen_r;
   assign at_mark = chips_seen_r == next_mark_r;
 
+  // Start at the hand-off, so that the baseline spans the preamble and the unique word. A
+  // frame set late puts data symbol 0 a symbol or more before the first chip taken.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) counting_r <= 1'b0;
-    else if (i_arm) counting_r <= 1'b1;
+    if (!i_rst_n) counting_r <= 1'b0;
+    else if (i_clear) counting_r <= 1'b1;
   end
 
   // Stop the records at a reacquisition gap, across which the finger's timing can move

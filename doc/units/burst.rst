@@ -321,15 +321,19 @@ m negative (bit 19 set) or with m of 2\ :sup:`23 - floor(log2 SF)` or more is
 not taken, which keeps \|q\| below 2\ :sup:`24`.
 
 The chip period comes from the main finger itself. The unit counts its chips
-from ``uw_found`` on and records T at the first chip counted and at the chip
-2\ :sup:`e` chips after it, for e = 6 to 23. With the latest record, Δ is the
+from the start of the burst on and records T at the first chip counted and at
+the chip 2\ :sup:`e` chips after it, for e = 6 to 23. With the latest record, Δ is the
 period over 2\ :sup:`16` chips, (T\ :sub:`e` - T\ :sub:`first`) x
 2\ :sup:`16-e` rounded down, limited to 2\ :sup:`24` - 1. Before the first
 record, Δ = 2\ :sup:`23` (2 samples per chip). A change of main finger
 restarts the count. The count stops for the rest of the burst when the channel
 enters REACQ, because the finger's timing can move in the gap and a record
-across it would not give the period. The baseline grows with the burst, so the
-error of Δ stays small against the distance q over which it is used. Then
+across it would not give the period. The baseline starts at the hand-off and
+spans the preamble and the unique word, so a record is ready by the first chip
+taken, and its error stays small against the distance q over which it is used.
+This matters when the burst ends within 64 chips of ``uw_found``, as when the
+frame is set after its only data symbol or the burst is aborted just after
+the unique word, because q can then be a symbol or more. Then
 
 * T\ :sub:`0` = T\ :sub:`B` - floor(q x Δ / 2\ :sup:`16`), with the product
   of \|q\| rounded down and then given the sign of q,
@@ -498,10 +502,10 @@ burst must end after the finger has passed the last chip of its data.
        come 1 cycle after the last data chip on the finger.
    * - ``burst_late_frame``
      - SF 1,000 with a chip period of 129/64 and 127/64 samples, and a frame
-       that takes effect 600 or 900 chips into the only data symbol, before
-       the first period record, so that the stamp rests on the first chip of
-       the new frame alone. A third burst has two data symbols. Without the
-       new computation at each record the stamp is 9 and 14 samples off.
+       that takes effect 600 or 900 chips into the only data symbol, so that
+       the stamp rests on the first chip of the new frame alone and carries
+       it back over that distance with the measured period. A third burst has
+       two data symbols.
    * - ``burst_track``
      - A first frame 1 chip early, 1 chip late and 3 chips late, corrected
        by one-chip steps during the data, 7 chips early at SF 200 with a
@@ -532,14 +536,12 @@ Limitations
   from before the last timing step.
 - A finger that stops and resumes in the same frame outside REACQ gives a
   gap in the count of chips, and a period record across the gap is wrong.
-- A burst that enters REACQ before the first record of the chip period keeps
-  the nominal period of 2 samples per chip, which is off by the clock offset
-  over the distance q.
-- A chip taken far from data symbol 0 is computed with the latest record,
-  however short its baseline. At low chip SNR a record of 64 or 128 chips can
-  be further off than the nominal period. In ``top_random_s23`` (SF 3,830,
-  -9.3 dB, frames set about 3,400 chips into the only data symbol) burst 2
-  moves from 0.7 to 4.7 samples between its stamp and its code phase.
+- A burst that enters REACQ within 64 chips of the main finger's first chip
+  keeps the nominal period of 2 samples per chip, which is off by the clock
+  offset over the distance q.
+- The first record starts at the main finger's first chip, during its
+  pull-in, so a record over a short preamble carries part of the pull-in
+  error.
 - The erasure count includes symbols that the output unit drops when the
   overflow flag rises in the cycle they are passed.
 - Only behavioural neighbours have driven the unit. It has not run against

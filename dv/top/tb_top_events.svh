@@ -183,10 +183,22 @@ task automatic event_abort();
   ) + settings.data_symbols * settings.sf);
   settings.allow_truncation = 1;
   start_traffic(settings.data_symbols);
-  wait_sample(halfway);
+
+  // Abort halfway through the data, or a set number of cycles after the unique word
+  if (settings.abort_after_uw >= 0) begin
+    while (!dut.burst_event.uw_found) wait_cycles(1);
+    wait_cycles(settings.abort_after_uw);
+    tb_log::note($sformatf(
+                 "aborting %0d cycles after uw_found at sample %0d",
+                 settings.abort_after_uw,
+                 front_end.next_index
+                 ));
+  end else begin
+    wait_sample(halfway);
+  end
   registers.read_stat(REG_STATUS, value);
   in_burst = value[STATUS_IN_BURST];
-  tb_log::check(in_burst, "burst 0 not in progress halfway through its data");
+  tb_log::check(in_burst, "burst 0 not in progress when the channel is disabled");
 
   // Request the next burst's length, then abort
   apb.write_ok(REG_DATA_SYMBOLS, 32'(settings.later_data));
@@ -225,8 +237,10 @@ task automatic event_abort();
                       index
                   )
                   ));
+    // An abort right after the unique word can come before data symbol 0 is decided
     tb_log::check(
-        report_symbols(index) > 0 && report_symbols(index) < settings.data_symbols, $sformatf(
+        (report_symbols(index) > 0 || settings.abort_after_uw >= 0) &&
+        report_symbols(index) < settings.data_symbols, $sformatf(
         "aborted burst reports %0d of %0d symbols", report_symbols(index), settings.data_symbols));
   end
   expect_irq(IRQ_TRUNCATED, "TRUNCATED");

@@ -138,7 +138,7 @@ failing are in `dv/known_failing.list`.
 
 Time stamp, boundary and burst end:
 
-- Guard time: bursts of one or two data symbols at large SF restart the search late (`top_sf65536`, `top_sf65536_pullin_uw`, seeds 2, 6, 23, 64, 65, 86, 107 and 144, and most `make regress` failures), because their last data symbol comes from the product buffer on the step search's hypothesis, up to SF/32 chips after the aligned boundary.
+- Guard time: bursts of one or two data symbols at large SF restart the search late (`top_sf65536`, `top_sf65536_pullin_uw`, seeds 2, 6, 23, 25, 64, 65, 86, 107 and 144, and most `make regress` failures), because their last data symbol comes from the product buffer on the step search's hypothesis, up to SF/32 chips after the aligned boundary.
 - `top_random_s1`: at SF 65,536 and -9.3 dB the stamp lies 10.49 samples and the code phase 5 chips off, inside the burst's bound, because the main finger runs about 550 ppm ahead of its path.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off.
 - Boundary bank: it sums only the data transitions of the fingers in lock at `uw_found`, so a finger that locks later adds nothing, and a queued pass below SF 50 (two fingers) or SF 100 (four) uses the reference finger alone.
