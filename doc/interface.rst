@@ -1544,9 +1544,13 @@ stamp, code phase and fine timing use the symbol frame as it is tracked at the
 start of the last data symbol, or of the last one numbered below
 2\ :sup:`23 - floor(log2 SF)` in a longer burst, so symbol timing corrections
 made during the burst are included. A truncated burst uses the
-latest frame measured before it ended. The time stamp names data symbol 0
-where it was received. It is measured on the main finger's timing at the
-first chip of the symbol frame that is set after the unique word (at the
+latest frame measured before it ended. In a reacquisition gap the frame is
+the latest one measured while the main finger held its path (lock count at
+``LOCK_MAX``), so a burst whose path fades for good reports the frame from
+before the fade, not a timing step taken on noise as its lock ran down. The
+time stamp names data symbol 0 where it was received. It is measured on the
+main finger's timing at the first chip of the symbol frame that is set after
+the unique word (at the
 start of data symbol 0 when that chip comes before it, and again on a new
 main finger). Later chips only correct the frame by whole chips, so a path
 that moves during a reacquisition gap does not move the stamp, and the code

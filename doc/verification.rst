@@ -914,12 +914,13 @@ Test plan
      - ``top_event_one_symbol_preamble``
      - every burst received
    * - Every path fades for good inside the data, ``LOCK_MAX`` 4,
-       ``LOCK.DWELL`` 2, ``REACQ.TIMEOUT`` 100
-     - ``top_event_reacq_timeout``
+       ``LOCK.DWELL`` 2, ``REACQ.TIMEOUT`` 100, in DQPSK and in DBPSK, where
+       the symbol timing steps a chip while the lock count runs down
+     - ``top_event_reacq_timeout``, ``top_event_reacq_timeout_dbpsk``
      - report status 2 with code 2, between the fade symbol and fewer than
        the programmed symbols, 1 to ``REACQ.TIMEOUT`` erasures, ``REACQS``
        and ``LOCK_LOSSES`` counted, the ``TRUNCATED`` interrupt, no bit error
-       before the fade
+       before the fade, the code phase of data symbol 0 within its bound
    * - ``CTRL.ENABLE`` written in ``IDLE``, ``SEARCH``, ``VERIFY``,
        ``HANDOFF``, ``TRACK`` and ``REACQ``, reads of ``STATUS`` back to back
        after the write at four cycle offsets

@@ -550,24 +550,25 @@ module snf_burst
   assign stamp_freeze = state_r inside {BURST_SETTLE, BURST_FINISH, BURST_REPORT};
 
   snf_burst_stamp u_stamp (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_clear (stamp_clear_r),
-      .i_arm   (stamp_arm_r),
-      .i_status(main_status),
-      .i_main  (i_main_finger),
-      .i_index (i_index),
-      .i_sf    (i_cfg.sf),
-      .i_period(i_cfg.code_period),
-      .i_last  (last_index_r),
-      .i_gap   (i_state == CH_REACQ),
-      .i_freeze(stamp_freeze),
-      .o_framed(stamp_framed),
-      .o_valid (stamp_valid),
-      .o_done  (stamp_done),
-      .o_stamp (stamp),
-      .o_fine  (stamp_fine),
-      .o_phase (stamp_phase)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (stamp_clear_r),
+      .i_arm     (stamp_arm_r),
+      .i_status  (main_status),
+      .i_main    (i_main_finger),
+      .i_index   (i_index),
+      .i_sf      (i_cfg.sf),
+      .i_period  (i_cfg.code_period),
+      .i_last    (last_index_r),
+      .i_lock_max(i_cfg.lock_max),
+      .i_gap     (i_state == CH_REACQ),
+      .i_freeze  (stamp_freeze),
+      .o_framed  (stamp_framed),
+      .o_valid   (stamp_valid),
+      .o_done    (stamp_done),
+      .o_stamp   (stamp),
+      .o_fine    (stamp_fine),
+      .o_phase   (stamp_phase)
   );
 
   assign o_timing_cmd = timing_r;

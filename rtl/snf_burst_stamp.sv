@@ -23,6 +23,7 @@ module snf_burst_stamp
     input logic [          SF_W-1:0] i_sf,
     input logic [  CODE_PHASE_W-1:0] i_period,
     input logic [DATA_SYMBOLS_W-1:0] i_last,
+    input logic [               7:0] i_lock_max,
 
     // Reacquisition gap, and the result kept for the report
     input logic i_gap,
@@ -272,7 +273,7 @@ module snf_burst_stamp
       (i_status.sym_index[SYMBOLS_W-1:0] <= symbol_limit_r);
   assign take = armed_r && !i_freeze && i_status.chip_valid && in_range &&
       ((!seen_r && new_frame) ||
-       (seen_r && (i_status.sym_start || (new_frame && !final_seen_r)) &&
+       (seen_r && !i_gap && (i_status.sym_start || (new_frame && !final_seen_r)) &&
         DATA_SYMBOLS_W'(i_status.sym_index) <= i_last));
   assign take_final = take && i_status.sym_start && DATA_SYMBOLS_W'(i_status.sym_index) == i_last;
 
@@ -325,13 +326,63 @@ module snf_burst_stamp
       if (armed_r && new_frame) seen_r <= 1'b1;
       if (take_final) final_seen_r <= 1'b1;
     end
-    // Only a start on chip 0 can follow the frame of the latest result
+  end
+
+  // Form the frame of a chip taken. Only a start on chip 0 can follow the frame of the latest
+  // result.
+  logic                 take_final_zero;
+  logic [SYMBOLS_W-1:0] take_symbols;
+  logic [        Q_W:0] take_count;
+  logic [  STEPS_W-1:0] take_steps;
+
+  assign take_final_zero = take_final && i_status.chip_in_sym == '0;
+  assign take_symbols = i_status.sym_index[SYMBOLS_W-1:0];
+  assign take_count = take_base ? '0 : chip_count_r + 1'b1;
+  assign take_steps = take_base ? '0 : steps_now;
+
+  // Keep the latest frame taken while the main finger holds its path, as channel control
+  // defines it. The symbol timing can step on noise while the lock count falls after a fade,
+  // before the channel enters REACQ, so the gap returns to that frame and takes no chip.
+  logic                 holds_path;
+  logic                 gap_r;
+  logic                 revert;
+  logic                 saved_valid_r;
+  logic                 saved_final_r;
+  logic [SYMBOLS_W-1:0] saved_symbols_r;
+  logic [     SF_W-1:0] saved_chips_r;
+  logic [        Q_W:0] saved_count_r;
+  logic [  STEPS_W-1:0] saved_steps_r;
+
+  assign holds_path = i_status.active && i_status.locked && i_status.lock_count >= i_lock_max;
+  assign revert = i_gap && !gap_r && saved_valid_r && !i_freeze;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) gap_r <= 1'b0;
+    else gap_r <= i_gap;
+    if (!i_rst_n || i_clear) saved_valid_r <= 1'b0;
+    else if (take) saved_valid_r <= holds_path || (saved_valid_r && !take_base);
+    if (take && holds_path) begin
+      saved_final_r   <= take_final_zero;
+      saved_symbols_r <= take_symbols;
+      saved_chips_r   <= i_status.chip_in_sym;
+      saved_count_r   <= take_count;
+      saved_steps_r   <= take_steps;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (take) begin
-      held_final_r   <= take_final && i_status.chip_in_sym == '0;
-      held_symbols_r <= i_status.sym_index[SYMBOLS_W-1:0];
+      held_final_r   <= take_final_zero;
+      held_symbols_r <= take_symbols;
       held_chips_r   <= i_status.chip_in_sym;
-      held_count_r   <= take_base ? '0 : chip_count_r + 1'b1;
-      held_steps_r   <= take_base ? '0 : steps_now;
+      held_count_r   <= take_count;
+      held_steps_r   <= take_steps;
+    end else if (revert) begin
+      held_final_r   <= saved_final_r;
+      held_symbols_r <= saved_symbols_r;
+      held_chips_r   <= saved_chips_r;
+      held_count_r   <= saved_count_r;
+      held_steps_r   <= saved_steps_r;
     end
   end
 
@@ -349,6 +400,7 @@ module snf_burst_stamp
   logic                    shrink_r;
   logic                    fix_carry_r;
   logic [     STEPS_W-1:0] job_steps_r;
+  logic                    job_gap_r;
   logic [CODE_PHASE_W-1:0] period_last_r;
   logic [      HALF_W-1:0] time_low_r;
   logic                    time_borrow_r;
@@ -402,7 +454,9 @@ module snf_burst_stamp
   logic                 shift_up;
   logic                 shift_down;
 
-  assign change = take && (take_base || (new_frame && !skip_step && !repeat_step));
+  // A break in the gap is not taken, so its steps are not counted either
+  assign change = (take && (take_base || (new_frame && !skip_step && !repeat_step))) ||
+      (armed_r && seen_r && i_gap && new_frame) || revert;
   assign shift = held_steps_r - prepared_steps_r;
   assign shift_up = shift == STEPS_W'(1);
   assign shift_down = shift == '1;
@@ -431,7 +485,7 @@ module snf_burst_stamp
       pending_r <= 1'b0;
     end else begin
       if (take) taken_r <= 1'b1;
-      if (take || again) pending_r <= 1'b1;
+      if (take || again || revert) pending_r <= 1'b1;
       else if (job_fast || job_full) pending_r <= 1'b0;
     end
   end
@@ -478,7 +532,7 @@ module snf_burst_stamp
         prepared_stale_r <= 1'b1;
         changed_r        <= 1'b1;
       end
-      if (take || again) done_r <= 1'b0;
+      if (take || again || revert) done_r <= 1'b0;
 
       // The last data symbol start drops any other job
       if (take_final) begin
@@ -493,6 +547,7 @@ module snf_burst_stamp
             end else if (job_full) begin
               if (!change) changed_r <= 1'b0;
               job_steps_r <= held_steps_r;
+              job_gap_r <= i_gap;
               state_r <= STATE_CHIPS;
             end
           end
@@ -517,7 +572,8 @@ module snf_burst_stamp
           STATE_TIME_LOW: begin
             if (full_r) begin
               prepared_r <= 1'b1;
-              if (!change) prepared_stale_r <= changed_r;
+              // Steps in a gap are not counted, so no job started in one prepares
+              if (!change) prepared_stale_r <= changed_r || job_gap_r;
             end
             state_r <= STATE_TIME_HIGH;
           end
@@ -532,7 +588,7 @@ module snf_burst_stamp
           STATE_WRAP: begin
             if (!i_freeze) begin
               valid_r <= 1'b1;
-              done_r  <= !pending_r && !take && !again;
+              done_r  <= !pending_r && !take && !again && !revert;
             end
             state_r <= STATE_IDLE;
           end

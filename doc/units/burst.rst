@@ -53,7 +53,8 @@ Ports
      - in
      - ``channel_state_e``
      - Channel state, a burst is aborted when the channel leaves HANDOFF,
-       TRACK and REACQ, and REACQ stops the records of the chip period
+       TRACK and REACQ, and REACQ stops the records of the chip period and
+       returns the time stamp to an earlier frame
    * - ``i_dwell_event``
      - in
      - ``dwell_event_t``
@@ -69,7 +70,7 @@ Ports
    * - ``i_finger_status``, ``i_main_finger``
      - in
      - ``finger_status_t`` x 4, 2 bits
-     - Chips of the main finger, chips and lock of the others
+     - Chips and lock count of the main finger, chips and lock of the others
    * - ``i_freq``
      - in
      - 32 bits
@@ -371,7 +372,9 @@ chips.
 A full calculation leaves q x Δ and q mod P for the start of the last data
 symbol, so that the end of a burst is not held up. They hold for it when no
 chip that changes q (a new base or a chip that is not the successor of the
-previous one) has come since that calculation started. A new record of Δ
+previous one) has come since that calculation started, and when the
+calculation did not start in REACQ, where the steps of the frame are not
+counted. A new record of Δ
 makes the unit compute the latest chip again, which renews them. When the start of the last data symbol on chip 0 arrives, the unit
 drops any other calculation, and with such a result only the last steps
 remain, so its result is ready 10 cycles after its status. Otherwise, and for
@@ -381,6 +384,18 @@ The report carries the latest result, which is held from the decision to end
 the burst to its last report word. A complete burst therefore reports the
 frame at the start of its last data symbol, and a truncated burst the latest
 frame that was computed before the cut.
+
+The unit also keeps the latest frame that it took while the main finger held
+its path, that is while the finger was active and locked with a
+``lock_count`` of at least ``lock_max``, as channel control defines it. When
+the channel enters REACQ, the unit returns to that frame and computes it
+again, and in REACQ it takes no chip other than the first chip of a new frame.
+After a fade the symbol timing can step on noise while the lock count runs
+down, before the channel enters REACQ, and a burst truncated by
+``reacq_timeout`` would otherwise report that step. After the gap the unit
+takes chips again, so a burst whose path comes back reports the frame as
+tracked at its last data symbol. When the main finger never held its path
+since the base, the unit keeps its latest frame at the gap.
 
 SNR estimate
 ------------
@@ -419,6 +434,8 @@ Configuration
      - Unique word, 1 to 64 symbols
    * - ``uw_timeout``
      - Timeout in main-finger symbols
+   * - ``lock_max``
+     - Lock count at which the main finger holds its path
    * - ``data_symbols``
      - Data symbols per burst, at least 1
 
@@ -542,6 +559,10 @@ Limitations
 - The first record starts at the main finger's first chip, during its
   pull-in, so a record over a short preamble carries part of the pull-in
   error.
+- The frame that REACQ returns to can be older than a correction that the
+  symbol unit made while the main finger's lock count was below ``lock_max``,
+  for example at low chip SNR, and then the report leaves that correction
+  out.
 - The erasure count includes symbols that the output unit drops when the
   overflow flag rises in the cycle they are passed.
 - Only behavioural neighbours have driven the unit. It has not run against

@@ -146,7 +146,6 @@ Time stamp, boundary and burst end:
 - Unique-word choice: the earlier of equal correlations is kept, so the winner and the step search's tie-break can lie half a symbol from the boundary.
 - Step search: seeds 38 and 55 of a `tb_symbol` probe at SF 4,096 with a 2-symbol unique word put the boundary about 1,500 chips off (not in a test).
 - Soft values before the handover: in `top_rake_buffer_sf16` symbols 0 to 5 average 6.50 against 5.54 for symbols 6 to 17, both on equal weights, inside the test's 25%, a tolerance set after its first run (the difference is not traced).
-- `top_event_reacq_timeout`: after a fade for good the truncated burst's code phase is one chip off (not traced).
 
 Acquisition, path search and reacquisition:
 
