@@ -1202,6 +1202,13 @@ fixed on the later commit, so its four rows did not run.
        matched, 86.0% on the true chip against the model's 94.1%, 98.0%
        within one chip, 100% within the 99.9% figure of 2 chips, none outside
        the per-burst bound. Not within the 3 points the target asks for.
+   * - ``dv/top/target_stamp.py --bursts 30 --points sf1000``
+     - ``85423cc``
+     - SF 1,000 at -6 dB with the reset ``LOCK.THRESH``: 30 of 30 bursts
+       matched, 90.0% on the true chip against the model's 94.1% (92.1% on
+       the boundaries the bank can sum), 100% within one chip, none outside
+       the per-burst bound. Too few bursts to decide the 3 points the target
+       asks for.
 
 ``make target-acq`` was run in full on commit ``a829c9f`` with 3 jobs, and no
 run stopped.
@@ -1408,7 +1415,8 @@ change fewer than the rule counts, and its bound is then slightly too tight.
 to the dump's noise floor lay above the finger's share of the prompt power, so
 the script wrote 0x000e in that format for that point, as
 ``top_timing_sf1000`` did. Both now keep the reset value, and the target has
-not been run again. With 0x000e 86% of 100 bursts landed on the true chip on
+been run again only on 30 bursts of the SF 1,000 point (table above). With
+0x000e 86% of 100 bursts landed on the true chip on
 commit ``2743527``,
 against the model's 94.1%. The gap was traced on 60 bursts of that point
 (``dv/top/target_stamp.py`` plusargs with ``+bank_dump=1``, seeds 1001 to
