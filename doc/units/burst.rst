@@ -531,6 +531,12 @@ burst must end after the finger has passed the last chip of its data.
        and an abort after the correction. The bench's finger
        flags the first chip of each symbol index as the finger does.
 
+The bench never enters REACQ, so the return to the frame held on the path
+is checked at the top level
+(``top_event_reacq_timeout`` and ``top_event_reacq_timeout_dbpsk``), as is a
+burst that ends before a record after ``uw_found`` could exist
+(``top_stamp_abort_after_uw``).
+
 Every case runs several bursts in a row, so the sequence numbers are checked
 across bursts. The time stamp and fine timing are compared with the bench's
 true chip times. At 2 samples per chip the stamp must be exact and the fine
