@@ -293,7 +293,10 @@ fade. Both figures are printed for every burst.
 ``+burst_trace=1`` prints the steps of every burst end in ``snf_burst``: the
 last data decision, where each finger stands, the time stamp, each finger
 passing the last data chip, the end event, the SNR, the last report word and
-the return to ``SEARCH``.
+the return to ``SEARCH``. ``+stamp_trace=1`` prints every chip that the time
+stamp takes with its frame, chip count and the main finger's lock count, each
+chip period record, each change of the lock count, the reacquisition gaps and
+every new result.
 
 Three settings exist for the path tests. ``+on_at1=S`` to ``+on_at3=S`` put
 path 1 to 3 of every burst on the air only from data symbol S, and
@@ -302,7 +305,7 @@ path can appear, vanish or, with two of them, jump in the data.
 ``+main_path=P`` makes the scoreboard require that every matched report
 names data symbol 0 on path P, and counts that path's SINR first in ρ.
 
-Two settings exist for the time stamp tests. ``+move_fade_symbol=S``,
+Three settings exist for the time stamp tests. ``+move_fade_symbol=S``,
 ``+move_fade_symbols=N`` and ``+move_fade_chips=D`` fade every path of every
 burst out for data symbols S to S + N - 1, and from the middle of the fade on
 the paths arrive D chips later. The scoreboard still expects the stamp at
@@ -312,7 +315,11 @@ after the last reset edge), so that a burst can be received across the wrap
 of the 48-bit count, and the scoreboard expects the 64-bit stamp counted from
 X. ``top_stamp_index_wrap`` presets the count so that the wrap falls 20
 samples after data symbol 0 of burst 0, between the stamp and the chips that
-it is computed from.
+it is computed from. With ``+test=event +event=abort``, ``+abort_after_uw=N``
+disables the channel N cycles after the DUT's ``uw_found`` instead of halfway
+through the data. ``top_stamp_abort_after_uw`` uses it at SF 65,536 and
+200 ppm, so the report's stamp is carried back tens of thousands of chips
+before a record that started at ``uw_found`` could exist.
 
 A few settings exist for the acquisition tests. ``+arrival_dwell=D`` places
 the first burst so that its first M chips complete in the middle of dwell D of
@@ -945,12 +952,13 @@ Test plan
      - ``top_event_one_symbol_preamble``
      - every burst received
    * - Every path fades for good inside the data, ``LOCK_MAX`` 4,
-       ``LOCK.DWELL`` 2, ``REACQ.TIMEOUT`` 100
-     - ``top_event_reacq_timeout``
+       ``LOCK.DWELL`` 2, ``REACQ.TIMEOUT`` 100, in DQPSK and in DBPSK, where
+       the symbol timing steps a chip while the lock count runs down
+     - ``top_event_reacq_timeout``, ``top_event_reacq_timeout_dbpsk``
      - report status 2 with code 2, between the fade symbol and fewer than
        the programmed symbols, 1 to ``REACQ.TIMEOUT`` erasures, ``REACQS``
        and ``LOCK_LOSSES`` counted, the ``TRUNCATED`` interrupt, no bit error
-       before the fade
+       before the fade, the code phase of data symbol 0 within its bound
    * - ``CTRL.ENABLE`` written in ``IDLE``, ``SEARCH``, ``VERIFY``,
        ``HANDOFF``, ``TRACK`` and ``REACQ``, reads of ``STATUS`` back to back
        after the write at four cycle offsets
@@ -1232,6 +1240,13 @@ fixed on the later commit, so its four rows did not run.
        matched, 86.0% on the true chip against the model's 94.1%, 98.0%
        within one chip, 100% within the 99.9% figure of 2 chips, none outside
        the per-burst bound. Not within the 3 points the target asks for.
+   * - ``dv/top/target_stamp.py --bursts 30 --points sf1000``
+     - ``85423cc``
+     - SF 1,000 at -6 dB with the reset ``LOCK.THRESH``: 30 of 30 bursts
+       matched, 90.0% on the true chip against the model's 94.1% (92.1% on
+       the boundaries the bank can sum), 100% within one chip, none outside
+       the per-burst bound. Too few bursts to decide the 3 points the target
+       asks for.
 
 ``make target-acq`` was run in full on commit ``a829c9f`` with 3 jobs, and no
 run stopped.
@@ -1438,7 +1453,8 @@ change fewer than the rule counts, and its bound is then slightly too tight.
 to the dump's noise floor lay above the finger's share of the prompt power, so
 the script wrote 0x000e in that format for that point, as
 ``top_timing_sf1000`` did. Both now keep the reset value, and the target has
-not been run again. With 0x000e 86% of 100 bursts landed on the true chip on
+been run again only on 30 bursts of the SF 1,000 point (table above). With
+0x000e 86% of 100 bursts landed on the true chip on
 commit ``2743527``,
 against the model's 94.1%. The gap was traced on 60 bursts of that point
 (``dv/top/target_stamp.py`` plusargs with ``+bank_dump=1``, seeds 1001 to

@@ -53,7 +53,8 @@ Ports
      - in
      - ``channel_state_e``
      - Channel state, a burst is aborted when the channel leaves HANDOFF,
-       TRACK and REACQ, and REACQ stops the records of the chip period
+       TRACK and REACQ, and REACQ stops the records of the chip period and
+       returns the time stamp to an earlier frame
    * - ``i_dwell_event``
      - in
      - ``dwell_event_t``
@@ -69,7 +70,7 @@ Ports
    * - ``i_finger_status``, ``i_main_finger``
      - in
      - ``finger_status_t`` x 4, 2 bits
-     - Chips of the main finger, chips and lock of the others
+     - Chips and lock count of the main finger, chips and lock of the others
    * - ``i_freq``
      - in
      - 32 bits
@@ -321,15 +322,19 @@ m negative (bit 19 set) or with m of 2\ :sup:`23 - floor(log2 SF)` or more is
 not taken, which keeps \|q\| below 2\ :sup:`24`.
 
 The chip period comes from the main finger itself. The unit counts its chips
-from ``uw_found`` on and records T at the first chip counted and at the chip
-2\ :sup:`e` chips after it, for e = 6 to 23. With the latest record, Δ is the
+from the start of the burst on and records T at the first chip counted and at
+the chip 2\ :sup:`e` chips after it, for e = 6 to 23. With the latest record, Δ is the
 period over 2\ :sup:`16` chips, (T\ :sub:`e` - T\ :sub:`first`) x
 2\ :sup:`16-e` rounded down, limited to 2\ :sup:`24` - 1. Before the first
 record, Δ = 2\ :sup:`23` (2 samples per chip). A change of main finger
 restarts the count. The count stops for the rest of the burst when the channel
 enters REACQ, because the finger's timing can move in the gap and a record
-across it would not give the period. The baseline grows with the burst, so the
-error of Δ stays small against the distance q over which it is used. Then
+across it would not give the period. The baseline starts at the hand-off and
+spans the preamble and the unique word, so a record is ready by the first chip
+taken, and its error stays small against the distance q over which it is used.
+This matters when the burst ends within 64 chips of ``uw_found``, as when the
+frame is set after its only data symbol or the burst is aborted just after
+the unique word, because q can then be a symbol or more. Then
 
 * T\ :sub:`0` = T\ :sub:`B` - floor(q x Δ / 2\ :sup:`16`), with the product
   of \|q\| rounded down and then given the sign of q,
@@ -367,7 +372,9 @@ chips.
 A full calculation leaves q x Δ and q mod P for the start of the last data
 symbol, so that the end of a burst is not held up. They hold for it when no
 chip that changes q (a new base or a chip that is not the successor of the
-previous one) has come since that calculation started. A new record of Δ
+previous one) has come since that calculation started, and when the
+calculation did not start in REACQ, where the steps of the frame are not
+counted. A new record of Δ
 makes the unit compute the latest chip again, which renews them. When the start of the last data symbol on chip 0 arrives, the unit
 drops any other calculation, and with such a result only the last steps
 remain, so its result is ready 10 cycles after its status. Otherwise, and for
@@ -377,6 +384,18 @@ The report carries the latest result, which is held from the decision to end
 the burst to its last report word. A complete burst therefore reports the
 frame at the start of its last data symbol, and a truncated burst the latest
 frame that was computed before the cut.
+
+The unit also keeps the latest frame that it took while the main finger held
+its path, that is while the finger was active and locked with a
+``lock_count`` of at least ``lock_max``, as channel control defines it. When
+the channel enters REACQ, the unit returns to that frame and computes it
+again, and in REACQ it takes no chip other than the first chip of a new frame.
+After a fade the symbol timing can step on noise while the lock count runs
+down, before the channel enters REACQ, and a burst truncated by
+``reacq_timeout`` would otherwise report that step. After the gap the unit
+takes chips again, so a burst whose path comes back reports the frame as
+tracked at its last data symbol. When the main finger never held its path
+since the base, the unit keeps its latest frame at the gap.
 
 SNR estimate
 ------------
@@ -415,6 +434,8 @@ Configuration
      - Unique word, 1 to 64 symbols
    * - ``uw_timeout``
      - Timeout in main-finger symbols
+   * - ``lock_max``
+     - Lock count at which the main finger holds its path
    * - ``data_symbols``
      - Data symbols per burst, at least 1
 
@@ -498,10 +519,10 @@ burst must end after the finger has passed the last chip of its data.
        come 1 cycle after the last data chip on the finger.
    * - ``burst_late_frame``
      - SF 1,000 with a chip period of 129/64 and 127/64 samples, and a frame
-       that takes effect 600 or 900 chips into the only data symbol, before
-       the first period record, so that the stamp rests on the first chip of
-       the new frame alone. A third burst has two data symbols. Without the
-       new computation at each record the stamp is 9 and 14 samples off.
+       that takes effect 600 or 900 chips into the only data symbol, so that
+       the stamp rests on the first chip of the new frame alone and carries
+       it back over that distance with the measured period. A third burst has
+       two data symbols.
    * - ``burst_track``
      - A first frame 1 chip early, 1 chip late and 3 chips late, corrected
        by one-chip steps during the data, 7 chips early at SF 200 with a
@@ -509,6 +530,12 @@ burst must end after the finger has passed the last chip of its data.
        skips the start chip of data symbol 11 of 12, or of data symbol 9,
        and an abort after the correction. The bench's finger
        flags the first chip of each symbol index as the finger does.
+
+The bench never enters REACQ, so the return to the frame held on the path
+is checked at the top level
+(``top_event_reacq_timeout`` and ``top_event_reacq_timeout_dbpsk``), as is a
+burst that ends before a record after ``uw_found`` could exist
+(``top_stamp_abort_after_uw``).
 
 Every case runs several bursts in a row, so the sequence numbers are checked
 across bursts. The time stamp and fine timing are compared with the bench's
@@ -532,14 +559,16 @@ Limitations
   from before the last timing step.
 - A finger that stops and resumes in the same frame outside REACQ gives a
   gap in the count of chips, and a period record across the gap is wrong.
-- A burst that enters REACQ before the first record of the chip period keeps
-  the nominal period of 2 samples per chip, which is off by the clock offset
-  over the distance q.
-- A chip taken far from data symbol 0 is computed with the latest record,
-  however short its baseline. At low chip SNR a record of 64 or 128 chips can
-  be further off than the nominal period. In ``top_random_s23`` (SF 3,830,
-  -9.3 dB, frames set about 3,400 chips into the only data symbol) burst 2
-  moves from 0.7 to 4.7 samples between its stamp and its code phase.
+- A burst that enters REACQ within 64 chips of the main finger's first chip
+  keeps the nominal period of 2 samples per chip, which is off by the clock
+  offset over the distance q.
+- The first record starts at the main finger's first chip, during its
+  pull-in, so a record over a short preamble carries part of the pull-in
+  error.
+- The frame that REACQ returns to can be older than a correction that the
+  symbol unit made while the main finger's lock count was below ``lock_max``,
+  for example at low chip SNR, and then the report leaves that correction
+  out.
 - The erasure count includes symbols that the output unit drops when the
   overflow flag rises in the cycle they are passed.
 - Only behavioural neighbours have driven the unit. It has not run against
