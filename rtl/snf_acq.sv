@@ -195,6 +195,7 @@ module snf_acq
       .i_advance_chips(advance_chips),
       .i_anchor       (ref_anchor),
       .i_anchor_min   (anchor_min),
+      .i_sf           (i_cfg.sf),
       .i_swap         (ref_swap),
       .i_drop         (abort),
       .i_period       (load_period),

@@ -23,6 +23,7 @@ module snf_acq_ref
     input  logic [     CHIPS_W-1:0] i_advance_chips,
     input  logic                    i_anchor,
     input  logic [    ANCHOR_W-1:0] i_anchor_min,
+    input  logic [        SF_W-1:0] i_sf,
     input  logic                    i_swap,
     input  logic                    i_drop,
     input  logic [CODE_PHASE_W-1:0] i_period,
@@ -77,6 +78,8 @@ module snf_acq_ref
   logic [     CHIPS_W-1:0] anchor_live_r;
   logic                    anchor_valid_r;
   logic [    ANCHOR_W-1:0] anchor_chips_r;
+  logic [        SF_W-1:0] place_r;
+  logic [        SF_W-1:0] sf_less_two_r;
 
   logic                    request;
   logic                    arrive;
@@ -91,14 +94,20 @@ module snf_acq_ref
   logic [   PENDING_W-1:0] pending_nxt;
   logic                    found;
   logic                    discard;
+  logic [        SF_W-1:0] place_next;
 
   // Request two chips per cycle until the count is met, or while skipping to a symbol boundary
   assign request = (request_left_r != '0) || skip_r;
   assign o_ref_req = request;
 
-  // Stop the skip at the first symbol boundary far enough from the last one. The boundary is
-  // seen at a request, so it always starts a pair.
-  assign found = skip_r && !i_drop && (distance_r >= anchor_min_r) && (i_ref_code.chip_in_sym == '0);
+  // Stop the skip at the first symbol boundary far enough from the last one. The boundaries are
+  // counted from the one the run was loaded on, not read from chip_in_sym, because a symbol phase
+  // command moves the flags of GEN_ACQ during the run. After an odd move at an even SF no flagged
+  // boundary would start a pair again.
+  assign found = skip_r && !i_drop && (distance_r >= anchor_min_r) && (place_r == '0);
+
+  // Step the place in the symbol by one pair
+  assign place_next = (place_r >= sf_less_two_r) ? place_r - sf_less_two_r : place_r + SF_W'(2);
 
   // Keep arrivals, discard skipped pairs and what was in flight at a drop
   assign discard = i_ref.valid && (discard_r != '0);
@@ -181,7 +190,13 @@ module snf_acq_ref
     else discard_r <= discard_r + PENDING_W'(skip_r && !found && !i_drop) - PENDING_W'(discard);
   end
 
-  // Distance from the boundary of the last load, and the next anchor
+  // Keep the SF of the run from its load
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sf_less_two_r <= '0;
+    else if (i_load) sf_less_two_r <= i_sf - SF_W'(2);
+  end
+
+  // Distance and place in the symbol from the boundary of the last load, and the next anchor
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_drop) begin
       distance_r <= '0;
@@ -190,9 +205,14 @@ module snf_acq_ref
       anchor_live_r <= '0;
       anchor_valid_r <= 1'b0;
       anchor_chips_r <= '0;
+      place_r <= '0;
     end else begin
       if ((request && capture_r) || found) distance_r <= ANCHOR_W'(2);
       else if (request) distance_r <= distance_r + ANCHOR_W'(2);
+
+      // SF is at least 4, so the pair after a boundary starts at place 2
+      if ((request && capture_r) || found) place_r <= SF_W'(2);
+      else if (request) place_r <= place_next;
 
       if (i_anchor) begin
         anchor_min_r <= i_anchor_min;
@@ -296,8 +316,11 @@ module snf_acq_ref
   else $error("snf_acq_ref: load needs 1..length live chips");
 
   a_anchor_reach :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_r |-> (distance_r != '1))
-  else $error("snf_acq_ref: no symbol boundary found, is sf above 65,536?");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   skip_r |-> ((ANCHOR_W + 1)'(distance_r) <
+                               (ANCHOR_W + 1)'(anchor_min_r) + ((ANCHOR_W + 1)'(sf_less_two_r) << 1) +
+                               (ANCHOR_W + 1)'(4)))
+  else $error("snf_acq_ref: no symbol boundary found %0d chips after the last", distance_r);
 
   a_anchor_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -690,6 +690,44 @@ module snf_acq_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    accept |-> (i_cmd.mode != acq_run_e'(2'd3)))
   else $error("snf_acq_seq: unknown run mode");
+
+  // Bound the samples from taking a path run to its result. The first dwell starts within the
+  // timed lead, the long start and the load, and every later dwell less than 2 (anchor_min + 2 SF)
+  // + 1 samples after the one before.
+  localparam int RETURN_MARGIN = START_LONG + 2 * ACQ_CHIPS + 64;
+
+  logic               path_open_r;
+  logic [INDEX_W-1:0] path_deadline_r;
+  logic [INDEX_W-1:0] path_lead;
+  logic [INDEX_W-1:0] path_dwell_span;
+  logic [INDEX_W-1:0] path_left;
+
+  assign path_lead = i_cmd.timed ? i_cmd.start_index - i_index : '0;
+  assign path_dwell_span = INDEX_W'(2) * (INDEX_W'(anchor_min) + INDEX_W'(2) * INDEX_W'(i_cfg.sf)) +
+      INDEX_W'(1);
+  assign path_left = path_deadline_r - i_index;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      path_open_r <= 1'b0;
+      path_deadline_r <= '0;
+    end else if (start) begin
+      path_open_r <= (i_cmd.mode == ACQ_RUN_PATH);
+      path_deadline_r <= i_index + (path_lead[INDEX_W-1] ? '0 : path_lead) +
+          INDEX_W'(RETURN_MARGIN) + INDEX_W'(i_cmd.dwells) * path_dwell_span;
+    end else if ((state_r == ST_FINISH) && i_peaks_done) begin
+      path_open_r <= 1'b0;
+    end
+  end
+
+  a_path_returns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) path_open_r |-> !path_left[INDEX_W-1])
+  else
+    $error(
+        "snf_acq_seq: path run taken at sample %0d has no result by sample %0d",
+        accept_index_r,
+        path_deadline_r
+    );
 `endif
 
 endmodule

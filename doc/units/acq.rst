@@ -424,7 +424,11 @@ With one symbol a dwell, the first L chips are live and the rest are masked.
 A path run of K > 1 dwells re-anchors every dwell. While dwell d runs, the
 engine skips chips of ``GEN_ACQ`` up to the first symbol boundary that lies an
 even number of chips, and at least max(N/2, M/8) chips, after the boundary of
-dwell d, and loads the next reference from there. The masked chips behind the
+dwell d, and loads the next reference from there. The engine counts these
+boundaries in steps of SF chips from the one it took the run on and does not
+read ``chip_in_sym`` again. A symbol phase command that moves the flags of
+``GEN_ACQ`` during the run therefore leaves the run on the symbols it was taken
+on, and the run finishes. The masked chips behind the
 live ones are shifted in eight a cycle, so the load takes about L/2 + M/8
 cycles. Dwell d+1 starts 2A samples after dwell d, A being the chip distance
 between the two boundaries, plus the slip move. For an even SF, A is the
@@ -596,6 +600,9 @@ Each module ends with concurrent assertions, which are not compiled under
      - The filter is at most one evaluation behind, the first reference is in
        place before the first dwell (a warning for a timed start), and every
        path dwell starts on time
+   * - ``a_path_returns``
+     - A path run gives its result within its timed lead + 2,688 + K (2
+       max(N/2, M/8) + 4 SF + 1) samples of being taken
    * - ``a_generator_still``
      - ``GEN_ACQ`` stays where the last request left it during a run
    * - ``a_fresh_first_dwell``
@@ -616,7 +623,8 @@ Each module ends with concurrent assertions, which are not compiled under
        ``a_anchor_reach``, ``a_slot_legal``
      - Reference operations only on a complete shadow copy, no chips without a
        request, reference port latency within range, a symbol boundary found
-       within reach, a symbol slot inside its segment
+       less than max(N/2, M/8) + 2 SF chips after the last one, a symbol slot
+       inside its segment
    * - ``a_twiddle_range``, ``a_energy_known``
      - Twiddle outputs fit stage B, no X on the energies
    * - ``a_list_ordered``, ``a_offsets_rise``
@@ -725,6 +733,11 @@ checker.
        unmodulated symbols, M = 256, second path at half amplitude 17 chips
        after the main path, checked bit-exactly against the model with all M
        chips live
+   * - ``acq_path_sf12_frame_move``, ``acq_path_sf24_frame_move``
+     - Timed path runs of 8 dwells at SF 12 and 24 in which the bench moves
+       ``chip_in_sym`` of ``GEN_ACQ`` by 5 and -17 chips at dwell 1 and 3, as a
+       symbol phase command does. Every dwell must keep the spacing of the
+       anchoring rule from the boundary the run was taken on.
    * - ``acq_path_minus32``, ``acq_path_plus32``
      - Second path exactly 32 chips before and after the main path
    * - ``acq_reset_m1024``, ``acq_reset_m128``

@@ -1121,7 +1121,11 @@ command given during the jump does not reach it, and the jump itself sets
 ``GEN_ACQ`` still shows the copied ``chip_in_sym``, and it watches the chips of
 the main finger from the jump on. A chip whose ``code_phase`` follows the one
 before but whose ``chip_in_sym`` does not marks a command, and the run is then
-not presented and the path search starts again.
+not presented and the path search starts again. A command given after the
+engine has taken the run moves ``GEN_ACQ`` but not the run, because the engine
+counts the symbols of the run from the boundary it was taken on (see Path mode
+in the acquisition engine guide). The run finishes on those symbols, and the
+next path search copies the moved frame from the main finger.
 
 The slew is the representative of (target phase - copied phase) mod P
 nearest to an estimate taken from the main finger's latest chip, the path

@@ -41,6 +41,9 @@ module tb_acq;
   int timed_extra = 100;
   int whole = 0;
   int generator_start = 0;
+  // Symbol phase command on GEN_ACQ: chips it moves chip_in_sym by, at the start of which dwell
+  int frame_move = 0;
+  int frame_move_dwell = -1;
   int cycle_limit = 200000;
   real path_gain = 0.0;
   real ppm = 0.0;
@@ -122,11 +125,12 @@ module tb_acq;
   // Acquisition generator model: two chips per request, epoch is the next chip. The count is
   // the chip number without the period wrap, so the chip-in-symbol counter follows it.
   longint generator_count;
+  int frame_shift = 0;
   logic [MAX_REF_LATENCY-1:0] pipe_valid = '0;
   logic [1:0] pipe_chips[MAX_REF_LATENCY];
 
   assign ref_code.epoch = CODE_PHASE_W'(wrap(generator_count, period));
-  assign ref_code.chip_in_sym = SF_W'(wrap(generator_count, sf));
+  assign ref_code.chip_in_sym = SF_W'(wrap(generator_count + longint'(frame_shift), sf));
 
   always @(posedge clk) begin
     if (rst_n && ref_req) begin
@@ -309,6 +313,12 @@ module tb_acq;
       dwell_number.push_back(run_seen[r]);
       $fdisplay(fd_rtl, "dwell %0d %0d start %0d ref %0d", r, run_seen[r], u_dut.eval_index,
                 u_dut.ref_phase);
+      // Move the symbol flags as a frame command of the symbol unit would, leaving the code alone
+      if (run_seen[r] == frame_move_dwell && frame_shift == 0 && frame_move != 0) begin
+        frame_shift = frame_move;
+        $display("[%0d] chip_in_sym of GEN_ACQ moved by %0d chips at dwell %0d", cycle, frame_move,
+                 frame_move_dwell);
+      end
       run_seen[r]++;
       // A run that reached its last dwell gives a result unless it is aborted
       if (run_seen[r] == run_dwells[r]) complete_runs.push_back(r);
@@ -1129,6 +1139,8 @@ module tb_acq;
     void'($value$plusargs("timed_extra=%d", timed_extra));
     void'($value$plusargs("whole=%d", whole));
     void'($value$plusargs("generator_start=%d", generator_start));
+    void'($value$plusargs("frame_move=%d", frame_move));
+    void'($value$plusargs("frame_move_dwell=%d", frame_move_dwell));
     void'($value$plusargs("cycles=%d", cycle_limit));
     void'($value$plusargs("ppm=%f", ppm));
     void'($value$plusargs("doppler=%f", doppler));
