@@ -730,7 +730,10 @@ With P below M - 1 the reference repeats the code, and the main path's side
 lobes then add up coherently over the repeats like a path. In
 ``top_random_s81`` (SF 4, P = 58, one path) such a run gave a finger with no
 path and 2 bit errors, so channel control begins with the symbol-anchored
-search instead, whose data scrambles the side lobes.
+search instead. Its data changes only the sign of the cross term between the
+two symbols that a window spans, not the energy of each partial correlation,
+so with a short code the side lobes of the main path still add up over the
+run (see Limitations).
 
 The peaks of a preamble run are tested against ``path_thresh`` itself, the
 threshold of one symbol (c\ :sub:`n` = 65,536 in Symbols of a path run), and
@@ -1489,6 +1492,12 @@ slack limit of a path slew, which are design values only.
 Limitations
 -----------
 
+- With a short code the symbol-anchored runs can give a finger where no path
+  lies, because the run's symbols reuse a few code windows and the main path's
+  side lobes add up in every run. ``python3 dv/model/path_stats.py --period 127``
+  passes a cell away from both paths in about 40% of runs at SF 8 and 33% at
+  SF 4, against none with a period of 1,023 (``top_paths_sf8_behind8_short_code``
+  reports four fingers on two paths).
 - The hand-off trusts the offset of the strongest cell. When that cell is
   saturated, the acquisition engine names the centre of the saturated cells
   around the path (see its Limitations). A run that saturates unevenly about
