@@ -125,6 +125,7 @@ module snf_acq
   logic [4:0] segments;
   logic [4:0] mag_shift;
   logic path_run;
+  logic whole_run;
   logic verify_run;
   logic [NUM_PEAKS-1:0] verify_mask;
   cell_t [NUM_PEAKS-1:0] verify_location;
@@ -358,8 +359,20 @@ module snf_acq
     end
   end
 
+  // Note a run with the whole reference
+  // Such a run is a path run, which is never queued and takes no command while it runs, so the
+  // last command taken names it until the peak search holds its setup.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      whole_run <= 1'b0;
+    end else if (i_cmd_valid && o_cmd_ready) begin
+      whole_run <= (i_cmd.mode == ACQ_RUN_PATH) && i_cmd.whole;
+    end
+  end
+
   // Peak list, noise and capture
   peak_t [NUM_PEAKS-1:0] peaks;
+  peak_t                 centre;
   logic  [  NOISE_W-1:0] noise;
 
   snf_acq_peaks u_peaks (
@@ -367,6 +380,8 @@ module snf_acq
       .i_rst_n          (i_rst_n),
       .i_flush          (abort),
       .i_path           (path_run),
+      .i_whole          (whole_run),
+      .i_centre         (advance_chips[OFFSET_W-1:0]),
       .i_verify         (verify_run),
       .i_verify_mask    (verify_mask),
       .i_verify_location(verify_location),
@@ -376,6 +391,7 @@ module snf_acq
       .i_energy         (list_energy),
       .o_done           (peaks_done),
       .o_peak           (peaks),
+      .o_centre         (centre),
       .o_noise          (noise)
   );
 
@@ -388,6 +404,7 @@ module snf_acq
       if (peaks_done && !abort) begin
         o_result.mode <= result_mode;
         o_result.peak <= peaks;
+        o_result.centre <= centre;
         o_result.noise_sum <= noise;
         o_result.ref_phase <= result_ref;
         o_result.dwell_start <= result_start;

@@ -9,6 +9,8 @@ module snf_acq_peaks
 
     // Setup of the run in progress, taken with offset 0 of its last dwell
     input logic                  i_path,
+    input logic                  i_whole,
+    input logic  [ OFFSET_W-1:0] i_centre,
     input logic                  i_verify,
     input logic  [NUM_PEAKS-1:0] i_verify_mask,
     input cell_t [NUM_PEAKS-1:0] i_verify_location,
@@ -22,6 +24,7 @@ module snf_acq_peaks
     // Results
     output logic                  o_done,
     output peak_t [NUM_PEAKS-1:0] o_peak,
+    output peak_t                 o_centre,
     output logic  [  NOISE_W-1:0] o_noise
 );
 
@@ -54,6 +57,8 @@ module snf_acq_peaks
   // Hold the run setup while its last dwell streams past, so the next run can take over behind it
   logic restart;
   logic path_r;
+  logic whole_r;
+  logic [OFFSET_W-1:0] centre_offset_r;
   logic verify_r;
   logic [NUM_PEAKS-1:0] mask_r;
   cell_t [NUM_PEAKS-1:0] location_r;
@@ -69,11 +74,15 @@ module snf_acq_peaks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       path_r <= 1'b0;
+      whole_r <= 1'b0;
+      centre_offset_r <= '0;
       verify_r <= 1'b0;
       mask_r <= '0;
       location_r <= '0;
     end else if (restart) begin
       path_r <= i_path;
+      whole_r <= i_whole;
+      centre_offset_r <= i_centre;
       verify_r <= i_verify;
       mask_r <= i_verify_mask;
       location_r <= i_verify_location;
@@ -108,6 +117,8 @@ module snf_acq_peaks
   end
 
   // Maximum over bins, second half, bin 0 alone in path mode
+  best_t all_bins;
+  best_t all_bins_r;
   best_t candidate_r;
   logic [OFFSET_W-1:0] candidate_offset_r;
   logic candidate_valid_r;
@@ -126,14 +137,18 @@ module snf_acq_peaks
     end
   end
 
+  assign all_bins = pick(
+      pick(quarter_best_r[0], quarter_best_r[1]), pick(quarter_best_r[2], quarter_best_r[3])
+  );
+
   always_ff @(posedge i_clk) begin
     if (max_valid_r) begin
       if (path_r) begin
         candidate_r <= '{bin0_energy_r, BIN_W'(0), ACQ_CELL_W'(0), ACQ_CELL_W'(0)};
       end else begin
-        candidate_r <= pick(pick(quarter_best_r[0], quarter_best_r[1]),
-                            pick(quarter_best_r[2], quarter_best_r[3]));
+        candidate_r <= all_bins;
       end
+      all_bins_r <= all_bins;
       candidate_offset_r <= max_offset_r;
     end
   end
@@ -409,6 +424,76 @@ module snf_acq_peaks
       if (!i_rst_n) capture_result_r[c] <= '0;
       else if (capture_end_r) capture_result_r[c] <= capture_nxt;
     end
+  end
+
+  // Centre capture of a whole run, every bin of the offsets within one of N/2
+  // Finger 0's chip lies at offset N/2 of a preamble run, and the filter then holds the burst
+  // whole, so channel control checks the hand-off's carrier word against this cell.
+  logic [OFFSET_W:0] candidate_plus;
+  logic [OFFSET_W:0] centre_plus;
+  logic centre_match;
+  peak_t centre_r;
+  peak_t centre_nxt;
+  peak_t centre_result_r;
+  logic [LIMIT_W-1:0] centre_limit_r;
+  logic [LIMIT_W-1:0] centre_limit_nxt;
+  logic [LIMIT_W-1:0] centre_limit_result_r;
+  logic centre_flat_r;
+
+  assign candidate_plus = {1'b0, candidate_offset_r} + (OFFSET_W + 1)'(1);
+  assign centre_plus = {1'b0, centre_offset_r} + (OFFSET_W + 1)'(1);
+  assign centre_match = whole_r && (candidate_plus >= {1'b0, centre_offset_r}) &&
+      ({1'b0, candidate_offset_r} <= centre_plus);
+
+  // Keep the largest, the earlier offset wins a tie
+  always_comb begin
+    centre_nxt = centre_r;
+    centre_limit_nxt = centre_limit_r;
+    if (centre_match && (!centre_r.valid || all_bins_r.energy > centre_r.energy)) begin
+      centre_nxt.valid = 1'b1;
+      centre_nxt.energy = all_bins_r.energy;
+      centre_nxt.location.offset = candidate_offset_r;
+      centre_nxt.location.bin = all_bins_r.bin;
+      centre_nxt.flat = 1'b0;
+      centre_nxt.energy_below = all_bins_r.below;
+      centre_nxt.energy_above = all_bins_r.above;
+      centre_limit_nxt = candidate_limit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      centre_r <= '0;
+      centre_limit_r <= '0;
+    end else if (candidate_valid_r) begin
+      centre_r <= candidate_end_r ? '0 : centre_nxt;
+      centre_limit_r <= candidate_end_r ? '0 : centre_limit_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      centre_result_r <= '0;
+      centre_limit_result_r <= '0;
+    end else if (candidate_valid_r && candidate_end_r) begin
+      centre_result_r <= centre_nxt;
+      centre_limit_result_r <= centre_limit_nxt;
+    end
+  end
+
+  // Mark the capture flat as the list entries
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      centre_flat_r <= 1'b0;
+    end else begin
+      centre_flat_r <= centre_result_r.valid &&
+          ((LIMIT_W'(centre_result_r.energy) << FLAT_SCALE) < centre_limit_result_r);
+    end
+  end
+
+  always_comb begin
+    o_centre = centre_result_r;
+    o_centre.flat = centre_flat_r;
   end
 
   // Results once the last word has passed every stage

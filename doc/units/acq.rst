@@ -496,6 +496,11 @@ follow at once.
        within one of ``verify_location.offset`` and bin within one of
        ``verify_location.bin`` modulo 16. On a tie the earlier offset wins,
        then the lower bin number. Offsets outside 0..N-1 do not exist.
+   * - Centre cell (run with ``whole`` set)
+     - The largest cell of all 16 bins with offset N/2 - 1, N/2 or N/2 + 1,
+       the earlier offset and then the lower bin on a tie, with its
+       neighbours and its flat flag by the rules above. Channel control
+       checks the hand-off's carrier word against it.
 
 .. list-table::
    :header-rows: 1
@@ -511,6 +516,9 @@ follow at once.
      - Search and path runs: peak list entry i with its flat flag. Verify
        runs: capture of candidate i, with ``valid`` low for a candidate not in
        the mask or with no offset in the window.
+   * - ``centre``
+     - Centre cell of a run with ``whole`` set, ``valid`` low for any other
+       run
    * - ``noise_sum``
      - Noise sum
    * - ``ref_phase``
@@ -724,7 +732,8 @@ checker.
      - A timed preamble run (``whole`` = 1) of one dwell at SF 4 on
        unmodulated symbols, M = 256, second path at half amplitude 17 chips
        after the main path, checked bit-exactly against the model with all M
-       chips live
+       chips live. The centre cell is checked against the bench's own search
+       of the final cells, and every other run must leave it invalid.
    * - ``acq_path_minus32``, ``acq_path_plus32``
      - Second path exactly 32 chips before and after the main path
    * - ``acq_reset_m1024``, ``acq_reset_m128``

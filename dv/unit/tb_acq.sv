@@ -465,6 +465,29 @@ module tb_acq;
     return best;
   endfunction
 
+  // Largest cell of every bin within one offset of N/2, earlier offset then lower bin on a tie
+  function automatic peak_t expected_centre(input int group);
+    peak_t  best = '0;
+    longint best_sum = 0;
+    for (int o = window / 2 - 1; o <= window / 2 + 1; o++) begin
+      longint sum = 0;
+      for (int b = 0; b < ACQ_BINS; b++) sum += longint'(cell_at(group, o, b));
+      for (int b = 0; b < ACQ_BINS; b++) begin
+        if (!best.valid || cell_at(group, o, b) > int'(best.energy)) begin
+          best.valid = 1'b1;
+          best.energy = ACQ_CELL_W'(cell_at(group, o, b));
+          best.location.offset = OFFSET_W'(o);
+          best.location.bin = BIN_W'(b);
+          best.energy_below = ACQ_CELL_W'(cell_at(group, o, wrap(longint'(b) - 1, ACQ_BINS)));
+          best.energy_above = ACQ_CELL_W'(cell_at(group, o, wrap(longint'(b) + 1, ACQ_BINS)));
+          best_sum = sum;
+        end
+      end
+    end
+    best.flat = best.valid && (32 * longint'(best.energy) < 3 * best_sum);
+    return best;
+  endfunction
+
   // Window moves from the slip integral, which restarts only with a run from idle
   int slip_fraction;
 
@@ -573,6 +596,18 @@ module tb_acq;
       check(lists[k][i] == list[i], $sformatf(
             "result %0d peak %0d: %p, expected %p", k, i, lists[k][i], list[i]));
       if (!verify_run) check(got.peak[i] == lists[k][i], "result peaks differ from the list");
+    end
+
+    // Check the centre capture, kept by a whole run only
+    begin
+      peak_t want_centre = (path_run && whole != 0) ? expected_centre(k) : '0;
+      check(got.centre == want_centre, $sformatf(
+            "result %0d centre: %p, expected %p", k, got.centre, want_centre));
+      if (want_centre.valid) begin
+        $display("[%0d] result %0d: centre offset %0d bin %0d energy %0d, neighbours %0d %0d%s",
+                 cycle, k, got.centre.location.offset, got.centre.location.bin, got.centre.energy,
+                 got.centre.energy_below, got.centre.energy_above, got.centre.flat ? ", flat" : "");
+      end
     end
 
     // Lines for the checker
