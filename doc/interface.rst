@@ -1048,6 +1048,16 @@ worst alignment of a burst against the search rounds only for N of at least
 88 at one sample per cycle and at least 53 at one every other cycle. Below
 that, finger 0 starts inside the F chips of pull-in.
 
+With N below 2P (periodic mode) the search can meet a burst while it still
+fills the filter and hand it off from a cell that holds it in part, whose bin
+can lie several bins from the carrier. With M of 512 or more, channel control
+then corrects the carrier word from the preamble run that follows the
+hand-off (see Carrier check in the channel control guide). Such a hand-off
+comes before the fill that the formulas count from, so the formulas already
+leave room for the check when the hand-off time is at most N/4 + F chips. At
+the worst alignment that needs N of at least 176 at one sample per cycle and
+at least 106 at one every other cycle, with F = 0.
+
 For the path search to find a second path in the preamble, with a code
 period of at least M - 1 chips, F in both formulas is replaced by
 max(F, M + N/4 + e + W) chips, with W = ``PATH.WINDOW``. This is the span that
@@ -1308,7 +1318,7 @@ FLL pull-in
 ~~~~~~~~~~~
 
 The hand-off can leave the carrier word half a Doppler bin off (2\ :sup:`20`,
-1/2,048 cycle per chip, with the window that Burst report names), and until
+1/2,048 cycle per chip, with the windows that Burst report names), and until
 the unique word is found only the FLL removes this error, because the AFC
 starts at the unique word. An error of δ bins turns every symbol by δ SF /
 1,024 cycles, so the pull-in must grow with the spreading factor. The unique word is found reliably when the residual turn
@@ -1521,12 +1531,13 @@ Burst report
      - frequency estimate, the carrier word at the end of the unique word.
        The word equals the received carrier offset in cycles per sample
        times 2^32, because the block de-rotates by the word. When the
-       preamble meets the formula of Preamble length and the window covers
-       the code period (N of at least 2P), the word lies within half a
-       Doppler bin (2^20) of the received offset. With a smaller window a
-       burst that the search meets while it fills the filter is handed off
-       from a part-filled cell, and its word can lie bins off (Limitations in
-       the channel control guide).
+       preamble meets the formula of Preamble length, the word lies within
+       half a Doppler bin (2^20) of the received offset if the window covers
+       the code period (N of at least 2P) or if M is at least 512 and N meets
+       the bound of the carrier check (Preamble length). With N below 2P and
+       M below 512 a burst that the search meets while it fills the filter
+       is handed off from a part-filled cell, and its word can lie bins off
+       (Limitations in the channel control guide).
    * - 3
      - 55:32
      - code phase of the main path at data symbol 0

@@ -710,6 +710,10 @@ Test plan
      - ``top_carrier_m512_p511``, ``top_carrier_m512_n1024``,
        ``top_carrier_m256_p127``
      - every burst received, frequency word within half a bin
+   * - The placements of ``top_carrier_m512_p511`` at SF 256 with a
+       preamble of 8 symbols, which meets the formula
+     - ``top_carrier_sf256_p511``
+     - every burst received, frequency word within half a bin
    * - Two paths merging and splitting (path 1 drifts across path 0)
      - ``top_paths_merge_split``
      - decisions over the crossing

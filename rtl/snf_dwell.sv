@@ -34,8 +34,9 @@ module snf_dwell
 
     // Carrier loops and burst framing
     output carrier_cmd_t o_carrier_cmd,
+    input logic [FREQ_W-1:0] i_freq,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  burst_event_t i_burst_event,
+    input burst_event_t i_burst_event,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // State and events
@@ -197,6 +198,10 @@ module snf_dwell
   logic                              search_done;
   logic                              verify_result;
   logic                              path_done;
+  logic                              refine_cancel;
+  logic                              path_pre_exact;
+  logic                              refine_set;
+  logic           [      FREQ_W-1:0] refine_freq;
   logic           [             2:0] level_index;
   logic           [     LEVEL_W-1:0] last_level;
   logic                              slack_ok;
@@ -405,6 +410,25 @@ module snf_dwell
       .o_slack_left  (slack_left)
   );
 
+  // Check the carrier word on the whole cell of the preamble run
+  assign refine_cancel = go_release || i_burst_event.uw_found ||
+      !(tracking || state_r == CH_HANDOFF);
+
+  snf_dwell_refine u_refine (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_arm      ((step_r == STEP_HANDOFF_CARRIER) && handoff_freq_final),
+      .i_energy   (result_r.peak[chosen_r].energy),
+      .i_cancel   (refine_cancel),
+      .i_done     (path_done),
+      .i_exact    (path_pre_exact),
+      .i_cell     (i_acq_result.centre),
+      .i_freq     (i_freq),
+      .i_centre   (i_cfg.search_centre),
+      .o_set_valid(refine_set),
+      .o_set_freq (refine_freq)
+  );
+
   snf_dwell_verify u_verify (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -489,6 +513,7 @@ module snf_dwell
       .o_main_set           (path_main_set),
       .o_main               (path_main),
       .o_discard            (path_discard),
+      .o_pre_exact          (path_pre_exact),
       .o_assigned           (assigned)
   );
 
@@ -794,6 +819,12 @@ module snf_dwell
   always_comb begin
     o_carrier_cmd = carrier_r;
     o_carrier_cmd.discard = carrier_r.discard || path_discard;
+    // Restart the FLL from a corrected word
+    if (refine_set) begin
+      o_carrier_cmd.set_valid = 1'b1;
+      o_carrier_cmd.set_freq  = refine_freq;
+      o_carrier_cmd.fll_start = 1'b1;
+    end
   end
 
   assign o_state       = state_r;

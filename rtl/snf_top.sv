@@ -238,6 +238,7 @@ module snf_top
       .o_finger_cmd   (finger_cmd),
       .i_finger_status(finger_status),
       .o_carrier_cmd  (carrier_cmd),
+      .i_freq         (carrier_freq),
       .i_burst_event  (burst_event),
       .o_state        (channel_state),
       .o_tracking     (tracking),

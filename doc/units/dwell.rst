@@ -45,6 +45,9 @@ machine does meanwhile.
        left to its start index, and the sample rate behind the lead
    * - ``snf_dwell_fraction``
      - Carrier fraction between the winning bin and its neighbours
+   * - ``snf_dwell_refine``
+     - Carrier check of a hand-off from a part-filled cell on the preamble
+       run
    * - ``snf_dwell_add``
      - Sample index add in two 24-bit halves, for the search fence and the
        hand-off arithmetic
@@ -114,6 +117,10 @@ Ports
      - out
      - ``carrier_cmd_t``
      - Carrier word, restore, FLL and AFC start, discard
+   * - ``i_freq``
+     - in
+     - 32
+     - Carrier word in use, from the carrier unit
    * - ``i_burst_event``
      - in
      - ``burst_event_t``
@@ -250,8 +257,10 @@ round before (2E > 3E\ :sub:`prev`) therefore does not pass. The reference
 is 0 in the first round of every stream, so that round passes nothing. A
 burst is then handed off from the first round whose cell has stopped
 growing, at the latest the second round after its filter fill, and its
-carrier word comes from a cell that the filter holds whole, or nearly so. With N below 2P the round before holds
-other code phases and the rule is not applied.
+carrier word comes from a cell that the filter holds whole, or nearly so.
+With N below 2P the round before holds other code phases, so the rule is not
+applied, and the carrier word of a hand-off from a part-filled cell is
+corrected after the hand-off (see Carrier check).
 
 Triggered mode searches with the same stream. Its rounds keep the fixed
 reference, the first M chips of the preamble, so each round tests the next N
@@ -334,7 +343,10 @@ the first whole one, which is still compared with a part-filled round. With N
 of at least 2P the formulas count ceil(2P/N) + 1 = 2 rounds after the fill,
 which covers both, so that rule does not lengthen them either. The two rules
 take away the early hand-offs that a partly filled filter gave at a high chip
-SNR, which used to hide the hand-off time described below.
+SNR, which used to hide the hand-off time described below. With N below 2P a
+hand-off from a part-filled cell is still possible. It comes before the fill
+that the formulas count from, and the carrier check after it fits in the
+preamble they give (see Carrier check).
 
 The hand-off is the time from the end of the deciding dwell to the first chip
 of finger 0, which the last term of the periodic formula sets to N/2 chips. It
@@ -411,8 +423,9 @@ word is at most 0.08 bin for M up to 768 and at most 0.25 bin at M = 1,024
 These figures hold for a cell that the filter holds whole. A cell that holds
 the burst in part has the wider lobe of the filled segments and the noise of
 the empty ones, and its bin can lie several bins off. The growth rule of
-Search keeps such cells from the hand-off when N is at least 2P. In a path
-run the engine leaves both neighbour energies at 0, so f = 0.
+Search keeps such cells from the hand-off when N is at least 2P, and with a
+smaller window the carrier check corrects the word of such a hand-off. In a
+path run the engine leaves both neighbour energies at 0, so f = 0.
 
 A candidate with d of 2\ :sup:`24` - 1 samples or more is dropped and the
 search resumes with its next round. The arithmetic takes 9 + s cycles. The
@@ -706,6 +719,59 @@ specification (Preamble length). A shorter preamble puts the end of the run
 on the unique word and the data, whose chips are modulated, so a path then
 seldom passes and the run only delays the symbol-anchored search by about
 2M + N samples.
+
+Carrier check
+-------------
+
+The preamble run also checks the carrier word of a hand-off from a
+part-filled cell. The engine keeps the strongest cell of offsets N/2 - 1 to
+N/2 + 1 over all 16 bins of that run (``centre`` of the result, see Results
+in the acquisition engine guide). Finger 0's chip lies at offset N/2, so this
+cell holds M chips of the burst read with the carrier word in use, even when
+the search met the burst while it was still filling the filter.
+
+Channel control keeps the energy E\ :sub:`h` of the handed-off cell and
+checks the first path result after the hand-off when all of these hold:
+
+- the run is a preamble run that reads from finger 0's first chip on (e = 0),
+- its centre cell is valid and not flat,
+- the centre cell's energy E is more than 1.5 times E\ :sub:`h`
+  (2E > 3E\ :sub:`h`), which shows that the hand-off came from a cell the
+  burst only partly filled.
+
+The bin b of the centre cell and its fraction f, taken by a second
+``snf_dwell_fraction`` as in Hand-off, give the carrier's offset from the
+word in use as c = b x 2\ :sup:`21` + f x 2\ :sup:`14`, with b read as a
+signed 4-bit bin. When \|c\| exceeds half a bin (2\ :sup:`20`), channel
+control sets the carrier word to ``i_freq`` plus c with
+``carrier_cmd.set_valid`` and pulses ``carrier_cmd.fll_start`` in the same
+cycle, so the FLL pulls in again from the new word. ``i_freq`` is taken with
+the result. The FLL stops after its F chips of pull-in, so with F of at most
+N/4 chips it is the word the cell was read with. The run sees the
+carrier modulo 16 bins, as the search does, so the new word is placed within
+-8.5 to +7.5 bins of ``search_centre``, the range of a hand-off word. The set
+comes 28 cycles after the run's ``done``, with one add per step. A smaller c
+leaves the word and the FLL as they are. Nothing is set when a ``uw_found``
+pulse, a release or a new search comes first, because the AFC then owns the
+word.
+
+The checked cell lies in the preamble whenever the preamble meets the formula
+of the interface specification. A part-filled cell ends less than M chips
+after the first chip of the burst, and finger 0 starts at most N/2 + h chips
+after it, with h the hand-off time of Preamble length (about 44 chips at one
+sample per cycle and 26 at one every other cycle). With e = 0 the centre cell
+then ends before 2M - 1 + 3N/4 + h chips. With N below 2P, rule 19 of
+``ACQ.WINDOW`` gives P of at least M - 1, so the periodic formula is at least
+2M - 1 + N + F chips, and the cell lies in the preamble for h of at most
+N/4 + F. At one sample per cycle and F = 0 that is N of at least 176, and at
+one sample every other cycle N of at least 106. The run after a hand-off from
+a whole cell can read unique-word symbols, whose phase steps move the bin of
+its cell, and the growth condition keeps such a cell out of the check.
+
+e is 0 for every M of 512 or more. For smaller M the run is moved on
+(e > 0), so its cell can end past a preamble of the formula's length, and no
+check is made. With N below 2P and M below 512 the word of a hand-off from a
+part-filled cell therefore stays as the hand-off set it (see Limitations).
 
 Symbols of a path run
 ---------------------
@@ -1332,6 +1398,18 @@ slack limit of a path slew, which are design values only.
        refused and the first round within 1.5 times of the one before is
        handed off, the first round of a new stream waits for the second, and
        with N below 2P the first pass is handed off
+   * - ``dwell_carrier_check``
+     - Sixteen hand-offs at M = 1,024, each followed by a preamble run with a
+       random centre cell, grown past the hand-off's cell or not: the carrier
+       word must be set once with the FLL start when the cell has grown and
+       the bench's own bin and parabola put the word in use more than half a
+       bin off, to that word plus the offset within -8.5 to +7.5 bins of the
+       search centre, 28 cycles after the result. Nothing may be set for a
+       smaller offset, a cell that has not grown, a flat cell or a unique word
+       found before the run's result.
+   * - ``dwell_carrier_check_m128``
+     - The same at M = 128, where every preamble run is moved on (e > 0) and
+       no word may be set
    * - ``dwell_flat``
      - At M = 128, a round whose only pass is flat must leave the stream
        running, and in the next round a sharp peak must be handed off ahead
@@ -1416,9 +1494,18 @@ Limitations
   N is at least 2P. With a smaller window the first round that holds the
   burst's code phase can come while the burst fills the filter, and its
   hand-off takes the bin from the wider main lobe and the noise of the shorter
-  sum, several bins off at a high chip SNR (``top_carrier_m512_p511``). A
-  carrier estimate from a later, whole cell needs that code phase read again
-  after the hand-off, which is not built.
+  sum, several bins off at a high chip SNR. The carrier check corrects that
+  word for M of 512 or more (``top_carrier_m512_p511``,
+  ``top_carrier_sf256_p511``), but finger 0 runs with the hand-off's word until
+  the preamble run's result, about M + N/2 chips. With M below 512 the
+  preamble run is moved on and the word is not corrected.
+- At the worst alignment the carrier check sets its word up to about
+  h + N/4 + 27 chips after the last preamble chip (25 cycles of the result
+  and 28 of the check at one sample per cycle), so a unique word shorter than
+  that can be found first and the word stays uncorrected. With the FLL on,
+  the pull-in from the corrected word can be cut short by the unique word,
+  and a pull-in longer than N/4 chips moves the word while the run reads the
+  checked cell, so c is measured against a word that has moved since.
 - The growth rule passes nothing in the first round of a stream, and noise
   between two rounds near the detection threshold can refuse a whole cell,
   which then waits for the next round.

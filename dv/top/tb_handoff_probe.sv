@@ -39,6 +39,7 @@ module tb_handoff_probe
   longint first = 0;
   longint after = 0;
   int late = 0;
+  longint handoff_word = 0;
   channel_state_e state_previous = CH_IDLE;
 
   initial begin
@@ -88,6 +89,23 @@ module tb_handoff_probe
              i_result.peak[0].flat ? " (flat)" : "",
              i_result.noise_sum
              ));
+      end
+
+      // Report the centre cell of every preamble run and every word that the carrier check sets
+      if (i_result.done && i_result.mode == ACQ_RUN_PATH && i_result.centre.valid) begin
+        $display("[%0t] preamble run: centre offset %0d bin %0d, energies %0d %0d %0d%s", $time,
+                 i_result.centre.location.offset, i_result.centre.location.bin,
+                 i_result.centre.energy_below, i_result.centre.energy,
+                 i_result.centre.energy_above, i_result.centre.flat ? " (flat)" : "");
+      end
+      if (i_carrier_cmd.set_valid && i_state == CH_HANDOFF) begin
+        handoff_word = longint'($signed(i_carrier_cmd.set_freq));
+      end
+      if (i_carrier_cmd.set_valid && i_state inside {CH_TRACK, CH_REACQ}) begin
+        $display(
+            "[%0t] carrier check: word %0d of the hand-off moved to %0d (%.3f bins) on sample %0d",
+            $time, handoff_word, $signed(i_carrier_cmd.set_freq), real'(longint'($signed
+            (i_carrier_cmd.set_freq)) - handoff_word) / 2097152.0, longint'(i_index));
       end
 
       if (i_state == CH_HANDOFF && state_previous != CH_HANDOFF) begin

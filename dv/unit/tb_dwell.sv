@@ -49,6 +49,14 @@ module tb_dwell;
   logic           [   FINGER_W-1:0] main_finger;
   dwell_event_t                     dwell_event;
 
+  // Carrier word as the carrier unit keeps it, without its loops
+  logic           [     FREQ_W-1:0] carrier_word;
+
+  always @(posedge clk) begin
+    if (!rst_n || carrier_cmd.restore) carrier_word <= cfg.search_centre;
+    else if (carrier_cmd.set_valid) carrier_word <= carrier_cmd.set_freq;
+  end
+
   snf_dwell u_dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
@@ -69,6 +77,7 @@ module tb_dwell;
       .o_finger_cmd   (finger_cmd),
       .i_finger_status(finger_status),
       .o_carrier_cmd  (carrier_cmd),
+      .i_freq         (carrier_word),
       .i_burst_event  (burst_event),
       .o_state        (state),
       .o_tracking     (tracking),
@@ -460,6 +469,9 @@ module tb_dwell;
           if (!acq_running.verify_mask[i]) r.peak[i].valid = 1'b0;
         end
       end
+      // Keep the centre cell for a preamble run only, as the engine does
+      if (!(path && acq_running.whole)) r.centre = '0;
+      else whole_result_cycle = cyc;
       r.done = 1'b1;
       r.dwell_start = index - INDEX_W'(cfg.acq_window) - INDEX_W'(p.age);
       if (r.mode == ACQ_RUN_SEARCH) growth_last = r.peak[0].valid ? longint'(r.peak[0].energy) : 0;
@@ -634,8 +646,10 @@ module tb_dwell;
   // It reads one dwell of the whole reference from finger 0's first chip on, so its offset N/2
   // lies N/4 chips or more past that chip and every offset sees only samples after the hand-off.
   int preamble_runs = 0;
+  bit preamble_exact = 0;
   task automatic check_preamble_run(input longint slewed);
     preamble_runs++;
+    preamble_exact = slewed == longint'(cfg.acq_window) / 4;
     expect_true(first_path_due, "preamble run other than the first path run after a hand-off");
     expect_true(longint'(cfg.code_period) >= longint'(span_of(cfg)) - 1, $sformatf(
                 "preamble run at P = %0d with M = %0d", cfg.code_period, span_of(cfg)));
@@ -2797,6 +2811,147 @@ module tb_dwell;
     expect_true(preamble_runs == 3, $sformatf("%0d preamble runs for 3 hand-offs", preamble_runs));
   endtask
 
+  // Cycle of the last preamble run result, and the set the carrier check gives after it
+  localparam int CHECK_CYCLES = 28;
+  longint whole_result_cycle = -1;
+
+  // Carrier word that the check should set, or -1 for none
+  // A check needs a run that read from finger 0's first chip on and a centre cell grown past 1.5
+  // times the hand-off's own. The correction is the bin and fraction of that cell, applied beyond
+  // half a bin only, and the word is kept within -8.5 to +7.5 bins of the search centre.
+  function automatic longint carrier_check_word(input longint word, input longint handoff_energy,
+                                                input bit exact, input peak_t centre);
+    longint bin = longint'(centre.location.bin);
+    longint correction;
+    longint place;
+    longint half_bin = 64'sh10_0000;
+    longint base = longint'(cfg.search_centre) - half_bin;
+    if (!exact || !centre.valid || centre.flat) return -1;
+    if (2 * longint'(centre.energy) <= 3 * handoff_energy) return -1;
+    if (bin >= 8) bin -= 16;
+    correction = bin * 64'h20_0000 + carrier_fraction(centre) * 64'h4000;
+    if (correction <= half_bin && correction >= -half_bin) return -1;
+    place = (word + correction - base) & 64'h1FF_FFFF;
+    if (place >= 64'h100_0000) place -= 64'h200_0000;
+    return (base + place) & 64'hFFFF_FFFF;
+  endfunction
+
+  // Draw the centre cell of burst n, grown past the hand-off's cell or not
+  function automatic peak_t carrier_check_cell(input int n, input longint handoff_energy,
+                                               input bit grow);
+    peak_t  centre;
+    longint energy;
+    if (grow) energy = handoff_energy * longint'($urandom_range(80, 16)) / 10;
+    else energy = handoff_energy * longint'($urandom_range(14, 3)) / 10;
+    if (energy > 65535) energy = 65535;
+    if (energy < 1) energy = 1;
+    centre =
+        make_peak(1, int'(energy), path_acq_window / 2 + $urandom_range(2) - 1, $urandom_range(15));
+    if (n == 0) centre.location.bin = BIN_W'(7);
+    if (n == 1) centre.location.bin = BIN_W'(9);
+    if (n == 2) begin
+      centre.location.bin = '0;
+      centre.energy_below = centre.energy / 2;
+      centre.energy_above = centre.energy / 2;
+    end
+    if (n == 3) centre.flat = 1'b1;
+    return centre;
+  endfunction
+
+  // Hand off, give the preamble run a centre cell and check the carrier commands that follow
+  // Returns 1 when a word was due.
+  task automatic carrier_check_burst(input int n, input bit grow, input bit uw_first,
+                                     output bit due);
+    int chosen, previous, carrier_from;
+    longint handoff_word = -1;
+    longint handoff_energy;
+    longint want;
+    longint set_word = -1;
+    longint set_cycle = -1;
+    int sets = 0;
+    bit fll_with_set = 0;
+    int runs = preamble_runs;
+    plan_t detection;
+    plan_t pre;
+    peak_t centre;
+    string run_kind;
+    string notes;
+    detection = single_detection(1, chosen);
+    handoff_energy = longint'(detection.result.peak[chosen].energy);
+    centre = carrier_check_cell(n, handoff_energy, grow);
+    pre = empty_path_plan(1_000_000, 200);
+    pre.exact = 1;
+    pre.result.centre = centre;
+    previous = handoff_count;
+    plan_q.push_back(detection);
+    path_plan_q.push_back(pre);
+    wait_handoff(previous, 40000);
+    foreach (carrier_log[i])
+      if (carrier_log[i].cmd.set_valid) handoff_word = carrier_log[i].cmd.set_freq;
+    carrier_from = carrier_log.size();
+    pulse_burst("start");
+    finger_lock_req[0] = 1;
+    finger_strength[0] = 100;
+    if (uw_first) pulse_burst("uw_found");
+    while (path_plan_q.size() > 0 && cyc - last_handoff_cycle < 40000) @(posedge clk);
+    expect_true(preamble_runs == runs + 1, "no preamble run took the centre cell");
+    wait_cycles(300);
+    for (int i = carrier_from; i < carrier_log.size(); i++) begin
+      if (carrier_log[i].cmd.set_valid) begin
+        sets++;
+        set_word = longint'(carrier_log[i].cmd.set_freq);
+        set_cycle = carrier_log[i].cycle;
+        fll_with_set = carrier_log[i].cmd.fll_start;
+      end
+    end
+    want = carrier_check_word(handoff_word, handoff_energy, preamble_exact, centre);
+    due  = want >= 0;
+    if (uw_first) want = -1;
+    run_kind = preamble_exact ? "from finger 0's first chip" : "moved on";
+    notes = centre.flat ? " flat" : "";
+    if (uw_first) notes = {notes, " after the unique word"};
+    $display(
+        "[%0d] carrier check: hand-off word %h energy %0d, run %s, centre energy %0d bin %0d fraction %0d%s, %0d sets",
+        cyc, handoff_word, handoff_energy, run_kind, centre.energy, centre.location.bin,
+        carrier_fraction(centre), notes, sets);
+    if (want < 0) begin
+      expect_true(sets == 0, $sformatf("carrier word %h set where none was due", set_word));
+    end else begin
+      expect_true(sets == 1, $sformatf("%0d carrier words set after the check, expected 1", sets));
+      expect_true(set_word == want, $sformatf("checked carrier word %h, expected %h", set_word, want
+                  ));
+      expect_true(fll_with_set, "FLL not restarted with the checked word");
+      expect_true(set_cycle - whole_result_cycle == CHECK_CYCLES, $sformatf(
+                  "checked word set %0d cycles after the preamble run result, expected %0d",
+                  set_cycle - whole_result_cycle,
+                  CHECK_CYCLES
+                  ));
+    end
+    if (!uw_first) pulse_burst("uw_found");
+    end_burst_checked("complete");
+  endtask
+
+  // The preamble run's centre cell corrects the word of a hand-off from a part-filled cell
+  task automatic case_carrier_check();
+    int corrected = 0;
+    int runs_moved = 0;
+    bit due;
+    configure_paths();
+    @(negedge clk);
+    ctrl.enable <= 1'b1;
+    for (int n = 0; n < 16; n++) begin
+      carrier_check_burst(n, n < 4 || n % 4 != 3, n == 4, due);
+      if (due && n != 4) corrected++;
+      if (!preamble_exact) runs_moved++;
+    end
+    $display("[%0d] carrier check: %0d of 16 bursts corrected, %0d runs moved on", cyc, corrected,
+             runs_moved);
+    if (runs_moved == 0)
+      expect_true(corrected >= 6, $sformatf("only %0d of 16 bursts due for a correction", corrected
+                  ));
+    else expect_true(corrected == 0, "correction due after a preamble run that was moved on");
+  endtask
+
   // A compare result in the cycle that enters REACQ must still reach the path search
   string pulse_step = "pair";
 
@@ -2902,20 +3057,21 @@ module tb_dwell;
     expect_true(state == CH_IDLE && !tracking, "not IDLE after reset");
 
     case (test_case)
-      "level1":      case_level1();
-      "tree3":       case_tree3();
-      "bursts":      case_bursts();
-      "lockloss":    case_lockloss();
-      "disable":     case_disable();
-      "detect":      case_detect();
-      "paths":       case_paths();
-      "main_move":   case_main_move();
-      "flank":       case_flank();
-      "reacq_pulse": case_reacq_pulse();
-      "reload":      case_reload();
-      "triggered":   case_triggered();
-      "flat":        case_flat();
-      "growth":      case_growth();
+      "level1":        case_level1();
+      "tree3":         case_tree3();
+      "bursts":        case_bursts();
+      "lockloss":      case_lockloss();
+      "disable":       case_disable();
+      "detect":        case_detect();
+      "paths":         case_paths();
+      "main_move":     case_main_move();
+      "flank":         case_flank();
+      "reacq_pulse":   case_reacq_pulse();
+      "reload":        case_reload();
+      "triggered":     case_triggered();
+      "flat":          case_flat();
+      "growth":        case_growth();
+      "carrier_check": case_carrier_check();
       default: begin
         $display("TEST FAILED: unknown case %s", test_case);
         $finish;

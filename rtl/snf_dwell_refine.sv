@@ -1,0 +1,176 @@
+// Carrier check after the hand-off
+
+module snf_dwell_refine
+  import snf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Cell energy of the hand-off, taken with i_arm
+    input logic                  i_arm,
+    input logic [ACQ_CELL_W-1:0] i_energy,
+    input logic                  i_cancel,
+
+    // First path run result after the hand-off, and whether that run read from finger 0's first
+    // chip on
+    input logic  i_done,
+    input logic  i_exact,
+    input peak_t i_cell,
+
+    // Carrier word in use, and the configuration
+    input logic [FREQ_W-1:0] i_freq,
+    input logic [FREQ_W-1:0] i_centre,
+
+    // New carrier word, one-cycle pulse
+    output logic              o_set_valid,
+    output logic [FREQ_W-1:0] o_set_freq
+);
+
+  localparam int FRACTION_BITS = 7;
+  localparam int FRACTION_SHIFT = 21 - FRACTION_BITS;
+  localparam int BIN_SHIFT = 21;
+  localparam int SPAN_W = BIN_W + BIN_SHIFT;
+  localparam logic [FREQ_W-1:0] HALF_BIN = FREQ_W'(1) << (BIN_SHIFT - 1);
+
+  typedef enum logic [2:0] {
+    STEP_IDLE,
+    STEP_FRACTION,
+    STEP_CORRECT,
+    STEP_MOVE,
+    STEP_WRAP,
+    STEP_PLACE,
+    STEP_ISSUE
+  } step_e;
+
+  step_e                   step_r;
+  logic                    armed_r;
+  logic  [ ACQ_CELL_W+1:0] reference_r;
+  logic                    growing;
+  logic  [     FREQ_W-1:0] freq_r;
+  logic  [     FREQ_W-1:0] base_r;
+  logic  [      BIN_W-1:0] bin_r;
+  logic  [     FREQ_W-1:0] bin_word;
+  logic  [     FREQ_W-1:0] fraction_word;
+  logic  [     FREQ_W-1:0] correction_r;
+  logic  [     FREQ_W-1:0] word_r;
+  logic  [     FREQ_W-1:0] offset_r;
+  logic                    far_r;
+  logic                    start;
+  logic                    fraction_done;
+  logic  [FRACTION_BITS:0] fraction;
+
+  // Take a cell that grew past 1.5 times the hand-off's own
+  // Only a hand-off from a part-filled cell is checked. Its preamble then reaches past the run's
+  // cell when the run reads from finger 0's first chip on, while the run after a hand-off from a
+  // whole cell can read unique-word symbols, whose phase steps move its bin.
+  assign growing = {1'b0, i_cell.energy, 1'b0} > reference_r;
+  assign start = (step_r == STEP_IDLE) && armed_r && !i_cancel && i_done && i_exact &&
+      i_cell.valid && !i_cell.flat && growing;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed_r <= 1'b0;
+    end else if (i_arm) begin
+      armed_r <= 1'b1;
+    end else if (i_cancel || i_done) begin
+      armed_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_arm) reference_r <= {1'b0, i_energy, 1'b0} + {2'b00, i_energy};
+    if (start) freq_r <= i_freq;
+    base_r <= i_centre - HALF_BIN;
+  end
+
+  // Place the carrier between the winning bin and its neighbours
+  snf_dwell_fraction u_fraction (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (start),
+      .i_below   (i_cell.energy_below),
+      .i_peak    (i_cell.energy),
+      .i_above   (i_cell.energy_above),
+      .o_done    (fraction_done),
+      .o_fraction(fraction)
+  );
+
+  assign bin_word = {{(FREQ_W - SPAN_W) {bin_r[BIN_W-1]}}, bin_r, BIN_SHIFT'(0)};
+  assign fraction_word = {
+    {(FREQ_W - FRACTION_BITS - 1 - FRACTION_SHIFT) {fraction[FRACTION_BITS]}},
+    fraction,
+    FRACTION_SHIFT'(0)
+  };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= STEP_IDLE;
+    end else if (i_cancel) begin
+      step_r <= STEP_IDLE;
+    end else begin
+      case (step_r)
+        STEP_IDLE: begin
+          if (start) step_r <= STEP_FRACTION;
+        end
+        STEP_FRACTION: begin
+          if (fraction_done) step_r <= STEP_CORRECT;
+        end
+        STEP_CORRECT: step_r <= STEP_MOVE;
+        STEP_MOVE:    step_r <= STEP_WRAP;
+        STEP_WRAP:    step_r <= STEP_PLACE;
+        STEP_PLACE:   step_r <= far_r ? STEP_ISSUE : STEP_IDLE;
+        STEP_ISSUE:   step_r <= STEP_IDLE;
+        default:      step_r <= STEP_IDLE;
+      endcase
+    end
+  end
+
+  // Datapath, one add per step
+  always_ff @(posedge i_clk) begin
+    case (step_r)
+      STEP_IDLE: begin
+        if (start) bin_r <= i_cell.location.bin;
+      end
+      STEP_CORRECT: begin
+        correction_r <= bin_word + fraction_word;
+      end
+      STEP_MOVE: begin
+        // Correct only an error beyond half a bin, so a word that the FLL has pulled in is kept
+        far_r  <= correction_r[FREQ_W-1] ? (~correction_r[FREQ_W-2:BIN_SHIFT-1] != '0) :
+            ((correction_r[FREQ_W-2:BIN_SHIFT] != '0) ||
+             (correction_r[BIN_SHIFT-1] && correction_r[BIN_SHIFT-2:0] != '0));
+        word_r <= freq_r + correction_r;
+      end
+      STEP_WRAP: begin
+        offset_r <= word_r - base_r;
+      end
+      STEP_PLACE: begin
+        // Keep the word in the range the hand-off gives, the search centre -8.5 to +7.5 bins
+        // The run sees the carrier modulo 16 bins, and the search that found the burst covers
+        // those 16 bins only, so a hand-off more than 8 bins off is brought back into it.
+        word_r <= base_r + {{(FREQ_W - SPAN_W) {offset_r[SPAN_W-1]}}, offset_r[SPAN_W-1:0]};
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign o_set_valid = (step_r == STEP_ISSUE) && !i_cancel;
+  assign o_set_freq  = word_r;
+
+`ifndef SYNTHESIS
+  // The new word lies within -8.5 to +7.5 bins of the search centre, as a hand-off word does
+  a_word_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_set_valid |-> ($signed(
+      o_set_freq - base_r
+  ) >= -$signed(
+      FREQ_W'(1) << (SPAN_W - 1)
+  )) && ($signed(
+      o_set_freq - base_r
+  ) < $signed(
+      FREQ_W'(1) << (SPAN_W - 1)
+  )))
+  else $error("snf_dwell_refine: word %h outside the search range", o_set_freq);
+`endif
+
+endmodule
