@@ -1050,9 +1050,10 @@ that, finger 0 starts inside the F chips of pull-in.
 
 With N below 2P (periodic mode) the search can meet a burst while it still
 fills the filter and hand it off from a cell that holds it in part, whose bin
-can lie several bins from the carrier. With M of 512 or more, channel control
-then corrects the carrier word from the preamble run that follows the
-hand-off (see Carrier check in the channel control guide). Such a hand-off
+can lie several bins from the carrier. With M of 512 or more and F of at most
+N/4 chips, channel control then corrects the carrier word from the preamble
+run that follows the hand-off (see Carrier check in the channel control
+guide). Such a hand-off
 comes before the fill that the formulas count from, so the formulas already
 leave room for the check when the hand-off time is at most N/4 + F chips. At
 the worst alignment that needs N of at least 176 at one sample per cycle and
@@ -1533,11 +1534,11 @@ Burst report
        times 2^32, because the block de-rotates by the word. When the
        preamble meets the formula of Preamble length, the word lies within
        half a Doppler bin (2^20) of the received offset if the window covers
-       the code period (N of at least 2P) or if M is at least 512 and N meets
-       the bound of the carrier check (Preamble length). With N below 2P and
-       M below 512 a burst that the search meets while it fills the filter
-       is handed off from a part-filled cell, and its word can lie bins off
-       (Limitations in the channel control guide).
+       the code period (N of at least 2P), or if M is at least 512, F is at
+       most N/4 chips and N meets the bound of the carrier check (Preamble
+       length). Otherwise a burst that the search meets while it fills the
+       filter can be handed off from a part-filled cell, and its word can lie
+       bins off (Limitations in the channel control guide).
    * - 3
      - 55:32
      - code phase of the main path at data symbol 0

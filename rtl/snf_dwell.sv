@@ -52,6 +52,7 @@ module snf_dwell
   localparam int SETTLE_W = 2;
   localparam int PATH_LEAD = 1024;
   localparam int PATH_ARM = 136;
+  localparam int PULL_IN_BITS = 10;
   localparam int GUARD_W = $clog2(JUMP_BOUND + 2);
   localparam logic [PHASE_W-1:0] NOMINAL_FREQ = 32'h8000_0000;
 
@@ -75,137 +76,140 @@ module snf_dwell
   } step_e;
 
   // Control state
-  channel_state_e                    state_r;
-  step_e                             step_r;
-  channel_state_e                    release_target_r;
-  logic           [    FINGER_W-1:0] release_count_r;
-  logic           [    SETTLE_W-1:0] settle_r;
-  logic                              first_run_r;
-  logic           [      PEAK_W-1:0] chosen_r;
-  logic                              early_r;
-  logic           [    FINGER_W-1:0] main_r;
-  logic                              lock_seen_r;
+  channel_state_e                      state_r;
+  step_e                               step_r;
+  channel_state_e                      release_target_r;
+  logic           [      FINGER_W-1:0] release_count_r;
+  logic           [      SETTLE_W-1:0] settle_r;
+  logic                                first_run_r;
+  logic           [        PEAK_W-1:0] chosen_r;
+  logic                                early_r;
+  logic           [      FINGER_W-1:0] main_r;
+  logic                                lock_seen_r;
 
   // Verification levels
-  logic                              verify_start;
-  logic                              verify_busy;
-  logic           [     LEVEL_W-1:0] verify_level;
-  logic                              verify_done;
-  logic                              verify_pass;
-  logic                              verify_take;
-  logic                              verify_acq_load;
-  acq_cmd_t                          verify_acq_cmd;
-  logic                              verify_abort;
-  logic                              verify_gen_load;
-  gen_cmd_t                          verify_gen_cmd;
-  logic                              verify_detect_start;
-  logic           [   NUM_PEAKS-1:0] verify_mask;
+  logic                                verify_start;
+  logic                                verify_busy;
+  logic           [       LEVEL_W-1:0] verify_level;
+  logic                                verify_done;
+  logic                                verify_pass;
+  logic                                verify_take;
+  logic                                verify_acq_load;
+  acq_cmd_t                            verify_acq_cmd;
+  logic                                verify_abort;
+  logic                                verify_gen_load;
+  gen_cmd_t                            verify_gen_cmd;
+  logic                                verify_detect_start;
+  logic           [     NUM_PEAKS-1:0] verify_mask;
 
   // Command slots
-  logic                              acq_load;
-  acq_cmd_t                          acq_cmd;
-  logic                              abort_req_r;
-  logic                              acq_abort;
-  logic                              runs_waiting;
-  logic                              runs_idle;
-  logic                              runs_open;
-  gen_cmd_t                          gen_cmd_r;
-  logic                              gen_valid_r;
-  finger_cmd_t                       finger_cmd_r;
-  carrier_cmd_t                      carrier_r;
-  dwell_event_t                      event_r;
+  logic                                acq_load;
+  acq_cmd_t                            acq_cmd;
+  logic                                abort_req_r;
+  logic                                acq_abort;
+  logic                                runs_waiting;
+  logic                                runs_idle;
+  logic                                runs_open;
+  gen_cmd_t                            gen_cmd_r;
+  logic                                gen_valid_r;
+  finger_cmd_t                         finger_cmd_r;
+  carrier_cmd_t                        carrier_r;
+  dwell_event_t                        event_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  acq_result_t                       result_r;
+  acq_result_t                         result_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Hand-off timing
-  logic           [     GUARD_W-1:0] jump_guard_r;
-  logic           [     GUARD_W-1:0] jump_guard_cycles_r;
-  logic           [JUMP_COUNT_W-1:0] jump_length;
-  logic           [       GEN_W-1:0] jump_gen_r;
+  logic           [       GUARD_W-1:0] jump_guard_r;
+  logic           [       GUARD_W-1:0] jump_guard_cycles_r;
+  logic           [  JUMP_COUNT_W-1:0] jump_length;
+  logic           [         GEN_W-1:0] jump_gen_r;
 
   // Path search
-  logic                              path_start;
-  logic                              path_enable;
-  logic                              path_busy;
-  logic           [    THRESH_W-1:0] path_thresh;
-  logic                              path_gen_load;
-  gen_cmd_t                          path_gen_cmd;
-  logic                              path_acq_load;
-  acq_cmd_t                          path_acq_cmd;
-  logic                              path_detect_start;
-  logic                              path_handoff_start;
-  logic           [      PEAK_W-1:0] path_chosen;
-  finger_cmd_t                       path_finger_cmd;
-  logic                              path_discard;
-  logic                              path_main_set;
-  logic           [    FINGER_W-1:0] path_main;
-  logic                              uw_seen_r;
-  logic                              uw_search;
-  logic           [ NUM_FINGERS-1:0] assigned;
-  logic           [      PEAK_W-1:0] chosen;
+  logic                                path_start;
+  logic                                path_enable;
+  logic                                path_busy;
+  logic           [      THRESH_W-1:0] path_thresh;
+  logic                                path_gen_load;
+  gen_cmd_t                            path_gen_cmd;
+  logic                                path_acq_load;
+  acq_cmd_t                            path_acq_cmd;
+  logic                                path_detect_start;
+  logic                                path_handoff_start;
+  logic           [        PEAK_W-1:0] path_chosen;
+  finger_cmd_t                         path_finger_cmd;
+  logic                                path_discard;
+  logic                                path_main_set;
+  logic           [      FINGER_W-1:0] path_main;
+  logic                                uw_seen_r;
+  logic                                uw_search;
+  logic           [   NUM_FINGERS-1:0] assigned;
+  logic           [        PEAK_W-1:0] chosen;
 
   // Sub-units
-  logic                              detect_start_r;
-  logic           [   NUM_PEAKS-1:0] detect_mask;
-  logic           [    THRESH_W-1:0] detect_thresh;
-  logic                              detect_flat_check;
-  logic                              detect_growth_check;
-  logic                              covers_period_r;
-  logic           [  ACQ_CELL_W-1:0] round_best_r;
-  logic           [  ACQ_CELL_W-1:0] growth_reference_r;
-  logic                              detect_eval_valid;
+  logic                                detect_start_r;
+  logic           [     NUM_PEAKS-1:0] detect_mask;
+  logic           [      THRESH_W-1:0] detect_thresh;
+  logic                                detect_flat_check;
+  logic                                detect_growth_check;
+  logic                                covers_period_r;
+  logic           [    ACQ_CELL_W-1:0] round_best_r;
+  logic           [    ACQ_CELL_W-1:0] growth_reference_r;
+  logic                                detect_eval_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [      PEAK_W-1:0] detect_eval_index;
+  logic           [        PEAK_W-1:0] detect_eval_index;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              detect_eval_pass;
-  logic                              detect_done;
-  logic           [   NUM_PEAKS-1:0] detect_pass;
-  logic                              detect_best_valid;
-  logic           [      PEAK_W-1:0] detect_best;
-  logic                              handoff_start_r;
-  logic                              handoff_busy;
-  logic                              handoff_idle;
-  logic                              handoff_ready;
-  logic                              handoff_placed;
-  logic                              handoff_done;
-  logic                              handoff_ok;
-  logic           [CODE_PHASE_W-1:0] handoff_phase;
-  logic           [     INDEX_W-1:0] handoff_start_index;
-  logic           [      FREQ_W-1:0] handoff_freq;
-  logic                              handoff_freq_final;
-  logic                              early_pass;
-  logic                              detect_start;
-  logic                              handoff_start;
+  logic                                detect_eval_pass;
+  logic                                detect_done;
+  logic           [     NUM_PEAKS-1:0] detect_pass;
+  logic                                detect_best_valid;
+  logic           [        PEAK_W-1:0] detect_best;
+  logic                                handoff_start_r;
+  logic                                handoff_busy;
+  logic                                handoff_idle;
+  logic                                handoff_ready;
+  logic                                handoff_placed;
+  logic                                handoff_done;
+  logic                                handoff_ok;
+  logic           [  CODE_PHASE_W-1:0] handoff_phase;
+  logic           [       INDEX_W-1:0] handoff_start_index;
+  logic           [        FREQ_W-1:0] handoff_freq;
+  logic                                handoff_freq_final;
+  logic                                early_pass;
+  logic                                detect_start;
+  logic                                handoff_start;
 
   // Search fence after a burst end
-  logic                              fence_busy;
-  logic                              fence_ready;
-  logic           [     INDEX_W-1:0] fence_index;
+  logic                                fence_busy;
+  logic                                fence_ready;
+  logic           [       INDEX_W-1:0] fence_index;
 
   // Status summaries
-  logic                              any_locked;
-  logic                              any_held;
-  logic                              reacq_timeout;
-  logic                              tracking;
-  logic                              releasing_to_idle;
-  logic                              go_idle;
-  logic                              go_end;
-  logic                              go_lock_loss;
-  logic                              go_reacq;
-  logic                              go_release;
-  logic                              gen_accept;
-  logic                              search_done;
-  logic                              verify_result;
-  logic                              path_done;
-  logic                              refine_cancel;
-  logic                              path_pre_exact;
-  logic                              refine_set;
-  logic           [      FREQ_W-1:0] refine_freq;
-  logic           [             2:0] level_index;
-  logic           [     LEVEL_W-1:0] last_level;
-  logic                              slack_ok;
-  logic           [       SLACK_W:0] slack_left;
+  logic                                any_locked;
+  logic                                any_held;
+  logic                                reacq_timeout;
+  logic                                tracking;
+  logic                                releasing_to_idle;
+  logic                                go_idle;
+  logic                                go_end;
+  logic                                go_lock_loss;
+  logic                                go_reacq;
+  logic                                go_release;
+  logic                                gen_accept;
+  logic                                search_done;
+  logic                                verify_result;
+  logic                                path_done;
+  logic                                refine_cancel;
+  logic                                path_pre_exact;
+  logic           [2*PULL_IN_BITS-1:0] pull_in_r;
+  logic                                pull_in_wide_r;
+  logic                                pull_in_short_r;
+  logic                                refine_set;
+  logic           [        FREQ_W-1:0] refine_freq;
+  logic           [               2:0] level_index;
+  logic           [       LEVEL_W-1:0] last_level;
+  logic                                slack_ok;
+  logic           [         SLACK_W:0] slack_left;
 
   assign tracking = (state_r == CH_TRACK) || (state_r == CH_REACQ);
   assign releasing_to_idle = (step_r == STEP_RELEASE) && (release_target_r == CH_IDLE);
@@ -410,6 +414,15 @@ module snf_dwell
       .o_slack_left  (slack_left)
   );
 
+  // Note a pull-in of at most N/4 chips, over before the preamble run's centre cell
+  always_ff @(posedge i_clk) begin
+    pull_in_r <= i_cfg.fll_dumps[PULL_IN_BITS-1:0] * i_cfg.dump_chips[PULL_IN_BITS-1:0];
+    pull_in_wide_r  <= (i_cfg.fll_dumps[15:PULL_IN_BITS] != '0) ||
+        (i_cfg.dump_chips[SF_W-1:PULL_IN_BITS] != '0);
+    pull_in_short_r <= (i_cfg.fll_dumps == '0) || (!pull_in_wide_r &&
+        (pull_in_r <= (2 * PULL_IN_BITS)'(i_cfg.acq_window[OFFSET_W:2])));
+  end
+
   // Check the carrier word on the whole cell of the preamble run
   assign refine_cancel = go_release || i_burst_event.uw_found ||
       !(tracking || state_r == CH_HANDOFF);
@@ -422,6 +435,7 @@ module snf_dwell
       .i_cancel   (refine_cancel),
       .i_done     (path_done),
       .i_exact    (path_pre_exact),
+      .i_steady   (pull_in_short_r),
       .i_cell     (i_acq_result.centre),
       .i_freq     (i_freq),
       .i_centre   (i_cfg.search_centre),

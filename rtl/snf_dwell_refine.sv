@@ -17,6 +17,9 @@ module snf_dwell_refine
     input logic  i_exact,
     input peak_t i_cell,
 
+    // FLL pull-in over before the run's centre cell
+    input logic i_steady,
+
     // Carrier word in use, and the configuration
     input logic [FREQ_W-1:0] i_freq,
     input logic [FREQ_W-1:0] i_centre,
@@ -62,10 +65,11 @@ module snf_dwell_refine
   // Take a cell that grew past 1.5 times the hand-off's own
   // Only a hand-off from a part-filled cell is checked. Its preamble then reaches past the run's
   // cell when the run reads from finger 0's first chip on, while the run after a hand-off from a
-  // whole cell can read unique-word symbols, whose phase steps move its bin.
+  // whole cell can read unique-word symbols, whose phase steps move its bin. The word must also
+  // hold still while the cell is read, so that the offset applies to the word in use.
   assign growing = {1'b0, i_cell.energy, 1'b0} > reference_r;
   assign start = (step_r == STEP_IDLE) && armed_r && !i_cancel && i_done && i_exact &&
-      i_cell.valid && !i_cell.flat && growing;
+      i_steady && i_cell.valid && !i_cell.flat && growing;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

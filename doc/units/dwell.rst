@@ -734,44 +734,46 @@ Channel control keeps the energy E\ :sub:`h` of the handed-off cell and
 checks the first path result after the hand-off when all of these hold:
 
 - the run is a preamble run that reads from finger 0's first chip on (e = 0),
+- the FLL pull-in is at most N/4 chips (F = ``fll_dumps`` x ``dump_chips``,
+  or ``fll_dumps`` = 0), so it is over before the centre cell begins,
 - its centre cell is valid and not flat,
 - the centre cell's energy E is more than 1.5 times E\ :sub:`h`
   (2E > 3E\ :sub:`h`), which shows that the hand-off came from a cell the
   burst only partly filled.
 
 The bin b of the centre cell and its fraction f, taken by a second
-``snf_dwell_fraction`` as in Hand-off, give the carrier's offset from the
-word in use as c = b x 2\ :sup:`21` + f x 2\ :sup:`14`, with b read as a
-signed 4-bit bin. When \|c\| exceeds half a bin (2\ :sup:`20`), channel
-control sets the carrier word to ``i_freq`` plus c with
-``carrier_cmd.set_valid`` and pulses ``carrier_cmd.fll_start`` in the same
-cycle, so the FLL pulls in again from the new word. ``i_freq`` is taken with
-the result. The FLL stops after its F chips of pull-in, so with F of at most
-N/4 chips it is the word the cell was read with. The run sees the
-carrier modulo 16 bins, as the search does, so the new word is placed within
--8.5 to +7.5 bins of ``search_centre``, the range of a hand-off word. The set
-comes 28 cycles after the run's ``done``, with one add per step. A smaller c
-leaves the word and the FLL as they are. Nothing is set when a ``uw_found``
-pulse, a release or a new search comes first, because the AFC then owns the
-word.
+``snf_dwell_fraction`` as in Hand-off, give the carrier's offset from the word
+in use as c = b x 2\ :sup:`21` + f x 2\ :sup:`14`, with b read as a signed
+4-bit bin. When \|c\| exceeds half a bin (2\ :sup:`20`), channel control sets
+the carrier word to ``i_freq`` plus c with ``carrier_cmd.set_valid`` and
+pulses ``carrier_cmd.fll_start`` in the same cycle, so the FLL pulls in again
+from the new word. ``i_freq`` is taken with the result, and with the pull-in
+over it is the word the cell was read with. The run sees the carrier modulo 16
+bins, as the search does, so the new word is placed within -8.5 to +7.5 bins
+of ``search_centre``, the range of a hand-off word. The set comes 28 cycles
+after the run's ``done``, with one add per step. A smaller c leaves the word
+and the FLL as they are. Nothing is set when a ``uw_found`` pulse, a release
+or a new search comes first, because the AFC then owns the word.
 
-The checked cell lies in the preamble whenever the preamble meets the formula
-of the interface specification. A part-filled cell ends less than M chips
-after the first chip of the burst, and finger 0 starts at most N/2 + h chips
-after it, with h the hand-off time of Preamble length (about 44 chips at one
-sample per cycle and 26 at one every other cycle). With e = 0 the centre cell
-then ends before 2M - 1 + 3N/4 + h chips. With N below 2P, rule 19 of
-``ACQ.WINDOW`` gives P of at least M - 1, so the periodic formula is at least
-2M - 1 + N + F chips, and the cell lies in the preamble for h of at most
-N/4 + F. At one sample per cycle and F = 0 that is N of at least 176, and at
-one sample every other cycle N of at least 106. The run after a hand-off from
-a whole cell can read unique-word symbols, whose phase steps move the bin of
-its cell, and the growth condition keeps such a cell out of the check.
+The checked cell lies in a preamble of the formula's length when the hand-off
+time h (about 44 chips at one sample per cycle and 26 at one every other
+cycle, see Preamble length) is at most N/4 + F. A part-filled cell ends less
+than M chips after the first chip of the burst, and finger 0 starts at most
+N/2 + h chips after it. With e = 0 the centre cell then ends before 2M - 1 +
+3N/4 + h chips. With N below 2P, rule 19 of ``ACQ.WINDOW`` gives P of at least
+M - 1, so the periodic formula is at least 2M - 1 + N + F chips, and the cell
+lies in the preamble for h of at most N/4 + F. With F of 0 that is N of at
+least 176 at one sample per cycle and at least 106 at one every other cycle.
+The run after a hand-off from a whole cell can read unique-word symbols, whose
+phase steps move the bin of its cell, and the growth condition keeps such a
+cell out of the check.
 
 e is 0 for every M of 512 or more. For smaller M the run is moved on
 (e > 0), so its cell can end past a preamble of the formula's length, and no
-check is made. With N below 2P and M below 512 the word of a hand-off from a
-part-filled cell therefore stays as the hand-off set it (see Limitations).
+check is made. A longer pull-in moves the word while the run reads its cell,
+so the offset of the cell would not apply to the word in use, and no check is
+made either. In both cases the word of a hand-off from a part-filled cell
+stays as the hand-off and the FLL leave it (see Limitations).
 
 Symbols of a path run
 ---------------------
@@ -1410,6 +1412,9 @@ slack limit of a path slew, which are design values only.
    * - ``dwell_carrier_check_m128``
      - The same at M = 128, where every preamble run is moved on (e > 0) and
        no word may be set
+   * - ``dwell_carrier_check_fll1``, ``dwell_carrier_check_fll4``
+     - The same at M = 1,024 with pull-ins of 64 chips (N/4, words are set)
+       and 256 chips (no word may be set)
    * - ``dwell_flat``
      - At M = 128, a round whose only pass is flat must leave the stream
        running, and in the next round a sharp peak must be handed off ahead
@@ -1495,17 +1500,18 @@ Limitations
   burst's code phase can come while the burst fills the filter, and its
   hand-off takes the bin from the wider main lobe and the noise of the shorter
   sum, several bins off at a high chip SNR. The carrier check corrects that
-  word for M of 512 or more (``top_carrier_m512_p511``,
-  ``top_carrier_sf256_p511``), but finger 0 runs with the hand-off's word until
-  the preamble run's result, about M + N/2 chips. With M below 512 the
-  preamble run is moved on and the word is not corrected.
+  word for M of 512 or more and a pull-in of at most N/4 chips
+  (``top_carrier_m512_p511``, ``top_carrier_sf256_p511``), but finger 0 runs
+  with the hand-off's word until the preamble run's result, about M + N/2
+  chips. With M below 512 the preamble run is moved on and the word is not
+  corrected. With a longer pull-in (the reset values give 1,024 chips) only
+  the FLL removes the error, which can then exceed the half bin its table is
+  drawn for.
 - At the worst alignment the carrier check sets its word up to about
   h + N/4 + 27 chips after the last preamble chip (25 cycles of the result
   and 28 of the check at one sample per cycle), so a unique word shorter than
   that can be found first and the word stays uncorrected. With the FLL on,
-  the pull-in from the corrected word can be cut short by the unique word,
-  and a pull-in longer than N/4 chips moves the word while the run reads the
-  checked cell, so c is measured against a word that has moved since.
+  the pull-in from the corrected word can be cut short by the unique word.
 - The growth rule passes nothing in the first round of a stream, and noise
   between two rounds near the detection threshold can refuse a whole cell,
   which then waits for the next round.

@@ -2816,8 +2816,8 @@ module tb_dwell;
   longint whole_result_cycle = -1;
 
   // Carrier word that the check should set, or -1 for none
-  // A check needs a run that read from finger 0's first chip on and a centre cell grown past 1.5
-  // times the hand-off's own. The correction is the bin and fraction of that cell, applied beyond
+  // A check needs a run that read from finger 0's first chip on, an FLL pull-in of at most N/4
+  // chips and a centre cell grown past 1.5 times the hand-off's own. The correction is the bin and fraction of that cell, applied beyond
   // half a bin only, and the word is kept within -8.5 to +7.5 bins of the search centre.
   function automatic longint carrier_check_word(input longint word, input longint handoff_energy,
                                                 input bit exact, input peak_t centre);
@@ -2826,7 +2826,9 @@ module tb_dwell;
     longint place;
     longint half_bin = 64'sh10_0000;
     longint base = longint'(cfg.search_centre) - half_bin;
+    longint pull_in = longint'(cfg.fll_dumps) * longint'(cfg.dump_chips);
     if (!exact || !centre.valid || centre.flat) return -1;
+    if (cfg.fll_dumps != 0 && 4 * pull_in > longint'(cfg.acq_window)) return -1;
     if (2 * longint'(centre.energy) <= 3 * handoff_energy) return -1;
     if (bin >= 8) bin -= 16;
     correction = bin * 64'h20_0000 + carrier_fraction(centre) * 64'h4000;
@@ -2931,12 +2933,20 @@ module tb_dwell;
     end_burst_checked("complete");
   endtask
 
+  // FLL pull-in of the carrier check case
+  int carrier_fll_dumps = 0;
+  int carrier_dump_chips = 16;
+
   // The preamble run's centre cell corrects the word of a hand-off from a part-filled cell
   task automatic case_carrier_check();
     int corrected = 0;
     int runs_moved = 0;
     bit due;
+    bit steady;
     configure_paths();
+    cfg.fll_dumps = 16'(carrier_fll_dumps);
+    cfg.dump_chips = SF_W'(carrier_dump_chips);
+    steady = carrier_fll_dumps == 0 || 4 * carrier_fll_dumps * carrier_dump_chips <= path_acq_window;
     @(negedge clk);
     ctrl.enable <= 1'b1;
     for (int n = 0; n < 16; n++) begin
@@ -2946,10 +2956,10 @@ module tb_dwell;
     end
     $display("[%0d] carrier check: %0d of 16 bursts corrected, %0d runs moved on", cyc, corrected,
              runs_moved);
-    if (runs_moved == 0)
+    if (runs_moved == 0 && steady)
       expect_true(corrected >= 6, $sformatf("only %0d of 16 bursts due for a correction", corrected
                   ));
-    else expect_true(corrected == 0, "correction due after a preamble run that was moved on");
+    else expect_true(corrected == 0, "correction due after a moved run or with a long pull-in");
   endtask
 
   // A compare result in the cycle that enters REACQ must still reach the path search
@@ -3038,6 +3048,8 @@ module tb_dwell;
     if (!$value$plusargs("sym_phase_late=%d", sym_phase_late)) sym_phase_late = 0;
     void'($value$plusargs("first_start=%d", first_start_bound));
     void'($value$plusargs("pulse_step=%s", pulse_step));
+    void'($value$plusargs("fll_dumps=%d", carrier_fll_dumps));
+    void'($value$plusargs("dump_chips=%d", carrier_dump_chips));
     $display("tb_dwell: case %s", test_case);
     cfg = default_cfg();
     ctrl = '0;
