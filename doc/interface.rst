@@ -1053,11 +1053,10 @@ fills the filter and hand it off from a cell that holds it in part, whose bin
 can lie several bins from the carrier. With M of 512 or more and F of at most
 N/4 chips, channel control then corrects the carrier word from the preamble
 run that follows the hand-off (see Carrier check in the channel control
-guide). Such a hand-off
-comes before the fill that the formulas count from, so the formulas already
-leave room for the check when the hand-off time is at most N/4 + F chips. At
-the worst alignment that needs N of at least 176 at one sample per cycle and
-at least 106 at one every other cycle, with F = 0.
+guide). Such a hand-off comes before the fill that the formulas count from, so
+the formulas already leave room for the check when the hand-off time is at
+most N/4 + F chips. At the worst alignment that needs N of at least 176 - 4F
+at one sample per cycle and at least 106 - 4F at one every other cycle.
 
 For the path search to find a second path in the preamble, with a code
 period of at least M - 1 chips, F in both formulas is replaced by
