@@ -1665,6 +1665,20 @@ neighbours of the part-filled cell lay within 7% of the peak, so the
 three-point fraction followed small changes of the energies, and burst 5
 ended 0.77 bins off.
 
+The growth rule once refused peak 0 alone and let a weaker peak of the same
+round pass. In random seeds 104, 135, 176 and 196 of ``make regress``
+(windows that rule 19 widened to 2P or a few offsets more, chip SNR 5 to
+13 dB) the strongest cell of a round grew, and a cell 1.5 or 2.5 chips from
+it in the same bin, or a code sidelobe 11 chips away, passed T\ :sub:`1` below
+1.5 times the round before. Detection chose that cell, finger 0 despread it
+with the path 1.5 chips or more away, and the unique word was missed. In
+seed 92 the cell that passed was the path 20.3 chips behind the main path,
+and a chance match of the 3-symbol unique word one symbol early followed.
+This was read with a scratch monitor of the detection verdicts and
+``+handoff_trace=1``. Now no peak of a growing round passes, and the five
+seeds pass. ``top_growth_sidelobes`` (P = 255, N = 512, 8 dB) missed 3 of its
+8 bursts this way before the change.
+
 The level test compares a peak with T\ :sub:`l` times the mean cell of the
 window, and that mean contains the burst itself: every copy of the path when
 the code period is shorter than N/2 chips, the code's periodic sidelobes,

@@ -100,9 +100,10 @@ module snf_dwell_detect
   assign compare_step = busy_r && step_r >= STEP_W'(FIRST_COMPARE_STEP);
   assign compare_index = PEAK_W'(step_r - STEP_W'(FIRST_COMPARE_STEP));
   assign compare_valid = compare_step && i_mask[compare_index];
-  // Refuse a cell more than 1.5 times the strongest of the round before, since the burst is
-  // still entering the filter and the wider main lobe of the shorter sum misplaces the carrier
-  assign growing = {1'b0, i_peak[compare_index].energy, 1'b0} > reference_r;
+  // Refuse every cell of a round whose strongest cell is more than 1.5 times the strongest of the
+  // round before. The burst is still entering the filter, so the wider main lobe of the shorter sum
+  // misplaces the carrier, and the weaker cells are its side cells, sidelobes and later paths.
+  assign growing = {1'b0, i_peak[0].energy, 1'b0} > reference_r;
   assign compare_pass = compare_valid && i_peak[compare_index].valid && !thresh_overflow &&
       (energy_product_r >= thresh_word) && !(i_flat_check && i_peak[compare_index].flat) &&
       !(i_growth_check && growing);

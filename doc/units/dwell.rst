@@ -244,10 +244,13 @@ in each round with a stronger cell than in the round before. The cells of
 such a burst are poor carrier estimates, because the taps that the burst has
 not reached yet hold the noise from before it at full scale and the main lobe
 of the shorter sum is wider, so their bin can lie several bins from the
-carrier. At level 1, in periodic mode and with M of 128 or more, a peak whose
-energy E is more than 1.5 times the energy E\ :sub:`prev` of peak 0 of the
-round before (2E > 3E\ :sub:`prev`) therefore does not pass. The reference
-is 0 in the first round of every stream, so that round passes nothing. A
+carrier. At level 1, in periodic mode and with M of 128 or more, no peak of a
+round passes when the energy E of its peak 0 is more than 1.5 times the energy
+E\ :sub:`prev` of peak 0 of the round before (2E > 3E\ :sub:`prev`). The
+weaker peaks of such a round are the burst's own side cells, code sidelobes
+and weaker paths, which can pass T\ :sub:`1` alone at a high chip SNR, so
+they are refused with peak 0. The reference is 0 in the first round of every stream,
+so that round passes nothing. A
 burst is then handed off from the first round whose cell has stopped
 growing, at the latest the second round after its filter fill, and its
 carrier word comes from a cell that the filter holds whole, or nearly so. With N below 2P the round before holds
@@ -1330,8 +1333,9 @@ slack limit of a path slew, which are design values only.
    * - ``dwell_growth``
      - With N = 256 over P = 127, rounds that grow by more than 1.5 times are
        refused and the first round within 1.5 times of the one before is
-       handed off, the first round of a new stream waits for the second, and
-       with N below 2P the first pass is handed off
+       handed off, the first round of a new stream waits for the second, a
+       passing weaker peak of a growing round is not handed off, and with N
+       below 2P the first pass is handed off
    * - ``dwell_flat``
      - At M = 128, a round whose only pass is flat must leave the stream
        running, and in the next round a sharp peak must be handed off ahead

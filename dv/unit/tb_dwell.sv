@@ -1790,6 +1790,7 @@ module tb_dwell;
   task automatic case_growth();
     longint noise = 1_000_000;
     int start, previous, base;
+    plan_t side;
     cfg.acq_levels   = LEVEL_W'(1);
     cfg.code_period  = CODE_PHASE_W'(127);
     cfg.acq_segments = 5'd16;
@@ -1824,6 +1825,24 @@ module tb_dwell;
     wait_handoff(previous, 40000);
     expect_true(handoff_result_index() == start + 1, $sformatf(
                 "hand-off from result %0d, expected %0d", handoff_result_index(), start + 1));
+    check_handoff(handoff_result(), 0);
+    pulse_burst("start");
+    wait_cycles($urandom_range(50, 5));
+    end_burst_checked("complete");
+
+    // A growing round passes none of its cells, also a weaker one within 1.5 times of the round
+    // before, and the peak of the next round is handed off
+    $display("[%0d] growth: a weaker cell of a growing round is not handed off", cyc);
+    previous = handoff_count;
+    start = result_log.size();
+    plan_q.push_back(growth_round(noise, 2 * base, 60));
+    side = growth_round(noise, 4 * base, 61);
+    side.result.peak[1] = make_peak(1, 2 * base, 64, 3);
+    plan_q.push_back(side);
+    plan_q.push_back(growth_round(noise, 4 * base, 62));
+    wait_handoff(previous, 40000);
+    expect_true(handoff_result_index() == start + 2, $sformatf(
+                "hand-off from result %0d, expected %0d", handoff_result_index(), start + 2));
     check_handoff(handoff_result(), 0);
     pulse_burst("start");
     wait_cycles($urandom_range(50, 5));
