@@ -481,9 +481,12 @@ writes are higher, because they count the overlap of the dwells, but the
 operating point was left on the earlier rule so that every seed keeps its draw.
 The burst Pd behind the allowances below takes the written thresholds, and
 where the dwells of a level overlap it bounds the cell from below by the sum of
-the K dwells aligned in phase, squared and divided by K. After every seed of
-``make test`` and ``make regress``, ``dv/model/check_thresh.py`` compares each
-written threshold, printed in a ``random:`` line, with
+the K dwells aligned in phase, squared and divided by K. The test leaves
+``SLIP`` at 0, so each verify level of that Pd meets its cell a quarter chip
+plus the drift of the chip-rate offset since level 1 away from the path.
+After every seed of ``make test`` and ``make regress``,
+``dv/model/check_thresh.py`` compares each written threshold, printed in a
+``random:`` line, with
 ``acq_round_threshold_register`` of the model.
 
 Chip SNR is Ec/N0, so Eb/N0 is the chip SNR times SF over the bits per
@@ -1678,6 +1681,20 @@ This was read with a scratch monitor of the detection verdicts and
 ``+handoff_trace=1``. Now no peak of a growing round passes, and the five
 seeds pass. ``top_growth_sidelobes`` (P = 255, N = 512, 8 dB) missed 3 of its
 8 bursts this way before the change.
+
+``top_random_s171`` (L = 8, N = 1,048, -200 ppm) missed bursts 1 and 2. The
+first candidate of burst 1 (28,318 at level 1) held about 30,000 through
+level 5 and fell to 8,136 at level 7 and 10,435 at level 8 (K = 2), when the
+chip-rate offset had moved the path 0.84 and 1.05 chips from its cell. The
+random test leaves ``SLIP`` at 0, and a verify level measures the offsets of
+the round that found the candidate (Code-rate slip in the acquisition engine
+guide). The tree started again and handed burst 1 off in its unique word, and
+the unique-word timeout held the channel through burst 2. The random test's
+Pd now moves the cell of each verify level by the drift since level 1, from
+the worst timing of a quarter chip, so the seed is allowed its misses. Other
+long trees at a high chip-rate offset gain allowance too. Seed 14 (L = 3,
+N = 1,024, 200 ppm, 0.51 chip at level 3) now allows 3 missed bursts where
+it allowed none.
 
 The level test compares a peak with T\ :sub:`l` times the mean cell of the
 window, and that mean contains the burst itself: every copy of the path when

@@ -334,18 +334,36 @@ class tb_random;
   // operating point as it was placed before the overlap was modelled, so that every seed keeps
   // its draw. With written = 1 each level takes its written threshold, and where its dwells
   // overlap the cell is bounded from below by their phase-aligned sum over K (Cauchy-Schwarz).
+  // With written = 1 a verify level also meets its cell as far off as the chip-rate offset has
+  // moved the path since level 1, because the random test leaves SLIP at 0 and a level measures
+  // the offsets of the round that found the candidate (Code-rate slip in the acquisition guide).
   function real acquisition_pd(real chip_snr_db, bit written = 1);
     real amplitude;
     real noncentrality;
     real pd = 1.0;
     int  bin = int'($floor(settings.freq_bins + 0.5));
     real turn = 2.0 * PI * (settings.freq_bins - bin) * (settings.window / 2) / 1024.0;
+    real rate = (settings.ppm < 0.0 ? -settings.ppm : settings.ppm) * 1.0e-6;
+    int  elapsed = 0;
     amplitude = chip_correlation(WORST_TIMING_CHIPS, settings.rolloff) *
         coherent_gain(settings.freq_bins, bin, settings.segments);
     noncentrality = 2.0 * from_db(chip_snr_db) * 64.0 * settings.segments * amplitude * amplitude;
     for (int l = 0; l < settings.levels; l++) begin
       int  dwells = settings.dwells[l];
       real t = real'(written ? settings.thresh[l] : gamma_thresh[l]) / 256.0;
+
+      // Move the cell by the drift from level 1 to the end of this level
+      // Level 2 starts one dwell after the round that found the candidate, and the later levels
+      // follow it back to back.
+      if (written && l > 0) begin
+        real drift;
+        elapsed += (l == 1 ? 1 : 0) + dwells;
+        drift = rate * elapsed * (settings.window / 2);
+        amplitude = chip_correlation(WORST_TIMING_CHIPS + drift, settings.rolloff) *
+            coherent_gain(settings.freq_bins, bin, settings.segments);
+        noncentrality = 2.0 * from_db(chip_snr_db) * 64.0 * settings.segments * amplitude *
+            amplitude;
+      end
       if (written && dwells > 1 && dwell_overlap(1) > 0.0) begin
         real spread = 0.0;
         for (int d = 0; d < dwells; d++)
