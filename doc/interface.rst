@@ -1106,6 +1106,12 @@ window and a set of paths. Note the following:
 - Every further path adds its own lobes and sidelobes to the mean.
 - Fewer segments widen the main lobe in frequency, and a short code has
   strong periodic sidelobes, so both lower R\ :sub:`s`.
+- A cell saturates at 65,535 (Limitations in the acquisition engine guide),
+  and ``acq_self_noise.py`` does not model that. When the burst's own energy
+  lifts T\ :sub:`1` times the mean cell above 65,535, no cell passes while the
+  burst fills the filter, however large R\ :sub:`s` is. A larger
+  ``MAG_SHIFT`` lowers every cell by the same factor and keeps the peak below
+  saturation.
 
 R\ :sub:`s` changes from round to round with the place of the paths in the
 window and with the sample phase. The table gives it from

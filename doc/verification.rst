@@ -1696,6 +1696,14 @@ long trees at a high chip-rate offset gain allowance too. Seed 14 (L = 3,
 N = 1,024, 200 ppm, 0.51 chip at level 3) now allows 3 missed bursts where
 it allowed none.
 
+``top_random_s170`` (P = 15, M = 1,024, N = 256, K\ :sub:`1` = 3) receives
+no burst, because its cells saturate at 65,535 while the burst's own energy
+lifts T\ :sub:`1` times the mean cell to about 70,000 (Search threshold and
+the burst's own energy, in the interface specification). Seed 124 of
+``make regress`` (P = 11, N = 256) has R\ :sub:`s` of 17.4 to 19.1 from
+``acq_self_noise.py`` against T\ :sub:`1` = 23.03, as seeds 55 and 141. Both
+are listed in ``dv/known_failing.list``.
+
 The level test compares a peak with T\ :sub:`l` times the mean cell of the
 window, and that mean contains the burst itself: every copy of the path when
 the code period is shorter than N/2 chips, the code's periodic sidelobes,
