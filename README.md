@@ -155,7 +155,9 @@ Acquisition, path search and reacquisition:
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds (`top_random_s64` now misses the guard).
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle, over the formula's N/2 = 32 chips at N = 64.
 - `top_random_s84`: burst 2 is handed off on the weaker path, because the stronger lies just before the window and a period below M gives no preamble run.
-- Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55 and 141).
+- Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124 and 141).
+- Cell saturation: with a code of period 15 and K1 = 3 the burst's own energy lifts T1 times the mean cell above the saturated cell of 65,535, so nothing passes while the burst fills the filter (`top_random_s170`).
+- Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
 - `top_random_s173` and `top_random_s25`: chance matches of a 1-symbol unique word (not traced).
 - Reacquisition: a path back more than about a chip away is found only by a path run of about 130 symbols at SF 16 and M = 512, so `REACQ.TIMEOUT` must cover the fade plus a run.
 - Reacquisition: symbols decided while lock runs down after a fade (up to `LOCK_MAX` x `LOCK.DWELL`) leave as data, and a returning path's symbols stay erased until a finger reaches `LOCK_MAX`.
