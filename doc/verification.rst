@@ -498,9 +498,12 @@ writes are higher, because they count the overlap of the dwells, but the
 operating point was left on the earlier rule so that every seed keeps its draw.
 The burst Pd behind the allowances below takes the written thresholds, and
 where the dwells of a level overlap it bounds the cell from below by the sum of
-the K dwells aligned in phase, squared and divided by K. After every seed of
-``make test`` and ``make regress``, ``dv/model/check_thresh.py`` compares each
-written threshold, printed in a ``random:`` line, with
+the K dwells aligned in phase, squared and divided by K. The test leaves
+``SLIP`` at 0, so each verify level of that Pd meets its cell a quarter chip
+plus the drift of the chip-rate offset since level 1 away from the path.
+After every seed of ``make test`` and ``make regress``,
+``dv/model/check_thresh.py`` compares each written threshold, printed in a
+``random:`` line, with
 ``acq_round_threshold_register`` of the model.
 
 Chip SNR is Ec/N0, so Eb/N0 is the chip SNR times SF over the bits per
@@ -1722,6 +1725,42 @@ and every word lies within 0.12 bin of the carrier. Before that rule both
 neighbours of the part-filled cell lay within 7% of the peak, so the
 three-point fraction followed small changes of the energies, and burst 5
 ended 0.77 bins off.
+
+The growth rule once refused peak 0 alone and let a weaker peak of the same
+round pass. In random seeds 104, 135, 176 and 196 of ``make regress``
+(windows that rule 19 widened to 2P or a few offsets more, chip SNR 5 to
+13 dB) the strongest cell of a round grew, and a cell 1.5 or 2.5 chips from
+it in the same bin, or a code sidelobe 11 chips away, passed T\ :sub:`1` below
+1.5 times the round before. Detection chose that cell, finger 0 despread it
+with the path 1.5 chips or more away, and the unique word was missed. In
+seed 92 the cell that passed was the path 20.3 chips behind the main path,
+and a chance match of the 3-symbol unique word one symbol early followed.
+This was read with a scratch monitor of the detection verdicts and
+``+handoff_trace=1``. Now no peak of a growing round passes, and the five
+seeds pass. ``top_growth_sidelobes`` (P = 255, N = 512, 8 dB) missed 3 of its
+8 bursts this way before the change.
+
+``top_random_s171`` (L = 8, N = 1,048, -200 ppm) missed bursts 1 and 2. The
+first candidate of burst 1 (28,318 at level 1) held about 30,000 through
+level 5 and fell to 8,136 at level 7 and 10,435 at level 8 (K = 2), when the
+chip-rate offset had moved the path 0.84 and 1.05 chips from its cell. The
+random test leaves ``SLIP`` at 0, and a verify level measures the offsets of
+the round that found the candidate (Code-rate slip in the acquisition engine
+guide). The tree started again and handed burst 1 off in its unique word, and
+the unique-word timeout held the channel through burst 2. The random test's
+Pd now moves the cell of each verify level by the drift since level 1, from
+the worst timing of a quarter chip, so the seed is allowed its misses. Other
+long trees at a high chip-rate offset gain allowance too. Seed 14 (L = 3,
+N = 1,024, 200 ppm, 0.51 chip at level 3) now allows 3 missed bursts where
+it allowed none.
+
+``top_random_s170`` (P = 15, M = 1,024, N = 256, K\ :sub:`1` = 3) receives
+no burst, because its cells saturate at 65,535 while the burst's own energy
+lifts T\ :sub:`1` times the mean cell to about 70,000 (Search threshold and
+the burst's own energy, in the interface specification). Seed 124 of
+``make regress`` (P = 11, N = 256) has R\ :sub:`s` of 17.4 to 19.1 from
+``acq_self_noise.py`` against T\ :sub:`1` = 23.03, as seeds 55 and 141. Both
+are listed in ``dv/known_failing.list``.
 
 The level test compares a peak with T\ :sub:`l` times the mean cell of the
 window, and that mean contains the burst itself: every copy of the path when
