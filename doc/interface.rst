@@ -917,7 +917,8 @@ Each counter is 32 bits, read-only, wraps at 2^32 and is cleared by
      - bursts ended by a unique-word miss
    * - 0x10C
      - ``LOCK_LOSSES``
-     - times every finger lost lock
+     - times every finger lost lock, except after the last data chip of a
+       burst
    * - 0x110
      - ``REACQS``
      - entries to ``REACQ``

@@ -739,9 +739,9 @@ Test plan
        ``top_lock_dump8_sf16_max2_uw_0001``,
        ``top_lock_dump8_sf16_max1_uw_ffff``,
        ``top_lock_dump8_sf8_max1_uw_0001``
-     - every burst received, no erased symbol, ``LOCK_LOSSES`` 0. The two
-       tests at SF 8 with ``LOCK_MAX`` 1 lose lock on the noise after each
-       burst before the burst ends, so they count 6 (known failing).
+     - every burst received, no erased symbol, ``LOCK_LOSSES`` 0. A loss of
+       lock on the noise after the data, which comes before the end event at
+       SF 8 with ``LOCK_MAX`` 1, must not count.
    * - Bursts 45 dB over the noise between them, reset AGC settings, handed
        off with M = 512 and, with a code of period 31 and M = N = 64, early
        in the preamble while the gain is still falling

@@ -175,6 +175,7 @@ module snf_burst
   logic           [   SYM_INDEX_W-1:0] last_symbol_r;
   logic           [          SF_W-1:0] last_chip_r;
   logic                                tail_clear;
+  logic                                tail_passed;
 
   assign main_status = i_finger_status[i_main_finger];
   assign main_symbol = main_status.chip_valid && main_status.sym_start;
@@ -265,6 +266,7 @@ module snf_burst
   end
 
   assign framed = framed_r || (uw_found_r && stamp_framed);
+  assign tail_passed = past_end_r[i_main_finger] || (|(past_end_r & waited));
   assign tail_clear = (past_end[i_main_finger] || !active_fingers[i_main_finger]) &&
       ((&(past_end | ~waited)) || (main_past_r == TAIL_CHIPS_W'(TAIL_CHIPS)));
 
@@ -340,6 +342,9 @@ module snf_burst
 
       if (main_symbol && burst_open && symbol_count_r != '1)
         symbol_count_r <= symbol_count_r + 1'b1;
+
+      // Mark the burst as ending once a path finger has passed the last data chip
+      if ((state_r == BURST_DATA || state_r == BURST_HOLD) && tail_passed) event_r.ending <= 1'b1;
 
       case (state_r)
         BURST_IDLE: begin
@@ -439,6 +444,7 @@ module snf_burst
           begin
             timing_r.burst_end <= 1'b1;
             event_r.in_burst   <= 1'b0;
+            event_r.ending     <= 1'b0;
             delivered_r        <= i_out_status.delivered;
             if (i_out_status.overflow) begin
               event_r.truncated <= 1'b1;
@@ -466,6 +472,7 @@ module snf_burst
           if (settle_r == '0 && snr_done && !snr_start_r) begin
             timing_r.burst_end <= 1'b1;
             event_r.in_burst   <= 1'b0;
+            event_r.ending     <= 1'b0;
             delivered_r        <= i_out_status.delivered;
             trunc_r            <= TRUNC_NONE;
             case (end_kind_r)

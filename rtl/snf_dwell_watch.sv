@@ -66,7 +66,8 @@ module snf_dwell_watch
   assign o_go_idle = !i_enable && (i_state != CH_IDLE) && !i_releasing_to_idle;
   assign o_go_end = !o_go_idle && tracking && burst_end && !i_releasing;
   assign o_go_lock_loss = !o_go_idle && !o_go_end && watching && !i_burst_event.in_burst;
-  assign o_go_reacq = !o_go_idle && !o_go_end && watching && i_burst_event.in_burst;
+  assign o_go_reacq = !o_go_idle && !o_go_end && watching && i_burst_event.in_burst &&
+      !i_burst_event.ending;
   assign o_go_release = o_go_idle || o_go_end || o_go_lock_loss;
 
   // Count the main finger's symbols in REACQ with no finger locked since a finger last held the path

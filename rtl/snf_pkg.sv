@@ -546,6 +546,7 @@ package snf_pkg;
     logic truncated;
     logic aborted;
     logic in_burst;
+    logic ending;
   } burst_event_t;
 
   // Soft symbol to the output unit

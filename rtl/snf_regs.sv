@@ -667,7 +667,7 @@ module snf_regs
   // Inputs with no register
   logic unused;
   assign unused = ^{i_pprot, i_paddr[1:0], i_dwell_event.reacq_timeout, i_burst_event.start,
-                    i_burst_event.uw_found};
+                    i_burst_event.uw_found, i_burst_event.ending};
 
   // Outputs
   // Writes take no wait state. Ready is low in reset and in the first access

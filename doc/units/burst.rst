@@ -82,7 +82,7 @@ Ports
    * - ``o_event``
      - out
      - ``burst_event_t``
-     - One-cycle events and the ``in_burst`` level
+     - One-cycle events and the ``in_burst`` and ``ending`` levels
    * - ``o_open``
      - out
      - ``burst_open_t``
@@ -195,6 +195,12 @@ data symbol and every finger has passed its last chip, the end event comes
 last data decision arrives. When the last chip comes later, the end event
 comes 1 cycle after the cycle whose finger status shows it, and the first
 report word follows 2 cycles after the end event once the SNR is ready.
+
+``ending`` rises 2 cycles after the cycle whose finger status shows the main
+finger, or another finger that the end waits for, at the last chip of the
+last data symbol or later, with the flags counted as above. It falls with
+``in_burst`` at the end event. Channel control ignores a loss of lock while
+``ending`` is high (channel control guide, Lock loss and reacquisition).
 
 The wait for the last chip is needed because a data symbol that the symbol
 unit takes from its product buffer before the chips carry the new frame ends

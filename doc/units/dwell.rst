@@ -529,6 +529,16 @@ since the hand-off and no active finger is locked now. Outside a burst
 (``in_burst`` low) this pulses ``o_event.lock_loss`` together with the first
 release, and the channel goes through the release sequence above to SEARCH.
 
+A loss of lock after the burst's data is not a loss of the burst. Burst
+framing raises ``ending`` once the main finger, or another finger in lock, has
+passed the last data chip, and from then on a loss of lock is ignored. The
+channel stays in TRACK, pulses neither ``o_event.reacq`` nor
+``o_event.lock_loss``, counts nothing in ``LOCK_LOSSES`` and leaves with the
+burst end as usual. This matters because the end event can wait up to 1,024
+cycles for the time stamp, and meanwhile the lock tests see only the noise
+after the burst. With ``lock_max`` 1 and ``lock_dwell`` 1 at SF 8 the first
+such test ends before the end event.
+
 Inside a burst the channel enters REACQ in the next cycle with
 ``o_event.reacq``. The fingers keep running on their own timing. A finger
 holds its path when it is active and locked with a ``lock_count`` of at least
@@ -1393,6 +1403,10 @@ slack limit of a path slew, which are design values only.
      - Lock loss outside a burst, REACQ with relock, REACQ with timeout. A
        lock count below ``lock_max`` must leave the channel in REACQ, and
        short locks in REACQ must not restart the timeout.
+   * - ``dwell_lock_ending``
+     - Lock loss in a burst while burst framing shows ``ending``, then in the
+       next burst before it. The first must leave the channel in TRACK with
+       no event, and the second must enter REACQ.
    * - ``dwell_disable``
      - Disable during a run and while tracking
    * - ``dwell_detect``

@@ -1184,7 +1184,10 @@ module tb_dwell;
       default:     $display("bench: unknown burst event %s", kind);
     endcase
     if (kind == "start") burst_event.in_burst <= 1'b1;
-    if (kind inside {"uw_miss", "complete", "truncated", "aborted"}) burst_event.in_burst <= 1'b0;
+    if (kind inside {"uw_miss", "complete", "truncated", "aborted"}) begin
+      burst_event.in_burst <= 1'b0;
+      burst_event.ending   <= 1'b0;
+    end
     @(negedge clk);
     burst_event.start     <= 1'b0;
     burst_event.uw_found  <= 1'b0;
@@ -2050,6 +2053,54 @@ module tb_dwell;
     expect_true(state == CH_REACQ, "REACQ left before the burst ended");
     end_burst_checked("truncated");
     expect_true(lock_loss_count == 1, "lock loss counted inside a burst");
+  endtask
+
+  // A loss of lock once burst framing shows the burst ending enters no REACQ and counts nothing
+  task automatic case_lock_ending();
+    int chosen;
+    plan_t p;
+    int previous;
+    int reacqs;
+    cfg.acq_levels = LEVEL_W'(1);
+
+    // Lose lock in a burst after its data
+    p = single_detection(1, chosen);
+    plan_q.push_back(p);
+    previous = handoff_count;
+    @(negedge clk);
+    ctrl.enable <= 1'b1;
+    wait_handoff(previous, 20000);
+    pulse_burst("start");
+    wait_cycles(700);
+    finger_lock_req[0] = 1;
+    wait_cycles(50);
+    @(negedge clk);
+    burst_event.ending <= 1'b1;
+    wait_cycles(2);
+    finger_lock_req[0] = 0;
+    wait_cycles(100);
+    expect_true(state == CH_TRACK && reacq_count == 0 && lock_loss_count == 0,
+                "lock loss after the data left TRACK or was counted");
+
+    // End the burst as usual
+    end_burst_checked("complete");
+    expect_true(reacq_count == 0 && lock_loss_count == 0, "lock loss counted at the burst end");
+
+    // Lose lock in the next burst before its data has passed
+    reacqs = reacq_count;
+    p = single_detection(1, chosen);
+    plan_q.push_back(p);
+    previous = handoff_count;
+    wait_handoff(previous, 20000);
+    pulse_burst("start");
+    wait_cycles(700);
+    finger_lock_req[0] = 1;
+    wait_cycles(50);
+    finger_lock_req[0] = 0;
+    wait_cycles(4);
+    expect_true(state == CH_REACQ && reacq_count == reacqs + 1,
+                "lock loss in the data did not enter REACQ");
+    end_burst_checked("truncated");
   endtask
 
   task automatic case_disable();
@@ -2963,6 +3014,7 @@ module tb_dwell;
       "tree3":       case_tree3();
       "bursts":      case_bursts();
       "lockloss":    case_lockloss();
+      "lock_ending": case_lock_ending();
       "disable":     case_disable();
       "detect":      case_detect();
       "paths":       case_paths();
