@@ -801,8 +801,8 @@ All are shadow registers. A field's legal range is checked when you write
      - 4
      - 14: 1 to 255
      - prompt dumps per lock test. Before symbol lock a test also covers at
-       least 256 chips, counted as ``DUMP.CHIPS`` per dump (finger unit
-       guide, Lock detector).
+       least 256 chips, counted as ``DUMP.CHIPS`` per dump, and below SF 8
+       it never lowers the lock counter (finger unit guide, Lock detector).
    * -
      -
      - 31:16

@@ -115,15 +115,17 @@ checks that the pull-in first drawn for ``top_random_s107`` breaks the rule.
 the reset ``LOCK.THRESH`` from the chi-square bound of the finger unit guide
 (Lock detector) and fails when it differs from 0x01F2. It then estimates the
 wrong-phase pass rate of a lock test at dump lengths of 4 to 65,536 chips,
-100,000 tests each, and before symbol lock for twenty sets of dump length, SF
-and ``LOCK.DWELL``, with the test lengths, thresholds, choice of sum and hold
-of the finger unit guide, and fails when one lies more than 4 sigma above 0.1
-or when such a finger is locked in more than 0.116 of its tests. It fails too
-when a single path at 10 dB chip SNR whose phase changes at every symbol
-passes neither the dump sums nor the sub-dump sums in more than 0.001 of its
-tests at the worst alignment, at fourteen points from 4-chip dumps at SF 8 to
-256-chip dumps at SF 64. It also prints the pass rates at the operating points
-of the path tests and at 4-chip dumps at SF 4, which it does not check.
+100,000 tests each, and before symbol lock for twenty-two sets of dump length,
+SF and ``LOCK.DWELL``, with the test lengths, thresholds, choice of sum and
+hold of the finger unit guide, and fails when one lies more than 4 sigma above
+0.1 or when such a finger is locked in more than 0.116 of its tests. The share
+locked is not checked for the three sets at SF 4, where a miss before symbol
+lock holds the counter. It fails too when a single path at 10 dB chip SNR
+whose phase changes at every symbol passes neither the dump sums nor the
+sub-dump sums in more than 0.001 of its tests at the worst alignment, at
+fourteen points from 4-chip dumps at SF 8 to 256-chip dumps at SF 64. It also
+prints the pass rates at the operating points of the path tests and at 4- and
+8-chip dumps at SF 4, which it does not check.
 
 The model tests of ``make test`` are listed in ``dv/model/model.tests``. One of
 them, ``stamp_accuracy``, runs ``dv/model/stamp_accuracy.py`` with its default

@@ -41,6 +41,9 @@ module snf_finger_lock
   // Chips a lock test covers at least before symbol lock
   localparam logic [WINDOW_W-1:0] TEST_CHIPS = WINDOW_W'(256);
 
+  // Shortest sub-dump that tells a path through a phase change from a wrong code phase
+  localparam logic [SF_W-1:0] SHORT_SUB_CHIPS = SF_W'(4);
+
   // Threshold tiers of the sub-dump sum
   localparam logic [TIER_W-1:0] TIER_FULL = TIER_W'(0);
   localparam logic [TIER_W-1:0] TIER_HALF = TIER_W'(1);
@@ -89,7 +92,10 @@ module snf_finger_lock
   // dump_chips per dump, and the tier of its sub-dump threshold follows the
   // sub-dump lengths it covers. A test that ends with a symbol-locked dump is
   // mixed when it holds an earlier dump, or follows one, closed before symbol
-  // lock, because the first symbol-locked dump opened before it.
+  // lock, because the first symbol-locked dump opened before it. A test that
+  // ends before symbol lock with sub-dumps under SHORT_SUB_CHIPS is blind,
+  // because a phase change can leave the path no more power than a wrong code
+  // phase. Neither kind lowers the counter.
   logic [         7:0] dwell;
   logic [WINDOW_W-1:0] reach_r;
   logic [WINDOW_W-1:0] half_reach_r;
@@ -114,10 +120,12 @@ module snf_finger_lock
   logic                window_unlocked_r;
   logic                last;
   logic                mixed;
+  logic                blind;
   logic [  TIER_W-1:0] tier;
 
   assign last  = (window_dumps_r + 8'd1 >= dwell) && (i_locked || window_chips_r >= reach_r);
   assign mixed = i_locked && window_unlocked_r;
+  assign blind = !i_locked && (i_sub_limit < SHORT_SUB_CHIPS);
 
   always_comb begin
     tier = TIER_FULL;
@@ -140,7 +148,7 @@ module snf_finger_lock
   // Carry the test end and tier alongside the power pipelines
   logic              tag_valid_r[POWER_STAGES];
   logic              tag_last_r [POWER_STAGES];
-  logic              tag_mixed_r[POWER_STAGES];
+  logic              tag_hold_r [POWER_STAGES];
   logic [TIER_W-1:0] tag_tier_r [POWER_STAGES];
 
   always_ff @(posedge i_clk) begin
@@ -148,18 +156,18 @@ module snf_finger_lock
       for (int s = 0; s < POWER_STAGES; s++) begin
         tag_valid_r[s] <= 1'b0;
         tag_last_r[s]  <= 1'b0;
-        tag_mixed_r[s] <= 1'b0;
+        tag_hold_r[s]  <= 1'b0;
         tag_tier_r[s]  <= TIER_FULL;
       end
     end else begin
       tag_valid_r[0] <= i_valid;
       tag_last_r[0]  <= i_valid && last;
-      tag_mixed_r[0] <= mixed;
+      tag_hold_r[0]  <= mixed || blind;
       tag_tier_r[0]  <= tier;
       for (int s = 1; s < POWER_STAGES; s++) begin
         tag_valid_r[s] <= tag_valid_r[s-1];
         tag_last_r[s]  <= tag_last_r[s-1];
-        tag_mixed_r[s] <= tag_mixed_r[s-1];
+        tag_hold_r[s]  <= tag_hold_r[s-1];
         tag_tier_r[s]  <= tag_tier_r[s-1];
       end
     end
@@ -203,7 +211,7 @@ module snf_finger_lock
   logic [    SUM_W-1:0] sub_sum_r;
   logic [          7:0] dumps_r;
   logic                 test_valid_r;
-  logic                 test_mixed_r;
+  logic                 test_hold_r;
   logic [    SUM_W-1:0] test_sum_r;
   logic [    SUM_W-1:0] test_sub_sum_r;
   logic [THRESH_W2-1:0] thresh_r;
@@ -218,7 +226,7 @@ module snf_finger_lock
       sub_sum_r      <= '0;
       dumps_r        <= 8'd1;
       test_valid_r   <= 1'b0;
-      test_mixed_r   <= 1'b0;
+      test_hold_r    <= 1'b0;
       test_sum_r     <= '0;
       test_sub_sum_r <= '0;
       thresh_r       <= '0;
@@ -232,7 +240,7 @@ module snf_finger_lock
       test_valid_r <= 1'b0;
       if (test_end) begin
         test_valid_r   <= 1'b1;
-        test_mixed_r   <= tag_mixed_r[POWER_STAGES-1];
+        test_hold_r    <= tag_hold_r[POWER_STAGES-1];
         test_sum_r     <= sum_r + SUM_W'(dump_power);
         test_sub_sum_r <= sub_total[SUM_W] ? '1 : sub_total[SUM_W-1:0];
         thresh_r       <= THRESH_W2'(full_unit_r) * THRESH_W2'(dumps_r);
@@ -258,9 +266,8 @@ module snf_finger_lock
   // chosen sum can raise the counter, so a finger on a wrong code phase passes
   // no more often than with either sum alone. A test that only the other sum
   // passes holds the counter, because before symbol lock a data phase change
-  // alone can make the chosen sum miss. A mixed test also holds, because its
-  // dumps from before symbol lock may hold phase changes and too few chips
-  // for a lowered sub-dump threshold.
+  // alone can make the chosen sum miss. A mixed or blind test also holds on a
+  // miss.
   logic dump_pass;
   logic sub_pass;
   logic pass_valid_r;
@@ -283,7 +290,7 @@ module snf_finger_lock
     end else begin
       pass_valid_r <= test_valid_r;
       pass_r       <= use_sub_r ? sub_pass : dump_pass;
-      hold_r       <= test_mixed_r || (use_sub_r ? dump_pass : sub_pass);
+      hold_r       <= test_hold_r || (use_sub_r ? dump_pass : sub_pass);
       if (test_valid_r) begin
         use_sub_r <= test_sub_sum_r > test_sum_r;
       end

@@ -437,6 +437,8 @@ passes. A test that ends with a symbol-locked dump but holds or follows a dump
 closed before symbol lock also holds when neither sum passes. Its dumps from
 before symbol lock (the first symbol-locked dump among them, since it opened
 before) can hold phase changes and too few chips for a lowered threshold.
+Below SF 8, where h is less than 4 chips, a test that ends before symbol lock
+also holds when neither sum passes (see below).
 
 Until symbol timing is known, the dumps are not aligned with the symbols, and
 from the unique word on a data phase change can fall inside a dump and cancel
@@ -500,12 +502,13 @@ too, so a wrong code phase passes it less often than at ``lock_dwell`` dumps.
 
 The script ``python3 dv/model/lock_stats.py`` derives the value and estimates
 the pass rates at every dump length and at the operating points of the
-top-level path tests (model test ``lock_stats``). For twenty sets of dump
-length, SF and ``lock_dwell`` (ten at ``lock_dwell`` 4, with uneven last
-sub-dumps, and ten from 4-chip dumps at SF 8 to 64-chip dumps at SF 64 with
-``lock_dwell`` 1), it runs a wrong code phase through 20 tests in a row with
-the test lengths, thresholds and choice of sum above. The table below gives
-the largest rates it found at the reset values (seed 1).
+top-level path tests (model test ``lock_stats``). For twenty-two sets of
+dump length, SF and ``lock_dwell`` (ten at ``lock_dwell`` 4, with uneven last
+sub-dumps, and twelve from 4-chip dumps at SF 4 to 64-chip dumps at SF 64
+with ``lock_dwell`` 1), it runs a wrong code phase through 20 tests in a row
+with the test lengths, thresholds, choice of sum and hold above. The table
+below gives the largest rates it found at the reset values (seed 1), leaving
+out the holds and the share of the three sets below SF 8.
 
 .. list-table::
    :header-rows: 1
@@ -544,12 +547,20 @@ than 4 sigma above 0.1, if such a finger is locked in more than 0.116 of its
 tests, or if one of these steady paths passes neither sum in more than 0.001
 of its tests at the worst alignment.
 
-At SF 4 every sub-dump holds 2 chips, and at the worst alignment half of them
-hold a phase change, so S\ :sub:`sub` keeps no more than a wrong code phase
-(mean s + ν). With 4-chip dumps and a phase change at every symbol neither sum
-passes at the worst alignment, and the mean over the alignments is 0.5, so a
-short ``lock_max`` can lose lock there before symbol lock. The script prints
-this point and does not check it.
+Below SF 8 a sub-dump holds h = ⌊``sf``/2⌋ chips, fewer than 4 (2 at SF 4).
+At the worst alignment half of them hold a phase change, so S\ :sub:`sub`
+keeps no more than a wrong code phase (mean s + ν). With 4- or 8-chip dumps at
+SF 4 and a phase change at every symbol neither sum passes at the worst
+alignment, and the mean over the alignments is 0.5. No threshold separates
+the path from a wrong code phase there, so before symbol lock a miss holds the
+counter, and only a pass moves it. A finger then keeps the lock it was
+assigned with until symbol lock, which at these SF comes a few hundred chips
+after the preamble. A finger on a wrong code phase keeps it just as long, and
+after a hand-off on a false alarm the burst ends by the unique-word timeout
+rather than by a loss of lock. Its counter seldom rises, because with tests
+of 256 chips the chosen sum passes it in about 0.0015 of its tests (4- and
+8-chip dumps at SF 4). The script prints these points and does not check
+them.
 
 The table below gives its estimates at the reset values (seed 1, 100,000
 tests a point) for the second path, at half the main path's amplitude.
@@ -565,28 +576,28 @@ tests a point) for the second path, at half the main path's amplitude.
    * - 4
      - 12 dB
      - 4 chips (symbol)
-     - 0.2374
-     - 0.0555
+     - 0.2347
+     - 0.0566
    * - 16
      - 6 dB
      - 16 chips (symbol)
-     - 0.8656
-     - 0.0388
+     - 0.8672
+     - 0.0384
    * - 64
      - 0 dB
      - 64 chips
-     - 0.9998
-     - 0.0084
+     - 0.9997
+     - 0.0088
    * - 1,000
      - −6 dB
      - 64 chips
-     - 0.6476
+     - 0.6483
      - 0.0008
    * - 1,000
      - −6 dB
      - 1,000 chips (symbol)
      - 1.0000
-     - 0.0009
+     - 0.0010
 
 A single path on its own finger passes more than half of its tests at the
 reset values down to about −13 dB chip SNR with 64-chip dumps, and lower with
@@ -605,7 +616,8 @@ never locked. A finger that passes with probability p and holds with
 probability h drifts to 0 when p < 1 − p − h, and in the long run it is
 locked in about p/(1 − p − h) of its tests. A wrong code phase at the reset
 values is therefore locked about a tenth of the time after symbol lock, where
-h is 0, and at most about as often before it (table above).
+h is 0, and at most about as often before it (table above), except below SF 8,
+where it stays locked until symbol lock.
 
 Reset and assertions
 --------------------
@@ -736,3 +748,10 @@ standard deviation 40 to 60 per rail unless noted.
        one dump and sub-dumps of half a dump, every path finger fell to 0
        with 4-chip dumps, and the finger whose changes fall in the middle of
        a sub-dump with 8-chip dumps.
+   * - ``finger_lock_phase_dump4_sf4``, ``finger_lock_phase_dump8_sf4``
+     - As ``finger_lock_phase_dump4_sf8`` at SF 4 with 4- or 8-chip dumps, so
+       the sub-dumps hold 2 chips. The path fingers start 1, 0 and 3 chips into
+       a symbol and must keep lock until symbol lock, which comes after 30,000
+       samples. The finger on a wrong code phase must fall to 0 after it.
+       Without the hold below SF 8, the fingers that start 1 and 3 chips in
+       fell to 0 in the first test.

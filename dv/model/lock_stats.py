@@ -28,7 +28,7 @@ DUMP_CHIPS = 64
 SUB_CASES = ((4, 4, 4), (8, 16, 4), (16, 16, 4), (16, 12, 4), (64, 16, 4), (64, 12, 4),
              (64, 100, 4), (100, 66, 4), (1000, 100, 4), (4096, 1000, 4), (4, 8, 1), (4, 16, 1),
              (5, 8, 1), (8, 8, 1), (8, 16, 1), (16, 8, 1), (16, 16, 1), (32, 16, 1), (64, 16, 1),
-             (64, 64, 1))
+             (64, 64, 1), (4, 4, 1), (8, 4, 1))
 
 # Chips a lock test covers at least before symbol lock
 TEST_CHIPS = 256
@@ -46,9 +46,10 @@ CHANGE_POINTS = ((16, 16, 10.0, 1), (64, 16, 10.0, 1), (16, 16, 10.0, 4), (64, 6
                  (5, 8, 10.0, 1), (12, 16, 10.0, 1))
 STRONG_PASS = 0.999
 
-# At SF 4 a sub-dump of half a symbol keeps no more power than a wrong code phase at the worst
-# alignment, printed and not checked
-SHORT_POINTS = ((4, 4, 10.0, 1),)
+# Below 4 chips a sub-dump of half a symbol keeps no more power than a wrong code phase at the
+# worst alignment, so a test before symbol lock holds instead of missing. These points are
+# printed and not checked.
+SHORT_POINTS = ((4, 4, 10.0, 1), (8, 4, 10.0, 1))
 
 
 def dump_statistic(rng, chips, gains, own, noise, runs):
@@ -72,6 +73,11 @@ def sub_limit(chips, sf):
     """Longest sub-dump before symbol lock: half the dump but at least 4 chips, at most half a
     symbol."""
     return min(max((chips + 1) // 2, MIN_SUB_CHIPS), sf // 2)
+
+
+def blind(chips, sf):
+    """True when a miss before symbol lock holds the counter, as its sub-dumps are too short."""
+    return sub_limit(chips, sf) < MIN_SUB_CHIPS
 
 
 def sub_lengths(chips, sf):
@@ -135,8 +141,8 @@ def rule_rates(rng, chips, sf, gains, own, noise, thresh, dwell=DWELL, runs=RUNS
 
     The first test of a run uses the dump sum S, and every later one the sub-dump sum when the
     previous test found it above S. Returns the rate at which the chosen sum passes (the counter
-    rises), the rate at which only the other sum passes (the counter holds), and the rates at
-    which S, the sub-dump sum and either of them pass.
+    rises), the rate at which only the other sum passes or a blind test misses (the counter
+    holds), and the rates at which S, the sub-dump sum and either of them pass.
     """
     chains = max(1, runs // SEQUENCE_TESTS)
     dumps = test_dumps(chips, dwell)
@@ -153,7 +159,7 @@ def rule_rates(rng, chips, sf, gains, own, noise, thresh, dwell=DWELL, runs=RUNS
         dump_pass = dump_sum >= thresh * dumps
         sub_pass = sub_sum >= lower * dumps
         chosen = np.where(use_sub, sub_pass, dump_pass)
-        other = np.where(use_sub, dump_pass, sub_pass)
+        other = np.where(use_sub, dump_pass, sub_pass) | blind(chips, sf)
         counts += (np.sum(chosen), np.sum(other & ~chosen), np.sum(dump_pass), np.sum(sub_pass),
                    np.sum(dump_pass | sub_pass))
         use_sub = sub_sum > dump_sum
@@ -217,8 +223,14 @@ def locked_after(p_pass, tests, p_hold=0.0):
 
 
 def locked_share(p_pass, p_hold):
-    """Long-run share of tests in which a counter with a large LOCK_MAX is above 0."""
-    return p_pass / (1.0 - p_pass - p_hold)
+    """Long-run share of tests in which a counter with a large LOCK_MAX is above 0.
+
+    A counter that never falls stays above 0 once it starts there, as on assignment.
+    """
+    p_miss = 1.0 - p_pass - p_hold
+    if p_miss <= 0.0:
+        return 1.0
+    return min(1.0, p_pass / p_miss)
 
 
 def reset_threshold():
@@ -271,7 +283,7 @@ def main():
         share = locked_share(rise, hold)
         if rise > bound:
             over += 1
-        if share > share_bound:
+        if share > share_bound and not blind(chips, sf):
             over_share += 1
         lengths = sub_lengths(chips, sf)
         dumps = test_dumps(chips, dwell)
@@ -280,7 +292,8 @@ def main():
               f"threshold {sub_thresh(chips, sf, dumps, value):.4f}: dump sums pass "
               f"{dump_rate:.4f}, sub-dump sums "
               f"{sub_rate:.4f}, either {either:.4f}; counter rises {rise:.4f}, holds "
-              f"{hold:.4f}, locked {share:.4f} of the time")
+              f"{hold:.4f}, locked {share:.4f} of the time"
+              f"{' until symbol lock (blind, not checked)' if blind(chips, sf) else ''}")
 
     # A steady strong path through data phase changes before symbol lock, where its counter
     # falls only when both sums miss
@@ -313,6 +326,7 @@ def main():
               f"pass {worst_dump:.4f}, "
               f"sub-dump sums {worst_sub:.4f}, either {worst_either:.5f}; over all offsets "
               f"either {mean_either:.5f}; random data: either {random_either:.5f}"
+              f"{'; a miss holds (blind)' if blind(chips, sf) else ''}"
               f"{'' if checked else ' (not checked)'}")
 
     # Both paths of the path tests, at DUMP.CHIPS and at symbol dumps

@@ -903,7 +903,8 @@ module tb_interp_finger;
         // Run the lock test model on both sums, choosing as the previous test did. Before
         // symbol lock a test also covers LOCK_TEST_CHIPS chips, and the sub-dump threshold
         // drops a tier for 16 and for 64 sub-dump lengths covered. A symbol-locked test that
-        // holds or follows a dump from before symbol lock holds on a miss.
+        // holds or follows a dump from before symbol lock holds on a miss, and so does a test
+        // before symbol lock whose sub-dumps are shorter than 4 chips.
         lock_sum[f] += (real'(d.p_re) * real'(d.p_re) + real'(d.p_im) * real'(d.p_im)) /
                 real'(d.chips);
         lock_sub_sum[f] += d.sub_sum;
@@ -922,7 +923,7 @@ module tb_interp_finger;
           real larger;
           bit tested_near;
           bit other_near;
-          bit mixed = d.locked && lock_unlocked[f];
+          bit held = (d.locked && lock_unlocked[f]) || (!d.locked && sub_dump_limit() < 4);
           lock_expect_t l;
           if (!d.locked && unit > 1.0) begin
             if (lock_chips[f] >= 64 * longint'(sub_dump_limit()))
@@ -944,17 +945,17 @@ module tb_interp_finger;
           other_near = (other > other_thresh * (1.0 - LOCK_MARGIN)) &&
               (other < other_thresh * (1.0 + LOCK_MARGIN));
           l.due = cycle + LOCK_LATENCY;
-          l.count = lock_outcome(lock_count[f], tested >= tested_thresh,
-                                 (other >= other_thresh) || mixed);
+          l.count =
+              lock_outcome(lock_count[f], tested >= tested_thresh, (other >= other_thresh) || held);
           l.lowest = lock_outcome(
               lock_count[f],
               (tested >= tested_thresh) && !tested_near,
-              ((other >= other_thresh) && !other_near) || mixed
+              ((other >= other_thresh) && !other_near) || held
           );
           l.highest = lock_outcome(
               lock_count[f],
               (tested >= tested_thresh) || tested_near,
-              (other >= other_thresh) || other_near || mixed
+              (other >= other_thresh) || other_near || held
           );
           lock_q[f].push_back(l);
           lock_count[f] = l.count;
@@ -1500,20 +1501,25 @@ module tb_interp_finger;
 
   // A steady path at 10 dB chip SNR with a phase change every symbol before symbol lock, one
   // dump per lock test, SF 16, 16-chip dumps and a counter ceiling of 2 unless +sf, +dump and
-  // +lock_max set them
+  // +lock_max set them. With +lock_at symbol timing becomes known after that many samples, and
+  // the path fingers are followed only before it.
   task automatic test_phase();
     longint k;
     int lowest[FINGERS];
     int lock_max;
     int sf;
     int dump_chips;
+    int lock_at;
     bit reached_zero;
+    bit zero_before_lock;
     total_samples = 40000;
     amplitude     = 700.0;
     noise_sigma   = amplitude / $sqrt(20.0);
     if (!$value$plusargs("sf=%d", sf)) sf = 16;
     if (!$value$plusargs("dump=%d", dump_chips)) dump_chips = 16;
+    if (!$value$plusargs("lock_at=%d", lock_at)) lock_at = 0;
     flip_chips     = sf;
+    sym_len        = sf;
     cfg.sf         = SF_W'(sf);
     cfg.dump_chips = SF_W'(dump_chips);
     cfg.lock_dwell = 8'd1;
@@ -1526,10 +1532,13 @@ module tb_interp_finger;
         "phase: amplitude %0.1f, noise %0.1f per rail, phase change every %0d chips, %0d-chip dumps, lock_max %0d",
         amplitude, noise_sigma, flip_chips, dump_chips, lock_max);
 
-    // Start the path fingers half a symbol, and 2 and 4 chips less, into a symbol
+    // Start the path fingers half a symbol, and 2 and 4 chips less, into a symbol. Below SF 8
+    // they start half a symbol less 1, 2 and 3 chips in (1, 0 and 3 at SF 4), so that at SF 4
+    // the changes of two fall in mid sub-dump.
     for (int f = 0; f < FINGERS - 1; f++) begin
       k = future_chip(40);
-      k = k - pos_mod(k, sf) + 2 * sf + pos_mod(sf / 2 - 2 * f, sf);
+      k = k - pos_mod(k, sf) + 2 * sf +
+          ((sf < 8) ? pos_mod(sf / 2 - 1 - f, sf) : pos_mod(sf / 2 - 2 * f, sf));
       assign_finger(f, k, 0.0, nominal_freq(0.0));
       $display("phase: finger %0d starts on chip %0d, %0d chips into a symbol", f, k, pos_mod(k, sf
                ));
@@ -1542,13 +1551,23 @@ module tb_interp_finger;
     // Follow every counter until the samples run out
     foreach (lowest[f]) lowest[f] = int'(cfg.lock_max);
     reached_zero = 1'b0;
+    zero_before_lock = 1'b0;
     while (next_index < total_samples - 100) begin
       @(posedge clk);
+      if (lock_at > 0 && !symbol_locked && next_index >= lock_at) begin
+        @(negedge clk);
+        symbol_locked = 1'b1;
+        zero_before_lock = reached_zero;
+        $display("[%0d] symbol timing known", cycle);
+      end
       for (int f = 0; f < FINGERS - 1; f++) begin
-        if (int'(status[f].lock_count) < lowest[f]) lowest[f] = int'(status[f].lock_count);
+        if (!symbol_locked && int'(status[f].lock_count) < lowest[f])
+          lowest[f] = int'(status[f].lock_count);
       end
       if (status[FINGERS-1].lock_count == 0) reached_zero = 1'b1;
     end
+    if (lock_at > 0)
+      $display("phase: wrong phase reached 0 before symbol lock: %0d", zero_before_lock);
 
     // Check the path fingers held lock and the wrong phase lost it
     for (int f = 0; f < FINGERS - 1; f++) begin
