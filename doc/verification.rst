@@ -744,6 +744,20 @@ Test plan
      - every burst received, no erased symbol, ``LOCK_LOSSES`` 0. A loss of
        lock on the noise after the data, which comes before the end event at
        SF 8 with ``LOCK_MAX`` 1, must not count.
+   * - The same at SF 4 with 4- and 8-chip dumps, ``LOCK_MAX`` 1 and 2 and
+       both unique words
+     - ``top_lock_dump4_sf4_max1_uw_ffff``,
+       ``top_lock_dump4_sf4_max1_uw_0001``,
+       ``top_lock_dump4_sf4_max2_uw_ffff``,
+       ``top_lock_dump4_sf4_max2_uw_0001``,
+       ``top_lock_dump8_sf4_max1_uw_ffff``,
+       ``top_lock_dump8_sf4_max1_uw_0001``,
+       ``top_lock_dump8_sf4_max2_uw_ffff``,
+       ``top_lock_dump8_sf4_max2_uw_0001``
+     - every burst received, no erased symbol, ``LOCK_LOSSES`` 0. With
+       ``LOCK_MAX`` 1, and in ``top_lock_dump8_sf4_max2_uw_ffff``, single
+       4-chip symbol tests miss in the data after symbol lock, so these five
+       tests are known failing.
    * - Bursts 45 dB over the noise between them, reset AGC settings, handed
        off with M = 512 and, with a code of period 31 and M = N = 64, early
        in the preamble while the gain is still falling
