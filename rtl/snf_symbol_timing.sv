@@ -80,19 +80,38 @@ module snf_symbol_timing
     noise_kept_r <= window_full ? noise_r - (noise_r >> WINDOW_LOG) : noise_r;
   end
 
-  // Scale the noise threshold by the gain and the count of differences
-  logic [2:0] count_log;
-  logic [4:0] threshold_shift;
+  // Scale the noise threshold by the count of differences
+  // The sums are shifted by 7 - m here and by stl_shift below, which together
+  // make the threshold shift stl_shift + 7 - m.
+  logic [2:0] count_shift;
   logic       warm;
 
   always_comb begin
-    if (window_full) count_log = 3'd5;
-    else if (count_r >= 6'd16) count_log = 3'd4;
-    else count_log = 3'd3;
+    if (window_full) count_shift = 3'd2;
+    else if (count_r >= 6'd16) count_shift = 3'd3;
+    else count_shift = 3'd4;
   end
 
-  assign threshold_shift = 5'(i_stl_shift) + 5'd7 - 5'(count_log);
   assign warm = count_r >= COUNT_W'(WARM_UP);
+
+  // Compare the sums with the noise at every gain shift
+  // The shift arrives late from the configuration port, so every shift has
+  // its own compare on the registered sums and stl_shift only selects a
+  // result. A negative sum never hits, so the shifts are taken unsigned.
+  localparam int GAIN_SHIFTS = 16;
+
+  logic [      SUM_W-1:0] later_base;
+  logic [      SUM_W-1:0] earlier_base;
+  logic [GAIN_SHIFTS-1:0] later_above;
+  logic [GAIN_SHIFTS-1:0] earlier_above;
+
+  assign later_base   = SUM_W'(later_r) >> count_shift;
+  assign earlier_base = SUM_W'(earlier_r) >> count_shift;
+
+  for (genvar shift = 0; shift < GAIN_SHIFTS; shift++) begin : g_gain_shift
+    assign later_above[shift]   = (later_base >> shift) >= noise_r;
+    assign earlier_above[shift] = (earlier_base >> shift) >= noise_r;
+  end
 
   // Decide on the sums of the last update
   logic later_hit;
@@ -100,14 +119,10 @@ module snf_symbol_timing
   logic allowed;
   logic step_up;
   logic step_down;
-  logic [SUM_W-1:0] later_scaled;
-  logic [SUM_W-1:0] earlier_scaled;
 
-  assign later_scaled = SUM_W'(later_r >>> threshold_shift);
-  assign earlier_scaled = SUM_W'(earlier_r >>> threshold_shift);
-  assign later_hit = !later_r[SUM_W-1] && SUM_W'(later_r) >= FLOOR && later_scaled >= noise_r;
+  assign later_hit = !later_r[SUM_W-1] && SUM_W'(later_r) >= FLOOR && later_above[i_stl_shift];
   assign earlier_hit = !earlier_r[SUM_W-1] && SUM_W'(earlier_r) >= FLOOR &&
-      earlier_scaled >= noise_r;
+      earlier_above[i_stl_shift];
   assign allowed = decide_r && warm && i_stl_limit != '0;
   assign step_up = allowed && later_hit;
   assign step_down = allowed && !later_hit && earlier_hit;
@@ -143,6 +158,27 @@ module snf_symbol_timing
     else step_value = decided;
   end
 
+  // Form the queue after each decision
+  // A new step joins a non-empty queue, and an empty queue stays empty
+  // because the step goes out at once. The three sums are formed before the
+  // decision, which then only selects one.
+  logic signed [STEPS_W-1:0] queue_kept;
+  logic signed [STEPS_W-1:0] queue_up;
+  logic signed [STEPS_W-1:0] queue_down;
+  logic signed [STEPS_W-1:0] pending_nxt;
+
+  assign queue_kept = (pending_r > 0) ? pending_r - STEPS_W'(1) :
+      (pending_r < 0) ? pending_r + STEPS_W'(1) : '0;
+  assign queue_up = queue_kept + STEPS_W'(1);
+  assign queue_down = queue_kept - STEPS_W'(1);
+
+  always_comb begin
+    if (pending_r == '0) pending_nxt = '0;
+    else if (step_up) pending_nxt = queue_up;
+    else if (step_down) pending_nxt = queue_down;
+    else pending_nxt = queue_kept;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
       later_r <= '0;
@@ -165,7 +201,7 @@ module snf_symbol_timing
       decide_r <= accept;
       difference_valid_r <= accept && last_valid_r;
       square_valid_r <= difference_valid_r;
-      pending_r <= pending_r - step_value + decided;
+      pending_r <= pending_nxt;
 
       if (accept) begin
         later_r <= later_kept_r + tau_wide;
