@@ -458,6 +458,15 @@ synthesized again after a change, and the later row is the current figure.
      - 10,059.3
      - 0
      - ``b9ed055``
+   * - ``snf_frontend``
+     - 0
+     - 0
+     - +227.4
+     - 78,406
+     - 0
+     - 10,235.1
+     - 0
+     - ``af66b71``
    * - ``snf_interp``
      - 0
      - 0
@@ -521,6 +530,15 @@ synthesized again after a change, and the later row is the current figure.
      - not recorded
      - 0
      - ``ddb7f87``
+   * - ``snf_dwell``
+     - 0
+     - 0
+     - +23.0
+     - 41,680
+     - 0
+     - 5,533.8
+     - 0
+     - ``af66b71``
    * - ``snf_finger``
      - 0
      - 0
@@ -530,6 +548,15 @@ synthesized again after a change, and the later row is the current figure.
      - 4,238.7
      - 0
      - ``0f14102``
+   * - ``snf_finger``
+     - 0
+     - 0
+     - +166.1
+     - 42,550
+     - 0
+     - 5,360.2
+     - 0
+     - ``abfdc30``
    * - ``snf_carrier``
      - 0
      - 0
@@ -557,6 +584,24 @@ synthesized again after a change, and the later row is the current figure.
      - not recorded
      - not recorded
      - ``78bc62a``
+   * - ``snf_symbol``
+     - -86.4
+     - not recorded
+     - -86.4
+     - 341,746
+     - 6
+     - not recorded
+     - not recorded
+     - ``f230825``
+   * - ``snf_symbol``
+     - 0
+     - 0
+     - +60.8
+     - 437,846
+     - 12
+     - 57,950.4
+     - 3,370.8
+     - ``af66b71``
    * - ``snf_symbol_weight``
      - 0
      - 0
@@ -575,6 +620,15 @@ synthesized again after a change, and the later row is the current figure.
      - 13,101.7
      - 0
      - ``0f14102``
+   * - ``snf_burst``
+     - 0
+     - 0
+     - +397.1
+     - 99,228
+     - 0
+     - 13,875.1
+     - 0
+     - ``af66b71``
    * - ``snf_regs``
      - 0
      - 0
@@ -614,8 +668,8 @@ their own (``make synth DESIGN=snf_symbol_weight``) after the finger drop was
 added, and their worst endpoint is the drop register, after the largest SINR
 of the four fingers and the subtraction. The ``snf_dwell`` run of commit ``ddb7f87``
 has its worst slack on ``u_detect.product_r``, the path that misses setup in
-its layout (see Layout). The acquisition, burst and carrier units have
-changed since their rows were measured and were not synthesized again.
+its layout (see Layout). The acquisition and carrier units have changed
+since their rows were measured and were not synthesized again.
 
 The two later ``snf_interp`` rows use the current constraints, with a driving
 cell on every input and a load on every output. On commit ``5c7e1cd`` the five
@@ -627,6 +681,51 @@ decides the saturation from the operands (see the interpolator guide). No
 register of the step queue is then among the five worst endpoints, which lie
 in the Farrow multipliers and in the phase sum after ``slot_valid_r`` (+176.0
 ps to +220.8 ps).
+
+On commit ``f230825`` ``snf_symbol`` missed by 86.4 ps at ``pending_r`` of
+the timing loop, from the configuration input, and the path was not traced.
+The configuration reaches ``pending_r`` through ``stl_limit``, one gate before
+the step decision, and through ``stl_shift``, which went through a 5-bit add,
+a 32-bit barrel shift of each sum and a 32-bit compare with the noise before
+the decision and the 8-bit update of the step queue. Commit ``af66b71`` gives each of the 16 values of ``stl_shift`` its own
+compare on the registered sums, so the input only selects a result, and forms
+the three possible queue values before the decision picks one. The behaviour
+is unchanged, and an ``eqy`` run proved the module equivalent to the one
+before. On that commit ``pending_r`` has +141.6 ps, the worst endpoint of the
+loop is ``earlier_kept_r`` at +84.8 ps (from ``count_r`` through the shift
+and a compare), and the five worst endpoints of the unit are in
+``snf_symbol_hyp`` (+60.8 ps to +75.6 ps). The six product buffers add six
+``fakeregfile_128x64`` macros, 12 in all.
+
+``snf_frontend`` on commit ``af66b71`` has its worst endpoints in the RRC
+adder tree (+227.4 ps). The DC loop's worst endpoint there is ``csa_a[27]``
+at +390.2 ps, with the data arriving at 1,467 ps from ``dc_select_r``. The
+same RTL synthesized on its own (``make synth DESIGN=snf_frontend_dc``, 2,088
+cells) closes the loop in 787 ps. The loop holds the AND-OR select, one 3:2
+compressor and one 28-bit add in both runs, and only the mapping differs.
+Inside the unit ABC builds part of the add as a chain of majority cells,
+which fits its area recovery letting a path grow toward the delay of the
+design's longest path. A lower ABC delay target does not change this:
+``make synth DESIGN=snf_frontend`` with ``ABC_CLOCK_PERIOD_IN_PS=1500`` gave
+the same cell count and the same five worst endpoints. The -78.4 ps of the
+whole top on ``csa_a`` is therefore taken to come from the mapping in a design
+whose longest path lies elsewhere, not from the depth of the loop, and the DC
+RTL was not changed. No whole-top run has confirmed this, and the path report
+of the ``5c7e1cd`` run was not available for this analysis.
+
+``snf_dwell`` on commit ``af66b71`` holds the growth rule. Its worst endpoint
+is ``o_main_finger`` at +23.0 ps, from ``i_finger_status`` through about 40
+cells, followed by ``room_r`` of ``snf_dwell_aim`` from the configuration
+(+87.2 ps).
+
+``snf_finger`` on commit ``abfdc30`` holds ``snf_finger_power``. Its worst
+endpoints are still in the lock detector, ``thresh_r`` after the
+``lock_dwell`` multiply (+166.1 ps) and ``thresh_product_r`` (+207.6 ps).
+
+``snf_burst`` on commit ``af66b71`` holds the 64-bit time stamp and its wrap
+count. Its worst endpoints are ``erasures_r`` from the configuration
+(+397.1 ps) and the stamp's ``first_time_r`` and ``mark_time_r`` from
+``i_main_finger`` (+404.5 ps).
 
 The worst paths of the ``0f14102`` runs start at input ports in every unit,
 so each of them includes the 375.2 ps input budget. The full paths are in
@@ -969,7 +1068,10 @@ register ``csa_a`` of the DC removal in ``snf_frontend`` (``csa_a[4]`` to
 ``csa_a[27]``, -78.4 ps), and the next are ``hold_step_r`` of finger 2 in
 ``snf_interp`` at -68.5 ps, the merge that ``c2a12fc`` restructures after this
 commit. Neither path is fixed in a measured whole-top run, and the RTL merged
-after ``5c7e1cd`` was not synthesized in the whole top.
+after ``5c7e1cd`` was not synthesized in the whole top. The DC loop takes
+787 ps when synthesized alone and 1,467 ps inside ``snf_frontend`` (see
+Results), so its whole-top slack is taken to follow from the mapping rather
+than from the loop's logic.
 
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
 been changed in the RTL since.

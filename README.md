@@ -108,16 +108,16 @@ Layout and Whole top).
 | CI run time, 8 cores | half an hour | 16.9 minutes (1,013 s), on a machine shared with a regression and a test build for part of the run | `4e4bbf6` | `.ci/run` |
 | CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 62.5 minutes (3,753 s) on a loaded machine | `07866a9` | `.ci/run` |
 | Whole-top slack, slow corner | ≥ 0 ps | -78.4 ps, 1,232,297 cells, 23 macros, not met | `5c7e1cd` | `synth` |
-| `snf_frontend` slack | ≥ 0 ps | +187.9 ps, 76,670 cells | `b9ed055` | `synth` |
+| `snf_frontend` slack | ≥ 0 ps | +227.4 ps, 78,406 cells | `af66b71` | `synth DESIGN=snf_frontend` |
 | `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +176.0 ps, 125,016 cells | `c2a12fc` | `synth` |
 | `snf_code` slack | ≥ 0 ps | +272.9 ps, 40,357 cells | `0f14102` | `synth` |
 | `snf_acq` slack | ≥ 0 ps | +272.0 ps, 323,094 cells | `01d3f9a` | `synth` |
-| `snf_dwell` slack | ≥ 0 ps | +18.5 ps, 31,687 cells | `ddb7f87` | `synth` |
-| `snf_finger` slack | ≥ 0 ps | +163.3 ps, 33,786 cells | `0f14102` | `synth` |
+| `snf_dwell` slack | ≥ 0 ps | +23.0 ps, 41,680 cells | `af66b71` | `synth DESIGN=snf_dwell` |
+| `snf_finger` slack | ≥ 0 ps | +166.1 ps, 42,550 cells | `abfdc30` | `synth DESIGN=snf_finger` |
 | `snf_carrier` slack, ports driven and loaded | ≥ 0 ps | +242.2 ps, 16,939 cells | `5c7e1cd` | `synth` |
-| `snf_symbol` slack | ≥ 0 ps | -86.4 ps, 341,746 cells, 6 macros, not met (configuration input to the timing loop's `pending_r`) | `f230825` | `synth DESIGN=snf_symbol` |
+| `snf_symbol` slack | ≥ 0 ps | +60.8 ps, 437,846 cells, 12 macros | `af66b71` | `synth DESIGN=snf_symbol` |
 | `snf_symbol_weight` slack | ≥ 0 ps | +188.1 ps, 22,710 cells | `ff5021f` | `synth DESIGN=snf_symbol_weight` |
-| `snf_burst` slack | ≥ 0 ps | +424.3 ps, 93,527 cells | `0f14102` | `synth` |
+| `snf_burst` slack | ≥ 0 ps | +397.1 ps, 99,228 cells | `af66b71` | `synth DESIGN=snf_burst` |
 | `snf_regs` slack | ≥ 0 ps | +511.9 ps, 13,628 cells | `b9ed055` | `synth` |
 | `snf_out` slack | ≥ 0 ps | +974.9 ps, 19,538 cells | `0f14102` | `synth` |
 | `snf_farrow` layout, setup WC and hold BC | closed | +535.1 ps and +20.5 ps | `92c5e7f` | `pnr` |
@@ -180,9 +180,8 @@ Bench:
 Targets and sign-off:
 
 - `make target-acq`, `target-rake`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
-- Whole-top synthesis: -78.4 ps at the slow corner on `5c7e1cd`, in the DC removal's carry-save register of `snf_frontend` and the step merge of `snf_interp`, which `c2a12fc` restructures but no whole-top run has measured since.
-- `snf_symbol` alone: -86.4 ps on `f230825`, from the configuration input to the timing loop's `pending_r` (not traced).
-- Not synthesized since their change: the product buffers (six more `fakeregfile_128x64` macros), `snf_finger_power`, `snf_dwell_refine` and the stamp's wrap count.
+- Whole-top synthesis: -78.4 ps at the slow corner on `5c7e1cd`, in the DC removal's carry-save register of `snf_frontend` and the step merge of `snf_interp`, which `c2a12fc` restructures but no whole-top run has measured since. The DC loop takes 787 ps when synthesized alone and 1,467 ps inside `snf_frontend` from the same RTL, so the whole-top figure is taken to come from the mapping rather than the loop's depth (see the implementation guide).
+- `snf_dwell` alone has +23.0 ps, the least of the units, on `o_main_finger` from `i_finger_status`.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
 - The main finger's hypotheses are formed twice, in `snf_symbol_hyp` for the unique word and fine timing and in its own `snf_symbol_hyp_finger` for its product buffer, because the per-finger buffers were added beside the existing pipeline rather than feeding it.
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure, and most units are not laid out.
