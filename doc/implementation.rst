@@ -707,11 +707,16 @@ Inside the unit ABC builds part of the add as a chain of majority cells,
 which fits its area recovery letting a path grow toward the delay of the
 design's longest path. A lower ABC delay target does not change this:
 ``make synth DESIGN=snf_frontend`` with ``ABC_CLOCK_PERIOD_IN_PS=1500`` gave
-the same cell count and the same five worst endpoints. The -78.4 ps of the
-whole top on ``csa_a`` is therefore taken to come from the mapping in a design
-whose longest path lies elsewhere, not from the depth of the loop, and the DC
-RTL was not changed. No whole-top run has confirmed this, and the path report
-of the ``5c7e1cd`` run was not available for this analysis.
+the same cell count and the same five worst endpoints. Keeping the DC module
+as its own hierarchy does change it: with
+``SYNTH_KEEP_MODULES='snf_frontend_dc$snf_frontend.u_dc'`` (the module name
+that slang gives the instance) the loop closes in 835 ps inside the unit
+(+1,033.1 ps), and the unit has +286.6 ps with 79,157 cells. The setting is
+not in ``syn/config.mk``, and it was not tried on the whole top. The -78.4 ps
+of the whole top on ``csa_a`` is therefore taken to come from the mapping in a
+design whose longest path lies elsewhere, not from the depth of the loop, and
+the DC RTL was not changed. No whole-top run has confirmed this, and the path
+report of the ``5c7e1cd`` run was not available for this analysis.
 
 ``snf_dwell`` on commit ``af66b71`` holds the growth rule. Its worst endpoint
 is ``o_main_finger`` at +23.0 ps, from ``i_finger_status`` through about 40

@@ -180,7 +180,7 @@ Bench:
 Targets and sign-off:
 
 - `make target-acq`, `target-rake`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
-- Whole-top synthesis: -78.4 ps at the slow corner on `5c7e1cd`, in the DC removal's carry-save register of `snf_frontend` and the step merge of `snf_interp`, which `c2a12fc` restructures but no whole-top run has measured since. The DC loop takes 787 ps when synthesized alone and 1,467 ps inside `snf_frontend` from the same RTL, so the whole-top figure is taken to come from the mapping rather than the loop's depth (see the implementation guide).
+- Whole-top synthesis: -78.4 ps at the slow corner on `5c7e1cd`, in the DC removal's carry-save register of `snf_frontend` and the step merge of `snf_interp`, which `c2a12fc` restructures but no whole-top run has measured since. The DC loop takes 787 ps when synthesized alone and 1,467 ps inside `snf_frontend` from the same RTL, so the whole-top figure is taken to come from the mapping rather than the loop's depth. Kept as its own hierarchy (`SYNTH_KEEP_MODULES`, not in `syn/config.mk`) the loop takes 835 ps inside `snf_frontend`. Neither was tried on the whole top (see the implementation guide).
 - `snf_dwell` alone has +23.0 ps, the least of the units, on `o_main_finger` from `i_finger_status`.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
 - The main finger's hypotheses are formed twice, in `snf_symbol_hyp` for the unique word and fine timing and in its own `snf_symbol_hyp_finger` for its product buffer, because the per-finger buffers were added beside the existing pipeline rather than feeding it.
