@@ -22,6 +22,16 @@ export SYNTH_SLANG_ARGS = -y $(SNF_RTL)
 endif
 export SDC_FILE = $(SNF_ROOT)/syn/constraints.sdc
 
+# Keep the DC loop as its own hierarchy
+# Flattened into the frontend, ABC maps part of its 28-bit add as a chain of
+# majority cells and the loop misses the clock. The name is the one slang
+# gives the instance.
+ifeq ($(DESIGN),snf_top)
+export SYNTH_KEEP_MODULES = snf_frontend_dc$$snf_top.u_frontend.u_dc
+else ifeq ($(DESIGN),snf_frontend)
+export SYNTH_KEEP_MODULES = snf_frontend_dc$$snf_frontend.u_dc
+endif
+
 # Set up synthesis
 # Keep adders on the carry-lookahead map and skip Yosys's generic abc pass.
 # The platform adder map places HAxp5 and FAx1 cells past DONT_USE, and after
