@@ -56,7 +56,7 @@ module snf_dwell
   // about 300 for the steps before the slew is accepted.
   localparam int REACQ_LEAD = 512;
   localparam int PATH_ARM = 136;
-  localparam int PULL_IN_BITS = 10;
+  localparam int PREAMBLE_GAP_W = SLACK_W + 4;
   localparam int GUARD_W = $clog2(JUMP_BOUND + 2);
   localparam logic [PHASE_W-1:0] NOMINAL_FREQ = 32'h8000_0000;
 
@@ -205,10 +205,9 @@ module snf_dwell
   logic                                verify_result;
   logic                                path_done;
   logic                                refine_cancel;
-  logic                                path_pre_exact;
-  logic           [2*PULL_IN_BITS-1:0] pull_in_r;
-  logic                                pull_in_wide_r;
-  logic                                pull_in_short_r;
+  logic                                path_pre_load;
+  logic signed    [PREAMBLE_GAP_W-1:0] path_pre_lead;
+  logic                                path_pre_run;
   logic                                refine_set;
   logic           [        FREQ_W-1:0] refine_freq;
   logic           [               2:0] level_index;
@@ -419,33 +418,30 @@ module snf_dwell
       .o_slack_left  (slack_left)
   );
 
-  // Note a pull-in of at most N/4 chips, over before the preamble run's centre cell
-  always_ff @(posedge i_clk) begin
-    pull_in_r <= i_cfg.fll_dumps[PULL_IN_BITS-1:0] * i_cfg.dump_chips[PULL_IN_BITS-1:0];
-    pull_in_wide_r  <= (i_cfg.fll_dumps[15:PULL_IN_BITS] != '0) ||
-        (i_cfg.dump_chips[SF_W-1:PULL_IN_BITS] != '0);
-    pull_in_short_r <= (i_cfg.fll_dumps == '0) || (!pull_in_wide_r &&
-        (pull_in_r <= (2 * PULL_IN_BITS)'(i_cfg.acq_window[OFFSET_W:2])));
-  end
-
   // Check the carrier word on the whole cell of the preamble run
   assign refine_cancel = go_release || i_burst_event.uw_found ||
       !(tracking || state_r == CH_HANDOFF);
 
-  snf_dwell_refine u_refine (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_arm      ((step_r == STEP_HANDOFF_CARRIER) && handoff_freq_final),
-      .i_energy   (result_r.peak[chosen_r].energy),
-      .i_cancel   (refine_cancel),
-      .i_done     (path_done),
-      .i_exact    (path_pre_exact),
-      .i_steady   (pull_in_short_r),
-      .i_cell     (i_acq_result.centre),
-      .i_freq     (i_freq),
-      .i_centre   (i_cfg.search_centre),
-      .o_set_valid(refine_set),
-      .o_set_freq (refine_freq)
+  snf_dwell_refine #(
+      .GAP_W(PREAMBLE_GAP_W)
+  ) u_refine (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_arm        ((step_r == STEP_HANDOFF_CARRIER) && handoff_freq_final),
+      .i_energy     (result_r.peak[chosen_r].energy),
+      .i_cancel     (refine_cancel),
+      .i_load       (path_pre_load),
+      .i_lead       (path_pre_lead),
+      .i_done       (path_done),
+      .i_preamble   (path_pre_run),
+      .i_cell       (i_acq_result.centre),
+      .i_index_low  (i_index[0]),
+      .i_freq       (i_freq),
+      .i_centre     (i_cfg.search_centre),
+      .i_half_window(i_cfg.acq_window[OFFSET_W:1]),
+      .i_segments   (i_cfg.acq_segments),
+      .o_set_valid  (refine_set),
+      .o_set_freq   (refine_freq)
   );
 
   snf_dwell_verify u_verify (
@@ -534,7 +530,9 @@ module snf_dwell
       .o_main_set           (path_main_set),
       .o_main               (path_main),
       .o_discard            (path_discard),
-      .o_pre_exact          (path_pre_exact),
+      .o_pre_load           (path_pre_load),
+      .o_pre_lead           (path_pre_lead),
+      .o_pre_run            (path_pre_run),
       .o_assigned           (assigned)
   );
 

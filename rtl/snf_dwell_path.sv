@@ -64,7 +64,9 @@ module snf_dwell_path
     output logic                             o_main_set,
     output logic           [   FINGER_W-1:0] o_main,
     output logic                             o_discard,
-    output logic                             o_pre_exact,
+    output logic                             o_pre_load,
+    output logic signed    [    SLACK_W+3:0] o_pre_lead,
+    output logic                             o_pre_run,
     output logic           [NUM_FINGERS-1:0] o_assigned
 );
 
@@ -197,7 +199,6 @@ module snf_dwell_path
   // Preamble run
   logic                                             pre_due_r;
   logic                                             pre_run_r;
-  logic                                             pre_exact_r;
   logic        [     INDEX_W-1:0]                   pre_first_r;
   logic        [CODE_PHASE_W-1:0]                   pre_phase_r;
   logic signed [       GAP_W-1:0]                   pre_gap_r;
@@ -666,7 +667,6 @@ module snf_dwell_path
       pre_due_r        <= 1'b0;
       pre_run_r        <= 1'b0;
       reacq_run_r      <= 1'b0;
-      pre_exact_r      <= 1'b0;
       pre_add_low_r    <= 1'b0;
       pre_add_high_r   <= 1'b0;
       promote_r        <= 1'b0;
@@ -748,7 +748,6 @@ module snf_dwell_path
                 i_code[GEN_ACQ].epoch != pre_phase_r) begin
               step_r <= STEP_COPY;
             end else begin
-              pre_exact_r <= !(pre_deficit_r > 0);
               if (pre_deficit_r > 0) begin
                 pre_move_r   <= CODE_PHASE_W'(i_cfg.acq_window >> 2) + CODE_PHASE_W'(pre_deficit_r);
                 pre_offset_r <= GAP_W'(ref_samples_r) + (pre_deficit_r <<< 1);
@@ -1053,7 +1052,9 @@ module snf_dwell_path
   assign o_chosen        = chosen_r;
   assign o_finger_cmd    = finger_cmd_r;
   assign o_discard       = discard_r;
-  assign o_pre_exact     = pre_run_r && pre_exact_r;
+  assign o_pre_load      = acq_load && (step_r == STEP_PRE_HOLD);
+  assign o_pre_lead      = pre_lead_r;
+  assign o_pre_run       = pre_run_r;
   assign o_assigned      = assigned_r;
   assign o_main_set      = main_set || promote_take;
   assign o_main          = main_set ? strongest : promote_finger_r;

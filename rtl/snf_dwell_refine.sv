@@ -2,7 +2,9 @@
 
 module snf_dwell_refine
   import snf_pkg::*;
-(
+#(
+    parameter int GAP_W = 20
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -11,18 +13,21 @@ module snf_dwell_refine
     input logic [ACQ_CELL_W-1:0] i_energy,
     input logic                  i_cancel,
 
-    // First path run result after the hand-off, and whether that run read from finger 0's first
-    // chip on
+    // Preamble run presented, with its start index less the sample index three cycles before
+    input logic                    i_load,
+    input logic signed [GAP_W-1:0] i_lead,
+
+    // First path run result after the hand-off, and whether it is the preamble run's
     input logic  i_done,
-    input logic  i_exact,
+    input logic  i_preamble,
     input peak_t i_cell,
 
-    // FLL pull-in over before the run's centre cell
-    input logic i_steady,
-
-    // Carrier word in use, and the configuration
-    input logic [FREQ_W-1:0] i_freq,
-    input logic [FREQ_W-1:0] i_centre,
+    // Sample index, carrier word in use and the configuration
+    input logic                i_index_low,
+    input logic [  FREQ_W-1:0] i_freq,
+    input logic [  FREQ_W-1:0] i_centre,
+    input logic [OFFSET_W-1:0] i_half_window,
+    input logic [         4:0] i_segments,
 
     // New carrier word, one-cycle pulse
     output logic              o_set_valid,
@@ -35,41 +40,92 @@ module snf_dwell_refine
   localparam int SPAN_W = BIN_W + BIN_SHIFT;
   localparam logic [FREQ_W-1:0] HALF_BIN = FREQ_W'(1) << (BIN_SHIFT - 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     STEP_IDLE,
     STEP_FRACTION,
     STEP_CORRECT,
     STEP_MOVE,
     STEP_WRAP,
     STEP_PLACE,
+    STEP_DIFFER,
+    STEP_JUDGE,
     STEP_ISSUE
   } step_e;
 
-  step_e                   step_r;
-  logic                    armed_r;
-  logic  [ ACQ_CELL_W+1:0] reference_r;
-  logic                    growing;
-  logic  [     FREQ_W-1:0] freq_r;
-  logic  [     FREQ_W-1:0] base_r;
-  logic  [      BIN_W-1:0] bin_r;
-  logic  [     FREQ_W-1:0] bin_word;
-  logic  [     FREQ_W-1:0] fraction_word;
-  logic  [     FREQ_W-1:0] correction_r;
-  logic  [     FREQ_W-1:0] word_r;
-  logic  [     FREQ_W-1:0] offset_r;
-  logic                    far_r;
-  logic                    start;
-  logic                    fraction_done;
-  logic  [FRACTION_BITS:0] fraction;
+  step_e                         step_r;
+  logic                          armed_r;
+  logic        [ ACQ_CELL_W+1:0] reference_r;
+  logic                          growing;
+  logic        [     FREQ_W-1:0] freq_r;
+  logic        [     FREQ_W-1:0] cell_freq_r;
+  logic                          cell_seen_r;
+  logic signed [      GAP_W-1:0] middle_r;
+  logic signed [      GAP_W-1:0] count_r;
+  logic                          counting_r;
+  logic                          index_low_r;
+  logic                          sample;
+  logic        [            1:0] recent_r;
+  logic        [            1:0] recent_count;
+  logic        [     FREQ_W-1:0] difference_r;
+  logic        [     FREQ_W-1:0] base_r;
+  logic        [      BIN_W-1:0] bin_r;
+  logic        [     FREQ_W-1:0] bin_word;
+  logic        [     FREQ_W-1:0] fraction_word;
+  logic        [     FREQ_W-1:0] correction_r;
+  logic        [     FREQ_W-1:0] word_r;
+  logic        [     FREQ_W-1:0] offset_r;
+  logic                          far;
+  logic                          start;
+  logic                          fraction_done;
+  logic        [FRACTION_BITS:0] fraction;
+
+  // Note the carrier word at the middle sample of the centre cell
+  // With the FLL on, the word moves while the run reads the cell, and the cell's bin measures the
+  // carrier against the mean of those words. The FLL moves the word by a small part of its error
+  // at each dump, so the word at the middle sample stands for that mean.
+  assign sample = i_index_low != index_low_r;
+
+  // Take off the samples that the lead has not yet counted
+  assign recent_count = 2'(recent_r[0]) + 2'(recent_r[1]) + 2'(sample);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      index_low_r <= 1'b0;
+      recent_r    <= '0;
+    end else begin
+      index_low_r <= i_index_low;
+      recent_r    <= {recent_r[0], sample};
+    end
+    middle_r <= GAP_W'(i_half_window) - (GAP_W'(i_segments) << $clog2(
+        ACQ_SEGMENT_CHIPS
+    )) + GAP_W'(1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      counting_r  <= 1'b0;
+      cell_seen_r <= 1'b0;
+    end else if (i_load) begin
+      counting_r  <= 1'b1;
+      cell_seen_r <= 1'b0;
+      count_r     <= i_lead + middle_r - GAP_W'(recent_count);
+    end else if (counting_r && sample) begin
+      if (count_r == GAP_W'(1)) begin
+        counting_r  <= 1'b0;
+        cell_seen_r <= 1'b1;
+        cell_freq_r <= i_freq;
+      end else begin
+        count_r <= count_r - GAP_W'(1);
+      end
+    end
+  end
 
   // Take a cell that grew past 1.5 times the hand-off's own
-  // Only a hand-off from a part-filled cell is checked. Its preamble then reaches past the run's
-  // cell when the run reads from finger 0's first chip on, while the run after a hand-off from a
-  // whole cell can read unique-word symbols, whose phase steps move its bin. The word must also
-  // hold still while the cell is read, so that the offset applies to the word in use.
+  // Only a hand-off from a part-filled cell is checked, because the run after a hand-off from a
+  // whole cell can read unique-word symbols, whose phase steps move its bin.
   assign growing = {1'b0, i_cell.energy, 1'b0} > reference_r;
-  assign start = (step_r == STEP_IDLE) && armed_r && !i_cancel && i_done && i_exact &&
-      i_steady && i_cell.valid && !i_cell.flat && growing;
+  assign start = (step_r == STEP_IDLE) && armed_r && !i_cancel && i_done && i_preamble &&
+      cell_seen_r && i_cell.valid && !i_cell.flat && growing;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -122,7 +178,9 @@ module snf_dwell_refine
         STEP_CORRECT: step_r <= STEP_MOVE;
         STEP_MOVE:    step_r <= STEP_WRAP;
         STEP_WRAP:    step_r <= STEP_PLACE;
-        STEP_PLACE:   step_r <= far_r ? STEP_ISSUE : STEP_IDLE;
+        STEP_PLACE:   step_r <= STEP_DIFFER;
+        STEP_DIFFER:  step_r <= STEP_JUDGE;
+        STEP_JUDGE:   step_r <= far ? STEP_ISSUE : STEP_IDLE;
         STEP_ISSUE:   step_r <= STEP_IDLE;
         default:      step_r <= STEP_IDLE;
       endcase
@@ -139,11 +197,7 @@ module snf_dwell_refine
         correction_r <= bin_word + fraction_word;
       end
       STEP_MOVE: begin
-        // Correct only an error beyond half a bin, so a word that the FLL has pulled in is kept
-        far_r  <= correction_r[FREQ_W-1] ? (~correction_r[FREQ_W-2:BIN_SHIFT-1] != '0) :
-            ((correction_r[FREQ_W-2:BIN_SHIFT] != '0) ||
-             (correction_r[BIN_SHIFT-1] && correction_r[BIN_SHIFT-2:0] != '0));
-        word_r <= freq_r + correction_r;
+        word_r <= cell_freq_r + correction_r;
       end
       STEP_WRAP: begin
         offset_r <= word_r - base_r;
@@ -154,15 +208,30 @@ module snf_dwell_refine
         // those 16 bins only, so a hand-off more than 8 bins off is brought back into it.
         word_r <= base_r + {{(FREQ_W - SPAN_W) {offset_r[SPAN_W-1]}}, offset_r[SPAN_W-1:0]};
       end
+      STEP_DIFFER: begin
+        difference_r <= word_r - freq_r;
+      end
       default: begin
       end
     endcase
   end
 
+  // Set the word only beyond half a bin from the word in use, so a word that the FLL has pulled in
+  // is kept
+  assign far = difference_r[FREQ_W-1] ? (~difference_r[FREQ_W-2:BIN_SHIFT-1] != '0) :
+      ((difference_r[FREQ_W-2:BIN_SHIFT] != '0) ||
+       (difference_r[BIN_SHIFT-1] && difference_r[BIN_SHIFT-2:0] != '0));
+
   assign o_set_valid = (step_r == STEP_ISSUE) && !i_cancel;
-  assign o_set_freq  = word_r;
+  assign o_set_freq = word_r;
 
 `ifndef SYNTHESIS
+  // The middle sample of the centre cell is still ahead when the run is presented
+  a_middle_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |->
+      (i_lead + middle_r - GAP_W'(recent_count)) > 0)
+  else $error("snf_dwell_refine: middle sample of the centre cell already passed");
+
   // The new word lies within -8.5 to +7.5 bins of the search centre, as a hand-off word does
   a_word_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_set_valid |-> ($signed(

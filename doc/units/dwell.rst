@@ -345,8 +345,8 @@ which covers both, so that rule does not lengthen them either. The two rules
 take away the early hand-offs that a partly filled filter gave at a high chip
 SNR, which used to hide the hand-off time described below. With N below 2P a
 hand-off from a part-filled cell is still possible. It comes before the fill
-that the formulas count from, and the carrier check after it fits in the
-preamble they give (see Carrier check).
+that the formulas count from, and the carrier check after it needs the
+preamble given in Carrier check.
 
 The hand-off is the time from the end of the deciding dwell to the first chip
 of finger 0, which the last term of the periodic formula sets to N/2 chips. It
@@ -765,53 +765,66 @@ The preamble run also checks the carrier word of a hand-off from a
 part-filled cell. The engine keeps the strongest cell of offsets N/2 - 1 to
 N/2 + 1 over all 16 bins of that run (``centre`` of the result, see Results
 in the acquisition engine guide). Finger 0's chip lies at offset N/2, so this
-cell holds M chips of the burst read with the carrier word in use, even when
-the search met the burst while it was still filling the filter.
+cell holds M chips of the burst, even when the search met the burst while it
+was still filling the filter. It reads them from N/4 + e chips after finger
+0's first chip on (see Preamble run).
 
 Channel control keeps the energy E\ :sub:`h` of the handed-off cell and
 checks the first path result after the hand-off when all of these hold:
 
-- the run is a preamble run that reads from finger 0's first chip on (e = 0),
-- the FLL pull-in is at most N/4 chips (F = ``fll_dumps`` x ``dump_chips``,
-  or ``fll_dumps`` = 0), so it is over before the centre cell begins,
+- the run is a preamble run,
 - its centre cell is valid and not flat,
 - the centre cell's energy E is more than 1.5 times E\ :sub:`h`
   (2E > 3E\ :sub:`h`), which shows that the hand-off came from a cell the
   burst only partly filled.
 
+The run after a hand-off from a whole cell can read unique-word symbols,
+whose phase steps move the bin of its cell, and the growth condition keeps
+such a cell out of the check.
+
 The bin b of the centre cell and its fraction f, taken by a second
-``snf_dwell_fraction`` as in Hand-off, give the carrier's offset from the word
-in use as c = b x 2\ :sup:`21` + f x 2\ :sup:`14`, with b read as a signed
-4-bit bin. When \|c\| exceeds half a bin (2\ :sup:`20`), channel control sets
-the carrier word to ``i_freq`` plus c with ``carrier_cmd.set_valid`` and
-pulses ``carrier_cmd.fll_start`` in the same cycle, so the FLL pulls in again
-from the new word. ``i_freq`` is taken with the result, and with the pull-in
-over it is the word the cell was read with. The run sees the carrier modulo 16
-bins, as the search does, so the new word is placed within -8.5 to +7.5 bins
-of ``search_centre``, the range of a hand-off word. The set comes 28 cycles
-after the run's ``done``, with one add per step. A smaller c leaves the word
-and the FLL as they are. Nothing is set when a ``uw_found`` pulse, a release
-or a new search comes first, because the AFC then owns the word.
+``snf_dwell_fraction`` as in Hand-off, give the carrier's offset from the
+words that the cell was read with as c = b x 2\ :sup:`21` + f x
+2\ :sup:`14`, with b read as a signed 4-bit bin. With the FLL on, the word
+moves while the run reads the cell, by a small part of its error at each
+dump, and the bin then measures the carrier against the mean of those words.
+Channel control therefore notes ``i_freq`` at the middle sample of the cell,
+S - M + 1 + N/2 with S the run's start index, and takes the carrier to lie at
+that word plus c. The sample is counted down from the lead S - ``i_index``
+that the plan hands over when the run is presented. It is still ahead then,
+because it lies M - 1 + N/2 + 2e samples after finger 0's first chip and the
+slew and the steps from the plan to the run take fewer (``a_middle_ahead``).
+With the FLL off the noted word is the word in use.
 
-The checked cell lies in a preamble of the formula's length when the hand-off
-time h (about 44 chips at one sample per cycle and 26 at one every other
-cycle, see Preamble length) is at most N/4 + F. A part-filled cell ends less
-than M chips after the first chip of the burst, and finger 0 starts at most
-N/2 + h chips after it. With e = 0 the centre cell then ends before 2M - 1 +
-3N/4 + h chips. With N below 2P, rule 19 of ``ACQ.WINDOW`` gives P of at least
-M - 1, so the periodic formula is at least 2M - 1 + N + F chips, and the cell
-lies in the preamble for h of at most N/4 + F. With F of 0 that is N of at
-least 176 at one sample per cycle and at least 106 at one every other cycle.
-The run after a hand-off from a whole cell can read unique-word symbols, whose
-phase steps move the bin of its cell, and the growth condition keeps such a
-cell out of the check.
+The estimate is placed within -8.5 to +7.5 bins of ``search_centre``, the
+range of a hand-off word, because the run sees the carrier modulo 16 bins as
+the search does. When it lies more than half a bin (2\ :sup:`20`) from
+``i_freq`` at the run's result, channel control sets the carrier word to it
+with ``carrier_cmd.set_valid`` and pulses ``carrier_cmd.fll_start`` in the
+same cycle, so the FLL pulls in again from the new word over its whole
+pull-in of F chips. The set comes 30 cycles after the run's ``done``, with one
+add per step. An estimate within half a bin leaves the word and the FLL as
+they are, so a pull-in that has already removed the hand-off's error goes on
+undisturbed. Nothing is set when a ``uw_found`` pulse, a release or a new
+search comes first, because the AFC then owns the word.
 
-e is 0 for every M of 512 or more. For smaller M the run is moved on
-(e > 0), so its cell can end past a preamble of the formula's length, and no
-check is made. A longer pull-in moves the word while the run reads its cell,
-so the offset of the cell would not apply to the word in use, and no check is
-made either. In both cases the word of a hand-off from a part-filled cell
-stays as the hand-off and the FLL leave it (see Limitations).
+The check and the pull-in that follows it need a preamble longer than the
+formulas of the interface specification count in some configurations (the
+bound of the carrier check in Preamble length there). A part-filled cell ends
+less than M chips after the first chip of the burst, and finger 0 starts at
+most N/2 + h chips after it, with h the hand-off time (about 44 chips at one
+sample per cycle and 26 at one every other cycle, see Preamble length). The
+run's last sample lies N/2 + e chips after finger 0's first chip plus the M
+chips of the reference, so it comes before 2M - 1 + N + h + e chips. The
+result takes 25 cycles and the check 30, 28 chips at one sample per cycle and
+14 at one every other cycle, rounded up, and the FLL then needs F chips. The
+unique word therefore begins after the pull-in when the preamble is at least
+2M + N + F + h + e + c chips, with c = 28 and 14 at the two rates, and with
+F = 0 the corrected word is then in place before the unique word. e is at
+most 658 + N/8 - 2M chips, because the plan moves the run on only by the
+lead it lacks, 656 + N/8 samples less the 2(M - 1) of the reference, and
+finger 0 has not started when the plan reads the slack. It is 0 for M of 512
+or more.
 
 Symbols of a path run
 ---------------------
@@ -1494,19 +1507,25 @@ slack limit of a path slew, which are design values only.
        with N below 2P the first pass is handed off
    * - ``dwell_carrier_check``
      - Sixteen hand-offs at M = 1,024, each followed by a preamble run with a
-       random centre cell, grown past the hand-off's cell or not: the carrier
-       word must be set once with the FLL start when the cell has grown and
-       the bench's own bin and parabola put the word in use more than half a
-       bin off, to that word plus the offset within -8.5 to +7.5 bins of the
-       search centre, 28 cycles after the result. Nothing may be set for a
-       smaller offset, a cell that has not grown, a flat cell or a unique word
-       found before the run's result.
+       random centre cell, grown past the hand-off's cell or not, whose result
+       comes after the run's last sample: the carrier word must be set once
+       with the FLL start when the cell has grown and the bench's own bin and
+       parabola put the carrier more than half a bin from the word in use at
+       the result, to the word at the cell's middle sample plus the offset
+       within -8.5 to +7.5 bins of the search centre, 30 cycles after the
+       result. Nothing may be set for a smaller offset, a cell that has not
+       grown, a flat cell or a unique word found before the run's result.
    * - ``dwell_carrier_check_m128``
-     - The same at M = 128, where every preamble run is moved on (e > 0) and
-       no word may be set
+     - The same at M = 128, where every preamble run is moved on (e > 0)
    * - ``dwell_carrier_check_fll1``, ``dwell_carrier_check_fll4``
-     - The same at M = 1,024 with pull-ins of 64 chips (N/4, words are set)
-       and 256 chips (no word may be set)
+     - The same at M = 1,024 with pull-ins of 64 and 256 chips
+   * - ``dwell_carrier_check_drift``, ``dwell_carrier_check_drift_half``
+     - The same with the bench's carrier word moving by 512 on every sample
+       while the channel tracks, as a running FLL moves it, at one sample per
+       cycle and one every other cycle, so that the word
+       at the middle sample differs from the word at the result by about a
+       third of a bin. The set word may differ from the bench's by the drift
+       of one sample.
    * - ``dwell_flat``
      - At M = 128, a round whose only pass is flat must leave the stream
        running, and in the next round a sharp peak must be handed off ahead
@@ -1598,18 +1617,19 @@ Limitations
   burst's code phase can come while the burst fills the filter, and its
   hand-off takes the bin from the wider main lobe and the noise of the shorter
   sum, several bins off at a high chip SNR. The carrier check corrects that
-  word for M of 512 or more and a pull-in of at most N/4 chips
-  (``top_carrier_m512_p511``, ``top_carrier_sf256_p511``), but finger 0 runs
-  with the hand-off's word until the preamble run's result, about M + N/2
-  chips. With M below 512 the preamble run is moved on and the word is not
-  corrected. With a longer pull-in (the reset values give 1,024 chips) only
-  the FLL removes the error, which can then exceed the half bin its table is
-  drawn for.
-- At the worst alignment the carrier check sets its word up to about
-  h + N/4 + 27 chips after the last preamble chip (25 cycles of the result
-  and 28 of the check at one sample per cycle), so a unique word shorter than
-  that can be found first and the word stays uncorrected. With the FLL on,
-  the pull-in from the corrected word can be cut short by the unique word.
+  word (the ``top_carrier`` tests), but finger 0 runs with the hand-off's
+  word until the preamble run's result, about M + N/2 + e chips, and the FLL
+  pull-in starts again from the corrected word.
+- The carrier check takes the word at the middle sample of its cell for the
+  mean of the words the cell was read with. With the FLL's reset gains each
+  update moves the word by about 1/16 of its error, so the steps over the
+  cell are nearly even and the middle word lies close to the mean. A loop
+  with a larger
+  gain (small ``FLL.K1``) that moves the word by much of a bin within the cell
+  leaves part of that movement in the corrected word.
+- With a preamble shorter than the bound of Carrier check, the unique word
+  can be found before the check sets its word, which then stays uncorrected,
+  or the pull-in from the corrected word is cut short by the unique word.
 - The growth rule passes nothing in the first round of a stream, and noise
   between two rounds near the detection threshold can refuse a whole cell,
   which then waits for the next round.

@@ -52,9 +52,16 @@ module tb_dwell;
   // Carrier word as the carrier unit keeps it, without its loops
   logic           [     FREQ_W-1:0] carrier_word;
 
+  // Move the word by carrier_drift on every sample while the channel tracks, as a running FLL does
+  int                               carrier_drift = 0;
+  logic           [    INDEX_W-1:0] drift_index;
+
   always @(posedge clk) begin
+    drift_index <= index;
     if (!rst_n || carrier_cmd.restore) carrier_word <= cfg.search_centre;
     else if (carrier_cmd.set_valid) carrier_word <= carrier_cmd.set_freq;
+    else if (tracking && index != drift_index)
+      carrier_word <= carrier_word + FREQ_W'(carrier_drift);
   end
 
   snf_dwell u_dut (
@@ -359,6 +366,17 @@ module tb_dwell;
     end
   endtask
 
+  // Hold a preamble run's result until its last sample has passed, as the engine does, when the
+  // case needs the words the run was read with
+  bit whole_at_samples = 0;
+
+  function automatic bit whole_waits();
+    if (!whole_at_samples || acq_running.mode != ACQ_RUN_PATH || !acq_running.whole) return 0;
+    return index_diff(
+        longint'(index), longint'(acq_running.start_index) + longint'(cfg.acq_window)
+    ) < 0;
+  endfunction
+
   task automatic start_run(input acq_cmd_t c);
     acq_busy    = 1;
     acq_running = c;
@@ -451,7 +469,7 @@ module tb_dwell;
       acq_cmd_ready <= !acq_queued && acq_timer > 2 && cyc >= acq_block_open_until &&
           (acq_cmd_ready || $urandom_range(99) < acq_open_ready_pct);
     end
-    if (rst_n && acq_busy && acq_timer == 0 && !acq_abort) begin
+    if (rst_n && acq_busy && acq_timer == 0 && !acq_abort && !whole_waits()) begin
       acq_result_t r;
       plan_t p;
       bit path, verify;
@@ -489,7 +507,10 @@ module tb_dwell;
       end
       // Keep the centre cell for a preamble run only, as the engine does
       if (!(path && acq_running.whole)) r.centre = '0;
-      else whole_result_cycle = cyc;
+      else begin
+        whole_result_cycle = cyc;
+        whole_result_word  = longint'(carrier_word);
+      end
       r.done = 1'b1;
       r.dwell_start = index - INDEX_W'(cfg.acq_window) - INDEX_W'(p.age);
       if (r.mode == ACQ_RUN_SEARCH) growth_last = r.peak[0].valid ? longint'(r.peak[0].energy) : 0;
@@ -675,6 +696,8 @@ module tb_dwell;
   bit preamble_exact = 0;
   task automatic check_preamble_run(input longint slewed);
     preamble_runs++;
+    middle_word = -1;
+    middle_index = longint'(acq_cmd.start_index) + longint'(cfg.acq_window) / 2 - span_of(cfg) + 1;
     preamble_exact = slewed == longint'(cfg.acq_window) / 4;
     expect_true(first_path_due, "preamble run other than the first path run after a hand-off");
     expect_true(longint'(cfg.code_period) >= longint'(span_of(cfg)) - 1, $sformatf(
@@ -2868,31 +2891,49 @@ module tb_dwell;
     expect_true(preamble_runs == 3, $sformatf("%0d preamble runs for 3 hand-offs", preamble_runs));
   endtask
 
-  // Cycle of the last preamble run result, and the set the carrier check gives after it
-  localparam int CHECK_CYCLES = 28;
+  // Cycle and carrier word of the last preamble run result, and the set the check gives after it
+  localparam int CHECK_CYCLES = 30;
   longint whole_result_cycle = -1;
+  longint whole_result_word = -1;
+
+  // Carrier word at the middle sample of the last preamble run's centre cell
+  longint middle_index = -1;
+  longint middle_word = -1;
+
+  // Take the word in the cycle in which the index reaches that sample
+  always @(posedge clk) begin
+    if (middle_index >= 0 && index != drift_index && index_diff(
+            longint'(index), middle_index
+        ) == 0) begin
+      middle_word <= longint'(carrier_word);
+    end
+  end
 
   // Carrier word that the check should set, or -1 for none
-  // A check needs a run that read from finger 0's first chip on, an FLL pull-in of at most N/4
-  // chips and a centre cell grown past 1.5 times the hand-off's own. The correction is the bin and fraction of that cell, applied beyond
-  // half a bin only, and the word is kept within -8.5 to +7.5 bins of the search centre.
-  function automatic longint carrier_check_word(input longint word, input longint handoff_energy,
-                                                input bit exact, input peak_t centre);
+  // A check needs a preamble run whose centre cell grew past 1.5 times the hand-off's own. The
+  // bin and fraction of that cell correct the word at the cell's middle sample, the result is
+  // kept within -8.5 to +7.5 bins of the search centre, and it is set only when it lies more than
+  // half a bin from the word in use at the run's result.
+  function automatic longint carrier_check_word(input longint cell_word, input longint result_word,
+                                                input longint handoff_energy, input peak_t centre);
     longint bin = longint'(centre.location.bin);
     longint correction;
     longint place;
+    longint word;
+    longint difference;
     longint half_bin = 64'sh10_0000;
     longint base = longint'(cfg.search_centre) - half_bin;
-    longint pull_in = longint'(cfg.fll_dumps) * longint'(cfg.dump_chips);
-    if (!exact || !centre.valid || centre.flat) return -1;
-    if (cfg.fll_dumps != 0 && 4 * pull_in > longint'(cfg.acq_window)) return -1;
+    if (!centre.valid || centre.flat) return -1;
     if (2 * longint'(centre.energy) <= 3 * handoff_energy) return -1;
     if (bin >= 8) bin -= 16;
     correction = bin * 64'h20_0000 + carrier_fraction(centre) * 64'h4000;
-    if (correction <= half_bin && correction >= -half_bin) return -1;
-    place = (word + correction - base) & 64'h1FF_FFFF;
+    place = (cell_word + correction - base) & 64'h1FF_FFFF;
     if (place >= 64'h100_0000) place -= 64'h200_0000;
-    return (base + place) & 64'hFFFF_FFFF;
+    word = (base + place) & 64'hFFFF_FFFF;
+    difference = (word - result_word) & 64'hFFFF_FFFF;
+    if (difference >= 64'h8000_0000) difference -= 64'h1_0000_0000;
+    if (difference <= half_bin && difference >= -half_bin) return -1;
+    return word;
   endfunction
 
   // Draw the centre cell of burst n, grown past the hand-off's cell or not
@@ -2963,7 +3004,8 @@ module tb_dwell;
         fll_with_set = carrier_log[i].cmd.fll_start;
       end
     end
-    want = carrier_check_word(handoff_word, handoff_energy, preamble_exact, centre);
+    expect_true(middle_word >= 0, "no carrier word at the middle sample of the centre cell");
+    want = carrier_check_word(middle_word, whole_result_word, handoff_energy, centre);
     due  = want >= 0;
     if (uw_first) want = -1;
     run_kind = preamble_exact ? "from finger 0's first chip" : "moved on";
@@ -2977,8 +3019,13 @@ module tb_dwell;
       expect_true(sets == 0, $sformatf("carrier word %h set where none was due", set_word));
     end else begin
       expect_true(sets == 1, $sformatf("%0d carrier words set after the check, expected 1", sets));
-      expect_true(set_word == want, $sformatf("checked carrier word %h, expected %h", set_word, want
-                  ));
+      // Allow the drift of one sample, the word on either side of the middle sample
+      expect_true(set_word - want <= carrier_drift && want - set_word <= carrier_drift, $sformatf(
+                  "checked carrier word %h, expected %h", set_word, want));
+      if (carrier_drift != 0)
+        $display(
+            "[%0d] carrier check: word %h set, %0d from the bench's", cyc, set_word, set_word - want
+        );
       expect_true(fll_with_set, "FLL not restarted with the checked word");
       expect_true(set_cycle - whole_result_cycle == CHECK_CYCLES, $sformatf(
                   "checked word set %0d cycles after the preamble run result, expected %0d",
@@ -2999,11 +3046,10 @@ module tb_dwell;
     int corrected = 0;
     int runs_moved = 0;
     bit due;
-    bit steady;
     configure_paths();
     cfg.fll_dumps = 16'(carrier_fll_dumps);
     cfg.dump_chips = SF_W'(carrier_dump_chips);
-    steady = carrier_fll_dumps == 0 || 4 * carrier_fll_dumps * carrier_dump_chips <= path_acq_window;
+    whole_at_samples = 1;
     @(negedge clk);
     ctrl.enable <= 1'b1;
     for (int n = 0; n < 16; n++) begin
@@ -3013,10 +3059,7 @@ module tb_dwell;
     end
     $display("[%0d] carrier check: %0d of 16 bursts corrected, %0d runs moved on", cyc, corrected,
              runs_moved);
-    if (runs_moved == 0 && steady)
-      expect_true(corrected >= 6, $sformatf("only %0d of 16 bursts due for a correction", corrected
-                  ));
-    else expect_true(corrected == 0, "correction due after a moved run or with a long pull-in");
+    expect_true(corrected >= 6, $sformatf("only %0d of 16 bursts due for a correction", corrected));
   endtask
 
   // A compare result in the cycle that enters REACQ must still reach the path search
@@ -3106,6 +3149,7 @@ module tb_dwell;
     void'($value$plusargs("first_start=%d", first_start_bound));
     void'($value$plusargs("pulse_step=%s", pulse_step));
     void'($value$plusargs("fll_dumps=%d", carrier_fll_dumps));
+    void'($value$plusargs("carrier_drift=%d", carrier_drift));
     void'($value$plusargs("dump_chips=%d", carrier_dump_chips));
     $display("tb_dwell: case %s", test_case);
     cfg = default_cfg();
