@@ -1053,13 +1053,24 @@ that, finger 0 starts inside the F chips of pull-in.
 
 With N below 2P (periodic mode) the search can meet a burst while it still
 fills the filter and hand it off from a cell that holds it in part, whose bin
-can lie several bins from the carrier. With M of 512 or more and F of at most
-N/4 chips, channel control then corrects the carrier word from the preamble
-run that follows the hand-off (see Carrier check in the channel control
-guide). Such a hand-off comes before the fill that the formulas count from, so
-the formulas already leave room for the check when the hand-off time is at
-most N/4 + F chips. At the worst alignment that needs N of at least 176 - 4F
-at one sample per cycle and at least 106 - 4F at one every other cycle.
+can lie several bins from the carrier. Channel control then corrects the
+carrier word from the preamble run that follows the hand-off and starts the
+FLL pull-in again from the corrected word (see Carrier check in the channel
+control guide). Such a hand-off comes before the fill that the formulas count
+from, but the check and the new pull-in end later than a hand-off from a
+whole cell at the worst alignment. With N below 2P the preamble must
+therefore also be at least
+
+- 2M + N + F + h + e + c chips,
+
+with h + c = 72 chips at one sample per cycle and 40 at one every other
+cycle (the hand-off time and the 55 cycles from the run's last sample to the
+new word), and e the move of the preamble run (below), at most
+max(0, 658 + N/8 - 2M) chips and 0 for M of 512 or more. With the default
+search (M = 1,024, N = 256, P = 1,023, K\ :sub:`1` = 1, L = 1, the reset
+pull-in of 1,024 chips) at one sample every other cycle, that is 3,368 chips
+against 3,328 from the periodic formula. With a longer code or more dwells
+the periodic formula is the larger.
 
 For the path search to find a second path in the preamble, with a code
 period of at least M - 1 chips, F in both formulas is replaced by
@@ -1538,12 +1549,8 @@ Burst report
        The word equals the received carrier offset in cycles per sample
        times 2^32, because the block de-rotates by the word. When the
        preamble meets the formula of Preamble length, the word lies within
-       half a Doppler bin (2^20) of the received offset if the window covers
-       the code period (N of at least 2P), or if M is at least 512, F is at
-       most N/4 chips and N meets the bound of the carrier check (Preamble
-       length). Otherwise a burst that the search meets while it fills the
-       filter can be handed off from a part-filled cell, and its word can lie
-       bins off (Limitations in the channel control guide).
+       half a Doppler bin (2^20) of the received offset. With N below 2P
+       this includes the bound of the carrier check in Preamble length.
    * - 3
      - 55:32
      - code phase of the main path at data symbol 0

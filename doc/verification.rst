@@ -731,6 +731,14 @@ Test plan
        preamble of 8 symbols, which meets the formula
      - ``top_carrier_sf256_p511``
      - every burst received, frequency word within half a bin
+   * - The placements of ``top_carrier_m512_p511`` with the FLL at its reset
+       values (16 dumps of 64 chips), and P = 255 with M = 256 and N = 256
+       (a preamble run moved on) with the FLL off and at its reset values,
+       preambles 1.2 times the periodic formula plus 200 chips, which also
+       meet the bound of the carrier check
+     - ``top_carrier_fll_m512_p511``, ``top_carrier_m256_p255``,
+       ``top_carrier_fll_m256_p255``
+     - every burst received, frequency word within half a bin
    * - Two paths merging and splitting (path 1 drifts across path 0)
      - ``top_paths_merge_split``
      - decisions over the crossing

@@ -387,14 +387,27 @@ class tb_settings;
     return chips;
   endfunction
 
+  // Preamble that a hand-off from a part-filled cell needs up to the end of the pull-in from the
+  // carrier check's word, with N below 2P: 2M + N + F + h + e + c, with h + c of 72 chips at one
+  // sample per cycle and 40 at one every other cycle, and e at its bound 658 + N/8 - 2M
+  function int carrier_check_chips();
+    int move = 658 + window / 8 - 2 * filter_chips();
+    int tail = (rate > 0.5) ? 72 : 40;
+    if (triggered || window >= 2 * period) return 0;
+    if (move < 0) move = 0;
+    return 2 * filter_chips() + window + pull_in_chips() + tail + move;
+  endfunction
+
   // Shortest preamble of the interface specification
   function int formula_chips();
     int later = 0;
     int half = window / 2;
+    int chips;
     for (int l = 1; l < levels; l++) later += dwells[l];
     if (triggered) return filter_chips() + half * (later + 2) + after_handoff_chips();
-    return filter_chips() + half * (((2 * period + window - 1) / window + 1) * dwells[0] + later + 1)
+    chips = filter_chips() + half * (((2 * period + window - 1) / window + 1) * dwells[0] + later + 1)
         + after_handoff_chips();
+    return (carrier_check_chips() > chips) ? carrier_check_chips() : chips;
   endfunction
 
   function int preamble_chips();

@@ -149,7 +149,7 @@ Time stamp, boundary and burst end:
 
 Acquisition, path search and reacquisition:
 
-- Carrier word from a part-filled cell: with N below 2P the hand-off can take its bin from a cell the burst only partly fills. The carrier check on the preamble run corrects that word for M of 512 or more and an FLL pull-in of at most N/4 chips (`top_carrier_m512_p511`, `top_carrier_sf256_p511`). With M below 512 or a longer pull-in (the reset values) the word is left to the FLL, and finger 0 runs with the hand-off's word until the check in every case.
+- Carrier word from a part-filled cell: with N below 2P the hand-off can take its bin from a cell the burst only partly fills. The carrier check on the preamble run corrects that word against the word at the middle of its cell and restarts the FLL (the `top_carrier` tests), which needs the preamble bound of the carrier check in the interface specification. Finger 0 runs with the hand-off's word until the check.
 - Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle, over the formula's N/2 = 32 chips at N = 64.
