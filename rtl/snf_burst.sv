@@ -52,8 +52,10 @@ module snf_burst
   // Cycles of verdicts in flight after a restart, the correlator's 10 and the symbol unit's output
   localparam int QUIET_CYCLES = 16;
   localparam int QUIET_W = $clog2(QUIET_CYCLES + 1);
-  // Cycles from the end event to the first report word, the SNR's drain and logarithms
-  localparam int REPORT_DELAY = 32;
+  // Cycles from the end event to the first report word. The time stamp can still run one
+  // calculation and have one more waiting, of at most 54 cycles each.
+  localparam int REPORT_DELAY = 128;
+  localparam int REPORT_WAIT = REPORT_DELAY - 8;
   // Cycles after the main finger enters the new frame in which another finger can still deliver
   // a chip with the old symbol flags (28 in the symbol unit guide)
   localparam int FRAME_SETTLE = 32;
@@ -137,12 +139,17 @@ module snf_burst
   logic                                stamp_valid;
   logic                                stamp_done;
   logic                                stamp_freeze;
+  logic                                stamp_settled;
+  logic           [      FINGER_W-1:0] end_main_r;
+  logic           [      FINGER_W-1:0] stamp_main;
   logic           [       STAMP_W-1:0] stamp;
   logic           [        FINE_W-1:0] stamp_fine;
   logic           [  CODE_PHASE_W-1:0] stamp_phase;
 
   // Decisions of this cycle
+  /* verilator lint_off UNUSEDSIGNAL */
   finger_status_t                      main_status;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                main_symbol;
   logic           [         HYP_W-1:0] choice_window;
   logic                                better;
@@ -167,6 +174,11 @@ module snf_burst
   logic           [   NUM_FINGERS-1:0] active_fingers;
   logic           [   NUM_FINGERS-1:0] started_r;
   logic           [   NUM_FINGERS-1:0] waited;
+  logic           [   NUM_FINGERS-1:0] have_flags_r;
+  logic           [   SYM_INDEX_W-1:0] flags_symbol_r [NUM_FINGERS];
+  logic           [   SYM_INDEX_W-1:0] symbol_change  [NUM_FINGERS];
+  logic           [   NUM_FINGERS-1:0] own_frame_r;
+  logic           [   NUM_FINGERS-1:0] own_frame;
   logic           [   NUM_FINGERS-1:0] counted;
   logic           [   NUM_FINGERS-1:0] at_last_chip;
   logic           [   SYM_INDEX_W-1:0] symbols_ahead  [NUM_FINGERS];
@@ -234,7 +246,8 @@ module snf_burst
 
   // Hold a complete burst until every finger has passed its last data chip. A decision from the
   // symbol unit's product buffer lies on the winning hypothesis, up to half a symbol before the
-  // aligned boundary. Flags count once the stamp has seen the main finger in the new frame.
+  // aligned boundary. A finger's flags count from its own first chip of the new frame, and the
+  // main finger's also once the stamp has seen it in the new frame.
   always_ff @(posedge i_clk) begin
     end_symbol_r  <= SYM_INDEX_W'(i_cfg.data_symbols);
     last_symbol_r <= SYM_INDEX_W'(i_cfg.data_symbols) - SYM_INDEX_W'(1);
@@ -248,8 +261,8 @@ module snf_burst
       symbols_ahead[f] = i_finger_status[f].sym_index - end_symbol_r;
       at_last_chip[f] = (i_finger_status[f].sym_index == last_symbol_r) &&
           (i_finger_status[f].chip_in_sym == last_chip_r);
-      counted[f] = (FINGER_W'(f) == i_main_finger) ? framed :
-          (frame_age_r == FRAME_SETTLE_W'(FRAME_SETTLE));
+      counted[f] = own_frame[f] || ((FINGER_W'(f) == i_main_finger) ? framed :
+          (frame_age_r == FRAME_SETTLE_W'(FRAME_SETTLE)));
       past_end[f] = past_end_r[f] || (counted[f] && i_finger_status[f].chip_valid &&
                                       (!symbols_ahead[f][SYM_INDEX_W-1] || at_last_chip[f]));
     end
@@ -262,6 +275,27 @@ module snf_burst
     for (int f = 0; f < NUM_FINGERS; f++) begin
       if (!i_rst_n || !active_fingers[f]) started_r[f] <= 1'b0;
       else if (i_finger_status[f].chip_valid) started_r[f] <= 1'b1;
+    end
+  end
+
+  // Take a finger's first chip after uw_found whose symbol index neither stays nor steps by one
+  // as the first of the new frame. A timing step moves the flags by one chip at most.
+  always_comb begin
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      symbol_change[f] = i_finger_status[f].sym_index - flags_symbol_r[f];
+      own_frame[f] = own_frame_r[f] || (uw_found_r && have_flags_r[f] &&
+                                        i_finger_status[f].chip_valid &&
+                                        symbol_change[f] > SYM_INDEX_W'(1));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      if (!i_rst_n || !active_fingers[f]) have_flags_r[f] <= 1'b0;
+      else if (i_finger_status[f].chip_valid) have_flags_r[f] <= 1'b1;
+      if (i_finger_status[f].chip_valid) flags_symbol_r[f] <= i_finger_status[f].sym_index;
+      if (!i_rst_n || start_now || !active_fingers[f]) own_frame_r[f] <= 1'b0;
+      else own_frame_r[f] <= own_frame[f];
     end
   end
 
@@ -311,6 +345,7 @@ module snf_burst
       fingers_r      <= '0;
       settle_r       <= '0;
       hold_r         <= '0;
+      end_main_r     <= '0;
       report_index_r <= '0;
       status_r       <= STATUS_COMPLETE;
       trunc_r        <= TRUNC_NONE;
@@ -438,10 +473,10 @@ module snf_burst
           if (hold_r != '0) hold_r <= hold_r - 1'b1;
           if (settle_r != '0) settle_r <= settle_r - 1'b1;
 
-          // End the burst once the output unit has counted the last symbol. The SNR and the
-          // report finish after the end event, so that the search restarts without them.
-          if (settle_r == '0 && (!i_ctrl.enable || ((stamp_done || hold_r == '0) && tail_clear)))
-          begin
+          // End the burst once the output unit has counted the last symbol. The SNR, the time
+          // stamp and the report finish after the end event, so that the search restarts without
+          // them.
+          if (settle_r == '0 && (!i_ctrl.enable || tail_clear)) begin
             timing_r.burst_end <= 1'b1;
             event_r.in_burst   <= 1'b0;
             event_r.ending     <= 1'b0;
@@ -455,12 +490,16 @@ module snf_burst
               status_r         <= STATUS_COMPLETE;
               trunc_r          <= TRUNC_NONE;
             end
-            state_r <= BURST_FINISH;
+            hold_r     <= STAMP_WAIT_W'(REPORT_WAIT);
+            end_main_r <= i_main_finger;
+            state_r    <= BURST_FINISH;
           end
         end
 
         BURST_FINISH: begin
-          if (snr_done) begin
+          // Let the time stamp finish its calculation for the report
+          if (hold_r != '0) hold_r <= hold_r - 1'b1;
+          if (snr_done && stamp_settled) begin
             report_index_r <= '0;
             state_r        <= BURST_REPORT;
           end
@@ -553,16 +592,23 @@ module snf_burst
       .o_snr        (snr)
   );
 
-  // Keep the stamp fixed from the end decision to the last report word
-  assign stamp_freeze = state_r inside {BURST_SETTLE, BURST_FINISH, BURST_REPORT};
+  // Keep the stamp fixed from the end decision to the last report word, except that the
+  // calculation of a complete burst finishes after its end event
+  assign stamp_settled = stamp_done || !stamp_framed || hold_r == '0;
+  assign stamp_freeze = state_r inside {BURST_SETTLE, BURST_REPORT} ||
+      (state_r == BURST_FINISH && stamp_settled);
+
+  // Keep the main finger of the burst for the stamp after the end event. Channel control resets
+  // the main finger when it releases the fingers, which would restart the period records.
+  assign stamp_main = (state_r inside {BURST_FINISH, BURST_REPORT}) ? end_main_r : i_main_finger;
 
   snf_burst_stamp u_stamp (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_clear   (stamp_clear_r),
       .i_arm     (stamp_arm_r),
-      .i_status  (main_status),
-      .i_main    (i_main_finger),
+      .i_status  (i_finger_status[stamp_main]),
+      .i_main    (stamp_main),
       .i_index   (i_index),
       .i_sf      (i_cfg.sf),
       .i_period  (i_cfg.code_period),

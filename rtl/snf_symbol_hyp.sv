@@ -142,6 +142,7 @@ module snf_symbol_hyp
   logic [SYM_INDEX_W-1:0] first_bias_r;
   logic                   select;
   logic                   command_due_r;
+  logic                   raw_valid_r;
 
   assign restart = i_clear || i_start;
 
@@ -541,7 +542,9 @@ module snf_symbol_hyp
   // Read the buffer from the hypothesis nearest the aligned boundary. The
   // winner can lie up to half a symbol from it when unique-word correlations
   // are equal, and its products then mix two symbols.
-  assign source_load = command_due_r && !sourced_r;
+  // Start the read as soon as the taken hypothesis and its first symbol are known, before the
+  // command, because a short burst at a small SF has its data in the buffer by then.
+  assign source_load = raw_valid_r && !sourced_r;
   assign source_next = taken_r;
 
   always_ff @(posedge i_clk) begin
@@ -794,7 +797,6 @@ module snf_symbol_hyp
   logic [SYM_INDEX_W-1:0] base_win_r;
   logic [SYM_INDEX_W-1:0] index_bias_r;
   logic [SYM_INDEX_W-1:0] offset_sum_win_r;
-  logic raw_valid_r;
   logic signed [DELTA_W-1:0] raw_r;
   logic signed [DELTA_W-1:0] delta_r;
   logic signed [DELTA_W-1:0] delta_sf_r;
@@ -815,15 +817,15 @@ module snf_symbol_hyp
   logic [NUM_HYPS-1:0] measured_r;
   logic collected_r;
 
-  // Ask for every estimate in turn
+  // Ask for the estimate of every hypothesis in use
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
       scan_r <= 1'b0;
       collected_r <= 1'b0;
     end else begin
-      collected_r <= estimate_valid && estimate_hyp_r == HYP_W'(NUM_HYPS - 1);
+      collected_r <= estimate_valid && estimate_hyp_r == last_hyp_r;
       if (select) scan_r <= 1'b1;
-      else if (scan_hyp_r == HYP_W'(NUM_HYPS - 1)) scan_r <= 1'b0;
+      else if (scan_hyp_r == last_hyp_r) scan_r <= 1'b0;
     end
     if (select) scan_hyp_r <= '0;
     else if (scan_r) scan_hyp_r <= scan_hyp_r + 1'b1;

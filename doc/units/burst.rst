@@ -118,7 +118,7 @@ and ``aborted``, together with ``timing_cmd.burst_end``, and its five report
 words follow in five consecutive cycles, ``last`` on the fifth. After a
 unique-word miss, a cut or an abort they start in the cycle after the end
 event. After a burst that passed all its data symbols they start once the SNR
-is ready (see Data).
+and the time stamp are ready (see Data).
 Channel control must not hand off again before the last report word, which
 its search time guarantees.
 
@@ -182,20 +182,21 @@ Later decisions are ignored. For each data symbol passed the unit adds
 ``erasure`` to the erasure count when ``i_out_status.overflow`` is low in that
 cycle, ORs ``fingers`` into the finger mask and adds to the SNR sums.
 
-Once the last data symbol has passed, the unit waits for at most 1,024 cycles
-until the time stamp calculation has taken in the latest chip it was given
-(see Time stamp). It also waits until the main finger and every other
-finger in lock has shown the last
-chip of the last data symbol, or a chip of a later symbol, in the new frame.
-The end event follows once both waits are over and at least 4 cycles have
-passed since the last data symbol, which lets the output unit count it. The
-SNR runs in the meantime, and the report words follow once it is ready, so
-neither holds up the end event. When the time stamp is ready before the last
-data symbol and every finger has passed its last chip, the end event comes
-6 cycles and the first report word 15 cycles after the cycle in which the
-last data decision arrives. When the last chip comes later, the end event
-comes 1 cycle after the cycle whose finger status shows it, and the first
-report word follows 2 cycles after the end event once the SNR is ready.
+Once the last data symbol has passed, the unit waits until the main finger
+and every other finger in lock has shown the last chip of the last data
+symbol, or a chip of a later symbol, in the new frame. The end event follows
+once that wait is over and at least 4 cycles have passed since the last data
+symbol, which lets the output unit count it. The SNR and the time stamp
+calculation (see Time stamp) run on after the end event, and the report words
+follow once both are ready, so neither holds up the end event. The wait for
+the time stamp is limited to 120 cycles after the end event, and it is
+skipped when the stamp has not seen the new frame. When every finger has
+passed its last chip, the end event comes 6 cycles after the cycle in which
+the last data decision arrives, and the first report word 15 cycles after it
+when the time stamp is ready by then. When the last chip comes later, the end
+event comes 1 cycle after the cycle whose finger status shows it. The first
+report word follows at least 2 cycles after the end event, and 2 cycles after
+the cycle in which the time stamp becomes ready when that is later.
 
 ``ending`` rises 2 cycles after the cycle whose finger status shows the main
 finger, or another finger that the end waits for, at the last chip of the
@@ -208,11 +209,15 @@ unit takes from its product buffer before the chips carry the new frame ends
 on the boundary of a timing hypothesis, which can lie before the aligned one.
 Without the wait, a burst
 of a few data symbols could end while its last symbol is still on the air,
-and the search that follows could hand off on the rest of it. The main
-finger's flags count from its first chip of the new frame that the time stamp
-sees, or from the end of the 1,024-cycle wait. Another
-finger can deliver chips with the old flags for up to 28 cycles after the
-alignment, so its flags count 32 cycles later. A finger that has not passed
+and the search that follows could hand off on the rest of it. The flags of a
+finger count from its first chip after ``uw_found`` whose ``sym_index``
+differs from that of its previous chip by other than 0 or 1, which a timing
+step never gives. A frame that moves the index by less is found in other ways.
+The main finger's flags also count from its first chip of the new frame that
+the time stamp sees, or 1,024 cycles after the last data symbol when the stamp
+sees none. Another finger can deliver chips with the old flags for up to 28
+cycles after the alignment, so its flags also count 32 cycles after the main
+finger's. A finger that has not passed
 the end when the main finger is 64 chips past it (twice the largest
 ``PATH.WINDOW``) is not waited for. Nor is a finger other than the main one
 while it is out of lock, because it follows no path, or before it has
@@ -386,10 +391,13 @@ drops any other calculation, and with such a result only the last steps
 remain, so its result is ready 10 cycles after its status. Otherwise, and for
 a start of the last data symbol on chip 1, it is computed in full.
 
-The report carries the latest result, which is held from the decision to end
-the burst to its last report word. A complete burst therefore reports the
-frame at the start of its last data symbol, and a truncated burst the latest
-frame that was computed before the cut.
+The report carries the latest result. After a cut, an abort or a unique-word
+miss it is held from the decision to end the burst to the last report word.
+After a complete burst a calculation that is running or waiting still
+finishes after the end event, and the result is then held to the last report
+word. A complete burst therefore reports the frame at
+the start of its last data symbol, and a truncated burst the latest frame that
+was computed before the cut.
 
 The unit also keeps the latest frame that it took while the main finger held
 its path, that is while the finger was active and locked with a
@@ -461,7 +469,7 @@ Assertions
    * - ``a_handoff_idle``
      - No hand-off before the last report word of the previous burst
    * - ``a_report_contiguous``, ``a_report_after_end``
-     - Five report words in consecutive cycles, starting at most 32 cycles
+     - Five report words in consecutive cycles, starting at most 128 cycles
        after the end event
    * - ``a_data_count``, ``a_last_once``
      - Never more than ``data_symbols`` data symbols, ``last`` on the final
@@ -486,8 +494,9 @@ emits the data decisions. The finger stays active and locked for the whole
 burst. The bench computes the unique-word choice, the soft
 symbols, every report field and the SNR on its own and compares them with the
 unit. The tests (``make test K=burst_``) check every latency in this section
-except the 1,024-cycle bound of the wait for the time stamp and the 64-chip
-bound of the wait for the other fingers, which no test reaches. Every complete
+except the 1,024-cycle bound of the frame wait, the 120-cycle bound of the
+wait for the time stamp and the 64-chip bound of the wait for the other
+fingers, which no test reaches. Every complete
 burst must end after the finger has passed the last chip of its data.
 
 .. list-table::

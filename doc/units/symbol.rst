@@ -198,8 +198,9 @@ Unique word and handover
 ------------------------
 
 ``uw_found`` selects the winning hypothesis w and the hypothesis index
-``data_start`` of data symbol 0. It is taken only during the search. 35
-cycles later, after the step search of the fine timing (next section),
+``data_start`` of data symbol 0. It is taken only during the search. 19 + n
+cycles later, with n = min(SF, 16) hypotheses in use (35 cycles from SF 16
+on), after the step search of the fine timing (next section),
 ``o_sym_phase`` carries the one command of the alignment::
 
     r            = offset of t + c + f
@@ -236,7 +237,7 @@ chip with the ``sym_index``::
     b_w + data_start + 1 + k
 
 with k = 1 when the wrap c is SF, -1 when it is -SF and 0 otherwise. The read
-starts with the command.
+starts 3 cycles before the command leaves ``o_sym_phase``.
 
 Hypothesis t can end its symbols up to ceil(SF/16) chips after the aligned
 boundary (one chip below SF 16), which would hold the last data symbol that
@@ -281,7 +282,7 @@ leaves as an erasure. The sequencer reads the buffers at up to one symbol
 every two cycles, and up to four symbols are in flight between a read and the
 sequencer.
 
-The read starts 35 cycles after ``uw_found``, on a hypothesis up to half a
+The read starts 16 + n cycles after ``uw_found``, on a hypothesis up to half a
 symbol before the winner, so ``uw_found`` must arrive at most
 17 T - 55 - T/2 cycles after the cycle in which ``o_hyp`` carries the winner's
 decision for the last unique-word symbol, with T the symbol period in cycles

@@ -249,9 +249,10 @@ def main(argv):
         select_cycle, winner = select
         values = [0] * fine.NUM_HYPS
         measured = [False] * fine.NUM_HYPS
-        if len(estimates) != fine.NUM_HYPS:
-            errors.append(f"{len(estimates)} estimates, expected {fine.NUM_HYPS}")
-        for hyp, (cycle, rtl_hyp, value) in enumerate(estimates[:fine.NUM_HYPS]):
+        # The step search asks only for the hypotheses in use
+        if len(estimates) != model.hyps:
+            errors.append(f"{len(estimates)} estimates, expected {model.hyps}")
+        for hyp, (cycle, rtl_hyp, value) in enumerate(estimates[:model.hyps]):
             newest = [v for c, h, v in reversed(measures_rtl)
                       if h == hyp and c < select_cycle]
             want = fine.estimate(newest[:fine.HISTORY])

@@ -901,16 +901,6 @@ module tb_burst;
                   "soft_symbol symbol %0d: %p, expected %p", i, soft_log[i], want));
     end
 
-    if (want_end == "complete" && soft_cycle.size() > 0 && stamp_done_cycle >= 0 &&
-        stamp_done_cycle < soft_cycle[soft_cycle.size()-1] && sc.early_chips == 0) begin
-      expect_true(
-          event_cycle[event_cycle.size()-1] == soft_cycle[soft_cycle.size()-1] - 1 + COMPLETE_LATENCY,
-          $sformatf(
-          "end event %0d cycles after the last data decision",
-          event_cycle[event_cycle.size()-1] - soft_cycle[soft_cycle.size()-1] + 1
-          ));
-    end
-
     // The burst never ends before the last chip of its data has reached the finger
     if (want_end == "complete") begin
       expect_true(last_chip_cycle >= 0 && event_cycle[event_cycle.size()-1] > last_chip_cycle,
@@ -920,11 +910,18 @@ module tb_burst;
                   last_chip_cycle
                   ));
     end
-    if (want_end == "complete" && sc.early_chips > 0 && stamp_done_cycle >= 0 &&
-        stamp_done_cycle < last_chip_cycle) begin
-      expect_true(event_cycle[event_cycle.size()-1] == last_chip_cycle + TAIL_LATENCY, $sformatf(
-                  "end event %0d cycles after the last data chip",
-                  event_cycle[event_cycle.size()-1] - last_chip_cycle
+
+    // The end event follows the last data decision or the last data chip, whichever is later,
+    // and never waits for the time stamp
+    if (want_end == "complete" && soft_cycle.size() > 0 && last_chip_cycle >= 0) begin
+      longint end_due = soft_cycle[soft_cycle.size()-1] - 1 + COMPLETE_LATENCY;
+      if (end_due < last_chip_cycle + TAIL_LATENCY) end_due = last_chip_cycle + TAIL_LATENCY;
+      expect_true(event_cycle[event_cycle.size()-1] == end_due, $sformatf(
+                  "end event %0d cycles after the last data decision and %0d after the last data chip, %0d and %0d expected",
+                  event_cycle[event_cycle.size()-1] - soft_cycle[soft_cycle.size()-1] + 1,
+                  event_cycle[event_cycle.size()-1] - last_chip_cycle,
+                  end_due - soft_cycle[soft_cycle.size()-1] + 1,
+                  end_due - last_chip_cycle
                   ));
     end
 
@@ -943,11 +940,13 @@ module tb_burst;
       if (i > 0)
         expect_true(report_cycle[i] == report_cycle[i-1] + 1, "report words not contiguous");
     end
-    // A burst with all its data reports once the SNR is ready, any other burst right away
+    // A burst with all its data reports once the SNR and the time stamp are ready, any other
+    // burst right away
     if (passed == sc.data_symbols && cut_cycle < 0 && soft_cycle.size() > 0) begin
       longint ready = soft_cycle[soft_cycle.size()-1] - 1 + SNR_LATENCY;
       if (ready < event_cycle[event_cycle.size()-1] + 2)
         ready = event_cycle[event_cycle.size()-1] + 2;
+      if (ready < stamp_done_cycle + 2) ready = stamp_done_cycle + 2;
       expect_true(report_cycle[0] == ready, $sformatf(
                   "first report word %0d cycles after the last data decision, %0d expected",
                   report_cycle[0] - soft_cycle[soft_cycle.size()-1] + 1,
