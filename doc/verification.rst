@@ -979,7 +979,7 @@ Test plan
      - a stay in ``VERIFY`` of at least the long start of 576 samples, no
        false alarm, the burst received
    * - Preamble of one symbol that holds the formula: DBPSK, SF 1,024,
-       M = 128, N = 64, period 127, 640 chips of pull-in
+       M = 128, N = 256, period 127, 448 chips of pull-in
      - ``top_event_one_symbol_preamble``
      - every burst received
    * - Every path fades for good inside the data, ``LOCK_MAX`` 4,
