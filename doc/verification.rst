@@ -2605,9 +2605,14 @@ Of the third draw, two rows survived and were handled as follows.
   The handover has since moved from data symbol 15 to 21, and the loop now
   steps at cycle 345, inside the first whole span. The test runs 200 data
   symbols, so that the loop steps before the bank's frame point, and
-  ``symbol_bank_sf4_join_at_move`` has the bank's move meet the same case at
-  120 data symbols. On M23 the two tests report the timing products of
-  finger 1 at symbols 63 and 60 as invalid.
+  ``symbol_bank_sf4_join_at_move`` has the bank's move meet the same case.
+  Once the product buffer read started ahead of the alignment command, the
+  handover came two symbols earlier. At 120 data symbols the loop then
+  stepped 3 cycles after the bank's frame point chip, before the bank's
+  move was due, and the bank found nothing left to move. That test
+  therefore runs 108 data symbols with the join at data symbol 47. On M23
+  the two tests report the timing products of finger 1 at symbols 63 and 49
+  as invalid.
 - M29 sets the reset value of ``pair_r`` in ``snf_dwell_path`` to all ones.
   From reading the RTL, ``pair_r`` is read only in ``STEP_PAIR_NEXT`` and
   ``STEP_PAIR_WAIT``, through the finger pair, the weaker finger, the compare

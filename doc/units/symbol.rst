@@ -1415,10 +1415,11 @@ Every other check stays exact.
        move finds the main finger, the last to start each symbol, on chip 1,
        so its start chip is delivered twice.
    * - ``symbol_bank_sf4_join_at_move``
-     - As ``symbol_sf4_join_at_step`` with 120 data symbols, 5 cycles of
-       wiped-chip latency and the join at data symbol 58, so that the bank's
-       -1 move meets the first whole mid-symbol span of the joining finger.
-       The test also fails when the bank sends no move (``+bank_move=1``).
+     - As ``symbol_sf4_join_at_step`` with 108 data symbols, 5 cycles of
+       wiped-chip latency and the join at data symbol 47, so that the bank's
+       -1 move comes before the loop's step and meets the first whole
+       mid-symbol span of the joining finger. The test also fails when the
+       bank sends no move (``+bank_move=1``).
    * - ``symbol_bank_sf4_repeated_start``
      - As ``symbol_bank_sf4_skipped_start`` with the winner one chip early and
        4 cycles of wiped-chip latency, so that the loop's step one chip later
