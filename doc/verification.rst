@@ -728,9 +728,9 @@ Test plan
    * - FLL off, 12 dB, preambles 1.2 times the formula plus 200 chips, the
        code of each burst starting where the search meets it while it fills
        the filter: P = 511 with M = 512 and N = 256 or 1,024, and P = 127
-       with M = 256 and N = 256
+       with M = 256 or 1,024 and N = 256
      - ``top_carrier_m512_p511``, ``top_carrier_m512_n1024``,
-       ``top_carrier_m256_p127``
+       ``top_carrier_m256_p127``, ``top_carrier_m1024_p127``
      - every burst received, frequency word within half a bin
    * - The placements of ``top_carrier_m512_p511`` at SF 256 with a
        preamble of 8 symbols, which meets the formula
