@@ -48,6 +48,17 @@ def bank_curve(rng, sf, snr_db, alt, where, width):
     return np.concatenate([[0.0], np.cumsum(terms)])
 
 
+def describe(args):
+    if args.dbpsk:
+        return "fine_stats: DBPSK, every change 180 degrees"
+    return "fine_stats: DQPSK, changes of 180, +90 and -90 degrees equally likely"
+
+
+def change(rng, args):
+    """Term of the next change: a half turn in DBPSK, else any of the three."""
+    return 0 if args.dbpsk else int(rng.integers(3))
+
+
 def median(history):
     ordered = sorted(history)
     count = len(ordered)
@@ -65,6 +76,10 @@ def main(argv):
                         help="data symbols of the burst, for the boundary bank")
     parser.add_argument("--tail", action="store_true",
                         help="print the tail of the design's alignment error instead")
+    parser.add_argument("--beyond", type=int, nargs="+", default=[4, 8, 12, 16, 20, 24],
+                        help="chip errors k of the tail")
+    parser.add_argument("--dbpsk", action="store_true",
+                        help="every change a half turn, as in DBPSK")
     args = parser.parse_args(argv)
     rng = np.random.default_rng(args.seed)
     where = args.sf // 16
@@ -73,7 +88,7 @@ def main(argv):
     # The bank sums the changes at data boundaries 1 to L - 2
     boundaries = max(0, args.data - 3)
 
-    print("fine_stats: DQPSK, changes of 180, +90 and -90 degrees equally likely")
+    print(describe(args))
     print("fine_stats: share of estimates on the true chip (within one chip)")
     print(f"fine_stats: bank after the design's alignment, {args.data} data symbols, "
           f"W = {BANK_W}")
@@ -86,7 +101,7 @@ def main(argv):
                 history = []
                 total = None
                 for _ in range(count):
-                    curve = window_curve(rng, args.sf, snr, int(rng.integers(3)), where)
+                    curve = window_curve(rng, args.sf, snr, change(rng, args), where)
                     history.insert(0, int(np.argmax(curve)) - where)
                     total = curve if total is None else total + curve
                 aligned = estimate(history[:8])
@@ -96,7 +111,7 @@ def main(argv):
                     if rng.integers(4) == 0:
                         continue
                     summed += 1
-                    bank += bank_curve(rng, args.sf, snr, int(rng.integers(3)),
+                    bank += bank_curve(rng, args.sf, snr, change(rng, args),
                                        min(max(BANK_W - aligned, 0), 2 * BANK_W), BANK_W)
                 bank_error = aligned + int(np.argmax(bank)) - BANK_W if summed else aligned
                 errors = {"design": aligned,
@@ -118,6 +133,7 @@ def main(argv):
 def tail(rng, args, where):
     """Share of bursts whose alignment (the design's rule on `count`
     measurements) is more than k chips off."""
+    print(describe(args))
     print(f"fine_stats: SF {args.sf}, share of alignments more than k chips off")
     for snr in args.snr:
         for count in args.counts:
@@ -125,11 +141,11 @@ def tail(rng, args, where):
             for _ in range(args.trials):
                 history = []
                 for _ in range(count):
-                    curve = window_curve(rng, args.sf, snr, int(rng.integers(3)), where)
+                    curve = window_curve(rng, args.sf, snr, change(rng, args), where)
                     history.insert(0, int(np.argmax(curve)) - where)
                 errors.append(abs(estimate(history[:8])))
             errors = np.array(errors)
-            cells = " ".join(f"{k}:{np.mean(errors > k):.1e}" for k in (4, 8, 12, 16, 20, 24))
+            cells = " ".join(f"{k}:{np.mean(errors > k):.1e}" for k in args.beyond)
             print(f"fine_stats: {snr:6.1f} dB, {count} measurements: {cells}")
             sys.stdout.flush()
     print("fine_stats: done")
