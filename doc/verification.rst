@@ -1576,7 +1576,10 @@ discriminator and not from the loop.
 ``symbol_fine_sf65536_noisy`` (DBPSK, SF 65,536, -13.5 dB chip SNR, 6-symbol
 unique word): the four measurements of the winner spread by tens of chips,
 the alignment is 5 chips off, and the bank sums the one data transition it
-sees and ends 4 chips off. The model agrees with every step.
+sees and ends 4 chips off. The model agrees with every step. With four
+measurements at this SNR the model puts 63% of alignments more than a chip
+off (symbol unit guide, Limitations), so the test's 1-chip tolerance is not
+met on most seeds.
 
 The symbol timing loop needs 8 differences of its updates before its first
 decision. At SF 1,000 and -6 dB chip SNR a burst of 16 data symbols gets no
@@ -1949,7 +1952,16 @@ step search's hypothesis, which can lie up to SF/16 chips after the aligned
 boundary, so the decision comes 30 and 32 cycles after the main finger enters
 the next symbol in the two SF 65,536 tests. Their frame is 45 and 46 chips
 late, because the alignment puts the boundary there, and the end follows the
-main finger to the last data chip of that frame. In ``top_random_s6`` (SF 16)
+main finger to the last data chip of that frame. Both tests use seed 18 and
+the same burst timing, so their chips carry the same noise, and on the two
+unique-word changes that the fine timing measures this noise puts both
+measurements of the hypothesis that the step search takes 43 to 48 chips
+late. The same runs at +10 dB chip
+SNR align on the true chip, and seeds 1 to 12 of ``top_sf65536`` end -31 to
++7 chips off (symbol unit guide, Limitations, and ``dv/known_failing.list``).
+With F = 1 the bank sums no change, and the interface specification gives no
+bound on such a frame, while its guard time counts from the true last
+sample. In ``top_random_s6`` (SF 16)
 the unique word is found after the only data symbol, and the end waits 21
 cycles for the time stamp. The four ``top_guard`` tests with one or two data
 symbols at SF 4,096 and 1,000 restart the search 93 to 103 cycles after the

@@ -1492,3 +1492,29 @@ within seconds, ``symbol_fine_sf65536`` within about 20 seconds. Two rules have 
 blanking after a step, and the handover case in which the main finger's first
 product is ahead of the next symbol to be issued. The exact halfway ties of
 ``phase_error`` occur only by chance in the random bursts.
+
+Limitations
+-----------
+
+- The alignment carries the noise of the unique-word changes that the fine
+  timing measures, and below F = 2 the bank sums no change to refine it. A
+  long SF with a short unique word leaves few measurements. At SF 65,536 in
+  DBPSK with two half-turn measurements, the alignment is more than 16 chips
+  off in 18% of bursts and 45 or more chips off in 1.5% at -15 dB chip SNR,
+  and 45 or more off in 0.12% at -13 dB. With four measurements at -13.5 dB
+  it is more than a chip off in 63% (``python3 dv/model/fine_stats.py --tail
+  --dbpsk --sf 65536 --snr -15 -13 --counts 2 --trials 20000 --beyond 1 4 8
+  16 24 32 44``, and ``--snr -13.5 --counts 4 --trials 10000 --beyond 0 1 4 8
+  16 24``). The time stamp, the code phase and the burst end follow the
+  aligned frame, so a frame that lands late also ends the burst and restarts
+  the search that much later. Seed 18 of ``top_sf65536`` and
+  ``top_sf65536_pullin_uw`` is such a case, 45 and 46 chips late.
+  ``dv/model/fine_noise.py`` prints, for a run with ``+fine_dump=1`` and its
+  true boundary, how far each measurement lies from the boundary and how
+  unlikely the noise on the chips between them was. To keep a burst inside
+  the guard time at low chip SNR, use a longer unique word, which gives the
+  fine timing more measurements. The bank can move the frame by W chips at
+  most, and only when F is 2 or more.
+- A unique word without a phase change in the symbols that the hypotheses
+  decide gives no measurement, and the alignment then stays on the winner's
+  offset, which can lie up to half a symbol from the boundary.
