@@ -748,8 +748,8 @@ All are shadow registers. A field's legal range is checked when you write
        finger last held its path, before the burst is truncated. Every data
        symbol decided in ``REACQ`` is an erasure. A burst truncated by the
        timeout carries the symbols decided before the cut: up to
-       ``LOCK_MAX`` x ``LOCK.DWELL`` symbols decided while the lock counts
-       ran down, then the erasures of the gap. These are the ``TIMEOUT``
+       the symbols of ``LOCK_MAX`` lock tests (``LOCK.DWELL``) decided while
+       the lock counts ran down, then the erasures of the gap. These are the ``TIMEOUT``
        counted symbols and the symbols in which a finger was locked, less
        any that a finger lagging the main one holds back past the cut,
        since a symbol is decided only when every tracking finger has passed
@@ -800,9 +800,12 @@ All are shadow registers. A field's legal range is checked when you write
      - ``DWELL``
      - 4
      - 14: 1 to 255
-     - prompt dumps per lock test. Before symbol lock a test also covers at
-       least 256 chips, counted as ``DUMP.CHIPS`` per dump, and below SF 8
-       it never lowers the lock counter (finger unit guide, Lock detector).
+     - prompt dumps per lock test. A test also covers at least 256 chips
+       before symbol lock, counted as ``DUMP.CHIPS`` per dump, and at least
+       32 chips after it, counted as SF per dump, so that after symbol lock
+       it holds max(``DWELL``, ⌈32/SF⌉) symbols. Below SF 8 a test before
+       symbol lock never lowers the lock counter (finger unit guide, Lock
+       detector).
    * -
      -
      - 31:16

@@ -393,6 +393,7 @@ module snf_finger
       .i_sub_chips (sub_chips_out_r),
       .i_dump_chips(i_cfg.dump_chips),
       .i_sub_limit (sub_limit_r),
+      .i_sf        (i_cfg.sf),
       .i_dwell     (i_cfg.lock_dwell),
       .i_thresh    (i_cfg.lock_thresh),
       .i_target    (i_cfg.agc_target),

@@ -18,6 +18,7 @@ module snf_finger_lock
     input  logic        [  SF_W-1:0] i_sub_chips,
     input  logic        [  SF_W-1:0] i_dump_chips,
     input  logic        [  SF_W-1:0] i_sub_limit,
+    input  logic        [  SF_W-1:0] i_sf,
     input  logic        [       7:0] i_dwell,
     input  logic        [      15:0] i_thresh,
     input  logic        [GAIN_W-1:0] i_target,
@@ -38,8 +39,9 @@ module snf_finger_lock
   localparam int THRESH_FRAC_W = 8;
   localparam logic [15:0] THRESH_ONE = 16'(1 << THRESH_FRAC_W);
 
-  // Chips a lock test covers at least before symbol lock
+  // Chips a lock test covers at least before and after symbol lock
   localparam logic [WINDOW_W-1:0] TEST_CHIPS = WINDOW_W'(256);
+  localparam logic [WINDOW_W-1:0] SYMBOL_TEST_CHIPS = WINDOW_W'(32);
 
   // Shortest sub-dump that tells a path through a phase change from a wrong code phase
   localparam logic [SF_W-1:0] SHORT_SUB_CHIPS = SF_W'(4);
@@ -90,14 +92,17 @@ module snf_finger_lock
   // Find where each lock test ends, as the dumps enter the power pipelines.
   // Before symbol lock a test covers at least TEST_CHIPS chips, counted as
   // dump_chips per dump, and the tier of its sub-dump threshold follows the
-  // sub-dump lengths it covers. A test that ends with a symbol-locked dump is
-  // mixed when it holds an earlier dump, or follows one, closed before symbol
-  // lock, because the first symbol-locked dump opened before it. A test that
-  // ends before symbol lock with sub-dumps under SHORT_SUB_CHIPS is blind,
-  // because a phase change can leave the path no more power than a wrong code
-  // phase. Neither kind lowers the counter.
+  // sub-dump lengths it covers. After symbol lock it covers at least
+  // SYMBOL_TEST_CHIPS, counted as sf per dump, because a single symbol dump
+  // below SF 8 cannot tell a path from a wrong code phase. A test that ends
+  // with a symbol-locked dump is mixed when it holds an earlier dump, or
+  // follows one, closed before symbol lock, because the first symbol-locked
+  // dump opened before it. A test that ends before symbol lock with sub-dumps
+  // under SHORT_SUB_CHIPS is blind, because a phase change can leave the path
+  // no more power than a wrong code phase. Neither kind lowers the counter.
   logic [         7:0] dwell;
   logic [WINDOW_W-1:0] reach_r;
+  logic [WINDOW_W-1:0] symbol_reach_r;
   logic [WINDOW_W-1:0] half_reach_r;
   logic [WINDOW_W-1:0] quarter_reach_r;
   logic [WINDOW_W-1:0] sixteen_subs;
@@ -109,6 +114,8 @@ module snf_finger_lock
 
   always_ff @(posedge i_clk) begin
     reach_r <= (WINDOW_W'(i_dump_chips) >= TEST_CHIPS) ? '0 : TEST_CHIPS - WINDOW_W'(i_dump_chips);
+    symbol_reach_r <= (WINDOW_W'(i_sf) >= SYMBOL_TEST_CHIPS) ? '0 :
+        SYMBOL_TEST_CHIPS - WINDOW_W'(i_sf);
     half_reach_r <= (WINDOW_W'(i_dump_chips) >= sixteen_subs) ? '0 :
         sixteen_subs - WINDOW_W'(i_dump_chips);
     quarter_reach_r <= (WINDOW_W'(i_dump_chips) >= sixty_four_subs) ? '0 :
@@ -123,7 +130,8 @@ module snf_finger_lock
   logic                blind;
   logic [  TIER_W-1:0] tier;
 
-  assign last  = (window_dumps_r + 8'd1 >= dwell) && (i_locked || window_chips_r >= reach_r);
+  assign last  = (window_dumps_r + 8'd1 >= dwell) &&
+      (window_chips_r >= (i_locked ? symbol_reach_r : reach_r));
   assign mixed = i_locked && window_unlocked_r;
   assign blind = !i_locked && (i_sub_limit < SHORT_SUB_CHIPS);
 
@@ -140,7 +148,8 @@ module snf_finger_lock
       window_unlocked_r <= 1'b0;
     end else if (i_valid) begin
       window_dumps_r    <= last ? '0 : window_dumps_r + 8'd1;
-      window_chips_r    <= last ? '0 : window_chips_r + WINDOW_W'(i_dump_chips);
+      window_chips_r    <= last ? '0 :
+          window_chips_r + WINDOW_W'(i_locked ? i_sf : i_dump_chips);
       window_unlocked_r <= last ? !i_locked : (window_unlocked_r || !i_locked);
     end
   end

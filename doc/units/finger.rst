@@ -399,12 +399,16 @@ dump add up to a noncoherent version of c.
 
 A lock test compares two sums, each with its own threshold: S, the sum of the
 c values of its dumps, and S\ :sub:`sub`, the sum of the c\ :sub:`j` of all
-their sub-dumps (saturating at 2\ :sup:`32` − 1). Once symbol timing is known,
-a test ends with every ``lock_dwell`` dumps (0 acts as 1). Before symbol lock
-it ends with the first dump at which it holds at least ``lock_dwell`` dumps
-and these dumps hold at least 256 chips, counted as ``dump_chips`` per dump.
-The rule that applies is that of the dump that ends the test, by whether the
-dump was closed after symbol lock. With D dumps in the test::
+their sub-dumps (saturating at 2\ :sup:`32` − 1). A test ends with the first
+dump at which it holds at least ``lock_dwell`` dumps (0 acts as 1) and these
+dumps hold at least a minimum of chips. The minimum is 256 chips before symbol
+lock and 32 chips once symbol timing is known. A dump closed before symbol
+lock counts as ``dump_chips`` chips and a dump closed after it as ``sf`` chips.
+The minimum that applies is that of the dump that ends the test, by whether
+the dump was closed after symbol lock. After symbol lock a test therefore
+holds max(``lock_dwell``, ⌈32/``sf``⌉) dumps, 8 at SF 4 and 4 at SF 8, and
+from SF 32 on it holds ``lock_dwell`` dumps as before. With D dumps in the
+test::
 
    passes when S ≥ lock_thresh * agc_target * D
    passes when S_sub ≥ u * D
@@ -562,8 +566,66 @@ of 256 chips the chosen sum passes it in about 0.0015 of its tests (4- and
 8-chip dumps at SF 4). The script prints these points and does not check
 them.
 
+After symbol lock the dumps follow the symbols, so a dump holds no phase
+change, and a single dump below SF 8 cannot tell a path from a wrong code
+phase. A 4-chip dump of a path at 10 dB chip SNR misses the reset threshold in
+0.015 of its tests at the chip centre, while a wrong code phase passes it in
+0.14 (two such dumps pass it in 0.24, because the sum of 4 chips takes few
+values). The 32-chip minimum was chosen from the script's symbol-lock points
+(SF 4 to 64 with ``lock_dwell`` 1, 2 and 4, seed 1):
+
+.. list-table::
+   :header-rows: 1
+
+   * - SF, ``lock_dwell`` 1
+     - Dumps a test
+     - Wrong phase passes
+     - Without the minimum
+     - Path at 10 dB misses, 13/64 chip off
+     - Without the minimum
+   * - 4
+     - 8
+     - 0.027
+     - 0.138
+     - below 1e-5
+     - 0.061
+   * - 8
+     - 4
+     - 0.084
+     - 0.290
+     - below 1e-5
+     - below 1e-5
+   * - 16
+     - 2
+     - 0.166
+     - 0.210
+     - below 1e-5
+     - below 1e-5
+   * - 32
+     - 1
+     - 0.215
+     - 0.215
+     - below 1e-5
+     - below 1e-5
+
+The timing error of 13/64 chip is the largest that finger 0 showed after
+symbol lock in ``top_lock_dump8_sf4_max1_uw_ffff`` and
+``top_lock_dump8_sf4_max2_uw_ffff`` (bench traces, not a test check). Up to SF 8 every test then
+holds at least four dumps, and a wrong code phase passes within the bound of
+the reset threshold at every ``lock_dwell``. A minimum of 16 chips would leave
+two dumps at SF 8, and one of 64 chips would double the test of the fade and
+reacquisition tests (SF 16, ``LOCK.DWELL`` 2), whose loss of lock must stay
+at ``LOCK_MAX`` x ``LOCK.DWELL`` symbols. Above SF 8 a test of fewer than four
+dumps still passes a wrong code phase more often than a tenth of the time
+(0.17 at SF 16 and ``lock_dwell`` 1). The script fails if a test after symbol
+lock passes a wrong code phase above the bound up to SF 8, if the minimum
+raises that rate at any of its points, if the path misses more than 0.001 of
+its tests 13/64 chip off, or if the fade tests' test grows.
+
 The table below gives its estimates at the reset values (seed 1, 100,000
-tests a point) for the second path, at half the main path's amplitude.
+tests a point) for the second path, at half the main path's amplitude, for
+tests of four dumps. At SF 4 the minimum makes a test after symbol lock eight
+dumps long, which the table does not cover.
 
 .. list-table::
    :header-rows: 1
@@ -755,3 +817,8 @@ standard deviation 40 to 60 per rail unless noted.
        samples. The finger on a wrong code phase must fall to 0 after it.
        Without the hold below SF 8, the fingers that start 1 and 3 chips in
        fell to 0 in the first test.
+   * - ``finger_lock_symbol_sf4``
+     - As ``finger_lock_phase_dump4_sf4`` with symbol lock after 4,000
+       samples, and the path fingers must keep lock to the end of the run
+       (about 4,000 symbol dumps). With a lock test of one symbol dump after
+       symbol lock all three path fingers fell to 0.

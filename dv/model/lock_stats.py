@@ -33,6 +33,25 @@ SUB_CASES = ((4, 4, 4), (8, 16, 4), (16, 16, 4), (16, 12, 4), (64, 16, 4), (64, 
 # Chips a lock test covers at least before symbol lock
 TEST_CHIPS = 256
 
+# Chips a lock test covers at least after symbol lock, counted as SF per dump
+SYMBOL_TEST_CHIPS = 32
+
+# Symbol dumps after symbol lock: SF and LOCK.DWELL. Up to SF 8 a test of the rule must pass a
+# wrong phase within the bound, and at every point no more often than a test of LOCK.DWELL dumps.
+SYMBOL_POINTS = tuple((sf, dwell) for sf in (4, 5, 6, 7, 8, 12, 16, 24, 32, 64)
+                      for dwell in (1, 2, 4))
+SHORT_SYMBOL_SF = 8
+
+# Largest timing error of finger 0 after symbol lock in the SF 4 top tests, in chips, and the
+# roll-off of the raised-cosine chip, for the worst case of a steady path
+TIMING_ERROR = 13.0 / 64.0
+ROLL_OFF = 0.35
+PATH_SNR = 10.0
+PATH_MISS = 0.001
+
+# LOCK.DWELL of the fade and reacquisition tests at SF 16, whose loss of lock must not slow down
+FADE_POINT = (16, 2)
+
 # Shortest sub-dump before symbol lock, unless half a symbol is shorter
 MIN_SUB_CHIPS = 4
 
@@ -198,13 +217,38 @@ def change_statistics(rng, chips, sf, noise, dumps, offset, every, runs):
     return dump_sum, sub_sum
 
 
-def test_pass(rng, chips, gains, own, noise, thresh, runs=RUNS):
-
-    """Probability that one lock test of DWELL dumps passes."""
+def test_pass(rng, chips, gains, own, noise, thresh, runs=RUNS, dumps=DWELL):
+    """Probability that one lock test of the given dumps passes."""
     total = np.zeros(runs)
-    for _ in range(DWELL):
+    for _ in range(dumps):
         total += dump_statistic(rng, chips, gains, own, noise, runs)
-    return float(np.mean(total >= thresh * DWELL))
+    return float(np.mean(total >= thresh * dumps))
+
+
+def symbol_test_dumps(sf, dwell):
+    """Dumps of a lock test after symbol lock: LOCK.DWELL, and at least SYMBOL_TEST_CHIPS chips."""
+    return max(dwell, -(-SYMBOL_TEST_CHIPS // sf))
+
+
+def raised_cosine(tau, roll_off):
+    """Amplitude of the raised-cosine chip at tau chips from its centre."""
+    edge = 1.0 - (2.0 * roll_off * tau) ** 2
+    return float(np.sinc(tau)) * math.cos(math.pi * roll_off * tau) / edge
+
+
+def path_miss(rng, chips, dumps, amplitude, noise, thresh, runs=RUNS):
+    """Probability that a steady path misses a test of the given symbol dumps.
+
+    The dumps follow the symbols, so no phase change falls inside one.
+    """
+    total = 1.0 + 2.0 * noise
+    sums = np.zeros(runs)
+    for _ in range(dumps):
+        scale = math.sqrt(noise * chips / 2.0)
+        prompt = chips * amplitude + scale * (rng.standard_normal(runs)
+                                              + 1j * rng.standard_normal(runs))
+        sums += np.abs(prompt) ** 2 / (chips * total)
+    return float(np.mean(sums < thresh * dumps))
 
 
 def locked_after(p_pass, tests, p_hold=0.0):
@@ -344,6 +388,38 @@ def main():
                   f"{p_main:.4f}, second {p_second:.4f} (locked {held:.4f} after "
                   f"{TESTS_HELD} tests), wrong phase {p_wrong:.4f}")
 
+    # Symbol dumps after symbol lock, with and without the chip minimum of a test
+    over_symbol = 0
+    raised = 0
+    weak_symbol = 0
+    edge = raised_cosine(TIMING_ERROR, ROLL_OFF)
+    noise = 10.0 ** (-PATH_SNR / 10.0)
+    for sf, dwell in SYMBOL_POINTS:
+        dumps = symbol_test_dumps(sf, dwell)
+        rule = max(test_pass(rng, sf, gains, None, case_noise, value, RUNS, dumps)
+                   for gains, case_noise in WRONG_PHASE_CASES)
+        alone = max(test_pass(rng, sf, gains, None, case_noise, value, RUNS, dwell)
+                    for gains, case_noise in WRONG_PHASE_CASES)
+        rule_bound = alone + 4.0 * math.sqrt(alone * (1.0 - alone) / RUNS)
+        if sf <= SHORT_SYMBOL_SF and rule > bound:
+            over_symbol += 1
+        if rule > rule_bound:
+            raised += 1
+        centre = path_miss(rng, sf, dumps, 1.0, noise, value)
+        worst = path_miss(rng, sf, dumps, edge, noise, value)
+        single = path_miss(rng, sf, dwell, edge, noise, value)
+        if worst > PATH_MISS:
+            weak_symbol += 1
+        print(f"lock: symbol lock, SF {sf:3d}, dwell {dwell}, {dumps} dumps a test: wrong phase "
+              f"passes {rule:.4f} ({alone:.4f} at {dwell} dumps"
+              f"{', not checked against the bound' if sf > SHORT_SYMBOL_SF else ''}); path at "
+              f"{PATH_SNR:+.1f} dB misses {centre:.1e} at the chip centre and {worst:.1e} "
+              f"{TIMING_ERROR:.3f} chip off ({single:.1e} at {dwell} dumps)")
+    fade_sf, fade_dwell = FADE_POINT
+    fade_dumps = symbol_test_dumps(fade_sf, fade_dwell)
+    print(f"lock: symbol lock, SF {fade_sf}, dwell {fade_dwell} (fade tests): {fade_dumps} "
+          f"symbols a test")
+
     if args.check is not None and derived != args.check:
         print(f"TEST FAILED: derived 0x{derived:04x}, expected 0x{args.check:04x}")
         return 1
@@ -357,6 +433,21 @@ def main():
     if weak_changes:
         print(f"TEST FAILED: {weak_changes} phase-change points pass a strong path's dump or "
               f"sub-dump sums below {STRONG_PASS}")
+        return 1
+    if over_symbol:
+        print(f"TEST FAILED: {over_symbol} symbol-lock points up to SF {SHORT_SYMBOL_SF} pass a "
+              f"wrong phase above {bound:.4f}")
+        return 1
+    if raised:
+        print(f"TEST FAILED: the chip minimum raises the wrong-phase rate at {raised} symbol-lock "
+              f"points")
+        return 1
+    if weak_symbol:
+        print(f"TEST FAILED: a steady path misses more than {PATH_MISS} of its tests at "
+              f"{weak_symbol} symbol-lock points")
+        return 1
+    if fade_dumps != fade_dwell:
+        print(f"TEST FAILED: the fade tests' lock test grows to {fade_dumps} symbols")
         return 1
     print(f"lock: weakest second-path pass rate {weakest:.4f}")
     print("TEST PASSED")

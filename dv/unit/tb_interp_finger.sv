@@ -22,6 +22,7 @@ module tb_interp_finger;
   localparam real DISC_ABS_TOL = 16.0;
   localparam real LOCK_MARGIN = 0.02;
   localparam longint LOCK_TEST_CHIPS = 256;
+  localparam longint LOCK_SYMBOL_TEST_CHIPS = 32;
   localparam longint TWO_32 = 64'h1_0000_0000;
 
   // Clock, reset and cycle count
@@ -901,7 +902,8 @@ module tb_interp_finger;
         if (test_name == "lock") power_q[f].push_back(expected_power(d));
 
         // Run the lock test model on both sums, choosing as the previous test did. Before
-        // symbol lock a test also covers LOCK_TEST_CHIPS chips, and the sub-dump threshold
+        // symbol lock a test also covers LOCK_TEST_CHIPS chips, counted as dump_chips per dump,
+        // and after it LOCK_SYMBOL_TEST_CHIPS, counted as sf per dump. The sub-dump threshold
         // drops a tier for 16 and for 64 sub-dump lengths covered. A symbol-locked test that
         // holds or follows a dump from before symbol lock holds on a miss, and so does a test
         // before symbol lock whose sub-dumps are shorter than 4 chips.
@@ -909,9 +911,9 @@ module tb_interp_finger;
                 real'(d.chips);
         lock_sub_sum[f] += d.sub_sum;
         lock_dumps[f]++;
-        lock_chips[f] += longint'(cfg.dump_chips);
+        lock_chips[f] += d.locked ? longint'(cfg.sf) : longint'(cfg.dump_chips);
         if (lock_dumps[f] >= ((cfg.lock_dwell == 0) ? 1 : int'(cfg.lock_dwell)) &&
-            (d.locked || lock_chips[f] >= LOCK_TEST_CHIPS)) begin
+            lock_chips[f] >= (d.locked ? LOCK_SYMBOL_TEST_CHIPS : LOCK_TEST_CHIPS)) begin
           real unit = real'(cfg.lock_thresh) / 256.0;
           real sub_unit = unit;
           real thresh;
@@ -1502,7 +1504,7 @@ module tb_interp_finger;
   // A steady path at 10 dB chip SNR with a phase change every symbol before symbol lock, one
   // dump per lock test, SF 16, 16-chip dumps and a counter ceiling of 2 unless +sf, +dump and
   // +lock_max set them. With +lock_at symbol timing becomes known after that many samples, and
-  // the path fingers are followed only before it.
+  // the path fingers are followed only before it unless +after_lock=1.
   task automatic test_phase();
     longint k;
     int lowest[FINGERS];
@@ -1510,6 +1512,7 @@ module tb_interp_finger;
     int sf;
     int dump_chips;
     int lock_at;
+    int after_lock;
     bit reached_zero;
     bit zero_before_lock;
     total_samples = 40000;
@@ -1518,6 +1521,7 @@ module tb_interp_finger;
     if (!$value$plusargs("sf=%d", sf)) sf = 16;
     if (!$value$plusargs("dump=%d", dump_chips)) dump_chips = 16;
     if (!$value$plusargs("lock_at=%d", lock_at)) lock_at = 0;
+    if (!$value$plusargs("after_lock=%d", after_lock)) after_lock = 0;
     flip_chips     = sf;
     sym_len        = sf;
     cfg.sf         = SF_W'(sf);
@@ -1561,7 +1565,7 @@ module tb_interp_finger;
         $display("[%0d] symbol timing known", cycle);
       end
       for (int f = 0; f < FINGERS - 1; f++) begin
-        if (!symbol_locked && int'(status[f].lock_count) < lowest[f])
+        if ((!symbol_locked || after_lock != 0) && int'(status[f].lock_count) < lowest[f])
           lowest[f] = int'(status[f].lock_count);
       end
       if (status[FINGERS-1].lock_count == 0) reached_zero = 1'b1;
