@@ -159,7 +159,7 @@ Acquisition, path search and reacquisition:
 - Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
 - `top_random_s173` and `top_random_s25`: chance matches of a 1-symbol unique word (not traced).
 - Reacquisition: a path back more than about a chip away is found only by a path run of about 130 symbols at SF 16 and M = 512, so `REACQ.TIMEOUT` must cover the fade plus a run.
-- Reacquisition: symbols decided while lock runs down after a fade (up to `LOCK_MAX` x `LOCK.DWELL`) leave as data, and a returning path's symbols stay erased until a finger reaches `LOCK_MAX`.
+- Reacquisition: symbols decided while lock runs down after a fade (up to `LOCK_MAX` lock tests, `LOCK.DWELL`) leave as data, and a returning path's symbols stay erased until a finger reaches `LOCK_MAX`.
 - Combining at SF 4: a second path of 0.7 amplitude 3 chips behind keeps its finger, which the model puts at 2.0e-2 BER against 1.6e-2 for the main finger alone.
 - Main finger: a move to a stronger path after the unique word has begun restarts its search and can lose the word (by reasoning, no test).
 - Path runs: symbol-anchored runs wait a fixed 129 cycles after a code jump, no register bit turns the path search off, and a symbol phase command during a waiting run moves `GEN_ACQ` early.
@@ -167,7 +167,8 @@ Acquisition, path search and reacquisition:
 Carrier, lock and AGC:
 
 - Lock before symbol lock: dumps of 4 to 8 chips at SF 16 or below leave a sub-dump too little power, so a short `LOCK_MAX` can still lose lock in the unique word.
-- Lock detector: a finger on a wrong code phase is locked in up to about a tenth of its tests at `LOCK.DWELL` 4 (more at `LOCK.DWELL` 1), and at SF 4 a path at a quarter of the main path's power loses lock at the reset `LOCK` values.
+- Lock detector: a finger on a wrong code phase is locked in up to about a tenth of its tests at `LOCK.DWELL` 4, and above SF 8 more at a lower `LOCK.DWELL` (0.17 of the tests at SF 16 and `LOCK.DWELL` 1), and at SF 4 a path at a quarter of the main path's power loses lock at the reset `LOCK` values (not measured again with the 32-chip lock test after symbol lock).
+- DLL before symbol lock: a dump that a data phase change cancels still gives a near full-scale power-ratio output, so at SF 4 a unique word with a phase change on every symbol can walk a finger about half a chip off (`top_lock_dump4_sf4_max1_uw_ffff`, burst 2).
 - `LOCK.THRESH`: the reset value holds a single path only down to about -13 dB chip SNR with 64-chip dumps.
 - FLL: each change of main finger drops its coherent sum.
 - AGC: with `AGC_TARGET` above about 2^13 only the small step is taken, so a level far off settles slowly.
