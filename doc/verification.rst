@@ -987,7 +987,10 @@ Test plan
        the symbol timing steps a chip while the lock count runs down
      - ``top_event_reacq_timeout``, ``top_event_reacq_timeout_dbpsk``
      - report status 2 with code 2, between the fade symbol and fewer than
-       the programmed symbols, 1 to ``REACQ.TIMEOUT`` erasures, ``REACQS``
+       the programmed symbols, 1 to ``REACQ.TIMEOUT`` + 24 erasures
+       (``+lock_allow``, one finger assigned in the gap, locked through its
+       16-symbol lead and ``LOCK_MAX`` x ``LOCK.DWELL`` symbols of tests,
+       which the timeout does not count), ``REACQS``
        and ``LOCK_LOSSES`` counted, the ``TRUNCATED`` interrupt, no bit error
        before the fade, the code phase of data symbol 0 within its bound
    * - ``CTRL.ENABLE`` written in ``IDLE``, ``SEARCH``, ``VERIFY``,

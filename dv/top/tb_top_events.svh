@@ -549,10 +549,12 @@ task automatic event_reacq_timeout();
                   settings.fade_symbol,
                   settings.data_symbols
                   ));
-    tb_log::check(erased > 0 && erased <= settings.reacq_timeout, $sformatf(
-                  "burst 0 reports %0d erasures, expected 1 to REACQ.TIMEOUT (%0d)",
+    // The timeout does not count symbols in which a finger is locked, and those are erased too
+    tb_log::check(erased > 0 && erased <= settings.reacq_timeout + settings.lock_allow, $sformatf(
+                  "burst 0 reports %0d erasures, expected 1 to REACQ.TIMEOUT (%0d) + %0d",
                   erased,
-                  settings.reacq_timeout
+                  settings.reacq_timeout,
+                  settings.lock_allow
                   ));
     tb_log::note($sformatf(
                  "reacquisition timeout: %0d symbols delivered, %0d erased, faded at data symbol %0d",
