@@ -311,7 +311,8 @@ Three settings exist for the time stamp tests. ``+move_fade_symbol=S``,
 ``+move_fade_symbols=N`` and ``+move_fade_chips=D`` fade every path of every
 burst out for data symbols S to S + N - 1, and from the middle of the fade on
 the paths arrive D chips later. The scoreboard still expects the stamp at
-data symbol 0 where it was received. ``+index_preset=X`` holds the DUT's
+data symbol 0 where it was received, and it allows no bit error before
+symbol S. ``+index_preset=X`` holds the DUT's
 sample count at X through the reset (a force on the frontend's count, released
 after the last reset edge), so that a burst can be received across the wrap
 of the 48-bit count, and the scoreboard expects the 64-bit stamp counted from

@@ -606,6 +606,7 @@ class tb_scoreboard;
       int scored = 0;
       int fade_decided = 0;
       int back_erased = 0;
+      int early_errors = 0;
       real truth_freq = channel.cycles_per_sample * 4294967296.0;
       burst.matched++;
       burst.seq_number = seq_number;
@@ -657,6 +658,8 @@ class tb_scoreboard;
         end
         zero += all_zero;
         scored += carried;
+        if (settings.move_fade_symbols > 0 && s < settings.move_fade_symbol)
+          early_errors += symbol_errors;
         if (carried)
           case (fade_part(
               b, s
@@ -671,6 +674,14 @@ class tb_scoreboard;
           endcase
       end
       if (settings.faded(b)) check_fade(name, b, status, trunc, symbols, fade_decided, back_erased);
+      // Require no bit error before a moved fade
+      if (settings.move_fade_symbols > 0)
+        tb_log::check(early_errors == 0, $sformatf(
+                      "%s: %0d bit errors before the fade at data symbol %0d",
+                      name,
+                      early_errors,
+                      settings.move_fade_symbol
+                      ));
       // Check that a zero value marks an erased symbol and nothing else
       tb_log::check(erased == zero, $sformatf(
                     "%s: %0d erasures but %0d all-zero symbols", name, erased, zero));
