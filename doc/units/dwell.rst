@@ -1708,6 +1708,18 @@ Limitations
   K\ :sub:`p` dwells until the next entry to REACQ aborts them. In the seeds
   of Lock loss and reacquisition this gave up to 19 bit errors in a burst,
   all within 88 symbols of the return.
+- The first REACQ run after a lock loss correlates samples from before the
+  fade, because its first dwell reads the 2M samples before its start, and
+  these reach back past the fade at SF 16 and M = 1,024. Its cell
+  at the path's old place passes, and when the coasting main finger has
+  drifted half a chip from that place the candidate gets a finger. That
+  finger counts as locked through its lead and its first tests, so the
+  timeout waits (18 symbols in ``top_event_reacq_timeout``).
+- A finger that is still locked when its path returns about 1.3 chips away
+  sits on the flank of the path and passes about half its lock tests at the
+  reset ``LOCK`` values. It then never loses lock, and the channel decides
+  symbols from it in TRACK until its DLL pulls it in (about 95 symbols in
+  burst 1 of ``top_stamp_move_fade_dqpsk``).
 - The main finger stays where it was when a REACQ run gives the returned
   path another finger. It leaves the main role only through the pair test,
   once the two fingers come within a chip of each other.

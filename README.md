@@ -160,6 +160,8 @@ Acquisition, path search and reacquisition:
 - `top_random_s173` and `top_random_s25`: chance matches of a 1-symbol unique word (not traced).
 - Reacquisition: a path back more than about a chip away is found only by a path run of about 130 symbols at SF 16 and M = 512, so `REACQ.TIMEOUT` must cover the fade plus a run.
 - Reacquisition: symbols decided while lock runs down after a fade (up to `LOCK_MAX` x `LOCK.DWELL`) leave as data, and a returning path's symbols stay erased until a finger reaches `LOCK_MAX`.
+- Reacquisition: the first REACQ run after a lock loss still correlates samples from before the fade, so when the coasting main finger has drifted half a chip the run gives a finger to the path's old place, and the timeout waits while that finger is locked (18 symbols in `top_event_reacq_timeout`).
+- Flank lock: a finger left about 1.3 chips from a path that returns from a fade passes about half its lock tests at the reset `LOCK` values, so it never loses lock and the channel decides symbols from it in TRACK until its DLL pulls in (about 95 symbols in burst 1 of `top_stamp_move_fade_dqpsk`).
 - Combining at SF 4: a second path of 0.7 amplitude 3 chips behind keeps its finger, which the model puts at 2.0e-2 BER against 1.6e-2 for the main finger alone.
 - Main finger: a move to a stronger path after the unique word has begun restarts its search and can lose the word (by reasoning, no test).
 - Path runs: symbol-anchored runs wait a fixed 129 cycles after a code jump, no register bit turns the path search off, and a symbol phase command during a waiting run moves `GEN_ACQ` early.
