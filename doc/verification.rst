@@ -311,7 +311,8 @@ Three settings exist for the time stamp tests. ``+move_fade_symbol=S``,
 ``+move_fade_symbols=N`` and ``+move_fade_chips=D`` fade every path of every
 burst out for data symbols S to S + N - 1, and from the middle of the fade on
 the paths arrive D chips later. The scoreboard still expects the stamp at
-data symbol 0 where it was received. ``+index_preset=X`` holds the DUT's
+data symbol 0 where it was received, and it allows no bit error before
+symbol S. ``+index_preset=X`` holds the DUT's
 sample count at X through the reset (a force on the frontend's count, released
 after the last reset edge), so that a burst can be received across the wrap
 of the 48-bit count, and the scoreboard expects the 64-bit stamp counted from
@@ -989,7 +990,10 @@ Test plan
        the symbol timing steps a chip while the lock count runs down
      - ``top_event_reacq_timeout``, ``top_event_reacq_timeout_dbpsk``
      - report status 2 with code 2, between the fade symbol and fewer than
-       the programmed symbols, 1 to ``REACQ.TIMEOUT`` erasures, ``REACQS``
+       the programmed symbols, 1 to ``REACQ.TIMEOUT`` + 24 erasures
+       (``+lock_allow``, one finger assigned in the gap, locked through its
+       16-symbol lead and ``LOCK_MAX`` x ``LOCK.DWELL`` symbols of tests,
+       which the timeout does not count), ``REACQS``
        and ``LOCK_LOSSES`` counted, the ``TRUNCATED`` interrupt, no bit error
        before the fade, the code phase of data symbol 0 within its bound
    * - ``CTRL.ENABLE`` written in ``IDLE``, ``SEARCH``, ``VERIFY``,
