@@ -1512,18 +1512,6 @@ script prints for information, so a design that keeps the report's frame
 rule cannot reach 3 points of the 94.1% that the target compares with. The
 full 100-burst run was not repeated.
 
-``top_random_s165`` (DBPSK, SF 4, four paths) fails its bank replay on one
-direction. Finger 1, on the path 24.8 chips late, arms on ``chip_in_sym`` 3 of
-``sym_index`` 2\ :sup:`20` - 2. That chip lies at SF - floor(SF/4), so the
-symbol gives a direction, but the window of boundary 2\ :sup:`20` - 1 starts
-on chip 2, before the arm, and the bank holds no window of that boundary.
-``snf_symbol_bank`` qualifies a direction by the slot's tag alone, and the
-tags clear to all ones, which equals 2\ :sup:`20` - 1, so the RTL writes the
-direction into slot 15 while the model takes none. The window never completes,
-so no pass uses the direction, and the burst is received with 0 bit errors and
-the model's best candidate. A copy of the model that took a cleared slot as a
-window of boundary 2\ :sup:`20` - 1 matched every direction of the dump.
-
 ``top_random_s1`` (SF 65,536, one preamble, one unique-word and one data
 symbol, -9.3 dB chip SNR): the unique word matches at hypothesis 3, about 3.6
 segments after the true boundary, and the fine search walks seven steps later

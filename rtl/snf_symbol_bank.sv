@@ -384,7 +384,8 @@ module snf_symbol_bank
         .o_rdata(ram_rdata[f])
     );
 
-    // Direction of the symbol that ends at a boundary
+    // Direction of the symbol that ends at a boundary. A slot not opened since the clear holds
+    // the reset tag, which equals the last symbol index, so its count is checked too.
     logic [SLOT_W-1:0] symbol_slot;
 
     assign symbol_slot = sym_index[SLOT_W-1:0] & slot_mask_r;
@@ -399,7 +400,8 @@ module snf_symbol_bank
         .i_clear(i_clear),
         .i_shift(i_shift),
         .i_afc_phase(i_afc_phase),
-        .i_valid(boundary && whole_r && !jump && slot_tag_r[symbol_slot] == sym_index),
+        .i_valid(boundary && whole_r && !jump && slot_count_r[symbol_slot] != '0 &&
+                 slot_tag_r[symbol_slot] == sym_index),
         .i_slot(symbol_slot),
         .i_sum_re(sum_re_r),
         .i_sum_im(sum_im_r),

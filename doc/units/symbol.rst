@@ -526,7 +526,9 @@ of the reduction to 8 bits with its direction. A symbol that holds a jump chip
 gives no direction, and a step inside it leaves the direction valid. The
 symbol in which the bank arms is the exception. It gives a direction from the
 arm chip on when that chip lies at ``chip_in_sym`` SF - floor(SF/4) or below,
-so that at least a quarter of the symbol is integrated. A step one chip later
+so that at least a quarter of the symbol is integrated. A direction is kept
+only with a window that the finger has opened since the bank armed, so an arm
+after the window of that boundary began gives none. A step one chip later
 on chip 1 delivers the start chip twice, and the bank takes a direction at
 each copy. The second one, from a single chip, is never used, because the
 repeat drops the window of that boundary.
