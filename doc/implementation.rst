@@ -715,8 +715,10 @@ that slang gives the instance) the loop closes in 835 ps inside the unit
 not in ``syn/config.mk``, and it was not tried on the whole top. The -78.4 ps
 of the whole top on ``csa_a`` is therefore taken to come from the mapping in a
 design whose longest path lies elsewhere, not from the depth of the loop, and
-the DC RTL was not changed. No whole-top run has confirmed this, and the path
-report of the ``5c7e1cd`` run was not available for this analysis.
+the DC RTL was not changed. Since commit ``e3f3b40`` the setting is in
+``syn/config.mk`` for both ``snf_frontend`` and the whole top. The whole-top
+run on that commit no longer has the DC loop among its worst endpoints (see
+Whole top).
 
 ``snf_dwell`` on commit ``af66b71`` holds the growth rule. Its worst endpoint
 is ``o_main_finger`` at +23.0 ps, from ``i_finger_status`` through about 40
@@ -1077,6 +1079,19 @@ after ``5c7e1cd`` was not synthesized in the whole top. The DC loop takes
 787 ps when synthesized alone and 1,467 ps inside ``snf_frontend`` (see
 Results), so its whole-top slack is taken to follow from the mapping rather
 than from the loop's logic.
+
+An eighth flat run, on commit ``abfdc30``, gives -130.2 ps at the slow corner
+(TNS -11,586.4 ps), 1,360,052 cells and 29 macros. Its worst endpoints run
+from the AGC's shift register ``agc_shift_r`` of ``snf_frontend`` to the
+power output of ``u_agc``, and then from ``outstanding_r`` and ``want_r`` of
+``snf_symbol_hyp``. A ninth, on commit ``e3f3b40`` with the DC loop kept as
+its own hierarchy, gives -210.5 ps (TNS -14,025.2 ps), 1,382,246 cells and 29
+macros. The DC loop is not among its worst endpoints, and the worst is the
+read enable of the product-buffer RAMs in ``snf_symbol_hyp`` (``g_buffer``,
+from ``rbank_q`` and ``ren_in``), which the RTL merged between the two commits
+changed. The timing target is missed in every whole-top run. Two attempts
+were made on the RTL of this release, so the miss is listed with these
+figures. Their path reports were read from the run logs and are not committed.
 
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
 been changed in the RTL since.

@@ -107,7 +107,8 @@ Layout and Whole top).
 | Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `4e4bbf6` | `mutants` |
 | CI run time, 8 cores | half an hour | 16.9 minutes (1,013 s), on a machine shared with a regression and a test build for part of the run | `4e4bbf6` | `.ci/run` |
 | CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 62.5 minutes (3,753 s) on a loaded machine | `07866a9` | `.ci/run` |
-| Whole-top slack, slow corner | ≥ 0 ps | -78.4 ps, 1,232,297 cells, 23 macros, not met | `5c7e1cd` | `synth` |
+| Whole-top slack, slow corner | ≥ 0 ps | -130.2 ps, 1,360,052 cells, 29 macros, not met | `abfdc30` | `synth` |
+| Whole-top slack, slow corner, DC loop kept as a hierarchy | ≥ 0 ps | -210.5 ps, 1,382,246 cells, 29 macros, not met | `e3f3b40` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +227.4 ps, 78,406 cells | `af66b71` | `synth DESIGN=snf_frontend` |
 | `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +176.0 ps, 125,016 cells | `c2a12fc` | `synth` |
 | `snf_code` slack | ≥ 0 ps | +272.9 ps, 40,357 cells | `0f14102` | `synth` |
@@ -138,11 +139,10 @@ failing are in `dv/known_failing.list`.
 
 Time stamp, boundary and burst end:
 
-- Guard time: `top_sf65536` and `top_sf65536_pullin_uw` restart the search late because the alignment puts their frame 45 and 46 chips late, which the noise of their shared seed puts on both unique-word changes (K is 0, so no bound applies), and `top_random_s6` because the end event waits for the time stamp when the unique word is found after the only data symbol.
+- Guard time: `top_sf65536` and `top_sf65536_pullin_uw` restart the search late because the alignment puts their frame 45 and 46 chips late, which the noise of their shared seed puts on both unique-word changes (K is 0, so no bound applies).
 - `top_random_s1`: at SF 65,536 and -9.3 dB the stamp lies 10.49 samples and the code phase 5 chips off, inside the burst's bound, because the main finger runs about 550 ppm ahead of its path.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off, and the model puts 63% of alignments more than a chip off there.
 - Boundary bank: it sums only the data transitions of the fingers in lock at `uw_found`, so a finger that locks later adds nothing, and a queued pass below SF 50 (two fingers) or SF 100 (four) uses the reference finger alone.
-- Boundary bank directions: the window slots clear to a tag of all ones, so a finger that arms after the window of boundary 2^20 - 1 starts still takes a direction for it (`top_random_s165`). The window never completes and no pass uses the direction, but the bank dump then holds one direction more than the model.
 - Symbol timing loop: with a short code and several paths its error is biased (-0.68 chip in `top_random_s8`), so only the bank moves a boundary stepped a chip early back.
 - Unique-word choice: the earlier of equal correlations is kept, so the winner and the step search's tie-break can lie half a symbol from the boundary.
 - Step search: seeds 38 and 55 of a `tb_symbol` probe at SF 4,096 with a 2-symbol unique word put the boundary about 1,500 chips off (not in a test).
@@ -154,11 +154,9 @@ Acquisition, path search and reacquisition:
 - Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle, over the formula's N/2 = 32 chips at N = 64.
-- `top_random_s84`: burst 2 is handed off on the weaker path, because the stronger lies just before the window and a period below M gives no preamble run.
 - Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124 and 141).
 - Cell saturation: with a code of period 15 and K1 = 3 the burst's own energy lifts T1 times the mean cell above the saturated cell of 65,535, so nothing passes while the burst fills the filter (`top_random_s170`).
 - Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
-- `top_random_s173` and `top_random_s25`: chance matches of a 1-symbol unique word (not traced).
 - Reacquisition: a path back more than about a chip away is found only by a path run of about 130 symbols at SF 16 and M = 512, so `REACQ.TIMEOUT` must cover the fade plus a run.
 - Reacquisition: symbols decided while lock runs down after a fade (up to `LOCK_MAX` lock tests, `LOCK.DWELL`) leave as data, and a returning path's symbols stay erased until a finger reaches `LOCK_MAX`.
 - Reacquisition: the first REACQ run after a lock loss still correlates samples from before the fade, so when the coasting main finger has drifted half a chip the run gives a finger to the path's old place, and the timeout waits while that finger is locked (18 symbols in `top_event_reacq_timeout`).
@@ -185,7 +183,7 @@ Bench:
 Targets and sign-off:
 
 - `make target-acq`, `target-rake`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
-- Whole-top synthesis: -78.4 ps at the slow corner on `5c7e1cd`, in the DC removal's carry-save register of `snf_frontend` and the step merge of `snf_interp`, which `c2a12fc` restructures but no whole-top run has measured since. The DC loop takes 787 ps when synthesized alone and 1,467 ps inside `snf_frontend` from the same RTL, so the whole-top figure is taken to come from the mapping rather than the loop's depth. Kept as its own hierarchy (`SYNTH_KEEP_MODULES`, not in `syn/config.mk`) the loop takes 835 ps inside `snf_frontend`. Neither was tried on the whole top (see the implementation guide).
+- Whole-top synthesis: -130.2 ps at the slow corner on `abfdc30` (AGC power in `snf_frontend`, then `snf_symbol_hyp`) and -210.5 ps on `e3f3b40` (product-buffer RAM read enable in `snf_symbol_hyp`), after two attempts on this release's RTL; the paths were not fixed (see the implementation guide).
 - `snf_dwell` alone has +23.0 ps, the least of the units, on `o_main_finger` from `i_finger_status`.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
 - The main finger's hypotheses are formed twice, in `snf_symbol_hyp` for the unique word and fine timing and in its own `snf_symbol_hyp_finger` for its product buffer, because the per-finger buffers were added beside the existing pipeline rather than feeding it.
