@@ -1647,6 +1647,15 @@ weight, ``top_random_s81`` (SF 4): the path search gives a finger a code phase
 with no path, 4 to 15 chips from the main path, and its product adds bit
 errors where none are allowed. ``top_random_s81`` passes with the weight,
 which makes such a finger's product small, and seed 109 was not run again.
+The weight reaches a finger only after its first 16 symbols. From merge
+``f100f9a`` on, whose growth rule moved the hand-offs of ``top_random_s81``,
+its third finger was assigned at data symbol 1,303 of burst 0 on a side lobe
+16 chips behind the path and combined at equal weight until it was ready.
+Its product at data symbol 1,307 (-751, -65) cancelled the main finger's
+(741, -157), and the symbol was decided with one bit error where none is
+allowed. A finger that is not ready is now dropped while another finger is
+ready (symbol unit guide, Deskew and combining). The symbol was found with
+``+trace=3`` and a temporary monitor of the deskew buffer's writes and sums.
 
 The random test used to draw its thresholds for K independent dwells. The
 dwells of a round share M - N/2 chips of samples, so a noise cell of

@@ -198,6 +198,7 @@ module snf_symbol_deskew
       .i_event_valid(i_event_valid),
       .i_event_power(i_event_power),
       .i_active     (i_active),
+      .i_main_finger(i_main_finger),
       .o_shift      (weight_shift),
       .o_drop       (weight_drop)
   );

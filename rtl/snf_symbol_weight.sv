@@ -13,6 +13,7 @@ module snf_symbol_weight
     input logic [NUM_FINGERS-1:0]               i_event_valid,
     input logic [NUM_FINGERS-1:0][CORDIC_W-1:0] i_event_power,
     input logic [NUM_FINGERS-1:0]               i_active,
+    input logic [   FINGER_W-1:0]               i_main_finger,
 
     output logic [NUM_FINGERS-1:0][SHIFT_W-1:0] o_shift,
     output logic [NUM_FINGERS-1:0]              o_drop
@@ -290,9 +291,15 @@ module snf_symbol_weight
 
   assign best_sinr = best_ready(sinr_r, ready_r);
 
+  // Drop a finger that is not ready while another one is, and never the main finger.
+  // At a low SF a finger on a code side lobe can despread products as large as the main
+  // path's, and at full weight over its first 16 symbols they flip decisions. The main
+  // finger is kept because a finger ahead of it writes its entries earlier, so a new best
+  // finger would otherwise leave symbols with every product zero.
   always_ff @(posedge i_clk) begin
     for (int f = 0; f < NUM_FINGERS; f++) begin
-      if (reset[f] || !ready_r[f]) o_drop[f] <= 1'b0;
+      if (reset[f] || FINGER_W'(f) == i_main_finger) o_drop[f] <= 1'b0;
+      else if (!ready_r[f]) o_drop[f] <= |ready_r;
       else o_drop[f] <= best_sinr - sinr_r[f] >= ratio_t'(DROP_EIGHTHS);
     end
   end

@@ -732,8 +732,9 @@ A finger is ready once it has taken 16 symbols, and a ready finger's weight is::
     k = min(15, floor((Qbest - Q) / 8))
 
 where Qbest is the largest Q of the ready fingers. A finger that is not ready
-has k = 0, so the weights are equal until the estimates exist, and the best
-finger always keeps its full scale. A symbol that arrives within two cycles of
+has k = 0, so the weights are equal until the estimates exist (but see the
+drop of a finger that is not ready below), and the best finger always keeps
+its full scale. A symbol that arrives within two cycles of
 the last one a finger took is not taken, which only a frame move can cause.
 The statistics of a finger start again when it becomes inactive and at a burst
 start or end.
@@ -763,6 +764,16 @@ S is log2 r in eighths, and a ready finger with::
 
 is dropped, where Sbest is the largest S of the ready fingers. The best finger
 is never dropped. ``python3 dv/model/symbol_weight.py --table`` prints T.
+
+A finger that is not ready is also dropped while any other finger is ready, so
+a finger assigned during a burst stays out of the sum until its own estimates
+exist. At SF 4 a finger on a side lobe of a short code can despread products
+as large as the main path's, and at equal weight over its first 16 symbols
+they flipped a decision of ``top_random_s81``. The main finger is never
+dropped by either rule. A finger ahead of the main finger writes its entry for
+a symbol first, so when such a finger becomes ready as the new best one, the
+main finger's entry is the only product left in the symbols written in
+between. The cost is the gain of a true new path over its first 16 symbols.
 
 The table below gives the bit error rates that ``python3 dv/model/symbol_weight.py
 --study 20000`` computes for DQPSK with a second path at half amplitude, from
@@ -893,6 +904,11 @@ underestimated there. With two equal paths no finger is dropped.
 
 The same script replays the ``weight.txt`` dump of ``tb_symbol``
 (``+weight_dump=1``) and checks every ratio, SINR, shift and drop bit-exactly.
+The dump also records the main finger and every finger's reset and return to
+active, which the rule for fingers that are not ready needs.
+``symbol_weight_sf4_late_join`` assigns a noisy second finger after the first
+one is ready, and its replay fails on a design that combines that finger
+before it is ready.
 
 A write for a symbol that has already been combined is dropped. A write for a
 symbol 32 or more ahead of the oldest symbol not yet combined is dropped and

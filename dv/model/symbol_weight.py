@@ -96,18 +96,23 @@ def shifts(fingers):
     return [min(SHIFT_MAX, (best - f.ratio) >> 3) if f.ready else 0 for f in fingers]
 
 
-def drops(fingers, drop_eighths=DROP_EIGHTHS):
-    """Ready fingers whose symbol SINR lies drop_eighths or more below the best one."""
+def drops(fingers, drop_eighths=DROP_EIGHTHS, main=0, active=None):
+    """Fingers other than the main one that are ready with a symbol SINR drop_eighths or
+    more below the best one, or active and not ready while another finger is ready."""
+    active = active or [True] * len(fingers)
     ready = [f for f in fingers if f.ready]
     if not ready:
         return [0] * len(fingers)
     best = max(f.sinr for f in ready)
-    return [int(f.ready and best - f.sinr >= drop_eighths) for f in fingers]
+    return [0 if k == main else int(best - f.sinr >= drop_eighths) if f.ready else int(active[k])
+            for k, f in enumerate(fingers)]
 
 
 def replay(path):
     """Replay weight.txt of tb_symbol and compare every ratio, SINR, shift and drop."""
     fingers = [Finger() for _ in range(4)]
+    active = [True] * 4
+    main = 0
     errors = []
     checks = 0
     for number, raw in enumerate(path.read_text().splitlines(), 1):
@@ -121,6 +126,9 @@ def replay(path):
             continue
         if kind == "reset" and len(values) == 2:
             fingers[values[1]].reset()
+            active[values[1]] = False
+        elif kind == "active" and len(values) == 2:
+            active[values[1]] = True
         elif kind == "take" and len(values) == 3:
             fingers[values[1]].update(values[2])
         elif kind == "ratio" and len(values) == 5:
@@ -130,9 +138,11 @@ def replay(path):
                 errors.append(f"{path.name}:{number}: finger {values[1]} ratio {values[2]} ready "
                               f"{values[3]} SINR {values[4]}, model {f.ratio} ready {int(f.ready)} "
                               f"SINR {f.sinr}")
+        elif kind == "main" and len(values) == 2:
+            main = values[1]
         elif kind == "shift" and len(values) == 9:
             checks += 1
-            want = shifts(fingers) + drops(fingers)
+            want = shifts(fingers) + drops(fingers, main=main, active=active)
             if want != values[1:]:
                 errors.append(f"{path.name}:{number}: shifts and drops {values[1:]}, model {want}")
         else:

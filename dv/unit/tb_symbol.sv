@@ -734,13 +734,14 @@ module tb_symbol;
   end
 
   // Record what the boundary bank sees and sends, for dv/model/check_fine.py
-  // Combining weight dump: resets, then the shifts, then each power as the
-  // ratio it feeds is written
+  // Combining weight dump: resets, then the shifts, a new main finger, then
+  // each power as the ratio it feeds is written
   int weight_powers[NUM_FINGERS][$];
   bit [NUM_FINGERS-1:0] weight_writing = '0;
   bit [NUM_FINGERS-1:0] weight_reset = '0;
   logic [NUM_FINGERS-1:0][3:0] weight_shift = '0;
   logic [NUM_FINGERS-1:0] weight_drop = '0;
+  logic [FINGER_W-1:0] weight_main = '0;
 
   always @(negedge clk) begin
     if (rst_n && weight_dump) begin
@@ -749,6 +750,8 @@ module tb_symbol;
           if (!weight_reset[f]) $fdisplay(weight_file, "reset %0d %0d", cycle, f);
           weight_writing[f] = 1'b0;
           weight_powers[f].delete();
+        end else if (weight_reset[f]) begin
+          $fdisplay(weight_file, "active %0d %0d", cycle, f);
         end
         weight_reset[f] = u_dut.u_deskew.u_weight.reset[f];
       end
@@ -760,6 +763,10 @@ module tb_symbol;
                   int'(weight_shift[0]), int'(weight_shift[1]), int'(weight_shift[2]),
                   int'(weight_shift[3]), int'(weight_drop[0]), int'(weight_drop[1]),
                   int'(weight_drop[2]), int'(weight_drop[3]));
+      end
+      if (u_dut.u_deskew.u_weight.i_main_finger != weight_main) begin
+        weight_main = u_dut.u_deskew.u_weight.i_main_finger;
+        $fdisplay(weight_file, "main %0d %0d", cycle, int'(weight_main));
       end
       for (int f = 0; f < NUM_FINGERS; f++) begin
         if (weight_reset[f]) continue;
