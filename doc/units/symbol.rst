@@ -905,10 +905,13 @@ underestimated there. With two equal paths no finger is dropped.
 The same script replays the ``weight.txt`` dump of ``tb_symbol``
 (``+weight_dump=1``) and checks every ratio, SINR, shift and drop bit-exactly.
 The dump also records the main finger and every finger's reset and return to
-active, which the rule for fingers that are not ready needs.
-``symbol_weight_sf4_late_join`` assigns a noisy second finger after the first
-one is ready, and its replay fails on a design that combines that finger
-before it is ready.
+active, which the rule for fingers that are not ready needs. It writes the
+shifts and drops when they change and also in the cycle after any ratio,
+main finger or return to active, so that an output that should have changed
+and did not is checked too. ``symbol_weight_sf4_late_join`` assigns a noisy
+second finger after the first one is ready. Its replay, and those of the
+other two weight tests, fail on the unit before the drop of fingers that are
+not ready (35, 1 and 2 mismatches) and pass on it.
 
 A write for a symbol that has already been combined is dropped. A write for a
 symbol 32 or more ahead of the oldest symbol not yet combined is dropped and

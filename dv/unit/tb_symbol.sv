@@ -742,6 +742,7 @@ module tb_symbol;
   logic [NUM_FINGERS-1:0][3:0] weight_shift = '0;
   logic [NUM_FINGERS-1:0] weight_drop = '0;
   logic [FINGER_W-1:0] weight_main = '0;
+  bit weight_recheck = 1'b0;
 
   always @(negedge clk) begin
     if (rst_n && weight_dump) begin
@@ -752,10 +753,14 @@ module tb_symbol;
           weight_powers[f].delete();
         end else if (weight_reset[f]) begin
           $fdisplay(weight_file, "active %0d %0d", cycle, f);
+          weight_recheck = 1'b1;
         end
         weight_reset[f] = u_dut.u_deskew.u_weight.reset[f];
       end
-      if (u_dut.u_deskew.u_weight.o_shift != weight_shift ||
+
+      // Write the shifts and drops when they change, and in the cycle after any input of the
+      // rule has changed, so that an output that should have changed is checked as well
+      if (weight_recheck || u_dut.u_deskew.u_weight.o_shift != weight_shift ||
           u_dut.u_deskew.u_weight.o_drop != weight_drop) begin
         weight_shift = u_dut.u_deskew.u_weight.o_shift;
         weight_drop  = u_dut.u_deskew.u_weight.o_drop;
@@ -764,9 +769,11 @@ module tb_symbol;
                   int'(weight_shift[3]), int'(weight_drop[0]), int'(weight_drop[1]),
                   int'(weight_drop[2]), int'(weight_drop[3]));
       end
+      weight_recheck = 1'b0;
       if (u_dut.u_deskew.u_weight.i_main_finger != weight_main) begin
         weight_main = u_dut.u_deskew.u_weight.i_main_finger;
         $fdisplay(weight_file, "main %0d %0d", cycle, int'(weight_main));
+        weight_recheck = 1'b1;
       end
       for (int f = 0; f < NUM_FINGERS; f++) begin
         if (weight_reset[f]) continue;
@@ -776,6 +783,7 @@ module tb_symbol;
                     int'(u_dut.u_deskew.u_weight.ratio_r[f]),
                     int'(u_dut.u_deskew.u_weight.ready_r[f]),
                     int'(u_dut.u_deskew.u_weight.sinr_r[f]));
+          weight_recheck = 1'b1;
         end
         weight_writing[f] = weight_settle[f];
         if (weight_take[f]) begin
