@@ -657,6 +657,17 @@ class tb_scoreboard;
         end
         zero += all_zero;
         scored += carried;
+
+        // Name the first wrong symbols with their soft values
+        if (carried && symbol_errors > 0 && errors < 8)
+          tb_log::note($sformatf(
+                       "%s: data symbol %0d has %0d bit errors, values %0d %0d",
+                       name,
+                       s,
+                       symbol_errors,
+                       values[s*per_symbol],
+                       per_symbol > 1 ? values[s*per_symbol+1] : 0
+                       ));
         if (carried)
           case (fade_part(
               b, s
