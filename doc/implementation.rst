@@ -1089,8 +1089,15 @@ its own hierarchy, gives -210.5 ps (TNS -14,025.2 ps), 1,382,246 cells and 29
 macros. The DC loop is not among its worst endpoints, and the worst is the
 read enable of the product-buffer RAMs in ``snf_symbol_hyp`` (``g_buffer``,
 from ``rbank_q`` and ``ren_in``), which the RTL merged between the two commits
-changed. The timing target is missed in every whole-top run. Two attempts
-were made on the RTL of this release, so the miss is listed with these
+changed. A tenth, on commit ``8e04851``, gives -214.8 ps (TNS -57,592.6 ps),
+1,391,501 cells and 29 macros. Its worst endpoints are the event flags
+``ev_take_r`` of a timing NCO in ``snf_interp`` from ``slot_valid_r``
+(-214.8 ps), the product-buffer RAM's ``rbank_q`` in ``snf_symbol_hyp``
+(-211.6 ps), the lock thresholds ``sub_thresh_r`` and ``thresh_r`` of
+``snf_finger_lock`` (-210.1 and -207.2 ps) and the product buffer's
+``h2_im_r`` (-187.9 ps). The timing target is missed in every whole-top run,
+and the RTL merged after ``8e04851`` was not synthesized in the whole top.
+The paths were not fixed in this release, so the miss is listed with these
 figures. Their path reports were read from the run logs and are not committed.
 
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
