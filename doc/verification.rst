@@ -288,10 +288,19 @@ the channel sample that is driven when the burst's end event pulses and when
 the channel next enters ``SEARCH``, and once the report is matched it converts
 the distance from the last sample of the last data symbol on the matched path
 to cycles at the test's sample rate. The restart must come within 24 samples
-and 104 cycles plus the delay of the latest path after the matched one, at
-most 64 chips, as the interface specification gives, all converted to cycles
-at that rate. The last sample includes the move of a ``+move_fade_symbol``
-fade. Both figures are printed for every burst.
+and 104 cycles plus the delay of the latest path that a finger in lock
+tracks, at most 64 chips, as the interface specification gives, all converted
+to cycles at that rate. The testbench measures that delay from the fingers
+themselves. It keeps the time and the symbol position of every finger's
+latest chip, leaves out the chips of the 32 cycles after a symbol phase
+command because they can carry either frame, and, when the last data symbol
+is passed, takes the largest distance by which a finger in lock trails the
+main finger on the same chip. The channel's paths are not used, because with
+a short code the path search can give a finger where no path lies (channel
+control guide, Limitations), and the receiver then waits for that finger as
+the specification gives. The last sample includes the move of a
+``+move_fade_symbol`` fade. Both figures and the finger lag are printed for
+every burst.
 ``+burst_trace=1`` prints the steps of every burst end in ``snf_burst``: the
 last data decision, where each finger stands, the time stamp, each finger
 passing the last data chip, the end event, the SNR, the last report word and

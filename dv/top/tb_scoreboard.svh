@@ -49,6 +49,8 @@ class tb_scoreboard;
   longint end_index[int];
   longint search_index[int];
   int guard_waiting = -1;
+  // Samples by which the latest finger in lock trails the main finger at the last data symbol
+  real finger_lag[int];
   // Set by a bench that has a DUT to watch; the scoreboard's own self-test has none
   bit guard_watched = 1'b0;
 
@@ -88,9 +90,15 @@ class tb_scoreboard;
     end
   endfunction
 
-  // The search must restart within the guard time after the burst's last sample on its path. A
-  // later path extends the guard by its delay, up to the 64 chips that a lagging finger is waited
-  // for.
+  // Note how far the latest finger in lock trails the main finger as the last data symbol passes
+  function void watch_lag(int seq, real samples);
+    finger_lag[seq] = samples;
+  endfunction
+
+  // The search must restart within the guard time after the burst's last sample on its path.
+  // The interface specification (Bursts) extends the guard by the delay of the latest path that
+  // a finger in lock tracks, up to 64 chips. A finger on a code side lobe where no channel path
+  // lies counts as well, so the delay is taken from the fingers rather than the channel.
   function void check_guard(string name, tb_burst burst, int path, int seq);
     real last = channel.end_time(burst, path);
     real spread = 0.0;
@@ -101,9 +109,11 @@ class tb_scoreboard;
       tb_log::fail($sformatf("%s: no end event or no return to SEARCH seen", name));
       return;
     end
-    for (int p = 0; p < settings.paths; p++)
-    if (channel.data_time(burst, p) - channel.data_time(burst, path) > spread)
-      spread = channel.data_time(burst, p) - channel.data_time(burst, path);
+    if (!finger_lag.exists(seq)) begin
+      tb_log::fail($sformatf("%s: no last data symbol seen for the guard", name));
+      return;
+    end
+    spread = finger_lag[seq];
     if (spread > TAIL_CHIPS * channel.chip_period) spread = TAIL_CHIPS * channel.chip_period;
     allowed = (real'(GUARD_SAMPLES) + spread) / settings.rate + real'(GUARD_CYCLES);
     to_end = (real'(end_index[seq]) - last) / settings.rate;
@@ -117,13 +127,14 @@ class tb_scoreboard;
                   allowed
                   ));
     tb_log::note($sformatf(
-                 "%s: end event %.0f and SEARCH %.0f cycles after the last sample on path %0d (sample %.0f), guard %.0f",
+                 "%s: end event %.0f and SEARCH %.0f cycles after the last sample on path %0d (sample %.0f), guard %.0f with a finger lag of %.1f samples",
                  name,
                  to_end,
                  to_search,
                  path,
                  last - real'(front_end.dut_offset),
-                 allowed
+                 allowed,
+                 spread
                  ));
   endfunction
 
@@ -131,6 +142,7 @@ class tb_scoreboard;
   function void reset();
     end_index.delete();
     search_index.delete();
+    finger_lag.delete();
     guard_waiting = -1;
     values.delete();
     report_count = 0;

@@ -74,6 +74,73 @@ module tb_top;
                              dut.channel_state == snf_pkg::CH_SEARCH);
   end
 
+  // Lag of every finger behind the main finger, taken from their latest chips in the same
+  // frame. Chips up to 32 cycles after a symbol phase command may carry either frame, so they
+  // are left out.
+  localparam int FRAME_SETTLE = 32;
+  real finger_time[FINGERS];
+  longint finger_position[FINGERS];
+  int finger_frame[FINGERS];
+  bit finger_settled[FINGERS];
+  real finger_behind[FINGERS];
+  bit finger_measured[FINGERS];
+  int frame_count = 0;
+  longint command_cycle = -FRAME_SETTLE;
+  int main_before = 0;
+
+  always @(negedge clk) begin
+    if (scoreboard != null && rst_n) begin
+      int main;
+      real lag;
+      longint ahead;
+
+      // Count the frames
+      if (dut.sym_phase_cmd.valid) begin
+        frame_count++;
+        command_cycle = cycle;
+      end
+
+      // Note the latest chip of every finger
+      main = int'(dut.main_finger);
+      for (int f = 0; f < FINGERS; f++) begin
+        if (!dut.finger_status[f].active || main != main_before) finger_measured[f] = 1'b0;
+        if (!dut.finger_status[f].active) finger_settled[f] = 1'b0;
+        else if (dut.finger_status[f].chip_valid) begin
+          finger_time[f] = real'(dut.finger_status[f].chip_index) -
+              real'(dut.finger_status[f].fine) / 32.0;
+          finger_position[f] = longint'(dut.finger_status[f].sym_index) * settings.sf +
+              longint'(dut.finger_status[f].chip_in_sym);
+          finger_frame[f] = frame_count;
+          finger_settled[f] = cycle >= command_cycle + FRAME_SETTLE;
+        end
+      end
+      main_before = main;
+
+      // Measure how far each finger trails the main finger on the same chip
+      for (int f = 0; f < FINGERS; f++)
+      if (f != main && finger_settled[f] && finger_settled[main] &&
+          finger_frame[f] == finger_frame[main]) begin
+        ahead = finger_position[main] - finger_position[f];
+        if (ahead > (longint'(1) << (snf_pkg::SYM_INDEX_W - 1)) * settings.sf)
+          ahead -= (longint'(1) << snf_pkg::SYM_INDEX_W) * settings.sf;
+        if (ahead < -(longint'(1) << (snf_pkg::SYM_INDEX_W - 1)) * settings.sf)
+          ahead += (longint'(1) << snf_pkg::SYM_INDEX_W) * settings.sf;
+        finger_behind[f] = finger_time[f] - finger_time[main] + real'(ahead) * channel.chip_period;
+        finger_measured[f] = 1'b1;
+      end
+
+      // Take the latest finger in lock as the last data symbol passes
+      if (dut.soft_symbol.valid && dut.soft_symbol.last) begin
+        lag = 0.0;
+        for (int f = 0; f < FINGERS; f++)
+        if (f != main && finger_measured[f] && dut.finger_status[f].locked &&
+            finger_behind[f] > lag)
+          lag = finger_behind[f];
+        scoreboard.watch_lag(int'(dut.burst_seq), lag);
+      end
+    end
+  end
+
   // Build the plant and the bus agents
   function automatic void build();
     code = new();
