@@ -1951,7 +1951,7 @@ Since the growth rule of the search hands that burst off from a whole cell
 the symbol is right. What turned its phase before was not traced.
 
 The guard-time check of the testbench fails ``top_sf65536``,
-``top_sf65536_pullin_uw`` and the random seeds 73, 132, 146 and 184
+``top_sf65536_pullin_uw`` and the random seeds 73, 84, 132, 146 and 184
 (``dv/known_failing.list`` gives each figure). With ``+burst_trace=1`` the burst unit takes 10 cycles
 from the last data decision to ``SEARCH``. In bursts of one or two data
 symbols, and at SF 65,536, the last data symbol comes from the symbol unit's
@@ -1986,29 +1986,38 @@ samples and cycles, 13 of the 21 tests that failed the check pass it
 ``top_stamp_one_symbol`` and the random seeds 4, 7, 13, 15, 81 and 125). The
 plant's scoreboard self-test has no DUT, so it runs no guard check.
 
-Eight seeds of a later ``make regress`` missed the guard time. In every one
-that was traced with ``+burst_trace=1`` the end event came 6 cycles after
-the last data decision and ``SEARCH`` 4 cycles after that, so the delay lay
-before the decision. In seeds 46, 136, 189 and 191 (Gold periods 31, 62 and
-127, a stored code of period 60, one path) the path search had given fingers
-where no path lies, and the combiner waited for the latest of them in lock,
-16, 26, 21 and 26 chips behind the main finger. In seeds 46, 136 and 189 the
-decision came 31 cycles after that finger's start chip, as the symbol unit
-guide gives. The specification extends the guard by the delay that a finger
-in lock tracks, so the testbench now takes that delay from the fingers (see
-Top-level testbench), and the four seeds pass. In seeds 73, 132, 146 and 184
-(SF 4 and 16, one data symbol) the unique word is found after the data
-symbol has ended, and the symbol comes from the product buffer. A scratch
-monitor of the symbol unit's ports shows the alignment command 19 + n cycles
-after ``uw_found`` and the decision 21 cycles after the command, 75 cycles
-after the last data chip reaches the symbol unit at SF 4 against the 31 of
-the combiner. The seeds miss the guard by 2 to 11 cycles and are listed as
-known failures, because a shorter step search or buffer read is not built. Note that the random run changes with ``+trace=3 +burst_trace=1``.
-With them seed 191 restarts the search 114 cycles after its last sample
-instead of 178, and burst 3 of seed 46 after 172 cycles instead of 219, so
-the figures here come from runs without them. From ``+trace=2`` on, the
-polling loop also reads ``FREQ`` over APB, which is the likely cause, but
-this was not traced.
+Eight seeds of a later ``make regress`` missed the guard time. In seeds 46,
+136, 189 and 191 (Gold periods 31, 62 and 127, a stored code of period 60,
+one path) the path search had given fingers where no path lies, and the
+latest of them in lock trailed the main finger by 16, 26, 21 and 26 chips.
+With ``+burst_trace=1`` the last data decision of seeds 46, 136 and 189 came
+31 cycles after that finger's start chip, as the symbol unit guide gives,
+and the end event 6 cycles after the decision. In seed 191 the decision came
+in time, and the end event waited 68 cycles more for that finger to pass the
+last data chip, as the burst unit guide gives. The specification extends the
+guard by the delay that a finger in lock tracks, so the testbench now takes
+that delay from the fingers (see Top-level testbench), and the four seeds
+pass.
+
+In seeds 73, 132, 146 and 184 (SF 4 and 16, one data symbol) the unique word
+is found after the data symbol has ended, and the symbol comes from the
+product buffer. A scratch monitor of the symbol unit's ports shows the
+alignment command 19 + n cycles after ``uw_found`` and the decision 21 cycles
+after the command, 75 cycles after the last data chip reaches the symbol unit
+at SF 4 against the 31 of the combiner. The end event follows 6 cycles after
+the decision and ``SEARCH`` 4 cycles later. The seeds miss the guard by 2 to
+11 cycles and are listed as known failures, because a shorter step search or
+buffer read is not built. Seed 84 (SF 4, one data symbol in burst 0) has the
+same cause. It passed while the testbench added the delay of every later
+channel path, although no finger tracks its second path, and now misses the
+guard by 3 cycles.
+
+Note that ``+trace=3`` changes the random run. With it seed 191 restarts the
+search 114 cycles after its last sample instead of 178, and burst 3 of seed
+46 after 172 cycles instead of 219, while ``+burst_trace=1`` alone leaves
+seed 191 at 178. The figures here come from runs without ``+trace``. From
+``+trace=2`` on, the polling loop also reads ``FREQ`` over APB, which is the
+likely cause, but this was not traced.
 
 In ``make target-long-sf`` on commit ``92c5e7f``, at SF 65,536 and -15 dB
 chip SNR, the FLL leaves 4 of 5 bursts more than 1/8 cycle per symbol off,

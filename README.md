@@ -138,7 +138,7 @@ failing are in `dv/known_failing.list`.
 
 Time stamp, boundary and burst end:
 
-- Guard time: `top_sf65536` and `top_sf65536_pullin_uw` restart the search late because the alignment puts their frame 45 and 46 chips late, which the noise of their shared seed puts on both unique-word changes (K is 0, so no bound applies), and `top_random_s73`, `top_random_s132`, `top_random_s146` and `top_random_s184` because a burst whose only data symbol ends before the unique word is found takes that symbol from the product buffer 44 (SF 4) to 56 cycles (SF 16 and above) after `uw_found`, 2 to 11 cycles too late.
+- Guard time: `top_sf65536` and `top_sf65536_pullin_uw` restart the search late because the alignment puts their frame 45 and 46 chips late, which the noise of their shared seed puts on both unique-word changes (K is 0, so no bound applies), and `top_random_s73`, `s84`, `s132`, `s146` and `s184` because a burst whose only data symbol ends before the unique word is found takes that symbol from the product buffer 44 (SF 4) to 56 cycles (SF 16 and above) after `uw_found`, 2 to 11 cycles too late.
 - `top_random_s1`: at SF 65,536 and -9.3 dB the stamp lies 10.49 samples and the code phase 5 chips off, inside the burst's bound, because the main finger runs about 550 ppm ahead of its path.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off, and the model puts 63% of alignments more than a chip off there.
 - Boundary bank: it sums only the data transitions of the fingers in lock at `uw_found`, so a finger that locks later adds nothing, and a queued pass below SF 50 (two fingers) or SF 100 (four) uses the reference finger alone.
