@@ -288,10 +288,19 @@ the channel sample that is driven when the burst's end event pulses and when
 the channel next enters ``SEARCH``, and once the report is matched it converts
 the distance from the last sample of the last data symbol on the matched path
 to cycles at the test's sample rate. The restart must come within 24 samples
-and 104 cycles plus the delay of the latest path after the matched one, at
-most 64 chips, as the interface specification gives, all converted to cycles
-at that rate. The last sample includes the move of a ``+move_fade_symbol``
-fade. Both figures are printed for every burst.
+and 104 cycles plus the delay of the latest path that a finger in lock
+tracks, at most 64 chips, as the interface specification gives, all converted
+to cycles at that rate. The testbench measures that delay from the fingers
+themselves. It keeps the time and the symbol position of every finger's
+latest chip, leaves out the chips of the 32 cycles after a symbol phase
+command because they can carry either frame, and, when the last data symbol
+is passed, takes the largest distance by which a finger in lock trails the
+main finger on the same chip. The channel's paths are not used, because with
+a short code the path search can give a finger where no path lies (channel
+control guide, Limitations), and the receiver then waits for that finger as
+the specification gives. The last sample includes the move of a
+``+move_fade_symbol`` fade. Both figures and the finger lag are printed for
+every burst.
 ``+burst_trace=1`` prints the steps of every burst end in ``snf_burst``: the
 last data decision, where each finger stands, the time stamp, each finger
 passing the last data chip, the end event, the SNR, the last report word and
@@ -1957,8 +1966,8 @@ Since the growth rule of the search hands that burst off from a whole cell
 the symbol is right. What turned its phase before was not traced.
 
 The guard-time check of the testbench fails ``top_sf65536``,
-``top_sf65536_pullin_uw`` and the random seed 6 (``dv/known_failing.list``
-gives each figure). With ``+burst_trace=1`` the burst unit takes 10 cycles
+``top_sf65536_pullin_uw`` and the random seeds 73, 84, 132, 146 and 184
+(``dv/known_failing.list`` gives each figure). With ``+burst_trace=1`` the burst unit takes 10 cycles
 from the last data decision to ``SEARCH``. In bursts of one or two data
 symbols, and at SF 65,536, the last data symbol comes from the symbol unit's
 product buffer, because no finger gives a product of that symbol on the new
@@ -1977,8 +1986,8 @@ SNR align on the true chip, and seeds 1 to 12 of ``top_sf65536`` end -31 to
 With F = 1 the bank sums no change, and the interface specification gives no
 bound on such a frame, while its guard time counts from the true last
 sample. In ``top_random_s6`` (SF 16)
-the unique word is found after the only data symbol, and the end waits 21
-cycles for the time stamp. The four ``top_guard`` tests with one or two data
+the unique word is found after the only data symbol, and the end waited 21
+cycles for the time stamp until the end event stopped waiting for it. The four ``top_guard`` tests with one or two data
 symbols at SF 4,096 and 1,000 restart the search 93 to 103 cycles after the
 last sample. Before the buffer followed the aligned frame, 10 of their 20
 bursts took 131 to 336 cycles against guards of 128 to 138. The lagging
@@ -1991,6 +2000,39 @@ samples and cycles, 13 of the 21 tests that failed the check pass it
 ``top_round_short_first``, ``top_round_short_last``, ``top_verify_stream``,
 ``top_stamp_one_symbol`` and the random seeds 4, 7, 13, 15, 81 and 125). The
 plant's scoreboard self-test has no DUT, so it runs no guard check.
+
+Eight seeds of a later ``make regress`` missed the guard time. In seeds 46,
+136, 189 and 191 (Gold periods 31, 62 and 127, a stored code of period 60,
+one path) the path search had given fingers where no path lies, and the
+latest of them in lock trailed the main finger by 16, 26, 21 and 26 chips.
+With ``+burst_trace=1`` the last data decision of seeds 46, 136 and 189 came
+31 cycles after that finger's start chip, as the symbol unit guide gives,
+and the end event 6 cycles after the decision. In seed 191 the decision came
+in time, and the end event waited 68 cycles more for that finger to pass the
+last data chip, as the burst unit guide gives. The specification extends the
+guard by the delay that a finger in lock tracks, so the testbench now takes
+that delay from the fingers (see Top-level testbench), and the four seeds
+pass.
+
+In seeds 73, 132, 146 and 184 (SF 4 and 16, one data symbol) the unique word
+is found after the data symbol has ended, and the symbol comes from the
+product buffer. A scratch monitor of the symbol unit's ports shows the
+alignment command 19 + n cycles after ``uw_found`` and the decision 21 cycles
+after the command, 75 cycles after the last data chip reaches the symbol unit
+at SF 4 against the 31 of the combiner. The end event follows 6 cycles after
+the decision and ``SEARCH`` 4 cycles later. The seeds miss the guard by 2 to
+11 cycles and are listed as known failures, because a shorter step search or
+buffer read is not built. Seed 84 (SF 4, one data symbol in burst 0) has the
+same cause. It passed while the testbench added the delay of every later
+channel path, although no finger tracks its second path, and now misses the
+guard by 3 cycles.
+
+Note that ``+trace=3`` changes the random run. With it seed 191 restarts the
+search 114 cycles after its last sample instead of 178, and burst 3 of seed
+46 after 172 cycles instead of 219, while ``+burst_trace=1`` alone leaves
+seed 191 at 178. The figures here come from runs without ``+trace``. From
+``+trace=2`` on, the polling loop also reads ``FREQ`` over APB, which is the
+likely cause, but this was not traced.
 
 In ``make target-long-sf`` on commit ``92c5e7f``, at SF 65,536 and -15 dB
 chip SNR, the FLL leaves 4 of 5 bursts more than 1/8 cycle per symbol off,
