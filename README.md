@@ -98,14 +98,14 @@ Layout and Whole top).
 | Boundary on the true chip, SF 1,000, -6 dB, 100 bursts | within 3 points of the model's 94.1% | 86.0%, not met | `2743527` | `dv/top/target_stamp.py --bursts 100` |
 | Boundary on the true chip, SF 16, two equal paths, 100 bursts | within 3 points of the model's 66.3% | 81.2% | `cb4ce6a` | `dv/top/target_stamp.py --bursts 100` |
 | Acquisition and CORDIC arithmetic | equal to the model | bit-exact | `4e4bbf6` | `test` |
-| Tests | all pass | 388 of 407, the other 19 known failures, not met | `4e4bbf6` | `test` |
-| Random seeds | all pass | 149 of 200 and 13 known failures, not met (27 guard time, 9 missed bursts, 2 stamp against code phase) | `b0cbc36` | `regress` |
-| Line and branch coverage of `rtl/` | 90% | 97.3% and 95.5% | `4e4bbf6` | `coverage` |
-| Covergroup bins | every bin | 101 of 101 | `4e4bbf6` | `coverage` |
-| Formal jobs | all decide | 6 of 6 | `4e4bbf6` | `formal` |
+| Tests | all pass | 478 of 493, the other 15 known failures, not met | `9ae5682` | `test` |
+| Random seeds | all pass | 186 of 200 and 4 known failures, not met (8 guard time, 1 bit error, 1 bank replay, each added as a top test since) | `8e04851` | `regress` |
+| Line and branch coverage of `rtl/` | 90% | 97.2% and 95.5% | `9ae5682` | `coverage` |
+| Covergroup bins | every bin | 101 of 101 | `9ae5682` | `coverage` |
+| Formal jobs | all decide | 6 of 6 | `9ae5682` | `formal` |
 | Planted formal faults | all found | 10 of 10 | `0ca92f6` | `formal-faults` |
-| Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `4e4bbf6` | `mutants` |
-| CI run time, 8 cores | half an hour | 16.9 minutes (1,013 s), on a machine shared with a regression and a test build for part of the run | `4e4bbf6` | `.ci/run` |
+| Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `9ae5682` | `mutants` |
+| CI run time, 8 cores | half an hour | 31.6 minutes (1,897 s), 23.1 of them in `make test COVERAGE=1`, whose longest test (`top_rate_2700`) took 16.2 minutes; not met | `9ae5682` | `.ci/run` |
 | CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 62.5 minutes (3,753 s) on a loaded machine | `07866a9` | `.ci/run` |
 | Whole-top slack, slow corner | ≥ 0 ps | -214.8 ps, 1,391,501 cells, 29 macros, not met (best -130.2 ps on `abfdc30`) | `8e04851` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +227.4 ps, 78,406 cells | `af66b71` | `synth DESIGN=snf_frontend` |
@@ -152,6 +152,7 @@ Acquisition, path search and reacquisition:
 - Carrier word from a part-filled cell: with N below 2P the hand-off can take its bin from a cell the burst only partly fills. The carrier check on the preamble run corrects that word against the word at the middle of its cell and restarts the FLL (the `top_carrier` tests), which needs the preamble bound of the carrier check in the interface specification. Finger 0 runs with the hand-off's word until the check.
 - Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
+- One-symbol preamble (`top_event_one_symbol_preamble`): no whole preamble symbol lies on finger 0 ahead of the unique word, as the preamble length requires, so the word can match a symbol late and the burst is reported on a chance match.
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle, over the formula's N/2 = 32 chips at N = 64.
 - Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124 and 141).
 - Cell saturation: with a code of period 15 and K1 = 3 the burst's own energy lifts T1 times the mean cell above the saturated cell of 65,535, so nothing passes while the burst fills the filter (`top_random_s170`).
