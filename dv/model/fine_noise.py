@@ -7,29 +7,24 @@ from pathlib import Path
 
 import numpy as np
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from check_fine import parse  # noqa: E402
+
 HYPOTHESES = 16
 
 
 def read(path):
-    sf = None
-    chips = []
-    measures = []
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        words = line.split()
-        if not words:
-            continue
-        try:
-            if words[0] == "config":
-                sf = int(words[1])
-            elif words[0] == "chip":
-                chips.append((int(words[1]), int(words[2]), int(words[4]), int(words[5])))
-            elif words[0] == "measure":
-                measures.append((int(words[1]), int(words[2]), int(words[3])))
-        except (IndexError, ValueError):
-            sys.exit(f"fine_noise: {path}:{number}: cannot parse '{line}'")
-    if sf is None or not chips:
+    """The SF, the chips (cycle, chip_in_sym, re, im) and the measurements of a fine.txt."""
+    rows, errors = parse(path)
+    if errors:
+        sys.exit(f"fine_noise: {path}: {errors[0]}")
+    configs = [values for kind, values in rows if kind == "config"]
+    chips = [(v[0], v[1], v[3], v[4]) for kind, v in rows if kind == "chip"]
+    measures = [tuple(v) for kind, v in rows if kind == "measure"]
+    if not configs or not chips:
         sys.exit(f"fine_noise: {path} holds no config line or no chips")
-    return sf, chips, measures
+    return configs[0][0], chips, measures
 
 
 def main(argv):
