@@ -103,10 +103,12 @@ Sample input
 ------------
 
 A sample is taken in every cycle in which ``i_sample_valid`` is high. Samples
-may arrive in every cycle, which at two samples per chip is 250 Mcps, or with
-any pattern of gaps for lower chip rates. There is no backpressure, and the
-block never drops or repeats a sample. The block counts samples from 0 after
-reset. This count is the time base of the report's time stamp.
+may arrive in every cycle while ``SLIP.RATE`` is 0 or positive. With a negative
+``SLIP.RATE`` at least one cycle without a sample must pass in every
+``ACQ.WINDOW`` samples, which any chip rate up to 250 Mcps gives on the 533 MHz
+clock. Lower chip rates may use any pattern of gaps. There is no backpressure,
+and the block never drops or repeats a sample. The block counts samples from 0
+after reset. This count is the time base of the report's time stamp.
 
 The block expects two samples per chip within 200 ppm. The channel's chip rate
 is set by the rate at which you present samples, not by a register.
@@ -369,7 +371,7 @@ Control and status registers
      - ``ENABLE``. 1 starts the channel (``IDLE`` to ``SEARCH``), 0 stops it.
        ``STATUS.STATE`` reads ``SEARCH`` from a read whose access phase
        starts 2 cycles after the enable write, and ``IDLE`` from a read whose
-       access phase starts 4 cycles after the disable write, whatever the
+       access phase starts 5 cycles after the disable write, whatever the
        state.
    * -
      - 1
