@@ -42,6 +42,7 @@ module snf_burst
 
   localparam int CORR_W = 14;
   localparam int ERR_W = 8;
+  localparam int COUNT_W = HYP_W + 1;
   localparam int SNR_W = 16;
   localparam int SETTLE_MIN = 4;
   localparam int SETTLE_W = 3;
@@ -88,10 +89,20 @@ module snf_burst
   logic           [         SEQ_W-1:0] seq_r;
   logic           [              15:0] symbol_count_r;
   logic                                choosing_r;
-  logic           [         HYP_W-1:0] remaining_r;
+  logic                                extending_r;
+  logic           [       COUNT_W-1:0] remaining_r;
   logic           [         HYP_W-1:0] best_hyp_r;
   logic           [   SYM_INDEX_W-1:0] best_symbol_r;
   logic signed    [        CORR_W-1:0] best_corr_r;
+  logic           [        FREQ_W-1:0] best_freq_r;
+  logic           [         ERR_W-1:0] fewest_r;
+  logic                                later_valid_r;
+  logic           [         HYP_W-1:0] later_hyp_r;
+  logic           [   SYM_INDEX_W-1:0] later_symbol_r;
+  logic signed    [        CORR_W-1:0] later_corr_r;
+  logic           [         ERR_W-1:0] later_errors_r;
+  logic           [        FREQ_W-1:0] later_freq_r;
+  logic                                extend_allowed_r;
   logic           [        FREQ_W-1:0] freq_r;
   logic                                uw_found_r;
   logic           [DATA_SYMBOLS_W-1:0] data_count_r;
@@ -129,7 +140,6 @@ module snf_burst
   logic signed    [        CORR_W-1:0] uw_corr;
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [         ERR_W-1:0] uw_errors;
-  /* verilator lint_on UNUSEDSIGNAL */
   hyp_decision_t                       hyp_gated;
 
   // SNR and time stamp
@@ -151,11 +161,20 @@ module snf_burst
   finger_status_t                      main_status;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                main_symbol;
-  logic           [         HYP_W-1:0] choice_window;
+  logic           [       COUNT_W-1:0] choice_window;
+  logic           [       COUNT_W-1:0] symbol_hyps;
+  logic                                window_match;
   logic                                better;
+  logic           [         ERR_W-1:0] window_fewest;
+  logic                                window_end;
+  logic                                extend;
+  logic                                later_better;
+  logic                                later_end;
+  logic                                take_later;
   logic                                found;
   logic           [         HYP_W-1:0] found_hyp;
   logic           [   SYM_INDEX_W-1:0] found_symbol;
+  logic           [        FREQ_W-1:0] found_freq;
   logic                                data_take;
   logic                                data_last;
   logic                                channel_lost;
@@ -175,13 +194,13 @@ module snf_burst
   logic           [   NUM_FINGERS-1:0] started_r;
   logic           [   NUM_FINGERS-1:0] waited;
   logic           [   NUM_FINGERS-1:0] have_flags_r;
-  logic           [   SYM_INDEX_W-1:0] flags_symbol_r [NUM_FINGERS];
-  logic           [   SYM_INDEX_W-1:0] symbol_change  [NUM_FINGERS];
+  logic           [   SYM_INDEX_W-1:0] flags_symbol_r   [NUM_FINGERS];
+  logic           [   SYM_INDEX_W-1:0] symbol_change    [NUM_FINGERS];
   logic           [   NUM_FINGERS-1:0] own_frame_r;
   logic           [   NUM_FINGERS-1:0] own_frame;
   logic           [   NUM_FINGERS-1:0] counted;
   logic           [   NUM_FINGERS-1:0] at_last_chip;
-  logic           [   SYM_INDEX_W-1:0] symbols_ahead  [NUM_FINGERS];
+  logic           [   SYM_INDEX_W-1:0] symbols_ahead    [NUM_FINGERS];
   logic           [  TAIL_CHIPS_W-1:0] main_past_r;
   logic           [   SYM_INDEX_W-1:0] end_symbol_r;
   logic           [   SYM_INDEX_W-1:0] last_symbol_r;
@@ -228,20 +247,57 @@ module snf_burst
       .o_errors    (uw_errors)
   );
 
-  // Keep comparing for SF - 1 chips after the first match
-  assign choice_window = (i_cfg.sf < SF_W'(NUM_HYPS)) ? HYP_W'(i_cfg.sf - 1'b1) : HYP_W'(NUM_HYPS - 1);
-  assign better = uw_live && uw_match && (!choosing_r || (uw_corr > best_corr_r));
-  assign found = (state_r == BURST_UW) && uw_live &&
-      ((!choosing_r && uw_match && choice_window == '0) || (choosing_r && remaining_r == HYP_W'(1)));
-  assign found_hyp = better ? uw_hyp : best_hyp_r;
-  assign found_symbol = better ? uw_sym_index : best_symbol_r;
+  // Choose the largest correlation over one symbol of every hypothesis from the first match
+  assign symbol_hyps = (i_cfg.sf < SF_W'(NUM_HYPS)) ? COUNT_W'(i_cfg.sf) : COUNT_W'(NUM_HYPS);
+  assign choice_window = symbol_hyps - COUNT_W'(1);
+  assign window_match = uw_live && uw_match && !extending_r;
+  assign better = window_match && (!choosing_r || (uw_corr > best_corr_r));
+  assign window_fewest = (window_match && (!choosing_r || uw_errors < fewest_r)) ? uw_errors :
+      fewest_r;
+  assign window_end = (state_r == BURST_UW) && uw_live && !extending_r &&
+      ((!choosing_r && uw_match && choice_window == '0) ||
+       (choosing_r && remaining_r == COUNT_W'(1)));
+
+  // Compare the next symbol of every hypothesis when no match of the window is free of errors. A
+  // hypothesis near half a symbol off decides the symbols next to each phase change from noise,
+  // so it can match the word a symbol before its place with errors, ahead of the true match.
+  // A burst of one data symbol skips this to keep the guard time.
+  assign extend = window_end && extend_allowed_r && (window_fewest != '0);
+  assign later_better = uw_live && extending_r && uw_match && (uw_errors < fewest_r) &&
+      (!later_valid_r || (uw_errors < later_errors_r) ||
+       ((uw_errors == later_errors_r) && (uw_corr > later_corr_r)));
+  assign later_end = (state_r == BURST_UW) && uw_live && extending_r &&
+      (remaining_r == COUNT_W'(1));
+  assign found = (window_end && !extend) || later_end;
+  assign take_later = later_better || (extending_r && later_valid_r);
+
+  always_comb begin
+    if (later_better) begin
+      found_hyp    = uw_hyp;
+      found_symbol = uw_sym_index;
+      found_freq   = i_freq;
+    end else if (take_later) begin
+      found_hyp    = later_hyp_r;
+      found_symbol = later_symbol_r;
+      found_freq   = later_freq_r;
+    end else if (better) begin
+      found_hyp    = uw_hyp;
+      found_symbol = uw_sym_index;
+      found_freq   = i_freq;
+    end else begin
+      found_hyp    = best_hyp_r;
+      found_symbol = best_symbol_r;
+      found_freq   = best_freq_r;
+    end
+  end
 
   // Pass exactly data_symbols symbols
   assign data_take = (state_r == BURST_DATA) && i_data.valid && (data_count_r < i_cfg.data_symbols);
   assign data_last = data_take && (data_count_r == last_index_r);
 
   always_ff @(posedge i_clk) begin
-    last_index_r <= i_cfg.data_symbols - 1'b1;
+    last_index_r     <= i_cfg.data_symbols - 1'b1;
+    extend_allowed_r <= i_cfg.data_symbols > DATA_SYMBOLS_W'(1);
   end
 
   // Hold a complete burst until every finger has passed its last data chip. A decision from the
@@ -334,10 +390,19 @@ module snf_burst
       seq_r          <= '0;
       symbol_count_r <= '0;
       choosing_r     <= 1'b0;
+      extending_r    <= 1'b0;
       remaining_r    <= '0;
       best_hyp_r     <= '0;
       best_symbol_r  <= '0;
       best_corr_r    <= '0;
+      best_freq_r    <= '0;
+      fewest_r       <= '0;
+      later_valid_r  <= 1'b0;
+      later_hyp_r    <= '0;
+      later_symbol_r <= '0;
+      later_corr_r   <= '0;
+      later_errors_r <= '0;
+      later_freq_r   <= '0;
       freq_r         <= '0;
       uw_found_r     <= 1'b0;
       data_count_r   <= '0;
@@ -393,6 +458,7 @@ module snf_burst
             event_r.in_burst     <= 1'b1;
             symbol_count_r       <= '0;
             choosing_r           <= 1'b0;
+            extending_r          <= 1'b0;
             uw_found_r           <= 1'b0;
             data_count_r         <= '0;
             erasures_r           <= '0;
@@ -405,16 +471,33 @@ module snf_burst
         end
 
         BURST_UW: begin
+          // Track the best match of the window and its fewest errors
           if (better) begin
             best_hyp_r    <= uw_hyp;
             best_symbol_r <= uw_sym_index;
             best_corr_r   <= uw_corr;
-            freq_r        <= i_freq;
+            best_freq_r   <= i_freq;
           end
+          fewest_r <= window_fewest;
           if (uw_live && choosing_r) remaining_r <= remaining_r - 1'b1;
           if (uw_live && uw_match && !choosing_r) begin
             choosing_r  <= 1'b1;
             remaining_r <= choice_window;
+          end
+
+          // Track the best match of the next symbol
+          if (later_better) begin
+            later_valid_r  <= 1'b1;
+            later_hyp_r    <= uw_hyp;
+            later_symbol_r <= uw_sym_index;
+            later_corr_r   <= uw_corr;
+            later_errors_r <= uw_errors;
+            later_freq_r   <= i_freq;
+          end
+          if (extend) begin
+            extending_r   <= 1'b1;
+            later_valid_r <= 1'b0;
+            remaining_r   <= symbol_hyps;
           end
 
           if (cut_abort || cut_reacq) begin
@@ -426,10 +509,12 @@ module snf_burst
             // Search again on the new main finger, whose chips the hypotheses must follow
             timing_r.burst_start <= 1'b1;
             choosing_r           <= 1'b0;
+            extending_r          <= 1'b0;
           end else if (found) begin
             timing_r.uw_found   <= 1'b1;
             timing_r.hyp        <= found_hyp;
             timing_r.data_start <= found_symbol + 1'b1;
+            freq_r              <= found_freq;
             event_r.uw_found    <= 1'b1;
             uw_found_r          <= 1'b1;
             stamp_arm_r         <= 1'b1;

@@ -4,7 +4,8 @@ Burst framing (snf_burst)
 Burst framing turns the symbol stream of one burst into data for the output
 unit. A burst starts at the hand-off of channel control. The unit then
 compares the decisions of the 16 symbol timing hypotheses with the unique
-word, picks the hypothesis whose correlation is largest near the first match,
+word, picks the hypothesis whose correlation is largest near the first match
+(or one with fewer errors in the symbol after),
 passes exactly ``data_symbols`` soft symbols to the output unit and closes the
 burst with a report of five 64-bit words. On the way it measures the time
 stamp, code phase and fine timing of data symbol 0, the carrier word at the end
@@ -145,12 +146,30 @@ forms it from symbols 0 and 1. The verdict of a decision is ready 10 cycles
 after the cycle in which the decision arrives. Decisions are only taken while
 the unit waits for the unique word.
 
-After the first match the unit keeps comparing the verdicts of the next
-min(15, SF - 1) hypothesis completions, matching or not, whatever their
-hypothesis index and symbol count, and takes the match with the largest
-correlation. Equal correlations keep the earlier match. In the cycle after the
-last verdict of that window, ``timing_cmd.uw_found`` carries the chosen
-hypothesis and ``data_start`` = its ``sym_index`` + 1, and
+With N = min(16, SF) hypotheses, the unit judges the first match together
+with the verdicts of the next N - 1 hypothesis completions, matching or not,
+whatever their hypothesis index and symbol count. This window covers one
+symbol of every hypothesis. Of its matches the one with the largest
+correlation is chosen, and equal correlations keep the earlier match.
+
+When every match of the window has at least one error and ``data_symbols`` is
+2 or more, the unit goes on to compare the next N completions, the following
+symbol of every hypothesis. A match there replaces the choice only when it
+has fewer errors than every match of the window. Of such matches the one with
+the fewest errors is chosen, then the one with the largest correlation, then
+the earlier one. A hypothesis near half a symbol from the boundary decides
+the symbols next to each phase change from noise, so it can match the word a
+symbol or more before its place with the errors that ``uw_max_err`` allows,
+while the hypotheses on the boundary decide the word cleanly one symbol later.
+A later match with no fewer errors can be the word's own shift into the data,
+so it never replaces the choice. A match without errors ends the choice after
+the window. With one data symbol the choice also ends there, which keeps
+``uw_found`` within the guard time of the interface specification, so an
+early match on a hypothesis off the boundary can still frame such a burst a
+symbol early.
+
+In the cycle after the last verdict compared, ``timing_cmd.uw_found`` carries
+the chosen hypothesis and ``data_start`` = its ``sym_index`` + 1, and
 ``o_event.uw_found`` pulses. The frequency estimate of the report is
 ``i_freq`` in the cycle of the chosen verdict.
 
@@ -451,7 +470,8 @@ Configuration
    * - ``lock_max``
      - Lock count at which the main finger holds its path
    * - ``data_symbols``
-     - Data symbols per burst, at least 1
+     - Data symbols per burst, at least 1, and whether the choice can go on
+       to the next symbol
 
 Assertions
 ----------
@@ -512,7 +532,10 @@ burst must end after the finger has passed the last chip of its data.
        chip earlier, SF 4 with hypotheses 3 and 0, SF 4 at hypothesis 2
    * - ``burst_rule``
      - Equal correlations, a better match as the 15th completion after the
-       first one and another as the 17th, second-bit errors in DQPSK
+       first one and another as the 17th, a match with one error on
+       hypothesis 13 followed in the next symbol by matches without errors
+       on hypotheses 4 and 5, the same with one error on 4 and 5 (the first
+       match stays), second-bit errors in DQPSK
    * - ``burst_errors``
      - Bit errors up to ``uw_max_err`` at 32 and 64 symbols, and one error
        too many
@@ -586,5 +609,9 @@ Limitations
   out.
 - The erasure count includes symbols that the output unit drops when the
   overflow flag rises in the cycle they are passed.
+- An early match on a hypothesis off the boundary gives way only to a match
+  in the symbol after its window. A match that comes two or more symbols
+  before the word's place on the boundary keeps its frame, as does an early
+  match in a burst of one data symbol.
 - Only behavioural neighbours have driven the unit. It has not run against
   ``snf_symbol`` and ``snf_out``.

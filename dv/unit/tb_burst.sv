@@ -141,6 +141,7 @@ module tb_burst;
     bit synthetic;
     int synthetic_end[NUM_HYPS];
     int synthetic_mag[NUM_HYPS];
+    int synthetic_flips[NUM_HYPS];
   } scenario_t;
 
   localparam int CUT_NONE = 0;
@@ -180,8 +181,9 @@ module tb_burst;
     s.flip_second_only = 0;
     s.synthetic = 0;
     for (int h = 0; h < NUM_HYPS; h++) begin
-      s.synthetic_end[h] = -1;
-      s.synthetic_mag[h] = 0;
+      s.synthetic_end[h]   = -1;
+      s.synthetic_mag[h]   = 0;
+      s.synthetic_flips[h] = 0;
     end
     return s;
   endfunction
@@ -219,6 +221,7 @@ module tb_burst;
     int     symbol;
     bit     match;
     int     corr;
+    int     errors;
     longint cycle;
   } verdict_t;
   verdict_t       verdicts        [       $];
@@ -285,7 +288,8 @@ module tb_burst;
       int first = sc.synthetic_end[h] - sc.uw_len + 1;
       if (sc.synthetic_end[h] >= 0 && n >= first && n <= sc.synthetic_end[h]) begin
         int u = n - first;
-        int bit0 = sc.dqpsk ? int'(cfg.uw_pattern[2*u]) : int'(cfg.uw_pattern[u]);
+        int bit0 = (sc.dqpsk ? int'(cfg.uw_pattern[2*u]) : int'(cfg.uw_pattern[u])) ^
+            int'(u < sc.synthetic_flips[h]);
         int bit1 = sc.dqpsk ? int'(cfg.uw_pattern[2*u+1]) : 0;
         d.soft0 = SOFT_W'(bit0 ? -sc.synthetic_mag[h] : sc.synthetic_mag[h]);
         d.soft1 = SOFT_W'(bit1 ? -sc.synthetic_mag[h] : sc.synthetic_mag[h]);
@@ -333,6 +337,7 @@ module tb_burst;
     v.cycle = cycle;
     v.match = 0;
     v.corr = 0;
+    v.errors = 0;
     if (window_first[h].size() >= sc.uw_len) begin
       int base = window_first[h].size() - sc.uw_len;
       for (int i = 0; i < sc.uw_len; i++) begin
@@ -347,8 +352,9 @@ module tb_burst;
           corr += e1 ? -s1 : s1;
         end
       end
-      v.match = (errs <= sc.max_err) && (n >= sc.uw_len - 1);
-      v.corr  = corr;
+      v.match  = (errs <= sc.max_err) && (n >= sc.uw_len - 1);
+      v.corr   = corr;
+      v.errors = errs;
     end
     return v;
   endfunction
@@ -690,10 +696,14 @@ module tb_burst;
 
   // Expected choice of the unique-word rule from the bench's verdicts
   task automatic expected_choice(output int found, output int hyp_out, output int symbol_out,
-                                 output longint cycle_out, output int first_hyp);
+                                 output longint cycle_out, output int first_hyp,
+                                 output int last_verdict);
     int first = -1;
-    int window;
+    int hyps = sc.sf < NUM_HYPS ? sc.sf : NUM_HYPS;
+    int best;
+    int fewest;
     found = 0;
+    last_verdict = -1;
     for (int i = 0; i < verdicts.size(); i++) begin
       if (verdicts[i].match) begin
         first = i;
@@ -703,21 +713,37 @@ module tb_burst;
     if (first < 0) return;
     found = 1;
     first_hyp = verdicts[first].hyp;
-    window = sc.sf < NUM_HYPS ? sc.sf - 1 : NUM_HYPS - 1;
-    begin
-      int best = first;
-      for (int i = first + 1; i <= first + window && i < verdicts.size(); i++) begin
-        if (verdicts[i].match && verdicts[i].corr > verdicts[best].corr) best = i;
-      end
-      hyp_out = verdicts[best].hyp;
-      symbol_out = verdicts[best].symbol;
-      cycle_out = verdicts[best].cycle;
+
+    // Largest correlation over one symbol of every hypothesis
+    best = first;
+    fewest = verdicts[first].errors;
+    for (int i = first + 1; i < first + hyps && i < verdicts.size(); i++) begin
+      if (!verdicts[i].match) continue;
+      if (verdicts[i].corr > verdicts[best].corr) best = i;
+      if (verdicts[i].errors < fewest) fewest = verdicts[i].errors;
     end
+    last_verdict = first + hyps - 1;
+
+    // Fewer errors in the next symbol, unless the burst has one data symbol
+    if (fewest > 0 && sc.data_symbols > 1) begin
+      int later = -1;
+      for (int i = first + hyps; i < first + 2 * hyps && i < verdicts.size(); i++) begin
+        if (!verdicts[i].match || verdicts[i].errors >= fewest) continue;
+        if (later < 0 || verdicts[i].errors < verdicts[later].errors ||
+            (verdicts[i].errors == verdicts[later].errors && verdicts[i].corr > verdicts[later].corr))
+          later = i;
+      end
+      if (later >= 0) best = later;
+      last_verdict = first + 2 * hyps - 1;
+    end
+    hyp_out = verdicts[best].hyp;
+    symbol_out = verdicts[best].symbol;
+    cycle_out = verdicts[best].cycle;
   endtask
 
   // Check the end event, the report and the data of the burst
   task automatic check_burst(input int burst_number, input int want_hyp, input string want_end);
-    int found, choice_hyp, choice_symbol, first_hyp;
+    int found, choice_hyp, choice_symbol, first_hyp, last_verdict;
     longint choice_cycle;
     longint w[REPORT_WORDS];
     int ends = 0;
@@ -726,7 +752,7 @@ module tb_burst;
     int uw_found_events = 0;
     int passed;
 
-    expected_choice(found, choice_hyp, choice_symbol, choice_cycle, first_hyp);
+    expected_choice(found, choice_hyp, choice_symbol, choice_cycle, first_hyp, last_verdict);
 
     // Random symbols can match the unique word by chance, and the rule takes
     // such a match like any other. The true unique word must still miss.
@@ -754,16 +780,11 @@ module tb_burst;
       if (timing_log[i].burst_start)
         expect_true(timing_cycle[i] == handoff_cycle + 1,
                     "burst_start not one cycle after the hand-off");
-      if (timing_log[i].uw_found && found) begin
-        int window = sc.sf < NUM_HYPS ? sc.sf - 1 : NUM_HYPS - 1;
-        int first = -1;
-        foreach (verdicts[v]) if (first < 0 && verdicts[v].match) first = v;
-        if (first + window < verdicts.size()) begin
-          expect_true(timing_cycle[i] == verdicts[first+window].cycle + UW_LATENCY + 1, $sformatf(
-                      "uw_found %0d cycles after the last verdict of the window",
-                      timing_cycle[i] - verdicts[first+window].cycle - UW_LATENCY
-                      ));
-        end
+      if (timing_log[i].uw_found && found && last_verdict < verdicts.size()) begin
+        expect_true(timing_cycle[i] == verdicts[last_verdict].cycle + UW_LATENCY + 1, $sformatf(
+                    "uw_found %0d cycles after the last verdict of the window",
+                    timing_cycle[i] - verdicts[last_verdict].cycle - UW_LATENCY
+                    ));
       end
     end
     for (int i = 0; i < soft_cycle.size() && i < data_cycle.size(); i++) begin
@@ -1059,14 +1080,14 @@ module tb_burst;
 
   task automatic case_wrap();
     scenario_t s;
-    int found, choice_hyp, choice_symbol, first_hyp;
+    int found, choice_hyp, choice_symbol, first_hyp, last_verdict;
     longint choice_cycle;
     // SF 16: hypothesis 15 matches one chip before the true boundary at hypothesis 0
     s = default_scenario();
     s.sf = 16;
     s.boundary = 0;
     run_burst(s, 0, "complete");
-    expected_choice(found, choice_hyp, choice_symbol, choice_cycle, first_hyp);
+    expected_choice(found, choice_hyp, choice_symbol, choice_cycle, first_hyp, last_verdict);
     expect_true(found && first_hyp == 15, $sformatf(
                 "first match at hypothesis %0d, not 15", first_hyp));
     // SF 4: hypotheses 3 and 0
@@ -1075,7 +1096,7 @@ module tb_burst;
     s.boundary = 0;
     s.dqpsk = 1;
     run_burst(s, 0, "complete");
-    expected_choice(found, choice_hyp, choice_symbol, choice_cycle, first_hyp);
+    expected_choice(found, choice_hyp, choice_symbol, choice_cycle, first_hyp, last_verdict);
     expect_true(found && first_hyp == 3, $sformatf("first match at hypothesis %0d, not 3", first_hyp
                 ));
     // SF 4, boundary at hypothesis 2: hypotheses 1 and 2, no wrap
@@ -1107,7 +1128,7 @@ module tb_burst;
 
   task automatic case_rule();
     scenario_t s;
-    int found, choice_hyp, choice_symbol, first_hyp;
+    int found, choice_hyp, choice_symbol, first_hyp, last_verdict;
     longint choice_cycle;
     // Equal correlations: the earlier of two hypotheses one chip either side of the boundary
     s = default_scenario();
@@ -1115,7 +1136,7 @@ module tb_burst;
     s.boundary = 1;
     s.jitter = 0;
     run_burst(s, 0, "complete");
-    expected_choice(found, choice_hyp, choice_symbol, choice_cycle, first_hyp);
+    expected_choice(found, choice_hyp, choice_symbol, choice_cycle, first_hyp, last_verdict);
     expect_true(found && first_hyp == 0 && choice_hyp == 0, $sformatf(
                 "tie: first %0d, chosen %0d", first_hyp, choice_hyp));
     // The fifteenth completion after the first match is still compared, the sixteenth is not
@@ -1131,6 +1152,31 @@ module tb_burst;
     s.boundary = 4;
     s.preamble = 22 - s.uw_len;
     run_burst(s, 4, "complete");
+    // A match with one error on hypothesis 13 a symbol early, the true one in the next symbol
+    s = default_scenario();
+    s.synthetic = 1;
+    s.uw_len = 12;
+    s.max_err = 1;
+    s.synthetic_end[13] = 19;
+    s.synthetic_mag[13] = 30;
+    s.synthetic_flips[13] = 1;
+    s.synthetic_end[4] = 21;
+    s.synthetic_mag[4] = 12;
+    s.synthetic_end[5] = 21;
+    s.synthetic_mag[5] = 20;
+    s.boundary = 5;
+    s.preamble = 22 - s.uw_len;
+    run_burst(s, 5, "complete");
+    expected_choice(found, choice_hyp, choice_symbol, choice_cycle, first_hyp, last_verdict);
+    expect_true(found && first_hyp == 13 && choice_hyp == 5, $sformatf(
+                "early match: first %0d, chosen %0d", first_hyp, choice_hyp));
+    // The same errors in the next symbol keep the early match
+    s.synthetic_flips[4] = 1;
+    s.synthetic_flips[5] = 1;
+    run_burst(s, -1, "complete");
+    expected_choice(found, choice_hyp, choice_symbol, choice_cycle, first_hyp, last_verdict);
+    expect_true(found && choice_hyp == 13, $sformatf("equal errors: chosen %0d, not 13", choice_hyp
+                ));
     // Second-bit errors above the limit in DQPSK are a miss
     s = default_scenario();
     s.dqpsk = 1;
