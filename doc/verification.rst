@@ -935,6 +935,16 @@ Test plan
      - complete, no bit error outside the fade and no erasure from 108
        symbols after it (``+return_allow``), which is two REACQ runs, the
        lead of the new finger and its climb to ``LOCK_MAX``
+   * - A fade of 44 symbols from data symbol 47, shorter than the lock
+       run-down at the reset ``LOCK`` values, in which the path moves 1.59
+       chips earlier or 1.36 chips later, DBPSK, SF 16, P = 511,
+       ``REACQ.TIMEOUT`` 144, and the earlier move at ``LOCK_MAX`` 4 and
+       ``LOCK.DWELL`` 2
+     - ``top_fade_flank_early_159``, ``top_fade_flank_late_136``,
+       ``top_fade_flank_short_lock_early_159``
+     - complete, every data symbol from the return right or erased
+       (``+return_errors``), and none wrong or erased from 60 symbols after
+       it. All three fail (``dv/known_failing.list``).
    * - Noise only with a level 2 that never passes
      - ``top_noise_false_alarms``
      - no hand-off, search rounds counted

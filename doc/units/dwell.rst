@@ -1719,7 +1719,10 @@ Limitations
   sits on the flank of the path and passes about half its lock tests at the
   reset ``LOCK`` values. It then never loses lock, and the channel decides
   symbols from it in TRACK until its DLL pulls it in (about 95 symbols in
-  burst 1 of ``top_stamp_move_fade_dqpsk``).
+  burst 1 of ``top_stamp_move_fade_dqpsk``) or it loses lock. In
+  ``top_fade_flank_early_159`` it decides 57 symbols with 28 bit errors and
+  then loses lock, and the path search, whose run result would come about
+  130 symbols after the return, gives the path a finger only in REACQ.
 - The main finger stays where it was when a REACQ run gives the returned
   path another finger. It leaves the main role only through the pair test,
   once the two fingers come within a chip of each other.

@@ -618,6 +618,7 @@ class tb_scoreboard;
       int scored = 0;
       int fade_decided = 0;
       int back_erased = 0;
+      int return_errors = 0;
       int early_errors = 0;
       real truth_freq = channel.cycles_per_sample * 4294967296.0;
       burst.matched++;
@@ -672,6 +673,7 @@ class tb_scoreboard;
         scored += carried;
         if (settings.move_fade_symbols > 0 && s < settings.move_fade_symbol)
           early_errors += symbol_errors;
+        if (carried && returning(b, s)) return_errors += symbol_errors;
 
         // Name the first wrong symbols with their soft values
         if (carried && symbol_errors > 0 && errors < 8)
@@ -696,7 +698,10 @@ class tb_scoreboard;
             default: ;
           endcase
       end
-      if (settings.faded(b)) check_fade(name, b, status, trunc, symbols, fade_decided, back_erased);
+      if (settings.faded(b)) begin
+        check_fade(name, b, status, trunc, symbols, fade_decided, back_erased);
+        check_return(name, b, return_errors);
+      end
       // Require no bit error before a moved fade
       if (settings.move_fade_symbols > 0)
         tb_log::check(early_errors == 0, $sformatf(
@@ -829,6 +834,33 @@ class tb_scoreboard;
     if (settings.fade_permanent(b) || s < back) return FADE_GONE;
     if (s < back + settings.return_allow) return FADE_RETURNING;
     return FADE_BACK;
+  endfunction
+
+  // Whether data symbol s lies in the return_allow symbols from the return of a faded path
+  function bit returning(int b, int s);
+    int back;
+    if (!settings.faded(b) || settings.fade_permanent(b)) return 1'b0;
+    back = settings.fade_at[b] + settings.fade_for[b];
+    return s >= back && s < back + settings.return_allow;
+  endfunction
+
+  // Require the symbols just after a path returns to be right or erased
+  function void check_return(string name, int b, int errors);
+    if (settings.fade_permanent(b)) return;
+    tb_log::note($sformatf(
+                 "%s: %0d bit errors in the %0d data symbols from the path's return",
+                 name,
+                 errors,
+                 settings.return_allow
+                 ));
+    if (settings.return_errors >= 0)
+      tb_log::check(errors <= settings.return_errors, $sformatf(
+                    "%s: %0d bit errors in the %0d data symbols from the path's return, at most %0d allowed",
+                    name,
+                    errors,
+                    settings.return_allow,
+                    settings.return_errors
+                    ));
   endfunction
 
   // A path that never returns ends its burst by the reacquisition timeout, and one that returns

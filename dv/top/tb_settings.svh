@@ -96,6 +96,8 @@ class tb_settings;
   // may be erased or wrong
   int fade_allow = -1;
   int return_allow = 48;
+  // Bit errors allowed in the return_allow symbols from the path's return (-1: any)
+  int return_errors = -1;
   // Symbols of the gap in which a finger may be locked on noise, which the timeout does not count
   int lock_allow = 0;
   // Fade in the data of every burst, after which every path arrives later
@@ -234,6 +236,7 @@ class tb_settings;
     void'($value$plusargs("move3=%f", move_chips[3]));
     void'($value$plusargs("fade_allow=%d", fade_allow));
     void'($value$plusargs("return_allow=%d", return_allow));
+    void'($value$plusargs("return_errors=%d", return_errors));
     void'($value$plusargs("lock_allow=%d", lock_allow));
     void'($value$plusargs("move_fade_symbol=%d", move_fade_symbol));
     void'($value$plusargs("move_fade_symbols=%d", move_fade_symbols));
