@@ -793,7 +793,9 @@ All are shadow registers. A field's legal range is checked when you write
      - ``CHIPS``
      - 64
      - 11: 4 to 65,536
-     - dump length in chips before symbol timing is known
+     - dump length in chips before symbol timing is known. Until then the
+       DLL takes a dump whose prompt falls below three quarters of a running
+       level at a lower gain (finger unit guide, Loop filter).
    * - 0x0B0
      - ``LOCK``
      - 7:0

@@ -789,9 +789,6 @@ Test plan
      - every burst received, no erased symbol, ``LOCK_LOSSES`` 0. Before
        the lock test after symbol lock covered 32 chips, single 4-chip symbol
        tests missed in the data and five of these tests failed.
-       ``top_lock_dump4_sf4_max1_uw_ffff`` is known failing, because the DLL
-       walks finger 0 about half a chip off in the unique word of burst 2
-       (README, Known issues).
    * - Bursts 45 dB over the noise between them, reset AGC settings, handed
        off with M = 512 and, with a code of period 31 and M = N = 64, early
        in the preamble while the gain is still falling

@@ -42,6 +42,7 @@ rtl/snf_finger_disc.sv
 rtl/snf_finger_power.sv
 rtl/snf_finger_lock.sv
 rtl/snf_finger_loop.sv
+rtl/snf_finger_weight.sv
 rtl/snf_frontend.sv
 rtl/snf_frontend_agc.sv
 rtl/snf_frontend_dc.sv

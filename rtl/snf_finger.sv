@@ -353,6 +353,22 @@ module snf_finger
     end
   end
 
+  // Weight of the dump in the loop
+  logic       weight_valid;
+  logic [3:0] weight_shift;
+
+  snf_finger_weight u_weight (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (clear),
+      .i_valid    (dump_valid_r),
+      .i_locked   (dump_locked_r),
+      .i_prompt_re(dump_re_r[TAP_PROMPT]),
+      .i_prompt_im(dump_im_r[TAP_PROMPT]),
+      .o_valid    (weight_valid),
+      .o_shift    (weight_shift)
+  );
+
   // Loop filter
   logic                      step_valid;
   logic signed [PHASE_W-1:0] phase_step;
@@ -365,6 +381,7 @@ module snf_finger
       .i_clear     (clear),
       .i_valid     (disc_valid),
       .i_disc      (disc),
+      .i_shift     (weight_shift),
       .i_k1        (i_cfg.dll_k1),
       .i_k2        (i_cfg.dll_k2),
       .i_base_freq (base_freq_r),
@@ -449,6 +466,10 @@ module snf_finger
   // Sub-dumps never span two dumps
   a_sub_length :
   assert property (@(posedge i_clk) sub_chips_r <= chips_r);
+
+  // Every discriminator output meets its weight
+  a_weight_aligned :
+  assert property (@(posedge i_clk) weight_valid == disc_valid);
 
   // Known outputs out of reset
   a_known_control :

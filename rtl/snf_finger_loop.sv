@@ -8,6 +8,7 @@ module snf_finger_loop
     input  logic                      i_clear,
     input  logic                      i_valid,
     input  logic signed [ DISC_W-1:0] i_disc,
+    input  logic        [        3:0] i_shift,
     input  logic        [        4:0] i_k1,
     input  logic        [        4:0] i_k2,
     input  logic        [ FREQ_W-1:0] i_base_freq,
@@ -27,7 +28,9 @@ module snf_finger_loop
   localparam logic signed [WIDE_W-1:0] STEP_MAX = WIDE_W'((1 << (PHASE_W - 2)) - 1);
   localparam logic signed [CORR_W-1:0] CORR_MAX = CORR_W'(1 << 24);
 
-  // Scale the discriminator by both gains
+  // Scale the discriminator by both gains and the dump's weight
+  logic        [        5:0] prop_shift;
+  logic        [        5:0] integ_shift;
   logic signed [ WIDE_W-1:0] prop_wide;
   logic signed [ CORR_W-1:0] integ_wide;
   logic                      step_r;
@@ -35,8 +38,10 @@ module snf_finger_loop
   logic                      integ_valid_r;
   logic signed [ CORR_W-1:0] integ_r;
 
-  assign prop_wide  = (WIDE_W'(i_disc) <<< PROP_SHIFT) >>> i_k1;
-  assign integ_wide = (CORR_W'(i_disc) <<< INTEG_SHIFT) >>> i_k2;
+  assign prop_shift  = 6'(i_k1) + 6'(i_shift);
+  assign integ_shift = 6'(i_k2) + 6'(i_shift);
+  assign prop_wide   = (WIDE_W'(i_disc) <<< PROP_SHIFT) >>> prop_shift;
+  assign integ_wide  = (CORR_W'(i_disc) <<< INTEG_SHIFT) >>> integ_shift;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -13,7 +13,7 @@ channel control. A chip can arrive in every cycle, and every recurrence holds
 one carry-propagate add.
 
 The top level instantiates the finger four times with ``INDEX`` 0 to 3. The
-unit is built from five modules.
+unit is built from six modules.
 
 .. list-table::
    :header-rows: 1
@@ -27,6 +27,9 @@ unit is built from five modules.
      - Block scaling, powers, dot product, reciprocal table, 10 stages
    * - ``snf_finger_loop``
      - Proportional and integral paths, frequency word, 3 stages
+   * - ``snf_finger_weight``
+     - Prompt magnitude, running level and loop weight of every dump,
+       10 stages
    * - ``snf_finger_lock``
      - Two power pipelines, test lengths, test sums, choice of sum, thresholds,
        lock counter
@@ -107,7 +110,8 @@ Assignment
    * - ``assign_valid``
      - ``o_nco.arm`` is driven in the same cycle with ``start_index``,
        ``nco_phase`` as ``start_phase`` and ``nco_freq`` as ``freq``. The
-       correlators, the dump count, the discriminator and loop pipelines, the
+       correlators, the dump count, the discriminator, weight and loop
+       pipelines, the weight level, the
        frequency correction and ``status.disc`` are cleared, the lock counter
        is set to ⌈``lock_max``/2⌉ (so a new finger counts as locked until
        proven otherwise) and ``status.active`` is 1 from the next cycle. A
@@ -346,8 +350,9 @@ constant, as in the preamble.
 Loop filter
 -----------
 
-Every discriminator output updates the loop, with K1 = ``dll_k1`` and
-K2 = ``dll_k2``. A gain field of 0 turns its path off.
+Every discriminator output updates the loop, with K1 = ``dll_k1``,
+K2 = ``dll_k2`` and the weight shift w of the dump (below). A gain field of 0
+turns its path off.
 
 .. list-table::
    :header-rows: 1
@@ -356,9 +361,9 @@ K2 = ``dll_k2``. A gain field of 0 turns its path off.
      - Update per dump
    * - Proportional (K1 ≠ 0)
      - ``o_nco.step`` with ``phase_step`` = ⌊disc * 2\ :sup:`16` /
-       2\ :sup:`K1`\ ⌋, limited to ±(2\ :sup:`30` − 1), in 2\ :sup:`-32` chip
+       2\ :sup:`K1 + w`\ ⌋, limited to ±(2\ :sup:`30` − 1), in 2\ :sup:`-32` chip
    * - Integral (K2 ≠ 0)
-     - c = c + ⌊disc * 2\ :sup:`11` / 2\ :sup:`K2`\ ⌋, limited to
+     - c = c + ⌊disc * 2\ :sup:`11` / 2\ :sup:`K2 + w`\ ⌋, limited to
        ±2\ :sup:`24`, then ``o_nco.freq_valid`` with ``freq`` =
        ``nco_freq`` + c
 
@@ -373,6 +378,39 @@ reset values (K1 = 4, K2 = 10, 64-chip dumps, δ = 1/2) the power-ratio loop
 removes a quarter of the timing error per dump. The DLL tests below start
 0.3 chip off at ±200 ppm with these values and are within 1/16 chip after
 14,000 samples (about 110 dumps).
+
+Weight before symbol lock
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before symbol lock a dump can straddle a data phase change, which cancels its
+early, prompt and late sums together. Both discriminators are normalized per
+dump, so such a dump still gives an output near full scale, and a dump
+cancelled at its middle has an S-curve of negative slope. The loop therefore
+takes every dump closed before symbol lock at a weight set by its prompt sum P
+against a running level r:
+
+1. m = max(\|P\ :sub:`re`\|, \|P\ :sub:`im`\|) +
+   ⌊min(\|P\ :sub:`re`\|, \|P\ :sub:`im`\|) / 2⌋.
+2. The first such dump after an assignment sets r = m and has w = 0.
+3. Otherwise t = r − ⌊r/4⌋ and b is the number of j in 0 … 3 with
+   m < ⌊t / 2\ :sup:`j`\ ⌋. The weight shift is w = 2b, so the dump counts
+   with weight 4\ :sup:`−b`.
+4. r becomes r + ⌊(m − r)/16⌋ when b = 0, and r + ⌊(m − r)/64⌋ otherwise.
+
+A dump closed after symbol lock has w = 0 and leaves r unchanged, so the loop
+after symbol lock is as in the table above. A dump cancelled at its middle
+keeps little more than its noise and counts with a small weight, and one that
+holds a quarter of its chips on the other side of a change keeps about half
+of the path's magnitude and counts with about 1/4. Weak dumps move r four
+times more slowly, so the 16 changes of a unique word of ones lower it by at
+most about a fifth. A dump that keeps
+three quarters of the level counts in full, so noise and a small timing error
+seldom lower the gain. A lasting drop of the path's power lowers the gain
+until r follows it, at 1/64 per dump.
+
+The weight works on the dump that the discriminator output belongs to and
+adds no latency. Level updates must lie at least four cycles apart, which
+the minimum ``dump_chips`` of 4 ensures.
 
 Lock detector
 -------------
@@ -690,10 +728,12 @@ at 0. Data registers of the discriminator and lock pipelines are not reset.
 ``snf_finger`` ends with assertions that a strobe arrives only while the
 finger is active, that assign and release never come together, that every
 phase step is under a quarter chip, that no dump grows past 65,536 chips, that
-no sub-dump spans two dumps, and that the control outputs, ``o_status`` and
+no sub-dump spans two dumps, that every discriminator output meets the weight
+of its dump, and that the control outputs, ``o_status`` and
 every valid output carry no X out of reset. The discriminator asserts that the
-power ratio stays within ±1, the loop filter that steps and the correction
-stay within their limits, each power pipeline that a nonzero product of its
+power ratio stays within ±1, the weight that two level updates lie at least
+four cycles apart, the loop filter that steps and the correction stay within their
+limits, each power pipeline that a nonzero product of its
 scaling is at least 2\ :sup:`26` (so a left shift always saturates), and the
 lock detector that the last sub-dump of every dump leaves with the dump, that
 the end of every test leaves the power pipelines with its dump, and that the
@@ -719,7 +759,8 @@ noise, quantized to 12 bits, or random full-scale samples. It checks:
   and latencies above, and the length of every dump before symbol lock;
 - every discriminator output against an exact division of the block-scaled
   values (0.25 % plus 16 LSB);
-- every phase step and frequency word exactly from the discriminator output;
+- every phase step and frequency word exactly from the discriminator output
+  and the weight of its dump;
 - every lock test against the exact per-chip powers of the dumps and
   sub-dumps, the test lengths, both thresholds, the choice of sum and the
   hold, with a 2 % band around each threshold in which either outcome of that
@@ -817,6 +858,16 @@ standard deviation 40 to 60 per rail unless noted.
        samples. The finger on a wrong code phase must fall to 0 after it.
        Without the hold below SF 8, the fingers that start 1 and 3 chips in
        fell to 0 in the first test.
+   * - ``finger_dll_phase_dump4_sf4``, ``finger_dll_phase_dump8_sf8``,
+       ``finger_dll_phase_dump16_sf16``
+     - As ``finger_lock_phase`` with the DLL at the reset gains and dumps of
+       one symbol (4 chips at SF 4, 8 at SF 8, 16 at SF 16). The phase holds
+       for 2,000 chips, changes on 16 symbols and then follows random data,
+       and symbol lock comes after 12,000 samples (20,000 at SF 16). The path
+       fingers start half a symbol, and one chip either side of it, into a
+       symbol, and every prompt point must stay within a quarter chip of the
+       truth (largest 0.16, 0.10 and 0.05 chip measured). Without the weight
+       the finger half a symbol in walked 0.93, 0.79 and 0.57 chip off.
    * - ``finger_lock_symbol_sf4``
      - As ``finger_lock_phase_dump4_sf4`` with symbol lock after 4,000
        samples, and the path fingers must keep lock to the end of the run

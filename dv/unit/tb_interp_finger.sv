@@ -141,10 +141,23 @@ module tb_interp_finger;
     return (count == 0) ? 0 : count - 1;
   endfunction
 
-  // Turn the data phase by pi every flip_chips chips, as DBPSK ones
+  // Turn the data phase by pi every flip_chips chips, as DBPSK ones. With
+  // quiet_symbols set, the phase holds for that many symbols and then follows
+  // data_phase, symbol by symbol.
+  int quiet_symbols = 0;
+  bit data_phase[];
+
   function automatic real data_sign(longint k);
+    longint symbol;
     if (flip_chips <= 0) return 1.0;
-    return (pos_mod(floor_div(k, flip_chips), 2) != 0) ? -1.0 : 1.0;
+    symbol = floor_div(k, flip_chips);
+    if (quiet_symbols > 0) begin
+      if (symbol < quiet_symbols) return 1.0;
+      symbol = symbol - quiet_symbols;
+      if (symbol >= data_phase.size()) symbol = data_phase.size() - 1;
+      return data_phase[symbol] ? -1.0 : 1.0;
+    end
+    return (pos_mod(symbol, 2) != 0) ? -1.0 : 1.0;
   endfunction
 
   function automatic real chip_centre(longint k);
@@ -393,6 +406,7 @@ module tb_interp_finger;
   typedef struct {
     longint       due;
     dump_expect_t dump;
+    int           shift;
   } disc_expect_t;
 
   typedef struct {
@@ -436,6 +450,8 @@ module tb_interp_finger;
   longint         repeats_mid   [FINGERS];
   longint         settled_checks[FINGERS];
   real            worst_tau     [FINGERS];
+  longint         weight_level  [FINGERS];
+  bit             weight_have   [FINGERS];
 
   // Symbol start flags: the index after the last chip taken, and the symbols
   // that the status shows
@@ -490,6 +506,27 @@ module tb_interp_finger;
     if (ratio > 2.0) ratio = 2.0;
     if (ratio < -2.0) ratio = -2.0;
     return ratio * 65536.0;
+  endfunction
+
+  // Weight of a dump in the loop by its documented steps, as a shift of both gains
+  function automatic int loop_weight(int f, dump_expect_t d);
+    longint abs_re = (d.p_re < 0) ? -d.p_re : d.p_re;
+    longint abs_im = (d.p_im < 0) ? -d.p_im : d.p_im;
+    longint larger = (abs_re > abs_im) ? abs_re : abs_im;
+    longint smaller = (abs_re > abs_im) ? abs_im : abs_re;
+    longint magnitude = larger + smaller / 2;
+    longint thresh;
+    int below = 0;
+    if (d.locked) return 0;
+    if (!weight_have[f]) begin
+      weight_have[f]  = 1'b1;
+      weight_level[f] = magnitude;
+      return 0;
+    end
+    thresh = weight_level[f] - weight_level[f] / 4;
+    for (int j = 0; j < 4; j++) if (magnitude < thresh / (longint'(1) << j)) below++;
+    weight_level[f] += floor_div(magnitude - weight_level[f], (below == 0) ? 16 : 64);
+    return 2 * below;
   endfunction
 
   // Compute the dump power per chip c of the lock detector by its documented steps
@@ -896,8 +933,9 @@ module tb_interp_finger;
                d.p_im,
                d.aligned
                ));
-        q.due  = cycle + DISC_LATENCY;
-        q.dump = d;
+        q.due   = cycle + DISC_LATENCY;
+        q.dump  = d;
+        q.shift = loop_weight(f, d);
         disc_q[f].push_back(q);
         if (test_name == "lock") power_q[f].push_back(expected_power(d));
 
@@ -997,7 +1035,7 @@ module tb_interp_finger;
       // Step from the proportional path
       checks++;
       if (cfg.dll_k1 != 0 && active[f] && !command) begin
-        longint step = wide_shift(longint'(status[f].disc), 16, int'(cfg.dll_k1));
+        longint step = wide_shift(longint'(status[f].disc), 16, int'(cfg.dll_k1) + q.shift);
         if (step > STEP_LIMIT) step = STEP_LIMIT;
         if (step < -STEP_LIMIT) step = -STEP_LIMIT;
         if (!nco[f].step || longint'(signed'(nco[f].phase_step)) != step)
@@ -1015,7 +1053,7 @@ module tb_interp_finger;
       // Frequency from the integral path
       if (cfg.dll_k2 != 0 && active[f] && !command) begin
         freq_expect_t e;
-        corr[f] += wide_shift(longint'(status[f].disc), 11, int'(cfg.dll_k2));
+        corr[f] += wide_shift(longint'(status[f].disc), 11, int'(cfg.dll_k2) + q.shift);
         if (corr[f] > CORR_LIMIT) corr[f] = CORR_LIMIT;
         if (corr[f] < -CORR_LIMIT) corr[f] = -CORR_LIMIT;
         e.due  = cycle + FREQ_LATENCY - DISC_LATENCY;
@@ -1056,6 +1094,7 @@ module tb_interp_finger;
       acc[f]           = '{default: 0};
       base_freq[f]     = longint'(cmd.nco_freq);
       corr[f]          = 0;
+      weight_have[f]   = 1'b0;
       lock_count[f]    = (int'(cfg.lock_max) + 1) / 2;
       lock_sum[f]      = 0.0;
       lock_sub_sum[f]  = 0.0;
@@ -1073,9 +1112,10 @@ module tb_interp_finger;
       freq_q[f].delete();
       lock_q[f].delete();
     end else if (command && cmd.release_valid) begin
-      active[f]     = 1'b0;
-      lock_count[f] = 0;
-      sub_acc[f]    = '{default: 0};
+      active[f]      = 1'b0;
+      weight_have[f] = 1'b0;
+      lock_count[f]  = 0;
+      sub_acc[f]     = '{default: 0};
       sub_power_q[f].delete();
       dumps_seen[f] += dump_q[f].size();
       dump_q[f].delete();
@@ -1504,7 +1544,10 @@ module tb_interp_finger;
   // A steady path at 10 dB chip SNR with a phase change every symbol before symbol lock, one
   // dump per lock test, SF 16, 16-chip dumps and a counter ceiling of 2 unless +sf, +dump and
   // +lock_max set them. With +lock_at symbol timing becomes known after that many samples, and
-  // the path fingers are followed only before it unless +after_lock=1.
+  // the path fingers are followed only before it unless +after_lock=1. With +dll=1 the DLL runs
+  // at the reset gains, the phase holds for +preamble chips and then changes on +uw symbols
+  // before random data, the path fingers start half a symbol and one chip either side of it into
+  // a symbol, and every prompt point must stay within a quarter chip of the truth.
   task automatic test_phase();
     longint k;
     int lowest[FINGERS];
@@ -1513,6 +1556,10 @@ module tb_interp_finger;
     int dump_chips;
     int lock_at;
     int after_lock;
+    int dll;
+    int preamble;
+    int uw;
+    int offset;
     bit reached_zero;
     bit zero_before_lock;
     total_samples = 40000;
@@ -1522,27 +1569,52 @@ module tb_interp_finger;
     if (!$value$plusargs("dump=%d", dump_chips)) dump_chips = 16;
     if (!$value$plusargs("lock_at=%d", lock_at)) lock_at = 0;
     if (!$value$plusargs("after_lock=%d", after_lock)) after_lock = 0;
+    if (!$value$plusargs("dll=%d", dll)) dll = 0;
+    if (!$value$plusargs("preamble=%d", preamble)) preamble = 0;
+    if (!$value$plusargs("uw=%d", uw)) uw = 0;
     flip_chips     = sf;
     sym_len        = sf;
     cfg.sf         = SF_W'(sf);
     cfg.dump_chips = SF_W'(dump_chips);
     cfg.lock_dwell = 8'd1;
     if (!$value$plusargs("lock_max=%d", lock_max)) lock_max = 2;
-    cfg.lock_max   = 8'(lock_max);
-    cfg.dll_k1     = 5'd0;
-    cfg.dll_k2     = 5'd0;
+    cfg.lock_max = 8'(lock_max);
+    cfg.dll_k1   = (dll != 0) ? 5'd4 : 5'd0;
+    cfg.dll_k2   = (dll != 0) ? 5'd10 : 5'd0;
+    if (dll != 0) begin
+      settle_sample    = 0;
+      settle_tau_limit = 0.25;
+    end
+    if (preamble > 0) begin
+      quiet_symbols = (preamble + sf - 1) / sf;
+      data_phase    = new[total_samples / sf + 1];
+      for (int i = 0; i < data_phase.size(); i++) begin
+        bit change = (i < uw) ? 1'b1 : 1'($urandom_range(1));
+        data_phase[i] = (i == 0) ? change : data_phase[i-1] ^ change;
+      end
+    end
     cfg.agc_target = 16'($rtoi((amplitude * amplitude + 2.0 * noise_sigma * noise_sigma) / 256.0));
     $display(
         "phase: amplitude %0.1f, noise %0.1f per rail, phase change every %0d chips, %0d-chip dumps, lock_max %0d",
         amplitude, noise_sigma, flip_chips, dump_chips, lock_max);
+    if (preamble > 0)
+      $display(
+          "phase: no change for %0d symbols, then %0d changes and random data, DLL gains %0d and %0d",
+          quiet_symbols,
+          uw,
+          cfg.dll_k1,
+          cfg.dll_k2
+      );
 
     // Start the path fingers half a symbol, and 2 and 4 chips less, into a symbol. Below SF 8
     // they start half a symbol less 1, 2 and 3 chips in (1, 0 and 3 at SF 4), so that at SF 4
     // the changes of two fall in mid sub-dump.
     for (int f = 0; f < FINGERS - 1; f++) begin
       k = future_chip(40);
-      k = k - pos_mod(k, sf) + 2 * sf +
-          ((sf < 8) ? pos_mod(sf / 2 - 1 - f, sf) : pos_mod(sf / 2 - 2 * f, sf));
+      if (dll != 0) offset = sf / 2 + ((f + 1) / 2) * ((f % 2 == 1) ? -1 : 1);
+      else if (sf < 8) offset = pos_mod(sf / 2 - 1 - f, sf);
+      else offset = pos_mod(sf / 2 - 2 * f, sf);
+      k = k - pos_mod(k, sf) + 2 * sf + offset;
       assign_finger(f, k, 0.0, nominal_freq(0.0));
       $display("phase: finger %0d starts on chip %0d, %0d chips into a symbol", f, k, pos_mod(k, sf
                ));
