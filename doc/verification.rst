@@ -893,6 +893,15 @@ Test plan
      - every burst received, and the search restarts within the guard time
        after every burst, also where the step search's hypothesis lies after
        the aligned boundary
+   * - Three bursts of one data symbol at SF 4 (DBPSK), 8 (DQPSK) and 16
+       (DBPSK), Gold code of period 511, M = 512, N = 256, a unique word of
+       16 symbols, 10 dB chip SNR, one sample per cycle, bursts 134 and 138
+       samples apart, so that the unique word is found after the data symbol
+       has ended
+     - ``top_guard_buffer_sf4_dbpsk``, ``top_guard_buffer_sf8_dqpsk``,
+       ``top_guard_buffer_sf16_dbpsk``
+     - every burst received, and the search restarts within 128 cycles of the
+       last sample
    * - Paths at the edges of the path window, 32 chips ahead of and behind the
        main path, SF 16
      - ``top_path_minus32``, ``top_path_plus32``
@@ -2014,18 +2023,13 @@ guard by the delay that a finger in lock tracks, so the testbench now takes
 that delay from the fingers (see Top-level testbench), and the four seeds
 pass.
 
-In seeds 73, 132, 146 and 184 (SF 4 and 16, one data symbol) the unique word
-is found after the data symbol has ended, and the symbol comes from the
-product buffer. A scratch monitor of the symbol unit's ports shows the
-alignment command 19 + n cycles after ``uw_found`` and the decision 21 cycles
-after the command, 75 cycles after the last data chip reaches the symbol unit
-at SF 4 against the 31 of the combiner. The end event follows 6 cycles after
-the decision and ``SEARCH`` 4 cycles later. The seeds miss the guard by 2 to
-11 cycles and are listed as known failures, because a shorter step search or
-buffer read is not built. Seed 84 (SF 4, one data symbol in burst 0) has the
-same cause. It passed while the testbench added the delay of every later
-channel path, although no finger tracks its second path, and now misses the
-guard by 3 cycles.
+In seeds 73, 132, 146 and 184 (SF 4 and 16, one data symbol) and in burst 0
+of seed 84 the unique word is found after the data symbol has ended, and the
+symbol comes from the product buffer. The step search, the alignment command
+and the buffer read now follow ``uw_found`` by the latencies of the symbol
+unit guide, and the seeds restart the search within the guard time. The
+``top_guard_buffer`` tests repeat the case at SF 4, 8 and 16 with one sample
+per cycle, where the search restarts 125 to 128 cycles after the last sample.
 
 Note that ``+trace=3`` changes the random run. With it seed 191 restarts the
 search 114 cycles after its last sample instead of 178, and burst 3 of seed

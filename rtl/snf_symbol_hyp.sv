@@ -136,13 +136,17 @@ module snf_symbol_hyp
   logic                   sourced_r;
   logic                   source_load;
   logic [      HYP_W-1:0] source_next;
-  logic [      HYP_W-1:0] taken_r;
+  logic                   step_valid;
+  logic [      HYP_W-1:0] step_taken;
+  logic [SYM_INDEX_W-1:0] source_first;
+  logic [SYM_INDEX_W-1:0] source_second;
   logic [SYM_INDEX_W-1:0] source_first_r;
   logic [SYM_INDEX_W-1:0] data_start_r;
   logic [SYM_INDEX_W-1:0] first_bias_r;
+  logic [SYM_INDEX_W-1:0] first_bias_up_r;
+  logic [SYM_INDEX_W-1:0] first_bias_down_r;
   logic                   select;
   logic                   command_due_r;
-  logic                   raw_valid_r;
 
   assign restart = i_clear || i_start;
 
@@ -157,9 +161,12 @@ module snf_symbol_hyp
   assign chip_cis = uw_mode_r ? next_cis_r : i_chip_in_sym;
   assign chip_gs  = uw_mode_r ? next_gs_r : i_sym_index;
 
+  logic [SF_W-1:0] last_chip_r;
+
   always_ff @(posedge i_clk) begin
+    last_chip_r <= sf_r - 1'b1;
     if (i_chip_valid) begin
-      if (chip_cis + 1'b1 >= sf_r) begin
+      if (chip_cis >= last_chip_r) begin
         next_cis_r <= '0;
         next_gs_r  <= chip_gs + 1'b1;
       end else begin
@@ -225,6 +232,7 @@ module snf_symbol_hyp
   acc_t sum_last_re_r[NUM_HYPS];
   acc_t sum_last_im_r[NUM_HYPS];
   logic [SYM_INDEX_W-1:0] base_r[NUM_HYPS];
+  logic [SYM_INDEX_W-1:0] base_next_r[NUM_HYPS];
   logic [NUM_HYPS-1:0] started_r;
   logic [HYP_W-1:0] h1_hyp;
   logic h2_valid_r;
@@ -241,10 +249,21 @@ module snf_symbol_hyp
     for (int h = 1; h < NUM_HYPS; h += 2) hit_odd |= hit[h];
   end
 
+  // Select with the one-hot boundary matches, to keep an encoder out of the subtracts' paths
+  acc_t h1_last_re;
+  acc_t h1_last_im;
+  logic [SYM_INDEX_W-1:0] h1_base_next;
+
   always_comb begin
     h1_hyp = '0;
+    h1_last_re = '0;
+    h1_last_im = '0;
+    h1_base_next = '0;
     for (int h = 0; h < NUM_HYPS; h++) begin
-      if (h1_hit_r[h]) h1_hyp = HYP_W'(h);
+      h1_hyp |= h1_hit_r[h] ? HYP_W'(h) : '0;
+      h1_last_re |= h1_hit_r[h] ? sum_last_re_r[h] : '0;
+      h1_last_im |= h1_hit_r[h] ? sum_last_im_r[h] : '0;
+      h1_base_next |= h1_hit_r[h] ? base_next_r[h] : '0;
     end
   end
 
@@ -262,10 +281,17 @@ module snf_symbol_hyp
   logic [TAG_W-1:0] w2_tag_r;
   logic w2_engine_r;
 
+  acc_t h1_next_last_re;
+  acc_t h1_next_last_im;
+
   always_comb begin
     h1_next = '0;
+    h1_next_last_re = '0;
+    h1_next_last_im = '0;
     for (int h = 0; h < NUM_HYPS; h++) begin
-      if (h1_next_hit_r[h]) h1_next = HYP_W'(h);
+      h1_next |= h1_next_hit_r[h] ? HYP_W'(h) : '0;
+      h1_next_last_re |= h1_next_hit_r[h] ? sum_last_re_r[h] : '0;
+      h1_next_last_im |= h1_next_hit_r[h] ? sum_last_im_r[h] : '0;
     end
   end
 
@@ -283,21 +309,24 @@ module snf_symbol_hyp
         !(h1_next == '0 && hyps_r[0]);
     w2_hyp_r <= h1_next;
     w2_engine_r <= !h1_hyp[0];
-    w2_re_r <= h1_sum_re_r - sum_last_re_r[h1_next];
-    w2_im_r <= h1_sum_im_r - sum_last_im_r[h1_next];
+    w2_re_r <= h1_sum_re_r - h1_next_last_re;
+    w2_im_r <= h1_sum_im_r - h1_next_last_im;
     w2_start_r <= -Q_W'(before_r[h1_next]);
     w2_tag_r <= TAG_W'(h1_gs_r + SYM_INDEX_W'(h1_next == '0) - base_r[h1_next]);
   end
 
   always_ff @(posedge i_clk) begin
-    h2_re_r <= h1_sum_re_r - sum_last_re_r[h1_hyp];
-    h2_im_r <= h1_sum_im_r - sum_last_im_r[h1_hyp];
-    h2_index_r <= h1_gs_r - base_r[h1_hyp] - 1'b1;
+    h2_re_r <= h1_sum_re_r - h1_last_re;
+    h2_im_r <= h1_sum_im_r - h1_last_im;
+    h2_index_r <= h1_gs_r - h1_base_next;
     h2_hyp_r <= h1_hyp;
     if (h1_valid_r) begin
       sum_last_re_r[h1_hyp] <= h1_sum_re_r;
       sum_last_im_r[h1_hyp] <= h1_sum_im_r;
-      if (!started_r[h1_hyp]) base_r[h1_hyp] <= h1_gs_r;
+      if (!started_r[h1_hyp]) begin
+        base_r[h1_hyp] <= h1_gs_r;
+        base_next_r[h1_hyp] <= h1_gs_r + 1'b1;
+      end
     end
   end
 
@@ -493,7 +522,8 @@ module snf_symbol_hyp
     else if (o_command_valid) frame_wait_r <= FRAME_WAIT_W'(1);
     else if (frame_wait_r != '0 && frame_wait_r != FRAME_WAIT_W'(FRAME_WAIT))
       frame_wait_r <= frame_wait_r + 1'b1;
-    if (source_load) frame_bias_r <= source_first_r - 1'b1;
+    if (source_load) source_first_r <= source_first;
+    frame_bias_r <= source_first_r - 1'b1;
     source_offset_r <= offset[source_r];
   end
 
@@ -532,7 +562,7 @@ module snf_symbol_hyp
         .i_read           (ram_re),
         .i_read_addr      (ram_raddr),
         .o_read_data      (buffer_rdata[f]),
-        .o_write          (buffer_write[f]),
+        .o_write_due      (buffer_write[f]),
         .o_write_addr     (buffer_waddr[f]),
         .o_source_has_last(buffer_has_last[f]),
         .o_source_last    (buffer_last[f])
@@ -544,8 +574,8 @@ module snf_symbol_hyp
   // are equal, and its products then mix two symbols.
   // Start the read as soon as the taken hypothesis and its first symbol are known, before the
   // command, because a short burst at a small SF has its data in the buffer by then.
-  assign source_load = raw_valid_r && !sourced_r;
-  assign source_next = taken_r;
+  assign source_load = step_valid && !sourced_r;
+  assign source_next = step_taken;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) sourced_r <= 1'b0;
@@ -569,7 +599,26 @@ module snf_symbol_hyp
   logic fetch;
   logic [QUEUE_W:0] outstanding_r;
   logic item_pop;
+  logic read_ok_r;
+  logic [FINGER_W-1:0] main_r;
 
+  // Read the wanted word in every cycle ahead of the decision to take it, so
+  // that the RAM enable and address come from flops. The word read in one
+  // cycle is taken in the next if it is still the wanted one. A read is left
+  // out while a finger may write the same word, because the RAM forbids it.
+  assign ram_raddr = source_load ? {source_next, source_first[DEPTH_W-1:0]} :
+      {source_r, want_r[DEPTH_W-1:0]};
+
+  always_comb begin
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      collide[f] = buffer_write[f] && buffer_waddr[f] == ram_raddr;
+    end
+  end
+
+  assign ram_re = (source_load || (sourced_r && uw_mode_r && !i_item_stop)) && collide == '0;
+
+  // Take the word read in the last cycle, or give up a symbol that the main
+  // finger has overwritten
   assign lag = buffer_last[i_main_finger] - want_r;
 
   always_comb begin
@@ -577,7 +626,6 @@ module snf_symbol_hyp
       finger_lag[f] = buffer_last[f] - want_r;
       waiting[f] = i_main_finger != FINGER_W'(f) && i_finger_locked[f] && buffer_has_last[f] &&
           finger_lag[f][SYM_INDEX_W-1];
-      collide[f] = buffer_write[f] && buffer_waddr[f] == ram_raddr;
     end
   end
 
@@ -587,109 +635,83 @@ module snf_symbol_hyp
   assign item_lost = item_on && !lag[SYM_INDEX_W-1] && (lag >= SYM_INDEX_W'(DEPTH));
   assign item_pop = o_item_valid && i_item_ready;
   assign item_credit = outstanding_r < (QUEUE_W + 1)'(QUEUE);
-  assign ram_raddr = {source_r, want_r[DEPTH_W-1:0]};
-  assign fetch = item_credit && (item_lost || (item_avail && collide == '0));
-  assign ram_re = fetch && !item_lost;
+  assign fetch = item_credit && (item_lost || (item_avail && read_ok_r));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || restart) outstanding_r <= '0;
-    else outstanding_r <= outstanding_r + (QUEUE_W + 1)'(fetch) - (QUEUE_W + 1)'(item_pop);
+    if (!i_rst_n || restart) begin
+      outstanding_r <= '0;
+      read_ok_r <= 1'b0;
+    end else begin
+      outstanding_r <= outstanding_r + (QUEUE_W + 1)'(fetch) - (QUEUE_W + 1)'(item_pop);
+      read_ok_r <= ram_re && !fetch;
+    end
   end
 
-  // Read cycle
-  logic r1_valid_r;
-  logic r1_lost_r;
-  logic [SYM_INDEX_W-1:0] r1_tag_r;
-  logic [FINGER_W-1:0] main_r;
+  // Register the words of every finger, and which of them hold the symbol
+  localparam int TOTAL_W = CORDIC_W + 2;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || restart) r1_valid_r <= 1'b0;
-    else r1_valid_r <= fetch;
-    r1_lost_r <= item_lost;
-    r1_tag_r <= want_r;
-    main_r <= i_main_finger;
-  end
-
-  // Register the words of every finger
   logic r2_valid_r;
   logic r2_lost_r;
-  logic [SYM_INDEX_W-1:0] r2_tag_r;
+  logic [NUM_FINGERS-1:0] r2_match_r;
   logic [SYM_INDEX_W-1:0] r2_word_tag_r[NUM_FINGERS];
-  logic [EPOCH_W-1:0] r2_word_epoch_r[NUM_FINGERS];
+  logic [SYM_INDEX_W-1:0] r2_tag_r;
   norm_t r2_re_r[NUM_FINGERS];
   norm_t r2_im_r[NUM_FINGERS];
+  logic [NUM_FINGERS-1:0] r2_fingers;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) r2_valid_r <= 1'b0;
-    else r2_valid_r <= r1_valid_r;
-    r2_lost_r <= r1_lost_r;
-    r2_tag_r  <= r1_tag_r;
+    else r2_valid_r <= fetch;
+    r2_lost_r <= item_lost;
+    r2_tag_r  <= want_r;
+    main_r    <= i_main_finger;
     for (int f = 0; f < NUM_FINGERS; f++) begin
       r2_re_r[f] <= buffer_rdata[f][CORDIC_W-1:0];
       r2_im_r[f] <= buffer_rdata[f][2*CORDIC_W-1:CORDIC_W];
       r2_word_tag_r[f] <= buffer_rdata[f][2*CORDIC_W+:SYM_INDEX_W];
-      r2_word_epoch_r[f] <= buffer_rdata[f][2*CORDIC_W+SYM_INDEX_W+:EPOCH_W];
+      r2_match_r[f] <= buffer_rdata[f][2*CORDIC_W+:SYM_INDEX_W] == want_r &&
+          buffer_rdata[f][2*CORDIC_W+SYM_INDEX_W+:EPOCH_W] == epoch_r;
     end
   end
 
-  // Keep the fingers whose word holds the symbol, and add them in pairs
-  localparam int PAIR_W = CORDIC_W + 1;
-  localparam int TOTAL_W = CORDIC_W + 2;
+  assign r2_fingers = r2_lost_r ? '0 : r2_match_r;
 
-  logic r3_valid_r;
-  logic r3_lost_r;
-  logic [NUM_FINGERS-1:0] r3_fingers_r;
-  logic signed [PAIR_W-1:0] r3_re_r[NUM_FINGERS/2];
-  logic signed [PAIR_W-1:0] r3_im_r[NUM_FINGERS/2];
-  logic [NUM_FINGERS-1:0] r2_match;
-  norm_t r2_keep_re[NUM_FINGERS];
-  norm_t r2_keep_im[NUM_FINGERS];
-
-  always_comb begin
-    for (int f = 0; f < NUM_FINGERS; f++) begin
-      r2_match[f]   = !r2_lost_r && r2_word_tag_r[f] == r2_tag_r && r2_word_epoch_r[f] == epoch_r;
-      r2_keep_re[f] = r2_match[f] ? r2_re_r[f] : '0;
-      r2_keep_im[f] = r2_match[f] ? r2_im_r[f] : '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || restart) r3_valid_r <= 1'b0;
-    else r3_valid_r <= r2_valid_r;
-    r3_lost_r <= r2_lost_r;
-    r3_fingers_r <= r2_match;
-    for (int k = 0; k < NUM_FINGERS / 2; k++) begin
-      r3_re_r[k] <= PAIR_W'(r2_keep_re[2*k]) + PAIR_W'(r2_keep_re[2*k+1]);
-      r3_im_r[k] <= PAIR_W'(r2_keep_im[2*k]) + PAIR_W'(r2_keep_im[2*k+1]);
-    end
-  end
-
-  // Sum over the fingers, with equal weights
+  // Sum over the fingers whose word holds the symbol, with equal weights
   logic r4_valid_r;
   logic r4_lost_r;
   logic [NUM_FINGERS-1:0] r4_fingers_r;
   logic signed [TOTAL_W-1:0] r4_re_r;
   logic signed [TOTAL_W-1:0] r4_im_r;
+  logic signed [TOTAL_W-1:0] r2_keep_re[NUM_FINGERS];
+  logic signed [TOTAL_W-1:0] r2_keep_im[NUM_FINGERS];
+
+  always_comb begin
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      r2_keep_re[f] = r2_fingers[f] ? TOTAL_W'(r2_re_r[f]) : '0;
+      r2_keep_im[f] = r2_fingers[f] ? TOTAL_W'(r2_im_r[f]) : '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) r4_valid_r <= 1'b0;
-    else r4_valid_r <= r3_valid_r;
-    r4_lost_r <= r3_lost_r;
-    r4_fingers_r <= r3_fingers_r;
-    r4_re_r <= TOTAL_W'(r3_re_r[0]) + TOTAL_W'(r3_re_r[1]);
-    r4_im_r <= TOTAL_W'(r3_im_r[0]) + TOTAL_W'(r3_im_r[1]);
+    else r4_valid_r <= r2_valid_r;
+    r4_lost_r <= r2_lost_r;
+    r4_fingers_r <= r2_fingers;
+    r4_re_r <= r2_keep_re[0] + r2_keep_re[1] + r2_keep_re[2] + r2_keep_re[3];
+    r4_im_r <= r2_keep_im[0] + r2_keep_im[1] + r2_keep_im[2] + r2_keep_im[3];
   end
 
-  // Fit the sum into 16 bits as the combiner does, and queue the symbol
+  // Fit the sum into 16 bits as the combiner does
   logic  r4_fits;
   norm_t r4_out_re;
   norm_t r4_out_im;
 
   assign r4_fits = (r4_re_r >= -TOTAL_W'(32768)) && (r4_re_r <= TOTAL_W'(32767)) &&
       (r4_im_r >= -TOTAL_W'(32768)) && (r4_im_r <= TOTAL_W'(32767));
-  assign r4_out_re = r4_fits ? CORDIC_W'(r4_re_r) : CORDIC_W'(r4_re_r >>> 2);
-  assign r4_out_im = r4_fits ? CORDIC_W'(r4_im_r) : CORDIC_W'(r4_im_r >>> 2);
+  assign r4_out_re = r4_lost_r ? '0 : r4_fits ? CORDIC_W'(r4_re_r) : CORDIC_W'(r4_re_r >>> 2);
+  assign r4_out_im = r4_lost_r ? '0 : r4_fits ? CORDIC_W'(r4_im_r) : CORDIC_W'(r4_im_r >>> 2);
 
+  // Queue the symbols. A symbol passes straight on when the queue is empty.
   norm_t queue_re_r[QUEUE];
   norm_t queue_im_r[QUEUE];
   logic [NUM_FINGERS-1:0] queue_fingers_r[QUEUE];
@@ -697,6 +719,13 @@ module snf_symbol_hyp
   logic [QUEUE_W-1:0] queue_head_r;
   logic [QUEUE_W-1:0] queue_tail_r;
   logic [QUEUE_W:0] queue_count_r;
+  logic queue_empty;
+  logic queue_push;
+  logic queue_pop;
+
+  assign queue_empty = queue_count_r == '0;
+  assign queue_pop   = item_pop && !queue_empty;
+  assign queue_push  = r4_valid_r && !(item_pop && queue_empty);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
@@ -704,23 +733,23 @@ module snf_symbol_hyp
       queue_tail_r  <= '0;
       queue_count_r <= '0;
     end else begin
-      if (r4_valid_r) queue_tail_r <= queue_tail_r + 1'b1;
-      if (item_pop) queue_head_r <= queue_head_r + 1'b1;
-      queue_count_r <= queue_count_r + (QUEUE_W + 1)'(r4_valid_r) - (QUEUE_W + 1)'(item_pop);
+      if (queue_push) queue_tail_r <= queue_tail_r + 1'b1;
+      if (queue_pop) queue_head_r <= queue_head_r + 1'b1;
+      queue_count_r <= queue_count_r + (QUEUE_W + 1)'(queue_push) - (QUEUE_W + 1)'(queue_pop);
     end
-    if (r4_valid_r) begin
-      queue_re_r[queue_tail_r] <= r4_lost_r ? '0 : r4_out_re;
-      queue_im_r[queue_tail_r] <= r4_lost_r ? '0 : r4_out_im;
+    if (queue_push) begin
+      queue_re_r[queue_tail_r] <= r4_out_re;
+      queue_im_r[queue_tail_r] <= r4_out_im;
       queue_fingers_r[queue_tail_r] <= r4_fingers_r;
       queue_lost_r[queue_tail_r] <= r4_lost_r;
     end
   end
 
-  assign o_item_valid = queue_count_r != '0;
-  assign o_item_lost = queue_lost_r[queue_head_r];
-  assign o_item_re = queue_re_r[queue_head_r];
-  assign o_item_im = queue_im_r[queue_head_r];
-  assign o_item_fingers = queue_fingers_r[queue_head_r];
+  assign o_item_valid = !queue_empty || r4_valid_r;
+  assign o_item_lost = queue_empty ? r4_lost_r : queue_lost_r[queue_head_r];
+  assign o_item_re = queue_empty ? r4_out_re : queue_re_r[queue_head_r];
+  assign o_item_im = queue_empty ? r4_out_im : queue_im_r[queue_head_r];
+  assign o_item_fingers = queue_empty ? r4_fingers_r : queue_fingers_r[queue_head_r];
 
   // Search state and the unique word
   always_ff @(posedge i_clk) begin
@@ -736,10 +765,12 @@ module snf_symbol_hyp
       winner_r <= i_uw_hyp;
       data_start_r <= i_data_start;
       first_bias_r <= i_data_start + SYM_INDEX_W'(2);
+      first_bias_up_r <= i_data_start + SYM_INDEX_W'(3);
+      first_bias_down_r <= i_data_start + SYM_INDEX_W'(1);
     end
     if (source_load) begin
-      want_r <= source_first_r;
-      want_next_r <= source_first_r + 1'b1;
+      want_r <= source_first;
+      want_next_r <= source_second;
     end else if (fetch) begin
       want_r <= want_next_r;
       want_next_r <= want_next_r + 1'b1;
@@ -752,6 +783,8 @@ module snf_symbol_hyp
   logic estimate_measured;
   logic scan_r;
   logic [HYP_W-1:0] scan_hyp_r;
+  logic scan_ask;
+  logic [HYP_W-1:0] scan_ask_hyp;
   logic [HYP_W-1:0] estimate_hyp_r;
 
   assign select = i_uw_found && searching_r && !uw_mode_r;
@@ -784,8 +817,8 @@ module snf_symbol_hyp
       .i_turn_tag         (i_turn_tag),
       .i_turn             (i_turn),
       .i_hold             (select || uw_mode_r),
-      .i_select           (scan_r),
-      .i_select_hyp       (scan_hyp_r),
+      .i_select           (scan_ask),
+      .i_select_hyp       (scan_ask_hyp),
       .o_estimate_valid   (estimate_valid),
       .o_estimate         (estimate),
       .o_estimate_measured(estimate_measured)
@@ -796,14 +829,14 @@ module snf_symbol_hyp
   // moves to the next generator symbol, one index lower.
   logic [SYM_INDEX_W-1:0] base_win_r;
   logic [SYM_INDEX_W-1:0] index_bias_r;
+  logic [SYM_INDEX_W-1:0] index_bias_up_r;
+  logic [SYM_INDEX_W-1:0] index_bias_down_r;
   logic [SYM_INDEX_W-1:0] offset_sum_win_r;
-  logic signed [DELTA_W-1:0] raw_r;
   logic signed [DELTA_W-1:0] delta_r;
   logic signed [DELTA_W-1:0] delta_sf_r;
   logic wrap_r;
   logic before_delta;
   logic after_period;
-  logic [SYM_INDEX_W-1:0] bias_pick;
   logic signed [DELTA_W-1:0] sf_signed;
 
   // Compare the boundary with SF as signed numbers, as it can be negative
@@ -815,19 +848,20 @@ module snf_symbol_hyp
   // later to earlier at the boundary.
   logic signed [Q_W-1:0] est_r[NUM_HYPS];
   logic [NUM_HYPS-1:0] measured_r;
-  logic collected_r;
+  logic signed [Q_W-1:0] est_in[NUM_HYPS];
+  logic collected;
 
-  // Ask for the estimate of every hypothesis in use
+  // Ask for the estimate of every hypothesis in use, the first in the cycle
+  // of uw_found. The histories are held from that cycle on, so the first
+  // estimate is the one a cycle later would give.
+  assign scan_ask = select || scan_r;
+  assign scan_ask_hyp = scan_r ? scan_hyp_r : '0;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || restart) begin
-      scan_r <= 1'b0;
-      collected_r <= 1'b0;
-    end else begin
-      collected_r <= estimate_valid && estimate_hyp_r == last_hyp_r;
-      if (select) scan_r <= 1'b1;
-      else if (scan_hyp_r == last_hyp_r) scan_r <= 1'b0;
-    end
-    if (select) scan_hyp_r <= '0;
+    if (!i_rst_n || restart) scan_r <= 1'b0;
+    else if (select) scan_r <= 1'b1;
+    else if (scan_hyp_r == last_hyp_r) scan_r <= 1'b0;
+    if (select) scan_hyp_r <= HYP_W'(1);
     else if (scan_r) scan_hyp_r <= scan_hyp_r + 1'b1;
     if (select) estimate_hyp_r <= '0;
     else if (estimate_valid) estimate_hyp_r <= estimate_hyp_r + 1'b1;
@@ -837,11 +871,22 @@ module snf_symbol_hyp
     end
   end
 
+  // Take the last estimate as it arrives
+  assign collected = estimate_valid && estimate_hyp_r == last_hyp_r;
+
+  always_comb begin
+    for (int h = 0; h < NUM_HYPS; h++) begin
+      est_in[h] = (estimate_valid && estimate_hyp_r == HYP_W'(h)) ? estimate : est_r[h];
+    end
+  end
+
   // Score every step from h to h + 1 by the four estimates either side, or
   // by fewer below SF 8, so that the two sides never share a hypothesis
   localparam int SCORE_W = Q_W + 4;
-  localparam int LEVELS = HYP_W;
+  localparam int SIDE_W = Q_W + 2;
   localparam int RING_W = HYP_W + 1;
+  localparam int GROUP = 4;
+  localparam int GROUPS = NUM_HYPS / GROUP;
 
   typedef enum logic [1:0] {
     SIDE_TWO   = 2'd0,
@@ -850,225 +895,287 @@ module snf_symbol_hyp
   } side_e;
 
   side_e side_mode_r;
+  logic [RING_W-1:0] side_count_r;
+  logic [RING_W-1:0] half_r;
+  logic small_r;
   logic [HYP_W-1:0] prev1_r[NUM_HYPS];
   logic [HYP_W-1:0] prev2_r[NUM_HYPS];
+  logic [HYP_W-1:0] prev3_r[NUM_HYPS];
+  logic [HYP_W-1:0] next_r[NUM_HYPS];
+  logic [RING_W-1:0] reach_sum_r[NUM_HYPS];
   logic [HYP_W-1:0] reach_r[NUM_HYPS];
-  logic [RING_W-1:0] reach_sum[NUM_HYPS];
-  logic [RING_W-1:0] side_count;
-
-  assign side_count = (hyps_r >= RING_W'(8)) ? RING_W'(4) :
-      (hyps_r >= RING_W'(6)) ? RING_W'(3) : RING_W'(2);
-
-  always_comb begin
-    for (int h = 0; h < NUM_HYPS; h++) reach_sum[h] = RING_W'(h) + side_count;
-  end
+  logic [RING_W-1:0] wrapped_r[NUM_HYPS];
 
   // Neighbours of every hypothesis round the ring of those in use
   always_ff @(posedge i_clk) begin
-    if (hyps_r >= RING_W'(8)) side_mode_r <= SIDE_FOUR;
-    else if (hyps_r >= RING_W'(6)) side_mode_r <= SIDE_THREE;
-    else side_mode_r <= SIDE_TWO;
+    if (hyps_r >= RING_W'(8)) begin
+      side_mode_r  <= SIDE_FOUR;
+      side_count_r <= RING_W'(4);
+    end else if (hyps_r >= RING_W'(6)) begin
+      side_mode_r  <= SIDE_THREE;
+      side_count_r <= RING_W'(3);
+    end else begin
+      side_mode_r  <= SIDE_TWO;
+      side_count_r <= RING_W'(2);
+    end
+    half_r  <= hyps_r >> 1;
+    small_r <= hyps_r <= RING_W'(GROUP);
     for (int h = 0; h < NUM_HYPS; h++) begin
       prev1_r[h] <= (h == 0) ? last_hyp_r : HYP_W'(h - 1);
       if (h >= 2) prev2_r[h] <= HYP_W'(h - 2);
       else prev2_r[h] <= last_hyp_r - HYP_W'(1 - h);
-      reach_r[h] <= (reach_sum[h] >= hyps_r) ? HYP_W'(reach_sum[h] - hyps_r) : HYP_W'(reach_sum[h]);
+      if (h >= 3) prev3_r[h] <= HYP_W'(h - 3);
+      else prev3_r[h] <= last_hyp_r - HYP_W'(2 - h);
+      next_r[h] <= (HYP_W'(h) == last_hyp_r) ? '0 : HYP_W'(h + 1);
+      reach_sum_r[h] <= RING_W'(h) + side_count_r;
+      reach_r[h] <= (reach_sum_r[h] >= hyps_r) ? HYP_W'(reach_sum_r[h] - hyps_r) :
+          HYP_W'(reach_sum_r[h]);
+      wrapped_r[h] <= RING_W'(h) + hyps_r;
     end
   end
 
-  logic pair_valid_r;
-  logic side_valid_r;
-  logic score_valid_r;
-  logic signed [Q_W:0] pair_r[NUM_HYPS];
-  logic signed [Q_W+1:0] side_r[NUM_HYPS];
-  logic signed [SCORE_W-1:0] score_r[NUM_HYPS];
+  // Place of every hypothesis against the winner: hypotheses from the winner
+  // counted round the ring, the short way's distance, and the wrap of a step
+  // up to half the hypotheses later or earlier
+  logic [RING_W-1:0] ahead_r[NUM_HYPS];
   logic [HYP_W-1:0] distance_r[NUM_HYPS];
-  logic [RING_W-1:0] ahead[NUM_HYPS];
-  logic signed [Q_W+1:0] third[NUM_HYPS];
+  logic signed [1:0] wrap_of_r[NUM_HYPS];
+  logic signed [DELTA_W-1:0] base_of_r[NUM_HYPS];
+  logic signed [DELTA_W-1:0] base_up_r[NUM_HYPS];
+  logic signed [DELTA_W-1:0] base_down_r[NUM_HYPS];
 
-  // Hypotheses from the winner to each, counted round the ring
-  always_comb begin
+  always_ff @(posedge i_clk) begin
     for (int h = 0; h < NUM_HYPS; h++) begin
-      ahead[h] = RING_W'(h) - RING_W'(winner_r);
-      if (HYP_W'(h) < winner_r) ahead[h] = ahead[h] + hyps_r;
+      if (HYP_W'(h) < winner_r) ahead_r[h] <= wrapped_r[h] - RING_W'(winner_r);
+      else ahead_r[h] <= RING_W'(h) - RING_W'(winner_r);
+      base_up_r[h]   <= $signed(DELTA_W'(offset[h])) + sf_signed;
+      base_down_r[h] <= $signed(DELTA_W'(offset[h])) - sf_signed;
+
+      distance_r[h]  <= (ahead_r[h] > half_r) ? HYP_W'(hyps_r - ahead_r[h]) : HYP_W'(ahead_r[h]);
+      if (ahead_r[h] != '0 && ahead_r[h] <= half_r && HYP_W'(h) < winner_r) begin
+        wrap_of_r[h] <= 2'sd1;
+        base_of_r[h] <= base_up_r[h];
+      end else if (ahead_r[h] > half_r && HYP_W'(h) > winner_r) begin
+        wrap_of_r[h] <= -2'sd1;
+        base_of_r[h] <= base_down_r[h];
+      end else begin
+        wrap_of_r[h] <= 2'sd0;
+        base_of_r[h] <= $signed(DELTA_W'(offset[h]));
+      end
     end
   end
 
-  always_comb begin
+  // Sums of each side, sizes of the estimates, and the boundary each
+  // hypothesis would give
+  logic side_valid_r;
+  logic signed [SIDE_W-1:0] side_r[NUM_HYPS];
+  logic [Q_W-1:0] size_r[NUM_HYPS];
+  logic signed [DELTA_W-1:0] raw_of_r[NUM_HYPS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) side_valid_r <= 1'b0;
+    else side_valid_r <= collected;
     for (int h = 0; h < NUM_HYPS; h++) begin
       case (side_mode_r)
-        SIDE_FOUR: third[h] = (Q_W + 2)'(pair_r[prev2_r[h]]);
-        SIDE_THREE: third[h] = (Q_W + 2)'(est_r[prev2_r[h]]);
-        default: third[h] = '0;
+        SIDE_FOUR:
+        side_r[h] <= SIDE_W'(est_in[h]) + SIDE_W'(est_in[prev1_r[h]]) +
+            SIDE_W'(est_in[prev2_r[h]]) + SIDE_W'(est_in[prev3_r[h]]);
+        SIDE_THREE:
+        side_r[h] <= SIDE_W'(est_in[h]) + SIDE_W'(est_in[prev1_r[h]]) + SIDE_W'(est_in[prev2_r[h]]);
+        default: side_r[h] <= SIDE_W'(est_in[h]) + SIDE_W'(est_in[prev1_r[h]]);
       endcase
+      size_r[h]   <= est_in[h][Q_W-1] ? -est_in[h] : est_in[h];
+      raw_of_r[h] <= base_of_r[h] + DELTA_W'(est_in[h]);
+    end
+  end
+
+  // Score the steps. Take the side of each step with a measurement, or else
+  // the smaller estimate.
+  logic score_valid_r;
+  logic signed [SCORE_W-1:0] score_r[NUM_HYPS];
+  logic [HYP_W-1:0] leaf_taken_r[NUM_HYPS];
+  logic signed [1:0] leaf_wrap_r[NUM_HYPS];
+  logic signed [DELTA_W-1:0] leaf_raw_r[NUM_HYPS];
+  logic [NUM_HYPS-1:0] prefer_next;
+
+  always_comb begin
+    for (int h = 0; h < NUM_HYPS; h++) begin
+      if (measured_r[h] != measured_r[next_r[h]]) prefer_next[h] = !measured_r[h];
+      else prefer_next[h] = size_r[next_r[h]] < size_r[h];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || restart) begin
-      pair_valid_r  <= 1'b0;
-      side_valid_r  <= 1'b0;
-      score_valid_r <= 1'b0;
-    end else begin
-      pair_valid_r  <= collected_r;
-      side_valid_r  <= pair_valid_r;
-      score_valid_r <= side_valid_r;
-    end
+    if (!i_rst_n || restart) score_valid_r <= 1'b0;
+    else score_valid_r <= side_valid_r;
     for (int h = 0; h < NUM_HYPS; h++) begin
-      pair_r[h] <= (Q_W + 1)'(est_r[h]) + (Q_W + 1)'(est_r[prev1_r[h]]);
-      side_r[h] <= (Q_W + 2)'(pair_r[h]) + third[h];
-
       // Keep the hypotheses out of use below every real score
       if (HYP_W'(h) > last_hyp_r) score_r[h] <= {1'b1, {(SCORE_W - 1) {1'b0}}};
       else score_r[h] <= SCORE_W'(side_r[h]) - SCORE_W'(side_r[reach_r[h]]);
-      distance_r[h] <= (ahead[h] > (hyps_r >> 1)) ? HYP_W'(hyps_r - ahead[h]) : HYP_W'(ahead[h]);
+      if (prefer_next[h]) begin
+        leaf_taken_r[h] <= next_r[h];
+        leaf_wrap_r[h]  <= wrap_of_r[next_r[h]];
+        leaf_raw_r[h]   <= raw_of_r[next_r[h]];
+      end else begin
+        leaf_taken_r[h] <= HYP_W'(h);
+        leaf_wrap_r[h]  <= wrap_of_r[h];
+        leaf_raw_r[h]   <= raw_of_r[h];
+      end
     end
   end
 
   // Take the largest score, and on equal scores the step nearer the winner,
-  // then the lower hypothesis
-  logic [LEVELS-1:0] tree_valid_r;
-  logic signed [SCORE_W-1:0] tree_score_r[LEVELS][NUM_HYPS/2];
-  logic [HYP_W-1:0] tree_distance_r[LEVELS][NUM_HYPS/2];
-  logic [HYP_W-1:0] tree_hyp_r[LEVELS][NUM_HYPS/2];
+  // then the lower hypothesis. Each level picks one of four.
+  typedef struct packed {
+    logic signed [SCORE_W-1:0] score;
+    logic [HYP_W-1:0]          distance;
+    logic [HYP_W-1:0]          taken;
+    logic signed [1:0]         wrap;
+    logic signed [DELTA_W-1:0] raw;
+  } step_t;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || restart) tree_valid_r <= '0;
-    else tree_valid_r <= {tree_valid_r[LEVELS-2:0], score_valid_r};
+  function automatic logic beats(
+      logic signed [SCORE_W-1:0] lower_score, logic [HYP_W-1:0] lower_distance,
+      logic signed [SCORE_W-1:0] higher_score, logic [HYP_W-1:0] higher_distance);
+    return lower_score > higher_score ||
+        (lower_score == higher_score && lower_distance <= higher_distance);
+  endfunction
 
-    for (int k = 0; k < NUM_HYPS / 2; k++) begin
-      if (score_r[2*k] > score_r[2*k+1] ||
-          (score_r[2*k] == score_r[2*k+1] && distance_r[2*k] <= distance_r[2*k+1])) begin
-        tree_score_r[0][k] <= score_r[2*k];
-        tree_distance_r[0][k] <= distance_r[2*k];
-        tree_hyp_r[0][k] <= HYP_W'(2 * k);
-      end else begin
-        tree_score_r[0][k] <= score_r[2*k+1];
-        tree_distance_r[0][k] <= distance_r[2*k+1];
-        tree_hyp_r[0][k] <= HYP_W'(2 * k + 1);
-      end
-    end
+  // Pick the best of four steps in index order, from all six comparisons at once
+  function automatic logic [1:0] pick(logic signed [GROUP-1:0][SCORE_W-1:0] score,
+                                      logic [GROUP-1:0][HYP_W-1:0] distance);
+    logic ab, ac, ad, bc, bd, cd;
+    ab = beats(score[0], distance[0], score[1], distance[1]);
+    ac = beats(score[0], distance[0], score[2], distance[2]);
+    ad = beats(score[0], distance[0], score[3], distance[3]);
+    bc = beats(score[1], distance[1], score[2], distance[2]);
+    bd = beats(score[1], distance[1], score[3], distance[3]);
+    cd = beats(score[2], distance[2], score[3], distance[3]);
+    if (ab && ac && ad) return 2'd0;
+    if (!ab && bc && bd) return 2'd1;
+    if (!ac && !bc && cd) return 2'd2;
+    return 2'd3;
+  endfunction
 
-    for (int l = 1; l < LEVELS; l++) begin
-      for (int k = 0; k < (NUM_HYPS >> (l + 1)); k++) begin
-        if (tree_score_r[l-1][2*k] > tree_score_r[l-1][2*k+1] ||
-            (tree_score_r[l-1][2*k] == tree_score_r[l-1][2*k+1] &&
-             tree_distance_r[l-1][2*k] <= tree_distance_r[l-1][2*k+1])) begin
-          tree_score_r[l][k] <= tree_score_r[l-1][2*k];
-          tree_distance_r[l][k] <= tree_distance_r[l-1][2*k];
-          tree_hyp_r[l][k] <= tree_hyp_r[l-1][2*k];
-        end else begin
-          tree_score_r[l][k] <= tree_score_r[l-1][2*k+1];
-          tree_distance_r[l][k] <= tree_distance_r[l-1][2*k+1];
-          tree_hyp_r[l][k] <= tree_hyp_r[l-1][2*k+1];
-        end
-      end
-    end
-  end
-
-  // Take the side of the step with a measurement, or else the smaller estimate
-  logic step_valid_r;
-  logic taken_valid_r;
-  logic base_valid_r;
-  logic [HYP_W-1:0] step_hyp_r;
-  logic [Q_W-1:0] step_size_r;
-  logic [Q_W-1:0] after_size_r;
-  logic step_measured_r;
-  logic after_measured_r;
-  logic [RING_W-1:0] taken_ahead;
-  logic [HYP_W-1:0] step_next_r;
-  logic signed [DELTA_W-1:0] taken_base_r;
-  logic signed [Q_W-1:0] taken_estimate_r;
-  logic signed [1:0] taken_wrap_r;
-  logic [SYM_INDEX_W-1:0] source_gap_r;
-  logic [HYP_W-1:0] best_hyp;
-  logic [HYP_W-1:0] next_hyp;
-
-  assign best_hyp = tree_hyp_r[LEVELS-1][0];
-  assign next_hyp = (best_hyp == last_hyp_r) ? '0 : best_hyp + 1'b1;
+  step_t leaf[NUM_HYPS];
+  step_t group_r[GROUPS];
+  logic [HYP_W-1:0] best_taken_r;
+  logic signed [1:0] best_wrap_r;
+  logic signed [DELTA_W-1:0] best_raw_r;
+  logic [1:0] best_group;
+  logic group_valid_r;
+  logic best_valid_r;
+  logic signed [1:0] step_wrap;
+  logic signed [DELTA_W-1:0] step_raw;
+  logic signed [GROUPS-1:0][GROUP-1:0][SCORE_W-1:0] leaf_score;
+  logic [GROUPS-1:0][GROUP-1:0][HYP_W-1:0] leaf_distance;
+  logic signed [GROUPS-1:0][SCORE_W-1:0] group_score;
+  logic [GROUPS-1:0][HYP_W-1:0] group_distance;
 
   always_comb begin
-    taken_ahead = RING_W'(taken_r) - RING_W'(winner_r);
-    if (taken_r < winner_r) taken_ahead = taken_ahead + hyps_r;
+    for (int h = 0; h < NUM_HYPS; h++) begin
+      leaf[h] = '{
+          score: score_r[h],
+          distance: distance_r[h],
+          taken: leaf_taken_r[h],
+          wrap: leaf_wrap_r[h],
+          raw: leaf_raw_r[h]
+      };
+      leaf_score[h/GROUP][h%GROUP] = score_r[h];
+      leaf_distance[h/GROUP][h%GROUP] = distance_r[h];
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      group_score[g] = group_r[g].score;
+      group_distance[g] = group_r[g].distance;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
-      step_valid_r  <= 1'b0;
-      taken_valid_r <= 1'b0;
-      base_valid_r  <= 1'b0;
-      raw_valid_r   <= 1'b0;
+      group_valid_r <= 1'b0;
+      best_valid_r  <= 1'b0;
     end else begin
-      step_valid_r  <= tree_valid_r[LEVELS-1];
-      taken_valid_r <= step_valid_r;
-      base_valid_r  <= taken_valid_r;
-      raw_valid_r   <= base_valid_r;
+      group_valid_r <= score_valid_r;
+      best_valid_r  <= group_valid_r;
     end
-
-    step_hyp_r <= best_hyp;
-    step_next_r <= next_hyp;
-    step_size_r <= est_r[best_hyp][Q_W-1] ? -est_r[best_hyp] : est_r[best_hyp];
-    after_size_r <= est_r[next_hyp][Q_W-1] ? -est_r[next_hyp] : est_r[next_hyp];
-    step_measured_r <= measured_r[best_hyp];
-    after_measured_r <= measured_r[next_hyp];
-
-    if (step_measured_r != after_measured_r) begin
-      taken_r <= step_measured_r ? step_hyp_r : step_next_r;
-    end else begin
-      taken_r <= (after_size_r < step_size_r) ? step_next_r : step_hyp_r;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_r[g] <= leaf[GROUP*g+int'(pick(leaf_score[g], leaf_distance[g]))];
     end
-
-    // Count from the winner the short way round, up to half the hypotheses later
-    if (taken_ahead != '0 && taken_ahead <= (hyps_r >> 1) && taken_r < winner_r) begin
-      taken_base_r <= $signed(DELTA_W'(offset[taken_r])) + sf_signed;
-      taken_wrap_r <= 2'sd1;
-    end else if (taken_ahead > (hyps_r >> 1) && taken_r > winner_r) begin
-      taken_base_r <= $signed(DELTA_W'(offset[taken_r])) - sf_signed;
-      taken_wrap_r <= -2'sd1;
-    end else begin
-      taken_base_r <= $signed(DELTA_W'(offset[taken_r]));
-      taken_wrap_r <= 2'sd0;
-    end
-    taken_estimate_r <= est_r[taken_r];
-
-    raw_r <= taken_base_r + DELTA_W'(taken_estimate_r);
+    best_taken_r <= group_r[best_group].taken;
+    best_wrap_r  <= group_r[best_group].wrap;
+    best_raw_r   <= group_r[best_group].raw;
   end
+
+  assign best_group = pick(group_score, group_distance);
+
+  // Up to four hypotheses in use all lie in the first group
+  assign step_valid = small_r ? group_valid_r : best_valid_r;
+  assign step_taken = small_r ? group_r[0].taken : best_taken_r;
+  assign step_wrap  = small_r ? group_r[0].wrap : best_wrap_r;
+  assign step_raw   = small_r ? group_r[0].raw : best_raw_r;
 
   // Symbol index of the boundary chip that ends data symbol 0 on the taken
   // hypothesis, one generator symbol later or earlier when the step wraps
-  always_ff @(posedge i_clk) begin
-    source_gap_r   <= offset_sum_win_r + 1'b1;
-    source_first_r <= source_gap_r + SYM_INDEX_W'(taken_wrap_r);
-  end
+  logic [SYM_INDEX_W-1:0] first_down_r;
+  logic [SYM_INDEX_W-1:0] first_plain_r;
+  logic [SYM_INDEX_W-1:0] first_up_r;
+  logic [SYM_INDEX_W-1:0] first_up2_r;
 
   always_ff @(posedge i_clk) begin
     base_win_r <= base_r[winner_r];
-    index_bias_r <= base_win_r + first_bias_r;
     offset_sum_win_r <= base_win_r + data_start_r;
-    delta_sf_r <= raw_r + sf_signed;
-    wrap_r <= raw_r >= sf_signed;
-    delta_r <= (raw_r >= sf_signed) ? raw_r - sf_signed : raw_r;
+    index_bias_r <= base_win_r + first_bias_r;
+    index_bias_up_r <= base_win_r + first_bias_up_r;
+    index_bias_down_r <= base_win_r + first_bias_down_r;
+    first_down_r <= offset_sum_win_r;
+    first_plain_r <= offset_sum_win_r + SYM_INDEX_W'(1);
+    first_up_r <= offset_sum_win_r + SYM_INDEX_W'(2);
+    first_up2_r <= offset_sum_win_r + SYM_INDEX_W'(3);
+  end
+
+  always_comb begin
+    case (step_wrap)
+      2'sd1: begin
+        source_first  = first_up_r;
+        source_second = first_up2_r;
+      end
+      -2'sd1: begin
+        source_first  = first_down_r;
+        source_second = first_plain_r;
+      end
+      default: begin
+        source_first  = first_plain_r;
+        source_second = first_up_r;
+      end
+    endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) command_due_r <= 1'b0;
-    else command_due_r <= raw_valid_r;
+    else command_due_r <= step_valid;
+    delta_sf_r <= step_raw + sf_signed;
+    wrap_r <= step_raw >= sf_signed;
+    delta_r <= (step_raw >= sf_signed) ? step_raw - sf_signed : step_raw;
   end
+
+  // Index of the data symbol in progress for each side of the boundary
+  logic [SYM_INDEX_W-1:0] first_index_plain;
+  logic [SYM_INDEX_W-1:0] first_index_before;
+  logic [SYM_INDEX_W-1:0] first_index_after;
 
   assign before_delta = $signed({2'b00, next_cis_r}) < delta_r;
   assign after_period = $signed({2'b00, next_cis_r}) >= delta_sf_r;
-
-  always_comb begin
-    bias_pick = index_bias_r;
-    if (before_delta) bias_pick = index_bias_r + 1'b1;
-    else if (after_period) bias_pick = index_bias_r - 1'b1;
-  end
+  assign first_index_plain = next_gs_r - index_bias_r;
+  assign first_index_before = next_gs_r - index_bias_up_r;
+  assign first_index_after = next_gs_r - index_bias_down_r;
 
   always_ff @(posedge i_clk) begin
     if (command_due_r) begin
-      o_command_delta <= (SF_W + 1)'(delta_r);
+      o_command_delta  <= (SF_W + 1)'(delta_r);
       o_command_offset <= ~offset_sum_win_r + (wrap_r ? '0 : SYM_INDEX_W'(1));
-      o_first_index <= next_gs_r - bias_pick;
+      if (before_delta) o_first_index <= first_index_before;
+      else if (after_period) o_first_index <= first_index_after;
+      else o_first_index <= first_index_plain;
     end
   end
 
@@ -1093,7 +1200,7 @@ module snf_symbol_hyp
 
   a_read_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || restart)
-      (r2_valid_r && !r2_lost_r) |-> r2_match[main_r])
+      (r2_valid_r && !r2_lost_r) |-> r2_match_r[main_r])
   else
     $error(
         "snf_symbol_hyp: main buffer entry holds symbol %0d, wanted %0d",

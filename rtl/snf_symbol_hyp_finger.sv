@@ -45,7 +45,7 @@ module snf_symbol_hyp_finger
     input  logic                     i_read,
     input  logic [HYP_W+DEPTH_W-1:0] i_read_addr,
     output logic [        RAM_W-1:0] o_read_data,
-    output logic                     o_write,
+    output logic                     o_write_due,
     output logic [HYP_W+DEPTH_W-1:0] o_write_addr,
     output logic                     o_source_has_last,
     output logic [  SYM_INDEX_W-1:0] o_source_last
@@ -69,9 +69,12 @@ module snf_symbol_hyp_finger
   assign chip_cis = i_uw_mode ? next_cis_r : i_chip_in_sym;
   assign chip_gs  = i_uw_mode ? next_gs_r : i_sym_index;
 
+  logic [SF_W-1:0] last_chip_r;
+
   always_ff @(posedge i_clk) begin
+    last_chip_r <= i_sf - 1'b1;
     if (i_chip_valid) begin
-      if (chip_cis + 1'b1 >= i_sf) begin
+      if (chip_cis >= last_chip_r) begin
         next_cis_r <= '0;
         next_gs_r  <= chip_gs + 1'b1;
       end else begin
@@ -173,16 +176,24 @@ module snf_symbol_hyp_finger
   acc_t h2_re_r;
   acc_t h2_im_r;
 
+  // Select with the one-hot boundary match, to keep an encoder out of the subtract's path
+  acc_t h1_last_re;
+  acc_t h1_last_im;
+
   always_comb begin
     h1_hyp = '0;
+    h1_last_re = '0;
+    h1_last_im = '0;
     for (int h = 0; h < NUM_HYPS; h++) begin
-      if (h1_hit_r[h]) h1_hyp = HYP_W'(h);
+      h1_hyp |= h1_hit_r[h] ? HYP_W'(h) : '0;
+      h1_last_re |= h1_hit_r[h] ? sum_last_re_r[h] : '0;
+      h1_last_im |= h1_hit_r[h] ? sum_last_im_r[h] : '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    h2_re_r  <= h1_sum_re_r - sum_last_re_r[h1_hyp];
-    h2_im_r  <= h1_sum_im_r - sum_last_im_r[h1_hyp];
+    h2_re_r  <= h1_sum_re_r - h1_last_re;
+    h2_im_r  <= h1_sum_im_r - h1_last_im;
     h2_tag_r <= h1_gs_r;
     h2_hyp_r <= h1_hyp;
     if (h1_valid_r) begin
@@ -303,7 +314,7 @@ module snf_symbol_hyp_finger
   assign ram_we = h5_valid_r && (i_main || (i_locked && !stopped_r)) && !bank_reset;
   assign ram_waddr = {h5_hyp_r, h5_tag_r[DEPTH_W-1:0]};
   assign ram_wdata = RAM_W'({i_epoch, h5_tag_r, h5_im_r, h5_re_r});
-  assign o_write = ram_we;
+  assign o_write_due = h5_valid_r;
   assign o_write_addr = ram_waddr;
 
   snf_ram_1r1w #(

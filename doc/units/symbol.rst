@@ -198,10 +198,10 @@ Unique word and handover
 ------------------------
 
 ``uw_found`` selects the winning hypothesis w and the hypothesis index
-``data_start`` of data symbol 0. It is taken only during the search. 19 + n
-cycles later, with n = min(SF, 16) hypotheses in use (35 cycles from SF 16
-on), after the step search of the fine timing (next section),
-``o_sym_phase`` carries the one command of the alignment::
+``data_start`` of data symbol 0. It is taken only during the search. 10 + n
+cycles later, with n = min(SF, 16) hypotheses in use (13 cycles at SF 4 and
+26 cycles from SF 16 on), after the step search of the fine timing (next
+section), ``o_sym_phase`` carries the one command of the alignment::
 
     r            = offset of t + c + f
     delta        = r - SF if r >= SF, else r
@@ -280,11 +280,12 @@ in the combiner before the weights exist::
 main finger. A symbol that the main finger has overwritten before it is read
 leaves as an erasure. The sequencer reads the buffers at up to one symbol
 every two cycles, and up to four symbols are in flight between a read and the
-sequencer.
+sequencer. A symbol reaches the sequencer 3 cycles after its read when none
+is waiting ahead of it.
 
-The read starts 16 + n cycles after ``uw_found``, on a hypothesis up to half a
-symbol before the winner, so ``uw_found`` must arrive at most
-17 T - 55 - T/2 cycles after the cycle in which ``o_hyp`` carries the winner's
+The read starts 7 + n cycles after ``uw_found`` (10 cycles at SF 4), on a
+hypothesis up to half a symbol before the winner, so ``uw_found`` must arrive
+at most 17 T - 46 - T/2 cycles after the cycle in which ``o_hyp`` carries the winner's
 decision for the last unique-word symbol, with T the symbol period in cycles
 (about 85 cycles at SF 4 and 250 Mcps). The burst unit gives ``uw_found``
 about one symbol after its first match, well inside the bound.
@@ -406,9 +407,9 @@ their mean then lies inside it. The boundary is therefore found from the
 estimates of all 16 hypotheses. Far from the boundary a window holds no change,
 and its estimate lies at the later edge for a hypothesis before the boundary
 and at the earlier edge for one after it. The estimates thus turn from positive
-to negative at the boundary. At ``uw_found`` the unit asks for the estimate of
-every hypothesis, one a cycle from hypothesis 0, and then scores the step from
-h to h + 1 by::
+to negative at the boundary. From the cycle of ``uw_found`` on, the unit asks
+for the estimate of every hypothesis, one a cycle from hypothesis 0, and then
+scores the step from h to h + 1 by::
 
     score(h) = e(h) + e(h-1) + ... + e(h-K+1) - e(h+1) - e(h+2) - ... - e(h+K)
 

@@ -105,7 +105,7 @@ bind snf_symbol tb_fine_probe u_fine_probe (
     .i_measure       (u_hyp.u_fine.measure),
     .i_measure_hyp   (u_hyp.u_fine.turn_hyp_r),
     .i_measure_value (u_hyp.u_fine.history_in),
-    .i_select        (u_hyp.scan_r && u_hyp.scan_hyp_r == '0),
+    .i_select        (u_hyp.scan_r && u_hyp.scan_hyp_r == 1),
     .i_winner        (u_hyp.winner_r),
     .i_estimate_valid(u_hyp.estimate_valid),
     .i_estimate_hyp  (u_hyp.estimate_hyp_r),

@@ -719,7 +719,7 @@ module tb_symbol;
                   int'(u_dut.u_hyp.u_fine.history_in));
       end
       // The select pulse itself races the bench's own drive, so use the first scan cycle
-      if (u_dut.u_hyp.scan_r && u_dut.u_hyp.scan_hyp_r == '0) begin
+      if (u_dut.u_hyp.scan_r && u_dut.u_hyp.scan_hyp_r == 1) begin
         $fdisplay(fine_file, "select %0d %0d", cycle - 1, int'(u_dut.u_hyp.winner_r));
       end
       if (u_dut.u_hyp.estimate_valid) begin
