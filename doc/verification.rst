@@ -1011,10 +1011,16 @@ Test plan
      - ``top_event_enable_latency``
      - ``SEARCH`` and ``IDLE`` within the latencies of the ``CTRL`` row of
        the interface specification, sequence numbers without a gap
-   * - Chip rates of one sample in 24, 300 and 2,700 cycles, SF 16, M = 128,
-       N = 64, period 127
-     - ``top_rate_24``, ``top_rate_300``, ``top_rate_2700``
+   * - Chip rates of one sample in 24 and 300 cycles, SF 16, M = 128, N = 64,
+       period 127
+     - ``top_rate_24``, ``top_rate_300``
      - decisions, report fields, statistics, guard time
+   * - One sample in 2,700 cycles, one burst at SF 16, M = 128, N = 64,
+       period 31 (so no carrier-check term), the 288-chip preamble of the
+       formula, 8 unique-word and 4 data symbols, the filter filled in the
+       first dwell
+     - ``top_rate_2700``
+     - as above
    * - Channel enabled before the first sample after power-up, from a random
        flop state, samples from 100 to 500 cycles later, M = 64 and M = 256,
        period 511, preambles 1.2 times the formula
