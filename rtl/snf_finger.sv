@@ -157,22 +157,26 @@ module snf_finger
 
   logic [COUNT_W-1:0] half_dump;
   logic [COUNT_W-1:0] half_symbol;
-  logic [COUNT_W-1:0] sub_length;
+  logic [COUNT_W-1:0] sub_length_r;
   logic [COUNT_W-1:0] sub_limit_r;
   logic [COUNT_W-1:0] sub_chips_r;
   logic               sub_close;
 
   assign half_dump   = COUNT_W'((COUNT_W + 1)'(i_cfg.dump_chips) + (COUNT_W + 1)'(1) >> 1);
   assign half_symbol = COUNT_W'(i_cfg.sf >> 1);
-  assign sub_length  = (half_dump > MIN_SUB_CHIPS) ? half_dump : MIN_SUB_CHIPS;
   assign sub_close   = close || (!i_symbol_locked && sub_chips_r >= sub_limit_r);
 
+  // Register the length from the dump before the symbol limit
+  // The dump length is compared before halving, so the add and the compare
+  // run side by side.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sub_limit_r <= '0;
-      sub_chips_r <= '0;
+      sub_length_r <= '0;
+      sub_limit_r  <= '0;
+      sub_chips_r  <= '0;
     end else begin
-      sub_limit_r <= (sub_length < half_symbol) ? sub_length : half_symbol;
+      sub_length_r <= (i_cfg.dump_chips > (MIN_SUB_CHIPS << 1)) ? half_dump : MIN_SUB_CHIPS;
+      sub_limit_r  <= (sub_length_r < half_symbol) ? sub_length_r : half_symbol;
       if (clear) begin
         sub_chips_r <= '0;
       end else if (take) begin

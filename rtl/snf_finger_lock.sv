@@ -202,6 +202,7 @@ module snf_finger_lock
 
   logic [UNIT_W-1:0] sub_unit;
 
+  // Pick the sub-dump threshold per dump of the tier
   always_comb begin
     sub_unit = full_unit_r;
     if (above_floor_r && tag_tier_r[POWER_STAGES-1] == TIER_HALF) sub_unit = half_unit_r;
@@ -214,32 +215,32 @@ module snf_finger_lock
 
   assign sub_add = sub_valid ? SUM_W'(sub_power) : '0;
 
-  // Sum both statistics over the test and scale both thresholds by its dumps
-  logic                 test_end;
-  logic [    SUM_W-1:0] sum_r;
-  logic [    SUM_W-1:0] sub_sum_r;
-  logic [          7:0] dumps_r;
-  logic                 test_valid_r;
-  logic                 test_hold_r;
-  logic [    SUM_W-1:0] test_sum_r;
-  logic [    SUM_W-1:0] test_sub_sum_r;
-  logic [THRESH_W2-1:0] thresh_r;
-  logic [THRESH_W2-1:0] sub_thresh_r;
+  // Sum both statistics over the test and keep its dumps and threshold per dump
+  logic              test_end;
+  logic [ SUM_W-1:0] sum_r;
+  logic [ SUM_W-1:0] sub_sum_r;
+  logic [       7:0] dumps_r;
+  logic              test_valid_r;
+  logic              test_hold_r;
+  logic [ SUM_W-1:0] test_sum_r;
+  logic [ SUM_W-1:0] test_sub_sum_r;
+  logic [       7:0] test_dumps_r;
+  logic [UNIT_W-1:0] test_sub_unit_r;
 
   assign test_end  = dump_valid && tag_last_r[POWER_STAGES-1];
   assign sub_total = {1'b0, sub_sum_r} + {1'b0, sub_add};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sum_r          <= '0;
-      sub_sum_r      <= '0;
-      dumps_r        <= 8'd1;
-      test_valid_r   <= 1'b0;
-      test_hold_r    <= 1'b0;
-      test_sum_r     <= '0;
-      test_sub_sum_r <= '0;
-      thresh_r       <= '0;
-      sub_thresh_r   <= '0;
+      sum_r           <= '0;
+      sub_sum_r       <= '0;
+      dumps_r         <= 8'd1;
+      test_valid_r    <= 1'b0;
+      test_hold_r     <= 1'b0;
+      test_sum_r      <= '0;
+      test_sub_sum_r  <= '0;
+      test_dumps_r    <= '0;
+      test_sub_unit_r <= '0;
     end else if (clear) begin
       sum_r        <= '0;
       sub_sum_r    <= '0;
@@ -248,15 +249,15 @@ module snf_finger_lock
     end else begin
       test_valid_r <= 1'b0;
       if (test_end) begin
-        test_valid_r   <= 1'b1;
-        test_hold_r    <= tag_hold_r[POWER_STAGES-1];
-        test_sum_r     <= sum_r + SUM_W'(dump_power);
-        test_sub_sum_r <= sub_total[SUM_W] ? '1 : sub_total[SUM_W-1:0];
-        thresh_r       <= THRESH_W2'(full_unit_r) * THRESH_W2'(dumps_r);
-        sub_thresh_r   <= THRESH_W2'(sub_unit) * THRESH_W2'(dumps_r);
-        sum_r          <= '0;
-        sub_sum_r      <= '0;
-        dumps_r        <= 8'd1;
+        test_valid_r    <= 1'b1;
+        test_hold_r     <= tag_hold_r[POWER_STAGES-1];
+        test_sum_r      <= sum_r + SUM_W'(dump_power);
+        test_sub_sum_r  <= sub_total[SUM_W] ? '1 : sub_total[SUM_W-1:0];
+        test_dumps_r    <= dumps_r;
+        test_sub_unit_r <= sub_unit;
+        sum_r           <= '0;
+        sub_sum_r       <= '0;
+        dumps_r         <= 8'd1;
       end else begin
         if (dump_valid) begin
           sum_r   <= sum_r + SUM_W'(dump_power);
@@ -267,6 +268,29 @@ module snf_finger_lock
         end
       end
     end
+  end
+
+  // Scale both thresholds by the dumps of the test
+  // The multiplies take the cycle after the test ends, and the sums and the
+  // hold move along with them, because the next test can end in that cycle.
+  logic                 check_valid_r;
+  logic                 check_hold_r;
+  logic [    SUM_W-1:0] check_sum_r;
+  logic [    SUM_W-1:0] check_sub_sum_r;
+  logic [THRESH_W2-1:0] thresh_r;
+  logic [THRESH_W2-1:0] sub_thresh_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      check_valid_r <= 1'b0;
+    end else begin
+      check_valid_r <= test_valid_r;
+    end
+    check_hold_r    <= test_hold_r;
+    check_sum_r     <= test_sum_r;
+    check_sub_sum_r <= test_sub_sum_r;
+    thresh_r        <= THRESH_W2'(full_unit_r) * THRESH_W2'(test_dumps_r);
+    sub_thresh_r    <= THRESH_W2'(test_sub_unit_r) * THRESH_W2'(test_dumps_r);
   end
 
   // Compare both sums with their thresholds
@@ -284,8 +308,8 @@ module snf_finger_lock
   logic hold_r;
   logic use_sub_r;
 
-  assign dump_pass = THRESH_W2'(test_sum_r) >= thresh_r;
-  assign sub_pass  = THRESH_W2'(test_sub_sum_r) >= sub_thresh_r;
+  assign dump_pass = THRESH_W2'(check_sum_r) >= thresh_r;
+  assign sub_pass  = THRESH_W2'(check_sub_sum_r) >= sub_thresh_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -297,11 +321,11 @@ module snf_finger_lock
       pass_valid_r <= 1'b0;
       use_sub_r    <= 1'b0;
     end else begin
-      pass_valid_r <= test_valid_r;
+      pass_valid_r <= check_valid_r;
       pass_r       <= use_sub_r ? sub_pass : dump_pass;
-      hold_r       <= test_hold_r || (use_sub_r ? dump_pass : sub_pass);
-      if (test_valid_r) begin
-        use_sub_r <= test_sub_sum_r > test_sum_r;
+      hold_r       <= check_hold_r || (use_sub_r ? dump_pass : sub_pass);
+      if (check_valid_r) begin
+        use_sub_r <= check_sub_sum_r > check_sum_r;
       end
     end
   end

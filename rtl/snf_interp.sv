@@ -152,7 +152,9 @@ module snf_interp
     // Advance the phase
     // The sum does not wait for the sample strobe, which fans out to every
     // finger. The strobe only enables the update, so the add starts at flops.
-    assign step_ext  = slot_valid_r ? SUM_W'(slot_step_r) : '0;
+    // The slot register is 0 while the slot is empty, so no select on
+    // slot_valid_r comes before the add.
+    assign step_ext  = SUM_W'(slot_step_r);
     assign sum       = {2'b00, phase_r} + {2'b00, freq_r} + step_ext;
     assign take      = start_hit || (advance && sum[PHASE_W]);
     assign fine      = start_hit ? start_phase_r[PHASE_W-1-:FINE_W] : sum[PHASE_W-1-:FINE_W];
@@ -252,6 +254,7 @@ module snf_interp
         hold_valid_r <= 1'b0;
         nudge_left_r <= '0;
         slot_valid_r <= 1'b0;
+        slot_step_r  <= '0;
       end else begin
         new_valid_r <= i_nco[f].step;
         if (i_nco[f].step) begin
@@ -271,6 +274,7 @@ module snf_interp
           slot_step_r  <= slot_next[PHASE_W-1:0];
         end else if (consume) begin
           slot_valid_r <= 1'b0;
+          slot_step_r  <= '0;
         end
       end
     end
@@ -401,6 +405,10 @@ module snf_interp
     assert property (@(posedge i_clk) i_nco[f].step |->
         (i_nco[f].phase_step <= PHASE_W'(STEP_LIMIT)) &&
         (i_nco[f].phase_step >= -PHASE_W'(STEP_LIMIT)));
+
+    // Empty slot adds nothing to the phase
+    a_slot_empty :
+    assert property (@(posedge i_clk) !slot_valid_r |-> slot_step_r == '0);
 
     a_slot_limit :
     assert property (@(posedge i_clk) load |-> slot_next[PHASE_W] == slot_next[PHASE_W-1]);

@@ -198,7 +198,7 @@ Cycle s is the cycle of the strobe, and cycle d the cycle in which
    * - ``o_nco.freq_valid``
      - d + 13
    * - ``o_status.lock_count`` after the last dump of a lock test
-     - d + 10
+     - d + 11
    * - ``o_nco.arm``, ``o_nco.stop``
      - cycle of the command
 

@@ -164,7 +164,9 @@ the low 30 bits of the two operands in parallel with the add, and the room
 below a negative step (2\ :sup:`30` minus its low 30 bits) is registered with
 the step. If the hold moves to the slot in the cycle in which a step joins it,
 the slot takes the limited sum of both together with the nudge piece. A step
-therefore reaches the same sample as in the rule above.
+therefore reaches the same sample as in the rule above. The slot register is
+cleared when its step is used and when the NCO is armed or stopped, so the
+phase sum adds it as it stands, with no select on the slot's valid bit.
 
 Interpolation
 -------------

@@ -8,7 +8,7 @@ module tb_interp_finger;
   localparam longint WIPED_LATENCY = 1;
   localparam longint DUMP_LATENCY = 2;
   localparam longint DISC_LATENCY = 11;
-  localparam longint LOCK_LATENCY = 10;
+  localparam longint LOCK_LATENCY = 11;
   localparam longint FREQ_LATENCY = 13;
   localparam longint CODE_PERIOD = 1023;
   localparam longint MAX_DUMP_CHIPS = 65536;
