@@ -268,17 +268,28 @@ module snf_symbol_weight
   end
 
   // Largest value among the ready fingers, 0 when none is ready
+  // The fingers are compared in pairs, so the shift and the drop after it
+  // wait for two compares instead of one per finger.
   function automatic ratio_t best_ready(ratio_t [NUM_FINGERS-1:0] values,
                                         logic [NUM_FINGERS-1:0] ready);
-    ratio_t best_value = '0;
-    logic   found = 1'b0;
+    ratio_t value[NUM_FINGERS];
+    logic   found[NUM_FINGERS];
     for (int f = 0; f < NUM_FINGERS; f++) begin
-      if (ready[f] && (!found || values[f] > best_value)) begin
-        best_value = values[f];
-        found      = 1'b1;
+      value[f] = values[f];
+      found[f] = ready[f];
+    end
+    for (int level = 0; level < $clog2(NUM_FINGERS); level++) begin
+      for (int i = 0; i < (NUM_FINGERS >> (level + 1)); i++) begin
+        if (found[2*i+1] && (!found[2*i] || value[2*i+1] > value[2*i])) begin
+          value[i] = value[2*i+1];
+          found[i] = 1'b1;
+        end else begin
+          value[i] = value[2*i];
+          found[i] = found[2*i];
+        end
       end
     end
-    return best_value;
+    return found[0] ? value[0] : '0;
   endfunction
 
   // Shift every ready finger by its distance below the best one, in whole octaves
@@ -318,6 +329,11 @@ module snf_symbol_weight
   a_shift_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_shift, o_drop}))
   else $error("snf_symbol_weight: unknown shift or drop");
+
+  // Pairwise search of the best finger needs a power of two fingers
+  initial
+    assert ((NUM_FINGERS & (NUM_FINGERS - 1)) == 0)
+    else $error("snf_symbol_weight: %0d fingers", NUM_FINGERS);
 
   a_best_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|ready_r) |=> !(&o_drop))
