@@ -991,7 +991,7 @@ numbers count bursts from 0 after reset). Clearing ``CTRL.ENABLE`` in
 The block then searches for the unique word for up to ``UW.TIMEOUT`` symbols.
 When it is found, the next ``DATA_SYMBOLS.COUNT`` symbols are delivered and the
 report follows. Every burst end (data delivered, unique-word miss, truncation
-or abort) returns the channel to ``SEARCH`` 4 cycles after the burst's end
+or abort) returns the channel to ``SEARCH`` 1 cycle after the burst's end
 event, and the first search run is presented to the acquisition engine within
 16 cycles of the end event. The search restarts at most 24 samples and 104
 cycles after the last sample of the burst's last data symbol on the main
@@ -1001,8 +1001,8 @@ those that the chip after the last one (2 samples later) still needs in the
 chip filter (16) and the interpolator (3, and 1 for the position of the chip
 between samples), with 2 to spare. The cycles cover the pipeline from the
 sample port through the frontend (18), the interpolator (13) and the symbol
-unit to the last data decision, and the 10 cycles from there to ``SEARCH``,
-about 75 in all. This is the minimum guard time between bursts, and it holds
+unit to the last data decision, and the 4 cycles from there to ``SEARCH``,
+about 69 in all. This is the minimum guard time between bursts, and it holds
 at every chip rate. The SNR and the report are finished after the end event
 and do not delay the restart.
 

@@ -2036,7 +2036,28 @@ symbol comes from the product buffer. The step search, the alignment command
 and the buffer read now follow ``uw_found`` by the latencies of the symbol
 unit guide, and the seeds restart the search within the guard time. The
 ``top_guard_buffer`` tests repeat the case at SF 4, 8 and 16 with one sample
-per cycle, where the search restarts 125 to 128 cycles after the last sample.
+per cycle.
+
+Random seed 70 (DQPSK SF 16, Gold period 98, a unique word of 25 symbols with
+1 error allowed, one data symbol) still restarted the search 132 cycles after
+the last sample, 4 cycles past the guard of 128. The scratch monitor of the
+symbol unit's ports showed ``uw_found`` 78 cycles after the last sample, the
+command and the first read symbol 26 cycles later, the decision 18 cycles
+after that, the end event 6 cycles after the decision and ``SEARCH`` 4 cycles
+after the end event. The unique-word correlator now adds two levels of its
+tree in each stage (verdicts 6 cycles after the decision), the end event waits
+only for the output unit to count the last symbol (3 cycles after the
+decision), and channel control enters ``SEARCH`` with the first finger
+release (1 cycle after the end event). Seed 70 (``top_random_s70``) then
+restarts 122 cycles after the last sample, and the ``top_guard_buffer`` tests
+restart 115 to 118 cycles after it. Where seed 70 loses the 4 to 7 cycles of
+margin that those tests keep was not traced, and no shorter step search or
+buffer read was built. With the earlier end event the clear can
+drop the boundary bank's direction of a window after the last data symbol
+while it is in the bank's 3-cycle pipeline (burst 1 of
+``top_paths_sf8_vanish_dqpsk``), so the bank replay of
+``dv/model/check_fine.py`` no longer expects a direction whose chip came less
+than 3 cycles before the clear.
 
 Note that ``+trace=3`` changes the random run. With it seed 191 restarts the
 search 114 cycles after its last sample instead of 178, and burst 3 of seed

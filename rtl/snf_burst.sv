@@ -45,12 +45,15 @@ module snf_burst
   localparam int COUNT_W = HYP_W + 1;
   localparam int SNR_W = 16;
   localparam int SETTLE_MIN = 4;
+  // The output unit counts a data symbol 2 cycles after its decision arrives
+  localparam int HOLD_SETTLE = 1;
   localparam int SETTLE_W = 3;
   localparam int STAMP_WAIT = 1024;
   localparam int STAMP_WAIT_W = $clog2(STAMP_WAIT + 1);
   localparam int REPORT_INDEX_W = $clog2(REPORT_WORDS);
   localparam int ERASURE_W = 32;
-  // Cycles of verdicts in flight after a restart, the correlator's 10 and the symbol unit's output
+  // Cycles of verdicts in flight after a restart, more than the correlator's 6 and the symbol
+  // unit's output
   localparam int QUIET_CYCLES = 16;
   localparam int QUIET_W = $clog2(QUIET_CYCLES + 1);
   // Cycles from the end event to the first report word. The time stamp can still run one
@@ -547,7 +550,7 @@ module snf_burst
           end else if (data_last || data_count_r >= i_cfg.data_symbols) begin
             end_kind_r  <= END_COMPLETE;
             hold_r      <= STAMP_WAIT_W'(STAMP_WAIT);
-            settle_r    <= SETTLE_W'(SETTLE_MIN);
+            settle_r    <= SETTLE_W'(HOLD_SETTLE);
             snr_start_r <= 1'b1;
             state_r     <= BURST_HOLD;
           end

@@ -33,7 +33,8 @@ module snf_burst_uw
   localparam int BANK_W = HALF * SOFT_W;
   localparam int DEPTH = NUM_HYPS;
   localparam int LEAF_W = SOFT_W + 2;
-  localparam int DELAY = LEVELS + 1;
+  // Registered levels of the tree, every odd one
+  localparam int DELAY = (LEVELS + 1) / 2;
 
   typedef struct packed {
     logic                   valid;
@@ -190,11 +191,13 @@ module snf_burst_uw
     localparam int COUNT = SYMBOLS >> level;
     localparam int SUM_W = LEAF_W + level;
     localparam int COUNT_W = level + 2;
-    logic signed [  SUM_W-1:0] sum_r   [COUNT];
-    logic        [COUNT_W-1:0] errors_r[COUNT];
+    logic signed [  SUM_W-1:0] level_sum   [COUNT];
+    logic        [COUNT_W-1:0] level_errors[COUNT];
 
+    // Sum two levels in each stage, the leaves and level 1 in the first. The sums are at most 14
+    // bits wide.
     if (level == 0) begin : g_leaf
-      always_ff @(posedge i_clk) begin
+      always_comb begin
         for (int j = 0; j < SYMBOLS; j++) begin
           logic signed [SOFT_W:0] first_value;
           logic signed [SOFT_W:0] second_value;
@@ -214,16 +217,26 @@ module snf_burst_uw
             second_value = '0;
             second_error = 1'b0;
           end
-          sum_r[j]    <= SUM_W'(first_value) + SUM_W'(second_value);
-          errors_r[j] <= COUNT_W'(first_error) + COUNT_W'(second_error);
+          level_sum[j]    = SUM_W'(first_value) + SUM_W'(second_value);
+          level_errors[j] = COUNT_W'(first_error) + COUNT_W'(second_error);
         end
       end
-    end else begin : g_node
+    end else if (level % 2 == 1) begin : g_node
       always_ff @(posedge i_clk) begin
         for (int i = 0; i < COUNT; i++) begin
-          sum_r[i] <= SUM_W'(g_tree[level-1].sum_r[2*i]) + SUM_W'(g_tree[level-1].sum_r[2*i+1]);
-          errors_r[i] <= COUNT_W'(g_tree[level-1].errors_r[2*i]) +
-              COUNT_W'(g_tree[level-1].errors_r[2*i+1]);
+          level_sum[i] <= SUM_W'(g_tree[level-1].level_sum[2*i]) +
+              SUM_W'(g_tree[level-1].level_sum[2*i+1]);
+          level_errors[i] <= COUNT_W'(g_tree[level-1].level_errors[2*i]) +
+              COUNT_W'(g_tree[level-1].level_errors[2*i+1]);
+        end
+      end
+    end else begin : g_pass
+      always_comb begin
+        for (int i = 0; i < COUNT; i++) begin
+          level_sum[i] = SUM_W'(g_tree[level-1].level_sum[2*i]) +
+              SUM_W'(g_tree[level-1].level_sum[2*i+1]);
+          level_errors[i] = COUNT_W'(g_tree[level-1].level_errors[2*i]) +
+              COUNT_W'(g_tree[level-1].level_errors[2*i+1]);
         end
       end
     end
@@ -239,8 +252,8 @@ module snf_burst_uw
   logic        [      ERR_W-1:0] total_errors;
   logic signed [     CORR_W-1:0] total_sum;
 
-  assign total_errors = g_tree[LEVELS].errors_r[0];
-  assign total_sum = g_tree[LEVELS].sum_r[0];
+  assign total_errors = g_tree[LEVELS].level_errors[0];
+  assign total_sum = g_tree[LEVELS].level_sum[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

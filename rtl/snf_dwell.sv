@@ -608,6 +608,13 @@ module snf_dwell
         finger_cmd_r.finger        <= '0;
         carrier_r.restore          <= 1'b1;
         event_r.lock_loss          <= go_lock_loss;
+
+        // Enter SEARCH with the first release to keep the guard time. The search run waits for
+        // the last release and the settle step.
+        if (!go_idle) begin
+          state_r          <= CH_SEARCH;
+          event_r.boundary <= 1'b1;
+        end
       end else if (go_reacq) begin
         state_r       <= CH_REACQ;
         event_r.reacq <= 1'b1;
@@ -634,10 +641,9 @@ module snf_dwell
               if (release_target_r == CH_IDLE) begin
                 step_r <= STEP_IDLE;
               end else begin
-                step_r           <= STEP_SETTLE;
-                settle_r         <= SETTLE_W'(CFG_SETTLE - 1);
-                first_run_r      <= 1'b1;
-                event_r.boundary <= 1'b1;
+                step_r      <= STEP_SETTLE;
+                settle_r    <= SETTLE_W'(CFG_SETTLE - 1);
+                first_run_r <= 1'b1;
               end
             end
           end

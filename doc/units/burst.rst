@@ -142,8 +142,9 @@ forms
 A decision matches when errors <= ``uw_max_err`` and its ``sym_index`` is at
 least ``uw_len``, so the window holds symbols of this burst only. The first
 decision of a hypothesis carries ``sym_index`` 1, because the symbol unit
-forms it from symbols 0 and 1. The verdict of a decision is ready 10 cycles
-after the cycle in which the decision arrives. Decisions are only taken while
+forms it from symbols 0 and 1. The verdict of a decision is ready 6 cycles
+after the cycle in which the decision arrives, because the correlator adds two
+levels of its tree in each stage. Decisions are only taken while
 the unit waits for the unique word.
 
 With N = min(16, SF) hypotheses, the unit judges the first match together
@@ -204,13 +205,13 @@ cycle, ORs ``fingers`` into the finger mask and adds to the SNR sums.
 Once the last data symbol has passed, the unit waits until the main finger
 and every other finger in lock has shown the last chip of the last data
 symbol, or a chip of a later symbol, in the new frame. The end event follows
-once that wait is over and at least 4 cycles have passed since the last data
+once that wait is over and at least 2 cycles have passed since the last data
 symbol, which lets the output unit count it. The SNR and the time stamp
 calculation (see Time stamp) run on after the end event, and the report words
 follow once both are ready, so neither holds up the end event. The wait for
 the time stamp is limited to 120 cycles after the end event, and it is
 skipped when the stamp has not seen the new frame. When every finger has
-passed its last chip, the end event comes 6 cycles after the cycle in which
+passed its last chip, the end event comes 3 cycles after the cycle in which
 the last data decision arrives, and the first report word 15 cycles after it
 when the time stamp is ready by then. When the last chip comes later, the end
 event comes 1 cycle after the cycle whose finger status shows it. The first

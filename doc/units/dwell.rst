@@ -507,19 +507,18 @@ A burst end is any of ``complete``, ``uw_miss``, ``truncated`` and
    * - Cycle
      - Action
    * - t + 1
-     - Release of finger 0, ``carrier_cmd.restore``, abort of a path run in
-       progress
+     - ``o_state`` = SEARCH, ``o_event.boundary``, release of finger 0,
+       ``carrier_cmd.restore``, abort of a path run in progress
    * - t + 2 to t + 4
      - Release of fingers 1, 2 and 3
-   * - t + 4
-     - ``o_state`` = SEARCH, ``o_event.boundary``
    * - t + 7
      - ``GEN_RESET`` of ``GEN_ACQ`` presented
    * - 2 cycles after the reset is accepted
      - First search run presented (t + 9 with a generator that is ready)
 
-The minimum guard time between bursts is therefore 4 cycles to the start of
-the next search, and 9 cycles to its first run when the generator is ready. A
+The minimum guard time between bursts is therefore 1 cycle to the start of
+the next search, and 9 cycles to its first run when the generator is ready.
+The channel is already in SEARCH while fingers 1 to 3 are released. A
 generator command left in its slot by the path search is still delivered
 first and delays the reset.
 

@@ -9,6 +9,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from snf_model import fine  # noqa: E402
 
 SHOW = 10
+# The bank gives a window's direction 3 cycles after the chip that completes it, and the clear of
+# the next burst_start or burst_end drops a direction still in that pipeline
+DIR_LATENCY = 3
 FIELDS = {"config": 3, "chip": 5, "turn": 5, "measure": 3, "select": 2, "estimate": 3,
           "command": 3}
 BANK_FIELDS = {"config": 3, "burst": 1, "before": 3, "chip": 7, "uw": 3, "decide": 4, "step": 2,
@@ -51,6 +54,9 @@ def check_bank(folder, require_sum=True):
             sf, dqpsk, data_symbols = values
             continue
         if kind == "burst":
+            if bursts:
+                bursts[-1]["cut"] = sum(1 for queue in directions.values() for entry in queue
+                                        if entry[3] + DIR_LATENCY > values[0])
             model = fine.BoundaryBank(sf, bool(dqpsk), data_symbols)
             # Directions of each finger in the order the model takes them. A
             # start chip delivered twice takes a second one for the same slot
@@ -81,7 +87,8 @@ def check_bank(folder, require_sum=True):
             if model.directions != taken:
                 slot = index % model.slots
                 window = model.finger(number).windows[slot]
-                directions.setdefault(number, []).append((slot, window.direction, window.shift))
+                directions.setdefault(number, []).append((slot, window.direction, window.shift,
+                                                          cycle))
         elif kind == "decide":
             cycle, index, phase, afc = values
             model.decide(index, phase, afc, cycle)
@@ -90,7 +97,7 @@ def check_bank(folder, require_sum=True):
             _, number, slot, re, im, shift = values
             burst["directions"] = burst.get("directions", 0) + 1
             queue = directions.get(number, [])
-            want_slot, want, want_shift = queue.pop(0) if queue else (None, None, None)
+            want_slot, want, want_shift, _ = queue.pop(0) if queue else (None, None, None, None)
             if (want_slot, want, want_shift) != (slot, (re, im), shift):
                 errors.append(f"burst {len(bursts) - 1}: finger {number} direction ({re}, {im}) "
                               f"shift {shift} of slot {slot}, model {want} shift {want_shift} "
@@ -114,11 +121,12 @@ def check_bank(folder, require_sum=True):
               f"{model.transitions} transition(s) summed over finger(s) {fingers} "
               f"(finger/symbol:change:best {passes}), "
               f"{burst.get('steps', 0)} timing step(s), {model.steps_seen} seen in the flags, "
-              f"{burst.get('directions', 0)} direction(s) compared"
+              f"{burst.get('directions', 0)} direction(s) compared, "
+              f"{burst.get('cut', 0)} cut by the clear"
               f"{', passes behind the chips' if model.overrun else ''}")
-        if burst.get("directions", 0) != model.directions:
+        if burst.get("directions", 0) != model.directions - burst.get("cut", 0):
             errors.append(f"burst {number}: {burst.get('directions', 0)} window directions, "
-                          f"model {model.directions}")
+                          f"model {model.directions - burst.get('cut', 0)}")
         if not model.enabled:
             if burst["frame"] is not None or burst["command"] is not None:
                 errors.append(f"burst {number}: the bank is off, yet it sent a frame")

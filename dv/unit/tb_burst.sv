@@ -3,9 +3,9 @@
 module tb_burst;
   import snf_pkg::*;
 
-  localparam int UW_LATENCY = 10;
+  localparam int UW_LATENCY = 6;
   localparam int MISS_LATENCY = 15;
-  localparam int COMPLETE_LATENCY = 6;
+  localparam int COMPLETE_LATENCY = 3;
   localparam int CUT_LATENCY = 14;
   localparam int TAIL_LATENCY = 1;
   localparam int SNR_LATENCY = 15;

@@ -4,6 +4,7 @@ module tb_dwell;
   import snf_pkg::*;
 
   localparam int GUARD_CYCLES = 4;
+  localparam int SEARCH_CYCLES = 1;
   localparam int REACQ_EVENT_DELAY = 2;
   localparam int STORED_JUMP_CYCLES = 20;
   localparam int STROBE_LATENCY = 16;
@@ -1573,8 +1574,9 @@ module tb_dwell;
     wait_cycles(GUARD_CYCLES + 2);
     expect_true(state_cycle.exists(CH_SEARCH
                 ) && state_cycle[CH_SEARCH] > end_cycle &&
-                    state_cycle[CH_SEARCH] <= end_cycle + GUARD_CYCLES,
-                $sformatf("%s: SEARCH not within %0d cycles of the end event", kind, GUARD_CYCLES));
+                    state_cycle[CH_SEARCH] <= end_cycle + SEARCH_CYCLES,
+                $sformatf("%s: SEARCH not within %0d cycles of the end event", kind, SEARCH_CYCLES
+                ));
     expect_true(boundary_count == boundaries + 1 && last_boundary_cycle == state_cycle[CH_SEARCH],
                 $sformatf("%s: boundary not pulsed on entry to SEARCH", kind));
     foreach (finger_log[i]) begin
