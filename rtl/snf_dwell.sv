@@ -425,23 +425,23 @@ module snf_dwell
   snf_dwell_refine #(
       .GAP_W(PREAMBLE_GAP_W)
   ) u_refine (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_arm        ((step_r == STEP_HANDOFF_CARRIER) && handoff_freq_final),
-      .i_energy     (result_r.peak[chosen_r].energy),
-      .i_cancel     (refine_cancel),
-      .i_load       (path_pre_load),
-      .i_lead       (path_pre_lead),
-      .i_done       (path_done),
-      .i_preamble   (path_pre_run),
-      .i_cell       (i_acq_result.centre),
-      .i_index_low  (i_index[0]),
-      .i_freq       (i_freq),
-      .i_centre     (i_cfg.search_centre),
-      .i_half_window(i_cfg.acq_window[OFFSET_W:1]),
-      .i_segments   (i_cfg.acq_segments),
-      .o_set_valid  (refine_set),
-      .o_set_freq   (refine_freq)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_arm         ((step_r == STEP_HANDOFF_CARRIER) && handoff_freq_final),
+      .i_cancel      (refine_cancel),
+      .i_short_window(!covers_period_r && !i_cfg.triggered),
+      .i_load        (path_pre_load),
+      .i_lead        (path_pre_lead),
+      .i_done        (path_done),
+      .i_preamble    (path_pre_run),
+      .i_cell        (i_acq_result.centre),
+      .i_index_low   (i_index[0]),
+      .i_freq        (i_freq),
+      .i_centre      (i_cfg.search_centre),
+      .i_half_window (i_cfg.acq_window[OFFSET_W:1]),
+      .i_segments    (i_cfg.acq_segments),
+      .o_set_valid   (refine_set),
+      .o_set_freq    (refine_freq)
   );
 
   snf_dwell_verify u_verify (

@@ -8,10 +8,10 @@ module snf_dwell_refine
     input logic i_clk,
     input logic i_rst_n,
 
-    // Cell energy of the hand-off, taken with i_arm
-    input logic                  i_arm,
-    input logic [ACQ_CELL_W-1:0] i_energy,
-    input logic                  i_cancel,
+    // Hand-off done, and a periodic search with N below 2P
+    input logic i_arm,
+    input logic i_cancel,
+    input logic i_short_window,
 
     // Preamble run presented, with its start index less the sample index three cycles before
     input logic                    i_load,
@@ -40,23 +40,18 @@ module snf_dwell_refine
   localparam int SPAN_W = BIN_W + BIN_SHIFT;
   localparam logic [FREQ_W-1:0] HALF_BIN = FREQ_W'(1) << (BIN_SHIFT - 1);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     STEP_IDLE,
     STEP_FRACTION,
     STEP_CORRECT,
     STEP_MOVE,
     STEP_WRAP,
     STEP_PLACE,
-    STEP_DIFFER,
-    STEP_JUDGE,
     STEP_ISSUE
   } step_e;
 
   step_e                         step_r;
   logic                          armed_r;
-  logic        [ ACQ_CELL_W+1:0] reference_r;
-  logic                          growing;
-  logic        [     FREQ_W-1:0] freq_r;
   logic        [     FREQ_W-1:0] cell_freq_r;
   logic                          cell_seen_r;
   logic signed [      GAP_W-1:0] middle_r;
@@ -66,7 +61,6 @@ module snf_dwell_refine
   logic                          sample;
   logic        [            1:0] recent_r;
   logic        [            1:0] recent_count;
-  logic        [     FREQ_W-1:0] difference_r;
   logic        [     FREQ_W-1:0] base_r;
   logic        [      BIN_W-1:0] bin_r;
   logic        [     FREQ_W-1:0] bin_word;
@@ -74,7 +68,6 @@ module snf_dwell_refine
   logic        [     FREQ_W-1:0] correction_r;
   logic        [     FREQ_W-1:0] word_r;
   logic        [     FREQ_W-1:0] offset_r;
-  logic                          far;
   logic                          start;
   logic                          fraction_done;
   logic        [FRACTION_BITS:0] fraction;
@@ -120,12 +113,11 @@ module snf_dwell_refine
     end
   end
 
-  // Take a cell that grew past 1.5 times the hand-off's own
-  // Only a hand-off from a part-filled cell is checked, because the run after a hand-off from a
-  // whole cell can read unique-word symbols, whose phase steps move its bin.
-  assign growing = {1'b0, i_cell.energy, 1'b0} > reference_r;
+  // Check every hand-off of a search with N below 2P
+  // The hand-off cell can be part-filled there, and at small M even a whole cell gives a poor
+  // fraction. The preamble length of that case keeps the run's cell in the preamble.
   assign start = (step_r == STEP_IDLE) && armed_r && !i_cancel && i_done && i_preamble &&
-      cell_seen_r && i_cell.valid && !i_cell.flat && growing;
+      i_short_window && cell_seen_r && i_cell.valid && !i_cell.flat;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -138,8 +130,6 @@ module snf_dwell_refine
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_arm) reference_r <= {1'b0, i_energy, 1'b0} + {2'b00, i_energy};
-    if (start) freq_r <= i_freq;
     base_r <= i_centre - HALF_BIN;
   end
 
@@ -178,9 +168,7 @@ module snf_dwell_refine
         STEP_CORRECT: step_r <= STEP_MOVE;
         STEP_MOVE:    step_r <= STEP_WRAP;
         STEP_WRAP:    step_r <= STEP_PLACE;
-        STEP_PLACE:   step_r <= STEP_DIFFER;
-        STEP_DIFFER:  step_r <= STEP_JUDGE;
-        STEP_JUDGE:   step_r <= far ? STEP_ISSUE : STEP_IDLE;
+        STEP_PLACE:   step_r <= STEP_ISSUE;
         STEP_ISSUE:   step_r <= STEP_IDLE;
         default:      step_r <= STEP_IDLE;
       endcase
@@ -208,22 +196,13 @@ module snf_dwell_refine
         // those 16 bins only, so a hand-off more than 8 bins off is brought back into it.
         word_r <= base_r + {{(FREQ_W - SPAN_W) {offset_r[SPAN_W-1]}}, offset_r[SPAN_W-1:0]};
       end
-      STEP_DIFFER: begin
-        difference_r <= word_r - freq_r;
-      end
       default: begin
       end
     endcase
   end
 
-  // Set the word only beyond half a bin from the word in use, so a word that the FLL has pulled in
-  // is kept
-  assign far = difference_r[FREQ_W-1] ? (~difference_r[FREQ_W-2:BIN_SHIFT-1] != '0) :
-      ((difference_r[FREQ_W-2:BIN_SHIFT] != '0) ||
-       (difference_r[BIN_SHIFT-1] && difference_r[BIN_SHIFT-2:0] != '0));
-
   assign o_set_valid = (step_r == STEP_ISSUE) && !i_cancel;
-  assign o_set_freq = word_r;
+  assign o_set_freq  = word_r;
 
 `ifndef SYNTHESIS
   // The middle sample of the centre cell is still ahead when the run is presented

@@ -46,8 +46,7 @@ machine does meanwhile.
    * - ``snf_dwell_fraction``
      - Carrier fraction between the winning bin and its neighbours
    * - ``snf_dwell_refine``
-     - Carrier check of a hand-off from a part-filled cell on the preamble
-       run
+     - Carrier check of every hand-off on the preamble run with N below 2P
    * - ``snf_dwell_add``
      - Sample index add in two 24-bit halves, for the search fence and the
        hand-off arithmetic
@@ -262,8 +261,8 @@ burst is then handed off from the first round whose cell has stopped
 growing, at the latest the second round after its filter fill, and its
 carrier word comes from a cell that the filter holds whole, or nearly so.
 With N below 2P the round before holds other code phases, so the rule is not
-applied, and the carrier word of a hand-off from a part-filled cell is
-corrected after the hand-off (see Carrier check).
+applied, and the carrier word of every hand-off is checked and set again
+after the hand-off (see Carrier check).
 
 Triggered mode searches with the same stream. Its rounds keep the fixed
 reference, the first M chips of the preamble, so each round tests the next N
@@ -347,9 +346,8 @@ of at least 2P the formulas count ceil(2P/N) + 1 = 2 rounds after the fill,
 which covers both, so that rule does not lengthen them either. The two rules
 take away the early hand-offs that a partly filled filter gave at a high chip
 SNR, which used to hide the hand-off time described below. With N below 2P a
-hand-off from a part-filled cell is still possible. It comes before the fill
-that the formulas count from, and the carrier check after it needs the
-preamble given in Carrier check.
+hand-off from a part-filled cell is still possible, and the carrier check
+after every hand-off needs the preamble given in Carrier check.
 
 The hand-off is the time from the end of the deciding dwell to the first chip
 of finger 0, which the last term of the periodic formula sets to N/2 chips. It
@@ -427,7 +425,7 @@ These figures hold for a cell that the filter holds whole. A cell that holds
 the burst in part has the wider lobe of the filled segments and the noise of
 the empty ones, and its bin can lie several bins off. The growth rule of
 Search keeps such cells from the hand-off when N is at least 2P, and with a
-smaller window the carrier check corrects the word of such a hand-off. In a
+smaller window the carrier check sets the word of every hand-off again. In a
 path run the engine leaves both neighbour energies at 0, so f = 0.
 
 A candidate with d of 2\ :sup:`24` - 1 samples or more is dropped and the
@@ -774,26 +772,30 @@ seldom passes and the run only delays the symbol-anchored search by about
 Carrier check
 -------------
 
-The preamble run also checks the carrier word of a hand-off from a
-part-filled cell. The engine keeps the strongest cell of offsets N/2 - 1 to
-N/2 + 1 over all 16 bins of that run (``centre`` of the result, see Results
-in the acquisition engine guide). Finger 0's chip lies at offset N/2, so this
-cell holds M chips of the burst, even when the search met the burst while it
-was still filling the filter. It reads them from N/4 + e chips after finger
-0's first chip on (see Preamble run).
+The preamble run also checks the carrier word of every hand-off of a
+periodic search with N below 2P. The search can then hand off from a cell
+that the burst only partly fills, and at small M the three bins of a whole
+cell lie so close that noise moves the fraction by most of a bin. The engine
+keeps the strongest cell of offsets N/2 - 1 to N/2 + 1 over all 16 bins of
+that run (``centre`` of the result, see Results in the acquisition engine
+guide). Finger 0's chip lies at offset N/2, so this cell holds M chips of the
+burst, even when the search met the burst while it was still filling the
+filter. It reads them from N/4 + e chips after finger 0's first chip on (see
+Preamble run).
 
-Channel control keeps the energy E\ :sub:`h` of the handed-off cell and
-checks the first path result after the hand-off when all of these hold:
+Channel control checks the first path result after the hand-off when all of
+these hold:
 
 - the run is a preamble run,
-- its centre cell is valid and not flat,
-- the centre cell's energy E is more than 1.5 times E\ :sub:`h`
-  (2E > 3E\ :sub:`h`), which shows that the hand-off came from a cell the
-  burst only partly filled.
+- N is below 2P and the search is periodic (the growth rule of Search does
+  not apply),
+- its centre cell is valid and not flat.
 
-The run after a hand-off from a whole cell can read unique-word symbols,
-whose phase steps move the bin of its cell, and the growth condition keeps
-such a cell out of the check.
+The energy of the handed-off cell is not compared with the centre cell,
+because a path run requantizes its samples more coarsely (see Samples and
+offsets in the acquisition engine guide) and because a saturated hand-off
+cell gives no fraction. The preamble length of the interface specification
+keeps the run's cell on preamble chips for every hand-off (see below).
 
 The bin b of the centre cell and its fraction f, taken by a second
 ``snf_dwell_fraction`` as in Hand-off, give the carrier's offset from the
@@ -811,33 +813,34 @@ With the FLL off the noted word is the word in use.
 
 The estimate is placed within -8.5 to +7.5 bins of ``search_centre``, the
 range of a hand-off word, because the run sees the carrier modulo 16 bins as
-the search does. When it lies more than half a bin (2\ :sup:`20`) from
-``i_freq`` at the run's result, channel control sets the carrier word to it
-with ``carrier_cmd.set_valid`` and pulses ``carrier_cmd.fll_start`` in the
-same cycle, so the FLL pulls in again from the new word over its whole
-pull-in of F chips. The set comes 30 cycles after the run's ``done``, with one
-add per step. An estimate within half a bin leaves the word and the FLL as
-they are, so a pull-in that has already removed the hand-off's error goes on
-undisturbed. Nothing is set when a ``uw_found`` pulse, a release or a new
-search comes first, because the AFC then owns the word.
+the search does. Channel control sets the carrier word to it with
+``carrier_cmd.set_valid`` and pulses ``carrier_cmd.fll_start`` in the same
+cycle, so the FLL pulls in again from the new word over its whole pull-in of
+F chips. The estimate is set whatever its distance from the word in use,
+because it comes from a whole cell read with a known word, while the
+hand-off's word can lie just over half a bin off. The set comes 28 cycles
+after the run's ``done``, with one add per step, or 21 cycles when the
+fraction skips its divide. Nothing is set when a ``uw_found`` pulse, a release
+or a new search comes first, because the AFC then owns the word.
 
 The check and the pull-in that follows it need a preamble longer than the
-formulas of the interface specification count in some configurations (the
-bound of the carrier check in Preamble length there). A part-filled cell ends
-less than M chips after the first chip of the burst, and finger 0 starts at
-most N/2 + h chips after it, with h the hand-off time (about 44 chips at one
-sample per cycle and 26 at one every other cycle, see Preamble length). The
-run's last sample lies N/2 + e chips after finger 0's first chip plus the M
-chips of the reference, so it comes before 2M - 1 + N + h + e chips. The
-result takes 25 cycles and the check 30, 28 chips at one sample per cycle and
-14 at one every other cycle, rounded up, and the FLL then needs F chips. The
-unique word therefore begins after the pull-in when the preamble is at least
-2M + N + F + h + e + c chips, with c = 28 and 14 at the two rates, and with
-F = 0 the corrected word is then in place before the unique word. e is at
-most 658 + N/8 - 2M chips, because the plan moves the run on only by the
-lead it lacks, 656 + N/8 samples less the 2(M - 1) of the reference, and
-finger 0 has not started when the plan reads the slack. It is 0 for M of 512
-or more.
+periodic formula of the interface specification (the bound of the carrier
+check in Preamble length there). The latest hand-off that the formula allows
+ends its deciding dwell M + (N/2)G chips after the first chip of the burst,
+with G = (ceil(2P/N) + 1)K\ :sub:`1` + K\ :sub:`2` + ... + K\ :sub:`L`,
+and finger 0 starts h chips later, with h the hand-off time (about 44 chips
+at one sample per cycle and 26 at one every other cycle, see Preamble
+length). The run's last sample lies N/2 + e chips after finger 0's first
+chip plus the M chips of the reference. The result takes 25 cycles and the
+check 28, 27 chips at one sample per cycle and 14 at one every other cycle,
+rounded up, and the FLL then needs F chips. The unique word therefore begins
+after the pull-in when the preamble is at least 2M + (N/2)(G + 1) + F + h +
+e + c chips, with c = 27 and 14 at the two rates, and with F = 0 the
+corrected word is then in place before the unique word. A hand-off from a
+part-filled cell comes earlier and is covered as well. e is at most 658 +
+N/8 - 2M chips, because the plan moves the run on only by the lead it lacks,
+656 + N/8 samples less the 2(M - 1) of the reference, and finger 0 has not
+started when the plan reads the slack. It is 0 for M of 512 or more.
 
 Symbols of a path run
 ---------------------
@@ -1524,17 +1527,19 @@ slack limit of a path slew, which are design values only.
        passing weaker peak of a growing round is not handed off, and with N
        below 2P the first pass is handed off
    * - ``dwell_carrier_check``
-     - Sixteen hand-offs at M = 1,024, each followed by a preamble run with a
-       random centre cell, grown past the hand-off's cell or not, whose result
-       comes after the run's last sample: the carrier word must be set once
-       with the FLL start when the cell has grown and the bench's own bin and
-       parabola put the carrier more than half a bin from the word in use at
-       the result, to the word at the cell's middle sample plus the offset
-       within -8.5 to +7.5 bins of the search centre, 30 cycles after the
-       result. Nothing may be set for a smaller offset, a cell that has not
-       grown, a flat cell or a unique word found before the run's result.
+     - Sixteen hand-offs at M = 1,024 and N = 256 over P = 1,023, each
+       followed by a preamble run with a random centre cell, stronger or
+       weaker than the hand-off's cell, whose result comes after the run's
+       last sample: the carrier word must be set once with the FLL start, to
+       the word at the cell's middle sample plus the bench's own bin and
+       parabola offset within -8.5 to +7.5 bins of the search centre, 28
+       cycles after the result (21 when the fraction skips its divide).
+       Nothing may be set for a flat cell or a unique word found before the
+       run's result.
    * - ``dwell_carrier_check_m128``
      - The same at M = 128, where every preamble run is moved on (e > 0)
+   * - ``dwell_carrier_check_whole_window``
+     - The same at M = 128 with N = 256 over P = 127, where nothing may be set
    * - ``dwell_carrier_check_fll1``, ``dwell_carrier_check_fll4``
      - The same at M = 1,024 with pull-ins of 64 and 256 chips
    * - ``dwell_carrier_check_drift``, ``dwell_carrier_check_drift_half``
@@ -1647,7 +1652,12 @@ Limitations
   leaves part of that movement in the corrected word.
 - With a preamble shorter than the bound of Carrier check, the unique word
   can be found before the check sets its word, which then stays uncorrected,
-  or the pull-in from the corrected word is cut short by the unique word.
+  the pull-in from the corrected word can be cut short by the unique word, or
+  the run's cell can read unique-word symbols, whose phase steps move its
+  bin, and set a wrong word.
+- The check's estimate has the noise of one M-chip cell. At M = 128 and a
+  chip SNR of 8 dB its three bins differ by a few percent, and the estimate
+  can lie a third of a bin off (``top_carrier_check_m128``).
 - The growth rule passes nothing in the first round of a stream, and noise
   between two rounds near the detection threshold can refuse a whole cell,
   which then waits for the next round.

@@ -27,7 +27,7 @@ class tb_registers;
     apb.write_ok(REG_LFSR_A_FILL, 32'(settings.fill_a));
     apb.write_ok(REG_LFSR_B_POLY, 32'(settings.poly_b));
     apb.write_ok(REG_LFSR_B_FILL, 32'(settings.fill_b));
-    apb.write_ok(REG_SEARCH_CENTRE, 32'h0);
+    apb.write_ok(REG_SEARCH_CENTRE, 32'(settings.search_centre));
     apb.write_ok(REG_FLL, {
                  16'(settings.fll_dumps),
                  3'(settings.fll_steps),

@@ -77,6 +77,7 @@ class tb_settings;
   real rail_rms = 300.0;
   real ppm = 0.0;
   real freq_bins = 0.0;
+  int search_centre = 0;
   real phase = 0.3;
   int paths = 1;
   real delay_chips[4] = '{0.0, 3.0, 7.0, 11.0};
@@ -207,6 +208,7 @@ class tb_settings;
     void'($value$plusargs("rail_rms=%f", rail_rms));
     void'($value$plusargs("ppm=%f", ppm));
     void'($value$plusargs("freq=%f", freq_bins));
+    void'($value$plusargs("search_centre=%h", search_centre));
     void'($value$plusargs("paths=%d", paths));
     void'($value$plusargs("delay0=%f", delay_chips[0]));
     void'($value$plusargs("delay1=%f", delay_chips[1]));
@@ -387,15 +389,19 @@ class tb_settings;
     return chips;
   endfunction
 
-  // Preamble that a hand-off from a part-filled cell needs up to the end of the pull-in from the
-  // carrier check's word, with N below 2P: 2M + N + F + h + e + c, with h + c of 72 chips at one
-  // sample per cycle and 40 at one every other cycle, and e at its bound 658 + N/8 - 2M
+  // Preamble up to the end of the pull-in from the carrier check's word after the latest hand-off,
+  // with N below 2P: 2M + (N/2)((ceil(2P/N) + 1) K1 + K2 + ... + KL + 1) + F + h + e + c, with
+  // h + c of 71 chips at one sample per cycle and 40 at one every other cycle, and e at its bound
+  // 658 + N/8 - 2M
   function int carrier_check_chips();
     int move = 658 + window / 8 - 2 * filter_chips();
-    int tail = (rate > 0.5) ? 72 : 40;
+    int tail = (rate > 0.5) ? 71 : 40;
+    int later = 0;
     if (triggered || window >= 2 * period) return 0;
     if (move < 0) move = 0;
-    return 2 * filter_chips() + window + pull_in_chips() + tail + move;
+    for (int l = 1; l < levels; l++) later += dwells[l];
+    return 2 * filter_chips() + (window / 2) * (((2 * period + window - 1) / window + 1) * dwells[0]
+        + later + 1) + pull_in_chips() + tail + move;
   endfunction
 
   // Shortest preamble of the interface specification
@@ -447,10 +453,22 @@ class tb_settings;
     $display(
         "settings: chip SNR %.2f dB, %.1f ppm, carrier %.3f bins, %0d paths, rate %.3f, ready %0d%%",
         snr_db, ppm, freq_bins, paths, rate, ready_percent);
+    if (search_centre != 0)
+      $display(
+          "settings: search centre 0x%08h (%.3f bins)",
+          search_centre,
+          real'(search_centre) / 2097152.0
+      );
     for (int p = 0; p < paths; p++)
-      if (paths > 1 || on_at[p] >= 0 || off_at[p] >= 0)
-        $display("settings: path %0d delay %.2f chips gain %.2f, on from data symbol %0d, off from %0d",
-                 p, delay_chips[p], gain_re[p], on_at[p], off_at[p]);
+    if (paths > 1 || on_at[p] >= 0 || off_at[p] >= 0)
+      $display(
+          "settings: path %0d delay %.2f chips gain %.2f, on from data symbol %0d, off from %0d",
+          p,
+          delay_chips[p],
+          gain_re[p],
+          on_at[p],
+          off_at[p]
+      );
     if (arrival_dwell >= 0)
       $display(
           "settings: first burst fills the filter in dwell %0d (gap %0d chips)",

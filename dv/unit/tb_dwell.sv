@@ -507,10 +507,7 @@ module tb_dwell;
       end
       // Keep the centre cell for a preamble run only, as the engine does
       if (!(path && acq_running.whole)) r.centre = '0;
-      else begin
-        whole_result_cycle = cyc;
-        whole_result_word  = longint'(carrier_word);
-      end
+      else whole_result_cycle = cyc;
       r.done = 1'b1;
       r.dwell_start = index - INDEX_W'(cfg.acq_window) - INDEX_W'(p.age);
       if (r.mode == ACQ_RUN_SEARCH) growth_last = r.peak[0].valid ? longint'(r.peak[0].energy) : 0;
@@ -2961,10 +2958,10 @@ module tb_dwell;
     expect_true(preamble_runs == 3, $sformatf("%0d preamble runs for 3 hand-offs", preamble_runs));
   endtask
 
-  // Cycle and carrier word of the last preamble run result, and the set the check gives after it
-  localparam int CHECK_CYCLES = 30;
+  // Cycle of the last preamble run result, and the set the check gives after it
+  localparam int CHECK_CYCLES = 28;
+  localparam int FRACTION_DIVIDE_CYCLES = 7;
   longint whole_result_cycle = -1;
-  longint whole_result_word = -1;
 
   // Carrier word at the middle sample of the last preamble run's centre cell
   longint middle_index = -1;
@@ -2980,30 +2977,22 @@ module tb_dwell;
   end
 
   // Carrier word that the check should set, or -1 for none
-  // A check needs a preamble run whose centre cell grew past 1.5 times the hand-off's own. The
-  // bin and fraction of that cell correct the word at the cell's middle sample, the result is
-  // kept within -8.5 to +7.5 bins of the search centre, and it is set only when it lies more than
-  // half a bin from the word in use at the run's result.
-  function automatic longint carrier_check_word(input longint cell_word, input longint result_word,
-                                                input longint handoff_energy, input peak_t centre);
+  // Every preamble run of a periodic search with N below 2P is checked. The bin and fraction of
+  // its centre cell correct the word at the cell's middle sample, and the result is kept within
+  // -8.5 to +7.5 bins of the search centre.
+  function automatic longint carrier_check_word(input longint cell_word, input peak_t centre);
     longint bin = longint'(centre.location.bin);
     longint correction;
     longint place;
-    longint word;
-    longint difference;
     longint half_bin = 64'sh10_0000;
     longint base = longint'(cfg.search_centre) - half_bin;
     if (!centre.valid || centre.flat) return -1;
-    if (2 * longint'(centre.energy) <= 3 * handoff_energy) return -1;
+    if (cfg.triggered || longint'(cfg.acq_window) >= 2 * longint'(cfg.code_period)) return -1;
     if (bin >= 8) bin -= 16;
     correction = bin * 64'h20_0000 + carrier_fraction(centre) * 64'h4000;
     place = (cell_word + correction - base) & 64'h1FF_FFFF;
     if (place >= 64'h100_0000) place -= 64'h200_0000;
-    word = (base + place) & 64'hFFFF_FFFF;
-    difference = (word - result_word) & 64'hFFFF_FFFF;
-    if (difference >= 64'h8000_0000) difference -= 64'h1_0000_0000;
-    if (difference <= half_bin && difference >= -half_bin) return -1;
-    return word;
+    return (base + place) & 64'hFFFF_FFFF;
   endfunction
 
   // Draw the centre cell of burst n, grown past the hand-off's cell or not
@@ -3038,6 +3027,7 @@ module tb_dwell;
     longint want;
     longint set_word = -1;
     longint set_cycle = -1;
+    int check_cycles;
     int sets = 0;
     bit fll_with_set = 0;
     int runs = preamble_runs;
@@ -3075,8 +3065,9 @@ module tb_dwell;
       end
     end
     expect_true(middle_word >= 0, "no carrier word at the middle sample of the centre cell");
-    want = carrier_check_word(middle_word, whole_result_word, handoff_energy, centre);
-    due  = want >= 0;
+    want = carrier_check_word(middle_word, centre);
+    check_cycles = fraction_short(centre) ? CHECK_CYCLES - FRACTION_DIVIDE_CYCLES : CHECK_CYCLES;
+    due = want >= 0;
     if (uw_first) want = -1;
     run_kind = preamble_exact ? "from finger 0's first chip" : "moved on";
     notes = centre.flat ? " flat" : "";
@@ -3097,10 +3088,10 @@ module tb_dwell;
             "[%0d] carrier check: word %h set, %0d from the bench's", cyc, set_word, set_word - want
         );
       expect_true(fll_with_set, "FLL not restarted with the checked word");
-      expect_true(set_cycle - whole_result_cycle == CHECK_CYCLES, $sformatf(
+      expect_true(set_cycle - whole_result_cycle == check_cycles, $sformatf(
                   "checked word set %0d cycles after the preamble run result, expected %0d",
                   set_cycle - whole_result_cycle,
-                  CHECK_CYCLES
+                  check_cycles
                   ));
     end
     if (!uw_first) pulse_burst("uw_found");
@@ -3129,7 +3120,12 @@ module tb_dwell;
     end
     $display("[%0d] carrier check: %0d of 16 bursts corrected, %0d runs moved on", cyc, corrected,
              runs_moved);
-    expect_true(corrected >= 6, $sformatf("only %0d of 16 bursts due for a correction", corrected));
+    if (path_acq_window >= 2 * path_period)
+      expect_true(corrected == 0, $sformatf("%0d bursts corrected with N of 2P or more", corrected
+                  ));
+    else
+      expect_true(corrected >= 12, $sformatf("only %0d of 16 bursts due for a correction", corrected
+                  ));
   endtask
 
   // A compare result in the cycle that enters REACQ must still reach the path search
