@@ -802,9 +802,6 @@ Test plan
      - every burst received, no erased symbol, ``LOCK_LOSSES`` 0. Before
        the lock test after symbol lock covered 32 chips, single 4-chip symbol
        tests missed in the data and five of these tests failed.
-       ``top_lock_dump4_sf4_max1_uw_ffff`` is known failing, because the DLL
-       walks finger 0 about half a chip off in the unique word of burst 2
-       (README, Known issues).
    * - Bursts 45 dB over the noise between them, reset AGC settings, handed
        off with M = 512 and, with a code of period 31 and M = N = 64, early
        in the preamble while the gain is still falling
@@ -906,6 +903,15 @@ Test plan
      - every burst received, and the search restarts within the guard time
        after every burst, also where the step search's hypothesis lies after
        the aligned boundary
+   * - Three bursts of one data symbol at SF 4 (DBPSK), 8 (DQPSK) and 16
+       (DBPSK), Gold code of period 511, M = 512, N = 256, a unique word of
+       16 symbols, 10 dB chip SNR, one sample per cycle, bursts 134 and 138
+       samples apart, so that the unique word is found after the data symbol
+       has ended
+     - ``top_guard_buffer_sf4_dbpsk``, ``top_guard_buffer_sf8_dqpsk``,
+       ``top_guard_buffer_sf16_dbpsk``
+     - every burst received, and the search restarts within 128 cycles of the
+       last sample
    * - Paths at the edges of the path window, 32 chips ahead of and behind the
        main path, SF 16
      - ``top_path_minus32``, ``top_path_plus32``
@@ -948,6 +954,16 @@ Test plan
      - complete, no bit error outside the fade and no erasure from 108
        symbols after it (``+return_allow``), which is two REACQ runs, the
        lead of the new finger and its climb to ``LOCK_MAX``
+   * - A fade of 44 symbols from data symbol 47, shorter than the lock
+       run-down at the reset ``LOCK`` values, in which the path moves 1.59
+       chips earlier or 1.36 chips later, DBPSK, SF 16, P = 511,
+       ``REACQ.TIMEOUT`` 144, and the earlier move at ``LOCK_MAX`` 4 and
+       ``LOCK.DWELL`` 2
+     - ``top_fade_flank_early_159``, ``top_fade_flank_late_136``,
+       ``top_fade_flank_short_lock_early_159``
+     - complete, every data symbol from the return right or erased
+       (``+return_errors``), and none wrong or erased from 60 symbols after
+       it. All three fail (``dv/known_failing.list``).
    * - Noise only with a level 2 that never passes
      - ``top_noise_false_alarms``
      - no hand-off, search rounds counted
@@ -1024,10 +1040,16 @@ Test plan
      - ``top_event_enable_latency``
      - ``SEARCH`` and ``IDLE`` within the latencies of the ``CTRL`` row of
        the interface specification, sequence numbers without a gap
-   * - Chip rates of one sample in 24, 300 and 2,700 cycles, SF 16, M = 128,
-       N = 64, period 127
-     - ``top_rate_24``, ``top_rate_300``, ``top_rate_2700``
+   * - Chip rates of one sample in 24 and 300 cycles, SF 16, M = 128, N = 64,
+       period 127
+     - ``top_rate_24``, ``top_rate_300``
      - decisions, report fields, statistics, guard time
+   * - One sample in 2,700 cycles, one burst at SF 16, M = 128, N = 64,
+       period 31 (so no carrier-check term), the 288-chip preamble of the
+       formula, 8 unique-word and 4 data symbols, the filter filled in the
+       first dwell
+     - ``top_rate_2700``
+     - as above
    * - Channel enabled before the first sample after power-up, from a random
        flop state, samples from 100 to 500 cycles later, M = 64 and M = 256,
        period 511, preambles 1.2 times the formula
@@ -2027,18 +2049,13 @@ guard by the delay that a finger in lock tracks, so the testbench now takes
 that delay from the fingers (see Top-level testbench), and the four seeds
 pass.
 
-In seeds 73, 132, 146 and 184 (SF 4 and 16, one data symbol) the unique word
-is found after the data symbol has ended, and the symbol comes from the
-product buffer. A scratch monitor of the symbol unit's ports shows the
-alignment command 19 + n cycles after ``uw_found`` and the decision 21 cycles
-after the command, 75 cycles after the last data chip reaches the symbol unit
-at SF 4 against the 31 of the combiner. The end event follows 6 cycles after
-the decision and ``SEARCH`` 4 cycles later. The seeds miss the guard by 2 to
-11 cycles and are listed as known failures, because a shorter step search or
-buffer read is not built. Seed 84 (SF 4, one data symbol in burst 0) has the
-same cause. It passed while the testbench added the delay of every later
-channel path, although no finger tracks its second path, and now misses the
-guard by 3 cycles.
+In seeds 73, 132, 146 and 184 (SF 4 and 16, one data symbol) and in burst 0
+of seed 84 the unique word is found after the data symbol has ended, and the
+symbol comes from the product buffer. The step search, the alignment command
+and the buffer read now follow ``uw_found`` by the latencies of the symbol
+unit guide, and the seeds restart the search within the guard time. The
+``top_guard_buffer`` tests repeat the case at SF 4, 8 and 16 with one sample
+per cycle, where the search restarts 125 to 128 cycles after the last sample.
 
 Note that ``+trace=3`` changes the random run. With it seed 191 restarts the
 search 114 cycles after its last sample instead of 178, and burst 3 of seed

@@ -157,22 +157,26 @@ module snf_finger
 
   logic [COUNT_W-1:0] half_dump;
   logic [COUNT_W-1:0] half_symbol;
-  logic [COUNT_W-1:0] sub_length;
+  logic [COUNT_W-1:0] sub_length_r;
   logic [COUNT_W-1:0] sub_limit_r;
   logic [COUNT_W-1:0] sub_chips_r;
   logic               sub_close;
 
   assign half_dump   = COUNT_W'((COUNT_W + 1)'(i_cfg.dump_chips) + (COUNT_W + 1)'(1) >> 1);
   assign half_symbol = COUNT_W'(i_cfg.sf >> 1);
-  assign sub_length  = (half_dump > MIN_SUB_CHIPS) ? half_dump : MIN_SUB_CHIPS;
   assign sub_close   = close || (!i_symbol_locked && sub_chips_r >= sub_limit_r);
 
+  // Register the length from the dump before the symbol limit
+  // The dump length is compared before halving, so the add and the compare
+  // run side by side.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sub_limit_r <= '0;
-      sub_chips_r <= '0;
+      sub_length_r <= '0;
+      sub_limit_r  <= '0;
+      sub_chips_r  <= '0;
     end else begin
-      sub_limit_r <= (sub_length < half_symbol) ? sub_length : half_symbol;
+      sub_length_r <= (i_cfg.dump_chips > (MIN_SUB_CHIPS << 1)) ? half_dump : MIN_SUB_CHIPS;
+      sub_limit_r  <= (sub_length_r < half_symbol) ? sub_length_r : half_symbol;
       if (clear) begin
         sub_chips_r <= '0;
       end else if (take) begin
@@ -353,6 +357,22 @@ module snf_finger
     end
   end
 
+  // Weight of the dump in the loop
+  logic       weight_valid;
+  logic [3:0] weight_shift;
+
+  snf_finger_weight u_weight (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (clear),
+      .i_valid    (dump_valid_r),
+      .i_locked   (dump_locked_r),
+      .i_prompt_re(dump_re_r[TAP_PROMPT]),
+      .i_prompt_im(dump_im_r[TAP_PROMPT]),
+      .o_valid    (weight_valid),
+      .o_shift    (weight_shift)
+  );
+
   // Loop filter
   logic                      step_valid;
   logic signed [PHASE_W-1:0] phase_step;
@@ -365,6 +385,7 @@ module snf_finger
       .i_clear     (clear),
       .i_valid     (disc_valid),
       .i_disc      (disc),
+      .i_shift     (weight_shift),
       .i_k1        (i_cfg.dll_k1),
       .i_k2        (i_cfg.dll_k2),
       .i_base_freq (base_freq_r),
@@ -449,6 +470,10 @@ module snf_finger
   // Sub-dumps never span two dumps
   a_sub_length :
   assert property (@(posedge i_clk) sub_chips_r <= chips_r);
+
+  // Every discriminator output meets its weight
+  a_weight_aligned :
+  assert property (@(posedge i_clk) weight_valid == disc_valid);
 
   // Known outputs out of reset
   a_known_control :
