@@ -1063,22 +1063,26 @@ With N below 2P (periodic mode) the search can meet a burst while it still
 fills the filter and hand it off from a cell that holds it in part, whose bin
 can lie several bins from the carrier, and at small M the fraction of a whole
 cell is coarse as well. Channel control therefore checks the carrier word of
-every hand-off on the preamble run that follows it, sets the word to the
-check's estimate and starts the FLL pull-in again from there (see Carrier
-check in the channel control guide). The run's cell must hold preamble chips
-only, and the new word and its pull-in must end before the unique word, also
-for the latest hand-off that the periodic formula allows. With N below 2P the
-preamble must therefore be at least
+every hand-off on the preamble run that follows it and, where the check
+calls for it, sets the word to the check's estimate and starts the FLL
+pull-in again from there (see Carrier check in the channel control guide).
+With N below 2P the preamble must therefore also meet the bound of the carrier
+check, the larger of
 
-- 2M + (N/2)((ceil(2P/N) + 1) K_1 + K_2 + ... + K_L + 1) + F + h + e + c chips,
+- 2M + N + F + h + e + c chips, so that the pull-in from the new word after a
+  hand-off from a part-filled cell ends before the unique word, and
+- the periodic formula with F replaced by max(F, M + h + e + c), so that the
+  run after the latest hand-off reads preamble chips only and its new word
+  comes before the unique word.
 
-the periodic formula plus M + h + e + c. Here h + c = 71 chips at one sample
-per cycle and 40 at one every other cycle (the hand-off time and the 53 cycles
-from the run's last sample to the new word), and e is the move of the preamble
-run (below), at most max(0, 658 + N/8 - 2M) chips and 0 for M of 512 or more.
-With the default search (M = 1,024, N = 256, P = 1,023, K\ :sub:`1` = 1,
-L = 1, the reset pull-in of 1,024 chips) at one sample every other cycle, that
-is 4,392 chips against 3,328 from the periodic formula.
+Here h + c = 72 chips at one sample per cycle and 40 at one every other cycle
+(the hand-off time and the 55 cycles from the run's last sample to the new
+word), and e is the move of the preamble run (below), at most
+max(0, 658 + N/8 - 2M) chips and 0 for M of 512 or more. With the default
+search (M = 1,024, N = 256, P = 1,023, K\ :sub:`1` = 1, L = 1, the reset
+pull-in of 1,024 chips) at one sample every other cycle, both give 3,368
+chips, against 3,328 from the periodic formula. With the FLL off (F = 0) the
+second is the larger, the periodic formula plus M + h + e + c.
 
 For the path search to find a second path in the preamble, with a code
 period of at least M - 1 chips, F in both formulas is replaced by

@@ -743,11 +743,12 @@ Test plan
        ``top_carrier_m256_p127``, ``top_carrier_m1024_p127``
      - every burst received, frequency word within half a bin. The preamble
        of ``top_carrier_m512_p511`` (1,736 chips) lies under the bound of the
-       carrier check (1,863 chips).
+       carrier check (1,864 chips).
    * - FLL off, DBPSK SF 16, P = 511, six bursts with drawn alignments: a
        hand-off 0.51 bin off at M = 512, N = 256 and 10 dB with the
-       preamble of 1,859 chips (4 under the bound of the carrier check),
-       whole cells at M = 128 and 8 dB with the bound's 1,529 chips, and
+       preamble of 1,859 chips (5 under the bound of the carrier check),
+       whole cells at M = 128 and 8 dB with 1,529 chips (1 under the
+       bound), and
        saturated hand-off cells at M = 512, N = 352, K\ :sub:`1` = 2 and
        10.1 dB with the bound's 2,648 chips and the search centre 0.07 bin
        from the carrier
@@ -763,7 +764,7 @@ Test plan
        (a preamble run moved on) with the FLL off and at its reset values,
        preambles 1.2 times the periodic formula plus 200 chips. Those with
        the FLL on meet the bound of the carrier check, and the 1,122 chips of
-       ``top_carrier_m256_p255`` lie under its 1,273
+       ``top_carrier_m256_p255`` lie under its 1,274
      - ``top_carrier_fll_m512_p511``, ``top_carrier_m256_p255``,
        ``top_carrier_fll_m256_p255``
      - every burst received, frequency word within half a bin

@@ -430,6 +430,7 @@ module snf_dwell
       .i_arm         ((step_r == STEP_HANDOFF_CARRIER) && handoff_freq_final),
       .i_cancel      (refine_cancel),
       .i_short_window(!covers_period_r && !i_cfg.triggered),
+      .i_fll_on      (i_cfg.fll_dumps != '0),
       .i_load        (path_pre_load),
       .i_lead        (path_pre_lead),
       .i_done        (path_done),

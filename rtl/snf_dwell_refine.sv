@@ -8,10 +8,11 @@ module snf_dwell_refine
     input logic i_clk,
     input logic i_rst_n,
 
-    // Hand-off done, and a periodic search with N below 2P
+    // Hand-off done, a periodic search with N below 2P, and the FLL on
     input logic i_arm,
     input logic i_cancel,
     input logic i_short_window,
+    input logic i_fll_on,
 
     // Preamble run presented, with its start index less the sample index three cycles before
     input logic                    i_load,
@@ -40,18 +41,21 @@ module snf_dwell_refine
   localparam int SPAN_W = BIN_W + BIN_SHIFT;
   localparam logic [FREQ_W-1:0] HALF_BIN = FREQ_W'(1) << (BIN_SHIFT - 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     STEP_IDLE,
     STEP_FRACTION,
     STEP_CORRECT,
     STEP_MOVE,
     STEP_WRAP,
     STEP_PLACE,
+    STEP_DIFFER,
+    STEP_JUDGE,
     STEP_ISSUE
   } step_e;
 
   step_e                         step_r;
   logic                          armed_r;
+  logic        [     FREQ_W-1:0] freq_r;
   logic        [     FREQ_W-1:0] cell_freq_r;
   logic                          cell_seen_r;
   logic signed [      GAP_W-1:0] middle_r;
@@ -61,6 +65,7 @@ module snf_dwell_refine
   logic                          sample;
   logic        [            1:0] recent_r;
   logic        [            1:0] recent_count;
+  logic        [     FREQ_W-1:0] difference_r;
   logic        [     FREQ_W-1:0] base_r;
   logic        [      BIN_W-1:0] bin_r;
   logic        [     FREQ_W-1:0] bin_word;
@@ -68,6 +73,7 @@ module snf_dwell_refine
   logic        [     FREQ_W-1:0] correction_r;
   logic        [     FREQ_W-1:0] word_r;
   logic        [     FREQ_W-1:0] offset_r;
+  logic                          far;
   logic                          start;
   logic                          fraction_done;
   logic        [FRACTION_BITS:0] fraction;
@@ -130,6 +136,7 @@ module snf_dwell_refine
   end
 
   always_ff @(posedge i_clk) begin
+    if (start) freq_r <= i_freq;
     base_r <= i_centre - HALF_BIN;
   end
 
@@ -168,7 +175,9 @@ module snf_dwell_refine
         STEP_CORRECT: step_r <= STEP_MOVE;
         STEP_MOVE:    step_r <= STEP_WRAP;
         STEP_WRAP:    step_r <= STEP_PLACE;
-        STEP_PLACE:   step_r <= STEP_ISSUE;
+        STEP_PLACE:   step_r <= STEP_DIFFER;
+        STEP_DIFFER:  step_r <= STEP_JUDGE;
+        STEP_JUDGE:   step_r <= (far || !i_fll_on) ? STEP_ISSUE : STEP_IDLE;
         STEP_ISSUE:   step_r <= STEP_IDLE;
         default:      step_r <= STEP_IDLE;
       endcase
@@ -196,13 +205,23 @@ module snf_dwell_refine
         // those 16 bins only, so a hand-off more than 8 bins off is brought back into it.
         word_r <= base_r + {{(FREQ_W - SPAN_W) {offset_r[SPAN_W-1]}}, offset_r[SPAN_W-1:0]};
       end
+      STEP_DIFFER: begin
+        difference_r <= word_r - freq_r;
+      end
       default: begin
       end
     endcase
   end
 
+  // Set the word beyond half a bin from the word in use, or always with the FLL off
+  // A closer estimate is left to the FLL, whose pull-in from the hand-off is already under way
+  // and would be cut short by a late restart.
+  assign far = difference_r[FREQ_W-1] ? (~difference_r[FREQ_W-2:BIN_SHIFT-1] != '0) :
+      ((difference_r[FREQ_W-2:BIN_SHIFT] != '0) ||
+       (difference_r[BIN_SHIFT-1] && difference_r[BIN_SHIFT-2:0] != '0));
+
   assign o_set_valid = (step_r == STEP_ISSUE) && !i_cancel;
-  assign o_set_freq  = word_r;
+  assign o_set_freq = word_r;
 
 `ifndef SYNTHESIS
   // The middle sample of the centre cell is still ahead when the run is presented

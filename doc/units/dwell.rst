@@ -261,8 +261,8 @@ burst is then handed off from the first round whose cell has stopped
 growing, at the latest the second round after its filter fill, and its
 carrier word comes from a cell that the filter holds whole, or nearly so.
 With N below 2P the round before holds other code phases, so the rule is not
-applied, and the carrier word of every hand-off is checked and set again
-after the hand-off (see Carrier check).
+applied, and the carrier word of every hand-off is checked after the
+hand-off (see Carrier check).
 
 Triggered mode searches with the same stream. Its rounds keep the fixed
 reference, the first M chips of the preamble, so each round tests the next N
@@ -425,7 +425,7 @@ These figures hold for a cell that the filter holds whole. A cell that holds
 the burst in part has the wider lobe of the filled segments and the noise of
 the empty ones, and its bin can lie several bins off. The growth rule of
 Search keeps such cells from the hand-off when N is at least 2P, and with a
-smaller window the carrier check sets the word of every hand-off again. In a
+smaller window the carrier check corrects the word of such a hand-off. In a
 path run the engine leaves both neighbour energies at 0, so f = 0.
 
 A candidate with d of 2\ :sup:`24` - 1 samples or more is dropped and the
@@ -813,34 +813,55 @@ With the FLL off the noted word is the word in use.
 
 The estimate is placed within -8.5 to +7.5 bins of ``search_centre``, the
 range of a hand-off word, because the run sees the carrier modulo 16 bins as
-the search does. Channel control sets the carrier word to it with
+the search does. Channel control then sets the carrier word to it with
 ``carrier_cmd.set_valid`` and pulses ``carrier_cmd.fll_start`` in the same
 cycle, so the FLL pulls in again from the new word over its whole pull-in of
-F chips. The estimate is set whatever its distance from the word in use,
-because it comes from a whole cell read with a known word, while the
-hand-off's word can lie just over half a bin off. The set comes 28 cycles
-after the run's ``done``, with one add per step, or 21 cycles when the
-fraction skips its divide. Nothing is set when a ``uw_found`` pulse, a release
-or a new search comes first, because the AFC then owns the word.
+F chips. The set is made when
+
+- the FLL is off (``FLL.DUMPS`` 0), whatever the estimate's distance from
+  the word in use, because the hand-off's word can lie just over half a bin
+  off and nothing else would move it before the unique word, or
+- the FLL is on and the estimate lies more than half a bin (2\ :sup:`20`)
+  from ``i_freq`` at the run's result, as after a hand-off from a
+  part-filled cell several bins off.
+
+With the FLL on, an estimate within half a bin leaves the word and the FLL as
+they are. The word then lies about as far from the carrier as the pull-in is
+laid out for (see FLL pull-in in the interface specification), and a restart
+late in the preamble would cut that pull-in short. The set comes
+30 cycles after the run's ``done``, with one add or compare per step, or 23
+cycles when the fraction skips its divide. Nothing is set when a ``uw_found``
+pulse, a release or a new search comes first, because the AFC then owns the
+word.
 
 The check and the pull-in that follows it need a preamble longer than the
-periodic formula of the interface specification (the bound of the carrier
-check in Preamble length there). The latest hand-off that the formula allows
-ends its deciding dwell M + (N/2)G chips after the first chip of the burst,
-with G = (ceil(2P/N) + 1)K\ :sub:`1` + K\ :sub:`2` + ... + K\ :sub:`L`,
-and finger 0 starts h chips later, with h the hand-off time (about 44 chips
-at one sample per cycle and 26 at one every other cycle, see Preamble
-length). The run's last sample lies N/2 + e chips after finger 0's first
-chip plus the M chips of the reference. The result takes 25 cycles and the
-check 28, 27 chips at one sample per cycle and 14 at one every other cycle,
-rounded up, and the FLL then needs F chips. The unique word therefore begins
-after the pull-in when the preamble is at least 2M + (N/2)(G + 1) + F + h +
-e + c chips, with c = 27 and 14 at the two rates, and with F = 0 the
-corrected word is then in place before the unique word. A hand-off from a
-part-filled cell comes earlier and is covered as well. e is at most 658 +
-N/8 - 2M chips, because the plan moves the run on only by the lead it lacks,
-656 + N/8 samples less the 2(M - 1) of the reference, and finger 0 has not
-started when the plan reads the slack. It is 0 for M of 512 or more.
+periodic formula of the interface specification in some configurations (the
+bound of the carrier check in Preamble length there), for two cases.
+
+A part-filled cell ends less than M chips after the first chip of the burst,
+and finger 0 starts at most N/2 + h chips after it, with h the hand-off time
+(about 44 chips at one sample per cycle and 26 at one every other cycle, see
+Preamble length). The run's last sample lies N/2 + e chips after finger 0's
+first chip plus the M chips of the reference, so it comes before
+2M - 1 + N + h + e chips. The result takes 25 cycles and the check 30, c = 28
+chips at one sample per cycle and 14 at one every other cycle, rounded up,
+and the FLL then needs F chips from the new word. The pull-in therefore ends
+before the unique word when the preamble is at least 2M + N + F + h + e + c
+chips.
+
+The latest hand-off that the periodic formula allows ends its deciding dwell
+M + (N/2)G chips after the first chip of the burst, with
+G = (ceil(2P/N) + 1)K\ :sub:`1` + K\ :sub:`2` + ... + K\ :sub:`L`, and its
+run's last sample comes M + N/2 + h + e chips later. The run reads preamble
+chips only, and a new word is in place before the unique word, when the
+preamble is at least the periodic formula with F replaced by
+max(F, M + h + e + c). After such a hand-off a set with the FLL on can leave
+less than F chips of pull-in (see Limitations).
+
+e is at most 658 + N/8 - 2M chips, because the plan moves the run on only by
+the lead it lacks, 656 + N/8 samples less the 2(M - 1) of the reference, and
+finger 0 has not started when the plan reads the slack. It is 0 for M of 512
+or more.
 
 Symbols of a path run
 ---------------------
@@ -1530,18 +1551,22 @@ slack limit of a path slew, which are design values only.
      - Sixteen hand-offs at M = 1,024 and N = 256 over P = 1,023, each
        followed by a preamble run with a random centre cell, stronger or
        weaker than the hand-off's cell, whose result comes after the run's
-       last sample: the carrier word must be set once with the FLL start, to
-       the word at the cell's middle sample plus the bench's own bin and
-       parabola offset within -8.5 to +7.5 bins of the search centre, 28
-       cycles after the result (21 when the fraction skips its divide).
-       Nothing may be set for a flat cell or a unique word found before the
-       run's result.
+       last sample, with the FLL off: the carrier word must be set once with
+       the FLL start, to the word at the cell's middle sample plus the
+       bench's own bin and parabola offset within -8.5 to +7.5 bins of the
+       search centre, 30 cycles after the result (23 when the fraction skips
+       its divide). Nothing may be set for a flat cell or a unique word found
+       before the run's result.
    * - ``dwell_carrier_check_m128``
      - The same at M = 128, where every preamble run is moved on (e > 0)
    * - ``dwell_carrier_check_whole_window``
      - The same at M = 128 with N = 256 over P = 127, where nothing may be set
    * - ``dwell_carrier_check_fll1``, ``dwell_carrier_check_fll4``
-     - The same at M = 1,024 with pull-ins of 64 and 256 chips
+     - The same at M = 1,024 with pull-ins of 64 and 256 chips, where the
+       word is set only when the estimate lies more than half a bin from the
+       word at the result. One burst places the estimate exactly half a bin
+       from it and must be left alone, another 0.53 bin from it and must be
+       set.
    * - ``dwell_carrier_check_drift``, ``dwell_carrier_check_drift_half``
      - The same with the bench's carrier word moving by 512 on every sample
        while the channel tracks, as a running FLL moves it, at one sample per
@@ -1650,6 +1675,11 @@ Limitations
   with a larger
   gain (small ``FLL.K1``) that moves the word by much of a bin within the cell
   leaves part of that movement in the corrected word.
+- With the FLL on and F above M + h + e + c, the bound of Carrier check puts
+  the set after the latest hand-off before the unique word, but not the end
+  of the pull-in that follows it. A whole-cell hand-off whose estimate lies
+  more than half a bin from the word then reaches the unique word with the
+  estimate and part of a pull-in.
 - With a preamble shorter than the bound of Carrier check, the unique word
   can be found before the check sets its word, which then stays uncorrected,
   the pull-in from the corrected word can be cut short by the unique word, or

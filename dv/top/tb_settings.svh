@@ -392,19 +392,24 @@ class tb_settings;
     return chips;
   endfunction
 
-  // Preamble up to the end of the pull-in from the carrier check's word after the latest hand-off,
-  // with N below 2P: 2M + (N/2)((ceil(2P/N) + 1) K1 + K2 + ... + KL + 1) + F + h + e + c, with
-  // h + c of 71 chips at one sample per cycle and 40 at one every other cycle, and e at its bound
-  // 658 + N/8 - 2M
+  // Preamble that the carrier check needs with N below 2P, the larger of 2M + N + F + h + e + c
+  // and the periodic formula with F raised to M + h + e + c, with h + c of 72 chips at one sample
+  // per cycle and 40 at one every other cycle, and e at its bound 658 + N/8 - 2M
   function int carrier_check_chips();
     int move = 658 + window / 8 - 2 * filter_chips();
-    int tail = (rate > 0.5) ? 71 : 40;
+    int tail = (rate > 0.5) ? 72 : 40;
     int later = 0;
+    int part_filled;
+    int latest;
     if (triggered || window >= 2 * period) return 0;
     if (move < 0) move = 0;
     for (int l = 1; l < levels; l++) later += dwells[l];
-    return 2 * filter_chips() + (window / 2) * (((2 * period + window - 1) / window + 1) * dwells[0]
-        + later + 1) + pull_in_chips() + tail + move;
+    part_filled = 2 * filter_chips() + window + pull_in_chips() + tail + move;
+    latest = filter_chips() + (window / 2) * (((2 * period + window - 1) / window + 1) * dwells[0]
+        + later + 1);
+    if (pull_in_chips() > filter_chips() + tail + move) latest += pull_in_chips();
+    else latest += filter_chips() + tail + move;
+    return (part_filled > latest) ? part_filled : latest;
   endfunction
 
   // Shortest preamble of the interface specification

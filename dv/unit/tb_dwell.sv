@@ -507,7 +507,10 @@ module tb_dwell;
       end
       // Keep the centre cell for a preamble run only, as the engine does
       if (!(path && acq_running.whole)) r.centre = '0;
-      else whole_result_cycle = cyc;
+      else begin
+        whole_result_cycle = cyc;
+        whole_result_word  = longint'(carrier_word);
+      end
       r.done = 1'b1;
       r.dwell_start = index - INDEX_W'(cfg.acq_window) - INDEX_W'(p.age);
       if (r.mode == ACQ_RUN_SEARCH) growth_last = r.peak[0].valid ? longint'(r.peak[0].energy) : 0;
@@ -2958,10 +2961,11 @@ module tb_dwell;
     expect_true(preamble_runs == 3, $sformatf("%0d preamble runs for 3 hand-offs", preamble_runs));
   endtask
 
-  // Cycle of the last preamble run result, and the set the check gives after it
-  localparam int CHECK_CYCLES = 28;
+  // Cycle and carrier word of the last preamble run result, and the set the check gives after it
+  localparam int CHECK_CYCLES = 30;
   localparam int FRACTION_DIVIDE_CYCLES = 7;
   longint whole_result_cycle = -1;
+  longint whole_result_word = -1;
 
   // Carrier word at the middle sample of the last preamble run's centre cell
   longint middle_index = -1;
@@ -2979,11 +2983,15 @@ module tb_dwell;
   // Carrier word that the check should set, or -1 for none
   // Every preamble run of a periodic search with N below 2P is checked. The bin and fraction of
   // its centre cell correct the word at the cell's middle sample, and the result is kept within
-  // -8.5 to +7.5 bins of the search centre.
-  function automatic longint carrier_check_word(input longint cell_word, input peak_t centre);
+  // -8.5 to +7.5 bins of the search centre. With the FLL on it is set only when it lies more than
+  // half a bin from the word in use at the run's result.
+  function automatic longint carrier_check_word(input longint cell_word, input longint result_word,
+                                                input peak_t centre);
     longint bin = longint'(centre.location.bin);
     longint correction;
     longint place;
+    longint word;
+    longint difference;
     longint half_bin = 64'sh10_0000;
     longint base = longint'(cfg.search_centre) - half_bin;
     if (!centre.valid || centre.flat) return -1;
@@ -2992,7 +3000,12 @@ module tb_dwell;
     correction = bin * 64'h20_0000 + carrier_fraction(centre) * 64'h4000;
     place = (cell_word + correction - base) & 64'h1FF_FFFF;
     if (place >= 64'h100_0000) place -= 64'h200_0000;
-    return (base + place) & 64'hFFFF_FFFF;
+    word = (base + place) & 64'hFFFF_FFFF;
+    if (cfg.fll_dumps == '0) return word;
+    difference = (word - result_word) & 64'hFFFF_FFFF;
+    if (difference >= 64'h8000_0000) difference -= 64'h1_0000_0000;
+    if (difference <= half_bin && difference >= -half_bin) return -1;
+    return word;
   endfunction
 
   // Draw the centre cell of burst n, grown past the hand-off's cell or not
@@ -3014,6 +3027,17 @@ module tb_dwell;
       centre.energy_above = centre.energy / 2;
     end
     if (n == 3) centre.flat = 1'b1;
+    // Place bursts 5 and 6 just inside and just outside half a bin from the word
+    if (n == 5) begin
+      centre.location.bin = '0;
+      centre.energy_below = '0;
+      centre.energy_above = centre.energy;
+    end
+    if (n == 6) begin
+      centre.location.bin = BIN_W'(1);
+      centre.energy_below = ACQ_CELL_W'(longint'(centre.energy) * 15 / 16);
+      centre.energy_above = '0;
+    end
     return centre;
   endfunction
 
@@ -3065,7 +3089,7 @@ module tb_dwell;
       end
     end
     expect_true(middle_word >= 0, "no carrier word at the middle sample of the centre cell");
-    want = carrier_check_word(middle_word, centre);
+    want = carrier_check_word(middle_word, whole_result_word, centre);
     check_cycles = fraction_short(centre) ? CHECK_CYCLES - FRACTION_DIVIDE_CYCLES : CHECK_CYCLES;
     due = want >= 0;
     if (uw_first) want = -1;
@@ -3102,7 +3126,7 @@ module tb_dwell;
   int carrier_fll_dumps = 0;
   int carrier_dump_chips = 16;
 
-  // The preamble run's centre cell corrects the word of a hand-off from a part-filled cell
+  // Check the word of every hand-off on the preamble run's centre cell
   task automatic case_carrier_check();
     int corrected = 0;
     int runs_moved = 0;
@@ -3116,6 +3140,10 @@ module tb_dwell;
     for (int n = 0; n < 16; n++) begin
       carrier_check_burst(n, n < 4 || n % 4 != 3, n == 4, due);
       if (due && n != 4) corrected++;
+      if (carrier_fll_dumps != 0 && carrier_drift == 0 && path_acq_window < 2 * path_period) begin
+        if (n == 5) expect_true(!due, "estimate half a bin from the word set with the FLL on");
+        if (n == 6) expect_true(due, "estimate beyond half a bin from the word not set");
+      end
       if (!preamble_exact) runs_moved++;
     end
     $display("[%0d] carrier check: %0d of 16 bursts corrected, %0d runs moved on", cyc, corrected,
@@ -3123,8 +3151,11 @@ module tb_dwell;
     if (path_acq_window >= 2 * path_period)
       expect_true(corrected == 0, $sformatf("%0d bursts corrected with N of 2P or more", corrected
                   ));
+    else if (carrier_fll_dumps == 0)
+      expect_true(corrected == 14, $sformatf(
+                  "%0d of 14 bursts corrected with the FLL off", corrected));
     else
-      expect_true(corrected >= 12, $sformatf("only %0d of 16 bursts due for a correction", corrected
+      expect_true(corrected >= 8, $sformatf("only %0d of 16 bursts due for a correction", corrected
                   ));
   endtask
 
