@@ -8,10 +8,11 @@ module snf_dwell_refine
     input logic i_clk,
     input logic i_rst_n,
 
-    // Cell energy of the hand-off, taken with i_arm
-    input logic                  i_arm,
-    input logic [ACQ_CELL_W-1:0] i_energy,
-    input logic                  i_cancel,
+    // Hand-off done, a periodic search with N below 2P, and the FLL on
+    input logic i_arm,
+    input logic i_cancel,
+    input logic i_short_window,
+    input logic i_fll_on,
 
     // Preamble run presented, with its start index less the sample index three cycles before
     input logic                    i_load,
@@ -54,8 +55,6 @@ module snf_dwell_refine
 
   step_e                         step_r;
   logic                          armed_r;
-  logic        [ ACQ_CELL_W+1:0] reference_r;
-  logic                          growing;
   logic        [     FREQ_W-1:0] freq_r;
   logic        [     FREQ_W-1:0] cell_freq_r;
   logic                          cell_seen_r;
@@ -120,12 +119,11 @@ module snf_dwell_refine
     end
   end
 
-  // Take a cell that grew past 1.5 times the hand-off's own
-  // Only a hand-off from a part-filled cell is checked, because the run after a hand-off from a
-  // whole cell can read unique-word symbols, whose phase steps move its bin.
-  assign growing = {1'b0, i_cell.energy, 1'b0} > reference_r;
+  // Check every hand-off of a search with N below 2P
+  // The hand-off cell can be part-filled there, and at small M even a whole cell gives a poor
+  // fraction. The preamble length of that case keeps the run's cell in the preamble.
   assign start = (step_r == STEP_IDLE) && armed_r && !i_cancel && i_done && i_preamble &&
-      cell_seen_r && i_cell.valid && !i_cell.flat && growing;
+      i_short_window && cell_seen_r && i_cell.valid && !i_cell.flat;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -138,7 +136,6 @@ module snf_dwell_refine
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_arm) reference_r <= {1'b0, i_energy, 1'b0} + {2'b00, i_energy};
     if (start) freq_r <= i_freq;
     base_r <= i_centre - HALF_BIN;
   end
@@ -180,7 +177,7 @@ module snf_dwell_refine
         STEP_WRAP:    step_r <= STEP_PLACE;
         STEP_PLACE:   step_r <= STEP_DIFFER;
         STEP_DIFFER:  step_r <= STEP_JUDGE;
-        STEP_JUDGE:   step_r <= far ? STEP_ISSUE : STEP_IDLE;
+        STEP_JUDGE:   step_r <= (far || !i_fll_on) ? STEP_ISSUE : STEP_IDLE;
         STEP_ISSUE:   step_r <= STEP_IDLE;
         default:      step_r <= STEP_IDLE;
       endcase
@@ -216,8 +213,9 @@ module snf_dwell_refine
     endcase
   end
 
-  // Set the word only beyond half a bin from the word in use, so a word that the FLL has pulled in
-  // is kept
+  // Set the word beyond half a bin from the word in use, or always with the FLL off
+  // A closer estimate is left to the FLL, whose pull-in from the hand-off is already under way
+  // and would be cut short by a late restart.
   assign far = difference_r[FREQ_W-1] ? (~difference_r[FREQ_W-2:BIN_SHIFT-1] != '0) :
       ((difference_r[FREQ_W-2:BIN_SHIFT] != '0) ||
        (difference_r[BIN_SHIFT-1] && difference_r[BIN_SHIFT-2:0] != '0));

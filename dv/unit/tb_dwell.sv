@@ -2965,6 +2965,7 @@ module tb_dwell;
 
   // Cycle and carrier word of the last preamble run result, and the set the check gives after it
   localparam int CHECK_CYCLES = 30;
+  localparam int FRACTION_DIVIDE_CYCLES = 7;
   longint whole_result_cycle = -1;
   longint whole_result_word = -1;
 
@@ -2982,12 +2983,12 @@ module tb_dwell;
   end
 
   // Carrier word that the check should set, or -1 for none
-  // A check needs a preamble run whose centre cell grew past 1.5 times the hand-off's own. The
-  // bin and fraction of that cell correct the word at the cell's middle sample, the result is
-  // kept within -8.5 to +7.5 bins of the search centre, and it is set only when it lies more than
+  // Every preamble run of a periodic search with N below 2P is checked. The bin and fraction of
+  // its centre cell correct the word at the cell's middle sample, and the result is kept within
+  // -8.5 to +7.5 bins of the search centre. With the FLL on it is set only when it lies more than
   // half a bin from the word in use at the run's result.
   function automatic longint carrier_check_word(input longint cell_word, input longint result_word,
-                                                input longint handoff_energy, input peak_t centre);
+                                                input peak_t centre);
     longint bin = longint'(centre.location.bin);
     longint correction;
     longint place;
@@ -2996,12 +2997,13 @@ module tb_dwell;
     longint half_bin = 64'sh10_0000;
     longint base = longint'(cfg.search_centre) - half_bin;
     if (!centre.valid || centre.flat) return -1;
-    if (2 * longint'(centre.energy) <= 3 * handoff_energy) return -1;
+    if (cfg.triggered || longint'(cfg.acq_window) >= 2 * longint'(cfg.code_period)) return -1;
     if (bin >= 8) bin -= 16;
     correction = bin * 64'h20_0000 + carrier_fraction(centre) * 64'h4000;
     place = (cell_word + correction - base) & 64'h1FF_FFFF;
     if (place >= 64'h100_0000) place -= 64'h200_0000;
     word = (base + place) & 64'hFFFF_FFFF;
+    if (cfg.fll_dumps == '0) return word;
     difference = (word - result_word) & 64'hFFFF_FFFF;
     if (difference >= 64'h8000_0000) difference -= 64'h1_0000_0000;
     if (difference <= half_bin && difference >= -half_bin) return -1;
@@ -3027,6 +3029,17 @@ module tb_dwell;
       centre.energy_above = centre.energy / 2;
     end
     if (n == 3) centre.flat = 1'b1;
+    // Place bursts 5 and 6 just inside and just outside half a bin from the word
+    if (n == 5) begin
+      centre.location.bin = '0;
+      centre.energy_below = '0;
+      centre.energy_above = centre.energy;
+    end
+    if (n == 6) begin
+      centre.location.bin = BIN_W'(1);
+      centre.energy_below = ACQ_CELL_W'(longint'(centre.energy) * 15 / 16);
+      centre.energy_above = '0;
+    end
     return centre;
   endfunction
 
@@ -3040,6 +3053,7 @@ module tb_dwell;
     longint want;
     longint set_word = -1;
     longint set_cycle = -1;
+    int check_cycles;
     int sets = 0;
     bit fll_with_set = 0;
     int runs = preamble_runs;
@@ -3077,8 +3091,9 @@ module tb_dwell;
       end
     end
     expect_true(middle_word >= 0, "no carrier word at the middle sample of the centre cell");
-    want = carrier_check_word(middle_word, whole_result_word, handoff_energy, centre);
-    due  = want >= 0;
+    want = carrier_check_word(middle_word, whole_result_word, centre);
+    check_cycles = fraction_short(centre) ? CHECK_CYCLES - FRACTION_DIVIDE_CYCLES : CHECK_CYCLES;
+    due = want >= 0;
     if (uw_first) want = -1;
     run_kind = preamble_exact ? "from finger 0's first chip" : "moved on";
     notes = centre.flat ? " flat" : "";
@@ -3099,10 +3114,10 @@ module tb_dwell;
             "[%0d] carrier check: word %h set, %0d from the bench's", cyc, set_word, set_word - want
         );
       expect_true(fll_with_set, "FLL not restarted with the checked word");
-      expect_true(set_cycle - whole_result_cycle == CHECK_CYCLES, $sformatf(
+      expect_true(set_cycle - whole_result_cycle == check_cycles, $sformatf(
                   "checked word set %0d cycles after the preamble run result, expected %0d",
                   set_cycle - whole_result_cycle,
-                  CHECK_CYCLES
+                  check_cycles
                   ));
     end
     if (!uw_first) pulse_burst("uw_found");
@@ -3113,7 +3128,7 @@ module tb_dwell;
   int carrier_fll_dumps = 0;
   int carrier_dump_chips = 16;
 
-  // The preamble run's centre cell corrects the word of a hand-off from a part-filled cell
+  // Check the word of every hand-off on the preamble run's centre cell
   task automatic case_carrier_check();
     int corrected = 0;
     int runs_moved = 0;
@@ -3127,11 +3142,23 @@ module tb_dwell;
     for (int n = 0; n < 16; n++) begin
       carrier_check_burst(n, n < 4 || n % 4 != 3, n == 4, due);
       if (due && n != 4) corrected++;
+      if (carrier_fll_dumps != 0 && carrier_drift == 0 && path_acq_window < 2 * path_period) begin
+        if (n == 5) expect_true(!due, "estimate half a bin from the word set with the FLL on");
+        if (n == 6) expect_true(due, "estimate beyond half a bin from the word not set");
+      end
       if (!preamble_exact) runs_moved++;
     end
     $display("[%0d] carrier check: %0d of 16 bursts corrected, %0d runs moved on", cyc, corrected,
              runs_moved);
-    expect_true(corrected >= 6, $sformatf("only %0d of 16 bursts due for a correction", corrected));
+    if (path_acq_window >= 2 * path_period)
+      expect_true(corrected == 0, $sformatf("%0d bursts corrected with N of 2P or more", corrected
+                  ));
+    else if (carrier_fll_dumps == 0)
+      expect_true(corrected == 14, $sformatf(
+                  "%0d of 14 bursts corrected with the FLL off", corrected));
+    else
+      expect_true(corrected >= 8, $sformatf("only %0d of 16 bursts due for a correction", corrected
+                  ));
   endtask
 
   // A compare result in the cycle that enters REACQ must still reach the path search
