@@ -748,7 +748,8 @@ All are shadow registers. A field's legal range is checked when you write
      -
      - main-finger symbols in ``REACQ`` with no finger locked, since a
        finger last held its path, before the burst is truncated. Every data
-       symbol decided in ``REACQ`` is an erasure. A burst truncated by the
+       symbol decided in ``REACQ`` or in a fade gap (Burst report) is an
+       erasure. A burst truncated by the
        timeout carries the symbols decided before the cut: up to
        the symbols of ``LOCK_MAX`` lock tests (``LOCK.DWELL``) decided while
        the lock counts ran down, then the erasures of the gap. These are the ``TIMEOUT``
@@ -1212,7 +1213,10 @@ of K\ :sub:`p` dwells for as long as the burst lasts (Symbols of a path run,
 in the channel control guide). In ``REACQ`` it makes REACQ runs of
 K\ :sub:`r` dwells, an eighth of the chips of a path run, and a path run
 still open when the channel enters ``REACQ`` is dropped (Lock loss and
-reacquisition, in the channel control guide). The per-cell false-alarm rate
+reacquisition, in the channel control guide). The same holds while a fade
+check is open, from a fall of the main finger's lock count below
+``LOCK_MAX`` until a REACQ run has checked the finger's side lobes (Fade
+check, in the channel control guide). The per-cell false-alarm rate
 on noise is e\ :sup:`-10` = 4.5 x 10\ :sup:`-5` at the reset
 ``PATH.THRESH`` for every kind of run.
 
@@ -1484,7 +1488,19 @@ a 6-bit two's complement value from -31 to +31 sign-extended to 8 bits, and
 the earliest value is in byte 0. A DBPSK symbol gives one value and a DQPSK
 symbol two (first bit, then second bit). A bit is 1 when its value is
 negative and 0 when it is positive. A value of 0 is an erasure, which the
-block gives to symbols that fall in a reacquisition gap.
+block gives to symbols that fall in a reacquisition gap or a fade gap.
+
+A fade gap covers a fade that ends before the channel leaves ``TRACK``, and
+the symbols after a return from ``REACQ``. It begins when the main finger's
+lock count, having reached ``LOCK_MAX``, falls to ``LOCK_MAX``/2 (rounded
+down) or below, or when the channel enters ``REACQ``. It ends when a REACQ
+run ends with the main finger's own cell passing, or with that finger at
+``LOCK_MAX``, and no cell within 1.75 chips of it more than twice as strong,
+or when the main role moves, for example to a finger that such a run has
+given to a path more than twice as strong as that own cell (Fade check, in
+the channel control guide). After such a fall, a path that comes back up to
+1.75 chips from the main finger therefore leaves its symbols right or erased
+while it waits for a REACQ run, and is then decided on its own finger.
 
 .. list-table::
    :header-rows: 1
@@ -1580,7 +1596,8 @@ stamp, code phase and fine timing use the symbol frame as it is tracked at the
 start of the last data symbol, or of the last one numbered below
 2\ :sup:`23 - floor(log2 SF)` in a longer burst, so symbol timing corrections
 made during the burst are included. A truncated burst uses the
-latest frame measured before it ended. In a reacquisition gap the frame is
+latest frame measured before it ended. In a reacquisition gap, and in a
+fade gap (see the data words above), the frame is
 the latest one measured while the main finger held its path (lock count at
 ``LOCK_MAX``), so a burst whose path fades for good reports the frame from
 before the fade, not a timing step taken on noise as its lock ran down. The
@@ -1590,7 +1607,9 @@ the unique word (at the
 start of data symbol 0 when that chip comes before it, and again on a new
 main finger). Later chips only correct the frame by whole chips, so a path
 that moves during a reacquisition gap does not move the stamp, and the code
-phase names the same chip. The chip period that carries the stamp back
+phase names the same chip. When the main role moves to a finger on a path
+that has come back after a fade, the stamp keeps that frame to the end of
+the burst. The chip period that carries the stamp back
 to data symbol 0 is measured on the main finger's chips from the hand-off to
 the first reacquisition gap. A
 unique-word miss has no data words, reports 0 symbols, and has words 2 to 4

@@ -13,6 +13,7 @@ module snf_burst
     /* verilator lint_on UNUSEDSIGNAL */
     input logic           [INDEX_W-1:0] i_index,
     input channel_state_e               i_state,
+    input logic                         i_stamp_hold,
     /* verilator lint_off UNUSEDSIGNAL */
     input dwell_event_t                 i_dwell_event,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -699,7 +700,7 @@ module snf_burst
       .i_period  (i_cfg.code_period),
       .i_last    (last_index_r),
       .i_lock_max(i_cfg.lock_max),
-      .i_gap     (i_state == CH_REACQ),
+      .i_gap     ((i_state == CH_REACQ) || i_stamp_hold),
       .i_freeze  (stamp_freeze),
       .o_framed  (stamp_framed),
       .o_valid   (stamp_valid),

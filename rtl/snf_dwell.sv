@@ -42,6 +42,8 @@ module snf_dwell
     // State and events
     output channel_state_e                o_state,
     output logic                          o_tracking,
+    output logic                          o_erase,
+    output logic                          o_stamp_hold,
     output logic           [FINGER_W-1:0] o_main_finger,
     output dwell_event_t                  o_event
 );
@@ -145,6 +147,7 @@ module snf_dwell
   finger_cmd_t                         path_finger_cmd;
   logic                                path_discard;
   logic                                path_main_set;
+  logic                                path_check;
   logic           [      FINGER_W-1:0] path_main;
   logic                                uw_seen_r;
   logic                                uw_search;
@@ -387,35 +390,35 @@ module snf_dwell
   );
 
   snf_dwell_handoff u_handoff (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_start       (handoff_start),
-      .i_ref_phase   (result_r.ref_phase),
-      .i_dwell_start (result_r.dwell_start),
-      .i_offset      (result_r.peak[chosen].location.offset),
-      .i_bin         (result_r.peak[chosen].location.bin),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(handoff_start),
+      .i_ref_phase(result_r.ref_phase),
+      .i_dwell_start(result_r.dwell_start),
+      .i_offset(result_r.peak[chosen].location.offset),
+      .i_bin(result_r.peak[chosen].location.bin),
       .i_energy_below(result_r.peak[chosen].energy_below),
-      .i_energy      (result_r.peak[chosen].energy),
+      .i_energy(result_r.peak[chosen].energy),
       .i_energy_above(result_r.peak[chosen].energy_above),
-      .i_paced       (!path_busy),
-      .i_lead        ((state_r == CH_REACQ) ? SLACK_W'(REACQ_LEAD) : SLACK_W'(PATH_LEAD)),
-      .i_arm         (SLACK_W'(PATH_ARM)),
-      .i_index       (i_index),
-      .i_segments    (i_cfg.acq_segments),
-      .i_period      (i_cfg.code_period),
-      .i_centre      (i_cfg.search_centre),
-      .i_stored      (i_cfg.stored_code),
-      .i_degree      (i_cfg.lfsr_degree),
-      .o_busy        (handoff_busy),
-      .o_ready       (handoff_ready),
-      .o_done        (handoff_done),
-      .o_ok          (handoff_ok),
-      .o_phase       (handoff_phase),
-      .o_start_index (handoff_start_index),
-      .o_freq        (handoff_freq),
-      .o_freq_final  (handoff_freq_final),
-      .o_slack_ok    (slack_ok),
-      .o_slack_left  (slack_left)
+      .i_paced(!path_busy),
+      .i_lead((state_r == CH_REACQ || path_check) ? SLACK_W'(REACQ_LEAD) : SLACK_W'(PATH_LEAD)),
+      .i_arm(SLACK_W'(PATH_ARM)),
+      .i_index(i_index),
+      .i_segments(i_cfg.acq_segments),
+      .i_period(i_cfg.code_period),
+      .i_centre(i_cfg.search_centre),
+      .i_stored(i_cfg.stored_code),
+      .i_degree(i_cfg.lfsr_degree),
+      .o_busy(handoff_busy),
+      .o_ready(handoff_ready),
+      .o_done(handoff_done),
+      .o_ok(handoff_ok),
+      .o_phase(handoff_phase),
+      .o_start_index(handoff_start_index),
+      .o_freq(handoff_freq),
+      .o_freq_final(handoff_freq_final),
+      .o_slack_ok(slack_ok),
+      .o_slack_left(slack_left)
   );
 
   // Check the carrier word on the whole cell of the preamble run
@@ -494,6 +497,7 @@ module snf_dwell
       .i_index              (i_index),
       .i_reacq              (state_r == CH_REACQ),
       .i_reacq_entry        (go_reacq),
+      .i_ending             (i_burst_event.ending),
       .i_sym_phase          (i_sym_phase),
       .i_start              (path_start),
       .i_enable             (path_enable),
@@ -533,7 +537,10 @@ module snf_dwell
       .o_pre_load           (path_pre_load),
       .o_pre_lead           (path_pre_lead),
       .o_pre_run            (path_pre_run),
-      .o_assigned           (assigned)
+      .o_assigned           (assigned),
+      .o_check              (path_check),
+      .o_erase              (o_erase),
+      .o_stamp_hold         (o_stamp_hold)
   );
 
   // Guard a generator for the length of its jump

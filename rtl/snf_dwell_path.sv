@@ -14,6 +14,7 @@ module snf_dwell_path
     input logic [INDEX_W-1:0] i_index,
     input logic i_reacq,
     input logic i_reacq_entry,
+    input logic i_ending,
     input logic i_sym_phase,
 
     // Sequencing from the channel state machine
@@ -67,7 +68,10 @@ module snf_dwell_path
     output logic                             o_pre_load,
     output logic signed    [    SLACK_W+3:0] o_pre_lead,
     output logic                             o_pre_run,
-    output logic           [NUM_FINGERS-1:0] o_assigned
+    output logic           [NUM_FINGERS-1:0] o_assigned,
+    output logic                             o_check,
+    output logic                             o_erase,
+    output logic                             o_stamp_hold
 );
 
   localparam int DELAY_W = 32;
@@ -100,6 +104,8 @@ module snf_dwell_path
   localparam int PULSE_COUNT = 7;
   // Offsets either side of N/2 that still count as the main path's cell, one chip
   localparam int MAIN_CELL_SPAN = 2;
+  // Offsets either side of N/2 that a fade check weighs against the main finger's own cell
+  localparam int LOBE_CELL_SPAN = 3;
 
   typedef enum logic [4:0] {
     STEP_IDLE,
@@ -262,6 +268,34 @@ module snf_dwell_path
   logic        [    FINGER_W-1:0]                   promote_finger_r;
   logic                                             promote_take;
 
+  // Fade check of the main finger
+  logic                                             main_held;
+  logic                                             main_held_r;
+  logic        [    FINGER_W-1:0]                   held_finger_r;
+  logic                                             main_faded;
+  logic                                             check_set;
+  logic                                             check_r;
+  logic                                             faded_r;
+  logic                                             short_run;
+  logic        [      OFFSET_W:0]                   own_low_r;
+  logic        [      OFFSET_W:0]                   own_high_r;
+  logic        [      OFFSET_W:0]                   lobe_low_r;
+  logic        [      OFFSET_W:0]                   lobe_high_r;
+  logic        [   NUM_PEAKS-1:0]                   own_peak_r;
+  logic        [   NUM_PEAKS-1:0]                   lobe_peak_r;
+  logic        [   NUM_PEAKS-1:0]                   own_first;
+  logic        [   NUM_PEAKS-1:0]                   own_first_r;
+  logic        [  ACQ_CELL_W-1:0]                   own_cell;
+  logic        [  ACQ_CELL_W-1:0]                   own_cell_r;
+  logic        [  ACQ_CELL_W-1:0]                   own_kept_r;
+  logic        [   NUM_PEAKS-1:0]                   lobe_over_r;
+  logic                                             own_pass;
+  logic                                             check_clear;
+  logic                                             flank_r;
+  logic        [    FINGER_W-1:0]                   flank_finger_r;
+  logic                                             flank_take;
+  logic                                             flank_moved_r;
+
   // Done pulses, kept over a cycle in which the search is held
   logic                                             held;
   logic        [ PULSE_COUNT-1:0]                   pulse;
@@ -324,11 +358,11 @@ module snf_dwell_path
   // that of its shorter span
   assign o_thresh = pre_run_r ? i_cfg.path_thresh : reacq_run_r ? reacq_thresh : span_thresh;
 
-  // Drop a longer run that is still open when the channel enters REACQ
+  // Drop a longer run that is still open when the channel enters REACQ or a fade check starts
   // The path may come back while that run still has most of its dwells to go, so a run over the
   // REACQ span starts at once. A result that comes in the same cycle is taken instead.
-  assign restart = i_reacq_entry && !i_release && (step_r == STEP_WAIT) && !reacq_run_r &&
-      !i_run_done;
+  assign restart = (i_reacq_entry || (check_set && !pre_run_r)) && !i_release &&
+      (step_r == STEP_WAIT) && !reacq_run_r && !i_run_done;
   assign o_acq_abort = restart;
 
   // Start index of a preamble run, the sample of finger 0's first chip plus the planned offset
@@ -371,6 +405,71 @@ module snf_dwell_path
       if (main_near_peak_r[i]) main_cell = i_peak[i].energy;
     end
   end
+
+  // Start a fade check when the main finger falls from LOCK_MAX
+  // A fall after the last data chip is the end of the burst, not a fade, and is ignored.
+  // Every run of the check is as short as a REACQ run, so a path that comes back within SIDE_LOBE
+  // of the finger shows in the first run that holds it. The check ends when a run shows the
+  // finger's own cell passing, or the finger at LOCK_MAX, with no cell of its side lobes more than
+  // twice as strong, or when the main role moves to a finger on such a cell.
+  assign main_held = i_finger_status[main_r].active && i_finger_status[main_r].locked &&
+      (i_finger_status[main_r].lock_count >= i_cfg.lock_max);
+  assign main_faded = i_reacq || (i_finger_status[main_r].lock_count <= (i_cfg.lock_max >> 1));
+  assign check_set = i_reacq_entry || (main_held_r && !main_held && (held_finger_r == main_r) &&
+      assigned_r[main_r] && !i_ending);
+  assign short_run = i_reacq || check_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      main_held_r   <= 1'b0;
+      held_finger_r <= '0;
+    end else begin
+      main_held_r   <= main_held;
+      held_finger_r <= main_r;
+    end
+  end
+
+  // Mark the main finger's own cell and the cells of its side lobes
+  always_ff @(posedge i_clk) begin
+    own_low_r   <= {1'b0, main_offset} - (OFFSET_W + 1)'(1);
+    own_high_r  <= {1'b0, main_offset} + (OFFSET_W + 1)'(1);
+    lobe_low_r  <= {1'b0, main_offset} - (OFFSET_W + 1)'(LOBE_CELL_SPAN);
+    lobe_high_r <= {1'b0, main_offset} + (OFFSET_W + 1)'(LOBE_CELL_SPAN);
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      own_peak_r[i] <= i_peak[i].valid && ({1'b0, i_peak[i].location.offset} >= own_low_r) &&
+          ({1'b0, i_peak[i].location.offset} <= own_high_r);
+      lobe_peak_r[i] <= i_peak[i].valid &&
+          ({1'b0, i_peak[i].location.offset} >= lobe_low_r) &&
+          ({1'b0, i_peak[i].location.offset} <= lobe_high_r) &&
+          !(({1'b0, i_peak[i].location.offset} >= own_low_r) &&
+            ({1'b0, i_peak[i].location.offset} <= own_high_r));
+    end
+  end
+
+  // Take the first entry of the own cell, the strongest in the sorted list
+  always_comb begin
+    own_first = '0;
+    own_cell  = '0;
+    for (int i = NUM_PEAKS - 1; i >= 0; i--) begin
+      if (own_peak_r[i]) begin
+        own_first = NUM_PEAKS'(1) << i;
+        own_cell  = i_peak[i].energy;
+      end
+    end
+  end
+
+  // Compare every side-lobe entry with twice the own cell
+  always_ff @(posedge i_clk) begin
+    own_first_r <= own_first;
+    own_cell_r  <= own_cell;
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      lobe_over_r[i] <= lobe_peak_r[i] && ({1'b0, i_peak[i].energy} > {own_cell_r, 1'b0});
+    end
+  end
+
+  assign own_pass = |(own_first_r & i_detect_pass);
+  assign check_clear = check_r && reacq_run_r && !pre_run_r && (main_held || own_pass) &&
+      !(|lobe_over_r);
 
   // Find the next passing path candidate
   always_comb begin
@@ -562,6 +661,15 @@ module snf_dwell_path
   assign promote_take = promote_r && i_enable && !i_release && !main_set && !i_reacq &&
       i_uw_search && assigned_r[promote_finger_r] && i_finger_status[promote_finger_r].chip_valid;
 
+  // Move the main role off the flank of a stronger path at the new finger's first chip
+  // The old main finger is released in the same cycle, so its symbols no longer count. The new
+  // finger was planned on the main finger's symbol frame moved by the path delay, so the frame
+  // goes on. The steps that give a finger command of their own are left out.
+  assign flank_take = flank_r && i_enable && !i_release && !main_set && !promote_take &&
+      assigned_r[flank_finger_r] && (flank_finger_r != main_r) &&
+      i_finger_status[flank_finger_r].chip_valid && (step_r != STEP_DECIDE) &&
+      (step_r != STEP_ASSIGN_FINGER) && (step_r != STEP_PAIR_WAIT);
+
   // Fill the channel's command slots
   // The slot is free in every step that loads it, because the step before waits for it.
   always_comb begin
@@ -619,7 +727,7 @@ module snf_dwell_path
           acq_load            = aim_in_time && (i_code[GEN_ACQ].chip_in_sym == '0) &&
               !(aim_jump && watch_moved_r) && !sym_phase_r && !i_sym_phase;
           acq_cmd.mode = ACQ_RUN_PATH;
-          acq_cmd.dwells = i_reacq ? reacq_dwells : span_dwells;
+          acq_cmd.dwells = short_run ? reacq_dwells : span_dwells;
           acq_cmd.timed = 1'b1;
           acq_cmd.start_index = aim_start_index;
         end
@@ -671,6 +779,11 @@ module snf_dwell_path
       pre_add_high_r   <= 1'b0;
       promote_r        <= 1'b0;
       promote_finger_r <= '0;
+      check_r          <= 1'b0;
+      faded_r          <= 1'b0;
+      flank_r          <= 1'b0;
+      flank_finger_r   <= '0;
+      flank_moved_r    <= 1'b0;
     end else begin
       finger_cmd_r    <= '0;
       discard_r       <= 1'b0;
@@ -688,23 +801,51 @@ module snf_dwell_path
       end
       if (promote_take) discard_r <= 1'b1;
 
+      // Follow the fade check, and erase while it is open after a deep fall
+      // The check concerns one main finger, so a change of the main finger closes it.
+      if (check_set) check_r <= 1'b1;
+      if (check_r && main_faded) faded_r <= 1'b1;
+      if (held_finger_r != main_r) begin
+        check_r <= 1'b0;
+        faded_r <= 1'b0;
+      end
+      if (!assigned_r[flank_finger_r]) flank_r <= 1'b0;
+      if (flank_take) begin
+        finger_cmd_r.release_valid <= 1'b1;
+        finger_cmd_r.finger        <= main_r;
+        assigned_r[main_r]         <= 1'b0;
+        discard_r                  <= 1'b1;
+        flank_r                    <= 1'b0;
+        check_r                    <= 1'b0;
+        faded_r                    <= 1'b0;
+        flank_moved_r              <= 1'b1;
+      end
+
       // Keep finger 0's first chip for the preamble run
       if (i_handoff_assign) begin
-        promote_r   <= 1'b0;
-        assigned_r  <= NUM_FINGERS'(1);
-        pre_due_r   <= 1'b1;
-        pre_first_r <= i_handoff_start_index;
-        pre_phase_r <= i_handoff_phase;
+        promote_r     <= 1'b0;
+        check_r       <= 1'b0;
+        faded_r       <= 1'b0;
+        flank_r       <= 1'b0;
+        flank_moved_r <= 1'b0;
+        assigned_r    <= NUM_FINGERS'(1);
+        pre_due_r     <= 1'b1;
+        pre_first_r   <= i_handoff_start_index;
+        pre_phase_r   <= i_handoff_phase;
       end
 
       if (i_release) begin
         // Drop the search and forget every finger
-        step_r      <= STEP_IDLE;
-        assigned_r  <= '0;
-        pre_due_r   <= 1'b0;
-        pre_run_r   <= 1'b0;
-        reacq_run_r <= 1'b0;
-        promote_r   <= 1'b0;
+        step_r        <= STEP_IDLE;
+        assigned_r    <= '0;
+        pre_due_r     <= 1'b0;
+        pre_run_r     <= 1'b0;
+        reacq_run_r   <= 1'b0;
+        promote_r     <= 1'b0;
+        check_r       <= 1'b0;
+        faded_r       <= 1'b0;
+        flank_r       <= 1'b0;
+        flank_moved_r <= 1'b0;
       end else if (restart) begin
         step_r <= STEP_IDLE;
       end else if (i_enable) begin
@@ -853,7 +994,7 @@ module snf_dwell_path
 
           STEP_HOLD: begin
             // Plan the run again when the start is no longer far enough ahead or the boundary moved
-            reacq_run_r <= i_reacq;
+            reacq_run_r <= short_run;
             step_r      <= acq_load ? STEP_WAIT : STEP_COPY;
           end
 
@@ -869,7 +1010,12 @@ module snf_dwell_path
               path_pass_r <= i_detect_pass;
               path_next_r <= '0;
               main_cell_r <= main_cell;
+              own_kept_r  <= own_cell_r;
               step_r      <= STEP_NEXT;
+              if (check_clear) begin
+                check_r <= 1'b0;
+                faded_r <= 1'b0;
+              end
             end
           end
 
@@ -1008,6 +1154,13 @@ module snf_dwell_path
               promote_r        <= 1'b1;
               promote_finger_r <= target_r;
             end
+            // Plan the move off the main finger in a fade check for a path more than twice as strong
+            // as the finger's own cell. The finger may sit on the flank of that path or have drifted
+            // further in the fade.
+            if (check_r && ({1'b0, i_peak[chosen_r].energy} > {own_kept_r, 1'b0})) begin
+              flank_r        <= 1'b1;
+              flank_finger_r <= target_r;
+            end
           end
 
           STEP_PAIR_NEXT: begin
@@ -1056,10 +1209,22 @@ module snf_dwell_path
   assign o_pre_lead      = pre_lead_r;
   assign o_pre_run       = pre_run_r;
   assign o_assigned      = assigned_r;
-  assign o_main_set      = main_set || promote_take;
-  assign o_main          = main_set ? strongest : promote_finger_r;
+  assign o_main_set      = main_set || promote_take || flank_take;
+  assign o_main          = main_set ? strongest : flank_take ? flank_finger_r : promote_finger_r;
+  assign o_check         = check_r;
+  assign o_erase         = faded_r;
+  assign o_stamp_hold    = faded_r || flank_moved_r;
 
 `ifndef SYNTHESIS
+  a_erase_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) faded_r |-> check_r)
+  else $error("snf_dwell_path: symbols erased with no fade check open");
+
+  a_flank_move :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flank_take |=> o_finger_cmd.release_valid && !o_finger_cmd.assign_valid)
+  else $error("snf_dwell_path: flank finger not released with the move of the main role");
+
   a_one_finger_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(o_finger_cmd.assign_valid && o_finger_cmd.release_valid))

@@ -78,6 +78,8 @@ module snf_top
   carrier_cmd_t                     carrier_cmd;
   channel_state_e                   channel_state;
   logic                             tracking;
+  logic                             channel_erase;
+  logic                             stamp_hold;
   logic           [   FINGER_W-1:0] main_finger;
   dwell_event_t                     dwell_event;
 
@@ -242,6 +244,8 @@ module snf_top
       .i_burst_event  (burst_event),
       .o_state        (channel_state),
       .o_tracking     (tracking),
+      .o_erase        (channel_erase),
+      .o_stamp_hold   (stamp_hold),
       .o_main_finger  (main_finger),
       .o_event        (dwell_event)
   );
@@ -267,7 +271,7 @@ module snf_top
       .i_wiped        (wiped),
       .i_finger_status(finger_status),
       .i_main_finger  (main_finger),
-      .i_reacq        (channel_state == CH_REACQ),
+      .i_reacq        ((channel_state == CH_REACQ) || channel_erase),
       .i_timing_cmd   (timing_cmd),
       .i_afc_phase    (afc_phase),
       .o_hyp          (hyp_decision),
@@ -285,6 +289,7 @@ module snf_top
       .i_ctrl         (ctrl),
       .i_index        (fe_index),
       .i_state        (channel_state),
+      .i_stamp_hold   (stamp_hold),
       .i_dwell_event  (dwell_event),
       .i_hyp          (hyp_decision),
       .i_data         (data_decision),

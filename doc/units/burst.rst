@@ -56,6 +56,11 @@ Ports
      - Channel state, a burst is aborted when the channel leaves HANDOFF,
        TRACK and REACQ, and REACQ stops the records of the chip period and
        returns the time stamp to an earlier frame
+   * - ``i_stamp_hold``
+     - in
+     - 1 bit
+     - ``o_stamp_hold`` of channel control, which acts on the time stamp as
+       REACQ does
    * - ``i_dwell_event``
      - in
      - ``dwell_event_t``
@@ -358,7 +363,7 @@ period over 2\ :sup:`16` chips, (T\ :sub:`e` - T\ :sub:`first`) x
 2\ :sup:`16-e` rounded down, limited to 2\ :sup:`24` - 1. Before the first
 record, Δ = 2\ :sup:`23` (2 samples per chip). A change of main finger
 restarts the count. The count stops for the rest of the burst when the channel
-enters REACQ, because the finger's timing can move in the gap and a record
+enters REACQ or raises ``i_stamp_hold``, because the finger's timing can move in the gap and a record
 across it would not give the period. The baseline starts at the hand-off and
 spans the preamble and the unique word, so a record is ready by the first chip
 taken, and its error stays small against the distance q over which it is used.
@@ -421,8 +426,9 @@ was computed before the cut.
 The unit also keeps the latest frame that it took while the main finger held
 its path, that is while the finger was active and locked with a
 ``lock_count`` of at least ``lock_max``, as channel control defines it. When
-the channel enters REACQ, the unit returns to that frame and computes it
-again, and in REACQ it takes no chip other than the first chip of a new frame.
+the channel enters REACQ or raises ``i_stamp_hold``, the unit returns to
+that frame and computes it again, and while either lasts it takes no chip
+other than the first chip of a new frame.
 After a fade the symbol timing can step on noise while the lock count runs
 down, before the channel enters REACQ, and a burst truncated by
 ``reacq_timeout`` would otherwise report that step. After the gap the unit

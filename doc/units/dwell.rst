@@ -137,6 +137,17 @@ Ports
      - out
      - 2 bits
      - Main finger
+   * - ``o_erase``
+     - out
+     - 1 bit
+     - Erase the data symbols, in a fade check after a deep fall of the lock
+       count (see Fade check)
+   * - ``o_stamp_hold``
+     - out
+     - 1 bit
+     - Keep the time stamp on the frame taken while the main finger held its
+       path, with ``o_erase`` and after a move of the main role in a fade
+       check
    * - ``o_event``
      - out
      - ``dwell_event_t``
@@ -606,10 +617,60 @@ of the 32 seeds of the moves of 1.95 chips earlier and 1.7 chips later none
 from 48 symbols on. Set ``reacq_timeout`` to cover the symbols of the fade
 after the lock loss and two REACQ runs.
 
-A finger left on the flank of the returned path can still reach ``lock_max``
-now and then (see Limitations). The channel then returns to TRACK, the path
-search makes runs of K\ :sub:`p` dwells again, and the next entry to REACQ
-aborts them.
+Fade check
+----------
+
+A fade that ends before the lock counts have run down leaves the channel in
+TRACK, and a path that comes back a chip or more from the main finger leaves
+that finger on the flank of the path. There it sits on the pulse's first side
+lobe, a local maximum of the correlation, and passes about half its lock
+tests. A fade check covers this case and the finger that regains lock on the
+flank after REACQ.
+
+The check opens when the main finger's ``lock_count`` falls from
+``lock_max`` to below it while the main finger stays the same, and when the
+channel enters REACQ. A fall after burst framing has raised ``ending`` opens
+no check, because it marks the end of the burst. While the check is open:
+
+* A path run that is still open when the check opens is aborted as at the
+  entry to REACQ, and every run is a REACQ run of K\ :sub:`r` dwells and
+  threshold T\ :sub:`r`, so the returned path shows in the first run that
+  holds it. A candidate gets the hand-off arithmetic with the REACQ lead of
+  512 samples.
+* The own cell of the main finger is the strongest entry within one offset
+  of N/2, and its side-lobe cells are the entries 2 or 3 offsets from N/2
+  (up to 1.75 chips with the half-offset of rounding). When a run gives a
+  finger to a candidate whose energy is more than twice that own cell, the
+  new finger takes the main role at its first chip (at its next chip when
+  the path search gives a finger command in that cycle), and the old main
+  finger is released in the same cycle with ``carrier_cmd.discard``. This closes the
+  check. The candidate is still taken or refused by the rules of Path search,
+  so a side lobe weaker than the finger's own path is refused as before.
+* Once the main finger's ``lock_count`` has fallen to ``lock_max``/2 (rounded
+  down) or below, or the channel has been in REACQ, ``o_erase`` is high, and
+  the symbol unit erases every data symbol as in REACQ. ``o_stamp_hold`` is
+  then high as well, and the time stamp returns to the frame that it kept
+  while the main finger held its path (burst unit guide, Time stamp).
+
+The check closes without a move when a run ends with the main finger's own
+cell passing, or with the main finger at ``lock_max``, and no side-lobe cell
+of more than twice the own cell. A release, a hand-off or any other change
+of the main finger also closes it.
+After a move ``o_stamp_hold`` stays high to the end of the burst, because the
+new finger's frame is that of the moved path, and the stamp keeps naming data
+symbol 0 where it was received.
+
+The check adds REACQ runs, not a new kind of run, so a returned path waits
+for a REACQ run as in Lock loss and reacquisition. Such a run is repeated
+about every 1,400 samples at SF 16, M = 512 and N = 256 at one sample per
+cycle, and the new finger takes its first chip about 16 symbols after the
+result, so the wait depends on where the return falls against the runs. In
+``top_fade_flank_early_159`` and ``top_fade_flank_late_136`` the main role
+moves 26 symbols after the path has returned, and no symbol after the return
+is wrong. In ``top_fade_flank_short_lock_early_159`` the return falls at the
+start of a run's samples, the run before holds the path for 7 % of its
+samples and misses it, and the main role moves 66 symbols after the return
+(see Limitations).
 
 Path search
 -----------
@@ -1328,8 +1389,8 @@ The move is made only while burst framing searches for the unique word, from
 unique-word search on the new finger (burst unit guide, Unique word). After
 ``uw_found`` the symbol frame, the boundary bank and the time stamp follow the
 main finger, so a pending move is dropped. It is also dropped in REACQ and
-when the new finger is released first. A symbol-anchored run never moves the
-main finger.
+when the new finger is released first. Other than in a fade check (see Fade
+check), a symbol-anchored run never moves the main finger.
 
 Disable
 -------
@@ -1455,7 +1516,13 @@ exactly on offset N/2 and start at least 576 samples ahead. The bench moves the
 planned peaks of a preamble run onto ``path_thresh``, keeping each on its side
 of the threshold, and those of a REACQ run onto T\ :sub:`r`, each by its own
 margin. A path run presented and taken in REACQ must have K\ :sub:`r`
-dwells, one presented and taken outside it K\ :sub:`p`, and a run of
+dwells, one presented and taken outside it K\ :sub:`p`, unless the bench's
+own model of the fade check is open (from an entry to REACQ or a fall of the
+main finger's lock count from ``lock_max``, to a change of main finger, a
+burst end or a path result with the main finger at ``lock_max`` and no
+side-lobe cell over twice its own cell), which asks for K\ :sub:`r`. A
+result with an entry in the own cell may have closed the check, so after one
+either length is accepted. A run of
 K\ :sub:`p` dwells still open in the engine model when the channel enters
 REACQ must be aborted in the cycle the state shows REACQ. The tests
 (``make test K=dwell_``) check the arithmetic and the cycle timing of the
@@ -1555,7 +1622,9 @@ slack limit of a path slew, which are design values only.
        1.5 chips either side of the main path while the run shows the main
        path's cell and of near and far paths,
        full fingers, pair release, main-finger change with discard, REACQ
-       refusal of the main finger's own path, REACQ assignment and take-back,
+       refusal of the main finger's own path, REACQ assignment to a path with
+       no cell of the main finger's own, which must take the main role with
+       one release and one discard, and take-back,
        at P = 1,023 and P = 31, SF 16. Every path run must have the
        K\ :sub:`p` of its SF, M and N (K\ :sub:`r` in REACQ), and its paths
        sit just above its threshold. Every path case with P of at least M - 1 must see a
@@ -1702,12 +1771,12 @@ Limitations
 - A REACQ run is placed like every other path run, so each one pays the
   placement and the long start of the engine, about 850 of the 1,400 samples
   between two results at SF 16, M = 512 and N = 256.
-- A finger left on the flank of a returned path can reach ``lock_max`` at the
-  reset ``LOCK.THRESH``. The channel then returns to TRACK and decides
-  symbols from that finger, which can be wrong, and its path runs have
-  K\ :sub:`p` dwells until the next entry to REACQ aborts them. In the seeds
-  of Lock loss and reacquisition this gave up to 19 bit errors in a burst,
-  all within 88 symbols of the return.
+- A returned path waits for a REACQ run, whose placement and long start take
+  about 850 of the 1,400 samples between two results at SF 16, M = 512 and
+  N = 256. When the return falls at the start of a run's samples, the main
+  role moves about 66 symbols after the return, and the symbols after the
+  first 60 are erased (``top_fade_flank_short_lock_early_159``, listed as
+  known failing).
 - The first REACQ run after a lock loss correlates samples from before the
   fade, because its first dwell reads the 2M samples before its start, and
   these reach back past the fade at SF 16 and M = 1,024. Its cell
@@ -1715,14 +1784,10 @@ Limitations
   drifted half a chip from that place the candidate gets a finger. That
   finger counts as locked through its lead and its first tests, so the
   timeout waits (18 symbols in ``top_event_reacq_timeout``).
-- A finger that is still locked when its path returns about 1.3 chips away
-  sits on the flank of the path and passes about half its lock tests at the
-  reset ``LOCK`` values. It then never loses lock, and the channel decides
-  symbols from it in TRACK until its DLL pulls it in (about 95 symbols in
-  burst 1 of ``top_stamp_move_fade_dqpsk``) or it loses lock. In
-  ``top_fade_flank_early_159`` it decides 57 symbols with 28 bit errors and
-  then loses lock, and the path search, whose run result would come about
-  130 symbols after the return, gives the path a finger only in REACQ.
-- The main finger stays where it was when a REACQ run gives the returned
-  path another finger. It leaves the main role only through the pair test,
-  once the two fingers come within a chip of each other.
+- A fade check erases symbols only after the main finger's lock count has
+  fallen to ``lock_max``/2. A shorter fade that leaves the count above that
+  and a finger on the flank has its symbols decided from the flank until a
+  REACQ run moves the main role.
+- The main role moves only to a finger that a run of the check assigns. A
+  returned path that another finger already holds, more than a chip from
+  the main finger, leaves the main role where it is until the pair test.

@@ -99,7 +99,8 @@ Ports
    * - ``i_reacq``
      - in
      - ``logic``
-     - High while channel control is in REACQ
+     - High while channel control is in REACQ or raises ``o_erase`` in a
+       fade check
    * - ``i_timing_cmd``
      - in
      - ``timing_cmd_t``

@@ -46,6 +46,7 @@ module tb_burst;
       .i_ctrl         (ctrl),
       .i_index        (index),
       .i_state        (dwell_state),
+      .i_stamp_hold   (1'b0),
       .i_dwell_event  (dwell_event),
       .i_hyp          (hyp),
       .i_data         (data),

@@ -46,6 +46,8 @@ module tb_dwell;
   burst_event_t                     burst_event;
   channel_state_e                   state;
   logic                             tracking;
+  logic                             erase;
+  logic                             stamp_hold;
   logic           [   FINGER_W-1:0] main_finger;
   dwell_event_t                     dwell_event;
 
@@ -88,6 +90,8 @@ module tb_dwell;
       .i_burst_event  (burst_event),
       .o_state        (state),
       .o_tracking     (tracking),
+      .o_erase        (erase),
+      .o_stamp_hold   (stamp_hold),
       .o_main_finger  (main_finger),
       .o_event        (dwell_event)
   );
@@ -515,6 +519,7 @@ module tb_dwell;
       r.dwell_start = index - INDEX_W'(cfg.acq_window) - INDEX_W'(p.age);
       if (r.mode == ACQ_RUN_SEARCH) growth_last = r.peak[0].valid ? longint'(r.peak[0].energy) : 0;
       if (p.on_paths) place_paths(r, p);
+      if (path && !acq_running.whole && check_open) check_result(r);
       acq_result <= r;
       if (trace)
         $display(
@@ -662,9 +667,12 @@ module tb_dwell;
                     ));
     end
     expect_true(acq_cmd.timed, "path run without a start index");
-    expect_true((acq_out_reacq && int'(acq_cmd.dwells) == path_symbols(0
-                )) || (acq_in_reacq && int'(acq_cmd.dwells) == path_symbols(1)), $sformatf(
-                "path run of %0d symbols at SF %0d, M %0d, expected %0d, or %0d in REACQ",
+    // Outside REACQ an open fade check asks for the shorter run, unless a result since it opened
+    // held the main finger's own cell, whose pass may have closed it
+    expect_true((acq_out_reacq && acq_out_check && int'(acq_cmd.dwells) == path_symbols(0
+                )) || ((acq_in_reacq || acq_in_check) && int'(acq_cmd.dwells) == path_symbols(1)),
+                $sformatf(
+                "path run of %0d symbols at SF %0d, M %0d, expected %0d, or %0d in REACQ or a fade check",
                 acq_cmd.dwells,
                 cfg.sf,
                 span_of(
@@ -1170,6 +1178,67 @@ module tb_dwell;
   logic gen_valid_q, acq_valid_q;
   bit acq_in_reacq = 0;
   bit acq_out_reacq = 0;
+  bit acq_in_check = 0;
+  bit acq_out_check = 0;
+
+  // Fade check of the main finger, kept from the outputs and the engine's results: open from an
+  // entry to REACQ or a fall of the main finger's lock count from lock_max, closed by a main change,
+  // by a burst end or by a path result that finds the main finger at lock_max with no side-lobe cell
+  // (2 or 3 offsets from N/2) over twice its own cell (within one offset)
+  bit check_open = 0;
+  bit check_own_seen = 0;
+  int check_held_main = -1;
+  channel_state_e check_state_q = CH_IDLE;
+  logic [FINGER_W-1:0] check_main_q = '0;
+
+  function automatic bit main_holds();
+    return finger_status[main_finger].active && finger_status[main_finger].locked &&
+        finger_status[main_finger].lock_count >= cfg.lock_max;
+  endfunction
+
+  function automatic void check_result(acq_result_t r);
+    longint own = 0;
+    bit own_found = 0;
+    bit lobe_over = 0;
+    int centre = int'(cfg.acq_window) / 2;
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      int distance = int'(r.peak[i].location.offset) - centre;
+      if (r.peak[i].valid && distance >= -1 && distance <= 1 && !own_found) begin
+        own = longint'(r.peak[i].energy);
+        own_found = 1;
+      end
+    end
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      int distance = int'(r.peak[i].location.offset) - centre;
+      if (r.peak[i].valid && (distance == 2 || distance == 3 || distance == -2 || distance == -3) &&
+          longint'(r.peak[i].energy) > 2 * own)
+        lobe_over = 1;
+    end
+    if (own_found) check_own_seen = 1;
+    if (main_holds() && !lobe_over) check_open = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (state == CH_REACQ && check_state_q != CH_REACQ) check_open = 1;
+      if (state == CH_TRACK && check_held_main == int'(main_finger) && !main_holds() &&
+          !burst_event.ending)
+        check_open = 1;
+      if (main_finger != check_main_q || !(state == CH_TRACK || state == CH_REACQ)) begin
+        check_open = 0;
+        check_own_seen = 0;
+      end
+      if (!check_open) check_own_seen = 0;
+      check_held_main = main_holds() ? int'(main_finger) : -1;
+    end else begin
+      check_open = 0;
+      check_own_seen = 0;
+      check_held_main = -1;
+    end
+    check_state_q = rst_n ? state : CH_IDLE;
+    check_main_q  = main_finger;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (gen_cmd_valid && !gen_valid_q) begin
@@ -1186,9 +1255,13 @@ module tb_dwell;
       if (!acq_cmd_valid || !acq_valid_q) begin
         acq_in_reacq  = state_q == CH_REACQ;
         acq_out_reacq = state_q != CH_REACQ;
+        acq_in_check  = check_open;
+        acq_out_check = !check_open || check_own_seen;
       end
       if (state == CH_REACQ) acq_in_reacq = 1;
       else acq_out_reacq = 1;
+      if (check_open) acq_in_check = 1;
+      else acq_out_check = 1;
     end
     gen_valid_q <= rst_n && gen_cmd_valid;
     acq_valid_q <= rst_n && acq_cmd_valid;
@@ -2740,27 +2813,26 @@ module tb_dwell;
     expect_true(finger < 0, $sformatf("REACQ gave the main finger's own path to finger %0d", finger
                 ));
 
-    log_from = finger_log.size();
-    path_plan_q.push_back(path_plan('{-6}, 200));
-    wait_assign(log_from, path_wait, finger, entry);
-    expect_true(finger == 0, $sformatf("REACQ path went to finger %0d, expected 0", finger));
-    if (finger == 0) check_path_finger(0, entry, -6);
-    expect_true(state == CH_REACQ, "left REACQ before a finger locked");
-    finger_lock_req[0] = 1;
-    finger_strength[0] = 90;
-    wait_cycles(4);
-    expect_true(state == CH_TRACK, "no return to TRACK after the new finger locked");
-
-    // Back in TRACK the old main finger on the same path is the weaker one
+    // The run shows no cell of the main finger's own, so the new finger takes the main role at its
+    // first chip and the old main finger is released
     log_from = finger_log.size();
     begin
       int discards = 0;
       int carrier_from = carrier_log.size();
+      path_plan_q.push_back(path_plan('{-6}, 200));
+      wait_assign(log_from, path_wait, finger, entry);
+      expect_true(finger == 0, $sformatf("REACQ path went to finger %0d, expected 0", finger));
+      if (finger == 0) check_path_finger(0, entry, -6);
+      expect_true(state == CH_REACQ, "left REACQ before a finger locked");
+      finger_lock_req[0] = 1;
+      finger_strength[0] = 90;
+      wait_cycles(4);
+      expect_true(state == CH_TRACK, "no return to TRACK after the new finger locked");
       wait_cycles(pair_wait);
       expect_true(
-          finger_log.size() >= log_from + 1 && finger_log[log_from].cmd.release_valid &&
-                  finger_log[log_from].cmd.finger == 2,
-          "old main finger not released after the reacquisition");
+          finger_log.size() == log_from + 2 && finger_log[log_from + 1].cmd.release_valid &&
+                  finger_log[log_from + 1].cmd.finger == 2,
+          "old main finger not released once after the reacquisition");
       expect_true(main_finger == 0, $sformatf("main finger %0d, expected 0", main_finger));
       for (int i = carrier_from; i < carrier_log.size(); i++)
       discards += carrier_log[i].cmd.discard;
