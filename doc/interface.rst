@@ -1492,8 +1492,8 @@ block gives to symbols that fall in a reacquisition gap or a fade gap.
 
 A fade gap covers a fade that ends before the channel leaves ``TRACK``, and
 the symbols after a return from ``REACQ``. It begins when the main finger's
-lock count, having reached ``LOCK_MAX``, falls to ``LOCK_MAX``/2 (rounded
-down) or below, or when the channel enters ``REACQ``. It ends when a REACQ
+lock count, having reached ``LOCK_MAX``, falls below ``LOCK_MAX``/2 (rounded
+down), or when the channel enters ``REACQ``. It ends when a REACQ
 run ends with the main finger's own cell passing, or with that finger at
 ``LOCK_MAX``, and no cell within 1.75 chips of it more than twice as strong,
 or when the main role moves, for example to a finger that such a run has

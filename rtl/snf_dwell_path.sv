@@ -414,7 +414,7 @@ module snf_dwell_path
   // twice as strong, or when the main role moves to a finger on such a cell.
   assign main_held = i_finger_status[main_r].active && i_finger_status[main_r].locked &&
       (i_finger_status[main_r].lock_count >= i_cfg.lock_max);
-  assign main_faded = i_reacq || (i_finger_status[main_r].lock_count <= (i_cfg.lock_max >> 1));
+  assign main_faded = i_reacq || (i_finger_status[main_r].lock_count < (i_cfg.lock_max >> 1));
   assign check_set = i_reacq_entry || (main_held_r && !main_held && (held_finger_r == main_r) &&
       assigned_r[main_r] && !i_ending);
   assign short_run = i_reacq || check_r;

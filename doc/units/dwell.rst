@@ -646,8 +646,8 @@ no check, because it marks the end of the burst. While the check is open:
   finger is released in the same cycle with ``carrier_cmd.discard``. This closes the
   check. The candidate is still taken or refused by the rules of Path search,
   so a side lobe weaker than the finger's own path is refused as before.
-* Once the main finger's ``lock_count`` has fallen to ``lock_max``/2 (rounded
-  down) or below, or the channel has been in REACQ, ``o_erase`` is high, and
+* Once the main finger's ``lock_count`` has fallen below ``lock_max``/2
+  (rounded down), or the channel has been in REACQ, ``o_erase`` is high, and
   the symbol unit erases every data symbol as in REACQ. ``o_stamp_hold`` is
   then high as well, and the time stamp returns to the frame that it kept
   while the main finger held its path (burst unit guide, Time stamp).
@@ -1785,9 +1785,10 @@ Limitations
   finger counts as locked through its lead and its first tests, so the
   timeout waits (18 symbols in ``top_event_reacq_timeout``).
 - A fade check erases symbols only after the main finger's lock count has
-  fallen to ``lock_max``/2. A shorter fade that leaves the count above that
-  and a finger on the flank has its symbols decided from the flank until a
-  REACQ run moves the main role.
+  fallen below ``lock_max``/2, so that a single missed test at a small
+  ``lock_max`` erases nothing. A shorter fade that leaves the count at that
+  or above and a finger on the flank has its symbols decided from the flank
+  until a REACQ run moves the main role.
 - The main role moves only to a finger that a run of the check assigns. A
   returned path that another finger already holds, more than a chip from
   the main finger, leaves the main role where it is until the pair test.
