@@ -213,12 +213,13 @@ module snf_dwell_refine
     endcase
   end
 
-  // Set the word beyond half a bin from the word in use, or always with the FLL off
+  // Set the word beyond a bin from the word in use, or always with the FLL off
   // A closer estimate is left to the FLL, whose pull-in from the hand-off is already under way
-  // and would be cut short by a late restart.
-  assign far = difference_r[FREQ_W-1] ? (~difference_r[FREQ_W-2:BIN_SHIFT-1] != '0) :
-      ((difference_r[FREQ_W-2:BIN_SHIFT] != '0) ||
-       (difference_r[BIN_SHIFT-1] && difference_r[BIN_SHIFT-2:0] != '0));
+  // and would be cut short by a late restart. A difference within a bin can come from the noise
+  // of the run's single cell as well as from the hand-off, so it is no reason to move.
+  assign far = difference_r[FREQ_W-1] ? (~difference_r[FREQ_W-2:BIN_SHIFT] != '0) :
+      ((difference_r[FREQ_W-2:BIN_SHIFT+1] != '0) ||
+       (difference_r[BIN_SHIFT] && difference_r[BIN_SHIFT-1:0] != '0));
 
   assign o_set_valid = (step_r == STEP_ISSUE) && !i_cancel;
   assign o_set_freq = word_r;

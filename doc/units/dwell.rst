@@ -881,14 +881,16 @@ F chips. The set is made when
 - the FLL is off (``FLL.DUMPS`` 0), whatever the estimate's distance from
   the word in use, because the hand-off's word can lie just over half a bin
   off and nothing else would move it before the unique word, or
-- the FLL is on and the estimate lies more than half a bin (2\ :sup:`20`)
+- the FLL is on and the estimate lies more than a bin (2\ :sup:`21`)
   from ``i_freq`` at the run's result, as after a hand-off from a
   part-filled cell several bins off.
 
-With the FLL on, an estimate within half a bin leaves the word and the FLL as
-they are. The word then lies about as far from the carrier as the pull-in is
-laid out for (see FLL pull-in in the interface specification), and a restart
-late in the preamble would cut that pull-in short. The set comes
+With the FLL on, an estimate within a bin leaves the word and the FLL as
+they are. A whole cell's word and the estimate of one M-chip cell each carry
+noise of up to about half a bin at small M and low chip SNR (0.53 bin at
+M = 128 and 6 dB in ``top_rate_24``), so a difference within a bin is no
+sign that the estimate is the better word, and a restart late in the
+preamble would cut the pull-in short. The set comes
 30 cycles after the run's ``done``, with one add or compare per step, or 23
 cycles when the fraction skips its divide. Nothing is set when a ``uw_found``
 pulse, a release or a new search comes first, because the AFC then owns the
@@ -1629,9 +1631,9 @@ slack limit of a path slew, which are design values only.
      - The same at M = 128 with N = 256 over P = 127, where nothing may be set
    * - ``dwell_carrier_check_fll1``, ``dwell_carrier_check_fll4``
      - The same at M = 1,024 with pull-ins of 64 and 256 chips, where the
-       word is set only when the estimate lies more than half a bin from the
-       word at the result. One burst places the estimate exactly half a bin
-       from it and must be left alone, another 0.53 bin from it and must be
+       word is set only when the estimate lies more than a bin from the
+       word at the result. One burst places the estimate exactly a bin from
+       it and must be left alone, another 1.47 bins from it and must be
        set.
    * - ``dwell_carrier_check_drift``, ``dwell_carrier_check_drift_half``
      - The same with the bench's carrier word moving by 512 on every sample
@@ -1746,8 +1748,10 @@ Limitations
 - With the FLL on and F above M + h + e + c, the bound of Carrier check puts
   the set after the latest hand-off before the unique word, but not the end
   of the pull-in that follows it. A whole-cell hand-off whose estimate lies
-  more than half a bin from the word then reaches the unique word with the
-  estimate and part of a pull-in.
+  more than a bin from the word then reaches the unique word with the
+  estimate and part of a pull-in. A whole-cell hand-off between half a bin
+  and a bin off is left to the FLL, whose pull-in is laid out for half a
+  bin.
 - With a preamble shorter than the bound of Carrier check, the unique word
   can be found before the check sets its word, which then stays uncorrected,
   the pull-in from the corrected word can be cut short by the unique word, or

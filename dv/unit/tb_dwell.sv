@@ -3058,7 +3058,7 @@ module tb_dwell;
   // Every preamble run of a periodic search with N below 2P is checked. The bin and fraction of
   // its centre cell correct the word at the cell's middle sample, and the result is kept within
   // -8.5 to +7.5 bins of the search centre. With the FLL on it is set only when it lies more than
-  // half a bin from the word in use at the run's result.
+  // a bin from the word in use at the run's result.
   function automatic longint carrier_check_word(input longint cell_word, input longint result_word,
                                                 input peak_t centre);
     longint bin = longint'(centre.location.bin);
@@ -3078,7 +3078,7 @@ module tb_dwell;
     if (cfg.fll_dumps == '0) return word;
     difference = (word - result_word) & 64'hFFFF_FFFF;
     if (difference >= 64'h8000_0000) difference -= 64'h1_0000_0000;
-    if (difference <= half_bin && difference >= -half_bin) return -1;
+    if (difference <= 2 * half_bin && difference >= -2 * half_bin) return -1;
     return word;
   endfunction
 
@@ -3101,16 +3101,16 @@ module tb_dwell;
       centre.energy_above = centre.energy / 2;
     end
     if (n == 3) centre.flat = 1'b1;
-    // Place bursts 5 and 6 just inside and just outside half a bin from the word
+    // Place bursts 5 and 6 at exactly a bin and beyond a bin from the word
     if (n == 5) begin
-      centre.location.bin = '0;
+      centre.location.bin = BIN_W'(1);
       centre.energy_below = '0;
-      centre.energy_above = centre.energy;
+      centre.energy_above = '0;
     end
     if (n == 6) begin
       centre.location.bin = BIN_W'(1);
-      centre.energy_below = ACQ_CELL_W'(longint'(centre.energy) * 15 / 16);
-      centre.energy_above = '0;
+      centre.energy_below = '0;
+      centre.energy_above = ACQ_CELL_W'(longint'(centre.energy) * 15 / 16);
     end
     return centre;
   endfunction
@@ -3215,8 +3215,8 @@ module tb_dwell;
       carrier_check_burst(n, n < 4 || n % 4 != 3, n == 4, due);
       if (due && n != 4) corrected++;
       if (carrier_fll_dumps != 0 && carrier_drift == 0 && path_acq_window < 2 * path_period) begin
-        if (n == 5) expect_true(!due, "estimate half a bin from the word set with the FLL on");
-        if (n == 6) expect_true(due, "estimate beyond half a bin from the word not set");
+        if (n == 5) expect_true(!due, "estimate a bin from the word set with the FLL on");
+        if (n == 6) expect_true(due, "estimate beyond a bin from the word not set");
       end
       if (!preamble_exact) runs_moved++;
     end

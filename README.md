@@ -138,18 +138,18 @@ failing are in `dv/known_failing.list`.
 
 Time stamp, boundary and burst end:
 
-- Guard time: `top_sf65536` and `top_sf65536_pullin_uw` restart the search late because the alignment puts their frame 45 and 46 chips late, which the noise of their shared seed puts on both unique-word changes (K is 0, so no bound applies), and `top_random_s73`, `s84`, `s132`, `s146` and `s184` because a burst whose only data symbol ends before the unique word is found takes that symbol from the product buffer 44 (SF 4) to 56 cycles (SF 16 and above) after `uw_found`, 2 to 11 cycles too late.
+- Guard time: `top_sf65536` and `top_sf65536_pullin_uw` restart the search late because the alignment puts their frame 45 and 46 chips late, which the noise of their shared seed puts on both unique-word changes (K is 0, so no bound applies).
 - `top_random_s1`: at SF 65,536 and -9.3 dB the stamp lies 10.49 samples and the code phase 5 chips off, inside the burst's bound, because the main finger runs about 550 ppm ahead of its path.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off, and the model puts 63% of alignments more than a chip off there.
 - Boundary bank: it sums only the data transitions of the fingers in lock at `uw_found`, so a finger that locks later adds nothing, and a queued pass below SF 50 (two fingers) or SF 100 (four) uses the reference finger alone.
 - Symbol timing loop: with a short code and several paths its error is biased (-0.68 chip in `top_random_s8`), so only the bank moves a boundary stepped a chip early back.
-- Unique-word choice: the earlier of equal correlations is kept, so the winner and the step search's tie-break can lie half a symbol from the boundary.
+- Unique-word choice: the earlier of equal correlations is kept, so the winner and the step search's tie-break can lie half a symbol from the boundary, and a match with errors 2.5 or more symbols early, or one in a burst of one data symbol, is not compared with the true match after it.
 - Step search: seeds 38 and 55 of a `tb_symbol` probe at SF 4,096 with a 2-symbol unique word put the boundary about 1,500 chips off (not in a test).
 - Soft values before the handover: in `top_rake_buffer_sf16` symbols 0 to 5 average 6.50 against 5.54 for symbols 6 to 17, both on equal weights, inside the test's 25%, a tolerance set after its first run (the difference is not traced).
 
 Acquisition, path search and reacquisition:
 
-- Carrier word from a part-filled cell: with N below 2P the hand-off can take its bin from a cell the burst only partly fills. The carrier check on the preamble run corrects that word against the word at the middle of its cell and restarts the FLL (the `top_carrier` tests), which needs the preamble bound of the carrier check in the interface specification. Finger 0 runs with the hand-off's word until the check.
+- Carrier check: with N below 2P and the FLL on, a hand-off whose check sets a new word late in a preamble of the formula's length reaches the unique word on the check's estimate with part of a pull-in, and at M = 128 and 8 dB the estimate itself was seen up to 0.37 bin off (no statistical bound). Finger 0 runs with the hand-off's word until the check.
 - Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
 - One-symbol preamble (`top_event_one_symbol_preamble`): no whole preamble symbol lies on finger 0 ahead of the unique word, as the preamble length requires, so the word can match a symbol late and the burst is reported on a chance match.
@@ -162,14 +162,14 @@ Acquisition, path search and reacquisition:
 - Reacquisition: the first REACQ run after a lock loss still correlates samples from before the fade, so when the coasting main finger has drifted half a chip the run gives a finger to the path's old place, and the timeout waits while that finger is locked (18 symbols in `top_event_reacq_timeout`).
 - Flank lock: a finger left about 1.3 chips from a path that returns from a fade passes about half its lock tests at the reset `LOCK` values, so it never loses lock and the channel decides symbols from it in TRACK until its DLL pulls in (about 95 symbols in burst 1 of `top_stamp_move_fade_dqpsk`).
 - Combining at SF 4: a second path of 0.7 amplitude 3 chips behind keeps its finger, which the model puts at 2.0e-2 BER against 1.6e-2 for the main finger alone.
-- Main finger: a move to a stronger path after the unique word has begun restarts its search and can lose the word (by reasoning, no test).
+- Main finger: a move to a stronger path after the unique word has begun still restarts the word search on the new finger, which can lose the word. The four `top_paths_sf32_weak_first_*` tests that showed it pass since the carrier check runs on every preamble run with N below 2P, which was not traced, so no test shows the loss now.
 - Path runs: symbol-anchored runs wait a fixed 129 cycles after a code jump, no register bit turns the path search off, and a symbol phase command during a waiting run moves `GEN_ACQ` early.
 
 Carrier, lock and AGC:
 
 - Lock before symbol lock: dumps of 4 to 8 chips at SF 16 or below leave a sub-dump too little power, so a short `LOCK_MAX` can still lose lock in the unique word.
 - Lock detector: a finger on a wrong code phase is locked in up to about a tenth of its tests at `LOCK.DWELL` 4, and above SF 8 more at a lower `LOCK.DWELL` (0.17 of the tests at SF 16 and `LOCK.DWELL` 1), and at SF 4 a path at a quarter of the main path's power loses lock at the reset `LOCK` values (not measured again with the 32-chip lock test after symbol lock).
-- DLL before symbol lock: a dump that a data phase change cancels still gives a near full-scale power-ratio output, so at SF 4 a unique word with a phase change on every symbol can walk a finger about half a chip off (`top_lock_dump4_sf4_max1_uw_ffff`, burst 2).
+- DLL before symbol lock: a dump that holds a quarter of its chips across a data phase change keeps half its magnitude and full loop weight, so the finger can still wander about 0.2 chip, and a finger that sees only cancelled dumps from its assignment on loses the weighting's reference level.
 - `LOCK.THRESH`: the reset value holds a single path only down to about -13 dB chip SNR with 64-chip dumps.
 - FLL: each change of main finger drops its coherent sum.
 - AGC: with `AGC_TARGET` above about 2^13 only the small step is taken, so a level far off settles slowly.
