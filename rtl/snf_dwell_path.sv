@@ -664,8 +664,10 @@ module snf_dwell_path
   // Move the main role off the flank of a stronger path at the new finger's first chip
   // The old main finger is released in the same cycle, so its symbols no longer count. The new
   // finger was planned on the main finger's symbol frame moved by the path delay, so the frame
-  // goes on. The steps that give a finger command of their own are left out.
-  assign flank_take = flank_r && i_enable && !i_release && !main_set && !promote_take &&
+  // goes on. The steps that give a finger command of their own are left out, which also keeps
+  // the move apart from a main hand-over in STEP_PAIR_WAIT, and a pending promotion goes first.
+  // Both are told apart by registers only, to keep the compare result off this term.
+  assign flank_take = flank_r && !promote_r && i_enable && !i_release &&
       assigned_r[flank_finger_r] && (flank_finger_r != main_r) &&
       i_finger_status[flank_finger_r].chip_valid && (step_r != STEP_DECIDE) &&
       (step_r != STEP_ASSIGN_FINGER) && (step_r != STEP_PAIR_WAIT);
@@ -1210,7 +1212,7 @@ module snf_dwell_path
   assign o_pre_run       = pre_run_r;
   assign o_assigned      = assigned_r;
   assign o_main_set      = main_set || promote_take || flank_take;
-  assign o_main          = main_set ? strongest : flank_take ? flank_finger_r : promote_finger_r;
+  assign o_main          = main_set ? strongest : promote_r ? promote_finger_r : flank_finger_r;
   assign o_check         = check_r;
   assign o_erase         = faded_r;
   assign o_stamp_hold    = faded_r || flank_moved_r;
