@@ -494,6 +494,15 @@ synthesized again after a change, and the later row is the current figure.
      - 17,188.4
      - 0
      - ``c2a12fc``
+   * - ``snf_interp``
+     - 0
+     - 0
+     - +357.3
+     - 125,767
+     - 0
+     - 17,303.6
+     - 0
+     - ``df96d93``
    * - ``snf_code``
      - 0
      - 0
@@ -539,6 +548,15 @@ synthesized again after a change, and the later row is the current figure.
      - 5,533.8
      - 0
      - ``af66b71``
+   * - ``snf_dwell``
+     - 0
+     - 0
+     - +72.4
+     - 48,193
+     - 0
+     - 6,411.3
+     - 0
+     - ``8bac9b2``
    * - ``snf_finger``
      - 0
      - 0
@@ -557,6 +575,15 @@ synthesized again after a change, and the later row is the current figure.
      - 5,360.2
      - 0
      - ``abfdc30``
+   * - ``snf_finger``
+     - 0
+     - 0
+     - +209.1
+     - 47,410
+     - 0
+     - 6,048.9
+     - 0
+     - ``f2f217c``
    * - ``snf_carrier``
      - 0
      - 0
@@ -611,6 +638,15 @@ synthesized again after a change, and the later row is the current figure.
      - 2,774.2
      - 0
      - ``ff5021f``
+   * - ``snf_symbol_weight``
+     - 0
+     - 0
+     - +351.1
+     - 23,809
+     - 0
+     - 2,894.5
+     - 0
+     - ``df96d93``
    * - ``snf_burst``
      - 0
      - 0
@@ -629,6 +665,15 @@ synthesized again after a change, and the later row is the current figure.
      - 13,875.1
      - 0
      - ``af66b71``
+   * - ``snf_burst``
+     - 0
+     - 0
+     - +352.4
+     - 101,361
+     - 0
+     - 13,845.1
+     - 0
+     - ``df96d93``
    * - ``snf_regs``
      - 0
      - 0
@@ -728,6 +773,18 @@ cells, followed by ``room_r`` of ``snf_dwell_aim`` from the configuration
 ``snf_finger`` on commit ``abfdc30`` holds ``snf_finger_power``. Its worst
 endpoints are still in the lock detector, ``thresh_r`` after the
 ``lock_dwell`` multiply (+166.1 ps) and ``thresh_product_r`` (+207.6 ps).
+
+The runs of commits ``f2f217c``, ``df96d93`` and ``8bac9b2`` follow the
+register stages on the phase sum of the timing NCOs, the lock thresholds, the
+sub-dump limit and the weight search, the DLL weight before symbol lock, the
+fade check of the path search and the faster word verdict. The worst
+endpoint of ``snf_interp`` is now in the Farrow multipliers (+357.3 ps), and
+no timing-NCO register is among its five worst. ``snf_finger`` has its worst endpoint at the lock
+detector's ``full_unit_r`` from the configuration (+209.1 ps), and
+``snf_symbol_weight`` at its running means (+351.1 ps). ``snf_dwell`` was at
+-35.5 ps on ``df96d93``, on ``o_main_finger`` through the take of the new flank
+move, and is at +72.4 ps on ``8bac9b2``, where the take no longer waits on the
+hand-over's compare.
 
 ``snf_burst`` on commit ``af66b71`` holds the 64-bit time stamp and its wrap
 count. Its worst endpoints are ``erasures_r`` from the configuration

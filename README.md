@@ -109,15 +109,15 @@ Layout and Whole top).
 | CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 62.5 minutes (3,753 s) on a loaded machine | `07866a9` | `.ci/run` |
 | Whole-top slack, slow corner | ≥ 0 ps | -214.8 ps, 1,391,501 cells, 29 macros, not met (best -130.2 ps on `abfdc30`) | `8e04851` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +227.4 ps, 78,406 cells | `af66b71` | `synth DESIGN=snf_frontend` |
-| `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +176.0 ps, 125,016 cells | `c2a12fc` | `synth` |
+| `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +357.3 ps, 125,767 cells | `df96d93` | `synth DESIGN=snf_interp` |
 | `snf_code` slack | ≥ 0 ps | +272.9 ps, 40,357 cells | `0f14102` | `synth` |
 | `snf_acq` slack | ≥ 0 ps | +272.0 ps, 323,094 cells | `01d3f9a` | `synth` |
-| `snf_dwell` slack | ≥ 0 ps | +23.0 ps, 41,680 cells | `af66b71` | `synth DESIGN=snf_dwell` |
-| `snf_finger` slack | ≥ 0 ps | +166.1 ps, 42,550 cells | `abfdc30` | `synth DESIGN=snf_finger` |
+| `snf_dwell` slack | ≥ 0 ps | +72.4 ps, 48,193 cells | `8bac9b2` | `synth DESIGN=snf_dwell` |
+| `snf_finger` slack | ≥ 0 ps | +209.1 ps, 47,410 cells | `f2f217c` | `synth DESIGN=snf_finger` |
 | `snf_carrier` slack, ports driven and loaded | ≥ 0 ps | +242.2 ps, 16,939 cells | `5c7e1cd` | `synth` |
 | `snf_symbol` slack | ≥ 0 ps | +60.8 ps, 437,846 cells, 12 macros | `af66b71` | `synth DESIGN=snf_symbol` |
-| `snf_symbol_weight` slack | ≥ 0 ps | +188.1 ps, 22,710 cells | `ff5021f` | `synth DESIGN=snf_symbol_weight` |
-| `snf_burst` slack | ≥ 0 ps | +397.1 ps, 99,228 cells | `af66b71` | `synth DESIGN=snf_burst` |
+| `snf_symbol_weight` slack | ≥ 0 ps | +351.1 ps, 23,809 cells | `df96d93` | `synth DESIGN=snf_symbol_weight` |
+| `snf_burst` slack | ≥ 0 ps | +352.4 ps, 101,361 cells | `df96d93` | `synth DESIGN=snf_burst` |
 | `snf_regs` slack | ≥ 0 ps | +511.9 ps, 13,628 cells | `b9ed055` | `synth` |
 | `snf_out` slack | ≥ 0 ps | +974.9 ps, 19,538 cells | `0f14102` | `synth` |
 | `snf_farrow` layout, setup WC and hold BC | closed | +535.1 ps and +20.5 ps | `92c5e7f` | `pnr` |
@@ -184,7 +184,7 @@ Targets and sign-off:
 
 - `make target-acq`, `target-rake`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
 - Whole-top synthesis: -214.8 ps at the slow corner on `8e04851`, in a timing NCO's event flags of `snf_interp`, the product-buffer RAM enable of `snf_symbol_hyp` and the lock thresholds of `snf_finger_lock`, which were not fixed; the best whole-top figure is -130.2 ps on the older `abfdc30` (see the implementation guide).
-- `snf_dwell` alone has +23.0 ps, the least of the units, on `o_main_finger` from `i_finger_status`.
+- `snf_dwell` alone has +72.4 ps, the least of the units synthesized on this release, on `o_main_finger` from `i_finger_status`.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
 - The main finger's hypotheses are formed twice, in `snf_symbol_hyp` for the unique word and fine timing and in its own `snf_symbol_hyp_finger` for its product buffer, because the per-finger buffers were added beside the existing pipeline rather than feeding it.
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure, and most units are not laid out.
