@@ -431,6 +431,7 @@ module snf_dwell
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_arm         ((step_r == STEP_HANDOFF_CARRIER) && handoff_freq_final),
+      .i_energy      (result_r.peak[chosen_r].energy),
       .i_cancel      (refine_cancel),
       .i_short_window(!covers_period_r && !i_cfg.triggered),
       .i_fll_on      (i_cfg.fll_dumps != '0),

@@ -8,11 +8,12 @@ module snf_dwell_refine
     input logic i_clk,
     input logic i_rst_n,
 
-    // Hand-off done, a periodic search with N below 2P, and the FLL on
-    input logic i_arm,
-    input logic i_cancel,
-    input logic i_short_window,
-    input logic i_fll_on,
+    // Hand-off done with its cell energy, a periodic search with N below 2P, and the FLL on
+    input logic                  i_arm,
+    input logic [ACQ_CELL_W-1:0] i_energy,
+    input logic                  i_cancel,
+    input logic                  i_short_window,
+    input logic                  i_fll_on,
 
     // Preamble run presented, with its start index less the sample index three cycles before
     input logic                    i_load,
@@ -55,6 +56,8 @@ module snf_dwell_refine
 
   step_e                         step_r;
   logic                          armed_r;
+  logic        [ ACQ_CELL_W+1:0] reference_r;
+  logic                          growing;
   logic        [     FREQ_W-1:0] freq_r;
   logic        [     FREQ_W-1:0] cell_freq_r;
   logic                          cell_seen_r;
@@ -119,11 +122,16 @@ module snf_dwell_refine
     end
   end
 
-  // Check every hand-off of a search with N below 2P
-  // The hand-off cell can be part-filled there, and at small M even a whole cell gives a poor
-  // fraction. The preamble length of that case keeps the run's cell in the preamble.
+  // Check every hand-off of a search with N below 2P with the FLL off, and with the FLL on only
+  // a hand-off whose cell the run finds grown past 1.5 times the hand-off's own
+  // With the FLL off nothing else moves the word before the unique word, and at small M even a
+  // whole cell gives a poor fraction. With the FLL on a whole cell is left to the pull-in, because
+  // the run's single cell is no better an estimate than the hand-off's, and only a part-filled
+  // cell several bins off is corrected.
+  assign growing = {1'b0, i_cell.energy, 1'b0} > reference_r;
   assign start = (step_r == STEP_IDLE) && armed_r && !i_cancel && i_done && i_preamble &&
-      i_short_window && cell_seen_r && i_cell.valid && !i_cell.flat;
+      cell_seen_r && i_cell.valid && !i_cell.flat &&
+      (i_fll_on ? growing : i_short_window);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -136,6 +144,7 @@ module snf_dwell_refine
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_arm) reference_r <= {1'b0, i_energy, 1'b0} + {2'b00, i_energy};
     if (start) freq_r <= i_freq;
     base_r <= i_centre - HALF_BIN;
   end
@@ -213,13 +222,12 @@ module snf_dwell_refine
     endcase
   end
 
-  // Set the word beyond a bin from the word in use, or always with the FLL off
+  // Set the word beyond half a bin from the word in use, or always with the FLL off
   // A closer estimate is left to the FLL, whose pull-in from the hand-off is already under way
-  // and would be cut short by a late restart. A difference within a bin can come from the noise
-  // of the run's single cell as well as from the hand-off, so it is no reason to move.
-  assign far = difference_r[FREQ_W-1] ? (~difference_r[FREQ_W-2:BIN_SHIFT] != '0) :
-      ((difference_r[FREQ_W-2:BIN_SHIFT+1] != '0) ||
-       (difference_r[BIN_SHIFT] && difference_r[BIN_SHIFT-1:0] != '0));
+  // and would be cut short by a late restart.
+  assign far = difference_r[FREQ_W-1] ? (~difference_r[FREQ_W-2:BIN_SHIFT-1] != '0) :
+      ((difference_r[FREQ_W-2:BIN_SHIFT] != '0) ||
+       (difference_r[BIN_SHIFT-1] && difference_r[BIN_SHIFT-2:0] != '0));
 
   assign o_set_valid = (step_r == STEP_ISSUE) && !i_cancel;
   assign o_set_freq = word_r;

@@ -46,7 +46,7 @@ machine does meanwhile.
    * - ``snf_dwell_fraction``
      - Carrier fraction between the winning bin and its neighbours
    * - ``snf_dwell_refine``
-     - Carrier check of every hand-off on the preamble run with N below 2P
+     - Carrier check of a hand-off on the preamble run with N below 2P
    * - ``snf_dwell_add``
      - Sample index add in two 24-bit halves, for the search fence and the
        hand-off arithmetic
@@ -272,8 +272,8 @@ burst is then handed off from the first round whose cell has stopped
 growing, at the latest the second round after its filter fill, and its
 carrier word comes from a cell that the filter holds whole, or nearly so.
 With N below 2P the round before holds other code phases, so the rule is not
-applied, and the carrier word of every hand-off is checked after the
-hand-off (see Carrier check).
+applied, and the carrier word of a hand-off is checked after the hand-off
+(see Carrier check).
 
 Triggered mode searches with the same stream. Its rounds keep the fixed
 reference, the first M chips of the preamble, so each round tests the next N
@@ -358,7 +358,7 @@ which covers both, so that rule does not lengthen them either. The two rules
 take away the early hand-offs that a partly filled filter gave at a high chip
 SNR, which used to hide the hand-off time described below. With N below 2P a
 hand-off from a part-filled cell is still possible, and the carrier check
-after every hand-off needs the preamble given in Carrier check.
+after the hand-off needs the preamble given in Carrier check.
 
 The hand-off is the time from the end of the deciding dwell to the first chip
 of finger 0, which the last term of the periodic formula sets to N/2 chips. It
@@ -832,8 +832,8 @@ seldom passes and the run only delays the symbol-anchored search by about
 Carrier check
 -------------
 
-The preamble run also checks the carrier word of every hand-off of a
-periodic search with N below 2P. The search can then hand off from a cell
+The preamble run also checks the carrier word of a hand-off of a periodic
+search with N below 2P. The search can then hand off from a cell
 that the burst only partly fills, and at small M the three bins of a whole
 cell lie so close that noise moves the fraction by most of a bin. The engine
 keeps the strongest cell of offsets N/2 - 1 to N/2 + 1 over all 16 bins of
@@ -847,15 +847,22 @@ Channel control checks the first path result after the hand-off when all of
 these hold:
 
 - the run is a preamble run,
-- N is below 2P and the search is periodic (the growth rule of Search does
-  not apply),
-- its centre cell is valid and not flat.
+- its centre cell is valid and not flat,
+- with the FLL off, N is below 2P and the search is periodic (the growth
+  rule of Search does not apply),
+- with the FLL on, the centre cell has grown past 1.5 times the energy of
+  the handed-off cell, as it does after a hand-off from a part-filled cell.
 
-The energy of the handed-off cell is not compared with the centre cell,
-because a path run requantizes its samples more coarsely (see Samples and
-offsets in the acquisition engine guide) and because a saturated hand-off
-cell gives no fraction. The preamble length of the interface specification
-keeps the run's cell on preamble chips for every hand-off (see below).
+With the FLL off every such hand-off is checked, because nothing else moves
+the word before the unique word, and a saturated hand-off cell or the close
+bins of a whole cell at small M can leave its word more than half a bin off.
+The preamble length of the interface specification keeps the run's cell on
+preamble chips for every hand-off then (see below). With the FLL on a whole
+cell is left to the pull-in, because the run's single cell is no better an
+estimate than the hand-off's: at M = 128 and 6 dB chip SNR it lay 0.53 bin
+off in ``top_rate_24``. A path run requantizes its samples more coarsely
+than the search (see Samples and offsets in the acquisition engine guide),
+so the growth test can miss a part-filled cell at small M.
 
 The bin b of the centre cell and its fraction f, taken by a second
 ``snf_dwell_fraction`` as in Hand-off, give the carrier's offset from the
@@ -881,16 +888,13 @@ F chips. The set is made when
 - the FLL is off (``FLL.DUMPS`` 0), whatever the estimate's distance from
   the word in use, because the hand-off's word can lie just over half a bin
   off and nothing else would move it before the unique word, or
-- the FLL is on and the estimate lies more than a bin (2\ :sup:`21`)
+- the FLL is on and the estimate lies more than half a bin (2\ :sup:`20`)
   from ``i_freq`` at the run's result, as after a hand-off from a
   part-filled cell several bins off.
 
-With the FLL on, an estimate within a bin leaves the word and the FLL as
-they are. A whole cell's word and the estimate of one M-chip cell each carry
-noise of up to about half a bin at small M and low chip SNR (0.53 bin at
-M = 128 and 6 dB in ``top_rate_24``), so a difference within a bin is no
-sign that the estimate is the better word, and a restart late in the
-preamble would cut the pull-in short. The set comes
+With the FLL on, an estimate within half a bin leaves the word and the FLL
+as they are, because a restart late in the preamble would cut the pull-in
+short. The set comes
 30 cycles after the run's ``done``, with one add or compare per step, or 23
 cycles when the fraction skips its divide. Nothing is set when a ``uw_found``
 pulse, a release or a new search comes first, because the AFC then owns the
@@ -1631,10 +1635,10 @@ slack limit of a path slew, which are design values only.
      - The same at M = 128 with N = 256 over P = 127, where nothing may be set
    * - ``dwell_carrier_check_fll1``, ``dwell_carrier_check_fll4``
      - The same at M = 1,024 with pull-ins of 64 and 256 chips, where the
-       word is set only when the estimate lies more than a bin from the
-       word at the result. One burst places the estimate exactly a bin from
-       it and must be left alone, another 1.47 bins from it and must be
-       set.
+       word is checked only for a grown cell and set only when the estimate
+       lies more than half a bin from the word at the result. One burst
+       places the estimate exactly half a bin from it and must be left alone,
+       another 0.53 bin from it and must be set.
    * - ``dwell_carrier_check_drift``, ``dwell_carrier_check_drift_half``
      - The same with the bench's carrier word moving by 512 on every sample
        while the channel tracks, as a running FLL moves it, at one sample per
@@ -1747,11 +1751,10 @@ Limitations
   leaves part of that movement in the corrected word.
 - With the FLL on and F above M + h + e + c, the bound of Carrier check puts
   the set after the latest hand-off before the unique word, but not the end
-  of the pull-in that follows it. A whole-cell hand-off whose estimate lies
-  more than a bin from the word then reaches the unique word with the
-  estimate and part of a pull-in. A whole-cell hand-off between half a bin
-  and a bin off is left to the FLL, whose pull-in is laid out for half a
-  bin.
+  of the pull-in that follows it. With the FLL on, a whole-cell hand-off
+  more than half a bin off is left to the FLL, whose pull-in is laid out for
+  half a bin, and a part-filled cell that the growth test misses is not
+  corrected.
 - With a preamble shorter than the bound of Carrier check, the unique word
   can be found before the check sets its word, which then stays uncorrected,
   the pull-in from the corrected word can be cut short by the unique word, or

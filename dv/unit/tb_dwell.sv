@@ -3057,10 +3057,11 @@ module tb_dwell;
   // Carrier word that the check should set, or -1 for none
   // Every preamble run of a periodic search with N below 2P is checked. The bin and fraction of
   // its centre cell correct the word at the cell's middle sample, and the result is kept within
-  // -8.5 to +7.5 bins of the search centre. With the FLL on it is set only when it lies more than
-  // a bin from the word in use at the run's result.
+  // -8.5 to +7.5 bins of the search centre. With the FLL on only a cell grown past 1.5 times the
+  // hand-off's is checked, and it is set only when it lies more than half a bin from the word in
+  // use at the run's result.
   function automatic longint carrier_check_word(input longint cell_word, input longint result_word,
-                                                input peak_t centre);
+                                                input longint handoff_energy, input peak_t centre);
     longint bin = longint'(centre.location.bin);
     longint correction;
     longint place;
@@ -3076,9 +3077,10 @@ module tb_dwell;
     if (place >= 64'h100_0000) place -= 64'h200_0000;
     word = (base + place) & 64'hFFFF_FFFF;
     if (cfg.fll_dumps == '0) return word;
+    if (2 * longint'(centre.energy) <= 3 * handoff_energy) return -1;
     difference = (word - result_word) & 64'hFFFF_FFFF;
     if (difference >= 64'h8000_0000) difference -= 64'h1_0000_0000;
-    if (difference <= 2 * half_bin && difference >= -2 * half_bin) return -1;
+    if (difference <= half_bin && difference >= -half_bin) return -1;
     return word;
   endfunction
 
@@ -3101,16 +3103,16 @@ module tb_dwell;
       centre.energy_above = centre.energy / 2;
     end
     if (n == 3) centre.flat = 1'b1;
-    // Place bursts 5 and 6 at exactly a bin and beyond a bin from the word
+    // Place bursts 5 and 6 just inside and just outside half a bin from the word
     if (n == 5) begin
-      centre.location.bin = BIN_W'(1);
+      centre.location.bin = '0;
       centre.energy_below = '0;
-      centre.energy_above = '0;
+      centre.energy_above = centre.energy;
     end
     if (n == 6) begin
       centre.location.bin = BIN_W'(1);
-      centre.energy_below = '0;
-      centre.energy_above = ACQ_CELL_W'(longint'(centre.energy) * 15 / 16);
+      centre.energy_below = ACQ_CELL_W'(longint'(centre.energy) * 15 / 16);
+      centre.energy_above = '0;
     end
     return centre;
   endfunction
@@ -3163,7 +3165,7 @@ module tb_dwell;
       end
     end
     expect_true(middle_word >= 0, "no carrier word at the middle sample of the centre cell");
-    want = carrier_check_word(middle_word, whole_result_word, centre);
+    want = carrier_check_word(middle_word, whole_result_word, handoff_energy, centre);
     check_cycles = fraction_short(centre) ? CHECK_CYCLES - FRACTION_DIVIDE_CYCLES : CHECK_CYCLES;
     due = want >= 0;
     if (uw_first) want = -1;
@@ -3215,8 +3217,8 @@ module tb_dwell;
       carrier_check_burst(n, n < 4 || n % 4 != 3, n == 4, due);
       if (due && n != 4) corrected++;
       if (carrier_fll_dumps != 0 && carrier_drift == 0 && path_acq_window < 2 * path_period) begin
-        if (n == 5) expect_true(!due, "estimate a bin from the word set with the FLL on");
-        if (n == 6) expect_true(due, "estimate beyond a bin from the word not set");
+        if (n == 5) expect_true(!due, "estimate half a bin from the word set with the FLL on");
+        if (n == 6) expect_true(due, "estimate beyond half a bin from the word not set");
       end
       if (!preamble_exact) runs_moved++;
     end

@@ -149,7 +149,7 @@ Time stamp, boundary and burst end:
 
 Acquisition, path search and reacquisition:
 
-- Carrier check: with N below 2P and the FLL on, a hand-off whose check sets a new word late in a preamble of the formula's length reaches the unique word on the check's estimate with part of a pull-in, and at M = 128 and 8 dB the estimate itself was seen up to 0.37 bin off (no statistical bound). A whole-cell hand-off between half a bin and a bin off is left to the FLL with the FLL on, whose pull-in is laid out for half a bin. Finger 0 runs with the hand-off's word until the check.
+- Carrier check: with the FLL on only a hand-off whose cell the preamble run finds grown past 1.5 times its own is checked, so a whole-cell hand-off more than half a bin off is left to the pull-in, and the growth test can miss a part-filled cell at small M because a path run requantizes more coarsely. With the FLL off every hand-off with N below 2P is checked, and at M = 128 and 8 dB the check's estimate was seen up to 0.37 bin off (no statistical bound). Finger 0 runs with the hand-off's word until the check.
 - Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
 - One-symbol preamble (`top_event_one_symbol_preamble`): no whole preamble symbol lies on finger 0 ahead of the unique word, as the preamble length requires, so the word can match a symbol late and the burst is reported on a chance match.
