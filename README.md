@@ -149,7 +149,7 @@ Time stamp, boundary and burst end:
 
 Acquisition, path search and reacquisition:
 
-- Carrier check: with the FLL on only a hand-off whose cell the preamble run finds grown past 1.5 times its own is checked, so a whole-cell hand-off more than half a bin off is left to the pull-in, and the growth test can miss a part-filled cell at small M because a path run requantizes more coarsely. With the FLL off every hand-off with N below 2P is checked, and at M = 128 and 8 dB the check's estimate was seen up to 0.37 bin off (no statistical bound). Finger 0 runs with the hand-off's word until the check.
+- Carrier check: with the FLL on only a hand-off whose cell the preamble run finds grown past 1.5 times its own is checked, so a whole-cell hand-off more than half a bin off is left to the pull-in, which a short pull-in does not close (`top_random_s90`, 1.3 bins off with 272 chips of pull-in), and the growth test can miss a part-filled cell at small M because a path run requantizes more coarsely. With the FLL off every hand-off with N below 2P is checked, and at M = 128 and 8 dB the check's estimate was seen up to 0.37 bin off (no statistical bound). Finger 0 runs with the hand-off's word until the check.
 - Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
 - One-symbol preamble (`top_event_one_symbol_preamble`): no whole preamble symbol lies on finger 0 ahead of the unique word, as the preamble length requires, so the word can match a symbol late and the burst is reported on a chance match.
