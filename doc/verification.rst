@@ -917,6 +917,17 @@ Test plan
        main path, SF 16
      - ``top_path_minus32``, ``top_path_plus32``
      - as above, no bit error
+   * - The weaker path (0.45) first and the stronger (0.85) 20 chips later,
+       SF 32, DBPSK and DQPSK, 8 dB for the sum, 16 bursts, a preamble of the
+       formula without the path term, with the FLL off or 256 chips of
+       pull-in, so that the preamble run's result can come after the unique
+       word has begun
+     - ``top_paths_sf32_weak_first_short_dbpsk``,
+       ``top_paths_sf32_weak_first_short_dqpsk``,
+       ``top_paths_sf32_weak_first_pullin_dbpsk``,
+       ``top_paths_sf32_weak_first_pullin_dqpsk``
+     - every burst received (a move of the main role after the word has
+       begun still restarts the word search, see Known issues in the README)
    * - A fade in the data of burst 0 that recovers (35 or 45 symbols) and a
        path that leaves burst 1 for good (``+fade_at1``), SF 16, 10 dB chip
        SNR, ``LOCK_MAX`` 4, ``LOCK.DWELL`` 2, ``REACQ.TIMEOUT`` 100, DBPSK
