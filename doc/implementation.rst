@@ -1152,10 +1152,21 @@ changed. A tenth, on commit ``8e04851``, gives -214.8 ps (TNS -57,592.6 ps),
 (-214.8 ps), the product-buffer RAM's ``rbank_q`` in ``snf_symbol_hyp``
 (-211.6 ps), the lock thresholds ``sub_thresh_r`` and ``thresh_r`` of
 ``snf_finger_lock`` (-210.1 and -207.2 ps) and the product buffer's
-``h2_im_r`` (-187.9 ps). The timing target is missed in every whole-top run,
-and the RTL merged after ``8e04851`` was not synthesized in the whole top.
-The paths were not fixed in this release, so the miss is listed with these
-figures. Their path reports were read from the run logs and are not committed.
+``h2_im_r`` (-187.9 ps). Their path reports were read from the run logs and are not committed.
+
+Commit ``b364434`` registers those paths: the phase sum of every timing NCO
+adds a step register that is cleared when used, so ``slot_valid_r`` no longer
+selects before the carry-save add, the lock detector multiplies registered
+dump counts in the cycle after the test ends, the sub-dump limit compares
+before it halves, the weight search compares in pairs, and the product
+buffer reads its word every cycle with only the write-collision check on the
+RAM enable. An eleventh flat run on that commit took 1 hour 41 minutes on a
+machine shared with test runs and gives -73.5 ps (TNS -3,445.1 ps), 1,393,865
+cells and 29 macros. Its worst endpoints are ``ev_fine_r`` and ``ev_take_r``
+of finger 3's timing NCO from ``phase_r`` (-73.5 and -63.5 ps), through the
+33-bit carry of the phase sum into the event fraction, and ``sub_thresh_r``
+of a lock detector from ``test_dumps_r`` (-72.4 ps), the 32 x 8 product of two
+registers.
 
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
 been changed in the RTL since.

@@ -98,14 +98,14 @@ Layout and Whole top).
 | Boundary on the true chip, SF 1,000, -6 dB, 100 bursts | within 3 points of the model's 94.1% | 86.0%, not met | `2743527` | `dv/top/target_stamp.py --bursts 100` |
 | Boundary on the true chip, SF 16, two equal paths, 100 bursts | within 3 points of the model's 66.3% | 81.2% | `cb4ce6a` | `dv/top/target_stamp.py --bursts 100` |
 | Acquisition and CORDIC arithmetic | equal to the model | bit-exact | `4e4bbf6` | `test` |
-| Tests | all pass | 478 of 493, the other 15 known failures, not met | `9ae5682` | `test` |
-| Random seeds | all pass | 186 of 200 and 4 known failures, not met (8 guard time, 1 bit error, 1 bank replay, each added as a top test since) | `8e04851` | `regress` |
-| Line and branch coverage of `rtl/` | 90% | 97.2% and 95.5% | `9ae5682` | `coverage` |
-| Covergroup bins | every bin | 101 of 101 | `9ae5682` | `coverage` |
-| Formal jobs | all decide | 6 of 6 | `9ae5682` | `formal` |
+| Tests | all pass | 501 of 512, the other 11 known failures, not met | `a8c4bfb` | `test` |
+| Random seeds | all pass | 195 of 200 and 5 known failures, not met | `a8c4bfb` | `regress` |
+| Line and branch coverage of `rtl/` | 90% | 97.3% and 95.5% | `a8c4bfb` | `coverage` |
+| Covergroup bins | every bin | 101 of 101 | `a8c4bfb` | `coverage` |
+| Formal jobs | all decide | 6 of 6 | `a8c4bfb` | `formal` |
 | Planted formal faults | all found | 10 of 10 | `0ca92f6` | `formal-faults` |
-| Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `9ae5682` | `mutants` |
-| CI run time, 8 cores | half an hour | 31.6 minutes (1,897 s), 23.1 of them in `make test COVERAGE=1`, whose longest test (`top_rate_2700`) took 16.2 minutes; not met | `9ae5682` | `.ci/run` |
+| Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `a8c4bfb` | `mutants` |
+| CI run time, 8 cores | half an hour | 16.2 minutes (970 s), 10.8 of them in `make test COVERAGE=1`, on a machine shared with a whole-top synthesis, whose longest test (`top_rate_2700`) took 3.9 minutes | `a8c4bfb` | `.ci/run` |
 | CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 62.5 minutes (3,753 s) on a loaded machine | `07866a9` | `.ci/run` |
 | Whole-top slack, slow corner | ≥ 0 ps | -214.8 ps, 1,391,501 cells, 29 macros, not met (best -130.2 ps on `abfdc30`) | `8e04851` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +227.4 ps, 78,406 cells | `af66b71` | `synth DESIGN=snf_frontend` |
