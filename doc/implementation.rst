@@ -1168,6 +1168,22 @@ of finger 3's timing NCO from ``phase_r`` (-73.5 and -63.5 ps), through the
 of a lock detector from ``test_dumps_r`` (-72.4 ps), the 32 x 8 product of two
 registers.
 
+A twelfth flat run, on commit ``a8c4bfb``, the RTL of this release, took 1
+hour 26 minutes (peak memory 7.8 GB) and gives -223.4 ps (TNS -42,202.9 ps),
+1,402,510 cells and 29 macros. Its worst endpoints lie in modules that did
+not change after ``b364434``: ``thresh_r`` of the lock detectors (-223.4 ps
+and -195.2 ps), where Yosys merged the equal ``full_unit_r`` registers of the
+four fingers, so one register drives the multipliers of all of them;
+``want_next_r`` of the product buffer in ``snf_symbol_hyp`` (-218.9 ps) from
+a register that Yosys renamed (``_2467062_``), which was not traced; and ``ev_take_r`` of finger 3's timing NCO from
+``phase_r`` (-202.2 ps). The RTL changed after ``b364434`` only in channel
+control, the burst unit and the carrier check, so the 150 ps between the two
+runs is taken to come from the mapping of the whole design and the register
+merging rather than from the depth of these paths. The timing target is
+missed in every whole-top run, and the best figure is -73.5 ps on
+``b364434``. Keeping the per-finger copies of the configuration registers
+apart, and a second stage for the lock detector's product, were not tried.
+
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
 been changed in the RTL since.
 

@@ -107,7 +107,7 @@ Layout and Whole top).
 | Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `a8c4bfb` | `mutants` |
 | CI run time, 8 cores | half an hour | 16.2 minutes (970 s), 10.8 of them in `make test COVERAGE=1`, on a machine shared with a whole-top synthesis, whose longest test (`top_rate_2700`) took 3.9 minutes | `a8c4bfb` | `.ci/run` |
 | CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 62.5 minutes (3,753 s) on a loaded machine | `07866a9` | `.ci/run` |
-| Whole-top slack, slow corner | ≥ 0 ps | -214.8 ps, 1,391,501 cells, 29 macros, not met (best -130.2 ps on `abfdc30`) | `8e04851` | `synth` |
+| Whole-top slack, slow corner | ≥ 0 ps | -223.4 ps, 1,402,510 cells, 29 macros, not met (best -73.5 ps on `b364434`) | `a8c4bfb` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +227.4 ps, 78,406 cells | `af66b71` | `synth DESIGN=snf_frontend` |
 | `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +357.3 ps, 125,767 cells | `df96d93` | `synth DESIGN=snf_interp` |
 | `snf_code` slack | ≥ 0 ps | +272.9 ps, 40,357 cells | `0f14102` | `synth` |
@@ -183,7 +183,7 @@ Bench:
 Targets and sign-off:
 
 - `make target-acq`, `target-rake`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
-- Whole-top synthesis: -214.8 ps at the slow corner on `8e04851`, in a timing NCO's event flags of `snf_interp`, the product-buffer RAM enable of `snf_symbol_hyp` and the lock thresholds of `snf_finger_lock`, which were not fixed; the best whole-top figure is -130.2 ps on the older `abfdc30` (see the implementation guide).
+- Whole-top synthesis: -223.4 ps at the slow corner on this release, in the lock detectors' threshold products (Yosys merges the four fingers' equal configuration registers into one), the product buffer's `want_next_r` and a timing NCO's event flags, none changed since the -73.5 ps run on `b364434`, so the spread is taken to come from the mapping (see the implementation guide).
 - `snf_dwell` alone has +72.4 ps, the least of the units synthesized on this release, on `o_main_finger` from `i_finger_status`.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
 - The main finger's hypotheses are formed twice, in `snf_symbol_hyp` for the unique word and fine timing and in its own `snf_symbol_hyp_finger` for its product buffer, because the per-finger buffers were added beside the existing pipeline rather than feeding it.
