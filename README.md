@@ -157,10 +157,10 @@ Acquisition, path search and reacquisition:
 - Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124 and 141).
 - Cell saturation: with a code of period 15 and K1 = 3 the burst's own energy lifts T1 times the mean cell above the saturated cell of 65,535, so nothing passes while the burst fills the filter (`top_random_s170`).
 - Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
-- Reacquisition: a path back more than about a chip away is found only by a path run of about 130 symbols at SF 16 and M = 512, so `REACQ.TIMEOUT` must cover the fade plus a run.
-- Reacquisition: symbols decided while lock runs down after a fade (up to `LOCK_MAX` lock tests, `LOCK.DWELL`) leave as data, and a returning path's symbols stay erased until a finger reaches `LOCK_MAX`.
+- Reacquisition and fade check: a path back more than about a chip away gets a finger from a REACQ-length run, whose samples can start just after the return, so with `LOCK_MAX` 4 and `LOCK.DWELL` 2 the main role can move 66 symbols after it (`top_fade_flank_short_lock_early_159`, 7 symbols erased beyond the 60 the test allows).
+- Reacquisition: symbols decided while the lock count stays at `LOCK_MAX`/2 or above after a fade leave as data, so a fade too short to bring it lower is still decided from a flank finger until a run moves the main role.
 - Reacquisition: the first REACQ run after a lock loss still correlates samples from before the fade, so when the coasting main finger has drifted half a chip the run gives a finger to the path's old place, and the timeout waits while that finger is locked (18 symbols in `top_event_reacq_timeout`).
-- Flank lock: a finger left about 1.3 chips from a path that returns from a fade passes about half its lock tests at the reset `LOCK` values, so it never loses lock and the channel decides symbols from it in TRACK until its DLL pulls in (about 95 symbols in burst 1 of `top_stamp_move_fade_dqpsk`).
+- Flank move: a move pending when a pair release changes the main finger is not cancelled, the stamp's chip-period records restart at a move without erasure (not tested with a sample-rate offset), and the fade check's short runs replace the symbol-anchored runs in TRACK while it is open (second-path statistics not measured).
 - Combining at SF 4: a second path of 0.7 amplitude 3 chips behind keeps its finger, which the model puts at 2.0e-2 BER against 1.6e-2 for the main finger alone.
 - Main finger: a move to a stronger path after the unique word has begun still restarts the word search on the new finger, which can lose the word. The four `top_paths_sf32_weak_first_*` tests that showed it pass since the carrier check runs on every preamble run with N below 2P, which was not traced, so no test shows the loss now.
 - Path runs: symbol-anchored runs wait a fixed 129 cycles after a code jump, no register bit turns the path search off, and a symbol phase command during a waiting run moves `GEN_ACQ` early.
