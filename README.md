@@ -106,7 +106,7 @@ Layout and Whole top).
 | Planted formal faults | all found | 10 of 10 | `0ca92f6` | `formal-faults` |
 | Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `a8c4bfb` | `mutants` |
 | CI run time, 8 cores | half an hour | 16.2 minutes (970 s), 10.8 of them in `make test COVERAGE=1`, on a machine shared with a whole-top synthesis, whose longest test (`top_rate_2700`) took 3.9 minutes | `a8c4bfb` | `.ci/run` |
-| CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 55.3 minutes (3,320 s), while a whole-top synthesis ran on the other cores | `922e093` | `.ci/run` |
+| CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 55.3 minutes (3,320 s), while a whole-top synthesis ran on the other cores | `e4482de` | `.ci/run` |
 | Whole-top slack, slow corner | ≥ 0 ps | -223.4 ps, 1,402,510 cells, 29 macros, not met (best -73.5 ps on `b364434`) | `a8c4bfb` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +227.4 ps, 78,406 cells | `af66b71` | `synth DESIGN=snf_frontend` |
 | `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +357.3 ps, 125,767 cells | `df96d93` | `synth DESIGN=snf_interp` |
