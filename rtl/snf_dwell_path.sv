@@ -387,6 +387,12 @@ module snf_dwell_path
     )) - CODE_PHASE_W'(1));
   end
 
+  // Mark a valid peak whose offset lies from low to high
+  function automatic logic peak_within(input logic valid, input logic [OFFSET_W-1:0] offset,
+                                       input logic [OFFSET_W:0] low, input logic [OFFSET_W:0] high);
+    return valid && ({1'b0, offset} >= low) && ({1'b0, offset} <= high);
+  endfunction
+
   // Find the main path's cell in the peak list, the strongest entry within a chip of N/2
   assign main_offset = OFFSET_W'(i_cfg.acq_window >> 1);
 
@@ -394,8 +400,8 @@ module snf_dwell_path
     main_low_r  <= {1'b0, main_offset} - (OFFSET_W + 1)'(MAIN_CELL_SPAN);
     main_high_r <= {1'b0, main_offset} + (OFFSET_W + 1)'(MAIN_CELL_SPAN);
     for (int i = 0; i < NUM_PEAKS; i++) begin
-      main_near_peak_r[i] <= i_peak[i].valid && ({1'b0, i_peak[i].location.offset} >= main_low_r) &&
-          ({1'b0, i_peak[i].location.offset} <= main_high_r);
+      main_near_peak_r[i] <=
+          peak_within(i_peak[i].valid, i_peak[i].location.offset, main_low_r, main_high_r);
     end
   end
 
@@ -436,13 +442,14 @@ module snf_dwell_path
     lobe_low_r  <= {1'b0, main_offset} - (OFFSET_W + 1)'(LOBE_CELL_SPAN);
     lobe_high_r <= {1'b0, main_offset} + (OFFSET_W + 1)'(LOBE_CELL_SPAN);
     for (int i = 0; i < NUM_PEAKS; i++) begin
-      own_peak_r[i] <= i_peak[i].valid && ({1'b0, i_peak[i].location.offset} >= own_low_r) &&
-          ({1'b0, i_peak[i].location.offset} <= own_high_r);
-      lobe_peak_r[i] <= i_peak[i].valid &&
-          ({1'b0, i_peak[i].location.offset} >= lobe_low_r) &&
-          ({1'b0, i_peak[i].location.offset} <= lobe_high_r) &&
-          !(({1'b0, i_peak[i].location.offset} >= own_low_r) &&
-            ({1'b0, i_peak[i].location.offset} <= own_high_r));
+      own_peak_r[i] <= peak_within(
+          i_peak[i].valid, i_peak[i].location.offset, own_low_r, own_high_r
+      );
+      lobe_peak_r[i] <= peak_within(
+          i_peak[i].valid, i_peak[i].location.offset, lobe_low_r, lobe_high_r
+      ) && !peak_within(
+          i_peak[i].valid, i_peak[i].location.offset, own_low_r, own_high_r
+      );
     end
   end
 
