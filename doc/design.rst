@@ -36,9 +36,11 @@ Clock, reset and rates
 The block runs on one clock at 533 MHz in the ASAP7 reference flow and has one
 synchronous active-low reset. There is no clock crossing inside it. Samples
 arrive at most once per cycle, so 250 Mcps at two samples per chip uses 94% of
-the cycles. Every unit on the sample path accepts a sample in every cycle and
-none of them can stall, so the output FIFO is the only place where data can be
-lost.
+the cycles. No unit on the sample path can stall, so the output FIFO is the
+only place where data can be lost. Every unit accepts a sample in every cycle
+while ``SLIP.RATE`` is 0 or positive. A negative ``SLIP.RATE`` needs one cycle
+without a sample in every ``ACQ.WINDOW`` samples, which any chip rate up to
+250 Mcps leaves on this clock (interface specification, Sample input).
 
 .. list-table::
    :header-rows: 1
