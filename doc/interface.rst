@@ -1145,11 +1145,26 @@ window and a set of paths. Note the following:
 - Fewer segments widen the main lobe in frequency, and a short code has
   strong periodic sidelobes, so both lower R\ :sub:`s`.
 - A cell saturates at 65,535 (Limitations in the acquisition engine guide),
-  and ``acq_self_noise.py`` does not model that. When the burst's own energy
-  lifts T\ :sub:`1` times the mean cell above 65,535, no cell passes while the
-  burst fills the filter, however large R\ :sub:`s` is. A larger
-  ``MAG_SHIFT`` lowers every cell by the same factor and keeps the peak below
-  saturation.
+  and ``acq_self_noise.py`` does not model that. A saturated peak can pass
+  only while T\ :sub:`1` times the mean cell is at most 65,535, so
+  ``MAG_SHIFT`` must be chosen as described below.
+
+The requantizer limits every sample to a power of 98 (7 per rail), so the
+mean cell of one dwell is at most 98 M on noise and 98 M ρ\ :sub:`s` with
+the burst, before the shift. Here ρ\ :sub:`s` is the mean cell of the burst
+alone over that of noise of the same power, which ``acq_self_noise.py``
+prints beside R\ :sub:`s`. It grows with every copy of the path in the
+window and as N shrinks. Choose ``MAG_SHIFT`` = m so that::
+
+    T_1 x K_1 x 98 M x max(1, ρ_s) < 65,535 x 2^m
+
+Otherwise no cell can pass while the burst fills the filter, however large
+R\ :sub:`s` is. For example, a Gold code of period 15 with M = 1,024,
+N = 256, K\ :sub:`1` = 3 and T\ :sub:`1` = 20.59 gives ρ\ :sub:`s` = 7.33
+and needs m of at least 10 (``top_random_s170``). The default Gold code of
+period 1,023 with one path gives ρ\ :sub:`s` = 1.36 at N = 256 and 1.77 at
+N = 128, so the reset value of 8 meets the rule at M = 1,024 for every
+K\ :sub:`1` and threshold of the Search table in the channel control guide.
 
 R\ :sub:`s` changes from round to round with the place of the paths in the
 window and with the sample phase. The table gives it from

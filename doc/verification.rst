@@ -428,6 +428,12 @@ interface specification, and the mix leans toward the common cases.
        unique-word timeout, is rare in a seed. 4% of seeds take the
        short-preamble corner (M = 128,
        N = 64, K1 = 1, L = 1, period 31, pull-in of 2 dumps of 16 chips).
+       Once the code is built, ``MAG_SHIFT`` is raised from its reset value
+       of 8 where the rule of the interface specification (Search threshold
+       and the burst's own energy) needs it. The test takes ρ\ :sub:`s` from
+       the main path's code at whole-chip offsets with no pulse or carrier,
+       which gave 9.64 and 21.89 for seeds 170 and 124 against 7.33 and 19.92
+       from ``acq_self_noise.py``. 19 of seeds 1 to 200 get 9 to 11.
    * - Loops
      - FLL pull-in of 4 to 32 dumps of 16 to 256 chips at K1 = 4 and
        K2 = 8, the dot-product discriminator in 20%, early-late offset 8 to
@@ -1852,13 +1858,9 @@ long trees at a high chip-rate offset gain allowance too. Seed 14 (L = 3,
 N = 1,024, 200 ppm, 0.51 chip at level 3) now allows 3 missed bursts where
 it allowed none.
 
-``top_random_s170`` (P = 15, M = 1,024, N = 256, K\ :sub:`1` = 3) receives
-no burst, because its cells saturate at 65,535 while the burst's own energy
-lifts T\ :sub:`1` times the mean cell to about 70,000 (Search threshold and
-the burst's own energy, in the interface specification). Seed 124 of
-``make regress`` (P = 11, N = 256) has R\ :sub:`s` of 17.4 to 19.1 from
-``acq_self_noise.py`` against T\ :sub:`1` = 23.03, as seeds 55 and 141. Both
-are listed in ``dv/known_failing.list``.
+Seed 124 of ``make regress`` (P = 11, N = 256) has R\ :sub:`s` of 17.4 to
+19.1 from ``acq_self_noise.py`` against T\ :sub:`1` = 23.03, as seeds 55 and
+141, and is listed in ``dv/known_failing.list``.
 
 The level test compares a peak with T\ :sub:`l` times the mean cell of the
 window, and that mean contains the burst itself: every copy of the path when
@@ -1872,7 +1874,9 @@ of period 10 to 15 at N = 256), below the T\ :sub:`1` of 23.0 that the random
 test draws. The engine's results, read by a monitor in a scratch build, put
 the best peak at 19.5 to 23.0 times the mean in the filled rounds of seed 124,
 and at 16.8 to 18.4 in the verify captures of seed 141. Seed 55 was not read
-from the RTL.
+from the RTL. No legal window would meet the rule for these codes, because
+the script gives 11.7, 13.0 and 17.5 for seeds 55, 141 and 124 at N = 64,
+the smallest ``ACQ.WINDOW``.
 
 ``top_random_s88`` (Gold code of period 31, M = 128, N = 64, two paths) was
 traced with the draws that the random test made before it derived the FLL

@@ -87,6 +87,10 @@ def main():
         total = cells.sum()
         line = f"acq_self_noise:   peak {peak * cells.size / total:.1f} times the mean without noise"
         ratio = peak * cells.size / total
+
+        # Compare the mean cell with that of noise of the same power, M per unit power
+        power = sum(abs(gain) ** 2 for _, gain in args.path)
+        line += f", mean cell {total / cells.size / (length * power):.2f} times that of noise"
         if args.snr is not None:
             noise = cells.size * length / 10.0 ** (args.snr / 10.0)
             ratio = peak * cells.size / (total + noise)

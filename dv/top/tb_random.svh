@@ -1041,6 +1041,38 @@ class tb_random;
     set_merge_drift();
   endfunction
 
+  // Mean cell of one dwell on the burst alone over that of noise at the same power
+  // The offsets are taken a whole chip apart from code phase 0, with no pulse and no carrier. By
+  // Parseval's relation the mean over the bins is the sum of the segments' squared sums.
+  function real burst_mean_ratio(tb_code code);
+    int  length = 64 * settings.segments;
+    real total = 0.0;
+    for (int shift = 0; shift < settings.window / 2; shift++) begin
+      for (int s = 0; s < settings.segments; s++) begin
+        int sum = 0;
+        for (int j = 64 * s; j < 64 * s + 64; j++) sum += code.sign(j) * code.sign(j + shift);
+        total += real'(sum) * real'(sum);
+      end
+    end
+    return total / (real'(settings.window / 2) * length);
+  endfunction
+
+  // Raise MAG_SHIFT until T1 times the largest mean cell of a round stays below full scale
+  // This runs once the code is built, after every $urandom call of the draw.
+  function void derive_mag_shift(tb_code code);
+    real ratio = burst_mean_ratio(code);
+    real largest = 98.0 * settings.dwells[0] * 64.0 * settings.segments * (ratio > 1.0 ? ratio :
+        1.0);
+    real limit = 65535.0 * 256.0 / settings.thresh[0];
+    int drawn = settings.mag_shift;
+    while (largest / real'(longint'(1) << settings.mag_shift) + 0.5 >= limit &&
+           settings.mag_shift < 31)
+    settings.mag_shift++;
+    $display(
+        "random: burst mean cell %.2f times that of noise, largest mean cell %.0f, MAG_SHIFT %0d (drawn %0d)",
+        ratio, largest / real'(longint'(1) << settings.mag_shift), settings.mag_shift, drawn);
+  endfunction
+
   // Draw until a configuration fits, then set what follows from it
   function void draw();
     int tries = 0;

@@ -693,6 +693,7 @@ module tb_top;
     if (settings.test == "random") draw_random();
     settings.show();
     build();
+    if (settings.test == "random") draw.derive_mag_shift(code);
 
     // Plan the bursts and write the truth
     if (settings.test == "apb") channel.total_samples = 0;
