@@ -768,6 +768,13 @@ Test plan
      - ``top_carrier_fll_m512_p511``, ``top_carrier_m256_p255``,
        ``top_carrier_fll_m256_p255``
      - every burst received, frequency word within half a bin
+   * - DQPSK at SF 51, M = 256 and N = 1,848 over P = 1,023 with K\ :sub:`1`
+       = 2, the FLL at 16 dumps of 17 chips with ``FLL.K1`` 4, 1 dB chip SNR
+       and the carrier 2.4 bins from the search centre. Burst 1 is handed off
+       from a part-filled cell 1.3 bins off whose preamble run's cell has not
+       grown past 1.5 times the hand-off's in raw energy
+     - ``top_carrier_fll_m256_n1848``
+     - every burst received, frequency word within half a bin
    * - Two paths merging and splitting (path 1 drifts across path 0)
      - ``top_paths_merge_split``
      - decisions over the crossing

@@ -8,9 +8,10 @@ module snf_dwell_refine
     input logic i_clk,
     input logic i_rst_n,
 
-    // Hand-off done with its cell energy, a periodic search with N below 2P, and the FLL on
+    // Hand-off done with its cell energy and noise sum, N below 2P in a periodic search, FLL on
     input logic                  i_arm,
     input logic [ACQ_CELL_W-1:0] i_energy,
+    input logic [   NOISE_W-1:0] i_noise,
     input logic                  i_cancel,
     input logic                  i_short_window,
     input logic                  i_fll_on,
@@ -20,9 +21,10 @@ module snf_dwell_refine
     input logic signed [GAP_W-1:0] i_lead,
 
     // First path run result after the hand-off, and whether it is the preamble run's
-    input logic  i_done,
-    input logic  i_preamble,
-    input peak_t i_cell,
+    input logic                i_done,
+    input logic                i_preamble,
+    input peak_t               i_cell,
+    input logic  [NOISE_W-1:0] i_run_noise,
 
     // Sample index, carrier word in use and the configuration
     input logic                i_index_low,
@@ -41,6 +43,9 @@ module snf_dwell_refine
   localparam int BIN_SHIFT = 21;
   localparam int SPAN_W = BIN_W + BIN_SHIFT;
   localparam logic [FREQ_W-1:0] HALF_BIN = FREQ_W'(1) << (BIN_SHIFT - 1);
+  localparam int HALF_NOISE_W = NOISE_W / 2;
+  localparam int PRODUCT_W = 2 * ACQ_CELL_W;
+  localparam int SPLIT_W = 24;
 
   typedef enum logic [3:0] {
     STEP_IDLE,
@@ -54,32 +59,58 @@ module snf_dwell_refine
     STEP_ISSUE
   } step_e;
 
-  step_e                         step_r;
-  logic                          armed_r;
-  logic        [ ACQ_CELL_W+1:0] reference_r;
-  logic                          growing;
-  logic        [     FREQ_W-1:0] freq_r;
-  logic        [     FREQ_W-1:0] cell_freq_r;
-  logic                          cell_seen_r;
-  logic signed [      GAP_W-1:0] middle_r;
-  logic signed [      GAP_W-1:0] count_r;
-  logic                          counting_r;
-  logic                          index_low_r;
-  logic                          sample;
-  logic        [            1:0] recent_r;
-  logic        [            1:0] recent_count;
-  logic        [     FREQ_W-1:0] difference_r;
-  logic        [     FREQ_W-1:0] base_r;
-  logic        [      BIN_W-1:0] bin_r;
-  logic        [     FREQ_W-1:0] bin_word;
-  logic        [     FREQ_W-1:0] fraction_word;
-  logic        [     FREQ_W-1:0] correction_r;
-  logic        [     FREQ_W-1:0] word_r;
-  logic        [     FREQ_W-1:0] offset_r;
-  logic                          far;
-  logic                          start;
-  logic                          fraction_done;
-  logic        [FRACTION_BITS:0] fraction;
+  typedef enum logic [2:0] {
+    GROW_IDLE,
+    GROW_RUN_LOW,
+    GROW_RUN_HIGH,
+    GROW_HANDOFF_LOW,
+    GROW_HANDOFF_HIGH,
+    GROW_SUM,
+    GROW_LOW,
+    GROW_HIGH
+  } grow_e;
+
+  step_e                                step_r;
+  logic                                 armed_r;
+  logic        [        ACQ_CELL_W-1:0] handoff_energy_r;
+  logic        [           NOISE_W-1:0] handoff_noise_r;
+  logic        [        ACQ_CELL_W-1:0] cell_energy_r;
+  logic        [           NOISE_W-1:0] run_noise_r;
+  grow_e                                grow_r;
+  logic        [        ACQ_CELL_W-1:0] factor_energy;
+  logic        [        ACQ_CELL_W-1:0] factor_noise;
+  logic        [         PRODUCT_W-1:0] product_r;
+  logic        [        ACQ_CELL_W-1:0] cell_low_r;
+  logic        [        ACQ_CELL_W-1:0] cell_carry_r;
+  logic        [         PRODUCT_W-1:0] cell_high_r;
+  logic        [        ACQ_CELL_W-1:0] handoff_low_r;
+  logic        [         PRODUCT_W-1:0] handoff_high_r;
+  logic        [NOISE_W+ACQ_CELL_W-1:0] cell_product;
+  logic        [  NOISE_W+ACQ_CELL_W:0] handoff_double;
+  logic                                 low_above_r;
+  logic                                 grown_r;
+  logic        [            FREQ_W-1:0] freq_r;
+  logic        [            FREQ_W-1:0] cell_freq_r;
+  logic                                 cell_seen_r;
+  logic signed [             GAP_W-1:0] middle_r;
+  logic signed [             GAP_W-1:0] count_r;
+  logic                                 counting_r;
+  logic                                 index_low_r;
+  logic                                 sample;
+  logic        [                   1:0] recent_r;
+  logic        [                   1:0] recent_count;
+  logic        [            FREQ_W-1:0] difference_r;
+  logic        [            FREQ_W-1:0] base_r;
+  logic        [             BIN_W-1:0] bin_r;
+  logic        [            FREQ_W-1:0] bin_word;
+  logic        [            FREQ_W-1:0] fraction_word;
+  logic        [            FREQ_W-1:0] correction_r;
+  logic        [            FREQ_W-1:0] word_r;
+  logic        [            FREQ_W-1:0] offset_r;
+  logic                                 far;
+  logic                                 start;
+  logic                                 fraction_done;
+  logic        [       FRACTION_BITS:0] fraction;
 
   // Note the carrier word at the middle sample of the centre cell
   // With the FLL on, the word moves while the run reads the cell, and the cell's bin measures the
@@ -122,16 +153,9 @@ module snf_dwell_refine
     end
   end
 
-  // Check every hand-off of a search with N below 2P with the FLL off, and with the FLL on only
-  // a hand-off whose cell the run finds grown past 1.5 times the hand-off's own
-  // With the FLL off nothing else moves the word before the unique word, and at small M even a
-  // whole cell gives a poor fraction. With the FLL on a whole cell is left to the pull-in, because
-  // the run's single cell is no better an estimate than the hand-off's, and only a part-filled
-  // cell several bins off is corrected.
-  assign growing = {1'b0, i_cell.energy, 1'b0} > reference_r;
+  // Check every hand-off of a periodic search with N below 2P
   assign start = (step_r == STEP_IDLE) && armed_r && !i_cancel && i_done && i_preamble &&
-      cell_seen_r && i_cell.valid && !i_cell.flat &&
-      (i_fll_on ? growing : i_short_window);
+      cell_seen_r && i_cell.valid && !i_cell.flat && i_short_window;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -144,9 +168,84 @@ module snf_dwell_refine
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_arm) reference_r <= {1'b0, i_energy, 1'b0} + {2'b00, i_energy};
-    if (start) freq_r <= i_freq;
+    if (i_arm) begin
+      handoff_energy_r <= i_energy;
+      handoff_noise_r  <= i_noise;
+    end
+    if (start) begin
+      freq_r        <= i_freq;
+      cell_energy_r <= i_cell.energy;
+      run_noise_r   <= i_run_noise;
+    end
     base_r <= i_centre - HALF_BIN;
+  end
+
+  // Compare the two cells, each against the noise sum of its own result
+  // The preamble run requantizes more coarsely and has one dwell where the search round has K1, so
+  // raw energies do not compare. The run's cell must exceed twice the hand-off's in this measure,
+  // E_run x noise_handoff > 2 E_handoff x noise_run, formed exactly while the fraction runs.
+  always_comb begin
+    factor_energy = cell_energy_r;
+    factor_noise  = handoff_noise_r[HALF_NOISE_W-1:0];
+    case (grow_r)
+      GROW_RUN_HIGH: factor_noise = handoff_noise_r[NOISE_W-1:HALF_NOISE_W];
+      GROW_HANDOFF_LOW: begin
+        factor_energy = handoff_energy_r;
+        factor_noise  = run_noise_r[HALF_NOISE_W-1:0];
+      end
+      GROW_HANDOFF_HIGH: begin
+        factor_energy = handoff_energy_r;
+        factor_noise  = run_noise_r[NOISE_W-1:HALF_NOISE_W];
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign cell_product   = {cell_high_r, cell_low_r};
+  assign handoff_double = {handoff_high_r, handoff_low_r, 1'b0};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grow_r <= GROW_IDLE;
+    end else if (start) begin
+      grow_r <= GROW_RUN_LOW;
+    end else if (grow_r == GROW_HIGH) begin
+      grow_r <= GROW_IDLE;
+    end else if (grow_r != GROW_IDLE) begin
+      grow_r <= grow_e'(grow_r + 3'd1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    product_r <= factor_energy * factor_noise;
+    case (grow_r)
+      GROW_RUN_HIGH: begin
+        cell_low_r   <= product_r[ACQ_CELL_W-1:0];
+        cell_carry_r <= product_r[PRODUCT_W-1:ACQ_CELL_W];
+      end
+      GROW_HANDOFF_LOW: begin
+        cell_high_r <= product_r + PRODUCT_W'(cell_carry_r);
+      end
+      GROW_HANDOFF_HIGH: begin
+        handoff_low_r <= product_r[ACQ_CELL_W-1:0];
+        cell_carry_r  <= product_r[PRODUCT_W-1:ACQ_CELL_W];
+      end
+      GROW_SUM: begin
+        handoff_high_r <= product_r + PRODUCT_W'(cell_carry_r);
+      end
+      GROW_LOW: begin
+        low_above_r <= cell_product[SPLIT_W-1:0] > handoff_double[SPLIT_W-1:0];
+      end
+      GROW_HIGH: begin
+        grown_r <= ({1'b0, cell_product[NOISE_W+ACQ_CELL_W-1:SPLIT_W]} >
+                    handoff_double[NOISE_W+ACQ_CELL_W:SPLIT_W]) ||
+            (({1'b0, cell_product[NOISE_W+ACQ_CELL_W-1:SPLIT_W]} ==
+              handoff_double[NOISE_W+ACQ_CELL_W:SPLIT_W]) && low_above_r);
+      end
+      default: begin
+      end
+    endcase
   end
 
   // Place the carrier between the winning bin and its neighbours
@@ -186,7 +285,7 @@ module snf_dwell_refine
         STEP_WRAP:    step_r <= STEP_PLACE;
         STEP_PLACE:   step_r <= STEP_DIFFER;
         STEP_DIFFER:  step_r <= STEP_JUDGE;
-        STEP_JUDGE:   step_r <= (far || !i_fll_on) ? STEP_ISSUE : STEP_IDLE;
+        STEP_JUDGE:   step_r <= (!i_fll_on || (grown_r && far)) ? STEP_ISSUE : STEP_IDLE;
         STEP_ISSUE:   step_r <= STEP_IDLE;
         default:      step_r <= STEP_IDLE;
       endcase
@@ -222,7 +321,7 @@ module snf_dwell_refine
     endcase
   end
 
-  // Set the word beyond half a bin from the word in use, or always with the FLL off
+  // Set the word beyond half a bin from the word in use with the FLL on, or always with it off
   // A closer estimate is left to the FLL, whose pull-in from the hand-off is already under way
   // and would be cut short by a late restart.
   assign far = difference_r[FREQ_W-1] ? (~difference_r[FREQ_W-2:BIN_SHIFT-1] != '0) :
@@ -233,6 +332,12 @@ module snf_dwell_refine
   assign o_set_freq = word_r;
 
 `ifndef SYNTHESIS
+  // The cell comparison is done before the word is judged
+  a_grown_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r == STEP_JUDGE |->
+      grow_r == GROW_IDLE)
+  else $error("snf_dwell_refine: cell comparison still running at the judgement");
+
   // The middle sample of the centre cell is still ahead when the run is presented
   a_middle_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |->

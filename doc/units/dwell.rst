@@ -848,21 +848,33 @@ these hold:
 
 - the run is a preamble run,
 - its centre cell is valid and not flat,
-- with the FLL off, N is below 2P and the search is periodic (the growth
-  rule of Search does not apply),
-- with the FLL on, the centre cell has grown past 1.5 times the energy of
-  the handed-off cell, as it does after a hand-off from a part-filled cell.
+- N is below 2P and the search is periodic (the growth rule of Search does
+  not apply).
 
-With the FLL off every such hand-off is checked, because nothing else moves
+With the FLL off every such hand-off is corrected, because nothing else moves
 the word before the unique word, and a saturated hand-off cell or the close
 bins of a whole cell at small M can leave its word more than half a bin off.
 The preamble length of the interface specification keeps the run's cell on
-preamble chips for every hand-off then (see below). With the FLL on a whole
-cell is left to the pull-in, because the run's single cell is no better an
-estimate than the hand-off's: at M = 128 and 6 dB chip SNR it lay 0.53 bin
-off in ``top_rate_24``. A path run requantizes its samples more coarsely
-than the search (see Samples and offsets in the acquisition engine guide),
-so the growth test can miss a part-filled cell at small M.
+preamble chips for every hand-off then (see below).
+
+With the FLL on the check's estimate replaces the word only when its cell is
+the better measure, which is the case after a hand-off from a part-filled
+cell. Each cell is taken against the noise sum of its own result, because the
+path run requantizes its samples two bits more coarsely than the search (see
+Samples and offsets in the acquisition engine guide) and has one dwell where
+the search round has K\ :sub:`1`. The run's cell counts as grown when::
+
+    E_run x noise_sum_handoff > 2 x E_handoff x noise_sum_run
+
+The product of the energy and the noise sum is formed exactly over 48 bits,
+two 16 x 16 multiplies each, while the fraction is taken. A whole hand-off
+cell stays below this in every top test (1.84 to 1.90 at M = 512 and 12 dB
+chip SNR in ``top_carrier_fll_m512_p511``, 0.89 to 1.16 at M = 128 and 6 dB
+in ``top_rate_24``). A cell two thirds filled, as a round with N just below
+2P meets it, lies at 5.5 to 6.4 in ``top_random_s90``. A whole cell is left
+to the pull-in, because the run's single cell is then no better an estimate
+than the hand-off's, and at M = 128 and 6 dB it lay 0.53 bin off in
+``top_rate_24``.
 
 The bin b of the centre cell and its fraction f, taken by a second
 ``snf_dwell_fraction`` as in Hand-off, give the carrier's offset from the
@@ -888,9 +900,8 @@ F chips. The set is made when
 - the FLL is off (``FLL.DUMPS`` 0), whatever the estimate's distance from
   the word in use, because the hand-off's word can lie just over half a bin
   off and nothing else would move it before the unique word, or
-- the FLL is on and the estimate lies more than half a bin (2\ :sup:`20`)
-  from ``i_freq`` at the run's result, as after a hand-off from a
-  part-filled cell several bins off.
+- the FLL is on, the run's cell has grown as above, and the estimate lies
+  more than half a bin (2\ :sup:`20`) from ``i_freq`` at the run's result.
 
 With the FLL on, an estimate within half a bin leaves the word and the FLL
 as they are, because a restart late in the preamble would cut the pull-in
@@ -1635,7 +1646,9 @@ slack limit of a path slew, which are design values only.
      - The same at M = 128 with N = 256 over P = 127, where nothing may be set
    * - ``dwell_carrier_check_fll1``, ``dwell_carrier_check_fll4``
      - The same at M = 1,024 with pull-ins of 64 and 256 chips, where the
-       word is checked only for a grown cell and set only when the estimate
+       word is set only for a cell grown against the noise sums of the two
+       results (the run's noise sum drawn from a quarter to twice the
+       hand-off's) and only when the estimate
        lies more than half a bin from the word at the result. One burst
        places the estimate exactly half a bin from it and must be left alone,
        another 0.53 bin from it and must be set.
@@ -1753,8 +1766,8 @@ Limitations
   the set after the latest hand-off before the unique word, but not the end
   of the pull-in that follows it. With the FLL on, a whole-cell hand-off
   more than half a bin off is left to the FLL, whose pull-in is laid out for
-  half a bin, and a part-filled cell that the growth test misses is not
-  corrected.
+  half a bin. A cell filled to more than about 80% seldom passes the growth
+  test, and its word is also left to the FLL.
 - With a preamble shorter than the bound of Carrier check, the unique word
   can be found before the check sets its word, which then stays uncorrected,
   the pull-in from the corrected word can be cut short by the unique word, or

@@ -93,10 +93,11 @@ module tb_handoff_probe
 
       // Report the centre cell of every preamble run and every word that the carrier check sets
       if (i_result.done && i_result.mode == ACQ_RUN_PATH && i_result.centre.valid) begin
-        $display("[%0t] preamble run: centre offset %0d bin %0d, energies %0d %0d %0d%s", $time,
-                 i_result.centre.location.offset, i_result.centre.location.bin,
-                 i_result.centre.energy_below, i_result.centre.energy,
-                 i_result.centre.energy_above, i_result.centre.flat ? " (flat)" : "");
+        $display(
+            "[%0t] preamble run: centre offset %0d bin %0d, energies %0d %0d %0d%s, noise sum %0d",
+            $time, i_result.centre.location.offset, i_result.centre.location.bin,
+            i_result.centre.energy_below, i_result.centre.energy, i_result.centre.energy_above,
+            i_result.centre.flat ? " (flat)" : "", i_result.noise_sum);
       end
       if (i_carrier_cmd.set_valid && i_state == CH_HANDOFF) begin
         handoff_word = longint'($signed(i_carrier_cmd.set_freq));

@@ -3057,11 +3057,12 @@ module tb_dwell;
   // Carrier word that the check should set, or -1 for none
   // Every preamble run of a periodic search with N below 2P is checked. The bin and fraction of
   // its centre cell correct the word at the cell's middle sample, and the result is kept within
-  // -8.5 to +7.5 bins of the search centre. With the FLL on only a cell grown past 1.5 times the
-  // hand-off's is checked, and it is set only when it lies more than half a bin from the word in
-  // use at the run's result.
-  function automatic longint carrier_check_word(input longint cell_word, input longint result_word,
-                                                input longint handoff_energy, input peak_t centre);
+  // -8.5 to +7.5 bins of the search centre. With the FLL on it is set only when the centre cell
+  // exceeds twice the hand-off's, each taken against the noise sum of its own result, and it lies
+  // more than half a bin from the word in use at the run's result.
+  function automatic longint carrier_check_word(
+      input longint cell_word, input longint result_word, input longint handoff_energy,
+      input longint handoff_noise, input longint run_noise, input peak_t centre);
     longint bin = longint'(centre.location.bin);
     longint correction;
     longint place;
@@ -3077,20 +3078,23 @@ module tb_dwell;
     if (place >= 64'h100_0000) place -= 64'h200_0000;
     word = (base + place) & 64'hFFFF_FFFF;
     if (cfg.fll_dumps == '0) return word;
-    if (2 * longint'(centre.energy) <= 3 * handoff_energy) return -1;
+    if (longint'(centre.energy) * handoff_noise <= 2 * handoff_energy * run_noise) return -1;
     difference = (word - result_word) & 64'hFFFF_FFFF;
     if (difference >= 64'h8000_0000) difference -= 64'h1_0000_0000;
     if (difference <= half_bin && difference >= -half_bin) return -1;
     return word;
   endfunction
 
-  // Draw the centre cell of burst n, grown past the hand-off's cell or not
+  // Draw the centre cell of burst n, grown past twice the hand-off's cell or not against the
+  // noise sums of the two results
   function automatic peak_t carrier_check_cell(input int n, input longint handoff_energy,
+                                               input longint handoff_noise, input longint run_noise,
                                                input bit grow);
     peak_t  centre;
     longint energy;
-    if (grow) energy = handoff_energy * longint'($urandom_range(80, 16)) / 10;
-    else energy = handoff_energy * longint'($urandom_range(14, 3)) / 10;
+    if (grow) energy = handoff_energy * run_noise * longint'($urandom_range(80, 21)) / 10;
+    else energy = handoff_energy * run_noise * longint'($urandom_range(19, 3)) / 10;
+    energy /= handoff_noise;
     if (energy > 65535) energy = 65535;
     if (energy < 1) energy = 1;
     centre =
@@ -3124,6 +3128,8 @@ module tb_dwell;
     int chosen, previous, carrier_from;
     longint handoff_word = -1;
     longint handoff_energy;
+    longint handoff_noise;
+    longint run_noise;
     longint want;
     longint set_word = -1;
     longint set_cycle = -1;
@@ -3138,8 +3144,12 @@ module tb_dwell;
     string notes;
     detection = single_detection(1, chosen);
     handoff_energy = longint'(detection.result.peak[chosen].energy);
-    centre = carrier_check_cell(n, handoff_energy, grow);
-    pre = empty_path_plan(1_000_000, 200);
+    handoff_noise = longint'(detection.result.noise_sum);
+    // Give the run a noise sum of a quarter to twice the hand-off's, as the coarser path scale and
+    // the dwells of a round make them differ
+    run_noise = handoff_noise * longint'($urandom_range(32, 4)) / 16;
+    centre = carrier_check_cell(n, handoff_energy, handoff_noise, run_noise, grow);
+    pre = empty_path_plan(run_noise, 200);
     pre.exact = 1;
     pre.result.centre = centre;
     previous = handoff_count;
@@ -3165,7 +3175,8 @@ module tb_dwell;
       end
     end
     expect_true(middle_word >= 0, "no carrier word at the middle sample of the centre cell");
-    want = carrier_check_word(middle_word, whole_result_word, handoff_energy, centre);
+    want = carrier_check_word(middle_word, whole_result_word, handoff_energy, handoff_noise,
+                              run_noise, centre);
     check_cycles = fraction_short(centre) ? CHECK_CYCLES - FRACTION_DIVIDE_CYCLES : CHECK_CYCLES;
     due = want >= 0;
     if (uw_first) want = -1;
