@@ -53,10 +53,6 @@ module snf_burst
   localparam int STAMP_WAIT_W = $clog2(STAMP_WAIT + 1);
   localparam int REPORT_INDEX_W = $clog2(REPORT_WORDS);
   localparam int ERASURE_W = 32;
-  // Cycles of verdicts in flight after a restart, more than the correlator's 6 and the symbol
-  // unit's output
-  localparam int QUIET_CYCLES = 16;
-  localparam int QUIET_W = $clog2(QUIET_CYCLES + 1);
   // Cycles from the end event to the first report word. The time stamp can still run one
   // calculation and have one more waiting, of at most 54 cycles each.
   localparam int REPORT_DELAY = 128;
@@ -131,10 +127,6 @@ module snf_burst
   logic                                stamp_arm_r;
 
   // Restart of the unique-word search on a new main finger
-  logic           [      FINGER_W-1:0] main_prev_r;
-  logic                                main_moved;
-  logic           [       QUIET_W-1:0] quiet_r;
-  logic                                uw_live;
 
   // Correlator
   logic                                uw_valid;
@@ -217,18 +209,6 @@ module snf_burst
   assign burst_open  = (state_r == BURST_UW) || (state_r == BURST_DATA);
   assign start_now   = (state_r == BURST_IDLE) && i_dwell_event.handoff;
 
-  // Drop the verdicts still in the correlator when the search restarts, because they come from
-  // hypotheses of the old main finger
-  always_ff @(posedge i_clk) begin
-    main_prev_r <= i_rst_n ? i_main_finger : '0;
-    if (!i_rst_n) quiet_r <= '0;
-    else if (state_r == BURST_UW && main_moved) quiet_r <= QUIET_W'(QUIET_CYCLES);
-    else if (quiet_r != '0) quiet_r <= quiet_r - 1'b1;
-  end
-
-  assign main_moved = i_main_finger != main_prev_r;
-  assign uw_live = uw_valid && (quiet_r == '0);
-
   // Compare the unique word while the burst waits for it
   always_comb begin
     hyp_gated = i_hyp;
@@ -254,11 +234,11 @@ module snf_burst
   // Choose the largest correlation over one symbol of every hypothesis from the first match
   assign symbol_hyps = (i_cfg.sf < SF_W'(NUM_HYPS)) ? COUNT_W'(i_cfg.sf) : COUNT_W'(NUM_HYPS);
   assign choice_window = symbol_hyps - COUNT_W'(1);
-  assign window_match = uw_live && uw_match && !extending_r;
+  assign window_match = uw_valid && uw_match && !extending_r;
   assign better = window_match && (!choosing_r || (uw_corr > best_corr_r));
   assign window_fewest = (window_match && (!choosing_r || uw_errors < fewest_r)) ? uw_errors :
       fewest_r;
-  assign window_end = (state_r == BURST_UW) && uw_live && !extending_r &&
+  assign window_end = (state_r == BURST_UW) && uw_valid && !extending_r &&
       ((!choosing_r && uw_match && choice_window == '0) ||
        (choosing_r && remaining_r == COUNT_W'(1)));
 
@@ -267,10 +247,10 @@ module snf_burst
   // so it can match the word a symbol before its place with errors, ahead of the true match.
   // A burst of one data symbol skips this to keep the guard time.
   assign extend = window_end && extend_allowed_r && (window_fewest != '0);
-  assign later_better = uw_live && extending_r && uw_match && (uw_errors < fewest_r) &&
+  assign later_better = uw_valid && extending_r && uw_match && (uw_errors < fewest_r) &&
       (!later_valid_r || (uw_errors < later_errors_r) ||
        ((uw_errors == later_errors_r) && (uw_corr > later_corr_r)));
-  assign later_end = (state_r == BURST_UW) && uw_live && extending_r &&
+  assign later_end = (state_r == BURST_UW) && uw_valid && extending_r &&
       (remaining_r == COUNT_W'(1));
   assign found = (window_end && !extend) || later_end;
   assign take_later = later_better || (extending_r && later_valid_r);
@@ -483,8 +463,8 @@ module snf_burst
             best_freq_r   <= i_freq;
           end
           fewest_r <= window_fewest;
-          if (uw_live && choosing_r) remaining_r <= remaining_r - 1'b1;
-          if (uw_live && uw_match && !choosing_r) begin
+          if (uw_valid && choosing_r) remaining_r <= remaining_r - 1'b1;
+          if (uw_valid && uw_match && !choosing_r) begin
             choosing_r  <= 1'b1;
             remaining_r <= choice_window;
           end
@@ -509,11 +489,6 @@ module snf_burst
             settle_r   <= SETTLE_W'(SETTLE_MIN);
             snr_start_r <= 1'b1;
             state_r    <= BURST_SETTLE;
-          end else if (main_moved) begin
-            // Search again on the new main finger, whose chips the hypotheses must follow
-            timing_r.burst_start <= 1'b1;
-            choosing_r           <= 1'b0;
-            extending_r          <= 1'b0;
           end else if (found) begin
             timing_r.uw_found   <= 1'b1;
             timing_r.hyp        <= found_hyp;

@@ -47,6 +47,7 @@ module snf_symbol
     index_t                  index;
     logic                    erasure;
     logic [NUM_FINGERS-1:0]  fingers;
+    logic                    own;
     logic                    tau_ok;
     logic signed [TAU_W-1:0] tau;
     logic [RECIP_W-1:0]      tau_recip;
@@ -142,6 +143,7 @@ module snf_symbol
   index_t hyp_request_index;
   logic signed [CORDIC_W-1:0] hyp_request_re;
   logic signed [CORDIC_W-1:0] hyp_request_im;
+  logic hyp_request_own;
   logic command_valid;
   logic signed [SF_W:0] command_delta;
   logic signed [SYM_INDEX_W-1:0] command_offset;
@@ -153,6 +155,7 @@ module snf_symbol
   logic [NUM_FINGERS-1:0] item_fingers;
   logic item_take;
   logic [1:0] hyp_turn;
+  logic hyp_own;
 
   snf_symbol_hyp #(
       .ACC_W(ACC_W)
@@ -179,7 +182,7 @@ module snf_symbol
       .i_uw_found          (i_timing_cmd.uw_found && state_r == ST_SEARCH && !clear),
       .i_uw_hyp            (i_timing_cmd.hyp),
       .i_data_start        (i_timing_cmd.data_start),
-      .i_turn_valid        (o_hyp.valid),
+      .i_turn_valid        (o_hyp.valid && hyp_own),
       .i_turn_hyp          (o_hyp.hyp),
       .i_turn_tag          (o_hyp.sym_index[3:0]),
       .i_turn              (hyp_turn),
@@ -188,6 +191,7 @@ module snf_symbol
       .o_request_index     (hyp_request_index),
       .o_request_re        (hyp_request_re),
       .o_request_im        (hyp_request_im),
+      .o_request_own       (hyp_request_own),
       .o_command_valid     (command_valid),
       .o_command_delta     (command_delta),
       .o_command_offset    (command_offset),
@@ -400,6 +404,7 @@ module snf_symbol
         index: next_index_r,
         erasure: 1'b1,
         fingers: '0,
+        own: 1'b0,
         tau_ok: 1'b0,
         tau: '0,
         tau_recip: '0
@@ -410,6 +415,7 @@ module snf_symbol
       cordic_tag.data = 1'b0;
       cordic_tag.index = hyp_request_index;
       cordic_tag.erasure = 1'b0;
+      cordic_tag.own = hyp_request_own;
     end else if (from_head) begin
       cordic_re = head_re;
       cordic_im = head_im;
@@ -421,7 +427,7 @@ module snf_symbol
     end else if (from_hyp && !item_lost) begin
       cordic_re = item_re;
       cordic_im = item_im;
-      cordic_tag.erasure = 1'b0;
+      cordic_tag.erasure = item_fingers == '0;
       cordic_tag.fingers = item_fingers;
     end
 
@@ -475,11 +481,13 @@ module snf_symbol
       .i_index       (out_tag.index),
       .i_erasure     (out_tag.erasure),
       .i_fingers     (out_tag.fingers),
+      .i_own         (out_tag.own),
       .i_tau_ok      (out_tag.tau_ok),
       .i_tau         (out_tag.tau),
       .i_tau_recip   (out_tag.tau_recip),
       .o_hyp         (o_hyp),
       .o_hyp_turn    (hyp_turn),
+      .o_hyp_own     (hyp_own),
       .o_data        (o_data),
       .o_diff        (o_diff),
       .o_update_valid(update_valid),

@@ -28,12 +28,14 @@ module snf_symbol_decide
     input logic        [SYM_INDEX_W-1:0] i_index,
     input logic                          i_erasure,
     input logic        [NUM_FINGERS-1:0] i_fingers,
+    input logic                          i_own,
     input logic                          i_tau_ok,
     input logic signed [      TAU_W-1:0] i_tau,
     input logic        [    RECIP_W-1:0] i_tau_recip,
 
     output hyp_decision_t        o_hyp,
     output logic           [1:0] o_hyp_turn,
+    output logic                 o_hyp_own,
     output data_decision_t       o_data,
     output diff_phase_t          o_diff,
 
@@ -61,6 +63,7 @@ module snf_symbol_decide
     logic [SYM_INDEX_W-1:0] index;
     logic                   erasure;
     logic [NUM_FINGERS-1:0] fingers;
+    logic                   own;
     logic                   tau_ok;
     logic [CORDIC_W-1:0]    mag;
     logic [ANGLE_W-1:0]     phase;
@@ -134,6 +137,7 @@ module snf_symbol_decide
         index: i_index,
         erasure: i_erasure,
         fingers: i_fingers,
+        own: i_own,
         tau_ok: i_tau_ok,
         mag: i_mag,
         phase: i_phase
@@ -221,6 +225,7 @@ module snf_symbol_decide
     o_hyp.soft0 <= soft0;
     o_hyp.soft1 <= soft1;
     o_hyp_turn <= q3_turn_r;
+    o_hyp_own <= carry_r[2].own;
 
     o_data.sym_index <= carry_r[2].index;
     o_data.erasure <= carry_r[2].erasure;

@@ -48,6 +48,7 @@ module snf_symbol_hyp
     output logic        [SYM_INDEX_W-1:0] o_request_index,
     output logic signed [   CORDIC_W-1:0] o_request_re,
     output logic signed [   CORDIC_W-1:0] o_request_im,
+    output logic                          o_request_own,
 
     // Symbol phase command and the first data symbol in progress
     output logic                          o_command_valid,
@@ -176,13 +177,31 @@ module snf_symbol_hyp
     end
   end
 
+  // Note a move of the main role during the search. The chips on the input
+  // come from the new finger from this cycle on.
+  logic [FINGER_W-1:0] main_prev_r;
+  logic [FINGER_W-1:0] old_r;
+  logic moved_r;
+  logic move;
+
+  assign move = searching_r && !uw_mode_r && i_main_finger != main_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    main_prev_r <= i_main_finger;
+    if (!i_rst_n) old_r <= '0;
+    else if (move) old_r <= main_prev_r;
+    if (!i_rst_n || restart) moved_r <= 1'b0;
+    else if (move) moved_r <= 1'b1;
+  end
+
   // Flag a main-finger chip whose flags do not follow the previous chip. The
   // finger stopped while its generator ran on, so the chips in between are
-  // missing and the fine timing must drop the windows that span the gap.
+  // missing and the fine timing must drop the windows that span the gap. The
+  // first chip after a move is flagged too, because it comes from another path.
   logic chip_jump;
 
   assign chip_jump = i_chip_valid && searching_r && !uw_mode_r &&
-      (i_chip_in_sym != next_cis_r || i_sym_index != next_gs_r);
+      (i_chip_in_sym != next_cis_r || i_sym_index != next_gs_r || move);
 
   // Stage 1: running sum and boundary match
   acc_t sum_re_r;
@@ -233,6 +252,7 @@ module snf_symbol_hyp
   acc_t sum_last_im_r[NUM_HYPS];
   logic [SYM_INDEX_W-1:0] base_r[NUM_HYPS];
   logic [SYM_INDEX_W-1:0] base_next_r[NUM_HYPS];
+  logic [NUM_HYPS-1:0] based_r;
   logic [NUM_HYPS-1:0] started_r;
   logic [HYP_W-1:0] h1_hyp;
   logic h2_valid_r;
@@ -323,7 +343,7 @@ module snf_symbol_hyp
     if (h1_valid_r) begin
       sum_last_re_r[h1_hyp] <= h1_sum_re_r;
       sum_last_im_r[h1_hyp] <= h1_sum_im_r;
-      if (!started_r[h1_hyp]) begin
+      if (!based_r[h1_hyp]) begin
         base_r[h1_hyp] <= h1_gs_r;
         base_next_r[h1_hyp] <= h1_gs_r + 1'b1;
       end
@@ -453,7 +473,14 @@ module snf_symbol_hyp
     h5_index_r <= h4_index_r;
   end
 
-  // Pipeline control
+  // Pipeline control. A move drops the symbols under way, whose products the
+  // old finger's buffer unit gives as well, and starts every hypothesis again
+  // on the new finger. Its symbols keep the indices of the first boundaries.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) based_r <= '0;
+    else if (h1_valid_r) based_r[h1_hyp] <= 1'b1;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
       h1_valid_r  <= 1'b0;
@@ -461,6 +488,17 @@ module snf_symbol_hyp
       h2_valid_r  <= 1'b0;
       w2_valid_r  <= 1'b0;
       w3_valid_r  <= 1'b0;
+      h3_valid_r  <= 1'b0;
+      h4_valid_r  <= 1'b0;
+      h5_valid_r  <= 1'b0;
+      started_r   <= '0;
+      has_prev_r  <= '0;
+    end else if (move) begin
+      h1_valid_r  <= |hit;
+      h1_window_r <= |hit;
+      h2_valid_r  <= 1'b0;
+      w2_valid_r  <= h1_window_r;
+      w3_valid_r  <= w2_valid_r;
       h3_valid_r  <= 1'b0;
       h4_valid_r  <= 1'b0;
       h5_valid_r  <= 1'b0;
@@ -480,11 +518,147 @@ module snf_symbol_hyp
     end
   end
 
-  assign o_request_valid = h5_valid_r && !uw_mode_r;
-  assign o_request_hyp = h5_hyp_r;
-  assign o_request_index = h5_index_r;
-  assign o_request_re = h5_re_r;
-  assign o_request_im = h5_im_r;
+  // Decisions of every hypothesis in order of sym_index. After a move the old
+  // finger's products fill in each hypothesis until the new finger's own reach
+  // the next index, so that a word under way keeps every symbol once. A
+  // product ahead of the next index is left to the old finger while it holds
+  // its path, and otherwise taken with the gap, as after a jump.
+  logic [SYM_INDEX_W-1:0] next_index_r[NUM_HYPS];
+  logic [NUM_HYPS-1:0] have_r;
+  logic [NUM_HYPS-1:0] bridge_r;
+  logic own_due;
+  logic [SYM_INDEX_W-1:0] own_gap;
+  logic own_take;
+  logic own_drop;
+  logic bridge_ok;
+
+  assign bridge_ok = i_finger_locked[old_r];
+  assign own_due = h5_valid_r && !uw_mode_r;
+  assign own_gap = h5_index_r - next_index_r[h5_hyp_r];
+  assign own_take = own_due && (own_gap == '0 ||
+      (!own_gap[SYM_INDEX_W-1] && !(bridge_r[h5_hyp_r] && bridge_ok)));
+  assign own_drop = own_due && own_gap[SYM_INDEX_W-1];
+
+  // Register the old finger's products, then rebase their tags on the first
+  // boundary of each hypothesis
+  logic [NUM_FINGERS-1:0] product_valid;
+  logic [HYP_W-1:0] product_hyp[NUM_FINGERS];
+  logic [SYM_INDEX_W-1:0] product_tag[NUM_FINGERS];
+  logic signed [CORDIC_W-1:0] product_re[NUM_FINGERS];
+  logic signed [CORDIC_W-1:0] product_im[NUM_FINGERS];
+  logic b1_valid_r;
+  logic [HYP_W-1:0] b1_hyp_r;
+  logic [SYM_INDEX_W-1:0] b1_tag_r;
+  norm_t b1_re_r;
+  norm_t b1_im_r;
+  logic b2_valid_r;
+  logic [HYP_W-1:0] b2_hyp_r;
+  logic [SYM_INDEX_W-1:0] b2_index_r;
+  norm_t b2_re_r;
+  norm_t b2_im_r;
+  logic bridge_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      b1_valid_r <= 1'b0;
+      b2_valid_r <= 1'b0;
+    end else begin
+      b1_valid_r <= moved_r && !uw_mode_r && product_valid[old_r] && i_main_finger != old_r;
+      b2_valid_r <= b1_valid_r && based_r[b1_hyp_r] && bridge_r[b1_hyp_r];
+    end
+    b1_hyp_r   <= product_hyp[old_r];
+    b1_tag_r   <= product_tag[old_r];
+    b1_re_r    <= product_re[old_r];
+    b1_im_r    <= product_im[old_r];
+    b2_hyp_r   <= b1_hyp_r;
+    b2_index_r <= b1_tag_r - base_next_r[b1_hyp_r];
+    b2_re_r    <= b1_re_r;
+    b2_im_r    <= b1_im_r;
+  end
+
+  assign bridge_take = b2_valid_r && !uw_mode_r && bridge_r[b2_hyp_r] && bridge_ok &&
+      b2_index_r == next_index_r[b2_hyp_r] && !(own_take && h5_hyp_r == b2_hyp_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      have_r   <= '0;
+      bridge_r <= '0;
+      for (int h = 0; h < NUM_HYPS; h++) next_index_r[h] <= SYM_INDEX_W'(1);
+    end else begin
+      if (bridge_take) begin
+        have_r[b2_hyp_r] <= 1'b1;
+        next_index_r[b2_hyp_r] <= b2_index_r + 1'b1;
+      end
+      if (own_take || own_drop) bridge_r[h5_hyp_r] <= 1'b0;
+      if (own_take) begin
+        have_r[h5_hyp_r] <= 1'b1;
+        next_index_r[h5_hyp_r] <= h5_index_r + 1'b1;
+      end
+      if (move) bridge_r <= '1;
+    end
+  end
+
+  // Queue a decision that meets another in the same cycle. Each finger gives at
+  // most one product per chip, and chips come at most every other cycle, so
+  // the queue stays short and the order of each hypothesis holds.
+  localparam int ASK_QUEUE = 4;
+  localparam int ASK_QUEUE_W = $clog2(ASK_QUEUE);
+
+  typedef struct packed {
+    logic [HYP_W-1:0]       hyp;
+    logic [SYM_INDEX_W-1:0] index;
+    norm_t                  re;
+    norm_t                  im;
+    logic                   own;
+  } ask_t;
+
+  ask_t ask_queue_r[ASK_QUEUE];
+  logic [ASK_QUEUE_W-1:0] ask_head_r;
+  logic [ASK_QUEUE_W-1:0] ask_tail_r;
+  logic [ASK_QUEUE_W:0] ask_count_r;
+  ask_t own_ask;
+  ask_t bridge_ask;
+  ask_t ask_out;
+  logic ask_pending;
+  logic [1:0] ask_push;
+  ask_t ask_first;
+
+  assign own_ask = '{hyp: h5_hyp_r, index: h5_index_r, re: h5_re_r, im: h5_im_r, own: 1'b1};
+  assign bridge_ask = '{hyp: b2_hyp_r, index: b2_index_r, re: b2_re_r, im: b2_im_r, own: 1'b0};
+  assign ask_pending = ask_count_r != '0;
+
+  always_comb begin
+    if (ask_pending) begin
+      ask_out   = ask_queue_r[ask_head_r];
+      ask_push  = 2'(own_take) + 2'(bridge_take);
+      ask_first = own_take ? own_ask : bridge_ask;
+    end else begin
+      ask_out   = own_take ? own_ask : bridge_ask;
+      ask_push  = 2'(own_take && bridge_take);
+      ask_first = bridge_ask;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      ask_head_r  <= '0;
+      ask_tail_r  <= '0;
+      ask_count_r <= '0;
+    end else begin
+      ask_head_r  <= ask_head_r + ASK_QUEUE_W'(ask_pending);
+      ask_tail_r  <= ask_tail_r + ASK_QUEUE_W'(ask_push);
+      ask_count_r <= ask_count_r + (ASK_QUEUE_W + 1)'(ask_push) - (ASK_QUEUE_W + 1)'(ask_pending);
+    end
+    if (ask_push != '0) ask_queue_r[ask_tail_r] <= ask_first;
+    if (ask_push == 2'd2) ask_queue_r[ask_tail_r+1'b1] <= bridge_ask;
+  end
+
+  assign o_request_valid = ask_pending || own_take || bridge_take;
+  assign o_request_hyp = ask_out.hyp;
+  assign o_request_index = ask_out.index;
+  assign o_request_re = ask_out.re;
+  assign o_request_im = ask_out.im;
+  assign o_request_own = ask_out.own;
 
   // Product buffers of every finger
   localparam int EPOCH_W = 4;
@@ -565,7 +739,12 @@ module snf_symbol_hyp
         .o_write_due      (buffer_write[f]),
         .o_write_addr     (buffer_waddr[f]),
         .o_source_has_last(buffer_has_last[f]),
-        .o_source_last    (buffer_last[f])
+        .o_source_last    (buffer_last[f]),
+        .o_product_valid  (product_valid[f]),
+        .o_product_hyp    (product_hyp[f]),
+        .o_product_tag    (product_tag[f]),
+        .o_product_re     (product_re[f]),
+        .o_product_im     (product_im[f])
     );
   end
 
@@ -1186,7 +1365,7 @@ module snf_symbol_hyp
 
   a_winner_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_uw_found && searching_r && !uw_mode_r) |-> hyp_on[i_uw_hyp] && has_prev_r[i_uw_hyp])
+      (i_uw_found && searching_r && !uw_mode_r) |-> hyp_on[i_uw_hyp] && have_r[i_uw_hyp])
   else $error("snf_symbol_hyp: unique word on hypothesis %0d, which has no decision", i_uw_hyp);
 
   a_source_in_search :
@@ -1198,9 +1377,14 @@ module snf_symbol_hyp
       (h2_valid_r && h3_valid_r) |-> h2_hyp_r != h3_hyp_r)
   else $error("snf_symbol_hyp: hypothesis %0d completes in two consecutive cycles", h2_hyp_r);
 
+  a_request_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || restart)
+      ask_count_r + (ASK_QUEUE_W + 1)'(ask_push) <= (ASK_QUEUE_W + 1)'(ASK_QUEUE) + (ASK_QUEUE_W + 1)'(ask_pending))
+  else $error("snf_symbol_hyp: decision queue overflows");
+
   a_read_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || restart)
-      (r2_valid_r && !r2_lost_r) |-> r2_match_r[main_r])
+      (r2_valid_r && !r2_lost_r && !moved_r) |-> r2_match_r[main_r])
   else
     $error(
         "snf_symbol_hyp: main buffer entry holds symbol %0d, wanted %0d",

@@ -48,7 +48,14 @@ module snf_symbol_hyp_finger
     output logic                     o_write_due,
     output logic [HYP_W+DEPTH_W-1:0] o_write_addr,
     output logic                     o_source_has_last,
-    output logic [  SYM_INDEX_W-1:0] o_source_last
+    output logic [  SYM_INDEX_W-1:0] o_source_last,
+
+    // Products of every hypothesis, tagged with the symbol index of the boundary chip
+    output logic                          o_product_valid,
+    output logic        [      HYP_W-1:0] o_product_hyp,
+    output logic        [SYM_INDEX_W-1:0] o_product_tag,
+    output logic signed [   CORDIC_W-1:0] o_product_re,
+    output logic signed [   CORDIC_W-1:0] o_product_im
 );
 
   localparam int RAM_DEPTH = NUM_HYPS << DEPTH_W;
@@ -316,6 +323,12 @@ module snf_symbol_hyp_finger
   assign ram_wdata = RAM_W'({i_epoch, h5_tag_r, h5_im_r, h5_re_r});
   assign o_write_due = h5_valid_r;
   assign o_write_addr = ram_waddr;
+
+  assign o_product_valid = h5_valid_r && !bank_reset;
+  assign o_product_hyp = h5_hyp_r;
+  assign o_product_tag = h5_tag_r;
+  assign o_product_re = h5_re_r;
+  assign o_product_im = h5_im_r;
 
   snf_ram_1r1w #(
       .DEPTH(RAM_DEPTH),

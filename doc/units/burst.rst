@@ -179,16 +179,12 @@ the chosen hypothesis and ``data_start`` = its ``sym_index`` + 1, and
 ``o_event.uw_found`` pulses. The frequency estimate of the report is
 ``i_freq`` in the cycle of the chosen verdict.
 
-When the main finger changes while the unit waits for the unique word, the
-search starts again on the new finger. In the cycle after the change the unit
-pulses ``timing_cmd.burst_start`` again, which clears the symbol unit's
-hypotheses, and drops a pending match. Verdicts of the old hypotheses are still
-in the correlator, so the unit ignores every verdict for 16 cycles after the
-change. The window of a hypothesis is not cleared, but a match needs a
-``sym_index`` of at least ``uw_len``, and by then the window holds decisions of
-the new finger only. The sequence number, ``o_event.start`` and the timeout
-count are not touched. A unique word that has already begun on the old finger
-is lost by the restart.
+A change of main finger while the unit waits for the unique word does not
+disturb the search. The symbol unit keeps the ``sym_index`` of every hypothesis
+on the code's symbol frame and gives each index of a hypothesis exactly once
+across the change (symbol unit guide, Timing hypotheses), so the windows, a
+pending match and the choice carry on, and a word that has already begun is
+compared whole.
 
 The unique-word timeout counts the symbol starts of the main finger
 (``chip_valid`` with ``sym_start``) from the start of the burst. When the count

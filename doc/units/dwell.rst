@@ -1414,10 +1414,11 @@ the FLL starts a new sum on the new finger. On equal energies, as with two
 saturated cells, the main finger stays.
 
 The move is made only while burst framing searches for the unique word, from
-``in_burst`` up to ``uw_found``, because the burst unit then restarts the
-unique-word search on the new finger (burst unit guide, Unique word). After
-``uw_found`` the symbol frame, the boundary bank and the time stamp follow the
-main finger, so a pending move is dropped. It is also dropped in REACQ and
+``in_burst`` up to ``uw_found``. The symbol unit carries its hypothesis
+decisions across the move, so a word that has begun on the old finger is not
+lost (symbol unit guide, Timing hypotheses). After ``uw_found`` the symbol
+frame, the boundary bank and the time stamp follow the main finger, so a
+pending move is dropped. It is also dropped in REACQ and
 when the new finger is released first. Other than in a fade check (see Fade
 check), a symbol-anchored run never moves the main finger.
 

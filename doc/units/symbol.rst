@@ -12,9 +12,9 @@ delivers hard and soft decisions. A fine timing search places the symbol
 phase on the true boundary, within a chip, at the alignment, and a mid-symbol
 transition detector keeps it there for the rest of the burst.
 
-One pipelined CORDIC serves the hypotheses and the data symbols. A
-hypothesis completes at most once per chip, so the CORDIC never refuses one,
-and data symbols use the cycles that the hypotheses leave free.
+One pipelined CORDIC serves the hypotheses and the data symbols. The
+hypotheses always win it, and data symbols use the cycles that the hypotheses
+leave free.
 
 .. list-table::
    :header-rows: 1
@@ -93,9 +93,9 @@ Ports
    * - ``i_main_finger``
      - in
      - ``logic [1:0]``
-     - Finger whose chips feed the hypotheses. It must not change from
-       ``burst_start`` until ``o_locked`` rises, except in the cycle before a
-       repeated ``burst_start``, which restarts the search.
+     - Finger whose chips feed the hypotheses. It can change during the
+       search and must not change from ``uw_found`` until ``o_locked``
+       rises.
    * - ``i_reacq``
      - in
      - ``logic``
@@ -162,9 +162,7 @@ add of about 32 bits.
 Timing hypotheses
 -----------------
 
-``burst_start`` clears the unit and starts the search. A ``burst_start`` during
-the search starts it again, which the burst unit does in the cycle after a
-change of main finger. The hypotheses count on
+``burst_start`` clears the unit and starts the search. The hypotheses count on
 ``chip_in_sym`` of the main finger's chips, from the chip on ``i_wiped`` in the
 ``burst_start`` cycle on. Hypothesis h has its symbol boundary at the chip with
 ``chip_in_sym`` equal to its offset.
@@ -192,8 +190,45 @@ is the difference of two sums (modulo 2\ :sup:`29`).
 
 The soft values of ``o_hyp`` follow the data rule below, with the AFC phase,
 and ``o_hyp`` leaves 24 cycles after the boundary chip is on ``i_wiped``.
-Hypothesis requests always win the CORDIC, so this latency is fixed.
 ``o_hyp`` is quiet from the second cycle after ``uw_found``.
+
+Move of the main finger
+-----------------------
+
+The main finger can change during the search, for example when channel
+control gives the main role to a stronger path while the unique word is
+under way. Every generator follows the same symbol frame, so ``b`` (the
+``sym_index`` of a boundary chip) names the same transmitted symbol on every
+finger, and the index of a decision stays ``b`` - ``b0`` - 1 with ``b0`` the
+``sym_index`` at the first boundary of its hypothesis, whichever finger gave
+it. On a move the symbol integrals under way are dropped, and every
+hypothesis starts again on the new finger's chips, which give their first
+decision at the third boundary. The first chip of the new finger counts as a
+jump for the fine timing.
+
+Until then the products of the old finger, which ``snf_symbol_hyp_finger``
+forms on its own chips, fill in. For each hypothesis the unit takes the
+decision whose index is the last one given plus 1, from either finger. Once
+the new finger reaches that index, or gives one already taken, the old
+finger is no longer used for that hypothesis. A new finger ahead of the old
+one by more than a symbol gives indices past the next one, and they are
+dropped while the old finger is locked, so the old finger then decides the
+rest of the word. When the old finger is not locked, the new finger's
+decision is taken with the gap, as after a jump. Each index of a hypothesis
+therefore leaves ``o_hyp`` once and in order, whether the word began before or
+after the move. Decisions from the old finger give the fine timing no
+measurement, because its windows lie on the new finger's chips.
+
+A decision that meets another in the same cycle waits in a queue of four and
+leaves a few cycles late. Each finger completes at most one hypothesis per
+chip and the block delivers a chip at most every other cycle, so the queue
+never fills. The unit bench's faster chip stream can fill it at SF 4, which
+the assertion ``a_request_room`` flags.
+
+When the main finger changes within about two symbols of ``uw_found``, the
+new finger may not have written the first data symbols into its product
+buffer. Such a symbol is combined from the other fingers whose words hold it,
+and it leaves as an erasure when none does.
 
 Unique word and handover
 ------------------------
@@ -277,8 +312,9 @@ in the combiner before the weights exist::
     C = S                  if both rails fit in 16 bits
     C = floor(S / 4)       otherwise, on both rails
 
-``o_data.fingers`` is the set of contributing fingers, which always holds the
-main finger. A symbol that the main finger has overwritten before it is read
+``o_data.fingers`` is the set of contributing fingers, which holds the main
+finger unless the main finger changed just before ``uw_found`` (see Move of
+the main finger). A symbol that the main finger has overwritten before it is read
 leaves as an erasure. The sequencer reads the buffers at up to one symbol
 every two cycles, and up to four symbols are in flight between a read and the
 sequencer. A symbol reaches the sequencer 3 cycles after its read when none

@@ -68,6 +68,10 @@ module tb_symbol;
   int code_period;
   int join_finger;
   int join_symbol;
+  int main_index;
+  int move_to;
+  int move_symbol;
+  bit moved;
   int gap_kind;
   int gap_symbol;
   int gap_length;
@@ -638,7 +642,7 @@ module tb_symbol;
           delivered_valid[f] = w.valid;
           if (w.valid) note_flags(f, w.cis, w.sym);
           if (f == int'(main_finger) && w.valid && timing_cmd_started && w.cis == hyp_offset &&
-              !uw_sent) begin
+              !uw_sent && !moved) begin
             if (!first_boundary_seen) begin
               first_boundary_seen = 1'b1;
               hyp_k0 = int'((w.chip + longint'(sf / 2)) / longint'(sf));
@@ -871,6 +875,18 @@ module tb_symbol;
     end
   end
 
+  // Give the main role to another finger inside the unique word
+  always @(negedge clk) begin
+    if (rst_n && move_to >= 0 && !moved && timing_cmd_started && !uw_sent &&
+        delivered_valid[main_finger] &&
+        delivered_chip[main_finger] >= longint'(move_symbol) * longint'(sf)) begin
+      $display("tb_symbol: main role to finger %0d at cycle %0d, chip %0d of the burst", move_to,
+               cycle, delivered_chip[main_finger]);
+      moved = 1'b1;
+      main_finger = FINGER_W'(move_to);
+    end
+  end
+
   // Join a finger and open gaps at chosen data symbols on the main generator
   always @(negedge clk) begin
     if (rst_n && locked) begin
@@ -956,7 +972,8 @@ module tb_symbol;
         if (h == true_hyp && first_boundary_seen) begin
           int k;
           k = hyp_k0 + n;
-          if (boundary_cycle.exists(n + 1)) begin
+          // Decisions after a move can come from the old finger, later than this
+          if (!moved && boundary_cycle.exists(n + 1)) begin
             latency_checks++;
             check(cycle - boundary_cycle[n+1] == longint'(HYP_LATENCY), $sformatf(
                   "hypothesis symbol %0d out %0d cycles after its boundary chip",
@@ -1235,6 +1252,8 @@ module tb_symbol;
     $display("tb_symbol: burst %0d, true hypothesis %0d at offset %0d, %0d chips from the boundary",
              burst, true_hyp, hyp_offset, boundary_error);
     for (int h = 0; h < NUM_HYPS; h++) hyp_last_index[h] = -1;
+    main_finger = FINGER_W'(main_index);
+    moved = 1'b0;
     first_boundary_seen = 1'b0;
     boundary_cycle.delete();
     boundaries = 0;
@@ -1328,6 +1347,7 @@ module tb_symbol;
       check(short_first_spans > 0, "no first mid-symbol span ends right before a start chip");
     end
     check(uw_sent, "unique word never seen on the true hypothesis");
+    if (move_to >= 0) check(moved, "main role never moved");
     check(alignment_known, "never locked");
     check(alignment_error <= tolerance && alignment_error >= -tolerance, $sformatf(
           "symbol phase %0d chips off at the end", alignment_error));
@@ -1349,7 +1369,6 @@ module tb_symbol;
     int number;
     int stl_shift;
     int stl_limit;
-    int main_index;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("sf=%d", sf)) sf = 16;
     if (!$value$plusargs("dqpsk=%d", number)) number = 0;
@@ -1373,6 +1392,8 @@ module tb_symbol;
     if (!$value$plusargs("code_period=%d", code_period)) code_period = 1023;
     if (!$value$plusargs("join=%d", join_finger)) join_finger = -1;
     if (!$value$plusargs("join_symbol=%d", join_symbol)) join_symbol = 30;
+    if (!$value$plusargs("move_to=%d", move_to)) move_to = -1;
+    if (!$value$plusargs("move_symbol=%d", move_symbol)) move_symbol = 0;
     if (!$value$plusargs("gap=%d", gap_kind)) gap_kind = 0;
     if (!$value$plusargs("gap_symbol=%d", gap_symbol)) gap_symbol = 40;
     if (!$value$plusargs("gap_length=%d", gap_length)) gap_length = 10;
@@ -1431,6 +1452,10 @@ module tb_symbol;
     if (2 + preamble + uw_len + data_symbols + 24 > MAX_SYMBOLS || code_period > MAX_PERIOD) begin
       $display("TEST FAILED: burst longer than %0d symbols or code period above %0d", MAX_SYMBOLS,
                MAX_PERIOD);
+      $fatal(1, "scenario");
+    end
+    if (move_to >= fingers || move_to == main_index) begin
+      $display("TEST FAILED: the main role must move to another of the fingers");
       $fatal(1, "scenario");
     end
     if (main_index >= fingers || ahead[main_index] != 0) begin
