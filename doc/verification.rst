@@ -926,8 +926,14 @@ Test plan
        ``top_paths_sf32_weak_first_short_dqpsk``,
        ``top_paths_sf32_weak_first_pullin_dbpsk``,
        ``top_paths_sf32_weak_first_pullin_dqpsk``
-     - every burst received (a move of the main role after the word has
-       begun still restarts the word search, see Known issues in the README)
+     - every burst received
+   * - As above with a preamble below the carrier check's bound (52 and 51
+       symbols, delay 12 and 18 chips), two bursts, so that burst 1 is handed
+       off on the weaker path and the main role moves 2 to 4 symbols into the
+       stronger path's unique word
+     - ``top_paths_sf32_move_in_word_dbpsk``,
+       ``top_paths_sf32_move_in_word_dqpsk``
+     - every burst received
    * - A fade in the data of burst 0 that recovers (35 or 45 symbols) and a
        path that leaves burst 1 for good (``+fade_at1``), SF 16, 10 dB chip
        SNR, ``LOCK_MAX`` 4, ``LOCK.DWELL`` 2, ``REACQ.TIMEOUT`` 100, DBPSK

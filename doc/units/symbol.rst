@@ -1524,6 +1524,19 @@ Every other check stays exact.
      - As above with 24 data symbols and seed 6, where finger 1 alone has a
        whole window at the first change, before the reference's first
        direction. A bank that sums it ends a chip off.
+   * - ``symbol_move_in_word_later``
+     - SF 32, the main role moves to a finger 20 chips behind at burst symbol
+       11, inside the unique word (``+move_to=1 +move_symbol=11``). Every
+       hypothesis must give each ``sym_index`` once and in order, and the
+       true hypothesis the right decisions. The latency check stops at the
+       move.
+   * - ``symbol_move_in_word_earlier``
+     - As above in DQPSK with the new finger 12 chips ahead
+   * - ``symbol_move_in_word_sf4``
+     - DQPSK at SF 4 with the new finger 9 chips behind
+   * - ``symbol_move_in_word_sf8_far``
+     - SF 8 with the new finger 20 chips ahead, more than two symbols, so that
+       the old finger decides the rest of the word
 
 The fine timing tests set ``+fine_dump=1``, so that the bench writes the main
 finger's chips, the hypothesis decisions, the measurements and the command to
