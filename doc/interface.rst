@@ -1359,13 +1359,14 @@ weaker of two paths, for example when the stronger one arrives later in the
 search window. When the preamble run gives a finger to a path whose cell is
 above the handed-off path's cell, that path becomes the main path at its
 finger's first chip, provided the unique word has not been found yet
-(``top_path_minus32``). The unique-word search then starts again on it, and
-the FLL drops its coherent sum (see FLL pull-in). For the unique word to be
-read on the stronger path, its first symbol must start at least 2 SF - 1 chips
-after that finger's first chip, which comes 3,584 samples after the assignment
-of finger 0 at one sample per cycle with M = 1,024 and N = 256 (table above).
-With a shorter preamble a unique word that has begun on the weaker path is
-lost by the restart. Equal cells, as when both saturate, leave the main path
+(``top_path_minus32``). The FLL then drops its coherent sum (see FLL pull-in).
+The unique-word search goes on across the move: every symbol of the word is
+decided once, on the old finger until the new finger's own decisions reach
+it (symbol unit guide, Move of the main finger), so a word that has begun
+before the move is still found (``top_paths_weak_first_move_sf32_n128_dbpsk``).
+That finger's first chip comes 3,584 samples after the assignment of finger 0
+at one sample per cycle with M = 1,024 and N = 256 (table above). Equal
+cells, as when both saturate, leave the main path
 where it is. Without a preamble run (a code period below M - 1 chips) a path
 found by the search never becomes the main path before the unique word.
 

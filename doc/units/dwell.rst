@@ -1822,10 +1822,9 @@ Limitations
   engine's ``ready`` moves ``GEN_ACQ`` before the engine takes the run, and the
   engine then stops on ``a_path_boundary``.
 - A change of main finger while burst framing searches for the unique word
-  (a move to a stronger path, a pair release or REACQ) restarts that search.
-  When the new finger starts after the unique word has begun, which happens
-  when the preamble is shorter than the span to the new finger's first chip,
-  the word is lost, although the old finger might still have read it.
+  carries the word's decisions over only while the old finger is locked. After
+  a pair release or in REACQ the new finger's first decisions of each
+  hypothesis are missing, so a word that has begun then can be lost.
 - The stronger path is judged by one cell of one preamble run. Two cells
   that both saturate at 65,535 count as equal, and the main finger stays.
 - A REACQ run is placed like every other path run, so each one pays the
