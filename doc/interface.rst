@@ -732,7 +732,7 @@ All are shadow registers. A field's legal range is checked when you write
      - ``WINDOW``
      - 32
      - 12: 1 to 32
-     - path search covers the main path plus or minus WINDOW chips, as measured, so a path within about 0.1 chip of that edge is taken in only part of the runs
+     - path search covers the main path plus or minus WINDOW chips, as measured, so a path at about WINDOW chips is taken in only part of the runs
    * -
      -
      - 29:24

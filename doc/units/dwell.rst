@@ -698,9 +698,8 @@ anchored on symbols of the main path:
    ``fine`` counts 1/64 chip. The slew estimate below uses the same time.
 #. In TRACK a candidate is taken when \|D\| <= 128 x ``path_window`` against
    the main finger, \|D\| > 128 (one chip) against every assigned finger,
-   and a finger is free. D carries the finger's tracking jitter (4,086 to
-   4,106 for a path 32 chips behind at 8 dB in one run of 37 candidates), so
-   a path at about ``path_window`` chips falls on either side of the rule. The lowest free finger is used. A candidate with
+   and a finger is free. D carries the tracking jitter of the finger and the
+   run, so a path at about ``path_window`` chips can fall on either side. The lowest free finger is used. A candidate with
    128 < \|D\| < 224 (1.75 chips) against a finger can be that finger's
    side lobe at 1.5 chips (see Symbols of a path run). It is refused when
    another entry of the same run, at least as strong as the candidate, lies
