@@ -34,6 +34,8 @@ module snf_finger_lock
   localparam int WINDOW_W = 24;
   localparam int TIER_W = 2;
   localparam int UNIT_W = 32;
+  localparam int HALF_W = UNIT_W / 2;
+  localparam int PART_W = HALF_W + COUNT_W;
 
   // AGC target power in the 8.8 threshold
   localparam int THRESH_FRAC_W = 8;
@@ -193,8 +195,15 @@ module snf_finger_lock
 
   assign floor_unit = UNIT_W'(i_target) << THRESH_FRAC_W;
 
+  // Keep a copy of the threshold per finger. The fingers share their
+  // configuration, and Yosys otherwise merges the four copies into one flop
+  // that loads every finger's threshold multiplies.
+  (* keep *)
   always_ff @(posedge i_clk) begin
-    full_unit_r    <= UNIT_W'(i_thresh) * UNIT_W'(i_target);
+    full_unit_r <= UNIT_W'(i_thresh) * UNIT_W'(i_target);
+  end
+
+  always_ff @(posedge i_clk) begin
     above_floor_r  <= i_thresh > THRESH_ONE;
     half_unit_r    <= UNIT_W'(((UNIT_W + 1)'(full_unit_r) + (UNIT_W + 1)'(floor_unit)) >> 1);
     quarter_unit_r <= UNIT_W'(((UNIT_W + 1)'(half_unit_r) + (UNIT_W + 1)'(floor_unit)) >> 1);
@@ -215,7 +224,7 @@ module snf_finger_lock
 
   assign sub_add = sub_valid ? SUM_W'(sub_power) : '0;
 
-  // Sum both statistics over the test and keep its dumps and threshold per dump
+  // Sum both statistics over the test and start scaling the thresholds by its dumps
   logic              test_end;
   logic [ SUM_W-1:0] sum_r;
   logic [ SUM_W-1:0] sub_sum_r;
@@ -224,8 +233,10 @@ module snf_finger_lock
   logic              test_hold_r;
   logic [ SUM_W-1:0] test_sum_r;
   logic [ SUM_W-1:0] test_sub_sum_r;
-  logic [       7:0] test_dumps_r;
-  logic [UNIT_W-1:0] test_sub_unit_r;
+  logic [PART_W-1:0] test_low_r;
+  logic [PART_W-1:0] test_high_r;
+  logic [PART_W-1:0] test_sub_low_r;
+  logic [PART_W-1:0] test_sub_high_r;
 
   assign test_end  = dump_valid && tag_last_r[POWER_STAGES-1];
   assign sub_total = {1'b0, sub_sum_r} + {1'b0, sub_add};
@@ -239,8 +250,10 @@ module snf_finger_lock
       test_hold_r     <= 1'b0;
       test_sum_r      <= '0;
       test_sub_sum_r  <= '0;
-      test_dumps_r    <= '0;
-      test_sub_unit_r <= '0;
+      test_low_r      <= '0;
+      test_high_r     <= '0;
+      test_sub_low_r  <= '0;
+      test_sub_high_r <= '0;
     end else if (clear) begin
       sum_r        <= '0;
       sub_sum_r    <= '0;
@@ -253,8 +266,10 @@ module snf_finger_lock
         test_hold_r     <= tag_hold_r[POWER_STAGES-1];
         test_sum_r      <= sum_r + SUM_W'(dump_power);
         test_sub_sum_r  <= sub_total[SUM_W] ? '1 : sub_total[SUM_W-1:0];
-        test_dumps_r    <= dumps_r;
-        test_sub_unit_r <= sub_unit;
+        test_low_r      <= PART_W'(full_unit_r[HALF_W-1:0]) * PART_W'(dumps_r);
+        test_high_r     <= PART_W'(full_unit_r[UNIT_W-1:HALF_W]) * PART_W'(dumps_r);
+        test_sub_low_r  <= PART_W'(sub_unit[HALF_W-1:0]) * PART_W'(dumps_r);
+        test_sub_high_r <= PART_W'(sub_unit[UNIT_W-1:HALF_W]) * PART_W'(dumps_r);
         sum_r           <= '0;
         sub_sum_r       <= '0;
         dumps_r         <= 8'd1;
@@ -271,8 +286,9 @@ module snf_finger_lock
   end
 
   // Scale both thresholds by the dumps of the test
-  // The multiplies take the cycle after the test ends, and the sums and the
-  // hold move along with them, because the next test can end in that cycle.
+  // Each threshold is multiplied in two 16-bit halves as the test ends, and
+  // the halves are added in the next cycle. The sums and the hold move along
+  // with them, because the next test can end in that cycle.
   logic                 check_valid_r;
   logic                 check_hold_r;
   logic [    SUM_W-1:0] check_sum_r;
@@ -289,8 +305,8 @@ module snf_finger_lock
     check_hold_r    <= test_hold_r;
     check_sum_r     <= test_sum_r;
     check_sub_sum_r <= test_sub_sum_r;
-    thresh_r        <= THRESH_W2'(full_unit_r) * THRESH_W2'(test_dumps_r);
-    sub_thresh_r    <= THRESH_W2'(test_sub_unit_r) * THRESH_W2'(test_dumps_r);
+    thresh_r        <= (THRESH_W2'(test_high_r) << HALF_W) + THRESH_W2'(test_low_r);
+    sub_thresh_r    <= (THRESH_W2'(test_sub_high_r) << HALF_W) + THRESH_W2'(test_sub_low_r);
   end
 
   // Compare both sums with their thresholds
