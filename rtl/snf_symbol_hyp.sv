@@ -139,7 +139,6 @@ module snf_symbol_hyp
   logic                   step_valid;
   logic [      HYP_W-1:0] step_taken;
   logic [SYM_INDEX_W-1:0] source_first;
-  logic [SYM_INDEX_W-1:0] source_second;
   logic [SYM_INDEX_W-1:0] source_first_r;
   logic [SYM_INDEX_W-1:0] data_start_r;
   logic [SYM_INDEX_W-1:0] first_bias_r;
@@ -587,10 +586,12 @@ module snf_symbol_hyp
   // in lock has too. A finger that lags by half the buffer is no longer
   // waited for, so that its absence cannot cost the main finger's products.
   logic [SYM_INDEX_W-1:0] want_r;
-  logic [SYM_INDEX_W-1:0] want_next_r;
-  logic [SYM_INDEX_W-1:0] lag;
   logic [SYM_INDEX_W-1:0] finger_lag[NUM_FINGERS];
+  logic [NUM_FINGERS-1:0] behind;
+  logic [NUM_FINGERS-1:0] kept;
+  logic [NUM_FINGERS-1:0] past_half;
   logic [NUM_FINGERS-1:0] waiting;
+  logic reading_r;
   logic [NUM_FINGERS-1:0] collide;
   logic item_on;
   logic item_avail;
@@ -615,24 +616,34 @@ module snf_symbol_hyp
     end
   end
 
-  assign ram_re = (source_load || (sourced_r && uw_mode_r && !i_item_stop)) && collide == '0;
+  assign ram_re = (source_load || (reading_r && !i_item_stop)) && collide == '0;
+
+  // Copy the read state for the read decision
+  // The search flags load the hypothesis logic of every finger, and their
+  // buffer trees are too slow for the read decision.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) reading_r <= 1'b0;
+    else reading_r <= (uw_mode_r || select) && (sourced_r || source_load);
+  end
 
   // Take the word read in the last cycle, or give up a symbol that the main
-  // finger has overwritten
-  assign lag = buffer_last[i_main_finger] - want_r;
-
+  // finger has overwritten. The lag of every finger is formed before the
+  // main finger is selected, to keep the select off the subtracts.
   always_comb begin
     for (int f = 0; f < NUM_FINGERS; f++) begin
       finger_lag[f] = buffer_last[f] - want_r;
+      behind[f] = finger_lag[f][SYM_INDEX_W-1];
+      kept[f] = finger_lag[f] < SYM_INDEX_W'(DEPTH);
+      past_half[f] = finger_lag[f] >= SYM_INDEX_W'(DEPTH / 2);
       waiting[f] = i_main_finger != FINGER_W'(f) && i_finger_locked[f] && buffer_has_last[f] &&
-          finger_lag[f][SYM_INDEX_W-1];
+          behind[f];
     end
   end
 
-  assign item_on = uw_mode_r && sourced_r && !i_item_stop && buffer_has_last[i_main_finger];
-  assign item_avail = item_on && !lag[SYM_INDEX_W-1] && (lag < SYM_INDEX_W'(DEPTH)) &&
-      (waiting == '0 || lag >= SYM_INDEX_W'(DEPTH / 2));
-  assign item_lost = item_on && !lag[SYM_INDEX_W-1] && (lag >= SYM_INDEX_W'(DEPTH));
+  assign item_on = reading_r && !i_item_stop && buffer_has_last[i_main_finger];
+  assign item_avail = item_on && !behind[i_main_finger] && kept[i_main_finger] &&
+      (waiting == '0 || past_half[i_main_finger]);
+  assign item_lost = item_on && !behind[i_main_finger] && !kept[i_main_finger];
   assign item_pop = o_item_valid && i_item_ready;
   assign item_credit = outstanding_r < (QUEUE_W + 1)'(QUEUE);
   assign fetch = item_credit && (item_lost || (item_avail && read_ok_r));
@@ -768,13 +779,8 @@ module snf_symbol_hyp
       first_bias_up_r <= i_data_start + SYM_INDEX_W'(3);
       first_bias_down_r <= i_data_start + SYM_INDEX_W'(1);
     end
-    if (source_load) begin
-      want_r <= source_first;
-      want_next_r <= source_second;
-    end else if (fetch) begin
-      want_r <= want_next_r;
-      want_next_r <= want_next_r + 1'b1;
-    end
+    if (source_load) want_r <= source_first;
+    else if (fetch) want_r <= want_r + 1'b1;
   end
 
   // Fine boundary of the winner
@@ -1119,7 +1125,6 @@ module snf_symbol_hyp
   logic [SYM_INDEX_W-1:0] first_down_r;
   logic [SYM_INDEX_W-1:0] first_plain_r;
   logic [SYM_INDEX_W-1:0] first_up_r;
-  logic [SYM_INDEX_W-1:0] first_up2_r;
 
   always_ff @(posedge i_clk) begin
     base_win_r <= base_r[winner_r];
@@ -1130,23 +1135,13 @@ module snf_symbol_hyp
     first_down_r <= offset_sum_win_r;
     first_plain_r <= offset_sum_win_r + SYM_INDEX_W'(1);
     first_up_r <= offset_sum_win_r + SYM_INDEX_W'(2);
-    first_up2_r <= offset_sum_win_r + SYM_INDEX_W'(3);
   end
 
   always_comb begin
     case (step_wrap)
-      2'sd1: begin
-        source_first  = first_up_r;
-        source_second = first_up2_r;
-      end
-      -2'sd1: begin
-        source_first  = first_down_r;
-        source_second = first_plain_r;
-      end
-      default: begin
-        source_first  = first_plain_r;
-        source_second = first_up_r;
-      end
+      2'sd1:   source_first = first_up_r;
+      -2'sd1:  source_first = first_down_r;
+      default: source_first = first_plain_r;
     endcase
   end
 
@@ -1207,6 +1202,10 @@ module snf_symbol_hyp
         r2_word_tag_r[main_r],
         r2_tag_r
     );
+
+  a_read_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reading_r == (uw_mode_r && sourced_r))
+  else $error("snf_symbol_hyp: read state copy differs from the search flags");
 
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || restart)
