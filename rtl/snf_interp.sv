@@ -135,8 +135,8 @@ module snf_interp
     logic                      consume;
     logic signed [  SUM_W-1:0] step_ext;
     logic        [  SUM_W-1:0] sum;
-    logic                      take;
-    logic        [ FINE_W-1:0] fine;
+    logic                      wrap;
+    logic        [ FINE_W-1:0] sum_fine;
     logic signed [NUDGE_W-1:0] piece;
     logic                      load;
 
@@ -156,8 +156,8 @@ module snf_interp
     // slot_valid_r comes before the add.
     assign step_ext  = SUM_W'(slot_step_r);
     assign sum       = {2'b00, phase_r} + {2'b00, freq_r} + step_ext;
-    assign take      = start_hit || (advance && sum[PHASE_W]);
-    assign fine      = start_hit ? start_phase_r[PHASE_W-1-:FINE_W] : sum[PHASE_W-1-:FINE_W];
+    assign wrap      = sum[PHASE_W];
+    assign sum_fine  = sum[PHASE_W-1-:FINE_W];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -280,19 +280,36 @@ module snf_interp
     end
 
     // Delay chip events until three more samples have arrived
-    logic               ev_take_r[    EVENTS];
-    logic [ FINE_W-1:0] ev_fine_r[    EVENTS];
-    logic [  SEL_W-1:0] ev_sel_r [1:EVENTS-1] [TAPS];
-    logic [   MU_W-1:0] ev_mu_r  [1:EVENTS-1] [TAPS];
-    logic [DELAY_W-1:0] delay    [      TAPS];
+    // The first stage holds the carry and fraction of the phase sum as they
+    // are, and the event is formed from them a cycle later, so the start
+    // select and the take logic stay off the carry of the phase sum.
+    logic               ev_pending_r;
+    logic               ev_start_r;
+    logic               ev_wrap_r;
+    logic [ FINE_W-1:0] ev_sum_fine_r;
+    logic [ FINE_W-1:0] ev_start_fine_r;
+    logic               ev_take;
+    logic [ FINE_W-1:0] ev_fine;
+    logic               ev_take_r       [1:EVENTS-1];
+    logic [ FINE_W-1:0] ev_fine_r       [1:EVENTS-1];
+    logic [  SEL_W-1:0] ev_sel_r        [1:EVENTS-1] [TAPS];
+    logic [   MU_W-1:0] ev_mu_r         [1:EVENTS-1] [TAPS];
+    logic [DELAY_W-1:0] delay           [      TAPS];
 
-    assign delay[TAP_PROMPT] = DELAY_W'(DELAY_BASE) + DELAY_W'(ev_fine_r[0]);
-    assign delay[TAP_EARLY]  = delay[TAP_PROMPT] + DELAY_W'(el_offset);
-    assign delay[TAP_LATE]   = delay[TAP_PROMPT] - DELAY_W'(el_offset);
+    assign ev_take = ev_pending_r && (ev_start_r || ev_wrap_r);
+    assign ev_fine = ev_start_r ? ev_start_fine_r : ev_sum_fine_r;
+    assign delay[TAP_PROMPT] = DELAY_W'(DELAY_BASE) + DELAY_W'(ev_fine);
+    assign delay[TAP_EARLY] = delay[TAP_PROMPT] + DELAY_W'(el_offset);
+    assign delay[TAP_LATE] = delay[TAP_PROMPT] - DELAY_W'(el_offset);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        for (int e = 0; e < EVENTS; e++) begin
+        ev_pending_r    <= 1'b0;
+        ev_start_r      <= 1'b0;
+        ev_wrap_r       <= 1'b0;
+        ev_sum_fine_r   <= '0;
+        ev_start_fine_r <= '0;
+        for (int e = 1; e < EVENTS; e++) begin
           ev_take_r[e] <= 1'b0;
           ev_fine_r[e] <= '0;
         end
@@ -303,13 +320,17 @@ module snf_interp
           end
         end
       end else if (kill) begin
-        for (int e = 0; e < EVENTS; e++) begin
-          ev_take_r[e] <= 1'b0;
-        end
+        ev_pending_r <= 1'b0;
+        for (int e = 1; e < EVENTS; e++) ev_take_r[e] <= 1'b0;
       end else if (in_valid_r) begin
-        ev_take_r[0] <= take;
-        ev_fine_r[0] <= fine;
-        for (int e = 1; e < EVENTS; e++) begin
+        ev_pending_r    <= start_hit || advance;
+        ev_start_r      <= start_hit;
+        ev_wrap_r       <= wrap;
+        ev_sum_fine_r   <= sum_fine;
+        ev_start_fine_r <= start_phase_r[PHASE_W-1-:FINE_W];
+        ev_take_r[1]    <= ev_take;
+        ev_fine_r[1]    <= ev_fine;
+        for (int e = 2; e < EVENTS; e++) begin
           ev_take_r[e] <= ev_take_r[e-1];
           ev_fine_r[e] <= ev_fine_r[e-1];
         end
