@@ -136,6 +136,17 @@ module snf_symbol
     bank_main_r <= i_main_finger;
   end
 
+  // Copy the main finger for the hypotheses and product buffers
+  // The keep stops Yosys merging the copy with equal registers here and in
+  // other units. The read decision of the product buffer cannot wait for the
+  // buffer tree of such a shared flop.
+  logic [FINGER_W-1:0] hyp_main_r;
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    hyp_main_r <= i_main_finger;
+  end
+
   // Hypotheses
   logic hyp_request_valid;
   logic [HYP_W-1:0] hyp_request_hyp;
@@ -169,7 +180,7 @@ module snf_symbol
       .i_chip              (main_chip_r),
       .i_chip_in_sym       (main_chip_in_sym_r),
       .i_sym_index         (main_sym_index_r),
-      .i_main_finger       (bank_main_r),
+      .i_main_finger       (hyp_main_r),
       .i_finger_active     (bank_active_r),
       .i_finger_locked     (bank_locked_r),
       .i_finger_valid      (bank_chip_valid_r),
