@@ -586,6 +586,7 @@ module snf_symbol_hyp
   // in lock has too. A finger that lags by half the buffer is no longer
   // waited for, so that its absence cannot cost the main finger's products.
   logic [SYM_INDEX_W-1:0] want_r;
+  (* keep *) logic [SYM_INDEX_W-1:0] want_up;
   logic [SYM_INDEX_W-1:0] finger_lag[NUM_FINGERS];
   logic [NUM_FINGERS-1:0] behind;
   logic [NUM_FINGERS-1:0] kept;
@@ -644,6 +645,10 @@ module snf_symbol_hyp
   assign item_avail = item_on && !behind[i_main_finger] && kept[i_main_finger] &&
       (waiting == '0 || past_half[i_main_finger]);
   assign item_lost = item_on && !behind[i_main_finger] && !kept[i_main_finger];
+  // Keep the increment as a net of its own, so that ABC cannot fold the fetch
+  // into its carry chain and the fetch only selects the next index
+  assign want_up = want_r + 1'b1;
+
   assign item_pop = o_item_valid && i_item_ready;
   assign item_credit = outstanding_r < (QUEUE_W + 1)'(QUEUE);
   assign fetch = item_credit && (item_lost || (item_avail && read_ok_r));
@@ -780,7 +785,7 @@ module snf_symbol_hyp
       first_bias_down_r <= i_data_start + SYM_INDEX_W'(1);
     end
     if (source_load) want_r <= source_first;
-    else if (fetch) want_r <= want_r + 1'b1;
+    else if (fetch) want_r <= want_up;
   end
 
   // Fine boundary of the winner
