@@ -305,7 +305,10 @@ module snf_symbol_hyp_finger
 
   // Keep the products of the main finger, and of another finger while it is
   // in lock, each tagged with the symbol index of its boundary chip
-  logic [SYM_INDEX_W-1:0] last_r[NUM_HYPS];
+  // The tags are a packed array on purpose. Yosys infers an unpacked one as a
+  // memory, moves the register of o_source_last onto its read address and
+  // leaves the 16-way select after the flop, on the read decision's path.
+  logic [NUM_HYPS-1:0][SYM_INDEX_W-1:0] last_r;
   logic [NUM_HYPS-1:0] has_last_r;
   logic ram_we;
   logic [RAM_ADDR_W-1:0] ram_waddr;
