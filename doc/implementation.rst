@@ -503,6 +503,15 @@ synthesized again after a change, and the later row is the current figure.
      - 17,303.6
      - 0
      - ``df96d93``
+   * - ``snf_interp``
+     - 0
+     - 0
+     - +431.3
+     - 126,365
+     - 0
+     - 17,361.9
+     - 0
+     - ``215dff0``
    * - ``snf_code``
      - 0
      - 0
@@ -584,6 +593,15 @@ synthesized again after a change, and the later row is the current figure.
      - 6,048.9
      - 0
      - ``f2f217c``
+   * - ``snf_finger``
+     - 0
+     - 0
+     - +155.4
+     - 47,510
+     - 0
+     - 6,084.2
+     - 0
+     - ``b3a5737``
    * - ``snf_carrier``
      - 0
      - 0
@@ -629,6 +647,24 @@ synthesized again after a change, and the later row is the current figure.
      - 57,950.4
      - 3,370.8
      - ``af66b71``
+   * - ``snf_symbol``
+     - 0
+     - 0
+     - +39.9
+     - 445,882
+     - 12
+     - 59,664.6
+     - 3,370.8
+     - ``6c47ae1``
+   * - ``snf_symbol``
+     - 0
+     - 0
+     - +35.7
+     - 438,949
+     - 12
+     - 59,203.4
+     - 3,370.8
+     - ``215dff0``
    * - ``snf_symbol_weight``
      - 0
      - 0
@@ -785,6 +821,37 @@ detector's ``full_unit_r`` from the configuration (+209.1 ps), and
 -35.5 ps on ``df96d93``, on ``o_main_finger`` through the take of the new flank
 move, and is at +72.4 ps on ``8bac9b2``, where the take no longer waits on the
 hand-over's compare.
+
+The runs of commits ``6c47ae1``, ``b3a5737`` and ``215dff0`` bracket the
+repairs of the worst whole-top paths of ``a8c4bfb`` (see Whole top). In
+``snf_finger`` and ``snf_symbol`` the worst endpoints are input paths that the
+repairs did not change, which moved by mapping alone: ``full_unit_r`` from the
+configuration (+209.1 ps before, +155.4 ps after) and ``handover_index_r``
+from ``i_main_finger`` (+39.9 ps and +35.7 ps). The repaired paths were read
+from the same databases with OpenSTA. In ``snf_interp`` the Farrow
+multipliers stay the worst endpoints (+431.3 ps), the new event registers
+``ev_wrap_r`` and ``ev_sum_fine_r`` are at +460.3 ps and +467.4 ps, and
+``phase_r`` at +454.1 ps. The interpolator files of ``6c47ae1`` are those of
+``df96d93``, so it was not synthesized again before the change. In ``snf_finger`` the
+two halves of the threshold products are at +421.9 ps or more and
+``sub_thresh_r`` at +1,021.1 ps. In ``snf_symbol`` the worst ``want_next_r``
+of ``6c47ae1`` is at +184.3 ps and the worst ``want_r`` of ``215dff0`` at
++170.5 ps. Both start at a flop that the netlist names only by number, whose
+D input is ``source_sel`` of the product buffer of finger 0. Yosys had
+inferred the tag array ``last_r`` of ``snf_symbol_hyp_finger`` as a memory,
+merged ``o_source_last`` into its read port and so registered the read
+address, and the four fingers' equal address registers were merged into one
+flop that drives the 16-way select of every finger through a chain of 19
+buffers. Commit ``57d63af`` declares the array packed, and a Yosys run of
+``snf_symbol_hyp_finger`` alone no longer infers a memory for it, but
+``snf_symbol`` was not synthesized again after it.
+
+A ``(* keep *)`` on a variable reaches only its wire, and Yosys still merges
+equal flops of the fingers into one. A ``(* keep *)`` on the ``always_ff``
+block reaches the flops and keeps them apart. A Yosys run of four
+``snf_finger_lock`` instances on shared configuration inputs (coarse
+``synth -flatten`` and ``opt -full``, outside the ORFS flow) kept four
+``full_unit_r`` registers with it and merged them into one without it.
 
 ``snf_burst`` on commit ``af66b71`` holds the 64-bit time stamp and its wrap
 count. Its worst endpoints are ``erasures_r`` from the configuration
@@ -1181,8 +1248,18 @@ control, the burst unit and the carrier check, so the 150 ps between the two
 runs is taken to come from the mapping of the whole design and the register
 merging rather than from the depth of these paths. The timing target is
 missed in every whole-top run, and the best figure is -73.5 ps on
-``b364434``. Keeping the per-finger copies of the configuration registers
-apart, and a second stage for the lock detector's product, were not tried.
+``b364434``.
+
+Commits ``afb2f3a`` to ``57d63af`` change the RTL of these paths without
+changing behaviour or latency. The lock detector multiplies each threshold in
+two 16 x 8 halves as the test ends and adds the halves in the next cycle, and
+each finger keeps its own ``full_unit_r``. The timing NCO registers the carry
+and fraction of the phase sum as they are and forms the chip event from them
+a cycle later. The product buffer selects the main finger's flags after the
+lag subtracts, reads from its own copies of the search flags and the main
+finger, and holds its tags in a packed array (see Results). The whole top has
+not been synthesized on these commits, so their effect on the flat run is not
+measured.
 
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
 been changed in the RTL since.
