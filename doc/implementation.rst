@@ -841,8 +841,8 @@ D input is ``source_sel`` of the product buffer of finger 0. Yosys had
 inferred the tag array ``last_r`` of ``snf_symbol_hyp_finger`` as a memory,
 merged ``o_source_last`` into its read port and so registered the read
 address, and the four fingers' equal address registers were merged into one
-flop that drives the 16-way select of every finger through a chain of 19
-buffers. Commit ``57d63af`` declares the array packed, and a Yosys run of
+flop that drives the 16-way select of every finger through its buffer tree
+(3 buffers on the path of ``6c47ae1``, 18 on that of ``215dff0``). Commit ``57d63af`` declares the array packed, and a Yosys run of
 ``snf_symbol_hyp_finger`` alone no longer infers a memory for it, but
 ``snf_symbol`` was not synthesized again after it.
 
@@ -1251,7 +1251,10 @@ missed in every whole-top run, and the best figure is -73.5 ps on
 ``b364434``.
 
 Commits ``afb2f3a`` to ``57d63af`` change the RTL of these paths without
-changing behaviour or latency. The lock detector multiplies each threshold in
+changing a latency. The only change of behaviour is that the dump threshold
+of a lock test now reads ``full_unit_r`` in the cycle the test ends, as the
+sub-dump threshold already did, which differs only when the active
+configuration changes in that cycle. The lock detector multiplies each threshold in
 two 16 x 8 halves as the test ends and adds the halves in the next cycle, and
 each finger keeps its own ``full_unit_r``. The timing NCO registers the carry
 and fraction of the phase sum as they are and forms the chip event from them
