@@ -665,6 +665,15 @@ synthesized again after a change, and the later row is the current figure.
      - 59,203.4
      - 3,370.8
      - ``215dff0``
+   * - ``snf_symbol_hyp``
+     - 0
+     - 0
+     - +162.3
+     - 175,058
+     - 8
+     - 23,900.0
+     - 2,247.2
+     - ``57d63af``
    * - ``snf_symbol_weight``
      - 0
      - 0
@@ -842,9 +851,12 @@ inferred the tag array ``last_r`` of ``snf_symbol_hyp_finger`` as a memory,
 merged ``o_source_last`` into its read port and so registered the read
 address, and the four fingers' equal address registers were merged into one
 flop that drives the 16-way select of every finger through its buffer tree
-(3 buffers on the path of ``6c47ae1``, 18 on that of ``215dff0``). Commit ``57d63af`` declares the array packed, and a Yosys run of
-``snf_symbol_hyp_finger`` alone no longer infers a memory for it, but
-``snf_symbol`` was not synthesized again after it.
+(3 buffers on the path of ``6c47ae1``, 18 on that of ``215dff0``). Commit ``57d63af`` declares the array packed. In
+``make synth DESIGN=snf_symbol_hyp`` on that commit ``o_source_last`` is a
+data register again, and the worst ``want_r`` is at +351.8 ps, from
+``want_r`` itself through the lag subtract. The worst endpoint of that run is
+``o_request_valid`` from ``uw_mode_r`` (+162.3 ps), an output path.
+``snf_symbol`` was not synthesized again after ``57d63af``.
 
 A ``(* keep *)`` on a variable reaches only its wire, and Yosys still merges
 equal flops of the fingers into one. A ``(* keep *)`` on the ``always_ff``
