@@ -947,6 +947,12 @@ Test plan
      - ``top_paths_sf32_move_in_word_dbpsk``,
        ``top_paths_sf32_move_in_word_dqpsk``
      - every burst received
+   * - The weaker path (0.45) first and the stronger (0.85) 26 chips later,
+       SF 32, DBPSK, 8 dB, 16 bursts with 256 chips of pull-in, where the
+       second path biases the symbol timing loop's error by about a chip in
+       burst 6
+     - ``top_paths_sf32_weak_first26_late_step_dbpsk``
+     - every burst received, with its code phase on the true chip
    * - A fade in the data of burst 0 that recovers (35 or 45 symbols) and a
        path that leaves burst 1 for good (``+fade_at1``), SF 16, 10 dB chip
        SNR, ``LOCK_MAX`` 4, ``LOCK.DWELL`` 2, ``REACQ.TIMEOUT`` 100, DBPSK

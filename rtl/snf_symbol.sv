@@ -499,18 +499,21 @@ module snf_symbol
   logic   step_valid;
   logic   step_later;
   logic   bank_valid;
+  logic   bank_decided;
+  index_t bank_hold_symbols;
   logic   loop_hold_r;
   index_t loop_hold_until_r;
 
-  // Restart the loop after the frame move, because its sums still hold the
-  // error that the move has taken out. Updates measured on the old frame are
-  // kept out for 3 symbols, as after a step of the loop itself.
+  // Hold the loop from the bank's decision, moved or not, until the symbols
+  // of the time stamp have passed. A second path inside the symbol can bias
+  // the loop's sums by a chip, and a step after the frame point would carry
+  // that bias into the stamp.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       loop_hold_r <= 1'b0;
-    end else if (bank_valid) begin
+    end else if (bank_decided) begin
       loop_hold_r <= 1'b1;
-      loop_hold_until_r <= high_index + SYM_INDEX_W'(3);
+      loop_hold_until_r <= high_index + bank_hold_symbols;
     end else if (update_valid && !ahead(loop_hold_until_r, update_index)) begin
       loop_hold_r <= 1'b0;
     end
@@ -558,7 +561,9 @@ module snf_symbol
       .i_decide_phase (o_diff.phase),
       .i_step_valid   (step_valid),
       .o_command_valid(bank_valid),
-      .o_command_delta(bank_delta)
+      .o_command_delta(bank_delta),
+      .o_decided      (bank_decided),
+      .o_hold_symbols (bank_hold_symbols)
   );
 
   // Symbol phase commands

@@ -36,9 +36,13 @@ module snf_symbol_bank
     // Timing step of the loop
     input logic i_step_valid,
 
-    // Frame move at the frame point
+    // Frame move at the frame point, and the decision with or without a move
     output logic                 o_command_valid,
-    output logic signed [SF_W:0] o_command_delta
+    output logic signed [SF_W:0] o_command_delta,
+    output logic                 o_decided,
+
+    // Symbols from the frame point past the last one the time stamp uses
+    output logic [SYM_INDEX_W-1:0] o_hold_symbols
 );
 
   localparam int SLOTS = 16;
@@ -109,6 +113,7 @@ module snf_symbol_bank
     frame_chip_r <= i_sf >> 2;
     arm_limit_r <= i_sf - (i_sf >> 2);
     frame_symbol_r <= SYM_INDEX_W'(last_symbol - lead - 1'b1);
+    o_hold_symbols <= SYM_INDEX_W'(lead) + SYM_INDEX_W'(3);
     enabled_r <= i_data_symbols != '0 && last_symbol >= lead + DATA_SYMBOLS_W'(2);
     width_r <= width;
     chips_r <= POS_W'(width) << 1;
@@ -843,14 +848,17 @@ module snf_symbol_bank
       quiet_r <= '0;
       sent_r <= 1'b0;
       o_command_valid <= 1'b0;
+      o_decided <= 1'b0;
     end else begin
       if (frame_hit[reference]) done_r <= 1'b1;
       if (i_step_valid) quiet_r <= '0;
       else if (quiet_r != QUIET_W'(QUIET)) quiet_r <= quiet_r + 1'b1;
       o_command_valid <= 1'b0;
+      o_decided <= 1'b0;
       if (frame_ready && !sent_r) begin
         sent_r <= 1'b1;
         o_command_valid <= move != '0;
+        o_decided <= 1'b1;
       end
     end
     o_command_delta <= (SF_W + 1)'(move);
@@ -881,6 +889,10 @@ module snf_symbol_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       overrun_r |-> !o_command_valid)
   else $error("snf_symbol_bank: frame move after the passes fell behind");
+
+  a_move_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_command_valid |-> o_decided)
+  else $error("snf_symbol_bank: frame move without a decision");
 
   a_move_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -673,12 +673,21 @@ delivers, and there the passes can fall behind. The bank then gives up the
 burst and sends no move when a decision finds the queue full, when a window is
 reopened before its pass starts, or when it is reopened during its pass.
 
-The move restarts the symbol timing loop, because the loop's sums still hold
-the error that the move has taken out. The loop is held in reset from the move
-until a timing update arrives for a symbol at or above the highest started
-symbol index at the move plus 3, as after a step of its own, and then warms up
-again. A move of one chip reaches the generators in the same way as a step of
-the loop, so the rules of Symbol timing tracking apply to it.
+The bank's decision restarts the symbol timing loop, whether it sends a move
+or finds ``delta`` 0. The loop's sums hold transitions that the bank has
+already weighed, and after a move they also hold the error that the move has
+taken out. The loop is held in reset from the decision until a timing update
+arrives for a symbol at or above the highest started symbol index at the
+decision plus n + 3, and then warms up again. The hold keeps out the updates
+measured on the old frame, as after a step of the loop itself, and it keeps
+every loop step out of the symbols up to L, so the time stamp carries the
+bank's boundary. This matters when a second path lies less than a symbol from
+the main path. It carries the same data, so it can bias the loop's error by
+about a chip for a whole burst, and a step between the frame point and symbol
+L would then put the stamp on the wrong chip. When the bank sends no command
+because no candidate can win, no decision is made and the loop runs on. A
+move of one chip reaches the generators in the same way as a step of the
+loop, so the rules of Symbol timing tracking apply to it.
 
 The curve of one transition is the same log-likelihood as that of a window
 engine, so the bank's sum is the joint estimate over K transitions, limited
