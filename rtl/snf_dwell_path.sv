@@ -77,6 +77,9 @@ module snf_dwell_path
   localparam int DELAY_W = 32;
   localparam int SLEW_W = CODE_PHASE_W + 1;
   localparam int SLEW_MARGIN = 64;
+  // Main finger symbols that stay erased after a fade check stops erasing
+  localparam int ERASE_TAIL = 4;
+  localparam int TAIL_W = $clog2(ERASE_TAIL + 1);
   // Reach of a finger's side lobes, 1.75 chips in 1/128 chip. The pulse gives every path a side
   // lobe 1.5 chips either side (about -16 dB with a roll-off of 0.35), which a long path run would
   // otherwise take for a path. A candidate there is refused only when the run shows a cell at
@@ -167,6 +170,7 @@ module snf_dwell_path
   logic                                             compare_done_r;
   logic                                             near_r;
   logic                                             main_near_r;
+  logic                                             strong_r;
   logic                                             within_r;
   logic signed [     DELAY_W-1:0]                   main_delay_r;
   logic        [    FINGER_W-1:0]                   target_r;
@@ -292,9 +296,13 @@ module snf_dwell_path
   logic                                             own_pass;
   logic                                             check_clear;
   logic                                             flank_r;
+  logic                                             flank_pair;
+  logic                                             strong_cand;
   logic        [    FINGER_W-1:0]                   flank_finger_r;
   logic                                             flank_take;
   logic                                             flank_moved_r;
+  logic                                             faded_prev_r;
+  logic        [      TAIL_W-1:0]                   tail_r;
 
   // Done pulses, kept over a cycle in which the search is held
   logic                                             held;
@@ -420,7 +428,8 @@ module snf_dwell_path
   // twice as strong, or when the main role moves to a finger on such a cell.
   assign main_held = i_finger_status[main_r].active && i_finger_status[main_r].locked &&
       (i_finger_status[main_r].lock_count >= i_cfg.lock_max);
-  assign main_faded = i_reacq || (i_finger_status[main_r].lock_count < (i_cfg.lock_max >> 1));
+  assign main_faded = i_reacq ||
+      (({1'b0, i_finger_status[main_r].lock_count} + 9'd2) <= {1'b0, i_cfg.lock_max});
   assign check_set = i_reacq_entry || (main_held_r && !main_held && (held_finger_r == main_r) &&
       assigned_r[main_r] && !i_ending);
   assign short_run = i_reacq || check_r;
@@ -475,6 +484,7 @@ module snf_dwell_path
   end
 
   assign own_pass = |(own_first_r & i_detect_pass);
+  assign strong_cand = check_r && ({1'b0, i_peak[chosen_r].energy} > {own_kept_r, 1'b0});
   assign check_clear = check_r && reacq_run_r && !pre_run_r && (main_held || own_pass) &&
       !(|lobe_over_r);
 
@@ -679,6 +689,32 @@ module snf_dwell_path
       i_finger_status[flank_finger_r].chip_valid && (step_r != STEP_DECIDE) &&
       (step_r != STEP_ASSIGN_FINGER) && (step_r != STEP_PAIR_WAIT);
 
+  // Erase the main finger's next symbols when the check stops erasing
+  // The symbol unit combines a symbol only once every active finger has given it, so symbols
+  // received before the end can leave after it, also those of a main finger released by a move.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      faded_prev_r <= 1'b0;
+      tail_r       <= '0;
+    end else begin
+      faded_prev_r <= faded_r;
+      if (i_release || i_handoff_assign) begin
+        tail_r <= '0;
+      end else if (faded_prev_r && !faded_r) begin
+        tail_r <= TAIL_W'(ERASE_TAIL);
+      end else if (tail_r != '0 && i_finger_status[main_r].chip_valid &&
+                   i_finger_status[main_r].sym_start) begin
+        tail_r <= tail_r - 1'b1;
+      end
+    end
+  end
+
+  // Keep the finger planned for a move apart from the main finger until it takes the main role
+  // The pair test would weigh it before its first chip, and the main finger may have pulled in
+  // towards the path in the meantime without holding it.
+  assign flank_pair = flank_r && ((pair_low == main_r && pair_high == flank_finger_r) ||
+                                  (pair_high == main_r && pair_low == flank_finger_r));
+
   // Fill the channel's command slots
   // The slot is free in every step that loads it, because the step before waits for it.
   always_comb begin
@@ -775,6 +811,7 @@ module snf_dwell_path
       near_r           <= 1'b0;
       side_r           <= 1'b0;
       main_near_r      <= 1'b0;
+      strong_r         <= 1'b0;
       within_r         <= 1'b0;
       main_delay_r     <= '0;
       target_r         <= '0;
@@ -810,7 +847,7 @@ module snf_dwell_path
       end
       if (promote_take) discard_r <= 1'b1;
 
-      // Follow the fade check, and erase while it is open after a deep fall
+      // Follow the fade check, and erase from a fall of two tests
       // The check concerns one main finger, so a change of the main finger closes it.
       if (check_set) check_r <= 1'b1;
       if (check_r && main_faded) faded_r <= 1'b1;
@@ -1047,6 +1084,7 @@ module snf_dwell_path
               near_r           <= 1'b0;
               main_near_r      <= 1'b0;
               within_r         <= 1'b0;
+              strong_r         <= strong_cand && !i_reacq;
               if (i_handoff_ok) begin
                 step_r <= STEP_COMPARE;
               end else begin
@@ -1077,8 +1115,9 @@ module snf_dwell_path
                 main_delay_r <= compare_delay;
                 main_near_r  <= compare_on;
               end
+              // Let a fade check move the main role to a strong path within a chip of its finger
+              if (compare_near && !(strong_r && (compare_finger_r == main_r))) near_r <= 1'b1;
               // The finger's offset in the run is the candidate's less the delay, in samples
-              if (compare_near) near_r <= 1'b1;
               if (compare_side) begin
                 side_r <= 1'b1;
                 side_cell_r <= $signed(
@@ -1097,11 +1136,19 @@ module snf_dwell_path
           end
 
           STEP_DECIDE: begin
+            // Close the fade check when its strong path lies within half a chip of the main finger
+            // The run's cells are placed on the main finger's frame at the run's start, so a
+            // finger that pulls in the returned path during the run finds it off its own cell.
+            if (strong_r && check_r && reacq_run_r && !pre_run_r && main_near_r) begin
+              check_r <= 1'b0;
+              faded_r <= 1'b0;
+            end
+
             // In REACQ a finger may be taken back for the candidate. Only a candidate within half a
             // chip of the main finger is refused, because every finger has lost lock and may have
-            // drifted.
-            if (within_r && !(i_reacq ? main_near_r : near_r) && (free_found || i_reacq) &&
-                (free_found || evict_found)) begin
+            // drifted. A fade check refuses its strong path on the same terms for the main finger.
+            if (within_r && !(i_reacq ? main_near_r : (near_r || (strong_r && main_near_r))) &&
+                (free_found || i_reacq) && (free_found || evict_found)) begin
               target_r <= free_found ? free_index : evict_index;
               if (!free_found) begin
                 finger_cmd_r.release_valid <= 1'b1;
@@ -1166,7 +1213,7 @@ module snf_dwell_path
             // Plan the move off the main finger in a fade check for a path more than twice as strong
             // as the finger's own cell. The finger may sit on the flank of that path or have drifted
             // further in the fade.
-            if (check_r && ({1'b0, i_peak[chosen_r].energy} > {own_kept_r, 1'b0})) begin
+            if (strong_cand) begin
               flank_r        <= 1'b1;
               flank_finger_r <= target_r;
             end
@@ -1176,7 +1223,7 @@ module snf_dwell_path
             // Lock counts mean nothing while every finger has lost lock, so REACQ keeps all
             if (pair_r == PAIR_W'(PAIRS) || i_reacq) begin
               step_r <= STEP_IDLE;
-            end else if (assigned_r[pair_low] && assigned_r[pair_high]) begin
+            end else if (assigned_r[pair_low] && assigned_r[pair_high] && !flank_pair) begin
               compare_start_r <= 1'b1;
               step_r          <= STEP_PAIR_WAIT;
             end else begin
@@ -1221,7 +1268,7 @@ module snf_dwell_path
   assign o_main_set      = main_set || promote_take || flank_take;
   assign o_main          = main_set ? strongest : promote_r ? promote_finger_r : flank_finger_r;
   assign o_check         = check_r;
-  assign o_erase         = faded_r;
+  assign o_erase         = faded_r || (tail_r != '0);
   assign o_stamp_hold    = faded_r || flank_moved_r;
 
 `ifndef SYNTHESIS

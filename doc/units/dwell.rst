@@ -139,14 +139,14 @@ Ports
    * - ``o_erase``
      - out
      - 1 bit
-     - Erase the data symbols, in a fade check after a deep fall of the lock
-       count (see Fade check)
+     - Erase the data symbols, in a fade check after a fall of the lock count
+       by two and for four symbols after the check (see Fade check)
    * - ``o_stamp_hold``
      - out
      - 1 bit
      - Keep the time stamp on the frame taken while the main finger held its
-       path, with ``o_erase`` and after a move of the main role in a fade
-       check
+       path, while a fade check erases and after a move of the main role in
+       a fade check
    * - ``o_event``
      - out
      - ``dwell_event_t``
@@ -642,17 +642,32 @@ no check, because it marks the end of the burst. While the check is open:
   the path search gives a finger command in that cycle), and the old main
   finger is released in the same cycle with ``carrier_cmd.discard``. This closes the
   check. The candidate is still taken or refused by the rules of Path search,
-  so a side lobe weaker than the finger's own path is refused as before.
-* Once the main finger's ``lock_count`` has fallen below ``lock_max``/2
-  (rounded down), or the channel has been in REACQ, ``o_erase`` is high, and
+  so a side lobe weaker than the finger's own path is refused as before,
+  with one exception. Such a candidate is refused against the main finger
+  only within half a chip of it (\|D\| < 64), as in REACQ, because the main
+  finger may be pulling in towards the path without holding it yet.
+* The pair test leaves the finger planned for the move and the main finger
+  alone until the move, because before its first chip the new finger has no
+  lock count to weigh.
+* Once the main finger's ``lock_count`` has fallen to ``lock_max`` - 2 or
+  below, or the channel has been in REACQ, ``o_erase`` is high, and
   the symbol unit erases every data symbol as in REACQ. ``o_stamp_hold`` is
   then high as well, and the time stamp returns to the frame that it kept
   while the main finger held its path (burst unit guide, Time stamp).
+  When the check closes, ``o_erase`` stays high for four more symbol starts
+  of the main finger. The symbol unit combines a symbol only when every
+  active finger has given it, so symbols received before the close can
+  leave after it, in particular those of a main finger that a move has
+  released.
 
 The check closes without a move when a run ends with the main finger's own
 cell passing, or with the main finger at ``lock_max``, and no side-lobe cell
-of more than twice the own cell. A release, a hand-off or any other change
-of the main finger also closes it.
+of more than twice the own cell. It also closes when a candidate of more
+than twice the own cell lies within half a chip of the main finger, because
+the main finger has then pulled in the path during the run. The run's cells
+lie on the frame that was copied from the main finger at the run's start,
+so such a path shows off the own cell. A release, a hand-off or any other
+change of the main finger also closes the check.
 After a move ``o_stamp_hold`` stays high to the end of the burst, because the
 new finger's frame is that of the moved path, and the stamp keeps naming data
 symbol 0 where it was received.
@@ -1845,10 +1860,9 @@ Limitations
   finger counts as locked through its lead and its first tests, so the
   timeout waits (18 symbols in ``top_event_reacq_timeout``).
 - A fade check erases symbols only after the main finger's lock count has
-  fallen below ``lock_max``/2, so that a single missed test at a small
-  ``lock_max`` erases nothing. A shorter fade that leaves the count at that
-  or above and a finger on the flank has its symbols decided from the flank
-  until a REACQ run moves the main role.
+  fallen by two, so that a single missed test erases nothing. A fade that
+  costs one lock test and leaves a finger on the flank has its symbols
+  decided from the flank until a REACQ run moves the main role.
 - The main role moves only to a finger that a run of the check assigns. A
   returned path that another finger already holds, more than a chip from
   the main finger, leaves the main role where it is until the pair test.
