@@ -301,7 +301,6 @@ module snf_dwell_path
   logic        [    FINGER_W-1:0]                   flank_finger_r;
   logic                                             flank_take;
   logic                                             flank_moved_r;
-  logic                                             faded_prev_r;
   logic        [      TAIL_W-1:0]                   tail_r;
 
   // Done pulses, kept over a cycle in which the search is held
@@ -690,17 +689,15 @@ module snf_dwell_path
       (step_r != STEP_ASSIGN_FINGER) && (step_r != STEP_PAIR_WAIT);
 
   // Erase the main finger's next symbols when the check stops erasing
-  // The symbol unit combines a symbol only once every active finger has given it, so symbols
-  // received before the end can leave after it, also those of a main finger released by a move.
+  // Symbols received before the end can still be combined after it, for example at once when a
+  // move releases the old main finger, so the erasure runs on from the same cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      faded_prev_r <= 1'b0;
-      tail_r       <= '0;
+      tail_r <= '0;
     end else begin
-      faded_prev_r <= faded_r;
       if (i_release || i_handoff_assign) begin
         tail_r <= '0;
-      end else if (faded_prev_r && !faded_r) begin
+      end else if (faded_r) begin
         tail_r <= TAIL_W'(ERASE_TAIL);
       end else if (tail_r != '0 && i_finger_status[main_r].chip_valid &&
                    i_finger_status[main_r].sym_start) begin
