@@ -1515,17 +1515,17 @@ block gives to symbols that fall in a reacquisition gap or a fade gap.
 A fade gap covers a fade that ends before the channel leaves ``TRACK``, and
 the symbols after a return from ``REACQ``. It begins when the main finger's
 lock count, having reached ``LOCK_MAX``, falls to ``LOCK_MAX`` - 2 or below,
-or when the channel enters ``REACQ``. It ends when a REACQ
-run ends with the main finger's own cell passing, or with that finger at
-``LOCK_MAX``, and no cell within 1.75 chips of it more than twice as strong,
-when such a run finds a path more than twice as strong as that own cell
-within half a chip of the main finger, or when the main role moves, for
+or when the channel enters ``REACQ``. It ends when a REACQ run ends with the
+main finger's own cell passing, or with that finger at ``LOCK_MAX``, and no
+cell within 1.75 chips of it more than twice as strong, when such a run
+finds a path more than twice as strong as that own cell within half a chip
+of the main finger outside ``REACQ``, or when the main role moves, for
 example to a finger that such a run has given to that path (Fade check, in
-the channel control guide). The symbols up to four symbol starts of the main
-finger after the end are still erased. After such a fall, a path that comes
-back up to 1.75 chips from the main finger therefore leaves its symbols
-right or erased while it waits for a REACQ run, and is then decided on its
-own finger.
+the channel control guide). The symbols combined up to four symbol starts of
+the main finger after the end are still erased. After such a fall, a path
+that comes back up to 1.75 chips from the main finger therefore leaves its
+symbols right or erased while it waits for a REACQ run, and is then decided
+on its own finger.
 
 .. list-table::
    :header-rows: 1

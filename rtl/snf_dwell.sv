@@ -53,10 +53,11 @@ module snf_dwell
   localparam int CFG_SETTLE = 2;
   localparam int SETTLE_W = 2;
   localparam int PATH_LEAD = 1024;
-  // Plan a finger for a path found in REACQ closer, because every symbol before its first chip is
-  // erased. At one sample per cycle its slew needs at most about 210 samples of slack, which leaves
-  // about 300 for the steps before the slew is accepted.
-  localparam int REACQ_LEAD = 512;
+  // Plan a finger for a path found in REACQ or a fade check closer, because its symbols are erased
+  // until its first chip. The lead is sized for one sample per cycle, where each assigned finger
+  // adds a compare of about 32 cycles before the slew, and the slew needs a quarter of the lead.
+  localparam int REACQ_LEAD_BASE = 192;
+  localparam int REACQ_LEAD_STEP = 64;
   localparam int PATH_ARM = 136;
   localparam int PREAMBLE_GAP_W = SLACK_W + 4;
   localparam int GUARD_W = $clog2(JUMP_BOUND + 2);
@@ -152,6 +153,8 @@ module snf_dwell
   logic                                uw_seen_r;
   logic                                uw_search;
   logic           [   NUM_FINGERS-1:0] assigned;
+  logic           [        FINGER_W:0] assigned_count;
+  logic           [       SLACK_W-1:0] reacq_lead_r;
   logic           [        PEAK_W-1:0] chosen;
 
   // Sub-units
@@ -389,6 +392,19 @@ module snf_dwell
       .o_best        (detect_best)
   );
 
+  // Size the REACQ lead on the assigned fingers
+  always_comb begin
+    assigned_count = '0;
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      assigned_count = assigned_count + (FINGER_W + 1)'(assigned[f]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    reacq_lead_r <= SLACK_W'(REACQ_LEAD_BASE) +
+        (SLACK_W'(assigned_count) << $clog2(REACQ_LEAD_STEP));
+  end
+
   snf_dwell_handoff u_handoff (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -401,7 +417,7 @@ module snf_dwell
       .i_energy(result_r.peak[chosen].energy),
       .i_energy_above(result_r.peak[chosen].energy_above),
       .i_paced(!path_busy),
-      .i_lead((state_r == CH_REACQ || path_check) ? SLACK_W'(REACQ_LEAD) : SLACK_W'(PATH_LEAD)),
+      .i_lead((state_r == CH_REACQ || path_check) ? reacq_lead_r : SLACK_W'(PATH_LEAD)),
       .i_arm(SLACK_W'(PATH_ARM)),
       .i_index(i_index),
       .i_segments(i_cfg.acq_segments),

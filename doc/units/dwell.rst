@@ -465,8 +465,9 @@ provides.
 
 With d = 5 and P = 31 (J = 13) A = 61 and B = 4 samples at one sample per
 cycle, and A = 39 and B = 3 at one sample every other cycle. A path run uses A
-= 1,024 and B = 136 whatever the rate, and A = 512 when the channel is in
-REACQ (see Lock loss and reacquisition).
+= 1,024 and B = 136 whatever the rate, and A = 192 + 64 n when the channel
+is in REACQ or a fade check is open, with n the number of assigned fingers
+(see Lock loss and reacquisition).
 
 The jump (``GEN_JUMP`` of generator 0) is then presented. Channel control
 counts the samples that pass after the arithmetic read ``i_index`` and keeps
@@ -596,8 +597,10 @@ the path search works faster in REACQ:
   REACQ is a REACQ run, with the K\ :sub:`r` dwells and the threshold
   T\ :sub:`r` of Symbols of a path run.
 * A candidate found while the channel is in REACQ gets the hand-off
-  arithmetic with a lead of 512 samples instead of 1,024, so its finger
-  starts sooner.
+  arithmetic with a lead of 192 + 64 n samples instead of 1,024, with n the
+  number of assigned fingers, so its finger starts sooner. At one sample per
+  cycle the slew takes a quarter of the lead, and each assigned finger adds
+  a compare of about 32 cycles before the slew is accepted.
 
 A REACQ run correlates 2M + K\ :sub:`r` N samples and is repeated about
 every 1,400 samples at SF 16, M = 512 and N = 256 at one sample per cycle
@@ -605,13 +608,11 @@ every 1,400 samples at SF 16, M = 512 and N = 256 at one sample per cycle
 and its margin about 650, the dwells 512 and the result 48. In the runs
 traced at 10 dB chip SNR, one that held the path for about a fifth of its
 samples just missed (3.1 against T\ :sub:`r` = 3.387), so the path is found
-by the first or the second run after it returns. The finger takes its first
-chip about 16 symbols after the result. In
+by the first or the second run after it returns. With one finger assigned
+the new finger takes its first chip about 8 symbols after the result. In
 ``top_fade_reacq_early_107``, ``top_fade_reacq_early_195`` and
-``top_fade_reacq_late_170``, and in 16 seeds each of their moves, at most
-one symbol was erased from 88 symbols after the path returned on, and in 28
-of the 32 seeds of the moves of 1.95 chips earlier and 1.7 chips later none
-from 48 symbols on. Set ``reacq_timeout`` to cover the symbols of the fade
+``top_fade_reacq_late_170`` no symbol is erased from 108 symbols after the
+path returned on. Set ``reacq_timeout`` to cover the symbols of the fade
 after the lock loss and two REACQ runs.
 
 Fade check
@@ -632,8 +633,7 @@ no check, because it marks the end of the burst. While the check is open:
 * A path run that is still open when the check opens is aborted as at the
   entry to REACQ, and every run is a REACQ run of K\ :sub:`r` dwells and
   threshold T\ :sub:`r`, so the returned path shows in the first run that
-  holds it. A candidate gets the hand-off arithmetic with the REACQ lead of
-  512 samples.
+  holds it. A candidate gets the hand-off arithmetic with the REACQ lead.
 * The own cell of the main finger is the strongest entry within one offset
   of N/2, and its side-lobe cells are the entries 2 or 3 offsets from N/2
   (up to 1.75 chips with the half-offset of rounding). When a run gives a
@@ -662,11 +662,11 @@ no check, because it marks the end of the burst. While the check is open:
 
 The check closes without a move when a run ends with the main finger's own
 cell passing, or with the main finger at ``lock_max``, and no side-lobe cell
-of more than twice the own cell. It also closes when a candidate of more
-than twice the own cell lies within half a chip of the main finger, because
-the main finger has then pulled in the path during the run. The run's cells
-lie on the frame that was copied from the main finger at the run's start,
-so such a path shows off the own cell. A release, a hand-off or any other
+of more than twice the own cell. Outside REACQ it also closes when a
+candidate of more than twice the own cell lies within half a chip of the
+main finger, because the main finger has then pulled in the path during the
+run. The run's cells lie on the frame that was copied from the main finger
+at the run's start, so such a path shows off the own cell. A release, a hand-off or any other
 change of the main finger also closes the check.
 After a move ``o_stamp_hold`` stays high to the end of the burst, because the
 new finger's frame is that of the moved path, and the stamp keeps naming data
@@ -675,13 +675,13 @@ symbol 0 where it was received.
 The check adds REACQ runs, not a new kind of run, so a returned path waits
 for a REACQ run as in Lock loss and reacquisition. Such a run is repeated
 about every 1,400 samples at SF 16, M = 512 and N = 256 at one sample per
-cycle, and the new finger takes its first chip about 16 symbols after the
+cycle, and the new finger takes its first chip about 8 symbols after the
 result, so the wait depends on where the return falls against the runs. In
 ``top_fade_flank_early_159`` and ``top_fade_flank_late_136`` the main role
-moves 26 symbols after the path has returned, and no symbol after the return
+moves 16 symbols after the path has returned, and no symbol after the return
 is wrong. In ``top_fade_flank_short_lock_early_159`` the return falls at the
 start of a run's samples, the run before holds the path for 7 % of its
-samples and misses it, and the main role moves 66 symbols after the return
+samples and misses it, and the main role moves 58 symbols after the return
 (see Limitations).
 
 Path search
@@ -1849,9 +1849,19 @@ Limitations
 - A returned path waits for a REACQ run, whose placement and long start take
   about 850 of the 1,400 samples between two results at SF 16, M = 512 and
   N = 256. When the return falls at the start of a run's samples, the main
-  role moves about 66 symbols after the return, and the symbols after the
-  first 60 are erased (``top_fade_flank_short_lock_early_159``, listed as
-  known failing).
+  role moves about 58 symbols after the return
+  (``top_fade_flank_short_lock_early_159``). When it falls later in a run's
+  samples and that run misses the path, the move can come up to 65 symbols
+  after the return, and the symbols after the first 60 are erased
+  (``top_fade_flank_lock_late_134``, listed as known failing).
+- At ``lock_max`` 4 and ``lock_dwell`` 2 a finger that pulls in a returned
+  path can gain and lose lock every few symbols, so the channel enters REACQ
+  again and again, and the fade check can stay open for a run too long
+  (``top_fade_flank_lock_late_163``) or close while the finger still decides
+  a symbol wrongly (``top_fade_flank_lock_late_146``). Both are listed as
+  known failing. A path within half a chip of the main finger closes the
+  check only outside REACQ, because the first REACQ run after a lock loss
+  can show the path where it was before the fade.
 - The first REACQ run after a lock loss correlates samples from before the
   fade, because its first dwell reads the 2M samples before its start, and
   these reach back past the fade at SF 16 and M = 1,024. Its cell
