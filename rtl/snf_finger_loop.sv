@@ -67,28 +67,34 @@ module snf_finger_loop
   end
 
   // Integrate the frequency correction
+  // The sum is registered before the limit, because the add and the limit compares do not fit one
+  // cycle. Dumps are at least 8 cycles apart, so the next sum always sees the limited value.
   logic signed [CORR_W-1:0] corr_r;
-  logic signed [  CORR_W:0] corr_sum;
+  logic signed [  CORR_W:0] corr_sum_r;
+  logic                     sum_valid_r;
   logic                     corr_valid_r;
-
-  assign corr_sum = (CORR_W + 1)'(corr_r) + (CORR_W + 1)'(integ_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       corr_r       <= '0;
+      corr_sum_r   <= '0;
+      sum_valid_r  <= 1'b0;
       corr_valid_r <= 1'b0;
     end else if (i_clear) begin
       corr_r       <= '0;
+      sum_valid_r  <= 1'b0;
       corr_valid_r <= 1'b0;
     end else begin
-      corr_valid_r <= integ_valid_r;
-      if (integ_valid_r) begin
-        if (corr_sum > (CORR_W + 1)'(CORR_MAX)) begin
+      sum_valid_r  <= integ_valid_r;
+      corr_valid_r <= sum_valid_r;
+      if (integ_valid_r) corr_sum_r <= (CORR_W + 1)'(corr_r) + (CORR_W + 1)'(integ_r);
+      if (sum_valid_r) begin
+        if (corr_sum_r > (CORR_W + 1)'(CORR_MAX)) begin
           corr_r <= CORR_MAX;
-        end else if (corr_sum < -(CORR_W + 1)'(CORR_MAX)) begin
+        end else if (corr_sum_r < -(CORR_W + 1)'(CORR_MAX)) begin
           corr_r <= -CORR_MAX;
         end else begin
-          corr_r <= CORR_W'(corr_sum);
+          corr_r <= CORR_W'(corr_sum_r);
         end
       end
     end
@@ -125,6 +131,9 @@ module snf_finger_loop
 
   a_known :
   assert property (@(posedge i_clk) !$isunknown({o_step, o_freq_valid}));
+
+  a_sum_spacing :
+  assert property (@(posedge i_clk) integ_valid_r |-> !sum_valid_r);
 `endif
 
 endmodule

@@ -200,7 +200,7 @@ Cycle s is the cycle of the strobe, and cycle d the cycle in which
    * - ``o_nco.step``
      - d + 11
    * - ``o_nco.freq_valid``
-     - d + 13
+     - d + 14
    * - ``o_status.lock_count`` after the last dump of a lock test
      - d + 11
    * - ``o_nco.arm``, ``o_nco.stop``

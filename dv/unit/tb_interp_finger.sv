@@ -9,7 +9,7 @@ module tb_interp_finger;
   localparam longint DUMP_LATENCY = 2;
   localparam longint DISC_LATENCY = 11;
   localparam longint LOCK_LATENCY = 11;
-  localparam longint FREQ_LATENCY = 13;
+  localparam longint FREQ_LATENCY = 14;
   localparam longint CODE_PERIOD = 1023;
   localparam longint MAX_DUMP_CHIPS = 65536;
   localparam longint STEP_LIMIT = (1 << 30) - 1;
