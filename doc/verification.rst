@@ -987,7 +987,9 @@ Test plan
    * - The same moves of 1.07 and 1.95 chips earlier and 1.7 chips later at
        the reset ``LOCK.THRESH``, ``REACQ.TIMEOUT`` 100 and 240 data symbols
      - ``top_fade_reacq_early_107``, ``top_fade_reacq_early_195``,
-       ``top_fade_reacq_late_170``
+       ``top_fade_reacq_late_170``, and seed 15 of the earlier moves
+       (``top_fade_reacq_early_107_s15``, ``top_fade_reacq_early_195_s15``),
+       where the main role moves to a finger that already holds the path
      - complete, no bit error outside the fade and no erasure from 108
        symbols after it (``+return_allow``), which is two REACQ runs, the
        lead of the new finger and its climb to ``LOCK_MAX``

@@ -299,6 +299,10 @@ module snf_dwell_path
   logic                                             flank_pair;
   logic                                             strong_cand;
   logic        [    FINGER_W-1:0]                   flank_finger_r;
+  logic                                             strong_any_r;
+  logic        [ NUM_FINGERS-1:0]                   finger_held_r;
+  logic                                             holder_r;
+  logic        [    FINGER_W-1:0]                   holder_finger_r;
   logic                                             flank_take;
   logic                                             flank_moved_r;
   logic        [      TAIL_W-1:0]                   tail_r;
@@ -486,6 +490,14 @@ module snf_dwell_path
   assign strong_cand = check_r && ({1'b0, i_peak[chosen_r].energy} > {own_kept_r, 1'b0});
   assign check_clear = check_r && reacq_run_r && !pre_run_r && (main_held || own_pass) &&
       !(|lobe_over_r);
+
+  // Mark the fingers that hold their path
+  always_ff @(posedge i_clk) begin
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      finger_held_r[f] <= i_finger_status[f].active && i_finger_status[f].locked &&
+          (i_finger_status[f].lock_count >= i_cfg.lock_max);
+    end
+  end
 
   // Find the next passing path candidate
   always_comb begin
@@ -827,6 +839,9 @@ module snf_dwell_path
       flank_r          <= 1'b0;
       flank_finger_r   <= '0;
       flank_moved_r    <= 1'b0;
+      strong_any_r     <= 1'b0;
+      holder_r         <= 1'b0;
+      holder_finger_r  <= '0;
     end else begin
       finger_cmd_r    <= '0;
       discard_r       <= 1'b0;
@@ -1082,6 +1097,8 @@ module snf_dwell_path
               main_near_r      <= 1'b0;
               within_r         <= 1'b0;
               strong_r         <= strong_cand && !i_reacq;
+              strong_any_r     <= strong_cand;
+              holder_r         <= 1'b0;
               if (i_handoff_ok) begin
                 step_r <= STEP_COMPARE;
               end else begin
@@ -1114,6 +1131,12 @@ module snf_dwell_path
               end
               // Let a fade check move the main role to a strong path within a chip of its finger
               if (compare_near && !(strong_r && (compare_finger_r == main_r))) near_r <= 1'b1;
+              // Note another finger that holds the strong path of a fade check
+              if (compare_near && strong_any_r && (compare_finger_r != main_r) &&
+                  finger_held_r[compare_finger_r]) begin
+                holder_r        <= 1'b1;
+                holder_finger_r <= compare_finger_r;
+              end
               // The finger's offset in the run is the candidate's less the delay, in samples
               if (compare_side) begin
                 side_r <= 1'b1;
@@ -1139,6 +1162,14 @@ module snf_dwell_path
             if (strong_r && check_r && reacq_run_r && !pre_run_r && main_near_r) begin
               check_r <= 1'b0;
               faded_r <= 1'b0;
+            end
+
+            // Move the main role to a finger that already holds the strong path of a fade check
+            // Such a candidate is refused as that finger's own path, so no finger is assigned for
+            // the move, and the main finger would otherwise stay on the flank or on noise.
+            if (holder_r && check_r && !main_near_r && !flank_r) begin
+              flank_r        <= 1'b1;
+              flank_finger_r <= holder_finger_r;
             end
 
             // In REACQ a finger may be taken back for the candidate. Only a candidate within half a

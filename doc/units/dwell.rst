@@ -611,8 +611,8 @@ samples just missed (3.1 against T\ :sub:`r` = 3.387), so the path is found
 by the first or the second run after it returns. With one finger assigned
 the new finger takes its first chip about 8 symbols after the result. In
 ``top_fade_reacq_early_107``, ``top_fade_reacq_early_195`` and
-``top_fade_reacq_late_170`` no symbol is erased from 108 symbols after the
-path returned on. Set ``reacq_timeout`` to cover the symbols of the fade
+``top_fade_reacq_late_170``, and in seed 15 of the first two, no symbol is
+erased from 108 symbols after the path returned on. Set ``reacq_timeout`` to cover the symbols of the fade
 after the lock loss and two REACQ runs.
 
 Fade check
@@ -646,6 +646,13 @@ no check, because it marks the end of the burst. While the check is open:
   with one exception. Such a candidate is refused against the main finger
   only within half a chip of it (\|D\| < 64), as in REACQ, because the main
   finger may be pulling in towards the path without holding it yet.
+* A candidate of more than twice the own cell that lies within the path
+  window of another finger is refused as that finger's path. When that
+  finger holds its path (``lock_count`` of at least ``lock_max``) and the
+  candidate is not within half a chip of the main finger, the move is
+  planned to that finger, which then takes the main role at its next chip
+  as above. This covers a finger that an earlier run assigned to the
+  returned path while the own cell was still too strong for a move.
 * The pair test leaves the finger planned for the move and the main finger
   alone until the move, because before its first chip the new finger has no
   lock count to weigh.
@@ -1873,6 +1880,6 @@ Limitations
   fallen by two, so that a single missed test erases nothing. A fade that
   costs one lock test and leaves a finger on the flank has its symbols
   decided from the flank until a REACQ run moves the main role.
-- The main role moves only to a finger that a run of the check assigns. A
-  returned path that another finger already holds, more than a chip from
-  the main finger, leaves the main role where it is until the pair test.
+- The main role moves only to a finger that a run of the check assigns or
+  finds on its strong path. A returned path that another finger already
+  holds leaves the main role where it is until the next run of the check.
