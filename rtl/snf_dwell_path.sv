@@ -303,6 +303,7 @@ module snf_dwell_path
   logic        [ NUM_FINGERS-1:0]                   finger_held_r;
   logic                                             holder_r;
   logic        [    FINGER_W-1:0]                   holder_finger_r;
+  logic                                             pulled_r;
   logic                                             flank_take;
   logic                                             flank_moved_r;
   logic        [      TAIL_W-1:0]                   tail_r;
@@ -842,6 +843,7 @@ module snf_dwell_path
       strong_any_r     <= 1'b0;
       holder_r         <= 1'b0;
       holder_finger_r  <= '0;
+      pulled_r         <= 1'b0;
     end else begin
       finger_cmd_r    <= '0;
       discard_r       <= 1'b0;
@@ -866,6 +868,14 @@ module snf_dwell_path
       if (held_finger_r != main_r) begin
         check_r <= 1'b0;
         faded_r <= 1'b0;
+      end
+
+      // Close the fade check once the main finger holds the path that a REACQ run found near it
+      if (!check_r) pulled_r <= 1'b0;
+      if (pulled_r && check_r && main_held && (held_finger_r == main_r)) begin
+        check_r  <= 1'b0;
+        faded_r  <= 1'b0;
+        pulled_r <= 1'b0;
       end
       if (!assigned_r[flank_finger_r]) flank_r <= 1'b0;
       if (flank_take) begin
@@ -1069,6 +1079,7 @@ module snf_dwell_path
               path_next_r <= '0;
               main_cell_r <= main_cell;
               own_kept_r  <= own_cell_r;
+              pulled_r    <= 1'b0;
               step_r      <= STEP_NEXT;
               if (check_clear) begin
                 check_r <= 1'b0;
@@ -1162,6 +1173,13 @@ module snf_dwell_path
             if (strong_r && check_r && reacq_run_r && !pre_run_r && main_near_r) begin
               check_r <= 1'b0;
               faded_r <= 1'b0;
+            end
+
+            // In REACQ wait for the main finger to hold that path before the check closes
+            // The first REACQ run after a lock loss can show the path where it was before the fade,
+            // and a finger on noise never reaches LOCK_MAX.
+            if (strong_any_r && i_reacq && check_r && reacq_run_r && !pre_run_r && main_near_r) begin
+              pulled_r <= 1'b1;
             end
 
             // Move the main role to a finger that already holds the strong path of a fade check

@@ -673,8 +673,13 @@ of more than twice the own cell. Outside REACQ it also closes when a
 candidate of more than twice the own cell lies within half a chip of the
 main finger, because the main finger has then pulled in the path during the
 run. The run's cells lie on the frame that was copied from the main finger
-at the run's start, so such a path shows off the own cell. A release, a hand-off or any other
-change of the main finger also closes the check.
+at the run's start, so such a path shows off the own cell. In REACQ such a
+candidate closes the check only when the main finger goes on to hold its
+path (``lock_count`` of at least ``lock_max``) before the next run's result,
+because the first REACQ run after a lock loss can show the path where it was
+before the fade, and a finger on noise does not reach ``lock_max``. A
+release, a hand-off or any other change of the main finger also closes the
+check.
 After a move ``o_stamp_hold`` stays high to the end of the burst, because the
 new finger's frame is that of the moved path, and the stamp keeps naming data
 symbol 0 where it was received.
@@ -1862,13 +1867,10 @@ Limitations
   after the return, and the symbols after the first 60 are erased
   (``top_fade_flank_lock_late_134``, listed as known failing).
 - At ``lock_max`` 4 and ``lock_dwell`` 2 a finger that pulls in a returned
-  path can gain and lose lock every few symbols, so the channel enters REACQ
-  again and again, and the fade check can stay open for a run too long
-  (``top_fade_flank_lock_late_163``) or close while the finger still decides
-  a symbol wrongly (``top_fade_flank_lock_late_146``). Both are listed as
-  known failing. A path within half a chip of the main finger closes the
-  check only outside REACQ, because the first REACQ run after a lock loss
-  can show the path where it was before the fade.
+  path can gain and lose lock every few symbols. The fade check can then
+  close on a run whose own cell passes while the finger still decides a
+  symbol wrongly (``top_fade_flank_lock_late_146``, listed as known
+  failing).
 - The first REACQ run after a lock loss correlates samples from before the
   fade, because its first dwell reads the 2M samples before its start, and
   these reach back past the fade at SF 16 and M = 1,024. Its cell

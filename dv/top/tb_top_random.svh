@@ -602,8 +602,12 @@ endtask
 // their peak lists and the delay of each candidate against each finger
 initial void'($value$plusargs("trace=%d", trace));
 
-logic [snf_pkg::NUM_FINGERS-1:0] traced_lock = '0;
-logic [   snf_pkg::FINGER_W-1:0] traced_main = '0;
+logic                    [snf_pkg::NUM_FINGERS-1:0] traced_lock = '0;
+logic                    [   snf_pkg::FINGER_W-1:0] traced_main = '0;
+snf_pkg::channel_state_e                            traced_state = snf_pkg::CH_IDLE;
+logic                                               traced_check = 1'b0;
+logic                                               traced_erase = 1'b0;
+logic                    [                     7:0] traced_count = '0;
 always @(posedge clk) begin
   if (trace > 2 && rst_n) begin
     if (dut.acq_cmd_valid && dut.acq_cmd_ready && dut.acq_cmd.mode == snf_pkg::ACQ_RUN_PATH)
@@ -675,6 +679,22 @@ always @(posedge clk) begin
     if (dut.main_finger != traced_main) begin
       $display("[%0t] main finger %0d at sample %0d", $time, dut.main_finger, front_end.next_index);
       traced_main = dut.main_finger;
+    end
+    if (dut.u_dwell.state_r != traced_state) begin
+      $display("[%0t] channel %s at sample %0d", $time, dut.u_dwell.state_r.name(),
+               front_end.next_index);
+      traced_state = dut.u_dwell.state_r;
+    end
+    if (dut.u_dwell.u_path.check_r != traced_check || dut.u_dwell.o_erase != traced_erase) begin
+      $display("[%0t] fade check %0d, erase %0d at sample %0d", $time, dut.u_dwell.u_path.check_r,
+               dut.u_dwell.o_erase, front_end.next_index);
+      traced_check = dut.u_dwell.u_path.check_r;
+      traced_erase = dut.u_dwell.o_erase;
+    end
+    if (trace > 3 && dut.finger_status[dut.main_finger].lock_count != traced_count) begin
+      $display("[%0t] main finger lock count %0d at sample %0d", $time,
+               dut.finger_status[dut.main_finger].lock_count, front_end.next_index);
+      traced_count = dut.finger_status[dut.main_finger].lock_count;
     end
   end
 end
