@@ -526,17 +526,17 @@ module snf_symbol_hyp
   logic [NUM_HYPS-1:0] have_r;
   logic [NUM_HYPS-1:0] bridge_r;
   logic own_due;
-  logic [SYM_INDEX_W-1:0] own_gap;
   logic own_take;
   logic own_drop;
   logic bridge_ok;
+  logic h5_level_r;
+  logic h5_behind_r;
+  logic h5_bridge_r;
 
   assign bridge_ok = i_finger_locked[old_r];
-  assign own_due = h5_valid_r && !uw_mode_r;
-  assign own_gap = h5_index_r - next_index_r[h5_hyp_r];
-  assign own_take = own_due && (own_gap == '0 ||
-      (!own_gap[SYM_INDEX_W-1] && !(bridge_r[h5_hyp_r] && bridge_ok)));
-  assign own_drop = own_due && own_gap[SYM_INDEX_W-1];
+  assign own_due   = h5_valid_r && !uw_mode_r;
+  assign own_take  = own_due && (h5_level_r || (!h5_behind_r && !(h5_bridge_r && bridge_ok)));
+  assign own_drop  = own_due && h5_behind_r;
 
   // Register the old finger's products, then rebase their tags on the first
   // boundary of each hypothesis
@@ -577,6 +577,31 @@ module snf_symbol_hyp
 
   assign bridge_take = b2_valid_r && !uw_mode_r && bridge_r[b2_hyp_r] && bridge_ok &&
       b2_index_r == next_index_r[b2_hyp_r] && !(own_take && h5_hyp_r == b2_hyp_r);
+
+  // Compare the next own decision with the next index a stage early, to keep
+  // the subtract off the request outputs. An old finger's decision taken in
+  // this cycle moves the next index under it, so the gap past that decision
+  // is formed too and picked late. The own decision leaving in this cycle
+  // never has the same hypothesis, because a hypothesis never completes in two
+  // consecutive cycles, and a move or restart empties the stage between.
+  logic [SYM_INDEX_W-1:0] gap_kept;
+  logic [SYM_INDEX_W-1:0] gap_bridged;
+  logic bridge_same;
+
+  assign gap_kept = h4_index_r - next_index_r[h4_hyp_r];
+  assign gap_bridged = h4_index_r + ~b2_index_r;
+  assign bridge_same = bridge_take && b2_hyp_r == h4_hyp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (bridge_same) begin
+      h5_level_r  <= gap_bridged == '0;
+      h5_behind_r <= gap_bridged[SYM_INDEX_W-1];
+    end else begin
+      h5_level_r  <= gap_kept == '0;
+      h5_behind_r <= gap_kept[SYM_INDEX_W-1];
+    end
+    h5_bridge_r <= bridge_r[h4_hyp_r];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
@@ -1376,6 +1401,11 @@ module snf_symbol_hyp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (h2_valid_r && h3_valid_r) |-> h2_hyp_r != h3_hyp_r)
   else $error("snf_symbol_hyp: hypothesis %0d completes in two consecutive cycles", h2_hyp_r);
+
+  a_decision_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (h4_valid_r && h5_valid_r) |-> h4_hyp_r != h5_hyp_r)
+  else $error("snf_symbol_hyp: hypothesis %0d decides in two consecutive cycles", h4_hyp_r);
 
   a_request_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || restart)

@@ -1546,6 +1546,12 @@ Every other check stays exact.
    * - ``symbol_move_in_word_sf8_far``
      - SF 8 with the new finger 20 chips ahead, more than two symbols, so that
        the old finger decides the rest of the word
+   * - ``symbol_move_in_word_one_chip``
+     - SF 16 with the new finger one chip behind, so that the old finger's
+       decision of a hypothesis is taken one cycle before the new finger's
+       decision of the same hypothesis
+   * - ``symbol_move_in_word_sf4_one_chip``
+     - As above at SF 4
 
 The fine timing tests set ``+fine_dump=1``, so that the bench writes the main
 finger's chips, the hypothesis decisions, the measurements and the command to
