@@ -674,6 +674,24 @@ synthesized again after a change, and the later row is the current figure.
      - 23,900.0
      - 2,247.2
      - ``57d63af``
+   * - ``snf_symbol_hyp``
+     - -104.7
+     - -4,105.3
+     - -104.7
+     - 180,878
+     - 8
+     - 24,626.6
+     - 2,247.2
+     - ``402635f``
+   * - ``snf_symbol_hyp``
+     - 0
+     - 0
+     - +142.3
+     - 180,616
+     - 8
+     - 24,593.1
+     - 2,247.2
+     - ``296ef4a``
    * - ``snf_symbol_weight``
      - 0
      - 0
@@ -857,6 +875,21 @@ data register again, and the worst ``want_r`` is at +351.8 ps, from
 ``want_r`` itself through the lag subtract. The worst endpoint of that run is
 ``o_request_valid`` from ``uw_mode_r`` (+162.3 ps), an output path.
 ``snf_symbol`` was not synthesized again after ``57d63af``.
+
+Commit ``402635f`` carries the unique-word decisions across a move of the
+main finger, and ``make synth DESIGN=snf_symbol_hyp`` on it misses by 104.7 ps
+on the request outputs to the CORDIC (``o_request_hyp`` and
+``o_request_index`` from ``h5_hyp_r``). That path holds the 16-way select of
+the next index of the hypothesis, the 20-bit gap subtract, the take compares,
+the buffer tree of the take and the queue select, ahead of the output budget.
+Commit ``296ef4a`` forms the gap a stage earlier from h4 and registers its
+zero and sign flags, and the gap past an old-finger decision taken in the same
+cycle is formed beside it and picked late. The ``o_hyp`` latency is
+unchanged. On that commit the worst endpoints of the unit are the stage 4
+products (``h4_ii_r`` from ``h3_prev_im_r``, +142.3 ps). Read from the same
+database with OpenSTA, the request outputs have +385.1 ps (``o_request_valid``
+from ``uw_mode_r``) and the new flag registers +348.4 ps (``h5_level_r`` from
+``h4_hyp_r``). ``snf_symbol`` was not synthesized on either commit.
 
 A ``(* keep *)`` on a variable reaches only its wire, and Yosys still merges
 equal flops of the fingers into one. A ``(* keep *)`` on the ``always_ff``
