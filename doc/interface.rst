@@ -1515,9 +1515,10 @@ block gives to symbols that fall in a reacquisition gap or a fade gap.
 
 A fade gap covers a fade that ends before the channel leaves ``TRACK``, and
 the symbols after a return from ``REACQ``. It begins when the main finger's
-lock count, having reached ``LOCK_MAX``, falls to ``LOCK_MAX`` - 2 or below,
-or when the channel enters ``REACQ``. It ends when a REACQ run ends with the
-main finger's own cell passing, or with that finger at ``LOCK_MAX``, and no
+lock count, having reached ``LOCK_MAX``, falls to ``LOCK_MAX`` - F or below,
+with F = max(2, floor(``LOCK_MAX``/4)), or when the channel enters ``REACQ``.
+It ends when a REACQ run ends with the main finger's own cell passing, or
+with that finger at ``LOCK_MAX``, and no
 cell within 1.75 chips of it more than twice as strong, when such a run
 finds a path more than twice as strong as that own cell within half a chip
 of the main finger outside ``REACQ``, or when the main role moves, for

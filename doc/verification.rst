@@ -2634,7 +2634,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 8 of 16 tests
    * - M29
      - ``snf_dwell``
-     - ``snf_dwell_path.sv:614``
+     - ``snf_dwell_path.sv:842``
      - datapath
      - ``reset_value``
      - waived

@@ -277,6 +277,7 @@ module snf_dwell_path
   logic                                             main_held_r;
   logic        [    FINGER_W-1:0]                   held_finger_r;
   logic                                             main_faded;
+  logic        [             7:0]                   fade_fall_r;
   logic                                             check_set;
   logic                                             check_r;
   logic                                             faded_r;
@@ -433,7 +434,8 @@ module snf_dwell_path
   assign main_held = i_finger_status[main_r].active && i_finger_status[main_r].locked &&
       (i_finger_status[main_r].lock_count >= i_cfg.lock_max);
   assign main_faded = i_reacq ||
-      (({1'b0, i_finger_status[main_r].lock_count} + 9'd2) <= {1'b0, i_cfg.lock_max});
+      (({1'b0, i_finger_status[main_r].lock_count} + {1'b0, fade_fall_r}) <=
+       {1'b0, i_cfg.lock_max});
   assign check_set = i_reacq_entry || (main_held_r && !main_held && (held_finger_r == main_r) &&
       assigned_r[main_r] && !i_ending);
   assign short_run = i_reacq || check_r;
@@ -445,6 +447,18 @@ module snf_dwell_path
     end else begin
       main_held_r   <= main_held;
       held_finger_r <= main_r;
+    end
+  end
+
+  // Size the fall that starts the erasure, a quarter of LOCK_MAX and at least two tests
+  // A finger on its path at the lowest specified chip SNR misses up to a tenth of its tests and
+  // falls by two tests about once in 200, while a fade long enough to leave the finger on the
+  // flank of its path costs more tests than a quarter of LOCK_MAX.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fade_fall_r <= 8'd2;
+    end else begin
+      fade_fall_r <= ((i_cfg.lock_max >> 2) > 8'd2) ? (i_cfg.lock_max >> 2) : 8'd2;
     end
   end
 
@@ -861,7 +875,7 @@ module snf_dwell_path
       end
       if (promote_take) discard_r <= 1'b1;
 
-      // Follow the fade check, and erase from a fall of two tests
+      // Follow the fade check, and erase once the fall is deep enough
       // The check concerns one main finger, so a change of the main finger closes it.
       if (check_set) check_r <= 1'b1;
       if (check_r && main_faded) faded_r <= 1'b1;

@@ -139,8 +139,8 @@ Ports
    * - ``o_erase``
      - out
      - 1 bit
-     - Erase the data symbols, in a fade check after a fall of the lock count
-       by two and for four symbols after the check (see Fade check)
+     - Erase the data symbols, in a fade check after a deep fall of the lock
+       count and for four symbols after the check (see Fade check)
    * - ``o_stamp_hold``
      - out
      - 1 bit
@@ -656,9 +656,10 @@ no check, because it marks the end of the burst. While the check is open:
 * The pair test leaves the finger planned for the move and the main finger
   alone until the move, because before its first chip the new finger has no
   lock count to weigh.
-* Once the main finger's ``lock_count`` has fallen to ``lock_max`` - 2 or
-  below, or the channel has been in REACQ, ``o_erase`` is high, and
-  the symbol unit erases every data symbol as in REACQ. ``o_stamp_hold`` is
+* Once the main finger's ``lock_count`` has fallen to ``lock_max`` - F or
+  below, with F = max(2, floor(``lock_max``/4)), or the channel has been in
+  REACQ, ``o_erase`` is high, and the symbol unit erases every data symbol
+  as in REACQ. ``o_stamp_hold`` is
   then high as well, and the time stamp returns to the frame that it kept
   while the main finger held its path (burst unit guide, Time stamp).
   When the check closes, ``o_erase`` stays high for four more symbol starts
@@ -666,6 +667,18 @@ no check, because it marks the end of the burst. While the check is open:
   active finger has given it, so symbols received before the close can
   leave after it, in particular those of a main finger that a move has
   released.
+
+F keeps the erasure to falls that a fade causes. In bench traces (not a
+test check) at SF 16 and the reset lock settings, a finger on its path at
+-2.8 dB chip SNR, two equal paths 3 chips apart, passed 0.91 to 0.96 of its
+tests after reaching ``lock_max``, and in 1,468 such tests its count fell by
+two 7 times, by three once and by four never. A finger on the flank of a path
+that returned 1.2 to 1.6 chips away at 10 dB passed 15 of 35 tests. A fade of
+F tests or more therefore starts the erasure at once, and a shallower fall
+that leaves a finger on the flank is left to the REACQ runs of the check
+(see Limitations). Up to ``lock_max`` 11, F is 2, and a fall of two can
+come from a finger on its path at low chip SNR
+(``top_erase_sf16_two_paths_low`` checks the reset values).
 
 The check closes without a move when a run ends with the main finger's own
 cell passing, or with the main finger at ``lock_max``, and no side-lobe cell
@@ -1879,9 +1892,9 @@ Limitations
   finger counts as locked through its lead and its first tests, so the
   timeout waits (18 symbols in ``top_event_reacq_timeout``).
 - A fade check erases symbols only after the main finger's lock count has
-  fallen by two, so that a single missed test erases nothing. A fade that
-  costs one lock test and leaves a finger on the flank has its symbols
-  decided from the flank until a REACQ run moves the main role.
+  fallen by F = max(2, floor(``lock_max``/4)) tests, 4 at the reset value of
+  16. A fade that costs fewer tests and leaves a finger on the flank has its
+  symbols decided from the flank until a REACQ run moves the main role.
 - The main role moves only to a finger that a run of the check assigns or
   finds on its strong path. A returned path that another finger already
   holds leaves the main role where it is until the next run of the check.
