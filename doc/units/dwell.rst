@@ -1895,6 +1895,11 @@ Limitations
   fallen by F = max(2, floor(``lock_max``/4)) tests, 4 at the reset value of
   16. A fade that costs fewer tests and leaves a finger on the flank has its
   symbols decided from the flank until a REACQ run moves the main role.
+- Below the rake's operating point a finger on its path passes fewer lock
+  tests, 0.60 to 0.77 of them at -5 and -4 dB chip SNR with two equal paths
+  (bench traces), so its count can fall by F with no fade, and the fade
+  check then erases symbols. Two runs of three 500-symbol bursts at -5 dB
+  had 297 and 462 of their 1,500 symbols erased.
 - The main role moves only to a finger that a run of the check assigns or
   finds on its strong path. A returned path that another finger already
   holds leaves the main role where it is until the next run of the check.
