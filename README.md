@@ -142,28 +142,30 @@ Time stamp, boundary and burst end:
 - `top_random_s1`: at SF 65,536 and -9.3 dB the stamp lies 10.49 samples and the code phase 5 chips off, inside the burst's bound, because the main finger runs about 550 ppm ahead of its path.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off, and the model puts 63% of alignments more than a chip off there.
 - Boundary bank: it sums only the data transitions of the fingers in lock at `uw_found`, so a finger that locks later adds nothing, and a queued pass below SF 50 (two fingers) or SF 100 (four) uses the reference finger alone.
-- Symbol timing loop: with a short code and several paths its error is biased (-0.68 chip in `top_random_s8`), so only the bank moves a boundary stepped a chip early back.
+- Symbol timing loop: a second path inside the symbol biases its error (-0.68 chip in `top_random_s8`, +1.03 chip in `top_paths_sf32_weak_first26_late_step_dbpsk`), so it is held from the boundary bank's decision past the stamp's symbols, and with the bank off (F below 1) a biased step can still reach the stamp.
 - Unique-word choice: the earlier of equal correlations is kept, so the winner and the step search's tie-break can lie half a symbol from the boundary, and a match with errors 2.5 or more symbols early, or one in a burst of one data symbol, is not compared with the true match after it.
 - Step search: seeds 38 and 55 of a `tb_symbol` probe at SF 4,096 with a 2-symbol unique word put the boundary about 1,500 chips off (not in a test).
 - Soft values before the handover: in `top_rake_buffer_sf16` symbols 0 to 5 average 6.50 against 5.54 for symbols 6 to 17, both on equal weights, inside the test's 25%, a tolerance set after its first run (the difference is not traced).
 
 Acquisition, path search and reacquisition:
 
-- Carrier check: with the FLL on only a hand-off whose cell the preamble run finds grown past 1.5 times its own is checked, so a whole-cell hand-off more than half a bin off is left to the pull-in, which a short pull-in does not close (`top_random_s90`, 1.3 bins off with 272 chips of pull-in), and the growth test can miss a part-filled cell at small M because a path run requantizes more coarsely. With the FLL off every hand-off with N below 2P is checked, and at M = 128 and 8 dB the check's estimate was seen up to 0.37 bin off (no statistical bound). Finger 0 runs with the hand-off's word until the check.
+- Carrier check: with the FLL on a whole cell is left to the pull-in and a cell filled above about 80% seldom passes the growth test of twice its noise-scaled energy, and the check's estimate has the noise of one M-chip cell, up to 0.37 bin off at M = 128 and 8 dB with the FLL off.
+- Frequency word with two paths at M = 128: the report's word can lie 0.5 to 0.9 bin off although the preamble meets the bound (`top_paths_freq_word_m128_fll_dqpsk`, `top_paths_freq_word_m128_fll_off_dqpsk`), because the second path distorts both segment sums of a cell and no estimate longer than one cell is made before the unique word.
 - Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
 - One-symbol preamble (`top_event_one_symbol_preamble`): no whole preamble symbol lies on finger 0 ahead of the unique word, as the preamble length requires, so the word can match a symbol late and the burst is reported on a chance match.
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle, over the formula's N/2 = 32 chips at N = 64.
-- Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124 and 141).
-- Cell saturation: with a code of period 15 and K1 = 3 the burst's own energy lifts T1 times the mean cell above the saturated cell of 65,535, so nothing passes while the burst fills the filter (`top_random_s170`).
+- Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124 and 141, where the model gives a peak below T1 at every legal window).
+- Cell saturation: `MAG_SHIFT` must follow the rule of the interface specification (Search threshold and the burst's own energy), or no cell can pass while the burst fills the filter. The random test derives it from its code, and software must do the same.
 - Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
-- Reacquisition and fade check: a path back more than about a chip away gets a finger from a REACQ-length run, whose samples can start just after the return, so with `LOCK_MAX` 4 and `LOCK.DWELL` 2 the main role can move 66 symbols after it (`top_fade_flank_short_lock_early_159`, 7 symbols erased beyond the 60 the test allows).
-- Reacquisition: symbols decided while the lock count stays at `LOCK_MAX`/2 or above after a fade leave as data, so a fade too short to bring it lower is still decided from a flank finger until a run moves the main role.
+- Fade check at `LOCK_MAX` 4 and `LOCK.DWELL` 2: a REACQ run that holds the returned path for a fifth of its samples misses it, so the main role moves 65 symbols after the return (`top_fade_flank_lock_late_134`), and the check can close on a run whose own cell passes while the finger still decides a symbol wrongly (`top_fade_flank_lock_late_146`, 1 bit error).
+- Fade check: erasure starts after a fall of max(2, `LOCK_MAX`/4) lock tests, so a fade that costs fewer tests leaves a flank finger's symbols to the REACQ runs, and below about -4 dB chip SNR a finger on its path also falls that far now and then (297 and 462 of 1,500 symbols erased in two runs at -5 dB with two equal paths).
 - Reacquisition: the first REACQ run after a lock loss still correlates samples from before the fade, so when the coasting main finger has drifted half a chip the run gives a finger to the path's old place, and the timeout waits while that finger is locked (18 symbols in `top_event_reacq_timeout`).
 - Flank move: a move pending when a pair release changes the main finger is not cancelled, the stamp's chip-period records restart at a move without erasure (not tested with a sample-rate offset), and the fade check's short runs replace the symbol-anchored runs in TRACK while it is open (second-path statistics not measured).
 - Combining at SF 4: a second path of 0.7 amplitude 3 chips behind keeps its finger, which the model puts at 2.0e-2 BER against 1.6e-2 for the main finger alone.
-- Main finger: a move to a stronger path after the unique word has begun still restarts the word search on the new finger, which can lose the word. The four `top_paths_sf32_weak_first_*` tests that showed it pass since the carrier check runs on every preamble run with N below 2P, which was not traced, so no test shows the loss now.
+- Main finger: a change of main finger during the word search carries the word's decisions over only while the old finger is locked, so after a pair release or in REACQ a word that has begun can still be lost, and a move within about two symbols of `uw_found` is not tested.
 - Path runs: symbol-anchored runs wait a fixed 129 cycles after a code jump, no register bit turns the path search off, and a symbol phase command during a waiting run moves `GEN_ACQ` early.
+- Path window: the rule |D| <= `PATH.WINDOW` chips is applied to the measured delay, so a path at about that distance gets a finger in only part of the runs.
 
 Carrier, lock and AGC:
 
@@ -183,6 +185,7 @@ Bench:
 Targets and sign-off:
 
 - `make target-acq`, `target-rake`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
+- `target-ber` and `target-rake` score an erased symbol as no bit error, which flatters a point where the fade check erases (below about -4 dB chip SNR).
 - Whole-top synthesis: -223.4 ps at the slow corner on this release, in the lock detectors' threshold products (Yosys merges the four fingers' equal configuration registers into one), the product buffer's `want_next_r` and a timing NCO's event flags, none changed since the -73.5 ps run on `b364434`, so the spread is taken to come from the mapping (see the implementation guide).
 - `snf_dwell` alone has +72.4 ps, the least of the units synthesized on this release, on `o_main_finger` from `i_finger_status`.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
