@@ -1309,6 +1309,16 @@ finger, and holds its tags in a packed array (see Results). The whole top has
 not been synthesized on these commits, so their effect on the flat run is not
 measured.
 
+A thirteenth flat run, on commit ``6c47ae1`` (before those repairs), took 1
+hour 46 minutes (peak memory 7.8 GB) and gives -103.5 ps (TNS -11,450.3 ps),
+1,403,354 cells and 29 macros. Its worst endpoints are the frequency
+correction ``corr_r`` of finger 2's loop filter in ``snf_finger_loop``, whose
+34-bit add of the correction and the step, both limit compares and the select
+shared one cycle. Commit ``2fa09af`` registers the sum and limits it in the
+next cycle, which moves ``o_nco.freq_valid`` from d + 13 to d + 14 (finger
+guide). Dumps are at least 8 cycles apart, so the next sum always reads the
+limited value (``a_sum_spacing``).
+
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
 been changed in the RTL since.
 
