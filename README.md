@@ -109,13 +109,14 @@ Layout and Whole top).
 | CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 55.3 minutes (3,320 s), while a whole-top synthesis ran on the other cores | `e4482de` | `.ci/run` |
 | Whole-top slack, slow corner | ≥ 0 ps | -223.4 ps, 1,402,510 cells, 29 macros, not met (best -73.5 ps on `b364434`) | `a8c4bfb` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +227.4 ps, 78,406 cells | `af66b71` | `synth DESIGN=snf_frontend` |
-| `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +357.3 ps, 125,767 cells | `df96d93` | `synth DESIGN=snf_interp` |
+| `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +431.3 ps, 126,365 cells | `215dff0` | `synth DESIGN=snf_interp` |
 | `snf_code` slack | ≥ 0 ps | +272.9 ps, 40,357 cells | `0f14102` | `synth` |
 | `snf_acq` slack | ≥ 0 ps | +272.0 ps, 323,094 cells | `01d3f9a` | `synth` |
 | `snf_dwell` slack | ≥ 0 ps | +72.4 ps, 48,193 cells | `8bac9b2` | `synth DESIGN=snf_dwell` |
-| `snf_finger` slack | ≥ 0 ps | +209.1 ps, 47,410 cells | `f2f217c` | `synth DESIGN=snf_finger` |
+| `snf_finger` slack | ≥ 0 ps | +155.4 ps, 47,510 cells | `b3a5737` | `synth DESIGN=snf_finger` |
 | `snf_carrier` slack, ports driven and loaded | ≥ 0 ps | +242.2 ps, 16,939 cells | `5c7e1cd` | `synth` |
-| `snf_symbol` slack | ≥ 0 ps | +60.8 ps, 437,846 cells, 12 macros | `af66b71` | `synth DESIGN=snf_symbol` |
+| `snf_symbol` slack | ≥ 0 ps | +35.7 ps, 438,949 cells, 12 macros | `215dff0` | `synth DESIGN=snf_symbol` |
+| `snf_symbol_hyp` slack | ≥ 0 ps | +142.3 ps, 180,616 cells, 8 macros | `296ef4a` | `synth DESIGN=snf_symbol_hyp` |
 | `snf_symbol_weight` slack | ≥ 0 ps | +351.1 ps, 23,809 cells | `df96d93` | `synth DESIGN=snf_symbol_weight` |
 | `snf_burst` slack | ≥ 0 ps | +352.4 ps, 101,361 cells | `df96d93` | `synth DESIGN=snf_burst` |
 | `snf_regs` slack | ≥ 0 ps | +511.9 ps, 13,628 cells | `b9ed055` | `synth` |
