@@ -98,15 +98,15 @@ Layout and Whole top).
 | Boundary on the true chip, SF 1,000, -6 dB, 100 bursts | within 3 points of the model's 94.1% | 86.0%, not met | `2743527` | `dv/top/target_stamp.py --bursts 100` |
 | Boundary on the true chip, SF 16, two equal paths, 100 bursts | within 3 points of the model's 66.3% | 81.2% | `cb4ce6a` | `dv/top/target_stamp.py --bursts 100` |
 | Acquisition and CORDIC arithmetic | equal to the model | bit-exact | `4e4bbf6` | `test` |
-| Tests | all pass | 501 of 512, the other 11 known failures, not met | `a8c4bfb` | `test` |
-| Random seeds | all pass | 195 of 200 and 5 known failures, not met | `a8c4bfb` | `regress` |
-| Line and branch coverage of `rtl/` | 90% | 97.3% and 95.5% | `a8c4bfb` | `coverage` |
-| Covergroup bins | every bin | 101 of 101 | `a8c4bfb` | `coverage` |
-| Formal jobs | all decide | 6 of 6 | `a8c4bfb` | `formal` |
+| Tests | all pass | 522 of 534, the other 12 known failures, not met | `62e2fbd` | `test` |
+| Random seeds | all pass | 197 of 200 and 3 known failures, not met | `402635f` | `regress` |
+| Line and branch coverage of `rtl/` | 90% | 97.4% and 95.4% | `62e2fbd` | `coverage` |
+| Covergroup bins | every bin | 101 of 101 | `62e2fbd` | `coverage` |
+| Formal jobs | all decide | 6 of 6 | `62e2fbd` | `formal` |
 | Planted formal faults | all found | 10 of 10 | `0ca92f6` | `formal-faults` |
-| Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `a8c4bfb` | `mutants` |
-| CI run time, 8 cores | half an hour | 16.2 minutes (970 s), 10.8 of them in `make test COVERAGE=1`, on a machine shared with a whole-top synthesis, whose longest test (`top_rate_2700`) took 3.9 minutes | `a8c4bfb` | `.ci/run` |
-| CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 55.3 minutes (3,320 s), while a whole-top synthesis ran on the other cores | `e4482de` | `.ci/run` |
+| Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `62e2fbd` | `mutants` |
+| CI run time, 8 cores | half an hour | 16.3 minutes (977 s), 11.2 of them in `make test COVERAGE=1`, on a machine shared with a whole-top synthesis | `62e2fbd` | `.ci/run` |
+| CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 55.3 minutes (3,320 s) with 501 tests, while a whole-top synthesis ran on the other cores (not rerun with the 534 tests of this release) | `e4482de` | `.ci/run` |
 | Whole-top slack, slow corner | ≥ 0 ps | -223.4 ps, 1,402,510 cells, 29 macros, not met (best -73.5 ps on `b364434`) | `a8c4bfb` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +227.4 ps, 78,406 cells | `af66b71` | `synth DESIGN=snf_frontend` |
 | `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +431.3 ps, 126,365 cells | `215dff0` | `synth DESIGN=snf_interp` |
@@ -194,4 +194,4 @@ Targets and sign-off:
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure, and most units are not laid out.
 - Netlist: the top tests ran only on the older `a92abdc` netlist.
 - Formal: `snf_out` and `snf_out_data` are bounded proofs and `snf_regs` is k-induction.
-- Coverage: line and branch figures come from the unit benches only, the AGC's minimum-gain cover is never hit, and 6 of the 63 test-plan rows name known failures or no test, so `make coverage` reports them without failing on them.
+- Coverage: line and branch figures come from the unit benches only, the AGC's minimum-gain cover is never hit, and 6 of the 77 test-plan rows name known failures or no test, so `make coverage` reports them without failing on them.
