@@ -188,7 +188,7 @@ Targets and sign-off:
 - `make target-acq`, `target-rake`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
 - `target-ber` and `target-rake` score an erased symbol as no bit error, which flatters a point where the fade check erases (below about -4 dB chip SNR).
 - Whole-top synthesis: -223.4 ps at the slow corner on this release, in the lock detectors' threshold products (Yosys merges the four fingers' equal configuration registers into one), the product buffer's `want_next_r` and a timing NCO's event flags, none changed since the -73.5 ps run on `b364434`, so the spread is taken to come from the mapping (see the implementation guide).
-- `snf_dwell` alone has +72.4 ps, the least of the units synthesized on this release, on `o_main_finger` from `i_finger_status`.
+- `snf_dwell` alone had +72.4 ps on `8bac9b2`, on `o_main_finger` from `i_finger_status`. The fade check and carrier check changes of this release were not synthesized alone.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
 - The main finger's hypotheses are formed twice, in `snf_symbol_hyp` for the unique word and fine timing and in its own `snf_symbol_hyp_finger` for its product buffer, because the per-finger buffers were added beside the existing pipeline rather than feeding it.
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure, and most units are not laid out.
