@@ -944,9 +944,16 @@ Test plan
        symbols, delay 12 and 18 chips), two bursts, so that burst 1 is handed
        off on the weaker path and the main role moves 2 to 4 symbols into the
        stronger path's unique word
-     - ``top_paths_sf32_move_in_word_dbpsk``,
+     - ``top_paths_sf32_weak_first_move_pullin_dbpsk``,
        ``top_paths_sf32_move_in_word_dqpsk``
      - every burst received
+   * - The weaker path first and the stronger 26 chips later at N = 128,
+       M = 128 and a code of period 127 (N below 2P), SF 32, DBPSK, 10 dB,
+       256 chips of pull-in, one burst with a 1,152-chip preamble that meets
+       the carrier check's bound of 1,130 chips, where the main role moves 308
+       samples into the stronger path's unique word
+     - ``top_paths_weak_first_move_sf32_n128_dbpsk``
+     - the burst received
    * - The weaker path (0.45) first and the stronger (0.85) 26 chips later,
        SF 32, DBPSK, 8 dB, 16 bursts with 256 chips of pull-in, where the
        second path biases the symbol timing loop's error by about a chip in
