@@ -1009,7 +1009,16 @@ Test plan
        ``top_fade_flank_short_lock_early_159``
      - complete, every data symbol from the return right or erased
        (``+return_errors``), and none wrong or erased from 60 symbols after
-       it. All three fail (``dv/known_failing.list``).
+       it
+   * - Fades of 25 to 45 symbols from data symbols 40 to 80 with the path
+       back 1.1 to 1.7 chips earlier or later, SF 16, P = 511, 10 dB, at the
+       reset ``LOCK`` values (a fade too short to bring the lock count to
+       half) and at ``LOCK_MAX`` 4 and ``LOCK.DWELL`` 2
+     - ``top_fade_flank_short_early_118``, ``top_fade_flank_short_early_134``,
+       ``top_fade_flank_short_late_135``, ``top_fade_flank_lock_late_134``,
+       ``top_fade_flank_lock_late_146``, ``top_fade_flank_lock_late_163``
+     - as above. ``top_fade_flank_lock_late_134`` and ``_146`` fail
+       (``dv/known_failing.list``)
    * - Noise only with a level 2 that never passes
      - ``top_noise_false_alarms``
      - no hand-off, search rounds counted
