@@ -1019,6 +1019,11 @@ Test plan
        ``top_fade_flank_lock_late_146``, ``top_fade_flank_lock_late_163``
      - as above. ``top_fade_flank_lock_late_134`` and ``_146`` fail
        (``dv/known_failing.list``)
+   * - Two equal paths 3 chips apart at -2.843 dB chip SNR, SF 16, three
+       bursts of 500 data symbols and no fade, where the main finger misses
+       a lock test now and then
+     - ``top_erase_sf16_two_paths_low``
+     - no erased symbol, stamp replayed on the model's bank
    * - Noise only with a level 2 that never passes
      - ``top_noise_false_alarms``
      - no hand-off, search rounds counted
