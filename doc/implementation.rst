@@ -1292,8 +1292,8 @@ a register that Yosys renamed (``_2467062_``), which was not traced; and ``ev_ta
 control, the burst unit and the carrier check, so the 150 ps between the two
 runs is taken to come from the mapping of the whole design and the register
 merging rather than from the depth of these paths. The timing target is
-missed in every whole-top run, and the best figure is -73.5 ps on
-``b364434``.
+missed in every whole-top run up to this one, and the best figure among them
+is -73.5 ps on ``b364434``.
 
 Commits ``afb2f3a`` to ``57d63af`` change the RTL of these paths without
 changing a latency. The only change of behaviour is that the dump threshold
@@ -1318,6 +1318,15 @@ shared one cycle. Commit ``2fa09af`` registers the sum and limits it in the
 next cycle, which moves ``o_nco.freq_valid`` from d + 13 to d + 14 (finger
 guide). Dumps are at least 8 cycles apart, so the next sum always reads the
 limited value (``a_sum_spacing``).
+
+A fourteenth flat run, on commit ``402635f``, holds the repairs of
+``afb2f3a`` to ``57d63af`` and ``2fa09af``. It took 1 hour 38 minutes (peak
+memory 7.8 GB) on a machine shared with test runs and meets the target at the
+slow corner: worst slack +0.6 ps, TNS 0, 1,408,553 cells and 29 macros. Its
+worst endpoints are ``sym_index_r`` of the code generators from ``slew_r``
+(+0.6 to +3.0 ps). The request path of ``snf_symbol_hyp`` (``296ef4a``) and
+the fade check of ``snf_dwell_path`` changed after this commit and were not
+synthesized in the whole top.
 
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
 been changed in the RTL since.

@@ -107,7 +107,7 @@ Layout and Whole top).
 | Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `62e2fbd` | `mutants` |
 | CI run time, 8 cores | half an hour | 16.3 minutes (977 s), 11.2 of them in `make test COVERAGE=1`, on a machine shared with a whole-top synthesis | `62e2fbd` | `.ci/run` |
 | CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 55.3 minutes (3,320 s) with 501 tests, while a whole-top synthesis ran on the other cores (not rerun with the 534 tests of this release) | `e4482de` | `.ci/run` |
-| Whole-top slack, slow corner | ≥ 0 ps | -223.4 ps, 1,402,510 cells, 29 macros, not met (best -73.5 ps on `b364434`) | `a8c4bfb` | `synth` |
+| Whole-top slack, slow corner | ≥ 0 ps | +0.6 ps, 1,408,553 cells, 29 macros (RTL of `snf_symbol_hyp` and `snf_dwell_path` changed after it) | `402635f` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +227.4 ps, 78,406 cells | `af66b71` | `synth DESIGN=snf_frontend` |
 | `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +431.3 ps, 126,365 cells | `215dff0` | `synth DESIGN=snf_interp` |
 | `snf_code` slack | ≥ 0 ps | +272.9 ps, 40,357 cells | `0f14102` | `synth` |
@@ -187,7 +187,7 @@ Targets and sign-off:
 
 - `make target-acq`, `target-rake`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
 - `target-ber` and `target-rake` score an erased symbol as no bit error, which flatters a point where the fade check erases (below about -4 dB chip SNR).
-- Whole-top synthesis: -223.4 ps at the slow corner on this release, in the lock detectors' threshold products (Yosys merges the four fingers' equal configuration registers into one), the product buffer's `want_next_r` and a timing NCO's event flags, none changed since the -73.5 ps run on `b364434`, so the spread is taken to come from the mapping (see the implementation guide).
+- Whole-top synthesis: met by +0.6 ps on `402635f`, with the worst endpoints in the code generators' `sym_index_r` from `slew_r`. The request path of `snf_symbol_hyp` (timed alone at +142.3 ps) and the fade check in `snf_dwell_path` changed after that run and were not synthesized in the whole top, and the figure has moved by up to 150 ps between runs of nearly equal RTL before.
 - `snf_dwell` alone had +72.4 ps on `8bac9b2`, on `o_main_finger` from `i_finger_status`. The fade check and carrier check changes of this release were not synthesized alone.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
 - The main finger's hypotheses are formed twice, in `snf_symbol_hyp` for the unique word and fine timing and in its own `snf_symbol_hyp_finger` for its product buffer, because the per-finger buffers were added beside the existing pipeline rather than feeding it.
