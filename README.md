@@ -194,4 +194,4 @@ Targets and sign-off:
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure, and most units are not laid out.
 - Netlist: the top tests ran only on the older `a92abdc` netlist.
 - Formal: `snf_out` and `snf_out_data` are bounded proofs and `snf_regs` is k-induction.
-- Coverage: line and branch figures come from the unit benches only, the AGC's minimum-gain cover is never hit, and 6 of the 77 test-plan rows name known failures or no test, so `make coverage` reports them without failing on them.
+- Coverage: line and branch figures come from the unit benches only, the AGC's minimum-gain cover is never hit, and 7 of the 80 test-plan rows name known failures or no test, so `make coverage` reports them without failing on them.
