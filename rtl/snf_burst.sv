@@ -126,8 +126,6 @@ module snf_burst
   logic                                stamp_clear_r;
   logic                                stamp_arm_r;
 
-  // Restart of the unique-word search on a new main finger
-
   // Correlator
   logic                                uw_valid;
   logic           [         HYP_W-1:0] uw_hyp;

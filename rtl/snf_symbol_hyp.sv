@@ -523,7 +523,6 @@ module snf_symbol_hyp
   // product ahead of the next index is left to the old finger while it holds
   // its path, and otherwise taken with the gap, as after a jump.
   logic [SYM_INDEX_W-1:0] next_index_r[NUM_HYPS];
-  logic [NUM_HYPS-1:0] have_r;
   logic [NUM_HYPS-1:0] bridge_r;
   logic own_due;
   logic own_take;
@@ -605,19 +604,12 @@ module snf_symbol_hyp
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
-      have_r   <= '0;
       bridge_r <= '0;
       for (int h = 0; h < NUM_HYPS; h++) next_index_r[h] <= SYM_INDEX_W'(1);
     end else begin
-      if (bridge_take) begin
-        have_r[b2_hyp_r] <= 1'b1;
-        next_index_r[b2_hyp_r] <= b2_index_r + 1'b1;
-      end
+      if (bridge_take) next_index_r[b2_hyp_r] <= b2_index_r + 1'b1;
       if (own_take || own_drop) bridge_r[h5_hyp_r] <= 1'b0;
-      if (own_take) begin
-        have_r[h5_hyp_r] <= 1'b1;
-        next_index_r[h5_hyp_r] <= h5_index_r + 1'b1;
-      end
+      if (own_take) next_index_r[h5_hyp_r] <= h5_index_r + 1'b1;
       if (move) bridge_r <= '1;
     end
   end
@@ -1390,7 +1382,8 @@ module snf_symbol_hyp
 
   a_winner_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_uw_found && searching_r && !uw_mode_r) |-> hyp_on[i_uw_hyp] && have_r[i_uw_hyp])
+      (i_uw_found && searching_r && !uw_mode_r) |-> hyp_on[i_uw_hyp] &&
+      next_index_r[i_uw_hyp] != SYM_INDEX_W'(1))
   else $error("snf_symbol_hyp: unique word on hypothesis %0d, which has no decision", i_uw_hyp);
 
   a_source_in_search :
