@@ -321,7 +321,10 @@ Three settings exist for the time stamp tests. ``+move_fade_symbol=S``,
 burst out for data symbols S to S + N - 1, and from the middle of the fade on
 the paths arrive D chips later. The scoreboard still expects the stamp at
 data symbol 0 where it was received, and it allows no bit error before
-symbol S. ``+index_preset=X`` holds the DUT's
+symbol S. It expects the same of a burst whose path comes back moved after a
+fade (``+fade_at0`` and ``+move0``), because the stamp keeps the frame
+measured before the fade. The stamp of a path that fades for good is not
+checked. ``+index_preset=X`` holds the DUT's
 sample count at X through the reset (a force on the frontend's count, released
 after the last reset edge), so that a burst can be received across the wrap
 of the 48-bit count, and the scoreboard expects the 64-bit stamp counted from
@@ -990,7 +993,9 @@ Test plan
      - ``top_fade_early_107``, ``top_fade_early_195``, ``top_fade_late_107``,
        ``top_fade_late_170``
      - complete, no bit error outside the fade and no erasure from 160
-       symbols after it (``+return_allow``)
+       symbols after it (``+return_allow``). ``top_fade_late_170`` fails on the
+       stamp and code phase of data symbol 0, one chip off
+       (``dv/known_failing.list``)
    * - The same moves of 1.07 and 1.95 chips earlier and 1.7 chips later at
        the reset ``LOCK.THRESH``, ``REACQ.TIMEOUT`` 100 and 240 data symbols
      - ``top_fade_reacq_early_107``, ``top_fade_reacq_early_195``,
@@ -999,7 +1004,9 @@ Test plan
        where the main role moves to a finger that already holds the path
      - complete, no bit error outside the fade and no erasure from 108
        symbols after it (``+return_allow``), which is two REACQ runs, the
-       lead of the new finger and its climb to ``LOCK_MAX``
+       lead of the new finger and its climb to ``LOCK_MAX``.
+       ``top_fade_reacq_early_195_s15`` fails on the stamp and code phase of
+       data symbol 0, one chip off (``dv/known_failing.list``)
    * - A fade of 44 symbols from data symbol 47, shorter than the lock
        run-down at the reset ``LOCK`` values, in which the path moves 1.59
        chips earlier or 1.36 chips later, DBPSK, SF 16, P = 511,
@@ -1017,7 +1024,9 @@ Test plan
      - ``top_fade_flank_short_early_118``, ``top_fade_flank_short_early_134``,
        ``top_fade_flank_short_late_135``, ``top_fade_flank_lock_late_134``,
        ``top_fade_flank_lock_late_146``, ``top_fade_flank_lock_late_163``
-     - as above. ``top_fade_flank_lock_late_134`` and ``_146`` fail
+     - as above. ``top_fade_flank_lock_late_134`` and ``_146`` fail on their
+       data, and ``top_fade_flank_short_early_118`` and ``_late_135`` on the
+       stamp and code phase of data symbol 0, one chip off
        (``dv/known_failing.list``)
    * - Two equal paths 3 chips apart at -2.843 dB chip SNR, SF 16, three
        bursts of 500 data symbols and no fade, where the main finger misses

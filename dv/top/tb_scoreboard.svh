@@ -430,15 +430,11 @@ class tb_scoreboard;
     real stamp_error = real'(stamp) - (channel.data_time(burst, path) - front_end.dut_offset);
     real disagreement = chip_disagreement(burst, stamp, phase_error);
 
-    // The stamp and code phase follow the main finger to the burst end, which after a path that
-    // left or moved in a fade has no truth to check against
-    if (settings.fade_permanent(
-            burst.index
-        ) || (settings.faded(
-            burst.index
-        ) && settings.move_chips[burst.index] != 0.0)) begin
+    // Check a path that comes back moved, because the stamp keeps the frame measured before the
+    // fade. A path that fades for good is left unchecked here.
+    if (settings.fade_permanent(burst.index)) begin
       tb_log::note($sformatf(
-                   "%s: boundary not checked, path gone or moved in a fade, code phase %0d chips and stamp %.2f samples off",
+                   "%s: boundary not checked, path gone in a fade, code phase %0d chips and stamp %.2f samples off",
                    name,
                    phase_error,
                    stamp_error
