@@ -1028,6 +1028,14 @@ Test plan
        data, and ``top_fade_flank_short_early_118`` and ``_late_135`` on the
        stamp and code phase of data symbol 0, one chip off
        (``dv/known_failing.list``)
+   * - Four draws of the same fades from a random sweep of 50 (seeds 900 to
+       949, fade start 40 to 80, length 25 to 45, move 1.1 to 1.7 chips
+       either way, ``REACQ.TIMEOUT`` the fade plus 100 symbols), one at
+       ``LOCK_MAX`` 4 and ``LOCK.DWELL`` 2 and three at the reset ``LOCK``
+       values
+     - ``top_fade_sweep_lock_909``, ``top_fade_sweep_reset_932``,
+       ``top_fade_sweep_reset_941``, ``top_fade_sweep_reset_946``
+     - as above. All four fail (``dv/known_failing.list``)
    * - Two equal paths 3 chips apart at -2.843 dB chip SNR, SF 16, three
        bursts of 500 data symbols and no fade, where the main finger misses
        a lock test now and then
