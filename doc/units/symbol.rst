@@ -1402,6 +1402,22 @@ Every other check stays exact.
    * - ``symbol_buffer_half_late``
      - As ``symbol_buffer_half_early``, with the winner at hypothesis 11
        (offset 2,816), 1,816 chips after the boundary
+   * - ``symbol_buffer_half_early_s38``
+     - As ``symbol_buffer_half_early`` on a seed whose unique word has no
+       phase change. Hypotheses 12 and 13 measure the change into data symbol
+       0 at the later edge of their windows, and the alignment must lie closer
+       to the boundary than the winner (1,512 chips, checked by the model).
+       The data decisions are not checked (all 8 may be wrong) and the final
+       symbol phase is held to half a symbol, because the specification bounds
+       neither for a frame this far off
+   * - ``symbol_buffer_half_early_s55``
+     - As ``symbol_buffer_half_early_s38`` on a seed that also sends no
+       change in data symbol 0, so no measurement is made before
+       ``uw_found`` and the alignment must stay on the winner (checked by the
+       model)
+   * - ``symbol_buffer_half_late_s55``
+     - As ``symbol_buffer_half_early_s55``, with the winner 1,816 chips after
+       the boundary
    * - ``symbol_fine_sf1000_drift``
      - DQPSK at SF 1,000 with a carrier turn of 900/4096 per symbol removed by
        ``i_afc_phase``, fine timing checked by the model, noise 300 and the
@@ -1603,6 +1619,11 @@ Limitations
   the guard time at low chip SNR, use a longer unique word, which gives the
   fine timing more measurements. The bank can move the frame by W chips at
   most, and only when F is 2 or more.
-- A unique word without a phase change in the symbols that the hypotheses
-  decide gives no measurement, and the alignment then stays on the winner's
-  offset, which can lie up to half a symbol from the boundary.
+- A unique word without a phase change gives the hypotheses at the boundary
+  no measurement before ``uw_found``. With no measurement at all the
+  alignment stays on the winner's offset, which can lie up to half a symbol
+  from the boundary. A later change that hypotheses away from the boundary
+  decide before ``uw_found`` gives measurements on the edges of their own
+  windows, and the step search then puts the boundary on such an edge. In
+  ``symbol_buffer_half_early_s38`` this leaves the alignment 1,512 chips from
+  the boundary, 256 chips closer than the winner.
