@@ -307,7 +307,15 @@ passing the last data chip, the end event, the SNR, the last report word and
 the return to ``SEARCH``. ``+stamp_trace=1`` prints every chip that the time
 stamp takes with its frame, chip count and the main finger's lock count, each
 chip period record, each change of the lock count, the reacquisition gaps and
-every new result.
+every new result. ``+acq_dump=1`` writes ``acq_dump.txt`` in the test folder
+with every sample that enters the acquisition filter, its requantization
+shift, the start and reference phase of every dwell, the first two segment
+sums of every evaluation and the carrier word. For a cell of M = 128 chips,
+``python3 dv/model/handoff_cell.py FOLDER START:OFFSET`` checks its segment
+sums against the fixed-point model and compares the turn between them with
+that of the transmitted chips, with and without the requantizer's clamp and
+with noise of the recorded level. It fails when the segment sums differ from
+the model.
 
 Three settings exist for the path tests. ``+on_at1=S`` to ``+on_at3=S`` put
 path 1 to 3 of every burst on the air only from data symbol S, and

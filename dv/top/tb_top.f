@@ -10,3 +10,4 @@ dv/top/tb_fine_probe.sv
 dv/top/tb_handoff_probe.sv
 dv/top/tb_burst_probe.sv
 dv/top/tb_stamp_probe.sv
+dv/top/tb_acq_probe.sv
