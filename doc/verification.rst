@@ -1031,8 +1031,11 @@ Test plan
        half) and at ``LOCK_MAX`` 4 and ``LOCK.DWELL`` 2
      - ``top_fade_flank_short_early_118``, ``top_fade_flank_short_early_134``,
        ``top_fade_flank_short_late_135``, ``top_fade_flank_lock_late_134``,
-       ``top_fade_flank_lock_late_146``, ``top_fade_flank_lock_late_163``
-     - as above. ``top_fade_flank_lock_late_134`` and ``_146`` fail on their
+       ``top_fade_flank_lock_late_146``, ``top_fade_flank_lock_late_162``,
+       ``top_fade_flank_lock_late_163``
+     - as above. In ``top_fade_flank_lock_late_162`` the path comes back 18
+       samples after the start of a REACQ run's dwells, which then finds it.
+       ``top_fade_flank_lock_late_134`` and ``_146`` fail on their
        data, and ``top_fade_flank_short_early_118`` and ``_late_135`` on the
        stamp and code phase of data symbol 0, one chip off
        (``dv/known_failing.list``)
