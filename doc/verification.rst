@@ -343,6 +343,7 @@ to start 584 samples after enable (8 samples to the first run and the long start
 of 576), and the dwells to follow each other without a gap, so D = 2r + 1 is the
 last dwell of round r when K1 = 2. ``+min_fingers=F`` makes the scoreboard
 require at least F contributing fingers in every complete report.
+``+max_fingers=F`` makes it require at most F, for a path that must get no finger.
 ``+handoff_terms=1`` adds the path and symbol terms to the preamble formula, as
 the random test does. ``+soft_shift=S`` writes ``SYMBOL.SOFT_SHIFT`` (the loop
 fields keep their reset values), and ``+soft_flat=T`` makes the scoreboard

@@ -584,6 +584,11 @@ class tb_scoreboard;
           $countones(mask) >= settings.min_fingers, $sformatf(
           "%s: fingers %b contributed, at least %0d expected", name, mask[3:0], settings.min_fingers
           ));
+    if (status == REPORT_COMPLETE && settings.max_fingers > 0)
+      tb_log::check(
+          $countones(mask) <= settings.max_fingers, $sformatf(
+          "%s: fingers %b contributed, at most %0d expected", name, mask[3:0], settings.max_fingers
+          ));
 
     // Match by order and arrival, then check the boundary against the burst's bound
     b = match(stamp, path, miss);

@@ -117,6 +117,8 @@ class tb_settings;
   int max_erasures = -1;
   int max_lock_losses = -1;
   int min_fingers = 0;
+  // Most fingers a complete report may name, 0 for no limit
+  int max_fingers = 0;
   // Path on which every matched report must name data symbol 0
   int main_path = -1;
   int soft_shift = -1;
@@ -257,6 +259,7 @@ class tb_settings;
     void'($value$plusargs("max_erasures=%d", max_erasures));
     void'($value$plusargs("max_lock_losses=%d", max_lock_losses));
     void'($value$plusargs("min_fingers=%d", min_fingers));
+    void'($value$plusargs("max_fingers=%d", max_fingers));
     void'($value$plusargs("main_path=%d", main_path));
     void'($value$plusargs("soft_shift=%d", soft_shift));
     void'($value$plusargs("soft_flat=%f", soft_flat));
