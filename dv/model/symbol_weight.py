@@ -226,13 +226,18 @@ def study(sf, delay, snr_db, gain, symbols, seed, dqpsk=True, more=()):
 
 def poisson_allowance(mean, bound):
     """Smallest count whose Poisson tail above it is under the bound, as in tb_random."""
-    term = np.exp(-mean)
-    below = term
+    if mean <= 0.0:
+        return 0
+    # Sum the terms from their logarithms, because exp(-mean) underflows beyond a mean of 745
+    log_term = -mean
+    below = np.exp(log_term)
     count = 0
-    while 1.0 - below > bound and count < 100000:
+    while 1.0 - below > bound:
         count += 1
-        term *= mean / count
-        below += term
+        if count > 10 * mean + 1000:
+            raise ValueError(f"no Poisson allowance found for mean {mean}")
+        log_term += np.log(mean / count)
+        below += np.exp(log_term)
     return count
 
 

@@ -420,14 +420,19 @@ class tb_random;
   endfunction
 
   // Smallest count whose Poisson tail above it is under the bound
+  // The terms are formed as logarithms, because exp(-mean) is zero in a real beyond a mean of
+  // about 745, and the sum would then never reach the bound.
   static function int poisson_allowance(real mean, real bound);
-    real term = $exp(-mean);
-    real below = term;
+    real log_term = -mean;
+    real below = $exp(log_term);
     int  k = 0;
-    while (1.0 - below > bound && k < 100000) begin
+    if (mean <= 0.0) return 0;
+    while (1.0 - below > bound) begin
       k++;
-      term = term * mean / k;
-      below += term;
+      if (k > 10 * int'(mean) + 1000)
+        $fatal(1, "poisson_allowance: no count found for mean %g", mean);
+      log_term += $ln(mean / k);
+      below += $exp(log_term);
     end
     return k;
   endfunction
