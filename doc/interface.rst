@@ -1627,7 +1627,10 @@ latest frame measured before it ended. In a reacquisition gap, and in a
 fade gap (see the data words above), the frame is
 the latest one measured while the main finger held its path (lock count at
 ``LOCK_MAX``), so a burst whose path fades for good reports the frame from
-before the fade, not a timing step taken on noise as its lock ran down. The
+before the fade, not a timing step taken on noise as its lock ran down.
+Symbols whose magnitude has collapsed with the path do not move the symbol
+timing (symbol unit guide, Symbol timing tracking), so the frame also stays
+put in a fade that the lock tests have not seen yet. The
 time stamp names data symbol 0 where it was received. It is measured on the
 main finger's timing at the first chip of the symbol frame that is set after
 the unique word (at the

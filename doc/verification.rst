@@ -993,9 +993,7 @@ Test plan
      - ``top_fade_early_107``, ``top_fade_early_195``, ``top_fade_late_107``,
        ``top_fade_late_170``
      - complete, no bit error outside the fade and no erasure from 160
-       symbols after it (``+return_allow``). ``top_fade_late_170`` fails on the
-       stamp and code phase of data symbol 0, one chip off
-       (``dv/known_failing.list``)
+       symbols after it (``+return_allow``)
    * - The same moves of 1.07 and 1.95 chips earlier and 1.7 chips later at
        the reset ``LOCK.THRESH``, ``REACQ.TIMEOUT`` 100 and 240 data symbols
      - ``top_fade_reacq_early_107``, ``top_fade_reacq_early_195``,
@@ -1004,9 +1002,7 @@ Test plan
        where the main role moves to a finger that already holds the path
      - complete, no bit error outside the fade and no erasure from 108
        symbols after it (``+return_allow``), which is two REACQ runs, the
-       lead of the new finger and its climb to ``LOCK_MAX``.
-       ``top_fade_reacq_early_195_s15`` fails on the stamp and code phase of
-       data symbol 0, one chip off (``dv/known_failing.list``)
+       lead of the new finger and its climb to ``LOCK_MAX``
    * - A fade of 44 symbols from data symbol 47, shorter than the lock
        run-down at the reset ``LOCK`` values, in which the path moves 1.59
        chips earlier or 1.36 chips later, DBPSK, SF 16, P = 511,
@@ -1024,9 +1020,7 @@ Test plan
      - ``top_fade_flank_short_early_118``, ``top_fade_flank_short_early_134``,
        ``top_fade_flank_short_late_135``, ``top_fade_flank_lock_late_134``,
        ``top_fade_flank_lock_late_146``, ``top_fade_flank_lock_late_163``
-     - as above. ``top_fade_flank_lock_late_134`` and ``_146`` fail on their
-       data, and ``top_fade_flank_short_early_118`` and ``_late_135`` on the
-       stamp and code phase of data symbol 0, one chip off
+     - as above. ``top_fade_flank_lock_late_146`` fails on its data
        (``dv/known_failing.list``)
    * - Four draws of the same fades from a random sweep of 50 (seeds 900 to
        949, fade start 40 to 80, length 25 to 45, move 1.1 to 1.7 chips
@@ -1035,7 +1029,8 @@ Test plan
        values
      - ``top_fade_sweep_lock_909``, ``top_fade_sweep_reset_932``,
        ``top_fade_sweep_reset_941``, ``top_fade_sweep_reset_946``
-     - as above. All four fail (``dv/known_failing.list``)
+     - as above. ``top_fade_sweep_lock_909``, ``_reset_941`` and
+       ``_reset_946`` fail (``dv/known_failing.list``)
    * - Two equal paths 3 chips apart at -2.843 dB chip SNR, SF 16, three
        bursts of 500 data symbols and no fade, where the main finger misses
        a lock test now and then

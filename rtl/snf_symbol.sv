@@ -468,6 +468,7 @@ module snf_symbol
   logic update_valid;
   index_t update_index;
   logic signed [TAU_W-1:0] update_tau;
+  logic [CORDIC_W-1:0] update_mag;
 
   snf_symbol_decide #(
       .TAU_W  (TAU_W),
@@ -503,7 +504,8 @@ module snf_symbol
       .o_diff        (o_diff),
       .o_update_valid(update_valid),
       .o_update_index(update_index),
-      .o_update_tau  (update_tau)
+      .o_update_tau  (update_tau),
+      .o_update_mag  (update_mag)
   );
 
   // Timing loop
@@ -541,6 +543,7 @@ module snf_symbol
       .i_update_valid(update_valid),
       .i_update_index(update_index),
       .i_update_tau  (update_tau),
+      .i_update_mag  (update_mag),
       .i_high_index  (high_index),
       .o_step_valid  (step_valid),
       .o_step_later  (step_later)

@@ -42,7 +42,8 @@ module snf_symbol_decide
     // Timing error of a data symbol with a phase change
     output logic                          o_update_valid,
     output logic        [SYM_INDEX_W-1:0] o_update_index,
-    output logic signed [      TAU_W-1:0] o_update_tau
+    output logic signed [      TAU_W-1:0] o_update_tau,
+    output logic        [   CORDIC_W-1:0] o_update_mag
 );
 
   localparam int C_W = ANGLE_W + 1;
@@ -240,6 +241,7 @@ module snf_symbol_decide
 
     o_update_index <= carry_r[2].index;
     o_update_tau <= tau_r;
+    o_update_mag <= carry_r[2].mag;
   end
 
   always_ff @(posedge i_clk) begin

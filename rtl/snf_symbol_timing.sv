@@ -16,6 +16,7 @@ module snf_symbol_timing
     input logic                          i_update_valid,
     input logic        [SYM_INDEX_W-1:0] i_update_index,
     input logic signed [      TAU_W-1:0] i_update_tau,
+    input logic        [   CORDIC_W-1:0] i_update_mag,
     input logic        [SYM_INDEX_W-1:0] i_high_index,
 
     // One-chip steps
@@ -32,6 +33,9 @@ module snf_symbol_timing
   localparam int WARM_UP = 8;
   localparam int STEPS_W = 8;
   localparam int BLANK_SYMBOLS = 3;
+  localparam int MEAN_LOG = 4;
+  localparam int FAINT_LOG = 2;
+  localparam int MEAN_W = CORDIC_W + MEAN_LOG;
   localparam logic [SUM_W-1:0] SUM_CAP = SUM_W'(1) << 30;
   localparam logic [SUM_W-1:0] FLOOR = SUM_W'(128) << FRACTION_W;
 
@@ -46,9 +50,24 @@ module snf_symbol_timing
   logic decide_r;
   logic [SYM_INDEX_W-1:0] since_blank;
 
+  // Average the product magnitude of the updates taken
+  logic [MEAN_W-1:0] mean_r;
+  logic [MEAN_W-1:0] mean_kept_r;
+  logic faint;
+
+  always_ff @(posedge i_clk) begin
+    mean_kept_r <= mean_r - (mean_r >> MEAN_LOG);
+  end
+
+  // Skip a symbol whose magnitude has fallen below a quarter of the average.
+  // The error is normalized by the symbol's own energy, so on the noise of a
+  // fade a single update can reach the step threshold before the lock tests
+  // see the fade.
+  assign faint = {i_update_mag, (MEAN_LOG + FAINT_LOG)'(0)} < (MEAN_W + FAINT_LOG)'(mean_r);
+
   // Skip symbols measured before the last step took effect
   assign since_blank = i_update_index - blank_until_r;
-  assign accept = i_enable && i_update_valid && (!blank_r || !since_blank[SYM_INDEX_W-1]);
+  assign accept = i_enable && i_update_valid && !faint && (!blank_r || !since_blank[SYM_INDEX_W-1]);
 
   // Widen the error to the sums' 1/256 units
   logic signed [SUM_W-1:0] tau_wide;
@@ -190,6 +209,7 @@ module snf_symbol_timing
       square_valid_r <= 1'b0;
       noise_r <= '0;
       count_r <= '0;
+      mean_r <= '0;
       decide_r <= 1'b0;
       pending_r <= '0;
       blank_r <= 1'b0;
@@ -204,6 +224,7 @@ module snf_symbol_timing
       pending_r <= pending_nxt;
 
       if (accept) begin
+        mean_r <= mean_kept_r + MEAN_W'(i_update_mag);
         later_r <= later_kept_r + tau_wide;
         earlier_r <= earlier_kept_r - tau_wide;
         last_tau_r <= i_update_tau;

@@ -1183,6 +1183,19 @@ h + 3, with h the highest symbol any finger had passed when the step was
 decided, are ignored, because those symbols were measured before the step
 took effect.
 
+The loop also ignores an update whose symbol magnitude (``mag`` of the
+decision) is below a quarter of the mean ``mag`` of the updates it has taken.
+The mean is kept as a sum that loses 1/16 of itself and gains the new
+``mag`` at every update taken, and it starts from 0 with the loop, so the
+test is loose for the first updates after the handover or the bank's
+decision. This
+keeps the frame still in a fade. The fingers stay locked on the noise until
+their lock tests have seen the fade, and because tau is normalized by the
+symbol's own energy, a single update on that noise can take U or W past both
+tests. Note that the mean follows only the updates taken. A path whose level
+falls by more than a factor of four and stays there therefore holds the loop
+until the loop restarts.
+
 The loop is meant for the residual error of the fine timing and for a
 boundary that slips by a chip, not for a pull-in over a segment. Burst
 framing takes the time stamp from the frame at the last data symbol, so the
@@ -1352,6 +1365,11 @@ Every other check stays exact.
      - Both fingers unlocked for 10 symbols
    * - ``symbol_erasure_stop``
      - Both fingers stopped for 40 symbols
+   * - ``symbol_fade_locked``, ``symbol_fade_locked_dqpsk``
+     - A fade of 40 symbols from data symbol 60 (``gap`` 3) in which the
+       fingers stay locked on the noise, DBPSK with one finger and DQPSK with
+       two, the reset ``stl_shift`` of 4 and ``stl_limit`` of 1. The
+       boundary must not move
    * - ``symbol_track_one_chip``
      - SF 40 with the burst unit naming a hypothesis two away from the
        nearest, so the true boundary lies outside the winner's window. The

@@ -249,6 +249,11 @@ module tb_symbol;
     next_chip[f] += longint'(chips);
   endfunction
 
+  // A fade (gap kind 3) silences the path while the fingers stay locked on the noise
+  function automatic bit faded(int k);
+    return gap_kind == 3 && k >= first_data + gap_symbol && k < first_data + gap_symbol + gap_length;
+  endfunction
+
   function automatic void take_chip(int f);
     wiped_t w;
     longint n = next_chip[f];
@@ -257,7 +262,7 @@ module tb_symbol;
     real value_im = 0.0;
     real spread;
     int wipe_epoch = mod(gen_epoch[f] + (f == 1 ? side1 : 0), code_period);
-    if (k < total_symbols) begin
+    if (k < total_symbols && !faded(k)) begin
       real angle;
       angle = symbol_phase[k] + TWO_PI * real'(drift) / 4096.0 * real'(n) / real'(sf);
       spread = code[int'(n%longint'(code_period))] ? -1.0 : 1.0;
@@ -575,7 +580,7 @@ module tb_symbol;
   function automatic int erasure_expectation(int m);
     int low;
     int high;
-    if (gap_kind == 0 || gap_start_seen < 0) return 0;
+    if (gap_kind == 0 || gap_kind == 3 || gap_start_seen < 0) return 0;
     if (gap_kind == 1) begin
       low  = gap_symbol;
       high = gap_symbol + gap_length - 2;
@@ -932,7 +937,7 @@ module tb_symbol;
       if (gap_kind != 0 && gap_start_seen < 0 && gen_sym[m] == gap_symbol && gen_cis[m] == 0) begin
         gap_start_seen = gap_symbol;
         if (gap_kind == 1) unlocked = 1'b1;
-        else stopped = 1'b1;
+        else if (gap_kind == 2) stopped = 1'b1;
         $display("tb_symbol: gap opens at data symbol %0d", gap_symbol);
       end
       if (gap_start_seen >= 0 && gap_end_seen < 0 && gen_sym[m] == gap_symbol + gap_length &&
@@ -1060,7 +1065,10 @@ module tb_symbol;
                          data.fingers,
                          int'(data.phase_error)
                          ));
-          check(data.mag != 0, $sformatf("data symbol %0d with zero magnitude", m));
+          // Allow a zero product on the noise of a fade
+          if (!(gap_kind == 3 && m >= gap_symbol && m <= gap_symbol + gap_length)) begin
+            check(data.mag != 0, $sformatf("data symbol %0d with zero magnitude", m));
+          end
           check(data.mag == diff.mag && decision_consistent(
                 int'(diff.phase),
                 int'(diff.mag),
@@ -1361,7 +1369,7 @@ module tb_symbol;
       check(alignment_worst <= tolerance, $sformatf(
             "symbol phase wandered %0d chips", alignment_worst));
     end
-    if (gap_kind != 0) check(erasures > 0, "no erasure in the gap");
+    if (gap_kind == 1 || gap_kind == 2) check(erasures > 0, "no erasure in the gap");
     if (join_finger >= 0) check(join_first_whole >= 0, "joining finger never started");
   endtask
 
