@@ -1017,7 +1017,7 @@ Test plan
      - ``top_fade_flank_short_early_118``, ``top_fade_flank_short_early_134``,
        ``top_fade_flank_short_late_135``, ``top_fade_flank_lock_late_134``,
        ``top_fade_flank_lock_late_146``, ``top_fade_flank_lock_late_163``
-     - as above. ``top_fade_flank_lock_late_134`` and ``_146`` fail
+     - as above. ``top_fade_flank_lock_late_134`` fails
        (``dv/known_failing.list``)
    * - Two equal paths 3 chips apart at -2.843 dB chip SNR, SF 16, three
        bursts of 500 data symbols and no fade, where the main finger misses

@@ -109,6 +109,9 @@ module snf_dwell_path
   localparam int MAIN_CELL_SPAN = 2;
   // Offsets either side of N/2 that a fade check weighs against the main finger's own cell
   localparam int LOBE_CELL_SPAN = 3;
+  // Low bits of the sample indices that date a run against the opening of a fade check
+  localparam int RUN_AGE_W = 32;
+  localparam int SEGMENT_SAMPLE_SHIFT = $clog2(ACQ_SEGMENT_CHIPS) + 1;
 
   typedef enum logic [4:0] {
     STEP_IDLE,
@@ -308,6 +311,14 @@ module snf_dwell_path
   logic                                             flank_take;
   logic                                             flank_moved_r;
   logic        [      TAIL_W-1:0]                   tail_r;
+  logic        [   RUN_AGE_W-1:0]                   open_index_r;
+  logic        [             1:0]                   open_settle_r;
+  logic        [   RUN_AGE_W-1:0]                   run_start_r;
+  logic        [   RUN_AGE_W-1:0]                   run_reach_r;
+  logic signed [   RUN_AGE_W-1:0]                   run_lead_r;
+  logic                                             run_fresh_r;
+  logic                                             run_fresh;
+  logic                                             stale_pass;
 
   // Done pulses, kept over a cycle in which the search is held
   logic                                             held;
@@ -501,9 +512,36 @@ module snf_dwell_path
     end
   end
 
+  // Date the run against the opening of the fade check
+  // The own cell of a run's first dwell correlates the 2M samples that end N/2 after its start
+  // index, so a run placed just after the opening can still hold the path where it was before the
+  // fade. Its own cell then passes while the main finger sits on a side lobe of a path that came
+  // back moved, so that pass closes the check only once the main finger reaches LOCK_MAX before the
+  // next result. The low bits of the indices cover the lead of every run.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_index_r  <= '0;
+      open_settle_r <= '0;
+      run_start_r   <= '0;
+      run_fresh_r   <= 1'b0;
+    end else begin
+      if (check_set && !check_r) open_index_r <= i_index[RUN_AGE_W-1:0];
+      open_settle_r <= {open_settle_r[0], check_set && !check_r};
+      if (acq_load) run_start_r <= acq_cmd.start_index[RUN_AGE_W-1:0];
+      run_fresh_r <= run_lead_r >= $signed(run_reach_r);
+    end
+    run_reach_r <= (RUN_AGE_W'(i_cfg.acq_segments) << SEGMENT_SAMPLE_SHIFT) -
+        RUN_AGE_W'(i_cfg.acq_window >> 1);
+    run_lead_r <= $signed(run_start_r - open_index_r);
+  end
+
+  assign run_fresh = run_fresh_r && (open_settle_r == '0);
+
   assign own_pass = |(own_first_r & i_detect_pass);
   assign strong_cand = check_r && ({1'b0, i_peak[chosen_r].energy} > {own_kept_r, 1'b0});
-  assign check_clear = check_r && reacq_run_r && !pre_run_r && (main_held || own_pass) &&
+  assign check_clear = check_r && reacq_run_r && !pre_run_r &&
+      (main_held || (own_pass && run_fresh)) && !(|lobe_over_r);
+  assign stale_pass = check_r && reacq_run_r && !pre_run_r && own_pass && !run_fresh &&
       !(|lobe_over_r);
 
   // Mark the fingers that hold their path
@@ -884,7 +922,7 @@ module snf_dwell_path
         faded_r <= 1'b0;
       end
 
-      // Close the fade check once the main finger holds the path that a REACQ run found near it
+      // Close the fade check once the main finger holds the path that a run found near it or on it
       if (!check_r) pulled_r <= 1'b0;
       if (pulled_r && check_r && main_held && (held_finger_r == main_r)) begin
         check_r  <= 1'b0;
@@ -1093,7 +1131,7 @@ module snf_dwell_path
               path_next_r <= '0;
               main_cell_r <= main_cell;
               own_kept_r  <= own_cell_r;
-              pulled_r    <= 1'b0;
+              pulled_r    <= stale_pass;
               step_r      <= STEP_NEXT;
               if (check_clear) begin
                 check_r <= 1'b0;

@@ -682,11 +682,21 @@ come from a finger on its path at low chip SNR
 
 The check closes without a move when a run ends with the main finger's own
 cell passing, or with the main finger at ``lock_max``, and no side-lobe cell
-of more than twice the own cell. Outside REACQ it also closes when a
-candidate of more than twice the own cell lies within half a chip of the
-main finger, because the main finger has then pulled in the path during the
-run. The run's cells lie on the frame that was copied from the main finger
-at the run's start, so such a path shows off the own cell. In REACQ such a
+of more than twice the own cell. A passing own cell closes it at once only
+in a run whose start index lies at least 2M - N/2 samples after the sample
+at which the check opened, because in the first dwell the own cell
+correlates the 2M samples that end N/2 samples after the start index. An
+earlier run can hold the path where it was before the fade, and its own cell
+then passes while the main finger sits on a side lobe of a path that has
+come back moved. Its pass closes the check only when the main finger goes on
+to hold its path (``lock_count`` of at least ``lock_max``) before the next
+run's result. At SF 16 with M = 512 and N = 256 the first run after the
+opening starts about 680 samples after it and is such a run. Outside REACQ
+the check also closes when a candidate of more than twice the own cell lies
+within half a chip of the main finger, because the main finger has then
+pulled in the path during the run. The run's cells lie on the frame that
+was copied from the main finger at the run's start, so such a path shows
+off the own cell. In REACQ such a
 candidate closes the check only when the main finger goes on to hold its
 path (``lock_count`` of at least ``lock_max``) before the next run's result,
 because the first REACQ run after a lock loss can show the path where it was
@@ -1879,11 +1889,14 @@ Limitations
   samples and that run misses the path, the move can come up to 65 symbols
   after the return, and the symbols after the first 60 are erased
   (``top_fade_flank_lock_late_134``, listed as known failing).
-- At ``lock_max`` 4 and ``lock_dwell`` 2 a finger that pulls in a returned
-  path can gain and lose lock every few symbols. The fade check can then
-  close on a run whose own cell passes while the finger still decides a
-  symbol wrongly (``top_fade_flank_lock_late_146``, listed as known
-  failing).
+- A fade check closes on the main finger's lock count after a run that
+  starts less than 2M - N/2 samples after the check opened, and such a run
+  can hold too little of a path that has come back moved to show it. A main
+  finger on that path's side lobe passes about half its lock tests, so at
+  ``lock_max`` 4 it can reach ``lock_max`` and end the erasure. Its symbols
+  are then decided after the four-symbol tail until its count falls by F.
+  In ``top_fade_flank_lock_late_146`` the finger misses its next test and
+  the erasure goes on. No test covers a finger that passes further tests.
 - The first REACQ run after a lock loss correlates samples from before the
   fade, because its first dwell reads the 2M samples before its start, and
   these reach back past the fade at SF 16 and M = 1,024. Its cell
