@@ -1031,9 +1031,7 @@ Test plan
        ``top_fade_flank_lock_late_146``, ``top_fade_flank_lock_late_162``,
        ``top_fade_flank_lock_late_163``
      - as above. In ``top_fade_flank_lock_late_162`` the path comes back 18
-       samples after the start of a REACQ run's dwells, which then finds it.
-       ``top_fade_flank_lock_late_146`` fails on its data
-       (``dv/known_failing.list``)
+       samples after the start of a REACQ run's dwells, which then finds it
    * - Four draws of the same fades from a random sweep of 50 (seeds 900 to
        949, fade start 40 to 80, length 25 to 45, move 1.1 to 1.7 chips
        either way, ``REACQ.TIMEOUT`` the fade plus 100 symbols), one at
