@@ -71,6 +71,7 @@ module snf_acq_ref
   logic                    request_d_r;
   logic [CODE_PHASE_W-1:0] fetched_epoch_r;
   logic                    skip_r;
+  logic                    request_r;
   logic [   PENDING_W-1:0] discard_r;
   logic [    ANCHOR_W-1:0] distance_r;
   logic [    ANCHOR_W-1:0] anchor_min_r;
@@ -82,6 +83,8 @@ module snf_acq_ref
   logic [        SF_W-1:0] sf_less_two_r;
 
   logic                    request;
+  logic [     PAIRS_W-1:0] request_left_nxt;
+  logic                    skip_nxt;
   logic                    arrive;
   logic                    pad;
   logic                    pad_any;
@@ -96,8 +99,10 @@ module snf_acq_ref
   logic                    discard;
   logic [        SF_W-1:0] place_next;
 
-  // Request two chips per cycle until the count is met, or while skipping to a symbol boundary
-  assign request = (request_left_r != '0) || skip_r;
+  // Request two chips per cycle until the count is met, or while skipping to a symbol boundary.
+  // The request is registered from the next count because in the same cycle it steps the
+  // acquisition generator, whose state every other generator can copy.
+  assign request = request_r;
   assign o_ref_req = request;
 
   // Stop the skip at the first symbol boundary far enough from the last one. The boundaries are
@@ -122,6 +127,27 @@ module snf_acq_ref
 
   assign pending_nxt = pending_r + PENDING_W'(request) - PENDING_W'(i_ref.valid);
 
+  // Count the pairs left to request
+  always_comb begin
+    request_left_nxt = request_left_r;
+    skip_nxt = skip_r;
+    if (i_drop) begin
+      request_left_nxt = '0;
+      skip_nxt = 1'b0;
+    end else if (found) begin
+      request_left_nxt = PAIRS_W'(((anchor_live_r + CHIPS_W'(1)) >> 1) - CHIPS_W'(1));
+      skip_nxt = 1'b0;
+    end else if (i_anchor) begin
+      skip_nxt = 1'b1;
+    end else if (i_load) begin
+      request_left_nxt = PAIRS_W'((i_load_live + CHIPS_W'(1)) >> 1);
+    end else if (i_advance) begin
+      request_left_nxt = PAIRS_W'(i_advance_chips >> 1);
+    end else if (request) begin
+      request_left_nxt = request_left_r - PAIRS_W'(1);
+    end
+  end
+
   // Step the code phase of r[0] by one pair modulo the period
   assign phase_plus = shadow_phase_r + CODE_PHASE_W'(2);
   assign phase_wrapped = {1'b0, shadow_phase_r} + wrap_step_r;
@@ -129,6 +155,7 @@ module snf_acq_ref
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       request_left_r <= '0;
+      request_r <= 1'b0;
       pad_left_r <= '0;
       live_left_r <= '0;
       pending_r <= '0;
@@ -139,37 +166,32 @@ module snf_acq_ref
       wrap_step_r <= '0;
     end else begin
       pending_r <= pending_nxt;
+      request_left_r <= request_left_nxt;
+      skip_r <= skip_nxt;
+      request_r <= (request_left_nxt != '0) || skip_nxt;
 
       if (i_drop) begin
-        request_left_r <= '0;
         pad_left_r <= '0;
         capture_r <= 1'b0;
-        skip_r <= 1'b0;
         drain_r <= (pending_nxt != '0);
       end else begin
         if (drain_r && pending_nxt == '0) drain_r <= 1'b0;
 
         if (found) begin
-          request_left_r <= PAIRS_W'(((anchor_live_r + CHIPS_W'(1)) >> 1) - CHIPS_W'(1));
-          pad_left_r <= PAIRS_W'((anchor_length_r >> 1) - ((anchor_live_r + CHIPS_W'(1)) >> 1));
+          pad_left_r  <= PAIRS_W'((anchor_length_r >> 1) - ((anchor_live_r + CHIPS_W'(1)) >> 1));
           live_left_r <= anchor_live_r;
-          skip_r <= 1'b0;
         end else if (i_anchor) begin
-          skip_r <= 1'b1;
           advancing_r <= 1'b0;
         end else if (i_load) begin
-          request_left_r <= PAIRS_W'((i_load_live + CHIPS_W'(1)) >> 1);
-          pad_left_r <= PAIRS_W'((i_load_length >> 1) - ((i_load_live + CHIPS_W'(1)) >> 1));
+          pad_left_r  <= PAIRS_W'((i_load_length >> 1) - ((i_load_live + CHIPS_W'(1)) >> 1));
           live_left_r <= i_load_live;
-          capture_r <= 1'b1;
+          capture_r   <= 1'b1;
           advancing_r <= 1'b0;
         end else if (i_advance) begin
-          request_left_r <= PAIRS_W'(i_advance_chips >> 1);
-          pad_left_r <= '0;
+          pad_left_r  <= '0;
           live_left_r <= i_advance_chips;
           advancing_r <= 1'b1;
         end else begin
-          if (request) request_left_r <= request_left_r - PAIRS_W'(1);
           if (pad) pad_left_r <= pad_left_r - PAIRS_W'(1);
           if (pad_wide) pad_left_r <= pad_left_r - PAIRS_W'(WIDE_PAIRS);
           if (request) capture_r <= 1'b0;
@@ -301,6 +323,11 @@ module snf_acq_ref
   a_swap_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap |-> o_ready)
   else $error("snf_acq_ref: swap before the shadow copy is complete");
+
+  a_request_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   request_r == ((request_left_r != '0) || skip_r))
+  else $error("snf_acq_ref: request flag out of step with the pair count");
 
   a_pending_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r != '1)
