@@ -1367,10 +1367,8 @@ before the move is still found (``top_paths_weak_first_move_sf32_n128_dbpsk``).
 That finger's first chip comes 3,584 samples after the assignment of finger 0
 at one sample per cycle with M = 1,024 and N = 256 (table above). Equal
 cells, as when both saturate, leave the main path
-where it is. A symbol-anchored run makes the same move before the unique
-word for a path whose cell is more than twice the main path's cell in that
-run. With a code period below M - 1 chips, where no preamble run is made,
-this is how the main path leaves a weaker path that the hand-off took.
+where it is. Without a preamble run (a code period below M - 1 chips) a path
+found by the search never becomes the main path before the unique word.
 
 FLL pull-in
 ~~~~~~~~~~~

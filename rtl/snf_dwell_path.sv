@@ -1308,14 +1308,6 @@ module snf_dwell_path
               promote_r        <= 1'b1;
               promote_finger_r <= target_r;
             end
-            // Plan it from a symbol-anchored run only for a path more than twice that cell
-            // A code period below M - 1 gets no preamble run, and the hand-off can still take a
-            // weaker path when both cells saturate. A fade check moves the main role by its own rule.
-            if (!pre_run_r && !check_r && !i_reacq &&
-                ({1'b0, i_peak[chosen_r].energy} > {main_cell_r, 1'b0})) begin
-              promote_r        <= 1'b1;
-              promote_finger_r <= target_r;
-            end
             // Plan the move off the main finger in a fade check for a path more than twice as strong
             // as the finger's own cell. The finger may sit on the flank of that path or have drifted
             // further in the fade.

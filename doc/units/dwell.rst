@@ -1481,15 +1481,8 @@ decisions across the move, so a word that has begun on the old finger is not
 lost (symbol unit guide, Timing hypotheses). After ``uw_found`` the symbol
 frame, the boundary bank and the time stamp follow the main finger, so a
 pending move is dropped. It is also dropped in REACQ and
-when the new finger is released first.
-
-A symbol-anchored run moves the main role in the same way, outside a fade
-check and REACQ, when it gives a finger to a candidate whose energy is more
-than twice the main path's cell of that run. Its cells add many symbols, so
-two paths of equal power stay well within that factor and a move is made
-only for a clearly stronger path. This is the only move with a code period
-below M - 1 chips, where no preamble run is made. In a fade check the main
-role moves by the rule of Fade check.
+when the new finger is released first. Other than in a fade check (see Fade
+check), a symbol-anchored run never moves the main finger.
 
 Disable
 -------
@@ -1764,16 +1757,8 @@ slack limit of a path slew, which are design values only.
    * - ``dwell_flank``
      - With finger 0 locked in TRACK, paths one chip either side must be
        refused, and a path 1.5 chips early whose run shows only a cell of a
-       sixteenth of its energy at finger 0 must go to finger 1, with finger 0
-       still the main finger at the assignment.
-   * - ``dwell_symbol_move``
-     - Four hand-offs at SF 16 with P = 31, where no preamble run may be
-       made, each followed by a symbol-anchored run with a path 6 chips
-       behind the main one. With the main path's cell at a quarter of the
-       path's energy, or absent from the run, finger 1 must become the main
-       finger within 4 cycles of its first chip with exactly one carrier
-       discard. With the cell at 5/8 of it, or with ``uw_found`` before the
-       new finger's first chip, the main finger must stay 0 with no discard.
+       sixteenth of its energy at finger 0 must go to finger 1 while finger 0
+       stays the main finger.
    * - ``dwell_reacq_pulse_pair``, ``dwell_reacq_pulse_compare``,
        ``dwell_reacq_pulse_pair_sf4``
      - With fingers 0 and 1 on two paths, the bench drops every lock so that
@@ -1893,12 +1878,6 @@ Limitations
   hypothesis are missing, so a word that has begun then can be lost.
 - The stronger path is judged by one cell of one preamble run. Two cells
   that both saturate at 65,535 count as equal, and the main finger stays.
-- When the main role moves to a path that arrives more than a symbol earlier
-  than the old main finger's, the symbol unit goes on taking the word's
-  decisions from the old finger while it stays locked (symbol unit guide,
-  Move of the main finger). The word is then still decided on the weaker
-  path, and ``top_random_s223`` (listed as known failing) misses its word
-  after the main role has moved to a path 17 dB stronger.
 - A REACQ run is placed like every other path run, so each one pays the
   placement and the long start of the engine, about 850 of the 1,400 samples
   between two results at SF 16, M = 512 and N = 256.

@@ -3035,117 +3035,6 @@ module tb_dwell;
     expect_true(preamble_runs == 3, $sformatf("%0d preamble runs for 3 hand-offs", preamble_runs));
   endtask
 
-  // A symbol-anchored run with a path 6 chips behind the main one and the main path's cell at a
-  // share of the path's energy, none when the share is 0
-  function automatic plan_t symbol_pair(input int share_num, input int share_den);
-    plan_t  p;
-    longint noise = 1_000_000;
-    int     energy;
-    p = empty_path_plan(noise, 200);
-    energy = edge_energy(path_thresh_of(run_symbols()), noise, 1, 3);
-    p.path_valid[0] = 1;
-    p.path_delay[0] = 12;
-    p.result.peak[0] = make_peak(1, energy, 0, 0);
-    if (share_num > 0) begin
-      p.path_valid[1]  = 1;
-      p.path_delay[1]  = 0;
-      p.result.peak[1] = make_peak(1, (energy * share_num) / share_den, 0, 0);
-    end
-    return p;
-  endfunction
-
-  // Hand off with no preamble run, start the burst and give the first path run its plan
-  task automatic symbol_move_handoff(input plan_t run);
-    int chosen, previous;
-    previous = handoff_count;
-    plan_q.push_back(single_detection(1, chosen));
-    path_plan_q.push_back(run);
-    wait_handoff(previous, 40000);
-    foreach (finger_log[i])
-      if (finger_log[i].cmd.assign_valid) main_start = longint'(finger_log[i].cmd.start_index);
-    foreach (gen_log[i]) if (gen_log[i].op == GEN_JUMP) main_phase = longint'(gen_log[i].phase);
-    pulse_burst("start");
-    finger_lock_req[0] = 1;
-    finger_strength[0] = 100;
-  endtask
-
-  // Check the main finger at the new finger's first chip, moved there or kept on finger 0
-  task automatic check_symbol_move(input int finger, input int entry, input bit moved,
-                                   input string what);
-    int carrier_from;
-    longint moved_at;
-    expect_true(finger == 1, $sformatf("%s went to finger %0d, expected 1", what, finger));
-    expect_true(main_finger == 0, $sformatf(
-                "%s: main finger moved before the new finger was assigned", what));
-    finger_lock_req[1] = 1;
-    finger_strength[1] = 100;
-    carrier_from = carrier_log.size();
-    if (finger == 1) check_path_finger(1, entry, 6);
-    wait_cycles(20);
-    moved_at = -1;
-    foreach (main_log[i])
-      if (main_log_cycle[i] > finger_log[entry].cycle) moved_at = main_log_cycle[i];
-    if (moved) begin
-      expect_true(main_finger == 1, $sformatf("%s: main finger %0d, expected 1", what, main_finger
-                  ));
-      expect_true(moved_at >= finger_first[1] && moved_at <= finger_first[1] + 4, $sformatf(
-                  "%s: main finger moved at cycle %0d, the new finger's first chip at %0d",
-                  what,
-                  moved_at,
-                  finger_first[1]
-                  ));
-      expect_true(discards_since(carrier_from) == 1, $sformatf(
-                  "%s: %0d carrier discards at the move", what, discards_since(carrier_from)));
-    end else begin
-      expect_true(main_finger == 0, $sformatf("%s: main finger %0d, expected 0", what, main_finger
-                  ));
-      expect_true(discards_since(carrier_from) == 0, $sformatf(
-                  "%s: carrier discard without a move", what));
-    end
-  endtask
-
-  // With no preamble run the main role goes to a path of a symbol-anchored run more than twice
-  // the main path's cell while the unique word is searched
-  task automatic case_symbol_move();
-    int finger, entry, log_from;
-    configure_paths();
-    @(negedge clk);
-    ctrl.enable <= 1'b1;
-
-    $display("[%0d] path four times the main path's cell", cyc);
-    log_from = finger_log.size();
-    symbol_move_handoff(symbol_pair(1, 4));
-    wait_assign(log_from + 1, 40000, finger, entry);
-    check_symbol_move(finger, entry, 1, "path four times the main cell");
-    pulse_burst("uw_found");
-    end_burst_checked("complete");
-
-    $display("[%0d] path with no cell of the main path in the run", cyc);
-    log_from = finger_log.size();
-    symbol_move_handoff(symbol_pair(0, 1));
-    wait_assign(log_from + 1, 40000, finger, entry);
-    check_symbol_move(finger, entry, 1, "path with no main cell");
-    pulse_burst("uw_found");
-    end_burst_checked("complete");
-
-    $display("[%0d] path 1.6 times the main path's cell", cyc);
-    log_from = finger_log.size();
-    symbol_move_handoff(symbol_pair(5, 8));
-    wait_assign(log_from + 1, 40000, finger, entry);
-    check_symbol_move(finger, entry, 0, "path 1.6 times the main cell");
-    end_burst_checked("uw_miss");
-
-    $display("[%0d] stronger path, unique word found before its first chip", cyc);
-    log_from = finger_log.size();
-    symbol_move_handoff(symbol_pair(1, 4));
-    wait_assign(log_from + 1, 40000, finger, entry);
-    pulse_burst("uw_found");
-    check_symbol_move(finger, entry, 0, "stronger path after the unique word");
-    end_burst_checked("complete");
-    expect_true(preamble_runs == 0, $sformatf(
-                "%0d preamble runs with P = %0d", preamble_runs, path_period));
-  endtask
-
   // Cycle and carrier word of the last preamble run result, and the set the check gives after it
   localparam int CHECK_CYCLES = 30;
   localparam int FRACTION_DIVIDE_CYCLES = 7;
@@ -3474,7 +3363,6 @@ module tb_dwell;
       "detect":        case_detect();
       "paths":         case_paths();
       "main_move":     case_main_move();
-      "symbol_move":   case_symbol_move();
       "flank":         case_flank();
       "reacq_pulse":   case_reacq_pulse();
       "reload":        case_reload();
