@@ -1517,7 +1517,7 @@ block gives to symbols that fall in a reacquisition gap or a fade gap.
 
 A fade gap covers a fade that ends before the channel leaves ``TRACK``, and
 the symbols after a return from ``REACQ``. It begins when the main finger's
-lock count, having reached ``LOCK_MAX``, falls to ``LOCK_MAX`` - F or below,
+lock count, having reached ``LOCK_MAX``, falls by F in F lock tests in a row,
 with F = max(2, floor(``LOCK_MAX``/4)), or when the channel enters ``REACQ``.
 It ends when a REACQ run ends with the main finger at ``LOCK_MAX``, or with
 its own cell passing, and no cell within 1.75 chips of it more than twice as
@@ -1527,7 +1527,9 @@ least 2M - N/2 samples after the lock count first fell below ``LOCK_MAX``
 the main finger then reaches ``LOCK_MAX`` before the next run's result. It also ends when a REACQ run finds a path more than twice as strong as
 that own cell within half a chip of the main finger outside ``REACQ``, or
 when the main role moves, for example to a finger that such a run has given
-to that path (Fade check, in the channel control guide). The symbols combined up to four symbol starts of
+to that path (Fade check, in the channel control guide). Outside ``REACQ`` it also
+ends when the main finger's lock count is back at ``LOCK_MAX``, unless the
+channel has been in ``REACQ`` since the fall. The symbols combined up to four symbol starts of
 the main finger after the end are still erased. After such a fall, a path
 that comes back up to 1.75 chips from the main finger therefore leaves its
 symbols right or erased while it waits for a REACQ run, and is then decided

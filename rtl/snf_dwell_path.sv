@@ -281,6 +281,10 @@ module snf_dwell_path
   logic        [    FINGER_W-1:0]                   held_finger_r;
   logic                                             main_faded;
   logic        [             7:0]                   fade_fall_r;
+  logic        [             7:0]                   count_last_r;
+  logic        [             7:0]                   fall_run_r;
+  logic                                             main_fall;
+  logic                                             check_reacq_r;
   logic                                             check_set;
   logic                                             check_r;
   logic                                             faded_r;
@@ -444,9 +448,10 @@ module snf_dwell_path
   // twice as strong, or when the main role moves to a finger on such a cell.
   assign main_held = i_finger_status[main_r].active && i_finger_status[main_r].locked &&
       (i_finger_status[main_r].lock_count >= i_cfg.lock_max);
-  assign main_faded = i_reacq ||
-      (({1'b0, i_finger_status[main_r].lock_count} + {1'b0, fade_fall_r}) <=
-       {1'b0, i_cfg.lock_max});
+  assign main_fall = (held_finger_r == main_r) &&
+      (i_finger_status[main_r].lock_count < count_last_r);
+  assign main_faded = i_reacq || (fall_run_r >= fade_fall_r) ||
+      (main_fall && (({1'b0, fall_run_r} + 9'd1) >= {1'b0, fade_fall_r}));
   assign check_set = i_reacq_entry || (main_held_r && !main_held && (held_finger_r == main_r) &&
       assigned_r[main_r] && !i_ending);
   assign short_run = i_reacq || check_r;
@@ -458,6 +463,35 @@ module snf_dwell_path
     end else begin
       main_held_r   <= main_held;
       held_finger_r <= main_r;
+    end
+  end
+
+  // Count the main finger's lock tests failed in a row
+  // A fade fails every test, while a finger that holds a path at a marginal lock statistic loses
+  // tests in short runs between passes. Only a run of F failed tests starts the erasure.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_last_r <= '0;
+      fall_run_r   <= '0;
+    end else begin
+      count_last_r <= i_finger_status[main_r].lock_count;
+      if ((held_finger_r != main_r) || main_held ||
+          (i_finger_status[main_r].lock_count > count_last_r)) begin
+        fall_run_r <= '0;
+      end else if (main_fall && (fall_run_r != '1)) begin
+        fall_run_r <= fall_run_r + 1'b1;
+      end
+    end
+  end
+
+  // Note a fade check that has seen REACQ
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_reacq_r <= 1'b0;
+    end else if (i_reacq) begin
+      check_reacq_r <= 1'b1;
+    end else if (!check_r && !check_set) begin
+      check_reacq_r <= 1'b0;
     end
   end
 
@@ -917,6 +951,10 @@ module snf_dwell_path
       // The check concerns one main finger, so a change of the main finger closes it.
       if (check_set) check_r <= 1'b1;
       if (check_r && main_faded) faded_r <= 1'b1;
+
+      // Stop erasing once the main finger holds its path again, unless the check has seen REACQ
+      // A finger returns from REACQ only at LOCK_MAX, so that check erases until a run closes it.
+      if (faded_r && main_held && !check_reacq_r && !i_reacq) faded_r <= 1'b0;
       if (held_finger_r != main_r) begin
         check_r <= 1'b0;
         faded_r <= 1'b0;

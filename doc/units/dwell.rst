@@ -656,10 +656,13 @@ no check, because it marks the end of the burst. While the check is open:
 * The pair test leaves the finger planned for the move and the main finger
   alone until the move, because before its first chip the new finger has no
   lock count to weigh.
-* Once the main finger's ``lock_count`` has fallen to ``lock_max`` - F or
-  below, with F = max(2, floor(``lock_max``/4)), or the channel has been in
-  REACQ, ``o_erase`` is high, and the symbol unit erases every data symbol
-  as in REACQ. ``o_stamp_hold`` is
+* Once the main finger has failed F lock tests in a row (its ``lock_count``
+  has fallen by F with no rise between), with F = max(2,
+  floor(``lock_max``/4)), or the channel is in REACQ, ``o_erase`` is high,
+  and the symbol unit erases every data symbol as in REACQ. In a check that
+  has not seen REACQ, the erasure stops when the main finger's
+  ``lock_count`` is back at ``lock_max``, and a later run of F failed tests
+  starts it again while the check is open. ``o_stamp_hold`` is
   then high as well, and the time stamp returns to the frame that it kept
   while the main finger held its path (burst unit guide, Time stamp).
   When the check closes, ``o_erase`` stays high for four more symbol starts
@@ -668,7 +671,12 @@ no check, because it marks the end of the burst. While the check is open:
   leave after it, in particular those of a main finger that a move has
   released.
 
-F keeps the erasure to falls that a fade causes. In bench traces (not a
+A fade fails every test, so its fall is a run of failed tests, while a
+finger that holds its path at a marginal lock statistic loses its tests in
+short runs between passes. A finger on the flank passes fewer than half its
+tests after the fade, so its count seldom climbs back to ``lock_max``
+before a run of the check closes it or moves the main role. F keeps the
+erasure to falls that a fade causes. In bench traces (not a
 test check) at SF 16 and the reset lock settings, a finger on its path at
 -2.8 dB chip SNR, two equal paths 3 chips apart, passed 0.91 to 0.96 of its
 tests after reaching ``lock_max``, and in 1,468 such tests its count fell by
@@ -1796,6 +1804,12 @@ slack limit of a path slew, which are design values only.
 Limitations
 -----------
 
+- At SF 4 a lock test holds only 32 chips, and with a strong second path at
+  the reset ``LOCK.THRESH`` the main finger can fail F tests in a row while
+  it holds its path. Its symbols are then erased until its ``lock_count`` is
+  back at ``lock_max``. In ``top_erase_sf4_two_paths_reset`` (second path 4.7
+  chips away at gain 0.94, 9.5 dB chip SNR) the finger failed 22 of 82 tests
+  below ``lock_max`` and 36 data symbols were erased (``+trace=4``).
 - With a short code the symbol-anchored runs can give a finger where no path
   lies, because the run's symbols reuse a few code windows and the main path's
   side lobes add up in every run. ``python3 dv/model/path_stats.py --period 127``
