@@ -72,6 +72,7 @@ module snf_symbol_hyp
   localparam int QUEUE_W = 2;
   localparam int QUEUE = 1 << QUEUE_W;
   localparam int RAM_W = 64;
+  localparam int EPOCH_W = 4;
   localparam int PRODUCT_W = 2 * CORDIC_W;
   localparam int OFFSET_SUM_W = SF_W + HYP_W;
   localparam int Q_W = SF_W - 2;
@@ -521,7 +522,9 @@ module snf_symbol_hyp
   // finger's products fill in each hypothesis until the new finger's own reach
   // the next index, so that a word under way keeps every symbol once. A
   // product ahead of the next index is left to the old finger while it holds
-  // its path, and otherwise taken with the gap, as after a jump.
+  // its path, and otherwise taken with the gap, as after a jump. A new finger
+  // ahead never reaches the next index, so each index the old finger fills in
+  // takes the new finger's product from its buffer once that holds it.
   logic [SYM_INDEX_W-1:0] next_index_r[NUM_HYPS];
   logic [NUM_HYPS-1:0] bridge_r;
   logic own_due;
@@ -549,29 +552,63 @@ module snf_symbol_hyp
   logic [SYM_INDEX_W-1:0] b1_tag_r;
   norm_t b1_re_r;
   norm_t b1_im_r;
+  logic c1_valid_r;
+  logic c1_read_r;
+  logic [HYP_W-1:0] c1_hyp_r;
+  logic [SYM_INDEX_W-1:0] c1_tag_r;
+  norm_t c1_re_r;
+  norm_t c1_im_r;
+  logic [NUM_FINGERS-1:0] c1_held;
+  logic c1_new;
   logic b2_valid_r;
   logic [HYP_W-1:0] b2_hyp_r;
   logic [SYM_INDEX_W-1:0] b2_index_r;
   norm_t b2_re_r;
   norm_t b2_im_r;
   logic bridge_take;
+  logic bridge_read;
+  logic [RAM_W-1:0] buffer_rdata[NUM_FINGERS];
+  logic ram_re;
+  logic [EPOCH_W-1:0] epoch_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
       b1_valid_r <= 1'b0;
+      c1_valid_r <= 1'b0;
+      c1_read_r  <= 1'b0;
       b2_valid_r <= 1'b0;
     end else begin
       b1_valid_r <= moved_r && !uw_mode_r && product_valid[old_r] && i_main_finger != old_r;
-      b2_valid_r <= b1_valid_r && based_r[b1_hyp_r] && bridge_r[b1_hyp_r];
+      c1_valid_r <= b1_valid_r;
+      c1_read_r  <= bridge_read && ram_re;
+      b2_valid_r <= c1_valid_r && based_r[c1_hyp_r] && bridge_r[c1_hyp_r];
     end
-    b1_hyp_r   <= product_hyp[old_r];
-    b1_tag_r   <= product_tag[old_r];
-    b1_re_r    <= product_re[old_r];
-    b1_im_r    <= product_im[old_r];
-    b2_hyp_r   <= b1_hyp_r;
-    b2_index_r <= b1_tag_r - base_next_r[b1_hyp_r];
-    b2_re_r    <= b1_re_r;
-    b2_im_r    <= b1_im_r;
+    b1_hyp_r <= product_hyp[old_r];
+    b1_tag_r <= product_tag[old_r];
+    b1_re_r  <= product_re[old_r];
+    b1_im_r  <= product_im[old_r];
+    c1_hyp_r <= b1_hyp_r;
+    c1_tag_r <= b1_tag_r;
+    c1_re_r  <= b1_re_r;
+    c1_im_r  <= b1_im_r;
+  end
+
+  // Look up the same symbol in every buffer, and take the main finger's
+  // product when its buffer holds it
+  always_comb begin
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      c1_held[f] = buffer_rdata[f][2*CORDIC_W+:SYM_INDEX_W] == c1_tag_r &&
+          buffer_rdata[f][2*CORDIC_W+SYM_INDEX_W+:EPOCH_W] == epoch_r;
+    end
+  end
+
+  assign c1_new = c1_read_r && c1_held[i_main_finger];
+
+  always_ff @(posedge i_clk) begin
+    b2_hyp_r   <= c1_hyp_r;
+    b2_index_r <= c1_tag_r - base_next_r[c1_hyp_r];
+    b2_re_r    <= c1_new ? buffer_rdata[i_main_finger][CORDIC_W-1:0] : c1_re_r;
+    b2_im_r    <= c1_new ? buffer_rdata[i_main_finger][2*CORDIC_W-1:CORDIC_W] : c1_im_r;
   end
 
   assign bridge_take = b2_valid_r && !uw_mode_r && bridge_r[b2_hyp_r] && bridge_ok &&
@@ -676,23 +713,17 @@ module snf_symbol_hyp
   assign o_request_im = ask_out.im;
   assign o_request_own = ask_out.own;
 
-  // Product buffers of every finger
-  localparam int EPOCH_W = 4;
-
-  logic [EPOCH_W-1:0] epoch_r;
-
   // Count the searches, so that a word left by an earlier burst never matches
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) epoch_r <= '0;
     else if (restart) epoch_r <= epoch_r + 1'b1;
   end
 
+  // Product buffers of every finger
   logic [NUM_FINGERS-1:0] buffer_write;
   logic [RAM_ADDR_W-1:0] buffer_waddr[NUM_FINGERS];
-  logic [RAM_W-1:0] buffer_rdata[NUM_FINGERS];
   logic [NUM_FINGERS-1:0] buffer_has_last;
   logic [SYM_INDEX_W-1:0] buffer_last[NUM_FINGERS];
-  logic ram_re;
   logic [RAM_ADDR_W-1:0] ram_raddr;
 
   // Move the source onto the aligned frame once every chip carries the
@@ -805,7 +836,7 @@ module snf_symbol_hyp
   // cycle is taken in the next if it is still the wanted one. A read is left
   // out while a finger may write the same word, because the RAM forbids it.
   assign ram_raddr = source_load ? {source_next, source_first[DEPTH_W-1:0]} :
-      {source_r, want_r[DEPTH_W-1:0]};
+      reading_r ? {source_r, want_r[DEPTH_W-1:0]} : {b1_hyp_r, b1_tag_r[DEPTH_W-1:0]};
 
   always_comb begin
     for (int f = 0; f < NUM_FINGERS; f++) begin
@@ -813,7 +844,9 @@ module snf_symbol_hyp
     end
   end
 
-  assign ram_re = (source_load || (reading_r && !i_item_stop)) && collide == '0;
+  // Read for the bridge during the search, when the port is otherwise idle
+  assign bridge_read = b1_valid_r && !uw_mode_r && !reading_r && !source_load;
+  assign ram_re = (source_load || (reading_r && !i_item_stop) || bridge_read) && collide == '0;
 
   // Copy the read state for the read decision
   // The search flags load the hypothesis logic of every finger, and their

@@ -211,10 +211,15 @@ forms on its own chips, fill in. For each hypothesis the unit takes the
 decision whose index is the last one given plus 1, from either finger. Once
 the new finger reaches that index, or gives one already taken, the old
 finger is no longer used for that hypothesis. A new finger ahead of the old
-one by more than a symbol gives indices past the next one, and they are
-dropped while the old finger is locked, so the old finger then decides the
-rest of the word. When the old finger is not locked, the new finger's
-decision is taken with the gap, as after a jump. Each index of a hypothesis
+one by more than a symbol gives indices past the next one, and they are left
+while the old finger is locked, so the old finger's products keep setting the
+pace of the word. Each of them looks up its own symbol in the new finger's
+product buffer, over the read port that is idle until ``uw_found``, and the
+new finger's product is given in its place whenever the buffer holds that
+symbol. The old finger's own product is given only for the symbols the new
+finger has not decided, which are those before its first decision after the
+move. When the old finger is not locked, the new finger's decision is taken
+with the gap, as after a jump. Each index of a hypothesis
 therefore leaves ``o_hyp`` once and in order, whether the word began before or
 after the move. Decisions from the old finger give the fine timing no
 measurement, because its windows lie on the new finger's chips.
@@ -1579,13 +1584,19 @@ Every other check stays exact.
      - DQPSK at SF 4 with the new finger 9 chips behind
    * - ``symbol_move_in_word_sf8_far``
      - SF 8 with the new finger 20 chips ahead, more than two symbols, so that
-       the old finger decides the rest of the word
+       the old finger's products set the pace of the rest of the word
    * - ``symbol_move_in_word_one_chip``
      - SF 16 with the new finger one chip behind, so that the old finger's
        decision of a hypothesis is taken one cycle before the new finger's
        decision of the same hypothesis
    * - ``symbol_move_in_word_sf4_one_chip``
      - As above at SF 4
+   * - ``symbol_move_ahead_noisy_old``
+     - DQPSK at SF 4, the main role moves from finger 1 to finger 0, 14 chips
+       ahead, at burst symbol 10. Finger 1 takes noise 800 per rail from the
+       move up to the last word symbol (``+noise1_in_word=1``). Every decision
+       of the true hypothesis must be right, which holds only when the new
+       finger's products replace the old finger's.
 
 The fine timing tests set ``+fine_dump=1``, so that the bench writes the main
 finger's chips, the hypothesis decisions, the measurements and the command to

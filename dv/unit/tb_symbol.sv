@@ -64,6 +64,7 @@ module tb_symbol;
   int amplitude;
   int noise;
   int noise1;
+  bit noise1_in_word;
   int side1;
   int code_period;
   int join_finger;
@@ -261,6 +262,7 @@ module tb_symbol;
     real value_re = 0.0;
     real value_im = 0.0;
     real spread;
+    bit noisy;
     int wipe_epoch = mod(gen_epoch[f] + (f == 1 ? side1 : 0), code_period);
     if (k < total_symbols && !faded(k)) begin
       real angle;
@@ -269,8 +271,10 @@ module tb_symbol;
       value_re = real'(amplitude) * $cos(angle) * spread;
       value_im = real'(amplitude) * $sin(angle) * spread;
     end
-    value_re += real'(f == 1 ? noise1 : noise) * gauss();
-    value_im += real'(f == 1 ? noise1 : noise) * gauss();
+    // Use noise1 on finger 1, with +noise1_in_word only from the move to the last word symbol
+    noisy = f == 1 && (!noise1_in_word || (moved && k < first_data - 1));
+    value_re += real'(noisy ? noise1 : noise) * gauss();
+    value_im += real'(noisy ? noise1 : noise) * gauss();
     // A finger on a side lobe wipes the path with the code side1 chips away
     if (code[wipe_epoch]) begin
       value_re = -value_re;
@@ -1394,6 +1398,8 @@ module tb_symbol;
     if (!$value$plusargs("amplitude=%d", amplitude)) amplitude = 300;
     if (!$value$plusargs("noise=%d", noise)) noise = 60;
     if (!$value$plusargs("noise1=%d", noise1)) noise1 = noise;
+    if (!$value$plusargs("noise1_in_word=%d", number)) number = 0;
+    noise1_in_word = number != 0;
     if (!$value$plusargs("side1=%d", side1)) side1 = 0;
     if (!$value$plusargs("decision_errors=%d", decision_allowance)) decision_allowance = 0;
     if (!$value$plusargs("hyp_errors=%d", hyp_allowance)) hyp_allowance = 0;
