@@ -2463,7 +2463,8 @@ Its result below is from the run before that.
 These results come from one run of ``make mutants J=2`` on all 30 rows, which
 took 37 minutes (2,210 s) on a busy shared machine, about 6 minutes of it in
 the eqy proof of M02. Two jobs are what a CI machine with two cores can run.
-All 139 tests that the rows name passed on the clean copy. Each row of the
+All 139 tests that the rows name passed on the clean copy. The Line column
+gives each row's line as it stands in the table now. Each row of the
 third draw (M23 to M30) was also run once before any test was added for it,
 with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
 (M23 and M29).
@@ -2509,14 +2510,14 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 19 of 19 tests
    * - M05
      - ``snf_frontend``
-     - ``snf_frontend.sv:175``
+     - ``snf_frontend.sv:182``
      - control
      - ``invert``
      - killed
      - 10 of 10 tests
    * - M06
      - ``snf_frontend``
-     - ``snf_frontend_agc.sv:236``
+     - ``snf_frontend_agc.sv:253``
      - control
      - ``lt_le``
      - killed
@@ -2530,7 +2531,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 10 of 10 tests
    * - M08
      - ``snf_carrier``
-     - ``snf_carrier_fll.sv:156``
+     - ``snf_carrier_fll.sv:160``
      - control
      - ``drop_term``
      - killed
@@ -2551,7 +2552,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 11 of 11 tests
    * - M11
      - ``snf_acq``
-     - ``snf_acq_ref.sv:157``
+     - ``snf_acq_ref.sv:195``
      - control
      - ``add_sub``
      - killed
@@ -2579,21 +2580,21 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 11 of 11 tests
    * - M15
      - ``snf_interp_finger``
-     - ``snf_finger.sv:215``
+     - ``snf_finger.sv:262``
      - control
      - ``invert``
      - killed
      - 14 of 16 tests
    * - M16
      - ``snf_interp_finger``
-     - ``snf_finger_lock.sv:99``
+     - ``snf_finger_power.sv:88``
      - control
      - ``constant``
      - killed
      - ``finger_lock_power``, ``finger_lock_power_random``
    * - M17
      - ``snf_interp_finger``
-     - ``snf_interp.sv:332``
+     - ``snf_interp.sv:403``
      - datapath
      - ``index``
      - killed
@@ -2635,7 +2636,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - none
    * - M23
      - ``snf_symbol``
-     - ``snf_symbol_finger.sv:187``
+     - ``snf_symbol_finger.sv:202``
      - control
      - ``invert``
      - killed
@@ -2649,7 +2650,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - its line is gone
    * - M25
      - ``snf_symbol``
-     - ``snf_symbol_decide.sv:173``
+     - ``snf_symbol_decide.sv:236``
      - datapath
      - ``invert``
      - killed
@@ -2663,7 +2664,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 9 of 9 tests
    * - M27
      - ``snf_burst``
-     - ``snf_burst.sv:378``
+     - ``snf_burst.sv:495``
      - datapath
      - ``constant``
      - killed
@@ -2677,7 +2678,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 8 of 16 tests
    * - M29
      - ``snf_dwell``
-     - ``snf_dwell_path.sv:842``
+     - ``snf_dwell_path.sv:914``
      - datapath
      - ``reset_value``
      - waived
@@ -2705,7 +2706,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - ``symbol_sf1000_pull_in``
    * - M33
      - ``snf_interp_finger``
-     - ``snf_interp.sv:184``
+     - ``snf_interp.sv:189``
      - datapath
      - ``index``
      - killed
