@@ -1892,17 +1892,14 @@ Limitations
   hypothesis are missing, so a word that has begun then can be lost.
 - The stronger path is judged by one cell of one preamble run. Two cells
   that both saturate at 65,535 count as equal, and the main finger stays.
-- A REACQ run is placed like every other path run, so each one pays the
-  placement and the long start of the engine, about 850 of the 1,400 samples
-  between two results at SF 16, M = 512 and N = 256.
-- A returned path waits for a REACQ run, whose placement and long start take
-  about 850 of the 1,400 samples between two results at SF 16, M = 512 and
-  N = 256. When the return falls at the start of a run's samples, the main
-  role moves about 58 symbols after the return
-  (``top_fade_flank_short_lock_early_159``). When it falls later in a run's
-  samples and that run misses the path, the move can come up to 65 symbols
-  after the return, and the symbols after the first 60 are erased
-  (``top_fade_flank_lock_late_134``, listed as known failing).
+- A returned path waits for a REACQ run. Each run is placed like every other
+  path run, so its placement and the long start of the engine take about 850
+  of the 1,400 samples between two results at SF 16, M = 512 and N = 256.
+  When the return falls at the start of a run's samples, the main role moves
+  about 58 symbols after the return (``top_fade_flank_short_lock_early_159``).
+  When it falls later in a run's samples and that run misses the path, the
+  move can come up to 65 symbols after the return, and the symbols after the
+  first 60 are then erased.
 - A fade check closes on the main finger's lock count after a run that
   starts less than 2M - N/2 samples after the check opened, and such a run
   can hold too little of a path that has come back moved to show it. A main
@@ -1918,9 +1915,9 @@ Limitations
   drifted half a chip from that place the candidate gets a finger. That
   finger counts as locked through its lead and its first tests, so the
   timeout waits (18 symbols in ``top_event_reacq_timeout``).
-- A fade check erases symbols only after the main finger's lock count has
-  fallen by F = max(2, floor(``lock_max``/4)) tests, 4 at the reset value of
-  16. A fade that costs fewer tests and leaves a finger on the flank has its
+- A fade check erases symbols only after the main finger has failed
+  F = max(2, floor(``lock_max``/4)) lock tests in a row, 4 at the reset value
+  of 16. A fade that costs fewer tests and leaves a finger on the flank has its
   symbols decided from the flank until a REACQ run moves the main role.
 - Below the rake's operating point a finger on its path passes fewer lock
   tests, 0.60 to 0.77 of them at -5 and -4 dB chip SNR with two equal paths

@@ -145,26 +145,30 @@ Time stamp, boundary and burst end:
 - Boundary bank: it sums only the data transitions of the fingers in lock at `uw_found`, so a finger that locks later adds nothing, and a queued pass below SF 50 (two fingers) or SF 100 (four) uses the reference finger alone.
 - Symbol timing loop: a second path inside the symbol biases its error (-0.68 chip in `top_random_s8`, +1.03 chip in `top_paths_sf32_weak_first26_late_step_dbpsk`), so it is held from the boundary bank's decision past the stamp's symbols, and with the bank off (F below 1) a biased step can still reach the stamp.
 - Unique-word choice: the earlier of equal correlations is kept, so the winner and the step search's tie-break can lie half a symbol from the boundary, and a match with errors 2.5 or more symbols early, or one in a burst of one data symbol, is not compared with the true match after it.
-- Step search: seeds 38 and 55 of a `tb_symbol` probe at SF 4,096 with a 2-symbol unique word put the boundary about 1,500 chips off (not in a test).
+- Unique word without a phase change: the step search then has no measurement at the boundary, so the frame stays on the winner or moves to an edge that hypotheses away from it measured, up to half a symbol off (`symbol_buffer_half_early_s38`, `_s55` and `symbol_buffer_half_late_s55`, which check the specified bound).
+- Symbol timing loop in a fade: an update whose symbol magnitude is below a quarter of the running mean is skipped, so a path whose level drops more than fourfold and stays there holds the loop until it restarts, and at low chip SNR a noise symbol can still pass the gate.
 - Soft values before the handover: in `top_rake_buffer_sf16` symbols 0 to 5 average 6.50 against 5.54 for symbols 6 to 17, both on equal weights, inside the test's 25%, a tolerance set after its first run (the difference is not traced).
 
 Acquisition, path search and reacquisition:
 
 - Carrier check: with the FLL on a whole cell is left to the pull-in and a cell filled above about 80% seldom passes the growth test of twice its noise-scaled energy, and the check's estimate has the noise of one M-chip cell, up to 0.37 bin off at M = 128 and 8 dB with the FLL off.
-- Frequency word with two paths at M = 128: the report's word can lie 0.5 to 0.9 bin off although the preamble meets the bound (`top_paths_freq_word_m128_fll_dqpsk`, `top_paths_freq_word_m128_fll_off_dqpsk`), because the second path distorts both segment sums of a cell and no estimate longer than one cell is made before the unique word.
+- Frequency word with two paths at M = 128: the report's word can lie 0.5 to 0.9 bin off although the preamble meets the bound (`top_paths_freq_word_m128_fll_dqpsk`, `top_paths_freq_word_m128_fll_off_dqpsk`), because the estimate of one 128-chip cell carries 0.4 to 0.7 bin rms of noise on these paths with the requantizer's clamp, and no longer estimate is made before the unique word.
+- Requantizer: at the reset `AGC_TARGET` and `IN_SHIFT` the acquisition filter input is about 22 LSB rms per rail against the clamp of ±7, so most samples clip, and a clamp on each rail turns the phase of a cell whose amplitude varies from chip to chip.
 - Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
 - One-symbol preamble (`top_event_one_symbol_preamble`): no whole preamble symbol lies on finger 0 ahead of the unique word, as the preamble length requires, so the word can match a symbol late and the burst is reported on a chance match.
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle, over the formula's N/2 = 32 chips at N = 64.
-- Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124 and 141, where the model gives a peak below T1 at every legal window).
+- Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124, 141 and 317, where the model gives a peak below T1 at every legal window; the one burst that seed 55 receives reports a word 0.56 bin off, not traced).
 - Cell saturation: `MAG_SHIFT` must follow the rule of the interface specification (Search threshold and the burst's own energy), or no cell can pass while the burst fills the filter. The random test derives it from its code, and software must do the same.
 - Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
-- Fade check at `LOCK_MAX` 4 and `LOCK.DWELL` 2: a REACQ run that holds the returned path for a fifth of its samples misses it, so the main role moves 65 symbols after the return (`top_fade_flank_lock_late_134`), and the check can close on a run whose own cell passes while the finger still decides a symbol wrongly (`top_fade_flank_lock_late_146`, 1 bit error).
-- Fade check: erasure starts after a fall of max(2, `LOCK_MAX`/4) lock tests, so a fade that costs fewer tests leaves a flank finger's symbols to the REACQ runs, and below about -4 dB chip SNR a finger on its path also falls that far now and then (297 and 462 of 1,500 symbols erased in two runs at -5 dB with two equal paths).
+- Fade check after a move of the path (a sweep of 50 draws of the fade-with-move case): at `LOCK_MAX` 4 a main finger that locks again 1.2 to 1.4 chips from the returned path decides wrong symbols until a new finger takes the main role (`top_fade_sweep_lock_909`), at the reset `LOCK` values a check run that read mostly the gap can close the check with the finger 1.4 chips off (`top_fade_sweep_reset_941`), and a run that misses the returned path leaves it to the next run about 44 symbols later (`top_fade_sweep_reset_946`). A run that read samples from before the check opened closes it only with the main finger at `LOCK_MAX`, which a side-lobe finger can still reach at `LOCK_MAX` 4.
+- Fade check: erasure starts after max(2, `LOCK_MAX`/4) failed lock tests in a row, so a fade that costs fewer tests leaves a flank finger's symbols to the REACQ runs, and a finger on its path also fails that many now and then: below about -4 dB chip SNR, and at SF 4 with a strong second path at the reset `LOCK` values, where a lock test holds 32 chips (`top_erase_sf4_two_paths_reset`, 36 symbols erased with no fade, and up to a few hundred a burst in other draws).
 - Reacquisition: the first REACQ run after a lock loss still correlates samples from before the fade, so when the coasting main finger has drifted half a chip the run gives a finger to the path's old place, and the timeout waits while that finger is locked (18 symbols in `top_event_reacq_timeout`).
 - Flank move: a move pending when a pair release changes the main finger is not cancelled, the stamp's chip-period records restart at a move without erasure (not tested with a sample-rate offset), and the fade check's short runs replace the symbol-anchored runs in TRACK while it is open (second-path statistics not measured).
 - Combining at SF 4: a second path of 0.7 amplitude 3 chips behind keeps its finger, which the model puts at 2.0e-2 BER against 1.6e-2 for the main finger alone.
-- Main finger: a change of main finger during the word search carries the word's decisions over only while the old finger is locked, so after a pair release or in REACQ a word that has begun can still be lost, and a move within about two symbols of `uw_found` is not tested.
+- Main finger: a change of main finger during the word search carries the word's decisions over only while the old finger is locked, so after a pair release or in REACQ a word that has begun can still be lost, and a move within about two symbols of `uw_found` is not tested. After a move to a finger ahead, the old finger still paces the word, so the word is found later by the lag, and only for a lag under 16 symbols.
+- Main role without a preamble run: with a code period below M - 1 only the preamble run can move the main role, so a hand-off on a weaker path (saturated peaks tie, and the earlier offset wins) keeps the word on that path (`top_random_s223`, a path 17 dB down). A rule that let symbol-anchored runs move the main role received that burst but broke seeds 110 and 136, so it is not in the design.
+- Unique word at SF 4 with two equal paths: the word is decided from the main finger alone, which the model misses in about a quarter of the bursts with a 32-symbol word and 2 errors allowed (`top_paths_sf4_sweep_1217`).
 - Path runs: symbol-anchored runs wait a fixed 129 cycles after a code jump, no register bit turns the path search off, and a symbol phase command during a waiting run moves `GEN_ACQ` early.
 - Path window: the rule |D| <= `PATH.WINDOW` chips is applied to the measured delay, so a path at about that distance gets a finger in only part of the runs.
 
@@ -182,6 +186,8 @@ Bench:
 - Three fade stimuli overlap in the top testbench (`+fade`, `+fade_at`/`+fade_for`/`+move`, `+move_fade_*`), because they were written side by side.
 - The random test draws its SNR for independent dwells, so for K of 2 or more its miss allowances are larger than the overlapped dwells need.
 - A chance match of the unique word less than half a symbol off its burst cannot be told from a true match.
+- Erasures are bounded only where a test sets `+max_erasures`, the top scoreboard does not check the report's SNR estimate or fine timing, a random seed's missed-burst allowance can equal its burst count (17 of seeds 201 to 320), and the random window draw keeps configurations that the self-noise rule rules out.
+- `tb_symbol` sends random bits in its preamble symbols, where the interface specifies an unmodulated preamble.
 
 Targets and sign-off:
 
