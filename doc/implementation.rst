@@ -1325,8 +1325,23 @@ memory 7.8 GB) on a machine shared with test runs and meets the target at the
 slow corner: worst slack +0.6 ps, TNS 0, 1,408,553 cells and 29 macros. Its
 worst endpoints are ``sym_index_r`` of the code generators from ``slew_r``
 (+0.6 to +3.0 ps). The request path of ``snf_symbol_hyp`` (``296ef4a``) and
-the fade check of ``snf_dwell_path`` changed after this commit and were not
-synthesized in the whole top.
+the fade check of ``snf_dwell_path`` changed after this commit.
+
+A fifteenth run, on ``92ac1ae``, gave -124.0 ps (TNS -9,116.2 ps, 1,417,774
+cells). Its five worst endpoints were the ``chip_in_sym_r`` registers of every
+code generator, reached from ``request_left_r`` of the acquisition reference
+through the request OR and the acquisition generator's step, which every
+generator can copy. The request is now a flop loaded from the next count
+(``a_request_flag`` checks it against the count in every cycle). A sixteenth
+run, on ``d74d85c`` with that change, gave -86.1 ps (TNS -6,480.6 ps,
+1,408,491 cells and 29 macros). Its worst endpoints are ``product_r`` of the
+dwell detector from ``step_r`` (-86.1 ps), the carrier unit's ``o_freq``
+accumulator (-73.8 ps) and an RRC operand from ``rrc_coef_r`` (-64.0 ps), in
+modules whose RTL is unchanged since the run on ``402635f`` that met the
+target, so the spread of about 90 ps between the two runs comes from the
+mapping. The read of a finger ahead from the product buffers in
+``snf_symbol_hyp`` (``0b0e5cc``) came after this run. That module alone has
++182.0 ps on ``0b0e5cc`` (``make synth DESIGN=snf_symbol_hyp``).
 
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
 been changed in the RTL since.

@@ -98,16 +98,17 @@ Layout and Whole top).
 | Boundary on the true chip, SF 1,000, -6 dB, 100 bursts | within 3 points of the model's 94.1% | 86.0%, not met | `2743527` | `dv/top/target_stamp.py --bursts 100` |
 | Boundary on the true chip, SF 16, two equal paths, 100 bursts | within 3 points of the model's 66.3% | 81.2% | `cb4ce6a` | `dv/top/target_stamp.py --bursts 100` |
 | Acquisition and CORDIC arithmetic | equal to the model | bit-exact | `4e4bbf6` | `test` |
-| Tests | all pass | 522 of 534, the other 12 known failures, not met | `62e2fbd` | `test` |
-| Random seeds | all pass | 197 of 200 and 3 known failures, not met | `402635f` | `regress` |
-| Line and branch coverage of `rtl/` | 90% | 97.4% and 95.4% | `62e2fbd` | `coverage` |
-| Covergroup bins | every bin | 101 of 101 | `62e2fbd` | `coverage` |
-| Formal jobs | all decide | 6 of 6 | `62e2fbd` | `formal` |
+| Tests | all pass | 534 of 551, the other 17 known failures, not met | `a2e5777` | `test` |
+| Random seeds | all pass | 197 of 200 and 3 known failures, not met | `92ac1ae` | `regress` |
+| Random seeds 201 to 320 | all pass | 118 of 120, seeds 223 and 317 now known failures, not met | `92ac1ae` | `dv/top/regress.py --first 201 --seeds 120` |
+| Line and branch coverage of `rtl/` | 90% | 97.5% and 95.4% | `a2e5777` | `coverage` |
+| Covergroup bins | every bin | 101 of 101 | `a2e5777` | `coverage` |
+| Formal jobs | all decide | 6 of 6 | `a2e5777` | `formal` |
 | Planted formal faults | all found | 10 of 10 | `0ca92f6` | `formal-faults` |
-| Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `62e2fbd` | `mutants` |
-| CI run time, 8 cores | half an hour | 16.3 minutes (977 s), 11.2 of them in `make test COVERAGE=1`, on a machine shared with a whole-top synthesis | `62e2fbd` | `.ci/run` |
-| CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 55.3 minutes (3,320 s) with 501 tests, while a whole-top synthesis ran on the other cores (not rerun with the 534 tests of this release) | `e4482de` | `.ci/run` |
-| Whole-top slack, slow corner | ≥ 0 ps | +0.6 ps, 1,408,553 cells, 29 macros (RTL of `snf_symbol_hyp` and `snf_dwell_path` changed after it) | `402635f` | `synth` |
+| Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `a2e5777` | `mutants` |
+| CI run time, 8 cores | half an hour | 16.0 minutes (961 s), 10.9 of them in `make test COVERAGE=1`, on a machine shared with two syntheses | `a2e5777` | `.ci/run` |
+| CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 55.3 minutes (3,320 s) with 501 tests, while a whole-top synthesis ran on the other cores (not rerun with the 551 tests of this release) | `e4482de` | `.ci/run` |
+| Whole-top slack, slow corner | ≥ 0 ps | -86.1 ps, TNS -6,480.6 ps, 1,408,491 cells, 29 macros, not met (best +0.6 ps on `402635f`) | `d74d85c` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +227.4 ps, 78,406 cells | `af66b71` | `synth DESIGN=snf_frontend` |
 | `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +431.3 ps, 126,365 cells | `215dff0` | `synth DESIGN=snf_interp` |
 | `snf_code` slack | ≥ 0 ps | +272.9 ps, 40,357 cells | `0f14102` | `synth` |
@@ -116,7 +117,7 @@ Layout and Whole top).
 | `snf_finger` slack | ≥ 0 ps | +155.4 ps, 47,510 cells | `b3a5737` | `synth DESIGN=snf_finger` |
 | `snf_carrier` slack, ports driven and loaded | ≥ 0 ps | +242.2 ps, 16,939 cells | `5c7e1cd` | `synth` |
 | `snf_symbol` slack | ≥ 0 ps | +35.7 ps, 438,949 cells, 12 macros | `215dff0` | `synth DESIGN=snf_symbol` |
-| `snf_symbol_hyp` slack | ≥ 0 ps | +142.3 ps, 180,616 cells, 8 macros | `296ef4a` | `synth DESIGN=snf_symbol_hyp` |
+| `snf_symbol_hyp` slack | ≥ 0 ps | +182.0 ps, 181,661 cells, 8 macros | `0b0e5cc` | `synth DESIGN=snf_symbol_hyp` |
 | `snf_symbol_weight` slack | ≥ 0 ps | +351.1 ps, 23,809 cells | `df96d93` | `synth DESIGN=snf_symbol_weight` |
 | `snf_burst` slack | ≥ 0 ps | +352.4 ps, 101,361 cells | `df96d93` | `synth DESIGN=snf_burst` |
 | `snf_regs` slack | ≥ 0 ps | +511.9 ps, 13,628 cells | `b9ed055` | `synth` |
@@ -193,11 +194,11 @@ Targets and sign-off:
 
 - `make target-acq`, `target-rake`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
 - `target-ber` and `target-rake` score an erased symbol as no bit error, which flatters a point where the fade check erases (below about -4 dB chip SNR).
-- Whole-top synthesis: met by +0.6 ps on `402635f`, with the worst endpoints in the code generators' `sym_index_r` from `slew_r`. The request path of `snf_symbol_hyp` (timed alone at +142.3 ps) and the fade check in `snf_dwell_path` changed after that run and were not synthesized in the whole top, and the figure has moved by up to 150 ps between runs of nearly equal RTL before.
+- Whole-top synthesis: not met, -86.1 ps on `d74d85c` (worst endpoints in the dwell detector's `product_r`, the carrier's `o_freq` and an RRC operand, modules unchanged since `402635f` met it by +0.6 ps), after the acquisition request was registered against the -124.0 ps of `92ac1ae`. The figure moves by up to 150 ps between runs of nearly equal RTL, and the product-buffer read of `snf_symbol_hyp` (+182.0 ps alone) came after the run.
 - `snf_dwell` alone had +72.4 ps on `8bac9b2`, on `o_main_finger` from `i_finger_status`. The fade check and carrier check changes of this release were not synthesized alone.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
 - The main finger's hypotheses are formed twice, in `snf_symbol_hyp` for the unique word and fine timing and in its own `snf_symbol_hyp_finger` for its product buffer, because the per-finger buffers were added beside the existing pipeline rather than feeding it.
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure, and most units are not laid out.
 - Netlist: the top tests ran only on the older `a92abdc` netlist.
 - Formal: `snf_out` and `snf_out_data` are bounded proofs and `snf_regs` is k-induction.
-- Coverage: line and branch figures come from the unit benches only, the AGC's minimum-gain cover is never hit, and 7 of the 80 test-plan rows name known failures or no test, so `make coverage` reports them without failing on them.
+- Coverage: line and branch figures come from the unit benches only, the AGC's minimum-gain cover is never hit, and 6 of the 81 test-plan rows name known failures or no test, so `make coverage` reports them without failing on them.
