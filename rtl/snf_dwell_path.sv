@@ -322,6 +322,7 @@ module snf_dwell_path
   logic signed [   RUN_AGE_W-1:0]                   run_lead_r;
   logic                                             run_fresh_r;
   logic                                             run_fresh;
+  logic                                             check_verdict;
   logic                                             stale_pass;
 
   // Done pulses, kept over a cycle in which the search is held
@@ -573,10 +574,9 @@ module snf_dwell_path
 
   assign own_pass = |(own_first_r & i_detect_pass);
   assign strong_cand = check_r && ({1'b0, i_peak[chosen_r].energy} > {own_kept_r, 1'b0});
-  assign check_clear = check_r && reacq_run_r && !pre_run_r &&
-      (main_held || (own_pass && run_fresh)) && !(|lobe_over_r);
-  assign stale_pass = check_r && reacq_run_r && !pre_run_r && own_pass && !run_fresh &&
-      !(|lobe_over_r);
+  assign check_verdict = check_r && reacq_run_r && !pre_run_r && !(|lobe_over_r);
+  assign check_clear = check_verdict && (main_held || (own_pass && run_fresh));
+  assign stale_pass = check_verdict && own_pass && !run_fresh;
 
   // Mark the fingers that hold their path
   always_ff @(posedge i_clk) begin

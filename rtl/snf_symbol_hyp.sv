@@ -570,6 +570,20 @@ module snf_symbol_hyp
   logic [RAM_W-1:0] buffer_rdata[NUM_FINGERS];
   logic ram_re;
   logic [EPOCH_W-1:0] epoch_r;
+  norm_t buffer_re[NUM_FINGERS];
+  norm_t buffer_im[NUM_FINGERS];
+  logic [SYM_INDEX_W-1:0] buffer_tag[NUM_FINGERS];
+  logic [NUM_FINGERS-1:0] buffer_current;
+
+  // Unpack the buffer words, and mark those written in this search
+  always_comb begin
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      buffer_re[f] = buffer_rdata[f][CORDIC_W-1:0];
+      buffer_im[f] = buffer_rdata[f][2*CORDIC_W-1:CORDIC_W];
+      buffer_tag[f] = buffer_rdata[f][2*CORDIC_W+:SYM_INDEX_W];
+      buffer_current[f] = buffer_rdata[f][2*CORDIC_W+SYM_INDEX_W+:EPOCH_W] == epoch_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
@@ -597,8 +611,7 @@ module snf_symbol_hyp
   // product when its buffer holds it
   always_comb begin
     for (int f = 0; f < NUM_FINGERS; f++) begin
-      c1_held[f] = buffer_rdata[f][2*CORDIC_W+:SYM_INDEX_W] == c1_tag_r &&
-          buffer_rdata[f][2*CORDIC_W+SYM_INDEX_W+:EPOCH_W] == epoch_r;
+      c1_held[f] = buffer_current[f] && buffer_tag[f] == c1_tag_r;
     end
   end
 
@@ -607,8 +620,8 @@ module snf_symbol_hyp
   always_ff @(posedge i_clk) begin
     b2_hyp_r   <= c1_hyp_r;
     b2_index_r <= c1_tag_r - base_next_r[c1_hyp_r];
-    b2_re_r    <= c1_new ? buffer_rdata[i_main_finger][CORDIC_W-1:0] : c1_re_r;
-    b2_im_r    <= c1_new ? buffer_rdata[i_main_finger][2*CORDIC_W-1:CORDIC_W] : c1_im_r;
+    b2_re_r    <= c1_new ? buffer_re[i_main_finger] : c1_re_r;
+    b2_im_r    <= c1_new ? buffer_im[i_main_finger] : c1_im_r;
   end
 
   assign bridge_take = b2_valid_r && !uw_mode_r && bridge_r[b2_hyp_r] && bridge_ok &&
@@ -911,11 +924,10 @@ module snf_symbol_hyp
     r2_tag_r  <= want_r;
     main_r    <= i_main_finger;
     for (int f = 0; f < NUM_FINGERS; f++) begin
-      r2_re_r[f] <= buffer_rdata[f][CORDIC_W-1:0];
-      r2_im_r[f] <= buffer_rdata[f][2*CORDIC_W-1:CORDIC_W];
-      r2_word_tag_r[f] <= buffer_rdata[f][2*CORDIC_W+:SYM_INDEX_W];
-      r2_match_r[f] <= buffer_rdata[f][2*CORDIC_W+:SYM_INDEX_W] == want_r &&
-          buffer_rdata[f][2*CORDIC_W+SYM_INDEX_W+:EPOCH_W] == epoch_r;
+      r2_re_r[f] <= buffer_re[f];
+      r2_im_r[f] <= buffer_im[f];
+      r2_word_tag_r[f] <= buffer_tag[f];
+      r2_match_r[f] <= buffer_current[f] && buffer_tag[f] == want_r;
     end
   end
 
