@@ -30,18 +30,20 @@ def main():
           f"{runs} runs of 5 bursts of {data} symbols", flush=True)
 
     folder = Path(args.build)
+    print(f"target_ber: measuring commit {common.commit()}", flush=True)
     binary = common.build(folder)
     plusargs = ["+test=burst", "+dqpsk=1", f"+sf={SF}", "+ppm=100", "+freq=0.3", f"+snr={chip_snr:.3f}",
                 "+bursts=5", f"+data={data}", "+max_errors=1000000"]
     results = common.run_many(binary, folder, "ber", list(range(101, 101 + runs)), plusargs)
     errors = common.total(results, "errors")
+    erased = common.total(results, "erased_bits")
     bits = common.total(results, "bits")
     missing = sum(r["bursts"] - len(r["matched"]) for r in results)
     measured = errors / bits if bits else float("nan")
     low, high = floating.ber_interval(errors, bits, 2.0) if bits else (float("nan"),) * 2
 
-    print(f"target_ber: measured BER {measured:.3e} ({errors} errors in {bits} bits, 95% {low:.2e}..{high:.2e}), "
-          f"{missing} bursts without a report")
+    print(f"target_ber: measured BER {measured:.3e} ({errors} errors in {bits} bits, {erased} of them in erased "
+          f"symbols, 95% {low:.2e}..{high:.2e}), {missing} bursts without a report")
     print(f"target_ber: target BER <= {TARGET_BER:.0e} at Eb/N0 {ebn0:.2f} dB over >= {args.bits} bits")
     ok = bits >= args.bits and measured <= TARGET_BER and missing == 0
     print(f"target_ber: {'PASS' if ok else 'FAIL'}")

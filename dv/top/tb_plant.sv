@@ -17,11 +17,15 @@ module tb_plant;
 
   // Pack a burst as the DUT should send it
   function automatic void send_burst(tb_scoreboard scoreboard, tb_channel channel, tb_code code,
-                                     int b, int seq_number, int flip_bit, int stamp_error);
+                                     int b, int seq_number, int flip_bit, int stamp_error,
+                                     int erased_symbol = -1);
     tb_burst burst = channel.bursts[b];
+    int per_symbol = burst.data_bits.size() / burst.data_symbols;
     int values[$];
     stream_word_t word;
-    foreach (burst.data_bits[i]) values.push_back(burst.data_bits[i] ^ (i == flip_bit) ? -20 : 20);
+    foreach (burst.data_bits[i])
+    if (i / per_symbol == erased_symbol) values.push_back(0);
+    else values.push_back(burst.data_bits[i] ^ (i == flip_bit) ? -20 : 20);
     for (int first = 0; first < values.size(); first += KEEP_BITS) begin
       word.data = '0;
       word.keep = '0;
@@ -39,7 +43,7 @@ module tb_plant;
       word.last = (w == REPORT_WORDS - 1);
       case (w)
         0: word.data = {12'h0, 4'b0001, 8'(TRUNC_NONE), 8'(REPORT_COMPLETE), 32'(seq_number)};
-        1: word.data = {32'h0, 32'(burst.data_symbols)};
+        1: word.data = {32'(erased_symbol >= 0), 32'(burst.data_symbols)};
         2: word.data = 64'(longint'(channel.data_time(burst, 0)) + stamp_error);
         3:
         word.data = {
@@ -64,9 +68,17 @@ module tb_plant;
     // Present every report after the data symbol 0 of the last burst, as the receiver would
     front_end.next_index = longint'(channel.data_time(channel.bursts[channel.bursts.size()-1], 0)) +
         1;
-    send_burst(scoreboard, channel, code, 0, 0, -1, 0);
+    send_burst(scoreboard, channel, code, 0, 0, -1, 0, 3);
     tb_log::check(scoreboard.complete == 1 && scoreboard.bit_errors == 0,
                   "a correct burst was not accepted");
+
+    // Count an erased symbol apart from the wrong decisions
+    tb_log::check(scoreboard.erasures == 1 && scoreboard.erased_bits == settings.bits_per_symbol(),
+                  $sformatf(
+                  "one erased symbol counted as %0d erasures and %0d erased bits",
+                  scoreboard.erasures,
+                  scoreboard.erased_bits
+                  ));
 
     // Each broken stream must raise a failure
     tb_log::expecting = 1;

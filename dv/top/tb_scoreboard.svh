@@ -37,6 +37,8 @@ class tb_scoreboard;
   longint symbols_delivered = 0;
   longint bits_scored = 0;
   longint bit_errors = 0;
+  // Bits of erased symbols among the scored ones, kept apart from bit_errors for max_errors
+  longint erased_bits = 0;
   longint erasures = 0;
   int last_sequence = -1;
   int multipath_reports = 0;
@@ -614,6 +616,7 @@ class tb_scoreboard;
     begin
       tb_burst burst = channel.bursts[b];
       int errors = 0;
+      int erased_scored = 0;
       int zero = 0;
       int zero_values = 0;
       int scored = 0;
@@ -690,13 +693,17 @@ class tb_scoreboard;
           case (fade_part(
               b, s
           ))
-            FADE_BEFORE: errors += symbol_errors;
+            FADE_BEFORE: begin
+              errors += symbol_errors;
+              erased_scored += all_zero;
+            end
             FADE_GONE: fade_decided += !all_zero;
             FADE_BACK: begin
               errors += symbol_errors;
+              erased_scored += all_zero;
               back_erased += all_zero;
             end
-            default: ;
+            default:   ;
           endcase
       end
       if (settings.faded(b)) begin
@@ -722,6 +729,7 @@ class tb_scoreboard;
                     ));
       bits_scored += scored * per_symbol;
       bit_errors += errors;
+      erased_bits += erased_scored * per_symbol;
       if (settings.soft_flat > 0.0 && status == REPORT_COMPLETE) check_soft_flat(name, symbols);
 
       // Print the decisions of a burst with bit errors or zero values beside the bits sent
@@ -943,7 +951,7 @@ class tb_scoreboard;
                   settings.max_errors
                   ));
     tb_log::note($sformatf(
-                 "scoreboard: %0d reports, %0d complete, %0d truncated, %0d UW misses, %0d lost, %0d false alarms, %0d bit errors in %0d bits, %0d chance matches",
+                 "scoreboard: %0d reports, %0d complete, %0d truncated, %0d UW misses, %0d lost, %0d false alarms, %0d bit errors in %0d bits, %0d erased bits, %0d chance matches",
                  reports,
                  complete,
                  truncated,
@@ -952,6 +960,7 @@ class tb_scoreboard;
                  false_alarms,
                  bit_errors,
                  bits_scored,
+                 erased_bits,
                  chance_matches
                  ));
   endfunction
