@@ -1159,8 +1159,9 @@ Test plan
      - both bursts received on the first code
    * - Scoreboard accepts a correct stream and catches planted faults
      - ``plant_scoreboard_self``
-     - a flipped bit, a repeated burst, a sequence gap, a stamp 3 samples
-       off and missing bursts are all caught
+     - an erased DQPSK symbol counts as one erasure and two erased bits,
+       not as a bit error. A flipped bit, a repeated burst, a sequence gap, a
+       stamp 3 samples off and missing bursts are all caught
 
 Cover points
 ~~~~~~~~~~~~
@@ -1235,6 +1236,13 @@ Performance targets
 The long runs are scripts under ``dv/top/`` that build ``tb_top`` into
 ``build/targets/`` and print the measured figure next to the target.
 
+An erased symbol carries no decision, so the target runs count every bit of
+it as a bit error (two bits a symbol in DQPSK, one in DBPSK). The scoreboard
+prints these bits apart from the wrong decisions, as erased bits in its
+summary line, and ``target_ber.py`` and ``target_rake.py`` show how many of
+their errors are erased bits. The ``+max_errors`` limit of a test counts
+wrong decisions only, and ``+max_erasures`` bounds the erased symbols.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 46 32
@@ -1245,7 +1253,7 @@ The long runs are scripts under ``dv/top/`` that build ``tb_top`` into
    * - ``target_ber.py``
      - DQPSK BER at most 1e-3 at SF 16 and 100 ppm, 1.5 dB above the ideal
        Eb/N0, over 200,000 bits
-     - scoreboard bit errors of 5-burst runs
+     - scoreboard bit errors and erased bits of 5-burst runs
    * - ``target_acq.py``
      - Pd at least 0.9 at 1e-4 false alarms per cell, 1.0 dB above the
        model's SNR, 1,000 bursts per point, at the bin centre, the bin edge
@@ -1320,6 +1328,8 @@ Measured results
 
 The results table of the README gives every figure with its commit and make
 target. The paragraphs below give the conditions that do not fit there.
+The BER and rake rows on commits before ``8ab33cb`` scored an erased symbol
+as right.
 
 ``.ci/run`` on a clean clone of commit ``2779946`` passed every step in
 1,117 s on 8 cores that a whole-top synthesis, a layout and a target run
@@ -1340,15 +1350,20 @@ fixed on the later commit, so its four rows did not run.
      - Commit
      - Measured
    * - ``make target-ber``
-     - ``8c53afc``
-     - BER 8.0e-5, 16 errors in 200,000 bits (95% 4.9e-5 to 1.3e-4), at an
-       Eb/N0 of 10.70 dB, the ideal plus 1.5 dB. All 100 bursts were matched
-       and reported.
+     - ``8ab33cb``
+     - BER 1.6e-4, 32 errors in 200,000 bits (95% 1.1e-4 to 2.3e-4), at an
+       Eb/N0 of 10.70 dB, the ideal plus 1.5 dB. No symbol was erased, and
+       all 100 bursts were reported complete. 20 runs, 3 jobs, 304 s with
+       the build.
    * - ``make target-rake``
-     - ``0144e5d``
-     - One finger reaches BER 1e-3 at 11.24 dB per path and the rake at
-       7.84 dB, a gain of 3.40 dB. The rake gives 6.09e-4 at 8.5 dB, with no
-       burst left without a report. 8 runs per point, 2 jobs.
+     - ``8ab33cb``
+     - One finger reaches BER 1e-3 at 11.11 dB per path and the rake at
+       7.65 dB, a gain of 3.46 dB. The rake's points are 1.36e-2 at 5.5 dB
+       (400 of the 843 errors in erased symbols), 2.77e-3 at 7.0 dB (40 of
+       177) and 2.66e-4 at 8.5 dB (none). The one-finger runs erased no
+       symbol. One burst got no report at 8.5 dB with one finger and one at
+       5.5 dB with the rake, and both points lie outside the interpolation.
+       8 runs per point, 3 jobs, 377 s with the build.
    * - ``dv/top/target_rake.py --runs 4``
      - ``d3ac034``
      - Gain 2.88 dB with the path threshold taken from path-cell statistics,
@@ -2231,8 +2246,7 @@ reported with two fingers. They now write ``PATH.WINDOW`` and
 stopped at 7.0 dB with the rake on seed 216, where ``a_path_boundary`` in
 ``snf_acq_seq`` fired because a symbol phase command came in the cycle before
 the path run was presented. Channel control now takes the command pulse, and
-``top_path_rake_s216`` runs that seed. ``make target-rake`` was not run
-again.
+``top_path_rake_s216`` runs that seed.
 
 The line and branch figures come from the unit benches only, and the AGC's
 cover property ``c_gain_min`` is never hit (see Coverage). The proofs of

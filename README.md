@@ -85,12 +85,12 @@ Layout and Whole top).
 
 | Figure | Target | Measured | Commit | Make target |
 |---|---|---|---|---|
-| DQPSK BER, SF 16, 100 ppm, Eb/N0 10.70 dB (ideal + 1.5 dB) | 1e-3 | 8.0e-5 (16 in 200,000 bits) | `8c53afc` | `target-ber` |
+| DQPSK BER, SF 16, 100 ppm, Eb/N0 10.70 dB (ideal + 1.5 dB), erased bits counted as errors | 1e-3 | 1.6e-4 (32 in 200,000 bits, none erased) | `8ab33cb` | `target-ber` |
 | Pd, bin centre, -17.35 dB chip SNR, bursts held by the first dwell | 0.9 | 0.922 (883 of 958), 47 bursts missed after a late restart, not met | `f68d32e` | `target-acq` |
 | Pd, bin edge, -13.43 dB | 0.9 | 0.985 (989 of 1,004) | `f68d32e` | `target-acq` |
 | Pd, bin edge and quarter-chip error, -12.46 dB | 0.9 | 0.995 (1,020 of 1,025) | `f68d32e` | `target-acq` |
 | False alarms per cell, threshold 0x0936 | 1e-4 | 8.73e-5 (572 in 6,553,600 cells) | `f68d32e` | `target-acq` |
-| Rake gain, two equal paths 3 chips apart, half the runs | 2 dB | 3.15 dB | `37cf18f` | `dv/top/target_rake.py --runs 4` |
+| Rake gain, two equal paths 3 chips apart, erased bits counted as errors | 2 dB | 3.46 dB (rake at 7.0 dB: 177 errors in 64,000 bits, 40 of them erased) | `8ab33cb` | `target-rake` |
 | DLL S-curve, power discriminator | 2%, zero within 1/64 chip | 0.51%, +0.0007 chip | `19bfc40` | `target-dll` |
 | DLL S-curve, dot product | 2%, zero within 1/64 chip | 0.62%, +0.0006 chip | `19bfc40` | `target-dll` |
 | Long SF, bursts received at SF 4,096 | lowest chip SNR | 1 of 5 at -15 and -17 dB, not met | `92c5e7f` | `target-long-sf` |
@@ -192,8 +192,9 @@ Bench:
 
 Targets and sign-off:
 
-- `make target-acq`, `target-rake`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
-- `target-ber` and `target-rake` score an erased symbol as no bit error, which flatters a point where the fade check erases (below about -4 dB chip SNR).
+- `make target-acq`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
+- The target runs count every bit of an erased symbol as a bit error. The fade check's erasures of steady paths count against the rake. At 5.5 dB Eb/N0 per path (-3.5 dB chip SNR a path), 400 of the rake's 843 errors are erased bits, and 40 of 177 at 7.0 dB (-2.0 dB), one of the two points that set the gain.
+- `target-ber` and `target-rake` leave the undelivered symbols of a truncated burst and a burst without a report out of their bit count. `target-ber` fails on a burst without a report, and `target-rake` only prints them (one at 8.5 dB with one finger and one at 5.5 dB with the rake on `8ab33cb`, both outside the interpolation).
 - Whole-top synthesis: not met, -86.1 ps on `d74d85c` (worst endpoints in the dwell detector's `product_r`, the carrier's `o_freq` and an RRC operand, modules unchanged since `402635f` met it by +0.6 ps), after the acquisition request was registered against the -124.0 ps of `92ac1ae`. The figure moves by up to 150 ps between runs of nearly equal RTL, and the product-buffer read of `snf_symbol_hyp` (+182.0 ps alone) came after the run.
 - `snf_dwell` alone had +72.4 ps on `8bac9b2`, on `o_main_finger` from `i_finger_status`. The fade check and carrier check changes of this release were not synthesized alone.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
