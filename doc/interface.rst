@@ -1515,8 +1515,11 @@ block gives to symbols that fall in a reacquisition gap or a fade gap.
 
 A fade gap covers a fade that ends before the channel leaves ``TRACK``, and
 the symbols after a return from ``REACQ``. It begins when the main finger's
-lock count, having reached ``LOCK_MAX``, falls by F in F lock tests in a row,
-with F = max(2, floor(``LOCK_MAX``/4)), or when the channel enters ``REACQ``.
+lock count, having reached ``LOCK_MAX``, has fallen in F lock tests since
+its last pass whose statistic lay below the AGC target power, with
+F = max(2, floor(``LOCK_MAX``/4)), or when the channel enters ``REACQ``. A
+path that never fades leaves its finger's statistic above that power in
+nearly every test, so it gets no fade gap.
 It ends when a REACQ run ends with the main finger at ``LOCK_MAX``, or with
 its own cell passing, and no cell within 1.75 chips of it more than twice as
 strong. A passing own cell ends it at once only when the run starts at

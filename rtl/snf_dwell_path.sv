@@ -283,7 +283,7 @@ module snf_dwell_path
   logic        [             7:0]                   fade_fall_r;
   logic        [             7:0]                   count_last_r;
   logic        [             7:0]                   fall_run_r;
-  logic                                             main_fall;
+  logic                                             faint_fall;
   logic                                             check_reacq_r;
   logic                                             check_set;
   logic                                             check_r;
@@ -449,10 +449,10 @@ module snf_dwell_path
   // twice as strong, or when the main role moves to a finger on such a cell.
   assign main_held = i_finger_status[main_r].active && i_finger_status[main_r].locked &&
       (i_finger_status[main_r].lock_count >= i_cfg.lock_max);
-  assign main_fall = (held_finger_r == main_r) &&
-      (i_finger_status[main_r].lock_count < count_last_r);
+  assign faint_fall = (held_finger_r == main_r) &&
+      (i_finger_status[main_r].lock_count < count_last_r) && i_finger_status[main_r].lock_faint;
   assign main_faded = i_reacq || (fall_run_r >= fade_fall_r) ||
-      (main_fall && (({1'b0, fall_run_r} + 9'd1) >= {1'b0, fade_fall_r}));
+      (faint_fall && (({1'b0, fall_run_r} + 9'd1) >= {1'b0, fade_fall_r}));
   assign check_set = i_reacq_entry || (main_held_r && !main_held && (held_finger_r == main_r) &&
       assigned_r[main_r] && !i_ending);
   assign short_run = i_reacq || check_r;
@@ -467,9 +467,10 @@ module snf_dwell_path
     end
   end
 
-  // Count the main finger's lock tests failed in a row
-  // A fade fails every test, while a finger that holds a path at a marginal lock statistic loses
-  // tests in short runs between passes. Only a run of F failed tests starts the erasure.
+  // Count the main finger's faint misses since its last pass
+  // A fade leaves the finger's statistic at the noise level, below the AGC target power, in nearly
+  // every test. A finger that holds a path at a marginal statistic misses tests too, but seldom
+  // that deep, so its other misses neither count nor end the run.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_last_r <= '0;
@@ -479,7 +480,7 @@ module snf_dwell_path
       if ((held_finger_r != main_r) || main_held ||
           (i_finger_status[main_r].lock_count > count_last_r)) begin
         fall_run_r <= '0;
-      end else if (main_fall && (fall_run_r != '1)) begin
+      end else if (faint_fall && (fall_run_r != '1)) begin
         fall_run_r <= fall_run_r + 1'b1;
       end
     end
@@ -496,10 +497,7 @@ module snf_dwell_path
     end
   end
 
-  // Size the fall that starts the erasure, a quarter of LOCK_MAX and at least two tests
-  // A finger on its path at the lowest specified chip SNR misses up to a tenth of its tests and
-  // falls by two tests about once in 200, while a fade long enough to leave the finger on the
-  // flank of its path costs more tests than a quarter of LOCK_MAX.
+  // Size the fall that starts the erasure, a quarter of LOCK_MAX and at least two faint misses
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fade_fall_r <= 8'd2;

@@ -397,6 +397,7 @@ module snf_finger
 
   // Lock detector
   logic [7:0] lock_count;
+  logic       lock_faint;
 
   snf_finger_lock u_lock (
       .i_clk       (i_clk),
@@ -419,7 +420,8 @@ module snf_finger
       .i_thresh    (i_cfg.lock_thresh),
       .i_target    (i_cfg.agc_target),
       .i_max       (i_cfg.lock_max),
-      .o_count     (lock_count)
+      .o_count     (lock_count),
+      .o_faint     (lock_faint)
   );
 
   // Drive the timing NCO
@@ -436,6 +438,7 @@ module snf_finger
   assign o_status.active      = active_r;
   assign o_status.locked      = active_r && (lock_count != '0);
   assign o_status.lock_count  = lock_count;
+  assign o_status.lock_faint  = lock_faint;
   assign o_status.chip_valid  = chip_valid_r;
   assign o_status.chip_index  = chip_index_r;
   assign o_status.code_phase  = code_phase_r;

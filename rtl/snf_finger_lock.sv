@@ -23,7 +23,8 @@ module snf_finger_lock
     input  logic        [      15:0] i_thresh,
     input  logic        [GAIN_W-1:0] i_target,
     input  logic        [       7:0] i_max,
-    output logic        [       7:0] o_count
+    output logic        [       7:0] o_count,
+    output logic                     o_faint
 );
 
   localparam int CHIP_POWER_W = 24;
@@ -237,6 +238,7 @@ module snf_finger_lock
   logic [PART_W-1:0] test_high_r;
   logic [PART_W-1:0] test_sub_low_r;
   logic [PART_W-1:0] test_sub_high_r;
+  logic [PART_W-1:0] test_floor_r;
 
   assign test_end  = dump_valid && tag_last_r[POWER_STAGES-1];
   assign sub_total = {1'b0, sub_sum_r} + {1'b0, sub_add};
@@ -254,6 +256,7 @@ module snf_finger_lock
       test_high_r     <= '0;
       test_sub_low_r  <= '0;
       test_sub_high_r <= '0;
+      test_floor_r    <= '0;
     end else if (clear) begin
       sum_r        <= '0;
       sub_sum_r    <= '0;
@@ -270,6 +273,7 @@ module snf_finger_lock
         test_high_r     <= PART_W'(full_unit_r[UNIT_W-1:HALF_W]) * PART_W'(dumps_r);
         test_sub_low_r  <= PART_W'(sub_unit[HALF_W-1:0]) * PART_W'(dumps_r);
         test_sub_high_r <= PART_W'(sub_unit[UNIT_W-1:HALF_W]) * PART_W'(dumps_r);
+        test_floor_r    <= PART_W'(i_target) * PART_W'(dumps_r);
         sum_r           <= '0;
         sub_sum_r       <= '0;
         dumps_r         <= 8'd1;
@@ -295,6 +299,7 @@ module snf_finger_lock
   logic [    SUM_W-1:0] check_sub_sum_r;
   logic [THRESH_W2-1:0] thresh_r;
   logic [THRESH_W2-1:0] sub_thresh_r;
+  logic [THRESH_W2-1:0] floor_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
@@ -307,6 +312,7 @@ module snf_finger_lock
     check_sub_sum_r <= test_sub_sum_r;
     thresh_r        <= (THRESH_W2'(test_high_r) << HALF_W) + THRESH_W2'(test_low_r);
     sub_thresh_r    <= (THRESH_W2'(test_sub_high_r) << HALF_W) + THRESH_W2'(test_sub_low_r);
+    floor_r         <= THRESH_W2'(test_floor_r) << THRESH_FRAC_W;
   end
 
   // Compare both sums with their thresholds
@@ -323,23 +329,26 @@ module snf_finger_lock
   logic pass_r;
   logic hold_r;
   logic use_sub_r;
+  logic below_floor_r;
 
   assign dump_pass = THRESH_W2'(check_sum_r) >= thresh_r;
   assign sub_pass  = THRESH_W2'(check_sub_sum_r) >= sub_thresh_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pass_valid_r <= 1'b0;
-      pass_r       <= 1'b0;
-      hold_r       <= 1'b0;
-      use_sub_r    <= 1'b0;
+      pass_valid_r  <= 1'b0;
+      pass_r        <= 1'b0;
+      hold_r        <= 1'b0;
+      use_sub_r     <= 1'b0;
+      below_floor_r <= 1'b0;
     end else if (clear) begin
       pass_valid_r <= 1'b0;
       use_sub_r    <= 1'b0;
     end else begin
       pass_valid_r <= check_valid_r;
-      pass_r       <= use_sub_r ? sub_pass : dump_pass;
-      hold_r       <= check_hold_r || (use_sub_r ? dump_pass : sub_pass);
+      pass_r <= use_sub_r ? sub_pass : dump_pass;
+      hold_r <= check_hold_r || (use_sub_r ? dump_pass : sub_pass);
+      below_floor_r <= (THRESH_W2'(check_sum_r) < floor_r) && (THRESH_W2'(check_sub_sum_r) < floor_r);
       if (check_valid_r) begin
         use_sub_r <= check_sub_sum_r > check_sum_r;
       end
@@ -347,16 +356,23 @@ module snf_finger_lock
   end
 
   // Count up on a pass, hold when only the other sum passes, count down on a miss
+  // A miss with both sums below the AGC target power is marked faint. Noise alone gives about half
+  // that power, while a path that passes most of its tests seldom falls so low.
   logic [COUNT_W-1:0] count_r;
+  logic               faint_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
+      faint_r <= 1'b0;
     end else if (i_assign) begin
       count_r <= COUNT_W'((9'(i_max) + 9'd1) >> 1);
+      faint_r <= 1'b0;
     end else if (i_release) begin
       count_r <= '0;
+      faint_r <= 1'b0;
     end else if (pass_valid_r) begin
+      faint_r <= !pass_r && !hold_r && below_floor_r;
       if (pass_r) begin
         count_r <= (count_r >= i_max) ? i_max : count_r + COUNT_W'(1);
       end else if (!hold_r && count_r != '0) begin
@@ -366,6 +382,7 @@ module snf_finger_lock
   end
 
   assign o_count = count_r;
+  assign o_faint = faint_r;
 
 `ifndef SYNTHESIS
   default disable iff (!i_rst_n);

@@ -427,6 +427,7 @@ package snf_pkg;
     logic                     active;
     logic                     locked;
     logic [7:0]               lock_count;
+    logic                     lock_faint;
     logic                     chip_valid;
     logic [INDEX_W-1:0]       chip_index;
     logic [CODE_PHASE_W-1:0]  code_phase;

@@ -139,8 +139,8 @@ Ports
    * - ``o_erase``
      - out
      - 1 bit
-     - Erase the data symbols, in a fade check after a deep fall of the lock
-       count and for four symbols after the check (see Fade check)
+     - Erase the data symbols, in a fade check after faint misses of the main
+       finger and for four symbols after the check (see Fade check)
    * - ``o_stamp_hold``
      - out
      - 1 bit
@@ -656,12 +656,13 @@ no check, because it marks the end of the burst. While the check is open:
 * The pair test leaves the finger planned for the move and the main finger
   alone until the move, because before its first chip the new finger has no
   lock count to weigh.
-* Once the main finger has failed F lock tests in a row (its ``lock_count``
-  has fallen by F with no rise between), with F = max(2,
-  floor(``lock_max``/4)), or the channel is in REACQ, ``o_erase`` is high,
-  and the symbol unit erases every data symbol as in REACQ. In a check that
+* Once the main finger has missed F lock tests with a faint statistic
+  (``lock_faint``, below the AGC target power) since its last pass, with
+  F = max(2, floor(``lock_max``/4)), or the channel is in REACQ, ``o_erase``
+  is high, and the symbol unit erases every data symbol as in REACQ. A miss
+  that is not faint neither counts nor ends the run. In a check that
   has not seen REACQ, the erasure stops when the main finger's
-  ``lock_count`` is back at ``lock_max``, and a later run of F failed tests
+  ``lock_count`` is back at ``lock_max``, and a later run of F faint misses
   starts it again while the check is open. ``o_stamp_hold`` is
   then high as well, and the time stamp returns to the frame that it kept
   while the main finger held its path (burst unit guide, Time stamp).
@@ -671,22 +672,26 @@ no check, because it marks the end of the burst. While the check is open:
   leave after it, in particular those of a main finger that a move has
   released.
 
-A fade fails every test, so its fall is a run of failed tests, while a
-finger that holds its path at a marginal lock statistic loses its tests in
-short runs between passes. A finger on the flank passes fewer than half its
-tests after the fade, so its count seldom climbs back to ``lock_max``
-before a run of the check closes it or moves the main role. F keeps the
-erasure to falls that a fade causes. In bench traces (not a
-test check) at SF 16 and the reset lock settings, a finger on its path at
--2.8 dB chip SNR, two equal paths 3 chips apart, passed 0.91 to 0.96 of its
-tests after reaching ``lock_max``, and in 1,468 such tests its count fell by
-two 7 times, by three once and by four never. A finger on the flank of a path
-that returned 1.2 to 1.6 chips away at 10 dB passed 15 of 35 tests. A fade of
-F tests or more therefore starts the erasure at once, and a shallower fall
-that leaves a finger on the flank is left to the REACQ runs of the check
-(see Limitations). Up to ``lock_max`` 11, F is 2, and a fall of two can
-come from a finger on its path at low chip SNR
-(``top_erase_sf16_two_paths_low`` checks the reset values).
+A fade fails every test, and because the AGC restores the total power, the
+faded finger's statistic falls to the noise level, about half the AGC target
+power or less while the AGC catches up (finger unit guide, Lock detector). A
+finger that holds its path at a marginal lock statistic misses tests too,
+but nearly all of its misses lie between the AGC target power and
+``lock_thresh``. The number of failed tests alone does not tell the two
+apart, so only faint misses count. In bench traces (``+trace=5``, not a test
+check) the mean statistic of the main finger's tests, over the AGC target
+power, was 0.10 to 0.43 in the fade of ``top_fade_flank_early_159``. On a
+steady path it was 1.19 at the lowest in 240 tests at SF 4 with a second path
+4.7 chips away at gain 0.94 and 9.5 dB chip SNR, and below 1 in one of 390
+tests at SF 16 with paths at -3.5 and -5 dB chip SNR 3 chips apart. A fade of
+F tests or more therefore starts the erasure at once. A finger on the flank
+passes fewer than half its tests after the fade, so its count seldom climbs
+back to ``lock_max`` before a run of the check closes it or moves the main
+role, and a fall that costs fewer than F tests and leaves a finger on the
+flank is left to the REACQ runs of the check (see Limitations).
+``top_erase_sf4_two_paths_reset``, ``top_erase_sf16_two_paths_low``,
+``top_erase_sf16_lock8_two_paths`` and ``top_erase_sf16_lock8_weak_path``
+allow no erasure on paths that never fade.
 
 The check closes without a move when a run ends with the main finger's own
 cell passing, or with the main finger at ``lock_max``, and no side-lobe cell
@@ -1789,12 +1794,6 @@ slack limit of a path slew, which are design values only.
 Limitations
 -----------
 
-- At SF 4 a lock test holds only 32 chips, and with a strong second path at
-  the reset ``LOCK.THRESH`` the main finger can fail F tests in a row while
-  it holds its path. Its symbols are then erased until its ``lock_count`` is
-  back at ``lock_max``. In ``top_erase_sf4_two_paths_reset`` (second path 4.7
-  chips away at gain 0.94, 9.5 dB chip SNR) the finger failed 22 of 82 tests
-  below ``lock_max`` and 36 data symbols were erased (``+trace=4``).
 - With a short code the symbol-anchored runs can give a finger where no path
   lies, because the run's symbols reuse a few code windows and the main path's
   side lobes add up in every run. ``python3 dv/model/path_stats.py --period 127``
@@ -1905,9 +1904,11 @@ Limitations
   can hold too little of a path that has come back moved to show it. A main
   finger on that path's side lobe passes about half its lock tests, so at
   ``lock_max`` 4 it can reach ``lock_max`` and end the erasure. Its symbols
-  are then decided after the four-symbol tail until its count falls by F.
-  In ``top_fade_flank_lock_late_146`` the finger misses its next test and
-  the erasure goes on. No test covers a finger that passes further tests.
+  are then decided after the four-symbol tail until it has missed F tests
+  faintly, and a finger on a side lobe of a path at 10 dB chip SNR misses
+  mostly above the AGC target power. In ``top_fade_flank_lock_late_146`` the
+  finger misses its next two tests faintly and the erasure goes on. No test
+  covers a finger that passes further tests.
 - The first REACQ run after a lock loss correlates samples from before the
   fade, because its first dwell reads the 2M samples before its start, and
   these reach back past the fade at SF 16 and M = 1,024. Its cell
@@ -1915,15 +1916,24 @@ Limitations
   drifted half a chip from that place the candidate gets a finger. That
   finger counts as locked through its lead and its first tests, so the
   timeout waits (18 symbols in ``top_event_reacq_timeout``).
-- A fade check erases symbols only after the main finger has failed
-  F = max(2, floor(``lock_max``/4)) lock tests in a row, 4 at the reset value
-  of 16. A fade that costs fewer tests and leaves a finger on the flank has its
-  symbols decided from the flank until a REACQ run moves the main role.
-- Below the rake's operating point a finger on its path passes fewer lock
-  tests, 0.60 to 0.77 of them at -5 and -4 dB chip SNR with two equal paths
-  (bench traces), so its count can fall by F with no fade, and the fade
-  check then erases symbols. Two runs of three 500-symbol bursts at -5 dB
-  had 297 and 462 of their 1,500 symbols erased.
+- A fade check erases symbols only after the main finger has missed
+  F = max(2, floor(``lock_max``/4)) lock tests with a faint statistic, 4 at
+  the reset value of 16. A fade that costs fewer tests and leaves a finger on
+  the flank has its symbols decided from the flank until a REACQ run moves
+  the main role.
+- A faint miss is judged against the AGC target power, which the noise on a
+  faded path stays below only when every path has faded. When the main path
+  fades and another path stays, that path's share adds to the faded finger's
+  statistic, and the fade can leave too few faint misses to start the
+  erasure. No test fades one path of several. Close to the lowest chip SNR at
+  which the lock detector holds a path, a finger on it can still miss F
+  tests faintly with no pass between, and its symbols are then erased until
+  its count is back at ``lock_max``. In bench runs of three 500-symbol
+  bursts at SF 16 (not test checks), no fade check erased a symbol in TRACK,
+  on one path from -5.5 to -3 dB chip SNR with ``lock_max`` 4, 8 and 16 (13
+  runs) and on two paths 3 chips apart at -3.5 dB, or at -3.5 and -5 dB,
+  with ``lock_max`` 8 (28 runs). Every erasure in these runs followed a loss
+  of lock.
 - The main role moves only to a finger that a run of the check assigns or
   finds on its strong path. A returned path that another finger already
   holds leaves the main role where it is until the next run of the check.

@@ -201,7 +201,8 @@ Cycle s is the cycle of the strobe, and cycle d the cycle in which
      - d + 11
    * - ``o_nco.freq_valid``
      - d + 14
-   * - ``o_status.lock_count`` after the last dump of a lock test
+   * - ``o_status.lock_count`` and ``lock_faint`` after the last dump of a
+       lock test
      - d + 11
    * - ``o_nco.arm``, ``o_nco.stop``
      - cycle of the command
@@ -712,7 +713,16 @@ The lock counter moves once per test. A pass raises it by one, up to
 ⌈``lock_max``/2⌉ on assignment and is 0 after a release.
 ``status.locked`` is 1 while the finger is active and the counter is above 0.
 ``status.lock_count`` shows the counter. With ``lock_max`` = 0 a finger is
-never locked. A finger that passes with probability p and holds with
+never locked.
+
+``status.lock_faint`` is 1 after a miss whose sums S and S\ :sub:`sub` both
+lie below 256 * ``agc_target`` * D, the AGC target power per dump, and 0
+after any other test, an assignment or a release. Once the finger's path
+has faded and the AGC has restored the total power, the mean of c is ν, half
+the AGC target power, so nearly every test of that finger is faint. A finger on its path whose mean
+statistic lies above ``lock_thresh`` seldom falls that low even when it
+misses, which lets channel control tell a fade from a marginal path (channel
+control guide, Fade check). A finger that passes with probability p and holds with
 probability h drifts to 0 when p < 1 − p − h, and in the long run it is
 locked in about p/(1 − p − h) of its tests. A wrong code phase at the reset
 values is therefore locked about a tenth of the time after symbol lock, where

@@ -698,3 +698,19 @@ always @(posedge clk) begin
     end
   end
 end
+
+// Print every lock test of the main finger at +trace=5, as the mean dump statistic over the AGC
+// target power
+for (genvar f = 0; f < snf_pkg::NUM_FINGERS; f++) begin : g_lock_trace
+  always @(posedge clk) begin
+    if (trace > 4 && rst_n && dut.main_finger == f &&
+        dut.g_finger[f].u_finger.u_lock.check_valid_r)
+      $display("[%0t] finger %0d lock test at sample %0d: statistic %0.3f of threshold %0.3f, count %0d",
+               $time, f, front_end.next_index,
+               real'(dut.g_finger[f].u_finger.u_lock.check_sum_r) /
+                   real'(dut.g_finger[f].u_finger.u_lock.thresh_r) *
+                   real'(dut.cfg.lock_thresh) / 256.0,
+               real'(dut.cfg.lock_thresh) / 256.0,
+               dut.finger_status[f].lock_count);
+  end
+end

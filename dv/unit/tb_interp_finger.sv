@@ -59,6 +59,7 @@ module tb_interp_finger;
   longint merges = 0;
   int     errors = 0;
   longint checks = 0;
+  longint faint_checks = 0;
 
   task automatic fail(string msg);
     errors++;
@@ -419,6 +420,8 @@ module tb_interp_finger;
     int     count;
     int     lowest;
     int     highest;
+    bit     faint;
+    bit     faint_known;
   } lock_expect_t;
 
   bit             active        [FINGERS];
@@ -961,6 +964,7 @@ module tb_interp_finger;
           real tested;
           real other;
           real larger;
+          real floor;
           bit tested_near;
           bit other_near;
           bit held = (d.locked && lock_unlocked[f]) || (!d.locked && sub_dump_limit() < 4);
@@ -997,6 +1001,16 @@ module tb_interp_finger;
               (tested >= tested_thresh) || tested_near,
               (other >= other_thresh) || other_near || held
           );
+
+          // Mark a miss that lowers the count with both sums below the AGC target power as faint
+          floor = 256.0 * real'(cfg.agc_target) * real'(lock_dumps[f]);
+          l.faint = (tested < tested_thresh) && (other < other_thresh) && !held &&
+              (lock_sum[f] < floor) && (lock_sub_sum[f] < floor);
+          l.faint_known = (l.lowest == l.highest) &&
+              ((lock_sum[f] - floor > LOCK_MARGIN * floor) ||
+               (floor - lock_sum[f] > LOCK_MARGIN * floor)) &&
+              ((lock_sub_sum[f] - floor > LOCK_MARGIN * floor) ||
+               (floor - lock_sub_sum[f] > LOCK_MARGIN * floor));
           lock_q[f].push_back(l);
           lock_count[f] = l.count;
 
@@ -1086,6 +1100,12 @@ module tb_interp_finger;
         lock_count[f] = got;
       end
       if (status[f].locked != (got != 0)) fail($sformatf("finger %0d locked flag", f));
+      if (l.faint_known) begin
+        checks++;
+        faint_checks += l.faint;
+        if (status[f].lock_faint != l.faint)
+          fail($sformatf("finger %0d faint flag %0b, expected the other", f, status[f].lock_faint));
+      end
     end
 
     // Track the assignment
@@ -1819,7 +1839,7 @@ module tb_interp_finger;
       end
     end
     $display("%0d DLL steps merged while waiting for a sample", merges);
-    $display("%0d checks, %0d errors", checks, errors);
+    $display("%0d checks, %0d errors, %0d faint misses compared", checks, errors, faint_checks);
     if (checks == 0) $display("TEST FAILED: no checks ran");
     else if (errors != 0) $display("TEST FAILED: %0d errors", errors);
     else $display("TEST PASSED");

@@ -162,8 +162,8 @@ Acquisition, path search and reacquisition:
 - Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124, 141 and 317, where the model gives a peak below T1 at every legal window; the one burst that seed 55 receives reports a word 0.56 bin off, not traced).
 - Cell saturation: `MAG_SHIFT` must follow the rule of the interface specification (Search threshold and the burst's own energy), or no cell can pass while the burst fills the filter. The random test derives it from its code, and software must do the same.
 - Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
-- Fade check after a move of the path (a sweep of 50 draws of the fade-with-move case): at `LOCK_MAX` 4 a main finger that locks again 1.2 to 1.4 chips from the returned path decides wrong symbols until a new finger takes the main role (`top_fade_sweep_lock_909`), at the reset `LOCK` values a check run that read mostly the gap can close the check with the finger 1.4 chips off (`top_fade_sweep_reset_941`), and a run that misses the returned path leaves it to the next run about 44 symbols later (`top_fade_sweep_reset_946`). A run that read samples from before the check opened closes it only with the main finger at `LOCK_MAX`, which a side-lobe finger can still reach at `LOCK_MAX` 4.
-- Fade check: erasure starts after max(2, `LOCK_MAX`/4) failed lock tests in a row, so a fade that costs fewer tests leaves a flank finger's symbols to the REACQ runs, and a finger on its path also fails that many now and then: below about -4 dB chip SNR, and at SF 4 with a strong second path at the reset `LOCK` values, where a lock test holds 32 chips (`top_erase_sf4_two_paths_reset`, 36 symbols erased with no fade, and up to a few hundred a burst in other draws).
+- Fade check after a move of the path (a sweep of 50 draws of the fade-with-move case): at `LOCK_MAX` 4 a REACQ run whose cells lie on the frame of the main finger before it drifted and locked again on the flank can close the check, and the returned path then gets the lead of a closed check (`top_fade_sweep_lock_909`, 8 wrong symbols). A return that falls after the samples of one run waits about 49 symbols for the next, and when the flank finger loses lock meanwhile the channel stays in REACQ until the new finger reaches `LOCK_MAX`, so the symbols up to about 90 after the return are erased (`top_fade_sweep_reset_941`, `top_fade_sweep_reset_946`). A run that read samples from before the check opened closes it only with the main finger at `LOCK_MAX`, which a side-lobe finger can still reach at `LOCK_MAX` 4.
+- Fade check: erasure starts after max(2, `LOCK_MAX`/4) lock tests missed below the AGC target power since the last pass, so a fade that costs fewer tests leaves a flank finger's symbols to the REACQ runs, and a fade of one path while another stays can leave too few such misses (not tested). Near the lowest chip SNR at which the lock detector holds a path its finger can still miss that many, which no bench run from -5.5 dB upwards at SF 16 did.
 - Reacquisition: the first REACQ run after a lock loss still correlates samples from before the fade, so when the coasting main finger has drifted half a chip the run gives a finger to the path's old place, and the timeout waits while that finger is locked (18 symbols in `top_event_reacq_timeout`).
 - Flank move: a move pending when a pair release changes the main finger is not cancelled, the stamp's chip-period records restart at a move without erasure (not tested with a sample-rate offset), and the fade check's short runs replace the symbol-anchored runs in TRACK while it is open (second-path statistics not measured).
 - Combining at SF 4: a second path of 0.7 amplitude 3 chips behind keeps its finger, which the model puts at 2.0e-2 BER against 1.6e-2 for the main finger alone.
@@ -193,9 +193,9 @@ Bench:
 Targets and sign-off:
 
 - `make target-acq`, `target-rake`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
-- `target-ber` and `target-rake` score an erased symbol as no bit error, which flatters a point where the fade check erases (below about -4 dB chip SNR).
+- `target-ber` and `target-rake` score an erased symbol as no bit error, which flatters a point where the channel erases after a loss of lock.
 - Whole-top synthesis: not met, -86.1 ps on `d74d85c` (worst endpoints in the dwell detector's `product_r`, the carrier's `o_freq` and an RRC operand, modules unchanged since `402635f` met it by +0.6 ps), after the acquisition request was registered against the -124.0 ps of `92ac1ae`. The figure moves by up to 150 ps between runs of nearly equal RTL, and the product-buffer read of `snf_symbol_hyp` (+182.0 ps alone) came after the run.
-- `snf_dwell` alone had +72.4 ps on `8bac9b2`, on `o_main_finger` from `i_finger_status`. The fade check and carrier check changes of this release were not synthesized alone.
+- `snf_dwell` alone had +72.4 ps on `8bac9b2`, on `o_main_finger` from `i_finger_status`. The fade check and carrier check changes of this release and the lock detector's faint flag were not synthesized alone.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
 - The main finger's hypotheses are formed twice, in `snf_symbol_hyp` for the unique word and fine timing and in its own `snf_symbol_hyp_finger` for its product buffer, because the per-finger buffers were added beside the existing pipeline rather than feeding it.
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure, and most units are not laid out.
