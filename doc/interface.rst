@@ -1522,7 +1522,8 @@ path that never fades leaves its finger's statistic above that power in
 nearly every test, so it gets no fade gap.
 It ends when a REACQ run ends with the main finger at ``LOCK_MAX``, or with
 its own cell passing, and no cell within 1.75 chips of it more than twice as
-strong. A passing own cell ends it at once only when the run starts at
+strong, neither in the run's frame nor, for the main finger at ``LOCK_MAX``,
+by the candidate's delay from the main finger. A passing own cell ends it at once only when the run starts at
 least 2M - N/2 samples after the lock count first fell below ``LOCK_MAX``
 (or after the entry to ``REACQ``), with N = ``WINDOW``, and otherwise when
 the main finger then reaches ``LOCK_MAX`` before the next run's result. It also ends when a REACQ run finds a path more than twice as strong as

@@ -312,6 +312,9 @@ module snf_dwell_path
   logic                                             holder_r;
   logic        [    FINGER_W-1:0]                   holder_finger_r;
   logic                                             pulled_r;
+  logic                                             held_close_r;
+  logic                                             close_kept_r;
+  logic                                             flank_cand_r;
   logic                                             flank_take;
   logic                                             flank_moved_r;
   logic        [      TAIL_W-1:0]                   tail_r;
@@ -573,7 +576,7 @@ module snf_dwell_path
   assign own_pass = |(own_first_r & i_detect_pass);
   assign strong_cand = check_r && ({1'b0, i_peak[chosen_r].energy} > {own_kept_r, 1'b0});
   assign check_verdict = check_r && reacq_run_r && !pre_run_r && !(|lobe_over_r);
-  assign check_clear = check_verdict && (main_held || (own_pass && run_fresh));
+  assign check_clear = check_verdict && own_pass && run_fresh;
   assign stale_pass = check_verdict && own_pass && !run_fresh;
 
   // Mark the fingers that hold their path
@@ -928,6 +931,9 @@ module snf_dwell_path
       holder_r         <= 1'b0;
       holder_finger_r  <= '0;
       pulled_r         <= 1'b0;
+      held_close_r     <= 1'b0;
+      close_kept_r     <= 1'b0;
+      flank_cand_r     <= 1'b0;
     end else begin
       finger_cmd_r    <= '0;
       discard_r       <= 1'b0;
@@ -1002,8 +1008,10 @@ module snf_dwell_path
         faded_r       <= 1'b0;
         flank_r       <= 1'b0;
         flank_moved_r <= 1'b0;
+        held_close_r  <= 1'b0;
       end else if (restart) begin
-        step_r <= STEP_IDLE;
+        step_r       <= STEP_IDLE;
+        held_close_r <= 1'b0;
       end else if (i_enable) begin
         case (step_r)
           STEP_IDLE: begin
@@ -1163,12 +1171,14 @@ module snf_dwell_path
 
           STEP_DETECT: begin
             if (detect_done_seen) begin
-              path_pass_r <= i_detect_pass;
-              path_next_r <= '0;
-              main_cell_r <= main_cell;
-              own_kept_r  <= own_cell_r;
-              pulled_r    <= stale_pass;
-              step_r      <= STEP_NEXT;
+              path_pass_r  <= i_detect_pass;
+              path_next_r  <= '0;
+              main_cell_r  <= main_cell;
+              own_kept_r   <= own_cell_r;
+              pulled_r     <= stale_pass;
+              held_close_r <= check_verdict && main_held && !check_clear;
+              close_kept_r <= 1'b0;
+              step_r       <= STEP_NEXT;
               if (check_clear) begin
                 check_r <= 1'b0;
                 faded_r <= 1'b0;
@@ -1198,6 +1208,7 @@ module snf_dwell_path
               strong_r         <= strong_cand && !i_reacq;
               strong_any_r     <= strong_cand;
               holder_r         <= 1'b0;
+              flank_cand_r     <= 1'b0;
               if (i_handoff_ok) begin
                 step_r <= STEP_COMPARE;
               end else begin
@@ -1227,6 +1238,13 @@ module snf_dwell_path
                 within_r     <= compare_within;
                 main_delay_r <= compare_delay;
                 main_near_r  <= compare_on;
+              end
+              // Keep the check open for a strong path on the main finger's flank
+              // A finger that held no path when the run was placed can have moved since, so the
+              // run's side-lobe cells miss such a path and only its delay shows it.
+              if ((compare_finger_r == main_r) && strong_any_r && compare_side && !compare_on) begin
+                close_kept_r <= 1'b1;
+                flank_cand_r <= 1'b1;
               end
               // Let a fade check move the main role to a strong path within a chip of its finger
               if (compare_near && !(strong_r && (compare_finger_r == main_r))) near_r <= 1'b1;
@@ -1265,15 +1283,17 @@ module snf_dwell_path
 
             // In REACQ wait for the main finger to hold that path before the check closes
             // The first REACQ run after a lock loss can show the path where it was before the fade,
-            // and a finger on noise never reaches LOCK_MAX.
-            if (strong_any_r && i_reacq && check_r && reacq_run_r && !pre_run_r && main_near_r) begin
+            // and a finger on noise never reaches LOCK_MAX. A check that has seen REACQ waits the
+            // same way, because the channel can return to TRACK while the candidate is weighed.
+            if (strong_any_r && (i_reacq || check_reacq_r) && check_r && reacq_run_r && !pre_run_r &&
+                main_near_r) begin
               pulled_r <= 1'b1;
             end
 
             // Move the main role to a finger that already holds the strong path of a fade check
             // Such a candidate is refused as that finger's own path, so no finger is assigned for
             // the move, and the main finger would otherwise stay on the flank or on noise.
-            if (holder_r && check_r && !main_near_r && !flank_r) begin
+            if (holder_r && check_r && !main_near_r && !flank_r && !held_close_r) begin
               flank_r        <= 1'b1;
               flank_finger_r <= holder_finger_r;
             end
@@ -1347,13 +1367,20 @@ module snf_dwell_path
             // Plan the move off the main finger in a fade check for a path more than twice as strong
             // as the finger's own cell. The finger may sit on the flank of that path or have drifted
             // further in the fade.
-            if (strong_cand) begin
+            if (strong_cand && (!held_close_r || flank_cand_r)) begin
               flank_r        <= 1'b1;
               flank_finger_r <= target_r;
             end
           end
 
           STEP_PAIR_NEXT: begin
+            // Close the check on a held main finger once no strong candidate lies on its flank
+            if (held_close_r && !close_kept_r && main_held && (held_finger_r == main_r)) begin
+              check_r <= 1'b0;
+              faded_r <= 1'b0;
+            end
+            held_close_r <= 1'b0;
+
             // Lock counts mean nothing while every finger has lost lock, so REACQ keeps all
             if (pair_r == PAIR_W'(PAIRS) || i_reacq) begin
               step_r <= STEP_IDLE;

@@ -713,9 +713,23 @@ off the own cell. In REACQ such a
 candidate closes the check only when the main finger goes on to hold its
 path (``lock_count`` of at least ``lock_max``) before the next run's result,
 because the first REACQ run after a lock loss can show the path where it was
-before the fade, and a finger on noise does not reach ``lock_max``. A
-release, a hand-off or any other change of the main finger also closes the
+before the fade, and a finger on noise does not reach ``lock_max``. A check
+that has seen REACQ waits the same way after the channel has returned to
+TRACK, because the state can change while the run's candidates are weighed.
+A release, a hand-off or any other change of the main finger also closes the
 check.
+
+A close with the main finger at ``lock_max`` waits until every candidate of
+the run has been compared with the fingers. A candidate of more than twice
+the own cell whose delay puts it within 1.75 chips of the main finger, but
+not within half a chip, keeps the check open. It is taken with the REACQ
+lead, and its finger takes the main role at its first chip as above. The
+run's cells lie on the main finger's frame at the run's start, and a finger
+that has drifted since, for example one that coasted through REACQ and
+locked again on a side lobe, no longer sits at N/2, so only the delay shows
+such a path. While the close waits, no other candidate moves the main role.
+``top_fade_sweep_lock_909`` covers the close and ``top_fade_sweep_lock_113``
+the return to TRACK while the candidates are weighed.
 After a move ``o_stamp_hold`` stays high to the end of the burst, because the
 new finger's frame is that of the moved path, and the stamp keeps naming data
 symbol 0 where it was received.
@@ -1891,6 +1905,13 @@ Limitations
   hypothesis are missing, so a word that has begun then can be lost.
 - The stronger path is judged by one cell of one preamble run. Two cells
   that both saturate at 65,535 count as equal, and the main finger stays.
+- When the main finger on the flank loses lock before the run that finds the
+  returned path, the channel stays in REACQ after the move until the new
+  finger climbs from ceil(``lock_max``/2) to ``lock_max``, 32 symbols at the
+  reset values, and these symbols are erased (``top_fade_sweep_reset_941``
+  and ``top_fade_sweep_reset_946``, known failing). A REACQ run can also give
+  a finger to the returned path and plan no move, and the main role then
+  waits for the next run (``top_fade_sweep_lock_179``, known failing).
 - A returned path waits for a REACQ run. Each run is placed like every other
   path run, so its placement and the long start of the engine take about 850
   of the 1,400 samples between two results at SF 16, M = 512 and N = 256.
