@@ -68,6 +68,9 @@ module tb_plant;
     // Present every report after the data symbol 0 of the last burst, as the receiver would
     front_end.next_index = longint'(channel.data_time(channel.bursts[channel.bursts.size()-1], 0)) +
         1;
+    // Accept an erased symbol after an entry to REACQ in the same burst
+    scoreboard.watch_reacq(1'b1, 0);
+    scoreboard.watch_reacq(1'b0, 0);
     send_burst(scoreboard, channel, code, 0, 0, -1, 0, 3);
     tb_log::check(scoreboard.complete == 1 && scoreboard.bit_errors == 0,
                   "a correct burst was not accepted");
@@ -95,6 +98,10 @@ module tb_plant;
     caught_before = tb_log::caught;
     send_burst(scoreboard, channel, code, 3, 8, -1, 3);
     tb_log::check(tb_log::caught > caught_before, "a time stamp 3 samples off went unnoticed");
+    caught_before = tb_log::caught;
+    send_burst(scoreboard, channel, code, 4, 9, -1, 0, 3);
+    tb_log::check(tb_log::caught > caught_before,
+                  "an erased symbol with no fade and no entry to REACQ went unnoticed");
     caught_before = tb_log::caught;
     scoreboard.final_checks(0, channel.bursts.size(), 0);
     tb_log::expecting = 0;

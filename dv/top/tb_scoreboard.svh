@@ -55,6 +55,10 @@ class tb_scoreboard;
   real finger_lag[int];
   // Set by a bench that has a DUT to watch; the scoreboard's own self-test has none
   bit guard_watched = 1'b0;
+  // Channel sample index of every entry to REACQ, with the sequence number of its burst
+  int reacq_seq[$];
+  longint reacq_index[$];
+  bit in_reacq = 1'b0;
 
   // Status, truncation code and finger mask of every report, for coverage
   int report_log[$];
@@ -90,6 +94,15 @@ class tb_scoreboard;
       search_index[guard_waiting] = front_end.next_index;
       guard_waiting = -1;
     end
+  endfunction
+
+  // Note every entry to REACQ
+  function void watch_reacq(bit reacq, int seq);
+    if (reacq && !in_reacq) begin
+      reacq_seq.push_back(seq);
+      reacq_index.push_back(front_end.next_index);
+    end
+    in_reacq = reacq;
   endfunction
 
   // Note how far the latest finger in lock trails the main finger as the last data symbol passes
@@ -145,6 +158,9 @@ class tb_scoreboard;
     end_index.delete();
     search_index.delete();
     finger_lag.delete();
+    reacq_seq.delete();
+    reacq_index.delete();
+    in_reacq = 1'b0;
     guard_waiting = -1;
     values.delete();
     report_count = 0;
@@ -624,6 +640,8 @@ class tb_scoreboard;
       int back_erased = 0;
       int return_errors = 0;
       int early_errors = 0;
+      int gap = gap_start(burst);
+      int steady_erased = 0;
       real truth_freq = channel.cycles_per_sample * 4294967296.0;
       burst.matched++;
       burst.seq_number = seq_number;
@@ -674,6 +692,7 @@ class tb_scoreboard;
           end
         end
         zero += all_zero;
+        if (s < gap) steady_erased += all_zero;
         scored += carried;
         if (settings.move_fade_symbols > 0 && s < settings.move_fade_symbol)
           early_errors += symbol_errors;
@@ -718,6 +737,8 @@ class tb_scoreboard;
                       early_errors,
                       settings.move_fade_symbol
                       ));
+      if (settings.max_erasures < 0) check_steady(name, burst, seq_number, gap, steady_erased);
+
       // Check that a zero value marks an erased symbol and nothing else
       tb_log::check(erased == zero, $sformatf(
                     "%s: %0d erasures but %0d all-zero symbols", name, erased, zero));
@@ -907,6 +928,64 @@ class tb_scoreboard;
                  decided,
                  back_erased
                  ));
+  endfunction
+
+  // First data symbol of a burst that the stimulus takes from a path, or the burst length when
+  // nothing does. A path that switches on or drifts is not a gap.
+  function int gap_start(tb_burst burst);
+    int first = burst.data_symbols;
+    if (settings.faded(burst.index) && settings.fade_at[burst.index] < first)
+      first = settings.fade_at[burst.index];
+    if (settings.fade_symbol >= 0 && settings.fade_symbol < first) first = settings.fade_symbol;
+    if (settings.move_fade_symbols > 0 && settings.move_fade_symbol >= 0 &&
+        settings.move_fade_symbol < first)
+      first = settings.move_fade_symbol;
+    for (int p = 0; p < settings.paths; p++)
+    if (settings.off_at[p] >= 0 && settings.off_at[p] < first) first = settings.off_at[p];
+    return first;
+  endfunction
+
+  // Erasures that one reacquisition may give: the counted symbols of REACQ, the lock count's
+  // climb on the returned path, up to two REACQ runs of the fade gap after the return (each
+  // within half the timeout), and the four symbol starts after the gap ends
+  function int reacq_erasures();
+    int dwell = settings.lock_dwell > 0 ? settings.lock_dwell : 1;
+    return 2 * settings.reacq_timeout + settings.lock_max * dwell + 4;
+  endfunction
+
+  // Entries to REACQ in a burst ahead of its first gap symbol
+  function int reacq_entries(tb_burst burst, int seq, int gap);
+    real gap_time = channel.data_time(burst, 0) + real'(gap) * burst.sf * channel.chip_period;
+    int entries = 0;
+    foreach (reacq_seq[k])
+    if (reacq_seq[k] == seq && (gap >= burst.data_symbols || real'(reacq_index[k]) < gap_time))
+      entries++;
+    return entries;
+  endfunction
+
+  // Symbols ahead of the stimulus's first gap are erased only in a reacquisition gap
+  function void check_steady(string name, tb_burst burst, int seq, int gap, int erased);
+    int entries = reacq_entries(burst, seq, gap);
+    int allowed = entries * reacq_erasures() + (entries > 0 ? settings.lock_allow : 0);
+    string span = gap < burst.data_symbols ? $sformatf("before the fade at data symbol %0d", gap)
+        : "with no fade";
+    tb_log::check(erased <= allowed, $sformatf(
+                  "%s: %0d symbols erased %s, %0d entries to REACQ allow %0d",
+                  name,
+                  erased,
+                  span,
+                  entries,
+                  allowed
+                  ));
+    if (erased > 0 || entries > 0)
+      tb_log::note($sformatf(
+                   "%s: %0d symbols erased %s, %0d entries to REACQ allow %0d",
+                   name,
+                   erased,
+                   span,
+                   entries,
+                   allowed
+                   ));
   endfunction
 
   // Symbols of a burst whose report has not come yet
