@@ -1237,11 +1237,15 @@ The long runs are scripts under ``dv/top/`` that build ``tb_top`` into
 ``build/targets/`` and print the measured figure next to the target.
 
 An erased symbol carries no decision, so the target runs count every bit of
-it as a bit error (two bits a symbol in DQPSK, one in DBPSK). The scoreboard
-prints these bits apart from the wrong decisions, as erased bits in its
-summary line, and ``target_ber.py`` and ``target_rake.py`` show how many of
-their errors are erased bits. The ``+max_errors`` limit of a test counts
-wrong decisions only, and ``+max_erasures`` bounds the erased symbols.
+it as a bit error (two bits a symbol in DQPSK, one in DBPSK). The same holds
+for the symbols that no report delivered, those cut from a truncated burst
+and every symbol of a burst without a report of its own, and the target runs
+add their bits to the bits sent as well as to the errors. The scoreboard
+prints both kinds apart from the wrong decisions, as erased bits and
+undelivered bits in its summary line, and ``target_ber.py`` and
+``target_rake.py`` show how many of their errors are of each kind. Symbols
+that the channel no longer carries after a fade are not counted. The
+``+max_errors`` limit of a test counts wrong decisions only.
 
 .. list-table::
    :header-rows: 1
@@ -1253,7 +1257,8 @@ wrong decisions only, and ``+max_erasures`` bounds the erased symbols.
    * - ``target_ber.py``
      - DQPSK BER at most 1e-3 at SF 16 and 100 ppm, 1.5 dB above the ideal
        Eb/N0, over 200,000 bits
-     - scoreboard bit errors and erased bits of 5-burst runs
+     - scoreboard bit errors, erased bits and undelivered bits of 5-burst
+       runs
    * - ``target_acq.py``
      - Pd at least 0.9 at 1e-4 false alarms per cell, 1.0 dB above the
        model's SNR, 1,000 bursts per point, at the bin centre, the bin edge
@@ -1329,7 +1334,8 @@ Measured results
 The results table of the README gives every figure with its commit and make
 target. The paragraphs below give the conditions that do not fit there.
 The BER and rake rows on commits before ``8ab33cb`` scored an erased symbol
-as right.
+as right, and those on ``8ab33cb`` leave out the bits of the symbols that no
+report delivered.
 
 ``.ci/run`` on a clean clone of commit ``2779946`` passed every step in
 1,117 s on 8 cores that a whole-top synthesis, a layout and a target run

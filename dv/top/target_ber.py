@@ -37,13 +37,15 @@ def main():
     results = common.run_many(binary, folder, "ber", list(range(101, 101 + runs)), plusargs)
     errors = common.total(results, "errors")
     erased = common.total(results, "erased_bits")
+    undelivered = common.total(results, "undelivered_bits")
     bits = common.total(results, "bits")
     missing = sum(r["bursts"] - len(r["matched"]) for r in results)
     measured = errors / bits if bits else float("nan")
     low, high = floating.ber_interval(errors, bits, 2.0) if bits else (float("nan"),) * 2
 
     print(f"target_ber: measured BER {measured:.3e} ({errors} errors in {bits} bits, {erased} of them in erased "
-          f"symbols, 95% {low:.2e}..{high:.2e}), {missing} bursts without a report")
+          f"symbols and {undelivered} in symbols never delivered, 95% {low:.2e}..{high:.2e}), "
+          f"{missing} bursts without a report")
     print(f"target_ber: target BER <= {TARGET_BER:.0e} at Eb/N0 {ebn0:.2f} dB over >= {args.bits} bits")
     ok = bits >= args.bits and measured <= TARGET_BER and missing == 0
     print(f"target_ber: {'PASS' if ok else 'FAIL'}")

@@ -14,7 +14,8 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
                    "-Wno-fatal", "-O2"]
 SUMMARY = re.compile(r"scoreboard: (\d+) reports, (\d+) complete, (\d+) truncated, (\d+) UW misses, "
-                     r"(\d+) lost, (\d+) false alarms, (\d+) bit errors in (\d+) bits, (\d+) erased bits")
+                     r"(\d+) lost, (\d+) false alarms, (\d+) bit errors in (\d+) bits, (\d+) erased bits, "
+                     r"(\d+) undelivered bits")
 MATCHED = re.compile(r"burst seq \d+: burst (\d+) path \d+, status (\d+)")
 BOUNDARY = re.compile(r"burst seq \d+: boundary K (\S+) rho (\S+) K rho (\S+), bound (-?\d+) chips, "
                       r"code phase (-?\d+) chips off, stamp (\S+) samples off, (\d) fingers"
@@ -83,12 +84,14 @@ def parse(text, returncode):
     out["assertion"] = assertion.group(0).strip() if assertion else ""
     if summary:
         fields = [int(v) for v in summary.groups()]
-        keys = ("reports", "complete", "truncated", "uw_misses", "lost", "false_alarms", "wrong_bits", "bits",
-                "erased_bits")
+        keys = ("reports", "complete", "truncated", "uw_misses", "lost", "false_alarms", "wrong_bits",
+                "delivered_bits", "erased_bits", "undelivered_bits")
         out.update(dict(zip(keys, fields)))
 
-        # Score every bit of an erased symbol as an error, because an erasure carries no decision
-        out["errors"] = out["wrong_bits"] + out["erased_bits"]
+        # Score every bit of an erased symbol, and every carried bit that no report delivered, as an
+        # error, because neither carries a decision
+        out["errors"] = out["wrong_bits"] + out["erased_bits"] + out["undelivered_bits"]
+        out["bits"] = out["delivered_bits"] + out["undelivered_bits"]
     if noise:
         out.update(dict(zip(("rounds", "cells", "crossings"), (int(v) for v in noise.groups()))))
     if bursts:

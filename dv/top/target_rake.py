@@ -66,14 +66,15 @@ def main():
                                    common_args + extra[name] + [f"+snr={chip_snr:.3f}"], args.jobs)
             errors = common.total(runs, "errors")
             erased = common.total(runs, "erased_bits")
+            undelivered = common.total(runs, "undelivered_bits")
             bits = common.total(runs, "bits")
             missing = sum(r["bursts"] - len(r["matched"]) for r in runs)
             several = sum(b["fingers"] > 1 for r in runs for b in r["boundaries"])
             ber = errors / bits if bits else float("nan")
             points.append((ebn0, ber))
             print(f"target_rake: {name}: Eb/N0 {ebn0:.1f} dB per path, {errors} errors in {bits} bits "
-                  f"({erased} in erased symbols), BER {ber:.2e}, {missing} bursts without a report, "
-                  f"{several} reports with more than one finger", flush=True)
+                  f"({erased} in erased symbols, {undelivered} in symbols never delivered), BER {ber:.2e}, "
+                  f"{missing} bursts without a report, {several} reports with more than one finger", flush=True)
             return ber
 
         # Start in the middle of the grid and step outward until BER 1e-3 is bracketed

@@ -19,6 +19,7 @@ class tb_burst;
   // Filled in by the scoreboard
   int matched = 0;
   bit complete = 0;
+  int delivered = 0;
   int seq_number = -1;
 
   function int symbols();

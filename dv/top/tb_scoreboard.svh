@@ -39,6 +39,8 @@ class tb_scoreboard;
   longint bit_errors = 0;
   // Bits of erased symbols among the scored ones, kept apart from bit_errors for max_errors
   longint erased_bits = 0;
+  // Bits of carried symbols that no report delivered, from truncated and unreported bursts
+  longint undelivered_bits = 0;
   longint erasures = 0;
   int last_sequence = -1;
   int multipath_reports = 0;
@@ -645,6 +647,7 @@ class tb_scoreboard;
       real truth_freq = channel.cycles_per_sample * 4294967296.0;
       burst.matched++;
       burst.seq_number = seq_number;
+      burst.delivered  = symbols;
       if (status == REPORT_COMPLETE) burst.complete = 1;
       tb_log::check(burst.matched == 1, $sformatf(
                     "%s: burst %0d reported %0d times", name, b, burst.matched));
@@ -988,6 +991,16 @@ class tb_scoreboard;
                    ));
   endfunction
 
+  // Carried data symbols of a burst that its report left out, all of them without a report. A
+  // burst that fades for good ends by the timeout, so it is left out.
+  function int undelivered(tb_burst burst);
+    int carried = burst.data_symbols;
+    if (settings.fade_permanent(burst.index)) return 0;
+    if (settings.fade_symbol >= 0 && settings.fade_symbol < carried) carried = settings.fade_symbol;
+    if (burst.matched == 0) return carried;
+    return burst.delivered < carried ? carried - burst.delivered : 0;
+  endfunction
+
   // Symbols of a burst whose report has not come yet
   function int open_symbols();
     return values.size() / settings.bits_per_symbol();
@@ -1005,6 +1018,8 @@ class tb_scoreboard;
                     data_words,
                     report_count
                     ));
+    for (int b = first_burst; b <= last_burst && b < channel.bursts.size(); b++)
+    undelivered_bits += undelivered(channel.bursts[b]) * settings.bits_per_symbol();
     for (int b = first_burst; b <= last_burst && b < channel.bursts.size(); b++)
     if (channel.bursts[b].matched == 0) begin
       unmatched++;
@@ -1030,7 +1045,7 @@ class tb_scoreboard;
                   settings.max_errors
                   ));
     tb_log::note($sformatf(
-                 "scoreboard: %0d reports, %0d complete, %0d truncated, %0d UW misses, %0d lost, %0d false alarms, %0d bit errors in %0d bits, %0d erased bits, %0d chance matches",
+                 "scoreboard: %0d reports, %0d complete, %0d truncated, %0d UW misses, %0d lost, %0d false alarms, %0d bit errors in %0d bits, %0d erased bits, %0d undelivered bits, %0d chance matches",
                  reports,
                  complete,
                  truncated,
@@ -1040,6 +1055,7 @@ class tb_scoreboard;
                  bit_errors,
                  bits_scored,
                  erased_bits,
+                 undelivered_bits,
                  chance_matches
                  ));
   endfunction

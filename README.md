@@ -194,7 +194,7 @@ Targets and sign-off:
 
 - `make target-acq`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
 - The target runs count every bit of an erased symbol as a bit error. The fade check's erasures of steady paths count against the rake. At 5.5 dB Eb/N0 per path (-3.5 dB chip SNR a path), 400 of the rake's 843 errors are erased bits, and 40 of 177 at 7.0 dB (-2.0 dB), one of the two points that set the gain.
-- `target-ber` and `target-rake` leave the undelivered symbols of a truncated burst and a burst without a report out of their bit count. `target-ber` fails on a burst without a report, and `target-rake` only prints them (one at 8.5 dB with one finger and one at 5.5 dB with the rake on `8ab33cb`, both outside the interpolation).
+- The target runs count every bit of a symbol that no report delivered, cut from a truncated burst or in a burst without a report, as a bit error, as they do for an erased symbol. The BER and rake rows on `8ab33cb` were measured before this and leave such bits out (`target-rake` had one burst without a report at 8.5 dB with one finger and one at 5.5 dB with the rake, both outside the interpolation). `target-ber` still fails on any burst without a report.
 - Whole-top synthesis: not met, -86.1 ps on `d74d85c` (worst endpoints in the dwell detector's `product_r`, the carrier's `o_freq` and an RRC operand, modules unchanged since `402635f` met it by +0.6 ps), after the acquisition request was registered against the -124.0 ps of `92ac1ae`. The figure moves by up to 150 ps between runs of nearly equal RTL, and the product-buffer read of `snf_symbol_hyp` (+182.0 ps alone) came after the run.
 - `snf_dwell` alone had +72.4 ps on `8bac9b2`, on `o_main_finger` from `i_finger_status`. The fade check and carrier check changes of this release were not synthesized alone.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
