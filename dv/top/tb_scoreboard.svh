@@ -959,7 +959,7 @@ class tb_scoreboard;
   // Entries to REACQ in a burst ahead of its first gap symbol
   function int reacq_entries(tb_burst burst, int seq, int gap);
     real gap_time = channel.data_time(burst, 0) + real'(gap) * burst.sf * channel.chip_period;
-    int entries = 0;
+    int  entries = 0;
     foreach (reacq_seq[k])
     if (reacq_seq[k] == seq && (gap >= burst.data_symbols || real'(reacq_index[k]) < gap_time))
       entries++;
@@ -970,8 +970,8 @@ class tb_scoreboard;
   function void check_steady(string name, tb_burst burst, int seq, int gap, int erased);
     int entries = reacq_entries(burst, seq, gap);
     int allowed = entries * reacq_erasures() + (entries > 0 ? settings.lock_allow : 0);
-    string span = gap < burst.data_symbols ? $sformatf("before the fade at data symbol %0d", gap)
-        : "with no fade";
+    string span = "with no fade";
+    if (gap < burst.data_symbols) span = $sformatf("before the fade at data symbol %0d", gap);
     tb_log::check(erased <= allowed, $sformatf(
                   "%s: %0d symbols erased %s, %0d entries to REACQ allow %0d",
                   name,
