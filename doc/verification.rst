@@ -223,6 +223,27 @@ preamble that meets the formula. A random seed of the short-preamble corner
 outside its promise (see Random test) has its frequency words printed and
 counted as excused instead.
 
+Erasures are bounded from the stimulus, because Burst report in the interface
+specification gives them only to the symbols of a reacquisition gap and of a
+fade gap, and a burst whose paths never fade has neither. Each matched burst
+may erase no data symbol ahead of the first symbol that its stimulus takes
+from a path, or none at all when the stimulus takes nothing. That first gap
+symbol is the start of a fade (``+fade_atB``, ``+fade`` or
+``+move_fade_symbol``) or of a path switched off (``+off_atP``). A path that
+drifts or comes on is not a gap cause. The one excuse is a reacquisition. The
+testbench notes every entry of the channel state to ``REACQ`` with the
+sequence number of the burst, and each entry before the first gap symbol
+allows up to 2T + ``LOCK_MAX`` x ``LOCK.DWELL`` + 4 erased symbols, with
+T = ``REACQ.TIMEOUT``, plus ``+lock_allow`` once. These are the counted
+symbols in ``REACQ``, the climb of the lock count on the returned path, two
+REACQ runs of the fade gap after the return (the timeout must cover two runs)
+and the four symbol starts after the gap ends. From the first gap symbol on,
+the fade checks of the tests below apply. ``+max_erasures=N`` replaces the
+bound with a total of N erased symbols over the test, and the random test
+uses the bound as it stands. Without its ``+max_erasures=0``,
+``top_erase_sf4_two_paths_reset`` fails the bound with 36 symbols erased and
+no entry to ``REACQ``.
+
 A directed test allows no bit error unless it sets ``+max_errors``. At SF 4 a
 second path falls over the neighbouring symbols, and that interference is
 neither Gaussian nor small, so an allowance from ideal detection at the chip
@@ -1159,9 +1180,11 @@ Test plan
      - both bursts received on the first code
    * - Scoreboard accepts a correct stream and catches planted faults
      - ``plant_scoreboard_self``
-     - an erased DQPSK symbol counts as one erasure and two erased bits,
-       not as a bit error. A flipped bit, a repeated burst, a sequence gap, a
-       stamp 3 samples off and missing bursts are all caught
+     - an erased DQPSK symbol after an entry to ``REACQ`` counts as one
+       erasure and two erased bits, not as a bit error. A flipped bit, a
+       repeated burst, a sequence gap, a stamp 3 samples off, an erased
+       symbol with no fade and no entry to ``REACQ``, and missing bursts are
+       all caught
 
 Cover points
 ~~~~~~~~~~~~

@@ -187,7 +187,8 @@ Bench:
 - Three fade stimuli overlap in the top testbench (`+fade`, `+fade_at`/`+fade_for`/`+move`, `+move_fade_*`), because they were written side by side.
 - The random test draws its SNR for independent dwells, so for K of 2 or more its miss allowances are larger than the overlapped dwells need.
 - A chance match of the unique word less than half a symbol off its burst cannot be told from a true match.
-- Erasures are bounded only where a test sets `+max_erasures`, the top scoreboard does not check the report's SNR estimate or fine timing, a random seed's missed-burst allowance can equal its burst count (17 of seeds 201 to 320), and the random window draw keeps configurations that the self-noise rule rules out.
+- Erasures are bounded per burst from the stimulus. No symbol may be erased ahead of the first data symbol that a fade or a path switched off takes, or in the whole burst when nothing does, except up to 2 `REACQ.TIMEOUT` + `LOCK_MAX` x `LOCK.DWELL` + 4 symbols for each entry to `REACQ` in the burst. That allowance holds only where the timeout covers two REACQ runs, as the interface specification asks, and is not taken from the run length. From the first gap symbol on, only the fade tests' own limits apply, and a drifting path (the random test's merging path) is not taken as a gap cause. `+max_erasures` replaces the bound with a total over the test.
+- The top scoreboard does not check the report's SNR estimate or fine timing, a random seed's missed-burst allowance can equal its burst count (17 of seeds 201 to 320), and the random window draw keeps configurations that the self-noise rule rules out.
 - `tb_symbol` sends random bits in its preamble symbols, where the interface specifies an unmodulated preamble.
 
 Targets and sign-off:
