@@ -1064,10 +1064,11 @@ With N below 2P (periodic mode) the search can meet a burst while it still
 fills the filter and hand it off from a cell that holds it in part, whose bin
 can lie several bins from the carrier, and at small M the fraction of a whole
 cell is coarse as well. Channel control therefore checks the carrier word of
-a hand-off on the preamble run that follows it (every hand-off with the FLL
-off, and a hand-off from a part-filled cell with the FLL on) and, where the
-check calls for it, sets the word to the check's estimate and starts the FLL
-pull-in again from there (see Carrier check in the channel control guide).
+a hand-off on the preamble run that follows it and sets the word to an
+average of the hand-off's estimate and those of the run's cells (see Carrier
+check in the channel control guide). While the FLL still pulls in, it does
+so only after a hand-off from a part-filled cell, and it then starts the FLL
+pull-in again from the new word.
 With N below 2P the preamble must therefore also meet the bound of the carrier
 check, the larger of
 

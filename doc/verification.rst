@@ -2181,16 +2181,18 @@ not been run again.
 ``top_random_s13`` with another noise draw reports a frequency word 0.73
 bins off in one burst, with no bit errors.
 
-With two paths at M = 128 (two segments) and a code of period 127, the
-frequency word can lie more than half a bin off although the preamble meets
-the carrier check's bound. ``top_paths_freq_word_m128_fll_dqpsk`` (FLL on)
-reports 0.51 and 0.59 bin, because the hand-off cells set words about 0.7 bin
-off and the check leaves a whole cell to the FLL.
-``top_paths_freq_word_m128_fll_off_dqpsk`` (FLL off) reports 0.75 and 0.88
-bin, because the check sets the word from the preamble run's cell on the
-weaker path. The same lines at 30 dB chip SNR still fail, and one path at
-8 dB does not, so the error comes from the second path rather than the noise.
-Both tests are known failing.
+With two paths at M = 128 (two segments) and a code of period 127, one cell
+gives too noisy an estimate of the carrier, so the carrier check averages the
+hand-off's estimate with those of the preamble run's centre cell and of its
+strongest cell, which lies on the stronger path after a hand-off on the
+weaker one. ``top_paths_freq_word_m128_fll_dqpsk`` (FLL on, 8 dB, preamble at
+the bound), ``top_paths_freq_word_m128_fll_off_dqpsk`` (FLL off, 10 dB,
+preamble at the bound) and the four lines
+``top_paths_freq_word_m128_fll_off_dqpsk_s102`` and ``_s104`` and
+``top_paths_freq_word_m128_fll_dqpsk_s103`` and ``_s105`` (10 dB, preambles
+1.2 times the bound plus 200 chips) report every frequency word within half a
+bin. The first two are still known failing, on a bit error in data symbol 0
+of one burst each (see Known issues in the README).
 
 Configuration
 ~~~~~~~~~~~~~

@@ -374,6 +374,7 @@ module snf_acq
   // Peak list, noise and capture
   peak_t [NUM_PEAKS-1:0] peaks;
   peak_t                 centre;
+  peak_t                 strongest;
   logic  [  NOISE_W-1:0] noise;
 
   snf_acq_peaks u_peaks (
@@ -393,6 +394,7 @@ module snf_acq
       .o_done           (peaks_done),
       .o_peak           (peaks),
       .o_centre         (centre),
+      .o_strongest      (strongest),
       .o_noise          (noise)
   );
 
@@ -406,6 +408,7 @@ module snf_acq
         o_result.mode <= result_mode;
         o_result.peak <= peaks;
         o_result.centre <= centre;
+        o_result.strongest <= strongest;
         o_result.noise_sum <= noise;
         o_result.ref_phase <= result_ref;
         o_result.dwell_start <= result_start;

@@ -25,6 +25,7 @@ module snf_acq_peaks
     output logic                  o_done,
     output peak_t [NUM_PEAKS-1:0] o_peak,
     output peak_t                 o_centre,
+    output peak_t                 o_strongest,
     output logic  [  NOISE_W-1:0] o_noise
 );
 
@@ -426,74 +427,83 @@ module snf_acq_peaks
     end
   end
 
-  // Centre capture of a whole run, every bin of the offsets within one of N/2
+  // Captures of a whole run over every bin, centre first
   // Finger 0's chip lies at offset N/2 of a preamble run, and the filter then holds the burst
-  // whole, so channel control checks the hand-off's carrier word against this cell.
+  // whole, so channel control checks the hand-off's carrier word against the centre cell, the
+  // largest of the offsets within one of N/2. The strongest cell of the whole window adds the
+  // estimate of another path.
+  localparam int WHOLE_CAPTURES = 2;
+
   logic [OFFSET_W:0] candidate_plus;
   logic [OFFSET_W:0] centre_plus;
-  logic centre_match;
-  peak_t centre_r;
-  peak_t centre_nxt;
-  peak_t centre_result_r;
-  logic [LIMIT_W-1:0] centre_limit_r;
-  logic [LIMIT_W-1:0] centre_limit_nxt;
-  logic [LIMIT_W-1:0] centre_limit_result_r;
-  logic centre_flat_r;
+  logic [WHOLE_CAPTURES-1:0] held_match;
+  peak_t held_r[WHOLE_CAPTURES];
+  peak_t held_nxt[WHOLE_CAPTURES];
+  peak_t held_result_r[WHOLE_CAPTURES];
+  logic [LIMIT_W-1:0] held_limit_r[WHOLE_CAPTURES];
+  logic [LIMIT_W-1:0] held_limit_nxt[WHOLE_CAPTURES];
+  logic [LIMIT_W-1:0] held_limit_result_r[WHOLE_CAPTURES];
+  logic [WHOLE_CAPTURES-1:0] held_flat_r;
 
   assign candidate_plus = {1'b0, candidate_offset_r} + (OFFSET_W + 1)'(1);
   assign centre_plus = {1'b0, centre_offset_r} + (OFFSET_W + 1)'(1);
-  assign centre_match = whole_r && (candidate_plus >= {1'b0, centre_offset_r}) &&
+  assign held_match[0] = whole_r && (candidate_plus >= {1'b0, centre_offset_r}) &&
       ({1'b0, candidate_offset_r} <= centre_plus);
+  assign held_match[1] = whole_r;
 
-  // Keep the largest, the earlier offset wins a tie
+  for (genvar w = 0; w < WHOLE_CAPTURES; w++) begin : g_held
+    // Keep the largest, the earlier offset wins a tie
+    always_comb begin
+      held_nxt[w] = held_r[w];
+      held_limit_nxt[w] = held_limit_r[w];
+      if (held_match[w] && (!held_r[w].valid || all_bins_r.energy > held_r[w].energy)) begin
+        held_nxt[w].valid = 1'b1;
+        held_nxt[w].energy = all_bins_r.energy;
+        held_nxt[w].location.offset = candidate_offset_r;
+        held_nxt[w].location.bin = all_bins_r.bin;
+        held_nxt[w].flat = 1'b0;
+        held_nxt[w].energy_below = all_bins_r.below;
+        held_nxt[w].energy_above = all_bins_r.above;
+        held_limit_nxt[w] = candidate_limit;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        held_r[w] <= '0;
+        held_limit_r[w] <= '0;
+      end else if (candidate_valid_r) begin
+        held_r[w] <= candidate_end_r ? '0 : held_nxt[w];
+        held_limit_r[w] <= candidate_end_r ? '0 : held_limit_nxt[w];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        held_result_r[w] <= '0;
+        held_limit_result_r[w] <= '0;
+      end else if (candidate_valid_r && candidate_end_r) begin
+        held_result_r[w] <= held_nxt[w];
+        held_limit_result_r[w] <= held_limit_nxt[w];
+      end
+    end
+
+    // Mark the capture flat as the list entries
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        held_flat_r[w] <= 1'b0;
+      end else begin
+        held_flat_r[w] <= held_result_r[w].valid &&
+            ((LIMIT_W'(held_result_r[w].energy) << FLAT_SCALE) < held_limit_result_r[w]);
+      end
+    end
+  end
+
   always_comb begin
-    centre_nxt = centre_r;
-    centre_limit_nxt = centre_limit_r;
-    if (centre_match && (!centre_r.valid || all_bins_r.energy > centre_r.energy)) begin
-      centre_nxt.valid = 1'b1;
-      centre_nxt.energy = all_bins_r.energy;
-      centre_nxt.location.offset = candidate_offset_r;
-      centre_nxt.location.bin = all_bins_r.bin;
-      centre_nxt.flat = 1'b0;
-      centre_nxt.energy_below = all_bins_r.below;
-      centre_nxt.energy_above = all_bins_r.above;
-      centre_limit_nxt = candidate_limit;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      centre_r <= '0;
-      centre_limit_r <= '0;
-    end else if (candidate_valid_r) begin
-      centre_r <= candidate_end_r ? '0 : centre_nxt;
-      centre_limit_r <= candidate_end_r ? '0 : centre_limit_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      centre_result_r <= '0;
-      centre_limit_result_r <= '0;
-    end else if (candidate_valid_r && candidate_end_r) begin
-      centre_result_r <= centre_nxt;
-      centre_limit_result_r <= centre_limit_nxt;
-    end
-  end
-
-  // Mark the capture flat as the list entries
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      centre_flat_r <= 1'b0;
-    end else begin
-      centre_flat_r <= centre_result_r.valid &&
-          ((LIMIT_W'(centre_result_r.energy) << FLAT_SCALE) < centre_limit_result_r);
-    end
-  end
-
-  always_comb begin
-    o_centre = centre_result_r;
-    o_centre.flat = centre_flat_r;
+    o_centre = held_result_r[0];
+    o_centre.flat = held_flat_r[0];
+    o_strongest = held_result_r[1];
+    o_strongest.flat = held_flat_r[1];
   end
 
   // Results once the last word has passed every stage

@@ -14,6 +14,7 @@ module snf_carrier
     input  logic         [   FINGER_W-1:0] i_main_finger,
     input  diff_phase_t                    i_diff,
     output logic         [     FREQ_W-1:0] o_freq,
+    output logic                           o_fll_running,
     output logic signed  [    ANGLE_W-1:0] o_afc_phase
 );
 
@@ -42,7 +43,8 @@ module snf_carrier
       .i_steps     (i_cfg.fll_steps),
       .i_dump_chips(i_cfg.dump_chips),
       .i_dumps     (i_cfg.fll_dumps),
-      .o_step      (fll_step)
+      .o_step      (fll_step),
+      .o_running   (o_fll_running)
   );
 
   // Run the AFC on the combined phase

@@ -18,7 +18,8 @@ module snf_carrier_fll
     input  logic         [       2:0] i_steps,
     input  logic         [  SF_W-1:0] i_dump_chips,
     input  logic         [      15:0] i_dumps,
-    output logic signed  [FREQ_W-1:0] o_step
+    output logic signed  [FREQ_W-1:0] o_step,
+    output logic                      o_running
 );
 
   localparam int STAGE_W = 3;
@@ -401,7 +402,8 @@ module snf_carrier_fll
     end
   end
 
-  assign o_step = step_r;
+  assign o_step    = step_r;
+  assign o_running = running_r;
 
 `ifndef SYNTHESIS
   logic pipeline_busy;

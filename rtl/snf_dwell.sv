@@ -35,6 +35,7 @@ module snf_dwell
     // Carrier loops and burst framing
     output carrier_cmd_t o_carrier_cmd,
     input logic [FREQ_W-1:0] i_freq,
+    input logic i_fll_running,
     /* verilator lint_off UNUSEDSIGNAL */
     input burst_event_t i_burst_event,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -216,6 +217,7 @@ module snf_dwell
   logic                                path_pre_run;
   logic                                refine_set;
   logic           [        FREQ_W-1:0] refine_freq;
+  logic                                refine_restart;
   logic           [               2:0] level_index;
   logic           [       LEVEL_W-1:0] last_level;
   logic                                slack_ok;
@@ -451,12 +453,13 @@ module snf_dwell
       .i_noise       (result_r.noise_sum),
       .i_cancel      (refine_cancel),
       .i_short_window(!covers_period_r && !i_cfg.triggered),
-      .i_fll_on      (i_cfg.fll_dumps != '0),
+      .i_fll_running (i_fll_running),
       .i_load        (path_pre_load),
       .i_lead        (path_pre_lead),
       .i_done        (path_done),
       .i_preamble    (path_pre_run),
       .i_cell        (i_acq_result.centre),
+      .i_strongest   (i_acq_result.strongest),
       .i_run_noise   (i_acq_result.noise_sum),
       .i_index_low   (i_index[0]),
       .i_freq        (i_freq),
@@ -464,7 +467,8 @@ module snf_dwell
       .i_half_window (i_cfg.acq_window[OFFSET_W:1]),
       .i_segments    (i_cfg.acq_segments),
       .o_set_valid   (refine_set),
-      .o_set_freq    (refine_freq)
+      .o_set_freq    (refine_freq),
+      .o_set_restart (refine_restart)
   );
 
   snf_dwell_verify u_verify (
@@ -871,11 +875,11 @@ module snf_dwell
   always_comb begin
     o_carrier_cmd = carrier_r;
     o_carrier_cmd.discard = carrier_r.discard || path_discard;
-    // Restart the FLL from a corrected word
+    // Set a checked word, and restart the FLL from it after a part-filled hand-off
     if (refine_set) begin
       o_carrier_cmd.set_valid = 1'b1;
       o_carrier_cmd.set_freq  = refine_freq;
-      o_carrier_cmd.fll_start = 1'b1;
+      o_carrier_cmd.fll_start = refine_restart;
     end
   end
 

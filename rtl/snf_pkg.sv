@@ -486,6 +486,7 @@ package snf_pkg;
     acq_run_e                mode;
     peak_t [NUM_PEAKS-1:0]   peak;
     peak_t                   centre;
+    peak_t                   strongest;
     logic [NOISE_W-1:0]      noise_sum;
     logic [CODE_PHASE_W-1:0] ref_phase;
     logic [INDEX_W-1:0]      dwell_start;

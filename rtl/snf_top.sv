@@ -49,6 +49,7 @@ module snf_top
   logic           [     GAIN_W-1:0] agc_gain;
   logic           [    POWER_W-1:0] agc_power;
   logic           [     FREQ_W-1:0] carrier_freq;
+  logic                             fll_running;
   logic signed    [    ANGLE_W-1:0] afc_phase;
 
   // Fingers and code
@@ -241,6 +242,7 @@ module snf_top
       .i_finger_status(finger_status),
       .o_carrier_cmd  (carrier_cmd),
       .i_freq         (carrier_freq),
+      .i_fll_running  (fll_running),
       .i_burst_event  (burst_event),
       .o_state        (channel_state),
       .o_tracking     (tracking),
@@ -260,6 +262,7 @@ module snf_top
       .i_dump       (dump),
       .i_diff       (diff_phase),
       .o_freq       (carrier_freq),
+      .o_fll_running(fll_running),
       .o_afc_phase  (afc_phase)
   );
 

@@ -505,6 +505,10 @@ follow at once.
        the earlier offset and then the lower bin on a tie, with its
        neighbours and its flat flag by the rules above. Channel control
        checks the hand-off's carrier word against it.
+   * - Strongest cell (run with ``whole`` set)
+     - The largest cell of all 16 bins over all N offsets, by the same rules
+       as the centre cell. Channel control adds its carrier estimate where it
+       lies on another path than the centre cell.
 
 .. list-table::
    :header-rows: 1
@@ -523,6 +527,9 @@ follow at once.
    * - ``centre``
      - Centre cell of a run with ``whole`` set, ``valid`` low for any other
        run
+   * - ``strongest``
+     - Strongest cell of a run with ``whole`` set, ``valid`` low for any
+       other run
    * - ``noise_sum``
      - Noise sum
    * - ``ref_phase``
@@ -740,8 +747,9 @@ checker.
      - A timed preamble run (``whole`` = 1) of one dwell at SF 4 on
        unmodulated symbols, M = 256, second path at half amplitude 17 chips
        after the main path, checked bit-exactly against the model with all M
-       chips live. The centre cell is checked against the bench's own search
-       of the final cells, and every other run must leave it invalid.
+       chips live. The centre and strongest cells are checked against the
+       bench's own search of the final cells, and every other run must leave
+       them invalid.
    * - ``acq_path_sf12_frame_move``, ``acq_path_sf24_frame_move``
      - Timed path runs of 8 dwells at SF 12 and 24 in which the bench moves
        ``chip_in_sym`` of ``GEN_ACQ`` by 5 and -17 chips at dwell 1 and 3, as a

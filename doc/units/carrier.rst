@@ -66,6 +66,10 @@ Ports
      - out
      - ``logic [31:0]``
      - Carrier word, 2\ :sup:`32` is the sample rate
+   * - ``o_fll_running``
+     - out
+     - ``logic``
+     - The FLL is taking dumps (below)
    * - ``o_afc_phase``
      - out
      - ``logic signed [11:0]``
@@ -116,7 +120,10 @@ FLL
 ``i_cmd.fll_start`` starts the FLL. It takes the dumps with ``valid`` high on
 ``i_dump[i_main_finger]``, counts them and stops after ``cfg.fll_dumps`` of
 them, after which it holds the word. A count of 0 keeps it off.
-``i_cmd.afc_start`` also stops it. The dumps should carry no data, which is
+``i_cmd.afc_start``, ``set_valid`` and ``restore`` also stop it.
+``o_fll_running`` is high from the cycle after the start until the cycle
+after the stop, and channel control's carrier check reads it (see Carrier
+check in the channel control guide). The dumps should carry no data, which is
 the case during the preamble. A data transition in a dump turns the angle by
 π/2, π or 3π/2 whatever its amplitude, so once the loop has settled an angle
 of 3/8 turn (768) or more in either direction gives no update. The loop counts
@@ -320,8 +327,8 @@ Verification
 
 The testbench ``dv/unit/tb_carrier.sv`` holds a model of the arithmetic above,
 written from this section. After every command, dump and symbol it waits for
-the pipelines and compares ``o_freq``, ``o_afc_phase`` and the centre mode with
-the model. The FLL and AFC tests close the loop in the testbench: each synthetic
+the pipelines and compares ``o_freq``, ``o_afc_phase``, ``o_fll_running`` and
+the centre mode with the model. The FLL and AFC tests close the loop in the testbench: each synthetic
 dump or differential phase is rotated by the error between the true carrier and
 the current ``o_freq``. Dumps are also driven on the other fingers to check the
 selection. The tests are listed in ``dv/unit/carrier.tests`` and each runs in

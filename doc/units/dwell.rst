@@ -120,6 +120,10 @@ Ports
      - in
      - 32
      - Carrier word in use, from the carrier unit
+   * - ``i_fll_running``
+     - in
+     - 1
+     - FLL pull-in under way, from the carrier unit
    * - ``i_burst_event``
      - in
      - ``burst_event_t``
@@ -895,12 +899,16 @@ The preamble run also checks the carrier word of a hand-off of a periodic
 search with N below 2P. The search can then hand off from a cell
 that the burst only partly fills, and at small M the three bins of a whole
 cell lie so close that noise moves the fraction by most of a bin. The engine
-keeps the strongest cell of offsets N/2 - 1 to N/2 + 1 over all 16 bins of
-that run (``centre`` of the result, see Results in the acquisition engine
-guide). Finger 0's chip lies at offset N/2, so this cell holds M chips of the
-burst, even when the search met the burst while it was still filling the
-filter. It reads them from N/4 + e chips after finger 0's first chip on (see
-Preamble run).
+keeps two cells over all 16 bins of that run (see Results in the acquisition
+engine guide):
+
+- ``centre``, the strongest cell of offsets N/2 - 1 to N/2 + 1. Finger 0's
+  chip lies at offset N/2, so this cell holds M chips of the burst, even when
+  the search met the burst while it was still filling the filter. It reads
+  them from N/4 + e chips after finger 0's first chip on (see Preamble run).
+- ``strongest``, the strongest cell of all N offsets. On a second path of the
+  burst it reads that path's chips at the same place in the burst as the
+  centre cell reads finger 0's.
 
 Channel control checks the first path result after the hand-off when all of
 these hold:
@@ -910,65 +918,101 @@ these hold:
 - N is below 2P and the search is periodic (the growth rule of Search does
   not apply).
 
-With the FLL off every such hand-off is corrected, because nothing else moves
-the word before the unique word, and a saturated hand-off cell or the close
-bins of a whole cell at small M can leave its word more than half a bin off.
-The preamble length of the interface specification keeps the run's cell on
-preamble chips for every hand-off then (see below).
+The check averages up to three estimates of the carrier, each weighed by the
+energy of its cell against the noise sum of its own result. The path run
+requantizes its samples two bits more coarsely than the search (see Samples
+and offsets in the acquisition engine guide) and has one dwell where the
+search round has K\ :sub:`1`, so raw energies do not compare. A cell's weight
+is therefore its energy times the noise sum of the other result, which gives
+each estimate about the share that the inverse of its variance calls for.
 
-With the FLL on the check's estimate replaces the word only when its cell is
-the better measure, which is the case after a hand-off from a part-filled
-cell. Each cell is taken against the noise sum of its own result, because the
-path run requantizes its samples two bits more coarsely than the search (see
-Samples and offsets in the acquisition engine guide) and has one dwell where
-the search round has K\ :sub:`1`. The run's cell counts as grown when::
+.. list-table::
+   :header-rows: 1
 
-    E_run x noise_sum_handoff > 2 x E_handoff x noise_sum_run
+   * - Estimate
+     - Used when
+     - Weight
+   * - Word in use at the run's result (the hand-off's word, with the FLL's
+       pull-in so far)
+     - The centre cell has not grown (below)
+     - E\ :sub:`handoff` x noise_sum_run / 2
+   * - Centre cell
+     - It is not flat
+     - E\ :sub:`centre` x noise_sum_handoff
+   * - Strongest cell
+     - It is valid, not flat and more than two offsets from the centre cell
+     - E\ :sub:`strongest` x noise_sum_handoff
 
-The product of the energy and the noise sum is formed exactly over 48 bits,
-two 16 x 16 multiplies each, while the fraction is taken. A whole hand-off
-cell stays below this in every top test (1.84 to 1.90 at M = 512 and 12 dB
-chip SNR in ``top_carrier_fll_m512_p511``, 0.89 to 1.16 at M = 128 and 6 dB
-in ``top_rate_24``). A cell two thirds filled, as a round with N just below
-2P meets it, lies at 5.5 to 6.4 in ``top_random_s90``. A whole cell is left
-to the pull-in, because the run's single cell is then no better an estimate
-than the hand-off's, and at M = 128 and 6 dB it lay 0.53 bin off in
-``top_rate_24``.
+Both noise sums are first shifted right together until the larger fits in 16
+bits, so every weight takes one 16 x 16 multiply. The hand-off's estimate
+counts at half its weight, because the search requantizes two bits more
+finely than the run, so at the reset ``AGC_TARGET`` and ``IN_SHIFT`` its
+clamp of ±7 takes most samples (see Samples and offsets in the acquisition
+engine guide). A clamp on each rail turns the phase of a cell whose amplitude
+varies from chip to chip, which widens the spread of the hand-off's
+estimate. A strongest cell within two offsets of the centre
+cell lies on the same path and is left out, as is the strongest cell of a
+single path, which is the centre cell itself.
 
-The bin b of the centre cell and its fraction f, taken by a second
-``snf_dwell_fraction`` as in Hand-off, give the carrier's offset from the
-words that the cell was read with as c = b x 2\ :sup:`21` + f x
+The run's centre cell counts as grown when::
+
+    E_centre x noise_sum_handoff > 2 x E_handoff x noise_sum_run
+
+with the shifted noise sums. The hand-off then came from a part-filled cell,
+whose bin can lie several bins from the carrier, and its estimate is left out.
+A whole hand-off cell stays below this in every top test (1.84 to 1.90 at
+M = 512 and 12 dB chip SNR in ``top_carrier_fll_m512_p511``, 0.89 to 1.16 at
+M = 128 and 6 dB in ``top_rate_24``). A cell two thirds filled, as a round
+with N just below 2P meets it, lies at 5.5 to 6.4 in ``top_random_s90``.
+
+The bin b of a run cell and its fraction f, taken by two more
+``snf_dwell_fraction`` units as in Hand-off, give the carrier's offset from
+the words that the cell was read with as b x 2\ :sup:`21` + f x
 2\ :sup:`14`, with b read as a signed 4-bit bin. With the FLL on, the word
 moves while the run reads the cell, by a small part of its error at each
 dump, and the bin then measures the carrier against the mean of those words.
-Channel control therefore notes ``i_freq`` at the middle sample of the cell,
-S - M + 1 + N/2 with S the run's start index, and takes the carrier to lie at
-that word plus c. The sample is counted down from the lead S - ``i_index``
+Channel control therefore notes ``i_freq`` at the middle sample of the centre
+cell, S - M + 1 + N/2 with S the run's start index, and takes that word for
+both run cells. The sample is counted down from the lead S - ``i_index``
 that the plan hands over when the run is presented. It is still ahead then,
 because it lies M - 1 + N/2 + 2e samples after finger 0's first chip and the
 slew and the steps from the plan to the run take fewer (``a_middle_ahead``).
 With the FLL off the noted word is the word in use.
 
-The estimate is placed within -8.5 to +7.5 bins of ``search_centre``, the
-range of a hand-off word, because the run sees the carrier modulo 16 bins as
-the search does. Channel control then sets the carrier word to it with
-``carrier_cmd.set_valid`` and pulses ``carrier_cmd.fll_start`` in the same
-cycle, so the FLL pulls in again from the new word over its whole pull-in of
-F chips. The set is made when
+Each run cell gives the carrier against the word in use at the result as
+d = (noted word - word at the result) + b x 2\ :sup:`21` + f x 2\ :sup:`14`,
+taken modulo 16 bins as a signed value, because the run sees the carrier
+modulo 16 bins as the search does. The weights are summed, the sum is shifted
+to 16 bits, and a restoring divide of 9 steps gives the shares a\ :sub:`c`
+and a\ :sub:`s` of the centre and strongest cells in 1/256. The move is
+a\ :sub:`c` d\ :sub:`c` + a\ :sub:`s` d\ :sub:`s`, with d taken to 2\ :sup:`9`,
+so the hand-off's estimate enters with the share that is left and a move of
+0. The new word is the word in use plus the move, placed within -8.5 to +7.5
+bins of ``search_centre``, the range of a hand-off word.
 
-- the FLL is off (``FLL.DUMPS`` 0), whatever the estimate's distance from
-  the word in use, because the hand-off's word can lie just over half a bin
-  off and nothing else would move it before the unique word, or
-- the FLL is on, the run's cell has grown as above, and the estimate lies
-  more than half a bin (2\ :sup:`20`) from ``i_freq`` at the run's result.
+Channel control sets the carrier word to it with ``carrier_cmd.set_valid``
+when
 
-With the FLL on, an estimate within half a bin leaves the word and the FLL
-as they are, because a restart late in the preamble would cut the pull-in
-short. The set comes
-30 cycles after the run's ``done``, with one add or compare per step, or 23
-cycles when the fraction skips its divide. Nothing is set when a ``uw_found``
-pulse, a release or a new search comes first, because the AFC then owns the
-word.
+- the FLL is not running (``FLL.DUMPS`` 0, or its pull-in has ended, with
+  ``o_fll_running`` of the carrier unit low), whatever the move, because
+  nothing else moves the word before the unique word, or
+- the FLL is running, the centre cell has grown, and the move exceeds half
+  a bin (2\ :sup:`20`).
+
+Only the second case pulses ``carrier_cmd.fll_start`` in the same cycle, so
+the FLL pulls in again over its whole pull-in of F chips from the new word
+after a part-filled hand-off, which comes early in the burst (see below). A
+running FLL keeps the word of a whole hand-off cell, because a set would stop
+its pull-in and a restart late in the preamble would run its dumps into the
+unique word. Such an FLL has taken dumps since finger 0 started and pulls
+the word in from the hand-off's error. A set after the pull-in leaves the FLL
+stopped.
+
+The set comes 30 cycles after the run's ``done``, with one add, compare or
+16 x 16 multiply per step, or 26 cycles when both fractions skip their divide.
+The weights take 19 cycles beside the fractions. Nothing is set when a
+``uw_found`` pulse, a release or a new search comes first, because the AFC
+then owns the word.
 
 The check and the pull-in that follows it need a preamble longer than the
 periodic formula of the interface specification in some configurations (the
@@ -1693,25 +1737,29 @@ slack limit of a path slew, which are design values only.
    * - ``dwell_carrier_check``
      - Sixteen hand-offs at M = 1,024 and N = 256 over P = 1,023, each
        followed by a preamble run with a random centre cell, stronger or
-       weaker than the hand-off's cell, whose result comes after the run's
-       last sample, with the FLL off: the carrier word must be set once with
-       the FLL start, to the word at the cell's middle sample plus the
-       bench's own bin and parabola offset within -8.5 to +7.5 bins of the
-       search centre, 30 cycles after the result (23 when the fraction skips
-       its divide). Nothing may be set for a flat cell or a unique word found
-       before the run's result.
+       weaker than the hand-off's cell, and a strongest cell that is the
+       centre cell, lies next to it, lies on another path or is flat, whose
+       result comes after the run's last sample, with the FLL off: the
+       carrier word must be set once, to the bench's own average of the
+       word at the result and the bin and parabola offsets of the cells
+       (from the word at the centre cell's middle sample), with the bench's
+       weights, within -8.5 to +7.5 bins of the search centre, 30 cycles
+       after the result (26 when both fractions skip their divide). The FLL
+       start must come with it only for a grown cell and a move beyond half
+       a bin. Nothing may be set for a flat centre cell without a usable
+       strongest cell or a unique word found before the run's result.
    * - ``dwell_carrier_check_m128``
      - The same at M = 128, where every preamble run is moved on (e > 0)
    * - ``dwell_carrier_check_whole_window``
      - The same at M = 128 with N = 256 over P = 127, where nothing may be set
    * - ``dwell_carrier_check_fll1``, ``dwell_carrier_check_fll4``
-     - The same at M = 1,024 with pull-ins of 64 and 256 chips, where the
-       word is set only for a cell grown against the noise sums of the two
-       results (the run's noise sum drawn from a quarter to twice the
-       hand-off's) and only when the estimate
-       lies more than half a bin from the word at the result. One burst
-       places the estimate exactly half a bin from it and must be left alone,
-       another 0.53 bin from it and must be set.
+     - The same at M = 1,024 with pull-ins of 64 and 256 chips, with the
+       run's noise sum drawn from a quarter to twice the hand-off's. In every
+       third burst and in the two bursts below the bench holds
+       ``i_fll_running`` high, and the word must then be set only for a grown centre cell and a move of more
+       than half a bin. One such burst places the estimate exactly half a bin
+       from the word and must be left alone, another 0.53 bin from it and
+       must be set.
    * - ``dwell_carrier_check_drift``, ``dwell_carrier_check_drift_half``
      - The same with the bench's carrier word moving by 512 on every sample
        while the channel tracks, as a running FLL moves it, at one sample per
@@ -1830,10 +1878,14 @@ Limitations
   leaves part of that movement in the corrected word.
 - With the FLL on and F above M + h + e + c, the bound of Carrier check puts
   the set after the latest hand-off before the unique word, but not the end
-  of the pull-in that follows it. With the FLL on, a whole-cell hand-off
-  more than half a bin off is left to the FLL, whose pull-in is laid out for
-  half a bin. A cell filled to more than about 80% seldom passes the growth
-  test, and its word is also left to the FLL.
+  of the pull-in that follows it. A whole-cell hand-off with the FLL still
+  running at the check is left to the FLL, whose pull-in is laid out for
+  half a bin, and a cell filled to more than about 80% seldom passes the
+  growth test, so its word is also left to a running FLL.
+- The strongest cell is taken against the word noted at the centre cell's
+  middle sample, although it is read up to N/2 samples away. With the FLL
+  running during the run, its moves over those samples enter the strongest
+  cell's estimate.
 - With a preamble shorter than the bound of Carrier check, the unique word
   can be found before the check sets its word, which then stays uncorrected,
   the pull-in from the corrected word can be cut short by the unique word, or

@@ -475,11 +475,14 @@ module tb_acq;
     return best;
   endfunction
 
-  // Largest cell of every bin within one offset of N/2, earlier offset then lower bin on a tie
-  function automatic peak_t expected_centre(input int group);
+  // Largest cell of every bin within one offset of N/2 (all offsets with everywhere set), earlier
+  // offset then lower bin on a tie
+  function automatic peak_t expected_centre(input int group, input bit everywhere = 0);
     peak_t  best = '0;
     longint best_sum = 0;
-    for (int o = window / 2 - 1; o <= window / 2 + 1; o++) begin
+    int     first = everywhere ? 0 : window / 2 - 1;
+    int     last = everywhere ? window - 1 : window / 2 + 1;
+    for (int o = first; o <= last; o++) begin
       longint sum = 0;
       for (int b = 0; b < ACQ_BINS; b++) sum += longint'(cell_at(group, o, b));
       for (int b = 0; b < ACQ_BINS; b++) begin
@@ -617,6 +620,19 @@ module tb_acq;
         $display("[%0d] result %0d: centre offset %0d bin %0d energy %0d, neighbours %0d %0d%s",
                  cycle, k, got.centre.location.offset, got.centre.location.bin, got.centre.energy,
                  got.centre.energy_below, got.centre.energy_above, got.centre.flat ? ", flat" : "");
+      end
+    end
+
+    // Check the strongest capture of a whole run
+    begin
+      peak_t want_strongest = (path_run && whole != 0) ? expected_centre(k, 1) : '0;
+      check(got.strongest == want_strongest, $sformatf(
+            "result %0d strongest: %p, expected %p", k, got.strongest, want_strongest));
+      if (want_strongest.valid) begin
+        $display("[%0d] result %0d: strongest offset %0d bin %0d energy %0d, neighbours %0d %0d%s",
+                 cycle, k, got.strongest.location.offset, got.strongest.location.bin,
+                 got.strongest.energy, got.strongest.energy_below, got.strongest.energy_above,
+                 got.strongest.flat ? ", flat" : "");
       end
     end
 

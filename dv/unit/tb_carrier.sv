@@ -249,6 +249,7 @@ module tb_carrier;
   prompt_dump_t [NUM_FINGERS-1:0] dump;
   diff_phase_t                    diff;
   logic         [     FREQ_W-1:0] freq;
+  logic                           fll_running;
   logic signed  [    ANGLE_W-1:0] afc_phase;
 
   snf_carrier u_dut (
@@ -260,6 +261,7 @@ module tb_carrier;
       .i_dump       (dump),
       .i_diff       (diff),
       .o_freq       (freq),
+      .o_fll_running(fll_running),
       .o_afc_phase  (afc_phase)
   );
 
@@ -296,14 +298,16 @@ module tb_carrier;
     repeat (SETTLE_CYCLES) @(negedge clk);
     checks++;
     if (longint'(freq) != model.freq || int'(afc_phase) != model.phase ||
-        u_dut.centre_r != model.centre) begin
+        u_dut.centre_r != model.centre || fll_running != model.fll_running) begin
       fail($sformatf(
-           "%s: freq %h phase %0d, expected %h phase %0d",
+           "%s: freq %h phase %0d FLL running %0d, expected %h phase %0d FLL running %0d",
            what,
            freq,
            afc_phase,
+           fll_running,
            model.freq,
-           model.phase
+           model.phase,
+           model.fll_running
            ));
     end
   endtask

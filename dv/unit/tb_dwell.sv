@@ -59,6 +59,9 @@ module tb_dwell;
   int                               carrier_drift = 0;
   logic           [    INDEX_W-1:0] drift_index;
 
+  // FLL pull-in still under way, as the bench sets it for each burst of the carrier check
+  logic                             fll_running = 1'b0;
+
   always @(posedge clk) begin
     drift_index <= index;
     if (!rst_n || carrier_cmd.restore) carrier_word <= cfg.search_centre;
@@ -88,6 +91,7 @@ module tb_dwell;
       .i_finger_status(finger_status),
       .o_carrier_cmd  (carrier_cmd),
       .i_freq         (carrier_word),
+      .i_fll_running  (fll_running),
       .i_burst_event  (burst_event),
       .o_state        (state),
       .o_tracking     (tracking),
@@ -511,8 +515,10 @@ module tb_dwell;
         end
       end
       // Keep the centre cell for a preamble run only, as the engine does
-      if (!(path && acq_running.whole)) r.centre = '0;
-      else begin
+      if (!(path && acq_running.whole)) begin
+        r.centre = '0;
+        r.strongest = '0;
+      end else begin
         whole_result_cycle = cyc;
         whole_result_word  = longint'(carrier_word);
       end
@@ -3037,7 +3043,7 @@ module tb_dwell;
 
   // Cycle and carrier word of the last preamble run result, and the set the check gives after it
   localparam int CHECK_CYCLES = 30;
-  localparam int FRACTION_DIVIDE_CYCLES = 7;
+  localparam int CHECK_CYCLES_SHORT = 26;
   longint whole_result_cycle = -1;
   longint whole_result_word = -1;
 
@@ -3054,35 +3060,80 @@ module tb_dwell;
     end
   end
 
-  // Carrier word that the check should set, or -1 for none
-  // Every preamble run of a periodic search with N below 2P is checked. The bin and fraction of
-  // its centre cell correct the word at the cell's middle sample, and the result is kept within
-  // -8.5 to +7.5 bins of the search centre. With the FLL on it is set only when the centre cell
-  // exceeds twice the hand-off's, each taken against the noise sum of its own result, and it lies
-  // more than half a bin from the word in use at the run's result.
+  // Highest set bit of a value, 0 for 0
+  function automatic int top_bit(input longint value);
+    int top = 0;
+    for (int i = 0; i < 63; i++) if (value[i]) top = i;
+    return top;
+  endfunction
+
+  // Carrier word that the check should set, or -1 for none, and whether the FLL restarts with it
+  // Every preamble run of a periodic search with N below 2P is checked. The centre cell, the
+  // strongest cell where it lies more than two offsets from it, and the word in usable at the run's
+  // result (for a hand-off cell that the centre cell has not outgrown) are averaged, each weighed
+  // by its energy times the other result's noise sum with both sums cut to 16 bits, the hand-off's
+  // at half. The move is
+  // set when the FLL is not running, or when the centre cell has grown and the move exceeds half
+  // a bin, and then the FLL restarts. The word is kept within -8.5 to +7.5 bins of the centre.
   function automatic longint carrier_check_word(
       input longint cell_word, input longint result_word, input longint handoff_energy,
-      input longint handoff_noise, input longint run_noise, input peak_t centre);
-    longint bin = longint'(centre.location.bin);
-    longint correction;
-    longint place;
-    longint word;
-    longint difference;
+      input longint handoff_noise, input longint run_noise, input peak_t centre,
+      input peak_t strongest, input bit running, output bit restart);
     longint half_bin = 64'sh10_0000;
     longint base = longint'(cfg.search_centre) - half_bin;
-    if (!centre.valid || centre.flat) return -1;
+    longint noise_shift, total_shift, handoff_scaled, run_scaled;
+    longint weight_centre, weight_handoff, weight_strongest, total, divisor;
+    longint share_centre, share_strongest, distance, delta, move, place;
+    longint estimate[2];
+    peak_t cells[2];
+    bit grown, far, usable;
+    restart = 0;
+    if (!centre.valid) return -1;
     if (cfg.triggered || longint'(cfg.acq_window) >= 2 * longint'(cfg.code_period)) return -1;
-    if (bin >= 8) bin -= 16;
-    correction = bin * 64'h20_0000 + carrier_fraction(centre) * 64'h4000;
-    place = (cell_word + correction - base) & 64'h1FF_FFFF;
+    distance = longint'(strongest.location.offset) - longint'(centre.location.offset);
+    if (distance < 0) distance = -distance;
+    usable = strongest.valid && !strongest.flat && distance > 2;
+    if (centre.flat && !usable) return -1;
+
+    noise_shift = top_bit(handoff_noise | run_noise) - 15;
+    if (noise_shift < 0) noise_shift = 0;
+    handoff_scaled = handoff_noise >> noise_shift;
+    run_scaled = run_noise >> noise_shift;
+    weight_centre = centre.flat ? 0 : longint'(centre.energy) * handoff_scaled;
+    weight_handoff = handoff_energy * run_scaled;
+    weight_strongest = usable ? longint'(strongest.energy) * handoff_scaled : 0;
+    grown = weight_centre > 2 * weight_handoff;
+    total = weight_centre + weight_strongest + (grown ? 0 : weight_handoff / 2);
+    total_shift = top_bit(total) - 15;
+    if (total_shift < 0) total_shift = 0;
+    divisor = total >> total_shift;
+    if (divisor == 0) begin
+      share_centre = 0;
+      share_strongest = 0;
+    end else begin
+      share_centre = ((weight_centre >> total_shift) * 256) / divisor;
+      share_strongest = ((weight_strongest >> total_shift) * 256) / divisor;
+    end
+
+    cells[0] = centre;
+    cells[1] = strongest;
+    delta = 0;
+    foreach (cells[i]) begin
+      longint bin = longint'(cells[i].location.bin);
+      if (bin >= 8) bin -= 16;
+      estimate[i] = (cell_word - result_word + bin * 64'h20_0000 +
+                     carrier_fraction(cells[i]) * 64'h4000) & 64'h1FF_FFFF;
+      if (estimate[i] >= 64'h100_0000) estimate[i] -= 64'h200_0000;
+      estimate[i] = estimate[i] >>> 9;
+    end
+    delta = share_centre * estimate[0] + share_strongest * estimate[1];
+    move  = delta * 2;
+    far   = move > half_bin || move < -half_bin;
+    place = (result_word + move - base) & 64'h1FF_FFFF;
     if (place >= 64'h100_0000) place -= 64'h200_0000;
-    word = (base + place) & 64'hFFFF_FFFF;
-    if (cfg.fll_dumps == '0) return word;
-    if (longint'(centre.energy) * handoff_noise <= 2 * handoff_energy * run_noise) return -1;
-    difference = (word - result_word) & 64'hFFFF_FFFF;
-    if (difference >= 64'h8000_0000) difference -= 64'h1_0000_0000;
-    if (difference <= half_bin && difference >= -half_bin) return -1;
-    return word;
+    restart = grown && far;
+    if (running && !(grown && far)) return -1;
+    return (base + place) & 64'hFFFF_FFFF;
   endfunction
 
   // Draw the centre cell of burst n, grown past twice the hand-off's cell or not against the
@@ -3106,7 +3157,7 @@ module tb_dwell;
       centre.energy_below = centre.energy / 2;
       centre.energy_above = centre.energy / 2;
     end
-    if (n == 3) centre.flat = 1'b1;
+    if (n == 3 || n == 13) centre.flat = 1'b1;
     // Place bursts 5 and 6 just inside and just outside half a bin from the word
     if (n == 5) begin
       centre.location.bin = '0;
@@ -3119,6 +3170,23 @@ module tb_dwell;
       centre.energy_above = '0;
     end
     return centre;
+  endfunction
+
+  // Draw the strongest cell of burst n: the centre cell itself, a flat cell, a cell next to it or
+  // a stronger path further off
+  function automatic peak_t carrier_check_strongest(input int n, input peak_t centre);
+    peak_t  strongest;
+    longint energy;
+    int     offset;
+    if (n % 4 == 0 || n == 5 || n == 6) return centre;
+    energy = longint'(centre.energy) * longint'($urandom_range(60, 10)) / 10;
+    if (energy > 65535) energy = 65535;
+    offset = (n % 4 == 3) ? int'(centre.location.offset) + 2 :
+        path_acq_window / 2 + ($urandom_range(1) != 0 ? 1 : -1) *
+        int'($urandom_range(path_acq_window / 2 - 1, 4));
+    strongest = make_peak(1, int'(energy), offset, $urandom_range(15));
+    if (n == 9) strongest.flat = 1'b1;
+    return strongest;
   endfunction
 
   // Hand off, give the preamble run a centre cell and check the carrier commands that follow
@@ -3140,6 +3208,8 @@ module tb_dwell;
     plan_t detection;
     plan_t pre;
     peak_t centre;
+    peak_t strongest;
+    bit restart;
     string run_kind;
     string notes;
     detection = single_detection(1, chosen);
@@ -3149,9 +3219,13 @@ module tb_dwell;
     // the dwells of a round make them differ
     run_noise = handoff_noise * longint'($urandom_range(32, 4)) / 16;
     centre = carrier_check_cell(n, handoff_energy, handoff_noise, run_noise, grow);
+    strongest = carrier_check_strongest(n, centre);
+    // Leave the FLL running at the check in every third burst, and in bursts 5 and 6
+    fll_running = carrier_fll_dumps != 0 && (n % 3 == 1 || n == 5 || n == 6);
     pre = empty_path_plan(run_noise, 200);
     pre.exact = 1;
     pre.result.centre = centre;
+    pre.result.strongest = strongest;
     previous = handoff_count;
     plan_q.push_back(detection);
     path_plan_q.push_back(pre);
@@ -3175,18 +3249,30 @@ module tb_dwell;
       end
     end
     expect_true(middle_word >= 0, "no carrier word at the middle sample of the centre cell");
-    want = carrier_check_word(middle_word, whole_result_word, handoff_energy, handoff_noise,
-                              run_noise, centre);
-    check_cycles = fraction_short(centre) ? CHECK_CYCLES - FRACTION_DIVIDE_CYCLES : CHECK_CYCLES;
+    want = carrier_check_word(
+        middle_word,
+        whole_result_word,
+        handoff_energy,
+        handoff_noise,
+        run_noise,
+        centre,
+        strongest,
+        fll_running,
+        restart
+    );
+    check_cycles = (fraction_short(centre) && fraction_short(strongest)) ? CHECK_CYCLES_SHORT :
+        CHECK_CYCLES;
     due = want >= 0;
     if (uw_first) want = -1;
     run_kind = preamble_exact ? "from finger 0's first chip" : "moved on";
     notes = centre.flat ? " flat" : "";
     if (uw_first) notes = {notes, " after the unique word"};
     $display(
-        "[%0d] carrier check: hand-off word %h energy %0d, run %s, centre energy %0d bin %0d fraction %0d%s, %0d sets",
+        "[%0d] carrier check: hand-off word %h energy %0d, run %s, centre energy %0d bin %0d fraction %0d, strongest energy %0d offset %0d bin %0d fraction %0d%s%s, %0d sets",
         cyc, handoff_word, handoff_energy, run_kind, centre.energy, centre.location.bin,
-        carrier_fraction(centre), notes, sets);
+        carrier_fraction(centre), strongest.energy, strongest.location.offset,
+        strongest.location.bin, carrier_fraction(strongest), notes,
+        fll_running ? ", FLL running" : "", sets);
     if (want < 0) begin
       expect_true(sets == 0, $sformatf("carrier word %h set where none was due", set_word));
     end else begin
@@ -3198,7 +3284,8 @@ module tb_dwell;
         $display(
             "[%0d] carrier check: word %h set, %0d from the bench's", cyc, set_word, set_word - want
         );
-      expect_true(fll_with_set, "FLL not restarted with the checked word");
+      expect_true(fll_with_set == restart, $sformatf(
+                  "FLL start %0d with the checked word, expected %0d", fll_with_set, restart));
       expect_true(set_cycle - whole_result_cycle == check_cycles, $sformatf(
                   "checked word set %0d cycles after the preamble run result, expected %0d",
                   set_cycle - whole_result_cycle,

@@ -152,8 +152,8 @@ Time stamp, boundary and burst end:
 
 Acquisition, path search and reacquisition:
 
-- Carrier check: with the FLL on a whole cell is left to the pull-in and a cell filled above about 80% seldom passes the growth test of twice its noise-scaled energy, and the check's estimate has the noise of one M-chip cell, up to 0.37 bin off at M = 128 and 8 dB with the FLL off.
-- Frequency word with two paths at M = 128: the report's word can lie 0.5 to 0.9 bin off although the preamble meets the bound (`top_paths_freq_word_m128_fll_dqpsk`, `top_paths_freq_word_m128_fll_off_dqpsk`), because the estimate of one 128-chip cell carries 0.4 to 0.7 bin rms of noise on these paths with the requantizer's clamp, and no longer estimate is made before the unique word.
+- Carrier check: while the FLL still pulls in at the check a whole hand-off cell is left to the pull-in, a cell filled above about 80% seldom passes the growth test of twice its noise-scaled energy, and with one path the average holds only the hand-off's cell and the run's centre cell. The hand-off's estimate is weighed at half for the requantizer clamp at the reset `AGC_TARGET` and `IN_SHIFT`, a factor not measured at other settings, and an error that the hand-off's cell and the run's cells share is not averaged out (`top_paths_freq_word_m128_fll_dqpsk_s706`, 0.63 bin at 8 dB with both cells on the stronger path, cause not traced).
+- Data symbol 0 with two paths at M = 128: `top_paths_freq_word_m128_fll_dqpsk` and `top_paths_freq_word_m128_fll_off_dqpsk` have one bit error each in data symbol 0 of one burst. In the burst traced, that symbol is combined from fingers 0 and 1 with a phase 40 degrees off, while the next four come from finger 0 alone within 6 degrees, so the first data symbol takes a wrong contribution from finger 1 (not traced further).
 - Requantizer: at the reset `AGC_TARGET` and `IN_SHIFT` the acquisition filter input is about 22 LSB rms per rail against the clamp of ±7, so most samples clip, and a clamp on each rail turns the phase of a cell whose amplitude varies from chip to chip.
 - Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
