@@ -2192,7 +2192,10 @@ preamble at the bound) and the four lines
 ``top_paths_freq_word_m128_fll_dqpsk_s103`` and ``_s105`` (10 dB, preambles
 1.2 times the bound plus 200 chips) report every frequency word within half a
 bin. The first two are still known failing, on a bit error in data symbol 0
-of one burst each (see Known issues in the README).
+of one burst each (see Known issues in the README), and so are
+``top_paths_freq_word_m128_fll_dqpsk_s706`` (0.63 bin) and
+``top_paths_freq_word_m128_fll_off_dqpsk_s180`` (0.57 bin), whose words
+stay beyond half a bin.
 
 Configuration
 ~~~~~~~~~~~~~

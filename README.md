@@ -152,7 +152,7 @@ Time stamp, boundary and burst end:
 
 Acquisition, path search and reacquisition:
 
-- Carrier check: while the FLL still pulls in at the check a whole hand-off cell is left to the pull-in, a cell filled above about 80% seldom passes the growth test of twice its noise-scaled energy, and with one path the average holds only the hand-off's cell and the run's centre cell. The hand-off's estimate is weighed at half for the requantizer clamp at the reset `AGC_TARGET` and `IN_SHIFT`, a factor not measured at other settings, and an error that the hand-off's cell and the run's cells share is not averaged out (`top_paths_freq_word_m128_fll_dqpsk_s706`, 0.63 bin at 8 dB with both cells on the stronger path, cause not traced).
+- Carrier check: while the FLL still pulls in at the check a whole hand-off cell is left to the pull-in, a cell filled above about 80% seldom passes the growth test of twice its noise-scaled energy, and with one path the average holds only the hand-off's cell and the run's centre cell. The hand-off's estimate is weighed at half for the requantizer clamp at the reset `AGC_TARGET` and `IN_SHIFT`, a factor not measured at other settings, and an error that the hand-off's cell and the run's cells share is not averaged out (`top_paths_freq_word_m128_fll_dqpsk_s706`, 0.63 bin at 8 dB with both cells on the stronger path, cause not traced), nor does a hand-off on the weaker path that lies a bin off (`top_paths_freq_word_m128_fll_off_dqpsk_s180`, 0.57 bin at 10 dB).
 - Data symbol 0 with two paths at M = 128: `top_paths_freq_word_m128_fll_dqpsk` and `top_paths_freq_word_m128_fll_off_dqpsk` have one bit error each in data symbol 0 of one burst. In the burst traced, that symbol is combined from fingers 0 and 1 with a phase 40 degrees off, while the next four come from finger 0 alone within 6 degrees, so the first data symbol takes a wrong contribution from finger 1 (not traced further).
 - Requantizer: at the reset `AGC_TARGET` and `IN_SHIFT` the acquisition filter input is about 22 LSB rms per rail against the clamp of ±7, so most samples clip, and a clamp on each rail turns the phase of a cell whose amplitude varies from chip to chip.
 - Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
