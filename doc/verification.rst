@@ -314,8 +314,12 @@ sums of every evaluation and the carrier word. For a cell of M = 128 chips,
 ``python3 dv/model/handoff_cell.py FOLDER START:OFFSET`` checks its segment
 sums against the fixed-point model and compares the turn between them with
 that of the transmitted chips, with and without the requantizer's clamp and
-with noise of the recorded level. It fails when the segment sums differ from
-the model.
+with noise of the recorded level. The transmitted chips are turned by the
+carrier that the word in use leaves on the filter input, taken from the
+dump's word lines and the channel's offset, and the script prints that
+offset in bins. ``--extra-shift K`` requantizes the modelled cases K bits
+more coarsely than the recorded shift. It fails when the segment sums differ
+from the model.
 
 Three settings exist for the path tests. ``+on_at1=S`` to ``+on_at3=S`` put
 path 1 to 3 of every burst on the air only from data symbol S, and
@@ -2192,10 +2196,15 @@ preamble at the bound) and the four lines
 ``top_paths_freq_word_m128_fll_dqpsk_s103`` and ``_s105`` (10 dB, preambles
 1.2 times the bound plus 200 chips) report every frequency word within half a
 bin. The first two are still known failing, on a bit error in data symbol 0
-of one burst each (see Known issues in the README), and so are
-``top_paths_freq_word_m128_fll_dqpsk_s706`` (0.63 bin) and
-``top_paths_freq_word_m128_fll_off_dqpsk_s180`` (0.57 bin), whose words
-stay beyond half a bin.
+of one burst each, which comes from a stale word of the product buffers (see
+Known issues in the README). ``top_paths_freq_word_m128_fll_dqpsk_s706``
+(0.63 bin) and ``top_paths_freq_word_m128_fll_off_dqpsk_s180`` (0.57 bin)
+are known failing because the clamp of the path run's requantizer shrinks the
+run cells' estimates toward the word in use.
+``top_paths_freq_word_m128_fll_dqpsk_shift6_s141`` and
+``top_paths_freq_word_m128_fll_off_dqpsk_shift6_s152`` run the 10 dB cases
+at ``IN_SHIFT`` 6. Every word of both lies within half a bin, and the second
+is known failing on a late burst end (see Known issues in the README).
 
 Configuration
 ~~~~~~~~~~~~~

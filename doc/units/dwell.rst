@@ -950,7 +950,13 @@ finely than the run, so at the reset ``AGC_TARGET`` and ``IN_SHIFT`` its
 clamp of ±7 takes most samples (see Samples and offsets in the acquisition
 engine guide). A clamp on each rail turns the phase of a cell whose amplitude
 varies from chip to chip, which widens the spread of the hand-off's
-estimate. A strongest cell within two offsets of the centre
+estimate. The factor of one half is not derived from that spread. It was
+chosen on trial runs of the two-path cases at M = 128 and 10 dB chip SNR
+(the ``top_paths_freq_word_m128`` lines of the top tests) at the reset
+``AGC_TARGET`` and ``IN_SHIFT``, and it rests on those runs alone. The run's
+own cells are clamped too, and the clamp shrinks their estimates toward the
+word in use, which the weights do not allow for (see Known issues in the
+README). A strongest cell within two offsets of the centre
 cell lies on the same path and is left out, as is the strongest cell of a
 single path, which is the centre cell itself.
 

@@ -25,7 +25,7 @@ AGC_LIMIT = 2047
 
 
 def read_dump(path):
-    dump = {"x": {}, "s": [], "d": [], "g": []}
+    dump = {"x": {}, "s": [], "d": [], "g": [], "w": []}
     last = None
     for line in path.read_text().splitlines():
         words = line.split()
@@ -42,7 +42,9 @@ def read_dump(path):
                 dump["g"].append({})
             last = values[0]
             dump["g"][-1][values[0]] = tuple(values[1:])
-        elif words[0] != "w":
+        elif words[0] == "w":
+            dump["w"].append(tuple(values))
+        else:
             raise ValueError(f"unknown dump line: {line}")
     return dump
 
@@ -90,7 +92,16 @@ def ideal(truth, burst, indices):
     return out * np.exp(1j * channel["phase"])
 
 
-def trace_cell(dump, truth, start, offset, trials, rng):
+def residual(dump, truth, indices):
+    """Carrier left on the filter input by the word in use, in cycles per sample for every index.
+    A word counts from the sample of its dump line on, so a cell should not span a change."""
+    words = np.zeros(indices.size)
+    for sample, word in dump["w"]:
+        words[indices >= sample] = word
+    return truth["channel"]["carrier"] - words / 2.0**32
+
+
+def trace_cell(dump, truth, start, offset, trials, rng, extra_shift=0):
     index = [i for i, (s, _) in enumerate(dump["d"]) if s == start]
     if not index:
         raise ValueError(f"no dwell starts on sample {start}")
@@ -123,7 +134,9 @@ def trace_cell(dump, truth, start, offset, trials, rng):
 
     # Fit the settled gain and block gains of the ideal two-path input
     burst = [b for b in truth["bursts"].values() if b["start"] <= newest][-1]
-    clean = ideal(truth, burst, indices)
+    offset = residual(dump, truth, indices)
+    clean = ideal(truth, burst, indices) * np.exp(2j * np.pi * np.cumsum(offset))
+    print(f"  carrier left by the word in use {offset.mean() * 2.0**32 / fraction.BIN_WORD:+.3f} bins")
     late = indices > newest - FIT_SAMPLES
     settled = np.vdot(clean[late], samples[late]) / np.vdot(clean[late], clean[late])
     noise = samples[late] - settled * clean[late]
@@ -137,6 +150,10 @@ def trace_cell(dump, truth, start, offset, trials, rng):
 
     # Turn of the recorded input and of noise-free inputs
     rotation = np.exp(1j * np.angle(settled))
+    # Requantize the modelled cases with the extra shift, if one is asked for
+    shift += extra_shift
+    if extra_shift:
+        print(f"  modelled cases requantized with shift {shift}")
     cases = {
         "recorded input, requantized": requantize(samples, shift),
         "recorded input, no clamp": samples,
@@ -170,6 +187,8 @@ def main():
     parser.add_argument("cells", nargs="+", help="DWELL_START:OFFSET")
     parser.add_argument("--trials", type=int, default=400)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--extra-shift", type=int, default=0,
+                        help="requantize the modelled cases this many bits more coarsely")
     args = parser.parse_args()
     dump = read_dump(args.folder / "acq_dump.txt")
     truth = check_plant.read_truth(args.folder / "chan_truth.txt")
@@ -177,7 +196,7 @@ def main():
     good = True
     for cell in args.cells:
         start, offset = (int(v) for v in cell.split(":"))
-        good &= trace_cell(dump, truth, start, offset, args.trials, rng)
+        good &= trace_cell(dump, truth, start, offset, args.trials, rng, args.extra_shift)
     return 0 if good else 1
 
 
