@@ -598,8 +598,8 @@ task automatic run_random();
   random_checks(open);
 endtask
 
-// Print finger commands, lock changes and main-finger moves at +trace=3, and path runs with
-// their peak lists and the delay of each candidate against each finger
+// Print finger commands, lock changes, main-finger moves and symbol phase commands at +trace=3,
+// and path runs with their peak lists and the delay of each candidate against each finger
 initial void'($value$plusargs("trace=%d", trace));
 
 logic                    [snf_pkg::NUM_FINGERS-1:0] traced_lock = '0;
@@ -680,6 +680,18 @@ always @(posedge clk) begin
       $display("[%0t] main finger %0d at sample %0d", $time, dut.main_finger, front_end.next_index);
       traced_main = dut.main_finger;
     end
+    if (dut.u_symbol.command_valid || dut.u_symbol.step_valid || dut.u_symbol.bank_valid)
+      $display(
+          "[%0t] symbol phase %0s, delta %0d at sample %0d, finger 0 code phase %0d fine %0d",
+          $time,
+          dut.u_symbol.command_valid ? "alignment" : dut.u_symbol.bank_valid ? "bank" : "loop",
+          dut.u_symbol.command_valid ? int'(dut.u_symbol.command_delta) :
+          dut.u_symbol.bank_valid ? int'(dut.u_symbol.bank_delta) :
+          dut.u_symbol.step_later ? 1 : -1,
+          front_end.next_index,
+          dut.finger_status[0].code_phase,
+          dut.finger_status[0].fine
+      );
     if (dut.u_dwell.state_r != traced_state) begin
       $display("[%0t] channel %s at sample %0d", $time, dut.u_dwell.state_r.name(),
                front_end.next_index);
