@@ -9,6 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+from snf_model import fine  # noqa: E402
 from snf_model.fine import BANK_W, estimate  # noqa: E402
 
 # Turn of the new symbol against the old one, per term of the fine timing
@@ -48,6 +49,68 @@ def bank_curve(rng, sf, snr_db, alt, where, width):
     return np.concatenate([[0.0], np.cumsum(terms)])
 
 
+# Unique word of the top testbench and the DQPSK turn of each dibit, in quarter turns
+UNIQUE_WORD = "11100111000110100100000111111000"
+DIBIT_TURNS = {"00": 0, "01": 1, "11": 2, "10": 3}
+
+# Chips a decision follows its boundary in the replay, and the chip amplitude
+DECISION_LAG = 8
+AMPLITUDE = 200.0
+
+
+def search_error(rng, sf, snr_db, preamble):
+    """Chip error of the design's alignment on one burst: the hypotheses and window engines of
+    the model run on noisy chips of an unmodulated preamble and the unique word, and the step
+    search takes the boundary from the estimates of every hypothesis at the end of the word."""
+    model = fine.FineTiming(sf, True, 0)
+    offsets = fine.offsets(sf)
+    winner = int(rng.integers(len(offsets)))
+    start = offsets[winner]
+    turns = [0] * preamble + [DIBIT_TURNS[UNIQUE_WORD[k:k + 2]]
+                              for k in range(0, len(UNIQUE_WORD), 2)]
+    turns += [int(t) for t in rng.integers(4, size=2)]
+    phases = np.cumsum(turns) % 4
+    carrier = rng.random() * 2 * np.pi
+    sigma = AMPLITUDE * np.sqrt(10 ** (-snr_db / 10) / 2)
+    queue = []
+    seen = 0
+    for chip in range((len(phases) + 1) * sf + start):
+        symbol = (chip - start) // sf
+        value = 0j
+        if symbol >= 0:
+            value = AMPLITUDE * np.exp(1j * (carrier + np.pi / 2 * phases[min(symbol,
+                                                                            len(phases) - 1)]))
+        value += sigma * (rng.normal() + 1j * rng.normal())
+        model.chip(chip % sf, chip // sf, int(round(value.real)), int(round(value.imag)), chip)
+
+        # Decide every product a few chips after its boundary, once its window is closed
+        keys = list(model.products)
+        queue += [(chip + DECISION_LAG, key) for key in keys[seen:]]
+        seen = len(keys)
+        while queue and queue[0][0] <= chip:
+            hyp, index = queue.pop(0)[1]
+            model.decide(hyp, index, 0)
+    estimates = [estimate(model.history[h][:fine.HISTORY]) for h in range(fine.NUM_HYPS)]
+    measured = [bool(model.history[h]) for h in range(fine.NUM_HYPS)]
+    _, raw = model.search(winner, estimates, measured)
+    return raw - start
+
+
+def search(rng, args):
+    """Share of bursts whose alignment by the step search is k chips off."""
+    print(f"fine_stats: DQPSK SF {args.sf}, step search over every hypothesis, "
+          f"{args.preamble}-symbol preamble and the 16-symbol unique word")
+    for snr in args.snr:
+        errors = np.array([search_error(rng, args.sf, snr, args.preamble)
+                           for _ in range(args.trials)])
+        print(f"fine_stats: {snr:6.2f} dB: true chip {np.mean(errors == 0):.3f}, one chip early "
+              f"{np.mean(errors == -1):.3f}, one chip late {np.mean(errors == 1):.3f}, further "
+              f"{np.mean(abs(errors) > 1):.3f} ({args.trials} bursts)")
+        sys.stdout.flush()
+    print("fine_stats: done")
+    return 0
+
+
 def describe(args):
     if args.dbpsk:
         return "fine_stats: DBPSK, every change 180 degrees"
@@ -80,8 +143,14 @@ def main(argv):
                         help="chip errors k of the tail")
     parser.add_argument("--dbpsk", action="store_true",
                         help="every change a half turn, as in DBPSK")
+    parser.add_argument("--search", action="store_true",
+                        help="print the chip error of the step search on whole bursts instead")
+    parser.add_argument("--preamble", type=int, default=8,
+                        help="unmodulated preamble symbols before the unique word, for --search")
     args = parser.parse_args(argv)
     rng = np.random.default_rng(args.seed)
+    if args.search:
+        return search(rng, args)
     where = args.sf // 16
     if args.tail:
         return tail(rng, args, where)

@@ -251,6 +251,52 @@ def path_miss(rng, chips, dumps, amplitude, noise, thresh, runs=RUNS):
     return float(np.mean(sums < thresh * dumps))
 
 
+def frame_miss(rng, sf, dumps, amplitude, noise, thresh, slip, runs=RUNS):
+    """Probability that a steady DQPSK path misses a test of symbol dumps whose frame lies slip
+    chips off the transmitted boundary, so that every dump holds slip chips of the next symbol."""
+    total = 1.0 + 2.0 * noise
+    sums = np.zeros(runs)
+    for _ in range(dumps):
+        turn = np.exp(0.5j * np.pi * rng.integers(4, size=runs))
+        scale = math.sqrt(noise * sf / 2.0)
+        prompt = amplitude * ((sf - slip) + slip * turn)
+        prompt = prompt + scale * (rng.standard_normal(runs) + 1j * rng.standard_normal(runs))
+        sums += np.abs(prompt) ** 2 / (sf * total)
+    return float(np.mean(sums < thresh * dumps))
+
+
+def lost_within(p_pass, tests, start=LOCK_MAX, lock_max=LOCK_MAX):
+    """Probability that a counter started at start reaches 0 within the given tests."""
+    state = np.zeros(lock_max + 1)
+    state[start] = 1.0
+    lost = 0.0
+    for _ in range(tests):
+        moved = np.zeros(lock_max + 1)
+        moved[1:] += p_pass * state[:-1]
+        moved[lock_max] += p_pass * state[lock_max]
+        moved[:-1] += (1.0 - p_pass) * state[1:]
+        lost += moved[0]
+        moved[0] = 0.0
+        state = moved
+    return lost
+
+
+def frame_points(rng, sf, snr, tests, value, dwell=DWELL):
+    """Print the misses of a steady path after symbol lock on the true frame and one chip off,
+    at the chip centre and up to a quarter chip off, and the chance of a loss of lock within the
+    given tests."""
+    noise = 10.0 ** (-snr / 10.0)
+    dumps = symbol_test_dumps(sf, dwell)
+    print(f"lock: SF {sf} at {snr:+.2f} dB, tests of {dumps} symbol dumps, {tests} tests from "
+          f"LOCK_MAX {LOCK_MAX}")
+    for slip in (0, 1):
+        for offset in (0.0, 0.125, 0.25):
+            amplitude = raised_cosine(offset, ROLL_OFF)
+            miss = frame_miss(rng, sf, dumps, amplitude, noise, value, slip)
+            print(f"lock:   frame {slip} chip off, timing {offset:.2f} chip off: misses "
+                  f"{miss:.3f} of the tests, lock lost in {lost_within(1.0 - miss, tests):.3f}")
+
+
 def locked_after(p_pass, tests, p_hold=0.0):
     """Probability that the counter is above 0 after the given number of tests."""
     p_miss = 1.0 - p_pass - p_hold
@@ -294,8 +340,16 @@ def main():
     parser.add_argument("--check", type=lambda text: int(text, 0), default=None,
                         help="fail unless the derived threshold equals this value")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--frame", nargs=3, type=float, metavar=("SF", "SNR", "TESTS"),
+                        help="print only a steady path's misses and losses of lock after "
+                             "symbol lock, on the true frame and one chip off")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
+    if args.frame:
+        thresh = reset_threshold() if args.thresh is None else args.thresh
+        sf, snr, tests = args.frame
+        frame_points(rng, int(sf), snr, int(tests), thresh / 256.0)
+        return 0
 
     # Derive the threshold from the wrong-phase statistics
     derived = reset_threshold()
