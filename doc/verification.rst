@@ -1728,6 +1728,31 @@ measurements at this SNR the model puts 63% of alignments more than a chip
 off (symbol unit guide, Limitations), so the test's 1-chip tolerance is not
 met on most seeds.
 
+``top_lowsnr_single_path_2009``, ``_2006`` and ``_101`` (DQPSK, SF 16, one
+steady path at -5.75 to -5.9 dB chip SNR, 3 bursts of 500 data symbols, no
+erasure and no loss of lock allowed) were traced with ``+trace=3``, which
+prints every symbol phase command with its source. In one burst of each the
+alignment at the unique word ends a chip off (137 or 139 where 138 is true),
+and neither the symbol timing loop nor a flank move steps the frame. The
+finger stays on its path throughout, because its code phase keeps the same
+offset from the channel's up to the loss of lock. The alignment equals the
+model (``check_fine.py`` on a ``+fine_dump=1`` run of seed 2009, whose first
+burst is the chip-off one), and the model's step search is a chip or more off
+in 31% of bursts at -5.9 dB (symbol unit guide, Limitations). On the chip-off
+frame of seed 2009 the main finger's mean prompt power on 16-chip symbol
+dumps was 464 against 595 and 641 in the two bursts on the true frame (a
+scratch monitor of the dumps, not in the bench), its lock test failed 31 of
+47 tests (``+trace=4``), and the fade check erased from the fourth failure in
+a row on. In seed 2009 the lock ran out and the REACQ timeout truncated
+burst 0 at 393 symbols, before the bank's frame point. In seeds 2006 and 101
+the bank moved the frame back by one chip at its frame point, but inside the
+gap, so the report kept the frame from before it (interface specification,
+Burst report). The error thus comes from the specified estimators and from
+the lock test's margin on symbol dumps at this SNR, not from a fault in a
+loop, and the RTL was not changed. The bit-error allowances are those of
+``symbol_weight.py --allowance 16 0 0 SNR 3000 --main-only`` for the one
+finger.
+
 The symbol timing loop needs 8 differences of its updates before its first
 decision. At SF 1,000 and -6 dB chip SNR a burst of 16 data symbols gets no
 step, and no prior for the noise sum helped (symbol unit guide, Symbol timing
@@ -2213,9 +2238,12 @@ Configuration
 The reset ``LOCK.THRESH`` of 0x01F2 keeps a single path locked down to about
 -13 dB chip SNR with 64-chip dumps, and lower once the dumps follow longer
 symbols. Below that the random test writes half the main path's lock
-statistic instead (see Random test). At SF 4 a second path at a quarter of
-the main path's power loses lock once the dumps follow the symbols, because a
-4-chip dump leaves it close to the floor (finger unit guide, Lock detector).
+statistic instead (see Random test). Shorter symbol dumps need more. At SF 16
+a single path at -5.9 dB chip SNR misses about a third of its tests on the
+true frame and about half with the frame a chip off. At SF 4 a second path at
+a quarter of the main path's power loses lock once the dumps follow the
+symbols, because a 4-chip dump leaves it close to the floor (finger unit
+guide, Lock detector).
 
 Random seeds
 ~~~~~~~~~~~~

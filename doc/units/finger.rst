@@ -701,7 +701,13 @@ dumps long, which the table does not cover.
 
 A single path on its own finger passes more than half of its tests at the
 reset values down to about −13 dB chip SNR with 64-chip dumps, and lower with
-longer dumps. Short symbol dumps need more. At SF 4 a single path needs about
+longer dumps. Short symbol dumps need more. At SF 16 a test of four symbol
+dumps misses a single path at -5.9 dB chip SNR in 0.34 of its tests at the
+chip centre and 0.40 an eighth of a chip off. A symbol frame one chip off the
+transmitted boundary puts a chip of the neighbouring symbol in every dump, and
+the misses then rise to 0.46 and 0.52, so the counter drifts down and loses
+lock within 115 tests in about 0.1 to 0.4 of the bursts (``python3
+dv/model/lock_stats.py --frame 16 -5.9 115``). At SF 4 a single path needs about
 +2 dB chip SNR, and a path at a quarter of the main path's power lies too
 close to the floor of a 4-chip dump, so its finger loses lock once the dumps
 follow the symbols. A longer ``LOCK.DWELL`` keeps such a path at the cost of

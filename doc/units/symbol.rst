@@ -1648,6 +1648,21 @@ Limitations
   the guard time at low chip SNR, use a longer unique word, which gives the
   fine timing more measurements. The bank can move the frame by W chips at
   most, and only when F is 2 or more.
+- At SF 16 each window holds two chips, so a measurement is -1, 0 or +1, and
+  a false change decided on the unmodulated preamble adds a measurement with
+  no boundary in it. With one path at -5.9 dB chip SNR and the 16-symbol
+  unique word of the top testbench, the step search puts 69% of bursts on the
+  true chip, 24% one chip off and 7.5% further off (``python3
+  dv/model/fine_stats.py --search --sf 16 --snr -5.9 --trials 600``, which
+  runs the model of the hypotheses on noisy chips with the winner on the
+  true hypothesis). The bank corrects such a frame only at its frame point,
+  near the end of the burst. Until then every symbol dump of the fingers
+  holds a chip of the neighbouring symbol, which at this SNR leaves the lock
+  test passing about half of the time (finger unit guide, Lock detector). A
+  burst whose lock runs down before the frame point is erased from the fade
+  gap on, and the time stamp keeps the frame from before the gap, so the
+  bank's move in the gap does not reach the report.
+  ``top_lowsnr_single_path_2009``, ``_2006`` and ``_101`` are such bursts.
 - A unique word without a phase change gives the hypotheses at the boundary
   no measurement before ``uw_found``. With no measurement at all the
   alignment stays on the winner's offset, which can lie up to half a symbol

@@ -143,6 +143,7 @@ Time stamp, boundary and burst end:
 - Guard time: `top_sf65536` and `top_sf65536_pullin_uw` restart the search late because the alignment puts their frame 45 and 46 chips late, which the noise of their shared seed puts on both unique-word changes (K is 0, so no bound applies).
 - `top_random_s1`: at SF 65,536 and -9.3 dB the stamp lies 10.49 samples and the code phase 5 chips off, inside the burst's bound, because the main finger runs about 550 ppm ahead of its path.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off, and the model puts 63% of alignments more than a chip off there.
+- One path at SF 16 near -6 dB chip SNR: the unique-word alignment ends a chip or more off in about 31% of bursts, which is the model of the specified step search, and the bank corrects it only at its frame point near the burst end. The chip-off symbol dumps leave the lock test passing about half the time, so the lock can run down first, and the burst is then erased from the gap on and keeps the chip error where the bound is 0 chips (`top_lowsnr_single_path_2009`, `_2006`, `_101`).
 - Boundary bank: it sums only the data transitions of the fingers in lock at `uw_found`, so a finger that locks later adds nothing, and a queued pass below SF 50 (two fingers) or SF 100 (four) uses the reference finger alone.
 - Symbol timing loop: a second path inside the symbol biases its error (-0.68 chip in `top_random_s8`, +1.03 chip in `top_paths_sf32_weak_first26_late_step_dbpsk`), so it is held from the boundary bank's decision past the stamp's symbols, and with the bank off (F below 1) a biased step can still reach the stamp.
 - Unique-word choice: the earlier of equal correlations is kept, so the winner and the step search's tie-break can lie half a symbol from the boundary, and a match with errors 2.5 or more symbols early, or one in a burst of one data symbol, is not compared with the true match after it.
@@ -178,7 +179,7 @@ Carrier, lock and AGC:
 - Lock before symbol lock: dumps of 4 to 8 chips at SF 16 or below leave a sub-dump too little power, so a short `LOCK_MAX` can still lose lock in the unique word.
 - Lock detector: a finger on a wrong code phase is locked in up to about a tenth of its tests at `LOCK.DWELL` 4, and above SF 8 more at a lower `LOCK.DWELL` (0.17 of the tests at SF 16 and `LOCK.DWELL` 1), and at SF 4 a path at a quarter of the main path's power loses lock at the reset `LOCK` values (not measured again with the 32-chip lock test after symbol lock).
 - DLL before symbol lock: a dump that holds a quarter of its chips across a data phase change keeps half its magnitude and full loop weight, so the finger can still wander about 0.2 chip, and a finger that sees only cancelled dumps from its assignment on loses the weighting's reference level.
-- `LOCK.THRESH`: the reset value holds a single path only down to about -13 dB chip SNR with 64-chip dumps.
+- `LOCK.THRESH`: the reset value holds a single path only down to about -13 dB chip SNR with 64-chip dumps, and at SF 16 on symbol dumps a path at -5.9 dB misses about a third of its tests on the true frame and about half with the frame a chip off.
 - FLL: each change of main finger drops its coherent sum.
 - AGC: with `AGC_TARGET` above about 2^13 only the small step is taken, so a level far off settles slowly.
 
