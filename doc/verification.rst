@@ -1747,7 +1747,12 @@ a row on. In seed 2009 the lock ran out and the REACQ timeout truncated
 burst 0 at 393 symbols, before the bank's frame point. In seeds 2006 and 101
 the bank moved the frame back by one chip at its frame point, but inside the
 gap, so the report kept the frame from before it (interface specification,
-Burst report). The error thus comes from the specified estimators and from
+Burst report). Note that ``+trace=3`` changes the outcome of these two seeds
+on the same binary (190 and 68 erased symbols against 142 and 215 without
+it), which was not traced, so their traces show a neighbouring run with the
+same chip-off alignment. Seeds 2012 (-5.95 dB) and 2021 (``LOCK_MAX`` 8,
+-5.53 dB) of the same line fail in the same way, one chip early and late, and
+are not in the test list. The error thus comes from the specified estimators and from
 the lock test's margin on symbol dumps at this SNR, not from a fault in a
 loop, and the RTL was not changed. The bit-error allowances are those of
 ``symbol_weight.py --allowance 16 0 0 SNR 3000 --main-only`` for the one
