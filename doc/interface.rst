@@ -789,7 +789,9 @@ All are shadow registers. A field's legal range is checked when you write
      -
      - ceiling of the lock counter. A finger at the ceiling holds its path,
        and only such a finger returns the channel from ``REACQ`` to
-       ``TRACK``.
+       ``TRACK``, or the main finger that a fade check has moved onto a
+       returned path once its counter is above ceil(``LOCK_MAX``/2)
+       (Lock loss and reacquisition, in the channel control guide).
    * - 0x0AC
      - ``DUMP``
      - 16:0

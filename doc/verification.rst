@@ -1039,8 +1039,7 @@ Test plan
        values
      - ``top_fade_sweep_lock_909``, ``top_fade_sweep_reset_932``,
        ``top_fade_sweep_reset_941``, ``top_fade_sweep_reset_946``
-     - as above. ``top_fade_sweep_lock_909``, ``_reset_941`` and
-       ``_reset_946`` fail (``dv/known_failing.list``)
+     - as above
    * - Two equal paths 3 chips apart at -2.843 dB chip SNR, SF 16, three
        bursts of 500 data symbols and no fade, where the main finger misses
        a lock test now and then

@@ -198,6 +198,7 @@ module snf_dwell
   // Status summaries
   logic                                any_locked;
   logic                                any_held;
+  logic                                path_main_moved;
   logic                                reacq_timeout;
   logic                                tracking;
   logic                                releasing_to_idle;
@@ -243,6 +244,7 @@ module snf_dwell
       .i_in_track_steps   (step_r >= STEP_TRACK),
       .i_lock_seen        (lock_seen_r),
       .i_main             (main_r),
+      .i_main_moved       (path_main_moved),
       .i_reacq_timeout    (i_cfg.reacq_timeout),
       .i_lock_max         (i_cfg.lock_max),
       .i_finger_status    (i_finger_status),
@@ -560,7 +562,8 @@ module snf_dwell
       .o_assigned           (assigned),
       .o_check              (path_check),
       .o_erase              (o_erase),
-      .o_stamp_hold         (o_stamp_hold)
+      .o_stamp_hold         (o_stamp_hold),
+      .o_main_moved         (path_main_moved)
   );
 
   // Guard a generator for the length of its jump

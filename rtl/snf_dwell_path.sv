@@ -71,7 +71,8 @@ module snf_dwell_path
     output logic           [NUM_FINGERS-1:0] o_assigned,
     output logic                             o_check,
     output logic                             o_erase,
-    output logic                             o_stamp_hold
+    output logic                             o_stamp_hold,
+    output logic                             o_main_moved
 );
 
   localparam int DELAY_W = 32;
@@ -317,6 +318,8 @@ module snf_dwell_path
   logic                                             flank_cand_r;
   logic                                             flank_take;
   logic                                             flank_moved_r;
+  logic                                             moved_r;
+  logic        [    FINGER_W-1:0]                   moved_finger_r;
   logic        [      TAIL_W-1:0]                   tail_r;
   logic        [   RUN_AGE_W-1:0]                   open_index_r;
   logic        [             1:0]                   open_settle_r;
@@ -803,6 +806,22 @@ module snf_dwell_path
                    i_finger_status[main_r].sym_start) begin
         tail_r <= tail_r - 1'b1;
       end
+    end
+  end
+
+  // Follow the finger that a fade check moved the main role to, while it stays locked
+  // Its path passed the run's threshold well above the own cell, so once the finger has passed a
+  // lock test it returns the channel from REACQ before its lock count reaches LOCK_MAX.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      moved_r        <= 1'b0;
+      moved_finger_r <= '0;
+    end else if (flank_take) begin
+      moved_r        <= 1'b1;
+      moved_finger_r <= flank_finger_r;
+    end else if (i_release || i_handoff_assign || main_set || promote_take ||
+                 !assigned_r[moved_finger_r] || !i_finger_status[moved_finger_r].locked) begin
+      moved_r <= 1'b0;
     end
   end
 
@@ -1431,6 +1450,7 @@ module snf_dwell_path
   assign o_check         = check_r;
   assign o_erase         = faded_r || (tail_r != '0);
   assign o_stamp_hold    = faded_r || flank_moved_r;
+  assign o_main_moved    = moved_r && (moved_finger_r == main_r);
 
 `ifndef SYNTHESIS
   a_erase_checked :

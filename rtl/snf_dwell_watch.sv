@@ -14,6 +14,7 @@ module snf_dwell_watch
     input logic                          i_in_track_steps,
     input logic                          i_lock_seen,
     input logic           [FINGER_W-1:0] i_main,
+    input logic                          i_main_moved,
     input logic           [        15:0] i_reacq_timeout,
     input logic           [         7:0] i_lock_max,
 
@@ -38,6 +39,8 @@ module snf_dwell_watch
 
   logic [  NUM_FINGERS-1:0] finger_locked;
   logic [  NUM_FINGERS-1:0] finger_held;
+  logic [              8:0] start_count;
+  logic                     moved_held;
   logic                     all_lost;
   logic                     burst_end;
   logic                     tracking;
@@ -47,14 +50,18 @@ module snf_dwell_watch
   logic                     reacq_expired_r;
 
   // A finger holds its path once its lock count has reached LOCK_MAX. A finger on noise or one
-  // just assigned is locked for a few tests, but it does not get there.
+  // just assigned is locked for a few tests, but it does not get there. A main finger that a fade
+  // check moved onto a strong path holds it once its count has risen above the starting value.
   for (genvar f = 0; f < NUM_FINGERS; f++) begin : g_locked
     assign finger_locked[f] = i_finger_status[f].active && i_finger_status[f].locked;
     assign finger_held[f]   = finger_locked[f] && (i_finger_status[f].lock_count >= i_lock_max);
   end
 
   assign o_any_locked = |finger_locked;
-  assign o_any_held = |finger_held;
+  assign start_count = 9'((9'(i_lock_max) + 9'd1) >> 1);
+  assign moved_held = i_main_moved && finger_locked[i_main] &&
+      (9'(i_finger_status[i_main].lock_count) > start_count);
+  assign o_any_held = |finger_held || moved_held;
   assign all_lost = i_lock_seen && !o_any_locked;
   assign burst_end = i_burst_event.complete || i_burst_event.uw_miss ||
       i_burst_event.truncated || i_burst_event.aborted;

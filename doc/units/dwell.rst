@@ -571,6 +571,13 @@ holds its path when it is active and locked with a ``lock_count`` of at least
 not when a finger is merely locked. A finger on noise passes a lock test now
 and then, and a finger that the path search assigns starts locked at
 ceil(``lock_max``/2), but neither reaches ``lock_max`` unless it is on a path.
+The main finger that a fade check has moved onto a returned path (see Fade
+check) also holds its path while it is locked with a ``lock_count`` above
+ceil(``lock_max``/2), that is from its first passing test after the move.
+Its path passed T\ :sub:`r` well above the old main finger's own cell, so
+one passing test is enough, and the channel does not wait the further
+``lock_max``/2 tests (32 symbols at the reset values) with the burst's
+symbols erased.
 
 Channel control counts the symbol starts (``chip_valid`` with ``sym_start``)
 of the main finger while in REACQ with no active finger locked. The count is
@@ -1905,13 +1912,9 @@ Limitations
   hypothesis are missing, so a word that has begun then can be lost.
 - The stronger path is judged by one cell of one preamble run. Two cells
   that both saturate at 65,535 count as equal, and the main finger stays.
-- When the main finger on the flank loses lock before the run that finds the
-  returned path, the channel stays in REACQ after the move until the new
-  finger climbs from ceil(``lock_max``/2) to ``lock_max``, 32 symbols at the
-  reset values, and these symbols are erased (``top_fade_sweep_reset_941``
-  and ``top_fade_sweep_reset_946``, known failing). A REACQ run can also give
-  a finger to the returned path and plan no move, and the main role then
-  waits for the next run (``top_fade_sweep_lock_179``, known failing).
+- A REACQ run can give a finger to the returned path and plan no move, and
+  the main role then waits for the next run (``top_fade_sweep_lock_179``,
+  known failing).
 - A returned path waits for a REACQ run. Each run is placed like every other
   path run, so its placement and the long start of the engine take about 850
   of the 1,400 samples between two results at SF 16, M = 512 and N = 256.
