@@ -1528,7 +1528,9 @@ strong, neither in the run's frame nor, for the main finger at ``LOCK_MAX``,
 by the candidate's delay from the main finger. A passing own cell ends it at once only when the run starts at
 least 2M - N/2 samples after the lock count first fell below ``LOCK_MAX``
 (or after the entry to ``REACQ``), with N = ``WINDOW``, and otherwise when
-the main finger then reaches ``LOCK_MAX`` before the next run's result. It also ends when a REACQ run finds a path more than twice as strong as
+the main finger then reaches ``LOCK_MAX`` before the next run's result with
+no move planned. In such an earlier run a path stronger than the own cell
+that gets a finger also takes the main role. It also ends when a REACQ run finds a path more than twice as strong as
 that own cell within half a chip of the main finger outside ``REACQ``, or
 when the main role moves, for example to a finger that such a run has given
 to that path (Fade check, in the channel control guide). Outside ``REACQ`` it also

@@ -307,6 +307,9 @@ module snf_dwell_path
   logic                                             flank_r;
   logic                                             flank_pair;
   logic                                             strong_cand;
+  logic                                             stale_cand;
+  logic                                             fresh_kept_r;
+  logic                                             weighing;
   logic        [    FINGER_W-1:0]                   flank_finger_r;
   logic                                             strong_any_r;
   logic        [ NUM_FINGERS-1:0]                   finger_held_r;
@@ -578,6 +581,9 @@ module snf_dwell_path
 
   assign own_pass = |(own_first_r & i_detect_pass);
   assign strong_cand = check_r && ({1'b0, i_peak[chosen_r].energy} > {own_kept_r, 1'b0});
+  assign stale_cand = check_r && reacq_run_r && !pre_run_r && !fresh_kept_r &&
+      (i_peak[chosen_r].energy > own_kept_r);
+  assign weighing = (step_r >= STEP_NEXT) && (step_r <= STEP_ASSIGN_FINGER);
   assign check_verdict = check_r && reacq_run_r && !pre_run_r && !(|lobe_over_r);
   assign check_clear = check_verdict && own_pass && run_fresh;
   assign stale_pass = check_verdict && own_pass && !run_fresh;
@@ -984,8 +990,10 @@ module snf_dwell_path
       end
 
       // Close the fade check once the main finger holds the path that a run found near it or on it
+      // The close waits while the run's candidates are weighed and while a move is planned, because
+      // a finger on the flank of a returned path can reach LOCK_MAX in the meantime.
       if (!check_r) pulled_r <= 1'b0;
-      if (pulled_r && check_r && main_held && (held_finger_r == main_r)) begin
+      if (pulled_r && check_r && main_held && (held_finger_r == main_r) && !weighing && !flank_r) begin
         check_r  <= 1'b0;
         faded_r  <= 1'b0;
         pulled_r <= 1'b0;
@@ -1194,6 +1202,7 @@ module snf_dwell_path
               path_next_r  <= '0;
               main_cell_r  <= main_cell;
               own_kept_r   <= own_cell_r;
+              fresh_kept_r <= run_fresh;
               pulled_r     <= stale_pass;
               held_close_r <= check_verdict && main_held && !check_clear;
               close_kept_r <= 1'b0;
@@ -1385,8 +1394,9 @@ module snf_dwell_path
             end
             // Plan the move off the main finger in a fade check for a path more than twice as strong
             // as the finger's own cell. The finger may sit on the flank of that path or have drifted
-            // further in the fade.
-            if (strong_cand && (!held_close_r || flank_cand_r)) begin
+            // further in the fade. A run placed too soon after the opening can hold the faded path
+            // in its own cell, so there any path stronger than that cell will do.
+            if ((strong_cand || stale_cand) && (!held_close_r || flank_cand_r)) begin
               flank_r        <= 1'b1;
               flank_finger_r <= target_r;
             end

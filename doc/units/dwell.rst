@@ -648,7 +648,10 @@ no check, because it marks the end of the burst. While the check is open:
   new finger takes the main role at its first chip (at its next chip when
   the path search gives a finger command in that cycle), and the old main
   finger is released in the same cycle with ``carrier_cmd.discard``. This closes the
-  check. The candidate is still taken or refused by the rules of Path search,
+  check. In a run that starts less than 2M - N/2 samples after the check
+  opened (see below), the own cell can still hold the faded path where it
+  was before the fade, so there a candidate above the own cell is enough for
+  the move. The candidate is still taken or refused by the rules of Path search,
   so a side lobe weaker than the finger's own path is refused as before,
   with one exception. Such a candidate is refused against the main finger
   only within half a chip of it (\|D\| < 64), as in REACQ, because the main
@@ -723,6 +726,10 @@ because the first REACQ run after a lock loss can show the path where it was
 before the fade, and a finger on noise does not reach ``lock_max``. A check
 that has seen REACQ waits the same way after the channel has returned to
 TRACK, because the state can change while the run's candidates are weighed.
+Such a waiting close comes only after the run's candidates have all been
+weighed, and not while a move is planned, because a main finger on the flank
+of the returned path can reach ``lock_max`` in the meantime
+(``top_fade_sweep_lock_2079``).
 A release, a hand-off or any other change of the main finger also closes the
 check.
 
@@ -1912,9 +1919,6 @@ Limitations
   hypothesis are missing, so a word that has begun then can be lost.
 - The stronger path is judged by one cell of one preamble run. Two cells
   that both saturate at 65,535 count as equal, and the main finger stays.
-- A REACQ run can give a finger to the returned path and plan no move, and
-  the main role then waits for the next run (``top_fade_sweep_lock_179``,
-  known failing).
 - A returned path waits for a REACQ run. Each run is placed like every other
   path run, so its placement and the long start of the engine take about 850
   of the 1,400 samples between two results at SF 16, M = 512 and N = 256.
