@@ -1040,6 +1040,14 @@ Test plan
      - ``top_fade_sweep_lock_909``, ``top_fade_sweep_reset_932``,
        ``top_fade_sweep_reset_941``, ``top_fade_sweep_reset_946``
      - as above
+   * - Draws of the same fades from later sweeps, at ``LOCK_MAX`` 4 and
+       ``LOCK.DWELL`` 2 and at the reset ``LOCK`` values
+     - ``top_fade_sweep_lock_113``, ``top_fade_sweep_lock_179``,
+       ``top_fade_sweep_lock_2079``, ``top_fade_sweep_lock_4009``,
+       ``top_fade_sweep_reset_4028``, ``top_fade_sweep_reset_4060``,
+       ``top_fade_sweep_lock_4077``, ``top_fade_sweep_reset_4082``,
+       ``top_fade_sweep_reset_4088``
+     - as above. The draws from 4009 on fail (``dv/known_failing.list``)
    * - Two equal paths 3 chips apart at -2.843 dB chip SNR, SF 16, three
        bursts of 500 data symbols and no fade, where the main finger misses
        a lock test now and then

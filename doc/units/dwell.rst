@@ -1926,7 +1926,14 @@ Limitations
   about 58 symbols after the return (``top_fade_flank_short_lock_early_159``).
   When it falls later in a run's samples and that run misses the path, the
   move can come up to 65 symbols after the return, and the symbols after the
-  first 60 are then erased.
+  first 60 are then erased. A return just after the end of a run's samples
+  moves the main role 60 to 61 symbols after it (``top_fade_sweep_lock_4009``,
+  ``top_fade_sweep_reset_4028``, ``_4082`` and ``_4088``, known failing).
+- The own cell is taken from the run's frame. A main finger that has moved
+  since the run was placed can leave the returned path in the own-cell
+  offsets while the candidate's delay puts it more than a chip away. The
+  path then gets a finger but no move, and the main role waits for the next
+  run (``top_fade_sweep_lock_4077``, known failing).
 - A fade check closes on the main finger's lock count after a run that
   starts less than 2M - N/2 samples after the check opened, and such a run
   can hold too little of a path that has come back moved to show it. A main
