@@ -816,8 +816,8 @@ module snf_dwell_path
   end
 
   // Follow the finger that a fade check moved the main role to, while it stays locked
-  // Its path passed the run's threshold well above the own cell, so once the finger has passed a
-  // lock test it returns the channel from REACQ before its lock count reaches LOCK_MAX.
+  // Its path passed the run's threshold above the own cell, so once the finger has passed a lock
+  // test it returns the channel from REACQ before its lock count reaches LOCK_MAX.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       moved_r        <= 1'b0;

@@ -574,10 +574,10 @@ ceil(``lock_max``/2), but neither reaches ``lock_max`` unless it is on a path.
 The main finger that a fade check has moved onto a returned path (see Fade
 check) also holds its path while it is locked with a ``lock_count`` above
 ceil(``lock_max``/2), that is from its first passing test after the move.
-Its path passed T\ :sub:`r` well above the old main finger's own cell, so
-one passing test is enough, and the channel does not wait the further
-``lock_max``/2 tests (32 symbols at the reset values) with the burst's
-symbols erased.
+Its path passed T\ :sub:`r` above the old main finger's own cell, so one
+passing test is enough, and the channel does not stay in REACQ with the
+burst's symbols erased while the count climbs to ``lock_max`` (8 tests, 32
+symbols at the reset values).
 
 Channel control counts the symbol starts (``chip_valid`` with ``sym_start``)
 of the main finger while in REACQ with no active finger locked. The count is
