@@ -787,11 +787,11 @@ All are shadow registers. A field's legal range is checked when you write
      - ``LOCK_MAX``
      - 16
      -
-     - ceiling of the lock counter. A finger at the ceiling holds its path,
-       and only such a finger returns the channel from ``REACQ`` to
-       ``TRACK``, or the main finger that a fade check has moved onto a
-       returned path once its counter is above ceil(``LOCK_MAX``/2)
-       (Lock loss and reacquisition, in the channel control guide).
+     - ceiling of the lock counter. A finger at the ceiling holds its path
+       and returns the channel from ``REACQ`` to ``TRACK``. The main finger
+       that a fade check has moved onto a returned path does so once its
+       counter is above ceil(``LOCK_MAX``/2) (Lock loss and reacquisition,
+       in the channel control guide). No other finger ends ``REACQ``.
    * - 0x0AC
      - ``DUMP``
      - 16:0

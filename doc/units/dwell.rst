@@ -1950,7 +1950,11 @@ Limitations
   at the path's old place passes, and when the coasting main finger has
   drifted half a chip from that place the candidate gets a finger. That
   finger counts as locked through its lead and its first tests, so the
-  timeout waits (18 symbols in ``top_event_reacq_timeout``).
+  timeout waits (18 symbols in ``top_event_reacq_timeout``). When that cell
+  is above the old main finger's own cell, the finger also takes the main
+  role, and one passing test then returns the channel to TRACK on it. A path
+  that has not come back to that place then leaves noise decisions until the
+  finger loses lock. No test covers this case.
 - A fade check erases symbols only after the main finger has missed
   F = max(2, floor(``lock_max``/4)) lock tests with a faint statistic, 4 at
   the reset value of 16. A fade that costs fewer tests and leaves a finger on
