@@ -1046,7 +1046,9 @@ Test plan
        ``top_fade_sweep_lock_2079``, ``top_fade_sweep_lock_4009``,
        ``top_fade_sweep_reset_4028``, ``top_fade_sweep_reset_4060``,
        ``top_fade_sweep_lock_4077``, ``top_fade_sweep_reset_4082``,
-       ``top_fade_sweep_reset_4088``
+       ``top_fade_sweep_reset_4088``, ``top_fade_sweep_lock_4105``,
+       ``top_fade_sweep_lock_4131``, ``top_fade_sweep_reset_4146``,
+       ``top_fade_sweep_reset_4150``
      - as above. The draws from 4009 on fail (``dv/known_failing.list``)
    * - Two equal paths 3 chips apart at -2.843 dB chip SNR, SF 16, three
        bursts of 500 data symbols and no fade, where the main finger misses
