@@ -71,7 +71,8 @@ module snf_dwell_path
     output logic           [NUM_FINGERS-1:0] o_assigned,
     output logic                             o_check,
     output logic                             o_erase,
-    output logic                             o_stamp_hold
+    output logic                             o_stamp_hold,
+    output logic                             o_main_moved
 );
 
   localparam int DELAY_W = 32;
@@ -306,6 +307,9 @@ module snf_dwell_path
   logic                                             flank_r;
   logic                                             flank_pair;
   logic                                             strong_cand;
+  logic                                             stale_cand;
+  logic                                             fresh_kept_r;
+  logic                                             weighing;
   logic        [    FINGER_W-1:0]                   flank_finger_r;
   logic                                             strong_any_r;
   logic        [ NUM_FINGERS-1:0]                   finger_held_r;
@@ -317,6 +321,8 @@ module snf_dwell_path
   logic                                             flank_cand_r;
   logic                                             flank_take;
   logic                                             flank_moved_r;
+  logic                                             moved_r;
+  logic        [    FINGER_W-1:0]                   moved_finger_r;
   logic        [      TAIL_W-1:0]                   tail_r;
   logic        [   RUN_AGE_W-1:0]                   open_index_r;
   logic        [             1:0]                   open_settle_r;
@@ -575,6 +581,9 @@ module snf_dwell_path
 
   assign own_pass = |(own_first_r & i_detect_pass);
   assign strong_cand = check_r && ({1'b0, i_peak[chosen_r].energy} > {own_kept_r, 1'b0});
+  assign stale_cand = check_r && reacq_run_r && !pre_run_r && !fresh_kept_r &&
+      (i_peak[chosen_r].energy > own_kept_r);
+  assign weighing = (step_r >= STEP_NEXT) && (step_r <= STEP_ASSIGN_FINGER);
   assign check_verdict = check_r && reacq_run_r && !pre_run_r && !(|lobe_over_r);
   assign check_clear = check_verdict && own_pass && run_fresh;
   assign stale_pass = check_verdict && own_pass && !run_fresh;
@@ -806,6 +815,22 @@ module snf_dwell_path
     end
   end
 
+  // Follow the finger that a fade check moved the main role to, while it stays locked
+  // Its path passed the run's threshold above the own cell, so once the finger has passed a lock
+  // test it returns the channel from REACQ before its lock count reaches LOCK_MAX.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      moved_r        <= 1'b0;
+      moved_finger_r <= '0;
+    end else if (flank_take) begin
+      moved_r        <= 1'b1;
+      moved_finger_r <= flank_finger_r;
+    end else if (i_release || i_handoff_assign || main_set || promote_take ||
+                 !assigned_r[moved_finger_r] || !i_finger_status[moved_finger_r].locked) begin
+      moved_r <= 1'b0;
+    end
+  end
+
   // Keep the finger planned for a move apart from the main finger until it takes the main role
   // The pair test would weigh it before its first chip, and the main finger may have pulled in
   // towards the path in the meantime without holding it.
@@ -965,8 +990,10 @@ module snf_dwell_path
       end
 
       // Close the fade check once the main finger holds the path that a run found near it or on it
+      // The close waits while the run's candidates are weighed and while a move is planned, because
+      // a finger on the flank of a returned path can reach LOCK_MAX in the meantime.
       if (!check_r) pulled_r <= 1'b0;
-      if (pulled_r && check_r && main_held && (held_finger_r == main_r)) begin
+      if (pulled_r && check_r && main_held && (held_finger_r == main_r) && !weighing && !flank_r) begin
         check_r  <= 1'b0;
         faded_r  <= 1'b0;
         pulled_r <= 1'b0;
@@ -1175,6 +1202,7 @@ module snf_dwell_path
               path_next_r  <= '0;
               main_cell_r  <= main_cell;
               own_kept_r   <= own_cell_r;
+              fresh_kept_r <= run_fresh;
               pulled_r     <= stale_pass;
               held_close_r <= check_verdict && main_held && !check_clear;
               close_kept_r <= 1'b0;
@@ -1366,8 +1394,9 @@ module snf_dwell_path
             end
             // Plan the move off the main finger in a fade check for a path more than twice as strong
             // as the finger's own cell. The finger may sit on the flank of that path or have drifted
-            // further in the fade.
-            if (strong_cand && (!held_close_r || flank_cand_r)) begin
+            // further in the fade. A run placed too soon after the opening can hold the faded path
+            // in its own cell, so there any path stronger than that cell will do.
+            if ((strong_cand || stale_cand) && (!held_close_r || flank_cand_r)) begin
               flank_r        <= 1'b1;
               flank_finger_r <= target_r;
             end
@@ -1431,6 +1460,7 @@ module snf_dwell_path
   assign o_check         = check_r;
   assign o_erase         = faded_r || (tail_r != '0);
   assign o_stamp_hold    = faded_r || flank_moved_r;
+  assign o_main_moved    = moved_r && (moved_finger_r == main_r);
 
 `ifndef SYNTHESIS
   a_erase_checked :
