@@ -2630,7 +2630,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 10 of 10 tests
    * - M08
      - ``snf_carrier``
-     - ``snf_carrier_fll.sv:160``
+     - ``snf_carrier_fll.sv:161``
      - control
      - ``drop_term``
      - killed
@@ -2777,7 +2777,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 8 of 16 tests
    * - M29
      - ``snf_dwell``
-     - ``snf_dwell_path.sv:914``
+     - ``snf_dwell_path.sv:940``
      - datapath
      - ``reset_value``
      - waived
