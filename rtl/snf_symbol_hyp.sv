@@ -72,7 +72,6 @@ module snf_symbol_hyp
   localparam int QUEUE_W = 2;
   localparam int QUEUE = 1 << QUEUE_W;
   localparam int RAM_W = 64;
-  localparam int EPOCH_W = 4;
   localparam int PRODUCT_W = 2 * CORDIC_W;
   localparam int OFFSET_SUM_W = SF_W + HYP_W;
   localparam int Q_W = SF_W - 2;
@@ -569,19 +568,17 @@ module snf_symbol_hyp
   logic bridge_read;
   logic [RAM_W-1:0] buffer_rdata[NUM_FINGERS];
   logic ram_re;
-  logic [EPOCH_W-1:0] epoch_r;
+  logic [NUM_FINGERS-1:0] buffer_written;
   norm_t buffer_re[NUM_FINGERS];
   norm_t buffer_im[NUM_FINGERS];
   logic [SYM_INDEX_W-1:0] buffer_tag[NUM_FINGERS];
-  logic [NUM_FINGERS-1:0] buffer_current;
 
-  // Unpack the buffer words, and mark those written in this search
+  // Unpack the buffer words
   always_comb begin
     for (int f = 0; f < NUM_FINGERS; f++) begin
-      buffer_re[f] = buffer_rdata[f][CORDIC_W-1:0];
-      buffer_im[f] = buffer_rdata[f][2*CORDIC_W-1:CORDIC_W];
+      buffer_re[f]  = buffer_rdata[f][CORDIC_W-1:0];
+      buffer_im[f]  = buffer_rdata[f][2*CORDIC_W-1:CORDIC_W];
       buffer_tag[f] = buffer_rdata[f][2*CORDIC_W+:SYM_INDEX_W];
-      buffer_current[f] = buffer_rdata[f][2*CORDIC_W+SYM_INDEX_W+:EPOCH_W] == epoch_r;
     end
   end
 
@@ -611,7 +608,7 @@ module snf_symbol_hyp
   // product when its buffer holds it
   always_comb begin
     for (int f = 0; f < NUM_FINGERS; f++) begin
-      c1_held[f] = buffer_current[f] && buffer_tag[f] == c1_tag_r;
+      c1_held[f] = buffer_written[f] && buffer_tag[f] == c1_tag_r;
     end
   end
 
@@ -726,12 +723,6 @@ module snf_symbol_hyp
   assign o_request_im = ask_out.im;
   assign o_request_own = ask_out.own;
 
-  // Count the searches, so that a word left by an earlier burst never matches
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) epoch_r <= '0;
-    else if (restart) epoch_r <= epoch_r + 1'b1;
-  end
-
   // Product buffers of every finger
   logic [NUM_FINGERS-1:0] buffer_write;
   logic [RAM_ADDR_W-1:0] buffer_waddr[NUM_FINGERS];
@@ -767,8 +758,7 @@ module snf_symbol_hyp
     snf_symbol_hyp_finger #(
         .ACC_W  (ACC_W),
         .DEPTH_W(DEPTH_W),
-        .RAM_W  (RAM_W),
-        .EPOCH_W(EPOCH_W)
+        .RAM_W  (RAM_W)
     ) u_buffer (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
@@ -777,7 +767,6 @@ module snf_symbol_hyp
         .i_offset         (offset),
         .i_hyp_on         (hyp_on),
         .i_restart        (restart),
-        .i_epoch          (epoch_r),
         .i_searching      (searching_r),
         .i_uw_mode        (uw_mode_r),
         .i_main           (i_main_finger == FINGER_W'(f)),
@@ -796,6 +785,7 @@ module snf_symbol_hyp
         .i_read           (ram_re),
         .i_read_addr      (ram_raddr),
         .o_read_data      (buffer_rdata[f]),
+        .o_read_written   (buffer_written[f]),
         .o_write_due      (buffer_write[f]),
         .o_write_addr     (buffer_waddr[f]),
         .o_source_has_last(buffer_has_last[f]),
@@ -927,7 +917,7 @@ module snf_symbol_hyp
       r2_re_r[f] <= buffer_re[f];
       r2_im_r[f] <= buffer_im[f];
       r2_word_tag_r[f] <= buffer_tag[f];
-      r2_match_r[f] <= buffer_current[f] && buffer_tag[f] == want_r;
+      r2_match_r[f] <= buffer_written[f] && buffer_tag[f] == want_r;
     end
   end
 

@@ -5,8 +5,7 @@ module snf_symbol_hyp_finger
 #(
     parameter int ACC_W   = SAMPLE_W + SF_W,
     parameter int DEPTH_W = 4,
-    parameter int RAM_W   = 64,
-    parameter int EPOCH_W = 4
+    parameter int RAM_W   = 64
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -16,15 +15,13 @@ module snf_symbol_hyp_finger
     input logic        [    SF_W-1:0] i_offset[NUM_HYPS],
     input logic        [NUM_HYPS-1:0] i_hyp_on,
 
-    // Search state of the hypotheses, and the count of searches that tells
-    // this burst's words from those left by earlier ones
-    input logic               i_restart,
-    input logic [EPOCH_W-1:0] i_epoch,
-    input logic               i_searching,
-    input logic               i_uw_mode,
-    input logic               i_main,
-    input logic               i_active,
-    input logic               i_locked,
+    // Search state of the hypotheses
+    input logic i_restart,
+    input logic i_searching,
+    input logic i_uw_mode,
+    input logic i_main,
+    input logic i_active,
+    input logic i_locked,
 
     // Chips of this finger
     input logic                      i_chip_valid,
@@ -41,10 +38,12 @@ module snf_symbol_hyp_finger
     input logic                   i_framed,
     input logic [SYM_INDEX_W-1:0] i_frame_bias,
 
-    // Buffer read, and the newest symbol kept on the source
+    // Buffer read, whether this search wrote the word read, and the newest
+    // symbol kept on the source
     input  logic                     i_read,
     input  logic [HYP_W+DEPTH_W-1:0] i_read_addr,
     output logic [        RAM_W-1:0] o_read_data,
+    output logic                     o_read_written,
     output logic                     o_write_due,
     output logic [HYP_W+DEPTH_W-1:0] o_write_addr,
     output logic                     o_source_has_last,
@@ -323,7 +322,7 @@ module snf_symbol_hyp_finger
 
   assign ram_we = h5_valid_r && (i_main || (i_locked && !stopped_r)) && !bank_reset;
   assign ram_waddr = {h5_hyp_r, h5_tag_r[DEPTH_W-1:0]};
-  assign ram_wdata = RAM_W'({i_epoch, h5_tag_r, h5_im_r, h5_re_r});
+  assign ram_wdata = RAM_W'({h5_tag_r, h5_im_r, h5_re_r});
   assign o_write_due = h5_valid_r;
   assign o_write_addr = ram_waddr;
 
@@ -346,6 +345,18 @@ module snf_symbol_hyp_finger
       .i_raddr(i_read_addr),
       .o_rdata(o_read_data)
   );
+
+  // Mark the words written in this search, in flops beside the RAM. The
+  // restart clears every mark and wins over a write in the same cycle, so a
+  // word left by an earlier search never counts.
+  logic [RAM_DEPTH-1:0] written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) written_r <= '0;
+    else if (ram_we) written_r[ram_waddr] <= 1'b1;
+    if (!i_rst_n || i_restart) o_read_written <= 1'b0;
+    else if (i_read) o_read_written <= written_r[i_read_addr];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart || bank_reset) has_last_r <= '0;
@@ -380,6 +391,16 @@ module snf_symbol_hyp_finger
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
       (i_framed && framed_r && i_chip_valid && !stopped_r && frame_hit) |-> ahead == AHEAD_W'(1))
   else $error("snf_symbol_hyp_finger: chip flags skip %0d symbols of the aligned frame", ahead - 1);
+
+  // Check that a marked word holds a product of its own address
+  logic [RAM_ADDR_W-1:0] read_addr_r;
+
+  always_ff @(posedge i_clk) if (i_read) read_addr_r <= i_read_addr;
+
+  a_written_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_read_written |-> o_read_data[2*CORDIC_W+:DEPTH_W] == read_addr_r[DEPTH_W-1:0])
+  else $error("snf_symbol_hyp_finger: marked word %0d holds another symbol", read_addr_r);
 
   a_prev_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -30,7 +30,8 @@ leave free.
        the product buffers
    * - ``snf_symbol_hyp_finger``
      - One per finger: running sum, hypothesis integrators, differential
-       products and product buffer (``snf_ram_1r1w``, 256 x 64) of that finger
+       products and product buffer (``snf_ram_1r1w``, 256 x 64, with a
+       written bit for each word) of that finger
    * - ``snf_symbol_fine``
      - Fine timing: two boundary search engines, the last windows and
        measurements of every hypothesis, the winner's estimate
@@ -266,8 +267,12 @@ Every finger (``snf_symbol_hyp_finger``) runs the hypotheses on its own chips
 and keeps the 16 most recent Dq of every hypothesis, keyed by hypothesis and by
 the ``sym_index`` of the chip at the boundary that ends the symbol, so the
 products from ``data_start`` on survive the time the burst unit needs to
-choose. The flags of every generator follow the same symbol frame, so
-hypothesis h ends its symbols on the same transmitted chip in every finger.
+choose. Beside each word a register bit records whether the word was
+written in the current search. A ``burst_start`` or ``burst_end`` clears these
+bits in all four buffers in one cycle, and a word whose bit is clear never
+counts, however many bursts ago it was written. The flags of every generator
+follow the same symbol frame, so hypothesis h ends its symbols on the same
+transmitted chip in every finger.
 The buffers are read on the hypothesis t that the step search takes (Fine
 timing), not on the winner, because equal unique-word correlations can put
 the winner up to half a symbol from the boundary, and its products then mix
@@ -1245,10 +1250,11 @@ finger unit).
 Burst end
 ---------
 
-``burst_end`` clears the hypotheses, the buffer, the deskew buffer, the loop
-and ``o_locked``. Results still in the pipelines are dropped, so no output is
-valid after the cycle in which ``burst_end`` is sampled. A ``burst_start``
-clears the same state and starts a new search in the same cycle.
+``burst_end`` clears the hypotheses, the written bits of the product
+buffers, the deskew buffer, the loop and ``o_locked``. Results still in the
+pipelines are dropped, so no output is valid after the cycle in which
+``burst_end`` is sampled. A ``burst_start`` clears the same state and starts a
+new search in the same cycle.
 
 Assertions
 ----------
@@ -1275,10 +1281,11 @@ listed here.
      - At most one hypothesis completes per chip. ``uw_found`` names a
        hypothesis that has given a decision. A buffer read returns the symbol
        it was issued for, and a read never meets a write to the same entry.
-       The registered copy of the winner's last index matches the buffer
-       state, and one hypothesis never completes in consecutive cycles. On the
-       aligned frame, the chip flags of a finger that writes never skip a
-       symbol.
+       A word read with its written bit set holds a symbol of its own
+       address. The registered copy of the winner's last index matches the
+       buffer state, and one hypothesis never completes in consecutive
+       cycles. On the aligned frame, the chip flags of a finger that writes
+       never skip a symbol.
    * - ``snf_symbol_fine``
      - An engine never starts a window before its direction is loaded. The
        engines never report in the same cycle. A decision never finds its
@@ -1319,7 +1326,8 @@ DBPSK or DQPSK burst with noise, and the burst unit, which sends
   window or ``fine_anywhere`` is set, and closer than the winner otherwise),
   and its value at the end of the burst;
 * the contributing fingers, including the exact symbol at which a finger
-  assigned during the burst joins;
+  assigned during the burst joins, and, for every data symbol, that only
+  fingers assigned in the burst contribute;
 * the tau of every loop update, bit for bit, against the rule of Symbol
   timing tracking applied to the e and E of the fingers that contributed;
 * erasures inside a gap and none outside it, and quiet outputs after the burst
@@ -1382,6 +1390,12 @@ Every other check stays exact.
        model), and the loop must not move it for 300 data symbols
    * - ``symbol_sf7_two_bursts``
      - Odd SF below 16 at one chip per cycle, two bursts
+   * - ``symbol_buffer_stale_nine_bursts``
+     - DQPSK at SF 16 with 8 data symbols, nine bursts of the same timing.
+       Finger 1 (3 chips ahead) is in lock in burst 0 only
+       (``later_fingers``), so in burst 8 its words from burst 0 still hold
+       the hypothesis and indices of data symbols 0 to 4, which are read from
+       the product buffers. They must not contribute
    * - ``symbol_sf65536``
      - Largest SF at one chip per cycle, a short burst
    * - ``symbol_slow_finger``

@@ -56,6 +56,8 @@ module tb_symbol;
   bit dqpsk;
   int period_x100;
   int fingers;
+  int later_fingers;
+  int burst_fingers;
   int ahead[NUM_FINGERS];
   int boundary;
   int preamble;
@@ -318,6 +320,7 @@ module tb_symbol;
   int data_at_lock = -1;
   int erasures = 0;
   int mask_checks = 0;
+  int assigned_checks = 0;
   int latency_checks = 0;
   longint last_diff_cycle = -10;
   bit ended = 1'b0;
@@ -1059,6 +1062,15 @@ module tb_symbol;
           check(expect_erasure != 0, $sformatf("data symbol %0d erased", m));
         end else begin
           check(expect_erasure != 1, $sformatf("data symbol %0d not erased inside the gap", m));
+
+          // Take products only from the fingers assigned in this burst, whichever path gives them
+          begin
+            logic [NUM_FINGERS-1:0] assigned;
+            for (int f = 0; f < NUM_FINGERS; f++) assigned[f] = on[f];
+            assigned_checks++;
+            check((data.fingers & ~assigned) == '0, $sformatf(
+                  "data symbol %0d from fingers %b, assigned %b", m, data.fingers, assigned));
+          end
           check_decision(soft_matches(k, data.soft0, data.soft1), $sformatf(
                          "data symbol %0d: soft %0d %0d, bits %0d %0d, fingers %b, phase error %0d",
                          m,
@@ -1093,7 +1105,7 @@ module tb_symbol;
           if (data_at_lock >= 0 && m >= data_at_lock + 16 && expect_erasure == 0) begin
             logic [NUM_FINGERS-1:0] want;
             want = '0;
-            for (int f = 0; f < fingers; f++) begin
+            for (int f = 0; f < burst_fingers; f++) begin
               if (f != join_finger) want[f] = 1'b1;
             end
             if (join_finger >= 0 && join_first_whole >= 0 && m >= join_first_whole + 1) begin
@@ -1261,8 +1273,10 @@ module tb_symbol;
   task automatic run_burst(int burst);
     make_burst();
     pick_true_hyp();
+    burst_fingers = burst == 0 ? fingers : later_fingers;
     $display("tb_symbol: burst %0d, true hypothesis %0d at offset %0d, %0d chips from the boundary",
              burst, true_hyp, hyp_offset, boundary_error);
+    $display("tb_symbol: burst %0d on %0d finger(s)", burst, burst_fingers);
     for (int h = 0; h < NUM_HYPS; h++) hyp_last_index[h] = -1;
     main_finger = FINGER_W'(main_index);
     moved = 1'b0;
@@ -1280,6 +1294,7 @@ module tb_symbol;
     data_at_lock = -1;
     erasures = 0;
     mask_checks = 0;
+    assigned_checks = 0;
     join_first_whole = -1;
     joined = 1'b0;
     gap_start_seen = -1;
@@ -1304,7 +1319,7 @@ module tb_symbol;
       next_chip[f] = longint'(2 * sf + mod(sf - boundary, sf));
       gen_epoch[f] = int'(next_chip[f] % longint'(code_period));
     end
-    for (int f = 0; f < fingers; f++) begin
+    for (int f = 0; f < burst_fingers; f++) begin
       if (f != join_finger) advance(f, ahead[f]);
     end
 
@@ -1313,7 +1328,7 @@ module tb_symbol;
     timing_cmd_started = 1'b1;
     $display("tb_symbol: burst start");
     repeat (10) @(negedge clk);
-    for (int f = 0; f < fingers; f++) begin
+    for (int f = 0; f < burst_fingers; f++) begin
       if (f != join_finger) on[f] = 1'b1;
     end
 
@@ -1330,6 +1345,7 @@ module tb_symbol;
              hyp_checks, data_count, erasures);
     $display("tb_symbol: locked at data symbol %0d, %0d finger masks and %0d latencies checked",
              data_at_lock, mask_checks, latency_checks);
+    $display("tb_symbol: %0d data symbols checked against the assigned fingers", assigned_checks);
     $display("tb_symbol: %0d timing steps after lock, alignment %0d chips at the end, %0d at worst",
              steps_seen, alignment_error, alignment_worst);
     $display("tb_symbol: %0d of the steps are moves of the boundary bank", bank_moves);
@@ -1387,6 +1403,7 @@ module tb_symbol;
     dqpsk = number != 0;
     if (!$value$plusargs("period_x100=%d", period_x100)) period_x100 = 213;
     if (!$value$plusargs("fingers=%d", fingers)) fingers = 1;
+    if (!$value$plusargs("later_fingers=%d", later_fingers)) later_fingers = fingers;
     if (!$value$plusargs("ahead0=%d", ahead[0])) ahead[0] = 0;
     if (!$value$plusargs("ahead1=%d", ahead[1])) ahead[1] = 0;
     if (!$value$plusargs("ahead2=%d", ahead[2])) ahead[2] = 0;
@@ -1472,7 +1489,8 @@ module tb_symbol;
       $display("TEST FAILED: the main role must move to another of the fingers");
       $fatal(1, "scenario");
     end
-    if (main_index >= fingers || ahead[main_index] != 0) begin
+    if (main_index >= fingers || main_index >= later_fingers || later_fingers > NUM_FINGERS ||
+        ahead[main_index] != 0) begin
       $display("TEST FAILED: the main finger must be one of the fingers and have no offset");
       $fatal(1, "scenario");
     end

@@ -150,7 +150,6 @@ Time stamp, boundary and burst end:
 - Unique word without a phase change: the step search then has no measurement at the boundary, so the frame stays on the winner or moves to an edge that hypotheses away from it measured, up to half a symbol off (`symbol_buffer_half_early_s38`, `_s55` and `symbol_buffer_half_late_s55`, which check the specified bound).
 - Symbol timing loop in a fade: an update whose symbol magnitude is below a quarter of the running mean is skipped, so a path whose level drops more than fourfold and stays there holds the loop until it restarts, and at low chip SNR a noise symbol can still pass the gate.
 - Soft values before the handover: in `top_rake_buffer_sf16` symbols 0 to 5 average 6.50 against 5.54 for symbols 6 to 17, both on equal weights, inside the test's 25%, a tolerance set after its first run (the difference is not traced).
-- Product buffers of the symbol unit: a buffer word counts as written in the current search when its 4-bit search count matches, and every burst advances the count twice, so a finger that wrote a hypothesis and symbol index eight bursts earlier and has not written that word since has its stale product combined into the data symbol with the same index. `top_paths_freq_word_m128_fll_dqpsk` and `top_paths_freq_word_m128_fll_off_dqpsk` have one bit error each in data symbol 0 from it, where finger 1 had been the main finger eight bursts before and was not assigned in the burst.
 
 Acquisition, path search and reacquisition:
 
