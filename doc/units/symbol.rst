@@ -1395,7 +1395,8 @@ Every other check stays exact.
        Finger 1 (3 chips ahead) is in lock in burst 0 only
        (``later_fingers``), so in burst 8 its words from burst 0 still hold
        the hypothesis and indices of data symbols 0 to 4, which are read from
-       the product buffers. They must not contribute
+       the product buffers. A read of burst 8 must meet such a word
+       (``stale_words``), and the word must not contribute
    * - ``symbol_sf65536``
      - Largest SF at one chip per cycle, a short burst
    * - ``symbol_slow_finger``

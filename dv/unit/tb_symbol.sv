@@ -321,6 +321,8 @@ module tb_symbol;
   int erasures = 0;
   int mask_checks = 0;
   int assigned_checks = 0;
+  int stale_words = 0;
+  bit need_stale_words;
   int latency_checks = 0;
   longint last_diff_cycle = -10;
   bit ended = 1'b0;
@@ -887,6 +889,16 @@ module tb_symbol;
     end
   end
 
+  // Count the buffer reads that meet a word of the wanted symbol in the buffer
+  // of a finger not assigned in this burst, left there by an earlier burst
+  always @(negedge clk) begin
+    if (rst_n && timing_cmd_started && u_dut.u_hyp.fetch) begin
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if (!on[f] && u_dut.u_hyp.buffer_tag[f] == u_dut.u_hyp.want_r) stale_words++;
+      end
+    end
+  end
+
   // Give the main role to another finger inside the unique word
   always @(negedge clk) begin
     if (rst_n && move_to >= 0 && !moved && timing_cmd_started && !uw_sent &&
@@ -1063,7 +1075,7 @@ module tb_symbol;
         end else begin
           check(expect_erasure != 1, $sformatf("data symbol %0d not erased inside the gap", m));
 
-          // Take products only from the fingers assigned in this burst, whichever path gives them
+          // Check that only the fingers assigned in this burst contribute
           begin
             logic [NUM_FINGERS-1:0] assigned;
             for (int f = 0; f < NUM_FINGERS; f++) assigned[f] = on[f];
@@ -1295,6 +1307,7 @@ module tb_symbol;
     erasures = 0;
     mask_checks = 0;
     assigned_checks = 0;
+    stale_words = 0;
     join_first_whole = -1;
     joined = 1'b0;
     gap_start_seen = -1;
@@ -1346,6 +1359,11 @@ module tb_symbol;
     $display("tb_symbol: locked at data symbol %0d, %0d finger masks and %0d latencies checked",
              data_at_lock, mask_checks, latency_checks);
     $display("tb_symbol: %0d data symbols checked against the assigned fingers", assigned_checks);
+    $display("tb_symbol: %0d buffer reads met an earlier burst's word of the wanted symbol",
+             stale_words);
+    if (need_stale_words && burst == bursts - 1) begin
+      check(stale_words > 0, "no earlier burst's word met in the last burst");
+    end
     $display("tb_symbol: %0d timing steps after lock, alignment %0d chips at the end, %0d at worst",
              steps_seen, alignment_error, alignment_worst);
     $display("tb_symbol: %0d of the steps are moves of the boundary bank", bank_moves);
@@ -1480,6 +1498,8 @@ module tb_symbol;
     need_bank_move = number != 0;
     if (!$value$plusargs("repeated_start=%d", number)) number = 0;
     need_repeated_start = number != 0;
+    if (!$value$plusargs("stale_words=%d", number)) number = 0;
+    need_stale_words = number != 0;
     if (2 + preamble + uw_len + data_symbols + 24 > MAX_SYMBOLS || code_period > MAX_PERIOD) begin
       $display("TEST FAILED: burst longer than %0d symbols or code period above %0d", MAX_SYMBOLS,
                MAX_PERIOD);
