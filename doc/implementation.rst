@@ -692,6 +692,24 @@ synthesized again after a change, and the later row is the current figure.
      - 24,593.1
      - 2,247.2
      - ``296ef4a``
+   * - ``snf_symbol_hyp``
+     - 0
+     - 0
+     - +164.2
+     - 181,187
+     - 8
+     - 24,715.8
+     - 2,247.2
+     - ``d8bd3c2``
+   * - ``snf_symbol_hyp``
+     - 0
+     - 0
+     - +130.3
+     - 186,745
+     - 8
+     - 25,452.2
+     - 2,247.2
+     - ``8ec6ab6``
    * - ``snf_symbol_weight``
      - 0
      - 0
@@ -1341,7 +1359,14 @@ modules whose RTL is unchanged since the run on ``402635f`` that met the
 target, so the spread of about 90 ps between the two runs comes from the
 mapping. The read of a finger ahead from the product buffers in
 ``snf_symbol_hyp`` (``0b0e5cc``) came after this run. That module alone has
-+182.0 ps on ``0b0e5cc`` (``make synth DESIGN=snf_symbol_hyp``).
++182.0 ps on ``0b0e5cc`` and +164.2 ps on ``d8bd3c2`` (``make synth
+DESIGN=snf_symbol_hyp``). The written bits of the product buffers
+(``8ec6ab6``, 256 flops a finger) bring it to +130.3 ps and add 5,558 cells.
+Its worst endpoint is then ``h1_valid_r`` of finger 0, reached from
+``i_finger_chip_in_sym`` through a carry chain, RTL that the change
+does not modify. The netlist path was not traced to its nets, so whether the
+added load of the write enable lies on it is not known. On ``d8bd3c2`` the
+five worst endpoints are the multipliers of stage 4 (+164.2 ps to +183.8 ps).
 
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
 been changed in the RTL since.
