@@ -2777,7 +2777,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 8 of 16 tests
    * - M29
      - ``snf_dwell``
-     - ``snf_dwell_path.sv:940``
+     - ``snf_dwell_path.sv:960``
      - datapath
      - ``reset_value``
      - waived

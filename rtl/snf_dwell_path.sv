@@ -242,7 +242,9 @@ module snf_dwell_path
   logic                                             side_r;
   logic signed [      CELL_W-1:0]                   side_cell_r;
   logic        [   NUM_PEAKS-1:0]                   stronger_r;
+  logic        [   NUM_PEAKS-1:0]                   half_r;
   logic                                             side_held;
+  logic                                             side_half;
   logic signed [      CELL_W-1:0]                   side_distance       [NUM_PEAKS];
   logic                                             compare_on;
   logic                                             compare_within;
@@ -301,6 +303,12 @@ module snf_dwell_path
   logic        [  ACQ_CELL_W-1:0]                   own_cell;
   logic        [  ACQ_CELL_W-1:0]                   own_cell_r;
   logic        [  ACQ_CELL_W-1:0]                   own_kept_r;
+  logic        [   NUM_PEAKS-1:0]                   own_first_kept_r;
+  logic                                             own_chosen_r;
+  logic                                             own_far_r;
+  logic                                             far_cand_r;
+  logic                                             far_near_r;
+  logic                                             far_now;
   logic        [   NUM_PEAKS-1:0]                   lobe_over_r;
   logic                                             own_pass;
   logic                                             check_clear;
@@ -681,17 +689,29 @@ module snf_dwell_path
     end
   end
 
-  // Find such an entry within half a chip of the finger's own offset
+  // Mark the entries of the run at least half as strong as the candidate
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_PEAKS; i++) begin
+      half_r[i] <= i_peak[i].valid && (PEAK_W'(i) != chosen_r) &&
+          ({i_peak[i].energy, 1'b0} >= {1'b0, i_peak[chosen_r].energy});
+    end
+  end
+
+  // Find such entries within half a chip of the finger's own offset
   always_comb begin
     side_held = 1'b0;
+    side_half = 1'b0;
     for (int i = 0; i < NUM_PEAKS; i++) begin
       side_distance[i] = $signed({2'b00, i_peak[i].location.offset}) - side_cell_r;
-      if (stronger_r[i] && (side_distance[i] <= FINGER_CELL_SPAN) &&
-          (side_distance[i] >= -FINGER_CELL_SPAN)) begin
-        side_held = 1'b1;
+      if ((side_distance[i] <= FINGER_CELL_SPAN) && (side_distance[i] >= -FINGER_CELL_SPAN)) begin
+        if (stronger_r[i]) side_held = 1'b1;
+        if (half_r[i]) side_half = 1'b1;
       end
     end
   end
+
+  // Note an own-cell candidate whose delay puts it off the main finger
+  assign far_now = check_r && own_chosen_r && !compare_on && (compare_finger_r == main_r);
 
   // Refuse a candidate on the main finger's own path in REACQ
   assign compare_on = !compare_far && (compare_delay < HALF_CHIP) && (compare_delay > -HALF_CHIP);
@@ -959,6 +979,10 @@ module snf_dwell_path
       held_close_r     <= 1'b0;
       close_kept_r     <= 1'b0;
       flank_cand_r     <= 1'b0;
+      own_chosen_r     <= 1'b0;
+      own_far_r        <= 1'b0;
+      far_cand_r       <= 1'b0;
+      far_near_r       <= 1'b0;
     end else begin
       finger_cmd_r    <= '0;
       discard_r       <= 1'b0;
@@ -1198,15 +1222,16 @@ module snf_dwell_path
 
           STEP_DETECT: begin
             if (detect_done_seen) begin
-              path_pass_r  <= i_detect_pass;
-              path_next_r  <= '0;
-              main_cell_r  <= main_cell;
-              own_kept_r   <= own_cell_r;
-              fresh_kept_r <= run_fresh;
-              pulled_r     <= stale_pass;
-              held_close_r <= check_verdict && main_held && !check_clear;
-              close_kept_r <= 1'b0;
-              step_r       <= STEP_NEXT;
+              path_pass_r      <= i_detect_pass;
+              path_next_r      <= '0;
+              main_cell_r      <= main_cell;
+              own_kept_r       <= own_cell_r;
+              own_first_kept_r <= own_first_r;
+              fresh_kept_r     <= run_fresh;
+              pulled_r         <= stale_pass;
+              held_close_r     <= check_verdict && main_held && !check_clear;
+              close_kept_r     <= 1'b0;
+              step_r           <= STEP_NEXT;
               if (check_clear) begin
                 check_r <= 1'b0;
                 faded_r <= 1'b0;
@@ -1237,6 +1262,9 @@ module snf_dwell_path
               strong_any_r     <= strong_cand;
               holder_r         <= 1'b0;
               flank_cand_r     <= 1'b0;
+              own_chosen_r     <= own_first_kept_r[chosen_r];
+              own_far_r        <= 1'b0;
+              far_cand_r       <= 1'b0;
               if (i_handoff_ok) begin
                 step_r <= STEP_COMPARE;
               end else begin
@@ -1251,6 +1279,17 @@ module snf_dwell_path
             // Weigh the side lobe of the last finger compared
             side_r <= 1'b0;
             if (side_r && side_held) near_r <= 1'b1;
+
+            // Weigh an own-cell candidate away from the main finger against the finger's cell
+            // The run's cells lie on the main finger's frame at the run's start, so a finger that
+            // has moved since can leave another path in its own-cell offsets. The delay shows it.
+            far_cand_r <= 1'b0;
+            if (far_cand_r && !(side_r && side_half)) begin
+              own_far_r    <= 1'b1;
+              close_kept_r <= 1'b1;
+              flank_cand_r <= 1'b1;
+            end
+            if (far_cand_r && side_r && side_half && far_near_r) near_r <= 1'b1;
             if (compare_found) begin
               compare_finger_r <= compare_found_index;
               compare_start_r  <= 1'b1;
@@ -1266,6 +1305,8 @@ module snf_dwell_path
                 within_r     <= compare_within;
                 main_delay_r <= compare_delay;
                 main_near_r  <= compare_on;
+                far_cand_r   <= far_now;
+                far_near_r   <= compare_near && !i_reacq;
               end
               // Keep the check open for a strong path on the main finger's flank
               // A finger that held no path when the run was placed can have moved since, so the
@@ -1275,7 +1316,8 @@ module snf_dwell_path
                 flank_cand_r <= 1'b1;
               end
               // Let a fade check move the main role to a strong path within a chip of its finger
-              if (compare_near && !(strong_r && (compare_finger_r == main_r))) near_r <= 1'b1;
+              if (compare_near && !((strong_r || (far_now && !i_reacq)) && (compare_finger_r == main_r)))
+                near_r <= 1'b1;
               // Note another finger that holds the strong path of a fade check
               if (compare_near && strong_any_r && (compare_finger_r != main_r) &&
                   finger_held_r[compare_finger_r]) begin
@@ -1396,7 +1438,7 @@ module snf_dwell_path
             // as the finger's own cell. The finger may sit on the flank of that path or have drifted
             // further in the fade. A run placed too soon after the opening can hold the faded path
             // in its own cell, so there any path stronger than that cell will do.
-            if ((strong_cand || stale_cand) && (!held_close_r || flank_cand_r)) begin
+            if ((strong_cand || stale_cand || own_far_r) && (!held_close_r || flank_cand_r)) begin
               flank_r        <= 1'b1;
               flank_finger_r <= target_r;
             end
