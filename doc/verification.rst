@@ -314,9 +314,11 @@ tracks, at most 64 chips, as the interface specification gives, all converted
 to cycles at that rate. The testbench measures that delay from the fingers
 themselves. It keeps the time and the symbol position of every finger's
 latest chip, leaves out the chips of the 32 cycles after a symbol phase
-command because they can carry either frame, and, when the last data symbol
-is passed, takes the largest distance by which a finger in lock trails the
-main finger on the same chip. The channel's paths are not used, because with
+command because they can carry either frame, and takes the largest distance
+by which a finger in lock trails the main finger on the same chip at any
+cycle from the main finger's last data chip (or the last data symbol, if that
+comes first) to the end event. A finger that locks again after the main
+finger has passed the end is waited for as well. The channel's paths are not used, because with
 a short code the path search can give a finger where no path lies (channel
 control guide, Limitations), and the receiver then waits for that finger as
 the specification gives. The last sample includes the move of a

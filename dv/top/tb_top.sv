@@ -90,6 +90,10 @@ module tb_top;
   int frame_count = 0;
   longint command_cycle = -FRAME_SETTLE;
   int main_before = 0;
+  bit lag_open = 1'b0;
+  real lag_kept = 0.0;
+  int lag_seq = 0;
+  bit lag_done = 1'b0;
 
   always @(negedge clk) begin
     if (scoreboard != null && rst_n) begin
@@ -132,15 +136,29 @@ module tb_top;
         finger_measured[f] = 1'b1;
       end
 
-      // Take the latest finger in lock as the last data symbol passes
-      if (dut.soft_symbol.valid && dut.soft_symbol.last) begin
-        lag = 0.0;
+      // Take the latest finger in lock from the main finger's last data chip to the end event
+      // The end waits for every finger that is in lock while it passes its last data chip, so a
+      // finger that locks again after the main finger has passed the end still extends the guard.
+      if (!lag_open && !lag_done && ((dut.soft_symbol.valid && dut.soft_symbol.last) ||
+                        dut.u_burst.past_end_r[main])) begin
+        lag_open = 1'b1;
+        lag_kept = 0.0;
+        lag_seq  = int'(dut.burst_seq);
+      end
+      if (lag_open) begin
+        lag = lag_kept;
         for (int f = 0; f < FINGERS; f++)
         if (f != main && finger_measured[f] && dut.finger_status[f].locked &&
             finger_behind[f] > lag)
           lag = finger_behind[f];
-        scoreboard.watch_lag(int'(dut.burst_seq), lag);
+        lag_kept = lag;
+        scoreboard.watch_lag(lag_seq, lag);
       end
+      if (lag_open && (dut.burst_event.complete || dut.channel_state == snf_pkg::CH_SEARCH)) begin
+        lag_open = 1'b0;
+        lag_done = 1'b1;
+      end
+      if (lag_done && !dut.u_burst.past_end_r[main]) lag_done = 1'b0;
     end
   end
 
