@@ -1076,7 +1076,8 @@ Test plan
        ``top_fade_sweep_reset_4088``, ``top_fade_sweep_lock_4105``,
        ``top_fade_sweep_lock_4131``, ``top_fade_sweep_reset_4146``,
        ``top_fade_sweep_reset_4150``
-     - as above. The draws from 4009 on fail (``dv/known_failing.list``)
+     - as above. Draws 4009, 4028, 4060, 4082, 4088, 4146 and 4150 fail
+       (``dv/known_failing.list``)
    * - Two equal paths 3 chips apart at -2.843 dB chip SNR, SF 16, three
        bursts of 500 data symbols and no fade, where the main finger misses
        a lock test now and then

@@ -660,6 +660,15 @@ no check, because it marks the end of the burst. While the check is open:
   with one exception. Such a candidate is refused against the main finger
   only within half a chip of it (\|D\| < 64), as in REACQ, because the main
   finger may be pulling in towards the path without holding it yet.
+* The own-cell entry is weighed as a candidate when its delay D from the
+  main finger is at least half a chip (\|D\| >= 64). The run's cells lie on
+  the main finger's frame at the run's start, so a finger that has moved
+  since can leave another path in those offsets. Such an entry counts as
+  more than twice the own cell unless the run holds an entry at least half
+  as strong within one offset of the main finger's cell by that delay (the
+  candidate's offset less D, rounded to whole offsets). It then moves the
+  main role as above and keeps a close at ``lock_max`` open, and against the
+  main finger it is refused only within half a chip.
 * A candidate of more than twice the own cell that lies within the path
   window of another finger is refused as that finger's path. When that
   finger holds its path (``lock_count`` of at least ``lock_max``) and the
@@ -763,6 +772,30 @@ is wrong. In ``top_fade_flank_short_lock_early_159`` the return falls at the
 start of a run's samples, the run before holds the path for 7 % of its
 samples and misses it, and the main role moves 58 symbols after the return
 (see Limitations).
+
+The longest wait comes when the return falls late in the samples of a run
+that still misses the path. The run after it then has to be placed,
+correlated and weighed in full. A REACQ run of K\ :sub:`r` dwells correlates
+S = 2M + (K\ :sub:`r` - 1) N samples, and its result comes R samples after
+its last sample. The next run is placed P samples after that result, its
+start index lies L samples after the placement, and its last sample N/2 +
+(K\ :sub:`r` - 1) N samples after the start index. The new finger takes the
+main role H samples after that run's result, and the first symbol of the new
+finger gives no product, so the erasure ends one symbol of 2 SF samples
+later. With f the largest share of a run's samples that can hold the path
+while the run still misses it, the erasure ends about
+
+  f S + 2R + P + L + N/2 + (K\ :sub:`r` - 1) N + H + 2 SF
+
+samples after the return, at one sample per cycle. In the traces of the
+``top_fade_sweep`` draws at SF 16, M = 512, N = 256 and K\ :sub:`r` = 2,
+R was 176 samples, P about 195, L about 653 and H about 290 with one finger
+assigned, and the runs that missed held up to 16 % of their samples (f =
+0.16). The bound is then 2,111 samples, or 66 symbols. A return just after
+the end of a run's samples (f = 0) ends the erasure about 60 symbols after
+it. P varies by up to a symbol with the placement of the run on the symbol
+boundaries. Set ``reacq_timeout`` above the fade length plus this bound, in
+symbols.
 
 Path search
 -----------
@@ -1987,11 +2020,11 @@ Limitations
   first 60 are then erased. A return just after the end of a run's samples
   moves the main role 60 to 61 symbols after it (``top_fade_sweep_lock_4009``,
   ``top_fade_sweep_reset_4028``, ``_4082`` and ``_4088``, known failing).
-- The own cell is taken from the run's frame. A main finger that has moved
-  since the run was placed can leave the returned path in the own-cell
-  offsets while the candidate's delay puts it more than a chip away. The
-  path then gets a finger but no move, and the main role waits for the next
-  run (``top_fade_sweep_lock_4077``, known failing).
+- A passing own cell closes the check at once in a run that starts at least
+  2M - N/2 samples after the opening, before the delay of that entry is
+  known. A moved main finger that leaves another path in the own-cell
+  offsets of such a run therefore has its check closed without a move. This
+  is reasoned from the rules and not covered by a test.
 - A fade check closes on the main finger's lock count after a run that
   starts less than 2M - N/2 samples after the check opened, and such a run
   can hold too little of a path that has come back moved to show it. A main
