@@ -2289,8 +2289,7 @@ are known failing because the clamp of the path run's requantizer shrinks the
 run cells' estimates toward the word in use.
 ``top_paths_freq_word_m128_fll_dqpsk_shift6_s141`` and
 ``top_paths_freq_word_m128_fll_off_dqpsk_shift6_s152`` run the 10 dB cases
-at ``IN_SHIFT`` 6. Every word of both lies within half a bin, and the second
-is known failing on a late burst end (see Known issues in the README).
+at ``IN_SHIFT`` 6. Every word of both lies within half a bin.
 
 Configuration
 ~~~~~~~~~~~~~
