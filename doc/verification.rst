@@ -314,9 +314,11 @@ tracks, at most 64 chips, as the interface specification gives, all converted
 to cycles at that rate. The testbench measures that delay from the fingers
 themselves. It keeps the time and the symbol position of every finger's
 latest chip, leaves out the chips of the 32 cycles after a symbol phase
-command because they can carry either frame, and, when the last data symbol
-is passed, takes the largest distance by which a finger in lock trails the
-main finger on the same chip. The channel's paths are not used, because with
+command because they can carry either frame, and takes the largest distance
+by which a finger in lock trails the main finger on the same chip at any
+cycle from the main finger's last data chip (or the last data symbol, if that
+comes first) to the end event. A finger that locks again after the main
+finger has passed the end is waited for as well. The channel's paths are not used, because with
 a short code the path search can give a finger where no path lies (channel
 control guide, Limitations), and the receiver then waits for that finger as
 the specification gives. The last sample includes the move of a
@@ -1074,7 +1076,8 @@ Test plan
        ``top_fade_sweep_reset_4088``, ``top_fade_sweep_lock_4105``,
        ``top_fade_sweep_lock_4131``, ``top_fade_sweep_reset_4146``,
        ``top_fade_sweep_reset_4150``
-     - as above. The draws from 4009 on fail (``dv/known_failing.list``)
+     - as above. Draws 4009, 4028, 4060, 4082, 4088, 4146 and 4150 fail
+       (``dv/known_failing.list``)
    * - Two equal paths 3 chips apart at -2.843 dB chip SNR, SF 16, three
        bursts of 500 data symbols and no fade, where the main finger misses
        a lock test now and then
@@ -2285,8 +2288,7 @@ because the clamp of the path run's requantizer shrinks the run cells'
 estimates toward the word in use.
 ``top_paths_freq_word_m128_fll_dqpsk_shift6_s141`` and
 ``top_paths_freq_word_m128_fll_off_dqpsk_shift6_s152`` run the 10 dB cases
-at ``IN_SHIFT`` 6. Every word of both lies within half a bin, and the second
-is known failing on a late burst end (see Known issues in the README).
+at ``IN_SHIFT`` 6. Every word of both lies within half a bin.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -2776,7 +2778,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 8 of 16 tests
    * - M29
      - ``snf_dwell``
-     - ``snf_dwell_path.sv:940``
+     - ``snf_dwell_path.sv:960``
      - datapath
      - ``reset_value``
      - waived
