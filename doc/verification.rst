@@ -938,6 +938,14 @@ Test plan
        ``top_guard_buffer_sf16_dbpsk``
      - every burst received, and the search restarts within 128 cycles of the
        last sample
+   * - DBPSK at SF 64, Gold code of period 511, M = 512, N = 256, the
+       16-symbol unique word 0x0065 with two errors allowed, 2 dB chip SNR,
+       one sample per cycle, 10 bursts of 60 data symbols or 16 bursts of
+       one, so that a hypothesis half a symbol off can match the word 2 to 5
+       symbols before its place
+     - ``top_uw_early_sf64``, ``top_uw_early_sf64_s1``,
+       ``top_uw_early_one_symbol_sf64``, ``top_uw_early_one_symbol_sf64_s7``
+     - every burst framed on data symbol 0 and received without bit error
    * - Paths at the edges of the path window, 32 chips ahead of and behind the
        main path, SF 16
      - ``top_path_minus32``, ``top_path_plus32``
@@ -2664,7 +2672,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 9 of 9 tests
    * - M27
      - ``snf_burst``
-     - ``snf_burst.sv:495``
+     - ``snf_burst.sv:528``
      - datapath
      - ``constant``
      - killed

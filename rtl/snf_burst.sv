@@ -96,6 +96,8 @@ module snf_burst
   logic signed    [        CORR_W-1:0] best_corr_r;
   logic           [        FREQ_W-1:0] best_freq_r;
   logic           [         ERR_W-1:0] fewest_r;
+  logic           [        CORR_W-1:0] peak_energy_r;
+  logic                                peak_agrees_r;
   logic                                later_valid_r;
   logic           [         HYP_W-1:0] later_hyp_r;
   logic           [   SYM_INDEX_W-1:0] later_symbol_r;
@@ -134,6 +136,7 @@ module snf_burst
   logic signed    [        CORR_W-1:0] uw_corr;
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [         ERR_W-1:0] uw_errors;
+  logic           [        CORR_W-1:0] uw_energy;
   hyp_decision_t                       hyp_gated;
 
   // SNR and time stamp
@@ -161,6 +164,13 @@ module snf_burst
   logic                                better;
   logic           [         ERR_W-1:0] window_fewest;
   logic                                window_end;
+  logic signed    [        CORR_W+1:0] corr_twice;
+  logic signed    [        CORR_W+1:0] energy_wide;
+  logic                                agrees;
+  logic                                peak_above;
+  logic                                peak_level;
+  logic                                peak_confirmed;
+  logic                                reject;
   logic                                extend;
   logic                                later_better;
   logic                                later_end;
@@ -226,7 +236,8 @@ module snf_burst
       .o_sym_index (uw_sym_index),
       .o_match     (uw_match),
       .o_corr      (uw_corr),
-      .o_errors    (uw_errors)
+      .o_errors    (uw_errors),
+      .o_energy    (uw_energy)
   );
 
   // Choose the largest correlation over one symbol of every hypothesis from the first match
@@ -240,17 +251,28 @@ module snf_burst
       ((!choosing_r && uw_match && choice_window == '0) ||
        (choosing_r && remaining_r == COUNT_W'(1)));
 
+  // Take the window only when the verdict of most soft energy in it agrees with the word, by a
+  // match or by a correlation above half its energy. That hypothesis lies on the boundary, while
+  // one near half a symbol off decides the symbols next to each phase change from noise and can
+  // match the word symbols before its place. The correlation lets a peak that misses the word by
+  // a few weak decisions at a low SNR confirm it. Equal energies count as one peak.
+  assign corr_twice = {uw_corr[CORR_W-1], uw_corr, 1'b0};
+  assign energy_wide = {2'b00, uw_energy};
+  assign agrees = uw_match || (corr_twice > energy_wide);
+  assign peak_above = !choosing_r || (uw_energy > peak_energy_r);
+  assign peak_level = choosing_r && (uw_energy == peak_energy_r);
+  assign peak_confirmed = peak_above ? agrees : (peak_agrees_r || (peak_level && agrees));
+  assign reject = window_end && !peak_confirmed;
+
   // Compare the next symbol of every hypothesis when no match of the window is free of errors. A
-  // hypothesis near half a symbol off decides the symbols next to each phase change from noise,
-  // so it can match the word a symbol before its place with errors, ahead of the true match.
-  // A burst of one data symbol skips this to keep the guard time.
-  assign extend = window_end && extend_allowed_r && (window_fewest != '0);
+  // burst of one data symbol skips this to keep the guard time.
+  assign extend = window_end && !reject && extend_allowed_r && (window_fewest != '0);
   assign later_better = uw_valid && extending_r && uw_match && (uw_errors < fewest_r) &&
       (!later_valid_r || (uw_errors < later_errors_r) ||
        ((uw_errors == later_errors_r) && (uw_corr > later_corr_r)));
   assign later_end = (state_r == BURST_UW) && uw_valid && extending_r &&
       (remaining_r == COUNT_W'(1));
-  assign found = (window_end && !extend) || later_end;
+  assign found = (window_end && !reject && !extend) || later_end;
   assign take_later = later_better || (extending_r && later_valid_r);
 
   always_comb begin
@@ -379,6 +401,8 @@ module snf_burst
       best_corr_r    <= '0;
       best_freq_r    <= '0;
       fewest_r       <= '0;
+      peak_energy_r  <= '0;
+      peak_agrees_r  <= 1'b0;
       later_valid_r  <= 1'b0;
       later_hyp_r    <= '0;
       later_symbol_r <= '0;
@@ -466,6 +490,15 @@ module snf_burst
             choosing_r  <= 1'b1;
             remaining_r <= choice_window;
           end
+
+          // Track the verdict of most energy in the window
+          if (uw_valid && !extending_r && (choosing_r || uw_match)) begin
+            if (peak_above) peak_energy_r <= uw_energy;
+            peak_agrees_r <= peak_confirmed;
+          end
+
+          // Drop a window whose peak does not agree and search on
+          if (reject) choosing_r <= 1'b0;
 
           // Track the best match of the next symbol
           if (later_better) begin

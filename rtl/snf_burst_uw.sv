@@ -24,7 +24,8 @@ module snf_burst_uw
     output logic        [SYM_INDEX_W-1:0] o_sym_index,
     output logic                          o_match,
     output logic signed [     CORR_W-1:0] o_corr,
-    output logic        [      ERR_W-1:0] o_errors
+    output logic        [      ERR_W-1:0] o_errors,
+    output logic        [     CORR_W-1:0] o_energy
 );
 
   localparam int SYMBOLS = UW_MAX;
@@ -186,12 +187,13 @@ module snf_burst_uw
     end
   end
 
-  // Sum the signed soft values and count bit errors
+  // Sum the signed soft values, their magnitudes and the bit errors
   for (genvar level = 0; level <= LEVELS; level++) begin : g_tree
     localparam int COUNT = SYMBOLS >> level;
     localparam int SUM_W = LEAF_W + level;
     localparam int COUNT_W = level + 2;
     logic signed [  SUM_W-1:0] level_sum   [COUNT];
+    logic        [  SUM_W-1:0] level_energy[COUNT];
     logic        [COUNT_W-1:0] level_errors[COUNT];
 
     // Sum two levels in each stage, the leaves and level 1 in the first. The sums are at most 14
@@ -217,7 +219,9 @@ module snf_burst_uw
             second_value = '0;
             second_error = 1'b0;
           end
-          level_sum[j]    = SUM_W'(first_value) + SUM_W'(second_value);
+          level_sum[j] = SUM_W'(first_value) + SUM_W'(second_value);
+          level_energy[j] = SUM_W'(first_value[SOFT_W] ? -first_value : first_value) +
+              SUM_W'(second_value[SOFT_W] ? -second_value : second_value);
           level_errors[j] = COUNT_W'(first_error) + COUNT_W'(second_error);
         end
       end
@@ -226,6 +230,8 @@ module snf_burst_uw
         for (int i = 0; i < COUNT; i++) begin
           level_sum[i] <= SUM_W'(g_tree[level-1].level_sum[2*i]) +
               SUM_W'(g_tree[level-1].level_sum[2*i+1]);
+          level_energy[i] <= SUM_W'(g_tree[level-1].level_energy[2*i]) +
+              SUM_W'(g_tree[level-1].level_energy[2*i+1]);
           level_errors[i] <= COUNT_W'(g_tree[level-1].level_errors[2*i]) +
               COUNT_W'(g_tree[level-1].level_errors[2*i+1]);
         end
@@ -235,6 +241,8 @@ module snf_burst_uw
         for (int i = 0; i < COUNT; i++) begin
           level_sum[i] = SUM_W'(g_tree[level-1].level_sum[2*i]) +
               SUM_W'(g_tree[level-1].level_sum[2*i+1]);
+          level_energy[i] = SUM_W'(g_tree[level-1].level_energy[2*i]) +
+              SUM_W'(g_tree[level-1].level_energy[2*i+1]);
           level_errors[i] = COUNT_W'(g_tree[level-1].level_errors[2*i]) +
               COUNT_W'(g_tree[level-1].level_errors[2*i+1]);
         end
@@ -249,11 +257,14 @@ module snf_burst_uw
   logic                          match_r;
   logic signed [     CORR_W-1:0] corr_r;
   logic        [      ERR_W-1:0] errors_out_r;
+  logic        [     CORR_W-1:0] energy_r;
   logic        [      ERR_W-1:0] total_errors;
   logic signed [     CORR_W-1:0] total_sum;
+  logic        [     CORR_W-1:0] total_energy;
 
   assign total_errors = g_tree[LEVELS].level_errors[0];
   assign total_sum = g_tree[LEVELS].level_sum[0];
+  assign total_energy = g_tree[LEVELS].level_energy[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -268,6 +279,7 @@ module snf_burst_uw
     sym_index_r  <= tag_r[DELAY].sym_index;
     corr_r       <= total_sum;
     errors_out_r <= total_errors;
+    energy_r     <= total_energy;
   end
 
   assign o_valid     = valid_r;
@@ -276,6 +288,7 @@ module snf_burst_uw
   assign o_match     = match_r;
   assign o_corr      = corr_r;
   assign o_errors    = errors_out_r;
+  assign o_energy    = energy_r;
 
 `ifndef SYNTHESIS
   a_uw_len_legal :

@@ -5,12 +5,12 @@ Burst framing turns the symbol stream of one burst into data for the output
 unit. A burst starts at the hand-off of channel control. The unit then
 compares the decisions of the 16 symbol timing hypotheses with the unique
 word, picks the hypothesis whose correlation is largest near the first match
-(or one with fewer errors in the symbol after),
-passes exactly ``data_symbols`` soft symbols to the output unit and closes the
-burst with a report of five 64-bit words. On the way it measures the time
-stamp, code phase and fine timing of data symbol 0, the carrier word at the end
-of the unique word, the erasures, the fingers that contributed and an SNR
-estimate.
+that the hypothesis on the symbol boundary confirms (or one with fewer errors
+in the symbol after), passes exactly ``data_symbols`` soft symbols to the
+output unit and closes the burst with a report of five 64-bit words. On the
+way it measures the time stamp, code phase and fine timing of data symbol 0,
+the carrier word at the end of the unique word, the erasures, the fingers that
+contributed and an SNR estimate.
 
 .. list-table::
    :header-rows: 1
@@ -21,8 +21,8 @@ estimate.
      - Burst sequence, unique-word choice, data path, end events, report
    * - ``snf_burst_uw``
      - Sliding windows of the last 64 soft decisions of every hypothesis in
-       four ``snf_ram_1r1w`` of 16 x 192 bits, error count and correlation
-       trees
+       four ``snf_ram_1r1w`` of 16 x 192 bits, error count, correlation and
+       energy trees
    * - ``snf_burst_stamp``
      - Frame tracking of the main finger, chip period measurement, time
        stamp, fine timing and code phase of data symbol 0
@@ -142,7 +142,8 @@ forms
 * errors = number of hard decisions that differ from the expected bits, over
   ``uw_len`` symbols, both decisions per symbol in DQPSK,
 * correlation = sum over the same decisions of the soft value, negated where
-  the expected bit is 1.
+  the expected bit is 1,
+* energy = sum over the same decisions of the magnitude of the soft value.
 
 A decision matches when errors <= ``uw_max_err`` and its ``sym_index`` is at
 least ``uw_len``, so the window holds symbols of this burst only. The first
@@ -155,24 +156,38 @@ the unit waits for the unique word.
 With N = min(16, SF) hypotheses, the unit judges the first match together
 with the verdicts of the next N - 1 hypothesis completions, matching or not,
 whatever their hypothesis index and symbol count. This window covers one
-symbol of every hypothesis. Of its matches the one with the largest
+symbol of every hypothesis. The window is taken only when the verdict with
+the largest energy in it agrees with the word, that is, when it matches or
+when twice its correlation exceeds its energy (the decisions against the word
+carry less than a quarter of its energy). Verdicts of equal energy count as
+one peak, which agrees when any of them does. A window whose peak does not
+agree is dropped at its last verdict, and the next match opens a new window.
+Of the matches of a window that is taken, the one with the largest
 correlation is chosen, and equal correlations keep the earlier match.
 
-When every match of the window has at least one error and ``data_symbols`` is
-2 or more, the unit goes on to compare the next N completions, the following
-symbol of every hypothesis. A match there replaces the choice only when it
-has fewer errors than every match of the window. Of such matches the one with
-the fewest errors is chosen, then the one with the largest correlation, then
-the earlier one. A hypothesis near half a symbol from the boundary decides
-the symbols next to each phase change from noise, so it can match the word a
-symbol or more before its place with the errors that ``uw_max_err`` allows,
-while the hypotheses on the boundary decide the word cleanly one symbol later.
-A later match with no fewer errors can be the word's own shift into the data,
-so it never replaces the choice. A match without errors ends the choice after
-the window. With one data symbol the choice also ends there, which keeps
-``uw_found`` within the guard time of the interface specification, so an
-early match on a hypothesis off the boundary can still frame such a burst a
-symbol early.
+The peak is the hypothesis on the symbol boundary, because a hypothesis off
+the boundary integrates part of the neighbouring symbol and its soft values
+shrink next to every phase change. A hypothesis near half a symbol off
+decides those symbols from noise, so it can match the word one or more
+symbols before its place with the errors that ``uw_max_err`` allows. At that
+time the hypotheses on the boundary decide the word's shift cleanly and with
+more energy, and the share of their energy against the word is the share of
+bits in which the shift differs from the word. With a word that differs from
+each of its shifts in more than a quarter of its bits the window is therefore
+dropped, and the word is taken at its place. The correlation test lets a peak that misses
+the word by a few weak decisions at a low SNR confirm a neighbour's match.
+The rule adds no latency and applies to bursts of any length.
+
+When every match of a window that is taken has at least one error and
+``data_symbols`` is 2 or more, the unit goes on to compare the next N
+completions, the following symbol of every hypothesis. A match there replaces
+the choice only when it has fewer errors than every match of the window. Of
+such matches the one with the fewest errors is chosen, then the one with the
+largest correlation, then the earlier one. A later match with no fewer errors
+can be the word's own shift into the data, so it never replaces the choice. A
+match without errors ends the choice after the window. With one data symbol
+the choice also ends there, which keeps ``uw_found`` within the guard time of
+the interface specification.
 
 In the cycle after the last verdict compared, ``timing_cmd.uw_found`` carries
 the chosen hypothesis and ``data_start`` = its ``sym_index`` + 1, and
@@ -188,7 +203,7 @@ compared whole.
 
 The unique-word timeout counts the symbol starts of the main finger
 (``chip_valid`` with ``sym_start``) from the start of the burst. When the count
-reaches ``uw_timeout`` while no match is pending, the burst ends with
+reaches ``uw_timeout`` while no window is open, the burst ends with
 ``uw_miss``. The end event comes 15 cycles after the cycle whose finger status
 shows that symbol start. A miss report has status ``STATUS_UW_MISS``, no data
 and zero measurement fields.
@@ -538,7 +553,11 @@ burst must end after the finger has passed the last chip of its data.
        first one and another as the 17th, a match with one error on
        hypothesis 13 followed in the next symbol by matches without errors
        on hypotheses 4 and 5, the same with one error on 4 and 5 (the first
-       match stays), second-bit errors in DQPSK
+       match stays), a weak match with one error on hypothesis 13 two
+       symbols early while hypothesis 5 decides the word's shift with more
+       energy, the same one symbol early in a burst of one data symbol (both
+       framed on hypothesis 5 at the word's place), second-bit errors in
+       DQPSK
    * - ``burst_errors``
      - Bit errors up to ``uw_max_err`` at 32 and 64 symbols, and one error
        too many
@@ -612,9 +631,17 @@ Limitations
   out.
 - The erasure count includes symbols that the output unit drops when the
   overflow flag rises in the cycle they are passed.
-- An early match on a hypothesis off the boundary gives way only to a match
-  in the symbol after its window. A match that comes two or more symbols
-  before the word's place on the boundary keeps its frame, as does an early
-  match in a burst of one data symbol.
+- The energy peak tells the boundary only while the soft values off the
+  boundary stay below those on it. When ``SOFT_SHIFT`` clamps the noisy
+  decisions of a hypothesis half a symbol off as well, the peak can confirm
+  its early match, and only a burst of two or more data symbols then gives
+  way to a match with fewer errors in the symbol after.
+- A word that differs from one of its shifts behind the preamble in a
+  quarter of its decisions or fewer can still match early, because the peak
+  can then agree too.
+- At a low symbol SNR the peak verdict can carry a quarter of its energy
+  against the word while a neighbour matches, and the window is then
+  dropped. The word is then taken at a later match or missed. No test
+  measures how often this happens.
 - Only behavioural neighbours have driven the unit. It has not run against
   ``snf_symbol`` and ``snf_out``.

@@ -330,7 +330,8 @@ hypothesis up to half a symbol before the winner, so ``uw_found`` must arrive
 at most 17 T - 46 - T/2 cycles after the cycle in which ``o_hyp`` carries the winner's
 decision for the last unique-word symbol, with T the symbol period in cycles
 (about 85 cycles at SF 4 and 250 Mcps). The burst unit gives ``uw_found``
-one or two symbols after its first match, well inside the bound.
+one or two symbols after the first match of the window it takes, well inside
+the bound.
 
 The handover happens at data symbol H. When the main finger first writes a
 differential product on the new phase, for data symbol p, H becomes the larger

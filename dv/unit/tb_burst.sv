@@ -223,6 +223,7 @@ module tb_burst;
     bit     match;
     int     corr;
     int     errors;
+    int     energy;
     longint cycle;
   } verdict_t;
   verdict_t       verdicts        [       $];
@@ -331,6 +332,7 @@ module tb_burst;
     int h = int'(d.hyp);
     int errs = 0;
     int corr = 0;
+    int energy = 0;
     window_first[h].push_back(int'($signed(d.soft0)));
     window_second[h].push_back(int'($signed(d.soft1)));
     v.hyp = h;
@@ -339,6 +341,7 @@ module tb_burst;
     v.match = 0;
     v.corr = 0;
     v.errors = 0;
+    v.energy = 0;
     if (window_first[h].size() >= sc.uw_len) begin
       int base = window_first[h].size() - sc.uw_len;
       for (int i = 0; i < sc.uw_len; i++) begin
@@ -348,14 +351,17 @@ module tb_burst;
         int e1 = sc.dqpsk ? int'(cfg.uw_pattern[2*i+1]) : 0;
         errs += ((s0 < 0) != e0);
         corr += e0 ? -s0 : s0;
+        energy += s0 < 0 ? -s0 : s0;
         if (sc.dqpsk) begin
           errs += ((s1 < 0) != e1);
           corr += e1 ? -s1 : s1;
+          energy += s1 < 0 ? -s1 : s1;
         end
       end
       v.match  = (errs <= sc.max_err) && (n >= sc.uw_len - 1);
       v.corr   = corr;
       v.errors = errs;
+      v.energy = energy;
     end
     return v;
   endfunction
@@ -703,15 +709,38 @@ module tb_burst;
     int hyps = sc.sf < NUM_HYPS ? sc.sf : NUM_HYPS;
     int best;
     int fewest;
+    int start = 0;
     found = 0;
     last_verdict = -1;
-    for (int i = 0; i < verdicts.size(); i++) begin
-      if (verdicts[i].match) begin
-        first = i;
-        break;
+
+    // Take the first match whose window peaks in energy on a verdict that agrees with the word,
+    // by a match or a correlation above half its energy. A window cut short by the end of the
+    // verdicts stands as it is.
+    forever begin
+      int peak = -1;
+      bit peak_agrees = 0;
+      first = -1;
+      for (int i = start; i < verdicts.size(); i++) begin
+        if (verdicts[i].match) begin
+          first = i;
+          break;
+        end
       end
+      if (first < 0) return;
+      for (int i = first; i < first + hyps && i < verdicts.size(); i++) begin
+        bit agrees = verdicts[i].match || (2 * verdicts[i].corr > verdicts[i].energy);
+        if (peak < 0 || verdicts[i].energy > peak) begin
+          peak = verdicts[i].energy;
+          peak_agrees = agrees;
+        end else if (verdicts[i].energy == peak) begin
+          peak_agrees |= agrees;
+        end
+      end
+      if (peak_agrees || first + hyps > verdicts.size()) break;
+      $display("[%0d] window from hypothesis %0d symbol %0d dropped, energy peak %0d disagrees",
+               cyc, verdicts[first].hyp, verdicts[first].symbol, peak);
+      start = first + hyps;
     end
-    if (first < 0) return;
     found = 1;
     first_hyp = verdicts[first].hyp;
 
@@ -870,7 +899,10 @@ module tb_burst;
         t = timing_log[i];
         seen = 1;
       end
-      expect_true(found && seen, "unique word not found");
+      expect_true(
+          found && seen, seen ? $sformatf(
+          "uw_found hyp %0d data_start %0d where the rule takes no match", t.hyp, t.data_start
+          ) : "unique word not found");
       expect_true(uw_found_events == 1, "uw_found event count");
       if (found && seen) begin
         expect_true(int'(t.hyp) == choice_hyp && int'(t.data_start) == choice_symbol + 1, $sformatf(
@@ -1149,7 +1181,7 @@ module tb_burst;
     s.synthetic_end[4] = 21;
     s.synthetic_mag[4] = 20;
     s.synthetic_end[6] = 21;
-    s.synthetic_mag[6] = 30;
+    s.synthetic_mag[6] = 21;
     s.boundary = 4;
     s.preamble = 22 - s.uw_len;
     run_burst(s, 4, "complete");
@@ -1178,6 +1210,24 @@ module tb_burst;
     expected_choice(found, choice_hyp, choice_symbol, choice_cycle, first_hyp, last_verdict);
     expect_true(found && choice_hyp == 13, $sformatf("equal errors: chosen %0d, not 13", choice_hyp
                 ));
+    // A weak match with one error on hypothesis 13 two symbols early, while hypothesis 5 decides
+    // the shifted word with more energy
+    s.synthetic_flips[4] = 0;
+    s.synthetic_flips[5] = 0;
+    s.synthetic_end[13]  = 18;
+    s.synthetic_mag[13]  = 10;
+    run_burst(s, 5, "complete");
+    expected_choice(found, choice_hyp, choice_symbol, choice_cycle, first_hyp, last_verdict);
+    expect_true(found && choice_hyp == 5 && choice_symbol == 21, $sformatf(
+                "weak early match: chosen %0d at symbol %0d", choice_hyp, choice_symbol));
+    // The same one symbol early with one data symbol
+    s.synthetic_end[13] = 19;
+    s.data_symbols = 1;
+    run_burst(s, 5, "complete");
+    expected_choice(found, choice_hyp, choice_symbol, choice_cycle, first_hyp, last_verdict);
+    expect_true(
+        found && choice_hyp == 5 && choice_symbol == 21, $sformatf(
+        "weak early match, one data symbol: chosen %0d at symbol %0d", choice_hyp, choice_symbol));
     // Second-bit errors above the limit in DQPSK are a miss
     s = default_scenario();
     s.dqpsk = 1;
