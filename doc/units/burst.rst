@@ -638,7 +638,9 @@ Limitations
   way to a match with fewer errors in the symbol after.
 - A word that differs from one of its shifts behind the preamble in a
   quarter of its decisions or fewer can still match early, because the peak
-  can then agree too.
+  can then agree too. The word 0x001D of 16 symbols, 4 bits from its shifts,
+  frames a burst 2 symbols early in ``top_uw_early_sf64_uw1d`` (known
+  failing).
 - At a low symbol SNR the peak verdict can carry a quarter of its energy
   against the word while a neighbour matches, and the window is then
   dropped. The word is then taken at a later match or missed. No test

@@ -145,7 +145,7 @@ Time stamp, boundary and burst end:
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off, and the model puts 63% of alignments more than a chip off there.
 - Boundary bank: it sums only the data transitions of the fingers in lock at `uw_found`, so a finger that locks later adds nothing, and a queued pass below SF 50 (two fingers) or SF 100 (four) uses the reference finger alone.
 - Symbol timing loop: a second path inside the symbol biases its error (-0.68 chip in `top_random_s8`, +1.03 chip in `top_paths_sf32_weak_first26_late_step_dbpsk`), so it is held from the boundary bank's decision past the stamp's symbols, and with the bank off (F below 1) a biased step can still reach the stamp.
-- Unique-word choice: the earlier of equal correlations is kept, so the winner and the step search's tie-break can lie half a symbol from the boundary. An early match on a hypothesis off the boundary is dropped when the window's energy peak disagrees with the word, which needs soft values that do not clamp off the boundary and a word that differs from its shifts behind the preamble in more than a quarter of its bits (burst unit guide, Limitations). At a low symbol SNR a peak that disagrees can drop the true word, which no test measures.
+- Unique-word choice: the earlier of equal correlations is kept, so the winner and the step search's tie-break can lie half a symbol from the boundary. An early match on a hypothesis off the boundary is dropped when the window's energy peak disagrees with the word, which needs soft values that do not clamp off the boundary and a word that differs from its shifts behind the preamble in more than a quarter of its bits (burst unit guide, Limitations), so the word 0x001D of 16 symbols still frames a burst 2 symbols early (`top_uw_early_sf64_uw1d`). At a low symbol SNR a peak that disagrees can drop the true word, which no test measures.
 - Unique word without a phase change: the step search then has no measurement at the boundary, so the frame stays on the winner or moves to an edge that hypotheses away from it measured, up to half a symbol off (`symbol_buffer_half_early_s38`, `_s55` and `symbol_buffer_half_late_s55`, which check the specified bound).
 - Symbol timing loop in a fade: an update whose symbol magnitude is below a quarter of the running mean is skipped, so a path whose level drops more than fourfold and stays there holds the loop until it restarts, and at low chip SNR a noise symbol can still pass the gate.
 - Soft values before the handover: in `top_rake_buffer_sf16` symbols 0 to 5 average 6.50 against 5.54 for symbols 6 to 17, both on equal weights, inside the test's 25%, a tolerance set after its first run (the difference is not traced).
