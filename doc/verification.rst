@@ -223,6 +223,27 @@ preamble that meets the formula. A random seed of the short-preamble corner
 outside its promise (see Random test) has its frequency words printed and
 counted as excused instead.
 
+Erasures are bounded from the stimulus, because Burst report in the interface
+specification gives them only to the symbols of a reacquisition gap and of a
+fade gap, and a burst whose paths never fade has neither. Each matched burst
+may erase no data symbol ahead of the first symbol that its stimulus takes
+from a path, or none at all when the stimulus takes nothing. That first gap
+symbol is the start of a fade (``+fade_atB``, ``+fade`` or
+``+move_fade_symbol``) or of a path switched off (``+off_atP``). A path that
+drifts or comes on is not a gap cause. The one excuse is a reacquisition. The
+testbench notes every entry of the channel state to ``REACQ`` with the
+sequence number of the burst, and each entry before the first gap symbol
+allows up to 2T + ``LOCK_MAX`` x ``LOCK.DWELL`` + 4 erased symbols, with
+T = ``REACQ.TIMEOUT``, plus ``+lock_allow`` once. These are the counted
+symbols in ``REACQ``, the climb of the lock count on the returned path, two
+REACQ runs of the fade gap after the return (the timeout must cover two runs)
+and the four symbol starts after the gap ends. From the first gap symbol on,
+the fade checks of the tests below apply. ``+max_erasures=N`` replaces the
+bound with a total of N erased symbols over the test, and the random test
+uses the bound as it stands. Without its ``+max_erasures=0``,
+``top_erase_sf4_two_paths_reset`` fails the bound with 36 symbols erased and
+no entry to ``REACQ``.
+
 A directed test allows no bit error unless it sets ``+max_errors``. At SF 4 a
 second path falls over the neighbouring symbols, and that interference is
 neither Gaussian nor small, so an allowance from ideal detection at the chip
@@ -314,8 +335,12 @@ sums of every evaluation and the carrier word. For a cell of M = 128 chips,
 ``python3 dv/model/handoff_cell.py FOLDER START:OFFSET`` checks its segment
 sums against the fixed-point model and compares the turn between them with
 that of the transmitted chips, with and without the requantizer's clamp and
-with noise of the recorded level. It fails when the segment sums differ from
-the model.
+with noise of the recorded level. The transmitted chips are turned by the
+carrier that the word in use leaves on the filter input, taken from the
+dump's word lines and the channel's offset, and the script prints that
+offset in bins. ``--extra-shift K`` requantizes the modelled cases K bits
+more coarsely than the recorded shift. It fails when the segment sums differ
+from the model.
 
 Three settings exist for the path tests. ``+on_at1=S`` to ``+on_at3=S`` put
 path 1 to 3 of every burst on the air only from data symbol S, and
@@ -1167,8 +1192,11 @@ Test plan
      - both bursts received on the first code
    * - Scoreboard accepts a correct stream and catches planted faults
      - ``plant_scoreboard_self``
-     - a flipped bit, a repeated burst, a sequence gap, a stamp 3 samples
-       off and missing bursts are all caught
+     - an erased DQPSK symbol after an entry to ``REACQ`` counts as one
+       erasure and two erased bits, not as a bit error. A flipped bit, a
+       repeated burst, a sequence gap, a stamp 3 samples off, an erased
+       symbol with no fade and no entry to ``REACQ``, and missing bursts are
+       all caught
 
 Cover points
 ~~~~~~~~~~~~
@@ -1243,6 +1271,17 @@ Performance targets
 The long runs are scripts under ``dv/top/`` that build ``tb_top`` into
 ``build/targets/`` and print the measured figure next to the target.
 
+An erased symbol carries no decision, so the target runs count every bit of
+it as a bit error (two bits a symbol in DQPSK, one in DBPSK). The same holds
+for the symbols that no report delivered, those cut from a truncated burst
+and every symbol of a burst without a report of its own, and the target runs
+add their bits to the bits sent as well as to the errors. The scoreboard
+prints both kinds apart from the wrong decisions, as erased bits and
+undelivered bits in its summary line, and ``target_ber.py`` and
+``target_rake.py`` show how many of their errors are of each kind. Symbols
+that the channel no longer carries after a fade are not counted. The
+``+max_errors`` limit of a test counts wrong decisions only.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 46 32
@@ -1253,7 +1292,8 @@ The long runs are scripts under ``dv/top/`` that build ``tb_top`` into
    * - ``target_ber.py``
      - DQPSK BER at most 1e-3 at SF 16 and 100 ppm, 1.5 dB above the ideal
        Eb/N0, over 200,000 bits
-     - scoreboard bit errors of 5-burst runs
+     - scoreboard bit errors, erased bits and undelivered bits of 5-burst
+       runs
    * - ``target_acq.py``
      - Pd at least 0.9 at 1e-4 false alarms per cell, 1.0 dB above the
        model's SNR, 1,000 bursts per point, at the bin centre, the bin edge
@@ -1328,6 +1368,9 @@ Measured results
 
 The results table of the README gives every figure with its commit and make
 target. The paragraphs below give the conditions that do not fit there.
+The BER and rake rows on commits before ``8ab33cb`` scored an erased symbol
+as right, and those on ``8ab33cb`` leave out the bits of the symbols that no
+report delivered.
 
 ``.ci/run`` on a clean clone of commit ``2779946`` passed every step in
 1,117 s on 8 cores that a whole-top synthesis, a layout and a target run
@@ -1348,15 +1391,20 @@ fixed on the later commit, so its four rows did not run.
      - Commit
      - Measured
    * - ``make target-ber``
-     - ``8c53afc``
-     - BER 8.0e-5, 16 errors in 200,000 bits (95% 4.9e-5 to 1.3e-4), at an
-       Eb/N0 of 10.70 dB, the ideal plus 1.5 dB. All 100 bursts were matched
-       and reported.
+     - ``8ab33cb``
+     - BER 1.6e-4, 32 errors in 200,000 bits (95% 1.1e-4 to 2.3e-4), at an
+       Eb/N0 of 10.70 dB, the ideal plus 1.5 dB. No symbol was erased, and
+       all 100 bursts were reported complete. 20 runs, 3 jobs, 304 s with
+       the build.
    * - ``make target-rake``
-     - ``0144e5d``
-     - One finger reaches BER 1e-3 at 11.24 dB per path and the rake at
-       7.84 dB, a gain of 3.40 dB. The rake gives 6.09e-4 at 8.5 dB, with no
-       burst left without a report. 8 runs per point, 2 jobs.
+     - ``8ab33cb``
+     - One finger reaches BER 1e-3 at 11.11 dB per path and the rake at
+       7.65 dB, a gain of 3.46 dB. The rake's points are 1.36e-2 at 5.5 dB
+       (400 of the 843 errors in erased symbols), 2.77e-3 at 7.0 dB (40 of
+       177) and 2.66e-4 at 8.5 dB (none). The one-finger runs erased no
+       symbol. One burst got no report at 8.5 dB with one finger and one at
+       5.5 dB with the rake, and both points lie outside the interpolation.
+       8 runs per point, 3 jobs, 377 s with the build.
    * - ``dv/top/target_rake.py --runs 4``
      - ``d3ac034``
      - Gain 2.88 dB with the path threshold taken from path-cell statistics,
@@ -1720,6 +1768,36 @@ sees and ends 4 chips off. The model agrees with every step. With four
 measurements at this SNR the model puts 63% of alignments more than a chip
 off (symbol unit guide, Limitations), so the test's 1-chip tolerance is not
 met on most seeds.
+
+``top_lowsnr_single_path_2009``, ``_2006`` and ``_101`` (DQPSK, SF 16, one
+steady path at -5.75 to -5.9 dB chip SNR, 3 bursts of 500 data symbols, no
+erasure and no loss of lock allowed) were traced with ``+trace=3``, which
+prints every symbol phase command with its source. In one burst of each the
+alignment at the unique word ends a chip off (137 or 139 where 138 is true),
+and neither the symbol timing loop nor a flank move steps the frame. The
+finger stays on its path throughout, because its code phase keeps the same
+offset from the channel's up to the loss of lock. The alignment equals the
+model (``check_fine.py`` on a ``+fine_dump=1`` run of seed 2009, whose first
+burst is the chip-off one), and the model's step search is a chip or more off
+in 31% of bursts at -5.9 dB (symbol unit guide, Limitations). On the chip-off
+frame of seed 2009 the main finger's mean prompt power on 16-chip symbol
+dumps was 464 against 595 and 641 in the two bursts on the true frame (a
+scratch monitor of the dumps, not in the bench), its lock test failed 31 of
+47 tests (``+trace=4``), and the fade check erased from the fourth failure in
+a row on. In seed 2009 the lock ran out and the REACQ timeout truncated
+burst 0 at 393 symbols, before the bank's frame point. In seeds 2006 and 101
+the bank moved the frame back by one chip at its frame point, but inside the
+gap, so the report kept the frame from before it (interface specification,
+Burst report). Note that ``+trace=3`` changes the outcome of these two seeds
+on the same binary (190 and 68 erased symbols against 142 and 215 without
+it), which was not traced, so their traces show a neighbouring run with the
+same chip-off alignment. Seeds 2012 (-5.95 dB) and 2021 (``LOCK_MAX`` 8,
+-5.53 dB) of the same line fail in the same way, one chip early and late, and
+are not in the test list. The error thus comes from the specified estimators and from
+the lock test's margin on symbol dumps at this SNR, not from a fault in a
+loop, and the RTL was not changed. The bit-error allowances are those of
+``symbol_weight.py --allowance 16 0 0 SNR 3000 --main-only`` for the one
+finger.
 
 The symbol timing loop needs 8 differences of its updates before its first
 decision. At SF 1,000 and -6 dB chip SNR a burst of 16 data symbols gets no
@@ -2189,16 +2267,26 @@ not been run again.
 ``top_random_s13`` with another noise draw reports a frequency word 0.73
 bins off in one burst, with no bit errors.
 
-With two paths at M = 128 (two segments) and a code of period 127, the
-frequency word can lie more than half a bin off although the preamble meets
-the carrier check's bound. ``top_paths_freq_word_m128_fll_dqpsk`` (FLL on)
-reports 0.51 and 0.59 bin, because the hand-off cells set words about 0.7 bin
-off and the check leaves a whole cell to the FLL.
-``top_paths_freq_word_m128_fll_off_dqpsk`` (FLL off) reports 0.75 and 0.88
-bin, because the check sets the word from the preamble run's cell on the
-weaker path. The same lines at 30 dB chip SNR still fail, and one path at
-8 dB does not, so the error comes from the second path rather than the noise.
-Both tests are known failing.
+With two paths at M = 128 (two segments) and a code of period 127, one cell
+gives too noisy an estimate of the carrier, so the carrier check averages the
+hand-off's estimate with those of the preamble run's centre cell and of its
+strongest cell, which lies on the stronger path after a hand-off on the
+weaker one. ``top_paths_freq_word_m128_fll_dqpsk`` (FLL on, 8 dB, preamble at
+the bound), ``top_paths_freq_word_m128_fll_off_dqpsk`` (FLL off, 10 dB,
+preamble at the bound) and the four lines
+``top_paths_freq_word_m128_fll_off_dqpsk_s102`` and ``_s104`` and
+``top_paths_freq_word_m128_fll_dqpsk_s103`` and ``_s105`` (10 dB, preambles
+1.2 times the bound plus 200 chips) report every frequency word within half a
+bin. The first two are still known failing, on a bit error in data symbol 0
+of one burst each, which comes from a stale word of the product buffers (see
+Known issues in the README). ``top_paths_freq_word_m128_fll_dqpsk_s706``
+(0.63 bin) and ``top_paths_freq_word_m128_fll_off_dqpsk_s180`` (0.57 bin)
+are known failing because the clamp of the path run's requantizer shrinks the
+run cells' estimates toward the word in use.
+``top_paths_freq_word_m128_fll_dqpsk_shift6_s141`` and
+``top_paths_freq_word_m128_fll_off_dqpsk_shift6_s152`` run the 10 dB cases
+at ``IN_SHIFT`` 6. Every word of both lies within half a bin, and the second
+is known failing on a late burst end (see Known issues in the README).
 
 Configuration
 ~~~~~~~~~~~~~
@@ -2206,9 +2294,12 @@ Configuration
 The reset ``LOCK.THRESH`` of 0x01F2 keeps a single path locked down to about
 -13 dB chip SNR with 64-chip dumps, and lower once the dumps follow longer
 symbols. Below that the random test writes half the main path's lock
-statistic instead (see Random test). At SF 4 a second path at a quarter of
-the main path's power loses lock once the dumps follow the symbols, because a
-4-chip dump leaves it close to the floor (finger unit guide, Lock detector).
+statistic instead (see Random test). Shorter symbol dumps need more. At SF 16
+a single path at -5.9 dB chip SNR misses about a third of its tests on the
+true frame and about half with the frame a chip off. At SF 4 a second path at
+a quarter of the main path's power loses lock once the dumps follow the
+symbols, because a 4-chip dump leaves it close to the floor (finger unit
+guide, Lock detector).
 
 Random seeds
 ~~~~~~~~~~~~
@@ -2239,8 +2330,7 @@ reported with two fingers. They now write ``PATH.WINDOW`` and
 stopped at 7.0 dB with the rake on seed 216, where ``a_path_boundary`` in
 ``snf_acq_seq`` fired because a symbol phase command came in the cycle before
 the path run was presented. Channel control now takes the command pulse, and
-``top_path_rake_s216`` runs that seed. ``make target-rake`` was not run
-again.
+``top_path_rake_s216`` runs that seed.
 
 The line and branch figures come from the unit benches only, and the AGC's
 cover property ``c_gain_min`` is never hit (see Coverage). The proofs of

@@ -283,7 +283,7 @@ module snf_dwell_path
   logic        [             7:0]                   fade_fall_r;
   logic        [             7:0]                   count_last_r;
   logic        [             7:0]                   fall_run_r;
-  logic                                             main_fall;
+  logic                                             faint_fall;
   logic                                             check_reacq_r;
   logic                                             check_set;
   logic                                             check_r;
@@ -312,6 +312,9 @@ module snf_dwell_path
   logic                                             holder_r;
   logic        [    FINGER_W-1:0]                   holder_finger_r;
   logic                                             pulled_r;
+  logic                                             held_close_r;
+  logic                                             close_kept_r;
+  logic                                             flank_cand_r;
   logic                                             flank_take;
   logic                                             flank_moved_r;
   logic        [      TAIL_W-1:0]                   tail_r;
@@ -449,10 +452,10 @@ module snf_dwell_path
   // twice as strong, or when the main role moves to a finger on such a cell.
   assign main_held = i_finger_status[main_r].active && i_finger_status[main_r].locked &&
       (i_finger_status[main_r].lock_count >= i_cfg.lock_max);
-  assign main_fall = (held_finger_r == main_r) &&
-      (i_finger_status[main_r].lock_count < count_last_r);
+  assign faint_fall = (held_finger_r == main_r) &&
+      (i_finger_status[main_r].lock_count < count_last_r) && i_finger_status[main_r].lock_faint;
   assign main_faded = i_reacq || (fall_run_r >= fade_fall_r) ||
-      (main_fall && (({1'b0, fall_run_r} + 9'd1) >= {1'b0, fade_fall_r}));
+      (faint_fall && (({1'b0, fall_run_r} + 9'd1) >= {1'b0, fade_fall_r}));
   assign check_set = i_reacq_entry || (main_held_r && !main_held && (held_finger_r == main_r) &&
       assigned_r[main_r] && !i_ending);
   assign short_run = i_reacq || check_r;
@@ -467,9 +470,10 @@ module snf_dwell_path
     end
   end
 
-  // Count the main finger's lock tests failed in a row
-  // A fade fails every test, while a finger that holds a path at a marginal lock statistic loses
-  // tests in short runs between passes. Only a run of F failed tests starts the erasure.
+  // Count the main finger's faint misses since its last pass
+  // A fade leaves the finger's statistic at the noise level, below the AGC target power, in nearly
+  // every test. A finger that holds a path at a marginal statistic misses tests too, but seldom
+  // that deep, so its other misses neither count nor end the run.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_last_r <= '0;
@@ -479,7 +483,7 @@ module snf_dwell_path
       if ((held_finger_r != main_r) || main_held ||
           (i_finger_status[main_r].lock_count > count_last_r)) begin
         fall_run_r <= '0;
-      end else if (main_fall && (fall_run_r != '1)) begin
+      end else if (faint_fall && (fall_run_r != '1)) begin
         fall_run_r <= fall_run_r + 1'b1;
       end
     end
@@ -496,10 +500,7 @@ module snf_dwell_path
     end
   end
 
-  // Size the fall that starts the erasure, a quarter of LOCK_MAX and at least two tests
-  // A finger on its path at the lowest specified chip SNR misses up to a tenth of its tests and
-  // falls by two tests about once in 200, while a fade long enough to leave the finger on the
-  // flank of its path costs more tests than a quarter of LOCK_MAX.
+  // Size the fall that starts the erasure, a quarter of LOCK_MAX and at least two faint misses
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fade_fall_r <= 8'd2;
@@ -575,7 +576,7 @@ module snf_dwell_path
   assign own_pass = |(own_first_r & i_detect_pass);
   assign strong_cand = check_r && ({1'b0, i_peak[chosen_r].energy} > {own_kept_r, 1'b0});
   assign check_verdict = check_r && reacq_run_r && !pre_run_r && !(|lobe_over_r);
-  assign check_clear = check_verdict && (main_held || (own_pass && run_fresh));
+  assign check_clear = check_verdict && own_pass && run_fresh;
   assign stale_pass = check_verdict && own_pass && !run_fresh;
 
   // Mark the fingers that hold their path
@@ -930,6 +931,9 @@ module snf_dwell_path
       holder_r         <= 1'b0;
       holder_finger_r  <= '0;
       pulled_r         <= 1'b0;
+      held_close_r     <= 1'b0;
+      close_kept_r     <= 1'b0;
+      flank_cand_r     <= 1'b0;
     end else begin
       finger_cmd_r    <= '0;
       discard_r       <= 1'b0;
@@ -1004,8 +1008,10 @@ module snf_dwell_path
         faded_r       <= 1'b0;
         flank_r       <= 1'b0;
         flank_moved_r <= 1'b0;
+        held_close_r  <= 1'b0;
       end else if (restart) begin
-        step_r <= STEP_IDLE;
+        step_r       <= STEP_IDLE;
+        held_close_r <= 1'b0;
       end else if (i_enable) begin
         case (step_r)
           STEP_IDLE: begin
@@ -1165,12 +1171,14 @@ module snf_dwell_path
 
           STEP_DETECT: begin
             if (detect_done_seen) begin
-              path_pass_r <= i_detect_pass;
-              path_next_r <= '0;
-              main_cell_r <= main_cell;
-              own_kept_r  <= own_cell_r;
-              pulled_r    <= stale_pass;
-              step_r      <= STEP_NEXT;
+              path_pass_r  <= i_detect_pass;
+              path_next_r  <= '0;
+              main_cell_r  <= main_cell;
+              own_kept_r   <= own_cell_r;
+              pulled_r     <= stale_pass;
+              held_close_r <= check_verdict && main_held && !check_clear;
+              close_kept_r <= 1'b0;
+              step_r       <= STEP_NEXT;
               if (check_clear) begin
                 check_r <= 1'b0;
                 faded_r <= 1'b0;
@@ -1200,6 +1208,7 @@ module snf_dwell_path
               strong_r         <= strong_cand && !i_reacq;
               strong_any_r     <= strong_cand;
               holder_r         <= 1'b0;
+              flank_cand_r     <= 1'b0;
               if (i_handoff_ok) begin
                 step_r <= STEP_COMPARE;
               end else begin
@@ -1229,6 +1238,13 @@ module snf_dwell_path
                 within_r     <= compare_within;
                 main_delay_r <= compare_delay;
                 main_near_r  <= compare_on;
+              end
+              // Keep the check open for a strong path on the main finger's flank
+              // A finger that held no path when the run was placed can have moved since, so the
+              // run's side-lobe cells miss such a path and only its delay shows it.
+              if ((compare_finger_r == main_r) && strong_any_r && compare_side && !compare_on) begin
+                close_kept_r <= 1'b1;
+                flank_cand_r <= 1'b1;
               end
               // Let a fade check move the main role to a strong path within a chip of its finger
               if (compare_near && !(strong_r && (compare_finger_r == main_r))) near_r <= 1'b1;
@@ -1267,15 +1283,17 @@ module snf_dwell_path
 
             // In REACQ wait for the main finger to hold that path before the check closes
             // The first REACQ run after a lock loss can show the path where it was before the fade,
-            // and a finger on noise never reaches LOCK_MAX.
-            if (strong_any_r && i_reacq && check_r && reacq_run_r && !pre_run_r && main_near_r) begin
+            // and a finger on noise never reaches LOCK_MAX. A check that has seen REACQ waits the
+            // same way, because the channel can return to TRACK while the candidate is weighed.
+            if (strong_any_r && (i_reacq || check_reacq_r) && check_r && reacq_run_r && !pre_run_r &&
+                main_near_r) begin
               pulled_r <= 1'b1;
             end
 
             // Move the main role to a finger that already holds the strong path of a fade check
             // Such a candidate is refused as that finger's own path, so no finger is assigned for
             // the move, and the main finger would otherwise stay on the flank or on noise.
-            if (holder_r && check_r && !main_near_r && !flank_r) begin
+            if (holder_r && check_r && !main_near_r && !flank_r && !held_close_r) begin
               flank_r        <= 1'b1;
               flank_finger_r <= holder_finger_r;
             end
@@ -1349,13 +1367,20 @@ module snf_dwell_path
             // Plan the move off the main finger in a fade check for a path more than twice as strong
             // as the finger's own cell. The finger may sit on the flank of that path or have drifted
             // further in the fade.
-            if (strong_cand) begin
+            if (strong_cand && (!held_close_r || flank_cand_r)) begin
               flank_r        <= 1'b1;
               flank_finger_r <= target_r;
             end
           end
 
           STEP_PAIR_NEXT: begin
+            // Close the check on a held main finger once no strong candidate lies on its flank
+            if (held_close_r && !close_kept_r && main_held && (held_finger_r == main_r)) begin
+              check_r <= 1'b0;
+              faded_r <= 1'b0;
+            end
+            held_close_r <= 1'b0;
+
             // Lock counts mean nothing while every finger has lost lock, so REACQ keeps all
             if (pair_r == PAIR_W'(PAIRS) || i_reacq) begin
               step_r <= STEP_IDLE;

@@ -120,6 +120,10 @@ Ports
      - in
      - 32
      - Carrier word in use, from the carrier unit
+   * - ``i_fll_running``
+     - in
+     - 1
+     - FLL pull-in under way, from the carrier unit
    * - ``i_burst_event``
      - in
      - ``burst_event_t``
@@ -139,8 +143,8 @@ Ports
    * - ``o_erase``
      - out
      - 1 bit
-     - Erase the data symbols, in a fade check after a deep fall of the lock
-       count and for four symbols after the check (see Fade check)
+     - Erase the data symbols, in a fade check after faint misses of the main
+       finger and for four symbols after the check (see Fade check)
    * - ``o_stamp_hold``
      - out
      - 1 bit
@@ -656,12 +660,13 @@ no check, because it marks the end of the burst. While the check is open:
 * The pair test leaves the finger planned for the move and the main finger
   alone until the move, because before its first chip the new finger has no
   lock count to weigh.
-* Once the main finger has failed F lock tests in a row (its ``lock_count``
-  has fallen by F with no rise between), with F = max(2,
-  floor(``lock_max``/4)), or the channel is in REACQ, ``o_erase`` is high,
-  and the symbol unit erases every data symbol as in REACQ. In a check that
+* Once the main finger has missed F lock tests with a faint statistic
+  (``lock_faint``, below the AGC target power) since its last pass, with
+  F = max(2, floor(``lock_max``/4)), or the channel is in REACQ, ``o_erase``
+  is high, and the symbol unit erases every data symbol as in REACQ. A miss
+  that is not faint neither counts nor ends the run. In a check that
   has not seen REACQ, the erasure stops when the main finger's
-  ``lock_count`` is back at ``lock_max``, and a later run of F failed tests
+  ``lock_count`` is back at ``lock_max``, and a later run of F faint misses
   starts it again while the check is open. ``o_stamp_hold`` is
   then high as well, and the time stamp returns to the frame that it kept
   while the main finger held its path (burst unit guide, Time stamp).
@@ -671,22 +676,26 @@ no check, because it marks the end of the burst. While the check is open:
   leave after it, in particular those of a main finger that a move has
   released.
 
-A fade fails every test, so its fall is a run of failed tests, while a
-finger that holds its path at a marginal lock statistic loses its tests in
-short runs between passes. A finger on the flank passes fewer than half its
-tests after the fade, so its count seldom climbs back to ``lock_max``
-before a run of the check closes it or moves the main role. F keeps the
-erasure to falls that a fade causes. In bench traces (not a
-test check) at SF 16 and the reset lock settings, a finger on its path at
--2.8 dB chip SNR, two equal paths 3 chips apart, passed 0.91 to 0.96 of its
-tests after reaching ``lock_max``, and in 1,468 such tests its count fell by
-two 7 times, by three once and by four never. A finger on the flank of a path
-that returned 1.2 to 1.6 chips away at 10 dB passed 15 of 35 tests. A fade of
-F tests or more therefore starts the erasure at once, and a shallower fall
-that leaves a finger on the flank is left to the REACQ runs of the check
-(see Limitations). Up to ``lock_max`` 11, F is 2, and a fall of two can
-come from a finger on its path at low chip SNR
-(``top_erase_sf16_two_paths_low`` checks the reset values).
+A fade fails every test, and because the AGC restores the total power, the
+faded finger's statistic falls to the noise level, about half the AGC target
+power or less while the AGC catches up (finger unit guide, Lock detector). A
+finger that holds its path at a marginal lock statistic misses tests too,
+but nearly all of its misses lie between the AGC target power and
+``lock_thresh``. The number of failed tests alone does not tell the two
+apart, so only faint misses count. In bench traces (``+trace=5``, not a test
+check) the mean statistic of the main finger's tests, over the AGC target
+power, was 0.10 to 0.43 in the fade of ``top_fade_flank_early_159``. On a
+steady path it was 1.19 at the lowest in 240 tests at SF 4 with a second path
+4.7 chips away at gain 0.94 and 9.5 dB chip SNR, and below 1 in one of 390
+tests at SF 16 with paths at -3.5 and -5 dB chip SNR 3 chips apart. A fade of
+F tests or more therefore starts the erasure at once. A finger on the flank
+passes fewer than half its tests after the fade, so its count seldom climbs
+back to ``lock_max`` before a run of the check closes it or moves the main
+role, and a fall that costs fewer than F tests and leaves a finger on the
+flank is left to the REACQ runs of the check (see Limitations).
+``top_erase_sf4_two_paths_reset``, ``top_erase_sf16_two_paths_low``,
+``top_erase_sf16_lock8_two_paths`` and ``top_erase_sf16_lock8_weak_path``
+allow no erasure on paths that never fade.
 
 The check closes without a move when a run ends with the main finger's own
 cell passing, or with the main finger at ``lock_max``, and no side-lobe cell
@@ -708,9 +717,23 @@ off the own cell. In REACQ such a
 candidate closes the check only when the main finger goes on to hold its
 path (``lock_count`` of at least ``lock_max``) before the next run's result,
 because the first REACQ run after a lock loss can show the path where it was
-before the fade, and a finger on noise does not reach ``lock_max``. A
-release, a hand-off or any other change of the main finger also closes the
+before the fade, and a finger on noise does not reach ``lock_max``. A check
+that has seen REACQ waits the same way after the channel has returned to
+TRACK, because the state can change while the run's candidates are weighed.
+A release, a hand-off or any other change of the main finger also closes the
 check.
+
+A close with the main finger at ``lock_max`` waits until every candidate of
+the run has been compared with the fingers. A candidate of more than twice
+the own cell whose delay puts it within 1.75 chips of the main finger, but
+not within half a chip, keeps the check open. It is taken with the REACQ
+lead, and its finger takes the main role at its first chip as above. The
+run's cells lie on the main finger's frame at the run's start, and a finger
+that has drifted since, for example one that coasted through REACQ and
+locked again on a side lobe, no longer sits at N/2, so only the delay shows
+such a path. While the close waits, no other candidate moves the main role.
+``top_fade_sweep_lock_909`` covers the close and ``top_fade_sweep_lock_113``
+the return to TRACK while the candidates are weighed.
 After a move ``o_stamp_hold`` stays high to the end of the burst, because the
 new finger's frame is that of the moved path, and the stamp keeps naming data
 symbol 0 where it was received.
@@ -895,12 +918,16 @@ The preamble run also checks the carrier word of a hand-off of a periodic
 search with N below 2P. The search can then hand off from a cell
 that the burst only partly fills, and at small M the three bins of a whole
 cell lie so close that noise moves the fraction by most of a bin. The engine
-keeps the strongest cell of offsets N/2 - 1 to N/2 + 1 over all 16 bins of
-that run (``centre`` of the result, see Results in the acquisition engine
-guide). Finger 0's chip lies at offset N/2, so this cell holds M chips of the
-burst, even when the search met the burst while it was still filling the
-filter. It reads them from N/4 + e chips after finger 0's first chip on (see
-Preamble run).
+keeps two cells over all 16 bins of that run (see Results in the acquisition
+engine guide):
+
+- ``centre``, the strongest cell of offsets N/2 - 1 to N/2 + 1. Finger 0's
+  chip lies at offset N/2, so this cell holds M chips of the burst, even when
+  the search met the burst while it was still filling the filter. It reads
+  them from N/4 + e chips after finger 0's first chip on (see Preamble run).
+- ``strongest``, the strongest cell of all N offsets. On a second path of the
+  burst it reads that path's chips at the same place in the burst as the
+  centre cell reads finger 0's.
 
 Channel control checks the first path result after the hand-off when all of
 these hold:
@@ -910,65 +937,107 @@ these hold:
 - N is below 2P and the search is periodic (the growth rule of Search does
   not apply).
 
-With the FLL off every such hand-off is corrected, because nothing else moves
-the word before the unique word, and a saturated hand-off cell or the close
-bins of a whole cell at small M can leave its word more than half a bin off.
-The preamble length of the interface specification keeps the run's cell on
-preamble chips for every hand-off then (see below).
+The check averages up to three estimates of the carrier, each weighed by the
+energy of its cell against the noise sum of its own result. The path run
+requantizes its samples two bits more coarsely than the search (see Samples
+and offsets in the acquisition engine guide) and has one dwell where the
+search round has K\ :sub:`1`, so raw energies do not compare. A cell's weight
+is therefore its energy times the noise sum of the other result, which gives
+each estimate about the share that the inverse of its variance calls for.
 
-With the FLL on the check's estimate replaces the word only when its cell is
-the better measure, which is the case after a hand-off from a part-filled
-cell. Each cell is taken against the noise sum of its own result, because the
-path run requantizes its samples two bits more coarsely than the search (see
-Samples and offsets in the acquisition engine guide) and has one dwell where
-the search round has K\ :sub:`1`. The run's cell counts as grown when::
+.. list-table::
+   :header-rows: 1
 
-    E_run x noise_sum_handoff > 2 x E_handoff x noise_sum_run
+   * - Estimate
+     - Used when
+     - Weight
+   * - Word in use at the run's result (the hand-off's word, with the FLL's
+       pull-in so far)
+     - The centre cell has not grown (below)
+     - E\ :sub:`handoff` x noise_sum_run / 2
+   * - Centre cell
+     - It is not flat
+     - E\ :sub:`centre` x noise_sum_handoff
+   * - Strongest cell
+     - It is valid, not flat and more than two offsets from the centre cell
+     - E\ :sub:`strongest` x noise_sum_handoff
 
-The product of the energy and the noise sum is formed exactly over 48 bits,
-two 16 x 16 multiplies each, while the fraction is taken. A whole hand-off
-cell stays below this in every top test (1.84 to 1.90 at M = 512 and 12 dB
-chip SNR in ``top_carrier_fll_m512_p511``, 0.89 to 1.16 at M = 128 and 6 dB
-in ``top_rate_24``). A cell two thirds filled, as a round with N just below
-2P meets it, lies at 5.5 to 6.4 in ``top_random_s90``. A whole cell is left
-to the pull-in, because the run's single cell is then no better an estimate
-than the hand-off's, and at M = 128 and 6 dB it lay 0.53 bin off in
-``top_rate_24``.
+Both noise sums are first shifted right together until the larger fits in 16
+bits, so every weight takes one 16 x 16 multiply. The hand-off's estimate
+counts at half its weight, because the search requantizes two bits more
+finely than the run, so at the reset ``AGC_TARGET`` and ``IN_SHIFT`` its
+clamp of ±7 takes most samples (see Samples and offsets in the acquisition
+engine guide). A clamp on each rail turns the phase of a cell whose amplitude
+varies from chip to chip, which widens the spread of the hand-off's
+estimate. The factor of one half is not derived from that spread. It was
+chosen on trial runs of the two-path cases at M = 128 and 10 dB chip SNR
+(the ``top_paths_freq_word_m128`` lines of the top tests) at the reset
+``AGC_TARGET`` and ``IN_SHIFT``, and it rests on those runs alone. The run's
+own cells are clamped too, and the clamp shrinks their estimates toward the
+word in use, which the weights do not allow for (see Known issues in the
+README). A strongest cell within two offsets of the centre
+cell lies on the same path and is left out, as is the strongest cell of a
+single path, which is the centre cell itself.
 
-The bin b of the centre cell and its fraction f, taken by a second
-``snf_dwell_fraction`` as in Hand-off, give the carrier's offset from the
-words that the cell was read with as c = b x 2\ :sup:`21` + f x
+The run's centre cell counts as grown when::
+
+    E_centre x noise_sum_handoff > 2 x E_handoff x noise_sum_run
+
+with the shifted noise sums. The hand-off then came from a part-filled cell,
+whose bin can lie several bins from the carrier, and its estimate is left out.
+A whole hand-off cell stays below this in every top test (1.84 to 1.90 at
+M = 512 and 12 dB chip SNR in ``top_carrier_fll_m512_p511``, 0.89 to 1.16 at
+M = 128 and 6 dB in ``top_rate_24``). A cell two thirds filled, as a round
+with N just below 2P meets it, lies at 5.5 to 6.4 in ``top_random_s90``.
+
+The bin b of a run cell and its fraction f, taken by two more
+``snf_dwell_fraction`` units as in Hand-off, give the carrier's offset from
+the words that the cell was read with as b x 2\ :sup:`21` + f x
 2\ :sup:`14`, with b read as a signed 4-bit bin. With the FLL on, the word
 moves while the run reads the cell, by a small part of its error at each
 dump, and the bin then measures the carrier against the mean of those words.
-Channel control therefore notes ``i_freq`` at the middle sample of the cell,
-S - M + 1 + N/2 with S the run's start index, and takes the carrier to lie at
-that word plus c. The sample is counted down from the lead S - ``i_index``
+Channel control therefore notes ``i_freq`` at the middle sample of the centre
+cell, S - M + 1 + N/2 with S the run's start index, and takes that word for
+both run cells. The sample is counted down from the lead S - ``i_index``
 that the plan hands over when the run is presented. It is still ahead then,
 because it lies M - 1 + N/2 + 2e samples after finger 0's first chip and the
 slew and the steps from the plan to the run take fewer (``a_middle_ahead``).
 With the FLL off the noted word is the word in use.
 
-The estimate is placed within -8.5 to +7.5 bins of ``search_centre``, the
-range of a hand-off word, because the run sees the carrier modulo 16 bins as
-the search does. Channel control then sets the carrier word to it with
-``carrier_cmd.set_valid`` and pulses ``carrier_cmd.fll_start`` in the same
-cycle, so the FLL pulls in again from the new word over its whole pull-in of
-F chips. The set is made when
+Each run cell gives the carrier against the word in use at the result as
+d = (noted word - word at the result) + b x 2\ :sup:`21` + f x 2\ :sup:`14`,
+taken modulo 16 bins as a signed value, because the run sees the carrier
+modulo 16 bins as the search does. The weights are summed, the sum is shifted
+to 16 bits, and a restoring divide of 9 steps gives the shares a\ :sub:`c`
+and a\ :sub:`s` of the centre and strongest cells in 1/256. The move is
+a\ :sub:`c` d\ :sub:`c` + a\ :sub:`s` d\ :sub:`s`, with d taken to 2\ :sup:`9`,
+so the hand-off's estimate enters with the share that is left and a move of
+0. The new word is the word in use plus the move, placed within -8.5 to +7.5
+bins of ``search_centre``, the range of a hand-off word.
 
-- the FLL is off (``FLL.DUMPS`` 0), whatever the estimate's distance from
-  the word in use, because the hand-off's word can lie just over half a bin
-  off and nothing else would move it before the unique word, or
-- the FLL is on, the run's cell has grown as above, and the estimate lies
-  more than half a bin (2\ :sup:`20`) from ``i_freq`` at the run's result.
+Channel control sets the carrier word to it with ``carrier_cmd.set_valid``
+when
 
-With the FLL on, an estimate within half a bin leaves the word and the FLL
-as they are, because a restart late in the preamble would cut the pull-in
-short. The set comes
-30 cycles after the run's ``done``, with one add or compare per step, or 23
-cycles when the fraction skips its divide. Nothing is set when a ``uw_found``
-pulse, a release or a new search comes first, because the AFC then owns the
-word.
+- the FLL is not running (``FLL.DUMPS`` 0, or its pull-in has ended, with
+  ``o_fll_running`` of the carrier unit low), whatever the move, because
+  nothing else moves the word before the unique word, or
+- the FLL is running, the centre cell has grown, and the move exceeds half
+  a bin (2\ :sup:`20`).
+
+Only the second case pulses ``carrier_cmd.fll_start`` in the same cycle, so
+the FLL pulls in again over its whole pull-in of F chips from the new word
+after a part-filled hand-off, which comes early in the burst (see below). A
+running FLL keeps the word of a whole hand-off cell, because a set would stop
+its pull-in and a restart late in the preamble would run its dumps into the
+unique word. Such an FLL has taken dumps since finger 0 started and pulls
+the word in from the hand-off's error. A set after the pull-in leaves the FLL
+stopped.
+
+The set comes 30 cycles after the run's ``done``, with one add, compare or
+16 x 16 multiply per step, or 26 cycles when both fractions skip their divide.
+The weights take 19 cycles beside the fractions. Nothing is set when a
+``uw_found`` pulse, a release or a new search comes first, because the AFC
+then owns the word.
 
 The check and the pull-in that follows it need a preamble longer than the
 periodic formula of the interface specification in some configurations (the
@@ -1693,25 +1762,29 @@ slack limit of a path slew, which are design values only.
    * - ``dwell_carrier_check``
      - Sixteen hand-offs at M = 1,024 and N = 256 over P = 1,023, each
        followed by a preamble run with a random centre cell, stronger or
-       weaker than the hand-off's cell, whose result comes after the run's
-       last sample, with the FLL off: the carrier word must be set once with
-       the FLL start, to the word at the cell's middle sample plus the
-       bench's own bin and parabola offset within -8.5 to +7.5 bins of the
-       search centre, 30 cycles after the result (23 when the fraction skips
-       its divide). Nothing may be set for a flat cell or a unique word found
-       before the run's result.
+       weaker than the hand-off's cell, and a strongest cell that is the
+       centre cell, lies next to it, lies on another path or is flat, whose
+       result comes after the run's last sample, with the FLL off: the
+       carrier word must be set once, to the bench's own average of the
+       word at the result and the bin and parabola offsets of the cells
+       (from the word at the centre cell's middle sample), with the bench's
+       weights, within -8.5 to +7.5 bins of the search centre, 30 cycles
+       after the result (26 when both fractions skip their divide). The FLL
+       start must come with it only for a grown cell and a move beyond half
+       a bin. Nothing may be set for a flat centre cell without a usable
+       strongest cell or a unique word found before the run's result.
    * - ``dwell_carrier_check_m128``
      - The same at M = 128, where every preamble run is moved on (e > 0)
    * - ``dwell_carrier_check_whole_window``
      - The same at M = 128 with N = 256 over P = 127, where nothing may be set
    * - ``dwell_carrier_check_fll1``, ``dwell_carrier_check_fll4``
-     - The same at M = 1,024 with pull-ins of 64 and 256 chips, where the
-       word is set only for a cell grown against the noise sums of the two
-       results (the run's noise sum drawn from a quarter to twice the
-       hand-off's) and only when the estimate
-       lies more than half a bin from the word at the result. One burst
-       places the estimate exactly half a bin from it and must be left alone,
-       another 0.53 bin from it and must be set.
+     - The same at M = 1,024 with pull-ins of 64 and 256 chips, with the
+       run's noise sum drawn from a quarter to twice the hand-off's. In every
+       third burst and in the two bursts below the bench holds
+       ``i_fll_running`` high, and the word must then be set only for a grown centre cell and a move of more
+       than half a bin. One such burst places the estimate exactly half a bin
+       from the word and must be left alone, another 0.53 bin from it and
+       must be set.
    * - ``dwell_carrier_check_drift``, ``dwell_carrier_check_drift_half``
      - The same with the bench's carrier word moving by 512 on every sample
        while the channel tracks, as a running FLL moves it, at one sample per
@@ -1789,12 +1862,6 @@ slack limit of a path slew, which are design values only.
 Limitations
 -----------
 
-- At SF 4 a lock test holds only 32 chips, and with a strong second path at
-  the reset ``LOCK.THRESH`` the main finger can fail F tests in a row while
-  it holds its path. Its symbols are then erased until its ``lock_count`` is
-  back at ``lock_max``. In ``top_erase_sf4_two_paths_reset`` (second path 4.7
-  chips away at gain 0.94, 9.5 dB chip SNR) the finger failed 22 of 82 tests
-  below ``lock_max`` and 36 data symbols were erased (``+trace=4``).
 - With a short code the symbol-anchored runs can give a finger where no path
   lies, because the run's symbols reuse a few code windows and the main path's
   side lobes add up in every run. ``python3 dv/model/path_stats.py --period 127``
@@ -1830,10 +1897,14 @@ Limitations
   leaves part of that movement in the corrected word.
 - With the FLL on and F above M + h + e + c, the bound of Carrier check puts
   the set after the latest hand-off before the unique word, but not the end
-  of the pull-in that follows it. With the FLL on, a whole-cell hand-off
-  more than half a bin off is left to the FLL, whose pull-in is laid out for
-  half a bin. A cell filled to more than about 80% seldom passes the growth
-  test, and its word is also left to the FLL.
+  of the pull-in that follows it. A whole-cell hand-off with the FLL still
+  running at the check is left to the FLL, whose pull-in is laid out for
+  half a bin, and a cell filled to more than about 80% seldom passes the
+  growth test, so its word is also left to a running FLL.
+- The strongest cell is taken against the word noted at the centre cell's
+  middle sample, although it is read up to N/2 samples away. With the FLL
+  running during the run, its moves over those samples enter the strongest
+  cell's estimate.
 - With a preamble shorter than the bound of Carrier check, the unique word
   can be found before the check sets its word, which then stays uncorrected,
   the pull-in from the corrected word can be cut short by the unique word, or
@@ -1892,6 +1963,13 @@ Limitations
   hypothesis are missing, so a word that has begun then can be lost.
 - The stronger path is judged by one cell of one preamble run. Two cells
   that both saturate at 65,535 count as equal, and the main finger stays.
+- When the main finger on the flank loses lock before the run that finds the
+  returned path, the channel stays in REACQ after the move until the new
+  finger climbs from ceil(``lock_max``/2) to ``lock_max``, 32 symbols at the
+  reset values, and these symbols are erased (``top_fade_sweep_reset_941``
+  and ``top_fade_sweep_reset_946``, known failing). A REACQ run can also give
+  a finger to the returned path and plan no move, and the main role then
+  waits for the next run (``top_fade_sweep_lock_179``, known failing).
 - A returned path waits for a REACQ run. Each run is placed like every other
   path run, so its placement and the long start of the engine take about 850
   of the 1,400 samples between two results at SF 16, M = 512 and N = 256.
@@ -1905,9 +1983,11 @@ Limitations
   can hold too little of a path that has come back moved to show it. A main
   finger on that path's side lobe passes about half its lock tests, so at
   ``lock_max`` 4 it can reach ``lock_max`` and end the erasure. Its symbols
-  are then decided after the four-symbol tail until its count falls by F.
-  In ``top_fade_flank_lock_late_146`` the finger misses its next test and
-  the erasure goes on. No test covers a finger that passes further tests.
+  are then decided after the four-symbol tail until it has missed F tests
+  faintly, and a finger on a side lobe of a path at 10 dB chip SNR misses
+  mostly above the AGC target power. In ``top_fade_flank_lock_late_146`` the
+  finger misses its next two tests faintly and the erasure goes on. No test
+  covers a finger that passes further tests.
 - The first REACQ run after a lock loss correlates samples from before the
   fade, because its first dwell reads the 2M samples before its start, and
   these reach back past the fade at SF 16 and M = 1,024. Its cell
@@ -1915,15 +1995,24 @@ Limitations
   drifted half a chip from that place the candidate gets a finger. That
   finger counts as locked through its lead and its first tests, so the
   timeout waits (18 symbols in ``top_event_reacq_timeout``).
-- A fade check erases symbols only after the main finger has failed
-  F = max(2, floor(``lock_max``/4)) lock tests in a row, 4 at the reset value
-  of 16. A fade that costs fewer tests and leaves a finger on the flank has its
-  symbols decided from the flank until a REACQ run moves the main role.
-- Below the rake's operating point a finger on its path passes fewer lock
-  tests, 0.60 to 0.77 of them at -5 and -4 dB chip SNR with two equal paths
-  (bench traces), so its count can fall by F with no fade, and the fade
-  check then erases symbols. Two runs of three 500-symbol bursts at -5 dB
-  had 297 and 462 of their 1,500 symbols erased.
+- A fade check erases symbols only after the main finger has missed
+  F = max(2, floor(``lock_max``/4)) lock tests with a faint statistic, 4 at
+  the reset value of 16. A fade that costs fewer tests and leaves a finger on
+  the flank has its symbols decided from the flank until a REACQ run moves
+  the main role.
+- A faint miss is judged against the AGC target power, which the noise on a
+  faded path stays below only when every path has faded. When the main path
+  fades and another path stays, that path's share adds to the faded finger's
+  statistic, and the fade can leave too few faint misses to start the
+  erasure. No test fades one path of several. Close to the lowest chip SNR at
+  which the lock detector holds a path, a finger on it can still miss F
+  tests faintly with no pass between, and its symbols are then erased until
+  its count is back at ``lock_max``. In bench runs of three 500-symbol
+  bursts at SF 16 (not test checks), no fade check erased a symbol in TRACK,
+  on one path from -5.5 to -3 dB chip SNR with ``lock_max`` 4, 8 and 16 (13
+  runs) and on two paths 3 chips apart at -3.5 dB, or at -3.5 and -5 dB,
+  with ``lock_max`` 8 (28 runs). Every erasure in these runs followed a loss
+  of lock.
 - The main role moves only to a finger that a run of the check assigns or
   finds on its strong path. A returned path that another finger already
   holds leaves the main role where it is until the next run of the check.

@@ -201,7 +201,8 @@ Cycle s is the cycle of the strobe, and cycle d the cycle in which
      - d + 11
    * - ``o_nco.freq_valid``
      - d + 14
-   * - ``o_status.lock_count`` after the last dump of a lock test
+   * - ``o_status.lock_count`` and ``lock_faint`` after the last dump of a
+       lock test
      - d + 11
    * - ``o_nco.arm``, ``o_nco.stop``
      - cycle of the command
@@ -701,7 +702,13 @@ dumps long, which the table does not cover.
 
 A single path on its own finger passes more than half of its tests at the
 reset values down to about −13 dB chip SNR with 64-chip dumps, and lower with
-longer dumps. Short symbol dumps need more. At SF 4 a single path needs about
+longer dumps. Short symbol dumps need more. At SF 16 a test of four symbol
+dumps misses a single path at -5.9 dB chip SNR in 0.34 of its tests at the
+chip centre and 0.40 an eighth of a chip off. A symbol frame one chip off the
+transmitted boundary puts a chip of the neighbouring symbol in every dump, and
+the misses then rise to 0.46 and 0.52, so the counter drifts down and loses
+lock within 115 tests in about 0.1 to 0.4 of the bursts (``python3
+dv/model/lock_stats.py --frame 16 -5.9 115``). At SF 4 a single path needs about
 +2 dB chip SNR, and a path at a quarter of the main path's power lies too
 close to the floor of a 4-chip dump, so its finger loses lock once the dumps
 follow the symbols. A longer ``LOCK.DWELL`` keeps such a path at the cost of
@@ -712,7 +719,16 @@ The lock counter moves once per test. A pass raises it by one, up to
 ⌈``lock_max``/2⌉ on assignment and is 0 after a release.
 ``status.locked`` is 1 while the finger is active and the counter is above 0.
 ``status.lock_count`` shows the counter. With ``lock_max`` = 0 a finger is
-never locked. A finger that passes with probability p and holds with
+never locked.
+
+``status.lock_faint`` is 1 after a miss whose sums S and S\ :sub:`sub` both
+lie below 256 * ``agc_target`` * D, the AGC target power per dump, and 0
+after any other test, an assignment or a release. Once the finger's path
+has faded and the AGC has restored the total power, the mean of c is ν, half
+the AGC target power, so nearly every test of that finger is faint. A finger on its path whose mean
+statistic lies above ``lock_thresh`` seldom falls that low even when it
+misses, which lets channel control tell a fade from a marginal path (channel
+control guide, Fade check). A finger that passes with probability p and holds with
 probability h drifts to 0 when p < 1 − p − h, and in the long run it is
 locked in about p/(1 − p − h) of its tests. A wrong code phase at the reset
 values is therefore locked about a tenth of the time after symbol lock, where

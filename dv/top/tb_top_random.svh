@@ -598,8 +598,8 @@ task automatic run_random();
   random_checks(open);
 endtask
 
-// Print finger commands, lock changes and main-finger moves at +trace=3, and path runs with
-// their peak lists and the delay of each candidate against each finger
+// Print finger commands, lock changes, main-finger moves and symbol phase commands at +trace=3,
+// and path runs with their peak lists and the delay of each candidate against each finger
 initial void'($value$plusargs("trace=%d", trace));
 
 logic                    [snf_pkg::NUM_FINGERS-1:0] traced_lock = '0;
@@ -680,6 +680,18 @@ always @(posedge clk) begin
       $display("[%0t] main finger %0d at sample %0d", $time, dut.main_finger, front_end.next_index);
       traced_main = dut.main_finger;
     end
+    if (dut.u_symbol.command_valid || dut.u_symbol.step_valid || dut.u_symbol.bank_valid)
+      $display(
+          "[%0t] symbol phase %0s, delta %0d at sample %0d, finger 0 code phase %0d fine %0d",
+          $time,
+          dut.u_symbol.command_valid ? "alignment" : dut.u_symbol.bank_valid ? "bank" : "loop",
+          dut.u_symbol.command_valid ? int'(dut.u_symbol.command_delta) :
+          dut.u_symbol.bank_valid ? int'(dut.u_symbol.bank_delta) :
+          dut.u_symbol.step_later ? 1 : -1,
+          front_end.next_index,
+          dut.finger_status[0].code_phase,
+          dut.finger_status[0].fine
+      );
     if (dut.u_dwell.state_r != traced_state) begin
       $display("[%0t] channel %s at sample %0d", $time, dut.u_dwell.state_r.name(),
                front_end.next_index);
@@ -696,5 +708,21 @@ always @(posedge clk) begin
                dut.finger_status[dut.main_finger].lock_count, front_end.next_index);
       traced_count = dut.finger_status[dut.main_finger].lock_count;
     end
+  end
+end
+
+// Print every lock test of the main finger at +trace=5, as the mean dump statistic over the AGC
+// target power
+for (genvar f = 0; f < snf_pkg::NUM_FINGERS; f++) begin : g_lock_trace
+  always @(posedge clk) begin
+    if (trace > 4 && rst_n && dut.main_finger == f &&
+        dut.g_finger[f].u_finger.u_lock.check_valid_r)
+      $display("[%0t] finger %0d lock test at sample %0d: statistic %0.3f of threshold %0.3f, count %0d",
+               $time, f, front_end.next_index,
+               real'(dut.g_finger[f].u_finger.u_lock.check_sum_r) /
+                   real'(dut.g_finger[f].u_finger.u_lock.thresh_r) *
+                   real'(dut.cfg.lock_thresh) / 256.0,
+               real'(dut.cfg.lock_thresh) / 256.0,
+               dut.finger_status[f].lock_count);
   end
 end

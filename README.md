@@ -85,12 +85,12 @@ Layout and Whole top).
 
 | Figure | Target | Measured | Commit | Make target |
 |---|---|---|---|---|
-| DQPSK BER, SF 16, 100 ppm, Eb/N0 10.70 dB (ideal + 1.5 dB) | 1e-3 | 8.0e-5 (16 in 200,000 bits) | `8c53afc` | `target-ber` |
+| DQPSK BER, SF 16, 100 ppm, Eb/N0 10.70 dB (ideal + 1.5 dB), erased bits counted as errors | 1e-3 | 1.6e-4 (32 in 200,000 bits, none erased) | `8ab33cb` | `target-ber` |
 | Pd, bin centre, -17.35 dB chip SNR, bursts held by the first dwell | 0.9 | 0.922 (883 of 958), 47 bursts missed after a late restart, not met | `f68d32e` | `target-acq` |
 | Pd, bin edge, -13.43 dB | 0.9 | 0.985 (989 of 1,004) | `f68d32e` | `target-acq` |
 | Pd, bin edge and quarter-chip error, -12.46 dB | 0.9 | 0.995 (1,020 of 1,025) | `f68d32e` | `target-acq` |
 | False alarms per cell, threshold 0x0936 | 1e-4 | 8.73e-5 (572 in 6,553,600 cells) | `f68d32e` | `target-acq` |
-| Rake gain, two equal paths 3 chips apart, half the runs | 2 dB | 3.15 dB | `37cf18f` | `dv/top/target_rake.py --runs 4` |
+| Rake gain, two equal paths 3 chips apart, erased bits counted as errors | 2 dB | 3.46 dB (rake at 7.0 dB: 177 errors in 64,000 bits, 40 of them erased) | `8ab33cb` | `target-rake` |
 | DLL S-curve, power discriminator | 2%, zero within 1/64 chip | 0.51%, +0.0007 chip | `19bfc40` | `target-dll` |
 | DLL S-curve, dot product | 2%, zero within 1/64 chip | 0.62%, +0.0006 chip | `19bfc40` | `target-dll` |
 | Long SF, bursts received at SF 4,096 | lowest chip SNR | 1 of 5 at -15 and -17 dB, not met | `92c5e7f` | `target-long-sf` |
@@ -141,19 +141,21 @@ failing are in `dv/known_failing.list`.
 Time stamp, boundary and burst end:
 
 - Guard time: `top_sf65536` and `top_sf65536_pullin_uw` restart the search late because the alignment puts their frame 45 and 46 chips late, which the noise of their shared seed puts on both unique-word changes (K is 0, so no bound applies).
+- Burst end at `IN_SHIFT` 6: in `top_paths_freq_word_m128_fll_off_dqpsk_shift6_s152` (two paths at M = 128, SF 64) burst 3 ends 143 cycles after its last sample against the guard of 128, where the other bursts end at 88. The same draw on a build of main ends alike (not traced).
 - `top_random_s1`: at SF 65,536 and -9.3 dB the stamp lies 10.49 samples and the code phase 5 chips off, inside the burst's bound, because the main finger runs about 550 ppm ahead of its path.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off, and the model puts 63% of alignments more than a chip off there.
+- One path at SF 16 near -6 dB chip SNR: the unique-word alignment ends a chip or more off in about 31% of bursts, which is the model of the specified step search, and the bank corrects it only at its frame point near the burst end. The chip-off symbol dumps leave the lock test passing about half the time, so the lock can run down first, and the burst is then erased from the gap on and keeps the chip error where the bound is 0 chips (`top_lowsnr_single_path_2009`, `_2006`, `_101`).
 - Boundary bank: it sums only the data transitions of the fingers in lock at `uw_found`, so a finger that locks later adds nothing, and a queued pass below SF 50 (two fingers) or SF 100 (four) uses the reference finger alone.
 - Symbol timing loop: a second path inside the symbol biases its error (-0.68 chip in `top_random_s8`, +1.03 chip in `top_paths_sf32_weak_first26_late_step_dbpsk`), so it is held from the boundary bank's decision past the stamp's symbols, and with the bank off (F below 1) a biased step can still reach the stamp.
 - Unique-word choice: the earlier of equal correlations is kept, so the winner and the step search's tie-break can lie half a symbol from the boundary. An early match on a hypothesis off the boundary is dropped when the window's energy peak disagrees with the word, which needs soft values that do not clamp off the boundary and a word that differs from its shifts behind the preamble in more than a quarter of its bits (burst unit guide, Limitations), so the word 0x001D of 16 symbols still frames a burst 2 symbols early (`top_uw_early_sf64_uw1d`). At a low symbol SNR a peak that disagrees can drop the true word, which no test measures.
 - Unique word without a phase change: the step search then has no measurement at the boundary, so the frame stays on the winner or moves to an edge that hypotheses away from it measured, up to half a symbol off (`symbol_buffer_half_early_s38`, `_s55` and `symbol_buffer_half_late_s55`, which check the specified bound).
 - Symbol timing loop in a fade: an update whose symbol magnitude is below a quarter of the running mean is skipped, so a path whose level drops more than fourfold and stays there holds the loop until it restarts, and at low chip SNR a noise symbol can still pass the gate.
 - Soft values before the handover: in `top_rake_buffer_sf16` symbols 0 to 5 average 6.50 against 5.54 for symbols 6 to 17, both on equal weights, inside the test's 25%, a tolerance set after its first run (the difference is not traced).
+- Product buffers of the symbol unit: a buffer word counts as written in the current search when its 4-bit search count matches, and every burst advances the count twice, so a finger that wrote a hypothesis and symbol index eight bursts earlier and has not written that word since has its stale product combined into the data symbol with the same index. `top_paths_freq_word_m128_fll_dqpsk` and `top_paths_freq_word_m128_fll_off_dqpsk` have one bit error each in data symbol 0 from it, where finger 1 had been the main finger eight bursts before and was not assigned in the burst.
 
 Acquisition, path search and reacquisition:
 
-- Carrier check: with the FLL on a whole cell is left to the pull-in and a cell filled above about 80% seldom passes the growth test of twice its noise-scaled energy, and the check's estimate has the noise of one M-chip cell, up to 0.37 bin off at M = 128 and 8 dB with the FLL off.
-- Frequency word with two paths at M = 128: the report's word can lie 0.5 to 0.9 bin off although the preamble meets the bound (`top_paths_freq_word_m128_fll_dqpsk`, `top_paths_freq_word_m128_fll_off_dqpsk`), because the estimate of one 128-chip cell carries 0.4 to 0.7 bin rms of noise on these paths with the requantizer's clamp, and no longer estimate is made before the unique word.
+- Carrier check: while the FLL still pulls in at the check a whole hand-off cell is left to the pull-in, a cell filled above about 80% seldom passes the growth test of twice its noise-scaled energy, and with one path the average holds only the hand-off's cell and the run's centre cell. The hand-off's estimate is weighed at half, a factor set on trial runs at the reset `AGC_TARGET` and `IN_SHIFT` (see Carrier check in the channel control guide). The clamp of the path run's requantizer shrinks a run cell's estimate toward the word in use, by a third to a half at 0.65 to 1 bin in the cells traced with `dv/model/handoff_cell.py`, so a hand-off that lies high or low pulls the average with it (`top_paths_freq_word_m128_fll_dqpsk_s706`, 0.63 bin at 8 dB, and `top_paths_freq_word_m128_fll_off_dqpsk_s180`, 0.57 bin at 10 dB). In the model's noise draws a requantization shift one larger removes the shrink in both cells.
 - Requantizer: at the reset `AGC_TARGET` and `IN_SHIFT` the acquisition filter input is about 22 LSB rms per rail against the clamp of ±7, so most samples clip, and a clamp on each rail turns the phase of a cell whose amplitude varies from chip to chip.
 - Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
@@ -162,8 +164,9 @@ Acquisition, path search and reacquisition:
 - Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124, 141 and 317, where the model gives a peak below T1 at every legal window; the one burst that seed 55 receives reports a word 0.56 bin off, not traced).
 - Cell saturation: `MAG_SHIFT` must follow the rule of the interface specification (Search threshold and the burst's own energy), or no cell can pass while the burst fills the filter. The random test derives it from its code, and software must do the same.
 - Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
-- Fade check after a move of the path (a sweep of 50 draws of the fade-with-move case): at `LOCK_MAX` 4 a main finger that locks again 1.2 to 1.4 chips from the returned path decides wrong symbols until a new finger takes the main role (`top_fade_sweep_lock_909`), at the reset `LOCK` values a check run that read mostly the gap can close the check with the finger 1.4 chips off (`top_fade_sweep_reset_941`), and a run that misses the returned path leaves it to the next run about 44 symbols later (`top_fade_sweep_reset_946`). A run that read samples from before the check opened closes it only with the main finger at `LOCK_MAX`, which a side-lobe finger can still reach at `LOCK_MAX` 4.
-- Fade check: erasure starts after max(2, `LOCK_MAX`/4) failed lock tests in a row, so a fade that costs fewer tests leaves a flank finger's symbols to the REACQ runs, and a finger on its path also fails that many now and then: below about -4 dB chip SNR, and at SF 4 with a strong second path at the reset `LOCK` values, where a lock test holds 32 chips (`top_erase_sf4_two_paths_reset`, 36 symbols erased with no fade, and up to a few hundred a burst in other draws).
+- Fade check after a move of the path (sweeps of the fade-with-move case): a return that falls after the samples of one run waits about 49 symbols for the next, and when the flank finger loses lock meanwhile the channel stays in REACQ until the new finger reaches `LOCK_MAX`, so at the reset `LOCK` values the symbols up to about 90 after the return are erased (`top_fade_sweep_reset_941`, `top_fade_sweep_reset_946`, 27 and 28 symbols past the 60 of the test). At `LOCK_MAX` 4 the erasure can end 1 to 4 symbols late, where a REACQ run gives the returned path a finger but plans no move (`top_fade_sweep_lock_179`, not traced further), and one draw decides 8 wrong symbols after the return (`top_fade_sweep_lock_2079`, not traced). A run that read samples from before the check opened closes it only with the main finger at `LOCK_MAX`, which a side-lobe finger can still reach at `LOCK_MAX` 4.
+- Fade check: erasure starts after max(2, `LOCK_MAX`/4) lock tests missed below the AGC target power since the last pass, so a fade that costs fewer tests leaves a flank finger's symbols to the REACQ runs, and a fade of one path while another stays can leave too few such misses (not tested). Near the lowest chip SNR at which the lock detector holds a path its finger can still miss that many, which no bench run from -5.5 dB upwards at SF 16 did.
+- Lock loss on steady paths: in sweeps of paths that never fade (70 draws), every draw that erased symbols also lost lock, on one path at -6 to -4 dB chip SNR at SF 16 with `LOCK_MAX` 8 or 12, and at SF 4 with `LOCK_MAX` 8 and a second path 3.9 and 4.4 chips behind at 9.1 and 10.3 dB. Such a burst can end in REACQ with its code phase a chip off (not traced). Three SF 4 draws also missed a unique word, which is read from the main finger alone.
 - Reacquisition: the first REACQ run after a lock loss still correlates samples from before the fade, so when the coasting main finger has drifted half a chip the run gives a finger to the path's old place, and the timeout waits while that finger is locked (18 symbols in `top_event_reacq_timeout`).
 - Flank move: a move pending when a pair release changes the main finger is not cancelled, the stamp's chip-period records restart at a move without erasure (not tested with a sample-rate offset), and the fade check's short runs replace the symbol-anchored runs in TRACK while it is open (second-path statistics not measured).
 - Combining at SF 4: a second path of 0.7 amplitude 3 chips behind keeps its finger, which the model puts at 2.0e-2 BER against 1.6e-2 for the main finger alone.
@@ -178,7 +181,7 @@ Carrier, lock and AGC:
 - Lock before symbol lock: dumps of 4 to 8 chips at SF 16 or below leave a sub-dump too little power, so a short `LOCK_MAX` can still lose lock in the unique word.
 - Lock detector: a finger on a wrong code phase is locked in up to about a tenth of its tests at `LOCK.DWELL` 4, and above SF 8 more at a lower `LOCK.DWELL` (0.17 of the tests at SF 16 and `LOCK.DWELL` 1), and at SF 4 a path at a quarter of the main path's power loses lock at the reset `LOCK` values (not measured again with the 32-chip lock test after symbol lock).
 - DLL before symbol lock: a dump that holds a quarter of its chips across a data phase change keeps half its magnitude and full loop weight, so the finger can still wander about 0.2 chip, and a finger that sees only cancelled dumps from its assignment on loses the weighting's reference level.
-- `LOCK.THRESH`: the reset value holds a single path only down to about -13 dB chip SNR with 64-chip dumps.
+- `LOCK.THRESH`: the reset value holds a single path only down to about -13 dB chip SNR with 64-chip dumps, and at SF 16 on symbol dumps a path at -5.9 dB misses about a third of its tests on the true frame and about half with the frame a chip off.
 - FLL: each change of main finger drops its coherent sum.
 - AGC: with `AGC_TARGET` above about 2^13 only the small step is taken, so a level far off settles slowly.
 
@@ -187,15 +190,17 @@ Bench:
 - Three fade stimuli overlap in the top testbench (`+fade`, `+fade_at`/`+fade_for`/`+move`, `+move_fade_*`), because they were written side by side.
 - The random test draws its SNR for independent dwells, so for K of 2 or more its miss allowances are larger than the overlapped dwells need.
 - A chance match of the unique word less than half a symbol off its burst cannot be told from a true match.
-- Erasures are bounded only where a test sets `+max_erasures`, the top scoreboard does not check the report's SNR estimate or fine timing, a random seed's missed-burst allowance can equal its burst count (17 of seeds 201 to 320), and the random window draw keeps configurations that the self-noise rule rules out.
+- Erasures are bounded per burst from the stimulus. No symbol may be erased ahead of the first data symbol that a fade or a path switched off takes, or in the whole burst when nothing does, except up to 2 `REACQ.TIMEOUT` + `LOCK_MAX` x `LOCK.DWELL` + 4 symbols for each entry to `REACQ` in the burst. That allowance holds only where the timeout covers two REACQ runs, as the interface specification asks, and is not taken from the run length. From the first gap symbol on, only the fade tests' own limits apply, and a drifting path (the random test's merging path) is not taken as a gap cause. `+max_erasures` replaces the bound with a total over the test.
+- The top scoreboard does not check the report's SNR estimate or fine timing, a random seed's missed-burst allowance can equal its burst count (17 of seeds 201 to 320), and the random window draw keeps configurations that the self-noise rule rules out.
 - `tb_symbol` sends random bits in its preamble symbols, where the interface specifies an unmodulated preamble.
 
 Targets and sign-off:
 
-- `make target-acq`, `target-rake`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
-- `target-ber` and `target-rake` score an erased symbol as no bit error, which flatters a point where the fade check erases (below about -4 dB chip SNR).
+- `make target-acq`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
+- The target runs count every bit of an erased symbol as a bit error. The fade check's erasures of steady paths count against the rake. At 5.5 dB Eb/N0 per path (-3.5 dB chip SNR a path), 400 of the rake's 843 errors are erased bits, and 40 of 177 at 7.0 dB (-2.0 dB), one of the two points that set the gain.
+- The target runs count every bit of a symbol that no report delivered, cut from a truncated burst or in a burst without a report, as a bit error, as they do for an erased symbol. The BER and rake rows on `8ab33cb` were measured before this and leave such bits out (`target-rake` had one burst without a report at 8.5 dB with one finger and one at 5.5 dB with the rake, both outside the interpolation). `target-ber` still fails on any burst without a report.
 - Whole-top synthesis: not met, -86.1 ps on `d74d85c` (worst endpoints in the dwell detector's `product_r`, the carrier's `o_freq` and an RRC operand, modules unchanged since `402635f` met it by +0.6 ps), after the acquisition request was registered against the -124.0 ps of `92ac1ae`. The figure moves by up to 150 ps between runs of nearly equal RTL, and the product-buffer read of `snf_symbol_hyp` (+182.0 ps alone) came after the run.
-- `snf_dwell` alone had +72.4 ps on `8bac9b2`, on `o_main_finger` from `i_finger_status`. The fade check and carrier check changes of this release were not synthesized alone.
+- `snf_dwell` alone had +72.4 ps on `8bac9b2`, on `o_main_finger` from `i_finger_status`. The fade check and carrier check changes of this release and the lock detector's faint flag were not synthesized alone.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
 - The main finger's hypotheses are formed twice, in `snf_symbol_hyp` for the unique word and fine timing and in its own `snf_symbol_hyp_finger` for its product buffer, because the per-finger buffers were added beside the existing pipeline rather than feeding it.
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure, and most units are not laid out.
