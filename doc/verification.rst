@@ -967,9 +967,11 @@ Test plan
        16-symbol unique word 0x0065 with two errors allowed, 2 dB chip SNR,
        one sample per cycle, 10 bursts of 60 data symbols or 16 bursts of
        one, so that a hypothesis half a symbol off can match the word 2 to 5
-       symbols before its place
+       symbols before its place, and the same with the word 0x001D, which
+       differs from its shifts behind the preamble in 4 of its bits
      - ``top_uw_early_sf64``, ``top_uw_early_sf64_s1``,
-       ``top_uw_early_one_symbol_sf64``, ``top_uw_early_one_symbol_sf64_s7``
+       ``top_uw_early_one_symbol_sf64``, ``top_uw_early_one_symbol_sf64_s7``,
+       ``top_uw_early_sf64_uw1d``
      - every burst framed on data symbol 0 and received without bit error
    * - Paths at the edges of the path window, 32 chips ahead of and behind the
        main path, SF 16
@@ -2762,7 +2764,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 9 of 9 tests
    * - M27
      - ``snf_burst``
-     - ``snf_burst.sv:528``
+     - ``snf_burst.sv:552``
      - datapath
      - ``constant``
      - killed

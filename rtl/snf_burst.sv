@@ -65,6 +65,8 @@ module snf_burst
   // the burst, twice the largest PATH.WINDOW
   localparam int TAIL_CHIPS = 64;
   localparam int TAIL_CHIPS_W = $clog2(TAIL_CHIPS + 1);
+  // Hypotheses either side of the energy peak whose match is taken whatever the peak decides
+  localparam int NEAR_HYPS = 2;
 
   typedef enum logic [2:0] {
     BURST_IDLE,
@@ -97,7 +99,9 @@ module snf_burst
   logic           [        FREQ_W-1:0] best_freq_r;
   logic           [         ERR_W-1:0] fewest_r;
   logic           [        CORR_W-1:0] peak_energy_r;
-  logic                                peak_agrees_r;
+  logic           [         HYP_W-1:0] peak_hyp_r;
+  logic                                peak_match_r;
+  logic                                best_near_r;
   logic                                later_valid_r;
   logic           [         HYP_W-1:0] later_hyp_r;
   logic           [   SYM_INDEX_W-1:0] later_symbol_r;
@@ -164,12 +168,12 @@ module snf_burst
   logic                                better;
   logic           [         ERR_W-1:0] window_fewest;
   logic                                window_end;
-  logic signed    [        CORR_W+1:0] corr_twice;
-  logic signed    [        CORR_W+1:0] energy_wide;
-  logic                                agrees;
+  logic           [       COUNT_W-1:0] near_wrap;
+  logic                                new_near_peak;
+  logic                                best_near_new;
   logic                                peak_above;
-  logic                                peak_level;
-  logic                                peak_confirmed;
+  logic                                peak_match;
+  logic                                best_near;
   logic                                reject;
   logic                                extend;
   logic                                later_better;
@@ -251,18 +255,32 @@ module snf_burst
       ((!choosing_r && uw_match && choice_window == '0) ||
        (choosing_r && remaining_r == COUNT_W'(1)));
 
-  // Take the window only when the verdict of most soft energy in it agrees with the word, by a
-  // match or by a correlation above half its energy. That hypothesis lies on the boundary, while
-  // one near half a symbol off decides the symbols next to each phase change from noise and can
-  // match the word symbols before its place. The correlation lets a peak that misses the word by
-  // a few weak decisions at a low SNR confirm it. Equal energies count as one peak.
-  assign corr_twice = {uw_corr[CORR_W-1], uw_corr, 1'b0};
-  assign energy_wide = {2'b00, uw_energy};
-  assign agrees = uw_match || (corr_twice > energy_wide);
+  // Check a circular distance of NEAR_HYPS or less
+  function automatic logic hyp_near(input logic [HYP_W-1:0] first, input logic [HYP_W-1:0] second,
+                                    input logic [COUNT_W-1:0] wrap);
+    logic [HYP_W-1:0] gap;
+    gap = (first > second) ? first - second : second - first;
+    return (gap <= HYP_W'(NEAR_HYPS)) || (COUNT_W'(gap) >= wrap);
+  endfunction
+
+  // Drop the window when its best match lies more than NEAR_HYPS hypotheses from the verdict of
+  // most soft energy, which lies on the boundary, and that verdict misses the word. A hypothesis
+  // near half a symbol off decides the symbols next to each phase change from noise and can match
+  // the word symbols before its place. The distance is circular over the hypotheses in use, because
+  // hypothesis 0 of one symbol follows the last hypothesis of the symbol before. The first of equal
+  // energies is the peak.
+  assign near_wrap = symbol_hyps - COUNT_W'(NEAR_HYPS);
+  assign new_near_peak = hyp_near(uw_hyp, peak_hyp_r, near_wrap);
+  assign best_near_new = hyp_near(best_hyp_r, uw_hyp, near_wrap);
   assign peak_above = !choosing_r || (uw_energy > peak_energy_r);
-  assign peak_level = choosing_r && (uw_energy == peak_energy_r);
-  assign peak_confirmed = peak_above ? agrees : (peak_agrees_r || (peak_level && agrees));
-  assign reject = window_end && !peak_confirmed;
+  assign peak_match = peak_above ? uw_match : peak_match_r;
+  always_comb begin
+    if (better && peak_above) best_near = 1'b1;
+    else if (better) best_near = new_near_peak;
+    else if (peak_above) best_near = best_near_new;
+    else best_near = best_near_r;
+  end
+  assign reject = window_end && !best_near && !peak_match;
 
   // Compare the next symbol of every hypothesis when no match of the window is free of errors. A
   // burst of one data symbol skips this to keep the guard time.
@@ -402,7 +420,9 @@ module snf_burst
       best_freq_r    <= '0;
       fewest_r       <= '0;
       peak_energy_r  <= '0;
-      peak_agrees_r  <= 1'b0;
+      peak_hyp_r     <= '0;
+      peak_match_r   <= 1'b0;
+      best_near_r    <= 1'b0;
       later_valid_r  <= 1'b0;
       later_hyp_r    <= '0;
       later_symbol_r <= '0;
@@ -491,13 +511,17 @@ module snf_burst
             remaining_r <= choice_window;
           end
 
-          // Track the verdict of most energy in the window
+          // Track the energy peak of the window and the best match's distance to it
           if (uw_valid && !extending_r && (choosing_r || uw_match)) begin
-            if (peak_above) peak_energy_r <= uw_energy;
-            peak_agrees_r <= peak_confirmed;
+            if (peak_above) begin
+              peak_energy_r <= uw_energy;
+              peak_hyp_r    <= uw_hyp;
+            end
+            peak_match_r <= peak_match;
+            best_near_r  <= best_near;
           end
 
-          // Drop a window whose peak does not agree and search on
+          // Drop a far match beside a missed peak and search on
           if (reject) choosing_r <= 1'b0;
 
           // Track the best match of the next symbol

@@ -156,26 +156,25 @@ the unit waits for the unique word.
 With N = min(16, SF) hypotheses, the unit judges the first match together
 with the verdicts of the next N - 1 hypothesis completions, matching or not,
 whatever their hypothesis index and symbol count. This window covers one
-symbol of every hypothesis. The window is taken only when the verdict with
-the largest energy in it agrees with the word, that is, when it matches or
-when twice its correlation exceeds its energy (the decisions against the word
-carry less than a quarter of its energy). Verdicts of equal energy count as
-one peak, which agrees when any of them does. A window whose peak does not
-agree is dropped at its last verdict, and the next match opens a new window.
-Of the matches of a window that is taken, the one with the largest
-correlation is chosen, and equal correlations keep the earlier match.
+symbol of every hypothesis. The verdict with the largest energy in the window
+is its peak (the first of equal energies), and its best match is the one with
+the largest correlation (the earlier of equal correlations). The distance of
+two hypotheses h and g is circular over the N in use, min(\|h - g\|, N - \|h -
+g\|), because hypothesis 0 of one symbol follows hypothesis N - 1 of the
+symbol before. A window is dropped at its last verdict when its best match
+lies more than two hypotheses from the peak and the peak is not a match
+itself. At SF 4 no hypothesis is that far, so no window is dropped. The next match then opens a new window. Otherwise the best match is
+chosen.
 
 The peak is the hypothesis on the symbol boundary, because a hypothesis off
 the boundary integrates part of the neighbouring symbol and its soft values
 shrink next to every phase change. A hypothesis near half a symbol off
 decides those symbols from noise, so it can match the word one or more
 symbols before its place with the errors that ``uw_max_err`` allows. At that
-time the hypotheses on the boundary decide the word's shift cleanly and with
-more energy, and the share of their energy against the word is the share of
-bits in which the shift differs from the word. With a word that differs from
-each of its shifts in more than a quarter of its bits the window is therefore
-dropped, and the word is taken at its place. The correlation test lets a peak that misses
-the word by a few weak decisions at a low SNR confirm a neighbour's match.
+time the hypotheses on the boundary decide the word's shift, which does not
+match when it differs from the word in more than ``uw_max_err`` bits, so the
+window is dropped and the word is taken at its place. At a low SNR the peak can miss the word by a few weak decisions
+while the hypothesis beside it matches, and that match is taken as before.
 The rule adds no latency and applies to bursts of any length.
 
 When every match of a window that is taken has at least one error and
@@ -556,8 +555,10 @@ burst must end after the finger has passed the last chip of its data.
        match stays), a weak match with one error on hypothesis 13 two
        symbols early while hypothesis 5 decides the word's shift with more
        energy, the same one symbol early in a burst of one data symbol (both
-       framed on hypothesis 5 at the word's place), second-bit errors in
-       DQPSK
+       framed on hypothesis 5 at the word's place), an early match on
+       hypothesis 13 while hypothesis 5 peaks on the word with two errors
+       (one allowed, dropped), a peak on hypothesis 5 with three errors
+       beside a match on hypothesis 4 (taken), second-bit errors in DQPSK
    * - ``burst_errors``
      - Bit errors up to ``uw_max_err`` at 32 and 64 symbols, and one error
        too many
@@ -633,17 +634,20 @@ Limitations
   overflow flag rises in the cycle they are passed.
 - The energy peak tells the boundary only while the soft values off the
   boundary stay below those on it. When ``SOFT_SHIFT`` clamps the noisy
-  decisions of a hypothesis half a symbol off as well, the peak can confirm
-  its early match, and only a burst of two or more data symbols then gives
-  way to a match with fewer errors in the symbol after.
-- A word that differs from one of its shifts behind the preamble in a
-  quarter of its decisions or fewer can still match early, because the peak
-  can then agree too. The word 0x001D of 16 symbols, 4 bits from its shifts,
-  frames a burst 2 symbols early in ``top_uw_early_sf64_uw1d`` (known
-  failing).
-- At a low symbol SNR the peak verdict can carry a quarter of its energy
-  against the word while a neighbour matches, and the window is then
-  dropped. The word is then taken at a later match or missed. No test
-  measures how often this happens.
+  decisions of a hypothesis half a symbol off as well, the peak can lie on
+  that hypothesis and its early match is taken, and only a burst of two or
+  more data symbols then gives way to a match with fewer errors in the
+  symbol after.
+- A word within ``uw_max_err`` bits of one of its shifts behind the preamble
+  can match on the boundary a symbol or more early, and that match is taken.
+- A match within two hypotheses of the peak is taken whatever the peak
+  decides, so an early match there is not dropped. From SF 16 on, such a
+  hypothesis is an eighth of a symbol or less off the boundary and decides
+  the symbols next to each phase change nearly as well. Below SF 16 the
+  hypotheses are one chip apart, so the rule reaches a quarter of a symbol at
+  SF 8 and drops no window at SF 4.
+- At a low symbol SNR the energy peak can lie three or more hypotheses from
+  the true match while the peak misses the word, and that window is then
+  dropped. The word is taken at a later match or the burst is truncated.
 - Only behavioural neighbours have driven the unit. It has not run against
   ``snf_symbol`` and ``snf_out``.

@@ -12,6 +12,7 @@ module tb_burst;
   localparam int STAMP_LATENCY = 78;
   localparam int FAST_LATENCY = 10;
   localparam int SOFT_PEAK = 24;
+  localparam int NEAR_HYPS = 2;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
   localparam longint INDEX_MASK = (64'd1 << INDEX_W) - 1;
 
@@ -713,12 +714,15 @@ module tb_burst;
     found = 0;
     last_verdict = -1;
 
-    // Take the first match whose window peaks in energy on a verdict that agrees with the word,
-    // by a match or a correlation above half its energy. A window cut short by the end of the
+    // Take the first match whose window has its best match within NEAR_HYPS hypotheses of the
+    // energy peak, circular over the hypotheses in use, or a peak that matches itself. The first
+    // of equal energies and of equal correlations counts. A window cut short by the end of the
     // verdicts stands as it is.
     forever begin
-      int peak = -1;
-      bit peak_agrees = 0;
+      int peak;
+      int window_best;
+      int gap;
+      bit near;
       first = -1;
       for (int i = start; i < verdicts.size(); i++) begin
         if (verdicts[i].match) begin
@@ -727,18 +731,20 @@ module tb_burst;
         end
       end
       if (first < 0) return;
-      for (int i = first; i < first + hyps && i < verdicts.size(); i++) begin
-        bit agrees = verdicts[i].match || (2 * verdicts[i].corr > verdicts[i].energy);
-        if (peak < 0 || verdicts[i].energy > peak) begin
-          peak = verdicts[i].energy;
-          peak_agrees = agrees;
-        end else if (verdicts[i].energy == peak) begin
-          peak_agrees |= agrees;
-        end
+      peak = first;
+      window_best = first;
+      for (int i = first + 1; i < first + hyps && i < verdicts.size(); i++) begin
+        if (verdicts[i].energy > verdicts[peak].energy) peak = i;
+        if (verdicts[i].match && verdicts[i].corr > verdicts[window_best].corr) window_best = i;
       end
-      if (peak_agrees || first + hyps > verdicts.size()) break;
-      $display("[%0d] window from hypothesis %0d symbol %0d dropped, energy peak %0d disagrees",
-               cyc, verdicts[first].hyp, verdicts[first].symbol, peak);
+      gap = verdicts[window_best].hyp - verdicts[peak].hyp;
+      if (gap < 0) gap = -gap;
+      near = gap <= NEAR_HYPS || hyps - gap <= NEAR_HYPS;
+      if (near || verdicts[peak].match || first + hyps > verdicts.size()) break;
+      $display(
+          "[%0d] window from hypothesis %0d symbol %0d dropped, best match on %0d, energy peak on %0d misses",
+          cyc, verdicts[first].hyp, verdicts[first].symbol, verdicts[window_best].hyp,
+          verdicts[peak].hyp);
       start = first + hyps;
     end
     found = 1;
@@ -1228,6 +1234,43 @@ module tb_burst;
     expect_true(
         found && choice_hyp == 5 && choice_symbol == 21, $sformatf(
         "weak early match, one data symbol: chosen %0d at symbol %0d", choice_hyp, choice_symbol));
+    // An early match on hypothesis 13 while hypothesis 5 peaks on the word with two errors, above
+    // the limit but with a correlation above half its energy, and the word on hypothesis 9 later
+    s = default_scenario();
+    s.synthetic = 1;
+    s.uw_len = 12;
+    s.max_err = 1;
+    s.synthetic_end[13] = 19;
+    s.synthetic_mag[13] = 10;
+    s.synthetic_flips[13] = 1;
+    s.synthetic_end[5] = 20;
+    s.synthetic_mag[5] = 20;
+    s.synthetic_flips[5] = 2;
+    s.synthetic_end[9] = 24;
+    s.synthetic_mag[9] = 16;
+    s.boundary = 9;
+    s.preamble = 25 - s.uw_len;
+    run_burst(s, 9, "complete");
+    expected_choice(found, choice_hyp, choice_symbol, choice_cycle, first_hyp, last_verdict);
+    expect_true(found && choice_hyp == 9 && choice_symbol == 24, $sformatf(
+                "far match, peak misses: chosen %0d at symbol %0d", choice_hyp, choice_symbol));
+    // The peak on hypothesis 5 misses the word by three weak decisions and hypothesis 4 beside it
+    // matches
+    s = default_scenario();
+    s.synthetic = 1;
+    s.uw_len = 12;
+    s.max_err = 1;
+    s.synthetic_end[5] = 21;
+    s.synthetic_mag[5] = 20;
+    s.synthetic_flips[5] = 3;
+    s.synthetic_end[4] = 21;
+    s.synthetic_mag[4] = 12;
+    s.boundary = 4;
+    s.preamble = 22 - s.uw_len;
+    run_burst(s, 4, "complete");
+    expected_choice(found, choice_hyp, choice_symbol, choice_cycle, first_hyp, last_verdict);
+    expect_true(found && choice_hyp == 4 && choice_symbol == 21, $sformatf(
+                "neighbour of a missed peak: chosen %0d at symbol %0d", choice_hyp, choice_symbol));
     // Second-bit errors above the limit in DQPSK are a miss
     s = default_scenario();
     s.dqpsk = 1;
