@@ -66,7 +66,7 @@ module snf_burst
   localparam int TAIL_CHIPS = 64;
   localparam int TAIL_CHIPS_W = $clog2(TAIL_CHIPS + 1);
   // Hypotheses either side of the energy peak whose match is taken whatever the peak decides
-  localparam int NEAR_HYPS = 2;
+  localparam int NEAR_HYPS = 3;
 
   typedef enum logic [2:0] {
     BURST_IDLE,

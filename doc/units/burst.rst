@@ -162,7 +162,7 @@ the largest correlation (the earlier of equal correlations). The distance of
 two hypotheses h and g is circular over the N in use, min(\|h - g\|, N - \|h -
 g\|), because hypothesis 0 of one symbol follows hypothesis N - 1 of the
 symbol before. A window is dropped at its last verdict when its best match
-lies more than two hypotheses from the peak and the peak is not a match
+lies more than three hypotheses from the peak and the peak is not a match
 itself. At SF 4 no hypothesis is that far, so no window is dropped. The next match then opens a new window. Otherwise the best match is
 chosen.
 
@@ -640,13 +640,16 @@ Limitations
   symbol after.
 - A word within ``uw_max_err`` bits of one of its shifts behind the preamble
   can match on the boundary a symbol or more early, and that match is taken.
-- A match within two hypotheses of the peak is taken whatever the peak
+- A match within three hypotheses of the peak is taken whatever the peak
   decides, so an early match there is not dropped. From SF 16 on, such a
-  hypothesis is an eighth of a symbol or less off the boundary and decides
-  the symbols next to each phase change nearly as well. Below SF 16 the
-  hypotheses are one chip apart, so the rule reaches a quarter of a symbol at
-  SF 8 and drops no window at SF 4.
-- At a low symbol SNR the energy peak can lie three or more hypotheses from
+  hypothesis is 3/16 of a symbol or less off the boundary and decides the
+  symbols next to each phase change nearly as well. Below SF 16 the
+  hypotheses are one chip apart, so at SF 8 only a match half a symbol off
+  the peak can be dropped, and at SF 4 no window is dropped. Three
+  hypotheses rather than two keep the unique-word misses of the
+  low-SNR points measured (SF 16 at -6 dB and SF 64 at -12 dB, two equal
+  paths) at those of the rule without a drop.
+- At a low symbol SNR the energy peak can lie four or more hypotheses from
   the true match while the peak misses the word, and that window is then
   dropped. The word is taken at a later match or the burst is truncated.
 - Only behavioural neighbours have driven the unit. It has not run against

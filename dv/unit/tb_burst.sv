@@ -12,7 +12,7 @@ module tb_burst;
   localparam int STAMP_LATENCY = 78;
   localparam int FAST_LATENCY = 10;
   localparam int SOFT_PEAK = 24;
-  localparam int NEAR_HYPS = 2;
+  localparam int NEAR_HYPS = 3;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
   localparam longint INDEX_MASK = (64'd1 << INDEX_W) - 1;
 

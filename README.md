@@ -147,7 +147,7 @@ Time stamp, boundary and burst end:
 - One path at SF 16 near -6 dB chip SNR: the unique-word alignment ends a chip or more off in about 31% of bursts, which is the model of the specified step search, and the bank corrects it only at its frame point near the burst end. The chip-off symbol dumps leave the lock test passing about half the time, so the lock can run down first, and the burst is then erased from the gap on and keeps the chip error where the bound is 0 chips (`top_lowsnr_single_path_2009`, `_2006`, `_101`).
 - Boundary bank: it sums only the data transitions of the fingers in lock at `uw_found`, so a finger that locks later adds nothing, and a queued pass below SF 50 (two fingers) or SF 100 (four) uses the reference finger alone.
 - Symbol timing loop: a second path inside the symbol biases its error (-0.68 chip in `top_random_s8`, +1.03 chip in `top_paths_sf32_weak_first26_late_step_dbpsk`), so it is held from the boundary bank's decision past the stamp's symbols, and with the bank off (F below 1) a biased step can still reach the stamp.
-- Unique-word choice: the earlier of equal correlations is kept, so the winner and the step search's tie-break can lie half a symbol from the boundary. A window whose best match lies more than two hypotheses from its energy peak is dropped when the peak does not match the word itself. An early match within two hypotheses of the boundary is therefore taken, and so is an early match of a word within `UW.MAX_ERR` bits of one of its shifts behind the preamble. No window is dropped at SF 4. At a low SNR a window whose peak lies three or more hypotheses from the true match can be dropped, and the burst is then framed on a later match or truncated. See the burst unit guide, Limitations.
+- Unique-word choice: the earlier of equal correlations is kept, so the winner and the step search's tie-break can lie half a symbol from the boundary. A window whose best match lies more than three hypotheses from its energy peak is dropped when the peak does not match the word itself. An early match within three hypotheses of the boundary is therefore taken, and so is an early match of a word within `UW.MAX_ERR` bits of one of its shifts behind the preamble. No window is dropped at SF 4. At a low SNR a window whose peak lies four or more hypotheses from the true match can be dropped, and the burst is then framed on a later match or truncated. See the burst unit guide, Limitations.
 - Unique word without a phase change: the step search then has no measurement at the boundary, so the frame stays on the winner or moves to an edge that hypotheses away from it measured, up to half a symbol off (`symbol_buffer_half_early_s38`, `_s55` and `symbol_buffer_half_late_s55`, which check the specified bound).
 - Symbol timing loop in a fade: an update whose symbol magnitude is below a quarter of the running mean is skipped, so a path whose level drops more than fourfold and stays there holds the loop until it restarts, and at low chip SNR a noise symbol can still pass the gate.
 - Soft values before the handover: in `top_rake_buffer_sf16` symbols 0 to 5 average 6.50 against 5.54 for symbols 6 to 17, both on equal weights, inside the test's 25%, a tolerance set after its first run (the difference is not traced).
