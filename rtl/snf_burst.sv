@@ -65,6 +65,8 @@ module snf_burst
   // the burst, twice the largest PATH.WINDOW
   localparam int TAIL_CHIPS = 64;
   localparam int TAIL_CHIPS_W = $clog2(TAIL_CHIPS + 1);
+  // Hypotheses either side of the energy peak whose match is taken whatever the peak decides
+  localparam int NEAR_HYPS = 3;
 
   typedef enum logic [2:0] {
     BURST_IDLE,
@@ -96,6 +98,10 @@ module snf_burst
   logic signed    [        CORR_W-1:0] best_corr_r;
   logic           [        FREQ_W-1:0] best_freq_r;
   logic           [         ERR_W-1:0] fewest_r;
+  logic           [        CORR_W-1:0] peak_energy_r;
+  logic           [         HYP_W-1:0] peak_hyp_r;
+  logic                                peak_match_r;
+  logic                                best_near_r;
   logic                                later_valid_r;
   logic           [         HYP_W-1:0] later_hyp_r;
   logic           [   SYM_INDEX_W-1:0] later_symbol_r;
@@ -134,6 +140,7 @@ module snf_burst
   logic signed    [        CORR_W-1:0] uw_corr;
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [         ERR_W-1:0] uw_errors;
+  logic           [        CORR_W-1:0] uw_energy;
   hyp_decision_t                       hyp_gated;
 
   // SNR and time stamp
@@ -161,6 +168,13 @@ module snf_burst
   logic                                better;
   logic           [         ERR_W-1:0] window_fewest;
   logic                                window_end;
+  logic           [       COUNT_W-1:0] near_wrap;
+  logic                                new_near_peak;
+  logic                                best_near_new;
+  logic                                peak_above;
+  logic                                peak_match;
+  logic                                best_near;
+  logic                                reject;
   logic                                extend;
   logic                                later_better;
   logic                                later_end;
@@ -226,7 +240,8 @@ module snf_burst
       .o_sym_index (uw_sym_index),
       .o_match     (uw_match),
       .o_corr      (uw_corr),
-      .o_errors    (uw_errors)
+      .o_errors    (uw_errors),
+      .o_energy    (uw_energy)
   );
 
   // Choose the largest correlation over one symbol of every hypothesis from the first match
@@ -240,17 +255,42 @@ module snf_burst
       ((!choosing_r && uw_match && choice_window == '0) ||
        (choosing_r && remaining_r == COUNT_W'(1)));
 
+  // Check a circular distance of NEAR_HYPS or less
+  function automatic logic hyp_near(input logic [HYP_W-1:0] first, input logic [HYP_W-1:0] second,
+                                    input logic [COUNT_W-1:0] wrap);
+    logic [HYP_W-1:0] gap;
+    gap = (first > second) ? first - second : second - first;
+    return (gap <= HYP_W'(NEAR_HYPS)) || (COUNT_W'(gap) >= wrap);
+  endfunction
+
+  // Drop the window when its best match lies more than NEAR_HYPS hypotheses from the verdict of
+  // most soft energy, which lies on the boundary, and that verdict misses the word. A hypothesis
+  // near half a symbol off decides the symbols next to each phase change from noise and can match
+  // the word symbols before its place. The distance is circular over the hypotheses in use, because
+  // hypothesis 0 of one symbol follows the last hypothesis of the symbol before. The first of equal
+  // energies is the peak.
+  assign near_wrap = symbol_hyps - COUNT_W'(NEAR_HYPS);
+  assign new_near_peak = hyp_near(uw_hyp, peak_hyp_r, near_wrap);
+  assign best_near_new = hyp_near(best_hyp_r, uw_hyp, near_wrap);
+  assign peak_above = !choosing_r || (uw_energy > peak_energy_r);
+  assign peak_match = peak_above ? uw_match : peak_match_r;
+  always_comb begin
+    if (better && peak_above) best_near = 1'b1;
+    else if (better) best_near = new_near_peak;
+    else if (peak_above) best_near = best_near_new;
+    else best_near = best_near_r;
+  end
+  assign reject = window_end && !best_near && !peak_match;
+
   // Compare the next symbol of every hypothesis when no match of the window is free of errors. A
-  // hypothesis near half a symbol off decides the symbols next to each phase change from noise,
-  // so it can match the word a symbol before its place with errors, ahead of the true match.
-  // A burst of one data symbol skips this to keep the guard time.
-  assign extend = window_end && extend_allowed_r && (window_fewest != '0);
+  // burst of one data symbol skips this to keep the guard time.
+  assign extend = window_end && !reject && extend_allowed_r && (window_fewest != '0);
   assign later_better = uw_valid && extending_r && uw_match && (uw_errors < fewest_r) &&
       (!later_valid_r || (uw_errors < later_errors_r) ||
        ((uw_errors == later_errors_r) && (uw_corr > later_corr_r)));
   assign later_end = (state_r == BURST_UW) && uw_valid && extending_r &&
       (remaining_r == COUNT_W'(1));
-  assign found = (window_end && !extend) || later_end;
+  assign found = (window_end && !reject && !extend) || later_end;
   assign take_later = later_better || (extending_r && later_valid_r);
 
   always_comb begin
@@ -379,6 +419,10 @@ module snf_burst
       best_corr_r    <= '0;
       best_freq_r    <= '0;
       fewest_r       <= '0;
+      peak_energy_r  <= '0;
+      peak_hyp_r     <= '0;
+      peak_match_r   <= 1'b0;
+      best_near_r    <= 1'b0;
       later_valid_r  <= 1'b0;
       later_hyp_r    <= '0;
       later_symbol_r <= '0;
@@ -466,6 +510,19 @@ module snf_burst
             choosing_r  <= 1'b1;
             remaining_r <= choice_window;
           end
+
+          // Track the energy peak of the window and the best match's distance to it
+          if (uw_valid && !extending_r && (choosing_r || uw_match)) begin
+            if (peak_above) begin
+              peak_energy_r <= uw_energy;
+              peak_hyp_r    <= uw_hyp;
+            end
+            peak_match_r <= peak_match;
+            best_near_r  <= best_near;
+          end
+
+          // Drop a far match beside a missed peak and search on
+          if (reject) choosing_r <= 1'b0;
 
           // Track the best match of the next symbol
           if (later_better) begin

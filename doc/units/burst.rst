@@ -5,12 +5,12 @@ Burst framing turns the symbol stream of one burst into data for the output
 unit. A burst starts at the hand-off of channel control. The unit then
 compares the decisions of the 16 symbol timing hypotheses with the unique
 word, picks the hypothesis whose correlation is largest near the first match
-(or one with fewer errors in the symbol after),
-passes exactly ``data_symbols`` soft symbols to the output unit and closes the
-burst with a report of five 64-bit words. On the way it measures the time
-stamp, code phase and fine timing of data symbol 0, the carrier word at the end
-of the unique word, the erasures, the fingers that contributed and an SNR
-estimate.
+that the hypothesis on the symbol boundary confirms (or one with fewer errors
+in the symbol after), passes exactly ``data_symbols`` soft symbols to the
+output unit and closes the burst with a report of five 64-bit words. On the
+way it measures the time stamp, code phase and fine timing of data symbol 0,
+the carrier word at the end of the unique word, the erasures, the fingers that
+contributed and an SNR estimate.
 
 .. list-table::
    :header-rows: 1
@@ -21,8 +21,8 @@ estimate.
      - Burst sequence, unique-word choice, data path, end events, report
    * - ``snf_burst_uw``
      - Sliding windows of the last 64 soft decisions of every hypothesis in
-       four ``snf_ram_1r1w`` of 16 x 192 bits, error count and correlation
-       trees
+       four ``snf_ram_1r1w`` of 16 x 192 bits, error count, correlation and
+       energy trees
    * - ``snf_burst_stamp``
      - Frame tracking of the main finger, chip period measurement, time
        stamp, fine timing and code phase of data symbol 0
@@ -142,7 +142,8 @@ forms
 * errors = number of hard decisions that differ from the expected bits, over
   ``uw_len`` symbols, both decisions per symbol in DQPSK,
 * correlation = sum over the same decisions of the soft value, negated where
-  the expected bit is 1.
+  the expected bit is 1,
+* energy = sum over the same decisions of the magnitude of the soft value.
 
 A decision matches when errors <= ``uw_max_err`` and its ``sym_index`` is at
 least ``uw_len``, so the window holds symbols of this burst only. The first
@@ -155,24 +156,37 @@ the unit waits for the unique word.
 With N = min(16, SF) hypotheses, the unit judges the first match together
 with the verdicts of the next N - 1 hypothesis completions, matching or not,
 whatever their hypothesis index and symbol count. This window covers one
-symbol of every hypothesis. Of its matches the one with the largest
-correlation is chosen, and equal correlations keep the earlier match.
+symbol of every hypothesis. The verdict with the largest energy in the window
+is its peak (the first of equal energies), and its best match is the one with
+the largest correlation (the earlier of equal correlations). The distance of
+two hypotheses h and g is circular over the N in use, min(\|h - g\|, N - \|h -
+g\|), because hypothesis 0 of one symbol follows hypothesis N - 1 of the
+symbol before. A window is dropped at its last verdict when its best match
+lies more than three hypotheses from the peak and the peak is not a match
+itself. At SF 4 no hypothesis is that far, so no window is dropped. The next match then opens a new window. Otherwise the best match is
+chosen.
 
-When every match of the window has at least one error and ``data_symbols`` is
-2 or more, the unit goes on to compare the next N completions, the following
-symbol of every hypothesis. A match there replaces the choice only when it
-has fewer errors than every match of the window. Of such matches the one with
-the fewest errors is chosen, then the one with the largest correlation, then
-the earlier one. A hypothesis near half a symbol from the boundary decides
-the symbols next to each phase change from noise, so it can match the word a
-symbol or more before its place with the errors that ``uw_max_err`` allows,
-while the hypotheses on the boundary decide the word cleanly one symbol later.
-A later match with no fewer errors can be the word's own shift into the data,
-so it never replaces the choice. A match without errors ends the choice after
-the window. With one data symbol the choice also ends there, which keeps
-``uw_found`` within the guard time of the interface specification, so an
-early match on a hypothesis off the boundary can still frame such a burst a
-symbol early.
+The peak is the hypothesis on the symbol boundary, because a hypothesis off
+the boundary integrates part of the neighbouring symbol and its soft values
+shrink next to every phase change. A hypothesis near half a symbol off
+decides those symbols from noise, so it can match the word one or more
+symbols before its place with the errors that ``uw_max_err`` allows. At that
+time the hypotheses on the boundary decide the word's shift, which does not
+match when it differs from the word in more than ``uw_max_err`` bits, so the
+window is dropped and the word is taken at its place. At a low SNR the peak can miss the word by a few weak decisions
+while the hypothesis beside it matches, and that match is taken as before.
+The rule adds no latency and applies to bursts of any length.
+
+When every match of a window that is taken has at least one error and
+``data_symbols`` is 2 or more, the unit goes on to compare the next N
+completions, the following symbol of every hypothesis. A match there replaces
+the choice only when it has fewer errors than every match of the window. Of
+such matches the one with the fewest errors is chosen, then the one with the
+largest correlation, then the earlier one. A later match with no fewer errors
+can be the word's own shift into the data, so it never replaces the choice. A
+match without errors ends the choice after the window. With one data symbol
+the choice also ends there, which keeps ``uw_found`` within the guard time of
+the interface specification.
 
 In the cycle after the last verdict compared, ``timing_cmd.uw_found`` carries
 the chosen hypothesis and ``data_start`` = its ``sym_index`` + 1, and
@@ -188,7 +202,7 @@ compared whole.
 
 The unique-word timeout counts the symbol starts of the main finger
 (``chip_valid`` with ``sym_start``) from the start of the burst. When the count
-reaches ``uw_timeout`` while no match is pending, the burst ends with
+reaches ``uw_timeout`` while no window is open, the burst ends with
 ``uw_miss``. The end event comes 15 cycles after the cycle whose finger status
 shows that symbol start. A miss report has status ``STATUS_UW_MISS``, no data
 and zero measurement fields.
@@ -538,7 +552,13 @@ burst must end after the finger has passed the last chip of its data.
        first one and another as the 17th, a match with one error on
        hypothesis 13 followed in the next symbol by matches without errors
        on hypotheses 4 and 5, the same with one error on 4 and 5 (the first
-       match stays), second-bit errors in DQPSK
+       match stays), a weak match with one error on hypothesis 13 two
+       symbols early while hypothesis 5 decides the word's shift with more
+       energy, the same one symbol early in a burst of one data symbol (both
+       framed on hypothesis 5 at the word's place), an early match on
+       hypothesis 13 while hypothesis 5 peaks on the word with two errors
+       (one allowed, dropped), a peak on hypothesis 5 with three errors
+       beside a match on hypothesis 4 (taken), second-bit errors in DQPSK
    * - ``burst_errors``
      - Bit errors up to ``uw_max_err`` at 32 and 64 symbols, and one error
        too many
@@ -612,9 +632,25 @@ Limitations
   out.
 - The erasure count includes symbols that the output unit drops when the
   overflow flag rises in the cycle they are passed.
-- An early match on a hypothesis off the boundary gives way only to a match
-  in the symbol after its window. A match that comes two or more symbols
-  before the word's place on the boundary keeps its frame, as does an early
-  match in a burst of one data symbol.
+- The energy peak tells the boundary only while the soft values off the
+  boundary stay below those on it. When ``SOFT_SHIFT`` clamps the noisy
+  decisions of a hypothesis half a symbol off as well, the peak can lie on
+  that hypothesis and its early match is taken, and only a burst of two or
+  more data symbols then gives way to a match with fewer errors in the
+  symbol after.
+- A word within ``uw_max_err`` bits of one of its shifts behind the preamble
+  can match on the boundary a symbol or more early, and that match is taken.
+- A match within three hypotheses of the peak is taken whatever the peak
+  decides, so an early match there is not dropped. From SF 16 on, such a
+  hypothesis is 3/16 of a symbol or less off the boundary and decides the
+  symbols next to each phase change nearly as well. Below SF 16 the
+  hypotheses are one chip apart, so at SF 8 only a match half a symbol off
+  the peak can be dropped, and at SF 4 no window is dropped. Three
+  hypotheses rather than two keep the unique-word misses of the
+  low-SNR points measured (SF 16 at -6 dB and SF 64 at -12 dB, two equal
+  paths) at those of the rule without a drop.
+- At a low symbol SNR the energy peak can lie four or more hypotheses from
+  the true match while the peak misses the word, and that window is then
+  dropped. The word is taken at a later match or the burst is truncated.
 - Only behavioural neighbours have driven the unit. It has not run against
   ``snf_symbol`` and ``snf_out``.
