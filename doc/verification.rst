@@ -63,9 +63,11 @@ the first mismatches.
    * - Command
      - Reads and compares
    * - ``python3 dv/model/check_acq.py {dir}``
-     - ``acq_stim.txt`` and ``acq_rtl.txt``: dwell starts and reference
-       phases of every run, FFT outputs of every sample inside a dwell, and
-       final cells, noise sum, peak list and verify captures of every result
+     - ``acq_stim.txt`` and ``acq_rtl.txt``: requantization shift of every
+       stretch of samples against the rule of the acquisition engine guide,
+       dwell starts and reference phases of every run, FFT outputs of every
+       sample inside a dwell, and final cells, noise sum, peak list and verify
+       captures of every result
    * - ``python3 dv/model/check_cordic.py {dir}``
      - ``cordic.txt``: magnitude and phase of every vector
    * - ``python3 dv/model/check_plant.py {dir}``

@@ -84,9 +84,9 @@ module snf_acq_seq
   localparam int SEGMENTS_W = 5;
   localparam int GAP_W = ANCHOR_W + 1;
   localparam int LEAD_MIN = 8;
-  // Extra requantization shift of path runs. At the AGC target the input reaches the clamp of
-  // the requantizer, which takes power from a weaker path that adds to the main one.
-  localparam int PATH_SHIFT = 2;
+  // Extra requantization shift of path runs. A clamp at the AGC target takes power from a weaker
+  // path and turns a cell's carrier estimate toward the word in use.
+  localparam int PATH_SHIFT = 3;
   localparam logic [3:0] IN_SHIFT_MAX = 4'd11;
   // Offsets a queued verify leaves before the dwell ends, for its extra N/2 chips of reference
   localparam int QUEUE_MARGIN = 4;

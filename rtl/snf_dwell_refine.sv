@@ -303,7 +303,7 @@ module snf_dwell_refine
       end
       WEIGH_TOTAL: begin
         // Count the hand-off's cell at half its weight
-        // The search requantizes two bits more finely than the path run, and its clamp takes most
+        // The search requantizes three bits more finely than the path run, and its clamp takes most
         // samples at the reset gain, which widens the spread of the hand-off's estimate.
         total_r <= partial_r + (grown_r ? '0 : TOTAL_W'(weight_handoff_r >> 1));
       end

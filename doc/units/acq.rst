@@ -124,7 +124,7 @@ Samples and offsets
 
 Each rail is requantized as q = clamp(round(x / 2^s), -7, +7) with
 s = ``acq_in_shift``. From the acceptance of a path run to the acceptance of
-the next run that is not one, s is ``acq_in_shift`` + 2, at most 11 (see Path
+the next run that is not one, s is ``acq_in_shift`` + 3, at most 11 (see Path
 mode). The requantizer works on the live configuration as the samples
 arrive, so a change of ``acq_in_shift`` needs 2M samples before every tap of
 the filter sees the new scale.
@@ -407,17 +407,17 @@ has seen: 16 at SF 4 and 8, 8 at SF 16, 4 at SF 32 and 2 at SF 64. The cell
 words in the accumulator are still the per-bin sums, and the mean takes four
 more cycles between the last final cell and ``done``.
 
-Path runs requantize their input two bits more coarsely (see Samples and
-offsets). At the AGC target and a high chip SNR the samples of the main path
-reach the clamp of ±7, and a clamp takes power from a weaker path that adds
-to the main one. In two runs each of ``top_path_sf4_d17`` and
-``top_path_sf4_d31`` (12 dB chip SNR, second path at half amplitude) the
-second path's cell stood 1.17 to 1.48 times the mean cell with
-``acq_in_shift`` as it is, and 1.48 to 1.67 times with the two extra bits,
-against a model value of 1 + g\ :sup:`2` (L - 1) / (1 + g\ :sup:`2` + σ\ :sup:`2`) =
-1.57 at L = 4. These figures were read from the path results with a monitor
-in a scratch build, which is not part of the project. The first dwells of a run that starts less than 2M samples
-after its acceptance still hold some samples at the finer scale, and so does
+Path runs requantize their input three bits more coarsely (see Samples and
+offsets). At the reset ``AGC_TARGET`` the input is about 362 LSB rms per rail,
+so the search's shift of 4 clips most samples, while the shift of 7 of a path
+run puts the clamp of ±7 at about 2.5 times the rms. A clamp takes power from
+a weaker path that adds to the main one, and on a cell whose amplitude varies
+from chip to chip it turns the cell's carrier estimate toward the word in use.
+With two extra bits the clamp shrank the estimates of the two-path cells at
+M = 128 that ``dv/model/handoff_cell.py`` traced by a third to a half toward
+the word in use, 0.65 to 1 bin from the carrier, and in the model's noise
+draws one more bit removed the shrink. The first dwells of a run that starts
+less than 2M samples after its acceptance still hold some samples at the finer scale, and so does
 the first search after a path run that is not timed.
 
 With one symbol a dwell, the first L chips are live and the rest are masked.
@@ -677,7 +677,9 @@ model. The FFT lines come from the FFT output of ``snf_acq``, the cells from
 the final words of the accumulator, and the peak lines from the result
 register of ``snf_acq_peaks``. The bench also writes the requantization shift
 the filter applies whenever it changes, with the index of the first sample
-it applies to, and the checker requantizes every sample with its own shift.
+it applies to. The checker requires every shift to follow the rule of Samples
+and offsets, with the path shift present once a path run has run, and it
+requantizes every sample with its own shift.
 In a path run with one symbol in every segment, the checker takes the peak
 list and the noise sum from the mean of the bins.
 
@@ -790,7 +792,7 @@ Limitations
   every dwell as in every mode. In ``top_path_sf4_d17`` and
   ``top_path_sf4_d31`` the mean cell of a 32-dwell run was 310 to 350, about
   10 a dwell.
-- The two extra bits of a path run are a fixed choice for the reset AGC
+- The three extra bits of a path run are a fixed choice for the reset AGC
   target. A lower target leaves path runs with fewer levels, and no register
   changes the extra shift.
 - A verify queued behind a search needs a reference port latency of at most

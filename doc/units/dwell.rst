@@ -939,7 +939,7 @@ these hold:
 
 The check averages up to three estimates of the carrier, each weighed by the
 energy of its cell against the noise sum of its own result. The path run
-requantizes its samples two bits more coarsely than the search (see Samples
+requantizes its samples three bits more coarsely than the search (see Samples
 and offsets in the acquisition engine guide) and has one dwell where the
 search round has K\ :sub:`1`, so raw energies do not compare. A cell's weight
 is therefore its energy times the noise sum of the other result, which gives
@@ -964,20 +964,18 @@ each estimate about the share that the inverse of its variance calls for.
 
 Both noise sums are first shifted right together until the larger fits in 16
 bits, so every weight takes one 16 x 16 multiply. The hand-off's estimate
-counts at half its weight, because the search requantizes two bits more
-finely than the run, so at the reset ``AGC_TARGET`` and ``IN_SHIFT`` its
-clamp of ±7 takes most samples (see Samples and offsets in the acquisition
-engine guide). A clamp on each rail turns the phase of a cell whose amplitude
-varies from chip to chip, which widens the spread of the hand-off's
-estimate. The factor of one half is not derived from that spread. It was
-chosen on trial runs of the two-path cases at M = 128 and 10 dB chip SNR
-(the ``top_paths_freq_word_m128`` lines of the top tests) at the reset
-``AGC_TARGET`` and ``IN_SHIFT``, and it rests on those runs alone. The run's
-own cells are clamped too, and the clamp shrinks their estimates toward the
-word in use, which the weights do not allow for (see Known issues in the
-README). A strongest cell within two offsets of the centre
-cell lies on the same path and is left out, as is the strongest cell of a
-single path, which is the centre cell itself.
+counts at half its weight. At the reset ``AGC_TARGET`` and ``IN_SHIFT`` the
+clamp of ±7 of the search takes most samples, and a clamp on each rail turns
+the phase of a cell whose amplitude varies from chip to chip, which widens
+the spread of the hand-off's estimate. The run's requantizer is three bits
+coarser and seldom clamps (see Samples and offsets in the acquisition engine
+guide). The factor of one half is not derived from that spread. It rests on
+the two-path cases at M = 128 and 8 to 10 dB chip SNR (the
+``top_paths_freq_word_m128`` lines of the top tests) at the reset
+``AGC_TARGET`` and ``IN_SHIFT``, and on nothing more general. A strongest
+cell within two offsets of the centre cell lies on the same path and is left
+out, as is the strongest cell of a single path, which is the centre cell
+itself.
 
 The run's centre cell counts as grown when::
 

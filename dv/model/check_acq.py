@@ -174,6 +174,20 @@ def parse_rtl(path, tally):
     return rtl
 
 
+def check_shifts(cfg, rtl, tally):
+    """Requantization shift of every stretch of samples, and the path shift once a path run ran."""
+    path_shift = fixed.path_in_shift(cfg["in_shift"])
+    allowed = {cfg["in_shift"], path_shift}
+    for index, value in rtl["shift"]:
+        tally.count("shifts", value in allowed,
+                    f"shift {value} from sample {index}, expected one of {sorted(allowed)}")
+    path_runs = any(info["mode"] == "ACQ_RUN_PATH" for info in rtl["run"].values())
+    if path_runs:
+        seen = [value for _, value in rtl["shift"]]
+        tally.count("path shifts", path_shift in seen,
+                    f"path runs without shift {path_shift} (in_shift {cfg['in_shift']}), recorded {seen}")
+
+
 def check_dwells(cfg, run, rtl, tally):
     """Spacing and reference of every dwell, within a run and across a takeover."""
     window = cfg["window"]
@@ -383,6 +397,7 @@ def main(argv):
                   f"P {cfg['period']} SF {cfg['sf']} in_shift {cfg['in_shift']} mag_shift {cfg['mag_shift']}, "
                   f"{len(samples)} samples {buffer.first}..{buffer.last}, {len(rtl['run'])} runs, "
                   f"{len(rtl['result'])} results")
+            check_shifts(cfg, rtl, tally)
             check_dwells(cfg, run, rtl, tally)
             if rtl["dwell"] and not tally.errors:
                 check_fft(run, buffer, rtl["dwell"], rtl["fft"], tally)

@@ -15,7 +15,7 @@ from snf_model import fixed  # noqa: E402
 
 PFA_LOG = -10.0
 AGC_POWER = 0x0400 * 256
-PATH_IN_SHIFT = 4 + 2
+PATH_IN_SHIFT = 4 + 3
 MAG_SHIFT = 8
 PERIOD = 1023
 CHECK_RATE = 1e-3
@@ -228,6 +228,7 @@ def whole_chip(sf, window, segments, runs, seed, dwells, snr_db, pulse, period=P
 
 
 def main():
+    global PATH_IN_SHIFT
     parser = argparse.ArgumentParser(description="Path-mode cells of the fixed-point model")
     parser.add_argument("--runs", type=int, default=200)
     parser.add_argument("--sf", type=int, nargs="*", default=[4, 8, 16, 32, 64, 10, 100, 200, 300, 600, 1000])
@@ -246,7 +247,10 @@ def main():
                         help="REACQ runs: the tracked path alone, back --delay chips away")
     parser.add_argument("--one-path", action="store_true",
                         help="measure whole-chip and half-chip cells beside a single path")
+    parser.add_argument("--in-shift", type=int, default=PATH_IN_SHIFT,
+                        help="requantization shift of the path runs (default that of the reset IN_SHIFT)")
     args = parser.parse_args()
+    PATH_IN_SHIFT = args.in_shift
 
     if args.one_path:
         print(f"path runs with one path, chip SNR {args.snr} dB, {args.pulse} pulse: N {args.window}, "
