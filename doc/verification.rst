@@ -2241,12 +2241,11 @@ preamble at the bound) and the four lines
 ``top_paths_freq_word_m128_fll_off_dqpsk_s102`` and ``_s104`` and
 ``top_paths_freq_word_m128_fll_dqpsk_s103`` and ``_s105`` (10 dB, preambles
 1.2 times the bound plus 200 chips) report every frequency word within half a
-bin. The first two are still known failing, on a bit error in data symbol 0
-of one burst each, which comes from a stale word of the product buffers (see
-Known issues in the README). ``top_paths_freq_word_m128_fll_dqpsk_s706``
-(0.63 bin) and ``top_paths_freq_word_m128_fll_off_dqpsk_s180`` (0.57 bin)
-are known failing because the clamp of the path run's requantizer shrinks the
-run cells' estimates toward the word in use.
+bin, and so do ``top_paths_freq_word_m128_fll_dqpsk_s706`` (8 dB) and
+``top_paths_freq_word_m128_fll_off_dqpsk_s180`` (10 dB). With a path-run
+shift of two extra bits instead of three, these two report words 0.63 and
+0.57 bin off, because the clamp shrinks the run cells' estimates toward the
+word in use (Path mode in the acquisition engine guide).
 ``top_paths_freq_word_m128_fll_dqpsk_shift6_s141`` and
 ``top_paths_freq_word_m128_fll_off_dqpsk_shift6_s152`` run the 10 dB cases
 at ``IN_SHIFT`` 6. Every word of both lies within half a bin, and the second

@@ -150,12 +150,12 @@ Time stamp, boundary and burst end:
 - Unique word without a phase change: the step search then has no measurement at the boundary, so the frame stays on the winner or moves to an edge that hypotheses away from it measured, up to half a symbol off (`symbol_buffer_half_early_s38`, `_s55` and `symbol_buffer_half_late_s55`, which check the specified bound).
 - Symbol timing loop in a fade: an update whose symbol magnitude is below a quarter of the running mean is skipped, so a path whose level drops more than fourfold and stays there holds the loop until it restarts, and at low chip SNR a noise symbol can still pass the gate.
 - Soft values before the handover: in `top_rake_buffer_sf16` symbols 0 to 5 average 6.50 against 5.54 for symbols 6 to 17, both on equal weights, inside the test's 25%, a tolerance set after its first run (the difference is not traced).
-- Product buffers of the symbol unit: a buffer word counts as written in the current search when its 4-bit search count matches, and every burst advances the count twice, so a finger that wrote a hypothesis and symbol index eight bursts earlier and has not written that word since has its stale product combined into the data symbol with the same index. `top_paths_freq_word_m128_fll_dqpsk` and `top_paths_freq_word_m128_fll_off_dqpsk` have one bit error each in data symbol 0 from it, where finger 1 had been the main finger eight bursts before and was not assigned in the burst.
+- Product buffers of the symbol unit: a buffer word counts as written in the current search when its 4-bit search count matches, and every burst advances the count twice, so a finger that wrote a hypothesis and symbol index eight bursts earlier and has not written that word since has its stale product combined into the data symbol with the same index. No test in the suite meets it now (a probe traced it in `top_paths_freq_word_m128_fll_dqpsk` and `top_paths_freq_word_m128_fll_off_dqpsk` with path runs two bits coarser than the search).
 
 Acquisition, path search and reacquisition:
 
-- Carrier check: while the FLL still pulls in at the check a whole hand-off cell is left to the pull-in, a cell filled above about 80% seldom passes the growth test of twice its noise-scaled energy, and with one path the average holds only the hand-off's cell and the run's centre cell. The hand-off's estimate is weighed at half, a factor set on trial runs at the reset `AGC_TARGET` and `IN_SHIFT` (see Carrier check in the channel control guide). The clamp of the path run's requantizer shrinks a run cell's estimate toward the word in use, by a third to a half at 0.65 to 1 bin in the cells traced with `dv/model/handoff_cell.py`, so a hand-off that lies high or low pulls the average with it (`top_paths_freq_word_m128_fll_dqpsk_s706`, 0.63 bin at 8 dB, and `top_paths_freq_word_m128_fll_off_dqpsk_s180`, 0.57 bin at 10 dB). In the model's noise draws a requantization shift one larger removes the shrink in both cells.
-- Requantizer: at the reset `AGC_TARGET` and `IN_SHIFT` the acquisition filter input is about 22 LSB rms per rail against the clamp of ±7, so most samples clip, and a clamp on each rail turns the phase of a cell whose amplitude varies from chip to chip.
+- Carrier check: while the FLL still pulls in at the check a whole hand-off cell is left to the pull-in, a cell filled above about 80% seldom passes the growth test of twice its noise-scaled energy, and with one path the average holds only the hand-off's cell and the run's centre cell. The hand-off's estimate is weighed at half, a factor that rests on the two-path tests at M = 128 at the reset `AGC_TARGET` and `IN_SHIFT` (see Carrier check in the channel control guide).
+- Requantizer: at the reset `AGC_TARGET` and `IN_SHIFT` the search's filter input is about 22 LSB rms per rail against the clamp of ±7, so most samples clip, and a clamp on each rail turns the phase of a cell whose amplitude varies from chip to chip. Path runs, three bits coarser, see about 2.8 LSB rms.
 - Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
 - One-symbol preamble (`top_event_one_symbol_preamble`): no whole preamble symbol lies on finger 0 ahead of the unique word, as the preamble length requires, so the word can match a symbol late and the burst is reported on a chance match.
