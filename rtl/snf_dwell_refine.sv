@@ -302,10 +302,10 @@ module snf_dwell_refine
         partial_r <= TOTAL_W'(weight_centre_r) + TOTAL_W'(strongest_use_r ? product_r : '0);
       end
       WEIGH_TOTAL: begin
-        // Count the hand-off's cell at half its weight
+        // Count the hand-off's cell at a quarter of its weight
         // The search requantizes three bits more finely than the path run, and its clamp takes most
         // samples at the reset gain, which widens the spread of the hand-off's estimate.
-        total_r <= partial_r + (grown_r ? '0 : TOTAL_W'(weight_handoff_r >> 1));
+        total_r <= partial_r + (grown_r ? '0 : TOTAL_W'(weight_handoff_r >> 2));
       end
       WEIGH_NORMALIZE: begin
         total_shift_r <= (top_bit_total(total_r) > ($clog2(TOTAL_W))'(SCALED_W - 1)) ?

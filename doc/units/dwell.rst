@@ -954,7 +954,7 @@ each estimate about the share that the inverse of its variance calls for.
    * - Word in use at the run's result (the hand-off's word, with the FLL's
        pull-in so far)
      - The centre cell has not grown (below)
-     - E\ :sub:`handoff` x noise_sum_run / 2
+     - E\ :sub:`handoff` x noise_sum_run / 4
    * - Centre cell
      - It is not flat
      - E\ :sub:`centre` x noise_sum_handoff
@@ -964,15 +964,22 @@ each estimate about the share that the inverse of its variance calls for.
 
 Both noise sums are first shifted right together until the larger fits in 16
 bits, so every weight takes one 16 x 16 multiply. The hand-off's estimate
-counts at half its weight. At the reset ``AGC_TARGET`` and ``IN_SHIFT`` the
-clamp of ±7 of the search takes most samples, and a clamp on each rail turns
-the phase of a cell whose amplitude varies from chip to chip, which widens
-the spread of the hand-off's estimate. The run's requantizer is three bits
-coarser and seldom clamps (see Samples and offsets in the acquisition engine
-guide). The factor of one half is not derived from that spread. It rests on
-the two-path cases at M = 128 and 8 to 10 dB chip SNR (the
-``top_paths_freq_word_m128`` lines of the top tests) at the reset
-``AGC_TARGET`` and ``IN_SHIFT``, and on nothing more general. A strongest
+counts at a quarter of its weight. At the reset ``AGC_TARGET`` and
+``IN_SHIFT`` the clamp of ±7 of the search takes most samples, and a clamp on
+each rail turns the phase of a cell whose amplitude varies from chip to chip,
+which widens the spread of the hand-off's estimate. The run's requantizer is
+three bits coarser and seldom clamps (see Samples and offsets in the
+acquisition engine guide), so the run's estimates do not share that spread.
+The factor of one quarter is not derived from the spread. It rests on 60
+random draws of each weight, one half and one quarter, of the two cases of
+``top_paths_freq_word_m128_fll_dqpsk`` and ``_fll_off_dqpsk`` at 10 dB chip
+SNR with preambles of 1.2 times the formula plus 200 chips, at the reset
+``AGC_TARGET`` and ``IN_SHIFT``. Over the 480 words of each, the rms error
+was 0.119 bin at one half and 0.118 at one quarter, and the largest 0.531
+and 0.385 bin (``top_paths_freq_word_m128_fll_off_dqpsk_s2050`` is the draw
+that one half puts beyond half a bin). The draws were run with a sweep
+script that is not part of the project, and other levels, codes and segment
+counts were not tried. A strongest
 cell within two offsets of the centre cell lies on the same path and is left
 out, as is the strongest cell of a single path, which is the centre cell
 itself.

@@ -3072,7 +3072,7 @@ module tb_dwell;
   // strongest cell where it lies more than two offsets from it, and the word in usable at the run's
   // result (for a hand-off cell that the centre cell has not outgrown) are averaged, each weighed
   // by its energy times the other result's noise sum with both sums cut to 16 bits, the hand-off's
-  // at half. The move is
+  // at a quarter. The move is
   // set when the FLL is not running, or when the centre cell has grown and the move exceeds half
   // a bin, and then the FLL restarts. The word is kept within -8.5 to +7.5 bins of the centre.
   function automatic longint carrier_check_word(
@@ -3103,7 +3103,7 @@ module tb_dwell;
     weight_handoff = handoff_energy * run_scaled;
     weight_strongest = usable ? longint'(strongest.energy) * handoff_scaled : 0;
     grown = weight_centre > 2 * weight_handoff;
-    total = weight_centre + weight_strongest + (grown ? 0 : weight_handoff / 2);
+    total = weight_centre + weight_strongest + (grown ? 0 : weight_handoff / 4);
     total_shift = top_bit(total) - 15;
     if (total_shift < 0) total_shift = 0;
     divisor = total >> total_shift;
