@@ -677,7 +677,8 @@ All are shadow registers. A field's legal range is checked when you write
      - ``IN_SHIFT``
      - 4
      - 17: 0 to 11
-     - requantization shift of the filter input
+     - requantization shift of the filter input. Path runs use a larger
+       shift (acquisition engine guide, Samples and offsets)
    * - 0x078
      - ``ACQ_SCALE``
      - 4:0
@@ -1261,9 +1262,13 @@ hand-off to the result of the run and to the first chip of a finger on the
 second path, at one sample per cycle with M = 1,024 and N = 256, and the
 probability that one run finds a second path of half the main path's amplitude
 17 chips behind it, at the chip SNR given. The probabilities come from
-``python3 dv/model/path_stats.py --pulse rc --delay 17`` (200 runs for the
-preamble run, with ``--preamble``, 12 runs for the symbol-anchored run) and
-the times from the top-level tests named, read from their ``+trace=3`` output.
+``python3 dv/model/path_stats.py --pulse rc --delay 17 --in-shift 6`` (200
+runs for the preamble run, with ``--preamble``, 12 runs for the
+symbol-anchored run) and the times from the top-level tests named, read from
+their ``+trace=3`` output. The shift of 6 is that of path runs two bits
+coarser than the search, and the probabilities were not measured again at
+the engine's shift of 7 (Samples and offsets in the acquisition engine
+guide).
 
 .. list-table::
    :header-rows: 1
