@@ -416,9 +416,22 @@ from chip to chip it turns the cell's carrier estimate toward the word in use.
 With two extra bits the clamp shrank the estimates of the two-path cells at
 M = 128 that ``dv/model/handoff_cell.py`` traced by a third to a half toward
 the word in use, 0.65 to 1 bin from the carrier, and in the model's noise
-draws one more bit removed the shrink. The first dwells of a run that starts
-less than 2M samples after its acceptance still hold some samples at the finer scale, and so does
-the first search after a path run that is not timed.
+draws one more bit removed the shrink.
+
+The third bit changes the cells of a weaker path little. In 12 runs of
+``python3 dv/model/path_stats.py --pulse rc --sf 4 --snr 12`` with a second
+path 17 chips behind at half amplitude, its cell over the mean cell averaged
+1.663 (lowest 1.611) with ``--in-shift 7`` against 1.620 (1.555) with 6. At
+0.3 of the main amplitude and 31 chips (``--delay 31 --gain 0.3``, as in
+``top_paths_sf4_behind31_weak_dbpsk``) it averaged 1.310 (1.236) against
+1.340 (1.271), so the path passed T\ :sub:`p` = 1.422 in none of the runs
+against 1 of 12. At SF 64, 0 dB and half amplitude (``--sf 64 --snr 0
+--delay 17``) it averaged 6.785 (6.497) against 6.746 (5.290). No cell more
+than 1.5 chips from both paths passed in any of these runs.
+
+The first dwells of a run that starts less than 2M samples after its
+acceptance still hold some samples at the finer scale, and so does the first
+search after a path run that is not timed.
 
 With one symbol a dwell, the first L chips are live and the rest are masked.
 A path run of K > 1 dwells re-anchors every dwell. While dwell d runs, the
