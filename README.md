@@ -164,7 +164,7 @@ Acquisition, path search and reacquisition:
 - Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124, 141 and 317, where the model gives a peak below T1 at every legal window; the one burst that seed 55 receives reports a word 0.56 bin off, not traced).
 - Cell saturation: `MAG_SHIFT` must follow the rule of the interface specification (Search threshold and the burst's own energy), or no cell can pass while the burst fills the filter. The random test derives it from its code, and software must do the same.
 - Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
-- Fade check after a move of the path (sweeps of the fade-with-move case): a return that falls after the samples of one run waits about 49 symbols for the next, and when the flank finger loses lock meanwhile the channel stays in REACQ until the new finger reaches `LOCK_MAX`, so at the reset `LOCK` values the symbols up to about 90 after the return are erased (`top_fade_sweep_reset_941`, `top_fade_sweep_reset_946`, 27 and 28 symbols past the 60 of the test). At `LOCK_MAX` 4 the erasure can end 1 to 4 symbols late, where a REACQ run gives the returned path a finger but plans no move (`top_fade_sweep_lock_179`, not traced further), and one draw decides 8 wrong symbols after the return (`top_fade_sweep_lock_2079`, not traced). A run that read samples from before the check opened closes it only with the main finger at `LOCK_MAX`, which a side-lobe finger can still reach at `LOCK_MAX` 4.
+- Fade check after a move of the path (sweeps of the fade-with-move case): a return that falls after the samples of one run waits about 49 symbols for the next, and when the flank finger loses lock meanwhile the channel stays in REACQ until the new finger reaches `LOCK_MAX`, so at the reset `LOCK` values the symbols up to about 90 after the return are erased (`top_fade_sweep_reset_941`, `top_fade_sweep_reset_946`, 27 and 28 symbols past the 60 of the test). At `LOCK_MAX` 4 the erasure can end 1 to 4 symbols late, where a REACQ run gives the returned path a finger but plans no move (`top_fade_sweep_lock_179`, not traced further). One draw decided 8 wrong symbols after the return with path runs two bits coarser than the search and decides none with three (`top_fade_sweep_lock_2079`, not traced). A run that read samples from before the check opened closes it only with the main finger at `LOCK_MAX`, which a side-lobe finger can still reach at `LOCK_MAX` 4.
 - Fade check: erasure starts after max(2, `LOCK_MAX`/4) lock tests missed below the AGC target power since the last pass, so a fade that costs fewer tests leaves a flank finger's symbols to the REACQ runs, and a fade of one path while another stays can leave too few such misses (not tested). Near the lowest chip SNR at which the lock detector holds a path its finger can still miss that many, which no bench run from -5.5 dB upwards at SF 16 did.
 - Lock loss on steady paths: in sweeps of paths that never fade (70 draws), every draw that erased symbols also lost lock, on one path at -6 to -4 dB chip SNR at SF 16 with `LOCK_MAX` 8 or 12, and at SF 4 with `LOCK_MAX` 8 and a second path 3.9 and 4.4 chips behind at 9.1 and 10.3 dB. Such a burst can end in REACQ with its code phase a chip off (not traced). Three SF 4 draws also missed a unique word, which is read from the main finger alone.
 - Reacquisition: the first REACQ run after a lock loss still correlates samples from before the fade, so when the coasting main finger has drifted half a chip the run gives a finger to the path's old place, and the timeout waits while that finger is locked (18 symbols in `top_event_reacq_timeout`).
