@@ -575,6 +575,13 @@ holds its path when it is active and locked with a ``lock_count`` of at least
 not when a finger is merely locked. A finger on noise passes a lock test now
 and then, and a finger that the path search assigns starts locked at
 ceil(``lock_max``/2), but neither reaches ``lock_max`` unless it is on a path.
+The main finger that a fade check has moved onto a returned path (see Fade
+check) also holds its path while it is locked with a ``lock_count`` above
+ceil(``lock_max``/2), that is from its first passing test after the move.
+Its path passed T\ :sub:`r` above the old main finger's own cell, so one
+passing test is enough, and the channel does not stay in REACQ with the
+burst's symbols erased while the count climbs to ``lock_max`` (8 tests, 32
+symbols at the reset values).
 
 Channel control counts the symbol starts (``chip_valid`` with ``sym_start``)
 of the main finger while in REACQ with no active finger locked. The count is
@@ -645,7 +652,10 @@ no check, because it marks the end of the burst. While the check is open:
   new finger takes the main role at its first chip (at its next chip when
   the path search gives a finger command in that cycle), and the old main
   finger is released in the same cycle with ``carrier_cmd.discard``. This closes the
-  check. The candidate is still taken or refused by the rules of Path search,
+  check. In a run that starts less than 2M - N/2 samples after the check
+  opened (see below), the own cell can still hold the faded path where it
+  was before the fade, so there a candidate above the own cell is enough for
+  the move. The candidate is still taken or refused by the rules of Path search,
   so a side lobe weaker than the finger's own path is refused as before,
   with one exception. Such a candidate is refused against the main finger
   only within half a chip of it (\|D\| < 64), as in REACQ, because the main
@@ -720,6 +730,10 @@ because the first REACQ run after a lock loss can show the path where it was
 before the fade, and a finger on noise does not reach ``lock_max``. A check
 that has seen REACQ waits the same way after the channel has returned to
 TRACK, because the state can change while the run's candidates are weighed.
+Such a waiting close comes only after the run's candidates have all been
+weighed, and not while a move is planned, because a main finger on the flank
+of the returned path can reach ``lock_max`` in the meantime
+(``top_fade_sweep_lock_2079``).
 A release, a hand-off or any other change of the main finger also closes the
 check.
 
@@ -1974,13 +1988,6 @@ Limitations
   hypothesis are missing, so a word that has begun then can be lost.
 - The stronger path is judged by one cell of one preamble run. Two cells
   that both saturate at 65,535 count as equal, and the main finger stays.
-- When the main finger on the flank loses lock before the run that finds the
-  returned path, the channel stays in REACQ after the move until the new
-  finger climbs from ceil(``lock_max``/2) to ``lock_max``, 32 symbols at the
-  reset values, and these symbols are erased (``top_fade_sweep_reset_941``
-  and ``top_fade_sweep_reset_946``, known failing). A REACQ run can also give
-  a finger to the returned path and plan no move, and the main role then
-  waits for the next run (``top_fade_sweep_lock_179``, known failing).
 - A returned path waits for a REACQ run. Each run is placed like every other
   path run, so its placement and the long start of the engine take about 850
   of the 1,400 samples between two results at SF 16, M = 512 and N = 256.
@@ -1988,7 +1995,14 @@ Limitations
   about 58 symbols after the return (``top_fade_flank_short_lock_early_159``).
   When it falls later in a run's samples and that run misses the path, the
   move can come up to 65 symbols after the return, and the symbols after the
-  first 60 are then erased.
+  first 60 are then erased. A return just after the end of a run's samples
+  moves the main role 60 to 61 symbols after it (``top_fade_sweep_lock_4009``,
+  ``top_fade_sweep_reset_4028``, ``_4082`` and ``_4088``, known failing).
+- The own cell is taken from the run's frame. A main finger that has moved
+  since the run was placed can leave the returned path in the own-cell
+  offsets while the candidate's delay puts it more than a chip away. The
+  path then gets a finger but no move, and the main role waits for the next
+  run (``top_fade_sweep_lock_4077``, known failing).
 - A fade check closes on the main finger's lock count after a run that
   starts less than 2M - N/2 samples after the check opened, and such a run
   can hold too little of a path that has come back moved to show it. A main
@@ -2005,7 +2019,11 @@ Limitations
   at the path's old place passes, and when the coasting main finger has
   drifted half a chip from that place the candidate gets a finger. That
   finger counts as locked through its lead and its first tests, so the
-  timeout waits (18 symbols in ``top_event_reacq_timeout``).
+  timeout waits (18 symbols in ``top_event_reacq_timeout``). When that cell
+  is above the old main finger's own cell, the finger also takes the main
+  role, and one passing test then returns the channel to TRACK on it. A path
+  that has not come back to that place then leaves noise decisions until the
+  finger loses lock. No test covers this case.
 - A fade check erases symbols only after the main finger has missed
   F = max(2, floor(``lock_max``/4)) lock tests with a faint statistic, 4 at
   the reset value of 16. A fade that costs fewer tests and leaves a finger on

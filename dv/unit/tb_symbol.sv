@@ -56,6 +56,8 @@ module tb_symbol;
   bit dqpsk;
   int period_x100;
   int fingers;
+  int later_fingers;
+  int burst_fingers;
   int ahead[NUM_FINGERS];
   int boundary;
   int preamble;
@@ -318,6 +320,9 @@ module tb_symbol;
   int data_at_lock = -1;
   int erasures = 0;
   int mask_checks = 0;
+  int assigned_checks = 0;
+  int stale_words = 0;
+  bit need_stale_words;
   int latency_checks = 0;
   longint last_diff_cycle = -10;
   bit ended = 1'b0;
@@ -884,6 +889,16 @@ module tb_symbol;
     end
   end
 
+  // Count the buffer reads that meet a word of the wanted symbol in the buffer
+  // of a finger not assigned in this burst, left there by an earlier burst
+  always @(negedge clk) begin
+    if (rst_n && timing_cmd_started && u_dut.u_hyp.fetch) begin
+      for (int f = 0; f < NUM_FINGERS; f++) begin
+        if (!on[f] && u_dut.u_hyp.buffer_tag[f] == u_dut.u_hyp.want_r) stale_words++;
+      end
+    end
+  end
+
   // Give the main role to another finger inside the unique word
   always @(negedge clk) begin
     if (rst_n && move_to >= 0 && !moved && timing_cmd_started && !uw_sent &&
@@ -1059,6 +1074,15 @@ module tb_symbol;
           check(expect_erasure != 0, $sformatf("data symbol %0d erased", m));
         end else begin
           check(expect_erasure != 1, $sformatf("data symbol %0d not erased inside the gap", m));
+
+          // Check that only the fingers assigned in this burst contribute
+          begin
+            logic [NUM_FINGERS-1:0] assigned;
+            for (int f = 0; f < NUM_FINGERS; f++) assigned[f] = on[f];
+            assigned_checks++;
+            check((data.fingers & ~assigned) == '0, $sformatf(
+                  "data symbol %0d from fingers %b, assigned %b", m, data.fingers, assigned));
+          end
           check_decision(soft_matches(k, data.soft0, data.soft1), $sformatf(
                          "data symbol %0d: soft %0d %0d, bits %0d %0d, fingers %b, phase error %0d",
                          m,
@@ -1093,7 +1117,7 @@ module tb_symbol;
           if (data_at_lock >= 0 && m >= data_at_lock + 16 && expect_erasure == 0) begin
             logic [NUM_FINGERS-1:0] want;
             want = '0;
-            for (int f = 0; f < fingers; f++) begin
+            for (int f = 0; f < burst_fingers; f++) begin
               if (f != join_finger) want[f] = 1'b1;
             end
             if (join_finger >= 0 && join_first_whole >= 0 && m >= join_first_whole + 1) begin
@@ -1261,8 +1285,10 @@ module tb_symbol;
   task automatic run_burst(int burst);
     make_burst();
     pick_true_hyp();
+    burst_fingers = burst == 0 ? fingers : later_fingers;
     $display("tb_symbol: burst %0d, true hypothesis %0d at offset %0d, %0d chips from the boundary",
              burst, true_hyp, hyp_offset, boundary_error);
+    $display("tb_symbol: burst %0d on %0d finger(s)", burst, burst_fingers);
     for (int h = 0; h < NUM_HYPS; h++) hyp_last_index[h] = -1;
     main_finger = FINGER_W'(main_index);
     moved = 1'b0;
@@ -1280,6 +1306,8 @@ module tb_symbol;
     data_at_lock = -1;
     erasures = 0;
     mask_checks = 0;
+    assigned_checks = 0;
+    stale_words = 0;
     join_first_whole = -1;
     joined = 1'b0;
     gap_start_seen = -1;
@@ -1304,7 +1332,7 @@ module tb_symbol;
       next_chip[f] = longint'(2 * sf + mod(sf - boundary, sf));
       gen_epoch[f] = int'(next_chip[f] % longint'(code_period));
     end
-    for (int f = 0; f < fingers; f++) begin
+    for (int f = 0; f < burst_fingers; f++) begin
       if (f != join_finger) advance(f, ahead[f]);
     end
 
@@ -1313,7 +1341,7 @@ module tb_symbol;
     timing_cmd_started = 1'b1;
     $display("tb_symbol: burst start");
     repeat (10) @(negedge clk);
-    for (int f = 0; f < fingers; f++) begin
+    for (int f = 0; f < burst_fingers; f++) begin
       if (f != join_finger) on[f] = 1'b1;
     end
 
@@ -1330,6 +1358,12 @@ module tb_symbol;
              hyp_checks, data_count, erasures);
     $display("tb_symbol: locked at data symbol %0d, %0d finger masks and %0d latencies checked",
              data_at_lock, mask_checks, latency_checks);
+    $display("tb_symbol: %0d data symbols checked against the assigned fingers", assigned_checks);
+    $display("tb_symbol: %0d buffer reads met an earlier burst's word of the wanted symbol",
+             stale_words);
+    if (need_stale_words && burst == bursts - 1) begin
+      check(stale_words > 0, "no earlier burst's word met in the last burst");
+    end
     $display("tb_symbol: %0d timing steps after lock, alignment %0d chips at the end, %0d at worst",
              steps_seen, alignment_error, alignment_worst);
     $display("tb_symbol: %0d of the steps are moves of the boundary bank", bank_moves);
@@ -1387,6 +1421,7 @@ module tb_symbol;
     dqpsk = number != 0;
     if (!$value$plusargs("period_x100=%d", period_x100)) period_x100 = 213;
     if (!$value$plusargs("fingers=%d", fingers)) fingers = 1;
+    if (!$value$plusargs("later_fingers=%d", later_fingers)) later_fingers = fingers;
     if (!$value$plusargs("ahead0=%d", ahead[0])) ahead[0] = 0;
     if (!$value$plusargs("ahead1=%d", ahead[1])) ahead[1] = 0;
     if (!$value$plusargs("ahead2=%d", ahead[2])) ahead[2] = 0;
@@ -1463,6 +1498,8 @@ module tb_symbol;
     need_bank_move = number != 0;
     if (!$value$plusargs("repeated_start=%d", number)) number = 0;
     need_repeated_start = number != 0;
+    if (!$value$plusargs("stale_words=%d", number)) number = 0;
+    need_stale_words = number != 0;
     if (2 + preamble + uw_len + data_symbols + 24 > MAX_SYMBOLS || code_period > MAX_PERIOD) begin
       $display("TEST FAILED: burst longer than %0d symbols or code period above %0d", MAX_SYMBOLS,
                MAX_PERIOD);
@@ -1472,7 +1509,8 @@ module tb_symbol;
       $display("TEST FAILED: the main role must move to another of the fingers");
       $fatal(1, "scenario");
     end
-    if (main_index >= fingers || ahead[main_index] != 0) begin
+    if (main_index >= fingers || main_index >= later_fingers || later_fingers > NUM_FINGERS ||
+        ahead[main_index] != 0) begin
       $display("TEST FAILED: the main finger must be one of the fingers and have no offset");
       $fatal(1, "scenario");
     end

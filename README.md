@@ -144,13 +144,13 @@ Time stamp, boundary and burst end:
 - Burst end at `IN_SHIFT` 6: in `top_paths_freq_word_m128_fll_off_dqpsk_shift6_s152` (two paths at M = 128, SF 64) burst 3 ends 143 cycles after its last sample against the guard of 128, where the other bursts end at 88. The same draw on a build of main ends alike (not traced).
 - `top_random_s1`: at SF 65,536 and -9.3 dB the stamp lies 10.49 samples and the code phase 5 chips off, inside the burst's bound, because the main finger runs about 550 ppm ahead of its path.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off, and the model puts 63% of alignments more than a chip off there.
+- One path at SF 16 near -6 dB chip SNR: the unique-word alignment ends a chip or more off in about 31% of bursts, which is the model of the specified step search, and the bank corrects it only at its frame point near the burst end. The chip-off symbol dumps leave the lock test passing about half the time, so the lock can run down first, and the burst is then erased from the gap on and keeps the chip error where the bound is 0 chips (`top_lowsnr_single_path_2009`, `_2006`, `_101`).
 - Boundary bank: it sums only the data transitions of the fingers in lock at `uw_found`, so a finger that locks later adds nothing, and a queued pass below SF 50 (two fingers) or SF 100 (four) uses the reference finger alone.
 - Symbol timing loop: a second path inside the symbol biases its error (-0.68 chip in `top_random_s8`, +1.03 chip in `top_paths_sf32_weak_first26_late_step_dbpsk`), so it is held from the boundary bank's decision past the stamp's symbols, and with the bank off (F below 1) a biased step can still reach the stamp.
 - Unique-word choice: the earlier of equal correlations is kept, so the winner and the step search's tie-break can lie half a symbol from the boundary, and a match with errors 2.5 or more symbols early, or one in a burst of one data symbol, is not compared with the true match after it.
 - Unique word without a phase change: the step search then has no measurement at the boundary, so the frame stays on the winner or moves to an edge that hypotheses away from it measured, up to half a symbol off (`symbol_buffer_half_early_s38`, `_s55` and `symbol_buffer_half_late_s55`, which check the specified bound).
 - Symbol timing loop in a fade: an update whose symbol magnitude is below a quarter of the running mean is skipped, so a path whose level drops more than fourfold and stays there holds the loop until it restarts, and at low chip SNR a noise symbol can still pass the gate.
 - Soft values before the handover: in `top_rake_buffer_sf16` symbols 0 to 5 average 6.50 against 5.54 for symbols 6 to 17, both on equal weights, inside the test's 25%, a tolerance set after its first run (the difference is not traced).
-- Product buffers of the symbol unit: a buffer word counts as written in the current search when its 4-bit search count matches, and every burst advances the count twice, so a finger that wrote a hypothesis and symbol index eight bursts earlier and has not written that word since has its stale product combined into the data symbol with the same index. No test in the suite meets it now (a probe traced it in `top_paths_freq_word_m128_fll_dqpsk` and `top_paths_freq_word_m128_fll_off_dqpsk` with path runs two bits coarser than the search).
 
 Acquisition, path search and reacquisition:
 
@@ -164,10 +164,10 @@ Acquisition, path search and reacquisition:
 - Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124, 141 and 317, where the model gives a peak below T1 at every legal window; the one burst that seed 55 receives reports a word 0.56 bin off, not traced).
 - Cell saturation: `MAG_SHIFT` must follow the rule of the interface specification (Search threshold and the burst's own energy), or no cell can pass while the burst fills the filter. The random test derives it from its code, and software must do the same.
 - Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
-- Fade check after a move of the path (sweeps of the fade-with-move case): a return that falls after the samples of one run waits about 49 symbols for the next, and when the flank finger loses lock meanwhile the channel stays in REACQ until the new finger reaches `LOCK_MAX`, so at the reset `LOCK` values the symbols up to about 90 after the return are erased (`top_fade_sweep_reset_941`, `top_fade_sweep_reset_946`, 27 and 28 symbols past the 60 of the test). At `LOCK_MAX` 4 the erasure can end 1 to 4 symbols late, where a REACQ run gives the returned path a finger but plans no move (`top_fade_sweep_lock_179`, not traced further). One draw decided 8 wrong symbols after the return with path runs two bits coarser than the search and decides none with three (`top_fade_sweep_lock_2079`, not traced). A run that read samples from before the check opened closes it only with the main finger at `LOCK_MAX`, which a side-lobe finger can still reach at `LOCK_MAX` 4.
+- Fade check after a move of the path (sweeps of the fade-with-move case): a return that falls just after the samples of one REACQ run, or late enough in them that the run misses the path, waits for the whole next run, and the main role then moves 60 to 65 symbols after the return, so 1 to 6 symbols are erased past the 60 of the test (`top_fade_sweep_lock_4009`, `top_fade_sweep_reset_4028`, `_4060`, `_4082` and `_4088`). Four later draws fail the same way on main and are not traced (`top_fade_sweep_lock_4105` and `top_fade_sweep_reset_4146` and `_4150`, 2 to 9 symbols, and `top_fade_sweep_lock_4131`, a search restart 145 cycles after the last sample against the guard of 128). A returned path that a run shows in the own-cell offsets of its frame, while its delay puts it more than half a chip from the main finger, gets a finger but no move (`top_fade_sweep_lock_4077`, 6 symbols). A run that read samples from before the check opened closes it with the main finger at `LOCK_MAX` when it plans no move, which a side-lobe finger can still reach at `LOCK_MAX` 4.
 - Fade check: erasure starts after max(2, `LOCK_MAX`/4) lock tests missed below the AGC target power since the last pass, so a fade that costs fewer tests leaves a flank finger's symbols to the REACQ runs, and a fade of one path while another stays can leave too few such misses (not tested). Near the lowest chip SNR at which the lock detector holds a path its finger can still miss that many, which no bench run from -5.5 dB upwards at SF 16 did.
 - Lock loss on steady paths: in sweeps of paths that never fade (70 draws), every draw that erased symbols also lost lock, on one path at -6 to -4 dB chip SNR at SF 16 with `LOCK_MAX` 8 or 12, and at SF 4 with `LOCK_MAX` 8 and a second path 3.9 and 4.4 chips behind at 9.1 and 10.3 dB. Such a burst can end in REACQ with its code phase a chip off (not traced). Three SF 4 draws also missed a unique word, which is read from the main finger alone.
-- Reacquisition: the first REACQ run after a lock loss still correlates samples from before the fade, so when the coasting main finger has drifted half a chip the run gives a finger to the path's old place, and the timeout waits while that finger is locked (18 symbols in `top_event_reacq_timeout`).
+- Reacquisition: the first REACQ run after a lock loss still correlates samples from before the fade, so when the coasting main finger has drifted half a chip the run gives a finger to the path's old place, and the timeout waits while that finger is locked (18 symbols in `top_event_reacq_timeout`). When that cell is above the old finger's own cell the finger also takes the main role, and one passing lock test then returns the channel to `TRACK` on it, so a path that has not come back there leaves noise decisions until the finger loses lock (reasoned from the rules, not seen in a test).
 - Flank move: a move pending when a pair release changes the main finger is not cancelled, the stamp's chip-period records restart at a move without erasure (not tested with a sample-rate offset), and the fade check's short runs replace the symbol-anchored runs in TRACK while it is open (second-path statistics not measured).
 - Combining at SF 4: a second path of 0.7 amplitude 3 chips behind keeps its finger, which the model puts at 2.0e-2 BER against 1.6e-2 for the main finger alone.
 - Main finger: a change of main finger during the word search carries the word's decisions over only while the old finger is locked, so after a pair release or in REACQ a word that has begun can still be lost, and a move within about two symbols of `uw_found` is not tested. After a move to a finger ahead, the old finger still paces the word, so the word is found later by the lag, and only for a lag under 16 symbols.
@@ -181,7 +181,7 @@ Carrier, lock and AGC:
 - Lock before symbol lock: dumps of 4 to 8 chips at SF 16 or below leave a sub-dump too little power, so a short `LOCK_MAX` can still lose lock in the unique word.
 - Lock detector: a finger on a wrong code phase is locked in up to about a tenth of its tests at `LOCK.DWELL` 4, and above SF 8 more at a lower `LOCK.DWELL` (0.17 of the tests at SF 16 and `LOCK.DWELL` 1), and at SF 4 a path at a quarter of the main path's power loses lock at the reset `LOCK` values (not measured again with the 32-chip lock test after symbol lock).
 - DLL before symbol lock: a dump that holds a quarter of its chips across a data phase change keeps half its magnitude and full loop weight, so the finger can still wander about 0.2 chip, and a finger that sees only cancelled dumps from its assignment on loses the weighting's reference level.
-- `LOCK.THRESH`: the reset value holds a single path only down to about -13 dB chip SNR with 64-chip dumps.
+- `LOCK.THRESH`: the reset value holds a single path only down to about -13 dB chip SNR with 64-chip dumps, and at SF 16 on symbol dumps a path at -5.9 dB misses about a third of its tests on the true frame and about half with the frame a chip off.
 - FLL: each change of main finger drops its coherent sum.
 - AGC: with `AGC_TARGET` above about 2^13 only the small step is taken, so a level far off settles slowly.
 
