@@ -677,8 +677,11 @@ All are shadow registers. A field's legal range is checked when you write
      - ``IN_SHIFT``
      - 4
      - 17: 0 to 11
-     - requantization shift of the filter input. Path runs use a larger
-       shift (acquisition engine guide, Samples and offsets)
+     - requantization shift of the filter input. The preamble run uses
+       ``IN_SHIFT`` + 3, because the carrier check reads its cells and a
+       finer clamp turns their estimates toward the word in use, and every
+       other path run ``IN_SHIFT`` + 2, at most 11 (acquisition engine guide,
+       Samples and offsets and Path mode)
    * - 0x078
      - ``ACQ_SCALE``
      - 4:0
@@ -1267,10 +1270,9 @@ probability that one run finds a second path of half the main path's amplitude
 ``python3 dv/model/path_stats.py --pulse rc --delay 17 --in-shift 6`` (200
 runs for the preamble run, with ``--preamble``, 12 runs for the
 symbol-anchored run) and the times from the top-level tests named, read from
-their ``+trace=3`` output. The shift of 6 is that of path runs two bits
-coarser than the search, and the probabilities were not measured again at
-the engine's shift of 7 (Samples and offsets in the acquisition engine
-guide).
+their ``+trace=3`` output. The shift of 6 is that of the symbol-anchored
+runs, and the preamble run's probability was not measured again at its
+shift of 7 (Samples and offsets in the acquisition engine guide).
 
 .. list-table::
    :header-rows: 1

@@ -2282,9 +2282,9 @@ preamble at the bound) and the four lines
 1.2 times the bound plus 200 chips) report every frequency word within half a
 bin, and the first two have no bit error. So do
 ``top_paths_freq_word_m128_fll_dqpsk_s706`` (8 dB) and
-``top_paths_freq_word_m128_fll_off_dqpsk_s180`` (10 dB). With a path-run
-shift of two extra bits instead of three, these two report words 0.63 and
-0.57 bin off, because the clamp shrinks the run cells' estimates toward the
+``top_paths_freq_word_m128_fll_off_dqpsk_s180`` (10 dB). With the preamble
+run two bits coarser than the search instead of three, these two report
+words 0.63 and 0.57 bin off, because the clamp shrinks the run cells' estimates toward the
 word in use (Path mode in the acquisition engine guide).
 ``top_paths_freq_word_m128_fll_dqpsk_shift6_s141`` and
 ``top_paths_freq_word_m128_fll_off_dqpsk_shift6_s152`` run the 10 dB cases

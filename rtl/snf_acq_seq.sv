@@ -84,9 +84,9 @@ module snf_acq_seq
   localparam int SEGMENTS_W = 5;
   localparam int GAP_W = ANCHOR_W + 1;
   localparam int LEAD_MIN = 8;
-  // Extra requantization shift of path runs. A clamp at the AGC target takes power from a weaker
-  // path and turns a cell's carrier estimate toward the word in use.
-  localparam int PATH_SHIFT = 3;
+  // Extra requantization shifts of path runs, one bit more for the preamble run's carrier cells
+  localparam int PATH_SHIFT = 2;
+  localparam int CARRIER_SHIFT = 3;
   localparam logic [3:0] IN_SHIFT_MAX = 4'd11;
   // Offsets a queued verify leaves before the dwell ends, for its extra N/2 chips of reference
   localparam int QUEUE_MARGIN = 4;
@@ -541,15 +541,25 @@ module snf_acq_seq
 
   // Requantize the samples of path runs more coarsely, from the acceptance of a path run to that
   // of another run
+  // The whole-window run gives the carrier check its cells, and at the AGC target a clamp two
+  // bits coarser than the search still turns their estimates toward the word in use. The other
+  // path runs judge energies and delays, which the finer scale serves better.
   logic path_scale_r;
+  logic carrier_scale_r;
   logic [4:0] path_in_shift;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) path_scale_r <= 1'b0;
-    else if (start) path_scale_r <= (kind == REF_PATH) || (kind == REF_SLOTS);
+    if (!i_rst_n) begin
+      path_scale_r <= 1'b0;
+      carrier_scale_r <= 1'b0;
+    end else if (start) begin
+      path_scale_r <= (kind == REF_PATH) || (kind == REF_SLOTS);
+      carrier_scale_r <= i_cmd.whole;
+    end
   end
 
-  assign path_in_shift = 5'(i_cfg.acq_in_shift) + 5'(PATH_SHIFT);
+  assign path_in_shift = 5'(i_cfg.acq_in_shift) + (carrier_scale_r ? 5'(CARRIER_SHIFT) :
+      5'(PATH_SHIFT));
   assign o_in_shift = !path_scale_r ? i_cfg.acq_in_shift :
       (path_in_shift > 5'(IN_SHIFT_MAX)) ? IN_SHIFT_MAX : path_in_shift[3:0];
 

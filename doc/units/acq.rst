@@ -124,9 +124,10 @@ Samples and offsets
 
 Each rail is requantized as q = clamp(round(x / 2^s), -7, +7) with
 s = ``acq_in_shift``. From the acceptance of a path run to the acceptance of
-the next run that is not one, s is ``acq_in_shift`` + 3, at most 11 (see Path
-mode). The requantizer works on the live configuration as the samples
-arrive, so a change of ``acq_in_shift`` needs 2M samples before every tap of
+the next run, s is ``acq_in_shift`` + 3 for a run with ``i_cmd.whole`` set
+(the preamble run) and ``acq_in_shift`` + 2 for every other path run, at most
+11 in both cases (see Path mode). The requantizer works on the live
+configuration as the samples arrive, so a change of ``acq_in_shift`` needs 2M samples before every tap of
 the filter sees the new scale.
 
 For a sample n the filter combines chip r[j] of the reference with q[n - 2(M-1-j)],
@@ -407,26 +408,40 @@ has seen: 16 at SF 4 and 8, 8 at SF 16, 4 at SF 32 and 2 at SF 64. The cell
 words in the accumulator are still the per-bin sums, and the mean takes four
 more cycles between the last final cell and ``done``.
 
-Path runs requantize their input three bits more coarsely (see Samples and
-offsets). At the reset ``AGC_TARGET`` the input is about 362 LSB rms per rail,
-so the search's shift of 4 clips most samples, while the shift of 7 of a path
-run puts the clamp of ±7 at about 2.5 times the rms. A clamp takes power from
+Path runs requantize their input more coarsely than the search (see Samples
+and offsets). At the reset ``AGC_TARGET`` the input is about 362 LSB rms per
+rail, so the search's shift of 4 clips most samples. A clamp takes power from
 a weaker path that adds to the main one, and on a cell whose amplitude varies
-from chip to chip it turns the cell's carrier estimate toward the word in use.
-With two extra bits the clamp shrank the estimates of the two-path cells at
-M = 128 that ``dv/model/handoff_cell.py`` traced by a third to a half toward
-the word in use, 0.65 to 1 bin from the carrier, and in the model's noise
-draws one more bit removed the shrink.
+from chip to chip it turns the cell's carrier estimate toward the word in
+use. How much coarser a run is depends on what its result is used for.
 
-The third bit changes the cells of a weaker path little. In 12 runs of
-``python3 dv/model/path_stats.py --pulse rc --sf 4 --snr 12`` with a second
-path 17 chips behind at half amplitude, its cell over the mean cell averaged
-1.663 (lowest 1.611) with ``--in-shift 7`` against 1.620 (1.555) with 6. At
-0.3 of the main amplitude and 31 chips (``--delay 31 --gain 0.3``, as in
-``top_paths_sf4_behind31_weak_dbpsk``) it averaged 1.310 (1.236) against
-1.340 (1.271), so the path passed T\ :sub:`p` = 1.422 in none of the runs
-against 1 of 12. At SF 64, 0 dB and half amplitude (``--sf 64 --snr 0
---delay 17``) it averaged 6.785 (6.497) against 6.746 (5.290). No cell more
+The preamble run gives the carrier check its centre and strongest cells
+(Carrier check in the channel control guide), so it takes three extra bits,
+which put the clamp at about 2.5 times the rms. With two extra bits the clamp
+shrank the estimates of the two-path cells at M = 128 that
+``dv/model/handoff_cell.py`` traced by a third to a half toward the word in
+use, 0.65 to 1 bin from the carrier, and in the model's noise draws one more
+bit removed the shrink. The preamble run also serves the path search, because
+its candidates get fingers and can take the main role. Its shift is chosen for
+the carrier word, which the report carries and which must lie within half a
+bin, while the symbol-anchored runs that follow search the same paths at the
+finer scale. Note that the preamble run keeps the third bit when no carrier
+check reads it, for example with N of at least 2P.
+
+Every other path run (the symbol-anchored runs, the fade check's runs and the
+REACQ runs) judges only energies and delays. These runs take two extra bits,
+which put the clamp at about 1.2 times the rms. A third bit made two fade
+returns erase past their allowance (``top_fade_sweep_lock_113``, where the run
+after the return named the path half a chip off, and
+``top_fade_flank_short_lock_early_159``), and it changed the cells of a weaker
+path little. In 12 runs of ``python3 dv/model/path_stats.py --pulse rc --sf 4
+--snr 12`` with a second path 17 chips behind at half amplitude, its cell over
+the mean cell averaged 1.620 (lowest 1.555) with ``--in-shift 6`` against
+1.663 (1.611) with 7. At 0.3 of the main amplitude and 31 chips (``--delay 31
+--gain 0.3``, as in ``top_paths_sf4_behind31_weak_dbpsk``) it averaged 1.340
+(1.271) against 1.310 (1.236), so the path passed T\ :sub:`p` = 1.422 in 1 of
+the 12 runs against none. At SF 64, 0 dB and half amplitude (``--sf 64 --snr 0
+--delay 17``) it averaged 6.746 (5.290) against 6.785 (6.497). No cell more
 than 1.5 chips from both paths passed in any of these runs.
 
 The first dwells of a run that starts less than 2M samples after its
@@ -805,9 +820,9 @@ Limitations
   every dwell as in every mode. In ``top_path_sf4_d17`` and
   ``top_path_sf4_d31`` the mean cell of a 32-dwell run was 310 to 350, about
   10 a dwell.
-- The three extra bits of a path run are a fixed choice for the reset AGC
-  target. A lower target leaves path runs with fewer levels, and no register
-  changes the extra shift.
+- The extra bits of the path runs (three for the preamble run, two for the
+  others) are fixed choices for the reset AGC target. A lower target leaves
+  path runs with fewer levels, and no register changes the extra shift.
 - A verify queued behind a search needs a reference port latency of at most
   three cycles, because its extra N/2 chips must arrive within the last
   N/4 + 4 offsets of the dwell (``a_swap_ready``). Other uses accept up to 16.

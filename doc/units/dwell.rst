@@ -952,7 +952,7 @@ these hold:
   not apply).
 
 The check averages up to three estimates of the carrier, each weighed by the
-energy of its cell against the noise sum of its own result. The path run
+energy of its cell against the noise sum of its own result. The preamble run
 requantizes its samples three bits more coarsely than the search (see Samples
 and offsets in the acquisition engine guide) and has one dwell where the
 search round has K\ :sub:`1`, so raw energies do not compare. A cell's weight
@@ -1008,8 +1008,8 @@ A whole hand-off cell stays below this in every top test (1.84 to 1.90 at
 M = 512 and 12 dB chip SNR in ``top_carrier_fll_m512_p511``, 0.89 to 1.16 at
 M = 128 and 6 dB in ``top_rate_24``). A cell two thirds filled, as a round
 with N just below 2P meets it, lies at 5.5 to 6.4 in ``top_random_s90``. These ratios
-were read with path runs two bits coarser than the search and were not read
-again with three.
+were read with the preamble run two bits coarser than the search and were not
+read again with three.
 
 The bin b of a run cell and its fraction f, taken by two more
 ``snf_dwell_fraction`` units as in Hand-off, give the carrier's offset from
@@ -1286,9 +1286,10 @@ not their exact values.
 The script ``dv/model/path_stats.py`` measures the cells as the engine forms
 them, with the fixed-point model. The figures of this section, from the
 script and from monitors alike, were measured with path runs two bits
-coarser than the search (``--in-shift 6`` at the reset ``IN_SHIFT``) and were
-not measured again with the three bits of the engine, except where the
-shift is named. Fed complex Gaussian noise at the AGC target,
+coarser than the search (``--in-shift 6`` at the reset ``IN_SHIFT``), the
+shift of every path run but the preamble run. Figures of the preamble run
+were not measured again with its three bits, except where the shift is
+named. Fed complex Gaussian noise at the AGC target,
 requantized as a path run does, the bin-0 cells over the mean cell follow a
 Gamma distribution whose shape k, fitted to their mean and variance over 50
 runs of N = 256 and M = 1,024 (100 at SF 4 and 8), is given below. The requantization and the

@@ -176,7 +176,7 @@ def parse_rtl(path, tally):
 
 def check_shifts(cfg, rtl, tally):
     """Requantization shift of every stretch of samples, and the path shift once a path run ran."""
-    path_shift = fixed.path_in_shift(cfg["in_shift"])
+    path_shift = fixed.path_in_shift(cfg["in_shift"], bool(cfg["whole"]))
     allowed = {cfg["in_shift"], path_shift}
     for index, value in rtl["shift"]:
         tally.count("shifts", value in allowed,
@@ -185,7 +185,8 @@ def check_shifts(cfg, rtl, tally):
     if path_runs:
         seen = [value for _, value in rtl["shift"]]
         tally.count("path shifts", path_shift in seen,
-                    f"path runs without shift {path_shift} (in_shift {cfg['in_shift']}), recorded {seen}")
+                    f"path runs without shift {path_shift} (in_shift {cfg['in_shift']}, "
+                    f"whole {cfg['whole']}), recorded {seen}")
 
 
 def check_dwells(cfg, run, rtl, tally):

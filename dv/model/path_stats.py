@@ -15,7 +15,7 @@ from snf_model import fixed  # noqa: E402
 
 PFA_LOG = -10.0
 AGC_POWER = 0x0400 * 256
-PATH_IN_SHIFT = 4 + 3
+PATH_IN_SHIFT = fixed.path_in_shift(4)
 MAG_SHIFT = 8
 PERIOD = 1023
 CHECK_RATE = 1e-3
@@ -247,10 +247,11 @@ def main():
                         help="REACQ runs: the tracked path alone, back --delay chips away")
     parser.add_argument("--one-path", action="store_true",
                         help="measure whole-chip and half-chip cells beside a single path")
-    parser.add_argument("--in-shift", type=int, default=PATH_IN_SHIFT,
-                        help="requantization shift of the path runs (default that of the reset IN_SHIFT)")
+    parser.add_argument("--in-shift", type=int, default=None,
+                        help="requantization shift of the path runs (default that of the run's kind at "
+                             "the reset IN_SHIFT, one more for --preamble)")
     args = parser.parse_args()
-    PATH_IN_SHIFT = args.in_shift
+    PATH_IN_SHIFT = args.in_shift if args.in_shift is not None else fixed.path_in_shift(4, args.preamble)
 
     if args.one_path:
         print(f"path runs with one path, chip SNR {args.snr} dB, {args.pulse} pulse: N {args.window}, "

@@ -11,13 +11,15 @@ PEAKS = 8
 NOISE_MASK = (1 << 32) - 1
 CORDIC_STAGES = 12
 CORDIC_XY_BITS = 18
-PATH_SHIFT = 3
+PATH_SHIFT = 2
+CARRIER_SHIFT = 3
 IN_SHIFT_MAX = 11
 
 
-def path_in_shift(in_shift):
-    """Requantization shift of the filter input from the acceptance of a path run on."""
-    return min(IN_SHIFT_MAX, in_shift + PATH_SHIFT)
+def path_in_shift(in_shift, whole=False):
+    """Requantization shift of the filter input from the acceptance of a path run on, one bit
+    coarser for a run with the whole reference, whose cells the carrier check reads."""
+    return min(IN_SHIFT_MAX, in_shift + (CARRIER_SHIFT if whole else PATH_SHIFT))
 
 
 def wrap_signed(value, bits):

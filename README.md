@@ -155,8 +155,7 @@ Time stamp, boundary and burst end:
 Acquisition, path search and reacquisition:
 
 - Carrier check: while the FLL still pulls in at the check a whole hand-off cell is left to the pull-in, a cell filled above about 80% seldom passes the growth test of twice its noise-scaled energy, and with one path the average holds only the hand-off's cell and the run's centre cell. The hand-off's estimate is weighed at a quarter, a factor that rests on random draws of the two-path cases at M = 128 and 10 dB at the reset `AGC_TARGET` and `IN_SHIFT` alone (see Carrier check in the channel control guide).
-- Fade returns with path runs three bits coarser than the search: `top_fade_sweep_lock_113` erases 7 data symbols and `top_fade_flank_short_lock_early_159` 1 data symbol past the 60 they allow after the path's return, where both pass with two extra bits. In the first the run after the return names the path half a chip from where the finer run names it (not traced further).
-- Requantizer: at the reset `AGC_TARGET` and `IN_SHIFT` the search's filter input is about 22 LSB rms per rail against the clamp of ±7, so most samples clip, and a clamp on each rail turns the phase of a cell whose amplitude varies from chip to chip. Path runs, three bits coarser, see about 2.8 LSB rms.
+- Requantizer: at the reset `AGC_TARGET` and `IN_SHIFT` the search's filter input is about 22 LSB rms per rail against the clamp of ±7, so most samples clip, and a clamp on each rail turns the phase of a cell whose amplitude varies from chip to chip. The preamble run, three bits coarser, sees about 2.8 LSB rms and the other path runs, two bits coarser, about 5.7 LSB rms.
 - Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
 - One-symbol preamble (`top_event_one_symbol_preamble`): no whole preamble symbol lies on finger 0 ahead of the unique word, as the preamble length requires, so the word can match a symbol late and the burst is reported on a chance match.
