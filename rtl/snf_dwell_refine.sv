@@ -303,8 +303,8 @@ module snf_dwell_refine
       end
       WEIGH_TOTAL: begin
         // Count the hand-off's cell at a quarter of its weight
-        // The search requantizes three bits more finely than the path run, and its clamp takes most
-        // samples at the reset gain, which widens the spread of the hand-off's estimate.
+        // The search requantizes three bits more finely than the preamble run, and its clamp takes
+        // most samples at the reset gain, which widens the spread of the hand-off's estimate.
         total_r <= partial_r + (grown_r ? '0 : TOTAL_W'(weight_handoff_r >> 2));
       end
       WEIGH_NORMALIZE: begin
