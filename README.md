@@ -141,7 +141,7 @@ failing are in `dv/known_failing.list`.
 Time stamp, boundary and burst end:
 
 - Guard time: `top_sf65536` and `top_sf65536_pullin_uw` restart the search late because the alignment puts their frame 45 and 46 chips late, which the noise of their shared seed puts on both unique-word changes (K is 0, so no bound applies).
-- Late burst end with two paths at M = 128: in `top_paths_freq_word_m128_fll_off_dqpsk_shift6_s152` (`IN_SHIFT` 6, SF 64) burst 3 ends 143 cycles after its last sample against the guard of 128, where the other bursts end at 88. The same draw on a build of main ends alike (not traced). `top_paths_freq_word_m128_fll_off_dqpsk_s2026` ends burst 1 the same way at the reset `IN_SHIFT` (142 cycles, not traced and not run on main).
+- Late burst end with two paths at M = 128: in `top_paths_freq_word_m128_fll_off_dqpsk_shift6_s152` (`IN_SHIFT` 6, SF 64) burst 3 ends 143 cycles after its last sample against the guard of 128, where the other bursts end at 88. The same draw on a build of main ends alike (not traced). `top_paths_freq_word_m128_fll_off_dqpsk_s2026` ends burst 1 the same way at the reset `IN_SHIFT` (142 cycles, not traced and not run on main). In random draws of that FLL-off case at the reset `IN_SHIFT` a burst ended late the same way in 1 of 30 draws of seeds 2001 to 2060 (seed 2026) and in 2 of 20 draws of seeds 3001 to 3040, every frequency word within half a bin.
 - `top_random_s1`: at SF 65,536 and -9.3 dB the stamp lies 10.49 samples and the code phase 5 chips off, inside the burst's bound, because the main finger runs about 550 ppm ahead of its path.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off, and the model puts 63% of alignments more than a chip off there.
 - One path at SF 16 near -6 dB chip SNR: the unique-word alignment ends a chip or more off in about 31% of bursts, which is the model of the specified step search, and the bank corrects it only at its frame point near the burst end. The chip-off symbol dumps leave the lock test passing about half the time, so the lock can run down first, and the burst is then erased from the gap on and keeps the chip error where the bound is 0 chips (`top_lowsnr_single_path_2009`, `_2006`, `_101`).
