@@ -677,7 +677,11 @@ All are shadow registers. A field's legal range is checked when you write
      - ``IN_SHIFT``
      - 4
      - 17: 0 to 11
-     - requantization shift of the filter input
+     - requantization shift of the filter input. The preamble run uses
+       ``IN_SHIFT`` + 3, because the carrier check reads its cells and a
+       finer clamp turns their estimates toward the word in use, and every
+       other path run ``IN_SHIFT`` + 2, at most 11 (acquisition engine guide,
+       Samples and offsets and Path mode)
    * - 0x078
      - ``ACQ_SCALE``
      - 4:0
@@ -1263,9 +1267,12 @@ hand-off to the result of the run and to the first chip of a finger on the
 second path, at one sample per cycle with M = 1,024 and N = 256, and the
 probability that one run finds a second path of half the main path's amplitude
 17 chips behind it, at the chip SNR given. The probabilities come from
-``python3 dv/model/path_stats.py --pulse rc --delay 17`` (200 runs for the
-preamble run, with ``--preamble``, 12 runs for the symbol-anchored run) and
-the times from the top-level tests named, read from their ``+trace=3`` output.
+``python3 dv/model/path_stats.py --pulse rc --delay 17 --in-shift 6`` (200
+runs for the preamble run, with ``--preamble``, 12 runs for the
+symbol-anchored run) and the times from the top-level tests named, read from
+their ``+trace=3`` output. The shift of 6 is that of the symbol-anchored
+runs, and the preamble run's probability was not measured again at its
+shift of 7 (Samples and offsets in the acquisition engine guide).
 
 .. list-table::
    :header-rows: 1

@@ -63,9 +63,11 @@ the first mismatches.
    * - Command
      - Reads and compares
    * - ``python3 dv/model/check_acq.py {dir}``
-     - ``acq_stim.txt`` and ``acq_rtl.txt``: dwell starts and reference
-       phases of every run, FFT outputs of every sample inside a dwell, and
-       final cells, noise sum, peak list and verify captures of every result
+     - ``acq_stim.txt`` and ``acq_rtl.txt``: requantization shift of every
+       stretch of samples against the rule of the acquisition engine guide,
+       dwell starts and reference phases of every run, FFT outputs of every
+       sample inside a dwell, and final cells, noise sum, peak list and verify
+       captures of every result
    * - ``python3 dv/model/check_cordic.py {dir}``
      - ``cordic.txt``: magnitude and phase of every vector
    * - ``python3 dv/model/check_plant.py {dir}``
@@ -2291,11 +2293,12 @@ preamble at the bound) and the four lines
 ``top_paths_freq_word_m128_fll_off_dqpsk_s102`` and ``_s104`` and
 ``top_paths_freq_word_m128_fll_dqpsk_s103`` and ``_s105`` (10 dB, preambles
 1.2 times the bound plus 200 chips) report every frequency word within half a
-bin, and the first two have no bit error.
-``top_paths_freq_word_m128_fll_dqpsk_s706`` (0.63 bin) and
-``top_paths_freq_word_m128_fll_off_dqpsk_s180`` (0.57 bin) are known failing
-because the clamp of the path run's requantizer shrinks the run cells'
-estimates toward the word in use.
+bin, and the first two have no bit error. So do
+``top_paths_freq_word_m128_fll_dqpsk_s706`` (8 dB) and
+``top_paths_freq_word_m128_fll_off_dqpsk_s180`` (10 dB). With the preamble
+run two bits coarser than the search instead of three, these two report
+words 0.63 and 0.57 bin off, because the clamp shrinks the run cells' estimates toward the
+word in use (Path mode in the acquisition engine guide).
 ``top_paths_freq_word_m128_fll_dqpsk_shift6_s141`` and
 ``top_paths_freq_word_m128_fll_off_dqpsk_shift6_s152`` run the 10 dB cases
 at ``IN_SHIFT`` 6. Every word of both lies within half a bin.

@@ -985,8 +985,8 @@ these hold:
   not apply).
 
 The check averages up to three estimates of the carrier, each weighed by the
-energy of its cell against the noise sum of its own result. The path run
-requantizes its samples two bits more coarsely than the search (see Samples
+energy of its cell against the noise sum of its own result. The preamble run
+requantizes its samples three bits more coarsely than the search (see Samples
 and offsets in the acquisition engine guide) and has one dwell where the
 search round has K\ :sub:`1`, so raw energies do not compare. A cell's weight
 is therefore its energy times the noise sum of the other result, which gives
@@ -1001,7 +1001,7 @@ each estimate about the share that the inverse of its variance calls for.
    * - Word in use at the run's result (the hand-off's word, with the FLL's
        pull-in so far)
      - The centre cell has not grown (below)
-     - E\ :sub:`handoff` x noise_sum_run / 2
+     - E\ :sub:`handoff` x noise_sum_run / 4
    * - Centre cell
      - It is not flat
      - E\ :sub:`centre` x noise_sum_handoff
@@ -1011,20 +1011,25 @@ each estimate about the share that the inverse of its variance calls for.
 
 Both noise sums are first shifted right together until the larger fits in 16
 bits, so every weight takes one 16 x 16 multiply. The hand-off's estimate
-counts at half its weight, because the search requantizes two bits more
-finely than the run, so at the reset ``AGC_TARGET`` and ``IN_SHIFT`` its
-clamp of ±7 takes most samples (see Samples and offsets in the acquisition
-engine guide). A clamp on each rail turns the phase of a cell whose amplitude
-varies from chip to chip, which widens the spread of the hand-off's
-estimate. The factor of one half is not derived from that spread. It was
-chosen on trial runs of the two-path cases at M = 128 and 10 dB chip SNR
-(the ``top_paths_freq_word_m128`` lines of the top tests) at the reset
-``AGC_TARGET`` and ``IN_SHIFT``, and it rests on those runs alone. The run's
-own cells are clamped too, and the clamp shrinks their estimates toward the
-word in use, which the weights do not allow for (see Known issues in the
-README). A strongest cell within two offsets of the centre
-cell lies on the same path and is left out, as is the strongest cell of a
-single path, which is the centre cell itself.
+counts at a quarter of its weight. At the reset ``AGC_TARGET`` and
+``IN_SHIFT`` the clamp of ±7 of the search takes most samples, and a clamp on
+each rail turns the phase of a cell whose amplitude varies from chip to chip,
+which widens the spread of the hand-off's estimate. The run's requantizer is
+three bits coarser and seldom clamps (see Samples and offsets in the
+acquisition engine guide), so the run's estimates do not share that spread.
+The factor of one quarter is not derived from the spread. It rests on 60
+random draws of each weight, one half and one quarter, of the two cases of
+``top_paths_freq_word_m128_fll_dqpsk`` and ``_fll_off_dqpsk`` at 10 dB chip
+SNR with preambles of 1.2 times the formula plus 200 chips, at the reset
+``AGC_TARGET`` and ``IN_SHIFT``. Over the 480 words of each, the rms error
+was 0.119 bin at one half and 0.118 at one quarter, and the largest 0.531
+and 0.385 bin (``top_paths_freq_word_m128_fll_off_dqpsk_s2050`` is the draw
+that one half puts beyond half a bin). The draws were run with a sweep
+script that is not part of the project, and other levels, codes and segment
+counts were not tried. A strongest
+cell within two offsets of the centre cell lies on the same path and is left
+out, as is the strongest cell of a single path, which is the centre cell
+itself.
 
 The run's centre cell counts as grown when::
 
@@ -1035,7 +1040,9 @@ whose bin can lie several bins from the carrier, and its estimate is left out.
 A whole hand-off cell stays below this in every top test (1.84 to 1.90 at
 M = 512 and 12 dB chip SNR in ``top_carrier_fll_m512_p511``, 0.89 to 1.16 at
 M = 128 and 6 dB in ``top_rate_24``). A cell two thirds filled, as a round
-with N just below 2P meets it, lies at 5.5 to 6.4 in ``top_random_s90``.
+with N just below 2P meets it, lies at 5.5 to 6.4 in ``top_random_s90``. These ratios
+were read with the preamble run two bits coarser than the search and were not
+read again with three.
 
 The bin b of a run cell and its fraction f, taken by two more
 ``snf_dwell_fraction`` units as in Hand-off, give the carrier's offset from
@@ -1310,7 +1317,12 @@ T\ :sub:`p` in proportion, which keeps the order of the false-alarm rates but
 not their exact values.
 
 The script ``dv/model/path_stats.py`` measures the cells as the engine forms
-them, with the fixed-point model. Fed complex Gaussian noise at the AGC target,
+them, with the fixed-point model. The figures of this section, from the
+script and from monitors alike, were measured with path runs two bits
+coarser than the search (``--in-shift 6`` at the reset ``IN_SHIFT``), the
+shift of every path run but the preamble run. Figures of the preamble run
+were not measured again with its three bits, except where the shift is
+named. Fed complex Gaussian noise at the AGC target,
 requantized as a path run does, the bin-0 cells over the mean cell follow a
 Gamma distribution whose shape k, fitted to their mean and variance over 50
 runs of N = 256 and M = 1,024 (100 at SF 4 and 8), is given below. The requantization and the

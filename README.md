@@ -153,8 +153,8 @@ Time stamp, boundary and burst end:
 
 Acquisition, path search and reacquisition:
 
-- Carrier check: while the FLL still pulls in at the check a whole hand-off cell is left to the pull-in, a cell filled above about 80% seldom passes the growth test of twice its noise-scaled energy, and with one path the average holds only the hand-off's cell and the run's centre cell. The hand-off's estimate is weighed at half, a factor set on trial runs at the reset `AGC_TARGET` and `IN_SHIFT` (see Carrier check in the channel control guide). The clamp of the path run's requantizer shrinks a run cell's estimate toward the word in use, by a third to a half at 0.65 to 1 bin in the cells traced with `dv/model/handoff_cell.py`, so a hand-off that lies high or low pulls the average with it (`top_paths_freq_word_m128_fll_dqpsk_s706`, 0.63 bin at 8 dB, and `top_paths_freq_word_m128_fll_off_dqpsk_s180`, 0.57 bin at 10 dB). In the model's noise draws a requantization shift one larger removes the shrink in both cells.
-- Requantizer: at the reset `AGC_TARGET` and `IN_SHIFT` the acquisition filter input is about 22 LSB rms per rail against the clamp of ±7, so most samples clip, and a clamp on each rail turns the phase of a cell whose amplitude varies from chip to chip.
+- Carrier check: while the FLL still pulls in at the check a whole hand-off cell is left to the pull-in, a cell filled above about 80% seldom passes the growth test of twice its noise-scaled energy, and with one path the average holds only the hand-off's cell and the run's centre cell. The hand-off's estimate is weighed at a quarter, a factor that rests on random draws of the two-path cases at M = 128 and 10 dB at the reset `AGC_TARGET` and `IN_SHIFT` alone (see Carrier check in the channel control guide).
+- Requantizer: at the reset `AGC_TARGET` and `IN_SHIFT` the search's filter input is about 22 LSB rms per rail against the clamp of ±7, so most samples clip, and a clamp on each rail turns the phase of a cell whose amplitude varies from chip to chip. The preamble run, three bits coarser, sees about 2.8 LSB rms and the other path runs, two bits coarser, about 5.7 LSB rms.
 - Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
 - One-symbol preamble (`top_event_one_symbol_preamble`): no whole preamble symbol lies on finger 0 ahead of the unique word, as the preamble length requires, so the word can match a symbol late and the burst is reported on a chance match.
