@@ -1368,6 +1368,22 @@ does not modify. The netlist path was not traced to its nets, so whether the
 added load of the write enable lies on it is not known. On ``d8bd3c2`` the
 five worst endpoints are the multipliers of stage 4 (+164.2 ps to +183.8 ps).
 
+A seventeenth run, on ``a879992``, gave -89.6 ps (TNS -2,495.8 ps,
+1,413,948 cells). Its worst endpoints are the timing NCO's fine phase sum in
+``snf_interp`` (-89.6 ps) and the AGC's power from ``agc_shift_r`` in the
+frontend (-78.2 ps), modules whose RTL did not change after ``402635f``. An
+eighteenth run, on ``1aaa195`` with the faint lock misses of the fade check
+and the averaged carrier check, gave -15.4 ps (TNS -94.3 ps, 1,432,159 cells
+and 29 macros). Its five worst endpoints (-15.4 to -7.6 ps) are
+``chip_in_sym_r`` of code generators 1 and 4, reached from ``slew_r`` of
+generator 3 through the next-state export that a copy loads in the same
+cycle, the path that met the target by +0.6 ps on ``402635f``. Registering
+the copy would remove it, but the copied state must then be stepped once
+more, which was not built. The unique-word, product-buffer, carrier-shift
+and later fade-check merges came after this run and were synthesized unit by
+unit: ``snf_dwell`` +46.4 ps (58,173 cells) on ``1aeaaf2``, ``snf_burst``
++401.2 ps and ``snf_finger`` +148.4 ps on ``692f766``.
+
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
 been changed in the RTL since.
 

@@ -1385,8 +1385,8 @@ Measured results
 The results table of the README gives every figure with its commit and make
 target. The paragraphs below give the conditions that do not fit there.
 The BER and rake rows on commits before ``8ab33cb`` scored an erased symbol
-as right, and those on ``8ab33cb`` leave out the bits of the symbols that no
-report delivered.
+as right, and the rake row on ``8ab33cb`` leaves out the bits of the symbols
+that no report delivered.
 
 ``.ci/run`` on a clean clone of commit ``2779946`` passed every step in
 1,117 s on 8 cores that a whole-top synthesis, a layout and a target run
@@ -1407,20 +1407,23 @@ fixed on the later commit, so its four rows did not run.
      - Commit
      - Measured
    * - ``make target-ber``
-     - ``8ab33cb``
-     - BER 1.6e-4, 32 errors in 200,000 bits (95% 1.1e-4 to 2.3e-4), at an
-       Eb/N0 of 10.70 dB, the ideal plus 1.5 dB. No symbol was erased, and
-       all 100 bursts were reported complete. 20 runs, 3 jobs, 304 s with
-       the build.
+     - ``1aeaaf2``
+     - BER 1.65e-4, 33 errors in 200,000 bits (95% 1.17e-4 to 2.33e-4), at
+       an Eb/N0 of 10.70 dB, the ideal plus 1.5 dB. No symbol was erased or
+       left undelivered, and all 100 bursts were reported complete. 20 runs,
+       3 jobs, about 5 minutes with the build.
+   * - ``make target-rake``
+     - ``1aeaaf2``
+     - One finger reaches BER 1e-3 at 11.10 dB per path and the rake at
+       7.57 dB, a gain of 3.53 dB. The rake's points are 3.82e-2 at 5.5 dB
+       (2,000 of the 2,443 errors in the symbols of one burst without a
+       report), 2.09e-3 at 7.0 dB and 2.97e-4 at 8.5 dB. No run erased a
+       symbol. 8 runs per point, 3 jobs, about 6 minutes with the build.
    * - ``make target-rake``
      - ``8ab33cb``
-     - One finger reaches BER 1e-3 at 11.11 dB per path and the rake at
-       7.65 dB, a gain of 3.46 dB. The rake's points are 1.36e-2 at 5.5 dB
-       (400 of the 843 errors in erased symbols), 2.77e-3 at 7.0 dB (40 of
-       177) and 2.66e-4 at 8.5 dB (none). The one-finger runs erased no
-       symbol. One burst got no report at 8.5 dB with one finger and one at
-       5.5 dB with the rake, and both points lie outside the interpolation.
-       8 runs per point, 3 jobs, 377 s with the build.
+     - Gain 3.46 dB, with 400 of the 843 errors of the rake's 5.5 dB point
+       and 40 of the 177 at 7.0 dB in symbols that the fade check erased on
+       these steady paths before its erasure took only faint lock misses.
    * - ``dv/top/target_rake.py --runs 4``
      - ``d3ac034``
      - Gain 2.88 dB with the path threshold taken from path-cell statistics,

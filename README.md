@@ -85,12 +85,12 @@ Layout and Whole top).
 
 | Figure | Target | Measured | Commit | Make target |
 |---|---|---|---|---|
-| DQPSK BER, SF 16, 100 ppm, Eb/N0 10.70 dB (ideal + 1.5 dB), erased bits counted as errors | 1e-3 | 1.6e-4 (32 in 200,000 bits, none erased) | `8ab33cb` | `target-ber` |
+| DQPSK BER, SF 16, 100 ppm, Eb/N0 10.70 dB (ideal + 1.5 dB), erased and undelivered bits counted as errors | 1e-3 | 1.65e-4 (33 in 200,000 bits, none erased or undelivered) | `1aeaaf2` | `target-ber` |
 | Pd, bin centre, -17.35 dB chip SNR, bursts held by the first dwell | 0.9 | 0.922 (883 of 958), 47 bursts missed after a late restart, not met | `f68d32e` | `target-acq` |
 | Pd, bin edge, -13.43 dB | 0.9 | 0.985 (989 of 1,004) | `f68d32e` | `target-acq` |
 | Pd, bin edge and quarter-chip error, -12.46 dB | 0.9 | 0.995 (1,020 of 1,025) | `f68d32e` | `target-acq` |
 | False alarms per cell, threshold 0x0936 | 1e-4 | 8.73e-5 (572 in 6,553,600 cells) | `f68d32e` | `target-acq` |
-| Rake gain, two equal paths 3 chips apart, erased bits counted as errors | 2 dB | 3.46 dB (rake at 7.0 dB: 177 errors in 64,000 bits, 40 of them erased) | `8ab33cb` | `target-rake` |
+| Rake gain, two equal paths 3 chips apart, erased and undelivered bits counted as errors | 2 dB | 3.53 dB (rake at 7.0 dB: 134 errors in 64,000 bits, none erased) | `1aeaaf2` | `target-rake` |
 | DLL S-curve, power discriminator | 2%, zero within 1/64 chip | 0.51%, +0.0007 chip | `19bfc40` | `target-dll` |
 | DLL S-curve, dot product | 2%, zero within 1/64 chip | 0.62%, +0.0006 chip | `19bfc40` | `target-dll` |
 | Long SF, bursts received at SF 4,096 | lowest chip SNR | 1 of 5 at -15 and -17 dB, not met | `92c5e7f` | `target-long-sf` |
@@ -98,28 +98,28 @@ Layout and Whole top).
 | Boundary on the true chip, SF 1,000, -6 dB, 100 bursts | within 3 points of the model's 94.1% | 86.0%, not met | `2743527` | `dv/top/target_stamp.py --bursts 100` |
 | Boundary on the true chip, SF 16, two equal paths, 100 bursts | within 3 points of the model's 66.3% | 81.2% | `cb4ce6a` | `dv/top/target_stamp.py --bursts 100` |
 | Acquisition and CORDIC arithmetic | equal to the model | bit-exact | `4e4bbf6` | `test` |
-| Tests | all pass | 534 of 551, the other 17 known failures, not met | `a2e5777` | `test` |
+| Tests | all pass | 565 of 588 and 23 known failures, not met (`top_paths_freq_word_m128_fll_off_dqpsk_s2026` passed and has left the list, and three fade-with-move draws were added after the run as known failures) | `1aeaaf2` | `test` |
 | Random seeds | all pass | 197 of 200 and 3 known failures, not met | `92ac1ae` | `regress` |
 | Random seeds 201 to 320 | all pass | 118 of 120, seeds 223 and 317 now known failures, not met | `92ac1ae` | `dv/top/regress.py --first 201 --seeds 120` |
-| Line and branch coverage of `rtl/` | 90% | 97.5% and 95.4% | `a2e5777` | `coverage` |
-| Covergroup bins | every bin | 101 of 101 | `a2e5777` | `coverage` |
-| Formal jobs | all decide | 6 of 6 | `a2e5777` | `formal` |
+| Line and branch coverage of `rtl/` | 90% | 97.4% and 95.2% | `1aeaaf2` | `coverage` |
+| Covergroup bins | every bin | 101 of 101 | `1aeaaf2` | `coverage` |
+| Formal jobs | all decide | 6 of 6 | `1aeaaf2` | `formal` |
 | Planted formal faults | all found | 10 of 10 | `0ca92f6` | `formal-faults` |
-| Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `a2e5777` | `mutants` |
-| CI run time, 8 cores | half an hour | 16.0 minutes (961 s), 10.9 of them in `make test COVERAGE=1`, on a machine shared with two syntheses | `a2e5777` | `.ci/run` |
-| CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 55.3 minutes (3,320 s) with 501 tests, while a whole-top synthesis ran on the other cores (not rerun with the 551 tests of this release) | `e4482de` | `.ci/run` |
-| Whole-top slack, slow corner | ≥ 0 ps | -86.1 ps, TNS -6,480.6 ps, 1,408,491 cells, 29 macros, not met (best +0.6 ps on `402635f`) | `d74d85c` | `synth` |
+| Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `1aeaaf2` | `mutants` |
+| CI run time, 8 cores | half an hour | 20.1 minutes (1,203 s), 13.9 of them in `make test COVERAGE=1`, on a machine shared with two unit syntheses and a sweep of random draws | `1aeaaf2` | `.ci/run` |
+| CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 55.3 minutes (3,320 s) with 501 tests, while a whole-top synthesis ran on the other cores (not rerun with the 591 tests of this release) | `e4482de` | `.ci/run` |
+| Whole-top slack, slow corner | ≥ 0 ps | -15.4 ps, TNS -94.3 ps, 1,432,159 cells, 29 macros, not met (best +0.6 ps on `402635f`) | `1aaa195` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +227.4 ps, 78,406 cells | `af66b71` | `synth DESIGN=snf_frontend` |
 | `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +431.3 ps, 126,365 cells | `215dff0` | `synth DESIGN=snf_interp` |
 | `snf_code` slack | ≥ 0 ps | +272.9 ps, 40,357 cells | `0f14102` | `synth` |
-| `snf_acq` slack | ≥ 0 ps | +272.0 ps, 323,094 cells | `01d3f9a` | `synth` |
-| `snf_dwell` slack | ≥ 0 ps | +72.4 ps, 48,193 cells | `8bac9b2` | `synth DESIGN=snf_dwell` |
-| `snf_finger` slack | ≥ 0 ps | +155.4 ps, 47,510 cells | `b3a5737` | `synth DESIGN=snf_finger` |
+| `snf_acq` slack | ≥ 0 ps | +174.2 ps, 370,048 cells, 8 macros | `1aeaaf2` | `synth DESIGN=snf_acq` |
+| `snf_dwell` slack | ≥ 0 ps | +46.4 ps, 58,173 cells | `1aeaaf2` | `synth DESIGN=snf_dwell` |
+| `snf_finger` slack | ≥ 0 ps | +148.4 ps, 48,172 cells | `692f766` | `synth DESIGN=snf_finger` |
 | `snf_carrier` slack, ports driven and loaded | ≥ 0 ps | +242.2 ps, 16,939 cells | `5c7e1cd` | `synth` |
 | `snf_symbol` slack | ≥ 0 ps | +35.7 ps, 438,949 cells, 12 macros | `215dff0` | `synth DESIGN=snf_symbol` |
-| `snf_symbol_hyp` slack | ≥ 0 ps | +182.0 ps, 181,661 cells, 8 macros | `0b0e5cc` | `synth DESIGN=snf_symbol_hyp` |
+| `snf_symbol_hyp` slack | ≥ 0 ps | +130.3 ps, 186,745 cells, 8 macros | `8ec6ab6` | `synth DESIGN=snf_symbol_hyp` |
 | `snf_symbol_weight` slack | ≥ 0 ps | +351.1 ps, 23,809 cells | `df96d93` | `synth DESIGN=snf_symbol_weight` |
-| `snf_burst` slack | ≥ 0 ps | +352.4 ps, 101,361 cells | `df96d93` | `synth DESIGN=snf_burst` |
+| `snf_burst` slack | ≥ 0 ps | +401.2 ps, 107,211 cells | `692f766` | `synth DESIGN=snf_burst` |
 | `snf_regs` slack | ≥ 0 ps | +511.9 ps, 13,628 cells | `b9ed055` | `synth` |
 | `snf_out` slack | ≥ 0 ps | +974.9 ps, 19,538 cells | `0f14102` | `synth` |
 | `snf_farrow` layout, setup WC and hold BC | closed | +535.1 ps and +20.5 ps | `92c5e7f` | `pnr` |
@@ -162,9 +162,9 @@ Acquisition, path search and reacquisition:
 - Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124, 141 and 317, where the model gives a peak below T1 at every legal window; the one burst that seed 55 receives reports a word 0.56 bin off, not traced).
 - Cell saturation: `MAG_SHIFT` must follow the rule of the interface specification (Search threshold and the burst's own energy), or no cell can pass while the burst fills the filter. The random test derives it from its code, and software must do the same.
 - Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
-- Fade check after a move of the path (sweeps of the fade-with-move case): a return that falls just after the samples of one REACQ run, or late enough in them that the run misses the path, waits for the whole next run, and the erasure then ends 60 to 66 symbols after the return at SF 16 (the channel control guide, Fade check, gives the bound in M, N, K_r and the run latencies), so 1 to 6 symbols are erased past the 60 of the test (`top_fade_sweep_lock_4009`, `top_fade_sweep_reset_4028`, `_4060`, `_4082`, `_4088`, `_4146` and `_4150`). A passing own cell closes the check at once in a run placed late enough after the opening, before the delay of that entry is known, so a moved main finger that leaves another path in those offsets gets no move there (reasoned, not tested). A run that read samples from before the check opened closes it with the main finger at `LOCK_MAX` when it plans no move, which a side-lobe finger can still reach at `LOCK_MAX` 4.
+- Fade check after a move of the path (sweeps of the fade-with-move case): a return that falls just after the samples of one REACQ run, or late enough in them that the run misses the path, waits for the whole next run, and the erasure then ends 60 to 66 symbols after the return at SF 16 (the channel control guide, Fade check, gives the bound in M, N, K_r and the run latencies), so 1 to 6 symbols are erased past the 60 of the test (`top_fade_sweep_lock_4009`, `_3013`, `top_fade_sweep_reset_4028`, `_4060`, `_4082`, `_4088`, `_4146`, `_4150` and `_3034`). A fade-check move to a noise entry that passes the run's threshold where the main finger's own cell holds no entry closes the check, so the main finger can stay on noise after the next run finds the path and 14 symbols are decided wrong (`top_fade_sweep_lock_3031`, one of 40 fresh draws). A passing own cell closes the check at once in a run placed late enough after the opening, before the delay of that entry is known, so a moved main finger that leaves another path in those offsets gets no move there (reasoned, not tested). A run that read samples from before the check opened closes it with the main finger at `LOCK_MAX` when it plans no move, which a side-lobe finger can still reach at `LOCK_MAX` 4.
 - Fade check: erasure starts after max(2, `LOCK_MAX`/4) lock tests missed below the AGC target power since the last pass, so a fade that costs fewer tests leaves a flank finger's symbols to the REACQ runs, and a fade of one path while another stays can leave too few such misses (not tested). Near the lowest chip SNR at which the lock detector holds a path its finger can still miss that many, which no bench run from -5.5 dB upwards at SF 16 did.
-- Lock loss on steady paths: in sweeps of paths that never fade (70 draws), every draw that erased symbols also lost lock, on one path at -6 to -4 dB chip SNR at SF 16 with `LOCK_MAX` 8 or 12, and at SF 4 with `LOCK_MAX` 8 and a second path 3.9 and 4.4 chips behind at 9.1 and 10.3 dB. Such a burst can end in REACQ with its code phase a chip off (not traced). Three SF 4 draws also missed a unique word, which is read from the main finger alone.
+- Lock loss on steady paths: in sweeps of paths that never fade, every draw that still erased symbols also lost lock. Of 30 fresh draws on `1aaa195`, two did: one path at -5.3 dB chip SNR at SF 16 with `LOCK_MAX` 12, its stamp 4 chips off after the alignment (`top_lowsnr_single_path_3017`, not traced), and SF 4 with `LOCK_MAX` 8 and a second path 5.7 chips behind at 0.98 amplitude, where both fingers sit at the lock floor in one burst of two (`top_erase_sf4_lock8_two_paths_3024`, not traced further). Three SF 4 draws of an earlier sweep missed a unique word, which is read from the main finger alone.
 - Reacquisition: the first REACQ run after a lock loss still correlates samples from before the fade, so when the coasting main finger has drifted half a chip the run gives a finger to the path's old place, and the timeout waits while that finger is locked (18 symbols in `top_event_reacq_timeout`). When that cell is above the old finger's own cell the finger also takes the main role, and one passing lock test then returns the channel to `TRACK` on it, so a path that has not come back there leaves noise decisions until the finger loses lock (reasoned from the rules, not seen in a test).
 - Flank move: a move pending when a pair release changes the main finger is not cancelled, the stamp's chip-period records restart at a move without erasure (not tested with a sample-rate offset), and the fade check's short runs replace the symbol-anchored runs in TRACK while it is open (second-path statistics not measured).
 - Combining at SF 4: a second path of 0.7 amplitude 3 chips behind keeps its finger, which the model puts at 2.0e-2 BER against 1.6e-2 for the main finger alone.
@@ -195,10 +195,8 @@ Bench:
 Targets and sign-off:
 
 - `make target-acq`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
-- The target runs count every bit of an erased symbol as a bit error. The fade check's erasures of steady paths count against the rake. At 5.5 dB Eb/N0 per path (-3.5 dB chip SNR a path), 400 of the rake's 843 errors are erased bits, and 40 of 177 at 7.0 dB (-2.0 dB), one of the two points that set the gain.
-- The target runs count every bit of a symbol that no report delivered, cut from a truncated burst or in a burst without a report, as a bit error, as they do for an erased symbol. The BER and rake rows on `8ab33cb` were measured before this and leave such bits out (`target-rake` had one burst without a report at 8.5 dB with one finger and one at 5.5 dB with the rake, both outside the interpolation). `target-ber` still fails on any burst without a report.
-- Whole-top synthesis: not met, -86.1 ps on `d74d85c` (worst endpoints in the dwell detector's `product_r`, the carrier's `o_freq` and an RRC operand, modules unchanged since `402635f` met it by +0.6 ps), after the acquisition request was registered against the -124.0 ps of `92ac1ae`. The figure moves by up to 150 ps between runs of nearly equal RTL, and the product-buffer read of `snf_symbol_hyp` (+182.0 ps alone) came after the run.
-- `snf_dwell` alone had +72.4 ps on `8bac9b2`, on `o_main_finger` from `i_finger_status`. The fade check and carrier check changes of this release and the lock detector's faint flag were not synthesized alone.
+- The target runs count every bit of an erased symbol, and of a symbol that no report delivered (cut from a truncated burst or in a burst without a report), as a bit error. On `1aeaaf2` neither target erased a symbol. The rake's 5.5 dB point had one burst without a report (2,000 of its 2,443 errors), outside the interpolation, and `target-ber` fails on any burst without a report.
+- Whole-top synthesis: not met, -15.4 ps on `1aaa195` (TNS -94.3 ps), on paths from one code generator's `slew_r` through a copy of its next state into another generator's `chip_in_sym_r` in the same cycle, and -89.6 ps on `a879992` on the timing NCO's phase sum and the AGC's power shift, modules unchanged in between. The figure moves by up to 150 ps between runs of nearly equal RTL. The later unique-word, carrier-word, product-buffer and fade-check merges were synthesized only unit by unit.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
 - The main finger's hypotheses are formed twice, in `snf_symbol_hyp` for the unique word and fine timing and in its own `snf_symbol_hyp_finger` for its product buffer, because the per-finger buffers were added beside the existing pipeline rather than feeding it.
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure, and most units are not laid out.
