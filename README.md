@@ -99,7 +99,7 @@ Layout and Whole top).
 | Boundary on the true chip, SF 16, two equal paths, 100 bursts | within 3 points of the model's 66.3% | 81.2% | `cb4ce6a` | `dv/top/target_stamp.py --bursts 100` |
 | Acquisition and CORDIC arithmetic | equal to the model | bit-exact | `4e4bbf6` | `test` |
 | Tests | all pass | 565 of 588 and 23 known failures, not met (`top_paths_freq_word_m128_fll_off_dqpsk_s2026` passed and has left the list, and three fade-with-move draws were added after the run as known failures) | `1aeaaf2` | `test` |
-| Random seeds | all pass | 197 of 200 and 3 known failures, not met | `92ac1ae` | `regress` |
+| Random seeds | all pass | 197 of 200 and 3 known failures, not met | `1aeaaf2` | `regress` |
 | Random seeds 201 to 320 | all pass | 118 of 120, seeds 223 and 317 now known failures, not met | `92ac1ae` | `dv/top/regress.py --first 201 --seeds 120` |
 | Line and branch coverage of `rtl/` | 90% | 97.4% and 95.2% | `1aeaaf2` | `coverage` |
 | Covergroup bins | every bin | 101 of 101 | `1aeaaf2` | `coverage` |
