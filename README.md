@@ -98,15 +98,15 @@ Layout and Whole top).
 | Boundary on the true chip, SF 1,000, -6 dB, 100 bursts | within 3 points of the model's 94.1% | 86.0%, not met | `2743527` | `dv/top/target_stamp.py --bursts 100` |
 | Boundary on the true chip, SF 16, two equal paths, 100 bursts | within 3 points of the model's 66.3% | 81.2% | `cb4ce6a` | `dv/top/target_stamp.py --bursts 100` |
 | Acquisition and CORDIC arithmetic | equal to the model | bit-exact | `4e4bbf6` | `test` |
-| Tests | all pass | 565 of 588 and 23 known failures, not met (`top_paths_freq_word_m128_fll_off_dqpsk_s2026` passed and has left the list, and three fade-with-move draws were added after the run as known failures) | `1aeaaf2` | `test` |
+| Tests | all pass | 565 of 591 and 26 known failures, not met | `e420617` | `test` |
 | Random seeds | all pass | 197 of 200 and 3 known failures, not met | `1aeaaf2` | `regress` |
 | Random seeds 201 to 320 | all pass | 118 of 120, seeds 223 and 317 now known failures, not met | `92ac1ae` | `dv/top/regress.py --first 201 --seeds 120` |
-| Line and branch coverage of `rtl/` | 90% | 97.4% and 95.2% | `1aeaaf2` | `coverage` |
-| Covergroup bins | every bin | 101 of 101 | `1aeaaf2` | `coverage` |
-| Formal jobs | all decide | 6 of 6 | `1aeaaf2` | `formal` |
+| Line and branch coverage of `rtl/` | 90% | 97.4% and 95.2% | `e420617` | `coverage` |
+| Covergroup bins | every bin | 101 of 101 | `e420617` | `coverage` |
+| Formal jobs | all decide | 6 of 6 | `e420617` | `formal` |
 | Planted formal faults | all found | 10 of 10 | `0ca92f6` | `formal-faults` |
-| Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `1aeaaf2` | `mutants` |
-| CI run time, 8 cores | half an hour | 20.1 minutes (1,203 s), 13.9 of them in `make test COVERAGE=1`, on a machine shared with two unit syntheses and a sweep of random draws | `1aeaaf2` | `.ci/run` |
+| Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `e420617` | `mutants` |
+| CI run time, 8 cores | half an hour | 17.5 minutes (1,050 s), 12.2 of them in `make test COVERAGE=1` | `e420617` | `.ci/run` |
 | CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 55.3 minutes (3,320 s) with 501 tests, while a whole-top synthesis ran on the other cores (not rerun with the 591 tests of this release) | `e4482de` | `.ci/run` |
 | Whole-top slack, slow corner | ≥ 0 ps | -15.4 ps, TNS -94.3 ps, 1,432,159 cells, 29 macros, not met (best +0.6 ps on `402635f`) | `1aaa195` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +227.4 ps, 78,406 cells | `af66b71` | `synth DESIGN=snf_frontend` |
