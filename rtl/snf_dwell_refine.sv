@@ -235,14 +235,11 @@ module snf_dwell_refine
   // The preamble run requantizes more coarsely and has one dwell where the search round has K1, so
   // raw energies do not compare. Both noise sums are cut to 16 bits by one shift, and each cell is
   // weighed by its energy times the other result's noise sum.
-  function automatic logic [$clog2(NOISE_W)-1:0] top_bit_noise(input logic [NOISE_W-1:0] value);
-    top_bit_noise = '0;
-    for (int i = 0; i < NOISE_W; i++) if (value[i]) top_bit_noise = ($clog2(NOISE_W))'(i);
-  endfunction
-
-  function automatic logic [$clog2(TOTAL_W)-1:0] top_bit_total(input logic [TOTAL_W-1:0] value);
-    top_bit_total = '0;
-    for (int i = 0; i < TOTAL_W; i++) if (value[i]) top_bit_total = ($clog2(TOTAL_W))'(i);
+  // Count the right shift that brings a value into SCALED_W bits
+  function automatic logic [$clog2(TOTAL_W)-1:0] excess_bits(input logic [TOTAL_W-1:0] value);
+    excess_bits = '0;
+    for (int i = SCALED_W; i < TOTAL_W; i++)
+    if (value[i]) excess_bits = ($clog2(TOTAL_W))'(i - (SCALED_W - 1));
   endfunction
 
   always_comb begin
@@ -285,9 +282,7 @@ module snf_dwell_refine
     product_r <= factor_energy * factor_noise;
     case (weigh_r)
       WEIGH_SCALE: begin
-        noise_shift_r <=
-            (top_bit_noise(handoff_noise_r | run_noise_r) > ($clog2(NOISE_W))'(SCALED_W - 1)) ?
-            top_bit_noise(handoff_noise_r | run_noise_r) - ($clog2(NOISE_W))'(SCALED_W - 1) : '0;
+        noise_shift_r <= ($clog2(NOISE_W))'(excess_bits(TOTAL_W'(handoff_noise_r | run_noise_r)));
       end
       WEIGH_SHIFT: begin
         handoff_scaled_r <= SCALED_W'(handoff_noise_r >> noise_shift_r);
@@ -308,8 +303,7 @@ module snf_dwell_refine
         total_r <= partial_r + (grown_r ? '0 : TOTAL_W'(weight_handoff_r >> 2));
       end
       WEIGH_NORMALIZE: begin
-        total_shift_r <= (top_bit_total(total_r) > ($clog2(TOTAL_W))'(SCALED_W - 1)) ?
-            top_bit_total(total_r) - ($clog2(TOTAL_W))'(SCALED_W - 1) : '0;
+        total_shift_r <= excess_bits(total_r);
       end
       WEIGH_SHARE: begin
         divisor_r         <= SCALED_W'(total_r >> total_shift_r);
