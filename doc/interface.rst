@@ -1244,7 +1244,8 @@ K\ :sub:`r` dwells, an eighth of the chips of a path run, and a path run
 still open when the channel enters ``REACQ`` is dropped (Lock loss and
 reacquisition, in the channel control guide). The same holds while a fade
 check is open, from a fall of the main finger's lock count below
-``LOCK_MAX`` until a REACQ run has checked the finger's side lobes (Fade
+``LOCK_MAX`` until a REACQ run has checked the finger's side lobes, or after
+a move of the main role until the new main finger reaches ``LOCK_MAX`` (Fade
 check, in the channel control guide). The per-cell false-alarm rate
 on noise is e\ :sup:`-10` = 4.5 x 10\ :sup:`-5` at the reset
 ``PATH.THRESH`` for every kind of run.
@@ -1543,7 +1544,9 @@ that own cell within half a chip of the main finger outside ``REACQ``, or
 when the main role moves, for example to a finger that such a run has given
 to that path (Fade check, in the channel control guide). Outside ``REACQ`` it also
 ends when the main finger's lock count is back at ``LOCK_MAX``, unless the
-channel has been in ``REACQ`` since the fall. The symbols combined up to four symbol starts of
+channel has been in ``REACQ`` since the fall. After a move of the main role the
+gap starts again when the new main finger misses F lock tests in the same
+way before its lock count reaches ``LOCK_MAX``. The symbols combined up to four symbol starts of
 the main finger after the end are still erased. After such a fall, a path
 that comes back up to 1.75 chips from the main finger therefore leaves its
 symbols right or erased while it waits for a REACQ run, and is then decided

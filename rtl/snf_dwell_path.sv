@@ -329,6 +329,8 @@ module snf_dwell_path
   logic                                             flank_cand_r;
   logic                                             flank_take;
   logic                                             flank_moved_r;
+  logic                                             move_open_r;
+  logic                                             move_took_r;
   logic                                             moved_r;
   logic        [    FINGER_W-1:0]                   moved_finger_r;
   logic        [      TAIL_W-1:0]                   tail_r;
@@ -468,7 +470,7 @@ module snf_dwell_path
       (i_finger_status[main_r].lock_count >= i_cfg.lock_max);
   assign faint_fall = (held_finger_r == main_r) &&
       (i_finger_status[main_r].lock_count < count_last_r) && i_finger_status[main_r].lock_faint;
-  assign main_faded = i_reacq || (fall_run_r >= fade_fall_r) ||
+  assign main_faded = (i_reacq && !move_open_r) || (fall_run_r >= fade_fall_r) ||
       (faint_fall && (({1'b0, fall_run_r} + 9'd1) >= {1'b0, fade_fall_r}));
   assign check_set = i_reacq_entry || (main_held_r && !main_held && (held_finger_r == main_r) &&
       assigned_r[main_r] && !i_ending);
@@ -593,7 +595,7 @@ module snf_dwell_path
       (i_peak[chosen_r].energy > own_kept_r);
   assign weighing = (step_r >= STEP_NEXT) && (step_r <= STEP_ASSIGN_FINGER);
   assign check_verdict = check_r && reacq_run_r && !pre_run_r && !(|lobe_over_r);
-  assign check_clear = check_verdict && own_pass && run_fresh;
+  assign check_clear = check_verdict && own_pass && run_fresh && !move_open_r;
   assign stale_pass = check_verdict && own_pass && !run_fresh;
 
   // Mark the fingers that hold their path
@@ -972,6 +974,8 @@ module snf_dwell_path
       flank_r          <= 1'b0;
       flank_finger_r   <= '0;
       flank_moved_r    <= 1'b0;
+      move_open_r      <= 1'b0;
+      move_took_r      <= 1'b0;
       strong_any_r     <= 1'b0;
       holder_r         <= 1'b0;
       holder_finger_r  <= '0;
@@ -1001,14 +1005,15 @@ module snf_dwell_path
       if (promote_take) discard_r <= 1'b1;
 
       // Follow the fade check, and erase once the fall is deep enough
-      // The check concerns one main finger, so a change of the main finger closes it.
+      // The check concerns one main finger, so a change of the main finger closes it, except the
+      // move of the check itself. The faint misses counted up to the move are the old finger's.
       if (check_set) check_r <= 1'b1;
-      if (check_r && main_faded) faded_r <= 1'b1;
+      if (check_r && main_faded && (held_finger_r == main_r)) faded_r <= 1'b1;
 
       // Stop erasing once the main finger holds its path again, unless the check has seen REACQ
       // A finger returns from REACQ only at LOCK_MAX, so that check erases until a run closes it.
       if (faded_r && main_held && !check_reacq_r && !i_reacq) faded_r <= 1'b0;
-      if (held_finger_r != main_r) begin
+      if ((held_finger_r != main_r) && !(move_took_r && (main_r == flank_finger_r))) begin
         check_r <= 1'b0;
         faded_r <= 1'b0;
       end
@@ -1022,16 +1027,32 @@ module snf_dwell_path
         faded_r  <= 1'b0;
         pulled_r <= 1'b0;
       end
+
+      // Keep the check open after a move until the new main finger holds its path
+      // The run that gave the finger can have taken a noise cell for the path when the own cell
+      // was empty, and the next run must then be able to move the main role again. REACQ does not
+      // restart the erasure meanwhile, because the symbol unit erases in REACQ by itself and the
+      // moved finger leaves REACQ at its first pass, well before LOCK_MAX.
+      if (!check_r || check_set) move_open_r <= 1'b0;
+      if (move_open_r && check_r && main_held && (held_finger_r == main_r) && !weighing &&
+          !flank_r) begin
+        check_r     <= 1'b0;
+        faded_r     <= 1'b0;
+        move_open_r <= 1'b0;
+      end
+
+      // Move the main role and stop erasing
       if (!assigned_r[flank_finger_r]) flank_r <= 1'b0;
+      move_took_r <= flank_take;
       if (flank_take) begin
         finger_cmd_r.release_valid <= 1'b1;
         finger_cmd_r.finger        <= main_r;
         assigned_r[main_r]         <= 1'b0;
         discard_r                  <= 1'b1;
         flank_r                    <= 1'b0;
-        check_r                    <= 1'b0;
         faded_r                    <= 1'b0;
         flank_moved_r              <= 1'b1;
+        if (check_r) move_open_r <= 1'b1;
       end
 
       // Keep finger 0's first chip for the preamble run
@@ -1039,6 +1060,7 @@ module snf_dwell_path
         promote_r     <= 1'b0;
         check_r       <= 1'b0;
         faded_r       <= 1'b0;
+        move_open_r   <= 1'b0;
         flank_r       <= 1'b0;
         flank_moved_r <= 1'b0;
         assigned_r    <= NUM_FINGERS'(1);
@@ -1057,6 +1079,7 @@ module snf_dwell_path
         promote_r     <= 1'b0;
         check_r       <= 1'b0;
         faded_r       <= 1'b0;
+        move_open_r   <= 1'b0;
         flank_r       <= 1'b0;
         flank_moved_r <= 1'b0;
         held_close_r  <= 1'b0;
@@ -1346,7 +1369,7 @@ module snf_dwell_path
             // Close the fade check when its strong path lies within half a chip of the main finger
             // The run's cells are placed on the main finger's frame at the run's start, so a
             // finger that pulls in the returned path during the run finds it off its own cell.
-            if (strong_r && check_r && reacq_run_r && !pre_run_r && main_near_r) begin
+            if (strong_r && check_r && reacq_run_r && !pre_run_r && main_near_r && !move_open_r) begin
               check_r <= 1'b0;
               faded_r <= 1'b0;
             end
@@ -1513,6 +1536,10 @@ module snf_dwell_path
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       flank_take |=> o_finger_cmd.release_valid && !o_finger_cmd.assign_valid)
   else $error("snf_dwell_path: flank finger not released with the move of the main role");
+
+  a_move_main :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flank_take |=> main_r == flank_finger_r)
+  else $error("snf_dwell_path: main role not on finger %0d after the move", flank_finger_r);
 
   a_one_finger_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

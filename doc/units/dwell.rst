@@ -651,9 +651,10 @@ no check, because it marks the end of the burst. While the check is open:
   finger to a candidate whose energy is more than twice that own cell, the
   new finger takes the main role at its first chip (at its next chip when
   the path search gives a finger command in that cycle), and the old main
-  finger is released in the same cycle with ``carrier_cmd.discard``. This closes the
-  check. In a run that starts less than 2M - N/2 samples after the check
-  opened (see below), the own cell can still hold the faded path where it
+  finger is released in the same cycle with ``carrier_cmd.discard``. The
+  erasure stops there, but the check stays open until the new main finger
+  holds its path (see below). In a run that starts less than 2M - N/2
+  samples after the check opened (see below), the own cell can still hold the faded path where it
   was before the fade, so there a candidate above the own cell is enough for
   the move. The candidate is still taken or refused by the rules of Path search,
   so a side lobe weaker than the finger's own path is refused as before,
@@ -745,6 +746,20 @@ of the returned path can reach ``lock_max`` in the meantime
 (``top_fade_sweep_lock_2079``).
 A release, a hand-off or any other change of the main finger also closes the
 check.
+
+After a move the check stays open until the new main finger holds its path
+(``lock_count`` at ``lock_max``), and then closes at once unless a run's
+candidates are being weighed or another move is planned. A run with an empty
+own cell counts any passing entry as more than twice that cell, so a noise
+entry can take the main role, as in ``top_fade_sweep_lock_3031``. A finger on
+noise does not reach ``lock_max``, so the next run that finds the path moves
+the main role again. Until the close, runs stay REACQ runs, and neither a
+passing own cell nor a path within half a chip of the main finger closes the
+check, because a run placed before the move has its cells on the old main
+finger's frame. The erasure stops at the move. REACQ does not restart it, because the symbol unit erases in REACQ
+anyway, and the new main finger leaves REACQ once its lock count is above
+ceil(``lock_max``/2) (see Lock loss and reacquisition). F faint misses of the
+new main finger before the close start it again, as after a fall.
 
 A close with the main finger at ``lock_max`` waits until every candidate of
 the run has been compared with the fingers. A candidate of more than twice
@@ -2031,7 +2046,12 @@ Limitations
   move can come up to 65 symbols after the return, and the symbols after the
   first 60 are then erased. A return just after the end of a run's samples
   moves the main role 60 to 61 symbols after it (``top_fade_sweep_lock_4009``,
-  ``top_fade_sweep_reset_4028``, ``_4082`` and ``_4088``, known failing).
+  ``top_fade_sweep_reset_4028``, ``_4082`` and ``_4088``, known failing). In
+  ``top_fade_sweep_lock_3031`` the path returns 75 samples before the last
+  sample of a run (f = 0.06), which misses it, and with P = 270 and
+  L = 674 samples the erasure ends 65 symbols after the return. That is
+  within the 66 symbols of Fade check (``top_fade_sweep_lock_3031_bound``)
+  but 5 symbols past the 60 of the test.
 - A passing own cell closes the check at once in a run that starts at least
   2M - N/2 samples after the opening, before the delay of that entry is
   known. A moved main finger that leaves another path in the own-cell
@@ -2057,7 +2077,19 @@ Limitations
   is above the old main finger's own cell, the finger also takes the main
   role, and one passing test then returns the channel to TRACK on it. A path
   that has not come back to that place then leaves noise decisions until the
-  finger loses lock. No test covers this case.
+  finger has missed F tests faintly, which starts the erasure again in the
+  check that the move kept open, or until a run moves the main role to the
+  path. No test covers this case.
+- A move to a noise entry of a run with an empty own cell is undone only by
+  a later run, and a moved finger on noise that passes its first lock test
+  leaves noise decisions until then, as in the case above. In
+  ``top_fade_sweep_lock_3031`` the finger on noise fails its first test, and
+  no test covers one that passes it.
+- While the check stays open after a move, the run that was placed before
+  the move weighs its candidates against the old main finger's own cell. A
+  noise entry of more than twice that cell can then move the main role off
+  the path that the move found. This is reasoned from the rules and not
+  covered by a test.
 - A fade check erases symbols only after the main finger has missed
   F = max(2, floor(``lock_max``/4)) lock tests with a faint statistic, 4 at
   the reset value of 16. A fade that costs fewer tests and leaves a finger on
