@@ -674,8 +674,9 @@ To narrow a failing seed down, rerun it with ``+trace=1``, which prints every
 change of ``STATUS.STATE`` with its sample and every report's status.
 ``+trace=2`` adds the carrier word ``FREQ`` and its distance from the channel's
 offset in bins, and ``+trace=3`` adds every finger assignment, release and
-change of lock, and every path run with its peak list and the delay of each
-candidate against each finger. With ``+trace=2`` or ``+trace=3`` a seed can see another
+change of lock, every channel state with the AGC gain and power estimate, and
+every path run with its peak list and the delay of each candidate against each
+finger. With ``+trace=2`` or ``+trace=3`` a seed can see another
 noise draw, because their register reads change the order in which the
 testbench processes draw their random numbers. ``+trace=1`` reads nothing
 more and keeps the draw. ``+fine_dump=1`` writes the fine timing search of the
@@ -2142,6 +2143,49 @@ symbol boundary (``dwell_paths_sf16_sym_late``, ``dwell_paths_sf17_sym_late``,
 ``top_path_rake_s216``). A command in the cycle before a code jump is loaded
 is left to the watch of the main finger's chips, and no test gives one in that
 cycle.
+
+``top_erase_sf4_lock8_two_paths_3024`` (DQPSK, SF 4, ``LOCK_MAX`` 8, a second
+path 5.7 chips behind at 0.98 amplitude, 9.36 dB chip SNR) was traced with
+``+trace=3`` and ``+trace=5``. Both fingers stay on their paths in both
+bursts, at the same code phases against the channel. The bursts differ in the
+AGC gain held at the hand-off, 1.284 in burst 0 and 1.185 in burst 1, which
+puts the data at 1.14 and 0.95 of the target power (the power of the written
+channel samples times the square of the gain). The power estimate stood at
+1.06 and 1.29 of the target at the two hand-offs, inside the 3 dB band, so
+the gain was held as the frontend unit guide (Freezing) specifies. Over 256
+samples the power of these channel samples varies with a standard deviation
+of about 6 % of its mean. The main finger's lock statistic averages 2.49 in
+burst 0, where 14 % of its tests miss the reset threshold of 1.945, and 2.06
+in burst 1, where 43 % miss. In burst 1 the second finger averages 1.92 and
+misses 55 %, so both counters run down, and the channel enters ``REACQ`` three
+times. ``lock_stats.py --paths`` gives the model's margin (finger unit guide,
+Lock detector). A scratch monitor of every lock test (not in the bench) put
+the statistic over the held level at 2.17 and 2.06 on average for the fingers
+on the first and second path in seeds 1 to 20, 6 % and 9 % below that model.
+A floating-point calculation of the chip chain accounts for most of the gap.
+The other path, 0.3 chip off the chip grid, adds 0.88 of its power rather
+than all of it (means 2.26 and 2.21), the cubic interpolator loses about 5 %
+of the second path, which lies 0.4 sample off the sample grid, and a DLL
+jitter of 0.085 chip rms costs about 3 % of the own path's part. About 2 %
+remains on the first path, as on one burst of a single path at this SNR, and
+was not traced. With ``+lock_thresh=1b4`` (1.703), 12 % below the reset
+threshold and less than the ratio of the two held levels, the seed passes. The failure is thus the
+margin of the specified lock test with an equal second path at SF 4, and the
+RTL was not changed. Neither the AGC nor the lock pipeline was replayed bit for
+bit on this run.
+
+The same line was run on commit ``ed88ce1`` with seeds 1 to 60. In seeds 1
+to 20, traced with the monitor, the held level in the data lay between 1.05
+and 1.14 of the target in burst 0 and between 0.97 and 1.03 in burst 1. Of the
+60 draws 45 pass. Seeds 35 and 42 lose lock on the true frame in burst 1 and
+erase 260 and 331 symbols, as seed 3024 does. In 10 draws (seeds 11, 19, 30,
+34, 41, 44, 48, 49 and 60 in burst 1, seed 27 in burst 0) the alignment at the
+unique word ends a chip off, the lock runs down on the chip-off symbol dumps,
+and the ``REACQ`` timeout truncates the burst. ``check_fine.py`` on
+``+fine_dump=1 +fine_burst=2`` runs of seeds 11 and 19 agrees with every
+measurement, estimate and command of that alignment, so it comes from the
+specified step search. Seeds 7, 29 and 54 miss the unique word of burst 1.
+Neither of the last two kinds was traced further.
 
 Carrier
 ~~~~~~~

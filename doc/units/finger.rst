@@ -714,6 +714,22 @@ close to the floor of a 4-chip dump, so its finger loses lock once the dumps
 follow the symbols. A longer ``LOCK.DWELL`` keeps such a path at the cost of
 a slower loss of lock.
 
+Two paths of nearly equal power at SF 4 leave each finger a small margin,
+because the other path adds its whole power to the dump while the own path
+brings only half of the total. At 9.36 dB chip SNR with the second path at
+0.98 of the first one's amplitude, the mean statistic of a test after symbol
+lock is 2.32 and 2.26 times the AGC target power for the fingers on the first
+and second path, and a test of eight symbol dumps misses them in 0.25 and 0.29
+of the tests. The AGC holds its gain wherever it stands at the hand-off once
+the power lies within 3 dB of the target (frontend unit guide, Freezing), and
+with two such paths the power over 128 chips changes by several per cent with
+the code and the data. At 0.95 of the target the misses rise to 0.32 and 0.37,
+and a counter with ``lock_max`` 8 falls to 0 within a burst of 231 tests in
+0.11 and 0.28 of the bursts. At 1.10 of the target neither falls (``python3
+dv/model/lock_stats.py --paths 4 9.36 0.98 231 --lock-max 8``, which counts
+the other path as random chips at the chip centre and prints these points
+without checking them).
+
 The lock counter moves once per test. A pass raises it by one, up to
 ``lock_max``, a hold leaves it, and a miss lowers it by one, down to 0. It starts at
 ⌈``lock_max``/2⌉ on assignment and is 0 after a release.

@@ -297,6 +297,34 @@ def frame_points(rng, sf, snr, tests, value, dwell=DWELL):
                   f"{miss:.3f} of the tests, lock lost in {lost_within(1.0 - miss, tests):.3f}")
 
 
+# AGC output power over the target at which the two-path points are printed. The gain is held
+# wherever the AGC stands at the hand-off, within 3 dB of the target.
+AGC_LEVELS = (0.90, 0.95, 1.00, 1.05, 1.10, 1.15)
+
+
+def two_path_points(rng, sf, snr, gain, tests, lock_max, value, dwell=DWELL):
+    """Print the lock tests after symbol lock of a finger on each of two steady paths, the other
+    path counting as random chips, at several AGC output levels, and the chance that its counter
+    falls from lock_max to 0 within the given tests."""
+    noise = 10.0 ** (-snr / 10.0)
+    dumps = symbol_test_dumps(sf, dwell)
+    gains = np.array([1.0, gain])
+    print(f"lock: SF {sf} at {snr:+.2f} dB, second path at {gain:.2f}, tests of {dumps} symbol "
+          f"dumps, {tests} tests from LOCK_MAX {lock_max}, threshold {value:.4f}")
+    for own in range(gains.size):
+        means = np.zeros(RUNS)
+        for _ in range(dumps):
+            means += dump_statistic(rng, sf, gains, own, noise, RUNS)
+        means /= dumps
+        print(f"lock:   finger on path {own}: mean {means.mean():.3f} of the AGC target power, "
+              f"standard deviation {means.std():.3f}")
+        for level in AGC_LEVELS:
+            miss = float(np.mean(means * level < value))
+            lost = lost_within(1.0 - miss, tests, start=lock_max, lock_max=lock_max)
+            print(f"lock:     AGC output at {level:.2f} of the target: misses {miss:.3f} of the "
+                  f"tests, lock lost in {lost:.3f}")
+
+
 def locked_after(p_pass, tests, p_hold=0.0):
     """Probability that the counter is above 0 after the given number of tests."""
     p_miss = 1.0 - p_pass - p_hold
@@ -343,12 +371,22 @@ def main():
     parser.add_argument("--frame", nargs=3, type=float, metavar=("SF", "SNR", "TESTS"),
                         help="print only a steady path's misses and losses of lock after "
                              "symbol lock, on the true frame and one chip off")
+    parser.add_argument("--paths", nargs=4, type=float, metavar=("SF", "SNR", "GAIN", "TESTS"),
+                        help="print only the tests after symbol lock of a finger on each of two "
+                             "steady paths, the second at GAIN, at several AGC output levels")
+    parser.add_argument("--lock-max", type=int, default=LOCK_MAX,
+                        help="counter ceiling for --paths (default: %(default)s)")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     if args.frame:
         thresh = reset_threshold() if args.thresh is None else args.thresh
         sf, snr, tests = args.frame
         frame_points(rng, int(sf), snr, int(tests), thresh / 256.0)
+        return 0
+    if args.paths:
+        thresh = reset_threshold() if args.thresh is None else args.thresh
+        sf, snr, gain, tests = args.paths
+        two_path_points(rng, int(sf), snr, gain, int(tests), args.lock_max, thresh / 256.0)
         return 0
 
     # Derive the threshold from the wrong-phase statistics

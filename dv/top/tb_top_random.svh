@@ -598,8 +598,9 @@ task automatic run_random();
   random_checks(open);
 endtask
 
-// Print finger commands, lock changes, main-finger moves and symbol phase commands at +trace=3,
-// and path runs with their peak lists and the delay of each candidate against each finger
+// Print finger commands, lock changes, main-finger moves, symbol phase commands and channel states
+// with the AGC level at +trace=3, and path runs with their peak lists and the delay of each
+// candidate against each finger
 initial void'($value$plusargs("trace=%d", trace));
 
 logic                    [snf_pkg::NUM_FINGERS-1:0] traced_lock = '0;
@@ -693,8 +694,9 @@ always @(posedge clk) begin
           dut.finger_status[0].fine
       );
     if (dut.u_dwell.state_r != traced_state) begin
-      $display("[%0t] channel %s at sample %0d", $time, dut.u_dwell.state_r.name(),
-               front_end.next_index);
+      $display("[%0t] channel %s at sample %0d, AGC gain %0.4f, power %0.3f of the target", $time,
+               dut.u_dwell.state_r.name(), front_end.next_index, real'(dut.agc_gain) / 4096.0,
+               real'(dut.agc_power) / (65536.0 * real'(dut.cfg.agc_target)));
       traced_state = dut.u_dwell.state_r;
     end
     if (dut.u_dwell.u_path.check_r != traced_check || dut.u_dwell.o_erase != traced_erase) begin
