@@ -106,6 +106,9 @@ def search(rng, args):
         print(f"fine_stats: {snr:6.2f} dB: true chip {np.mean(errors == 0):.3f}, one chip early "
               f"{np.mean(errors == -1):.3f}, one chip late {np.mean(errors == 1):.3f}, further "
               f"{np.mean(abs(errors) > 1):.3f} ({args.trials} bursts)")
+        cells = " ".join(f"{k}:{np.mean(abs(errors) > k):.4f}" for k in args.beyond)
+        print(f"fine_stats: {snr:6.2f} dB: more than k chips off {cells}, largest "
+              f"{int(abs(errors).max())}")
         sys.stdout.flush()
     print("fine_stats: done")
     return 0
@@ -140,7 +143,7 @@ def main(argv):
     parser.add_argument("--tail", action="store_true",
                         help="print the tail of the design's alignment error instead")
     parser.add_argument("--beyond", type=int, nargs="+", default=[4, 8, 12, 16, 20, 24],
-                        help="chip errors k of the tail")
+                        help="chip errors k of the tail, for --tail and --search")
     parser.add_argument("--dbpsk", action="store_true",
                         help="every change a half turn, as in DBPSK")
     parser.add_argument("--search", action="store_true",

@@ -281,20 +281,21 @@ def lost_within(p_pass, tests, start=LOCK_MAX, lock_max=LOCK_MAX):
     return lost
 
 
-def frame_points(rng, sf, snr, tests, value, dwell=DWELL):
-    """Print the misses of a steady path after symbol lock on the true frame and one chip off,
-    at the chip centre and up to a quarter chip off, and the chance of a loss of lock within the
-    given tests."""
+def frame_points(rng, sf, snr, tests, value, dwell=DWELL, slips=(0, 1), lock_max=LOCK_MAX):
+    """Print the misses of a steady path after symbol lock on frames the given chips off the
+    true one, at the chip centre and up to a quarter chip off, and the chance of a loss of lock
+    within the given tests."""
     noise = 10.0 ** (-snr / 10.0)
     dumps = symbol_test_dumps(sf, dwell)
     print(f"lock: SF {sf} at {snr:+.2f} dB, tests of {dumps} symbol dumps, {tests} tests from "
-          f"LOCK_MAX {LOCK_MAX}")
-    for slip in (0, 1):
+          f"LOCK_MAX {lock_max}")
+    for slip in slips:
         for offset in (0.0, 0.125, 0.25):
             amplitude = raised_cosine(offset, ROLL_OFF)
             miss = frame_miss(rng, sf, dumps, amplitude, noise, value, slip)
+            lost = lost_within(1.0 - miss, tests, lock_max, lock_max)
             print(f"lock:   frame {slip} chip off, timing {offset:.2f} chip off: misses "
-                  f"{miss:.3f} of the tests, lock lost in {lost_within(1.0 - miss, tests):.3f}")
+                  f"{miss:.3f} of the tests, lock lost in {lost:.3f}")
 
 
 def locked_after(p_pass, tests, p_hold=0.0):
@@ -343,12 +344,17 @@ def main():
     parser.add_argument("--frame", nargs=3, type=float, metavar=("SF", "SNR", "TESTS"),
                         help="print only a steady path's misses and losses of lock after "
                              "symbol lock, on the true frame and one chip off")
+    parser.add_argument("--slips", type=int, nargs="+", default=[0, 1],
+                        help="frame errors in chips for --frame")
+    parser.add_argument("--lock-max", type=int, default=LOCK_MAX,
+                        help="LOCK_MAX for --frame, where the count starts")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     if args.frame:
         thresh = reset_threshold() if args.thresh is None else args.thresh
         sf, snr, tests = args.frame
-        frame_points(rng, int(sf), snr, int(tests), thresh / 256.0)
+        frame_points(rng, int(sf), snr, int(tests), thresh / 256.0, slips=args.slips,
+                     lock_max=args.lock_max)
         return 0
 
     # Derive the threshold from the wrong-phase statistics
