@@ -1024,6 +1024,14 @@ or one that has not delivered a chip since its assignment.
 The next burst's preamble must satisfy the preamble length below counted from
 the end of the guard.
 
+A truncated burst can end while the rest of it is still on the air, and the
+search that follows can hand off on its later data symbols, as after a reset.
+Such a hand-off opens a new burst with the next sequence number. It normally
+ends with a unique-word miss, or it is truncated before its unique word and
+then has no data words and words 2 to 4 equal to 0 (Burst report). When the
+unique word happens to match in the rest, the block delivers a burst that was
+never sent.
+
 The search that follows a burst end uses no sample from before the end event,
 because the matched filter can still hold the burst's own preamble when its
 unique word and data are shorter than M chips. Its first dwell starts 2M

@@ -1818,6 +1818,31 @@ loop, and the RTL was not changed. The bit-error allowances are those of
 ``symbol_weight.py --allowance 16 0 0 SNR 3000 --main-only`` for the one
 finger.
 
+``top_lowsnr_single_path_3017`` (the same line at -5.34 dB with ``LOCK_MAX``
+12) was traced with ``+trace=4``, ``+fine_dump=1`` and ``+bank_dump=1``, and
+the traced run gave the same reports as the plain one. In burst 0 the
+unique-word winner is hypothesis 1, which lies on the true boundary. The
+estimates of hypotheses 2, 3 and 4, one to three chips after it, are 0, 0 and
++1 where -1 is expected, so the step search scores the step from hypothesis 4
+to 5 at 5 against 0 and 1 at the true step, takes hypothesis 5, and the
+alignment ends 4 chips late (code phase 142 for 138). ``check_fine.py`` agrees
+with every measurement, estimate and the command. No loop step or bank move
+follows. The main finger then missed 14 of 16 lock tests (``+trace=4``), so
+its count fell from 12 to 0 by sample 8,851, and the REACQ timeout truncated
+the burst at 193 symbols, long before the bank's frame point at data symbol
+483. The model's replay of the bank's windows up to the loss of lock had its
+best candidate at -3 chips, but the report keeps the frame of the alignment
+(interface specification, Burst report). The model of the step search puts
+0.83% of bursts four or more chips off at this SNR (symbol unit guide,
+Limitations), and the model of the lock test misses 0.67 of the tests on a
+frame four chips off (finger unit guide, Lock detector), so this is the same
+limit as in seed 2009. The report with sequence number 1 that follows is not
+burst 0 again. It comes from a hand-off at sample 21,687 on the last data
+symbols of burst 0, which is on the air up to sample 22,410 and whose code the
+finger follows until its lock runs out after the burst. The REACQ timeout
+truncates it before any unique word, so it has no data and no time stamp
+(interface specification, Bursts).
+
 The symbol timing loop needs 8 differences of its updates before its first
 decision. At SF 1,000 and -6 dB chip SNR a burst of 16 data symbols gets no
 step, and no prior for the noise sum helped (symbol unit guide, Symbol timing

@@ -708,7 +708,11 @@ chip centre and 0.40 an eighth of a chip off. A symbol frame one chip off the
 transmitted boundary puts a chip of the neighbouring symbol in every dump, and
 the misses then rise to 0.46 and 0.52, so the counter drifts down and loses
 lock within 115 tests in about 0.1 to 0.4 of the bursts (``python3
-dv/model/lock_stats.py --frame 16 -5.9 115``). At SF 4 a single path needs about
+dv/model/lock_stats.py --frame 16 -5.9 115``). A frame four chips off at
+-5.34 dB raises the misses from 0.23 to 0.67 at the chip centre, and a counter
+that starts at a ``lock_max`` of 12 runs out within 20 tests in about 0.2 to
+0.7 of the bursts (``lock_stats.py --frame 16 -5.34 20 --slips 0 4 --lock-max
+12``). At SF 4 a single path needs about
 +2 dB chip SNR, and a path at a quarter of the main path's power lies too
 close to the floor of a 4-chip dump, so its finger loses lock once the dumps
 follow the symbols. A longer ``LOCK.DWELL`` keeps such a path at the cost of

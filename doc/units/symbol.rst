@@ -1671,14 +1671,21 @@ Limitations
   true chip, 24% one chip off and 7.5% further off (``python3
   dv/model/fine_stats.py --search --sf 16 --snr -5.9 --trials 600``, which
   runs the model of the hypotheses on noisy chips with the winner on the
-  true hypothesis). The bank corrects such a frame only at its frame point,
+  true hypothesis). At -5.34 dB it puts 73.5% on the true chip, 5.9% more
+  than a chip off and 0.83% four or more chips off, up to 7 chips (``--snr
+  -5.34 --trials 4000 --beyond 1 3``). Such an error comes from the
+  hypotheses beside the boundary, whose two-chip windows can point away from
+  it, and the step search then leaves a winner that lies on the boundary.
+  The bank corrects such a frame only at its frame point,
   near the end of the burst. Until then every symbol dump of the fingers
-  holds a chip of the neighbouring symbol, which at this SNR leaves the lock
-  test passing about half of the time (finger unit guide, Lock detector). A
+  holds chips of the neighbouring symbol, which at these SNRs leaves the lock
+  test passing about half of the time one chip off and a third of the time
+  four chips off (finger unit guide, Lock detector). A
   burst whose lock runs down before the frame point is erased from the fade
   gap on, and the time stamp keeps the frame from before the gap, so the
   bank's move in the gap does not reach the report.
-  ``top_lowsnr_single_path_2009``, ``_2006`` and ``_101`` are such bursts.
+  ``top_lowsnr_single_path_2009``, ``_2006`` and ``_101`` are such bursts,
+  one chip off, and ``top_lowsnr_single_path_3017`` is one 4 chips off.
 - A unique word without a phase change gives the hypotheses at the boundary
   no measurement before ``uw_found``. With no measurement at all the
   alignment stays on the winner's offset, which can lie up to half a symbol

@@ -143,7 +143,7 @@ Time stamp, boundary and burst end:
 - Guard time: `top_sf65536` and `top_sf65536_pullin_uw` restart the search late because the alignment puts their frame 45 and 46 chips late, which the noise of their shared seed puts on both unique-word changes (K is 0, so no bound applies).
 - `top_random_s1`: at SF 65,536 and -9.3 dB the stamp lies 10.49 samples and the code phase 5 chips off, inside the burst's bound, because the main finger runs about 550 ppm ahead of its path.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off, and the model puts 63% of alignments more than a chip off there.
-- One path at SF 16 near -6 dB chip SNR: the unique-word alignment ends a chip or more off in about 31% of bursts, which is the model of the specified step search, and the bank corrects it only at its frame point near the burst end. The chip-off symbol dumps leave the lock test passing about half the time, so the lock can run down first, and the burst is then erased from the gap on and keeps the chip error where the bound is 0 chips (`top_lowsnr_single_path_2009`, `_2006`, `_101`).
+- One path at SF 16 near -6 dB chip SNR: the unique-word alignment ends a chip or more off in about 31% of bursts, and four or more chips off in 0.83% at -5.34 dB, which is the model of the specified step search, and the bank corrects it only at its frame point near the burst end. The chip-off symbol dumps leave the lock test passing about half the time (a third at four chips), so the lock can run down first, and the burst is then erased from the gap on and keeps the chip error where the bound is 0 chips (`top_lowsnr_single_path_2009`, `_2006`, `_101` one chip off, `_3017` four chips late).
 - Boundary bank: it sums only the data transitions of the fingers in lock at `uw_found`, so a finger that locks later adds nothing, and a queued pass below SF 50 (two fingers) or SF 100 (four) uses the reference finger alone.
 - Symbol timing loop: a second path inside the symbol biases its error (-0.68 chip in `top_random_s8`, +1.03 chip in `top_paths_sf32_weak_first26_late_step_dbpsk`), so it is held from the boundary bank's decision past the stamp's symbols, and with the bank off (F below 1) a biased step can still reach the stamp.
 - Unique-word choice: the earlier of equal correlations is kept, so the winner and the step search's tie-break can lie half a symbol from the boundary. A window whose best match lies more than three hypotheses from its energy peak is dropped when the peak does not match the word itself. An early match within three hypotheses of the boundary is therefore taken, and so is an early match of a word within `UW.MAX_ERR` bits of one of its shifts behind the preamble. No window is dropped at SF 4. At a low SNR a window whose peak lies four or more hypotheses from the true match can be dropped, and the burst is then framed on a later match or truncated. See the burst unit guide, Limitations.
@@ -164,7 +164,7 @@ Acquisition, path search and reacquisition:
 - Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
 - Fade check after a move of the path (sweeps of the fade-with-move case): a return that falls just after the samples of one REACQ run, or late enough in them that the run misses the path, waits for the whole next run, and the erasure then ends 60 to 66 symbols after the return at SF 16 (the channel control guide, Fade check, gives the bound in M, N, K_r and the run latencies), so 1 to 6 symbols are erased past the 60 of the test (`top_fade_sweep_lock_4009`, `_3013`, `_3031`, `top_fade_sweep_reset_4028`, `_4060`, `_4082`, `_4088`, `_4146`, `_4150` and `_3034`). A fade-check move to a noise entry, which a run with an empty own cell allows, is undone only by a later run, and a moved finger on noise that passes its first lock test returns the channel to TRACK with its symbols decided until it misses F tests faintly (reasoned, not tested). While a move keeps the check open, the run placed before the move weighs its candidates against the old main finger's own cell, so a noise entry there can move the main role off the path (reasoned, not tested). A passing own cell closes the check at once in a run placed late enough after the opening, before the delay of that entry is known, so a moved main finger that leaves another path in those offsets gets no move there (reasoned, not tested). A run that read samples from before the check opened closes it with the main finger at `LOCK_MAX` when it plans no move, which a side-lobe finger can still reach at `LOCK_MAX` 4.
 - Fade check: erasure starts after max(2, `LOCK_MAX`/4) lock tests missed below the AGC target power since the last pass, so a fade that costs fewer tests leaves a flank finger's symbols to the REACQ runs, and a fade of one path while another stays can leave too few such misses (not tested). Near the lowest chip SNR at which the lock detector holds a path its finger can still miss that many, which no bench run from -5.5 dB upwards at SF 16 did.
-- Lock loss on steady paths: in sweeps of paths that never fade, every draw that still erased symbols also lost lock. Of 30 fresh draws on `1aaa195`, two did: one path at -5.3 dB chip SNR at SF 16 with `LOCK_MAX` 12, its stamp 4 chips off after the alignment (`top_lowsnr_single_path_3017`, not traced), and SF 4 with `LOCK_MAX` 8 and a second path 5.7 chips behind at 0.98 amplitude, where both fingers sit at the lock floor in one burst of two (`top_erase_sf4_lock8_two_paths_3024`, not traced further). Three SF 4 draws of an earlier sweep missed a unique word, which is read from the main finger alone.
+- Lock loss on steady paths: in sweeps of paths that never fade, every draw that still erased symbols also lost lock. Of 30 fresh draws on `1aaa195`, two did: one path at -5.3 dB chip SNR at SF 16 with `LOCK_MAX` 12, its stamp 4 chips off after the alignment (`top_lowsnr_single_path_3017`, the step search's limit above), and SF 4 with `LOCK_MAX` 8 and a second path 5.7 chips behind at 0.98 amplitude, where both fingers sit at the lock floor in one burst of two (`top_erase_sf4_lock8_two_paths_3024`, not traced further). Three SF 4 draws of an earlier sweep missed a unique word, which is read from the main finger alone.
 - Reacquisition: the first REACQ run after a lock loss still correlates samples from before the fade, so when the coasting main finger has drifted half a chip the run gives a finger to the path's old place, and the timeout waits while that finger is locked (18 symbols in `top_event_reacq_timeout`). When that cell is above the old finger's own cell the finger also takes the main role, and one passing lock test then returns the channel to `TRACK` on it, so a path that has not come back there leaves noise decisions until the finger loses lock (reasoned from the rules, not seen in a test).
 - Flank move: a move pending when a pair release changes the main finger is not cancelled, the stamp's chip-period records restart at a move without erasure (not tested with a sample-rate offset), and the fade check's short runs replace the symbol-anchored runs in TRACK while it is open (second-path statistics not measured).
 - Combining at SF 4: a second path of 0.7 amplitude 3 chips behind keeps its finger, which the model puts at 2.0e-2 BER against 1.6e-2 for the main finger alone.
