@@ -1629,6 +1629,11 @@ Burst report
        preamble meets the formula of Preamble length, the word lies within
        half a Doppler bin (2^20) of the received offset. With N below 2P
        this includes the bound of the carrier check in Preamble length.
+       A burst that arrives while the channel still holds an earlier
+       hand-off, and is taken up in ``REACQ`` or by that hand-off's
+       unique-word search, has no preamble counted from the end of a guard.
+       Its word is the one that the earlier hand-off and its pull-in left,
+       and no bound applies.
    * - 3
      - 55:32
      - code phase of the main path at data symbol 0

@@ -223,7 +223,13 @@ frequency word against the channel's offset within half a Doppler bin, the
 accuracy that Burst report in the interface specification gives for a
 preamble that meets the formula. A random seed of the short-preamble corner
 outside its promise (see Random test) has its frequency words printed and
-counted as excused instead.
+counted as excused instead. The word is also printed and counted as not
+checked when the channel opened the reported burst (``burst_event.start``)
+before the transmitted burst's first chip reached the DUT on its earliest
+path. The channel then held a burst of an earlier hand-off through the whole
+preamble and took the new burst up in ``REACQ`` or in that hand-off's
+unique-word search, so no preamble was counted from the end of a guard and
+Burst report gives no bound.
 
 Erasures are bounded from the stimulus, because Burst report in the interface
 specification gives them only to the symbols of a reacquisition gap and of a
@@ -678,7 +684,10 @@ change of lock, and every path run with its peak list and the delay of each
 candidate against each finger. With ``+trace=2`` or ``+trace=3`` a seed can see another
 noise draw, because their register reads change the order in which the
 testbench processes draw their random numbers. ``+trace=1`` reads nothing
-more and keeps the draw. ``+fine_dump=1`` writes the fine timing search of the
+more and keeps the draw. ``+carrier_trace=1`` follows the carrier unit's
+ports instead of ``FREQ``, so it also keeps the draw. It prints every carrier
+command, every start and stop of the FLL and every move of the word, each with
+its distance from the channel's offset in bins. ``+fine_dump=1`` writes the fine timing search of the
 first burst to ``fine.txt`` for ``dv/model/check_fine.py``, and
 ``+fine_burst=N`` takes burst N instead, counted from 1 in the order of the
 hand-offs. Rerun it also with ``+whole_symbols=1``, which moves the lead

@@ -2028,6 +2028,14 @@ Limitations
   whose first M chips reach the filter during a verification is missed. Each
   level-1 false alarm costs at least the long start and one dwell, so set
   T\ :sub:`1` for a false-alarm rate per dwell well below one.
+- A burst that arrives while the channel still holds a hand-off on noise or
+  on the end of an earlier burst is taken up by a REACQ run, which sets no
+  carrier word. When that hand-off's FLL has already stopped, the burst keeps
+  the word of the hand-off and of a pull-in on noise until the AFC starts at
+  the unique word. In ``top_random_s55`` (DQPSK, SF 166) that word lies 0.56
+  bin below the carrier, 0.091 cycle per symbol against the 1/32 that FLL
+  pull-in in the interface specification allows, and the unique word was
+  still found at 0.15 dB chip SNR.
 - A symbol phase command given while a presented path run waits for the
   engine's ``ready`` moves ``GEN_ACQ`` before the engine takes the run, and the
   engine then stops on ``a_path_boundary``.

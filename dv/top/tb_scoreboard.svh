@@ -34,6 +34,7 @@ class tb_scoreboard;
   int chance_matches = 0;
   bit freq_excused = 0;
   int freq_unchecked = 0;
+  int freq_unsearched = 0;
   longint symbols_delivered = 0;
   longint bits_scored = 0;
   longint bit_errors = 0;
@@ -57,6 +58,8 @@ class tb_scoreboard;
   real finger_lag[int];
   // Set by a bench that has a DUT to watch; the scoreboard's own self-test has none
   bit guard_watched = 1'b0;
+  // Channel sample index of every burst start, by sequence number
+  longint start_index[int];
   // Channel sample index of every entry to REACQ, with the sequence number of its burst
   int reacq_seq[$];
   longint reacq_index[$];
@@ -96,6 +99,24 @@ class tb_scoreboard;
       search_index[guard_waiting] = front_end.next_index;
       guard_waiting = -1;
     end
+  endfunction
+
+  // Note the start of every burst, which follows its hand-off
+  function void watch_start(bit start, int seq);
+    if (start) start_index[seq] = front_end.next_index;
+  endfunction
+
+  // Channel sample of the first chip of a burst on its earliest path
+  function real first_chip(tb_burst burst);
+    real earliest = channel.delay[0];
+    for (int p = 1; p < settings.paths; p++)
+    if (channel.delay[p] < earliest) earliest = channel.delay[p];
+    return burst.start + earliest;
+  endfunction
+
+  // Whether the reported burst was opened before the transmitted burst reached the DUT
+  function bit opened_before(tb_burst burst, int seq);
+    return start_index.exists(seq) && real'(start_index[seq]) < first_chip(burst);
   endfunction
 
   // Note every entry to REACQ
@@ -160,6 +181,7 @@ class tb_scoreboard;
     end_index.delete();
     search_index.delete();
     finger_lag.delete();
+    start_index.delete();
     reacq_seq.delete();
     reacq_index.delete();
     in_reacq = 1'b0;
@@ -645,6 +667,7 @@ class tb_scoreboard;
       int gap = gap_start(burst);
       int steady_erased = 0;
       real truth_freq = channel.cycles_per_sample * 4294967296.0;
+      real arrived = first_chip(burst);
       burst.matched++;
       burst.seq_number = seq_number;
       burst.delivered  = symbols;
@@ -660,7 +683,9 @@ class tb_scoreboard;
       check_boundary(name, burst, path, stamp, phase, mask);
       if (status == REPORT_COMPLETE && guard_watched) check_guard(name, burst, path, seq_number);
 
-      // Check the frequency word within half a bin, unless the configuration lies outside the promise
+      // Check the frequency word within half a bin where Burst report promises it. A burst that
+      // began after the channel opened its report had no search on its preamble, so no preamble
+      // was counted from the end of a guard and no bound applies.
       if (freq_excused) begin
         freq_unchecked++;
         tb_log::note($sformatf(
@@ -668,6 +693,16 @@ class tb_scoreboard;
                      name,
                      (real'(freq) - truth_freq) / 2097152.0,
                      truth_freq
+                     ));
+      end else if (opened_before(burst, seq_number)) begin
+        freq_unsearched++;
+        tb_log::note($sformatf(
+                     "%s: frequency word %.3f bins off the channel (%.0f), not checked: the burst was opened at sample %0d, before its first chip at %.0f",
+                     name,
+                     (real'(freq) - truth_freq) / 2097152.0,
+                     truth_freq,
+                     start_index[seq_number],
+                     arrived
                      ));
       end else begin
         tb_log::check(
@@ -1058,5 +1093,10 @@ class tb_scoreboard;
                  undelivered_bits,
                  chance_matches
                  ));
+    if (freq_unsearched > 0)
+      tb_log::note($sformatf(
+                   "scoreboard: %0d frequency words not checked, their bursts began after the hand-off that opened their report",
+                   freq_unsearched
+                   ));
   endfunction
 endclass

@@ -67,13 +67,14 @@ module tb_top;
     end
   end
 
-  // End events and the return to SEARCH for the guard check, and entries to REACQ for the
-  // erasure bound
+  // End events and the return to SEARCH for the guard check, entries to REACQ for the erasure
+  // bound, and burst starts for the frequency check
   always @(posedge clk) begin
     if (scoreboard != null && rst_n) begin
       scoreboard.watch_guard(dut.burst_event.complete, int'(dut.burst_seq),
                              dut.channel_state == snf_pkg::CH_SEARCH);
       scoreboard.watch_reacq(dut.channel_state == snf_pkg::CH_REACQ, int'(dut.burst_seq));
+      scoreboard.watch_start(dut.burst_event.start, int'(dut.burst_seq));
     end
   end
 

@@ -726,3 +726,46 @@ for (genvar f = 0; f < snf_pkg::NUM_FINGERS; f++) begin : g_lock_trace
                dut.finger_status[f].lock_count);
   end
 end
+
+// Print carrier commands, FLL starts and stops and every move of the carrier word in bins off
+// the channel at +carrier_trace=1. Unlike the FREQ reads of +trace=2 it makes no APB access, so
+// the run stays the same as without it.
+int carrier_trace = 0;
+initial void'($value$plusargs("carrier_trace=%d", carrier_trace));
+
+function automatic real bins_off(logic [31:0] word);
+  return ($signed(word) - channel.cycles_per_sample * 4294967296.0) / 2097152.0;
+endfunction
+
+logic [31:0] traced_freq = '0;
+logic        traced_fll = 1'b0;
+always @(posedge clk) begin
+  if (carrier_trace > 0 && rst_n && channel != null) begin
+    // Name every command, with the word of a set
+    if (dut.carrier_cmd.set_valid)
+      $display("[%0t] carrier set at sample %0d, word %.3f bins off the channel%0s", $time,
+               front_end.next_index, bins_off(dut.carrier_cmd.set_freq),
+               dut.carrier_cmd.fll_start ? ", FLL start" : "");
+    else if (dut.carrier_cmd.fll_start)
+      $display("[%0t] carrier FLL start at sample %0d", $time, front_end.next_index);
+    if (dut.carrier_cmd.restore)
+      $display("[%0t] carrier restore at sample %0d", $time, front_end.next_index);
+    if (dut.carrier_cmd.afc_start)
+      $display("[%0t] carrier AFC start at sample %0d", $time, front_end.next_index);
+    if (dut.carrier_cmd.discard)
+      $display("[%0t] carrier discard at sample %0d", $time, front_end.next_index);
+
+    // Follow the FLL and every move of the word
+    if (dut.fll_running != traced_fll) begin
+      $display("[%0t] FLL %s at sample %0d", $time, dut.fll_running ? "running" : "stopped",
+               front_end.next_index);
+      traced_fll = dut.fll_running;
+    end
+    if (dut.carrier_freq != traced_freq) begin
+      $display("[%0t] carrier word %0d, %.3f bins off the channel at sample %0d, state %s", $time,
+               $signed(dut.carrier_freq), bins_off(dut.carrier_freq), front_end.next_index,
+               dut.u_dwell.state_r.name());
+      traced_freq = dut.carrier_freq;
+    end
+  end
+end
