@@ -170,7 +170,11 @@ at the new length.
 Channel control sets the word between bins from the winning bin and its two
 neighbours (see Hand-off in the channel control guide), which leaves at most a
 quarter bin without noise. Noise in the three bins can still leave half a bin
-(2\ :sup:`20`). With that residual the first stage needs a sum of at most 256
+(2\ :sup:`20`), and more with few segments at a low chip SNR. For a whole
+M = 128 cell of one path in white noise at 0.15 dB, 11% of hand-off words lie
+beyond half a bin with the carrier in bin 0 and 21% with it in bin 6, up to
+1.9 bins (``python3 dv/model/check_fraction.py --noise 0.15 --bin 6``). The
+FLL rule of the interface specification does not cover such a hand-off. With that residual the first stage needs a sum of at most 256
 chips, which turns by a quarter of the way to the alias point. At a chip SNR of
 -15 dB a 64-chip dump is too noisy for the first stage, so set ``DUMP.CHIPS``
 to 256 when you use the steps. The settings for each spreading factor are given
