@@ -742,10 +742,12 @@ logic        traced_fll = 1'b0;
 always @(posedge clk) begin
   if (carrier_trace > 0 && rst_n && channel != null) begin
     // Name every command, with the word of a set
-    if (dut.carrier_cmd.set_valid)
-      $display("[%0t] carrier set at sample %0d, word %.3f bins off the channel%0s", $time,
-               front_end.next_index, bins_off(dut.carrier_cmd.set_freq),
-               dut.carrier_cmd.fll_start ? ", FLL start" : "");
+    if (dut.carrier_cmd.set_valid && dut.carrier_cmd.fll_start)
+      $display("[%0t] carrier set with FLL start at sample %0d, word %.3f bins off the channel",
+               $time, front_end.next_index, bins_off(dut.carrier_cmd.set_freq));
+    else if (dut.carrier_cmd.set_valid)
+      $display("[%0t] carrier set at sample %0d, word %.3f bins off the channel", $time,
+               front_end.next_index, bins_off(dut.carrier_cmd.set_freq));
     else if (dut.carrier_cmd.fll_start)
       $display("[%0t] carrier FLL start at sample %0d", $time, front_end.next_index);
     if (dut.carrier_cmd.restore)
