@@ -212,6 +212,8 @@ module snf_dwell
   logic                                search_done;
   logic                                verify_result;
   logic                                path_done;
+  logic                                path_result_hold;
+  logic                                path_result_take;
   logic                                refine_cancel;
   logic                                path_pre_load;
   logic signed    [PREAMBLE_GAP_W-1:0] path_pre_lead;
@@ -538,6 +540,8 @@ module snf_dwell
       .o_acq_cmd            (path_acq_cmd),
       .o_acq_abort          (path_abort),
       .i_run_done           (path_done),
+      .o_result_hold        (path_result_hold),
+      .o_result_take        (path_result_take),
       .o_thresh             (path_thresh),
       .o_detect_start       (path_detect_start),
       .i_detect_done        (detect_done),
@@ -619,7 +623,9 @@ module snf_dwell
       end
 
       // Keep the result the current step waits for
-      if ((step_r == STEP_WAIT && search_done) || verify_take || (path_busy && path_done)) begin
+      // A path result that comes while the run before is weighed is taken later from the engine.
+      if ((step_r == STEP_WAIT && search_done) || verify_take ||
+          (path_busy && path_done && !path_result_hold) || path_result_take) begin
         result_r <= i_acq_result;
       end
 

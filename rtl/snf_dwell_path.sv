@@ -33,6 +33,8 @@ module snf_dwell_path
     output acq_cmd_t o_acq_cmd,
     output logic     o_acq_abort,
     input  logic     i_run_done,
+    output logic     o_result_hold,
+    output logic     o_result_take,
 
     // Threshold of the path run's detection
     output logic [THRESH_W-1:0] o_thresh,
@@ -113,6 +115,12 @@ module snf_dwell_path
   // Low bits of the sample indices that date a run against the opening of a fade check
   localparam int RUN_AGE_W = 32;
   localparam int SEGMENT_SAMPLE_SHIFT = $clog2(ACQ_SEGMENT_CHIPS) + 1;
+  // Samples from the last dwell's start until the engine has loaded the reference of the dwell
+  // that would follow it, the last use of GEN_ACQ in a run with a symbol in every segment
+  localparam int AHEAD_FREE = 48;
+  // Samples before a run's end at which the next run can be placed. The placement keeps 832
+  // samples of lead and the present needs 584 after the result and its detection.
+  localparam int AHEAD_EARLY = 160;
 
   typedef enum logic [4:0] {
     STEP_IDLE,
@@ -209,6 +217,33 @@ module snf_dwell_path
   logic        [    THRESH_W-1:0]                   reacq_thresh;
   logic                                             reacq_run_r;
   logic                                             restart;
+  logic                                             present_ok;
+  acq_cmd_t                                         path_cmd;
+
+  // Next REACQ run, placed while the open one runs
+  logic                                             reacq_slots;
+  logic        [   RUN_AGE_W-1:0]                   ahead_span;
+  logic        [   RUN_AGE_W-1:0]                   ahead_span_r;
+  logic                                             ahead_later;
+  logic                                             ahead_aged;
+  logic        [   RUN_AGE_W-1:0]                   ahead_early_r;
+  logic        [   RUN_AGE_W-1:0]                   ahead_quarter_r;
+  logic        [   RUN_AGE_W-1:0]                   ahead_back_r;
+  logic        [   RUN_AGE_W-1:0]                   ahead_free_r;
+  logic        [   RUN_AGE_W-1:0]                   ahead_point_r;
+  logic        [   RUN_AGE_W-1:0]                   ahead_start_r;
+  logic        [   RUN_AGE_W-1:0]                   ahead_age_r;
+  logic                                             ahead_load_r;
+  logic                                             ahead_reached_r;
+  logic                                             ahead_due;
+  logic                                             ahead_r;
+  logic                                             ahead_tried_r;
+  logic                                             ahead_done_r;
+  logic                                             ahead_ready_r;
+  logic                                             next_open_r;
+  logic                                             next_done_r;
+  logic                                             pairs_done;
+  logic                                             late_result;
 
   // Preamble run
   logic                                             pre_due_r;
@@ -397,8 +432,51 @@ module snf_dwell_path
       .o_dwells      (span_dwells),
       .o_thresh      (span_thresh),
       .o_reacq_dwells(reacq_dwells),
-      .o_reacq_thresh(reacq_thresh)
+      .o_reacq_thresh(reacq_thresh),
+      .o_slots       (reacq_slots)
   );
+
+  // Find the sample from which the next REACQ run can be placed
+  // GEN_ACQ is free once the engine has loaded the reference of the dwell after the last one, which
+  // it does at the last dwell's start in a run with a symbol in every segment. The other reference
+  // skips chips between dwells, so its runs are placed after their result.
+  always_comb begin
+    ahead_span = '0;
+    for (int b = 0; b < ACQ_DWELLS_W; b++) begin
+      if (reacq_dwells[b]) ahead_span = RUN_AGE_W'(i_cfg.acq_window) << b;
+    end
+  end
+
+  assign ahead_later = $signed(ahead_early_r) > $signed(ahead_free_r);
+
+  always_ff @(posedge i_clk) begin
+    ahead_span_r    <= ahead_span;
+    ahead_quarter_r <= (RUN_AGE_W'(i_cfg.acq_window) >> 2) + RUN_AGE_W'(AHEAD_FREE);
+    ahead_back_r    <= RUN_AGE_W'(i_cfg.acq_window) - ahead_quarter_r;
+    ahead_free_r    <= ahead_span_r - ahead_back_r;
+    ahead_early_r   <= ahead_span_r - RUN_AGE_W'(AHEAD_EARLY);
+    ahead_point_r   <= ahead_later ? ahead_early_r : ahead_free_r;
+  end
+
+  // Compare the open run's age with that sample
+  // The compare is ignored for two cycles after a run is presented, while it still dates the run
+  // before.
+  assign ahead_aged = $signed(ahead_age_r) >= $signed(ahead_point_r);
+
+  always_ff @(posedge i_clk) begin
+    if (acq_load) ahead_start_r <= acq_cmd.start_index[RUN_AGE_W-1:0];
+    ahead_load_r    <= acq_load;
+    ahead_age_r     <= i_index[RUN_AGE_W-1:0] - ahead_start_r;
+    ahead_reached_r <= ahead_aged && !acq_load && !ahead_load_r;
+  end
+
+  // Take the result of the run presented ahead from the engine, which holds it, when it came while
+  // the open run's candidates were weighed
+  assign pairs_done = (pair_r == PAIR_W'(PAIRS)) || i_reacq;
+  assign late_result = pairs_done && next_open_r && (next_done_r || run_done_seen);
+
+  assign ahead_due = ahead_reached_r && reacq_slots && reacq_run_r && !pre_run_r && short_run &&
+      !ahead_tried_r && !i_gen_busy;
 
   // Test a preamble run against the threshold of one symbol, and a run presented in REACQ against
   // that of its shorter span
@@ -857,6 +935,19 @@ module snf_dwell_path
   assign flank_pair = flank_r && ((pair_low == main_r && pair_high == flank_finger_r) ||
                                   (pair_high == main_r && pair_low == flank_finger_r));
 
+  // Present a run only while the copy is still on the boundary and no symbol phase command is on
+  // its way, because such a command moves every generator, GEN_ACQ included
+  assign present_ok = aim_in_time && (i_code[GEN_ACQ].chip_in_sym == '0) &&
+      !(aim_jump && watch_moved_r) && !sym_phase_r && !i_sym_phase;
+
+  always_comb begin
+    path_cmd             = '0;
+    path_cmd.mode        = ACQ_RUN_PATH;
+    path_cmd.dwells      = short_run ? reacq_dwells : span_dwells;
+    path_cmd.timed       = 1'b1;
+    path_cmd.start_index = aim_start_index;
+  end
+
   // Fill the channel's command slots
   // The slot is free in every step that loads it, because the step before waits for it.
   always_comb begin
@@ -909,14 +1000,14 @@ module snf_dwell_path
           gen_cmd.phase = aim_jump_phase;
         end
         STEP_HOLD: begin
-          // Present the run only while the copy is still on the boundary and no symbol phase
-          // command is on its way, because such a command moves every generator, GEN_ACQ included
-          acq_load            = aim_in_time && (i_code[GEN_ACQ].chip_in_sym == '0) &&
-              !(aim_jump && watch_moved_r) && !sym_phase_r && !i_sym_phase;
-          acq_cmd.mode = ACQ_RUN_PATH;
-          acq_cmd.dwells = short_run ? reacq_dwells : span_dwells;
-          acq_cmd.timed = 1'b1;
-          acq_cmd.start_index = aim_start_index;
+          acq_load = !ahead_r && present_ok;
+          acq_cmd  = path_cmd;
+        end
+        STEP_DETECT: begin
+          // Present the run placed ahead once the open run's result has been tested, so that
+          // the fade check dates that result by its own run
+          acq_load = ahead_ready_r && detect_done_seen && short_run && present_ok;
+          acq_cmd  = path_cmd;
         end
         STEP_ASSIGN_COPY: begin
           gen_load       = !i_gen_busy;
@@ -983,6 +1074,12 @@ module snf_dwell_path
       own_far_r        <= 1'b0;
       far_cand_r       <= 1'b0;
       far_near_r       <= 1'b0;
+      ahead_r          <= 1'b0;
+      ahead_tried_r    <= 1'b0;
+      ahead_done_r     <= 1'b0;
+      ahead_ready_r    <= 1'b0;
+      next_open_r      <= 1'b0;
+      next_done_r      <= 1'b0;
     end else begin
       finger_cmd_r    <= '0;
       discard_r       <= 1'b0;
@@ -1060,10 +1157,26 @@ module snf_dwell_path
         flank_r       <= 1'b0;
         flank_moved_r <= 1'b0;
         held_close_r  <= 1'b0;
+        ahead_r       <= 1'b0;
+        ahead_done_r  <= 1'b0;
+        ahead_ready_r <= 1'b0;
+        next_open_r   <= 1'b0;
+        next_done_r   <= 1'b0;
       end else if (restart) begin
-        step_r       <= STEP_IDLE;
-        held_close_r <= 1'b0;
+        step_r        <= STEP_IDLE;
+        held_close_r  <= 1'b0;
+        ahead_r       <= 1'b0;
+        ahead_done_r  <= 1'b0;
+        ahead_ready_r <= 1'b0;
+        next_open_r   <= 1'b0;
+        next_done_r   <= 1'b0;
       end else if (i_enable) begin
+        // Keep the open run's result while its successor is placed, and mark a result of the run
+        // placed ahead that comes before the open run's candidates have been weighed
+        if (ahead_r && run_done_seen) ahead_done_r <= 1'b1;
+        if (next_open_r && run_done_seen) next_done_r <= 1'b1;
+        if (acq_load) ahead_tried_r <= 1'b0;
+
         case (step_r)
           STEP_IDLE: begin
             pre_run_r <= 1'b0;
@@ -1161,7 +1274,10 @@ module snf_dwell_path
           STEP_AIM: begin
             if (aim_done_seen) begin
               settle_r <= CODE_PHASE_W'(COMPARE_CYCLES);
-              if (!aim_ok) begin
+              if (!aim_ok && ahead_r) begin
+                ahead_r <= 1'b0;
+                step_r  <= STEP_WAIT;
+              end else if (!aim_ok) begin
                 pair_r <= '0;
                 step_r <= STEP_PAIR_NEXT;
               end else if (aim_jump) begin
@@ -1209,19 +1325,38 @@ module snf_dwell_path
 
           STEP_HOLD: begin
             // Plan the run again when the start is no longer far enough ahead or the boundary moved
-            reacq_run_r <= short_run;
-            step_r      <= acq_load ? STEP_WAIT : STEP_COPY;
+            // A run placed ahead waits for the open run's result and is presented after its test.
+            if (ahead_r) begin
+              if (run_done_seen || ahead_done_r) begin
+                ahead_r        <= 1'b0;
+                ahead_done_r   <= 1'b0;
+                ahead_ready_r  <= 1'b1;
+                detect_start_r <= 1'b1;
+                step_r         <= STEP_DETECT;
+              end
+            end else begin
+              reacq_run_r <= short_run;
+              step_r      <= acq_load ? STEP_WAIT : STEP_COPY;
+            end
           end
 
           STEP_WAIT: begin
-            if (run_done_seen) begin
+            // Place the next REACQ run once the open one no longer needs GEN_ACQ
+            if (run_done_seen || ahead_done_r) begin
+              ahead_done_r   <= 1'b0;
               detect_start_r <= 1'b1;
               step_r         <= STEP_DETECT;
+            end else if (ahead_due) begin
+              ahead_r       <= 1'b1;
+              ahead_tried_r <= 1'b1;
+              step_r        <= STEP_COPY;
             end
           end
 
           STEP_DETECT: begin
             if (detect_done_seen) begin
+              ahead_ready_r    <= 1'b0;
+              next_open_r      <= acq_load;
               path_pass_r      <= i_detect_pass;
               path_next_r      <= '0;
               main_cell_r      <= main_cell;
@@ -1453,8 +1588,16 @@ module snf_dwell_path
             held_close_r <= 1'b0;
 
             // Lock counts mean nothing while every finger has lost lock, so REACQ keeps all
-            if (pair_r == PAIR_W'(PAIRS) || i_reacq) begin
-              step_r <= STEP_IDLE;
+            // Go on with the run presented ahead, whose result may already be in.
+            if (pairs_done) begin
+              next_open_r <= 1'b0;
+              next_done_r <= 1'b0;
+              if (late_result) begin
+                detect_start_r <= 1'b1;
+                step_r         <= STEP_DETECT;
+              end else begin
+                step_r <= next_open_r ? STEP_WAIT : STEP_IDLE;
+              end
             end else if (assigned_r[pair_low] && assigned_r[pair_high] && !flank_pair) begin
               compare_start_r <= 1'b1;
               step_r          <= STEP_PAIR_WAIT;
@@ -1484,6 +1627,8 @@ module snf_dwell_path
   end
 
   assign o_busy          = step_r != STEP_IDLE;
+  assign o_result_hold   = next_open_r;
+  assign o_result_take   = i_enable && !i_release && (step_r == STEP_PAIR_NEXT) && late_result;
   assign o_gen_load      = gen_load;
   assign o_gen_cmd       = gen_cmd;
   assign o_acq_load      = acq_load;

@@ -12,7 +12,8 @@ module snf_dwell_span
     output logic [ACQ_DWELLS_W-1:0] o_dwells,
     output logic [    THRESH_W-1:0] o_thresh,
     output logic [ACQ_DWELLS_W-1:0] o_reacq_dwells,
-    output logic [    THRESH_W-1:0] o_reacq_thresh
+    output logic [    THRESH_W-1:0] o_reacq_thresh,
+    output logic                    o_slots
 );
 
   localparam int SPAN_STEPS = 6;
@@ -182,6 +183,7 @@ module snf_dwell_span
   assign o_thresh = thresh_r;
   assign o_reacq_dwells = ACQ_DWELLS_W'(1) << reacq_step_r;
   assign o_reacq_thresh = reacq_thresh_r;
+  assign o_slots = slots_r;
 
 `ifndef SYNTHESIS
   a_span_symbols :
