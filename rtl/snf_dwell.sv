@@ -56,10 +56,14 @@ module snf_dwell
   localparam int PATH_LEAD = 1024;
   // Plan a finger for a path found in REACQ or a fade check closer, because its symbols are erased
   // until its first chip. The lead is sized for one sample per cycle, where each assigned finger
-  // adds a compare of about 32 cycles before the slew, and the slew needs a quarter of the lead.
-  localparam int REACQ_LEAD_BASE = 192;
+  // adds a compare of up to about 45 cycles before the slew, and the slew needs a quarter of the
+  // lead and 65 samples more.
+  localparam int REACQ_LEAD_BASE = 144;
   localparam int REACQ_LEAD_STEP = 64;
   localparam int PATH_ARM = 136;
+  // Arm a finger of REACQ or a fade check on the slew margin alone. The finger's generator is
+  // slewed, never jumped, so the arm of the longest jump would only delay its first chip.
+  localparam int REACQ_ARM = 64;
   localparam int PREAMBLE_GAP_W = SLACK_W + 4;
   localparam int GUARD_W = $clog2(JUMP_BOUND + 2);
   localparam logic [PHASE_W-1:0] NOMINAL_FREQ = 32'h8000_0000;
@@ -424,7 +428,7 @@ module snf_dwell
       .i_energy_above(result_r.peak[chosen].energy_above),
       .i_paced(!path_busy),
       .i_lead((state_r == CH_REACQ || path_check) ? reacq_lead_r : SLACK_W'(PATH_LEAD)),
-      .i_arm(SLACK_W'(PATH_ARM)),
+      .i_arm((state_r == CH_REACQ || path_check) ? SLACK_W'(REACQ_ARM) : SLACK_W'(PATH_ARM)),
       .i_index(i_index),
       .i_segments(i_cfg.acq_segments),
       .i_period(i_cfg.code_period),
