@@ -1069,8 +1069,9 @@ Test plan
        ``top_fade_flank_short_late_135``, ``top_fade_flank_lock_late_134``,
        ``top_fade_flank_lock_late_146``, ``top_fade_flank_lock_late_162``,
        ``top_fade_flank_lock_late_163``
-     - as above. In ``top_fade_flank_lock_late_162`` the path comes back 18
-       samples after the start of a REACQ run's dwells, which then finds it
+     - as above. In ``top_fade_flank_lock_late_162`` the path comes back 914
+       samples after the start of a REACQ run's dwells, in the last 29 % of
+       its samples, and that run finds it
    * - Four draws of the same fades from a random sweep of 50 (seeds 900 to
        949, fade start 40 to 80, length 25 to 45, move 1.1 to 1.7 chips
        either way, ``REACQ.TIMEOUT`` the fade plus 100 symbols), one at
@@ -1087,9 +1088,8 @@ Test plan
        ``top_fade_sweep_lock_4077``, ``top_fade_sweep_reset_4082``,
        ``top_fade_sweep_reset_4088``, ``top_fade_sweep_lock_4105``,
        ``top_fade_sweep_lock_4131``, ``top_fade_sweep_reset_4146``,
-       ``top_fade_sweep_reset_4150``
-     - as above. Draws 4009, 4028, 4060, 4082, 4088, 4146 and 4150 fail
-       (``dv/known_failing.list``)
+       ``top_fade_sweep_reset_4150``, ``top_fade_sweep_reset_4222``
+     - as above
    * - Two equal paths 3 chips apart at -2.843 dB chip SNR, SF 16, three
        bursts of 500 data symbols and no fade, where the main finger misses
        a lock test now and then
