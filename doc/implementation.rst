@@ -1381,7 +1381,7 @@ cycle, the path that met the target by +0.6 ps on ``402635f``. Registering
 the copy would remove it, but the copied state must then be stepped once
 more, which was not built. The unique-word, product-buffer, carrier-shift
 and later fade-check merges came after this run and were synthesized unit by
-unit: ``snf_dwell`` +46.4 ps (58,173 cells) on ``1aeaaf2``, ``snf_burst``
+unit: ``snf_dwell`` +112.4 ps (59,803 cells) on ``4ea1925``, ``snf_burst``
 +401.2 ps and ``snf_finger`` +148.4 ps on ``692f766``.
 
 In the run on ``a92abdc`` the five worst endpoints were these, and each has

@@ -761,7 +761,7 @@ All are shadow registers. A field's legal range is checked when you write
        any that a finger lagging the main one holds back past the cut,
        since a symbol is decided only when every tracking finger has passed
        it. A path that comes back more than about a chip from the main
-       finger is found by a REACQ run, which repeats about every 44 symbols
+       finger is found by a REACQ run, which repeats about every 38 symbols
        at SF 16 and M = 512, so ``TIMEOUT`` must cover the fade and two
        REACQ runs.
    * - 0x0A8

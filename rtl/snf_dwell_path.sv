@@ -1171,8 +1171,7 @@ module snf_dwell_path
         next_open_r   <= 1'b0;
         next_done_r   <= 1'b0;
       end else if (i_enable) begin
-        // Keep the open run's result while its successor is placed, and mark a result of the run
-        // placed ahead that comes before the open run's candidates have been weighed
+        // Note a result that comes while the next run is placed or the run before is weighed
         if (ahead_r && run_done_seen) ahead_done_r <= 1'b1;
         if (next_open_r && run_done_seen) next_done_r <= 1'b1;
         if (acq_load) ahead_tried_r <= 1'b0;

@@ -402,7 +402,11 @@ noncoherently, and the K dwells add up as usual. The reference advances N/2
 chips from one dwell to the next like a periodic search, so the dwells follow
 each other with no gap and a symbol boundary stays on every multiple of SF.
 Changing the slot t from dwell to dwell keeps a dwell from correlating the
-symbols that an earlier dwell saw in another segment. With N = 256 and
+symbols that an earlier dwell saw in another segment. As in a periodic run, the engine
+loads the N/2 chips of the dwell that would follow the last one at the start
+of the last dwell, and it requests no chip from ``GEN_ACQ`` after that load.
+Channel control moves ``GEN_ACQ`` for the next run while the last dwell runs
+(Path search in the channel control guide). With N = 256 and
 M = 1,024 a dwell adds min(16, 128/SF) symbols that no other dwell of the run
 has seen: 16 at SF 4 and 8, 8 at SF 16, 4 at SF 32 and 2 at SF 64. The cell
 words in the accumulator are still the per-bin sums, and the mean takes four

@@ -469,9 +469,9 @@ provides.
 
 With d = 5 and P = 31 (J = 13) A = 61 and B = 4 samples at one sample per
 cycle, and A = 39 and B = 3 at one sample every other cycle. A path run uses A
-= 1,024 and B = 136 whatever the rate, and A = 192 + 64 n when the channel
-is in REACQ or a fade check is open, with n the number of assigned fingers
-(see Lock loss and reacquisition).
+= 1,024 and B = 136 whatever the rate, and A = 144 + 64 n and B = 64 when
+the channel is in REACQ or a fade check is open, with n the number of
+assigned fingers (see Lock loss and reacquisition).
 
 The jump (``GEN_JUMP`` of generator 0) is then presented. Channel control
 counts the samples that pass after the arithmetic read ``i_index`` and keeps
@@ -608,19 +608,30 @@ the path search works faster in REACQ:
   REACQ is a REACQ run, with the K\ :sub:`r` dwells and the threshold
   T\ :sub:`r` of Symbols of a path run.
 * A candidate found while the channel is in REACQ gets the hand-off
-  arithmetic with a lead of 192 + 64 n samples instead of 1,024, with n the
-  number of assigned fingers, so its finger starts sooner. At one sample per
-  cycle the slew takes a quarter of the lead, and each assigned finger adds
-  a compare of about 32 cycles before the slew is accepted.
+  arithmetic with a lead of 144 + 64 n samples instead of 1,024, with n the
+  number of assigned fingers, so its finger starts sooner. Each assigned
+  finger adds a compare of up to about 45 cycles before the slew is
+  accepted. The new finger's generator is slewed, not jumped, so the
+  arming need B is 64 samples instead of the 136 of the longest jump, and
+  the slew's own need of slew/2 + 65 samples decides (step 5 of Path
+  search). At one sample per cycle with one finger assigned, the slew is
+  accepted about 116 samples before the start index, against a need of
+  about 95.
+* A REACQ run with one symbol in every segment is placed while the run
+  before it is still open (see Path search), so the runs follow each other
+  without waiting for the weighing.
 
-A REACQ run correlates 2M + K\ :sub:`r` N samples and is repeated about
-every 1,400 samples at SF 16, M = 512 and N = 256 at one sample per cycle
-(44 symbols). Of that, the placement takes about 200 samples, the long start
-and its margin about 650, the dwells 512 and the result 48. In the runs
-traced at 10 dB chip SNR, one that held the path for about a fifth of its
-samples just missed (3.1 against T\ :sub:`r` = 3.387), so the path is found
-by the first or the second run after it returns. With one finger assigned
-the new finger takes its first chip about 8 symbols after the result. In
+A REACQ run correlates 2M + (K\ :sub:`r` - 1) N samples. At SF 16, M = 512
+and N = 256 at one sample per cycle the runs start about 1,215 samples (38
+symbols) apart, so each run's samples overlap those of the run before by
+about 65. The next run is placed 368 samples after the open run's start
+index, starts at least 832 samples after that, and is presented about 630
+samples before its start, once the open run's result has been tested. In
+the runs traced at 10 dB chip SNR, one that held the path for about a fifth
+of its samples just missed (3.1 against T\ :sub:`r` = 3.387), so the path is
+found by the first or the second run after it returns. With one finger
+assigned the new finger takes its first chip about 250 samples (8 symbols)
+after the result. In
 ``top_fade_reacq_early_107``, ``top_fade_reacq_early_195`` and
 ``top_fade_reacq_late_170``, and in seed 15 of the first two, no symbol is
 erased from 108 symbols after the path returned on. Set ``reacq_timeout`` to cover the symbols of the fade
@@ -762,40 +773,40 @@ new finger's frame is that of the moved path, and the stamp keeps naming data
 symbol 0 where it was received.
 
 The check adds REACQ runs, not a new kind of run, so a returned path waits
-for a REACQ run as in Lock loss and reacquisition. Such a run is repeated
-about every 1,400 samples at SF 16, M = 512 and N = 256 at one sample per
-cycle, and the new finger takes its first chip about 8 symbols after the
-result, so the wait depends on where the return falls against the runs. In
+for a REACQ run as in Lock loss and reacquisition. At SF 16, M = 512 and
+N = 256 at one sample per cycle these runs start about 1,215 samples apart,
+and the new finger takes its first chip about 250 samples after the result,
+so the wait depends on where the return falls against the runs. In
 ``top_fade_flank_early_159`` and ``top_fade_flank_late_136`` the main role
-moves 16 symbols after the path has returned, and no symbol after the return
-is wrong. In ``top_fade_flank_short_lock_early_159`` the return falls at the
-start of a run's samples, the run before holds the path for 7 % of its
-samples and misses it, and the main role moves 58 symbols after the return
-(see Limitations).
+moves 17 symbols after the path has returned, and no symbol after the return
+is wrong. In ``top_fade_flank_short_lock_early_159`` the return falls 17
+samples after the end of a run's samples, and the main role moves 51 symbols
+after the return, once the next run has found the path.
 
 The longest wait comes when the return falls late in the samples of a run
-that still misses the path. The run after it then has to be placed,
-correlated and weighed in full. A REACQ run of K\ :sub:`r` dwells correlates
-S = 2M + (K\ :sub:`r` - 1) N samples, and its result comes R samples after
-its last sample. The next run is placed P samples after that result, its
-start index lies L samples after the placement, and its last sample N/2 +
-(K\ :sub:`r` - 1) N samples after the start index. The new finger takes the
-main role H samples after that run's result, and the first symbol of the new
-finger gives no product, so the erasure ends one symbol of 2 SF samples
-later. With f the largest share of a run's samples that can hold the path
-while the run still misses it, the erasure ends about
+that still misses the path. The next run then has to be correlated and
+weighed in full. A REACQ run of K\ :sub:`r` dwells correlates
+S = 2M + (K\ :sub:`r` - 1) N samples, its result comes R samples after its
+last sample, and consecutive runs start D samples apart. The new finger takes
+the main role H samples after the result of the run that finds the path, and
+the first symbol of the new finger gives no product, so the erasure ends one
+symbol of 2 SF samples later. With f the largest share of a run's samples
+that can hold the path while the run still misses it, the erasure ends about
 
-  f S + 2R + P + L + N/2 + (K\ :sub:`r` - 1) N + H + 2 SF
+  f S + D + R + H + 2 SF
 
-samples after the return, at one sample per cycle. In the traces of the
-``top_fade_sweep`` draws at SF 16, M = 512, N = 256 and K\ :sub:`r` = 2,
-R was 176 samples, P about 195, L about 653 and H about 290 with one finger
-assigned, and the runs that missed held up to 16 % of their samples (f =
-0.16). The bound is then 2,111 samples, or 66 symbols. A return just after
-the end of a run's samples (f = 0) ends the erasure about 60 symbols after
-it. P varies by up to a symbol with the placement of the run on the symbol
-boundaries. Set ``reacq_timeout`` above the fade length plus this bound, in
-symbols.
+samples after the return, at one sample per cycle. Each run is placed while
+the run before it is open, max((K\ :sub:`r` - 1) N + N/4 + 48,
+K\ :sub:`r` N - 160) samples after that run's start index, and starts at
+least 832 samples after its placement (see Path search), so D is the sum of
+the two plus up to one symbol unit. In the traces of the ``top_fade_sweep``
+draws at SF 16, M = 512, N = 256 and K\ :sub:`r` = 2, D was 1,215 to 1,217
+samples, R 176 and H 251 or 252 with one finger assigned, and the runs that
+missed held up to 16 % of their samples (f = 0.16). The bound is then 1,880
+samples, or 58.8 symbols. In ``top_fade_sweep_reset_4060`` and
+``top_fade_sweep_reset_4150``, whose returns fall in the last 16 % of a run
+that misses the path, no symbol is erased from 59 symbols after the return
+on. Set ``reacq_timeout`` above the fade length plus this bound, in symbols.
 
 Path search
 -----------
@@ -840,8 +851,9 @@ anchored on symbols of the main path:
    the start index with the main finger's chip-in-symbol and symbol count
    moved by the path delay. The finger is assigned, with ``nco_phase`` = 0
    and the main finger's ``nco_freq`` from its status, when the slew is
-   accepted with at least max(139, slew/2 + 65) samples of slack, and
-   dropped otherwise. At most one finger is assigned per path run.
+   accepted with at least max(B + 3, slew/2 + 65) samples of slack, and
+   dropped otherwise. B is the arming need of Hand-off, 136 samples, or 64
+   in REACQ and in a fade check. At most one finger is assigned per path run.
 #. Every pair of assigned fingers is compared. When two are within one chip
    (\|D\| <= 128), the one with the lower ``lock_count`` is released, the
    higher index on equal counts. If that is the main finger, the assigned
@@ -857,6 +869,35 @@ test is skipped in REACQ because lock counts mean nothing while every finger
 has lost lock. A finger assigned by the path search starts from a planned
 chip (its start index and phase) until it reports its first chip, so a path
 that was just assigned is not assigned twice.
+
+REACQ runs are placed ahead, so that one follows the other without waiting
+for the weighing. The engine takes a path run only when it is idle, after the
+result of the run before, but a run with one symbol in every segment (see
+Path mode in the acquisition engine guide) uses ``GEN_ACQ`` for the last
+time at the start of its last dwell, when it loads the reference of the
+dwell that would follow. While a REACQ run of this kind is open, the path
+search therefore copies the main finger's generator into ``GEN_ACQ``, aims
+and jumps or slews it for the next run as in step 1, starting
+
+  max((K\ :sub:`r` - 1) N + N/4 + 48, K\ :sub:`r` N - 160)
+
+samples after the open run's start index, and then waits for the open
+run's result. The second term keeps the placed run's start at least 584
+samples after the open run's result and its test. In bench traces of the
+fade, erase and paths tests at one sample per cycle (not a test check), the
+placement began 113 samples after the engine's last reference advance, whose
+load of N/2 chips takes N/4 cycles, 64 at N = 256. The path search presents
+the placed run in the cycle in which the detection test of the open run
+ends, so the fade check dates that result by its own run, and then weighs
+the candidates. The run is presented only while it still starts in time, the
+copy is on its boundary, no symbol phase command is on its way and the
+channel is in REACQ or a fade check is open. Otherwise it is dropped, and
+the next run is placed after the weighing. Runs with one symbol a dwell
+skip chips of ``GEN_ACQ`` between dwells, so they are placed after their
+result. The result of a run placed ahead can come while the candidates of
+the run before are still weighed, for example with many passing peaks and
+four fingers. The engine holds its result until the next one, and channel
+control takes it from there once the weighing ends.
 
 Channel control holds the path search in the cycle in which it enters REACQ.
 A result that arrives in that cycle (a compare, slew or placement result, a
@@ -2022,16 +2063,27 @@ Limitations
   hypothesis are missing, so a word that has begun then can be lost.
 - The stronger path is judged by one cell of one preamble run. Two cells
   that both saturate at 65,535 count as equal, and the main finger stays.
-- A returned path waits for a REACQ run. Each run is placed like every other
-  path run, so its placement and the long start of the engine take about 850
-  of the 1,400 samples between two results at SF 16, M = 512 and N = 256.
-  When the return falls at the start of a run's samples, the main role moves
-  about 58 symbols after the return (``top_fade_flank_short_lock_early_159``).
-  When it falls later in a run's samples and that run misses the path, the
-  move can come up to 65 symbols after the return, and the symbols after the
-  first 60 are then erased. A return just after the end of a run's samples
-  moves the main role 60 to 61 symbols after it (``top_fade_sweep_lock_4009``,
-  ``top_fade_sweep_reset_4028``, ``_4082`` and ``_4088``, known failing).
+- A returned path waits for a REACQ run. The engine takes the next run only
+  after the result of the run before, and the run then needs its long start,
+  so the runs' results come about 1,215 samples (38 symbols) apart at SF 16,
+  M = 512 and N = 256, although their samples overlap. When the return falls
+  late in a run's samples
+  and that run misses the path, the erasure ends up to about 59 symbols after
+  the return (see Fade check), one symbol inside the 60 that the
+  ``top_fade_sweep`` tests allow. A return still later in such a run, or a
+  lower chip SNR that lets a run hold more of the path and miss it, moves
+  the end past 60 symbols.
+- A run placed ahead that fails its present checks is dropped and placed
+  again after the weighing, about 190 samples later than a run placed
+  ahead. In ``top_erase_sf16_lock8_two_paths`` this happens once, when the
+  fade check closes while the placed run waits and reopens soon after. A
+  symbol phase command during the wait drops the run in the same way (not
+  seen in a test). No test in the fade, REACQ, erase, paths, stamp, move or
+  carrier groups gives a run placed ahead a result before the weighing of
+  the run before has ended, so taking that result from the engine is
+  reasoned from the design and not tested. Runs with one symbol a dwell (SF
+  not a power of two from 4 to 64, or not dividing N/2) are placed after
+  their result.
 - A passing own cell closes the check at once in a run that starts at least
   2M - N/2 samples after the opening, before the delay of that entry is
   known. A moved main finger that leaves another path in the own-cell

@@ -113,7 +113,7 @@ Layout and Whole top).
 | `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +431.3 ps, 126,365 cells | `215dff0` | `synth DESIGN=snf_interp` |
 | `snf_code` slack | ≥ 0 ps | +272.9 ps, 40,357 cells | `0f14102` | `synth` |
 | `snf_acq` slack | ≥ 0 ps | +174.2 ps, 370,048 cells, 8 macros | `1aeaaf2` | `synth DESIGN=snf_acq` |
-| `snf_dwell` slack | ≥ 0 ps | +46.4 ps, 58,173 cells | `1aeaaf2` | `synth DESIGN=snf_dwell` |
+| `snf_dwell` slack | ≥ 0 ps | +112.4 ps, 59,803 cells | `4ea1925` | `synth DESIGN=snf_dwell` |
 | `snf_finger` slack | ≥ 0 ps | +148.4 ps, 48,172 cells | `692f766` | `synth DESIGN=snf_finger` |
 | `snf_carrier` slack, ports driven and loaded | ≥ 0 ps | +242.2 ps, 16,939 cells | `5c7e1cd` | `synth` |
 | `snf_symbol` slack | ≥ 0 ps | +35.7 ps, 438,949 cells, 12 macros | `215dff0` | `synth DESIGN=snf_symbol` |
@@ -162,7 +162,7 @@ Acquisition, path search and reacquisition:
 - Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124, 141 and 317, where the model gives a peak below T1 at every legal window; the one burst that seed 55 receives reports a word 0.56 bin off, not traced).
 - Cell saturation: `MAG_SHIFT` must follow the rule of the interface specification (Search threshold and the burst's own energy), or no cell can pass while the burst fills the filter. The random test derives it from its code, and software must do the same.
 - Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
-- Fade check after a move of the path (sweeps of the fade-with-move case): a return that falls just after the samples of one REACQ run, or late enough in them that the run misses the path, waits for the whole next run, and the erasure then ends 60 to 66 symbols after the return at SF 16 (the channel control guide, Fade check, gives the bound in M, N, K_r and the run latencies), so 1 to 6 symbols are erased past the 60 of the test (`top_fade_sweep_lock_4009`, `_3013`, `top_fade_sweep_reset_4028`, `_4060`, `_4082`, `_4088`, `_4146`, `_4150` and `_3034`). A fade-check move to a noise entry that passes the run's threshold where the main finger's own cell holds no entry closes the check, so the main finger can stay on noise after the next run finds the path and 14 symbols are decided wrong (`top_fade_sweep_lock_3031`, one of 40 fresh draws). A passing own cell closes the check at once in a run placed late enough after the opening, before the delay of that entry is known, so a moved main finger that leaves another path in those offsets gets no move there (reasoned, not tested). A run that read samples from before the check opened closes it with the main finger at `LOCK_MAX` when it plans no move, which a side-lobe finger can still reach at `LOCK_MAX` 4.
+- Fade check after a move of the path (sweeps of the fade-with-move case): a return that falls late in the samples of a REACQ run that misses the path waits for the whole next run. The runs are placed ahead and start about 1,215 samples apart at SF 16, M = 512 and N = 256, and the erasure then ends up to 59 symbols after the return (the channel control guide, Fade check, gives the bound in M, N, K_r and the run latencies), one symbol inside the 60 of the test (`top_fade_sweep_reset_4060`, `_4150`). A fade-check move to a noise entry that passes the run's threshold where the main finger's own cell holds no entry closes the check, so the main finger can stay on noise after the next run finds the path and 5 data symbols are decided wrong (`top_fade_sweep_lock_3031`, one of 40 fresh draws). A passing own cell closes the check at once in a run placed late enough after the opening, before the delay of that entry is known, so a moved main finger that leaves another path in those offsets gets no move there (reasoned, not tested). A run that read samples from before the check opened closes it with the main finger at `LOCK_MAX` when it plans no move, which a side-lobe finger can still reach at `LOCK_MAX` 4.
 - Fade check: erasure starts after max(2, `LOCK_MAX`/4) lock tests missed below the AGC target power since the last pass, so a fade that costs fewer tests leaves a flank finger's symbols to the REACQ runs, and a fade of one path while another stays can leave too few such misses (not tested). Near the lowest chip SNR at which the lock detector holds a path its finger can still miss that many, which no bench run from -5.5 dB upwards at SF 16 did.
 - Lock loss on steady paths: in sweeps of paths that never fade, every draw that still erased symbols also lost lock. Of 30 fresh draws on `1aaa195`, two did: one path at -5.3 dB chip SNR at SF 16 with `LOCK_MAX` 12, its stamp 4 chips off after the alignment (`top_lowsnr_single_path_3017`, not traced), and SF 4 with `LOCK_MAX` 8 and a second path 5.7 chips behind at 0.98 amplitude, where both fingers sit at the lock floor in one burst of two (`top_erase_sf4_lock8_two_paths_3024`, not traced further). Three SF 4 draws of an earlier sweep missed a unique word, which is read from the main finger alone.
 - Reacquisition: the first REACQ run after a lock loss still correlates samples from before the fade, so when the coasting main finger has drifted half a chip the run gives a finger to the path's old place, and the timeout waits while that finger is locked (18 symbols in `top_event_reacq_timeout`). When that cell is above the old finger's own cell the finger also takes the main role, and one passing lock test then returns the channel to `TRACK` on it, so a path that has not come back there leaves noise decisions until the finger loses lock (reasoned from the rules, not seen in a test).
