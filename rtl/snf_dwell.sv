@@ -56,10 +56,14 @@ module snf_dwell
   localparam int PATH_LEAD = 1024;
   // Plan a finger for a path found in REACQ or a fade check closer, because its symbols are erased
   // until its first chip. The lead is sized for one sample per cycle, where each assigned finger
-  // adds a compare of about 32 cycles before the slew, and the slew needs a quarter of the lead.
-  localparam int REACQ_LEAD_BASE = 192;
+  // adds a compare of up to about 45 cycles before the slew, and the slew needs a quarter of the
+  // lead and 65 samples more.
+  localparam int REACQ_LEAD_BASE = 144;
   localparam int REACQ_LEAD_STEP = 64;
   localparam int PATH_ARM = 136;
+  // Arm a finger of REACQ or a fade check on the slew margin alone. The finger's generator is
+  // slewed, never jumped, so the arm of the longest jump would only delay its first chip.
+  localparam int REACQ_ARM = 64;
   localparam int PREAMBLE_GAP_W = SLACK_W + 4;
   localparam int GUARD_W = $clog2(JUMP_BOUND + 2);
   localparam logic [PHASE_W-1:0] NOMINAL_FREQ = 32'h8000_0000;
@@ -212,6 +216,8 @@ module snf_dwell
   logic                                search_done;
   logic                                verify_result;
   logic                                path_done;
+  logic                                path_result_hold;
+  logic                                path_result_take;
   logic                                refine_cancel;
   logic                                path_pre_load;
   logic signed    [PREAMBLE_GAP_W-1:0] path_pre_lead;
@@ -422,7 +428,7 @@ module snf_dwell
       .i_energy_above(result_r.peak[chosen].energy_above),
       .i_paced(!path_busy),
       .i_lead((state_r == CH_REACQ || path_check) ? reacq_lead_r : SLACK_W'(PATH_LEAD)),
-      .i_arm(SLACK_W'(PATH_ARM)),
+      .i_arm((state_r == CH_REACQ || path_check) ? SLACK_W'(REACQ_ARM) : SLACK_W'(PATH_ARM)),
       .i_index(i_index),
       .i_segments(i_cfg.acq_segments),
       .i_period(i_cfg.code_period),
@@ -538,6 +544,8 @@ module snf_dwell
       .o_acq_cmd            (path_acq_cmd),
       .o_acq_abort          (path_abort),
       .i_run_done           (path_done),
+      .o_result_hold        (path_result_hold),
+      .o_result_take        (path_result_take),
       .o_thresh             (path_thresh),
       .o_detect_start       (path_detect_start),
       .i_detect_done        (detect_done),
@@ -619,7 +627,9 @@ module snf_dwell
       end
 
       // Keep the result the current step waits for
-      if ((step_r == STEP_WAIT && search_done) || verify_take || (path_busy && path_done)) begin
+      // A path result that comes while the run before is weighed is taken later from the engine.
+      if ((step_r == STEP_WAIT && search_done) || verify_take ||
+          (path_busy && path_done && !path_result_hold) || path_result_take) begin
         result_r <= i_acq_result;
       end
 
