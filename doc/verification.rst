@@ -1839,6 +1839,17 @@ more than 1.5 chips from both paths passed in 6 of 200 runs at SF 1,000 and
 specification), the symbol-anchored runs find the path instead, and they now
 start about 2,600 samples later than before.
 
+A path more than half the code period from the main finger is framed a whole
+period off (channel control guide, Limitations). In ``top_random_s356``
+(DBPSK SF 16, stored code of period 48, paths 29.6 chips behind the main
+path) a scratch monitor of the deskew inputs showed that the second finger's
+products of symbol m + 3 agree in sign with the main finger's products of
+symbol m in 1,165 of 1,175 symbols. The 20 bit errors of burst 3 start at
+symbol 106, where that finger becomes ready and joins the sum.
+``top_paths_sf16_behind29_p48`` repeats the case with two equal paths and
+fails with 498 of 2,000 bits wrong, and ``top_paths_sf16_behind29_p64``
+passes with the period raised to 64.
+
 The drop of the symbol unit (symbol unit guide, Deskew and combining) keeps
 SF 4 with a half-amplitude second path at the error rate of the main finger
 alone. A path closer in amplitude is not covered. In the model at SF 4, 10 dB
@@ -2264,6 +2275,19 @@ samples and cycles, 13 of the 21 tests that failed the check pass it
 ``top_round_short_first``, ``top_round_short_last``, ``top_verify_stream``,
 ``top_stamp_one_symbol`` and the random seeds 4, 7, 13, 15, 81 and 125). The
 plant's scoreboard self-test has no DUT, so it runs no guard check.
+
+Random seed 383 (``top_random_s383``, DQPSK SF 128, -6.53 dB chip SNR) fails
+the guard in the same way from the boundary bank. Burst 1 has 6 data
+symbols, so the bank sums boundaries 1 and 2, and only boundary 1 carries a
+change, a quarter turn (K = 0.5, Kρ = 0.11, no bound). With ``+trace=1
++fine_dump=1 +fine_burst=2`` the step search puts the boundary on the true
+chip as ``dv/model/check_fine.py`` computes it, and the bank then moves the
+frame 24 chips late, to the edge of its range, as its model replay in
+``dv/model/check_stamp_replay.py`` also gives. The stamp is 48.29 samples
+off, the end follows the frame, and the search restarts 205 cycles after the
+last sample against a guard of 152. The ideal estimator puts 0.23% of bursts
+on the edge of a 24-chip range at that Kρ, and ``+noise_seed=2`` ends the
+same burst 15 chips late.
 
 Eight seeds of a later ``make regress`` missed the guard time. In seeds 46,
 136, 189 and 191 (Gold periods 31, 62 and 127, a stored code of period 60,

@@ -1942,6 +1942,15 @@ Limitations
   passes a cell away from both paths in about 40% of runs at SF 8 and 33% at
   SF 4, against none with a period of 1,023 (``top_paths_sf8_behind8_short_code``
   reports four fingers on two paths).
+- A path more than P/2 chips from the main finger, with P the code period,
+  gets the delay folded into -P/2 to P/2 chips, so its finger takes the code
+  phase of the path with a symbol frame a whole period away from it. When P
+  is a multiple of SF the two copies give a path run the same energy, the
+  finger's products belong to other symbols, the weights of the symbol unit
+  do not see this, and where such a product opposes the main finger's it
+  cancels it
+  (about a quarter of the bits wrong with two equal paths 29 chips apart at
+  P = 48 in ``top_paths_sf16_behind29_p48``, against none at P = 64).
 - The hand-off trusts the offset of the strongest cell. When that cell is
   saturated, the acquisition engine names the centre of the saturated cells
   around the path (see its Limitations). A run that saturates unevenly about

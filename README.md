@@ -140,7 +140,7 @@ failing are in `dv/known_failing.list`.
 
 Time stamp, boundary and burst end:
 
-- Guard time: `top_sf65536` and `top_sf65536_pullin_uw` restart the search late because the alignment puts their frame 45 and 46 chips late, which the noise of their shared seed puts on both unique-word changes (K is 0, so no bound applies).
+- Guard time: `top_sf65536` and `top_sf65536_pullin_uw` restart the search late because the alignment puts their frame 45 and 46 chips late, which the noise of their shared seed puts on both unique-word changes (K is 0, so no bound applies). In `top_random_s383` (SF 128, 6 data symbols) the boundary bank sums one quarter turn (K rho 0.11, no bound) and moves a frame that the alignment put on the true chip 24 chips late, to the edge of its range.
 - `top_random_s1`: at SF 65,536 and -9.3 dB the stamp lies 10.49 samples and the code phase 5 chips off, inside the burst's bound, because the main finger runs about 550 ppm ahead of its path.
 - `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off, and the model puts 63% of alignments more than a chip off there.
 - One path at SF 16 near -6 dB chip SNR: the unique-word alignment ends a chip or more off in about 31% of bursts, which is the model of the specified step search, and the bank corrects it only at its frame point near the burst end. The chip-off symbol dumps leave the lock test passing about half the time, so the lock can run down first, and the burst is then erased from the gap on and keeps the chip error where the bound is 0 chips (`top_lowsnr_single_path_2009`, `_2006`, `_101`).
@@ -173,6 +173,7 @@ Acquisition, path search and reacquisition:
 - Unique word at SF 4 with two equal paths: the word is decided from the main finger alone, which the model misses in about a quarter of the bursts with a 32-symbol word and 2 errors allowed (`top_paths_sf4_sweep_1217`).
 - Path runs: symbol-anchored runs wait a fixed 129 cycles after a code jump, no register bit turns the path search off, and a symbol phase command during a waiting run moves `GEN_ACQ` early.
 - Path window: the rule |D| <= `PATH.WINDOW` chips is applied to the measured delay, so a path at about that distance gets a finger in only part of the runs.
+- Short code and a distant path: a path more than half the code period from the main finger gets the delay folded into -P/2 to P/2 chips, so its finger's frame lies a whole period from the path, and with P a multiple of SF its products cancel the main finger's in part of the symbols (`top_random_s356`, `top_paths_sf16_behind29_p48`). The interface specification does not say how such a path is framed.
 
 Carrier, lock and AGC:
 
