@@ -1848,7 +1848,9 @@ symbol m in 1,165 of 1,175 symbols. The 20 bit errors of burst 3 start at
 symbol 106, where that finger becomes ready and joins the sum.
 ``top_paths_sf16_behind29_p48`` repeats the case with two equal paths and
 fails with 498 of 2,000 bits wrong, and ``top_paths_sf16_behind29_p64``
-passes with the period raised to 64.
+passes with the period raised to 64. Of the random draws of seeds 1 to 400
+(``+draw_only=1``), 35 place a path within 32 chips of the strongest path but
+more than P/2 chips from it, and only seed 356 also has P a multiple of SF.
 
 The drop of the symbol unit (symbol unit guide, Deskew and combining) keeps
 SF 4 with a half-amplitude second path at the error rate of the main finger
