@@ -1689,7 +1689,9 @@ the accuracy depends on the product Kρ alone:
   L - 2\ :sup:`8 - floor(log2 SF)` below. Boundary m is left out when its
   decision comes after the frame point, which is when
   (F - 1 - m) SF + floor(SF/4) chips, less the delay of the latest path
-  behind the main path, last 31 cycles or less. K is 0 when F is below 2,
+  behind the main path, last 31 cycles or less. Below SF 16 the bank also
+  moves the frame by a chip at an early point in data symbol 32, and the
+  boundaries whose decisions come while it decides there are left out too. K is 0 when F is below 2,
   because the bank then makes no move.
 - ρ is the sum, over the fingers in lock, of each finger's chip SINR
   (Ec/N0 after the chip matched filter), in which the other paths of the

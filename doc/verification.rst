@@ -2176,16 +2176,60 @@ bit on this run.
 
 The same line was run on commit ``ed88ce1`` with seeds 1 to 60. In seeds 1
 to 20, traced with the monitor, the held level in the data lay between 1.05
-and 1.14 of the target in burst 0 and between 0.97 and 1.03 in burst 1. Of the
-60 draws 45 pass. Seeds 35 and 42 lose lock on the true frame in burst 1 and
-erase 260 and 331 symbols, as seed 3024 does. In 10 draws (seeds 11, 19, 30,
-34, 41, 44, 48, 49 and 60 in burst 1, seed 27 in burst 0) the alignment at the
-unique word ends a chip off, the lock runs down on the chip-off symbol dumps,
-and the ``REACQ`` timeout truncates the burst. ``check_fine.py`` on
-``+fine_dump=1 +fine_burst=2`` runs of seeds 11 and 19 agrees with every
-measurement, estimate and command of that alignment, so it comes from the
-specified step search. Seeds 7, 29 and 54 miss the unique word of burst 1.
-Neither of the last two kinds was traced further.
+and 1.14 of the target in burst 0 and between 0.97 and 1.03 in burst 1.
+``check_fine.py`` on ``+fine_dump=1 +fine_burst=2`` runs of seeds 11 and 19
+agrees with every measurement, estimate and command of the alignment, so a
+chip-off alignment comes from the specified step search.
+
+The line was run again with seeds 1 to 60 and ``+trace=3``, on commit
+``406672d`` and on the RTL with the boundary bank's early point. Seeds 7, 29 and 54
+miss the unique word of burst 1 on both, which was not traced. Of the other
+117 bursts, the alignment at the unique word ends a chip off in 12, 2 of 60
+in burst 0 and 10 of 57 in burst 1. With the other path counted as noise the
+chip SINR of each finger is -0.3 dB, and the model of the step search puts
+6.2 % of bursts a chip off at -0.5 dB and 4.5 % at 0 dB, and none at 9.36 dB
+with one path (``python3 dv/model/fine_stats.py --search --sf 4 --snr 9.36 0
+-0.5``, 2,000 bursts a point). The design's rate is about twice that, and
+most of it falls in burst 1, which the AGC holds at the lower level.
+With the same seeds 1 to 30 on commit ``406672d`` and the second path moved
+(``+delay1=3.3`` and ``+delay1=8.5``) the alignment ends off in 3 of 60 and
+1 of 55 bursts, one of the three 2 chips off, and with one path
+(``+paths=1``) in none of 60, so the chip-off alignments come with the second
+path and depend on its delay. What sets burst 1 apart at 5.7 chips was not
+traced. Both bursts carry the same code phase and unique word
+(``code_start`` 0), and they differ in the held level and the carrier. At 3.3
+and 8.5 chips most draws also lose lock on the true frame, and 3 and 4 bursts
+are truncated with the frame on the true chip, which was not traced either.
+
+Before the early point, 45 of the 60 draws pass. In seed 57 (burst 0) and
+seed 3 (burst 1) the timing loop steps the frame back onto the boundary. In
+the other ten chip-off bursts (seeds 11, 19, 30, 34, 41, 44, 48, 49 and 60 in
+burst 1, seed 27 in burst 0) the channel enters ``REACQ`` 74 to 154
+symbols after the alignment and the ``REACQ`` timeout truncates the burst.
+On a frame a chip off every symbol dump of a finger holds a chip of the next
+symbol, and ``lock_stats.py --paths 4 9.36 0.98 231 --lock-max 8 --slip 1``
+gives the fingers on the two paths a mean of 1.63 and 1.60 of the AGC target
+power against the threshold of 1.945, so they miss 0.77 and 0.78 of their
+tests at the target (finger unit guide, Lock detector). In seed 11 both
+fingers stay on their paths through ``REACQ``, 5 chips apart, and lock and
+unlock several times without reaching ``LOCK_MAX``. A REACQ run finds no path
+that is not already held, every symbol decided in ``REACQ`` is erased and
+gives the timing loop no update, and the bank's frame point (data symbol
+1,786) lies far past the timeout, so the frame stays a chip off until the
+burst is cut. Seeds 35 and 42 lose lock on the true frame in burst 1 and
+erase 260 and 331 symbols, as seed 3024 does.
+
+With the early point (symbol unit guide, Boundary bank) 53 of the 60 draws
+pass, and no burst is truncated. The bank moves the frame of every one of
+the 12 chip-off alignments by a chip at the early point, and the frame point
+then finds nothing left to move. Seeds 41 and 60 lose lock on the true frame
+later in burst 1, 646 and 172 symbols after the early move, and erase 140
+and 565 symbols, as seeds 35 and 42 do. ``top_erase_sf4_lock8_two_paths_align_11``
+(seed 11) fails on the RTL before the change, with burst 1 truncated and its
+code phase a chip early, and passes on it. Its bank replay checks the early
+move against the model. The scoreboard's K still counts the few boundaries
+decided while the bank waits at its early point, out of at least 30, so its
+bound can be slightly tighter than the rule of the interface specification.
 
 Carrier
 ~~~~~~~
@@ -2975,8 +3019,11 @@ Of the third draw, two rows survived and were handled as follows.
   symbols on commit ``109c182`` the loop stepped at cycle 341, after the
   assignment at data symbol 61 but before the finger's first whole symbol.
   The handover has since moved from data symbol 15 to 21, and the loop now
-  steps at cycle 345, inside the first whole span. The test runs 200 data
-  symbols, so that the loop steps before the bank's frame point, and
+  steps at cycle 345, inside the first whole span. With 200 data symbols the
+  bank's early point (symbol unit guide, Boundary bank) then took the error
+  out at data symbol 35, so the test runs 128 data symbols, which leave the
+  bank without an early point and let the loop step before the frame point.
+  It still kills M23 on the RTL with the early point.
   ``symbol_bank_sf4_join_at_move`` has the bank's move meet the same case.
   Once the product buffer read started ahead of the alignment command, the
   handover came two symbols earlier. At 120 data symbols the loop then

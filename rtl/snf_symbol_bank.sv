@@ -54,6 +54,8 @@ module snf_symbol_bank
   localparam int PAIR_W = 5;
   localparam int ADDR_W = 7;
   localparam int LEAD_SF_LOG2 = 8;
+  localparam int EARLY_SF_LOG2 = 4;
+  localparam int EARLY_SYMBOLS = 32;
   localparam int DEPTH = 1 << ADDR_W;
   localparam int RAM_W = 64;
   localparam int STEPS_W = 16;
@@ -80,7 +82,9 @@ module snf_symbol_bank
   logic [SF_W-1:0] frame_chip_r;
   logic [SF_W-1:0] arm_limit_r;
   index_t frame_symbol_r;
+  index_t early_symbol_r;
   logic enabled_r;
+  logic early_on_r;
   logic [WIDTH_W-1:0] width_r;
   logic [POS_W-1:0] chips_r;
   logic [1:0] layout_r;
@@ -90,6 +94,7 @@ module snf_symbol_bank
   logic [DATA_SYMBOLS_W-1:0] stamp_limit;
   logic [DATA_SYMBOLS_W-1:0] last_symbol;
   logic [DATA_SYMBOLS_W-1:0] lead;
+  logic [DATA_SYMBOLS_W-1:0] early;
   logic [WIDTH_W-1:0] width;
 
   always_comb begin
@@ -101,6 +106,7 @@ module snf_symbol_bank
     last_symbol = (i_data_symbols - 1'b1 < stamp_limit) ? i_data_symbols - 1'b1 : stamp_limit;
     lead = (sf_log2 < 5'(LEAD_SF_LOG2)) ?
         DATA_SYMBOLS_W'((1 << (LEAD_SF_LOG2 - 32'(sf_log2))) - 1) : '0;
+    early = (sf_log2 < 5'(EARLY_SF_LOG2)) ? DATA_SYMBOLS_W'(EARLY_SYMBOLS) : '0;
     width = (i_sf >> 1 < SF_W'(W)) ? WIDTH_W'(i_sf >> 1) : WIDTH_W'(W);
   end
 
@@ -114,7 +120,9 @@ module snf_symbol_bank
     arm_limit_r <= i_sf - (i_sf >> 2);
     frame_symbol_r <= SYM_INDEX_W'(last_symbol - lead - 1'b1);
     o_hold_symbols <= SYM_INDEX_W'(lead) + SYM_INDEX_W'(3);
+    early_symbol_r <= SYM_INDEX_W'(early);
     enabled_r <= i_data_symbols != '0 && last_symbol >= lead + DATA_SYMBOLS_W'(2);
+    early_on_r <= early != '0 && last_symbol >= lead + (early << 1) + 1'b1;
     width_r <= width;
     chips_r <= POS_W'(width) << 1;
     layout_r <= (width <= WIDTH_W'(8)) ? 2'd0 : (width <= WIDTH_W'(16)) ? 2'd1 : 2'd2;
@@ -138,6 +146,8 @@ module snf_symbol_bank
   logic started;
   logic done_r;
   logic sent_r;
+  logic early_r;
+  logic early_sent_r;
   logic [SLOT_W-1:0] input_slot;
   logic [SLOT_W-1:0] head_slot;
   logic [FINGERS-1:0] ram_re;
@@ -150,6 +160,7 @@ module snf_symbol_bank
   logic [FINGERS-1:0] armed;
   logic [FINGERS-1:0] finger_open;
   logic [FINGERS-1:0] frame_hit;
+  logic [FINGERS-1:0] early_hit;
   logic [FINGERS-1:0] ready;
   logic [FINGERS-1:0][SLOT_W-1:0] finger_slot;
   steps_t [FINGERS-1:0] seen;
@@ -458,6 +469,7 @@ module snf_symbol_bank
     assign finger_slot[f] = chip_slot;
     assign seen[f] = seen_r;
     assign frame_hit[f] = take && sym_index == frame_symbol_r && chip_in_sym >= frame_chip_r;
+    assign early_hit[f] = take && sym_index == early_symbol_r && chip_in_sym >= frame_chip_r;
     assign head_tag[f] = slot_tag_r[head_slot];
     assign head_steps[f] = slot_steps_r[head_slot];
     assign head_re[f] = slot_dir_re_r[head_slot];
@@ -479,12 +491,18 @@ module snf_symbol_bank
   logic queue_full;
   logic push;
 
+  // Hold the decisions from the early point until its move is decided, so
+  // that the passes drain at SF 4, where a change can come every symbol
+  logic early_wait;
+
+  assign early_wait = early_r && !early_sent_r;
+
   // Check the window in the cycle of the decision, before this cycle's chip
   assign input_slot = i_decide_index[SLOT_W-1:0] & slot_mask_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) decide_valid_r <= 1'b0;
-    else decide_valid_r <= i_decide_valid && armed[reference] && !done_r;
+    else decide_valid_r <= i_decide_valid && armed[reference] && !done_r && !early_wait;
     decide_index_r <= i_decide_index;
     decide_phi_r   <= ANGLE_W'(i_decide_phase - i_afc_phase);
   end
@@ -816,7 +834,9 @@ module snf_symbol_bank
   logic [QUIET_W-1:0] quiet_r;
   logic busy;
   logic frame_ready;
+  logic early_ready;
   steps_t move;
+  steps_t early_move;
 
   // Give up the burst when the passes fall behind the chips, which takes
   // chips faster than one every two cycles at SF 4. A full queue, a window
@@ -842,26 +862,44 @@ module snf_symbol_bank
   assign frame_ready = done_r && !busy && result_any_r && !overrun_r &&
       quiet_r == QUIET_W'(QUIET) && !i_step_valid;
 
+  // Below SF 16 a frame a chip off cuts the lock statistic of the symbol
+  // dumps, and the lock can run down long before the frame point. The early
+  // move is kept to one chip, which the flags show as a step, so the sums
+  // and the steps seen stay valid for the frame point.
+  assign early_move = (move > 0) ? steps_t'(1) : (move < 0) ? -steps_t'(1) : '0;
+  assign early_ready = early_r && !early_sent_r && !done_r && !busy && !decide_valid_r &&
+      result_any_r && !overrun_r && quiet_r == QUIET_W'(QUIET) && !i_step_valid;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       done_r <= 1'b0;
       quiet_r <= '0;
       sent_r <= 1'b0;
+      early_r <= 1'b0;
+      early_sent_r <= 1'b0;
       o_command_valid <= 1'b0;
       o_decided <= 1'b0;
     end else begin
       if (frame_hit[reference]) done_r <= 1'b1;
-      if (i_step_valid) quiet_r <= '0;
+      if (early_hit[reference] && early_on_r) early_r <= 1'b1;
+      if (i_step_valid || (early_ready && early_move != '0)) quiet_r <= '0;
       else if (quiet_r != QUIET_W'(QUIET)) quiet_r <= quiet_r + 1'b1;
       o_command_valid <= 1'b0;
       o_decided <= 1'b0;
+
+      // Move at the early point only when the best candidate is off the frame
+      if (early_ready) begin
+        early_sent_r <= 1'b1;
+        o_command_valid <= early_move != '0;
+        o_decided <= early_move != '0;
+      end
       if (frame_ready && !sent_r) begin
         sent_r <= 1'b1;
         o_command_valid <= move != '0;
         o_decided <= 1'b1;
       end
     end
-    o_command_delta <= (SF_W + 1)'(move);
+    o_command_delta <= (SF_W + 1)'(done_r ? move : early_move);
   end
 
 `ifndef SYNTHESIS
@@ -893,6 +931,11 @@ module snf_symbol_bank
   a_move_decided :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_command_valid |-> o_decided)
   else $error("snf_symbol_bank: frame move without a decision");
+
+  a_early_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      o_command_valid && !sent_r |-> o_command_delta == 1 || o_command_delta == -1)
+  else $error("snf_symbol_bank: early move %0d of more than a chip", o_command_delta);
 
   a_move_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

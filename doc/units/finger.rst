@@ -728,7 +728,12 @@ and a counter with ``lock_max`` 8 falls to 0 within a burst of 231 tests in
 0.11 and 0.28 of the bursts. At 1.10 of the target neither falls (``python3
 dv/model/lock_stats.py --paths 4 9.36 0.98 231 --lock-max 8``, which counts
 the other path as random chips at the chip centre and prints these points
-without checking them).
+without checking them). A symbol frame one chip off lowers the means to 1.63 and
+1.60, and at the target a test then misses in 0.77 and 0.78 of the tests, so
+both counters run down in every such burst and a finger that a REACQ run
+assigns on the same frame never reaches ``lock_max`` (``--slip 1``). Below SF
+16 the boundary bank moves such a frame by a chip at its early point in data
+symbol 32 (symbol unit guide, Boundary bank).
 
 The lock counter moves once per test. A pass raises it by one, up to
 ``lock_max``, a hold leaves it, and a miss lowers it by one, down to 0. It starts at

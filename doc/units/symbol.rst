@@ -659,6 +659,29 @@ the finger latency, a pass still running, the 64-cycle wait and a move of up
 to W chips either way. A move that comes after the start of symbol L still
 moves the later symbols, but the time stamp keeps the frame before it.
 
+Below SF 16 the bank also decides at an early point. A frame one chip off
+puts a chip of the neighbouring symbol in every symbol dump of the fingers.
+At SF 4 in DQPSK that keeps 0.625 of the own path's part of the lock
+statistic on average, so the lock counters can run down and the burst can be truncated
+by the ``REACQ`` timeout long before the frame point (finger unit guide,
+Lock detector). The early point is the reference finger's chip with
+``sym_index`` 32 and ``chip_in_sym`` floor(SF/4), and it is on when F is 64
+or more. From the early point chip on, the bank takes
+no decision until it has decided there, so that the passes drain even when
+a change comes at every symbol. Once the passes are done and no timing step
+has been commanded for 64 cycles, it sends a symbol phase command with
+``index_offset`` 0 and ``delta`` of +1 or -1, one chip toward the best
+candidate, when best i - s\ :sub:`chip` is not 0. It then takes decisions
+again and keeps its sums. A move of one chip reaches the chip flags as a
+step of the loop, so s\ :sub:`chip` counts it, and the frame point moves the
+frame by whatever remains. The decisions of the few symbols that come while
+the bank waits at the early point are not summed. A move at the early point
+holds the timing loop as the frame point's decision does (below), and an
+early decision without a move leaves the loop running. The early point sums
+the changes of about the first 28 boundaries, and with the rule of Time stamp
+accuracy in the interface specification a move there is wrong in about
+2 x 10\ :sup:`-4` of bursts at K ρ = 7. The frame point then takes it back.
+
 The bank arms late in data symbol 0, because the burst unit compares the
 matches for SF - 1 chips before ``uw_found`` (at ``chip_in_sym`` 492 to 710
 in 30 bursts of the SF 1,000 point of ``dv/top/target_stamp.py``). Symbol 0
@@ -1293,7 +1316,8 @@ listed here.
        window overwritten by a later one.
    * - ``snf_symbol_bank``
      - The pass queue never overflows, a window is never reopened during its
-       pass, and the frame move is below SF.
+       pass, the frame move is below SF, and a move at the early point is one
+       chip.
    * - ``snf_symbol_finger``
      - No chip is both a symbol start and a symbol middle. The transition
        energy does not overflow.
@@ -1483,8 +1507,9 @@ Every other check stays exact.
      - SF 4, four fingers on the four chip phases, the winner one chip early.
        The loop's +1 step meets one finger on each chip of the symbol
    * - ``symbol_sf4_join_at_step``
-     - SF 4, the winner one chip late, 200 data symbols so that the loop
-       steps before the bank's frame point. A second finger is assigned 4
+     - SF 4, the winner one chip late, 128 data symbols, which leave the
+       bank without an early point, so that the loop steps before the bank's
+       frame point. A second finger is assigned 4
        chips ahead just before the loop's -1 step, so that its first whole
        mid-symbol span ends on the shortened symbol. The test fails when that
        case does not occur (``+short_first=1``).
@@ -1523,12 +1548,18 @@ Every other check stays exact.
    * - ``symbol_bank_sf8_shift``
      - As above at SF 8 in DQPSK with two fingers and the match one chip
        early
+   * - ``symbol_bank_sf4_early``, ``symbol_bank_sf8_early``
+     - As the two tests above, with every symbol start of the main finger
+       on the true chip from data symbol 48 (SF 4) and 40 (SF 8) on, so the
+       bank must have moved the frame at its early point. Both fail when the
+       bank moves it only at its frame point.
    * - ``symbol_bank_sf4_pull``
      - As ``symbol_sf4_step_four_phases``, so that the loop steps one chip
        later while the bank sums
    * - ``symbol_bank_sf4_skipped_start``
-     - As ``symbol_sf4_step_on_start`` with 200 data symbols, so that the
-       loop's step one chip earlier skips a start chip while the bank sums.
+     - As ``symbol_sf4_step_on_start`` with 128 data symbols, which leave the
+       bank without an early point, so that the loop's step one chip earlier
+       skips a start chip while the bank sums.
        The replay compares the direction of every window, and it fails on the
        direction of the next window when the bank's start rule for a skipped
        start chip is taken out.
@@ -1544,11 +1575,20 @@ Every other check stays exact.
        mid-symbol span of the joining finger. The test also fails when the
        bank sends no move (``+bank_move=1``).
    * - ``symbol_bank_sf4_repeated_start``
-     - As ``symbol_bank_sf4_skipped_start`` with the winner one chip early and
-       4 cycles of wiped-chip latency, so that the loop's step one chip later
+     - As ``symbol_bank_sf4_skipped_start`` with the winner one chip early,
+       4 cycles of wiped-chip latency and 120 data symbols, which leave the
+       bank without an early point, so that the loop's step one chip later
        delivers a start chip of the main finger twice while the bank sums. The
        replay compares the directions in the order the model takes them, and
        the bench fails when no start chip is repeated (``+repeated_start=1``).
+   * - ``symbol_bank_sf4_early_repeated_start``
+     - As above with 200 data symbols, so that the bank's move at the early
+       point delivers the start chip twice (``+bank_move=1`` and
+       ``+repeated_start=1``).
+   * - ``symbol_bank_sf4_move_meets_step``
+     - As ``symbol_bank_sf4_repeated_start`` with seed 15. The bank's move
+       comes in the cycle of a loop step, and ``a_bank_alone`` fails (known
+       failing, see Limitations).
    * - ``symbol_bank_sf37_shift``
      - DQPSK at SF 37 with three fingers, noise 200 and the match on the next
        hypothesis, 18 candidates either side, with the boundary exact at the
@@ -1623,11 +1663,12 @@ unparsed line, and when the winner has no measurement. The bank tests also
 set ``+bank_dump=1``, so that the bench writes the chips of every finger the
 bank takes, the unlocks of the fingers it follows, the decisions, the window
 directions of every finger with their shifts, the timing steps, the best
-candidate and the move to ``bank.txt``, and
-``check_fine.py {dir} --bank`` replays them through the model's
-``BoundaryBank``. It checks every direction of every finger with its slot and
-shift, in the order the model takes them, the best candidate and the move of
-every burst exactly, and fails when a bank that is on has summed no transition.
+candidates and the moves at the early point and the frame point to
+``bank.txt``, and ``check_fine.py {dir} --bank`` replays them through the
+model's ``BoundaryBank``. It checks every direction of every finger with its
+slot and shift, in the order the model takes them, the best candidate and the
+move of every burst at both points exactly, and fails when a bank that is on
+has summed no transition.
 
 A test that must leave the alignment on a winner off the boundary, so that the
 timing loop or the bank has to move it, sets ``+plain_search=1``. The bench
@@ -1644,6 +1685,13 @@ product is ahead of the next symbol to be issued. The exact halfway ties of
 
 Limitations
 -----------
+
+- The bank checks that no timing step is valid in the cycle it finds its
+  move ready, and the move leaves a cycle later. A loop step in that later
+  cycle meets the move, ``a_bank_alone`` fails, and ``o_sym_phase`` carries
+  the move alone, so the step the loop counted is lost. The unit bench shows
+  it at one chip per cycle (``symbol_bank_sf4_move_meets_step``). It holds
+  for the move at the early point as well, and no top test has shown it.
 
 - The alignment carries the noise of the unique-word changes that the fine
   timing measures, and below F = 2 the bank sums no change to refine it. A
@@ -1671,8 +1719,8 @@ Limitations
   true chip, 24% one chip off and 7.5% further off (``python3
   dv/model/fine_stats.py --search --sf 16 --snr -5.9 --trials 600``, which
   runs the model of the hypotheses on noisy chips with the winner on the
-  true hypothesis). The bank corrects such a frame only at its frame point,
-  near the end of the burst. Until then every symbol dump of the fingers
+  true hypothesis). From SF 16 on the bank has no early point, so it
+  corrects such a frame only at its frame point, near the end of the burst. Until then every symbol dump of the fingers
   holds a chip of the neighbouring symbol, which at this SNR leaves the lock
   test passing about half of the time (finger unit guide, Lock detector). A
   burst whose lock runs down before the frame point is erased from the fade

@@ -15,7 +15,7 @@ DIR_LATENCY = 3
 FIELDS = {"config": 3, "chip": 5, "turn": 5, "measure": 3, "select": 2, "estimate": 3,
           "command": 3}
 BANK_FIELDS = {"config": 3, "burst": 1, "before": 3, "chip": 7, "uw": 3, "decide": 4, "step": 2,
-               "frame": 2, "command": 2, "dir": 6, "unlock": 2}
+               "early": 2, "frame": 2, "command": 2, "dir": 6, "unlock": 2}
 
 
 def parse_bank(path):
@@ -63,7 +63,9 @@ def check_bank(folder, require_sum=True):
             # before the first has left the bank's pipeline.
             directions = {}
             bursts.append({"model": model, "frame": None, "command": None, "model_frame": None,
-                           "model_command": None, "frame_seen": False})
+                           "model_command": None, "frame_seen": False, "early": None,
+                           "early_command": None, "model_early": None,
+                           "model_early_command": None})
             continue
         if model is None:
             errors.append(f"{kind} line before the first burst line")
@@ -104,12 +106,20 @@ def check_bank(folder, require_sum=True):
                               f"of slot {want_slot}")
         elif kind == "step":
             burst["steps"] = burst.get("steps", 0) + 1
+        elif kind == "early":
+            if not model.early_hit or burst["early"] is not None:
+                errors.append(f"burst {len(bursts) - 1}: early decision at cycle {values[0]} "
+                              f"before the model's early point")
+            burst["early"] = values[1]
+            burst["model_early"] = None if model.best is None else model.best - model.width
+            burst["model_early_command"] = model.early_command()
         elif kind == "frame":
             burst["frame"] = values[1]
             burst["model_frame"] = None if model.best is None else model.best - model.width
             burst["model_command"] = model.command()
         elif kind == "command":
-            burst["command"] = values[1]
+            # A command before the frame line is the early point's move
+            burst["command" if burst["frame"] is not None else "early_command"] = values[1]
     summed = 0
     for number, burst in enumerate(bursts):
         model = burst["model"]
@@ -127,6 +137,18 @@ def check_bank(folder, require_sum=True):
         if burst.get("directions", 0) != model.directions - burst.get("cut", 0):
             errors.append(f"burst {number}: {burst.get('directions', 0)} window directions, "
                           f"model {model.directions - burst.get('cut', 0)}")
+        if burst["early"] is not None or burst["early_command"] is not None:
+            print(f"check_fine: bank burst {number}: early best {burst['early']}, model "
+                  f"{burst['model_early']}; move {burst['early_command']}, model "
+                  f"{burst['model_early_command']}")
+            if (burst["early"], burst["early_command"]) != (burst["model_early"],
+                                                            burst["model_early_command"]):
+                errors.append(f"burst {number}: early best {burst['early']} and move "
+                              f"{burst['early_command']}, model {burst['model_early']} and "
+                              f"{burst['model_early_command']}")
+        if model.early_hit and burst["early"] is None and burst["frame"] is not None:
+            errors.append(f"burst {number}: the reference passed the early point, yet no early "
+                          f"decision came before the frame point")
         if not model.enabled:
             if burst["frame"] is not None or burst["command"] is not None:
                 errors.append(f"burst {number}: the bank is off, yet it sent a frame")

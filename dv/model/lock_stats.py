@@ -71,14 +71,16 @@ STRONG_PASS = 0.999
 SHORT_POINTS = ((4, 4, 10.0, 1), (8, 4, 10.0, 1))
 
 
-def dump_statistic(rng, chips, gains, own, noise, runs):
-    """|P|^2 / n of one dump over the AGC power, for a finger on path own (None: wrong phase)."""
+def dump_statistic(rng, chips, gains, own, noise, runs, slip=0):
+    """|P|^2 / n of one dump over the AGC power, for a finger on path own (None: wrong phase).
+    With slip, the last slip chips of the own path carry the next DQPSK symbol."""
     total = float(np.sum(np.abs(gains) ** 2)) + 2.0 * noise
     prompt = np.zeros(runs, dtype=complex)
     for path, gain in enumerate(gains):
         phase = np.exp(2j * np.pi * rng.random(runs))
         if path == own:
-            prompt += chips * gain * phase
+            turn = np.exp(0.5j * np.pi * rng.integers(4, size=runs)) if slip else 0.0
+            prompt += ((chips - slip) + slip * turn) * gain * phase
         else:
             ones = 2 * rng.binomial(chips, 0.5, size=runs) - chips
             prompt += ones * gain * phase
@@ -302,19 +304,21 @@ def frame_points(rng, sf, snr, tests, value, dwell=DWELL):
 AGC_LEVELS = (0.90, 0.95, 1.00, 1.05, 1.10, 1.15)
 
 
-def two_path_points(rng, sf, snr, gain, tests, lock_max, value, dwell=DWELL):
+def two_path_points(rng, sf, snr, gain, tests, lock_max, value, dwell=DWELL, slip=0):
     """Print the lock tests after symbol lock of a finger on each of two steady paths, the other
     path counting as random chips, at several AGC output levels, and the chance that its counter
-    falls from lock_max to 0 within the given tests."""
+    falls from lock_max to 0 within the given tests. With slip, the symbol frame lies that many
+    chips off the transmitted boundary."""
     noise = 10.0 ** (-snr / 10.0)
     dumps = symbol_test_dumps(sf, dwell)
     gains = np.array([1.0, gain])
-    print(f"lock: SF {sf} at {snr:+.2f} dB, second path at {gain:.2f}, tests of {dumps} symbol "
-          f"dumps, {tests} tests from LOCK_MAX {lock_max}, threshold {value:.4f}")
+    print(f"lock: SF {sf} at {snr:+.2f} dB, second path at {gain:.2f}, frame {slip} chip(s) off, "
+          f"tests of {dumps} symbol dumps, {tests} tests from LOCK_MAX {lock_max}, "
+          f"threshold {value:.4f}")
     for own in range(gains.size):
         means = np.zeros(RUNS)
         for _ in range(dumps):
-            means += dump_statistic(rng, sf, gains, own, noise, RUNS)
+            means += dump_statistic(rng, sf, gains, own, noise, RUNS, slip)
         means /= dumps
         print(f"lock:   finger on path {own}: mean {means.mean():.3f} of the AGC target power, "
               f"standard deviation {means.std():.3f}")
@@ -374,6 +378,8 @@ def main():
     parser.add_argument("--paths", nargs=4, type=float, metavar=("SF", "SNR", "GAIN", "TESTS"),
                         help="print only the tests after symbol lock of a finger on each of two "
                              "steady paths, the second at GAIN, at several AGC output levels")
+    parser.add_argument("--slip", type=int, default=0,
+                        help="frame chips off the transmitted boundary for --paths")
     parser.add_argument("--lock-max", type=int, default=LOCK_MAX,
                         help="counter ceiling for --paths (default: %(default)s)")
     args = parser.parse_args()
@@ -386,7 +392,8 @@ def main():
     if args.paths:
         thresh = reset_threshold() if args.thresh is None else args.thresh
         sf, snr, gain, tests = args.paths
-        two_path_points(rng, int(sf), snr, gain, int(tests), args.lock_max, thresh / 256.0)
+        two_path_points(rng, int(sf), snr, gain, int(tests), args.lock_max, thresh / 256.0,
+                        slip=args.slip)
         return 0
 
     # Derive the threshold from the wrong-phase statistics

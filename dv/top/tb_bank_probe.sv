@@ -22,6 +22,7 @@ module tb_bank_probe
     input logic                                              i_step_valid,
     input logic        [   NUM_FINGERS-1:0]                  i_waiting,
     input logic        [   NUM_FINGERS-1:0]                  i_armed,
+    input logic                                              i_early,
     input logic                                              i_frame,
     input logic        [               5:0]                  i_best,
     input logic        [               4:0]                  i_width,
@@ -120,6 +121,7 @@ module tb_bank_probe
         end
       end
       if (i_step_valid) $fdisplay(file, "step %0d 0", cycle);
+      if (i_early) $fdisplay(file, "early %0d %0d", cycle, int'(i_best) - int'(i_width));
       if (i_frame) $fdisplay(file, "frame %0d %0d", cycle, int'(i_best) - int'(i_width));
       if (i_command_valid) $fdisplay(file, "command %0d %0d", cycle, int'(i_command_delta));
     end
@@ -147,6 +149,7 @@ bind snf_symbol_bank tb_bank_probe u_bank_probe (
     .i_step_valid   (i_step_valid),
     .i_waiting      (waiting),
     .i_armed        (armed),
+    .i_early        (early_ready),
     .i_frame        (frame_ready && !sent_r),
     .i_best         (result_at_r),
     .i_width        (width_r),

@@ -96,6 +96,7 @@ module tb_symbol;
   int slip_symbol;
   int settle;
   int settle_updates;
+  int exact_from;
   string dir;
   int fine_file;
 
@@ -342,6 +343,7 @@ module tb_symbol;
   int last_slip_symbol = -1;
   longint next_slip_chip = 0;
   int settle_checks = 0;
+  int exact_checks = 0;
   bit slip_safe;
   bit timing_cmd_started = 1'b0;
   bit start_request = 1'b0;
@@ -709,6 +711,12 @@ module tb_symbol;
                 last_slip_symbol
                 ));
         end
+        // On the true boundary from data symbol exact_from on
+        if (exact_from >= 0 && wiped[m].sym_start && int'(wiped[m].sym_index) >= exact_from) begin
+          exact_checks++;
+          check(alignment_error == 0, $sformatf(
+                "data symbol %0d: alignment %0d chips", int'(wiped[m].sym_index), alignment_error));
+        end
         if (alignment_error > alignment_worst) alignment_worst = alignment_error;
         if (-alignment_error > alignment_worst) alignment_worst = -alignment_error;
       end
@@ -878,6 +886,10 @@ module tb_symbol;
       end
       if (u_dut.u_bank.i_step_valid) begin
         $fdisplay(bank_file, "step %0d %0d", cycle, int'(u_dut.step_later));
+      end
+      if (u_dut.u_bank.early_ready) begin
+        $fdisplay(bank_file, "early %0d %0d", cycle,
+                  int'(u_dut.u_bank.result_at_r) - int'(u_dut.u_bank.width_r));
       end
       if (u_dut.u_bank.frame_ready && !u_dut.u_bank.sent_r && !u_dut.u_bank.i_step_valid) begin
         $fdisplay(bank_file, "frame %0d %0d", cycle,
@@ -1321,6 +1333,7 @@ module tb_symbol;
     slips = 0;
     last_slip_symbol = -1;
     settle_checks = 0;
+    exact_checks = 0;
     next_slip_chip = longint'(first_data * sf + slip_every);
 
     // Hand-off: the main generator starts at chip 0 of symbol 0 on chip n0
@@ -1380,6 +1393,11 @@ module tb_symbol;
                settle_checks);
       check(slips > 0, "no chip slip");
       if (settle >= 0) check(settle_checks > 0, "no alignment checked after a slip");
+    end
+    if (exact_from >= 0) begin
+      $display("tb_symbol: %0d symbol starts checked on the true boundary from data symbol %0d",
+               exact_checks, exact_from);
+      check(exact_checks > 0, "no symbol start checked on the true boundary");
     end
     $display("tb_symbol: %0d finger events checked, %0d with valid timing products", event_checks,
              timing_valid_events);
@@ -1471,6 +1489,7 @@ module tb_symbol;
     if (!$value$plusargs("slip_symbol=%d", slip_symbol)) slip_symbol = -1;
     if (!$value$plusargs("settle=%d", settle)) settle = -1;
     if (!$value$plusargs("settle_updates=%d", settle_updates)) settle_updates = 0;
+    if (!$value$plusargs("exact_from=%d", exact_from)) exact_from = -1;
     if (!$value$plusargs("dir=%s", dir)) dir = "./";
     if (fine_dump) begin
       fine_file = $fopen({dir, "fine.txt"}, "w");

@@ -336,6 +336,10 @@ BANK_HALVE = 1 << 30
 BANK_QUEUE = 8
 # Chips of symbol lead below which the frame point moves to an earlier symbol
 BANK_LEAD_SF = 256
+# Below this SF the bank also moves the frame by a chip at the early point,
+# in data symbol BANK_EARLY_SYMBOL
+BANK_EARLY_SF = 16
+BANK_EARLY_SYMBOL = 32
 SYM_INDEX_MASK = (1 << 20) - 1
 STAMP_INDEX_BITS = 23
 
@@ -374,6 +378,11 @@ def bank_lead(sf):
     """Whole symbols between the frame point's symbol and the last one."""
     log2 = sf.bit_length() - 1
     return max(0, (BANK_LEAD_SF >> log2) - 1) if log2 < 8 else 0
+
+
+def bank_early(sf):
+    """Data symbol of the early point, 0 where there is none."""
+    return BANK_EARLY_SYMBOL if sf < BANK_EARLY_SF else 0
 
 
 @dataclass
@@ -417,6 +426,10 @@ class BoundaryBank:
         self.frame_symbol = bank_last_symbol(sf, data_symbols) - 1 - bank_lead(sf)
         self.enabled = self.frame_symbol >= 1
         self.frame_chip = sf >> 2
+        self.early_symbol = bank_early(sf)
+        self.early_on = self.early_symbol > 0 and self.frame_symbol >= 2 * self.early_symbol
+        self.early_hit = False
+        self.early_sent = False
         self.fingers = {}
         self.reference = 0
         self.done = False
@@ -554,6 +567,9 @@ class BoundaryBank:
             window.chips[position] = (re, im)
             window.count += 1
 
+        if (number == self.reference and self.early_on and index == self.early_symbol
+                and cis >= self.frame_chip):
+            self.early_hit = True
         if number == self.reference and index == self.frame_symbol and cis >= self.frame_chip:
             self.done = True
             self.done_cycle = cycle
@@ -566,6 +582,9 @@ class BoundaryBank:
         symbol is whole makes a pass, the lowest number first. Returns True
         when a pass was made."""
         if not self.armed or self.done or phase is None:
+            return False
+        # Decisions wait from the early point until its move is decided
+        if self.early_hit and not self.early_sent:
             return False
         phi = (phase - afc_phase) % 4096
         if self.dqpsk:
@@ -653,6 +672,15 @@ class BoundaryBank:
             if not self.missed[k] and (self.best is None or self.sums[k] > self.sums[self.best]):
                 self.best = k
         self.passes.append((window.tag, alt, self.best, number))
+
+    def early_command(self):
+        """One-chip move toward the best candidate at the early point, or None.
+        The sums go on, and the move shows in the flags as a step."""
+        self.early_sent = True
+        if self.transitions == 0 or self.best is None or self.overrun:
+            return None
+        delta = self.best - self.width - self.steps_seen
+        return (delta > 0) - (delta < 0) if delta != 0 else None
 
     def command(self):
         """Boundary move at the frame point, later positive, or None."""

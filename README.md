@@ -164,7 +164,7 @@ Acquisition, path search and reacquisition:
 - Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
 - Fade check after a move of the path (sweeps of the fade-with-move case): a return that falls just after the samples of one REACQ run, or late enough in them that the run misses the path, waits for the whole next run, and the erasure then ends 60 to 66 symbols after the return at SF 16 (the channel control guide, Fade check, gives the bound in M, N, K_r and the run latencies), so 1 to 6 symbols are erased past the 60 of the test (`top_fade_sweep_lock_4009`, `_3013`, `_3031`, `top_fade_sweep_reset_4028`, `_4060`, `_4082`, `_4088`, `_4146`, `_4150` and `_3034`). A fade-check move to a noise entry, which a run with an empty own cell allows, is undone only by a later run, and a moved finger on noise that passes its first lock test returns the channel to TRACK with its symbols decided until it misses F tests faintly (reasoned, not tested). While a move keeps the check open, the run placed before the move weighs its candidates against the old main finger's own cell, so a noise entry there can move the main role off the path (reasoned, not tested). A passing own cell closes the check at once in a run placed late enough after the opening, before the delay of that entry is known, so a moved main finger that leaves another path in those offsets gets no move there (reasoned, not tested). A run that read samples from before the check opened closes it with the main finger at `LOCK_MAX` when it plans no move, which a side-lobe finger can still reach at `LOCK_MAX` 4.
 - Fade check: erasure starts after max(2, `LOCK_MAX`/4) lock tests missed below the AGC target power since the last pass, so a fade that costs fewer tests leaves a flank finger's symbols to the REACQ runs, and a fade of one path while another stays can leave too few such misses (not tested). Near the lowest chip SNR at which the lock detector holds a path its finger can still miss that many, which no bench run from -5.5 dB upwards at SF 16 did.
-- Lock loss on steady paths: in sweeps of paths that never fade, every draw that still erased symbols also lost lock. Of 30 fresh draws on `1aaa195`, two did: one path at -5.3 dB chip SNR at SF 16 with `LOCK_MAX` 12, its stamp 4 chips off after the alignment (`top_lowsnr_single_path_3017`, not traced), and SF 4 with `LOCK_MAX` 8 and a second path 5.7 chips behind at 0.98 amplitude, where a lock test of eight symbol dumps clears the threshold by 16 to 19 % at the AGC target and the gain held at the hand-off leaves burst 1 at 0.95 of the target against 1.14 in burst 0 (`top_erase_sf4_lock8_two_paths_3024`). Of 60 fresh draws of that line on `ed88ce1`, 2 more lose lock in the same way, 10 after an alignment a chip off that matches the model of the step search, and 3 miss the unique word of burst 1. Three SF 4 draws of an earlier sweep missed a unique word, which is read from the main finger alone.
+- Lock loss on steady paths: in sweeps of paths that never fade, every draw that still erased symbols also lost lock. Of 30 fresh draws on `1aaa195`, two did: one path at -5.3 dB chip SNR at SF 16 with `LOCK_MAX` 12, its stamp 4 chips off after the alignment (`top_lowsnr_single_path_3017`, not traced), and SF 4 with `LOCK_MAX` 8 and a second path 5.7 chips behind at 0.98 amplitude, where a lock test of eight symbol dumps clears the threshold by 16 to 19 % at the AGC target and the gain held at the hand-off leaves burst 1 at 0.95 of the target against 1.14 in burst 0 (`top_erase_sf4_lock8_two_paths_3024`). Of 60 fresh draws of that line, 4 more lose lock in the same way and complete with erasures, and 3 miss the unique word of burst 1. The alignment at the unique word is still a chip off in 12 of 117 bursts, about twice the rate of the model of the step search with the second path counted as noise and mostly in burst 1 (not traced). Below SF 16 the boundary bank moves such a frame at its early point in data symbol 32, so none of them is truncated now, against 10 before. Three SF 4 draws of an earlier sweep missed a unique word, which is read from the main finger alone.
 - Reacquisition: the first REACQ run after a lock loss still correlates samples from before the fade, so when the coasting main finger has drifted half a chip the run gives a finger to the path's old place, and the timeout waits while that finger is locked (18 symbols in `top_event_reacq_timeout`). When that cell is above the old finger's own cell the finger also takes the main role, and one passing lock test then returns the channel to `TRACK` on it, so a path that has not come back there leaves noise decisions until the finger loses lock (reasoned from the rules, not seen in a test).
 - Flank move: a move pending when a pair release changes the main finger is not cancelled, the stamp's chip-period records restart at a move without erasure (not tested with a sample-rate offset), and the fade check's short runs replace the symbol-anchored runs in TRACK while it is open (second-path statistics not measured).
 - Combining at SF 4: a second path of 0.7 amplitude 3 chips behind keeps its finger, which the model puts at 2.0e-2 BER against 1.6e-2 for the main finger alone.
