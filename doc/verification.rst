@@ -2220,16 +2220,21 @@ burst is cut. Seeds 35 and 42 lose lock on the true frame in burst 1 and
 erase 260 and 331 symbols, as seed 3024 does.
 
 With the early point (symbol unit guide, Boundary bank) 53 of the 60 draws
-pass, and no burst is truncated. The bank moves the frame of every one of
-the 12 chip-off alignments by a chip at the early point, and the frame point
-then finds nothing left to move. Seeds 41 and 60 lose lock on the true frame
-later in burst 1, 646 and 172 symbols after the early move, and erase 140
-and 565 symbols, as seeds 35 and 42 do. ``top_erase_sf4_lock8_two_paths_align_11``
+pass, and no burst is truncated. The bank moves the frame of every one of the
+12 chip-off alignments by a chip at the early point, and the frame point then
+finds nothing left to move. Seeds 41 and 60 lose lock on the true frame later
+in burst 1, 646 and 172 symbols after the early move, and erase 140 and 565
+symbols, as seeds 35 and 42 do. ``top_erase_sf4_lock8_two_paths_align_11``
 (seed 11) fails on the RTL before the change, with burst 1 truncated and its
 code phase a chip early, and passes on it. Its bank replay checks the early
-move against the model. The scoreboard's K still counts the few boundaries
-decided while the bank waits at its early point, out of at least 30, so its
-bound can be slightly tighter than the rule of the interface specification.
+move against the model. At 3.3 and 8.5 chips (seeds 1 to 30) the early point
+keeps the three bursts whose alignment is a chip off, and the truncated bursts
+fall from 6 and 5 to 4 and 4. The burst 2 chips off at 3.3 chips (seed 20,
+burst 1) is still truncated, because the early move went one chip later rather
+than back, which was not traced. The scoreboard's K still counts the few
+boundaries decided while the bank waits at its early point, out of at least
+30, so its bound can be slightly tighter than the rule of the interface
+specification.
 
 Carrier
 ~~~~~~~
