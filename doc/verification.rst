@@ -2082,6 +2082,21 @@ from the RTL. No legal window would meet the rule for these codes, because
 the script gives 11.7, 13.0 and 17.5 for seeds 55, 141 and 124 at N = 64,
 the smallest ``ACQ.WINDOW``.
 
+``top_random_s325`` (DBPSK SF 11,932, a stored code of period 18, M = 128,
+N = 88, three paths) has a preamble above the formula but breaks the same
+rule. ``acq_self_noise.py`` gives 10.9 to 14.2 over the four sample phases
+against the T\ :sub:`1` of 16.45 that the test draws, and 11.4 to 16.0 at
+N = 40, the smallest window that rule 19 allows for this period. In a scratch
+build the strongest cell of the rounds on the burst read 11.3 to 23.5 times
+the mean, so level 1 passed 33 times, and the best candidate of 32 level-2
+runs read 14.9 to 23.0 against T\ :sub:`2` = 23.03. The 33rd candidate was
+handed off, and finger 0 started 292 chips before the unique word, inside the
+last preamble symbol. The first word symbol then has no reference on finger 0
+(Preamble length in the interface specification), and the 2-symbol word 0x3
+matched by chance on its second symbol and data symbol 0, one symbol late.
+The test scores the burst of a chance match as missed, and the seed is listed
+in ``dv/known_failing.list``.
+
 ``top_random_s88`` (Gold code of period 31, M = 128, N = 64, two paths) was
 traced with the draws that the random test made before it derived the FLL
 pull-in. Its 759-chip preamble then gave 16.5 to 21 from

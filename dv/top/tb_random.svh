@@ -1148,7 +1148,7 @@ class tb_random;
         "random: preamble %0d chips (%s, formula %0d), UW %0d symbols 0x%0h, %0d errors allowed, distance %0d, timeout %0d",
         settings.preamble_chips(), preamble_kind, settings.formula_chips(), settings.uw_length,
         settings.uw_pattern, settings.uw_max_err, uw_distance, settings.uw_timeout);
-    $display("random: %0d chips after the hand-off (pull-in %0d, preamble run %0d, reference %0d), preamble %0d chips before",
+    $display("random: %0d chips after the hand-off (pull-in %0d, preamble run %0d, reference %0d), preamble %0d chips as drawn without the run and reference terms",
              settings.after_handoff_chips(), settings.pull_in_chips(), settings.path_run_chips(),
              2 * settings.sf - 1, drawn_preamble_chips);
     begin

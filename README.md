@@ -159,7 +159,7 @@ Acquisition, path search and reacquisition:
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
 - One-symbol preamble (`top_event_one_symbol_preamble`): no whole preamble symbol lies on finger 0 ahead of the unique word, as the preamble length requires, so the word can match a symbol late and the burst is reported on a chance match.
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle, over the formula's N/2 = 32 chips at N = 64.
-- Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124, 141 and 317, where the model gives a peak below T1 at every legal window; the one burst that seed 55 receives is taken up in REACQ after a hand-off on the end of the burst before, and keeps the word that the FLL left on noise, 0.56 bin off, for which the interface specification gives no bound).
+- Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124, 141, 317 and 325, where the model gives a peak below T1 at every legal window; the one burst that seed 55 receives is taken up in REACQ after a hand-off on the end of the burst before, and keeps the word that the FLL left on noise, 0.56 bin off, for which the interface specification gives no bound). A hand-off that such a search makes late can leave no whole preamble symbol ahead of the unique word, and seed 325 is then reported on a chance match of its 2-symbol word one symbol late.
 - Cell saturation: `MAG_SHIFT` must follow the rule of the interface specification (Search threshold and the burst's own energy), or no cell can pass while the burst fills the filter. The random test derives it from its code, and software must do the same.
 - Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
 - Fade check after a move of the path (sweeps of the fade-with-move case): a return that falls just after the samples of one REACQ run, or late enough in them that the run misses the path, waits for the whole next run, and the erasure then ends 60 to 66 symbols after the return at SF 16 (the channel control guide, Fade check, gives the bound in M, N, K_r and the run latencies), so 1 to 6 symbols are erased past the 60 of the test (`top_fade_sweep_lock_4009`, `_3013`, `_3031`, `top_fade_sweep_reset_4028`, `_4060`, `_4082`, `_4088`, `_4146`, `_4150` and `_3034`). A fade-check move to a noise entry, which a run with an empty own cell allows, is undone only by a later run, and a moved finger on noise that passes its first lock test returns the channel to TRACK with its symbols decided until it misses F tests faintly (reasoned, not tested). While a move keeps the check open, the run placed before the move weighs its candidates against the old main finger's own cell, so a noise entry there can move the main role off the path (reasoned, not tested). A passing own cell closes the check at once in a run placed late enough after the opening, before the delay of that entry is known, so a moved main finger that leaves another path in those offsets gets no move there (reasoned, not tested). A run that read samples from before the check opened closes it with the main finger at `LOCK_MAX` when it plans no move, which a side-lobe finger can still reach at `LOCK_MAX` 4.
