@@ -159,7 +159,7 @@ Acquisition, path search and reacquisition:
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
 - One-symbol preamble (`top_event_one_symbol_preamble`): no whole preamble symbol lies on finger 0 ahead of the unique word, as the preamble length requires, so the word can match a symbol late and the burst is reported on a chance match.
 - `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle, over the formula's N/2 = 32 chips at N = 64.
-- Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124, 141 and 317, where the model gives a peak below T1 at every legal window; the one burst that seed 55 receives is taken up in REACQ after a hand-off on the end of the burst before, and keeps the word that the FLL left on noise, 0.56 bin off, for which the interface specification gives no bound).
+- Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124, 141, 317 and 325, where the model gives a peak below T1 at every legal window; the one burst that seed 55 receives is taken up in REACQ after a hand-off on the end of the burst before, and keeps the word that the FLL left on noise, 0.56 bin off, for which the interface specification gives no bound). A hand-off that such a search makes late can leave no whole preamble symbol ahead of the unique word, and seed 325 is then reported on a chance match of its 2-symbol word one symbol late.
 - Cell saturation: `MAG_SHIFT` must follow the rule of the interface specification (Search threshold and the burst's own energy), or no cell can pass while the burst fills the filter. The random test derives it from its code, and software must do the same.
 - Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
 - Fade check after a move of the path: a return late in the samples of a REACQ run that misses the path waits for the next run, so at SF 16, M = 512 and N = 256 the erasure ends up to 59 symbols after the return, one inside the 60 of the tests (`top_fade_sweep_reset_4060`, `_4150`), and a move to a noise entry, which a run with an empty own cell allows, is undone only by a later run (channel control guide, Fade check and Limitations).
