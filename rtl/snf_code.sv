@@ -38,6 +38,7 @@ module snf_code
   localparam int REQ_W = $clog2(NUM_REQS);
   localparam int REQ_JUMP = NUM_GENS;
   localparam int MIN_DEGREE = 2;
+  localparam int STEP_COUNTS = 3;
 
   // Decode the configuration
   logic [LFSR_W-1:0] mask;
@@ -72,34 +73,44 @@ module snf_code
   assign cfg_ok = cfg_legal && !i_cfg_update;
 
   // Period and symbol constants, one cycle behind the configuration
-  logic [CODE_PHASE_W-1:0]                  period_last_r;
-  logic [CODE_PHASE_W-1:0]                  period_second_r;
-  logic                                     period_one_r;
-  logic [ CODE_ADDR_W-1:0]                  last_word_r;
-  logic [       SUM_W-1:0]                  sf_wide;
-  logic [       SUM_W-1:0]                  delta;
-  logic [ SYM_INDEX_W-1:0]                  index_offset;
-  logic [       WRAPS-1:0][      SUM_W-1:0] wrap_offset_r;
-  logic [       WRAPS-1:0][SYM_INDEX_W-1:0] index_step_r;
+  logic [CODE_PHASE_W-1:0]                             period_last_r;
+  logic [CODE_PHASE_W-1:0]                             period_second_r;
+  logic                                                period_one_r;
+  logic [ CODE_ADDR_W-1:0]                             last_word_r;
+  logic [       SUM_W-1:0]                             sf_wide;
+  logic [       SUM_W-1:0]                             delta;
+  logic [ SYM_INDEX_W-1:0]                             index_offset;
+  logic [       WRAPS-1:0][      SUM_W-1:0]            wrap_base;
+  logic [       WRAPS-1:0][STEP_COUNTS-1:0][SUM_W-1:0] wrap_offset_r;
+  logic [       WRAPS-1:0][SYM_INDEX_W-1:0]            index_step_r;
 
   assign sf_wide = SUM_W'(i_cfg.sf);
   assign delta = i_sym_phase.valid ? SUM_W'(i_sym_phase.delta) : '0;
   assign index_offset = i_sym_phase.valid ? i_sym_phase.index_offset : '0;
 
-  // Wrap candidates k = +1, 0, -1, -2: k * SF - delta and index_offset - k.
+  // Wrap candidates k = +1, 0, -1, -2: k * SF - delta and index_offset - k
+  assign wrap_base[0] = sf_wide - delta;
+  assign wrap_base[1] = -delta;
+  assign wrap_base[2] = -sf_wide - delta;
+  assign wrap_base[3] = -(sf_wide << 1) - delta;
+
+  // Add each step count of 0 to 2 ahead, so the generators add no step count
+  // after their slew decides it.
   always_ff @(posedge i_clk) begin
-    period_last_r    <= i_cfg.code_period - CODE_PHASE_W'(1);
-    period_second_r  <= i_cfg.code_period - CODE_PHASE_W'(2);
-    period_one_r     <= (i_cfg.code_period == CODE_PHASE_W'(1));
-    last_word_r      <= CODE_ADDR_W'((i_cfg.code_period - CODE_PHASE_W'(1)) >> BIT_W);
-    wrap_offset_r[0] <= sf_wide - delta;
-    wrap_offset_r[1] <= -delta;
-    wrap_offset_r[2] <= -sf_wide - delta;
-    wrap_offset_r[3] <= -(sf_wide << 1) - delta;
-    index_step_r[0]  <= index_offset - SYM_INDEX_W'(1);
-    index_step_r[1]  <= index_offset;
-    index_step_r[2]  <= index_offset + SYM_INDEX_W'(1);
-    index_step_r[3]  <= index_offset + SYM_INDEX_W'(2);
+    for (int k = 0; k < WRAPS; k++) begin
+      for (int s = 0; s < STEP_COUNTS; s++) wrap_offset_r[k][s] <= wrap_base[k] + SUM_W'(s);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    period_last_r   <= i_cfg.code_period - CODE_PHASE_W'(1);
+    period_second_r <= i_cfg.code_period - CODE_PHASE_W'(2);
+    period_one_r    <= (i_cfg.code_period == CODE_PHASE_W'(1));
+    last_word_r     <= CODE_ADDR_W'((i_cfg.code_period - CODE_PHASE_W'(1)) >> BIT_W);
+    index_step_r[0] <= index_offset - SYM_INDEX_W'(1);
+    index_step_r[1] <= index_offset;
+    index_step_r[2] <= index_offset + SYM_INDEX_W'(1);
+    index_step_r[3] <= index_offset + SYM_INDEX_W'(2);
   end
 
   // Head words of the stored code, kept equal to RAM words 0 and 1
@@ -281,6 +292,8 @@ module snf_code
   logic [NUM_GENS-1:0][ CODE_WORD_W-1:0] step_next_word;
   logic [NUM_GENS-1:0]                   step_next_valid;
   logic [NUM_GENS-1:0][      SLEW_W-1:0] step_slew;
+  logic [NUM_GENS-1:0]                   step_slew_zero;
+  logic [NUM_GENS-1:0]                   step_slew_one;
   logic [NUM_GENS-1:0][             1:0] pair;
   logic [   GEN_W-1:0]                   source;
 
@@ -296,6 +309,8 @@ module snf_code
     logic        [ CODE_WORD_W-1:0] load_next_word;
     logic                           load_next_valid;
     logic signed [      SLEW_W-1:0] load_slew;
+    logic                           load_slew_zero;
+    logic                           load_slew_one;
 
     // Load from the jump engine or the copy source
     always_comb begin
@@ -309,6 +324,8 @@ module snf_code
         load_next_word   = jump_next_word;
         load_next_valid  = jump_next_valid;
         load_slew        = '0;
+        load_slew_zero   = 1'b1;
+        load_slew_one    = 1'b0;
       end else begin
         load_lfsr_a      = step_lfsr_a[source];
         load_lfsr_b      = step_lfsr_b[source];
@@ -319,6 +336,8 @@ module snf_code
         load_next_word   = step_next_word[source];
         load_next_valid  = step_next_valid[source];
         load_slew        = step_slew[source];
+        load_slew_zero   = step_slew_zero[source];
+        load_slew_one    = step_slew_one[source];
       end
     end
 
@@ -364,6 +383,8 @@ module snf_code
         .i_load_next_word  (load_next_word),
         .i_load_next_valid (load_next_valid),
         .i_load_slew       (load_slew),
+        .i_load_slew_zero  (load_slew_zero),
+        .i_load_slew_one   (load_slew_one),
         .i_fill_valid      (read_valid_r),
         .i_fill_addr       (read_addr_r),
         .i_fill_data       (read_data),
@@ -380,7 +401,9 @@ module snf_code
         .o_step_cur_word   (step_cur_word[g]),
         .o_step_next_word  (step_next_word[g]),
         .o_step_next_valid (step_next_valid[g]),
-        .o_step_slew       (step_slew[g])
+        .o_step_slew       (step_slew[g]),
+        .o_step_slew_zero  (step_slew_zero[g]),
+        .o_step_slew_one   (step_slew_one[g])
     );
   end
 

@@ -10,24 +10,24 @@ module snf_code_gen
     input logic i_rst_n,
 
     // Configuration, decoded in snf_code
-    input logic                                     i_stored,
-    input logic [      LFSR_W-1:0]                  i_poly_a,
-    input logic [      LFSR_W-1:0]                  i_poly_b,
-    input logic [      LFSR_W-1:0]                  i_top,
-    input logic [      LFSR_W-1:0]                  i_fill_a,
-    input logic [      LFSR_W-1:0]                  i_fill_b,
-    input logic [      LFSR_W-1:0]                  i_fill_a_step,
-    input logic [      LFSR_W-1:0]                  i_fill_b_step,
-    input logic [CODE_PHASE_W-1:0]                  i_period,
-    input logic [CODE_PHASE_W-1:0]                  i_period_last,
-    input logic [CODE_PHASE_W-1:0]                  i_period_second,
-    input logic                                     i_period_one,
-    input logic [ CODE_ADDR_W-1:0]                  i_last_word,
-    input logic [        SF_W-1:0]                  i_sf,
-    input logic [        SF_W-1:0]                  i_sym_mid,
-    input logic [             3:0][      SUM_W-1:0] i_wrap_offset,
-    input logic [             3:0][SYM_INDEX_W-1:0] i_index_step,
-    input logic                                     i_cfg_ok,
+    input logic                                                i_stored,
+    input logic [      LFSR_W-1:0]                             i_poly_a,
+    input logic [      LFSR_W-1:0]                             i_poly_b,
+    input logic [      LFSR_W-1:0]                             i_top,
+    input logic [      LFSR_W-1:0]                             i_fill_a,
+    input logic [      LFSR_W-1:0]                             i_fill_b,
+    input logic [      LFSR_W-1:0]                             i_fill_a_step,
+    input logic [      LFSR_W-1:0]                             i_fill_b_step,
+    input logic [CODE_PHASE_W-1:0]                             i_period,
+    input logic [CODE_PHASE_W-1:0]                             i_period_last,
+    input logic [CODE_PHASE_W-1:0]                             i_period_second,
+    input logic                                                i_period_one,
+    input logic [ CODE_ADDR_W-1:0]                             i_last_word,
+    input logic [        SF_W-1:0]                             i_sf,
+    input logic [        SF_W-1:0]                             i_sym_mid,
+    input logic [             3:0][            2:0][SUM_W-1:0] i_wrap_offset,
+    input logic [             3:0][SYM_INDEX_W-1:0]            i_index_step,
+    input logic                                                i_cfg_ok,
 
     // Head words of the stored code
     input logic [CODE_WORD_W-1:0] i_head0,
@@ -50,6 +50,8 @@ module snf_code_gen
     input logic        [ CODE_WORD_W-1:0] i_load_next_word,
     input logic                           i_load_next_valid,
     input logic signed [      SLEW_W-1:0] i_load_slew,
+    input logic                           i_load_slew_zero,
+    input logic                           i_load_slew_one,
 
     // Stored code reads and writes
     input  logic                          i_fill_valid,
@@ -72,11 +74,14 @@ module snf_code_gen
     output logic        [ CODE_WORD_W-1:0] o_step_cur_word,
     output logic        [ CODE_WORD_W-1:0] o_step_next_word,
     output logic                           o_step_next_valid,
-    output logic signed [      SLEW_W-1:0] o_step_slew
+    output logic signed [      SLEW_W-1:0] o_step_slew,
+    output logic                           o_step_slew_zero,
+    output logic                           o_step_slew_one
 );
 
   localparam int BIT_W = $clog2(CODE_WORD_W);
   localparam int WRAPS = 4;
+  localparam int STEP_COUNTS = 3;
 
   // State
   logic        [      LFSR_W-1:0] lfsr_a_r;
@@ -88,6 +93,8 @@ module snf_code_gen
   logic        [ CODE_WORD_W-1:0] next_word_r;
   logic                           next_valid_r;
   logic signed [      SLEW_W-1:0] slew_r;
+  logic                           slew_zero_r;
+  logic                           slew_one_r;
 
   logic        [      LFSR_W-1:0] lfsr_a_nxt;
   logic        [      LFSR_W-1:0] lfsr_b_nxt;
@@ -98,6 +105,8 @@ module snf_code_gen
   logic        [ CODE_WORD_W-1:0] next_word_nxt;
   logic                           next_valid_nxt;
   logic signed [      SLEW_W-1:0] slew_nxt;
+  logic                           slew_zero_nxt;
+  logic                           slew_one_nxt;
 
   // Steps of this cycle
   logic        [             1:0] steps;
@@ -107,8 +116,8 @@ module snf_code_gen
   logic                           slew_last;
 
   assign slew_negative = slew_r[SLEW_W-1];
-  assign slew_positive = !slew_negative && (slew_r != '0);
-  assign slew_last = (slew_r == SLEW_W'(1));
+  assign slew_positive = !slew_negative && !slew_zero_r;
+  assign slew_last = slew_one_r;
 
   always_comb begin
     steps = {1'b0, i_strobe};
@@ -179,29 +188,54 @@ module snf_code_gen
       lfsr_b_r, i_poly_b, i_top, i_fill_b, i_fill_b_step, steps, at_last, at_second, i_period_one
   );
 
-  // Chip in symbol and symbol index, with the symbol phase command
-  logic signed [WRAPS-1:0][SUM_W-1:0] wrap_sum;
+  // Chip in symbol and symbol index, with the symbol phase command. Every
+  // step count has its own sums, and the count picks one at the end because
+  // it waits on the pending slew.
+  logic signed [STEP_COUNTS-1:0][WRAPS-1:0][SUM_W-1:0] wrap_sum;
+  logic [STEP_COUNTS-1:0][1:0] wrap_select;
+  logic [STEP_COUNTS-1:0][SF_W-1:0] chip_in_sym_count;
+  logic [STEP_COUNTS-1:0][SYM_INDEX_W-1:0] sym_index_count;
   logic [WRAPS-1:0][SYM_INDEX_W-1:0] index_sum;
-  logic [1:0] wrap_select;
   logic [SF_W-1:0] chip_in_sym_step;
   logic [SYM_INDEX_W-1:0] sym_index_step;
 
   always_comb begin
     for (int k = 0; k < WRAPS; k++) begin
-      wrap_sum[k]  = SUM_W'(chip_in_sym_r) + SUM_W'(steps) + i_wrap_offset[k];
       index_sum[k] = sym_index_r + i_index_step[k];
+      for (int s = 0; s < STEP_COUNTS; s++) begin
+        wrap_sum[s][k] = SUM_W'(chip_in_sym_r) + i_wrap_offset[k][s];
+      end
     end
   end
 
   always_comb begin
-    if (wrap_sum[1][SUM_W-1]) wrap_select = 2'd0;
-    else if (wrap_sum[2][SUM_W-1]) wrap_select = 2'd1;
-    else if (wrap_sum[3][SUM_W-1]) wrap_select = 2'd2;
-    else wrap_select = 2'd3;
+    for (int s = 0; s < STEP_COUNTS; s++) begin
+      if (wrap_sum[s][1][SUM_W-1]) wrap_select[s] = 2'd0;
+      else if (wrap_sum[s][2][SUM_W-1]) wrap_select[s] = 2'd1;
+      else if (wrap_sum[s][3][SUM_W-1]) wrap_select[s] = 2'd2;
+      else wrap_select[s] = 2'd3;
+      chip_in_sym_count[s] = wrap_sum[s][wrap_select[s]][SF_W-1:0];
+      sym_index_count[s]   = index_sum[wrap_select[s]];
+    end
   end
 
-  assign chip_in_sym_step = wrap_sum[wrap_select][SF_W-1:0];
-  assign sym_index_step   = index_sum[wrap_select];
+  // Pick the step count
+  always_comb begin
+    case (steps)
+      2'd1: begin
+        chip_in_sym_step = chip_in_sym_count[1];
+        sym_index_step   = sym_index_count[1];
+      end
+      2'd2: begin
+        chip_in_sym_step = chip_in_sym_count[2];
+        sym_index_step   = sym_index_count[2];
+      end
+      default: begin
+        chip_in_sym_step = chip_in_sym_count[0];
+        sym_index_step   = sym_index_count[0];
+      end
+    endcase
+  end
 
   // Prefetch buffer
   logic [CODE_ADDR_W-1:0] cur_addr;
@@ -254,6 +288,34 @@ module snf_code_gen
   assign o_step_next_valid  = next_valid_step;
   assign o_step_slew        = i_slew_valid ? slew_r + SLEW_W'(i_slew) : slew_r - slew_used;
 
+  // Flag a stepped slew of 0 or 1. Without a slew command the flags come from
+  // compares of the old slew, so they do not wait on the subtraction.
+  always_comb begin
+    if (i_slew_valid) begin
+      o_step_slew_zero = (o_step_slew == '0);
+      o_step_slew_one  = (o_step_slew == SLEW_W'(1));
+    end else begin
+      case (slew_used)
+        SLEW_W'(1): begin
+          o_step_slew_zero = slew_one_r;
+          o_step_slew_one  = (slew_r == SLEW_W'(2));
+        end
+        SLEW_W'(2): begin
+          o_step_slew_zero = (slew_r == SLEW_W'(2));
+          o_step_slew_one  = (slew_r == SLEW_W'(3));
+        end
+        -SLEW_W'(1): begin
+          o_step_slew_zero = (slew_r == -SLEW_W'(1));
+          o_step_slew_one  = slew_zero_r;
+        end
+        default: begin
+          o_step_slew_zero = slew_zero_r;
+          o_step_slew_one  = slew_one_r;
+        end
+      endcase
+    end
+  end
+
   // Select the next state. A reload puts word 1 behind word 0 even for a
   // period of one word, where the next word is never read.
   logic [CODE_WORD_W-1:0] cur_word_sel;
@@ -273,6 +335,8 @@ module snf_code_gen
       next_word_sel   = i_head1;
       next_valid_sel  = 1'b1;
       slew_nxt        = '0;
+      slew_zero_nxt   = 1'b1;
+      slew_one_nxt    = 1'b0;
     end else if (i_load) begin
       lfsr_a_nxt      = i_load_lfsr_a;
       lfsr_b_nxt      = i_load_lfsr_b;
@@ -283,6 +347,8 @@ module snf_code_gen
       next_word_sel   = i_load_next_word;
       next_valid_sel  = i_load_next_valid;
       slew_nxt        = i_load_slew;
+      slew_zero_nxt   = i_load_slew_zero;
+      slew_one_nxt    = i_load_slew_one;
     end else if (i_hold) begin
       lfsr_a_nxt      = lfsr_a_r;
       lfsr_b_nxt      = lfsr_b_r;
@@ -293,6 +359,8 @@ module snf_code_gen
       next_word_sel   = next_word_r;
       next_valid_sel  = next_valid_r;
       slew_nxt        = slew_r;
+      slew_zero_nxt   = slew_zero_r;
+      slew_one_nxt    = slew_one_r;
     end else begin
       lfsr_a_nxt      = lfsr_a_step;
       lfsr_b_nxt      = lfsr_b_step;
@@ -303,6 +371,8 @@ module snf_code_gen
       next_word_sel   = next_word_step;
       next_valid_sel  = next_valid_step;
       slew_nxt        = o_step_slew;
+      slew_zero_nxt   = o_step_slew_zero;
+      slew_one_nxt    = o_step_slew_one;
     end
   end
 
@@ -338,6 +408,8 @@ module snf_code_gen
       sym_index_r   <= '0;
       next_valid_r  <= 1'b0;
       slew_r        <= '0;
+      slew_zero_r   <= 1'b1;
+      slew_one_r    <= 1'b0;
     end else begin
       lfsr_a_r      <= lfsr_a_nxt;
       lfsr_b_r      <= lfsr_b_nxt;
@@ -346,6 +418,8 @@ module snf_code_gen
       sym_index_r   <= sym_index_nxt;
       next_valid_r  <= next_valid_nxt;
       slew_r        <= slew_nxt;
+      slew_zero_r   <= slew_zero_nxt;
+      slew_one_r    <= slew_one_nxt;
     end
   end
 
@@ -412,6 +486,12 @@ module snf_code_gen
   a_one_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_load && i_slew_valid))
   else $error("snf_code_gen: load and slew in one cycle");
+
+  // Slew flags match the slew
+  a_slew_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (slew_zero_r == (slew_r == '0)) && (slew_one_r == (slew_r == SLEW_W'(1))))
+  else $error("snf_code_gen: slew flags %0d %0d for slew %0d", slew_zero_r, slew_one_r, slew_r);
 
   // Pending slew fits its counter
   a_slew_overflow :
