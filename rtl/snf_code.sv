@@ -294,10 +294,26 @@ module snf_code
   logic [NUM_GENS-1:0][      SLEW_W-1:0] step_slew;
   logic [NUM_GENS-1:0]                   step_slew_zero;
   logic [NUM_GENS-1:0]                   step_slew_one;
+  logic [NUM_GENS-1:0]                   step_write_cur;
+  logic [NUM_GENS-1:0]                   step_write_next;
+  logic [NUM_GENS-1:0]                   step_fill_next;
   logic [NUM_GENS-1:0][             1:0] pair;
   logic [   GEN_W-1:0]                   source;
 
   assign source = i_cmd.source;
+
+  // Match the write and the read data against the words of a jump load
+  logic [CODE_ADDR_W-1:0] jump_cur_addr;
+  logic [CODE_ADDR_W-1:0] jump_next_addr;
+  logic                   jump_write_cur;
+  logic                   jump_write_next;
+  logic                   jump_fill_next;
+
+  assign jump_cur_addr   = jump_epoch[BIT_W+:CODE_ADDR_W];
+  assign jump_next_addr  = (jump_cur_addr == last_word_r) ? '0 : jump_cur_addr + CODE_ADDR_W'(1);
+  assign jump_write_cur  = i_code_write.valid && (i_code_write.addr == jump_cur_addr);
+  assign jump_write_next = i_code_write.valid && (i_code_write.addr == jump_next_addr);
+  assign jump_fill_next  = read_valid_r && (read_addr_r == jump_next_addr);
 
   for (genvar g = 0; g < NUM_GENS; g++) begin : g_gen
     logic        [      LFSR_W-1:0] load_lfsr_a;
@@ -311,6 +327,9 @@ module snf_code
     logic signed [      SLEW_W-1:0] load_slew;
     logic                           load_slew_zero;
     logic                           load_slew_one;
+    logic                           load_write_cur;
+    logic                           load_write_next;
+    logic                           load_fill_next;
 
     // Load from the jump engine or the copy source
     always_comb begin
@@ -326,6 +345,9 @@ module snf_code
         load_slew        = '0;
         load_slew_zero   = 1'b1;
         load_slew_one    = 1'b0;
+        load_write_cur   = jump_write_cur;
+        load_write_next  = jump_write_next;
+        load_fill_next   = jump_fill_next;
       end else begin
         load_lfsr_a      = step_lfsr_a[source];
         load_lfsr_b      = step_lfsr_b[source];
@@ -338,6 +360,9 @@ module snf_code
         load_slew        = step_slew[source];
         load_slew_zero   = step_slew_zero[source];
         load_slew_one    = step_slew_one[source];
+        load_write_cur   = step_write_cur[source];
+        load_write_next  = step_write_next[source];
+        load_fill_next   = step_fill_next[source];
       end
     end
 
@@ -385,6 +410,9 @@ module snf_code
         .i_load_slew       (load_slew),
         .i_load_slew_zero  (load_slew_zero),
         .i_load_slew_one   (load_slew_one),
+        .i_load_write_cur  (load_write_cur),
+        .i_load_write_next (load_write_next),
+        .i_load_fill_next  (load_fill_next),
         .i_fill_valid      (read_valid_r),
         .i_fill_addr       (read_addr_r),
         .i_fill_data       (read_data),
@@ -403,7 +431,10 @@ module snf_code
         .o_step_next_valid (step_next_valid[g]),
         .o_step_slew       (step_slew[g]),
         .o_step_slew_zero  (step_slew_zero[g]),
-        .o_step_slew_one   (step_slew_one[g])
+        .o_step_slew_one   (step_slew_one[g]),
+        .o_step_write_cur  (step_write_cur[g]),
+        .o_step_write_next (step_write_next[g]),
+        .o_step_fill_next  (step_fill_next[g])
     );
   end
 

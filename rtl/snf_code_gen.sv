@@ -52,6 +52,9 @@ module snf_code_gen
     input logic signed [      SLEW_W-1:0] i_load_slew,
     input logic                           i_load_slew_zero,
     input logic                           i_load_slew_one,
+    input logic                           i_load_write_cur,
+    input logic                           i_load_write_next,
+    input logic                           i_load_fill_next,
 
     // Stored code reads and writes
     input  logic                          i_fill_valid,
@@ -76,7 +79,10 @@ module snf_code_gen
     output logic                           o_step_next_valid,
     output logic signed [      SLEW_W-1:0] o_step_slew,
     output logic                           o_step_slew_zero,
-    output logic                           o_step_slew_one
+    output logic                           o_step_slew_one,
+    output logic                           o_step_write_cur,
+    output logic                           o_step_write_next,
+    output logic                           o_step_fill_next
 );
 
   localparam int BIT_W = $clog2(CODE_WORD_W);
@@ -240,7 +246,6 @@ module snf_code_gen
   // Prefetch buffer
   logic [CODE_ADDR_W-1:0] cur_addr;
   logic [CODE_ADDR_W-1:0] next_addr;
-  logic [CODE_ADDR_W-1:0] step_addr;
   logic [CODE_ADDR_W-1:0] after_addr;
   logic                   crossing;
   logic                   via_next;
@@ -256,9 +261,42 @@ module snf_code_gen
   assign cur_addr   = epoch_r[BIT_W+:CODE_ADDR_W];
   assign next_addr  = following(cur_addr, i_last_word);
   assign after_addr = following(next_addr, i_last_word);
-  assign step_addr  = epoch_step[BIT_W+:CODE_ADDR_W];
-  assign crossing   = (step_addr != cur_addr);
-  assign via_next   = crossing && (step_addr == next_addr);
+
+  // Find the word crossing of each step count from the old epoch. A step
+  // that wraps the period lands in word 0, and any other step moves on by
+  // one word when it carries out of the chip bits.
+  logic cur_is_zero;
+  logic next_is_zero;
+  logic next_follows;
+  logic wrap_one;
+  logic wrap_two;
+  logic carry_one;
+  logic carry_two;
+
+  assign cur_is_zero  = (cur_addr == '0);
+  assign next_is_zero = (next_addr == '0);
+  assign next_follows = (next_addr == cur_addr + CODE_ADDR_W'(1));
+  assign wrap_one     = at_last;
+  assign wrap_two     = at_last || at_second;
+  assign carry_one    = &epoch_r[BIT_W-1:0];
+  assign carry_two    = &epoch_r[BIT_W-1:1];
+
+  always_comb begin
+    case (steps)
+      2'd1: begin
+        crossing = wrap_one ? !cur_is_zero : carry_one;
+        via_next = wrap_one ? (!cur_is_zero && next_is_zero) : (carry_one && next_follows);
+      end
+      2'd2: begin
+        crossing = wrap_two ? !cur_is_zero : carry_two;
+        via_next = wrap_two ? (!cur_is_zero && next_is_zero) : (carry_two && next_follows);
+      end
+      default: begin
+        crossing = 1'b0;
+        via_next = 1'b0;
+      end
+    endcase
+  end
 
   // Move to the next word on a crossing. Words 0 and 1 come from the head
   // registers, so a period wrap never waits for the RAM.
@@ -277,6 +315,48 @@ module snf_code_gen
     end
   end
 
+  // Match the write and the read data against every word the buffers can
+  // hold next, ahead of the choice of the next state. The addresses after a
+  // wrap are word 0 and the word after it.
+  logic [CODE_ADDR_W-1:0] wrap_next_addr;
+  logic                   write_at_cur;
+  logic                   write_at_next;
+  logic                   write_at_after;
+  logic                   write_at_wrap;
+  logic                   write_at_wrap_next;
+  logic                   fill_at_next;
+  logic                   fill_at_after;
+  logic                   fill_at_wrap_next;
+  logic                   step_write_cur;
+  logic                   step_write_next;
+  logic                   step_fill_next;
+
+  assign wrap_next_addr     = following('0, i_last_word);
+  assign write_at_cur       = i_write.valid && (i_write.addr == cur_addr);
+  assign write_at_next      = i_write.valid && (i_write.addr == next_addr);
+  assign write_at_after     = i_write.valid && (i_write.addr == after_addr);
+  assign write_at_wrap      = i_write.valid && (i_write.addr == '0);
+  assign write_at_wrap_next = i_write.valid && (i_write.addr == wrap_next_addr);
+  assign fill_at_next       = i_fill_valid && (i_fill_addr == next_addr);
+  assign fill_at_after      = i_fill_valid && (i_fill_addr == after_addr);
+  assign fill_at_wrap_next  = i_fill_valid && (i_fill_addr == wrap_next_addr);
+
+  always_comb begin
+    if (via_next) begin
+      step_write_cur  = write_at_next;
+      step_write_next = write_at_after;
+      step_fill_next  = fill_at_after;
+    end else if (crossing) begin
+      step_write_cur  = write_at_wrap;
+      step_write_next = write_at_wrap_next;
+      step_fill_next  = fill_at_wrap_next;
+    end else begin
+      step_write_cur  = write_at_cur;
+      step_write_next = write_at_next;
+      step_fill_next  = fill_at_next;
+    end
+  end
+
   // Exports for a copy
   assign o_step_lfsr_a      = lfsr_a_step;
   assign o_step_lfsr_b      = lfsr_b_step;
@@ -286,6 +366,9 @@ module snf_code_gen
   assign o_step_cur_word    = cur_word_step;
   assign o_step_next_word   = next_word_step;
   assign o_step_next_valid  = next_valid_step;
+  assign o_step_write_cur   = step_write_cur;
+  assign o_step_write_next  = step_write_next;
+  assign o_step_fill_next   = step_fill_next;
   assign o_step_slew        = i_slew_valid ? slew_r + SLEW_W'(i_slew) : slew_r - slew_used;
 
   // Flag a stepped slew of 0 or 1. Without a slew command the flags come from
@@ -321,8 +404,9 @@ module snf_code_gen
   logic [CODE_WORD_W-1:0] cur_word_sel;
   logic [CODE_WORD_W-1:0] next_word_sel;
   logic                   next_valid_sel;
-  logic [CODE_ADDR_W-1:0] cur_addr_sel;
-  logic [CODE_ADDR_W-1:0] next_addr_sel;
+  logic                   write_cur_sel;
+  logic                   write_next_sel;
+  logic                   fill_next_sel;
 
   always_comb begin
     if (i_reload) begin
@@ -334,6 +418,9 @@ module snf_code_gen
       cur_word_sel    = i_head0;
       next_word_sel   = i_head1;
       next_valid_sel  = 1'b1;
+      write_cur_sel   = write_at_wrap;
+      write_next_sel  = write_at_wrap_next;
+      fill_next_sel   = fill_at_wrap_next;
       slew_nxt        = '0;
       slew_zero_nxt   = 1'b1;
       slew_one_nxt    = 1'b0;
@@ -346,6 +433,9 @@ module snf_code_gen
       cur_word_sel    = i_load_cur_word;
       next_word_sel   = i_load_next_word;
       next_valid_sel  = i_load_next_valid;
+      write_cur_sel   = i_load_write_cur;
+      write_next_sel  = i_load_write_next;
+      fill_next_sel   = i_load_fill_next;
       slew_nxt        = i_load_slew;
       slew_zero_nxt   = i_load_slew_zero;
       slew_one_nxt    = i_load_slew_one;
@@ -358,6 +448,9 @@ module snf_code_gen
       cur_word_sel    = cur_word_r;
       next_word_sel   = next_word_r;
       next_valid_sel  = next_valid_r;
+      write_cur_sel   = write_at_cur;
+      write_next_sel  = write_at_next;
+      fill_next_sel   = fill_at_next;
       slew_nxt        = slew_r;
       slew_zero_nxt   = slew_zero_r;
       slew_one_nxt    = slew_one_r;
@@ -370,6 +463,9 @@ module snf_code_gen
       cur_word_sel    = cur_word_step;
       next_word_sel   = next_word_step;
       next_valid_sel  = next_valid_step;
+      write_cur_sel   = step_write_cur;
+      write_next_sel  = step_write_next;
+      fill_next_sel   = step_fill_next;
       slew_nxt        = o_step_slew;
       slew_zero_nxt   = o_step_slew_zero;
       slew_one_nxt    = o_step_slew_one;
@@ -378,22 +474,19 @@ module snf_code_gen
 
   // Take read data and snoop writes on the new buffer. A write of fewer than eight bytes leaves an
   // empty next buffer empty, so the buffer reads the merged word from the RAM.
-  assign cur_addr_sel  = epoch_nxt[BIT_W+:CODE_ADDR_W];
-  assign next_addr_sel = following(cur_addr_sel, i_last_word);
-
   always_comb begin
     cur_word_nxt   = cur_word_sel;
     next_word_nxt  = next_word_sel;
     next_valid_nxt = next_valid_sel;
-    if (!next_valid_sel && i_fill_valid && (i_fill_addr == next_addr_sel)) begin
+    if (!next_valid_sel && fill_next_sel) begin
       next_word_nxt  = i_fill_data;
       next_valid_nxt = 1'b1;
     end
-    if (i_write.valid && (i_write.addr == next_addr_sel)) begin
+    if (write_next_sel) begin
       next_word_nxt = code_merge(next_word_nxt, i_write.data, i_write.strb);
       if (&i_write.strb) next_valid_nxt = 1'b1;
     end
-    if (i_write.valid && (i_write.addr == cur_addr_sel)) begin
+    if (write_cur_sel) begin
       cur_word_nxt = code_merge(cur_word_sel, i_write.data, i_write.strb);
     end
   end
