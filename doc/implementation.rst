@@ -521,6 +521,15 @@ synthesized again after a change, and the later row is the current figure.
      - 4,769.2
      - 234.1
      - ``0f14102``
+   * - ``snf_code``
+     - 0
+     - 0
+     - +359.7
+     - 45,178
+     - 1
+     - 5,438.8
+     - 234.1
+     - ``5f75260``
    * - ``snf_acq``
      - 0
      - 0
@@ -1377,9 +1386,19 @@ and the averaged carrier check, gave -15.4 ps (TNS -94.3 ps, 1,432,159 cells
 and 29 macros). Its five worst endpoints (-15.4 to -7.6 ps) are
 ``chip_in_sym_r`` of code generators 1 and 4, reached from ``slew_r`` of
 generator 3 through the next-state export that a copy loads in the same
-cycle, the path that met the target by +0.6 ps on ``402635f``. Registering
-the copy would remove it, but the copied state must then be stepped once
-more, which was not built. The unique-word, product-buffer, carrier-shift
+cycle, the path that met the target by +0.6 ps on ``402635f``. The copy
+still loads in the cycle of the command, because a copy that is visible in
+the next cycle needs the source's step in the same cycle, whatever is
+registered. Commits ``a607d44`` and ``5f75260`` shorten the step instead.
+Each generator keeps registered flags for a pending slew of 0 and of 1, so
+the step count needs no reduction of the 26-bit slew. It forms the
+chip-in-symbol sums and the word crossing for a step of one and of two chips
+from its old state and picks one by the count at the end, and it matches
+the code write and the read data against every word its buffers can hold
+next before the next state is chosen. ``make synth DESIGN=snf_code`` gives
++359.7 ps with 45,178 cells on ``5f75260`` against +289.8 ps with 40,867
+cells on ``ed88ce1``, both reached from input ports. No whole-top run has
+been made on these commits. The unique-word, product-buffer, carrier-shift
 and later fade-check merges came after this run and were synthesized unit by
 unit: ``snf_dwell`` +46.4 ps (58,173 cells) on ``1aeaaf2``, ``snf_burst``
 +401.2 ps and ``snf_finger`` +148.4 ps on ``692f766``.

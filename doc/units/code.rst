@@ -420,3 +420,8 @@ are listed in ``dv/unit/code.tests`` and each runs in under three seconds.
      - Slews both ways, symbol phase commands, reference chips
    * - ``code_cfg_reload``
      - Updates between Gold and stored configurations, some during a jump
+   * - ``code_copy_chain``
+     - Commands in most cycles, mostly copies. Each phase must reach a set
+       number of copies from a generator copied in the cycle before and, in
+       stored mode, of copies while the source moves into a new word or
+       while one of its buffered words is written.

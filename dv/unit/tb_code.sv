@@ -29,6 +29,9 @@ module tb_code;
     int write_percent;
     int strobe_percent;
     bit upper_bits;
+    int min_copy_chains;
+    int min_copy_crossings;
+    int min_copy_snoops;
   } phase_t;
 
   typedef struct {
@@ -114,6 +117,9 @@ module tb_code;
     p.write_percent = 0;
     p.strobe_percent = 0;
     p.upper_bits = 1'b0;
+    p.min_copy_chains = 0;
+    p.min_copy_crossings = 0;
+    p.min_copy_snoops = 0;
     return p;
   endfunction
 
@@ -125,6 +131,25 @@ module tb_code;
     plan.push_back(p);
     p = make_phase(stored, degree, period, sf, cycles);
     p.gap_percent = 45;
+    plan.push_back(p);
+  endtask
+
+  // Add a phase of back-to-back commands, mostly copies
+  task automatic add_copies(bit stored, int degree, int period, int sf, int cycles);
+    phase_t p;
+    p = make_phase(stored, degree, period, sf, cycles);
+    p.cmd_percent = 70;
+    p.copy_weight = 20;
+    p.slew_weight = 6;
+    p.sym_percent = 10;
+    p.ref_percent = 60;
+    p.min_copy_chains = cycles / 60;
+    if (stored) begin
+      p.write_percent = 40;
+      p.strobe_percent = 50;
+      p.min_copy_crossings = cycles / 300;
+      p.min_copy_snoops = cycles / 1000;
+    end
     plan.push_back(p);
   endtask
 
@@ -290,6 +315,11 @@ module tb_code;
         p.ref_percent = 95;
         plan.push_back(p);
       end
+      "copy_chain": begin
+        add_copies(1'b0, 7, 100, 7, 20000);
+        add_copies(1'b1, 0, 4096, 16, 30000);
+        add_copies(1'b1, 0, 130, 4, 20000);
+      end
       "gold_upper_bits": begin
         p = make_phase(1'b0, 5, 31, 7, 15000);
         p.upper_bits = 1'b1;
@@ -416,13 +446,18 @@ module tb_code;
   int unsigned cycle;
   int unsigned ref_checks;
   int unsigned jump_count;
-  int unsigned op_count[8];
+  int unsigned op_count             [8];
   int unsigned sym_count;
   int unsigned max_jump_latency;
   int unsigned jump_accept_cycle;
   int unsigned full_rate_cycles;
   int unsigned abort_count;
   int unsigned phase_full_rate;
+  int unsigned phase_copy_chains;
+  int unsigned phase_copy_crossings;
+  int unsigned phase_copy_snoops;
+  int unsigned last_copy_cycle;
+  int          last_copy_target;
   int unsigned watchdog_limit;
 
   task automatic fail(string text);
@@ -569,6 +604,24 @@ module tb_code;
       phase_full_rate++;
     end
 
+    // Count copies from a generator copied in the cycle before, from one that
+    // moves into a new word, and from one whose buffered words are written
+    if (accepted && cmd.op == GEN_COPY) begin
+      int source;
+      int word;
+      source = int'(cmd.source);
+      word   = next[source].phase / CODE_WORD_W;
+      if (last_copy_cycle + 1 == cycle && last_copy_target == source) phase_copy_chains++;
+      if (m_stored && word != model[source].phase / CODE_WORD_W) phase_copy_crossings++;
+      if (m_stored && code_write.valid &&
+          (int'(code_write.addr) == word ||
+           int'(code_write.addr) == ((word + 1) * CODE_WORD_W >= m_period ? 0 : word + 1))) begin
+        phase_copy_snoops++;
+      end
+      last_copy_cycle  = cycle;
+      last_copy_target = int'(cmd.gen);
+    end
+
     // Command of this cycle
     if (accepted) begin
       op_count[cmd.op]++;
@@ -648,6 +701,9 @@ module tb_code;
   task automatic setup_phase();
     current = plan[phase_index];
     phase_full_rate = 0;
+    phase_copy_chains = 0;
+    phase_copy_crossings = 0;
+    phase_copy_snoops = 0;
     cfg_next = cfg;
     cfg_next.stored_code = current.stored;
     cfg_next.code_period = CODE_PHASE_W'(current.period);
@@ -806,6 +862,17 @@ module tb_code;
             checks++;
             if (phase_full_rate < int'(current.cycles / 4)) fail("full-rate stress not reached");
           end
+          if (current.min_copy_chains > 0) begin
+            $display(
+                "tb_code: copies of a copy target %0d, in a word crossing %0d, with a write %0d",
+                phase_copy_chains, phase_copy_crossings, phase_copy_snoops);
+            checks++;
+            if (phase_copy_chains < current.min_copy_chains ||
+                phase_copy_crossings < current.min_copy_crossings ||
+                phase_copy_snoops < current.min_copy_snoops) begin
+              fail("copy stress not reached");
+            end
+          end
           stage_count = 0;
           stage = S_DRAIN;
         end
@@ -918,6 +985,8 @@ module tb_code;
     m_configured = 1'b0;
     jump_active = 1'b0;
     sym_pending = 1'b0;
+    last_copy_cycle = 0;
+    last_copy_target = -1;
     ref_expect = 1'b0;
     ref_burst = 0;
     for (int w = 0; w < CODE_WORDS; w++) code_model[w] = '0;
