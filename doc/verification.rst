@@ -2605,21 +2605,21 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 18 of 19 tests
    * - M02
      - ``snf_code``
-     - ``snf_code.sv:70``
+     - ``snf_code.sv:71``
      - control
      - ``and_or``
      - equivalent
      - none, proved equivalent
    * - M03
      - ``snf_code``
-     - ``snf_code.sv:64``
+     - ``snf_code.sv:65``
      - datapath
      - ``drop_term``
      - killed
      - ``code_gold_upper_bits``
    * - M04
      - ``snf_code``
-     - ``snf_code_gen.sv:117``
+     - ``snf_code_gen.sv:132``
      - datapath
      - ``constant``
      - killed
