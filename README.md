@@ -196,7 +196,7 @@ Targets and sign-off:
 
 - `make target-acq`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
 - The target runs count every bit of an erased symbol, and of a symbol that no report delivered (cut from a truncated burst or in a burst without a report), as a bit error. On `1aeaaf2` neither target erased a symbol. The rake's 5.5 dB point had one burst without a report (2,000 of its 2,443 errors), outside the interpolation, and `target-ber` fails on any burst without a report.
-- Whole-top synthesis: not met, -15.4 ps on `1aaa195` (TNS -94.3 ps), on paths from one code generator's `slew_r` through a copy of its next state into another generator's `chip_in_sym_r` in the same cycle, and -89.6 ps on `a879992` on the timing NCO's phase sum and the AGC's power shift, modules unchanged in between. The figure moves by up to 150 ps between runs of nearly equal RTL. The later unique-word, carrier-word, product-buffer and fade-check merges were synthesized only unit by unit.
+- Whole-top synthesis: not met, -15.4 ps on `1aaa195` (TNS -94.3 ps), on paths from one code generator's `slew_r` through a copy of its next state into another generator's `chip_in_sym_r` in the same cycle (commits `a607d44` and `5f75260` shorten the generator step on that path, with no whole-top run on them yet), and -89.6 ps on `a879992` on the timing NCO's phase sum and the AGC's power shift, modules unchanged in between. The figure moves by up to 150 ps between runs of nearly equal RTL. The later unique-word, carrier-word, product-buffer and fade-check merges were synthesized only unit by unit.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
 - The main finger's hypotheses are formed twice, in `snf_symbol_hyp` for the unique word and fine timing and in its own `snf_symbol_hyp_finger` for its product buffer, because the per-finger buffers were added beside the existing pipeline rather than feeding it.
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure, and most units are not laid out.
