@@ -19,6 +19,9 @@ module snf_frontend_rrc
   localparam int RAILS = 2;
   localparam int PRE_W = IN_W + 1;
   localparam int PROD_W = PRE_W + COEF_W;
+  localparam int LOW_W = COEF_W / 2;
+  localparam int HIGH_W = COEF_W - LOW_W;
+  localparam int LOW_PROD_W = PRE_W + LOW_W;
   localparam int PROD_DROP = 3;
   localparam int ACC_W = PROD_W - PROD_DROP + $clog2(RRC_COEFS);
   localparam int OUT_SHIFT = COEF_W - 1 - PROD_DROP;
@@ -34,49 +37,75 @@ module snf_frontend_rrc
     return count;
   endfunction
 
-  logic signed [  COEF_W-1:0] coef      [RRC_COEFS];
-  logic signed [    IN_W-1:0] sample_in [    RAILS];
-  logic signed [   ACC_W-1:0] total     [    RAILS];
+  logic signed [  COEF_W-1:0] coef       [RRC_COEFS];
+  logic        [   LOW_W-1:0] coef_low   [RRC_COEFS];
+  logic signed [  HIGH_W-1:0] coef_high_r[RRC_COEFS];
+  logic signed [    IN_W-1:0] sample_in  [    RAILS];
+  logic signed [   ACC_W-1:0] total      [    RAILS];
   logic        [  STAGES-1:0] valid_r;
-  logic signed [SAMPLE_W-1:0] out_r     [    RAILS];
+  logic signed [SAMPLE_W-1:0] out_r      [    RAILS];
   logic        [   RAILS-1:0] clipped;
   logic                       out_sat_r;
 
   for (genvar k = 0; k < RRC_COEFS; k++) begin : g_coef
     assign coef[k] = i_coef[k*COEF_W+:COEF_W];
+    assign coef_low[k] = coef[k][LOW_W-1:0];
+  end
+
+  // Hold the upper coefficient bits for the stage after the pre-adders, so
+  // that both halves of a product use the same coefficient
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < RRC_COEFS; k++) coef_high_r[k] <= coef[k][COEF_W-1:LOW_W];
   end
 
   assign sample_in[0] = i_re;
   assign sample_in[1] = i_im;
 
   for (genvar rail = 0; rail < RAILS; rail++) begin : g_rail
-    logic signed [  IN_W-1:0] line_r   [ RRC_TAPS];
-    logic signed [ PRE_W-1:0] pre_r    [RRC_COEFS];
-    logic signed [PROD_W-1:0] product  [RRC_COEFS];
-    logic signed [ ACC_W-1:0] product_r[RRC_COEFS];
-    logic signed [ ACC_W-1:0] rounded;
+    logic signed [      IN_W-1:0] line_r   [ RRC_TAPS];
+    logic signed [      IN_W-1:0] line_nxt [ RRC_TAPS];
+    logic signed [     PRE_W-1:0] tap_sum_r[RRC_COEFS];
+    logic signed [     PRE_W-1:0] pre_r    [RRC_COEFS];
+    logic signed [LOW_PROD_W-1:0] low_r    [RRC_COEFS];
+    logic signed [    PROD_W-1:0] product  [RRC_COEFS];
+    logic signed [     ACC_W-1:0] product_r[RRC_COEFS];
+    logic signed [     ACC_W-1:0] rounded;
 
     // Shift the delay line once per sample
-    always_ff @(posedge i_clk) begin
+    always_comb begin
+      line_nxt = line_r;
       if (!i_rst_n) begin
-        for (int tap = 0; tap < RRC_TAPS; tap++) line_r[tap] <= '0;
+        for (int tap = 0; tap < RRC_TAPS; tap++) line_nxt[tap] = '0;
       end else if (i_valid) begin
-        line_r[0] <= sample_in[rail];
-        for (int tap = 1; tap < RRC_TAPS; tap++) line_r[tap] <= line_r[tap-1];
+        line_nxt[0] = sample_in[rail];
+        for (int tap = 1; tap < RRC_TAPS; tap++) line_nxt[tap] = line_r[tap-1];
       end
     end
 
-    // Add the symmetric taps
+    always_ff @(posedge i_clk) line_r <= line_nxt;
+
+    // Add the symmetric taps of the next line, so that each sum is ready in
+    // the cycle its line is. The sums see the reset through the next line.
     always_ff @(posedge i_clk) begin
       for (int k = 0; k < RRC_COEFS - 1; k++) begin
-        pre_r[k] <= PRE_W'(line_r[k]) + PRE_W'(line_r[RRC_TAPS-1-k]);
+        tap_sum_r[k] <= PRE_W'(line_nxt[k]) + PRE_W'(line_nxt[RRC_TAPS-1-k]);
       end
-      pre_r[RRC_COEFS-1] <= PRE_W'(line_r[RRC_DELAY]);
+      tap_sum_r[RRC_COEFS-1] <= PRE_W'(line_nxt[RRC_DELAY]);
     end
 
-    // Multiply by the coefficients
+    // Multiply by the lower coefficient bits in the pre-add stage and by the
+    // upper bits in the next, because a whole 14 x 16 multiply in one stage
+    // missed the clock in the whole-top synthesis. The sum is exact.
+    always_ff @(posedge i_clk) begin
+      for (int k = 0; k < RRC_COEFS; k++) begin
+        pre_r[k] <= tap_sum_r[k];
+        low_r[k] <= tap_sum_r[k] * $signed({1'b0, coef_low[k]});
+      end
+    end
+
     for (genvar k = 0; k < RRC_COEFS; k++) begin : g_mult
-      assign product[k] = pre_r[k] * coef[k];
+      assign product[k] = ((PROD_W'(pre_r[k]) * PROD_W'(coef_high_r[k])) <<< LOW_W) +
+          PROD_W'(low_r[k]);
     end
 
     always_ff @(posedge i_clk) begin
