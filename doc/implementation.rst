@@ -467,6 +467,24 @@ synthesized again after a change, and the later row is the current figure.
      - 10,235.1
      - 0
      - ``af66b71``
+   * - ``snf_frontend``
+     - 0
+     - 0
+     - +286.6
+     - 79,157
+     - 0
+     - 10,296.7
+     - 0
+     - ``ed88ce1``
+   * - ``snf_frontend``
+     - 0
+     - 0
+     - +394.2
+     - 83,457
+     - 0
+     - 10,832.9
+     - 0
+     - ``9c22fe9``
    * - ``snf_interp``
      - 0
      - 0
@@ -521,6 +539,15 @@ synthesized again after a change, and the later row is the current figure.
      - 4,769.2
      - 234.1
      - ``0f14102``
+   * - ``snf_code``
+     - 0
+     - 0
+     - +289.8
+     - 40,867
+     - 1
+     - 4,883.1
+     - 234.1
+     - ``ed88ce1``
    * - ``snf_code``
      - 0
      - 0
@@ -1386,22 +1413,35 @@ and the averaged carrier check, gave -15.4 ps (TNS -94.3 ps, 1,432,159 cells
 and 29 macros). Its five worst endpoints (-15.4 to -7.6 ps) are
 ``chip_in_sym_r`` of code generators 1 and 4, reached from ``slew_r`` of
 generator 3 through the next-state export that a copy loads in the same
-cycle, the path that met the target by +0.6 ps on ``402635f``. The copy
-still loads in the cycle of the command, because a copy that is visible in
-the next cycle needs the source's step in the same cycle, whatever is
-registered. Commits ``a607d44`` and ``5f75260`` shorten the step instead.
-Each generator keeps registered flags for a pending slew of 0 and of 1, so
-the step count needs no reduction of the 26-bit slew. It forms the
-chip-in-symbol sums and the word crossing for a step of one and of two chips
-from its old state and picks one by the count at the end, and it matches
-the code write and the read data against every word its buffers can hold
-next before the next state is chosen. ``make synth DESIGN=snf_code`` gives
-+359.7 ps with 45,178 cells on ``5f75260`` against +289.8 ps with 40,867
-cells on ``ed88ce1``, both reached from input ports. No whole-top run has
-been made on these commits. The unique-word, product-buffer, carrier-shift
-and later fade-check merges came after this run and were synthesized unit by
-unit: ``snf_dwell`` +46.4 ps (58,173 cells) on ``1aeaaf2``, ``snf_burst``
-+401.2 ps and ``snf_finger`` +148.4 ps on ``692f766``.
+cycle, the path that met the target by +0.6 ps on ``402635f``. The
+unique-word, product-buffer, carrier-shift and later fade-check merges came
+after this run and were synthesized unit by unit: ``snf_dwell`` +46.4 ps
+(58,173 cells) on ``1aeaaf2``, ``snf_burst`` +401.2 ps and ``snf_finger``
++148.4 ps on ``692f766``.
+
+A nineteenth run, on ``ed88ce1``, gave -36.0 ps (TNS -354.1 ps, 1,426,400
+cells and 29 macros). Its four worst endpoints are ``sym_index_r`` of code
+generators 0, 1, 2 and 4, reached from ``slew_r`` of generator 3 through the
+copy (-36.0 ps). The fifth is a product register of the RRC filter, reached
+from ``pre_r`` through the 14 x 16 multiply (-31.1 ps), whose final add ABC
+built partly as a chain of majority cells.
+
+The copy still loads in the cycle of the command, because a copy that is
+visible in the next cycle needs the source's step in the same cycle,
+whatever is registered. Commits ``a607d44`` and ``5f75260`` shorten the
+step instead. Each generator keeps registered flags for a pending slew of 0
+and of 1, so the step count needs no reduction of the 26-bit slew. It forms
+the chip-in-symbol sums and the word crossing for a step of one and of two
+chips from its old state and picks one by the count at the end, and it
+matches the code write and the read data against every word its buffers can
+hold next before the next state is chosen. ``make synth DESIGN=snf_code``
+gives +359.7 ps with 45,178 cells on ``5f75260`` against +289.8 ps with
+40,867 cells on ``ed88ce1``, both reached from input ports. Commit
+``9c22fe9`` splits the RRC multiply over the pre-add stage and the stage
+after it (frontend guide, RRC filter). ``make synth DESIGN=snf_frontend``
+gives +394.2 ps with 83,457 cells on that commit against +286.6 ps with
+79,157 cells on ``ed88ce1``, where the worst endpoints were these products.
+No whole-top run has been made on these commits.
 
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
 been changed in the RTL since.
