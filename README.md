@@ -108,10 +108,10 @@ Layout and Whole top).
 | Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `e420617` | `mutants` |
 | CI run time, 8 cores | half an hour | 17.5 minutes (1,050 s), 12.2 of them in `make test COVERAGE=1` | `e420617` | `.ci/run` |
 | CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 55.3 minutes (3,320 s) with 501 tests, while a whole-top synthesis ran on the other cores (not rerun with the 591 tests of this release) | `e4482de` | `.ci/run` |
-| Whole-top slack, slow corner | ≥ 0 ps | -15.4 ps, TNS -94.3 ps, 1,432,159 cells, 29 macros, not met (best +0.6 ps on `402635f`) | `1aaa195` | `synth` |
-| `snf_frontend` slack | ≥ 0 ps | +227.4 ps, 78,406 cells | `af66b71` | `synth DESIGN=snf_frontend` |
+| Whole-top slack, slow corner | ≥ 0 ps | -36.0 ps, TNS -354.1 ps, 1,426,400 cells, 29 macros, not met (best +0.6 ps on `402635f`) | `ed88ce1` | `synth` |
+| `snf_frontend` slack | ≥ 0 ps | +394.2 ps, 83,457 cells | `9c22fe9` | `synth DESIGN=snf_frontend` |
 | `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +431.3 ps, 126,365 cells | `215dff0` | `synth DESIGN=snf_interp` |
-| `snf_code` slack | ≥ 0 ps | +272.9 ps, 40,357 cells | `0f14102` | `synth` |
+| `snf_code` slack | ≥ 0 ps | +359.7 ps, 45,178 cells | `5f75260` | `synth DESIGN=snf_code` |
 | `snf_acq` slack | ≥ 0 ps | +174.2 ps, 370,048 cells, 8 macros | `1aeaaf2` | `synth DESIGN=snf_acq` |
 | `snf_dwell` slack | ≥ 0 ps | +46.4 ps, 58,173 cells | `1aeaaf2` | `synth DESIGN=snf_dwell` |
 | `snf_finger` slack | ≥ 0 ps | +148.4 ps, 48,172 cells | `692f766` | `synth DESIGN=snf_finger` |
@@ -196,7 +196,7 @@ Targets and sign-off:
 
 - `make target-acq`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
 - The target runs count every bit of an erased symbol, and of a symbol that no report delivered (cut from a truncated burst or in a burst without a report), as a bit error. On `1aeaaf2` neither target erased a symbol. The rake's 5.5 dB point had one burst without a report (2,000 of its 2,443 errors), outside the interpolation, and `target-ber` fails on any burst without a report.
-- Whole-top synthesis: not met, -15.4 ps on `1aaa195` (TNS -94.3 ps), on paths from one code generator's `slew_r` through a copy of its next state into another generator's `chip_in_sym_r` in the same cycle (commits `a607d44` and `5f75260` shorten the generator step on that path, with no whole-top run on them yet), and -89.6 ps on `a879992` on the timing NCO's phase sum and the AGC's power shift, modules unchanged in between. The figure moves by up to 150 ps between runs of nearly equal RTL. The later unique-word, carrier-word, product-buffer and fade-check merges were synthesized only unit by unit.
+- Whole-top synthesis: not met, -36.0 ps on `ed88ce1` (TNS -354.1 ps), on paths from one code generator's `slew_r` through a copy of its next state into the other generators' `sym_index_r` in the same cycle, and -31.1 ps on an RRC product through its 14 x 16 multiply. Commits `a607d44` and `5f75260` shorten the generator step and `9c22fe9` splits the RRC multiply over two stages, with no whole-top run on them yet. The run on `a879992` gave -89.6 ps on the timing NCO's phase sum and the AGC's power shift. The figure moves by up to 150 ps between runs of nearly equal RTL. The later unique-word, carrier-word, product-buffer and fade-check merges were synthesized only unit by unit.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
 - The main finger's hypotheses are formed twice, in `snf_symbol_hyp` for the unique word and fine timing and in its own `snf_symbol_hyp_finger` for its product buffer, because the per-finger buffers were added beside the existing pipeline rather than feeding it.
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure, and most units are not laid out.
