@@ -10,24 +10,24 @@ module snf_code_gen
     input logic i_rst_n,
 
     // Configuration, decoded in snf_code
-    input logic                                     i_stored,
-    input logic [      LFSR_W-1:0]                  i_poly_a,
-    input logic [      LFSR_W-1:0]                  i_poly_b,
-    input logic [      LFSR_W-1:0]                  i_top,
-    input logic [      LFSR_W-1:0]                  i_fill_a,
-    input logic [      LFSR_W-1:0]                  i_fill_b,
-    input logic [      LFSR_W-1:0]                  i_fill_a_step,
-    input logic [      LFSR_W-1:0]                  i_fill_b_step,
-    input logic [CODE_PHASE_W-1:0]                  i_period,
-    input logic [CODE_PHASE_W-1:0]                  i_period_last,
-    input logic [CODE_PHASE_W-1:0]                  i_period_second,
-    input logic                                     i_period_one,
-    input logic [ CODE_ADDR_W-1:0]                  i_last_word,
-    input logic [        SF_W-1:0]                  i_sf,
-    input logic [        SF_W-1:0]                  i_sym_mid,
-    input logic [             3:0][      SUM_W-1:0] i_wrap_offset,
-    input logic [             3:0][SYM_INDEX_W-1:0] i_index_step,
-    input logic                                     i_cfg_ok,
+    input logic                                                i_stored,
+    input logic [      LFSR_W-1:0]                             i_poly_a,
+    input logic [      LFSR_W-1:0]                             i_poly_b,
+    input logic [      LFSR_W-1:0]                             i_top,
+    input logic [      LFSR_W-1:0]                             i_fill_a,
+    input logic [      LFSR_W-1:0]                             i_fill_b,
+    input logic [      LFSR_W-1:0]                             i_fill_a_step,
+    input logic [      LFSR_W-1:0]                             i_fill_b_step,
+    input logic [CODE_PHASE_W-1:0]                             i_period,
+    input logic [CODE_PHASE_W-1:0]                             i_period_last,
+    input logic [CODE_PHASE_W-1:0]                             i_period_second,
+    input logic                                                i_period_one,
+    input logic [ CODE_ADDR_W-1:0]                             i_last_word,
+    input logic [        SF_W-1:0]                             i_sf,
+    input logic [        SF_W-1:0]                             i_sym_mid,
+    input logic [             3:0][            2:0][SUM_W-1:0] i_wrap_offset,
+    input logic [             3:0][SYM_INDEX_W-1:0]            i_index_step,
+    input logic                                                i_cfg_ok,
 
     // Head words of the stored code
     input logic [CODE_WORD_W-1:0] i_head0,
@@ -50,6 +50,11 @@ module snf_code_gen
     input logic        [ CODE_WORD_W-1:0] i_load_next_word,
     input logic                           i_load_next_valid,
     input logic signed [      SLEW_W-1:0] i_load_slew,
+    input logic                           i_load_slew_zero,
+    input logic                           i_load_slew_one,
+    input logic                           i_load_write_cur,
+    input logic                           i_load_write_next,
+    input logic                           i_load_fill_next,
 
     // Stored code reads and writes
     input  logic                          i_fill_valid,
@@ -72,11 +77,17 @@ module snf_code_gen
     output logic        [ CODE_WORD_W-1:0] o_step_cur_word,
     output logic        [ CODE_WORD_W-1:0] o_step_next_word,
     output logic                           o_step_next_valid,
-    output logic signed [      SLEW_W-1:0] o_step_slew
+    output logic signed [      SLEW_W-1:0] o_step_slew,
+    output logic                           o_step_slew_zero,
+    output logic                           o_step_slew_one,
+    output logic                           o_step_write_cur,
+    output logic                           o_step_write_next,
+    output logic                           o_step_fill_next
 );
 
   localparam int BIT_W = $clog2(CODE_WORD_W);
   localparam int WRAPS = 4;
+  localparam int STEP_COUNTS = 3;
 
   // State
   logic        [      LFSR_W-1:0] lfsr_a_r;
@@ -88,6 +99,8 @@ module snf_code_gen
   logic        [ CODE_WORD_W-1:0] next_word_r;
   logic                           next_valid_r;
   logic signed [      SLEW_W-1:0] slew_r;
+  logic                           slew_zero_r;
+  logic                           slew_one_r;
 
   logic        [      LFSR_W-1:0] lfsr_a_nxt;
   logic        [      LFSR_W-1:0] lfsr_b_nxt;
@@ -98,6 +111,8 @@ module snf_code_gen
   logic        [ CODE_WORD_W-1:0] next_word_nxt;
   logic                           next_valid_nxt;
   logic signed [      SLEW_W-1:0] slew_nxt;
+  logic                           slew_zero_nxt;
+  logic                           slew_one_nxt;
 
   // Steps of this cycle
   logic        [             1:0] steps;
@@ -107,8 +122,8 @@ module snf_code_gen
   logic                           slew_last;
 
   assign slew_negative = slew_r[SLEW_W-1];
-  assign slew_positive = !slew_negative && (slew_r != '0);
-  assign slew_last = (slew_r == SLEW_W'(1));
+  assign slew_positive = !slew_negative && !slew_zero_r;
+  assign slew_last = slew_one_r;
 
   always_comb begin
     steps = {1'b0, i_strobe};
@@ -179,34 +194,58 @@ module snf_code_gen
       lfsr_b_r, i_poly_b, i_top, i_fill_b, i_fill_b_step, steps, at_last, at_second, i_period_one
   );
 
-  // Chip in symbol and symbol index, with the symbol phase command
-  logic signed [WRAPS-1:0][SUM_W-1:0] wrap_sum;
+  // Chip in symbol and symbol index, with the symbol phase command. Every
+  // step count has its own sums, and the count picks one at the end because
+  // it waits on the pending slew.
+  logic signed [STEP_COUNTS-1:0][WRAPS-1:0][SUM_W-1:0] wrap_sum;
+  logic [STEP_COUNTS-1:0][1:0] wrap_select;
+  logic [STEP_COUNTS-1:0][SF_W-1:0] chip_in_sym_count;
+  logic [STEP_COUNTS-1:0][SYM_INDEX_W-1:0] sym_index_count;
   logic [WRAPS-1:0][SYM_INDEX_W-1:0] index_sum;
-  logic [1:0] wrap_select;
   logic [SF_W-1:0] chip_in_sym_step;
   logic [SYM_INDEX_W-1:0] sym_index_step;
 
   always_comb begin
     for (int k = 0; k < WRAPS; k++) begin
-      wrap_sum[k]  = SUM_W'(chip_in_sym_r) + SUM_W'(steps) + i_wrap_offset[k];
       index_sum[k] = sym_index_r + i_index_step[k];
+      for (int s = 0; s < STEP_COUNTS; s++) begin
+        wrap_sum[s][k] = SUM_W'(chip_in_sym_r) + i_wrap_offset[k][s];
+      end
     end
   end
 
   always_comb begin
-    if (wrap_sum[1][SUM_W-1]) wrap_select = 2'd0;
-    else if (wrap_sum[2][SUM_W-1]) wrap_select = 2'd1;
-    else if (wrap_sum[3][SUM_W-1]) wrap_select = 2'd2;
-    else wrap_select = 2'd3;
+    for (int s = 0; s < STEP_COUNTS; s++) begin
+      if (wrap_sum[s][1][SUM_W-1]) wrap_select[s] = 2'd0;
+      else if (wrap_sum[s][2][SUM_W-1]) wrap_select[s] = 2'd1;
+      else if (wrap_sum[s][3][SUM_W-1]) wrap_select[s] = 2'd2;
+      else wrap_select[s] = 2'd3;
+      chip_in_sym_count[s] = wrap_sum[s][wrap_select[s]][SF_W-1:0];
+      sym_index_count[s]   = index_sum[wrap_select[s]];
+    end
   end
 
-  assign chip_in_sym_step = wrap_sum[wrap_select][SF_W-1:0];
-  assign sym_index_step   = index_sum[wrap_select];
+  // Pick the step count
+  always_comb begin
+    case (steps)
+      2'd1: begin
+        chip_in_sym_step = chip_in_sym_count[1];
+        sym_index_step   = sym_index_count[1];
+      end
+      2'd2: begin
+        chip_in_sym_step = chip_in_sym_count[2];
+        sym_index_step   = sym_index_count[2];
+      end
+      default: begin
+        chip_in_sym_step = chip_in_sym_count[0];
+        sym_index_step   = sym_index_count[0];
+      end
+    endcase
+  end
 
   // Prefetch buffer
   logic [CODE_ADDR_W-1:0] cur_addr;
   logic [CODE_ADDR_W-1:0] next_addr;
-  logic [CODE_ADDR_W-1:0] step_addr;
   logic [CODE_ADDR_W-1:0] after_addr;
   logic                   crossing;
   logic                   via_next;
@@ -222,9 +261,42 @@ module snf_code_gen
   assign cur_addr   = epoch_r[BIT_W+:CODE_ADDR_W];
   assign next_addr  = following(cur_addr, i_last_word);
   assign after_addr = following(next_addr, i_last_word);
-  assign step_addr  = epoch_step[BIT_W+:CODE_ADDR_W];
-  assign crossing   = (step_addr != cur_addr);
-  assign via_next   = crossing && (step_addr == next_addr);
+
+  // Find the word crossing of each step count from the old epoch. A step
+  // that wraps the period lands in word 0, and any other step moves on by
+  // one word when it carries out of the chip bits.
+  logic cur_is_zero;
+  logic next_is_zero;
+  logic next_follows;
+  logic wrap_one;
+  logic wrap_two;
+  logic carry_one;
+  logic carry_two;
+
+  assign cur_is_zero  = (cur_addr == '0);
+  assign next_is_zero = (next_addr == '0);
+  assign next_follows = (next_addr == cur_addr + CODE_ADDR_W'(1));
+  assign wrap_one     = at_last;
+  assign wrap_two     = at_last || at_second;
+  assign carry_one    = &epoch_r[BIT_W-1:0];
+  assign carry_two    = &epoch_r[BIT_W-1:1];
+
+  always_comb begin
+    case (steps)
+      2'd1: begin
+        crossing = wrap_one ? !cur_is_zero : carry_one;
+        via_next = wrap_one ? (!cur_is_zero && next_is_zero) : (carry_one && next_follows);
+      end
+      2'd2: begin
+        crossing = wrap_two ? !cur_is_zero : carry_two;
+        via_next = wrap_two ? (!cur_is_zero && next_is_zero) : (carry_two && next_follows);
+      end
+      default: begin
+        crossing = 1'b0;
+        via_next = 1'b0;
+      end
+    endcase
+  end
 
   // Move to the next word on a crossing. Words 0 and 1 come from the head
   // registers, so a period wrap never waits for the RAM.
@@ -243,6 +315,48 @@ module snf_code_gen
     end
   end
 
+  // Match the write and the read data against every word the buffers can
+  // hold next, ahead of the choice of the next state. The addresses after a
+  // wrap are word 0 and the word after it.
+  logic [CODE_ADDR_W-1:0] wrap_next_addr;
+  logic                   write_at_cur;
+  logic                   write_at_next;
+  logic                   write_at_after;
+  logic                   write_at_wrap;
+  logic                   write_at_wrap_next;
+  logic                   fill_at_next;
+  logic                   fill_at_after;
+  logic                   fill_at_wrap_next;
+  logic                   step_write_cur;
+  logic                   step_write_next;
+  logic                   step_fill_next;
+
+  assign wrap_next_addr     = following('0, i_last_word);
+  assign write_at_cur       = i_write.valid && (i_write.addr == cur_addr);
+  assign write_at_next      = i_write.valid && (i_write.addr == next_addr);
+  assign write_at_after     = i_write.valid && (i_write.addr == after_addr);
+  assign write_at_wrap      = i_write.valid && (i_write.addr == '0);
+  assign write_at_wrap_next = i_write.valid && (i_write.addr == wrap_next_addr);
+  assign fill_at_next       = i_fill_valid && (i_fill_addr == next_addr);
+  assign fill_at_after      = i_fill_valid && (i_fill_addr == after_addr);
+  assign fill_at_wrap_next  = i_fill_valid && (i_fill_addr == wrap_next_addr);
+
+  always_comb begin
+    if (via_next) begin
+      step_write_cur  = write_at_next;
+      step_write_next = write_at_after;
+      step_fill_next  = fill_at_after;
+    end else if (crossing) begin
+      step_write_cur  = write_at_wrap;
+      step_write_next = write_at_wrap_next;
+      step_fill_next  = fill_at_wrap_next;
+    end else begin
+      step_write_cur  = write_at_cur;
+      step_write_next = write_at_next;
+      step_fill_next  = fill_at_next;
+    end
+  end
+
   // Exports for a copy
   assign o_step_lfsr_a      = lfsr_a_step;
   assign o_step_lfsr_b      = lfsr_b_step;
@@ -252,15 +366,47 @@ module snf_code_gen
   assign o_step_cur_word    = cur_word_step;
   assign o_step_next_word   = next_word_step;
   assign o_step_next_valid  = next_valid_step;
+  assign o_step_write_cur   = step_write_cur;
+  assign o_step_write_next  = step_write_next;
+  assign o_step_fill_next   = step_fill_next;
   assign o_step_slew        = i_slew_valid ? slew_r + SLEW_W'(i_slew) : slew_r - slew_used;
+
+  // Flag a stepped slew of 0 or 1. Without a slew command the flags come from
+  // compares of the old slew, so they do not wait on the subtraction.
+  always_comb begin
+    if (i_slew_valid) begin
+      o_step_slew_zero = (o_step_slew == '0);
+      o_step_slew_one  = (o_step_slew == SLEW_W'(1));
+    end else begin
+      case (slew_used)
+        SLEW_W'(1): begin
+          o_step_slew_zero = slew_one_r;
+          o_step_slew_one  = (slew_r == SLEW_W'(2));
+        end
+        SLEW_W'(2): begin
+          o_step_slew_zero = (slew_r == SLEW_W'(2));
+          o_step_slew_one  = (slew_r == SLEW_W'(3));
+        end
+        -SLEW_W'(1): begin
+          o_step_slew_zero = (slew_r == -SLEW_W'(1));
+          o_step_slew_one  = slew_zero_r;
+        end
+        default: begin
+          o_step_slew_zero = slew_zero_r;
+          o_step_slew_one  = slew_one_r;
+        end
+      endcase
+    end
+  end
 
   // Select the next state. A reload puts word 1 behind word 0 even for a
   // period of one word, where the next word is never read.
   logic [CODE_WORD_W-1:0] cur_word_sel;
   logic [CODE_WORD_W-1:0] next_word_sel;
   logic                   next_valid_sel;
-  logic [CODE_ADDR_W-1:0] cur_addr_sel;
-  logic [CODE_ADDR_W-1:0] next_addr_sel;
+  logic                   write_cur_sel;
+  logic                   write_next_sel;
+  logic                   fill_next_sel;
 
   always_comb begin
     if (i_reload) begin
@@ -272,7 +418,12 @@ module snf_code_gen
       cur_word_sel    = i_head0;
       next_word_sel   = i_head1;
       next_valid_sel  = 1'b1;
+      write_cur_sel   = write_at_wrap;
+      write_next_sel  = write_at_wrap_next;
+      fill_next_sel   = fill_at_wrap_next;
       slew_nxt        = '0;
+      slew_zero_nxt   = 1'b1;
+      slew_one_nxt    = 1'b0;
     end else if (i_load) begin
       lfsr_a_nxt      = i_load_lfsr_a;
       lfsr_b_nxt      = i_load_lfsr_b;
@@ -282,7 +433,12 @@ module snf_code_gen
       cur_word_sel    = i_load_cur_word;
       next_word_sel   = i_load_next_word;
       next_valid_sel  = i_load_next_valid;
+      write_cur_sel   = i_load_write_cur;
+      write_next_sel  = i_load_write_next;
+      fill_next_sel   = i_load_fill_next;
       slew_nxt        = i_load_slew;
+      slew_zero_nxt   = i_load_slew_zero;
+      slew_one_nxt    = i_load_slew_one;
     end else if (i_hold) begin
       lfsr_a_nxt      = lfsr_a_r;
       lfsr_b_nxt      = lfsr_b_r;
@@ -292,7 +448,12 @@ module snf_code_gen
       cur_word_sel    = cur_word_r;
       next_word_sel   = next_word_r;
       next_valid_sel  = next_valid_r;
+      write_cur_sel   = write_at_cur;
+      write_next_sel  = write_at_next;
+      fill_next_sel   = fill_at_next;
       slew_nxt        = slew_r;
+      slew_zero_nxt   = slew_zero_r;
+      slew_one_nxt    = slew_one_r;
     end else begin
       lfsr_a_nxt      = lfsr_a_step;
       lfsr_b_nxt      = lfsr_b_step;
@@ -302,28 +463,30 @@ module snf_code_gen
       cur_word_sel    = cur_word_step;
       next_word_sel   = next_word_step;
       next_valid_sel  = next_valid_step;
+      write_cur_sel   = step_write_cur;
+      write_next_sel  = step_write_next;
+      fill_next_sel   = step_fill_next;
       slew_nxt        = o_step_slew;
+      slew_zero_nxt   = o_step_slew_zero;
+      slew_one_nxt    = o_step_slew_one;
     end
   end
 
   // Take read data and snoop writes on the new buffer. A write of fewer than eight bytes leaves an
   // empty next buffer empty, so the buffer reads the merged word from the RAM.
-  assign cur_addr_sel  = epoch_nxt[BIT_W+:CODE_ADDR_W];
-  assign next_addr_sel = following(cur_addr_sel, i_last_word);
-
   always_comb begin
     cur_word_nxt   = cur_word_sel;
     next_word_nxt  = next_word_sel;
     next_valid_nxt = next_valid_sel;
-    if (!next_valid_sel && i_fill_valid && (i_fill_addr == next_addr_sel)) begin
+    if (!next_valid_sel && fill_next_sel) begin
       next_word_nxt  = i_fill_data;
       next_valid_nxt = 1'b1;
     end
-    if (i_write.valid && (i_write.addr == next_addr_sel)) begin
+    if (write_next_sel) begin
       next_word_nxt = code_merge(next_word_nxt, i_write.data, i_write.strb);
       if (&i_write.strb) next_valid_nxt = 1'b1;
     end
-    if (i_write.valid && (i_write.addr == cur_addr_sel)) begin
+    if (write_cur_sel) begin
       cur_word_nxt = code_merge(cur_word_sel, i_write.data, i_write.strb);
     end
   end
@@ -338,6 +501,8 @@ module snf_code_gen
       sym_index_r   <= '0;
       next_valid_r  <= 1'b0;
       slew_r        <= '0;
+      slew_zero_r   <= 1'b1;
+      slew_one_r    <= 1'b0;
     end else begin
       lfsr_a_r      <= lfsr_a_nxt;
       lfsr_b_r      <= lfsr_b_nxt;
@@ -346,6 +511,8 @@ module snf_code_gen
       sym_index_r   <= sym_index_nxt;
       next_valid_r  <= next_valid_nxt;
       slew_r        <= slew_nxt;
+      slew_zero_r   <= slew_zero_nxt;
+      slew_one_r    <= slew_one_nxt;
     end
   end
 
@@ -412,6 +579,12 @@ module snf_code_gen
   a_one_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_load && i_slew_valid))
   else $error("snf_code_gen: load and slew in one cycle");
+
+  // Slew flags match the slew
+  a_slew_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (slew_zero_r == (slew_r == '0)) && (slew_one_r == (slew_r == SLEW_W'(1))))
+  else $error("snf_code_gen: slew flags %0d %0d for slew %0d", slew_zero_r, slew_one_r, slew_r);
 
   // Pending slew fits its counter
   a_slew_overflow :
