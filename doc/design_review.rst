@@ -224,15 +224,21 @@ what the last run of that test showed.
      - The hand-off arithmetic starts on peak 0 beside detection, peak 0 is
        handed off on its own verdict 7 cycles after the result, the code jump
        takes 13 cycles for a degree-5 code instead of 100, and finger 0 is
-       armed before its jump ends. Finger 0 starts once the carrier word is
-       in the frontend, about 44 chips after the deciding dwell at one sample
-       per cycle (116 before) and about 26 at one sample every other cycle
-       (60 before), so the formulas hold for N of at least 88 and 53.
-     - ``dwell_level1_half``, ``top_preamble_256``,
-       ``top_preamble_256_rate1`` (both swept over the alignment and checked
-       with ``+handoff_check=1``)
-     - passes at one sample every other cycle, fails at one sample per cycle
-       (known issue)
+       armed before its jump ends. The carrier fraction takes two bits per
+       step, the carrier word goes out as soon as it is in, and finger 0
+       starts once the word has entered the frontend filter, 60 or 61
+       samples after the deciding dwell at one sample per cycle and 30 or 31
+       at one every other cycle, so the formulas hold for N of at least 61
+       and 31. The lag of finger 0's first chips behind the new word is
+       taken off the first FLL update (FLL bias in the channel control
+       guide).
+     - ``dwell_level1_half``, ``dwell_fraction``, ``car_fll_bias``,
+       ``top_preamble_256``, ``top_preamble_256_rate1`` (both swept over the
+       alignment and checked with ``+handoff_check=1``),
+       ``top_preamble_256_offset``, ``top_preamble_256_rate1_offset``
+     - passes at both rates; ``top_preamble_256_offset`` and
+       ``top_preamble_256_rate1_offset`` are known failures (verification
+       guide, Known issues)
    * - R-1
      - With a code period of 31 chips and SF 31, the path search finds the
        main path's aliases 31 chips either side and gives them fingers whose

@@ -1049,22 +1049,25 @@ chips to the triggered formula (see Verification in the channel control
 guide).
 
 A 256-chip preamble works only at a high chip SNR, with M = 128, N = 64,
-K_1 = 1, L = 1, P of at most 32 chips, a pull-in of at most 32 chips and one
-sample every other cycle (``top_preamble_256``, SF 16, every alignment of the
-burst against the rounds). The code and the paths must also give the burst a
-peak above T\ :sub:`1` over its own mean cell (see Search threshold and the
-burst's own energy), which a short code or a second path can prevent. At one sample per cycle the hand-off is longer than
-the formula allows at N = 64 (``top_preamble_256_rate1``).
+K_1 = 1, L = 1, P of at most 32 chips and a pull-in of at most 32 chips, at
+one sample per cycle and at one every other cycle (``top_preamble_256_rate1``
+and ``top_preamble_256``, SF 16, every alignment of the burst against the
+rounds). The code and the paths must also give the burst a peak above
+T\ :sub:`1` over its own mean cell (see Search threshold and the burst's own
+energy), which a short code or a second path can prevent.
 
 The last term of the periodic formula leaves N/2 chips for the hand-off, from
 the last sample of the deciding dwell to the first chip of finger 0. With a
-code jump of up to 49 cycles (see Jump in the code generator guide, 13 cycles
-for the degree-5 code above) the hand-off takes about 44 chips at one sample
-per cycle and about 26 chips at one sample every other cycle (see Preamble
-length in the channel control guide). The formulas therefore hold at the
-worst alignment of a burst against the search rounds only for N of at least
-88 at one sample per cycle and at least 53 at one every other cycle. Below
-that, finger 0 starts inside the F chips of pull-in.
+code jump of up to 22 cycles (see Jump in the code generator guide, 13 cycles
+for the degree-5 code above) and ``DUMP.CHIPS`` of 9 or more, the hand-off
+takes 60 or 61 samples (31 chips) at one sample per cycle and 30 or 31
+samples (16 chips) at one sample every other cycle (see Preamble length in
+the channel control guide). The formulas therefore hold at the worst
+alignment of a burst against the search rounds for N of at least 61 at one
+sample per cycle and at least 31 at one every other cycle. Below that, finger
+0 starts inside the F chips of pull-in. Finger 0 starts before the hand-off's
+carrier word has reached all of its first chips, and channel control corrects
+the first FLL update for them (see FLL bias in the channel control guide).
 
 With N below 2P (periodic mode) the search can meet a burst while it still
 fills the filter and hand it off from a cell that holds it in part, whose bin
@@ -1084,12 +1087,12 @@ check, the larger of
   run after the latest hand-off reads preamble chips only and its new word
   comes before the unique word.
 
-Here h + c = 72 chips at one sample per cycle and 40 at one every other cycle
-(the hand-off time and the 55 cycles from the run's last sample to the new
+Here h + c = 57 chips at one sample per cycle and 29 at one every other cycle
+(the hand-off time and the 51 cycles from the run's last sample to the new
 word), and e is the move of the preamble run (below), at most
 max(0, 658 + N/8 - 2M) chips and 0 for M of 512 or more. With the default
 search (M = 1,024, N = 256, P = 1,023, K\ :sub:`1` = 1, L = 1, the reset
-pull-in of 1,024 chips) at one sample every other cycle, both give 3,368
+pull-in of 1,024 chips) at one sample every other cycle, both give 3,357
 chips, against 3,328 from the periodic formula. With the FLL off (F = 0) the
 second is the larger, the periodic formula plus M + h + e + c.
 

@@ -610,12 +610,12 @@ few symbols. Beyond the scoreboard's rules the random test checks that:
 - a seed of the short-preamble corner (M = 128, N = 64) is excused its missed
   bursts and bit errors, and may take one hand-off without the unique word on
   each of its bursts plus one for every ``UW.TIMEOUT`` symbols of unique word
-  and data, unless it runs at one sample every other cycle, at SF 16 or below
-  and at 12 dB chip SNR or more. Preamble length in the interface
-  specification says that the formula does not hold at N = 64 at the worst
-  alignment, and promises these settings only with a 256-chip preamble at a
-  high chip SNR and one sample every other cycle, which ``top_preamble_256``
-  shows at SF 16 and 12 dB. Every other check of the scoreboard still applies;
+  and data, unless it runs at one sample per cycle or one every other cycle,
+  at SF 16 or below and at 12 dB chip SNR or more. Preamble length in the
+  interface specification promises these settings only with a 256-chip
+  preamble at a high chip SNR and those two rates, which
+  ``top_preamble_256_rate1`` and ``top_preamble_256`` show at SF 16 and 12 dB.
+  Every other check of the scoreboard still applies;
 - a burst around a stall that has no report of its own is covered by a
   lost-burst summary, or else counts as missed. A burst cut by the reset or
   the abort is excused as cut, even when it also lies around the stall, and
@@ -763,10 +763,18 @@ Test plan
    * - Back-to-back bursts at the guard time
      - ``top_back_to_back``
      - as above, with a gap of 64 chips
-   * - 256-chip preamble, M = 128, N = 64, K1 = 1, L = 1, period 31
-     - ``top_preamble_256``
+   * - 256-chip preamble, M = 128, N = 64, K1 = 1, L = 1, period 31, at one
+       sample every other cycle and at one per cycle
+     - ``top_preamble_256``, ``top_preamble_256_rate1``
      - every burst received, finger 0 started within N samples of the
        deciding dwell (``tb_handoff_probe``)
+   * - The same at both rates, 40 dB and a carrier 5.3 bins from the search
+       centre
+     - ``top_preamble_256_offset``, ``top_preamble_256_rate1_offset``
+     - as above, and the first FLL update after every hand-off within 8/4096
+       turn of the channel's turn between two dumps (``tb_fll_probe``), which
+       the FLL bias of the channel control guide gives (both are known
+       failures, see Known issues)
    * - The same preamble with a second path 28.4 chips behind at gain 0.5,
        T1 = 0x1707
      - ``top_preamble_256_second_path``
@@ -1973,20 +1981,28 @@ handed off on noise after the reset. That commit wrote the threshold for
 independent dwells (0x09B7), which lets noise pass at 2.9 x
 10\ :sup:`-5` per cell.
 
-``top_preamble_256_rate1`` (256-chip preamble, N = 64, one sample per cycle,
-alignment swept over a round): finger 0 starts 87 or 88 samples (about 44
-chips) after the deciding dwell, traced with ``+handoff_trace=1``, against the
-N/2 = 32 chips the formula leaves, so the hand-off check of the test
-(``+handoff_check=1``) fails at the first hand-off. The carrier word can
-change only after the verdict on the candidate, because the search uses the
-centre word until then. From the deciding dwell that takes 25 cycles to the
-engine's result, 14 to the verdict, 1 to issue the word and 20 through the
-frontend and the 16-sample filter centre, so even a carrier fraction formed at
-once would leave about 76 samples (38 chips). Meeting N/2 at one sample per
-cycle needs the finger started ahead of the carrier word with a later phase
-correction, which is not built. At one sample every other cycle the hand-off
-takes 52 or 53 samples (about 26 chips) and ``top_preamble_256`` passes the
-hand-off check.
+``top_preamble_256_rate1_offset`` (M = 128, N = 64, P = 31, one sample per
+cycle, 40 dB chip SNR, carrier 5.3 bins from the search centre): finger 0
+starts 60 or 61 samples after every deciding dwell, and the first FLL update
+of each of the 8 hand-offs lies within 7/4096 turn of the channel's turn,
+where the bias takes off 18 to 43 units. Bursts 3, 5 and 6 are handed off
+from part-filled cells, with a peak energy of about 2,100 against about 3,400
+for a whole cell, in bin 2 or 3, and end with frequency words 2.43 to 2.80
+bins off the carrier, although every bit is right. The main branch's build,
+run with the same settings and without the hand-off check, hands off burst 1
+from such a cell (2,654, bin 6) and ends it 0.82 bins off, so the growth rule
+of the search lets part-filled cells through at this SNR and offset whatever
+the hand-off time.
+
+``top_preamble_256_offset`` runs the same at one sample every other cycle.
+Every burst is received, but on hand-off 4, from a part-filled cell in bin 2,
+the first FLL update lies 10/4096 turn from the channel's turn, over the
+probe's limit of 8. Its raw angle lies 11 units above the turn where the bias
+takes off 21, so that dump lagged by about half of what the bias rule gives.
+The other first updates of the run lie within 3 units. The probe weights the
+prompt points by the chip magnitudes and finds the two dumps 31.96 samples
+apart, so neither a timing step nor an amplitude ramp explains the
+difference, and its cause was not traced.
 
 ``top_preamble_256`` (M = 128, N = 64, P = 31, 12 dB chip SNR) receives every
 burst with its bits and stamp right. The first cell of each burst that the

@@ -28,6 +28,7 @@ rtl/snf_dwell_detect.sv
 rtl/snf_dwell_fingers.sv
 rtl/snf_dwell_handoff.sv
 rtl/snf_dwell_fraction.sv
+rtl/snf_dwell_bias.sv
 rtl/snf_dwell_refine.sv
 rtl/snf_dwell_fence.sv
 rtl/snf_dwell_watch.sv

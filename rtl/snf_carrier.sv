@@ -37,6 +37,8 @@ module snf_carrier
       .i_start     (i_cmd.fll_start),
       .i_stop      (i_cmd.afc_start),
       .i_discard   (i_cmd.discard),
+      .i_bias_valid(i_cmd.fll_bias_valid),
+      .i_bias      (i_cmd.fll_bias),
       .i_dump      (i_dump[i_main_finger]),
       .i_k1        (i_cfg.fll_k1),
       .i_k2        (i_cfg.fll_k2),

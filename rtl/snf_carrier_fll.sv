@@ -3,23 +3,26 @@
 module snf_carrier_fll
   import snf_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_clear,
-    input  logic                      i_start,
-    input  logic                      i_stop,
-    input  logic                      i_discard,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_clear,
+    input  logic                       i_start,
+    input  logic                       i_stop,
+    input  logic                       i_discard,
+    // Phase lag of the first sum after the start, 4096 is a turn
+    input  logic                       i_bias_valid,
+    input  logic signed  [ANGLE_W-1:0] i_bias,
     // The dump's sym_aligned flag is not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  prompt_dump_t              i_dump,
+    input  prompt_dump_t               i_dump,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [       4:0] i_k1,
-    input  logic         [       4:0] i_k2,
-    input  logic         [       2:0] i_steps,
-    input  logic         [  SF_W-1:0] i_dump_chips,
-    input  logic         [      15:0] i_dumps,
-    output logic signed  [FREQ_W-1:0] o_step,
-    output logic                      o_running
+    input  logic         [        4:0] i_k1,
+    input  logic         [        4:0] i_k2,
+    input  logic         [        2:0] i_steps,
+    input  logic         [   SF_W-1:0] i_dump_chips,
+    input  logic         [       15:0] i_dumps,
+    output logic signed  [ FREQ_W-1:0] o_step,
+    output logic                       o_running
 );
 
   localparam int STAGE_W = 3;
@@ -46,6 +49,7 @@ module snf_carrier_fll
   typedef struct packed {
     logic              restart;
     logic              settled;
+    logic              biased;
     logic [BASE_W-1:0] base;
   } update_tag_t;
 
@@ -68,6 +72,8 @@ module snf_carrier_fll
   logic                             reference_r;
   logic                             reference_now;
   logic                             pair;
+  logic                             fresh_r;
+  logic signed [       ANGLE_W-1:0] bias_r;
   logic        [     UPDATES_W-1:0] updates_r;
   logic        [       UPDATES_W:0] updates_per_length;
   logic                             room;
@@ -133,6 +139,7 @@ module snf_carrier_fll
   logic        [      CORDIC_W-1:0] angle_mag;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [       ANGLE_W-1:0] angle;
+  logic        [       ANGLE_W-1:0] angle_fixed;
   update_tag_t                      angle_tag;
   logic                             angle_valid;
   logic        [CORDIC_LATENCY-1:0] live_r;
@@ -237,6 +244,18 @@ module snf_carrier_fll
     end
   end
 
+  // Keep the bias for the update on the first sum after the start
+  // A discard before that update drops the first sum, and the bias with it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      fresh_r <= 1'b1;
+      bias_r  <= '0;
+    end else begin
+      if (accept && (skip || pair)) fresh_r <= 1'b0;
+      if (i_bias_valid) bias_r <= i_bias;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     re0_r          <= i_dump.re;
     im0_r          <= i_dump.im;
@@ -245,6 +264,7 @@ module snf_carrier_fll
     pair0_r        <= pair;
     tag0_r.restart <= step_up;
     tag0_r.settled <= settled;
+    tag0_r.biased  <= pair && fresh_r;
     tag0_r.base    <= BASE_W'(chips_log_r) + BASE_W'({stage_r, 1'b0});
   end
 
@@ -329,14 +349,17 @@ module snf_carrier_fll
       .o_tag  (angle_tag)
   );
 
+  // Take the bias off the first update
+  assign angle_fixed = angle_tag.biased ? angle - bias_r : angle;
+
   // Drop an angle of 3/8 turn or more once the loop has settled
   // Only a data transition in a dump turns a settled loop's sum that far, and it would
   // otherwise give a step of up to a whole alias range.
   assign symbol_flip = angle_tag.settled &&
-      ((signed'(angle) >= TRANSITION_ANGLE) || (signed'(angle) <= -TRANSITION_ANGLE));
+      ((signed'(angle_fixed) >= TRANSITION_ANGLE) || (signed'(angle_fixed) <= -TRANSITION_ANGLE));
 
   // Turn the angle into a word error over the sum length
-  assign error_word = CROSS_W'(signed'(angle)) <<< ANGLE_SHIFT;
+  assign error_word = CROSS_W'(signed'(angle_fixed)) <<< ANGLE_SHIFT;
   assign shift_prop = SHIFT_W'(i_k1) + SHIFT_W'(angle_tag.base);
   assign shift_integ = SHIFT_W'(i_k2) + SHIFT_W'(angle_tag.base);
 
@@ -428,6 +451,9 @@ module snf_carrier_fll
   a_coherent_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stage_r == '0 || 6'(chips_log_r) + 6'({stage_r, 1'b0}) <= 6'(COHERENT_LOG_MAX));
+  a_bias_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bias_valid && !flush |-> fresh_r)
+  else $error("snf_carrier_fll: bias after the first update was formed");
   a_angle_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r[CORDIC_LATENCY-1] |-> angle_valid);
   c_rate_sat :

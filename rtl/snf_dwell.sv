@@ -187,6 +187,12 @@ module snf_dwell
   logic           [       INDEX_W-1:0] handoff_start_index;
   logic           [        FREQ_W-1:0] handoff_freq;
   logic                                handoff_freq_final;
+  logic                                handoff_decided;
+  logic signed    [  BIN_OFFSET_W-1:0] handoff_offset;
+  logic                                word_issue;
+  logic                                word_sent_r;
+  logic                                bias_valid;
+  logic signed    [       ANGLE_W-1:0] bias;
   logic                                early_pass;
   logic                                detect_start;
   logic                                handoff_start;
@@ -429,14 +435,17 @@ module snf_dwell
       .i_centre(i_cfg.search_centre),
       .i_stored(i_cfg.stored_code),
       .i_degree(i_cfg.lfsr_degree),
+      .i_dump_chips(i_cfg.dump_chips),
       .o_busy(handoff_busy),
       .o_ready(handoff_ready),
       .o_done(handoff_done),
       .o_ok(handoff_ok),
+      .o_decided(handoff_decided),
       .o_phase(handoff_phase),
       .o_start_index(handoff_start_index),
       .o_freq(handoff_freq),
       .o_freq_final(handoff_freq_final),
+      .o_freq_offset(handoff_offset),
       .o_slack_ok(slack_ok),
       .o_slack_left(slack_left)
   );
@@ -450,7 +459,7 @@ module snf_dwell
   ) u_refine (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_arm         ((step_r == STEP_HANDOFF_CARRIER) && handoff_freq_final),
+      .i_arm         ((step_r == STEP_HANDOFF_CARRIER) && handoff_freq_final && word_sent_r),
       .i_energy      (result_r.peak[chosen_r].energy),
       .i_noise       (result_r.noise_sum),
       .i_cancel      (refine_cancel),
@@ -570,6 +579,33 @@ module snf_dwell
       .o_main_moved         (path_main_moved)
   );
 
+  // Set the carrier word as soon as the candidate is kept and its fraction is in
+  // The finger's lead counts on this, so the word does not wait for the jump or the assignment.
+  assign word_issue = (state_r == CH_HANDOFF) && !word_sent_r && !go_release && (step_r inside {
+      STEP_HANDOFF_CALC, STEP_HANDOFF_ISSUE, STEP_HANDOFF_JUMP, STEP_HANDOFF_ASSIGN,
+      STEP_HANDOFF_CARRIER}) && handoff_decided && handoff_ok && handoff_freq_final &&
+      !handoff_start;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r != CH_HANDOFF) word_sent_r <= 1'b0;
+    else if (word_issue) word_sent_r <= 1'b1;
+  end
+
+  // Correct the FLL for the chips finger 0 takes before the new word
+  snf_dwell_bias u_bias (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_word      (word_issue),
+      .i_offset    (handoff_offset),
+      .i_index_low (i_index[15:0]),
+      .i_assign    (step_r == STEP_HANDOFF_ASSIGN),
+      .i_start_low (handoff_start_index[15:0]),
+      .i_dump_chips(i_cfg.dump_chips),
+      .i_cancel    (go_release || !(tracking || state_r == CH_HANDOFF)),
+      .o_valid     (bias_valid),
+      .o_bias      (bias)
+  );
+
   // Guard a generator for the length of its jump
   assign jump_length = jump_cycles(i_cfg.stored_code, i_cfg.lfsr_degree, i_cfg.code_period);
 
@@ -653,6 +689,11 @@ module snf_dwell
         state_r       <= CH_REACQ;
         event_r.reacq <= 1'b1;
       end else begin
+        if (word_issue) begin
+          carrier_r.set_valid <= 1'b1;
+          carrier_r.set_freq  <= handoff_freq;
+        end
+
         case (step_r)
           STEP_IDLE: begin
             if (i_ctrl.enable) begin
@@ -836,12 +877,7 @@ module snf_dwell
           end
 
           STEP_HANDOFF_CARRIER: begin
-            // Wait for the fraction between the bins
-            if (handoff_freq_final) begin
-              carrier_r.set_valid <= 1'b1;
-              carrier_r.set_freq  <= handoff_freq;
-              step_r              <= STEP_HANDOFF_FLL;
-            end
+            if (handoff_freq_final && word_sent_r) step_r <= STEP_HANDOFF_FLL;
           end
 
           STEP_HANDOFF_FLL: begin
@@ -868,6 +904,12 @@ module snf_dwell
 
       // Start the AFC once the unique word is found
       if (tracking && i_burst_event.uw_found) carrier_r.afc_start <= 1'b1;
+
+      // Pass the bias of the first dump to the FLL
+      if (tracking && bias_valid && !go_release) begin
+        carrier_r.fll_bias_valid <= 1'b1;
+        carrier_r.fll_bias       <= bias;
+      end
     end
   end
 

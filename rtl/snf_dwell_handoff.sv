@@ -28,16 +28,19 @@ module snf_dwell_handoff
     input logic [      FREQ_W-1:0] i_centre,
     input logic                    i_stored,
     input logic [             4:0] i_degree,
+    input logic [        SF_W-1:0] i_dump_chips,
 
     // Results, valid from o_done until the next i_start, o_ready while none is running
-    output logic                    o_busy,
-    output logic                    o_ready,
-    output logic                    o_done,
-    output logic                    o_ok,
-    output logic [CODE_PHASE_W-1:0] o_phase,
-    output logic [     INDEX_W-1:0] o_start_index,
-    output logic [      FREQ_W-1:0] o_freq,
-    output logic                    o_freq_final,
+    output logic                           o_busy,
+    output logic                           o_ready,
+    output logic                           o_done,
+    output logic                           o_ok,
+    output logic                           o_decided,
+    output logic        [CODE_PHASE_W-1:0] o_phase,
+    output logic        [     INDEX_W-1:0] o_start_index,
+    output logic        [      FREQ_W-1:0] o_freq,
+    output logic                           o_freq_final,
+    output logic signed [BIN_OFFSET_W-1:0] o_freq_offset,
 
     // Slack left to the start index, counted in samples since i_start
     output logic             o_slack_ok,
@@ -58,11 +61,13 @@ module snf_dwell_handoff
   // Lead beyond the arm, in cycles: the wait for the detection verdict (13), the generator slot
   // and the accept (3), the registered slack check (3) and room for five reduction steps
   localparam int LEAD_SPAN = 24;
-  // The whole carrier word goes out 25 cycles after the start, once the fraction is in, and reaches
-  // the frontend output 20 cycles later, where an output sample is centred 16 samples back. The
-  // finger starts no earlier, so the FLL's first dump sees one carrier word.
-  localparam int CARRIER_CYCLES = 45;
-  localparam int CARRIER_SAMPLES = 16;
+  // The carrier word goes out 14 cycles after the start, once the fraction is in, and its first
+  // sample leaves the frontend 20 cycles later. The finger starts on the first output that holds
+  // that sample. Its chips centred on older samples are corrected by the FLL bias, which covers
+  // the first dump only, so the start moves back by the filter delay less two dumps when the
+  // dumps are short, two samples being kept for the rate estimate.
+  localparam int CARRIER_CYCLES = 34;
+  localparam int CENTRE_SAMPLES = 18;
   localparam int RATE_WINDOW = 64;
   localparam int RATE_SHIFT = $clog2(RATE_WINDOW);
   localparam int FRACTION_BITS = 7;
@@ -113,6 +118,9 @@ module snf_dwell_handoff
   logic  [            CYCLES_W-1:0] lead_cycles_r;
   logic  [             INDEX_W-1:0] target;
   logic  [              FREQ_W-1:0] freq_r;
+  logic  [        BIN_OFFSET_W-1:0] freq_offset_r;
+  logic                             decided_r;
+  logic  [             SLACK_W-1:0] centre_extra_r;
   logic  [             SLACK_W-1:0] slack_r;
   logic                             ok_r;
   logic                             done_r;
@@ -257,8 +265,9 @@ module snf_dwell_handoff
         arm_r   <= i_paced ? paced_arm_r : i_arm;
       end
       STEP_ADD_LOW: begin
-        wide_r <= WIDE_W'(i_ref_phase) + WIDE_W'(span_minus_one);
-        freq_r <= i_centre + bin_word;
+        wide_r        <= WIDE_W'(i_ref_phase) + WIDE_W'(span_minus_one);
+        freq_r        <= i_centre + bin_word;
+        freq_offset_r <= BIN_OFFSET_W'(signed'({i_bin, 7'd0}));
       end
       STEP_SUB_LOW: begin
         gap_low_r <= {1'b0, ahead[HALF_W-1:0]} - {1'b0, centre[HALF_W-1:0]};
@@ -301,7 +310,16 @@ module snf_dwell_handoff
     endcase
 
     // Add the fraction to the bin word once it is known
-    if (fraction_done) freq_r <= freq_r + fraction_word;
+    if (fraction_done) begin
+      freq_r        <= freq_r + fraction_word;
+      freq_offset_r <= freq_offset_r + BIN_OFFSET_W'(signed'(fraction));
+    end
+  end
+
+  // Note when the candidate has been kept or dropped
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) decided_r <= 1'b0;
+    else if (step_r == STEP_CHOOSE) decided_r <= 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -314,10 +332,12 @@ module snf_dwell_handoff
   assign o_ready       = step_r == STEP_IDLE;
   assign o_done        = done_r;
   assign o_ok          = ok_r;
+  assign o_decided     = decided_r;
   assign o_phase       = wide_r[CODE_PHASE_W-1:0];
   assign o_start_index = target;
   assign o_freq        = freq_r;
   assign o_freq_final  = !fraction_pending_r;
+  assign o_freq_offset = signed'(freq_offset_r);
 
   // Count samples since the arithmetic read the index
   assign sample_seen   = i_index[0] != index_bit_r;
@@ -372,8 +392,12 @@ module snf_dwell_handoff
 
   always_ff @(posedge i_clk) begin
     paced_jump_lead_r <= (SLACK_W'(lead_cycles_r) * SLACK_W'(pace)) >> RATE_SHIFT;
-    carrier_lead_r <= ((SLACK_W'(CARRIER_CYCLES) * SLACK_W'(pace)) >> RATE_SHIFT) +
-        SLACK_W'(CARRIER_SAMPLES);
+    if ((SF_W + 1)'({i_dump_chips, 1'b0}) < (SF_W + 1)'(CENTRE_SAMPLES)) begin
+      centre_extra_r <= SLACK_W'(CENTRE_SAMPLES) - SLACK_W'({i_dump_chips, 1'b0});
+    end else begin
+      centre_extra_r <= '0;
+    end
+    carrier_lead_r <= ((SLACK_W'(CARRIER_CYCLES) * SLACK_W'(pace)) >> RATE_SHIFT) + centre_extra_r;
     paced_lead_r <= (paced_jump_lead_r > carrier_lead_r) ? paced_jump_lead_r : carrier_lead_r;
     paced_arm_r  <= (SLACK_W'(arm_cycles_r) * SLACK_W'(pace) + SLACK_W'(RATE_WINDOW - 1)) >> RATE_SHIFT;
   end

@@ -46,6 +46,8 @@ package snf_pkg;
   localparam int ACQ_OFFSETS = 2048;
   localparam int OFFSET_W = 11;
   localparam int ACQ_CELL_W = 16;
+  // Hand-off carrier word less the search centre, in 1/128 bin
+  localparam int BIN_OFFSET_W = BIN_W + 8;
   localparam int ACQ_DWELLS_W = 10;
   localparam int NOISE_W = 32;
   localparam int NUM_PEAKS = 8;
@@ -495,12 +497,14 @@ package snf_pkg;
 
   // Carrier commands from channel control
   typedef struct packed {
-    logic              set_valid;
-    logic [FREQ_W-1:0] set_freq;
-    logic              restore;
-    logic              fll_start;
-    logic              afc_start;
-    logic              discard;
+    logic               set_valid;
+    logic [FREQ_W-1:0]  set_freq;
+    logic               restore;
+    logic               fll_start;
+    logic               afc_start;
+    logic               discard;
+    logic               fll_bias_valid;
+    logic [ANGLE_W-1:0] fll_bias;
   } carrier_cmd_t;
 
   // Hypothesis decision to burst framing

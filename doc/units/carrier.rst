@@ -145,6 +145,16 @@ first of the new main finger. That dump is counted, drops the partial sum and
 the reference, and starts a new sum, which then serves as the reference. When
 the FLL stops with a sum half done, that sum is dropped.
 
+Finger 0 can take its first chips before the hand-off word reaches them, so
+the first dump after a hand-off lags behind the new word (see FLL bias in the
+channel control guide). Channel control gives that lag with
+``i_cmd.fll_bias_valid`` and ``fll_bias``, a signed 12-bit angle with 4096 =
+2π. The FLL subtracts it, modulo 4096, from the angle of the first update
+after ``fll_start``, whose reference is the first sum, and from no other
+angle. ``fll_start``, ``set_valid`` and ``restore`` set the bias to 0, and a
+``discard`` before that update drops it with the reference. The bias must
+come before the dump that completes the first update.
+
 Stepped coherent length
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -195,7 +205,8 @@ of the sum before, the product S\ :sub:`m` S\ :sub:`m-1`\ :sup:`*` is::
 
 and bits 30 to 15 of d and x, as signed 16-bit values, go to a vectoring
 CORDIC identical to the symbol unit's (``snf_cordic``). Its phase output θ,
-a signed 12-bit value with 4096 = 2π, is the angle Δφ between the two sums.
+a signed 12-bit value with 4096 = 2π, less the bias on the first update, is
+the angle Δφ between the two sums.
 The angle does not depend on the amplitude of the dumps, so the loop gain is
 the same at every signal level.
 
@@ -313,7 +324,8 @@ Assertions
 
 Each module ends with assertions that its outputs carry no X after reset. The
 FLL asserts that its dump count stays below ``fll_dumps`` while it runs, that
-it makes no step once it has stopped and its pipeline is empty, that every
+it makes no step once it has stopped and its pipeline is empty, that a bias
+comes before the first update is formed, that every
 mantissa fits in 16 bits, that the position within a sum stays below the sum
 length, that a sum never exceeds 65,536 chips, and that an angle arrives from
 the CORDIC whenever one is expected. A step of the stage and a dropped angle
@@ -372,6 +384,14 @@ under a second.
        60 dumps. From dump 20 on every fifth dump is turned by π (DBPSK) or a
        random multiple of π/2 (DQPSK). Every transition gives no update and the
        word stays within 1/128 bin (2\ :sup:`14`).
+   * - ``car_fll_bias``
+     - 16-chip dumps, K1 = 2, K2 = 6, a word 5 bins and 40/128 bin from the
+       centre that is the carrier, and a first dump whose chips centred before
+       sample 15 of the finger still turn at the centre word, summed chip by
+       chip in floating point. Without the bias the first update moves the
+       word by more than 1/16 bin. With the bias of the channel control
+       guide's rule (43) it stays within 1/64 bin, and after a ``discard``
+       the bias is dropped.
    * - ``car_rate_saturation``
      - K1 = 0, K2 = 1 with fast rotation, so that the rate saturates
    * - ``car_afc_dqpsk``

@@ -45,6 +45,9 @@ machine does meanwhile.
        left to its start index, and the sample rate behind the lead
    * - ``snf_dwell_fraction``
      - Carrier fraction between the winning bin and its neighbours
+   * - ``snf_dwell_bias``
+     - Phase lag of finger 0's first dump behind the hand-off word, for the
+       FLL
    * - ``snf_dwell_refine``
      - Carrier check of a hand-off on the preamble run with N below 2P
    * - ``snf_dwell_add``
@@ -367,23 +370,27 @@ after the hand-off needs the preamble given in Carrier check.
 The hand-off is the time from the end of the deciding dwell to the first chip
 of finger 0, which the last term of the periodic formula sets to N/2 chips. It
 is made of the 25 cycles of the engine's result, one cycle to start the
-arithmetic and the lead A of Hand-off. With a jump of up to 49 cycles (J, see
-Jump in the code generator guide) A is set by the carrier word, so finger 0
-starts 87 or 88 samples (about 44 chips) after the last sample of that dwell
-at one sample per cycle and 52 or 53 samples (about 26 chips) at one sample
-every other cycle. The formulas therefore hold at the worst alignment for N of
-at least 88 at one sample per cycle and at least 53 at one sample every other
-cycle, and at N = 64 finger 0 starts inside the F chips of pull-in by 12
-chips at one sample per cycle. Most of the hand-off lies outside channel control: the
-result (25 samples at one sample per cycle), the carrier fraction (23 cycles),
-and the frontend (18 cycles and a centre 16 samples back). With L of 2 or
-more the last term is taken by the dwell in which level 1 is detected, and the
-whole hand-off comes out of F. A verify run that has to be placed from idle
-adds at least the long start, and the formulas do not hold for such a burst.
-``top_preamble_256`` and ``top_preamble_256_rate1`` sweep the alignment of a
-256-chip preamble over a round at both rates, and both check that finger 0
-starts within N samples of the deciding dwell (``tb_handoff_probe``,
-``+handoff_check=1``).
+arithmetic and the lead A of Hand-off. With a jump of up to 22 cycles (J, see
+Jump in the code generator guide) and dumps of 9 chips or more, A is set by
+the carrier word, so finger 0 starts 60 or 61 samples (31 chips) after the
+last sample of that dwell at one sample per cycle and 30 or 31 samples (16
+chips) at one sample every other cycle. The formulas therefore hold at the
+worst alignment for N of at least 61 at one sample per cycle and at least 31
+at one sample every other cycle. The carrier word cannot reach finger 0's
+first chips in that time, because it waits for the verdict on the candidate (the search uses
+the centre word until then) and then takes 20 cycles through the frontend,
+whose output is centred 16 samples back. Finger 0 therefore starts on chips
+that still carry part of the old word, and channel control corrects the FLL
+for them (FLL bias, below). With L of 2 or more the last term is taken by the
+dwell in which level 1 is detected, and the whole hand-off comes out of F. A
+verify run that has to be placed from idle adds at least the long start, and
+the formulas do not hold for such a burst. ``top_preamble_256`` and
+``top_preamble_256_rate1`` sweep the alignment of a 256-chip preamble over a
+round at both rates, and both check that finger 0 starts within N samples of
+the deciding dwell (``tb_handoff_probe``, ``+handoff_check=1``).
+``top_preamble_256_offset`` and ``top_preamble_256_rate1_offset`` do the same
+with the carrier 5.3 bins from the search centre and also check the first FLL
+update of every hand-off (``tb_fll_probe``, ``+fll_check=8``).
 
 Hand-off
 --------
@@ -395,8 +402,9 @@ candidate whenever it passes. Detection gives its verdict on peak 0
 control aborts the stream and enters HANDOFF at once. When peak 0 fails and
 another peak passes, the arithmetic is started again on the strongest passing
 peak once the unit is idle. The early start needs the unit idle, which it is
-24 cycles after its previous start (the fraction below included), so rounds
-that follow each other more closely take the second way. After verification
+max(13, 9 + s) cycles after its previous start (10 in place of 13 when the
+fraction skips its divide, s below), so rounds that follow each other more
+closely take the second way. After verification
 (L of 2 or more) the arithmetic also starts after the verdict.
 
 For the chosen candidate at offset o and bin b of the last run R, with M = 64
@@ -425,11 +433,12 @@ Channel control takes the magnitudes m = floor(sqrt(256 e)) of the three bins,
 
 f is 0 when m+ = m- or when the denominator is not positive, and +-64 (half a
 bin) when the quotient reaches 1/2, which happens only when a neighbour is as
-strong as the winning bin. The roots take 12 steps of one bit and the quotient
-7 steps of a restoring divide, so the fraction is added 23 cycles after the
-arithmetic starts, after the jump has been presented. Only the second carrier
-command waits for it. ``dv/model/snf_model/fraction.py`` holds the bit-exact
-model.
+strong as the winning bin. The roots take 6 steps of two bits, with one
+subtractor for each of the digits 1 to 3, and the quotient, whose top bit is 0
+below half a bin, 3 steps of two bits against 1, 2 and 3 times the
+denominator. The fraction is therefore in 12 cycles after the arithmetic
+starts, or 9 when it is 0 by the rules above or half a bin.
+``dv/model/snf_model/fraction.py`` holds the bit-exact model.
 
 A rectangular sum of S = ``acq_segments`` segments gives a main lobe 16/S bins
 wide, so the parabola is close to the lobe when S is small and flattens it as S
@@ -460,20 +469,28 @@ provides.
   generator guide). The interpolator strobes a chip at least 16 cycles after
   its sample, so finger 0 can start before its generator has finished the
   jump, and 6 of those cycles are kept in hand.
-* A = max(floor((B\ :sub:`c` + 24) r/64), floor(45 r/64) + 16). The first
-  term covers the detection, the generator slot and the arm. The second term
-  covers the carrier word, which goes out 25 cycles after the arithmetic
-  starts, once the fraction is in, and reaches the frontend output 20 cycles
-  later, where an output sample is centred 16 samples back. Finger 0 starts no
-  earlier, so the first dump of the FLL sees one carrier word.
+* A = max(floor((B\ :sub:`c` + 24) r/64), floor(34 r/64) + max(0, 18 - 2D))
+  with D = ``DUMP.CHIPS``. The first term covers the detection, the generator
+  slot and the arm. The second term covers the carrier word, which goes out
+  14 cycles after the arithmetic starts, once the fraction is in, and whose
+  first sample leaves the frontend 20 cycles later. Finger 0 starts no earlier
+  than that output. Its chips centred on older samples are corrected by the
+  FLL bias, which covers the first dump only, so dumps shorter than 9 chips
+  move the start later by 18 - 2D samples (the filter delay of 16 samples, one
+  sample of the rate estimate and one of rounding, less the dump).
 
-With d = 5 and P = 31 (J = 13) A = 61 and B = 4 samples at one sample per
-cycle, and A = 39 and B = 3 at one sample every other cycle. A path run uses A
+With d = 5 and P = 31 (J = 13) and D of 9 or more, A = 34 and B = 4 samples at
+one sample per cycle, and A = 17 and B = 3 at one sample every other cycle. A path run uses A
 = 1,024 and B = 136 whatever the rate, and A = 192 + 64 n when the channel
 is in REACQ or a fade check is open, with n the number of assigned fingers
 (see Lock loss and reacquisition).
 
-The jump (``GEN_JUMP`` of generator 0) is then presented. Channel control
+Once the arithmetic has kept the candidate and the fraction is in, channel
+control sets the carrier word with ``carrier_cmd.set_valid`` in the next
+cycle, whatever the generator and the finger are doing. The word goes out
+once per hand-off, and a hand-off computed again after a late jump keeps it.
+The jump (``GEN_JUMP`` of generator 0) is presented once the arithmetic is
+done. Channel control
 counts the samples that pass after the arithmetic read ``i_index`` and keeps
 the remaining slack to s\ :sub:`t` in a register. When the jump is accepted
 with less than B + 3 samples of slack in that register, channel control waits
@@ -484,27 +501,52 @@ jump before the first strobe. Otherwise the following commands come in order:
 
 #. finger 0 assigned with ``start_index`` = s\ :sub:`t`, ``nco_phase`` = 0,
    ``nco_freq`` = 2\ :sup:`31`, 2 cycles after the jump is accepted,
-#. ``carrier_cmd.set_valid`` with the whole carrier word, in the next cycle
-   once the fraction has been added,
-#. ``carrier_cmd.fll_start`` together with ``o_event.handoff`` in the cycle
-   after. In the same cycle the state becomes TRACK, with ``o_tracking`` = 1
-   and ``o_main_finger`` = 0.
+#. ``carrier_cmd.fll_start`` together with ``o_event.handoff`` 2 cycles after
+   the assignment, or 2 cycles after the carrier word when that comes later.
+   In the same cycle the state becomes TRACK, with ``o_tracking`` = 1 and
+   ``o_main_finger`` = 0,
+#. ``carrier_cmd.fll_bias_valid`` with the bias of the first dump (below),
+   about 20 cycles after both the word's index and the assignment are known.
 
-When peak 0 is handed off early and the generator takes the jump at once, the
-jump is presented 12 + s cycles after ``done``, and the carrier word and the
-hand-off event follow 26 and 27 cycles after it.
+When peak 0 is handed off early, the carrier word follows ``done`` by 15
+cycles (12 when the fraction skips its divide), and when the generator takes
+the jump at once, the jump is presented 12 + s cycles after ``done``.
+
+FLL bias
+~~~~~~~~
+
+The frontend NCO keeps its phase when the word changes, so a chip whose
+filter window still holds samples de-rotated with the search centre lags
+behind the new word. Its lag is the offset of the new word times the samples
+by which the chip's centre lies before the change. Channel control reads
+``i_index`` 20 cycles after it issues the word, which gives the index n of the
+last sample de-rotated with the old word (see Carrier de-rotation in the
+frontend guide), and places the change at m = n + 16 among the output samples
+(the filter centre). With g = m - s\ :sub:`t`, the chips c = 0, 1, ... of
+finger 0 at s\ :sub:`t` + 2c lag when 2c < g. With o the word's offset from
+``search_centre`` in 1/128 bin (128 b + f) and D = ``DUMP.CHIPS``, the mean
+lag of the first dump, in units of 4096 per turn, is sent as::
+
+    n    = min(ceil(g/2), D)
+    bias = sign(o) floor((|o| n (g - n + 1) + 32 D) / (64 D))
+
+and 0 when g is 0 or less. The FLL takes it off its first update (see FLL in
+the carrier loop guide). The lead keeps g at 17 samples or less, and every
+lagging chip in the first dump, which assertions check. Taking the mean lag
+for the phase of the sum is exact to 0.05 degree for the largest offset and
+lag, beside the rounding of the bias to 1/4096 turn. The steps use one add,
+compare or multiply each and an 11-step restoring divide, so the bias comes
+about 20 cycles after both the index and the assignment are known, before
+the second dump of finger 0 completes the first update.
 
 The hand-off can be followed cycle by cycle in ``tb_top`` with
 ``+handoff_trace=1``. For ``top_preamble_256_rate1`` (one sample per cycle,
 d = 5, P = 31, N = 64) the trace gives, in samples counted from the last
-sample of the deciding dwell: result 25, arithmetic start 26, end of detection
-and of the arithmetic 39, jump accepted 41, finger 0 assigned 43, carrier word
-51, FLL start and hand-off event 52, end of the jump 54, and finger 0's first
-chip on the sample 87 or 88 samples after the dwell (its strobe 16 cycles
-later). Before the early arithmetic and the shorter jump the same points were
-at 25, 39 (end of detection), 40 (arithmetic start), 77 (jump), 79
-(assignment), 81 (event) and 177 (end of the jump), and the first chip came
-232 or 233 samples after the dwell.
+sample of the deciding dwell: result 25, arithmetic start 26, end of
+detection and of the arithmetic 39, carrier word 40, jump accepted 41, finger
+0 assigned 43, FLL start and hand-off event 45, end of the jump 54, and
+finger 0's first chip on the sample 60 or 61 samples after the dwell (its
+strobe 17 cycles later).
 
 Tracking and burst ends
 -----------------------
@@ -1087,9 +1129,9 @@ unique word. Such an FLL has taken dumps since finger 0 started and pulls
 the word in from the hand-off's error. A set after the pull-in leaves the FLL
 stopped.
 
-The set comes 30 cycles after the run's ``done``, with one add, compare or
-16 x 16 multiply per step, or 26 cycles when both fractions skip their divide.
-The weights take 19 cycles beside the fractions. Nothing is set when a
+The set comes 26 cycles after the run's ``done``, with one add, compare or
+16 x 16 multiply per step. The weights take 19 cycles beside the fractions,
+which take 12 or less. Nothing is set when a
 ``uw_found`` pulse, a release or a new search comes first, because the AFC
 then owns the word.
 
@@ -1099,11 +1141,11 @@ bound of the carrier check in Preamble length there), for two cases.
 
 A part-filled cell ends less than M chips after the first chip of the burst,
 and finger 0 starts at most N/2 + h chips after it, with h the hand-off time
-(about 44 chips at one sample per cycle and 26 at one every other cycle, see
-Preamble length). The run's last sample lies N/2 + e chips after finger 0's
+(31 chips at one sample per cycle and 16 at one every other cycle for a jump
+of up to 22 cycles, see Preamble length). The run's last sample lies N/2 + e chips after finger 0's
 first chip plus the M chips of the reference, so it comes before
-2M - 1 + N + h + e chips. The result takes 25 cycles and the check 30, c = 28
-chips at one sample per cycle and 14 at one every other cycle, rounded up,
+2M - 1 + N + h + e chips. The result takes 25 cycles and the check 26, c = 26
+chips at one sample per cycle and 13 at one every other cycle, rounded up,
 and the FLL then needs F chips from the new word. The pull-in therefore ends
 before the unique word when the preamble is at least 2M + N + F + h + e + c
 chips.
@@ -1709,8 +1751,13 @@ Assertions
      - The threshold and N stay stable while a detection test uses them
    * - ``a_phase_reduced``
      - The jump phase is below the code period
-   * - ``a_within_half_bin``
-     - The carrier fraction is at most half a bin
+   * - ``a_within_half_bin``, ``a_remainder_below``
+     - The carrier fraction is at most half a bin, and its divide keeps the
+       remainder below the denominator
+   * - ``a_gap_bound``, ``a_first_dump``, ``a_quotient_fits``
+       (``snf_dwell_bias``)
+     - Finger 0 starts less than 64 samples ahead of the new word, every
+       lagging chip lies in the first dump, and the bias fits 12 bits
    * - ``a_low_first`` (``snf_dwell_add``)
      - The high half of an index add follows its low half in the next cycle
 
@@ -1809,9 +1856,12 @@ slack limit of a path slew, which are design values only.
        one-chip move of ``GEN_ACQ``
    * - ``dwell_fraction``
      - ``snf_dwell_fraction`` alone on 20,000 random and corner cells, checked
-       bit-exact against the model by ``dv/model/check_fraction.py``. The
-       hand-off tests above also give every peak random neighbours and check
-       the carrier word with the bench's own parabola.
+       bit-exact against the model by ``dv/model/check_fraction.py``, and each
+       result 12 cycles after the start, or 9 when the fraction is 0 by the
+       rules of Hand-off or half a bin. The hand-off tests above also give
+       every peak random neighbours and check the carrier word with the
+       bench's own parabola, its cycle after the result and the FLL bias of
+       every hand-off with the bench's own sum of FLL bias.
    * - ``dwell_growth``
      - With N = 256 over P = 127, rounds that grow by more than 1.5 times are
        refused and the first round within 1.5 times of the one before is
@@ -1921,6 +1971,11 @@ slack limit of a path slew, which are design values only.
 Limitations
 -----------
 
+- The FLL bias assumes equal chips on a straight phase ramp. In
+  ``top_preamble_256_offset`` one hand-off from a part-filled cell 3 bins off
+  the carrier lagged by about half of the bias (11 units against 21), and its
+  first update ended 10/4096 turn off. The cause was not traced. A carrier
+  check that sets a new word while finger 0 runs restarts the FLL with no bias.
 - With a short code the symbol-anchored runs can give a finger where no path
   lies, because the run's symbols reuse a few code windows and the main path's
   side lobes add up in every run. ``python3 dv/model/path_stats.py --period 127``

@@ -882,10 +882,12 @@ class tb_random;
     return risk;
   endfunction
 
-  // Preamble length promises the N = 64 corner only at one sample every other cycle, up to SF 16
-  // and at a high chip SNR, which top_preamble_256 gives as 12 dB
+  // Preamble length promises the N = 64 corner only at one sample per cycle or one every other
+  // cycle, up to SF 16 and at a high chip SNR, which top_preamble_256 and its rate-1 twin give as
+  // 12 dB
   function bit short_corner_unpromised();
-    return short_corner && !(settings.rate == 0.5 && settings.sf <= 16 && effective_db >= 12.0);
+    return short_corner && !((settings.rate == 0.5 || settings.rate == 1.0) && settings.sf <= 16 &&
+                             effective_db >= 12.0);
   endfunction
 
   // Hand-offs a burst whose unique word is not found can take, one per timeout after the first

@@ -395,12 +395,36 @@ class tb_settings;
     return chips;
   endfunction
 
+  // Jump latency of generator 0, as the code generator guide gives it
+  function int jump_cycles();
+    int bits = 1;
+    int work;
+    if (stored) return 20;
+    while (bits < 24 && ((period - 1) >> bits) != 0) bits++;
+    work = bits * ((degree + 5) / 6);
+    if (2 * degree - 1 > work) work = 2 * degree - 1;
+    return work + 4;
+  endfunction
+
+  // Hand-off time h in chips at the worse of one sample per cycle and one every other cycle for
+  // the rate: 26 cycles to the start of the arithmetic, the lead of the channel control guide and
+  // a sample of rounding
+  function int handoff_chips();
+    int pace = (rate > 0.5) ? 64 : 33;
+    int arm = (jump_cycles() > 16) ? jump_cycles() - 12 : 4;
+    int extra = (2 * dump_chips < 18) ? 18 - 2 * dump_chips : 0;
+    int jump_lead = (arm + 24) * pace / 64;
+    int carrier_lead = 34 * pace / 64 + extra;
+    int samples = (26 * pace + 63) / 64 + ((jump_lead > carrier_lead) ? jump_lead : carrier_lead) + 1;
+    return (samples + 1) / 2;
+  endfunction
+
   // Preamble that the carrier check needs with N below 2P, the larger of 2M + N + F + h + e + c
-  // and the periodic formula with F raised to M + h + e + c, with h + c of 72 chips at one sample
-  // per cycle and 40 at one every other cycle, and e at its bound 658 + N/8 - 2M
+  // and the periodic formula with F raised to M + h + e + c, with c of 26 chips at one sample per
+  // cycle and 13 at one every other cycle, and e at its bound 658 + N/8 - 2M
   function int carrier_check_chips();
     int move = 658 + window / 8 - 2 * filter_chips();
-    int tail = (rate > 0.5) ? 72 : 40;
+    int tail = handoff_chips() + ((rate > 0.5) ? 26 : 13);
     int later = 0;
     int part_filled;
     int latest;

@@ -8,6 +8,7 @@ dv/top/tb_top.sv
 dv/top/tb_bank_probe.sv
 dv/top/tb_fine_probe.sv
 dv/top/tb_handoff_probe.sv
+dv/top/tb_fll_probe.sv
 dv/top/tb_burst_probe.sv
 dv/top/tb_stamp_probe.sv
 dv/top/tb_acq_probe.sv

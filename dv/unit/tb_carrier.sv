@@ -26,6 +26,8 @@ module tb_carrier;
     int     part;
     bit     reference;
     int     updates;
+    bit     fresh;
+    longint bias;
     longint sum_re;
     longint sum_im;
     longint current_re;
@@ -55,6 +57,8 @@ module tb_carrier;
       reference = 0;
       updates = 0;
       rate = 0;
+      fresh = 1;
+      bias = 0;
       afc_running = 0;
       average = 0;
       phase = 0;
@@ -81,6 +85,8 @@ module tb_carrier;
       reference = 0;
       updates = 0;
       rate = 0;
+      fresh = 1;
+      bias = 0;
     endfunction
 
     function void afc_start();
@@ -155,6 +161,7 @@ module tb_carrier;
       bit     last;
       bit     reference_now;
       bit     pair;
+      bit     biased;
       bit     step_up;
       bit     settled;
       int     part_next;
@@ -173,6 +180,8 @@ module tb_carrier;
       last = part_next == (1 << (2 * stage));
       reference_now = reference && !skip;
       pair = last && reference_now;
+      biased = pair && fresh;
+      if (skip || pair) fresh = 0;
       step_up = pair && stage < cfg.fll_steps && chips_log + 2 * stage + 2 <= 16 &&
           cfg.fll_k1 < 16 && updates + 1 == (1 << (cfg.fll_k1 + 1));
       base = chips_log + 2 * stage;
@@ -197,6 +206,7 @@ module tb_carrier;
         dot = ((re_mant * current_re) >>> 1) + ((im_mant * current_im) >>> 1);
         cross_product = ((im_mant * current_re) >>> 1) - ((re_mant * current_im) >>> 1);
         angle = wrap(cordic_phase(wrap(dot >>> 15, 16), wrap(cross_product >>> 15, 16)), 12);
+        if (biased) angle = wrap(angle - bias, 12);
         error_word = angle <<< 19;
         proportional = cfg.fll_k1 == 0 ? 0 : error_word >>> (cfg.fll_k1 + base);
         integral = cfg.fll_k2 == 0 ? 0 : error_word >>> (cfg.fll_k2 + base);
@@ -346,6 +356,14 @@ module tb_carrier;
     value.afc_start = 1'b1;
     pulse_cmd(value);
     model.afc_start();
+  endtask
+
+  task automatic fll_bias(int value);
+    carrier_cmd_t command = '0;
+    command.fll_bias_valid = 1'b1;
+    command.fll_bias = ANGLE_W'(value);
+    pulse_cmd(command);
+    model.bias = longint'(value);
   endtask
 
   task automatic discard();
@@ -539,6 +557,70 @@ module tb_carrier;
     end
     $display("fll: word held at %h over 40 more dumps, %0d changes", held, changes);
     check(changes == 0, "FLL holds after fll_dumps");
+  endtask
+
+  // First dump lagging behind the new word, as finger 0 gives it when it starts ahead of the word
+  // Chip c of the first dump lies at sample 2c from the finger's start, and the chips centred
+  // before sample 15 still turn at the old word. Every later chip sits on the new word, which is
+  // the carrier, so the loop should not move.
+  task automatic test_fll_bias();
+    int     dump_chips = 16;
+    int     gap = 15;
+    int     offset = 5 * 128 + 40;
+    real    amplitude = 2.0e5;
+    real    lag_step = 2.0 * PI * real'(offset) * 16384.0 / 4294967296.0;
+    real    first_re;
+    real    first_im;
+    real    lag;
+    int     span_sum = 0;
+    int     bias;
+    longint centre = 64'h0100_0000;
+    longint word;
+    longint moved                                                        [3];
+    cfg.search_centre = 32'(centre);
+    cfg.fll_k1 = 5'd2;
+    cfg.fll_k2 = 5'd6;
+    cfg.fll_steps = 3'd0;
+    cfg.fll_dumps = 16'd4;
+    cfg.dump_chips = SF_W'(dump_chips);
+
+    // Sum the first dump chip by chip, and the bias as channel control forms it
+    first_re = 0.0;
+    first_im = 0.0;
+    for (int c = 0; c < dump_chips; c++) begin
+      lag = (gap > 2 * c) ? lag_step * real'(gap - 2 * c) : 0.0;
+      if (gap > 2 * c) span_sum += gap - 2 * c;
+      first_re += amplitude * $cos(-lag);
+      first_im += amplitude * $sin(-lag);
+    end
+    bias = (offset * span_sum + 32 * dump_chips) / (64 * dump_chips);
+    $display("fll_bias: offset %0d/128 bin, %0d samples of lag over the first dump, bias %0d",
+             offset, span_sum, bias);
+
+    // Run without the bias, with it, and with it and a discard before the first update
+    for (int run = 0; run < 3; run++) begin
+      apply_reset();
+      word = centre + longint'(offset) * 16384;
+      set_word(word);
+      fll_start();
+      if (run > 0) fll_bias(bias);
+      if (run == 2) discard();
+      send_dump(longint'(first_re), longint'(first_im));
+      settle_and_compare("first dump");
+      for (int m = 1; m < 4; m++) begin
+        send_dump(longint'(amplitude * real'(dump_chips)), 0);
+        settle_and_compare("later dump");
+      end
+      moved[run] = signed_word(longint'(freq) - word);
+      $display("fll_bias: run %0d moved the word by %0d (%0.4f bin)", run, moved[run],
+               real'(moved[run]) / real'(BIN));
+    end
+    check(magnitude(real'(moved[0])) > real'(BIN) / 16.0,
+          "without the bias the lagging dump moves the word by more than 1/16 bin");
+    check(magnitude(real'(moved[1])) < real'(BIN) / 64.0,
+          "with the bias the word stays within 1/64 bin");
+    check(magnitude(real'(moved[2])) > real'(BIN) / 16.0,
+          "a discard before the first update drops the bias");
   endtask
 
   task automatic test_rate_saturation();
@@ -841,6 +923,7 @@ module tb_carrier;
       "set_restore": test_set_restore();
       "fll": test_fll(0, 128);
       "fll_discard": test_fll(1, 100);
+      "fll_bias": test_fll_bias();
       "rate_saturation": test_rate_saturation();
       "fll_restart": test_fll_restart();
       "fll_level": test_fll_level();

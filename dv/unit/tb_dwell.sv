@@ -15,10 +15,15 @@ module tb_dwell;
   localparam int VERIFY_JUMP_DELAY = 26;
   localparam int LATE_JUMP_DELAY = 27;
   localparam int RETRY_WAIT = 12;
-  localparam int EARLY_BUSY = 25;
-  localparam int EARLY_BUSY_SHORT = 18;
-  localparam int CARRIER_CYCLES = 45;
-  localparam int CARRIER_SAMPLES = 16;
+  localparam int FRACTION_CYCLES = 13;
+  localparam int FRACTION_CYCLES_SHORT = 10;
+  localparam int ARITH_BASE_CYCLES = 9;
+  localparam int WORD_CYCLES = 14;
+  localparam int WORD_CYCLES_SHORT = 11;
+  localparam int CARRIER_CYCLES = 34;
+  localparam int CENTRE_SAMPLES = 18;
+  localparam int BIAS_INDEX_CYCLES = 19;
+  localparam int RRC_DELAY_SAMPLES = 16;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam longint INDEX_MASK = (64'd1 << INDEX_W) - 1;
 
@@ -122,6 +127,7 @@ module tb_dwell;
     c.sf = SF_W'(16);
     c.code_period = CODE_PHASE_W'(1023);
     c.search_centre = 32'h0123_4567;
+    c.dump_chips = SF_W'(64);
     c.acq_segments = 5'd16;
     c.acq_window = (OFFSET_W + 1)'(256);
     c.acq_levels = LEVEL_W'(1);
@@ -182,7 +188,8 @@ module tb_dwell;
   function automatic longint handoff_lead();
     longint pace = (index_every > 1) ? 64 / index_every + 1 : 64;
     longint jump_lead = ((arm_cycles() + LEAD_SPAN) * pace) / 64;
-    longint carrier_lead = (CARRIER_CYCLES * pace) / 64 + CARRIER_SAMPLES;
+    longint carrier_lead = (CARRIER_CYCLES * pace) / 64 +
+        ((2 * longint'(cfg.dump_chips) < CENTRE_SAMPLES) ? CENTRE_SAMPLES - 2 * longint'(cfg.dump_chips) : 0);
     return (jump_lead > carrier_lead) ? jump_lead : carrier_lead;
   endfunction
 
@@ -1089,6 +1096,71 @@ module tb_dwell;
     longint       cycle;
     carrier_cmd_t cmd;
   } carrier_log_t;
+
+  // FLL bias of every hand-off, from the word, finger 0's start and the index of the last sample
+  // on the old word
+  localparam int INDEX_HISTORY = 65536;
+  longint index_history       [INDEX_HISTORY];
+  longint bias_set_cycle = -1;
+  longint bias_start = 0;
+  longint bias_offset = 0;
+  bit     bias_due = 0;
+  int     bias_count = 0;
+  int     bias_nonzero = 0;
+
+  function automatic longint expected_bias();
+    longint centre = index_history[(bias_set_cycle+BIAS_INDEX_CYCLES)%INDEX_HISTORY] +
+        RRC_DELAY_SAMPLES;
+    longint gap = (centre - bias_start) & INDEX_MASK;
+    longint chips;
+    longint lag;
+    longint size;
+    if (gap >= (64'd1 << (INDEX_W - 1))) gap -= 64'd1 << INDEX_W;
+    if (gap <= 0) return 0;
+    chips = (gap + 1) / 2;
+    if (chips > longint'(cfg.dump_chips)) chips = longint'(cfg.dump_chips);
+    lag  = chips * (gap - chips + 1);
+    size = bias_offset < 0 ? -bias_offset : bias_offset;
+    size = (size * lag + 32 * longint'(cfg.dump_chips)) / (64 * longint'(cfg.dump_chips));
+    return bias_offset < 0 ? -size : size;
+  endfunction
+
+  always @(posedge clk) begin
+    index_history[cyc%INDEX_HISTORY] = longint'(index);
+    if (rst_n && state == CH_HANDOFF && carrier_cmd.set_valid) begin
+      bias_set_cycle = cyc;
+      bias_offset = (longint'(carrier_cmd.set_freq) - longint'(cfg.search_centre)) & 64'hFFFF_FFFF;
+      if (bias_offset >= 64'h8000_0000) bias_offset -= 64'h1_0000_0000;
+      bias_offset = bias_offset / 16384;
+    end
+    if (rst_n && state == CH_HANDOFF && finger_cmd.assign_valid && finger_cmd.finger == 0) begin
+      bias_start = longint'(finger_cmd.start_index);
+    end
+    if (rst_n && finger_cmd.release_valid && finger_cmd.finger == 0) bias_due = 0;
+    if (rst_n && dwell_event.handoff) begin
+      expect_true(!bias_due, "no FLL bias after the hand-off before");
+      bias_due = 1;
+    end
+    if (rst_n && carrier_cmd.fll_bias_valid) begin
+      longint want;
+      want = expected_bias();
+      bias_count++;
+      if (want != 0) bias_nonzero++;
+      expect_true(bias_due, "FLL bias with no hand-off");
+      expect_true(cyc - bias_set_cycle >= BIAS_INDEX_CYCLES, "FLL bias before the word was read");
+      expect_true(longint'($signed(carrier_cmd.fll_bias)) == want, $sformatf(
+                  "FLL bias %0d, expected %0d (offset %0d/128 bin, start %0d, old word to %0d)",
+                  $signed(
+                      carrier_cmd.fll_bias
+                  ),
+                  want,
+                  bias_offset,
+                  bias_start,
+                  index_history[(bias_set_cycle+BIAS_INDEX_CYCLES)%INDEX_HISTORY]
+                  ));
+      bias_due = 0;
+    end
+  end
   carrier_log_t                carrier_log    [$];
   logic         [FINGER_W-1:0] main_log       [$];
   longint                      main_log_cycle [$];
@@ -1493,14 +1565,29 @@ module tb_dwell;
     return (wide_top > period_top ? wide_top - period_top : 0) + 1;
   endfunction
 
+  // Cycles from a round's result to the end of the early arithmetic on its peak 0, which starts
+  // in the cycle after the result and ends with the later of the arithmetic and the fraction
+  function automatic longint early_busy(input int i);
+    acq_result_t r = result_log[i];
+    longint s_c = (longint'(r.dwell_start) + longint'(r.peak[0].location.offset)) & INDEX_MASK;
+    longint d = (index_history[(result_cycle[i]+1)%INDEX_HISTORY] + handoff_lead() - s_c) &
+        INDEX_MASK;
+    longint k;
+    longint arith;
+    longint fraction = fraction_short(r.peak[0]) ? FRACTION_CYCLES_SHORT : FRACTION_CYCLES;
+    if (d >= (64'd1 << (INDEX_W - 1))) d -= 64'd1 << INDEX_W;
+    k = (d > 0) ? (d + 1) / 2 : 0;
+    arith = ARITH_BASE_CYCLES + reduce_steps(r, k);
+    return 1 + ((arith > fraction) ? arith : fraction);
+  endfunction
+
   // Early arithmetic on peak 0 of a level-1 round, which starts only when the one of the round
   // before has ended with its fraction. The cycle from which the hand-off unit is idle again.
   function automatic longint early_busy_until();
     longint busy_until = -1;
     for (int i = 0; i < result_log.size() && result_cycle[i] <= handoff_result_cycle(); i++) begin
       if (result_log[i].mode == ACQ_RUN_SEARCH && result_cycle[i] >= busy_until) begin
-        busy_until = result_cycle[i] +
-            (fraction_short(result_log[i].peak[0]) ? EARLY_BUSY_SHORT : EARLY_BUSY);
+        busy_until = result_cycle[i] + early_busy(i);
       end
     end
     return busy_until;
@@ -1512,10 +1599,7 @@ module tb_dwell;
     for (int i = 0; i < result_log.size() && result_cycle[i] <= handoff_result_cycle(); i++) begin
       if (result_log[i].mode == ACQ_RUN_SEARCH) begin
         started = result_cycle[i] >= busy_until;
-        if (started) begin
-          busy_until = result_cycle[i] +
-              (fraction_short(result_log[i].peak[0]) ? EARLY_BUSY_SHORT : EARLY_BUSY);
-        end
+        if (started) busy_until = result_cycle[i] + early_busy(i);
       end
     end
     return started;
@@ -1567,12 +1651,12 @@ module tb_dwell;
       end
     end
     for (int i = carrier_log.size() - 1; i >= 0; i--) begin
-      if (!found_assign || carrier_log[i].cycle <= assign_entry.cycle) break;
-      if (carrier_log[i].cmd.fll_start) begin
+      if (!found_assign || carrier_log[i].cycle <= handoff_result_cycle()) break;
+      if (carrier_log[i].cmd.fll_start && carrier_log[i].cycle > assign_entry.cycle) begin
         found_fll = 1;
         fll_cycle = carrier_log[i].cycle;
       end
-      if (carrier_log[i].cmd.set_valid) begin
+      if (carrier_log[i].cmd.set_valid && carrier_log[i].cycle <= last_handoff_cycle) begin
         found_set = 1;
         set_cycle = carrier_log[i].cycle;
         set_cmd   = carrier_log[i].cmd;
@@ -1605,10 +1689,24 @@ module tb_dwell;
     expect_true(jump_cycle < assign_entry.cycle, "finger assigned before its jump was accepted");
     expect_true(longint'(set_cmd.set_freq) == want_freq, $sformatf(
                 "carrier word %h, expected %h", set_cmd.set_freq, want_freq));
-    expect_true(fll_cycle == set_cycle + 1, "FLL start not one cycle after the carrier word");
+    expect_true(
+        fll_cycle == ((set_cycle > assign_entry.cycle) ? set_cycle : assign_entry.cycle) + 2,
+        $sformatf(
+        "FLL start %0d cycles after the assignment and %0d after the word",
+        fll_cycle - assign_entry.cycle,
+        fll_cycle - set_cycle
+        ));
     expect_true(fll_cycle == last_handoff_cycle, "hand-off event not with the FLL start");
-    expect_true(assign_entry.cycle == jump_cycle + 2 && set_cycle > assign_entry.cycle,
-                "assignment not 2 cycles after the jump was accepted, or carrier word before it");
+    expect_true(assign_entry.cycle == jump_cycle + 2,
+                "assignment not 2 cycles after the jump was accepted");
+    if (int'(cfg.acq_levels) <= 1 && chosen == 0 && early_started()) begin
+      longint word_delay = fraction_short(r.peak[chosen]) ? WORD_CYCLES_SHORT : WORD_CYCLES;
+      expect_true(set_cycle == handoff_result_cycle() + 1 + word_delay, $sformatf(
+                  "carrier word %0d cycles after the result, expected %0d",
+                  set_cycle - handoff_result_cycle(),
+                  1 + word_delay
+                  ));
+    end
     // The first jump follows the result by the detection and hand-off arithmetic
     begin
       longint first_rise = -1;
@@ -3042,8 +3140,8 @@ module tb_dwell;
   endtask
 
   // Cycle and carrier word of the last preamble run result, and the set the check gives after it
-  localparam int CHECK_CYCLES = 30;
-  localparam int CHECK_CYCLES_SHORT = 26;
+  // The weights take longer than either fraction
+  localparam int CHECK_CYCLES = 26;
   longint whole_result_cycle = -1;
   longint whole_result_word = -1;
 
@@ -3260,8 +3358,7 @@ module tb_dwell;
         fll_running,
         restart
     );
-    check_cycles = (fraction_short(centre) && fraction_short(strongest)) ? CHECK_CYCLES_SHORT :
-        CHECK_CYCLES;
+    check_cycles = CHECK_CYCLES;
     due = want >= 0;
     if (uw_first) want = -1;
     run_kind = preamble_exact ? "from finger 0's first chip" : "moved on";
@@ -3466,6 +3563,8 @@ module tb_dwell;
     wait_cycles(10);
     $display("tb_dwell: %0d path runs in REACQ, %0d path runs aborted at the entry to REACQ",
              reacq_runs, restarts);
+    $display("tb_dwell: %0d hand-offs, %0d FLL biases checked, %0d of them not 0", handoff_count,
+             bias_count, bias_nonzero);
     $display("tb_dwell: %0d checks, %0d errors, %0d cycles", checks, errors, cyc);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors in %0d checks", errors, checks);

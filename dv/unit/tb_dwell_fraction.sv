@@ -6,6 +6,8 @@ module tb_dwell_fraction;
   localparam int FRACTION_BITS = 7;
   localparam int HALF_BIN = 1 << (FRACTION_BITS - 1);
   localparam int LATENCY_LIMIT = 40;
+  localparam int LATENCY = 12;
+  localparam int LATENCY_SHORT = 9;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int ENERGY_MAX = (1 << ACQ_CELL_W) - 1;
 
@@ -55,9 +57,27 @@ module tb_dwell_fraction;
     end
   endfunction
 
+  // Floor of the square root
+  function automatic longint root_of(input longint x);
+    longint r = 0;
+    while ((r + 1) * (r + 1) <= x) r++;
+    return r;
+  endfunction
+
+  // A cell with no parabola or a quotient of half a bin or more skips the divide
+  function automatic bit short_cell(input int b, input int p, input int a);
+    longint m_below = root_of(256 * longint'(b));
+    longint m_peak = root_of(256 * longint'(p));
+    longint m_above = root_of(256 * longint'(a));
+    longint size = (m_above > m_below) ? m_above - m_below : m_below - m_above;
+    longint den = 2 * (2 * m_peak - m_above - m_below);
+    return size == 0 || den <= 0 || 2 * size >= den;
+  endfunction
+
   // Run one estimate and log it for the model
   task automatic run(input int b, input int p, input int a);
     int waited = 0;
+    int latency;
     @(negedge clk);
     below = ACQ_CELL_W'(b);
     peak  = ACQ_CELL_W'(p);
@@ -70,6 +90,15 @@ module tb_dwell_fraction;
       waited++;
     end
     check(done, $sformatf("no result within %0d cycles for %0d %0d %0d", LATENCY_LIMIT, b, p, a));
+    latency = short_cell(b, p, a) ? LATENCY_SHORT : LATENCY;
+    check(waited + 1 == latency, $sformatf(
+          "result %0d cycles after the start for %0d %0d %0d, expected %0d",
+          waited + 1,
+          b,
+          p,
+          a,
+          latency
+          ));
     check(fraction <= HALF_BIN && fraction >= -HALF_BIN, $sformatf(
           "fraction %0d beyond half a bin", fraction));
     // Check the sign against the larger neighbour

@@ -156,9 +156,10 @@ Acquisition, path search and reacquisition:
 - Carrier check: while the FLL still pulls in at the check a whole hand-off cell is left to the pull-in, a cell filled above about 80% seldom passes the growth test of twice its noise-scaled energy, and with one path the average holds only the hand-off's cell and the run's centre cell. The hand-off's estimate is weighed at a quarter, a factor that rests on random draws of the two-path cases at M = 128 and 10 dB at the reset `AGC_TARGET` and `IN_SHIFT` alone (see Carrier check in the channel control guide).
 - Requantizer: at the reset `AGC_TARGET` and `IN_SHIFT` the search's filter input is about 22 LSB rms per rail against the clamp of ±7, so most samples clip, and a clamp on each rail turns the phase of a cell whose amplitude varies from chip to chip. The preamble run, three bits coarser, sees about 2.8 LSB rms and the other path runs, two bits coarser, about 5.7 LSB rms.
 - Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
+- `top_preamble_256_rate1_offset`: at 40 dB with the carrier 5.3 bins off, the search hands three of eight bursts off from part-filled cells about 3 bins off, and their words end 2.4 to 2.8 bins off, over the half bin (the main branch shows the same on another burst).
+- `top_preamble_256_offset`: on one hand-off from a part-filled cell 3 bins off the carrier, the first FLL update after the bias lies 10/4096 turn from the channel's turn (limit 8), because that first dump lagged by about half of what the bias rule gives; not traced.
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
 - One-symbol preamble (`top_event_one_symbol_preamble`): no whole preamble symbol lies on finger 0 ahead of the unique word, as the preamble length requires, so the word can match a symbol late and the burst is reported on a chance match.
-- `top_preamble_256_rate1`: the hand-off takes about 44 chips at one sample per cycle, over the formula's N/2 = 32 chips at N = 64.
 - Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124, 141 and 317, where the model gives a peak below T1 at every legal window; the one burst that seed 55 receives reports a word 0.56 bin off, not traced).
 - Cell saturation: `MAG_SHIFT` must follow the rule of the interface specification (Search threshold and the burst's own energy), or no cell can pass while the burst fills the filter. The random test derives it from its code, and software must do the same.
 - Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
