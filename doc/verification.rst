@@ -2004,6 +2004,14 @@ prompt points by the chip magnitudes and finds the two dumps 31.96 samples
 apart, so neither a timing step nor an amplitude ramp explains the
 difference, and its cause was not traced.
 
+Three tests that pass on ``ed88ce1`` fail after the hand-off change, with
+every burst received and no bit error. In ``top_erase_sf16_two_paths_low``
+and ``top_stamp_sf16_two_paths_moved`` the unique-word alignment of burst 0
+now comes out right on its own, so the boundary bank names no move and
+``check_stamp_replay.py`` finds none to replay, where on ``ed88ce1`` the bank
+moved the boundary by one chip. ``top_fade_flank_early_159`` erases 3 data
+symbols after the 60 that the return allows. It was not traced.
+
 ``top_preamble_256`` (M = 128, N = 64, P = 31, 12 dB chip SNR) receives every
 burst with its bits and stamp right. The first cell of each burst that the
 flat rule passes holds 97 of its 128 chips. The growth rule of the search

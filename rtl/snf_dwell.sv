@@ -826,11 +826,13 @@ module snf_dwell
               if (handoff_ok) begin
                 step_r <= STEP_HANDOFF_ISSUE;
               end else begin
-                state_r          <= CH_SEARCH;
-                step_r           <= STEP_SETTLE;
-                settle_r         <= SETTLE_W'(CFG_SETTLE - 1);
-                first_run_r      <= 1'b1;
-                event_r.boundary <= 1'b1;
+                // A hand-off computed again can drop its candidate after the word went out
+                state_r           <= CH_SEARCH;
+                step_r            <= STEP_SETTLE;
+                settle_r          <= SETTLE_W'(CFG_SETTLE - 1);
+                first_run_r       <= 1'b1;
+                event_r.boundary  <= 1'b1;
+                carrier_r.restore <= word_sent_r;
               end
             end
           end

@@ -68,6 +68,8 @@ module snf_dwell_handoff
   // dumps are short, two samples being kept for the rate estimate.
   localparam int CARRIER_CYCLES = 34;
   localparam int CENTRE_SAMPLES = 18;
+  // The accept needs B + 3 samples of registered slack
+  localparam int SLACK_MARGIN = 4;
   localparam int RATE_WINDOW = 64;
   localparam int RATE_SHIFT = $clog2(RATE_WINDOW);
   localparam int FRACTION_BITS = 7;
@@ -121,6 +123,8 @@ module snf_dwell_handoff
   logic  [        BIN_OFFSET_W-1:0] freq_offset_r;
   logic                             decided_r;
   logic  [             SLACK_W-1:0] centre_extra_r;
+  logic  [             SLACK_W-1:0] slack_floor_r;
+  logic  [             SLACK_W-1:0] late_lead_r;
   logic  [             SLACK_W-1:0] slack_r;
   logic                             ok_r;
   logic                             done_r;
@@ -398,7 +402,11 @@ module snf_dwell_handoff
       centre_extra_r <= '0;
     end
     carrier_lead_r <= ((SLACK_W'(CARRIER_CYCLES) * SLACK_W'(pace)) >> RATE_SHIFT) + centre_extra_r;
-    paced_lead_r <= (paced_jump_lead_r > carrier_lead_r) ? paced_jump_lead_r : carrier_lead_r;
+    // Keep the lead above the slack that the check at the accept needs, which the cycle budgets
+    // no longer give at a low sample rate
+    slack_floor_r <= paced_arm_r + SLACK_W'(SLACK_MARGIN);
+    late_lead_r <= (carrier_lead_r > slack_floor_r) ? carrier_lead_r : slack_floor_r;
+    paced_lead_r <= (paced_jump_lead_r > late_lead_r) ? paced_jump_lead_r : late_lead_r;
     paced_arm_r  <= (SLACK_W'(arm_cycles_r) * SLACK_W'(pace) + SLACK_W'(RATE_WINDOW - 1)) >> RATE_SHIFT;
   end
 

@@ -469,9 +469,10 @@ provides.
   generator guide). The interpolator strobes a chip at least 16 cycles after
   its sample, so finger 0 can start before its generator has finished the
   jump, and 6 of those cycles are kept in hand.
-* A = max(floor((B\ :sub:`c` + 24) r/64), floor(34 r/64) + max(0, 18 - 2D))
-  with D = ``DUMP.CHIPS``. The first term covers the detection, the generator
-  slot and the arm. The second term covers the carrier word, which goes out
+* A = max(floor((B\ :sub:`c` + 24) r/64), floor(34 r/64) + max(0, 18 - 2D),
+  B + 4) with D = ``DUMP.CHIPS``. The first term covers the detection, the
+  generator slot and the arm, and the last the slack check at the accept
+  (below), which the other terms do not cover at a low sample rate. The second term covers the carrier word, which goes out
   14 cycles after the arithmetic starts, once the fraction is in, and whose
   first sample leaves the frontend 20 cycles later. Finger 0 starts no earlier
   than that output. Its chips centred on older samples are corrected by the
@@ -488,7 +489,9 @@ is in REACQ or a fade check is open, with n the number of assigned fingers
 Once the arithmetic has kept the candidate and the fraction is in, channel
 control sets the carrier word with ``carrier_cmd.set_valid`` in the next
 cycle, whatever the generator and the finger are doing. The word goes out
-once per hand-off, and a hand-off computed again after a late jump keeps it.
+once per hand-off. A hand-off computed again after a late jump keeps it, or
+restores the search centre with ``carrier_cmd.restore`` when it drops the
+candidate.
 The jump (``GEN_JUMP`` of generator 0) is presented once the arithmetic is
 done. Channel control
 counts the samples that pass after the arithmetic read ``i_index`` and keeps

@@ -22,6 +22,7 @@ module tb_dwell;
   localparam int WORD_CYCLES_SHORT = 11;
   localparam int CARRIER_CYCLES = 34;
   localparam int CENTRE_SAMPLES = 18;
+  localparam int SLACK_MARGIN = 4;
   localparam int BIAS_INDEX_CYCLES = 19;
   localparam int RRC_DELAY_SAMPLES = 16;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
@@ -190,6 +191,8 @@ module tb_dwell;
     longint jump_lead = ((arm_cycles() + LEAD_SPAN) * pace) / 64;
     longint carrier_lead = (CARRIER_CYCLES * pace) / 64 +
         ((2 * longint'(cfg.dump_chips) < CENTRE_SAMPLES) ? CENTRE_SAMPLES - 2 * longint'(cfg.dump_chips) : 0);
+    longint floor_lead = arm_min() + SLACK_MARGIN;
+    if (floor_lead > carrier_lead) carrier_lead = floor_lead;
     return (jump_lead > carrier_lead) ? jump_lead : carrier_lead;
   endfunction
 
