@@ -1087,9 +1087,10 @@ check, the larger of
   run after the latest hand-off reads preamble chips only and its new word
   comes before the unique word.
 
-Here h + c = 57 chips at one sample per cycle and 29 at one every other cycle
-(the hand-off time and the 51 cycles from the run's last sample to the new
-word), and e is the move of the preamble run (below), at most
+Here h is the hand-off time above and c covers the 51 cycles from the run's
+last sample to the new word, so h + c = 57 chips at one sample per cycle and
+29 at one every other cycle for a jump of up to 22 cycles (58 and 29 for the
+24 cycles of the default degree-10 code), and e is the move of the preamble run (below), at most
 max(0, 658 + N/8 - 2M) chips and 0 for M of 512 or more. With the default
 search (M = 1,024, N = 256, P = 1,023, K\ :sub:`1` = 1, L = 1, the reset
 pull-in of 1,024 chips) at one sample every other cycle, both give 3,357

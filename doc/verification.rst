@@ -1988,8 +1988,8 @@ of each of the 8 hand-offs lies within 7/4096 turn of the channel's turn,
 where the bias takes off 18 to 43 units. Bursts 3, 5 and 6 are handed off
 from part-filled cells, with a peak energy of about 2,100 against about 3,400
 for a whole cell, in bin 2 or 3, and end with frequency words 2.43 to 2.80
-bins off the carrier, although every bit is right. The main branch's build,
-run with the same settings and without the hand-off check, hands off burst 1
+bins off the carrier, although every bit is right. ``ed88ce1``, run with the
+same settings and without the hand-off check, hands off burst 1
 from such a cell (2,654, bin 6) and ends it 0.82 bins off, so the growth rule
 of the search lets part-filled cells through at this SNR and offset whatever
 the hand-off time.

@@ -156,7 +156,7 @@ Acquisition, path search and reacquisition:
 - Carrier check: while the FLL still pulls in at the check a whole hand-off cell is left to the pull-in, a cell filled above about 80% seldom passes the growth test of twice its noise-scaled energy, and with one path the average holds only the hand-off's cell and the run's centre cell. The hand-off's estimate is weighed at a quarter, a factor that rests on random draws of the two-path cases at M = 128 and 10 dB at the reset `AGC_TARGET` and `IN_SHIFT` alone (see Carrier check in the channel control guide).
 - Requantizer: at the reset `AGC_TARGET` and `IN_SHIFT` the search's filter input is about 22 LSB rms per rail against the clamp of ±7, so most samples clip, and a clamp on each rail turns the phase of a cell whose amplitude varies from chip to chip. The preamble run, three bits coarser, sees about 2.8 LSB rms and the other path runs, two bits coarser, about 5.7 LSB rms.
 - Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
-- `top_preamble_256_rate1_offset`: at 40 dB with the carrier 5.3 bins off, the search hands three of eight bursts off from part-filled cells about 3 bins off, and their words end 2.4 to 2.8 bins off, over the half bin (the main branch shows the same on another burst).
+- `top_preamble_256_rate1_offset`: at 40 dB with the carrier 5.3 bins off, the search hands three of eight bursts off from part-filled cells about 3 bins off, and their words end 2.4 to 2.8 bins off, over the half bin (`ed88ce1` shows the same on another burst).
 - `top_preamble_256_offset`: on one hand-off from a part-filled cell 3 bins off the carrier, the first FLL update after the bias lies 10/4096 turn from the channel's turn (limit 8), because that first dump lagged by about half of what the bias rule gives; not traced.
 - `top_erase_sf16_two_paths_low`, `top_stamp_sf16_two_paths_moved`: with the earlier start of finger 0 the first unique-word alignment is right, so the bank moves no boundary and the replay check finds nothing to show.
 - `top_fade_flank_early_159`: 3 data symbols erased after the 60 the return allows, with no bit error (not traced).
