@@ -1382,10 +1382,10 @@ the copy would remove it, but the copied state must then be stepped once
 more, which was not built. The unique-word, product-buffer, carrier-shift
 and later fade-check merges came after this run and were synthesized unit by
 unit: ``snf_burst`` +401.2 ps and ``snf_finger`` +148.4 ps on ``692f766``,
-and after the hand-off change ``snf_dwell`` +10.6 ps (63,762 cells) and
-``snf_carrier`` +229.0 ps on ``b9ee805`` (``make synth DESIGN=snf_dwell``, its
-worst endpoint the main finger from the finger status, which the change did
-not touch).
+and after the hand-off change ``snf_carrier`` +229.0 ps on ``b9ee805`` and
+``snf_dwell`` +35.7 ps (64,082 cells) on ``e725c0f`` (``make synth
+DESIGN=snf_dwell``, its worst endpoint the jump guard length from the
+configuration).
 
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
 been changed in the RTL since.

@@ -113,7 +113,7 @@ Layout and Whole top).
 | `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +431.3 ps, 126,365 cells | `215dff0` | `synth DESIGN=snf_interp` |
 | `snf_code` slack | ≥ 0 ps | +272.9 ps, 40,357 cells | `0f14102` | `synth` |
 | `snf_acq` slack | ≥ 0 ps | +174.2 ps, 370,048 cells, 8 macros | `1aeaaf2` | `synth DESIGN=snf_acq` |
-| `snf_dwell` slack | ≥ 0 ps | +10.6 ps, 63,762 cells | `b9ee805` | `synth DESIGN=snf_dwell` |
+| `snf_dwell` slack | ≥ 0 ps | +35.7 ps, 64,082 cells | `e725c0f` | `synth DESIGN=snf_dwell` |
 | `snf_finger` slack | ≥ 0 ps | +148.4 ps, 48,172 cells | `692f766` | `synth DESIGN=snf_finger` |
 | `snf_carrier` slack, ports driven and loaded | ≥ 0 ps | +229.0 ps, 17,269 cells | `b9ee805` | `synth DESIGN=snf_carrier` |
 | `snf_symbol` slack | ≥ 0 ps | +35.7 ps, 438,949 cells, 12 macros | `215dff0` | `synth DESIGN=snf_symbol` |
