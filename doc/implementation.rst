@@ -1443,6 +1443,11 @@ gives +394.2 ps with 83,457 cells on that commit against +286.6 ps with
 79,157 cells on ``ed88ce1``, where the worst endpoints were these products.
 No whole-top run has been made on these commits.
 
+After the hand-off change ``snf_carrier`` gave +229.0 ps on ``b9ee805`` and
+``snf_dwell`` +35.7 ps (64,082 cells) on ``e725c0f`` (``make synth
+DESIGN=snf_dwell``, its worst endpoint the jump guard length from the
+configuration).
+
 In the run on ``a92abdc`` the five worst endpoints were these, and each has
 been changed in the RTL since.
 
