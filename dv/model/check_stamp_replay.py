@@ -12,6 +12,17 @@ from check_fine import check_bank  # noqa: E402
 SHOW = 10
 
 
+def no_handoff(folder):
+    """True when sim.log shows that the channel handed off no burst and reported none."""
+    log = folder / "sim.log"
+    if not log.is_file():
+        return False
+    text = log.read_text()
+    reports = re.search(r"scoreboard: (\d+) reports,", text)
+    return (reports is not None and int(reports.group(1)) == 0 and
+            re.search(r"hand-off \d+: finger 0 starts", text) is None)
+
+
 def check_moved_exact(folder):
     """Every matched report on the true chip, and at least one frame move of the bank."""
     errors = []
@@ -37,6 +48,9 @@ def main(argv):
     folder = Path(argv[1])
     print(f"check_stamp_replay: replaying {folder / 'bank.txt'}")
     errors = check_bank(folder, require_sum=False)
+    if errors == ["no config line in bank.txt"] and no_handoff(folder):
+        print("check_stamp_replay: no hand-off and no report in sim.log, so no burst to replay")
+        return 0
     if len(argv) == 3 and not errors:
         errors = check_moved_exact(folder)
     for e in errors[:SHOW]:
