@@ -159,7 +159,6 @@ Acquisition, path search and reacquisition:
 - `top_preamble_256_rate1_offset`: at 40 dB with the carrier 5.3 bins off, the search hands three of eight bursts off from part-filled cells about 3 bins off, and their words end 2.4 to 2.8 bins off, over the half bin (`ed88ce1` shows the same on another burst).
 - `top_preamble_256_offset`: on one hand-off from a part-filled cell 3 bins off the carrier, the first FLL update after the bias lies 10/4096 turn from the channel's turn (limit 8), because that first dump lagged by about half of what the bias rule gives; not traced.
 - `top_erase_sf16_two_paths_low`, `top_stamp_sf16_two_paths_moved`: with the earlier start of finger 0 the first unique-word alignment is right, so the bank moves no boundary and the replay check finds nothing to show.
-- `top_fade_flank_early_159`: 3 data symbols erased after the 60 the return allows, with no bit error (not traced).
 - Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
 - One-symbol preamble (`top_event_one_symbol_preamble`): no whole preamble symbol lies on finger 0 ahead of the unique word, as the preamble length requires, so the word can match a symbol late and the burst is reported on a chance match.
 - Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124, 141, 317 and 325, where the model gives a peak below T1 at every legal window; the one burst that seed 55 receives is taken up in REACQ after a hand-off on the end of the burst before, and keeps the word that the FLL left on noise, 0.56 bin off, for which the interface specification gives no bound). A hand-off that such a search makes late can leave no whole preamble symbol ahead of the unique word, and seed 325 is then reported on a chance match of its 2-symbol word one symbol late.
