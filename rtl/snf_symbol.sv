@@ -511,6 +511,7 @@ module snf_symbol
   // Timing loop
   logic   step_valid;
   logic   step_later;
+  logic   step_due;
   logic   bank_valid;
   logic   bank_decided;
   index_t bank_hold_symbols;
@@ -520,7 +521,9 @@ module snf_symbol
   // Hold the loop from the bank's decision, moved or not, until the symbols
   // of the time stamp have passed. A second path inside the symbol can bias
   // the loop's sums by a chip, and a step after the frame point would carry
-  // that bias into the stamp.
+  // that bias into the stamp. The hold starts in the cycle of the decision,
+  // because a step in the next cycle could reach the generators between the
+  // same two chips as the move.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       loop_hold_r <= 1'b0;
@@ -537,7 +540,7 @@ module snf_symbol
   ) u_timing (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_enable      (state_r == ST_LOCKED && !clear && !loop_hold_r),
+      .i_enable      (state_r == ST_LOCKED && !clear && !loop_hold_r && !bank_decided),
       .i_stl_shift   (i_cfg.stl_shift),
       .i_stl_limit   (i_cfg.stl_limit),
       .i_update_valid(update_valid),
@@ -546,7 +549,8 @@ module snf_symbol
       .i_update_mag  (update_mag),
       .i_high_index  (high_index),
       .o_step_valid  (step_valid),
-      .o_step_later  (step_later)
+      .o_step_later  (step_later),
+      .o_step_due    (step_due)
   );
 
   // Boundary bank
@@ -574,6 +578,7 @@ module snf_symbol
       .i_decide_index (o_data.sym_index),
       .i_decide_phase (o_diff.phase),
       .i_step_valid   (step_valid),
+      .i_step_due     (step_due),
       .o_command_valid(bank_valid),
       .o_command_delta(bank_delta),
       .o_decided      (bank_decided),
@@ -628,6 +633,10 @@ module snf_symbol
   a_bank_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bank_valid && (command_valid || step_valid)))
   else $error("snf_symbol: frame move with another symbol phase command");
+
+  a_no_step_after_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_decided |=> !step_valid)
+  else $error("snf_symbol: timing step in the cycle after the bank's decision");
 
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

@@ -33,8 +33,9 @@ module snf_symbol_bank
     input logic        [SYM_INDEX_W-1:0] i_decide_index,
     input logic signed [    ANGLE_W-1:0] i_decide_phase,
 
-    // Timing step of the loop
+    // Timing step of the loop, and one due in the next cycle
     input logic i_step_valid,
+    input logic i_step_due,
 
     // Frame move at the frame point, and the decision with or without a move
     output logic                 o_command_valid,
@@ -827,7 +828,9 @@ module snf_symbol_bank
 
   // Send the frame move once the passes of the decisions before the frame
   // point are done. Wait until the latest timing step has reached the chips,
-  // because the move is counted from the steps seen in the chip flags.
+  // because the move is counted from the steps seen in the chip flags. A step
+  // due in the next cycle would meet the move, so it goes first and is
+  // counted.
   localparam int QUIET = 64;
   localparam int QUIET_W = $clog2(QUIET + 1);
 
@@ -860,7 +863,7 @@ module snf_symbol_bank
   assign busy = queue_count_r != '0 || pass_on_r || (|st_valid_r) || best_on_r;
   assign move = steps_t'(result_at_r) - steps_t'(width_r) - seen[reference];
   assign frame_ready = done_r && !busy && result_any_r && !overrun_r &&
-      quiet_r == QUIET_W'(QUIET) && !i_step_valid;
+      quiet_r == QUIET_W'(QUIET) && !i_step_valid && !i_step_due;
 
   // Below SF 16 a frame a chip off cuts the lock statistic of the symbol
   // dumps, and the lock can run down long before the frame point. The early
@@ -868,7 +871,7 @@ module snf_symbol_bank
   // and the steps seen stay valid for the frame point.
   assign early_move = (move > 0) ? steps_t'(1) : (move < 0) ? -steps_t'(1) : '0;
   assign early_ready = early_r && !early_sent_r && !done_r && !busy && !decide_valid_r &&
-      result_any_r && !overrun_r && quiet_r == QUIET_W'(QUIET) && !i_step_valid;
+      result_any_r && !overrun_r && quiet_r == QUIET_W'(QUIET) && !i_step_valid && !i_step_due;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin

@@ -19,9 +19,10 @@ module snf_symbol_timing
     input logic        [   CORDIC_W-1:0] i_update_mag,
     input logic        [SYM_INDEX_W-1:0] i_high_index,
 
-    // One-chip steps
+    // One-chip steps, and a step that can go out in the next cycle
     output logic o_step_valid,
-    output logic o_step_later
+    output logic o_step_later,
+    output logic o_step_due
 );
 
   localparam int SUM_W = 32;
@@ -176,6 +177,8 @@ module snf_symbol_timing
     else if (pending_r < 0) step_value = -STEPS_W'(1);
     else step_value = decided;
   end
+
+  assign o_step_due = decide_r || pending_r != '0;
 
   // Form the queue after each decision
   // A new step joins a non-empty queue, and an empty queue stays empty

@@ -659,6 +659,17 @@ the finger latency, a pass still running, the 64-cycle wait and a move of up
 to W chips either way. A move that comes after the start of symbol L still
 moves the later symbols, but the time stamp keeps the frame before it.
 
+The bank's move and the loop's steps reach the generators on the same
+``o_sym_phase``. The move leaves the bank in the cycle after its decision, so
+the bank does not decide in a cycle in which the loop can decide a step,
+which is the cycle after a timing update. A step that the loop decides there
+goes out first, and the bank decides after another 64 cycles without a step,
+once s\ :sub:`chip` counts it. The loop is held from the cycle in which the
+decision leaves the bank (see below), because a step in the next cycle could
+reach the generators between the same two chips as the move, and the chip
+flags would then show a jump rather than two steps. The alignment command
+comes before the bank arms, so it never meets the bank's move.
+
 Below SF 16 the bank also decides at an early point. A frame one chip off
 puts a chip of the neighbouring symbol in every symbol dump of the fingers.
 At SF 4 in DQPSK that keeps 0.625 of the own path's part of the lock
@@ -668,8 +679,8 @@ Lock detector). The early point is the reference finger's chip with
 ``sym_index`` 32 and ``chip_in_sym`` floor(SF/4), and it is on when F is 64
 or more. From the early point chip on, the bank takes
 no decision until it has decided there, so that the passes drain even when
-a change comes at every symbol. Once the passes are done and no timing step
-has been commanded for 64 cycles, it sends a symbol phase command with
+a change comes at every symbol. Once the passes are done and the timing steps
+allow a decision, as at the frame point, it sends a symbol phase command with
 ``index_offset`` 0 and ``delta`` of +1 or -1, one chip toward the best
 candidate, when best i - s\ :sub:`chip` is not 0. It then takes decisions
 again and keeps its sums. A move of one chip reaches the chip flags as a
@@ -710,7 +721,8 @@ reopened before its pass starts, or when it is reopened during its pass.
 The bank's decision restarts the symbol timing loop, whether it sends a move
 or finds ``delta`` 0. The loop's sums hold transitions that the bank has
 already weighed, and after a move they also hold the error that the move has
-taken out. The loop is held in reset from the decision until a timing update
+taken out. The loop is held in reset from the cycle in which the decision
+leaves the bank until a timing update
 arrives for a symbol at or above the highest started symbol index at the
 decision plus n + 3, and then warms up again. The hold keeps out the updates
 measured on the old frame, as after a step of the loop itself, and it keeps
@@ -1294,7 +1306,9 @@ listed here.
    * - ``snf_symbol``
      - Data symbols leave once each in order from 0. No combined symbol is
        behind the sequencer. The alignment command and a timing step never
-       coincide. ``delta`` is below SF. No output valid is unknown after reset.
+       coincide. The bank's move meets no other command, and no timing step
+       comes in the cycle after the bank's decision. ``delta`` is below SF.
+       No output valid is unknown after reset.
    * - ``snf_symbol_deskew``
      - The deskew buffer never overflows. The result slots never overflow, and
        only a ready result is taken.
@@ -1586,9 +1600,19 @@ Every other check stays exact.
        point delivers the start chip twice (``+bank_move=1`` and
        ``+repeated_start=1``).
    * - ``symbol_bank_sf4_move_meets_step``
-     - As ``symbol_bank_sf4_repeated_start`` with seed 15. The bank's move
-       comes in the cycle of a loop step, and ``a_bank_alone`` fails (known
-       failing, see Limitations).
+     - As ``symbol_bank_sf4_repeated_start`` with seed 15, in which the loop
+       steps in the cycle after the bank is ready at its frame point. The
+       bench fails when no step comes while the bank is ready to decide
+       (``+bank_step_wait=1``). The replay of this and every other bank
+       test checks the cycle of each decision of the bank against the timing
+       steps by the rule of Boundary bank.
+   * - ``symbol_bank_sf4_early_meets_step``
+     - As ``symbol_bank_sf4_early_repeated_start`` with one finger, 1.5
+       cycles per chip, ``stl_shift`` 2 and seed 31, so that the same happens
+       at the early point, with ``+bank_step_wait=1`` and the same replay.
+       Both fail when the bank may decide in the cycle before a step
+       (``a_bank_alone``, and the replay finds the step in the cycle of the
+       move).
    * - ``symbol_bank_sf37_shift``
      - DQPSK at SF 37 with three fingers, noise 200 and the match on the next
        hypothesis, 18 candidates either side, with the boundary exact at the
@@ -1685,13 +1709,6 @@ product is ahead of the next symbol to be issued. The exact halfway ties of
 
 Limitations
 -----------
-
-- The bank checks that no timing step is valid in the cycle it finds its
-  move ready, and the move leaves a cycle later. A loop step in that later
-  cycle meets the move, ``a_bank_alone`` fails, and ``o_sym_phase`` carries
-  the move alone, so the step the loop counted is lost. The unit bench shows
-  it at one chip per cycle (``symbol_bank_sf4_move_meets_step``). It holds
-  for the move at the early point as well, and no top test has shown it.
 
 - The alignment carries the noise of the unique-word changes that the fine
   timing measures, and below F = 2 the bank sums no change to refine it. A

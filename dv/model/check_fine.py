@@ -12,6 +12,8 @@ SHOW = 10
 # The bank gives a window's direction 3 cycles after the chip that completes it, and the clear of
 # the next burst_start or burst_end drops a direction still in that pipeline
 DIR_LATENCY = 3
+# The bank decides only after this many cycles without a timing step
+QUIET = 64
 FIELDS = {"config": 3, "chip": 5, "turn": 5, "measure": 3, "select": 2, "estimate": 3,
           "command": 3}
 BANK_FIELDS = {"config": 3, "burst": 1, "before": 3, "chip": 7, "uw": 3, "decide": 4, "step": 2,
@@ -32,6 +34,22 @@ def parse_bank(path):
         except ValueError:
             errors.append(f"bank.txt:{number}: cannot parse '{raw.strip()}'")
     return rows, errors
+
+
+def check_move_cycles(burst):
+    """A decision of the bank in cycle t needs QUIET cycles without a timing
+    step before it and none in cycle t + 1, when its move goes out. A decision
+    that sends a move or is the frame point's also holds the loop from cycle
+    t + 1, so no step comes in cycle t + 2."""
+    errors = []
+    for kind, cycle in burst["decisions"]:
+        held = kind == "frame" or cycle + 1 in burst["command_cycles"]
+        last = cycle + (2 if held else 1)
+        for step in burst["step_cycles"]:
+            if cycle - QUIET <= step <= last:
+                errors.append(f"timing step in cycle {step}, {step - cycle:+d} from the bank's "
+                              f"{kind} decision in cycle {cycle}")
+    return errors
 
 
 def check_bank(folder, require_sum=True):
@@ -65,7 +83,8 @@ def check_bank(folder, require_sum=True):
             bursts.append({"model": model, "frame": None, "command": None, "model_frame": None,
                            "model_command": None, "frame_seen": False, "early": None,
                            "early_command": None, "model_early": None,
-                           "model_early_command": None})
+                           "model_early_command": None, "step_cycles": [],
+                           "decisions": [], "command_cycles": []})
             continue
         if model is None:
             errors.append(f"{kind} line before the first burst line")
@@ -106,7 +125,9 @@ def check_bank(folder, require_sum=True):
                               f"of slot {want_slot}")
         elif kind == "step":
             burst["steps"] = burst.get("steps", 0) + 1
+            burst["step_cycles"].append(values[0])
         elif kind == "early":
+            burst["decisions"].append(("early", values[0]))
             if not model.early_hit or burst["early"] is not None:
                 errors.append(f"burst {len(bursts) - 1}: early decision at cycle {values[0]} "
                               f"before the model's early point")
@@ -114,10 +135,12 @@ def check_bank(folder, require_sum=True):
             burst["model_early"] = None if model.best is None else model.best - model.width
             burst["model_early_command"] = model.early_command()
         elif kind == "frame":
+            burst["decisions"].append(("frame", values[0]))
             burst["frame"] = values[1]
             burst["model_frame"] = None if model.best is None else model.best - model.width
             burst["model_command"] = model.command()
         elif kind == "command":
+            burst["command_cycles"].append(values[0])
             # A command before the frame line is the early point's move
             burst["command" if burst["frame"] is not None else "early_command"] = values[1]
     summed = 0
@@ -134,6 +157,7 @@ def check_bank(folder, require_sum=True):
               f"{burst.get('directions', 0)} direction(s) compared, "
               f"{burst.get('cut', 0)} cut by the clear"
               f"{', passes behind the chips' if model.overrun else ''}")
+        errors += [f"burst {number}: {e}" for e in check_move_cycles(burst)]
         if burst.get("directions", 0) != model.directions - burst.get("cut", 0):
             errors.append(f"burst {number}: {burst.get('directions', 0)} window directions, "
                           f"model {model.directions - burst.get('cut', 0)}")

@@ -823,6 +823,8 @@ module tb_symbol;
   int bank_last_index[NUM_FINGERS] = '{default: 0};
   int bank_repeated_starts = 0;
   bit need_repeated_start;
+  int bank_step_waits = 0;
+  bit need_bank_step_wait;
   bit [NUM_FINGERS-1:0] bank_started = '0;
   bit [NUM_FINGERS-1:0] bank_waiting = '0;
   bit [NUM_FINGERS-1:0] bank_unlocked = '0;
@@ -886,6 +888,13 @@ module tb_symbol;
       end
       if (u_dut.u_bank.i_step_valid) begin
         $fdisplay(bank_file, "step %0d %0d", cycle, int'(u_dut.step_later));
+      end
+      // Count the loop steps that come while the bank is ready to decide but for them
+      if (u_dut.u_bank.i_step_valid && !u_dut.u_bank.busy && u_dut.u_bank.result_any_r &&
+          !u_dut.u_bank.overrun_r && int'(u_dut.u_bank.quiet_r) == 64 &&
+          ((u_dut.u_bank.done_r && !u_dut.u_bank.sent_r) ||
+           (u_dut.u_bank.early_r && !u_dut.u_bank.early_sent_r && !u_dut.u_bank.done_r))) begin
+        bank_step_waits++;
       end
       if (u_dut.u_bank.early_ready) begin
         $fdisplay(bank_file, "early %0d %0d", cycle,
@@ -1330,6 +1339,7 @@ module tb_symbol;
     steps_seen = 0;
     bank_moves = 0;
     bank_repeated_starts = 0;
+    bank_step_waits = 0;
     slips = 0;
     last_slip_symbol = -1;
     settle_checks = 0;
@@ -1387,6 +1397,13 @@ module tb_symbol;
     end
     if (need_repeated_start) begin
       check(bank_repeated_starts > 0, "no start chip repeated while the bank sums");
+    end
+    if (bank_dump) begin
+      $display("tb_symbol: %0d timing steps came while the bank was ready to decide",
+               bank_step_waits);
+    end
+    if (need_bank_step_wait) begin
+      check(bank_step_waits > 0, "no timing step came while the bank was ready to decide");
     end
     if (slip_symbol >= 0 || slip_every > 0) begin
       $display("tb_symbol: %0d chip slips, %0d alignments checked after them", slips,
@@ -1517,6 +1534,8 @@ module tb_symbol;
     need_bank_move = number != 0;
     if (!$value$plusargs("repeated_start=%d", number)) number = 0;
     need_repeated_start = number != 0;
+    if (!$value$plusargs("bank_step_wait=%d", number)) number = 0;
+    need_bank_step_wait = number != 0;
     if (!$value$plusargs("stale_words=%d", number)) number = 0;
     need_stale_words = number != 0;
     if (2 + preamble + uw_len + data_symbols + 24 > MAX_SYMBOLS || code_period > MAX_PERIOD) begin
