@@ -1098,7 +1098,8 @@ Test plan
        ``top_fade_sweep_lock_4077``, ``top_fade_sweep_reset_4082``,
        ``top_fade_sweep_reset_4088``, ``top_fade_sweep_lock_4105``,
        ``top_fade_sweep_lock_4131``, ``top_fade_sweep_reset_4146``,
-       ``top_fade_sweep_reset_4150``, ``top_fade_sweep_reset_4222``
+       ``top_fade_sweep_reset_4150``, ``top_fade_sweep_reset_4222``,
+       ``top_fade_sweep_lock_3069``, ``top_fade_sweep_lock_4245``
      - as above
    * - Two equal paths 3 chips apart at -2.843 dB chip SNR, SF 16, three
        bursts of 500 data symbols and no fade, where the main finger misses

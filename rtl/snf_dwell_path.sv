@@ -1473,7 +1473,10 @@ module snf_dwell_path
                 flank_cand_r <= 1'b1;
               end
               // Let a fade check move the main role to a strong path within a chip of its finger
-              if (compare_near && !((strong_r || (far_now && !i_reacq)) && (compare_finger_r == main_r)))
+              // Both terms take the strong path whatever the state, because the channel can return
+              // from REACQ to TRACK between the candidate's arithmetic and its decision.
+              if (compare_near &&
+                  !((strong_any_r || (far_now && !i_reacq)) && (compare_finger_r == main_r)))
                 near_r <= 1'b1;
               // Note another finger that holds the strong path of a fade check
               if (compare_near && strong_any_r && (compare_finger_r != main_r) &&
@@ -1528,7 +1531,7 @@ module snf_dwell_path
             // In REACQ a finger may be taken back for the candidate. Only a candidate within half a
             // chip of the main finger is refused, because every finger has lost lock and may have
             // drifted. A fade check refuses its strong path on the same terms for the main finger.
-            if (within_r && !(i_reacq ? main_near_r : (near_r || (strong_r && main_near_r))) &&
+            if (within_r && !(i_reacq ? main_near_r : (near_r || (strong_any_r && main_near_r))) &&
                 (free_found || i_reacq) && (free_found || evict_found)) begin
               target_r <= free_found ? free_index : evict_index;
               if (!free_found) begin

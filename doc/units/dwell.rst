@@ -671,7 +671,9 @@ no check, because it marks the end of the burst. While the check is open:
   so a side lobe weaker than the finger's own path is refused as before,
   with one exception. Such a candidate is refused against the main finger
   only within half a chip of it (\|D\| < 64), as in REACQ, because the main
-  finger may be pulling in towards the path without holding it yet.
+  finger may be pulling in towards the path without holding it yet. This
+  holds when the channel returns from REACQ to TRACK while the candidate is
+  weighed (``top_fade_sweep_lock_3069`` and ``top_fade_sweep_lock_4245``).
 * The own-cell entry is weighed as a candidate when its delay D from the
   main finger is at least half a chip (\|D\| >= 64). The run's cells lie on
   the main finger's frame at the run's start, so a finger that has moved
