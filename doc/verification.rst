@@ -2284,6 +2284,16 @@ boundaries decided while the bank waits at its early point, out of at least
 30, so its bound can be slightly tighter than the rule of the interface
 specification.
 
+``top_fade_sweep_lock_4243`` (DBPSK, SF 16, ``LOCK_MAX`` 4, path back 1.51
+chips earlier) decides one data symbol wrong 12 symbols after the return. The
+first REACQ run starts 683 samples after the fade check opened, less than
+2M - N/2, and its own cell passes, so the check closes when the main finger
+reaches ``LOCK_MAX`` on the side lobe of the moved path. The finger then
+misses two tests faintly while its DLL pulls it towards the path, and the
+symbol decided before the erasure starts again is wrong. This is the close
+after a stale run in the channel control guide (Limitations). It was one of
+40 fresh draws of the fade-with-move case, in which the other 39 passed.
+
 Carrier
 ~~~~~~~
 
