@@ -1106,7 +1106,8 @@ Test plan
        ``top_fade_sweep_lock_4077``, ``top_fade_sweep_reset_4082``,
        ``top_fade_sweep_reset_4088``, ``top_fade_sweep_lock_4105``,
        ``top_fade_sweep_lock_4131``, ``top_fade_sweep_reset_4146``,
-       ``top_fade_sweep_reset_4150``, ``top_fade_sweep_reset_4222``
+       ``top_fade_sweep_reset_4150``, ``top_fade_sweep_reset_4222``,
+       ``top_fade_sweep_lock_3069``, ``top_fade_sweep_lock_4245``
      - as above
    * - Two equal paths 3 chips apart at -2.843 dB chip SNR, SF 16, three
        bursts of 500 data symbols and no fade, where the main finger misses
@@ -2321,6 +2322,16 @@ than back, which was not traced. The scoreboard's K still counts the few
 boundaries decided while the bank waits at its early point, out of at least
 30, so its bound can be slightly tighter than the rule of the interface
 specification.
+
+``top_fade_sweep_lock_4243`` (DBPSK, SF 16, ``LOCK_MAX`` 4, path back 1.51
+chips earlier) decides one data symbol wrong 12 symbols after the return. The
+first REACQ run starts 683 samples after the fade check opened, less than
+2M - N/2, and its own cell passes, so the check closes when the main finger
+reaches ``LOCK_MAX`` on the side lobe of the moved path. The finger then
+misses two tests faintly while its DLL pulls it towards the path, and the
+symbol decided before the erasure starts again is wrong. This is the close
+after a stale run in the channel control guide (Limitations). It was one of
+40 fresh draws of the fade-with-move case, in which the other 39 passed.
 
 Carrier
 ~~~~~~~

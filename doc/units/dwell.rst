@@ -716,7 +716,9 @@ no check, because it marks the end of the burst. While the check is open:
   so a side lobe weaker than the finger's own path is refused as before,
   with one exception. Such a candidate is refused against the main finger
   only within half a chip of it (\|D\| < 64), as in REACQ, because the main
-  finger may be pulling in towards the path without holding it yet.
+  finger may be pulling in towards the path without holding it yet. This
+  holds when the channel returns from REACQ to TRACK while the candidate is
+  weighed (``top_fade_sweep_lock_3069`` and ``top_fade_sweep_lock_4245``).
 * The own-cell entry is weighed as a candidate when its delay D from the
   main finger is at least half a chip (\|D\| >= 64). The run's cells lie on
   the main finger's frame at the run's start, so a finger that has moved
@@ -2187,8 +2189,11 @@ Limitations
   are then decided after the four-symbol tail until it has missed F tests
   faintly, and a finger on a side lobe of a path at 10 dB chip SNR misses
   mostly above the AGC target power. In ``top_fade_flank_lock_late_146`` the
-  finger misses its next two tests faintly and the erasure goes on. No test
-  covers a finger that passes further tests.
+  finger misses its next two tests faintly and the erasure goes on. In
+  ``top_fade_sweep_lock_4243`` the finger passes one more test and then
+  misses two faintly while its DLL pulls it across the null towards the
+  path, and one data symbol decided before the erasure starts again is
+  wrong. No test covers a finger that goes on passing.
 - The first REACQ run after a lock loss correlates samples from before the
   fade, because its first dwell reads the 2M samples before its start, and
   these reach back past the fade at SF 16 and M = 1,024. Its cell
