@@ -2324,14 +2324,16 @@ boundaries decided while the bank waits at its early point, out of at least
 specification.
 
 ``top_fade_sweep_lock_4243`` (DBPSK, SF 16, ``LOCK_MAX`` 4, path back 1.51
-chips earlier) decides one data symbol wrong 12 symbols after the return. The
+chips earlier) decided one data symbol wrong 12 symbols after the return
+before the hand-off and bank changes of this release were merged, and passes
+with them, because the noise on the path's chips falls differently. The
 first REACQ run starts 683 samples after the fade check opened, less than
 2M - N/2, and its own cell passes, so the check closes when the main finger
 reaches ``LOCK_MAX`` on the side lobe of the moved path. The finger then
 misses two tests faintly while its DLL pulls it towards the path, and the
-symbol decided before the erasure starts again is wrong. This is the close
-after a stale run in the channel control guide (Limitations). It was one of
-40 fresh draws of the fade-with-move case, in which the other 39 passed.
+symbol decided before the erasure starts again was wrong. This is the close
+after a stale run in the channel control guide (Limitations), which the test
+keeps in the suite.
 
 Carrier
 ~~~~~~~

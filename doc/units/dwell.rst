@@ -2189,11 +2189,11 @@ Limitations
   are then decided after the four-symbol tail until it has missed F tests
   faintly, and a finger on a side lobe of a path at 10 dB chip SNR misses
   mostly above the AGC target power. In ``top_fade_flank_lock_late_146`` the
-  finger misses its next two tests faintly and the erasure goes on. In
-  ``top_fade_sweep_lock_4243`` the finger passes one more test and then
-  misses two faintly while its DLL pulls it across the null towards the
-  path, and one data symbol decided before the erasure starts again is
-  wrong. No test covers a finger that goes on passing.
+  finger misses its next two tests faintly and the erasure goes on. A finger
+  that passes one more test and then misses two faintly while its DLL pulls
+  it across the null towards the path leaves one symbol decided before the
+  erasure starts again, which can be wrong. No test covers a finger that goes
+  on passing.
 - The first REACQ run after a lock loss correlates samples from before the
   fade, because its first dwell reads the 2M samples before its start, and
   these reach back past the fade at SF 16 and M = 1,024. Its cell
