@@ -2845,14 +2845,14 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - ``fe_reset``
    * - M07
      - ``snf_frontend``
-     - ``snf_frontend_rrc.sv:139``
+     - ``snf_frontend_rrc.sv:168``
      - datapath
      - ``index``
      - killed
      - 10 of 10 tests
    * - M08
      - ``snf_carrier``
-     - ``snf_carrier_fll.sv:161``
+     - ``snf_carrier_fll.sv:168``
      - control
      - ``drop_term``
      - killed
@@ -2999,7 +2999,7 @@ with ``python3 dv/mutants/run.py --unit``, and two of them survived that run
      - 8 of 16 tests
    * - M29
      - ``snf_dwell``
-     - ``snf_dwell_path.sv:960``
+     - ``snf_dwell_path.sv:1053``
      - datapath
      - ``reset_value``
      - waived
