@@ -1438,6 +1438,27 @@ fixed on the later commit, so its four rows did not run.
        (2,000 of the 2,443 errors in the symbols of one burst without a
        report), 2.09e-3 at 7.0 dB and 2.97e-4 at 8.5 dB. No run erased a
        symbol. 8 runs per point, 3 jobs, about 6 minutes with the build.
+   * - ``make target-acq`` (scripts with ``--jobs 2``)
+     - ``ed88ce1``
+     - Noise 8.55e-5 false alarms per cell (562 in 6,569,984 cells). Bin
+       centre Pd 0.929 (952 of 1,025) and bin edge Pd 0.990 (1,002 of 1,012),
+       but both points fail because 5 and 1 bursts were not held by the first
+       dwell after a search restart later than the guard time. Bin edge with
+       a quarter-chip error Pd 0.995 (1,014 of 1,019), met.
+   * - ``make target-long-sf`` (``--runs 5 --step 2``)
+     - ``ed88ce1``
+     - Every burst received at -15 dB at SF 4,096, 16,384 and 65,536, with
+       the carrier within 1/8 cycle per symbol. At -17 dB 1, 3 and 1 of 5.
+       The script's verdict is a pass at -15 dB for all three.
+   * - ``dv/top/target_stamp.py``
+     - ``ed88ce1``
+     - SF 1,000 at -6 dB, 100 bursts: 88.0% on the true chip against the
+       model's 94.1%, 96.0% within one chip, none outside the per-burst
+       bound, not met. SF 16 with two equal paths, 1,000 bursts (985
+       matched): 74.8% on the true chip against the model's 85.0%, 93.7%
+       within one chip, none outside the bound, not met. The model's figure
+       for this point was 66.3% on ``cb4ce6a``, and why it moved was not
+       traced. The SF 4,096 and 65,536 points were not run.
    * - ``make target-rake``
      - ``8ab33cb``
      - Gain 3.46 dB, with 400 of the 843 errors of the rake's 5.5 dB point
