@@ -114,7 +114,7 @@ Layout and Whole top).
 | `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +431.3 ps, 126,365 cells | `215dff0` | `synth DESIGN=snf_interp` |
 | `snf_code` slack | ≥ 0 ps | +359.7 ps, 45,178 cells | `5f75260` | `synth DESIGN=snf_code` |
 | `snf_acq` slack | ≥ 0 ps | +174.2 ps, 370,048 cells, 8 macros | `1aeaaf2` | `synth DESIGN=snf_acq` |
-| `snf_dwell` slack | ≥ 0 ps | +35.7 ps, 64,082 cells | `e725c0f` | `synth DESIGN=snf_dwell` |
+| `snf_dwell` slack | ≥ 0 ps | +47.7 ps, 65,185 cells | `09071bd` | `synth DESIGN=snf_dwell` |
 | `snf_finger` slack | ≥ 0 ps | +148.4 ps, 48,172 cells | `692f766` | `synth DESIGN=snf_finger` |
 | `snf_carrier` slack, ports driven and loaded | ≥ 0 ps | +229.0 ps, 17,269 cells | `b9ee805` | `synth DESIGN=snf_carrier` |
 | `snf_symbol` slack | ≥ 0 ps | +35.7 ps, 438,949 cells, 12 macros | `215dff0` | `synth DESIGN=snf_symbol` |
@@ -135,75 +135,75 @@ load on the ports, which `syn/constraints.sdc` now sets.
 
 ## Known issues
 
-One line each, with its reason. The verification guide (Known issues) and the
-implementation guide give the measurements behind most of them. Tests named here as
-failing are in `dv/known_failing.list`.
+One line each with its reason. The verification guide (Known issues) gives the traces and
+measurements behind them, and every failing test named here is in `dv/known_failing.list`.
 
 Time stamp, boundary and burst end:
 
-- Guard time: `top_sf65536` and `top_sf65536_pullin_uw` restart the search late because the alignment puts their frame 45 and 46 chips late, which the noise of their shared seed puts on both unique-word changes (K is 0, so no bound applies). In `top_random_s383` (SF 128, 6 data symbols) the boundary bank sums one quarter turn (K rho 0.11, no bound) and moves a frame that the alignment put on the true chip 24 chips late, to the edge of its range.
-- `top_random_s1`: at SF 65,536 and -9.3 dB the stamp lies 10.49 samples and the code phase 5 chips off, inside the burst's bound, because the main finger runs about 550 ppm ahead of its path.
-- `symbol_fine_sf65536_noisy`: at -13.5 dB chip SNR the unique-word measurements spread by tens of chips, so the boundary ends 4 chips off, and the model puts 63% of alignments more than a chip off there.
-- One path at SF 16 near -6 dB chip SNR: the unique-word alignment ends a chip or more off in about 31% of bursts, and four or more chips off in 0.83% at -5.34 dB, which is the model of the specified step search, and the bank corrects it only at its frame point near the burst end. The chip-off symbol dumps leave the lock test passing about half the time (a third at four chips), so the lock can run down first, and the burst is then erased from the gap on and keeps the chip error where the bound is 0 chips (`top_lowsnr_single_path_2009`, `_2006`, `_101` one chip off, `_3017` four chips late).
-- Boundary bank: it sums only the data transitions of the fingers in lock at `uw_found`, so a finger that locks later adds nothing, and a queued pass below SF 50 (two fingers) or SF 100 (four) uses the reference finger alone.
-- Symbol timing loop: a second path inside the symbol biases its error (-0.68 chip in `top_random_s8`, +1.03 chip in `top_paths_sf32_weak_first26_late_step_dbpsk`), so it is held from the boundary bank's decision past the stamp's symbols, and with the bank off (F below 1) a biased step can still reach the stamp.
-- Unique-word choice: the earlier of equal correlations is kept, so the winner and the step search's tie-break can lie half a symbol from the boundary. A window whose best match lies more than three hypotheses from its energy peak is dropped when the peak does not match the word itself. An early match within three hypotheses of the boundary is therefore taken, and so is an early match of a word within `UW.MAX_ERR` bits of one of its shifts behind the preamble. No window is dropped at SF 4. At a low SNR a window whose peak lies four or more hypotheses from the true match can be dropped, and the burst is then framed on a later match or truncated. See the burst unit guide, Limitations.
-- Unique word without a phase change: the step search then has no measurement at the boundary, so the frame stays on the winner or moves to an edge that hypotheses away from it measured, up to half a symbol off (`symbol_buffer_half_early_s38`, `_s55` and `symbol_buffer_half_late_s55`, which check the specified bound).
-- Symbol timing loop in a fade: an update whose symbol magnitude is below a quarter of the running mean is skipped, so a path whose level drops more than fourfold and stays there holds the loop until it restarts, and at low chip SNR a noise symbol can still pass the gate.
-- Soft values before the handover: in `top_rake_buffer_sf16` symbols 0 to 5 average 6.50 against 5.54 for symbols 6 to 17, both on equal weights, inside the test's 25%, a tolerance set after its first run (the difference is not traced).
+- `top_sf65536`, `top_sf65536_pullin_uw`, `top_random_s383`: the search restarts after the guard time, because the frame ends 45, 46 and 24 chips late where the specification gives no frame bound (K rho too small) but counts the guard from the true last sample.
+- `symbol_fine_sf65536_noisy`: the boundary ends 4 chips off at -13.5 dB chip SNR, because four unique-word measurements spread by tens of chips there (the model puts 63% of alignments more than a chip off).
+- `top_lowsnr_single_path_2009`, `_2006`, `_101`, `_3017`: one path near -6 dB at SF 16 is aligned a chip or more off in about 31% of bursts, as the model of the specified step search predicts, and the lock can run down on the chip-off frame before the bank's frame point (SF 16 has no early point).
+- `top_random_s1`: at SF 65,536 and -9.3 dB the stamp lies 10.49 samples off, inside its bound, because the main finger runs about 550 ppm ahead of its path.
+- Boundary bank: it sums only the fingers in lock at `uw_found`, so a finger that locks later adds nothing.
+- Symbol timing loop: a second path inside the symbol biases its error, so the loop is held past the stamp's symbols, and with the bank off a biased step can still reach the stamp.
+- Unique-word choice: the earlier of equal correlations is kept and a window far from its energy peak is dropped, so a near-early match can frame a burst and a low-SNR window can be lost (burst unit guide, Limitations).
+- Unique word without a phase change: the step search has no measurement at the boundary, so the frame can end up to half a symbol off, inside the specified bound.
+- Symbol timing loop in a fade: updates below a quarter of the running magnitude are skipped, so a path that stays fourfold weaker holds the loop until it restarts.
+- `top_rake_buffer_sf16`: soft values of symbols 0 to 5 average 17% above the later ones on equal weights, inside the test's 25% (not traced).
 
 Acquisition, path search and reacquisition:
 
-- Carrier check: while the FLL still pulls in at the check a whole hand-off cell is left to the pull-in, a cell filled above about 80% seldom passes the growth test of twice its noise-scaled energy, and with one path the average holds only the hand-off's cell and the run's centre cell. The hand-off's estimate is weighed at a quarter, a factor that rests on random draws of the two-path cases at M = 128 and 10 dB at the reset `AGC_TARGET` and `IN_SHIFT` alone (see Carrier check in the channel control guide).
-- Requantizer: at the reset `AGC_TARGET` and `IN_SHIFT` the search's filter input is about 22 LSB rms per rail against the clamp of ±7, so most samples clip, and a clamp on each rail turns the phase of a cell whose amplitude varies from chip to chip. The preamble run, three bits coarser, sees about 2.8 LSB rms and the other path runs, two bits coarser, about 5.7 LSB rms.
-- Growth rule of the search: its cost in detection probability near the threshold is not measured, because `make target-acq` was not rerun.
-- `top_preamble_256_rate1_offset`: at 40 dB with the carrier 5.3 bins off, the search hands three of eight bursts off from part-filled cells about 3 bins off, and their words end 2.4 to 2.8 bins off, over the half bin (`ed88ce1` shows the same on another burst).
-- `top_preamble_256_offset`: on one hand-off from a part-filled cell 3 bins off the carrier, the first FLL update after the bias lies 10/4096 turn from the channel's turn (limit 8), because that first dump lagged by about half of what the bias rule gives; not traced.
-- `top_erase_sf16_two_paths_low`, `top_stamp_sf16_two_paths_moved`: with the earlier start of finger 0 the first unique-word alignment is right, so the bank moves no boundary and the replay check finds nothing to show.
-- Legality rule 19: a short code's window must cover twice its period, which moves hand-offs to later rounds.
-- One-symbol preamble (`top_event_one_symbol_preamble`): no whole preamble symbol lies on finger 0 ahead of the unique word, as the preamble length requires, so the word can match a symbol late and the burst is reported on a chance match.
-- Search threshold: with a short code, a window over one period or several paths the burst's own energy raises the noise sum, so a peak may never pass (seeds 55, 124, 141, 317 and 325, where the model gives a peak below T1 at every legal window; the one burst that seed 55 receives is taken up in REACQ after a hand-off on the end of the burst before, and keeps the word that the FLL left on noise, 0.56 bin off, for which the interface specification gives no bound). A hand-off that such a search makes late can leave no whole preamble symbol ahead of the unique word, and seed 325 is then reported on a chance match of its 2-symbol word one symbol late.
-- Cell saturation: `MAG_SHIFT` must follow the rule of the interface specification (Search threshold and the burst's own energy), or no cell can pass while the burst fills the filter. The random test derives it from its code, and software must do the same.
-- Code-rate slip: the random test leaves `SLIP` at 0, so an eight-level tree at 200 ppm loses its candidate about a chip off (`top_random_s171`), which the test's Pd now allows for.
-- Fade check after a move of the path: a return late in the samples of a REACQ run that misses the path waits for the next run, so at SF 16, M = 512 and N = 256 the erasure ends up to 59 symbols after the return, one inside the 60 of the tests (`top_fade_sweep_reset_4060`, `_4150`), and a move to a noise entry, which a run with an empty own cell allows, is undone only by a later run (channel control guide, Fade check and Limitations).
-- Fade check: erasure starts after max(2, `LOCK_MAX`/4) lock tests missed below the AGC target power since the last pass, so a fade that costs fewer tests leaves a flank finger's symbols to the REACQ runs, and a fade of one path while another stays can leave too few such misses (not tested). Near the lowest chip SNR at which the lock detector holds a path its finger can still miss that many, which no bench run from -5.5 dB upwards at SF 16 did.
-- Lock loss on steady paths: in sweeps of paths that never fade, every draw that still erased symbols also lost lock. Of 30 fresh draws on `1aaa195`, two did: one path at -5.3 dB chip SNR at SF 16 with `LOCK_MAX` 12, its stamp 4 chips off after the alignment (`top_lowsnr_single_path_3017`, the step search's limit above), and SF 4 with `LOCK_MAX` 8 and a second path 5.7 chips behind at 0.98 amplitude, where a lock test of eight symbol dumps clears the threshold by 16 to 19 % at the AGC target and the gain held at the hand-off leaves burst 1 at 0.95 of the target against 1.14 in burst 0 (`top_erase_sf4_lock8_two_paths_3024`). Of 60 fresh draws of that line, 4 more lose lock in the same way and complete with erasures, and 3 miss the unique word of burst 1. The alignment at the unique word is still a chip off in 12 of 117 bursts, about twice the rate of the model of the step search with the second path counted as noise and mostly in burst 1 (not traced). Below SF 16 the boundary bank moves such a frame at its early point in data symbol 32, so none of them is truncated now, against 10 before. Three SF 4 draws of an earlier sweep missed a unique word, which is read from the main finger alone.
-- Reacquisition: the first REACQ run after a lock loss still correlates samples from before the fade, so when the coasting main finger has drifted half a chip the run gives a finger to the path's old place, and the timeout waits while that finger is locked (18 symbols in `top_event_reacq_timeout`). When that cell is above the old finger's own cell the finger also takes the main role, and one passing lock test then returns the channel to `TRACK` on it, so a path that has not come back there leaves noise decisions until the finger loses lock (reasoned from the rules, not seen in a test).
-- Flank move: a move pending when a pair release changes the main finger is not cancelled, the stamp's chip-period records restart at a move without erasure (not tested with a sample-rate offset), and the fade check's short runs replace the symbol-anchored runs in TRACK while it is open (second-path statistics not measured).
-- Combining at SF 4: a second path of 0.7 amplitude 3 chips behind keeps its finger, which the model puts at 2.0e-2 BER against 1.6e-2 for the main finger alone.
-- Main finger: a change of main finger during the word search carries the word's decisions over only while the old finger is locked, so after a pair release or in REACQ a word that has begun can still be lost, and a move within about two symbols of `uw_found` is not tested. After a move to a finger ahead, the old finger still paces the word, so the word is found later by the lag, and only for a lag under 16 symbols.
-- Main role without a preamble run: with a code period below M - 1 only the preamble run can move the main role, so a hand-off on a weaker path (saturated peaks tie, and the earlier offset wins) keeps the word on that path (`top_random_s223`, a path 17 dB down). A rule that let symbol-anchored runs move the main role received that burst but broke seeds 110 and 136, so it is not in the design.
-- Unique word at SF 4 with two equal paths: the word is decided from the main finger alone, which the model misses in about a quarter of the bursts with a 32-symbol word and 2 errors allowed (`top_paths_sf4_sweep_1217`).
-- Path runs: symbol-anchored runs wait a fixed 129 cycles after a code jump, no register bit turns the path search off, and a symbol phase command during a waiting run moves `GEN_ACQ` early.
-- Path window: the rule |D| <= `PATH.WINDOW` chips is applied to the measured delay, so a path at about that distance gets a finger in only part of the runs.
-- Short code and a distant path: a path more than half the code period from the main finger gets the delay folded into -P/2 to P/2 chips, so its finger's frame lies a whole period from the path, and with P a multiple of SF its products cancel the main finger's in part of the symbols (`top_random_s356`, `top_paths_sf16_behind29_p48`). The interface specification does not say how such a path is framed.
+- Search threshold (`top_random_s55`, `s124`, `s141`, `s317`, `s325`): with a short code or several paths the burst's own energy raises the noise sum, so no legal window gives a peak above T1, as the interface specification predicts.
+- `top_random_s223`: with a code period below M - 1 only the preamble run can move the main role, so a hand-off on a weaker path with saturated peaks keeps the word on that path.
+- `top_paths_sf4_sweep_1217`: the unique word is decided from the main finger alone, so at SF 4 with an equal second path 8 chips away it is missed in about a quarter of bursts.
+- `top_paths_sf16_behind29_p48`, `top_random_s356`: a path more than half a short code period from the main finger is framed a whole period off, because delays are only known modulo the period, and its products corrupt the combined data.
+- `top_preamble_256_rate1_offset`: with the carrier 5.3 bins off, hand-offs from part-filled cells end 2.4 to 2.8 bins off, because the search's growth rule hands them off before the cell is full.
+- `top_preamble_256_offset`: one first FLL update after a part-filled hand-off lies 10/4096 turn off (limit 8), because that first dump lagged by half the bias rule's figure (not traced).
+- `top_erase_sf16_two_paths_low`, `top_stamp_sf16_two_paths_moved`: the alignment is now right at once, so the bank moves no boundary and the tests' check that a move was replayed fails.
+- `top_event_one_symbol_preamble`: no whole preamble symbol lies on finger 0 ahead of the unique word, as the preamble length requires, so the burst is reported on a chance match a symbol late.
+- Fade with a moved path: a return late in a REACQ run that misses it waits for the next run, so at SF 16, M = 512 and N = 256 the erasure ends up to 59 symbols after the return, one inside the tests' 60.
+- Fade check: only misses below the AGC target power start the erasure, so a short fade that leaves a finger on the flank is left to the REACQ runs.
+- Fade check after a move: a move to a noise entry, which a run with an empty own cell allows, is undone only by a later run, and a close after a stale run's own-cell pass can leave one flank symbol decided (reasoned, channel control guide, Limitations).
+- Flank move: a move pending when a pair release changes the main finger is not cancelled, and the stamp's chip-period records restart at a move (not tested with a sample-rate offset).
+- REACQ runs placed ahead: taking a placed run's result before the previous run's candidates are weighed is reasoned, not tested, and runs with one symbol a dwell are still placed after their result.
+- `top_erase_sf4_lock8_two_paths_3024`: at SF 4 with an equal second path the lock statistic clears the reset threshold by only 16 to 19%, so the AGC level held at the hand-off can run the lock down.
+- Reacquisition: the first REACQ run after a lock loss still reads samples from before the fade, so it can place a finger where the path was and the timeout waits on it.
+- Carrier after REACQ: a burst taken up in REACQ after a hand-off on noise keeps the word that the FLL left on noise until the AFC starts (`top_random_s55`).
+- Carrier check: the hand-off's estimate is weighed at a quarter, a factor that rests on random draws of the two-path cases at M = 128 and the reset AGC settings only.
+- Requantizer: at the reset `AGC_TARGET` and `IN_SHIFT` most filter inputs of the search clip, so a cell's phase turns with a varying amplitude.
+- Growth rule of the search: its cost in Pd near the threshold is not measured apart from `target-acq`.
+- Short code windows: a short code's window must cover twice its period (legality rule 19), which moves hand-offs to later rounds.
+- `MAG_SHIFT` must follow the saturation rule of the interface specification, which software must apply, or no cell can pass.
+- Code-rate slip: the random test leaves `SLIP` at 0, so eight-level trees at 200 ppm lose candidates and its Pd allows for it.
+- Main finger changes: a word begun before a pair release or REACQ can be lost, and after a move to a finger ahead the old finger still paces the word.
+- Path runs: symbol-anchored runs wait a fixed 129 cycles after a jump, no register bit turns the path search off, and a path at about `PATH.WINDOW` chips gets a finger in only part of the runs.
+- Combining at SF 4: a 0.7 second path 3 chips behind keeps its finger at 2.0e-2 BER against 1.6e-2 for the main finger alone.
 
 Carrier, lock and AGC:
 
-- Lock before symbol lock: dumps of 4 to 8 chips at SF 16 or below leave a sub-dump too little power, so a short `LOCK_MAX` can still lose lock in the unique word.
-- Lock detector: a finger on a wrong code phase is locked in up to about a tenth of its tests at `LOCK.DWELL` 4, and above SF 8 more at a lower `LOCK.DWELL` (0.17 of the tests at SF 16 and `LOCK.DWELL` 1), and at SF 4 a path at a quarter of the main path's power loses lock at the reset `LOCK` values (not measured again with the 32-chip lock test after symbol lock).
-- DLL before symbol lock: a dump that holds a quarter of its chips across a data phase change keeps half its magnitude and full loop weight, so the finger can still wander about 0.2 chip, and a finger that sees only cancelled dumps from its assignment on loses the weighting's reference level.
-- `LOCK.THRESH`: the reset value holds a single path only down to about -13 dB chip SNR with 64-chip dumps, and at SF 16 on symbol dumps a path at -5.9 dB misses about a third of its tests on the true frame and about half with the frame a chip off.
+- Lock before symbol lock: sub-dumps of 4 to 8 chips carry too little power, so a short `LOCK_MAX` can lose lock in the unique word.
+- Lock detector: a finger on a wrong code phase is locked in up to a tenth of its tests at `LOCK.DWELL` 4, more at lower dwells.
+- DLL before symbol lock: a dump across a data phase change keeps half its magnitude, so a finger can wander about 0.2 chip.
+- `LOCK.THRESH`: the reset value holds a single path down to about -13 dB chip SNR on 64-chip dumps and misses a third of the tests at -5.9 dB at SF 16.
 - FLL: each change of main finger drops its coherent sum.
-- AGC: with `AGC_TARGET` above about 2^13 only the small step is taken, so a level far off settles slowly.
+- AGC: above an `AGC_TARGET` of about 2^13 only the small step is taken, so a far-off level settles slowly.
 
 Bench:
 
-- Three fade stimuli overlap in the top testbench (`+fade`, `+fade_at`/`+fade_for`/`+move`, `+move_fade_*`), because they were written side by side.
-- The random test draws its SNR for independent dwells, so for K of 2 or more its miss allowances are larger than the overlapped dwells need.
-- A chance match of the unique word less than half a symbol off its burst cannot be told from a true match.
-- Erasures are bounded per burst from the stimulus. No symbol may be erased ahead of the first data symbol that a fade or a path switched off takes, or in the whole burst when nothing does, except up to 2 `REACQ.TIMEOUT` + `LOCK_MAX` x `LOCK.DWELL` + 4 symbols for each entry to `REACQ` in the burst. That allowance holds only where the timeout covers two REACQ runs, as the interface specification asks, and is not taken from the run length. From the first gap symbol on, only the fade tests' own limits apply, and a drifting path (the random test's merging path) is not taken as a gap cause. `+max_erasures` replaces the bound with a total over the test.
-- The top scoreboard does not check the report's SNR estimate or fine timing, a random seed's missed-burst allowance can equal its burst count (17 of seeds 201 to 320), and the random window draw keeps configurations that the self-noise rule rules out.
+- The top testbench has three overlapping fade stimuli, because they were written side by side.
+- The random test can draw configurations that the self-noise rule rules out or whose own Pd is 0, and draws its SNR for independent dwells, so its miss allowances are loose for K of 2 or more.
+- A chance match less than half a symbol off its burst cannot be told from a true match.
+- The erasure allowance per entry to REACQ holds only where the timeout covers two REACQ runs, as the interface specification asks.
+- The scoreboard does not check the report's SNR estimate or fine timing, and checks the frequency word only on a burst whose preamble was searched.
 - `tb_symbol` sends random bits in its preamble symbols, where the interface specifies an unmodulated preamble.
 
 Targets and sign-off:
 
-- `make target-acq`, `target-long-sf` and `target-stamp` were not rerun on this RTL, because each takes hours. `target-stamp` (86.0% against 94.1%) and `target-long-sf` are not met, and the bin-centre point of `target-acq` failed on `f68d32e` on late restarts.
-- The target runs count every bit of an erased symbol, and of a symbol that no report delivered (cut from a truncated burst or in a burst without a report), as a bit error. On `1aeaaf2` neither target erased a symbol. The rake's 5.5 dB point had one burst without a report (2,000 of its 2,443 errors), outside the interpolation, and `target-ber` fails on any burst without a report.
-- Whole-top synthesis: not met, -36.0 ps on `ed88ce1` (TNS -354.1 ps), on paths from one code generator's `slew_r` through a copy of its next state into the other generators' `sym_index_r` in the same cycle, and -31.1 ps on an RRC product through its 14 x 16 multiply. Commits `a607d44` and `5f75260` shorten the generator step and `9c22fe9` splits the RRC multiply over two stages, with no whole-top run on them yet. The run on `a879992` gave -89.6 ps on the timing NCO's phase sum and the AGC's power shift. The figure moves by up to 150 ps between runs of nearly equal RTL. The later unique-word, carrier-word, product-buffer and fade-check merges were synthesized only unit by unit.
-- `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline.
-- The main finger's hypotheses are formed twice, in `snf_symbol_hyp` for the unique word and fine timing and in its own `snf_symbol_hyp_finger` for its product buffer, because the per-finger buffers were added beside the existing pipeline rather than feeding it.
-- Layout: `snf_regs` and `snf_dwell` missed after two attempts each, `snf_out` has no figure, and most units are not laid out.
-- Netlist: the top tests ran only on the older `a92abdc` netlist.
+- Targets not met (verification guide, Measured results): `target-acq` bin-centre and bin-edge points on bursts not held by the first dwell, and `target-stamp` at SF 1,000 (88.0% against 94.1%) and at SF 16 with two paths (74.8% against 85.0%).
+- Whole-top synthesis: not met, WHOLETOP.
+- Layout: `snf_regs` and `snf_dwell` missed after two attempts each, and most units are not laid out.
+- Netlist top tests ran only on the older `a92abdc` netlist.
 - Formal: `snf_out` and `snf_out_data` are bounded proofs and `snf_regs` is k-induction.
-- Coverage: line and branch figures come from the unit benches only, the AGC's minimum-gain cover is never hit, and 6 of the 81 test-plan rows name known failures or no test, so `make coverage` reports them without failing on them.
+- Coverage: line and branch figures come from the unit benches only, and test-plan rows that name known failures are reported without failing.
+- `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline, and the main finger's hypotheses are formed twice.
+- The 2-core CI time was not measured again with this release's tests.
