@@ -99,7 +99,7 @@ Layout and Whole top).
 | Boundary on the true chip, SF 16, two equal paths, 1,000 bursts | within 3 points of the model | 74.8% against the model's 85.0%, not met | `ed88ce1` | `dv/top/target_stamp.py --bursts 1000` |
 | Acquisition and CORDIC arithmetic | equal to the model | bit-exact | `4e4bbf6` | `test` |
 | Tests | all pass | 565 of 591 and 26 known failures, not met | `e420617` | `test` |
-| Random seeds | all pass | 197 of 200 and 3 known failures, not met | `1aeaaf2` | `regress` |
+| Random seeds | all pass | 197 of 200 and 3 known failures, not met | `27ca9fb` | `regress` |
 | Random seeds 201 to 400 | all pass | 195 of 200, 223 and 317 known, 325, 356 and 383 new known failures, not met | `ed88ce1` | `dv/top/regress.py --first 201 --seeds 200` |
 | Random seeds 401 to 560 | all pass | 158 of 160, 465 and 558 failed only in the bank replay, which this release passes on a run without a hand-off | `ed88ce1` | `dv/top/regress.py --first 401 --seeds 160` |
 | Line and branch coverage of `rtl/` | 90% | 97.4% and 95.2% | `e420617` | `coverage` |
