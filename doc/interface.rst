@@ -1389,6 +1389,17 @@ cells, as when both saturate, leave the main path
 where it is. Without a preamble run (a code period below M - 1 chips) a path
 found by the search never becomes the main path before the unique word.
 
+A path more than P/2 chips from the main finger, with P the code period, is
+found at its delay folded into -P/2 to P/2 chips, so its finger despreads the
+path on the right code phase with a symbol frame a whole period off. This
+can happen only when P is at most 2 (W + 2) chips, with W the larger of
+``PATH.WINDOW`` and ``REACQ_WINDOW``. With such a code the symbol unit leaves
+every finger other than the main finger out of the sum until its products
+agree with the main finger's (symbol unit guide, Deskew and combining), so a
+path framed a period off adds no gain and the burst is received on the other
+fingers (``top_random_s356``). When the main finger is the one a period off,
+the burst is decided on it alone.
+
 FLL pull-in
 ~~~~~~~~~~~
 
@@ -1618,7 +1629,8 @@ Burst report
    * - 0
      - 51:48
      - fingers that contributed to the combiner during the burst, a finger
-       whose product the combining rule dropped included
+       whose product the combining weights or the agreement check left out
+       of the sum included
    * - 1
      - 31:0
      - data symbols delivered into the FIFO

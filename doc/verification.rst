@@ -1878,13 +1878,24 @@ period off (channel control guide, Limitations). In ``top_random_s356``
 (DBPSK SF 16, stored code of period 48, paths 29.6 chips behind the main
 path) a scratch monitor of the deskew inputs showed that the second finger's
 products of symbol m + 3 agree in sign with the main finger's products of
-symbol m in 1,165 of 1,175 symbols. The 20 bit errors of burst 3 start at
-symbol 106, where that finger becomes ready and joins the sum.
-``top_paths_sf16_behind29_p48`` repeats the case with two equal paths and
-fails with 498 of 2,000 bits wrong, and ``top_paths_sf16_behind29_p64``
-passes with the period raised to 64. Of the random draws of seeds 1 to 400
-(``+draw_only=1``), 35 place a path within 32 chips of the strongest path but
-more than P/2 chips from it, and only seed 356 also has P a multiple of SF.
+symbol m in 1,165 of 1,175 symbols. Before the agreement check of the symbol
+unit (symbol unit guide, Deskew and combining) burst 3 had 20 bit errors from
+symbol 106 on, where that finger became ready and joined the sum, and
+``top_paths_sf16_behind29_p48`` (two equal paths, period 48) had 498 of 2,000
+bits wrong. With the check ``top_random_s356`` passes with no bit error, and
+``top_paths_sf16_behind29_p48`` has 2 bit errors, in data symbols 2 and 3 of
+burst 1. A scratch monitor of the column reads showed the second finger left
+out of the sum on every symbol of both bursts, and the first symbol combined
+in burst 1 is data symbol 4, so the two symbols are decided before it. The
+commit before the check gives the same two errors among its 498, and their
+cause was not traced, so the test stays in ``dv/known_failing.list``.
+``top_paths_sf16_behind29_p64`` passes with the period raised to 64. Of the
+random draws of seeds 1 to 400 (``+draw_only=1``), 35 place a path within 32
+chips of the strongest path but more than P/2 chips from it, and only seed 356
+also has P a multiple of SF. The unit test ``symbol_weight_sf16_fold`` gives
+a second finger the symbol labels of 3 symbols later and fails without the
+check, and ``symbol_weight_sf16_short_code`` requires a second finger of the
+right frame to be taken in.
 
 The drop of the symbol unit (symbol unit guide, Deskew and combining) keeps
 SF 4 with a half-amplitude second path at the error rate of the main finger

@@ -62,6 +62,7 @@ rtl/snf_symbol_bank_dir.sv
 rtl/snf_symbol_bank.sv
 rtl/snf_symbol_decide.sv
 rtl/snf_symbol_weight.sv
+rtl/snf_symbol_agree.sv
 rtl/snf_symbol_deskew.sv
 rtl/snf_symbol_finger.sv
 rtl/snf_symbol_fine.sv

@@ -76,6 +76,20 @@ module snf_symbol
     sf_ceil_log2 = sf_floor_log2 + (sf_power_of_two ? 5'd0 : 5'd1);
   end
 
+  // Check the fingers' frames only where a path in the search windows can lie more
+  // than P/2 chips from the main finger, with 2 chips of margin on the measured delay.
+  logic agree_enable_r;
+  logic [7:0] window_max;
+  logic [7:0] fold_limit;
+
+  assign window_max = 8'(i_cfg.path_window > i_cfg.reacq_window ? i_cfg.path_window :
+                                                                   i_cfg.reacq_window);
+  assign fold_limit = (window_max + 8'd2) << 1;
+
+  always_ff @(posedge i_clk) begin
+    agree_enable_r <= i_cfg.code_period <= CODE_PHASE_W'(fold_limit);
+  end
+
   always_ff @(posedge i_clk) begin
     sf_log2_r <= sf_floor_log2;
     shift_r <= $signed({1'b0, sf_ceil_log2}) - 6'sd4;
@@ -303,6 +317,7 @@ module snf_symbol
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_clear        (clear),
+      .i_agree_enable (agree_enable_r),
       .i_stl_shift    (i_cfg.stl_shift),
       .i_sf_log2      (sf_log2_r),
       .i_load         (command_valid),

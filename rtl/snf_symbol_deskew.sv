@@ -10,6 +10,7 @@ module snf_symbol_deskew
     input logic i_rst_n,
 
     input logic       i_clear,
+    input logic       i_agree_enable,
     input logic [3:0] i_stl_shift,
     input logic [4:0] i_sf_log2,
 
@@ -60,7 +61,8 @@ module snf_symbol_deskew
   localparam int JUMP_MIN = 16;
   localparam int ERROR_W = 2 * CORDIC_W;
   localparam int ENERGY_W = 2 * CORDIC_W - 1;
-  localparam int COLUMN_W = 2 * CORDIC_W + ERROR_W + ENERGY_W + 1;
+  localparam int COLUMN_W = 2 * CORDIC_W + ERROR_W + ENERGY_W + 2;
+  localparam int DROP_BIT = 2 * CORDIC_W + ERROR_W + ENERGY_W;
   localparam int SUM_W = CORDIC_W + 2;
   localparam int ERROR_SUM_W = ERROR_W + 2;
   localparam int ENERGY_SUM_W = ENERGY_W + 2;
@@ -203,16 +205,12 @@ module snf_symbol_deskew
       .o_drop       (weight_drop)
   );
 
+  // Store a dropped product whole with its drop bit, because the agreement check
+  // below must also score the fingers that the sum leaves out.
   always_comb begin
     for (int f = 0; f < NUM_FINGERS; f++) begin
-      // An unsigned '0 in a ?: would make the shift logical, so the drop is an if
-      if (weight_drop[f]) begin
-        weighted_re[f] = '0;
-        weighted_im[f] = '0;
-      end else begin
-        weighted_re[f] = $signed(i_event_re[f]) >>> weight_shift[f];
-        weighted_im[f] = $signed(i_event_im[f]) >>> weight_shift[f];
-      end
+      weighted_re[f] = $signed(i_event_re[f]) >>> weight_shift[f];
+      weighted_im[f] = $signed(i_event_im[f]) >>> weight_shift[f];
     end
   end
 
@@ -232,7 +230,12 @@ module snf_symbol_deskew
         .i_we(ram_we[f]),
         .i_waddr(i_event_index[f][ENTRIES_W-1:0]),
         .i_wdata({
-          i_event_t_ok[f], i_event_energy[f], i_event_error[f], weighted_im[f], weighted_re[f]
+          i_event_t_ok[f],
+          weight_drop[f],
+          i_event_energy[f],
+          i_event_error[f],
+          weighted_im[f],
+          weighted_re[f]
         }),
         .i_wmask('1),
         .i_re(consume_emit),
@@ -327,6 +330,32 @@ module snf_symbol_deskew
     c1_mask_r <= contrib_r[cm_entry];
   end
 
+  // Agreement of each finger's products with the main finger's
+  logic [NUM_FINGERS-1:0] agree_drop;
+  logic [NUM_FINGERS-1:0][CORDIC_W-1:0] column_re;
+  logic [NUM_FINGERS-1:0][CORDIC_W-1:0] column_im;
+
+  always_comb begin
+    for (int f = 0; f < NUM_FINGERS; f++) begin
+      column_re[f] = column_rdata[f][CORDIC_W-1:0];
+      column_im[f] = column_rdata[f][2*CORDIC_W-1:CORDIC_W];
+    end
+  end
+
+  snf_symbol_agree u_agree (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_clear),
+      .i_enable     (i_agree_enable),
+      .i_active     (i_active),
+      .i_main_finger(i_main_finger),
+      .i_valid      (c1_valid_r),
+      .i_written    (c1_mask_r),
+      .i_re         (column_re),
+      .i_im         (column_im),
+      .o_drop       (agree_drop)
+  );
+
   logic signed [SUM_W-1:0] c2_re_r[2];
   logic signed [SUM_W-1:0] c2_im_r[2];
   logic signed [ERROR_SUM_W-1:0] c2_error_r[2];
@@ -351,8 +380,10 @@ module snf_symbol_deskew
         f = 2 * pair + k;
         column = column_rdata[f];
         if (c1_mask_r[f]) begin
-          re_sum = re_sum + SUM_W'($signed(column[CORDIC_W-1:0]));
-          im_sum = im_sum + SUM_W'($signed(column[2*CORDIC_W-1:CORDIC_W]));
+          if (!column[DROP_BIT] && !agree_drop[f]) begin
+            re_sum = re_sum + SUM_W'($signed(column[CORDIC_W-1:0]));
+            im_sum = im_sum + SUM_W'($signed(column[2*CORDIC_W-1:CORDIC_W]));
+          end
           if (column[COLUMN_W-1]) begin
             error_sum  = error_sum + ERROR_SUM_W'($signed(column[2*CORDIC_W+:ERROR_W]));
             energy_sum = energy_sum + ENERGY_SUM_W'(column[2*CORDIC_W+ERROR_W+:ENERGY_W]);

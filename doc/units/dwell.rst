@@ -1986,12 +1986,10 @@ Limitations
 - A path more than P/2 chips from the main finger, with P the code period,
   gets the delay folded into -P/2 to P/2 chips, so its finger takes the code
   phase of the path with a symbol frame a whole period away from it. When P
-  is a multiple of SF the two copies give a path run the same energy, the
-  finger's products belong to other symbols, the weights of the symbol unit
-  do not see this, and where such a product opposes the main finger's it
-  cancels it
-  (about a quarter of the bits wrong with two equal paths 29 chips apart at
-  P = 48 in ``top_paths_sf16_behind29_p48``, against none at P = 64).
+  is a multiple of SF the two copies give a path run the same energy and the
+  finger's products belong to other symbols. The symbol unit's agreement
+  check keeps the finger out of the sum (symbol unit guide, Deskew and
+  combining), so the path gets a finger but adds no gain.
 - The hand-off trusts the offset of the strongest cell. When that cell is
   saturated, the acquisition engine names the centre of the saturated cells
   around the path (see its Limitations). A run that saturates unevenly about

@@ -45,8 +45,12 @@ leave free.
      - One per finger: on-time and mid-symbol integrators, differential and
        timing products
    * - ``snf_symbol_deskew``
-     - Deskew buffer (four ``snf_ram_1r1w`` columns, 32 x 96), readiness,
+     - Deskew buffer (four ``snf_ram_1r1w`` columns, 32 x 97), readiness,
        combiner pipeline, eight result slots
+   * - ``snf_symbol_weight``
+     - Combining weights and the drop of weak fingers
+   * - ``snf_symbol_agree``
+     - Agreement check of each finger's products against the main finger's
    * - ``snf_symbol_norm``
      - Scaling of an integral to 16 bits
    * - ``snf_cordic``
@@ -764,8 +768,10 @@ one symbol per cycle::
     C = S                        if both rails fit in 16 bits
     C = floor(S / 4)             otherwise, on both rails
 
-k is the finger's combining weight below, in octaves, and the drop is the one
-below, both taken when the finger writes the entry. The shift of S keeps the phase of a rare full-scale sum. ``o_data.fingers`` is the
+k is the finger's combining weight below, in octaves, and the drop is either
+of the two below. The weight and the drop of the weights are taken when the
+finger writes the entry, and the drop of the agreement check when the symbol
+is combined. The shift of S keeps the phase of a rare full-scale sum. ``o_data.fingers`` is the
 set of contributing fingers, and a symbol with none is an erasure.
 
 Maximal-ratio combining of differential products weights each finger's
@@ -805,8 +811,10 @@ With two equal paths the weights stay equal unless one estimate is twice the
 other.
 
 A ready finger is also dropped when its symbol SINR r is far below that of the
-best finger. Its product is then written as zero, while its timing error and
-energy are written as before and it stays in ``o_data.fingers``. At a low SF
+best finger. Its product is then left out of S, while its timing error and
+energy are summed as before and it stays in ``o_data.fingers``. The entry
+keeps the product with a drop bit, because the agreement check below scores
+dropped fingers too. At a low SF
 the other paths fall over the neighbouring symbols, and in a weak finger that
 interference is neither Gaussian nor independent of the main finger's, so even
 a small weight can raise the error rate above that of the main finger alone.
@@ -842,7 +850,9 @@ alone by more than 2%, where the shifts alone lose up to 57% at SF 4 and a
 delay of 3 chips.
 It costs most of the gain of a weak path in noise at SF 16 and -2 dB, and about
 half of it at SF 64 and -8 dB, because the SINR of a weak finger is
-underestimated there. With two equal paths no finger is dropped.
+underestimated there. With two equal paths no finger is dropped. The last
+column adds the agreement check below, on as it is with a short code, which
+moves no point by more than one bit error.
 
 .. list-table:: Bit error rates in the model, second path at half amplitude
    :header-rows: 1
@@ -853,11 +863,13 @@ underestimated there. With two equal paths no finger is dropped.
      - Main finger alone
      - Shifts alone
      - Shifts and drop
+     - With the agreement check
    * - 4
      - 10 dB
      - 1
      - 6.8e-4
      - 7.0e-4
+     - 6.8e-4
      - 6.8e-4
    * - 4
      - 10 dB
@@ -865,15 +877,18 @@ underestimated there. With two equal paths no finger is dropped.
      - 2.6e-3
      - 4.0e-3
      - 2.6e-3
+     - 2.6e-3
    * - 4
      - 10 dB
      - 17
      - 4.2e-3
      - 4.0e-3
      - 4.3e-3
+     - 4.2e-3
    * - 4
      - 12 dB
      - 1
+     - 2.0e-4
      - 2.0e-4
      - 2.0e-4
      - 2.0e-4
@@ -883,11 +898,13 @@ underestimated there. With two equal paths no finger is dropped.
      - 1.5e-3
      - 2.4e-3
      - 1.5e-3
+     - 1.5e-3
    * - 4
      - 12 dB
      - 17
      - 2.9e-3
      - 2.7e-3
+     - 2.9e-3
      - 2.9e-3
    * - 16
      - -2 dB
@@ -895,11 +912,13 @@ underestimated there. With two equal paths no finger is dropped.
      - 9.2e-3
      - 6.8e-3
      - 9.0e-3
+     - 9.0e-3
    * - 16
      - -2 dB
      - 3
      - 1.1e-2
      - 7.6e-3
+     - 1.0e-2
      - 1.0e-2
    * - 16
      - -2 dB
@@ -907,11 +926,13 @@ underestimated there. With two equal paths no finger is dropped.
      - 1.3e-2
      - 1.1e-2
      - 1.3e-2
+     - 1.3e-2
    * - 16
      - 2 dB
      - 1
      - 5.0e-5
      - 2.5e-5
+     - 5.0e-5
      - 5.0e-5
    * - 16
      - 2 dB
@@ -919,11 +940,13 @@ underestimated there. With two equal paths no finger is dropped.
      - 1.7e-4
      - 1.0e-4
      - 1.7e-4
+     - 1.7e-4
    * - 16
      - 2 dB
      - 17
      - 6.8e-4
      - 8.5e-4
+     - 6.8e-4
      - 6.8e-4
    * - 64
      - -8 dB
@@ -931,11 +954,13 @@ underestimated there. With two equal paths no finger is dropped.
      - 8.2e-3
      - 5.1e-3
      - 6.3e-3
+     - 6.3e-3
    * - 64
      - -8 dB
      - 3
      - 8.7e-3
      - 5.0e-3
+     - 6.6e-3
      - 6.6e-3
    * - 64
      - -8 dB
@@ -943,11 +968,13 @@ underestimated there. With two equal paths no finger is dropped.
      - 8.6e-3
      - 4.1e-3
      - 5.6e-3
+     - 5.6e-3
    * - 64
      - -4 dB
      - 1
      - 7.5e-5
      - 2.5e-5
+     - 7.5e-5
      - 7.5e-5
    * - 64
      - -4 dB
@@ -955,15 +982,131 @@ underestimated there. With two equal paths no finger is dropped.
      - 2.5e-5
      - 0
      - 2.5e-5
+     - 2.5e-5
    * - 64
      - -4 dB
      - 17
      - 2.5e-5
      - 0
      - 2.5e-5
+     - 2.5e-5
+
+A finger is also dropped while its products do not agree with the main
+finger's. A path more than P/2 chips from the main finger, with P the code
+period, gets a finger on its code phase with a symbol frame a whole period
+away (channel control guide, Limitations). With P a multiple of SF that
+finger's products belong to the symbol P/SF symbols away at full power, and
+otherwise they straddle two symbols, so its weight and SINR look like those
+of a good finger. When symbol m is combined, the unit compares the stored
+product D of every other finger that wrote m with the main finger's product
+R of m, and keeps a score s for each finger::
+
+    turned = Re(R) <= |Im(R)|
+    agree  = Re(D) Re(R) + Im(D) Im(R) > 0
+    s      = min(48, s + 1)    if turned and agree
+    s      = max(0, s - 2)     if turned and not agree
+
+The stored products carry the weight shift k, which leaves the sign of the
+test unchanged. A finger is taken into the sum when its score reaches 32 and
+stays in until the score falls to 0. Every other finger is dropped, the main
+finger never. Every score starts at 0 when its finger becomes active, at a
+burst start or end, and when the main role moves, because the scores are
+measured against the old main finger. Only symbols whose main product lies
+45 degrees or more from no turn are scored. The preamble has no turns, so
+there a finger a period off agrees with the main finger on every symbol.
+
+The check runs only when a path in the search windows can lie more than P/2
+chips from the main finger, that is when::
+
+    P <= 2 (W + 2)
+
+with W the larger of ``PATH.WINDOW`` and ``REACQ_WINDOW`` (68 chips at the
+reset values). The 2 chips cover a path found just outside its window. With
+a longer code no finger is dropped by the check.
+
+A finger of the wrong frame agrees on half of its scored symbols, so its
+score falls by 0.5 a symbol. The level of 32 lies far above the excursions
+of that walk, and its chance to reach the level falls by a factor of 1.618
+for each step of the level. A finger of the right frame rises while it agrees
+on more than 2/3 of its scored symbols, and once in, it leaves only after a
+long run of disagreement, so a weak finger is rarely lost again. The ceiling
+of 48 bounds that run to at least 24 scored symbols of net disagreement. A
+symbol's score reaches the drop 5 cycles after its columns are read, and the
+drop applies to the symbols combined from then on.
+
+The table below gives ``python3 dv/model/symbol_weight.py --fold 500``, a
+symbol model of the rule over 500 bursts a point of a 64-symbol preamble and
+1,000 data symbols, with the finger assigned at the first preamble symbol.
+The points are the lowest symbol SINR of each path in ``make target-rake``,
+two equal paths at SF 16 and -6 dB chip SNR, a finger at the lowest SINR that
+the drop of the weights keeps beside a main finger at 6 dB (19 eighths of an
+octave below it), and a high SINR. No finger of the wrong frame was kept on
+any data symbol at any point.
+
+.. list-table:: Agreement check in the model
+   :header-rows: 1
+
+   * - Modulation
+     - Symbol SINR, main finger and finger
+     - Right frame, first kept (median, 99%)
+     - Right frame, dropped after that
+   * - DBPSK
+     - 7.0 and 7.0 dB
+     - 54, 84 data symbols
+     - 0
+   * - DBPSK
+     - 3.0 and 3.0 dB
+     - 110, 284 data symbols
+     - 0
+   * - DBPSK
+     - 6.0 and -1.1 dB
+     - 238, 762 data symbols
+     - 1.2e-2
+   * - DBPSK
+     - 30 and 30 dB
+     - 63, 81 data symbols
+     - 0
+   * - DQPSK
+     - 7.0 and 7.0 dB
+     - 39, 56 data symbols
+     - 0
+   * - DQPSK
+     - 3.0 and 3.0 dB
+     - 71, 160 data symbols
+     - 0
+   * - DQPSK
+     - 6.0 and -1.1 dB
+     - 149, 547 data symbols
+     - 9.6e-4
+   * - DQPSK
+     - 30 and 30 dB
+     - 41, 51 data symbols
+     - 0
+
+With a short code the check costs the gain of a finger of the right frame
+over its first 40 to 60 scored symbols at a high SINR, and more at a low one,
+so a burst of fewer data symbols gets no gain from a second finger. At SF 4, where the
+other path falls over the neighbouring symbols, the SF 4 and 10 dB rows of
+``symbol_weight.py --study 20000 --gain 1.0`` give a BER of 3.76 x
+10\ :sup:`-2` with the check against 3.74 x 10\ :sup:`-2` without it at a
+delay of 1 chip, and 3.83 x 10\ :sup:`-2` against 3.80 x 10\ :sup:`-2` at 3
+chips, and with ``--gain 0.7`` it changes neither delay by more than 1%. A weak finger beside
+a main finger near the lowest SINR is taken in late, because its agreement
+rate (0.73 at 6 and -1.1 dB) lies close to 2/3, and in 1% of bursts only
+after more than 760 data symbols. When the main
+finger itself is the one a period off, for example after the main role has
+moved onto such a path, every other finger disagrees with it and is dropped,
+and the burst is decided on the main finger alone. The check cannot tell
+which frame is true, and the main finger also sets the frame of the unique
+word and the time stamp. In the same way, when the main finger's own path
+fades while the finger stays in lock, the other fingers disagree with its
+noise and leave the sum after 24 to about 96 scored symbols, unless the main
+finger loses lock or the main role moves.
 
 The same script replays the ``weight.txt`` dump of ``tb_symbol``
-(``+weight_dump=1``) and checks every ratio, SINR, shift and drop bit-exactly.
+(``+weight_dump=1``) and checks every ratio, SINR, shift and drop bit-exactly,
+and the agreement drops edge by edge from the columns read, the main finger
+and the resets.
 The dump also records the main finger and every finger's reset and return to
 active, which the rule for fingers that are not ready needs. It writes the
 shifts and drops when they change and also in the cycle after any ratio,
@@ -972,6 +1115,18 @@ and did not is checked too. ``symbol_weight_sf4_late_join`` assigns a noisy
 second finger after the first one is ready. Its replay, and those of the
 other two weight tests, fail on the unit before the drop of fingers that are
 not ready (35, 1 and 2 mismatches) and pass on it.
+
+Both agreement tests use a code of period 48 at SF 16, so the check is on.
+In ``symbol_weight_sf16_fold`` the second finger reads the main path at its
+power with symbol labels 3 symbols ahead (``+fold1=3``), as a finger a period
+off does, and the replay (``--dropped 1``) requires it out of every symbol
+combined. On the unit before the check the bench counts 145 errors, with 3
+decision errors allowed, and with the check 2 decision errors are seen. In
+``symbol_weight_sf16_short_code`` the second finger has the right frame, and
+the replay (``--kept 1``) requires it in the sum on the last symbol combined.
+It is taken in at the 54th symbol combined and stays in. The other weight
+tests use a code of period 1,023, where the check is off, and their replays
+confirm that it drops nothing.
 
 A write for a symbol that has already been combined is dropped. A write for a
 symbol 32 or more ahead of the oldest symbol not yet combined is dropped and
@@ -1275,6 +1430,8 @@ listed here.
    * - ``snf_symbol_deskew``
      - The deskew buffer never overflows. The result slots never overflow, and
        only a ready result is taken.
+   * - ``snf_symbol_agree``
+     - No score exceeds 48, and no drop is unknown after reset.
    * - ``snf_cordic``
      - Every vector comes out exactly 14 cycles later, and the count of
        vectors in flight matches the pipeline occupancy.

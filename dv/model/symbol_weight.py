@@ -16,6 +16,13 @@ TABLE_LENGTH = 64
 SINR_FLOOR = -64
 DROP_EIGHTHS = 20
 
+# Agreement check: score steps, pass level and ceiling
+SCORE_UP = 1
+SCORE_DOWN = 2
+SCORE_PASS = 32
+SCORE_MAX = 48
+AGREE_LATENCY = 4
+
 # Implementation loss and tail bound of the bit-error allowances, as in tb_random.svh
 BER_LOSS_DB = 1.5
 MISS_TAIL = 1.0e-5
@@ -108,13 +115,122 @@ def drops(fingers, drop_eighths=DROP_EIGHTHS, main=0, active=None):
             for k, f in enumerate(fingers)]
 
 
-def replay(path):
+def agrees(re, im, ref_re, ref_im):
+    """Real part of a product times the conjugate of the reference's is positive."""
+    return re * ref_re + im * ref_im > 0
+
+
+def turned(ref_re, ref_im):
+    """The reference product lies 45 degrees or more from no turn."""
+    return ref_re <= abs(ref_im)
+
+
+def score_step(score, agree):
+    return min(SCORE_MAX, score + SCORE_UP) if agree else max(0, score - SCORE_DOWN)
+
+
+class Agreement:
+    """Agreement scores of the fingers against the main finger, edge by edge, bit-exact.
+
+    A symbol taken at an edge updates the score AGREE_LATENCY edges later unless the finger
+    is reset at an edge in between. A finger is taken in after an edge that sees its score
+    at SCORE_PASS or above, and left out after an edge with a reset or a score of 0. With
+    the check enabled every finger that is not in is dropped, the main finger never."""
+
+    def __init__(self, fingers=4):
+        self.fingers = fingers
+        self.score = [0] * fingers
+        self.kept = [0] * fingers
+        self.pending = []
+
+    def edge(self, main, reset, symbol, enable=True):
+        """One clock edge with the main finger, reset mask and a (written, products) or None."""
+        updates = [p for p in self.pending if p[0] == 1]
+        self.pending = [(due - 1, f, agree) for due, f, agree in self.pending if due > 1]
+        kept = []
+        for f in range(self.fingers):
+            if reset >> f & 1:
+                kept.append(0)
+            elif self.score[f] >= SCORE_PASS:
+                kept.append(1)
+            elif self.score[f] == 0:
+                kept.append(0)
+            else:
+                kept.append(self.kept[f])
+        for _, f, agree in updates:
+            if not reset >> f & 1:
+                self.score[f] = score_step(self.score[f], agree)
+        for f in range(self.fingers):
+            if reset >> f & 1:
+                self.score[f] = 0
+                self.pending = [p for p in self.pending if p[1] != f]
+        if symbol is not None and enable:
+            written, products = symbol
+            ref_re, ref_im = products[main]
+            for f in range(self.fingers):
+                if f == main or reset >> f & 1 or not (written >> f & 1 and written >> main & 1):
+                    continue
+                if turned(ref_re, ref_im):
+                    self.pending.append((AGREE_LATENCY - 1, f, agrees(*products[f], ref_re, ref_im)))
+        self.kept = kept
+
+    def drops(self, main, enable=True):
+        return [int(enable and f != main and not self.kept[f]) for f in range(self.fingers)]
+
+
+def replay_agree(lines, path, kept_finger=None, dropped_finger=None):
+    """Replay the agree lines (cycle, enable, main, reset, valid, written, drops, products) edge
+    by edge. Finger kept_finger must be in the sum on the last symbol combined with the check
+    enabled, and finger dropped_finger out of it on every such symbol."""
+    model = Agreement()
+    errors = []
+    checks = 0
+    last = None
+    symbols = 0
+    last_kept = None
+    for number, values in lines:
+        cycle, enable, main, reset, valid, written, dropped = values[:7]
+        products = [tuple(values[7 + 2 * f:9 + 2 * f]) for f in range(4)]
+        if last is not None:
+            # Edges without a line repeat the last main finger, resets and drops, with no symbol
+            gap = cycle - last[0] - 1
+            for _ in range(min(gap, AGREE_LATENCY + 2)):
+                want = model.drops(last[1], last[4])
+                checks += 1
+                if want != last[3]:
+                    errors.append(f"{path.name}:{number}: before cycle {cycle} drops "
+                                  f"{last[3]}, model {want}")
+                model.edge(last[1], last[2], None, last[4])
+        want = model.drops(main, enable)
+        got = [dropped >> f & 1 for f in range(4)]
+        checks += 1
+        if want != got:
+            errors.append(f"{path.name}:{number}: cycle {cycle} drops {got}, model {want}")
+        model.edge(main, reset, (written, products) if valid else None, enable)
+        last = (cycle, main, reset, got, enable)
+        if valid and enable and kept_finger is not None:
+            last_kept = not got[kept_finger]
+        if valid and enable and dropped_finger is not None:
+            symbols += 1
+            if not got[dropped_finger]:
+                errors.append(f"{path.name}:{number}: cycle {cycle} finger {dropped_finger} in "
+                              f"the sum")
+    if kept_finger is not None and not last_kept:
+        errors.append(f"{path.name}: finger {kept_finger} not in the sum on the last symbol "
+                      f"combined with the check on")
+    if dropped_finger is not None and symbols == 0:
+        errors.append(f"{path.name}: no symbol combined with the check on")
+    return checks, errors
+
+
+def replay(path, kept=None, dropped=None):
     """Replay weight.txt of tb_symbol and compare every ratio, SINR, shift and drop."""
     fingers = [Finger() for _ in range(4)]
     active = [True] * 4
     main = 0
     errors = []
     checks = 0
+    agree_lines = []
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         words = raw.split()
         if not words:
@@ -140,6 +256,8 @@ def replay(path):
                               f"SINR {f.sinr}")
         elif kind == "main" and len(values) == 2:
             main = values[1]
+        elif kind == "agree" and len(values) == 15:
+            agree_lines.append((number, values))
         elif kind == "shift" and len(values) == 9:
             checks += 1
             want = shifts(fingers) + drops(fingers, main=main, active=active)
@@ -147,7 +265,10 @@ def replay(path):
                 errors.append(f"{path.name}:{number}: shifts and drops {values[1:]}, model {want}")
         else:
             errors.append(f"{path.name}:{number}: cannot parse '{raw.strip()}'")
-    return checks, errors
+    if not agree_lines:
+        errors.append(f"{path.name}: no agreement check lines")
+    agree_checks, agree_errors = replay_agree(agree_lines, path, kept, dropped)
+    return checks, errors + agree_errors, agree_checks
 
 
 def channel_products(sf, delay, snr_db, gain, symbols, rng, dqpsk=True, more=()):
@@ -205,17 +326,29 @@ def study(sf, delay, snr_db, gain, symbols, seed, dqpsk=True, more=()):
     fingers = [Finger() for _ in products]
     scale = np.zeros((len(others), len(want)))
     scale_drop = np.zeros((len(others), len(want)))
+    scale_check = np.zeros((len(others), len(want)))
+    score = [0] * len(others)
+    inside = [False] * len(others)
     for m in range(len(want)):
         for f, power in zip(fingers, powers):
             f.update(int(power[m]))
         shift = shifts(fingers)
         dropped = drops(fingers)
+        reference = main[m] * 2.0 ** -shift[0]
         for k in range(len(others)):
             scale[k, m] = 2.0 ** -shift[k + 1]
             scale_drop[k, m] = 0.0 if dropped[k + 1] else 2.0 ** -shift[k + 1]
+            inside[k] = score[k] >= SCORE_PASS or (inside[k] and score[k] > 0)
+            scale_check[k, m] = scale_drop[k, m] if inside[k] else 0.0
+            if turned(reference.real, reference.imag):
+                product = others[k][m] * scale[k, m]
+                score[k] = score_step(score[k], agrees(product.real, product.imag, reference.real,
+                                                       reference.imag))
     combined = main + sum(scale[k] * others[k] for k in range(len(others)))
     combined_drop = main + sum(scale_drop[k] * others[k] for k in range(len(others)))
-    rules = (("main finger", main), ("shifts", combined), ("shifts and drop", combined_drop))
+    combined_check = main + sum(scale_check[k] * others[k] for k in range(len(others)))
+    rules = (("main finger", main), ("shifts", combined), ("shifts and drop", combined_drop),
+             ("shifts, drop and check", combined_check))
     if not dqpsk:
         sent = half(want)
         return {name: np.count_nonzero(half(value) != sent) / len(want) for name, value in rules}
@@ -265,6 +398,59 @@ def check(symbols, seed):
     return failures
 
 
+def fold_study(sinr_ref, sinr_finger, wrong, bursts, data, preamble, seed, dqpsk=False):
+    """The agreement rule on a finger and the main finger at the given symbol SINRs (linear).
+
+    Each burst sends a preamble without turns and then random data. A finger of the wrong
+    frame carries data independent of the main finger's, a finger of the right frame the
+    same data with its own noise. Both fingers start at the first preamble symbol. Returns
+    the data symbols to the first pass (median and 99th percentile, data when never) and
+    the fraction of data symbols dropped after it, or for the wrong frame the fraction of
+    data symbols passed and the bursts with any pass."""
+    rng = np.random.default_rng(seed)
+    order = 4 if dqpsk else 2
+    symbols = preamble + data + 1
+    first, dropped, passed, bursts_passed = [], [], [], 0
+    for _ in range(bursts):
+        def phases():
+            turns = np.r_[np.zeros(preamble), rng.integers(0, order, data + 1)]
+            return np.exp(2j * np.pi * np.cumsum(turns) / order)
+        sent = phases()
+        other = phases() if wrong else sent
+
+        def noise():
+            return (rng.standard_normal(symbols) + 1j * rng.standard_normal(symbols)) / np.sqrt(2)
+        ref = np.sqrt(sinr_ref) * sent + noise()
+        finger = np.sqrt(sinr_finger) * other + noise()
+        ref_products = ref[1:] * np.conj(ref[:-1])
+        finger_products = finger[1:] * np.conj(finger[:-1])
+        score = 0
+        inside = False
+        kept = np.zeros(len(ref_products), bool)
+        for m, (p, q) in enumerate(zip(finger_products, ref_products)):
+            inside = score >= SCORE_PASS or (inside and score > 0)
+            kept[m] = inside
+            if turned(q.real, q.imag):
+                score = score_step(score, agrees(p.real, p.imag, q.real, q.imag))
+        kept = kept[preamble:]
+        if wrong:
+            passed.append(kept.mean())
+            bursts_passed += kept.any()
+        else:
+            start = int(np.argmax(kept)) if kept.any() else data
+            first.append(start)
+            dropped.append(1.0 - kept[start:].mean() if start < data else 1.0)
+    if wrong:
+        return float(np.mean(passed)), bursts_passed
+    return float(np.median(first)), float(np.percentile(first, 99)), float(np.mean(dropped))
+
+
+# Symbol SINRs (linear) of the main finger and the finger in the agreement study: the
+# lowest SINR of the rake target, two equal paths at SF 16 and -6 dB chip SNR, a finger at
+# the lowest SINR the drop keeps beside a main finger at 6 dB, and a high SINR
+FOLD_POINTS = ((5.0, 5.0), (2.0, 2.0), (4.0, 4.0 * 2 ** (-19 / 8)), (1000.0, 1000.0))
+
+
 # Chip SNR of each SF in the study, where the main finger alone makes errors
 STUDY_SNR = {4: (10, 12), 16: (-2, 2), 64: (-8, -4)}
 
@@ -284,6 +470,12 @@ def main():
     parser.add_argument("--dbpsk", action="store_true", help="DBPSK instead of DQPSK for --allowance")
     parser.add_argument("--more", nargs="*", default=[], metavar="DELAY:GAIN",
                         help="further paths for --allowance, each with its finger")
+    parser.add_argument("--kept", type=int, metavar="FINGER",
+                        help="with a folder, the finger must end in the sum with the check on")
+    parser.add_argument("--dropped", type=int, metavar="FINGER",
+                        help="with a folder, the finger must stay out of every symbol checked")
+    parser.add_argument("--fold", type=int, default=0, metavar="BURSTS",
+                        help="study the agreement rule over this many bursts a point")
     parser.add_argument("--main-only", action="store_true",
                         help="allowance of the main finger alone, for a path that gets no finger")
     args = parser.parse_args()
@@ -303,6 +495,20 @@ def main():
         print(f"symbol_weight: BER {rate:.3e}, {rate * bits:.1f} bit errors expected in {bits:.0f}, "
               f"{count} allowed")
         return 0
+    if args.fold:
+        for dqpsk in (False, True):
+            modulation = "DQPSK" if dqpsk else "DBPSK"
+            print(f"symbol_weight: agreement rule, {modulation}, {args.fold} bursts of a 64-symbol "
+                  f"preamble and 1,000 data symbols a point", flush=True)
+            for sinr_ref, sinr_finger in FOLD_POINTS:
+                middle, tail, lost = fold_study(sinr_ref, sinr_finger, False, args.fold, 1000, 64,
+                                                args.seed, dqpsk)
+                rate, count = fold_study(sinr_ref, sinr_finger, True, args.fold, 1000, 64,
+                                         args.seed + 1, dqpsk)
+                print(f"symbol_weight: SINR {10 * np.log10(sinr_ref):.1f} and "
+                      f"{10 * np.log10(sinr_finger):.1f} dB: right frame first kept after "
+                      f"{middle:.0f} data symbols (99% by {tail:.0f}), then {lost:.2e} dropped; "
+                      f"wrong frame {rate:.2e} kept, {count} bursts with any", flush=True)
     if args.table:
         print(", ".join(str(v) for v in SINR_TABLE))
     if args.check:
@@ -325,13 +531,15 @@ def main():
         if not path.is_file():
             print(f"symbol_weight: FAIL, no {path.name} in the test folder")
             return 1
-        checks, errors = replay(path)
+        checks, errors, agree_checks = replay(path, args.kept, args.dropped)
         for line in errors[:10]:
             print(f"symbol_weight: {line}")
-        if errors or checks == 0:
-            print(f"symbol_weight: FAIL, {len(errors)} mismatches in {checks} checks")
+        if errors or checks == 0 or agree_checks == 0:
+            print(f"symbol_weight: FAIL, {len(errors)} mismatches in {checks} weight and "
+                  f"{agree_checks} agreement checks")
             return 1
-        print(f"symbol_weight: PASS, {checks} ratios, SINRs, shifts and drops match the model")
+        print(f"symbol_weight: PASS, {checks} ratios, SINRs, shifts and drops and {agree_checks} "
+              f"agreement drops match the model")
     return 0
 
 

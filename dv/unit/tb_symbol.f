@@ -7,6 +7,7 @@ rtl/snf_symbol_hyp_finger.sv
 rtl/snf_symbol_hyp.sv
 rtl/snf_symbol_finger.sv
 rtl/snf_symbol_weight.sv
+rtl/snf_symbol_agree.sv
 rtl/snf_symbol_deskew.sv
 rtl/snf_symbol_decide.sv
 rtl/snf_symbol_timing.sv

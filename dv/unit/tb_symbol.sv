@@ -68,6 +68,9 @@ module tb_symbol;
   int noise1;
   bit noise1_in_word;
   int side1;
+  int fold1;
+  int path_window;
+  int reacq_window;
   int code_period;
   int join_finger;
   int join_symbol;
@@ -288,7 +291,8 @@ module tb_symbol;
     w.re = int'(value_re);
     w.im = int'(value_im);
     w.cis = gen_cis[f];
-    w.sym = gen_sym[f];
+    // A finger framed a code period off labels its symbols fold1 symbols away
+    w.sym = gen_sym[f] + (f == 1 ? fold1 : 0);
     w.chip = n;
     wipe_queue[f].push_back(w);
     advance(f, 1);
@@ -807,6 +811,48 @@ module tb_symbol;
         if (weight_take[f]) begin
           weight_powers[f].push_back(int'(u_dut.u_deskew.u_weight.i_event_power[f]));
         end
+      end
+    end
+  end
+
+  // Agreement check dump: every edge with a symbol, or a change of the main finger,
+  // the resets or the drops, sampled ahead of the edge as the flops take them
+  logic [FINGER_W-1:0] agree_main = '0;
+  logic [NUM_FINGERS-1:0] agree_reset = '1;
+  logic [NUM_FINGERS-1:0] agree_drop = '0;
+
+  always @(posedge clk) begin
+    string line;
+    if (rst_n && weight_dump) begin
+      if (u_dut.u_deskew.u_agree.i_valid || u_dut.u_deskew.u_agree.i_main_finger != agree_main ||
+          u_dut.u_deskew.u_agree.reset != agree_reset ||
+          u_dut.u_deskew.u_agree.o_drop != agree_drop) begin
+        agree_main = u_dut.u_deskew.u_agree.i_main_finger;
+        agree_reset = u_dut.u_deskew.u_agree.reset;
+        agree_drop = u_dut.u_deskew.u_agree.o_drop;
+        line = $sformatf(
+            "agree %0d %0d %0d %0d %0d %0d %0d",
+            cycle,
+            int'(u_dut.u_deskew.u_agree.i_enable),
+            int'(agree_main),
+            int'(agree_reset),
+            int'(u_dut.u_deskew.u_agree.i_valid),
+            int'(u_dut.u_deskew.u_agree.i_written),
+            int'(agree_drop)
+        );
+        for (int f = 0; f < NUM_FINGERS; f++) begin
+          line = $sformatf(
+              "%s %0d %0d",
+              line,
+              int'($signed(
+                  u_dut.u_deskew.u_agree.i_re[f]
+              )),
+              int'($signed(
+                  u_dut.u_deskew.u_agree.i_im[f]
+              ))
+          );
+        end
+        $fdisplay(weight_file, "%s", line);
       end
     end
   end
@@ -1436,6 +1482,9 @@ module tb_symbol;
     if (!$value$plusargs("noise1_in_word=%d", number)) number = 0;
     noise1_in_word = number != 0;
     if (!$value$plusargs("side1=%d", side1)) side1 = 0;
+    if (!$value$plusargs("fold1=%d", fold1)) fold1 = 0;
+    if (!$value$plusargs("path_window=%d", path_window)) path_window = 32;
+    if (!$value$plusargs("reacq_window=%d", reacq_window)) reacq_window = 32;
     if (!$value$plusargs("decision_errors=%d", decision_allowance)) decision_allowance = 0;
     if (!$value$plusargs("hyp_errors=%d", hyp_allowance)) hyp_allowance = 0;
     if (!$value$plusargs("code_period=%d", code_period)) code_period = 1023;
@@ -1526,6 +1575,8 @@ module tb_symbol;
     cfg.sf = SF_W'(sf);
     cfg.dqpsk = 1'(dqpsk);
     cfg.code_period = CODE_PHASE_W'(code_period);
+    cfg.path_window = 6'(path_window);
+    cfg.reacq_window = 6'(reacq_window);
     cfg.stl_shift = 4'(stl_shift);
     cfg.stl_limit = 6'(stl_limit);
     cfg.soft_shift = 4'(soft_shift);

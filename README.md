@@ -173,7 +173,7 @@ Acquisition, path search and reacquisition:
 - Unique word at SF 4 with two equal paths: the word is decided from the main finger alone, which the model misses in about a quarter of the bursts with a 32-symbol word and 2 errors allowed (`top_paths_sf4_sweep_1217`).
 - Path runs: symbol-anchored runs wait a fixed 129 cycles after a code jump, no register bit turns the path search off, and a symbol phase command during a waiting run moves `GEN_ACQ` early.
 - Path window: the rule |D| <= `PATH.WINDOW` chips is applied to the measured delay, so a path at about that distance gets a finger in only part of the runs.
-- Short code and a distant path: a path more than half the code period from the main finger gets the delay folded into -P/2 to P/2 chips, so its finger's frame lies a whole period from the path, and with P a multiple of SF its products cancel the main finger's in part of the symbols (`top_random_s356`, `top_paths_sf16_behind29_p48`). The interface specification does not say how such a path is framed.
+- Short code and a distant path: a path more than half the code period from the main finger gets a finger framed a whole period from the path. With a code period of at most 2 (W + 2) chips (W the larger search window) the symbol unit's agreement check keeps that finger out of the sum, so the path adds no gain (`top_random_s356` passes). The check also keeps a finger of the right frame out for its first 40 to 60 scored symbols, longer when it is weak, and drops the other fingers when the main finger's path fades while it stays in lock. `top_paths_sf16_behind29_p48` still fails with 2 bit errors in data symbols 2 and 3 of burst 1, which are decided before the first combined symbol and are wrong on the commit before the check as well (not traced).
 
 Carrier, lock and AGC:
 
