@@ -728,6 +728,24 @@ synthesized again after a change, and the later row is the current figure.
      - 2,894.5
      - 0
      - ``df96d93``
+   * - ``snf_symbol_deskew``
+     - 0
+     - 0
+     - +15.7
+     - 100,217
+     - 0
+     - 13,509.1
+     - 0
+     - ``7b09573``
+   * - ``snf_symbol_deskew``
+     - 0
+     - 0
+     - +71.5
+     - 108,668
+     - 0
+     - 15,196.2
+     - 0
+     - ``5e107e5``
    * - ``snf_burst``
      - 0
      - 0
@@ -862,7 +880,12 @@ fade check of the path search and the faster word verdict. The worst
 endpoint of ``snf_interp`` is now in the Farrow multipliers (+357.3 ps), and
 no timing-NCO register is among its five worst. ``snf_finger`` has its worst endpoint at the lock
 detector's ``full_unit_r`` from the configuration (+209.1 ps), and
-``snf_symbol_weight`` at its running means (+351.1 ps). ``snf_dwell`` was at
+``snf_symbol_weight`` at its running means (+351.1 ps). The deskew buffer
+was synthesized on its own (``make synth DESIGN=snf_symbol_deskew``) before
+and after the agreement check. Both runs have their worst endpoint on the
+symbol index of a finger event from the input port to the write of a column,
+and in the later run the check's worst endpoint is its rail product
+(+295.8 ps) and the combiner's pair sums are at +362.2 ps or more. ``snf_dwell`` was at
 -35.5 ps on ``df96d93``, on ``o_main_finger`` through the take of the new flank
 move, and is at +72.4 ps on ``8bac9b2``, where the take no longer waits on the
 hand-over's compare.
