@@ -156,7 +156,8 @@ Acquisition, path search and reacquisition:
 - Search threshold (`top_random_s55`, `s124`, `s141`, `s317`, `s325`): with a short code or several paths the burst's own energy raises the noise sum, so no legal window gives a peak above T1, as the interface specification predicts.
 - `top_random_s223`: with a code period below M - 1 only the preamble run can move the main role, so a hand-off on a weaker path with saturated peaks keeps the word on that path.
 - `top_paths_sf4_sweep_1217`: the unique word is decided from the main finger alone, so at SF 4 with an equal second path 8 chips away it is missed in about a quarter of bursts.
-- `top_paths_sf16_behind29_p48`, `top_random_s356`: a path more than half a short code period from the main finger is framed a whole period off, because delays are only known modulo the period, and its products corrupt the combined data.
+- Short code and a distant path: a path more than half a short code period from the main finger is framed a whole period off, so an agreement check keeps a finger out of the sum until its products agree with the main finger's, which delays a right-frame finger by 40 to 60 symbols and drops the others while the main finger's own path fades (symbol unit guide, Limitations).
+- `top_paths_sf16_behind29_p48`: two data symbols of burst 1 are decided without their turns before the combiner's first symbol (not traced).
 - `top_preamble_256_rate1_offset`: with the carrier 5.3 bins off, hand-offs from part-filled cells end 2.4 to 2.8 bins off, because the search's growth rule hands them off before the cell is full.
 - `top_preamble_256_offset`: one first FLL update after a part-filled hand-off lies 10/4096 turn off (limit 8), because that first dump lagged by half the bias rule's figure (not traced).
 - `top_erase_sf16_two_paths_low`, `top_stamp_sf16_two_paths_moved`: the alignment is now right at once, so the bank moves no boundary and the tests' check that a move was replayed fails.
