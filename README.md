@@ -98,17 +98,17 @@ Layout and Whole top).
 | Boundary on the true chip, SF 1,000, -6 dB, 100 bursts | within 3 points of the model | 88.0% against the model's 94.1%, not met | `ed88ce1` | `dv/top/target_stamp.py --bursts 100` |
 | Boundary on the true chip, SF 16, two equal paths, 1,000 bursts | within 3 points of the model | 74.8% against the model's 85.0%, not met | `ed88ce1` | `dv/top/target_stamp.py --bursts 1000` |
 | Acquisition and CORDIC arithmetic | equal to the model | bit-exact | `4e4bbf6` | `test` |
-| Tests | all pass | 565 of 591 and 26 known failures, not met | `e420617` | `test` |
+| Tests | all pass | 593 of 615 and 22 known failures, not met | `407f374` | `test` |
 | Random seeds | all pass | 197 of 200 and 3 known failures, not met | `27ca9fb` | `regress` |
-| Random seeds 201 to 400 | all pass | 195 of 200, 223 and 317 known, 325, 356 and 383 new known failures, not met | `ed88ce1` | `dv/top/regress.py --first 201 --seeds 200` |
+| Random seeds 201 to 400 | all pass | 195 of 200 and 5 known failures (223, 317, 325, 356 and 383; 356 passes on `407f374`), not met | `27ca9fb` | `dv/top/regress.py --first 201 --seeds 200` |
 | Random seeds 401 to 560 | all pass | 158 of 160, 465 and 558 failed only in the bank replay, which this release passes on a run without a hand-off | `ed88ce1` | `dv/top/regress.py --first 401 --seeds 160` |
-| Line and branch coverage of `rtl/` | 90% | 97.4% and 95.2% | `e420617` | `coverage` |
-| Covergroup bins | every bin | 101 of 101 | `e420617` | `coverage` |
-| Formal jobs | all decide | 6 of 6 | `e420617` | `formal` |
+| Line and branch coverage of `rtl/` | 90% | 97.5% and 95.0% | `407f374` | `coverage` |
+| Covergroup bins | every bin | 101 of 101 | `407f374` | `coverage` |
+| Formal jobs | all decide | 6 of 6 | `407f374` | `formal` |
 | Planted formal faults | all found | 10 of 10 | `0ca92f6` | `formal-faults` |
-| Mutants | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `e420617` | `mutants` |
-| CI run time, 8 cores | half an hour | 17.5 minutes (1,050 s), 12.2 of them in `make test COVERAGE=1` | `e420617` | `.ci/run` |
-| CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 55.3 minutes (3,320 s) with 501 tests, while a whole-top synthesis ran on the other cores (not rerun with the 591 tests of this release) | `e4482de` | `.ci/run` |
+| Mutants (deliberate test bugs) | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `407f374` | `mutants` |
+| CI run time, 8 cores | half an hour | 27.9 minutes (1,675 s), 19.5 of them in `make test COVERAGE=1`, while a whole-top synthesis and a random regression ran beside it | `407f374` | `.ci/run` |
+| CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 55.3 minutes (3,320 s) with 501 tests, while a whole-top synthesis ran on the other cores (not rerun with the 615 tests of this release) | `e4482de` | `.ci/run` |
 | Whole-top slack, slow corner | ≥ 0 ps | -36.0 ps, TNS -354.1 ps, 1,426,400 cells, 29 macros, not met (best +0.6 ps on `402635f`) | `ed88ce1` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +394.2 ps, 83,457 cells | `9c22fe9` | `synth DESIGN=snf_frontend` |
 | `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +431.3 ps, 126,365 cells | `215dff0` | `synth DESIGN=snf_interp` |
