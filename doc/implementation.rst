@@ -1466,6 +1466,16 @@ gives +394.2 ps with 83,457 cells on that commit against +286.6 ps with
 79,157 cells on ``ed88ce1``, where the worst endpoints were these products.
 No whole-top run has been made on these commits.
 
+A twentieth run, on ``7a19482``, which holds those commits, gave -8.0 ps
+(TNS -15.1 ps, 1,437,986 cells and 29 macros). Two endpoints fail: the fine
+event sum of finger 1's timing NCO in ``snf_interp``, reached from its phase
+register (-8.0 ps), and a product register of the path span in ``snf_dwell``,
+reached from its slot output (-7.2 ps). The code generators' worst path now
+has +1.4 ps. The hand-off change and the agreement check of the symbol unit
+came after this run and were synthesized unit by unit: ``snf_dwell`` +47.7 ps
+(65,185 cells) on ``09071bd`` and ``snf_symbol_deskew`` +71.5 ps on the
+branch of the check.
+
 After the hand-off change ``snf_carrier`` gave +229.0 ps on ``b9ee805`` and
 ``snf_dwell`` +35.7 ps (64,082 cells) on ``e725c0f`` (``make synth
 DESIGN=snf_dwell``, its worst endpoint the jump guard length from the

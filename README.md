@@ -109,7 +109,7 @@ Layout and Whole top).
 | Mutants (deliberate test bugs) | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `407f374` | `mutants` |
 | CI run time, 8 cores | half an hour | 27.9 minutes (1,675 s), 19.5 of them in `make test COVERAGE=1`, while a whole-top synthesis and a random regression ran beside it | `407f374` | `.ci/run` |
 | CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 55.3 minutes (3,320 s) with 501 tests, while a whole-top synthesis ran on the other cores (not rerun with the 615 tests of this release) | `e4482de` | `.ci/run` |
-| Whole-top slack, slow corner | ≥ 0 ps | -36.0 ps, TNS -354.1 ps, 1,426,400 cells, 29 macros, not met (best +0.6 ps on `402635f`) | `ed88ce1` | `synth` |
+| Whole-top slack, slow corner | ≥ 0 ps | -8.0 ps, TNS -15.1 ps, 1,437,986 cells, 29 macros, not met (best +0.6 ps on `402635f`) | `7a19482` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +394.2 ps, 83,457 cells | `9c22fe9` | `synth DESIGN=snf_frontend` |
 | `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +431.3 ps, 126,365 cells | `215dff0` | `synth DESIGN=snf_interp` |
 | `snf_code` slack | ≥ 0 ps | +359.7 ps, 45,178 cells | `5f75260` | `synth DESIGN=snf_code` |
@@ -201,7 +201,7 @@ Bench:
 Targets and sign-off:
 
 - Targets not met (verification guide, Measured results): `target-acq` bin-centre and bin-edge points on bursts not held by the first dwell, and `target-stamp` at SF 1,000 (88.0% against 94.1%) and at SF 16 with two paths (74.8% against 85.0%).
-- Whole-top synthesis: not met, WHOLETOP.
+- Whole-top synthesis: not met after two runs this release (-36.0 ps on `ed88ce1`, -8.0 ps on `7a19482`), on a timing NCO phase sum in `snf_interp` and a product of the path span in `snf_dwell`, and the hand-off and agreement-check merges after `7a19482` were synthesized unit by unit only.
 - Layout: `snf_regs` and `snf_dwell` missed after two attempts each, and most units are not laid out.
 - Netlist top tests ran only on the older `a92abdc` netlist.
 - Formal: `snf_out` and `snf_out_data` are bounded proofs and `snf_regs` is k-induction.
