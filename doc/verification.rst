@@ -1438,6 +1438,15 @@ fixed on the later commit, so its four rows did not run.
        (2,000 of the 2,443 errors in the symbols of one burst without a
        report), 2.09e-3 at 7.0 dB and 2.97e-4 at 8.5 dB. No run erased a
        symbol. 8 runs per point, 3 jobs, about 6 minutes with the build.
+   * - ``make target-ber``
+     - ``407f374``
+     - BER 1.85e-4, 37 errors in 200,000 bits (95% 1.33e-4 to 2.57e-4), none
+       erased or left undelivered, every burst reported.
+   * - ``make target-rake``
+     - ``407f374``
+     - One finger reaches BER 1e-3 at 11.52 dB per path and the rake at
+       7.51 dB, a gain of 4.01 dB. The rake's 5.5 dB point had one burst
+       without a report (2,000 of its 2,494 errors). No run erased a symbol.
    * - ``make target-acq`` (scripts with ``--jobs 2``)
      - ``ed88ce1``
      - Noise 8.55e-5 false alarms per cell (562 in 6,569,984 cells). Bin

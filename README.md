@@ -85,12 +85,12 @@ Layout and Whole top).
 
 | Figure | Target | Measured | Commit | Make target |
 |---|---|---|---|---|
-| DQPSK BER, SF 16, 100 ppm, Eb/N0 10.70 dB (ideal + 1.5 dB), erased and undelivered bits counted as errors | 1e-3 | 1.65e-4 (33 in 200,000 bits, none erased or undelivered) | `1aeaaf2` | `target-ber` |
+| DQPSK BER, SF 16, 100 ppm, Eb/N0 10.70 dB (ideal + 1.5 dB), erased and undelivered bits counted as errors | 1e-3 | 1.85e-4 (37 in 200,000 bits, none erased or undelivered) | `407f374` | `target-ber` |
 | Pd, bin centre, -17.35 dB chip SNR, bursts held by the first dwell | 0.9 | 0.929 (952 of 1,025), but 5 bursts were not held by the first dwell after a late restart, not met | `ed88ce1` | `target-acq` |
 | Pd, bin edge, -13.43 dB | 0.9 | 0.990 (1,002 of 1,012), but 1 burst was not held by the first dwell, not met | `ed88ce1` | `target-acq` |
 | Pd, bin edge and quarter-chip error, -12.46 dB | 0.9 | 0.995 (1,014 of 1,019) | `ed88ce1` | `target-acq` |
 | False alarms per cell, threshold 0x0936 | 1e-4 | 8.55e-5 (562 in 6,569,984 cells) | `ed88ce1` | `target-acq` |
-| Rake gain, two equal paths 3 chips apart, erased and undelivered bits counted as errors | 2 dB | 3.53 dB (rake at 7.0 dB: 134 errors in 64,000 bits, none erased) | `1aeaaf2` | `target-rake` |
+| Rake gain, two equal paths 3 chips apart, erased and undelivered bits counted as errors | 2 dB | 4.01 dB (one finger 11.52 dB, rake 7.51 dB, none erased) | `407f374` | `target-rake` |
 | DLL S-curve, power discriminator | 2%, zero within 1/64 chip | 0.51%, +0.0007 chip | `19bfc40` | `target-dll` |
 | DLL S-curve, dot product | 2%, zero within 1/64 chip | 0.62%, +0.0006 chip | `19bfc40` | `target-dll` |
 | Long SF, bursts received by 90% at SF 4,096 | lowest chip SNR | -15 dB (5 of 5; 1 of 5 at -17 dB) | `ed88ce1` | `target-long-sf` |
