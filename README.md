@@ -207,4 +207,5 @@ Targets and sign-off:
 - Formal: `snf_out` and `snf_out_data` are bounded proofs and `snf_regs` is k-induction.
 - Coverage: line and branch figures come from the unit benches only, and test-plan rows that name known failures are reported without failing.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline, and the main finger's hypotheses are formed twice.
+- Channel control holds four serial restoring divides of its own (two in `snf_dwell_refine`, one each in `snf_dwell_fraction` and `snf_dwell_bias`), where one shared divider could serve them, because each was added with its own latency budget.
 - The 2-core CI time was not measured again with this release's tests.
