@@ -108,7 +108,8 @@ Layout and Whole top).
 | Planted formal faults | all found | 10 of 10 | `0ca92f6` | `formal-faults` |
 | Mutants (deliberate test bugs) | all killed, equivalent or waived | 27 killed, 1 equivalent, 2 waived | `407f374` | `mutants` |
 | CI run time, 8 cores | half an hour | 27.9 minutes (1,675 s), 19.5 of them in `make test COVERAGE=1`, while a whole-top synthesis and a random regression ran beside it | `407f374` | `.ci/run` |
-| CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 55.3 minutes (3,320 s) with 501 tests, while a whole-top synthesis ran on the other cores (not rerun with the 615 tests of this release) | `e4482de` | `.ci/run` |
+| CI run time, 2 cores (`taskset -c 0,1`) | well inside 2 hours | 62.3 minutes (3,738 s), 47.6 of them in `make test COVERAGE=1`, while a second rehearsal ran on the other 6 cores | `5ce56dc` | `.ci/run` |
+| CI run time, 6 cores (`taskset -c 2-7`) | half an hour | 24.5 minutes (1,471 s), 593 of 615 tests and 22 known failures, while the 2-core rehearsal ran beside it | `5ce56dc` | `.ci/run` |
 | Whole-top slack, slow corner | ≥ 0 ps | -8.0 ps, TNS -15.1 ps, 1,437,986 cells, 29 macros, not met (best +0.6 ps on `402635f`) | `7a19482` | `synth` |
 | `snf_frontend` slack | ≥ 0 ps | +394.2 ps, 83,457 cells | `9c22fe9` | `synth DESIGN=snf_frontend` |
 | `snf_interp` slack, ports driven and loaded | ≥ 0 ps | +431.3 ps, 126,365 cells | `215dff0` | `synth DESIGN=snf_interp` |
@@ -208,4 +209,3 @@ Targets and sign-off:
 - Coverage: line and branch figures come from the unit benches only, and test-plan rows that name known failures are reported without failing.
 - `snf_symbol_hyp.sv`, `snf_dwell_path.sv` and `snf_symbol_bank.sv` are past the 600-line split guideline, and the main finger's hypotheses are formed twice.
 - Channel control holds four serial restoring divides of its own (two in `snf_dwell_refine`, one each in `snf_dwell_fraction` and `snf_dwell_bias`), where one shared divider could serve them, because each was added with its own latency budget.
-- The 2-core CI time was not measured again with this release's tests.
